@@ -1,0 +1,2 @@
+rtl/common/bvx_fifo_checker.sv
+rtl/common/bvx_handshake_checker.sv

@@ -1,0 +1,18 @@
+// Queued packet events toward credit accounting
+
+interface bvx_enqueue_if
+  import bvx_pkg::*;
+(
+  input logic clk,
+  input logic rst_n
+);
+
+  logic                  valid;
+  logic [IQUEUE_W-1:0]   queue_id;
+  logic [PKT_LEN_W-1:0]  bytes;
+  logic [CELL_INDEX_W:0] cells;
+
+  modport source(output valid, output queue_id, output bytes, output cells);
+  modport sink(input valid, input queue_id, input bytes, input cells);
+
+endinterface

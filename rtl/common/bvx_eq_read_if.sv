@@ -1,0 +1,65 @@
+// Output queues to the port scheduler
+
+interface bvx_eq_read_if
+  import bvx_pkg::*;
+(
+  input logic clk,
+  input logic rst_n
+);
+
+  // Queues holding a whole packet
+  logic [NUM_EQUEUES-1:0]            nonempty;
+
+  // Head packet of one queue
+  logic                              pop_valid;
+  logic [EQUEUE_W-1:0]               pop_queue;
+  logic                              packet_valid;
+  egress_packet_t                    packet;
+
+  // Next-pointer reads
+  logic                              next_read;
+  logic [ESLOT_W-1:0]                next_slot;
+  logic [ESLOT_W-1:0]                next_data;
+
+  // Bank reads of one host beat
+  logic [NUM_BANKS-1:0]              bank_read;
+  logic [NUM_BANKS-1:0][ESLOT_W-1:0] bank_slot;
+  logic [NUM_BANKS-1:0][BANK_W-1:0]  bank_data;
+
+  // Slot release after the last read
+  logic                              free_valid;
+  logic [ESLOT_W-1:0]                free_slot;
+
+  modport queues(
+      output nonempty,
+      input pop_valid,
+      input pop_queue,
+      output packet_valid,
+      output packet,
+      input next_read,
+      input next_slot,
+      output next_data,
+      input bank_read,
+      input bank_slot,
+      output bank_data,
+      input free_valid,
+      input free_slot
+  );
+
+  modport port_scheduler(
+      input nonempty,
+      output pop_valid,
+      output pop_queue,
+      input packet_valid,
+      input packet,
+      output next_read,
+      output next_slot,
+      input next_data,
+      output bank_read,
+      output bank_slot,
+      input bank_data,
+      output free_valid,
+      output free_slot
+  );
+
+endinterface

@@ -1,0 +1,58 @@
+// One link and the health monitor
+
+interface bvx_link_health_if
+  import bvx_pkg::*;
+(
+  input logic clk,
+  input logic rst_n
+);
+
+  // Receive side events
+  logic                    block_lock;
+  logic                    reach_valid;
+  logic [PLANE_W-1:0]      reach_plane;
+  logic [NUM_ADAPTERS-1:0] reach_adapters;
+  logic                    hec_error;
+  logic                    crc_error;
+  logic                    cell_good;
+
+  // Link state from the monitor
+  logic                    up;
+  logic                    flush;
+
+  // Transmit side state
+  logic                    tx_empty;
+  logic                    peer_xoff;
+  logic                    local_xoff;
+
+  modport link(
+      output block_lock,
+      output reach_valid,
+      output reach_plane,
+      output reach_adapters,
+      output hec_error,
+      output crc_error,
+      output cell_good,
+      input up,
+      input flush,
+      output tx_empty,
+      output peer_xoff,
+      output local_xoff
+  );
+
+  modport monitor(
+      input block_lock,
+      input reach_valid,
+      input reach_plane,
+      input reach_adapters,
+      input hec_error,
+      input crc_error,
+      input cell_good,
+      output up,
+      output flush,
+      input tx_empty,
+      input peer_xoff,
+      input local_xoff
+  );
+
+endinterface

@@ -1,0 +1,369 @@
+// Beaverton-XBAR top level
+
+module bvx_top
+  import bvx_pkg::*;
+(
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+
+  // Host receive
+  input  logic                                 hrx_tvalid,
+  output logic                                 hrx_tready,
+  input  logic [HOST_W-1:0]                    hrx_tdata,
+  input  logic [HOST_BYTES-1:0]                hrx_tkeep,
+  input  logic                                 hrx_tlast,
+  input  logic [LANE_W-1:0]                    hrx_tid,
+  input  logic [HRX_USER_W-1:0]                hrx_tuser,
+
+  // Host transmit
+  output logic                                 htx_tvalid,
+  input  logic                                 htx_tready,
+  output logic [HOST_W-1:0]                    htx_tdata,
+  output logic [HOST_BYTES-1:0]                htx_tkeep,
+  output logic                                 htx_tlast,
+  output logic [LANE_W-1:0]                    htx_tdest,
+  output logic [HTX_USER_W-1:0]                htx_tuser,
+
+  // Pause per lane and class
+  output logic [PAUSE_W-1:0]                   pause_out,
+  input  logic [PAUSE_W-1:0]                   pause_in,
+
+  // Fabric links
+  output logic [NUM_LINKS-1:0][LINK_W-1:0]     link_tx_data,
+  output logic [NUM_LINKS-1:0]                 link_tx_valid,
+  input  logic [NUM_LINKS-1:0]                 link_tx_ready,
+  input  logic [NUM_LINKS-1:0][LINK_W-1:0]     link_rx_data,
+  input  logic [NUM_LINKS-1:0]                 link_rx_valid,
+  input  logic [NUM_LINKS-1:0]                 link_block_lock,
+
+  // Register port
+  input  logic [APB_ADDR_W-1:0]                paddr,
+  input  logic                                 psel,
+  input  logic                                 penable,
+  input  logic                                 pwrite,
+  input  logic [APB_DATA_W-1:0]                pwdata,
+  input  logic [APB_DATA_W/8-1:0]              pstrb,
+  output logic [APB_DATA_W-1:0]                prdata,
+  output logic                                 pready,
+  output logic                                 pslverr,
+
+  output logic                                 irq
+);
+
+  config_t                      cfg;
+  logic                         ibm_init_done;
+  logic                         eoq_init_done;
+  logic                         timer_hold;
+  logic [NUM_LINKS-1:0]         link_local_xoff;
+
+  hrx_events_t                  hrx_events;
+  ibm_events_t                  ibm_events;
+  vca_events_t                  vca_events;
+  dsp_events_t                  dsp_events;
+  lnk_events_t [NUM_LINKS-1:0]  lnk_events;
+  logic                         merge_dropped;
+  hlt_events_t                  hlt_events;
+  ero_events_t                  ero_events;
+  eoq_events_t                  eoq_events;
+  ecs_events_t                  ecs_events;
+  eps_events_t                  eps_events;
+
+  // Unit interfaces
+  bvx_table_if #(
+      .ADDR_W(FPORT_W),
+      .DATA_W($bits(port_map_t))
+  ) port_map_table (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_hrx_ibm_if host_buffer (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_enqueue_if enqueue (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_token_if token (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_service_if service (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_service_done_if service_done (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_icell_if ingress_cells (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_msg_if status_out (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_msg_if grant_out (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_msg_if grant_in (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_msg_if status_in (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_reach_if reach (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_link_tx_if link_tx[NUM_LINKS] (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_link_rx_if link_rx[NUM_LINKS] (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_msg_if link_msg[NUM_LINKS] (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_link_health_if link_health[NUM_LINKS] (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_ecell_if egress_cells (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_epacket_if egress_packets (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_egress_status_if egress_status (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_eq_read_if queue_read (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  // Registers, statistics and interrupts
+  bvx_reg u_reg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .cfg(cfg),
+      .ibm_init_done(ibm_init_done),
+      .eoq_init_done(eoq_init_done),
+      .port_map(port_map_table),
+      .hrx_events(hrx_events),
+      .ibm_events(ibm_events),
+      .vca_events(vca_events),
+      .dsp_events(dsp_events),
+      .lnk_events(lnk_events),
+      .merge_dropped(merge_dropped),
+      .hlt_events(hlt_events),
+      .ero_events(ero_events),
+      .eoq_events(eoq_events),
+      .ecs_events(ecs_events),
+      .eps_events(eps_events)
+  );
+
+  // Host receive and segmentation
+  bvx_hrx u_hrx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .tvalid(hrx_tvalid),
+      .tready(hrx_tready),
+      .tdata(hrx_tdata),
+      .tkeep(hrx_tkeep),
+      .tlast(hrx_tlast),
+      .tid(hrx_tid),
+      .tuser(hrx_tuser),
+      .port_map(port_map_table),
+      .buffer(host_buffer),
+      .events(hrx_events)
+  );
+
+  // Ingress buffer manager
+  bvx_ibm u_ibm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .host(host_buffer),
+      .enqueue(enqueue),
+      .service(service),
+      .service_done(service_done),
+      .cells(ingress_cells),
+      .pause_out(pause_out),
+      .init_done(ibm_init_done),
+      .events(ibm_events)
+  );
+
+  // VOQ credit accounting
+  bvx_vca u_vca (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .enqueue(enqueue),
+      .service_done(service_done),
+      .token(token),
+      .grant_in(grant_in),
+      .status_out(status_out),
+      .events(vca_events)
+  );
+
+  // Ingress dispatcher and sprayer
+  bvx_dsp u_dsp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .token(token),
+      .service(service),
+      .service_done(service_done),
+      .cells(ingress_cells),
+      .status_in(status_out),
+      .grant_in(grant_out),
+      .reach(reach),
+      .link_tx(link_tx),
+      .events(dsp_events)
+  );
+
+  // Fabric links
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    bvx_lnk #(
+        .LINK_INDEX(link)
+    ) u_lnk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .cfg(cfg),
+        .pcs_tx_data(link_tx_data[link]),
+        .pcs_tx_valid(link_tx_valid[link]),
+        .pcs_tx_ready(link_tx_ready[link]),
+        .pcs_rx_data(link_rx_data[link]),
+        .pcs_rx_valid(link_rx_valid[link]),
+        .pcs_block_lock(link_block_lock[link]),
+        .tx(link_tx[link]),
+        .rx(link_rx[link]),
+        .msg_out(link_msg[link]),
+        .health(link_health[link]),
+        .events(lnk_events[link])
+    );
+
+    assign link_local_xoff[link] = link_health[link].local_xoff;
+  end
+
+  // Received control messages
+  bvx_msg_merge u_msg_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_msg(link_msg),
+      .grant_out(grant_in),
+      .status_out(status_in),
+      .dropped(merge_dropped)
+  );
+
+  // Link and plane health monitor
+  bvx_hlt u_hlt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .link(link_health),
+      .reach(reach),
+      .events(hlt_events)
+  );
+
+  // Egress shared-buffer output queues
+  bvx_eoq u_eoq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .link_rx(link_rx),
+      .cells(egress_cells),
+      .packets(egress_packets),
+      .status(egress_status),
+      .host(queue_read),
+      .init_done(eoq_init_done),
+      .events(eoq_events)
+  );
+
+  // Hold reorder timers while the adapter itself holds cells back
+  assign timer_hold = egress_status.admission_stall || (link_local_xoff != '0);
+
+  // Egress reorder and reassembly
+  bvx_ero u_ero (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .timer_hold(timer_hold),
+      .cells(egress_cells),
+      .packets(egress_packets),
+      .status(egress_status),
+      .events(ero_events)
+  );
+
+  // Egress credit scheduler
+  bvx_ecs u_ecs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .status_in(status_in),
+      .grant_out(grant_out),
+      .status(egress_status),
+      .link_rx_busy(link_local_xoff),
+      .events(ecs_events)
+  );
+
+  // Egress port scheduler and host transmit
+  bvx_eps u_eps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .queues(queue_read),
+      .tvalid(htx_tvalid),
+      .tready(htx_tready),
+      .tdata(htx_tdata),
+      .tkeep(htx_tkeep),
+      .tlast(htx_tlast),
+      .tdest(htx_tdest),
+      .tuser(htx_tuser),
+      .pause_in(pause_in),
+      .events(eps_events)
+  );
+
+endmodule
