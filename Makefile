@@ -1,0 +1,52 @@
+# Beaverton-XBAR build and test
+
+BUILD     ?= build
+RTL_F     := rtl/bvx_top.f
+CHECK_F   := rtl/bvx_checkers.f
+TOP       := bvx_top
+VERILATOR ?= verilator
+JOBS      ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+          --x-assign unique --x-initial unique -O2 -j $(JOBS) \
+          -CFLAGS "-O2 -std=c11" -LDFLAGS "-lz"
+
+UNITS := $(notdir $(wildcard dv/unit/*))
+
+.PHONY: all lint test elab model unit top-test clean $(addprefix unit-,$(UNITS))
+
+all: lint test elab
+
+# Lint every shipped build with Verilator and slang
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(CHECK_F) rtl/verilator_waivers.vlt --top-module $(TOP)
+	slang -f $(RTL_F) -f $(CHECK_F) --top $(TOP) -Wextra -Werror=unused
+
+# Elaborate with Yosys and reject latches, loops and driver faults
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	syn/check_elab.sh $(BUILD)/elab/yosys.log
+
+# Unit testbenches, then top-level tests
+test: unit top-test
+
+unit: $(addprefix unit-,$(UNITS))
+
+$(addprefix unit-,$(UNITS)): unit-%:
+	@echo "== unit $*"
+	rm -rf $(BUILD)/unit/$*
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$* -f rtl/common.f -f dv/unit/$*/files.f \
+	  --top-module tb_$* -o tb_$* > $(BUILD)/unit-$*.build.log 2>&1 || (tail -40 $(BUILD)/unit-$*.build.log; exit 1)
+	dv/check_result.sh $(BUILD)/unit/$*/tb_$* +verilator+rand+reset+2
+
+top-test:
+	$(MAKE) -f dv/top.mk BUILD=$(BUILD)
+
+# Protocol models, outside CI
+model:
+	dv/model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

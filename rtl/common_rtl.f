@@ -1,0 +1,20 @@
+rtl/common/bvx_pkg.sv
+rtl/common/bvx_hrx_ibm_if.sv
+rtl/common/bvx_enqueue_if.sv
+rtl/common/bvx_token_if.sv
+rtl/common/bvx_service_if.sv
+rtl/common/bvx_service_done_if.sv
+rtl/common/bvx_icell_if.sv
+rtl/common/bvx_msg_if.sv
+rtl/common/bvx_link_tx_if.sv
+rtl/common/bvx_link_rx_if.sv
+rtl/common/bvx_link_health_if.sv
+rtl/common/bvx_reach_if.sv
+rtl/common/bvx_ecell_if.sv
+rtl/common/bvx_epacket_if.sv
+rtl/common/bvx_egress_status_if.sv
+rtl/common/bvx_eq_read_if.sv
+rtl/common/bvx_table_if.sv
+rtl/common/bvx_ram_1r1w.sv
+rtl/common/bvx_fifo.sv
+rtl/common/bvx_rr_arbiter.sv

@@ -1,0 +1,1 @@
+rtl/reg/bvx_reg.sv
