@@ -1,0 +1,351 @@
+Credit and reorder protocol
+===========================
+
+Unicast traffic from a source adapter to a destination adapter is governed by
+credits that the destination grants, by a reservation in the destination's
+cell buffer that covers every cell the source may send, and by a reorder
+context per source that restores sequence order across the planes. This
+chapter gives the rules exactly as the VOQ credit accounting, the credit
+scheduler and the reorder unit implement them. The field layout of each
+message is in the interface specification. This chapter says what the fields
+mean and what each side does with them.
+
+Throughout, a VOQ is the queue of one source adapter for one global destination
+port and class, and a flow is the matching entry at the destination adapter
+(local port, class and source). Every rule below is per VOQ and flow unless it
+says otherwise.
+
+Running totals
+--------------
+
+Flow status and grant messages carry running totals modulo 2^24 rather than
+increments. A duplicate, reordered or lost message therefore never corrupts the
+state at the receiver: a duplicate or an older message changes nothing, and
+the next message repairs a lost one.
+
+Total ``a`` is ahead of total ``b`` when ``(a - b) mod 2^24`` lies between 1
+and 2^23 - 1. This is the ``total_ahead`` function of the package. A receiver
+keeps, for each field, the value that is ahead, so each field only moves
+forward. Every pair of totals that the rules compare must stay within 2^23 of
+each other. A VOQ holds at most the 4 MiB ingress buffer (2^22 bytes), so this
+holds for every field and for every sum used below.
+
+The totals restart at zero only through the restart handshake.
+
+Source side
+-----------
+
+Totals kept per VOQ
+~~~~~~~~~~~~~~~~~~~
+
+The credit accounting keeps these totals per VOQ. Each is written by one side
+of the split tables.
+
+==================  ==============================================================
+Total               Meaning
+==================  ==============================================================
+queued bytes        payload bytes of every packet appended to the VOQ
+queued cells        cells of every packet appended to the VOQ
+dequeued bytes      payload bytes of every packet whose first cell the dispatcher
+                    has taken
+dequeued cells      cells of the same packets
+sent bytes          payload bytes of every packet whose last cell has been
+                    dispatched
+aged bytes          credit given up by aging, plus credit lost to the clamp
+granted bytes       the granted total of the newest grant message
+granted cells       the echoed queued-cells total of the newest grant message
+==================  ==============================================================
+
+The balance of a VOQ is granted bytes minus dequeued bytes minus aged bytes.
+A whole packet is charged when its first cell is dispatched. The sent total,
+which is what flow status reports, only includes a packet once its last cell
+has left. This split is deliberate: a destination that sees a sent total must
+be able to wait for every cell of it, and cells that the dispatcher has not
+yet taken must not be counted as in flight.
+
+Eligibility
+~~~~~~~~~~~
+
+A VOQ may start its head packet when all of these hold:
+
+* the balance is positive;
+* the head packet's cells are covered by the granted cells total, that is,
+  dequeued cells plus the head packet's cells is not ahead of granted cells.
+
+The packet is then sent whole, back to back unless a higher class preempts it,
+even if the balance goes negative. The balance therefore stays above minus one
+maximum packet. The second condition lets the source spend credit only on
+packets the destination had seen reported when it issued the grant, which is
+what allows the destination to cap a flow's reservation at the reported cells.
+
+Aging and clamp
+~~~~~~~~~~~~~~~
+
+A VOQ that is empty, has no packet in progress and has a positive balance for
+the aging time gives the balance up: the aged total grows by the balance and
+the balance becomes zero. When a grant raises the balance above the balance
+limit (at least one maximum packet plus one credit), the excess is added to
+the aged total at once and counted as clamped credit. Both events send flow
+status.
+
+Flow-status triggers
+~~~~~~~~~~~~~~~~~~~~
+
+The VOQ is needy while queued bytes plus aged bytes is ahead of granted bytes.
+It waits for an echo while its balance is positive and its head packet is not
+covered by granted cells. Flow status carries one snapshot of queued bytes,
+queued cells, sent bytes and aged bytes. Where the tables are read in
+different cycles, sent bytes and queued totals must be read no earlier than
+aged bytes. A VOQ sends flow status on each of these events:
+
+=========================  ==================================================
+Event                      Condition
+=========================  ==================================================
+need appears               an append makes the VOQ needy
+need grows                 an append while needy raises queued bytes by the
+                           status step or more since the last flow status
+append under credit        an append while the balance is positive
+aged or clamped            aging or the clamp raises the aged total
+credit used                the last cell of a packet leaves with the balance
+                           at zero or below
+refresh                    a walker visit at least the refresh time after the
+                           last flow status, while the VOQ is needy or waits
+                           for an echo
+poll answer                a grant message that advances neither granted total
+                           arrives while the balance is at zero or below and
+                           no packet is in progress
+=========================  ==================================================
+
+Grant messages at the source
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A grant message carries the granted bytes total and the queued-cells total that
+the destination had seen when it issued the message (the echo). The source
+takes each total that is ahead of its own. A grant message that advances
+neither total is a duplicate, a stale message or a poll. It is counted and
+changes no state, and it is answered with flow status under the poll-answer
+rule above.
+
+Destination side
+----------------
+
+Flow table
+~~~~~~~~~~
+
+The credit scheduler keeps these fields per flow.
+
+==================  ==============================================================
+Field               Meaning
+==================  ==============================================================
+queued bytes        newest reported total
+queued cells        newest reported total
+sent bytes          newest reported total
+aged bytes          newest reported total
+granted bytes       total granted so far
+echo cells          queued cells sent in the newest grant message
+arrived bytes       payload bytes of cells accepted by reorder
+arrived cells       cells accepted by reorder
+written-off bytes   bytes given up as lost by the write-off
+open                the flow holds a reservation
+credit slots        slots still allowed by the credit of this opening
+grants              grants issued in this opening, for the quota
+write-off mark      the sent total and the time at which a shortfall was seen
+==================  ==============================================================
+
+Duplicate and late cells that reorder drops do not count as arrived.
+
+Flow status at the destination
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The destination takes each of the four totals that is ahead of the stored one
+and keeps the rest. An older or repeated flow status therefore changes
+nothing and is counted as stale. After applying a flow status, the
+destination answers it with a grant message carrying its current totals when
+sent bytes plus aged bytes is behind granted bytes, because the source may be
+missing a grant. If the flow is open and queued cells is ahead of echo cells,
+the echo is first raised to queued cells under the reservation rule below.
+
+Active flows and grants
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A flow is active while reported queued bytes plus reported aged bytes is ahead
+of granted bytes. Adding the aged total means that credit the source aged or
+clamped is granted again, so a packet that arrives after its credit aged is
+never stranded.
+
+The scheduler chooses among active flows. A grant adds one credit to granted
+bytes, sets echo cells to reported queued cells, and is sent as a grant
+message. A closed flow that receives a grant opens. An open flow that has
+received the flow quota of grants in this opening gets no further grant while
+another flow waits, until it closes.
+
+Reservation
+~~~~~~~~~~~
+
+Every open flow holds a reservation in slots. Write ``M`` for the slots of one
+maximum packet (the packet limit divided by the cell size, rounded up) and
+``K`` for the credit size divided by 64, the smallest packet. A packet of ``b``
+bytes never takes more than ``b / 64`` slots, so one credit can never bring
+more than ``K`` cells.
+
+* When a flow opens, its credit slots are set to ``M``.
+* Each grant adds ``K`` to its credit slots.
+* Each accepted cell takes one slot from its credit slots and moves it into
+  the buffer occupancy.
+* The reservation of the flow is the smaller of its credit slots and echo
+  cells minus arrived cells.
+
+Both terms bound the cells that may still arrive. The first counts the whole
+packet that the last positive balance may start, plus ``K`` cells per credit.
+The second holds because a source only sends cells that an echo covered.
+
+A grant, or a raise of the echo, may only be issued if buffer occupancy plus
+the sum of all reservations, after the change, stays within the buffer. The
+throttling thresholds are applied on top of this bound. Accepting a cell never
+changes occupancy plus reservations.
+
+Closing a flow and write-off
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An open flow closes, and its reservation is released, when both hold:
+
+* reported sent bytes plus reported aged bytes is not behind granted bytes,
+  so the source holds no unused credit and has no packet in progress;
+* arrived bytes plus written-off bytes is not behind reported sent bytes, so
+  nothing that was sent is still on its way.
+
+A flow whose source has spent its credit is therefore kept open, with its
+reservation, until its last packet has arrived or been written off.
+
+The write-off stops a lost cell from holding a flow open. When the walker
+visits an open flow whose reported sent total is ahead of arrived plus
+written-off bytes, and the flow has no write-off mark, it records the reported
+sent total and the time. At a later visit at least the write-off time after
+the mark, it raises written-off bytes so that arrived plus written-off bytes
+reaches the recorded total (if it is not there already) and clears the mark.
+Bytes reported after the mark are not written off. The write-off time must be
+at least the skew timeout and stops counting whenever the reorder timers stop.
+
+Grant messages from the destination
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ===================================================
+Cause                  Content
+=====================  ===================================================
+grant                  new granted bytes and echo cells
+flow-status answer     current totals, after raising the echo if allowed
+poll                   current totals, sent by the walker at the refresh
+                       time for an open flow whose reported sent plus aged
+                       bytes is behind granted bytes
+=====================  ===================================================
+
+The poll recovers a lost final flow status. The source answers it only once
+its credit is spent, so a poll never starts an exchange that repeats at
+message rate.
+
+Restart
+-------
+
+Each adapter has a restart number that software advances by one at every
+reset. Data cells and control messages between two adapters carry the pair's
+epoch: the sender's restart number and the receiver's restart number as the
+sender knows it. A receiver drops, before any other check, a cell or message
+whose epoch does not match its own view of the pair, and counts it.
+
+A restart message carries the sender's number, the number it holds for the
+receiver (if any), and an answer flag. An adapter whose handshake with a peer
+is incomplete sends a restart message that is not an answer to the peer at
+each refresh time, and sends that peer nothing else.
+
+* A restart message whose number is ahead of the recorded number for the
+  peer (modulo 256, half range), or that arrives while no number is recorded,
+  is new. The receiver resets all its state for that peer (the sequence
+  counter toward it, the totals of the VOQs toward it, its flows from it with
+  their reservations, and its reorder contexts from it), records the number,
+  and marks its own handshake with the peer incomplete. A VOQ keeps its
+  packets and restarts its totals as if they had just been appended.
+* A restart message whose number is behind the recorded number is stale and is
+  dropped.
+* Every restart message that is not an answer is answered with a restart
+  message that is one.
+* The handshake with a peer completes when the adapter holds the peer's number
+  and has received a restart message from the peer that carries its own
+  number.
+
+Reorder contexts from the peer restart unsynchronized. Because cells of an
+earlier epoch are dropped before reorder, the cell that rebases a context
+comes from the new epoch.
+
+Reorder release
+---------------
+
+Context state
+~~~~~~~~~~~~~
+
+A reorder context holds a synchronized flag, the release point (the next
+sequence number that may leave), a window of ``W`` entries indexed by sequence
+number modulo ``W``, a valid bit and an arrival stamp per entry, and an
+overrun target. Cells below the release point have left or been skipped.
+Waiting cells lie in the window, between the release point and the release
+point plus ``W - 1``.
+
+Arriving cells
+~~~~~~~~~~~~~~
+
+For an arriving cell with sequence number ``s`` on a synchronized context, let
+``d = (s - release point) mod 2^16``.
+
+===================  ========================================================
+Case                 Action
+===================  ========================================================
+``d < W``            store the cell, or drop it as a duplicate if the entry
+                     is valid
+``W <= d < 2^15``    window overrun, handled as below
+``d >= 2^15``        late, drop and count
+===================  ========================================================
+
+An unsynchronized context rebases on its next cell: the release point becomes
+``s - (W - 1)``, the context becomes synchronized and the cell is stored in the
+last entry of the window. The cell then waits the skew timeout like any cell
+behind a gap, so a lower-numbered cell of the same source still in a slower
+plane is stored and released first.
+
+On a window overrun the overrun target becomes ``s - (W - 1)`` and is counted.
+The cell waits at the input of the context, and the arrival stage stalls,
+until every waiting cell below the target has been released and the release
+point has reached the target. The cell is then stored.
+
+Release
+~~~~~~~
+
+The lowest waiting cell leaves when one of these holds:
+
+* its sequence number equals the release point;
+* it has waited the skew timeout since its own arrival;
+* it lies below the overrun target.
+
+The release point then becomes its sequence number plus one, and the numbers
+it skipped are counted. At most one cell leaves a context per cycle. When no
+cell waits below the overrun target, the release point moves to the target.
+
+Timers
+~~~~~~
+
+The arrival stamp is taken from a clock that stops while egress admission
+stalls or link flow control toward any plane is asserted. A cell has waited
+the skew timeout when that clock has advanced by the skew timeout since its
+stamp. The window overrun stall does not stop the clock.
+
+Order of operations in a cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Within one cycle, on one context:
+
+1. The release stage looks at the window as it stood at the end of the previous
+   cycle and releases at most one cell under the release rule.
+2. The arrival stage classifies the arriving cell against the release point as
+   updated by step 1, and stores it. This is a bypass: a cell skipped in step 1
+   must be seen as late in step 2.
+3. The timer clock advances unless it is stopped.
+
+A cell stored in a cycle cannot leave before the next cycle.
