@@ -1,0 +1,917 @@
+Beaverton-XBAR interface specification
+======================================
+
+Beaverton-XBAR connects the packet processor of a line card to a cell fabric of eight
+independent planes. Host packets arrive on a 1,024-bit AXI4-Stream port, are carved into
+cells, wait in virtual output queues until the destination adapter grants credit, and
+leave over up to sixteen 128-bit fabric links. Cells from the fabric are reordered per
+source, reassembled and sent to the host on a second AXI4-Stream port. This document
+gives everything that is visible at the ports and registers. The credit protocol between
+adapters is described in the companion document *Beaverton-XBAR credit protocol*.
+
+Clock, reset and initialization
+-------------------------------
+
+The block has one clock, ``clk``, at 533 MHz, and one synchronous active-low reset,
+``rst_n``. Every port is synchronous to ``clk``. There is a single clock domain, so a
+reset always resets the whole block.
+
+While ``rst_n`` is low and for exactly 16,400 cycles after it goes high (the
+initialization time), the block fills its free lists and no port accepts a transfer.
+Count the first rising edge at which ``rst_n`` is sampled high as cycle 0. From cycle
+16,400 on, every port operates normally. During reset and initialization the ports
+behave as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Behavior during reset and initialization
+   * - Host receive
+     - ``hrx_tready`` is low.
+   * - Host transmit
+     - ``htx_tvalid`` is low.
+   * - Pause out
+     - All bits are low.
+   * - Link transmit
+     - ``link_tx_valid`` is low.
+   * - Link receive
+     - Beats are discarded and not counted.
+   * - APB
+     - Every access completes in its access phase with ``pslverr`` high, ``prdata`` zero
+       and no effect.
+   * - Interrupt
+     - ``irq`` is low.
+
+Every register returns to its reset value, every counter to zero, and all traffic held
+in the block is lost. A reset of this adapter while its peers keep running is seen by
+the peers through the restart procedure of the credit protocol document.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 533 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``hrx_tvalid``
+     - in
+     - 1
+     - Host receive beat valid
+   * - ``hrx_tready``
+     - out
+     - 1
+     - Host receive beat accepted
+   * - ``hrx_tdata``
+     - in
+     - 1,024
+     - Packet data, byte i in bits [8i+7:8i]
+   * - ``hrx_tkeep``
+     - in
+     - 128
+     - Byte valid
+   * - ``hrx_tlast``
+     - in
+     - 1
+     - Last beat of a packet
+   * - ``hrx_tid``
+     - in
+     - 3
+     - First lane of the source port
+   * - ``hrx_tuser``
+     - in
+     - 32
+     - Receive sideband, see below
+   * - ``htx_tvalid``
+     - out
+     - 1
+     - Host transmit beat valid
+   * - ``htx_tready``
+     - in
+     - 1
+     - Host transmit beat accepted
+   * - ``htx_tdata``
+     - out
+     - 1,024
+     - Packet data
+   * - ``htx_tkeep``
+     - out
+     - 128
+     - Byte valid
+   * - ``htx_tlast``
+     - out
+     - 1
+     - Last beat of a packet
+   * - ``htx_tdest``
+     - out
+     - 3
+     - First lane of the local destination port
+   * - ``htx_tuser``
+     - out
+     - 16
+     - Transmit sideband, see below
+   * - ``pause_out``
+     - out
+     - 64
+     - Pause request to the packet processor, bit lane x 8 + class
+   * - ``pause_in``
+     - in
+     - 64
+     - Pause from the packet processor, bit lane x 8 + class
+   * - ``link_tx_data``
+     - out
+     - 16 x 128
+     - Link transmit beat, link l in bits [128l+127:128l]
+   * - ``link_tx_valid``
+     - out
+     - 16
+     - Link transmit beat valid
+   * - ``link_tx_ready``
+     - in
+     - 16
+     - PCS takes the beat
+   * - ``link_rx_data``
+     - in
+     - 16 x 128
+     - Link receive beat
+   * - ``link_rx_valid``
+     - in
+     - 16
+     - Link receive beat valid, always taken
+   * - ``link_block_lock``
+     - in
+     - 16
+     - PCS block lock
+   * - ``paddr``
+     - in
+     - 16
+     - APB byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB write strobes, must be all ones
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``pready``
+     - out
+     - 1
+     - Always high, every access completes in its access phase
+   * - ``pslverr``
+     - out
+     - 1
+     - Access refused, see the register section
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt
+
+Host ports and lanes
+--------------------
+
+The host side is built from eight 50G lanes. A local port is an aligned group of 1, 2,
+4 or 8 lanes and is named by its first lane. The grouping is set by the ``BREAKOUT``
+register as a tree of seven split bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - When set
+   * - 0
+     - Lanes 0-7 form two groups, 0-3 and 4-7. When clear, lanes 0-7 are one port.
+   * - 1
+     - Lanes 0-3 form two groups, 0-1 and 2-3 (only when bit 0 is set).
+   * - 2
+     - Lanes 4-7 form two groups, 4-5 and 6-7 (only when bit 0 is set).
+   * - 3 to 6
+     - Lane pair 2(b-3), 2(b-3)+1 forms two single-lane ports (only when the bit above
+       it, 1 for pairs 0 and 1 and 2 for pairs 2 and 3, is set).
+
+For example ``BREAKOUT`` = 0x00 is 1x400G, 0x01 is 2x200G, 0x07 is 4x100G, 0x7f is
+8x50G, and 0x03 gives one 200G port (lane 0), one 100G port (lane 4) and one 100G port
+(lane 6). A port carries traffic only while its first lane is set in ``LANE_ENABLE``.
+
+Host receive
+~~~~~~~~~~~~
+
+Each beat belongs to the port named by ``hrx_tid``, which must be the first lane of an
+enabled port. Beats of different ports may interleave at any beat boundary. The beats
+of one port form its packets in order. Every beat but the last of a packet has
+``hrx_tkeep`` all ones, and the last beat has a contiguous run of ones from bit 0.
+
+The sideband is taken from the first beat of a packet, except the error flag, which is
+taken from the last beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``hrx_tuser`` bits
+     - Field
+     - Meaning
+   * - [8:0]
+     - dst_port
+     - Global fabric port, 0 to 511, looked up in the port map
+   * - [11:9]
+     - class
+     - Traffic class, below ``NUM_CLASSES``
+   * - [12]
+     - multicast
+     - Multicast packet, served in a later release and dropped as a bad group now
+   * - [24:13]
+     - mc_group
+     - Multicast group
+   * - [25]
+     - error
+     - On the last beat, the packet is bad and is dropped
+   * - [31:26]
+     - reserved
+     - Zero
+
+A packet is accepted for transport when its length is 64 to 9,216 bytes and no more
+than ``MAX_PACKET``, its port-map entry is valid, its class is below ``NUM_CLASSES``,
+its ``hrx_tkeep`` follows the rule above and its error flag is clear. Any other packet is
+dropped whole and counted by reason, and a packet that finds no free cell slot is
+dropped and counted as a buffer drop. ``hrx_tready`` is low only during reset and
+initialization and while the buffer manager cannot take the beat. A new packet can
+start in every cycle.
+
+Host transmit
+~~~~~~~~~~~~~
+
+Packets leave on ``htx_*`` with the same beat rules. ``htx_tdest`` names the first lane
+of the local port, and ports interleave beat by beat in proportion to their lane count.
+``htx_tvalid`` and the beat are held until ``htx_tready``. The sideband is constant
+over a packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``htx_tuser`` bits
+     - Field
+     - Meaning
+   * - [2:0]
+     - class
+     - Traffic class
+   * - [9:3]
+     - src_adapter
+     - Adapter that received the packet from its host
+   * - [10]
+     - multicast
+     - Multicast packet
+   * - [15:11]
+     - reserved
+     - Zero
+
+Packets of one source adapter, local port and class leave in the order in which that
+adapter received them. No other order is promised.
+
+Pause
+~~~~~
+
+Bit ``8 x lane + class`` of ``pause_in`` stops the port whose first lane is ``lane``
+from starting packets of that class. A packet already started finishes. Bit
+``8 x lane + class`` of ``pause_out`` asks the packet processor to stop sending that
+class on the port whose first lane is ``lane``. In this release ``pause_out`` stays low.
+
+Fabric links
+------------
+
+Link ``l`` connects to plane ``l / 2``, so every plane has two links. Each link is a
+128-bit ready/valid interface to a PCS. On transmit, a beat moves when ``link_tx_valid``
+and ``link_tx_ready`` are both high, and the beat is held while ``link_tx_ready`` is low.
+On receive, every beat with ``link_rx_valid`` high is taken, since the PCS has no ready.
+``link_block_lock`` low takes the link out of service.
+
+Cells
+~~~~~
+
+Byte i of a beat is bits [8i+7:8i], and bytes go on the link in increasing order. A
+cell is one header beat, zero to 16 payload beats and one trailer beat. Beats of one
+cell need not be back to back. The header gives the number of payload beats: a data
+cell carries ``ceil(length / 16)`` payload beats, and bytes past ``length`` in the last
+payload beat are zero on transmit and ignored on receive.
+
+.. list-table:: Header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [127:124]
+     - type
+     - 0 idle, 1 unicast data, 2 multicast data, 3 control, 4 reachability, others
+       unknown
+   * - [123]
+     - xoff
+     - The sender's receive buffer on this link asks the far end to stop data cells
+   * - [122:116]
+     - src_adapter
+     - Sending adapter, or the plane number in a reachability cell
+   * - [115:109]
+     - dst_adapter
+     - Receiving adapter (unicast and control cells)
+   * - [108:100]
+     - dst_port
+     - Global fabric port of a unicast cell
+   * - [99:97]
+     - dst_lane
+     - Local first lane of that port at the destination
+   * - [96:94]
+     - class
+     - Traffic class
+   * - [93:82]
+     - mc_group
+     - Multicast group of a multicast cell
+   * - [81:66]
+     - seq
+     - Cell sequence number, one counter per source and destination adapter for unicast
+       and one per source for multicast, wrapping at 2^16
+   * - [65:50]
+     - packet_seq
+     - Sequence number of the first cell of the packet
+   * - [49:43]
+     - cell_index
+     - Position of the cell in its packet, from 0
+   * - [42]
+     - first
+     - First cell of a packet
+   * - [41]
+     - last
+     - Last cell of a packet
+   * - [40:32]
+     - length
+     - Payload bytes: 1 to the cell size for data, 16 per message for control, 16 for
+       reachability, 0 for idle
+   * - [31:16]
+     - reserved
+     - Zero
+   * - [15:0]
+     - hec
+     - Header check sequence
+
+The HEC is the CRC-16 with polynomial 0x1021 and initial value 0xFFFF, without
+reflection or final inversion, over header bytes 2 to 15 in increasing order, each byte
+taken most significant bit first. The receiver finds cell boundaries by the HEC. After a
+header whose HEC fails, it hunts beat by beat for the next beat whose HEC is good, and
+discards what it passes over.
+
+The trailer beat holds the CRC-32 of the cell in bits [31:0], with zero above. The CRC is
+zlib's ``crc32`` (reflected polynomial 0xEDB88320, initial value and final inversion all
+ones) over all 16 bytes of the header beat and of every payload beat, in link order. Bit 0
+of the CRC value is bit 0 of the trailer beat.
+
+A data cell carries up to the configured cell size. Cells of a packet carry the packet's
+bytes in order, and every cell but the last is full. The last carries the remaining
+bytes. A 300-byte packet with 128-byte cells is therefore carried as cells of 128, 128
+and 44 bytes, the last with three payload beats.
+
+Worked example
+~~~~~~~~~~~~~~
+
+A unicast cell from adapter 3 to adapter 9, global port 37, lane 2, class 5, sequence
+number 0x1234 as both ``seq`` and ``packet_seq``, first and last, with 64 payload bytes
+0x00, 0x01, ... 0x3f, has the header beat 0x10312255400048d048d0064000009dc1. Its bytes
+on the link, from byte 0, are c1 9d 00 00 40 06 d0 48 d0 48 00 40 55 22 31 10, so the HEC
+is 0x9dc1. Four payload beats follow, the first carrying bytes 0x00 to 0x0f with 0x00 in
+bits [7:0]. The trailer beat is 0x35a28054 in bits [31:0]: that is ``zlib.crc32`` of the
+80 bytes of header and payload.
+
+Control cells
+~~~~~~~~~~~~~
+
+A control cell carries one to eight messages for one destination adapter, one message
+per payload beat. The header has type 3, ``src_adapter``, ``dst_adapter`` and ``length``
+= 16 x messages, and all other fields zero except ``xoff`` and ``hec``.
+
+.. list-table:: Message beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [127:124]
+     - type
+     - 1 grant, 2 flow status, 3 multicast pause, 4 restart, 0 and others ignored
+   * - [123:115]
+     - port
+     - Global fabric port of the flow
+   * - [114:112]
+     - class
+     - Class of the flow
+   * - [111:88]
+     - total0
+     - Grant: bytes granted. Flow status: bytes queued.
+   * - [87:64]
+     - total1
+     - Flow status: cells queued
+   * - [63:40]
+     - total2
+     - Flow status: bytes sent
+   * - [39:16]
+     - total3
+     - Flow status: bytes aged or clamped
+   * - [15:0]
+     - reserved
+     - Flow status: bits [2:0] give the destination lane of the port. Zero otherwise.
+
+Every total is a running count modulo 2^24 since the flow's last restart. A total
+counts only when it is ahead of the stored one by less than half the range, so a
+duplicated, stale or reordered message has no effect. The meaning of each total and the
+rules for sending messages are given in the credit protocol document. Multicast pause
+and restart messages are reserved for a later release and are ignored.
+
+Idle and reachability cells
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link that has sent no cell for ``LNK_IDLE_INTERVAL`` cycles sends an idle cell (type 0,
+length 0, header and trailer only), so the far end sees the current ``xoff`` and knows
+the link is alive. A plane sends a reachability cell (type 4) on each of its links: the
+header carries the plane number in ``src_adapter`` and length 16, and the single payload
+beat is a bitmap in which bit a is set when the plane reaches adapter a.
+
+Link flow control
+~~~~~~~~~~~~~~~~~
+
+Every header carries ``xoff``. When the adapter sets it, the plane must stop sending
+data cells on that link within 64 beats of the header's trailer, and may keep sending
+control, idle and reachability cells. When the plane sets it, the adapter sends no new
+data cell on that link until a header arrives with ``xoff`` clear, and keeps sending
+control and idle cells.
+
+Cell acceptance
+~~~~~~~~~~~~~~~
+
+A received cell is used when its HEC and CRC are good, its type is known and, for
+unicast and control cells, ``dst_adapter`` equals ``ADAPTER_ID``. Every other cell is
+dropped and counted on its link.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte addresses. Writes need ``pstrb`` all
+ones. A read of an unused address returns zero, and a write to it or to a read-only
+register has no effect. Neither sets ``pslverr``, which is only set during reset and
+initialization. Fields not listed read as zero.
+
+.. list-table:: Configuration
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x42565801
+     - Block identifier and version
+   * - 0x0004
+     - ``STATUS``
+     - RO
+     - 0x00000001
+     - [0] initialization done (reads 1 whenever an access succeeds)
+   * - 0x0008
+     - ``ADAPTER``
+     - RW
+     - 0x00000000
+     - [6:0] ``ADAPTER_ID``, [15:8] ``RESTART_NUMBER``
+   * - 0x0010
+     - ``CELL_CONFIG``
+     - RW
+     - 0x24000086
+     - [1:0] cell size (0: 128, 1: 192, 2: 256 bytes), [3:2] credit size (0: 512,
+       1: 1,024, 2: 2,048, 3: 4,096 bytes), [7:4] ``NUM_CLASSES`` (1 to 8), [29:16]
+       ``MAX_PACKET`` in bytes (64 to 9,216)
+   * - 0x0014
+     - ``BREAKOUT``
+     - RW
+     - 0x00000000
+     - [6:0] split tree, [15:8] ``LANE_ENABLE``
+   * - 0x0018
+     - ``LOSSLESS``
+     - RW
+     - 0x00000000
+     - [7:0] lossless classes
+   * - 0x001C
+     - ``LINK_ENABLE``
+     - RW
+     - 0x00000000
+     - [15:0] link enable, [23:16] plane enable
+   * - 0x0020 to 0x002C
+     - ``ACTIVE_ADAPTERS0`` to ``3``
+     - RW
+     - 0x00000000
+     - Bit b of register r: adapter 32r + b is active
+   * - 0x0030
+     - ``ING_SCHED``
+     - RW
+     - 0x10010100
+     - [7:0] strict classes, [15:8] unicast weight, [23:16] multicast weight, [31:24]
+       burst in packets per service (1 to 255)
+   * - 0x0034, 0x0038
+     - ``ING_CLASS_WEIGHT0``, ``1``
+     - RW
+     - 0x01010101
+     - Ingress WRR weight of class 4r + k in bits [8k+7:8k]
+   * - 0x003C
+     - ``ING_ADMIT``
+     - RW
+     - 0x00000012
+     - [3:0] VOQ threshold shift, [7:4] class threshold shift (later release)
+   * - 0x0040
+     - ``ING_XOFF``
+     - RW
+     - 0x28003000
+     - [14:0] pause XOFF level in slots, [30:16] XON level (later release)
+   * - 0x0048
+     - ``VCA_LIMIT``
+     - RW
+     - 0x00004000
+     - [20:0] VOQ balance limit in bytes
+   * - 0x004C
+     - ``VCA_STEP``
+     - RW
+     - 0x00000400
+     - [15:0] flow-status step in bytes
+   * - 0x0050
+     - ``VCA_TIMERS``
+     - RW
+     - 0x20001000
+     - [15:0] aging time, [31:16] refresh period, both in cycles
+   * - 0x0054
+     - ``LNK_CONFIG``
+     - RW
+     - 0x00080100
+     - [11:0] ``LNK_IDLE_INTERVAL`` in cycles, [21:16] control packing wait in cycles
+   * - 0x0058
+     - ``LNK_XOFF``
+     - RW
+     - 0x00000C08
+     - [7:0] receive-buffer XOFF level, [15:8] XON level, in free cells
+   * - 0x005C
+     - ``HLT_REACH_TIMEOUT``
+     - RW
+     - 0x00010000
+     - [19:0] cycles without a reachability cell before a link is taken out
+   * - 0x0060
+     - ``HLT_RETURN_HOLD``
+     - RW
+     - 0x00000400
+     - [19:0] cycles of lock and clean reception before a link returns
+   * - 0x0064
+     - ``ERO_SKEW``
+     - RW
+     - 0x00000800
+     - [15:0] skew timeout in cycles
+   * - 0x0068
+     - ``ERO_REASSEMBLY``
+     - RW
+     - 0x00010000
+     - [19:0] reassembly timeout in cycles (later release)
+   * - 0x006C
+     - ``ECS_SCHED``
+     - RW
+     - 0x04000000
+     - [7:0] strict ports, [15:8] strict classes, [27:16] source quantum in bytes
+   * - 0x0070 to 0x007C
+     - ``ECS_PORT_QUANTUM0`` to ``3``
+     - RW
+     - 0x04000400
+     - Quantum of lane 2r in [11:0] and of lane 2r + 1 in [27:16], bytes
+   * - 0x0080 to 0x008C
+     - ``ECS_CLASS_QUANTUM0`` to ``3``
+     - RW
+     - 0x04000400
+     - Quantum of class 2r in [11:0] and of class 2r + 1 in [27:16], bytes
+   * - 0x0090
+     - ``ECS_FLOW_QUOTA``
+     - RW
+     - 0x00004000
+     - [15:0] bytes an open flow may take while others wait
+   * - 0x0094
+     - ``ECS_QUEUE_THRESHOLD``
+     - RW
+     - 0x00000800
+     - [13:0] output-queue threshold in slots
+   * - 0x0098
+     - ``ECS_SLOW_THRESHOLD``
+     - RW
+     - 0x00001800
+     - [13:0] global slow threshold in slots
+   * - 0x009C
+     - ``ECS_STOP_THRESHOLD``
+     - RW
+     - 0x00001E00
+     - [13:0] global stop threshold in slots
+   * - 0x00A0
+     - ``ECS_OVERSPEED``
+     - RW
+     - 0x00000010
+     - [7:0] port shaper overspeed in sixteenths (later release)
+   * - 0x00A4
+     - ``EPS_STRICT``
+     - RW
+     - 0x00000000
+     - [7:0] strict classes at host transmit
+   * - 0x00A8, 0x00AC
+     - ``EPS_CLASS_WEIGHT0``, ``1``
+     - RW
+     - 0x01010101
+     - Host transmit WRR weight of class 4r + k in bits [8k+7:8k]
+   * - 0x00C0
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x00000000
+     - [0] link down, [1] link up, [2] host packet dropped, [3] egress packet dropped
+   * - 0x00C4
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x00000000
+     - Enable of each ``IRQ_STATUS`` bit
+
+``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. An event
+in the same cycle as a write of one to its status bit leaves the bit set.
+
+Port map
+~~~~~~~~
+
+The port map has 512 entries at 0x2000 + 4 x port. Each entry is read-write with reset
+value zero: [10] valid, [9:3] destination adapter, [2:0] first lane of the port at that
+adapter. A host packet takes its entry on its first beat. A write whose access phase is
+in cycle t is seen by first beats in cycle t + 2 and later, and earlier first beats use
+the old entry.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits, read only, start at zero at reset, count every event and wrap.
+Read differences to get rates. A read in the cycle of an event returns the value before
+that event.
+
+.. list-table:: Global counters at 0x1000 + 4 x index
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``HRX_PACKETS``
+     - Host packets received, good or bad
+   * - 1
+     - ``HRX_DROP_LENGTH``
+     - Packets dropped for length or ``hrx_tkeep``
+   * - 2
+     - ``HRX_DROP_PORT``
+     - Packets dropped for an invalid port-map entry or a disabled source lane
+   * - 3
+     - ``HRX_DROP_CLASS``
+     - Packets dropped for a class at or above ``NUM_CLASSES``
+   * - 4
+     - ``HRX_DROP_GROUP``
+     - Packets dropped for a bad multicast group, and every multicast packet in this
+       release
+   * - 5
+     - ``HRX_DROP_ERROR``
+     - Packets dropped for the error flag
+   * - 6
+     - ``HRX_DROP_BUFFER``
+     - Packets dropped for lack of a free cell slot
+   * - 7
+     - ``IBM_ENQUEUED``
+     - Packets appended to a queue
+   * - 8
+     - ``IBM_DISCARDED``
+     - Packets discarded as a chain
+   * - 9
+     - ``VCA_GRANTS``
+     - Grant messages received
+   * - 10
+     - ``VCA_GRANTS_STALE``
+     - Grant messages with no effect
+   * - 11
+     - ``VCA_CLAMPED``
+     - Grants clamped at the balance limit
+   * - 12
+     - ``VCA_STATUS``
+     - Flow-status messages sent
+   * - 13
+     - ``DSP_CELLS``
+     - Data cells sent to the links
+   * - 14
+     - ``DSP_PACKETS``
+     - Packets sent to the links
+   * - 15
+     - ``DSP_MESSAGES``
+     - Control messages sent to the links
+   * - 16
+     - ``MSG_DROPPED``
+     - Received messages of a type not handled
+   * - 17
+     - ``ERO_LATE``
+     - Cells dropped below the release point
+   * - 18
+     - ``ERO_SKIPPED``
+     - Sequence numbers skipped as lost
+   * - 19
+     - ``ERO_PACKET_DROPS``
+     - Packets dropped for a missing or mismatched cell
+   * - 20
+     - ``ERO_OVERRUNS``
+     - Window overruns
+   * - 21
+     - ``EOQ_CELLS``
+     - Cells admitted to the egress buffer
+   * - 22
+     - ``EOQ_PACKETS``
+     - Packets appended to an output queue
+   * - 23
+     - ``EOQ_STALLS``
+     - Cycles in which admission stalled for lack of a slot
+   * - 24
+     - ``ECS_GRANTS``
+     - Grants sent
+   * - 25
+     - ``ECS_STATUS``
+     - Flow-status messages received
+   * - 26
+     - ``ECS_STATUS_STALE``
+     - Flow-status messages with no effect
+   * - 27
+     - ``EPS_PACKETS``
+     - Packets sent to the host
+
+.. list-table:: Link counters at 0x1100 + 0x20 x link + 4 x index
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``LNK_CELLS_OUT``
+     - Cells sent, of every type
+   * - 1
+     - ``LNK_CELLS_IN``
+     - Cells received and used
+   * - 2
+     - ``LNK_HEC_ERRORS``
+     - Headers that failed the HEC
+   * - 3
+     - ``LNK_CRC_ERRORS``
+     - Cells that failed the CRC
+   * - 4
+     - ``LNK_MISROUTED``
+     - Cells for another adapter or of unknown type
+   * - 5
+     - ``LNK_MSG_DROPPED``
+     - Received messages lost to a full message buffer
+   * - 6
+     - ``LNK_FLUSHED``
+     - Queued cells discarded when the link was taken out
+   * - 7
+     - ``LNK_DOWN``
+     - Times the link was taken out of service
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - APB write to a port-map entry while host packets look it up
+     - Exact by cycle, as given in the port-map section.
+   * - APB write to a configuration register under traffic
+     - The new value applies from the next cycle. Cell size, credit size, class count,
+       breakout of a lane group and adapter ID may only be changed while the affected
+       traffic is stopped and drained, following the sequences below.
+   * - Counter event and read of that counter in one cycle
+     - The read returns the value before the event.
+   * - Interrupt event and write of one to its status bit in one cycle
+     - The bit stays set.
+   * - Packets of two ports ending in one cycle
+     - Cannot happen, one beat arrives per cycle.
+   * - Enqueue and service of one VOQ in one cycle
+     - Both take effect. Whether the new packet joins that service is free, and packets
+       always leave a VOQ in arrival order.
+   * - Grant, enqueue and service of one VOQ or of three VOQs in one cycle
+     - All take effect without a stall, and the balance is the same in every order.
+   * - A grant arriving just after its VOQ drains
+     - The balance is kept for the aging time, used by a packet that arrives meanwhile,
+       and then reported as aged.
+   * - Two messages for one flow in one cycle, on two links
+     - They are applied one after the other in a free order. Since each carries running
+       totals, the result is the same in every order.
+   * - Cells of one source on several links in one cycle
+     - Admitted in a free order and restored to sequence order by reorder.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Action
+     - Counter
+   * - Host packet too short or long, bad ``hrx_tkeep``
+     - Drop the packet
+     - ``HRX_DROP_LENGTH``
+   * - Invalid port-map entry or disabled source lane
+     - Drop the packet
+     - ``HRX_DROP_PORT``
+   * - Class at or above ``NUM_CLASSES``
+     - Drop the packet
+     - ``HRX_DROP_CLASS``
+   * - Multicast packet (this release)
+     - Drop the packet
+     - ``HRX_DROP_GROUP``
+   * - Error flag on the last beat
+     - Drop the packet
+     - ``HRX_DROP_ERROR``
+   * - No free ingress cell slot
+     - Drop the packet
+     - ``HRX_DROP_BUFFER``
+   * - Header check failure
+     - Hunt for the next good header, discarding beats
+     - ``LNK_HEC_ERRORS``
+   * - CRC failure
+     - Drop the cell
+     - ``LNK_CRC_ERRORS``
+   * - Cell for another adapter, unknown type
+     - Drop the cell
+     - ``LNK_MISROUTED``
+   * - Received message buffer full
+     - Drop the message, the next one repairs it
+     - ``LNK_MSG_DROPPED``
+   * - Cell arriving below the release point
+     - Drop the cell
+     - ``ERO_LATE``
+   * - Sequence number missing for the skew timeout
+     - Skip it
+     - ``ERO_SKIPPED``
+   * - Packet with a missing or mismatched cell
+     - Drop that packet only
+     - ``ERO_PACKET_DROPS``
+   * - Stale or duplicate grant or flow-status totals
+     - No effect
+     - ``VCA_GRANTS_STALE``, ``ECS_STATUS_STALE``
+   * - Grant beyond the balance limit
+     - Clamp, report the excess as aged
+     - ``VCA_CLAMPED``
+   * - Loss of block lock
+     - Take the link out, discard its queued cells
+     - ``LNK_DOWN``, ``LNK_FLUSHED``
+
+Software sequences
+------------------
+
+Bring-up
+~~~~~~~~
+
+After initialization, write ``ADAPTER``, ``CELL_CONFIG``, ``ACTIVE_ADAPTERS``, the port
+map, the scheduler and threshold registers and ``LOSSLESS``. Then write ``LINK_ENABLE``
+with the links and planes in use, and last ``BREAKOUT`` with ``LANE_ENABLE``. A link
+carries cells once it has block lock and has received a reachability cell from its
+plane.
+
+Taking a lane group out and back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stop the packet processor from sending on the group's ports, then clear their first
+lanes in ``LANE_ENABLE``. Wait until the ``HRX_PACKETS`` counter no longer moves for
+those ports and their host transmit traffic has stopped (at least the skew timeout plus
+the credit round trip). Write the new split bits for that group only, leaving the other
+bits of ``BREAKOUT`` unchanged, then set the new ports' first lanes in ``LANE_ENABLE``.
+Other lane groups carry traffic throughout.
+
+Taking a link or plane out and back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Clear the link's bit, or the plane's bit, in ``LINK_ENABLE``. The sprayer stops choosing
+it in the next few cycles, and the cells already in its transmit buffer still leave.
+To return it, set the bit again. A link that loses block lock is taken out by the
+hardware without software action and returns by itself after lock, a fresh reachability
+cell and ``HLT_RETURN_HOLD`` cycles of clean reception.
