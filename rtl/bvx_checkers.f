@@ -3,3 +3,4 @@ rtl/common/bvx_handshake_checker.sv
 -f rtl/ingress/ingress_checkers.f
 -f rtl/fabric/fabric_checkers.f
 -f rtl/egress/egress_checkers.f
+-f rtl/reg/reg_checkers.f

@@ -32,11 +32,486 @@ module bvx_reg
   input  eps_events_t                  eps_events
 );
 
-  assign prdata = '0;
-  assign pready = 1'b1;
-  assign pslverr = 1'b1;
-  assign irq = 1'b0;
-  assign cfg = '0;
-  assign port_map.data = '0;
+  localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
+  localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
+  localparam int unsigned GLOBAL_COUNTERS = 32;
+  localparam int unsigned LINK_COUNTERS = 8;
+  localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
+  localparam int unsigned COUNTER_ID_W = $clog2(NUM_COUNTERS);
+  localparam int unsigned PORT_MAP_W = $bits(port_map_t);
+
+  // Register addresses
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ADAPTER = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CELL_CONFIG = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BREAKOUT = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOSSLESS = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LINK_ENABLE = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE0 = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE1 = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE2 = 16'h0028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE3 = 16'h002C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_SCHED = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_WEIGHT0 = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_WEIGHT1 = 16'h0038;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_ADMIT = 16'h003C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_XOFF = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VCA_LIMIT = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VCA_STEP = 16'h004C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VCA_TIMERS = 16'h0050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LNK_CONFIG = 16'h0054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LNK_XOFF = 16'h0058;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HLT_REACH = 16'h005C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HLT_RETURN = 16'h0060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERO_SKEW = 16'h0064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERO_REASSEMBLY = 16'h0068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SCHED = 16'h006C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_PORT_QUANTUM = 16'h0070;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_CLASS_QUANTUM = 16'h0080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_FLOW_QUOTA = 16'h0090;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_QUEUE_THRESHOLD = 16'h0094;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SLOW_THRESHOLD = 16'h0098;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_STOP_THRESHOLD = 16'h009C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_OVERSPEED = 16'h00A0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EPS_STRICT = 16'h00A4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT0 = 16'h00A8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER_BASE = 16'h1000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PORT_MAP_BASE = 16'h2000;
+
+  localparam int unsigned IRQ_BITS = 4;
+
+  // Initialization
+  logic [INIT_W-1:0] init_count;
+  logic              run;
+
+  // APB phases
+  logic              setup_phase;
+  logic              access_phase;
+  logic              write_access;
+  logic [31:0]       read_data;
+  logic [31:0]       read_data_next;
+
+  // Register storage
+  logic [ADAPTER_W-1:0]     adapter_id;
+  logic [7:0]               restart_number;
+  logic [1:0]               cell_size_code;
+  logic [1:0]               credit_size_code;
+  logic [3:0]               num_classes;
+  logic [PKT_LEN_W-1:0]     max_packet;
+  logic [6:0]               breakout;
+  logic [NUM_LANES-1:0]     lane_enable;
+  logic [NUM_CLASSES-1:0]   lossless;
+  logic [NUM_LINKS-1:0]     link_enable;
+  logic [NUM_PLANES-1:0]    plane_enable;
+  logic [3:0][31:0]         active_adapters;
+  logic [31:0]              ing_sched;
+  logic [1:0][31:0]         ing_class_weight;
+  logic [7:0]               ing_admit;
+  logic [31:0]              ing_xoff;
+  logic [BALANCE_W-1:0]     vca_limit;
+  logic [15:0]              vca_step;
+  logic [31:0]              vca_timers;
+  logic [11:0]              lnk_idle_interval;
+  logic [5:0]               lnk_pack_wait;
+  logic [15:0]              lnk_xoff;
+  logic [19:0]              hlt_reach_timeout;
+  logic [19:0]              hlt_return_hold;
+  logic [15:0]              ero_skew;
+  logic [19:0]              ero_reassembly;
+  logic [27:0]              ecs_sched;
+  logic [3:0][27:0]         ecs_port_quantum;
+  logic [3:0][27:0]         ecs_class_quantum;
+  logic [15:0]              ecs_flow_quota;
+  logic [ECOUNT_W-1:0]      ecs_queue_threshold;
+  logic [ECOUNT_W-1:0]      ecs_slow_threshold;
+  logic [ECOUNT_W-1:0]      ecs_stop_threshold;
+  logic [7:0]               ecs_overspeed;
+  logic [7:0]               eps_strict;
+  logic [1:0][31:0]         eps_class_weight;
+  logic [IRQ_BITS-1:0]      irq_status;
+  logic [IRQ_BITS-1:0]      irq_enable;
+  logic [IRQ_BITS-1:0]      irq_enable_next;
+
+  // Counters
+  logic [NUM_COUNTERS-1:0]        counter_event;
+  logic [NUM_COUNTERS-1:0]        counter_event_q;
+  logic [NUM_COUNTERS-1:0][31:0]  counters;
+  logic [IRQ_BITS-1:0]            irq_event;
+
+  // Port map copies
+  logic                    map_write;
+  logic [FPORT_W-1:0]      map_write_address;
+  logic [PORT_MAP_W-1:0]   map_write_data;
+  logic                    map_read;
+  logic [PORT_MAP_W-1:0]   map_read_data;
+  logic                    map_selected;
+
+  // Count initialization cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_count <= '0;
+      run        <= 1'b0;
+    end else if (!run) begin
+      init_count <= init_count + 1'b1;
+      run        <= (init_count == INIT_W'(INIT_CYCLES - 1));
+    end
+  end
+
+  // Decode APB phases
+  assign setup_phase  = psel && !penable;
+  assign access_phase = psel && penable;
+  assign write_access = access_phase && pwrite && run && (pstrb == '1);
+  assign pready       = 1'b1;
+  assign pslverr      = access_phase && !run;
+  assign prdata       = (access_phase && run) ? read_data : '0;
+
+  // Write configuration registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adapter_id          <= '0;
+      restart_number      <= '0;
+      cell_size_code      <= CELL_SIZE_256;
+      credit_size_code    <= CREDIT_1024;
+      num_classes         <= 4'd8;
+      max_packet          <= PKT_LEN_W'(MAX_PACKET);
+      breakout            <= '0;
+      lane_enable         <= '0;
+      lossless            <= '0;
+      link_enable         <= '0;
+      plane_enable        <= '0;
+      active_adapters     <= '0;
+      ing_sched           <= 32'h1001_0100;
+      ing_class_weight    <= {2{32'h0101_0101}};
+      ing_admit           <= 8'h12;
+      ing_xoff            <= 32'h2800_3000;
+      vca_limit           <= BALANCE_W'(16384);
+      vca_step            <= 16'd1024;
+      vca_timers          <= 32'h2000_1000;
+      lnk_idle_interval   <= 12'd256;
+      lnk_pack_wait       <= 6'd8;
+      lnk_xoff            <= 16'h0C08;
+      hlt_reach_timeout   <= 20'h10000;
+      hlt_return_hold     <= 20'h00400;
+      ero_skew            <= 16'h0800;
+      ero_reassembly      <= 20'h10000;
+      ecs_sched           <= 28'h400_0000;
+      ecs_port_quantum    <= {4{28'h400_0400}};
+      ecs_class_quantum   <= {4{28'h400_0400}};
+      ecs_flow_quota      <= 16'h4000;
+      ecs_queue_threshold <= ECOUNT_W'(2048);
+      ecs_slow_threshold  <= ECOUNT_W'(6144);
+      ecs_stop_threshold  <= ECOUNT_W'(7680);
+      ecs_overspeed       <= 8'd16;
+      eps_strict          <= '0;
+      eps_class_weight    <= {2{32'h0101_0101}};
+    end else if (write_access) begin
+      unique case (paddr)
+        ADDR_ADAPTER: begin
+          adapter_id     <= pwdata[ADAPTER_W-1:0];
+          restart_number <= pwdata[15:8];
+        end
+        ADDR_CELL_CONFIG: begin
+          cell_size_code   <= pwdata[1:0];
+          credit_size_code <= pwdata[3:2];
+          num_classes      <= pwdata[7:4];
+          max_packet       <= pwdata[16+:PKT_LEN_W];
+        end
+        ADDR_BREAKOUT: begin
+          breakout    <= pwdata[6:0];
+          lane_enable <= pwdata[15:8];
+        end
+        ADDR_LOSSLESS: lossless <= pwdata[7:0];
+        ADDR_LINK_ENABLE: begin
+          link_enable  <= pwdata[15:0];
+          plane_enable <= pwdata[23:16];
+        end
+        ADDR_ACTIVE0: active_adapters[0] <= pwdata;
+        ADDR_ACTIVE1: active_adapters[1] <= pwdata;
+        ADDR_ACTIVE2: active_adapters[2] <= pwdata;
+        ADDR_ACTIVE3: active_adapters[3] <= pwdata;
+        ADDR_ING_SCHED: ing_sched <= pwdata;
+        ADDR_ING_WEIGHT0: ing_class_weight[0] <= pwdata;
+        ADDR_ING_WEIGHT1: ing_class_weight[1] <= pwdata;
+        ADDR_ING_ADMIT: ing_admit <= pwdata[7:0];
+        ADDR_ING_XOFF: ing_xoff <= pwdata & 32'h7fff_7fff;
+        ADDR_VCA_LIMIT: vca_limit <= pwdata[BALANCE_W-1:0];
+        ADDR_VCA_STEP: vca_step <= pwdata[15:0];
+        ADDR_VCA_TIMERS: vca_timers <= pwdata;
+        ADDR_LNK_CONFIG: begin
+          lnk_idle_interval <= pwdata[11:0];
+          lnk_pack_wait     <= pwdata[21:16];
+        end
+        ADDR_LNK_XOFF: lnk_xoff <= pwdata[15:0];
+        ADDR_HLT_REACH: hlt_reach_timeout <= pwdata[19:0];
+        ADDR_HLT_RETURN: hlt_return_hold <= pwdata[19:0];
+        ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
+        ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
+        ADDR_ECS_SCHED: ecs_sched <= pwdata[27:0];
+        ADDR_ECS_PORT_QUANTUM + 16'h0: ecs_port_quantum[0] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_PORT_QUANTUM + 16'h4: ecs_port_quantum[1] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_PORT_QUANTUM + 16'h8: ecs_port_quantum[2] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_PORT_QUANTUM + 16'hC: ecs_port_quantum[3] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_CLASS_QUANTUM + 16'h0: ecs_class_quantum[0] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_CLASS_QUANTUM + 16'h4: ecs_class_quantum[1] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_CLASS_QUANTUM + 16'h8: ecs_class_quantum[2] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_CLASS_QUANTUM + 16'hC: ecs_class_quantum[3] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_FLOW_QUOTA: ecs_flow_quota <= pwdata[15:0];
+        ADDR_ECS_QUEUE_THRESHOLD: ecs_queue_threshold <= pwdata[ECOUNT_W-1:0];
+        ADDR_ECS_SLOW_THRESHOLD: ecs_slow_threshold <= pwdata[ECOUNT_W-1:0];
+        ADDR_ECS_STOP_THRESHOLD: ecs_stop_threshold <= pwdata[ECOUNT_W-1:0];
+        ADDR_ECS_OVERSPEED: ecs_overspeed <= pwdata[7:0];
+        ADDR_EPS_STRICT: eps_strict <= pwdata[7:0];
+        ADDR_EPS_WEIGHT0: eps_class_weight[0] <= pwdata;
+        ADDR_EPS_WEIGHT1: eps_class_weight[1] <= pwdata;
+        default: ;
+      endcase
+    end
+  end
+
+  // Next interrupt enable
+  always_comb begin
+    irq_enable_next = irq_enable;
+    if (write_access && paddr == ADDR_IRQ_ENABLE) irq_enable_next = pwdata[IRQ_BITS-1:0];
+  end
+
+  // Collect interrupt events
+  assign irq_event[0] = (hlt_events.link_down != '0);
+  assign irq_event[1] = (hlt_events.link_up != '0);
+  assign irq_event[2] = (hrx_events.drop_length || hrx_events.drop_port || hrx_events.drop_class
+                         || hrx_events.drop_group || hrx_events.drop_error || hrx_events.drop_buffer);
+  assign irq_event[3] = ero_events.packet_dropped || ero_events.cell_late;
+
+  // Update interrupt status and enable
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      irq_enable <= '0;
+      irq        <= 1'b0;
+    end else begin
+      irq_enable <= irq_enable_next;
+      if (write_access && paddr == ADDR_IRQ_STATUS) begin
+        irq_status <= (irq_status & ~pwdata[IRQ_BITS-1:0]) | irq_event;
+      end else begin
+        irq_status <= irq_status | irq_event;
+      end
+      irq <= run && ((irq_status & irq_enable) != '0);
+    end
+  end
+
+  // Gather counter events
+  always_comb begin
+    counter_event     = '0;
+    counter_event[0]  = hrx_events.packet_in;
+    counter_event[1]  = hrx_events.drop_length;
+    counter_event[2]  = hrx_events.drop_port;
+    counter_event[3]  = hrx_events.drop_class;
+    counter_event[4]  = hrx_events.drop_group;
+    counter_event[5]  = hrx_events.drop_error;
+    counter_event[6]  = hrx_events.drop_buffer;
+    counter_event[7]  = ibm_events.packet_enqueued;
+    counter_event[8]  = ibm_events.packet_discarded;
+    counter_event[9]  = vca_events.grant_in;
+    counter_event[10] = vca_events.grant_stale;
+    counter_event[11] = vca_events.credit_clamped;
+    counter_event[12] = vca_events.status_out;
+    counter_event[13] = dsp_events.cell_out;
+    counter_event[14] = dsp_events.packet_out;
+    counter_event[15] = dsp_events.message_out;
+    counter_event[16] = merge_dropped;
+    counter_event[17] = ero_events.cell_late;
+    counter_event[18] = ero_events.cell_skipped;
+    counter_event[19] = ero_events.packet_dropped;
+    counter_event[20] = ero_events.window_overrun;
+    counter_event[21] = eoq_events.cell_admitted;
+    counter_event[22] = eoq_events.packet_enqueued;
+    counter_event[23] = eoq_events.stall_cycle;
+    counter_event[24] = ecs_events.grant_out;
+    counter_event[25] = ecs_events.status_in;
+    counter_event[26] = ecs_events.status_stale;
+    counter_event[27] = eps_events.packet_out;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+2] = lnk_events[link].hec_error;
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+3] = lnk_events[link].crc_error;
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+4] = lnk_events[link].cell_misrouted;
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+5] = lnk_events[link].message_dropped;
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+6] = lnk_events[link].cell_flushed;
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+7] = hlt_events.link_down[link];
+    end
+  end
+
+  // Register events, then count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counter_event_q <= '0;
+      counters        <= '0;
+    end else begin
+      counter_event_q <= counter_event;
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        if (counter_event_q[index]) counters[index] <= counters[index] + 1'b1;
+      end
+    end
+  end
+
+  // Port map, one copy for the datapath and one for register reads
+  assign map_write         = write_access && (paddr[15:11] == ADDR_PORT_MAP_BASE[15:11]);
+  assign map_write_address = paddr[2+:FPORT_W];
+  assign map_write_data    = pwdata[PORT_MAP_W-1:0];
+  assign map_selected      = (paddr[15:11] == ADDR_PORT_MAP_BASE[15:11]);
+  assign map_read          = setup_phase && map_selected;
+
+  bvx_ram_1r1w #(
+      .DEPTH(NUM_FPORTS),
+      .WIDTH(PORT_MAP_W),
+      .READ_LATENCY(1)
+  ) u_port_map_datapath (
+      .clk(clk),
+      .write(map_write),
+      .write_address(map_write_address),
+      .write_data(map_write_data),
+      .read(port_map.read),
+      .read_address(port_map.address),
+      .read_data(port_map.data)
+  );
+
+  bvx_ram_1r1w #(
+      .DEPTH(NUM_FPORTS),
+      .WIDTH(PORT_MAP_W),
+      .READ_LATENCY(1)
+  ) u_port_map_readback (
+      .clk(clk),
+      .write(map_write),
+      .write_address(map_write_address),
+      .write_data(map_write_data),
+      .read(map_read),
+      .read_address(paddr[2+:FPORT_W]),
+      .read_data(map_read_data)
+  );
+
+  // Select read data in the setup phase
+  always_comb begin
+    read_data_next = '0;
+    unique case (paddr)
+      ADDR_ID: read_data_next = BLOCK_ID;
+      ADDR_STATUS: read_data_next = {31'd0, run};
+      ADDR_ADAPTER: read_data_next = {16'd0, restart_number, 1'b0, adapter_id};
+      ADDR_CELL_CONFIG: read_data_next = {2'd0, max_packet, 8'd0, num_classes, credit_size_code, cell_size_code};
+      ADDR_BREAKOUT: read_data_next = {16'd0, lane_enable, 1'b0, breakout};
+      ADDR_LOSSLESS: read_data_next = {24'd0, lossless};
+      ADDR_LINK_ENABLE: read_data_next = {8'd0, plane_enable, link_enable};
+      ADDR_ACTIVE0: read_data_next = active_adapters[0];
+      ADDR_ACTIVE1: read_data_next = active_adapters[1];
+      ADDR_ACTIVE2: read_data_next = active_adapters[2];
+      ADDR_ACTIVE3: read_data_next = active_adapters[3];
+      ADDR_ING_SCHED: read_data_next = ing_sched;
+      ADDR_ING_WEIGHT0: read_data_next = ing_class_weight[0];
+      ADDR_ING_WEIGHT1: read_data_next = ing_class_weight[1];
+      ADDR_ING_ADMIT: read_data_next = {24'd0, ing_admit};
+      ADDR_ING_XOFF: read_data_next = ing_xoff;
+      ADDR_VCA_LIMIT: read_data_next = 32'(vca_limit);
+      ADDR_VCA_STEP: read_data_next = {16'd0, vca_step};
+      ADDR_VCA_TIMERS: read_data_next = vca_timers;
+      ADDR_LNK_CONFIG: read_data_next = {10'd0, lnk_pack_wait, 4'd0, lnk_idle_interval};
+      ADDR_LNK_XOFF: read_data_next = {16'd0, lnk_xoff};
+      ADDR_HLT_REACH: read_data_next = {12'd0, hlt_reach_timeout};
+      ADDR_HLT_RETURN: read_data_next = {12'd0, hlt_return_hold};
+      ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
+      ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
+      ADDR_ECS_SCHED: read_data_next = {4'd0, ecs_sched};
+      ADDR_ECS_PORT_QUANTUM + 16'h0: read_data_next = {4'd0, ecs_port_quantum[0]};
+      ADDR_ECS_PORT_QUANTUM + 16'h4: read_data_next = {4'd0, ecs_port_quantum[1]};
+      ADDR_ECS_PORT_QUANTUM + 16'h8: read_data_next = {4'd0, ecs_port_quantum[2]};
+      ADDR_ECS_PORT_QUANTUM + 16'hC: read_data_next = {4'd0, ecs_port_quantum[3]};
+      ADDR_ECS_CLASS_QUANTUM + 16'h0: read_data_next = {4'd0, ecs_class_quantum[0]};
+      ADDR_ECS_CLASS_QUANTUM + 16'h4: read_data_next = {4'd0, ecs_class_quantum[1]};
+      ADDR_ECS_CLASS_QUANTUM + 16'h8: read_data_next = {4'd0, ecs_class_quantum[2]};
+      ADDR_ECS_CLASS_QUANTUM + 16'hC: read_data_next = {4'd0, ecs_class_quantum[3]};
+      ADDR_ECS_FLOW_QUOTA: read_data_next = {16'd0, ecs_flow_quota};
+      ADDR_ECS_QUEUE_THRESHOLD: read_data_next = 32'(ecs_queue_threshold);
+      ADDR_ECS_SLOW_THRESHOLD: read_data_next = 32'(ecs_slow_threshold);
+      ADDR_ECS_STOP_THRESHOLD: read_data_next = 32'(ecs_stop_threshold);
+      ADDR_ECS_OVERSPEED: read_data_next = {24'd0, ecs_overspeed};
+      ADDR_EPS_STRICT: read_data_next = {24'd0, eps_strict};
+      ADDR_EPS_WEIGHT0: read_data_next = eps_class_weight[0];
+      ADDR_EPS_WEIGHT1: read_data_next = eps_class_weight[1];
+      ADDR_IRQ_STATUS: read_data_next = 32'(irq_status);
+      ADDR_IRQ_ENABLE: read_data_next = 32'(irq_enable);
+      default: begin
+        if (paddr[15:12] == ADDR_COUNTER_BASE[15:12]
+            && paddr[11:2] < 10'(NUM_COUNTERS)) begin
+          read_data_next = counters[paddr[2+:COUNTER_ID_W]];
+        end
+      end
+    endcase
+  end
+
+  // Hold read data for the access phase
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_data <= '0;
+    end else if (setup_phase) begin
+      read_data <= read_data_next;
+    end else if (access_phase && map_selected) begin
+      read_data <= 32'(map_read_data);
+    end
+  end
+
+  // Drive configuration
+  always_comb begin
+    cfg                        = '0;
+    cfg.run                    = run;
+    cfg.adapter_id             = adapter_id;
+    cfg.restart_number         = restart_number;
+    cfg.active_adapters        = active_adapters;
+    cfg.breakout               = breakout;
+    cfg.lane_enable            = lane_enable;
+    cfg.num_classes            = num_classes;
+    cfg.cell_size              = cell_size_e'(cell_size_code);
+    cfg.credit_size            = credit_size_e'(credit_size_code);
+    cfg.max_packet             = max_packet;
+    cfg.plane_enable           = plane_enable;
+    cfg.link_enable            = link_enable;
+    cfg.lossless               = lossless;
+    cfg.ing_class_strict       = ing_sched[7:0];
+    cfg.ing_class_weight       = ing_class_weight;
+    cfg.ing_unicast_weight     = ing_sched[15:8];
+    cfg.ing_multicast_weight   = ing_sched[23:16];
+    cfg.ing_burst              = ing_sched[31:24];
+    cfg.ing_voq_shift          = ing_admit[3:0];
+    cfg.ing_class_shift        = ing_admit[7:4];
+    cfg.ing_xoff_level         = ing_xoff[ICOUNT_W-1:0];
+    cfg.ing_xon_level          = ing_xoff[16+:ICOUNT_W];
+    cfg.vca_balance_limit      = vca_limit;
+    cfg.vca_status_step        = vca_step;
+    cfg.vca_aging_time         = vca_timers[15:0];
+    cfg.vca_refresh_time       = vca_timers[31:16];
+    cfg.lnk_idle_interval      = lnk_idle_interval;
+    cfg.lnk_xoff_level         = lnk_xoff[7:0];
+    cfg.lnk_xon_level          = lnk_xoff[15:8];
+    cfg.lnk_pack_wait          = lnk_pack_wait;
+    cfg.hlt_reach_timeout      = hlt_reach_timeout;
+    cfg.hlt_return_hold        = hlt_return_hold;
+    cfg.ero_skew_timeout       = ero_skew;
+    cfg.ero_reassembly_timeout = ero_reassembly;
+    cfg.ecs_port_strict        = ecs_sched[7:0];
+    cfg.ecs_class_strict       = ecs_sched[15:8];
+    cfg.ecs_source_quantum     = ecs_sched[27:16];
+    for (int index = 0; index < NUM_LANES; index++) begin
+      cfg.ecs_port_quantum[12*index+:12] = ecs_port_quantum[index/2][16*(index%2)+:12];
+      cfg.ecs_class_quantum[12*index+:12] = ecs_class_quantum[index/2][16*(index%2)+:12];
+    end
+    cfg.ecs_flow_quota         = ecs_flow_quota;
+    cfg.ecs_queue_threshold    = ecs_queue_threshold;
+    cfg.ecs_slow_threshold     = ecs_slow_threshold;
+    cfg.ecs_stop_threshold     = ecs_stop_threshold;
+    cfg.ecs_overspeed          = ecs_overspeed;
+    cfg.eps_class_strict       = eps_strict;
+    cfg.eps_class_weight       = eps_class_weight;
+  end
 
 endmodule

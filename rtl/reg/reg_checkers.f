@@ -1,0 +1,1 @@
+rtl/reg/bvx_reg_checker.sv
