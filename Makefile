@@ -10,7 +10,7 @@ export TMPDIR ?= /tmp
 
 VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
           --x-assign unique --x-initial unique -O2 -j $(JOBS) \
-          -CFLAGS "-O2 -std=c11" -LDFLAGS "-lz"
+          -CFLAGS "-O2" -LDFLAGS "-lz"
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
@@ -37,6 +37,7 @@ unit: $(addprefix unit-,$(UNITS))
 $(addprefix unit-,$(UNITS)): unit-%:
 	@echo "== unit $*"
 	rm -rf $(BUILD)/unit/$*
+	mkdir -p $(BUILD)/unit
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$* -f rtl/common.f -f dv/unit/$*/files.f \
 	  --top-module tb_$* -o tb_$* > $(BUILD)/unit-$*.build.log 2>&1 || (tail -40 $(BUILD)/unit-$*.build.log; exit 1)
 	dv/check_result.sh $(BUILD)/unit/$*/tb_$* +verilator+rand+reset+2

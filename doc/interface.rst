@@ -667,8 +667,8 @@ Counters
 ~~~~~~~~
 
 Counters are 32 bits, read only, start at zero at reset, count every event and wrap.
-Read differences to get rates. A read in the cycle of an event returns the value before
-that event.
+Read differences to get rates. An event is included in reads whose setup phase is at
+least two cycles after it.
 
 .. list-table:: Global counters at 0x1000 + 4 x index
    :header-rows: 1
@@ -808,7 +808,8 @@ Requests that meet
        breakout of a lane group and adapter ID may only be changed while the affected
        traffic is stopped and drained, following the sequences below.
    * - Counter event and read of that counter in one cycle
-     - The read returns the value before the event.
+     - The read returns the value before the event, as for any event less than two
+       cycles before the setup phase.
    * - Interrupt event and write of one to its status bit in one cycle
      - The bit stays set.
    * - Packets of two ports ending in one cycle

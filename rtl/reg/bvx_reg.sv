@@ -79,7 +79,8 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
-  localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER_BASE = 16'h1000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_COUNTERS = 16'h1000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LINK_COUNTERS = 16'h1100;
   localparam logic [APB_ADDR_W-1:0] ADDR_PORT_MAP_BASE = 16'h2000;
 
   localparam int unsigned IRQ_BITS = 4;
@@ -149,6 +150,7 @@ module bvx_reg
   logic                    map_read;
   logic [PORT_MAP_W-1:0]   map_read_data;
   logic                    map_selected;
+  logic [APB_ADDR_W-1:0]   link_counter_offset;
 
   // Count initialization cycles
   always_ff @(posedge clk) begin
@@ -167,7 +169,7 @@ module bvx_reg
   assign write_access = access_phase && pwrite && run && (pstrb == '1);
   assign pready       = 1'b1;
   assign pslverr      = access_phase && !run;
-  assign prdata       = (access_phase && run) ? read_data : '0;
+  assign prdata       = !(access_phase && run) ? '0 : map_selected ? 32'(map_read_data) : read_data;
 
   // Write configuration registers
   always_ff @(posedge clk) begin
@@ -394,6 +396,8 @@ module bvx_reg
   );
 
   // Select read data in the setup phase
+  assign link_counter_offset = paddr - ADDR_LINK_COUNTERS;
+
   always_comb begin
     read_data_next = '0;
     unique case (paddr)
@@ -442,9 +446,10 @@ module bvx_reg
       ADDR_IRQ_STATUS: read_data_next = 32'(irq_status);
       ADDR_IRQ_ENABLE: read_data_next = 32'(irq_enable);
       default: begin
-        if (paddr[15:12] == ADDR_COUNTER_BASE[15:12]
-            && paddr[11:2] < 10'(NUM_COUNTERS)) begin
-          read_data_next = counters[paddr[2+:COUNTER_ID_W]];
+        if (paddr[15:7] == ADDR_GLOBAL_COUNTERS[15:7]) begin
+          read_data_next = counters[paddr[6:2]];
+        end else if (link_counter_offset < 16'(4 * NUM_LINKS * LINK_COUNTERS)) begin
+          read_data_next = counters[COUNTER_ID_W'(GLOBAL_COUNTERS) + COUNTER_ID_W'(link_counter_offset[15:2])];
         end
       end
     endcase
@@ -456,8 +461,6 @@ module bvx_reg
       read_data <= '0;
     end else if (setup_phase) begin
       read_data <= read_data_next;
-    end else if (access_phase && map_selected) begin
-      read_data <= 32'(map_read_data);
     end
   end
 

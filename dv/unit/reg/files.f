@@ -1,0 +1,3 @@
+rtl/reg/bvx_reg.sv
+rtl/reg/bvx_reg_checker.sv
+dv/unit/reg/tb_reg.sv

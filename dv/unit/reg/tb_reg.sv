@@ -1,0 +1,305 @@
+// Register block testbench
+
+module tb_reg;
+  import bvx_pkg::*;
+
+  logic                        clk = 1'b0;
+  logic                        rst_n;
+  logic [APB_ADDR_W-1:0]       paddr;
+  logic                        psel;
+  logic                        penable;
+  logic                        pwrite;
+  logic [APB_DATA_W-1:0]       pwdata;
+  logic [APB_DATA_W/8-1:0]     pstrb;
+  logic [APB_DATA_W-1:0]       prdata;
+  logic                        pready;
+  logic                        pslverr;
+  logic                        irq;
+  config_t                     cfg;
+  hrx_events_t                 hrx_events;
+  hlt_events_t                 hlt_events;
+  lnk_events_t [NUM_LINKS-1:0] lnk_events;
+  int                          passed = 0;
+  int                          failed = 0;
+  longint                      cycle = 0;
+
+  bvx_table_if #(
+      .ADDR_W(FPORT_W),
+      .DATA_W($bits(port_map_t))
+  ) port_map (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_reg dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .cfg(cfg),
+      .ibm_init_done(1'b1),
+      .eoq_init_done(1'b1),
+      .port_map(port_map),
+      .hrx_events(hrx_events),
+      .ibm_events('0),
+      .vca_events('0),
+      .dsp_events('0),
+      .lnk_events(lnk_events),
+      .merge_dropped(1'b0),
+      .hlt_events(hlt_events),
+      .ero_events('0),
+      .eoq_events('0),
+      .ecs_events('0),
+      .eps_events('0)
+  );
+
+  always #1 clk = ~clk;
+
+  // Stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 200000) begin
+      $display("FAIL: watchdog expired");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  task automatic check(string what, logic [31:0] seen, logic [31:0] expected);
+    if (seen === expected) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s expected 0x%08x seen 0x%08x", what, expected, seen);
+    end
+  endtask
+
+  task automatic apb_write(logic [15:0] address, logic [31:0] data, output logic error);
+    @(posedge clk);
+    paddr   <= address;
+    pwdata  <= data;
+    pwrite  <= 1'b1;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pstrb   <= '1;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    error = pslverr;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic apb_read(logic [15:0] address, output logic [31:0] data, output logic error);
+    @(posedge clk);
+    paddr   <= address;
+    pwrite  <= 1'b0;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    data  = prdata;
+    error = pslverr;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  // Reset values and writable bits from the interface specification
+  typedef struct {
+    logic [15:0] address;
+    logic [31:0] reset_value;
+    logic [31:0] writable;
+  } register_t;
+
+  register_t registers[$] = '{
+      '{16'h0000, 32'h42565801, 32'h00000000},
+      '{16'h0004, 32'h00000001, 32'h00000000},
+      '{16'h0008, 32'h00000000, 32'h0000ff7f},
+      '{16'h0010, 32'h24000086, 32'h3fff00ff},
+      '{16'h0014, 32'h00000000, 32'h0000ff7f},
+      '{16'h0018, 32'h00000000, 32'h000000ff},
+      '{16'h001C, 32'h00000000, 32'h00ffffff},
+      '{16'h0020, 32'h00000000, 32'hffffffff},
+      '{16'h0024, 32'h00000000, 32'hffffffff},
+      '{16'h0028, 32'h00000000, 32'hffffffff},
+      '{16'h002C, 32'h00000000, 32'hffffffff},
+      '{16'h0030, 32'h10010100, 32'hffffffff},
+      '{16'h0034, 32'h01010101, 32'hffffffff},
+      '{16'h0038, 32'h01010101, 32'hffffffff},
+      '{16'h003C, 32'h00000012, 32'h000000ff},
+      '{16'h0040, 32'h28003000, 32'h7fff7fff},
+      '{16'h0048, 32'h00004000, 32'h001fffff},
+      '{16'h004C, 32'h00000400, 32'h0000ffff},
+      '{16'h0050, 32'h20001000, 32'hffffffff},
+      '{16'h0054, 32'h00080100, 32'h003f0fff},
+      '{16'h0058, 32'h00000C08, 32'h0000ffff},
+      '{16'h005C, 32'h00010000, 32'h000fffff},
+      '{16'h0060, 32'h00000400, 32'h000fffff},
+      '{16'h0064, 32'h00000800, 32'h0000ffff},
+      '{16'h0068, 32'h00010000, 32'h000fffff},
+      '{16'h006C, 32'h04000000, 32'h0fffffff},
+      '{16'h0070, 32'h04000400, 32'h0fff0fff},
+      '{16'h0074, 32'h04000400, 32'h0fff0fff},
+      '{16'h0078, 32'h04000400, 32'h0fff0fff},
+      '{16'h007C, 32'h04000400, 32'h0fff0fff},
+      '{16'h0080, 32'h04000400, 32'h0fff0fff},
+      '{16'h0084, 32'h04000400, 32'h0fff0fff},
+      '{16'h0088, 32'h04000400, 32'h0fff0fff},
+      '{16'h008C, 32'h04000400, 32'h0fff0fff},
+      '{16'h0090, 32'h00004000, 32'h0000ffff},
+      '{16'h0094, 32'h00000800, 32'h00003fff},
+      '{16'h0098, 32'h00001800, 32'h00003fff},
+      '{16'h009C, 32'h00001E00, 32'h00003fff},
+      '{16'h00A0, 32'h00000010, 32'h000000ff},
+      '{16'h00A4, 32'h00000000, 32'h000000ff},
+      '{16'h00A8, 32'h01010101, 32'hffffffff},
+      '{16'h00AC, 32'h01010101, 32'hffffffff},
+      '{16'h00C4, 32'h00000000, 32'h0000000f}
+  };
+
+  initial begin
+    logic [31:0] data;
+    logic        error;
+    logic [31:0] pattern;
+    int          init_cycles;
+
+    rst_n      = 1'b0;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    pwrite     = 1'b0;
+    paddr      = '0;
+    pwdata     = '0;
+    pstrb      = '1;
+    hrx_events = '0;
+    hlt_events = '0;
+    lnk_events = '0;
+    port_map.read = 1'b0;
+    port_map.address = '0;
+    repeat (5) @(posedge clk);
+
+    // Refuse access during reset
+    $display("test: access during reset");
+    apb_read(16'h0000, data, error);
+    check("PSLVERR in reset", 32'(error), 32'd1);
+    check("PRDATA in reset", data, 32'd0);
+
+    // Release reset and count initialization
+    rst_n <= 1'b1;
+    @(posedge clk);
+    init_cycles = 0;
+    while (!cfg.run) begin
+      @(posedge clk);
+      init_cycles++;
+    end
+    check("initialization cycles", 32'(init_cycles), 32'd16400);
+
+    // Reset values
+    $display("test: reset values");
+    foreach (registers[index]) begin
+      apb_read(registers[index].address, data, error);
+      check($sformatf("reset value at 0x%04x", registers[index].address), data,
+            registers[index].reset_value);
+      check("no error after init", 32'(error), 32'd0);
+    end
+
+    // Write and read back each register with two patterns
+    $display("test: write and read back");
+    foreach (registers[index]) begin
+      for (int round = 0; round < 2; round++) begin
+        pattern = (round == 0) ? 32'ha5a5_5a5a : 32'h5a5a_a5a5;
+        apb_write(registers[index].address, pattern, error);
+        apb_read(registers[index].address, data, error);
+        check($sformatf("read back at 0x%04x", registers[index].address), data,
+              (registers[index].reset_value & ~registers[index].writable)
+              | (pattern & registers[index].writable));
+      end
+    end
+
+    // Configuration follows the registers
+    $display("test: configuration fields");
+    apb_write(16'h0008, 32'h0000_2a55, error);
+    apb_write(16'h0010, 32'h0600_0049, error);
+    apb_write(16'h0014, 32'h0000_5103, error);
+    @(posedge clk);
+    check("adapter id", 32'(cfg.adapter_id), 32'h55);
+    check("restart number", 32'(cfg.restart_number), 32'h2a);
+    check("cell size", 32'(cfg.cell_size), 32'(CELL_SIZE_192));
+    check("credit size", 32'(cfg.credit_size), 32'(CREDIT_2048));
+    check("classes", 32'(cfg.num_classes), 32'd4);
+    check("max packet", 32'(cfg.max_packet), 32'h600);
+    check("breakout", 32'(cfg.breakout), 32'h03);
+    check("lane enable", 32'(cfg.lane_enable), 32'h51);
+
+    // Port map through APB and the datapath port
+    $display("test: port map");
+    for (int port = 0; port < NUM_FPORTS; port += 37) begin
+      apb_write(16'h2000 + 16'(4 * port), 32'(port * 13 % 2048), error);
+    end
+    for (int port = 0; port < NUM_FPORTS; port += 37) begin
+      apb_read(16'h2000 + 16'(4 * port), data, error);
+      check($sformatf("port map entry %0d", port), data, 32'(port * 13 % 2048));
+      @(posedge clk);
+      port_map.read <= 1'b1;
+      port_map.address <= FPORT_W'(port);
+      @(posedge clk);
+      port_map.read <= 1'b0;
+      @(negedge clk);
+      check($sformatf("port map datapath %0d", port), 32'(port_map.data), 32'(port * 13 % 2048));
+    end
+
+    // Counters and interrupts
+    $display("test: counters and interrupts");
+    apb_write(16'h00C4, 32'h0000_0005, error);
+    for (int count = 0; count < 7; count++) begin
+      @(posedge clk);
+      hrx_events.packet_in <= 1'b1;
+      hrx_events.drop_error <= (count < 2);
+      lnk_events[9].crc_error <= 1'b1;
+      @(posedge clk);
+      hrx_events <= '0;
+      lnk_events <= '0;
+    end
+    repeat (4) @(posedge clk);
+    apb_read(16'h1000, data, error);
+    check("HRX_PACKETS", data, 32'd7);
+    apb_read(16'h1014, data, error);
+    check("HRX_DROP_ERROR", data, 32'd2);
+    apb_read(16'h1100 + 16'h20 * 9 + 16'hC, data, error);
+    check("LNK_CRC_ERRORS link 9", data, 32'd7);
+    apb_read(16'h00C0, data, error);
+    check("IRQ_STATUS", data, 32'h4);
+    check("irq asserted", 32'(irq), 32'd1);
+    apb_write(16'h00C0, 32'h4, error);
+    repeat (2) @(posedge clk);
+    apb_read(16'h00C0, data, error);
+    check("IRQ_STATUS cleared", data, 32'h0);
+    check("irq released", 32'(irq), 32'd0);
+
+    // Reset in the middle of use, then an access in the first cycle after it
+    $display("test: reset and first access after it");
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    apb_read(16'h0008, data, error);
+    check("PSLVERR right after reset", 32'(error), 32'd1);
+    wait (cfg.run);
+    apb_read(16'h0008, data, error);
+    check("ADAPTER back to reset value", data, 32'h0);
+    check("no error after init", 32'(error), 32'd0);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
