@@ -21,7 +21,7 @@ all: lint test elab
 # Lint every shipped build with Verilator and slang
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(CHECK_F) rtl/verilator_waivers.vlt --top-module $(TOP)
-	slang -f $(RTL_F) -f $(CHECK_F) --top $(TOP) -Wextra -Werror=unused
+	slang -f $(RTL_F) -f $(CHECK_F) --top $(TOP) -Wextra --error-limit=0 -Werror
 
 # Elaborate with Yosys and reject latches, loops and driver faults
 elab:

@@ -384,7 +384,7 @@ package bvx_pkg;
 
   // Cell size in bytes
   function automatic logic [CELL_LEN_W-1:0] cell_bytes(cell_size_e size);
-    unique case (size)
+    case (size)
       CELL_SIZE_192: cell_bytes = CELL_LEN_W'(192);
       CELL_SIZE_256: cell_bytes = CELL_LEN_W'(256);
       default:       cell_bytes = CELL_LEN_W'(128);

@@ -211,7 +211,7 @@ module bvx_reg
       eps_strict          <= '0;
       eps_class_weight    <= {2{32'h0101_0101}};
     end else if (write_access) begin
-      unique case (paddr)
+      case (paddr)
         ADDR_ADAPTER: begin
           adapter_id     <= pwdata[ADAPTER_W-1:0];
           restart_number <= pwdata[15:8];
@@ -400,7 +400,7 @@ module bvx_reg
 
   always_comb begin
     read_data_next = '0;
-    unique case (paddr)
+    case (paddr)
       ADDR_ID: read_data_next = BLOCK_ID;
       ADDR_STATUS: read_data_next = {31'd0, run};
       ADDR_ADAPTER: read_data_next = {16'd0, restart_number, 1'b0, adapter_id};
