@@ -1,0 +1,133 @@
+/* Beaverton-XBAR register map */
+
+#ifndef BVX_REGS_H
+#define BVX_REGS_H
+
+#include <stdint.h>
+
+#define BVX_ID                      0x0000u
+#define BVX_ID_VALUE                0x42565801u
+#define BVX_STATUS                  0x0004u
+#define BVX_STATUS_INIT_DONE        (1u << 0)
+
+#define BVX_ADAPTER                 0x0008u
+#define BVX_ADAPTER_ID(x)           ((uint32_t)(x) & 0x7fu)
+#define BVX_ADAPTER_RESTART(x)      (((uint32_t)(x) & 0xffu) << 8)
+
+#define BVX_CELL_CONFIG             0x0010u
+#define BVX_CELL_SIZE_128           0u
+#define BVX_CELL_SIZE_192           1u
+#define BVX_CELL_SIZE_256           2u
+#define BVX_CREDIT_512              0u
+#define BVX_CREDIT_1024             1u
+#define BVX_CREDIT_2048             2u
+#define BVX_CREDIT_4096             3u
+#define BVX_CELL_CONFIG_VALUE(cell, credit, classes, max_packet) \
+  (((uint32_t)(cell) & 0x3u) | (((uint32_t)(credit) & 0x3u) << 2) | \
+   (((uint32_t)(classes) & 0xfu) << 4) | (((uint32_t)(max_packet) & 0x3fffu) << 16))
+
+#define BVX_BREAKOUT                0x0014u
+#define BVX_BREAKOUT_VALUE(split, lanes) (((uint32_t)(split) & 0x7fu) | (((uint32_t)(lanes) & 0xffu) << 8))
+#define BVX_BREAKOUT_1X400G         0x00u
+#define BVX_BREAKOUT_2X200G         0x01u
+#define BVX_BREAKOUT_4X100G         0x07u
+#define BVX_BREAKOUT_8X50G          0x7fu
+
+#define BVX_LOSSLESS                0x0018u
+#define BVX_LINK_ENABLE             0x001Cu
+#define BVX_LINK_ENABLE_VALUE(links, planes) (((uint32_t)(links) & 0xffffu) | (((uint32_t)(planes) & 0xffu) << 16))
+#define BVX_ACTIVE_ADAPTERS(r)      (0x0020u + 4u * (uint32_t)(r))
+
+#define BVX_ING_SCHED               0x0030u
+#define BVX_ING_SCHED_VALUE(strict, uc_weight, mc_weight, burst) \
+  (((uint32_t)(strict) & 0xffu) | (((uint32_t)(uc_weight) & 0xffu) << 8) | \
+   (((uint32_t)(mc_weight) & 0xffu) << 16) | (((uint32_t)(burst) & 0xffu) << 24))
+#define BVX_ING_CLASS_WEIGHT(r)     (0x0034u + 4u * (uint32_t)(r))
+#define BVX_ING_ADMIT               0x003Cu
+#define BVX_ING_XOFF                0x0040u
+
+#define BVX_VCA_LIMIT               0x0048u
+#define BVX_VCA_STEP                0x004Cu
+#define BVX_VCA_TIMERS              0x0050u
+
+#define BVX_LNK_CONFIG              0x0054u
+#define BVX_LNK_XOFF                0x0058u
+#define BVX_HLT_REACH_TIMEOUT       0x005Cu
+#define BVX_HLT_RETURN_HOLD         0x0060u
+
+#define BVX_ERO_SKEW                0x0064u
+#define BVX_ERO_REASSEMBLY          0x0068u
+
+#define BVX_ECS_SCHED               0x006Cu
+#define BVX_ECS_PORT_QUANTUM(r)     (0x0070u + 4u * (uint32_t)(r))
+#define BVX_ECS_CLASS_QUANTUM(r)    (0x0080u + 4u * (uint32_t)(r))
+#define BVX_ECS_FLOW_QUOTA          0x0090u
+#define BVX_ECS_QUEUE_THRESHOLD     0x0094u
+#define BVX_ECS_SLOW_THRESHOLD      0x0098u
+#define BVX_ECS_STOP_THRESHOLD      0x009Cu
+#define BVX_ECS_OVERSPEED           0x00A0u
+
+#define BVX_EPS_STRICT              0x00A4u
+#define BVX_EPS_CLASS_WEIGHT(r)     (0x00A8u + 4u * (uint32_t)(r))
+
+#define BVX_IRQ_STATUS              0x00C0u
+#define BVX_IRQ_ENABLE              0x00C4u
+#define BVX_IRQ_LINK_DOWN           (1u << 0)
+#define BVX_IRQ_LINK_UP             (1u << 1)
+#define BVX_IRQ_HOST_DROP           (1u << 2)
+#define BVX_IRQ_EGRESS_DROP         (1u << 3)
+
+/* Port map */
+#define BVX_PORT_MAP(port)          (0x2000u + 4u * (uint32_t)(port))
+#define BVX_PORT_MAP_VALUE(adapter, lane) \
+  ((1u << 10) | (((uint32_t)(adapter) & 0x7fu) << 3) | ((uint32_t)(lane) & 0x7u))
+
+/* Global counters */
+#define BVX_COUNTER(index)          (0x1000u + 4u * (uint32_t)(index))
+enum bvx_counter {
+  BVX_HRX_PACKETS = 0,
+  BVX_HRX_DROP_LENGTH = 1,
+  BVX_HRX_DROP_PORT = 2,
+  BVX_HRX_DROP_CLASS = 3,
+  BVX_HRX_DROP_GROUP = 4,
+  BVX_HRX_DROP_ERROR = 5,
+  BVX_HRX_DROP_BUFFER = 6,
+  BVX_IBM_ENQUEUED = 7,
+  BVX_IBM_DISCARDED = 8,
+  BVX_VCA_GRANTS = 9,
+  BVX_VCA_GRANTS_STALE = 10,
+  BVX_VCA_CLAMPED = 11,
+  BVX_VCA_STATUS = 12,
+  BVX_DSP_CELLS = 13,
+  BVX_DSP_PACKETS = 14,
+  BVX_DSP_MESSAGES = 15,
+  BVX_MSG_DROPPED = 16,
+  BVX_ERO_LATE = 17,
+  BVX_ERO_SKIPPED = 18,
+  BVX_ERO_PACKET_DROPS = 19,
+  BVX_ERO_OVERRUNS = 20,
+  BVX_EOQ_CELLS = 21,
+  BVX_EOQ_PACKETS = 22,
+  BVX_EOQ_STALLS = 23,
+  BVX_ECS_GRANTS = 24,
+  BVX_ECS_STATUS = 25,
+  BVX_ECS_STATUS_STALE = 26,
+  BVX_EPS_PACKETS = 27
+};
+
+/* Link counters */
+#define BVX_LINK_COUNTER(link, index) (0x1100u + 0x20u * (uint32_t)(link) + 4u * (uint32_t)(index))
+enum bvx_link_counter {
+  BVX_LNK_CELLS_OUT = 0,
+  BVX_LNK_CELLS_IN = 1,
+  BVX_LNK_HEC_ERRORS = 2,
+  BVX_LNK_CRC_ERRORS = 3,
+  BVX_LNK_MISROUTED = 4,
+  BVX_LNK_MSG_DROPPED = 5,
+  BVX_LNK_FLUSHED = 6,
+  BVX_LNK_DOWN = 7
+};
+
+#define BVX_INIT_CYCLES             16400u
+
+#endif
