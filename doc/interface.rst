@@ -424,7 +424,8 @@ per payload beat. The header has type 3, ``src_adapter``, ``dst_adapter`` and ``
      - Grant: bytes granted. Flow status: bytes queued.
    * - [87:64]
      - total1
-     - Flow status: cells queued
+     - Grant: queued cells that the destination had seen (the echo). Flow status:
+       cells queued.
    * - [63:40]
      - total2
      - Flow status: bytes sent
