@@ -40,7 +40,7 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	mkdir -p $(BUILD)/unit
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$* -f rtl/common.f -f dv/unit/$*/files.f \
 	  --top-module tb_$* -o tb_$* > $(BUILD)/unit-$*.build.log 2>&1 || (tail -40 $(BUILD)/unit-$*.build.log; exit 1)
-	dv/check_result.sh $(BUILD)/unit/$*/tb_$* +verilator+rand+reset+2
+	dv/check_result.sh unit-$* $(BUILD)/unit/$*/tb_$* +verilator+rand+reset+2
 
 top-test:
 	$(MAKE) -f dv/top.mk BUILD=$(BUILD)
