@@ -10,18 +10,18 @@ interface bvx_eq_read_if
   // Queues holding a whole packet
   logic [NUM_EQUEUES-1:0]            nonempty;
 
-  // Head packet of one queue
+  // Head packet of one queue, answered in the next cycle
   logic                              pop_valid;
   logic [EQUEUE_W-1:0]               pop_queue;
   logic                              packet_valid;
   egress_packet_t                    packet;
 
-  // Next-pointer reads
+  // Next-pointer reads, answered in the next cycle
   logic                              next_read;
   logic [ESLOT_W-1:0]                next_slot;
   logic [ESLOT_W-1:0]                next_data;
 
-  // Bank reads of one host beat
+  // Bank reads of one host beat, answered two cycles later
   logic [NUM_BANKS-1:0]              bank_read;
   logic [NUM_BANKS-1:0][ESLOT_W-1:0] bank_slot;
   logic [NUM_BANKS-1:0][BANK_W-1:0]  bank_data;
@@ -29,6 +29,7 @@ interface bvx_eq_read_if
   // Slot release after the last read
   logic                              free_valid;
   logic [ESLOT_W-1:0]                free_slot;
+  logic [EQUEUE_W-1:0]               free_queue;
 
   modport queues(
       output nonempty,
@@ -43,7 +44,8 @@ interface bvx_eq_read_if
       input bank_slot,
       output bank_data,
       input free_valid,
-      input free_slot
+      input free_slot,
+      input free_queue
   );
 
   modport port_scheduler(
@@ -59,7 +61,8 @@ interface bvx_eq_read_if
       output bank_slot,
       input bank_data,
       output free_valid,
-      output free_slot
+      output free_slot,
+      output free_queue
   );
 
 endinterface

@@ -2,6 +2,7 @@
 
 module bvx_eoq
   import bvx_pkg::*;
+  import bvx_eoq_pkg::*;
 (
   input  logic                 clk,
   input  logic                 rst_n,
@@ -15,26 +16,203 @@ module bvx_eoq
   output eoq_events_t          events
 );
 
+  logic [NUM_LINKS-1:0]              link_valid;
+  cell_header_t                      link_header[NUM_LINKS];
+  logic [SLOT_W-1:0]                 link_data[NUM_LINKS];
+  logic [NUM_LINKS-1:0]              link_grant;
+  logic [LINK_ID_W-1:0]              link_index;
+  logic                              link_any;
+
+  logic                              list_init_done;
+  logic                              release_init_done;
+  logic                              enable;
+  logic                              free_valid;
+  logic [ESLOT_W-1:0]                free_slot;
+  logic                              admit;
+  cell_header_t                      admit_header;
+
+  logic                              write_valid;
+  logic [ESLOT_W-1:0]                write_slot;
+  logic [SLOT_W-1:0]                 write_data;
+  logic                              cell_valid;
+  egress_cell_t                      cell_info;
+
+  logic                              release_valid;
+  logic [ESLOT_W-1:0]                release_slot;
+  logic                              enqueue;
+  logic                              stall;
+
+  assign init_done = list_init_done && release_init_done;
+  assign enable    = cfg.run && init_done;
+
+  // Gather link receive buffers
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
-    assign link_rx[link].cell_ready = 1'b0;
+    assign link_valid[link]       = link_rx[link].cell_valid;
+    assign link_header[link]      = link_rx[link].header;
+    assign link_data[link]        = link_rx[link].data;
+    assign link_rx[link].cell_ready = admit && link_grant[link];
   end
-  assign cells.valid = 1'b0;
-  assign cells.info = '0;
-  assign packets.packet_ready = 1'b0;
-  assign packets.free_ready = 1'b0;
-  assign status.arrival_valid = 1'b0;
-  assign status.arrival_flow = '0;
-  assign status.arrival_bytes = '0;
-  assign status.arrival_multicast = 1'b0;
-  assign status.queue_slots = '0;
-  assign status.total_slots = '0;
-  assign status.admission_stall = 1'b0;
-  assign host.nonempty = '0;
-  assign host.packet_valid = 1'b0;
-  assign host.packet = '0;
-  assign host.next_data = '0;
-  assign host.bank_data = '0;
-  assign init_done = 1'b0;
-  assign events = '0;
+
+  // Pick one link per cycle
+  bvx_rr_arbiter #(
+    .N(NUM_LINKS)
+  ) u_link_arbiter (
+    .clk(clk),
+    .rst_n(rst_n),
+    .request(link_valid),
+    .advance(admit),
+    .grant(link_grant),
+    .grant_index(link_index),
+    .grant_valid(link_any)
+  );
+
+  // Admit when a slot is free and reorder can take the cell
+  assign admit        = enable && link_any && free_valid && (!cell_valid || cells.ready);
+  assign admit_header = link_header[link_index];
+  assign stall        = enable && link_any && !free_valid;
+
+  bvx_eoq_free_list u_free_list (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(list_init_done),
+    .push(release_valid),
+    .push_slot(release_slot),
+    .head_valid(free_valid),
+    .head_slot(free_slot),
+    .pop(admit)
+  );
+
+  // Register the admitted cell, then write it whole
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+      cell_valid  <= 1'b0;
+    end else begin
+      write_valid <= admit;
+      if (admit) cell_valid <= 1'b1;
+      else if (cells.ready) cell_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      write_slot <= free_slot;
+      write_data <= link_data[link_index];
+      cell_info  <= '{
+          slot: free_slot,
+          link: link_index,
+          src_adapter: admit_header.src_adapter,
+          dst_lane: admit_header.dst_lane,
+          tclass: admit_header.tclass,
+          multicast: (admit_header.cell_type == CELL_MULTICAST),
+          mc_group: admit_header.mc_group,
+          seq: admit_header.seq,
+          packet_seq: admit_header.packet_seq,
+          cell_index: admit_header.cell_index,
+          first: admit_header.first,
+          last: admit_header.last,
+          length: admit_header.length
+      };
+    end
+  end
+
+  assign cells.valid = cell_valid;
+  assign cells.info  = cell_info;
+
+  // Cell banks
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    bvx_ram_1r1w #(
+      .DEPTH(EGR_SLOTS),
+      .WIDTH(BANK_W),
+      .READ_LATENCY(BANK_READ_LATENCY)
+    ) u_bank (
+      .clk(clk),
+      .write(write_valid),
+      .write_address(write_slot),
+      .write_data(write_data[bank*BANK_W+:BANK_W]),
+      .read(host.bank_read[bank]),
+      .read_address(host.bank_slot[bank]),
+      .read_data(host.bank_data[bank])
+    );
+  end
+
+  // Chain links read by the port scheduler
+  bvx_ram_1r1w #(
+    .DEPTH(EGR_SLOTS),
+    .WIDTH(ESLOT_W),
+    .READ_LATENCY(NEXT_READ_LATENCY)
+  ) u_host_next (
+    .clk(clk),
+    .write(packets.link_valid),
+    .write_address(packets.link_from),
+    .write_data(packets.link_to),
+    .read(host.next_read),
+    .read_address(host.next_slot),
+    .read_data(host.next_data)
+  );
+
+  // Reference counts, walker and release
+  bvx_eoq_release u_release (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(enable),
+    .init_done(release_init_done),
+    .link_valid(packets.link_valid),
+    .link_from(packets.link_from),
+    .link_to(packets.link_to),
+    .reference_write(write_valid),
+    .reference_slot(write_slot),
+    .reference_count(REFCOUNT_W'(1)),
+    .host_free_valid(host.free_valid),
+    .host_free_slot(host.free_slot),
+    .chain_valid(packets.free_valid),
+    .chain_ready(packets.free_ready),
+    .chain_head(packets.free_head),
+    .chain_cells(packets.free_cells),
+    .release_valid(release_valid),
+    .release_slot(release_slot)
+  );
+
+  // Packet queues
+  assign packets.packet_ready = enable;
+  assign enqueue = packets.packet_valid && packets.packet_ready;
+
+  bvx_eoq_queues u_queues (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enqueue(enqueue),
+    .enqueue_packet(packets.packet),
+    .pop(host.pop_valid),
+    .pop_queue(host.pop_queue),
+    .popped_valid(host.packet_valid),
+    .popped_packet(host.packet),
+    .nonempty(host.nonempty),
+    .slot_free(host.free_valid),
+    .slot_free_queue(host.free_queue),
+    .queue_slots(status.queue_slots)
+  );
+
+  // Arrivals, occupancy and stall
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status.arrival_valid     <= 1'b0;
+      status.arrival_flow      <= '0;
+      status.arrival_bytes     <= '0;
+      status.arrival_multicast <= 1'b0;
+      status.total_slots       <= '0;
+      status.admission_stall   <= 1'b0;
+      events                   <= '0;
+    end else begin
+      status.arrival_valid     <= admit;
+      status.arrival_flow      <= flow_index(admit_header.dst_lane, admit_header.tclass, admit_header.src_adapter);
+      status.arrival_bytes     <= admit_header.length;
+      status.arrival_multicast <= (admit_header.cell_type == CELL_MULTICAST);
+      status.total_slots       <= status.total_slots + ECOUNT_W'(admit) - ECOUNT_W'(release_valid);
+      status.admission_stall   <= stall;
+      events.cell_admitted     <= admit;
+      events.packet_enqueued   <= enqueue;
+      events.stall_cycle       <= stall;
+    end
+  end
 
 endmodule

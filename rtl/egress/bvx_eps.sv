@@ -2,6 +2,7 @@
 
 module bvx_eps
   import bvx_pkg::*;
+  import bvx_eoq_pkg::*;
 (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -18,20 +19,366 @@ module bvx_eps
   output eps_events_t           events
 );
 
-  assign queues.pop_valid = 1'b0;
-  assign queues.pop_queue = '0;
-  assign queues.next_read = 1'b0;
-  assign queues.next_slot = '0;
-  assign queues.bank_read = '0;
-  assign queues.bank_slot = '0;
-  assign queues.free_valid = 1'b0;
-  assign queues.free_slot = '0;
-  assign tvalid = 1'b0;
-  assign tdata = '0;
-  assign tkeep = '0;
-  assign tlast = 1'b0;
-  assign tdest = '0;
-  assign tuser = '0;
-  assign events = '0;
+  localparam int unsigned OUTPUT_DEPTH = 4;
+  localparam int unsigned OUTPUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
+  localparam int unsigned FREE_DEPTH = 4;
+
+  typedef struct packed {
+    logic [BANK_ID_W-1:0]  first_bank;
+    logic                  second_valid;
+    logic [BANK_ID_W-1:0]  second_bank;
+    logic [HOST_BYTES-1:0] keep;
+    logic                  last;
+    logic [LANE_W-1:0]     dest;
+    htx_user_t             user;
+  } beat_info_t;
+
+  typedef struct packed {
+    logic [HOST_W-1:0]     data;
+    logic [HOST_BYTES-1:0] keep;
+    logic                  last;
+    logic [LANE_W-1:0]     dest;
+    htx_user_t             user;
+  } beat_t;
+
+  typedef struct packed {
+    logic [EQUEUE_W-1:0] queue;
+    logic [ESLOT_W-1:0]  slot;
+  } free_t;
+
+  logic [BANK_ID_W-1:0]                last_bank;
+  logic [NUM_LANES-1:0][LANE_W-1:0]    lane_port;
+  logic [NUM_LANES-1:0]                is_port;
+
+  // Per-port signals
+  logic [NUM_LANES-1:0]                select_valid;
+  logic [NUM_LANES-1:0][CLASS_W-1:0]   select_class;
+  logic [NUM_LANES-1:0]                prefetch_ready;
+  logic [NUM_LANES-1:0]                pop_request;
+  logic [NUM_LANES-1:0]                pop_grant;
+  logic [LANE_W-1:0]                   pop_port;
+  logic                                pop_any;
+  logic [LANE_W-1:0]                   response_port;
+  logic [NUM_LANES-1:0]                need;
+  logic [NUM_LANES-1:0][ESLOT_W-1:0]   need_slot;
+  logic [NUM_LANES-1:0]                need_grant;
+  logic [LANE_W-1:0]                   need_port;
+  logic                                need_any;
+  logic [NUM_LANES-1:0]                advance_read;
+  logic [NUM_LANES-1:0][ESLOT_W-1:0]   advance_slot;
+  logic [NUM_LANES-1:0]                start_read;
+  logic [NUM_LANES-1:0][ESLOT_W-1:0]   start_slot;
+  logic [NUM_LANES-1:0]                start_grant;
+  logic [NUM_LANES-1:0]                beat_ready;
+  logic [NUM_LANES-1:0]                beat_allowed;
+  logic [NUM_LANES-1:0]                issue;
+  logic [NUM_LANES-1:0][ESLOT_W-1:0]   first_slot;
+  logic [NUM_LANES-1:0][BANK_ID_W-1:0] first_bank;
+  logic [NUM_LANES-1:0]                second_valid;
+  logic [NUM_LANES-1:0][ESLOT_W-1:0]   second_slot;
+  logic [NUM_LANES-1:0][BANK_ID_W-1:0] second_bank;
+  logic [NUM_LANES-1:0][7:0]           keep_bytes;
+  logic [NUM_LANES-1:0]                last;
+  htx_user_t [NUM_LANES-1:0]           user;
+  logic [NUM_LANES-1:0]                free_first;
+  logic [NUM_LANES-1:0][ESLOT_W-1:0]   free_first_slot;
+  logic [NUM_LANES-1:0]                free_second;
+  logic [NUM_LANES-1:0][ESLOT_W-1:0]   free_second_slot;
+  logic [NUM_LANES-1:0][EQUEUE_W-1:0]  queue;
+
+  // Beat selection
+  logic [NUM_LANES-1:0]                lane_request;
+  logic [NUM_LANES-1:0]                lane_grant;
+  logic [LANE_W-1:0]                   lane_winner;
+  logic                                beat_any;
+  logic [LANE_W-1:0]                   beat_port;
+  logic                                output_room;
+  logic                                free_room;
+  logic [OUTPUT_COUNT_W-1:0]           output_count;
+  logic                                output_push;
+  beat_t                               output_beat;
+  beat_t                               head_beat;
+  beat_info_t                          issue_info;
+  beat_info_t                          pipe_info[BANK_READ_LATENCY];
+  logic [BANK_READ_LATENCY-1:0]        pipe_valid;
+  logic [OUTPUT_COUNT_W-1:0]           in_flight;
+  logic [HOST_BYTES-1:0]               issue_keep;
+
+  // Free FIFOs
+  logic                                first_free_ready;
+  logic                                second_free_ready;
+  logic                                first_free_valid;
+  logic                                second_free_valid;
+  free_t                               first_free_head;
+  free_t                               second_free_head;
+
+  // Cell grid and breakout
+  always_comb begin
+    unique case (cfg.cell_size)
+      CELL_SIZE_192: last_bank = BANK_ID_W'(2);
+      CELL_SIZE_256: last_bank = BANK_ID_W'(3);
+      default:       last_bank = BANK_ID_W'(1);
+    endcase
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    assign lane_port[lane] = port_of_lane(cfg.breakout, LANE_W'(lane));
+    assign is_port[lane]   = (lane_port[lane] == LANE_W'(lane)) && cfg.lane_enable[lane];
+  end
+
+  // Port contexts, one per possible first lane
+  for (genvar port = 0; port < NUM_LANES; port++) begin : g_port
+    bvx_eps_class_select u_class_select (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eligible(queues.nonempty[port*NUM_CLASSES+:NUM_CLASSES] & ~pause_in[port*NUM_CLASSES+:NUM_CLASSES]),
+      .strict(cfg.eps_class_strict),
+      .weight(cfg.eps_class_weight),
+      .take(pop_grant[port]),
+      .select_valid(select_valid[port]),
+      .select_class(select_class[port])
+    );
+
+    assign pop_request[port] = cfg.run && is_port[port] && select_valid[port] && prefetch_ready[port];
+
+    bvx_eps_port u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .last_bank(last_bank),
+      .pop_issued(pop_grant[port]),
+      .packet_valid(queues.packet_valid && (response_port == LANE_W'(port))),
+      .packet(queues.packet),
+      .prefetch_ready(prefetch_ready[port]),
+      .next_data(queues.next_data),
+      .need(need[port]),
+      .need_slot(need_slot[port]),
+      .need_grant(need_grant[port]),
+      .advance_read(advance_read[port]),
+      .advance_slot(advance_slot[port]),
+      .start_read(start_read[port]),
+      .start_slot(start_slot[port]),
+      .start_grant(start_grant[port]),
+      .beat_ready(beat_ready[port]),
+      .issue(issue[port]),
+      .first_slot(first_slot[port]),
+      .first_bank(first_bank[port]),
+      .second_valid(second_valid[port]),
+      .second_slot(second_slot[port]),
+      .second_bank(second_bank[port]),
+      .keep_bytes(keep_bytes[port]),
+      .last(last[port]),
+      .user(user[port]),
+      .free_first(free_first[port]),
+      .free_first_slot(free_first_slot[port]),
+      .free_second(free_second[port]),
+      .free_second_slot(free_second_slot[port]),
+      .queue(queue[port])
+    );
+
+    // A beat that must read a successor waits while another port needs the read port
+    assign beat_allowed[port] = beat_ready[port] && !(advance_read[port] && need_any) && output_room && free_room;
+    assign issue[port]        = beat_any && (beat_port == LANE_W'(port));
+    assign need_grant[port]   = need_any && (need_port == LANE_W'(port));
+    assign start_grant[port]  = issue[port] && !need_any;
+  end
+
+  // Pop one head packet per cycle
+  bvx_rr_arbiter #(
+    .N(NUM_LANES)
+  ) u_pop_arbiter (
+    .clk(clk),
+    .rst_n(rst_n),
+    .request(pop_request),
+    .advance(pop_any),
+    .grant(pop_grant),
+    .grant_index(pop_port),
+    .grant_valid(pop_any)
+  );
+
+  assign queues.pop_valid = pop_any;
+  assign queues.pop_queue = {pop_port, select_class[pop_port]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) response_port <= '0;
+    else response_port <= pop_port;
+  end
+
+  // Share beats by lane so that each port gets its lane count
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_request
+    assign lane_request[lane] = beat_allowed[lane_port[lane]];
+  end
+
+  bvx_rr_arbiter #(
+    .N(NUM_LANES)
+  ) u_lane_arbiter (
+    .clk(clk),
+    .rst_n(rst_n),
+    .request(lane_request),
+    .advance(beat_any),
+    .grant(lane_grant),
+    .grant_index(lane_winner),
+    .grant_valid(beat_any)
+  );
+
+  assign beat_port = lane_port[lane_winner];
+
+  // Serve waiting successor reads first
+  bvx_rr_arbiter #(
+    .N(NUM_LANES)
+  ) u_need_arbiter (
+    .clk(clk),
+    .rst_n(rst_n),
+    .request(need),
+    .advance(need_any),
+    .grant(),
+    .grant_index(need_port),
+    .grant_valid(need_any)
+  );
+
+  always_comb begin
+    queues.next_read = 1'b0;
+    queues.next_slot = '0;
+    if (need_any) begin
+      queues.next_read = 1'b1;
+      queues.next_slot = need_slot[need_port];
+    end else if (beat_any && advance_read[beat_port]) begin
+      queues.next_read = 1'b1;
+      queues.next_slot = advance_slot[beat_port];
+    end else if (beat_any && last[beat_port] && start_read[beat_port]) begin
+      queues.next_read = 1'b1;
+      queues.next_slot = start_slot[beat_port];
+    end
+  end
+
+  // Bank reads of the chosen beat
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      queues.bank_read[bank] = beat_any && ((first_bank[beat_port] == BANK_ID_W'(bank)) ||
+          (second_valid[beat_port] && (second_bank[beat_port] == BANK_ID_W'(bank))));
+      queues.bank_slot[bank] = (second_valid[beat_port] && (second_bank[beat_port] == BANK_ID_W'(bank))) ?
+          second_slot[beat_port] : first_slot[beat_port];
+    end
+  end
+
+  // Byte enables of the beat
+  always_comb begin
+    for (int index = 0; index < HOST_BYTES; index++) begin
+      issue_keep[index] = (8'(index) < keep_bytes[beat_port]);
+    end
+  end
+
+  assign issue_info = '{
+      first_bank: first_bank[beat_port],
+      second_valid: second_valid[beat_port],
+      second_bank: second_bank[beat_port],
+      keep: issue_keep,
+      last: last[beat_port],
+      dest: beat_port,
+      user: user[beat_port]
+  };
+
+  // Carry beat info alongside the bank reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_valid <= '0;
+    end else begin
+      pipe_valid <= {pipe_valid[BANK_READ_LATENCY-2:0], beat_any};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_info[0] <= issue_info;
+    for (int stage = 1; stage < BANK_READ_LATENCY; stage++) begin
+      pipe_info[stage] <= pipe_info[stage-1];
+    end
+  end
+
+  // Assemble two 64-byte chunks into one beat
+  assign output_push = pipe_valid[BANK_READ_LATENCY-1];
+  assign output_beat = '{
+      data: {
+        pipe_info[BANK_READ_LATENCY-1].second_valid ?
+            queues.bank_data[pipe_info[BANK_READ_LATENCY-1].second_bank] : {BANK_W{1'b0}},
+        queues.bank_data[pipe_info[BANK_READ_LATENCY-1].first_bank]
+      },
+      keep: pipe_info[BANK_READ_LATENCY-1].keep,
+      last: pipe_info[BANK_READ_LATENCY-1].last,
+      dest: pipe_info[BANK_READ_LATENCY-1].dest,
+      user: pipe_info[BANK_READ_LATENCY-1].user
+  };
+
+  // Issue only with room for every beat in flight
+  always_comb begin
+    in_flight = '0;
+    for (int stage = 0; stage < BANK_READ_LATENCY; stage++) begin
+      in_flight = in_flight + OUTPUT_COUNT_W'(pipe_valid[stage]);
+    end
+  end
+
+  assign output_room = (output_count + in_flight) < OUTPUT_COUNT_W'(OUTPUT_DEPTH);
+
+  bvx_fifo #(
+    .DEPTH(OUTPUT_DEPTH),
+    .WIDTH($bits(beat_t))
+  ) u_output (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(output_push),
+    .in_ready(),
+    .in_data(output_beat),
+    .out_valid(tvalid),
+    .out_ready(tready),
+    .out_data(head_beat),
+    .count(output_count)
+  );
+
+  assign tdata = head_beat.data;
+  assign tkeep = head_beat.keep;
+  assign tlast = head_beat.last;
+  assign tdest = head_beat.dest;
+  assign tuser = head_beat.user;
+
+  // Slot frees, at most two per beat and one per cycle toward the queues
+  assign free_room = first_free_ready && second_free_ready;
+
+  bvx_fifo #(
+    .DEPTH(FREE_DEPTH),
+    .WIDTH($bits(free_t))
+  ) u_first_free (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(beat_any && free_first[beat_port]),
+    .in_ready(first_free_ready),
+    .in_data({queue[beat_port], free_first_slot[beat_port]}),
+    .out_valid(first_free_valid),
+    .out_ready(1'b1),
+    .out_data(first_free_head),
+    .count()
+  );
+
+  bvx_fifo #(
+    .DEPTH(FREE_DEPTH),
+    .WIDTH($bits(free_t))
+  ) u_second_free (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(beat_any && free_second[beat_port]),
+    .in_ready(second_free_ready),
+    .in_data({queue[beat_port], free_second_slot[beat_port]}),
+    .out_valid(second_free_valid),
+    .out_ready(!first_free_valid),
+    .out_data(second_free_head),
+    .count()
+  );
+
+  assign queues.free_valid = first_free_valid || second_free_valid;
+  assign queues.free_slot  = first_free_valid ? first_free_head.slot : second_free_head.slot;
+  assign queues.free_queue = first_free_valid ? first_free_head.queue : second_free_head.queue;
+
+  // Count transmitted packets
+  always_ff @(posedge clk) begin
+    if (!rst_n) events <= '0;
+    else events.packet_out <= tvalid && tready && tlast;
+  end
 
 endmodule

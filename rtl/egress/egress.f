@@ -1,4 +1,10 @@
+rtl/egress/bvx_eoq_pkg.sv
+rtl/egress/bvx_eoq_free_list.sv
+rtl/egress/bvx_eoq_release.sv
+rtl/egress/bvx_eoq_queues.sv
 rtl/egress/bvx_eoq.sv
 rtl/egress/bvx_ero.sv
 rtl/egress/bvx_ecs.sv
+rtl/egress/bvx_eps_class_select.sv
+rtl/egress/bvx_eps_port.sv
 rtl/egress/bvx_eps.sv

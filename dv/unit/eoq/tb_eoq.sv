@@ -1,0 +1,778 @@
+// Egress output queue and port scheduler testbench
+
+`timescale 1ns / 1ps
+
+module tb_eoq;
+  import bvx_pkg::*;
+
+  localparam int unsigned MAX_OPEN = 48;
+  localparam int unsigned CYCLE_LIMIT = 3_000_000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  config_t cfg;
+
+  bvx_link_rx_if link_rx[NUM_LINKS] (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_ecell_if cells (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_epacket_if packets (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_egress_status_if status (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_eq_read_if queue_read (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+
+  logic                  init_done;
+  eoq_events_t           eoq_events;
+  eps_events_t           eps_events;
+  logic                  tvalid;
+  logic                  tready;
+  logic [HOST_W-1:0]     tdata;
+  logic [HOST_BYTES-1:0] tkeep;
+  logic                  tlast;
+  logic [LANE_W-1:0]     tdest;
+  logic [HTX_USER_W-1:0] tuser;
+  logic [PAUSE_W-1:0]    pause_in;
+
+  bvx_eoq u_eoq (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .link_rx(link_rx),
+    .cells(cells),
+    .packets(packets),
+    .status(status),
+    .host(queue_read),
+    .init_done(init_done),
+    .events(eoq_events)
+  );
+
+  bvx_eps u_eps (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .queues(queue_read),
+    .tvalid(tvalid),
+    .tready(tready),
+    .tdata(tdata),
+    .tkeep(tkeep),
+    .tlast(tlast),
+    .tdest(tdest),
+    .tuser(tuser),
+    .pause_in(pause_in),
+    .events(eps_events)
+  );
+
+  // Link receive buffer drivers
+  logic         link_valid[NUM_LINKS];
+  cell_header_t link_header[NUM_LINKS];
+  logic [SLOT_W-1:0] link_data[NUM_LINKS];
+  logic         link_ready[NUM_LINKS];
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    assign link_rx[link].cell_valid = link_valid[link];
+    assign link_rx[link].header     = link_header[link];
+    assign link_rx[link].data       = link_data[link];
+    assign link_ready[link]         = link_rx[link].cell_ready;
+  end
+
+  // Reassembly side drivers
+  logic           ecell_ready;
+  logic           chain_link_valid;
+  logic [ESLOT_W-1:0] chain_link_from;
+  logic [ESLOT_W-1:0] chain_link_to;
+  logic           enqueue_valid;
+  egress_packet_t enqueue_packet;
+  logic           drop_valid;
+  logic [ESLOT_W-1:0] drop_head;
+  logic [CELL_INDEX_W:0] drop_cells;
+
+  assign cells.ready          = ecell_ready;
+  assign packets.link_valid   = chain_link_valid;
+  assign packets.link_from    = chain_link_from;
+  assign packets.link_to      = chain_link_to;
+  assign packets.packet_valid = enqueue_valid;
+  assign packets.packet       = enqueue_packet;
+  assign packets.free_valid   = drop_valid;
+  assign packets.free_head    = drop_head;
+  assign packets.free_cells   = drop_cells;
+  assign status.skip_valid    = 1'b0;
+  assign status.skip_source   = '0;
+
+  // Test settings of the running phase
+  int unsigned phase_cell_bytes;
+  int unsigned gen_remaining;
+  int unsigned gen_min_bytes;
+  int unsigned gen_max_bytes;
+  int unsigned gen_big_percent;
+  int unsigned gen_drop_percent;
+  int unsigned gen_mc_percent;
+  int unsigned link_valid_percent;
+  int unsigned ecell_ready_percent;
+  int unsigned tready_percent;
+  int unsigned pause_toggle_per_mille;
+  bit          pause_enabled;
+  bit          hold_output;
+  logic [7:0]  class_mask;
+  int unsigned port_list[$];
+
+  // Packets, keyed by id, which is also the packet sequence number
+  int unsigned pkt_bytes[int];
+  int unsigned pkt_cells[int];
+  int unsigned pkt_src[int];
+  int unsigned pkt_lane[int];
+  int unsigned pkt_class[int];
+  bit          pkt_mc[int];
+  bit          pkt_drop[int];
+  int unsigned pkt_received[int];
+  int unsigned pkt_slot[int];
+  int unsigned next_id;
+  int unsigned open_packets;
+  int unsigned seq_counter;
+
+  // Cells waiting in each link buffer, as id * 128 + cell index
+  int unsigned link_queue[NUM_LINKS][$];
+
+  // Expected admission results
+  egress_cell_t expected_cells[$];
+
+  // Reassembly model
+  typedef struct {
+    int unsigned from;
+    int unsigned to;
+    int          id;
+  } link_write_t;
+  link_write_t link_writes[$];
+  int          complete_queue[$];
+  int          enqueue_wait[$];
+
+  // Queue model
+  int unsigned model_packets[NUM_EQUEUES];
+  int unsigned model_slots[NUM_EQUEUES];
+  int          expected_queue[NUM_EQUEUES][$];
+  int          port_order[NUM_LANES][$];
+  bit          slot_owned[EGR_SLOTS];
+  int          slot_queue[EGR_SLOTS];
+  int unsigned owned_count;
+
+  // Class selection model
+  int unsigned wrr_current[NUM_LANES];
+  int unsigned wrr_credit[NUM_LANES];
+
+  // Output model
+  int          out_id[NUM_LANES];
+  int unsigned out_beat[NUM_LANES];
+
+  // Statistics
+  int unsigned delivered;
+  int unsigned dropped;
+  int unsigned expected_total;
+  int unsigned pops_by_class[NUM_LANES][NUM_CLASSES];
+  int unsigned full_pops[NUM_LANES];
+  int unsigned beats_by_port[NUM_LANES];
+  int unsigned window_beats;
+  bit          window_open;
+  int unsigned stall_cycles;
+  int unsigned admitted;
+  int unsigned max_owned;
+  longint unsigned cycle;
+  int unsigned phase_errors;
+  int unsigned total_checks;
+  int unsigned phases_passed;
+  int unsigned phases_failed;
+  bit          traffic_on;
+
+  // Payload byte of a packet
+  function automatic logic [7:0] payload_byte(int unsigned id, int unsigned index);
+    logic [31:0] value;
+    value = (id * 32'h9e37_79b1) ^ (index * 32'h85eb_ca6b) ^ 32'h1234_5678;
+    value = value ^ (value >> 15);
+    value = value * 32'h2c1b_3c6d;
+    value = value ^ (value >> 13);
+    return value[7:0];
+  endfunction
+
+  function automatic int unsigned cell_size_bytes();
+    return phase_cell_bytes;
+  endfunction
+
+  task automatic fail(string message);
+    phase_errors++;
+    if (phase_errors <= 20) $display("[%0d] ERROR %s", cycle, message);
+  endtask
+
+  // Class choice of one port, written from the selection rule
+  function automatic int model_choice(int unsigned port, logic [7:0] eligible);
+    logic [7:0] weighted;
+    for (int tclass = NUM_CLASSES - 1; tclass >= 0; tclass--) begin
+      if (eligible[tclass] && cfg.eps_class_strict[tclass]) return tclass;
+    end
+    weighted = eligible & ~cfg.eps_class_strict;
+    if (weighted == '0) return -1;
+    if (weighted[wrr_current[port]] && wrr_credit[port] > 0) return int'(wrr_current[port]);
+    for (int step = 1; step <= NUM_CLASSES; step++) begin
+      int unsigned tclass;
+      tclass = (wrr_current[port] + step) % NUM_CLASSES;
+      if (weighted[tclass]) return int'(tclass);
+    end
+    return -1;
+  endfunction
+
+  function automatic void model_take(int unsigned port, int unsigned tclass);
+    int unsigned weight;
+    if (cfg.eps_class_strict[tclass]) return;
+    if (tclass == wrr_current[port] && wrr_credit[port] > 0) begin
+      wrr_credit[port]--;
+    end else begin
+      weight = cfg.eps_class_weight[tclass*8+:8];
+      wrr_current[port] = tclass;
+      wrr_credit[port] = (weight == 0) ? 0 : weight - 1;
+    end
+  endfunction
+
+  // Header and data of one cell
+  function automatic cell_header_t make_header(int unsigned code);
+    cell_header_t header;
+    int unsigned id;
+    int unsigned index;
+    int unsigned size;
+    id = code / 128;
+    index = code % 128;
+    size = cell_size_bytes();
+    header = '0;
+    header.cell_type = pkt_mc[id] ? CELL_MULTICAST : CELL_UNICAST;
+    header.src_adapter = ADAPTER_W'(pkt_src[id]);
+    header.dst_lane = LANE_W'(pkt_lane[id]);
+    header.tclass = CLASS_W'(pkt_class[id]);
+    header.mc_group = MCGROUP_W'(id * 7);
+    header.seq = SEQ_W'(seq_counter);
+    header.packet_seq = SEQ_W'(id);
+    header.cell_index = CELL_INDEX_W'(index);
+    header.first = (index == 0);
+    header.last = (index == pkt_cells[id] - 1);
+    header.length = CELL_LEN_W'((pkt_bytes[id] - index * size) < size ? pkt_bytes[id] - index * size : size);
+    return header;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] make_data(int unsigned code, int unsigned length);
+    logic [SLOT_W-1:0] data;
+    int unsigned id;
+    int unsigned index;
+    id = code / 128;
+    index = code % 128;
+    for (int j = 0; j < SLOT_BYTES; j++) begin
+      data[8*j+:8] = (j < length) ? payload_byte(id, index * cell_size_bytes() + j) : 8'($urandom);
+    end
+    return data;
+  endfunction
+
+  // Create one packet and spread its cells over the links
+  task automatic generate_packet();
+    int unsigned id;
+    int unsigned bytes;
+    id = next_id;
+    next_id = (next_id + 1) % 65536;
+    if ($urandom_range(99) < gen_big_percent) bytes = $urandom_range(MAX_PACKET, 2000);
+    else bytes = $urandom_range(gen_max_bytes, gen_min_bytes);
+    pkt_bytes[id] = bytes;
+    pkt_cells[id] = (bytes + cell_size_bytes() - 1) / cell_size_bytes();
+    pkt_src[id] = $urandom_range(NUM_ADAPTERS - 1);
+    pkt_lane[id] = port_list[$urandom_range(port_list.size() - 1)];
+    begin
+      int unsigned tclass;
+      do tclass = $urandom_range(NUM_CLASSES - 1); while (!class_mask[tclass]);
+      pkt_class[id] = tclass;
+    end
+    pkt_mc[id] = ($urandom_range(99) < gen_mc_percent);
+    pkt_drop[id] = ($urandom_range(99) < gen_drop_percent);
+    pkt_received[id] = 0;
+    if (!pkt_drop[id]) expected_total++;
+    for (int unsigned index = 0; index < pkt_cells[id]; index++) begin
+      link_queue[$urandom_range(NUM_LINKS - 1)].push_back(id * 128 + index);
+    end
+    open_packets++;
+  endtask
+
+  // Clear the models at reset
+  task automatic clear_models();
+    for (int link = 0; link < NUM_LINKS; link++) link_queue[link].delete();
+    expected_cells.delete();
+    link_writes.delete();
+    complete_queue.delete();
+    enqueue_wait.delete();
+    for (int queue = 0; queue < NUM_EQUEUES; queue++) begin
+      model_packets[queue] = 0;
+      model_slots[queue] = 0;
+      expected_queue[queue].delete();
+    end
+    for (int port = 0; port < NUM_LANES; port++) begin
+      port_order[port].delete();
+      wrr_current[port] = 0;
+      wrr_credit[port] = 0;
+      out_id[port] = -1;
+      out_beat[port] = 0;
+    end
+    for (int slot = 0; slot < EGR_SLOTS; slot++) begin
+      slot_owned[slot] = 1'b0;
+      slot_queue[slot] = -1;
+    end
+    pkt_bytes.delete();
+    pkt_cells.delete();
+    pkt_src.delete();
+    pkt_lane.delete();
+    pkt_class.delete();
+    pkt_mc.delete();
+    pkt_drop.delete();
+    pkt_received.delete();
+    pkt_slot.delete();
+    owned_count = 0;
+    open_packets = 0;
+    gen_remaining = 0;
+    delivered = 0;
+    dropped = 0;
+    expected_total = 0;
+  endtask
+
+  // Check one output beat against the packet model
+  task automatic check_beat();
+    int id;
+    int unsigned port;
+    int unsigned offset;
+    int unsigned count;
+    htx_user_t user;
+    logic [HOST_BYTES-1:0] keep;
+    port = tdest;
+    user = tuser;
+    total_checks++;
+    if (out_id[port] < 0) begin
+      if (port_order[port].size() == 0) begin
+        fail($sformatf("beat on port %0d with no popped packet", port));
+        return;
+      end
+      out_id[port] = port_order[port].pop_front();
+      out_beat[port] = 0;
+    end
+    id = out_id[port];
+    offset = out_beat[port] * HOST_BYTES;
+    count = (pkt_bytes[id] - offset) < HOST_BYTES ? pkt_bytes[id] - offset : HOST_BYTES;
+    keep = (count == HOST_BYTES) ? '1 : ((HOST_BYTES'(1) << count) - 1'b1);
+    if (tkeep !== keep) fail($sformatf("packet %0d beat %0d keep %h, expected %0d bytes", id, out_beat[port], tkeep, count));
+    if (tlast !== (offset + count == pkt_bytes[id])) fail($sformatf("packet %0d beat %0d last %b", id, out_beat[port], tlast));
+    if (user.tclass != CLASS_W'(pkt_class[id]) || user.src_adapter != ADAPTER_W'(pkt_src[id]) ||
+        user.multicast != pkt_mc[id] || user.reserved != '0) begin
+      fail($sformatf("packet %0d user %h", id, tuser));
+    end
+    for (int j = 0; j < count; j++) begin
+      if (tdata[8*j+:8] !== payload_byte(id, offset + j)) begin
+        fail($sformatf("packet %0d (%0d bytes) byte %0d is %h, expected %h", id, pkt_bytes[id], offset + j,
+                       tdata[8*j+:8], payload_byte(id, offset + j)));
+        break;
+      end
+    end
+    out_beat[port]++;
+    if (tlast) begin
+      out_id[port] = -1;
+      delivered++;
+    end
+  endtask
+
+  // Cycle-by-cycle model, sampled before the clock edge
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > CYCLE_LIMIT) begin
+      $display("FATAL: cycle watchdog expired");
+      $display("0 passed, %0d failed", phases_passed + phases_failed + 1);
+      $finish;
+    end
+    if (!rst_n) begin
+      clear_models();
+      for (int link = 0; link < NUM_LINKS; link++) link_valid[link] <= 1'b0;
+      chain_link_valid <= 1'b0;
+      enqueue_valid <= 1'b0;
+      drop_valid <= 1'b0;
+      ecell_ready <= 1'b0;
+      tready <= 1'b0;
+    end else begin
+      // Nothing may be taken before run
+      if (!cfg.run) begin
+        for (int link = 0; link < NUM_LINKS; link++) begin
+          if (link_ready[link]) fail("link buffer read before run");
+        end
+        if (packets.packet_ready || packets.free_ready) fail("reassembly accepted before run");
+      end
+
+      // Occupancy per queue
+      for (int queue = 0; queue < NUM_EQUEUES; queue++) begin
+        if (status.queue_slots[queue] != ECOUNT_W'(model_slots[queue])) begin
+          fail($sformatf("queue %0d holds %0d slots, expected %0d", queue, status.queue_slots[queue], model_slots[queue]));
+        end
+      end
+
+      // Link handshakes
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (link_valid[link] && link_ready[link]) begin
+          egress_cell_t expected;
+          cell_header_t header;
+          header = link_header[link];
+          expected = '{
+              slot: '0,
+              link: LINK_ID_W'(link),
+              src_adapter: header.src_adapter,
+              dst_lane: header.dst_lane,
+              tclass: header.tclass,
+              multicast: header.cell_type == CELL_MULTICAST,
+              mc_group: header.mc_group,
+              seq: header.seq,
+              packet_seq: header.packet_seq,
+              cell_index: header.cell_index,
+              first: header.first,
+              last: header.last,
+              length: header.length
+          };
+          expected_cells.push_back(expected);
+          void'(link_queue[link].pop_front());
+          admitted++;
+        end
+      end
+
+      // Arrivals follow admission by one cycle
+      if (status.arrival_valid) begin
+        total_checks++;
+      end
+
+      // Admitted cells toward reassembly
+      if (cells.valid && ecell_ready) begin
+        egress_cell_t got;
+        egress_cell_t expected;
+        int unsigned id;
+        got = cells.info;
+        total_checks++;
+        if (expected_cells.size() == 0) begin
+          fail("cell handed to reorder without admission");
+        end else begin
+          expected = expected_cells.pop_front();
+          expected.slot = got.slot;
+          if (got !== expected) fail($sformatf("cell info %h, expected %h", got, expected));
+          if (slot_owned[got.slot]) fail($sformatf("slot %0d allocated twice", got.slot));
+          slot_owned[got.slot] = 1'b1;
+          slot_queue[got.slot] = -1;
+          owned_count++;
+          if (owned_count > max_owned) max_owned = owned_count;
+          id = got.packet_seq;
+          pkt_slot[id*128+got.cell_index] = got.slot;
+          pkt_received[id]++;
+          if (pkt_received[id] == pkt_cells[id]) begin
+            open_packets--;
+            complete_queue.push_back(id);
+          end
+        end
+      end
+
+      // Host frees of single slots
+      if (queue_read.free_valid) begin
+        int unsigned slot;
+        slot = queue_read.free_slot;
+        total_checks++;
+        if (!slot_owned[slot]) fail($sformatf("host freed slot %0d it does not hold", slot));
+        else if (slot_queue[slot] != int'(queue_read.free_queue)) begin
+          fail($sformatf("slot %0d freed from queue %0d, held by %0d", slot, queue_read.free_queue, slot_queue[slot]));
+        end
+        slot_owned[slot] = 1'b0;
+        owned_count--;
+        model_slots[queue_read.free_queue]--;
+      end
+
+      if (status.admission_stall) stall_cycles++;
+
+      // Pops, checked against the class selection model
+      if (queue_read.pop_valid) begin
+        int unsigned port;
+        int unsigned tclass;
+        int choice;
+        logic [7:0] eligible;
+        port = queue_read.pop_queue[EQUEUE_W-1:CLASS_W];
+        tclass = queue_read.pop_queue[CLASS_W-1:0];
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          eligible[c] = (model_packets[port*NUM_CLASSES+c] != 0) && !pause_in[port*NUM_CLASSES+c];
+        end
+        choice = model_choice(port, eligible);
+        total_checks++;
+        if (pause_in[port*NUM_CLASSES+tclass]) fail($sformatf("pop of paused port %0d class %0d", port, tclass));
+        if (choice != int'(tclass)) begin
+          fail($sformatf("port %0d popped class %0d, model chose %0d (eligible %b)", port, tclass, choice, eligible));
+        end
+        if (port_of_lane(cfg.breakout, LANE_W'(port)) != LANE_W'(port) || !cfg.lane_enable[port]) begin
+          fail($sformatf("pop for lane %0d, which is not an enabled port", port));
+        end
+        if (expected_queue[port*NUM_CLASSES+tclass].size() == 0) begin
+          fail($sformatf("pop of empty queue %0d", port * NUM_CLASSES + tclass));
+        end else begin
+          port_order[port].push_back(expected_queue[port*NUM_CLASSES+tclass].pop_front());
+          model_packets[port*NUM_CLASSES+tclass]--;
+        end
+        model_take(port, tclass);
+        pops_by_class[port][tclass]++;
+        if (eligible == '1) full_pops[port]++;
+      end
+
+      // Host transmit beats
+      if (tvalid && tready) begin
+        check_beat();
+        if (window_open) begin
+          beats_by_port[tdest]++;
+          window_beats++;
+        end
+      end
+
+      // Enqueue and chain free handshakes
+      if (enqueue_valid && packets.packet_ready) begin
+        int id;
+        int unsigned queue;
+        id = enqueue_wait.pop_front();
+        queue = pkt_lane[id] * NUM_CLASSES + pkt_class[id];
+        expected_queue[queue].push_back(id);
+        model_packets[queue]++;
+        model_slots[queue] += pkt_cells[id];
+        for (int index = 0; index < pkt_cells[id]; index++) slot_queue[pkt_slot[id*128+index]] = queue;
+        enqueue_valid <= 1'b0;
+      end
+      if (drop_valid && packets.free_ready) begin
+        int id;
+        id = enqueue_wait.pop_front();
+        for (int index = 0; index < pkt_cells[id]; index++) begin
+          slot_owned[pkt_slot[id*128+index]] = 1'b0;
+          owned_count--;
+        end
+        dropped++;
+        drop_valid <= 1'b0;
+      end
+
+      // Write chain links of completed packets, one per cycle
+      chain_link_valid <= 1'b0;
+      if (complete_queue.size() != 0 && link_writes.size() == 0) begin
+        int id;
+        id = complete_queue.pop_front();
+        for (int index = 0; index + 1 < pkt_cells[id]; index++) begin
+          link_writes.push_back('{from: pkt_slot[id*128+index], to: pkt_slot[id*128+index+1], id: -1});
+        end
+        if (link_writes.size() == 0) enqueue_wait.push_back(id);
+        else link_writes[$].id = id;
+      end else if (link_writes.size() != 0) begin
+        link_write_t write;
+        write = link_writes.pop_front();
+        chain_link_valid <= 1'b1;
+        chain_link_from <= ESLOT_W'(write.from);
+        chain_link_to <= ESLOT_W'(write.to);
+        if (write.id >= 0) enqueue_wait.push_back(write.id);
+      end
+
+      // Offer the oldest finished packet, enqueued or dropped
+      if (!(enqueue_valid && !packets.packet_ready) && !(drop_valid && !packets.free_ready) &&
+          !(enqueue_valid && packets.packet_ready && enqueue_wait.size() == 0) &&
+          !(drop_valid && packets.free_ready && enqueue_wait.size() == 0)) begin
+        if (enqueue_wait.size() != 0 && $urandom_range(99) < 80) begin
+          int id;
+          id = enqueue_wait[0];
+          if (pkt_drop[id]) begin
+            drop_valid <= 1'b1;
+            drop_head <= ESLOT_W'(pkt_slot[id*128]);
+            drop_cells <= (CELL_INDEX_W + 1)'(pkt_cells[id]);
+          end else begin
+            enqueue_valid <= 1'b1;
+            enqueue_packet <= '{
+                head: ESLOT_W'(pkt_slot[id*128]),
+                tail: ESLOT_W'(pkt_slot[id*128+pkt_cells[id]-1]),
+                cells: (CELL_INDEX_W + 1)'(pkt_cells[id]),
+                bytes: PKT_LEN_W'(pkt_bytes[id]),
+                src_adapter: ADAPTER_W'(pkt_src[id]),
+                dst_lane: LANE_W'(pkt_lane[id]),
+                tclass: CLASS_W'(pkt_class[id]),
+                multicast: pkt_mc[id],
+                mc_group: MCGROUP_W'(id * 7)
+            };
+          end
+        end
+      end
+
+      // Generate traffic
+      if (traffic_on && gen_remaining != 0 && open_packets < MAX_OPEN) begin
+        generate_packet();
+        gen_remaining--;
+      end
+
+      // Offer link cells with random gaps, holding each until taken
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        bit taken;
+        taken = link_valid[link] && link_ready[link];
+        if ((!link_valid[link] || taken)) begin
+          if (link_queue[link].size() != 0 && traffic_on && $urandom_range(99) < link_valid_percent) begin
+            cell_header_t header;
+            header = make_header(link_queue[link][0]);
+            link_valid[link] <= 1'b1;
+            link_header[link] <= header;
+            link_data[link] <= make_data(link_queue[link][0], header.length);
+            seq_counter++;
+          end else begin
+            link_valid[link] <= 1'b0;
+          end
+        end
+      end
+
+      // Random readiness and pause
+      ecell_ready <= ($urandom_range(99) < ecell_ready_percent);
+      tready <= !hold_output && ($urandom_range(99) < tready_percent);
+      if (pause_enabled) begin
+        logic [PAUSE_W-1:0] next_pause;
+        next_pause = pause_in;
+        for (int bit_index = 0; bit_index < PAUSE_W; bit_index++) begin
+          if ($urandom_range(999) < pause_toggle_per_mille) next_pause[bit_index] = !next_pause[bit_index];
+        end
+        pause_in <= next_pause;
+      end else begin
+        pause_in <= '0;
+      end
+    end
+  end
+
+  // Reset, then wait for the free lists and start
+  task automatic reset_and_start(logic [6:0] breakout, logic [7:0] lane_enable, cell_size_e size);
+    int unsigned waited;
+    traffic_on = 1'b0;
+    rst_n <= 1'b0;
+    cfg <= '0;
+    repeat (4) @(posedge clk);
+    cfg.breakout <= breakout;
+    cfg.lane_enable <= lane_enable;
+    cfg.cell_size <= size;
+    cfg.num_classes <= 4'd8;
+    rst_n <= 1'b1;
+    phase_cell_bytes = (size == CELL_SIZE_128) ? 128 : (size == CELL_SIZE_192) ? 192 : 256;
+    port_list.delete();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (port_of_lane(breakout, LANE_W'(lane)) == LANE_W'(lane) && lane_enable[lane]) port_list.push_back(lane);
+    end
+    waited = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      waited++;
+      if (waited > INIT_CYCLES) break;
+    end
+    if (!init_done) fail("free lists not initialized within the initialization time");
+    if (status.total_slots != 0) fail("occupancy not zero after initialization");
+    @(posedge clk);
+    cfg.run <= 1'b1;
+    @(posedge clk);
+    traffic_on = 1'b1;
+  endtask
+
+  task automatic set_defaults();
+    gen_min_bytes = MIN_PACKET;
+    gen_max_bytes = 1500;
+    gen_big_percent = 3;
+    gen_drop_percent = 5;
+    gen_mc_percent = 10;
+    link_valid_percent = 50;
+    ecell_ready_percent = 85;
+    tready_percent = 75;
+    pause_enabled = 1'b0;
+    pause_toggle_per_mille = 0;
+    hold_output = 1'b0;
+    class_mask = '1;
+    cfg.eps_class_strict <= '0;
+    cfg.eps_class_weight <= {8{8'd2}};
+    window_open = 1'b0;
+    stall_cycles = 0;
+    admitted = 0;
+    max_owned = 0;
+    for (int port = 0; port < NUM_LANES; port++) begin
+      full_pops[port] = 0;
+      beats_by_port[port] = 0;
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) pops_by_class[port][tclass] = 0;
+    end
+    window_beats = 0;
+  endtask
+
+  // Wait until every generated packet has left, then check the idle state
+  task automatic drain(string name, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while ((gen_remaining != 0 || open_packets != 0 || delivered + dropped < expected_total + dropped ||
+            delivered < expected_total || enqueue_wait.size() != 0 || complete_queue.size() != 0) &&
+           waited < limit) begin
+      @(posedge clk);
+      waited++;
+      if (waited % 20000 == 0) begin
+        $display("  %s: %0d cycles, %0d of %0d packets delivered, %0d slots held", name, waited, delivered,
+                 expected_total, owned_count);
+      end
+    end
+    if (waited >= limit) fail($sformatf("%s did not drain: %0d of %0d delivered", name, delivered, expected_total));
+    repeat (20) @(posedge clk);
+    if (status.total_slots != 0) fail($sformatf("%0d slots still allocated after drain", status.total_slots));
+    if (owned_count != 0) fail($sformatf("%0d slots never freed", owned_count));
+    if (queue_read.nonempty != '0) fail("queues not empty after drain");
+    for (int port = 0; port < NUM_LANES; port++) begin
+      if (out_id[port] >= 0 || port_order[port].size() != 0) fail($sformatf("port %0d still holds packets", port));
+    end
+  endtask
+
+  task automatic finish_phase(string name);
+    if (phase_errors == 0) begin
+      phases_passed++;
+      $display("PASS %s: %0d packets delivered, %0d dropped, %0d cells admitted, peak %0d slots, %0d stall cycles",
+               name, delivered, dropped, admitted, max_owned, stall_cycles);
+    end else begin
+      phases_failed++;
+      $display("FAIL %s: %0d errors", name, phase_errors);
+    end
+    phase_errors = 0;
+  endtask
+
+  // Mixed random traffic with one cell size and breakout
+  task automatic run_traffic(string name, logic [6:0] breakout, cell_size_e size, int unsigned count);
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(breakout, 8'hff, size);
+    gen_remaining = count;
+    drain(name, 400000);
+    finish_phase(name);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_eoq: seed %0d", seed);
+    cycle = 0;
+    phases_passed = 0;
+    phases_failed = 0;
+    phase_errors = 0;
+    total_checks = 0;
+    pause_in = '0;
+    tready = 1'b0;
+    set_defaults();
+
+    run_traffic("cells_128_4x100", 7'b0000111, CELL_SIZE_128, 1500);
+    run_traffic("cells_192_8x50", 7'b1111111, CELL_SIZE_192, 1500);
+    run_traffic("cells_256_1x400", 7'b0000000, CELL_SIZE_256, 1500);
+
+    $display("%0d checks", total_checks);
+    $display("%0d passed, %0d failed", phases_passed, phases_failed);
+    $finish;
+  end
+
+endmodule
