@@ -149,6 +149,12 @@ module tb_eoq;
 
   // Expected admission results
   egress_cell_t expected_cells[$];
+  typedef struct {
+    logic [FLOW_W-1:0]     flow;
+    logic [CELL_LEN_W-1:0] bytes;
+    logic                  multicast;
+  } arrival_t;
+  arrival_t expected_arrivals[$];
 
   // Reassembly model
   typedef struct {
@@ -183,6 +189,7 @@ module tb_eoq;
   int unsigned expected_total;
   int unsigned pops_by_class[NUM_LANES][NUM_CLASSES];
   int unsigned full_pops[NUM_LANES];
+  int unsigned full_pops_by_class[NUM_LANES][NUM_CLASSES];
   int unsigned beats_by_port[NUM_LANES];
   int unsigned window_beats;
   bit          window_open;
@@ -195,6 +202,8 @@ module tb_eoq;
   int unsigned phases_passed;
   int unsigned phases_failed;
   bit          traffic_on;
+  logic [NUM_CLASSES-1:0]   strict_setting;
+  logic [NUM_CLASSES*8-1:0] weight_setting;
 
   // Payload byte of a packet
   function automatic logic [7:0] payload_byte(int unsigned id, int unsigned index);
@@ -311,6 +320,7 @@ module tb_eoq;
   task automatic clear_models();
     for (int link = 0; link < NUM_LINKS; link++) link_queue[link].delete();
     expected_cells.delete();
+    expected_arrivals.delete();
     link_writes.delete();
     complete_queue.delete();
     enqueue_wait.delete();
@@ -444,6 +454,11 @@ module tb_eoq;
               length: header.length
           };
           expected_cells.push_back(expected);
+          expected_arrivals.push_back('{
+              flow: flow_index(header.dst_lane, header.tclass, header.src_adapter),
+              bytes: header.length,
+              multicast: header.cell_type == CELL_MULTICAST
+          });
           void'(link_queue[link].pop_front());
           admitted++;
         end
@@ -451,7 +466,19 @@ module tb_eoq;
 
       // Arrivals follow admission by one cycle
       if (status.arrival_valid) begin
+        arrival_t expected;
         total_checks++;
+        if (expected_arrivals.size() == 0) begin
+          fail("arrival without admission");
+        end else begin
+          expected = expected_arrivals.pop_front();
+          if (status.arrival_flow != expected.flow || status.arrival_bytes != expected.bytes ||
+              status.arrival_multicast != expected.multicast) begin
+            fail($sformatf("arrival flow %0d bytes %0d mc %b, expected flow %0d bytes %0d mc %b", status.arrival_flow,
+                           status.arrival_bytes, status.arrival_multicast, expected.flow, expected.bytes,
+                           expected.multicast));
+          end
+        end
       end
 
       // Admitted cells toward reassembly
@@ -526,7 +553,10 @@ module tb_eoq;
         end
         model_take(port, tclass);
         pops_by_class[port][tclass]++;
-        if (eligible == '1) full_pops[port]++;
+        if (eligible == '1) begin
+          full_pops[port]++;
+          full_pops_by_class[port][tclass]++;
+        end
       end
 
       // Host transmit beats
@@ -649,7 +679,8 @@ module tb_eoq;
   end
 
   // Reset, then wait for the free lists and start
-  task automatic reset_and_start(logic [6:0] breakout, logic [7:0] lane_enable, cell_size_e size);
+  task automatic reset_and_start(logic [6:0] breakout, logic [7:0] lane_enable, cell_size_e size,
+                                 bit offer_early = 1'b0);
     int unsigned waited;
     traffic_on = 1'b0;
     rst_n <= 1'b0;
@@ -659,7 +690,11 @@ module tb_eoq;
     cfg.lane_enable <= lane_enable;
     cfg.cell_size <= size;
     cfg.num_classes <= 4'd8;
+    cfg.eps_class_strict <= strict_setting;
+    cfg.eps_class_weight <= weight_setting;
+    admitted = 0;
     rst_n <= 1'b1;
+    traffic_on = offer_early;
     phase_cell_bytes = (size == CELL_SIZE_128) ? 128 : (size == CELL_SIZE_192) ? 192 : 256;
     port_list.delete();
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -672,6 +707,7 @@ module tb_eoq;
       if (waited > INIT_CYCLES) break;
     end
     if (!init_done) fail("free lists not initialized within the initialization time");
+    if (admitted != 0) fail("cells admitted during initialization");
     if (status.total_slots != 0) fail("occupancy not zero after initialization");
     @(posedge clk);
     cfg.run <= 1'b1;
@@ -692,8 +728,8 @@ module tb_eoq;
     pause_toggle_per_mille = 0;
     hold_output = 1'b0;
     class_mask = '1;
-    cfg.eps_class_strict <= '0;
-    cfg.eps_class_weight <= {8{8'd2}};
+    strict_setting = '0;
+    weight_setting = {8{8'd2}};
     window_open = 1'b0;
     stall_cycles = 0;
     admitted = 0;
@@ -701,7 +737,10 @@ module tb_eoq;
     for (int port = 0; port < NUM_LANES; port++) begin
       full_pops[port] = 0;
       beats_by_port[port] = 0;
-      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) pops_by_class[port][tclass] = 0;
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+        pops_by_class[port][tclass] = 0;
+        full_pops_by_class[port][tclass] = 0;
+      end
     end
     window_beats = 0;
   endtask
@@ -752,6 +791,205 @@ module tb_eoq;
     finish_phase(name);
   endtask
 
+  // Fill the buffer with the output held, then release it
+  task automatic fill_then_release(string name, int unsigned count, int unsigned fill_limit);
+    int unsigned waited;
+    hold_output = 1'b1;
+    gen_remaining = count;
+    waited = 0;
+    while ((gen_remaining != 0 || open_packets != 0 || complete_queue.size() != 0 || link_writes.size() != 0 ||
+            enqueue_wait.size() != 0) && waited < fill_limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("  %s: filled %0d slots in %0d cycles", name, owned_count, waited);
+    hold_output = 1'b0;
+  endtask
+
+  // Share of a port's pops, per class, while every class waited
+  task automatic check_class_shares(int unsigned port, logic [7:0] classes, real tolerance);
+    int unsigned weight_sum;
+    weight_sum = 0;
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      if (classes[tclass]) weight_sum += (cfg.eps_class_weight[tclass*8+:8] == 0) ? 1 : cfg.eps_class_weight[tclass*8+:8];
+    end
+    if (full_pops[port] < 200) fail($sformatf("only %0d pops with every class waiting", full_pops[port]));
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      real expected;
+      real share;
+      int unsigned weight;
+      weight = (cfg.eps_class_weight[tclass*8+:8] == 0) ? 1 : cfg.eps_class_weight[tclass*8+:8];
+      expected = classes[tclass] ? real'(weight) / real'(weight_sum) : 0.0;
+      share = real'(full_pops_by_class[port][tclass]) / real'(full_pops[port]);
+      $display("  port %0d class %0d: share %.3f, expected %.3f", port, tclass, share, expected);
+      total_checks++;
+      if (share > expected + tolerance || share < expected - tolerance) begin
+        fail($sformatf("class %0d share %.3f, expected %.3f", tclass, share, expected));
+      end
+    end
+  endtask
+
+  // Buffer exhaustion with the host output held
+  task automatic run_exhaustion();
+    string name;
+    name = "free_list_exhaustion";
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(7'b0000001, 8'hff, CELL_SIZE_128);
+    gen_min_bytes = 512;
+    gen_max_bytes = 2048;
+    gen_big_percent = 0;
+    hold_output = 1'b1;
+    gen_remaining = 2600;
+    while (stall_cycles < 2000 && cycle < CYCLE_LIMIT) @(posedge clk);
+    $display("  %s: %0d slots held, admission stalled for %0d cycles", name, owned_count, stall_cycles);
+    total_checks++;
+    if (max_owned + 2 < EGR_SLOTS) fail($sformatf("stall with only %0d slots handed out", max_owned));
+    if (status.total_slots != ECOUNT_W'(EGR_SLOTS)) fail($sformatf("occupancy %0d at stall", status.total_slots));
+    hold_output = 1'b0;
+    drain(name, 400000);
+    finish_phase(name);
+  endtask
+
+  // Pause per class with strict and weighted classes over a breakout mix
+  task automatic run_pause();
+    string name;
+    name = "pause_strict_wrr_mix";
+    $display("Phase %s", name);
+    set_defaults();
+    strict_setting = 8'b1000_0001;
+    weight_setting = {8'd3, 8'd1, 8'd4, 8'd0, 8'd2, 8'd5, 8'd1, 8'd2};
+    reset_and_start(7'b0001011, 8'hff, CELL_SIZE_192);
+    pause_enabled = 1'b1;
+    pause_toggle_per_mille = 4;
+    tready_percent = 60;
+    gen_remaining = 2500;
+    while (gen_remaining != 0) @(posedge clk);
+    pause_enabled = 1'b0;
+    drain(name, 400000);
+    finish_phase(name);
+  endtask
+
+  // Weighted shares of one port with every class backlogged
+  task automatic run_wrr_shares();
+    string name;
+    name = "wrr_shares";
+    $display("Phase %s", name);
+    set_defaults();
+    weight_setting = {8'd8, 8'd7, 8'd6, 8'd5, 8'd4, 8'd3, 8'd2, 8'd1};
+    reset_and_start(7'b0000000, 8'hff, CELL_SIZE_256);
+    gen_min_bytes = 300;
+    gen_max_bytes = 300;
+    gen_big_percent = 0;
+    gen_drop_percent = 0;
+    tready_percent = 100;
+    fill_then_release(name, 2400, 200000);
+    drain(name, 400000);
+    check_class_shares(0, 8'hff, 0.02);
+    finish_phase(name);
+  endtask
+
+  // Strict classes ahead of weighted ones
+  task automatic run_strict();
+    string name;
+    name = "strict_priority";
+    $display("Phase %s", name);
+    set_defaults();
+    strict_setting = 8'b1000_0100;
+    weight_setting = {8'd1, 8'd1, 8'd3, 8'd1, 8'd2, 8'd1, 8'd1, 8'd1};
+    reset_and_start(7'b0000001, 8'hff, CELL_SIZE_128);
+    gen_min_bytes = 64;
+    gen_max_bytes = 700;
+    gen_big_percent = 0;
+    tready_percent = 90;
+    fill_then_release(name, 2000, 200000);
+    drain(name, 400000);
+    for (int port = 0; port < NUM_LANES; port += 4) begin
+      $display("  port %0d pops by class: %0d %0d %0d %0d %0d %0d %0d %0d", port, pops_by_class[port][0],
+               pops_by_class[port][1], pops_by_class[port][2], pops_by_class[port][3], pops_by_class[port][4],
+               pops_by_class[port][5], pops_by_class[port][6], pops_by_class[port][7]);
+    end
+    finish_phase(name);
+  endtask
+
+  // Beat shares of ports in proportion to their lanes
+  task automatic run_port_shares(string name, logic [6:0] breakout, logic [7:0] lane_enable);
+    int unsigned lanes_total;
+    int unsigned window;
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(breakout, lane_enable, CELL_SIZE_256);
+    gen_min_bytes = 4096;
+    gen_max_bytes = 4096;
+    gen_big_percent = 0;
+    gen_drop_percent = 0;
+    tready_percent = 100;
+    fill_then_release(name, 40 * port_list.size(), 200000);
+    window = 1200;
+    window_open = 1'b1;
+    repeat (window) @(posedge clk);
+    window_open = 1'b0;
+    lanes_total = 0;
+    foreach (port_list[index]) lanes_total += 1 << port_width_log2(breakout, LANE_W'(port_list[index]));
+    foreach (port_list[index]) begin
+      real share;
+      real expected;
+      int unsigned port;
+      port = port_list[index];
+      share = real'(beats_by_port[port]) / real'(window_beats);
+      expected = real'(1 << port_width_log2(breakout, LANE_W'(port))) / real'(lanes_total);
+      $display("  port %0d: %0d beats, share %.3f, expected %.3f", port, beats_by_port[port], share, expected);
+      total_checks++;
+      if (share > expected + 0.02 || share < expected - 0.02) fail($sformatf("port %0d share %.3f", port, share));
+    end
+    $display("  %0d beats in %0d cycles", window_beats, window);
+    total_checks++;
+    if (window_beats < window * 97 / 100) fail($sformatf("only %0d beats in %0d cycles", window_beats, window));
+    drain(name, 400000);
+    finish_phase(name);
+  endtask
+
+  // Back-to-back packets on one port with the bus always ready
+  task automatic run_throughput(string name, cell_size_e size, int unsigned bytes, int unsigned count);
+    int unsigned beats_per_packet;
+    int unsigned window;
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(7'b0000000, 8'hff, size);
+    gen_min_bytes = bytes;
+    gen_max_bytes = bytes;
+    gen_big_percent = 0;
+    gen_drop_percent = 0;
+    tready_percent = 100;
+    fill_then_release(name, count, 200000);
+    window = 1000;
+    window_open = 1'b1;
+    repeat (window) @(posedge clk);
+    window_open = 1'b0;
+    beats_per_packet = (bytes + HOST_BYTES - 1) / HOST_BYTES;
+    $display("  %0d-byte packets: %0d beats in %0d cycles, %.1f Gb/s of packet data at 533 MHz", bytes, window_beats,
+             window, real'(window_beats) / real'(beats_per_packet) * real'(bytes) * 8.0 * 0.533 / real'(window));
+    total_checks++;
+    if (window_beats < window * 97 / 100) fail($sformatf("only %0d beats in %0d cycles", window_beats, window));
+    drain(name, 400000);
+    finish_phase(name);
+  endtask
+
+  // Reset in mid-traffic, with cells offered from the first cycle after reset
+  task automatic run_reset_in_traffic();
+    $display("Phase reset_in_traffic");
+    set_defaults();
+    reset_and_start(7'b0000011, 8'hff, CELL_SIZE_192);
+    gen_remaining = 3000;
+    repeat (3000) @(posedge clk);
+    $display("  reset with %0d slots held", owned_count);
+    set_defaults();
+    reset_and_start(7'b0000111, 8'hff, CELL_SIZE_128, 1'b1);
+    gen_remaining = 1000;
+    drain("reset_in_traffic", 400000);
+    finish_phase("reset_in_traffic");
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -769,6 +1007,17 @@ module tb_eoq;
     run_traffic("cells_128_4x100", 7'b0000111, CELL_SIZE_128, 1500);
     run_traffic("cells_192_8x50", 7'b1111111, CELL_SIZE_192, 1500);
     run_traffic("cells_256_1x400", 7'b0000000, CELL_SIZE_256, 1500);
+    run_exhaustion();
+    run_pause();
+    run_wrr_shares();
+    run_strict();
+    run_port_shares("port_shares_mix", 7'b0001011, 8'hff);
+    run_port_shares("port_shares_8x50_masked", 7'b1111111, 8'b1011_0111);
+    run_throughput("throughput_128_64", CELL_SIZE_128, 64, 3000);
+    run_throughput("throughput_128_256", CELL_SIZE_128, 256, 2000);
+    run_throughput("throughput_192_257", CELL_SIZE_192, 257, 2000);
+    run_throughput("throughput_256_1500", CELL_SIZE_256, 1500, 600);
+    run_reset_in_traffic();
 
     $display("%0d checks", total_checks);
     $display("%0d passed, %0d failed", phases_passed, phases_failed);
