@@ -1,0 +1,493 @@
+/* Adapter transaction-level model */
+#include <stddef.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "bvx_env.h"
+
+enum { CONTROL_WAIT = 8, WALK_INTERVAL = 256, RELEASE_CHECK = 32 };
+
+static int32_t signed24(uint32_t x) {
+  x &= TOTAL_MASK;
+  return (x & TOTAL_HALF) ? (int32_t)x - (1 << 24) : (int32_t)x;
+}
+
+static int cells_of(int length) { return (length + env.cfg.cell_size - 1) / env.cfg.cell_size; }
+
+adapter_t *adapter_new(int id) {
+  adapter_t *a = calloc(1, sizeof(adapter_t));
+  a->id = id;
+  a->next_walk = env.now + WALK_INTERVAL + (uint64_t)id;
+  return a;
+}
+
+static voq_t *voq_get(adapter_t *a, int port, int tclass) {
+  int index = port * MAX_CLASSES + tclass;
+  voq_t *v = a->voq[index];
+  if (!v) {
+    v = calloc(1, sizeof(voq_t));
+    v->port = port;
+    v->tclass = tclass;
+    v->dst_adapter = env.cfg.port_map[port].adapter;
+    v->dst_lane = env.cfg.port_map[port].lane;
+    v->idle_since = env.now;
+    a->voq[index] = v;
+  }
+  return v;
+}
+
+static int32_t voq_balance(const voq_t *v) {
+  return signed24(v->granted_bytes - v->dequeued_bytes - v->aged_bytes);
+}
+
+static int voq_needy(const voq_t *v) { return total_ahead(total_add(v->queued_bytes, v->aged_bytes), v->granted_bytes); }
+
+static int voq_head_covered(const voq_t *v) {
+  if (!v->head) return 1;
+  return !total_ahead(total_add(v->dequeued_cells, (uint32_t)cells_of(v->head->length)), v->granted_cells);
+}
+
+/* Queue one message toward an adapter */
+static void post_message(adapter_t *a, int dst, const message_t *m) {
+  if (a->pending_count[dst] == 32) return;
+  if (a->pending_count[dst] == 0) a->pending_since[dst] = env.now;
+  a->pending[dst][a->pending_count[dst]++] = *m;
+}
+
+static void send_status(adapter_t *a, voq_t *v) {
+  message_t m = {0};
+  m.type = MSG_STATUS;
+  m.port = (unsigned)v->port;
+  m.tclass = (unsigned)v->tclass;
+  m.total[0] = v->queued_bytes;
+  m.total[1] = v->queued_cells;
+  m.total[2] = v->sent_bytes;
+  m.total[3] = v->aged_bytes;
+  m.reserved = (unsigned)v->dst_lane;
+  post_message(a, v->dst_adapter, &m);
+  v->status_queued = v->queued_bytes;
+  v->status_time = env.now;
+}
+
+static void send_grant(adapter_t *a, flow_t *f) {
+  message_t m = {0};
+  m.type = MSG_GRANT;
+  m.port = (unsigned)f->port;
+  m.tclass = (unsigned)f->tclass;
+  m.total[0] = f->granted_bytes;
+  m.total[1] = f->echo_cells;
+  post_message(a, f->src, &m);
+  f->grant_time = env.now;
+}
+
+/* Append a packet from this adapter's host */
+void adapter_enqueue(adapter_t *a, packet_t *p) {
+  voq_t *v = voq_get(a, p->dst_port, p->tclass);
+  int was_needy = voq_needy(v);
+  p->next = NULL;
+  if (v->tail)
+    v->tail->next = p;
+  else
+    v->head = p;
+  v->tail = p;
+  v->packets++;
+  v->queued_bytes = total_add(v->queued_bytes, (uint32_t)p->length);
+  v->queued_cells = total_add(v->queued_cells, (uint32_t)cells_of(p->length));
+  if (!v->listed) {
+    v->listed = 1;
+    a->active[a->active_count++] = v;
+  }
+  int needy = voq_needy(v);
+  if (needy && !was_needy)
+    send_status(a, v);
+  else if (needy && total_sub(v->queued_bytes, v->status_queued) >= (uint32_t)env.cfg.status_step)
+    send_status(a, v);
+  else if (voq_balance(v) > 0)
+    send_status(a, v);
+}
+
+/* A link may carry a cell toward dst */
+int adapter_link_usable(int adapter, int link, int dst) {
+  int p = link / 2;
+  return plane_link_up(p, adapter, link % 2) && plane_reaches(p, dst);
+}
+
+static int pick_link(adapter_t *a, int dst, int data) {
+  for (int k = 0; k < NUM_LINKS; k++) {
+    int l = (a->link_rr + k) % NUM_LINKS;
+    if (a->link_busy[l] > env.now) continue;
+    if (!adapter_link_usable(a->id, l, dst)) continue;
+    if (data && plane_input_xoff(l / 2, a->id, l % 2)) continue;
+    a->link_rr = (l + 1) % NUM_LINKS;
+    return l;
+  }
+  return -1;
+}
+
+static void launch(adapter_t *a, cell_t *c, int l) {
+  a->link_busy[l] = env.now + 2 + (uint64_t)c->beats;
+  plane_accept(l / 2, a->id, l % 2, c);
+  c->ready = env.now + 2 + (uint64_t)c->beats;
+}
+
+/* Pack pending messages into control cells */
+static void send_control(adapter_t *a) {
+  for (int dst = 0; dst < env.cfg.adapters; dst++) {
+    int n = a->pending_count[dst];
+    if (!n) continue;
+    if (n < MAX_MESSAGES && env.now < a->pending_since[dst] + CONTROL_WAIT) continue;
+    int l = pick_link(a, dst, 0);
+    if (l < 0) return;
+    if (n > MAX_MESSAGES) n = MAX_MESSAGES;
+    cell_t *c = cell_alloc();
+    c->h.type = CELL_CONTROL;
+    c->h.src_adapter = (unsigned)a->id;
+    c->h.dst_adapter = (unsigned)dst;
+    c->h.length = 16u * (unsigned)n;
+    c->beats = n;
+    for (int i = 0; i < n; i++) beat_to_bytes(message_pack(&a->pending[dst][i]), c->payload + 16 * i);
+    memmove(a->pending[dst], a->pending[dst] + n, (a->pending_count[dst] - n) * sizeof(message_t));
+    a->pending_count[dst] -= n;
+    a->pending_since[dst] = env.now;
+    launch(a, c, l);
+  }
+}
+
+/* Dispatch one data cell per cycle */
+static void dispatch(adapter_t *a) {
+  if (!a->current) {
+    for (int k = 0; k < a->active_count; k++) {
+      int i = (a->rr + k) % a->active_count;
+      voq_t *v = a->active[i];
+      if (!v->head || voq_balance(v) <= 0 || !voq_head_covered(v)) continue;
+      packet_t *p = v->head;
+      v->head = p->next;
+      if (!v->head) v->tail = NULL;
+      v->packets--;
+      v->dequeued_bytes = total_add(v->dequeued_bytes, (uint32_t)p->length);
+      v->dequeued_cells = total_add(v->dequeued_cells, (uint32_t)cells_of(p->length));
+      p->dispatched = 1;
+      a->current = p;
+      a->current_voq = v;
+      a->current_cell = 0;
+      a->rr = (i + 1) % a->active_count;
+      break;
+    }
+    if (!a->current) return;
+  }
+
+  packet_t *p = a->current;
+  voq_t *v = a->current_voq;
+  int l = pick_link(a, p->dst_adapter, 1);
+  if (l < 0) return;
+  int offset = a->current_cell * env.cfg.cell_size;
+  int length = p->length - offset < env.cfg.cell_size ? p->length - offset : env.cfg.cell_size;
+  cell_t *c = cell_alloc();
+  unsigned seq = a->seq_to[p->dst_adapter] & SEQ_MASK;
+  a->seq_to[p->dst_adapter] = (seq + 1) & SEQ_MASK;
+  if (a->current_cell == 0) p->packet_seq = seq;
+  c->h.type = CELL_UNICAST;
+  c->h.src_adapter = (unsigned)a->id;
+  c->h.dst_adapter = (unsigned)p->dst_adapter;
+  c->h.dst_port = (unsigned)p->dst_port;
+  c->h.dst_lane = (unsigned)p->dst_lane;
+  c->h.tclass = (unsigned)p->tclass;
+  c->h.seq = seq;
+  c->h.packet_seq = p->packet_seq;
+  c->h.cell_index = (unsigned)a->current_cell;
+  c->h.first = a->current_cell == 0;
+  c->h.last = offset + length == p->length;
+  c->h.length = (unsigned)length;
+  c->beats = (length + 15) / 16;
+  for (int i = 0; i < length; i++) c->payload[i] = packet_byte(p->id, offset + i);
+  launch(a, c, l);
+  a->cells_sent++;
+  a->current_cell++;
+  if (c->h.last) {
+    v->sent_bytes = total_add(v->sent_bytes, (uint32_t)p->length);
+    a->current = NULL;
+    a->current_voq = NULL;
+    if (!v->head) v->idle_since = env.now;
+    if (voq_balance(v) <= 0) send_status(a, v);
+  }
+}
+
+/* Grant credit at port rate to active flows */
+static void grant_step(adapter_t *a) {
+  double per_lane = 400e9 / 8.0 / 8.0 / 533e6 * 1.25;
+  for (int lane = 0; lane < NUM_LANES; lane++) {
+    if (!a->grant_count[lane]) continue;
+    int lanes = port_lane_count(env.cfg.breakout[a->id], lane);
+    double burst = 2.0 * env.cfg.credit_size;
+    a->grant_tokens[lane] += per_lane * lanes;
+    if (a->grant_tokens[lane] > burst) a->grant_tokens[lane] = burst;
+    if (a->grant_tokens[lane] < env.cfg.credit_size) continue;
+    for (int k = 0; k < a->grant_count[lane]; k++) {
+      int i = (a->grant_rr[lane] + k) % a->grant_count[lane];
+      flow_t *f = a->grant_list[lane][i];
+      if (!total_ahead(total_add(f->queued_bytes, f->aged_bytes), f->granted_bytes)) continue;
+      f->granted_bytes = total_add(f->granted_bytes, (uint32_t)env.cfg.credit_size);
+      f->echo_cells = f->queued_cells;
+      send_grant(a, f);
+      a->grant_tokens[lane] -= env.cfg.credit_size;
+      a->grant_rr[lane] = (i + 1) % a->grant_count[lane];
+      break;
+    }
+  }
+}
+
+static flow_t *flow_get(adapter_t *a, int src, int lane, int tclass) {
+  int index = (src * NUM_LANES + lane) * MAX_CLASSES + tclass;
+  flow_t *f = a->flow[index];
+  if (!f) {
+    f = calloc(1, sizeof(flow_t));
+    f->src = src;
+    f->lane = lane;
+    f->tclass = tclass;
+    a->flow[index] = f;
+  }
+  return f;
+}
+
+static void take_total(uint32_t *stored, uint32_t value, int *advanced) {
+  if (total_ahead(value, *stored)) {
+    *stored = value;
+    *advanced = 1;
+  }
+}
+
+/* Apply one received message */
+static void receive_message(adapter_t *a, int src, const message_t *m) {
+  if (m->type == MSG_GRANT) {
+    voq_t *v = voq_get(a, (int)m->port, (int)m->tclass);
+    int advanced = 0;
+    if (v->dst_adapter != src)
+      tb_error("adapter %d: grant from adapter %d for port %u, which belongs to adapter %d", a->id, src, m->port,
+               v->dst_adapter);
+    take_total(&v->granted_bytes, m->total[0], &advanced);
+    take_total(&v->granted_cells, m->total[1], &advanced);
+    if (advanced) {
+      int32_t balance = voq_balance(v);
+      if (balance > env.cfg.balance_limit) {
+        v->aged_bytes = total_add(v->aged_bytes, (uint32_t)(balance - env.cfg.balance_limit));
+        send_status(a, v);
+      }
+    } else if (voq_balance(v) <= 0 && a->current_voq != v) {
+      send_status(a, v);
+    }
+  } else if (m->type == MSG_STATUS) {
+    int lane = (int)(m->reserved & 7);
+    port_entry_t *e = &env.cfg.port_map[m->port];
+    if (!e->valid || e->adapter != a->id || e->lane != lane || (m->reserved >> 3) != 0)
+      tb_error("adapter %d: flow status from %d for port %u names lane %d, port map says adapter %d lane %d", a->id,
+               src, m->port, lane, e->adapter, e->lane);
+    flow_t *f = flow_get(a, src, lane, (int)m->tclass);
+    int advanced = 0;
+    f->port = (int)m->port;
+    take_total(&f->queued_bytes, m->total[0], &advanced);
+    take_total(&f->queued_cells, m->total[1], &advanced);
+    take_total(&f->sent_bytes, m->total[2], &advanced);
+    take_total(&f->aged_bytes, m->total[3], &advanced);
+    if (total_ahead(f->granted_bytes, total_add(f->sent_bytes, f->aged_bytes))) {
+      f->echo_cells = f->queued_cells;
+      send_grant(a, f);
+    }
+    if (!f->listed) {
+      f->listed = 1;
+      a->grant_list[lane][a->grant_count[lane]++] = f;
+    }
+  }
+}
+
+/* Hand a packet of released cells to the host of this adapter */
+static void reassemble(adapter_t *a, cell_t *c) {
+  int src = (int)c->h.src_adapter;
+  int index = (src * NUM_LANES + (int)c->h.dst_lane) * MAX_CLASSES + (int)c->h.tclass;
+  reassembly_t *r = a->reassembly[index];
+  if (!r) r = a->reassembly[index] = calloc(1, sizeof(reassembly_t));
+  if (c->h.first) {
+    if (r->active) a->packet_drops++;
+    r->active = 1;
+    r->packet_seq = c->h.packet_seq;
+    r->next_index = 0;
+    r->length = 0;
+  }
+  if (!r->active || c->h.packet_seq != r->packet_seq || c->h.cell_index != r->next_index ||
+      r->length + (int)c->h.length > MAX_PACKET) {
+    if (r->active) a->packet_drops++;
+    r->active = 0;
+    cell_free(c);
+    return;
+  }
+  memcpy(r->data + r->length, c->payload, c->h.length);
+  r->length += (int)c->h.length;
+  r->next_index++;
+  if (c->h.last) {
+    r->active = 0;
+    sb_deliver(a->id, (int)c->h.dst_lane, (int)c->h.tclass, src, 0, r->data, r->length);
+  }
+  cell_free(c);
+}
+
+static void release_cell(adapter_t *a, reorder_t *r, unsigned seq) {
+  cell_t *c = r->slot[seq % WINDOW];
+  r->slot[seq % WINDOW] = NULL;
+  r->waiting--;
+  r->release = (seq + 1) & SEQ_MASK;
+  reassemble(a, c);
+}
+
+/* Release cells in sequence, skipping gaps older than the skew timeout */
+static void reorder_release(adapter_t *a, reorder_t *r, int forced_to_valid, unsigned target) {
+  while (r->waiting) {
+    if (r->slot[r->release % WINDOW]) {
+      release_cell(a, r, r->release);
+      continue;
+    }
+    int found = -1;
+    for (int d = 1; d < WINDOW; d++) {
+      unsigned s = (r->release + (unsigned)d) & SEQ_MASK;
+      if (r->slot[s % WINDOW]) {
+        found = (int)s;
+        break;
+      }
+    }
+    if (found < 0) break;
+    unsigned s = (unsigned)found;
+    int below_target = forced_to_valid && ((target - s) & SEQ_MASK) < 0x8000 && s != target;
+    if (!below_target && r->stamp[s % WINDOW] + (uint64_t)env.cfg.skew_timeout > env.now) break;
+    a->skipped += (s - r->release) & SEQ_MASK;
+    release_cell(a, r, s);
+  }
+  if (forced_to_valid && ((target - r->release) & SEQ_MASK) < 0x8000) r->release = target;
+}
+
+static void reorder_arrive(adapter_t *a, cell_t *c) {
+  int src = (int)c->h.src_adapter;
+  reorder_t *r = a->reorder[src];
+  unsigned s = c->h.seq;
+  if (!r) r = a->reorder[src] = calloc(1, sizeof(reorder_t));
+  if (!r->synced) {
+    r->synced = 1;
+    r->release = (s - (WINDOW - 1)) & SEQ_MASK;
+  }
+  unsigned d = (s - r->release) & SEQ_MASK;
+  if (d >= 0x8000) {
+    a->late_cells++;
+    cell_free(c);
+    return;
+  }
+  if (d >= WINDOW) reorder_release(a, r, 1, (s - (WINDOW - 1)) & SEQ_MASK);
+  if (r->slot[s % WINDOW]) {
+    tb_error("adapter %d: cell seq %u from adapter %d arrived twice", a->id, s, src);
+    cell_free(c);
+    return;
+  }
+  r->slot[s % WINDOW] = c;
+  r->stamp[s % WINDOW] = env.now;
+  r->waiting++;
+  reorder_release(a, r, 0, 0);
+}
+
+/* Take one cell from a plane */
+void adapter_receive(adapter_t *a, cell_t *c, int link) {
+  (void)link;
+  a->cells_received++;
+  if (c->h.type == CELL_CONTROL) {
+    for (int i = 0; i < c->beats; i++) {
+      message_t m;
+      message_unpack(bytes_to_beat(c->payload + 16 * i), &m);
+      receive_message(a, (int)c->h.src_adapter, &m);
+    }
+    cell_free(c);
+    return;
+  }
+  if (c->h.type != CELL_UNICAST || c->h.dst_adapter != (unsigned)a->id) {
+    tb_error("adapter %d: plane delivered a cell of type %u for adapter %u", a->id, c->h.type, c->h.dst_adapter);
+    cell_free(c);
+    return;
+  }
+  if (c->h.first && (c->h.cell_index != 0 || c->h.packet_seq != c->h.seq))
+    tb_error("adapter %d: first cell from %u has index %u, packet_seq %u, seq %u", a->id, c->h.src_adapter,
+             c->h.cell_index, c->h.packet_seq, c->h.seq);
+  reorder_arrive(a, c);
+}
+
+/* Visit queues and flows for refresh, aging, polls and timeouts */
+static void walk(adapter_t *a) {
+  for (int i = 0; i < a->active_count; i++) {
+    voq_t *v = a->active[i];
+    int32_t balance = voq_balance(v);
+    int waits_echo = balance > 0 && !voq_head_covered(v);
+    if (!v->head && a->current_voq != v && balance > 0 && env.now >= v->idle_since + (uint64_t)env.cfg.aging_time) {
+      v->aged_bytes = total_add(v->aged_bytes, (uint32_t)balance);
+      send_status(a, v);
+    } else if ((voq_needy(v) || waits_echo) && env.now >= v->status_time + (uint64_t)env.cfg.refresh_time) {
+      send_status(a, v);
+    }
+  }
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    for (int i = 0; i < a->grant_count[lane]; i++) {
+      flow_t *f = a->grant_list[lane][i];
+      if (total_ahead(f->granted_bytes, total_add(f->sent_bytes, f->aged_bytes)) &&
+          env.now >= f->grant_time + (uint64_t)env.cfg.refresh_time)
+        send_grant(a, f);
+    }
+}
+
+void adapter_step(adapter_t *a) {
+  send_control(a);
+  dispatch(a);
+  grant_step(a);
+  if ((env.now + (uint64_t)a->id) % RELEASE_CHECK == 0)
+    for (int s = 0; s < env.cfg.adapters; s++)
+      if (a->reorder[s] && a->reorder[s]->waiting) reorder_release(a, a->reorder[s], 0, 0);
+  if (env.now >= a->next_walk) {
+    a->next_walk = env.now + WALK_INTERVAL;
+    walk(a);
+  }
+}
+
+/* Drop every piece of state held for one peer, as a restart does */
+void adapter_forget(adapter_t *a, int peer) {
+  a->seq_to[peer] = 0;
+  a->pending_count[peer] = 0;
+  if (a->current && a->current->dst_adapter == peer) {
+    a->current = NULL;
+    a->current_voq = NULL;
+  }
+  for (int i = 0; i < a->active_count; i++) {
+    voq_t *v = a->active[i];
+    if (v->dst_adapter != peer) continue;
+    uint32_t bytes = 0, cells = 0;
+    for (packet_t *p = v->head; p; p = p->next) {
+      bytes += (uint32_t)p->length;
+      cells += (uint32_t)cells_of(p->length);
+    }
+    v->queued_bytes = bytes & TOTAL_MASK;
+    v->queued_cells = cells & TOTAL_MASK;
+    v->dequeued_bytes = v->dequeued_cells = v->sent_bytes = v->aged_bytes = 0;
+    v->granted_bytes = v->granted_cells = 0;
+    v->status_queued = 0;
+    v->status_time = 0;
+  }
+  for (int lane = 0; lane < NUM_LANES; lane++) {
+    int keep = 0;
+    for (int i = 0; i < a->grant_count[lane]; i++) {
+      flow_t *f = a->grant_list[lane][i];
+      if (f->src == peer) {
+        memset(&f->queued_bytes, 0, sizeof(flow_t) - offsetof(flow_t, queued_bytes));
+      } else {
+        a->grant_list[lane][keep++] = f;
+      }
+    }
+    a->grant_count[lane] = keep;
+  }
+  if (a->reorder[peer]) {
+    for (int k = 0; k < WINDOW; k++)
+      if (a->reorder[peer]->slot[k]) cell_free(a->reorder[peer]->slot[k]);
+    memset(a->reorder[peer], 0, sizeof(reorder_t));
+  }
+  for (int k = 0; k < NUM_LANES * MAX_CLASSES; k++)
+    if (a->reassembly[peer * NUM_LANES * MAX_CLASSES + k]) a->reassembly[peer * NUM_LANES * MAX_CLASSES + k]->active = 0;
+}

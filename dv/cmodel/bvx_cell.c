@@ -1,0 +1,260 @@
+/* Cell format, CRCs and helpers */
+#include <stdlib.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "bvx_model.h"
+
+static void set_field(beat_t *b, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint64_t v = (value >> i) & 1;
+    if (bit < 64)
+      b->lo = (b->lo & ~(1ULL << bit)) | (v << bit);
+    else
+      b->hi = (b->hi & ~(1ULL << (bit - 64))) | (v << (bit - 64));
+  }
+}
+
+static uint64_t get_field(beat_t b, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint64_t v = bit < 64 ? (b.lo >> bit) & 1 : (b.hi >> (bit - 64)) & 1;
+    value |= v << i;
+  }
+  return value;
+}
+
+void beat_to_bytes(beat_t beat, uint8_t *bytes) {
+  for (int i = 0; i < 8; i++) {
+    bytes[i] = (uint8_t)(beat.lo >> (8 * i));
+    bytes[8 + i] = (uint8_t)(beat.hi >> (8 * i));
+  }
+}
+
+beat_t bytes_to_beat(const uint8_t *bytes) {
+  beat_t beat = {0, 0};
+  for (int i = 0; i < 8; i++) {
+    beat.lo |= (uint64_t)bytes[i] << (8 * i);
+    beat.hi |= (uint64_t)bytes[8 + i] << (8 * i);
+  }
+  return beat;
+}
+
+/* Compute CRC-16 CCITT over header bytes 2 to 15 */
+unsigned header_hec(beat_t beat) {
+  uint8_t bytes[16];
+  unsigned crc = 0xffff;
+  beat_to_bytes(beat, bytes);
+  for (int i = 2; i < 16; i++) {
+    crc ^= (unsigned)bytes[i] << 8;
+    for (int k = 0; k < 8; k++)
+      crc = (crc & 0x8000) ? ((crc << 1) ^ 0x1021) & 0xffff : (crc << 1) & 0xffff;
+  }
+  return crc;
+}
+
+beat_t header_pack(const header_t *h) {
+  beat_t b = {0, 0};
+  set_field(&b, 124, 4, h->type);
+  set_field(&b, 123, 1, h->xoff);
+  set_field(&b, 116, 7, h->src_adapter);
+  set_field(&b, 109, 7, h->dst_adapter);
+  set_field(&b, 100, 9, h->dst_port);
+  set_field(&b, 97, 3, h->dst_lane);
+  set_field(&b, 94, 3, h->tclass);
+  set_field(&b, 82, 12, h->mc_group);
+  set_field(&b, 66, 16, h->seq);
+  set_field(&b, 50, 16, h->packet_seq);
+  set_field(&b, 43, 7, h->cell_index);
+  set_field(&b, 42, 1, h->first);
+  set_field(&b, 41, 1, h->last);
+  set_field(&b, 32, 9, h->length);
+  set_field(&b, 16, 16, h->reserved);
+  set_field(&b, 0, 16, header_hec(b));
+  return b;
+}
+
+void header_unpack(beat_t b, header_t *h) {
+  h->type = get_field(b, 124, 4);
+  h->xoff = get_field(b, 123, 1);
+  h->src_adapter = get_field(b, 116, 7);
+  h->dst_adapter = get_field(b, 109, 7);
+  h->dst_port = get_field(b, 100, 9);
+  h->dst_lane = get_field(b, 97, 3);
+  h->tclass = get_field(b, 94, 3);
+  h->mc_group = get_field(b, 82, 12);
+  h->seq = get_field(b, 66, 16);
+  h->packet_seq = get_field(b, 50, 16);
+  h->cell_index = get_field(b, 43, 7);
+  h->first = get_field(b, 42, 1);
+  h->last = get_field(b, 41, 1);
+  h->length = get_field(b, 32, 9);
+  h->reserved = get_field(b, 16, 16);
+  h->hec = get_field(b, 0, 16);
+}
+
+beat_t message_pack(const message_t *m) {
+  beat_t b = {0, 0};
+  set_field(&b, 124, 4, m->type);
+  set_field(&b, 115, 9, m->port);
+  set_field(&b, 112, 3, m->tclass);
+  set_field(&b, 88, 24, m->total[0] & TOTAL_MASK);
+  set_field(&b, 64, 24, m->total[1] & TOTAL_MASK);
+  set_field(&b, 40, 24, m->total[2] & TOTAL_MASK);
+  set_field(&b, 16, 24, m->total[3] & TOTAL_MASK);
+  set_field(&b, 0, 16, m->reserved);
+  return b;
+}
+
+void message_unpack(beat_t b, message_t *m) {
+  m->type = get_field(b, 124, 4);
+  m->port = get_field(b, 115, 9);
+  m->tclass = get_field(b, 112, 3);
+  m->total[0] = get_field(b, 88, 24);
+  m->total[1] = get_field(b, 64, 24);
+  m->total[2] = get_field(b, 40, 24);
+  m->total[3] = get_field(b, 16, 24);
+  m->reserved = get_field(b, 0, 16);
+}
+
+/* Run zlib crc32 over whole beats in link order */
+uint32_t cell_crc(const beat_t *beats, int count) {
+  uLong crc = crc32(0L, Z_NULL, 0);
+  for (int i = 0; i < count; i++) {
+    uint8_t bytes[16];
+    beat_to_bytes(beats[i], bytes);
+    crc = crc32(crc, bytes, 16);
+  }
+  return (uint32_t)crc;
+}
+
+int payload_beats(const header_t *h) { return (int)((h->length + BEAT_BYTES - 1) / BEAT_BYTES); }
+
+/* Build header, payload and trailer beats of a cell */
+int cell_serialize(const cell_t *cell, beat_t *beats) {
+  int n = 0;
+  beats[n++] = header_pack(&cell->h);
+  for (int k = 0; k < cell->beats; k++) {
+    uint8_t bytes[16];
+    memcpy(bytes, cell->payload + 16 * k, 16);
+    if (cell->h.type == CELL_UNICAST || cell->h.type == CELL_MULTICAST) {
+      for (int i = 0; i < 16; i++)
+        if (16 * k + i >= (int)cell->h.length) bytes[i] = 0;
+    }
+    beats[n++] = bytes_to_beat(bytes);
+  }
+  beats[n].lo = cell_crc(beats, n);
+  beats[n].hi = 0;
+  return n + 1;
+}
+
+int total_ahead(uint32_t a, uint32_t b) {
+  uint32_t d = (a - b) & TOTAL_MASK;
+  return d >= 1 && d < TOTAL_HALF;
+}
+
+uint32_t total_add(uint32_t a, uint32_t b) { return (a + b) & TOTAL_MASK; }
+uint32_t total_sub(uint32_t a, uint32_t b) { return (a - b) & TOTAL_MASK; }
+
+/* Cell pool */
+static cell_t *free_cells;
+
+cell_t *cell_alloc(void) {
+  cell_t *c = free_cells;
+  if (c)
+    free_cells = c->next;
+  else
+    c = malloc(sizeof(cell_t));
+  memset(c, 0, sizeof(*c));
+  return c;
+}
+
+void cell_free(cell_t *cell) {
+  cell->next = free_cells;
+  free_cells = cell;
+}
+
+void queue_push(cell_queue_t *q, cell_t *cell) {
+  cell->next = NULL;
+  if (q->tail)
+    q->tail->next = cell;
+  else
+    q->head = cell;
+  q->tail = cell;
+  q->count++;
+}
+
+cell_t *queue_pop(cell_queue_t *q) {
+  cell_t *c = q->head;
+  if (!c) return NULL;
+  q->head = c->next;
+  if (!q->head) q->tail = NULL;
+  q->count--;
+  c->next = NULL;
+  return c;
+}
+
+void queue_clear(cell_queue_t *q) {
+  cell_t *c;
+  while ((c = queue_pop(q)) != NULL) cell_free(c);
+}
+
+/* Resolve the breakout split tree to the first lane and size of a port */
+int port_lane_count(unsigned breakout, int lane) {
+  if (!(breakout & 1)) return 8;
+  int half = lane / 4;
+  if (!(breakout & (2u << half))) return 4;
+  int pair = lane / 2;
+  if (!(breakout & (8u << pair))) return 2;
+  return 1;
+}
+
+int port_first_lane(unsigned breakout, int lane) {
+  int count = port_lane_count(breakout, lane);
+  return lane - lane % count;
+}
+
+/* Predict the host receive check of one packet */
+int packet_verdict(const config_t *cfg, int adapter, int lane, unsigned tuser, int length, int keep_ok) {
+  unsigned dst_port = tuser & 0x1ff;
+  unsigned tclass = (tuser >> 9) & 7;
+  unsigned multicast = (tuser >> 12) & 1;
+  unsigned error = (tuser >> 25) & 1;
+  int port_ok = cfg->port_map[dst_port].valid && ((cfg->lane_enable[adapter] >> lane) & 1) &&
+                port_first_lane(cfg->breakout[adapter], lane) == lane;
+
+  if (length < MIN_PACKET || length > MAX_PACKET || length > cfg->max_packet || !keep_ok)
+    return VERDICT_LENGTH;
+  if (multicast) return VERDICT_GROUP;
+  if (!port_ok) return VERDICT_PORT;
+  if ((int)tclass >= cfg->num_classes) return VERDICT_CLASS;
+  if (error) return VERDICT_ERROR;
+  return VERDICT_GOOD;
+}
+
+/* Random numbers */
+void rng_seed(rng_t *r, uint64_t seed) { r->state = seed * 0x9e3779b97f4a7c15ULL + 0x2545f4914f6cdd1dULL; }
+
+uint64_t rng_next(rng_t *r) {
+  uint64_t z = (r->state += 0x9e3779b97f4a7c15ULL);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ULL;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebULL;
+  return z ^ (z >> 31);
+}
+
+uint32_t rng_below(rng_t *r, uint32_t n) { return n ? (uint32_t)(rng_next(r) % n) : 0; }
+
+int rng_range(rng_t *r, int lo, int hi) { return lo + (int)rng_below(r, (uint32_t)(hi - lo + 1)); }
+
+int rng_chance(rng_t *r, double p) { return (double)(rng_next(r) >> 11) / 9007199254740992.0 < p; }
+
+/* Derive packet bytes from the packet number, which also sits in bytes 0 to 7 */
+uint8_t packet_byte(uint64_t id, int offset) {
+  if (offset < 8) return (uint8_t)(id >> (8 * offset));
+  uint64_t z = id * 0x9e3779b97f4a7c15ULL + (uint64_t)(offset / 8) * 0xbf58476d1ce4e5b9ULL;
+  z = (z ^ (z >> 29)) * 0x94d049bb133111ebULL;
+  z ^= z >> 32;
+  return (uint8_t)(z >> (8 * (offset % 8)));
+}

@@ -1,0 +1,601 @@
+/* Testbench environment over DPI */
+#include <stdarg.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "bvx_env.h"
+#include "svdpi.h"
+
+env_t env;
+
+enum {
+  PH_RESET = 0,
+  PH_INIT,
+  PH_CONFIG,
+  PH_TRAFFIC,
+  PH_DRAIN,
+  PH_COUNTERS,
+  PH_DONE
+};
+
+enum { RESET_CYCLES = 16, ERROR_LIMIT = 200, DRAIN_CHECK = 256 };
+
+static const char *phase_name[] = {"reset", "init", "config", "traffic", "drain", "counters", "done"};
+static int verdict_counter[NUM_VERDICTS] = {0, CNT_HRX_DROP_LENGTH, CNT_HRX_DROP_PORT, CNT_HRX_DROP_CLASS,
+                                            CNT_HRX_DROP_GROUP, CNT_HRX_DROP_ERROR};
+
+/* Reporting */
+void tb_error(const char *fmt, ...) {
+  va_list ap;
+  env.errors++;
+  if (env.errors > 50) return;
+  printf("ERROR [%llu] ", (unsigned long long)env.now);
+  va_start(ap, fmt);
+  vprintf(fmt, ap);
+  va_end(ap);
+  printf("\n");
+  fflush(stdout);
+}
+
+void tb_note(const char *fmt, ...) {
+  va_list ap;
+  printf("[%llu] ", (unsigned long long)env.now);
+  va_start(ap, fmt);
+  vprintf(fmt, ap);
+  va_end(ap);
+  printf("\n");
+  fflush(stdout);
+}
+
+double gbps(uint64_t bytes, uint64_t cycles) { return cycles ? (double)bytes * 8.0 * 0.533 / (double)cycles : 0.0; }
+
+/* Register access queue */
+enum { APB_WRITE, APB_READ, APB_READ_TO, APB_PROBE };
+
+typedef struct {
+  int kind;
+  uint32_t addr;
+  uint32_t data;
+  uint32_t mask;
+  uint32_t *dest;
+  int expect_error;
+  uint64_t at_cycle;
+  char what[48];
+} apb_op_t;
+
+static apb_op_t apb_queue[4096];
+static int apb_head;
+static int apb_tail;
+static apb_op_t apb_current;
+
+static apb_op_t *apb_push(int kind, uint32_t addr) {
+  apb_op_t *op = &apb_queue[apb_tail];
+  apb_tail = (apb_tail + 1) % 4096;
+  if (apb_tail == apb_head) tb_error("register access queue overflow");
+  memset(op, 0, sizeof *op);
+  op->kind = kind;
+  op->addr = addr;
+  op->at_cycle = UINT64_MAX;
+  return op;
+}
+
+void apb_write(uint32_t addr, uint32_t data) { apb_push(APB_WRITE, addr)->data = data; }
+
+void apb_read(uint32_t addr, uint32_t expect, uint32_t mask, const char *what) {
+  apb_op_t *op = apb_push(APB_READ, addr);
+  op->data = expect;
+  op->mask = mask;
+  snprintf(op->what, sizeof op->what, "%s", what);
+}
+
+void apb_read_to(uint32_t addr, uint32_t *dest) { apb_push(APB_READ_TO, addr)->dest = dest; }
+
+void apb_probe(uint32_t addr, int expect_error, uint64_t at_cycle) {
+  apb_op_t *op = apb_push(APB_PROBE, addr);
+  op->expect_error = expect_error;
+  op->at_cycle = at_cycle;
+}
+
+int apb_idle(void) {
+  if (env.model_device) apb_head = apb_tail;
+  return apb_head == apb_tail && !env.apb_outstanding;
+}
+
+/* Hand the next access to the APB driver task; it completes two cycles later */
+int bvx_apb_poll(svBitVecVal *addr, svBitVecVal *data, svBit *write) {
+  if (env.model_device || env.apb_outstanding || apb_head == apb_tail || env.phase == PH_RESET) return 0;
+  apb_op_t *op = &apb_queue[apb_head];
+  if (op->at_cycle != UINT64_MAX && (env.run_cycle < 0 || (uint64_t)env.run_cycle + 2 != op->at_cycle)) return 0;
+  apb_current = *op;
+  apb_current.at_cycle = (uint64_t)(env.run_cycle + 2);
+  apb_head = (apb_head + 1) % 4096;
+  env.apb_outstanding = 1;
+  *addr = op->addr;
+  *data = op->data;
+  *write = op->kind == APB_WRITE;
+  return 1;
+}
+
+void bvx_apb_complete(const svBitVecVal *rdata, svBit slverr) {
+  apb_op_t *op = &apb_current;
+  uint32_t value = *rdata;
+  env.apb_outstanding = 0;
+  if (op->kind == APB_PROBE) {
+    if (slverr != op->expect_error || (slverr && value != 0) || (!slverr && value != ID_VALUE))
+      tb_error("APB read of ID completing in cycle %llu: pslverr %d prdata %08x, expected pslverr %d prdata %08x",
+               (unsigned long long)op->at_cycle, slverr, value, op->expect_error, op->expect_error ? 0 : ID_VALUE);
+    else
+      tb_note("APB read of ID completing in cycle %llu after reset: pslverr %d as expected",
+              (unsigned long long)op->at_cycle, slverr);
+    return;
+  }
+  if (slverr) {
+    tb_error("APB %s of %04x refused with pslverr in cycle %llu after reset", op->kind == APB_WRITE ? "write" : "read",
+             op->addr, (unsigned long long)op->at_cycle);
+    return;
+  }
+  if (op->kind == APB_READ && (value & op->mask) != (op->data & op->mask))
+    tb_error("register %s at %04x reads %08x, expected %08x (mask %08x)", op->what, op->addr, value, op->data,
+             op->mask);
+  if (op->kind == APB_READ_TO) *op->dest = value;
+}
+
+/* Build the fabric and device configuration of a test */
+static void configure(test_t *t) {
+  config_t *c = &env.cfg;
+  memset(c, 0, sizeof *c);
+  c->adapters = t->adapters;
+  c->dut_id = t->adapters > 2 ? (t->adapters * 5) / 8 : 1;
+  c->cell_size = t->cell_size;
+  c->credit_size = t->credit_size;
+  c->num_classes = t->classes;
+  c->max_packet = MAX_PACKET;
+  c->lossless = t->lossless;
+  c->link_enable = 0xffff;
+  c->plane_enable = 0xff;
+  c->restart_number = 1;
+  c->aging_time = 0x1000;
+  c->refresh_time = 0x2000;
+  c->status_step = 0x400;
+  c->balance_limit = 0x4000;
+  c->skew_timeout = 0x800;
+  c->idle_interval = 0x100;
+
+  /* Number the ports of every adapter in a shuffled global order */
+  int order[NUM_PORTS];
+  for (int i = 0; i < NUM_PORTS; i++) order[i] = i;
+  for (int i = NUM_PORTS - 1; i > 0; i--) {
+    int j = (int)rng_below(&env.rng, (uint32_t)(i + 1));
+    int x = order[i];
+    order[i] = order[j];
+    order[j] = x;
+  }
+  int next = 0;
+  for (int a = 0; a < c->adapters; a++) {
+    int is_dut = a == c->dut_id;
+    c->breakout[a] = is_dut ? t->breakout : t->peer_breakout;
+    int used = 0;
+    for (int lane = 0; lane < NUM_LANES; lane++) {
+      if (port_first_lane(c->breakout[a], lane) != lane) continue;
+      if (!is_dut && used >= t->ports_per_peer) break;
+      if (next >= NUM_PORTS) break;
+      c->lane_enable[a] |= 1u << lane;
+      port_entry_t *e = &c->port_map[order[next++]];
+      e->valid = 1;
+      e->adapter = a;
+      e->lane = lane;
+      used++;
+    }
+  }
+}
+
+static unsigned code_of(int value, int base) {
+  unsigned code = 0;
+  while ((base << code) < value) code++;
+  return code;
+}
+
+/* Queue the bring-up sequence of the interface specification */
+static void bring_up(void) {
+  config_t *c = &env.cfg;
+  apb_read(REG_ID, ID_VALUE, 0xffffffff, "ID");
+  apb_read(REG_STATUS, 1, 1, "STATUS");
+  apb_write(REG_ADAPTER, (unsigned)c->dut_id | (c->restart_number << 8));
+  uint32_t cell_config = (c->cell_size == 128 ? 0u : c->cell_size == 192 ? 1u : 2u) |
+                         (code_of(c->credit_size, 512) << 2) | ((unsigned)c->num_classes << 4) |
+                         ((unsigned)c->max_packet << 16);
+  apb_write(REG_CELL_CONFIG, cell_config);
+  for (int r = 0; r < 4; r++) {
+    uint32_t bits = 0;
+    for (int b = 0; b < 32; b++)
+      if (32 * r + b < c->adapters) bits |= 1u << b;
+    apb_write(REG_ACTIVE_ADAPTERS + 4u * (unsigned)r, bits);
+  }
+  for (int port = 0; port < NUM_PORTS; port++) {
+    port_entry_t *e = &c->port_map[port];
+    if (e->valid) apb_write(REG_PORT_MAP + 4u * (unsigned)port, 0x400u | ((unsigned)e->adapter << 3) | (unsigned)e->lane);
+  }
+  apb_write(REG_VCA_TIMERS, (unsigned)c->aging_time | ((unsigned)c->refresh_time << 16));
+  apb_write(REG_ERO_SKEW, (unsigned)c->skew_timeout);
+  apb_write(REG_LOSSLESS, c->lossless);
+  apb_write(REG_LINK_ENABLE, c->link_enable | (c->plane_enable << 16));
+  apb_write(REG_BREAKOUT, c->breakout[c->dut_id] | (c->lane_enable[c->dut_id] << 8));
+  apb_read(REG_CELL_CONFIG, cell_config, 0x3fff00ff, "CELL_CONFIG");
+  apb_read(REG_BREAKOUT, c->breakout[c->dut_id] | (c->lane_enable[c->dut_id] << 8), 0xff7f, "BREAKOUT");
+  apb_read(REG_ADAPTER, (unsigned)c->dut_id | (c->restart_number << 8), 0xff7f, "ADAPTER");
+}
+
+/* Model counts since the last device reset */
+static uint64_t base_verdicts[NUM_VERDICTS];
+static uint64_t base_accepted;
+static uint64_t base_delivered_htx;
+static uint32_t counters[NUM_COUNTERS];
+static uint32_t link_counters[NUM_LINKS][NUM_LINK_COUNTERS];
+
+static void read_counters(void) {
+  for (int i = 0; i < NUM_COUNTERS; i++) apb_read_to(REG_COUNTERS + 4u * (unsigned)i, &counters[i]);
+  for (int l = 0; l < NUM_LINKS; l++)
+    for (int i = 0; i < NUM_LINK_COUNTERS; i++)
+      apb_read_to(REG_LINK_COUNTERS + 0x20u * (unsigned)l + 4u * (unsigned)i, &link_counters[l][i]);
+}
+
+uint32_t env_counter(int index) { return counters[index]; }
+uint32_t env_link_counter(int link, int index) { return link_counters[link][index]; }
+
+/* Compare device counters with the model */
+static void check_counters(void) {
+  uint64_t accepted = env.hrx_packets_accepted - base_accepted;
+  if (counters[CNT_HRX_PACKETS] != (uint32_t)accepted)
+    tb_error("HRX_PACKETS is %u, the model counts %llu host packets", counters[CNT_HRX_PACKETS],
+             (unsigned long long)accepted);
+  for (int v = 1; v < NUM_VERDICTS; v++) {
+    uint64_t expect = sb_dropped(v) - base_verdicts[v];
+    if (counters[verdict_counter[v]] != (uint32_t)expect)
+      tb_error("drop counter %d is %u, the model predicts %llu", verdict_counter[v], counters[verdict_counter[v]],
+               (unsigned long long)expect);
+  }
+  if (counters[CNT_HRX_DROP_BUFFER] != (uint32_t)sb_lost_lossy_from_dut())
+    tb_error("HRX_DROP_BUFFER is %u, the scoreboard misses %llu lossy packets", counters[CNT_HRX_DROP_BUFFER],
+             (unsigned long long)sb_lost_lossy_from_dut());
+  uint64_t htx = env.delivered_packets[1] - base_delivered_htx;
+  if (counters[CNT_EPS_PACKETS] != (uint32_t)htx)
+    tb_error("EPS_PACKETS is %u, the monitor saw %llu packets", counters[CNT_EPS_PACKETS], (unsigned long long)htx);
+  for (int l = 0; l < NUM_LINKS; l++) {
+    if (link_counters[l][LCNT_HEC_ERRORS] || link_counters[l][LCNT_CRC_ERRORS] || link_counters[l][LCNT_MISROUTED])
+      tb_error("link %d counts %u HEC errors, %u CRC errors and %u misrouted cells, the planes sent none", l,
+               link_counters[l][LCNT_HEC_ERRORS], link_counters[l][LCNT_CRC_ERRORS], link_counters[l][LCNT_MISROUTED]);
+  }
+}
+
+/* Start or restart the device */
+static void start_reset(void) {
+  env.phase = PH_RESET;
+  env.phase_time = env.now;
+  env.rst_n = 0;
+  env.generate = 0;
+  env.reset_count++;
+}
+
+static void device_reset_effects(void) {
+  sb_reset_dut();
+  planes_flush_dut();
+  host_reset();
+  dut_links_reset();
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (env.peer[a] && a != env.cfg.dut_id) adapter_forget(env.peer[a], env.cfg.dut_id);
+  if (env.model_device) env.peer[env.cfg.dut_id] = adapter_new(env.cfg.dut_id);
+  for (int v = 0; v < NUM_VERDICTS; v++) base_verdicts[v] = sb_dropped(v);
+  base_accepted = env.hrx_packets_accepted;
+  base_delivered_htx = env.delivered_packets[1];
+  apb_head = apb_tail = 0;
+  env.apb_outstanding = 0;
+}
+
+static uint64_t traffic_start;
+
+int64_t env_traffic_cycle(void) { return env.phase == PH_TRAFFIC ? (int64_t)(env.now - traffic_start) : -1; }
+
+static void finish_test(int failed) {
+  test_t *t = env.test;
+  if (env.errors) failed = 1;
+  env.phase = PH_DONE;
+  env.flags |= 1u | (failed ? 0u : 2u);
+  printf("%s %s: %d errors, %llu packets offered at host receive, %llu delivered from the device, %llu delivered "
+         "to its host\n",
+         failed ? "FAIL" : "PASS", t->name, env.errors, (unsigned long long)env.hrx_packets_accepted,
+         (unsigned long long)env.delivered_packets[0], (unsigned long long)env.delivered_packets[1]);
+  fflush(stdout);
+}
+
+/* Advance the test phases by one cycle */
+static void phase_step(void) {
+  test_t *t = env.test;
+  uint64_t in_phase = env.now - env.phase_time;
+  switch (env.phase) {
+    case PH_RESET:
+      if (in_phase >= RESET_CYCLES) {
+        env.rst_n = 1;
+        env.phase = PH_INIT;
+        env.phase_time = env.now;
+        tb_note("reset released, initialization runs for %d cycles", INIT_CYCLES);
+        if (env.reset_count == 1) apb_probe(REG_ID, 0, INIT_CYCLES);
+        else apb_probe(REG_ID, 1, INIT_CYCLES - 1);
+      }
+      break;
+    case PH_INIT:
+      if (env.run_cycle >= INIT_CYCLES + 2 && apb_idle()) {
+        env.phase = PH_CONFIG;
+        env.phase_time = env.now;
+        if (env.test->config) env.test->config(env.test);
+        bring_up();
+        tb_note("phase config: %d adapters, device is adapter %d, cell %d bytes, credit %d bytes, %d classes, "
+                "breakout %02x",
+                env.cfg.adapters, env.cfg.dut_id, env.cfg.cell_size, env.cfg.credit_size, env.cfg.num_classes,
+                env.cfg.breakout[env.cfg.dut_id]);
+      }
+      break;
+    case PH_CONFIG:
+      if (apb_idle()) {
+        env.phase = PH_TRAFFIC;
+        env.phase_time = env.now;
+        env.generate = 1;
+        traffic_start = env.now;
+        env.window_start = 0;
+        tb_note("phase traffic for %d cycles", t->traffic_cycles);
+      }
+      break;
+    case PH_TRAFFIC:
+      if (t->reset_at && env.reset_count == 1 && in_phase == (uint64_t)t->reset_at) {
+        tb_note("asserting reset in mid-traffic with %d packets in flight", sb_pending());
+        start_reset();
+        device_reset_effects();
+        break;
+      }
+      if (t->measure && !env.window_start && in_phase >= (uint64_t)t->traffic_cycles / 3) {
+        env.window_start = env.now;
+        env.window_bytes[0] = env.delivered_bytes[0];
+        env.window_bytes[1] = env.delivered_bytes[1];
+        env.window_packets[0] = env.delivered_packets[0];
+        env.window_packets[1] = env.delivered_packets[1];
+      }
+      if (in_phase % 10000 == 0 && in_phase)
+        tb_note("traffic: %llu host packets taken, %llu delivered from the device, %llu to its host, %d pending",
+                (unsigned long long)env.hrx_packets_accepted, (unsigned long long)env.delivered_packets[0],
+                (unsigned long long)env.delivered_packets[1], sb_pending());
+      if (in_phase >= (uint64_t)t->traffic_cycles) {
+        if (t->measure) {
+          uint64_t cycles = env.now - env.window_start;
+          env.window_bytes[0] = env.delivered_bytes[0] - env.window_bytes[0];
+          env.window_bytes[1] = env.delivered_bytes[1] - env.window_bytes[1];
+          env.window_packets[0] = env.delivered_packets[0] - env.window_packets[0];
+          env.window_packets[1] = env.delivered_packets[1] - env.window_packets[1];
+          env.window_start = cycles;
+        }
+        env.generate = 0;
+        env.phase = PH_DRAIN;
+        env.phase_time = env.now;
+        env.last_progress = env.now;
+        tb_note("phase drain: %d packets pending", sb_pending());
+      }
+      break;
+    case PH_DRAIN:
+      if (in_phase % DRAIN_CHECK) break;
+      if (sb_pending() == 0 || env.now > env.last_progress + (uint64_t)t->drain_cycles) {
+        if (sb_pending()) tb_note("drain made no progress for %d cycles", t->drain_cycles);
+        env.phase = PH_COUNTERS;
+        env.phase_time = env.now;
+        read_counters();
+      }
+      break;
+    case PH_COUNTERS:
+      if (apb_idle()) {
+        int failed = t->finish ? t->finish(t) : 0;
+        sb_final_check();
+        if (!env.model_device) check_counters();
+        finish_test(failed);
+      }
+      break;
+    default:
+      break;
+  }
+  if (env.errors > ERROR_LIMIT && env.phase != PH_DONE) {
+    tb_note("stopping after %d errors", env.errors);
+    finish_test(1);
+  }
+}
+
+static beat_t beat_from(const svBitVecVal *v, int index) {
+  beat_t b;
+  b.lo = (uint64_t)v[4 * index] | ((uint64_t)v[4 * index + 1] << 32);
+  b.hi = (uint64_t)v[4 * index + 2] | ((uint64_t)v[4 * index + 3] << 32);
+  return b;
+}
+
+static void beat_into(svBitVecVal *v, int index, beat_t b) {
+  v[4 * index] = (svBitVecVal)b.lo;
+  v[4 * index + 1] = (svBitVecVal)(b.lo >> 32);
+  v[4 * index + 2] = (svBitVecVal)b.hi;
+  v[4 * index + 3] = (svBitVecVal)(b.hi >> 32);
+}
+
+static uint64_t vec64(const svBitVecVal *v) { return (uint64_t)v[0] | ((uint64_t)v[1] << 32); }
+
+/* Start a test */
+int bvx_tb_init(const char *name, int seed, int model_device) {
+  memset(&env, 0, sizeof env);
+  env.model_device = model_device;
+  env.test = test_find(name);
+  if (!env.test) {
+    printf("unknown test %s, known tests:\n", name);
+    test_list();
+    return 0;
+  }
+  rng_seed(&env.rng, (uint64_t)seed);
+  env.run_cycle = -1;
+  configure(env.test);
+  planes_init();
+  dut_links_reset();
+  for (int l = 0; l < NUM_LINKS; l++) {
+    env.link[l].lock = 1;
+    env.link[l].ready_prob = env.test->link_ready;
+  }
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (a != env.cfg.dut_id || model_device) env.peer[a] = adapter_new(a);
+  tb_note("test %s, seed %d%s", name, seed, model_device ? ", reference model in place of the device" : "");
+  start_reset();
+  return 1;
+}
+
+uint64_t env_limit(void);
+
+/* Exchange every port with the device once per cycle */
+void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tdata, const svBitVecVal *htx_tkeep,
+                  svBit htx_tlast, const svBitVecVal *htx_tdest, const svBitVecVal *htx_tuser,
+                  const svBitVecVal *pause_out, const svBitVecVal *link_tx_data, const svBitVecVal *link_tx_valid,
+                  svBit irq, svBit *rst_n, svBit *hrx_tvalid, svBitVecVal *hrx_tdata, svBitVecVal *hrx_tkeep,
+                  svBit *hrx_tlast, svBitVecVal *hrx_tid, svBitVecVal *hrx_tuser, svBit *htx_tready,
+                  svBitVecVal *pause_in, svBitVecVal *link_tx_ready, svBitVecVal *link_rx_data,
+                  svBitVecVal *link_rx_valid, svBitVecVal *link_block_lock, svBitVecVal *flags) {
+  static int rst_sampled_before;
+  int rst_sampled = env.rst_n;
+  unsigned tx_valid = link_tx_valid[0] & 0xffff;
+
+  env.now++;
+  if (rst_sampled)
+    env.run_cycle++;
+  else
+    env.run_cycle = -1;
+  if (env.model_device) {
+    hrx_tready = rst_sampled && env.run_cycle >= INIT_CYCLES;
+    htx_tvalid = 0;
+    tx_valid = 0;
+    irq = 0;
+  }
+
+  /* Check quiet ports during reset and initialization */
+  int quiet = rst_sampled ? env.run_cycle < INIT_CYCLES : rst_sampled_before == 0 && env.now > 2;
+  if (env.model_device) quiet = 0;
+  if (quiet) {
+    if (hrx_tready) tb_error("hrx_tready high in cycle %lld of reset or initialization", (long long)env.run_cycle);
+    if (htx_tvalid) tb_error("htx_tvalid high during reset or initialization");
+    if (vec64(pause_out)) tb_error("pause_out not zero during reset or initialization");
+    if (tx_valid) tb_error("link_tx_valid %04x during reset or initialization", tx_valid);
+    if (irq) tb_error("irq high during reset or initialization");
+  }
+  rst_sampled_before = rst_sampled;
+  env.pause_out = env.model_device ? 0 : vec64(pause_out);
+  if (env.pause_out) {
+    static int told;
+    if (!told++) tb_error("pause_out is %016llx, the specification keeps it low in this release",
+                          (unsigned long long)env.pause_out);
+  }
+
+  /* Take the handshakes of this edge */
+  if (env.hrx_valid && hrx_tready && rst_sampled) {
+    if (env.run_cycle == INIT_CYCLES) tb_note("host receive took a beat in cycle %d after reset", INIT_CYCLES);
+    host_rx_accepted();
+    env.hrx_valid = 0;
+  } else if (env.hrx_valid && env.run_cycle == INIT_CYCLES && env.phase == PH_INIT) {
+    tb_error("host receive refused a beat in cycle %d, the first cycle after initialization", INIT_CYCLES);
+  }
+  if (htx_tvalid && env.htx_ready && rst_sampled) {
+    uint8_t data[HOST_BYTES];
+    uint8_t keep[HOST_BYTES / 8];
+    for (int i = 0; i < HOST_BYTES; i++) data[i] = (uint8_t)(htx_tdata[i / 4] >> (8 * (i % 4)));
+    for (int i = 0; i < HOST_BYTES / 8; i++) keep[i] = (uint8_t)(htx_tkeep[i / 4] >> (8 * (i % 4)));
+    host_tx_beat(data, keep, htx_tlast, (int)(*htx_tdest & 7), *htx_tuser & 0xffff);
+  }
+  for (int l = 0; l < NUM_LINKS; l++)
+    if (((tx_valid >> l) & 1) && env.link[l].ready && rst_sampled) dut_link_tx_beat(l, beat_from(link_tx_data, l));
+
+  /* Run the models */
+  if (env.test->step) env.test->step(env.test);
+  if (env.generate) {
+    host_generate();
+    peers_generate();
+  }
+  if (env.phase >= PH_CONFIG && env.phase <= PH_COUNTERS)
+    for (int a = 0; a < env.cfg.adapters; a++)
+      if (env.peer[a]) adapter_step(env.peer[a]);
+  planes_step();
+  phase_step();
+
+  /* Drive the device inputs for the next edge */
+  *rst_n = (svBit)env.rst_n;
+  if (env.phase == PH_INIT && env.run_cycle == INIT_CYCLES - 4) host_offer_first();
+  if (!env.hrx_valid && (env.phase >= PH_CONFIG || (env.phase == PH_INIT && env.run_cycle >= INIT_CYCLES - 4))) {
+    uint8_t data[HOST_BYTES];
+    uint8_t keep[HOST_BYTES / 8];
+    int last = 0;
+    int tid = 0;
+    unsigned tuser = 0;
+    if (host_rx_next(data, keep, &last, &tid, &tuser)) {
+      env.hrx_valid = 1;
+      for (int i = 0; i < HOST_BYTES / 4; i++)
+        hrx_tdata[i] = (svBitVecVal)data[4 * i] | ((svBitVecVal)data[4 * i + 1] << 8) |
+                       ((svBitVecVal)data[4 * i + 2] << 16) | ((svBitVecVal)data[4 * i + 3] << 24);
+      for (int i = 0; i < HOST_BYTES / 32; i++)
+        hrx_tkeep[i] = (svBitVecVal)keep[4 * i] | ((svBitVecVal)keep[4 * i + 1] << 8) |
+                       ((svBitVecVal)keep[4 * i + 2] << 16) | ((svBitVecVal)keep[4 * i + 3] << 24);
+      *hrx_tlast = (svBit)last;
+      *hrx_tid = (svBitVecVal)tid;
+      *hrx_tuser = (svBitVecVal)tuser;
+    }
+  }
+  *hrx_tvalid = (svBit)env.hrx_valid;
+
+  env.htx_ready = rng_chance(&env.rng, env.test->htx_ready);
+  *htx_tready = (svBit)env.htx_ready;
+  if (env.test->pause_rate > 0 && env.phase == PH_TRAFFIC) {
+    for (int bit = 0; bit < 64; bit++) {
+      int on = (int)((env.pause_in >> bit) & 1);
+      if (!on && rng_chance(&env.rng, env.test->pause_rate)) {
+        env.pause_in |= 1ULL << bit;
+        env.pause_since[bit] = env.now;
+      } else if (on && rng_chance(&env.rng, 0.01)) {
+        env.pause_in &= ~(1ULL << bit);
+      }
+    }
+  } else {
+    env.pause_in = 0;
+  }
+  pause_in[0] = (svBitVecVal)env.pause_in;
+  pause_in[1] = (svBitVecVal)(env.pause_in >> 32);
+
+  unsigned ready = 0, valid = 0, lock = 0;
+  for (int l = 0; l < NUM_LINKS; l++) {
+    dut_link_t *k = &env.link[l];
+    beat_t beat = {0, 0};
+    k->ready = rng_chance(&env.rng, k->ready_prob);
+    ready |= (unsigned)k->ready << l;
+    lock |= (unsigned)k->lock << l;
+    if (env.phase == PH_INIT && env.run_cycle < INIT_CYCLES - 1) {
+      beat.lo = rng_next(&env.rng);
+      beat.hi = rng_next(&env.rng);
+      valid |= (unsigned)rng_chance(&env.rng, 0.5) << l;
+    } else if (env.phase != PH_RESET && env.run_cycle >= INIT_CYCLES - 1 && !env.model_device &&
+               dut_link_rx_beat(l, &beat)) {
+      valid |= 1u << l;
+    }
+    beat_into(link_rx_data, l, beat);
+  }
+  link_tx_ready[0] = ready;
+  link_rx_valid[0] = valid;
+  link_block_lock[0] = lock;
+
+  flags[0] = env.flags;
+  env.flags &= 3u;
+}
+
+/* Cycle limit for the testbench watchdog */
+long long bvx_tb_limit(void) {
+  test_t *t = env.test;
+  return (long long)(RESET_CYCLES + INIT_CYCLES + 4000) * (t->reset_at ? 2 : 1) + t->traffic_cycles +
+         t->drain_cycles + 30000;
+}
+
+void bvx_tb_timeout(void) {
+  tb_error("watchdog: test %s still in phase %s after %llu cycles, %d packets pending", env.test->name,
+           phase_name[env.phase], (unsigned long long)env.now, sb_pending());
+  finish_test(1);
+}

@@ -1,0 +1,315 @@
+/* Top-level test environment */
+#ifndef BVX_ENV_H
+#define BVX_ENV_H
+
+#include "bvx_model.h"
+
+/* Packet records */
+enum { PKT_PENDING = 0, PKT_DELIVERED, PKT_DROPPED, PKT_LOST };
+
+typedef struct packet {
+  uint64_t id;
+  int length;
+  int src_adapter;
+  int src_lane;
+  int dst_port;
+  int dst_adapter;
+  int dst_lane;
+  int tclass;
+  unsigned tuser;
+  int keep_bad;
+  int verdict;
+  int state;
+  int dispatched;
+  unsigned packet_seq;
+  int flow;
+  uint64_t offered;
+  struct packet *next;
+} packet_t;
+
+/* Source side of one VOQ in an adapter model */
+typedef struct {
+  packet_t *head;
+  packet_t *tail;
+  int packets;
+  int port;
+  int tclass;
+  int dst_adapter;
+  int dst_lane;
+  uint32_t queued_bytes;
+  uint32_t queued_cells;
+  uint32_t dequeued_bytes;
+  uint32_t dequeued_cells;
+  uint32_t sent_bytes;
+  uint32_t aged_bytes;
+  uint32_t granted_bytes;
+  uint32_t granted_cells;
+  uint32_t status_queued;
+  uint64_t status_time;
+  uint64_t idle_since;
+  int needy;
+  int listed;
+} voq_t;
+
+/* Destination side of one flow in an adapter model */
+typedef struct {
+  int src;
+  int lane;
+  int tclass;
+  int port;
+  uint32_t queued_bytes;
+  uint32_t queued_cells;
+  uint32_t sent_bytes;
+  uint32_t aged_bytes;
+  uint32_t granted_bytes;
+  uint32_t echo_cells;
+  uint32_t arrived_bytes;
+  uint64_t grant_time;
+  int listed;
+} flow_t;
+
+/* Reorder and reassembly of one source at an adapter model */
+enum { WINDOW = 1024 };
+
+typedef struct {
+  int synced;
+  unsigned release;
+  cell_t *slot[WINDOW];
+  uint64_t stamp[WINDOW];
+  int waiting;
+} reorder_t;
+
+typedef struct {
+  int active;
+  unsigned packet_seq;
+  unsigned next_index;
+  int length;
+  uint8_t data[MAX_PACKET];
+} reassembly_t;
+
+/* Adapter model, one instance per peer */
+typedef struct {
+  int id;
+  voq_t *voq[NUM_PORTS * MAX_CLASSES];
+  voq_t *active[NUM_PORTS * MAX_CLASSES];
+  int active_count;
+  int rr;
+  packet_t *current;
+  voq_t *current_voq;
+  int current_cell;
+  unsigned seq_to[MAX_ADAPTERS];
+  uint64_t link_busy[NUM_LINKS];
+  int link_rr;
+  flow_t *flow[NUM_LANES * MAX_CLASSES * MAX_ADAPTERS];
+  flow_t *grant_list[NUM_LANES][MAX_CLASSES * MAX_ADAPTERS];
+  int grant_count[NUM_LANES];
+  int grant_rr[NUM_LANES];
+  double grant_tokens[NUM_LANES];
+  reorder_t *reorder[MAX_ADAPTERS];
+  reassembly_t *reassembly[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES];
+  message_t pending[MAX_ADAPTERS][32];
+  int pending_count[MAX_ADAPTERS];
+  uint64_t pending_since[MAX_ADAPTERS];
+  uint64_t next_walk;
+  uint64_t cells_sent;
+  uint64_t cells_received;
+  uint64_t late_cells;
+  uint64_t skipped;
+  uint64_t packet_drops;
+} adapter_t;
+
+/* Plane model */
+typedef struct {
+  int latency;
+  double loss;
+  uint64_t lost_cells;
+  cell_queue_t in[MAX_ADAPTERS][2];
+  cell_queue_t out_data[MAX_ADAPTERS][2];
+  cell_queue_t out_ctrl[MAX_ADAPTERS][2];
+  uint64_t out_busy[MAX_ADAPTERS][2];
+  int in_xoff[MAX_ADAPTERS][2];
+  unsigned reach[4];
+  uint64_t next_reach;
+} plane_t;
+
+/* Device link as seen by the testbench */
+typedef struct {
+  int lock;
+  double ready_prob;
+  int ready;
+  int tx_count;
+  beat_t tx_beats[MAX_CELL_BEATS + 2];
+  int tx_expect;
+  beat_t rx_beats[MAX_CELL_BEATS + 2];
+  int rx_count;
+  int rx_pos;
+  uint64_t rx_last_cell;
+  int rx_xoff_sent;
+  int dut_xoff;
+  int dut_xoff_pending;
+  uint64_t dut_xoff_time;
+  int reach_due;
+  uint64_t cells_in;
+  uint64_t cells_out;
+  uint64_t idle_in;
+} dut_link_t;
+
+/* Host receive port context */
+typedef struct {
+  packet_t *head;
+  packet_t *tail;
+  int count;
+  int beat;
+} host_port_t;
+
+typedef struct {
+  int active;
+  int lane;
+  int tclass;
+  int src;
+  unsigned tuser;
+  int length;
+  uint8_t data[MAX_PACKET + HOST_BYTES];
+} monitor_port_t;
+
+/* Test description */
+typedef struct test test_t;
+struct test {
+  const char *name;
+  int adapters;
+  int cell_size;
+  int credit_size;
+  int classes;
+  unsigned breakout;
+  unsigned peer_breakout;
+  int ports_per_peer;
+  unsigned lossless;
+  int min_size;
+  int max_size;
+  double host_load;
+  double peer_load;
+  double loopback;
+  double htx_ready;
+  double link_ready;
+  double pause_rate;
+  double bad_rate;
+  int traffic_cycles;
+  int drain_cycles;
+  int skew;
+  double loss;
+  int measure;
+  int reset_at;
+  void (*setup)(test_t *t);
+  void (*config)(test_t *t);
+  void (*step)(test_t *t);
+  int (*finish)(test_t *t);
+  const char *target;
+};
+
+/* Environment state */
+typedef struct {
+  config_t cfg;
+  test_t *test;
+  int model_device;
+  rng_t rng;
+  uint64_t now;
+  int64_t run_cycle;
+  int rst_n;
+  int reset_count;
+  int phase;
+  uint64_t phase_time;
+  int errors;
+  unsigned flags;
+  adapter_t *peer[MAX_ADAPTERS];
+  plane_t plane[NUM_PLANES];
+  dut_link_t link[NUM_LINKS];
+  host_port_t host[NUM_LANES];
+  monitor_port_t monitor[NUM_LANES];
+  int hrx_valid;
+  int hrx_port;
+  int hrx_beat_last;
+  int htx_ready;
+  uint64_t pause_in;
+  uint64_t pause_out;
+  uint64_t pause_since[64];
+  double host_tokens;
+  double peer_tokens;
+  int generate;
+  uint64_t delivered_bytes[2];
+  uint64_t delivered_packets[2];
+  uint64_t offered_bytes[2];
+  uint64_t window_start;
+  uint64_t window_bytes[2];
+  uint64_t window_packets[2];
+  uint64_t hrx_packets_accepted;
+  uint64_t last_progress;
+  int apb_outstanding;
+  uint32_t counter_snapshot[NUM_COUNTERS];
+} env_t;
+
+extern env_t env;
+
+/* Error report */
+void tb_error(const char *fmt, ...);
+void tb_note(const char *fmt, ...);
+
+/* Scoreboard */
+packet_t *sb_new_packet(int src, int src_lane, int dst_port, int tclass, int length);
+packet_t *sb_find(uint64_t id);
+void sb_offer(packet_t *p);
+void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, const uint8_t *data, int length);
+void sb_drop_predicted(packet_t *p);
+void sb_reset_dut(void);
+void sb_allow_loss(int src, int dst_adapter, int lane, int tclass);
+void sb_allow_any(int from_dut, int count);
+uint64_t sb_lost_lossy_from_dut(void);
+int sb_pending(void);
+int sb_final_check(void);
+uint64_t sb_dropped(int verdict);
+uint64_t sb_predicted_good_from_dut(void);
+
+/* Adapter models */
+adapter_t *adapter_new(int id);
+void adapter_enqueue(adapter_t *a, packet_t *p);
+void adapter_step(adapter_t *a);
+void adapter_receive(adapter_t *a, cell_t *cell, int link);
+void adapter_forget(adapter_t *a, int peer);
+int adapter_link_usable(int adapter, int link, int dst);
+
+/* Planes */
+void planes_init(void);
+void planes_step(void);
+void plane_accept(int plane, int adapter, int side, cell_t *cell);
+int plane_input_xoff(int plane, int adapter, int side);
+int plane_reaches(int plane, int adapter);
+void planes_flush_dut(void);
+int plane_link_up(int plane, int adapter, int side);
+
+/* Device links */
+void dut_links_reset(void);
+void dut_link_tx_beat(int l, beat_t beat);
+int dut_link_rx_beat(int l, beat_t *beat);
+
+/* Host side */
+void host_reset(void);
+void host_generate(void);
+void host_rx_accepted(void);
+int host_rx_next(uint8_t *data, uint8_t *keep, int *last, int *tid, unsigned *tuser);
+void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, unsigned tuser);
+void peers_generate(void);
+uint64_t host_generated(void);
+void host_offer_first(void);
+
+/* Register access queue */
+void apb_write(uint32_t addr, uint32_t data);
+void apb_read(uint32_t addr, uint32_t expect, uint32_t mask, const char *what);
+void apb_read_to(uint32_t addr, uint32_t *dest);
+void apb_probe(uint32_t addr, int expect_error, uint64_t at_cycle);
+int apb_idle(void);
+
+/* Tests */
+test_t *test_find(const char *name);
+void test_list(void);
+double gbps(uint64_t bytes, uint64_t cycles);
+
+#endif

@@ -1,0 +1,308 @@
+/* Plane models and device link framing */
+#include <stdlib.h>
+#include <string.h>
+
+#include "bvx_env.h"
+
+enum {
+  OUT_CAPACITY = 48,
+  IN_XOFF = 8,
+  IN_XON = 4,
+  REACH_INTERVAL = 2048,
+  PLANE_IDLE_INTERVAL = 200
+};
+
+int plane_xoff_reaction = 40;
+
+static int is_dut(int adapter) { return !env.model_device && adapter == env.cfg.dut_id; }
+
+int plane_link_up(int plane, int adapter, int side) {
+  if (is_dut(adapter)) return env.link[2 * plane + side].lock;
+  return 1;
+}
+
+int plane_reaches(int plane, int adapter) {
+  return plane_link_up(plane, adapter, 0) || plane_link_up(plane, adapter, 1);
+}
+
+int plane_input_xoff(int plane, int adapter, int side) { return env.plane[plane].in_xoff[adapter][side]; }
+
+void planes_init(void) {
+  for (int p = 0; p < NUM_PLANES; p++) {
+    plane_t *pl = &env.plane[p];
+    for (int a = 0; a < MAX_ADAPTERS; a++)
+      for (int s = 0; s < 2; s++) {
+        queue_clear(&pl->in[a][s]);
+        queue_clear(&pl->out_data[a][s]);
+        queue_clear(&pl->out_ctrl[a][s]);
+        pl->out_busy[a][s] = 0;
+        pl->in_xoff[a][s] = 0;
+      }
+    pl->latency = 40 + (env.test->skew * p) / (NUM_PLANES - 1);
+    pl->loss = env.test->loss;
+    pl->next_reach = 0;
+  }
+}
+
+void plane_accept(int plane, int adapter, int side, cell_t *cell) {
+  cell->ready = env.now;
+  queue_push(&env.plane[plane].in[adapter][side], cell);
+}
+
+/* Give up a data cell and let the scoreboard expect the loss of its packet */
+static void lose_cell(plane_t *pl, cell_t *c) {
+  if (c->h.type == CELL_UNICAST) {
+    sb_allow_loss(c->h.src_adapter, c->h.dst_adapter, c->h.dst_lane, c->h.tclass);
+    pl->lost_cells++;
+  }
+  cell_free(c);
+}
+
+/* Drop what a device reset destroys in the planes */
+static void flush_queue(cell_queue_t *q, unsigned dut) {
+  cell_queue_t keep = {0};
+  cell_t *c;
+  while ((c = queue_pop(q)) != NULL) {
+    if (c->h.src_adapter == dut || c->h.dst_adapter == dut)
+      cell_free(c);
+    else
+      queue_push(&keep, c);
+  }
+  *q = keep;
+}
+
+void planes_flush_dut(void) {
+  unsigned dut = (unsigned)env.cfg.dut_id;
+  for (int p = 0; p < NUM_PLANES; p++) {
+    plane_t *pl = &env.plane[p];
+    for (int a = 0; a < env.cfg.adapters; a++)
+      for (int s = 0; s < 2; s++) {
+        flush_queue(&pl->in[a][s], dut);
+        flush_queue(&pl->out_data[a][s], dut);
+        flush_queue(&pl->out_ctrl[a][s], dut);
+      }
+  }
+}
+
+/* Switch cells from inputs to outputs of one plane */
+static void plane_switch(int p) {
+  plane_t *pl = &env.plane[p];
+  for (int a = 0; a < env.cfg.adapters; a++) {
+    for (int s = 0; s < 2; s++) {
+      cell_queue_t *in = &pl->in[a][s];
+      cell_t *c = in->head;
+      if (c && c->ready <= env.now) {
+        int d = (int)c->h.dst_adapter;
+        if (c->h.type != CELL_UNICAST && c->h.type != CELL_CONTROL) {
+          cell_free(queue_pop(in));
+        } else if (d >= env.cfg.adapters || !plane_reaches(p, d)) {
+          lose_cell(pl, queue_pop(in));
+        } else {
+          int os = plane_link_up(p, d, s) ? s : 1 - s;
+          if (c->h.type == CELL_CONTROL) {
+            queue_pop(in);
+            c->ready = env.now + pl->latency;
+            queue_push(&pl->out_ctrl[d][os], c);
+          } else if (pl->out_data[d][os].count < OUT_CAPACITY) {
+            queue_pop(in);
+            if (pl->loss > 0 && rng_chance(&env.rng, pl->loss)) {
+              lose_cell(pl, c);
+            } else {
+              c->ready = env.now + pl->latency;
+              queue_push(&pl->out_data[d][os], c);
+            }
+          }
+        }
+      }
+      if (in->count >= IN_XOFF) pl->in_xoff[a][s] = 1;
+      if (in->count <= IN_XON) pl->in_xoff[a][s] = 0;
+    }
+  }
+}
+
+/* Deliver cells to peer adapters at link rate */
+static void plane_deliver_peers(int p) {
+  plane_t *pl = &env.plane[p];
+  for (int d = 0; d < env.cfg.adapters; d++) {
+    if (is_dut(d)) continue;
+    for (int s = 0; s < 2; s++) {
+      if (pl->out_busy[d][s] > env.now) continue;
+      cell_queue_t *q = &pl->out_ctrl[d][s];
+      if (!q->head || q->head->ready > env.now) q = &pl->out_data[d][s];
+      if (!q->head || q->head->ready > env.now) continue;
+      cell_t *c = queue_pop(q);
+      pl->out_busy[d][s] = env.now + 2 + c->beats;
+      adapter_receive(env.peer[d], c, 2 * p + s);
+    }
+  }
+}
+
+void planes_step(void) {
+  for (int p = 0; p < NUM_PLANES; p++) {
+    plane_switch(p);
+    plane_deliver_peers(p);
+    if (env.now >= env.plane[p].next_reach) {
+      env.plane[p].next_reach = env.now + REACH_INTERVAL;
+      env.link[2 * p].reach_due = 1;
+      env.link[2 * p + 1].reach_due = 1;
+    }
+  }
+}
+
+/* Device link state */
+void dut_links_reset(void) {
+  for (int l = 0; l < NUM_LINKS; l++) {
+    dut_link_t *k = &env.link[l];
+    k->tx_count = 0;
+    k->rx_count = 0;
+    k->rx_pos = 0;
+    k->dut_xoff = 0;
+    k->dut_xoff_pending = 0;
+    k->reach_due = 1;
+    k->rx_last_cell = env.now;
+  }
+}
+
+/* Check one cell sent by the device and hand it to its plane */
+static void dut_cell_done(int l) {
+  dut_link_t *k = &env.link[l];
+  header_t h;
+  header_unpack(k->tx_beats[0], &h);
+  int n = k->tx_count;
+  uint32_t crc = cell_crc(k->tx_beats, n - 1);
+  beat_t trailer = k->tx_beats[n - 1];
+  k->tx_count = 0;
+  if ((uint32_t)trailer.lo != crc || (trailer.lo >> 32) != 0 || trailer.hi != 0) {
+    tb_error("link %d: device cell (type %u length %u) trailer %016llx%016llx, expected CRC %08x", l, h.type,
+             h.length, (unsigned long long)trailer.hi, (unsigned long long)trailer.lo, crc);
+    return;
+  }
+  k->cells_out++;
+  k->dut_xoff_pending = (int)h.xoff;
+  k->dut_xoff_time = env.now;
+  if (h.type == CELL_IDLE) return;
+
+  cell_t *c = cell_alloc();
+  c->h = h;
+  c->beats = n - 2;
+  for (int b = 0; b < c->beats; b++) beat_to_bytes(k->tx_beats[1 + b], c->payload + 16 * b);
+  c->from_link = l;
+
+  /* Check fields the specification fixes */
+  if (h.src_adapter != (unsigned)env.cfg.dut_id)
+    tb_error("link %d: device cell type %u carries src_adapter %u, expected %d", l, h.type, h.src_adapter,
+             env.cfg.dut_id);
+  if (h.reserved != 0) tb_error("link %d: device cell has reserved header bits %04x", l, h.reserved);
+  if (h.type == CELL_UNICAST) {
+    port_entry_t *e = &env.cfg.port_map[h.dst_port];
+    if (!e->valid || e->adapter != (int)h.dst_adapter || e->lane != (int)h.dst_lane)
+      tb_error("link %d: unicast cell for port %u names adapter %u lane %u, port map says %d lane %d", l,
+               h.dst_port, h.dst_adapter, h.dst_lane, e->adapter, e->lane);
+    if (h.length < 1 || (int)h.length > env.cfg.cell_size)
+      tb_error("link %d: unicast cell length %u outside 1 to %d", l, h.length, env.cfg.cell_size);
+    if (!h.last && (int)h.length != env.cfg.cell_size)
+      tb_error("link %d: unicast cell that is not last carries %u bytes", l, h.length);
+    for (int i = (int)h.length; i < 16 * c->beats; i++)
+      if (c->payload[i]) {
+        tb_error("link %d: unicast cell byte %d past length %u is %02x, not zero", l, i, h.length, c->payload[i]);
+        break;
+      }
+  } else if (h.type == CELL_CONTROL) {
+    if (h.length == 0 || h.length > 16 * MAX_MESSAGES || h.length % 16 || h.dst_port || h.dst_lane || h.tclass ||
+        h.mc_group || h.seq || h.packet_seq || h.cell_index || h.first || h.last)
+      tb_error("link %d: control cell header fields wrong (length %u)", l, h.length);
+  } else {
+    tb_error("link %d: device sent a cell of type %u", l, h.type);
+    cell_free(c);
+    return;
+  }
+  plane_accept(l / 2, env.cfg.dut_id, l % 2, c);
+}
+
+/* Take one beat that the device sent on link l */
+void dut_link_tx_beat(int l, beat_t beat) {
+  dut_link_t *k = &env.link[l];
+  if (!k->lock) {
+    k->tx_count = 0;
+    return;
+  }
+  if (k->tx_count == 0) {
+    header_t h;
+    header_unpack(beat, &h);
+    if (header_hec(beat) != h.hec) {
+      tb_error("link %d: device header %016llx%016llx has HEC %04x, expected %04x", l, (unsigned long long)beat.hi,
+               (unsigned long long)beat.lo, h.hec, header_hec(beat));
+      return;
+    }
+    if (h.length > MAX_CELL_BYTES) {
+      tb_error("link %d: device header length %u", l, h.length);
+      return;
+    }
+    k->tx_expect = 2 + payload_beats(&h);
+  }
+  k->tx_beats[k->tx_count++] = beat;
+  if (k->tx_count == k->tx_expect) dut_cell_done(l);
+}
+
+static void make_header_cell(cell_t *c, unsigned type) {
+  memset(&c->h, 0, sizeof c->h);
+  c->h.type = type;
+  c->beats = 0;
+}
+
+/* Choose the next cell that plane l/2 sends to the device */
+static cell_t *plane_next_for_dut(int l) {
+  int p = l / 2;
+  int s = l % 2;
+  int dut = env.cfg.dut_id;
+  plane_t *pl = &env.plane[p];
+  dut_link_t *k = &env.link[l];
+  cell_t *c = NULL;
+
+  if (k->dut_xoff_pending != k->dut_xoff && env.now >= k->dut_xoff_time + plane_xoff_reaction)
+    k->dut_xoff = k->dut_xoff_pending;
+  if (k->reach_due) {
+    k->reach_due = 0;
+    c = cell_alloc();
+    make_header_cell(c, CELL_REACH);
+    c->h.src_adapter = p;
+    c->h.length = 16;
+    c->beats = 1;
+    for (int a = 0; a < env.cfg.adapters; a++)
+      if (plane_reaches(p, a)) c->payload[a / 8] |= (uint8_t)(1u << (a % 8));
+  } else if (pl->out_ctrl[dut][s].head && pl->out_ctrl[dut][s].head->ready <= env.now) {
+    c = queue_pop(&pl->out_ctrl[dut][s]);
+  } else if (!k->dut_xoff && pl->out_data[dut][s].head && pl->out_data[dut][s].head->ready <= env.now) {
+    c = queue_pop(&pl->out_data[dut][s]);
+  } else if (env.now >= k->rx_last_cell + PLANE_IDLE_INTERVAL || k->rx_xoff_sent != pl->in_xoff[dut][s]) {
+    c = cell_alloc();
+    make_header_cell(c, CELL_IDLE);
+  }
+  if (c) c->h.xoff = (unsigned)pl->in_xoff[dut][s];
+  return c;
+}
+
+/* Produce the beat that link l delivers to the device this cycle */
+int dut_link_rx_beat(int l, beat_t *beat) {
+  dut_link_t *k = &env.link[l];
+  if (!k->lock) {
+    k->rx_pos = k->rx_count = 0;
+    plane_t *pl = &env.plane[l / 2];
+    cell_t *c;
+    while ((c = queue_pop(&pl->out_data[env.cfg.dut_id][l % 2])) != NULL) lose_cell(pl, c);
+    queue_clear(&pl->out_ctrl[env.cfg.dut_id][l % 2]);
+    return 0;
+  }
+  if (k->rx_pos == k->rx_count) {
+    k->rx_pos = k->rx_count = 0;
+    cell_t *c = plane_next_for_dut(l);
+    if (!c) return 0;
+    k->rx_count = cell_serialize(c, k->rx_beats);
+    k->rx_xoff_sent = (int)c->h.xoff;
+    k->rx_last_cell = env.now;
+    if (c->h.type != CELL_IDLE) k->cells_in++;
+    cell_free(c);
+  }
+  *beat = k->rx_beats[k->rx_pos++];
+  return 1;
+}

@@ -1,0 +1,231 @@
+/* Beaverton-XBAR reference model */
+#ifndef BVX_MODEL_H
+#define BVX_MODEL_H
+
+#include <stdint.h>
+#include <stdio.h>
+
+enum {
+  NUM_LINKS = 16,
+  NUM_PLANES = 8,
+  MAX_ADAPTERS = 128,
+  NUM_PORTS = 512,
+  NUM_LANES = 8,
+  MAX_CLASSES = 8,
+  BEAT_BYTES = 16,
+  HOST_BYTES = 128,
+  MIN_PACKET = 64,
+  MAX_PACKET = 9216,
+  MAX_CELL_BYTES = 256,
+  MAX_CELL_BEATS = 16,
+  MAX_MESSAGES = 8,
+  INIT_CYCLES = 16400,
+  TOTAL_MASK = 0xffffff,
+  TOTAL_HALF = 0x800000,
+  SEQ_MASK = 0xffff
+};
+
+/* Cell and message types */
+enum { CELL_IDLE = 0, CELL_UNICAST = 1, CELL_MULTICAST = 2, CELL_CONTROL = 3, CELL_REACH = 4 };
+enum { MSG_GRANT = 1, MSG_STATUS = 2, MSG_MC_PAUSE = 3, MSG_RESTART = 4 };
+
+/* Register map */
+enum {
+  REG_ID = 0x0000,
+  REG_STATUS = 0x0004,
+  REG_ADAPTER = 0x0008,
+  REG_CELL_CONFIG = 0x0010,
+  REG_BREAKOUT = 0x0014,
+  REG_LOSSLESS = 0x0018,
+  REG_LINK_ENABLE = 0x001C,
+  REG_ACTIVE_ADAPTERS = 0x0020,
+  REG_ING_SCHED = 0x0030,
+  REG_VCA_LIMIT = 0x0048,
+  REG_VCA_STEP = 0x004C,
+  REG_VCA_TIMERS = 0x0050,
+  REG_LNK_CONFIG = 0x0054,
+  REG_LNK_XOFF = 0x0058,
+  REG_HLT_REACH_TIMEOUT = 0x005C,
+  REG_HLT_RETURN_HOLD = 0x0060,
+  REG_ERO_SKEW = 0x0064,
+  REG_IRQ_STATUS = 0x00C0,
+  REG_IRQ_ENABLE = 0x00C4,
+  REG_COUNTERS = 0x1000,
+  REG_LINK_COUNTERS = 0x1100,
+  REG_PORT_MAP = 0x2000,
+  ID_VALUE = 0x42565801
+};
+
+/* Global counter indices */
+enum {
+  CNT_HRX_PACKETS = 0,
+  CNT_HRX_DROP_LENGTH,
+  CNT_HRX_DROP_PORT,
+  CNT_HRX_DROP_CLASS,
+  CNT_HRX_DROP_GROUP,
+  CNT_HRX_DROP_ERROR,
+  CNT_HRX_DROP_BUFFER,
+  CNT_IBM_ENQUEUED,
+  CNT_IBM_DISCARDED,
+  CNT_VCA_GRANTS,
+  CNT_VCA_GRANTS_STALE,
+  CNT_VCA_CLAMPED,
+  CNT_VCA_STATUS,
+  CNT_DSP_CELLS,
+  CNT_DSP_PACKETS,
+  CNT_DSP_MESSAGES,
+  CNT_MSG_DROPPED,
+  CNT_ERO_LATE,
+  CNT_ERO_SKIPPED,
+  CNT_ERO_PACKET_DROPS,
+  CNT_ERO_OVERRUNS,
+  CNT_EOQ_CELLS,
+  CNT_EOQ_PACKETS,
+  CNT_EOQ_STALLS,
+  CNT_ECS_GRANTS,
+  CNT_ECS_STATUS,
+  CNT_ECS_STATUS_STALE,
+  CNT_EPS_PACKETS,
+  NUM_COUNTERS
+};
+
+enum {
+  LCNT_CELLS_OUT = 0,
+  LCNT_CELLS_IN,
+  LCNT_HEC_ERRORS,
+  LCNT_CRC_ERRORS,
+  LCNT_MISROUTED,
+  LCNT_MSG_DROPPED,
+  LCNT_FLUSHED,
+  LCNT_DOWN,
+  NUM_LINK_COUNTERS
+};
+
+/* Host drop reasons predicted by the model */
+enum {
+  VERDICT_GOOD = 0,
+  VERDICT_LENGTH,
+  VERDICT_PORT,
+  VERDICT_CLASS,
+  VERDICT_GROUP,
+  VERDICT_ERROR,
+  NUM_VERDICTS
+};
+
+typedef struct {
+  uint64_t lo;
+  uint64_t hi;
+} beat_t;
+
+typedef struct {
+  unsigned type;
+  unsigned xoff;
+  unsigned src_adapter;
+  unsigned dst_adapter;
+  unsigned dst_port;
+  unsigned dst_lane;
+  unsigned tclass;
+  unsigned mc_group;
+  unsigned seq;
+  unsigned packet_seq;
+  unsigned cell_index;
+  unsigned first;
+  unsigned last;
+  unsigned length;
+  unsigned reserved;
+  unsigned hec;
+} header_t;
+
+typedef struct {
+  unsigned type;
+  unsigned port;
+  unsigned tclass;
+  uint32_t total[4];
+  unsigned reserved;
+} message_t;
+
+typedef struct cell {
+  header_t h;
+  int beats;
+  uint8_t payload[MAX_CELL_BYTES];
+  uint64_t ready;
+  int from_link;
+  int to_link;
+  struct cell *next;
+} cell_t;
+
+typedef struct {
+  cell_t *head;
+  cell_t *tail;
+  int count;
+} cell_queue_t;
+
+/* Port map entry */
+typedef struct {
+  int valid;
+  int adapter;
+  int lane;
+} port_entry_t;
+
+/* Fabric-wide and device configuration */
+typedef struct {
+  int dut_id;
+  int adapters;
+  int cell_size;
+  int credit_size;
+  int num_classes;
+  int max_packet;
+  unsigned lossless;
+  unsigned link_enable;
+  unsigned plane_enable;
+  unsigned restart_number;
+  unsigned breakout[MAX_ADAPTERS];
+  unsigned lane_enable[MAX_ADAPTERS];
+  port_entry_t port_map[NUM_PORTS];
+  int aging_time;
+  int refresh_time;
+  int status_step;
+  int balance_limit;
+  int skew_timeout;
+  int idle_interval;
+} config_t;
+
+/* Cell format */
+beat_t header_pack(const header_t *h);
+void header_unpack(beat_t beat, header_t *h);
+unsigned header_hec(beat_t beat);
+beat_t message_pack(const message_t *m);
+void message_unpack(beat_t beat, message_t *m);
+void beat_to_bytes(beat_t beat, uint8_t *bytes);
+beat_t bytes_to_beat(const uint8_t *bytes);
+uint32_t cell_crc(const beat_t *beats, int count);
+int cell_serialize(const cell_t *cell, beat_t *beats);
+int payload_beats(const header_t *h);
+int total_ahead(uint32_t a, uint32_t b);
+uint32_t total_add(uint32_t a, uint32_t b);
+uint32_t total_sub(uint32_t a, uint32_t b);
+
+/* Cell pool and queues */
+cell_t *cell_alloc(void);
+void cell_free(cell_t *cell);
+void queue_push(cell_queue_t *q, cell_t *cell);
+cell_t *queue_pop(cell_queue_t *q);
+void queue_clear(cell_queue_t *q);
+
+/* Breakout and ports */
+int port_first_lane(unsigned breakout, int lane);
+int port_lane_count(unsigned breakout, int lane);
+int packet_verdict(const config_t *cfg, int adapter, int lane, unsigned tuser, int length, int keep_ok);
+
+/* Random numbers */
+typedef struct {
+  uint64_t state;
+} rng_t;
+void rng_seed(rng_t *r, uint64_t seed);
+uint64_t rng_next(rng_t *r);
+uint32_t rng_below(rng_t *r, uint32_t n);
+int rng_range(rng_t *r, int lo, int hi);
+int rng_chance(rng_t *r, double p);
+uint8_t packet_byte(uint64_t id, int offset);
+
+#endif

@@ -1,0 +1,263 @@
+/* Packet scoreboard */
+#include <stdlib.h>
+#include <string.h>
+
+#include "bvx_env.h"
+
+#define ID_TAG 0xb5c3000000000000ULL
+#define FLAG_ORDER 0x4u
+#define FLAG_LOSSLESS 0x8u
+#define FLAG_DUPLICATE 0x10u
+#define FLAG_CORRUPT 0x20u
+#define ID_TAG_MASK 0xffff000000000000ULL
+
+typedef struct {
+  uint32_t *list;
+  int count;
+  int size;
+  int head;
+  int allowance;
+} sb_flow_t;
+
+static packet_t **packets;
+static int packet_count;
+static int packet_size;
+static sb_flow_t *flows[1 << 20];
+static uint64_t dropped[NUM_VERDICTS];
+static uint64_t lost_lossy_from_dut;
+static int reported;
+static int any_allowance[2];
+static int pending_count;
+
+/* Move a packet out of the pending state */
+static void settle(packet_t *p, int state) {
+  if (p->state == PKT_PENDING && p->flow >= 0) pending_count--;
+  p->state = state;
+}
+
+static int flow_key(int src, int dst_adapter, int lane, int tclass) {
+  return (src << 13) | (dst_adapter << 6) | (lane << 3) | tclass;
+}
+
+static sb_flow_t *flow_get(int key) {
+  if (!flows[key]) flows[key] = calloc(1, sizeof(sb_flow_t));
+  return flows[key];
+}
+
+static int lossless(int tclass) { return (env.cfg.lossless >> tclass) & 1; }
+
+packet_t *sb_new_packet(int src, int src_lane, int dst_port, int tclass, int length) {
+  packet_t *p = calloc(1, sizeof(packet_t));
+  if (packet_count == packet_size) {
+    packet_size = packet_size ? 2 * packet_size : 65536;
+    packets = realloc(packets, packet_size * sizeof(packet_t *));
+  }
+  p->id = ID_TAG | (uint64_t)packet_count;
+  packets[packet_count++] = p;
+  p->length = length;
+  p->src_adapter = src;
+  p->src_lane = src_lane;
+  p->dst_port = dst_port;
+  p->tclass = tclass;
+  p->dst_adapter = env.cfg.port_map[dst_port].adapter;
+  p->dst_lane = env.cfg.port_map[dst_port].lane;
+  p->tuser = (unsigned)dst_port | ((unsigned)tclass << 9);
+  p->flow = -1;
+  return p;
+}
+
+packet_t *sb_find(uint64_t id) {
+  if ((id & ID_TAG_MASK) != ID_TAG) return NULL;
+  uint64_t index = id & ~ID_TAG_MASK;
+  return index < (uint64_t)packet_count ? packets[index] : NULL;
+}
+
+/* Append a packet to its flow in the order its source received it */
+void sb_offer(packet_t *p) {
+  int key = flow_key(p->src_adapter, p->dst_adapter, p->dst_lane, p->tclass);
+  sb_flow_t *f = flow_get(key);
+  if (f->count == f->size) {
+    f->size = f->size ? 2 * f->size : 64;
+    f->list = realloc(f->list, f->size * sizeof(uint32_t));
+  }
+  f->list[f->count++] = (uint32_t)(p->id & ~ID_TAG_MASK);
+  p->flow = key;
+  p->state = PKT_PENDING;
+  pending_count++;
+  p->offered = env.now;
+  if (p->src_adapter == env.cfg.dut_id) env.offered_bytes[0] += p->length;
+  if (p->dst_adapter == env.cfg.dut_id) env.offered_bytes[1] += p->length;
+}
+
+void sb_drop_predicted(packet_t *p) {
+  p->state = PKT_DROPPED;
+  dropped[p->verdict]++;
+}
+
+uint64_t sb_dropped(int verdict) { return dropped[verdict]; }
+
+void sb_allow_any(int from_dut, int count) { any_allowance[from_dut ? 0 : 1] += count; }
+
+/* Use up an allowance for a packet that may be missing */
+static int may_miss(sb_flow_t *f, packet_t *q) {
+  int side = q->src_adapter == env.cfg.dut_id ? 0 : 1;
+  if (f->allowance > 0) {
+    f->allowance--;
+    return 1;
+  }
+  if (any_allowance[side] > 0) {
+    any_allowance[side]--;
+    return 1;
+  }
+  return 0;
+}
+
+void sb_allow_loss(int src, int dst_adapter, int lane, int tclass) {
+  flow_get(flow_key(src, dst_adapter, lane, tclass))->allowance++;
+}
+
+static void violation(unsigned bit, const char *fmt, const packet_t *p, const char *detail) {
+  env.flags |= bit;
+  if (reported < 20)
+    tb_error("%s: packet %llu src %d lane %d -> adapter %d lane %d class %d length %d%s%s", fmt,
+             (unsigned long long)(p->id & ~ID_TAG_MASK), p->src_adapter, p->src_lane, p->dst_adapter, p->dst_lane,
+             p->tclass, p->length, detail ? ", " : "", detail ? detail : "");
+  else
+    env.errors++;
+  reported++;
+}
+
+/* Check one packet delivered at a host port of any adapter */
+void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, const uint8_t *data, int length) {
+  uint64_t id = 0;
+  char detail[160];
+  for (int i = 0; i < 8 && i < length; i++) id |= (uint64_t)data[i] << (8 * i);
+  packet_t *p = length >= 8 ? sb_find(id) : NULL;
+  if (!p) {
+    env.errors++;
+    env.flags |= FLAG_CORRUPT;
+    if (reported++ < 20)
+      tb_error("unknown packet delivered at adapter %d lane %d class %d from %d, length %d", dst_adapter, lane,
+               tclass, src, length);
+    return;
+  }
+  if (p->state == PKT_DELIVERED) {
+    violation(FLAG_DUPLICATE, "packet delivered twice", p, NULL);
+    return;
+  }
+  if (p->state == PKT_DROPPED) {
+    violation(FLAG_CORRUPT, "packet that must be dropped was delivered", p, NULL);
+    return;
+  }
+  if (p->dst_adapter != dst_adapter || p->dst_lane != lane || p->tclass != tclass || p->src_adapter != src ||
+      mc != 0) {
+    snprintf(detail, sizeof detail, "seen at adapter %d lane %d class %d src %d mc %u", dst_adapter, lane, tclass,
+             src, mc);
+    violation(FLAG_CORRUPT, "misrouted packet", p, detail);
+    return;
+  }
+  if (p->length != length) {
+    snprintf(detail, sizeof detail, "seen length %d", length);
+    violation(FLAG_CORRUPT, "packet length changed", p, detail);
+    return;
+  }
+  for (int i = 0; i < length; i++) {
+    if (data[i] != packet_byte(p->id, i)) {
+      snprintf(detail, sizeof detail, "byte %d is %02x, expected %02x", i, data[i], packet_byte(p->id, i));
+      violation(FLAG_CORRUPT, "packet data corrupted", p, detail);
+      return;
+    }
+  }
+
+  /* Retire earlier packets of the flow */
+  sb_flow_t *f = flows[p->flow];
+  uint32_t index = (uint32_t)(p->id & ~ID_TAG_MASK);
+  int found = 0;
+  for (int k = f->head; k < f->count; k++)
+    if (f->list[k] == index) found = 1;
+  if (!found) {
+    violation(FLAG_ORDER, "packet out of order (a later packet of its flow was delivered first)", p, NULL);
+    settle(p, PKT_DELIVERED);
+    return;
+  }
+  while (f->list[f->head] != index) {
+    packet_t *q = packets[f->list[f->head]];
+    if (q->state == PKT_PENDING) {
+      if (may_miss(f, q)) {
+        settle(q, PKT_LOST);
+      } else if (!lossless(q->tclass) && q->src_adapter == env.cfg.dut_id) {
+        settle(q, PKT_LOST);
+        lost_lossy_from_dut++;
+      } else {
+        violation(lossless(q->tclass) ? FLAG_LOSSLESS : FLAG_ORDER, "packet missing or overtaken in its flow", q, NULL);
+        settle(q, PKT_LOST);
+      }
+    }
+    f->head++;
+  }
+  f->head++;
+  settle(p, PKT_DELIVERED);
+  env.last_progress = env.now;
+  int dir = dst_adapter == env.cfg.dut_id ? 1 : 0;
+  if (src == env.cfg.dut_id) {
+    env.delivered_bytes[0] += length;
+    env.delivered_packets[0]++;
+  }
+  if (dir == 1) {
+    env.delivered_bytes[1] += length;
+    env.delivered_packets[1]++;
+  }
+}
+
+/* Mark what a device reset destroys */
+void sb_reset_dut(void) {
+  int lost = 0;
+  for (int i = 0; i < packet_count; i++) {
+    packet_t *p = packets[i];
+    if (p->state != PKT_PENDING || p->flow < 0) continue;
+    if (p->src_adapter == env.cfg.dut_id || p->dispatched) {
+      settle(p, PKT_LOST);
+      lost++;
+    }
+  }
+  tb_note("device reset: %d packets in flight through the device are lost", lost);
+}
+
+int sb_pending(void) { return pending_count; }
+
+uint64_t sb_predicted_good_from_dut(void) {
+  uint64_t n = 0;
+  for (int i = 0; i < packet_count; i++)
+    if (packets[i]->src_adapter == env.cfg.dut_id && packets[i]->flow >= 0) n++;
+  return n;
+}
+
+/* Report every packet that neither arrived nor may be missing */
+int sb_final_check(void) {
+  int missing = 0;
+  for (int i = 0; i < packet_count; i++) {
+    packet_t *p = packets[i];
+    if (p->state != PKT_PENDING || p->flow < 0) continue;
+    sb_flow_t *f = flows[p->flow];
+    if (may_miss(f, p)) {
+      settle(p, PKT_LOST);
+      continue;
+    }
+    if (!lossless(p->tclass) && p->src_adapter == env.cfg.dut_id) {
+      settle(p, PKT_LOST);
+      lost_lossy_from_dut++;
+      continue;
+    }
+    if (missing < 10)
+      tb_error("packet %d never delivered: src %d lane %d -> adapter %d lane %d class %d length %d", i,
+               p->src_adapter, p->src_lane, p->dst_adapter, p->dst_lane, p->tclass, p->length);
+    missing++;
+  }
+  if (missing) {
+    env.flags |= FLAG_LOSSLESS;
+    tb_error("%d packets were not delivered", missing);
+  }
+  return missing;
+}
+
+uint64_t sb_lost_lossy_from_dut(void) { return lost_lossy_from_dut; }

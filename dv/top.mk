@@ -1,0 +1,81 @@
+# Top-level tests
+
+SHELL     := /bin/bash
+BUILD     ?= build
+VERILATOR ?= verilator
+JOBS      ?= $(shell nproc)
+TOP_SEED  ?= 1
+TOP_DIR   := $(BUILD)/top
+TOP_BIN   := $(TOP_DIR)/tb_top
+export TMPDIR ?= /tmp
+
+# Tests run by make top-test, in this order
+TOP_TESTS := \
+  uc_cell128 \
+  uc_cell192 \
+  uc_cell256_one_class \
+  uc_8x50g \
+  uc_mixed_breakout \
+  uc_128_adapters \
+  uc_backpressure \
+  uc_skew \
+  host_errors \
+  reset_mid_traffic \
+  link_down_up \
+  reg_readback \
+  tput_256 \
+  tput_257 \
+  tput_281 \
+  tput_282 \
+  tput_512 \
+  tput_1500 \
+  tput_9216 \
+  tput_one_beat \
+  tput_one_beat_single_voq
+
+TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
+TOP_C     := $(wildcard dv/cmodel/*.c)
+TOP_H     := $(wildcard dv/cmodel/*.h)
+TOP_RTL   := $(shell find rtl -name '*.sv' -o -name '*.f')
+MODEL_LIB := $(TOP_DIR)/libbvx_model.a
+DPI_INC   := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+
+TOP_VFLAGS := -Irtl --binary --timing --assert --x-assign unique --x-initial unique \
+              -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 -j $(JOBS) \
+              -CFLAGS -O2
+
+.PHONY: top-test top-build
+
+top-test: top-build
+	@echo "== top-level tests: $(words $(TOP_TESTS)) tests, seed $(TOP_SEED), logs in $(TOP_DIR)"
+	@rm -f $(TOP_DIR)/*.result
+	@printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} bash -c '\
+	  start=$$(date +%s); \
+	  $(TOP_BIN) +test={} +seed=$(TOP_SEED) +verilator+rand+reset+2 > $(TOP_DIR)/{}.log 2>&1; \
+	  status=$$?; \
+	  if [ $$status -eq 0 ] && grep -q "^PASS {}:" $(TOP_DIR)/{}.log; then result=passed; else result=failed; fi; \
+	  echo $$result > $(TOP_DIR)/{}.result; \
+	  echo "-- {} $$result in $$(( $$(date +%s) - start )) s"; \
+	  grep -h "^make top-test" $(TOP_DIR)/{}.log || true; \
+	  if [ $$result = failed ]; then grep -m 8 -E "ERROR|Error|FAIL|%Warning|watchdog" $(TOP_DIR)/{}.log | sed "s/^/   /"; fi'
+	@passed=$$(cat $(TOP_DIR)/*.result | grep -c passed); \
+	 failed=$$(( $(words $(TOP_TESTS)) - passed )); \
+	 echo "$$passed passed, $$failed failed"; \
+	 [ $$failed -eq 0 ]
+
+top-build: $(TOP_BIN)
+
+$(MODEL_LIB): $(TOP_C) $(TOP_H)
+	@mkdir -p $(TOP_DIR)/model
+	@echo "== build reference model"
+	@for f in $(TOP_C); do \
+	  gcc -O2 -std=c11 -Wall -Wextra -I$(DPI_INC) -Idv/cmodel -c $$f -o $(TOP_DIR)/model/$$(basename $$f .c).o || exit 1; \
+	done
+	@ar rcs $@ $(TOP_DIR)/model/*.o
+
+$(TOP_BIN): $(MODEL_LIB) $(TOP_SV) $(TOP_RTL)
+	@echo "== build top-level testbench"
+	@rm -f $@
+	@$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_DIR)/obj -f rtl/bvx_top.f -f rtl/bvx_checkers.f $(TOP_SV) \
+	  --top-module tb_top -o $(abspath $(TOP_BIN)) -LDFLAGS "$(abspath $(MODEL_LIB)) -lz -lm" \
+	  > $(TOP_DIR)/build.log 2>&1 || (tail -40 $(TOP_DIR)/build.log; exit 1)
