@@ -14,12 +14,608 @@ module bvx_vca
   output vca_events_t          events
 );
 
-  assign token.valid = 1'b0;
-  assign token.queue_id = '0;
-  assign token.budget = '0;
-  assign grant_in.ready = 1'b1;
-  assign status_out.valid = 1'b0;
-  assign status_out.message = '0;
-  assign events = '0;
+  typedef logic [TOTAL_W-1:0] total_t;
+
+  // Readers of each table copy
+  localparam int unsigned QUEUED_ENQUEUE = 0;
+  localparam int unsigned QUEUED_DONE = 1;
+  localparam int unsigned QUEUED_GRANT = 2;
+  localparam int unsigned QUEUED_STATUS = 3;
+  localparam int unsigned INFO_ENQUEUE = 0;
+  localparam int unsigned INFO_STATUS = 1;
+  localparam int unsigned SENT_DONE = 0;
+  localparam int unsigned SENT_ENQUEUE = 1;
+  localparam int unsigned SENT_GRANT = 2;
+  localparam int unsigned SENT_TOKEN = 3;
+  localparam int unsigned SENT_STATUS = 4;
+  localparam int unsigned GRANTED_GRANT = 0;
+  localparam int unsigned GRANTED_STATUS = 1;
+  localparam int unsigned CREDIT_GRANT = 0;
+  localparam int unsigned CREDIT_ENQUEUE = 1;
+  localparam int unsigned CREDIT_DONE = 2;
+  localparam int unsigned CREDIT_TOKEN = 3;
+  localparam int unsigned CREDIT_STATUS = 4;
+
+  localparam int unsigned STATUS_FIFO_DEPTH = 8;
+  localparam int unsigned STATUS_COUNT_W = $clog2(STATUS_FIFO_DEPTH + 1);
+
+  // Queue information kept from the enqueue side
+  typedef struct packed {
+    total_t               cells;
+    logic [ADAPTER_W-1:0] adapter;
+    logic [LANE_W-1:0]    lane;
+  } queue_info_t;
+
+  // Grant totals kept from the grant side
+  typedef struct packed {
+    total_t bytes;
+    total_t cells;
+  } granted_t;
+
+  logic                 running;
+  logic [5:0]           table_init_done;
+
+  // Enqueue lane
+  logic                  enqueue_valid_s0;
+  logic [IQUEUE_W-1:0]   enqueue_queue_s0;
+  logic [PKT_LEN_W-1:0]  enqueue_bytes_s0;
+  logic [CELL_INDEX_W:0] enqueue_cells_s0;
+  logic [ADAPTER_W-1:0]  enqueue_adapter_s0;
+  logic [LANE_W-1:0]     enqueue_lane_s0;
+  logic                  enqueue_valid_s1;
+  logic [IQUEUE_W-1:0]   enqueue_queue_s1;
+  logic [PKT_LEN_W-1:0]  enqueue_bytes_s1;
+  logic [CELL_INDEX_W:0] enqueue_cells_s1;
+  logic [ADAPTER_W-1:0]  enqueue_adapter_s1;
+  logic [LANE_W-1:0]     enqueue_lane_s1;
+  logic                  enqueue_valid_s2;
+  logic [IQUEUE_W-1:0]   enqueue_queue_s2;
+  logic [PKT_LEN_W-1:0]  enqueue_bytes_s2;
+  logic [CELL_INDEX_W:0] enqueue_cells_s2;
+  logic [ADAPTER_W-1:0]  enqueue_adapter_s2;
+  logic [LANE_W-1:0]     enqueue_lane_s2;
+  logic                  enqueue_valid_s3;
+  logic [IQUEUE_W-1:0]   enqueue_queue_s3;
+  logic [PKT_LEN_W-1:0]  enqueue_bytes_s3;
+  total_t                enqueue_queued_s3;
+  queue_info_t           enqueue_info_s3;
+
+  // Service-done lane
+  logic                 done_valid_s0;
+  logic [IQUEUE_W-1:0]  done_queue_s0;
+  logic [BALANCE_W-1:0] done_bytes_s0;
+  logic                 done_valid_s1;
+  logic [IQUEUE_W-1:0]  done_queue_s1;
+  logic [BALANCE_W-1:0] done_bytes_s1;
+  logic                 done_valid_s2;
+  logic [IQUEUE_W-1:0]  done_queue_s2;
+  logic [BALANCE_W-1:0] done_bytes_s2;
+  logic                 done_valid_s3;
+  logic [IQUEUE_W-1:0]  done_queue_s3;
+  logic                 done_charged_s3;
+  total_t               done_sent_s3;
+
+  // Grant lane
+  logic                 grant_valid_s0;
+  logic [IQUEUE_W-1:0]  grant_queue_s0;
+  granted_t             grant_total_s0;
+  logic                 grant_valid_s1;
+  logic [IQUEUE_W-1:0]  grant_queue_s1;
+  granted_t             grant_total_s1;
+  logic                 grant_valid_s2;
+  logic [IQUEUE_W-1:0]  grant_queue_s2;
+  granted_t             grant_total_s2;
+  logic                 grant_valid_s3;
+  logic [IQUEUE_W-1:0]  grant_queue_s3;
+  logic                 grant_stale_s3;
+  logic                 grant_clamped_s3;
+  granted_t             grant_granted_s3;
+  total_t               grant_credit_s3;
+
+  // Table ports, where some readers use only one of the two stages
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [3:0][IQUEUE_W-1:0] queued_read;
+  total_t [3:0]             queued_s2;
+  total_t [3:0]             queued_s3;
+  logic [1:0][IQUEUE_W-1:0] info_read;
+  queue_info_t [1:0]        info_s2;
+  queue_info_t [1:0]        info_s3;
+  logic [4:0][IQUEUE_W-1:0] sent_read;
+  total_t [4:0]             sent_s2;
+  total_t [4:0]             sent_s3;
+  logic [1:0][IQUEUE_W-1:0] granted_read;
+  granted_t [1:0]           granted_s2;
+  granted_t [1:0]           granted_s3;
+  logic [4:0][IQUEUE_W-1:0] credit_read;
+  total_t [4:0]             credit_s2;
+  total_t [4:0]             credit_s3;
+  logic [0:0][IQUEUE_W-1:0] report_read;
+  total_t [0:0]             report_s2;
+  total_t [0:0]             report_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decisions
+  logic [NUM_IQUEUES-1:0] token_held;
+  logic                   enqueue_push;
+  logic                   enqueue_status;
+  logic                   done_push;
+  logic                   done_status;
+  logic                   grant_push;
+  logic                   grant_status;
+
+  // Token issue
+  logic                 token_pick_valid;
+  logic [IQUEUE_W-1:0]  token_pick_queue;
+  logic                 token_valid_i1;
+  logic                 token_valid_i2;
+  logic [IQUEUE_W-1:0]  token_queue_i1;
+  logic [IQUEUE_W-1:0]  token_queue_i2;
+  total_t               token_balance_i2;
+  logic                 token_out_valid;
+  logic [IQUEUE_W-1:0]  token_out_queue;
+  logic [BALANCE_W-1:0] token_out_budget;
+
+  // Status issue
+  logic                      status_pick_valid;
+  logic [IQUEUE_W-1:0]       status_pick_queue;
+  logic                      status_enable;
+  logic                      status_valid_i1;
+  logic                      status_valid_i2;
+  logic [IQUEUE_W-1:0]       status_queue_i1;
+  logic [IQUEUE_W-1:0]       status_queue_i2;
+  peer_message_t             status_message_i2;
+  logic [STATUS_COUNT_W-1:0] status_count;
+  logic                      status_fifo_ready;
+  logic                      report_write;
+  logic [IQUEUE_W-1:0]       report_queue;
+  total_t                    report_queued;
+
+  assign running = cfg.run && (table_init_done == '1);
+
+  // Positive balance, as a signed difference of totals
+  function automatic logic positive(total_t value);
+    positive = (value != '0) && !value[TOTAL_W-1];
+  endfunction
+
+  function automatic logic unicast(logic [IQUEUE_W-1:0] queue);
+    unicast = !queue[IQUEUE_W-1];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+
+  assign grant_in.ready = running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enqueue_valid_s0 <= 1'b0;
+      done_valid_s0    <= 1'b0;
+      grant_valid_s0   <= 1'b0;
+    end else begin
+      enqueue_valid_s0 <= running && enqueue.valid;
+      done_valid_s0    <= running && service_done.valid;
+      grant_valid_s0   <= running && grant_in.valid
+                          && (grant_in.message.message.msg_type == MSG_GRANT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    enqueue_queue_s0   <= enqueue.queue_id;
+    enqueue_bytes_s0   <= enqueue.bytes;
+    enqueue_cells_s0   <= enqueue.cells;
+    enqueue_adapter_s0 <= enqueue.dst_adapter;
+    enqueue_lane_s0    <= enqueue.dst_lane;
+    done_queue_s0      <= service_done.queue_id;
+    done_bytes_s0      <= service_done.bytes;
+    grant_queue_s0     <= voq_index(grant_in.message.message.port, grant_in.message.message.tclass);
+    grant_total_s0     <= '{bytes: grant_in.message.message.total0, cells: grant_in.message.message.total1};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane pipelines: read at s0, operands at s2, write and decide at s3
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enqueue_valid_s1 <= 1'b0;
+      enqueue_valid_s2 <= 1'b0;
+      enqueue_valid_s3 <= 1'b0;
+      done_valid_s1    <= 1'b0;
+      done_valid_s2    <= 1'b0;
+      done_valid_s3    <= 1'b0;
+      grant_valid_s1   <= 1'b0;
+      grant_valid_s2   <= 1'b0;
+      grant_valid_s3   <= 1'b0;
+    end else begin
+      enqueue_valid_s1 <= enqueue_valid_s0;
+      enqueue_valid_s2 <= enqueue_valid_s1;
+      enqueue_valid_s3 <= enqueue_valid_s2;
+      done_valid_s1    <= done_valid_s0;
+      done_valid_s2    <= done_valid_s1;
+      done_valid_s3    <= done_valid_s2;
+      grant_valid_s1   <= grant_valid_s0;
+      grant_valid_s2   <= grant_valid_s1;
+      grant_valid_s3   <= grant_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    enqueue_bytes_s1   <= enqueue_bytes_s0;
+    enqueue_cells_s1   <= enqueue_cells_s0;
+    enqueue_adapter_s1 <= enqueue_adapter_s0;
+    enqueue_lane_s1    <= enqueue_lane_s0;
+    enqueue_bytes_s2   <= enqueue_bytes_s1;
+    enqueue_cells_s2   <= enqueue_cells_s1;
+    enqueue_adapter_s2 <= enqueue_adapter_s1;
+    enqueue_lane_s2    <= enqueue_lane_s1;
+    done_bytes_s1      <= done_bytes_s0;
+    done_bytes_s2      <= done_bytes_s1;
+    grant_total_s1     <= grant_total_s0;
+    grant_total_s2     <= grant_total_s1;
+  end
+
+  // Queue numbers follow the table pipelines
+  always_ff @(posedge clk) begin
+    enqueue_queue_s1 <= enqueue_queue_s0;
+    enqueue_queue_s2 <= enqueue_queue_s1;
+    enqueue_queue_s3 <= enqueue_queue_s2;
+    done_queue_s1    <= done_queue_s0;
+    done_queue_s2    <= done_queue_s1;
+    done_queue_s3    <= done_queue_s2;
+    grant_queue_s1   <= grant_queue_s0;
+    grant_queue_s2   <= grant_queue_s1;
+    grant_queue_s3   <= grant_queue_s2;
+  end
+
+  // Add the packet to the queued totals
+  always_ff @(posedge clk) begin
+    enqueue_bytes_s3  <= enqueue_bytes_s2;
+    enqueue_queued_s3 <= queued_s2[QUEUED_ENQUEUE] + total_t'(enqueue_bytes_s2);
+    enqueue_info_s3   <= '{
+        cells: info_s2[INFO_ENQUEUE].cells + total_t'(enqueue_cells_s2),
+        adapter: enqueue_adapter_s2,
+        lane: enqueue_lane_s2
+    };
+  end
+
+  // Charge the service to the sent total
+  always_ff @(posedge clk) begin
+    done_charged_s3 <= (done_bytes_s2 != '0);
+    done_sent_s3    <= sent_s2[SENT_DONE] + total_t'(done_bytes_s2);
+  end
+
+  // Take grant totals that are ahead, then clamp the balance at the limit
+  logic   grant_bytes_ahead;
+  logic   grant_cells_ahead;
+  total_t grant_step;
+  total_t grant_credit_raw;
+  total_t grant_balance_raw;
+  total_t grant_credit_clamped;
+  logic   grant_over_limit;
+
+  assign grant_bytes_ahead    = total_ahead(grant_total_s2.bytes, granted_s2[GRANTED_GRANT].bytes);
+  assign grant_cells_ahead    = total_ahead(grant_total_s2.cells, granted_s2[GRANTED_GRANT].cells);
+  assign grant_step           = grant_bytes_ahead ? grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes : '0;
+  assign grant_credit_raw     = credit_s2[CREDIT_GRANT] + grant_step;
+  assign grant_balance_raw    = grant_credit_raw - sent_s2[SENT_GRANT];
+  assign grant_over_limit     = !grant_balance_raw[TOTAL_W-1]
+                                && (grant_balance_raw > total_t'(cfg.vca_balance_limit));
+  assign grant_credit_clamped = sent_s2[SENT_GRANT] + total_t'(cfg.vca_balance_limit);
+
+  always_ff @(posedge clk) begin
+    grant_stale_s3   <= !grant_bytes_ahead && !grant_cells_ahead;
+    grant_clamped_s3 <= grant_bytes_ahead && grant_over_limit;
+    grant_granted_s3 <= '{
+        bytes: grant_bytes_ahead ? grant_total_s2.bytes : granted_s2[GRANTED_GRANT].bytes,
+        cells: grant_cells_ahead ? grant_total_s2.cells : granted_s2[GRANTED_GRANT].cells
+    };
+    grant_credit_s3  <= (grant_bytes_ahead && grant_over_limit) ? grant_credit_clamped : grant_credit_raw;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tables split by writer
+  // ---------------------------------------------------------------------------
+
+  assign queued_read[QUEUED_ENQUEUE] = enqueue_queue_s0;
+  assign queued_read[QUEUED_DONE]    = done_queue_s0;
+  assign queued_read[QUEUED_GRANT]   = grant_queue_s0;
+  assign queued_read[QUEUED_STATUS]  = status_pick_queue;
+  assign info_read[INFO_ENQUEUE]     = enqueue_queue_s0;
+  assign info_read[INFO_STATUS]      = status_pick_queue;
+  assign sent_read[SENT_DONE]        = done_queue_s0;
+  assign sent_read[SENT_ENQUEUE]     = enqueue_queue_s0;
+  assign sent_read[SENT_GRANT]       = grant_queue_s0;
+  assign sent_read[SENT_TOKEN]       = token_pick_queue;
+  assign sent_read[SENT_STATUS]      = status_pick_queue;
+  assign granted_read[GRANTED_GRANT] = grant_queue_s0;
+  assign granted_read[GRANTED_STATUS] = status_pick_queue;
+  assign credit_read[CREDIT_GRANT]   = grant_queue_s0;
+  assign credit_read[CREDIT_ENQUEUE] = enqueue_queue_s0;
+  assign credit_read[CREDIT_DONE]    = done_queue_s0;
+  assign credit_read[CREDIT_TOKEN]   = token_pick_queue;
+  assign credit_read[CREDIT_STATUS]  = status_pick_queue;
+  assign report_read[0]              = enqueue_queue_s0;
+
+  bvx_vca_table #(
+    .WIDTH(TOTAL_W),
+    .READERS(4)
+  ) u_queued (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(table_init_done[0]),
+    .write(enqueue_valid_s3),
+    .write_queue(enqueue_queue_s3),
+    .write_data(enqueue_queued_s3),
+    .read_queue(queued_read),
+    .value_s2(queued_s2),
+    .value_s3(queued_s3)
+  );
+
+  bvx_vca_table #(
+    .WIDTH($bits(queue_info_t)),
+    .READERS(2)
+  ) u_info (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(table_init_done[1]),
+    .write(enqueue_valid_s3),
+    .write_queue(enqueue_queue_s3),
+    .write_data(enqueue_info_s3),
+    .read_queue(info_read),
+    .value_s2(info_s2),
+    .value_s3(info_s3)
+  );
+
+  bvx_vca_table #(
+    .WIDTH(TOTAL_W),
+    .READERS(5)
+  ) u_sent (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(table_init_done[2]),
+    .write(done_valid_s3),
+    .write_queue(done_queue_s3),
+    .write_data(done_sent_s3),
+    .read_queue(sent_read),
+    .value_s2(sent_s2),
+    .value_s3(sent_s3)
+  );
+
+  bvx_vca_table #(
+    .WIDTH($bits(granted_t)),
+    .READERS(2)
+  ) u_granted (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(table_init_done[3]),
+    .write(grant_valid_s3 && !grant_stale_s3),
+    .write_queue(grant_queue_s3),
+    .write_data(grant_granted_s3),
+    .read_queue(granted_read),
+    .value_s2(granted_s2),
+    .value_s3(granted_s3)
+  );
+
+  bvx_vca_table #(
+    .WIDTH(TOTAL_W),
+    .READERS(5)
+  ) u_credit (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(table_init_done[4]),
+    .write(grant_valid_s3 && !grant_stale_s3),
+    .write_queue(grant_queue_s3),
+    .write_data(grant_credit_s3),
+    .read_queue(credit_read),
+    .value_s2(credit_s2),
+    .value_s3(credit_s3)
+  );
+
+  bvx_vca_table #(
+    .WIDTH(TOTAL_W),
+    .READERS(1)
+  ) u_report (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(table_init_done[5]),
+    .write(report_write),
+    .write_queue(report_queue),
+    .write_data(report_queued),
+    .read_queue(report_read),
+    .value_s2(report_s2),
+    .value_s3(report_s3)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decisions on tokens and flow status
+  // ---------------------------------------------------------------------------
+
+  // Balance and need as seen after every write of this cycle
+  total_t enqueue_balance;
+  total_t done_balance;
+  total_t grant_balance;
+  total_t enqueue_queued_before;
+  logic   enqueue_needy;
+  logic   enqueue_needy_before;
+  logic   enqueue_step_reached;
+  logic   done_backlog;
+  logic   grant_backlog;
+  logic   enqueue_held;
+  logic   grant_held;
+  logic   grant_same_queue;
+
+  assign enqueue_balance       = credit_s3[CREDIT_ENQUEUE] - sent_s3[SENT_ENQUEUE];
+  assign enqueue_queued_before = queued_s3[QUEUED_ENQUEUE] - total_t'(enqueue_bytes_s3);
+  assign enqueue_needy         = total_ahead(queued_s3[QUEUED_ENQUEUE], credit_s3[CREDIT_ENQUEUE]);
+  assign enqueue_needy_before  = total_ahead(enqueue_queued_before, credit_s3[CREDIT_ENQUEUE]);
+  assign enqueue_step_reached  = (queued_s3[QUEUED_ENQUEUE] - report_s3[0]) >= total_t'(cfg.vca_status_step);
+  assign enqueue_held          = token_held[enqueue_queue_s3];
+
+  assign done_balance = credit_s3[CREDIT_DONE] - sent_s3[SENT_DONE];
+  assign done_backlog = (queued_s3[QUEUED_DONE] != sent_s3[SENT_DONE]);
+
+  assign grant_balance = credit_s3[CREDIT_GRANT] - sent_s3[SENT_GRANT];
+  assign grant_backlog = (queued_s3[QUEUED_GRANT] != sent_s3[SENT_GRANT]);
+  assign grant_held    = token_held[grant_queue_s3];
+
+  // Let the grant lane alone release a token when both lanes see it held in one cycle
+  assign grant_same_queue = grant_valid_s3 && !grant_stale_s3 && (grant_queue_s3 == enqueue_queue_s3);
+
+  always_comb begin
+    enqueue_push   = enqueue_valid_s3 && enqueue_held && !grant_same_queue
+                     && (!unicast(enqueue_queue_s3) || positive(enqueue_balance));
+    enqueue_status = enqueue_valid_s3 && unicast(enqueue_queue_s3)
+                     && ((enqueue_needy && !enqueue_needy_before)
+                         || (enqueue_needy && enqueue_step_reached)
+                         || positive(enqueue_balance));
+
+    done_push   = done_valid_s3 && done_backlog
+                  && (!unicast(done_queue_s3) || positive(done_balance));
+    done_status = done_valid_s3 && unicast(done_queue_s3) && done_charged_s3
+                  && !positive(done_balance);
+
+    grant_push   = grant_valid_s3 && !grant_stale_s3 && grant_held && grant_backlog
+                   && positive(grant_balance);
+    grant_status = grant_valid_s3 && (grant_clamped_s3 || (grant_stale_s3 && !positive(grant_balance)));
+  end
+
+  // Token location per queue, set while credit accounting holds it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_held <= '1;
+    end else begin
+      if (enqueue_push) token_held[enqueue_queue_s3] <= 1'b0;
+      if (grant_push) token_held[grant_queue_s3] <= 1'b0;
+      if (done_valid_s3) token_held[done_queue_s3] <= !done_push;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Token issue
+  // ---------------------------------------------------------------------------
+
+  bvx_vca_pending #(
+    .SETTERS(3)
+  ) u_token_pending (
+    .clk(clk),
+    .rst_n(rst_n),
+    .set({grant_push, done_push, enqueue_push}),
+    .set_queue({grant_queue_s3, done_queue_s3, enqueue_queue_s3}),
+    .enable(running),
+    .pick_valid(token_pick_valid),
+    .pick_queue(token_pick_queue)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_valid_i1  <= 1'b0;
+      token_valid_i2  <= 1'b0;
+      token_out_valid <= 1'b0;
+    end else begin
+      token_valid_i1  <= token_pick_valid;
+      token_valid_i2  <= token_valid_i1;
+      token_out_valid <= token_valid_i2;
+    end
+  end
+
+  assign token_balance_i2 = credit_s2[CREDIT_TOKEN] - sent_s2[SENT_TOKEN];
+
+  // Give the balance as budget, and an unlimited one to multicast queues
+  always_ff @(posedge clk) begin
+    token_queue_i1  <= token_pick_queue;
+    token_queue_i2  <= token_queue_i1;
+    token_out_queue <= token_queue_i2;
+    if (!unicast(token_queue_i2)) token_out_budget <= '1;
+    else token_out_budget <= token_balance_i2[BALANCE_W-1:0];
+  end
+
+  assign token.valid    = token_out_valid;
+  assign token.queue_id = token_out_queue;
+  assign token.budget   = token_out_budget;
+
+  // ---------------------------------------------------------------------------
+  // Flow-status issue
+  // ---------------------------------------------------------------------------
+
+  // Start a pick only while the message buffer has room for every pick in flight
+  assign status_enable = running
+      && (32'(status_count) + 32'(status_pick_valid) + 32'(status_valid_i1) + 32'(status_valid_i2)
+          <= STATUS_FIFO_DEPTH - 2);
+
+  bvx_vca_pending #(
+    .SETTERS(3)
+  ) u_status_pending (
+    .clk(clk),
+    .rst_n(rst_n),
+    .set({grant_status, done_status, enqueue_status}),
+    .set_queue({grant_queue_s3, done_queue_s3, enqueue_queue_s3}),
+    .enable(status_enable),
+    .pick_valid(status_pick_valid),
+    .pick_queue(status_pick_queue)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_valid_i1 <= 1'b0;
+      status_valid_i2 <= 1'b0;
+      report_write    <= 1'b0;
+    end else begin
+      status_valid_i1 <= status_pick_valid;
+      status_valid_i2 <= status_valid_i1;
+      report_write    <= status_valid_i2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    status_queue_i1 <= status_pick_queue;
+    status_queue_i2 <= status_queue_i1;
+    report_queue    <= status_queue_i2;
+    report_queued   <= queued_s2[QUEUED_STATUS];
+  end
+
+  // Snapshot every total of the queue in one cycle
+  always_comb begin
+    status_message_i2                          = '0;
+    status_message_i2.peer                     = info_s2[INFO_STATUS].adapter;
+    status_message_i2.message.msg_type         = MSG_FLOW_STATUS;
+    status_message_i2.message.port             = status_queue_i2[CLASS_W+:FPORT_W];
+    status_message_i2.message.tclass           = status_queue_i2[CLASS_W-1:0];
+    status_message_i2.message.total0           = queued_s2[QUEUED_STATUS];
+    status_message_i2.message.total1           = info_s2[INFO_STATUS].cells;
+    status_message_i2.message.total2           = sent_s2[SENT_STATUS];
+    status_message_i2.message.total3           = granted_s2[GRANTED_STATUS].bytes - credit_s2[CREDIT_STATUS];
+    status_message_i2.message.reserved[LANE_W-1:0] = info_s2[INFO_STATUS].lane;
+  end
+
+  bvx_fifo #(
+    .DEPTH(STATUS_FIFO_DEPTH),
+    .WIDTH($bits(peer_message_t))
+  ) u_status_fifo (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(status_valid_i2),
+    .in_ready(status_fifo_ready),
+    .in_data(status_message_i2),
+    .out_valid(status_out.valid),
+    .out_ready(status_out.ready),
+    .out_data(status_out.message),
+    .count(status_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events.grant_in       <= grant_valid_s3;
+      events.grant_stale    <= grant_valid_s3 && grant_stale_s3;
+      events.credit_clamped <= grant_valid_s3 && grant_clamped_s3;
+      events.status_out     <= status_out.valid && status_out.ready;
+    end
+  end
 
 endmodule

@@ -1,0 +1,1 @@
+rtl/ingress/bvx_vca_checker.sv

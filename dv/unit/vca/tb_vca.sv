@@ -1,0 +1,713 @@
+// VOQ credit accounting unit testbench
+
+module tb_vca;
+  import bvx_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned LIMIT = 20_000;
+  localparam int unsigned MAX_PACKET_BYTES = 9216;
+  localparam int unsigned STEP = 1024;
+  localparam int unsigned CREDIT = 2048;
+  localparam int unsigned CELL = 256;
+  localparam int unsigned NUM_TEST_QUEUES = 7;
+  localparam int unsigned MC_QUEUE = NUM_VOQS + 3;
+
+  typedef logic [TOTAL_W-1:0] total_t;
+
+  logic    clk;
+  logic    rst_n;
+  config_t cfg;
+  vca_events_t events;
+
+  bvx_enqueue_if enqueue (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_service_done_if service_done (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_token_if token (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_msg_if grant_in (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_msg_if status_out (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+
+  bvx_vca u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .enqueue(enqueue),
+    .service_done(service_done),
+    .token(token),
+    .grant_in(grant_in),
+    .status_out(status_out),
+    .events(events)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Reference model of one source's credit accounting
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    total_t queued;
+    total_t cells;
+    total_t sent;
+    total_t granted;
+    total_t granted_cells;
+    total_t credit;
+    logic   token_out;
+    logic   sent_unreported;
+    int     adapter;
+    int     lane;
+    int     packets[$];
+  } queue_model_t;
+
+  typedef struct {
+    logic   seen;
+    total_t queued;
+    total_t cells;
+    total_t sent;
+    total_t aged;
+  } report_t;
+
+  typedef struct {
+    int queue;
+    int budget;
+    int ready_cycle;
+  } held_token_t;
+
+  typedef struct {
+    int queue;
+    int bytes;
+    int cells;
+    int packets;
+    bit empty;
+    int due_cycle;
+  } done_t;
+
+  queue_model_t model[int];
+  report_t      report[int];
+  total_t       egress_granted[int];
+  int           test_queues[NUM_TEST_QUEUES];
+  held_token_t  tokens[$];
+  done_t        dones[$];
+
+  int           cycle;
+  int           failures;
+  int           checks;
+  int           expect_clamped;
+  int           expect_stale;
+  int           expect_grants;
+  int           seen_clamped;
+  int           seen_stale;
+  int           seen_grants;
+  int           seen_status_events;
+  int           status_messages;
+  int           tokens_seen;
+  int           services;
+
+  // Stimulus controls
+  int           enqueue_percent;
+  int           grant_percent;
+  int           done_percent;
+  int           status_ready_percent;
+  int           noise_percent;
+  bit           serving;
+
+  function automatic logic ahead(total_t a, total_t b);
+    total_t difference;
+    difference = a - b;
+    return (difference != 0) && !difference[TOTAL_W-1];
+  endfunction
+
+  function automatic int signed_total(total_t value);
+    return int'($signed(value));
+  endfunction
+
+  function automatic int balance_of(int queue);
+    return signed_total(model[queue].credit - model[queue].sent);
+  endfunction
+
+  function automatic bit unicast_queue(int queue);
+    return queue < NUM_VOQS;
+  endfunction
+
+  task automatic fail(string text);
+    failures++;
+    $display("[%0d] FAIL %s", cycle, text);
+  endtask
+
+  task automatic check(bit condition, string text);
+    checks++;
+    if (!condition) fail(text);
+  endtask
+
+  // Apply a grant exactly as the specification orders it
+  task automatic model_grant(int queue, total_t bytes, total_t cells);
+    bit bytes_ahead;
+    bit cells_ahead;
+    int balance;
+    expect_grants++;
+    bytes_ahead = ahead(bytes, model[queue].granted);
+    cells_ahead = ahead(cells, model[queue].granted_cells);
+    if (!bytes_ahead && !cells_ahead) begin
+      expect_stale++;
+      return;
+    end
+    if (cells_ahead) model[queue].granted_cells = cells;
+    if (bytes_ahead) begin
+      model[queue].credit += bytes - model[queue].granted;
+      model[queue].granted = bytes;
+      balance = balance_of(queue);
+      if (balance > int'(cfg.vca_balance_limit)) begin
+        expect_clamped++;
+        model[queue].credit = model[queue].sent + total_t'(cfg.vca_balance_limit);
+      end
+    end
+  endtask
+
+  task automatic model_done(int queue, int bytes);
+    model[queue].sent += total_t'(bytes);
+    model[queue].token_out = 1'b0;
+    if (unicast_queue(queue)) begin
+      model[queue].sent_unreported = (bytes != 0) && (balance_of(queue) <= 0);
+      check(balance_of(queue) > -int'(cfg.max_packet), $sformatf("queue %0d balance %0d below bound", queue,
+                                                                 balance_of(queue)));
+    end
+  endtask
+
+  task automatic model_enqueue(int queue, int bytes, int cells);
+    model[queue].queued += total_t'(bytes);
+    model[queue].cells += total_t'(cells);
+    model[queue].packets.push_back(bytes);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  task automatic idle_inputs();
+    enqueue.valid <= 1'b0;
+    service_done.valid <= 1'b0;
+    grant_in.valid <= 1'b0;
+  endtask
+
+  task automatic drive_enqueue(int queue, int bytes);
+    int cells;
+    cells = (bytes + CELL - 1) / CELL;
+    enqueue.valid <= 1'b1;
+    enqueue.queue_id <= IQUEUE_W'(queue);
+    enqueue.bytes <= PKT_LEN_W'(bytes);
+    enqueue.cells <= (CELL_INDEX_W + 1)'(cells);
+    enqueue.dst_adapter <= ADAPTER_W'(model[queue].adapter);
+    enqueue.dst_lane <= LANE_W'(model[queue].lane);
+  endtask
+
+  task automatic drive_grant(int queue, total_t bytes, total_t cells);
+    peer_message_t message;
+    message = '0;
+    message.peer = ADAPTER_W'(model[queue].adapter);
+    message.message.msg_type = MSG_GRANT;
+    message.message.port = FPORT_W'(queue >> CLASS_W);
+    message.message.tclass = CLASS_W'(queue);
+    message.message.total0 = bytes;
+    message.message.total1 = cells;
+    grant_in.valid <= 1'b1;
+    grant_in.message <= message;
+  endtask
+
+  task automatic drive_done(done_t done);
+    service_done.valid <= 1'b1;
+    service_done.queue_id <= IQUEUE_W'(done.queue);
+    service_done.bytes <= BALANCE_W'(done.bytes);
+    service_done.cells <= (ISLOT_W + 1)'(done.cells);
+    service_done.packets <= 8'(done.packets);
+    service_done.empty <= done.empty;
+  endtask
+
+  // Serve a token the way the buffer manager does
+  function automatic done_t serve(held_token_t held);
+    done_t done;
+    int    budget;
+    done = '{queue: held.queue, bytes: 0, cells: 0, packets: 0, empty: 0, due_cycle: 0};
+    budget = held.budget;
+    while (budget > 0 && model[held.queue].packets.size() > 0 && done.packets < int'(cfg.ing_burst)) begin
+      int bytes;
+      bytes = model[held.queue].packets.pop_front();
+      budget -= bytes;
+      done.bytes += bytes;
+      done.cells += (bytes + CELL - 1) / CELL;
+      done.packets++;
+    end
+    done.empty = (model[held.queue].packets.size() == 0);
+    done.due_cycle = cycle + 1 + $urandom_range(0, 12);
+    return done;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sampling at every edge: inputs taken, then outputs
+  // ---------------------------------------------------------------------------
+
+  task automatic sample_inputs();
+    if (grant_in.valid && grant_in.ready) begin
+      model_grant(voq_index(grant_in.message.message.port, grant_in.message.message.tclass),
+                  grant_in.message.message.total0, grant_in.message.message.total1);
+    end
+    if (service_done.valid) model_done(service_done.queue_id, service_done.bytes);
+    if (enqueue.valid) model_enqueue(enqueue.queue_id, enqueue.bytes, enqueue.cells);
+  endtask
+
+  task automatic sample_outputs();
+    if (token.valid) begin
+      int queue;
+      queue = token.queue_id;
+      tokens_seen++;
+      check(model.exists(queue), $sformatf("token for unknown queue %0d", queue));
+      if (model.exists(queue)) begin
+        check(!model[queue].token_out, $sformatf("second token for queue %0d", queue));
+        check(model[queue].queued != model[queue].sent, $sformatf("token for empty queue %0d", queue));
+        if (unicast_queue(queue)) begin
+          check(int'(token.budget) > 0 && int'(token.budget) <= balance_of(queue),
+                $sformatf("queue %0d budget %0d against balance %0d", queue, token.budget, balance_of(queue)));
+        end
+        model[queue].token_out = 1'b1;
+        tokens.push_back('{queue: queue, budget: int'(token.budget), ready_cycle: cycle + $urandom_range(0, 6)});
+      end
+    end
+    if (status_out.valid && status_out.ready) begin
+      int queue;
+      message_t message;
+      message = status_out.message.message;
+      queue = voq_index(message.port, message.tclass);
+      status_messages++;
+      check(message.msg_type == MSG_FLOW_STATUS, "status message type");
+      check(model.exists(queue), $sformatf("status for unknown queue %0d", queue));
+      if (model.exists(queue)) begin
+        check(int'(status_out.message.peer) == model[queue].adapter, $sformatf("status peer for queue %0d", queue));
+        check(int'(message.reserved[LANE_W-1:0]) == model[queue].lane, $sformatf("status lane for queue %0d", queue));
+        check(!ahead(message.total0, model[queue].queued), $sformatf("queue %0d status queued ahead", queue));
+        check(!ahead(message.total1, model[queue].cells), $sformatf("queue %0d status cells ahead", queue));
+        check(!ahead(message.total2, model[queue].sent), $sformatf("queue %0d status sent ahead", queue));
+        check(!ahead(message.total3, model[queue].granted - model[queue].credit),
+              $sformatf("queue %0d status aged ahead", queue));
+        check(!report[queue].seen || !ahead(report[queue].queued, message.total0),
+              $sformatf("queue %0d status queued went back", queue));
+        report[queue] = '{seen: 1, queued: message.total0, cells: message.total1, sent: message.total2,
+                          aged: message.total3};
+        if (message.total2 == model[queue].sent) model[queue].sent_unreported = 1'b0;
+      end
+    end
+    if (events.grant_in) seen_grants++;
+    if (events.grant_stale) seen_stale++;
+    if (events.credit_clamped) seen_clamped++;
+    if (events.status_out) seen_status_events++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic
+  // ---------------------------------------------------------------------------
+
+  function automatic int pick_queue();
+    return test_queues[$urandom_range(0, NUM_TEST_QUEUES - 1)];
+  endfunction
+
+  function automatic int pick_unicast_queue();
+    return test_queues[$urandom_range(0, NUM_TEST_QUEUES - 2)];
+  endfunction
+
+  task automatic random_grant();
+    int     queue;
+    int     kind;
+    total_t bytes;
+    queue = pick_unicast_queue();
+    kind = $urandom_range(0, 99);
+    if (kind < noise_percent / 2) begin
+      bytes = egress_granted[queue];
+    end else if (kind < noise_percent) begin
+      bytes = egress_granted[queue] - total_t'($urandom_range(1, 3 * CREDIT));
+    end else if (kind < noise_percent + 3) begin
+      egress_granted[queue] += total_t'(LIMIT + $urandom_range(1, 4 * CREDIT));
+      bytes = egress_granted[queue];
+    end else begin
+      egress_granted[queue] += total_t'(CREDIT);
+      bytes = egress_granted[queue];
+    end
+    drive_grant(queue, bytes, model[queue].cells);
+  endtask
+
+  task automatic stimulus();
+    idle_inputs();
+    if (!cfg.run) return;
+
+    // Offer at most one of each event per cycle
+    if ($urandom_range(0, 99) < enqueue_percent) begin
+      int queue;
+      queue = pick_queue();
+      drive_enqueue(queue, $urandom_range(64, 1500));
+    end
+    if ($urandom_range(0, 99) < grant_percent) random_grant();
+
+    // Serve tokens and finish services
+    if (serving && tokens.size() > 0 && $urandom_range(0, 99) < done_percent) begin
+      int index;
+      index = $urandom_range(0, tokens.size() - 1);
+      if (tokens[index].ready_cycle <= cycle) begin
+        dones.push_back(serve(tokens[index]));
+        tokens.delete(index);
+      end
+    end
+    foreach (dones[index]) begin
+      if (dones[index].due_cycle <= cycle) begin
+        drive_done(dones[index]);
+        services++;
+        dones.delete(index);
+        break;
+      end
+    end
+    status_out.ready <= ($urandom_range(0, 99) < status_ready_percent);
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      sample_inputs();
+      sample_outputs();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  task automatic run_cycles(int count);
+    repeat (count) begin
+      @(posedge clk);
+      stimulus();
+    end
+  endtask
+
+  // Let every token come back and every message leave
+  task automatic settle();
+    int quiet;
+    int last_activity;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    done_percent = 100;
+    status_ready_percent = 100;
+    serving = 1;
+    quiet = 0;
+    last_activity = tokens_seen + services + status_messages;
+    while (quiet < 60) begin
+      run_cycles(1);
+      if (tokens.size() != 0 || dones.size() != 0 || tokens_seen + services + status_messages != last_activity) begin
+        quiet = 0;
+        last_activity = tokens_seen + services + status_messages;
+      end else begin
+        quiet++;
+      end
+    end
+  endtask
+
+  // Nothing is stranded and every required report went out
+  task automatic check_quiet(string phase);
+    foreach (model[queue]) begin
+      bit backlog;
+      backlog = model[queue].queued != model[queue].sent;
+      check(!model[queue].token_out, $sformatf("%s: queue %0d token lost", phase, queue));
+      if (!unicast_queue(queue)) begin
+        check(!backlog, $sformatf("%s: multicast queue %0d stranded", phase, queue));
+        continue;
+      end
+      check(!(backlog && balance_of(queue) > 0),
+            $sformatf("%s: queue %0d stranded with balance %0d", phase, queue, balance_of(queue)));
+      check(!model[queue].sent_unreported, $sformatf("%s: queue %0d used credit without report", phase, queue));
+      if (model[queue].granted != model[queue].credit) begin
+        check(report[queue].seen && report[queue].aged == model[queue].granted - model[queue].credit,
+              $sformatf("%s: queue %0d clamp not reported", phase, queue));
+      end
+      if (ahead(model[queue].queued, model[queue].credit)) begin
+        check(report[queue].seen && (ahead(report[queue].queued + report[queue].aged, model[queue].granted)
+                                     || int'(model[queue].queued - report[queue].queued) < STEP),
+              $sformatf("%s: queue %0d need hidden from the destination", phase, queue));
+      end
+    end
+    check(seen_grants == expect_grants, $sformatf("%s: grant events %0d, expected %0d", phase, seen_grants,
+                                                  expect_grants));
+    check(seen_stale == expect_stale, $sformatf("%s: stale events %0d, expected %0d", phase, seen_stale,
+                                                expect_stale));
+    check(seen_clamped == expect_clamped, $sformatf("%s: clamp events %0d, expected %0d", phase, seen_clamped,
+                                                    expect_clamped));
+    check(seen_status_events == status_messages, $sformatf("%s: status events %0d for %0d messages", phase,
+                                                           seen_status_events, status_messages));
+    $display("[%0d] %s: %0d tokens, %0d services, %0d flow status, %0d clamped, %0d stale, %0d failures", cycle,
+             phase, tokens_seen, services, status_messages, seen_clamped, seen_stale, failures);
+  endtask
+
+  // Grant every queue that the destination sees as needy
+  task automatic answer_needs();
+    foreach (model[queue]) begin
+      if (!unicast_queue(queue) || !report[queue].seen) continue;
+      if (ahead(report[queue].queued + report[queue].aged, egress_granted[queue])) begin
+        egress_granted[queue] = report[queue].queued + report[queue].aged;
+        @(posedge clk);
+        idle_inputs();
+        drive_grant(queue, egress_granted[queue], report[queue].cells);
+      end
+    end
+    @(posedge clk);
+    idle_inputs();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+
+  // Hold one token outside, then meet enqueue, done and grant in one cycle
+  task automatic case_meeting(bit same_queue);
+    int   queue_a;
+    int   queue_b;
+    int   queue_c;
+    done_t done;
+    queue_a = test_queues[0];
+    queue_b = same_queue ? queue_a : test_queues[1];
+    queue_c = same_queue ? queue_a : test_queues[2];
+    serving = 0;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue_a, 700);
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue_a, 900);
+    egress_granted[queue_a] += total_t'(CREDIT);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue_a, egress_granted[queue_a], model[queue_a].cells);
+    repeat (12) @(posedge clk);
+    idle_inputs();
+    check(tokens.size() == 1, $sformatf("meeting: %0d tokens out before the meeting", tokens.size()));
+    if (tokens.size() == 0) return;
+    done = serve(tokens.pop_front());
+    egress_granted[queue_c] += total_t'(CREDIT);
+    @(posedge clk);
+    idle_inputs();
+    drive_done(done);
+    services++;
+    drive_enqueue(queue_b, 300);
+    drive_grant(queue_c, egress_granted[queue_c], model[queue_c].cells);
+    @(posedge clk);
+    idle_inputs();
+    repeat (12) @(posedge clk);
+    $display("[%0d] meeting on %s queues: %0d tokens out", cycle, same_queue ? "one" : "three", tokens.size());
+    serving = 1;
+    settle();
+    check_quiet(same_queue ? "meeting on one queue" : "meeting on three queues");
+  endtask
+
+  // A grant lands a few cycles after the queue drains, then a packet uses it
+  task automatic case_grant_after_drain(int gap);
+    int    queue;
+    done_t done;
+    queue = test_queues[3];
+    serving = 0;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 400);
+    egress_granted[queue] += total_t'(CREDIT);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    repeat (12) @(posedge clk);
+    idle_inputs();
+    if (tokens.size() != 1) begin
+      fail($sformatf("drain: %0d tokens out", tokens.size()));
+      return;
+    end
+    done = serve(tokens.pop_front());
+    check(done.empty, "drain: queue not empty after service");
+    @(posedge clk);
+    idle_inputs();
+    drive_done(done);
+    services++;
+    repeat (gap) begin
+      @(posedge clk);
+      idle_inputs();
+    end
+    egress_granted[queue] += total_t'(CREDIT);
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    @(posedge clk);
+    idle_inputs();
+    repeat (10) @(posedge clk);
+    check(tokens.size() == 0, $sformatf("drain gap %0d: token for an empty queue", gap));
+    idle_inputs();
+    drive_enqueue(queue, 200);
+    @(posedge clk);
+    idle_inputs();
+    repeat (12) @(posedge clk);
+    check(tokens.size() == 1 && tokens[0].budget == balance_of(queue),
+          $sformatf("drain gap %0d: kept credit not offered to the next packet", gap));
+    serving = 1;
+    settle();
+    check_quiet($sformatf("grant %0d cycles after drain", gap));
+  endtask
+
+  // Duplicate, stale and reordered grants change nothing, a poll is answered
+  task automatic case_stale_grants();
+    int     queue;
+    total_t older;
+    int     balance_before;
+    int     messages_before;
+    queue = test_queues[4];
+    serving = 1;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 5000);
+    egress_granted[queue] += total_t'(CREDIT);
+    older = egress_granted[queue];
+    egress_granted[queue] += total_t'(CREDIT);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, older, model[queue].cells);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    @(posedge clk);
+    idle_inputs();
+    settle();
+    balance_before = balance_of(queue);
+    messages_before = status_messages;
+    check(balance_before <= 0, $sformatf("stale: balance %0d left after service", balance_before));
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    @(posedge clk);
+    idle_inputs();
+    settle();
+    check(balance_of(queue) == balance_before, "stale: duplicate grant moved the balance");
+    check(status_messages == messages_before + 1, "stale: poll with spent credit not answered once");
+    check_quiet("stale and duplicate grants");
+  endtask
+
+  // A grant far beyond the limit is clamped and reported as aged
+  task automatic case_clamp();
+    int queue;
+    queue = test_queues[5];
+    serving = 0;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 9000);
+    @(posedge clk);
+    idle_inputs();
+    egress_granted[queue] += total_t'(LIMIT + 7000);
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    enqueue_percent = 0;
+    grant_percent = 0;
+    run_cycles(20);
+    check(balance_of(queue) == LIMIT, $sformatf("clamp: balance %0d", balance_of(queue)));
+    check(report[queue].seen && report[queue].aged == total_t'(7000), "clamp: excess not reported as aged");
+    serving = 1;
+    settle();
+    check_quiet("clamp");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+
+  task automatic random_phase(string name, int cycles, int enqueue_p, int grant_p, int done_p, int ready_p,
+                              int noise_p);
+    enqueue_percent = enqueue_p;
+    grant_percent = grant_p;
+    done_percent = done_p;
+    status_ready_percent = ready_p;
+    noise_percent = noise_p;
+    serving = 1;
+    $display("[%0d] %s: %0d cycles", cycle, name, cycles);
+    for (int chunk = 0; chunk < cycles / 2000; chunk++) begin
+      run_cycles(2000);
+      answer_needs();
+    end
+    settle();
+    answer_needs();
+    settle();
+    check_quiet(name);
+  endtask
+
+  initial begin
+    test_queues = '{5, 6, 13, 2047, 4095, 100, MC_QUEUE};
+    foreach (test_queues[index]) begin
+      int queue;
+      queue = test_queues[index];
+      model[queue].queued = 0;
+      model[queue].cells = 0;
+      model[queue].sent = 0;
+      model[queue].granted = 0;
+      model[queue].granted_cells = 0;
+      model[queue].credit = 0;
+      model[queue].token_out = 0;
+      model[queue].sent_unreported = 0;
+      model[queue].adapter = (index * 37 + 5) % NUM_ADAPTERS;
+      model[queue].lane = index % NUM_LANES;
+      report[queue] = '{seen: 0, queued: 0, cells: 0, sent: 0, aged: 0};
+      egress_granted[queue] = 0;
+    end
+
+    cfg = '0;
+    cfg.max_packet = PKT_LEN_W'(MAX_PACKET_BYTES);
+    cfg.vca_balance_limit = BALANCE_W'(LIMIT);
+    cfg.vca_status_step = 16'(STEP);
+    cfg.ing_burst = 8'd4;
+    cfg.cell_size = CELL_SIZE_256;
+    status_out.ready = 1'b1;
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (INIT_CYCLES) @(posedge clk);
+    cfg.run <= 1'b1;
+    @(posedge clk);
+    $display("[%0d] initialization done, traffic starts", cycle);
+
+    case_meeting(1);
+    case_meeting(0);
+    for (int gap = 0; gap < 6; gap++) case_grant_after_drain(gap);
+    case_stale_grants();
+    case_clamp();
+    random_phase("random, heavy collisions", 20_000, 70, 50, 60, 80, 10);
+    random_phase("random, status backpressure", 20_000, 50, 40, 40, 20, 20);
+    random_phase("random, credit-limited", 20_000, 60, 4, 60, 70, 10);
+    cfg.ing_burst = 8'd1;
+    random_phase("random, one packet per service", 10_000, 90, 60, 90, 100, 5);
+
+    $display("%0d checks", checks);
+    if (failures == 0) $display("vca: 1 passed, 0 failed");
+    else $display("vca: 0 passed, 1 failed");
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("[%0d] FAIL watchdog expired", cycle);
+    $display("vca: 0 passed, 1 failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,163 @@
+// VOQ credit accounting checker
+
+module bvx_vca_checker
+  import bvx_pkg::*;
+(
+  input logic                   clk,
+  input logic                   rst_n,
+  input config_t                cfg,
+  input logic                   running,
+  input logic                   enqueue_valid,
+  input logic                   done_valid,
+  input logic [IQUEUE_W-1:0]    done_queue,
+  input logic                   token_valid,
+  input logic [IQUEUE_W-1:0]    token_queue,
+  input logic [BALANCE_W-1:0]   token_budget,
+  input logic                   token_valid_i2,
+  input logic [IQUEUE_W-1:0]    token_queue_i2,
+  input logic [TOTAL_W-1:BALANCE_W] token_balance_high,
+  input logic                   status_fifo_push,
+  input logic                   status_fifo_ready,
+  input logic                   status_valid,
+  input logic                   status_ready,
+  input peer_message_t          status_message,
+  input logic [NUM_IQUEUES-1:0] token_held,
+  input logic                   enqueue_valid_s3,
+  input logic [IQUEUE_W-1:0]    enqueue_queue_s3,
+  input logic                   enqueue_push,
+  input logic [TOTAL_W-1:0]     enqueue_balance,
+  input logic                   done_valid_s3,
+  input logic [IQUEUE_W-1:0]    done_queue_s3,
+  input logic [TOTAL_W-1:0]     done_balance,
+  input logic                   grant_valid_s3,
+  input logic [IQUEUE_W-1:0]    grant_queue_s3,
+  input logic                   grant_push,
+  input logic [TOTAL_W-1:0]     grant_balance
+);
+
+  logic [NUM_IQUEUES-1:0] token_out;
+
+  // Balance within minus one maximum packet and the limit
+  function automatic logic balance_bounded(logic [TOTAL_W-1:0] balance, logic [PKT_LEN_W-1:0] max_packet,
+                                           logic [BALANCE_W-1:0] limit);
+    logic signed [TOTAL_W:0] value;
+    value = $signed({balance[TOTAL_W-1], balance});
+    balance_bounded = (value > -$signed({1'b0, TOTAL_W'(max_packet)}))
+                      && (value <= $signed({1'b0, TOTAL_W'(limit)}));
+  endfunction
+
+  // Track tokens outside credit accounting from the ports alone
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_out <= '0;
+    end else begin
+      if (done_valid) token_out[done_queue] <= 1'b0;
+      if (token_valid) token_out[token_queue] <= 1'b1;
+    end
+  end
+
+  // Nothing moves before initialization ends
+  a_enqueue_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) enqueue_valid |-> running);
+
+  a_done_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> running);
+
+  // One token per queue, in one place
+  a_token_once :
+  assert property (@(posedge clk) disable iff (!rst_n) token_valid |-> !token_out[token_queue]);
+
+  a_done_for_token_out :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> token_out[done_queue]);
+
+  a_token_not_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_valid && done_valid |-> token_queue != done_queue);
+
+  a_push_from_held_enqueue :
+  assert property (@(posedge clk) disable iff (!rst_n) enqueue_push |-> token_held[enqueue_queue_s3]);
+
+  a_push_from_held_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_push |-> token_held[grant_queue_s3]);
+
+  a_done_token_away :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid_s3 |-> !token_held[done_queue_s3]);
+
+  a_single_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enqueue_push && grant_push |-> enqueue_queue_s3 != grant_queue_s3);
+
+  // Unicast budget is a positive balance
+  a_budget_positive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_valid && !token_queue[IQUEUE_W-1] |-> token_budget != '0
+                                                  && token_budget <= cfg.vca_balance_limit);
+
+  // Budget fits the token and the message buffer never overflows
+  a_budget_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_valid_i2 && !token_queue_i2[IQUEUE_W-1] |-> token_balance_high == '0);
+
+  a_status_room :
+  assert property (@(posedge clk) disable iff (!rst_n) status_fifo_push |-> status_fifo_ready);
+
+  // Granted minus consumed stays bounded
+  a_balance_enqueue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enqueue_valid_s3 && !enqueue_queue_s3[IQUEUE_W-1]
+      |-> balance_bounded(enqueue_balance, cfg.max_packet, cfg.vca_balance_limit));
+
+  a_balance_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid_s3 && !done_queue_s3[IQUEUE_W-1]
+      |-> balance_bounded(done_balance, cfg.max_packet, cfg.vca_balance_limit));
+
+  a_balance_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid_s3 |-> balance_bounded(grant_balance, cfg.max_packet, cfg.vca_balance_limit));
+
+  // Flow status handshake
+  bvx_handshake_checker #(
+    .WIDTH($bits(peer_message_t))
+  ) u_status_handshake (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(status_valid),
+    .ready(status_ready),
+    .payload(status_message)
+  );
+
+endmodule
+
+bind bvx_vca bvx_vca_checker u_vca_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .running(running),
+    .enqueue_valid(enqueue.valid),
+    .done_valid(service_done.valid),
+    .done_queue(service_done.queue_id),
+    .token_valid(token.valid),
+    .token_queue(token.queue_id),
+    .token_budget(token.budget),
+    .token_valid_i2(token_valid_i2),
+    .token_queue_i2(token_queue_i2),
+    .token_balance_high(token_balance_i2[TOTAL_W-1:BALANCE_W]),
+    .status_fifo_push(status_valid_i2),
+    .status_fifo_ready(status_fifo_ready),
+    .status_valid(status_out.valid),
+    .status_ready(status_out.ready),
+    .status_message(status_out.message),
+    .token_held(token_held),
+    .enqueue_valid_s3(enqueue_valid_s3),
+    .enqueue_queue_s3(enqueue_queue_s3),
+    .enqueue_push(enqueue_push),
+    .enqueue_balance(enqueue_balance),
+    .done_valid_s3(done_valid_s3),
+    .done_queue_s3(done_queue_s3),
+    .done_balance(done_balance),
+    .grant_valid_s3(grant_valid_s3),
+    .grant_queue_s3(grant_queue_s3),
+    .grant_push(grant_push),
+    .grant_balance(grant_balance)
+);
