@@ -1,0 +1,3 @@
+rtl/egress/bvx_eoq_checker.sv
+rtl/egress/bvx_eoq_free_list_checker.sv
+rtl/egress/bvx_eps_checker.sv

@@ -6,4 +6,7 @@ rtl/egress/bvx_eoq.sv
 rtl/egress/bvx_eps_class_select.sv
 rtl/egress/bvx_eps_port.sv
 rtl/egress/bvx_eps.sv
+rtl/egress/bvx_eoq_checker.sv
+rtl/egress/bvx_eoq_free_list_checker.sv
+rtl/egress/bvx_eps_checker.sv
 dv/unit/eoq/tb_eoq.sv

@@ -1,0 +1,137 @@
+// Output queue checker
+
+module bvx_eoq_checker
+  import bvx_pkg::*;
+(
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic                   run,
+  input logic                   admit,
+  input logic [ESLOT_W-1:0]     admit_slot,
+  input logic                   release_valid,
+  input logic [ESLOT_W-1:0]     release_slot,
+  input logic [ECOUNT_W-1:0]    total_slots,
+  input logic [NUM_LINKS-1:0]   link_valid,
+  input logic [NUM_LINKS-1:0]   link_ready,
+  input logic                   cell_valid,
+  input logic                   cell_ready,
+  input egress_cell_t           cell_info,
+  input logic                   enqueue,
+  input egress_packet_t         enqueue_packet,
+  input logic                   chain_valid,
+  input logic                   chain_ready,
+  input logic [ESLOT_W-1:0]     chain_head,
+  input logic [CELL_INDEX_W:0]  chain_cells,
+  input logic                   pop,
+  input logic [EQUEUE_W-1:0]    pop_queue,
+  input logic [NUM_EQUEUES-1:0] nonempty,
+  input logic                   popped_valid,
+  input logic                   host_free_valid,
+  input logic [ESLOT_W-1:0]     host_free_slot
+);
+
+  logic [EGR_SLOTS-1:0] allocated;
+  logic [ECOUNT_W-1:0]  allocated_count;
+
+  // Shadow of allocated slots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allocated       <= '0;
+      allocated_count <= '0;
+    end else begin
+      if (admit) allocated[admit_slot] <= 1'b1;
+      if (release_valid) allocated[release_slot] <= 1'b0;
+      allocated_count <= allocated_count + ECOUNT_W'(admit) - ECOUNT_W'(release_valid);
+    end
+  end
+
+  // Every slot is allocated and released exactly once
+  a_allocate_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> !allocated[admit_slot]);
+
+  a_release_allocated_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> allocated[release_slot]);
+
+  a_allocate_not_released :
+  assert property (@(posedge clk) disable iff (!rst_n) admit && release_valid |-> admit_slot != release_slot);
+
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) total_slots == allocated_count);
+
+  a_occupancy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) total_slots <= ECOUNT_W'(EGR_SLOTS));
+
+  // References dropped only on allocated slots
+  a_host_free_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) host_free_valid |-> allocated[host_free_slot]);
+
+  a_chain_head_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_valid && chain_ready |-> allocated[chain_head]);
+
+  a_chain_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_valid |-> chain_cells != '0);
+
+  a_enqueue_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enqueue |-> allocated[enqueue_packet.head] && allocated[enqueue_packet.tail] && (enqueue_packet.cells != '0));
+
+  // Admission only while running and only from offering links
+  a_admit_running :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> run);
+
+  a_link_ready_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) (link_ready & ~link_valid) == '0);
+
+  a_one_link_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(link_ready));
+
+  // Pops only from queues that hold a packet, answered next cycle
+  a_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> nonempty[pop_queue]);
+
+  a_pop_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |=> popped_valid);
+
+  a_no_unasked_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) !pop |=> !popped_valid);
+
+  // Cell handshake toward reorder
+  bvx_handshake_checker #(
+    .WIDTH($bits(egress_cell_t))
+  ) u_cell_handshake (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(cell_valid),
+    .ready(cell_ready),
+    .payload(cell_info)
+  );
+
+endmodule
+
+bind bvx_eoq bvx_eoq_checker u_eoq_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .run(cfg.run),
+    .admit(admit),
+    .admit_slot(free_slot),
+    .release_valid(release_valid),
+    .release_slot(release_slot),
+    .total_slots(status.total_slots),
+    .link_valid(link_valid),
+    .link_ready(link_grant & {NUM_LINKS{admit}}),
+    .cell_valid(cell_valid),
+    .cell_ready(cells.ready),
+    .cell_info(cell_info),
+    .enqueue(enqueue),
+    .enqueue_packet(packets.packet),
+    .chain_valid(packets.free_valid),
+    .chain_ready(packets.free_ready),
+    .chain_head(packets.free_head),
+    .chain_cells(packets.free_cells),
+    .pop(host.pop_valid),
+    .pop_queue(host.pop_queue),
+    .nonempty(host.nonempty),
+    .popped_valid(host.packet_valid),
+    .host_free_valid(host.free_valid),
+    .host_free_slot(host.free_slot)
+);
