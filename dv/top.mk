@@ -19,6 +19,7 @@ TOP_TESTS := \
   uc_128_adapters \
   uc_backpressure \
   uc_skew \
+  plane_loss \
   host_errors \
   reset_mid_traffic \
   link_down_up \
@@ -30,8 +31,10 @@ TOP_TESTS := \
   tput_512 \
   tput_1500 \
   tput_9216 \
+  tput_1500_plane_down \
   tput_one_beat \
-  tput_one_beat_single_voq
+  tput_one_beat_single_voq \
+  incast_fairness
 
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)
@@ -46,7 +49,10 @@ TOP_VFLAGS := -Irtl --binary --timing --assert --x-assign unique --x-initial uni
 
 .PHONY: top-test top-build
 
-top-test: top-build
+# A testbench that does not build fails every test
+top-test:
+	@if ! $(MAKE) --no-print-directory -f dv/top.mk BUILD=$(BUILD) top-build; then \
+	  echo "0 passed, $(words $(TOP_TESTS)) failed"; exit 1; fi
 	@echo "== top-level tests: $(words $(TOP_TESTS)) tests, seed $(TOP_SEED), logs in $(TOP_DIR)"
 	@rm -f $(TOP_DIR)/*.result
 	@printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} bash -c '\

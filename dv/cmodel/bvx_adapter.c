@@ -18,6 +18,7 @@ adapter_t *adapter_new(int id) {
   adapter_t *a = calloc(1, sizeof(adapter_t));
   a->id = id;
   a->next_walk = env.now + WALK_INTERVAL + (uint64_t)id;
+  for (int d = 0; d < MAX_ADAPTERS; d++) a->seq_to[d] = (unsigned)env.test->seq_start & SEQ_MASK;
   return a;
 }
 
@@ -51,6 +52,7 @@ static int voq_head_covered(const voq_t *v) {
 static void post_message(adapter_t *a, int dst, const message_t *m) {
   if (a->pending_count[dst] == 32) return;
   if (a->pending_count[dst] == 0) a->pending_since[dst] = env.now;
+  a->pending_total++;
   a->pending[dst][a->pending_count[dst]++] = *m;
 }
 
@@ -109,6 +111,7 @@ void adapter_enqueue(adapter_t *a, packet_t *p) {
 /* A link may carry a cell toward dst */
 int adapter_link_usable(int adapter, int link, int dst) {
   int p = link / 2;
+  if (env.plane[p].disabled) return 0;
   return plane_link_up(p, adapter, link % 2) && plane_reaches(p, dst);
 }
 
@@ -132,6 +135,7 @@ static void launch(adapter_t *a, cell_t *c, int l) {
 
 /* Pack pending messages into control cells */
 static void send_control(adapter_t *a) {
+  if (!a->pending_total) return;
   for (int dst = 0; dst < env.cfg.adapters; dst++) {
     int n = a->pending_count[dst];
     if (!n) continue;
@@ -148,6 +152,7 @@ static void send_control(adapter_t *a) {
     for (int i = 0; i < n; i++) beat_to_bytes(message_pack(&a->pending[dst][i]), c->payload + 16 * i);
     memmove(a->pending[dst], a->pending[dst] + n, (a->pending_count[dst] - n) * sizeof(message_t));
     a->pending_count[dst] -= n;
+    a->pending_total -= n;
     a->pending_since[dst] = env.now;
     launch(a, c, l);
   }
@@ -450,7 +455,8 @@ void adapter_step(adapter_t *a) {
 
 /* Drop every piece of state held for one peer, as a restart does */
 void adapter_forget(adapter_t *a, int peer) {
-  a->seq_to[peer] = 0;
+  a->seq_to[peer] = (unsigned)env.test->seq_start & SEQ_MASK;
+  a->pending_total -= a->pending_count[peer];
   a->pending_count[peer] = 0;
   if (a->current && a->current->dst_adapter == peer) {
     a->current = NULL;

@@ -357,6 +357,7 @@ static void phase_step(void) {
         env.window_bytes[1] = env.delivered_bytes[1];
         env.window_packets[0] = env.delivered_packets[0];
         env.window_packets[1] = env.delivered_packets[1];
+        memcpy(env.window_source_bytes, env.source_bytes, sizeof env.source_bytes);
       }
       if (in_phase % 10000 == 0 && in_phase)
         tb_note("traffic: %llu host packets taken, %llu delivered from the device, %llu to its host, %d pending",
@@ -369,6 +370,7 @@ static void phase_step(void) {
           env.window_bytes[1] = env.delivered_bytes[1] - env.window_bytes[1];
           env.window_packets[0] = env.delivered_packets[0] - env.window_packets[0];
           env.window_packets[1] = env.delivered_packets[1] - env.window_packets[1];
+          for (int a = 0; a < MAX_ADAPTERS; a++) env.window_source_bytes[a] = env.source_bytes[a] - env.window_source_bytes[a];
           env.window_start = cycles;
         }
         env.generate = 0;

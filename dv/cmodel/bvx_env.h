@@ -109,6 +109,7 @@ typedef struct {
   reassembly_t *reassembly[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES];
   message_t pending[MAX_ADAPTERS][32];
   int pending_count[MAX_ADAPTERS];
+  int pending_total;
   uint64_t pending_since[MAX_ADAPTERS];
   uint64_t next_walk;
   uint64_t cells_sent;
@@ -121,7 +122,9 @@ typedef struct {
 /* Plane model */
 typedef struct {
   int latency;
+  int disabled;
   double loss;
+  double control_loss;
   uint64_t lost_cells;
   cell_queue_t in[MAX_ADAPTERS][2];
   cell_queue_t out_data[MAX_ADAPTERS][2];
@@ -151,6 +154,7 @@ typedef struct {
   int reach_due;
   uint64_t cells_in;
   uint64_t cells_out;
+  uint64_t data_out;
   uint64_t idle_in;
 } dut_link_t;
 
@@ -197,7 +201,10 @@ struct test {
   int drain_cycles;
   int skew;
   double loss;
+  double control_loss;
   int measure;
+  int incast;
+  int seq_start;
   int reset_at;
   void (*setup)(test_t *t);
   void (*config)(test_t *t);
@@ -241,6 +248,9 @@ typedef struct {
   uint64_t window_start;
   uint64_t window_bytes[2];
   uint64_t window_packets[2];
+  uint64_t source_bytes[MAX_ADAPTERS];
+  uint64_t window_source_bytes[MAX_ADAPTERS];
+  uint64_t lost_to_dut;
   uint64_t hrx_packets_accepted;
   uint64_t last_progress;
   int apb_outstanding;

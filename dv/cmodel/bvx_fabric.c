@@ -40,6 +40,7 @@ void planes_init(void) {
       }
     pl->latency = 40 + (env.test->skew * p) / (NUM_PLANES - 1);
     pl->loss = env.test->loss;
+    pl->control_loss = env.test->control_loss;
     pl->next_reach = 0;
   }
 }
@@ -54,6 +55,7 @@ static void lose_cell(plane_t *pl, cell_t *c) {
   if (c->h.type == CELL_UNICAST) {
     sb_allow_loss(c->h.src_adapter, c->h.dst_adapter, c->h.dst_lane, c->h.tclass);
     pl->lost_cells++;
+    if (c->h.dst_adapter == (unsigned)env.cfg.dut_id) env.lost_to_dut++;
   }
   cell_free(c);
 }
@@ -102,7 +104,10 @@ static void plane_switch(int p) {
           if (c->h.type == CELL_CONTROL) {
             queue_pop(in);
             c->ready = env.now + pl->latency;
-            queue_push(&pl->out_ctrl[d][os], c);
+            if (pl->control_loss > 0 && rng_chance(&env.rng, pl->control_loss))
+              cell_free(c);
+            else
+              queue_push(&pl->out_ctrl[d][os], c);
           } else if (pl->out_data[d][os].count < OUT_CAPACITY) {
             queue_pop(in);
             if (pl->loss > 0 && rng_chance(&env.rng, pl->loss)) {
@@ -194,6 +199,7 @@ static void dut_cell_done(int l) {
              env.cfg.dut_id);
   if (h.reserved != 0) tb_error("link %d: device cell has reserved header bits %04x", l, h.reserved);
   if (h.type == CELL_UNICAST) {
+    k->data_out++;
     port_entry_t *e = &env.cfg.port_map[h.dst_port];
     if (!e->valid || e->adapter != (int)h.dst_adapter || e->lane != (int)h.dst_lane)
       tb_error("link %d: unicast cell for port %u names adapter %u lane %u, port map says %d lane %d", l,
@@ -223,6 +229,11 @@ static void dut_cell_done(int l) {
 void dut_link_tx_beat(int l, beat_t beat) {
   dut_link_t *k = &env.link[l];
   if (!k->lock) {
+    if (k->tx_count) {
+      header_t h;
+      header_unpack(k->tx_beats[0], &h);
+      if (h.type == CELL_UNICAST) sb_allow_loss(h.src_adapter, h.dst_adapter, h.dst_lane, h.tclass);
+    }
     k->tx_count = 0;
     return;
   }
@@ -286,6 +297,11 @@ static cell_t *plane_next_for_dut(int l) {
 int dut_link_rx_beat(int l, beat_t *beat) {
   dut_link_t *k = &env.link[l];
   if (!k->lock) {
+    if (k->rx_pos > 0 && k->rx_pos < k->rx_count) {
+      header_t h;
+      header_unpack(k->rx_beats[0], &h);
+      if (h.type == CELL_UNICAST) sb_allow_loss(h.src_adapter, h.dst_adapter, h.dst_lane, h.tclass);
+    }
     k->rx_pos = k->rx_count = 0;
     plane_t *pl = &env.plane[l / 2];
     cell_t *c;

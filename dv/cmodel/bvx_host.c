@@ -151,9 +151,9 @@ void peers_generate(void) {
       if (peer_backlog >= PEER_BACKLOG_LIMIT) return;
     }
     int src = random_peer();
-    int port = random_port_of(env.cfg.dut_id);
+    int port = t->incast ? global_port(env.cfg.dut_id, 0) : random_port_of(env.cfg.dut_id);
     if (port < 0) return;
-    int tclass = (int)rng_below(&env.rng, (uint32_t)env.cfg.num_classes);
+    int tclass = t->incast ? 0 : (int)rng_below(&env.rng, (uint32_t)env.cfg.num_classes);
     packet_t *p = sb_new_packet(src, -1, port, tclass, draw_size());
     p->verdict = VERDICT_GOOD;
     sb_offer(p);

@@ -206,6 +206,7 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
   if (dir == 1) {
     env.delivered_bytes[1] += length;
     env.delivered_packets[1]++;
+    env.source_bytes[src] += (uint64_t)length;
   }
 }
 

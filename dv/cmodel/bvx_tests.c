@@ -88,6 +88,85 @@ static void uc_skew(test_t *t) {
   t->cell_size = 128;
   t->skew = 800;
   t->max_size = 2000;
+  t->seq_start = 0xfe70;
+}
+
+/* Cell loss in the planes */
+static int plane_loss_finish(test_t *t) {
+  int failed = 0;
+  uint32_t skipped = env_counter(CNT_ERO_SKIPPED);
+  uint32_t drops = env_counter(CNT_ERO_PACKET_DROPS);
+  (void)t;
+  if (env.model_device) return 0;
+  tb_note("planes lost %llu data cells toward the device, ERO_SKIPPED %u, ERO_PACKET_DROPS %u, ERO_LATE %u",
+          (unsigned long long)env.lost_to_dut, skipped, drops, env_counter(CNT_ERO_LATE));
+  if (skipped != (uint32_t)env.lost_to_dut) {
+    tb_error("ERO_SKIPPED is %u, the planes lost %llu cells toward the device", skipped,
+             (unsigned long long)env.lost_to_dut);
+    failed = 1;
+  }
+  if (drops > (uint32_t)env.lost_to_dut) {
+    tb_error("ERO_PACKET_DROPS is %u, more than the %llu lost cells", drops, (unsigned long long)env.lost_to_dut);
+    failed = 1;
+  }
+  if (env_counter(CNT_ERO_LATE)) {
+    tb_error("ERO_LATE is %u with skew below the timeout", env_counter(CNT_ERO_LATE));
+    failed = 1;
+  }
+  return failed;
+}
+
+static void plane_loss(test_t *t) {
+  t->cell_size = 128;
+  t->max_size = 1500;
+  t->loss = 0.002;
+  t->control_loss = 0.02;
+  t->traffic_cycles = 24000;
+  t->finish = plane_loss_finish;
+}
+
+/* Sixteen sources onto one 100G port */
+static int incast_finish(test_t *t) {
+  uint64_t total = 0;
+  int sources = 0;
+  double worst = 0.0;
+  (void)t;
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (a != env.cfg.dut_id) {
+      total += env.window_source_bytes[a];
+      sources++;
+    }
+  double mean = sources ? (double)total / sources : 0.0;
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (a != env.cfg.dut_id && mean > 0) {
+      double share = (double)env.window_source_bytes[a] / mean - 1.0;
+      if (fabs(share) > fabs(worst)) worst = share;
+    }
+  int ok = mean > 0 && fabs(worst) <= 0.05;
+  printf("make top-test %s: %d sources onto one 100G port, %.1f Gb/s delivered, largest deviation from an equal "
+         "share %.1f%%, target 5%%, over %llu cycles: %s\n",
+         t->name, sources, gbps(total, env.window_start), 100.0 * worst, (unsigned long long)env.window_start,
+         ok ? "met" : "missed");
+  return !ok;
+}
+
+static void incast_fairness(test_t *t) {
+  t->adapters = 17;
+  t->cell_size = 128;
+  t->credit_size = 512;
+  t->classes = 1;
+  t->breakout = 0x07;
+  t->peer_breakout = 0x00;
+  t->ports_per_peer = 1;
+  t->min_size = 256;
+  t->max_size = 1500;
+  t->host_load = 0.0;
+  t->peer_load = 0.4;
+  t->incast = 1;
+  t->htx_ready = 1.0;
+  t->traffic_cycles = 150000;
+  t->measure = 1;
+  t->finish = incast_finish;
 }
 
 /* Host receive checks */
@@ -207,6 +286,39 @@ static void throughput(test_t *t, int size) {
   t->finish = throughput_finish;
 }
 
+/* One plane disabled by software under load */
+static uint64_t data_cells_at_disable[NUM_LINKS];
+
+static void plane_disable_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle == 2000) {
+    tb_note("disabling plane 3 under load");
+    apb_write(REG_LINK_ENABLE, 0xffffu | (0xf7u << 16));
+    env.plane[3].disabled = 1;
+  }
+  if (cycle == 4000)
+    for (int l = 0; l < NUM_LINKS; l++) data_cells_at_disable[l] = env.link[l].data_out;
+}
+
+static int plane_down_finish(test_t *t) {
+  int failed = throughput_finish(t);
+  if (env.model_device) return failed;
+  for (int l = 6; l < 8; l++)
+    if (env.link[l].data_out != data_cells_at_disable[l]) {
+      tb_error("link %d sent %llu data cells after plane 3 was disabled and drained", l,
+               (unsigned long long)(env.link[l].data_out - data_cells_at_disable[l]));
+      failed = 1;
+    }
+  return failed;
+}
+
+static void tput_1500_plane_down(test_t *t) {
+  throughput(t, 1500);
+  t->step = plane_disable_events;
+  t->finish = plane_down_finish;
+}
+
 static void tput_256(test_t *t) { throughput(t, 256); }
 static void tput_257(test_t *t) { throughput(t, 257); }
 static void tput_281(test_t *t) { throughput(t, 281); }
@@ -320,6 +432,8 @@ static test_t tests[] = {
     {.name = "uc_128_adapters", .setup = uc_128_adapters},
     {.name = "uc_backpressure", .setup = uc_backpressure},
     {.name = "uc_skew", .setup = uc_skew},
+    {.name = "plane_loss", .setup = plane_loss},
+    {.name = "incast_fairness", .setup = incast_fairness},
     {.name = "host_errors", .setup = host_errors},
     {.name = "reset_mid_traffic", .setup = reset_mid_traffic},
     {.name = "link_down_up", .setup = link_down_up},
@@ -331,6 +445,7 @@ static test_t tests[] = {
     {.name = "tput_512", .setup = tput_512},
     {.name = "tput_1500", .setup = tput_1500},
     {.name = "tput_9216", .setup = tput_9216},
+    {.name = "tput_1500_plane_down", .setup = tput_1500_plane_down},
     {.name = "tput_one_beat", .setup = tput_one_beat},
     {.name = "tput_one_beat_single_voq", .setup = tput_one_beat_single_voq},
 };
