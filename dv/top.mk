@@ -61,9 +61,14 @@ top-test:
 	  status=$$?; \
 	  if [ $$status -eq 0 ] && grep -q "^PASS {}:" $(TOP_DIR)/{}.log; then result=passed; else result=failed; fi; \
 	  echo $$result > $(TOP_DIR)/{}.result; \
-	  echo "-- {} $$result in $$(( $$(date +%s) - start )) s"; \
-	  grep -h "^make top-test" $(TOP_DIR)/{}.log || true; \
-	  if [ $$result = failed ]; then grep -m 8 -E "ERROR|Error|FAIL|%Warning|watchdog" $(TOP_DIR)/{}.log | sed "s/^/   /"; fi'
+	  report="-- {} $$result in $$(( $$(date +%s) - start )) s"; \
+	  figures=$$(grep -h "^make top-test" $(TOP_DIR)/{}.log); \
+	  [ -n "$$figures" ] && report="$$report"$$'"'"'\n'"'"'"$$figures"; \
+	  if [ $$result = failed ]; then \
+	    reasons=$$(grep -m 4 -E "ERROR|%Error|%Fatal|watchdog" $(TOP_DIR)/{}.log | cut -c1-200 | sed "s/^/   /"); \
+	    report="$$report"$$'"'"'\n'"'"'"$$reasons"; \
+	  fi; \
+	  printf "%s\n" "$$report"'
 	@passed=$$(cat $(TOP_DIR)/*.result | grep -c passed); \
 	 failed=$$(( $(words $(TOP_TESTS)) - passed )); \
 	 echo "$$passed passed, $$failed failed"; \
