@@ -2,6 +2,7 @@
 
 module bvx_ecs
   import bvx_pkg::*;
+  import bvx_ecs_pkg::*;
 (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -13,9 +14,342 @@ module bvx_ecs
   output ecs_events_t           events
 );
 
-  assign status_in.ready = 1'b1;
-  assign grant_out.valid = 1'b0;
-  assign grant_out.message = '0;
-  assign events = '0;
+  localparam int unsigned STATUS_DEPTH = 2;
+  localparam int unsigned OUTPUT_DEPTH = 8;
+  localparam int unsigned APPEND_DEPTH = 8;
+  localparam int unsigned OUTPUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
+  localparam int unsigned APPEND_COUNT_W = $clog2(APPEND_DEPTH + 1);
+
+  // Keep an output slot for every operation still in the pipeline
+  localparam int unsigned FIFO_MARGIN = 4;
+
+  // Settings derived from the configuration
+  logic [CREDIT_W-1:0] credit;
+  logic [SLOTS_W-1:0]  credit_cells;
+  logic [SLOTS_W-1:0]  packet_cells;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit       <= '0;
+      credit_cells <= '0;
+      packet_cells <= '0;
+    end else begin
+      credit       <= credit_bytes(cfg.credit_size);
+      credit_cells <= SLOTS_W'(credit_bytes(cfg.credit_size) >> 6);
+      packet_cells <= packet_slots(cfg.max_packet, cfg.cell_size);
+    end
+  end
+
+  // Register unicast arrivals
+  logic                  arrival_valid;
+  logic [FLOW_W-1:0]     arrival_flow;
+  logic [CELL_LEN_W-1:0] arrival_bytes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_valid <= 1'b0;
+    end else begin
+      arrival_valid <= status.arrival_valid && !status.arrival_multicast && cfg.run;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (status.arrival_valid) begin
+      arrival_flow  <= status.arrival_flow;
+      arrival_bytes <= status.arrival_bytes;
+    end
+  end
+
+  // Buffer incoming flow status
+  logic          status_fifo_ready;
+  logic          status_waiting;
+  logic          status_pop;
+  peer_message_t status_message;
+  logic [$clog2(STATUS_DEPTH+1)-1:0] status_count;
+
+  bvx_fifo #(
+      .DEPTH(STATUS_DEPTH),
+      .WIDTH($bits(peer_message_t))
+  ) u_status_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(status_in.valid && cfg.run),
+      .in_ready(status_fifo_ready),
+      .in_data(status_in.message),
+      .out_valid(status_waiting),
+      .out_ready(status_pop),
+      .out_data(status_message),
+      .count(status_count)
+  );
+
+  assign status_in.ready = status_fifo_ready && cfg.run;
+
+  // Flow of a flow-status message, with the destination lane in the reserved bits
+  logic              status_is_flow;
+  logic [FLOW_W-1:0] status_flow;
+
+  assign status_is_flow = status_message.message.msg_type == MSG_FLOW_STATUS;
+  assign status_flow = flow_index(status_message.message.reserved[LANE_W-1:0],
+                                  status_message.message.tclass, status_message.peer);
+
+  // Flow table banks
+  logic [FLOW_BANKS-1:0]         bank_init_done;
+  logic [FLOW_BANKS-1:0]         bank_op_valid;
+  flow_op_t [FLOW_BANKS-1:0]     bank_op;
+  logic [FLOW_BANKS-1:0]         bank_message_valid;
+  peer_message_t [FLOW_BANKS-1:0] bank_message;
+  logic [FLOW_BANKS-1:0]         bank_append_valid;
+  logic [FLOW_BANKS-1:0][FLOW_W-1:0] bank_append_flow;
+  logic [FLOW_BANKS-1:0]         bank_result_valid;
+  list_result_t [FLOW_BANKS-1:0] bank_result;
+  logic [FLOW_BANKS-1:0]         bank_delta_valid;
+  flow_delta_t [FLOW_BANKS-1:0]  bank_delta;
+  logic [FLOW_BANKS-1:0]         bank_status_stale;
+  logic signed [DELTA_W:0]       buffer_room;
+  logic signed [DELTA_W:0]       open_room;
+  logic                          flows_waiting;
+
+  for (genvar bank = 0; bank < FLOW_BANKS; bank++) begin : g_bank
+    bvx_ecs_flows u_flows (
+        .clk(clk),
+        .rst_n(rst_n),
+        .credit(credit),
+        .credit_cells(credit_cells),
+        .packet_cells(packet_cells),
+        .source_quantum(cfg.ecs_source_quantum),
+        .flow_quota(cfg.ecs_flow_quota),
+        .buffer_room(buffer_room),
+        .open_room(open_room),
+        .flows_waiting(flows_waiting),
+        .init_done(bank_init_done[bank]),
+        .op_valid(bank_op_valid[bank]),
+        .op(bank_op[bank]),
+        .message_valid(bank_message_valid[bank]),
+        .message(bank_message[bank]),
+        .append_valid(bank_append_valid[bank]),
+        .append_flow(bank_append_flow[bank]),
+        .result_valid(bank_result_valid[bank]),
+        .result(bank_result[bank]),
+        .delta_valid(bank_delta_valid[bank]),
+        .delta(bank_delta[bank]),
+        .status_stale(bank_status_stale[bank])
+    );
+  end
+
+  // Grant messages out
+  logic                      output_push;
+  peer_message_t             output_message;
+  logic                      output_ready;
+  logic [OUTPUT_COUNT_W-1:0] output_count;
+
+  always_comb begin
+    output_push    = 1'b0;
+    output_message = bank_message[0];
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      if (bank_message_valid[bank]) begin
+        output_push    = 1'b1;
+        output_message = bank_message[bank];
+      end
+    end
+  end
+
+  bvx_fifo #(
+      .DEPTH(OUTPUT_DEPTH),
+      .WIDTH($bits(peer_message_t))
+  ) u_output_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(output_push),
+      .in_ready(output_ready),
+      .in_data(output_message),
+      .out_valid(grant_out.valid),
+      .out_ready(grant_out.ready),
+      .out_data(grant_out.message),
+      .count(output_count)
+  );
+
+  // Flows that became active, toward the lists
+  logic                      append_push;
+  logic [FLOW_W-1:0]         append_push_flow;
+  logic                      append_fifo_ready;
+  logic                      append_valid;
+  logic                      append_ready;
+  logic [FLOW_W-1:0]         append_flow;
+  logic [APPEND_COUNT_W-1:0] append_count;
+
+  always_comb begin
+    append_push      = 1'b0;
+    append_push_flow = bank_append_flow[0];
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      if (bank_append_valid[bank]) begin
+        append_push      = 1'b1;
+        append_push_flow = bank_append_flow[bank];
+      end
+    end
+  end
+
+  bvx_fifo #(
+      .DEPTH(APPEND_DEPTH),
+      .WIDTH(FLOW_W)
+  ) u_append_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(append_push),
+      .in_ready(append_fifo_ready),
+      .in_data(append_push_flow),
+      .out_valid(append_valid),
+      .out_ready(append_ready),
+      .out_data(append_flow),
+      .count(append_count)
+  );
+
+  // Attempt outcomes toward the lists
+  logic         result_valid;
+  list_result_t result;
+
+  always_comb begin
+    result_valid = 1'b0;
+    result       = bank_result[0];
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      if (bank_result_valid[bank]) begin
+        result_valid = 1'b1;
+        result       = bank_result[bank];
+      end
+    end
+  end
+
+  // Reservation and throttling
+  logic [NUM_EQUEUES-1:0] queue_open;
+  logic                   slow;
+  logic                   stop;
+
+  bvx_ecs_reserve u_reserve (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .queue_slots(status.queue_slots),
+      .total_slots(status.total_slots),
+      .delta_valid(bank_delta_valid),
+      .delta(bank_delta),
+      .buffer_room(buffer_room),
+      .open_room(open_room),
+      .flows_waiting(flows_waiting),
+      .queue_open(queue_open),
+      .slow(slow),
+      .stop(stop)
+  );
+
+  // Hierarchy over the active lists
+  logic              engine_ready;
+  logic              request_valid;
+  logic              request_ready;
+  logic [FLOW_W-1:0] request_flow;
+
+  assign engine_ready = cfg.run && (bank_init_done == '1);
+
+  bvx_ecs_sched u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .port_strict(cfg.ecs_port_strict),
+      .port_quantum(cfg.ecs_port_quantum),
+      .class_strict(cfg.ecs_class_strict),
+      .class_quantum(cfg.ecs_class_quantum),
+      .credit(credit),
+      .enable(engine_ready && !stop && (link_rx_busy == '0)),
+      .slow(slow),
+      .queue_open(queue_open),
+      .request_valid(request_valid),
+      .request_ready(request_ready),
+      .request_flow(request_flow),
+      .result_valid(result_valid),
+      .result(result),
+      .append_valid(append_valid),
+      .append_ready(append_ready),
+      .append_flow(append_flow)
+  );
+
+  // Choose the grant attempt or the flow status that joins the arrival this cycle
+  logic [BANK_SEL_W-1:0] arrival_bank;
+  logic [BANK_SEL_W-1:0] request_bank;
+  logic [BANK_SEL_W-1:0] status_bank;
+  logic                  output_room;
+  logic                  append_room;
+  logic                  request_possible;
+  logic                  status_possible;
+  logic                  status_turn;
+  logic                  take_request;
+  logic                  take_status;
+
+  assign arrival_bank = arrival_flow[BANK_SEL_W-1:0];
+  assign request_bank = request_flow[BANK_SEL_W-1:0];
+  assign status_bank  = status_flow[BANK_SEL_W-1:0];
+  assign output_room  = output_count <= OUTPUT_COUNT_W'(OUTPUT_DEPTH - FIFO_MARGIN);
+  assign append_room  = append_count <= APPEND_COUNT_W'(APPEND_DEPTH - FIFO_MARGIN);
+
+  assign request_possible = request_valid && engine_ready && output_room
+                          && !(arrival_valid && (arrival_bank == request_bank));
+  assign status_possible = status_waiting && status_is_flow && engine_ready && output_room && append_room
+                         && !(arrival_valid && (arrival_bank == status_bank));
+  assign take_status   = status_possible && (status_turn || !request_possible);
+  assign take_request  = request_possible && !take_status;
+  assign request_ready = take_request;
+  assign status_pop    = take_status || (status_waiting && !status_is_flow);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) status_turn <= 1'b0;
+    else status_turn <= take_request;
+  end
+
+  // Route operations to the banks
+  flow_op_t arrival_op;
+  flow_op_t request_op;
+  flow_op_t status_op;
+
+  always_comb begin
+    arrival_op       = '0;
+    arrival_op.kind  = OP_ARRIVAL;
+    arrival_op.flow  = arrival_flow;
+    arrival_op.bytes = arrival_bytes;
+
+    request_op      = '0;
+    request_op.kind = OP_GRANT;
+    request_op.flow = request_flow;
+
+    status_op              = '0;
+    status_op.kind         = OP_STATUS;
+    status_op.flow         = status_flow;
+    status_op.port         = status_message.message.port;
+    status_op.queued_bytes = status_message.message.total0;
+    status_op.queued_cells = status_message.message.total1;
+    status_op.sent_bytes   = status_message.message.total2;
+    status_op.aged_bytes   = status_message.message.total3;
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      bank_op_valid[bank] = 1'b0;
+      bank_op[bank]       = request_op;
+      if (arrival_valid && (arrival_bank == BANK_SEL_W'(bank))) begin
+        bank_op_valid[bank] = 1'b1;
+        bank_op[bank]       = arrival_op;
+      end else if (take_request && (request_bank == BANK_SEL_W'(bank))) begin
+        bank_op_valid[bank] = 1'b1;
+      end else if (take_status && (status_bank == BANK_SEL_W'(bank))) begin
+        bank_op_valid[bank] = 1'b1;
+        bank_op[bank]       = status_op;
+      end
+    end
+  end
+
+  // Count events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events.grant_out    <= grant_out.valid && grant_out.ready;
+      events.status_in    <= take_status;
+      events.status_stale <= bank_status_stale != '0;
+    end
+  end
 
 endmodule

@@ -4,6 +4,10 @@ rtl/egress/bvx_eoq_release.sv
 rtl/egress/bvx_eoq_queues.sv
 rtl/egress/bvx_eoq.sv
 rtl/egress/bvx_ero.sv
+rtl/egress/bvx_ecs_pkg.sv
+rtl/egress/bvx_ecs_flows.sv
+rtl/egress/bvx_ecs_reserve.sv
+rtl/egress/bvx_ecs_sched.sv
 rtl/egress/bvx_ecs.sv
 rtl/egress/bvx_eps_class_select.sv
 rtl/egress/bvx_eps_port.sv

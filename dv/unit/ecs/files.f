@@ -1,0 +1,8 @@
+rtl/egress/bvx_ecs_pkg.sv
+rtl/egress/bvx_ecs_flows.sv
+rtl/egress/bvx_ecs_reserve.sv
+rtl/egress/bvx_ecs_sched.sv
+rtl/egress/bvx_ecs.sv
+rtl/egress/bvx_ecs_checker.sv
++incdir+dv/unit/ecs
+dv/unit/ecs/tb_ecs.sv

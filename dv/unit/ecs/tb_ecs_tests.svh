@@ -1,0 +1,404 @@
+// Credit scheduler test cases
+
+  // Expected share of each saturated flow under strict and weighted children
+  function automatic real expected_share(int flow, int active[$]);
+    int  lane;
+    int  tclass;
+    bit  lane_busy[NUM_LANES];
+    bit  class_busy[NUM_CLASSES];
+    int  sources;
+    real port_share;
+    real class_share;
+    real weight_sum;
+    int  strict_lane;
+    int  strict_class;
+    lane   = flow / (NUM_CLASSES * NUM_ADAPTERS);
+    tclass = (flow / NUM_ADAPTERS) % NUM_CLASSES;
+    foreach (lane_busy[index]) lane_busy[index] = 1'b0;
+    foreach (class_busy[index]) class_busy[index] = 1'b0;
+    sources = 0;
+    foreach (active[index]) begin
+      int other_lane;
+      int other_class;
+      other_lane  = active[index] / (NUM_CLASSES * NUM_ADAPTERS);
+      other_class = (active[index] / NUM_ADAPTERS) % NUM_CLASSES;
+      lane_busy[other_lane] = 1'b1;
+      if (other_lane == lane) class_busy[other_class] = 1'b1;
+      if (other_lane == lane && other_class == tclass) sources++;
+    end
+
+    // Port level
+    strict_lane = -1;
+    for (int index = 0; index < NUM_LANES; index++) begin
+      if (lane_busy[index] && cfg.ecs_port_strict[index]) strict_lane = index;
+    end
+    if (strict_lane >= 0) begin
+      port_share = (strict_lane == lane) ? 1.0 : 0.0;
+    end else begin
+      weight_sum = 0.0;
+      for (int index = 0; index < NUM_LANES; index++) begin
+        if (lane_busy[index]) weight_sum += real'(cfg.ecs_port_quantum[12*index+:12]);
+      end
+      port_share = real'(cfg.ecs_port_quantum[12*lane+:12]) / weight_sum;
+    end
+
+    // Class level
+    strict_class = -1;
+    for (int index = 0; index < NUM_CLASSES; index++) begin
+      if (class_busy[index] && cfg.ecs_class_strict[index]) strict_class = index;
+    end
+    if (strict_class >= 0) begin
+      class_share = (strict_class == tclass) ? 1.0 : 0.0;
+    end else begin
+      weight_sum = 0.0;
+      for (int index = 0; index < NUM_CLASSES; index++) begin
+        if (class_busy[index]) weight_sum += real'(cfg.ecs_class_quantum[12*index+:12]);
+      end
+      class_share = real'(cfg.ecs_class_quantum[12*tclass+:12]) / weight_sum;
+    end
+
+    // Source level shares equally
+    return port_share * class_share / real'(sources);
+  endfunction
+
+  // Saturate a set of flows and compare grant counts with the expected shares
+  task automatic run_shares(string name, int active[$]);
+    longint start_grants[NUM_FLOWS];
+    longint window_total;
+    int     worst;
+    real    worst_error;
+    int     bad;
+    foreach (active[index]) begin
+      send_status(active[index], 64'd4_000_000, 1, 0, 0);
+    end
+    repeat (4000) @(posedge clk);
+    foreach (active[index]) start_grants[active[index]] = grants[active[index]];
+    window_total = total_grants;
+    repeat (40000) @(posedge clk);
+    window_total = total_grants - window_total;
+    bad         = 0;
+    worst       = 0;
+    worst_error = 0.0;
+    foreach (active[index]) begin
+      int  flow;
+      real expected;
+      real got;
+      real allowed;
+      flow     = active[index];
+      expected = expected_share(flow, active) * real'(window_total);
+      got      = real'(grants[flow] - start_grants[flow]);
+      allowed  = 0.04 * expected + 12.0;
+      if ((got - expected > allowed) || (expected - got > allowed)) begin
+        if (bad < 6) $display("  flow %0d: %0.0f grants, expected %0.1f", flow, got, expected);
+        bad++;
+      end
+      if ((got - expected) * (got - expected) > worst_error * worst_error) begin
+        worst_error = (got > expected) ? got - expected : expected - got;
+        worst = flow;
+      end
+    end
+    $display("  %s: %0d grants over %0d flows, largest deviation %0.1f grants (flow %0d)", name,
+             window_total, active.size(), worst_error, worst);
+    check(window_total > 1000, $sformatf("%s: only %0d grants in the window", name, window_total));
+    check(bad == 0, $sformatf("%s: %0d flows outside their share", name, bad));
+  endtask
+
+  // One flow from first status to close
+  task automatic test_single_flow();
+    int flow;
+    $display("test single flow");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 300;
+    restart();
+    flow = flow_of(2, 3, 17);
+    append_packet(flow, 1500);
+    settle(40, 5000);
+    check(grants[flow] == 3, $sformatf("single flow: %0d grants for 1500 bytes", grants[flow]));
+    check(granted_bytes[flow] == 1536, $sformatf("single flow: granted %0d", granted_bytes[flow]));
+    check(echo_cells[flow] == 12, $sformatf("single flow: echo %0d cells", echo_cells[flow]));
+    check(dut.u_reserve.reserved_total == 16'd12,
+          $sformatf("single flow: reservation %0d, expected 12", dut.u_reserve.reserved_total));
+    sources_send = 1'b1;
+    settle(600, 20000);
+    check(aged_bytes[flow] == 36, $sformatf("single flow: aged %0d", aged_bytes[flow]));
+    check_drained("single flow");
+    check_released("single flow");
+  endtask
+
+  // Duplicate, stale, reordered and foreign messages
+  task automatic test_stale_status();
+    int            flow;
+    longint        earlier;
+    longint        stale_before;
+    peer_message_t message;
+    $display("test duplicate, stale and reordered flow status");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    flow = flow_of(0, 1, 99);
+    send_status(flow, 1000, 8, 0, 0);
+    settle(40, 5000);
+    check(granted_bytes[flow] == 1024, $sformatf("stale: granted %0d for 1000 bytes", granted_bytes[flow]));
+
+    // Repeat the same totals
+    earlier       = answers[flow];
+    stale_before = stale_seen;
+    raw_queue.push_back(status_message(flow));
+    settle(40, 5000);
+    check(stale_seen == stale_before + 1, "stale: a repeated status was not counted as stale");
+    check(answers[flow] == earlier + 1, "stale: a repeated status with unused credit was not answered");
+    check(granted_bytes[flow] == 1024, "stale: a repeated status changed the grant total");
+
+    // Newer totals, then an older message behind them
+    queued_bytes[flow] = 2000;
+    queued_cells[flow] = 16;
+    message = status_message(flow);
+    queued_bytes[flow] = 3000;
+    queued_cells[flow] = 24;
+    stale_before = stale_seen;
+    raw_queue.push_back(status_message(flow));
+    raw_queue.push_back(message);
+    settle(40, 5000);
+    check(stale_seen == stale_before + 1, "stale: an older status was not counted as stale");
+    check(granted_bytes[flow] == 3072, $sformatf("stale: granted %0d for 3000 bytes", granted_bytes[flow]));
+
+    // A total from more than half the range behind is stale as well
+    message = status_message(flow);
+    message.message.total0 = wire_total(3000 + TOTAL_RANGE / 2 + 5);
+    stale_before = stale_seen;
+    earlier = grants[flow];
+    raw_queue.push_back(message);
+    settle(40, 5000);
+    check(grants[flow] == earlier, "stale: a total half a range away caused a grant");
+
+    // Messages of other types are dropped without effect
+    message = status_message(flow);
+    message.message.msg_type = MSG_GRANT;
+    message.message.total0 = wire_total(9000);
+    earlier = grants[flow];
+    raw_queue.push_back(message);
+    settle(40, 5000);
+    check(grants[flow] == earlier, "stale: a message of another type caused a grant");
+    check(status_in.ready, "stale: status input stuck after a foreign message");
+  endtask
+
+  // Aged credit is granted again
+  task automatic test_aged_credit();
+    int flow;
+    $display("test aged credit granted again");
+    default_config();
+    aging_time   = 200;
+    refresh_time = 0;
+    restart();
+    flow = flow_of(4, 0, 3);
+    append_packet(flow, 256);
+    settle(300, 10000);
+    check(granted_bytes[flow] == 512, $sformatf("aged: first grant total %0d", granted_bytes[flow]));
+    check(aged_bytes[flow] == 256, $sformatf("aged: aged %0d bytes", aged_bytes[flow]));
+    check_released("aged after first packet");
+    append_packet(flow, 256);
+    settle(300, 10000);
+    check(grants[flow] == 2, $sformatf("aged: %0d grants, the second packet needs one more", grants[flow]));
+    check(arrived_bytes[flow] == 512, $sformatf("aged: %0d bytes arrived", arrived_bytes[flow]));
+    check_drained("aged credit");
+    check_released("aged credit");
+  endtask
+
+  // Shares at every level of the hierarchy
+  task automatic test_shares();
+    int active[$];
+    $display("test strict and weighted shares");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    busy_period  = 8;
+    grant_ready_percent = 90;
+
+    // Strict class over weighted classes
+    restart();
+    cfg.ecs_class_strict = 8'b0010_0000;
+    active.delete();
+    active.push_back(flow_of(3, 5, 1));
+    active.push_back(flow_of(3, 5, 2));
+    active.push_back(flow_of(3, 1, 3));
+    active.push_back(flow_of(3, 2, 4));
+    run_shares("strict class", active);
+
+    // Sources in one list
+    restart();
+    active.delete();
+    for (int source = 0; source < 6; source++) active.push_back(flow_of(1, 2, 10 + 7 * source));
+    run_shares("sources", active);
+
+    // Weighted classes in one port
+    restart();
+    active.delete();
+    for (int tclass = 0; tclass < 4; tclass++) begin
+      cfg.ecs_class_quantum[12*tclass+:12] = 12'(random_range(256, 4095));
+      for (int source = 0; source < 2; source++) active.push_back(flow_of(0, tclass, 2 * tclass + source));
+    end
+    run_shares("weighted classes", active);
+
+    // Weighted ports
+    restart();
+    active.delete();
+    for (int lane = 0; lane < NUM_LANES; lane += 2) begin
+      cfg.ecs_port_quantum[12*lane+:12] = 12'(random_range(256, 4095));
+      active.push_back(flow_of(lane, lane / 2, 40 + lane));
+      if (lane != 2) active.push_back(flow_of(lane, 7, 41 + lane));
+    end
+    run_shares("weighted ports", active);
+
+    // Strict port over weighted ports, with weighted classes inside
+    restart();
+    cfg.ecs_port_strict = 8'b1000_0000;
+    cfg.ecs_class_quantum[12*0+:12] = 12'd512;
+    cfg.ecs_class_quantum[12*3+:12] = 12'd2048;
+    active.delete();
+    active.push_back(flow_of(7, 0, 11));
+    active.push_back(flow_of(7, 3, 12));
+    active.push_back(flow_of(7, 3, 13));
+    active.push_back(flow_of(2, 0, 14));
+    active.push_back(flow_of(5, 1, 15));
+    run_shares("strict port", active);
+
+    // Strict classes on weighted ports
+    restart();
+    cfg.ecs_class_strict = 8'b0000_1000;
+    cfg.ecs_port_quantum[12*1+:12] = 12'd3000;
+    cfg.ecs_port_quantum[12*6+:12] = 12'd1000;
+    active.delete();
+    active.push_back(flow_of(1, 3, 20));
+    active.push_back(flow_of(1, 4, 21));
+    active.push_back(flow_of(6, 4, 22));
+    active.push_back(flow_of(6, 6, 23));
+    active.push_back(flow_of(6, 6, 24));
+    run_shares("strict classes on weighted ports", active);
+  endtask
+
+  // An open flow at its quota gives way to a waiting flow
+  task automatic test_quota();
+    int     first;
+    int     second;
+    longint first_grants_before;
+    $display("test flow quota and opening rotation");
+    default_config();
+    aging_time   = 300;
+    refresh_time = 1000;
+    restart();
+    cfg.ecs_stop_threshold  = ECOUNT_W'(150);
+    cfg.ecs_slow_threshold  = ECOUNT_W'(150);
+    cfg.ecs_queue_threshold = ECOUNT_W'(8191);
+    cfg.ecs_flow_quota      = 16'd2048;
+    first  = flow_of(0, 0, 1);
+    second = flow_of(0, 0, 2);
+    for (int index = 0; index < 4; index++) append_packet(first, 9216);
+    repeat (20) @(posedge clk);
+    for (int index = 0; index < 4; index++) append_packet(second, 9216);
+    first_grants_before = -1;
+    for (int wait_cycles = 0; wait_cycles < 20000 && first_grants_before < 0; wait_cycles++) begin
+      @(posedge clk);
+      if (grants[second] != 0) first_grants_before = grants[first];
+    end
+    $display("  first flow took %0d grants before the second opened", first_grants_before);
+    check(first_grants_before >= 1 && first_grants_before <= 4,
+          $sformatf("quota: first flow took %0d grants while the second waited", first_grants_before));
+    settle(600, 400000);
+    check_drained("quota");
+    check_released("quota");
+  endtask
+
+  // Many sources flood one port with maximum-size packets
+  task automatic test_flood(string name, int sources, int queue_threshold, int pause_cycles);
+    $display("test %s", name);
+    default_config();
+    aging_time   = 300;
+    refresh_time = 1500;
+    flight_base  = 100;
+    flight_skew  = 400;
+    drain_interval = 2;
+    restart();
+    cfg.ecs_queue_threshold = ECOUNT_W'(queue_threshold);
+    drain_paused = pause_cycles != 0;
+    for (int source = 0; source < sources; source++) begin
+      for (int index = 0; index < 3; index++) append_packet(flow_of(0, 0, source), 9216);
+    end
+    repeat (pause_cycles) @(posedge clk);
+    drain_paused = 1'b0;
+    settle(800, 1_000_000);
+    $display("  peak occupancy %0d slots, %0d grants", peak_occupancy, total_grants);
+    check(!occupancy_failed, $sformatf("%s: buffer bound broken", name));
+    check_drained(name);
+    check_released(name);
+  endtask
+
+  // Random configurations and traffic
+  task automatic test_random(int round);
+    int flows;
+    int active[$];
+    int max_packet;
+    $display("test random round %0d", round);
+    default_config();
+    cfg.cell_size   = cell_size_e'(random_below(3));
+    cfg.credit_size = credit_size_e'(random_below(4));
+    max_packet      = 64 * random_range(4, 144);
+    cfg.max_packet  = PKT_LEN_W'(max_packet);
+    cfg.ecs_port_strict  = 8'(random_word()) & 8'(random_word());
+    cfg.ecs_class_strict = 8'(random_word()) & 8'(random_word());
+    for (int index = 0; index < NUM_LANES; index++) cfg.ecs_port_quantum[12*index+:12] = 12'(random_range(256, 4095));
+    for (int index = 0; index < NUM_CLASSES; index++) cfg.ecs_class_quantum[12*index+:12] = 12'(random_range(256, 4095));
+    cfg.ecs_source_quantum = 12'(random_range(0, 4095));
+    cfg.ecs_flow_quota     = 16'(random_range(512, 65535));
+    aging_time          = random_range(100, 800);
+    refresh_time        = random_range(500, 3000);
+    stale_percent       = random_range(0, 30);
+    grant_ready_percent = random_range(50, 100);
+    busy_period         = random_below(2) * random_range(2, 5);
+    flight_base         = random_range(10, 200);
+    flight_skew         = random_range(0, 500);
+    drain_interval      = random_range(1, 4);
+    restart();
+    cfg.ecs_stop_threshold  = ECOUNT_W'(random_range(1500, 8000));
+    cfg.ecs_slow_threshold  = ECOUNT_W'(random_range(1000, int'(cfg.ecs_stop_threshold)));
+    cfg.ecs_queue_threshold = ECOUNT_W'(random_range(400, 8191));
+    flows = random_range(8, 60);
+    active.delete();
+    for (int index = 0; index < flows; index++) begin
+      active.push_back(flow_of(random_below(NUM_LANES), random_below(NUM_CLASSES), random_below(NUM_ADAPTERS)));
+    end
+    $display("  cell %0d, credit %0d, packet limit %0d, %0d flows, stop %0d, slow %0d, queue %0d",
+             cell_size_bytes(cfg.cell_size), credit_of(), max_packet, flows, cfg.ecs_stop_threshold,
+             cfg.ecs_slow_threshold, cfg.ecs_queue_threshold);
+    for (int step = 0; step < 400; step++) begin
+      int flow;
+      flow = active[random_below(active.size())];
+      if (random_below(4) == 0) append_packet(flow, max_packet);
+      else append_packet(flow, random_range(64, max_packet));
+      repeat (random_below(40)) @(posedge clk);
+    end
+    settle(1000, 1_500_000);
+    $display("  peak occupancy %0d slots, %0d grants, %0d stale", peak_occupancy, total_grants, stale_seen);
+    check(!occupancy_failed, "random: buffer bound broken");
+    check_drained($sformatf("random round %0d", round));
+    check_released($sformatf("random round %0d", round));
+  endtask
+
+  // Run every case
+  initial begin
+    default_config();
+    rst_n = 1'b0;
+    test_single_flow();
+    test_stale_status();
+    test_aged_credit();
+    test_shares();
+    test_quota();
+    test_flood("flood of maximum packets from 120 sources", 120, 2048, 0);
+    test_flood("flood into a paused port without a queue threshold", 120, 8191, 30000);
+    for (int round = 0; round < 6; round++) test_random(round);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end

@@ -1,0 +1,127 @@
+// Credit scheduler checker
+
+module bvx_ecs_checker
+  import bvx_pkg::*;
+  import bvx_ecs_pkg::*;
+(
+  input logic                                 clk,
+  input logic                                 rst_n,
+  input logic                                 run,
+  input logic                                 grant_valid,
+  input logic                                 grant_ready,
+  input peer_message_t                        grant_message,
+  input logic                                 status_ready,
+  input logic                                 output_push,
+  input logic                                 output_ready,
+  input logic                                 append_push,
+  input logic                                 append_fifo_ready,
+  input logic [1:0]                           status_count,
+  input logic [FLOW_BANKS-1:0]                bank_message_valid,
+  input logic [FLOW_BANKS-1:0]                bank_append_valid,
+  input logic [FLOW_BANKS-1:0]                bank_result_valid,
+  input logic [FLOW_BANKS-1:0]                bank_op_valid,
+  input logic                                 result_valid,
+  input logic [FLOW_W-1:0]                    result_flow,
+  input logic [NUM_EQUEUES-1:0]               busy,
+  input logic [NUM_EQUEUES-1:0][ADAPTER_W:0]  count,
+  input logic [NUM_EQUEUES-1:0][ADAPTER_W-1:0] head,
+  input logic [SLOTS_W-1:0]                   reserved_total,
+  input logic [WAITING_W-1:0]                 waiting
+);
+
+  logic [EQUEUE_W-1:0] result_queue;
+
+  assign result_queue = flow_queue(result_flow);
+
+  // Grant channel handshake
+  a_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && !grant_ready |=> grant_valid);
+
+  a_grant_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && !grant_ready |=> $stable(grant_message));
+
+  a_grant_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> grant_message.message.msg_type == MSG_GRANT);
+
+  // Nothing taken or sent before the run
+  a_quiet_before_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !status_ready && !output_push);
+
+  // Internal buffers never overflow
+  a_output_room :
+  assert property (@(posedge clk) disable iff (!rst_n) output_push |-> output_ready);
+
+  a_append_room :
+  assert property (@(posedge clk) disable iff (!rst_n) append_push |-> append_fifo_ready);
+
+  a_status_count :
+  assert property (@(posedge clk) disable iff (!rst_n) status_count <= 2'd2);
+
+  // One grant or status operation, so one outcome of each kind per cycle
+  a_one_message :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_message_valid));
+
+  a_one_append :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_append_valid));
+
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_result_valid));
+
+  // A result returns to the busy list whose head was tried
+  a_result_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> busy[result_queue]);
+
+  a_result_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> head[result_queue] == result_flow[ADAPTER_W-1:0]);
+
+  a_busy_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> count[result_queue] != '0);
+
+  // Lists stay within the sources
+  for (genvar index = 0; index < NUM_EQUEUES; index++) begin : g_list
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) count[index] <= (ADAPTER_W + 1)'(NUM_ADAPTERS));
+  end
+
+  // Totals never wrap below zero
+  a_reservation_sign :
+  assert property (@(posedge clk) disable iff (!rst_n) !reserved_total[SLOTS_W-1]);
+
+  a_waiting_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting <= WAITING_W'(NUM_FLOWS));
+
+  // Banks take work only after their table is cleared
+  a_op_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_op_valid != '0) |-> run);
+
+endmodule
+
+bind bvx_ecs bvx_ecs_checker u_ecs_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .run(engine_ready),
+    .grant_valid(grant_out.valid),
+    .grant_ready(grant_out.ready),
+    .grant_message(grant_out.message),
+    .status_ready(status_in.ready),
+    .output_push(output_push),
+    .output_ready(output_ready),
+    .append_push(append_push),
+    .append_fifo_ready(append_fifo_ready),
+    .status_count(status_count),
+    .bank_message_valid(bank_message_valid),
+    .bank_append_valid(bank_append_valid),
+    .bank_result_valid(bank_result_valid),
+    .bank_op_valid(bank_op_valid),
+    .result_valid(result_valid),
+    .result_flow(result.flow),
+    .busy(u_sched.busy),
+    .count(u_sched.count),
+    .head(u_sched.head),
+    .reserved_total(u_reserve.reserved_total),
+    .waiting(u_reserve.waiting)
+);

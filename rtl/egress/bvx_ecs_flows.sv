@@ -1,0 +1,400 @@
+// Credit scheduler flow table bank
+
+module bvx_ecs_flows
+  import bvx_pkg::*;
+  import bvx_ecs_pkg::*;
+(
+  input  logic                     clk,
+  input  logic                     rst_n,
+
+  // Settings
+  input  logic [CREDIT_W-1:0]      credit,
+  input  logic [SLOTS_W-1:0]       credit_cells,
+  input  logic [SLOTS_W-1:0]       packet_cells,
+  input  logic [QUANTUM_W-1:0]     source_quantum,
+  input  logic [15:0]              flow_quota,
+
+  // Room left for a larger reservation
+  input  logic signed [DELTA_W:0]  buffer_room,
+  input  logic signed [DELTA_W:0]  open_room,
+  input  logic                     flows_waiting,
+
+  output logic                     init_done,
+
+  // Operation in
+  input  logic                     op_valid,
+  input  flow_op_t                 op,
+
+  // Outcome
+  output logic                     message_valid,
+  output peer_message_t            message,
+  output logic                     append_valid,
+  output logic [FLOW_W-1:0]        append_flow,
+  output logic                     result_valid,
+  output list_result_t             result,
+  output logic                     delta_valid,
+  output flow_delta_t              delta,
+  output logic                     status_stale
+);
+
+  localparam int unsigned ENTRY_W = $bits(flow_entry_t);
+
+  // Saturated cell count a - b, zero when b is ahead
+  function automatic logic [SLOTS_W-1:0] cells_between(logic [TOTAL_W-1:0] a, logic [TOTAL_W-1:0] b);
+    logic [TOTAL_W-1:0] difference;
+    difference = a - b;
+    if (difference[TOTAL_W-1]) cells_between = '0;
+    else if (difference[TOTAL_W-2:SLOTS_W] != '0) cells_between = '1;
+    else cells_between = difference[SLOTS_W-1:0];
+  endfunction
+
+  function automatic logic [SLOTS_W-1:0] min_slots(logic [SLOTS_W-1:0] a, logic [SLOTS_W-1:0] b);
+    min_slots = (a < b) ? a : b;
+  endfunction
+
+  function automatic logic [TOTAL_W-1:0] newer(logic [TOTAL_W-1:0] offered, logic [TOTAL_W-1:0] stored);
+    newer = total_ahead(offered, stored) ? offered : stored;
+  endfunction
+
+  // Table RAM and initialization
+  logic                   ram_write;
+  logic [BANK_ADDR_W-1:0] ram_write_address;
+  logic [ENTRY_W-1:0]     ram_write_data;
+  logic [ENTRY_W-1:0]     ram_read_data;
+  logic [BANK_ADDR_W-1:0] init_address;
+  flow_entry_t            raw_entry;
+
+  bvx_ram_1r1w #(
+      .DEPTH(BANK_FLOWS),
+      .WIDTH(ENTRY_W),
+      .READ_LATENCY(1)
+  ) u_table (
+      .clk(clk),
+      .write(ram_write),
+      .write_address(ram_write_address),
+      .write_data(ram_write_data),
+      .read(op_valid),
+      .read_address(op.flow[FLOW_W-1:BANK_SEL_W]),
+      .read_data(ram_read_data)
+  );
+
+  assign raw_entry = flow_entry_t'(ram_read_data);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_address <= '0;
+      init_done    <= 1'b0;
+    end else if (!init_done) begin
+      init_address <= init_address + 1'b1;
+      if (init_address == BANK_ADDR_W'(BANK_FLOWS - 1)) init_done <= 1'b1;
+    end
+  end
+
+  // Pipeline registers
+  logic                   p1_valid;
+  flow_op_t               p1_op;
+  logic                   p2_valid;
+  flow_op_e               p2_kind;
+  logic [FLOW_W-1:0]      p2_flow;
+  flow_report_t           p2_report;
+  flow_credit_t           p2_raw_credit;
+  logic                   p2_advanced;
+  logic [TOTAL_W-1:0]     p2_queued_aged;
+  logic [TOTAL_W-1:0]     p2_sent_aged;
+  logic [SLOTS_W-1:0]     p2_queued_unarrived;
+  logic                   p2_sent_arrived;
+
+  // Written entries not yet visible to a read
+  logic                   w0_valid;
+  logic [BANK_ADDR_W-1:0] w0_address;
+  flow_entry_t            w0_entry;
+  logic                   w1_valid;
+  logic [BANK_ADDR_W-1:0] w1_address;
+  flow_credit_t           w1_credit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      p2_valid <= 1'b0;
+    end else begin
+      p1_valid <= op_valid;
+      p2_valid <= p1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid) p1_op <= op;
+  end
+
+  // Stage one: forward report fields and apply reported and arrived totals
+  logic [BANK_ADDR_W-1:0] p1_address;
+  flow_report_t           p1_stored;
+  flow_report_t           p1_report;
+  logic                   p1_advanced;
+
+  assign p1_address = p1_op.flow[FLOW_W-1:BANK_SEL_W];
+
+  always_comb begin
+    if (p2_valid && (p2_flow == p1_op.flow)) p1_stored = p2_report;
+    else if (w0_valid && (w0_address == p1_address)) p1_stored = w0_entry.report;
+    else p1_stored = raw_entry.report;
+  end
+
+  always_comb begin
+    p1_report   = p1_stored;
+    p1_advanced = 1'b0;
+    case (p1_op.kind)
+      OP_STATUS: begin
+        p1_report.queued_bytes = newer(p1_op.queued_bytes, p1_stored.queued_bytes);
+        p1_report.queued_cells = newer(p1_op.queued_cells, p1_stored.queued_cells);
+        p1_report.sent_bytes   = newer(p1_op.sent_bytes, p1_stored.sent_bytes);
+        p1_report.aged_bytes   = newer(p1_op.aged_bytes, p1_stored.aged_bytes);
+        p1_report.port         = p1_op.port;
+        p1_advanced = total_ahead(p1_op.queued_bytes, p1_stored.queued_bytes)
+                    || total_ahead(p1_op.queued_cells, p1_stored.queued_cells)
+                    || total_ahead(p1_op.sent_bytes, p1_stored.sent_bytes)
+                    || total_ahead(p1_op.aged_bytes, p1_stored.aged_bytes);
+      end
+      OP_ARRIVAL: begin
+        p1_report.arrived_bytes = p1_stored.arrived_bytes + TOTAL_W'(p1_op.bytes);
+        p1_report.arrived_cells = p1_stored.arrived_cells + 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_valid) begin
+      p2_kind             <= p1_op.kind;
+      p2_flow             <= p1_op.flow;
+      p2_report           <= p1_report;
+      p2_raw_credit       <= raw_entry.credit;
+      p2_advanced         <= p1_advanced;
+      p2_queued_aged      <= p1_report.queued_bytes + p1_report.aged_bytes;
+      p2_sent_aged        <= p1_report.sent_bytes + p1_report.aged_bytes;
+      p2_queued_unarrived <= cells_between(p1_report.queued_cells, p1_report.arrived_cells);
+      p2_sent_arrived     <= !total_ahead(p1_report.sent_bytes, p1_report.arrived_bytes);
+    end
+  end
+
+  // Stage two: forward credit fields
+  logic [BANK_ADDR_W-1:0] p2_address;
+  flow_credit_t           stored;
+
+  assign p2_address = p2_flow[FLOW_W-1:BANK_SEL_W];
+
+  always_comb begin
+    if (w0_valid && (w0_address == p2_address)) stored = w0_entry.credit;
+    else if (w1_valid && (w1_address == p2_address)) stored = w1_credit;
+    else stored = p2_raw_credit;
+  end
+
+  // Compare totals
+  logic                     active;
+  logic                     still_active;
+  logic [TOTAL_W-1:0]       granted_next;
+  logic [SLOTS_W-1:0]       echo_unarrived;
+
+  assign granted_next   = stored.granted_bytes + TOTAL_W'(credit);
+  assign active         = total_ahead(p2_queued_aged, stored.granted_bytes);
+  assign still_active   = total_ahead(p2_queued_aged, granted_next);
+  assign echo_unarrived = cells_between(stored.echo_cells, p2_report.arrived_cells);
+
+  // Size a grant
+  logic                        opening;
+  logic [SLOTS_W:0]            grant_slots_sum;
+  logic [SLOTS_W-1:0]          grant_slots;
+  logic [SLOTS_W-1:0]          grant_reservation;
+  logic signed [DELTA_W:0]     grant_growth;
+  logic                        quota_reached;
+  logic                        grant_fits;
+  logic                        grant_issued;
+
+  assign opening         = !stored.open;
+  assign grant_slots_sum = (opening ? {1'b0, packet_cells} : {1'b0, stored.credit_slots})
+                         + {1'b0, credit_cells};
+  assign grant_slots     = grant_slots_sum[SLOTS_W] ? '1 : grant_slots_sum[SLOTS_W-1:0];
+  assign grant_reservation = min_slots(grant_slots, p2_queued_unarrived);
+  assign grant_growth    = (DELTA_W + 1)'(grant_reservation) - (DELTA_W + 1)'(stored.reservation);
+  assign quota_reached   = stored.open && (stored.taken >= TAKEN_W'(flow_quota)) && flows_waiting;
+  assign grant_fits      = grant_growth <= (opening ? open_room : buffer_room);
+  assign grant_issued    = (p2_kind == OP_GRANT) && active && !quota_reached && grant_fits;
+
+  // Size an echo raise
+  logic                    raise_wanted;
+  logic signed [DELTA_W:0] raise_growth;
+  logic                    raise_issued;
+
+  assign raise_wanted = (p2_kind == OP_STATUS) && stored.open
+                      && total_ahead(p2_report.queued_cells, stored.echo_cells);
+  assign raise_growth = (DELTA_W + 1)'(min_slots(stored.credit_slots, p2_queued_unarrived))
+                      - (DELTA_W + 1)'(stored.reservation);
+  assign raise_issued = raise_wanted && (raise_growth <= buffer_room);
+
+  // Advance the source deficit
+  logic signed [SOURCE_DEFICIT_W-1:0] deficit_charged;
+  logic signed [SOURCE_DEFICIT_W-1:0] deficit_refilled;
+  logic signed [SOURCE_DEFICIT_W-1:0] deficit_floor;
+  logic                               turn_over;
+
+  assign deficit_charged  = $signed(stored.deficit) - $signed(SOURCE_DEFICIT_W'(credit));
+  assign deficit_refilled = deficit_charged + $signed(SOURCE_DEFICIT_W'(source_quantum));
+  assign deficit_floor    = -$signed(SOURCE_DEFICIT_W'(credit));
+  assign turn_over        = (deficit_charged <= 0);
+
+  // Apply the operation
+  flow_credit_t credit_next;
+  flow_credit_t credit_done;
+  logic         echo_is_queued;
+  logic         closing;
+  logic         answer;
+  logic         append;
+  list_action_e action;
+
+  always_comb begin
+    credit_next    = stored;
+    echo_is_queued = 1'b0;
+    answer         = 1'b0;
+    append         = 1'b0;
+    action         = LIST_ROTATE;
+    case (p2_kind)
+      OP_GRANT: begin
+        if (!active) begin
+          action             = LIST_REMOVE;
+          credit_next.listed = 1'b0;
+        end else if (grant_issued) begin
+          credit_next.granted_bytes = granted_next;
+          credit_next.echo_cells    = p2_report.queued_cells;
+          credit_next.credit_slots  = grant_slots;
+          credit_next.open          = 1'b1;
+          echo_is_queued            = 1'b1;
+          if (opening) credit_next.taken = TAKEN_W'(credit);
+          else if (stored.taken < TAKEN_W'(flow_quota)) credit_next.taken = stored.taken + TAKEN_W'(credit);
+          if (!turn_over) begin
+            action              = LIST_KEEP;
+            credit_next.deficit = deficit_charged;
+          end else if (deficit_refilled < deficit_floor) begin
+            credit_next.deficit = deficit_floor;
+          end else begin
+            credit_next.deficit = deficit_refilled;
+          end
+          if (!still_active) begin
+            action             = LIST_REMOVE;
+            credit_next.listed = 1'b0;
+          end
+        end
+      end
+      OP_STATUS: begin
+        if (raise_issued) begin
+          credit_next.echo_cells = p2_report.queued_cells;
+          echo_is_queued         = 1'b1;
+        end
+        if (!stored.listed && active) begin
+          append              = 1'b1;
+          credit_next.listed  = 1'b1;
+          credit_next.deficit = SOURCE_DEFICIT_W'(source_quantum);
+        end
+        answer = total_ahead(stored.granted_bytes, p2_sent_aged);
+      end
+      OP_ARRIVAL: begin
+        if (stored.credit_slots != '0) credit_next.credit_slots = stored.credit_slots - 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // Close a flow that has nothing left in flight
+  assign closing = credit_next.open && !total_ahead(credit_next.granted_bytes, p2_sent_aged)
+                 && p2_sent_arrived;
+
+  always_comb begin
+    credit_done = credit_next;
+    if (closing) begin
+      credit_done.open         = 1'b0;
+      credit_done.credit_slots = '0;
+      credit_done.taken        = '0;
+    end
+    if (credit_done.open) begin
+      credit_done.reservation = min_slots(credit_done.credit_slots,
+                                          echo_is_queued ? p2_queued_unarrived : echo_unarrived);
+    end else begin
+      credit_done.reservation = '0;
+    end
+  end
+
+  // Write back
+  assign ram_write         = !init_done || p2_valid;
+  assign ram_write_address = init_done ? p2_address : init_address;
+  assign ram_write_data    = init_done ? {p2_report, credit_done} : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w0_valid <= 1'b0;
+      w1_valid <= 1'b0;
+    end else begin
+      w0_valid <= p2_valid;
+      w1_valid <= w0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid) begin
+      w0_address <= p2_address;
+      w0_entry   <= flow_entry_t'({p2_report, credit_done});
+    end
+    if (w0_valid) begin
+      w1_address <= w0_address;
+      w1_credit  <= w0_entry.credit;
+    end
+  end
+
+  // Stage three: report the outcome
+  logic was_waiting;
+  logic now_waiting;
+
+  assign was_waiting = stored.listed && !stored.open;
+  assign now_waiting = credit_done.listed && !credit_done.open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      message_valid <= 1'b0;
+      append_valid  <= 1'b0;
+      result_valid  <= 1'b0;
+      delta_valid   <= 1'b0;
+      status_stale  <= 1'b0;
+    end else begin
+      message_valid <= p2_valid && (grant_issued || ((p2_kind == OP_STATUS) && answer));
+      append_valid  <= p2_valid && append;
+      result_valid  <= p2_valid && (p2_kind == OP_GRANT);
+      delta_valid   <= p2_valid;
+      status_stale  <= p2_valid && (p2_kind == OP_STATUS) && !p2_advanced;
+    end
+  end
+
+  peer_message_t grant_message;
+
+  always_comb begin
+    grant_message                  = '0;
+    grant_message.peer             = p2_flow[ADAPTER_W-1:0];
+    grant_message.message.msg_type = MSG_GRANT;
+    grant_message.message.port     = p2_report.port;
+    grant_message.message.tclass   = p2_flow[ADAPTER_W+:CLASS_W];
+    grant_message.message.total0   = credit_done.granted_bytes;
+    grant_message.message.total1   = credit_done.echo_cells;
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid) begin
+      message           <= grant_message;
+      append_flow       <= p2_flow;
+      result.flow       <= p2_flow;
+      result.action     <= action;
+      result.charged    <= active;
+      result.granted    <= grant_issued;
+      delta.out_queue   <= flow_queue(p2_flow);
+      delta.reservation <= DELTA_W'(credit_done.reservation) - DELTA_W'(stored.reservation);
+      delta.waiting     <= 2'(now_waiting) - 2'(was_waiting);
+    end
+  end
+
+endmodule

@@ -1,0 +1,109 @@
+// Credit scheduler definitions
+
+package bvx_ecs_pkg;
+  import bvx_pkg::*;
+
+  // Flow table banks, selected by the low source bit
+  localparam int unsigned FLOW_BANKS = 2;
+  localparam int unsigned BANK_SEL_W = $clog2(FLOW_BANKS);
+  localparam int unsigned BANK_FLOWS = NUM_FLOWS / FLOW_BANKS;
+  localparam int unsigned BANK_ADDR_W = FLOW_W - BANK_SEL_W;
+
+  // Arithmetic widths
+  localparam int unsigned SLOTS_W = 16;
+  localparam int unsigned DELTA_W = SLOTS_W + 1;
+  localparam int unsigned TAKEN_W = 17;
+  localparam int unsigned SOURCE_DEFICIT_W = 15;
+  localparam int unsigned DEFICIT_W = 18;
+  localparam int unsigned QUANTUM_W = 12;
+  localparam int unsigned CREDIT_W = 13;
+  localparam int unsigned WAITING_W = FLOW_W + 1;
+
+  // Operations on the flow table
+  typedef enum logic [1:0] {
+    OP_NONE    = 2'd0,
+    OP_ARRIVAL = 2'd1,
+    OP_GRANT   = 2'd2,
+    OP_STATUS  = 2'd3
+  } flow_op_e;
+
+  typedef struct packed {
+    flow_op_e              kind;
+    logic [FLOW_W-1:0]     flow;
+    logic [CELL_LEN_W-1:0] bytes;
+    logic [FPORT_W-1:0]    port;
+    logic [TOTAL_W-1:0]    queued_bytes;
+    logic [TOTAL_W-1:0]    queued_cells;
+    logic [TOTAL_W-1:0]    sent_bytes;
+    logic [TOTAL_W-1:0]    aged_bytes;
+  } flow_op_t;
+
+  // Fields written in the first compute stage
+  typedef struct packed {
+    logic [TOTAL_W-1:0] queued_bytes;
+    logic [TOTAL_W-1:0] queued_cells;
+    logic [TOTAL_W-1:0] sent_bytes;
+    logic [TOTAL_W-1:0] aged_bytes;
+    logic [TOTAL_W-1:0] arrived_bytes;
+    logic [TOTAL_W-1:0] arrived_cells;
+    logic [FPORT_W-1:0] port;
+  } flow_report_t;
+
+  // Fields written in the second compute stage
+  typedef struct packed {
+    logic [TOTAL_W-1:0]          granted_bytes;
+    logic [TOTAL_W-1:0]          echo_cells;
+    logic [SLOTS_W-1:0]          credit_slots;
+    logic [SLOTS_W-1:0]          reservation;
+    logic [TAKEN_W-1:0]          taken;
+    logic [SOURCE_DEFICIT_W-1:0] deficit;
+    logic                        open;
+    logic                        listed;
+  } flow_credit_t;
+
+  typedef struct packed {
+    flow_report_t report;
+    flow_credit_t credit;
+  } flow_entry_t;
+
+  // What the active list does with its head after a grant attempt
+  typedef enum logic [1:0] {
+    LIST_KEEP   = 2'd0,
+    LIST_ROTATE = 2'd1,
+    LIST_REMOVE = 2'd2
+  } list_action_e;
+
+  typedef struct packed {
+    logic [FLOW_W-1:0] flow;
+    list_action_e      action;
+    logic              charged;
+    logic              granted;
+  } list_result_t;
+
+  // Bookkeeping change from one flow-table operation
+  typedef struct packed {
+    logic [EQUEUE_W-1:0]       out_queue;
+    logic signed [DELTA_W-1:0] reservation;
+    logic signed [1:0]         waiting;
+  } flow_delta_t;
+
+  // Output queue of a flow
+  function automatic logic [EQUEUE_W-1:0] flow_queue(logic [FLOW_W-1:0] flow);
+    flow_queue = EQUEUE_W'(flow >> ADAPTER_W);
+  endfunction
+
+  // Slots of one maximum packet, rounded up
+  function automatic logic [SLOTS_W-1:0] packet_slots(logic [PKT_LEN_W-1:0] max_packet,
+                                                       cell_size_e size);
+    logic [SLOTS_W-1:0]   quarter_cells;
+    logic [PKT_LEN_W+8:0] third;
+    quarter_cells = (SLOTS_W'(max_packet) + SLOTS_W'(63)) >> 6;
+    third = (PKT_LEN_W + 9)'(quarter_cells + SLOTS_W'(2)) * (PKT_LEN_W + 9)'(171);
+    case (size)
+      CELL_SIZE_192: packet_slots = SLOTS_W'(third >> 9);
+      CELL_SIZE_256: packet_slots = (quarter_cells + SLOTS_W'(3)) >> 2;
+      default:       packet_slots = (quarter_cells + SLOTS_W'(1)) >> 1;
+    endcase
+  endfunction
+
+endpackage

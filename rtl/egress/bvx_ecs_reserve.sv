@@ -1,0 +1,104 @@
+// Credit scheduler reservation and throttling
+
+module bvx_ecs_reserve
+  import bvx_pkg::*;
+  import bvx_ecs_pkg::*;
+(
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+  input  config_t                              cfg,
+
+  // Buffer occupancy in slots
+  input  logic [NUM_EQUEUES-1:0][ECOUNT_W-1:0] queue_slots,
+  input  logic [ECOUNT_W-1:0]                  total_slots,
+
+  // Changes from the flow table banks
+  input  logic [FLOW_BANKS-1:0]                delta_valid,
+  input  flow_delta_t [FLOW_BANKS-1:0]         delta,
+
+  // Room and throttling
+  output logic signed [DELTA_W:0]              buffer_room,
+  output logic signed [DELTA_W:0]              open_room,
+  output logic                                 flows_waiting,
+  output logic [NUM_EQUEUES-1:0]               queue_open,
+  output logic                                 slow,
+  output logic                                 stop
+);
+
+  localparam int unsigned SUM_W = DELTA_W + 1;
+
+  logic [SLOTS_W-1:0]                  reserved_total;
+  logic [NUM_EQUEUES-1:0][SLOTS_W-1:0] reserved_queue;
+  logic [WAITING_W-1:0]                waiting;
+  logic [SLOTS_W-1:0]                  committed;
+  logic [SLOTS_W-1:0]                  reserved_next;
+  logic [WAITING_W-1:0]                waiting_next;
+  logic [SLOTS_W-1:0]                  pending;
+
+  // Sum the bank changes
+  always_comb begin
+    reserved_next = reserved_total;
+    waiting_next  = waiting;
+    pending       = '0;
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      if (delta_valid[bank]) begin
+        reserved_next = reserved_next + SLOTS_W'(delta[bank].reservation);
+        waiting_next  = waiting_next + WAITING_W'(delta[bank].waiting);
+        if (delta[bank].reservation > 0) pending = pending + SLOTS_W'(delta[bank].reservation);
+      end
+    end
+  end
+
+  // Keep the totals
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_total <= '0;
+      waiting        <= '0;
+      committed      <= '0;
+    end else begin
+      reserved_total <= reserved_next;
+      waiting        <= waiting_next;
+      committed      <= SLOTS_W'(total_slots) + reserved_next;
+    end
+  end
+
+  // Keep the per-queue reservations
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_queue <= '0;
+    end else begin
+      for (int index = 0; index < NUM_EQUEUES; index++) begin
+        logic [SLOTS_W-1:0] sum;
+        sum = reserved_queue[index];
+        for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+          if (delta_valid[bank] && (delta[bank].out_queue == EQUEUE_W'(index))) begin
+            sum = sum + SLOTS_W'(delta[bank].reservation);
+          end
+        end
+        reserved_queue[index] <= sum;
+      end
+    end
+  end
+
+  // Compare queues with their threshold
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_open <= '0;
+    end else begin
+      for (int index = 0; index < NUM_EQUEUES; index++) begin
+        queue_open[index] <= (SUM_W'(queue_slots[index]) + SUM_W'(reserved_queue[index]))
+                           < SUM_W'(cfg.ecs_queue_threshold);
+      end
+    end
+  end
+
+  // Leave room for the change still being added
+  assign buffer_room = $signed(SUM_W'(EGR_SLOTS)) - $signed(SUM_W'(committed)) - $signed(SUM_W'(pending));
+  assign open_room = $signed(SUM_W'(cfg.ecs_stop_threshold)) - $signed(SUM_W'(committed))
+                   - $signed(SUM_W'(pending));
+
+  assign flows_waiting = (waiting != '0);
+  assign slow          = committed >= SLOTS_W'(cfg.ecs_slow_threshold);
+  assign stop          = committed >= SLOTS_W'(cfg.ecs_stop_threshold);
+
+endmodule

@@ -1,0 +1,358 @@
+// Credit scheduler active lists and hierarchy
+
+module bvx_ecs_sched
+  import bvx_pkg::*;
+  import bvx_ecs_pkg::*;
+(
+  input  logic                          clk,
+  input  logic                          rst_n,
+
+  // Settings
+  input  logic [NUM_LANES-1:0]          port_strict,
+  input  logic [NUM_LANES*12-1:0]       port_quantum,
+  input  logic [NUM_CLASSES-1:0]        class_strict,
+  input  logic [NUM_CLASSES*12-1:0]     class_quantum,
+  input  logic [CREDIT_W-1:0]           credit,
+
+  // Throttling
+  input  logic                          enable,
+  input  logic                          slow,
+  input  logic [NUM_EQUEUES-1:0]        queue_open,
+
+  // Grant attempt toward the flow table
+  output logic                          request_valid,
+  input  logic                          request_ready,
+  output logic [FLOW_W-1:0]             request_flow,
+
+  // Outcome of an attempt
+  input  logic                          result_valid,
+  input  list_result_t                  result,
+
+  // Flow that became active
+  input  logic                          append_valid,
+  output logic                          append_ready,
+  input  logic [FLOW_W-1:0]             append_flow
+);
+
+  localparam int unsigned COUNT_W = ADAPTER_W + 1;
+  localparam int unsigned SLOW_GAP = 3;
+  localparam int unsigned RETRY_W = 8;
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
+  // Lowest set bit at or after a start index, cyclically
+  function automatic logic [LANE_W:0] pick_after(logic [NUM_CLASSES-1:0] request, logic [CLASS_W-1:0] last);
+    logic [2*NUM_CLASSES-1:0] doubled;
+    pick_after = '0;
+    doubled = {request, request} >> (last + 1'b1);
+    for (int index = 2 * NUM_CLASSES - 1; index >= 0; index--) begin
+      if (doubled[index]) pick_after = {1'b1, CLASS_W'(index + int'(last) + 1)};
+    end
+  endfunction
+
+  // Highest set bit
+  function automatic logic [LANE_W:0] pick_highest(logic [NUM_CLASSES-1:0] request);
+    pick_highest = '0;
+    for (int index = 0; index < NUM_CLASSES; index++) begin
+      if (request[index]) pick_highest = {1'b1, CLASS_W'(index)};
+    end
+  endfunction
+
+  // List state per output queue
+  logic [NUM_EQUEUES-1:0][ADAPTER_W-1:0] head;
+  logic [NUM_EQUEUES-1:0][ADAPTER_W-1:0] tail;
+  logic [NUM_EQUEUES-1:0][ADAPTER_W-1:0] head_next;
+  logic [NUM_EQUEUES-1:0][COUNT_W-1:0]   count;
+  logic [NUM_EQUEUES-1:0]                busy;
+  logic [NUM_EQUEUES-1:0][COUNT_W-1:0]   misses;
+  logic [NUM_EQUEUES-1:0]                stalled;
+  logic [RETRY_W-1:0]                    retry_timer;
+
+  // Next-pointer RAM
+  logic                   next_write;
+  logic [FLOW_W-1:0]      next_write_address;
+  logic [ADAPTER_W-1:0]   next_write_data;
+  logic                   next_read;
+  logic [FLOW_W-1:0]      next_read_address;
+  logic [ADAPTER_W-1:0]   next_read_data;
+
+  bvx_ram_1r1w #(
+      .DEPTH(NUM_FLOWS),
+      .WIDTH(ADAPTER_W),
+      .READ_LATENCY(1)
+  ) u_next (
+      .clk(clk),
+      .write(next_write),
+      .write_address(next_write_address),
+      .write_data(next_write_data),
+      .read(next_read),
+      .read_address(next_read_address),
+      .read_data(next_read_data)
+  );
+
+  // Decode the result and the append
+  logic [EQUEUE_W-1:0]  result_queue;
+  logic [ADAPTER_W-1:0] append_source;
+  logic [EQUEUE_W-1:0]  append_queue;
+  logic                 rotate;
+  logic                 append;
+
+  assign result_queue  = flow_queue(result.flow);
+  assign append_queue  = flow_queue(append_flow);
+  assign append_source = append_flow[ADAPTER_W-1:0];
+  assign rotate        = result_valid && (result.action == LIST_ROTATE) && (count[result_queue] > 1);
+  assign append_ready  = !rotate && !(result_valid && (result_queue == append_queue));
+  assign append        = append_valid && append_ready;
+
+  // Write a next pointer for a rotation or an append
+  always_comb begin
+    next_write         = 1'b0;
+    next_write_address = '0;
+    next_write_data    = '0;
+    if (rotate) begin
+      next_write         = 1'b1;
+      next_write_address = {result_queue, tail[result_queue]};
+      next_write_data    = head[result_queue];
+    end else if (append && (count[append_queue] != '0)) begin
+      next_write         = 1'b1;
+      next_write_address = {append_queue, tail[append_queue]};
+      next_write_data    = append_source;
+    end
+  end
+
+  // Readiness of each list
+  logic [NUM_EQUEUES-1:0] has_work;
+  logic [NUM_EQUEUES-1:0] ready;
+
+  always_comb begin
+    for (int index = 0; index < NUM_EQUEUES; index++) begin
+      has_work[index] = (count[index] != '0) && queue_open[index] && !stalled[index];
+      ready[index]    = has_work[index] && !busy[index];
+    end
+  end
+
+  // Class level: strict first, then deficit round robin
+  deficit_t [NUM_EQUEUES-1:0] class_deficit;
+  deficit_t [NUM_LANES-1:0]   port_deficit;
+  logic [NUM_LANES-1:0][CLASS_W-1:0] class_last;
+  logic [LANE_W-1:0]                 port_last;
+  logic [NUM_LANES-1:0]              lane_pick_valid;
+  logic [NUM_LANES-1:0][CLASS_W-1:0] lane_pick;
+  logic [NUM_LANES-1:0]              lane_pick_strict;
+  logic [NUM_LANES-1:0]              class_refill;
+  logic [NUM_LANES-1:0]              lane_work;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_pick_valid  <= '0;
+      lane_pick        <= '0;
+      lane_pick_strict <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        logic [NUM_CLASSES-1:0] strict_ready;
+        logic [NUM_CLASSES-1:0] weighted_ready;
+        logic [LANE_W:0]        strict_pick;
+        logic [LANE_W:0]        weighted_pick;
+        for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+          strict_ready[tclass]   = ready[lane*NUM_CLASSES+tclass] && class_strict[tclass];
+          weighted_ready[tclass] = ready[lane*NUM_CLASSES+tclass] && !class_strict[tclass]
+                                 && (class_deficit[lane*NUM_CLASSES+tclass] > 0);
+        end
+        strict_pick   = pick_highest(strict_ready);
+        weighted_pick = pick_after(weighted_ready, class_last[lane]);
+        lane_pick_valid[lane]  <= strict_pick[LANE_W] || weighted_pick[LANE_W];
+        lane_pick_strict[lane] <= strict_pick[LANE_W];
+        lane_pick[lane]        <= strict_pick[LANE_W] ? strict_pick[CLASS_W-1:0] : weighted_pick[CLASS_W-1:0];
+      end
+    end
+  end
+
+  // Port level: strict first, then deficit round robin
+  logic [NUM_LANES-1:0] lane_ready;
+  logic [NUM_LANES-1:0] strict_lanes;
+  logic [NUM_LANES-1:0] weighted_lanes;
+  logic [LANE_W:0]      strict_lane_pick;
+  logic [LANE_W:0]      weighted_lane_pick;
+  logic                 issue_valid;
+  logic [LANE_W-1:0]    issue_lane;
+  logic [EQUEUE_W-1:0]  issue_queue;
+  logic [1:0]           slow_gap;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_ready[lane] = lane_pick_valid[lane] && ready[{LANE_W'(lane), lane_pick[lane]}];
+      strict_lanes[lane]   = lane_ready[lane] && port_strict[lane];
+      weighted_lanes[lane] = lane_ready[lane] && !port_strict[lane] && (port_deficit[lane] > 0);
+    end
+  end
+
+  assign strict_lane_pick   = pick_highest(strict_lanes);
+  assign weighted_lane_pick = pick_after(weighted_lanes, port_last);
+  assign issue_lane         = strict_lane_pick[LANE_W] ? strict_lane_pick[LANE_W-1:0]
+                                                       : weighted_lane_pick[LANE_W-1:0];
+  assign issue_queue        = {issue_lane, lane_pick[issue_lane]};
+  assign issue_valid        = (strict_lane_pick[LANE_W] || weighted_lane_pick[LANE_W]) && enable
+                            && (!slow || (slow_gap == 2'(SLOW_GAP)));
+
+  assign request_valid = issue_valid;
+  assign request_flow  = {issue_queue, head[issue_queue]};
+
+  // Fetch the successor of an issued head
+  logic                issued;
+  logic                fetch_valid;
+  logic                fetch_use;
+  logic [EQUEUE_W-1:0] fetch_queue;
+
+  assign issued            = request_valid && request_ready;
+  assign next_read         = issued;
+  assign next_read_address = request_flow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid <= 1'b0;
+      fetch_use   <= 1'b0;
+      fetch_queue <= '0;
+      slow_gap    <= '0;
+    end else begin
+      fetch_valid <= issued;
+      fetch_use   <= issued && (count[issue_queue] > 1);
+      fetch_queue <= issue_queue;
+      if (issued) slow_gap <= '0;
+      else if (slow_gap != 2'(SLOW_GAP)) slow_gap <= slow_gap + 1'b1;
+    end
+  end
+
+  // Set a list aside once every flow in it has been refused in turn, so that a strict list
+  // whose flows wait for their reservation cannot hold back the children below it
+  logic result_missed;
+
+  assign result_missed = result_valid && !result.granted && (result.action == LIST_ROTATE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      misses      <= '0;
+      stalled     <= '0;
+      retry_timer <= '0;
+    end else begin
+      retry_timer <= retry_timer + 1'b1;
+      if (retry_timer == '1) stalled <= '0;
+      if (result_valid && result.granted) begin
+        misses[result_queue] <= '0;
+      end else if (result_missed) begin
+        if (misses[result_queue] + 1'b1 >= count[result_queue]) begin
+          misses[result_queue]  <= '0;
+          stalled[result_queue] <= 1'b1;
+        end else begin
+          misses[result_queue] <= misses[result_queue] + 1'b1;
+        end
+      end
+      if (append) stalled[append_queue] <= 1'b0;
+    end
+  end
+
+  // Update the lists
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head      <= '0;
+      tail      <= '0;
+      head_next <= '0;
+      count     <= '0;
+      busy      <= '0;
+    end else begin
+      if (fetch_valid && fetch_use) head_next[fetch_queue] <= next_read_data;
+      if (issued) busy[issue_queue] <= 1'b1;
+      if (result_valid) begin
+        busy[result_queue] <= 1'b0;
+        if (result.action == LIST_REMOVE) begin
+          head[result_queue]  <= head_next[result_queue];
+          count[result_queue] <= count[result_queue] - 1'b1;
+        end else if (rotate) begin
+          head[result_queue] <= head_next[result_queue];
+          tail[result_queue] <= head[result_queue];
+        end
+      end
+      if (append) begin
+        tail[append_queue]  <= append_source;
+        count[append_queue] <= count[append_queue] + 1'b1;
+        if (count[append_queue] == '0) head[append_queue] <= append_source;
+        if (count[append_queue] == COUNT_W'(1)) head_next[append_queue] <= append_source;
+      end
+    end
+  end
+
+  // Refill deficits when every weighted child with work has spent its own
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      logic any_positive;
+      logic any_work;
+      any_positive = 1'b0;
+      any_work     = 1'b0;
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+        if (has_work[lane*NUM_CLASSES+tclass]) any_work = 1'b1;
+        if (has_work[lane*NUM_CLASSES+tclass] && !class_strict[tclass]
+            && (class_deficit[lane*NUM_CLASSES+tclass] > 0)) begin
+          any_positive = 1'b1;
+        end
+      end
+      class_refill[lane] = !any_positive;
+      lane_work[lane]    = any_work;
+    end
+  end
+
+  logic port_refill;
+
+  always_comb begin
+    port_refill = 1'b1;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lane_work[lane] && !port_strict[lane] && (port_deficit[lane] > 0)) port_refill = 1'b0;
+    end
+  end
+
+  // Charge and refill deficits
+  logic [LANE_W-1:0] result_lane;
+
+  assign result_lane = result_queue[EQUEUE_W-1:CLASS_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      class_deficit <= '0;
+      port_deficit  <= '0;
+      class_last    <= '0;
+      port_last     <= '0;
+    end else begin
+      for (int index = 0; index < NUM_EQUEUES; index++) begin
+        deficit_t next_deficit;
+        logic [CLASS_W-1:0] tclass;
+        tclass = CLASS_W'(index % NUM_CLASSES);
+        next_deficit = class_deficit[index];
+        if (!has_work[index] || class_strict[tclass]) begin
+          next_deficit = '0;
+        end else if (class_refill[index/NUM_CLASSES]) begin
+          next_deficit = next_deficit + deficit_t'(class_quantum[12*tclass+:12]);
+        end
+        if (result_valid && result.charged && (result_queue == EQUEUE_W'(index))) begin
+          next_deficit = next_deficit - deficit_t'(credit);
+        end
+        class_deficit[index] <= next_deficit;
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        deficit_t next_deficit;
+        next_deficit = port_deficit[lane];
+        if (!lane_work[lane] || port_strict[lane]) begin
+          next_deficit = '0;
+        end else if (port_refill) begin
+          next_deficit = next_deficit + deficit_t'(port_quantum[12*lane+:12]);
+        end
+        if (result_valid && result.charged && (result_lane == LANE_W'(lane))) begin
+          next_deficit = next_deficit - deficit_t'(credit);
+        end
+        port_deficit[lane] <= next_deficit;
+      end
+      if (issued) begin
+        port_last <= issue_lane;
+        if (!lane_pick_strict[issue_lane]) class_last[issue_lane] <= lane_pick[issue_lane];
+      end
+    end
+  end
+
+endmodule
