@@ -44,8 +44,10 @@ behave as follows.
      - ``irq`` is low.
 
 Every register returns to its reset value, every counter to zero, and all traffic held
-in the block is lost. A reset of this adapter while its peers keep running is seen by
-the peers through the restart procedure of the credit protocol document.
+in the block is lost. The restart handshake of the credit protocol document is not built
+in this release, so after a reset of one adapter you must also clear the state that its
+peers hold for it: in practice, reset the peers or stop all traffic to and from the
+adapter until its peers have been reset.
 
 Ports
 -----
@@ -209,7 +211,7 @@ register as a tree of seven split bits.
        it, 1 for pairs 0 and 1 and 2 for pairs 2 and 3, is set).
 
 For example ``BREAKOUT`` = 0x00 is 1x400G, 0x01 is 2x200G, 0x07 is 4x100G, 0x7f is
-8x50G, and 0x03 gives one 200G port (lane 0), one 100G port (lane 4) and one 100G port
+8x50G, and 0x05 gives one 200G port (lane 0), one 100G port (lane 4) and one 100G port
 (lane 6). A port carries traffic only while its first lane is set in ``LANE_ENABLE``.
 
 Host receive
@@ -252,7 +254,10 @@ A packet is accepted for transport when its length is 64 to 9,216 bytes and no m
 than ``MAX_PACKET``, its port-map entry is valid, its class is below ``NUM_CLASSES``,
 its ``hrx_tkeep`` follows the rule above and its error flag is clear. Any other packet is
 dropped whole and counted by reason, and a packet that finds no free cell slot is
-dropped and counted as a buffer drop. ``hrx_tready`` is low only during reset and
+dropped and counted as a buffer drop. A packet with several faults is counted once,
+under the first of length, port, class, group, error and buffer. Packets offered right
+after initialization see the reset values, so with ``LANE_ENABLE`` still zero they are
+taken, counted in ``HRX_PACKETS`` and dropped as port faults. ``hrx_tready`` is low only during reset and
 initialization and while the buffer manager cannot take the beat. A new packet can
 start in every cycle.
 
@@ -290,7 +295,8 @@ Pause
 ~~~~~
 
 Bit ``8 x lane + class`` of ``pause_in`` stops the port whose first lane is ``lane``
-from starting packets of that class. A packet already started finishes. Bit
+from starting packets of that class. A packet already started finishes, and a packet
+can still start up to 8 cycles after the bit rises. Bit
 ``8 x lane + class`` of ``pause_out`` asks the packet processor to stop sending that
 class on the port whose first lane is ``lane``. In this release ``pause_out`` stays low.
 
@@ -456,16 +462,24 @@ Link flow control
 
 Every header carries ``xoff``. When the adapter sets it, the plane must stop sending
 data cells on that link within 64 beats of the header's trailer, and may keep sending
-control, idle and reachability cells. When the plane sets it, the adapter sends no new
-data cell on that link until a header arrives with ``xoff`` clear, and keeps sending
-control and idle cells.
+control, idle and reachability cells. When the plane sets it, the adapter
+starts no data cell on that link later than 8 cycles after the beat that carried the
+header, until a header arrives with ``xoff`` clear. A data cell already started
+finishes, and control and idle cells keep flowing. The adapter acts on the ``xoff`` of
+every header whose HEC is good.
 
 Cell acceptance
 ~~~~~~~~~~~~~~~
 
 A received cell is used when its HEC and CRC are good, its type is known and, for
 unicast and control cells, ``dst_adapter`` equals ``ADAPTER_ID``. Every other cell is
-dropped and counted on its link.
+dropped and counted on its link. ``LINK_ENABLE`` governs the transmit side only, so
+cells received on a disabled link or plane are used like any other.
+
+A plane is expected to send a reachability cell on each of its links at least once
+every ``HLT_REACH_TIMEOUT`` cycles and right after block lock returns. A link comes
+into service, at bring-up as after a fault, once it has held block lock for
+``HLT_RETURN_HOLD`` cycles and has received a reachability cell since lock returned.
 
 Registers
 ---------
