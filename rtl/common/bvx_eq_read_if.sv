@@ -8,28 +8,28 @@ interface bvx_eq_read_if
 );
 
   // Queues holding a whole packet
-  logic [NUM_EQUEUES-1:0]            nonempty;
+  logic           [NUM_EQUEUES-1:0]              nonempty;
 
   // Head packet of one queue, answered in the next cycle
-  logic                              pop_valid;
-  logic [EQUEUE_W-1:0]               pop_queue;
-  logic                              packet_valid;
-  egress_packet_t                    packet;
+  logic                                          pop_valid;
+  logic           [   EQUEUE_W-1:0]              pop_queue;
+  logic                                          packet_valid;
+  egress_packet_t                                packet;
 
   // Next-pointer reads, answered in the next cycle
-  logic                              next_read;
-  logic [ESLOT_W-1:0]                next_slot;
-  logic [ESLOT_W-1:0]                next_data;
+  logic                                          next_read;
+  logic           [    ESLOT_W-1:0]              next_slot;
+  logic           [    ESLOT_W-1:0]              next_data;
 
   // Bank reads of one host beat, answered two cycles later
-  logic [NUM_BANKS-1:0]              bank_read;
-  logic [NUM_BANKS-1:0][ESLOT_W-1:0] bank_slot;
-  logic [NUM_BANKS-1:0][BANK_W-1:0]  bank_data;
+  logic           [  NUM_BANKS-1:0]              bank_read;
+  logic           [  NUM_BANKS-1:0][ESLOT_W-1:0] bank_slot;
+  logic           [  NUM_BANKS-1:0][ BANK_W-1:0] bank_data;
 
   // Slot release after the last read
-  logic                              free_valid;
-  logic [ESLOT_W-1:0]                free_slot;
-  logic [EQUEUE_W-1:0]               free_queue;
+  logic                                          free_valid;
+  logic           [    ESLOT_W-1:0]              free_slot;
+  logic           [   EQUEUE_W-1:0]              free_queue;
 
   modport queues(
       output nonempty,

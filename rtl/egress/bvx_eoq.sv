@@ -4,52 +4,56 @@ module bvx_eoq
   import bvx_pkg::*;
   import bvx_eoq_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  config_t              cfg,
-  bvx_link_rx_if.admission     link_rx[NUM_LINKS],
-  bvx_ecell_if.source          cells,
-  bvx_epacket_if.queues        packets,
-  bvx_egress_status_if.queues  status,
-  bvx_eq_read_if.queues        host,
-  output logic                 init_done,
-  output eoq_events_t          events
+  input  logic                       clk,
+  input  logic                       rst_n,
+  input  config_t                    cfg,
+         bvx_link_rx_if.admission    link_rx  [NUM_LINKS],
+         bvx_ecell_if.source         cells,
+         bvx_epacket_if.queues       packets,
+         bvx_egress_status_if.queues status,
+         bvx_eq_read_if.queues       host,
+  output logic                       init_done,
+  output eoq_events_t                events
 );
 
-  logic [NUM_LINKS-1:0]              link_valid;
-  cell_header_t                      link_header[NUM_LINKS];
-  logic [SLOT_W-1:0]                 link_data[NUM_LINKS];
-  logic [NUM_LINKS-1:0]              link_grant;
-  logic [LINK_ID_W-1:0]              link_index;
-  logic                              link_any;
+  logic         [NUM_LINKS-1:0] link_valid;
+  cell_header_t                 link_header       [NUM_LINKS];
+  logic         [   SLOT_W-1:0] link_data         [NUM_LINKS];
+  logic         [NUM_LINKS-1:0] link_grant;
+  logic         [LINK_ID_W-1:0] link_index;
+  logic                         link_any;
 
-  logic                              list_init_done;
-  logic                              release_init_done;
-  logic                              enable;
-  logic                              free_valid;
-  logic [ESLOT_W-1:0]                free_slot;
-  logic                              admit;
-  cell_header_t                      admit_header;
+  logic                         list_init_done;
+  logic                         release_init_done;
+  logic                         enable;
+  logic                         free_valid;
+  logic         [  ESLOT_W-1:0] free_slot;
+  logic                         admit;
 
-  logic                              write_valid;
-  logic [ESLOT_W-1:0]                write_slot;
-  logic [SLOT_W-1:0]                 write_data;
-  logic                              cell_valid;
-  egress_cell_t                      cell_info;
+  // Routing and check fields of the header end at the link
+  /* verilator lint_off UNUSEDSIGNAL */
+  cell_header_t                 admit_header;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                              release_valid;
-  logic [ESLOT_W-1:0]                release_slot;
-  logic                              enqueue;
-  logic                              stall;
+  logic                         write_valid;
+  logic         [  ESLOT_W-1:0] write_slot;
+  logic         [   SLOT_W-1:0] write_data;
+  logic                         cell_valid;
+  egress_cell_t                 cell_info;
+
+  logic                         release_valid;
+  logic         [  ESLOT_W-1:0] release_slot;
+  logic                         enqueue;
+  logic                         stall;
 
   assign init_done = list_init_done && release_init_done;
   assign enable    = cfg.run && init_done;
 
   // Gather link receive buffers
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
-    assign link_valid[link]       = link_rx[link].cell_valid;
-    assign link_header[link]      = link_rx[link].header;
-    assign link_data[link]        = link_rx[link].data;
+    assign link_valid[link]         = link_rx[link].cell_valid;
+    assign link_header[link]        = link_rx[link].header;
+    assign link_data[link]          = link_rx[link].data;
     assign link_rx[link].cell_ready = admit && link_grant[link];
   end
 
@@ -98,7 +102,7 @@ module bvx_eoq
     if (admit) begin
       write_slot <= free_slot;
       write_data <= link_data[link_index];
-      cell_info  <= '{
+      cell_info <= '{
           slot: free_slot,
           link: link_index,
           src_adapter: admit_header.src_adapter,

@@ -3,35 +3,37 @@
 module bvx_eoq_checker
   import bvx_pkg::*;
 (
-  input logic                   clk,
-  input logic                   rst_n,
-  input logic                   run,
-  input logic                   admit,
-  input logic [ESLOT_W-1:0]     admit_slot,
-  input logic                   release_valid,
-  input logic [ESLOT_W-1:0]     release_slot,
-  input logic [ECOUNT_W-1:0]    total_slots,
-  input logic [NUM_LINKS-1:0]   link_valid,
-  input logic [NUM_LINKS-1:0]   link_ready,
-  input logic                   cell_valid,
-  input logic                   cell_ready,
-  input egress_cell_t           cell_info,
-  input logic                   enqueue,
-  input egress_packet_t         enqueue_packet,
-  input logic                   chain_valid,
-  input logic                   chain_ready,
-  input logic [ESLOT_W-1:0]     chain_head,
-  input logic [CELL_INDEX_W:0]  chain_cells,
-  input logic                   pop,
-  input logic [EQUEUE_W-1:0]    pop_queue,
-  input logic [NUM_EQUEUES-1:0] nonempty,
-  input logic                   popped_valid,
-  input logic                   host_free_valid,
-  input logic [ESLOT_W-1:0]     host_free_slot
+  input logic                           clk,
+  input logic                           rst_n,
+  input logic                           run,
+  input logic                           admit,
+  input logic         [    ESLOT_W-1:0] admit_slot,
+  input logic                           release_valid,
+  input logic         [    ESLOT_W-1:0] release_slot,
+  input logic         [   ECOUNT_W-1:0] total_slots,
+  input logic         [  NUM_LINKS-1:0] link_valid,
+  input logic         [  NUM_LINKS-1:0] link_ready,
+  input logic                           cell_valid,
+  input logic                           cell_ready,
+  input egress_cell_t                   cell_info,
+  input logic                           enqueue,
+  input logic         [    ESLOT_W-1:0] enqueue_head,
+  input logic         [    ESLOT_W-1:0] enqueue_tail,
+  input logic         [ CELL_INDEX_W:0] enqueue_cells,
+  input logic                           chain_valid,
+  input logic                           chain_ready,
+  input logic         [    ESLOT_W-1:0] chain_head,
+  input logic         [ CELL_INDEX_W:0] chain_cells,
+  input logic                           pop,
+  input logic         [   EQUEUE_W-1:0] pop_queue,
+  input logic         [NUM_EQUEUES-1:0] nonempty,
+  input logic                           popped_valid,
+  input logic                           host_free_valid,
+  input logic         [    ESLOT_W-1:0] host_free_slot
 );
 
   logic [EGR_SLOTS-1:0] allocated;
-  logic [ECOUNT_W-1:0]  allocated_count;
+  logic [ ECOUNT_W-1:0] allocated_count;
 
   // Shadow of allocated slots
   always_ff @(posedge clk) begin
@@ -73,7 +75,7 @@ module bvx_eoq_checker
 
   a_enqueue_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enqueue |-> allocated[enqueue_packet.head] && allocated[enqueue_packet.tail] && (enqueue_packet.cells != '0));
+      enqueue |-> allocated[enqueue_head] && allocated[enqueue_tail] && (enqueue_cells != '0));
 
   // Admission only while running and only from offering links
   a_admit_running :
@@ -109,29 +111,31 @@ module bvx_eoq_checker
 endmodule
 
 bind bvx_eoq bvx_eoq_checker u_eoq_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .run(cfg.run),
-    .admit(admit),
-    .admit_slot(free_slot),
-    .release_valid(release_valid),
-    .release_slot(release_slot),
-    .total_slots(status.total_slots),
-    .link_valid(link_valid),
-    .link_ready(link_grant & {NUM_LINKS{admit}}),
-    .cell_valid(cell_valid),
-    .cell_ready(cells.ready),
-    .cell_info(cell_info),
-    .enqueue(enqueue),
-    .enqueue_packet(packets.packet),
-    .chain_valid(packets.free_valid),
-    .chain_ready(packets.free_ready),
-    .chain_head(packets.free_head),
-    .chain_cells(packets.free_cells),
-    .pop(host.pop_valid),
-    .pop_queue(host.pop_queue),
-    .nonempty(host.nonempty),
-    .popped_valid(host.packet_valid),
-    .host_free_valid(host.free_valid),
-    .host_free_slot(host.free_slot)
+  .clk(clk),
+  .rst_n(rst_n),
+  .run(cfg.run),
+  .admit(admit),
+  .admit_slot(free_slot),
+  .release_valid(release_valid),
+  .release_slot(release_slot),
+  .total_slots(status.total_slots),
+  .link_valid(link_valid),
+  .link_ready(link_grant & {NUM_LINKS{admit}}),
+  .cell_valid(cell_valid),
+  .cell_ready(cells.ready),
+  .cell_info(cell_info),
+  .enqueue(enqueue),
+  .enqueue_head(packets.packet.head),
+  .enqueue_tail(packets.packet.tail),
+  .enqueue_cells(packets.packet.cells),
+  .chain_valid(packets.free_valid),
+  .chain_ready(packets.free_ready),
+  .chain_head(packets.free_head),
+  .chain_cells(packets.free_cells),
+  .pop(host.pop_valid),
+  .pop_queue(host.pop_queue),
+  .nonempty(host.nonempty),
+  .popped_valid(host.packet_valid),
+  .host_free_valid(host.free_valid),
+  .host_free_slot(host.free_slot)
 );

@@ -3,31 +3,36 @@
 module bvx_eoq_free_list
   import bvx_pkg::*;
 (
-  input  logic                clk,
-  input  logic                rst_n,
-  output logic                init_done,
-  input  logic                push,
-  input  logic [ESLOT_W-1:0]  push_slot,
-  output logic                head_valid,
-  output logic [ESLOT_W-1:0]  head_slot,
-  input  logic                pop
+  input  logic               clk,
+  input  logic               rst_n,
+  output logic               init_done,
+  input  logic               push,
+  input  logic [ESLOT_W-1:0] push_slot,
+  output logic               head_valid,
+  output logic [ESLOT_W-1:0] head_slot,
+  input  logic               pop
 );
 
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
 
   logic                        init_active;
-  logic [ESLOT_W-1:0]          init_index;
-  logic [ESLOT_W-1:0]          write_pointer;
-  logic [ESLOT_W-1:0]          read_pointer;
-  logic [ECOUNT_W-1:0]         stored;
+  logic [         ESLOT_W-1:0] init_index;
+  logic [         ESLOT_W-1:0] write_pointer;
+  logic [         ESLOT_W-1:0] read_pointer;
+  logic [        ECOUNT_W-1:0] stored;
   logic                        ram_write;
-  logic [ESLOT_W-1:0]          ram_write_address;
-  logic [ESLOT_W-1:0]          ram_write_data;
+  logic [         ESLOT_W-1:0] ram_write_address;
+  logic [         ESLOT_W-1:0] ram_write_data;
   logic                        ram_read;
-  logic [ESLOT_W-1:0]          ram_read_data;
+  logic [         ESLOT_W-1:0] ram_read_data;
   logic                        read_pending;
   logic [PREFETCH_COUNT_W-1:0] prefetch_count;
+
+  // Prefetch room is granted by the read credit instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        prefetch_room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Fill with every slot after reset
   always_ff @(posedge clk) begin
@@ -45,13 +50,13 @@ module bvx_eoq_free_list
   end
 
   // Write freed slots at the tail
-  assign ram_write         = init_active || push;
+  assign ram_write = init_active || push;
   assign ram_write_address = init_active ? init_index : write_pointer;
-  assign ram_write_data    = init_active ? init_index : push_slot;
+  assign ram_write_data = init_active ? init_index : push_slot;
 
   // Read ahead into the prefetch FIFO
   assign ram_read = !init_active && (stored != '0) &&
-      (PREFETCH_COUNT_W'(prefetch_count) + PREFETCH_COUNT_W'(read_pending) < PREFETCH_COUNT_W'(PREFETCH_DEPTH));
+      (prefetch_count + PREFETCH_COUNT_W'(read_pending) < PREFETCH_COUNT_W'(PREFETCH_DEPTH));
 
   bvx_ram_1r1w #(
     .DEPTH(EGR_SLOTS),
@@ -93,7 +98,7 @@ module bvx_eoq_free_list
     .clk(clk),
     .rst_n(rst_n),
     .in_valid(read_pending),
-    .in_ready(),
+    .in_ready(prefetch_room),
     .in_data(ram_read_data),
     .out_valid(head_valid),
     .out_ready(pop),

@@ -12,7 +12,7 @@ module bvx_eoq_free_list_checker
   input logic                pop,
   input logic                head_valid,
   input logic [ECOUNT_W-1:0] stored,
-  input logic [2:0]          prefetch_count,
+  input logic [         2:0] prefetch_count,
   input logic                read_pending
 );
 
@@ -40,15 +40,15 @@ module bvx_eoq_free_list_checker
 endmodule
 
 bind bvx_eoq_free_list bvx_eoq_free_list_checker #(
-    .PREFETCH_DEPTH(PREFETCH_DEPTH)
+  .PREFETCH_DEPTH(PREFETCH_DEPTH)
 ) u_free_list_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .init_active(init_active),
-    .push(push),
-    .pop(pop),
-    .head_valid(head_valid),
-    .stored(stored),
-    .prefetch_count(prefetch_count),
-    .read_pending(read_pending)
+  .clk(clk),
+  .rst_n(rst_n),
+  .init_active(init_active),
+  .push(push),
+  .pop(pop),
+  .head_valid(head_valid),
+  .stored(stored),
+  .prefetch_count(prefetch_count),
+  .read_pending(read_pending)
 );

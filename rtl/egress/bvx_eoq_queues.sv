@@ -3,78 +3,78 @@
 module bvx_eoq_queues
   import bvx_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Whole packet from reassembly
-  input  logic                                 enqueue,
-  input  egress_packet_t                       enqueue_packet,
+  input logic           enqueue,
+  input egress_packet_t enqueue_packet,
 
   // Head packet toward the port scheduler
-  input  logic                                 pop,
-  input  logic [EQUEUE_W-1:0]                  pop_queue,
-  output logic                                 popped_valid,
-  output egress_packet_t                       popped_packet,
-  output logic [NUM_EQUEUES-1:0]               nonempty,
+  input  logic                             pop,
+  input  logic           [   EQUEUE_W-1:0] pop_queue,
+  output logic                             popped_valid,
+  output egress_packet_t                   popped_packet,
+  output logic           [NUM_EQUEUES-1:0] nonempty,
 
   // Slots released from a queue by the host side
   input  logic                                 slot_free,
-  input  logic [EQUEUE_W-1:0]                  slot_free_queue,
+  input  logic [   EQUEUE_W-1:0]               slot_free_queue,
   output logic [NUM_EQUEUES-1:0][ECOUNT_W-1:0] queue_slots
 );
 
   typedef struct packed {
-    logic [ESLOT_W-1:0]      tail;
-    logic [CELL_INDEX_W:0]   cells;
-    logic [PKT_LEN_W-1:0]    bytes;
-    logic [ADAPTER_W-1:0]    src_adapter;
-    logic [LANE_W-1:0]       dst_lane;
-    logic [CLASS_W-1:0]      tclass;
-    logic                    multicast;
-    logic [MCGROUP_W-1:0]    mc_group;
+    logic [ESLOT_W-1:0]    tail;
+    logic [CELL_INDEX_W:0] cells;
+    logic [PKT_LEN_W-1:0]  bytes;
+    logic [ADAPTER_W-1:0]  src_adapter;
+    logic [LANE_W-1:0]     dst_lane;
+    logic [CLASS_W-1:0]    tclass;
+    logic                  multicast;
+    logic [MCGROUP_W-1:0]  mc_group;
   } descriptor_t;
 
   localparam int unsigned DESCRIPTOR_W = $bits(descriptor_t);
 
-  logic [NUM_EQUEUES-1:0][ESLOT_W-1:0]  head;
-  logic [NUM_EQUEUES-1:0][ESLOT_W-1:0]  tail;
-  logic [NUM_EQUEUES-1:0][ECOUNT_W-1:0] packets;
+  logic        [NUM_EQUEUES-1:0][ ESLOT_W-1:0] head;
+  logic        [NUM_EQUEUES-1:0][ ESLOT_W-1:0] tail;
+  logic        [NUM_EQUEUES-1:0][ECOUNT_W-1:0] packets;
 
-  logic [EQUEUE_W-1:0]  enqueue_queue;
-  logic                 enqueue_append;
-  descriptor_t          enqueue_descriptor;
-  logic [ESLOT_W-1:0]   pop_slot;
-  logic                 pop_follows;
-  logic                 pop_forward;
-  descriptor_t          read_descriptor;
-  logic [ESLOT_W-1:0]   read_next;
+  logic        [   EQUEUE_W-1:0]               enqueue_queue;
+  logic                                        enqueue_append;
+  descriptor_t                                 enqueue_descriptor;
+  logic        [    ESLOT_W-1:0]               pop_slot;
+  logic                                        pop_follows;
+  logic                                        pop_forward;
+  descriptor_t                                 read_descriptor;
+  logic        [    ESLOT_W-1:0]               read_next;
 
-  logic                 stage_valid;
-  logic [EQUEUE_W-1:0]  stage_queue;
-  logic [ESLOT_W-1:0]   stage_slot;
-  logic                 stage_last;
-  logic                 stage_forward;
-  logic [ESLOT_W-1:0]   stage_forward_slot;
-  logic [ESLOT_W-1:0]   stage_next;
+  logic                                        stage_valid;
+  logic        [   EQUEUE_W-1:0]               stage_queue;
+  logic        [    ESLOT_W-1:0]               stage_slot;
+  logic                                        stage_last;
+  logic                                        stage_forward;
+  logic        [    ESLOT_W-1:0]               stage_forward_slot;
+  logic        [    ESLOT_W-1:0]               stage_next;
 
   // Append behind the tail unless the queue is empty
-  assign enqueue_queue  = {enqueue_packet.dst_lane, enqueue_packet.tclass};
+  assign enqueue_queue = {enqueue_packet.dst_lane, enqueue_packet.tclass};
   assign enqueue_append = enqueue && (packets[enqueue_queue] != '0);
 
   assign enqueue_descriptor = '{
-      tail: enqueue_packet.tail,
-      cells: enqueue_packet.cells,
-      bytes: enqueue_packet.bytes,
-      src_adapter: enqueue_packet.src_adapter,
-      dst_lane: enqueue_packet.dst_lane,
-      tclass: enqueue_packet.tclass,
-      multicast: enqueue_packet.multicast,
-      mc_group: enqueue_packet.mc_group
-  };
+          tail: enqueue_packet.tail,
+          cells: enqueue_packet.cells,
+          bytes: enqueue_packet.bytes,
+          src_adapter: enqueue_packet.src_adapter,
+          dst_lane: enqueue_packet.dst_lane,
+          tclass: enqueue_packet.tclass,
+          multicast: enqueue_packet.multicast,
+          mc_group: enqueue_packet.mc_group
+      };
 
   // Head of the popped queue, taken from the pop before when it was the same queue
   assign pop_follows = stage_valid && !stage_last && (stage_queue == pop_queue);
-  assign pop_slot    = pop_follows ? stage_next : head[pop_queue];
+  assign pop_slot = pop_follows ? stage_next : head[pop_queue];
 
   // Catch an append behind the packet being popped, since the RAM returns old data
   assign pop_forward = enqueue_append && (enqueue_queue == pop_queue) && (tail[pop_queue] == pop_slot);
@@ -126,51 +126,51 @@ module bvx_eoq_queues
     end
   end
 
-  assign stage_next   = stage_forward ? stage_forward_slot : read_next;
+  assign stage_next = stage_forward ? stage_forward_slot : read_next;
   assign popped_valid = stage_valid;
 
   assign popped_packet = '{
-      head: stage_slot,
-      tail: read_descriptor.tail,
-      cells: read_descriptor.cells,
-      bytes: read_descriptor.bytes,
-      src_adapter: read_descriptor.src_adapter,
-      dst_lane: read_descriptor.dst_lane,
-      tclass: read_descriptor.tclass,
-      multicast: read_descriptor.multicast,
-      mc_group: read_descriptor.mc_group
-  };
+          head: stage_slot,
+          tail: read_descriptor.tail,
+          cells: read_descriptor.cells,
+          bytes: read_descriptor.bytes,
+          src_adapter: read_descriptor.src_adapter,
+          dst_lane: read_descriptor.dst_lane,
+          tclass: read_descriptor.tclass,
+          multicast: read_descriptor.multicast,
+          mc_group: read_descriptor.mc_group
+      };
 
   // Queue heads, tails and packet counts
-  for (genvar queue = 0; queue < NUM_EQUEUES; queue++) begin : g_queue
+  for (genvar index = 0; index < NUM_EQUEUES; index++) begin : g_queue
     logic queue_enqueue;
     logic queue_pop;
     logic queue_free;
 
-    assign queue_enqueue = enqueue && (enqueue_queue == EQUEUE_W'(queue));
-    assign queue_pop     = pop && (pop_queue == EQUEUE_W'(queue));
-    assign queue_free    = slot_free && (slot_free_queue == EQUEUE_W'(queue));
+    assign queue_enqueue = enqueue && (enqueue_queue == EQUEUE_W'(index));
+    assign queue_pop     = pop && (pop_queue == EQUEUE_W'(index));
+    assign queue_free    = slot_free && (slot_free_queue == EQUEUE_W'(index));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        head[queue]        <= '0;
-        tail[queue]        <= '0;
-        packets[queue]     <= '0;
-        queue_slots[queue] <= '0;
+        head[index]        <= '0;
+        tail[index]        <= '0;
+        packets[index]     <= '0;
+        queue_slots[index] <= '0;
       end else begin
-        if (queue_enqueue) tail[queue] <= enqueue_packet.head;
-        if (queue_enqueue && (packets[queue] == '0)) begin
-          head[queue] <= enqueue_packet.head;
-        end else if (stage_valid && !stage_last && (stage_queue == EQUEUE_W'(queue))) begin
-          head[queue] <= stage_next;
+        if (queue_enqueue) tail[index] <= enqueue_packet.head;
+        if (queue_enqueue && (packets[index] == '0)) begin
+          head[index] <= enqueue_packet.head;
+        end else if (stage_valid && !stage_last && (stage_queue == EQUEUE_W'(index))) begin
+          head[index] <= stage_next;
         end
-        packets[queue] <= packets[queue] + ECOUNT_W'(queue_enqueue) - ECOUNT_W'(queue_pop);
-        queue_slots[queue] <= queue_slots[queue] + (queue_enqueue ? ECOUNT_W'(enqueue_packet.cells) : '0) -
+        packets[index] <= packets[index] + ECOUNT_W'(queue_enqueue) - ECOUNT_W'(queue_pop);
+        queue_slots[index] <= queue_slots[index] + (queue_enqueue ? ECOUNT_W'(enqueue_packet.cells) : '0) -
             ECOUNT_W'(queue_free);
       end
     end
 
-    assign nonempty[queue] = (packets[queue] != '0);
+    assign nonempty[index] = (packets[index] != '0);
   end
 
 endmodule

@@ -4,63 +4,63 @@ module bvx_eoq_release
   import bvx_pkg::*;
   import bvx_eoq_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic                  enable,
-  output logic                  init_done,
+  input  logic clk,
+  input  logic rst_n,
+  input  logic enable,
+  output logic init_done,
 
   // Chain links, mirrored for the walker
-  input  logic                  link_valid,
-  input  logic [ESLOT_W-1:0]    link_from,
-  input  logic [ESLOT_W-1:0]    link_to,
+  input logic               link_valid,
+  input logic [ESLOT_W-1:0] link_from,
+  input logic [ESLOT_W-1:0] link_to,
 
   // Reference count set at admission
-  input  logic                  reference_write,
-  input  logic [ESLOT_W-1:0]    reference_slot,
-  input  logic [REFCOUNT_W-1:0] reference_count,
+  input logic                  reference_write,
+  input logic [   ESLOT_W-1:0] reference_slot,
+  input logic [REFCOUNT_W-1:0] reference_count,
 
   // One reference dropped by the host side
-  input  logic                  host_free_valid,
-  input  logic [ESLOT_W-1:0]    host_free_slot,
+  input logic               host_free_valid,
+  input logic [ESLOT_W-1:0] host_free_slot,
 
   // Chain dropped by reassembly
   input  logic                  chain_valid,
   output logic                  chain_ready,
-  input  logic [ESLOT_W-1:0]    chain_head,
+  input  logic [   ESLOT_W-1:0] chain_head,
   input  logic [CELL_INDEX_W:0] chain_cells,
 
   // Slot back to the free list
-  output logic                  release_valid,
-  output logic [ESLOT_W-1:0]    release_slot
+  output logic               release_valid,
+  output logic [ESLOT_W-1:0] release_slot
 );
 
-  logic                    init_active;
-  logic [ESLOT_W-1:0]      init_index;
+  logic                  init_active;
+  logic [   ESLOT_W-1:0] init_index;
 
-  logic                    walk_active;
-  logic                    walk_from_ram;
-  logic [ESLOT_W-1:0]      walk_slot;
-  logic [CELL_INDEX_W:0]   walk_left;
-  logic [ESLOT_W-1:0]      walk_current;
-  logic                    walk_step;
-  logic                    walk_read;
-  logic [ESLOT_W-1:0]      next_data;
+  logic                  walk_active;
+  logic                  walk_from_ram;
+  logic [   ESLOT_W-1:0] walk_slot;
+  logic [CELL_INDEX_W:0] walk_left;
+  logic [   ESLOT_W-1:0] walk_current;
+  logic                  walk_step;
+  logic                  walk_read;
+  logic [   ESLOT_W-1:0] next_data;
 
-  logic                    drop_valid;
-  logic [ESLOT_W-1:0]      drop_slot;
-  logic                    count_valid;
-  logic [ESLOT_W-1:0]      count_slot;
-  logic [REFCOUNT_W-1:0]   granted_data;
-  logic [REFCOUNT_W-1:0]   released_data;
-  logic [REFCOUNT_W-1:0]   released_current;
-  logic [REFCOUNT_W-1:0]   released_next;
-  logic                    last_reference;
-  logic                    writeback_valid;
-  logic [ESLOT_W-1:0]      writeback_slot;
-  logic [REFCOUNT_W-1:0]   writeback_value;
-  logic                    released_write;
-  logic [ESLOT_W-1:0]      released_address;
-  logic [REFCOUNT_W-1:0]   released_value;
+  logic                  drop_valid;
+  logic [   ESLOT_W-1:0] drop_slot;
+  logic                  count_valid;
+  logic [   ESLOT_W-1:0] count_slot;
+  logic [REFCOUNT_W-1:0] granted_data;
+  logic [REFCOUNT_W-1:0] released_data;
+  logic [REFCOUNT_W-1:0] released_current;
+  logic [REFCOUNT_W-1:0] released_next;
+  logic                  last_reference;
+  logic                  writeback_valid;
+  logic [   ESLOT_W-1:0] writeback_slot;
+  logic [REFCOUNT_W-1:0] writeback_value;
+  logic                  released_write;
+  logic [   ESLOT_W-1:0] released_address;
+  logic [REFCOUNT_W-1:0] released_value;
 
   // Clear released counts after reset
   always_ff @(posedge clk) begin
@@ -93,7 +93,7 @@ module bvx_eoq_release
   );
 
   // Take a chain while idle
-  assign chain_ready  = enable && !walk_active;
+  assign chain_ready = enable && !walk_active;
   assign walk_current = walk_from_ram ? next_data : walk_slot;
 
   // Step one slot per cycle, yielding to host frees

@@ -4,19 +4,19 @@ module bvx_eps
   import bvx_pkg::*;
   import bvx_eoq_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  config_t               cfg,
-  bvx_eq_read_if.port_scheduler queues,
-  output logic                  tvalid,
-  input  logic                  tready,
-  output logic [HOST_W-1:0]     tdata,
-  output logic [HOST_BYTES-1:0] tkeep,
-  output logic                  tlast,
-  output logic [LANE_W-1:0]     tdest,
-  output logic [HTX_USER_W-1:0] tuser,
-  input  logic [PAUSE_W-1:0]    pause_in,
-  output eps_events_t           events
+  input  logic                                          clk,
+  input  logic                                          rst_n,
+  input  config_t                                       cfg,
+         bvx_eq_read_if.port_scheduler                  queues,
+  output logic                                          tvalid,
+  input  logic                                          tready,
+  output logic                         [    HOST_W-1:0] tdata,
+  output logic                         [HOST_BYTES-1:0] tkeep,
+  output logic                                          tlast,
+  output logic                         [    LANE_W-1:0] tdest,
+  output logic                         [HTX_USER_W-1:0] tuser,
+  input  logic                         [   PAUSE_W-1:0] pause_in,
+  output eps_events_t                                   events
 );
 
   localparam int unsigned OUTPUT_DEPTH = 4;
@@ -42,79 +42,87 @@ module bvx_eps
   } beat_t;
 
   typedef struct packed {
-    logic [EQUEUE_W-1:0] queue;
+    logic [EQUEUE_W-1:0] queue_id;
     logic [ESLOT_W-1:0]  slot;
   } free_t;
 
-  logic [BANK_ID_W-1:0]                last_bank;
-  logic [NUM_LANES-1:0][LANE_W-1:0]    lane_port;
-  logic [NUM_LANES-1:0]                is_port;
+  logic       [        BANK_ID_W-1:0]                last_bank;
+  logic       [        NUM_LANES-1:0][   LANE_W-1:0] lane_port;
+  logic       [        NUM_LANES-1:0]                is_port;
 
   // Per-port signals
-  logic [NUM_LANES-1:0]                select_valid;
-  logic [NUM_LANES-1:0][CLASS_W-1:0]   select_class;
-  logic [NUM_LANES-1:0]                prefetch_ready;
-  logic [NUM_LANES-1:0]                pop_request;
-  logic [NUM_LANES-1:0]                pop_grant;
-  logic [LANE_W-1:0]                   pop_port;
-  logic                                pop_any;
-  logic [LANE_W-1:0]                   response_port;
-  logic [NUM_LANES-1:0]                need;
-  logic [NUM_LANES-1:0][ESLOT_W-1:0]   need_slot;
-  logic [NUM_LANES-1:0]                need_grant;
-  logic [LANE_W-1:0]                   need_port;
-  logic                                need_any;
-  logic [NUM_LANES-1:0]                advance_read;
-  logic [NUM_LANES-1:0][ESLOT_W-1:0]   advance_slot;
-  logic [NUM_LANES-1:0]                start_read;
-  logic [NUM_LANES-1:0][ESLOT_W-1:0]   start_slot;
-  logic [NUM_LANES-1:0]                start_grant;
-  logic [NUM_LANES-1:0]                beat_ready;
-  logic [NUM_LANES-1:0]                beat_allowed;
-  logic [NUM_LANES-1:0]                issue;
-  logic [NUM_LANES-1:0][ESLOT_W-1:0]   first_slot;
-  logic [NUM_LANES-1:0][BANK_ID_W-1:0] first_bank;
-  logic [NUM_LANES-1:0]                second_valid;
-  logic [NUM_LANES-1:0][ESLOT_W-1:0]   second_slot;
-  logic [NUM_LANES-1:0][BANK_ID_W-1:0] second_bank;
-  logic [NUM_LANES-1:0][7:0]           keep_bytes;
-  logic [NUM_LANES-1:0]                last;
-  htx_user_t [NUM_LANES-1:0]           user;
-  logic [NUM_LANES-1:0]                free_first;
-  logic [NUM_LANES-1:0][ESLOT_W-1:0]   free_first_slot;
-  logic [NUM_LANES-1:0]                free_second;
-  logic [NUM_LANES-1:0][ESLOT_W-1:0]   free_second_slot;
-  logic [NUM_LANES-1:0][EQUEUE_W-1:0]  queue;
+  logic       [        NUM_LANES-1:0]                select_valid;
+  logic       [        NUM_LANES-1:0][  CLASS_W-1:0] select_class;
+  logic       [        NUM_LANES-1:0]                prefetch_ready;
+  logic       [        NUM_LANES-1:0]                pop_request;
+  logic       [        NUM_LANES-1:0]                pop_grant;
+  logic       [           LANE_W-1:0]                pop_port;
+  logic                                              pop_any;
+  logic       [           LANE_W-1:0]                response_port;
+  logic       [        NUM_LANES-1:0]                need;
+  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] need_slot;
+  logic       [        NUM_LANES-1:0]                need_grant;
+  logic       [           LANE_W-1:0]                need_port;
+  logic                                              need_any;
+  logic       [        NUM_LANES-1:0]                advance_read;
+  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] advance_slot;
+  logic       [        NUM_LANES-1:0]                start_read;
+  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] start_slot;
+  logic       [        NUM_LANES-1:0]                start_grant;
+  logic       [        NUM_LANES-1:0]                beat_ready;
+  logic       [        NUM_LANES-1:0]                beat_allowed;
+  logic       [        NUM_LANES-1:0]                issue;
+  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] first_slot;
+  logic       [        NUM_LANES-1:0][BANK_ID_W-1:0] first_bank;
+  logic       [        NUM_LANES-1:0]                second_valid;
+  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] second_slot;
+  logic       [        NUM_LANES-1:0][BANK_ID_W-1:0] second_bank;
+  logic       [        NUM_LANES-1:0][          7:0] keep_bytes;
+  logic       [        NUM_LANES-1:0]                last;
+  htx_user_t  [        NUM_LANES-1:0]                user;
+  logic       [        NUM_LANES-1:0]                free_first;
+  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] free_first_slot;
+  logic       [        NUM_LANES-1:0]                free_second;
+  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] free_second_slot;
+  logic       [        NUM_LANES-1:0][ EQUEUE_W-1:0] queue_id;
 
   // Beat selection
-  logic [NUM_LANES-1:0]                lane_request;
-  logic [NUM_LANES-1:0]                lane_grant;
-  logic [LANE_W-1:0]                   lane_winner;
-  logic                                beat_any;
-  logic [LANE_W-1:0]                   beat_port;
-  logic                                output_room;
-  logic                                free_room;
-  logic [OUTPUT_COUNT_W-1:0]           output_count;
-  logic                                output_push;
-  beat_t                               output_beat;
-  beat_t                               head_beat;
-  beat_info_t                          issue_info;
-  beat_info_t                          pipe_info[BANK_READ_LATENCY];
-  logic [BANK_READ_LATENCY-1:0]        pipe_valid;
-  logic [OUTPUT_COUNT_W-1:0]           in_flight;
-  logic [HOST_BYTES-1:0]               issue_keep;
+  logic       [        NUM_LANES-1:0]                lane_request;
+  logic       [           LANE_W-1:0]                lane_winner;
+  logic                                              beat_any;
+  logic       [           LANE_W-1:0]                beat_port;
+  logic                                              output_room;
+  logic                                              free_room;
+  logic       [   OUTPUT_COUNT_W-1:0]                output_count;
+  logic                                              output_push;
+  beat_t                                             output_beat;
+  beat_t                                             head_beat;
+  beat_info_t                                        issue_info;
+  beat_info_t                                        pipe_info         [BANK_READ_LATENCY];
+  logic       [BANK_READ_LATENCY-1:0]                pipe_valid;
+  logic       [   OUTPUT_COUNT_W-1:0]                in_flight;
+  logic       [       HOST_BYTES-1:0]                issue_keep;
+
+  // Grant vectors and FIFO levels that the credits already cover
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [        NUM_LANES-1:0]                lane_grant;
+  logic       [        NUM_LANES-1:0]                need_grant_vector;
+  logic                                              output_accept;
+  logic       [                  2:0]                first_free_count;
+  logic       [                  2:0]                second_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Free FIFOs
-  logic                                first_free_ready;
-  logic                                second_free_ready;
-  logic                                first_free_valid;
-  logic                                second_free_valid;
-  free_t                               first_free_head;
-  free_t                               second_free_head;
+  logic                                              first_free_ready;
+  logic                                              second_free_ready;
+  logic                                              first_free_valid;
+  logic                                              second_free_valid;
+  free_t                                             first_free_head;
+  free_t                                             second_free_head;
 
   // Cell grid and breakout
   always_comb begin
-    unique case (cfg.cell_size)
+    case (cfg.cell_size)
       CELL_SIZE_192: last_bank = BANK_ID_W'(2);
       CELL_SIZE_256: last_bank = BANK_ID_W'(3);
       default:       last_bank = BANK_ID_W'(1);
@@ -172,7 +180,7 @@ module bvx_eps
       .free_first_slot(free_first_slot[port]),
       .free_second(free_second[port]),
       .free_second_slot(free_second_slot[port]),
-      .queue(queue[port])
+      .queue_id(queue_id[port])
     );
 
     // A beat that must read a successor waits while another port needs the read port
@@ -230,7 +238,7 @@ module bvx_eps
     .rst_n(rst_n),
     .request(need),
     .advance(need_any),
-    .grant(),
+    .grant(need_grant_vector),
     .grant_index(need_port),
     .grant_valid(need_any)
   );
@@ -268,14 +276,14 @@ module bvx_eps
   end
 
   assign issue_info = '{
-      first_bank: first_bank[beat_port],
-      second_valid: second_valid[beat_port],
-      second_bank: second_bank[beat_port],
-      keep: issue_keep,
-      last: last[beat_port],
-      dest: beat_port,
-      user: user[beat_port]
-  };
+          first_bank: first_bank[beat_port],
+          second_valid: second_valid[beat_port],
+          second_bank: second_bank[beat_port],
+          keep: issue_keep,
+          last: last[beat_port],
+          dest: beat_port,
+          user: user[beat_port]
+      };
 
   // Carry beat info alongside the bank reads
   always_ff @(posedge clk) begin
@@ -296,16 +304,19 @@ module bvx_eps
   // Assemble two 64-byte chunks into one beat
   assign output_push = pipe_valid[BANK_READ_LATENCY-1];
   assign output_beat = '{
-      data: {
-        pipe_info[BANK_READ_LATENCY-1].second_valid ?
-            queues.bank_data[pipe_info[BANK_READ_LATENCY-1].second_bank] : {BANK_W{1'b0}},
-        queues.bank_data[pipe_info[BANK_READ_LATENCY-1].first_bank]
-      },
-      keep: pipe_info[BANK_READ_LATENCY-1].keep,
-      last: pipe_info[BANK_READ_LATENCY-1].last,
-      dest: pipe_info[BANK_READ_LATENCY-1].dest,
-      user: pipe_info[BANK_READ_LATENCY-1].user
-  };
+          data: {
+            pipe_info[BANK_READ_LATENCY-1].second_valid
+            ?
+            queues.bank_data[pipe_info[BANK_READ_LATENCY-1].second_bank]
+            :
+            {BANK_W{1'b0}},
+            queues.bank_data[pipe_info[BANK_READ_LATENCY-1].first_bank]
+          },
+          keep: pipe_info[BANK_READ_LATENCY-1].keep,
+          last: pipe_info[BANK_READ_LATENCY-1].last,
+          dest: pipe_info[BANK_READ_LATENCY-1].dest,
+          user: pipe_info[BANK_READ_LATENCY-1].user
+      };
 
   // Issue only with room for every beat in flight
   always_comb begin
@@ -324,7 +335,7 @@ module bvx_eps
     .clk(clk),
     .rst_n(rst_n),
     .in_valid(output_push),
-    .in_ready(),
+    .in_ready(output_accept),
     .in_data(output_beat),
     .out_valid(tvalid),
     .out_ready(tready),
@@ -349,11 +360,11 @@ module bvx_eps
     .rst_n(rst_n),
     .in_valid(beat_any && free_first[beat_port]),
     .in_ready(first_free_ready),
-    .in_data({queue[beat_port], free_first_slot[beat_port]}),
+    .in_data({queue_id[beat_port], free_first_slot[beat_port]}),
     .out_valid(first_free_valid),
     .out_ready(1'b1),
     .out_data(first_free_head),
-    .count()
+    .count(first_free_count)
   );
 
   bvx_fifo #(
@@ -364,16 +375,16 @@ module bvx_eps
     .rst_n(rst_n),
     .in_valid(beat_any && free_second[beat_port]),
     .in_ready(second_free_ready),
-    .in_data({queue[beat_port], free_second_slot[beat_port]}),
+    .in_data({queue_id[beat_port], free_second_slot[beat_port]}),
     .out_valid(second_free_valid),
     .out_ready(!first_free_valid),
     .out_data(second_free_head),
-    .count()
+    .count(second_free_count)
   );
 
   assign queues.free_valid = first_free_valid || second_free_valid;
   assign queues.free_slot  = first_free_valid ? first_free_head.slot : second_free_head.slot;
-  assign queues.free_queue = first_free_valid ? first_free_head.queue : second_free_head.queue;
+  assign queues.free_queue = first_free_valid ? first_free_head.queue_id : second_free_head.queue_id;
 
   // Count transmitted packets
   always_ff @(posedge clk) begin

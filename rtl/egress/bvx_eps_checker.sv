@@ -7,26 +7,26 @@ module bvx_eps_checker
   input logic                   rst_n,
   input logic                   tvalid,
   input logic                   tready,
-  input logic [HOST_W-1:0]      tdata,
-  input logic [HOST_BYTES-1:0]  tkeep,
+  input logic [     HOST_W-1:0] tdata,
+  input logic [ HOST_BYTES-1:0] tkeep,
   input logic                   tlast,
-  input logic [LANE_W-1:0]      tdest,
-  input logic [HTX_USER_W-1:0]  tuser,
+  input logic [     LANE_W-1:0] tdest,
+  input logic [ HTX_USER_W-1:0] tuser,
   input logic                   pop,
-  input logic [EQUEUE_W-1:0]    pop_queue,
+  input logic [   EQUEUE_W-1:0] pop_queue,
   input logic [NUM_EQUEUES-1:0] nonempty,
-  input logic [PAUSE_W-1:0]     pause_in,
+  input logic [    PAUSE_W-1:0] pause_in,
   input logic                   output_push,
   input logic                   output_ready,
-  input logic [NUM_LANES-1:0]   issue,
+  input logic [  NUM_LANES-1:0] issue,
   input logic                   first_free_push,
   input logic                   first_free_ready,
   input logic                   second_free_push,
   input logic                   second_free_ready
 );
 
-  logic [NUM_LANES-1:0]                  in_packet;
-  logic [NUM_LANES-1:0][HTX_USER_W-1:0]  packet_user;
+  logic [NUM_LANES-1:0]                 in_packet;
+  logic [NUM_LANES-1:0][HTX_USER_W-1:0] packet_user;
 
   // Track the open packet of every port
   always_ff @(posedge clk) begin
@@ -86,24 +86,24 @@ module bvx_eps_checker
 endmodule
 
 bind bvx_eps bvx_eps_checker u_eps_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .tvalid(tvalid),
-    .tready(tready),
-    .tdata(tdata),
-    .tkeep(tkeep),
-    .tlast(tlast),
-    .tdest(tdest),
-    .tuser(tuser),
-    .pop(queues.pop_valid),
-    .pop_queue(queues.pop_queue),
-    .nonempty(queues.nonempty),
-    .pause_in(pause_in),
-    .output_push(output_push),
-    .output_ready(output_count != OUTPUT_COUNT_W'(OUTPUT_DEPTH)),
-    .issue(issue),
-    .first_free_push(beat_any && free_first[beat_port]),
-    .first_free_ready(first_free_ready),
-    .second_free_push(beat_any && free_second[beat_port]),
-    .second_free_ready(second_free_ready)
+  .clk(clk),
+  .rst_n(rst_n),
+  .tvalid(tvalid),
+  .tready(tready),
+  .tdata(tdata),
+  .tkeep(tkeep),
+  .tlast(tlast),
+  .tdest(tdest),
+  .tuser(tuser),
+  .pop(queues.pop_valid),
+  .pop_queue(queues.pop_queue),
+  .nonempty(queues.nonempty),
+  .pause_in(pause_in),
+  .output_push(output_push),
+  .output_ready(output_count != OUTPUT_COUNT_W'(OUTPUT_DEPTH)),
+  .issue(issue),
+  .first_free_push(beat_any && free_first[beat_port]),
+  .first_free_ready(first_free_ready),
+  .second_free_push(beat_any && free_second[beat_port]),
+  .second_free_ready(second_free_ready)
 );

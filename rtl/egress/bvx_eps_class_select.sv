@@ -5,24 +5,24 @@ module bvx_eps_class_select
 (
   input  logic                     clk,
   input  logic                     rst_n,
-  input  logic [NUM_CLASSES-1:0]   eligible,
-  input  logic [NUM_CLASSES-1:0]   strict,
+  input  logic [  NUM_CLASSES-1:0] eligible,
+  input  logic [  NUM_CLASSES-1:0] strict,
   input  logic [NUM_CLASSES*8-1:0] weight,
   input  logic                     take,
   output logic                     select_valid,
-  output logic [CLASS_W-1:0]       select_class
+  output logic [      CLASS_W-1:0] select_class
 );
 
-  logic [CLASS_W-1:0]     current;
-  logic [7:0]             credit;
+  logic [    CLASS_W-1:0] current;
+  logic [            7:0] credit;
   logic [NUM_CLASSES-1:0] strict_eligible;
   logic [NUM_CLASSES-1:0] weighted;
   logic [NUM_CLASSES-1:0] rotated;
-  logic [CLASS_W-1:0]     strict_class;
-  logic [CLASS_W-1:0]     rotated_first;
-  logic [CLASS_W-1:0]     weighted_class;
+  logic [    CLASS_W-1:0] strict_class;
+  logic [    CLASS_W-1:0] rotated_first;
+  logic [    CLASS_W-1:0] weighted_class;
   logic                   stay;
-  logic [7:0]             next_weight;
+  logic [            7:0] next_weight;
 
   assign strict_eligible = eligible & strict;
   assign weighted        = eligible & ~strict;

@@ -16,37 +16,37 @@ module tb_eoq;
   config_t cfg;
 
   bvx_link_rx_if link_rx[NUM_LINKS] (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n)
   );
   bvx_ecell_if cells (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n)
   );
   bvx_epacket_if packets (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n)
   );
   bvx_egress_status_if status (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n)
   );
   bvx_eq_read_if queue_read (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n)
   );
 
-  logic                  init_done;
-  eoq_events_t           eoq_events;
-  eps_events_t           eps_events;
-  logic                  tvalid;
-  logic                  tready;
-  logic [HOST_W-1:0]     tdata;
-  logic [HOST_BYTES-1:0] tkeep;
-  logic                  tlast;
-  logic [LANE_W-1:0]     tdest;
-  logic [HTX_USER_W-1:0] tuser;
-  logic [PAUSE_W-1:0]    pause_in;
+  logic                         init_done;
+  eoq_events_t                  eoq_events;
+  eps_events_t                  eps_events;
+  logic                         tvalid;
+  logic                         tready;
+  logic        [    HOST_W-1:0] tdata;
+  logic        [HOST_BYTES-1:0] tkeep;
+  logic                         tlast;
+  logic        [    LANE_W-1:0] tdest;
+  logic        [HTX_USER_W-1:0] tuser;
+  logic        [   PAUSE_W-1:0] pause_in;
 
   bvx_eoq u_eoq (
     .clk(clk),
@@ -78,10 +78,10 @@ module tb_eoq;
   );
 
   // Link receive buffer drivers
-  logic         link_valid[NUM_LINKS];
-  cell_header_t link_header[NUM_LINKS];
-  logic [SLOT_W-1:0] link_data[NUM_LINKS];
-  logic         link_ready[NUM_LINKS];
+  logic                      link_valid [NUM_LINKS];
+  cell_header_t              link_header[NUM_LINKS];
+  logic         [SLOT_W-1:0] link_data  [NUM_LINKS];
+  logic                      link_ready [NUM_LINKS];
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
     assign link_rx[link].cell_valid = link_valid[link];
@@ -91,15 +91,15 @@ module tb_eoq;
   end
 
   // Reassembly side drivers
-  logic           ecell_ready;
-  logic           chain_link_valid;
-  logic [ESLOT_W-1:0] chain_link_from;
-  logic [ESLOT_W-1:0] chain_link_to;
-  logic           enqueue_valid;
-  egress_packet_t enqueue_packet;
-  logic           drop_valid;
-  logic [ESLOT_W-1:0] drop_head;
-  logic [CELL_INDEX_W:0] drop_cells;
+  logic                            ecell_ready;
+  logic                            chain_link_valid;
+  logic           [   ESLOT_W-1:0] chain_link_from;
+  logic           [   ESLOT_W-1:0] chain_link_to;
+  logic                            enqueue_valid;
+  egress_packet_t                  enqueue_packet;
+  logic                            drop_valid;
+  logic           [   ESLOT_W-1:0] drop_head;
+  logic           [CELL_INDEX_W:0] drop_cells;
 
   assign cells.ready          = ecell_ready;
   assign packets.link_valid   = chain_link_valid;
@@ -114,96 +114,96 @@ module tb_eoq;
   assign status.skip_source   = '0;
 
   // Test settings of the running phase
-  int unsigned phase_cell_bytes;
-  int unsigned gen_remaining;
-  int unsigned gen_min_bytes;
-  int unsigned gen_max_bytes;
-  int unsigned gen_big_percent;
-  int unsigned gen_drop_percent;
-  int unsigned gen_mc_percent;
-  int unsigned link_valid_percent;
-  int unsigned ecell_ready_percent;
-  int unsigned tready_percent;
-  int unsigned pause_toggle_per_mille;
-  bit          pause_enabled;
-  bit          hold_output;
-  logic [7:0]  class_mask;
-  int unsigned port_list[$];
+  int unsigned        phase_cell_bytes;
+  int unsigned        gen_remaining;
+  int unsigned        gen_min_bytes;
+  int unsigned        gen_max_bytes;
+  int unsigned        gen_big_percent;
+  int unsigned        gen_drop_percent;
+  int unsigned        gen_mc_percent;
+  int unsigned        link_valid_percent;
+  int unsigned        ecell_ready_percent;
+  int unsigned        tready_percent;
+  int unsigned        pause_toggle_per_mille;
+  bit                 pause_enabled;
+  bit                 hold_output;
+  logic         [7:0] class_mask;
+  int unsigned        port_list              [        $];
 
   // Packets, keyed by id, which is also the packet sequence number
-  int unsigned pkt_bytes[int];
-  int unsigned pkt_cells[int];
-  int unsigned pkt_src[int];
-  int unsigned pkt_lane[int];
-  int unsigned pkt_class[int];
-  bit          pkt_mc[int];
-  bit          pkt_drop[int];
-  int unsigned pkt_received[int];
-  int unsigned pkt_slot[int];
-  int unsigned next_id;
-  int unsigned open_packets;
-  int unsigned seq_counter;
+  int unsigned        pkt_bytes              [int];
+  int unsigned        pkt_cells              [int];
+  int unsigned        pkt_src                [int];
+  int unsigned        pkt_lane               [int];
+  int unsigned        pkt_class              [int];
+  bit                 pkt_mc                 [int];
+  bit                 pkt_drop               [int];
+  int unsigned        pkt_received           [int];
+  int unsigned        pkt_slot               [int];
+  int unsigned        next_id;
+  int unsigned        open_packets;
+  int unsigned        seq_counter;
 
   // Cells waiting in each link buffer, as id * 128 + cell index
-  int unsigned link_queue[NUM_LINKS][$];
+  int unsigned        link_queue             [NUM_LINKS] [$];
 
   // Expected admission results
-  egress_cell_t expected_cells[$];
+  egress_cell_t       expected_cells         [        $];
   typedef struct {
-    logic [FLOW_W-1:0]     flow;
-    logic [CELL_LEN_W-1:0] bytes;
-    logic                  multicast;
+    logic [FLOW_W-1:0] flow;
+    logic [CELL_LEN_W-1:0]   bytes;
+    logic                    multicast;
   } arrival_t;
   arrival_t expected_arrivals[$];
 
   // Reassembly model
   typedef struct {
     int unsigned from;
-    int unsigned to;
-    int          id;
+    int unsigned       to;
+    int                id;
   } link_write_t;
-  link_write_t link_writes[$];
-  int          complete_queue[$];
-  int          enqueue_wait[$];
+  link_write_t                         link_writes       [          $];
+  int                                  complete_queue    [          $];
+  int                                  enqueue_wait      [          $];
 
   // Queue model
-  int unsigned model_packets[NUM_EQUEUES];
-  int unsigned model_slots[NUM_EQUEUES];
-  int          expected_queue[NUM_EQUEUES][$];
-  int          port_order[NUM_LANES][$];
-  bit          slot_owned[EGR_SLOTS];
-  int          slot_queue[EGR_SLOTS];
-  int unsigned owned_count;
+  int unsigned                         model_packets     [NUM_EQUEUES];
+  int unsigned                         model_slots       [NUM_EQUEUES];
+  int                                  expected_queue    [NUM_EQUEUES] [          $];
+  int                                  port_order        [  NUM_LANES] [          $];
+  bit                                  slot_owned        [  EGR_SLOTS];
+  int                                  slot_queue        [  EGR_SLOTS];
+  int unsigned                         owned_count;
 
   // Class selection model
-  int unsigned wrr_current[NUM_LANES];
-  int unsigned wrr_credit[NUM_LANES];
+  int unsigned                         wrr_current       [  NUM_LANES];
+  int unsigned                         wrr_credit        [  NUM_LANES];
 
   // Output model
-  int          out_id[NUM_LANES];
-  int unsigned out_beat[NUM_LANES];
+  int                                  out_id            [  NUM_LANES];
+  int unsigned                         out_beat          [  NUM_LANES];
 
   // Statistics
-  int unsigned delivered;
-  int unsigned dropped;
-  int unsigned expected_total;
-  int unsigned pops_by_class[NUM_LANES][NUM_CLASSES];
-  int unsigned full_pops[NUM_LANES];
-  int unsigned full_pops_by_class[NUM_LANES][NUM_CLASSES];
-  int unsigned beats_by_port[NUM_LANES];
-  int unsigned window_beats;
-  bit          window_open;
-  int unsigned stall_cycles;
-  int unsigned admitted;
-  int unsigned max_owned;
-  longint unsigned cycle;
-  int unsigned phase_errors;
-  int unsigned total_checks;
-  int unsigned phases_passed;
-  int unsigned phases_failed;
-  bit          traffic_on;
-  logic [NUM_CLASSES-1:0]   strict_setting;
-  logic [NUM_CLASSES*8-1:0] weight_setting;
+  int unsigned                         delivered;
+  int unsigned                         dropped;
+  int unsigned                         expected_total;
+  int unsigned                         pops_by_class     [  NUM_LANES] [NUM_CLASSES];
+  int unsigned                         full_pops         [  NUM_LANES];
+  int unsigned                         full_pops_by_class[  NUM_LANES] [NUM_CLASSES];
+  int unsigned                         beats_by_port     [  NUM_LANES];
+  int unsigned                         window_beats;
+  bit                                  window_open;
+  int unsigned                         stall_cycles;
+  int unsigned                         admitted;
+  int unsigned                         max_owned;
+  longint unsigned                     cycle;
+  int unsigned                         phase_errors;
+  int unsigned                         total_checks;
+  int unsigned                         phases_passed;
+  int unsigned                         phases_failed;
+  bit                                  traffic_on;
+  logic            [  NUM_CLASSES-1:0] strict_setting;
+  logic            [NUM_CLASSES*8-1:0] weight_setting;
 
   // Payload byte of a packet
   function automatic logic [7:0] payload_byte(int unsigned id, int unsigned index);
@@ -256,9 +256,9 @@ module tb_eoq;
   // Header and data of one cell
   function automatic cell_header_t make_header(int unsigned code);
     cell_header_t header;
-    int unsigned id;
-    int unsigned index;
-    int unsigned size;
+    int unsigned  id;
+    int unsigned  index;
+    int unsigned  size;
     id = code / 128;
     index = code % 128;
     size = cell_size_bytes();
@@ -299,8 +299,8 @@ module tb_eoq;
     else bytes = $urandom_range(gen_max_bytes, gen_min_bytes);
     pkt_bytes[id] = bytes;
     pkt_cells[id] = (bytes + cell_size_bytes() - 1) / cell_size_bytes();
-    pkt_src[id] = $urandom_range(NUM_ADAPTERS - 1);
-    pkt_lane[id] = port_list[$urandom_range(port_list.size() - 1)];
+    pkt_src[id]   = $urandom_range(NUM_ADAPTERS - 1);
+    pkt_lane[id]  = port_list[$urandom_range(port_list.size()-1)];
     begin
       int unsigned tclass;
       do tclass = $urandom_range(NUM_CLASSES - 1); while (!class_mask[tclass]);
@@ -311,7 +311,7 @@ module tb_eoq;
     pkt_received[id] = 0;
     if (!pkt_drop[id]) expected_total++;
     for (int unsigned index = 0; index < pkt_cells[id]; index++) begin
-      link_queue[$urandom_range(NUM_LINKS - 1)].push_back(id * 128 + index);
+      link_queue[$urandom_range(NUM_LINKS-1)].push_back(id * 128 + index);
     end
     open_packets++;
   endtask
@@ -326,7 +326,7 @@ module tb_eoq;
     enqueue_wait.delete();
     for (int queue = 0; queue < NUM_EQUEUES; queue++) begin
       model_packets[queue] = 0;
-      model_slots[queue] = 0;
+      model_slots[queue]   = 0;
       expected_queue[queue].delete();
     end
     for (int port = 0; port < NUM_LANES; port++) begin
@@ -373,23 +373,33 @@ module tb_eoq;
         fail($sformatf("beat on port %0d with no popped packet", port));
         return;
       end
-      out_id[port] = port_order[port].pop_front();
+      out_id[port]   = port_order[port].pop_front();
       out_beat[port] = 0;
     end
     id = out_id[port];
     offset = out_beat[port] * HOST_BYTES;
     count = (pkt_bytes[id] - offset) < HOST_BYTES ? pkt_bytes[id] - offset : HOST_BYTES;
     keep = (count == HOST_BYTES) ? '1 : ((HOST_BYTES'(1) << count) - 1'b1);
-    if (tkeep !== keep) fail($sformatf("packet %0d beat %0d keep %h, expected %0d bytes", id, out_beat[port], tkeep, count));
-    if (tlast !== (offset + count == pkt_bytes[id])) fail($sformatf("packet %0d beat %0d last %b", id, out_beat[port], tlast));
+    if (tkeep !== keep)
+      fail($sformatf("packet %0d beat %0d keep %h, expected %0d bytes", id, out_beat[port], tkeep, count));
+    if (tlast !== (offset + count == pkt_bytes[id]))
+      fail($sformatf("packet %0d beat %0d last %b", id, out_beat[port], tlast));
     if (user.tclass != CLASS_W'(pkt_class[id]) || user.src_adapter != ADAPTER_W'(pkt_src[id]) ||
         user.multicast != pkt_mc[id] || user.reserved != '0) begin
       fail($sformatf("packet %0d user %h", id, tuser));
     end
     for (int j = 0; j < count; j++) begin
       if (tdata[8*j+:8] !== payload_byte(id, offset + j)) begin
-        fail($sformatf("packet %0d (%0d bytes) byte %0d is %h, expected %h", id, pkt_bytes[id], offset + j,
-                       tdata[8*j+:8], payload_byte(id, offset + j)));
+        fail($sformatf(
+             "packet %0d (%0d bytes) byte %0d is %h, expected %h",
+             id,
+             pkt_bytes[id],
+             offset + j,
+             tdata[8*j+:8],
+             payload_byte(
+                 id, offset + j
+             )
+             ));
         break;
       end
     end
@@ -428,7 +438,8 @@ module tb_eoq;
       // Occupancy per queue
       for (int queue = 0; queue < NUM_EQUEUES; queue++) begin
         if (status.queue_slots[queue] != ECOUNT_W'(model_slots[queue])) begin
-          fail($sformatf("queue %0d holds %0d slots, expected %0d", queue, status.queue_slots[queue], model_slots[queue]));
+          fail($sformatf("queue %0d holds %0d slots, expected %0d", queue, status.queue_slots[queue], model_slots[queue]
+               ));
         end
       end
 
@@ -454,11 +465,8 @@ module tb_eoq;
               length: header.length
           };
           expected_cells.push_back(expected);
-          expected_arrivals.push_back('{
-              flow: flow_index(header.dst_lane, header.tclass, header.src_adapter),
-              bytes: header.length,
-              multicast: header.cell_type == CELL_MULTICAST
-          });
+          expected_arrivals.push_back('{flow : flow_index(header.dst_lane, header.tclass, header.src_adapter),
+                                      bytes: header.length, multicast: header.cell_type == CELL_MULTICAST});
           void'(link_queue[link].pop_front());
           admitted++;
         end
@@ -474,9 +482,15 @@ module tb_eoq;
           expected = expected_arrivals.pop_front();
           if (status.arrival_flow != expected.flow || status.arrival_bytes != expected.bytes ||
               status.arrival_multicast != expected.multicast) begin
-            fail($sformatf("arrival flow %0d bytes %0d mc %b, expected flow %0d bytes %0d mc %b", status.arrival_flow,
-                           status.arrival_bytes, status.arrival_multicast, expected.flow, expected.bytes,
-                           expected.multicast));
+            fail($sformatf(
+                 "arrival flow %0d bytes %0d mc %b, expected flow %0d bytes %0d mc %b",
+                 status.arrival_flow,
+                 status.arrival_bytes,
+                 status.arrival_multicast,
+                 expected.flow,
+                 expected.bytes,
+                 expected.multicast
+                 ));
           end
         end
       end
@@ -485,7 +499,7 @@ module tb_eoq;
       if (cells.valid && ecell_ready) begin
         egress_cell_t got;
         egress_cell_t expected;
-        int unsigned id;
+        int unsigned  id;
         got = cells.info;
         total_checks++;
         if (expected_cells.size() == 0) begin
@@ -531,7 +545,7 @@ module tb_eoq;
         int unsigned tclass;
         int choice;
         logic [7:0] eligible;
-        port = queue_read.pop_queue[EQUEUE_W-1:CLASS_W];
+        port   = queue_read.pop_queue[EQUEUE_W-1:CLASS_W];
         tclass = queue_read.pop_queue[CLASS_W-1:0];
         for (int c = 0; c < NUM_CLASSES; c++) begin
           eligible[c] = (model_packets[port*NUM_CLASSES+c] != 0) && !pause_in[port*NUM_CLASSES+c];
@@ -597,7 +611,7 @@ module tb_eoq;
         int id;
         id = complete_queue.pop_front();
         for (int index = 0; index + 1 < pkt_cells[id]; index++) begin
-          link_writes.push_back('{from: pkt_slot[id*128+index], to: pkt_slot[id*128+index+1], id: -1});
+          link_writes.push_back('{from : pkt_slot[id*128+index], to: pkt_slot[id*128+index+1], id: -1});
         end
         if (link_writes.size() == 0) enqueue_wait.push_back(id);
         else link_writes[$].id = id;
@@ -619,7 +633,7 @@ module tb_eoq;
           id = enqueue_wait[0];
           if (pkt_drop[id]) begin
             drop_valid <= 1'b1;
-            drop_head <= ESLOT_W'(pkt_slot[id*128]);
+            drop_head  <= ESLOT_W'(pkt_slot[id*128]);
             drop_cells <= (CELL_INDEX_W + 1)'(pkt_cells[id]);
           end else begin
             enqueue_valid <= 1'b1;
@@ -652,9 +666,9 @@ module tb_eoq;
           if (link_queue[link].size() != 0 && traffic_on && $urandom_range(99) < link_valid_percent) begin
             cell_header_t header;
             header = make_header(link_queue[link][0]);
-            link_valid[link] <= 1'b1;
+            link_valid[link]  <= 1'b1;
             link_header[link] <= header;
-            link_data[link] <= make_data(link_queue[link][0], header.length);
+            link_data[link]   <= make_data(link_queue[link][0], header.length);
             seq_counter++;
           end else begin
             link_valid[link] <= 1'b0;
@@ -684,7 +698,7 @@ module tb_eoq;
     int unsigned waited;
     traffic_on = 1'b0;
     rst_n <= 1'b0;
-    cfg <= '0;
+    cfg   <= '0;
     repeat (4) @(posedge clk);
     cfg.breakout <= breakout;
     cfg.lane_enable <= lane_enable;
@@ -811,7 +825,8 @@ module tb_eoq;
     int unsigned weight_sum;
     weight_sum = 0;
     for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-      if (classes[tclass]) weight_sum += (cfg.eps_class_weight[tclass*8+:8] == 0) ? 1 : cfg.eps_class_weight[tclass*8+:8];
+      if (classes[tclass])
+        weight_sum += (cfg.eps_class_weight[tclass*8+:8] == 0) ? 1 : cfg.eps_class_weight[tclass*8+:8];
     end
     if (full_pops[port] < 200) fail($sformatf("only %0d pops with every class waiting", full_pops[port]));
     for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
@@ -898,10 +913,10 @@ module tb_eoq;
     strict_setting = 8'b1000_0100;
     weight_setting = {8'd1, 8'd1, 8'd3, 8'd1, 8'd2, 8'd1, 8'd1, 8'd1};
     reset_and_start(7'b0000001, 8'hff, CELL_SIZE_128);
-    gen_min_bytes = 64;
-    gen_max_bytes = 700;
+    gen_min_bytes   = 64;
+    gen_max_bytes   = 700;
     gen_big_percent = 0;
-    tready_percent = 90;
+    tready_percent  = 90;
     fill_then_release(name, 2000, 200000);
     drain(name, 400000);
     for (int port = 0; port < NUM_LANES; port += 4) begin
