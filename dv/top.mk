@@ -20,6 +20,8 @@ TOP_TESTS := \
   uc_backpressure \
   uc_skew \
   plane_loss \
+  link_errors \
+  breakout_change \
   host_errors \
   reset_mid_traffic \
   link_down_up \

@@ -283,7 +283,7 @@ static void receive_message(adapter_t *a, int src, const message_t *m) {
   } else if (m->type == MSG_STATUS) {
     int lane = (int)(m->reserved & 7);
     port_entry_t *e = &env.cfg.port_map[m->port];
-    if (!e->valid || e->adapter != a->id || e->lane != lane || (m->reserved >> 3) != 0)
+    if ((e->valid && (e->adapter != a->id || e->lane != lane)) || (m->reserved >> 3) != 0)
       tb_error("adapter %d: flow status from %d for port %u names lane %d, port map says adapter %d lane %d", a->id,
                src, m->port, lane, e->adapter, e->lane);
     flow_t *f = flow_get(a, src, lane, (int)m->tclass);

@@ -153,6 +153,8 @@ typedef struct {
   uint64_t dut_xoff_time;
   int reach_due;
   uint64_t cells_in;
+  uint64_t hec_injected;
+  uint64_t crc_injected;
   uint64_t cells_out;
   uint64_t data_out;
   uint64_t idle_in;
@@ -202,6 +204,7 @@ struct test {
   int skew;
   double loss;
   double control_loss;
+  double corrupt;
   int measure;
   int incast;
   int seq_start;
@@ -251,6 +254,9 @@ typedef struct {
   uint64_t source_bytes[MAX_ADAPTERS];
   uint64_t window_source_bytes[MAX_ADAPTERS];
   uint64_t lost_to_dut;
+  unsigned quiet_lanes;
+  uint64_t lane_delivered[NUM_LANES];
+  uint64_t lane_received[NUM_LANES];
   uint64_t hrx_packets_accepted;
   uint64_t last_progress;
   int apb_outstanding;
@@ -274,6 +280,7 @@ void sb_allow_loss(int src, int dst_adapter, int lane, int tclass);
 void sb_allow_any(int from_dut, int count);
 uint64_t sb_lost_lossy_from_dut(void);
 int sb_pending(void);
+int sb_pending_lanes(unsigned lanes);
 int sb_final_check(void);
 uint64_t sb_dropped(int verdict);
 uint64_t sb_predicted_good_from_dut(void);
@@ -309,6 +316,7 @@ void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, 
 void peers_generate(void);
 uint64_t host_generated(void);
 void host_offer_first(void);
+int global_port(int adapter, int lane);
 
 /* Register access queue */
 void apb_write(uint32_t addr, uint32_t data);

@@ -293,6 +293,21 @@ static cell_t *plane_next_for_dut(int l) {
   return c;
 }
 
+/* Flip one bit of a header or of a later beat of the cell */
+static void corrupt_cell(dut_link_t *k, const cell_t *c) {
+  int beat = rng_chance(&env.rng, 0.5) ? 0 : rng_range(&env.rng, 1, k->rx_count - 1);
+  int bit = beat == 0 ? rng_range(&env.rng, 16, 127) : (int)rng_below(&env.rng, beat == k->rx_count - 1 ? 32 : 128);
+  if (bit < 64)
+    k->rx_beats[beat].lo ^= 1ULL << bit;
+  else
+    k->rx_beats[beat].hi ^= 1ULL << (bit - 64);
+  if (beat == 0)
+    k->hec_injected++;
+  else
+    k->crc_injected++;
+  if (c->h.type == CELL_UNICAST) sb_allow_loss(c->h.src_adapter, c->h.dst_adapter, c->h.dst_lane, c->h.tclass);
+}
+
 /* Produce the beat that link l delivers to the device this cycle */
 int dut_link_rx_beat(int l, beat_t *beat) {
   dut_link_t *k = &env.link[l];
@@ -314,6 +329,9 @@ int dut_link_rx_beat(int l, beat_t *beat) {
     cell_t *c = plane_next_for_dut(l);
     if (!c) return 0;
     k->rx_count = cell_serialize(c, k->rx_beats);
+    if (env.test->corrupt > 0 && (c->h.type == CELL_UNICAST || c->h.type == CELL_CONTROL) &&
+        rng_chance(&env.rng, env.test->corrupt))
+      corrupt_cell(k, c);
     k->rx_xoff_sent = (int)c->h.xoff;
     k->rx_last_cell = env.now;
     if (c->h.type != CELL_IDLE) k->cells_in++;

@@ -37,13 +37,15 @@ static int draw_size(void) {
 /* Ports of one adapter, by first lane */
 static int adapter_ports(int adapter, int *lanes) {
   int n = 0;
+  unsigned quiet = adapter == env.cfg.dut_id ? env.quiet_lanes : 0;
   for (int lane = 0; lane < NUM_LANES; lane++)
-    if (port_first_lane(env.cfg.breakout[adapter], lane) == lane && ((env.cfg.lane_enable[adapter] >> lane) & 1))
+    if (port_first_lane(env.cfg.breakout[adapter], lane) == lane && ((env.cfg.lane_enable[adapter] >> lane) & 1) &&
+        !((quiet >> lane) & 1))
       lanes[n++] = lane;
   return n;
 }
 
-static int global_port(int adapter, int lane) {
+int global_port(int adapter, int lane) {
   for (int port = 0; port < NUM_PORTS; port++)
     if (env.cfg.port_map[port].valid && env.cfg.port_map[port].adapter == adapter && env.cfg.port_map[port].lane == lane)
       return port;
@@ -174,6 +176,7 @@ void host_rx_accepted(void) {
   if (!h->head) h->tail = NULL;
   h->count--;
   env.hrx_packets_accepted++;
+  env.lane_received[env.hrx_port]++;
   if (p->verdict != VERDICT_GOOD) {
     sb_drop_predicted(p);
     return;

@@ -204,6 +204,7 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
     env.delivered_packets[0]++;
   }
   if (dir == 1) {
+    env.lane_delivered[lane]++;
     env.delivered_bytes[1] += length;
     env.delivered_packets[1]++;
     env.source_bytes[src] += (uint64_t)length;
@@ -225,6 +226,18 @@ void sb_reset_dut(void) {
 }
 
 int sb_pending(void) { return pending_count; }
+
+/* Count pending packets from or to some device lanes */
+int sb_pending_lanes(unsigned lanes) {
+  int n = 0;
+  for (int i = 0; i < packet_count; i++) {
+    packet_t *p = packets[i];
+    if (p->state != PKT_PENDING || p->flow < 0) continue;
+    if (p->src_adapter == env.cfg.dut_id && p->src_lane >= 0 && ((lanes >> p->src_lane) & 1)) n++;
+    else if (p->dst_adapter == env.cfg.dut_id && ((lanes >> p->dst_lane) & 1)) n++;
+  }
+  return n;
+}
 
 uint64_t sb_predicted_good_from_dut(void) {
   uint64_t n = 0;

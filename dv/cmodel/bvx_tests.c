@@ -244,6 +244,95 @@ static void link_down_up(test_t *t) {
   t->finish = link_events_finish;
 }
 
+/* Corrupted cells toward the device */
+static int link_errors_finish(test_t *t) {
+  int failed = 0;
+  (void)t;
+  if (env.model_device) return 0;
+  for (int l = 0; l < NUM_LINKS; l++) {
+    dut_link_t *k = &env.link[l];
+    uint32_t hec = env_link_counter(l, LCNT_HEC_ERRORS);
+    uint32_t crc = env_link_counter(l, LCNT_CRC_ERRORS);
+    if (crc != (uint32_t)k->crc_injected || hec < (uint32_t)k->hec_injected) {
+      tb_error("link %d: %llu CRC and %llu header faults injected, LNK_CRC_ERRORS %u, LNK_HEC_ERRORS %u", l,
+               (unsigned long long)k->crc_injected, (unsigned long long)k->hec_injected, crc, hec);
+      failed = 1;
+    }
+  }
+  return failed;
+}
+
+static void link_errors(test_t *t) {
+  t->cell_size = 192;
+  t->max_size = 1500;
+  t->corrupt = 0.003;
+  t->finish = link_errors_finish;
+}
+
+/* Breakout change on a drained lane group beside a loaded one */
+static int breakout_state;
+static uint64_t breakout_time;
+static uint64_t lane4_at_change[2];
+
+static void breakout_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  config_t *c = &env.cfg;
+  int dut = c->dut_id;
+  (void)t;
+  if (cycle < 0) return;
+  if (breakout_state == 0 && cycle == 3000) {
+    tb_note("stopping traffic from and to the ports at lanes 4 and 6");
+    env.quiet_lanes = 0x50;
+    breakout_state = 1;
+  } else if (breakout_state == 1 && cycle % 256 == 0 && sb_pending_lanes(0x50) == 0) {
+    int old_port = global_port(dut, 6);
+    tb_note("lanes 4 and 6 drained, joining them into one 200G port at lane 4");
+    apb_write(REG_BREAKOUT, c->breakout[dut] | ((c->lane_enable[dut] & ~0x50u) << 8));
+    apb_write(REG_BREAKOUT, 0x03u | ((c->lane_enable[dut] & ~0x50u) << 8));
+    if (old_port >= 0) {
+      apb_write(REG_PORT_MAP + 4u * (unsigned)old_port, 0);
+      c->port_map[old_port].valid = 0;
+    }
+    apb_write(REG_BREAKOUT, 0x03u | (((c->lane_enable[dut] & ~0x50u) | 0x10u) << 8));
+    breakout_state = 2;
+  } else if (breakout_state == 2 && apb_idle()) {
+    c->breakout[dut] = 0x03;
+    c->lane_enable[dut] = (c->lane_enable[dut] & ~0x50u) | 0x10u;
+    env.quiet_lanes = 0;
+    lane4_at_change[0] = env.lane_received[4];
+    lane4_at_change[1] = env.lane_delivered[4];
+    breakout_time = env.now;
+    tb_note("the 200G port at lane 4 carries traffic again");
+    breakout_state = 3;
+  }
+}
+
+static int breakout_finish(test_t *t) {
+  (void)t;
+  if (breakout_state != 3) {
+    tb_error("the lane group never drained for the breakout change (state %d)", breakout_state);
+    return 1;
+  }
+  uint64_t in = env.lane_received[4] - lane4_at_change[0];
+  uint64_t out = env.lane_delivered[4] - lane4_at_change[1];
+  tb_note("after the change the port at lane 4 took %llu packets and delivered %llu", (unsigned long long)in,
+          (unsigned long long)out);
+  if (!in || !out) {
+    tb_error("the new 200G port at lane 4 carried no traffic after the change");
+    return 1;
+  }
+  return 0;
+}
+
+static void breakout_change(test_t *t) {
+  t->cell_size = 192;
+  t->breakout = 0x07;
+  t->max_size = 3000;
+  t->traffic_cycles = 24000;
+  t->step = breakout_events;
+  t->finish = breakout_finish;
+}
+
 /* Throughput */
 static double bus_bound(int size) {
   int beats = (size + HOST_BYTES - 1) / HOST_BYTES;
@@ -434,6 +523,8 @@ static test_t tests[] = {
     {.name = "uc_skew", .setup = uc_skew},
     {.name = "plane_loss", .setup = plane_loss},
     {.name = "incast_fairness", .setup = incast_fairness},
+    {.name = "link_errors", .setup = link_errors},
+    {.name = "breakout_change", .setup = breakout_change},
     {.name = "host_errors", .setup = host_errors},
     {.name = "reset_mid_traffic", .setup = reset_mid_traffic},
     {.name = "link_down_up", .setup = link_down_up},
