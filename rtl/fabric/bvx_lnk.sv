@@ -3,43 +3,146 @@
 module bvx_lnk
   import bvx_pkg::*;
 #(
-  parameter int unsigned LINK_INDEX = 0
+    parameter int unsigned LINK_INDEX = 0
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  config_t              cfg,
-  output logic [LINK_W-1:0]    pcs_tx_data,
-  output logic                 pcs_tx_valid,
-  input  logic                 pcs_tx_ready,
-  input  logic [LINK_W-1:0]    pcs_rx_data,
-  input  logic                 pcs_rx_valid,
-  input  logic                 pcs_block_lock,
-  bvx_link_tx_if.link          tx,
-  bvx_link_rx_if.link          rx,
-  bvx_msg_if.source            msg_out,
-  bvx_link_health_if.link      health,
-  output lnk_events_t          events
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  config_t                             cfg,
+    output logic                   [LINK_W-1:0] pcs_tx_data,
+    output logic                                pcs_tx_valid,
+    input  logic                                pcs_tx_ready,
+    input  logic                   [LINK_W-1:0] pcs_rx_data,
+    input  logic                                pcs_rx_valid,
+    input  logic                                pcs_block_lock,
+           bvx_link_tx_if.link                  tx,
+           bvx_link_rx_if.link                  rx,
+           bvx_msg_if.source                    msg_out,
+           bvx_link_health_if.link              health,
+    output lnk_events_t                         events
 );
 
-  assign pcs_tx_data = '0;
-  assign pcs_tx_valid = 1'b0;
-  assign tx.cell_ready = 1'b0;
-  assign tx.msg_ready = 1'b0;
-  assign rx.cell_valid = 1'b0;
-  assign rx.header = '0;
-  assign rx.data = '0;
-  assign msg_out.valid = 1'b0;
-  assign msg_out.message = '0;
+  // Transmit buffer of four cells covers the sprayer's reaction to cell_ready
+  localparam int unsigned TX_CELLS = 4;
+
+  // Receive buffer in cells, sized with the xoff levels for the plane's reaction time
+  localparam int unsigned RX_CELLS = 64;
+
+  localparam int unsigned MESSAGE_COUNT_W = $clog2(MAX_CTL_MESSAGES + 1);
+
+  logic                           control_valid;
+  logic     [      ADAPTER_W-1:0] control_peer;
+  logic     [MESSAGE_COUNT_W-1:0] control_count;
+  logic                           control_pop;
+  logic                           control_discard;
+  logic                           control_empty;
+  logic                           message_read;
+  message_t                       message_data;
+  logic                           local_xoff;
+  logic                           peer_xoff;
+  logic                           cell_out;
+  logic                           cell_flushed;
+  logic                           cell_good;
+  logic                           cell_misrouted;
+  logic                           message_dropped;
+  logic                           hec_error;
+  logic                           crc_error;
+
+  // Control message packing
+  bvx_lnk_pack u_pack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(cfg.run),
+      .pack_wait(cfg.lnk_pack_wait),
+      .msg_valid(tx.msg_valid),
+      .msg_ready(tx.msg_ready),
+      .message(tx.message),
+      .cell_valid(control_valid),
+      .cell_peer(control_peer),
+      .cell_count(control_count),
+      .cell_pop(control_pop),
+      .cell_discard(control_discard),
+      .message_read(message_read),
+      .message_data(message_data),
+      .empty(control_empty)
+  );
+
+  // Transmit side
+  bvx_lnk_tx #(
+      .TX_CELLS(TX_CELLS)
+  ) u_tx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .flush(health.flush),
+      .local_xoff(local_xoff),
+      .peer_xoff(peer_xoff),
+      .cell_valid(tx.cell_valid),
+      .cell_ready(tx.cell_ready),
+      .cell_header(tx.header),
+      .cell_data(tx.data),
+      .control_valid(control_valid),
+      .control_peer(control_peer),
+      .control_count(control_count),
+      .control_pop(control_pop),
+      .control_discard(control_discard),
+      .message_read(message_read),
+      .message_data(message_data),
+      .control_empty(control_empty),
+      .pcs_tx_data(pcs_tx_data),
+      .pcs_tx_valid(pcs_tx_valid),
+      .pcs_tx_ready(pcs_tx_ready),
+      .tx_empty(health.tx_empty),
+      .cell_out(cell_out),
+      .cell_flushed(cell_flushed)
+  );
+
+  // Receive side
+  bvx_lnk_rx #(
+      .RX_CELLS(RX_CELLS)
+  ) u_rx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .pcs_rx_data(pcs_rx_data),
+      .pcs_rx_valid(pcs_rx_valid),
+      .pcs_block_lock(pcs_block_lock),
+      .cell_valid(rx.cell_valid),
+      .cell_ready(rx.cell_ready),
+      .cell_header(rx.header),
+      .cell_data(rx.data),
+      .msg_valid(msg_out.valid),
+      .msg_ready(msg_out.ready),
+      .msg(msg_out.message),
+      .reach_valid(health.reach_valid),
+      .reach_plane(health.reach_plane),
+      .reach_adapters(health.reach_adapters),
+      .hec_error(hec_error),
+      .crc_error(crc_error),
+      .cell_good(cell_good),
+      .cell_misrouted(cell_misrouted),
+      .message_dropped(message_dropped),
+      .peer_xoff(peer_xoff),
+      .local_xoff(local_xoff)
+  );
+
+  // Health reports
   assign health.block_lock = pcs_block_lock;
-  assign health.reach_valid = 1'b0;
-  assign health.reach_plane = '0;
-  assign health.reach_adapters = '0;
-  assign health.hec_error = 1'b0;
-  assign health.crc_error = 1'b0;
-  assign health.cell_good = 1'b0;
-  assign health.tx_empty = 1'b1;
-  assign health.peer_xoff = 1'b0;
-  assign health.local_xoff = 1'b0;
-  assign events = '0;
+  assign health.hec_error  = hec_error;
+  assign health.crc_error  = crc_error;
+  assign health.cell_good  = cell_good;
+  assign health.peer_xoff  = peer_xoff;
+  assign health.local_xoff = local_xoff;
+
+  // Events
+  always_comb begin
+    events                 = '0;
+    events.cell_out        = cell_out;
+    events.cell_in         = cell_good;
+    events.hec_error       = hec_error;
+    events.crc_error       = crc_error;
+    events.cell_misrouted  = cell_misrouted;
+    events.message_dropped = message_dropped;
+    events.cell_flushed    = cell_flushed;
+  end
 
 endmodule

@@ -1,0 +1,6 @@
+rtl/fabric/bvx_lnk_pack.sv
+rtl/fabric/bvx_lnk_tx.sv
+rtl/fabric/bvx_lnk_rx.sv
+rtl/fabric/bvx_lnk.sv
+dv/unit/lnk/tb_lnk.sv
+dv/unit/lnk/lnk_ref.c

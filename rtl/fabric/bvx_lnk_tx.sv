@@ -1,0 +1,362 @@
+// Link transmit framing
+
+module bvx_lnk_tx
+  import bvx_pkg::*;
+#(
+    parameter int unsigned TX_CELLS = 4,
+    localparam int unsigned MESSAGE_COUNT_W = $clog2(MAX_CTL_MESSAGES + 1)
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  config_t                            cfg,
+    input  logic                               flush,
+    input  logic                               local_xoff,
+    input  logic                               peer_xoff,
+    input  logic                               cell_valid,
+    output logic                               cell_ready,
+    input  cell_header_t                       cell_header,
+    input  logic         [         SLOT_W-1:0] cell_data,
+    input  logic                               control_valid,
+    input  logic         [      ADAPTER_W-1:0] control_peer,
+    input  logic         [MESSAGE_COUNT_W-1:0] control_count,
+    output logic                               control_pop,
+    output logic                               control_discard,
+    output logic                               message_read,
+    input  message_t                           message_data,
+    input  logic                               control_empty,
+    output logic         [         LINK_W-1:0] pcs_tx_data,
+    output logic                               pcs_tx_valid,
+    input  logic                               pcs_tx_ready,
+    output logic                               tx_empty,
+    output logic                               cell_out,
+    output logic                               cell_flushed
+);
+
+  localparam int unsigned SLOT_ID_W = $clog2(TX_CELLS);
+  localparam int unsigned BEAT_INDEX_W = $clog2(MAX_PAYLOAD_BEATS);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    KIND_DATA    = 2'd0,
+    KIND_CONTROL = 2'd1,
+    KIND_IDLE    = 2'd2
+  } cell_kind_e;
+
+  typedef enum logic [1:0] {
+    BEAT_HEADER  = 2'd0,
+    BEAT_PAYLOAD = 2'd1,
+    BEAT_TRAILER = 2'd2
+  } beat_kind_e;
+
+  // Buffer pointers
+  logic         [        SLOT_ID_W:0] write_pointer;
+  logic         [        SLOT_ID_W:0] start_pointer;
+  logic         [        SLOT_ID_W:0] free_pointer;
+  logic                               write_cell;
+  logic                               data_queued;
+
+  // Sequencer
+  logic                               busy;
+  cell_kind_e                         kind;
+  logic         [   BEAT_COUNT_W-1:0] beat_index;
+  logic         [   BEAT_COUNT_W-1:0] beat_total;
+  logic         [                3:0] tail_bytes;
+  logic         [      SLOT_ID_W-1:0] slot;
+  logic         [               11:0] idle_count;
+  logic                               idle_due;
+  logic                               sent_xoff;
+  logic                               room;
+  logic                               discard_data;
+  logic                               discard_control;
+  logic                               start_control;
+  logic                               start_data;
+  logic                               start_idle;
+  logic                               start_any;
+  logic                               issue_payload;
+  logic                               issue_trailer;
+  logic                               issue;
+  logic                               slot_last_read;
+
+  // Per-slot payload size
+  logic         [     CELL_LEN_W-1:0] slot_length     [         TX_CELLS];
+  logic         [     CELL_LEN_W-1:0] start_length;
+  logic         [   BEAT_COUNT_W-1:0] start_beats;
+
+  // Stage 1
+  logic                               s1_valid;
+  beat_kind_e                         s1_beat;
+  cell_kind_e                         s1_kind;
+  logic         [   BEAT_INDEX_W-1:0] s1_index;
+  logic                               s1_last;
+  logic         [                3:0] s1_tail_bytes;
+  logic         [      ADAPTER_W-1:0] s1_peer;
+  logic         [MESSAGE_COUNT_W-1:0] s1_count;
+  cell_header_t                       s1_header;
+  logic         [         LINK_W-1:0] s1_payload;
+  logic         [         LINK_W-1:0] s1_data;
+  logic         [     LINK_BYTES-1:0] s1_byte_keep;
+
+  // Stage 2
+  logic                               s2_valid;
+  logic                               s2_header;
+  logic                               s2_trailer;
+  logic         [         LINK_W-1:0] s2_data;
+  logic         [               31:0] crc_state;
+
+  // Output queue
+  logic         [         LINK_W-1:0] out_data;
+  logic         [    OUT_COUNT_W-1:0] out_count;
+
+  // RAM outputs
+  cell_header_t                       stored_header;
+  logic         [         LINK_W-1:0] stored_beat     [MAX_PAYLOAD_BEATS];
+
+  // Accept whole cells
+  assign cell_ready  = cfg.run && ((write_pointer - free_pointer) < (SLOT_ID_W + 1)'(TX_CELLS));
+  assign write_cell  = cell_valid && cell_ready;
+  assign data_queued = (write_pointer != start_pointer);
+
+  always_ff @(posedge clk) begin
+    if (write_cell) slot_length[write_pointer[SLOT_ID_W-1:0]] <= cell_header.length;
+  end
+
+  bvx_ram_1r1w #(
+      .DEPTH(TX_CELLS),
+      .WIDTH(LINK_W),
+      .READ_LATENCY(1)
+  ) u_header_ram (
+      .clk(clk),
+      .write(write_cell),
+      .write_address(write_pointer[SLOT_ID_W-1:0]),
+      .write_data(cell_header),
+      .read(start_data),
+      .read_address(start_pointer[SLOT_ID_W-1:0]),
+      .read_data(stored_header)
+  );
+
+  for (genvar bank = 0; bank < MAX_PAYLOAD_BEATS; bank++) begin : g_bank
+    bvx_ram_1r1w #(
+        .DEPTH(TX_CELLS),
+        .WIDTH(LINK_W),
+        .READ_LATENCY(1)
+    ) u_payload_ram (
+        .clk(clk),
+        .write(write_cell),
+        .write_address(write_pointer[SLOT_ID_W-1:0]),
+        .write_data(cell_data[LINK_W*bank+:LINK_W]),
+        .read(issue_payload && (kind == KIND_DATA) && (beat_index == BEAT_COUNT_W'(bank))),
+        .read_address(slot),
+        .read_data(stored_beat[bank])
+    );
+  end
+
+  // Choose the next cell at a boundary
+  assign room = (32'(out_count) + 32'(s1_valid) + 32'(s2_valid)) < OUT_DEPTH;
+  assign idle_due = (idle_count >= cfg.lnk_idle_interval) || (local_xoff != sent_xoff);
+  assign discard_data = cfg.run && !busy && flush && data_queued;
+  assign discard_control = cfg.run && !busy && flush && !data_queued && control_valid;
+  assign start_control = cfg.run && !busy && !flush && room && control_valid;
+  assign start_data = cfg.run && !busy && !flush && room && !control_valid && data_queued
+                      && !peer_xoff;
+  assign start_idle = cfg.run && !busy && room && !(flush && data_queued) && !control_valid
+                      && !(data_queued && !peer_xoff) && idle_due;
+  assign start_any = start_control || start_data || start_idle;
+
+  assign start_length = slot_length[start_pointer[SLOT_ID_W-1:0]];
+  assign start_beats = BEAT_COUNT_W'((start_length + CELL_LEN_W'(LINK_BYTES - 1)) >> 4);
+
+  // Issue payload and trailer beats
+  assign issue_payload = busy && room && (beat_index != beat_total);
+  assign issue_trailer = busy && room && (beat_index == beat_total);
+  assign issue = start_any || issue_payload || issue_trailer;
+  assign slot_last_read = issue_trailer && (kind == KIND_DATA);
+
+  assign control_pop = start_control || discard_control;
+  assign control_discard = discard_control;
+  assign message_read = issue_payload && (kind == KIND_CONTROL);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy       <= 1'b0;
+      kind       <= KIND_IDLE;
+      beat_index <= '0;
+      beat_total <= '0;
+      tail_bytes <= '0;
+      slot       <= '0;
+    end else if (start_any) begin
+      busy       <= 1'b1;
+      beat_index <= '0;
+      if (start_control) begin
+        kind       <= KIND_CONTROL;
+        beat_total <= BEAT_COUNT_W'(control_count);
+        tail_bytes <= '0;
+      end else if (start_data) begin
+        kind       <= KIND_DATA;
+        beat_total <= start_beats;
+        tail_bytes <= start_length[3:0];
+        slot       <= start_pointer[SLOT_ID_W-1:0];
+      end else begin
+        kind       <= KIND_IDLE;
+        beat_total <= '0;
+        tail_bytes <= '0;
+      end
+    end else if (issue_payload) begin
+      beat_index <= beat_index + 1'b1;
+    end else if (issue_trailer) begin
+      busy <= 1'b0;
+    end
+  end
+
+  // Advance buffer pointers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer <= '0;
+      start_pointer <= '0;
+      free_pointer  <= '0;
+    end else begin
+      if (write_cell) write_pointer <= write_pointer + 1'b1;
+      if (start_data || discard_data) start_pointer <= start_pointer + 1'b1;
+      if (slot_last_read || discard_data) free_pointer <= free_pointer + 1'b1;
+    end
+  end
+
+  // Count cycles without a cell
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_count <= '0;
+    end else if (start_any) begin
+      idle_count <= '0;
+    end else if (idle_count != '1) begin
+      idle_count <= idle_count + 1'b1;
+    end
+  end
+
+  // Stage 1 registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid      <= 1'b0;
+      s1_beat       <= BEAT_HEADER;
+      s1_kind       <= KIND_IDLE;
+      s1_index      <= '0;
+      s1_last       <= 1'b0;
+      s1_tail_bytes <= '0;
+      s1_peer       <= '0;
+      s1_count      <= '0;
+    end else begin
+      s1_valid <= issue;
+      if (start_any) begin
+        s1_beat  <= BEAT_HEADER;
+        s1_kind  <= start_control ? KIND_CONTROL : (start_data ? KIND_DATA : KIND_IDLE);
+        s1_peer  <= control_peer;
+        s1_count <= control_count;
+      end else if (issue) begin
+        s1_beat       <= issue_trailer ? BEAT_TRAILER : BEAT_PAYLOAD;
+        s1_kind       <= kind;
+        s1_index      <= beat_index[BEAT_INDEX_W-1:0];
+        s1_last       <= (beat_index + 1'b1) == beat_total;
+        s1_tail_bytes <= tail_bytes;
+      end
+    end
+  end
+
+  // Build the header with the current xoff and its HEC
+  always_comb begin
+    s1_header = '0;
+    if (s1_kind == KIND_DATA) begin
+      s1_header = stored_header;
+    end else begin
+      s1_header.cell_type   = (s1_kind == KIND_CONTROL) ? CELL_CONTROL : CELL_IDLE;
+      s1_header.src_adapter = cfg.adapter_id;
+      if (s1_kind == KIND_CONTROL) begin
+        s1_header.dst_adapter = s1_peer;
+        s1_header.length      = CELL_LEN_W'({s1_count, 4'b0000});
+      end
+    end
+    s1_header.xoff     = local_xoff;
+    s1_header.reserved = '0;
+    s1_header.hec      = header_hec(s1_header);
+  end
+
+  // Zero bytes past the length in the last payload beat
+  always_comb begin
+    for (int byte_index = 0; byte_index < LINK_BYTES; byte_index++) begin
+      s1_byte_keep[byte_index] = !s1_last || (s1_tail_bytes == '0)
+                                 || (4'(byte_index) < s1_tail_bytes);
+    end
+  end
+
+  always_comb begin
+    s1_payload = (s1_kind == KIND_DATA) ? stored_beat[s1_index] : message_data;
+    for (int byte_index = 0; byte_index < LINK_BYTES; byte_index++) begin
+      if (!s1_byte_keep[byte_index]) s1_payload[8*byte_index+:8] = 8'h00;
+    end
+  end
+
+  always_comb begin
+    unique case (s1_beat)
+      BEAT_HEADER:  s1_data = s1_header;
+      BEAT_PAYLOAD: s1_data = s1_payload;
+      default:      s1_data = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_xoff <= 1'b0;
+    end else if (s1_valid && (s1_beat == BEAT_HEADER)) begin
+      sent_xoff <= local_xoff;
+    end
+  end
+
+  // Stage 2 registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid   <= 1'b0;
+      s2_header  <= 1'b0;
+      s2_trailer <= 1'b0;
+    end else begin
+      s2_valid   <= s1_valid;
+      s2_header  <= s1_valid && (s1_beat == BEAT_HEADER);
+      s2_trailer <= s1_valid && (s1_beat == BEAT_TRAILER);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) s2_data <= s1_data;
+  end
+
+  // Run the CRC over header and payload beats
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crc_state <= CRC32_INIT;
+    end else if (s2_valid && !s2_trailer) begin
+      crc_state <= crc32_beat(s2_header ? CRC32_INIT : crc_state, s2_data, '1);
+    end
+  end
+
+  assign out_data = s2_trailer ? {{(LINK_W - 32) {1'b0}}, ~crc_state} : s2_data;
+
+  // Output queue toward the PCS
+  bvx_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(LINK_W)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(s2_valid),
+      .in_ready(),
+      .in_data(out_data),
+      .out_valid(pcs_tx_valid),
+      .out_ready(pcs_tx_ready),
+      .out_data(pcs_tx_data),
+      .count(out_count)
+  );
+
+  // Status and events
+  assign tx_empty = (write_pointer == free_pointer) && control_empty && !busy && !s1_valid
+                    && !s2_valid && (out_count == '0);
+  assign cell_out = start_any;
+  assign cell_flushed = discard_data || discard_control;
+
+endmodule
