@@ -227,9 +227,9 @@ int packet_verdict(const config_t *cfg, int adapter, int lane, unsigned tuser, i
 
   if (length < MIN_PACKET || length > MAX_PACKET || length > cfg->max_packet || !keep_ok)
     return VERDICT_LENGTH;
-  if (multicast) return VERDICT_GROUP;
   if (!port_ok) return VERDICT_PORT;
   if ((int)tclass >= cfg->num_classes) return VERDICT_CLASS;
+  if (multicast) return VERDICT_GROUP;
   if (error) return VERDICT_ERROR;
   return VERDICT_GOOD;
 }

@@ -507,8 +507,13 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
     for (int i = 0; i < HOST_BYTES / 8; i++) keep[i] = (uint8_t)(htx_tkeep[i / 4] >> (8 * (i % 4)));
     host_tx_beat(data, keep, htx_tlast, (int)(*htx_tdest & 7), *htx_tuser & 0xffff);
   }
-  for (int l = 0; l < NUM_LINKS; l++)
-    if (((tx_valid >> l) & 1) && env.link[l].ready && rst_sampled) dut_link_tx_beat(l, beat_from(link_tx_data, l));
+  for (int l = 0; l < NUM_LINKS; l++) {
+    if (!((tx_valid >> l) & 1) || !rst_sampled) continue;
+    if (env.link[l].ready)
+      dut_link_tx_beat(l, beat_from(link_tx_data, l));
+    else
+      dut_link_tx_offer(l);
+  }
 
   /* Run the models */
   if (env.test->step) env.test->step(env.test);

@@ -148,6 +148,9 @@ typedef struct {
   int rx_pos;
   uint64_t rx_last_cell;
   int rx_xoff_sent;
+  int plane_xoff;
+  uint64_t plane_xoff_time;
+  uint64_t header_since;
   int dut_xoff;
   int dut_xoff_pending;
   uint64_t dut_xoff_time;
@@ -305,6 +308,7 @@ int plane_link_up(int plane, int adapter, int side);
 /* Device links */
 void dut_links_reset(void);
 void dut_link_tx_beat(int l, beat_t beat);
+void dut_link_tx_offer(int l);
 int dut_link_rx_beat(int l, beat_t *beat);
 
 /* Host side */

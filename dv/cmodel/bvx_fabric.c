@@ -14,6 +14,14 @@ enum {
 
 int plane_xoff_reaction = 40;
 
+enum { DUT_XOFF_REACTION = 8 };
+
+/* Note when the device first offers a header it has not yet moved */
+void dut_link_tx_offer(int l) {
+  dut_link_t *k = &env.link[l];
+  if (k->tx_count == 0 && !k->header_since) k->header_since = env.now;
+}
+
 static int is_dut(int adapter) { return !env.model_device && adapter == env.cfg.dut_id; }
 
 int plane_link_up(int plane, int adapter, int side) {
@@ -163,6 +171,8 @@ void dut_links_reset(void) {
     k->rx_pos = 0;
     k->dut_xoff = 0;
     k->dut_xoff_pending = 0;
+    k->plane_xoff = 0;
+    k->header_since = 0;
     k->reach_due = 1;
     k->rx_last_cell = env.now;
   }
@@ -240,6 +250,11 @@ void dut_link_tx_beat(int l, beat_t beat) {
   if (k->tx_count == 0) {
     header_t h;
     header_unpack(beat, &h);
+    uint64_t start = k->header_since ? k->header_since : env.now;
+    k->header_since = 0;
+    if (h.type == CELL_UNICAST && k->plane_xoff && start > k->plane_xoff_time + 1 + DUT_XOFF_REACTION)
+      tb_error("link %d: device started a data cell %llu cycles after the plane's xoff header reached it", l,
+               (unsigned long long)(start - k->plane_xoff_time - 1));
     if (header_hec(beat) != h.hec) {
       tb_error("link %d: device header %016llx%016llx has HEC %04x, expected %04x", l, (unsigned long long)beat.hi,
                (unsigned long long)beat.lo, h.hec, header_hec(beat));
@@ -336,6 +351,11 @@ int dut_link_rx_beat(int l, beat_t *beat) {
     k->rx_last_cell = env.now;
     if (c->h.type != CELL_IDLE) k->cells_in++;
     cell_free(c);
+  }
+  if (k->rx_pos == 0 && header_hec(k->rx_beats[0]) == (k->rx_beats[0].lo & 0xffff)) {
+    int xoff = (int)((k->rx_beats[0].hi >> 59) & 1);
+    if (xoff && !k->plane_xoff) k->plane_xoff_time = env.now;
+    k->plane_xoff = xoff;
   }
   *beat = k->rx_beats[k->rx_pos++];
   return 1;

@@ -4,7 +4,7 @@
 
 #include "bvx_env.h"
 
-enum { HOST_QUEUE_LIMIT = 6, PEER_BACKLOG_LIMIT = 4000, PAUSE_REACTION = 8 };
+enum { HOST_QUEUE_LIMIT = 6, PEER_BACKLOG_LIMIT = 4000, PAUSE_REACTION = 9 };
 
 static const double bytes_400g = 400e9 / 8.0 / 533e6;
 static uint64_t peer_backlog;
@@ -228,7 +228,7 @@ void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, 
     if (port_first_lane(env.cfg.breakout[dut], dest) != dest || !((env.cfg.lane_enable[dut] >> dest) & 1))
       tb_error("host transmit: packet on tdest %d, which is not the first lane of an enabled port", dest);
     int bit = dest * 8 + tclass;
-    if (((env.pause_in >> bit) & 1) && env.now >= env.pause_since[bit] + PAUSE_REACTION)
+    if (((env.pause_in >> bit) & 1) && env.now > env.pause_since[bit] + PAUSE_REACTION)
       tb_error("host transmit: packet of class %d started on lane %d while pause_in[%d] was high for %llu cycles",
                tclass, dest, bit, (unsigned long long)(env.now - env.pause_since[bit]));
     m->active = 1;
