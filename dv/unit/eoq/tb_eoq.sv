@@ -410,6 +410,41 @@ module tb_eoq;
     end
   endtask
 
+  // Corner cases reached, counted from inside the units
+  int unsigned cover_pop_follows;
+  int unsigned cover_pop_forward;
+  int unsigned cover_walk_yield;
+  int unsigned cover_need_read;
+  int unsigned cover_two_frees;
+  int unsigned cover_crossing;
+  int unsigned cover_reorder_stall;
+  int unsigned cover_prefetch_full;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (queue_read.pop_valid && u_eoq.u_queues.pop_follows) cover_pop_follows++;
+      if (queue_read.pop_valid && u_eoq.u_queues.pop_forward) cover_pop_forward++;
+      if (u_eoq.u_release.walk_active && queue_read.free_valid) cover_walk_yield++;
+      if (u_eps.need_any) cover_need_read++;
+      if (u_eps.beat_any && u_eps.free_second[u_eps.beat_port]) cover_two_frees++;
+      if (u_eps.beat_any && u_eps.second_valid[u_eps.beat_port] &&
+          u_eps.second_slot[u_eps.beat_port] != u_eps.first_slot[u_eps.beat_port]) begin
+        cover_crossing++;
+      end
+      if (cells.valid && !cells.ready) cover_reorder_stall++;
+      if (u_eps.is_port != '0 && (u_eps.is_port & u_eps.prefetch_ready) != u_eps.is_port) cover_prefetch_full++;
+    end
+  end
+
+  task automatic report_cover(string name, int unsigned count);
+    $display("  cover %s: %0d", name, count);
+    total_checks++;
+    if (count == 0) begin
+      phases_failed++;
+      $display("FAIL cover %s never reached", name);
+    end
+  endtask
+
   // Cycle-by-cycle model, sampled before the clock edge
   always @(posedge clk) begin
     cycle++;
@@ -855,7 +890,20 @@ module tb_eoq;
     gen_max_bytes = 2048;
     gen_big_percent = 0;
     hold_output = 1'b1;
+    ecell_ready_percent = 100;
+    link_valid_percent = 100;
     gen_remaining = 2600;
+    repeat (500) @(posedge clk);
+    begin
+      int unsigned start_count;
+      start_count = admitted;
+      repeat (2000) @(posedge clk);
+      $display("  %s: %0d cells admitted in 2000 cycles", name, admitted - start_count);
+      total_checks++;
+      if (admitted - start_count < 1960) fail($sformatf("admission below one cell per cycle"));
+    end
+    ecell_ready_percent = 85;
+    link_valid_percent  = 50;
     while (stall_cycles < 2000 && cycle < CYCLE_LIMIT) @(posedge clk);
     $display("  %s: %0d slots held, admission stalled for %0d cycles", name, owned_count, stall_cycles);
     total_checks++;
@@ -1011,6 +1059,14 @@ module tb_eoq;
     void'($urandom(seed));
     $display("tb_eoq: seed %0d", seed);
     cycle = 0;
+    cover_pop_follows = 0;
+    cover_pop_forward = 0;
+    cover_walk_yield = 0;
+    cover_need_read = 0;
+    cover_two_frees = 0;
+    cover_crossing = 0;
+    cover_reorder_stall = 0;
+    cover_prefetch_full = 0;
     phases_passed = 0;
     phases_failed = 0;
     phase_errors = 0;
@@ -1034,6 +1090,15 @@ module tb_eoq;
     run_throughput("throughput_256_1500", CELL_SIZE_256, 1500, 600);
     run_reset_in_traffic();
 
+    $display("Corner cases");
+    report_cover("back-to-back pops of one queue", cover_pop_follows);
+    report_cover("append behind the packet being popped", cover_pop_forward);
+    report_cover("chain walker yielding to host frees", cover_walk_yield);
+    report_cover("successor read for a waiting port", cover_need_read);
+    report_cover("two slots freed by one beat", cover_two_frees);
+    report_cover("beat crossing a slot boundary", cover_crossing);
+    report_cover("admission held by reorder", cover_reorder_stall);
+    report_cover("port prefetch full", cover_prefetch_full);
     $display("%0d checks", total_checks);
     $display("%0d passed, %0d failed", phases_passed, phases_failed);
     $finish;
