@@ -20,6 +20,8 @@ module bvx_eoq_checker
   input logic         [    ESLOT_W-1:0] enqueue_head,
   input logic         [    ESLOT_W-1:0] enqueue_tail,
   input logic         [ CELL_INDEX_W:0] enqueue_cells,
+  input logic         [  PKT_LEN_W-1:0] enqueue_bytes,
+  input cell_size_e                     cell_size,
   input logic                           chain_valid,
   input logic                           chain_ready,
   input logic         [    ESLOT_W-1:0] chain_head,
@@ -77,6 +79,15 @@ module bvx_eoq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       enqueue |-> allocated[enqueue_head] && allocated[enqueue_tail] && (enqueue_cells != '0));
 
+  // Cell count matches the byte count, since the host side reads by bytes
+  a_enqueue_cells_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enqueue |-> (enqueue_bytes != '0) && (32'(enqueue_cells) * 32'(cell_bytes(
+      cell_size
+  )) >= 32'(enqueue_bytes)) && ((32'(enqueue_cells) - 1) * 32'(cell_bytes(
+      cell_size
+  )) < 32'(enqueue_bytes)));
+
   // Admission only while running and only from offering links
   a_admit_running :
   assert property (@(posedge clk) disable iff (!rst_n) admit |-> run);
@@ -128,6 +139,8 @@ bind bvx_eoq bvx_eoq_checker u_eoq_checker (
   .enqueue_head(packets.packet.head),
   .enqueue_tail(packets.packet.tail),
   .enqueue_cells(packets.packet.cells),
+  .enqueue_bytes(packets.packet.bytes),
+  .cell_size(cfg.cell_size),
   .chain_valid(packets.free_valid),
   .chain_ready(packets.free_ready),
   .chain_head(packets.free_head),
