@@ -23,6 +23,10 @@ module bvx_ecs
   // Keep an output slot for every operation still in the pipeline
   localparam int unsigned FIFO_MARGIN = 4;
 
+  // Cycles a walker visit may wait before it takes the turn of a grant or status
+  localparam int unsigned WALK_PATIENCE = 15;
+  localparam int unsigned WALK_WAIT_W = 4;
+
   // Settings derived from the configuration
   logic [CREDIT_W-1:0] credit;
   logic [SLOTS_W-1:0]  credit_cells;
@@ -92,8 +96,53 @@ module bvx_ecs
   assign status_flow = flow_index(status_message.message.reserved[LANE_W-1:0],
                                   status_message.message.tclass, status_message.peer);
 
+  // Start once every bank has cleared its table
+  logic [FLOW_BANKS-1:0] bank_init_done;
+  logic                  engine_ready;
+
+  assign engine_ready = cfg.run && (bank_init_done == '1);
+
+  // Count write-off time while the reorder timers run
+  logic [CLOCK_W-1:0] writeoff_clock;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writeoff_clock <= '0;
+    end else if (cfg.run && !status.admission_stall && (link_rx_busy == '0)) begin
+      writeoff_clock <= writeoff_clock + 1'b1;
+    end
+  end
+
+  // Sweep the flows for write-off and polls, at most once per refresh time
+  logic                   walk_active;
+  logic [FLOW_W-1:0]      walk_flow;
+  logic [CLOCK_W-1:0]     sweep_timer;
+  logic [WALK_WAIT_W-1:0] walk_wait;
+  logic                   take_walk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_active <= 1'b0;
+      walk_flow   <= '0;
+      sweep_timer <= '0;
+      walk_wait   <= '0;
+    end else begin
+      if (sweep_timer != '1) sweep_timer <= sweep_timer + 1'b1;
+      if (!walk_active && engine_ready && (sweep_timer >= cfg.vca_refresh_time)) begin
+        walk_active <= 1'b1;
+        sweep_timer <= '0;
+      end
+      if (take_walk) begin
+        walk_flow <= walk_flow + 1'b1;
+        walk_wait <= '0;
+        if (walk_flow == FLOW_W'(NUM_FLOWS - 1)) walk_active <= 1'b0;
+      end else if (walk_active && (walk_wait != WALK_WAIT_W'(WALK_PATIENCE))) begin
+        walk_wait <= walk_wait + 1'b1;
+      end
+    end
+  end
+
   // Flow table banks
-  logic [FLOW_BANKS-1:0]         bank_init_done;
   logic [FLOW_BANKS-1:0]         bank_op_valid;
   flow_op_t [FLOW_BANKS-1:0]     bank_op;
   logic [FLOW_BANKS-1:0]         bank_message_valid;
@@ -118,6 +167,8 @@ module bvx_ecs
         .packet_cells(packet_cells),
         .source_quantum(cfg.ecs_source_quantum),
         .flow_quota(cfg.ecs_flow_quota),
+        .writeoff_clock(writeoff_clock),
+        .writeoff_time(cfg.ero_skew_timeout),
         .buffer_room(buffer_room),
         .open_room(open_room),
         .flows_waiting(flows_waiting),
@@ -240,12 +291,9 @@ module bvx_ecs
   );
 
   // Hierarchy over the active lists
-  logic              engine_ready;
   logic              request_valid;
   logic              request_ready;
   logic [FLOW_W-1:0] request_flow;
-
-  assign engine_ready = cfg.run && (bank_init_done == '1);
 
   bvx_ecs_sched u_sched (
       .clk(clk),
@@ -268,10 +316,13 @@ module bvx_ecs
       .append_flow(append_flow)
   );
 
-  // Choose the grant attempt or the flow status that joins the arrival this cycle
+  // Choose the grant attempt, flow status or walker visit that joins the arrival this cycle
   logic [BANK_SEL_W-1:0] arrival_bank;
   logic [BANK_SEL_W-1:0] request_bank;
   logic [BANK_SEL_W-1:0] status_bank;
+  logic [BANK_SEL_W-1:0] walk_bank;
+  logic                  walk_possible;
+  logic                  walk_first;
   logic                  output_room;
   logic                  append_room;
   logic                  request_possible;
@@ -283,6 +334,7 @@ module bvx_ecs
   assign arrival_bank = arrival_flow[BANK_SEL_W-1:0];
   assign request_bank = request_flow[BANK_SEL_W-1:0];
   assign status_bank  = status_flow[BANK_SEL_W-1:0];
+  assign walk_bank    = walk_flow[BANK_SEL_W-1:0];
   assign output_room  = output_count <= OUTPUT_COUNT_W'(OUTPUT_DEPTH - FIFO_MARGIN);
   assign append_room  = append_count <= APPEND_COUNT_W'(APPEND_DEPTH - FIFO_MARGIN);
 
@@ -290,8 +342,12 @@ module bvx_ecs
                           && !(arrival_valid && (arrival_bank == request_bank));
   assign status_possible = status_waiting && status_is_flow && engine_ready && output_room && append_room
                          && !(arrival_valid && (arrival_bank == status_bank));
-  assign take_status   = status_possible && (status_turn || !request_possible);
-  assign take_request  = request_possible && !take_status;
+  assign walk_possible = walk_active && engine_ready && output_room
+                       && !(arrival_valid && (arrival_bank == walk_bank));
+  assign walk_first    = walk_wait == WALK_WAIT_W'(WALK_PATIENCE);
+  assign take_walk     = walk_possible && (walk_first || (!request_possible && !status_possible));
+  assign take_status   = status_possible && !take_walk && (status_turn || !request_possible);
+  assign take_request  = request_possible && !take_walk && !take_status;
   assign request_ready = take_request;
   assign status_pop    = take_status || (status_waiting && !status_is_flow);
 
@@ -304,6 +360,7 @@ module bvx_ecs
   flow_op_t arrival_op;
   flow_op_t request_op;
   flow_op_t status_op;
+  flow_op_t walk_op;
 
   always_comb begin
     arrival_op       = '0;
@@ -314,6 +371,10 @@ module bvx_ecs
     request_op      = '0;
     request_op.kind = OP_GRANT;
     request_op.flow = request_flow;
+
+    walk_op      = '0;
+    walk_op.kind = OP_WALK;
+    walk_op.flow = walk_flow;
 
     status_op              = '0;
     status_op.kind         = OP_STATUS;
@@ -337,6 +398,9 @@ module bvx_ecs
       end else if (take_status && (status_bank == BANK_SEL_W'(bank))) begin
         bank_op_valid[bank] = 1'b1;
         bank_op[bank]       = status_op;
+      end else if (take_walk && (walk_bank == BANK_SEL_W'(bank))) begin
+        bank_op_valid[bank] = 1'b1;
+        bank_op[bank]       = walk_op;
       end
     end
   end

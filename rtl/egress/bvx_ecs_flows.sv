@@ -13,6 +13,8 @@ module bvx_ecs_flows
   input  logic [SLOTS_W-1:0]       packet_cells,
   input  logic [QUANTUM_W-1:0]     source_quantum,
   input  logic [15:0]              flow_quota,
+  input  logic [CLOCK_W-1:0]       writeoff_clock,
+  input  logic [CLOCK_W-1:0]       writeoff_time,
 
   // Room left for a larger reservation
   input  logic signed [DELTA_W:0]  buffer_room,
@@ -131,6 +133,11 @@ module bvx_ecs_flows
   flow_report_t           p1_stored;
   flow_report_t           p1_report;
   logic                   p1_advanced;
+  logic [TOTAL_W-1:0]     p1_accounted;
+  logic [CLOCK_W-1:0]     p1_mark_age;
+
+  assign p1_accounted = p1_stored.arrived_bytes + p1_stored.written_off;
+  assign p1_mark_age  = writeoff_clock - p1_stored.mark_time;
 
   assign p1_address = p1_op.flow[FLOW_W-1:BANK_SEL_W];
 
@@ -159,6 +166,20 @@ module bvx_ecs_flows
         p1_report.arrived_bytes = p1_stored.arrived_bytes + TOTAL_W'(p1_op.bytes);
         p1_report.arrived_cells = p1_stored.arrived_cells + 1'b1;
       end
+      OP_WALK: begin
+        if (p1_stored.mark_valid) begin
+          if (p1_mark_age >= writeoff_time) begin
+            p1_report.mark_valid = 1'b0;
+            if (total_ahead(p1_stored.mark_sent, p1_accounted)) begin
+              p1_report.written_off = p1_stored.mark_sent - p1_stored.arrived_bytes;
+            end
+          end
+        end else if (total_ahead(p1_stored.sent_bytes, p1_accounted)) begin
+          p1_report.mark_valid = 1'b1;
+          p1_report.mark_sent  = p1_stored.sent_bytes;
+          p1_report.mark_time  = writeoff_clock;
+        end
+      end
       default: ;
     endcase
   end
@@ -173,7 +194,7 @@ module bvx_ecs_flows
       p2_queued_aged      <= p1_report.queued_bytes + p1_report.aged_bytes;
       p2_sent_aged        <= p1_report.sent_bytes + p1_report.aged_bytes;
       p2_queued_unarrived <= cells_between(p1_report.queued_cells, p1_report.arrived_cells);
-      p2_sent_arrived     <= !total_ahead(p1_report.sent_bytes, p1_report.arrived_bytes);
+      p2_sent_arrived     <= !total_ahead(p1_report.sent_bytes, p1_report.arrived_bytes + p1_report.written_off);
     end
   end
 
@@ -299,6 +320,9 @@ module bvx_ecs_flows
       OP_ARRIVAL: begin
         if (stored.credit_slots != '0) credit_next.credit_slots = stored.credit_slots - 1'b1;
       end
+      OP_WALK: begin
+        answer = stored.open && total_ahead(stored.granted_bytes, p2_sent_aged);
+      end
       default: ;
     endcase
   end
@@ -363,7 +387,7 @@ module bvx_ecs_flows
       delta_valid   <= 1'b0;
       status_stale  <= 1'b0;
     end else begin
-      message_valid <= p2_valid && (grant_issued || ((p2_kind == OP_STATUS) && answer));
+      message_valid <= p2_valid && (grant_issued || answer);
       append_valid  <= p2_valid && append;
       result_valid  <= p2_valid && (p2_kind == OP_GRANT);
       delta_valid   <= p2_valid;

@@ -18,10 +18,11 @@ package bvx_ecs_pkg;
   localparam int unsigned QUANTUM_W = 12;
   localparam int unsigned CREDIT_W = 13;
   localparam int unsigned WAITING_W = FLOW_W + 1;
+  localparam int unsigned CLOCK_W = 16;
 
   // Operations on the flow table
   typedef enum logic [1:0] {
-    OP_NONE    = 2'd0,
+    OP_WALK    = 2'd0,
     OP_ARRIVAL = 2'd1,
     OP_GRANT   = 2'd2,
     OP_STATUS  = 2'd3
@@ -46,6 +47,10 @@ package bvx_ecs_pkg;
     logic [TOTAL_W-1:0] aged_bytes;
     logic [TOTAL_W-1:0] arrived_bytes;
     logic [TOTAL_W-1:0] arrived_cells;
+    logic [TOTAL_W-1:0] written_off;
+    logic               mark_valid;
+    logic [TOTAL_W-1:0] mark_sent;
+    logic [CLOCK_W-1:0] mark_time;
     logic [FPORT_W-1:0] port;
   } flow_report_t;
 

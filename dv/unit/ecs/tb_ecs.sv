@@ -137,6 +137,10 @@ module tb_ecs;
 
   // Destination view kept by the testbench
   longint arrived_bytes[NUM_FLOWS];
+  longint lost_bytes[NUM_FLOWS];
+  int     lose_cell[NUM_FLOWS];
+  int     drop_status_percent;
+  longint statuses_dropped;
   longint grants[NUM_FLOWS];
   longint answers[NUM_FLOWS];
   longint total_grants;
@@ -154,6 +158,7 @@ module tb_ecs;
   int     packet_remaining[longint];
   int     packet_flow[longint];
   int     packet_cells[longint];
+  int     lost_cells[longint];
   longint next_packet;
   int     occupancy;
   int     queue_occupancy[NUM_EQUEUES];
@@ -187,6 +192,8 @@ module tb_ecs;
       status_pending[flow] = 1'b0;
       old_valid[flow]      = 1'b0;
       arrived_bytes[flow]  = 0;
+      lost_bytes[flow]     = 0;
+      lose_cell[flow]      = -1;
       grants[flow]         = 0;
       answers[flow]        = 0;
     end
@@ -199,6 +206,7 @@ module tb_ecs;
     packet_remaining.delete();
     packet_flow.delete();
     packet_cells.delete();
+    lost_cells.delete();
     next_packet      = 0;
     occupancy        = 0;
     peak_occupancy   = 0;
@@ -207,9 +215,14 @@ module tb_ecs;
       queue_occupancy[index] = 0;
       drain_backlog[index]   = 0;
     end
-    total_grants = 0;
-    stale_seen   = 0;
+    total_grants     = 0;
+    stale_seen       = 0;
+    statuses_dropped = 0;
   endtask
+
+  initial begin
+    foreach (lose_cell[index]) lose_cell[index] = -1;
+  end
 
   task automatic use_flow(int flow);
     if (!in_use[flow]) begin
@@ -288,9 +301,7 @@ module tb_ecs;
     if (difference == 0 || difference >= TOTAL_RANGE / 2) begin
       answers[flow]++;
       if (difference != 0) check(1'b0, $sformatf("flow %0d: grant total went back", flow));
-      if (balance_of(flow) <= 0 && (packets[flow].size() == 0 || !head_covered(flow))) begin
-        request_status(flow);
-      end
+      if (balance_of(flow) <= 0) request_status(flow);
     end else begin
       if (difference != credit_of()) begin
         check(1'b0, $sformatf("flow %0d: grant advanced by %0d, credit is %0d", flow, difference, credit_of()));
@@ -316,6 +327,11 @@ module tb_ecs;
     end
   endtask
 
+  // Cells of a packet that the fabric lost
+  function automatic int lost_in_packet(longint packet);
+    return lost_cells.exists(packet) ? lost_cells[packet] : 0;
+  endfunction
+
   // Send the head packet of a VOQ into the fabric
   task automatic send_packet(int flow);
     int     bytes;
@@ -339,7 +355,19 @@ module tb_ecs;
       item.bytes  = (index == cells - 1) ? bytes - size * (cells - 1) : size;
       item.packet = packet;
       delay = flight_base + random_below(flight_skew + 1) + index;
-      wheel[int'((cycle + delay) % WHEEL)].push_back(item);
+      if (lose_cell[flow] == 0) begin
+        lost_bytes[flow] += item.bytes;
+        lost_cells[packet] = lost_in_packet(packet) + 1;
+        packet_remaining[packet]--;
+        if (packet_remaining[packet] == 0) begin
+          packet_remaining.delete(packet);
+          packet_flow.delete(packet);
+          packet_cells.delete(packet);
+        end
+      end else begin
+        wheel[int'((cycle + delay) % WHEEL)].push_back(item);
+      end
+      if (lose_cell[flow] >= 0) lose_cell[flow]--;
     end
     if (balance_of(flow) <= 0) request_status(flow);
   endtask
@@ -398,7 +426,8 @@ module tb_ecs;
     end
     packet_remaining[item.packet]--;
     if (packet_remaining[item.packet] == 0) begin
-      drain_backlog[equeue] += packet_cells[item.packet];
+      drain_backlog[equeue] += packet_cells[item.packet] - lost_in_packet(item.packet);
+      lost_cells.delete(item.packet);
       packet_remaining.delete(item.packet);
       packet_flow.delete(item.packet);
       packet_cells.delete(item.packet);
@@ -441,8 +470,12 @@ module tb_ecs;
           flow = status_queue.pop_front();
           status_pending[flow] = 1'b0;
           last_status[flow] = cycle;
-          if (old_valid[flow] && random_below(100) < stale_percent) begin
+          if (random_below(100) < drop_status_percent) begin
+            statuses_dropped++;
+            status_in.valid <= 1'b0;
+          end else if (old_valid[flow] && random_below(100) < stale_percent) begin
             status_in.message <= old_status[flow];
+            status_in.valid   <= 1'b1;
             request_status(flow);
           end else begin
             status_in.message <= status_message(flow);
@@ -450,8 +483,8 @@ module tb_ecs;
               old_status[flow] = status_message(flow);
               old_valid[flow]  = 1'b1;
             end
+            status_in.valid <= 1'b1;
           end
-          status_in.valid <= 1'b1;
         end
       end
 
@@ -510,10 +543,13 @@ module tb_ecs;
     cfg.ecs_slow_threshold  = ECOUNT_W'(6144);
     cfg.ecs_stop_threshold  = ECOUNT_W'(7680);
     cfg.ecs_overspeed       = 8'd16;
+    cfg.ero_skew_timeout    = 16'd2000;
+    cfg.vca_refresh_time    = 16'd1000;
     sources_send            = 1'b1;
     aging_time              = 400;
     refresh_time            = 2000;
     stale_percent           = 0;
+    drop_status_percent     = 0;
     drain_interval          = 1;
     drain_paused            = 1'b0;
     flight_base             = 40;
@@ -563,7 +599,7 @@ module tb_ecs;
       longint need;
       flow = used_flows[index];
       need = queued_bytes[flow] + aged_bytes[flow];
-      if (sources_send && (packets[flow].size() != 0 || arrived_bytes[flow] != sent_bytes[flow])) begin
+      if (sources_send && (packets[flow].size() != 0 || arrived_bytes[flow] + lost_bytes[flow] != sent_bytes[flow])) begin
         if (bad_delivery < 4) begin
           $display("  flow %0d: %0d packets waiting, sent %0d, arrived %0d, granted %0d, queued %0d, aged %0d",
                    flow, packets[flow].size(), sent_bytes[flow], arrived_bytes[flow], granted_bytes[flow],
@@ -583,7 +619,26 @@ module tb_ecs;
     check(bad_grant == 0, $sformatf("%s: %0d flows granted outside the active rule", name, bad_grant));
   endtask
 
+  task automatic show_open_flows();
+    foreach (used_flows[index]) begin
+      int flow;
+      bvx_ecs_pkg::flow_entry_t entry;
+      flow = used_flows[index];
+      if (flow % 2 == 0) entry = dut.g_bank[0].u_flows.u_table.memory[flow / 2];
+      else entry = dut.g_bank[1].u_flows.u_table.memory[flow / 2];
+      if (entry.credit.open || entry.credit.reservation != 0) begin
+        $display("  open flow %0d: reservation %0d slots %0d echo %0d arrived cells %0d granted %0d sent %0d aged %0d arrived %0d written off %0d mark %0d/%0d queued %0d/%0d tb lost %0d tb aged %0d tb sent %0d",
+                 flow, entry.credit.reservation, entry.credit.credit_slots, entry.credit.echo_cells,
+                 entry.report.arrived_cells, entry.credit.granted_bytes, entry.report.sent_bytes,
+                 entry.report.aged_bytes, entry.report.arrived_bytes, entry.report.written_off,
+                 entry.report.mark_valid, entry.report.mark_sent, entry.report.queued_bytes, entry.report.queued_cells,
+                 lost_bytes[flow], aged_bytes[flow], sent_bytes[flow]);
+      end
+    end
+  endtask
+
   task automatic check_released(string name);
+    if (dut.u_reserve.reserved_total != '0) show_open_flows();
     check(dut.u_reserve.reserved_total == '0,
           $sformatf("%s: %0d slots still reserved", name, dut.u_reserve.reserved_total));
     check(dut.u_reserve.waiting == '0, $sformatf("%s: %0d flows still waiting", name, dut.u_reserve.waiting));

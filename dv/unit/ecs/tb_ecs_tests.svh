@@ -1,5 +1,8 @@
 // Credit scheduler test cases
 
+  // Two walker sweeps plus the write-off time
+  localparam int WRITEOFF_WAIT = 3 * NUM_FLOWS;
+
   // Expected share of each saturated flow under strict and weighted children
   function automatic real expected_share(int flow, int active[$]);
     int  lane;
@@ -336,6 +339,92 @@
     check_released(name);
   endtask
 
+  // A lost cell is written off so that its flow closes and later packets still flow
+  task automatic test_lost_cell();
+    int lossy;
+    int other;
+    $display("test lost cell written off");
+    default_config();
+    cfg.cell_size   = CELL_SIZE_256;
+    cfg.credit_size = CREDIT_4096;
+    aging_time      = 300;
+    refresh_time    = 1000;
+    restart();
+    cfg.ecs_flow_quota = 16'd4096;
+    lossy = flow_of(1, 6, 33);
+    other = flow_of(1, 6, 34);
+    lose_cell[lossy] = 4;
+    for (int index = 0; index < 16; index++) append_packet(lossy, 256);
+    for (int index = 0; index < 16; index++) append_packet(other, 256);
+    settle(3000, 200000);
+    repeat (WRITEOFF_WAIT) @(posedge clk);
+    check(lost_bytes[lossy] == 256, $sformatf("lost cell: %0d bytes lost", lost_bytes[lossy]));
+    check_drained("lost cell");
+    check_released("lost cell");
+    for (int index = 0; index < 16; index++) append_packet(lossy, 256);
+    settle(3000, 200000);
+    repeat (WRITEOFF_WAIT) @(posedge clk);
+    check(arrived_bytes[lossy] == 31 * 256, $sformatf("lost cell: %0d bytes arrived after the loss",
+                                                      arrived_bytes[lossy]));
+    check_drained("after the lost cell");
+    check_released("after the lost cell");
+  endtask
+
+  // A lost final flow status is recovered by a poll
+  task automatic test_lost_status();
+    int     flow;
+    longint polls;
+    $display("test lost final flow status recovered by a poll");
+    default_config();
+    aging_time   = 200;
+    refresh_time = 0;
+    restart();
+    flow = flow_of(6, 2, 77);
+    append_packet(flow, 1500);
+    repeat (60) @(posedge clk);
+    drop_status_percent = 100;
+    repeat (WRITEOFF_WAIT) @(posedge clk);
+    check(statuses_dropped != 0, "lost status: no flow status was dropped");
+    check(answers[flow] != 0, "lost status: no poll reached the source");
+    drop_status_percent = 0;
+    repeat (WRITEOFF_WAIT) @(posedge clk);
+    polls = answers[flow];
+    repeat (WRITEOFF_WAIT) @(posedge clk);
+    check(answers[flow] == polls, "lost status: polls went on after the source answered");
+    check_drained("lost status");
+    check_released("lost status");
+  endtask
+
+  // Reset in mid-traffic, then a flow status taken in the first cycle of the run
+  task automatic test_reset_traffic();
+    int flow;
+    $display("test reset in mid-traffic and a transfer in the first cycle");
+    default_config();
+    restart();
+    for (int source = 0; source < 30; source++) begin
+      for (int index = 0; index < 2; index++) append_packet(flow_of(3, 1, source), 9216);
+    end
+    repeat (3000) @(posedge clk);
+    check(total_grants != 0, "reset: no grants before the reset");
+    cfg.run = 1'b0;
+    rst_n   = 1'b0;
+    repeat (3) @(posedge clk);
+    clear_model();
+    rst_n = 1'b1;
+    flow = flow_of(5, 4, 8);
+    append_packet(flow, 700);
+    repeat (INIT_CYCLES) @(posedge clk);
+    check(status_in.valid && !status_in.ready, "reset: flow status taken before the run");
+    cfg.run = 1'b1;
+    @(posedge clk);
+    #0;
+    check(status_in.ready, "reset: flow status not taken in the first cycle of the run");
+    settle(1000, 50000);
+    check(grants[flow] == 2, $sformatf("reset: %0d grants after the reset, expected 2", grants[flow]));
+    check_drained("reset");
+    check_released("reset");
+  endtask
+
   // Random configurations and traffic
   task automatic test_random(int round);
     int flows;
@@ -358,6 +447,7 @@
     stale_percent       = random_range(0, 30);
     grant_ready_percent = random_range(50, 100);
     busy_period         = random_below(2) * random_range(2, 5);
+    drop_status_percent = random_below(2) * random_range(1, 5);
     flight_base         = random_range(10, 200);
     flight_skew         = random_range(0, 500);
     drain_interval      = random_range(1, 4);
@@ -370,6 +460,7 @@
     for (int index = 0; index < flows; index++) begin
       active.push_back(flow_of(random_below(NUM_LANES), random_below(NUM_CLASSES), random_below(NUM_ADAPTERS)));
     end
+    for (int index = 0; index < 3; index++) lose_cell[active[random_below(active.size())]] = random_below(60);
     $display("  cell %0d, credit %0d, packet limit %0d, %0d flows, stop %0d, slow %0d, queue %0d",
              cell_size_bytes(cfg.cell_size), credit_of(), max_packet, flows, cfg.ecs_stop_threshold,
              cfg.ecs_slow_threshold, cfg.ecs_queue_threshold);
@@ -381,6 +472,9 @@
       repeat (random_below(40)) @(posedge clk);
     end
     settle(1000, 1_500_000);
+    for (int waited = 0; waited < 8 * WRITEOFF_WAIT && dut.u_reserve.reserved_total != '0; waited++) begin
+      @(posedge clk);
+    end
     $display("  peak occupancy %0d slots, %0d grants, %0d stale", peak_occupancy, total_grants, stale_seen);
     check(!occupancy_failed, "random: buffer bound broken");
     check_drained($sformatf("random round %0d", round));
@@ -396,6 +490,9 @@
     test_aged_credit();
     test_shares();
     test_quota();
+    test_lost_cell();
+    test_lost_status();
+    test_reset_traffic();
     test_flood("flood of maximum packets from 120 sources", 120, 2048, 0);
     test_flood("flood into a paused port without a queue threshold", 120, 8191, 30000);
     for (int round = 0; round < 6; round++) test_random(round);
