@@ -185,6 +185,8 @@ module tb_eoq;
 
   // Statistics
   int unsigned                         delivered;
+  int unsigned                         generated_by_port [  NUM_LANES];
+  int unsigned                         delivered_by_port [  NUM_LANES];
   int unsigned                         dropped;
   int unsigned                         expected_total;
   int unsigned                         pops_by_class     [  NUM_LANES] [NUM_CLASSES];
@@ -309,7 +311,10 @@ module tb_eoq;
     pkt_mc[id] = ($urandom_range(99) < gen_mc_percent);
     pkt_drop[id] = ($urandom_range(99) < gen_drop_percent);
     pkt_received[id] = 0;
-    if (!pkt_drop[id]) expected_total++;
+    if (!pkt_drop[id]) begin
+      expected_total++;
+      generated_by_port[pkt_lane[id]]++;
+    end
     for (int unsigned index = 0; index < pkt_cells[id]; index++) begin
       link_queue[$urandom_range(NUM_LINKS-1)].push_back(id * 128 + index);
     end
@@ -335,6 +340,8 @@ module tb_eoq;
       wrr_credit[port] = 0;
       out_id[port] = -1;
       out_beat[port] = 0;
+      generated_by_port[port] = 0;
+      delivered_by_port[port] = 0;
     end
     for (int slot = 0; slot < EGR_SLOTS; slot++) begin
       slot_owned[slot] = 1'b0;
@@ -407,6 +414,7 @@ module tb_eoq;
     if (tlast) begin
       out_id[port] = -1;
       delivered++;
+      delivered_by_port[port]++;
     end
   endtask
 
@@ -1038,6 +1046,44 @@ module tb_eoq;
     finish_phase(name);
   endtask
 
+  // Breakout change on a drained lane group beside a loaded port
+  task automatic run_breakout_change();
+    string name;
+    int unsigned waited;
+    name = "breakout_change_beside_load";
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(7'b0000001, 8'hff, CELL_SIZE_192);
+    gen_remaining = 600;
+    while (gen_remaining != 0) @(posedge clk);
+    port_list.delete();
+    port_list.push_back(4);
+    gen_remaining = 4000;
+    waited = 0;
+    while (delivered_by_port[0] != generated_by_port[0] && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (10) @(posedge clk);
+    $display("  %s: lanes 0 to 3 drained after %0d cycles, %0d packets of port 4 waiting", name, waited,
+             generated_by_port[4] - delivered_by_port[4]);
+    total_checks++;
+    if (generated_by_port[4] - delivered_by_port[4] < 20) fail("port 4 not loaded during the change");
+    cfg.breakout <= 7'b0011011;
+    @(posedge clk);
+    port_list.delete();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (port_of_lane(7'b0011011, LANE_W'(lane)) == LANE_W'(lane)) port_list.push_back(lane);
+    end
+    gen_remaining += 1500;
+    drain(name, 400000);
+    for (int lane = 0; lane < 4; lane++) begin
+      total_checks++;
+      if (delivered_by_port[lane] == 0) fail($sformatf("new port %0d carried nothing", lane));
+    end
+    finish_phase(name);
+  endtask
+
   // Reset in mid-traffic, with cells offered from the first cycle after reset
   task automatic run_reset_in_traffic();
     $display("Phase reset_in_traffic");
@@ -1088,6 +1134,7 @@ module tb_eoq;
     run_throughput("throughput_128_256", CELL_SIZE_128, 256, 2000);
     run_throughput("throughput_192_257", CELL_SIZE_192, 257, 2000);
     run_throughput("throughput_256_1500", CELL_SIZE_256, 1500, 600);
+    run_breakout_change();
     run_reset_in_traffic();
 
     $display("Corner cases");
