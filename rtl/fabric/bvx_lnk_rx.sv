@@ -94,6 +94,8 @@ module bvx_lnk_rx
   logic         [  MESSAGE_ID_W:0] message_pending;
   logic                            message_room;
   logic                            message_write;
+  logic                            message_commit_now;
+  logic                            message_abort;
   logic                            message_loaded;
   logic                            message_pop;
   logic                            message_fetch;
@@ -286,6 +288,8 @@ module bvx_lnk_rx
   assign message_room = (stage_pointer - message_head) < (MESSAGE_ID_W + 1)'(MESSAGE_DEPTH);
   assign message_write = at_payload && (take == TAKE_CONTROL) && message_room;
   assign message_dropped = at_payload && (take == TAKE_CONTROL) && !message_room;
+  assign message_commit_now = at_trailer && trailer_good && (take == TAKE_CONTROL);
+  assign message_abort = !message_commit_now && (at_trailer || !pcs_block_lock || !cfg.run);
   assign message_pop = message_loaded && msg_ready;
   assign message_fetch = (!message_loaded && (message_pending != '0))
                          || (message_pop && (message_pending > (MESSAGE_ID_W + 1)'(1)));
@@ -297,11 +301,9 @@ module bvx_lnk_rx
       message_head   <= '0;
       message_loaded <= 1'b0;
     end else begin
-      if (!pcs_block_lock || !cfg.run) stage_pointer <= message_commit;
-      else if (at_trailer && !(trailer_good && (take == TAKE_CONTROL)))
-        stage_pointer <= message_commit;
+      if (message_commit_now) message_commit <= stage_pointer;
+      if (message_abort) stage_pointer <= message_commit;
       else if (message_write) stage_pointer <= stage_pointer + 1'b1;
-      if (at_trailer && trailer_good && (take == TAKE_CONTROL)) message_commit <= stage_pointer;
       if (message_pop) message_head <= message_head + 1'b1;
       if (message_fetch) message_loaded <= 1'b1;
       else if (message_pop) message_loaded <= 1'b0;
