@@ -788,10 +788,11 @@ least two cycles after it.
      - Cells sent, of every type
    * - 1
      - ``LNK_CELLS_IN``
-     - Cells received and used
+     - Cells received and used, idle and reachability cells included
    * - 2
      - ``LNK_HEC_ERRORS``
-     - Headers that failed the HEC
+     - Expected headers that failed the HEC, once per loss of cell delineation. Beats
+       passed over while hunting are not counted.
    * - 3
      - ``LNK_CRC_ERRORS``
      - Cells that failed the CRC
