@@ -4,14 +4,14 @@ module bvx_ecs
   import bvx_pkg::*;
   import bvx_ecs_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  config_t               cfg,
-  bvx_msg_if.sink               status_in,
-  bvx_msg_if.source             grant_out,
-  bvx_egress_status_if.scheduler status,
-  input  logic [NUM_LINKS-1:0]  link_rx_busy,
-  output ecs_events_t           events
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  config_t                                       cfg,
+           bvx_msg_if.sink                                status_in,
+           bvx_msg_if.source                              grant_out,
+           bvx_egress_status_if.scheduler                 status,
+    input  logic                          [NUM_LINKS-1:0] link_rx_busy,
+    output ecs_events_t                                   events
 );
 
   localparam int unsigned STATUS_DEPTH = 2;
@@ -29,8 +29,8 @@ module bvx_ecs
 
   // Settings derived from the configuration
   logic [CREDIT_W-1:0] credit;
-  logic [SLOTS_W-1:0]  credit_cells;
-  logic [SLOTS_W-1:0]  packet_cells;
+  logic [ SLOTS_W-1:0] credit_cells;
+  logic [ SLOTS_W-1:0] packet_cells;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -46,7 +46,7 @@ module bvx_ecs
 
   // Register unicast arrivals
   logic                  arrival_valid;
-  logic [FLOW_W-1:0]     arrival_flow;
+  logic [    FLOW_W-1:0] arrival_flow;
   logic [CELL_LEN_W-1:0] arrival_bytes;
 
   always_ff @(posedge clk) begin
@@ -65,11 +65,11 @@ module bvx_ecs
   end
 
   // Buffer incoming flow status
-  logic          status_fifo_ready;
-  logic          status_waiting;
-  logic          status_pop;
-  peer_message_t status_message;
-  logic [$clog2(STATUS_DEPTH+1)-1:0] status_count;
+  logic                                       status_fifo_ready;
+  logic                                       status_waiting;
+  logic                                       status_pop;
+  peer_message_t                              status_message;
+  logic          [$clog2(STATUS_DEPTH+1)-1:0] status_count;
 
   bvx_fifo #(
       .DEPTH(STATUS_DEPTH),
@@ -93,8 +93,11 @@ module bvx_ecs
   logic [FLOW_W-1:0] status_flow;
 
   assign status_is_flow = status_message.message.msg_type == MSG_FLOW_STATUS;
-  assign status_flow = flow_index(status_message.message.reserved[LANE_W-1:0],
-                                  status_message.message.tclass, status_message.peer);
+  assign status_flow = flow_index(
+      status_message.message.reserved[LANE_W-1:0],
+      status_message.message.tclass,
+      status_message.peer
+  );
 
   // Start once every bank has cleared its table
   logic [FLOW_BANKS-1:0] bank_init_done;
@@ -115,8 +118,8 @@ module bvx_ecs
 
   // Sweep the flows for write-off and polls, at most once per refresh time
   logic                   walk_active;
-  logic [FLOW_W-1:0]      walk_flow;
-  logic [CLOCK_W-1:0]     sweep_timer;
+  logic [     FLOW_W-1:0] walk_flow;
+  logic [    CLOCK_W-1:0] sweep_timer;
   logic [WALK_WAIT_W-1:0] walk_wait;
   logic                   take_walk;
 
@@ -143,20 +146,20 @@ module bvx_ecs
   end
 
   // Flow table banks
-  logic [FLOW_BANKS-1:0]         bank_op_valid;
-  flow_op_t [FLOW_BANKS-1:0]     bank_op;
-  logic [FLOW_BANKS-1:0]         bank_message_valid;
-  peer_message_t [FLOW_BANKS-1:0] bank_message;
-  logic [FLOW_BANKS-1:0]         bank_append_valid;
-  logic [FLOW_BANKS-1:0][FLOW_W-1:0] bank_append_flow;
-  logic [FLOW_BANKS-1:0]         bank_result_valid;
-  list_result_t [FLOW_BANKS-1:0] bank_result;
-  logic [FLOW_BANKS-1:0]         bank_delta_valid;
-  flow_delta_t [FLOW_BANKS-1:0]  bank_delta;
-  logic [FLOW_BANKS-1:0]         bank_status_stale;
-  logic signed [DELTA_W:0]       buffer_room;
-  logic signed [DELTA_W:0]       open_room;
-  logic                          flows_waiting;
+  logic          [FLOW_BANKS-1:0]             bank_op_valid;
+  flow_op_t      [FLOW_BANKS-1:0]             bank_op;
+  logic          [FLOW_BANKS-1:0]             bank_message_valid;
+  peer_message_t [FLOW_BANKS-1:0]             bank_message;
+  logic          [FLOW_BANKS-1:0]             bank_append_valid;
+  logic          [FLOW_BANKS-1:0][FLOW_W-1:0] bank_append_flow;
+  logic          [FLOW_BANKS-1:0]             bank_result_valid;
+  list_result_t  [FLOW_BANKS-1:0]             bank_result;
+  logic          [FLOW_BANKS-1:0]             bank_delta_valid;
+  flow_delta_t   [FLOW_BANKS-1:0]             bank_delta;
+  logic          [FLOW_BANKS-1:0]             bank_status_stale;
+  logic signed   [     DELTA_W:0]             buffer_room;
+  logic signed   [     DELTA_W:0]             open_room;
+  logic                                       flows_waiting;
 
   for (genvar bank = 0; bank < FLOW_BANKS; bank++) begin : g_bank
     bvx_ecs_flows u_flows (
@@ -188,10 +191,10 @@ module bvx_ecs
   end
 
   // Grant messages out
-  logic                      output_push;
-  peer_message_t             output_message;
-  logic                      output_ready;
-  logic [OUTPUT_COUNT_W-1:0] output_count;
+  logic                               output_push;
+  peer_message_t                      output_message;
+  logic                               output_ready;
+  logic          [OUTPUT_COUNT_W-1:0] output_count;
 
   always_comb begin
     output_push    = 1'b0;
@@ -221,11 +224,11 @@ module bvx_ecs
 
   // Flows that became active, toward the lists
   logic                      append_push;
-  logic [FLOW_W-1:0]         append_push_flow;
+  logic [        FLOW_W-1:0] append_push_flow;
   logic                      append_fifo_ready;
   logic                      append_valid;
   logic                      append_ready;
-  logic [FLOW_W-1:0]         append_flow;
+  logic [        FLOW_W-1:0] append_flow;
   logic [APPEND_COUNT_W-1:0] append_count;
 
   always_comb begin
@@ -333,10 +336,10 @@ module bvx_ecs
 
   assign arrival_bank = arrival_flow[BANK_SEL_W-1:0];
   assign request_bank = request_flow[BANK_SEL_W-1:0];
-  assign status_bank  = status_flow[BANK_SEL_W-1:0];
-  assign walk_bank    = walk_flow[BANK_SEL_W-1:0];
-  assign output_room  = output_count <= OUTPUT_COUNT_W'(OUTPUT_DEPTH - FIFO_MARGIN);
-  assign append_room  = append_count <= APPEND_COUNT_W'(APPEND_DEPTH - FIFO_MARGIN);
+  assign status_bank = status_flow[BANK_SEL_W-1:0];
+  assign walk_bank = walk_flow[BANK_SEL_W-1:0];
+  assign output_room = output_count <= OUTPUT_COUNT_W'(OUTPUT_DEPTH - FIFO_MARGIN);
+  assign append_room = append_count <= APPEND_COUNT_W'(APPEND_DEPTH - FIFO_MARGIN);
 
   assign request_possible = request_valid && engine_ready && output_room
                           && !(arrival_valid && (arrival_bank == request_bank));
@@ -344,12 +347,12 @@ module bvx_ecs
                          && !(arrival_valid && (arrival_bank == status_bank));
   assign walk_possible = walk_active && engine_ready && output_room
                        && !(arrival_valid && (arrival_bank == walk_bank));
-  assign walk_first    = walk_wait == WALK_WAIT_W'(WALK_PATIENCE);
-  assign take_walk     = walk_possible && (walk_first || (!request_possible && !status_possible));
-  assign take_status   = status_possible && !take_walk && (status_turn || !request_possible);
-  assign take_request  = request_possible && !take_walk && !take_status;
+  assign walk_first = walk_wait == WALK_WAIT_W'(WALK_PATIENCE);
+  assign take_walk = walk_possible && (walk_first || (!request_possible && !status_possible));
+  assign take_status = status_possible && !take_walk && (status_turn || !request_possible);
+  assign take_request = request_possible && !take_walk && !take_status;
   assign request_ready = take_request;
-  assign status_pop    = take_status || (status_waiting && !status_is_flow);
+  assign status_pop = take_status || (status_waiting && !status_is_flow);
 
   always_ff @(posedge clk) begin
     if (!rst_n) status_turn <= 1'b0;
@@ -363,18 +366,18 @@ module bvx_ecs
   flow_op_t walk_op;
 
   always_comb begin
-    arrival_op       = '0;
-    arrival_op.kind  = OP_ARRIVAL;
-    arrival_op.flow  = arrival_flow;
-    arrival_op.bytes = arrival_bytes;
+    arrival_op             = '0;
+    arrival_op.kind        = OP_ARRIVAL;
+    arrival_op.flow        = arrival_flow;
+    arrival_op.bytes       = arrival_bytes;
 
-    request_op      = '0;
-    request_op.kind = OP_GRANT;
-    request_op.flow = request_flow;
+    request_op             = '0;
+    request_op.kind        = OP_GRANT;
+    request_op.flow        = request_flow;
 
-    walk_op      = '0;
-    walk_op.kind = OP_WALK;
-    walk_op.flow = walk_flow;
+    walk_op                = '0;
+    walk_op.kind           = OP_WALK;
+    walk_op.flow           = walk_flow;
 
     status_op              = '0;
     status_op.kind         = OP_STATUS;

@@ -4,29 +4,29 @@ module bvx_ecs_checker
   import bvx_pkg::*;
   import bvx_ecs_pkg::*;
 (
-  input logic                                 clk,
-  input logic                                 rst_n,
-  input logic                                 run,
-  input logic                                 grant_valid,
-  input logic                                 grant_ready,
-  input peer_message_t                        grant_message,
-  input logic                                 status_ready,
-  input logic                                 output_push,
-  input logic                                 output_ready,
-  input logic                                 append_push,
-  input logic                                 append_fifo_ready,
-  input logic [1:0]                           status_count,
-  input logic [FLOW_BANKS-1:0]                bank_message_valid,
-  input logic [FLOW_BANKS-1:0]                bank_append_valid,
-  input logic [FLOW_BANKS-1:0]                bank_result_valid,
-  input logic [FLOW_BANKS-1:0]                bank_op_valid,
-  input logic                                 result_valid,
-  input logic [FLOW_W-1:0]                    result_flow,
-  input logic [NUM_EQUEUES-1:0]               busy,
-  input logic [NUM_EQUEUES-1:0][ADAPTER_W:0]  count,
-  input logic [NUM_EQUEUES-1:0][ADAPTER_W-1:0] head,
-  input logic [SLOTS_W-1:0]                   reserved_total,
-  input logic [WAITING_W-1:0]                 waiting
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           run,
+    input logic                                           grant_valid,
+    input logic                                           grant_ready,
+    input peer_message_t                                  grant_message,
+    input logic                                           status_ready,
+    input logic                                           output_push,
+    input logic                                           output_ready,
+    input logic                                           append_push,
+    input logic                                           append_fifo_ready,
+    input logic          [            1:0]                status_count,
+    input logic          [ FLOW_BANKS-1:0]                bank_message_valid,
+    input logic          [ FLOW_BANKS-1:0]                bank_append_valid,
+    input logic          [ FLOW_BANKS-1:0]                bank_result_valid,
+    input logic          [ FLOW_BANKS-1:0]                bank_op_valid,
+    input logic                                           result_valid,
+    input logic          [     FLOW_W-1:0]                result_flow,
+    input logic          [NUM_EQUEUES-1:0]                busy,
+    input logic          [NUM_EQUEUES-1:0][  ADAPTER_W:0] count,
+    input logic          [NUM_EQUEUES-1:0][ADAPTER_W-1:0] head,
+    input logic          [    SLOTS_W-1:0]                reserved_total,
+    input logic          [  WAITING_W-1:0]                waiting
 );
 
   logic [EQUEUE_W-1:0] result_queue;
@@ -38,8 +38,9 @@ module bvx_ecs_checker
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid && !grant_ready |=> grant_valid);
 
   a_grant_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && !grant_ready |=> $stable(grant_message));
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && !grant_ready |=> $stable(
+      grant_message
+  ));
 
   a_grant_type :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -78,8 +79,7 @@ module bvx_ecs_checker
       result_valid |-> head[result_queue] == result_flow[ADAPTER_W-1:0]);
 
   a_busy_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid |-> count[result_queue] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> count[result_queue] != '0);
 
   // Lists stay within the sources
   for (genvar index = 0; index < NUM_EQUEUES; index++) begin : g_list

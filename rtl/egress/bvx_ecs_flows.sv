@@ -4,45 +4,46 @@ module bvx_ecs_flows
   import bvx_pkg::*;
   import bvx_ecs_pkg::*;
 (
-  input  logic                     clk,
-  input  logic                     rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Settings
-  input  logic [CREDIT_W-1:0]      credit,
-  input  logic [SLOTS_W-1:0]       credit_cells,
-  input  logic [SLOTS_W-1:0]       packet_cells,
-  input  logic [QUANTUM_W-1:0]     source_quantum,
-  input  logic [15:0]              flow_quota,
-  input  logic [CLOCK_W-1:0]       writeoff_clock,
-  input  logic [CLOCK_W-1:0]       writeoff_time,
+    // Settings
+    input logic [ CREDIT_W-1:0] credit,
+    input logic [  SLOTS_W-1:0] credit_cells,
+    input logic [  SLOTS_W-1:0] packet_cells,
+    input logic [QUANTUM_W-1:0] source_quantum,
+    input logic [         15:0] flow_quota,
+    input logic [  CLOCK_W-1:0] writeoff_clock,
+    input logic [  CLOCK_W-1:0] writeoff_time,
 
-  // Room left for a larger reservation
-  input  logic signed [DELTA_W:0]  buffer_room,
-  input  logic signed [DELTA_W:0]  open_room,
-  input  logic                     flows_waiting,
+    // Room left for a larger reservation
+    input logic signed [DELTA_W:0] buffer_room,
+    input logic signed [DELTA_W:0] open_room,
+    input logic                    flows_waiting,
 
-  output logic                     init_done,
+    output logic init_done,
 
-  // Operation in
-  input  logic                     op_valid,
-  input  flow_op_t                 op,
+    // Operation in
+    input logic     op_valid,
+    input flow_op_t op,
 
-  // Outcome
-  output logic                     message_valid,
-  output peer_message_t            message,
-  output logic                     append_valid,
-  output logic [FLOW_W-1:0]        append_flow,
-  output logic                     result_valid,
-  output list_result_t             result,
-  output logic                     delta_valid,
-  output flow_delta_t              delta,
-  output logic                     status_stale
+    // Outcome
+    output logic                       message_valid,
+    output peer_message_t              message,
+    output logic                       append_valid,
+    output logic          [FLOW_W-1:0] append_flow,
+    output logic                       result_valid,
+    output list_result_t               result,
+    output logic                       delta_valid,
+    output flow_delta_t                delta,
+    output logic                       status_stale
 );
 
   localparam int unsigned ENTRY_W = $bits(flow_entry_t);
 
   // Saturated cell count a - b, zero when b is ahead
-  function automatic logic [SLOTS_W-1:0] cells_between(logic [TOTAL_W-1:0] a, logic [TOTAL_W-1:0] b);
+  function automatic logic [SLOTS_W-1:0] cells_between(logic [TOTAL_W-1:0] a,
+                                                       logic [TOTAL_W-1:0] b);
     logic [TOTAL_W-1:0] difference;
     difference = a - b;
     if (difference[TOTAL_W-1]) cells_between = '0;
@@ -54,17 +55,18 @@ module bvx_ecs_flows
     min_slots = (a < b) ? a : b;
   endfunction
 
-  function automatic logic [TOTAL_W-1:0] newer(logic [TOTAL_W-1:0] offered, logic [TOTAL_W-1:0] stored);
+  function automatic logic [TOTAL_W-1:0] newer(logic [TOTAL_W-1:0] offered,
+                                               logic [TOTAL_W-1:0] stored);
     newer = total_ahead(offered, stored) ? offered : stored;
   endfunction
 
   // Table RAM and initialization
-  logic                   ram_write;
-  logic [BANK_ADDR_W-1:0] ram_write_address;
-  logic [ENTRY_W-1:0]     ram_write_data;
-  logic [ENTRY_W-1:0]     ram_read_data;
-  logic [BANK_ADDR_W-1:0] init_address;
-  flow_entry_t            raw_entry;
+  logic                          ram_write;
+  logic        [BANK_ADDR_W-1:0] ram_write_address;
+  logic        [    ENTRY_W-1:0] ram_write_data;
+  logic        [    ENTRY_W-1:0] ram_read_data;
+  logic        [BANK_ADDR_W-1:0] init_address;
+  flow_entry_t                   raw_entry;
 
   bvx_ram_1r1w #(
       .DEPTH(BANK_FLOWS),
@@ -93,26 +95,26 @@ module bvx_ecs_flows
   end
 
   // Pipeline registers
-  logic                   p1_valid;
-  flow_op_t               p1_op;
-  logic                   p2_valid;
-  flow_op_e               p2_kind;
-  logic [FLOW_W-1:0]      p2_flow;
-  flow_report_t           p2_report;
-  flow_credit_t           p2_raw_credit;
-  logic                   p2_advanced;
-  logic [TOTAL_W-1:0]     p2_queued_aged;
-  logic [TOTAL_W-1:0]     p2_sent_aged;
-  logic [SLOTS_W-1:0]     p2_queued_unarrived;
-  logic                   p2_sent_arrived;
+  logic                           p1_valid;
+  flow_op_t                       p1_op;
+  logic                           p2_valid;
+  flow_op_e                       p2_kind;
+  logic         [     FLOW_W-1:0] p2_flow;
+  flow_report_t                   p2_report;
+  flow_credit_t                   p2_raw_credit;
+  logic                           p2_advanced;
+  logic         [    TOTAL_W-1:0] p2_queued_aged;
+  logic         [    TOTAL_W-1:0] p2_sent_aged;
+  logic         [    SLOTS_W-1:0] p2_queued_unarrived;
+  logic                           p2_sent_arrived;
 
   // Written entries not yet visible to a read
-  logic                   w0_valid;
-  logic [BANK_ADDR_W-1:0] w0_address;
-  flow_entry_t            w0_entry;
-  logic                   w1_valid;
-  logic [BANK_ADDR_W-1:0] w1_address;
-  flow_credit_t           w1_credit;
+  logic                           w0_valid;
+  logic         [BANK_ADDR_W-1:0] w0_address;
+  flow_entry_t                    w0_entry;
+  logic                           w1_valid;
+  logic         [BANK_ADDR_W-1:0] w1_address;
+  flow_credit_t                   w1_credit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -129,17 +131,17 @@ module bvx_ecs_flows
   end
 
   // Stage one: forward report fields and apply reported and arrived totals
-  logic [BANK_ADDR_W-1:0] p1_address;
-  flow_report_t           p1_stored;
-  flow_report_t           p1_report;
-  logic                   p1_advanced;
-  logic [TOTAL_W-1:0]     p1_accounted;
-  logic [CLOCK_W-1:0]     p1_mark_age;
+  logic         [BANK_ADDR_W-1:0] p1_address;
+  flow_report_t                   p1_stored;
+  flow_report_t                   p1_report;
+  logic                           p1_advanced;
+  logic         [    TOTAL_W-1:0] p1_accounted;
+  logic         [    CLOCK_W-1:0] p1_mark_age;
 
   assign p1_accounted = p1_stored.arrived_bytes + p1_stored.written_off;
   assign p1_mark_age  = writeoff_clock - p1_stored.mark_time;
 
-  assign p1_address = p1_op.flow[FLOW_W-1:BANK_SEL_W];
+  assign p1_address   = p1_op.flow[FLOW_W-1:BANK_SEL_W];
 
   always_comb begin
     if (p2_valid && (p2_flow == p1_op.flow)) p1_stored = p2_report;
@@ -154,13 +156,13 @@ module bvx_ecs_flows
       OP_STATUS: begin
         p1_report.queued_bytes = newer(p1_op.queued_bytes, p1_stored.queued_bytes);
         p1_report.queued_cells = newer(p1_op.queued_cells, p1_stored.queued_cells);
-        p1_report.sent_bytes   = newer(p1_op.sent_bytes, p1_stored.sent_bytes);
-        p1_report.aged_bytes   = newer(p1_op.aged_bytes, p1_stored.aged_bytes);
-        p1_report.port         = p1_op.port;
-        p1_advanced = total_ahead(p1_op.queued_bytes, p1_stored.queued_bytes)
-                    || total_ahead(p1_op.queued_cells, p1_stored.queued_cells)
-                    || total_ahead(p1_op.sent_bytes, p1_stored.sent_bytes)
-                    || total_ahead(p1_op.aged_bytes, p1_stored.aged_bytes);
+        p1_report.sent_bytes = newer(p1_op.sent_bytes, p1_stored.sent_bytes);
+        p1_report.aged_bytes = newer(p1_op.aged_bytes, p1_stored.aged_bytes);
+        p1_report.port = p1_op.port;
+        p1_advanced = total_ahead(p1_op.queued_bytes, p1_stored.queued_bytes) ||
+            total_ahead(p1_op.queued_cells, p1_stored.queued_cells) ||
+            total_ahead(p1_op.sent_bytes, p1_stored.sent_bytes) ||
+            total_ahead(p1_op.aged_bytes, p1_stored.aged_bytes);
       end
       OP_ARRIVAL: begin
         p1_report.arrived_bytes = p1_stored.arrived_bytes + TOTAL_W'(p1_op.bytes);
@@ -186,21 +188,23 @@ module bvx_ecs_flows
 
   always_ff @(posedge clk) begin
     if (p1_valid) begin
-      p2_kind             <= p1_op.kind;
-      p2_flow             <= p1_op.flow;
-      p2_report           <= p1_report;
-      p2_raw_credit       <= raw_entry.credit;
-      p2_advanced         <= p1_advanced;
-      p2_queued_aged      <= p1_report.queued_bytes + p1_report.aged_bytes;
-      p2_sent_aged        <= p1_report.sent_bytes + p1_report.aged_bytes;
+      p2_kind <= p1_op.kind;
+      p2_flow <= p1_op.flow;
+      p2_report <= p1_report;
+      p2_raw_credit <= raw_entry.credit;
+      p2_advanced <= p1_advanced;
+      p2_queued_aged <= p1_report.queued_bytes + p1_report.aged_bytes;
+      p2_sent_aged <= p1_report.sent_bytes + p1_report.aged_bytes;
       p2_queued_unarrived <= cells_between(p1_report.queued_cells, p1_report.arrived_cells);
-      p2_sent_arrived     <= !total_ahead(p1_report.sent_bytes, p1_report.arrived_bytes + p1_report.written_off);
+      p2_sent_arrived <= !total_ahead(
+          p1_report.sent_bytes, p1_report.arrived_bytes + p1_report.written_off
+      );
     end
   end
 
   // Stage two: forward credit fields
-  logic [BANK_ADDR_W-1:0] p2_address;
-  flow_credit_t           stored;
+  logic         [BANK_ADDR_W-1:0] p2_address;
+  flow_credit_t                   stored;
 
   assign p2_address = p2_flow[FLOW_W-1:BANK_SEL_W];
 
@@ -211,10 +215,10 @@ module bvx_ecs_flows
   end
 
   // Compare totals
-  logic                     active;
-  logic                     still_active;
-  logic [TOTAL_W-1:0]       granted_next;
-  logic [SLOTS_W-1:0]       echo_unarrived;
+  logic               active;
+  logic               still_active;
+  logic [TOTAL_W-1:0] granted_next;
+  logic [SLOTS_W-1:0] echo_unarrived;
 
   assign granted_next   = stored.granted_bytes + TOTAL_W'(credit);
   assign active         = total_ahead(p2_queued_aged, stored.granted_bytes);
@@ -222,34 +226,36 @@ module bvx_ecs_flows
   assign echo_unarrived = cells_between(stored.echo_cells, p2_report.arrived_cells);
 
   // Size a grant
-  logic                        opening;
-  logic [SLOTS_W:0]            grant_slots_sum;
-  logic [SLOTS_W-1:0]          grant_slots;
-  logic [SLOTS_W-1:0]          grant_reservation;
-  logic signed [DELTA_W:0]     grant_growth;
-  logic                        quota_reached;
-  logic                        grant_fits;
-  logic                        grant_issued;
+  logic                      opening;
+  logic        [  SLOTS_W:0] grant_slots_sum;
+  logic        [SLOTS_W-1:0] grant_slots;
+  logic        [SLOTS_W-1:0] grant_reservation;
+  logic signed [  DELTA_W:0] grant_growth;
+  logic                      quota_reached;
+  logic                      grant_fits;
+  logic                      grant_issued;
 
-  assign opening         = !stored.open;
+  assign opening = !stored.open;
   assign grant_slots_sum = (opening ? {1'b0, packet_cells} : {1'b0, stored.credit_slots})
                          + {1'b0, credit_cells};
-  assign grant_slots     = grant_slots_sum[SLOTS_W] ? '1 : grant_slots_sum[SLOTS_W-1:0];
+  assign grant_slots = grant_slots_sum[SLOTS_W] ? '1 : grant_slots_sum[SLOTS_W-1:0];
   assign grant_reservation = min_slots(grant_slots, p2_queued_unarrived);
-  assign grant_growth    = (DELTA_W + 1)'(grant_reservation) - (DELTA_W + 1)'(stored.reservation);
-  assign quota_reached   = stored.open && (stored.taken >= TAKEN_W'(flow_quota)) && flows_waiting;
-  assign grant_fits      = grant_growth <= (opening ? open_room : buffer_room);
-  assign grant_issued    = (p2_kind == OP_GRANT) && active && !quota_reached && grant_fits;
+  assign grant_growth = (DELTA_W + 1)'(grant_reservation) - (DELTA_W + 1)'(stored.reservation);
+  assign quota_reached = stored.open && (stored.taken >= TAKEN_W'(flow_quota)) && flows_waiting;
+  assign grant_fits = grant_growth <= (opening ? open_room : buffer_room);
+  assign grant_issued = (p2_kind == OP_GRANT) && active && !quota_reached && grant_fits;
 
   // Size an echo raise
   logic                    raise_wanted;
   logic signed [DELTA_W:0] raise_growth;
   logic                    raise_issued;
 
-  assign raise_wanted = (p2_kind == OP_STATUS) && stored.open
-                      && total_ahead(p2_report.queued_cells, stored.echo_cells);
-  assign raise_growth = (DELTA_W + 1)'(min_slots(stored.credit_slots, p2_queued_unarrived))
-                      - (DELTA_W + 1)'(stored.reservation);
+  assign raise_wanted = (p2_kind == OP_STATUS) && stored.open && total_ahead(
+      p2_report.queued_cells, stored.echo_cells
+  );
+  assign raise_growth = (DELTA_W + 1)'(min_slots(
+      stored.credit_slots, p2_queued_unarrived
+  )) - (DELTA_W + 1)'(stored.reservation);
   assign raise_issued = raise_wanted && (raise_growth <= buffer_room);
 
   // Advance the source deficit
@@ -290,7 +296,8 @@ module bvx_ecs_flows
           credit_next.open          = 1'b1;
           echo_is_queued            = 1'b1;
           if (opening) credit_next.taken = TAKEN_W'(credit);
-          else if (stored.taken < TAKEN_W'(flow_quota)) credit_next.taken = stored.taken + TAKEN_W'(credit);
+          else if (stored.taken < TAKEN_W'(flow_quota))
+            credit_next.taken = stored.taken + TAKEN_W'(credit);
           if (!turn_over) begin
             action              = LIST_KEEP;
             credit_next.deficit = deficit_charged;
@@ -328,8 +335,9 @@ module bvx_ecs_flows
   end
 
   // Close a flow that has nothing left in flight
-  assign closing = credit_next.open && !total_ahead(credit_next.granted_bytes, p2_sent_aged)
-                 && p2_sent_arrived;
+  assign closing = credit_next.open && !total_ahead(
+      credit_next.granted_bytes, p2_sent_aged
+  ) && p2_sent_arrived;
 
   always_comb begin
     credit_done = credit_next;

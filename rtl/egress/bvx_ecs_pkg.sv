@@ -29,14 +29,14 @@ package bvx_ecs_pkg;
   } flow_op_e;
 
   typedef struct packed {
-    flow_op_e              kind;
-    logic [FLOW_W-1:0]     flow;
-    logic [CELL_LEN_W-1:0] bytes;
-    logic [FPORT_W-1:0]    port;
-    logic [TOTAL_W-1:0]    queued_bytes;
-    logic [TOTAL_W-1:0]    queued_cells;
-    logic [TOTAL_W-1:0]    sent_bytes;
-    logic [TOTAL_W-1:0]    aged_bytes;
+    flow_op_e                kind;
+    logic [FLOW_W-1:0] flow;
+    logic [CELL_LEN_W-1:0]   bytes;
+    logic [FPORT_W-1:0]      port;
+    logic [TOTAL_W-1:0]      queued_bytes;
+    logic [TOTAL_W-1:0]      queued_cells;
+    logic [TOTAL_W-1:0]      sent_bytes;
+    logic [TOTAL_W-1:0]      aged_bytes;
   } flow_op_t;
 
   // Fields written in the first compute stage
@@ -80,9 +80,9 @@ package bvx_ecs_pkg;
 
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
-    list_action_e      action;
-    logic              charged;
-    logic              granted;
+    list_action_e            action;
+    logic                    charged;
+    logic                    granted;
   } list_result_t;
 
   // Bookkeeping change from one flow-table operation
@@ -99,8 +99,8 @@ package bvx_ecs_pkg;
 
   // Slots of one maximum packet, rounded up
   function automatic logic [SLOTS_W-1:0] packet_slots(logic [PKT_LEN_W-1:0] max_packet,
-                                                       cell_size_e size);
-    logic [SLOTS_W-1:0]   quarter_cells;
+                                                      cell_size_e size);
+    logic [  SLOTS_W-1:0] quarter_cells;
     logic [PKT_LEN_W+8:0] third;
     quarter_cells = (SLOTS_W'(max_packet) + SLOTS_W'(63)) >> 6;
     third = (PKT_LEN_W + 9)'(quarter_cells + SLOTS_W'(2)) * (PKT_LEN_W + 9)'(171);

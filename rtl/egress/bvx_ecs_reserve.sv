@@ -4,36 +4,36 @@ module bvx_ecs_reserve
   import bvx_pkg::*;
   import bvx_ecs_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
-  input  config_t                              cfg,
+    input logic    clk,
+    input logic    rst_n,
+    input config_t cfg,
 
-  // Buffer occupancy in slots
-  input  logic [NUM_EQUEUES-1:0][ECOUNT_W-1:0] queue_slots,
-  input  logic [ECOUNT_W-1:0]                  total_slots,
+    // Buffer occupancy in slots
+    input logic [NUM_EQUEUES-1:0][ECOUNT_W-1:0] queue_slots,
+    input logic [   ECOUNT_W-1:0]               total_slots,
 
-  // Changes from the flow table banks
-  input  logic [FLOW_BANKS-1:0]                delta_valid,
-  input  flow_delta_t [FLOW_BANKS-1:0]         delta,
+    // Changes from the flow table banks
+    input logic        [FLOW_BANKS-1:0] delta_valid,
+    input flow_delta_t [FLOW_BANKS-1:0] delta,
 
-  // Room and throttling
-  output logic signed [DELTA_W:0]              buffer_room,
-  output logic signed [DELTA_W:0]              open_room,
-  output logic                                 flows_waiting,
-  output logic [NUM_EQUEUES-1:0]               queue_open,
-  output logic                                 slow,
-  output logic                                 stop
+    // Room and throttling
+    output logic signed [      DELTA_W:0] buffer_room,
+    output logic signed [      DELTA_W:0] open_room,
+    output logic                          flows_waiting,
+    output logic        [NUM_EQUEUES-1:0] queue_open,
+    output logic                          slow,
+    output logic                          stop
 );
 
   localparam int unsigned SUM_W = DELTA_W + 1;
 
-  logic [SLOTS_W-1:0]                  reserved_total;
+  logic [    SLOTS_W-1:0]              reserved_total;
   logic [NUM_EQUEUES-1:0][SLOTS_W-1:0] reserved_queue;
-  logic [WAITING_W-1:0]                waiting;
-  logic [SLOTS_W-1:0]                  committed;
-  logic [SLOTS_W-1:0]                  reserved_next;
-  logic [WAITING_W-1:0]                waiting_next;
-  logic [SLOTS_W-1:0]                  pending;
+  logic [  WAITING_W-1:0]              waiting;
+  logic [    SLOTS_W-1:0]              committed;
+  logic [    SLOTS_W-1:0]              reserved_next;
+  logic [  WAITING_W-1:0]              waiting_next;
+  logic [    SLOTS_W-1:0]              pending;
 
   // Sum the bank changes
   always_comb begin
@@ -93,12 +93,23 @@ module bvx_ecs_reserve
   end
 
   // Leave room for the change still being added
-  assign buffer_room = $signed(SUM_W'(EGR_SLOTS)) - $signed(SUM_W'(committed)) - $signed(SUM_W'(pending));
-  assign open_room = $signed(SUM_W'(cfg.ecs_stop_threshold)) - $signed(SUM_W'(committed))
-                   - $signed(SUM_W'(pending));
+  assign buffer_room = $signed(
+      SUM_W'(EGR_SLOTS)
+  ) - $signed(
+      SUM_W'(committed)
+  ) - $signed(
+      SUM_W'(pending)
+  );
+  assign open_room = $signed(
+      SUM_W'(cfg.ecs_stop_threshold)
+  ) - $signed(
+      SUM_W'(committed)
+  ) - $signed(
+      SUM_W'(pending)
+  );
 
   assign flows_waiting = (waiting != '0);
-  assign slow          = committed >= SLOTS_W'(cfg.ecs_slow_threshold);
-  assign stop          = committed >= SLOTS_W'(cfg.ecs_stop_threshold);
+  assign slow = committed >= SLOTS_W'(cfg.ecs_slow_threshold);
+  assign stop = committed >= SLOTS_W'(cfg.ecs_stop_threshold);
 
 endmodule

@@ -4,34 +4,34 @@ module bvx_ecs_sched
   import bvx_pkg::*;
   import bvx_ecs_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Settings
-  input  logic [NUM_LANES-1:0]          port_strict,
-  input  logic [NUM_LANES*12-1:0]       port_quantum,
-  input  logic [NUM_CLASSES-1:0]        class_strict,
-  input  logic [NUM_CLASSES*12-1:0]     class_quantum,
-  input  logic [CREDIT_W-1:0]           credit,
+    // Settings
+    input logic [     NUM_LANES-1:0] port_strict,
+    input logic [  NUM_LANES*12-1:0] port_quantum,
+    input logic [   NUM_CLASSES-1:0] class_strict,
+    input logic [NUM_CLASSES*12-1:0] class_quantum,
+    input logic [      CREDIT_W-1:0] credit,
 
-  // Throttling
-  input  logic                          enable,
-  input  logic                          slow,
-  input  logic [NUM_EQUEUES-1:0]        queue_open,
+    // Throttling
+    input logic                   enable,
+    input logic                   slow,
+    input logic [NUM_EQUEUES-1:0] queue_open,
 
-  // Grant attempt toward the flow table
-  output logic                          request_valid,
-  input  logic                          request_ready,
-  output logic [FLOW_W-1:0]             request_flow,
+    // Grant attempt toward the flow table
+    output logic              request_valid,
+    input  logic              request_ready,
+    output logic [FLOW_W-1:0] request_flow,
 
-  // Outcome of an attempt
-  input  logic                          result_valid,
-  input  list_result_t                  result,
+    // Outcome of an attempt
+    input logic         result_valid,
+    input list_result_t result,
 
-  // Flow that became active
-  input  logic                          append_valid,
-  output logic                          append_ready,
-  input  logic [FLOW_W-1:0]             append_flow
+    // Flow that became active
+    input  logic              append_valid,
+    output logic              append_ready,
+    input  logic [FLOW_W-1:0] append_flow
 );
 
   localparam int unsigned COUNT_W = ADAPTER_W + 1;
@@ -41,7 +41,8 @@ module bvx_ecs_sched
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
   // Lowest set bit at or after a start index, cyclically
-  function automatic logic [LANE_W:0] pick_after(logic [NUM_CLASSES-1:0] request, logic [CLASS_W-1:0] last);
+  function automatic logic [LANE_W:0] pick_after(logic [NUM_CLASSES-1:0] request,
+                                                 logic [CLASS_W-1:0] last);
     logic [2*NUM_CLASSES-1:0] doubled;
     pick_after = '0;
     doubled = {request, request} >> (last + 1'b1);
@@ -62,19 +63,19 @@ module bvx_ecs_sched
   logic [NUM_EQUEUES-1:0][ADAPTER_W-1:0] head;
   logic [NUM_EQUEUES-1:0][ADAPTER_W-1:0] tail;
   logic [NUM_EQUEUES-1:0][ADAPTER_W-1:0] head_next;
-  logic [NUM_EQUEUES-1:0][COUNT_W-1:0]   count;
+  logic [NUM_EQUEUES-1:0][  COUNT_W-1:0] count;
   logic [NUM_EQUEUES-1:0]                busy;
-  logic [NUM_EQUEUES-1:0][COUNT_W-1:0]   misses;
+  logic [NUM_EQUEUES-1:0][  COUNT_W-1:0] misses;
   logic [NUM_EQUEUES-1:0]                stalled;
-  logic [RETRY_W-1:0]                    retry_timer;
+  logic [    RETRY_W-1:0]                retry_timer;
 
   // Next-pointer RAM
-  logic                   next_write;
-  logic [FLOW_W-1:0]      next_write_address;
-  logic [ADAPTER_W-1:0]   next_write_data;
-  logic                   next_read;
-  logic [FLOW_W-1:0]      next_read_address;
-  logic [ADAPTER_W-1:0]   next_read_data;
+  logic                                  next_write;
+  logic [     FLOW_W-1:0]                next_write_address;
+  logic [  ADAPTER_W-1:0]                next_write_data;
+  logic                                  next_read;
+  logic [     FLOW_W-1:0]                next_read_address;
+  logic [  ADAPTER_W-1:0]                next_read_data;
 
   bvx_ram_1r1w #(
       .DEPTH(NUM_FLOWS),
@@ -91,18 +92,18 @@ module bvx_ecs_sched
   );
 
   // Decode the result and the append
-  logic [EQUEUE_W-1:0]  result_queue;
+  logic [ EQUEUE_W-1:0] result_queue;
   logic [ADAPTER_W-1:0] append_source;
-  logic [EQUEUE_W-1:0]  append_queue;
+  logic [ EQUEUE_W-1:0] append_queue;
   logic                 rotate;
   logic                 append;
 
-  assign result_queue  = flow_queue(result.flow);
-  assign append_queue  = flow_queue(append_flow);
+  assign result_queue = flow_queue(result.flow);
+  assign append_queue = flow_queue(append_flow);
   assign append_source = append_flow[ADAPTER_W-1:0];
-  assign rotate        = result_valid && (result.action == LIST_ROTATE) && (count[result_queue] > 1);
-  assign append_ready  = !rotate && !(result_valid && (result_queue == append_queue));
-  assign append        = append_valid && append_ready;
+  assign rotate = result_valid && (result.action == LIST_ROTATE) && (count[result_queue] > 1);
+  assign append_ready = !rotate && !(result_valid && (result_queue == append_queue));
+  assign append = append_valid && append_ready;
 
   // Write a next pointer for a rotation or an append
   always_comb begin
@@ -120,6 +121,25 @@ module bvx_ecs_sched
     end
   end
 
+  // Hold new attempts while an append has waited, so that rotations cannot keep the
+  // next-pointer write port for good
+  localparam int unsigned APPEND_PATIENCE = 3;
+
+  logic [1:0] append_wait;
+  logic       append_starved;
+
+  assign append_starved = append_wait == 2'(APPEND_PATIENCE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      append_wait <= '0;
+    end else if (!append_valid || append_ready) begin
+      append_wait <= '0;
+    end else if (!append_starved) begin
+      append_wait <= append_wait + 1'b1;
+    end
+  end
+
   // Readiness of each list
   logic [NUM_EQUEUES-1:0] has_work;
   logic [NUM_EQUEUES-1:0] ready;
@@ -132,15 +152,15 @@ module bvx_ecs_sched
   end
 
   // Class level: strict first, then deficit round robin
-  deficit_t [NUM_EQUEUES-1:0] class_deficit;
-  deficit_t [NUM_LANES-1:0]   port_deficit;
-  logic [NUM_LANES-1:0][CLASS_W-1:0] class_last;
-  logic [LANE_W-1:0]                 port_last;
-  logic [NUM_LANES-1:0]              lane_pick_valid;
-  logic [NUM_LANES-1:0][CLASS_W-1:0] lane_pick;
-  logic [NUM_LANES-1:0]              lane_pick_strict;
-  logic [NUM_LANES-1:0]              class_refill;
-  logic [NUM_LANES-1:0]              lane_work;
+  deficit_t [NUM_EQUEUES-1:0]              class_deficit;
+  deficit_t [  NUM_LANES-1:0]              port_deficit;
+  logic     [  NUM_LANES-1:0][CLASS_W-1:0] class_last;
+  logic     [     LANE_W-1:0]              port_last;
+  logic     [  NUM_LANES-1:0]              lane_pick_valid;
+  logic     [  NUM_LANES-1:0][CLASS_W-1:0] lane_pick;
+  logic     [  NUM_LANES-1:0]              lane_pick_strict;
+  logic     [  NUM_LANES-1:0]              class_refill;
+  logic     [  NUM_LANES-1:0]              lane_work;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,16 +171,16 @@ module bvx_ecs_sched
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         logic [NUM_CLASSES-1:0] strict_ready;
         logic [NUM_CLASSES-1:0] weighted_ready;
-        logic [LANE_W:0]        strict_pick;
-        logic [LANE_W:0]        weighted_pick;
+        logic [       LANE_W:0] strict_pick;
+        logic [       LANE_W:0] weighted_pick;
         for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-          strict_ready[tclass]   = ready[lane*NUM_CLASSES+tclass] && class_strict[tclass];
+          strict_ready[tclass] = ready[lane*NUM_CLASSES+tclass] && class_strict[tclass];
           weighted_ready[tclass] = ready[lane*NUM_CLASSES+tclass] && !class_strict[tclass]
                                  && (class_deficit[lane*NUM_CLASSES+tclass] > 0);
         end
         strict_pick   = pick_highest(strict_ready);
         weighted_pick = pick_after(weighted_ready, class_last[lane]);
-        lane_pick_valid[lane]  <= strict_pick[LANE_W] || weighted_pick[LANE_W];
+        lane_pick_valid[lane] <= strict_pick[LANE_W] || weighted_pick[LANE_W];
         lane_pick_strict[lane] <= strict_pick[LANE_W];
         lane_pick[lane]        <= strict_pick[LANE_W] ? strict_pick[CLASS_W-1:0] : weighted_pick[CLASS_W-1:0];
       end
@@ -171,31 +191,31 @@ module bvx_ecs_sched
   logic [NUM_LANES-1:0] lane_ready;
   logic [NUM_LANES-1:0] strict_lanes;
   logic [NUM_LANES-1:0] weighted_lanes;
-  logic [LANE_W:0]      strict_lane_pick;
-  logic [LANE_W:0]      weighted_lane_pick;
+  logic [     LANE_W:0] strict_lane_pick;
+  logic [     LANE_W:0] weighted_lane_pick;
   logic                 issue_valid;
-  logic [LANE_W-1:0]    issue_lane;
-  logic [EQUEUE_W-1:0]  issue_queue;
-  logic [1:0]           slow_gap;
+  logic [   LANE_W-1:0] issue_lane;
+  logic [ EQUEUE_W-1:0] issue_queue;
+  logic [          1:0] slow_gap;
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_ready[lane] = lane_pick_valid[lane] && ready[{LANE_W'(lane), lane_pick[lane]}];
-      strict_lanes[lane]   = lane_ready[lane] && port_strict[lane];
+      strict_lanes[lane] = lane_ready[lane] && port_strict[lane];
       weighted_lanes[lane] = lane_ready[lane] && !port_strict[lane] && (port_deficit[lane] > 0);
     end
   end
 
-  assign strict_lane_pick   = pick_highest(strict_lanes);
+  assign strict_lane_pick = pick_highest(strict_lanes);
   assign weighted_lane_pick = pick_after(weighted_lanes, port_last);
   assign issue_lane         = strict_lane_pick[LANE_W] ? strict_lane_pick[LANE_W-1:0]
                                                        : weighted_lane_pick[LANE_W-1:0];
-  assign issue_queue        = {issue_lane, lane_pick[issue_lane]};
+  assign issue_queue = {issue_lane, lane_pick[issue_lane]};
   assign issue_valid        = (strict_lane_pick[LANE_W] || weighted_lane_pick[LANE_W]) && enable
-                            && (!slow || (slow_gap == 2'(SLOW_GAP)));
+                            && (!slow || (slow_gap == 2'(SLOW_GAP))) && !append_starved;
 
   assign request_valid = issue_valid;
-  assign request_flow  = {issue_queue, head[issue_queue]};
+  assign request_flow = {issue_queue, head[issue_queue]};
 
   // Fetch the successor of an issued head
   logic                issued;

@@ -3,7 +3,7 @@
 module tb_ecs;
   import bvx_pkg::*;
 
-  localparam longint WATCHDOG_CYCLES = 4_000_000;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int WHEEL = 4096;
   localparam longint TOTAL_RANGE = 64'd1 << TOTAL_W;
   localparam int CAPACITY = EGR_SLOTS;
@@ -16,6 +16,7 @@ module tb_ecs;
   int                   passed = 0;
   int                   failed = 0;
   longint               cycle = 0;
+  longint               test_start = 0;
 
   bvx_msg_if status_in (
       .clk(clk),
@@ -48,8 +49,8 @@ module tb_ecs;
   // Stop a hung run
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle == WATCHDOG_CYCLES) begin
-      $display("watchdog: no end after %0d cycles", cycle);
+    if (cycle - test_start == WATCHDOG_CYCLES) begin
+      $display("watchdog: test running for %0d cycles at cycle %0d", WATCHDOG_CYCLES, cycle);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $finish;
     end
@@ -560,6 +561,7 @@ module tb_ecs;
 
   // Reset the unit and wait for the run
   task automatic restart();
+    test_start = cycle;
     cfg.run = 1'b0;
     rst_n   = 1'b0;
     repeat (4) @(posedge clk);

@@ -483,6 +483,11 @@
 
   // Run every case
   initial begin
+    int rounds;
+    rounds = 6;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("rounds=%d", rounds));
+    $display("seed %0d, %0d random rounds", seed, rounds);
     default_config();
     rst_n = 1'b0;
     test_single_flow();
@@ -495,7 +500,7 @@
     test_reset_traffic();
     test_flood("flood of maximum packets from 120 sources", 120, 2048, 0);
     test_flood("flood into a paused port without a queue threshold", 120, 8191, 30000);
-    for (int round = 0; round < 6; round++) test_random(round);
+    for (int round = 0; round < rounds; round++) test_random(round);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
