@@ -428,6 +428,9 @@
   // Random configurations and traffic
   task automatic test_random(int round);
     int flows;
+    int packets_total;
+    int gap_limit;
+    int pause_cycles;
     int active[$];
     int max_packet;
     $display("test random round %0d", round);
@@ -464,13 +467,22 @@
     $display("  cell %0d, credit %0d, packet limit %0d, %0d flows, stop %0d, slow %0d, queue %0d",
              cell_size_bytes(cfg.cell_size), credit_of(), max_packet, flows, cfg.ecs_stop_threshold,
              cfg.ecs_slow_threshold, cfg.ecs_queue_threshold);
-    for (int step = 0; step < 400; step++) begin
+    packets_total = random_range(300, 1500);
+    gap_limit     = random_range(1, 40);
+    pause_cycles  = random_below(2) * random_range(1000, 30000);
+    drain_paused  = pause_cycles != 0;
+    $display("  %0d packets, gaps below %0d cycles, drain paused for %0d cycles", packets_total, gap_limit,
+             pause_cycles);
+    for (int step = 0; step < packets_total; step++) begin
       int flow;
       flow = active[random_below(active.size())];
       if (random_below(4) == 0) append_packet(flow, max_packet);
       else append_packet(flow, random_range(64, max_packet));
-      repeat (random_below(40)) @(posedge clk);
+      repeat (random_below(gap_limit)) @(posedge clk);
+      if (cycle - test_start > INIT_CYCLES + pause_cycles) drain_paused = 1'b0;
     end
+    while (cycle - test_start <= INIT_CYCLES + pause_cycles) @(posedge clk);
+    drain_paused = 1'b0;
     settle(1000, 1_500_000);
     for (int waited = 0; waited < 8 * WRITEOFF_WAIT && dut.u_reserve.reserved_total != '0; waited++) begin
       @(posedge clk);
