@@ -300,6 +300,14 @@ static void finish_test(int failed) {
   if (env.errors) failed = 1;
   env.phase = PH_DONE;
   env.flags |= 1u | (failed ? 0u : 2u);
+  uint64_t sent = 0, data = 0, received = 0;
+  for (int l = 0; l < NUM_LINKS; l++) {
+    sent += env.link[l].cells_out;
+    data += env.link[l].data_out;
+    received += env.link[l].cells_in;
+  }
+  tb_note("links: the device sent %llu cells (%llu data) and received %llu cells besides idle ones",
+          (unsigned long long)sent, (unsigned long long)data, (unsigned long long)received);
   printf("%s %s: %d errors, %llu packets offered at host receive, %llu delivered from the device, %llu delivered "
          "to its host\n",
          failed ? "FAIL" : "PASS", t->name, env.errors, (unsigned long long)env.hrx_packets_accepted,
@@ -318,8 +326,8 @@ static void phase_step(void) {
         env.phase = PH_INIT;
         env.phase_time = env.now;
         tb_note("reset released, initialization runs for %d cycles", INIT_CYCLES);
-        if (env.reset_count == 1) apb_probe(REG_ID, 0, INIT_CYCLES);
-        else apb_probe(REG_ID, 1, INIT_CYCLES - 1);
+        apb_probe(REG_ID, 1, INIT_CYCLES - 2);
+        apb_probe(REG_ID, 0, INIT_CYCLES);
       }
       break;
     case PH_INIT:
@@ -422,8 +430,64 @@ static void beat_into(svBitVecVal *v, int index, beat_t b) {
 
 static uint64_t vec64(const svBitVecVal *v) { return (uint64_t)v[0] | ((uint64_t)v[1] << 32); }
 
+/* Check the cell format of the model against the worked example */
+static int check_cell_example(const char *dir) {
+  char path[512];
+  char key[64];
+  char value[64];
+  unsigned long field[16] = {0};
+  const char *names[] = {"type", "src_adapter", "dst_adapter", "dst_port", "dst_lane", "class", "seq",
+                         "packet_seq", "first", "last", "length", "hec", "crc"};
+  char header[64] = "";
+  snprintf(path, sizeof path, "%s/cell_example.txt", dir);
+  FILE *f = fopen(path, "r");
+  if (!f) {
+    tb_error("cannot read %s", path);
+    return 0;
+  }
+  while (fscanf(f, "%63s", key) == 1) {
+    if (key[0] == '#') {
+      int ch;
+      while ((ch = fgetc(f)) != EOF && ch != '\n') continue;
+      continue;
+    }
+    if (fscanf(f, "%63s", value) != 1) break;
+    if (!strcmp(key, "header")) snprintf(header, sizeof header, "%s", value);
+    for (int i = 0; i < 13; i++)
+      if (!strcmp(key, names[i])) field[i] = strtoul(value, NULL, i >= 11 ? 16 : 0);
+  }
+  fclose(f);
+
+  /* Build the example cell and compare */
+  cell_t c;
+  beat_t beats[MAX_CELL_BEATS + 2];
+  char text[40];
+  memset(&c, 0, sizeof c);
+  c.h.type = field[0];
+  c.h.src_adapter = field[1];
+  c.h.dst_adapter = field[2];
+  c.h.dst_port = field[3];
+  c.h.dst_lane = field[4];
+  c.h.tclass = field[5];
+  c.h.seq = field[6];
+  c.h.packet_seq = field[7];
+  c.h.first = field[8];
+  c.h.last = field[9];
+  c.h.length = field[10];
+  c.beats = payload_beats(&c.h);
+  for (int i = 0; i < (int)c.h.length; i++) c.payload[i] = (uint8_t)i;
+  int n = cell_serialize(&c, beats);
+  snprintf(text, sizeof text, "%016llx%016llx", (unsigned long long)beats[0].hi, (unsigned long long)beats[0].lo);
+  if (strcmp(text, header) || (beats[0].lo & 0xffff) != field[11] || (uint32_t)beats[n - 1].lo != field[12]) {
+    tb_error("reference model cell format disagrees with the worked example: header %s, CRC %08x", text,
+             (uint32_t)beats[n - 1].lo);
+    return 0;
+  }
+  return 1;
+}
+
 /* Start a test */
-int bvx_tb_init(const char *name, int seed, int model_device) {
+int bvx_tb_init(const char *name, int seed, int model_device, const char *cases) {
   memset(&env, 0, sizeof env);
   env.model_device = model_device;
   env.test = test_find(name);
@@ -444,6 +508,7 @@ int bvx_tb_init(const char *name, int seed, int model_device) {
   for (int a = 0; a < env.cfg.adapters; a++)
     if (a != env.cfg.dut_id || model_device) env.peer[a] = adapter_new(a);
   tb_note("test %s, seed %d%s", name, seed, model_device ? ", reference model in place of the device" : "");
+  if (check_cell_example(cases)) tb_note("reference model reproduces the worked cell example");
   start_reset();
   return 1;
 }

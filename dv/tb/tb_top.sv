@@ -19,7 +19,8 @@ module tb_top;
   import "DPI-C" function int bvx_tb_init(
     input string name,
     input int    seed,
-    input int    model_device
+    input int    model_device,
+    input string cases
   );
 
   import "DPI-C" function void bvx_tb_cycle(
@@ -176,10 +177,12 @@ module tb_top;
     string name;
     int seed;
     int model_device;
+    string cases;
     if (!$value$plusargs("test=%s", name)) name = "uc_cell256_one_class";
+    if (!$value$plusargs("cases=%s", cases)) cases = "dv/tests/cases";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     model_device = $test$plusargs("model_device") ? 1 : 0;
-    if (bvx_tb_init(name, seed, model_device) == 0) $fatal(1, "unknown test %s", name);
+    if (bvx_tb_init(name, seed, model_device, cases) == 0) $fatal(1, "unknown test %s", name);
     limit = bvx_tb_limit();
   end
 
