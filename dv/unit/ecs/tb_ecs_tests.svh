@@ -425,6 +425,67 @@
     check_released("reset");
   endtask
 
+  // Reservations capped at reported cells let many flows of short packets open at once
+  task automatic test_reported_cells();
+    int flows[$];
+    int granted;
+    $display("test reservation capped at reported cells");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.ecs_queue_threshold = ECOUNT_W'(8191);
+    for (int lane = 0; lane < 3; lane++) begin
+      for (int source = 0; source < 100; source++) flows.push_back(flow_of(lane, 2, source));
+    end
+    foreach (flows[index]) append_packet(flows[index], 256);
+    settle(200, 50000);
+    granted = 0;
+    foreach (flows[index]) if (grants[flows[index]] == 1) granted++;
+    $display("  %0d of %0d flows open, %0d slots reserved", granted, flows.size(), dut.u_reserve.reserved_total);
+    check(granted == flows.size(), $sformatf("reported cells: %0d of %0d flows granted", granted, flows.size()));
+    check(dut.u_reserve.reserved_total == 16'(2 * flows.size()),
+          $sformatf("reported cells: %0d slots reserved, expected %0d", dut.u_reserve.reserved_total,
+                    2 * flows.size()));
+    sources_send = 1'b1;
+    aging_time   = 300;
+    settle(600, 50000);
+    check_drained("reported cells");
+    check_released("reported cells");
+  endtask
+
+  // A flow stays open, with room for its whole packet, until the packet has arrived
+  task automatic test_packet_in_flight();
+    int flow;
+    int worst;
+    $display("test reservation held while a packet is in flight");
+    default_config();
+    cfg.cell_size = CELL_SIZE_256;
+    aging_time    = 300;
+    refresh_time  = 0;
+    flight_base   = 50;
+    flight_skew   = 2000;
+    restart();
+    flow = flow_of(7, 7, 127);
+    append_packet(flow, 9216);
+    while (grants[flow] == 0) @(posedge clk);
+    busy_period = 1_000_000;
+    worst = 1000;
+    while (arrived_bytes[flow] < 9216 && cycle - test_start < 200000) begin
+      int margin;
+      @(posedge clk);
+      margin = int'(dut.u_reserve.reserved_total) + int'(arrived_bytes[flow] / 256) - 36;
+      if (margin < worst) worst = margin;
+    end
+    $display("  %0d grants before the throttle, smallest margin %0d slots", grants[flow], worst);
+    check(worst >= 0, $sformatf("in flight: reservation fell %0d slots below the cells on their way", -worst));
+    busy_period = 0;
+    settle(600, 50000);
+    check_drained("in flight");
+    check_released("in flight");
+  endtask
+
   // Random configurations and traffic
   task automatic test_random(int round);
     int flows;
@@ -507,6 +568,8 @@
     test_aged_credit();
     test_shares();
     test_quota();
+    test_reported_cells();
+    test_packet_in_flight();
     test_lost_cell();
     test_lost_status();
     test_reset_traffic();
