@@ -17,20 +17,77 @@ module bvx_dsp
   output dsp_events_t          events
 );
 
-  assign service.valid = 1'b0;
-  assign service.queue_id = '0;
-  assign service.budget = '0;
-  assign service.max_packets = '0;
-  assign cells.ready = 1'b0;
-  assign status_in.ready = 1'b0;
-  assign grant_in.ready = 1'b0;
+  logic [NUM_LINKS-1:0] cell_ready;
+  logic [NUM_LINKS-1:0] cell_valid;
+  cell_header_t         header;
+  logic [SLOT_W-1:0]    data;
+  logic [NUM_LINKS-1:0] msg_ready;
+  logic [NUM_LINKS-1:0] msg_valid;
+  peer_message_t        message;
+  logic                 cell_sent;
+  logic                 packet_sent;
+  logic                 message_sent;
+  logic                 message_dropped;
+
+  // Service selection
+  bvx_dsp_ready u_ready (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .token(token),
+    .service(service),
+    .service_done(service_done)
+  );
+
+  // Data cells
+  bvx_dsp_spray u_spray (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .cells(cells),
+    .reach(reach),
+    .cell_ready(cell_ready),
+    .cell_valid(cell_valid),
+    .header(header),
+    .data(data),
+    .cell_sent(cell_sent),
+    .packet_sent(packet_sent)
+  );
+
+  // Control messages
+  bvx_dsp_ctl u_ctl (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .status_in(status_in),
+    .grant_in(grant_in),
+    .reach(reach),
+    .msg_ready(msg_ready),
+    .msg_valid(msg_valid),
+    .message(message),
+    .message_sent(message_sent),
+    .message_dropped(message_dropped)
+  );
+
+  // Fan out to the links
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
-    assign link_tx[link].cell_valid = 1'b0;
-    assign link_tx[link].header = '0;
-    assign link_tx[link].data = '0;
-    assign link_tx[link].msg_valid = 1'b0;
-    assign link_tx[link].message = '0;
+    assign cell_ready[link]        = link_tx[link].cell_ready;
+    assign link_tx[link].cell_valid = cell_valid[link];
+    assign link_tx[link].header     = header;
+    assign link_tx[link].data       = data;
+    assign msg_ready[link]         = link_tx[link].msg_ready;
+    assign link_tx[link].msg_valid  = msg_valid[link];
+    assign link_tx[link].message    = message;
   end
-  assign events = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events.cell_out    <= cell_sent;
+      events.packet_out  <= packet_sent;
+      events.message_out <= message_sent;
+    end
+  end
 
 endmodule

@@ -82,7 +82,7 @@ module bvx_vca_pending
   );
 
   assign pick_valid = group_valid && bit_found;
-  assign pick_queue = IQUEUE_W'({group_chosen, bit_index});
+  assign pick_queue = {group_chosen, bit_index};
 
   // Clear the pick, then add new members
   always_comb begin

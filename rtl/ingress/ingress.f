@@ -3,4 +3,8 @@ rtl/ingress/bvx_ibm.sv
 rtl/ingress/bvx_vca_table.sv
 rtl/ingress/bvx_vca_pending.sv
 rtl/ingress/bvx_vca.sv
+rtl/ingress/bvx_dsp_class.sv
+rtl/ingress/bvx_dsp_ready.sv
+rtl/ingress/bvx_dsp_spray.sv
+rtl/ingress/bvx_dsp_ctl.sv
 rtl/ingress/bvx_dsp.sv

@@ -1,1 +1,2 @@
 rtl/ingress/bvx_vca_checker.sv
+rtl/ingress/bvx_dsp_checker.sv

@@ -1,0 +1,837 @@
+// Dispatcher and sprayer unit testbench
+
+module tb_dsp;
+  import bvx_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned OWN_ADAPTER = 5;
+  localparam int unsigned CELL = 256;
+  localparam int unsigned STREAM_LIMIT = 6;
+
+  logic    clk;
+  logic    rst_n;
+  config_t cfg;
+  dsp_events_t events;
+
+  bvx_token_if token (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_service_if service (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_service_done_if service_done (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_icell_if icell (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_msg_if status_in (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_msg_if grant_in (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_reach_if reach (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_link_tx_if link_tx[NUM_LINKS] (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+
+  bvx_dsp u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .token(token),
+    .service(service),
+    .service_done(service_done),
+    .cells(icell),
+    .status_in(status_in),
+    .grant_in(grant_in),
+    .reach(reach),
+    .link_tx(link_tx),
+    .events(events)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Link side, flattened so that tasks can index it
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_LINKS-1:0] link_cell_ready;
+  logic [NUM_LINKS-1:0] link_cell_valid;
+  logic [NUM_LINKS-1:0] link_msg_ready;
+  logic [NUM_LINKS-1:0] link_msg_valid;
+  cell_header_t         link_header[NUM_LINKS];
+  logic [SLOT_W-1:0]    link_data[NUM_LINKS];
+  peer_message_t        link_message[NUM_LINKS];
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    assign link_tx[link].cell_ready = link_cell_ready[link];
+    assign link_tx[link].msg_ready = link_msg_ready[link];
+    assign link_cell_valid[link] = link_tx[link].cell_valid;
+    assign link_msg_valid[link] = link_tx[link].msg_valid;
+    assign link_header[link] = link_tx[link].header;
+    assign link_data[link] = link_tx[link].data;
+    assign link_message[link] = link_tx[link].message;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Models of credit accounting and the buffer manager
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int bytes;
+    int id;
+  } packet_t;
+
+  typedef struct {
+    int queue;
+    int budget;
+    int max_packets;
+  } request_t;
+
+  typedef struct {
+    ingress_cell_t     info;
+    logic [SLOT_W-1:0] data;
+    int                done_queue;
+    int                done_bytes;
+    int                done_cells;
+    int                done_packets;
+  } stream_cell_t;
+
+  typedef struct {
+    int queue;
+    int bytes;
+    int cells;
+    int packets;
+    int due_cycle;
+  } done_t;
+
+  typedef struct {
+    int queue;
+    int due_cycle;
+  } push_t;
+
+  packet_t      queue_packets[int][$];
+  bit           token_away[int];
+  int           active_queues[$];
+  push_t        pushes[$];
+  done_t        dones[$];
+  stream_cell_t stream[$];
+  stream_cell_t expected[$];
+  int           next_packet_id;
+  bit           refill_packets;
+  int           packet_min;
+  int           initial_packets;
+  int           packet_max;
+  int           budget_min;
+  int           budget_max;
+
+  // Link and message model
+  int           unicast_seq[NUM_ADAPTERS];
+  int           multicast_seq;
+  int           open_packet_seq;
+  longint       link_bytes[NUM_LINKS];
+  longint       class_bytes[NUM_CLASSES];
+  longint       unicast_bytes;
+  longint       multicast_bytes;
+  int           cells_out;
+  int           cells_in;
+  int           stall_cycles;
+  int           messages_sent;
+  int           messages_seen;
+  bit           message_pending[int];
+  int           message_peer[int];
+  int           next_message_id;
+
+  // Stimulus controls
+  int           service_ready_percent;
+  int           icell_valid_percent;
+  int           link_ready_percent;
+  int           message_percent;
+  bit           links_flap;
+  bit           messages_may_drop;
+  logic [NUM_LINKS-1:0] base_usable;
+  logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] base_adapters;
+
+  int           cycle;
+  int           failures;
+  int           checks;
+  int           tests_passed;
+  int           tests_failed;
+
+  task automatic fail(string text);
+    failures++;
+    $display("[%0d] FAIL %s", cycle, text);
+  endtask
+
+  task automatic check(bit condition, string text);
+    checks++;
+    if (!condition) fail(text);
+  endtask
+
+  function automatic int port_adapter(int port);
+    return (port * 7 + 3) % NUM_ADAPTERS;
+  endfunction
+
+  function automatic bit unicast_queue(int queue);
+    return queue < NUM_VOQS;
+  endfunction
+
+  function automatic int wire_bytes(int length);
+    return ((length + 15) / 16 + 2) * 16;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] payload_mask(int length);
+    return (SLOT_W'(1) << (8 * length)) - 1'b1;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] cell_pattern(int id, int index);
+    logic [SLOT_W-1:0] data;
+    for (int word = 0; word < SLOT_W / 64; word++) begin
+      data[64*word+:64] = {16'(id), 16'(index), 16'(word), 16'ha5c3};
+    end
+    return data;
+  endfunction
+
+  task automatic add_packet(int queue);
+    queue_packets[queue].push_back('{bytes: $urandom_range(packet_min, packet_max), id: next_packet_id});
+    next_packet_id++;
+  endtask
+
+  // Serve a request the way the buffer manager does and queue its cells
+  task automatic accept_request(request_t request);
+    int budget;
+    int done_bytes;
+    int done_cells;
+    int done_packets;
+    stream_cell_t entry;
+    int first_index;
+    budget = request.budget;
+    done_bytes = 0;
+    done_cells = 0;
+    done_packets = 0;
+    first_index = stream.size();
+    check(token_away[request.queue], $sformatf("service for queue %0d without its token", request.queue));
+    while (budget > 0 && done_packets < request.max_packets && queue_packets[request.queue].size() > 0) begin
+      packet_t packet;
+      int cell_count;
+      packet = queue_packets[request.queue].pop_front();
+      cell_count = (packet.bytes + CELL - 1) / CELL;
+      for (int index = 0; index < cell_count; index++) begin
+        entry.info = '0;
+        entry.info.queue_id = IQUEUE_W'(request.queue);
+        entry.info.packet_bytes = PKT_LEN_W'(packet.bytes);
+        entry.info.cell_index = CELL_INDEX_W'(index);
+        entry.info.first = (index == 0);
+        entry.info.last = (index == cell_count - 1);
+        entry.info.length = CELL_LEN_W'((index == cell_count - 1) ? packet.bytes - CELL * index : CELL);
+        entry.info.multicast = !unicast_queue(request.queue);
+        entry.info.tclass = CLASS_W'(request.queue);
+        if (unicast_queue(request.queue)) begin
+          entry.info.dst_port = FPORT_W'(request.queue >> CLASS_W);
+          entry.info.dst_adapter = ADAPTER_W'(port_adapter(request.queue >> CLASS_W));
+          entry.info.dst_lane = LANE_W'((request.queue >> CLASS_W) % NUM_LANES);
+        end else begin
+          entry.info.mc_group = MCGROUP_W'(100 + request.queue % NUM_MCQS);
+        end
+        entry.data = cell_pattern(packet.id, index);
+        entry.done_queue = -1;
+        stream.push_back(entry);
+      end
+      budget -= packet.bytes;
+      done_bytes += packet.bytes;
+      done_cells += cell_count;
+      done_packets++;
+      if (refill_packets) add_packet(request.queue);
+    end
+    if (stream.size() == first_index) begin
+      dones.push_back('{queue: request.queue, bytes: 0, cells: 0, packets: 0, due_cycle: cycle + 1});
+    end else begin
+      stream[stream.size()-1].done_queue = request.queue;
+      stream[stream.size()-1].done_bytes = done_bytes;
+      stream[stream.size()-1].done_cells = done_cells;
+      stream[stream.size()-1].done_packets = done_packets;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks at every edge
+  // ---------------------------------------------------------------------------
+
+  task automatic check_cell(int link);
+    stream_cell_t want;
+    cell_header_t header;
+    int           adapter;
+    int           queue;
+    header = link_header[link];
+    cells_out++;
+    link_bytes[link] += wire_bytes(header.length);
+    class_bytes[header.tclass] += header.length;
+    if (expected.size() == 0) begin
+      fail($sformatf("cell on link %0d with none expected", link));
+      return;
+    end
+    want = expected.pop_front();
+    queue = want.info.queue_id;
+    if (want.info.multicast) multicast_bytes += header.length;
+    else unicast_bytes += header.length;
+
+    // Eligibility as driven in this cycle
+    if (want.info.multicast) check(reach.multicast_usable[link], $sformatf("multicast cell on link %0d", link));
+    else check(reach.usable[link] && reach.adapters[link][want.info.dst_adapter],
+               $sformatf("cell for adapter %0d on link %0d that does not reach it", want.info.dst_adapter, link));
+    check(link_cell_ready[link] && !reach.peer_xoff[link], $sformatf("cell on link %0d without room", link));
+
+    // Header fields and payload
+    adapter = want.info.dst_adapter;
+    check(header.cell_type == (want.info.multicast ? CELL_MULTICAST : CELL_UNICAST), "cell type");
+    check(header.src_adapter == ADAPTER_W'(OWN_ADAPTER), "source adapter");
+    check(header.tclass == want.info.tclass, "class");
+    check(header.cell_index == want.info.cell_index && header.first == want.info.first
+          && header.last == want.info.last && header.length == want.info.length,
+          $sformatf("queue %0d cell index, flags or length", queue));
+    if (want.info.multicast) begin
+      check(header.mc_group == want.info.mc_group, "multicast group");
+      check(int'(header.seq) == multicast_seq, "multicast sequence");
+      if (want.info.first) open_packet_seq = multicast_seq;
+      multicast_seq = (multicast_seq + 1) % 65536;
+    end else begin
+      check(header.dst_adapter == want.info.dst_adapter && header.dst_port == want.info.dst_port
+            && header.dst_lane == want.info.dst_lane, $sformatf("queue %0d destination fields", queue));
+      check(int'(header.seq) == unicast_seq[adapter],
+            $sformatf("adapter %0d sequence %0d, expected %0d", adapter, header.seq, unicast_seq[adapter]));
+      if (want.info.first) open_packet_seq = unicast_seq[adapter];
+      unicast_seq[adapter] = (unicast_seq[adapter] + 1) % 65536;
+    end
+    check(int'(header.packet_seq) == open_packet_seq, $sformatf("queue %0d packet sequence", queue));
+    check(((link_data[link] ^ want.data) & payload_mask(want.info.length)) == '0,
+          $sformatf("queue %0d payload", queue));
+  endtask
+
+  task automatic check_message(int link);
+    int id;
+    messages_seen++;
+    id = link_message[link].message.total0;
+    check(message_pending.exists(id), $sformatf("message %0d unexpected or repeated", id));
+    if (!message_pending.exists(id)) return;
+    check(reach.usable[link] && reach.adapters[link][message_peer[id]],
+          $sformatf("message %0d on link %0d that does not reach adapter %0d", id, link, message_peer[id]));
+    check(link_message[link].peer == ADAPTER_W'(message_peer[id]), "message peer");
+    message_pending.delete(id);
+  endtask
+
+  task automatic sample();
+    cycle++;
+    if (rst_n) begin
+      // Requests taken by the buffer manager model
+      if (service.valid && service.ready) begin
+        accept_request('{queue: service.queue_id, budget: service.budget, max_packets: service.max_packets});
+      end
+
+      // Cells handed to the dispatcher
+      if (icell.valid && icell.ready) begin
+        stream_cell_t entry;
+        entry = stream.pop_front();
+        expected.push_back(entry);
+        cells_in++;
+        if (entry.done_queue >= 0) begin
+          dones.push_back('{queue: entry.done_queue, bytes: entry.done_bytes, cells: entry.done_cells,
+                            packets: entry.done_packets, due_cycle: cycle + 1});
+        end
+      end
+      if (icell.valid && !icell.ready) stall_cycles++;
+
+      // Cells and messages on links
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (link_cell_valid[link]) check_cell(link);
+        if (link_msg_valid[link]) check_message(link);
+      end
+      if (status_in.valid && status_in.ready) messages_sent++;
+      if (grant_in.valid && grant_in.ready) messages_sent++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  task automatic new_message(int source);
+    peer_message_t message;
+    int            peer;
+    peer = $urandom_range(0, NUM_ADAPTERS - 1);
+    message = '0;
+    message.peer = ADAPTER_W'(peer);
+    message.message.msg_type = source ? MSG_GRANT : MSG_FLOW_STATUS;
+    message.message.total0 = TOTAL_W'(next_message_id);
+    message_pending[next_message_id] = 1'b1;
+    message_peer[next_message_id] = peer;
+    next_message_id++;
+    if (source) begin
+      grant_in.valid <= 1'b1;
+      grant_in.message <= message;
+    end else begin
+      status_in.valid <= 1'b1;
+      status_in.message <= message;
+    end
+  endtask
+
+  task automatic drive_done(done_t done);
+    service_done.valid <= 1'b1;
+    service_done.queue_id <= done.queue[IQUEUE_W-1:0];
+    service_done.bytes <= done.bytes[BALANCE_W-1:0];
+    service_done.cells <= done.cells[ISLOT_W:0];
+    service_done.packets <= done.packets[7:0];
+    service_done.empty <= (queue_packets[done.queue].size() == 0);
+  endtask
+
+  task automatic drive();
+    // Return tokens and push them again while packets wait
+    service_done.valid <= 1'b0;
+    foreach (dones[index]) begin
+      if (dones[index].due_cycle <= cycle) begin
+        done_t done;
+        done = dones[index];
+        drive_done(done);
+        token_away[done.queue] = 1'b0;
+        if (queue_packets[done.queue].size() > 0) begin
+          pushes.push_back('{queue: done.queue, due_cycle: cycle + 1 + $urandom_range(0, 2)});
+        end
+        dones.delete(index);
+        break;
+      end
+    end
+    token.valid <= 1'b0;
+    foreach (pushes[index]) begin
+      if (pushes[index].due_cycle <= cycle) begin
+        int queue;
+        queue = pushes[index].queue;
+        token.valid <= 1'b1;
+        token.queue_id <= IQUEUE_W'(queue);
+        token.budget <= unicast_queue(queue) ? BALANCE_W'($urandom_range(budget_min, budget_max)) : '1;
+        token_away[queue] = 1'b1;
+        pushes.delete(index);
+        break;
+      end
+    end
+
+    // Buffer manager: request intake and cell stream
+    service.ready <= ($urandom_range(0, 99) < service_ready_percent) && (stream.size() < STREAM_LIMIT);
+    if (!(icell.valid && !icell.ready)) begin
+      if (stream.size() > 0 && $urandom_range(0, 99) < icell_valid_percent) begin
+        icell.valid <= 1'b1;
+        icell.info <= stream[0].info;
+        icell.data <= stream[0].data;
+      end else begin
+        icell.valid <= 1'b0;
+      end
+    end
+
+    // Links
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      link_cell_ready[link] <= ($urandom_range(0, 99) < link_ready_percent);
+      link_msg_ready[link] <= ($urandom_range(0, 99) < link_ready_percent);
+    end
+    if (links_flap) begin
+      reach.usable <= base_usable & NUM_LINKS'($urandom());
+      reach.peer_xoff <= NUM_LINKS'($urandom()) & NUM_LINKS'($urandom());
+    end else begin
+      reach.usable <= base_usable;
+      reach.peer_xoff <= '0;
+    end
+    reach.adapters <= base_adapters;
+    reach.multicast_usable <= base_usable;
+
+    // Messages
+    if (!(status_in.valid && !status_in.ready)) begin
+      status_in.valid <= 1'b0;
+      if ($urandom_range(0, 99) < message_percent) new_message(0);
+    end
+    if (!(grant_in.valid && !grant_in.ready)) begin
+      grant_in.valid <= 1'b0;
+      if ($urandom_range(0, 99) < message_percent) new_message(1);
+    end
+  endtask
+
+  // Sample what the edge completed, then drive the next cycle
+  always @(posedge clk) begin
+    sample();
+    if (rst_n && cfg.run) drive();
+  end
+
+  task automatic run_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  task automatic clear_counts();
+    foreach (link_bytes[link]) link_bytes[link] = 0;
+    foreach (class_bytes[index]) class_bytes[index] = 0;
+    unicast_bytes = 0;
+    multicast_bytes = 0;
+    cells_out = 0;
+    cells_in = 0;
+    stall_cycles = 0;
+  endtask
+
+  task automatic start_queues(int queues[$]);
+    active_queues = queues;
+    refill_packets = 1;
+    foreach (queues[index]) begin
+      int queue;
+      queue = queues[index];
+      if (!queue_packets.exists(queue)) queue_packets[queue] = {};
+      repeat (initial_packets) add_packet(queue);
+      if (!token_away.exists(queue) || !token_away[queue]) begin
+        token_away[queue] = 1'b0;
+        pushes.push_back('{queue: queue, due_cycle: cycle + index});
+      end
+    end
+  endtask
+
+  // Stop adding packets and let every queue and message drain
+  task automatic drain(string name);
+    int waited;
+    refill_packets = 0;
+    message_percent = 0;
+    link_ready_percent = 100;
+    service_ready_percent = 100;
+    icell_valid_percent = 100;
+    links_flap = 0;
+    waited = 0;
+    while ((pushes.size() != 0 || dones.size() != 0 || stream.size() != 0 || expected.size() != 0
+            || (message_pending.size() != 0 && !messages_may_drop) || token_away_count() != 0)
+           && waited < 50_000) begin
+      run_cycles(1);
+      waited++;
+    end
+    run_cycles(50);
+    check(waited < 50_000, $sformatf("%s: drain did not finish", name));
+    if (messages_may_drop) begin
+      $display("[%0d] %s: %0d messages dropped while their peer was unreachable", cycle, name,
+               message_pending.size());
+      message_pending.delete();
+    end
+    check(expected.size() == 0, $sformatf("%s: %0d cells never left", name, expected.size()));
+    check(message_pending.size() == 0, $sformatf("%s: %0d messages never left", name, message_pending.size()));
+  endtask
+
+  function automatic int token_away_count();
+    int count;
+    count = 0;
+    foreach (token_away[queue]) if (token_away[queue]) count++;
+    return count;
+  endfunction
+
+  task automatic finish_test(string name, int failures_before);
+    if (failures == failures_before) begin
+      tests_passed++;
+      $display("[%0d] PASS %s", cycle, name);
+    end else begin
+      tests_failed++;
+      $display("[%0d] FAIL %s", cycle, name);
+    end
+  endtask
+
+  task automatic defaults();
+    service_ready_percent = 100;
+    icell_valid_percent = 100;
+    link_ready_percent = 100;
+    message_percent = 0;
+    links_flap = 0;
+    messages_may_drop = 0;
+    initial_packets = 4;
+    packet_min = 64;
+    packet_max = 256;
+    budget_min = 4096;
+    budget_max = 16384;
+    base_usable = '1;
+    base_adapters = '1;
+    cfg.ing_class_strict = '0;
+    cfg.ing_class_weight = {NUM_CLASSES{8'd1}};
+    cfg.ing_unicast_weight = 8'd1;
+    cfg.ing_multicast_weight = 8'd1;
+    cfg.ing_burst = 8'd4;
+  endtask
+
+  function automatic int queue_of(int port, int tclass);
+    return port * NUM_CLASSES + tclass;
+  endfunction
+
+  // One cell per cycle from many queues with one-cell packets and one packet per service
+  task automatic test_many_queues();
+    int failures_before;
+    int queues[$];
+    failures_before = failures;
+    defaults();
+    cfg.ing_burst = 8'd1;
+    for (int index = 0; index < 64; index++) queues.push_back(queue_of(index * 7 + 1, index % NUM_CLASSES));
+    start_queues(queues);
+    run_cycles(200);
+    clear_counts();
+    run_cycles(20_000);
+    $display("[%0d] many queues: %0d cells in 20000 cycles", cycle, cells_out);
+    check(cells_out >= 19_600, $sformatf("many queues: %0d cells, below one per cycle", cells_out));
+    drain("many queues");
+    finish_test("one cell per cycle from many queues", failures_before);
+  endtask
+
+  // One cell per cycle from a single queue, within and across its services
+  task automatic test_single_queue();
+    int failures_before;
+    failures_before = failures;
+    defaults();
+    cfg.ing_burst = 8'd255;
+    budget_min = 2 ** BALANCE_W - 1;
+    budget_max = 2 ** BALANCE_W - 1;
+    packet_min = 64;
+    packet_max = 1500;
+    initial_packets = 300;
+    start_queues('{queue_of(300, 2)});
+    run_cycles(200);
+    clear_counts();
+    run_cycles(20_000);
+    $display("[%0d] single queue: %0d cells in 20000 cycles, %0d stalled offers", cycle, cells_out, stall_cycles);
+    check(stall_cycles == 0, "single queue: the dispatcher held back a cell with every link ready");
+    check(cells_out >= 19_000, $sformatf("single queue: %0d cells, below one per cycle", cells_out));
+    drain("single queue");
+    finish_test("one cell per cycle from one queue", failures_before);
+  endtask
+
+  // Strict classes take everything while they wait
+  task automatic test_strict();
+    int failures_before;
+    int queues[$];
+    longint total;
+    failures_before = failures;
+    defaults();
+    cfg.ing_class_strict = 8'b0100_0000;
+    packet_min = 200;
+    packet_max = 600;
+    for (int index = 0; index < 8; index++) begin
+      queues.push_back(queue_of(10 + index, 6));
+      queues.push_back(queue_of(10 + index, 1));
+    end
+    start_queues(queues);
+    run_cycles(500);
+    clear_counts();
+    run_cycles(20_000);
+    total = class_bytes[6] + class_bytes[1];
+    $display("[%0d] strict: class 6 %0d bytes, class 1 %0d bytes", cycle, class_bytes[6], class_bytes[1]);
+    check(class_bytes[1] * 100 <= total, "strict: weighted class served while the strict class waited");
+    drain("strict");
+    finish_test("strict class priority", failures_before);
+  endtask
+
+  // Weighted classes share bytes by weight
+  task automatic test_weighted();
+    int failures_before;
+    int queues[$];
+    int weights[3];
+    longint total;
+    failures_before = failures;
+    defaults();
+    weights = '{1, 2, 4};
+    cfg.ing_class_weight = {8'd1, 8'd1, 8'd1, 8'd1, 8'd1, 8'd4, 8'd2, 8'd1};
+    packet_min = 64;
+    packet_max = 1500;
+    budget_min = 2048;
+    budget_max = 8192;
+    for (int index = 0; index < 6; index++) begin
+      for (int tclass = 0; tclass < 3; tclass++) queues.push_back(queue_of(40 + index, tclass));
+    end
+    start_queues(queues);
+    run_cycles(1000);
+    clear_counts();
+    run_cycles(60_000);
+    total = class_bytes[0] + class_bytes[1] + class_bytes[2];
+    for (int tclass = 0; tclass < 3; tclass++) begin
+      real share;
+      real want;
+      share = real'(class_bytes[tclass]) / real'(total);
+      want = real'(weights[tclass]) / 7.0;
+      $display("[%0d] weighted: class %0d share %0.3f, weight share %0.3f", cycle, tclass, share, want);
+      check(share > want * 0.9 && share < want * 1.1, $sformatf("weighted: class %0d share %0.3f", tclass, share));
+    end
+    drain("weighted");
+    finish_test("weighted class shares", failures_before);
+  endtask
+
+  // Unicast and multicast share bytes by their weights
+  task automatic test_split();
+    int failures_before;
+    int queues[$];
+    real share;
+    failures_before = failures;
+    defaults();
+    cfg.ing_unicast_weight = 8'd3;
+    cfg.ing_multicast_weight = 8'd1;
+    packet_min = 64;
+    packet_max = 1500;
+    budget_min = 2048;
+    budget_max = 8192;
+    for (int index = 0; index < 8; index++) begin
+      queues.push_back(NUM_VOQS + index);
+      queues.push_back(queue_of(60 + index, index));
+    end
+    start_queues(queues);
+    run_cycles(1000);
+    clear_counts();
+    run_cycles(60_000);
+    share = real'(unicast_bytes) / real'(unicast_bytes + multicast_bytes);
+    $display("[%0d] split: unicast share %0.3f, weight share 0.750", cycle, share);
+    check(share > 0.70 && share < 0.80, $sformatf("split: unicast share %0.3f", share));
+    drain("unicast and multicast split");
+    finish_test("unicast and multicast split", failures_before);
+  endtask
+
+  // Cells spread evenly in bytes over the links that reach the destination
+  task automatic test_spread(string name, logic [NUM_LINKS-1:0] reaching);
+    int failures_before;
+    int queues[$];
+    longint total;
+    int used;
+    failures_before = failures;
+    defaults();
+    packet_min = 64;
+    packet_max = 1500;
+    base_adapters = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (reaching[link]) base_adapters[link] = '1;
+    end
+    for (int index = 0; index < 16; index++) queues.push_back(queue_of(70 + index, index % NUM_CLASSES));
+    start_queues(queues);
+    run_cycles(500);
+    clear_counts();
+    run_cycles(30_000);
+    total = 0;
+    used = 0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      total += link_bytes[link];
+      if (reaching[link]) used++;
+    end
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (reaching[link]) begin
+        real ratio;
+        ratio = real'(link_bytes[link]) * used / real'(total);
+        check(ratio > 0.98 && ratio < 1.02, $sformatf("%s: link %0d carries %0.3f of its share", name, link, ratio));
+      end else begin
+        check(link_bytes[link] == 0, $sformatf("%s: link %0d used although it does not reach", name, link));
+      end
+    end
+    $display("[%0d] %s: %0d bytes over %0d links", cycle, name, total, used);
+    drain(name);
+    finish_test(name, failures_before);
+  endtask
+
+  // Backpressure everywhere, flapping links, mixed reach, multicast and messages
+  task automatic test_random();
+    int failures_before;
+    int queues[$];
+    failures_before = failures;
+    defaults();
+    service_ready_percent = 60;
+    icell_valid_percent = 70;
+    link_ready_percent = 60;
+    message_percent = 30;
+    links_flap = 1;
+    messages_may_drop = 1;
+    packet_min = 64;
+    packet_max = 3000;
+    budget_min = 1;
+    budget_max = 6000;
+    cfg.ing_burst = 8'd3;
+    cfg.ing_class_strict = 8'b1000_0001;
+    for (int link = 0; link < NUM_LINKS; link++) base_adapters[link] = {NUM_ADAPTERS / 32{32'($urandom())}};
+    for (int adapter = 0; adapter < NUM_ADAPTERS; adapter++) base_adapters[adapter % NUM_LINKS][adapter] = 1'b1;
+    for (int index = 0; index < 40; index++) queues.push_back(queue_of($urandom_range(0, NUM_FPORTS - 1), index % 8));
+    queues.push_back(NUM_VOQS + 2);
+    queues.push_back(NUM_VOQS + 7);
+    start_queues(queues);
+    run_cycles(40_000);
+    $display("[%0d] random: %0d cells, %0d messages sent, %0d seen", cycle, cells_out, messages_sent, messages_seen);
+    drain("random backpressure");
+    finish_test("random backpressure and link masking", failures_before);
+  endtask
+
+  // Messages to unreachable peers are dropped, the others arrive once
+  task automatic test_unreachable();
+    int failures_before;
+    failures_before = failures;
+    defaults();
+    message_percent = 50;
+    link_ready_percent = 70;
+    base_adapters = {NUM_LINKS{{NUM_ADAPTERS / 2{2'b01}}}};
+    run_cycles(5_000);
+    foreach (message_pending[id]) begin
+      if (message_peer[id] % 2 == 1) message_pending.delete(id);
+    end
+    drain("unreachable peers");
+    finish_test("messages to unreachable peers", failures_before);
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.adapter_id = ADAPTER_W'(OWN_ADAPTER);
+    cfg.cell_size = CELL_SIZE_256;
+    defaults();
+    token.valid = 1'b0;
+    service_done.valid = 1'b0;
+    icell.valid = 1'b0;
+    status_in.valid = 1'b0;
+    grant_in.valid = 1'b0;
+    service.ready = 1'b0;
+    link_cell_ready = '0;
+    link_msg_ready = '0;
+    reach.usable = '0;
+    reach.adapters = '0;
+    reach.multicast_usable = '0;
+    reach.peer_xoff = '0;
+    foreach (unicast_seq[adapter]) unicast_seq[adapter] = 0;
+    multicast_seq = 0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (20) @(posedge clk);
+    cfg.run <= 1'b1;
+    @(posedge clk);
+    $display("[%0d] out of reset, traffic starts", cycle);
+
+    test_many_queues();
+    test_single_queue();
+    test_strict();
+    test_weighted();
+    test_split();
+    test_spread("spread over all links", '1);
+    test_spread("spread over masked links", 16'b1000_0110_0001_1010);
+    test_random();
+    test_unreachable();
+
+    $display("%0d checks, %0d failures", checks, failures);
+    $display("dsp: %0d passed, %0d failed", tests_passed, tests_failed);
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("[%0d] FAIL watchdog expired", cycle);
+    $display("dsp: %0d passed, %0d failed", tests_passed, tests_failed + 1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,184 @@
+// Dispatcher and sprayer checker
+
+// The checker reads a few fields of the wide header and message buses
+/* verilator lint_off UNUSEDSIGNAL */
+module bvx_dsp_checker
+  import bvx_pkg::*;
+(
+  input logic                                   clk,
+  input logic                                   rst_n,
+  input logic                                   token_valid,
+  input logic [IQUEUE_W-1:0]                    token_queue,
+  input logic                                   service_valid,
+  input logic                                   service_ready,
+  input logic [IQUEUE_W-1:0]                    service_queue,
+  input logic [BALANCE_W-1:0]                   service_budget,
+  input logic [7:0]                             service_max_packets,
+  input logic                                   done_valid,
+  input logic [IQUEUE_W-1:0]                    done_queue,
+  input logic [NUM_LINKS-1:0]                   usable,
+  input logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] adapters,
+  input logic [NUM_LINKS-1:0]                   multicast_usable,
+  input logic [NUM_LINKS-1:0]                   peer_xoff,
+  input logic [NUM_LINKS-1:0]                   cell_valid,
+  input logic [NUM_LINKS-1:0]                   cell_ready,
+  input cell_header_t                           header,
+  input logic [NUM_LINKS-1:0]                   msg_valid,
+  input logic [NUM_LINKS-1:0]                   msg_ready,
+  input peer_message_t                          message,
+  input logic                                   message_dropped,
+  input logic                                   request_push,
+  input logic                                   request_in_ready
+);
+
+  logic [NUM_IQUEUES-1:0]             token_inside;
+  logic [NUM_IQUEUES-1:0]             in_service;
+  logic [NUM_ADAPTERS-1:0][SEQ_W-1:0] next_seq;
+  logic [SEQ_W-1:0]                   next_multicast_seq;
+  logic                               in_packet;
+  logic [SEQ_W-1:0]                   packet_seq;
+  logic [CELL_INDEX_W-1:0]            next_index;
+  logic                               cell_sent;
+  logic                               cell_reaches;
+
+  assign cell_sent = (cell_valid != '0);
+
+  always_comb begin
+    cell_reaches = 1'b1;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (cell_valid[link]) begin
+        if (header.cell_type == CELL_MULTICAST) cell_reaches = multicast_usable[link];
+        else cell_reaches = usable[link] && adapters[link][header.dst_adapter];
+      end
+    end
+  end
+
+  // Follow tokens, services and cells from the ports
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_inside       <= '0;
+      in_service         <= '0;
+      next_seq           <= '0;
+      next_multicast_seq <= '0;
+      in_packet          <= 1'b0;
+      packet_seq         <= '0;
+      next_index         <= '0;
+    end else begin
+      if (done_valid) begin
+        token_inside[done_queue] <= 1'b0;
+        in_service[done_queue]   <= 1'b0;
+      end
+      if (token_valid) token_inside[token_queue] <= 1'b1;
+      if (service_valid && service_ready) in_service[service_queue] <= 1'b1;
+      if (cell_sent) begin
+        if (header.cell_type == CELL_MULTICAST) next_multicast_seq <= header.seq + 1'b1;
+        else next_seq[header.dst_adapter] <= header.seq + 1'b1;
+        in_packet  <= !header.last;
+        packet_seq <= header.packet_seq;
+        next_index <= header.cell_index + 1'b1;
+      end
+    end
+  end
+
+  // One token per queue, served once at a time
+  a_token_once :
+  assert property (@(posedge clk) disable iff (!rst_n) token_valid |-> !token_inside[token_queue]);
+
+  a_service_from_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      service_valid && service_ready |-> token_inside[service_queue] && !in_service[service_queue]);
+
+  a_done_after_service :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> in_service[done_queue]);
+
+  a_service_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) service_valid |-> service_max_packets != '0);
+
+  bvx_handshake_checker #(
+    .WIDTH(IQUEUE_W + BALANCE_W + 8)
+  ) u_service_handshake (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(service_valid),
+    .ready(service_ready),
+    .payload({service_queue, service_budget, service_max_packets})
+  );
+
+  // Requests never find the buffer full
+  a_request_room :
+  assert property (@(posedge clk) disable iff (!rst_n) request_push |-> request_in_ready);
+
+  // One cell per cycle, on a link that may take it
+  a_cell_one_link :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cell_valid));
+
+  a_cell_link_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (cell_valid & ~(cell_ready & ~peer_xoff)) == '0);
+
+  a_cell_reaches :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_sent |-> cell_reaches);
+
+  // Sequence numbers count up per destination and name the first cell of the packet
+  a_cell_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_sent |-> header.seq == ((header.cell_type == CELL_MULTICAST) ? next_multicast_seq
+                                                                         : next_seq[header.dst_adapter]));
+
+  a_packet_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_sent && !in_packet |-> header.first && header.cell_index == '0 && header.packet_seq == header.seq);
+
+  a_packet_continues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_sent && in_packet |-> !header.first && header.cell_index == next_index
+                                 && header.packet_seq == packet_seq);
+
+  // Messages go to one link that reaches the peer, and only unreachable ones are dropped
+  a_message_one_link :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(msg_valid));
+
+  a_message_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (msg_valid & msg_ready) == msg_valid);
+
+  a_message_reaches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid != '0 |-> (msg_valid & usable & ~reach_mask(adapters, message.peer)) == '0);
+
+  a_message_drop_unreachable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      message_dropped |-> (usable & reach_mask(adapters, message.peer)) == '0);
+
+  function automatic logic [NUM_LINKS-1:0] reach_mask(logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] bitmap,
+                                                      logic [ADAPTER_W-1:0] adapter);
+    for (int link = 0; link < NUM_LINKS; link++) reach_mask[link] = bitmap[link][adapter];
+  endfunction
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind bvx_dsp bvx_dsp_checker u_dsp_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .token_valid(token.valid),
+    .token_queue(token.queue_id),
+    .service_valid(service.valid),
+    .service_ready(service.ready),
+    .service_queue(service.queue_id),
+    .service_budget(service.budget),
+    .service_max_packets(service.max_packets),
+    .done_valid(service_done.valid),
+    .done_queue(service_done.queue_id),
+    .usable(reach.usable),
+    .adapters(reach.adapters),
+    .multicast_usable(reach.multicast_usable),
+    .peer_xoff(reach.peer_xoff),
+    .cell_valid(cell_valid),
+    .cell_ready(cell_ready),
+    .header(header),
+    .msg_valid(msg_valid),
+    .msg_ready(msg_ready),
+    .message(message),
+    .message_dropped(message_dropped),
+    .request_push(u_ready.pending_valid),
+    .request_in_ready(u_ready.request_in_ready)
+);

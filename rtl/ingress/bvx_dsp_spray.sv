@@ -1,0 +1,183 @@
+// Cell numbering and per-link deficit spraying
+
+module bvx_dsp_spray
+  import bvx_pkg::*;
+(
+  input  logic                  clk,
+  input  logic                  rst_n,
+  input  config_t               cfg,
+  bvx_icell_if.sink             cells,
+  bvx_reach_if.sprayer          reach,
+  input  logic [NUM_LINKS-1:0]  cell_ready,
+  output logic [NUM_LINKS-1:0]  cell_valid,
+  output cell_header_t          header,
+  output logic [SLOT_W-1:0]     data,
+  output logic                  cell_sent,
+  output logic                  packet_sent
+);
+
+  localparam int unsigned CELL_FIFO_DEPTH = 2;
+  localparam int unsigned DEFICIT_W = 12;
+  localparam int unsigned WIRE_BYTES_W = $clog2((MAX_PAYLOAD_BEATS + 2) * LINK_BYTES + 1);
+
+  // One link quantum covers the longest cell with its header and trailer beats
+  localparam int unsigned LINK_QUANTUM = (MAX_PAYLOAD_BEATS + 2) * LINK_BYTES;
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
+  // Cell as held between the buffer manager and the links
+  typedef struct packed {
+    ingress_cell_t     info;
+    logic [SLOT_W-1:0] data;
+  } held_cell_t;
+
+  held_cell_t                            fifo_in;
+  held_cell_t                            fifo_out;
+  logic                                  fifo_valid;
+  logic                                  fifo_pop;
+  logic [NUM_ADAPTERS-1:0][SEQ_W-1:0]    unicast_seq;
+  logic [SEQ_W-1:0]                      multicast_seq;
+  logic [SEQ_W-1:0]                      packet_seq;
+  logic [SEQ_W-1:0]                      cell_seq;
+  logic                                  out_valid;
+  logic                                  out_multicast;
+  logic [ADAPTER_W-1:0]                  out_adapter;
+  logic [WIRE_BYTES_W-1:0]               out_cost;
+  logic [NUM_LINKS-1:0]                  reaching;
+  logic [NUM_LINKS-1:0]                  eligible;
+  logic [NUM_LINKS-1:0]                  candidate;
+  logic [NUM_LINKS-1:0]                  request;
+  logic                                  refill;
+  logic [NUM_LINKS-1:0]                  pick;
+  logic [LINK_ID_W-1:0]                  pick_index;
+  logic                                  pick_found;
+  logic                                  send;
+  deficit_t [NUM_LINKS-1:0]              deficit;
+
+  // Bytes on the link: header, payload beats and trailer
+  function automatic logic [WIRE_BYTES_W-1:0] wire_bytes(logic [CELL_LEN_W-1:0] length);
+    logic [CELL_LEN_W:0] beats;
+    beats = ({1'b0, length} + (CELL_LEN_W + 1)'(LINK_BYTES - 1)) >> $clog2(LINK_BYTES);
+    wire_bytes = WIRE_BYTES_W'((32'(beats) + 2) << $clog2(LINK_BYTES));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cell buffer
+  // ---------------------------------------------------------------------------
+
+  assign fifo_in = '{info: cells.info, data: cells.data};
+
+  bvx_fifo #(
+    .DEPTH(CELL_FIFO_DEPTH),
+    .WIDTH($bits(held_cell_t))
+  ) u_cells (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(cells.valid),
+    .in_ready(cells.ready),
+    .in_data(fifo_in),
+    .out_valid(fifo_valid),
+    .out_ready(fifo_pop),
+    .out_data(fifo_out),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ---------------------------------------------------------------------------
+  // Numbering into the output stage
+  // ---------------------------------------------------------------------------
+
+  assign fifo_pop = fifo_valid && (!out_valid || send);
+  assign cell_seq = fifo_out.info.multicast ? multicast_seq : unicast_seq[fifo_out.info.dst_adapter];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unicast_seq   <= '0;
+      multicast_seq <= '0;
+      packet_seq    <= '0;
+      out_valid     <= 1'b0;
+    end else begin
+      if (fifo_pop) begin
+        if (fifo_out.info.multicast) multicast_seq <= multicast_seq + 1'b1;
+        else unicast_seq[fifo_out.info.dst_adapter] <= cell_seq + 1'b1;
+        if (fifo_out.info.first) packet_seq <= cell_seq;
+      end
+      if (fifo_pop) out_valid <= 1'b1;
+      else if (send) out_valid <= 1'b0;
+    end
+  end
+
+  // Build the header, leaving xoff and the check sequence to the link
+  always_ff @(posedge clk) begin
+    if (fifo_pop) begin
+      header.cell_type   <= fifo_out.info.multicast ? CELL_MULTICAST : CELL_UNICAST;
+      header.xoff        <= 1'b0;
+      header.src_adapter <= cfg.adapter_id;
+      header.dst_adapter <= fifo_out.info.multicast ? '0 : fifo_out.info.dst_adapter;
+      header.dst_port    <= fifo_out.info.multicast ? '0 : fifo_out.info.dst_port;
+      header.dst_lane    <= fifo_out.info.multicast ? '0 : fifo_out.info.dst_lane;
+      header.tclass      <= fifo_out.info.tclass;
+      header.mc_group    <= fifo_out.info.multicast ? fifo_out.info.mc_group : '0;
+      header.seq         <= cell_seq;
+      header.packet_seq  <= fifo_out.info.first ? cell_seq : packet_seq;
+      header.cell_index  <= fifo_out.info.cell_index;
+      header.first       <= fifo_out.info.first;
+      header.last        <= fifo_out.info.last;
+      header.length      <= fifo_out.info.length;
+      header.reserved    <= '0;
+      header.hec         <= '0;
+      data               <= fifo_out.data;
+      out_multicast      <= fifo_out.info.multicast;
+      out_adapter        <= fifo_out.info.dst_adapter;
+      out_cost           <= wire_bytes(fifo_out.info.length);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Link choice: deficit round robin in bytes over the links that can take the cell now
+  // ---------------------------------------------------------------------------
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_reach
+    assign reaching[link] = out_multicast ? reach.multicast_usable[link]
+                                          : reach.usable[link] && reach.adapters[link][out_adapter];
+    assign candidate[link] = eligible[link] && (deficit[link] > 0);
+  end
+
+  assign eligible = reaching & ~reach.peer_xoff & cell_ready & {NUM_LINKS{cfg.run}};
+  assign refill   = (candidate == '0);
+  assign request  = refill ? eligible : candidate;
+
+  bvx_rr_arbiter #(
+    .N(NUM_LINKS)
+  ) u_link_arbiter (
+    .clk(clk),
+    .rst_n(rst_n),
+    .request(request),
+    .advance(send),
+    .grant(pick),
+    .grant_index(pick_index),
+    .grant_valid(pick_found)
+  );
+
+  assign send        = out_valid && pick_found;
+  assign cell_valid  = send ? pick : '0;
+  assign cell_sent   = send;
+  assign packet_sent = send && header.last;
+
+  // Refill only the links that could take this cell, so a busy or masked link banks no credit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deficit <= '0;
+    end else if (send) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        deficit_t next;
+        next = deficit[link];
+        if (refill && eligible[link]) next = next + deficit_t'(LINK_QUANTUM);
+        if (link == int'(pick_index)) next = next - deficit_t'({1'b0, out_cost});
+        deficit[link] <= next;
+      end
+    end
+  end
+
+endmodule
