@@ -3,22 +3,130 @@
 module bvx_hlt
   import bvx_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  config_t              cfg,
-  bvx_link_health_if.monitor   link[NUM_LINKS],
-  bvx_reach_if.monitor         reach,
-  output hlt_events_t          events
+  input  logic                      clk,
+  input  logic                      rst_n,
+  input  config_t                   cfg,
+         bvx_link_health_if.monitor link  [NUM_LINKS],
+         bvx_reach_if.monitor       reach,
+  output hlt_events_t               events
 );
 
+  localparam int unsigned TIMER_W = 20;
+
+  typedef enum logic [1:0] {
+    LINK_DOWN = 2'd0,
+    LINK_WAIT = 2'd1,
+    LINK_HOLD = 2'd2,
+    LINK_UP   = 2'd3
+  } link_state_e;
+
+  link_state_e                                   state        [NUM_LINKS];
+  logic        [NUM_LINKS-1:0]                   lock;
+  logic        [NUM_LINKS-1:0]                   reach_seen;
+  logic        [NUM_LINKS-1:0]                   link_error;
+  logic        [NUM_LINKS-1:0]                   peer_xoff;
+  logic        [NUM_LINKS-1:0]                   up;
+  logic        [NUM_LINKS-1:0]                   usable_next;
+  logic        [NUM_LINKS-1:0]                   went_down;
+  logic        [NUM_LINKS-1:0]                   came_up;
+  logic        [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] table_entry;
+  logic        [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] reach_bitmap;
+  logic        [  TIMER_W-1:0]                   hold_count   [NUM_LINKS];
+  logic        [  TIMER_W-1:0]                   reach_age    [NUM_LINKS];
+
   for (genvar index = 0; index < NUM_LINKS; index++) begin : g_link
-    assign link[index].up = 1'b0;
-    assign link[index].flush = 1'b0;
+    logic reach_expired;
+
+    // Gather link reports
+    assign lock[index] = link[index].block_lock;
+    assign reach_seen[index] = link[index].reach_valid;
+    assign reach_bitmap[index] = link[index].reach_adapters;
+    assign link_error[index] = link[index].hec_error || link[index].crc_error;
+    assign peer_xoff[index] = link[index].peer_xoff;
+
+    // A zero timeout leaves reachability refresh unchecked
+    assign reach_expired = (cfg.hlt_reach_timeout != '0) && (reach_age[index] >= cfg.hlt_reach_timeout);
+
+    // Step the link state
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        state[index]      <= LINK_DOWN;
+        hold_count[index] <= '0;
+      end else if (!lock[index]) begin
+        state[index] <= LINK_DOWN;
+      end else begin
+        unique case (state[index])
+          LINK_DOWN: state[index] <= LINK_WAIT;
+          LINK_WAIT: begin
+            hold_count[index] <= '0;
+            if (reach_seen[index]) state[index] <= LINK_HOLD;
+          end
+          LINK_HOLD: begin
+            if (link_error[index]) begin
+              hold_count[index] <= '0;
+            end else if (hold_count[index] >= cfg.hlt_return_hold) begin
+              state[index] <= LINK_UP;
+            end else begin
+              hold_count[index] <= hold_count[index] + 1'b1;
+            end
+          end
+          LINK_UP: begin
+            if (reach_expired) state[index] <= LINK_DOWN;
+          end
+        endcase
+      end
+    end
+
+    // Age reachability since the last reach cell
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        reach_age[index] <= '0;
+      end else if (reach_seen[index] || (state[index] != LINK_UP)) begin
+        reach_age[index] <= '0;
+      end else if (reach_age[index] != '1) begin
+        reach_age[index] <= reach_age[index] + 1'b1;
+      end
+    end
+
+    // Keep the latest reachability of each link
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        table_entry[index] <= '0;
+      end else if (reach_seen[index]) begin
+        table_entry[index] <= reach_bitmap[index];
+      end
+    end
+
+    assign up[index] = (state[index] == LINK_UP);
+    assign went_down[index] = up[index] && (!lock[index] || reach_expired);
+    assign came_up[index] = lock[index] && (state[index] == LINK_HOLD) && !link_error[index]
+                            && (hold_count[index] >= cfg.hlt_return_hold);
+    assign usable_next[index] = up[index] && !went_down[index] && cfg.link_enable[index]
+                                && cfg.plane_enable[index/LINKS_PER_PLANE];
+
+    // Drive the link
+    assign link[index].up = up[index];
+    assign link[index].flush = !up[index];
   end
-  assign reach.usable = '0;
-  assign reach.adapters = '0;
-  assign reach.multicast_usable = '0;
-  assign reach.peer_xoff = '0;
-  assign events = '0;
+
+  // Sprayer view
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reach.usable           <= '0;
+      reach.multicast_usable <= '0;
+      events                 <= '0;
+    end else begin
+      reach.usable <= usable_next;
+      for (int index = 0; index < NUM_LINKS; index++) begin
+        reach.multicast_usable[index] <= usable_next[index]
+            && ((table_entry[index] & cfg.active_adapters) == cfg.active_adapters);
+      end
+      events.link_down <= went_down;
+      events.link_up   <= came_up;
+    end
+  end
+
+  assign reach.adapters  = table_entry;
+  assign reach.peer_xoff = peer_xoff;
 
 endmodule

@@ -2,23 +2,27 @@
 
 module bvx_lnk
   import bvx_pkg::*;
+// The link number is given by the top level and is not needed inside
+/* verilator lint_off UNUSEDPARAM */
 #(
-    parameter int unsigned LINK_INDEX = 0
-) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  config_t                             cfg,
-    output logic                   [LINK_W-1:0] pcs_tx_data,
-    output logic                                pcs_tx_valid,
-    input  logic                                pcs_tx_ready,
-    input  logic                   [LINK_W-1:0] pcs_rx_data,
-    input  logic                                pcs_rx_valid,
-    input  logic                                pcs_block_lock,
-           bvx_link_tx_if.link                  tx,
-           bvx_link_rx_if.link                  rx,
-           bvx_msg_if.source                    msg_out,
-           bvx_link_health_if.link              health,
-    output lnk_events_t                         events
+  parameter int unsigned LINK_INDEX = 0
+)
+/* verilator lint_on UNUSEDPARAM */
+(
+  input  logic                                clk,
+  input  logic                                rst_n,
+  input  config_t                             cfg,
+  output logic                   [LINK_W-1:0] pcs_tx_data,
+  output logic                                pcs_tx_valid,
+  input  logic                                pcs_tx_ready,
+  input  logic                   [LINK_W-1:0] pcs_rx_data,
+  input  logic                                pcs_rx_valid,
+  input  logic                                pcs_block_lock,
+         bvx_link_tx_if.link                  tx,
+         bvx_link_rx_if.link                  rx,
+         bvx_msg_if.source                    msg_out,
+         bvx_link_health_if.link              health,
+  output lnk_events_t                         events
 );
 
   // Transmit buffer of four cells covers the sprayer's reaction to cell_ready

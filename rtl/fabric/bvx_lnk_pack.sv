@@ -3,25 +3,25 @@
 module bvx_lnk_pack
   import bvx_pkg::*;
 #(
-    parameter int unsigned MESSAGE_DEPTH = 2 * MAX_CTL_MESSAGES,
-    parameter int unsigned CELL_DEPTH = 4,
-    localparam int unsigned MESSAGE_COUNT_W = $clog2(MAX_CTL_MESSAGES + 1)
+  parameter int unsigned MESSAGE_DEPTH = 2 * MAX_CTL_MESSAGES,
+  parameter int unsigned CELL_DEPTH = 4,
+  localparam int unsigned MESSAGE_COUNT_W = $clog2(MAX_CTL_MESSAGES + 1)
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                run,
-    input  logic          [                5:0] pack_wait,
-    input  logic                                msg_valid,
-    output logic                                msg_ready,
-    input  peer_message_t                       message,
-    output logic                                cell_valid,
-    output logic          [      ADAPTER_W-1:0] cell_peer,
-    output logic          [MESSAGE_COUNT_W-1:0] cell_count,
-    input  logic                                cell_pop,
-    input  logic                                cell_discard,
-    input  logic                                message_read,
-    output message_t                            message_data,
-    output logic                                empty
+  input  logic                                clk,
+  input  logic                                rst_n,
+  input  logic                                run,
+  input  logic          [                5:0] pack_wait,
+  input  logic                                msg_valid,
+  output logic                                msg_ready,
+  input  peer_message_t                       message,
+  output logic                                cell_valid,
+  output logic          [      ADAPTER_W-1:0] cell_peer,
+  output logic          [MESSAGE_COUNT_W-1:0] cell_count,
+  input  logic                                cell_pop,
+  input  logic                                cell_discard,
+  input  logic                                message_read,
+  output message_t                            message_data,
+  output logic                                empty
 );
 
   localparam int unsigned POINTER_W = $clog2(MESSAGE_DEPTH);
@@ -79,7 +79,8 @@ module bvx_lnk_pack
     end
   end
 
-  // Closed cell descriptors
+  // Closed cell descriptors, whose occupancy is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
   bvx_fifo #(
       .DEPTH(CELL_DEPTH),
       .WIDTH(CELL_W)
@@ -94,6 +95,7 @@ module bvx_lnk_pack
       .out_data(cell_out),
       .count()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign cell_peer = cell_out[CELL_W-1:MESSAGE_COUNT_W];
   assign cell_count = cell_out[MESSAGE_COUNT_W-1:0];

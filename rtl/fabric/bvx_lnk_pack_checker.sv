@@ -1,21 +1,21 @@
 // Control packing checker
 
 module bvx_lnk_pack_checker #(
-    parameter int unsigned MESSAGE_DEPTH = 16,
-    parameter int unsigned MAX_MESSAGES = 8,
-    localparam int unsigned POINTER_W = $clog2(MESSAGE_DEPTH),
-    localparam int unsigned MESSAGE_COUNT_W = $clog2(MAX_MESSAGES + 1)
+  parameter int unsigned MESSAGE_DEPTH = 16,
+  parameter int unsigned MAX_MESSAGES = 8,
+  localparam int unsigned POINTER_W = $clog2(MESSAGE_DEPTH),
+  localparam int unsigned MESSAGE_COUNT_W = $clog2(MAX_MESSAGES + 1)
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       msg_valid,
-    input logic                       msg_ready,
-    input logic [              134:0] message,
-    input logic                       open,
-    input logic [MESSAGE_COUNT_W-1:0] open_count,
-    input logic                       close_cell,
-    input logic                       cell_in_ready,
-    input logic [        POINTER_W:0] stored
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       msg_valid,
+  input logic                       msg_ready,
+  input logic [              134:0] message,
+  input logic                       open,
+  input logic [MESSAGE_COUNT_W-1:0] open_count,
+  input logic                       close_cell,
+  input logic                       cell_in_ready,
+  input logic [        POINTER_W:0] stored
 );
 
   // Message offer held and stable until taken

@@ -3,32 +3,32 @@
 module bvx_lnk_rx
   import bvx_pkg::*;
 #(
-    parameter int unsigned RX_CELLS = 64,
-    parameter int unsigned MESSAGE_DEPTH = 2 * MAX_CTL_MESSAGES
+  parameter int unsigned RX_CELLS = 64,
+  parameter int unsigned MESSAGE_DEPTH = 2 * MAX_CTL_MESSAGES
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  config_t                          cfg,
-    input  logic          [      LINK_W-1:0] pcs_rx_data,
-    input  logic                             pcs_rx_valid,
-    input  logic                             pcs_block_lock,
-    output logic                             cell_valid,
-    input  logic                             cell_ready,
-    output cell_header_t                     cell_header,
-    output logic          [      SLOT_W-1:0] cell_data,
-    output logic                             msg_valid,
-    input  logic                             msg_ready,
-    output peer_message_t                    msg,
-    output logic                             reach_valid,
-    output logic          [     PLANE_W-1:0] reach_plane,
-    output logic          [NUM_ADAPTERS-1:0] reach_adapters,
-    output logic                             hec_error,
-    output logic                             crc_error,
-    output logic                             cell_good,
-    output logic                             cell_misrouted,
-    output logic                             message_dropped,
-    output logic                             peer_xoff,
-    output logic                             local_xoff
+  input  logic                             clk,
+  input  logic                             rst_n,
+  input  config_t                          cfg,
+  input  logic          [      LINK_W-1:0] pcs_rx_data,
+  input  logic                             pcs_rx_valid,
+  input  logic                             pcs_block_lock,
+  output logic                             cell_valid,
+  input  logic                             cell_ready,
+  output cell_header_t                     cell_header,
+  output logic          [      SLOT_W-1:0] cell_data,
+  output logic                             msg_valid,
+  input  logic                             msg_ready,
+  output peer_message_t                    msg,
+  output logic                             reach_valid,
+  output logic          [     PLANE_W-1:0] reach_plane,
+  output logic          [NUM_ADAPTERS-1:0] reach_adapters,
+  output logic                             hec_error,
+  output logic                             crc_error,
+  output logic                             cell_good,
+  output logic                             cell_misrouted,
+  output logic                             message_dropped,
+  output logic                             peer_xoff,
+  output logic                             local_xoff
 );
 
   localparam int unsigned SLOT_ID_W = $clog2(RX_CELLS);
@@ -64,8 +64,10 @@ module bvx_lnk_rx
   logic         [            31:0] crc_state;
   logic         [NUM_ADAPTERS-1:0] reach_bitmap;
 
-  // Header decode
+  // Header decode, of which routing reads only some fields
+  /* verilator lint_off UNUSEDSIGNAL */
   cell_header_t                    header;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                            header_good;
   logic         [BEAT_COUNT_W-1:0] header_beats;
   logic                            for_us;
@@ -123,7 +125,7 @@ module bvx_lnk_rx
   assign slot_free = pending < (SLOT_ID_W + 1)'(RX_CELLS);
 
   always_comb begin
-    unique case (header.cell_type)
+    case (header.cell_type)
       CELL_UNICAST, CELL_MULTICAST: begin
         if ((header.length == '0) || ((header.cell_type == CELL_UNICAST) && !for_us)) begin
           header_take = TAKE_NONE;

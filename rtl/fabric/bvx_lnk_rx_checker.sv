@@ -1,26 +1,26 @@
 // Link receive checker
 
 module bvx_lnk_rx_checker #(
-    parameter int unsigned RX_CELLS = 64,
-    parameter int unsigned MESSAGE_DEPTH = 16,
-    localparam int unsigned SLOT_ID_W = $clog2(RX_CELLS),
-    localparam int unsigned MESSAGE_ID_W = $clog2(MESSAGE_DEPTH)
+  parameter int unsigned RX_CELLS = 64,
+  parameter int unsigned MESSAGE_DEPTH = 16,
+  localparam int unsigned SLOT_ID_W = $clog2(RX_CELLS),
+  localparam int unsigned MESSAGE_ID_W = $clog2(MESSAGE_DEPTH)
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  cell_valid,
-    input logic                  cell_ready,
-    input logic [         127:0] cell_header,
-    input logic [        2047:0] cell_data,
-    input logic                  msg_valid,
-    input logic                  msg_ready,
-    input logic [         134:0] msg,
-    input logic                  overflow,
-    input logic [   SLOT_ID_W:0] pending,
-    input logic [MESSAGE_ID_W:0] staged_messages,
-    input logic [MESSAGE_ID_W:0] committed_messages,
-    input logic                  local_xoff,
-    input logic                  peer_xoff
+  input logic                  clk,
+  input logic                  rst_n,
+  input logic                  cell_valid,
+  input logic                  cell_ready,
+  input logic [         127:0] cell_header,
+  input logic [        2047:0] cell_data,
+  input logic                  msg_valid,
+  input logic                  msg_ready,
+  input logic [         134:0] msg,
+  input logic                  overflow,
+  input logic [   SLOT_ID_W:0] pending,
+  input logic [MESSAGE_ID_W:0] staged_messages,
+  input logic [MESSAGE_ID_W:0] committed_messages,
+  input logic                  local_xoff,
+  input logic                  peer_xoff
 );
 
   // Cell offer held and stable until taken

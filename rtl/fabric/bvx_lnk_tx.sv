@@ -3,33 +3,33 @@
 module bvx_lnk_tx
   import bvx_pkg::*;
 #(
-    parameter int unsigned TX_CELLS = 4,
-    localparam int unsigned MESSAGE_COUNT_W = $clog2(MAX_CTL_MESSAGES + 1)
+  parameter int unsigned TX_CELLS = 4,
+  localparam int unsigned MESSAGE_COUNT_W = $clog2(MAX_CTL_MESSAGES + 1)
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  config_t                            cfg,
-    input  logic                               flush,
-    input  logic                               local_xoff,
-    input  logic                               peer_xoff,
-    input  logic                               cell_valid,
-    output logic                               cell_ready,
-    input  cell_header_t                       cell_header,
-    input  logic         [         SLOT_W-1:0] cell_data,
-    input  logic                               control_valid,
-    input  logic         [      ADAPTER_W-1:0] control_peer,
-    input  logic         [MESSAGE_COUNT_W-1:0] control_count,
-    output logic                               control_pop,
-    output logic                               control_discard,
-    output logic                               message_read,
-    input  message_t                           message_data,
-    input  logic                               control_empty,
-    output logic         [         LINK_W-1:0] pcs_tx_data,
-    output logic                               pcs_tx_valid,
-    input  logic                               pcs_tx_ready,
-    output logic                               tx_empty,
-    output logic                               cell_out,
-    output logic                               cell_flushed
+  input  logic                               clk,
+  input  logic                               rst_n,
+  input  config_t                            cfg,
+  input  logic                               flush,
+  input  logic                               local_xoff,
+  input  logic                               peer_xoff,
+  input  logic                               cell_valid,
+  output logic                               cell_ready,
+  input  cell_header_t                       cell_header,
+  input  logic         [         SLOT_W-1:0] cell_data,
+  input  logic                               control_valid,
+  input  logic         [      ADAPTER_W-1:0] control_peer,
+  input  logic         [MESSAGE_COUNT_W-1:0] control_count,
+  output logic                               control_pop,
+  output logic                               control_discard,
+  output logic                               message_read,
+  input  message_t                           message_data,
+  input  logic                               control_empty,
+  output logic         [         LINK_W-1:0] pcs_tx_data,
+  output logic                               pcs_tx_valid,
+  input  logic                               pcs_tx_ready,
+  output logic                               tx_empty,
+  output logic                               cell_out,
+  output logic                               cell_flushed
 );
 
   localparam int unsigned SLOT_ID_W = $clog2(TX_CELLS);
@@ -294,7 +294,7 @@ module bvx_lnk_tx
   end
 
   always_comb begin
-    unique case (s1_beat)
+    case (s1_beat)
       BEAT_HEADER:  s1_data = s1_header;
       BEAT_PAYLOAD: s1_data = s1_payload;
       default:      s1_data = '0;
@@ -337,7 +337,9 @@ module bvx_lnk_tx
 
   assign out_data = s2_trailer ? {{(LINK_W - 32) {1'b0}}, ~crc_state} : s2_data;
 
-  // Output queue toward the PCS
+  // Output queue toward the PCS. The room check above keeps it from refusing a beat, so its ready
+  // is left open and the bound checker asserts the room.
+  /* verilator lint_off PINCONNECTEMPTY */
   bvx_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH(LINK_W)
@@ -352,6 +354,7 @@ module bvx_lnk_tx
       .out_data(pcs_tx_data),
       .count(out_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Status and events
   assign tx_empty = (write_pointer == free_pointer) && control_empty && !busy && !s1_valid

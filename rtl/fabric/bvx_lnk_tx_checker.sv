@@ -1,25 +1,25 @@
 // Link transmit checker
 
 module bvx_lnk_tx_checker #(
-    parameter int unsigned TX_CELLS = 4,
-    parameter int unsigned OUT_DEPTH = 4,
-    localparam int unsigned SLOT_ID_W = $clog2(TX_CELLS),
-    localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1)
+  parameter int unsigned TX_CELLS = 4,
+  parameter int unsigned OUT_DEPTH = 4,
+  localparam int unsigned SLOT_ID_W = $clog2(TX_CELLS),
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1)
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   pcs_tx_valid,
-    input logic                   pcs_tx_ready,
-    input logic [          127:0] pcs_tx_data,
-    input logic                   cell_valid,
-    input logic                   cell_ready,
-    input logic [          127:0] cell_header,
-    input logic                   s2_valid,
-    input logic [OUT_COUNT_W-1:0] out_count,
-    input logic [    SLOT_ID_W:0] held_cells,
-    input logic [            4:0] starts,
-    input logic                   start_data,
-    input logic                   peer_xoff
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic                   pcs_tx_valid,
+  input logic                   pcs_tx_ready,
+  input logic [          127:0] pcs_tx_data,
+  input logic                   cell_valid,
+  input logic                   cell_ready,
+  input logic [          127:0] cell_header,
+  input logic                   s2_valid,
+  input logic [OUT_COUNT_W-1:0] out_count,
+  input logic [    SLOT_ID_W:0] held_cells,
+  input logic [            4:0] starts,
+  input logic                   start_data,
+  input logic                   peer_xoff
 );
 
   // PCS beat held until taken

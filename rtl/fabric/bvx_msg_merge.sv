@@ -3,21 +3,123 @@
 module bvx_msg_merge
   import bvx_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  bvx_msg_if.sink              link_msg[NUM_LINKS],
-  bvx_msg_if.source            grant_out,
-  bvx_msg_if.source            status_out,
-  output logic                 dropped
+  input  logic             clk,
+  input  logic             rst_n,
+         bvx_msg_if.sink   link_msg  [NUM_LINKS],
+         bvx_msg_if.source grant_out,
+         bvx_msg_if.source status_out,
+  output logic             dropped
 );
 
+  localparam int unsigned LINK_ID_BITS = $clog2(NUM_LINKS);
+  localparam int unsigned OUT_DEPTH = 2;
+
+  logic          [   NUM_LINKS-1:0] grant_request;
+  logic          [   NUM_LINKS-1:0] status_request;
+  logic          [   NUM_LINKS-1:0] other_request;
+  logic          [   NUM_LINKS-1:0] grant_winner;
+  logic          [   NUM_LINKS-1:0] status_winner;
+  logic          [   NUM_LINKS-1:0] other_winner;
+  logic          [LINK_ID_BITS-1:0] grant_index;
+  logic          [LINK_ID_BITS-1:0] status_index;
+  logic                             grant_found;
+  logic                             status_found;
+  logic                             other_found;
+  logic                             grant_room;
+  logic                             status_room;
+  logic                             grant_push;
+  logic                             status_push;
+  peer_message_t                    link_message   [NUM_LINKS];
+
+  // Sort offers by message type
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
-    assign link_msg[link].ready = 1'b1;
+    assign link_message[link] = link_msg[link].message;
+    assign grant_request[link] = link_msg[link].valid
+                                 && (link_msg[link].message.message.msg_type == MSG_GRANT);
+    assign status_request[link] = link_msg[link].valid
+                                  && (link_msg[link].message.message.msg_type == MSG_FLOW_STATUS);
+    assign other_request[link] = link_msg[link].valid && !grant_request[link] && !status_request[link];
+    assign link_msg[link].ready = (grant_winner[link] && grant_push)
+                                  || (status_winner[link] && status_push) || other_winner[link];
   end
-  assign grant_out.valid = 1'b0;
-  assign grant_out.message = '0;
-  assign status_out.valid = 1'b0;
-  assign status_out.message = '0;
-  assign dropped = 1'b0;
+
+  // Grants, through a two-entry queue that breaks the ready path. Queue occupancy and the
+  // index of a discarded message are not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
+  bvx_rr_arbiter #(
+      .N(NUM_LINKS)
+  ) u_grant_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(grant_request),
+      .advance(grant_push),
+      .grant(grant_winner),
+      .grant_index(grant_index),
+      .grant_valid(grant_found)
+  );
+
+  assign grant_push = grant_found && grant_room;
+
+  bvx_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(peer_message_t))
+  ) u_grant_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(grant_push),
+      .in_ready(grant_room),
+      .in_data(link_message[grant_index]),
+      .out_valid(grant_out.valid),
+      .out_ready(grant_out.ready),
+      .out_data(grant_out.message),
+      .count()
+  );
+
+  // Flow status
+  bvx_rr_arbiter #(
+      .N(NUM_LINKS)
+  ) u_status_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(status_request),
+      .advance(status_push),
+      .grant(status_winner),
+      .grant_index(status_index),
+      .grant_valid(status_found)
+  );
+
+  assign status_push = status_found && status_room;
+
+  bvx_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(peer_message_t))
+  ) u_status_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(status_push),
+      .in_ready(status_room),
+      .in_data(link_message[status_index]),
+      .out_valid(status_out.valid),
+      .out_ready(status_out.ready),
+      .out_data(status_out.message),
+      .count()
+  );
+
+  // Discard other types one per cycle so that each is counted
+  bvx_rr_arbiter #(
+      .N(NUM_LINKS)
+  ) u_other_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(other_request),
+      .advance(other_found),
+      .grant(other_winner),
+      .grant_index(),
+      .grant_valid(other_found)
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign dropped = other_found;
 
 endmodule

@@ -1,3 +1,5 @@
 rtl/fabric/bvx_lnk_pack_checker.sv
 rtl/fabric/bvx_lnk_tx_checker.sv
 rtl/fabric/bvx_lnk_rx_checker.sv
+rtl/fabric/bvx_msg_merge_checker.sv
+rtl/fabric/bvx_hlt_checker.sv

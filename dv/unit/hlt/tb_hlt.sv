@@ -1,0 +1,453 @@
+// Health monitor and message merge unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_hlt;
+  import bvx_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 200000;
+  localparam int REMOVAL_CYCLES = 3;
+
+  logic        clk;
+  logic        rst_n;
+  config_t     cfg;
+  longint      cycle;
+  hlt_events_t events;
+  logic        merge_dropped;
+
+  bvx_link_health_if health[NUM_LINKS] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_reach_if reach (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_msg_if link_msg[NUM_LINKS] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_msg_if grant_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_msg_if status_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_hlt u_hlt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .link(health),
+      .reach(reach),
+      .events(events)
+  );
+
+  bvx_msg_merge u_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_msg(link_msg),
+      .grant_out(grant_out),
+      .status_out(status_out),
+      .dropped(merge_dropped)
+  );
+
+  // Testbench copies of the link reports, copied to the interfaces every cycle
+  logic          [NUM_LINKS-1:0]                   lock;
+  logic          [NUM_LINKS-1:0]                   reach_pulse;
+  logic          [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] reach_bitmap;
+  logic          [NUM_LINKS-1:0]                   error_pulse;
+  logic          [NUM_LINKS-1:0]                   peer_xoff;
+  logic          [NUM_LINKS-1:0]                   up_seen;
+  logic          [NUM_LINKS-1:0]                   usable_seen;
+  logic          [NUM_LINKS-1:0]                   flush_seen;
+  int                                              up_events            [NUM_LINKS];
+  int                                              down_events          [NUM_LINKS];
+
+  // Message merge stimulus
+  logic          [NUM_LINKS-1:0]                   offer_valid;
+  logic          [NUM_LINKS-1:0]                   offer_taken;
+  peer_message_t                                   offer                [NUM_LINKS];
+  logic          [NUM_LINKS-1:0]                   offer_ready;
+  int                                              offer_percent;
+  int                                              offer_budget         [NUM_LINKS];
+  int                                              grant_ready_percent;
+  int                                              status_ready_percent;
+  peer_message_t                                   expect_grant         [NUM_LINKS] [$];
+  peer_message_t                                   expect_status        [NUM_LINKS] [$];
+  int                                              others_sent;
+  int                                              others_counted;
+  int                                              grants_seen;
+  int                                              statuses_seen;
+  int                                              since_served         [NUM_LINKS];
+  int                                              max_wait;
+
+  int                                              errors;
+  int                                              test_errors;
+  int                                              tests_passed;
+  int                                              tests_failed;
+
+  // Report a mismatch
+  function automatic void fail(string text);
+    errors++;
+    test_errors++;
+    if (test_errors <= 10) $display("[tb_hlt] cycle %0d ERROR %s", cycle, text);
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("[tb_hlt] watchdog expired at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", tests_passed, tests_failed + 1);
+      $finish;
+    end
+  end
+
+  // Drive the link reports and the message channels
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_drive
+    assign health[link].block_lock     = lock[link];
+    assign health[link].reach_valid    = reach_pulse[link];
+    assign health[link].reach_plane    = PLANE_W'(link / LINKS_PER_PLANE);
+    assign health[link].reach_adapters = reach_bitmap[link];
+    assign health[link].hec_error      = 1'b0;
+    assign health[link].crc_error      = error_pulse[link];
+    assign health[link].cell_good      = 1'b0;
+    assign health[link].tx_empty       = 1'b1;
+    assign health[link].peer_xoff      = peer_xoff[link];
+    assign health[link].local_xoff     = 1'b0;
+    assign up_seen[link]               = health[link].up;
+    assign flush_seen[link]            = health[link].flush;
+    assign link_msg[link].valid        = offer_valid[link];
+    assign link_msg[link].message      = offer[link];
+    assign offer_ready[link]           = link_msg[link].ready;
+  end
+
+  assign usable_seen = reach.usable;
+
+  // New message for one link, of a random type
+  function automatic void new_offer(int link);
+    int kind;
+    offer[link].message = message_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    offer[link].peer = ADAPTER_W'($urandom());
+    kind = $urandom_range(9, 0);
+    offer[link].message.msg_type = (kind < 4) ? MSG_GRANT : (kind < 8) ? MSG_FLOW_STATUS
+                                 : (kind == 8) ? MSG_RESTART : MSG_NONE;
+    offer_valid[link] = 1'b1;
+  endfunction
+
+  // Drive at the falling edge, sample before the rising edge
+  always begin
+    @(posedge clk);
+    #0.2;
+    reach_pulse = '0;
+    error_pulse = '0;
+  end
+
+  always begin
+    @(negedge clk);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (offer_taken[link]) offer_valid[link] = 1'b0;
+      offer_taken[link] = 1'b0;
+      if (!offer_valid[link] && offer_budget[link] > 0 && $urandom_range(
+              99, 0
+          ) < offer_percent) begin
+        new_offer(link);
+      end
+    end
+    grant_out.ready  = ($urandom_range(99, 0) < grant_ready_percent);
+    status_out.ready = ($urandom_range(99, 0) < status_ready_percent);
+    #0.5;
+    if (rst_n) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        since_served[link] += int'(offer_valid[link]);
+        if (offer_valid[link] && offer_ready[link]) begin
+          if (since_served[link] > max_wait) max_wait = since_served[link];
+          since_served[link] = 0;
+          case (offer[link].message.msg_type)
+            MSG_GRANT: expect_grant[link].push_back(offer[link]);
+            MSG_FLOW_STATUS: expect_status[link].push_back(offer[link]);
+            default: others_sent++;
+          endcase
+          offer_taken[link] = 1'b1;
+          offer_budget[link]--;
+        end
+      end
+      if (grant_out.valid && grant_out.ready) check_output(grant_out.message, 1);
+      if (status_out.valid && status_out.ready) check_output(status_out.message, 0);
+      others_counted += int'(merge_dropped);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        up_events[link] += int'(events.link_up[link]);
+        down_events[link] += int'(events.link_down[link]);
+      end
+    end
+  end
+
+  // Match a merged message to the head of one link's queue
+  function automatic void check_output(peer_message_t item, bit is_grant);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (is_grant && expect_grant[link].size() != 0 && expect_grant[link][0] == item) begin
+        void'(expect_grant[link].pop_front());
+        grants_seen++;
+        return;
+      end
+      if (!is_grant && expect_status[link].size() != 0 && expect_status[link][0] == item) begin
+        void'(expect_status[link].pop_front());
+        statuses_seen++;
+        return;
+      end
+    end
+    fail($sformatf("%s %h matches no link in order", is_grant ? "grant" : "flow status", item));
+  endfunction
+
+  // Reset and bring every knob to its quiet state
+  task automatic reset_all();
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.run = 1'b1;
+    cfg.link_enable = '1;
+    cfg.plane_enable = '1;
+    cfg.active_adapters = '1;
+    cfg.hlt_return_hold = 20'd100;
+    cfg.hlt_reach_timeout = 20'd0;
+    lock = '0;
+    reach_pulse = '0;
+    error_pulse = '0;
+    peer_xoff = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      reach_bitmap[link] = '0;
+      up_events[link] = 0;
+      down_events[link] = 0;
+      offer_budget[link] = 0;
+      expect_grant[link].delete();
+      expect_status[link].delete();
+      since_served[link] = 0;
+    end
+    offer_valid = '0;
+    offer_taken = '0;
+    offer_percent = 0;
+    grant_ready_percent = 100;
+    status_ready_percent = 100;
+    others_sent = 0;
+    others_counted = 0;
+    grants_seen = 0;
+    statuses_seen = 0;
+    max_wait = 0;
+    test_errors = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic finish_test(string name);
+    if (test_errors == 0) begin
+      tests_passed++;
+      $display("[tb_hlt] cycle %0d PASS %s", cycle, name);
+    end else begin
+      tests_failed++;
+      $display("[tb_hlt] cycle %0d FAIL %s (%0d errors)", cycle, name, test_errors);
+    end
+    test_errors = 0;
+  endtask
+
+  // Send one reach cell report on a link
+  task automatic send_reach(int link, logic [NUM_ADAPTERS-1:0] bitmap);
+    reach_bitmap[link] = bitmap;
+    reach_pulse[link]  = 1'b1;
+  endtask
+
+  // Wait until a link's usable bit takes a value, and return the cycles waited
+  task automatic wait_usable(int link, logic value, int limit, output int waited);
+    waited = 0;
+    while (usable_seen[link] !== value && waited <= limit) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  // Lock, reach and hold bring links up
+  task automatic test_bring_up();
+    int waited;
+    logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] bitmaps;
+    reset_all();
+    repeat (50) @(negedge clk);
+    if (usable_seen != 0 || flush_seen != '1) fail("links usable or not flushed before lock");
+    lock = '1;
+    repeat (50) @(negedge clk);
+    if (usable_seen != 0) fail("link usable without a reach cell");
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      bitmaps[link] = {$urandom(), $urandom(), $urandom(), $urandom()};
+      send_reach(link, bitmaps[link]);
+    end
+    wait_usable(0, 1'b1, 200, waited);
+    if (waited < 100 || waited > 100 + REMOVAL_CYCLES + 1)
+      fail($sformatf("link up after %0d cycles", waited));
+    repeat (5) @(negedge clk);
+    if (usable_seen != '1 || flush_seen != 0) fail("not every link usable");
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (reach.adapters[link] != bitmaps[link]) fail($sformatf("reach table of link %0d", link));
+      if (up_events[link] != 1) fail($sformatf("link %0d up events %0d", link, up_events[link]));
+      if (reach.multicast_usable[link] != (bitmaps[link] == '1))
+        fail("multicast mask with random bitmaps");
+    end
+    finish_test("bring_up");
+  endtask
+
+  // Loss of lock removes a link within a few cycles and it returns by itself
+  task automatic test_lock_loss();
+    int waited;
+    for (int link = 0; link < NUM_LINKS; link++) send_reach(link, '1);
+    @(negedge clk);
+    lock[5] = 1'b0;
+    wait_usable(5, 1'b0, 20, waited);
+    if (waited > REMOVAL_CYCLES) fail($sformatf("removal took %0d cycles", waited));
+    if (!flush_seen[5]) fail("failed link not flushed");
+    if (usable_seen[4] !== 1'b1 || usable_seen[6] !== 1'b1) fail("neighbours disturbed");
+    repeat (2) @(negedge clk);
+    if (down_events[5] != 1) fail("link down not reported once");
+    repeat (20) @(negedge clk);
+    lock[5] = 1'b1;
+    repeat (400) @(negedge clk);
+    if (usable_seen[5]) fail("link returned without a fresh reach cell");
+    send_reach(5, '1);
+    wait_usable(5, 1'b1, 300, waited);
+    if (waited < 100 || waited > 100 + REMOVAL_CYCLES + 1)
+      fail($sformatf("return after %0d cycles", waited));
+    if (up_events[5] != 2) fail("link up not reported on return");
+    finish_test("lock_loss_and_return");
+  endtask
+
+  // Errors during the hold restart it
+  task automatic test_hold_errors();
+    int waited;
+    lock[9] = 1'b0;
+    repeat (5) @(negedge clk);
+    lock[9] = 1'b1;
+    repeat (5) @(negedge clk);
+    send_reach(9, '1);
+    repeat (60) @(negedge clk);
+    error_pulse[9] = 1'b1;
+    wait_usable(9, 1'b1, 300, waited);
+    if (waited < 100 || waited > 100 + REMOVAL_CYCLES + 1)
+      fail($sformatf("up %0d cycles after the error", waited));
+    finish_test("hold_restarts_on_error");
+  endtask
+
+  // Link and plane enables mask usable without taking links down
+  task automatic test_enables();
+    int waited;
+    cfg.link_enable[3] = 1'b0;
+    wait_usable(3, 1'b0, 20, waited);
+    if (waited > REMOVAL_CYCLES) fail("link enable slow");
+    if (!up_seen[3] || flush_seen[3]) fail("disabled link taken down");
+    cfg.plane_enable[6] = 1'b0;
+    repeat (REMOVAL_CYCLES) @(negedge clk);
+    if (usable_seen[12] || usable_seen[13]) fail("plane enable does not mask its links");
+    if (!usable_seen[11] || !usable_seen[14]) fail("plane enable masks other links");
+    cfg.link_enable  = '1;
+    cfg.plane_enable = '1;
+    repeat (REMOVAL_CYCLES) @(negedge clk);
+    if (usable_seen != '1) fail("links not usable after enables return");
+    finish_test("link_and_plane_enables");
+  endtask
+
+  // Multicast mask follows reachability of the active set
+  task automatic test_multicast_mask();
+    logic [NUM_ADAPTERS-1:0] active;
+    active = {$urandom(), $urandom(), $urandom(), $urandom()};
+    cfg.active_adapters = active;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      send_reach(link, (link % 3 == 0) ? (active & ~(128'h1 << link)) : (active | 128'h5));
+    end
+    repeat (REMOVAL_CYCLES) @(negedge clk);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      logic expected;
+      expected = (link % 3 != 0) || !active[link];
+      if (reach.multicast_usable[link] != expected)
+        fail($sformatf("multicast mask of link %0d", link));
+    end
+    cfg.active_adapters = '1;
+    finish_test("multicast_mask");
+  endtask
+
+  // Links go down when reach cells stop
+  task automatic test_reach_timeout();
+    int waited;
+    cfg.hlt_reach_timeout = 20'd500;
+    for (int i = 0; i < 6; i++) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (link != 7) send_reach(link, '1);
+      end
+      repeat (200) @(negedge clk);
+    end
+    if (usable_seen[7]) fail("silent link still usable");
+    if (usable_seen != ~(16'h1 << 7)) fail("refreshed links dropped");
+    if (down_events[7] != 1) fail("reach timeout not reported");
+    peer_xoff = 16'ha5c3;
+    @(negedge clk);
+    #0.5;
+    if (reach.peer_xoff != 16'ha5c3) fail("peer xoff not passed to the sprayer");
+    cfg.hlt_reach_timeout = 20'd0;
+    finish_test("reach_timeout");
+  endtask
+
+  // Merge keeps each link's order and serves links in turn
+  task automatic test_merge(int ready_percent);
+    reset_all();
+    offer_percent = 70;
+    grant_ready_percent = ready_percent;
+    status_ready_percent = ready_percent;
+    for (int link = 0; link < NUM_LINKS; link++) offer_budget[link] = 300;
+    for (int i = 0; i < 40000; i++) begin
+      int left;
+      @(negedge clk);
+      left = 0;
+      for (int link = 0; link < NUM_LINKS; link++)
+      left += offer_budget[link] + int'(offer_valid[link]);
+      if (left == 0) break;
+    end
+    repeat (20) @(negedge clk);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (expect_grant[link].size() != 0 || expect_status[link].size() != 0) begin
+        fail($sformatf("link %0d messages not merged", link));
+      end
+    end
+    if (others_counted != others_sent)
+      fail($sformatf("%0d other messages, %0d counted", others_sent, others_counted));
+    if (grants_seen + statuses_seen + others_sent != 16 * 300) fail("message count");
+    if (ready_percent == 100 && max_wait > 2 * NUM_LINKS)
+      fail($sformatf("a link waited %0d cycles", max_wait));
+    $display("[tb_hlt] merge: %0d grants, %0d flow status, %0d dropped, longest wait %0d cycles",
+             grants_seen, statuses_seen, others_counted, max_wait);
+    finish_test($sformatf("merge_ready_%0d", ready_percent));
+  endtask
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    tests_passed = 0;
+    tests_failed = 0;
+    $display("[tb_hlt] health monitor and message merge unit test");
+    test_bring_up();
+    test_lock_loss();
+    test_hold_errors();
+    test_enables();
+    test_multicast_mask();
+    test_reach_timeout();
+    test_merge(100);
+    test_merge(30);
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    $finish;
+  end
+
+endmodule

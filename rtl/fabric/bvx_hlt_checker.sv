@@ -1,0 +1,41 @@
+// Health monitor checker
+
+module bvx_hlt_checker #(
+  parameter int unsigned LINKS = 16
+) (
+  input logic             clk,
+  input logic             rst_n,
+  input logic [LINKS-1:0] up,
+  input logic [LINKS-1:0] lock,
+  input logic [LINKS-1:0] usable,
+  input logic [LINKS-1:0] multicast_usable,
+  input logic [LINKS-1:0] link_enable
+);
+
+  // Usable links are up and enabled
+  a_usable_up :
+  assert property (@(posedge clk) disable iff (!rst_n) (usable & ~$past(up)) == '0);
+
+  a_usable_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) (usable & ~$past(link_enable)) == '0);
+
+  a_multicast_subset :
+  assert property (@(posedge clk) disable iff (!rst_n) (multicast_usable & ~usable) == '0);
+
+  // Lock loss removes a link in the next cycle
+  a_down_on_lock_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) (up & ~$past(lock) & $past(up)) == '0);
+
+endmodule
+
+bind bvx_hlt bvx_hlt_checker #(
+    .LINKS(bvx_pkg::NUM_LINKS)
+) u_hlt_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .up(up),
+    .lock(lock),
+    .usable(reach.usable),
+    .multicast_usable(reach.multicast_usable),
+    .link_enable(cfg.link_enable)
+);
