@@ -2,6 +2,7 @@
 
 module bvx_ero
   import bvx_pkg::*;
+  import bvx_ero_pkg::*;
 (
   input  logic                 clk,
   input  logic                 rst_n,
@@ -13,17 +14,441 @@ module bvx_ero
   output ero_events_t          events
 );
 
-  assign cells.ready = 1'b0;
-  assign packets.link_valid = 1'b0;
-  assign packets.link_from = '0;
-  assign packets.link_to = '0;
-  assign packets.packet_valid = 1'b0;
-  assign packets.packet = '0;
-  assign packets.free_valid = 1'b0;
-  assign packets.free_head = '0;
-  assign packets.free_cells = '0;
-  assign status.skip_valid = 1'b0;
-  assign status.skip_source = '0;
-  assign events = '0;
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned COPIES = 3;
+  localparam int unsigned COPY_ARRIVAL = 0;
+  localparam int unsigned COPY_ENGINE = 1;
+  localparam int unsigned COPY_SEARCH = 2;
+
+  typedef struct packed {
+    logic [ESLOT_W-1:0]    head;
+    logic [CELL_INDEX_W:0] cells;
+  } chain_t;
+
+  logic                     run;
+  logic                     bitmap_init;
+  logic [BITMAP_ADDR_W-1:0] bitmap_init_address;
+  logic                     reasm_init_done;
+  logic [TIME_W-1:0]        now;
+
+  // Context table
+  logic [NUM_CONTEXTS-1:0]  synced;
+  logic [NUM_CONTEXTS-1:0]  eligible;
+  logic [SEQ_W-1:0]         next_seq   [NUM_CONTEXTS];
+  logic [WINDOW_W-1:0]      head_offset[NUM_CONTEXTS];
+  word_t                    summary    [NUM_CONTEXTS];
+
+  // Bitmap ports
+  logic                     read_enable [COPIES];
+  logic [BITMAP_ADDR_W-1:0] read_address[COPIES];
+  word_t                    arrived_data [COPIES];
+  word_t                    released_data[COPIES];
+  logic                     arrived_write;
+  logic [BITMAP_ADDR_W-1:0] arrived_write_address;
+  word_t                    arrived_write_data;
+  logic                     released_write;
+  logic [BITMAP_ADDR_W-1:0] released_write_address;
+  word_t                    released_write_data;
+
+  // Window and descriptor ports
+  logic                     window_write;
+  logic [WINDOW_ADDR_W-1:0] window_write_address;
+  logic [ESLOT_W-1:0]       window_write_data;
+  logic                     window_read;
+  logic [WINDOW_ADDR_W-1:0] window_read_address;
+  logic [ESLOT_W-1:0]       window_data;
+  logic                     descriptor_write;
+  logic [ESLOT_W-1:0]       descriptor_write_address;
+  descriptor_t              descriptor_write_data;
+  logic                     descriptor_read;
+  logic [ESLOT_W-1:0]       descriptor_read_address;
+  descriptor_t              descriptor_data;
+
+  // Arrival outcome
+  arrival_update_t          arrival_update;
+  logic                     drop_valid;
+  logic [ESLOT_W-1:0]       drop_slot;
+  logic                     drop_late;
+  logic                     drop_overrun;
+
+  // Engine
+  logic                     release_valid;
+  logic [CONTEXT_W-1:0]     release_context;
+  logic [SEQ_W-1:0]         release_seq;
+  logic [WINDOW_W-1:0]      release_skip;
+  logic                     start_valid;
+  logic [CONTEXT_W-1:0]     start_context;
+  logic                     handoff_valid;
+  handoff_t                 handoff;
+  logic                     clear_valid;
+  logic [CONTEXT_W-1:0]     clear_context;
+  logic [WORD_INDEX_W-1:0]  clear_word;
+  logic                     token_space;
+  logic                     handoff_space;
+  logic                     probe_space;
+  logic                     probe_valid;
+  token_t                   probe;
+  completion_t              empty_done;
+  completion_t              probe_done;
+
+  // Reassembly
+  logic                     cell_space;
+  logic                     release_cell_valid;
+  release_cell_t            release_cell;
+  logic                     reasm_packet_valid;
+  egress_packet_t           reasm_packet;
+  logic                     reasm_free_valid;
+  logic [ESLOT_W-1:0]       reasm_free_head;
+  logic [CELL_INDEX_W:0]    reasm_free_cells;
+  logic                     reasm_dropped;
+
+  // Output queues
+  logic [COUNT_W-1:0]       drop_count;
+  logic                     drop_queue_valid;
+  logic                     drop_queue_ready;
+  logic [ESLOT_W-1:0]       drop_queue_slot;
+  logic [COUNT_W-1:0]       chain_count;
+  logic                     chain_queue_valid;
+  logic                     chain_queue_ready;
+  chain_t                   chain_queue_head;
+  logic [COUNT_W-1:0]       packet_count;
+  logic [CONTEXT_W-1:0]     skip_source;
+  logic                     free_locked;
+  logic                     free_from_chain;
+  logic                     prefer_chain;
+
+  // Clear both bitmap banks after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bitmap_init         <= 1'b1;
+      bitmap_init_address <= '0;
+    end else if (bitmap_init) begin
+      bitmap_init_address <= bitmap_init_address + 1'b1;
+      if (bitmap_init_address == BITMAP_ADDR_W'(BITMAP_DEPTH - 1)) bitmap_init <= 1'b0;
+    end
+  end
+
+  assign run = cfg.run && !bitmap_init && reasm_init_done;
+
+  // Count time only while the adapter is not holding cells back
+  always_ff @(posedge clk) begin
+    if (!rst_n) now <= '0;
+    else if (run && !timer_hold) now <= now + 1'b1;
+  end
+
+  // Bitmap banks, one copy per reader
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_bitmap
+    bvx_ram_1r1w #(
+        .DEPTH(BITMAP_DEPTH),
+        .WIDTH(WORD_BITS),
+        .READ_LATENCY(1)
+    ) u_arrived (
+        .clk(clk),
+        .write(bitmap_init || arrived_write),
+        .write_address(bitmap_init ? bitmap_init_address : arrived_write_address),
+        .write_data(bitmap_init ? '0 : arrived_write_data),
+        .read(read_enable[copy]),
+        .read_address(read_address[copy]),
+        .read_data(arrived_data[copy])
+    );
+
+    bvx_ram_1r1w #(
+        .DEPTH(BITMAP_DEPTH),
+        .WIDTH(WORD_BITS),
+        .READ_LATENCY(1)
+    ) u_released (
+        .clk(clk),
+        .write(bitmap_init || released_write),
+        .write_address(bitmap_init ? bitmap_init_address : released_write_address),
+        .write_data(bitmap_init ? '0 : released_write_data),
+        .read(read_enable[copy]),
+        .read_address(read_address[copy]),
+        .read_data(released_data[copy])
+    );
+  end
+
+  // Slot of each waiting cell, by context and sequence number
+  bvx_ram_1r1w #(
+      .DEPTH(WINDOW_DEPTH),
+      .WIDTH(ESLOT_W),
+      .READ_LATENCY(1)
+  ) u_window (
+      .clk(clk),
+      .write(window_write),
+      .write_address(window_write_address),
+      .write_data(window_write_data),
+      .read(window_read),
+      .read_address(window_read_address),
+      .read_data(window_data)
+  );
+
+  // Cell descriptor and arrival time, by slot
+  bvx_ram_1r1w #(
+      .DEPTH(EGR_SLOTS),
+      .WIDTH($bits(descriptor_t)),
+      .READ_LATENCY(1)
+  ) u_descriptor (
+      .clk(clk),
+      .write(descriptor_write),
+      .write_address(descriptor_write_address),
+      .write_data(descriptor_write_data),
+      .read(descriptor_read),
+      .read_address(descriptor_read_address),
+      .read_data(descriptor_data)
+  );
+
+  // Arrivals
+  bvx_ero_arrival u_arrival (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(run),
+      .now(now),
+      .drop_space(drop_count <= COUNT_W'(QUEUE_DEPTH - 3)),
+      .cells(cells),
+      .synced(synced),
+      .next_seq(next_seq),
+      .release_valid(release_valid),
+      .release_context(release_context),
+      .release_seq(release_seq),
+      .bitmap_read(read_enable[COPY_ARRIVAL]),
+      .bitmap_read_address(read_address[COPY_ARRIVAL]),
+      .arrived_data(arrived_data[COPY_ARRIVAL]),
+      .released_data(released_data[COPY_ARRIVAL]),
+      .released_write(released_write),
+      .released_write_address(released_write_address),
+      .released_write_data(released_write_data),
+      .arrived_write(arrived_write),
+      .arrived_write_address(arrived_write_address),
+      .arrived_write_data(arrived_write_data),
+      .window_write(window_write),
+      .window_write_address(window_write_address),
+      .window_write_data(window_write_data),
+      .descriptor_write(descriptor_write),
+      .descriptor_write_address(descriptor_write_address),
+      .descriptor_write_data(descriptor_write_data),
+      .update(arrival_update),
+      .drop_valid(drop_valid),
+      .drop_slot(drop_slot),
+      .drop_late(drop_late),
+      .drop_overrun(drop_overrun)
+  );
+
+  // Context table
+  bvx_ero_context u_context (
+      .clk(clk),
+      .rst_n(rst_n),
+      .now(now),
+      .timeout(cfg.ero_skew_timeout),
+      .arrival(arrival_update),
+      .release_valid(release_valid),
+      .release_context(release_context),
+      .release_seq(release_seq),
+      .start_valid(start_valid),
+      .start_context(start_context),
+      .handoff_valid(handoff_valid),
+      .handoff_context(handoff.context_id),
+      .clear_valid(clear_valid),
+      .clear_context(clear_context),
+      .clear_word(clear_word),
+      .empty_done(empty_done),
+      .probe_done(probe_done),
+      .synced(synced),
+      .eligible(eligible),
+      .next_seq(next_seq),
+      .head_offset(head_offset),
+      .summary(summary)
+  );
+
+  // Release engine
+  bvx_ero_release u_release (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(run),
+      .eligible(eligible),
+      .next_seq(next_seq),
+      .head_offset(head_offset),
+      .arrived_write(arrived_write),
+      .arrived_write_address(arrived_write_address),
+      .arrived_write_data(arrived_write_data),
+      .bitmap_read(read_enable[COPY_ENGINE]),
+      .bitmap_read_address(read_address[COPY_ENGINE]),
+      .arrived_data(arrived_data[COPY_ENGINE]),
+      .released_data(released_data[COPY_ENGINE]),
+      .released_write(released_write),
+      .released_write_address(released_write_address),
+      .released_write_data(released_write_data),
+      .token_space(token_space),
+      .handoff_space(handoff_space),
+      .release_valid(release_valid),
+      .release_context(release_context),
+      .release_seq(release_seq),
+      .release_skip(release_skip),
+      .start_valid(start_valid),
+      .start_context(start_context),
+      .handoff_valid(handoff_valid),
+      .handoff(handoff),
+      .clear_valid(clear_valid),
+      .clear_context(clear_context),
+      .clear_word(clear_word)
+  );
+
+  // Head search
+  bvx_ero_search u_search (
+      .clk(clk),
+      .rst_n(rst_n),
+      .handoff_valid(handoff_valid),
+      .handoff(handoff),
+      .handoff_space(handoff_space),
+      .summary(summary),
+      .bitmap_read(read_enable[COPY_SEARCH]),
+      .bitmap_read_address(read_address[COPY_SEARCH]),
+      .arrived_data(arrived_data[COPY_SEARCH]),
+      .released_data(released_data[COPY_SEARCH]),
+      .arrived_write(arrived_write),
+      .arrived_write_address(arrived_write_address),
+      .arrived_write_data(arrived_write_data),
+      .released_write(released_write),
+      .released_write_address(released_write_address),
+      .released_write_data(released_write_data),
+      .probe_space(probe_space),
+      .probe_valid(probe_valid),
+      .probe(probe),
+      .empty_done(empty_done)
+  );
+
+  // Window and descriptor reads
+  bvx_ero_output u_output (
+      .clk(clk),
+      .rst_n(rst_n),
+      .release_valid(release_valid),
+      .release_context(release_context),
+      .release_seq(release_seq),
+      .token_space(token_space),
+      .probe_valid(probe_valid),
+      .probe(probe),
+      .probe_space(probe_space),
+      .cell_space(cell_space),
+      .window_read(window_read),
+      .window_read_address(window_read_address),
+      .window_data(window_data),
+      .descriptor_read(descriptor_read),
+      .descriptor_read_address(descriptor_read_address),
+      .descriptor_data(descriptor_data),
+      .cell_valid(release_cell_valid),
+      .released_cell(release_cell),
+      .probe_done(probe_done)
+  );
+
+  // Reassembly
+  bvx_ero_reasm u_reasm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(reasm_init_done),
+      .cell_valid(release_cell_valid),
+      .released_cell(release_cell),
+      .link_valid(packets.link_valid),
+      .link_from(packets.link_from),
+      .link_to(packets.link_to),
+      .packet_valid(reasm_packet_valid),
+      .packet(reasm_packet),
+      .free_valid(reasm_free_valid),
+      .free_head(reasm_free_head),
+      .free_cells(reasm_free_cells),
+      .packet_dropped(reasm_dropped)
+  );
+
+  // Leave room for every cell between the window read and reassembly
+  assign cell_space = (packet_count <= COUNT_W'(QUEUE_DEPTH - 5))
+                      && (chain_count <= COUNT_W'(QUEUE_DEPTH - 5));
+
+  // Queue whole packets
+  bvx_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(egress_packet_t))
+  ) u_packet_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(reasm_packet_valid),
+      .in_ready(),
+      .in_data(reasm_packet),
+      .out_valid(packets.packet_valid),
+      .out_ready(packets.packet_ready),
+      .out_data(packets.packet),
+      .count(packet_count)
+  );
+
+  // Queue dropped cells and broken packets
+  bvx_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(ESLOT_W)
+  ) u_drop_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(drop_valid),
+      .in_ready(),
+      .in_data(drop_slot),
+      .out_valid(drop_queue_valid),
+      .out_ready(drop_queue_ready),
+      .out_data(drop_queue_slot),
+      .count(drop_count)
+  );
+
+  bvx_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(chain_t))
+  ) u_chain_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(reasm_free_valid),
+      .in_ready(),
+      .in_data({reasm_free_head, reasm_free_cells}),
+      .out_valid(chain_queue_valid),
+      .out_ready(chain_queue_ready),
+      .out_data(chain_queue_head),
+      .count(chain_count)
+  );
+
+  // Alternate the two free sources and hold an offer until taken
+  assign free_from_chain = free_locked ? prefer_chain
+                           : chain_queue_valid && (!drop_queue_valid || prefer_chain);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_locked  <= 1'b0;
+      prefer_chain <= 1'b0;
+    end else begin
+      free_locked <= packets.free_valid && !packets.free_ready;
+      if (packets.free_valid && packets.free_ready) prefer_chain <= !free_from_chain;
+      else if (packets.free_valid) prefer_chain <= free_from_chain;
+    end
+  end
+
+  assign packets.free_valid = chain_queue_valid || drop_queue_valid;
+  assign packets.free_head  = free_from_chain ? chain_queue_head.head : drop_queue_slot;
+  assign packets.free_cells = free_from_chain ? chain_queue_head.cells : (CELL_INDEX_W + 1)'(1);
+  assign chain_queue_ready  = packets.free_ready && free_from_chain;
+  assign drop_queue_ready   = packets.free_ready && !free_from_chain;
+
+  // Report skipped numbers one per cycle
+  bvx_ero_skip u_skip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .add_valid(release_valid && release_skip != '0),
+      .add_context(release_context),
+      .add_count(release_skip),
+      .skip_valid(status.skip_valid),
+      .skip_context(skip_source)
+  );
+
+  assign status.skip_source = ADAPTER_W'(skip_source);
+
+  // Count events
+  always_comb begin
+    events.window_overrun = drop_overrun;
+    events.packet_dropped = reasm_dropped;
+    events.cell_skipped   = status.skip_valid;
+    events.cell_late      = drop_late;
+  end
 
 endmodule

@@ -3,6 +3,14 @@ rtl/egress/bvx_eoq_free_list.sv
 rtl/egress/bvx_eoq_release.sv
 rtl/egress/bvx_eoq_queues.sv
 rtl/egress/bvx_eoq.sv
+rtl/egress/bvx_ero_pkg.sv
+rtl/egress/bvx_ero_context.sv
+rtl/egress/bvx_ero_arrival.sv
+rtl/egress/bvx_ero_release.sv
+rtl/egress/bvx_ero_search.sv
+rtl/egress/bvx_ero_output.sv
+rtl/egress/bvx_ero_reasm.sv
+rtl/egress/bvx_ero_skip.sv
 rtl/egress/bvx_ero.sv
 rtl/egress/bvx_ecs_pkg.sv
 rtl/egress/bvx_ecs_flows.sv

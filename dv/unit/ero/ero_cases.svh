@@ -1,0 +1,214 @@
+// Directed and random cases of the reorder testbench
+
+// Pick start numbers and send one cell per source so every context is synchronized
+task automatic prime(traffic_t traffic, int timeout);
+  for (int index = 0; index < traffic.sources; index++) begin
+    int source = traffic.first_source + index;
+    start_seq[source] = traffic.random_start ? $urandom_range(65535) : traffic.start_seq;
+    schedule(index, source, start_seq[source] - 1, start_seq[source] - 1, 0, 1);
+  end
+  run_traffic(timeout, 100, 0);
+endtask
+
+// Run one random phase
+task automatic random_phase(string name, traffic_t traffic, int timeout);
+  $display("CASE %s", name);
+  restart(timeout);
+  prime(traffic, timeout);
+  build_traffic(traffic, timeout);
+  run_traffic(timeout, traffic.ready_percent, traffic.hold_percent);
+  finish(name);
+endtask
+
+function automatic traffic_t quiet_traffic(int source, int cells, int start);
+  traffic_t traffic;
+  traffic.sources = 1;
+  traffic.first_source = source;
+  traffic.cells = cells;
+  traffic.max_packet_cells = 4;
+  traffic.skew = 0;
+  traffic.loss_percent = 0;
+  traffic.duplicate_percent = 0;
+  traffic.late_percent = 0;
+  traffic.multicast_percent = 0;
+  traffic.start_seq = start;
+  traffic.random_start = 0;
+  traffic.ready_percent = 100;
+  traffic.hold_percent = 0;
+  return traffic;
+endfunction
+
+task automatic expect_equal(string what, int seen, int expected);
+  if (seen != expected) error($sformatf("%s is %0d, expected %0d", what, seen, expected));
+endtask
+
+task automatic run_cases();
+  traffic_t traffic;
+  real rate;
+  int earlier;
+
+  // In-order stream from one source leaves one cell per cycle
+  $display("CASE stream_in_order");
+  restart(200);
+  traffic = quiet_traffic(3, 4000, 101);
+  prime(traffic, 200);
+  build_traffic(traffic, 200);
+  releases_seen = 0;
+  run_traffic(200, 100, 0);
+  rate = real'(releases_seen) / real'(last_release - first_release + 1);
+  $display("  release rate %0.3f cells per cycle", rate);
+  if (rate < 0.95) error($sformatf("release rate %0.3f below 0.95", rate));
+  expect_equal("late cells", late_seen, 0);
+  expect_equal("packet drops", dropped_seen, 0);
+  finish("stream_in_order");
+
+  // Many in-order streams interleaved also leave one cell per cycle
+  $display("CASE streams_interleaved");
+  restart(200);
+  traffic = quiet_traffic(0, 6000, 500);
+  traffic.sources = 128;
+  prime(traffic, 200);
+  build_traffic(traffic, 200);
+  releases_seen = 0;
+  run_traffic(200, 100, 0);
+  rate = real'(releases_seen) / real'(last_release - first_release + 1);
+  $display("  release rate %0.3f cells per cycle", rate);
+  if (rate < 0.95) error($sformatf("release rate %0.3f below 0.95", rate));
+  expect_equal("late cells", late_seen, 0);
+  finish("streams_interleaved");
+
+  // A lost cell is skipped after the timeout and costs only its packet
+  $display("CASE gap_timeout_and_late");
+  restart(200);
+  traffic = quiet_traffic(5, 0, 10);
+  prime(traffic, 200);
+  earlier = skip_seen[5];
+  schedule(0, 5, 10, 10, 0, 0);
+  schedule(1, 5, 11, 10, 1, 0);
+  schedule(2, 5, 13, 10, 3, 1);
+  schedule(3, 5, 14, 14, 0, 1);
+  run_traffic(200, 100, 0);
+  expect_equal("skips", skip_seen[5] - earlier, 1);
+  expect_equal("packet drops", dropped_seen, 1);
+  expect_equal("packets", packets_seen, 2);
+  schedule(0, 5, 12, 10, 2, 0);
+  run_traffic(200, 100, 0);
+  expect_equal("late cells", late_seen, 1);
+  finish("gap_timeout_and_late");
+
+  // A duplicate of a waiting cell is dropped
+  $display("CASE duplicate_waiting");
+  restart(200);
+  traffic = quiet_traffic(6, 0, 100);
+  prime(traffic, 200);
+  schedule(0, 6, 101, 101, 0, 1);
+  schedule(10, 6, 101, 101, 0, 1);
+  schedule(20, 6, 100, 100, 0, 1);
+  run_traffic(200, 100, 0);
+  expect_equal("late cells", late_seen, 1);
+  expect_equal("packets", packets_seen, 3);
+  finish("duplicate_waiting");
+
+  // A rebased context still takes a lower cell from a slower plane first
+  $display("CASE rebase_slower_plane");
+  restart(200);
+  schedule(0, 7, 1000, 1000, 0, 1);
+  for (int seq = 995; seq < 1000; seq++) schedule(50 + seq - 995, 7, seq, seq, 0, 1);
+  run_traffic(200, 100, 0);
+  expect_equal("late cells", late_seen, 0);
+  expect_equal("packets", packets_seen, 6);
+  finish("rebase_slower_plane");
+
+  // Two lost cells never splice two packets
+  $display("CASE no_splice");
+  restart(200);
+  traffic = quiet_traffic(8, 0, 20);
+  prime(traffic, 200);
+  schedule(0, 8, 20, 20, 0, 0);
+  schedule(1, 8, 23, 22, 1, 1);
+  schedule(2, 8, 24, 24, 0, 1);
+  run_traffic(200, 100, 0);
+  expect_equal("packets", packets_seen, 2);
+  expect_equal("packet drops", dropped_seen, 1);
+  finish("no_splice");
+
+  // The timeout stands still while the timer is held
+  $display("CASE timer_hold");
+  restart(200);
+  traffic = quiet_traffic(9, 0, 50);
+  prime(traffic, 200);
+  earlier = releases_seen;
+  schedule(0, 9, 51, 51, 0, 1);
+  hold_left = 700;
+  traffic_on = 1;
+  phase_cycle = 0;
+  repeat (600) @(posedge clk);
+  expect_equal("releases during hold", releases_seen - earlier, 0);
+  run_traffic(200, 100, 0);
+  expect_equal("releases", releases_seen - earlier, 1);
+  finish("timer_hold");
+
+  // Sequence wrap at the largest skew the window takes
+  $display("CASE wrap_max_skew");
+  restart(1000);
+  traffic = quiet_traffic(10, 6000, 63000);
+  traffic.skew = 900;
+  prime(traffic, 1000);
+  build_traffic(traffic, 1000);
+  run_traffic(1000, 100, 0);
+  expect_equal("late cells", late_seen, 0);
+  expect_equal("overruns", overrun_seen, 0);
+  expect_equal("packet drops", dropped_seen, 0);
+  finish("wrap_max_skew");
+
+  // Random arrivals across many sources
+  traffic.sources = 128;
+  traffic.first_source = 0;
+  traffic.cells = 40000;
+  traffic.max_packet_cells = 6;
+  traffic.skew = 300;
+  traffic.loss_percent = 1;
+  traffic.duplicate_percent = 1;
+  traffic.late_percent = 1;
+  traffic.multicast_percent = 0;
+  traffic.random_start = 1;
+  traffic.ready_percent = 90;
+  traffic.hold_percent = 0;
+  random_phase("random_many_sources", traffic, 400);
+
+  traffic.sources = 16;
+  traffic.skew = 600;
+  traffic.loss_percent = 3;
+  traffic.ready_percent = 60;
+  traffic.hold_percent = 2;
+  random_phase("random_backpressure_hold", traffic, 700);
+
+  traffic.sources = 4;
+  traffic.cells = 30000;
+  traffic.skew = 200;
+  traffic.loss_percent = 5;
+  traffic.duplicate_percent = 3;
+  traffic.late_percent = 3;
+  traffic.multicast_percent = 1;
+  traffic.max_packet_cells = 12;
+  traffic.ready_percent = 95;
+  traffic.hold_percent = 0;
+  random_phase("random_lossy_few_sources", traffic, 250);
+
+  // Reset in mid-traffic, then clean traffic
+  $display("CASE reset_mid_traffic");
+  restart(300);
+  traffic.sources = 32;
+  traffic.cells = 20000;
+  traffic.random_start = 1;
+  prime(traffic, 300);
+  build_traffic(traffic, 300);
+  traffic_on = 1;
+  phase_cycle = 0;
+  repeat (5000) @(posedge clk);
+  restart(300);
+  prime(traffic, 300);
+  build_traffic(traffic, 300);
+  run_traffic(300, 90, 0);
+  finish("reset_mid_traffic");
+endtask

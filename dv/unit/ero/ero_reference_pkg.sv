@@ -1,0 +1,258 @@
+// Reorder and reassembly reference model
+
+package ero_reference_pkg;
+
+  localparam int WINDOW = 1024;
+  localparam int SOURCES = 128;
+  localparam int SLOTS = 8192;
+
+  // Cell as the sender numbered it
+  typedef struct {
+    int source;
+    int seq;
+    int packet_seq;
+    int index;
+    bit first;
+    bit last;
+    int lane;
+    int tclass;
+    int length;
+    bit multicast;
+  } model_cell_t;
+
+  // Packet expected at the output queues
+  typedef struct {
+    int source;
+    int lane;
+    int tclass;
+    int bytes;
+    int slots[$];
+  } model_packet_t;
+
+  // Partial packet of one reassembly context
+  typedef struct {
+    int state;
+    int packet_seq;
+    int next_index;
+    int bytes;
+    int slots[$];
+  } model_flow_t;
+
+  class ero_reference;
+    int timeout;
+
+    // Reorder contexts
+    bit          synced[SOURCES];
+    int          release_point[SOURCES];
+    bit          waiting[SOURCES][WINDOW];
+    int          waiting_seq[SOURCES][WINDOW];
+    int          waiting_slot[SOURCES][WINDOW];
+    longint      waiting_stamp[SOURCES][WINDOW];
+    model_cell_t waiting_cell[SOURCES][WINDOW];
+    int          waiting_count[SOURCES];
+
+    // Reassembly contexts, by source, lane and class
+    model_flow_t flows[int];
+
+    // Expected results
+    bit            expected_free[int];
+    model_packet_t expected_packets[$];
+    int            late_drops;
+    int            overrun_drops;
+    int            packet_drops;
+    int            skips[SOURCES];
+    int            releases;
+    int            errors;
+
+    function new(int timeout_cycles);
+      timeout = timeout_cycles;
+      clear();
+    endfunction
+
+    // Forget everything, as after a reset
+    function void clear();
+      foreach (synced[source]) begin
+        synced[source] = 0;
+        release_point[source] = 0;
+        waiting_count[source] = 0;
+        skips[source] = 0;
+        for (int entry = 0; entry < WINDOW; entry++) waiting[source][entry] = 0;
+      end
+      flows.delete();
+      expected_free.delete();
+      expected_packets.delete();
+      late_drops = 0;
+      overrun_drops = 0;
+      packet_drops = 0;
+      releases = 0;
+      errors = 0;
+    endfunction
+
+    function int distance(int seq, int base);
+      return (seq - base) & 16'hffff;
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      if (errors <= 20) $display("MODEL ERROR: %s", message);
+    endfunction
+
+    // Store or drop an arriving cell, returning "store", "late", "duplicate" or "overrun"
+    function string arrive(model_cell_t arriving, int slot, longint now);
+      int source = arriving.source;
+      int entry = arriving.seq % WINDOW;
+      int d;
+      if (arriving.multicast) begin
+        expected_free[slot] = 1;
+        late_drops++;
+        return "late";
+      end
+      if (!synced[source]) begin
+        synced[source] = 1;
+        release_point[source] = (arriving.seq - (WINDOW - 1)) & 16'hffff;
+      end
+      d = distance(arriving.seq, release_point[source]);
+      if (d >= 32768) begin
+        expected_free[slot] = 1;
+        late_drops++;
+        return "late";
+      end
+      if (d >= WINDOW) begin
+        expected_free[slot] = 1;
+        overrun_drops++;
+        return "overrun";
+      end
+      if (waiting[source][entry]) begin
+        expected_free[slot] = 1;
+        late_drops++;
+        return "duplicate";
+      end
+      waiting[source][entry] = 1;
+      waiting_seq[source][entry] = arriving.seq;
+      waiting_slot[source][entry] = slot;
+      waiting_stamp[source][entry] = now;
+      waiting_cell[source][entry] = arriving;
+      waiting_count[source]++;
+      return "store";
+    endfunction
+
+    // Lowest waiting cell of a context, or -1
+    function int lowest(int source);
+      if (waiting_count[source] == 0) return -1;
+      for (int d = 0; d < WINDOW; d++) begin
+        int seq = (release_point[source] + d) & 16'hffff;
+        if (waiting[source][seq % WINDOW]) return seq;
+      end
+      return -1;
+    endfunction
+
+    // True when the lowest waiting cell may leave
+    function bit releasable(int source, longint now);
+      int seq = lowest(source);
+      if (seq < 0) return 0;
+      return seq == release_point[source] || now - waiting_stamp[source][seq % WINDOW] >= timeout;
+    endfunction
+
+    // Check one release decided by the design and pass the cell to reassembly
+    function void release_cell(int source, int seq, longint now);
+      int expected = lowest(source);
+      int entry = seq % WINDOW;
+      if (expected < 0) begin
+        fail($sformatf("source %0d released %0d with no arriving waiting", source, seq));
+        return;
+      end
+      if (seq != expected) begin
+        fail($sformatf("source %0d released %0d, lowest waiting is %0d (release point %0d)", source, seq,
+                       expected, release_point[source]));
+        return;
+      end
+      if (seq != release_point[source] && now - waiting_stamp[source][entry] < timeout) begin
+        fail($sformatf("source %0d released %0d over a gap after %0d cycles, timeout %0d", source, seq,
+                       now - waiting_stamp[source][entry], timeout));
+      end
+      skips[source] += distance(seq, release_point[source]);
+      release_point[source] = (seq + 1) & 16'hffff;
+      waiting[source][entry] = 0;
+      waiting_count[source]--;
+      releases++;
+      reassemble(waiting_cell[source][entry], waiting_slot[source][entry]);
+    endfunction
+
+    // Apply the reassembly rules to a released cell
+    function void reassemble(model_cell_t arriving, int slot);
+      int key = (arriving.source << 6) | (arriving.lane << 3) | arriving.tclass;
+      model_flow_t flow;
+      if (!flows.exists(key)) begin
+        flow.state = 0;
+        flow.packet_seq = 0;
+        flow.next_index = 0;
+        flow.bytes = 0;
+        flows[key] = flow;
+      end
+      flow = flows[key];
+      if (arriving.first) begin
+        if (flow.state == 1) drop_partial(flow);
+        flow.slots.delete();
+        flow.slots.push_back(slot);
+        flow.bytes = arriving.length;
+        flow.packet_seq = arriving.packet_seq;
+        flow.next_index = 1;
+        flow.state = 1;
+        if (arriving.last) deliver(flow, arriving);
+      end else if (flow.state == 1 && arriving.packet_seq == flow.packet_seq && arriving.index == flow.next_index) begin
+        flow.slots.push_back(slot);
+        flow.bytes += arriving.length;
+        flow.next_index++;
+        if (arriving.last) deliver(flow, arriving);
+      end else if (flow.state == 1) begin
+        flow.slots.push_back(slot);
+        drop_partial(flow);
+        flow.state = arriving.last ? 0 : 2;
+        flow.packet_seq = arriving.packet_seq;
+      end else if (flow.state == 2 && arriving.packet_seq == flow.packet_seq) begin
+        expected_free[slot] = 1;
+        if (arriving.last) flow.state = 0;
+      end else begin
+        expected_free[slot] = 1;
+        packet_drops++;
+        flow.state = arriving.last ? 0 : 2;
+        flow.packet_seq = arriving.packet_seq;
+      end
+      flows[key] = flow;
+    endfunction
+
+    function void drop_partial(ref model_flow_t flow);
+      foreach (flow.slots[index]) expected_free[flow.slots[index]] = 1;
+      flow.slots.delete();
+      packet_drops++;
+      flow.state = 0;
+    endfunction
+
+    function void deliver(ref model_flow_t flow, input model_cell_t arriving);
+      model_packet_t packet;
+      packet.source = arriving.source;
+      packet.lane = arriving.lane;
+      packet.tclass = arriving.tclass;
+      packet.bytes = flow.bytes;
+      packet.slots = flow.slots;
+      expected_packets.push_back(packet);
+      flow.slots.delete();
+      flow.state = 0;
+    endfunction
+
+    // Cells still waiting in reorder
+    function int waiting_total();
+      int total = 0;
+      foreach (waiting_count[source]) total += waiting_count[source];
+      return total;
+    endfunction
+
+    // Slots held by unfinished packets
+    function int partial_slots();
+      int total = 0;
+      foreach (flows[key]) if (flows[key].state == 1) total += flows[key].slots.size();
+      return total;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,189 @@
+// Reorder arrival pipeline
+
+module bvx_ero_arrival
+  import bvx_pkg::*;
+  import bvx_ero_pkg::*;
+(
+  input  logic                     clk,
+  input  logic                     rst_n,
+  input  logic                     run,
+  input  logic [TIME_W-1:0]        now,
+  input  logic                     drop_space,
+  bvx_ecell_if.sink                cells,
+
+  // Context state
+  input  logic [NUM_CONTEXTS-1:0]  synced,
+  input  logic [SEQ_W-1:0]         next_seq[NUM_CONTEXTS],
+
+  // Release decided this cycle
+  input  logic                     release_valid,
+  input  logic [CONTEXT_W-1:0]     release_context,
+  input  logic [SEQ_W-1:0]         release_seq,
+
+  // Bitmap copies read by arrivals
+  output logic                     bitmap_read,
+  output logic [BITMAP_ADDR_W-1:0] bitmap_read_address,
+  input  word_t                    arrived_data,
+  input  word_t                    released_data,
+
+  // Released-bank write this cycle
+  input  logic                     released_write,
+  input  logic [BITMAP_ADDR_W-1:0] released_write_address,
+  input  word_t                    released_write_data,
+
+  // Arrived-bank write
+  output logic                     arrived_write,
+  output logic [BITMAP_ADDR_W-1:0] arrived_write_address,
+  output word_t                    arrived_write_data,
+
+  // Window and descriptor writes
+  output logic                     window_write,
+  output logic [WINDOW_ADDR_W-1:0] window_write_address,
+  output logic [ESLOT_W-1:0]       window_write_data,
+  output logic                     descriptor_write,
+  output logic [ESLOT_W-1:0]       descriptor_write_address,
+  output descriptor_t              descriptor_write_data,
+
+  // Outcome
+  output arrival_update_t          update,
+  output logic                     drop_valid,
+  output logic [ESLOT_W-1:0]       drop_slot,
+  output logic                     drop_late,
+  output logic                     drop_overrun
+);
+
+  logic                     stage1_valid;
+  egress_cell_t             stage1_cell;
+  logic                     stage2_valid;
+  egress_cell_t             stage2_cell;
+
+  logic                     arrived_last_valid;
+  logic [BITMAP_ADDR_W-1:0] arrived_last_address;
+  word_t                    arrived_last_data;
+  logic                     released_last_valid;
+  logic [BITMAP_ADDR_W-1:0] released_last_address;
+  word_t                    released_last_data;
+
+  logic [CONTEXT_W-1:0]     context_id;
+  logic [SEQ_W-1:0]         seq;
+  logic [BITMAP_ADDR_W-1:0] word_address;
+  logic [BIT_W-1:0]         bit_index;
+  word_t                    arrived_word;
+  word_t                    released_word;
+  logic                     occupied;
+  logic [SEQ_W-1:0]         base;
+  logic [SEQ_W-1:0]         offset;
+  logic                     late;
+  logic                     overrun;
+  logic                     duplicate;
+  logic                     rebase;
+  logic                     accept;
+
+  assign cells.ready = run && drop_space;
+
+  // Register admitted cells
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage1_valid <= 1'b0;
+      stage2_valid <= 1'b0;
+    end else begin
+      stage1_valid <= cells.valid && cells.ready;
+      stage2_valid <= stage1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cells.valid && cells.ready) stage1_cell <= cells.info;
+    if (stage1_valid) stage2_cell <= stage1_cell;
+  end
+
+  // Read both banks of the cell's bitmap word
+  assign bitmap_read = stage1_valid;
+  assign bitmap_read_address = {stage1_cell.src_adapter, stage1_cell.seq[WINDOW_W-1:BIT_W]};
+
+  // Keep the writes that the read could not see
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_last_valid  <= 1'b0;
+      released_last_valid <= 1'b0;
+    end else begin
+      arrived_last_valid  <= arrived_write;
+      released_last_valid <= released_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    arrived_last_address  <= arrived_write_address;
+    arrived_last_data     <= arrived_write_data;
+    released_last_address <= released_write_address;
+    released_last_data    <= released_write_data;
+  end
+
+  // Forward bitmap writes
+  assign context_id   = stage2_cell.src_adapter;
+  assign seq          = stage2_cell.seq;
+  assign word_address = {context_id, seq[WINDOW_W-1:BIT_W]};
+  assign bit_index    = seq[BIT_W-1:0];
+
+  always_comb begin
+    arrived_word = arrived_data;
+    if (arrived_last_valid && arrived_last_address == word_address) arrived_word = arrived_last_data;
+    released_word = released_data;
+    if (released_last_valid && released_last_address == word_address) released_word = released_last_data;
+    if (released_write && released_write_address == word_address) released_word = released_write_data;
+  end
+
+  // A head released in this cycle has not toggled its released bit yet.
+  assign occupied = (arrived_word[bit_index] ^ released_word[bit_index])
+                    && !(release_valid && release_context == context_id
+                         && release_seq[WINDOW_W-1:0] == seq[WINDOW_W-1:0]);
+
+  // Classify against the release point after this cycle's release
+  assign base = (release_valid && release_context == context_id) ? release_seq + 1'b1 : next_seq[context_id];
+  assign offset    = seq - base;
+  assign rebase    = !synced[context_id];
+  assign late      = offset[SEQ_W-1];
+  assign overrun   = !late && (offset[SEQ_W-2:WINDOW_W] != '0);
+  assign duplicate = !late && !overrun && occupied;
+  assign accept    = stage2_valid && !stage2_cell.multicast && (rebase || (!late && !overrun && !duplicate));
+
+  // Write the arrived bank, window and descriptor
+  assign arrived_write         = accept;
+  assign arrived_write_address = word_address;
+  assign arrived_write_data    = arrived_word ^ (word_t'(1) << bit_index);
+
+  assign window_write         = accept;
+  assign window_write_address = {context_id, seq[WINDOW_W-1:0]};
+  assign window_write_data    = stage2_cell.slot;
+
+  assign descriptor_write         = accept;
+  assign descriptor_write_address = stage2_cell.slot;
+  always_comb begin
+    descriptor_write_data.dst_lane     = stage2_cell.dst_lane;
+    descriptor_write_data.tclass       = stage2_cell.tclass;
+    descriptor_write_data.multicast    = stage2_cell.multicast;
+    descriptor_write_data.mc_group     = stage2_cell.mc_group;
+    descriptor_write_data.packet_seq   = stage2_cell.packet_seq;
+    descriptor_write_data.cell_index   = stage2_cell.cell_index;
+    descriptor_write_data.first        = stage2_cell.first;
+    descriptor_write_data.last         = stage2_cell.last;
+    descriptor_write_data.length       = stage2_cell.length;
+    descriptor_write_data.arrival_time = now;
+  end
+
+  // Report the outcome
+  always_comb begin
+    update.valid      = accept;
+    update.context_id    = context_id;
+    update.rebase     = rebase;
+    update.rebase_seq = seq - SEQ_W'(REORDER_WINDOW - 1);
+    update.offset     = rebase ? WINDOW_W'(REORDER_WINDOW - 1) : offset[WINDOW_W-1:0];
+    update.word       = seq[WINDOW_W-1:BIT_W];
+  end
+
+  assign drop_valid   = stage2_valid && !accept;
+  assign drop_slot    = stage2_cell.slot;
+  assign drop_late    = drop_valid && !overrun;
+  assign drop_overrun = drop_valid && overrun && !stage2_cell.multicast && !rebase;
+
+endmodule

@@ -1,0 +1,130 @@
+// Reorder and reassembly definitions
+
+package bvx_ero_pkg;
+
+  import bvx_pkg::*;
+
+  // Context and window sizes
+  localparam int unsigned NUM_CONTEXTS = NUM_ADAPTERS;
+  localparam int unsigned CONTEXT_W = $clog2(NUM_CONTEXTS);
+  localparam int unsigned WORD_BITS = 32;
+  localparam int unsigned BIT_W = $clog2(WORD_BITS);
+  localparam int unsigned WORDS = REORDER_WINDOW / WORD_BITS;
+  localparam int unsigned WORD_INDEX_W = $clog2(WORDS);
+  localparam int unsigned BITMAP_DEPTH = NUM_CONTEXTS * WORDS;
+  localparam int unsigned BITMAP_ADDR_W = CONTEXT_W + WORD_INDEX_W;
+  localparam int unsigned WINDOW_DEPTH = NUM_CONTEXTS * REORDER_WINDOW;
+  localparam int unsigned WINDOW_ADDR_W = CONTEXT_W + WINDOW_W;
+  localparam int unsigned TIME_W = 24;
+  localparam int unsigned TIMEOUT_W = 16;
+  localparam int unsigned REASM_CONTEXTS = NUM_ADAPTERS * NUM_LANES * NUM_CLASSES;
+  localparam int unsigned REASM_W = $clog2(REASM_CONTEXTS);
+
+  typedef logic [WORD_BITS-1:0] word_t;
+
+  // Context states
+  typedef enum logic [1:0] {
+    CONTEXT_IDLE   = 2'd0,
+    CONTEXT_ACTIVE = 2'd1,
+    CONTEXT_LOOKUP = 2'd2
+  } context_state_e;
+
+  // Lowest waiting cell of a context
+  typedef struct packed {
+    logic                valid;
+    logic [WINDOW_W-1:0] offset;
+    logic [TIME_W-1:0]   deadline;
+    logic                expired;
+  } head_t;
+
+  // Cell descriptor per slot
+  typedef struct packed {
+    logic [LANE_W-1:0]       dst_lane;
+    logic [CLASS_W-1:0]      tclass;
+    logic                    multicast;
+    logic [MCGROUP_W-1:0]    mc_group;
+    logic [SEQ_W-1:0]        packet_seq;
+    logic [CELL_INDEX_W-1:0] cell_index;
+    logic                    first;
+    logic                    last;
+    logic [CELL_LEN_W-1:0]   length;
+    logic [TIME_W-1:0]       arrival_time;
+  } descriptor_t;
+
+  // Arrival outcome toward the context table
+  typedef struct packed {
+    logic                    valid;
+    logic [CONTEXT_W-1:0]    context_id;
+    logic                    rebase;
+    logic [SEQ_W-1:0]        rebase_seq;
+    logic [WINDOW_W-1:0]     offset;
+    logic [WORD_INDEX_W-1:0] word;
+  } arrival_update_t;
+
+  // Burst end handed to the head search
+  typedef struct packed {
+    logic [CONTEXT_W-1:0]    context_id;
+    logic [SEQ_W-1:0]        position;
+    logic                    found;
+    logic [WINDOW_W-1:0]     offset;
+    logic [WORD_INDEX_W-1:0] first_word;
+    word_t                   low_bits;
+  } handoff_t;
+
+  // Window read request, a release or a head probe
+  typedef struct packed {
+    logic                 probe;
+    logic [CONTEXT_W-1:0] context_id;
+    logic [SEQ_W-1:0]     seq;
+    logic [WINDOW_W-1:0]  offset;
+  } token_t;
+
+  // Head search result
+  typedef struct packed {
+    logic                 valid;
+    logic [CONTEXT_W-1:0] context_id;
+    logic                 found;
+    logic [WINDOW_W-1:0]  offset;
+    logic [TIME_W-1:0]    arrival_time;
+  } completion_t;
+
+  // Released cell toward reassembly
+  typedef struct packed {
+    logic [ESLOT_W-1:0]      slot;
+    logic [ADAPTER_W-1:0]    src_adapter;
+    logic [SEQ_W-1:0]        seq;
+    logic [LANE_W-1:0]       dst_lane;
+    logic [CLASS_W-1:0]      tclass;
+    logic                    multicast;
+    logic [MCGROUP_W-1:0]    mc_group;
+    logic [SEQ_W-1:0]        packet_seq;
+    logic [CELL_INDEX_W-1:0] cell_index;
+    logic                    first;
+    logic                    last;
+    logic [CELL_LEN_W-1:0]   length;
+  } release_cell_t;
+
+  // Lowest set bit of a word
+  function automatic logic [BIT_W-1:0] first_set(word_t value);
+    first_set = '0;
+    for (int index = WORD_BITS - 1; index >= 0; index--) begin
+      if (value[index]) first_set = BIT_W'(index);
+    end
+  endfunction
+
+  // Round-robin choice among requests at or above a pointer
+  function automatic logic [4:0] round_robin(logic [15:0] request, logic [15:0] mask);
+    logic [15:0] masked;
+    logic [3:0]  index;
+    masked = request & mask;
+    index  = '0;
+    for (int bit_index = 15; bit_index >= 0; bit_index--) begin
+      if (request[bit_index]) index = 4'(bit_index);
+    end
+    for (int bit_index = 15; bit_index >= 0; bit_index--) begin
+      if (masked[bit_index]) index = 4'(bit_index);
+    end
+    round_robin = {request != '0, index};
+  endfunction
+
+endpackage

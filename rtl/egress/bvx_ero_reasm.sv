@@ -1,0 +1,194 @@
+// Packet reassembly
+
+module bvx_ero_reasm
+  import bvx_pkg::*;
+  import bvx_ero_pkg::*;
+(
+  input  logic                  clk,
+  input  logic                  rst_n,
+  output logic                  init_done,
+
+  // Released cells
+  input  logic                  cell_valid,
+  input  release_cell_t         released_cell,
+
+  // Chain links, whole packets and chains to free
+  output logic                  link_valid,
+  output logic [ESLOT_W-1:0]    link_from,
+  output logic [ESLOT_W-1:0]    link_to,
+  output logic                  packet_valid,
+  output egress_packet_t        packet,
+  output logic                  free_valid,
+  output logic [ESLOT_W-1:0]    free_head,
+  output logic [CELL_INDEX_W:0] free_cells,
+  output logic                  packet_dropped
+);
+
+  typedef enum logic [1:0] {
+    PACKET_IDLE    = 2'd0,
+    PACKET_BUSY    = 2'd1,
+    PACKET_DISCARD = 2'd2
+  } packet_state_e;
+
+  typedef struct packed {
+    packet_state_e           state;
+    logic [SEQ_W-1:0]        packet_seq;
+    logic [CELL_INDEX_W-1:0] next_index;
+    logic [ESLOT_W-1:0]      head;
+    logic [ESLOT_W-1:0]      tail;
+    logic [CELL_INDEX_W:0]   cells;
+    logic [PKT_LEN_W-1:0]    bytes;
+  } reassembly_t;
+
+  logic                  init_active;
+  logic [REASM_W-1:0]    init_address;
+  logic                  stage_valid;
+  release_cell_t         stage_cell;
+  logic [REASM_W-1:0]    stage_address;
+  logic                  last_write;
+  logic [REASM_W-1:0]    last_address;
+  reassembly_t           last_state;
+  reassembly_t           read_state;
+  reassembly_t           current;
+  reassembly_t           updated;
+  logic [REASM_W-1:0]    read_address;
+  logic                  write;
+  logic [REASM_W-1:0]    write_address;
+  reassembly_t           write_data;
+
+  // Clear every context after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_active  <= 1'b1;
+      init_address <= '0;
+    end else if (init_active) begin
+      init_address <= init_address + 1'b1;
+      if (init_address == REASM_W'(REASM_CONTEXTS - 1)) init_active <= 1'b0;
+    end
+  end
+
+  assign init_done = !init_active;
+
+  // Read the context of each released cell
+  assign read_address = REASM_W'(flow_index(released_cell.dst_lane, released_cell.tclass, released_cell.src_adapter));
+
+  bvx_ram_1r1w #(
+      .DEPTH(REASM_CONTEXTS),
+      .WIDTH($bits(reassembly_t)),
+      .READ_LATENCY(1)
+  ) u_contexts (
+      .clk(clk),
+      .write(write),
+      .write_address(write_address),
+      .write_data(write_data),
+      .read(cell_valid),
+      .read_address(read_address),
+      .read_data(read_state)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      last_write  <= 1'b0;
+    end else begin
+      stage_valid <= cell_valid;
+      last_write  <= stage_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cell_valid) begin
+      stage_cell    <= released_cell;
+      stage_address <= read_address;
+    end
+    last_address <= stage_address;
+    last_state   <= updated;
+  end
+
+  // Forward the context written by the previous cell
+  assign current = (last_write && last_address == stage_address) ? last_state : read_state;
+
+  // Check packet number and cell index, then chain, deliver or drop
+  always_comb begin
+    updated        = current;
+    link_valid     = 1'b0;
+    link_from      = current.tail;
+    link_to        = stage_cell.slot;
+    packet_valid   = 1'b0;
+    free_valid     = 1'b0;
+    free_head      = stage_cell.slot;
+    free_cells     = (CELL_INDEX_W + 1)'(1);
+    packet_dropped = 1'b0;
+
+    packet.head        = current.head;
+    packet.tail        = stage_cell.slot;
+    packet.cells       = current.cells + 1'b1;
+    packet.bytes       = current.bytes + PKT_LEN_W'(stage_cell.length);
+    packet.src_adapter = stage_cell.src_adapter;
+    packet.dst_lane    = stage_cell.dst_lane;
+    packet.tclass      = stage_cell.tclass;
+    packet.multicast   = stage_cell.multicast;
+    packet.mc_group    = stage_cell.mc_group;
+
+    if (stage_valid) begin
+      if (stage_cell.first) begin
+        // Drop an unfinished packet and start a new one
+        if (current.state == PACKET_BUSY) begin
+          free_valid     = 1'b1;
+          free_head      = current.head;
+          free_cells     = current.cells;
+          packet_dropped = 1'b1;
+        end
+        updated.state      = stage_cell.last ? PACKET_IDLE : PACKET_BUSY;
+        updated.packet_seq = stage_cell.packet_seq;
+        updated.next_index = CELL_INDEX_W'(1);
+        updated.head       = stage_cell.slot;
+        updated.tail       = stage_cell.slot;
+        updated.cells      = (CELL_INDEX_W + 1)'(1);
+        updated.bytes      = PKT_LEN_W'(stage_cell.length);
+        if (stage_cell.last) begin
+          packet_valid = 1'b1;
+          packet.head  = stage_cell.slot;
+          packet.cells = (CELL_INDEX_W + 1)'(1);
+          packet.bytes = PKT_LEN_W'(stage_cell.length);
+        end
+      end else if (current.state == PACKET_BUSY && stage_cell.packet_seq == current.packet_seq
+                   && stage_cell.cell_index == current.next_index) begin
+        // Chain the next cell
+        link_valid         = 1'b1;
+        updated.tail       = stage_cell.slot;
+        updated.cells      = current.cells + 1'b1;
+        updated.bytes      = current.bytes + PKT_LEN_W'(stage_cell.length);
+        updated.next_index = current.next_index + 1'b1;
+        if (stage_cell.last) begin
+          packet_valid  = 1'b1;
+          updated.state = PACKET_IDLE;
+        end
+      end else if (current.state == PACKET_BUSY) begin
+        // Free the broken packet with this cell on its chain
+        link_valid         = 1'b1;
+        free_valid         = 1'b1;
+        free_head          = current.head;
+        free_cells         = current.cells + 1'b1;
+        packet_dropped     = 1'b1;
+        updated.state      = stage_cell.last ? PACKET_IDLE : PACKET_DISCARD;
+        updated.packet_seq = stage_cell.packet_seq;
+      end else if (current.state == PACKET_DISCARD && stage_cell.packet_seq == current.packet_seq) begin
+        // Free the rest of a dropped packet
+        free_valid = 1'b1;
+        if (stage_cell.last) updated.state = PACKET_IDLE;
+      end else begin
+        // Free a cell whose packet lost its first cell
+        free_valid         = 1'b1;
+        packet_dropped     = 1'b1;
+        updated.state      = stage_cell.last ? PACKET_IDLE : PACKET_DISCARD;
+        updated.packet_seq = stage_cell.packet_seq;
+      end
+    end
+  end
+
+  assign write         = init_active || stage_valid;
+  assign write_address = init_active ? init_address : stage_address;
+  assign write_data    = init_active ? '0 : updated;
+
+endmodule

@@ -1,0 +1,79 @@
+// Skipped sequence number report
+
+module bvx_ero_skip
+  import bvx_pkg::*;
+  import bvx_ero_pkg::*;
+(
+  input  logic                 clk,
+  input  logic                 rst_n,
+  input  logic                 add_valid,
+  input  logic [CONTEXT_W-1:0] add_context,
+  input  logic [WINDOW_W-1:0]  add_count,
+  output logic                 skip_valid,
+  output logic [CONTEXT_W-1:0] skip_context
+);
+
+  localparam int unsigned GROUPS = NUM_CONTEXTS / 16;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned PENDING_W = 16;
+
+  logic [PENDING_W-1:0] pending[NUM_CONTEXTS];
+  logic [NUM_CONTEXTS-1:0] nonzero;
+  logic [GROUPS-1:0]       group_valid;
+  logic [3:0]              group_index[GROUPS];
+  logic [15:0]             group_mask [GROUPS];
+  logic [GROUPS-1:0]       candidate;
+  logic [GROUPS-1:0]       top_mask;
+  logic [GROUP_W-1:0]      pick_group;
+  logic [4:0]              top_choice;
+
+  // Pick one source with numbers pending per group, registered
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    logic [4:0] choice;
+
+    assign choice = round_robin(nonzero[16*g+:16], group_mask[g]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        group_valid[g] <= 1'b0;
+        group_index[g] <= '0;
+        group_mask[g]  <= '1;
+      end else begin
+        group_valid[g] <= choice[4];
+        group_index[g] <= choice[3:0];
+        if (skip_valid && skip_context[CONTEXT_W-1:4] == GROUP_W'(g)) begin
+          group_mask[g] <= ~((16'd2 << skip_context[3:0]) - 1'b1);
+        end
+      end
+    end
+
+    assign candidate[g] = group_valid[g] && nonzero[{GROUP_W'(g), group_index[g]}];
+  end
+
+  // Report one number per cycle
+  assign top_choice   = round_robin(16'(candidate), 16'(top_mask));
+  assign pick_group   = top_choice[GROUP_W-1:0];
+  assign skip_valid   = top_choice[4];
+  assign skip_context = {pick_group, group_index[pick_group]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) top_mask <= '1;
+    else if (skip_valid) top_mask <= ~((GROUPS'(2) << pick_group) - 1'b1);
+  end
+
+  // Count pending numbers per source
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_count
+    logic add;
+    logic take;
+
+    assign add  = add_valid && add_context == CONTEXT_W'(c);
+    assign take = skip_valid && skip_context == CONTEXT_W'(c);
+    assign nonzero[c] = pending[c] != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) pending[c] <= '0;
+      else pending[c] <= pending[c] + (add ? PENDING_W'(add_count) : '0) - PENDING_W'(take);
+    end
+  end
+
+endmodule
