@@ -285,32 +285,34 @@ module bvx_vca
     done_sent_s3    <= sent_s2[SENT_DONE] + total_t'(done_bytes_s2);
   end
 
-  // Take grant totals that are ahead, then clamp the balance at the limit
+  // Take grant totals that are ahead, then clamp the balance at the limit. The margin to the limit
+  // is formed beside the step, so the clamp test costs two adders in series.
   logic   grant_bytes_ahead;
   logic   grant_cells_ahead;
   total_t grant_step;
+  total_t grant_margin;
   total_t grant_credit_raw;
-  total_t grant_balance_raw;
   total_t grant_credit_clamped;
   logic   grant_over_limit;
 
-  assign grant_bytes_ahead    = total_ahead(grant_total_s2.bytes, granted_s2[GRANTED_GRANT].bytes);
+  assign grant_step           = grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes;
+  assign grant_bytes_ahead    = positive(grant_step);
   assign grant_cells_ahead    = total_ahead(grant_total_s2.cells, granted_s2[GRANTED_GRANT].cells);
-  assign grant_step           = grant_bytes_ahead ? grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes : '0;
+  assign grant_margin         = credit_s2[CREDIT_GRANT] - sent_s2[SENT_GRANT] - total_t'(cfg.vca_balance_limit);
   assign grant_credit_raw     = credit_s2[CREDIT_GRANT] + grant_step;
-  assign grant_balance_raw    = grant_credit_raw - sent_s2[SENT_GRANT];
-  assign grant_over_limit     = !grant_balance_raw[TOTAL_W-1]
-                                && (grant_balance_raw > total_t'(cfg.vca_balance_limit));
+  assign grant_over_limit     = grant_bytes_ahead && positive(grant_margin + grant_step);
   assign grant_credit_clamped = sent_s2[SENT_GRANT] + total_t'(cfg.vca_balance_limit);
 
   always_ff @(posedge clk) begin
     grant_stale_s3   <= !grant_bytes_ahead && !grant_cells_ahead;
-    grant_clamped_s3 <= grant_bytes_ahead && grant_over_limit;
+    grant_clamped_s3 <= grant_over_limit;
     grant_granted_s3 <= '{
         bytes: grant_bytes_ahead ? grant_total_s2.bytes : granted_s2[GRANTED_GRANT].bytes,
         cells: grant_cells_ahead ? grant_total_s2.cells : granted_s2[GRANTED_GRANT].cells
     };
-    grant_credit_s3  <= (grant_bytes_ahead && grant_over_limit) ? grant_credit_clamped : grant_credit_raw;
+    if (grant_over_limit) grant_credit_s3 <= grant_credit_clamped;
+    else if (grant_bytes_ahead) grant_credit_s3 <= grant_credit_raw;
+    else grant_credit_s3 <= credit_s2[CREDIT_GRANT];
   end
 
   // ---------------------------------------------------------------------------
