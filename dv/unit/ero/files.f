@@ -10,3 +10,4 @@ rtl/egress/bvx_ero.sv
 +incdir+dv/unit/ero
 dv/unit/ero/ero_reference_pkg.sv
 dv/unit/ero/tb_ero.sv
+rtl/egress/bvx_ero_checker.sv

@@ -1,0 +1,165 @@
+// Reorder and reassembly checker
+
+module bvx_ero_checker
+  import bvx_pkg::*;
+  import bvx_ero_pkg::*;
+(
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic                     run,
+  input logic                     cell_valid,
+  input logic                     cell_ready,
+  input logic [ESLOT_W-1:0]       cell_slot,
+  input logic                     link_valid,
+  input logic [ESLOT_W-1:0]       link_from,
+  input logic [ESLOT_W-1:0]       link_to,
+  input logic                     packet_valid,
+  input logic                     packet_ready,
+  input egress_packet_t           packet,
+  input logic                     free_valid,
+  input logic                     free_ready,
+  input logic [ESLOT_W-1:0]       free_head,
+  input logic [CELL_INDEX_W:0]    free_cells,
+  input logic                     release_valid,
+  input logic [CONTEXT_W-1:0]     release_context,
+  input logic [SEQ_W-1:0]         release_seq,
+  input logic                     start_valid,
+  input logic [CONTEXT_W-1:0]     start_context,
+  input logic [NUM_CONTEXTS-1:0]  synced,
+  input logic [NUM_CONTEXTS-1:0]  eligible,
+  input logic [SEQ_W-1:0]         next_seq[NUM_CONTEXTS],
+  input logic                     search_read_valid,
+  input word_t                    search_word
+);
+
+  logic               held[EGR_SLOTS];
+  logic [ESLOT_W-1:0] next_slot[EGR_SLOTS];
+  logic               taken_twice;
+  logic               returned_unheld;
+  logic [SEQ_W-1:0]   release_distance;
+
+  // Follow slot ownership from admission to enqueue or free
+  always_ff @(posedge clk) begin
+    logic [ESLOT_W-1:0] slot;
+    if (!rst_n) begin
+      for (int index = 0; index < EGR_SLOTS; index++) held[index] <= 1'b0;
+      taken_twice     <= 1'b0;
+      returned_unheld <= 1'b0;
+    end else begin
+      taken_twice     <= 1'b0;
+      returned_unheld <= 1'b0;
+      if (link_valid) next_slot[link_from] <= link_to;
+      if (packet_valid && packet_ready) begin
+        slot = packet.head;
+        for (int index = 0; index <= int'(packet.cells) - 1; index++) begin
+          if (!held[slot]) returned_unheld <= 1'b1;
+          held[slot] <= 1'b0;
+          slot = (link_valid && link_from == slot) ? link_to : next_slot[slot];
+        end
+      end
+      if (free_valid && free_ready) begin
+        slot = free_head;
+        for (int index = 0; index <= int'(free_cells) - 1; index++) begin
+          if (!held[slot]) returned_unheld <= 1'b1;
+          held[slot] <= 1'b0;
+          slot = (link_valid && link_from == slot) ? link_to : next_slot[slot];
+        end
+      end
+      if (cell_valid && cell_ready) begin
+        if (held[cell_slot]) taken_twice <= 1'b1;
+        held[cell_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Every slot leaves exactly once
+  a_slot_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !taken_twice);
+
+  a_slot_returned_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !returned_unheld);
+
+  // Nothing taken before the run
+  a_idle_before_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !cell_ready && !release_valid);
+
+  // Outputs held until taken
+  bvx_handshake_checker #(
+      .WIDTH($bits(egress_packet_t))
+  ) u_packet_handshake (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(packet_valid),
+      .ready(packet_ready),
+      .payload(packet)
+  );
+
+  bvx_handshake_checker #(
+      .WIDTH(ESLOT_W + CELL_INDEX_W + 1)
+  ) u_free_handshake (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(free_valid),
+      .ready(free_ready),
+      .payload({free_head, free_cells})
+  );
+
+  // Releases stay in sequence order within the window
+  assign release_distance = release_seq - next_seq[release_context];
+
+  a_release_synced :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> synced[release_context]);
+
+  a_release_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> release_distance < SEQ_W'(REORDER_WINDOW));
+
+  a_burst_at_release_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid && !start_valid |-> release_distance == '0);
+
+  a_start_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> eligible[start_context]);
+
+  a_one_release_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> release_valid);
+
+  // A busy summary bit always names a busy word
+  a_summary_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) search_read_valid |-> search_word != '0);
+
+  // No unknown control
+  a_known_control :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({release_valid, start_valid, link_valid, packet_valid, free_valid}));
+
+endmodule
+
+bind bvx_ero bvx_ero_checker u_ero_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .run(run),
+    .cell_valid(cells.valid),
+    .cell_ready(cells.ready),
+    .cell_slot(cells.info.slot),
+    .link_valid(packets.link_valid),
+    .link_from(packets.link_from),
+    .link_to(packets.link_to),
+    .packet_valid(packets.packet_valid),
+    .packet_ready(packets.packet_ready),
+    .packet(packets.packet),
+    .free_valid(packets.free_valid),
+    .free_ready(packets.free_ready),
+    .free_head(packets.free_head),
+    .free_cells(packets.free_cells),
+    .release_valid(release_valid),
+    .release_context(release_context),
+    .release_seq(release_seq),
+    .start_valid(start_valid),
+    .start_context(start_context),
+    .synced(synced),
+    .eligible(eligible),
+    .next_seq(next_seq),
+    .search_read_valid(u_search.stage_valid && u_search.stage_read),
+    .search_word(u_search.result_word)
+);
