@@ -20,14 +20,16 @@ interface bvx_hrx_ibm_if
   logic [NUM_BANKS-1:0][ISLOT_W-1:0] bank_slot;
   logic [NUM_BANKS-1:0][BANK_W-1:0]  bank_data;
 
-  // Chain link between two cells of one packet
+  // Chain link from cell i to cell i+2 of one packet, so a reader follows two
+  // interleaved chains and has a cycle to spare on each next-pointer read
   logic                              link_valid;
   logic [ISLOT_W-1:0]                link_from;
   logic [ISLOT_W-1:0]                link_to;
 
-  // Packet end, good or dropped
+  // Packet end, good or dropped, with the slot of the second cell
   logic                              packet_valid;
   ingress_packet_t                   packet;
+  logic [ISLOT_W-1:0]                packet_second;
 
   modport hrx(
       input ready,
@@ -41,7 +43,8 @@ interface bvx_hrx_ibm_if
       output link_from,
       output link_to,
       output packet_valid,
-      output packet
+      output packet,
+      output packet_second
   );
 
   modport ibm(
@@ -56,7 +59,8 @@ interface bvx_hrx_ibm_if
       input link_from,
       input link_to,
       input packet_valid,
-      input packet
+      input packet,
+      input packet_second
   );
 
 endinterface

@@ -30,6 +30,7 @@ module bvx_hrx
   assign buffer.link_to = '0;
   assign buffer.packet_valid = 1'b0;
   assign buffer.packet = '0;
+  assign buffer.packet_second = '0;
   assign events = '0;
 
 endmodule

@@ -2,6 +2,7 @@
 
 module bvx_ibm
   import bvx_pkg::*;
+  import bvx_ibm_pkg::*;
 (
   input  logic                 clk,
   input  logic                 rst_n,
@@ -16,25 +17,198 @@ module bvx_ibm
   output ibm_events_t          events
 );
 
-  assign host.ready = 1'b0;
-  assign host.free_valid = 1'b0;
-  assign host.free_slot = '0;
-  assign enqueue.valid = 1'b0;
-  assign enqueue.queue_id = '0;
-  assign enqueue.bytes = '0;
-  assign enqueue.cells = '0;
-  assign service.ready = 1'b0;
-  assign service_done.valid = 1'b0;
-  assign service_done.queue_id = '0;
-  assign service_done.bytes = '0;
-  assign service_done.cells = '0;
-  assign service_done.packets = '0;
-  assign service_done.empty = 1'b0;
-  assign cells.valid = 1'b0;
-  assign cells.info = '0;
-  assign cells.data = '0;
+  localparam int unsigned INIT_STEPS = ING_SLOTS / 2;
+  localparam int unsigned INIT_W = ISLOT_W - 1;
+
+  logic                           init_valid;
+  logic [INIT_W-1:0]              init_index;
+  logic                           table_init;
+  logic                           release_valid;
+  logic [ISLOT_W-1:0]             release_slot;
+  logic [CLASS_W-1:0]             release_class;
+  logic [LANE_W-1:0]              release_lane;
+  logic                           discard_valid;
+  logic [ISLOT_W-1:0]             discard_slot;
+  logic                           drop_ready;
+  logic [ISLOT_W:0]               free_count;
+  append_t                        append;
+  logic [QCOUNT_W-1:0]            voq_occupancy;
+  logic                           active_valid;
+  logic [IQUEUE_W-1:0]            active_queue;
+  dequeue_totals_t                active_totals;
+  logic                           writeback_valid;
+  logic [IQUEUE_W-1:0]            writeback_queue;
+  dequeue_totals_t                writeback_totals;
+  logic                           bank_read;
+  logic [ISLOT_W-1:0]             bank_read_slot;
+  logic [SLOT_W-1:0]              bank_read_data;
+  logic                           dropped;
+  logic [ICOUNT_W-1:0]            total_occupancy;
+  logic [NUM_CLASSES-1:0][ICOUNT_W-1:0] class_occupancy;
+  logic [NUM_LANES*NUM_CLASSES-1:0][ICOUNT_W-1:0] lane_class_occupancy;
+
+  // Fill the free list and clear the queue tables after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_valid <= 1'b1;
+      init_index <= '0;
+      init_done  <= 1'b0;
+    end else if (init_valid) begin
+      init_index <= init_index + 1'b1;
+      if (init_index == INIT_W'(INIT_STEPS - 1)) begin
+        init_valid <= 1'b0;
+        init_done  <= 1'b1;
+      end
+    end
+  end
+
+  assign table_init = init_valid && (init_index < INIT_W'(NUM_IQUEUES));
+
+  // Accept host beats once initialized and while dropped chains have room
+  assign host.ready = init_done && drop_ready;
+
+  bvx_ibm_freelist u_freelist (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_valid(init_valid),
+      .init_index(init_index),
+      .release_valid(release_valid),
+      .release_slot(release_slot),
+      .discard_valid(discard_valid),
+      .discard_slot(discard_slot),
+      .free_valid(host.free_valid),
+      .free_slot(host.free_slot),
+      .free_pop(host.free_pop),
+      .free_count(free_count)
+  );
+
+  // Cell banks, one 64-byte bank of every slot each
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    bvx_ram_1r1w #(
+        .DEPTH(ING_SLOTS),
+        .WIDTH(BANK_W),
+        .READ_LATENCY(1)
+    ) u_cells (
+        .clk(clk),
+        .write(host.bank_write[bank]),
+        .write_address(host.bank_slot[bank]),
+        .write_data(host.bank_data[bank]),
+        .read(bank_read),
+        .read_address(bank_read_slot),
+        .read_data(bank_read_data[bank*BANK_W+:BANK_W])
+    );
+  end
+
+  // Release dropped chains
+  assign dropped = host.packet_valid && (host.packet.drop != DROP_NONE);
+
+  bvx_ibm_discard u_discard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_valid(host.link_valid),
+      .link_from(host.link_from),
+      .link_to(host.link_to),
+      .drop_valid(dropped),
+      .drop_head(host.packet.head),
+      .drop_second(host.packet_second),
+      .drop_cells(host.packet.cells),
+      .drop_ready(drop_ready),
+      .free_valid(discard_valid),
+      .free_slot(discard_slot)
+  );
+
+  // Append good packets
+  bvx_ibm_enqueue u_enqueue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_valid(table_init),
+      .init_index(QUEUE_ADDR_W'(init_index)),
+      .packet_valid(host.packet_valid),
+      .packet(host.packet),
+      .packet_second(host.packet_second),
+      .active_valid(active_valid),
+      .active_queue(active_queue),
+      .active_totals(active_totals),
+      .writeback_valid(writeback_valid),
+      .writeback_queue(writeback_queue),
+      .writeback_totals(writeback_totals),
+      .append(append),
+      .occupancy(voq_occupancy)
+  );
+
+  // Serve queues
+  bvx_ibm_dequeue u_dequeue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cell_size(cfg.cell_size),
+      .enable(init_done),
+      .init_valid(table_init),
+      .init_index(QUEUE_ADDR_W'(init_index)),
+      .link_valid(host.link_valid),
+      .link_from(host.link_from),
+      .link_to(host.link_to),
+      .append(append),
+      .service(service),
+      .cells(cells),
+      .service_done(service_done),
+      .bank_read(bank_read),
+      .bank_read_slot(bank_read_slot),
+      .bank_read_data(bank_read_data),
+      .release_valid(release_valid),
+      .release_slot(release_slot),
+      .release_class(release_class),
+      .release_lane(release_lane),
+      .active_valid(active_valid),
+      .active_queue(active_queue),
+      .active_totals(active_totals),
+      .writeback_valid(writeback_valid),
+      .writeback_queue(writeback_queue),
+      .writeback_totals(writeback_totals)
+  );
+
+  // Queued packet events toward credit accounting
+  assign enqueue.valid       = append.valid;
+  assign enqueue.queue_id    = append.queue;
+  assign enqueue.bytes       = append.info.bytes;
+  assign enqueue.cells       = append.info.cells;
+  assign enqueue.dst_adapter = append.info.dst_adapter;
+  assign enqueue.dst_lane    = append.info.dst_lane;
+
+  // Queued slots, global, per class and per source lane and class
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      total_occupancy      <= '0;
+      class_occupancy      <= '0;
+      lane_class_occupancy <= '0;
+    end else begin
+      total_occupancy <= total_occupancy + (append.valid ? ICOUNT_W'(append.info.cells) : '0)
+                         - ICOUNT_W'(release_valid);
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+        class_occupancy[tclass] <= class_occupancy[tclass]
+            + ((append.valid && (append.info.tclass == CLASS_W'(tclass))) ?
+               ICOUNT_W'(append.info.cells) : '0)
+            - ICOUNT_W'(release_valid && (release_class == CLASS_W'(tclass)));
+      end
+      for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow++) begin
+        lane_class_occupancy[flow] <= lane_class_occupancy[flow]
+            + ((append.valid && ({append.info.src_lane, append.info.tclass} == (LANE_W + CLASS_W)'(flow))) ?
+               ICOUNT_W'(append.info.cells) : '0)
+            - ICOUNT_W'(release_valid && ({release_lane, release_class} == (LANE_W + CLASS_W)'(flow)));
+      end
+    end
+  end
+
+  // Pause outputs held released
   assign pause_out = '0;
-  assign init_done = 1'b0;
-  assign events = '0;
+
+  // Event pulses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events.packet_enqueued  <= append.valid;
+      events.packet_discarded <= dropped;
+    end
+  end
 
 endmodule

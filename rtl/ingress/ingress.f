@@ -1,4 +1,10 @@
 rtl/ingress/bvx_hrx.sv
+rtl/ingress/bvx_ibm_pkg.sv
+rtl/ingress/bvx_ibm_chain.sv
+rtl/ingress/bvx_ibm_freelist.sv
+rtl/ingress/bvx_ibm_discard.sv
+rtl/ingress/bvx_ibm_enqueue.sv
+rtl/ingress/bvx_ibm_dequeue.sv
 rtl/ingress/bvx_ibm.sv
 rtl/ingress/bvx_vca_table.sv
 rtl/ingress/bvx_vca_pending.sv

@@ -1,2 +1,3 @@
+rtl/ingress/bvx_ibm_checker.sv
 rtl/ingress/bvx_vca_checker.sv
 rtl/ingress/bvx_dsp_checker.sv

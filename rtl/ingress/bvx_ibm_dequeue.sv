@@ -1,0 +1,575 @@
+// Ingress queue service engine
+
+module bvx_ibm_dequeue
+  import bvx_pkg::*;
+  import bvx_ibm_pkg::*;
+(
+  input  logic                    clk,
+  input  logic                    rst_n,
+  input  cell_size_e              cell_size,
+  input  logic                    enable,
+  input  logic                    init_valid,
+  input  logic [QUEUE_ADDR_W-1:0] init_index,
+  input  logic                    link_valid,
+  input  logic [ISLOT_W-1:0]      link_from,
+  input  logic [ISLOT_W-1:0]      link_to,
+  input  append_t                 append,
+  bvx_service_if.sink             service,
+  bvx_icell_if.source             cells,
+  bvx_service_done_if.source      service_done,
+  output logic                    bank_read,
+  output logic [ISLOT_W-1:0]      bank_read_slot,
+  input  logic [SLOT_W-1:0]       bank_read_data,
+  output logic                    release_valid,
+  output logic [ISLOT_W-1:0]      release_slot,
+  output logic [CLASS_W-1:0]      release_class,
+  output logic [LANE_W-1:0]       release_lane,
+  output logic                    active_valid,
+  output logic [IQUEUE_W-1:0]     active_queue,
+  output dequeue_totals_t         active_totals,
+  output logic                    writeback_valid,
+  output logic [IQUEUE_W-1:0]     writeback_queue,
+  output dequeue_totals_t         writeback_totals
+);
+
+  localparam int unsigned PENDING = 3;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_INDEX_W = $clog2(OUT_DEPTH);
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  // Service in waiting or in progress
+  typedef struct packed {
+    logic [IQUEUE_W-1:0]        queue;
+    logic [SIGNED_BUDGET_W-1:0] budget;
+    logic [7:0]                 packets_left;
+    head_entry_t                head;
+    logic [QCOUNT_W-1:0]        enqueued;
+  } service_t;
+
+  // End of service report
+  typedef struct packed {
+    logic [IQUEUE_W-1:0]  queue;
+    logic [BALANCE_W-1:0] bytes;
+    logic [ISLOT_W:0]     cells;
+    logic [7:0]           packets;
+    logic                 empty;
+  } done_t;
+
+  // Output entry, a cell and or an end of service
+  typedef struct packed {
+    logic          has_cell;
+    ingress_cell_t info;
+    logic          has_done;
+    done_t         done;
+  } out_entry_t;
+
+  // Apply an append to a service of the same queue
+  function automatic service_t merge_append(service_t state, append_t event_in);
+    service_t result;
+    result = state;
+    if (event_in.valid && (event_in.queue == state.queue)) begin
+      result.enqueued = event_in.packets;
+      if (event_in.to_first) begin
+        result.head.info[event_in.sublist]  = event_in.info;
+        result.head.known[event_in.sublist] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  // Clear the empty flag of a pending report on an append to its queue
+  function automatic done_t merge_empty(done_t report, append_t event_in);
+    done_t result;
+    result = report;
+    if (event_in.valid && (event_in.queue == report.queue)) result.empty = 1'b0;
+    return result;
+  endfunction
+
+  // Signals
+  logic [QUEUE_ADDR_W-1:0]           request_address;
+  logic                              accept;
+  logic                              hazard;
+  head_entry_t                       head_read;
+  packet_info_t [SUBLISTS-1:0]       first_read;
+  logic [QCOUNT_W-1:0]               enqueued_read;
+  append_t                           append_last;
+  logic                              read_valid;
+  logic [IQUEUE_W-1:0]               read_queue;
+  logic [BALANCE_W-1:0]              read_budget;
+  logic [7:0]                        read_max;
+  service_t                          loaded;
+  logic [PENDING-1:0]                pending_valid;
+  service_t [PENDING-1:0]            pending;
+  logic [PENDING-1:0]                pending_valid_next;
+  service_t [PENDING-1:0]            pending_next;
+  logic [1:0]                        pending_count;
+  logic                              activate;
+  logic                              act_valid;
+  service_t                          act;
+  service_t                          act_next;
+  logic [BALANCE_W-1:0]              served_bytes;
+  logic [ISLOT_W:0]                  served_cells;
+  logic [7:0]                        served_packets;
+  logic [BALANCE_W-1:0]              served_bytes_next;
+  logic [ISLOT_W:0]                  served_cells_next;
+  logic [7:0]                        served_packets_next;
+  packet_info_t                      current;
+  logic [CELL_INDEX_W-1:0]           current_index;
+  logic [PKT_LEN_W-1:0]              current_left;
+  logic                              credit;
+  logic [QCOUNT_W-1:0]               next_index;
+  logic                              next_sublist;
+  packet_info_t                      next_info;
+  logic                              next_exists;
+  logic                              budget_positive;
+  logic                              may_start;
+  logic                              do_cell;
+  logic                              do_start;
+  logic                              do_empty;
+  logic                              ends;
+  logic [SIGNED_BUDGET_W-1:0]        budget_after;
+  logic                              continue_after_last;
+  logic                              continue_after_single;
+  logic                              chain_busy;
+  logic [ISLOT_W-1:0]                chain_slot;
+  logic                              chain_last;
+  logic [CELL_LEN_W-1:0]             cell_size_bytes;
+  logic                              resolve_valid;
+  logic                              resolve_sublist;
+  logic [QCOUNT_W-1:0]               resolve_base;
+  logic [ISLOT_W-1:0]                resolve_slot;
+  logic                              resolve_to_writeback;
+  packet_info_t                      pnext_read;
+  packet_info_t                      resolve_info;
+  logic                              wb_valid;
+  service_t                          wb;
+  service_t                          wb_final;
+  logic                              issue_valid;
+  out_entry_t                        issue_entry;
+  logic [ISLOT_W-1:0]                issue_slot;
+  logic [LANE_W-1:0]                 issue_lane;
+  out_entry_t                        issue_next;
+  logic [ISLOT_W-1:0]                issue_slot_next;
+  logic                              issue_any;
+  done_t                             report;
+  out_entry_t [OUT_DEPTH-1:0]        out_entries;
+  logic [OUT_INDEX_W-1:0]            out_write;
+  logic [OUT_INDEX_W-1:0]            out_read;
+  logic [OUT_COUNT_W-1:0]            out_count;
+  logic [SLOT_W-1:0]                 out_data[OUT_DEPTH];
+  out_entry_t                        out_head;
+  logic                              out_pop;
+  logic                              done_valid;
+  done_t                             done_report;
+
+  assign cell_size_bytes = cell_bytes(cell_size);
+  assign request_address = QUEUE_ADDR_W'(service.queue_id);
+
+  // Accept a request for a queue not already in the engine
+  always_comb begin
+    hazard = (read_valid && (read_queue == service.queue_id)) ||
+             (act_valid && (act.queue == service.queue_id)) ||
+             (wb_valid && (wb.queue == service.queue_id));
+    for (int index = 0; index < PENDING; index++) begin
+      if (pending_valid[index] && (pending[index].queue == service.queue_id)) hazard = 1'b1;
+    end
+  end
+
+  always_comb begin
+    pending_count = '0;
+    for (int index = 0; index < PENDING; index++) pending_count += 2'(pending_valid[index]);
+  end
+
+  assign service.ready = enable && !hazard && ((3'(pending_count) + 3'(read_valid)) <= 3'd2);
+  assign accept        = service.valid && service.ready;
+
+  // Head table, written at the end of each service
+  bvx_ram_1r1w #(
+      .DEPTH(NUM_IQUEUES),
+      .WIDTH($bits(head_entry_t)),
+      .READ_LATENCY(1)
+  ) u_head (
+      .clk(clk),
+      .write(init_valid || wb_valid),
+      .write_address(init_valid ? init_index : QUEUE_ADDR_W'(wb.queue)),
+      .write_data(init_valid ? '0 : wb_final.head),
+      .read(accept),
+      .read_address(request_address),
+      .read_data(head_read)
+  );
+
+  // First packet of each sublist that was empty at its append
+  for (genvar sub = 0; sub < SUBLISTS; sub++) begin : g_first
+    bvx_ram_1r1w #(
+        .DEPTH(NUM_IQUEUES),
+        .WIDTH(PACKET_INFO_W),
+        .READ_LATENCY(1)
+    ) u_first (
+        .clk(clk),
+        .write(append.valid && append.to_first && (append.sublist == 1'(sub))),
+        .write_address(QUEUE_ADDR_W'(append.queue)),
+        .write_data(append.info),
+        .read(accept),
+        .read_address(request_address),
+        .read_data(first_read[sub])
+    );
+  end
+
+  // Read copy of the enqueued totals
+  bvx_ram_1r1w #(
+      .DEPTH(NUM_IQUEUES),
+      .WIDTH(QCOUNT_W),
+      .READ_LATENCY(1)
+  ) u_enqueued (
+      .clk(clk),
+      .write(init_valid || append.valid),
+      .write_address(init_valid ? init_index : QUEUE_ADDR_W'(append.queue)),
+      .write_data(init_valid ? '0 : append.packets),
+      .read(accept),
+      .read_address(request_address),
+      .read_data(enqueued_read)
+  );
+
+  // Packet after each packet of a sublist
+  bvx_ram_1r1w #(
+      .DEPTH(ING_SLOTS),
+      .WIDTH(PACKET_INFO_W),
+      .READ_LATENCY(1)
+  ) u_pnext (
+      .clk(clk),
+      .write(append.valid && !append.to_first),
+      .write_address(append.link_slot),
+      .write_data(append.info),
+      .read(do_start),
+      .read_address(next_info.head),
+      .read_data(pnext_read)
+  );
+
+  // Register the request and the last append
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid  <= 1'b0;
+      append_last <= '0;
+    end else begin
+      read_valid  <= accept;
+      append_last <= append;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_queue  <= service.queue_id;
+    read_budget <= service.budget;
+    read_max    <= service.max_packets;
+  end
+
+  // Load the queue state, including the append the table read missed
+  always_comb begin
+    loaded              = '0;
+    loaded.queue        = read_queue;
+    loaded.budget       = {1'b0, read_budget};
+    loaded.packets_left = read_max;
+    loaded.head         = head_read;
+    loaded.enqueued     = enqueued_read;
+    for (int sub = 0; sub < SUBLISTS; sub++) begin
+      if (!head_read.known[sub]) loaded.head.info[sub] = first_read[sub];
+    end
+    loaded = merge_append(loaded, append_last);
+  end
+
+  // Move waiting services forward, watching appends
+  assign activate = pending_valid[0] && (!act_valid || ends);
+
+  always_comb begin
+    pending_valid_next = pending_valid;
+    for (int index = 0; index < PENDING; index++) begin
+      pending_next[index] = merge_append(pending[index], append);
+    end
+    if (activate) begin
+      for (int index = 0; index < PENDING - 1; index++) begin
+        pending_valid_next[index] = pending_valid[index+1];
+        pending_next[index]       = merge_append(pending[index+1], append);
+      end
+      pending_valid_next[PENDING-1] = 1'b0;
+    end
+    if (read_valid) begin
+      for (int index = PENDING - 1; index >= 0; index--) begin
+        if (!pending_valid_next[index] && ((index == 0) || pending_valid_next[index-1])) begin
+          pending_valid_next[index] = 1'b1;
+          pending_next[index]       = merge_append(loaded, append);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid <= '0;
+    end else begin
+      pending_valid <= pending_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) pending <= pending_next;
+
+  // Choose the step of this cycle
+  assign credit          = ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(issue_valid))
+                           < (OUT_COUNT_W + 1)'(OUT_DEPTH);
+  assign next_index      = act.head.totals.packets;
+  assign next_sublist    = next_index[0];
+  assign next_info       = act.head.info[next_sublist];
+  assign next_exists     = (act.enqueued != next_index);
+  assign budget_positive = !act.budget[SIGNED_BUDGET_W-1] && (act.budget != '0);
+  assign may_start       = next_exists && budget_positive && (act.packets_left != '0);
+  assign do_cell         = act_valid && credit && chain_busy;
+  assign do_start        = act_valid && credit && !chain_busy && may_start;
+  assign do_empty        = act_valid && credit && !chain_busy && !may_start;
+  assign budget_after    = act.budget - SIGNED_BUDGET_W'(next_info.bytes);
+
+  // Decide at the last cell whether another packet follows at once
+  assign continue_after_last = next_exists && budget_positive && (act.packets_left != '0);
+  assign continue_after_single = ((act.enqueued - next_index) >= QCOUNT_W'(2)) &&
+                                 !budget_after[SIGNED_BUDGET_W-1] && (budget_after != '0) &&
+                                 (act.packets_left > 8'd1);
+  assign ends = do_empty || (do_cell && chain_last && !continue_after_last) ||
+                (do_start && (next_info.cells == CELLS_W'(1)) && !continue_after_single);
+
+  // Cells of the packet in progress
+  bvx_ibm_chain u_chain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_valid(link_valid),
+      .link_from(link_from),
+      .link_to(link_to),
+      .start(do_start),
+      .start_head(next_info.head),
+      .start_second(next_info.second),
+      .start_cells(next_info.cells),
+      .advance(do_cell),
+      .busy(chain_busy),
+      .slot(chain_slot),
+      .last(chain_last)
+  );
+
+  // Take the packet two places behind from the packet list
+  assign resolve_info = (append_last.valid && !append_last.to_first &&
+                         (append_last.link_slot == resolve_slot)) ? append_last.info : pnext_read;
+
+  // Next state of the service in progress
+  always_comb begin
+    act_next            = act;
+    served_bytes_next   = served_bytes;
+    served_cells_next   = served_cells;
+    served_packets_next = served_packets;
+    if (resolve_valid && !resolve_to_writeback) begin
+      if ((act.enqueued - resolve_base) >= QCOUNT_W'(3)) begin
+        act_next.head.info[resolve_sublist]  = resolve_info;
+        act_next.head.known[resolve_sublist] = 1'b1;
+      end else begin
+        act_next.head.known[resolve_sublist] = 1'b0;
+      end
+    end
+    if (do_start) begin
+      act_next.head.totals.packets = act.head.totals.packets + 1'b1;
+      act_next.budget              = budget_after;
+      act_next.packets_left        = act.packets_left - 1'b1;
+      served_bytes_next            = served_bytes + BALANCE_W'(next_info.bytes);
+      served_packets_next          = served_packets + 1'b1;
+    end
+    if (do_start || do_cell) begin
+      act_next.head.totals.cells = act.head.totals.cells + 1'b1;
+      served_cells_next          = served_cells + 1'b1;
+    end
+    act_next = merge_append(act_next, append);
+  end
+
+  // End of service report
+  always_comb begin
+    report         = '0;
+    report.queue   = act.queue;
+    report.bytes   = served_bytes_next;
+    report.cells   = served_cells_next;
+    report.packets = served_packets_next;
+    report.empty   = (act.enqueued == act_next.head.totals.packets);
+    report         = merge_empty(report, append);
+  end
+
+  // Advance the service in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_valid            <= 1'b0;
+      wb_valid             <= 1'b0;
+      resolve_valid        <= 1'b0;
+      resolve_to_writeback <= 1'b0;
+    end else begin
+      if (activate) act_valid <= 1'b1;
+      else if (ends) act_valid <= 1'b0;
+      wb_valid             <= ends;
+      resolve_valid        <= do_start;
+      resolve_to_writeback <= ends;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (activate) begin
+      act            <= merge_append(pending[0], append);
+      served_bytes   <= '0;
+      served_cells   <= '0;
+      served_packets <= '0;
+    end else begin
+      act            <= act_next;
+      served_bytes   <= served_bytes_next;
+      served_cells   <= served_cells_next;
+      served_packets <= served_packets_next;
+    end
+    if (ends) wb <= act_next;
+    resolve_sublist <= next_sublist;
+    resolve_base    <= next_index;
+    resolve_slot    <= next_info.head;
+  end
+
+  // Track the packet in progress
+  always_ff @(posedge clk) begin
+    if (do_start) begin
+      current       <= next_info;
+      current_index <= CELL_INDEX_W'(1);
+      current_left  <= next_info.bytes - PKT_LEN_W'(cell_size_bytes);
+    end else if (do_cell) begin
+      current_index <= current_index + 1'b1;
+      current_left  <= current_left - PKT_LEN_W'(cell_size_bytes);
+    end
+  end
+
+  // Finish the written-back state with the packet list read of its last start
+  always_comb begin
+    wb_final = wb;
+    if (resolve_valid && resolve_to_writeback) begin
+      if ((wb.enqueued - resolve_base) >= QCOUNT_W'(3)) begin
+        wb_final.head.info[resolve_sublist]  = resolve_info;
+        wb_final.head.known[resolve_sublist] = 1'b1;
+      end else begin
+        wb_final.head.known[resolve_sublist] = 1'b0;
+      end
+    end
+  end
+
+  // Totals for the enqueue side
+  assign active_valid     = act_valid;
+  assign active_queue     = act.queue;
+  assign active_totals    = act.head.totals;
+  assign writeback_valid  = wb_valid;
+  assign writeback_queue  = wb.queue;
+  assign writeback_totals = wb.head.totals;
+
+  // Build the issued cell
+  always_comb begin
+    issue_next                  = '0;
+    issue_slot_next             = chain_slot;
+    issue_next.info.queue_id    = act.queue;
+    issue_next.has_done         = ends;
+    issue_next.done             = report;
+    if (do_start) begin
+      issue_slot_next                 = next_info.head;
+      issue_next.has_cell             = 1'b1;
+      issue_next.info.packet_bytes    = next_info.bytes;
+      issue_next.info.cell_index      = '0;
+      issue_next.info.first           = 1'b1;
+      issue_next.info.last            = (next_info.cells == CELLS_W'(1));
+      issue_next.info.length          = issue_next.info.last ? CELL_LEN_W'(next_info.bytes) :
+                                                               cell_size_bytes;
+      issue_next.info.dst_port        = next_info.dst_port;
+      issue_next.info.dst_adapter     = next_info.dst_adapter;
+      issue_next.info.dst_lane        = next_info.dst_lane;
+      issue_next.info.tclass          = next_info.tclass;
+      issue_next.info.multicast       = next_info.multicast;
+      issue_next.info.mc_group        = next_info.mc_group;
+    end else if (do_cell) begin
+      issue_next.has_cell             = 1'b1;
+      issue_next.info.packet_bytes    = current.bytes;
+      issue_next.info.cell_index      = current_index;
+      issue_next.info.first           = 1'b0;
+      issue_next.info.last            = chain_last;
+      issue_next.info.length          = chain_last ? CELL_LEN_W'(current_left) : cell_size_bytes;
+      issue_next.info.dst_port        = current.dst_port;
+      issue_next.info.dst_adapter     = current.dst_adapter;
+      issue_next.info.dst_lane        = current.dst_lane;
+      issue_next.info.tclass          = current.tclass;
+      issue_next.info.multicast       = current.multicast;
+      issue_next.info.mc_group        = current.mc_group;
+    end
+  end
+
+  assign issue_any      = do_start || do_cell || do_empty;
+  assign bank_read      = do_start || do_cell;
+  assign bank_read_slot = issue_slot_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid <= 1'b0;
+    end else begin
+      issue_valid <= issue_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_entry      <= issue_next;
+    issue_entry.done <= merge_empty(issue_next.done, append);
+    issue_slot       <= issue_slot_next;
+    issue_lane       <= do_start ? next_info.src_lane : current.src_lane;
+  end
+
+  // Free each slot once its data has been read
+  assign release_valid = issue_valid && issue_entry.has_cell;
+  assign release_slot  = issue_slot;
+  assign release_class = issue_entry.info.tclass;
+  assign release_lane  = issue_lane;
+
+  // Output queue with cell data
+  assign out_head = out_entries[out_read];
+  assign out_pop  = (out_count != '0) && (!out_head.has_cell || cells.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_write <= '0;
+      out_read  <= '0;
+      out_count <= '0;
+    end else begin
+      if (issue_valid) out_write <= out_write + 1'b1;
+      if (out_pop) out_read <= out_read + 1'b1;
+      out_count <= out_count + OUT_COUNT_W'(issue_valid) - OUT_COUNT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < OUT_DEPTH; index++) begin
+      out_entries[index].done <= merge_empty(out_entries[index].done, append);
+    end
+    if (issue_valid) begin
+      out_entries[out_write]      <= issue_entry;
+      out_entries[out_write].done <= merge_empty(issue_entry.done, append);
+      out_data[out_write]         <= bank_read_data;
+    end
+  end
+
+  assign cells.valid = (out_count != '0) && out_head.has_cell;
+  assign cells.info  = out_head.info;
+  assign cells.data  = out_data[out_read];
+
+  // Report the end of a service after its last cell has gone
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+    end else begin
+      done_valid <= out_pop && out_head.has_done;
+    end
+  end
+
+  always_ff @(posedge clk) done_report <= merge_empty(out_head.done, append);
+
+  assign service_done.valid    = done_valid;
+  assign service_done.queue_id = done_report.queue;
+  assign service_done.bytes    = done_report.bytes;
+  assign service_done.cells    = done_report.cells;
+  assign service_done.packets  = done_report.packets;
+  assign service_done.empty    = done_report.empty && !(append.valid && (append.queue == done_report.queue));
+
+endmodule

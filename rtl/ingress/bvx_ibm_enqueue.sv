@@ -1,0 +1,173 @@
+// Ingress enqueue pipeline
+
+module bvx_ibm_enqueue
+  import bvx_pkg::*;
+  import bvx_ibm_pkg::*;
+(
+  input  logic                    clk,
+  input  logic                    rst_n,
+  input  logic                    init_valid,
+  input  logic [QUEUE_ADDR_W-1:0] init_index,
+  input  logic                    packet_valid,
+  input  ingress_packet_t         packet,
+  input  logic [ISLOT_W-1:0]      packet_second,
+  input  logic                    active_valid,
+  input  logic [IQUEUE_W-1:0]     active_queue,
+  input  dequeue_totals_t         active_totals,
+  input  logic                    writeback_valid,
+  input  logic [IQUEUE_W-1:0]     writeback_queue,
+  input  dequeue_totals_t         writeback_totals,
+  output append_t                 append,
+  output logic [QCOUNT_W-1:0]     occupancy
+);
+
+  logic                    accept;
+  logic [IQUEUE_W-1:0]     accept_queue;
+  packet_info_t            accept_info;
+  logic                    stage_valid;
+  logic [IQUEUE_W-1:0]     stage_queue;
+  packet_info_t            stage_info;
+  tail_entry_t             tail_read;
+  tail_entry_t             tail_current;
+  tail_entry_t             tail_next;
+  dequeue_totals_t         totals_read;
+  dequeue_totals_t         totals_current;
+  logic                    last_valid;
+  logic [IQUEUE_W-1:0]     last_queue;
+  tail_entry_t             last_entry;
+  logic                    settled_valid;
+  logic [IQUEUE_W-1:0]     settled_queue;
+  dequeue_totals_t         settled_totals;
+  logic [QCOUNT_W-1:0]     queued;
+  logic                    sublist;
+  logic                    tail_write;
+  logic [QUEUE_ADDR_W-1:0] tail_address;
+  tail_entry_t             tail_data;
+  logic                    totals_write;
+  logic [QUEUE_ADDR_W-1:0] totals_address;
+  dequeue_totals_t         totals_data;
+
+  // Take good packets that hold cells
+  assign accept       = packet_valid && (packet.drop == DROP_NONE) && (packet.cells != '0);
+  assign accept_queue = queue_of(packet.multicast, packet.dst_port, packet.tclass);
+
+  always_comb begin
+    accept_info             = '0;
+    accept_info.head        = packet.head;
+    accept_info.second      = packet_second;
+    accept_info.cells       = packet.cells;
+    accept_info.bytes       = packet.bytes;
+    accept_info.dst_port    = packet.dst_port;
+    accept_info.dst_adapter = packet.dst_adapter;
+    accept_info.dst_lane    = packet.dst_lane;
+    accept_info.tclass      = packet.tclass;
+    accept_info.src_lane    = packet.src_lane;
+    accept_info.multicast   = packet.multicast;
+    accept_info.mc_group    = packet.mc_group;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_queue <= accept_queue;
+    stage_info  <= accept_info;
+  end
+
+  // Tail table, written by this pipeline only
+  assign tail_write   = init_valid || stage_valid;
+  assign tail_address = init_valid ? init_index : QUEUE_ADDR_W'(stage_queue);
+  assign tail_data    = init_valid ? '0 : tail_next;
+
+  bvx_ram_1r1w #(
+      .DEPTH(NUM_IQUEUES),
+      .WIDTH($bits(tail_entry_t)),
+      .READ_LATENCY(1)
+  ) u_tail (
+      .clk(clk),
+      .write(tail_write),
+      .write_address(tail_address),
+      .write_data(tail_data),
+      .read(accept),
+      .read_address(QUEUE_ADDR_W'(accept_queue)),
+      .read_data(tail_read)
+  );
+
+  // Read copy of the dequeue totals
+  assign totals_write   = init_valid || writeback_valid;
+  assign totals_address = init_valid ? init_index : QUEUE_ADDR_W'(writeback_queue);
+  assign totals_data    = init_valid ? '0 : writeback_totals;
+
+  bvx_ram_1r1w #(
+      .DEPTH(NUM_IQUEUES),
+      .WIDTH($bits(dequeue_totals_t)),
+      .READ_LATENCY(1)
+  ) u_totals (
+      .clk(clk),
+      .write(totals_write),
+      .write_address(totals_address),
+      .write_data(totals_data),
+      .read(accept),
+      .read_address(QUEUE_ADDR_W'(accept_queue)),
+      .read_data(totals_read)
+  );
+
+  // Forward the tail entry written last cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid    <= 1'b0;
+      settled_valid <= 1'b0;
+    end else begin
+      last_valid    <= stage_valid;
+      settled_valid <= writeback_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_queue     <= stage_queue;
+    last_entry     <= tail_next;
+    settled_queue  <= writeback_queue;
+    settled_totals <= writeback_totals;
+  end
+
+  assign tail_current = (last_valid && (last_queue == stage_queue)) ? last_entry : tail_read;
+
+  // Take the dequeue totals as of the start of this cycle
+  always_comb begin
+    if (active_valid && (active_queue == stage_queue)) totals_current = active_totals;
+    else if (writeback_valid && (writeback_queue == stage_queue)) totals_current = writeback_totals;
+    else if (settled_valid && (settled_queue == stage_queue)) totals_current = settled_totals;
+    else totals_current = totals_read;
+  end
+
+  // Link behind the sublist tail, or start the sublist when its tail has left
+  assign queued  = tail_current.packets - totals_current.packets;
+  assign sublist = tail_current.packets[0];
+
+  always_comb begin
+    tail_next                = tail_current;
+    tail_next.tail[sublist]  = stage_info.head;
+    tail_next.packets        = tail_current.packets + 1'b1;
+    tail_next.cells          = tail_current.cells + QCOUNT_W'(stage_info.cells);
+  end
+
+  always_comb begin
+    append           = '0;
+    append.valid     = stage_valid;
+    append.queue     = stage_queue;
+    append.sublist   = sublist;
+    append.to_first  = (queued < QCOUNT_W'(2));
+    append.link_slot = tail_current.tail[sublist];
+    append.packets   = tail_next.packets;
+    append.info      = stage_info;
+  end
+
+  // Queue occupancy in slots after the append
+  assign occupancy = tail_next.cells - totals_current.cells;
+
+endmodule

@@ -1,0 +1,68 @@
+// Ingress buffer manager definitions
+
+package bvx_ibm_pkg;
+
+  import bvx_pkg::*;
+
+  // Queue counters and sublists
+  localparam int unsigned QCOUNT_W = ICOUNT_W;
+  localparam int unsigned SUBLISTS = 2;
+  localparam int unsigned CELLS_W = CELL_INDEX_W + 1;
+  localparam int unsigned QUEUE_ADDR_W = $clog2(NUM_IQUEUES);
+  localparam int unsigned SIGNED_BUDGET_W = BALANCE_W + 1;
+
+  // Packet descriptor kept in the packet list
+  typedef struct packed {
+    logic [ISLOT_W-1:0]   head;
+    logic [ISLOT_W-1:0]   second;
+    logic [CELLS_W-1:0]   cells;
+    logic [PKT_LEN_W-1:0] bytes;
+    logic [FPORT_W-1:0]   dst_port;
+    logic [ADAPTER_W-1:0] dst_adapter;
+    logic [LANE_W-1:0]    dst_lane;
+    logic [CLASS_W-1:0]   tclass;
+    logic [LANE_W-1:0]    src_lane;
+    logic                 multicast;
+    logic [MCGROUP_W-1:0] mc_group;
+  } packet_info_t;
+
+  localparam int unsigned PACKET_INFO_W = $bits(packet_info_t);
+
+  // Append of one packet, as seen by the dequeue side
+  typedef struct packed {
+    logic                valid;
+    logic [IQUEUE_W-1:0] queue;
+    logic                sublist;
+    logic                to_first;
+    logic [ISLOT_W-1:0]  link_slot;
+    logic [QCOUNT_W-1:0] packets;
+    packet_info_t        info;
+  } append_t;
+
+  // Enqueue-side queue entry
+  typedef struct packed {
+    logic [SUBLISTS-1:0][ISLOT_W-1:0] tail;
+    logic [QCOUNT_W-1:0]              packets;
+    logic [QCOUNT_W-1:0]              cells;
+  } tail_entry_t;
+
+  // Dequeue-side totals, shared with the enqueue side
+  typedef struct packed {
+    logic [QCOUNT_W-1:0] packets;
+    logic [QCOUNT_W-1:0] cells;
+  } dequeue_totals_t;
+
+  // Dequeue-side queue entry
+  typedef struct packed {
+    packet_info_t [SUBLISTS-1:0] info;
+    logic [SUBLISTS-1:0]         known;
+    dequeue_totals_t             totals;
+  } head_entry_t;
+
+  // Queue of packets
+  function automatic logic [IQUEUE_W-1:0] queue_of(logic multicast, logic [FPORT_W-1:0] port,
+                                                   logic [CLASS_W-1:0] tclass);
+    queue_of = multicast ? mcq_index(tclass) : voq_index(port, tclass);
+  endfunction
+
+endpackage
