@@ -784,6 +784,64 @@ module tb_dsp;
     finish_test("messages to unreachable peers", failures_before);
   endtask
 
+  // Reset under traffic, then offer a token in the first running cycle
+  task automatic test_reset();
+    int failures_before;
+    int queues[$];
+    int quiet_violations;
+    failures_before = failures;
+    defaults();
+    link_ready_percent = 80;
+    message_percent = 20;
+    for (int index = 0; index < 24; index++) queues.push_back(queue_of(200 + index, index % NUM_CLASSES));
+    start_queues(queues);
+    run_cycles(3000);
+    $display("[%0d] reset under traffic", cycle);
+    rst_n <= 1'b0;
+    cfg.run <= 1'b0;
+    @(posedge clk);
+    token.valid <= 1'b0;
+    service_done.valid <= 1'b0;
+    icell.valid <= 1'b0;
+    status_in.valid <= 1'b0;
+    grant_in.valid <= 1'b0;
+    service.ready <= 1'b0;
+    repeat (3) @(posedge clk);
+
+    // Forget what the reset clears
+    queue_packets.delete();
+    token_away.delete();
+    pushes.delete();
+    dones.delete();
+    stream.delete();
+    expected.delete();
+    message_pending.delete();
+    foreach (unicast_seq[adapter]) unicast_seq[adapter] = 0;
+    multicast_seq = 0;
+    rst_n <= 1'b1;
+    quiet_violations = 0;
+    repeat (20) begin
+      @(posedge clk);
+      if (service.valid || link_cell_valid != '0 || link_msg_valid != '0) quiet_violations++;
+    end
+    check(quiet_violations == 0, $sformatf("reset: %0d outputs before the run", quiet_violations));
+    defaults();
+    start_queues(queues);
+    begin
+      push_t first;
+      first = pushes.pop_front();
+      token.valid <= 1'b1;
+      token.queue_id <= IQUEUE_W'(first.queue);
+      token.budget <= BALANCE_W'(budget_max);
+      token_away[first.queue] = 1'b1;
+    end
+    cfg.run <= 1'b1;
+    run_cycles(5000);
+    drain("after reset");
+    check(cells_out > 0, "reset: no traffic after reset");
+    finish_test("reset under traffic and first-cycle token", failures_before);
+  endtask
+
   initial begin
     cfg = '0;
     cfg.adapter_id = ADAPTER_W'(OWN_ADAPTER);
@@ -820,6 +878,7 @@ module tb_dsp;
     test_spread("spread over masked links", 16'b1000_0110_0001_1010);
     test_random();
     test_unreachable();
+    test_reset();
 
     $display("%0d checks, %0d failures", checks, failures);
     $display("dsp: %0d passed, %0d failed", tests_passed, tests_failed);

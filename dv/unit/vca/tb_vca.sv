@@ -106,6 +106,9 @@ module tb_vca;
   int           cycle;
   int           failures;
   int           checks;
+  int           tests_passed;
+  int           tests_failed;
+  int           failures_at_start;
   int           expect_clamped;
   int           expect_stale;
   int           expect_grants;
@@ -420,6 +423,20 @@ module tb_vca;
   endtask
 
   // Nothing is stranded and every required report went out
+  task automatic begin_test();
+    failures_at_start = failures;
+  endtask
+
+  task automatic end_test(string name);
+    if (failures == failures_at_start) begin
+      tests_passed++;
+      $display("[%0d] PASS %s", cycle, name);
+    end else begin
+      tests_failed++;
+      $display("[%0d] FAIL %s", cycle, name);
+    end
+  endtask
+
   task automatic check_quiet(string phase);
     foreach (model[queue]) begin
       bit backlog;
@@ -627,6 +644,76 @@ module tb_vca;
     check_quiet("clamp");
   endtask
 
+  // Forget everything the reset clears
+  task automatic clear_models();
+    foreach (model[queue]) begin
+      model[queue].queued = 0;
+      model[queue].cells = 0;
+      model[queue].sent = 0;
+      model[queue].granted = 0;
+      model[queue].granted_cells = 0;
+      model[queue].credit = 0;
+      model[queue].token_out = 0;
+      model[queue].sent_unreported = 0;
+      model[queue].packets.delete();
+      report[queue] = '{seen: 0, queued: 0, cells: 0, sent: 0, aged: 0};
+      egress_granted[queue] = 0;
+    end
+    tokens.delete();
+    dones.delete();
+    expect_clamped = 0;
+    expect_stale = 0;
+    expect_grants = 0;
+    seen_clamped = 0;
+    seen_stale = 0;
+    seen_grants = 0;
+    seen_status_events = 0;
+    status_messages = 0;
+    tokens_seen = 0;
+    services = 0;
+  endtask
+
+  // Reset under traffic, stay silent through initialization, then take events from the first cycle
+  task automatic case_reset_under_traffic();
+    int quiet_violations;
+    begin_test();
+    enqueue_percent = 70;
+    grant_percent = 40;
+    done_percent = 50;
+    status_ready_percent = 70;
+    noise_percent = 10;
+    serving = 1;
+    run_cycles(3000);
+    $display("[%0d] reset under traffic", cycle);
+    rst_n <= 1'b0;
+    cfg.run <= 1'b0;
+    idle_inputs();
+    repeat (3) @(posedge clk);
+    clear_models();
+    rst_n <= 1'b1;
+    quiet_violations = 0;
+    repeat (INIT_CYCLES) begin
+      @(posedge clk);
+      if (token.valid || status_out.valid) quiet_violations++;
+    end
+    check(quiet_violations == 0, $sformatf("reset: %0d outputs during initialization", quiet_violations));
+    cfg.run <= 1'b1;
+    drive_enqueue(test_queues[0], 500);
+    egress_granted[test_queues[0]] = total_t'(CREDIT);
+    drive_grant(test_queues[0], egress_granted[test_queues[0]], 0);
+    @(posedge clk);
+    idle_inputs();
+    repeat (12) @(posedge clk);
+    check(tokens.size() == 1 && tokens[0].queue == test_queues[0] && tokens[0].budget == CREDIT,
+          "reset: events of the first running cycle not taken");
+    run_cycles(5000);
+    settle();
+    answer_needs();
+    settle();
+    check_quiet("after reset under traffic");
+    end_test("reset under traffic and first-cycle events");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -639,6 +726,7 @@ module tb_vca;
     status_ready_percent = ready_p;
     noise_percent = noise_p;
     serving = 1;
+    begin_test();
     $display("[%0d] %s: %0d cycles", cycle, name, cycles);
     for (int chunk = 0; chunk < cycles / 2000; chunk++) begin
       run_cycles(2000);
@@ -648,6 +736,7 @@ module tb_vca;
     answer_needs();
     settle();
     check_quiet(name);
+    end_test(name);
   endtask
 
   initial begin
@@ -685,20 +774,30 @@ module tb_vca;
     @(posedge clk);
     $display("[%0d] initialization done, traffic starts", cycle);
 
+    begin_test();
     case_meeting(1);
+    end_test("enqueue, done and grant on one queue in one cycle");
+    begin_test();
     case_meeting(0);
+    end_test("enqueue, done and grant on three queues in one cycle");
+    begin_test();
     for (int gap = 0; gap < 6; gap++) case_grant_after_drain(gap);
+    end_test("grant just after the queue drains");
+    begin_test();
     case_stale_grants();
+    end_test("stale, duplicate and reordered grants");
+    begin_test();
     case_clamp();
+    end_test("clamp reported as aged");
     random_phase("random, heavy collisions", 20_000, 70, 50, 60, 80, 10);
     random_phase("random, status backpressure", 20_000, 50, 40, 40, 20, 20);
     random_phase("random, credit-limited", 20_000, 60, 4, 60, 70, 10);
     cfg.ing_burst = 8'd1;
     random_phase("random, one packet per service", 10_000, 90, 60, 90, 100, 5);
+    case_reset_under_traffic();
 
-    $display("%0d checks", checks);
-    if (failures == 0) $display("vca: 1 passed, 0 failed");
-    else $display("vca: 0 passed, 1 failed");
+    $display("%0d checks, %0d failures", checks, failures);
+    $display("vca: %0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end
 
@@ -706,7 +805,7 @@ module tb_vca;
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $display("[%0d] FAIL watchdog expired", cycle);
-    $display("vca: 0 passed, 1 failed");
+    $display("vca: %0d passed, %0d failed", tests_passed, tests_failed + 1);
     $finish;
   end
 
