@@ -105,6 +105,9 @@ module bvx_ero
 
   // Output queues
   logic [COUNT_W-1:0]       drop_count;
+  logic                     drop_in_ready;
+  logic                     chain_in_ready;
+  logic                     packet_in_ready;
   logic                     drop_queue_valid;
   logic                     drop_queue_ready;
   logic [ESLOT_W-1:0]       drop_queue_slot;
@@ -370,7 +373,7 @@ module bvx_ero
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(reasm_packet_valid),
-      .in_ready(),
+      .in_ready(packet_in_ready),
       .in_data(reasm_packet),
       .out_valid(packets.packet_valid),
       .out_ready(packets.packet_ready),
@@ -386,7 +389,7 @@ module bvx_ero
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(drop_valid),
-      .in_ready(),
+      .in_ready(drop_in_ready),
       .in_data(drop_slot),
       .out_valid(drop_queue_valid),
       .out_ready(drop_queue_ready),
@@ -401,7 +404,7 @@ module bvx_ero
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(reasm_free_valid),
-      .in_ready(),
+      .in_ready(chain_in_ready),
       .in_data({reasm_free_head, reasm_free_cells}),
       .out_valid(chain_queue_valid),
       .out_ready(chain_queue_ready),
@@ -441,7 +444,7 @@ module bvx_ero
       .skip_context(skip_source)
   );
 
-  assign status.skip_source = ADAPTER_W'(skip_source);
+  assign status.skip_source = skip_source;
 
   // Count events
   always_comb begin

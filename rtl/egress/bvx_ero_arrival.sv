@@ -55,7 +55,11 @@ module bvx_ero_arrival
   logic                     stage1_valid;
   egress_cell_t             stage1_cell;
   logic                     stage2_valid;
+
+  // Reorder has no use for the receiving link
+  // verilator lint_off UNUSEDSIGNAL
   egress_cell_t             stage2_cell;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic                     arrived_last_valid;
   logic [BITMAP_ADDR_W-1:0] arrived_last_address;

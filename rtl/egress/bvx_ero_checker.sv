@@ -28,6 +28,7 @@ module bvx_ero_checker
   input logic [NUM_CONTEXTS-1:0]  synced,
   input logic [NUM_CONTEXTS-1:0]  eligible,
   input logic [SEQ_W-1:0]         next_seq[NUM_CONTEXTS],
+  input logic                     queue_overflow,
   input logic                     search_read_valid,
   input word_t                    search_word
 );
@@ -124,6 +125,10 @@ module bvx_ero_checker
   a_one_release_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> release_valid);
 
+  // Queues sized by their room checks never overflow
+  a_no_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
+
   // A busy summary bit always names a busy word
   a_summary_exact :
   assert property (@(posedge clk) disable iff (!rst_n) search_read_valid |-> search_word != '0);
@@ -160,6 +165,10 @@ bind bvx_ero bvx_ero_checker u_ero_checker (
     .synced(synced),
     .eligible(eligible),
     .next_seq(next_seq),
+    .queue_overflow((drop_valid && !drop_in_ready) || (reasm_free_valid && !chain_in_ready)
+                    || (reasm_packet_valid && !packet_in_ready)
+                    || (u_output.probe_valid && !u_output.probe_in_ready)
+                    || (handoff_valid && !handoff_space) || (release_valid && !token_space)),
     .search_read_valid(u_search.stage_valid && u_search.stage_read),
     .search_word(u_search.result_word)
 );

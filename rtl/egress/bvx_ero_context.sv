@@ -38,15 +38,16 @@ module bvx_ero_context
   head_t          fresh_head;
 
   // Merge a search result with the cells that arrived meanwhile
-  function automatic head_t merge_head(head_t tentative, completion_t done, logic [TIME_W-1:0] time_now,
+  function automatic head_t merge_head(head_t tentative, logic found, logic [WINDOW_W-1:0] offset,
+                                       logic [TIME_W-1:0] arrival_time, logic [TIME_W-1:0] time_now,
                                        logic [TIMEOUT_W-1:0] wait_cycles);
     head_t found_head;
     found_head.valid    = 1'b1;
-    found_head.offset   = done.offset;
-    found_head.deadline = done.arrival_time + TIME_W'(wait_cycles);
-    found_head.expired  = (time_now - done.arrival_time) >= TIME_W'(wait_cycles);
-    if (!done.found) merge_head = tentative;
-    else if (tentative.valid && tentative.offset <= done.offset) merge_head = tentative;
+    found_head.offset   = offset;
+    found_head.deadline = arrival_time + TIME_W'(wait_cycles);
+    found_head.expired  = (time_now - arrival_time) >= TIME_W'(wait_cycles);
+    if (!found) merge_head = tentative;
+    else if (tentative.valid && tentative.offset <= offset) merge_head = tentative;
     else merge_head = found_head;
   endfunction
 
@@ -59,8 +60,10 @@ module bvx_ero_context
   end
 
   // Resolve search results
-  assign empty_head = merge_head(head_now[empty_done.context_id], empty_done, now, timeout);
-  assign probe_head = merge_head(head_now[probe_done.context_id], probe_done, now, timeout);
+  assign empty_head = merge_head(head_now[empty_done.context_id], empty_done.found, empty_done.offset,
+                                 empty_done.arrival_time, now, timeout);
+  assign probe_head = merge_head(head_now[probe_done.context_id], probe_done.found, probe_done.offset,
+                                 probe_done.arrival_time, now, timeout);
 
   // Place an arriving cell against the current head
   always_comb begin

@@ -40,7 +40,7 @@ module bvx_ero_output
   logic                 release_queue_valid;
   logic                 release_queue_ready;
   token_t               release_queue_head;
-  logic [COUNT_W-1:0]   release_queue_count;
+  logic                 probe_in_ready;
   logic                 probe_queue_valid;
   logic                 probe_queue_ready;
   token_t               probe_queue_head;
@@ -51,7 +51,11 @@ module bvx_ero_output
   logic                 stage1_valid;
   token_t               stage1_token;
   logic                 stage2_valid;
+
+  // The sequence number is spent on the window read
+  // verilator lint_off UNUSEDSIGNAL
   token_t               stage2_token;
+  // verilator lint_on UNUSEDSIGNAL
   logic [ESLOT_W-1:0]   stage2_slot;
 
   always_comb begin
@@ -69,12 +73,15 @@ module bvx_ero_output
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(release_valid),
-      .in_ready(),
+      .in_ready(token_space),
       .in_data(release_token),
       .out_valid(release_queue_valid),
       .out_ready(release_queue_ready),
       .out_data(release_queue_head),
-      .count(release_queue_count)
+      // Room comes from in_ready
+      // verilator lint_off PINCONNECTEMPTY
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   bvx_fifo #(
@@ -84,7 +91,7 @@ module bvx_ero_output
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(probe_valid),
-      .in_ready(),
+      .in_ready(probe_in_ready),
       .in_data(probe),
       .out_valid(probe_queue_valid),
       .out_ready(probe_queue_ready),
@@ -93,7 +100,6 @@ module bvx_ero_output
   );
 
   // Keep room for the pushes already decided
-  assign token_space = release_queue_count < COUNT_W'(DEPTH - 1);
   assign probe_space = probe_queue_count < COUNT_W'(DEPTH - 2);
 
   // Serve probes first, since each one stands for a whole context
@@ -131,8 +137,7 @@ module bvx_ero_output
   always_comb begin
     cell_valid       = stage2_valid && !stage2_token.probe;
     released_cell.slot        = stage2_slot;
-    released_cell.src_adapter = ADAPTER_W'(stage2_token.context_id);
-    released_cell.seq         = stage2_token.seq;
+    released_cell.src_adapter = stage2_token.context_id;
     released_cell.dst_lane    = descriptor_data.dst_lane;
     released_cell.tclass      = descriptor_data.tclass;
     released_cell.multicast   = descriptor_data.multicast;

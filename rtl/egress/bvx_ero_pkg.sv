@@ -92,7 +92,6 @@ package bvx_ero_pkg;
   typedef struct packed {
     logic [ESLOT_W-1:0]      slot;
     logic [ADAPTER_W-1:0]    src_adapter;
-    logic [SEQ_W-1:0]        seq;
     logic [LANE_W-1:0]       dst_lane;
     logic [CLASS_W-1:0]      tclass;
     logic                    multicast;

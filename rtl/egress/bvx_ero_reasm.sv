@@ -70,7 +70,7 @@ module bvx_ero_reasm
   assign init_done = !init_active;
 
   // Read the context of each released cell
-  assign read_address = REASM_W'(flow_index(released_cell.dst_lane, released_cell.tclass, released_cell.src_adapter));
+  assign read_address = flow_index(released_cell.dst_lane, released_cell.tclass, released_cell.src_adapter);
 
   bvx_ram_1r1w #(
       .DEPTH(REASM_CONTEXTS),

@@ -165,7 +165,10 @@ module bvx_ero_release
 
   // Choose among the group winners
   always_comb begin
+    // Fewer than 16 groups leave the top index bit unused
+    // verilator lint_off UNUSEDSIGNAL
     logic [4:0] choice;
+    // verilator lint_on UNUSEDSIGNAL
     choice       = round_robin(16'(candidate), 16'(top_mask));
     pick_valid   = choice[4];
     pick_group   = choice[GROUP_W-1:0];
@@ -232,7 +235,7 @@ module bvx_ero_release
     handoff.offset     = (above != '0) ? WINDOW_W'(first_set(above) - position_bit)
                          : WINDOW_W'(WORD_BITS) - WINDOW_W'(position_bit)
                            + WINDOW_W'(first_set(following_occupancy));
-    handoff.first_word = following_adjacent ? position_word + 2'd2 : position_word + 1'b1;
+    handoff.first_word = following_adjacent ? position_word + WORD_INDEX_W'(2) : position_word + 1'b1;
     handoff.low_bits   = below;
   end
 

@@ -41,7 +41,6 @@ module bvx_ero_search
   logic                     queue_valid;
   logic                     queue_ready;
   handoff_t                 queue_head;
-  logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
 
   word_t                    rotated;
   word_t                    considered;
@@ -51,7 +50,11 @@ module bvx_ero_search
   logic                     from_low;
 
   logic                     stage_valid;
+
+  // The first word searched is spent by the second stage
+  // verilator lint_off UNUSEDSIGNAL
   handoff_t                 stage_handoff;
+  // verilator lint_on UNUSEDSIGNAL
   logic                     stage_read;
   logic                     stage_low;
   logic [WORD_INDEX_W-1:0]  stage_word;
@@ -76,21 +79,23 @@ module bvx_ero_search
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(handoff_valid),
-      .in_ready(),
+      .in_ready(handoff_space),
       .in_data(handoff),
       .out_valid(queue_valid),
       .out_ready(queue_ready),
       .out_data(queue_head),
-      .count(queue_count)
+      // Room comes from in_ready
+      // verilator lint_off PINCONNECTEMPTY
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign handoff_space = queue_count < ($clog2(QUEUE_DEPTH + 1))'(QUEUE_DEPTH);
   assign queue_ready   = probe_space;
 
   // Choose the first busy word after the loaded ones
   always_comb begin
     rotated    = (summary[queue_head.context_id] >> queue_head.first_word)
-                 | (summary[queue_head.context_id] << (WORDS - queue_head.first_word));
+                 | (summary[queue_head.context_id] << (WORD_INDEX_W + 1)'(WORDS - 32'(queue_head.first_word)));
     span       = queue_head.position[WINDOW_W-1:BIT_W] - queue_head.first_word;
     considered = rotated & ((word_t'(1) << span) - 1'b1);
     found_word = queue_head.first_word + first_set(considered);

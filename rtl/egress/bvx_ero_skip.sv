@@ -25,7 +25,11 @@ module bvx_ero_skip
   logic [GROUPS-1:0]       candidate;
   logic [GROUPS-1:0]       top_mask;
   logic [GROUP_W-1:0]      pick_group;
+
+  // Fewer than 16 groups leave the top index bit unused
+  // verilator lint_off UNUSEDSIGNAL
   logic [4:0]              top_choice;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Pick one source with numbers pending per group, registered
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
