@@ -28,7 +28,10 @@ module bvx_lnk
   // Transmit buffer of four cells covers the sprayer's reaction to cell_ready
   localparam int unsigned TX_CELLS = 4;
 
-  // Receive buffer in cells, sized with the xoff levels for the plane's reaction time
+  // Receive buffer in cells. After xoff rises, up to 43 beats can pass before the header that
+  // carries it has left (the cell in progress, the cell carrying it and the output pipeline), and
+  // the plane stops within 64 beats more. At three beats per smallest data cell that is at most
+  // 37 cells, so program an XOFF level of at least 40 free cells (XON 48) with this size.
   localparam int unsigned RX_CELLS = 64;
 
   localparam int unsigned MESSAGE_COUNT_W = $clog2(MAX_CTL_MESSAGES + 1);
