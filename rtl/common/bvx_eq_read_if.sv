@@ -16,6 +16,11 @@ interface bvx_eq_read_if
   logic                                          packet_valid;
   egress_packet_t                                packet;
 
+  // Newest unstarted packet of a paused class handed back to the head of its queue
+  logic                                          return_valid;
+  logic           [   EQUEUE_W-1:0]              return_queue;
+  logic           [    ESLOT_W-1:0]              return_slot;
+
   // Next-pointer reads, answered in the next cycle
   logic                                          next_read;
   logic           [    ESLOT_W-1:0]              next_slot;
@@ -37,6 +42,9 @@ interface bvx_eq_read_if
       input pop_queue,
       output packet_valid,
       output packet,
+      input return_valid,
+      input return_queue,
+      input return_slot,
       input next_read,
       input next_slot,
       output next_data,
@@ -54,6 +62,9 @@ interface bvx_eq_read_if
       output pop_queue,
       input packet_valid,
       input packet,
+      output return_valid,
+      output return_queue,
+      output return_slot,
       output next_read,
       output next_slot,
       input next_data,

@@ -178,7 +178,8 @@ module bvx_eoq
   );
 
   // Packet queues
-  assign packets.packet_ready = enable;
+  // Hold enqueues while packets are handed back, since both write the packet links
+  assign packets.packet_ready = enable && !host.return_valid;
   assign enqueue = packets.packet_valid && packets.packet_ready;
 
   bvx_eoq_queues u_queues (
@@ -191,6 +192,9 @@ module bvx_eoq
     .popped_valid(host.packet_valid),
     .popped_packet(host.packet),
     .nonempty(host.nonempty),
+    .giveback(host.return_valid),
+    .giveback_queue(host.return_queue),
+    .giveback_slot(host.return_slot),
     .slot_free(host.free_valid),
     .slot_free_queue(host.free_queue),
     .queue_slots(status.queue_slots)

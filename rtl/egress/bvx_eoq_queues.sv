@@ -17,6 +17,11 @@ module bvx_eoq_queues
   output egress_packet_t                   popped_packet,
   output logic           [NUM_EQUEUES-1:0] nonempty,
 
+  // Unstarted packet handed back to the head of its queue
+  input logic                giveback,
+  input logic [EQUEUE_W-1:0] giveback_queue,
+  input logic [ ESLOT_W-1:0] giveback_slot,
+
   // Slots released from a queue by the host side
   input  logic                                 slot_free,
   input  logic [   EQUEUE_W-1:0]               slot_free_queue,
@@ -42,6 +47,10 @@ module bvx_eoq_queues
 
   logic        [   EQUEUE_W-1:0]               enqueue_queue;
   logic                                        enqueue_append;
+  logic                                        giveback_link;
+  logic                                        next_write;
+  logic        [    ESLOT_W-1:0]               next_write_address;
+  logic        [    ESLOT_W-1:0]               next_write_data;
   descriptor_t                                 enqueue_descriptor;
   logic        [    ESLOT_W-1:0]               pop_slot;
   logic                                        pop_follows;
@@ -60,6 +69,12 @@ module bvx_eoq_queues
   // Append behind the tail unless the queue is empty
   assign enqueue_queue = {enqueue_packet.dst_lane, enqueue_packet.tclass};
   assign enqueue_append = enqueue && (packets[enqueue_queue] != '0);
+
+  // Link a handed-back packet in front of the head, since the queue may have emptied and refilled
+  assign giveback_link = giveback && (packets[giveback_queue] != '0);
+  assign next_write = enqueue_append || giveback_link;
+  assign next_write_address = giveback ? giveback_slot : tail[enqueue_queue];
+  assign next_write_data = giveback ? head[giveback_queue] : enqueue_packet.head;
 
   assign enqueue_descriptor = '{
           tail: enqueue_packet.tail,
@@ -99,9 +114,9 @@ module bvx_eoq_queues
     .READ_LATENCY(1)
   ) u_packet_next (
     .clk(clk),
-    .write(enqueue_append),
-    .write_address(tail[enqueue_queue]),
-    .write_data(enqueue_packet.head),
+    .write(next_write),
+    .write_address(next_write_address),
+    .write_data(next_write_data),
     .read(pop),
     .read_address(pop_slot),
     .read_data(read_next)
@@ -146,10 +161,12 @@ module bvx_eoq_queues
     logic queue_enqueue;
     logic queue_pop;
     logic queue_free;
+    logic queue_giveback;
 
-    assign queue_enqueue = enqueue && (enqueue_queue == EQUEUE_W'(index));
-    assign queue_pop     = pop && (pop_queue == EQUEUE_W'(index));
-    assign queue_free    = slot_free && (slot_free_queue == EQUEUE_W'(index));
+    assign queue_enqueue  = enqueue && (enqueue_queue == EQUEUE_W'(index));
+    assign queue_pop      = pop && (pop_queue == EQUEUE_W'(index));
+    assign queue_free     = slot_free && (slot_free_queue == EQUEUE_W'(index));
+    assign queue_giveback = giveback && (giveback_queue == EQUEUE_W'(index));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -159,12 +176,14 @@ module bvx_eoq_queues
         queue_slots[index] <= '0;
       end else begin
         if (queue_enqueue) tail[index] <= enqueue_packet.head;
-        if (queue_enqueue && (packets[index] == '0)) begin
+        if (queue_giveback) begin
+          head[index] <= giveback_slot;
+        end else if (queue_enqueue && (packets[index] == '0)) begin
           head[index] <= enqueue_packet.head;
         end else if (stage_valid && !stage_last && (stage_queue == EQUEUE_W'(index))) begin
           head[index] <= stage_next;
         end
-        packets[index] <= packets[index] + ECOUNT_W'(queue_enqueue) - ECOUNT_W'(queue_pop);
+        packets[index] <= packets[index] + ECOUNT_W'(queue_enqueue) - ECOUNT_W'(queue_pop) + ECOUNT_W'(queue_giveback);
         queue_slots[index] <= queue_slots[index] + (queue_enqueue ? ECOUNT_W'(enqueue_packet.cells) : '0) -
             ECOUNT_W'(queue_free);
       end

@@ -54,6 +54,13 @@ module bvx_eps
   logic       [        NUM_LANES-1:0]                select_valid;
   logic       [        NUM_LANES-1:0][  CLASS_W-1:0] select_class;
   logic       [        NUM_LANES-1:0]                prefetch_ready;
+  logic       [          PAUSE_W-1:0]                pause;
+  logic       [        NUM_LANES-1:0]                giveback_request;
+  logic       [        NUM_LANES-1:0]                giveback_grant;
+  logic       [        NUM_LANES-1:0][ EQUEUE_W-1:0] giveback_queue;
+  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] giveback_slot;
+  logic       [           LANE_W-1:0]                giveback_port;
+  logic                                              giveback_any;
   logic       [        NUM_LANES-1:0]                pop_request;
   logic       [        NUM_LANES-1:0]                pop_grant;
   logic       [           LANE_W-1:0]                pop_port;
@@ -120,6 +127,12 @@ module bvx_eps
   free_t                                             first_free_head;
   free_t                                             second_free_head;
 
+  // Register pause, so that selection and start see the same value
+  always_ff @(posedge clk) begin
+    if (!rst_n) pause <= '0;
+    else pause <= pause_in;
+  end
+
   // Cell grid and breakout
   always_comb begin
     case (cfg.cell_size)
@@ -139,7 +152,7 @@ module bvx_eps
     bvx_eps_class_select u_class_select (
       .clk(clk),
       .rst_n(rst_n),
-      .eligible(queues.nonempty[port*NUM_CLASSES+:NUM_CLASSES] & ~pause_in[port*NUM_CLASSES+:NUM_CLASSES]),
+      .eligible(queues.nonempty[port*NUM_CLASSES+:NUM_CLASSES] & ~pause[port*NUM_CLASSES+:NUM_CLASSES]),
       .strict(cfg.eps_class_strict),
       .weight(cfg.eps_class_weight),
       .take(pop_grant[port]),
@@ -153,10 +166,15 @@ module bvx_eps
       .clk(clk),
       .rst_n(rst_n),
       .last_bank(last_bank),
+      .pause(pause[port*NUM_CLASSES+:NUM_CLASSES]),
       .pop_issued(pop_grant[port]),
       .packet_valid(queues.packet_valid && (response_port == LANE_W'(port))),
       .packet(queues.packet),
       .prefetch_ready(prefetch_ready[port]),
+      .giveback_request(giveback_request[port]),
+      .giveback_queue(giveback_queue[port]),
+      .giveback_slot(giveback_slot[port]),
+      .giveback_grant(giveback_grant[port]),
       .next_data(queues.next_data),
       .need(need[port]),
       .need_slot(need_slot[port]),
@@ -229,6 +247,23 @@ module bvx_eps
   );
 
   assign beat_port = lane_port[lane_winner];
+
+  // Hand back one paused packet per cycle
+  bvx_rr_arbiter #(
+    .N(NUM_LANES)
+  ) u_giveback_arbiter (
+    .clk(clk),
+    .rst_n(rst_n),
+    .request(giveback_request),
+    .advance(giveback_any),
+    .grant(giveback_grant),
+    .grant_index(giveback_port),
+    .grant_valid(giveback_any)
+  );
+
+  assign queues.return_valid = giveback_any;
+  assign queues.return_queue = giveback_queue[giveback_port];
+  assign queues.return_slot  = giveback_slot[giveback_port];
 
   // Serve waiting successor reads first
   bvx_rr_arbiter #(

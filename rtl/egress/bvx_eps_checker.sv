@@ -15,7 +15,9 @@ module bvx_eps_checker
   input logic                   pop,
   input logic [   EQUEUE_W-1:0] pop_queue,
   input logic [NUM_EQUEUES-1:0] nonempty,
-  input logic [    PAUSE_W-1:0] pause_in,
+  input logic [    PAUSE_W-1:0] pause,
+  input logic                   return_valid,
+  input logic [   EQUEUE_W-1:0] return_queue,
   input logic                   output_push,
   input logic                   output_ready,
   input logic [  NUM_LANES-1:0] issue,
@@ -67,7 +69,14 @@ module bvx_eps_checker
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> nonempty[pop_queue]);
 
   a_pop_not_paused :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !pause_in[pop_queue]);
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !pause[pop_queue]);
+
+  // Hand back only paused queues, never while popping them
+  a_return_paused :
+  assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> pause[return_queue]);
+
+  a_return_not_popped :
+  assert property (@(posedge clk) disable iff (!rst_n) return_valid && pop |-> pop_queue != return_queue);
 
   // Room for every beat and free in flight
   a_output_room :
@@ -98,7 +107,10 @@ bind bvx_eps bvx_eps_checker u_eps_checker (
   .pop(queues.pop_valid),
   .pop_queue(queues.pop_queue),
   .nonempty(queues.nonempty),
-  .pause_in(pause_in),
+  .pause(pause),
+  .return_valid(queues.return_valid),
+  .return_queue(queues.return_queue),
+
   .output_push(output_push),
   .output_ready(output_count != OUTPUT_COUNT_W'(OUTPUT_DEPTH)),
   .issue(issue),

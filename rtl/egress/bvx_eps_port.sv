@@ -5,15 +5,22 @@ module bvx_eps_port
 #(
   parameter int unsigned PREFETCH_DEPTH = 3
 ) (
-  input logic                 clk,
-  input logic                 rst_n,
-  input logic [BANK_ID_W-1:0] last_bank,
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic [  BANK_ID_W-1:0] last_bank,
+  input logic [NUM_CLASSES-1:0] pause,
 
   // Packet prefetch
   input  logic           pop_issued,
   input  logic           packet_valid,
   input  egress_packet_t packet,
   output logic           prefetch_ready,
+
+  // Waiting packet of a paused class to hand back
+  output logic                giveback_request,
+  output logic [EQUEUE_W-1:0] giveback_queue,
+  output logic [ ESLOT_W-1:0] giveback_slot,
+  input  logic                giveback_grant,
 
   // Next-pointer reads
   input  logic [ESLOT_W-1:0] next_data,
@@ -54,17 +61,22 @@ module bvx_eps_port
   } next_state_e;
 
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned PREFETCH_INDEX_W = $clog2(PREFETCH_DEPTH);
 
   logic                                  pop_pending;
   logic           [PREFETCH_COUNT_W-1:0] prefetch_count;
-  logic                                  waiting_valid;
+  logic           [  PREFETCH_DEPTH-1:0] waiting_valid;
+  logic           [  PREFETCH_DEPTH-1:0] next_waiting_valid;
+  egress_packet_t                        next_waiting       [PREFETCH_DEPTH];
+  logic           [PREFETCH_INDEX_W-1:0] giveback_index;
+  logic                                  head_valid;
+  logic                                  start;
 
   // The tail and group of a prefetched packet are not needed to send it
   /* verilator lint_off UNUSEDSIGNAL */
-  egress_packet_t                        waiting;
-  logic                                  prefetch_room;
+  egress_packet_t                        waiting            [PREFETCH_DEPTH];
+  egress_packet_t                        head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  start;
 
   logic                                  active;
   logic           [         ESLOT_W-1:0] current_slot;
@@ -83,33 +95,70 @@ module bvx_eps_port
   logic                                  advance;
   logic                                  needs_next;
 
-  // Prefetched packets
+  // Prefetched packets, oldest first
   always_ff @(posedge clk) begin
     if (!rst_n) pop_pending <= 1'b0;
     else pop_pending <= pop_issued;
   end
 
+  always_comb begin
+    prefetch_count = '0;
+    for (int index = 0; index < PREFETCH_DEPTH; index++) begin
+      prefetch_count = prefetch_count + PREFETCH_COUNT_W'(waiting_valid[index]);
+    end
+  end
+
   assign prefetch_ready = (prefetch_count + PREFETCH_COUNT_W'(pop_pending)) < PREFETCH_COUNT_W'(PREFETCH_DEPTH);
+  assign head_valid     = waiting_valid[0];
+  assign head           = waiting[0];
 
-  bvx_fifo #(
-    .DEPTH(PREFETCH_DEPTH),
-    .WIDTH($bits(egress_packet_t))
-  ) u_prefetch (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(packet_valid),
-    .in_ready(prefetch_room),
-    .in_data(packet),
-    .out_valid(waiting_valid),
-    .out_ready(start),
-    .out_data(waiting),
-    .count(prefetch_count)
-  );
+  // Hand back the newest paused packet first, so that its queue keeps its order
+  always_comb begin
+    giveback_index   = '0;
+    giveback_request = 1'b0;
+    for (int index = 0; index < PREFETCH_DEPTH; index++) begin
+      if (waiting_valid[index] && pause[waiting[index].tclass]) begin
+        giveback_index   = PREFETCH_INDEX_W'(index);
+        giveback_request = !pop_pending;
+      end
+    end
+  end
 
-  // Start the next packet when idle or on the last beat
-  assign start            = waiting_valid && (!active || (issue && last));
-  assign start_read       = waiting_valid && (waiting.cells > (CELL_INDEX_W + 1)'(1));
-  assign start_slot       = waiting.head;
+  assign giveback_queue = {waiting[giveback_index].dst_lane, waiting[giveback_index].tclass};
+  assign giveback_slot  = waiting[giveback_index].head;
+
+  // Remove started and handed-back packets, then append the arriving one
+  always_comb begin
+    int unsigned kept;
+    next_waiting_valid = '0;
+    next_waiting       = waiting;
+    kept               = 0;
+    for (int index = 0; index < PREFETCH_DEPTH; index++) begin
+      if (waiting_valid[index] && !((start && index == 0) || (giveback_grant && giveback_index == PREFETCH_INDEX_W'(index)))) begin
+        next_waiting[kept]       = waiting[index];
+        next_waiting_valid[kept] = 1'b1;
+        kept++;
+      end
+    end
+    if (packet_valid && kept < PREFETCH_DEPTH) begin
+      next_waiting[kept]       = packet;
+      next_waiting_valid[kept] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) waiting_valid <= '0;
+    else waiting_valid <= next_waiting_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    waiting <= next_waiting;
+  end
+
+  // Start the next packet when idle or on the last beat, unless its class is paused
+  assign start            = head_valid && !pause[head.tclass] && (!active || (issue && last));
+  assign start_read       = head_valid && (head.cells > (CELL_INDEX_W + 1)'(1));
+  assign start_slot       = head.head;
 
   // Successor of the current slot
   assign next_known       = (next_state == NEXT_PENDING) || (next_state == NEXT_VALID);
@@ -156,17 +205,12 @@ module bvx_eps_port
       queue_id     <= '0;
     end else if (start) begin
       active <= 1'b1;
-      current_slot <= waiting.head;
+      current_slot <= head.head;
       bank <= '0;
-      remaining <= waiting.bytes;
-      cells_left <= waiting.cells - 1'b1;
-      user <= '{
-          reserved: '0,
-          multicast: waiting.multicast,
-          src_adapter: waiting.src_adapter,
-          tclass: waiting.tclass
-      };
-      queue_id <= {waiting.dst_lane, waiting.tclass};
+      remaining <= head.bytes;
+      cells_left <= head.cells - 1'b1;
+      user <= '{reserved: '0, multicast: head.multicast, src_adapter: head.src_adapter, tclass: head.tclass};
+      queue_id <= {head.dst_lane, head.tclass};
       if (!start_read) next_state <= NEXT_NONE;
       else if (start_grant) next_state <= NEXT_PENDING;
       else next_state <= NEXT_NEED;

@@ -226,6 +226,30 @@ module tb_eoq;
     if (phase_errors <= 20) $display("[%0d] ERROR %s", cycle, message);
   endtask
 
+  // Pause as registered by the port scheduler, and when each bit rose
+  logic            [PAUSE_W-1:0] pause_seen;
+  longint unsigned               pause_rise       [PAUSE_W];
+  longint unsigned               pause_rise_stalls[PAUSE_W];
+  longint unsigned               output_stalls;
+  int unsigned                   returns_seen;
+  int unsigned                   late_start_max;
+
+  // A packet may start at most 16 cycles after its pause bit rose, not counting output stalls: one to register
+  // pause, up to eight for the port's lane turn, two for the bank read and four through the output buffer
+  task automatic check_pause_start();
+    int unsigned bit_index;
+    longint unsigned delay;
+    htx_user_t user;
+    user = tuser;
+    bit_index = tdest * NUM_CLASSES + user.tclass;
+    total_checks++;
+    if (pause_seen[bit_index]) begin
+      delay = cycle - pause_rise[bit_index] - (output_stalls - pause_rise_stalls[bit_index]);
+      if (delay > late_start_max) late_start_max = delay;
+      if (delay > 16) fail($sformatf("port %0d class %0d started %0d cycles after pause", tdest, user.tclass, delay));
+    end
+  endtask
+
   // Class choice of one port, written from the selection rule
   function automatic int model_choice(int unsigned port, logic [7:0] eligible);
     logic [7:0] weighted;
@@ -591,11 +615,11 @@ module tb_eoq;
         port   = queue_read.pop_queue[EQUEUE_W-1:CLASS_W];
         tclass = queue_read.pop_queue[CLASS_W-1:0];
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          eligible[c] = (model_packets[port*NUM_CLASSES+c] != 0) && !pause_in[port*NUM_CLASSES+c];
+          eligible[c] = (model_packets[port*NUM_CLASSES+c] != 0) && !pause_seen[port*NUM_CLASSES+c];
         end
         choice = model_choice(port, eligible);
         total_checks++;
-        if (pause_in[port*NUM_CLASSES+tclass]) fail($sformatf("pop of paused port %0d class %0d", port, tclass));
+        if (pause_seen[port*NUM_CLASSES+tclass]) fail($sformatf("pop of paused port %0d class %0d", port, tclass));
         if (choice != int'(tclass)) begin
           fail($sformatf("port %0d popped class %0d, model chose %0d (eligible %b)", port, tclass, choice, eligible));
         end
@@ -616,8 +640,41 @@ module tb_eoq;
         end
       end
 
+      // Packets handed back to the head of a paused queue, newest first
+      if (queue_read.return_valid) begin
+        int unsigned port;
+        int unsigned queue;
+        int found;
+        port  = queue_read.return_queue[EQUEUE_W-1:CLASS_W];
+        queue = queue_read.return_queue;
+        found = -1;
+        total_checks++;
+        returns_seen++;
+        if (!pause_seen[queue]) fail($sformatf("queue %0d handed back while not paused", queue));
+        for (int index = port_order[port].size() - 1; index >= 0 && found < 0; index--) begin
+          if (pkt_lane[port_order[port][index]] * NUM_CLASSES + pkt_class[port_order[port][index]] == queue) begin
+            found = index;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("queue %0d handed back a packet while none was waiting", queue));
+        end else if (pkt_slot[port_order[port][found]*128] != queue_read.return_slot) begin
+          fail($sformatf(
+               "queue %0d handed back slot %0d, newest waiting is slot %0d",
+               queue,
+               queue_read.return_slot,
+               pkt_slot[port_order[port][found]*128]
+               ));
+        end else begin
+          expected_queue[queue].push_front(port_order[port][found]);
+          port_order[port].delete(found);
+          model_packets[queue]++;
+        end
+      end
+
       // Host transmit beats
       if (tvalid && tready) begin
+        if (out_id[tdest] < 0) check_pause_start();
         check_beat();
         if (window_open) begin
           beats_by_port[tdest]++;
@@ -718,6 +775,16 @@ module tb_eoq;
           end
         end
       end
+
+      // Track pause as the port scheduler sees it
+      if (tvalid && !tready) output_stalls++;
+      for (int bit_index = 0; bit_index < PAUSE_W; bit_index++) begin
+        if (pause_in[bit_index] && !pause_seen[bit_index]) begin
+          pause_rise[bit_index] = cycle;
+          pause_rise_stalls[bit_index] = output_stalls;
+        end
+      end
+      pause_seen = pause_in;
 
       // Random readiness and pause
       ecell_ready <= ($urandom_range(99) < ecell_ready_percent);
@@ -1105,6 +1172,10 @@ module tb_eoq;
     void'($urandom(seed));
     $display("tb_eoq: seed %0d", seed);
     cycle = 0;
+    pause_seen = '0;
+    output_stalls = 0;
+    returns_seen = 0;
+    late_start_max = 0;
     cover_pop_follows = 0;
     cover_pop_forward = 0;
     cover_walk_yield = 0;
@@ -1146,6 +1217,8 @@ module tb_eoq;
     report_cover("beat crossing a slot boundary", cover_crossing);
     report_cover("admission held by reorder", cover_reorder_stall);
     report_cover("port prefetch full", cover_prefetch_full);
+    report_cover("packets handed back for pause", returns_seen);
+    $display("  latest start after pause: %0d cycles", late_start_max);
     $display("%0d checks", total_checks);
     $display("%0d passed, %0d failed", phases_passed, phases_failed);
     $finish;
