@@ -10,20 +10,25 @@ interface bvx_link_health_if
   // Receive side events
   logic                    block_lock;
   logic                    reach_valid;
-  logic [PLANE_W-1:0]      reach_plane;
   logic [NUM_ADAPTERS-1:0] reach_adapters;
   logic                    hec_error;
   logic                    crc_error;
-  logic                    cell_good;
 
   // Link state from the monitor
-  logic                    up;
   logic                    flush;
 
   // Transmit side state
-  logic                    tx_empty;
   logic                    peer_xoff;
   logic                    local_xoff;
+
+  // Reported for drain-based removal, error-rate checks and plane checks, which this release
+  // does not make yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PLANE_W-1:0]      reach_plane;
+  logic                    cell_good;
+  logic                    up;
+  logic                    tx_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport link(
       output block_lock,
