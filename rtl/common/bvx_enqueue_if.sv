@@ -14,21 +14,7 @@ interface bvx_enqueue_if
   logic [ADAPTER_W-1:0]  dst_adapter;
   logic [LANE_W-1:0]     dst_lane;
 
-  modport source(
-      output valid,
-      output queue_id,
-      output bytes,
-      output cells,
-      output dst_adapter,
-      output dst_lane
-  );
-  modport sink(
-      input valid,
-      input queue_id,
-      input bytes,
-      input cells,
-      input dst_adapter,
-      input dst_lane
-  );
+  modport source(output valid, output queue_id, output bytes, output cells, output dst_adapter, output dst_lane);
+  modport sink(input valid, input queue_id, input bytes, input cells, input dst_adapter, input dst_lane);
 
 endinterface

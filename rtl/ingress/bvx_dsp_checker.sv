@@ -141,12 +141,14 @@ module bvx_dsp_checker
   assert property (@(posedge clk) disable iff (!rst_n) (msg_valid & msg_ready) == msg_valid);
 
   a_message_reaches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      msg_valid != '0 |-> (msg_valid & usable & ~reach_mask(adapters, message.peer)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid != '0 |-> (msg_valid & usable & ~reach_mask(
+    adapters, message.peer
+  )) == '0);
 
   a_message_drop_unreachable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      message_dropped |-> (usable & reach_mask(adapters, message.peer)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) message_dropped |-> (usable & reach_mask(
+    adapters, message.peer
+  )) == '0);
 
   function automatic logic [NUM_LINKS-1:0] reach_mask(logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] bitmap,
                                                       logic [ADAPTER_W-1:0] adapter);
@@ -157,28 +159,28 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind bvx_dsp bvx_dsp_checker u_dsp_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .token_valid(token.valid),
-    .token_queue(token.queue_id),
-    .service_valid(service.valid),
-    .service_ready(service.ready),
-    .service_queue(service.queue_id),
-    .service_budget(service.budget),
-    .service_max_packets(service.max_packets),
-    .done_valid(service_done.valid),
-    .done_queue(service_done.queue_id),
-    .usable(reach.usable),
-    .adapters(reach.adapters),
-    .multicast_usable(reach.multicast_usable),
-    .peer_xoff(reach.peer_xoff),
-    .cell_valid(cell_valid),
-    .cell_ready(cell_ready),
-    .header(header),
-    .msg_valid(msg_valid),
-    .msg_ready(msg_ready),
-    .message(message),
-    .message_dropped(message_dropped),
-    .request_push(u_ready.pending_valid),
-    .request_in_ready(u_ready.request_in_ready)
+  .clk(clk),
+  .rst_n(rst_n),
+  .token_valid(token.valid),
+  .token_queue(token.queue_id),
+  .service_valid(service.valid),
+  .service_ready(service.ready),
+  .service_queue(service.queue_id),
+  .service_budget(service.budget),
+  .service_max_packets(service.max_packets),
+  .done_valid(service_done.valid),
+  .done_queue(service_done.queue_id),
+  .usable(reach.usable),
+  .adapters(reach.adapters),
+  .multicast_usable(reach.multicast_usable),
+  .peer_xoff(reach.peer_xoff),
+  .cell_valid(cell_valid),
+  .cell_ready(cell_ready),
+  .header(header),
+  .msg_valid(msg_valid),
+  .msg_ready(msg_ready),
+  .message(message),
+  .message_dropped(message_dropped),
+  .request_push(u_ready.pending_valid),
+  .request_in_ready(u_ready.request_in_ready)
 );

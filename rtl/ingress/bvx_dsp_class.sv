@@ -86,10 +86,10 @@ module bvx_dsp_class
       for (int index = 0; index < N; index++) begin
         deficit_t base;
         deficit_t quantum;
-        logic [7:0] units;
-        units = weight[8*index+:8];
-        if (units == '0) units = 8'd1;
-        quantum = deficit_t'({1'b0, units});
+        logic [7:0] share;
+        share = weight[8*index+:8];
+        if (share == '0) share = 8'd1;
+        quantum = deficit_t'({1'b0, share});
         quantum = quantum <<< QUANTUM_SHIFT;
         base = deficit[index];
         if (choose && replenish && weighted_busy[index]) base = lone ? quantum : base + quantum;

@@ -71,8 +71,7 @@ module bvx_vca_checker
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> token_out[done_queue]);
 
   a_token_not_both :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      token_valid && done_valid |-> token_queue != done_queue);
+  assert property (@(posedge clk) disable iff (!rst_n) token_valid && done_valid |-> token_queue != done_queue);
 
   a_push_from_held_enqueue :
   assert property (@(posedge clk) disable iff (!rst_n) enqueue_push |-> token_held[enqueue_queue_s3]);
@@ -105,16 +104,19 @@ module bvx_vca_checker
   a_balance_enqueue :
   assert property (@(posedge clk) disable iff (!rst_n)
       enqueue_valid_s3 && !enqueue_queue_s3[IQUEUE_W-1]
-      |-> balance_bounded(enqueue_balance, cfg.max_packet, cfg.vca_balance_limit));
+      |-> balance_bounded(
+    enqueue_balance, cfg.max_packet, cfg.vca_balance_limit
+  ));
 
   a_balance_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid_s3 && !done_queue_s3[IQUEUE_W-1]
-      |-> balance_bounded(done_balance, cfg.max_packet, cfg.vca_balance_limit));
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid_s3 && !done_queue_s3[IQUEUE_W-1] |-> balance_bounded(
+    done_balance, cfg.max_packet, cfg.vca_balance_limit
+  ));
 
   a_balance_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid_s3 |-> balance_bounded(grant_balance, cfg.max_packet, cfg.vca_balance_limit));
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid_s3 |-> balance_bounded(
+    grant_balance, cfg.max_packet, cfg.vca_balance_limit
+  ));
 
   // Flow status handshake
   bvx_handshake_checker #(
@@ -130,34 +132,34 @@ module bvx_vca_checker
 endmodule
 
 bind bvx_vca bvx_vca_checker u_vca_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .cfg(cfg),
-    .running(running),
-    .enqueue_valid(enqueue.valid),
-    .done_valid(service_done.valid),
-    .done_queue(service_done.queue_id),
-    .token_valid(token.valid),
-    .token_queue(token.queue_id),
-    .token_budget(token.budget),
-    .token_valid_i2(token_valid_i2),
-    .token_queue_i2(token_queue_i2),
-    .token_balance_high(token_balance_i2[TOTAL_W-1:BALANCE_W]),
-    .status_fifo_push(status_valid_i2),
-    .status_fifo_ready(status_fifo_ready),
-    .status_valid(status_out.valid),
-    .status_ready(status_out.ready),
-    .status_message(status_out.message),
-    .token_held(token_held),
-    .enqueue_valid_s3(enqueue_valid_s3),
-    .enqueue_queue_s3(enqueue_queue_s3),
-    .enqueue_push(enqueue_push),
-    .enqueue_balance(enqueue_balance),
-    .done_valid_s3(done_valid_s3),
-    .done_queue_s3(done_queue_s3),
-    .done_balance(done_balance),
-    .grant_valid_s3(grant_valid_s3),
-    .grant_queue_s3(grant_queue_s3),
-    .grant_push(grant_push),
-    .grant_balance(grant_balance)
+  .clk(clk),
+  .rst_n(rst_n),
+  .cfg(cfg),
+  .running(running),
+  .enqueue_valid(enqueue.valid),
+  .done_valid(service_done.valid),
+  .done_queue(service_done.queue_id),
+  .token_valid(token.valid),
+  .token_queue(token.queue_id),
+  .token_budget(token.budget),
+  .token_valid_i2(token_valid_i2),
+  .token_queue_i2(token_queue_i2),
+  .token_balance_high(token_balance_i2[TOTAL_W-1:BALANCE_W]),
+  .status_fifo_push(status_valid_i2),
+  .status_fifo_ready(status_fifo_ready),
+  .status_valid(status_out.valid),
+  .status_ready(status_out.ready),
+  .status_message(status_out.message),
+  .token_held(token_held),
+  .enqueue_valid_s3(enqueue_valid_s3),
+  .enqueue_queue_s3(enqueue_queue_s3),
+  .enqueue_push(enqueue_push),
+  .enqueue_balance(enqueue_balance),
+  .done_valid_s3(done_valid_s3),
+  .done_queue_s3(done_queue_s3),
+  .done_balance(done_balance),
+  .grant_valid_s3(grant_valid_s3),
+  .grant_queue_s3(grant_queue_s3),
+  .grant_push(grant_push),
+  .grant_balance(grant_balance)
 );

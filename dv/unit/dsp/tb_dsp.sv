@@ -290,8 +290,9 @@ module tb_dsp;
 
     // Eligibility as driven in this cycle
     if (want.info.multicast) check(reach.multicast_usable[link], $sformatf("multicast cell on link %0d", link));
-    else check(reach.usable[link] && reach.adapters[link][want.info.dst_adapter],
-               $sformatf("cell for adapter %0d on link %0d that does not reach it", want.info.dst_adapter, link));
+    else
+      check(reach.usable[link] && reach.adapters[link][want.info.dst_adapter], $sformatf(
+            "cell for adapter %0d on link %0d that does not reach it", want.info.dst_adapter, link));
     check(link_cell_ready[link] && !reach.peer_xoff[link], $sformatf("cell on link %0d without room", link));
 
     // Header fields and payload
@@ -299,25 +300,28 @@ module tb_dsp;
     check(header.cell_type == (want.info.multicast ? CELL_MULTICAST : CELL_UNICAST), "cell type");
     check(header.src_adapter == ADAPTER_W'(OWN_ADAPTER), "source adapter");
     check(header.tclass == want.info.tclass, "class");
-    check(header.cell_index == want.info.cell_index && header.first == want.info.first
+    check(
+      header.cell_index == want.info.cell_index && header.first == want.info.first
           && header.last == want.info.last && header.length == want.info.length,
-          $sformatf("queue %0d cell index, flags or length", queue));
+      $sformatf("queue %0d cell index, flags or length", queue));
     if (want.info.multicast) begin
       check(header.mc_group == want.info.mc_group, "multicast group");
       check(int'(header.seq) == multicast_seq, "multicast sequence");
       if (want.info.first) open_packet_seq = multicast_seq;
       multicast_seq = (multicast_seq + 1) % 65536;
     end else begin
-      check(header.dst_adapter == want.info.dst_adapter && header.dst_port == want.info.dst_port
-            && header.dst_lane == want.info.dst_lane, $sformatf("queue %0d destination fields", queue));
-      check(int'(header.seq) == unicast_seq[adapter],
-            $sformatf("adapter %0d sequence %0d, expected %0d", adapter, header.seq, unicast_seq[adapter]));
+      check(
+        header.dst_adapter == want.info.dst_adapter && header.dst_port == want.info.dst_port
+            && header.dst_lane == want.info.dst_lane,
+        $sformatf("queue %0d destination fields", queue));
+      check(int'(header.seq) == unicast_seq[adapter], $sformatf(
+            "adapter %0d sequence %0d, expected %0d", adapter, header.seq, unicast_seq[adapter]));
       if (want.info.first) open_packet_seq = unicast_seq[adapter];
       unicast_seq[adapter] = (unicast_seq[adapter] + 1) % 65536;
     end
     check(int'(header.packet_seq) == open_packet_seq, $sformatf("queue %0d packet sequence", queue));
-    check(((link_data[link] ^ want.data) & payload_mask(want.info.length)) == '0,
-          $sformatf("queue %0d payload", queue));
+    check(((link_data[link] ^ want.data) & payload_mask(want.info.length)) == '0, $sformatf("queue %0d payload", queue
+          ));
   endtask
 
   task automatic check_message(int link);
@@ -326,13 +330,13 @@ module tb_dsp;
     id = link_message[link].message.total0;
     check(message_pending.exists(id), $sformatf("message %0d unexpected or repeated", id));
     if (!message_pending.exists(id)) return;
-    check(reach.usable[link] && reach.adapters[link][message_peer[id]],
-          $sformatf("message %0d on link %0d that does not reach adapter %0d", id, link, message_peer[id]));
+    check(reach.usable[link] && reach.adapters[link][message_peer[id]], $sformatf(
+          "message %0d on link %0d that does not reach adapter %0d", id, link, message_peer[id]));
     check(link_message[link].peer == ADAPTER_W'(message_peer[id]), "message peer");
     message_pending.delete(id);
   endtask
 
-  task automatic sample();
+  task automatic sample ();
     cycle++;
     if (rst_n) begin
       // Requests taken by the buffer manager model
@@ -348,7 +352,7 @@ module tb_dsp;
         cells_in++;
         if (entry.done_queue >= 0) begin
           dones.push_back('{queue: entry.done_queue, bytes: entry.done_bytes, cells: entry.done_cells,
-                            packets: entry.done_packets, due_cycle: cycle + 1});
+                          packets: entry.done_packets, due_cycle: cycle + 1});
         end
       end
       if (icell.valid && !icell.ready) stall_cycles++;
@@ -466,7 +470,7 @@ module tb_dsp;
 
   // Sample what the edge completed, then drive the next cycle
   always @(posedge clk) begin
-    sample();
+    sample ();
     if (rst_n && cfg.run) drive();
   end
 
@@ -522,8 +526,7 @@ module tb_dsp;
     run_cycles(50);
     check(waited < 50_000, $sformatf("%s: drain did not finish", name));
     if (messages_may_drop) begin
-      $display("[%0d] %s: %0d messages dropped while their peer was unreachable", cycle, name,
-               message_pending.size());
+      $display("[%0d] %s: %0d messages dropped while their peer was unreachable", cycle, name, message_pending.size());
       message_pending.delete();
     end
     check(expected.size() == 0, $sformatf("%s: %0d cells never left", name, expected.size()));
@@ -757,7 +760,7 @@ module tb_dsp;
     cfg.ing_burst = 8'd3;
     cfg.ing_class_strict = 8'b1000_0001;
     for (int link = 0; link < NUM_LINKS; link++) base_adapters[link] = {NUM_ADAPTERS / 32{32'($urandom())}};
-    for (int adapter = 0; adapter < NUM_ADAPTERS; adapter++) base_adapters[adapter % NUM_LINKS][adapter] = 1'b1;
+    for (int adapter = 0; adapter < NUM_ADAPTERS; adapter++) base_adapters[adapter%NUM_LINKS][adapter] = 1'b1;
     for (int index = 0; index < 40; index++) queues.push_back(queue_of($urandom_range(0, NUM_FPORTS - 1), index % 8));
     queues.push_back(NUM_VOQS + 2);
     queues.push_back(NUM_VOQS + 7);

@@ -185,8 +185,8 @@ module tb_vca;
     model[queue].token_out = 1'b0;
     if (unicast_queue(queue)) begin
       model[queue].sent_unreported = (bytes != 0) && (balance_of(queue) <= 0);
-      check(balance_of(queue) > -int'(cfg.max_packet), $sformatf("queue %0d balance %0d below bound", queue,
-                                                                 balance_of(queue)));
+      check(balance_of(queue) > -int'(cfg.max_packet), $sformatf(
+            "queue %0d balance %0d below bound", queue, balance_of(queue)));
     end
   endtask
 
@@ -281,8 +281,8 @@ module tb_vca;
         check(!model[queue].token_out, $sformatf("second token for queue %0d", queue));
         check(model[queue].queued != model[queue].sent, $sformatf("token for empty queue %0d", queue));
         if (unicast_queue(queue)) begin
-          check(int'(token.budget) > 0 && int'(token.budget) <= balance_of(queue),
-                $sformatf("queue %0d budget %0d against balance %0d", queue, token.budget, balance_of(queue)));
+          check(int'(token.budget) > 0 && int'(token.budget) <= balance_of(queue), $sformatf(
+                "queue %0d budget %0d against balance %0d", queue, token.budget, balance_of(queue)));
         end
         model[queue].token_out = 1'b1;
         tokens.push_back('{queue: queue, budget: int'(token.budget), ready_cycle: cycle + $urandom_range(0, 6)});
@@ -302,12 +302,17 @@ module tb_vca;
         check(!ahead(message.total0, model[queue].queued), $sformatf("queue %0d status queued ahead", queue));
         check(!ahead(message.total1, model[queue].cells), $sformatf("queue %0d status cells ahead", queue));
         check(!ahead(message.total2, model[queue].sent), $sformatf("queue %0d status sent ahead", queue));
-        check(!ahead(message.total3, model[queue].granted - model[queue].credit),
-              $sformatf("queue %0d status aged ahead", queue));
-        check(!report[queue].seen || !ahead(report[queue].queued, message.total0),
-              $sformatf("queue %0d status queued went back", queue));
-        report[queue] = '{seen: 1, queued: message.total0, cells: message.total1, sent: message.total2,
-                          aged: message.total3};
+        check(!ahead(message.total3, model[queue].granted - model[queue].credit), $sformatf(
+              "queue %0d status aged ahead", queue));
+        check(!report[queue].seen || !ahead(report[queue].queued, message.total0), $sformatf(
+              "queue %0d status queued went back", queue));
+        report[queue] = '{
+          seen: 1,
+          queued: message.total0,
+          cells: message.total1,
+          sent: message.total2,
+          aged: message.total3
+        };
         if (message.total2 == model[queue].sent) model[queue].sent_unreported = 1'b0;
       end
     end
@@ -322,11 +327,11 @@ module tb_vca;
   // ---------------------------------------------------------------------------
 
   function automatic int pick_queue();
-    return test_queues[$urandom_range(0, NUM_TEST_QUEUES - 1)];
+    return test_queues[$urandom_range(0, NUM_TEST_QUEUES-1)];
   endfunction
 
   function automatic int pick_unicast_queue();
-    return test_queues[$urandom_range(0, NUM_TEST_QUEUES - 2)];
+    return test_queues[$urandom_range(0, NUM_TEST_QUEUES-2)];
   endfunction
 
   task automatic random_grant();
@@ -446,29 +451,28 @@ module tb_vca;
         check(!backlog, $sformatf("%s: multicast queue %0d stranded", phase, queue));
         continue;
       end
-      check(!(backlog && balance_of(queue) > 0),
-            $sformatf("%s: queue %0d stranded with balance %0d", phase, queue, balance_of(queue)));
+      check(!(backlog && balance_of(queue) > 0), $sformatf(
+            "%s: queue %0d stranded with balance %0d", phase, queue, balance_of(queue)));
       check(!model[queue].sent_unreported, $sformatf("%s: queue %0d used credit without report", phase, queue));
       if (model[queue].granted != model[queue].credit) begin
-        check(report[queue].seen && report[queue].aged == model[queue].granted - model[queue].credit,
-              $sformatf("%s: queue %0d clamp not reported", phase, queue));
+        check(report[queue].seen && report[queue].aged == model[queue].granted - model[queue].credit, $sformatf(
+              "%s: queue %0d clamp not reported", phase, queue));
       end
       if (ahead(model[queue].queued, model[queue].credit)) begin
-        check(report[queue].seen && (ahead(report[queue].queued + report[queue].aged, model[queue].granted)
-                                     || int'(model[queue].queued - report[queue].queued) < STEP),
-              $sformatf("%s: queue %0d need hidden from the destination", phase, queue));
+        check(report[queue].seen && (ahead(report[queue].queued + report[queue].aged, model[queue].granted
+              ) || int'(model[queue].queued - report[queue].queued) < STEP), $sformatf(
+              "%s: queue %0d need hidden from the destination", phase, queue));
       end
     end
-    check(seen_grants == expect_grants, $sformatf("%s: grant events %0d, expected %0d", phase, seen_grants,
-                                                  expect_grants));
-    check(seen_stale == expect_stale, $sformatf("%s: stale events %0d, expected %0d", phase, seen_stale,
-                                                expect_stale));
-    check(seen_clamped == expect_clamped, $sformatf("%s: clamp events %0d, expected %0d", phase, seen_clamped,
-                                                    expect_clamped));
-    check(seen_status_events == status_messages, $sformatf("%s: status events %0d for %0d messages", phase,
-                                                           seen_status_events, status_messages));
-    $display("[%0d] %s: %0d tokens, %0d services, %0d flow status, %0d clamped, %0d stale, %0d failures", cycle,
-             phase, tokens_seen, services, status_messages, seen_clamped, seen_stale, failures);
+    check(seen_grants == expect_grants, $sformatf(
+          "%s: grant events %0d, expected %0d", phase, seen_grants, expect_grants));
+    check(seen_stale == expect_stale, $sformatf("%s: stale events %0d, expected %0d", phase, seen_stale, expect_stale));
+    check(seen_clamped == expect_clamped, $sformatf(
+          "%s: clamp events %0d, expected %0d", phase, seen_clamped, expect_clamped));
+    check(seen_status_events == status_messages, $sformatf(
+          "%s: status events %0d for %0d messages", phase, seen_status_events, status_messages));
+    $display("[%0d] %s: %0d tokens, %0d services, %0d flow status, %0d clamped, %0d stale, %0d failures", cycle, phase,
+             tokens_seen, services, status_messages, seen_clamped, seen_stale, failures);
   endtask
 
   // Grant every queue that the destination sees as needy
@@ -575,8 +579,8 @@ module tb_vca;
     @(posedge clk);
     idle_inputs();
     repeat (12) @(posedge clk);
-    check(tokens.size() == 1 && tokens[0].budget == balance_of(queue),
-          $sformatf("drain gap %0d: kept credit not offered to the next packet", gap));
+    check(tokens.size() == 1 && tokens[0].budget == balance_of(queue), $sformatf(
+          "drain gap %0d: kept credit not offered to the next packet", gap));
     serving = 1;
     settle();
     check_quiet($sformatf("grant %0d cycles after drain", gap));
