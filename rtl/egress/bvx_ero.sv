@@ -70,7 +70,12 @@ module bvx_ero
   logic                     drop_valid;
   logic [ESLOT_W-1:0]       drop_slot;
   logic                     drop_late;
-  logic                     drop_overrun;
+  logic                     overrun_event;
+  logic                     overrun_valid;
+  logic [CONTEXT_W-1:0]     overrun_context;
+  logic [SEQ_W-1:0]         overrun_target;
+  logic                     move_valid;
+  logic [SEQ_W-1:0]         move_count;
 
   // Engine
   logic                     release_valid;
@@ -234,7 +239,10 @@ module bvx_ero
       .drop_valid(drop_valid),
       .drop_slot(drop_slot),
       .drop_late(drop_late),
-      .drop_overrun(drop_overrun)
+      .overrun_event(overrun_event),
+      .overrun_valid(overrun_valid),
+      .overrun_context(overrun_context),
+      .overrun_target(overrun_target)
   );
 
   // Context table
@@ -256,6 +264,11 @@ module bvx_ero
       .clear_word(clear_word),
       .empty_done(empty_done),
       .probe_done(probe_done),
+      .overrun_valid(overrun_valid),
+      .overrun_context(overrun_context),
+      .overrun_target(overrun_target),
+      .move_valid(move_valid),
+      .move_count(move_count),
       .synced(synced),
       .eligible(eligible),
       .next_seq(next_seq),
@@ -440,6 +453,9 @@ module bvx_ero
       .add_valid(release_valid && release_skip != '0),
       .add_context(release_context),
       .add_count(release_skip),
+      .move_valid(move_valid),
+      .move_context(overrun_context),
+      .move_count(move_count),
       .skip_valid(status.skip_valid),
       .skip_context(skip_source)
   );
@@ -448,7 +464,7 @@ module bvx_ero
 
   // Count events
   always_comb begin
-    events.window_overrun = drop_overrun;
+    events.window_overrun = overrun_event;
     events.packet_dropped = reasm_dropped;
     events.cell_skipped   = status.skip_valid;
     events.cell_late      = drop_late;

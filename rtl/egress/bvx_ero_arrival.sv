@@ -49,7 +49,12 @@ module bvx_ero_arrival
   output logic                     drop_valid,
   output logic [ESLOT_W-1:0]       drop_slot,
   output logic                     drop_late,
-  output logic                     drop_overrun
+
+  // Window overrun held at the input
+  output logic                     overrun_event,
+  output logic                     overrun_valid,
+  output logic [CONTEXT_W-1:0]     overrun_context,
+  output logic [SEQ_W-1:0]         overrun_target
 );
 
   logic                     stage1_valid;
@@ -82,23 +87,54 @@ module bvx_ero_arrival
   logic                     duplicate;
   logic                     rebase;
   logic                     accept;
+  logic                     hold;
+  logic                     held;
+  logic                     flagged;
+  word_t                    held_word;
+  logic [CONTEXT_W-1:0]     early_context;
+  logic [SEQ_W-1:0]         early_base;
+  logic [SEQ_W-1:0]         early_offset;
+  logic                     early_synced;
+  logic                     early_overrun;
 
-  assign cells.ready = run && drop_space;
+  // Close the input a cycle ahead of a possible overrun, since ready comes from flops.
+  assign cells.ready = run && drop_space && !flagged && !held;
 
-  // Register admitted cells
+  // Register admitted cells, holding both stages behind an overrun
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage1_valid <= 1'b0;
       stage2_valid <= 1'b0;
+      held         <= 1'b0;
+      flagged      <= 1'b0;
     end else begin
-      stage1_valid <= cells.valid && cells.ready;
-      stage2_valid <= stage1_valid;
+      held    <= hold;
+      flagged <= early_overrun;
+      if (!hold) begin
+        stage1_valid <= cells.valid && cells.ready;
+        stage2_valid <= stage1_valid;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (cells.valid && cells.ready) stage1_cell <= cells.info;
-    if (stage1_valid) stage2_cell <= stage1_cell;
+    if (stage1_valid && !hold) stage2_cell <= stage1_cell;
+    if (!held) held_word <= arrived_word;
+  end
+
+  // Flag a cell that may overrun once it reaches the second stage
+  always_comb begin
+    early_context = stage1_cell.src_adapter;
+    early_base    = next_seq[early_context];
+    early_synced  = synced[early_context];
+    if (update.valid && update.rebase && update.context_id == early_context) begin
+      early_base   = update.rebase_seq;
+      early_synced = 1'b1;
+    end
+    early_offset  = stage1_cell.seq - early_base;
+    early_overrun = stage1_valid && !stage1_cell.multicast && early_synced && !early_offset[SEQ_W-1]
+                    && (early_offset[SEQ_W-2:WINDOW_W] != '0);
   end
 
   // Read both banks of the cell's bitmap word
@@ -129,16 +165,19 @@ module bvx_ero_arrival
   assign word_address = {context_id, seq[WINDOW_W-1:BIT_W]};
   assign bit_index    = seq[BIT_W-1:0];
 
+  // A held cell keeps the word it read, because no other arrival writes meanwhile.
   always_comb begin
     arrived_word = arrived_data;
     if (arrived_last_valid && arrived_last_address == word_address) arrived_word = arrived_last_data;
+    if (held) arrived_word = held_word;
     released_word = released_data;
     if (released_last_valid && released_last_address == word_address) released_word = released_last_data;
     if (released_write && released_write_address == word_address) released_word = released_write_data;
   end
 
-  // A head released in this cycle has not toggled its released bit yet.
-  assign occupied = (arrived_word[bit_index] ^ released_word[bit_index])
+  // A head released in this cycle has not toggled its released bit yet, and the entry of a held
+  // cell is free once the release point has reached its target.
+  assign occupied = (arrived_word[bit_index] ^ released_word[bit_index]) && !held
                     && !(release_valid && release_context == context_id
                          && release_seq[WINDOW_W-1:0] == seq[WINDOW_W-1:0]);
 
@@ -150,6 +189,7 @@ module bvx_ero_arrival
   assign overrun   = !late && (offset[SEQ_W-2:WINDOW_W] != '0);
   assign duplicate = !late && !overrun && occupied;
   assign accept    = stage2_valid && !stage2_cell.multicast && (rebase || (!late && !overrun && !duplicate));
+  assign hold      = stage2_valid && !stage2_cell.multicast && !rebase && overrun;
 
   // Write the arrived bank, window and descriptor
   assign arrived_write         = accept;
@@ -185,9 +225,21 @@ module bvx_ero_arrival
     update.word       = seq[WINDOW_W-1:BIT_W];
   end
 
-  assign drop_valid   = stage2_valid && !accept;
-  assign drop_slot    = stage2_cell.slot;
-  assign drop_late    = drop_valid && !overrun;
-  assign drop_overrun = drop_valid && overrun && !stage2_cell.multicast && !rebase;
+  assign drop_valid = stage2_valid && !accept && !hold;
+  assign drop_slot  = stage2_cell.slot;
+  assign drop_late  = drop_valid;
+
+  // Hold an overrun until the release point reaches the target
+  assign overrun_event = hold && !held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) overrun_valid <= 1'b0;
+    else overrun_valid <= hold;
+  end
+
+  always_ff @(posedge clk) begin
+    overrun_context <= context_id;
+    overrun_target  <= seq - SEQ_W'(REORDER_WINDOW - 1);
+  end
 
 endmodule

@@ -29,6 +29,7 @@ module bvx_ero_checker
   input logic [NUM_CONTEXTS-1:0]  eligible,
   input logic [SEQ_W-1:0]         next_seq[NUM_CONTEXTS],
   input logic                     queue_overflow,
+  input logic                     arrival_hold,
   input logic                     search_read_valid,
   input word_t                    search_word
 );
@@ -125,6 +126,10 @@ module bvx_ero_checker
   a_one_release_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> release_valid);
 
+  // The input is closed before an overrun holds the arrival stages
+  a_closed_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n) arrival_hold |-> !(cell_valid && cell_ready));
+
   // Queues sized by their room checks never overflow
   a_no_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
@@ -169,6 +174,7 @@ bind bvx_ero bvx_ero_checker u_ero_checker (
                     || (reasm_packet_valid && !packet_in_ready)
                     || (u_output.probe_valid && !u_output.probe_in_ready)
                     || (handoff_valid && !handoff_space) || (release_valid && !token_space)),
+    .arrival_hold(u_arrival.hold),
     .search_read_valid(u_search.stage_valid && u_search.stage_read),
     .search_word(u_search.result_word)
 );

@@ -21,6 +21,11 @@ module bvx_ero_context
   input  logic [WORD_INDEX_W-1:0] clear_word,
   input  completion_t             empty_done,
   input  completion_t             probe_done,
+  input  logic                    overrun_valid,
+  input  logic [CONTEXT_W-1:0]    overrun_context,
+  input  logic [SEQ_W-1:0]        overrun_target,
+  output logic                    move_valid,
+  output logic [SEQ_W-1:0]        move_count,
   output logic [NUM_CONTEXTS-1:0] synced,
   output logic [NUM_CONTEXTS-1:0] eligible,
   output logic [SEQ_W-1:0]        next_seq   [NUM_CONTEXTS],
@@ -36,6 +41,9 @@ module bvx_ero_context
   head_t          arrival_base;
   head_t          arrival_head;
   head_t          fresh_head;
+  logic [SEQ_W-1:0] target_distance;
+  logic           target_ahead;
+  logic           below_target;
 
   // Merge a search result with the cells that arrived meanwhile
   function automatic head_t merge_head(head_t tentative, logic found, logic [WINDOW_W-1:0] offset,
@@ -84,6 +92,16 @@ module bvx_ero_context
     end
   end
 
+  // Release below an overrun target, then move the release point up to it
+  always_comb begin
+    target_distance = overrun_target - next_seq[overrun_context];
+    target_ahead    = overrun_valid && target_distance != '0 && !target_distance[SEQ_W-1];
+    below_target    = head[overrun_context].valid && SEQ_W'(head[overrun_context].offset) < target_distance;
+    move_valid      = target_ahead && !below_target && state[overrun_context] == CONTEXT_IDLE
+                      && !(start_valid && start_context == overrun_context);
+    move_count      = target_distance;
+  end
+
   // Update each context
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_context
     logic arrival_hit;
@@ -91,12 +109,16 @@ module bvx_ero_context
     logic empty_hit;
     logic probe_hit;
     logic handoff_hit;
+    logic move_hit;
+    logic target_hit;
 
     assign arrival_hit = arrival.valid && arrival.context_id == CONTEXT_W'(c);
     assign release_hit = release_valid && release_context == CONTEXT_W'(c);
     assign empty_hit   = empty_done.valid && empty_done.context_id == CONTEXT_W'(c);
     assign probe_hit   = probe_done.valid && probe_done.context_id == CONTEXT_W'(c);
     assign handoff_hit = handoff_valid && handoff_context == CONTEXT_W'(c);
+    assign move_hit    = move_valid && overrun_context == CONTEXT_W'(c);
+    assign target_hit  = target_ahead && below_target && overrun_context == CONTEXT_W'(c);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -110,6 +132,7 @@ module bvx_ero_context
         if (release_hit) begin
           next_seq[c] <= release_seq + 1'b1;
         end
+        if (move_hit) next_seq[c] <= overrun_target;
         if (arrival_hit && arrival.rebase) begin
           next_seq[c] <= arrival.rebase_seq;
           synced[c]   <= 1'b1;
@@ -125,7 +148,10 @@ module bvx_ero_context
         else if (probe_hit) head[c] <= probe_head;
         else if (empty_hit) head[c] <= empty_head;
         else if (handoff_hit) head[c].valid <= 1'b0;
-        else head[c] <= head_now[c];
+        else if (move_hit) begin
+          head[c]        <= head_now[c];
+          head[c].offset <= head_now[c].offset - target_distance[WINDOW_W-1:0];
+        end else head[c] <= head_now[c];
 
         // Clear emptied words before setting new arrivals
         if (clear_valid && clear_context == CONTEXT_W'(c)) summary[c][clear_word] <= 1'b0;
@@ -135,7 +161,7 @@ module bvx_ero_context
 
     assign head_offset[c] = head[c].offset;
     assign eligible[c] = (state[c] == CONTEXT_IDLE) && head[c].valid
-                         && (head[c].offset == '0 || head[c].expired);
+                         && (head[c].offset == '0 || head[c].expired || target_hit);
   end
 
 endmodule

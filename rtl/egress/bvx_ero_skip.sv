@@ -9,6 +9,9 @@ module bvx_ero_skip
   input  logic                 add_valid,
   input  logic [CONTEXT_W-1:0] add_context,
   input  logic [WINDOW_W-1:0]  add_count,
+  input  logic                 move_valid,
+  input  logic [CONTEXT_W-1:0] move_context,
+  input  logic [SEQ_W-1:0]     move_count,
   output logic                 skip_valid,
   output logic [CONTEXT_W-1:0] skip_context
 );
@@ -68,15 +71,20 @@ module bvx_ero_skip
   // Count pending numbers per source
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_count
     logic add;
+    logic move;
     logic take;
 
     assign add  = add_valid && add_context == CONTEXT_W'(c);
+    assign move = move_valid && move_context == CONTEXT_W'(c);
     assign take = skip_valid && skip_context == CONTEXT_W'(c);
     assign nonzero[c] = pending[c] != '0;
 
     always_ff @(posedge clk) begin
       if (!rst_n) pending[c] <= '0;
-      else pending[c] <= pending[c] + (add ? PENDING_W'(add_count) : '0) - PENDING_W'(take);
+      else begin
+        pending[c] <= pending[c] + (add ? PENDING_W'(add_count) : '0) + (move ? PENDING_W'(move_count) : '0)
+                      - PENDING_W'(take);
+      end
     end
   end
 

@@ -148,6 +148,37 @@ task automatic run_cases();
   expect_equal("releases", releases_seen - earlier, 1);
   finish("timer_hold");
 
+  // An overrun releases the cells below its target at once and moves the window
+  $display("CASE window_overrun");
+  restart(200);
+  traffic = quiet_traffic(11, 0, 200);
+  prime(traffic, 200);
+  earlier = skip_seen[11];
+  releases_seen = 0;
+  schedule(0, 11, 210, 210, 0, 1);
+  schedule(10, 11, 1300, 1300, 0, 1);
+  traffic_on = 1;
+  phase_cycle = 0;
+  repeat (80) @(posedge clk);
+  expect_equal("releases before the timeout", releases_seen, 1);
+  run_traffic(200, 100, 0);
+  expect_equal("overruns", overrun_seen, 1);
+  expect_equal("late cells", late_seen, 0);
+  expect_equal("skips", skip_seen[11] - earlier, 1099);
+  expect_equal("releases", releases_seen, 2);
+  finish("window_overrun");
+
+  // A rebased context takes a stream behind its first cell by overruns
+  $display("CASE rebase_stream");
+  restart(300);
+  traffic = quiet_traffic(12, 3000, 5000);
+  start_seq[12] = 5000;
+  build_traffic(traffic, 300);
+  run_traffic(300, 100, 0);
+  expect_equal("late cells", late_seen, 0);
+  expect_equal("packet drops", dropped_seen, 0);
+  finish("rebase_stream");
+
   // Sequence wrap at the largest skew the window takes
   $display("CASE wrap_max_skew");
   restart(1000);

@@ -51,6 +51,13 @@ package ero_reference_pkg;
     model_cell_t waiting_cell[SOURCES][WINDOW];
     int          waiting_count[SOURCES];
 
+    // Window overrun holding the arrival stage
+    bit          overrun_pending;
+    int          overrun_source;
+    int          overrun_target;
+    model_cell_t held_cell;
+    int          held_slot;
+
     // Reassembly contexts, by source, lane and class
     model_flow_t flows[int];
 
@@ -78,6 +85,7 @@ package ero_reference_pkg;
         skips[source] = 0;
         for (int entry = 0; entry < WINDOW; entry++) waiting[source][entry] = 0;
       end
+      overrun_pending = 0;
       flows.delete();
       expected_free.delete();
       expected_packets.delete();
@@ -118,8 +126,13 @@ package ero_reference_pkg;
         return "late";
       end
       if (d >= WINDOW) begin
-        expected_free[slot] = 1;
         overrun_drops++;
+        overrun_pending = 1;
+        overrun_source = source;
+        overrun_target = (arriving.seq - (WINDOW - 1)) & 16'hffff;
+        held_cell = arriving;
+        held_slot = slot;
+        move_to_target();
         return "overrun";
       end
       if (waiting[source][entry]) begin
@@ -136,6 +149,42 @@ package ero_reference_pkg;
       return "store";
     endfunction
 
+    // Move the release point to the overrun target once nothing waits below it
+    function void move_to_target();
+      int source = overrun_source;
+      int reach = distance(overrun_target, release_point[source]);
+      int seq = lowest(source);
+      if (!overrun_pending || reach == 0 || reach >= 32768) return;
+      if (seq >= 0 && distance(seq, release_point[source]) < reach) return;
+      skips[source] += reach;
+      release_point[source] = overrun_target;
+    endfunction
+
+    // True while a cell lies below the overrun target of its context
+    function bit below_target(int source, int seq);
+      int reach;
+      if (!overrun_pending || overrun_source != source) return 0;
+      reach = distance(overrun_target, release_point[source]);
+      return reach < 32768 && distance(seq, release_point[source]) < reach;
+    endfunction
+
+    // Store the held cell when the design lets it in
+    function void store_held(longint now);
+      string outcome;
+      if (!overrun_pending) begin
+        fail("design stored a held cell that the model does not hold");
+        return;
+      end
+      overrun_pending = 0;
+      if (distance(held_cell.seq, release_point[held_cell.source]) >= WINDOW) begin
+        fail($sformatf("source %0d stored %0d before the release point %0d reached its target",
+                       held_cell.source, held_cell.seq, release_point[held_cell.source]));
+      end
+      outcome = arrive(held_cell, held_slot, now);
+      if (outcome != "store") fail($sformatf("held cell %0d of source %0d was %s", held_cell.seq,
+                                             held_cell.source, outcome));
+    endfunction
+
     // Lowest waiting cell of a context, or -1
     function int lowest(int source);
       if (waiting_count[source] == 0) return -1;
@@ -150,7 +199,8 @@ package ero_reference_pkg;
     function bit releasable(int source, longint now);
       int seq = lowest(source);
       if (seq < 0) return 0;
-      return seq == release_point[source] || now - waiting_stamp[source][seq % WINDOW] >= timeout;
+      return seq == release_point[source] || now - waiting_stamp[source][seq % WINDOW] >= timeout
+             || below_target(source, seq);
     endfunction
 
     // Check one release decided by the design and pass the cell to reassembly
@@ -166,7 +216,8 @@ package ero_reference_pkg;
                        expected, release_point[source]));
         return;
       end
-      if (seq != release_point[source] && now - waiting_stamp[source][entry] < timeout) begin
+      if (seq != release_point[source] && now - waiting_stamp[source][entry] < timeout
+          && !below_target(source, seq)) begin
         fail($sformatf("source %0d released %0d over a gap after %0d cycles, timeout %0d", source, seq,
                        now - waiting_stamp[source][entry], timeout));
       end
@@ -176,6 +227,7 @@ package ero_reference_pkg;
       waiting_count[source]--;
       releases++;
       reassemble(waiting_cell[source][entry], waiting_slot[source][entry]);
+      move_to_target();
     endfunction
 
     // Apply the reassembly rules to a released cell

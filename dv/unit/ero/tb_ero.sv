@@ -104,6 +104,7 @@ module tb_ero;
   int           arrivals;
   int           stalls;
   longint       first_release;
+  longint       resume_cycle;
   longint       last_release;
 
   // Report a testbench error
@@ -175,8 +176,15 @@ module tb_ero;
         eligible_since[dut.release_context] = -1;
       end
 
+      // A held overrun enters when the design stores it, and later arrivals follow a cycle after
+      if (dut.u_arrival.held && dut.u_arrival.accept) begin
+        model.store_held(now);
+        resume_cycle = cycle + 1;
+      end
+
       // Arrivals reach the context two cycles after the handshake
-      while (pending.size() != 0 && pending[0].process_cycle == cycle) begin
+      while (pending.size() != 0 && pending[0].process_cycle <= cycle && !model.overrun_pending
+             && cycle >= resume_cycle) begin
         void'(model.arrive(pending[0].entry_cell, pending[0].slot, now));
         void'(pending.pop_front());
       end
@@ -307,6 +315,7 @@ module tb_ero;
     arrivals = 0;
     stalls = 0;
     now = 0;
+    resume_cycle = 0;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (INIT_CYCLES) @(posedge clk);
@@ -384,6 +393,7 @@ module tb_ero;
     phase_cycle = 0;
     traffic_on = 1;
     while ((deliveries.size() != 0 || cells_if.valid || pending.size() != 0 || model.waiting_total() != 0
+            || model.overrun_pending
             || model.expected_packets.size() != 0 || model.expected_free.size() != 0 || hold_left != 0
             || skips_outstanding())
            && cycle - start < WATCHDOG_CYCLES) begin
