@@ -451,6 +451,8 @@ module tb_eoq;
   int unsigned cover_crossing;
   int unsigned cover_reorder_stall;
   int unsigned cover_prefetch_full;
+  int unsigned cover_giveback_empty;
+  int unsigned cover_giveback_linked;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -464,6 +466,8 @@ module tb_eoq;
         cover_crossing++;
       end
       if (cells.valid && !cells.ready) cover_reorder_stall++;
+      if (queue_read.return_valid && !u_eoq.u_queues.giveback_link) cover_giveback_empty++;
+      if (queue_read.return_valid && u_eoq.u_queues.giveback_link) cover_giveback_linked++;
       if (u_eps.is_port != '0 && (u_eps.is_port & u_eps.prefetch_ready) != u_eps.is_port) cover_prefetch_full++;
     end
   end
@@ -1184,6 +1188,8 @@ module tb_eoq;
     cover_crossing = 0;
     cover_reorder_stall = 0;
     cover_prefetch_full = 0;
+    cover_giveback_empty = 0;
+    cover_giveback_linked = 0;
     phases_passed = 0;
     phases_failed = 0;
     phase_errors = 0;
@@ -1217,7 +1223,8 @@ module tb_eoq;
     report_cover("beat crossing a slot boundary", cover_crossing);
     report_cover("admission held by reorder", cover_reorder_stall);
     report_cover("port prefetch full", cover_prefetch_full);
-    report_cover("packets handed back for pause", returns_seen);
+    report_cover("packet handed back to an empty queue", cover_giveback_empty);
+    report_cover("packet handed back in front of waiting packets", cover_giveback_linked);
     $display("  latest start after pause: %0d cycles", late_start_max);
     $display("%0d checks", total_checks);
     $display("%0d passed, %0d failed", phases_passed, phases_failed);
