@@ -128,6 +128,7 @@ static int pick_link(adapter_t *a, int dst, int data) {
 }
 
 static void launch(adapter_t *a, cell_t *c, int l) {
+  c->born = env.now;
   a->link_busy[l] = env.now + 2 + (uint64_t)c->beats;
   plane_accept(l / 2, a->id, l % 2, c);
   c->ready = env.now + 2 + (uint64_t)c->beats;
@@ -206,6 +207,9 @@ static void dispatch(adapter_t *a) {
   c->beats = (length + 15) / 16;
   for (int i = 0; i < length; i++) c->payload[i] = packet_byte(p->id, offset + i);
   launch(a, c, l);
+  if ((int64_t)(p->id & 0xffffffffffffULL) == env.trace_packet)
+    tb_note("trace: packet %lld cell %d seq %u length %u from adapter %d on link %d", (long long)env.trace_packet,
+            a->current_cell, seq, c->h.length, a->id, l);
   a->cells_sent++;
   a->current_cell++;
   if (c->h.last) {

@@ -58,6 +58,8 @@ typedef struct {
   uint32_t data;
   uint32_t mask;
   uint32_t *dest;
+  uint64_t *snapshot;
+  const uint64_t *source;
   int expect_error;
   uint64_t at_cycle;
   char what[48];
@@ -89,6 +91,14 @@ void apb_read(uint32_t addr, uint32_t expect, uint32_t mask, const char *what) {
 }
 
 void apb_read_to(uint32_t addr, uint32_t *dest) { apb_push(APB_READ_TO, addr)->dest = dest; }
+
+/* Read a counter and note a model count as the read completes */
+static void apb_read_with(uint32_t addr, uint32_t *dest, uint64_t *snapshot, const uint64_t *source) {
+  apb_op_t *op = apb_push(APB_READ_TO, addr);
+  op->dest = dest;
+  op->snapshot = snapshot;
+  op->source = source;
+}
 
 void apb_probe(uint32_t addr, int expect_error, uint64_t at_cycle) {
   apb_op_t *op = apb_push(APB_PROBE, addr);
@@ -138,6 +148,7 @@ void bvx_apb_complete(const svBitVecVal *rdata, svBit slverr) {
     tb_error("register %s at %04x reads %08x, expected %08x (mask %08x)", op->what, op->addr, value, op->data,
              op->mask);
   if (op->kind == APB_READ_TO) *op->dest = value;
+  if (op->snapshot) *op->snapshot = *op->source;
 }
 
 /* Build the fabric and device configuration of a test */
@@ -231,12 +242,18 @@ static uint64_t base_accepted;
 static uint64_t base_delivered_htx;
 static uint32_t counters[NUM_COUNTERS];
 static uint32_t link_counters[NUM_LINKS][NUM_LINK_COUNTERS];
+static uint64_t cells_out_at_read[NUM_LINKS];
 
 static void read_counters(void) {
   for (int i = 0; i < NUM_COUNTERS; i++) apb_read_to(REG_COUNTERS + 4u * (unsigned)i, &counters[i]);
   for (int l = 0; l < NUM_LINKS; l++)
-    for (int i = 0; i < NUM_LINK_COUNTERS; i++)
-      apb_read_to(REG_LINK_COUNTERS + 0x20u * (unsigned)l + 4u * (unsigned)i, &link_counters[l][i]);
+    for (int i = 0; i < NUM_LINK_COUNTERS; i++) {
+      uint32_t addr = REG_LINK_COUNTERS + 0x20u * (unsigned)l + 4u * (unsigned)i;
+      if (i == LCNT_CELLS_OUT)
+        apb_read_with(addr, &link_counters[l][i], &cells_out_at_read[l], &env.link[l].cells_out);
+      else
+        apb_read_to(addr, &link_counters[l][i]);
+    }
 }
 
 uint32_t env_counter(int index) { return counters[index]; }
@@ -261,6 +278,14 @@ static void check_counters(void) {
   if (counters[CNT_EPS_PACKETS] != (uint32_t)htx)
     tb_error("EPS_PACKETS is %u, the monitor saw %llu packets", counters[CNT_EPS_PACKETS], (unsigned long long)htx);
   for (int l = 0; l < NUM_LINKS; l++) {
+    int64_t difference = (int64_t)link_counters[l][LCNT_CELLS_OUT] - (int64_t)(uint32_t)cells_out_at_read[l];
+    if (!env.test->link_faults && (difference < -1 || difference > 1))
+      tb_error("link %d: LNK_CELLS_OUT is %u, the plane took %llu cells", l, link_counters[l][LCNT_CELLS_OUT],
+               (unsigned long long)cells_out_at_read[l]);
+    if (!env.test->link_faults && (link_counters[l][LCNT_DOWN] || link_counters[l][LCNT_FLUSHED]))
+      tb_error("link %d: LNK_DOWN %u and LNK_FLUSHED %u without a link fault", l, link_counters[l][LCNT_DOWN],
+               link_counters[l][LCNT_FLUSHED]);
+    if (env.test->corrupt > 0 || env.test->link_faults) continue;
     if (link_counters[l][LCNT_HEC_ERRORS] || link_counters[l][LCNT_CRC_ERRORS] || link_counters[l][LCNT_MISROUTED])
       tb_error("link %d counts %u HEC errors, %u CRC errors and %u misrouted cells, the planes sent none", l,
                link_counters[l][LCNT_HEC_ERRORS], link_counters[l][LCNT_CRC_ERRORS], link_counters[l][LCNT_MISROUTED]);
@@ -283,6 +308,7 @@ static void device_reset_effects(void) {
   dut_links_reset();
   for (int a = 0; a < env.cfg.adapters; a++)
     if (env.peer[a] && a != env.cfg.dut_id) adapter_forget(env.peer[a], env.cfg.dut_id);
+  memset(env.first_seq_valid, 0, sizeof env.first_seq_valid);
   if (env.model_device) env.peer[env.cfg.dut_id] = adapter_new(env.cfg.dut_id);
   for (int v = 0; v < NUM_VERDICTS; v++) base_verdicts[v] = sb_dropped(v);
   base_accepted = env.hrx_packets_accepted;
@@ -300,14 +326,18 @@ static void finish_test(int failed) {
   if (env.errors) failed = 1;
   env.phase = PH_DONE;
   env.flags |= 1u | (failed ? 0u : 2u);
-  uint64_t sent = 0, data = 0, received = 0;
+  uint64_t sent = 0, data = 0, received = 0, data_in = 0, latency = 0;
   for (int l = 0; l < NUM_LINKS; l++) {
     sent += env.link[l].cells_out;
     data += env.link[l].data_out;
     received += env.link[l].cells_in;
+    data_in += env.link[l].data_in;
+    if (env.link[l].latency_max > latency) latency = env.link[l].latency_max;
   }
-  tb_note("links: the device sent %llu cells (%llu data) and received %llu cells besides idle ones",
-          (unsigned long long)sent, (unsigned long long)data, (unsigned long long)received);
+  tb_note("links: the device sent %llu cells (%llu data) and received %llu cells besides idle ones (%llu data, "
+          "largest fabric delay %llu cycles)",
+          (unsigned long long)sent, (unsigned long long)data, (unsigned long long)received,
+          (unsigned long long)data_in, (unsigned long long)latency);
   printf("%s %s: %d errors, %llu packets offered at host receive, %llu delivered from the device, %llu delivered "
          "to its host\n",
          failed ? "FAIL" : "PASS", t->name, env.errors, (unsigned long long)env.hrx_packets_accepted,
@@ -400,6 +430,16 @@ static void phase_step(void) {
     case PH_COUNTERS:
       if (apb_idle()) {
         int failed = t->finish ? t->finish(t) : 0;
+        if (!env.model_device)
+          tb_note("device counters: HRX_PACKETS %u, IBM_ENQUEUED %u, DSP_PACKETS %u, ECS_GRANTS %u, VCA_GRANTS %u, "
+                  "EOQ_CELLS %u, EOQ_PACKETS %u, ERO_SKIPPED %u, ERO_LATE %u, ERO_PACKET_DROPS %u, EPS_PACKETS %u",
+                  counters[CNT_HRX_PACKETS], counters[CNT_IBM_ENQUEUED], counters[CNT_DSP_PACKETS],
+                  counters[CNT_ECS_GRANTS], counters[CNT_VCA_GRANTS], counters[CNT_EOQ_CELLS],
+                  counters[CNT_EOQ_PACKETS], counters[CNT_ERO_SKIPPED], counters[CNT_ERO_LATE],
+                  counters[CNT_ERO_PACKET_DROPS], counters[CNT_EPS_PACKETS]);
+        if (!env.model_device)
+          tb_note("model: %llu sequence numbers skipped by rebasing, %llu data cells lost toward the device",
+                  (unsigned long long)rebase_skips(), (unsigned long long)env.lost_to_dut);
         sb_final_check();
         if (!env.model_device) check_counters();
         finish_test(failed);
@@ -487,8 +527,9 @@ static int check_cell_example(const char *dir) {
 }
 
 /* Start a test */
-int bvx_tb_init(const char *name, int seed, int model_device, const char *cases) {
+int bvx_tb_init(const char *name, int seed, int model_device, const char *cases, int trace) {
   memset(&env, 0, sizeof env);
+  env.trace_packet = trace;
   env.model_device = model_device;
   env.test = test_find(name);
   if (!env.test) {
@@ -636,11 +677,11 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
 
   unsigned ready = 0, valid = 0, lock = 0;
   for (int l = 0; l < NUM_LINKS; l++) {
-    dut_link_t *k = &env.link[l];
+    dut_link_t *link = &env.link[l];
     beat_t beat = {0, 0};
-    k->ready = rng_chance(&env.rng, k->ready_prob);
-    ready |= (unsigned)k->ready << l;
-    lock |= (unsigned)k->lock << l;
+    link->ready = rng_chance(&env.rng, link->ready_prob);
+    ready |= (unsigned)link->ready << l;
+    lock |= (unsigned)link->lock << l;
     if (env.phase == PH_INIT && env.run_cycle < INIT_CYCLES - 1) {
       beat.lo = rng_next(&env.rng);
       beat.hi = rng_next(&env.rng);

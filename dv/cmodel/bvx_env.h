@@ -160,6 +160,8 @@ typedef struct {
   uint64_t crc_injected;
   uint64_t cells_out;
   uint64_t data_out;
+  uint64_t data_in;
+  uint64_t latency_max;
   uint64_t idle_in;
 } dut_link_t;
 
@@ -210,6 +212,7 @@ struct test {
   double corrupt;
   int measure;
   int incast;
+  int link_faults;
   int seq_start;
   int reset_at;
   void (*setup)(test_t *t);
@@ -224,6 +227,7 @@ typedef struct {
   config_t cfg;
   test_t *test;
   int model_device;
+  int64_t trace_packet;
   rng_t rng;
   uint64_t now;
   int64_t run_cycle;
@@ -257,6 +261,9 @@ typedef struct {
   uint64_t source_bytes[MAX_ADAPTERS];
   uint64_t window_source_bytes[MAX_ADAPTERS];
   uint64_t lost_to_dut;
+  int first_seq_valid[MAX_ADAPTERS];
+  unsigned first_seq[MAX_ADAPTERS];
+  unsigned lowest_seq[MAX_ADAPTERS];
   unsigned quiet_lanes;
   uint64_t lane_delivered[NUM_LANES];
   uint64_t lane_received[NUM_LANES];
@@ -307,6 +314,7 @@ int plane_link_up(int plane, int adapter, int side);
 
 /* Device links */
 void dut_links_reset(void);
+uint64_t rebase_skips(void);
 void dut_link_tx_beat(int l, beat_t beat);
 void dut_link_tx_offer(int l);
 int dut_link_rx_beat(int l, beat_t *beat);

@@ -18,8 +18,8 @@ enum { DUT_XOFF_REACTION = 8 };
 
 /* Note when the device first offers a header it has not yet moved */
 void dut_link_tx_offer(int l) {
-  dut_link_t *k = &env.link[l];
-  if (k->tx_count == 0 && !k->header_since) k->header_since = env.now;
+  dut_link_t *link = &env.link[l];
+  if (link->tx_count == 0 && !link->header_since) link->header_since = env.now;
 }
 
 static int is_dut(int adapter) { return !env.model_device && adapter == env.cfg.dut_id; }
@@ -37,19 +37,19 @@ int plane_input_xoff(int plane, int adapter, int side) { return env.plane[plane]
 
 void planes_init(void) {
   for (int p = 0; p < NUM_PLANES; p++) {
-    plane_t *pl = &env.plane[p];
+    plane_t *plane = &env.plane[p];
     for (int a = 0; a < MAX_ADAPTERS; a++)
       for (int s = 0; s < 2; s++) {
-        queue_clear(&pl->in[a][s]);
-        queue_clear(&pl->out_data[a][s]);
-        queue_clear(&pl->out_ctrl[a][s]);
-        pl->out_busy[a][s] = 0;
-        pl->in_xoff[a][s] = 0;
+        queue_clear(&plane->in[a][s]);
+        queue_clear(&plane->out_data[a][s]);
+        queue_clear(&plane->out_ctrl[a][s]);
+        plane->out_busy[a][s] = 0;
+        plane->in_xoff[a][s] = 0;
       }
-    pl->latency = 40 + (env.test->skew * p) / (NUM_PLANES - 1);
-    pl->loss = env.test->loss;
-    pl->control_loss = env.test->control_loss;
-    pl->next_reach = 0;
+    plane->latency = 40 + (env.test->skew * p) / (NUM_PLANES - 1);
+    plane->loss = env.test->loss;
+    plane->control_loss = env.test->control_loss;
+    plane->next_reach = 0;
   }
 }
 
@@ -59,10 +59,10 @@ void plane_accept(int plane, int adapter, int side, cell_t *cell) {
 }
 
 /* Give up a data cell and let the scoreboard expect the loss of its packet */
-static void lose_cell(plane_t *pl, cell_t *c) {
+static void lose_cell(plane_t *plane, cell_t *c) {
   if (c->h.type == CELL_UNICAST) {
     sb_allow_loss(c->h.src_adapter, c->h.dst_adapter, c->h.dst_lane, c->h.tclass);
-    pl->lost_cells++;
+    plane->lost_cells++;
     if (c->h.dst_adapter == (unsigned)env.cfg.dut_id) env.lost_to_dut++;
   }
   cell_free(c);
@@ -84,67 +84,67 @@ static void flush_queue(cell_queue_t *q, unsigned dut) {
 void planes_flush_dut(void) {
   unsigned dut = (unsigned)env.cfg.dut_id;
   for (int p = 0; p < NUM_PLANES; p++) {
-    plane_t *pl = &env.plane[p];
+    plane_t *plane = &env.plane[p];
     for (int a = 0; a < env.cfg.adapters; a++)
       for (int s = 0; s < 2; s++) {
-        flush_queue(&pl->in[a][s], dut);
-        flush_queue(&pl->out_data[a][s], dut);
-        flush_queue(&pl->out_ctrl[a][s], dut);
+        flush_queue(&plane->in[a][s], dut);
+        flush_queue(&plane->out_data[a][s], dut);
+        flush_queue(&plane->out_ctrl[a][s], dut);
       }
   }
 }
 
 /* Switch cells from inputs to outputs of one plane */
 static void plane_switch(int p) {
-  plane_t *pl = &env.plane[p];
+  plane_t *plane = &env.plane[p];
   for (int a = 0; a < env.cfg.adapters; a++) {
     for (int s = 0; s < 2; s++) {
-      cell_queue_t *in = &pl->in[a][s];
+      cell_queue_t *in = &plane->in[a][s];
       cell_t *c = in->head;
       if (c && c->ready <= env.now) {
         int d = (int)c->h.dst_adapter;
         if (c->h.type != CELL_UNICAST && c->h.type != CELL_CONTROL) {
           cell_free(queue_pop(in));
         } else if (d >= env.cfg.adapters || !plane_reaches(p, d)) {
-          lose_cell(pl, queue_pop(in));
+          lose_cell(plane, queue_pop(in));
         } else {
           int os = plane_link_up(p, d, s) ? s : 1 - s;
           if (c->h.type == CELL_CONTROL) {
             queue_pop(in);
-            c->ready = env.now + pl->latency;
-            if (pl->control_loss > 0 && rng_chance(&env.rng, pl->control_loss))
+            c->ready = env.now + plane->latency;
+            if (plane->control_loss > 0 && rng_chance(&env.rng, plane->control_loss))
               cell_free(c);
             else
-              queue_push(&pl->out_ctrl[d][os], c);
-          } else if (pl->out_data[d][os].count < OUT_CAPACITY) {
+              queue_push(&plane->out_ctrl[d][os], c);
+          } else if (plane->out_data[d][os].count < OUT_CAPACITY) {
             queue_pop(in);
-            if (pl->loss > 0 && rng_chance(&env.rng, pl->loss)) {
-              lose_cell(pl, c);
+            if (plane->loss > 0 && rng_chance(&env.rng, plane->loss)) {
+              lose_cell(plane, c);
             } else {
-              c->ready = env.now + pl->latency;
-              queue_push(&pl->out_data[d][os], c);
+              c->ready = env.now + plane->latency;
+              queue_push(&plane->out_data[d][os], c);
             }
           }
         }
       }
-      if (in->count >= IN_XOFF) pl->in_xoff[a][s] = 1;
-      if (in->count <= IN_XON) pl->in_xoff[a][s] = 0;
+      if (in->count >= IN_XOFF) plane->in_xoff[a][s] = 1;
+      if (in->count <= IN_XON) plane->in_xoff[a][s] = 0;
     }
   }
 }
 
 /* Deliver cells to peer adapters at link rate */
 static void plane_deliver_peers(int p) {
-  plane_t *pl = &env.plane[p];
+  plane_t *plane = &env.plane[p];
   for (int d = 0; d < env.cfg.adapters; d++) {
     if (is_dut(d)) continue;
     for (int s = 0; s < 2; s++) {
-      if (pl->out_busy[d][s] > env.now) continue;
-      cell_queue_t *q = &pl->out_ctrl[d][s];
-      if (!q->head || q->head->ready > env.now) q = &pl->out_data[d][s];
+      if (plane->out_busy[d][s] > env.now) continue;
+      cell_queue_t *q = &plane->out_ctrl[d][s];
+      if (!q->head || q->head->ready > env.now) q = &plane->out_data[d][s];
       if (!q->head || q->head->ready > env.now) continue;
       cell_t *c = queue_pop(q);
-      pl->out_busy[d][s] = env.now + 2 + c->beats;
+      plane->out_busy[d][s] = env.now + 2 + c->beats;
       adapter_receive(env.peer[d], c, 2 * p + s);
     }
   }
@@ -162,45 +162,55 @@ void planes_step(void) {
   }
 }
 
+/* Sequence numbers that the device skips when its reorder contexts rebase */
+uint64_t rebase_skips(void) {
+  uint64_t total = 0;
+  for (int src = 0; src < MAX_ADAPTERS; src++)
+    if (env.first_seq_valid[src])
+      total += (env.lowest_seq[src] - (env.first_seq[src] - (WINDOW - 1))) & SEQ_MASK;
+  return total;
+}
+
 /* Device link state */
 void dut_links_reset(void) {
   for (int l = 0; l < NUM_LINKS; l++) {
-    dut_link_t *k = &env.link[l];
-    k->tx_count = 0;
-    k->rx_count = 0;
-    k->rx_pos = 0;
-    k->dut_xoff = 0;
-    k->dut_xoff_pending = 0;
-    k->plane_xoff = 0;
-    k->header_since = 0;
-    k->reach_due = 1;
-    k->rx_last_cell = env.now;
+    dut_link_t *link = &env.link[l];
+    link->tx_count = 0;
+    link->cells_out = 0;
+    link->rx_count = 0;
+    link->rx_pos = 0;
+    link->dut_xoff = 0;
+    link->dut_xoff_pending = 0;
+    link->plane_xoff = 0;
+    link->header_since = 0;
+    link->reach_due = 1;
+    link->rx_last_cell = env.now;
   }
 }
 
 /* Check one cell sent by the device and hand it to its plane */
 static void dut_cell_done(int l) {
-  dut_link_t *k = &env.link[l];
+  dut_link_t *link = &env.link[l];
   header_t h;
-  header_unpack(k->tx_beats[0], &h);
-  int n = k->tx_count;
-  uint32_t crc = cell_crc(k->tx_beats, n - 1);
-  beat_t trailer = k->tx_beats[n - 1];
-  k->tx_count = 0;
+  header_unpack(link->tx_beats[0], &h);
+  int n = link->tx_count;
+  uint32_t crc = cell_crc(link->tx_beats, n - 1);
+  beat_t trailer = link->tx_beats[n - 1];
+  link->tx_count = 0;
   if ((uint32_t)trailer.lo != crc || (trailer.lo >> 32) != 0 || trailer.hi != 0) {
     tb_error("link %d: device cell (type %u length %u) trailer %016llx%016llx, expected CRC %08x", l, h.type,
              h.length, (unsigned long long)trailer.hi, (unsigned long long)trailer.lo, crc);
     return;
   }
-  k->cells_out++;
-  k->dut_xoff_pending = (int)h.xoff;
-  k->dut_xoff_time = env.now;
+  link->cells_out++;
+  link->dut_xoff_pending = (int)h.xoff;
+  link->dut_xoff_time = env.now;
   if (h.type == CELL_IDLE) return;
 
   cell_t *c = cell_alloc();
   c->h = h;
   c->beats = n - 2;
-  for (int b = 0; b < c->beats; b++) beat_to_bytes(k->tx_beats[1 + b], c->payload + 16 * b);
+  for (int b = 0; b < c->beats; b++) beat_to_bytes(link->tx_beats[1 + b], c->payload + 16 * b);
   c->from_link = l;
 
   /* Check fields the specification fixes */
@@ -209,7 +219,7 @@ static void dut_cell_done(int l) {
              env.cfg.dut_id);
   if (h.reserved != 0) tb_error("link %d: device cell has reserved header bits %04x", l, h.reserved);
   if (h.type == CELL_UNICAST) {
-    k->data_out++;
+    link->data_out++;
     port_entry_t *e = &env.cfg.port_map[h.dst_port];
     if (!e->valid || e->adapter != (int)h.dst_adapter || e->lane != (int)h.dst_lane)
       tb_error("link %d: unicast cell for port %u names adapter %u lane %u, port map says %d lane %d", l,
@@ -237,24 +247,24 @@ static void dut_cell_done(int l) {
 
 /* Take one beat that the device sent on link l */
 void dut_link_tx_beat(int l, beat_t beat) {
-  dut_link_t *k = &env.link[l];
-  if (!k->lock) {
-    if (k->tx_count) {
+  dut_link_t *link = &env.link[l];
+  if (!link->lock) {
+    if (link->tx_count) {
       header_t h;
-      header_unpack(k->tx_beats[0], &h);
+      header_unpack(link->tx_beats[0], &h);
       if (h.type == CELL_UNICAST) sb_allow_loss(h.src_adapter, h.dst_adapter, h.dst_lane, h.tclass);
     }
-    k->tx_count = 0;
+    link->tx_count = 0;
     return;
   }
-  if (k->tx_count == 0) {
+  if (link->tx_count == 0) {
     header_t h;
     header_unpack(beat, &h);
-    uint64_t start = k->header_since ? k->header_since : env.now;
-    k->header_since = 0;
-    if (h.type == CELL_UNICAST && k->plane_xoff && start > k->plane_xoff_time + 1 + DUT_XOFF_REACTION)
+    uint64_t start = link->header_since ? link->header_since : env.now;
+    link->header_since = 0;
+    if (h.type == CELL_UNICAST && link->plane_xoff && start > link->plane_xoff_time + 1 + DUT_XOFF_REACTION)
       tb_error("link %d: device started a data cell %llu cycles after the plane's xoff header reached it", l,
-               (unsigned long long)(start - k->plane_xoff_time - 1));
+               (unsigned long long)(start - link->plane_xoff_time - 1));
     if (header_hec(beat) != h.hec) {
       tb_error("link %d: device header %016llx%016llx has HEC %04x, expected %04x", l, (unsigned long long)beat.hi,
                (unsigned long long)beat.lo, h.hec, header_hec(beat));
@@ -264,10 +274,10 @@ void dut_link_tx_beat(int l, beat_t beat) {
       tb_error("link %d: device header length %u", l, h.length);
       return;
     }
-    k->tx_expect = 2 + payload_beats(&h);
+    link->tx_expect = 2 + payload_beats(&h);
   }
-  k->tx_beats[k->tx_count++] = beat;
-  if (k->tx_count == k->tx_expect) dut_cell_done(l);
+  link->tx_beats[link->tx_count++] = beat;
+  if (link->tx_count == link->tx_expect) dut_cell_done(l);
 }
 
 static void make_header_cell(cell_t *c, unsigned type) {
@@ -281,14 +291,14 @@ static cell_t *plane_next_for_dut(int l) {
   int p = l / 2;
   int s = l % 2;
   int dut = env.cfg.dut_id;
-  plane_t *pl = &env.plane[p];
-  dut_link_t *k = &env.link[l];
+  plane_t *plane = &env.plane[p];
+  dut_link_t *link = &env.link[l];
   cell_t *c = NULL;
 
-  if (k->dut_xoff_pending != k->dut_xoff && env.now >= k->dut_xoff_time + plane_xoff_reaction)
-    k->dut_xoff = k->dut_xoff_pending;
-  if (k->reach_due) {
-    k->reach_due = 0;
+  if (link->dut_xoff_pending != link->dut_xoff && env.now >= link->dut_xoff_time + plane_xoff_reaction)
+    link->dut_xoff = link->dut_xoff_pending;
+  if (link->reach_due) {
+    link->reach_due = 0;
     c = cell_alloc();
     make_header_cell(c, CELL_REACH);
     c->h.src_adapter = p;
@@ -296,67 +306,80 @@ static cell_t *plane_next_for_dut(int l) {
     c->beats = 1;
     for (int a = 0; a < env.cfg.adapters; a++)
       if (plane_reaches(p, a)) c->payload[a / 8] |= (uint8_t)(1u << (a % 8));
-  } else if (pl->out_ctrl[dut][s].head && pl->out_ctrl[dut][s].head->ready <= env.now) {
-    c = queue_pop(&pl->out_ctrl[dut][s]);
-  } else if (!k->dut_xoff && pl->out_data[dut][s].head && pl->out_data[dut][s].head->ready <= env.now) {
-    c = queue_pop(&pl->out_data[dut][s]);
-  } else if (env.now >= k->rx_last_cell + PLANE_IDLE_INTERVAL || k->rx_xoff_sent != pl->in_xoff[dut][s]) {
+  } else if (plane->out_ctrl[dut][s].head && plane->out_ctrl[dut][s].head->ready <= env.now) {
+    c = queue_pop(&plane->out_ctrl[dut][s]);
+  } else if (!link->dut_xoff && plane->out_data[dut][s].head && plane->out_data[dut][s].head->ready <= env.now) {
+    c = queue_pop(&plane->out_data[dut][s]);
+  } else if (env.now >= link->rx_last_cell + PLANE_IDLE_INTERVAL || link->rx_xoff_sent != plane->in_xoff[dut][s]) {
     c = cell_alloc();
     make_header_cell(c, CELL_IDLE);
   }
-  if (c) c->h.xoff = (unsigned)pl->in_xoff[dut][s];
+  if (c) c->h.xoff = (unsigned)plane->in_xoff[dut][s];
   return c;
 }
 
 /* Flip one bit of a header or of a later beat of the cell */
-static void corrupt_cell(dut_link_t *k, const cell_t *c) {
-  int beat = rng_chance(&env.rng, 0.5) ? 0 : rng_range(&env.rng, 1, k->rx_count - 1);
-  int bit = beat == 0 ? rng_range(&env.rng, 16, 127) : (int)rng_below(&env.rng, beat == k->rx_count - 1 ? 32 : 128);
+static void corrupt_cell(dut_link_t *link, const cell_t *c) {
+  int beat = rng_chance(&env.rng, 0.5) ? 0 : rng_range(&env.rng, 1, link->rx_count - 1);
+  int bit = beat == 0 ? rng_range(&env.rng, 16, 127) : (int)rng_below(&env.rng, beat == link->rx_count - 1 ? 32 : 128);
   if (bit < 64)
-    k->rx_beats[beat].lo ^= 1ULL << bit;
+    link->rx_beats[beat].lo ^= 1ULL << bit;
   else
-    k->rx_beats[beat].hi ^= 1ULL << (bit - 64);
+    link->rx_beats[beat].hi ^= 1ULL << (bit - 64);
   if (beat == 0)
-    k->hec_injected++;
+    link->hec_injected++;
   else
-    k->crc_injected++;
+    link->crc_injected++;
   if (c->h.type == CELL_UNICAST) sb_allow_loss(c->h.src_adapter, c->h.dst_adapter, c->h.dst_lane, c->h.tclass);
 }
 
 /* Produce the beat that link l delivers to the device this cycle */
 int dut_link_rx_beat(int l, beat_t *beat) {
-  dut_link_t *k = &env.link[l];
-  if (!k->lock) {
-    if (k->rx_pos > 0 && k->rx_pos < k->rx_count) {
+  dut_link_t *link = &env.link[l];
+  if (!link->lock) {
+    if (link->rx_pos > 0 && link->rx_pos < link->rx_count) {
       header_t h;
-      header_unpack(k->rx_beats[0], &h);
+      header_unpack(link->rx_beats[0], &h);
       if (h.type == CELL_UNICAST) sb_allow_loss(h.src_adapter, h.dst_adapter, h.dst_lane, h.tclass);
     }
-    k->rx_pos = k->rx_count = 0;
-    plane_t *pl = &env.plane[l / 2];
+    link->rx_pos = link->rx_count = 0;
+    plane_t *plane = &env.plane[l / 2];
     cell_t *c;
-    while ((c = queue_pop(&pl->out_data[env.cfg.dut_id][l % 2])) != NULL) lose_cell(pl, c);
-    queue_clear(&pl->out_ctrl[env.cfg.dut_id][l % 2]);
+    while ((c = queue_pop(&plane->out_data[env.cfg.dut_id][l % 2])) != NULL) lose_cell(plane, c);
+    queue_clear(&plane->out_ctrl[env.cfg.dut_id][l % 2]);
     return 0;
   }
-  if (k->rx_pos == k->rx_count) {
-    k->rx_pos = k->rx_count = 0;
+  if (link->rx_pos == link->rx_count) {
+    link->rx_pos = link->rx_count = 0;
     cell_t *c = plane_next_for_dut(l);
     if (!c) return 0;
-    k->rx_count = cell_serialize(c, k->rx_beats);
+    link->rx_count = cell_serialize(c, link->rx_beats);
     if (env.test->corrupt > 0 && (c->h.type == CELL_UNICAST || c->h.type == CELL_CONTROL) &&
         rng_chance(&env.rng, env.test->corrupt))
-      corrupt_cell(k, c);
-    k->rx_xoff_sent = (int)c->h.xoff;
-    k->rx_last_cell = env.now;
-    if (c->h.type != CELL_IDLE) k->cells_in++;
+      corrupt_cell(link, c);
+    link->rx_xoff_sent = (int)c->h.xoff;
+    link->rx_last_cell = env.now;
+    if (c->h.type != CELL_IDLE) link->cells_in++;
+    if (c->h.type == CELL_UNICAST) {
+      int src = (int)c->h.src_adapter;
+      link->data_in++;
+      if (env.now - c->born > link->latency_max) link->latency_max = env.now - c->born;
+      if (!env.first_seq_valid[src]) {
+        env.first_seq_valid[src] = 1;
+        env.first_seq[src] = c->h.seq;
+        env.lowest_seq[src] = c->h.seq;
+      }
+      unsigned below = (env.first_seq[src] - c->h.seq) & SEQ_MASK;
+      if (below < WINDOW && below > ((env.first_seq[src] - env.lowest_seq[src]) & SEQ_MASK))
+        env.lowest_seq[src] = c->h.seq;
+    }
     cell_free(c);
   }
-  if (k->rx_pos == 0 && header_hec(k->rx_beats[0]) == (k->rx_beats[0].lo & 0xffff)) {
-    int xoff = (int)((k->rx_beats[0].hi >> 59) & 1);
-    if (xoff && !k->plane_xoff) k->plane_xoff_time = env.now;
-    k->plane_xoff = xoff;
+  if (link->rx_pos == 0 && header_hec(link->rx_beats[0]) == (link->rx_beats[0].lo & 0xffff)) {
+    int xoff = (int)((link->rx_beats[0].hi >> 59) & 1);
+    if (xoff && !link->plane_xoff) link->plane_xoff_time = env.now;
+    link->plane_xoff = xoff;
   }
-  *beat = k->rx_beats[k->rx_pos++];
+  *beat = link->rx_beats[link->rx_pos++];
   return 1;
 }

@@ -149,6 +149,7 @@ typedef struct cell {
   int beats;
   uint8_t payload[MAX_CELL_BYTES];
   uint64_t ready;
+  uint64_t born;
   int from_link;
   int to_link;
   struct cell *next;

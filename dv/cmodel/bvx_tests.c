@@ -100,9 +100,10 @@ static int plane_loss_finish(test_t *t) {
   if (env.model_device) return 0;
   tb_note("planes lost %llu data cells toward the device, ERO_SKIPPED %u, ERO_PACKET_DROPS %u, ERO_LATE %u",
           (unsigned long long)env.lost_to_dut, skipped, drops, env_counter(CNT_ERO_LATE));
-  if (skipped != (uint32_t)env.lost_to_dut) {
-    tb_error("ERO_SKIPPED is %u, the planes lost %llu cells toward the device", skipped,
-             (unsigned long long)env.lost_to_dut);
+  uint64_t expect = env.lost_to_dut + rebase_skips();
+  if (skipped != (uint32_t)expect) {
+    tb_error("ERO_SKIPPED is %u, the planes lost %llu cells toward the device and rebasing skips %llu", skipped,
+             (unsigned long long)env.lost_to_dut, (unsigned long long)rebase_skips());
     failed = 1;
   }
   if (drops > (uint32_t)env.lost_to_dut) {
@@ -242,6 +243,7 @@ static void link_down_up(test_t *t) {
   t->max_size = 2000;
   t->step = link_events;
   t->finish = link_events_finish;
+  t->link_faults = 1;
 }
 
 /* Corrupted cells toward the device */
@@ -250,12 +252,12 @@ static int link_errors_finish(test_t *t) {
   (void)t;
   if (env.model_device) return 0;
   for (int l = 0; l < NUM_LINKS; l++) {
-    dut_link_t *k = &env.link[l];
+    dut_link_t *link = &env.link[l];
     uint32_t hec = env_link_counter(l, LCNT_HEC_ERRORS);
     uint32_t crc = env_link_counter(l, LCNT_CRC_ERRORS);
-    if (crc != (uint32_t)k->crc_injected || hec < (uint32_t)k->hec_injected) {
+    if (crc != (uint32_t)link->crc_injected || hec < (uint32_t)link->hec_injected) {
       tb_error("link %d: %llu CRC and %llu header faults injected, LNK_CRC_ERRORS %u, LNK_HEC_ERRORS %u", l,
-               (unsigned long long)k->crc_injected, (unsigned long long)k->hec_injected, crc, hec);
+               (unsigned long long)link->crc_injected, (unsigned long long)link->hec_injected, crc, hec);
       failed = 1;
     }
   }

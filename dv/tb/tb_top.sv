@@ -20,7 +20,8 @@ module tb_top;
     input string name,
     input int    seed,
     input int    model_device,
-    input string cases
+    input string cases,
+    input int    trace
   );
 
   import "DPI-C" function void bvx_tb_cycle(
@@ -178,11 +179,13 @@ module tb_top;
     int seed;
     int model_device;
     string cases;
+    int trace;
     if (!$value$plusargs("test=%s", name)) name = "uc_cell256_one_class";
     if (!$value$plusargs("cases=%s", cases)) cases = "dv/tests/cases";
+    if (!$value$plusargs("trace=%d", trace)) trace = -1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     model_device = $test$plusargs("model_device") ? 1 : 0;
-    if (bvx_tb_init(name, seed, model_device, cases) == 0) $fatal(1, "unknown test %s", name);
+    if (bvx_tb_init(name, seed, model_device, cases, trace) == 0) $fatal(1, "unknown test %s", name);
     limit = bvx_tb_limit();
   end
 
