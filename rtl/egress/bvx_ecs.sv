@@ -159,6 +159,7 @@ module bvx_ecs
   logic          [FLOW_BANKS-1:0]             bank_status_stale;
   logic signed   [     DELTA_W:0]             buffer_room;
   logic signed   [     DELTA_W:0]             open_room;
+  logic          [   SLOTS_W-1:0]             pending;
   logic                                       flows_waiting;
 
   for (genvar bank = 0; bank < FLOW_BANKS; bank++) begin : g_bank
@@ -174,6 +175,7 @@ module bvx_ecs
         .writeoff_time(cfg.ero_skew_timeout),
         .buffer_room(buffer_room),
         .open_room(open_room),
+        .pending(pending),
         .flows_waiting(flows_waiting),
         .init_done(bank_init_done[bank]),
         .op_valid(bank_op_valid[bank]),
@@ -287,6 +289,7 @@ module bvx_ecs
       .delta(bank_delta),
       .buffer_room(buffer_room),
       .open_room(open_room),
+      .pending(pending),
       .flows_waiting(flows_waiting),
       .queue_open(queue_open),
       .slow(slow),

@@ -17,9 +17,10 @@ module bvx_ecs_flows
     input logic [  CLOCK_W-1:0] writeoff_time,
 
     // Room left for a larger reservation
-    input logic signed [DELTA_W:0] buffer_room,
-    input logic signed [DELTA_W:0] open_room,
-    input logic                    flows_waiting,
+    input logic signed [  DELTA_W:0] buffer_room,
+    input logic signed [  DELTA_W:0] open_room,
+    input logic        [SLOTS_W-1:0] pending,
+    input logic                      flows_waiting,
 
     output logic init_done,
 
@@ -225,12 +226,14 @@ module bvx_ecs_flows
   assign still_active   = total_ahead(p2_queued_aged, granted_next);
   assign echo_unarrived = cells_between(stored.echo_cells, p2_report.arrived_cells);
 
-  // Size a grant
+  // Size a grant. Compare the new reservation with the room plus the flow's own reservation,
+  // less the change still being added, so that no subtraction follows the minimum.
   logic                      opening;
   logic        [  SLOTS_W:0] grant_slots_sum;
   logic        [SLOTS_W-1:0] grant_slots;
   logic        [SLOTS_W-1:0] grant_reservation;
-  logic signed [  DELTA_W:0] grant_growth;
+  logic signed [  DELTA_W:0] room_offset;
+  logic signed [  DELTA_W:0] grant_room;
   logic                      quota_reached;
   logic                      grant_fits;
   logic                      grant_issued;
@@ -240,23 +243,41 @@ module bvx_ecs_flows
                          + {1'b0, credit_cells};
   assign grant_slots = grant_slots_sum[SLOTS_W] ? '1 : grant_slots_sum[SLOTS_W-1:0];
   assign grant_reservation = min_slots(grant_slots, p2_queued_unarrived);
-  assign grant_growth = (DELTA_W + 1)'(grant_reservation) - (DELTA_W + 1)'(stored.reservation);
+  assign room_offset = $signed(
+      (DELTA_W + 1)'(stored.reservation)
+  ) - $signed(
+      (DELTA_W + 1)'(pending)
+  );
+  assign grant_room = (opening ? open_room : buffer_room) + room_offset;
   assign quota_reached = stored.open && (stored.taken >= TAKEN_W'(flow_quota)) && flows_waiting;
-  assign grant_fits = grant_growth <= (opening ? open_room : buffer_room);
+  assign grant_fits = $signed((DELTA_W + 1)'(grant_reservation)) <= grant_room;
   assign grant_issued = (p2_kind == OP_GRANT) && active && !quota_reached && grant_fits;
 
   // Size an echo raise
-  logic                    raise_wanted;
-  logic signed [DELTA_W:0] raise_growth;
-  logic                    raise_issued;
+  logic               raise_wanted;
+  logic [SLOTS_W-1:0] raise_reservation;
+  logic               raise_issued;
 
   assign raise_wanted = (p2_kind == OP_STATUS) && stored.open && total_ahead(
       p2_report.queued_cells, stored.echo_cells
   );
-  assign raise_growth = (DELTA_W + 1)'(min_slots(
-      stored.credit_slots, p2_queued_unarrived
-  )) - (DELTA_W + 1)'(stored.reservation);
-  assign raise_issued = raise_wanted && (raise_growth <= buffer_room);
+  assign raise_reservation = min_slots(stored.credit_slots, p2_queued_unarrived);
+  assign raise_issued = raise_wanted && ($signed(
+      (DELTA_W + 1)'(raise_reservation)
+  ) <= buffer_room + room_offset);
+
+  // Reservation left by each kind of operation, and whether the flow closes
+  logic               closes_granted;
+  logic               closes_kept;
+  logic [SLOTS_W-1:0] arrival_slots;
+  logic [SLOTS_W-1:0] arrival_reservation;
+  logic [SLOTS_W-1:0] kept_reservation;
+
+  assign closes_granted = p2_sent_arrived && !total_ahead(granted_next, p2_sent_aged);
+  assign closes_kept = p2_sent_arrived && !total_ahead(stored.granted_bytes, p2_sent_aged);
+  assign arrival_slots = (stored.credit_slots != '0) ? stored.credit_slots - 1'b1 : '0;
+  assign arrival_reservation = min_slots(arrival_slots, echo_unarrived);
+  assign kept_reservation = min_slots(stored.credit_slots, echo_unarrived);
 
   // Advance the source deficit
   logic signed [SOURCE_DEFICIT_W-1:0] deficit_charged;
@@ -272,18 +293,16 @@ module bvx_ecs_flows
   // Apply the operation
   flow_credit_t credit_next;
   flow_credit_t credit_done;
-  logic         echo_is_queued;
   logic         closing;
   logic         answer;
   logic         append;
   list_action_e action;
 
   always_comb begin
-    credit_next    = stored;
-    echo_is_queued = 1'b0;
-    answer         = 1'b0;
-    append         = 1'b0;
-    action         = LIST_ROTATE;
+    credit_next = stored;
+    answer      = 1'b0;
+    append      = 1'b0;
+    action      = LIST_ROTATE;
     case (p2_kind)
       OP_GRANT: begin
         if (!active) begin
@@ -294,7 +313,6 @@ module bvx_ecs_flows
           credit_next.echo_cells    = p2_report.queued_cells;
           credit_next.credit_slots  = grant_slots;
           credit_next.open          = 1'b1;
-          echo_is_queued            = 1'b1;
           if (opening) credit_next.taken = TAKEN_W'(credit);
           else if (stored.taken < TAKEN_W'(flow_quota))
             credit_next.taken = stored.taken + TAKEN_W'(credit);
@@ -315,7 +333,6 @@ module bvx_ecs_flows
       OP_STATUS: begin
         if (raise_issued) begin
           credit_next.echo_cells = p2_report.queued_cells;
-          echo_is_queued         = 1'b1;
         end
         if (!stored.listed && active) begin
           append              = 1'b1;
@@ -325,7 +342,7 @@ module bvx_ecs_flows
         answer = total_ahead(stored.granted_bytes, p2_sent_aged);
       end
       OP_ARRIVAL: begin
-        if (stored.credit_slots != '0) credit_next.credit_slots = stored.credit_slots - 1'b1;
+        credit_next.credit_slots = arrival_slots;
       end
       OP_WALK: begin
         answer = stored.open && total_ahead(stored.granted_bytes, p2_sent_aged);
@@ -335,9 +352,33 @@ module bvx_ecs_flows
   end
 
   // Close a flow that has nothing left in flight
-  assign closing = credit_next.open && !total_ahead(
-      credit_next.granted_bytes, p2_sent_aged
-  ) && p2_sent_arrived;
+  logic               reservation_cleared;
+  logic [SLOTS_W-1:0] reservation_done;
+
+  assign closing = grant_issued ? closes_granted : stored.open && closes_kept;
+  assign reservation_cleared = grant_issued ? closes_granted : !stored.open || closes_kept;
+
+  // Select the reservation and its change, each change formed beside its candidate
+  logic [DELTA_W-1:0] reservation_change;
+
+  always_comb begin
+    if (reservation_cleared) begin
+      reservation_done   = '0;
+      reservation_change = -DELTA_W'(stored.reservation);
+    end else if (grant_issued) begin
+      reservation_done   = grant_reservation;
+      reservation_change = DELTA_W'(grant_reservation) - DELTA_W'(stored.reservation);
+    end else if (raise_issued) begin
+      reservation_done   = raise_reservation;
+      reservation_change = DELTA_W'(raise_reservation) - DELTA_W'(stored.reservation);
+    end else if (p2_kind == OP_ARRIVAL) begin
+      reservation_done   = arrival_reservation;
+      reservation_change = DELTA_W'(arrival_reservation) - DELTA_W'(stored.reservation);
+    end else begin
+      reservation_done   = kept_reservation;
+      reservation_change = DELTA_W'(kept_reservation) - DELTA_W'(stored.reservation);
+    end
+  end
 
   always_comb begin
     credit_done = credit_next;
@@ -346,12 +387,7 @@ module bvx_ecs_flows
       credit_done.credit_slots = '0;
       credit_done.taken        = '0;
     end
-    if (credit_done.open) begin
-      credit_done.reservation = min_slots(credit_done.credit_slots,
-                                          echo_is_queued ? p2_queued_unarrived : echo_unarrived);
-    end else begin
-      credit_done.reservation = '0;
-    end
+    credit_done.reservation = reservation_done;
   end
 
   // Write back
@@ -424,7 +460,7 @@ module bvx_ecs_flows
       result.charged    <= active;
       result.granted    <= grant_issued;
       delta.out_queue   <= flow_queue(p2_flow);
-      delta.reservation <= DELTA_W'(credit_done.reservation) - DELTA_W'(stored.reservation);
+      delta.reservation <= reservation_change;
       delta.waiting     <= 2'(now_waiting) - 2'(was_waiting);
     end
   end

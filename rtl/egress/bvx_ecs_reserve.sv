@@ -19,6 +19,7 @@ module bvx_ecs_reserve
     // Room and throttling
     output logic signed [      DELTA_W:0] buffer_room,
     output logic signed [      DELTA_W:0] open_room,
+    output logic        [    SLOTS_W-1:0] pending,
     output logic                          flows_waiting,
     output logic        [NUM_EQUEUES-1:0] queue_open,
     output logic                          slow,
@@ -33,7 +34,6 @@ module bvx_ecs_reserve
   logic [    SLOTS_W-1:0]              committed;
   logic [    SLOTS_W-1:0]              reserved_next;
   logic [  WAITING_W-1:0]              waiting_next;
-  logic [    SLOTS_W-1:0]              pending;
 
   // Sum the bank changes
   always_comb begin
@@ -49,16 +49,38 @@ module bvx_ecs_reserve
     end
   end
 
-  // Keep the totals
+  // Keep the totals and the room under the buffer size and the stop threshold. The change
+  // still being added is left to the banks, which take it off beside their own sums.
+  logic [SLOTS_W-1:0] committed_next;
+
+  assign committed_next = SLOTS_W'(total_slots) + reserved_next;
+
+  // Open flows only under the stop threshold and never beyond the buffer
+  logic [ECOUNT_W-1:0] open_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_limit <= '0;
+    end else if (cfg.ecs_stop_threshold < ECOUNT_W'(EGR_SLOTS)) begin
+      open_limit <= cfg.ecs_stop_threshold;
+    end else begin
+      open_limit <= ECOUNT_W'(EGR_SLOTS);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved_total <= '0;
       waiting        <= '0;
       committed      <= '0;
+      buffer_room    <= '0;
+      open_room      <= '0;
     end else begin
       reserved_total <= reserved_next;
       waiting        <= waiting_next;
-      committed      <= SLOTS_W'(total_slots) + reserved_next;
+      committed      <= committed_next;
+      buffer_room    <= $signed(SUM_W'(EGR_SLOTS)) - $signed(SUM_W'(committed_next));
+      open_room      <= $signed(SUM_W'(open_limit)) - $signed(SUM_W'(committed_next));
     end
   end
 
@@ -91,22 +113,6 @@ module bvx_ecs_reserve
       end
     end
   end
-
-  // Leave room for the change still being added
-  assign buffer_room = $signed(
-      SUM_W'(EGR_SLOTS)
-  ) - $signed(
-      SUM_W'(committed)
-  ) - $signed(
-      SUM_W'(pending)
-  );
-  assign open_room = $signed(
-      SUM_W'(cfg.ecs_stop_threshold)
-  ) - $signed(
-      SUM_W'(committed)
-  ) - $signed(
-      SUM_W'(pending)
-  );
 
   assign flows_waiting = (waiting != '0);
   assign slow = committed >= SLOTS_W'(cfg.ecs_slow_threshold);

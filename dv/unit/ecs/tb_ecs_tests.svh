@@ -315,8 +315,40 @@
     check_released("quota");
   endtask
 
+  // A closed flow opens only while its reservation fits under the stop threshold
+  task automatic test_opening_room();
+    int flows[3];
+    $display("test opening only with room under the stop threshold");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 300;
+    refresh_time = 0;
+    restart();
+    cfg.ecs_stop_threshold  = ECOUNT_W'(200);
+    cfg.ecs_slow_threshold  = ECOUNT_W'(200);
+    cfg.ecs_queue_threshold = ECOUNT_W'(8191);
+    foreach (flows[index]) begin
+      flows[index] = flow_of(4, 4, 60 + index);
+      append_packet(flows[index], 9216);
+      repeat (30) @(posedge clk);
+    end
+    settle(200, 50000);
+    $display("  grants %0d, %0d and %0d, %0d slots reserved", grants[flows[0]], grants[flows[1]],
+             grants[flows[2]], dut.u_reserve.reserved_total);
+    check(grants[flows[0]] == 18 && grants[flows[1]] == 18,
+          "opening room: the first two flows were not granted their packets");
+    check(grants[flows[2]] == 0, "opening room: a third flow opened beyond the stop threshold");
+    check(dut.u_reserve.reserved_total == 16'd144,
+          $sformatf("opening room: %0d slots reserved, expected 144", dut.u_reserve.reserved_total));
+    sources_send = 1'b1;
+    settle(600, 100000);
+    check_drained("opening room");
+    check_released("opening room");
+  endtask
+
   // Many sources flood one port with maximum-size packets
-  task automatic test_flood(string name, int sources, int queue_threshold, int pause_cycles);
+  task automatic test_flood(string name, int sources, int queue_threshold, int pause_cycles,
+                            int stop_threshold);
     $display("test %s", name);
     default_config();
     aging_time   = 300;
@@ -326,6 +358,8 @@
     drain_interval = 2;
     restart();
     cfg.ecs_queue_threshold = ECOUNT_W'(queue_threshold);
+    cfg.ecs_stop_threshold  = ECOUNT_W'(stop_threshold);
+    cfg.ecs_slow_threshold  = ECOUNT_W'(stop_threshold);
     drain_paused = pause_cycles != 0;
     for (int source = 0; source < sources; source++) begin
       for (int index = 0; index < 3; index++) append_packet(flow_of(0, 0, source), 9216);
@@ -516,9 +550,9 @@
     flight_skew         = random_range(0, 500);
     drain_interval      = random_range(1, 4);
     restart();
-    cfg.ecs_stop_threshold  = ECOUNT_W'(random_range(1500, 8000));
+    cfg.ecs_stop_threshold  = ECOUNT_W'((random_below(4) == 0) ? random_range(8000, 16383) : random_range(1500, 8000));
     cfg.ecs_slow_threshold  = ECOUNT_W'(random_range(1000, int'(cfg.ecs_stop_threshold)));
-    cfg.ecs_queue_threshold = ECOUNT_W'(random_range(400, 8191));
+    cfg.ecs_queue_threshold = ECOUNT_W'(random_range(400, 16383));
     flows = random_range(8, 60);
     active.delete();
     for (int index = 0; index < flows; index++) begin
@@ -573,8 +607,10 @@
     test_lost_cell();
     test_lost_status();
     test_reset_traffic();
-    test_flood("flood of maximum packets from 120 sources", 120, 2048, 0);
-    test_flood("flood into a paused port without a queue threshold", 120, 8191, 30000);
+    test_opening_room();
+    test_flood("flood of maximum packets from 120 sources", 120, 2048, 0, 7680);
+    test_flood("flood into a paused port without a queue threshold", 120, 8191, 30000, 7680);
+    test_flood("flood into a paused port held only by the buffer bound", 120, 16383, 30000, 16383);
     for (int round = 0; round < rounds; round++) test_random(round);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
