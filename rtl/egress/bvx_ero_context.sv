@@ -33,9 +33,12 @@ module bvx_ero_context
   output word_t                   summary    [NUM_CONTEXTS]
 );
 
-  context_state_e state[NUM_CONTEXTS];
-  head_t          head [NUM_CONTEXTS];
-  head_t          head_now[NUM_CONTEXTS];
+  context_state_e [NUM_CONTEXTS-1:0]                 state_q;
+  head_t          [NUM_CONTEXTS-1:0]                 head_q;
+  head_t          [NUM_CONTEXTS-1:0]                 head_now;
+  logic           [NUM_CONTEXTS-1:0][SEQ_W-1:0]      next_q;
+  logic           [NUM_CONTEXTS-1:0][WORD_BITS-1:0]  summary_q;
+  logic           [NUM_CONTEXTS-1:0]                 target_hit;
   head_t          empty_head;
   head_t          probe_head;
   head_t          arrival_base;
@@ -62,8 +65,8 @@ module bvx_ero_context
   // Mark heads whose deadline is now
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_expiry
     always_comb begin
-      head_now[c] = head[c];
-      if (head[c].valid && head[c].deadline == now) head_now[c].expired = 1'b1;
+      head_now[c] = head_q[c];
+      if (head_q[c].valid && head_q[c].deadline == now) head_now[c].expired = 1'b1;
     end
   end
 
@@ -94,74 +97,68 @@ module bvx_ero_context
 
   // Release below an overrun target, then move the release point up to it
   always_comb begin
-    target_distance = overrun_target - next_seq[overrun_context];
+    target_distance = overrun_target - next_q[overrun_context];
     target_ahead    = overrun_valid && target_distance != '0 && !target_distance[SEQ_W-1];
-    below_target    = head[overrun_context].valid && SEQ_W'(head[overrun_context].offset) < target_distance;
-    move_valid      = target_ahead && !below_target && state[overrun_context] == CONTEXT_IDLE
+    below_target    = head_q[overrun_context].valid && SEQ_W'(head_q[overrun_context].offset) < target_distance;
+    move_valid      = target_ahead && !below_target && state_q[overrun_context] == CONTEXT_IDLE
                       && !(start_valid && start_context == overrun_context);
     move_count      = target_distance;
   end
 
-  // Update each context
-  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_context
-    logic arrival_hit;
-    logic release_hit;
-    logic empty_hit;
-    logic probe_hit;
-    logic handoff_hit;
-    logic move_hit;
-    logic target_hit;
+  // Mark the overrun context while its head lies below the target
+  always_comb begin
+    target_hit = '0;
+    target_hit[overrun_context] = target_ahead && below_target;
+  end
 
-    assign arrival_hit = arrival.valid && arrival.context_id == CONTEXT_W'(c);
-    assign release_hit = release_valid && release_context == CONTEXT_W'(c);
-    assign empty_hit   = empty_done.valid && empty_done.context_id == CONTEXT_W'(c);
-    assign probe_hit   = probe_done.valid && probe_done.context_id == CONTEXT_W'(c);
-    assign handoff_hit = handoff_valid && handoff_context == CONTEXT_W'(c);
-    assign move_hit    = move_valid && overrun_context == CONTEXT_W'(c);
-    assign target_hit  = target_ahead && below_target && overrun_context == CONTEXT_W'(c);
+  // Apply this cycle's updates, lowest priority first
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q   <= '0;
+      head_q    <= '0;
+      synced    <= '0;
+      next_q    <= '0;
+      summary_q <= '0;
+    end else begin
+      head_q <= head_now;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        state[c]       <= CONTEXT_IDLE;
-        head[c]        <= '0;
-        synced[c]      <= 1'b0;
-        next_seq[c]    <= '0;
-        summary[c]     <= '0;
-      end else begin
-        // Track the release point
-        if (release_hit) begin
-          next_seq[c] <= release_seq + 1'b1;
-        end
-        if (move_hit) next_seq[c] <= overrun_target;
-        if (arrival_hit && arrival.rebase) begin
-          next_seq[c] <= arrival.rebase_seq;
-          synced[c]   <= 1'b1;
-        end
-
-        // Move between idle, burst and search
-        if (start_valid && start_context == CONTEXT_W'(c)) state[c] <= CONTEXT_ACTIVE;
-        if (handoff_hit) state[c] <= CONTEXT_LOOKUP;
-        if (empty_hit || probe_hit) state[c] <= CONTEXT_IDLE;
-
-        // Keep the lowest waiting cell
-        if (arrival_hit) head[c] <= arrival_head;
-        else if (probe_hit) head[c] <= probe_head;
-        else if (empty_hit) head[c] <= empty_head;
-        else if (handoff_hit) head[c].valid <= 1'b0;
-        else if (move_hit) begin
-          head[c]        <= head_now[c];
-          head[c].offset <= head_now[c].offset - target_distance[WINDOW_W-1:0];
-        end else head[c] <= head_now[c];
-
-        // Clear emptied words before setting new arrivals
-        if (clear_valid && clear_context == CONTEXT_W'(c)) summary[c][clear_word] <= 1'b0;
-        if (arrival_hit) summary[c][arrival.word] <= 1'b1;
+      // Track the release point
+      if (release_valid) next_q[release_context] <= release_seq + 1'b1;
+      if (move_valid) begin
+        next_q[overrun_context]        <= overrun_target;
+        head_q[overrun_context].offset <= head_now[overrun_context].offset
+                                          - target_distance[WINDOW_W-1:0];
       end
-    end
+      if (arrival.valid && arrival.rebase) begin
+        next_q[arrival.context_id] <= arrival.rebase_seq;
+        synced[arrival.context_id] <= 1'b1;
+      end
 
-    assign head_offset[c] = head[c].offset;
-    assign eligible[c] = (state[c] == CONTEXT_IDLE) && head[c].valid
-                         && (head[c].offset == '0 || head[c].expired || target_hit);
+      // Move between idle, burst and search
+      if (start_valid) state_q[start_context] <= CONTEXT_ACTIVE;
+      if (handoff_valid) state_q[handoff_context] <= CONTEXT_LOOKUP;
+      if (empty_done.valid) state_q[empty_done.context_id] <= CONTEXT_IDLE;
+      if (probe_done.valid) state_q[probe_done.context_id] <= CONTEXT_IDLE;
+
+      // Keep the lowest waiting cell
+      if (handoff_valid) head_q[handoff_context].valid <= 1'b0;
+      if (empty_done.valid) head_q[empty_done.context_id] <= empty_head;
+      if (probe_done.valid) head_q[probe_done.context_id] <= probe_head;
+      if (arrival.valid) head_q[arrival.context_id] <= arrival_head;
+
+      // Clear emptied words before setting new arrivals
+      if (clear_valid) summary_q[clear_context][clear_word] <= 1'b0;
+      if (arrival.valid) summary_q[arrival.context_id][arrival.word] <= 1'b1;
+    end
+  end
+
+  // Present each context
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_present
+    assign next_seq[c]    = next_q[c];
+    assign head_offset[c] = head_q[c].offset;
+    assign summary[c]     = summary_q[c];
+    assign eligible[c]    = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid
+                            && (head_q[c].offset == '0 || head_q[c].expired || target_hit[c]);
   end
 
 endmodule

@@ -20,7 +20,8 @@ module bvx_ero_skip
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned PENDING_W = 16;
 
-  logic [PENDING_W-1:0] pending[NUM_CONTEXTS];
+  logic [NUM_CONTEXTS-1:0][PENDING_W-1:0] pending;
+  logic [NUM_CONTEXTS-1:0][PENDING_W-1:0] pending_next;
   logic [NUM_CONTEXTS-1:0] nonzero;
   logic [GROUPS-1:0]       group_valid;
   logic [3:0]              group_index[GROUPS];
@@ -69,23 +70,20 @@ module bvx_ero_skip
   end
 
   // Count pending numbers per source
-  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_count
-    logic add;
-    logic move;
-    logic take;
+  always_comb begin
+    pending_next = pending;
+    if (skip_valid) pending_next[skip_context] = pending_next[skip_context] - 1'b1;
+    if (add_valid) pending_next[add_context] = pending_next[add_context] + PENDING_W'(add_count);
+    if (move_valid) pending_next[move_context] = pending_next[move_context] + PENDING_W'(move_count);
+  end
 
-    assign add  = add_valid && add_context == CONTEXT_W'(c);
-    assign move = move_valid && move_context == CONTEXT_W'(c);
-    assign take = skip_valid && skip_context == CONTEXT_W'(c);
+  always_ff @(posedge clk) begin
+    if (!rst_n) pending <= '0;
+    else pending <= pending_next;
+  end
+
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_nonzero
     assign nonzero[c] = pending[c] != '0;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) pending[c] <= '0;
-      else begin
-        pending[c] <= pending[c] + (add ? PENDING_W'(add_count) : '0) + (move ? PENDING_W'(move_count) : '0)
-                      - PENDING_W'(take);
-      end
-    end
   end
 
 endmodule

@@ -42,12 +42,20 @@ task automatic expect_equal(string what, int seen, int expected);
   if (seen != expected) error($sformatf("%s is %0d, expected %0d", what, seen, expected));
 endtask
 
+// Run every case, or the one named by +case=NAME
+function automatic bit selected(string name);
+  string wanted;
+  if (!$value$plusargs("case=%s", wanted)) return 1;
+  return wanted == name;
+endfunction
+
 task automatic run_cases();
   traffic_t traffic;
   real rate;
   int earlier;
 
   // In-order stream from one source leaves one cell per cycle
+  if (selected("stream_in_order")) begin
   $display("CASE stream_in_order");
   restart(200);
   traffic = quiet_traffic(3, 4000, 101);
@@ -61,8 +69,10 @@ task automatic run_cases();
   expect_equal("late cells", late_seen, 0);
   expect_equal("packet drops", dropped_seen, 0);
   finish("stream_in_order");
+  end
 
   // Many in-order streams interleaved also leave one cell per cycle
+  if (selected("streams_interleaved")) begin
   $display("CASE streams_interleaved");
   restart(200);
   traffic = quiet_traffic(0, 6000, 500);
@@ -76,8 +86,10 @@ task automatic run_cases();
   if (rate < 0.95) error($sformatf("release rate %0.3f below 0.95", rate));
   expect_equal("late cells", late_seen, 0);
   finish("streams_interleaved");
+  end
 
   // A lost cell is skipped after the timeout and costs only its packet
+  if (selected("gap_timeout_and_late")) begin
   $display("CASE gap_timeout_and_late");
   restart(200);
   traffic = quiet_traffic(5, 0, 10);
@@ -95,8 +107,10 @@ task automatic run_cases();
   run_traffic(200, 100, 0);
   expect_equal("late cells", late_seen, 1);
   finish("gap_timeout_and_late");
+  end
 
   // A duplicate of a waiting cell is dropped
+  if (selected("duplicate_waiting")) begin
   $display("CASE duplicate_waiting");
   restart(200);
   traffic = quiet_traffic(6, 0, 100);
@@ -108,8 +122,10 @@ task automatic run_cases();
   expect_equal("late cells", late_seen, 1);
   expect_equal("packets", packets_seen, 3);
   finish("duplicate_waiting");
+  end
 
   // A rebased context still takes a lower cell from a slower plane first
+  if (selected("rebase_slower_plane")) begin
   $display("CASE rebase_slower_plane");
   restart(200);
   schedule(0, 7, 1000, 1000, 0, 1);
@@ -118,8 +134,10 @@ task automatic run_cases();
   expect_equal("late cells", late_seen, 0);
   expect_equal("packets", packets_seen, 6);
   finish("rebase_slower_plane");
+  end
 
   // Two lost cells never splice two packets
+  if (selected("no_splice")) begin
   $display("CASE no_splice");
   restart(200);
   traffic = quiet_traffic(8, 0, 20);
@@ -131,8 +149,10 @@ task automatic run_cases();
   expect_equal("packets", packets_seen, 2);
   expect_equal("packet drops", dropped_seen, 1);
   finish("no_splice");
+  end
 
   // The timeout stands still while the timer is held
+  if (selected("timer_hold")) begin
   $display("CASE timer_hold");
   restart(200);
   traffic = quiet_traffic(9, 0, 50);
@@ -147,8 +167,10 @@ task automatic run_cases();
   run_traffic(200, 100, 0);
   expect_equal("releases", releases_seen - earlier, 1);
   finish("timer_hold");
+  end
 
   // An overrun releases the cells below its target at once and moves the window
+  if (selected("window_overrun")) begin
   $display("CASE window_overrun");
   restart(200);
   traffic = quiet_traffic(11, 0, 200);
@@ -167,8 +189,10 @@ task automatic run_cases();
   expect_equal("skips", skip_seen[11] - earlier, 1099);
   expect_equal("releases", releases_seen, 2);
   finish("window_overrun");
+  end
 
   // A rebased context takes a stream behind its first cell by overruns
+  if (selected("rebase_stream")) begin
   $display("CASE rebase_stream");
   restart(300);
   traffic = quiet_traffic(12, 3000, 5000);
@@ -178,8 +202,10 @@ task automatic run_cases();
   expect_equal("late cells", late_seen, 0);
   expect_equal("packet drops", dropped_seen, 0);
   finish("rebase_stream");
+  end
 
   // Sequence wrap at the largest skew the window takes
+  if (selected("wrap_max_skew")) begin
   $display("CASE wrap_max_skew");
   restart(1000);
   traffic = quiet_traffic(10, 6000, 63000);
@@ -191,8 +217,10 @@ task automatic run_cases();
   expect_equal("overruns", overrun_seen, 0);
   expect_equal("packet drops", dropped_seen, 0);
   finish("wrap_max_skew");
+  end
 
   // Random arrivals across many sources
+  traffic = quiet_traffic(0, 0, 0);
   traffic.sources = 128;
   traffic.first_source = 0;
   traffic.cells = 40000;
@@ -205,14 +233,14 @@ task automatic run_cases();
   traffic.random_start = 1;
   traffic.ready_percent = 90;
   traffic.hold_percent = 0;
-  random_phase("random_many_sources", traffic, 400);
+  if (selected("random_many_sources")) random_phase("random_many_sources", traffic, 400);
 
   traffic.sources = 16;
   traffic.skew = 600;
   traffic.loss_percent = 3;
   traffic.ready_percent = 60;
   traffic.hold_percent = 2;
-  random_phase("random_backpressure_hold", traffic, 700);
+  if (selected("random_backpressure_hold")) random_phase("random_backpressure_hold", traffic, 700);
 
   traffic.sources = 4;
   traffic.cells = 30000;
@@ -224,9 +252,10 @@ task automatic run_cases();
   traffic.max_packet_cells = 12;
   traffic.ready_percent = 95;
   traffic.hold_percent = 0;
-  random_phase("random_lossy_few_sources", traffic, 250);
+  if (selected("random_lossy_few_sources")) random_phase("random_lossy_few_sources", traffic, 250);
 
   // Reset in mid-traffic, then clean traffic
+  if (selected("reset_mid_traffic")) begin
   $display("CASE reset_mid_traffic");
   restart(300);
   traffic.sources = 32;
@@ -242,4 +271,5 @@ task automatic run_cases();
   build_traffic(traffic, 300);
   run_traffic(300, 90, 0);
   finish("reset_mid_traffic");
+  end
 endtask
