@@ -1,0 +1,69 @@
+// Credit table forwarding checker
+
+module bvx_vca_table_checker
+  import bvx_pkg::*;
+#(
+  parameter int unsigned WIDTH = 24,
+  parameter int unsigned READERS = 2
+) (
+  input logic                             clk,
+  input logic                             rst_n,
+  input logic                             init_done,
+  input logic                             ram_write,
+  input logic [IQUEUE_W-1:0]              ram_write_queue,
+  input logic [WIDTH-1:0]                 ram_write_data,
+  input logic [READERS-1:0][IQUEUE_W-1:0] read_queue,
+  input logic [READERS-1:0][WIDTH-1:0]    value_s2,
+  input logic [READERS-1:0][WIDTH-1:0]    value_s3
+);
+
+  // Keep every written value in a plain array
+  logic [WIDTH-1:0] shadow[NUM_IQUEUES];
+
+  always_ff @(posedge clk) begin
+    if (ram_write) shadow[ram_write_queue] <= ram_write_data;
+  end
+
+  for (genvar reader = 0; reader < READERS; reader++) begin : g_reader
+    logic [IQUEUE_W-1:0] queue_s1;
+    logic [IQUEUE_W-1:0] queue_s2;
+    logic [IQUEUE_W-1:0] queue_s3;
+    logic [WIDTH-1:0]    expect_s2;
+    logic [WIDTH-1:0]    expect_s3;
+
+    always_ff @(posedge clk) begin
+      queue_s1 <= read_queue[reader];
+      queue_s2 <= queue_s1;
+      queue_s3 <= queue_s2;
+    end
+
+    // Expect the value after every write up to and including this cycle
+    assign expect_s2 = (ram_write && ram_write_queue == queue_s2) ? ram_write_data : shadow[queue_s2];
+    assign expect_s3 = (ram_write && ram_write_queue == queue_s3) ? ram_write_data : shadow[queue_s3];
+
+    // Idle lanes may read past the last queue, where nothing is defined
+    a_forward_s2 :
+    assert property (@(posedge clk) disable iff (!rst_n || !init_done)
+      queue_s2 < IQUEUE_W'(NUM_IQUEUES) |-> value_s2[reader] == expect_s2);
+
+    a_forward_s3 :
+    assert property (@(posedge clk) disable iff (!rst_n || !init_done)
+      queue_s3 < IQUEUE_W'(NUM_IQUEUES) |-> value_s3[reader] == expect_s3);
+  end
+
+endmodule
+
+bind bvx_vca_table bvx_vca_table_checker #(
+  .WIDTH(WIDTH),
+  .READERS(READERS)
+) u_table_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .init_done(init_done),
+  .ram_write(ram_write),
+  .ram_write_queue(ram_write_queue),
+  .ram_write_data(ram_write_data),
+  .read_queue(read_queue),
+  .value_s2(value_s2),
+  .value_s3(value_s3)
+);
