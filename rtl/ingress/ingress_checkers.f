@@ -1,4 +1,3 @@
-rtl/ingress/bvx_hrx_checker.sv
 rtl/ingress/bvx_ibm_checker.sv
 rtl/ingress/bvx_vca_table_checker.sv
 rtl/ingress/bvx_vca_checker.sv
