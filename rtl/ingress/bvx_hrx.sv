@@ -18,19 +18,285 @@ module bvx_hrx
   output hrx_events_t              events
 );
 
-  assign tready = 1'b0;
-  assign port_map.read = 1'b0;
-  assign port_map.address = '0;
-  assign buffer.free_pop = 1'b0;
-  assign buffer.bank_write = '0;
-  assign buffer.bank_slot = '0;
-  assign buffer.bank_data = '0;
-  assign buffer.link_valid = 1'b0;
-  assign buffer.link_from = '0;
-  assign buffer.link_to = '0;
-  assign buffer.packet_valid = 1'b0;
-  assign buffer.packet = '0;
-  assign buffer.packet_second = '0;
-  assign events = '0;
+  localparam int unsigned CELLS_W = CELL_INDEX_W + 1;
+  localparam int unsigned HALF_W = HOST_W / 2;
+  localparam int unsigned BEAT_BYTES_W = HOST_BYTE_W + 1;
+
+  // Packet in progress on one port
+  typedef struct packed {
+    logic                 busy;
+    logic [PKT_LEN_W-1:0] bytes;
+    logic                 too_long;
+    logic                 keep_error;
+    logic                 no_buffer;
+    logic [1:0]           offset;
+    logic [CELLS_W-1:0]   cells;
+    logic [ISLOT_W-1:0]   head;
+    logic [ISLOT_W-1:0]   second;
+    logic [ISLOT_W-1:0]   last_slot;
+    logic [ISLOT_W-1:0]   before_slot;
+    hrx_user_t            header;
+  } context_t;
+
+  // Packet end waiting for its port-map entry
+  typedef struct packed {
+    logic [LANE_W-1:0]    lane;
+    logic                 first;
+    logic [PKT_LEN_W-1:0] bytes;
+    logic                 too_long;
+    logic                 keep_error;
+    logic                 no_buffer;
+    logic                 error;
+    logic [CELLS_W-1:0]   cells;
+    logic [ISLOT_W-1:0]   head;
+    logic [ISLOT_W-1:0]   second;
+    logic [ISLOT_W-1:0]   tail;
+    hrx_user_t            header;
+  } ending_t;
+
+  context_t [NUM_LANES-1:0] contexts;
+  context_t                 state;
+  context_t                 state_next;
+  hrx_user_t                user;
+  logic [LANE_W-1:0]        lane;
+  logic                     beat;
+  logic                     first;
+  logic                     keep_prefix;
+  logic                     keep_ok;
+  logic [BEAT_BYTES_W-1:0]  beat_bytes;
+  logic                     upper_valid;
+  logic [PKT_LEN_W:0]       byte_sum;
+  logic                     too_long;
+  logic [2:0]               units;
+  logic                     split;
+  logic                     need_cell;
+  logic                     allocate;
+  logic                     pop;
+  logic [1:0]               offset_next;
+  logic [BANK_ID_W-1:0]     lower_bank;
+  logic [BANK_ID_W-1:0]     upper_bank;
+  logic [ISLOT_W-1:0]       lower_slot;
+  logic [ISLOT_W-1:0]       upper_slot;
+  logic                     lower_write;
+  logic                     upper_write;
+  logic                     writes_on;
+  logic [PKT_LEN_W-1:0]     limit;
+  logic                     ending_valid;
+  ending_t                  ending;
+  logic                     opening_valid;
+  logic [LANE_W-1:0]        opening_lane;
+  port_map_t [NUM_LANES-1:0] port_entries;
+  port_map_t                entry;
+  drop_reason_e             drop;
+
+  // Take beats while the buffer has room and the block runs
+  assign tready = buffer.ready && cfg.run;
+  assign beat   = tvalid && tready;
+  assign user   = hrx_user_t'(tuser);
+  assign lane   = port_of_lane(cfg.breakout, tid);
+  assign first  = !contexts[lane].busy;
+
+  // Start a fresh context on the first beat
+  always_comb begin
+    state = contexts[lane];
+    if (first) begin
+      state        = '0;
+      state.header = user;
+    end
+  end
+
+  // Count bytes from TKEEP, a full beat except a prefix on the last
+  assign keep_prefix = (tkeep != '0) && ((tkeep & (tkeep + 1'b1)) == '0);
+  assign keep_ok     = tlast ? keep_prefix : (&tkeep);
+  assign beat_bytes  = tlast ? BEAT_BYTES_W'($countones(tkeep)) : BEAT_BYTES_W'(HOST_BYTES);
+  assign upper_valid = tkeep[HOST_BYTES/2];
+  assign byte_sum    = {1'b0, state.bytes} + (PKT_LEN_W + 1)'(beat_bytes);
+  assign too_long    = state.too_long || (byte_sum > (PKT_LEN_W + 1)'(MAX_PACKET));
+
+  // Place the beat on the cell grid, in 64-byte units
+  always_comb begin
+    unique case (cfg.cell_size)
+      CELL_SIZE_192: units = 3'd3;
+      CELL_SIZE_256: units = 3'd4;
+      default:       units = 3'd2;
+    endcase
+  end
+
+  assign split     = (units == 3'd3) && (state.offset == 2'd2);
+  assign need_cell = (state.offset == 2'd0) || (split && upper_valid);
+  assign allocate  = beat && need_cell && !state.no_buffer && !too_long;
+  assign pop       = allocate && buffer.free_valid;
+
+  always_comb begin
+    offset_next = 2'd0;
+    if (state.offset == 2'd0) offset_next = (units == 3'd2) ? 2'd0 : 2'd2;
+    else if (state.offset == 2'd2) offset_next = (units == 3'd4) ? 2'd0 : 2'd1;
+  end
+
+  // Steer the two beat halves to their banks
+  always_comb begin
+    lower_bank = BANK_ID_W'(state.offset);
+    lower_slot = (state.offset == 2'd0) ? buffer.free_slot : state.last_slot;
+    if (state.offset == 2'd0) begin
+      upper_bank = BANK_ID_W'(1);
+      upper_slot = buffer.free_slot;
+    end else if (split) begin
+      upper_bank = BANK_ID_W'(0);
+      upper_slot = buffer.free_slot;
+    end else begin
+      upper_bank = BANK_ID_W'(state.offset) + 1'b1;
+      upper_slot = state.last_slot;
+    end
+  end
+
+  assign writes_on   = beat && !(state.no_buffer || (allocate && !pop)) && !too_long;
+  assign lower_write = writes_on && ((state.offset != 2'd0) || pop);
+  assign upper_write = writes_on && upper_valid && (((state.offset != 2'd0) && !split) || pop);
+
+  // Update the context
+  always_comb begin
+    state_next            = state;
+    state_next.busy       = !tlast;
+    state_next.bytes      = too_long ? state.bytes : byte_sum[PKT_LEN_W-1:0];
+    state_next.too_long   = too_long;
+    state_next.keep_error = state.keep_error || !keep_ok;
+    state_next.no_buffer  = state.no_buffer || (allocate && !pop);
+    state_next.offset     = offset_next;
+    if (pop) begin
+      state_next.cells       = state.cells + 1'b1;
+      state_next.last_slot   = buffer.free_slot;
+      state_next.before_slot = state.last_slot;
+      if (state.cells == '0) state_next.head = buffer.free_slot;
+      if (state.cells == CELLS_W'(1)) state_next.second = buffer.free_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contexts <= '0;
+    end else if (beat) begin
+      contexts[lane] <= state_next;
+    end
+  end
+
+  assign buffer.free_pop = pop;
+
+  // Look up the destination port on the first beat
+  assign port_map.read    = beat && first && !user.multicast;
+  assign port_map.address = user.dst_port;
+
+  // Register bank writes and links
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buffer.bank_write <= '0;
+      buffer.link_valid <= 1'b0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        buffer.bank_write[bank] <= (lower_write && (lower_bank == BANK_ID_W'(bank))) ||
+                                   (upper_write && (upper_bank == BANK_ID_W'(bank)));
+      end
+      buffer.link_valid <= pop && (state.cells >= CELLS_W'(2));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (upper_write && (upper_bank == BANK_ID_W'(bank))) begin
+        buffer.bank_slot[bank] <= upper_slot;
+        buffer.bank_data[bank] <= tdata[HALF_W+:HALF_W];
+      end else begin
+        buffer.bank_slot[bank] <= lower_slot;
+        buffer.bank_data[bank] <= tdata[0+:HALF_W];
+      end
+    end
+    buffer.link_from <= state.before_slot;
+    buffer.link_to   <= buffer.free_slot;
+  end
+
+  // Carry the packet end to the port-map result
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ending_valid  <= 1'b0;
+      opening_valid <= 1'b0;
+    end else begin
+      ending_valid  <= beat && tlast;
+      opening_valid <= port_map.read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    opening_lane       <= lane;
+    ending.lane        <= lane;
+    ending.first       <= first;
+    ending.bytes       <= state_next.bytes;
+    ending.too_long    <= state_next.too_long;
+    ending.keep_error  <= state_next.keep_error;
+    ending.no_buffer   <= state_next.no_buffer;
+    ending.error       <= user.error;
+    ending.cells       <= state_next.cells;
+    ending.head        <= state_next.head;
+    ending.second      <= state_next.second;
+    ending.tail        <= state_next.last_slot;
+    ending.header      <= state.header;
+  end
+
+  // Keep the port-map entry of each open packet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_entries <= '0;
+    end else if (opening_valid) begin
+      port_entries[opening_lane] <= port_map_t'(port_map.data);
+    end
+  end
+
+  assign entry = ending.first ? port_map_t'(port_map.data) : port_entries[ending.lane];
+
+  // Check the packet, first failing check names the reason
+  always_ff @(posedge clk) limit <= (cfg.max_packet < PKT_LEN_W'(MAX_PACKET)) ? cfg.max_packet :
+                                                                                 PKT_LEN_W'(MAX_PACKET);
+
+  always_comb begin
+    if (ending.keep_error || ending.too_long || (ending.bytes < PKT_LEN_W'(MIN_PACKET)) ||
+        (ending.bytes > limit))
+      drop = DROP_LENGTH;
+    else if (!ending.header.multicast && !entry.valid) drop = DROP_PORT;
+    else if ({1'b0, ending.header.tclass} >= cfg.num_classes) drop = DROP_CLASS;
+    else if (ending.error) drop = DROP_ERROR;
+    else if (ending.no_buffer) drop = DROP_BUFFER;
+    else drop = DROP_NONE;
+  end
+
+  // Hand the packet end to the buffer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buffer.packet_valid <= 1'b0;
+      events              <= '0;
+    end else begin
+      buffer.packet_valid <= ending_valid;
+      events.packet_in    <= ending_valid;
+      events.drop_length  <= ending_valid && (drop == DROP_LENGTH);
+      events.drop_port    <= ending_valid && (drop == DROP_PORT);
+      events.drop_class   <= ending_valid && (drop == DROP_CLASS);
+      events.drop_group   <= 1'b0;
+      events.drop_error   <= ending_valid && (drop == DROP_ERROR);
+      events.drop_buffer  <= ending_valid && (drop == DROP_BUFFER);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    buffer.packet.drop        <= drop;
+    buffer.packet.head        <= ending.head;
+    buffer.packet.tail        <= ending.tail;
+    buffer.packet.cells       <= ending.cells;
+    buffer.packet.bytes       <= ending.bytes;
+    buffer.packet.dst_port    <= ending.header.dst_port;
+    buffer.packet.dst_adapter <= entry.adapter;
+    buffer.packet.dst_lane    <= entry.lane;
+    buffer.packet.tclass      <= ending.header.tclass;
+    buffer.packet.src_lane    <= ending.lane;
+    buffer.packet.multicast   <= ending.header.multicast;
+    buffer.packet.mc_group    <= ending.header.mc_group;
+    buffer.packet_second      <= ending.second;
+  end
 
 endmodule

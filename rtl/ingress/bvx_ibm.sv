@@ -32,6 +32,7 @@ module bvx_ibm
   logic                           drop_ready;
   logic [ISLOT_W:0]               free_count;
   append_t                        append;
+  logic [ISLOT_W-1:0]             append_link;
   logic [QCOUNT_W-1:0]            voq_occupancy;
   logic                           active_valid;
   logic [IQUEUE_W-1:0]            active_queue;
@@ -43,6 +44,9 @@ module bvx_ibm
   logic [ISLOT_W-1:0]             bank_read_slot;
   logic [SLOT_W-1:0]              bank_read_data;
   logic                           dropped;
+  logic                           appended;
+  logic [IQUEUE_W-1:0]            packet_queue;
+  packet_info_t                   packet_info;
   logic [ICOUNT_W-1:0]            total_occupancy;
   logic [NUM_CLASSES-1:0][ICOUNT_W-1:0] class_occupancy;
   logic [NUM_LANES*NUM_CLASSES-1:0][ICOUNT_W-1:0] lane_class_occupancy;
@@ -117,15 +121,33 @@ module bvx_ibm
       .free_slot(discard_slot)
   );
 
-  // Append good packets
+  // Append good packets that hold cells
+  assign appended     = host.packet_valid && (host.packet.drop == DROP_NONE) && (host.packet.cells != '0);
+  assign packet_queue = queue_of(host.packet.multicast, host.packet.dst_port, host.packet.tclass);
+
+  always_comb begin
+    packet_info             = '0;
+    packet_info.head        = host.packet.head;
+    packet_info.second      = host.packet_second;
+    packet_info.cells       = host.packet.cells;
+    packet_info.bytes       = host.packet.bytes;
+    packet_info.dst_port    = host.packet.dst_port;
+    packet_info.dst_adapter = host.packet.dst_adapter;
+    packet_info.dst_lane    = host.packet.dst_lane;
+    packet_info.tclass      = host.packet.tclass;
+    packet_info.src_lane    = host.packet.src_lane;
+    packet_info.multicast   = host.packet.multicast;
+    packet_info.mc_group    = host.packet.mc_group;
+  end
+
   bvx_ibm_enqueue u_enqueue (
       .clk(clk),
       .rst_n(rst_n),
       .init_valid(table_init),
       .init_index(QUEUE_ADDR_W'(init_index)),
-      .packet_valid(host.packet_valid),
-      .packet(host.packet),
-      .packet_second(host.packet_second),
+      .packet_valid(appended),
+      .packet_queue(packet_queue),
+      .packet_info(packet_info),
       .active_valid(active_valid),
       .active_queue(active_queue),
       .active_totals(active_totals),
@@ -133,6 +155,7 @@ module bvx_ibm
       .writeback_queue(writeback_queue),
       .writeback_totals(writeback_totals),
       .append(append),
+      .append_link(append_link),
       .occupancy(voq_occupancy)
   );
 
@@ -148,6 +171,7 @@ module bvx_ibm
       .link_from(host.link_from),
       .link_to(host.link_to),
       .append(append),
+      .append_link(append_link),
       .service(service),
       .cells(cells),
       .service_done(service_done),
@@ -168,7 +192,7 @@ module bvx_ibm
 
   // Queued packet events toward credit accounting
   assign enqueue.valid       = append.valid;
-  assign enqueue.queue_id    = append.queue;
+  assign enqueue.queue_id    = append.queue_id;
   assign enqueue.bytes       = append.info.bytes;
   assign enqueue.cells       = append.info.cells;
   assign enqueue.dst_adapter = append.info.dst_adapter;

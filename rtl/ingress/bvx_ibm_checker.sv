@@ -24,10 +24,21 @@ module bvx_ibm_checker
   input logic                              done_valid,
   input logic                              cells_valid,
   input logic                              cells_ready,
-  input ingress_cell_t                     cells_info
+  input ingress_cell_t                     cells_info,
+  input logic                              packet_valid,
+  input logic [CELL_INDEX_W:0]             packet_cells,
+  input logic [ISLOT_W-1:0]                packet_tail,
+  input logic                              append_valid,
+  input logic [ICOUNT_W-1:0]               voq_occupancy,
+  input logic                              prefetch_push,
+  input logic                              prefetch_ready,
+  input logic                              discard_push,
+  input logic                              discard_push_ready,
+  input logic                              discard_busy,
+  input logic                              discard_last
 );
 
-  logic [ING_SLOTS-1:0] allocated;
+  logic                 allocated[ING_SLOTS];
   logic [ISLOT_W:0]     allocated_count;
   logic [31:0]          outstanding;
   logic                 allocate;
@@ -37,7 +48,7 @@ module bvx_ibm_checker
   // Track slot ownership, one bit per slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      allocated       <= '0;
+      for (int slot = 0; slot < ING_SLOTS; slot++) allocated[slot] <= 1'b0;
       allocated_count <= '0;
     end else begin
       if (allocate) allocated[free_slot] <= 1'b1;
@@ -98,6 +109,27 @@ module bvx_ibm_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cells_valid |-> (cells_info.length != '0) && (cells_info.length <= CELL_LEN_W'(SLOT_BYTES)));
 
+  // Packet ends name an owned tail
+  a_tail_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_valid && (packet_cells != '0) |->
+      allocated[packet_tail] || (allocate && (free_slot == packet_tail)));
+
+  // Queue occupancy within the buffer
+  a_voq_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append_valid |-> (voq_occupancy != '0) && (voq_occupancy <= ICOUNT_W'(ING_SLOTS)));
+
+  // Free list prefetch and dropped-chain queue never overflow
+  a_prefetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_push |-> prefetch_ready);
+
+  a_discard_room :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_push |-> discard_push_ready);
+
+  a_discard_last_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_last |-> discard_busy);
+
   // Cells held until taken
   bvx_handshake_checker #(
       .WIDTH($bits(ingress_cell_t))
@@ -133,5 +165,16 @@ bind bvx_ibm bvx_ibm_checker u_ibm_checker (
     .done_valid(service_done.valid),
     .cells_valid(cells.valid),
     .cells_ready(cells.ready),
-    .cells_info(cells.info)
+    .cells_info(cells.info),
+    .packet_valid(host.packet_valid),
+    .packet_cells(host.packet.cells),
+    .packet_tail(host.packet.tail),
+    .append_valid(append.valid),
+    .voq_occupancy(voq_occupancy),
+    .prefetch_push(u_freelist.fetched),
+    .prefetch_ready(u_freelist.prefetch_ready),
+    .discard_push(u_discard.drop_valid && (u_discard.drop_cells != '0)),
+    .discard_push_ready(u_discard.push_ready),
+    .discard_busy(u_discard.busy),
+    .discard_last(u_discard.chain_last)
 );

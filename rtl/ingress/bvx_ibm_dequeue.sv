@@ -14,6 +14,7 @@ module bvx_ibm_dequeue
   input  logic [ISLOT_W-1:0]      link_from,
   input  logic [ISLOT_W-1:0]      link_to,
   input  append_t                 append,
+  input  logic [ISLOT_W-1:0]      append_link,
   bvx_service_if.sink             service,
   bvx_icell_if.source             cells,
   bvx_service_done_if.source      service_done,
@@ -39,7 +40,7 @@ module bvx_ibm_dequeue
 
   // Service in waiting or in progress
   typedef struct packed {
-    logic [IQUEUE_W-1:0]        queue;
+    logic [IQUEUE_W-1:0]        queue_id;
     logic [SIGNED_BUDGET_W-1:0] budget;
     logic [7:0]                 packets_left;
     head_entry_t                head;
@@ -48,7 +49,7 @@ module bvx_ibm_dequeue
 
   // End of service report
   typedef struct packed {
-    logic [IQUEUE_W-1:0]  queue;
+    logic [IQUEUE_W-1:0]  queue_id;
     logic [BALANCE_W-1:0] bytes;
     logic [ISLOT_W:0]     cells;
     logic [7:0]           packets;
@@ -67,7 +68,7 @@ module bvx_ibm_dequeue
   function automatic service_t merge_append(service_t state, append_t event_in);
     service_t result;
     result = state;
-    if (event_in.valid && (event_in.queue == state.queue)) begin
+    if (event_in.valid && (event_in.queue_id == state.queue_id)) begin
       result.enqueued = event_in.packets;
       if (event_in.to_first) begin
         result.head.info[event_in.sublist]  = event_in.info;
@@ -78,10 +79,10 @@ module bvx_ibm_dequeue
   endfunction
 
   // Clear the empty flag of a pending report on an append to its queue
-  function automatic done_t merge_empty(done_t report, append_t event_in);
+  function automatic done_t merge_empty(done_t report, logic append_valid, logic [IQUEUE_W-1:0] append_queue);
     done_t result;
     result = report;
-    if (event_in.valid && (event_in.queue == report.queue)) result.empty = 1'b0;
+    if (append_valid && (append_queue == report.queue_id)) result.empty = 1'b0;
     return result;
   endfunction
 
@@ -93,6 +94,7 @@ module bvx_ibm_dequeue
   packet_info_t [SUBLISTS-1:0]       first_read;
   logic [QCOUNT_W-1:0]               enqueued_read;
   append_t                           append_last;
+  logic [ISLOT_W-1:0]                append_link_last;
   logic                              read_valid;
   logic [IQUEUE_W-1:0]               read_queue;
   logic [BALANCE_W-1:0]              read_budget;
@@ -113,7 +115,7 @@ module bvx_ibm_dequeue
   logic [BALANCE_W-1:0]              served_bytes_next;
   logic [ISLOT_W:0]                  served_cells_next;
   logic [7:0]                        served_packets_next;
-  packet_info_t                      current;
+  ingress_cell_t                     start_cell;
   logic [CELL_INDEX_W-1:0]           current_index;
   logic [PKT_LEN_W-1:0]              current_left;
   logic                              credit;
@@ -142,14 +144,18 @@ module bvx_ibm_dequeue
   packet_info_t                      pnext_read;
   packet_info_t                      resolve_info;
   logic                              wb_valid;
-  service_t                          wb;
-  service_t                          wb_final;
+  logic [IQUEUE_W-1:0]               wb_queue;
+  head_entry_t                       wb_head;
+  logic [QCOUNT_W-1:0]               wb_enqueued;
+  head_entry_t                       wb_final;
   logic                              issue_valid;
   out_entry_t                        issue_entry;
   logic [ISLOT_W-1:0]                issue_slot;
   logic [LANE_W-1:0]                 issue_lane;
   out_entry_t                        issue_next;
   logic [ISLOT_W-1:0]                issue_slot_next;
+  ingress_cell_t                     current_cell;
+  logic [LANE_W-1:0]                 current_lane;
   logic                              issue_any;
   done_t                             report;
   out_entry_t [OUT_DEPTH-1:0]        out_entries;
@@ -168,10 +174,10 @@ module bvx_ibm_dequeue
   // Accept a request for a queue not already in the engine
   always_comb begin
     hazard = (read_valid && (read_queue == service.queue_id)) ||
-             (act_valid && (act.queue == service.queue_id)) ||
-             (wb_valid && (wb.queue == service.queue_id));
+             (act_valid && (act.queue_id == service.queue_id)) ||
+             (wb_valid && (wb_queue == service.queue_id));
     for (int index = 0; index < PENDING; index++) begin
-      if (pending_valid[index] && (pending[index].queue == service.queue_id)) hazard = 1'b1;
+      if (pending_valid[index] && (pending[index].queue_id == service.queue_id)) hazard = 1'b1;
     end
   end
 
@@ -191,8 +197,8 @@ module bvx_ibm_dequeue
   ) u_head (
       .clk(clk),
       .write(init_valid || wb_valid),
-      .write_address(init_valid ? init_index : QUEUE_ADDR_W'(wb.queue)),
-      .write_data(init_valid ? '0 : wb_final.head),
+      .write_address(init_valid ? init_index : QUEUE_ADDR_W'(wb_queue)),
+      .write_data(init_valid ? '0 : wb_final),
       .read(accept),
       .read_address(request_address),
       .read_data(head_read)
@@ -207,7 +213,7 @@ module bvx_ibm_dequeue
     ) u_first (
         .clk(clk),
         .write(append.valid && append.to_first && (append.sublist == 1'(sub))),
-        .write_address(QUEUE_ADDR_W'(append.queue)),
+        .write_address(QUEUE_ADDR_W'(append.queue_id)),
         .write_data(append.info),
         .read(accept),
         .read_address(request_address),
@@ -223,7 +229,7 @@ module bvx_ibm_dequeue
   ) u_enqueued (
       .clk(clk),
       .write(init_valid || append.valid),
-      .write_address(init_valid ? init_index : QUEUE_ADDR_W'(append.queue)),
+      .write_address(init_valid ? init_index : QUEUE_ADDR_W'(append.queue_id)),
       .write_data(init_valid ? '0 : append.packets),
       .read(accept),
       .read_address(request_address),
@@ -238,7 +244,7 @@ module bvx_ibm_dequeue
   ) u_pnext (
       .clk(clk),
       .write(append.valid && !append.to_first),
-      .write_address(append.link_slot),
+      .write_address(append_link),
       .write_data(append.info),
       .read(do_start),
       .read_address(next_info.head),
@@ -265,7 +271,7 @@ module bvx_ibm_dequeue
   // Load the queue state, including the append the table read missed
   always_comb begin
     loaded              = '0;
-    loaded.queue        = read_queue;
+    loaded.queue_id        = read_queue;
     loaded.budget       = {1'b0, read_budget};
     loaded.packets_left = read_max;
     loaded.head         = head_read;
@@ -351,8 +357,10 @@ module bvx_ibm_dequeue
   );
 
   // Take the packet two places behind from the packet list
+  always_ff @(posedge clk) append_link_last <= append_link;
+
   assign resolve_info = (append_last.valid && !append_last.to_first &&
-                         (append_last.link_slot == resolve_slot)) ? append_last.info : pnext_read;
+                         (append_link_last == resolve_slot)) ? append_last.info : pnext_read;
 
   // Next state of the service in progress
   always_comb begin
@@ -385,12 +393,12 @@ module bvx_ibm_dequeue
   // End of service report
   always_comb begin
     report         = '0;
-    report.queue   = act.queue;
+    report.queue_id   = act.queue_id;
     report.bytes   = served_bytes_next;
     report.cells   = served_cells_next;
     report.packets = served_packets_next;
     report.empty   = (act.enqueued == act_next.head.totals.packets);
-    report         = merge_empty(report, append);
+    report         = merge_empty(report, append.valid, append.queue_id);
   end
 
   // Advance the service in progress
@@ -421,7 +429,11 @@ module bvx_ibm_dequeue
       served_cells   <= served_cells_next;
       served_packets <= served_packets_next;
     end
-    if (ends) wb <= act_next;
+    if (ends) begin
+      wb_queue    <= act_next.queue_id;
+      wb_head     <= act_next.head;
+      wb_enqueued <= act_next.enqueued;
+    end
     resolve_sublist <= next_sublist;
     resolve_base    <= next_index;
     resolve_slot    <= next_info.head;
@@ -430,7 +442,8 @@ module bvx_ibm_dequeue
   // Track the packet in progress
   always_ff @(posedge clk) begin
     if (do_start) begin
-      current       <= next_info;
+      current_cell  <= start_cell;
+      current_lane  <= next_info.src_lane;
       current_index <= CELL_INDEX_W'(1);
       current_left  <= next_info.bytes - PKT_LEN_W'(cell_size_bytes);
     end else if (do_cell) begin
@@ -441,60 +454,58 @@ module bvx_ibm_dequeue
 
   // Finish the written-back state with the packet list read of its last start
   always_comb begin
-    wb_final = wb;
+    wb_final = wb_head;
     if (resolve_valid && resolve_to_writeback) begin
-      if ((wb.enqueued - resolve_base) >= QCOUNT_W'(3)) begin
-        wb_final.head.info[resolve_sublist]  = resolve_info;
-        wb_final.head.known[resolve_sublist] = 1'b1;
+      if ((wb_enqueued - resolve_base) >= QCOUNT_W'(3)) begin
+        wb_final.info[resolve_sublist]  = resolve_info;
+        wb_final.known[resolve_sublist] = 1'b1;
       end else begin
-        wb_final.head.known[resolve_sublist] = 1'b0;
+        wb_final.known[resolve_sublist] = 1'b0;
       end
     end
   end
 
   // Totals for the enqueue side
   assign active_valid     = act_valid;
-  assign active_queue     = act.queue;
+  assign active_queue     = act.queue_id;
   assign active_totals    = act.head.totals;
   assign writeback_valid  = wb_valid;
-  assign writeback_queue  = wb.queue;
-  assign writeback_totals = wb.head.totals;
+  assign writeback_queue  = wb_queue;
+  assign writeback_totals = wb_head.totals;
 
-  // Build the issued cell
+  // Build the first cell of the next packet
   always_comb begin
-    issue_next                  = '0;
-    issue_slot_next             = chain_slot;
-    issue_next.info.queue_id    = act.queue;
-    issue_next.has_done         = ends;
-    issue_next.done             = report;
+    start_cell              = '0;
+    start_cell.queue_id     = act.queue_id;
+    start_cell.packet_bytes = next_info.bytes;
+    start_cell.first        = 1'b1;
+    start_cell.last         = (next_info.cells == CELLS_W'(1));
+    start_cell.length       = start_cell.last ? CELL_LEN_W'(next_info.bytes) : cell_size_bytes;
+    start_cell.dst_port     = next_info.dst_port;
+    start_cell.dst_adapter  = next_info.dst_adapter;
+    start_cell.dst_lane     = next_info.dst_lane;
+    start_cell.tclass       = next_info.tclass;
+    start_cell.multicast    = next_info.multicast;
+    start_cell.mc_group     = next_info.mc_group;
+  end
+
+  // Build the issued entry
+  always_comb begin
+    issue_next          = '0;
+    issue_slot_next     = chain_slot;
+    issue_next.has_done = ends;
+    issue_next.done     = report;
     if (do_start) begin
-      issue_slot_next                 = next_info.head;
-      issue_next.has_cell             = 1'b1;
-      issue_next.info.packet_bytes    = next_info.bytes;
-      issue_next.info.cell_index      = '0;
-      issue_next.info.first           = 1'b1;
-      issue_next.info.last            = (next_info.cells == CELLS_W'(1));
-      issue_next.info.length          = issue_next.info.last ? CELL_LEN_W'(next_info.bytes) :
-                                                               cell_size_bytes;
-      issue_next.info.dst_port        = next_info.dst_port;
-      issue_next.info.dst_adapter     = next_info.dst_adapter;
-      issue_next.info.dst_lane        = next_info.dst_lane;
-      issue_next.info.tclass          = next_info.tclass;
-      issue_next.info.multicast       = next_info.multicast;
-      issue_next.info.mc_group        = next_info.mc_group;
+      issue_slot_next     = next_info.head;
+      issue_next.has_cell = 1'b1;
+      issue_next.info     = start_cell;
     end else if (do_cell) begin
-      issue_next.has_cell             = 1'b1;
-      issue_next.info.packet_bytes    = current.bytes;
-      issue_next.info.cell_index      = current_index;
-      issue_next.info.first           = 1'b0;
-      issue_next.info.last            = chain_last;
-      issue_next.info.length          = chain_last ? CELL_LEN_W'(current_left) : cell_size_bytes;
-      issue_next.info.dst_port        = current.dst_port;
-      issue_next.info.dst_adapter     = current.dst_adapter;
-      issue_next.info.dst_lane        = current.dst_lane;
-      issue_next.info.tclass          = current.tclass;
-      issue_next.info.multicast       = current.multicast;
-      issue_next.info.mc_group        = current.mc_group;
+      issue_next.has_cell        = 1'b1;
+      issue_next.info            = current_cell;
+      issue_next.info.cell_index = current_index;
+      issue_next.info.first      = 1'b0;
+      issue_next.info.last       = chain_last;
+      issue_next.info.length     = chain_last ? CELL_LEN_W'(current_left) : cell_size_bytes;
     end
   end
 
@@ -512,9 +523,9 @@ module bvx_ibm_dequeue
 
   always_ff @(posedge clk) begin
     issue_entry      <= issue_next;
-    issue_entry.done <= merge_empty(issue_next.done, append);
+    issue_entry.done <= merge_empty(issue_next.done, append.valid, append.queue_id);
     issue_slot       <= issue_slot_next;
-    issue_lane       <= do_start ? next_info.src_lane : current.src_lane;
+    issue_lane       <= do_start ? next_info.src_lane : current_lane;
   end
 
   // Free each slot once its data has been read
@@ -541,11 +552,11 @@ module bvx_ibm_dequeue
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < OUT_DEPTH; index++) begin
-      out_entries[index].done <= merge_empty(out_entries[index].done, append);
+      out_entries[index].done <= merge_empty(out_entries[index].done, append.valid, append.queue_id);
     end
     if (issue_valid) begin
       out_entries[out_write]      <= issue_entry;
-      out_entries[out_write].done <= merge_empty(issue_entry.done, append);
+      out_entries[out_write].done <= merge_empty(issue_entry.done, append.valid, append.queue_id);
       out_data[out_write]         <= bank_read_data;
     end
   end
@@ -563,13 +574,13 @@ module bvx_ibm_dequeue
     end
   end
 
-  always_ff @(posedge clk) done_report <= merge_empty(out_head.done, append);
+  always_ff @(posedge clk) done_report <= merge_empty(out_head.done, append.valid, append.queue_id);
 
   assign service_done.valid    = done_valid;
-  assign service_done.queue_id = done_report.queue;
+  assign service_done.queue_id = done_report.queue_id;
   assign service_done.bytes    = done_report.bytes;
   assign service_done.cells    = done_report.cells;
   assign service_done.packets  = done_report.packets;
-  assign service_done.empty    = done_report.empty && !(append.valid && (append.queue == done_report.queue));
+  assign service_done.empty    = done_report.empty && !(append.valid && (append.queue_id == done_report.queue_id));
 
 endmodule

@@ -9,8 +9,8 @@ module bvx_ibm_enqueue
   input  logic                    init_valid,
   input  logic [QUEUE_ADDR_W-1:0] init_index,
   input  logic                    packet_valid,
-  input  ingress_packet_t         packet,
-  input  logic [ISLOT_W-1:0]      packet_second,
+  input  logic [IQUEUE_W-1:0]     packet_queue,
+  input  packet_info_t            packet_info,
   input  logic                    active_valid,
   input  logic [IQUEUE_W-1:0]     active_queue,
   input  dequeue_totals_t         active_totals,
@@ -18,6 +18,7 @@ module bvx_ibm_enqueue
   input  logic [IQUEUE_W-1:0]     writeback_queue,
   input  dequeue_totals_t         writeback_totals,
   output append_t                 append,
+  output logic [ISLOT_W-1:0]      append_link,
   output logic [QCOUNT_W-1:0]     occupancy
 );
 
@@ -47,24 +48,10 @@ module bvx_ibm_enqueue
   logic [QUEUE_ADDR_W-1:0] totals_address;
   dequeue_totals_t         totals_data;
 
-  // Take good packets that hold cells
-  assign accept       = packet_valid && (packet.drop == DROP_NONE) && (packet.cells != '0);
-  assign accept_queue = queue_of(packet.multicast, packet.dst_port, packet.tclass);
-
-  always_comb begin
-    accept_info             = '0;
-    accept_info.head        = packet.head;
-    accept_info.second      = packet_second;
-    accept_info.cells       = packet.cells;
-    accept_info.bytes       = packet.bytes;
-    accept_info.dst_port    = packet.dst_port;
-    accept_info.dst_adapter = packet.dst_adapter;
-    accept_info.dst_lane    = packet.dst_lane;
-    accept_info.tclass      = packet.tclass;
-    accept_info.src_lane    = packet.src_lane;
-    accept_info.multicast   = packet.multicast;
-    accept_info.mc_group    = packet.mc_group;
-  end
+  // Take good packets
+  assign accept       = packet_valid;
+  assign accept_queue = packet_queue;
+  assign accept_info  = packet_info;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -159,13 +146,14 @@ module bvx_ibm_enqueue
   always_comb begin
     append           = '0;
     append.valid     = stage_valid;
-    append.queue     = stage_queue;
+    append.queue_id  = stage_queue;
     append.sublist   = sublist;
     append.to_first  = (queued < QCOUNT_W'(2));
-    append.link_slot = tail_current.tail[sublist];
     append.packets   = tail_next.packets;
     append.info      = stage_info;
   end
+
+  assign append_link = tail_current.tail[sublist];
 
   // Queue occupancy in slots after the append
   assign occupancy = tail_next.cells - totals_current.cells;

@@ -31,10 +31,9 @@ package bvx_ibm_pkg;
   // Append of one packet, as seen by the dequeue side
   typedef struct packed {
     logic                valid;
-    logic [IQUEUE_W-1:0] queue;
+    logic [IQUEUE_W-1:0] queue_id;
     logic                sublist;
     logic                to_first;
-    logic [ISLOT_W-1:0]  link_slot;
     logic [QCOUNT_W-1:0] packets;
     packet_info_t        info;
   } append_t;

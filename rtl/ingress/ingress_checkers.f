@@ -1,3 +1,4 @@
+rtl/ingress/bvx_hrx_checker.sv
 rtl/ingress/bvx_ibm_checker.sv
 rtl/ingress/bvx_vca_table_checker.sv
 rtl/ingress/bvx_vca_checker.sv

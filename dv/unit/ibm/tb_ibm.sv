@@ -177,7 +177,7 @@ module tb_ibm;
   // Coverage of colliding operations, seen inside the design
   always @(posedge clk) begin
     if (rst_n && dut.u_enqueue.stage_valid && dut.u_dequeue.act_valid &&
-        (dut.u_enqueue.stage_queue == dut.u_dequeue.act.queue) &&
+        (dut.u_enqueue.stage_queue == dut.u_dequeue.act.queue_id) &&
         (dut.u_dequeue.do_start || dut.u_dequeue.do_cell))
       cover_same_queue++;
     if (rst_n && dut.u_enqueue.stage_valid) begin
@@ -185,9 +185,9 @@ module tb_ibm;
       else cover_linked++;
     end
     if (rst_n && dut.u_dequeue.do_start) begin
-      if ((dut.u_dequeue.act.queue == last_start_queue) && (last_start_cycle == cycle - 1))
+      if ((dut.u_dequeue.act.queue_id == last_start_queue) && (last_start_cycle == cycle - 1))
         cover_back_to_back++;
-      last_start_queue = dut.u_dequeue.act.queue;
+      last_start_queue = dut.u_dequeue.act.queue_id;
       last_start_cycle = cycle;
     end
   end

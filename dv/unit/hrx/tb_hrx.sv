@@ -1,0 +1,501 @@
+// Host receive testbench
+
+module tb_hrx;
+  import bvx_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+
+  // Packet as sent on the host bus
+  typedef struct {
+    int id;
+    int bytes;
+    int port;
+    int dst_port;
+    int tclass;
+    bit multicast;
+    int group;
+    bit error;
+    bit keep_error;
+    int keep_beat;
+    bit no_buffer;
+    int beats;
+  } packet_t;
+
+  // Port with a packet in progress
+  typedef struct {
+    bit      busy;
+    packet_t packet;
+    int      beat;
+  } port_t;
+
+  logic    clk = 1'b0;
+  logic    rst_n;
+  config_t cfg;
+  config_t cfg_next;
+  logic    tvalid;
+  logic    tready;
+  logic [HOST_W-1:0] tdata;
+  logic [HOST_BYTES-1:0] tkeep;
+  logic    tlast;
+  logic [LANE_W-1:0] tid;
+  logic [HRX_USER_W-1:0] tuser;
+  hrx_events_t events;
+
+  bvx_table_if #(
+      .ADDR_W(FPORT_W),
+      .DATA_W($bits(port_map_t))
+  ) port_map (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_hrx_ibm_if buffer (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_hrx dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .tvalid(tvalid),
+      .tready(tready),
+      .tdata(tdata),
+      .tkeep(tkeep),
+      .tlast(tlast),
+      .tid(tid),
+      .tuser(tuser),
+      .port_map(port_map),
+      .buffer(buffer),
+      .events(events)
+  );
+
+  // Test state
+  int          passed = 0;
+  int          failed = 0;
+  int          phase_errors = 0;
+  longint      cycle = 0;
+  int unsigned seed = 32'h0bad_cafe;
+  port_map_t   table_entries[NUM_FPORTS];
+  int          pool[$];
+  bit          owned[ING_SLOTS];
+  logic [BANK_W-1:0] memory[ING_SLOTS*NUM_BANKS];
+  int          next_slot[ING_SLOTS];
+  port_t       ports[NUM_LANES];
+  packet_t     finished[NUM_LANES][$];
+  int          port_list[$];
+  int          next_id = 1;
+  int          cell_size_bytes = 128;
+  int          packets_to_send = 0;
+  int          outstanding = 0;
+  int          ready_percent = 90;
+  int          valid_percent = 90;
+  int          starve_percent = 0;
+  int          starve_left = 0;
+  bit          one_beat = 1'b0;
+  bit          holding = 1'b0;
+  bit          beat_taken = 1'b0;
+  int          holding_port = 0;
+  longint      beats_accepted = 0;
+  int          drop_counts[8];
+  int          event_counts[8];
+  int          packets_in = 0;
+  int          events_in = 0;
+
+  // Random numbers from a fixed seed
+  function automatic int unsigned random_word();
+    seed = seed ^ (seed << 13);
+    seed = seed ^ (seed >> 17);
+    seed = seed ^ (seed << 5);
+    return seed;
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return low + int'(random_word() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return (random_word() % 100) < percent;
+  endfunction
+
+  function automatic logic [7:0] packet_byte(int id, int position);
+    int unsigned mix;
+    mix = id * 32'h9e37_79b1 + position * 32'h85eb_ca6b;
+    return mix[27:20];
+  endfunction
+
+  task automatic fail(string message);
+    failed++;
+    phase_errors++;
+    if (failed < 20) $display("[tb_hrx] cycle %0d: FAIL %s", cycle, message);
+    $fflush;
+  endtask
+
+  // Clock, cycle count and watchdog
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("[tb_hrx] watchdog expired at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  // Port map with one cycle of read latency
+  always @(posedge clk) begin
+    if (port_map.read) port_map.data <= table_entries[port_map.address];
+  end
+
+  // Ports of the breakout setting, named by their first lane
+  task automatic set_breakout(logic [6:0] breakout);
+    cfg_next.breakout = breakout;
+    port_list.delete();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (int'(port_of_lane(breakout, LANE_W'(lane))) == lane) port_list.push_back(lane);
+    end
+  endtask
+
+  // Choose a packet, mostly good
+  function automatic packet_t new_packet(int port);
+    packet_t packet;
+    int kind;
+    packet.id = next_id++;
+    packet.port = port;
+    kind = random_range(0, 99);
+    if (one_beat) packet.bytes = random_range(MIN_PACKET, HOST_BYTES);
+    else if (kind < 5) packet.bytes = random_range(1, MIN_PACKET - 1);
+    else if (kind < 35) packet.bytes = random_range(MIN_PACKET, 600);
+    else if (kind < 95) packet.bytes = random_range(601, MAX_PACKET);
+    else packet.bytes = random_range(MAX_PACKET + 1, MAX_PACKET + 300);
+    packet.beats = (packet.bytes + HOST_BYTES - 1) / HOST_BYTES;
+    packet.multicast = !one_beat && chance(5);
+    packet.dst_port = random_range(0, NUM_FPORTS - 1);
+    packet.tclass = one_beat ? random_range(0, int'(cfg_next.num_classes) - 1) : random_range(0, NUM_CLASSES - 1);
+    packet.group = random_range(0, NUM_MC_GROUPS - 1);
+    packet.error = !one_beat && chance(3);
+    packet.keep_error = !one_beat && chance(3);
+    packet.keep_beat = random_range(0, packet.beats - 1);
+    packet.no_buffer = 1'b0;
+    return packet;
+  endfunction
+
+  // Drop reason the specification gives, in order of precedence
+  function automatic drop_reason_e expected_drop(packet_t packet);
+    int limit;
+    limit = (int'(cfg_next.max_packet) < MAX_PACKET) ? int'(cfg_next.max_packet) : MAX_PACKET;
+    if (packet.keep_error || (packet.bytes < MIN_PACKET) || (packet.bytes > limit)) return DROP_LENGTH;
+    if (!packet.multicast && !table_entries[packet.dst_port].valid) return DROP_PORT;
+    if (packet.tclass >= int'(cfg_next.num_classes)) return DROP_CLASS;
+    if (packet.error) return DROP_ERROR;
+    if (packet.no_buffer) return DROP_BUFFER;
+    return DROP_NONE;
+  endfunction
+
+  // Does a beat start a cell of the grid
+  function automatic bit beat_starts_cell(packet_t packet, int beat);
+    int low;
+    int high;
+    low = beat * HOST_BYTES;
+    high = low + ((beat == packet.beats - 1) ? packet.bytes - low : HOST_BYTES);
+    for (int start = 0; start < high; start += cell_size_bytes) begin
+      if ((start >= low) && (start < high)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Drive the next beat of some port
+  task automatic drive_beat();
+    int port;
+    port_t state;
+    hrx_user_t user;
+    int low;
+    int count;
+    if (holding) return;
+    tvalid = 1'b0;
+    if (!chance(valid_percent)) return;
+    port = port_list[random_range(0, port_list.size() - 1)];
+    state = ports[port];
+    if (!state.busy) begin
+      if (packets_to_send == 0) return;
+      packets_to_send--;
+      outstanding++;
+      state.busy = 1'b1;
+      state.packet = new_packet(port);
+      state.beat = 0;
+      ports[port] = state;
+    end
+    low = state.beat * HOST_BYTES;
+    count = (state.beat == state.packet.beats - 1) ? state.packet.bytes - low : HOST_BYTES;
+    for (int position = 0; position < HOST_BYTES; position++) begin
+      tdata[8*position+:8] = (position < count) ? packet_byte(state.packet.id, low + position) : 8'hxx;
+    end
+    tkeep = (count == HOST_BYTES) ? '1 : ((HOST_BYTES)'(1) << count) - 1'b1;
+    if (state.packet.keep_error && (state.beat == state.packet.keep_beat)) tkeep[random_range(0, count - 1)] = 1'b0;
+    tlast = (state.beat == state.packet.beats - 1);
+    user = '0;
+    user.dst_port = FPORT_W'(state.packet.dst_port);
+    user.tclass = CLASS_W'(state.packet.tclass);
+    user.multicast = state.packet.multicast;
+    user.mc_group = MCGROUP_W'(state.packet.group);
+    user.error = tlast && state.packet.error;
+    tuser = HRX_USER_W'(user);
+    tid = LANE_W'(port + random_range(0, (1 << port_width_log2(cfg_next.breakout, LANE_W'(port))) - 1));
+    tvalid = 1'b1;
+    holding_port = port;
+  endtask
+
+  // Record an accepted beat
+  task automatic take_beat();
+    port_t state;
+    state = ports[holding_port];
+    if (beat_starts_cell(state.packet, state.beat) && !buffer.free_valid) state.packet.no_buffer = 1'b1;
+    beats_accepted++;
+    state.beat++;
+    if (state.beat == state.packet.beats) begin
+      finished[holding_port].push_back(state.packet);
+      state.busy = 1'b0;
+    end
+    ports[holding_port] = state;
+  endtask
+
+  // Rebuild a chain from its head, second and links
+  function automatic void chain_slots(int head, int second, int cells, ref int slots[$]);
+    slots.delete();
+    for (int index = 0; index < cells; index++) begin
+      if (index == 0) slots.push_back(head);
+      else if (index == 1) slots.push_back(second);
+      else slots.push_back(next_slot[slots[index-2]]);
+    end
+  endfunction
+
+  // Check a packet end against the packet that was sent
+  task automatic check_packet();
+    packet_t packet;
+    drop_reason_e drop;
+    int slots[$];
+    int lane;
+    int cells;
+    port_map_t entry;
+    lane = int'(buffer.packet.src_lane);
+    packets_in++;
+    if (finished[lane].size() == 0) begin
+      fail($sformatf("packet end for lane %0d with no packet sent", lane));
+      return;
+    end
+    packet = finished[lane].pop_front();
+    outstanding--;
+    drop = expected_drop(packet);
+    drop_counts[int'(buffer.packet.drop)]++;
+    if (buffer.packet.drop != drop) begin
+      fail($sformatf("packet %0d of %0d bytes dropped as %s, expected %s", packet.id, packet.bytes,
+                     buffer.packet.drop.name(), drop.name()));
+    end
+    cells = int'(buffer.packet.cells);
+    chain_slots(int'(buffer.packet.head), int'(buffer.packet_second), cells, slots);
+    if (drop == DROP_NONE) begin
+      entry = table_entries[packet.dst_port];
+      if ((cells != (packet.bytes + cell_size_bytes - 1) / cell_size_bytes) ||
+          (int'(buffer.packet.bytes) != packet.bytes) || (int'(buffer.packet.tclass) != packet.tclass) ||
+          (int'(buffer.packet.dst_port) != packet.dst_port) || (buffer.packet.multicast != packet.multicast) ||
+          (int'(buffer.packet.mc_group) != packet.group) ||
+          (!packet.multicast && ((buffer.packet.dst_adapter != entry.adapter) ||
+                                 (buffer.packet.dst_lane != entry.lane))))
+        fail($sformatf("packet %0d fields: cells %0d bytes %0d", packet.id, cells, buffer.packet.bytes));
+      if ((cells > 0) && (int'(buffer.packet.tail) != slots[cells-1])) fail("tail is not the last cell");
+
+      // Compare every byte through the banks
+      for (int position = 0; position < packet.bytes; position++) begin
+        int cell_number;
+        int offset;
+        logic [7:0] stored;
+        cell_number = position / cell_size_bytes;
+        offset = position % cell_size_bytes;
+        stored = memory[slots[cell_number]*NUM_BANKS+offset/BANK_BYTES][8*(offset%BANK_BYTES)+:8];
+        if (stored !== packet_byte(packet.id, position)) begin
+          fail($sformatf("packet %0d byte %0d in cell %0d", packet.id, position, cell_number));
+          break;
+        end
+      end
+    end
+
+    // Hand every slot of the chain back
+    foreach (slots[index]) begin
+      if (!owned[slots[index]]) fail($sformatf("chain of packet %0d holds slot %0d not allocated", packet.id,
+                                               slots[index]));
+      owned[slots[index]] = 1'b0;
+      pool.push_back(slots[index]);
+    end
+  endtask
+
+  // One cycle, driven at the falling edge and checked before the rising edge
+  task automatic step();
+    @(negedge clk);
+    cfg = cfg_next;
+    if (holding && beat_taken) holding = 1'b0;
+    beat_taken = 1'b0;
+    drive_beat();
+    buffer.ready = chance(ready_percent);
+    if (starve_left > 0) starve_left--;
+    else if (chance(starve_percent)) starve_left = random_range(1, 30);
+    buffer.free_valid = (pool.size() > 0) && (starve_left == 0);
+    buffer.free_slot = (pool.size() > 0) ? ISLOT_W'(pool[0]) : '0;
+    #1;
+    if (tvalid && tready) begin
+      take_beat();
+      beat_taken = 1'b1;
+    end
+    holding = tvalid && !tready;
+    if (buffer.free_pop) begin
+      if (!buffer.free_valid) fail("pop with no free slot");
+      else begin
+        owned[pool[0]] = 1'b1;
+        void'(pool.pop_front());
+      end
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (buffer.bank_write[bank]) begin
+        if (!owned[buffer.bank_slot[bank]]) fail("write to a slot not allocated");
+        memory[int'(buffer.bank_slot[bank])*NUM_BANKS+bank] = buffer.bank_data[bank];
+      end
+    end
+    if (buffer.link_valid) next_slot[buffer.link_from] = int'(buffer.link_to);
+    if (buffer.packet_valid) check_packet();
+    if (events.packet_in) events_in++;
+    if (events.drop_length) event_counts[DROP_LENGTH]++;
+    if (events.drop_port) event_counts[DROP_PORT]++;
+    if (events.drop_class) event_counts[DROP_CLASS]++;
+    if (events.drop_error) event_counts[DROP_ERROR]++;
+    if (events.drop_buffer) event_counts[DROP_BUFFER]++;
+  endtask
+
+  task automatic finish_phase(string name);
+    int guard = 0;
+    while (((packets_to_send > 0) || (outstanding > 0)) && (guard < 500000)) begin
+      step();
+      guard++;
+    end
+    repeat (10) step();
+    if (guard >= 500000) fail($sformatf("%s left %0d packets unfinished", name, outstanding));
+    if (phase_errors == 0) begin
+      passed++;
+      $display("[tb_hrx] %s: pass", name);
+    end else begin
+      $display("[tb_hrx] %s: %0d errors", name, phase_errors);
+    end
+    $fflush;
+    phase_errors = 0;
+  endtask
+
+  // Interleaved ports with every kind of packet
+  task automatic run_mix(cell_size_e size, logic [6:0] breakout, int count);
+    string name;
+    cfg_next.cell_size = size;
+    cell_size_bytes = int'(cell_bytes(size));
+    set_breakout(breakout);
+    name = $sformatf("cells %0d breakout %b", cell_size_bytes, breakout);
+    $display("[tb_hrx] %s: %0d packets over %0d ports", name, count, port_list.size());
+    packets_to_send = count;
+    finish_phase(name);
+  endtask
+
+  initial begin
+    cfg_next = '0;
+    cfg = '0;
+    cfg_next.num_classes = 4'd6;
+    cfg_next.max_packet = PKT_LEN_W'(MAX_PACKET);
+    tvalid = 1'b0;
+    tdata = '0;
+    tkeep = '0;
+    tlast = 1'b0;
+    tid = '0;
+    tuser = '0;
+    buffer.ready = 1'b0;
+    buffer.free_valid = 1'b0;
+    buffer.free_slot = '0;
+    for (int port = 0; port < NUM_FPORTS; port++) begin
+      table_entries[port].valid = chance(92);
+      table_entries[port].adapter = ADAPTER_W'(random_range(0, NUM_ADAPTERS - 1));
+      table_entries[port].lane = LANE_W'(random_range(0, NUM_LANES - 1));
+    end
+    for (int slot = 0; slot < ING_SLOTS; slot++) pool.push_back(slot);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    $display("[tb_hrx] reset released");
+
+    // Nothing is taken before run
+    set_breakout(7'b0);
+    packets_to_send = 1;
+    repeat (20) begin
+      step();
+      if (tready) fail("TREADY high before run");
+    end
+    if (phase_errors == 0) passed++;
+    $display("[tb_hrx] no beat before run: %s", (phase_errors == 0) ? "pass" : "fail");
+    phase_errors = 0;
+    cfg_next.run = 1'b1;
+    finish_phase("first packet after run");
+
+    // Cell sizes and breakout modes
+    run_mix(CELL_SIZE_128, 7'b0000000, 150);
+    run_mix(CELL_SIZE_192, 7'b0000001, 150);
+    run_mix(CELL_SIZE_256, 7'b0000111, 150);
+    run_mix(CELL_SIZE_192, 7'b1111111, 300);
+    run_mix(CELL_SIZE_128, 7'b0001011, 200);
+    run_mix(CELL_SIZE_256, 7'b1111111, 200);
+    run_mix(CELL_SIZE_192, 7'b0001011, 200);
+
+    // Programmed packet limit
+    cfg_next.max_packet = PKT_LEN_W'(1500);
+    run_mix(CELL_SIZE_192, 7'b0000111, 150);
+    cfg_next.max_packet = PKT_LEN_W'(MAX_PACKET);
+
+    // Free list running dry
+    starve_percent = 3;
+    run_mix(CELL_SIZE_128, 7'b1111111, 200);
+    run_mix(CELL_SIZE_192, 7'b0000001, 150);
+    starve_percent = 0;
+    if (drop_counts[DROP_BUFFER] == 0) fail("no packet lost its buffer");
+
+    // One-beat packets at one per cycle
+    begin
+      longint start_beats;
+      longint start_cycle;
+      int permille;
+      one_beat = 1'b1;
+      ready_percent = 100;
+      valid_percent = 100;
+      set_breakout(7'b1111111);
+      cfg_next.cell_size = CELL_SIZE_128;
+      cell_size_bytes = 128;
+      packets_to_send = 3000;
+      repeat (100) step();
+      start_beats = beats_accepted;
+      start_cycle = cycle;
+      repeat (2000) step();
+      permille = int'((beats_accepted - start_beats) * 1000 / (cycle - start_cycle));
+      $display("[tb_hrx] one-beat packets: %0d per 1000 cycles", permille);
+      if (permille < 1000) fail("one-beat packets below one per cycle");
+      finish_phase("one-beat packets at one per cycle");
+      one_beat = 1'b0;
+    end
+
+    // Counters and slots
+    if (events_in != packets_in) fail($sformatf("%0d packet events for %0d packets", events_in, packets_in));
+    for (int reason = 1; reason < 7; reason++) begin
+      if (event_counts[reason] != drop_counts[reason])
+        fail($sformatf("drop events of reason %0d: %0d, packets %0d", reason, event_counts[reason],
+                       drop_counts[reason]));
+    end
+    if (pool.size() != ING_SLOTS) fail($sformatf("%0d slots not returned", ING_SLOTS - pool.size()));
+    $display("[tb_hrx] drops: length %0d, port %0d, class %0d, error %0d, buffer %0d", drop_counts[DROP_LENGTH],
+             drop_counts[DROP_PORT], drop_counts[DROP_CLASS], drop_counts[DROP_ERROR], drop_counts[DROP_BUFFER]);
+    if (phase_errors == 0) passed++;
+    $display("[tb_hrx] events and slots: %s", (phase_errors == 0) ? "pass" : "fail");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,69 @@
+// Host receive checker
+
+module bvx_hrx_checker
+  import bvx_pkg::*;
+(
+  input logic                              clk,
+  input logic                              rst_n,
+  input logic                              run,
+  input cell_size_e                        cell_size,
+  input logic                              tvalid,
+  input logic                              tready,
+  input logic                              free_valid,
+  input logic                              free_pop,
+  input logic [NUM_BANKS-1:0]              bank_write,
+  input logic                              packet_valid,
+  input drop_reason_e                      packet_drop,
+  input logic [CELL_INDEX_W:0]             packet_cells,
+  input logic [PKT_LEN_W-1:0]              packet_bytes
+);
+
+  logic [PKT_LEN_W+1:0] covered;
+  logic [PKT_LEN_W+1:0] short_of_last;
+
+  // Nothing taken while stopped, slots only from a valid head
+  a_ready_only_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) tready |-> run);
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) free_pop |-> free_valid && tvalid && tready);
+
+  // Writes of one beat reach at most two banks, in at most two slots
+  a_two_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(bank_write) <= 2);
+
+  // A good packet holds exactly the cells its length needs
+  assign covered       = (PKT_LEN_W + 2)'(packet_cells) * (PKT_LEN_W + 2)'(cell_bytes(cell_size));
+  assign short_of_last = covered - (PKT_LEN_W + 2)'(cell_bytes(cell_size));
+
+  a_good_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_valid && (packet_drop == DROP_NONE) |->
+      (covered >= (PKT_LEN_W + 2)'(packet_bytes)) && (short_of_last < (PKT_LEN_W + 2)'(packet_bytes)));
+
+  a_good_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_valid && (packet_drop == DROP_NONE) |->
+      (packet_bytes >= PKT_LEN_W'(MIN_PACKET)) && (packet_bytes <= PKT_LEN_W'(MAX_PACKET)));
+
+  a_cells_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_valid |-> packet_cells <= (CELL_INDEX_W + 1)'(MAX_CELLS));
+
+endmodule
+
+bind bvx_hrx bvx_hrx_checker u_hrx_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .run(cfg.run),
+    .cell_size(cfg.cell_size),
+    .tvalid(tvalid),
+    .tready(tready),
+    .free_valid(buffer.free_valid),
+    .free_pop(buffer.free_pop),
+    .bank_write(buffer.bank_write),
+    .packet_valid(buffer.packet_valid),
+    .packet_drop(buffer.packet.drop),
+    .packet_cells(buffer.packet.cells),
+    .packet_bytes(buffer.packet.bytes)
+);
