@@ -899,26 +899,29 @@ module tb_lnk;
   endtask
 
   // Full rate with back-to-back maximum cells
-  task automatic test_throughput();
-    longint start_cycle;
+  task automatic test_throughput(int min_length, int max_length, int cells);
     int beats;
+    int received;
     reset_link(7);
-    spray_min_length = 256;
-    spray_max_length = 256;
-    spray_budget = 400;
+    spray_min_length = min_length;
+    spray_max_length = max_length;
+    spray_budget = cells;
     repeat (200) @(negedge clk);
     beats = 0;
-    start_cycle = cycle;
+    received = 0;
     for (int i = 0; i < 2000; i++) begin
       @(negedge clk);
       #0.6;
       beats += int'(pcs_tx_valid && pcs_tx_ready);
+      received += int'(pcs_rx_valid);
     end
     if (beats != 2000) fail($sformatf("transmit carried %0d beats in 2000 cycles", beats));
+    if (received != 2000) fail($sformatf("receive took %0d beats in 2000 cycles", received));
     drain(100000);
-    if (delivered_data != 400) fail("not every cell delivered");
-    finish_test("throughput_full_rate", 1);
-    $display("[tb_lnk] transmit beats per cycle %0d/2000", beats);
+    if (delivered_data != cells) fail("not every cell delivered");
+    $display("[tb_lnk] %0d to %0d bytes: %0d transmit and %0d receive beats in 2000 cycles",
+             min_length, max_length, beats, received);
+    finish_test($sformatf("full_rate_%0d_to_%0d_bytes", min_length, max_length), 1);
   endtask
 
   // Idle refresh at the configured interval
@@ -1214,7 +1217,8 @@ module tb_lnk;
     test_packing(0);
     test_packing(4);
     test_packing(20);
-    test_throughput();
+    test_throughput(256, 256, 400);
+    test_throughput(1, 16, 1200);
     test_idle(40);
     test_idle(0);
     test_fault("header_corruption", FAULT_HEADER_BIT, 1);
