@@ -92,8 +92,8 @@ module bvx_eoq_release
     .read_data(next_data)
   );
 
-  // Take a chain while idle
-  assign chain_ready = enable && !walk_active;
+  // Take a chain while idle or as the last slot of the current one steps
+  assign chain_ready = enable && (!walk_active || (walk_step && !walk_read));
   assign walk_current = walk_from_ram ? next_data : walk_slot;
 
   // Step one slot per cycle, yielding to host frees
