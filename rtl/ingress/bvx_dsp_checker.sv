@@ -16,6 +16,9 @@ module bvx_dsp_checker
   input logic [7:0]                             service_max_packets,
   input logic                                   done_valid,
   input logic [IQUEUE_W-1:0]                    done_queue,
+  input logic [BALANCE_W-1:0]                   done_bytes,
+  input logic [ISLOT_W:0]                       done_cells,
+  input logic [7:0]                             done_packets,
   input logic [NUM_LINKS-1:0]                   usable,
   input logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] adapters,
   input logic [NUM_LINKS-1:0]                   multicast_usable,
@@ -33,6 +36,7 @@ module bvx_dsp_checker
 
   logic [NUM_IQUEUES-1:0]             token_inside;
   logic [NUM_IQUEUES-1:0]             in_service;
+  logic [7:0]                         requested_max[NUM_IQUEUES];
   logic [NUM_ADAPTERS-1:0][SEQ_W-1:0] next_seq;
   logic [SEQ_W-1:0]                   next_multicast_seq;
   logic                               in_packet;
@@ -69,7 +73,10 @@ module bvx_dsp_checker
         in_service[done_queue]   <= 1'b0;
       end
       if (token_valid) token_inside[token_queue] <= 1'b1;
-      if (service_valid && service_ready) in_service[service_queue] <= 1'b1;
+      if (service_valid && service_ready) begin
+        in_service[service_queue]    <= 1'b1;
+        requested_max[service_queue] <= service_max_packets;
+      end
       if (cell_sent) begin
         if (header.cell_type == CELL_MULTICAST) next_multicast_seq <= header.seq + 1'b1;
         else next_seq[header.dst_adapter] <= header.seq + 1'b1;
@@ -90,6 +97,11 @@ module bvx_dsp_checker
 
   a_done_after_service :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> in_service[done_queue]);
+
+  a_done_within_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid |-> done_packets <= requested_max[done_queue] && 32'(done_cells) >= 32'(done_packets)
+                   && ((done_packets == '0) == (done_bytes == '0)));
 
   a_service_burst :
   assert property (@(posedge clk) disable iff (!rst_n) service_valid |-> service_max_packets != '0);
@@ -170,6 +182,9 @@ bind bvx_dsp bvx_dsp_checker u_dsp_checker (
   .service_max_packets(service.max_packets),
   .done_valid(service_done.valid),
   .done_queue(service_done.queue_id),
+  .done_bytes(service_done.bytes),
+  .done_cells(service_done.cells),
+  .done_packets(service_done.packets),
   .usable(reach.usable),
   .adapters(reach.adapters),
   .multicast_usable(reach.multicast_usable),

@@ -84,15 +84,19 @@ module bvx_vca
   logic                 done_valid_s0;
   logic [IQUEUE_W-1:0]  done_queue_s0;
   logic [BALANCE_W-1:0] done_bytes_s0;
+  logic                 done_empty_s0;
   logic                 done_valid_s1;
   logic [IQUEUE_W-1:0]  done_queue_s1;
   logic [BALANCE_W-1:0] done_bytes_s1;
+  logic                 done_empty_s1;
   logic                 done_valid_s2;
   logic [IQUEUE_W-1:0]  done_queue_s2;
   logic [BALANCE_W-1:0] done_bytes_s2;
+  logic                 done_empty_s2;
   logic                 done_valid_s3;
   logic [IQUEUE_W-1:0]  done_queue_s3;
   logic                 done_charged_s3;
+  logic                 done_empty_s3;
   total_t               done_sent_s3;
 
   // Grant lane
@@ -208,6 +212,7 @@ module bvx_vca
     enqueue_lane_s0    <= enqueue.dst_lane;
     done_queue_s0      <= service_done.queue_id;
     done_bytes_s0      <= service_done.bytes;
+    done_empty_s0      <= service_done.empty;
     grant_queue_s0     <= voq_index(grant_in.message.message.port, grant_in.message.message.tclass);
     grant_total_s0     <= '{bytes: grant_in.message.message.total0, cells: grant_in.message.message.total1};
   end
@@ -251,6 +256,8 @@ module bvx_vca
     enqueue_lane_s2    <= enqueue_lane_s1;
     done_bytes_s1      <= done_bytes_s0;
     done_bytes_s2      <= done_bytes_s1;
+    done_empty_s1      <= done_empty_s0;
+    done_empty_s2      <= done_empty_s1;
     grant_total_s1     <= grant_total_s0;
     grant_total_s2     <= grant_total_s1;
   end
@@ -282,6 +289,7 @@ module bvx_vca
   // Charge the service to the sent total
   always_ff @(posedge clk) begin
     done_charged_s3 <= (done_bytes_s2 != '0);
+    done_empty_s3   <= done_empty_s2;
     done_sent_s3    <= sent_s2[SENT_DONE] + total_t'(done_bytes_s2);
   end
 

@@ -29,6 +29,8 @@ module bvx_vca_checker
   input logic                   done_valid_s3,
   input logic [IQUEUE_W-1:0]    done_queue_s3,
   input logic [TOTAL_W-1:0]     done_balance,
+  input logic                   done_empty_s3,
+  input logic                   done_backlog,
   input logic                   grant_valid_s3,
   input logic [IQUEUE_W-1:0]    grant_queue_s3,
   input logic                   grant_push,
@@ -91,6 +93,10 @@ module bvx_vca_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       token_valid && !token_queue[IQUEUE_W-1] |-> token_budget != '0
                                                   && token_budget <= cfg.vca_balance_limit);
+
+  // The buffer manager and the queued totals agree on an empty queue
+  a_done_empty_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid_s3 |-> done_empty_s3 == !done_backlog);
 
   // Budget fits the token and the message buffer never overflows
   a_budget_fits :
@@ -158,6 +164,8 @@ bind bvx_vca bvx_vca_checker u_vca_checker (
   .done_valid_s3(done_valid_s3),
   .done_queue_s3(done_queue_s3),
   .done_balance(done_balance),
+  .done_empty_s3(done_empty_s3),
+  .done_backlog(done_backlog),
   .grant_valid_s3(grant_valid_s3),
   .grant_queue_s3(grant_queue_s3),
   .grant_push(grant_push),

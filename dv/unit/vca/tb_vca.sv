@@ -103,6 +103,11 @@ module tb_vca;
   held_token_t  tokens[$];
   done_t        dones[$];
 
+  // Packets offered and served per queue, for the empty flag of the buffer manager
+  int           driven_packets[int];
+  int           served_packets[int];
+  int           done_queue_now;
+
   int           cycle;
   int           failures;
   int           checks;
@@ -201,6 +206,7 @@ module tb_vca;
   // ---------------------------------------------------------------------------
 
   task automatic idle_inputs();
+    done_queue_now = -1;
     enqueue.valid <= 1'b0;
     service_done.valid <= 1'b0;
     grant_in.valid <= 1'b0;
@@ -209,6 +215,8 @@ module tb_vca;
   task automatic drive_enqueue(int queue, int bytes);
     int cells;
     cells = (bytes + CELL - 1) / CELL;
+    driven_packets[queue]++;
+    if (done_queue_now == queue) service_done.empty <= 1'b0;
     enqueue.valid <= 1'b1;
     enqueue.queue_id <= IQUEUE_W'(queue);
     enqueue.bytes <= PKT_LEN_W'(bytes);
@@ -236,7 +244,8 @@ module tb_vca;
     service_done.bytes <= BALANCE_W'(done.bytes);
     service_done.cells <= (ISLOT_W + 1)'(done.cells);
     service_done.packets <= 8'(done.packets);
-    service_done.empty <= done.empty;
+    service_done.empty <= (driven_packets[done.queue] == served_packets[done.queue]);
+    done_queue_now = done.queue;
   endtask
 
   // Serve a token the way the buffer manager does
@@ -252,6 +261,7 @@ module tb_vca;
       done.bytes += bytes;
       done.cells += (bytes + CELL - 1) / CELL;
       done.packets++;
+      served_packets[held.queue]++;
     end
     done.empty = (model[held.queue].packets.size() == 0);
     done.due_cycle = cycle + 1 + $urandom_range(0, 12);
@@ -665,6 +675,8 @@ module tb_vca;
     end
     tokens.delete();
     dones.delete();
+    driven_packets.delete();
+    served_packets.delete();
     expect_clamped = 0;
     expect_stale = 0;
     expect_grants = 0;
