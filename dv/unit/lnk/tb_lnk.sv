@@ -1052,6 +1052,7 @@ module tb_lnk;
 
   // Receive buffer xoff holds a plane with 64 beats in flight
   task automatic test_local_xoff(int min_length, int max_length);
+    int release_wait;
     reset_link(4);
     channel_delay = 32;
     spray_min_length = min_length;
@@ -1061,7 +1062,22 @@ module tb_lnk;
     repeat (4000) @(negedge clk);
     if (!saw_local_xoff) fail("receive buffer never raised xoff");
     if (delivered_data != 0) fail("cells delivered while admission stalled");
+    if (!health_if.peer_xoff) fail("looped xoff did not reach the transmit side");
+
+    // Release must travel at once in an idle cell, not wait for the refresh
     rx_ready_percent = 100;
+    release_wait = 0;
+    while (health_if.local_xoff && release_wait < 1000) begin
+      @(negedge clk);
+      release_wait++;
+    end
+    release_wait = 0;
+    while (health_if.peer_xoff && release_wait < 1000) begin
+      @(negedge clk);
+      release_wait++;
+    end
+    if (release_wait > channel_delay + 12)
+      fail($sformatf("xon took %0d cycles to loop back", release_wait));
     drain(200000);
     if (delivered_data != 600) fail($sformatf("%0d of 600 cells delivered", delivered_data));
     finish_test($sformatf("local_xoff_%0d_to_%0d_bytes", min_length, max_length), 1);
