@@ -153,6 +153,8 @@ module bvx_lnk_tx
 
   // Choose the next cell at a boundary
   assign room = (32'(out_count) + 32'(s1_valid) + 32'(s2_valid)) < OUT_DEPTH;
+
+  // Send an idle cell at once when xoff changes, so that the plane never waits for the refresh
   assign idle_due = (idle_count >= cfg.lnk_idle_interval) || (local_xoff != sent_xoff);
   assign discard_data = cfg.run && !busy && flush && data_queued;
   assign discard_control = cfg.run && !busy && flush && !data_queued && control_valid;
