@@ -5,6 +5,7 @@ BUILD     ?= build
 VERILATOR ?= verilator
 JOBS      ?= $(shell nproc)
 TOP_SEED  ?= 1
+TOP_ARGS  ?=
 TOP_DIR   := $(BUILD)/top
 TOP_BIN   := $(TOP_DIR)/tb_top
 export TMPDIR ?= /tmp
@@ -59,7 +60,7 @@ top-test:
 	@rm -f $(TOP_DIR)/*.result
 	@printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} bash -c '\
 	  start=$$(date +%s); \
-	  $(TOP_BIN) +test={} +seed=$(TOP_SEED) +verilator+rand+reset+2 > $(TOP_DIR)/{}.log 2>&1; \
+	  $(TOP_BIN) +test={} +seed=$(TOP_SEED) +verilator+rand+reset+2 $(TOP_ARGS) > $(TOP_DIR)/{}.log 2>&1; \
 	  status=$$?; \
 	  if [ $$status -eq 0 ] && grep -q "^PASS {}:" $(TOP_DIR)/{}.log; then result=passed; else result=failed; fi; \
 	  echo $$result > $(TOP_DIR)/{}.result; \

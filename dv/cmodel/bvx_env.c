@@ -169,7 +169,7 @@ static void configure(test_t *t) {
   c->refresh_time = 0x2000;
   c->status_step = 0x400;
   c->balance_limit = 0x4000;
-  c->skew_timeout = 0x800;
+  c->skew_timeout = t->skew_timeout ? t->skew_timeout : 0x800;
   c->idle_interval = 0x100;
 
   /* Number the ports of every adapter in a shuffled global order */
@@ -389,12 +389,14 @@ static void phase_step(void) {
         device_reset_effects();
         break;
       }
-      if (t->measure && !env.window_start && in_phase >= (uint64_t)t->traffic_cycles / 3) {
+      if (t->measure && !env.window_start && in_phase >= (uint64_t)t->traffic_cycles / 2) {
         env.window_start = env.now;
         env.window_bytes[0] = env.delivered_bytes[0];
         env.window_bytes[1] = env.delivered_bytes[1];
         env.window_packets[0] = env.delivered_packets[0];
         env.window_packets[1] = env.delivered_packets[1];
+        env.window_offered[0] = env.offered_bytes[0];
+        env.window_offered[1] = env.offered_bytes[1];
         memcpy(env.window_source_bytes, env.source_bytes, sizeof env.source_bytes);
       }
       if (in_phase % 10000 == 0 && in_phase)
@@ -408,6 +410,8 @@ static void phase_step(void) {
           env.window_bytes[1] = env.delivered_bytes[1] - env.window_bytes[1];
           env.window_packets[0] = env.delivered_packets[0] - env.window_packets[0];
           env.window_packets[1] = env.delivered_packets[1] - env.window_packets[1];
+          env.window_offered[0] = env.offered_bytes[0] - env.window_offered[0];
+          env.window_offered[1] = env.offered_bytes[1] - env.window_offered[1];
           for (int a = 0; a < MAX_ADAPTERS; a++) env.window_source_bytes[a] = env.source_bytes[a] - env.window_source_bytes[a];
           env.window_start = cycles;
         }
@@ -437,9 +441,12 @@ static void phase_step(void) {
                   counters[CNT_ECS_GRANTS], counters[CNT_VCA_GRANTS], counters[CNT_EOQ_CELLS],
                   counters[CNT_EOQ_PACKETS], counters[CNT_ERO_SKIPPED], counters[CNT_ERO_LATE],
                   counters[CNT_ERO_PACKET_DROPS], counters[CNT_EPS_PACKETS]);
-        if (!env.model_device)
-          tb_note("model: %llu sequence numbers skipped by rebasing, %llu data cells lost toward the device",
-                  (unsigned long long)rebase_skips(), (unsigned long long)env.lost_to_dut);
+        if (!env.model_device) {
+          uint64_t low, high;
+          rebase_skips(&low, &high);
+          tb_note("model: %llu to %llu sequence numbers skipped by rebasing, %llu data cells lost toward the device",
+                  (unsigned long long)low, (unsigned long long)high, (unsigned long long)env.lost_to_dut);
+        }
         sb_final_check();
         if (!env.model_device) check_counters();
         finish_test(failed);

@@ -152,8 +152,11 @@ typedef struct {
   uint64_t plane_xoff_time;
   uint64_t header_since;
   int dut_xoff;
-  int dut_xoff_pending;
-  uint64_t dut_xoff_time;
+  int xoff_last;
+  int xoff_head;
+  int xoff_count;
+  int xoff_value[16];
+  uint64_t xoff_time[16];
   int reach_due;
   uint64_t cells_in;
   uint64_t hec_injected;
@@ -207,6 +210,7 @@ struct test {
   int traffic_cycles;
   int drain_cycles;
   int skew;
+  int skew_timeout;
   double loss;
   double control_loss;
   double corrupt;
@@ -258,12 +262,16 @@ typedef struct {
   uint64_t window_start;
   uint64_t window_bytes[2];
   uint64_t window_packets[2];
+  uint64_t window_offered[2];
   uint64_t source_bytes[MAX_ADAPTERS];
   uint64_t window_source_bytes[MAX_ADAPTERS];
   uint64_t lost_to_dut;
   int first_seq_valid[MAX_ADAPTERS];
   unsigned first_seq[MAX_ADAPTERS];
   unsigned lowest_seq[MAX_ADAPTERS];
+  uint64_t first_time[MAX_ADAPTERS];
+  int first_low[MAX_ADAPTERS];
+  int first_high[MAX_ADAPTERS];
   unsigned quiet_lanes;
   uint64_t lane_delivered[NUM_LANES];
   uint64_t lane_received[NUM_LANES];
@@ -314,7 +322,7 @@ int plane_link_up(int plane, int adapter, int side);
 
 /* Device links */
 void dut_links_reset(void);
-uint64_t rebase_skips(void);
+void rebase_skips(uint64_t *low, uint64_t *high);
 void dut_link_tx_beat(int l, beat_t beat);
 void dut_link_tx_offer(int l);
 int dut_link_rx_beat(int l, beat_t *beat);

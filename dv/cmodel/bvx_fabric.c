@@ -16,6 +16,9 @@ int plane_xoff_reaction = 40;
 
 enum { DUT_XOFF_REACTION = 8 };
 
+/* Cells that start this close to the first one of a source may reach its reorder first */
+enum { FIRST_ARRIVAL_SPREAD = 24 };
+
 /* Note when the device first offers a header it has not yet moved */
 void dut_link_tx_offer(int l) {
   dut_link_t *link = &env.link[l];
@@ -162,13 +165,15 @@ void planes_step(void) {
   }
 }
 
-/* Sequence numbers that the device skips when its reorder contexts rebase */
-uint64_t rebase_skips(void) {
-  uint64_t total = 0;
+/* Bound the sequence numbers that the device skips when its reorder contexts rebase */
+void rebase_skips(uint64_t *low, uint64_t *high) {
+  *low = *high = 0;
   for (int src = 0; src < MAX_ADAPTERS; src++)
-    if (env.first_seq_valid[src])
-      total += (env.lowest_seq[src] - (env.first_seq[src] - (WINDOW - 1))) & SEQ_MASK;
-  return total;
+    if (env.first_seq_valid[src]) {
+      uint64_t skip = (env.lowest_seq[src] - (env.first_seq[src] - (WINDOW - 1))) & SEQ_MASK;
+      *low += skip - (uint64_t)env.first_high[src];
+      *high += skip - (uint64_t)env.first_low[src];
+    }
 }
 
 /* Device link state */
@@ -180,7 +185,8 @@ void dut_links_reset(void) {
     link->rx_count = 0;
     link->rx_pos = 0;
     link->dut_xoff = 0;
-    link->dut_xoff_pending = 0;
+    link->xoff_last = 0;
+    link->xoff_count = 0;
     link->plane_xoff = 0;
     link->header_since = 0;
     link->reach_due = 1;
@@ -203,8 +209,12 @@ static void dut_cell_done(int l) {
     return;
   }
   link->cells_out++;
-  link->dut_xoff_pending = (int)h.xoff;
-  link->dut_xoff_time = env.now;
+  if ((int)h.xoff != link->xoff_last && link->xoff_count < 16) {
+    int slot = (link->xoff_head + link->xoff_count++) % 16;
+    link->xoff_value[slot] = (int)h.xoff;
+    link->xoff_time[slot] = env.now;
+    link->xoff_last = (int)h.xoff;
+  }
   if (h.type == CELL_IDLE) return;
 
   cell_t *c = cell_alloc();
@@ -295,8 +305,11 @@ static cell_t *plane_next_for_dut(int l) {
   dut_link_t *link = &env.link[l];
   cell_t *c = NULL;
 
-  if (link->dut_xoff_pending != link->dut_xoff && env.now >= link->dut_xoff_time + plane_xoff_reaction)
-    link->dut_xoff = link->dut_xoff_pending;
+  while (link->xoff_count && env.now >= link->xoff_time[link->xoff_head] + (uint64_t)plane_xoff_reaction) {
+    link->dut_xoff = link->xoff_value[link->xoff_head];
+    link->xoff_head = (link->xoff_head + 1) % 16;
+    link->xoff_count--;
+  }
   if (link->reach_due) {
     link->reach_due = 0;
     c = cell_alloc();
@@ -368,6 +381,12 @@ int dut_link_rx_beat(int l, beat_t *beat) {
         env.first_seq_valid[src] = 1;
         env.first_seq[src] = c->h.seq;
         env.lowest_seq[src] = c->h.seq;
+        env.first_time[src] = env.now;
+        env.first_low[src] = env.first_high[src] = 0;
+      } else if (env.now <= env.first_time[src] + FIRST_ARRIVAL_SPREAD) {
+        int offset = (int)(int16_t)(c->h.seq - env.first_seq[src]);
+        if (offset < env.first_low[src]) env.first_low[src] = offset;
+        if (offset > env.first_high[src]) env.first_high[src] = offset;
       }
       unsigned below = (env.first_seq[src] - c->h.seq) & SEQ_MASK;
       if (below < WINDOW && below > ((env.first_seq[src] - env.lowest_seq[src]) & SEQ_MASK))

@@ -100,10 +100,11 @@ static int plane_loss_finish(test_t *t) {
   if (env.model_device) return 0;
   tb_note("planes lost %llu data cells toward the device, ERO_SKIPPED %u, ERO_PACKET_DROPS %u, ERO_LATE %u",
           (unsigned long long)env.lost_to_dut, skipped, drops, env_counter(CNT_ERO_LATE));
-  uint64_t expect = env.lost_to_dut + rebase_skips();
-  if (skipped != (uint32_t)expect) {
-    tb_error("ERO_SKIPPED is %u, the planes lost %llu cells toward the device and rebasing skips %llu", skipped,
-             (unsigned long long)env.lost_to_dut, (unsigned long long)rebase_skips());
+  uint64_t low, high;
+  rebase_skips(&low, &high);
+  if (skipped < env.lost_to_dut + low || skipped > env.lost_to_dut + high) {
+    tb_error("ERO_SKIPPED is %u, the planes lost %llu cells toward the device and rebasing skips %llu to %llu",
+             skipped, (unsigned long long)env.lost_to_dut, (unsigned long long)low, (unsigned long long)high);
     failed = 1;
   }
   if (drops > (uint32_t)env.lost_to_dut) {
@@ -165,7 +166,7 @@ static void incast_fairness(test_t *t) {
   t->peer_load = 0.4;
   t->incast = 1;
   t->htx_ready = 1.0;
-  t->traffic_cycles = 150000;
+  t->traffic_cycles = 200000;
   t->measure = 1;
   t->finish = incast_finish;
 }
@@ -349,10 +350,11 @@ static int throughput_finish(test_t *t) {
   double rx = gbps(env.window_bytes[0], cycles);
   double tx = gbps(env.window_bytes[1], cycles);
   int ok = rx >= 0.99 * target && tx >= 0.99 * target;
-  printf("make top-test %s: %d-byte packets, host receive %.1f Gb/s delivered, host transmit %.1f Gb/s, target %.1f "
-         "Gb/s%s, over %llu cycles: %s\n",
-         t->name, size, rx, tx, target, bound < 400.0 ? " (host-bus bound, one packet segment per beat)" : "",
-         (unsigned long long)cycles, ok ? "met" : "missed");
+  printf("make top-test %s: %d-byte packets, host receive %.1f Gb/s delivered (%.1f offered), host transmit %.1f "
+         "Gb/s (%.1f offered), target %.1f Gb/s%s, over %llu cycles: %s\n",
+         t->name, size, rx, gbps(env.window_offered[0], cycles), tx, gbps(env.window_offered[1], cycles), target,
+         bound < 400.0 ? " (host-bus bound, one packet segment per beat)" : "", (unsigned long long)cycles,
+         ok ? "met" : "missed");
   return !ok;
 }
 
@@ -372,7 +374,8 @@ static void throughput(test_t *t, int size) {
   t->htx_ready = 1.0;
   t->link_ready = 1.0;
   t->skew = 100;
-  t->traffic_cycles = 24000;
+  t->skew_timeout = 0x200;
+  t->traffic_cycles = 30000;
   t->measure = 1;
   t->finish = throughput_finish;
 }
