@@ -4,14 +4,14 @@ module bvx_ero
   import bvx_pkg::*;
   import bvx_ero_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  config_t              cfg,
-  input  logic                 timer_hold,
-  bvx_ecell_if.sink            cells,
-  bvx_epacket_if.reassembly    packets,
-  bvx_egress_status_if.reorder status,
-  output ero_events_t          events
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  config_t                     cfg,
+    input  logic                        timer_hold,
+           bvx_ecell_if.sink            cells,
+           bvx_epacket_if.reassembly    packets,
+           bvx_egress_status_if.reorder status,
+    output ero_events_t                 events
 );
 
   localparam int unsigned QUEUE_DEPTH = 8;
@@ -26,105 +26,105 @@ module bvx_ero
     logic [CELL_INDEX_W:0] cells;
   } chain_t;
 
-  logic                     run;
-  logic                     bitmap_init;
-  logic [BITMAP_ADDR_W-1:0] bitmap_init_address;
-  logic                     reasm_init_done;
-  logic [TIME_W-1:0]        now;
+  logic                                run;
+  logic                                bitmap_init;
+  logic            [BITMAP_ADDR_W-1:0] bitmap_init_address;
+  logic                                reasm_init_done;
+  logic            [       TIME_W-1:0] now;
 
   // Context table
-  logic [NUM_CONTEXTS-1:0]  synced;
-  logic [NUM_CONTEXTS-1:0]  eligible;
-  logic [SEQ_W-1:0]         next_seq   [NUM_CONTEXTS];
-  logic [WINDOW_W-1:0]      head_offset[NUM_CONTEXTS];
-  word_t                    summary    [NUM_CONTEXTS];
+  logic            [ NUM_CONTEXTS-1:0] synced;
+  logic            [ NUM_CONTEXTS-1:0] eligible;
+  logic            [        SEQ_W-1:0] next_seq                 [NUM_CONTEXTS];
+  logic            [     WINDOW_W-1:0] head_offset              [NUM_CONTEXTS];
+  word_t                               summary                  [NUM_CONTEXTS];
 
   // Bitmap ports
-  logic                     read_enable [COPIES];
-  logic [BITMAP_ADDR_W-1:0] read_address[COPIES];
-  word_t                    arrived_data [COPIES];
-  word_t                    released_data[COPIES];
-  logic                     arrived_write;
-  logic [BITMAP_ADDR_W-1:0] arrived_write_address;
-  word_t                    arrived_write_data;
-  logic                     released_write;
-  logic [BITMAP_ADDR_W-1:0] released_write_address;
-  word_t                    released_write_data;
+  logic                                read_enable              [      COPIES];
+  logic            [BITMAP_ADDR_W-1:0] read_address             [      COPIES];
+  word_t                               arrived_data             [      COPIES];
+  word_t                               released_data            [      COPIES];
+  logic                                arrived_write;
+  logic            [BITMAP_ADDR_W-1:0] arrived_write_address;
+  word_t                               arrived_write_data;
+  logic                                released_write;
+  logic            [BITMAP_ADDR_W-1:0] released_write_address;
+  word_t                               released_write_data;
 
   // Window and descriptor ports
-  logic                     window_write;
-  logic [WINDOW_ADDR_W-1:0] window_write_address;
-  logic [ESLOT_W-1:0]       window_write_data;
-  logic                     window_read;
-  logic [WINDOW_ADDR_W-1:0] window_read_address;
-  logic [ESLOT_W-1:0]       window_data;
-  logic                     descriptor_write;
-  logic [ESLOT_W-1:0]       descriptor_write_address;
-  descriptor_t              descriptor_write_data;
-  logic                     descriptor_read;
-  logic [ESLOT_W-1:0]       descriptor_read_address;
-  descriptor_t              descriptor_data;
+  logic                                window_write;
+  logic            [WINDOW_ADDR_W-1:0] window_write_address;
+  logic            [      ESLOT_W-1:0] window_write_data;
+  logic                                window_read;
+  logic            [WINDOW_ADDR_W-1:0] window_read_address;
+  logic            [      ESLOT_W-1:0] window_data;
+  logic                                descriptor_write;
+  logic            [      ESLOT_W-1:0] descriptor_write_address;
+  descriptor_t                         descriptor_write_data;
+  logic                                descriptor_read;
+  logic            [      ESLOT_W-1:0] descriptor_read_address;
+  descriptor_t                         descriptor_data;
 
   // Arrival outcome
-  arrival_update_t          arrival_update;
-  logic                     drop_valid;
-  logic [ESLOT_W-1:0]       drop_slot;
-  logic                     drop_late;
-  logic                     overrun_event;
-  logic                     overrun_valid;
-  logic [CONTEXT_W-1:0]     overrun_context;
-  logic [SEQ_W-1:0]         overrun_target;
-  logic                     move_valid;
-  logic [SEQ_W-1:0]         move_count;
+  arrival_update_t                     arrival_update;
+  logic                                drop_valid;
+  logic            [      ESLOT_W-1:0] drop_slot;
+  logic                                drop_late;
+  logic                                overrun_event;
+  logic                                overrun_valid;
+  logic            [    CONTEXT_W-1:0] overrun_context;
+  logic            [        SEQ_W-1:0] overrun_target;
+  logic                                move_valid;
+  logic            [        SEQ_W-1:0] move_count;
 
   // Engine
-  logic                     release_valid;
-  logic [CONTEXT_W-1:0]     release_context;
-  logic [SEQ_W-1:0]         release_seq;
-  logic [WINDOW_W-1:0]      release_skip;
-  logic                     start_valid;
-  logic [CONTEXT_W-1:0]     start_context;
-  logic                     handoff_valid;
-  handoff_t                 handoff;
-  logic                     clear_valid;
-  logic [CONTEXT_W-1:0]     clear_context;
-  logic [WORD_INDEX_W-1:0]  clear_word;
-  logic                     token_space;
-  logic                     handoff_space;
-  logic                     probe_space;
-  logic                     probe_valid;
-  token_t                   probe;
-  completion_t              empty_done;
-  completion_t              probe_done;
+  logic                                release_valid;
+  logic            [    CONTEXT_W-1:0] release_context;
+  logic            [        SEQ_W-1:0] release_seq;
+  logic            [     WINDOW_W-1:0] release_skip;
+  logic                                start_valid;
+  logic            [    CONTEXT_W-1:0] start_context;
+  logic                                handoff_valid;
+  handoff_t                            handoff;
+  logic                                clear_valid;
+  logic            [    CONTEXT_W-1:0] clear_context;
+  logic            [ WORD_INDEX_W-1:0] clear_word;
+  logic                                token_space;
+  logic                                handoff_space;
+  logic                                probe_space;
+  logic                                probe_valid;
+  token_t                              probe;
+  completion_t                         empty_done;
+  completion_t                         probe_done;
 
   // Reassembly
-  logic                     cell_space;
-  logic                     release_cell_valid;
-  release_cell_t            release_cell;
-  logic                     reasm_packet_valid;
-  egress_packet_t           reasm_packet;
-  logic                     reasm_free_valid;
-  logic [ESLOT_W-1:0]       reasm_free_head;
-  logic [CELL_INDEX_W:0]    reasm_free_cells;
-  logic                     reasm_dropped;
+  logic                                cell_space;
+  logic                                release_cell_valid;
+  release_cell_t                       release_cell;
+  logic                                reasm_packet_valid;
+  egress_packet_t                      reasm_packet;
+  logic                                reasm_free_valid;
+  logic            [      ESLOT_W-1:0] reasm_free_head;
+  logic            [   CELL_INDEX_W:0] reasm_free_cells;
+  logic                                reasm_dropped;
 
   // Output queues
-  logic [COUNT_W-1:0]       drop_count;
-  logic                     drop_in_ready;
-  logic                     chain_in_ready;
-  logic                     packet_in_ready;
-  logic                     drop_queue_valid;
-  logic                     drop_queue_ready;
-  logic [ESLOT_W-1:0]       drop_queue_slot;
-  logic [COUNT_W-1:0]       chain_count;
-  logic                     chain_queue_valid;
-  logic                     chain_queue_ready;
-  chain_t                   chain_queue_head;
-  logic [COUNT_W-1:0]       packet_count;
-  logic [CONTEXT_W-1:0]     skip_source;
-  logic                     free_locked;
-  logic                     free_from_chain;
-  logic                     prefer_chain;
+  logic            [      COUNT_W-1:0] drop_count;
+  logic                                drop_in_ready;
+  logic                                chain_in_ready;
+  logic                                packet_in_ready;
+  logic                                drop_queue_valid;
+  logic                                drop_queue_ready;
+  logic            [      ESLOT_W-1:0] drop_queue_slot;
+  logic            [      COUNT_W-1:0] chain_count;
+  logic                                chain_queue_valid;
+  logic                                chain_queue_ready;
+  chain_t                              chain_queue_head;
+  logic            [      COUNT_W-1:0] packet_count;
+  logic            [    CONTEXT_W-1:0] skip_source;
+  logic                                free_locked;
+  logic                                free_from_chain;
+  logic                                prefer_chain;
 
   // Clear both bitmap banks after reset
   always_ff @(posedge clk) begin

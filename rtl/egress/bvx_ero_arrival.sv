@@ -4,98 +4,98 @@ module bvx_ero_arrival
   import bvx_pkg::*;
   import bvx_ero_pkg::*;
 (
-  input  logic                     clk,
-  input  logic                     rst_n,
-  input  logic                     run,
-  input  logic [TIME_W-1:0]        now,
-  input  logic                     drop_space,
-  bvx_ecell_if.sink                cells,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          run,
+    input logic             [TIME_W-1:0] now,
+    input logic                          drop_space,
+          bvx_ecell_if.sink              cells,
 
-  // Context state
-  input  logic [NUM_CONTEXTS-1:0]  synced,
-  input  logic [SEQ_W-1:0]         next_seq[NUM_CONTEXTS],
+    // Context state
+    input logic [NUM_CONTEXTS-1:0] synced,
+    input logic [       SEQ_W-1:0] next_seq[NUM_CONTEXTS],
 
-  // Release decided this cycle
-  input  logic                     release_valid,
-  input  logic [CONTEXT_W-1:0]     release_context,
-  input  logic [SEQ_W-1:0]         release_seq,
+    // Release decided this cycle
+    input logic                 release_valid,
+    input logic [CONTEXT_W-1:0] release_context,
+    input logic [    SEQ_W-1:0] release_seq,
 
-  // Bitmap copies read by arrivals
-  output logic                     bitmap_read,
-  output logic [BITMAP_ADDR_W-1:0] bitmap_read_address,
-  input  word_t                    arrived_data,
-  input  word_t                    released_data,
+    // Bitmap copies read by arrivals
+    output logic                      bitmap_read,
+    output logic  [BITMAP_ADDR_W-1:0] bitmap_read_address,
+    input  word_t                     arrived_data,
+    input  word_t                     released_data,
 
-  // Released-bank write this cycle
-  input  logic                     released_write,
-  input  logic [BITMAP_ADDR_W-1:0] released_write_address,
-  input  word_t                    released_write_data,
+    // Released-bank write this cycle
+    input logic                      released_write,
+    input logic  [BITMAP_ADDR_W-1:0] released_write_address,
+    input word_t                     released_write_data,
 
-  // Arrived-bank write
-  output logic                     arrived_write,
-  output logic [BITMAP_ADDR_W-1:0] arrived_write_address,
-  output word_t                    arrived_write_data,
+    // Arrived-bank write
+    output logic                      arrived_write,
+    output logic  [BITMAP_ADDR_W-1:0] arrived_write_address,
+    output word_t                     arrived_write_data,
 
-  // Window and descriptor writes
-  output logic                     window_write,
-  output logic [WINDOW_ADDR_W-1:0] window_write_address,
-  output logic [ESLOT_W-1:0]       window_write_data,
-  output logic                     descriptor_write,
-  output logic [ESLOT_W-1:0]       descriptor_write_address,
-  output descriptor_t              descriptor_write_data,
+    // Window and descriptor writes
+    output logic                            window_write,
+    output logic        [WINDOW_ADDR_W-1:0] window_write_address,
+    output logic        [      ESLOT_W-1:0] window_write_data,
+    output logic                            descriptor_write,
+    output logic        [      ESLOT_W-1:0] descriptor_write_address,
+    output descriptor_t                     descriptor_write_data,
 
-  // Outcome
-  output arrival_update_t          update,
-  output logic                     drop_valid,
-  output logic [ESLOT_W-1:0]       drop_slot,
-  output logic                     drop_late,
+    // Outcome
+    output arrival_update_t               update,
+    output logic                          drop_valid,
+    output logic            [ESLOT_W-1:0] drop_slot,
+    output logic                          drop_late,
 
-  // Window overrun held at the input
-  output logic                     overrun_event,
-  output logic                     overrun_valid,
-  output logic [CONTEXT_W-1:0]     overrun_context,
-  output logic [SEQ_W-1:0]         overrun_target
+    // Window overrun held at the input
+    output logic                 overrun_event,
+    output logic                 overrun_valid,
+    output logic [CONTEXT_W-1:0] overrun_context,
+    output logic [    SEQ_W-1:0] overrun_target
 );
 
-  logic                     stage1_valid;
-  egress_cell_t             stage1_cell;
-  logic                     stage2_valid;
+  logic                             stage1_valid;
+  egress_cell_t                     stage1_cell;
+  logic                             stage2_valid;
 
   // Reorder has no use for the receiving link
   // verilator lint_off UNUSEDSIGNAL
-  egress_cell_t             stage2_cell;
+  egress_cell_t                     stage2_cell;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                     arrived_last_valid;
-  logic [BITMAP_ADDR_W-1:0] arrived_last_address;
-  word_t                    arrived_last_data;
-  logic                     released_last_valid;
-  logic [BITMAP_ADDR_W-1:0] released_last_address;
-  word_t                    released_last_data;
+  logic                             arrived_last_valid;
+  logic         [BITMAP_ADDR_W-1:0] arrived_last_address;
+  word_t                            arrived_last_data;
+  logic                             released_last_valid;
+  logic         [BITMAP_ADDR_W-1:0] released_last_address;
+  word_t                            released_last_data;
 
-  logic [CONTEXT_W-1:0]     context_id;
-  logic [SEQ_W-1:0]         seq;
-  logic [BITMAP_ADDR_W-1:0] word_address;
-  logic [BIT_W-1:0]         bit_index;
-  word_t                    arrived_word;
-  word_t                    released_word;
-  logic                     occupied;
-  logic [SEQ_W-1:0]         base;
-  logic [SEQ_W-1:0]         offset;
-  logic                     late;
-  logic                     overrun;
-  logic                     duplicate;
-  logic                     rebase;
-  logic                     accept;
-  logic                     hold;
-  logic                     held;
-  logic                     flagged;
-  word_t                    held_word;
-  logic [CONTEXT_W-1:0]     early_context;
-  logic [SEQ_W-1:0]         early_base;
-  logic [SEQ_W-1:0]         early_offset;
-  logic                     early_synced;
-  logic                     early_overrun;
+  logic         [    CONTEXT_W-1:0] context_id;
+  logic         [        SEQ_W-1:0] seq;
+  logic         [BITMAP_ADDR_W-1:0] word_address;
+  logic         [        BIT_W-1:0] bit_index;
+  word_t                            arrived_word;
+  word_t                            released_word;
+  logic                             occupied;
+  logic         [        SEQ_W-1:0] base;
+  logic         [        SEQ_W-1:0] offset;
+  logic                             late;
+  logic                             overrun;
+  logic                             duplicate;
+  logic                             rebase;
+  logic                             accept;
+  logic                             hold;
+  logic                             held;
+  logic                             flagged;
+  word_t                            held_word;
+  logic         [    CONTEXT_W-1:0] early_context;
+  logic         [        SEQ_W-1:0] early_base;
+  logic         [        SEQ_W-1:0] early_offset;
+  logic                             early_synced;
+  logic                             early_overrun;
 
   // Close the input a cycle ahead of a possible overrun, since ready comes from flops.
   assign cells.ready = run && drop_space && !flagged && !held;
@@ -132,7 +132,7 @@ module bvx_ero_arrival
       early_base   = update.rebase_seq;
       early_synced = 1'b1;
     end
-    early_offset  = stage1_cell.seq - early_base;
+    early_offset = stage1_cell.seq - early_base;
     early_overrun = stage1_valid && !stage1_cell.multicast && early_synced && !early_offset[SEQ_W-1]
                     && (early_offset[SEQ_W-2:WINDOW_W] != '0);
   end
@@ -168,11 +168,14 @@ module bvx_ero_arrival
   // A held cell keeps the word it read, because no other arrival writes meanwhile.
   always_comb begin
     arrived_word = arrived_data;
-    if (arrived_last_valid && arrived_last_address == word_address) arrived_word = arrived_last_data;
+    if (arrived_last_valid && arrived_last_address == word_address)
+      arrived_word = arrived_last_data;
     if (held) arrived_word = held_word;
     released_word = released_data;
-    if (released_last_valid && released_last_address == word_address) released_word = released_last_data;
-    if (released_write && released_write_address == word_address) released_word = released_write_data;
+    if (released_last_valid && released_last_address == word_address)
+      released_word = released_last_data;
+    if (released_write && released_write_address == word_address)
+      released_word = released_write_data;
   end
 
   // A head released in this cycle has not toggled its released bit yet, and the entry of a held
@@ -183,24 +186,24 @@ module bvx_ero_arrival
 
   // Classify against the release point after this cycle's release
   assign base = (release_valid && release_context == context_id) ? release_seq + 1'b1 : next_seq[context_id];
-  assign offset    = seq - base;
-  assign rebase    = !synced[context_id];
-  assign late      = offset[SEQ_W-1];
-  assign overrun   = !late && (offset[SEQ_W-2:WINDOW_W] != '0);
+  assign offset = seq - base;
+  assign rebase = !synced[context_id];
+  assign late = offset[SEQ_W-1];
+  assign overrun = !late && (offset[SEQ_W-2:WINDOW_W] != '0);
   assign duplicate = !late && !overrun && occupied;
   assign accept    = stage2_valid && !stage2_cell.multicast && (rebase || (!late && !overrun && !duplicate));
-  assign hold      = stage2_valid && !stage2_cell.multicast && !rebase && overrun;
+  assign hold = stage2_valid && !stage2_cell.multicast && !rebase && overrun;
 
   // Write the arrived bank, window and descriptor
-  assign arrived_write         = accept;
+  assign arrived_write = accept;
   assign arrived_write_address = word_address;
-  assign arrived_write_data    = arrived_word ^ (word_t'(1) << bit_index);
+  assign arrived_write_data = arrived_word ^ (word_t'(1) << bit_index);
 
-  assign window_write         = accept;
+  assign window_write = accept;
   assign window_write_address = {context_id, seq[WINDOW_W-1:0]};
-  assign window_write_data    = stage2_cell.slot;
+  assign window_write_data = stage2_cell.slot;
 
-  assign descriptor_write         = accept;
+  assign descriptor_write = accept;
   assign descriptor_write_address = stage2_cell.slot;
   always_comb begin
     descriptor_write_data.dst_lane     = stage2_cell.dst_lane;
@@ -218,7 +221,7 @@ module bvx_ero_arrival
   // Report the outcome
   always_comb begin
     update.valid      = accept;
-    update.context_id    = context_id;
+    update.context_id = context_id;
     update.rebase     = rebase;
     update.rebase_seq = seq - SEQ_W'(REORDER_WINDOW - 1);
     update.offset     = rebase ? WINDOW_W'(REORDER_WINDOW - 1) : offset[WINDOW_W-1:0];
@@ -226,8 +229,8 @@ module bvx_ero_arrival
   end
 
   assign drop_valid = stage2_valid && !accept && !hold;
-  assign drop_slot  = stage2_cell.slot;
-  assign drop_late  = drop_valid;
+  assign drop_slot = stage2_cell.slot;
+  assign drop_late = drop_valid;
 
   // Hold an overrun until the release point reaches the target
   assign overrun_event = hold && !held;

@@ -4,41 +4,41 @@ module bvx_ero_checker
   import bvx_pkg::*;
   import bvx_ero_pkg::*;
 (
-  input logic                     clk,
-  input logic                     rst_n,
-  input logic                     run,
-  input logic                     cell_valid,
-  input logic                     cell_ready,
-  input logic [ESLOT_W-1:0]       cell_slot,
-  input logic                     link_valid,
-  input logic [ESLOT_W-1:0]       link_from,
-  input logic [ESLOT_W-1:0]       link_to,
-  input logic                     packet_valid,
-  input logic                     packet_ready,
-  input egress_packet_t           packet,
-  input logic                     free_valid,
-  input logic                     free_ready,
-  input logic [ESLOT_W-1:0]       free_head,
-  input logic [CELL_INDEX_W:0]    free_cells,
-  input logic                     release_valid,
-  input logic [CONTEXT_W-1:0]     release_context,
-  input logic [SEQ_W-1:0]         release_seq,
-  input logic                     start_valid,
-  input logic [CONTEXT_W-1:0]     start_context,
-  input logic [NUM_CONTEXTS-1:0]  synced,
-  input logic [NUM_CONTEXTS-1:0]  eligible,
-  input logic [SEQ_W-1:0]         next_seq[NUM_CONTEXTS],
-  input logic                     queue_overflow,
-  input logic                     arrival_hold,
-  input logic                     search_read_valid,
-  input word_t                    search_word
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              run,
+    input logic                              cell_valid,
+    input logic                              cell_ready,
+    input logic           [     ESLOT_W-1:0] cell_slot,
+    input logic                              link_valid,
+    input logic           [     ESLOT_W-1:0] link_from,
+    input logic           [     ESLOT_W-1:0] link_to,
+    input logic                              packet_valid,
+    input logic                              packet_ready,
+    input egress_packet_t                    packet,
+    input logic                              free_valid,
+    input logic                              free_ready,
+    input logic           [     ESLOT_W-1:0] free_head,
+    input logic           [  CELL_INDEX_W:0] free_cells,
+    input logic                              release_valid,
+    input logic           [   CONTEXT_W-1:0] release_context,
+    input logic           [       SEQ_W-1:0] release_seq,
+    input logic                              start_valid,
+    input logic           [   CONTEXT_W-1:0] start_context,
+    input logic           [NUM_CONTEXTS-1:0] synced,
+    input logic           [NUM_CONTEXTS-1:0] eligible,
+    input logic           [       SEQ_W-1:0] next_seq         [NUM_CONTEXTS],
+    input logic                              queue_overflow,
+    input logic                              arrival_hold,
+    input logic                              search_read_valid,
+    input word_t                             search_word
 );
 
-  logic               held[EGR_SLOTS];
-  logic [ESLOT_W-1:0] next_slot[EGR_SLOTS];
+  logic               held             [EGR_SLOTS];
+  logic [ESLOT_W-1:0] next_slot        [EGR_SLOTS];
   logic               taken_twice;
   logic               returned_unheld;
-  logic [SEQ_W-1:0]   release_distance;
+  logic [  SEQ_W-1:0] release_distance;
 
   // Follow slot ownership from admission to enqueue or free
   always_ff @(posedge clk) begin
@@ -140,8 +140,9 @@ module bvx_ero_checker
 
   // No unknown control
   a_known_control :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({release_valid, start_valid, link_valid, packet_valid, free_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {release_valid, start_valid, link_valid, packet_valid, free_valid}
+  ));
 
 endmodule
 

@@ -4,49 +4,49 @@ module bvx_ero_context
   import bvx_pkg::*;
   import bvx_ero_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  input  logic [TIME_W-1:0]       now,
-  input  logic [TIMEOUT_W-1:0]    timeout,
-  input  arrival_update_t         arrival,
-  input  logic                    release_valid,
-  input  logic [CONTEXT_W-1:0]    release_context,
-  input  logic [SEQ_W-1:0]        release_seq,
-  input  logic                    start_valid,
-  input  logic [CONTEXT_W-1:0]    start_context,
-  input  logic                    handoff_valid,
-  input  logic [CONTEXT_W-1:0]    handoff_context,
-  input  logic                    clear_valid,
-  input  logic [CONTEXT_W-1:0]    clear_context,
-  input  logic [WORD_INDEX_W-1:0] clear_word,
-  input  completion_t             empty_done,
-  input  completion_t             probe_done,
-  input  logic                    overrun_valid,
-  input  logic [CONTEXT_W-1:0]    overrun_context,
-  input  logic [SEQ_W-1:0]        overrun_target,
-  output logic                    move_valid,
-  output logic [SEQ_W-1:0]        move_count,
-  output logic [NUM_CONTEXTS-1:0] synced,
-  output logic [NUM_CONTEXTS-1:0] eligible,
-  output logic [SEQ_W-1:0]        next_seq   [NUM_CONTEXTS],
-  output logic [WINDOW_W-1:0]     head_offset[NUM_CONTEXTS],
-  output word_t                   summary    [NUM_CONTEXTS]
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic            [      TIME_W-1:0] now,
+    input  logic            [   TIMEOUT_W-1:0] timeout,
+    input  arrival_update_t                    arrival,
+    input  logic                               release_valid,
+    input  logic            [   CONTEXT_W-1:0] release_context,
+    input  logic            [       SEQ_W-1:0] release_seq,
+    input  logic                               start_valid,
+    input  logic            [   CONTEXT_W-1:0] start_context,
+    input  logic                               handoff_valid,
+    input  logic            [   CONTEXT_W-1:0] handoff_context,
+    input  logic                               clear_valid,
+    input  logic            [   CONTEXT_W-1:0] clear_context,
+    input  logic            [WORD_INDEX_W-1:0] clear_word,
+    input  completion_t                        empty_done,
+    input  completion_t                        probe_done,
+    input  logic                               overrun_valid,
+    input  logic            [   CONTEXT_W-1:0] overrun_context,
+    input  logic            [       SEQ_W-1:0] overrun_target,
+    output logic                               move_valid,
+    output logic            [       SEQ_W-1:0] move_count,
+    output logic            [NUM_CONTEXTS-1:0] synced,
+    output logic            [NUM_CONTEXTS-1:0] eligible,
+    output logic            [       SEQ_W-1:0] next_seq       [NUM_CONTEXTS],
+    output logic            [    WINDOW_W-1:0] head_offset    [NUM_CONTEXTS],
+    output word_t                              summary        [NUM_CONTEXTS]
 );
 
-  context_state_e [NUM_CONTEXTS-1:0]                 state_q;
-  head_t          [NUM_CONTEXTS-1:0]                 head_q;
-  head_t          [NUM_CONTEXTS-1:0]                 head_now;
-  logic           [NUM_CONTEXTS-1:0][SEQ_W-1:0]      next_q;
-  logic           [NUM_CONTEXTS-1:0][WORD_BITS-1:0]  summary_q;
-  logic           [NUM_CONTEXTS-1:0]                 target_hit;
-  head_t          empty_head;
-  head_t          probe_head;
-  head_t          arrival_base;
-  head_t          arrival_head;
-  head_t          fresh_head;
-  logic [SEQ_W-1:0] target_distance;
-  logic           target_ahead;
-  logic           below_target;
+  context_state_e [NUM_CONTEXTS-1:0]                state_q;
+  head_t          [NUM_CONTEXTS-1:0]                head_q;
+  head_t          [NUM_CONTEXTS-1:0]                head_now;
+  logic           [NUM_CONTEXTS-1:0][    SEQ_W-1:0] next_q;
+  logic           [NUM_CONTEXTS-1:0][WORD_BITS-1:0] summary_q;
+  logic           [NUM_CONTEXTS-1:0]                target_hit;
+  head_t                                            empty_head;
+  head_t                                            probe_head;
+  head_t                                            arrival_base;
+  head_t                                            arrival_head;
+  head_t                                            fresh_head;
+  logic           [       SEQ_W-1:0]                target_distance;
+  logic                                             target_ahead;
+  logic                                             below_target;
 
   // Merge a search result with the cells that arrived meanwhile
   function automatic head_t merge_head(head_t tentative, logic found, logic [WINDOW_W-1:0] offset,
@@ -71,10 +71,22 @@ module bvx_ero_context
   end
 
   // Resolve search results
-  assign empty_head = merge_head(head_now[empty_done.context_id], empty_done.found, empty_done.offset,
-                                 empty_done.arrival_time, now, timeout);
-  assign probe_head = merge_head(head_now[probe_done.context_id], probe_done.found, probe_done.offset,
-                                 probe_done.arrival_time, now, timeout);
+  assign empty_head = merge_head(
+      head_now[empty_done.context_id],
+      empty_done.found,
+      empty_done.offset,
+      empty_done.arrival_time,
+      now,
+      timeout
+  );
+  assign probe_head = merge_head(
+      head_now[probe_done.context_id],
+      probe_done.found,
+      probe_done.offset,
+      probe_done.arrival_time,
+      now,
+      timeout
+  );
 
   // Place an arriving cell against the current head
   always_comb begin
@@ -98,11 +110,11 @@ module bvx_ero_context
   // Release below an overrun target, then move the release point up to it
   always_comb begin
     target_distance = overrun_target - next_q[overrun_context];
-    target_ahead    = overrun_valid && target_distance != '0 && !target_distance[SEQ_W-1];
+    target_ahead = overrun_valid && target_distance != '0 && !target_distance[SEQ_W-1];
     below_target    = head_q[overrun_context].valid && SEQ_W'(head_q[overrun_context].offset) < target_distance;
     move_valid      = target_ahead && !below_target && state_q[overrun_context] == CONTEXT_IDLE
                       && !(start_valid && start_context == overrun_context);
-    move_count      = target_distance;
+    move_count = target_distance;
   end
 
   // Mark the overrun context while its head lies below the target
@@ -125,7 +137,7 @@ module bvx_ero_context
       // Track the release point
       if (release_valid) next_q[release_context] <= release_seq + 1'b1;
       if (move_valid) begin
-        next_q[overrun_context]        <= overrun_target;
+        next_q[overrun_context] <= overrun_target;
         head_q[overrun_context].offset <= head_now[overrun_context].offset
                                           - target_distance[WINDOW_W-1:0];
       end
@@ -154,9 +166,9 @@ module bvx_ero_context
 
   // Present each context
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_present
-    assign next_seq[c]    = next_q[c];
+    assign next_seq[c] = next_q[c];
     assign head_offset[c] = head_q[c].offset;
-    assign summary[c]     = summary_q[c];
+    assign summary[c] = summary_q[c];
     assign eligible[c]    = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid
                             && (head_q[c].offset == '0 || head_q[c].expired || target_hit[c]);
   end

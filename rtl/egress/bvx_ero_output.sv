@@ -4,33 +4,33 @@ module bvx_ero_output
   import bvx_pkg::*;
   import bvx_ero_pkg::*;
 (
-  input  logic                     clk,
-  input  logic                     rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Releases from the engine and probes from the search
-  input  logic                     release_valid,
-  input  logic [CONTEXT_W-1:0]     release_context,
-  input  logic [SEQ_W-1:0]         release_seq,
-  output logic                     token_space,
-  input  logic                     probe_valid,
-  input  token_t                   probe,
-  output logic                     probe_space,
+    // Releases from the engine and probes from the search
+    input  logic                   release_valid,
+    input  logic   [CONTEXT_W-1:0] release_context,
+    input  logic   [    SEQ_W-1:0] release_seq,
+    output logic                   token_space,
+    input  logic                   probe_valid,
+    input  token_t                 probe,
+    output logic                   probe_space,
 
-  // Room behind reassembly
-  input  logic                     cell_space,
+    // Room behind reassembly
+    input logic cell_space,
 
-  // Window and descriptor reads
-  output logic                     window_read,
-  output logic [WINDOW_ADDR_W-1:0] window_read_address,
-  input  logic [ESLOT_W-1:0]       window_data,
-  output logic                     descriptor_read,
-  output logic [ESLOT_W-1:0]       descriptor_read_address,
-  input  descriptor_t              descriptor_data,
+    // Window and descriptor reads
+    output logic                            window_read,
+    output logic        [WINDOW_ADDR_W-1:0] window_read_address,
+    input  logic        [      ESLOT_W-1:0] window_data,
+    output logic                            descriptor_read,
+    output logic        [      ESLOT_W-1:0] descriptor_read_address,
+    input  descriptor_t                     descriptor_data,
 
-  // Results
-  output logic                     cell_valid,
-  output release_cell_t            released_cell,
-  output completion_t              probe_done
+    // Results
+    output logic          cell_valid,
+    output release_cell_t released_cell,
+    output completion_t   probe_done
 );
 
   localparam int unsigned DEPTH = 8;
@@ -44,7 +44,7 @@ module bvx_ero_output
   logic                 probe_queue_valid;
   logic                 probe_queue_ready;
   token_t               probe_queue_head;
-  logic [COUNT_W-1:0]   probe_queue_count;
+  logic   [COUNT_W-1:0] probe_queue_count;
 
   logic                 take;
   token_t               taken;
@@ -56,13 +56,13 @@ module bvx_ero_output
   // verilator lint_off UNUSEDSIGNAL
   token_t               stage2_token;
   // verilator lint_on UNUSEDSIGNAL
-  logic [ESLOT_W-1:0]   stage2_slot;
+  logic   [ESLOT_W-1:0] stage2_slot;
 
   always_comb begin
-    release_token.probe   = 1'b0;
+    release_token.probe      = 1'b0;
     release_token.context_id = release_context;
-    release_token.seq     = release_seq;
-    release_token.offset  = '0;
+    release_token.seq        = release_seq;
+    release_token.offset     = '0;
   end
 
   // Queue releases and probes
@@ -100,7 +100,7 @@ module bvx_ero_output
   );
 
   // Keep room for the pushes already decided
-  assign probe_space = probe_queue_count < COUNT_W'(DEPTH - 2);
+  assign probe_space         = probe_queue_count < COUNT_W'(DEPTH - 2);
 
   // Serve probes first, since each one stands for a whole context
   assign probe_queue_ready   = 1'b1;
@@ -135,7 +135,7 @@ module bvx_ero_output
 
   // Hand cells to reassembly and heads to the context table
   always_comb begin
-    cell_valid       = stage2_valid && !stage2_token.probe;
+    cell_valid                = stage2_valid && !stage2_token.probe;
     released_cell.slot        = stage2_slot;
     released_cell.src_adapter = stage2_token.context_id;
     released_cell.dst_lane    = descriptor_data.dst_lane;
@@ -148,11 +148,11 @@ module bvx_ero_output
     released_cell.last        = descriptor_data.last;
     released_cell.length      = descriptor_data.length;
 
-    probe_done.valid        = stage2_valid && stage2_token.probe;
-    probe_done.context_id      = stage2_token.context_id;
-    probe_done.found        = 1'b1;
-    probe_done.offset       = stage2_token.offset;
-    probe_done.arrival_time = descriptor_data.arrival_time;
+    probe_done.valid          = stage2_valid && stage2_token.probe;
+    probe_done.context_id     = stage2_token.context_id;
+    probe_done.found          = 1'b1;
+    probe_done.offset         = stage2_token.offset;
+    probe_done.arrival_time   = descriptor_data.arrival_time;
   end
 
 endmodule

@@ -114,7 +114,7 @@ package bvx_ero_pkg;
   // Round-robin choice among requests at or above a pointer
   function automatic logic [4:0] round_robin(logic [15:0] request, logic [15:0] mask);
     logic [15:0] masked;
-    logic [3:0]  index;
+    logic [ 3:0] index;
     masked = request & mask;
     index  = '0;
     for (int bit_index = 15; bit_index >= 0; bit_index--) begin

@@ -4,24 +4,24 @@ module bvx_ero_reasm
   import bvx_pkg::*;
   import bvx_ero_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  output logic                  init_done,
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
 
-  // Released cells
-  input  logic                  cell_valid,
-  input  release_cell_t         released_cell,
+    // Released cells
+    input logic          cell_valid,
+    input release_cell_t released_cell,
 
-  // Chain links, whole packets and chains to free
-  output logic                  link_valid,
-  output logic [ESLOT_W-1:0]    link_from,
-  output logic [ESLOT_W-1:0]    link_to,
-  output logic                  packet_valid,
-  output egress_packet_t        packet,
-  output logic                  free_valid,
-  output logic [ESLOT_W-1:0]    free_head,
-  output logic [CELL_INDEX_W:0] free_cells,
-  output logic                  packet_dropped
+    // Chain links, whole packets and chains to free
+    output logic                            link_valid,
+    output logic           [   ESLOT_W-1:0] link_from,
+    output logic           [   ESLOT_W-1:0] link_to,
+    output logic                            packet_valid,
+    output egress_packet_t                  packet,
+    output logic                            free_valid,
+    output logic           [   ESLOT_W-1:0] free_head,
+    output logic           [CELL_INDEX_W:0] free_cells,
+    output logic                            packet_dropped
 );
 
   typedef enum logic [1:0] {
@@ -40,21 +40,21 @@ module bvx_ero_reasm
     logic [PKT_LEN_W-1:0]    bytes;
   } reassembly_t;
 
-  logic                  init_active;
-  logic [REASM_W-1:0]    init_address;
-  logic                  stage_valid;
-  release_cell_t         stage_cell;
-  logic [REASM_W-1:0]    stage_address;
-  logic                  last_write;
-  logic [REASM_W-1:0]    last_address;
-  reassembly_t           last_state;
-  reassembly_t           read_state;
-  reassembly_t           current;
-  reassembly_t           updated;
-  logic [REASM_W-1:0]    read_address;
-  logic                  write;
-  logic [REASM_W-1:0]    write_address;
-  reassembly_t           write_data;
+  logic                        init_active;
+  logic          [REASM_W-1:0] init_address;
+  logic                        stage_valid;
+  release_cell_t               stage_cell;
+  logic          [REASM_W-1:0] stage_address;
+  logic                        last_write;
+  logic          [REASM_W-1:0] last_address;
+  reassembly_t                 last_state;
+  reassembly_t                 read_state;
+  reassembly_t                 current;
+  reassembly_t                 updated;
+  logic          [REASM_W-1:0] read_address;
+  logic                        write;
+  logic          [REASM_W-1:0] write_address;
+  reassembly_t                 write_data;
 
   // Clear every context after reset
   always_ff @(posedge clk) begin
@@ -70,7 +70,9 @@ module bvx_ero_reasm
   assign init_done = !init_active;
 
   // Read the context of each released cell
-  assign read_address = flow_index(released_cell.dst_lane, released_cell.tclass, released_cell.src_adapter);
+  assign read_address = flow_index(
+      released_cell.dst_lane, released_cell.tclass, released_cell.src_adapter
+  );
 
   bvx_ram_1r1w #(
       .DEPTH(REASM_CONTEXTS),
@@ -110,15 +112,15 @@ module bvx_ero_reasm
 
   // Check packet number and cell index, then chain, deliver or drop
   always_comb begin
-    updated        = current;
-    link_valid     = 1'b0;
-    link_from      = current.tail;
-    link_to        = stage_cell.slot;
-    packet_valid   = 1'b0;
-    free_valid     = 1'b0;
-    free_head      = stage_cell.slot;
-    free_cells     = (CELL_INDEX_W + 1)'(1);
-    packet_dropped = 1'b0;
+    updated            = current;
+    link_valid         = 1'b0;
+    link_from          = current.tail;
+    link_to            = stage_cell.slot;
+    packet_valid       = 1'b0;
+    free_valid         = 1'b0;
+    free_head          = stage_cell.slot;
+    free_cells         = (CELL_INDEX_W + 1)'(1);
+    packet_dropped     = 1'b0;
 
     packet.head        = current.head;
     packet.tail        = stage_cell.slot;

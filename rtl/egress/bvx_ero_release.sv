@@ -4,140 +4,140 @@ module bvx_ero_release
   import bvx_pkg::*;
   import bvx_ero_pkg::*;
 (
-  input  logic                     clk,
-  input  logic                     rst_n,
-  input  logic                     run,
+    input logic clk,
+    input logic rst_n,
+    input logic run,
 
-  // Context state
-  input  logic [NUM_CONTEXTS-1:0]  eligible,
-  input  logic [SEQ_W-1:0]         next_seq   [NUM_CONTEXTS],
-  input  logic [WINDOW_W-1:0]      head_offset[NUM_CONTEXTS],
+    // Context state
+    input logic [NUM_CONTEXTS-1:0] eligible,
+    input logic [       SEQ_W-1:0] next_seq   [NUM_CONTEXTS],
+    input logic [    WINDOW_W-1:0] head_offset[NUM_CONTEXTS],
 
-  // Arrived-bank write this cycle
-  input  logic                     arrived_write,
-  input  logic [BITMAP_ADDR_W-1:0] arrived_write_address,
-  input  word_t                    arrived_write_data,
+    // Arrived-bank write this cycle
+    input logic                      arrived_write,
+    input logic  [BITMAP_ADDR_W-1:0] arrived_write_address,
+    input word_t                     arrived_write_data,
 
-  // Bitmap copies read by the engine
-  output logic                     bitmap_read,
-  output logic [BITMAP_ADDR_W-1:0] bitmap_read_address,
-  input  word_t                    arrived_data,
-  input  word_t                    released_data,
+    // Bitmap copies read by the engine
+    output logic                      bitmap_read,
+    output logic  [BITMAP_ADDR_W-1:0] bitmap_read_address,
+    input  word_t                     arrived_data,
+    input  word_t                     released_data,
 
-  // Released-bank write
-  output logic                     released_write,
-  output logic [BITMAP_ADDR_W-1:0] released_write_address,
-  output word_t                    released_write_data,
+    // Released-bank write
+    output logic                      released_write,
+    output logic  [BITMAP_ADDR_W-1:0] released_write_address,
+    output word_t                     released_write_data,
 
-  // Downstream room
-  input  logic                     token_space,
-  input  logic                     handoff_space,
+    // Downstream room
+    input logic token_space,
+    input logic handoff_space,
 
-  // Release decided this cycle
-  output logic                     release_valid,
-  output logic [CONTEXT_W-1:0]     release_context,
-  output logic [SEQ_W-1:0]         release_seq,
-  output logic [WINDOW_W-1:0]      release_skip,
+    // Release decided this cycle
+    output logic                 release_valid,
+    output logic [CONTEXT_W-1:0] release_context,
+    output logic [    SEQ_W-1:0] release_seq,
+    output logic [ WINDOW_W-1:0] release_skip,
 
-  // Context moves
-  output logic                     start_valid,
-  output logic [CONTEXT_W-1:0]     start_context,
-  output logic                     handoff_valid,
-  output handoff_t                 handoff,
-  output logic                     clear_valid,
-  output logic [CONTEXT_W-1:0]     clear_context,
-  output logic [WORD_INDEX_W-1:0]  clear_word
+    // Context moves
+    output logic                        start_valid,
+    output logic     [   CONTEXT_W-1:0] start_context,
+    output logic                        handoff_valid,
+    output handoff_t                    handoff,
+    output logic                        clear_valid,
+    output logic     [   CONTEXT_W-1:0] clear_context,
+    output logic     [WORD_INDEX_W-1:0] clear_word
 );
 
   localparam int unsigned GROUPS = NUM_CONTEXTS / 16;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
 
   // Burst state
-  logic                    active;
-  logic [CONTEXT_W-1:0]    active_context;
-  logic [SEQ_W-1:0]        position;
-  logic                    current_ok;
-  logic [WORD_INDEX_W-1:0] current_word;
-  word_t                   current_arrived;
-  word_t                   current_released;
-  logic                    following_ok;
-  logic [WORD_INDEX_W-1:0] following_word;
-  word_t                   following_arrived;
-  word_t                   following_released;
+  logic                      active;
+  logic  [    CONTEXT_W-1:0] active_context;
+  logic  [        SEQ_W-1:0] position;
+  logic                      current_ok;
+  logic  [ WORD_INDEX_W-1:0] current_word;
+  word_t                     current_arrived;
+  word_t                     current_released;
+  logic                      following_ok;
+  logic  [ WORD_INDEX_W-1:0] following_word;
+  word_t                     following_arrived;
+  word_t                     following_released;
 
   // Read issued in the previous cycle
-  logic                    read_valid;
-  logic                    read_following;
-  logic [CONTEXT_W-1:0]    read_context;
-  logic [WORD_INDEX_W-1:0] read_word;
-  logic                    read_toggle;
-  logic [BIT_W-1:0]        read_bit;
-  logic                    arrived_last_valid;
-  logic [BITMAP_ADDR_W-1:0] arrived_last_address;
-  word_t                   arrived_last_data;
-  logic                    released_last_valid;
-  logic [BITMAP_ADDR_W-1:0] released_last_address;
-  word_t                   released_last_data;
+  logic                      read_valid;
+  logic                      read_following;
+  logic  [    CONTEXT_W-1:0] read_context;
+  logic  [ WORD_INDEX_W-1:0] read_word;
+  logic                      read_toggle;
+  logic  [        BIT_W-1:0] read_bit;
+  logic                      arrived_last_valid;
+  logic  [BITMAP_ADDR_W-1:0] arrived_last_address;
+  word_t                     arrived_last_data;
+  logic                      released_last_valid;
+  logic  [BITMAP_ADDR_W-1:0] released_last_address;
+  word_t                     released_last_data;
 
   // Picker
-  logic [GROUPS-1:0]       group_valid;
-  logic [3:0]              group_index[GROUPS];
-  logic [15:0]             group_mask [GROUPS];
-  logic [GROUPS-1:0]       candidate;
-  logic [GROUPS-1:0]       top_mask;
-  logic                    pick_valid;
-  logic [GROUP_W-1:0]      pick_group;
-  logic [CONTEXT_W-1:0]    pick_context;
+  logic  [       GROUPS-1:0] group_valid;
+  logic  [              3:0] group_index             [GROUPS];
+  logic  [             15:0] group_mask              [GROUPS];
+  logic  [       GROUPS-1:0] candidate;
+  logic  [       GROUPS-1:0] top_mask;
+  logic                      pick_valid;
+  logic  [      GROUP_W-1:0] pick_group;
+  logic  [    CONTEXT_W-1:0] pick_context;
 
   // Views of this cycle
-  logic                    load_current;
-  logic                    load_following;
-  word_t                   loaded_arrived;
-  word_t                   loaded_released;
-  logic                    view_current_ok;
-  logic [WORD_INDEX_W-1:0] view_current_word;
-  word_t                   view_current_arrived;
-  word_t                   view_current_released;
-  logic                    view_following_ok;
-  logic [WORD_INDEX_W-1:0] view_following_word;
-  word_t                   view_following_arrived;
-  word_t                   view_following_released;
-  logic [WORD_INDEX_W-1:0] position_word;
-  logic [BIT_W-1:0]        position_bit;
-  logic                    in_current;
-  logic                    in_following;
-  logic                    known;
-  word_t                   word_arrived;
-  word_t                   word_released;
-  word_t                   occupancy;
-  word_t                   following_occupancy;
-  word_t                   above;
-  word_t                   below;
-  logic                    following_adjacent;
-  logic                    release_space;
-  logic                    continue_burst;
-  logic                    gap;
-  logic                    start;
-  logic [SEQ_W-1:0]        start_seq;
-  word_t                   written_released;
-  word_t                   written_occupancy;
+  logic                      load_current;
+  logic                      load_following;
+  word_t                     loaded_arrived;
+  word_t                     loaded_released;
+  logic                      view_current_ok;
+  logic  [ WORD_INDEX_W-1:0] view_current_word;
+  word_t                     view_current_arrived;
+  word_t                     view_current_released;
+  logic                      view_following_ok;
+  logic  [ WORD_INDEX_W-1:0] view_following_word;
+  word_t                     view_following_arrived;
+  word_t                     view_following_released;
+  logic  [ WORD_INDEX_W-1:0] position_word;
+  logic  [        BIT_W-1:0] position_bit;
+  logic                      in_current;
+  logic                      in_following;
+  logic                      known;
+  word_t                     word_arrived;
+  word_t                     word_released;
+  word_t                     occupancy;
+  word_t                     following_occupancy;
+  word_t                     above;
+  word_t                     below;
+  logic                      following_adjacent;
+  logic                      release_space;
+  logic                      continue_burst;
+  logic                      gap;
+  logic                      start;
+  logic  [        SEQ_W-1:0] start_seq;
+  word_t                     written_released;
+  word_t                     written_occupancy;
 
   // Next state
-  logic                    next_current_ok;
-  logic [WORD_INDEX_W-1:0] next_current_word;
-  word_t                   next_current_arrived;
-  word_t                   next_current_released;
-  logic                    next_following_ok;
-  logic [WORD_INDEX_W-1:0] next_following_word;
-  word_t                   next_following_arrived;
-  word_t                   next_following_released;
-  logic [CONTEXT_W-1:0]    next_context;
-  logic                    next_active;
+  logic                      next_current_ok;
+  logic  [ WORD_INDEX_W-1:0] next_current_word;
+  word_t                     next_current_arrived;
+  word_t                     next_current_released;
+  logic                      next_following_ok;
+  logic  [ WORD_INDEX_W-1:0] next_following_word;
+  word_t                     next_following_arrived;
+  word_t                     next_following_released;
+  logic  [    CONTEXT_W-1:0] next_context;
+  logic                      next_active;
 
   // Pick one eligible context per group, registered
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     logic [15:0] request;
-    logic [4:0]  choice;
+    logic [ 4:0] choice;
 
     always_comb begin
       request = eligible[16*g+:16];
@@ -206,21 +206,21 @@ module bvx_ero_release
 
   // Look at the release position
   always_comb begin
-    position_word = position[WINDOW_W-1:BIT_W];
-    position_bit  = position[BIT_W-1:0];
-    in_current    = view_current_ok && view_current_word == position_word;
-    in_following  = !in_current && view_following_ok && view_following_word == position_word;
-    known         = in_current || in_following;
-    word_arrived  = in_current ? view_current_arrived : view_following_arrived;
-    word_released = in_current ? view_current_released : view_following_released;
-    occupancy     = word_arrived ^ word_released;
+    position_word       = position[WINDOW_W-1:BIT_W];
+    position_bit        = position[BIT_W-1:0];
+    in_current          = view_current_ok && view_current_word == position_word;
+    in_following        = !in_current && view_following_ok && view_following_word == position_word;
+    known               = in_current || in_following;
+    word_arrived        = in_current ? view_current_arrived : view_following_arrived;
+    word_released       = in_current ? view_current_released : view_following_released;
+    occupancy           = word_arrived ^ word_released;
     following_occupancy = view_following_arrived ^ view_following_released;
 
-    release_space  = token_space && run;
-    continue_burst = active && known && occupancy[position_bit] && release_space;
-    gap            = active && known && !occupancy[position_bit] && handoff_space;
-    start          = (!active || gap) && pick_valid && release_space;
-    start_seq      = next_seq[pick_context] + SEQ_W'(head_offset[pick_context]);
+    release_space       = token_space && run;
+    continue_burst      = active && known && occupancy[position_bit] && release_space;
+    gap                 = active && known && !occupancy[position_bit] && handoff_space;
+    start               = (!active || gap) && pick_valid && release_space;
+    start_seq           = next_seq[pick_context] + SEQ_W'(head_offset[pick_context]);
   end
 
   // Find the next waiting cell in the loaded words
@@ -229,14 +229,13 @@ module bvx_ero_release
     below = occupancy & ~('1 << position_bit);
     following_adjacent = in_current && view_following_ok && view_following_word == position_word + 1'b1;
 
-    handoff.context_id    = active_context;
-    handoff.position   = position;
-    handoff.found      = (above != '0) || (following_adjacent && following_occupancy != '0);
-    handoff.offset     = (above != '0) ? WINDOW_W'(first_set(above) - position_bit)
-                         : WINDOW_W'(WORD_BITS) - WINDOW_W'(position_bit)
-                           + WINDOW_W'(first_set(following_occupancy));
+    handoff.context_id = active_context;
+    handoff.position = position;
+    handoff.found = (above != '0) || (following_adjacent && following_occupancy != '0);
+    handoff.offset = (above != '0) ? WINDOW_W'(first_set(above) - position_bit) :
+        WINDOW_W'(WORD_BITS) - WINDOW_W'(position_bit) + WINDOW_W'(first_set(following_occupancy));
     handoff.first_word = following_adjacent ? position_word + WORD_INDEX_W'(2) : position_word + 1'b1;
-    handoff.low_bits   = below;
+    handoff.low_bits = below;
   end
 
   assign handoff_valid = gap;
@@ -253,17 +252,18 @@ module bvx_ero_release
 
   // Write the released bank
   always_comb begin
-    released_write         = continue_burst || (load_current && read_toggle);
-    released_write_address = {active_context, continue_burst && in_following ? view_following_word
-                                                                             : view_current_word};
+    released_write = continue_burst || (load_current && read_toggle);
+    released_write_address = {
+      active_context, continue_burst && in_following ? view_following_word : view_current_word
+    };
     written_released       = continue_burst ? word_released ^ (word_t'(1) << position_bit)
                                             : view_current_released;
     written_occupancy      = continue_burst ? occupancy & ~(word_t'(1) << position_bit)
                                             : view_current_arrived ^ view_current_released;
-    released_write_data    = written_released;
-    clear_valid            = released_write && written_occupancy == '0;
-    clear_context          = active_context;
-    clear_word             = released_write_address[WORD_INDEX_W-1:0];
+    released_write_data = written_released;
+    clear_valid = released_write && written_occupancy == '0;
+    clear_context = active_context;
+    clear_word = released_write_address[WORD_INDEX_W-1:0];
   end
 
   // Advance the burst words
@@ -334,23 +334,23 @@ module bvx_ero_release
   end
 
   always_ff @(posedge clk) begin
-    active_context          <= next_context;
-    position                <= start ? start_seq + 1'b1 : (continue_burst ? position + 1'b1 : position);
-    current_word            <= next_current_word;
-    current_arrived         <= next_current_arrived;
-    current_released        <= next_current_released;
-    following_word          <= next_following_word;
-    following_arrived       <= next_following_arrived;
-    following_released      <= next_following_released;
-    read_following          <= !start;
-    read_context            <= bitmap_read_address[BITMAP_ADDR_W-1:WORD_INDEX_W];
-    read_word               <= bitmap_read_address[WORD_INDEX_W-1:0];
-    read_toggle             <= start;
-    read_bit                <= start_seq[BIT_W-1:0];
-    arrived_last_address    <= arrived_write_address;
-    arrived_last_data       <= arrived_write_data;
-    released_last_address   <= released_write_address;
-    released_last_data      <= released_write_data;
+    active_context <= next_context;
+    position <= start ? start_seq + 1'b1 : (continue_burst ? position + 1'b1 : position);
+    current_word <= next_current_word;
+    current_arrived <= next_current_arrived;
+    current_released <= next_current_released;
+    following_word <= next_following_word;
+    following_arrived <= next_following_arrived;
+    following_released <= next_following_released;
+    read_following <= !start;
+    read_context <= bitmap_read_address[BITMAP_ADDR_W-1:WORD_INDEX_W];
+    read_word <= bitmap_read_address[WORD_INDEX_W-1:0];
+    read_toggle <= start;
+    read_bit <= start_seq[BIT_W-1:0];
+    arrived_last_address <= arrived_write_address;
+    arrived_last_data <= arrived_write_data;
+    released_last_address <= released_write_address;
+    released_last_data <= released_write_data;
   end
 
 endmodule

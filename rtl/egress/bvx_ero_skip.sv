@@ -4,16 +4,16 @@ module bvx_ero_skip
   import bvx_pkg::*;
   import bvx_ero_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  logic                 add_valid,
-  input  logic [CONTEXT_W-1:0] add_context,
-  input  logic [WINDOW_W-1:0]  add_count,
-  input  logic                 move_valid,
-  input  logic [CONTEXT_W-1:0] move_context,
-  input  logic [SEQ_W-1:0]     move_count,
-  output logic                 skip_valid,
-  output logic [CONTEXT_W-1:0] skip_context
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 add_valid,
+    input  logic [CONTEXT_W-1:0] add_context,
+    input  logic [ WINDOW_W-1:0] add_count,
+    input  logic                 move_valid,
+    input  logic [CONTEXT_W-1:0] move_context,
+    input  logic [    SEQ_W-1:0] move_count,
+    output logic                 skip_valid,
+    output logic [CONTEXT_W-1:0] skip_context
 );
 
   localparam int unsigned GROUPS = NUM_CONTEXTS / 16;
@@ -22,17 +22,17 @@ module bvx_ero_skip
 
   logic [NUM_CONTEXTS-1:0][PENDING_W-1:0] pending;
   logic [NUM_CONTEXTS-1:0][PENDING_W-1:0] pending_next;
-  logic [NUM_CONTEXTS-1:0] nonzero;
-  logic [GROUPS-1:0]       group_valid;
-  logic [3:0]              group_index[GROUPS];
-  logic [15:0]             group_mask [GROUPS];
-  logic [GROUPS-1:0]       candidate;
-  logic [GROUPS-1:0]       top_mask;
-  logic [GROUP_W-1:0]      pick_group;
+  logic [NUM_CONTEXTS-1:0]                nonzero;
+  logic [      GROUPS-1:0]                group_valid;
+  logic [             3:0]                group_index  [GROUPS];
+  logic [            15:0]                group_mask   [GROUPS];
+  logic [      GROUPS-1:0]                candidate;
+  logic [      GROUPS-1:0]                top_mask;
+  logic [     GROUP_W-1:0]                pick_group;
 
   // Fewer than 16 groups leave the top index bit unused
   // verilator lint_off UNUSEDSIGNAL
-  logic [4:0]              top_choice;
+  logic [             4:0]                top_choice;
   // verilator lint_on UNUSEDSIGNAL
 
   // Pick one source with numbers pending per group, registered
@@ -74,7 +74,8 @@ module bvx_ero_skip
     pending_next = pending;
     if (skip_valid) pending_next[skip_context] = pending_next[skip_context] - 1'b1;
     if (add_valid) pending_next[add_context] = pending_next[add_context] + PENDING_W'(add_count);
-    if (move_valid) pending_next[move_context] = pending_next[move_context] + PENDING_W'(move_count);
+    if (move_valid)
+      pending_next[move_context] = pending_next[move_context] + PENDING_W'(move_count);
   end
 
   always_ff @(posedge clk) begin
