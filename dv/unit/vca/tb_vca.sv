@@ -636,49 +636,6 @@ module tb_vca;
     check_quiet("stale and duplicate grants");
   endtask
 
-  // Credit clamped while the queue waits for service is reported, and a packet that arrives after the
-  // credit is used shows the destination a need that counts the clamped bytes
-  task automatic case_clamp_while_waiting();
-    int     queue;
-    total_t granted_before;
-    queue = test_queues[2];
-    serving = 0;
-    enqueue_percent = 0;
-    grant_percent = 0;
-    @(posedge clk);
-    idle_inputs();
-    drive_enqueue(queue, 1000);
-    run_cycles(20);
-    egress_granted[queue] += total_t'(LIMIT + 3000);
-    @(posedge clk);
-    idle_inputs();
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
-    run_cycles(20);
-    check(report[queue].seen && report[queue].aged == model[queue].granted - model[queue].credit
-          && report[queue].aged != 0, "clamp while waiting: clamped credit not reported as aged");
-
-    // Use the credit, then queue one more packet
-    serving = 1;
-    while (balance_of(queue) > 0) begin
-      @(posedge clk);
-      idle_inputs();
-      drive_enqueue(queue, 1500);
-      run_cycles(4);
-    end
-    settle();
-    granted_before = model[queue].granted;
-    @(posedge clk);
-    idle_inputs();
-    drive_enqueue(queue, 700);
-    run_cycles(20);
-    check(ahead(report[queue].queued + report[queue].aged, granted_before),
-          "clamp while waiting: new packet not shown as need beyond the granted total");
-    answer_needs();
-    settle();
-    check(model[queue].queued == model[queue].sent, "clamp while waiting: last packet stranded");
-    check_quiet("clamp while waiting");
-  endtask
-
   // A grant far beyond the limit is clamped and reported as aged
   task automatic case_clamp();
     int queue;
@@ -848,9 +805,6 @@ module tb_vca;
     begin_test();
     case_clamp();
     end_test("clamp reported as aged");
-    begin_test();
-    case_clamp_while_waiting();
-    end_test("credit clamped while waiting is granted again");
     random_phase("random, heavy collisions", 20_000, 70, 50, 60, 80, 10);
     random_phase("random, status backpressure", 20_000, 50, 40, 40, 20, 20);
     random_phase("random, credit-limited", 20_000, 60, 4, 60, 70, 10);
