@@ -69,6 +69,10 @@ module bvx_eps_port
   logic           [  PREFETCH_DEPTH-1:0] next_waiting_valid;
   egress_packet_t                        next_waiting       [PREFETCH_DEPTH];
   logic           [PREFETCH_INDEX_W-1:0] giveback_index;
+  logic                                  giveback_waiting;
+  logic                                  giveback_active;
+  logic                                  fresh;
+  logic                                  fresh_paused;
   logic                                  head_valid;
   logic                                  start;
 
@@ -115,17 +119,23 @@ module bvx_eps_port
   // Hand back the newest paused packet first, so that its queue keeps its order
   always_comb begin
     giveback_index   = '0;
-    giveback_request = 1'b0;
+    giveback_waiting = 1'b0;
     for (int index = 0; index < PREFETCH_DEPTH; index++) begin
       if (waiting_valid[index] && pause[waiting[index].tclass]) begin
         giveback_index   = PREFETCH_INDEX_W'(index);
-        giveback_request = !pop_pending;
+        giveback_waiting = 1'b1;
       end
     end
   end
 
-  assign giveback_queue = {waiting[giveback_index].dst_lane, waiting[giveback_index].tclass};
-  assign giveback_slot  = waiting[giveback_index].head;
+  // A started packet whose first beat has not left is handed back last, being the oldest of its class
+  assign fresh_paused = active && fresh && pause[queue_id[CLASS_W-1:0]];
+  assign giveback_request = !pop_pending && (giveback_waiting || fresh_paused);
+  assign giveback_active = giveback_grant && !giveback_waiting;
+
+  assign giveback_queue = giveback_waiting ? {waiting[giveback_index].dst_lane, waiting[giveback_index].tclass} :
+      queue_id;
+  assign giveback_slot = giveback_waiting ? waiting[giveback_index].head : current_slot;
 
   // Remove started and handed-back packets, then append the arriving one
   always_comb begin
@@ -134,7 +144,7 @@ module bvx_eps_port
     next_waiting       = waiting;
     kept               = 0;
     for (int index = 0; index < PREFETCH_DEPTH; index++) begin
-      if (waiting_valid[index] && !((start && index == 0) || (giveback_grant && giveback_index == PREFETCH_INDEX_W'(index)))) begin
+      if (waiting_valid[index] && !((start && index == 0) || (giveback_grant && giveback_waiting && giveback_index == PREFETCH_INDEX_W'(index)))) begin
         next_waiting[kept]       = waiting[index];
         next_waiting_valid[kept] = 1'b1;
         kept++;
@@ -177,7 +187,7 @@ module bvx_eps_port
   assign advance_read     = advance && (cells_left > (CELL_INDEX_W + 1)'(1));
   assign advance_slot     = next_known_slot;
 
-  assign beat_ready       = active && (!needs_next || next_known);
+  assign beat_ready       = active && !fresh_paused && (!needs_next || next_known);
   assign first_slot       = current_slot;
   assign first_bank       = bank;
   assign second_valid     = two_chunks;
@@ -203,8 +213,14 @@ module bvx_eps_port
       next_state   <= NEXT_NONE;
       user         <= '0;
       queue_id     <= '0;
+      fresh        <= 1'b0;
+    end else if (giveback_active) begin
+      active     <= 1'b0;
+      fresh      <= 1'b0;
+      next_state <= NEXT_NONE;
     end else if (start) begin
       active <= 1'b1;
+      fresh <= 1'b1;
       current_slot <= head.head;
       bank <= '0;
       remaining <= head.bytes;
@@ -215,6 +231,7 @@ module bvx_eps_port
       else if (start_grant) next_state <= NEXT_PENDING;
       else next_state <= NEXT_NEED;
     end else begin
+      if (issue) fresh <= 1'b0;
       if (issue && last) active <= 1'b0;
       if (issue && !last) remaining <= remaining - PKT_LEN_W'(HOST_BYTES);
       if (issue && advance) begin

@@ -234,8 +234,7 @@ module tb_eoq;
   int unsigned                   returns_seen;
   int unsigned                   late_start_max;
 
-  // A packet may start at most 16 cycles after its pause bit rose, not counting output stalls: one to register
-  // pause, up to eight for the port's lane turn, two for the bank read and four through the output buffer
+  // A packet may start at most 8 cycles after its pause bit rose, not counting cycles in which the bus was stalled
   task automatic check_pause_start();
     int unsigned bit_index;
     longint unsigned delay;
@@ -246,7 +245,7 @@ module tb_eoq;
     if (pause_seen[bit_index]) begin
       delay = cycle - pause_rise[bit_index] - (output_stalls - pause_rise_stalls[bit_index]);
       if (delay > late_start_max) late_start_max = delay;
-      if (delay > 16) fail($sformatf("port %0d class %0d started %0d cycles after pause", tdest, user.tclass, delay));
+      if (delay > 8) fail($sformatf("port %0d class %0d started %0d cycles after pause", tdest, user.tclass, delay));
     end
   endtask
 
@@ -453,6 +452,13 @@ module tb_eoq;
   int unsigned cover_prefetch_full;
   int unsigned cover_giveback_empty;
   int unsigned cover_giveback_linked;
+  int unsigned cover_giveback_started[NUM_LANES];
+
+  for (genvar port = 0; port < NUM_LANES; port++) begin : g_cover_port
+    always @(posedge clk) begin
+      if (rst_n && u_eps.g_port[port].u_port.giveback_active) cover_giveback_started[port]++;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1190,6 +1196,7 @@ module tb_eoq;
     cover_prefetch_full = 0;
     cover_giveback_empty = 0;
     cover_giveback_linked = 0;
+    foreach (cover_giveback_started[port]) cover_giveback_started[port] = 0;
     phases_passed = 0;
     phases_failed = 0;
     phase_errors = 0;
@@ -1225,6 +1232,7 @@ module tb_eoq;
     report_cover("port prefetch full", cover_prefetch_full);
     report_cover("packet handed back to an empty queue", cover_giveback_empty);
     report_cover("packet handed back in front of waiting packets", cover_giveback_linked);
+    report_cover("started packet handed back before its first beat", cover_giveback_started.sum());
     $display("  latest start after pause: %0d cycles", late_start_max);
     $display("%0d checks", total_checks);
     $display("%0d passed, %0d failed", phases_passed, phases_failed);
