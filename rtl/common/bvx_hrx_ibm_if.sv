@@ -8,28 +8,28 @@ interface bvx_hrx_ibm_if
 );
 
   // Beat acceptance
-  logic                              ready;
+  logic                                         ready;
 
   // Free slot at the head of the free list
-  logic                              free_valid;
-  logic [ISLOT_W-1:0]                free_slot;
-  logic                              free_pop;
+  logic                                         free_valid;
+  logic            [  ISLOT_W-1:0]              free_slot;
+  logic                                         free_pop;
 
   // Bank writes of one host beat
-  logic [NUM_BANKS-1:0]              bank_write;
-  logic [NUM_BANKS-1:0][ISLOT_W-1:0] bank_slot;
-  logic [NUM_BANKS-1:0][BANK_W-1:0]  bank_data;
+  logic            [NUM_BANKS-1:0]              bank_write;
+  logic            [NUM_BANKS-1:0][ISLOT_W-1:0] bank_slot;
+  logic            [NUM_BANKS-1:0][ BANK_W-1:0] bank_data;
 
   // Chain link from cell i to cell i+2 of one packet, so a reader follows two
   // interleaved chains and has a cycle to spare on each next-pointer read
-  logic                              link_valid;
-  logic [ISLOT_W-1:0]                link_from;
-  logic [ISLOT_W-1:0]                link_to;
+  logic                                         link_valid;
+  logic            [  ISLOT_W-1:0]              link_from;
+  logic            [  ISLOT_W-1:0]              link_to;
 
   // Packet end, good or dropped, with the slot of the second cell
-  logic                              packet_valid;
-  ingress_packet_t                   packet;
-  logic [ISLOT_W-1:0]                packet_second;
+  logic                                         packet_valid;
+  ingress_packet_t                              packet;
+  logic            [  ISLOT_W-1:0]              packet_second;
 
   modport hrx(
       input ready,

@@ -3,19 +3,19 @@
 module bvx_hrx
   import bvx_pkg::*;
 (
-  input  logic                     clk,
-  input  logic                     rst_n,
-  input  config_t                  cfg,
-  input  logic                     tvalid,
-  output logic                     tready,
-  input  logic [HOST_W-1:0]        tdata,
-  input  logic [HOST_BYTES-1:0]    tkeep,
-  input  logic                     tlast,
-  input  logic [LANE_W-1:0]        tid,
-  input  logic [HRX_USER_W-1:0]    tuser,
-  bvx_table_if.reader              port_map,
-  bvx_hrx_ibm_if.hrx               buffer,
-  output hrx_events_t              events
+  input  logic                                clk,
+  input  logic                                rst_n,
+  input  config_t                             cfg,
+  input  logic                                tvalid,
+  output logic                                tready,
+  input  logic               [    HOST_W-1:0] tdata,
+  input  logic               [HOST_BYTES-1:0] tkeep,
+  input  logic                                tlast,
+  input  logic               [    LANE_W-1:0] tid,
+  input  logic               [HRX_USER_W-1:0] tuser,
+         bvx_table_if.reader                  port_map,
+         bvx_hrx_ibm_if.hrx                   buffer,
+  output hrx_events_t                         events
 );
 
   localparam int unsigned CELLS_W = CELL_INDEX_W + 1;
@@ -54,40 +54,40 @@ module bvx_hrx
     hrx_user_t            header;
   } ending_t;
 
-  context_t [NUM_LANES-1:0] contexts;
-  context_t                 state;
-  context_t                 state_next;
-  hrx_user_t                user;
-  logic [LANE_W-1:0]        lane;
-  logic                     beat;
-  logic                     first;
-  logic                     keep_prefix;
-  logic                     keep_ok;
-  logic [BEAT_BYTES_W-1:0]  beat_bytes;
-  logic                     upper_valid;
-  logic [PKT_LEN_W:0]       byte_sum;
-  logic                     too_long;
-  logic [2:0]               units;
-  logic                     split;
-  logic                     need_cell;
-  logic                     allocate;
-  logic                     pop;
-  logic [1:0]               offset_next;
-  logic [BANK_ID_W-1:0]     lower_bank;
-  logic [BANK_ID_W-1:0]     upper_bank;
-  logic [ISLOT_W-1:0]       lower_slot;
-  logic [ISLOT_W-1:0]       upper_slot;
-  logic                     lower_write;
-  logic                     upper_write;
-  logic                     writes_on;
-  logic [PKT_LEN_W-1:0]     limit;
-  logic                     ending_valid;
-  ending_t                  ending;
-  logic                     opening_valid;
-  logic [LANE_W-1:0]        opening_lane;
-  port_map_t [NUM_LANES-1:0] port_entries;
-  port_map_t                entry;
-  drop_reason_e             drop;
+  context_t     [   NUM_LANES-1:0] contexts;
+  context_t                        state;
+  context_t                        state_next;
+  hrx_user_t                       user;
+  logic         [      LANE_W-1:0] lane;
+  logic                            beat;
+  logic                            first;
+  logic                            keep_prefix;
+  logic                            keep_ok;
+  logic         [BEAT_BYTES_W-1:0] beat_bytes;
+  logic                            upper_valid;
+  logic         [     PKT_LEN_W:0] byte_sum;
+  logic                            too_long;
+  logic         [             2:0] cell_units;
+  logic                            split;
+  logic                            need_cell;
+  logic                            allocate;
+  logic                            pop;
+  logic         [             1:0] offset_next;
+  logic         [   BANK_ID_W-1:0] lower_bank;
+  logic         [   BANK_ID_W-1:0] upper_bank;
+  logic         [     ISLOT_W-1:0] lower_slot;
+  logic         [     ISLOT_W-1:0] upper_slot;
+  logic                            lower_write;
+  logic                            upper_write;
+  logic                            writes_on;
+  logic         [   PKT_LEN_W-1:0] limit;
+  logic                            ending_valid;
+  ending_t                         ending;
+  logic                            opening_valid;
+  logic         [      LANE_W-1:0] opening_lane;
+  port_map_t    [   NUM_LANES-1:0] port_entries;
+  port_map_t                       entry;
+  drop_reason_e                    drop;
 
   // Take beats while the buffer has room and the block runs
   assign tready = buffer.ready && cfg.run;
@@ -113,29 +113,29 @@ module bvx_hrx
   assign byte_sum    = {1'b0, state.bytes} + (PKT_LEN_W + 1)'(beat_bytes);
   assign too_long    = state.too_long || (byte_sum > (PKT_LEN_W + 1)'(MAX_PACKET));
 
-  // Place the beat on the cell grid, in 64-byte units
+  // Place the beat on the cell grid, in 64-byte cell_units
   always_comb begin
-    unique case (cfg.cell_size)
-      CELL_SIZE_192: units = 3'd3;
-      CELL_SIZE_256: units = 3'd4;
-      default:       units = 3'd2;
+    case (cfg.cell_size)
+      CELL_SIZE_192: cell_units = 3'd3;
+      CELL_SIZE_256: cell_units = 3'd4;
+      default:       cell_units = 3'd2;
     endcase
   end
 
-  assign split     = (units == 3'd3) && (state.offset == 2'd2);
+  assign split     = (cell_units == 3'd3) && (state.offset == 2'd2);
   assign need_cell = (state.offset == 2'd0) || (split && upper_valid);
   assign allocate  = beat && need_cell && !state.no_buffer && !too_long;
   assign pop       = allocate && buffer.free_valid;
 
   always_comb begin
     offset_next = 2'd0;
-    if (state.offset == 2'd0) offset_next = (units == 3'd2) ? 2'd0 : 2'd2;
-    else if (state.offset == 2'd2) offset_next = (units == 3'd4) ? 2'd0 : 2'd1;
+    if (state.offset == 2'd0) offset_next = (cell_units == 3'd2) ? 2'd0 : 2'd2;
+    else if (state.offset == 2'd2) offset_next = (cell_units == 3'd4) ? 2'd0 : 2'd1;
   end
 
   // Steer the two beat halves to their banks
   always_comb begin
-    lower_bank = BANK_ID_W'(state.offset);
+    lower_bank = state.offset;
     lower_slot = (state.offset == 2'd0) ? buffer.free_slot : state.last_slot;
     if (state.offset == 2'd0) begin
       upper_bank = BANK_ID_W'(1);
@@ -144,7 +144,7 @@ module bvx_hrx
       upper_bank = BANK_ID_W'(0);
       upper_slot = buffer.free_slot;
     end else begin
-      upper_bank = BANK_ID_W'(state.offset) + 1'b1;
+      upper_bank = state.offset + 1'b1;
       upper_slot = state.last_slot;
     end
   end
@@ -225,19 +225,19 @@ module bvx_hrx
   end
 
   always_ff @(posedge clk) begin
-    opening_lane       <= lane;
-    ending.lane        <= lane;
-    ending.first       <= first;
-    ending.bytes       <= state_next.bytes;
-    ending.too_long    <= state_next.too_long;
-    ending.keep_error  <= state_next.keep_error;
-    ending.no_buffer   <= state_next.no_buffer;
-    ending.error       <= user.error;
-    ending.cells       <= state_next.cells;
-    ending.head        <= state_next.head;
-    ending.second      <= state_next.second;
-    ending.tail        <= state_next.last_slot;
-    ending.header      <= state.header;
+    opening_lane      <= lane;
+    ending.lane       <= lane;
+    ending.first      <= first;
+    ending.bytes      <= state_next.bytes;
+    ending.too_long   <= state_next.too_long;
+    ending.keep_error <= state_next.keep_error;
+    ending.no_buffer  <= state_next.no_buffer;
+    ending.error      <= user.error;
+    ending.cells      <= state_next.cells;
+    ending.head       <= state_next.head;
+    ending.second     <= state_next.second;
+    ending.tail       <= state_next.last_slot;
+    ending.header     <= state.header;
   end
 
   // Keep the port-map entry of each open packet
@@ -252,8 +252,8 @@ module bvx_hrx
   assign entry = ending.first ? port_map_t'(port_map.data) : port_entries[ending.lane];
 
   // Check the packet, first failing check names the reason
-  always_ff @(posedge clk) limit <= (cfg.max_packet < PKT_LEN_W'(MAX_PACKET)) ? cfg.max_packet :
-                                                                                 PKT_LEN_W'(MAX_PACKET);
+  always_ff @(posedge clk)
+    limit <= (cfg.max_packet < PKT_LEN_W'(MAX_PACKET)) ? cfg.max_packet : PKT_LEN_W'(MAX_PACKET);
 
   always_comb begin
     if (ending.keep_error || ending.too_long || (ending.bytes < PKT_LEN_W'(MIN_PACKET)) ||

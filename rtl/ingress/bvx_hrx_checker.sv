@@ -3,19 +3,19 @@
 module bvx_hrx_checker
   import bvx_pkg::*;
 (
-  input logic                              clk,
-  input logic                              rst_n,
-  input logic                              run,
-  input cell_size_e                        cell_size,
-  input logic                              tvalid,
-  input logic                              tready,
-  input logic                              free_valid,
-  input logic                              free_pop,
-  input logic [NUM_BANKS-1:0]              bank_write,
-  input logic                              packet_valid,
-  input drop_reason_e                      packet_drop,
-  input logic [CELL_INDEX_W:0]             packet_cells,
-  input logic [PKT_LEN_W-1:0]              packet_bytes
+  input logic                          clk,
+  input logic                          rst_n,
+  input logic                          run,
+  input cell_size_e                    cell_size,
+  input logic                          tvalid,
+  input logic                          tready,
+  input logic                          free_valid,
+  input logic                          free_pop,
+  input logic         [ NUM_BANKS-1:0] bank_write,
+  input logic                          packet_valid,
+  input drop_reason_e                  packet_drop,
+  input logic         [CELL_INDEX_W:0] packet_cells,
+  input logic         [ PKT_LEN_W-1:0] packet_bytes
 );
 
   logic [PKT_LEN_W+1:0] covered;

@@ -4,52 +4,52 @@ module bvx_ibm
   import bvx_pkg::*;
   import bvx_ibm_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
-  input  config_t              cfg,
-  bvx_hrx_ibm_if.ibm           host,
-  bvx_enqueue_if.source        enqueue,
-  bvx_service_if.sink          service,
-  bvx_service_done_if.source   service_done,
-  bvx_icell_if.source          cells,
-  output logic [PAUSE_W-1:0]   pause_out,
-  output logic                 init_done,
-  output ibm_events_t          events
+  input  logic                                    clk,
+  input  logic                                    rst_n,
+  input  config_t                                 cfg,
+         bvx_hrx_ibm_if.ibm                       host,
+         bvx_enqueue_if.source                    enqueue,
+         bvx_service_if.sink                      service,
+         bvx_service_done_if.source               service_done,
+         bvx_icell_if.source                      cells,
+  output logic                      [PAUSE_W-1:0] pause_out,
+  output logic                                    init_done,
+  output ibm_events_t                             events
 );
 
   localparam int unsigned INIT_STEPS = ING_SLOTS / 2;
   localparam int unsigned INIT_W = ISLOT_W - 1;
 
-  logic                           init_valid;
-  logic [INIT_W-1:0]              init_index;
-  logic                           table_init;
-  logic                           release_valid;
-  logic [ISLOT_W-1:0]             release_slot;
-  logic [CLASS_W-1:0]             release_class;
-  logic [LANE_W-1:0]              release_lane;
-  logic                           discard_valid;
-  logic [ISLOT_W-1:0]             discard_slot;
-  logic                           drop_ready;
-  logic [ISLOT_W:0]               free_count;
-  append_t                        append;
-  logic [ISLOT_W-1:0]             append_link;
-  logic [QCOUNT_W-1:0]            voq_occupancy;
-  logic                           active_valid;
-  logic [IQUEUE_W-1:0]            active_queue;
-  dequeue_totals_t                active_totals;
-  logic                           writeback_valid;
-  logic [IQUEUE_W-1:0]            writeback_queue;
-  dequeue_totals_t                writeback_totals;
-  logic                           bank_read;
-  logic [ISLOT_W-1:0]             bank_read_slot;
-  logic [SLOT_W-1:0]              bank_read_data;
-  logic                           dropped;
-  logic                           appended;
-  logic [IQUEUE_W-1:0]            packet_queue;
-  packet_info_t                   packet_info;
-  logic [ICOUNT_W-1:0]            total_occupancy;
-  logic [NUM_CLASSES-1:0][ICOUNT_W-1:0] class_occupancy;
-  logic [NUM_LANES*NUM_CLASSES-1:0][ICOUNT_W-1:0] lane_class_occupancy;
+  logic                                                      init_valid;
+  logic            [               INIT_W-1:0]               init_index;
+  logic                                                      table_init;
+  logic                                                      release_valid;
+  logic            [              ISLOT_W-1:0]               release_slot;
+  logic            [              CLASS_W-1:0]               release_class;
+  logic            [               LANE_W-1:0]               release_lane;
+  logic                                                      discard_valid;
+  logic            [              ISLOT_W-1:0]               discard_slot;
+  logic                                                      drop_ready;
+  logic            [                ISLOT_W:0]               free_count;
+  append_t                                                   append;
+  logic            [              ISLOT_W-1:0]               append_link;
+  logic            [             QCOUNT_W-1:0]               voq_occupancy;
+  logic                                                      active_valid;
+  logic            [             IQUEUE_W-1:0]               active_queue;
+  dequeue_totals_t                                           active_totals;
+  logic                                                      writeback_valid;
+  logic            [             IQUEUE_W-1:0]               writeback_queue;
+  dequeue_totals_t                                           writeback_totals;
+  logic                                                      bank_read;
+  logic            [              ISLOT_W-1:0]               bank_read_slot;
+  logic            [               SLOT_W-1:0]               bank_read_data;
+  logic                                                      dropped;
+  logic                                                      appended;
+  logic            [             IQUEUE_W-1:0]               packet_queue;
+  packet_info_t                                              packet_info;
+  logic            [             ICOUNT_W-1:0]               total_occupancy;
+  logic            [          NUM_CLASSES-1:0][ICOUNT_W-1:0] class_occupancy;
+  logic            [NUM_LANES*NUM_CLASSES-1:0][ICOUNT_W-1:0] lane_class_occupancy;
 
   // Fill the free list and clear the queue tables after reset
   always_ff @(posedge clk) begin
@@ -144,7 +144,7 @@ module bvx_ibm
       .clk(clk),
       .rst_n(rst_n),
       .init_valid(table_init),
-      .init_index(QUEUE_ADDR_W'(init_index)),
+      .init_index(init_index),
       .packet_valid(appended),
       .packet_queue(packet_queue),
       .packet_info(packet_info),
@@ -166,7 +166,7 @@ module bvx_ibm
       .cell_size(cfg.cell_size),
       .enable(init_done),
       .init_valid(table_init),
-      .init_index(QUEUE_ADDR_W'(init_index)),
+      .init_index(init_index),
       .link_valid(host.link_valid),
       .link_from(host.link_from),
       .link_to(host.link_to),
@@ -213,7 +213,7 @@ module bvx_ibm
                ICOUNT_W'(append.info.cells) : '0)
             - ICOUNT_W'(release_valid && (release_class == CLASS_W'(tclass)));
       end
-      for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow++) begin
+      for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow ++) begin
         lane_class_occupancy[flow] <= lane_class_occupancy[flow]
             + ((append.valid && ({append.info.src_lane, append.info.tclass} == (LANE_W + CLASS_W)'(flow))) ?
                ICOUNT_W'(append.info.cells) : '0)

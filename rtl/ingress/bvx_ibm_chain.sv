@@ -22,12 +22,12 @@ module bvx_ibm_chain
   logic [CELLS_W-1:0] remaining;
   logic [ISLOT_W-1:0] front;
   logic [ISLOT_W-1:0] behind;
-  logic [1:0]         held;
+  logic [        1:0] held;
   logic               pending;
   logic               next_read;
   logic [ISLOT_W-1:0] next_address;
   logic [ISLOT_W-1:0] next_data;
-  logic [1:0]         held_after_pop;
+  logic [        1:0] held_after_pop;
   logic [ISLOT_W-1:0] front_after_pop;
 
   // Next pointers, cell i holds cell i+2

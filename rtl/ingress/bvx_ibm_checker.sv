@@ -3,45 +3,45 @@
 module bvx_ibm_checker
   import bvx_pkg::*;
 (
-  input logic                              clk,
-  input logic                              rst_n,
-  input logic                              init_done,
-  input logic                              free_valid,
-  input logic [ISLOT_W-1:0]                free_slot,
-  input logic                              free_pop,
-  input logic [NUM_BANKS-1:0]              bank_write,
-  input logic [NUM_BANKS-1:0][ISLOT_W-1:0] bank_slot,
-  input logic                              link_valid,
-  input logic [ISLOT_W-1:0]                link_from,
-  input logic [ISLOT_W-1:0]                link_to,
-  input logic                              release_valid,
-  input logic [ISLOT_W-1:0]                release_slot,
-  input logic                              discard_valid,
-  input logic [ISLOT_W-1:0]                discard_slot,
-  input logic [ISLOT_W:0]                  free_count,
-  input logic                              service_valid,
-  input logic                              service_ready,
-  input logic                              done_valid,
-  input logic                              cells_valid,
-  input logic                              cells_ready,
-  input ingress_cell_t                     cells_info,
-  input logic                              packet_valid,
-  input logic [CELL_INDEX_W:0]             packet_cells,
-  input logic [ISLOT_W-1:0]                packet_tail,
-  input logic                              append_valid,
-  input logic [ICOUNT_W-1:0]               voq_occupancy,
-  input logic                              prefetch_push,
-  input logic                              prefetch_ready,
-  input logic                              discard_push,
-  input logic                              discard_push_ready,
-  input logic                              discard_busy,
-  input logic                              discard_last
+  input logic                                        clk,
+  input logic                                        rst_n,
+  input logic                                        init_done,
+  input logic                                        free_valid,
+  input logic          [   ISLOT_W-1:0]              free_slot,
+  input logic                                        free_pop,
+  input logic          [ NUM_BANKS-1:0]              bank_write,
+  input logic          [ NUM_BANKS-1:0][ISLOT_W-1:0] bank_slot,
+  input logic                                        link_valid,
+  input logic          [   ISLOT_W-1:0]              link_from,
+  input logic          [   ISLOT_W-1:0]              link_to,
+  input logic                                        release_valid,
+  input logic          [   ISLOT_W-1:0]              release_slot,
+  input logic                                        discard_valid,
+  input logic          [   ISLOT_W-1:0]              discard_slot,
+  input logic          [     ISLOT_W:0]              free_count,
+  input logic                                        service_valid,
+  input logic                                        service_ready,
+  input logic                                        done_valid,
+  input logic                                        cells_valid,
+  input logic                                        cells_ready,
+  input ingress_cell_t                               cells_info,
+  input logic                                        packet_valid,
+  input logic          [CELL_INDEX_W:0]              packet_cells,
+  input logic          [   ISLOT_W-1:0]              packet_tail,
+  input logic                                        append_valid,
+  input logic          [  ICOUNT_W-1:0]              voq_occupancy,
+  input logic                                        prefetch_push,
+  input logic                                        prefetch_ready,
+  input logic                                        discard_push,
+  input logic                                        discard_push_ready,
+  input logic                                        discard_busy,
+  input logic                                        discard_last
 );
 
-  logic                 allocated[ING_SLOTS];
-  logic [ISLOT_W:0]     allocated_count;
-  logic [31:0]          outstanding;
-  logic                 allocate;
+  logic             allocated       [ING_SLOTS];
+  logic [ISLOT_W:0] allocated_count;
+  logic [     31:0] outstanding;
+  logic             allocate;
 
   assign allocate = free_valid && free_pop;
 

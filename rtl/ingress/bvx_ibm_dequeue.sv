@@ -4,33 +4,33 @@ module bvx_ibm_dequeue
   import bvx_pkg::*;
   import bvx_ibm_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  input  cell_size_e              cell_size,
-  input  logic                    enable,
-  input  logic                    init_valid,
-  input  logic [QUEUE_ADDR_W-1:0] init_index,
-  input  logic                    link_valid,
-  input  logic [ISLOT_W-1:0]      link_from,
-  input  logic [ISLOT_W-1:0]      link_to,
-  input  append_t                 append,
-  input  logic [ISLOT_W-1:0]      append_link,
-  bvx_service_if.sink             service,
-  bvx_icell_if.source             cells,
-  bvx_service_done_if.source      service_done,
-  output logic                    bank_read,
-  output logic [ISLOT_W-1:0]      bank_read_slot,
-  input  logic [SLOT_W-1:0]       bank_read_data,
-  output logic                    release_valid,
-  output logic [ISLOT_W-1:0]      release_slot,
-  output logic [CLASS_W-1:0]      release_class,
-  output logic [LANE_W-1:0]       release_lane,
-  output logic                    active_valid,
-  output logic [IQUEUE_W-1:0]     active_queue,
-  output dequeue_totals_t         active_totals,
-  output logic                    writeback_valid,
-  output logic [IQUEUE_W-1:0]     writeback_queue,
-  output dequeue_totals_t         writeback_totals
+  input  logic                                         clk,
+  input  logic                                         rst_n,
+  input  cell_size_e                                   cell_size,
+  input  logic                                         enable,
+  input  logic                                         init_valid,
+  input  logic                      [QUEUE_ADDR_W-1:0] init_index,
+  input  logic                                         link_valid,
+  input  logic                      [     ISLOT_W-1:0] link_from,
+  input  logic                      [     ISLOT_W-1:0] link_to,
+  input  append_t                                      append,
+  input  logic                      [     ISLOT_W-1:0] append_link,
+         bvx_service_if.sink                           service,
+         bvx_icell_if.source                           cells,
+         bvx_service_done_if.source                    service_done,
+  output logic                                         bank_read,
+  output logic                      [     ISLOT_W-1:0] bank_read_slot,
+  input  logic                      [      SLOT_W-1:0] bank_read_data,
+  output logic                                         release_valid,
+  output logic                      [     ISLOT_W-1:0] release_slot,
+  output logic                      [     CLASS_W-1:0] release_class,
+  output logic                      [      LANE_W-1:0] release_lane,
+  output logic                                         active_valid,
+  output logic                      [    IQUEUE_W-1:0] active_queue,
+  output dequeue_totals_t                              active_totals,
+  output logic                                         writeback_valid,
+  output logic                      [    IQUEUE_W-1:0] writeback_queue,
+  output dequeue_totals_t                              writeback_totals
 );
 
   localparam int unsigned PENDING = 3;
@@ -79,97 +79,98 @@ module bvx_ibm_dequeue
   endfunction
 
   // Clear the empty flag of a pending report on an append to its queue
-  function automatic done_t merge_empty(done_t report, logic append_valid, logic [IQUEUE_W-1:0] append_queue);
+  function automatic done_t merge_empty(done_t pending_report, logic append_valid,
+                                        logic [IQUEUE_W-1:0] append_queue);
     done_t result;
-    result = report;
-    if (append_valid && (append_queue == report.queue_id)) result.empty = 1'b0;
+    result = pending_report;
+    if (append_valid && (append_queue == pending_report.queue_id)) result.empty = 1'b0;
     return result;
   endfunction
 
   // Signals
-  logic [QUEUE_ADDR_W-1:0]           request_address;
-  logic                              accept;
-  logic                              hazard;
-  head_entry_t                       head_read;
-  packet_info_t [SUBLISTS-1:0]       first_read;
-  logic [QCOUNT_W-1:0]               enqueued_read;
-  append_t                           append_last;
-  logic [ISLOT_W-1:0]                append_link_last;
-  logic                              read_valid;
-  logic [IQUEUE_W-1:0]               read_queue;
-  logic [BALANCE_W-1:0]              read_budget;
-  logic [7:0]                        read_max;
-  service_t                          loaded;
-  logic [PENDING-1:0]                pending_valid;
-  service_t [PENDING-1:0]            pending;
-  logic [PENDING-1:0]                pending_valid_next;
-  service_t [PENDING-1:0]            pending_next;
-  logic [1:0]                        pending_count;
-  logic                              activate;
-  logic                              act_valid;
-  service_t                          act;
-  service_t                          act_next;
-  logic [BALANCE_W-1:0]              served_bytes;
-  logic [ISLOT_W:0]                  served_cells;
-  logic [7:0]                        served_packets;
-  logic [BALANCE_W-1:0]              served_bytes_next;
-  logic [ISLOT_W:0]                  served_cells_next;
-  logic [7:0]                        served_packets_next;
-  ingress_cell_t                     start_cell;
-  logic [CELL_INDEX_W-1:0]           current_index;
-  logic [PKT_LEN_W-1:0]              current_left;
-  logic                              credit;
-  logic [QCOUNT_W-1:0]               next_index;
-  logic                              next_sublist;
-  packet_info_t                      next_info;
-  logic                              next_exists;
-  logic                              budget_positive;
-  logic                              may_start;
-  logic                              do_cell;
-  logic                              do_start;
-  logic                              do_empty;
-  logic                              ends;
-  logic [SIGNED_BUDGET_W-1:0]        budget_after;
-  logic                              continue_after_last;
-  logic                              continue_after_single;
-  logic                              chain_busy;
-  logic [ISLOT_W-1:0]                chain_slot;
-  logic                              chain_last;
-  logic [CELL_LEN_W-1:0]             cell_size_bytes;
-  logic                              resolve_valid;
-  logic                              resolve_sublist;
-  logic [QCOUNT_W-1:0]               resolve_base;
-  logic [ISLOT_W-1:0]                resolve_slot;
-  logic                              resolve_to_writeback;
-  packet_info_t                      pnext_read;
-  packet_info_t                      resolve_info;
-  logic                              wb_valid;
-  logic [IQUEUE_W-1:0]               wb_queue;
-  head_entry_t                       wb_head;
-  logic [QCOUNT_W-1:0]               wb_enqueued;
-  head_entry_t                       wb_final;
-  logic                              issue_valid;
-  out_entry_t                        issue_entry;
-  logic [ISLOT_W-1:0]                issue_slot;
-  logic [LANE_W-1:0]                 issue_lane;
-  out_entry_t                        issue_next;
-  logic [ISLOT_W-1:0]                issue_slot_next;
-  ingress_cell_t                     current_cell;
-  logic [LANE_W-1:0]                 current_lane;
-  logic                              issue_any;
-  done_t                             report;
-  out_entry_t [OUT_DEPTH-1:0]        out_entries;
-  logic [OUT_INDEX_W-1:0]            out_write;
-  logic [OUT_INDEX_W-1:0]            out_read;
-  logic [OUT_COUNT_W-1:0]            out_count;
-  logic [SLOT_W-1:0]                 out_data[OUT_DEPTH];
-  out_entry_t                        out_head;
-  logic                              out_pop;
-  logic                              done_valid;
-  done_t                             done_report;
+  logic          [   QUEUE_ADDR_W-1:0] request_address;
+  logic                                accept;
+  logic                                hazard;
+  head_entry_t                         head_read;
+  packet_info_t  [       SUBLISTS-1:0] first_read;
+  logic          [       QCOUNT_W-1:0] enqueued_read;
+  append_t                             append_last;
+  logic          [        ISLOT_W-1:0] append_link_last;
+  logic                                read_valid;
+  logic          [       IQUEUE_W-1:0] read_queue;
+  logic          [      BALANCE_W-1:0] read_budget;
+  logic          [                7:0] read_max;
+  service_t                            loaded;
+  logic          [        PENDING-1:0] pending_valid;
+  service_t      [        PENDING-1:0] pending;
+  logic          [        PENDING-1:0] pending_valid_next;
+  service_t      [        PENDING-1:0] pending_next;
+  logic          [                1:0] pending_count;
+  logic                                activate;
+  logic                                act_valid;
+  service_t                            act;
+  service_t                            act_next;
+  logic          [      BALANCE_W-1:0] served_bytes;
+  logic          [          ISLOT_W:0] served_cells;
+  logic          [                7:0] served_packets;
+  logic          [      BALANCE_W-1:0] served_bytes_next;
+  logic          [          ISLOT_W:0] served_cells_next;
+  logic          [                7:0] served_packets_next;
+  ingress_cell_t                       start_cell;
+  logic          [   CELL_INDEX_W-1:0] current_index;
+  logic          [      PKT_LEN_W-1:0] current_left;
+  logic                                credit;
+  logic          [       QCOUNT_W-1:0] next_index;
+  logic                                next_sublist;
+  packet_info_t                        next_info;
+  logic                                next_exists;
+  logic                                budget_positive;
+  logic                                may_start;
+  logic                                do_cell;
+  logic                                do_start;
+  logic                                do_empty;
+  logic                                ends;
+  logic          [SIGNED_BUDGET_W-1:0] budget_after;
+  logic                                continue_after_last;
+  logic                                continue_after_single;
+  logic                                chain_busy;
+  logic          [        ISLOT_W-1:0] chain_slot;
+  logic                                chain_last;
+  logic          [     CELL_LEN_W-1:0] cell_size_bytes;
+  logic                                resolve_valid;
+  logic                                resolve_sublist;
+  logic          [       QCOUNT_W-1:0] resolve_base;
+  logic          [        ISLOT_W-1:0] resolve_slot;
+  logic                                resolve_to_writeback;
+  packet_info_t                        pnext_read;
+  packet_info_t                        resolve_info;
+  logic                                wb_valid;
+  logic          [       IQUEUE_W-1:0] wb_queue;
+  head_entry_t                         wb_head;
+  logic          [       QCOUNT_W-1:0] wb_enqueued;
+  head_entry_t                         wb_final;
+  logic                                issue_valid;
+  out_entry_t                          issue_entry;
+  logic          [        ISLOT_W-1:0] issue_slot;
+  logic          [         LANE_W-1:0] issue_lane;
+  out_entry_t                          issue_next;
+  logic          [        ISLOT_W-1:0] issue_slot_next;
+  ingress_cell_t                       current_cell;
+  logic          [         LANE_W-1:0] current_lane;
+  logic                                issue_any;
+  done_t                               report;
+  out_entry_t    [      OUT_DEPTH-1:0] out_entries;
+  logic          [    OUT_INDEX_W-1:0] out_write;
+  logic          [    OUT_INDEX_W-1:0] out_read;
+  logic          [    OUT_COUNT_W-1:0] out_count;
+  logic          [         SLOT_W-1:0] out_data              [OUT_DEPTH];
+  out_entry_t                          out_head;
+  logic                                out_pop;
+  logic                                done_valid;
+  done_t                               done_report;
 
   assign cell_size_bytes = cell_bytes(cell_size);
-  assign request_address = QUEUE_ADDR_W'(service.queue_id);
+  assign request_address = service.queue_id;
 
   // Accept a request for a queue not already in the engine
   always_comb begin
@@ -197,7 +198,7 @@ module bvx_ibm_dequeue
   ) u_head (
       .clk(clk),
       .write(init_valid || wb_valid),
-      .write_address(init_valid ? init_index : QUEUE_ADDR_W'(wb_queue)),
+      .write_address(init_valid ? init_index : wb_queue),
       .write_data(init_valid ? '0 : wb_final),
       .read(accept),
       .read_address(request_address),
@@ -213,7 +214,7 @@ module bvx_ibm_dequeue
     ) u_first (
         .clk(clk),
         .write(append.valid && append.to_first && (append.sublist == 1'(sub))),
-        .write_address(QUEUE_ADDR_W'(append.queue_id)),
+        .write_address(append.queue_id),
         .write_data(append.info),
         .read(accept),
         .read_address(request_address),
@@ -229,7 +230,7 @@ module bvx_ibm_dequeue
   ) u_enqueued (
       .clk(clk),
       .write(init_valid || append.valid),
-      .write_address(init_valid ? init_index : QUEUE_ADDR_W'(append.queue_id)),
+      .write_address(init_valid ? init_index : append.queue_id),
       .write_data(init_valid ? '0 : append.packets),
       .read(accept),
       .read_address(request_address),
@@ -271,7 +272,7 @@ module bvx_ibm_dequeue
   // Load the queue state, including the append the table read missed
   always_comb begin
     loaded              = '0;
-    loaded.queue_id        = read_queue;
+    loaded.queue_id     = read_queue;
     loaded.budget       = {1'b0, read_budget};
     loaded.packets_left = read_max;
     loaded.head         = head_read;
@@ -320,16 +321,16 @@ module bvx_ibm_dequeue
   // Choose the step of this cycle
   assign credit          = ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(issue_valid))
                            < (OUT_COUNT_W + 1)'(OUT_DEPTH);
-  assign next_index      = act.head.totals.packets;
-  assign next_sublist    = next_index[0];
-  assign next_info       = act.head.info[next_sublist];
-  assign next_exists     = (act.enqueued != next_index);
+  assign next_index = act.head.totals.packets;
+  assign next_sublist = next_index[0];
+  assign next_info = act.head.info[next_sublist];
+  assign next_exists = (act.enqueued != next_index);
   assign budget_positive = !act.budget[SIGNED_BUDGET_W-1] && (act.budget != '0);
-  assign may_start       = next_exists && budget_positive && (act.packets_left != '0);
-  assign do_cell         = act_valid && credit && chain_busy;
-  assign do_start        = act_valid && credit && !chain_busy && may_start;
-  assign do_empty        = act_valid && credit && !chain_busy && !may_start;
-  assign budget_after    = act.budget - SIGNED_BUDGET_W'(next_info.bytes);
+  assign may_start = next_exists && budget_positive && (act.packets_left != '0);
+  assign do_cell = act_valid && credit && chain_busy;
+  assign do_start = act_valid && credit && !chain_busy && may_start;
+  assign do_empty = act_valid && credit && !chain_busy && !may_start;
+  assign budget_after = act.budget - SIGNED_BUDGET_W'(next_info.bytes);
 
   // Decide at the last cell whether another packet follows at once
   assign continue_after_last = next_exists && budget_positive && (act.packets_left != '0);
@@ -392,13 +393,13 @@ module bvx_ibm_dequeue
 
   // End of service report
   always_comb begin
-    report         = '0;
-    report.queue_id   = act.queue_id;
-    report.bytes   = served_bytes_next;
-    report.cells   = served_cells_next;
-    report.packets = served_packets_next;
-    report.empty   = (act.enqueued == act_next.head.totals.packets);
-    report         = merge_empty(report, append.valid, append.queue_id);
+    report          = '0;
+    report.queue_id = act.queue_id;
+    report.bytes    = served_bytes_next;
+    report.cells    = served_cells_next;
+    report.packets  = served_packets_next;
+    report.empty    = (act.enqueued == act_next.head.totals.packets);
+    report          = merge_empty(report, append.valid, append.queue_id);
   end
 
   // Advance the service in progress
@@ -530,13 +531,13 @@ module bvx_ibm_dequeue
 
   // Free each slot once its data has been read
   assign release_valid = issue_valid && issue_entry.has_cell;
-  assign release_slot  = issue_slot;
+  assign release_slot = issue_slot;
   assign release_class = issue_entry.info.tclass;
-  assign release_lane  = issue_lane;
+  assign release_lane = issue_lane;
 
   // Output queue with cell data
   assign out_head = out_entries[out_read];
-  assign out_pop  = (out_count != '0) && (!out_head.has_cell || cells.ready);
+  assign out_pop = (out_count != '0) && (!out_head.has_cell || cells.ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -552,7 +553,8 @@ module bvx_ibm_dequeue
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < OUT_DEPTH; index++) begin
-      out_entries[index].done <= merge_empty(out_entries[index].done, append.valid, append.queue_id);
+      out_entries[index].done <=
+          merge_empty(out_entries[index].done, append.valid, append.queue_id);
     end
     if (issue_valid) begin
       out_entries[out_write]      <= issue_entry;
@@ -576,11 +578,11 @@ module bvx_ibm_dequeue
 
   always_ff @(posedge clk) done_report <= merge_empty(out_head.done, append.valid, append.queue_id);
 
-  assign service_done.valid    = done_valid;
+  assign service_done.valid = done_valid;
   assign service_done.queue_id = done_report.queue_id;
-  assign service_done.bytes    = done_report.bytes;
-  assign service_done.cells    = done_report.cells;
-  assign service_done.packets  = done_report.packets;
+  assign service_done.bytes = done_report.bytes;
+  assign service_done.cells = done_report.cells;
+  assign service_done.packets = done_report.packets;
   assign service_done.empty    = done_report.empty && !(append.valid && (append.queue_id == done_report.queue_id));
 
 endmodule

@@ -30,15 +30,15 @@ module bvx_ibm_discard
     logic [CELLS_W-1:0] cells;
   } chain_t;
 
-  chain_t             incoming;
-  chain_t             waiting;
-  logic               waiting_valid;
-  logic               push_ready;
-  logic [COUNT_W-1:0] count;
-  logic               start;
-  logic               busy;
-  logic [ISLOT_W-1:0] chain_slot;
-  logic               chain_last;
+  chain_t               incoming;
+  chain_t               waiting;
+  logic                 waiting_valid;
+  logic                 push_ready;
+  logic   [COUNT_W-1:0] count;
+  logic                 start;
+  logic                 busy;
+  logic   [ISLOT_W-1:0] chain_slot;
+  logic                 chain_last;
 
   // Queue dropped chains
   assign incoming = '{head: drop_head, second: drop_second, cells: drop_cells};

@@ -4,49 +4,49 @@ module bvx_ibm_enqueue
   import bvx_pkg::*;
   import bvx_ibm_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  input  logic                    init_valid,
-  input  logic [QUEUE_ADDR_W-1:0] init_index,
-  input  logic                    packet_valid,
-  input  logic [IQUEUE_W-1:0]     packet_queue,
-  input  packet_info_t            packet_info,
-  input  logic                    active_valid,
-  input  logic [IQUEUE_W-1:0]     active_queue,
-  input  dequeue_totals_t         active_totals,
-  input  logic                    writeback_valid,
-  input  logic [IQUEUE_W-1:0]     writeback_queue,
-  input  dequeue_totals_t         writeback_totals,
-  output append_t                 append,
-  output logic [ISLOT_W-1:0]      append_link,
-  output logic [QCOUNT_W-1:0]     occupancy
+  input  logic                               clk,
+  input  logic                               rst_n,
+  input  logic                               init_valid,
+  input  logic            [QUEUE_ADDR_W-1:0] init_index,
+  input  logic                               packet_valid,
+  input  logic            [    IQUEUE_W-1:0] packet_queue,
+  input  packet_info_t                       packet_info,
+  input  logic                               active_valid,
+  input  logic            [    IQUEUE_W-1:0] active_queue,
+  input  dequeue_totals_t                    active_totals,
+  input  logic                               writeback_valid,
+  input  logic            [    IQUEUE_W-1:0] writeback_queue,
+  input  dequeue_totals_t                    writeback_totals,
+  output append_t                            append,
+  output logic            [     ISLOT_W-1:0] append_link,
+  output logic            [    QCOUNT_W-1:0] occupancy
 );
 
-  logic                    accept;
-  logic [IQUEUE_W-1:0]     accept_queue;
-  packet_info_t            accept_info;
-  logic                    stage_valid;
-  logic [IQUEUE_W-1:0]     stage_queue;
-  packet_info_t            stage_info;
-  tail_entry_t             tail_read;
-  tail_entry_t             tail_current;
-  tail_entry_t             tail_next;
-  dequeue_totals_t         totals_read;
-  dequeue_totals_t         totals_current;
-  logic                    last_valid;
-  logic [IQUEUE_W-1:0]     last_queue;
-  tail_entry_t             last_entry;
-  logic                    settled_valid;
-  logic [IQUEUE_W-1:0]     settled_queue;
-  dequeue_totals_t         settled_totals;
-  logic [QCOUNT_W-1:0]     queued;
-  logic                    sublist;
-  logic                    tail_write;
-  logic [QUEUE_ADDR_W-1:0] tail_address;
-  tail_entry_t             tail_data;
-  logic                    totals_write;
-  logic [QUEUE_ADDR_W-1:0] totals_address;
-  dequeue_totals_t         totals_data;
+  logic                               accept;
+  logic            [    IQUEUE_W-1:0] accept_queue;
+  packet_info_t                       accept_info;
+  logic                               stage_valid;
+  logic            [    IQUEUE_W-1:0] stage_queue;
+  packet_info_t                       stage_info;
+  tail_entry_t                        tail_read;
+  tail_entry_t                        tail_current;
+  tail_entry_t                        tail_next;
+  dequeue_totals_t                    totals_read;
+  dequeue_totals_t                    totals_current;
+  logic                               last_valid;
+  logic            [    IQUEUE_W-1:0] last_queue;
+  tail_entry_t                        last_entry;
+  logic                               settled_valid;
+  logic            [    IQUEUE_W-1:0] settled_queue;
+  dequeue_totals_t                    settled_totals;
+  logic            [    QCOUNT_W-1:0] queued;
+  logic                               sublist;
+  logic                               tail_write;
+  logic            [QUEUE_ADDR_W-1:0] tail_address;
+  tail_entry_t                        tail_data;
+  logic                               totals_write;
+  logic            [QUEUE_ADDR_W-1:0] totals_address;
+  dequeue_totals_t                    totals_data;
 
   // Take good packets
   assign accept       = packet_valid;
@@ -68,7 +68,7 @@ module bvx_ibm_enqueue
 
   // Tail table, written by this pipeline only
   assign tail_write   = init_valid || stage_valid;
-  assign tail_address = init_valid ? init_index : QUEUE_ADDR_W'(stage_queue);
+  assign tail_address = init_valid ? init_index : stage_queue;
   assign tail_data    = init_valid ? '0 : tail_next;
 
   bvx_ram_1r1w #(
@@ -81,13 +81,13 @@ module bvx_ibm_enqueue
       .write_address(tail_address),
       .write_data(tail_data),
       .read(accept),
-      .read_address(QUEUE_ADDR_W'(accept_queue)),
+      .read_address(accept_queue),
       .read_data(tail_read)
   );
 
   // Read copy of the dequeue totals
   assign totals_write   = init_valid || writeback_valid;
-  assign totals_address = init_valid ? init_index : QUEUE_ADDR_W'(writeback_queue);
+  assign totals_address = init_valid ? init_index : writeback_queue;
   assign totals_data    = init_valid ? '0 : writeback_totals;
 
   bvx_ram_1r1w #(
@@ -100,7 +100,7 @@ module bvx_ibm_enqueue
       .write_address(totals_address),
       .write_data(totals_data),
       .read(accept),
-      .read_address(QUEUE_ADDR_W'(accept_queue)),
+      .read_address(accept_queue),
       .read_data(totals_read)
   );
 
@@ -137,25 +137,25 @@ module bvx_ibm_enqueue
   assign sublist = tail_current.packets[0];
 
   always_comb begin
-    tail_next                = tail_current;
-    tail_next.tail[sublist]  = stage_info.head;
-    tail_next.packets        = tail_current.packets + 1'b1;
-    tail_next.cells          = tail_current.cells + QCOUNT_W'(stage_info.cells);
+    tail_next               = tail_current;
+    tail_next.tail[sublist] = stage_info.head;
+    tail_next.packets       = tail_current.packets + 1'b1;
+    tail_next.cells         = tail_current.cells + QCOUNT_W'(stage_info.cells);
   end
 
   always_comb begin
-    append           = '0;
-    append.valid     = stage_valid;
-    append.queue_id  = stage_queue;
-    append.sublist   = sublist;
-    append.to_first  = (queued < QCOUNT_W'(2));
-    append.packets   = tail_next.packets;
-    append.info      = stage_info;
+    append          = '0;
+    append.valid    = stage_valid;
+    append.queue_id = stage_queue;
+    append.sublist  = sublist;
+    append.to_first = (queued < QCOUNT_W'(2));
+    append.packets  = tail_next.packets;
+    append.info     = stage_info;
   end
 
   assign append_link = tail_current.tail[sublist];
 
   // Queue occupancy in slots after the append
-  assign occupancy = tail_next.cells - totals_current.cells;
+  assign occupancy   = tail_next.cells - totals_current.cells;
 
 endmodule

@@ -14,7 +14,7 @@ module bvx_ibm_freelist
   output logic               free_valid,
   output logic [ISLOT_W-1:0] free_slot,
   input  logic               free_pop,
-  output logic [ISLOT_W:0]   free_count
+  output logic [  ISLOT_W:0] free_count
 );
 
   localparam int unsigned BANK_DEPTH = ING_SLOTS / 2;
@@ -22,24 +22,24 @@ module bvx_ibm_freelist
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
 
-  logic [ISLOT_W:0]               write_pointer;
-  logic [ISLOT_W:0]               read_pointer;
-  logic [ISLOT_W:0]               stored;
-  logic [1:0]                     push_count;
-  logic [1:0]                     bank_write;
-  logic [1:0][INDEX_W-1:0]        bank_index;
-  logic [1:0][ISLOT_W-1:0]        bank_data;
-  logic [1:0][ISLOT_W-1:0]        bank_read_data;
-  logic                           fetch;
-  logic                           fetch_bank;
-  logic                           fetched;
-  logic                           fetched_bank;
-  logic                           prefetch_ready;
-  logic [PREFETCH_COUNT_W-1:0]    prefetch_count;
-  logic [ISLOT_W-1:0]             first_slot;
-  logic [ISLOT_W-1:0]             second_slot;
-  logic                           first_valid;
-  logic                           second_valid;
+  logic [           ISLOT_W:0]              write_pointer;
+  logic [           ISLOT_W:0]              read_pointer;
+  logic [           ISLOT_W:0]              stored;
+  logic [                 1:0]              push_count;
+  logic [                 1:0]              bank_write;
+  logic [                 1:0][INDEX_W-1:0] bank_index;
+  logic [                 1:0][ISLOT_W-1:0] bank_data;
+  logic [                 1:0][ISLOT_W-1:0] bank_read_data;
+  logic                                     fetch;
+  logic                                     fetch_bank;
+  logic                                     fetched;
+  logic                                     fetched_bank;
+  logic                                     prefetch_ready;
+  logic [PREFETCH_COUNT_W-1:0]              prefetch_count;
+  logic [         ISLOT_W-1:0]              first_slot;
+  logic [         ISLOT_W-1:0]              second_slot;
+  logic                                     first_valid;
+  logic                                     second_valid;
 
   // Gather up to two pushes per cycle
   always_comb begin

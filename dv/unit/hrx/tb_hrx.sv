@@ -45,12 +45,12 @@ module tb_hrx;
       .ADDR_W(FPORT_W),
       .DATA_W($bits(port_map_t))
   ) port_map (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n)
   );
 
   bvx_hrx_ibm_if buffer (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n)
   );
 
@@ -71,36 +71,36 @@ module tb_hrx;
   );
 
   // Test state
-  int          passed = 0;
-  int          failed = 0;
-  int          phase_errors = 0;
-  longint      cycle = 0;
-  int unsigned seed = 32'h0bad_cafe;
-  port_map_t   table_entries[NUM_FPORTS];
-  int          pool[$];
-  bit          owned[ING_SLOTS];
-  logic [BANK_W-1:0] memory[ING_SLOTS*NUM_BANKS];
-  int          next_slot[ING_SLOTS];
-  port_t       ports[NUM_LANES];
-  packet_t     finished[NUM_LANES][$];
-  int          port_list[$];
-  int          next_id = 1;
-  int          cell_size_bytes = 128;
-  int          packets_to_send = 0;
-  int          outstanding = 0;
-  int          ready_percent = 90;
-  int          valid_percent = 90;
-  int          starve_percent = 0;
-  int          starve_left = 0;
-  bit          one_beat = 1'b0;
-  bit          holding = 1'b0;
-  bit          beat_taken = 1'b0;
-  int          holding_port = 0;
-  longint      beats_accepted = 0;
-  int          drop_counts[8];
-  int          event_counts[8];
-  int          packets_in = 0;
-  int          events_in = 0;
+  int                       passed = 0;
+  int                       failed = 0;
+  int                       phase_errors = 0;
+  longint                   cycle = 0;
+  int unsigned              seed = 32'h0bad_cafe;
+  port_map_t                table_entries         [         NUM_FPORTS];
+  int                       pool                  [                  $];
+  bit                       owned                 [          ING_SLOTS];
+  logic        [BANK_W-1:0] memory                [ING_SLOTS*NUM_BANKS];
+  int                       next_slot             [          ING_SLOTS];
+  port_t                    ports                 [          NUM_LANES];
+  packet_t                  finished              [          NUM_LANES] [$];
+  int                       port_list             [                  $];
+  int                       next_id = 1;
+  int                       cell_size_bytes = 128;
+  int                       packets_to_send = 0;
+  int                       outstanding = 0;
+  int                       ready_percent = 90;
+  int                       valid_percent = 90;
+  int                       starve_percent = 0;
+  int                       starve_left = 0;
+  bit                       one_beat = 1'b0;
+  bit                       holding = 1'b0;
+  bit                       beat_taken = 1'b0;
+  int                       holding_port = 0;
+  longint                   beats_accepted = 0;
+  int                       drop_counts           [                  8];
+  int                       event_counts          [                  8];
+  int                       packets_in = 0;
+  int                       events_in = 0;
 
   // Random numbers from a fixed seed
   function automatic int unsigned random_word();
@@ -172,7 +172,8 @@ module tb_hrx;
     packet.beats = (packet.bytes + HOST_BYTES - 1) / HOST_BYTES;
     packet.multicast = !one_beat && chance(5);
     packet.dst_port = random_range(0, NUM_FPORTS - 1);
-    packet.tclass = one_beat ? random_range(0, int'(cfg_next.num_classes) - 1) : random_range(0, NUM_CLASSES - 1);
+    packet.tclass = one_beat ? random_range(0, int'(cfg_next.num_classes) - 1) :
+        random_range(0, NUM_CLASSES - 1);
     packet.group = random_range(0, NUM_MC_GROUPS - 1);
     packet.error = !one_beat && chance(3);
     packet.keep_error = !one_beat && chance(3);
@@ -185,7 +186,8 @@ module tb_hrx;
   function automatic drop_reason_e expected_drop(packet_t packet);
     int limit;
     limit = (int'(cfg_next.max_packet) < MAX_PACKET) ? int'(cfg_next.max_packet) : MAX_PACKET;
-    if (packet.keep_error || (packet.bytes < MIN_PACKET) || (packet.bytes > limit)) return DROP_LENGTH;
+    if (packet.keep_error || (packet.bytes < MIN_PACKET) || (packet.bytes > limit))
+      return DROP_LENGTH;
     if (!packet.multicast && !table_entries[packet.dst_port].valid) return DROP_PORT;
     if (packet.tclass >= int'(cfg_next.num_classes)) return DROP_CLASS;
     if (packet.error) return DROP_ERROR;
@@ -197,7 +199,7 @@ module tb_hrx;
   function automatic bit beat_starts_cell(packet_t packet, int beat);
     int low;
     int high;
-    low = beat * HOST_BYTES;
+    low  = beat * HOST_BYTES;
     high = low + ((beat == packet.beats - 1) ? packet.bytes - low : HOST_BYTES);
     for (int start = 0; start < high; start += cell_size_bytes) begin
       if ((start >= low) && (start < high)) return 1'b1;
@@ -215,24 +217,26 @@ module tb_hrx;
     if (holding) return;
     tvalid = 1'b0;
     if (!chance(valid_percent)) return;
-    port = port_list[random_range(0, port_list.size() - 1)];
+    port  = port_list[random_range(0, port_list.size()-1)];
     state = ports[port];
     if (!state.busy) begin
       if (packets_to_send == 0) return;
       packets_to_send--;
       outstanding++;
-      state.busy = 1'b1;
+      state.busy   = 1'b1;
       state.packet = new_packet(port);
-      state.beat = 0;
-      ports[port] = state;
+      state.beat   = 0;
+      ports[port]  = state;
     end
-    low = state.beat * HOST_BYTES;
+    low   = state.beat * HOST_BYTES;
     count = (state.beat == state.packet.beats - 1) ? state.packet.bytes - low : HOST_BYTES;
     for (int position = 0; position < HOST_BYTES; position++) begin
-      tdata[8*position+:8] = (position < count) ? packet_byte(state.packet.id, low + position) : 8'hxx;
+      tdata[8*position+:8] = (position < count) ? packet_byte(state.packet.id, low + position) :
+          8'hxx;
     end
     tkeep = (count == HOST_BYTES) ? '1 : ((HOST_BYTES)'(1) << count) - 1'b1;
-    if (state.packet.keep_error && (state.beat == state.packet.keep_beat)) tkeep[random_range(0, count - 1)] = 1'b0;
+    if (state.packet.keep_error && (state.beat == state.packet.keep_beat))
+      tkeep[random_range(0, count-1)] = 1'b0;
     tlast = (state.beat == state.packet.beats - 1);
     user = '0;
     user.dst_port = FPORT_W'(state.packet.dst_port);
@@ -241,7 +245,8 @@ module tb_hrx;
     user.mc_group = MCGROUP_W'(state.packet.group);
     user.error = tlast && state.packet.error;
     tuser = HRX_USER_W'(user);
-    tid = LANE_W'(port + random_range(0, (1 << port_width_log2(cfg_next.breakout, LANE_W'(port))) - 1));
+    tid = LANE_W
+        '(port + random_range(0, (1 << port_width_log2(cfg_next.breakout, LANE_W'(port))) - 1));
     tvalid = 1'b1;
     holding_port = port;
   endtask
@@ -250,7 +255,8 @@ module tb_hrx;
   task automatic take_beat();
     port_t state;
     state = ports[holding_port];
-    if (beat_starts_cell(state.packet, state.beat) && !buffer.free_valid) state.packet.no_buffer = 1'b1;
+    if (beat_starts_cell(state.packet, state.beat) && !buffer.free_valid)
+      state.packet.no_buffer = 1'b1;
     beats_accepted++;
     state.beat++;
     if (state.beat == state.packet.beats) begin
@@ -289,8 +295,13 @@ module tb_hrx;
     drop = expected_drop(packet);
     drop_counts[int'(buffer.packet.drop)]++;
     if (buffer.packet.drop != drop) begin
-      fail($sformatf("packet %0d of %0d bytes dropped as %s, expected %s", packet.id, packet.bytes,
-                     buffer.packet.drop.name(), drop.name()));
+      fail($sformatf(
+           "packet %0d of %0d bytes dropped as %s, expected %s",
+           packet.id,
+           packet.bytes,
+           buffer.packet.drop.name(),
+           drop.name()
+           ));
     end
     cells = int'(buffer.packet.cells);
     chain_slots(int'(buffer.packet.head), int'(buffer.packet_second), cells, slots);
@@ -302,8 +313,10 @@ module tb_hrx;
           (int'(buffer.packet.mc_group) != packet.group) ||
           (!packet.multicast && ((buffer.packet.dst_adapter != entry.adapter) ||
                                  (buffer.packet.dst_lane != entry.lane))))
-        fail($sformatf("packet %0d fields: cells %0d bytes %0d", packet.id, cells, buffer.packet.bytes));
-      if ((cells > 0) && (int'(buffer.packet.tail) != slots[cells-1])) fail("tail is not the last cell");
+        fail($sformatf(
+             "packet %0d fields: cells %0d bytes %0d", packet.id, cells, buffer.packet.bytes));
+      if ((cells > 0) && (int'(buffer.packet.tail) != slots[cells-1]))
+        fail("tail is not the last cell");
 
       // Compare every byte through the banks
       for (int position = 0; position < packet.bytes; position++) begin
@@ -322,8 +335,9 @@ module tb_hrx;
 
     // Hand every slot of the chain back
     foreach (slots[index]) begin
-      if (!owned[slots[index]]) fail($sformatf("chain of packet %0d holds slot %0d not allocated", packet.id,
-                                               slots[index]));
+      if (!owned[slots[index]])
+        fail($sformatf("chain of packet %0d holds slot %0d not allocated", packet.id, slots[index]
+             ));
       owned[slots[index]] = 1'b0;
       pool.push_back(slots[index]);
     end
@@ -340,7 +354,7 @@ module tb_hrx;
     if (starve_left > 0) starve_left--;
     else if (chance(starve_percent)) starve_left = random_range(1, 30);
     buffer.free_valid = (pool.size() > 0) && (starve_left == 0);
-    buffer.free_slot = (pool.size() > 0) ? ISLOT_W'(pool[0]) : '0;
+    buffer.free_slot  = (pool.size() > 0) ? ISLOT_W'(pool[0]) : '0;
     #1;
     if (tvalid && tready) begin
       take_beat();
@@ -483,15 +497,22 @@ module tb_hrx;
     end
 
     // Counters and slots
-    if (events_in != packets_in) fail($sformatf("%0d packet events for %0d packets", events_in, packets_in));
+    if (events_in != packets_in)
+      fail($sformatf("%0d packet events for %0d packets", events_in, packets_in));
     for (int reason = 1; reason < 7; reason++) begin
       if (event_counts[reason] != drop_counts[reason])
-        fail($sformatf("drop events of reason %0d: %0d, packets %0d", reason, event_counts[reason],
-                       drop_counts[reason]));
+        fail($sformatf(
+             "drop events of reason %0d: %0d, packets %0d",
+             reason,
+             event_counts[reason],
+             drop_counts[reason]
+             ));
     end
-    if (pool.size() != ING_SLOTS) fail($sformatf("%0d slots not returned", ING_SLOTS - pool.size()));
-    $display("[tb_hrx] drops: length %0d, port %0d, class %0d, error %0d, buffer %0d", drop_counts[DROP_LENGTH],
-             drop_counts[DROP_PORT], drop_counts[DROP_CLASS], drop_counts[DROP_ERROR], drop_counts[DROP_BUFFER]);
+    if (pool.size() != ING_SLOTS)
+      fail($sformatf("%0d slots not returned", ING_SLOTS - pool.size()));
+    $display("[tb_hrx] drops: length %0d, port %0d, class %0d, error %0d, buffer %0d",
+             drop_counts[DROP_LENGTH], drop_counts[DROP_PORT], drop_counts[DROP_CLASS],
+             drop_counts[DROP_ERROR], drop_counts[DROP_BUFFER]);
     if (phase_errors == 0) passed++;
     $display("[tb_hrx] events and slots: %s", (phase_errors == 0) ? "pass" : "fail");
     $display("%0d passed, %0d failed", passed, failed);

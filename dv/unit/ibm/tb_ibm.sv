@@ -36,17 +36,17 @@ module tb_ibm;
 
   // Service request in flight
   typedef struct {
-    int     queue;
-    longint budget;
-    int     max_packets;
-    longint accepted;
-    longint remaining;
-    int     served_packets;
-    int     served_cells;
-    longint served_bytes;
-    bit     in_packet;
+    int      queue;
+    longint  budget;
+    int      max_packets;
+    longint  accepted;
+    longint  remaining;
+    int      served_packets;
+    int      served_cells;
+    longint  served_bytes;
+    bit      in_packet;
     packet_t current;
-    int     next_cell;
+    int      next_cell;
   } service_t;
 
   logic    clk = 1'b0;
@@ -57,23 +57,23 @@ module tb_ibm;
   ibm_events_t events;
 
   bvx_hrx_ibm_if host (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n)
   );
   bvx_enqueue_if enqueue (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n)
   );
   bvx_service_if service (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n)
   );
   bvx_service_done_if service_done (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n)
   );
   bvx_icell_if cells (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n)
   );
 
@@ -96,14 +96,14 @@ module tb_ibm;
   int          failed = 0;
   longint      cycle = 0;
   int unsigned seed = 32'h1234_5678;
-  packet_t     model[int][$];
-  int          ready_queues[$];
-  bit          in_service[int];
-  service_t    services[$];
-  lane_t       lanes[LANES];
+  packet_t     model                  [int]   [$];
+  int          ready_queues           [    $];
+  bit          in_service             [int];
+  service_t    services               [    $];
+  lane_t       lanes                  [LANES];
   int          next_id = 1;
   int          cell_size_bytes = 128;
-  int          queue_set[$];
+  int          queue_set              [    $];
   int          send_percent = 90;
   int          request_percent = 80;
   int          ready_percent = 75;
@@ -151,7 +151,8 @@ module tb_ibm;
 
   function automatic logic [SLOT_W-1:0] cell_data(int id, int cell_number);
     logic [SLOT_W-1:0] data;
-    for (int position = 0; position < SLOT_BYTES; position++) data[8*position+:8] = data_byte(id, cell_number, position);
+    for (int position = 0; position < SLOT_BYTES; position++)
+    data[8*position+:8] = data_byte(id, cell_number, position);
     return data;
   endfunction
 
@@ -196,7 +197,7 @@ module tb_ibm;
   function automatic packet_t new_packet(int lane);
     packet_t packet;
     packet.id = next_id++;
-    packet.queue = queue_set[random_range(0, queue_set.size() - 1)];
+    packet.queue = queue_set[random_range(0, queue_set.size()-1)];
     if (single_cell) packet.bytes = random_range(min_bytes, cell_size_bytes);
     else if (chance(50)) packet.bytes = random_range(min_bytes, 600);
     else packet.bytes = random_range(min_bytes, max_bytes);
@@ -222,7 +223,7 @@ module tb_ibm;
     host.link_valid = 1'b0;
     host.packet_valid = 1'b0;
     if (!host.ready || !chance(send_percent)) return;
-    lane = random_range(0, LANES - 1);
+    lane  = random_range(0, LANES - 1);
     state = lanes[lane];
     if (!state.busy) begin
       if (packets_to_send == 0) return;
@@ -246,8 +247,8 @@ module tb_ibm;
         state.allocated++;
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
           host.bank_write[bank] = 1'b1;
-          host.bank_slot[bank] = host.free_slot;
-          host.bank_data[bank] = data[bank*BANK_W+:BANK_W];
+          host.bank_slot[bank]  = host.free_slot;
+          host.bank_data[bank]  = data[bank*BANK_W+:BANK_W];
         end
         if (cell_number >= 2) begin
           host.link_valid = 1'b1;
@@ -305,12 +306,12 @@ module tb_ibm;
     if (!chance(request_percent)) return;
     if (draining && (ready_queues.size() == 0) && (packets_to_send == 0) && lanes_idle()) return;
     if ((ready_queues.size() > 0) && (full_budget || !chance(5))) begin
-      pick = chance(70) ? 0 : random_range(0, ready_queues.size() - 1);
+      pick  = chance(70) ? 0 : random_range(0, ready_queues.size() - 1);
       queue = ready_queues[pick];
       ready_queues.delete(pick);
     end else begin
       if (full_budget) return;
-      queue = queue_set[random_range(0, queue_set.size() - 1)];
+      queue = queue_set[random_range(0, queue_set.size()-1)];
       if (in_service.exists(queue)) return;
       foreach (ready_queues[index]) begin
         if (ready_queues[index] == queue) begin
@@ -322,14 +323,16 @@ module tb_ibm;
     in_service[queue] = 1'b1;
     service.valid = 1'b1;
     service.queue_id = IQUEUE_W'(queue);
-    case (full_budget ? 2 : random_range(0, 3))
+    case (full_budget ? 2 : random_range(
+        0, 3
+    ))
       0: service.budget = BALANCE_W'(random_range(1, 300));
       1: service.budget = BALANCE_W'(random_range(1, 20000));
       2: service.budget = '1;
       default: service.budget = BALANCE_W'(random_range(0, 3000));
     endcase
-    service.max_packets = full_budget ? 8'(burst_max) :
-        (chance(3) ? 8'd0 : (chance(20) ? 8'd255 : 8'(random_range(1, burst_max))));
+    service.max_packets = full_budget ?
+        8'(burst_max) : (chance(3) ? 8'd0 : (chance(20) ? 8'd255 : 8'(random_range(1, burst_max))));
   endtask
 
   // Record an accepted request
@@ -370,7 +373,7 @@ module tb_ibm;
       end
       if (entry.remaining <= 0) fail("packet started with no budget left");
       if (entry.served_packets >= entry.max_packets) fail("packet started past max_packets");
-      entry.current = model[entry.queue].pop_front();
+      entry.current   = model[entry.queue].pop_front();
       entry.in_packet = 1'b1;
       entry.next_cell = 0;
       entry.served_packets++;
@@ -389,13 +392,21 @@ module tb_ibm;
         (int'(cells.info.dst_lane) != entry.current.dst_lane) ||
         (cells.info.multicast != entry.current.multicast) ||
         (int'(cells.info.mc_group) != entry.current.group))
-      fail($sformatf("cell info of packet %0d cell %0d: index %0d first %0d last %0d length %0d bytes %0d",
-                     entry.current.id, entry.next_cell, cells.info.cell_index, cells.info.first,
-                     cells.info.last, cells.info.length, cells.info.packet_bytes));
+      fail($sformatf(
+           "cell info of packet %0d cell %0d: index %0d first %0d last %0d length %0d bytes %0d",
+           entry.current.id,
+           entry.next_cell,
+           cells.info.cell_index,
+           cells.info.first,
+           cells.info.last,
+           cells.info.length,
+           cells.info.packet_bytes
+           ));
     expected = cell_data(entry.current.id, entry.next_cell);
     for (int position = 0; position < expected_length; position++) begin
       if (cells.data[8*position+:8] !== expected[8*position+:8]) begin
-        fail($sformatf("data of packet %0d cell %0d byte %0d", entry.current.id, entry.next_cell, position));
+        fail($sformatf(
+             "data of packet %0d cell %0d byte %0d", entry.current.id, entry.next_cell, position));
         break;
       end
     end
@@ -420,9 +431,15 @@ module tb_ibm;
     if ((int'(service_done.packets) != entry.served_packets) ||
         (int'(service_done.cells) != entry.served_cells) ||
         (longint'(service_done.bytes) != (entry.served_bytes % (longint'(1) << BALANCE_W))))
-      fail($sformatf("service_done totals %0d/%0d/%0d, expected %0d/%0d/%0d", service_done.packets,
-                     service_done.cells, service_done.bytes, entry.served_packets, entry.served_cells,
-                     entry.served_bytes));
+      fail($sformatf(
+           "service_done totals %0d/%0d/%0d, expected %0d/%0d/%0d",
+           service_done.packets,
+           service_done.cells,
+           service_done.bytes,
+           entry.served_packets,
+           entry.served_cells,
+           entry.served_bytes
+           ));
 
     // Packets queued well before the request must have been taken while budget lasted
     old_packet_left = 1'b0;
@@ -459,8 +476,13 @@ module tb_ibm;
     if ((int'(enqueue.queue_id) != packet.queue) || (int'(enqueue.bytes) != packet.bytes) ||
         (int'(enqueue.cells) != packet.cells) || (int'(enqueue.dst_adapter) != packet.adapter) ||
         (int'(enqueue.dst_lane) != packet.dst_lane))
-      fail($sformatf("enqueue event of packet %0d: queue %0d bytes %0d cells %0d", packet.id,
-                     enqueue.queue_id, enqueue.bytes, enqueue.cells));
+      fail($sformatf(
+           "enqueue event of packet %0d: queue %0d bytes %0d cells %0d",
+           packet.id,
+           enqueue.queue_id,
+           enqueue.bytes,
+           enqueue.cells
+           ));
   endtask
 
   // One cycle of the testbench, driven at the falling edge and checked before the rising edge
@@ -499,10 +521,15 @@ module tb_ibm;
       guard++;
     end
     if (guard >= 400000) begin
-      fail($sformatf("%s did not drain: %0d packets, %0d services", name, queued_packets(), services.size()));
-      foreach (services[index]) $display("[tb_ibm] waiting service for queue %0d budget %0d max %0d",
-                                         services[index].queue, services[index].budget,
-                                         services[index].max_packets);
+      fail($sformatf(
+           "%s did not drain: %0d packets, %0d services", name, queued_packets(), services.size()));
+      foreach (services[index])
+      $display(
+          "[tb_ibm] waiting service for queue %0d budget %0d max %0d",
+          services[index].queue,
+          services[index].budget,
+          services[index].max_packets
+      );
     end
     repeat (20) step();
     draining = 1'b0;
@@ -521,7 +548,7 @@ module tb_ibm;
 
   // Mixed traffic over a few queues
   task automatic run_mixed(string name, cell_size_e size, int count);
-    cfg.cell_size = size;
+    cfg.cell_size   = size;
     cell_size_bytes = int'(cell_bytes(size));
     queue_set.delete();
     for (int index = 0; index < 6; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
@@ -545,7 +572,7 @@ module tb_ibm;
     longint start_cells;
     longint start_cycle;
     int permille;
-    cfg.cell_size = CELL_SIZE_128;
+    cfg.cell_size   = CELL_SIZE_128;
     cell_size_bytes = 128;
     queue_set.delete();
     for (int index = 0; index < queues; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
@@ -563,7 +590,8 @@ module tb_ibm;
     repeat (4000) step();
     permille = int'((cells_out - start_cells) * 1000 / (cycle - start_cycle));
     $display("[tb_ibm] %s: %0d cells per 1000 cycles", name, permille);
-    if (permille < minimum_permille) fail($sformatf("%s rate %0d below %0d", name, permille, minimum_permille));
+    if (permille < minimum_permille)
+      fail($sformatf("%s rate %0d below %0d", name, permille, minimum_permille));
     full_budget = 1'b0;
     drain(name);
     finish_phase(name);
@@ -572,7 +600,7 @@ module tb_ibm;
   // Fill the buffer with no service, then drain it
   task automatic run_exhaustion();
     int guard = 0;
-    cfg.cell_size = CELL_SIZE_256;
+    cfg.cell_size   = CELL_SIZE_256;
     cell_size_bytes = 256;
     queue_set.delete();
     for (int index = 0; index < 16; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
@@ -590,7 +618,7 @@ module tb_ibm;
     packets_to_send = 200;
     repeat (200) step();
     request_percent = 90;
-    ready_percent = 60;
+    ready_percent   = 60;
     drain("exhaustion");
     finish_phase("exhaustion");
   endtask
@@ -600,14 +628,15 @@ module tb_ibm;
     bit seen[ING_SLOTS];
     int count = 0;
     int idle = 0;
-    host.bank_write = '0;
-    host.link_valid = 1'b0;
+    host.bank_write   = '0;
+    host.link_valid   = 1'b0;
     host.packet_valid = 1'b0;
     while (idle < 20) begin
       @(negedge clk);
       host.free_pop = host.free_valid;
       if (host.free_valid) begin
-        if (seen[host.free_slot]) fail($sformatf("slot %0d on the free list twice", host.free_slot));
+        if (seen[host.free_slot])
+          fail($sformatf("slot %0d on the free list twice", host.free_slot));
         seen[host.free_slot] = 1'b1;
         count++;
         idle = 0;
@@ -659,8 +688,9 @@ module tb_ibm;
     run_exhaustion();
 
     // Coverage of the cases the plan names
-    $display("[tb_ibm] cover: same queue enqueue and dequeue %0d, back-to-back starts %0d, no buffer %0d",
-             cover_same_queue, cover_back_to_back, cover_no_buffer);
+    $display(
+        "[tb_ibm] cover: same queue enqueue and dequeue %0d, back-to-back starts %0d, no buffer %0d",
+        cover_same_queue, cover_back_to_back, cover_no_buffer);
     $display("[tb_ibm] cover: dropped chains %0d, first-of-sublist appends %0d, linked appends %0d",
              cover_discarded, cover_to_first, cover_linked);
     if ((cover_same_queue == 0) || (cover_back_to_back == 0) || (cover_no_buffer == 0) ||
