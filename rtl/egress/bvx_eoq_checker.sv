@@ -31,7 +31,9 @@ module bvx_eoq_checker
   input logic         [NUM_EQUEUES-1:0] nonempty,
   input logic                           popped_valid,
   input logic                           host_free_valid,
-  input logic         [    ESLOT_W-1:0] host_free_slot
+  input logic         [    ESLOT_W-1:0] host_free_slot,
+  input logic                           return_valid,
+  input logic         [    ESLOT_W-1:0] return_slot
 );
 
   logic [EGR_SLOTS-1:0] allocated;
@@ -108,6 +110,13 @@ module bvx_eoq_checker
   a_no_unasked_packet :
   assert property (@(posedge clk) disable iff (!rst_n) !pop |=> !popped_valid);
 
+  // Hand-backs never meet an enqueue and return allocated packets
+  a_return_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> !enqueue);
+
+  a_return_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> allocated[return_slot]);
+
   // Cell handshake toward reorder
   bvx_handshake_checker #(
     .WIDTH($bits(egress_cell_t))
@@ -150,5 +159,7 @@ bind bvx_eoq bvx_eoq_checker u_eoq_checker (
   .nonempty(host.nonempty),
   .popped_valid(host.packet_valid),
   .host_free_valid(host.free_valid),
-  .host_free_slot(host.free_slot)
+  .host_free_slot(host.free_slot),
+  .return_valid(host.return_valid),
+  .return_slot(host.return_slot)
 );
