@@ -169,6 +169,24 @@ task automatic run_cases();
   finish("timer_hold");
   end
 
+  // A cell whose number is skipped in its own arrival cycle is late
+  if (selected("skip_race")) begin
+    $display("CASE skip_race");
+    restart(200);
+    traffic = quiet_traffic(20, 0, 1000);
+    traffic.sources = 48;
+    prime(traffic, 200);
+    for (int index = 0; index < 48; index++) begin
+      schedule(index, 20 + index, 1005, 1005, 0, 1);
+      schedule(2 * index + 188, 20 + index, 1000, 1000, 0, 1);
+    end
+    run_traffic(200, 100, 0);
+    $display("  %0d of 48 raced cells were late, %0d of them in the cycle of their skip", late_seen, bypassed);
+    if (bypassed == 0) error("no arrival met the skip of its number in one cycle");
+    expect_equal("packets", packets_seen, 48 + 48 + 48 - late_seen);
+    finish("skip_race");
+  end
+
   // An overrun releases the cells below its target at once and moves the window
   if (selected("window_overrun")) begin
   $display("CASE window_overrun");

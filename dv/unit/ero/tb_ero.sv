@@ -90,6 +90,9 @@ module tb_ero;
   int           offer_slot;
   int           free_slots[$];
   int           slot_state[SLOTS];
+  longint       slot_cycle[SLOTS];
+  longint       latency_min;
+  longint       latency_max;
   int           link_next[SLOTS];
   longint       eligible_since[SOURCES];
 
@@ -105,6 +108,7 @@ module tb_ero;
   int           stalls;
   longint       first_release;
   longint       resume_cycle;
+  int           bypassed;
   longint       last_release;
 
   // Report a testbench error
@@ -133,6 +137,8 @@ module tb_ero;
       return;
     end
     expected = model.expected_packets.pop_front();
+    if (cycle - slot_cycle[packet.tail] < latency_min) latency_min = cycle - slot_cycle[packet.tail];
+    if (cycle - slot_cycle[packet.tail] > latency_max) latency_max = cycle - slot_cycle[packet.tail];
     if (packet.src_adapter != expected.source || packet.dst_lane != expected.lane
         || packet.tclass != expected.tclass || packet.bytes != expected.bytes
         || packet.cells != expected.slots.size() || packet.head != expected.slots[0]
@@ -172,6 +178,7 @@ module tb_ero;
         if (releases_seen == 0) first_release = cycle;
         last_release = cycle;
         releases_seen++;
+        if ($test$plusargs("trace")) $display("TRACE %0d release src %0d seq %0d phase %0d", cycle, dut.release_context, dut.release_seq, phase_cycle);
         model.release_cell(int'(dut.release_context), int'(dut.release_seq), now);
         eligible_since[dut.release_context] = -1;
       end
@@ -185,7 +192,10 @@ module tb_ero;
       // Arrivals reach the context two cycles after the handshake
       while (pending.size() != 0 && pending[0].process_cycle <= cycle && !model.overrun_pending
              && cycle >= resume_cycle) begin
-        void'(model.arrive(pending[0].entry_cell, pending[0].slot, now));
+        if (model.arrive(pending[0].entry_cell, pending[0].slot, now) == "late" && dut.release_valid
+            && dut.release_context == pending[0].entry_cell.source) begin
+          bypassed++;
+        end
         void'(pending.pop_front());
       end
 
@@ -194,8 +204,10 @@ module tb_ero;
         entry.process_cycle = cycle + 2;
         entry.entry_cell = offer_cell;
         entry.slot = offer_slot;
+        slot_cycle[offer_slot] = cycle;
         pending.push_back(entry);
         arrivals++;
+        if ($test$plusargs("trace")) $display("TRACE %0d arrive src %0d seq %0d phase %0d", cycle, offer_cell.source, offer_cell.seq, phase_cycle);
       end
       if (cells_if.valid && !cells_if.ready) stalls++;
 
@@ -316,6 +328,9 @@ module tb_ero;
     stalls = 0;
     now = 0;
     resume_cycle = 0;
+    bypassed = 0;
+    latency_min = 1 << 30;
+    latency_max = 0;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (INIT_CYCLES) @(posedge clk);
@@ -390,6 +405,7 @@ module tb_ero;
     longint start = cycle;
     ready_percent = ready;
     hold_percent = hold;
+    deliveries.sort() with (item.due);
     phase_cycle = 0;
     traffic_on = 1;
     while ((deliveries.size() != 0 || cells_if.valid || pending.size() != 0 || model.waiting_total() != 0
@@ -437,6 +453,9 @@ module tb_ero;
   // Close one test case
   task automatic finish(string name);
     check_totals();
+    if (packets_seen != 0) begin
+      $display("  last cell to packet handover: %0d to %0d cycles", latency_min, latency_max);
+    end
     $display("  %0d arrivals, %0d releases, %0d packets, %0d freed, %0d late, %0d skipped, %0d packet drops",
              arrivals, releases_seen, packets_seen, freed_slots, late_seen, skipped_seen, dropped_seen);
     if (errors == 0) begin
