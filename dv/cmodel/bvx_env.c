@@ -243,6 +243,7 @@ static uint64_t base_delivered_htx;
 static uint32_t counters[NUM_COUNTERS];
 static uint32_t link_counters[NUM_LINKS][NUM_LINK_COUNTERS];
 static uint64_t cells_out_at_read[NUM_LINKS];
+static uint64_t cells_used_at_read[NUM_LINKS];
 
 static void read_counters(void) {
   for (int i = 0; i < NUM_COUNTERS; i++) apb_read_to(REG_COUNTERS + 4u * (unsigned)i, &counters[i]);
@@ -251,6 +252,8 @@ static void read_counters(void) {
       uint32_t addr = REG_LINK_COUNTERS + 0x20u * (unsigned)l + 4u * (unsigned)i;
       if (i == LCNT_CELLS_OUT)
         apb_read_with(addr, &link_counters[l][i], &cells_out_at_read[l], &env.link[l].cells_out);
+      else if (i == LCNT_CELLS_IN)
+        apb_read_with(addr, &link_counters[l][i], &cells_used_at_read[l], &env.link[l].cells_used);
       else
         apb_read_to(addr, &link_counters[l][i]);
     }
@@ -282,6 +285,10 @@ static void check_counters(void) {
     if (!env.test->link_faults && (difference < -1 || difference > 1))
       tb_error("link %d: LNK_CELLS_OUT is %u, the plane took %llu cells", l, link_counters[l][LCNT_CELLS_OUT],
                (unsigned long long)cells_out_at_read[l]);
+    difference = (int64_t)link_counters[l][LCNT_CELLS_IN] - (int64_t)(uint32_t)cells_used_at_read[l];
+    if (!env.test->link_faults && (difference < -2 || difference > 0))
+      tb_error("link %d: LNK_CELLS_IN is %u, the plane sent %llu good cells", l, link_counters[l][LCNT_CELLS_IN],
+               (unsigned long long)cells_used_at_read[l]);
     if (!env.test->link_faults && (link_counters[l][LCNT_DOWN] || link_counters[l][LCNT_FLUSHED]))
       tb_error("link %d: LNK_DOWN %u and LNK_FLUSHED %u without a link fault", l, link_counters[l][LCNT_DOWN],
                link_counters[l][LCNT_FLUSHED]);
@@ -334,6 +341,15 @@ static void finish_test(int failed) {
     data_in += env.link[l].data_in;
     if (env.link[l].latency_max > latency) latency = env.link[l].latency_max;
   }
+  uint64_t late = 0, skipped = 0, drops = 0;
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (env.peer[a] && a != env.cfg.dut_id) {
+      late += env.peer[a]->late_cells;
+      skipped += env.peer[a]->skipped;
+      drops += env.peer[a]->packet_drops;
+    }
+  tb_note("peers: %llu late cells, %llu sequence numbers skipped, %llu partial packets dropped",
+          (unsigned long long)late, (unsigned long long)skipped, (unsigned long long)drops);
   tb_note("links: the device sent %llu cells (%llu data) and received %llu cells besides idle ones (%llu data, "
           "largest fabric delay %llu cycles)",
           (unsigned long long)sent, (unsigned long long)data, (unsigned long long)received,
@@ -613,12 +629,15 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
   } else if (env.hrx_valid && env.run_cycle == INIT_CYCLES && env.phase == PH_INIT) {
     tb_error("host receive refused a beat in cycle %d, the first cycle after initialization", INIT_CYCLES);
   }
+  if (htx_tvalid && !env.htx_ready && rst_sampled && !env.htx_since) env.htx_since = env.now;
   if (htx_tvalid && env.htx_ready && rst_sampled) {
+    uint64_t offered = env.htx_since ? env.htx_since : env.now;
     uint8_t data[HOST_BYTES];
     uint8_t keep[HOST_BYTES / 8];
     for (int i = 0; i < HOST_BYTES; i++) data[i] = (uint8_t)(htx_tdata[i / 4] >> (8 * (i % 4)));
     for (int i = 0; i < HOST_BYTES / 8; i++) keep[i] = (uint8_t)(htx_tkeep[i / 4] >> (8 * (i % 4)));
-    host_tx_beat(data, keep, htx_tlast, (int)(*htx_tdest & 7), *htx_tuser & 0xffff);
+    env.htx_since = 0;
+    host_tx_beat(data, keep, htx_tlast, (int)(*htx_tdest & 7), *htx_tuser & 0xffff, offered);
   }
   for (int l = 0; l < NUM_LINKS; l++) {
     if (!((tx_valid >> l) & 1) || !rst_sampled) continue;

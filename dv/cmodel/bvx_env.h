@@ -159,6 +159,8 @@ typedef struct {
   uint64_t xoff_time[16];
   int reach_due;
   uint64_t cells_in;
+  uint64_t cells_used;
+  int hunting;
   uint64_t hec_injected;
   uint64_t crc_injected;
   uint64_t cells_out;
@@ -250,6 +252,7 @@ typedef struct {
   int hrx_port;
   int hrx_beat_last;
   int htx_ready;
+  uint64_t htx_since;
   uint64_t pause_in;
   uint64_t pause_out;
   uint64_t pause_since[64];
@@ -332,7 +335,7 @@ void host_reset(void);
 void host_generate(void);
 void host_rx_accepted(void);
 int host_rx_next(uint8_t *data, uint8_t *keep, int *last, int *tid, unsigned *tuser);
-void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, unsigned tuser);
+void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, unsigned tuser, uint64_t offered);
 void peers_generate(void);
 uint64_t host_generated(void);
 void host_offer_first(void);

@@ -182,6 +182,8 @@ void dut_links_reset(void) {
     dut_link_t *link = &env.link[l];
     link->tx_count = 0;
     link->cells_out = 0;
+    link->cells_used = 0;
+    link->hunting = 0;
     link->rx_count = 0;
     link->rx_pos = 0;
     link->dut_xoff = 0;
@@ -339,10 +341,15 @@ static void corrupt_cell(dut_link_t *link, const cell_t *c) {
     link->rx_beats[beat].lo ^= 1ULL << bit;
   else
     link->rx_beats[beat].hi ^= 1ULL << (bit - 64);
-  if (beat == 0)
-    link->hec_injected++;
-  else
+
+  /* Count a header fault once per loss of delineation */
+  if (beat == 0) {
+    if (!link->hunting) link->hec_injected++;
+    link->hunting = 1;
+  } else {
     link->crc_injected++;
+  }
+  link->cells_used--;
   if (c->h.type == CELL_UNICAST) sb_allow_loss(c->h.src_adapter, c->h.dst_adapter, c->h.dst_lane, c->h.tclass);
 }
 
@@ -367,9 +374,13 @@ int dut_link_rx_beat(int l, beat_t *beat) {
     cell_t *c = plane_next_for_dut(l);
     if (!c) return 0;
     link->rx_count = cell_serialize(c, link->rx_beats);
+    link->cells_used++;
+    int was_hunting = link->hunting;
     if (env.test->corrupt > 0 && (c->h.type == CELL_UNICAST || c->h.type == CELL_CONTROL) &&
         rng_chance(&env.rng, env.test->corrupt))
       corrupt_cell(link, c);
+    if (was_hunting && link->hunting == was_hunting && header_hec(link->rx_beats[0]) == (link->rx_beats[0].lo & 0xffff))
+      link->hunting = 0;
     link->rx_xoff_sent = (int)c->h.xoff;
     link->rx_last_cell = env.now;
     if (c->h.type != CELL_IDLE) link->cells_in++;

@@ -220,7 +220,7 @@ int host_rx_next(uint8_t *data, uint8_t *keep, int *last, int *tid, unsigned *tu
 }
 
 /* Collect host transmit beats into packets per port */
-void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, unsigned tuser) {
+void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, unsigned tuser, uint64_t offered) {
   monitor_port_t *m = &env.monitor[dest];
   int dut = env.cfg.dut_id;
   int tclass = (int)(tuser & 7);
@@ -228,9 +228,9 @@ void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, 
     if (port_first_lane(env.cfg.breakout[dut], dest) != dest || !((env.cfg.lane_enable[dut] >> dest) & 1))
       tb_error("host transmit: packet on tdest %d, which is not the first lane of an enabled port", dest);
     int bit = dest * 8 + tclass;
-    if (((env.pause_in >> bit) & 1) && env.now > env.pause_since[bit] + PAUSE_REACTION)
+    if (((env.pause_in >> bit) & 1) && offered > env.pause_since[bit] + PAUSE_REACTION)
       tb_error("host transmit: packet of class %d started on lane %d while pause_in[%d] was high for %llu cycles",
-               tclass, dest, bit, (unsigned long long)(env.now - env.pause_since[bit]));
+               tclass, dest, bit, (unsigned long long)(offered - env.pause_since[bit]));
     m->active = 1;
     m->tuser = tuser;
     m->length = 0;

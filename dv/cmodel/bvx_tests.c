@@ -256,7 +256,7 @@ static int link_errors_finish(test_t *t) {
     dut_link_t *link = &env.link[l];
     uint32_t hec = env_link_counter(l, LCNT_HEC_ERRORS);
     uint32_t crc = env_link_counter(l, LCNT_CRC_ERRORS);
-    if (crc != (uint32_t)link->crc_injected || hec < (uint32_t)link->hec_injected) {
+    if (crc != (uint32_t)link->crc_injected || hec != (uint32_t)link->hec_injected) {
       tb_error("link %d: %llu CRC and %llu header faults injected, LNK_CRC_ERRORS %u, LNK_HEC_ERRORS %u", l,
                (unsigned long long)link->crc_injected, (unsigned long long)link->hec_injected, crc, hec);
       failed = 1;
