@@ -41,6 +41,7 @@ module bvx_vca
 
   // Queue information kept from the enqueue side
   typedef struct packed {
+    logic                 known;
     total_t               cells;
     logic [ADAPTER_W-1:0] adapter;
     logic [LANE_W-1:0]    lane;
@@ -165,6 +166,7 @@ module bvx_vca
   logic                      status_enable;
   logic                      status_valid_i1;
   logic                      status_valid_i2;
+  logic                      status_send_i2;
   logic [IQUEUE_W-1:0]       status_queue_i1;
   logic [IQUEUE_W-1:0]       status_queue_i2;
   peer_message_t             status_message_i2;
@@ -280,6 +282,7 @@ module bvx_vca
     enqueue_bytes_s3  <= enqueue_bytes_s2;
     enqueue_queued_s3 <= queued_s2[QUEUED_ENQUEUE] + total_t'(enqueue_bytes_s2);
     enqueue_info_s3   <= '{
+        known: 1'b1,
         cells: info_s2[INFO_ENQUEUE].cells + total_t'(enqueue_cells_s2),
         adapter: enqueue_adapter_s2,
         lane: enqueue_lane_s2
@@ -573,7 +576,7 @@ module bvx_vca
     end else begin
       status_valid_i1 <= status_pick_valid;
       status_valid_i2 <= status_valid_i1;
-      report_write    <= status_valid_i2;
+      report_write    <= status_send_i2;
     end
   end
 
@@ -583,6 +586,9 @@ module bvx_vca
     report_queue    <= status_queue_i2;
     report_queued   <= queued_s2[QUEUED_STATUS];
   end
+
+  // Send nothing for a queue that never held a packet, since its destination adapter is not known
+  assign status_send_i2 = status_valid_i2 && info_s2[INFO_STATUS].known;
 
   // Snapshot every total of the queue in one cycle
   always_comb begin
@@ -604,7 +610,7 @@ module bvx_vca
   ) u_status_fifo (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(status_valid_i2),
+    .in_valid(status_send_i2),
     .in_ready(status_fifo_ready),
     .in_data(status_message_i2),
     .out_valid(status_out.valid),

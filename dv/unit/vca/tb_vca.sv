@@ -349,6 +349,7 @@ module tb_vca;
     int     kind;
     total_t bytes;
     queue = pick_unicast_queue();
+    if (driven_packets[queue] == 0) return;
     kind = $urandom_range(0, 99);
     if (kind < noise_percent / 2) begin
       bytes = egress_granted[queue];
@@ -464,7 +465,7 @@ module tb_vca;
       check(!(backlog && balance_of(queue) > 0), $sformatf(
             "%s: queue %0d stranded with balance %0d", phase, queue, balance_of(queue)));
       check(!model[queue].sent_unreported, $sformatf("%s: queue %0d used credit without report", phase, queue));
-      if (model[queue].granted != model[queue].credit) begin
+      if (model[queue].granted != model[queue].credit && driven_packets[queue] != 0) begin
         check(report[queue].seen && report[queue].aged == model[queue].granted - model[queue].credit, $sformatf(
               "%s: queue %0d clamp not reported", phase, queue));
       end
@@ -636,6 +637,56 @@ module tb_vca;
     check_quiet("stale and duplicate grants");
   endtask
 
+  // Credit clamped while the queue waits for service is reported, and a packet that arrives after the
+  // credit is used shows the destination a need that counts the clamped bytes
+  task automatic case_clamp_while_waiting();
+    int     queue;
+    total_t granted_before;
+    queue = test_queues[2];
+    serving = 0;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 1000);
+    run_cycles(20);
+    egress_granted[queue] += total_t'(LIMIT + 3000);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    run_cycles(20);
+    check(
+      report[queue].seen && report[queue].aged == model[queue].granted - model[queue].credit && report[queue].aged != 0,
+      "clamp while waiting: clamped credit not reported as aged");
+
+    // Use the credit and drain the queue, then queue one more packet
+    serving = 1;
+    while (balance_of(
+      queue
+    ) > 0) begin
+      @(posedge clk);
+      idle_inputs();
+      drive_enqueue(queue, 1500);
+      run_cycles(4);
+    end
+    for (int round = 0; round < 20 && model[queue].queued != model[queue].sent; round++) begin
+      answer_needs();
+      settle();
+    end
+    check(model[queue].queued == model[queue].sent, "clamp while waiting: queue did not drain");
+    granted_before = model[queue].granted;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 1500);
+    run_cycles(20);
+    check(report[queue].queued == model[queue].queued && ahead(report[queue].queued + report[queue].aged, granted_before
+          ), "clamp while waiting: new packet not shown as need beyond the granted total");
+    answer_needs();
+    settle();
+    check(model[queue].queued == model[queue].sent, "clamp while waiting: last packet stranded");
+    check_quiet("clamp while waiting");
+  endtask
+
   // A grant far beyond the limit is clamped and reported as aged
   task automatic case_clamp();
     int queue;
@@ -722,6 +773,17 @@ module tb_vca;
     repeat (12) @(posedge clk);
     check(tokens.size() == 1 && tokens[0].queue == test_queues[0] && tokens[0].budget == CREDIT,
           "reset: events of the first running cycle not taken");
+
+    // A queue that never held a packet since the reset gets a clamped grant and no flow status
+    egress_granted[test_queues[1]] = total_t'(LIMIT + 100);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(test_queues[1], egress_granted[test_queues[1]], 0);
+    @(posedge clk);
+    idle_inputs();
+    repeat (20) @(posedge clk);
+    check(!report[test_queues[1]].seen, "reset: flow status for a queue with no known destination");
+    check(seen_clamped == 1, "reset: clamp on a queue with no packet not counted");
     run_cycles(5000);
     settle();
     answer_needs();
@@ -805,6 +867,9 @@ module tb_vca;
     begin_test();
     case_clamp();
     end_test("clamp reported as aged");
+    begin_test();
+    case_clamp_while_waiting();
+    end_test("credit clamped while waiting is granted again");
     random_phase("random, heavy collisions", 20_000, 70, 50, 60, 80, 10);
     random_phase("random, status backpressure", 20_000, 50, 40, 40, 20, 20);
     random_phase("random, credit-limited", 20_000, 60, 4, 60, 70, 10);
