@@ -301,6 +301,7 @@ void sb_allow_loss(int src, int dst_adapter, int lane, int tclass);
 void sb_allow_any(int from_dut, int count);
 uint64_t sb_lost_lossy_from_dut(void);
 int sb_pending(void);
+int sb_pending_from_peers(void);
 int sb_pending_lanes(unsigned lanes);
 int sb_final_check(void);
 uint64_t sb_dropped(int verdict);

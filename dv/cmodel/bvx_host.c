@@ -7,7 +7,6 @@
 enum { HOST_QUEUE_LIMIT = 6, PEER_BACKLOG_LIMIT = 4000, PAUSE_REACTION = 9 };
 
 static const double bytes_400g = 400e9 / 8.0 / 533e6;
-static uint64_t peer_backlog;
 static uint64_t generated_at_hrx;
 
 static int beats_of(int length) { return (length + HOST_BYTES - 1) / HOST_BYTES; }
@@ -148,10 +147,7 @@ void peers_generate(void) {
   env.peer_tokens += t->peer_load * bytes_400g;
   if (env.peer_tokens > 4.0 * MAX_PACKET) env.peer_tokens = 4.0 * MAX_PACKET;
   while (env.peer_tokens > 0) {
-    if (peer_backlog >= PEER_BACKLOG_LIMIT) {
-      peer_backlog = (uint64_t)sb_pending();
-      if (peer_backlog >= PEER_BACKLOG_LIMIT) return;
-    }
+    if (sb_pending_from_peers() >= PEER_BACKLOG_LIMIT) return;
     int src = random_peer();
     int port = t->incast ? global_port(env.cfg.dut_id, 0) : random_port_of(env.cfg.dut_id);
     if (port < 0) return;
@@ -161,7 +157,6 @@ void peers_generate(void) {
     sb_offer(p);
     adapter_enqueue(env.peer[src], p);
     env.peer_tokens -= p->length;
-    peer_backlog++;
   }
 }
 

@@ -28,10 +28,14 @@ static uint64_t lost_lossy_from_dut;
 static int reported;
 static int any_allowance[2];
 static int pending_count;
+static int pending_from_peers;
 
 /* Move a packet out of the pending state */
 static void settle(packet_t *p, int state) {
-  if (p->state == PKT_PENDING && p->flow >= 0) pending_count--;
+  if (p->state == PKT_PENDING && p->flow >= 0) {
+    pending_count--;
+    if (p->src_adapter != env.cfg.dut_id) pending_from_peers--;
+  }
   p->state = state;
 }
 
@@ -84,6 +88,7 @@ void sb_offer(packet_t *p) {
   p->flow = key;
   p->state = PKT_PENDING;
   pending_count++;
+  if (p->src_adapter != env.cfg.dut_id) pending_from_peers++;
   p->offered = env.now;
   if (p->src_adapter == env.cfg.dut_id) env.offered_bytes[0] += p->length;
   if (p->dst_adapter == env.cfg.dut_id) env.offered_bytes[1] += p->length;
@@ -226,6 +231,8 @@ void sb_reset_dut(void) {
 }
 
 int sb_pending(void) { return pending_count; }
+
+int sb_pending_from_peers(void) { return pending_from_peers; }
 
 /* Count pending packets from or to some device lanes */
 int sb_pending_lanes(unsigned lanes) {
