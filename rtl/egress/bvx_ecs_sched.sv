@@ -140,14 +140,19 @@ module bvx_ecs_sched
     end
   end
 
-  // Readiness of each list
+  // Readiness of each list. The class stage may count a list whose result returns in this
+  // cycle as ready, because the port stage checks it again once the result has been applied.
   logic [NUM_EQUEUES-1:0] has_work;
   logic [NUM_EQUEUES-1:0] ready;
+  logic [NUM_EQUEUES-1:0] ready_early;
 
   always_comb begin
     for (int index = 0; index < NUM_EQUEUES; index++) begin
       has_work[index] = (count[index] != '0) && queue_open[index] && !stalled[index];
-      ready[index]    = has_work[index] && !busy[index];
+      ready[index] = has_work[index] && !busy[index];
+      ready_early[index] = ready[index] || (has_work[index] && result_valid
+                         && (result_queue == EQUEUE_W'(index))
+                         && !((result.action == LIST_REMOVE) && (count[index] == COUNT_W'(1))));
     end
   end
 
@@ -160,6 +165,10 @@ module bvx_ecs_sched
   logic     [  NUM_LANES-1:0][CLASS_W-1:0] lane_pick;
   logic     [  NUM_LANES-1:0]              lane_pick_strict;
   logic     [  NUM_LANES-1:0]              class_refill;
+  logic     [NUM_EQUEUES-1:0]              class_funded;
+  logic     [  NUM_LANES-1:0]              port_funded;
+  logic     [  NUM_LANES-1:0]              port_refill_funds;
+  logic                                    port_refill;
   logic     [  NUM_LANES-1:0]              lane_work;
 
   always_ff @(posedge clk) begin
@@ -174,9 +183,9 @@ module bvx_ecs_sched
         logic [       LANE_W:0] strict_pick;
         logic [       LANE_W:0] weighted_pick;
         for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-          strict_ready[tclass] = ready[lane*NUM_CLASSES+tclass] && class_strict[tclass];
-          weighted_ready[tclass] = ready[lane*NUM_CLASSES+tclass] && !class_strict[tclass]
-                                 && (class_deficit[lane*NUM_CLASSES+tclass] > 0);
+          strict_ready[tclass] = ready_early[lane*NUM_CLASSES+tclass] && class_strict[tclass];
+          weighted_ready[tclass] = ready_early[lane*NUM_CLASSES+tclass] && !class_strict[tclass]
+                                 && class_funded[lane*NUM_CLASSES+tclass];
         end
         strict_pick   = pick_highest(strict_ready);
         weighted_pick = pick_after(weighted_ready, class_last[lane]);
@@ -184,6 +193,19 @@ module bvx_ecs_sched
         lane_pick_strict[lane] <= strict_pick[LANE_W];
         lane_pick[lane]        <= strict_pick[LANE_W] ? strict_pick[CLASS_W-1:0] : weighted_pick[CLASS_W-1:0];
       end
+    end
+  end
+
+  // Count a child whose refill is due in this cycle as funded, so a new round starts
+  // without a bubble
+
+  always_comb begin
+    for (int index = 0; index < NUM_EQUEUES; index++) begin
+      class_funded[index] = (class_deficit[index] > 0) || (class_refill[index/NUM_CLASSES]
+          && (class_deficit[index] + deficit_t'(class_quantum[12*(index%NUM_CLASSES)+:12]) > 0));
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      port_funded[lane] = (port_deficit[lane] > 0) || (port_refill && port_refill_funds[lane]);
     end
   end
 
@@ -202,7 +224,7 @@ module bvx_ecs_sched
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_ready[lane] = lane_pick_valid[lane] && ready[{LANE_W'(lane), lane_pick[lane]}];
       strict_lanes[lane] = lane_ready[lane] && port_strict[lane];
-      weighted_lanes[lane] = lane_ready[lane] && !port_strict[lane] && (port_deficit[lane] > 0);
+      weighted_lanes[lane] = lane_ready[lane] && !port_strict[lane] && port_funded[lane];
     end
   end
 
@@ -319,7 +341,6 @@ module bvx_ecs_sched
     end
   end
 
-  logic port_refill;
 
   always_comb begin
     port_refill = 1'b1;
@@ -335,10 +356,11 @@ module bvx_ecs_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      class_deficit <= '0;
-      port_deficit  <= '0;
-      class_last    <= '0;
-      port_last     <= '0;
+      class_deficit     <= '0;
+      port_deficit      <= '0;
+      port_refill_funds <= '0;
+      class_last        <= '0;
+      port_last         <= '0;
     end else begin
       for (int index = 0; index < NUM_EQUEUES; index++) begin
         deficit_t next_deficit;
@@ -367,6 +389,7 @@ module bvx_ecs_sched
           next_deficit = next_deficit - deficit_t'(credit);
         end
         port_deficit[lane] <= next_deficit;
+        port_refill_funds[lane] <= next_deficit + deficit_t'(port_quantum[12*lane+:12]) > 0;
       end
       if (issued) begin
         port_last <= issue_lane;

@@ -106,6 +106,31 @@
     check(bad == 0, $sformatf("%s: %0d flows outside their share", name, bad));
   endtask
 
+  // Grant rate with every output queue active
+  task automatic test_grant_rate(int lanes, int classes);
+    int     active[$];
+    longint start;
+    real    rate;
+    $display("test grant rate over %0d output queues", lanes * classes);
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    for (int lane = 0; lane < lanes; lane++) begin
+      for (int tclass = 0; tclass < classes; tclass++) begin
+        for (int source = 0; source < 2; source++) active.push_back(flow_of(lane, tclass, 2 * lane + source));
+      end
+    end
+    foreach (active[index]) send_status(active[index], 64'd4_000_000, 1, 0, 0);
+    repeat (2000) @(posedge clk);
+    start = total_grants;
+    repeat (10000) @(posedge clk);
+    rate = real'(total_grants - start) / 10000.0;
+    $display("  %0.3f grants per cycle", rate);
+    check(rate > ((lanes * classes >= 8) ? 0.8 : 0.2), $sformatf("grant rate %0.3f per cycle", rate));
+  endtask
+
   // One flow from first status to close
   task automatic test_single_flow();
     int flow;
@@ -285,31 +310,34 @@
 
   // An open flow at its quota gives way to a waiting flow
   task automatic test_quota();
-    int     first;
-    int     second;
-    longint first_grants_before;
+    int     flows[2];
+    int     leader;
+    longint leader_grants;
     $display("test flow quota and opening rotation");
     default_config();
     aging_time   = 300;
     refresh_time = 1000;
     restart();
-    cfg.ecs_stop_threshold  = ECOUNT_W'(150);
-    cfg.ecs_slow_threshold  = ECOUNT_W'(150);
+    cfg.ecs_stop_threshold  = '0;
+    cfg.ecs_slow_threshold  = '0;
     cfg.ecs_queue_threshold = ECOUNT_W'(8191);
     cfg.ecs_flow_quota      = 16'd2048;
-    first  = flow_of(0, 0, 1);
-    second = flow_of(0, 0, 2);
-    for (int index = 0; index < 4; index++) append_packet(first, 9216);
-    repeat (20) @(posedge clk);
-    for (int index = 0; index < 4; index++) append_packet(second, 9216);
-    first_grants_before = -1;
-    for (int wait_cycles = 0; wait_cycles < 20000 && first_grants_before < 0; wait_cycles++) begin
-      @(posedge clk);
-      if (grants[second] != 0) first_grants_before = grants[first];
+    flows[0] = flow_of(0, 0, 1);
+    flows[1] = flow_of(0, 0, 2);
+    foreach (flows[index]) begin
+      for (int packet = 0; packet < 4; packet++) append_packet(flows[index], 9216);
     end
-    $display("  first flow took %0d grants before the second opened", first_grants_before);
-    check(first_grants_before >= 1 && first_grants_before <= 4,
-          $sformatf("quota: first flow took %0d grants while the second waited", first_grants_before));
+    settle(100, 10000);
+    check(total_grants == 0, "quota: grants above the stop threshold");
+    cfg.ecs_stop_threshold = ECOUNT_W'(150);
+    cfg.ecs_slow_threshold = ECOUNT_W'(150);
+    while (total_grants == 0 && cycle - test_start < 100000) @(posedge clk);
+    leader = (grants[flows[0]] != 0) ? 0 : 1;
+    while (grants[flows[1-leader]] == 0 && cycle - test_start < 100000) @(posedge clk);
+    leader_grants = grants[flows[leader]];
+    $display("  first flow took %0d grants before the second opened", leader_grants);
+    check(leader_grants >= 1 && leader_grants <= 4,
+          $sformatf("quota: first flow took %0d grants while the second waited", leader_grants));
     settle(600, 400000);
     check_drained("quota");
     check_released("quota");
@@ -601,6 +629,8 @@
     test_stale_status();
     test_aged_credit();
     test_shares();
+    test_grant_rate(8, 8);
+    test_grant_rate(1, 1);
     test_quota();
     test_reported_cells();
     test_packet_in_flight();
