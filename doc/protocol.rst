@@ -195,6 +195,12 @@ more than ``K`` cells.
 * The reservation of the flow is the smaller of its credit slots and echo
   cells minus arrived cells.
 
+Credit slots saturate at the largest value of their field, which must exceed
+the buffer size. A saturated value means unlimited: it no longer counts down,
+and the echo term alone sets the reservation until the flow closes. A value
+that saturated and then counted down would understate the bound after a later
+raise of the echo.
+
 Both terms bound the cells that may still arrive. The first counts the whole
 packet that the last positive balance may start, plus ``K`` cells per credit.
 The second holds because a source only sends cells that an echo covered.
@@ -310,10 +316,15 @@ last entry of the window. The cell then waits the skew timeout like any cell
 behind a gap, so a lower-numbered cell of the same source still in a slower
 plane is stored and released first.
 
-On a window overrun the overrun target becomes ``s - (W - 1)`` and is counted.
-The cell waits at the input of the context, and the arrival stage stalls,
-until every waiting cell below the target has been released and the release
-point has reached the target. The cell is then stored.
+On a window overrun the overrun target becomes ``s - (W - 1)`` and the event is
+counted. If no cell waits below the target, the release point moves to the
+target at once and the cell is stored in the same cycle. Otherwise the cell
+is held at the input of the arrival stage, which stalls, until every waiting
+cell below the target has been released. The release point then moves to the
+target and the held cell is stored. Right after a rebase every new cell
+overruns the window in this way, and the window slides up with it at no cost.
+The window must therefore hold more cells than one source can send within
+the largest skew, or a slide passes a cell that is still on its way.
 
 Release
 ~~~~~~~
@@ -334,7 +345,15 @@ Timers
 The arrival stamp is taken from a clock that stops while egress admission
 stalls or link flow control toward any plane is asserted. A cell has waited
 the skew timeout when that clock has advanced by the skew timeout since its
-stamp. The window overrun stall does not stop the clock.
+stamp. The window overrun stall is an admission stall, so the clock also stops
+in every cycle that begins with a cell held at the input, including the cycle
+that stores it. Releases below the overrun target do not need the clock, so
+the stall always ends.
+
+The skew timeout must be greater than the largest skew between two cells of
+one source, counted on the same clock. With a timeout equal to the skew, a
+cell that arrives in the cycle in which its successor's timeout expires is
+released after its successor's release and is dropped as late.
 
 Order of operations in a cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -349,3 +368,37 @@ Within one cycle, on one context:
 3. The timer clock advances unless it is stopped.
 
 A cell stored in a cycle cannot leave before the next cycle.
+
+Decisions
+---------
+
+The rules above settle these points, which the architecture left open or
+which the models showed to be necessary.
+
+* The sent total in flow status counts a packet only once its last cell has
+  been dispatched, while the balance is charged at the first cell. Reporting
+  the packet earlier lets the write-off give up cells that the dispatcher has
+  not yet sent.
+* A flow is active while queued plus aged bytes is ahead of granted bytes, and
+  the clamp adds its excess to the aged total. Credit that aged or was clamped
+  is granted again when it is needed.
+* A flow closes only when its source holds no unused credit and everything
+  reported sent has arrived or been written off. The write-off covers only the
+  sent total recorded at the mark.
+* A grant message echoes the queued-cells total that the destination had seen,
+  and the source spends credit only on packets inside the echo. This makes the
+  cap of a reservation at reported cells sound. It uses the second total of the
+  grant message, which carries no other information.
+* The destination polls an open flow whose source still holds credit, and the
+  source answers a poll only when its credit is spent. This replaces a
+  refresh that the source would need to repeat until the flow closes, which
+  the source cannot observe.
+* Credit slots are counted per opening, with ``K`` slots per credit based on
+  the 64-byte smallest packet, because the bytes of a credit can be spent on
+  packets of any size.
+* The restart becomes a handshake with an epoch in every cell and message
+  between two adapters. It needs eight bits of the reserved header field and
+  of the reserved message field for each of the two restart numbers.
+* Reorder classifies an arrival against the release point after the release of
+  the same cycle, and a window overrun moves the window at once when nothing
+  waits below the target.
