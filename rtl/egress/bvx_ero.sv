@@ -55,9 +55,13 @@ module bvx_ero
   logic                                window_write;
   logic            [WINDOW_ADDR_W-1:0] window_write_address;
   logic            [      ESLOT_W-1:0] window_write_data;
-  logic                                window_read;
-  logic            [WINDOW_ADDR_W-1:0] window_read_address;
-  logic            [      ESLOT_W-1:0] window_data;
+  logic                                window_read              [WINDOW_BANKS];
+  logic            [  BANK_ADDR_W-1:0] window_read_address      [WINDOW_BANKS];
+  logic            [      ESLOT_W-1:0] window_data              [WINDOW_BANKS];
+  logic            [       TIME_W-1:0] time_write_data;
+  logic                                time_read;
+  logic            [      ESLOT_W-1:0] time_read_address;
+  logic            [       TIME_W-1:0] time_data;
   logic                                descriptor_write;
   logic            [      ESLOT_W-1:0] descriptor_write_address;
   descriptor_t                         descriptor_write_data;
@@ -176,22 +180,24 @@ module bvx_ero
     );
   end
 
-  // Slot of each waiting cell, by context and sequence number
-  bvx_ram_1r1w #(
-      .DEPTH(WINDOW_DEPTH),
-      .WIDTH(ESLOT_W),
-      .READ_LATENCY(1)
-  ) u_window (
-      .clk(clk),
-      .write(window_write),
-      .write_address(window_write_address),
-      .write_data(window_write_data),
-      .read(window_read),
-      .read_address(window_read_address),
-      .read_data(window_data)
-  );
+  // Slot of each waiting cell, in two banks by sequence parity
+  for (genvar bank = 0; bank < WINDOW_BANKS; bank++) begin : g_window
+    bvx_ram_1r1w #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(ESLOT_W),
+        .READ_LATENCY(1)
+    ) u_window (
+        .clk(clk),
+        .write(window_write && window_write_address[0] == 1'(bank)),
+        .write_address(window_write_address[WINDOW_ADDR_W-1:1]),
+        .write_data(window_write_data),
+        .read(window_read[bank]),
+        .read_address(window_read_address[bank]),
+        .read_data(window_data[bank])
+    );
+  end
 
-  // Cell descriptor and arrival time, by slot
+  // Cell descriptor by slot
   bvx_ram_1r1w #(
       .DEPTH(EGR_SLOTS),
       .WIDTH($bits(descriptor_t)),
@@ -204,6 +210,21 @@ module bvx_ero
       .read(descriptor_read),
       .read_address(descriptor_read_address),
       .read_data(descriptor_data)
+  );
+
+  // Arrival time by slot
+  bvx_ram_1r1w #(
+      .DEPTH(EGR_SLOTS),
+      .WIDTH(TIME_W),
+      .READ_LATENCY(1)
+  ) u_arrival_time (
+      .clk(clk),
+      .write(descriptor_write),
+      .write_address(descriptor_write_address),
+      .write_data(time_write_data),
+      .read(time_read),
+      .read_address(time_read_address),
+      .read_data(time_data)
   );
 
   // Arrivals
@@ -235,6 +256,7 @@ module bvx_ero
       .descriptor_write(descriptor_write),
       .descriptor_write_address(descriptor_write_address),
       .descriptor_write_data(descriptor_write_data),
+      .time_write_data(time_write_data),
       .update(arrival_update),
       .drop_valid(drop_valid),
       .drop_slot(drop_slot),
@@ -351,6 +373,9 @@ module bvx_ero
       .descriptor_read(descriptor_read),
       .descriptor_read_address(descriptor_read_address),
       .descriptor_data(descriptor_data),
+      .time_read(time_read),
+      .time_read_address(time_read_address),
+      .time_data(time_data),
       .cell_valid(release_cell_valid),
       .released_cell(release_cell),
       .probe_done(probe_done)

@@ -43,6 +43,7 @@ module bvx_ero_arrival
     output logic                            descriptor_write,
     output logic        [      ESLOT_W-1:0] descriptor_write_address,
     output descriptor_t                     descriptor_write_data,
+    output logic        [       TIME_W-1:0] time_write_data,
 
     // Outcome
     output arrival_update_t               update,
@@ -206,17 +207,18 @@ module bvx_ero_arrival
   assign descriptor_write = accept;
   assign descriptor_write_address = stage2_cell.slot;
   always_comb begin
-    descriptor_write_data.dst_lane     = stage2_cell.dst_lane;
-    descriptor_write_data.tclass       = stage2_cell.tclass;
-    descriptor_write_data.multicast    = stage2_cell.multicast;
-    descriptor_write_data.mc_group     = stage2_cell.mc_group;
-    descriptor_write_data.packet_seq   = stage2_cell.packet_seq;
-    descriptor_write_data.cell_index   = stage2_cell.cell_index;
-    descriptor_write_data.first        = stage2_cell.first;
-    descriptor_write_data.last         = stage2_cell.last;
-    descriptor_write_data.length       = stage2_cell.length;
-    descriptor_write_data.arrival_time = now;
+    descriptor_write_data.dst_lane   = stage2_cell.dst_lane;
+    descriptor_write_data.tclass     = stage2_cell.tclass;
+    descriptor_write_data.multicast  = stage2_cell.multicast;
+    descriptor_write_data.mc_group   = stage2_cell.mc_group;
+    descriptor_write_data.packet_seq = stage2_cell.packet_seq;
+    descriptor_write_data.cell_index = stage2_cell.cell_index;
+    descriptor_write_data.first      = stage2_cell.first;
+    descriptor_write_data.last       = stage2_cell.last;
+    descriptor_write_data.length     = stage2_cell.length;
   end
+
+  assign time_write_data = now;
 
   // Report the outcome
   always_comb begin

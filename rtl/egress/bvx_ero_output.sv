@@ -19,13 +19,18 @@ module bvx_ero_output
     // Room behind reassembly
     input logic cell_space,
 
-    // Window and descriptor reads
-    output logic                            window_read,
-    output logic        [WINDOW_ADDR_W-1:0] window_read_address,
-    input  logic        [      ESLOT_W-1:0] window_data,
-    output logic                            descriptor_read,
-    output logic        [      ESLOT_W-1:0] descriptor_read_address,
-    input  descriptor_t                     descriptor_data,
+    // Window banks by sequence parity
+    output logic                   window_read        [WINDOW_BANKS],
+    output logic [BANK_ADDR_W-1:0] window_read_address[WINDOW_BANKS],
+    input  logic [    ESLOT_W-1:0] window_data        [WINDOW_BANKS],
+
+    // Descriptor of a released cell and arrival time of a probed head
+    output logic                      descriptor_read,
+    output logic        [ESLOT_W-1:0] descriptor_read_address,
+    input  descriptor_t               descriptor_data,
+    output logic                      time_read,
+    output logic        [ESLOT_W-1:0] time_read_address,
+    input  logic        [ TIME_W-1:0] time_data,
 
     // Results
     output logic          cell_valid,
@@ -36,27 +41,43 @@ module bvx_ero_output
   localparam int unsigned DEPTH = 8;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  token_t               release_token;
-  logic                 release_queue_valid;
-  logic                 release_queue_ready;
-  token_t               release_queue_head;
-  logic                 probe_in_ready;
-  logic                 probe_queue_valid;
-  logic                 probe_queue_ready;
-  token_t               probe_queue_head;
-  logic   [COUNT_W-1:0] probe_queue_count;
+  token_t                 release_token;
+  logic                   release_queue_valid;
+  logic                   release_queue_ready;
 
-  logic                 take;
-  token_t               taken;
-  logic                 stage1_valid;
-  token_t               stage1_token;
-  logic                 stage2_valid;
-
-  // The sequence number is spent on the window read
+  // Queue heads use only the fields their path needs
   // verilator lint_off UNUSEDSIGNAL
-  token_t               stage2_token;
+  token_t                 release_queue_head;
   // verilator lint_on UNUSEDSIGNAL
-  logic   [ESLOT_W-1:0] stage2_slot;
+  logic                   probe_in_ready;
+  logic                   probe_queue_valid;
+  logic                   probe_queue_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  token_t                 probe_queue_head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   [  COUNT_W-1:0] probe_queue_count;
+
+  logic                   release_bank;
+  logic                   probe_bank;
+  logic                   take_release;
+  logic                   take_probe;
+
+  // Release path
+  logic                   release1_valid;
+  logic                   release1_bank;
+  logic   [CONTEXT_W-1:0] release1_context;
+  logic                   release2_valid;
+  logic   [CONTEXT_W-1:0] release2_context;
+  logic   [  ESLOT_W-1:0] release2_slot;
+
+  // Probe path
+  logic                   probe1_valid;
+  logic                   probe1_bank;
+  logic   [CONTEXT_W-1:0] probe1_context;
+  logic   [ WINDOW_W-1:0] probe1_offset;
+  logic                   probe2_valid;
+  logic   [CONTEXT_W-1:0] probe2_context;
+  logic   [ WINDOW_W-1:0] probe2_offset;
 
   always_comb begin
     release_token.probe      = 1'b0;
@@ -100,44 +121,69 @@ module bvx_ero_output
   );
 
   // Keep room for the pushes already decided
-  assign probe_space         = probe_queue_count < COUNT_W'(DEPTH - 2);
+  assign probe_space = probe_queue_count < COUNT_W'(DEPTH - 2);
 
-  // Serve probes first, since each one stands for a whole context
-  assign probe_queue_ready   = 1'b1;
-  assign release_queue_ready = !probe_queue_valid && cell_space;
-  assign take                = probe_queue_valid || (release_queue_valid && cell_space);
-  assign taken               = probe_queue_valid ? probe_queue_head : release_queue_head;
+  // Read a probe and a release together when they fall in different banks
+  assign release_bank = release_queue_head.seq[0];
+  assign probe_bank = probe_queue_head.seq[0];
+  assign take_probe = probe_queue_valid;
+  assign take_release        = release_queue_valid && cell_space && !(take_probe && probe_bank == release_bank);
+  assign probe_queue_ready = 1'b1;
+  assign release_queue_ready = take_release;
 
-  assign window_read         = take;
-  assign window_read_address = {taken.context_id, taken.seq[WINDOW_W-1:0]};
+  for (genvar bank = 0; bank < WINDOW_BANKS; bank++) begin : g_bank
+    always_comb begin
+      window_read[bank] = 1'b0;
+      window_read_address[bank] = {
+        release_queue_head.context_id, release_queue_head.seq[WINDOW_W-1:1]
+      };
+      if (take_release && release_bank == 1'(bank)) window_read[bank] = 1'b1;
+      if (take_probe && probe_bank == 1'(bank)) begin
+        window_read[bank] = 1'b1;
+        window_read_address[bank] = {
+          probe_queue_head.context_id, probe_queue_head.seq[WINDOW_W-1:1]
+        };
+      end
+    end
+  end
 
-  // Follow the slot to its descriptor
+  // Follow the slots to the descriptor and the arrival time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage1_valid <= 1'b0;
-      stage2_valid <= 1'b0;
+      release1_valid <= 1'b0;
+      release2_valid <= 1'b0;
+      probe1_valid   <= 1'b0;
+      probe2_valid   <= 1'b0;
     end else begin
-      stage1_valid <= take;
-      stage2_valid <= stage1_valid;
+      release1_valid <= take_release;
+      release2_valid <= release1_valid;
+      probe1_valid   <= take_probe;
+      probe2_valid   <= probe1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) stage1_token <= taken;
-    if (stage1_valid) begin
-      stage2_token <= stage1_token;
-      stage2_slot  <= window_data;
-    end
+    release1_bank    <= release_bank;
+    release1_context <= release_queue_head.context_id;
+    release2_context <= release1_context;
+    release2_slot    <= window_data[release1_bank];
+    probe1_bank      <= probe_bank;
+    probe1_context   <= probe_queue_head.context_id;
+    probe1_offset    <= probe_queue_head.offset;
+    probe2_context   <= probe1_context;
+    probe2_offset    <= probe1_offset;
   end
 
-  assign descriptor_read         = stage1_valid;
-  assign descriptor_read_address = window_data;
+  assign descriptor_read         = release1_valid;
+  assign descriptor_read_address = window_data[release1_bank];
+  assign time_read               = probe1_valid;
+  assign time_read_address       = window_data[probe1_bank];
 
   // Hand cells to reassembly and heads to the context table
   always_comb begin
-    cell_valid                = stage2_valid && !stage2_token.probe;
-    released_cell.slot        = stage2_slot;
-    released_cell.src_adapter = stage2_token.context_id;
+    cell_valid                = release2_valid;
+    released_cell.slot        = release2_slot;
+    released_cell.src_adapter = release2_context;
     released_cell.dst_lane    = descriptor_data.dst_lane;
     released_cell.tclass      = descriptor_data.tclass;
     released_cell.multicast   = descriptor_data.multicast;
@@ -148,11 +194,11 @@ module bvx_ero_output
     released_cell.last        = descriptor_data.last;
     released_cell.length      = descriptor_data.length;
 
-    probe_done.valid          = stage2_valid && stage2_token.probe;
-    probe_done.context_id     = stage2_token.context_id;
+    probe_done.valid          = probe2_valid;
+    probe_done.context_id     = probe2_context;
     probe_done.found          = 1'b1;
-    probe_done.offset         = stage2_token.offset;
-    probe_done.arrival_time   = descriptor_data.arrival_time;
+    probe_done.offset         = probe2_offset;
+    probe_done.arrival_time   = time_data;
   end
 
 endmodule

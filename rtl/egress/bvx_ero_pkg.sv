@@ -15,6 +15,9 @@ package bvx_ero_pkg;
   localparam int unsigned BITMAP_ADDR_W = CONTEXT_W + WORD_INDEX_W;
   localparam int unsigned WINDOW_DEPTH = NUM_CONTEXTS * REORDER_WINDOW;
   localparam int unsigned WINDOW_ADDR_W = CONTEXT_W + WINDOW_W;
+  localparam int unsigned WINDOW_BANKS = 2;
+  localparam int unsigned BANK_DEPTH = WINDOW_DEPTH / WINDOW_BANKS;
+  localparam int unsigned BANK_ADDR_W = WINDOW_ADDR_W - 1;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned REASM_CONTEXTS = NUM_ADAPTERS * NUM_LANES * NUM_CLASSES;
@@ -48,7 +51,6 @@ package bvx_ero_pkg;
     logic                    first;
     logic                    last;
     logic [CELL_LEN_W-1:0]   length;
-    logic [TIME_W-1:0]       arrival_time;
   } descriptor_t;
 
   // Arrival outcome toward the context table

@@ -237,6 +237,27 @@ task automatic run_cases();
   finish("wrap_max_skew");
   end
 
+  // Reordered arrivals at full rate leave at full rate
+  if (selected("reorder_full_rate")) begin
+    $display("CASE reorder_full_rate");
+    restart(400);
+    traffic = quiet_traffic(0, 60000, 0);
+    traffic.sources = 128;
+    traffic.max_packet_cells = 6;
+    traffic.skew = 300;
+    traffic.random_start = 1;
+    prime(traffic, 400);
+    build_traffic(traffic, 400);
+    releases_seen = 0;
+    run_traffic(400, 100, 0);
+    rate = real'(releases_seen) / real'(last_release - first_release + 1);
+    $display("  release rate %0.3f cells per cycle", rate);
+    if (rate < 0.95) error($sformatf("release rate %0.3f below 0.95", rate));
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("packet drops", dropped_seen, 0);
+    finish("reorder_full_rate");
+  end
+
   // Random arrivals across many sources
   traffic = quiet_traffic(0, 0, 0);
   traffic.sources = 128;
