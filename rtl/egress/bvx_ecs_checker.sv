@@ -26,7 +26,9 @@ module bvx_ecs_checker
     input logic          [NUM_EQUEUES-1:0][  ADAPTER_W:0] count,
     input logic          [NUM_EQUEUES-1:0][ADAPTER_W-1:0] head,
     input logic          [    SLOTS_W-1:0]                reserved_total,
-    input logic          [  WAITING_W-1:0]                waiting
+    input logic          [  WAITING_W-1:0]                waiting,
+    input logic                                           issued,
+    input logic          [   EQUEUE_W-1:0]                issue_queue
 );
 
   logic [EQUEUE_W-1:0] result_queue;
@@ -87,6 +89,14 @@ module bvx_ecs_checker
     assert property (@(posedge clk) disable iff (!rst_n) count[index] <= (ADAPTER_W + 1)'(NUM_ADAPTERS));
   end
 
+  // One attempt in flight per list
+  a_issue_idle_list :
+  assert property (@(posedge clk) disable iff (!rst_n) issued |-> !busy[issue_queue]);
+
+  // Every reservation was granted against room in the buffer
+  a_reservation_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_total <= SLOTS_W'(EGR_SLOTS));
+
   // Totals never wrap below zero
   a_reservation_sign :
   assert property (@(posedge clk) disable iff (!rst_n) !reserved_total[SLOTS_W-1]);
@@ -123,5 +133,7 @@ bind bvx_ecs bvx_ecs_checker u_ecs_checker (
     .count(u_sched.count),
     .head(u_sched.head),
     .reserved_total(u_reserve.reserved_total),
-    .waiting(u_reserve.waiting)
+    .waiting(u_reserve.waiting),
+    .issued(u_sched.issued),
+    .issue_queue(u_sched.issue_queue)
 );
