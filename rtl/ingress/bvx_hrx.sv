@@ -25,6 +25,7 @@ module bvx_hrx
   // Packet in progress on one port
   typedef struct packed {
     logic                 busy;
+    logic                 disabled;
     logic [PKT_LEN_W-1:0] bytes;
     logic                 too_long;
     logic                 keep_error;
@@ -42,6 +43,7 @@ module bvx_hrx
   typedef struct packed {
     logic [LANE_W-1:0]    lane;
     logic                 first;
+    logic                 disabled;
     logic [PKT_LEN_W-1:0] bytes;
     logic                 too_long;
     logic                 keep_error;
@@ -100,8 +102,9 @@ module bvx_hrx
   always_comb begin
     state = contexts[lane];
     if (first) begin
-      state        = '0;
-      state.header = user;
+      state          = '0;
+      state.header   = user;
+      state.disabled = !cfg.lane_enable[lane];
     end
   end
 
@@ -231,6 +234,7 @@ module bvx_hrx
     ending.bytes      <= state_next.bytes;
     ending.too_long   <= state_next.too_long;
     ending.keep_error <= state_next.keep_error;
+    ending.disabled   <= state.disabled;
     ending.no_buffer  <= state_next.no_buffer;
     ending.error      <= user.error;
     ending.cells      <= state_next.cells;
@@ -259,8 +263,9 @@ module bvx_hrx
     if (ending.keep_error || ending.too_long || (ending.bytes < PKT_LEN_W'(MIN_PACKET)) ||
         (ending.bytes > limit))
       drop = DROP_LENGTH;
-    else if (!ending.header.multicast && !entry.valid) drop = DROP_PORT;
+    else if (ending.disabled || (!ending.header.multicast && !entry.valid)) drop = DROP_PORT;
     else if ({1'b0, ending.header.tclass} >= cfg.num_classes) drop = DROP_CLASS;
+    else if (ending.header.multicast) drop = DROP_GROUP;
     else if (ending.error) drop = DROP_ERROR;
     else if (ending.no_buffer) drop = DROP_BUFFER;
     else drop = DROP_NONE;
@@ -277,7 +282,7 @@ module bvx_hrx
       events.drop_length  <= ending_valid && (drop == DROP_LENGTH);
       events.drop_port    <= ending_valid && (drop == DROP_PORT);
       events.drop_class   <= ending_valid && (drop == DROP_CLASS);
-      events.drop_group   <= 1'b0;
+      events.drop_group   <= ending_valid && (drop == DROP_GROUP);
       events.drop_error   <= ending_valid && (drop == DROP_ERROR);
       events.drop_buffer  <= ending_valid && (drop == DROP_BUFFER);
     end

@@ -188,8 +188,10 @@ module tb_hrx;
     limit = (int'(cfg_next.max_packet) < MAX_PACKET) ? int'(cfg_next.max_packet) : MAX_PACKET;
     if (packet.keep_error || (packet.bytes < MIN_PACKET) || (packet.bytes > limit))
       return DROP_LENGTH;
-    if (!packet.multicast && !table_entries[packet.dst_port].valid) return DROP_PORT;
+    if (!cfg_next.lane_enable[packet.port] || (!packet.multicast && !table_entries[packet.dst_port].valid))
+      return DROP_PORT;
     if (packet.tclass >= int'(cfg_next.num_classes)) return DROP_CLASS;
+    if (packet.multicast) return DROP_GROUP;
     if (packet.error) return DROP_ERROR;
     if (packet.no_buffer) return DROP_BUFFER;
     return DROP_NONE;
@@ -381,6 +383,7 @@ module tb_hrx;
     if (events.drop_port) event_counts[DROP_PORT]++;
     if (events.drop_class) event_counts[DROP_CLASS]++;
     if (events.drop_error) event_counts[DROP_ERROR]++;
+    if (events.drop_group) event_counts[DROP_GROUP]++;
     if (events.drop_buffer) event_counts[DROP_BUFFER]++;
   endtask
 
@@ -418,6 +421,7 @@ module tb_hrx;
     cfg_next = '0;
     cfg = '0;
     cfg_next.num_classes = 4'd6;
+    cfg_next.lane_enable = '1;
     cfg_next.max_packet = PKT_LEN_W'(MAX_PACKET);
     tvalid = 1'b0;
     tdata = '0;
@@ -461,8 +465,13 @@ module tb_hrx;
     run_mix(CELL_SIZE_256, 7'b1111111, 200);
     run_mix(CELL_SIZE_192, 7'b0001011, 200);
 
+    // Ports with their first lane disabled
+    cfg_next.lane_enable = 8'b1010_1110;
+    run_mix(CELL_SIZE_128, 7'b1111111, 150);
+    cfg_next.lane_enable = '1;
+
     // Programmed packet limit
-    cfg_next.max_packet = PKT_LEN_W'(1500);
+    cfg_next.max_packet  = PKT_LEN_W'(1500);
     run_mix(CELL_SIZE_192, 7'b0000111, 150);
     cfg_next.max_packet = PKT_LEN_W'(MAX_PACKET);
 
@@ -496,6 +505,39 @@ module tb_hrx;
       one_beat = 1'b0;
     end
 
+    // Reset under traffic, then a packet in the first cycle after reset
+    ready_percent = 90;
+    valid_percent = 90;
+    set_breakout(7'b1111111);
+    cfg_next.cell_size = CELL_SIZE_192;
+    cell_size_bytes = 192;
+    packets_to_send = 100000;
+    repeat (500) step();
+    @(negedge clk);
+    rst_n = 1'b0;
+    tvalid = 1'b0;
+    holding = 1'b0;
+    beat_taken = 1'b0;
+    foreach (ports[port]) ports[port].busy = 1'b0;
+    foreach (finished[port]) finished[port].delete();
+    for (int slot = 0; slot < ING_SLOTS; slot++) begin
+      if (owned[slot]) begin
+        owned[slot] = 1'b0;
+        pool.push_back(slot);
+      end
+    end
+    outstanding = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    packets_to_send = 300;
+    valid_percent = 100;
+    ready_percent = 100;
+    step();
+    if (!(tvalid && tready)) fail("no beat taken in the first cycle after reset");
+    valid_percent = 90;
+    ready_percent = 90;
+    finish_phase("reset under traffic");
+
     // Counters and slots
     if (events_in != packets_in)
       fail($sformatf("%0d packet events for %0d packets", events_in, packets_in));
@@ -510,9 +552,10 @@ module tb_hrx;
     end
     if (pool.size() != ING_SLOTS)
       fail($sformatf("%0d slots not returned", ING_SLOTS - pool.size()));
-    $display("[tb_hrx] drops: length %0d, port %0d, class %0d, error %0d, buffer %0d",
+    $display("[tb_hrx] drops: length %0d, port %0d, class %0d, group %0d, error %0d, buffer %0d",
              drop_counts[DROP_LENGTH], drop_counts[DROP_PORT], drop_counts[DROP_CLASS],
-             drop_counts[DROP_ERROR], drop_counts[DROP_BUFFER]);
+             drop_counts[DROP_GROUP], drop_counts[DROP_ERROR], drop_counts[DROP_BUFFER]);
+    if (drop_counts[DROP_GROUP] == 0) fail("no multicast packet reached the group check");
     if (phase_errors == 0) passed++;
     $display("[tb_hrx] events and slots: %s", (phase_errors == 0) ? "pass" : "fail");
     $display("%0d passed, %0d failed", passed, failed);

@@ -597,6 +597,53 @@ module tb_ibm;
     finish_phase(name);
   endtask
 
+  // Reset under traffic, then traffic from the first cycle after reset
+  task automatic run_reset();
+    longint released;
+    cfg.cell_size   = CELL_SIZE_192;
+    cell_size_bytes = 192;
+    queue_set.delete();
+    for (int index = 0; index < 8; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
+    single_cell = 1'b0;
+    send_percent = 90;
+    request_percent = 80;
+    ready_percent = 70;
+    drop_percent = 10;
+    packets_to_send = 100000;
+    $display("[tb_ibm] reset under traffic");
+    repeat (3000) step();
+    @(negedge clk);
+    rst_n = 1'b0;
+    service.valid = 1'b0;
+    host.free_pop = 1'b0;
+    host.bank_write = '0;
+    host.link_valid = 1'b0;
+    host.packet_valid = 1'b0;
+    model.delete();
+    ready_queues.delete();
+    in_service.delete();
+    services.delete();
+    appended.delete();
+    request_taken = 1'b0;
+    foreach (lanes[lane]) lanes[lane].busy = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    released = cycle;
+
+    // Offer a request and packets in the first cycle after reset
+    packets_to_send = 1500;
+    request_percent = 100;
+    while (!init_done) begin
+      step();
+      if ((services.size() > 0) && !init_done) fail("request taken before the free list was ready");
+    end
+    $display("[tb_ibm] initialized %0d cycles after reset", cycle - released);
+    if (cycle - released > INIT_CYCLES) fail("initialization longer than INIT_CYCLES");
+    request_percent = 80;
+    drain("reset under traffic");
+    finish_phase("reset under traffic");
+  endtask
+
   // Fill the buffer with no service, then drain it
   task automatic run_exhaustion();
     int guard = 0;
@@ -686,6 +733,7 @@ module tb_ibm;
     run_rate("many queues at one cell per cycle", 4096, 1, 950);
     run_rate("two queues at one cell per cycle", 2, 255, 950);
     run_exhaustion();
+    run_reset();
 
     // Coverage of the cases the plan names
     $display(
