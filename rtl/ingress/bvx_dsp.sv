@@ -23,11 +23,12 @@ module bvx_dsp
   logic [SLOT_W-1:0]    data;
   logic [NUM_LINKS-1:0] msg_ready;
   logic [NUM_LINKS-1:0] msg_valid;
-  peer_message_t        message;
+  peer_message_t [NUM_LINKS-1:0] message;
   logic                 cell_sent;
   logic                 packet_sent;
-  logic                 message_sent;
-  logic                 message_dropped;
+  logic [1:0]           message_sent;
+  logic [1:0]           message_dropped;
+  logic [15:0]          messages_owed;
 
   // Service selection
   bvx_dsp_ready u_ready (
@@ -77,16 +78,22 @@ module bvx_dsp
     assign link_tx[link].data       = data;
     assign msg_ready[link]         = link_tx[link].msg_ready;
     assign link_tx[link].msg_valid  = msg_valid[link];
-    assign link_tx[link].message    = message;
+    assign link_tx[link].message    = message[link];
   end
 
+  // Count two messages in one cycle as two pulses, the second one later. The event is one bit wide, so
+  // a surplus beyond the owed count is lost, which takes two messages a cycle for tens of thousands
+  // of cycles.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      events <= '0;
+      events        <= '0;
+      messages_owed <= '0;
     end else begin
       events.cell_out    <= cell_sent;
       events.packet_out  <= packet_sent;
-      events.message_out <= message_sent;
+      events.message_out <= (message_sent != '0) || (messages_owed != '0);
+      if (message_sent == 2'b11 && messages_owed != '1) messages_owed <= messages_owed + 1'b1;
+      else if (message_sent == 2'b00 && messages_owed != '0) messages_owed <= messages_owed - 1'b1;
     end
   end
 

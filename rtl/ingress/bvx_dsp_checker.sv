@@ -28,8 +28,9 @@ module bvx_dsp_checker
   input cell_header_t                           header,
   input logic [NUM_LINKS-1:0]                   msg_valid,
   input logic [NUM_LINKS-1:0]                   msg_ready,
-  input peer_message_t                          message,
-  input logic                                   message_dropped,
+  input peer_message_t [NUM_LINKS-1:0]          message,
+  input logic [1:0]                             message_dropped,
+  input peer_message_t [1:0]                    held_message,
   input logic                                   request_push,
   input logic                                   request_in_ready
 );
@@ -145,22 +146,22 @@ module bvx_dsp_checker
       cell_sent && in_packet |-> !header.first && header.cell_index == next_index
                                  && header.packet_seq == packet_seq);
 
-  // Messages go to one link that reaches the peer, and only unreachable ones are dropped
-  a_message_one_link :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(msg_valid));
-
+  // Messages go to links that reach their peer, and only unreachable ones are dropped
   a_message_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (msg_valid & msg_ready) == msg_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (msg_valid & ~msg_ready) == '0);
 
-  a_message_reaches :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_valid != '0 |-> (msg_valid & usable & ~reach_mask(
-    adapters, message.peer
-  )) == '0);
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_message
+    a_message_reaches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid[link] |-> usable[link] && adapters[link][message[link].peer]);
+  end
 
-  a_message_drop_unreachable :
-  assert property (@(posedge clk) disable iff (!rst_n) message_dropped |-> (usable & reach_mask(
-    adapters, message.peer
-  )) == '0);
+  for (genvar lane = 0; lane < 2; lane++) begin : g_drop
+    a_message_drop_unreachable :
+    assert property (@(posedge clk) disable iff (!rst_n) message_dropped[lane] |-> (usable & reach_mask(
+      adapters, held_message[lane].peer
+    )) == '0);
+  end
 
   function automatic logic [NUM_LINKS-1:0] reach_mask(logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] bitmap,
                                                       logic [ADAPTER_W-1:0] adapter);
@@ -196,6 +197,7 @@ bind bvx_dsp bvx_dsp_checker u_dsp_checker (
   .msg_ready(msg_ready),
   .message(message),
   .message_dropped(message_dropped),
+  .held_message(u_ctl.held),
   .request_push(u_ready.pending_valid),
   .request_in_ready(u_ready.request_in_ready)
 );

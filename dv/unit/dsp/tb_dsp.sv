@@ -151,6 +151,7 @@ module tb_dsp;
   int           stall_cycles;
   int           messages_sent;
   int           messages_seen;
+  int           message_events;
   bit           message_pending[int];
   int           message_peer[int];
   int           next_message_id;
@@ -362,6 +363,7 @@ module tb_dsp;
         if (link_cell_valid[link]) check_cell(link);
         if (link_msg_valid[link]) check_message(link);
       end
+      if (events.message_out) message_events++;
       if (status_in.valid && status_in.ready) messages_sent++;
       if (grant_in.valid && grant_in.ready) messages_sent++;
     end
@@ -771,6 +773,27 @@ module tb_dsp;
     finish_test("random backpressure and link masking", failures_before);
   endtask
 
+  // Flow status and grants leave together, two messages per cycle, and every one is counted
+  task automatic test_message_rate();
+    int failures_before;
+    int seen_before;
+    failures_before = failures;
+    defaults();
+    message_percent = 100;
+    run_cycles(100);
+    seen_before = messages_seen;
+    run_cycles(5_000);
+    $display("[%0d] message rate: %0d messages in 5000 cycles", cycle, messages_seen - seen_before);
+    check(messages_seen - seen_before >= 9_800, "message rate: below two messages per cycle");
+    drain("message rate");
+
+    // Wait for the counted events to catch up, one per cycle
+    run_cycles(6_000);
+    check(message_events == messages_seen, $sformatf(
+          "message rate: %0d message events for %0d messages", message_events, messages_seen));
+    finish_test("two messages per cycle", failures_before);
+  endtask
+
   // Messages to unreachable peers are dropped, the others arrive once
   task automatic test_unreachable();
     int failures_before;
@@ -881,6 +904,9 @@ module tb_dsp;
     test_spread("spread over masked links", 16'b1000_0110_0001_1010);
     test_random();
     test_unreachable();
+    message_events = 0;
+    messages_seen = 0;
+    test_message_rate();
     test_reset();
 
     $display("%0d checks, %0d failures", checks, failures);
