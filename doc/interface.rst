@@ -407,7 +407,10 @@ Control cells
 ~~~~~~~~~~~~~
 
 A control cell carries one to eight messages for one destination adapter, one message
-per payload beat. The header has type 3, ``src_adapter``, ``dst_adapter`` and ``length``
+per payload beat. The link packs a message into the open control cell when it is for the
+same destination, the cell holds fewer than eight messages and the message comes within
+the packing wait of ``LNK_CONFIG`` (at least one cycle) after the cell's first message.
+A message for another destination closes the open cell. The header has type 3, ``src_adapter``, ``dst_adapter`` and ``length``
 = 16 x messages, and all other fields zero except ``xoff`` and ``hec``.
 
 .. list-table:: Message beat
@@ -453,7 +456,8 @@ Idle and reachability cells
 
 A link that has sent no cell for ``LNK_IDLE_INTERVAL`` cycles sends an idle cell (type 0,
 length 0, header and trailer only), so the far end sees the current ``xoff`` and knows
-the link is alive. A plane sends a reachability cell (type 4) on each of its links: the
+the link is alive. A change of ``xoff`` also sends an idle cell at the next cell boundary
+when no other cell is waiting. A plane sends a reachability cell (type 4) on each of its links: the
 header carries the plane number in ``src_adapter`` and length 16, and the single payload
 beat is a bitmap in which bit a is set when the plane reaches adapter a.
 
@@ -473,7 +477,11 @@ Cell acceptance
 
 A received cell is used when its HEC and CRC are good, its type is known and, for
 unicast and control cells, ``dst_adapter`` equals ``ADAPTER_ID``. Every other cell is
-dropped and counted on its link. ``LINK_ENABLE`` governs the transmit side only, so
+dropped and counted on its link. A trailer with any bit above 31 set counts as a CRC
+error. A header with a good HEC and a length above 256 counts as a header failure. A
+data cell of length 0, a control cell whose length is not 16 to 128 in steps of 16, a
+reachability cell whose length is not 16 and an idle cell with a length count as
+misrouted. ``LINK_ENABLE`` governs the transmit side only, so
 cells received on a disabled link or plane are used like any other.
 
 A plane is expected to send a reachability cell on each of its links at least once
@@ -583,13 +591,16 @@ initialization. Fields not listed read as zero.
    * - 0x0058
      - ``LNK_XOFF``
      - RW
-     - 0x00000C08
-     - [7:0] receive-buffer XOFF level, [15:8] XON level, in free cells
+     - 0x00003028
+     - [7:0] receive-buffer XOFF level, [15:8] XON level, in free cells of the
+       64-cell receive buffer. XOFF must stay at 40 or more to absorb the plane's
+       reaction time.
    * - 0x005C
      - ``HLT_REACH_TIMEOUT``
      - RW
      - 0x00010000
-     - [19:0] cycles without a reachability cell before a link is taken out
+     - [19:0] cycles without a reachability cell before a link is taken out, 0 to
+       disable the check
    * - 0x0060
      - ``HLT_RETURN_HOLD``
      - RW
@@ -777,7 +788,7 @@ least two cycles after it.
      - ``EPS_PACKETS``
      - Packets sent to the host
 
-.. list-table:: Link counters at 0x1100 + 0x20 x link + 4 x index
+.. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1
 
    * - Index
@@ -808,6 +819,9 @@ least two cycles after it.
    * - 7
      - ``LNK_DOWN``
      - Times the link was taken out of service
+   * - 8
+     - ``LNK_RX_OVERFLOW``
+     - Data cells lost to a full receive buffer, which the XOFF level must prevent
 
 Requests that meet
 ------------------

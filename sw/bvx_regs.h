@@ -116,7 +116,7 @@ enum bvx_counter {
 };
 
 /* Link counters */
-#define BVX_LINK_COUNTER(link, index) (0x1100u + 0x20u * (uint32_t)(link) + 4u * (uint32_t)(index))
+#define BVX_LINK_COUNTER(link, index) (0x1100u + 0x40u * (uint32_t)(link) + 4u * (uint32_t)(index))
 enum bvx_link_counter {
   BVX_LNK_CELLS_OUT = 0,
   BVX_LNK_CELLS_IN = 1,
@@ -125,7 +125,8 @@ enum bvx_link_counter {
   BVX_LNK_MISROUTED = 4,
   BVX_LNK_MSG_DROPPED = 5,
   BVX_LNK_FLUSHED = 6,
-  BVX_LNK_DOWN = 7
+  BVX_LNK_DOWN = 7,
+  BVX_LNK_RX_OVERFLOW = 8
 };
 
 #define BVX_INIT_CYCLES             16400u

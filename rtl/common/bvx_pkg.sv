@@ -345,6 +345,7 @@ package bvx_pkg;
   } dsp_events_t;
 
   typedef struct packed {
+    logic cell_overflow;
     logic cell_flushed;
     logic message_dropped;
     logic cell_misrouted;

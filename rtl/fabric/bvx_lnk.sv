@@ -48,6 +48,7 @@ module bvx_lnk
   logic                           peer_xoff;
   logic                           cell_out;
   logic                           cell_flushed;
+  logic                           cell_overflow;
   logic                           cell_good;
   logic                           cell_misrouted;
   logic                           message_dropped;
@@ -126,6 +127,7 @@ module bvx_lnk
       .hec_error(hec_error),
       .crc_error(crc_error),
       .cell_good(cell_good),
+      .cell_overflow(cell_overflow),
       .cell_misrouted(cell_misrouted),
       .message_dropped(message_dropped),
       .peer_xoff(peer_xoff),
@@ -150,6 +152,7 @@ module bvx_lnk
     events.cell_misrouted  = cell_misrouted;
     events.message_dropped = message_dropped;
     events.cell_flushed    = cell_flushed;
+    events.cell_overflow   = cell_overflow;
   end
 
 endmodule

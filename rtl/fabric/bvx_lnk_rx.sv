@@ -25,6 +25,7 @@ module bvx_lnk_rx
   output logic                             hec_error,
   output logic                             crc_error,
   output logic                             cell_good,
+  output logic                             cell_overflow,
   output logic                             cell_misrouted,
   output logic                             message_dropped,
   output logic                             peer_xoff,
@@ -216,6 +217,7 @@ module bvx_lnk_rx
   assign reach_valid = at_trailer && trailer_good && (take == TAKE_REACH);
   assign hec_error = header_lost;
   assign crc_error = at_trailer && !trailer_good;
+  assign cell_overflow = at_trailer && trailer_good && (take == TAKE_OVERFLOW);
   assign cell_good = at_trailer && trailer_good && (take != TAKE_NONE) && (take != TAKE_OVERFLOW);
   assign cell_misrouted = at_trailer && trailer_good && (take == TAKE_NONE);
 

@@ -35,7 +35,8 @@ module bvx_reg
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
   localparam int unsigned GLOBAL_COUNTERS = 32;
-  localparam int unsigned LINK_COUNTERS = 8;
+  localparam int unsigned LINK_COUNTERS = 9;
+  localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
   localparam int unsigned COUNTER_ID_W = $clog2(NUM_COUNTERS);
   localparam int unsigned PORT_MAP_W = $bits(port_map_t);
@@ -195,7 +196,7 @@ module bvx_reg
       vca_timers          <= 32'h2000_1000;
       lnk_idle_interval   <= 12'd256;
       lnk_pack_wait       <= 6'd8;
-      lnk_xoff            <= 16'h0C08;
+      lnk_xoff            <= 16'h3028;
       hlt_reach_timeout   <= 20'h10000;
       hlt_return_hold     <= 20'h00400;
       ero_skew            <= 16'h0800;
@@ -344,6 +345,7 @@ module bvx_reg
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+5] = lnk_events[link].message_dropped;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+6] = lnk_events[link].cell_flushed;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+7] = hlt_events.link_down[link];
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+8] = lnk_events[link].cell_overflow;
     end
   end
 
@@ -448,8 +450,11 @@ module bvx_reg
       default: begin
         if (paddr[15:7] == ADDR_GLOBAL_COUNTERS[15:7]) begin
           read_data_next = counters[paddr[6:2]];
-        end else if (link_counter_offset < 16'(4 * NUM_LINKS * LINK_COUNTERS)) begin
-          read_data_next = counters[COUNTER_ID_W'(GLOBAL_COUNTERS) + COUNTER_ID_W'(link_counter_offset[15:2])];
+        end else if (link_counter_offset < 16'(4 * NUM_LINKS * LINK_STRIDE)
+                     && link_counter_offset[5:2] < 4'(LINK_COUNTERS)) begin
+          read_data_next = counters[COUNTER_ID_W'(GLOBAL_COUNTERS)
+                                    + COUNTER_ID_W'(LINK_COUNTERS) * COUNTER_ID_W'(link_counter_offset[9:6])
+                                    + COUNTER_ID_W'(link_counter_offset[5:2])];
         end
       end
     endcase

@@ -143,7 +143,7 @@ module tb_reg;
       '{16'h004C, 32'h00000400, 32'h0000ffff},
       '{16'h0050, 32'h20001000, 32'hffffffff},
       '{16'h0054, 32'h00080100, 32'h003f0fff},
-      '{16'h0058, 32'h00000C08, 32'h0000ffff},
+      '{16'h0058, 32'h00003028, 32'h0000ffff},
       '{16'h005C, 32'h00010000, 32'h000fffff},
       '{16'h0060, 32'h00000400, 32'h000fffff},
       '{16'h0064, 32'h00000800, 32'h0000ffff},
@@ -275,7 +275,7 @@ module tb_reg;
     check("HRX_PACKETS", data, 32'd7);
     apb_read(16'h1014, data, error);
     check("HRX_DROP_ERROR", data, 32'd2);
-    apb_read(16'h1100 + 16'h20 * 9 + 16'hC, data, error);
+    apb_read(16'h1100 + 16'h40 * 9 + 16'hC, data, error);
     check("LNK_CRC_ERRORS link 9", data, 32'd7);
     apb_read(16'h00C0, data, error);
     check("IRQ_STATUS", data, 32'h4);
