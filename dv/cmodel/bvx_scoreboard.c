@@ -29,6 +29,7 @@ static int reported;
 static int any_allowance[2];
 static int pending_count;
 static int pending_from_peers;
+static int deferred[2];
 
 /* Move a packet out of the pending state */
 static void settle(packet_t *p, int state) {
@@ -190,6 +191,9 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
     if (q->state == PKT_PENDING) {
       if (may_miss(f, q)) {
         settle(q, PKT_LOST);
+      } else if (env.test->link_faults) {
+        deferred[q->src_adapter == env.cfg.dut_id ? 0 : 1]++;
+        settle(q, PKT_LOST);
       } else if (!lossless(q->tclass) && q->src_adapter == env.cfg.dut_id) {
         settle(q, PKT_LOST);
         lost_lossy_from_dut++;
@@ -273,6 +277,13 @@ int sb_final_check(void) {
       tb_error("packet %d never delivered: src %d lane %d -> adapter %d lane %d class %d length %d", i,
                p->src_adapter, p->src_lane, p->dst_adapter, p->dst_lane, p->tclass, p->length);
     missing++;
+  }
+  for (int side = 0; side < 2; side++) {
+    if (deferred[side] > any_allowance[side]) {
+      tb_error("%d packets %s the device went missing, only %d can be explained by link faults", deferred[side],
+               side ? "toward" : "from", any_allowance[side]);
+      missing += deferred[side] - any_allowance[side];
+    }
   }
   if (missing) {
     env.flags |= FLAG_LOSSLESS;
