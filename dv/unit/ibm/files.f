@@ -6,4 +6,5 @@ rtl/ingress/bvx_ibm_enqueue.sv
 rtl/ingress/bvx_ibm_dequeue.sv
 rtl/ingress/bvx_ibm.sv
 rtl/ingress/bvx_ibm_checker.sv
+rtl/ingress/bvx_ibm_dequeue_checker.sv
 dv/unit/ibm/tb_ibm.sv
