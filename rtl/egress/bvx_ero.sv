@@ -79,6 +79,10 @@ module bvx_ero
   logic            [    CONTEXT_W-1:0] overrun_context;
   logic            [        SEQ_W-1:0] overrun_target;
   logic                                move_valid;
+  logic            [    CONTEXT_W-1:0] move_context;
+  logic            [ NUM_CONTEXTS-1:0] idle;
+  logic            [ NUM_CONTEXTS-1:0] head_valid;
+  logic                                input_held;
   logic            [        SEQ_W-1:0] move_count;
 
   // Engine
@@ -146,7 +150,7 @@ module bvx_ero
   // Count time only while the adapter is not holding cells back
   always_ff @(posedge clk) begin
     if (!rst_n) now <= '0;
-    else if (run && !timer_hold) now <= now + 1'b1;
+    else if (run && !timer_hold && !input_held) now <= now + 1'b1;
   end
 
   // Bitmap banks, one copy per reader
@@ -236,6 +240,9 @@ module bvx_ero
       .drop_space(drop_count <= COUNT_W'(QUEUE_DEPTH - 3)),
       .cells(cells),
       .synced(synced),
+      .idle(idle),
+      .head_valid(head_valid),
+      .head_offset(head_offset),
       .next_seq(next_seq),
       .release_valid(release_valid),
       .release_context(release_context),
@@ -262,6 +269,7 @@ module bvx_ero
       .drop_slot(drop_slot),
       .drop_late(drop_late),
       .overrun_event(overrun_event),
+      .input_held(input_held),
       .overrun_valid(overrun_valid),
       .overrun_context(overrun_context),
       .overrun_target(overrun_target)
@@ -290,7 +298,10 @@ module bvx_ero
       .overrun_context(overrun_context),
       .overrun_target(overrun_target),
       .move_valid(move_valid),
+      .move_context(move_context),
       .move_count(move_count),
+      .idle(idle),
+      .head_valid(head_valid),
       .synced(synced),
       .eligible(eligible),
       .next_seq(next_seq),
@@ -479,7 +490,7 @@ module bvx_ero
       .add_context(release_context),
       .add_count(release_skip),
       .move_valid(move_valid),
-      .move_context(overrun_context),
+      .move_context(move_context),
       .move_count(move_count),
       .skip_valid(status.skip_valid),
       .skip_context(skip_source)

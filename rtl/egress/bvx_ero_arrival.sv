@@ -13,7 +13,10 @@ module bvx_ero_arrival
 
     // Context state
     input logic [NUM_CONTEXTS-1:0] synced,
-    input logic [       SEQ_W-1:0] next_seq[NUM_CONTEXTS],
+    input logic [NUM_CONTEXTS-1:0] idle,
+    input logic [NUM_CONTEXTS-1:0] head_valid,
+    input logic [    WINDOW_W-1:0] head_offset[NUM_CONTEXTS],
+    input logic [       SEQ_W-1:0] next_seq   [NUM_CONTEXTS],
 
     // Release decided this cycle
     input logic                 release_valid,
@@ -53,6 +56,7 @@ module bvx_ero_arrival
 
     // Window overrun held at the input
     output logic                 overrun_event,
+    output logic                 input_held,
     output logic                 overrun_valid,
     output logic [CONTEXT_W-1:0] overrun_context,
     output logic [    SEQ_W-1:0] overrun_target
@@ -89,6 +93,9 @@ module bvx_ero_arrival
   logic                             rebase;
   logic                             accept;
   logic                             hold;
+  logic                             slide;
+  logic         [        SEQ_W-1:0] target;
+  logic         [        SEQ_W-1:0] target_distance;
   logic                             held;
   logic                             flagged;
   word_t                            held_word;
@@ -181,7 +188,7 @@ module bvx_ero_arrival
 
   // A head released in this cycle has not toggled its released bit yet, and the entry of a held
   // cell is free once the release point has reached its target.
-  assign occupied = (arrived_word[bit_index] ^ released_word[bit_index]) && !held
+  assign occupied = (arrived_word[bit_index] ^ released_word[bit_index]) && !held && !slide
                     && !(release_valid && release_context == context_id
                          && release_seq[WINDOW_W-1:0] == seq[WINDOW_W-1:0]);
 
@@ -192,8 +199,14 @@ module bvx_ero_arrival
   assign late = offset[SEQ_W-1];
   assign overrun = !late && (offset[SEQ_W-2:WINDOW_W] != '0);
   assign duplicate = !late && !overrun && occupied;
-  assign accept    = stage2_valid && !stage2_cell.multicast && (rebase || (!late && !overrun && !duplicate));
-  assign hold = stage2_valid && !stage2_cell.multicast && !rebase && overrun;
+  // Slide the window at once when nothing waits below the target of an idle context
+  assign target = seq - SEQ_W'(REORDER_WINDOW - 1);
+  assign target_distance = target - next_seq[context_id];
+  assign slide = overrun && idle[context_id] && !(release_valid && release_context == context_id)
+                 && (!head_valid[context_id] || SEQ_W'(head_offset[context_id]) >= target_distance);
+  assign accept = stage2_valid && !stage2_cell.multicast
+                  && (rebase || slide || (!late && !overrun && !duplicate));
+  assign hold = stage2_valid && !stage2_cell.multicast && !rebase && overrun && !slide;
 
   // Write the arrived bank, window and descriptor
   assign arrived_write = accept;
@@ -222,12 +235,15 @@ module bvx_ero_arrival
 
   // Report the outcome
   always_comb begin
-    update.valid      = accept;
+    update.valid = accept;
     update.context_id = context_id;
-    update.rebase     = rebase;
+    update.rebase = rebase;
     update.rebase_seq = seq - SEQ_W'(REORDER_WINDOW - 1);
-    update.offset     = rebase ? WINDOW_W'(REORDER_WINDOW - 1) : offset[WINDOW_W-1:0];
-    update.word       = seq[WINDOW_W-1:BIT_W];
+    update.offset = (rebase || slide) ? WINDOW_W'(REORDER_WINDOW - 1) : offset[WINDOW_W-1:0];
+    update.word = seq[WINDOW_W-1:BIT_W];
+    update.slide = slide && !rebase;
+    update.slide_target = target;
+    update.slide_distance = target_distance;
   end
 
   assign drop_valid = stage2_valid && !accept && !hold;
@@ -235,7 +251,8 @@ module bvx_ero_arrival
   assign drop_late = drop_valid;
 
   // Hold an overrun until the release point reaches the target
-  assign overrun_event = hold && !held;
+  assign overrun_event = (hold && !held) || (accept && slide && !rebase && !held);
+  assign input_held = held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) overrun_valid <= 1'b0;

@@ -25,7 +25,10 @@ module bvx_ero_context
     input  logic            [   CONTEXT_W-1:0] overrun_context,
     input  logic            [       SEQ_W-1:0] overrun_target,
     output logic                               move_valid,
+    output logic            [   CONTEXT_W-1:0] move_context,
     output logic            [       SEQ_W-1:0] move_count,
+    output logic            [NUM_CONTEXTS-1:0] idle,
+    output logic            [NUM_CONTEXTS-1:0] head_valid,
     output logic            [NUM_CONTEXTS-1:0] synced,
     output logic            [NUM_CONTEXTS-1:0] eligible,
     output logic            [       SEQ_W-1:0] next_seq       [NUM_CONTEXTS],
@@ -42,6 +45,7 @@ module bvx_ero_context
   head_t                                            empty_head;
   head_t                                            probe_head;
   head_t                                            arrival_base;
+  logic                                             held_move;
   head_t                                            arrival_head;
   head_t                                            fresh_head;
   logic           [       SEQ_W-1:0]                target_distance;
@@ -99,6 +103,8 @@ module bvx_ero_context
     if (handoff_valid && handoff_context == arrival.context_id) arrival_base.valid = 1'b0;
     if (empty_done.valid && empty_done.context_id == arrival.context_id) arrival_base = empty_head;
     if (probe_done.valid && probe_done.context_id == arrival.context_id) arrival_base = probe_head;
+    if (arrival.slide)
+      arrival_base.offset = arrival_base.offset - arrival.slide_distance[WINDOW_W-1:0];
 
     if (arrival.rebase || !arrival_base.valid || arrival.offset < arrival_base.offset) begin
       arrival_head = fresh_head;
@@ -112,9 +118,11 @@ module bvx_ero_context
     target_distance = overrun_target - next_q[overrun_context];
     target_ahead = overrun_valid && target_distance != '0 && !target_distance[SEQ_W-1];
     below_target    = head_q[overrun_context].valid && SEQ_W'(head_q[overrun_context].offset) < target_distance;
-    move_valid      = target_ahead && !below_target && state_q[overrun_context] == CONTEXT_IDLE
-                      && !(start_valid && start_context == overrun_context);
-    move_count = target_distance;
+    held_move    = target_ahead && !below_target && state_q[overrun_context] == CONTEXT_IDLE
+                   && !(start_valid && start_context == overrun_context);
+    move_valid = held_move || (arrival.valid && arrival.slide);
+    move_context = held_move ? overrun_context : arrival.context_id;
+    move_count = held_move ? target_distance : arrival.slide_distance;
   end
 
   // Mark the overrun context while its head lies below the target
@@ -136,7 +144,8 @@ module bvx_ero_context
 
       // Track the release point
       if (release_valid) next_q[release_context] <= release_seq + 1'b1;
-      if (move_valid) begin
+      if (arrival.valid && arrival.slide) next_q[arrival.context_id] <= arrival.slide_target;
+      if (held_move) begin
         next_q[overrun_context] <= overrun_target;
         head_q[overrun_context].offset <= head_now[overrun_context].offset
                                           - target_distance[WINDOW_W-1:0];
@@ -169,6 +178,8 @@ module bvx_ero_context
     assign next_seq[c] = next_q[c];
     assign head_offset[c] = head_q[c].offset;
     assign summary[c] = summary_q[c];
+    assign idle[c] = state_q[c] == CONTEXT_IDLE;
+    assign head_valid[c] = head_q[c].valid;
     assign eligible[c]    = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid
                             && (head_q[c].offset == '0 || head_q[c].expired || target_hit[c]);
   end

@@ -61,6 +61,9 @@ package bvx_ero_pkg;
     logic [SEQ_W-1:0]        rebase_seq;
     logic [WINDOW_W-1:0]     offset;
     logic [WORD_INDEX_W-1:0] word;
+    logic                    slide;
+    logic [SEQ_W-1:0]        slide_target;
+    logic [SEQ_W-1:0]        slide_distance;
   } arrival_update_t;
 
   // Burst end handed to the head search

@@ -126,14 +126,23 @@ package ero_reference_pkg;
         return "late";
       end
       if (d >= WINDOW) begin
+        int seq = lowest(source);
+        int target = (arriving.seq - (WINDOW - 1)) & 16'hffff;
         overrun_drops++;
-        overrun_pending = 1;
+        if (seq < 0 || distance(seq, release_point[source]) >= distance(target, release_point[source])) begin
+          // Nothing waits below the target, so the window slides at once
+          skips[source] += distance(target, release_point[source]);
+          release_point[source] = target;
+          d = WINDOW - 1;
+        end else begin
+          overrun_pending = 1;
         overrun_source = source;
         overrun_target = (arriving.seq - (WINDOW - 1)) & 16'hffff;
         held_cell = arriving;
         held_slot = slot;
-        move_to_target();
-        return "overrun";
+          move_to_target();
+          return "overrun";
+        end
       end
       if (waiting[source][entry]) begin
         expected_free[slot] = 1;

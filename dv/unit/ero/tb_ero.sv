@@ -173,6 +173,9 @@ module tb_ero;
   // Follow the design cycle by cycle
   always @(posedge clk) begin
     if (rst_n && model != null) begin
+      bit began_held;
+      began_held = model.overrun_pending;
+
       // Release first, as the order of operations requires
       if (dut.release_valid) begin
         if (releases_seen == 0) first_release = cycle;
@@ -237,7 +240,8 @@ module tb_ero;
         end
       end
 
-      if (cfg.run && !timer_hold) now++;
+      // The clock stops in every cycle that begins with a held overrun
+      if (cfg.run && !timer_hold && !began_held) now++;
     end
     cycle++;
     phase_cycle++;
