@@ -20,6 +20,8 @@ enum {
 
 enum { RESET_CYCLES = 16, ERROR_LIMIT = 200, DRAIN_CHECK = 256 };
 
+extern int plane_xoff_reaction;
+
 static const char *phase_name[] = {"reset", "init", "config", "traffic", "drain", "counters", "done"};
 static int verdict_counter[NUM_VERDICTS] = {0, CNT_HRX_DROP_LENGTH, CNT_HRX_DROP_PORT, CNT_HRX_DROP_CLASS,
                                             CNT_HRX_DROP_GROUP, CNT_HRX_DROP_ERROR};
@@ -249,7 +251,7 @@ static void read_counters(void) {
   for (int i = 0; i < NUM_COUNTERS; i++) apb_read_to(REG_COUNTERS + 4u * (unsigned)i, &counters[i]);
   for (int l = 0; l < NUM_LINKS; l++)
     for (int i = 0; i < NUM_LINK_COUNTERS; i++) {
-      uint32_t addr = REG_LINK_COUNTERS + 0x20u * (unsigned)l + 4u * (unsigned)i;
+      uint32_t addr = REG_LINK_COUNTERS + LINK_COUNTER_STRIDE * (unsigned)l + 4u * (unsigned)i;
       if (i == LCNT_CELLS_OUT)
         apb_read_with(addr, &link_counters[l][i], &cells_out_at_read[l], &env.link[l].cells_out);
       else if (i == LCNT_CELLS_IN)
@@ -292,6 +294,9 @@ static void check_counters(void) {
     if (!env.test->link_faults && (link_counters[l][LCNT_DOWN] || link_counters[l][LCNT_FLUSHED]))
       tb_error("link %d: LNK_DOWN %u and LNK_FLUSHED %u without a link fault", l, link_counters[l][LCNT_DOWN],
                link_counters[l][LCNT_FLUSHED]);
+    if (link_counters[l][LCNT_RX_OVERFLOW])
+      tb_error("link %d: LNK_RX_OVERFLOW is %u, the plane honored xoff within %d cycles", l,
+               link_counters[l][LCNT_RX_OVERFLOW], plane_xoff_reaction);
     if (env.test->corrupt > 0 || env.test->link_faults) continue;
     if (link_counters[l][LCNT_HEC_ERRORS] || link_counters[l][LCNT_CRC_ERRORS] || link_counters[l][LCNT_MISROUTED])
       tb_error("link %d counts %u HEC errors, %u CRC errors and %u misrouted cells, the planes sent none", l,
@@ -577,7 +582,6 @@ int bvx_tb_init(const char *name, int seed, int model_device, const char *cases,
   return 1;
 }
 
-uint64_t env_limit(void);
 
 /* Exchange every port with the device once per cycle */
 void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tdata, const svBitVecVal *htx_tkeep,
