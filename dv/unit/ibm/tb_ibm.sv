@@ -462,6 +462,8 @@ module tb_ibm;
   // Enqueue events against the model
   int enqueue_events = 0;
   bit request_taken = 1'b0;
+  int enqueued_events = 0;
+  int discarded_events = 0;
   packet_t appended[$];
 
   // Enqueue events follow the good packets in order
@@ -501,6 +503,9 @@ module tb_ibm;
     if (service_done.valid) check_done();
     if (cells.valid && cells.ready) check_cell();
     if (enqueue.valid) check_enqueue();
+    if (events.packet_enqueued) enqueued_events++;
+    if (events.packet_discarded) discarded_events++;
+    if (pause_out != '0) fail("pause asserted");
   endtask
 
   function automatic int queued_packets();
@@ -733,7 +738,6 @@ module tb_ibm;
     run_rate("many queues at one cell per cycle", 4096, 1, 950);
     run_rate("two queues at one cell per cycle", 2, 255, 950);
     run_exhaustion();
-    run_reset();
 
     // Coverage of the cases the plan names
     $display(
@@ -745,7 +749,14 @@ module tb_ibm;
         (cover_discarded == 0) || (cover_to_first == 0) || (cover_linked == 0))
       fail("a cover point was never reached");
     if (enqueue_events != cover_to_first + cover_linked) fail("enqueue events differ from appends");
+    if (enqueued_events != enqueue_events) fail("packet_enqueued events differ from appends");
+    if (discarded_events != cover_discarded)
+      fail($sformatf(
+           "%0d packet_discarded events for %0d dropped packets", discarded_events, cover_discarded
+           ));
     finish_phase("cover points");
+
+    run_reset();
 
     check_free_list();
     $display("%0d passed, %0d failed", passed, failed);
