@@ -296,7 +296,9 @@ Pause
 
 Bit ``8 x lane + class`` of ``pause_in`` stops the port whose first lane is ``lane``
 from starting packets of that class. A packet already started finishes, and a packet
-can still start up to 8 cycles after the bit rises. Bit
+can still start up to 8 cycles after the bit rises, not counting cycles in which
+``htx_tvalid`` is high and ``htx_tready`` low. A beat already offered on the bus is never
+withdrawn, so a first beat held by backpressure still leaves. Bit
 ``8 x lane + class`` of ``pause_out`` asks the packet processor to stop sending that
 class on the port whose first lane is ``lane``. In this release ``pause_out`` stays low.
 
