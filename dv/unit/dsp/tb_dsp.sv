@@ -624,20 +624,47 @@ module tb_dsp;
     longint total;
     failures_before = failures;
     defaults();
-    cfg.ing_class_strict = 8'b0100_0000;
+    cfg.ing_class_strict = 8'b0110_0000;
     packet_min = 200;
     packet_max = 600;
     for (int index = 0; index < 8; index++) begin
       queues.push_back(queue_of(10 + index, 6));
+      queues.push_back(queue_of(10 + index, 5));
       queues.push_back(queue_of(10 + index, 1));
     end
     start_queues(queues);
     run_cycles(500);
     clear_counts();
     run_cycles(20_000);
-    total = class_bytes[6] + class_bytes[1];
-    $display("[%0d] strict: class 6 %0d bytes, class 1 %0d bytes", cycle, class_bytes[6], class_bytes[1]);
-    check(class_bytes[1] * 100 <= total, "strict: weighted class served while the strict class waited");
+    total = class_bytes[6] + class_bytes[5] + class_bytes[1];
+    $display("[%0d] strict: class 6 %0d bytes, class 5 %0d bytes, class 1 %0d bytes", cycle, class_bytes[6],
+             class_bytes[5], class_bytes[1]);
+    check(class_bytes[5] * 100 <= total, "strict: lower strict class served while the higher one waited");
+    check(class_bytes[1] * 100 <= total, "strict: weighted class served while a strict class waited");
+
+    // Without the higher class, the lower strict class takes its place
+    refill_packets = 0;
+    foreach (queues[index]) if (queues[index] % NUM_CLASSES == 6) queue_packets[queues[index]].delete();
+    run_cycles(500);
+    refill_packets = 1;
+    for (int index = 0; index < 8; index++) begin
+      int queue;
+      queue = queue_of(10 + index, 5);
+      add_packet(queue);
+      if (!token_away[queue]) pushes.push_back('{queue: queue, due_cycle: cycle});
+    end
+    for (int index = 0; index < 8; index++) begin
+      int queue;
+      queue = queue_of(10 + index, 1);
+      add_packet(queue);
+      if (!token_away[queue]) pushes.push_back('{queue: queue, due_cycle: cycle});
+    end
+    clear_counts();
+    run_cycles(10_000);
+    total = class_bytes[5] + class_bytes[1];
+    $display("[%0d] strict: class 5 %0d bytes, class 1 %0d bytes", cycle, class_bytes[5], class_bytes[1]);
+    check(class_bytes[6] == 0 && class_bytes[5] > 0 && class_bytes[1] * 100 <= total,
+          "strict: lower strict class not first when alone");
     drain("strict");
     finish_test("strict class priority", failures_before);
   endtask
