@@ -9,6 +9,7 @@ module bvx_hrx_checker
   input cell_size_e                    cell_size,
   input logic                          tvalid,
   input logic                          tready,
+  input logic                          buffer_ready,
   input logic                          free_valid,
   input logic                          free_pop,
   input logic         [ NUM_BANKS-1:0] bank_write,
@@ -20,6 +21,10 @@ module bvx_hrx_checker
 
   logic [PKT_LEN_W+1:0] covered;
   logic [PKT_LEN_W+1:0] short_of_last;
+
+  // Ready only from the run flag and the buffer
+  a_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) tready == (run && buffer_ready));
 
   // Nothing taken while stopped, slots only from a valid head
   a_ready_only_in_run :
@@ -59,6 +64,7 @@ bind bvx_hrx bvx_hrx_checker u_hrx_checker (
     .cell_size(cfg.cell_size),
     .tvalid(tvalid),
     .tready(tready),
+    .buffer_ready(buffer.ready),
     .free_valid(buffer.free_valid),
     .free_pop(buffer.free_pop),
     .bank_write(buffer.bank_write),
