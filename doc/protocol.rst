@@ -19,9 +19,9 @@ Running totals
 --------------
 
 Flow status and grant messages carry running totals modulo 2^24 rather than
-increments. A duplicate, reordered or lost message therefore never corrupts the
-state at the receiver: a duplicate or an older message changes nothing, and
-the next message repairs a lost one.
+increments, so a duplicate, reordered or lost message never corrupts the state
+at the receiver. A duplicate or an older message changes nothing, and the next
+message repairs a lost one.
 
 Total ``a`` is ahead of total ``b`` when ``(a - b) mod 2^24`` lies between 1
 and 2^23 - 1. This is the ``total_ahead`` function of the package. A receiver
@@ -59,7 +59,7 @@ granted cells       the echoed queued-cells total of the newest grant message
 The balance of a VOQ is granted bytes minus dequeued bytes minus aged bytes.
 A whole packet is charged when its first cell is dispatched. The sent total,
 which is what flow status reports, only includes a packet once its last cell
-has left. This split is deliberate: a destination that sees a sent total must
+has left. The split is deliberate. A destination that sees a sent total must
 be able to wait for every cell of it, and cells that the dispatcher has not
 yet taken must not be counted as in flight.
 
@@ -82,7 +82,7 @@ Aging and clamp
 ~~~~~~~~~~~~~~~
 
 A VOQ that is empty, has no packet in progress and has a positive balance for
-the aging time gives the balance up: the aged total grows by the balance and
+the aging time gives the balance up. The aged total grows by the balance and
 the balance becomes zero. When a grant raises the balance above the balance
 limit (at least one maximum packet plus one credit), the excess is added to
 the aged total at once and counted as clamped credit. Both events send flow
@@ -196,7 +196,7 @@ more than ``K`` cells.
   cells minus arrived cells.
 
 Credit slots saturate at the largest value of their field, which must exceed
-the buffer size. A saturated value means unlimited: it no longer counts down,
+the buffer size. A saturated value means unlimited. It no longer counts down,
 and the echo term alone sets the reservation until the flow closes. A value
 that saturated and then counted down would understate the bound after a later
 raise of the echo.
@@ -216,7 +216,7 @@ Closing a flow and write-off
 An open flow closes, and its reservation is released, when both hold:
 
 * reported sent bytes plus reported aged bytes is not behind granted bytes,
-  so the source holds no unused credit and has no packet in progress;
+  so the source holds no unused credit and has no packet in progress.
 * arrived bytes plus written-off bytes is not behind reported sent bytes, so
   nothing that was sent is still on its way.
 
@@ -254,8 +254,8 @@ Restart
 
 Each adapter has a restart number that software advances by one at every
 reset. Data cells and control messages between two adapters carry the pair's
-epoch: the sender's restart number and the receiver's restart number as the
-sender knows it. A receiver drops, before any other check, a cell or message
+epoch, made of the sender's restart number and the receiver's restart number
+as the sender knows it. A receiver drops, before any other check, a cell or message
 whose epoch does not match its own view of the pair, and counts it.
 
 A restart message carries the sender's number, the number it holds for the
@@ -310,7 +310,7 @@ Case                 Action
 ``d >= 2^15``        late, drop and count
 ===================  ========================================================
 
-An unsynchronized context rebases on its next cell: the release point becomes
+An unsynchronized context rebases on its next cell. The release point becomes
 ``s - (W - 1)``, the context becomes synchronized and the cell is stored in the
 last entry of the window. The cell then waits the skew timeout like any cell
 behind a gap, so a lower-numbered cell of the same source still in a slower
@@ -339,6 +339,11 @@ The release point then becomes its sequence number plus one, and the numbers
 it skipped are counted. At most one cell leaves a context per cycle. When no
 cell waits below the overrun target, the release point moves to the target.
 
+The release stage must find the lowest waiting cell of the window in the cycle
+in which it releases it, for example from a two-level occupancy bitmap. If the
+search is spread over more cycles, a candidate must be given up whenever a
+cell with a lower sequence number is stored before the candidate leaves.
+
 Timers
 ~~~~~~
 
@@ -362,8 +367,9 @@ Within one cycle, on one context:
 
 1. The release stage looks at the window as it stood at the end of the previous
    cycle and releases at most one cell under the release rule.
-2. The arrival stage classifies the arriving cell against the release point as
-   updated by step 1, and stores it. This is a bypass: a cell skipped in step 1
+2. The arrival stage stores a held overrun cell once nothing waits below its
+   target. Otherwise it classifies the arriving cell against the release point
+   as updated by step 1. This is a bypass, because a cell skipped in step 1
    must be seen as late in step 2.
 3. The timer clock advances unless it is stopped.
 
@@ -402,3 +408,211 @@ which the models showed to be necessary.
 * Reorder classifies an arrival against the release point after the release of
   the same cycle, and a window overrun moves the window at once when nothing
   waits below the target.
+* The skew timeout must be strictly greater than the largest skew, and the
+  overrun stall stops the timers like any other admission stall.
+* One point is still open. A window of 1,024 entries covers the 800 cycles of
+  a 1.5 us skew at one cell per cycle from one source, which leaves about 220
+  cycles for timer stops. The egress must bound how long its timers stop, for
+  example by admitting from a link above its XOFF level ahead of the others,
+  or a long stop loses a cell as in case 11.
+
+Model checking
+--------------
+
+Two Murphi models in ``dv/model`` check the rules above. ``make model`` runs
+``dv/model/run.sh``, which translates each model with rumur, compiles it with
+``gcc -O2 -mcx16`` and runs it with a limit of five minutes per run. Each rule
+variant listed at the end of the script turns one rule back into an earlier,
+faulty form and must make the model fail. This shows that each check can fail.
+
+Message model
+~~~~~~~~~~~~~
+
+``bvx_credit.m`` holds the credit accounting and dispatcher of a source
+adapter and the credit scheduler, reservation, reorder, reassembly and output
+queue of a destination adapter. Three planes carry data cells, flow status and
+grant messages. Each plane holds a few messages and delivers them in any
+order, and within a fault budget it loses or duplicates any of them. A cell or
+message that the receiving state does not allow is an assertion failure. Sizes
+are given in units that stand for 64 bytes.
+
+======================  =======================================================
+Parameter               Value in the model
+======================  =======================================================
+packets                 1 unit (one cell) and 3 units (a full cell and a short
+                        last cell)
+cell size               2 units
+credit                  2 units, so ``K`` is 2 slots
+maximum packet          3 units, so ``M`` is 2 slots
+balance limit           5 units
+egress buffer           4 slots
+totals                  modulo 16, compared over half of that, starting at 12
+                        so that they wrap
+sequence numbers        modulo 8, starting at 5
+planes                  2 cells, 2 flow-status and 2 grant messages in flight
+traffic                 2 packets of one VOQ
+faults                  1 loss or duplication, 2 in the safety run
+======================  =======================================================
+
+The model checks these properties:
+
+* every accepted cell finds its flow open with a reservation of at least one
+  slot;
+* buffer occupancy plus all reservations never exceeds the buffer;
+* the source balance stays above minus one maximum packet and at or below the
+  balance limit;
+* flow status never reports more spent than granted plus one maximum packet,
+  or more sent than queued, and no grant message is ahead of the destination;
+* packets of a flow are delivered in packet-number order;
+* from every reachable state a state can be reached in which every packet has
+  been delivered or dropped, every flow is closed with no reservation and every
+  plane is empty (rumur liveness).
+
+Message model abstractions
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model leaves these out or abstracts them:
+
+* Time is not counted. Reorder skips a gap, the write-off gives up bytes and
+  reassembly drops a partial packet only once no cell that could fill the gap
+  is left in a plane. This stands for timeouts that exceed the plane skew.
+* The refresh and the poll fire only while no message of the flow is in
+  flight. Every append to a needy VOQ sends flow status, so the status step is
+  one packet.
+* Reorder accepts cells within half the sequence space, the sender stays within
+  three numbers of the release point, and a cell is lost only while at most two
+  numbers are outstanding. The real sequence space is far larger than the
+  number of cells in flight.
+* A VOQ holds one packet besides the one in progress.
+* The runs with two flows, which exercise the quota and the competition for
+  buffer room, use a buffer of 5 slots and no faults, and the liveness run with
+  two flows holds one cell in the data plane.
+* Multicast, the restart handshake, the DWRR, the shapers and the throttling
+  thresholds are not modeled.
+
+Reorder model
+~~~~~~~~~~~~~
+
+``bvx_reorder.m`` steps one reorder context cycle by cycle in the order of
+operations given above. A source sends up to one cell per cycle into the
+planes. Each cell reaches the context within a skew bound, counted in cycles
+in which the timers run, and one cell arrives per cycle. The planes may lose
+or duplicate one cell. An input stops the timers and holds the cells in the
+planes for a limited number of cycles.
+
+======================  =======================================================
+Parameter               Value in the model
+======================  =======================================================
+window                  8 entries
+sequence numbers        modulo 32, starting at 26 so that they wrap
+skew timeout            4 cycles
+largest skew            3 cycles
+cells in flight         up to 3
+traffic                 9 cells
+faults                  1 loss or duplication
+timer stops             up to 2 cycles
+======================  =======================================================
+
+The model checks that the released sequence numbers increase strictly, so no
+cell leaves out of order or twice, that every waiting cell lies in the window
+at its own index, and that the first copy of every cell that arrives within
+the skew bound is stored rather than dropped as late or as a duplicate. It
+starts unsynchronized, so the rebase is covered. It leaves out the multicast
+idle rebase, more than one context, reassembly, and a multi-cycle search for
+the lowest waiting cell, which the model finds within the cycle.
+
+Results
+~~~~~~~
+
+The table gives one run of ``make model`` on an eight-core machine that was
+shared with other work. The whole target took about 11 minutes.
+
+====================================  ===========  =============  ========
+Run                                   States       Rules fired    Time (s)
+====================================  ===========  =============  ========
+message model, liveness               1,365,914    8,224,303      97
+message model, two faults             3,866,070    29,667,212     118
+message model, two flows              1,970,532    12,349,340     121
+message model, two flows, liveness    1,200,586    7,256,193      119
+reorder model                         953,784      7,379,580      29
+====================================  ===========  =============  ========
+
+Every variant run fails with the expected error within a few seconds.
+
+Cases for the tests
+-------------------
+
+Each case below is a counterexample that a model produced while its rules were
+being settled, written out so that it can become a directed test. The rule
+variant that reproduces it in the model is named in parentheses. Unless a case
+says otherwise, cells are 256 bytes, the credit is 512 bytes and the fault is
+injected by the plane model.
+
+1. Flow closed while a packet is still arriving (``CLOSE_ON_ARRIVED``). A VOQ
+   sends one 64-byte packet under a 512-byte grant. A 600-byte packet (three
+   cells) is then queued and reported, and the balance of 448 bytes lets it
+   leave whole. Delay its last cell in a slow plane. Expected: the flow stays
+   open after arrived bytes pass the granted total and closes only when the
+   last cell has arrived. No cell is counted as arriving unreserved.
+2. Credit spent on a packet the destination has not seen (``NO_ECHO_LIMIT``).
+   A VOQ reports one 64-byte packet and receives a 512-byte grant that echoes
+   one cell. Queue a second 64-byte packet before the grant arrives. Expected:
+   the second packet stays in the VOQ until a grant message echoes a
+   queued-cells total that covers it, the source sends flow status on the
+   append, and the destination raises the echo and answers. Its cell arrives
+   inside the reservation.
+3. Sent total reported before the packet has left (``SENT_AT_START``). Start
+   a two-cell packet and hold its second cell in the dispatcher, by preempting
+   it with a higher class, for longer than the write-off time. Expected: flow
+   status does not count the packet as sent until its last cell leaves, the
+   destination writes nothing off, and the second cell arrives inside the
+   reservation.
+4. Final flow status lost (``NO_POLL``). A VOQ spends its whole credit on one
+   packet and the flow status that reports it is dropped. Expected: the
+   destination polls the open flow at the refresh time, the source answers with
+   flow status, the flow closes and its reservation returns to zero.
+5. Lost cell holds a flow open (``NO_WRITE_OFF``). Drop one cell of a two-cell
+   packet. Expected: after the write-off time the destination writes off the
+   missing bytes, the flow closes with no reservation left, reassembly drops
+   and counts the partial packet, and the next packet of the VOQ is granted and
+   delivered.
+6. Aged credit never granted again (``ACTIVE_WITHOUT_AGED``). A VOQ queues a
+   256-byte packet, receives 512 bytes of credit and sends the packet. The
+   remaining 256 bytes age. Queue another 256-byte packet. Expected: flow
+   status shows queued plus aged (768) ahead of granted (512), the destination
+   grants again, and the packet leaves within one credit loop. Repeat with the
+   excess removed by the clamp instead of aging.
+7. Skew timeout equal to the skew (``SKEW_TIMEOUT`` set to the skew). Deliver
+   cell n + 1 of a source, then cell n. Expected: when n arrives one cycle
+   before the timeout of n + 1 expires, n is stored and released first. When it
+   arrives in the cycle in which the timeout expires, n + 1 leaves first and n
+   is dropped as late. Run both with the timer clock stopped for some cycles in
+   between, which must shift the boundary by exactly those cycles.
+8. Arrival classified against a stale release point (``NO_BYPASS``). Let the
+   timeout of cell n + 1 expire, with n missing, in the cycle in which n
+   arrives. Expected: n is compared with the release point after the release
+   (n + 2), dropped as late and counted. It is never written into the window.
+9. Timers running during an overrun stall. Fill the window so that an arriving
+   cell overruns it while cells wait below the overrun target. Expected: the
+   arrival stage stalls, the cells below the target leave one per cycle, and no
+   waiting cell ages until the held cell has been stored, including in the
+   cycle that stores it.
+10. Cells after a rebase. On an unsynchronized context, deliver cell s, then
+    s + 1 to s + 5, then s - 2, all within the skew. Expected: each later cell
+    slides the window at once without a stall and is counted as an overrun,
+    cell s - 2 is stored, and the release order is s - 2, s, s + 1 and so on,
+    with s - 1 skipped after the timeout.
+11. Long timer stop (``reorder_long_hold``). Keep link flow control toward one
+    plane asserted, so that the timers stop, while another plane delivers more
+    cells of the same source than the window holds beyond the missing cell.
+    Expected with the present rules: the window overrun skips the missing cell
+    and it is dropped as late when its plane resumes. The window only covers
+    the cells one source can send within the largest skew plus the longest
+    timer stop, so the egress must bound how long the timers stop. The test
+    must pass with stops up to that bound.
+12. Cell from before a peer's restart. Adapter B has sent cells up to sequence
+    number 20,000 to adapter A, and A is reset. Deliver one of B's old cells to
+    A after A's restart message but before B has answered. Expected: A drops it
+    for its epoch and counts it, its reorder context stays unsynchronized, and
+    A rebases on B's first cell of the new epoch, sequence number 0. This case
+    comes from the review of the plan. The restart is not in the models.

@@ -73,6 +73,13 @@ check credit "$credit" pass
 sed '/^liveness/,$d' "$(variant credit_faults "$credit" FAULT_BUDGET=2)" > "$build/credit_faults_safety.m"
 check credit_faults "$build/credit_faults_safety.m" pass
 
+# Safety with two flows competing for buffer room
+sed '/^liveness/,$d' "$(variant credit_two_flows "$credit" FLOWS=2 BUFFER_SLOTS=5 FAULT_BUDGET=0)" \
+  > "$build/credit_two_flows_safety.m"
+check credit_two_flows "$build/credit_two_flows_safety.m" pass
+check credit_two_flows_live \
+  "$(variant credit_two_flows_live "$credit" FLOWS=2 BUFFER_SLOTS=5 FAULT_BUDGET=0 DATA_CAPACITY=1)" pass
+
 check reorder "$reorder" pass
 
 # Each rule variant must break a property
