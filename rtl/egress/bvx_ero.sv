@@ -97,7 +97,7 @@ module bvx_ero
   logic                                clear_valid;
   logic            [    CONTEXT_W-1:0] clear_context;
   logic            [ WORD_INDEX_W-1:0] clear_word;
-  logic                                token_space;
+  logic                                release_space;
   logic                                handoff_space;
   logic                                probe_space;
   logic                                probe_valid;
@@ -327,7 +327,7 @@ module bvx_ero
       .released_write(released_write),
       .released_write_address(released_write_address),
       .released_write_data(released_write_data),
-      .token_space(token_space),
+      .release_room(release_space),
       .handoff_space(handoff_space),
       .release_valid(release_valid),
       .release_context(release_context),
@@ -372,8 +372,8 @@ module bvx_ero
       .rst_n(rst_n),
       .release_valid(release_valid),
       .release_context(release_context),
-      .release_seq(release_seq),
-      .token_space(token_space),
+      .release_index(release_seq[WINDOW_W-1:0]),
+      .release_space(release_space),
       .probe_valid(probe_valid),
       .probe(probe),
       .probe_space(probe_space),

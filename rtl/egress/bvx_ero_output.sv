@@ -10,8 +10,8 @@ module bvx_ero_output
     // Releases from the engine and probes from the search
     input  logic                   release_valid,
     input  logic   [CONTEXT_W-1:0] release_context,
-    input  logic   [    SEQ_W-1:0] release_seq,
-    output logic                   token_space,
+    input  logic   [ WINDOW_W-1:0] release_index,
+    output logic                   release_space,
     input  logic                   probe_valid,
     input  token_t                 probe,
     output logic                   probe_space,
@@ -41,17 +41,11 @@ module bvx_ero_output
   localparam int unsigned DEPTH = 8;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  token_t                 release_token;
-  logic                   release_queue_valid;
-  logic                   release_queue_ready;
-
-  // Queue heads use only the fields their path needs
-  // verilator lint_off UNUSEDSIGNAL
-  token_t                 release_queue_head;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                   probe_claim;
   logic                   probe_in_ready;
   logic                   probe_queue_valid;
   logic                   probe_queue_ready;
+  // Probes use only the fields of their path
   // verilator lint_off UNUSEDSIGNAL
   token_t                 probe_queue_head;
   // verilator lint_on UNUSEDSIGNAL
@@ -79,32 +73,7 @@ module bvx_ero_output
   logic   [CONTEXT_W-1:0] probe2_context;
   logic   [ WINDOW_W-1:0] probe2_offset;
 
-  always_comb begin
-    release_token.probe      = 1'b0;
-    release_token.context_id = release_context;
-    release_token.seq        = release_seq;
-    release_token.offset     = '0;
-  end
-
-  // Queue releases and probes
-  bvx_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(token_t))
-  ) u_release_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(release_valid),
-      .in_ready(token_space),
-      .in_data(release_token),
-      .out_valid(release_queue_valid),
-      .out_ready(release_queue_ready),
-      .out_data(release_queue_head),
-      // Room comes from in_ready
-      // verilator lint_off PINCONNECTEMPTY
-      .count()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
+  // Queue probes
   bvx_fifo #(
       .DEPTH(DEPTH),
       .WIDTH($bits(token_t))
@@ -123,20 +92,24 @@ module bvx_ero_output
   // Keep room for the pushes already decided
   assign probe_space = probe_queue_count < COUNT_W'(DEPTH - 2);
 
-  // Read a probe and a release together when they fall in different banks
-  assign release_bank = release_queue_head.seq[0];
+  // Read the window in the release cycle, before a later arrival can reuse the entry, and let a
+  // probe use the other bank. A probe that had to wait claims the next cycle from the engine.
+  assign release_bank = release_index[0];
   assign probe_bank = probe_queue_head.seq[0];
-  assign take_probe = probe_queue_valid;
-  assign take_release        = release_queue_valid && cell_space && !(take_probe && probe_bank == release_bank);
-  assign probe_queue_ready = 1'b1;
-  assign release_queue_ready = take_release;
+  assign take_release = release_valid;
+  assign take_probe = probe_queue_valid && !(take_release && probe_bank == release_bank);
+  assign probe_queue_ready = take_probe;
+  assign release_space = cell_space && !probe_claim;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) probe_claim <= 1'b0;
+    else probe_claim <= probe_queue_valid && !take_probe;
+  end
 
   for (genvar bank = 0; bank < WINDOW_BANKS; bank++) begin : g_bank
     always_comb begin
       window_read[bank] = 1'b0;
-      window_read_address[bank] = {
-        release_queue_head.context_id, release_queue_head.seq[WINDOW_W-1:1]
-      };
+      window_read_address[bank] = {release_context, release_index[WINDOW_W-1:1]};
       if (take_release && release_bank == 1'(bank)) window_read[bank] = 1'b1;
       if (take_probe && probe_bank == 1'(bank)) begin
         window_read[bank] = 1'b1;
@@ -164,7 +137,7 @@ module bvx_ero_output
 
   always_ff @(posedge clk) begin
     release1_bank    <= release_bank;
-    release1_context <= release_queue_head.context_id;
+    release1_context <= release_context;
     release2_context <= release1_context;
     release2_slot    <= window_data[release1_bank];
     probe1_bank      <= probe_bank;

@@ -30,7 +30,7 @@ module bvx_ero_release
     output word_t                     released_write_data,
 
     // Downstream room
-    input logic token_space,
+    input logic release_room,
     input logic handoff_space,
 
     // Release decided this cycle
@@ -216,7 +216,7 @@ module bvx_ero_release
     occupancy           = word_arrived ^ word_released;
     following_occupancy = view_following_arrived ^ view_following_released;
 
-    release_space       = token_space && run;
+    release_space       = release_room && run;
     continue_burst      = active && known && occupancy[position_bit] && release_space;
     gap                 = active && known && !occupancy[position_bit] && handoff_space;
     start               = (!active || gap) && pick_valid && release_space;

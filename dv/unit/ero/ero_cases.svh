@@ -209,6 +209,22 @@ task automatic run_cases();
   finish("window_overrun");
   end
 
+  // A source that sends more than a window within the skew loses its straggler to a slide
+  if (selected("slide_passes_straggler")) begin
+    $display("CASE slide_passes_straggler");
+    restart(3000);
+    traffic = quiet_traffic(13, 0, 300);
+    prime(traffic, 3000);
+    earlier = skip_seen[13];
+    for (int seq = 301; seq <= 1330; seq++) schedule(seq - 301, 13, seq, seq, 0, 1);
+    schedule(1100, 13, 300, 300, 0, 1);
+    run_traffic(3000, 100, 0);
+    expect_equal("late cells", late_seen, 1);
+    expect_equal("overruns", overrun_seen, 2);
+    expect_equal("skips", skip_seen[13] - earlier, 1);
+    finish("slide_passes_straggler");
+  end
+
   // A rebased context takes a stream behind its first cell by overruns
   if (selected("rebase_stream")) begin
   $display("CASE rebase_stream");

@@ -177,6 +177,7 @@ module tb_ero;
       began_held = model.overrun_pending;
 
       // Release first, as the order of operations requires
+      if ($test$plusargs("trace") && dut.u_arrival.stage2_valid) $display("TRACE %0d a2 seq %0d off %0d slide %0d hold %0d held %0d acc %0d ns %0d hv %0d ho %0d idle %0d dist %0d", cycle, dut.u_arrival.seq, dut.u_arrival.offset, dut.u_arrival.slide, dut.u_arrival.hold, dut.u_arrival.held, dut.u_arrival.accept, dut.next_seq[13], dut.head_valid[13], dut.head_offset[13], dut.idle[13], dut.u_arrival.target_distance);
       if (dut.release_valid) begin
         if (releases_seen == 0) first_release = cycle;
         last_release = cycle;
