@@ -22,6 +22,8 @@ enum { RESET_CYCLES = 16, ERROR_LIMIT = 200, DRAIN_CHECK = 256 };
 
 extern int plane_xoff_reaction;
 
+static uint64_t base_verdicts[NUM_VERDICTS];
+
 static const char *phase_name[] = {"reset", "init", "config", "traffic", "drain", "counters", "done"};
 static int verdict_counter[NUM_VERDICTS] = {0, CNT_HRX_DROP_LENGTH, CNT_HRX_DROP_PORT, CNT_HRX_DROP_CLASS,
                                             CNT_HRX_DROP_GROUP, CNT_HRX_DROP_ERROR};
@@ -239,7 +241,6 @@ static void bring_up(void) {
 }
 
 /* Model counts since the last device reset */
-static uint64_t base_verdicts[NUM_VERDICTS];
 static uint64_t base_accepted;
 static uint64_t base_delivered_htx;
 static uint32_t counters[NUM_COUNTERS];
@@ -462,6 +463,15 @@ static void phase_step(void) {
                   counters[CNT_ECS_GRANTS], counters[CNT_VCA_GRANTS], counters[CNT_EOQ_CELLS],
                   counters[CNT_EOQ_PACKETS], counters[CNT_ERO_SKIPPED], counters[CNT_ERO_LATE],
                   counters[CNT_ERO_PACKET_DROPS], counters[CNT_EPS_PACKETS]);
+        if (!env.model_device)
+          tb_note("host drops: length %u (model %llu), port %u (%llu), class %u (%llu), group %u (%llu), error %u (%llu), "
+                  "buffer %u",
+                  counters[CNT_HRX_DROP_LENGTH], (unsigned long long)(sb_dropped(VERDICT_LENGTH) - base_verdicts[1]),
+                  counters[CNT_HRX_DROP_PORT], (unsigned long long)(sb_dropped(VERDICT_PORT) - base_verdicts[2]),
+                  counters[CNT_HRX_DROP_CLASS], (unsigned long long)(sb_dropped(VERDICT_CLASS) - base_verdicts[3]),
+                  counters[CNT_HRX_DROP_GROUP], (unsigned long long)(sb_dropped(VERDICT_GROUP) - base_verdicts[4]),
+                  counters[CNT_HRX_DROP_ERROR], (unsigned long long)(sb_dropped(VERDICT_ERROR) - base_verdicts[5]),
+                  counters[CNT_HRX_DROP_BUFFER]);
         if (!env.model_device) {
           uint64_t low, high;
           rebase_skips(&low, &high);
