@@ -296,12 +296,15 @@ module bvx_vca
     done_sent_s3    <= sent_s2[SENT_DONE] + total_t'(done_bytes_s2);
   end
 
-  // Take grant totals that are ahead, then clamp the balance at the limit. The margin to the limit
-  // is formed beside the step, so the clamp test costs two adders in series.
+  // Take grant totals that are ahead, then clamp the balance at the limit. A service done on the same
+  // queue in this cycle is charged first, so the clamp sees the balance after every event of the
+  // cycle whatever their order. The margin to the limit is formed beside the step, so the clamp
+  // test costs one carry-save stage and two adders in series.
   logic   grant_bytes_ahead;
   logic   grant_cells_ahead;
   total_t grant_step;
   total_t grant_margin;
+  total_t grant_sent;
   total_t grant_credit_raw;
   total_t grant_credit_clamped;
   logic   grant_over_limit;
@@ -309,10 +312,12 @@ module bvx_vca
   assign grant_step           = grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes;
   assign grant_bytes_ahead    = positive(grant_step);
   assign grant_cells_ahead    = total_ahead(grant_total_s2.cells, granted_s2[GRANTED_GRANT].cells);
-  assign grant_margin         = credit_s2[CREDIT_GRANT] - sent_s2[SENT_GRANT] - total_t'(cfg.vca_balance_limit);
+  assign grant_sent           = sent_s2[SENT_GRANT] + ((done_valid_s2 && done_queue_s2 == grant_queue_s2)
+                                                       ? total_t'(done_bytes_s2) : '0);
+  assign grant_margin         = credit_s2[CREDIT_GRANT] - grant_sent - total_t'(cfg.vca_balance_limit);
   assign grant_credit_raw     = credit_s2[CREDIT_GRANT] + grant_step;
   assign grant_over_limit     = grant_bytes_ahead && positive(grant_margin + grant_step);
-  assign grant_credit_clamped = sent_s2[SENT_GRANT] + total_t'(cfg.vca_balance_limit);
+  assign grant_credit_clamped = grant_sent + total_t'(cfg.vca_balance_limit);
 
   always_ff @(posedge clk) begin
     grant_stale_s3   <= !grant_bytes_ahead && !grant_cells_ahead;

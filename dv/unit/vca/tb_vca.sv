@@ -189,7 +189,6 @@ module tb_vca;
     model[queue].sent += total_t'(bytes);
     model[queue].token_out = 1'b0;
     if (unicast_queue(queue)) begin
-      model[queue].sent_unreported = (bytes != 0) && (balance_of(queue) <= 0);
       check(balance_of(queue) > -int'(cfg.max_packet), $sformatf(
             "queue %0d balance %0d below bound", queue, balance_of(queue)));
     end
@@ -272,12 +271,19 @@ module tb_vca;
   // Sampling at every edge: inputs taken, then outputs
   // ---------------------------------------------------------------------------
 
+  // Events of one cycle apply as if the service done came first, then the grant
   task automatic sample_inputs();
+    if (service_done.valid) model_done(service_done.queue_id, service_done.bytes);
     if (grant_in.valid && grant_in.ready) begin
       model_grant(voq_index(grant_in.message.message.port, grant_in.message.message.tclass),
                   grant_in.message.message.total0, grant_in.message.message.total1);
     end
-    if (service_done.valid) model_done(service_done.queue_id, service_done.bytes);
+
+    // Credit used is judged on the balance after every event of the cycle
+    if (service_done.valid && unicast_queue(service_done.queue_id)) begin
+      model[service_done.queue_id].sent_unreported = (service_done.bytes != 0) &&
+        (balance_of(service_done.queue_id) <= 0);
+    end
     if (enqueue.valid) model_enqueue(enqueue.queue_id, enqueue.bytes, enqueue.cells);
   endtask
 
