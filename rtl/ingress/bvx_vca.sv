@@ -298,26 +298,26 @@ module bvx_vca
 
   // Take grant totals that are ahead, then clamp the balance at the limit. A service done on the same
   // queue in this cycle is charged first, so the clamp sees the balance after every event of the
-  // cycle whatever their order. The margin to the limit is formed beside the step, so the clamp
-  // test costs one carry-save stage and two adders in series.
+  // cycle whatever their order. Each sum below is written whole so that it maps to one carry-save
+  // tree and one adder.
   logic   grant_bytes_ahead;
   logic   grant_cells_ahead;
   total_t grant_step;
-  total_t grant_margin;
-  total_t grant_sent;
+  total_t grant_done_bytes;
   total_t grant_credit_raw;
   total_t grant_credit_clamped;
+  total_t grant_excess;
   logic   grant_over_limit;
 
-  assign grant_step           = grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes;
-  assign grant_bytes_ahead    = positive(grant_step);
-  assign grant_cells_ahead    = total_ahead(grant_total_s2.cells, granted_s2[GRANTED_GRANT].cells);
-  assign grant_sent           = sent_s2[SENT_GRANT] + ((done_valid_s2 && done_queue_s2 == grant_queue_s2)
-                                                       ? total_t'(done_bytes_s2) : '0);
-  assign grant_margin         = credit_s2[CREDIT_GRANT] - grant_sent - total_t'(cfg.vca_balance_limit);
-  assign grant_credit_raw     = credit_s2[CREDIT_GRANT] + grant_step;
-  assign grant_over_limit     = grant_bytes_ahead && positive(grant_margin + grant_step);
-  assign grant_credit_clamped = grant_sent + total_t'(cfg.vca_balance_limit);
+  assign grant_done_bytes = (done_valid_s2 && done_queue_s2 == grant_queue_s2) ? total_t'(done_bytes_s2) : '0;
+  assign grant_step = grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes;
+  assign grant_bytes_ahead = positive(grant_step);
+  assign grant_cells_ahead = total_ahead(grant_total_s2.cells, granted_s2[GRANTED_GRANT].cells);
+  assign grant_credit_raw = credit_s2[CREDIT_GRANT] + grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes;
+  assign grant_excess = credit_s2[CREDIT_GRANT] + grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes
+                        - sent_s2[SENT_GRANT] - grant_done_bytes - total_t'(cfg.vca_balance_limit);
+  assign grant_over_limit = grant_bytes_ahead && positive(grant_excess);
+  assign grant_credit_clamped = sent_s2[SENT_GRANT] + grant_done_bytes + total_t'(cfg.vca_balance_limit);
 
   always_ff @(posedge clk) begin
     grant_stale_s3   <= !grant_bytes_ahead && !grant_cells_ahead;
