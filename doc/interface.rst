@@ -679,6 +679,15 @@ initialization. Fields not listed read as zero.
      - 0x00000000
      - Enable of each ``IRQ_STATUS`` bit
 
+Scheduling registers follow the same rules at both ends. Among strict classes the highest
+class number is served first. Weighted classes share by deficit round robin, with a
+quantum of 16 KiB per weight unit at the ingress and one packet per weight unit at host
+transmit, and a weight of zero counts as one. The ingress burst of ``ING_SCHED`` bounds the
+packets of one VOQ service, and zero counts as one. The sprayer charges each link the
+bytes of the header, payload beats and trailer of every cell it sends there. A control
+message whose destination no usable link reaches is dropped without a count, because
+running totals repair it once a link returns.
+
 ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. An event
 in the same cycle as a write of one to its status bit leaves the bit set.
 
