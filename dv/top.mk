@@ -6,6 +6,9 @@ VERILATOR ?= verilator
 JOBS      ?= $(shell nproc)
 TOP_SEED  ?= 1
 TOP_ARGS  ?=
+
+# Keep running past a failed assertion so the figures still print; any %Error fails the test
+TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+error+limit+10000
 TOP_DIR   := $(BUILD)/top
 TOP_BIN   := $(TOP_DIR)/tb_top
 export TMPDIR ?= /tmp
@@ -60,9 +63,10 @@ top-test:
 	@rm -f $(TOP_DIR)/*.result
 	@printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} bash -c '\
 	  start=$$(date +%s); \
-	  $(TOP_BIN) +test={} +seed=$(TOP_SEED) +verilator+rand+reset+2 $(TOP_ARGS) > $(TOP_DIR)/{}.log 2>&1; \
+	  $(TOP_BIN) +test={} +seed=$(TOP_SEED) $(TOP_RUN_ARGS) $(TOP_ARGS) > $(TOP_DIR)/{}.log 2>&1; \
 	  status=$$?; \
-	  if [ $$status -eq 0 ] && grep -q "^PASS {}:" $(TOP_DIR)/{}.log; then result=passed; else result=failed; fi; \
+	  if [ $$status -eq 0 ] && grep -q "^PASS {}:" $(TOP_DIR)/{}.log && ! grep -q "%Error" $(TOP_DIR)/{}.log; then \
+	    result=passed; else result=failed; fi; \
 	  echo $$result > $(TOP_DIR)/{}.result; \
 	  report="-- {} $$result in $$(( $$(date +%s) - start )) s"; \
 	  figures=$$(grep -h "^make top-test" $(TOP_DIR)/{}.log); \
