@@ -231,6 +231,8 @@ the mark, it raises written-off bytes so that arrived plus written-off bytes
 reaches the recorded total (if it is not there already) and clears the mark.
 Bytes reported after the mark are not written off. The write-off time must be
 at least the skew timeout and stops counting whenever the reorder timers stop.
+The write-off releases no slots by itself. It lets the flow close, and the
+close releases the whole reservation.
 
 Grant messages from the destination
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -255,17 +257,17 @@ Restart
 Each adapter has a restart number that software advances by one at every
 reset. Data cells and control messages between two adapters carry the pair's
 epoch, made of the sender's restart number and the receiver's restart number
-as the sender knows it. A receiver drops, before any other check, a cell or message
-whose epoch does not match its own view of the pair, and counts it.
+as the sender knows it. A receiver drops, before any other check, a cell or
+message whose epoch does not match its own view of the pair, and counts it.
 
 A restart message carries the sender's number, the number it holds for the
 receiver (if any), and an answer flag. An adapter whose handshake with a peer
 is incomplete sends a restart message that is not an answer to the peer at
 each refresh time, and sends that peer nothing else.
 
-* A restart message whose number is ahead of the recorded number for the
-  peer (modulo 256, half range), or that arrives while no number is recorded,
-  is new. The receiver resets all its state for that peer (the sequence
+* A restart message is new when no number is recorded for the peer, or when
+  its number differs from the recorded one and is not behind it (modulo 256,
+  half range). The receiver resets all its state for that peer (the sequence
   counter toward it, the totals of the VOQs toward it, its flows from it with
   their reservations, and its reorder contexts from it), records the number,
   and marks its own handshake with the peer incomplete. A VOQ keeps its
@@ -419,7 +421,7 @@ which the models showed to be necessary.
 Model checking
 --------------
 
-Two Murphi models in ``dv/model`` check the rules above. ``make model`` runs
+Three Murphi models in ``dv/model`` check the rules above. ``make model`` runs
 ``dv/model/run.sh``, which translates each model with rumur, compiles it with
 ``gcc -O2 -mcx16`` and runs it with a limit of five minutes per run. Each rule
 variant listed at the end of the script turns one rule back into an earlier,
@@ -487,8 +489,8 @@ The model leaves these out or abstracts them:
 * The runs with two flows, which exercise the quota and the competition for
   buffer room, use a buffer of 5 slots and no faults, and the liveness run with
   two flows holds one cell in the data plane.
-* Multicast, the restart handshake, the DWRR, the shapers and the throttling
-  thresholds are not modeled.
+* Multicast, the DWRR, the shapers and the throttling thresholds are not
+  modeled. The restart handshake has its own model.
 
 Reorder model
 ~~~~~~~~~~~~~
@@ -521,20 +523,37 @@ starts unsynchronized, so the rebase is covered. It leaves out the multicast
 idle rebase, more than one context, reassembly, and a multi-cycle search for
 the lowest waiting cell, which the model finds within the cycle.
 
+Restart model
+~~~~~~~~~~~~~
+
+``bvx_restart.m`` holds the restart handshake of two adapters over one plane
+that holds three messages in any order and loses or duplicates up to two of
+them. Software resets either adapter up to twice, and restart numbers are
+modulo 8. Each adapter sends up to three data cells tagged with its epoch.
+Ghost fields record the life of each adapter in which a cell was sent. The
+model checks that a cell is accepted only if it was sent in the receiver's
+present life and in the sender life that the receiver has synchronized with,
+that two completed handshakes agree on both numbers, and that from every state
+both handshakes can complete. It leaves out what a reset clears in the credit
+and reorder state. A restart number that is exactly half the range away from
+the recorded one counts as new, so that a card reset many times cannot stall
+the handshake.
+
 Results
 ~~~~~~~
 
 The table gives one run of ``make model`` on an eight-core machine that was
-shared with other work. The whole target took about 11 minutes.
+shared with other work. The whole target took about 10 minutes.
 
 ====================================  ===========  =============  ========
 Run                                   States       Rules fired    Time (s)
 ====================================  ===========  =============  ========
-message model, liveness               1,365,914    8,224,303      97
-message model, two faults             3,866,070    29,667,212     118
-message model, two flows              1,970,532    12,349,340     121
-message model, two flows, liveness    1,200,586    7,256,193      119
-reorder model                         953,784      7,379,580      29
+message model, liveness               1,365,914    8,224,303      99
+message model, two faults             3,866,070    29,667,212     141
+message model, two flows              1,970,532    12,349,340     82
+message model, two flows, liveness    1,200,586    7,256,193      84
+reorder model                         953,784      7,379,580      40
+restart model                         90,116       734,470        3
 ====================================  ===========  =============  ========
 
 Every variant run fails with the expected error within a few seconds.
@@ -614,5 +633,5 @@ injected by the plane model.
     number 20,000 to adapter A, and A is reset. Deliver one of B's old cells to
     A after A's restart message but before B has answered. Expected: A drops it
     for its epoch and counts it, its reorder context stays unsynchronized, and
-    A rebases on B's first cell of the new epoch, sequence number 0. This case
-    comes from the review of the plan. The restart is not in the models.
+    A rebases on B's first cell of the new epoch, sequence number 0. The
+    restart model shows the loss of this check (``NO_EPOCH``).

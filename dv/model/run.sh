@@ -65,6 +65,7 @@ variant() {
 
 credit="$model_dir/bvx_credit.m"
 reorder="$model_dir/bvx_reorder.m"
+restart="$model_dir/bvx_restart.m"
 
 # Safety and liveness at one fault
 check credit "$credit" pass
@@ -81,6 +82,7 @@ check credit_two_flows_live \
   "$(variant credit_two_flows_live "$credit" FLOWS=2 BUFFER_SLOTS=5 FAULT_BUDGET=0 DATA_CAPACITY=1)" pass
 
 check reorder "$reorder" pass
+check restart "$restart" pass
 
 # Each rule variant must break a property
 check credit_close_on_arrived "$(variant credit_close_on_arrived "$credit" CLOSE_ON_ARRIVED=1)" \
@@ -95,6 +97,8 @@ check credit_no_poll "$(variant credit_no_poll "$credit" NO_POLL=1 PACKET_BUDGET
 check credit_active_without_aged \
   "$(variant credit_active_without_aged "$credit" ACTIVE_WITHOUT_AGED=1 FAULT_BUDGET=0 DATA_CAPACITY=1)" \
   "violated"
+check restart_no_epoch "$(variant restart_no_epoch "$restart" NO_EPOCH=1)" \
+  "cell of another epoch accepted"
 check reorder_no_bypass "$(variant reorder_no_bypass "$reorder" NO_BYPASS=1)" \
   "waiting cells lie in the window"
 check reorder_timeout_at_skew "$(variant reorder_timeout_at_skew "$reorder" SKEW_TIMEOUT=3)" \
