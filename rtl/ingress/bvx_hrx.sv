@@ -95,7 +95,10 @@ module bvx_hrx
   assign tready = buffer.ready && cfg.run;
   assign beat   = tvalid && tready;
   assign user   = hrx_user_t'(tuser);
-  assign lane   = port_of_lane(cfg.breakout, tid);
+
+  // Keep a context per TID lane, so that beats naming a lane other than the first lane
+  // of a port form packets of their own and are dropped as port faults
+  assign lane   = tid;
   assign first  = !contexts[lane].busy;
 
   // Start a fresh context on the first beat
@@ -104,7 +107,7 @@ module bvx_hrx
     if (first) begin
       state          = '0;
       state.header   = user;
-      state.disabled = !cfg.lane_enable[lane];
+      state.disabled = !cfg.lane_enable[lane] || (port_of_lane(cfg.breakout, lane) != lane);
     end
   end
 
@@ -185,7 +188,7 @@ module bvx_hrx
   assign buffer.free_pop = pop;
 
   // Look up the destination port on the first beat
-  assign port_map.read    = beat && first && !user.multicast;
+  assign port_map.read    = beat && first;
   assign port_map.address = user.dst_port;
 
   // Register bank writes and links
@@ -263,7 +266,7 @@ module bvx_hrx
     if (ending.keep_error || ending.too_long || (ending.bytes < PKT_LEN_W'(MIN_PACKET)) ||
         (ending.bytes > limit))
       drop = DROP_LENGTH;
-    else if (ending.disabled || (!ending.header.multicast && !entry.valid)) drop = DROP_PORT;
+    else if (ending.disabled || !entry.valid) drop = DROP_PORT;
     else if ({1'b0, ending.header.tclass} >= cfg.num_classes) drop = DROP_CLASS;
     else if (ending.header.multicast) drop = DROP_GROUP;
     else if (ending.error) drop = DROP_ERROR;

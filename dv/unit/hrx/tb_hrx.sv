@@ -84,6 +84,8 @@ module tb_hrx;
   port_t                    ports                 [          NUM_LANES];
   packet_t                  finished              [          NUM_LANES] [$];
   int                       port_list             [                  $];
+  int                       stray_list            [                  $];
+  int                       stray_percent = 4;
   int                       next_id = 1;
   int                       cell_size_bytes = 128;
   int                       packets_to_send = 0;
@@ -152,8 +154,10 @@ module tb_hrx;
   task automatic set_breakout(logic [6:0] breakout);
     cfg_next.breakout = breakout;
     port_list.delete();
+    stray_list.delete();
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (int'(port_of_lane(breakout, LANE_W'(lane))) == lane) port_list.push_back(lane);
+      else stray_list.push_back(lane);
     end
   endtask
 
@@ -188,7 +192,9 @@ module tb_hrx;
     limit = (int'(cfg_next.max_packet) < MAX_PACKET) ? int'(cfg_next.max_packet) : MAX_PACKET;
     if (packet.keep_error || (packet.bytes < MIN_PACKET) || (packet.bytes > limit))
       return DROP_LENGTH;
-    if (!cfg_next.lane_enable[packet.port] || (!packet.multicast && !table_entries[packet.dst_port].valid))
+    if (!cfg_next.lane_enable[packet.port] || (int'(port_of_lane(
+            cfg_next.breakout, LANE_W'(packet.port)
+        )) != packet.port) || !table_entries[packet.dst_port].valid)
       return DROP_PORT;
     if (packet.tclass >= int'(cfg_next.num_classes)) return DROP_CLASS;
     if (packet.multicast) return DROP_GROUP;
@@ -247,8 +253,7 @@ module tb_hrx;
     user.mc_group = MCGROUP_W'(state.packet.group);
     user.error = tlast && state.packet.error;
     tuser = HRX_USER_W'(user);
-    tid = LANE_W
-        '(port + random_range(0, (1 << port_width_log2(cfg_next.breakout, LANE_W'(port))) - 1));
+    tid = LANE_W'(port);
     tvalid = 1'b1;
     holding_port = port;
   endtask
