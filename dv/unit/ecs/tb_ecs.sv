@@ -590,6 +590,22 @@ module tb_ecs;
     if (quiet < quiet_cycles) check(1'b0, $sformatf("traffic did not settle within %0d cycles", limit));
   endtask
 
+  // Wait until every packet has been sent and has arrived or been lost
+  function automatic bit all_delivered();
+    foreach (used_flows[index]) begin
+      int flow;
+      flow = used_flows[index];
+      if (packets[flow].size() != 0 || arrived_bytes[flow] + lost_bytes[flow] != sent_bytes[flow]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_delivered(longint limit);
+    longint start;
+    start = cycle;
+    while (!all_delivered() && cycle - start < limit) repeat (100) @(posedge clk);
+  endtask
+
   // Check the end state of every used flow against the protocol rules
   task automatic check_drained(string name);
     int bad_grant;
@@ -621,6 +637,16 @@ module tb_ecs;
     check(bad_grant == 0, $sformatf("%s: %0d flows granted outside the active rule", name, bad_grant));
   endtask
 
+  task automatic show_flow(int flow);
+    bvx_ecs_pkg::flow_entry_t entry;
+    if (flow % 2 == 0) entry = dut.g_bank[0].u_flows.u_table.memory[flow / 2];
+    else entry = dut.g_bank[1].u_flows.u_table.memory[flow / 2];
+    $display("  flow %0d: listed %b, open %b, granted %0d, echo %0d, slots %0d, reserved %0d, queued %0d, sent %0d, aged %0d, arrived %0d, written off %0d",
+             flow, entry.credit.listed, entry.credit.open, entry.credit.granted_bytes, entry.credit.echo_cells,
+             entry.credit.credit_slots, entry.credit.reservation, entry.report.queued_bytes, entry.report.sent_bytes,
+             entry.report.aged_bytes, entry.report.arrived_bytes, entry.report.written_off);
+  endtask
+
   task automatic show_open_flows();
     foreach (used_flows[index]) begin
       int flow;
@@ -639,7 +665,21 @@ module tb_ecs;
     end
   endtask
 
+  task automatic show_lists();
+    $display("  occupancy %0d, committed %0d, reserved %0d, scheduler enabled %b, slow %b", occupancy,
+             dut.u_reserve.committed, dut.u_reserve.reserved_total, dut.u_sched.enable, dut.u_sched.slow);
+    for (int index = 0; index < NUM_EQUEUES; index++) begin
+      if (dut.u_sched.count[index] != 0 || dut.u_sched.busy[index]) begin
+        $display("  list %0d: %0d flows, head %0d, busy %b, stalled %b, open %b, class deficit %0d",
+                 index, dut.u_sched.count[index], dut.u_sched.head[index], dut.u_sched.busy[index],
+                 dut.u_sched.stalled[index], dut.u_sched.queue_open[index], dut.u_sched.class_deficit[index]);
+        show_flow(index * NUM_ADAPTERS + int'(dut.u_sched.head[index]));
+      end
+    end
+  endtask
+
   task automatic check_released(string name);
+    if (dut.u_reserve.waiting != '0) show_lists();
     if (dut.u_reserve.reserved_total != '0) show_open_flows();
     check(dut.u_reserve.reserved_total == '0,
           $sformatf("%s: %0d slots still reserved", name, dut.u_reserve.reserved_total));

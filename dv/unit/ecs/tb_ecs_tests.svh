@@ -394,6 +394,7 @@
     end
     repeat (pause_cycles) @(posedge clk);
     drain_paused = 1'b0;
+    wait_delivered(1_000_000);
     settle(800, 1_000_000);
     $display("  peak occupancy %0d slots, %0d grants", peak_occupancy, total_grants);
     check(!occupancy_failed, $sformatf("%s: buffer bound broken", name));
@@ -606,6 +607,7 @@
     end
     while (cycle - test_start <= INIT_CYCLES + pause_cycles) @(posedge clk);
     drain_paused = 1'b0;
+    wait_delivered(1_500_000);
     settle(1000, 1_500_000);
     for (int waited = 0; waited < 8 * WRITEOFF_WAIT && dut.u_reserve.reserved_total != '0; waited++) begin
       @(posedge clk);
