@@ -145,6 +145,7 @@ module bvx_reg
   logic [IRQ_BITS-1:0]            irq_event;
 
   // Port map copies
+  logic                    map_clear;
   logic                    map_write;
   logic [FPORT_W-1:0]      map_write_address;
   logic [PORT_MAP_W-1:0]   map_write_data;
@@ -163,6 +164,10 @@ module bvx_reg
       run        <= (init_count == INIT_W'(INIT_CYCLES - 1));
     end
   end
+
+  // Clear the port map during initialization, because the RAM has no reset and every entry
+  // must read as invalid until software writes it
+  assign map_clear = !run && (init_count < INIT_W'(NUM_FPORTS));
 
   // Decode APB phases
   assign setup_phase  = psel && !penable;
@@ -363,9 +368,9 @@ module bvx_reg
   end
 
   // Port map, one copy for the datapath and one for register reads
-  assign map_write         = write_access && (paddr[15:11] == ADDR_PORT_MAP_BASE[15:11]);
-  assign map_write_address = paddr[2+:FPORT_W];
-  assign map_write_data    = pwdata[PORT_MAP_W-1:0];
+  assign map_write         = map_clear || (write_access && map_selected);
+  assign map_write_address = map_clear ? init_count[FPORT_W-1:0] : paddr[2+:FPORT_W];
+  assign map_write_data    = map_clear ? '0 : pwdata[PORT_MAP_W-1:0];
   assign map_selected      = (paddr[15:11] == ADDR_PORT_MAP_BASE[15:11]);
   assign map_read          = setup_phase && map_selected;
 

@@ -213,6 +213,22 @@ module tb_reg;
       check("no error after init", 32'(error), 32'd0);
     end
 
+    // Port map entries start invalid
+    $display("test: port map reset value");
+    for (int port = 0; port < NUM_FPORTS; port++) begin
+      apb_read(16'h2000 + 16'(4 * port), data, error);
+      check($sformatf("port map reset value %0d", port), data, 32'd0);
+    end
+    for (int port = 0; port < NUM_FPORTS; port += 31) begin
+      @(posedge clk);
+      port_map.read <= 1'b1;
+      port_map.address <= FPORT_W'(port);
+      @(posedge clk);
+      port_map.read <= 1'b0;
+      @(negedge clk);
+      check($sformatf("port map datapath reset value %0d", port), 32'(port_map.data), 32'd0);
+    end
+
     // Write and read back each register with two patterns
     $display("test: write and read back");
     foreach (registers[index]) begin
