@@ -349,6 +349,11 @@ void apb_read_to(uint32_t addr, uint32_t *dest);
 void apb_probe(uint32_t addr, int expect_error, uint64_t at_cycle);
 int apb_idle(void);
 
+/* Device counters read at the end of a test, and the traffic clock */
+uint32_t env_counter(int index);
+uint32_t env_link_counter(int link, int index);
+int64_t env_traffic_cycle(void);
+
 /* Tests */
 test_t *test_find(const char *name);
 void test_list(void);

@@ -4,10 +4,6 @@
 
 #include "bvx_env.h"
 
-uint32_t env_counter(int index);
-uint32_t env_link_counter(int link, int index);
-int64_t env_traffic_cycle(void);
-
 /* Settings shared by every test unless it changes them */
 static void defaults(test_t *t) {
   t->adapters = 2;
