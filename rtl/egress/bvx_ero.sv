@@ -81,6 +81,12 @@ module bvx_ero
   logic                                move_valid;
   logic            [    CONTEXT_W-1:0] move_context;
   logic            [ NUM_CONTEXTS-1:0] idle;
+  logic            [ NUM_CONTEXTS-1:0] searching;
+  logic            [     WINDOW_W-1:0] floor                    [NUM_CONTEXTS];
+  logic            [     WINDOW_W-1:0] handoff_floor;
+  logic            [     WINDOW_W-1:0] clear_ahead;
+  logic                                burst_valid;
+  logic            [    CONTEXT_W-1:0] burst_context;
   logic            [ NUM_CONTEXTS-1:0] head_valid;
   logic                                input_held;
   logic            [        SEQ_W-1:0] move_count;
@@ -241,6 +247,11 @@ module bvx_ero
       .cells(cells),
       .synced(synced),
       .idle(idle),
+      .searching(searching),
+      .floor(floor),
+      .engine_active(burst_valid),
+      .engine_context(burst_context),
+      .clear_ahead(clear_ahead),
       .head_valid(head_valid),
       .head_offset(head_offset),
       .next_seq(next_seq),
@@ -275,6 +286,11 @@ module bvx_ero
       .overrun_target(overrun_target)
   );
 
+  // Offsets a burst end has ruled out, up to its next cell or the end of the words it held
+  assign handoff_floor = handoff.found ? handoff.offset
+                         : {handoff.first_word - handoff.position[WINDOW_W-1:BIT_W], BIT_W'(0)}
+                           - WINDOW_W'(handoff.position[BIT_W-1:0]);
+
   // Context table
   bvx_ero_context u_context (
       .clk(clk),
@@ -289,6 +305,7 @@ module bvx_ero
       .start_context(start_context),
       .handoff_valid(handoff_valid),
       .handoff_context(handoff.context_id),
+      .handoff_floor(handoff_floor),
       .clear_valid(clear_valid),
       .clear_context(clear_context),
       .clear_word(clear_word),
@@ -301,6 +318,8 @@ module bvx_ero
       .move_context(move_context),
       .move_count(move_count),
       .idle(idle),
+      .searching(searching),
+      .floor(floor),
       .head_valid(head_valid),
       .synced(synced),
       .eligible(eligible),
@@ -336,6 +355,12 @@ module bvx_ero
       .start_valid(start_valid),
       .start_context(start_context),
       .handoff_valid(handoff_valid),
+      .clear_ahead(clear_ahead),
+      .burst_valid(burst_valid),
+      .burst_context(burst_context),
+      .slide_valid(arrival_update.valid && arrival_update.slide),
+      .slide_context(arrival_update.context_id),
+      .slide_target(arrival_update.slide_target),
       .handoff(handoff),
       .clear_valid(clear_valid),
       .clear_context(clear_context),

@@ -14,9 +14,14 @@ module bvx_ero_arrival
     // Context state
     input logic [NUM_CONTEXTS-1:0] synced,
     input logic [NUM_CONTEXTS-1:0] idle,
+    input logic [NUM_CONTEXTS-1:0] searching,
+    input logic [    WINDOW_W-1:0] floor         [NUM_CONTEXTS],
+    input logic                    engine_active,
+    input logic [   CONTEXT_W-1:0] engine_context,
+    input logic [    WINDOW_W-1:0] clear_ahead,
     input logic [NUM_CONTEXTS-1:0] head_valid,
-    input logic [    WINDOW_W-1:0] head_offset[NUM_CONTEXTS],
-    input logic [       SEQ_W-1:0] next_seq   [NUM_CONTEXTS],
+    input logic [    WINDOW_W-1:0] head_offset   [NUM_CONTEXTS],
+    input logic [       SEQ_W-1:0] next_seq      [NUM_CONTEXTS],
 
     // Release decided this cycle
     input logic                 release_valid,
@@ -94,6 +99,8 @@ module bvx_ero_arrival
   logic                             accept;
   logic                             hold;
   logic                             slide;
+  logic                             resting;
+  logic                             engine_clear;
   logic         [        SEQ_W-1:0] target;
   logic         [        SEQ_W-1:0] target_distance;
   logic                             held;
@@ -199,11 +206,17 @@ module bvx_ero_arrival
   assign late = offset[SEQ_W-1];
   assign overrun = !late && (offset[SEQ_W-2:WINDOW_W] != '0);
   assign duplicate = !late && !overrun && occupied;
-  // Slide the window at once when nothing waits below the target of an idle context
+  // Slide the window at once when nothing waits below the target of an idle context, or of a
+  // context in its head search or burst when the target lies within what the engine has seen
   assign target = seq - SEQ_W'(REORDER_WINDOW - 1);
-  assign target_distance = target - next_seq[context_id];
-  assign slide = overrun && idle[context_id] && !(release_valid && release_context == context_id)
-                 && (!head_valid[context_id] || SEQ_W'(head_offset[context_id]) >= target_distance);
+  assign target_distance = target - base;
+  assign slide = overrun && (resting || engine_clear);
+  assign resting = !(release_valid && release_context == context_id)
+                   && (idle[context_id] || (searching[context_id]
+                                            && target_distance <= SEQ_W'(floor[context_id])))
+                   && (!head_valid[context_id] || SEQ_W'(head_offset[context_id]) >= target_distance);
+  assign engine_clear = engine_active && engine_context == context_id
+                        && target_distance <= SEQ_W'(clear_ahead);
   assign accept = stage2_valid && !stage2_cell.multicast
                   && (rebase || slide || (!late && !overrun && !duplicate));
   assign hold = stage2_valid && !stage2_cell.multicast && !rebase && overrun && !slide;

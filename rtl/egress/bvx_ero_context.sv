@@ -16,6 +16,7 @@ module bvx_ero_context
     input  logic            [   CONTEXT_W-1:0] start_context,
     input  logic                               handoff_valid,
     input  logic            [   CONTEXT_W-1:0] handoff_context,
+    input  logic            [    WINDOW_W-1:0] handoff_floor,
     input  logic                               clear_valid,
     input  logic            [   CONTEXT_W-1:0] clear_context,
     input  logic            [WORD_INDEX_W-1:0] clear_word,
@@ -28,6 +29,8 @@ module bvx_ero_context
     output logic            [   CONTEXT_W-1:0] move_context,
     output logic            [       SEQ_W-1:0] move_count,
     output logic            [NUM_CONTEXTS-1:0] idle,
+    output logic            [NUM_CONTEXTS-1:0] searching,
+    output logic            [    WINDOW_W-1:0] floor          [NUM_CONTEXTS],
     output logic            [NUM_CONTEXTS-1:0] head_valid,
     output logic            [NUM_CONTEXTS-1:0] synced,
     output logic            [NUM_CONTEXTS-1:0] eligible,
@@ -46,11 +49,27 @@ module bvx_ero_context
   head_t                                            probe_head;
   head_t                                            arrival_base;
   logic                                             held_move;
-  head_t                                            arrival_head;
-  head_t                                            fresh_head;
-  logic           [       SEQ_W-1:0]                target_distance;
-  logic                                             target_ahead;
-  logic                                             below_target;
+
+  // Lowest offset that can still hold a cell found before a search, and the slides since
+  logic           [NUM_CONTEXTS-1:0][ WINDOW_W-1:0] floor_q;
+  logic           [NUM_CONTEXTS-1:0][ WINDOW_W-1:0] slid_q;
+  logic           [    WINDOW_W-1:0]                slide_floor;
+  logic           [    WINDOW_W-1:0]                slide_slid;
+
+  // A burst that ends in the cycle of a slide starts its search record from the slide
+  always_comb begin
+    slide_floor = floor_q[arrival.context_id];
+    slide_slid  = slid_q[arrival.context_id];
+    if (handoff_valid && handoff_context == arrival.context_id) begin
+      slide_floor = handoff_floor;
+      slide_slid  = '0;
+    end
+  end
+  head_t             arrival_head;
+  head_t             fresh_head;
+  logic  [SEQ_W-1:0] target_distance;
+  logic              target_ahead;
+  logic              below_target;
 
   // Merge a search result with the cells that arrived meanwhile
   function automatic head_t merge_head(head_t tentative, logic found, logic [WINDOW_W-1:0] offset,
@@ -86,7 +105,7 @@ module bvx_ero_context
   assign probe_head = merge_head(
       head_now[probe_done.context_id],
       probe_done.found,
-      probe_done.offset,
+      probe_done.offset - slid_q[probe_done.context_id],
       probe_done.arrival_time,
       now,
       timeout
@@ -139,6 +158,8 @@ module bvx_ero_context
       synced    <= '0;
       next_q    <= '0;
       summary_q <= '0;
+      floor_q   <= '0;
+      slid_q    <= '0;
     end else begin
       head_q <= head_now;
 
@@ -167,6 +188,16 @@ module bvx_ero_context
       if (probe_done.valid) head_q[probe_done.context_id] <= probe_head;
       if (arrival.valid) head_q[arrival.context_id] <= arrival_head;
 
+      // Track what a search has already ruled out
+      if (handoff_valid) begin
+        floor_q[handoff_context] <= handoff_floor;
+        slid_q[handoff_context]  <= '0;
+      end
+      if (arrival.valid && arrival.slide) begin
+        floor_q[arrival.context_id] <= slide_floor - arrival.slide_distance[WINDOW_W-1:0];
+        slid_q[arrival.context_id]  <= slide_slid + arrival.slide_distance[WINDOW_W-1:0];
+      end
+
       // Clear emptied words before setting new arrivals
       if (clear_valid) summary_q[clear_context][clear_word] <= 1'b0;
       if (arrival.valid) summary_q[arrival.context_id][arrival.word] <= 1'b1;
@@ -180,6 +211,8 @@ module bvx_ero_context
     assign summary[c] = summary_q[c];
     assign idle[c] = state_q[c] == CONTEXT_IDLE;
     assign head_valid[c] = head_q[c].valid;
+    assign searching[c] = state_q[c] == CONTEXT_LOOKUP;
+    assign floor[c] = floor_q[c];
     assign eligible[c]    = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid
                             && (head_q[c].offset == '0 || head_q[c].expired || target_hit[c]);
   end

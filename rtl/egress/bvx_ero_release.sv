@@ -40,9 +40,17 @@ module bvx_ero_release
     output logic [ WINDOW_W-1:0] release_skip,
 
     // Context moves
-    output logic                        start_valid,
-    output logic     [   CONTEXT_W-1:0] start_context,
-    output logic                        handoff_valid,
+    output logic                 start_valid,
+    output logic [CONTEXT_W-1:0] start_context,
+    output logic                 handoff_valid,
+    output logic [ WINDOW_W-1:0] clear_ahead,
+    output logic                 burst_valid,
+    output logic [CONTEXT_W-1:0] burst_context,
+
+    // Window slide of the active context by an arrival
+    input  logic                        slide_valid,
+    input  logic     [   CONTEXT_W-1:0] slide_context,
+    input  logic     [       SEQ_W-1:0] slide_target,
     output handoff_t                    handoff,
     output logic                        clear_valid,
     output logic     [   CONTEXT_W-1:0] clear_context,
@@ -239,6 +247,29 @@ module bvx_ero_release
   end
 
   assign handoff_valid = gap;
+  assign burst_valid   = active;
+  assign burst_context = active_context;
+
+  // Count the free positions after this cycle's release that the kept words vouch for
+  always_comb begin
+    logic [2*WORD_BITS-1:0] pair;
+    logic [        BIT_W:0] after;
+    logic [      BIT_W+1:0] limit;
+    logic [      BIT_W+1:0] free_run;
+    pair = {
+      following_adjacent ? following_occupancy : word_t'(0),
+      continue_burst ? occupancy & ~(word_t'(1) << position_bit) : occupancy
+    };
+    after = (BIT_W + 1)'(position_bit) + (BIT_W + 1)'(continue_burst);
+    limit = (following_adjacent ? (BIT_W + 2)'(2 * WORD_BITS) : (BIT_W + 2)'(WORD_BITS))
+            - (BIT_W + 2)'(after) - 1'b1;
+    pair = pair >> after;
+    free_run = limit;
+    for (int index = 2 * WORD_BITS - 1; index >= 0; index--) begin
+      if (pair[index] && (BIT_W + 2)'(index) < free_run) free_run = (BIT_W + 2)'(index);
+    end
+    clear_ahead = (active && known) ? WINDOW_W'(free_run) : '0;
+  end
 
   // Release the head of a new context or the next cell of the burst
   always_comb begin
@@ -335,7 +366,9 @@ module bvx_ero_release
 
   always_ff @(posedge clk) begin
     active_context <= next_context;
-    position <= start ? start_seq + 1'b1 : (continue_burst ? position + 1'b1 : position);
+    if (start) position <= start_seq + 1'b1;
+    else if (slide_valid && slide_context == active_context) position <= slide_target;
+    else if (continue_burst) position <= position + 1'b1;
     current_word <= next_current_word;
     current_arrived <= next_current_arrived;
     current_released <= next_current_released;

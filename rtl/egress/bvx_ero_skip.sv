@@ -74,8 +74,7 @@ module bvx_ero_skip
     pending_next = pending;
     if (skip_valid) pending_next[skip_context] = pending_next[skip_context] - 1'b1;
     if (add_valid) pending_next[add_context] = pending_next[add_context] + PENDING_W'(add_count);
-    if (move_valid)
-      pending_next[move_context] = pending_next[move_context] + move_count;
+    if (move_valid) pending_next[move_context] = pending_next[move_context] + move_count;
   end
 
   always_ff @(posedge clk) begin

@@ -225,6 +225,23 @@ task automatic run_cases();
     finish("slide_passes_straggler");
   end
 
+  // An overrun that meets a context in its head search slides the window at once
+  if (selected("overrun_during_search")) begin
+    $display("CASE overrun_during_search");
+    restart(200);
+    traffic = quiet_traffic(40, 0, 400);
+    traffic.sources = 8;
+    prime(traffic, 200);
+    for (int index = 0; index < 8; index++) begin
+      for (int seq = 400; seq < 410; seq++) schedule(40 * index + seq - 400, 40 + index, seq, seq, 0, 1);
+      schedule(40 * index + 10 + index, 40 + index, 1434, 1434, 0, 1);
+    end
+    run_traffic(200, 100, 0);
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("overruns", overrun_seen, 8);
+    finish("overrun_during_search");
+  end
+
   // A rebased context takes a stream behind its first cell by overruns
   if (selected("rebase_stream")) begin
   $display("CASE rebase_stream");

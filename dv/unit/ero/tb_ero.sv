@@ -177,7 +177,8 @@ module tb_ero;
       began_held = model.overrun_pending;
 
       // Release first, as the order of operations requires
-      if ($test$plusargs("trace") && dut.u_arrival.stage2_valid) $display("TRACE %0d a2 seq %0d off %0d slide %0d hold %0d held %0d acc %0d ns %0d hv %0d ho %0d idle %0d dist %0d", cycle, dut.u_arrival.seq, dut.u_arrival.offset, dut.u_arrival.slide, dut.u_arrival.hold, dut.u_arrival.held, dut.u_arrival.accept, dut.next_seq[13], dut.head_valid[13], dut.head_offset[13], dut.idle[13], dut.u_arrival.target_distance);
+      if ($test$plusargs("trace") && dut.u_arrival.stage2_valid) $display("TRACE %0d a2 seq %0d off %0d slide %0d hold %0d held %0d acc %0d ns %0d hv %0d ho %0d idle %0d dist %0d", cycle, dut.u_arrival.seq, dut.u_arrival.offset, dut.u_arrival.slide, dut.u_arrival.hold, dut.u_arrival.held, dut.u_arrival.accept, dut.next_seq[13], dut.head_valid[13], dut.head_offset[13], dut.idle[dut.u_arrival.context_id], dut.u_arrival.target_distance);
+      if ($test$plusargs("trace") && dut.u_arrival.hold && !dut.u_arrival.held) $display("TRACE %0d hold ctx %0d idle %0d search %0d floor %0d dist %0d hv %0d ho %0d act %0d rel %0d eact %0d epos %0d", cycle, dut.u_arrival.context_id, dut.idle[dut.u_arrival.context_id], dut.searching[dut.u_arrival.context_id], dut.floor[dut.u_arrival.context_id], dut.u_arrival.target_distance, dut.head_valid[dut.u_arrival.context_id], dut.head_offset[dut.u_arrival.context_id], dut.u_release.active, dut.release_valid, dut.u_release.active_context, dut.u_release.position);
       if (dut.release_valid) begin
         if (releases_seen == 0) first_release = cycle;
         last_release = cycle;
