@@ -39,35 +39,35 @@ package ero_reference_pkg;
   } model_flow_t;
 
   class ero_reference;
-    int timeout;
+    int            timeout;
 
     // Reorder contexts
-    bit          synced[SOURCES];
-    int          release_point[SOURCES];
-    bit          waiting[SOURCES][WINDOW];
-    int          waiting_seq[SOURCES][WINDOW];
-    int          waiting_slot[SOURCES][WINDOW];
-    longint      waiting_stamp[SOURCES][WINDOW];
-    model_cell_t waiting_cell[SOURCES][WINDOW];
-    int          waiting_count[SOURCES];
+    bit            synced             [SOURCES];
+    int            release_point      [SOURCES];
+    bit            waiting            [SOURCES] [WINDOW];
+    int            waiting_seq        [SOURCES] [WINDOW];
+    int            waiting_slot       [SOURCES] [WINDOW];
+    longint        waiting_stamp      [SOURCES] [WINDOW];
+    model_cell_t   waiting_cell       [SOURCES] [WINDOW];
+    int            waiting_count      [SOURCES];
 
     // Window overrun holding the arrival stage
-    bit          overrun_pending;
-    int          overrun_source;
-    int          overrun_target;
-    model_cell_t held_cell;
-    int          held_slot;
+    bit            overrun_pending;
+    int            overrun_source;
+    int            overrun_target;
+    model_cell_t   held_cell;
+    int            held_slot;
 
     // Reassembly contexts, by source, lane and class
-    model_flow_t flows[int];
+    model_flow_t   flows[int];
 
     // Expected results
     bit            expected_free[int];
-    model_packet_t expected_packets[$];
+    model_packet_t expected_packets   [      $];
     int            late_drops;
     int            overrun_drops;
     int            packet_drops;
-    int            skips[SOURCES];
+    int            skips              [SOURCES];
     int            releases;
     int            errors;
 
@@ -129,17 +129,21 @@ package ero_reference_pkg;
         int seq = lowest(source);
         int target = (arriving.seq - (WINDOW - 1)) & 16'hffff;
         overrun_drops++;
-        if (seq < 0 || distance(seq, release_point[source]) >= distance(target, release_point[source])) begin
+        if (seq < 0 || distance(
+                seq, release_point[source]
+            ) >= distance(
+                target, release_point[source]
+            )) begin
           // Nothing waits below the target, so the window slides at once
           skips[source] += distance(target, release_point[source]);
           release_point[source] = target;
           d = WINDOW - 1;
         end else begin
           overrun_pending = 1;
-        overrun_source = source;
-        overrun_target = (arriving.seq - (WINDOW - 1)) & 16'hffff;
-        held_cell = arriving;
-        held_slot = slot;
+          overrun_source = source;
+          overrun_target = (arriving.seq - (WINDOW - 1)) & 16'hffff;
+          held_cell = arriving;
+          held_slot = slot;
           move_to_target();
           return "overrun";
         end
@@ -186,12 +190,17 @@ package ero_reference_pkg;
       end
       overrun_pending = 0;
       if (distance(held_cell.seq, release_point[held_cell.source]) >= WINDOW) begin
-        fail($sformatf("source %0d stored %0d before the release point %0d reached its target",
-                       held_cell.source, held_cell.seq, release_point[held_cell.source]));
+        fail($sformatf(
+             "source %0d stored %0d before the release point %0d reached its target",
+             held_cell.source,
+             held_cell.seq,
+             release_point[held_cell.source]
+             ));
       end
       outcome = arrive(held_cell, held_slot, now);
-      if (outcome != "store") fail($sformatf("held cell %0d of source %0d was %s", held_cell.seq,
-                                             held_cell.source, outcome));
+      if (outcome != "store")
+        fail($sformatf(
+             "held cell %0d of source %0d was %s", held_cell.seq, held_cell.source, outcome));
     endfunction
 
     // Lowest waiting cell of a context, or -1
@@ -199,7 +208,7 @@ package ero_reference_pkg;
       if (waiting_count[source] == 0) return -1;
       for (int d = 0; d < WINDOW; d++) begin
         int seq = (release_point[source] + d) & 16'hffff;
-        if (waiting[source][seq % WINDOW]) return seq;
+        if (waiting[source][seq%WINDOW]) return seq;
       end
       return -1;
     endfunction
@@ -209,7 +218,9 @@ package ero_reference_pkg;
       int seq = lowest(source);
       if (seq < 0) return 0;
       return seq == release_point[source] || now - waiting_stamp[source][seq % WINDOW] >= timeout
-             || below_target(source, seq);
+             || below_target(
+          source, seq
+      );
     endfunction
 
     // Check one release decided by the design and pass the cell to reassembly
@@ -221,17 +232,29 @@ package ero_reference_pkg;
         return;
       end
       if (seq != expected) begin
-        fail($sformatf("source %0d released %0d, lowest waiting is %0d (release point %0d)", source, seq,
-                       expected, release_point[source]));
+        fail($sformatf(
+             "source %0d released %0d, lowest waiting is %0d (release point %0d)",
+             source,
+             seq,
+             expected,
+             release_point[source]
+             ));
         return;
       end
       if (seq != release_point[source] && now - waiting_stamp[source][entry] < timeout
-          && !below_target(source, seq)) begin
-        fail($sformatf("source %0d released %0d over a gap after %0d cycles, timeout %0d", source, seq,
-                       now - waiting_stamp[source][entry], timeout));
+          && !below_target(
+              source, seq
+          )) begin
+        fail($sformatf(
+             "source %0d released %0d over a gap after %0d cycles, timeout %0d",
+             source,
+             seq,
+             now - waiting_stamp[source][entry],
+             timeout
+             ));
       end
       skips[source] += distance(seq, release_point[source]);
-      release_point[source] = (seq + 1) & 16'hffff;
+      release_point[source]  = (seq + 1) & 16'hffff;
       waiting[source][entry] = 0;
       waiting_count[source]--;
       releases++;
@@ -292,10 +315,10 @@ package ero_reference_pkg;
     function void deliver(ref model_flow_t flow, input model_cell_t arriving);
       model_packet_t packet;
       packet.source = arriving.source;
-      packet.lane = arriving.lane;
+      packet.lane   = arriving.lane;
       packet.tclass = arriving.tclass;
-      packet.bytes = flow.bytes;
-      packet.slots = flow.slots;
+      packet.bytes  = flow.bytes;
+      packet.slots  = flow.slots;
       expected_packets.push_back(packet);
       flow.slots.delete();
       flow.state = 0;

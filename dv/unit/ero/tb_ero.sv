@@ -47,17 +47,17 @@ module tb_ero;
   always #1 clk = ~clk;
 
   bvx_ecell_if cells_if (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n)
   );
 
   bvx_epacket_if packets_if (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n)
   );
 
   bvx_egress_status_if status_if (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n)
   );
 
@@ -84,19 +84,19 @@ module tb_ero;
   int           hold_percent = 0;
   int           hold_left = 0;
 
-  delivery_t    deliveries[$];
-  pending_t     pending[$];
+  delivery_t    deliveries          [      $];
+  pending_t     pending             [      $];
   model_cell_t  offer_cell;
   int           offer_slot;
-  int           free_slots[$];
-  int           slot_state[SLOTS];
-  longint       slot_cycle[SLOTS];
+  int           free_slots          [      $];
+  int           slot_state          [  SLOTS];
+  longint       slot_cycle          [  SLOTS];
   longint       latency_min;
   longint       latency_max;
-  int           link_next[SLOTS];
-  longint       eligible_since[SOURCES];
+  int           link_next           [  SLOTS];
+  longint       eligible_since      [SOURCES];
 
-  int           skip_seen[SOURCES];
+  int           skip_seen           [SOURCES];
   int           late_seen;
   int           overrun_seen;
   int           dropped_seen;
@@ -133,26 +133,42 @@ module tb_ero;
     int slot;
     packets_seen++;
     if (model.expected_packets.size() == 0) begin
-      error($sformatf("unexpected packet from source %0d head %0d", packet.src_adapter, packet.head));
+      error($sformatf("unexpected packet from source %0d head %0d", packet.src_adapter, packet.head
+            ));
       return;
     end
     expected = model.expected_packets.pop_front();
-    if (cycle - slot_cycle[packet.tail] < latency_min) latency_min = cycle - slot_cycle[packet.tail];
-    if (cycle - slot_cycle[packet.tail] > latency_max) latency_max = cycle - slot_cycle[packet.tail];
+    if (cycle - slot_cycle[packet.tail] < latency_min)
+      latency_min = cycle - slot_cycle[packet.tail];
+    if (cycle - slot_cycle[packet.tail] > latency_max)
+      latency_max = cycle - slot_cycle[packet.tail];
     if (packet.src_adapter != expected.source || packet.dst_lane != expected.lane
         || packet.tclass != expected.tclass || packet.bytes != expected.bytes
         || packet.cells != expected.slots.size() || packet.head != expected.slots[0]
         || packet.tail != expected.slots[expected.slots.size()-1]) begin
-      error($sformatf("packet src %0d lane %0d class %0d bytes %0d cells %0d head %0d, expected %0d %0d %0d %0d %0d %0d",
-                      packet.src_adapter, packet.dst_lane, packet.tclass, packet.bytes, packet.cells,
-                      packet.head, expected.source, expected.lane, expected.tclass, expected.bytes,
-                      expected.slots.size(), expected.slots[0]));
+      error($sformatf(
+            "packet src %0d lane %0d class %0d bytes %0d cells %0d head %0d, expected %0d %0d %0d %0d %0d %0d",
+            packet.src_adapter,
+            packet.dst_lane,
+            packet.tclass,
+            packet.bytes,
+            packet.cells,
+            packet.head,
+            expected.source,
+            expected.lane,
+            expected.tclass,
+            expected.bytes,
+            expected.slots.size(),
+            expected.slots[0]
+            ));
       return;
     end
     slot = packet.head;
     for (int index = 0; index < packet.cells; index++) begin
-      if (slot != expected.slots[index]) error($sformatf("packet chain cell %0d is slot %0d, expected %0d", index,
-                                                         slot, expected.slots[index]));
+      if (slot != expected.slots[index])
+        error($sformatf(
+              "packet chain cell %0d is slot %0d, expected %0d", index, slot, expected.slots[index]
+              ));
       return_slot(slot, "enqueued");
       slot = link_next[slot];
     end
@@ -177,13 +193,18 @@ module tb_ero;
       began_held = model.overrun_pending;
 
       // Release first, as the order of operations requires
-      if ($test$plusargs("trace") && dut.u_arrival.stage2_valid) $display("TRACE %0d a2 seq %0d off %0d slide %0d hold %0d held %0d acc %0d ns %0d hv %0d ho %0d idle %0d dist %0d", cycle, dut.u_arrival.seq, dut.u_arrival.offset, dut.u_arrival.slide, dut.u_arrival.hold, dut.u_arrival.held, dut.u_arrival.accept, dut.next_seq[13], dut.head_valid[13], dut.head_offset[13], dut.idle[dut.u_arrival.context_id], dut.u_arrival.target_distance);
-      if ($test$plusargs("trace") && dut.u_arrival.hold && !dut.u_arrival.held) $display("TRACE %0d hold ctx %0d idle %0d search %0d floor %0d dist %0d hv %0d ho %0d act %0d rel %0d eact %0d epos %0d", cycle, dut.u_arrival.context_id, dut.idle[dut.u_arrival.context_id], dut.searching[dut.u_arrival.context_id], dut.floor[dut.u_arrival.context_id], dut.u_arrival.target_distance, dut.head_valid[dut.u_arrival.context_id], dut.head_offset[dut.u_arrival.context_id], dut.u_release.active, dut.release_valid, dut.u_release.active_context, dut.u_release.position);
       if (dut.release_valid) begin
         if (releases_seen == 0) first_release = cycle;
         last_release = cycle;
         releases_seen++;
-        if ($test$plusargs("trace")) $display("TRACE %0d release src %0d seq %0d phase %0d", cycle, dut.release_context, dut.release_seq, phase_cycle);
+        if ($test$plusargs("trace"))
+          $display(
+              "TRACE %0d release src %0d seq %0d phase %0d",
+              cycle,
+              dut.release_context,
+              dut.release_seq,
+              phase_cycle
+          );
         model.release_cell(int'(dut.release_context), int'(dut.release_seq), now);
         eligible_since[dut.release_context] = -1;
       end
@@ -197,8 +218,10 @@ module tb_ero;
       // Arrivals reach the context two cycles after the handshake
       while (pending.size() != 0 && pending[0].process_cycle <= cycle && !model.overrun_pending
              && cycle >= resume_cycle) begin
-        if (model.arrive(pending[0].entry_cell, pending[0].slot, now) == "late" && dut.release_valid
-            && dut.release_context == pending[0].entry_cell.source) begin
+        if (model.arrive(
+                pending[0].entry_cell, pending[0].slot, now
+            ) == "late" && dut.release_valid &&
+                dut.release_context == pending[0].entry_cell.source) begin
           bypassed++;
         end
         void'(pending.pop_front());
@@ -212,14 +235,22 @@ module tb_ero;
         slot_cycle[offer_slot] = cycle;
         pending.push_back(entry);
         arrivals++;
-        if ($test$plusargs("trace")) $display("TRACE %0d arrive src %0d seq %0d phase %0d", cycle, offer_cell.source, offer_cell.seq, phase_cycle);
+        if ($test$plusargs("trace"))
+          $display(
+              "TRACE %0d arrive src %0d seq %0d phase %0d",
+              cycle,
+              offer_cell.source,
+              offer_cell.seq,
+              phase_cycle
+          );
       end
       if (cells_if.valid && !cells_if.ready) stalls++;
 
       // Outputs
       if (packets_if.link_valid) link_next[packets_if.link_from] = packets_if.link_to;
       if (packets_if.packet_valid && packets_if.packet_ready) check_packet(packets_if.packet);
-      if (packets_if.free_valid && packets_if.free_ready) check_free(packets_if.free_head, packets_if.free_cells);
+      if (packets_if.free_valid && packets_if.free_ready)
+        check_free(packets_if.free_head, packets_if.free_cells);
       if (status_if.skip_valid) skip_seen[status_if.skip_source]++;
       if (events.cell_late) late_seen++;
       if (events.window_overrun) overrun_seen++;
@@ -232,8 +263,14 @@ module tb_ero;
           if (model.waiting_count[source] != 0 && model.releasable(source, now)) begin
             if (eligible_since[source] < 0) eligible_since[source] = cycle;
             else if (cycle - eligible_since[source] > LIVENESS_CYCLES) begin
-              error($sformatf("source %0d head %0d ready since cycle %0d", source, model.lowest(source),
-                              eligible_since[source]));
+              error($sformatf(
+                    "source %0d head %0d ready since cycle %0d",
+                    source,
+                    model.lowest(
+                        source
+                    ),
+                    eligible_since[source]
+                    ));
               eligible_since[source] = cycle;
             end
           end else begin
@@ -249,49 +286,49 @@ module tb_ero;
     phase_cycle++;
 
     // Drive cells, ready and the timer hold
-      if (!rst_n) begin
+    if (!rst_n) begin
+      cells_if.valid <= 1'b0;
+      packets_if.packet_ready <= 1'b0;
+      packets_if.free_ready <= 1'b0;
+      timer_hold <= 1'b0;
+    end else begin
+      if (!cells_if.valid || cells_if.ready) begin
         cells_if.valid <= 1'b0;
-        packets_if.packet_ready <= 1'b0;
-        packets_if.free_ready <= 1'b0;
-        timer_hold <= 1'b0;
-      end else begin
-        if (!cells_if.valid || cells_if.ready) begin
-          cells_if.valid <= 1'b0;
-          if (traffic_on && deliveries.size() != 0 && deliveries[0].due <= phase_cycle
+        if (traffic_on && deliveries.size() != 0 && deliveries[0].due <= phase_cycle
               && free_slots.size() != 0) begin
-            delivery_t next;
-            egress_cell_t info;
-            next = deliveries.pop_front();
-            offer_cell = next.entry_cell;
-            offer_slot = free_slots.pop_front();
-            slot_state[offer_slot] = 1;
-            info = '0;
-            info.slot = ESLOT_W'(offer_slot);
-            info.link = LINK_ID_W'($urandom_range(15));
-            info.src_adapter = ADAPTER_W'(next.entry_cell.source);
-            info.dst_lane = LANE_W'(next.entry_cell.lane);
-            info.tclass = CLASS_W'(next.entry_cell.tclass);
-            info.multicast = next.entry_cell.multicast;
-            info.seq = SEQ_W'(next.entry_cell.seq);
-            info.packet_seq = SEQ_W'(next.entry_cell.packet_seq);
-            info.cell_index = CELL_INDEX_W'(next.entry_cell.index);
-            info.first = next.entry_cell.first;
-            info.last = next.entry_cell.last;
-            info.length = CELL_LEN_W'(next.entry_cell.length);
-            cells_if.info <= info;
-            cells_if.valid <= 1'b1;
-          end
-        end
-        packets_if.packet_ready <= ($urandom_range(99) < ready_percent);
-        packets_if.free_ready <= ($urandom_range(99) < ready_percent);
-        if (hold_left > 0) begin
-          hold_left--;
-          timer_hold <= 1'b1;
-        end else begin
-          timer_hold <= 1'b0;
-          if ($urandom_range(999) < hold_percent) hold_left = $urandom_range(400, 50);
+          delivery_t next;
+          egress_cell_t info;
+          next = deliveries.pop_front();
+          offer_cell = next.entry_cell;
+          offer_slot = free_slots.pop_front();
+          slot_state[offer_slot] = 1;
+          info = '0;
+          info.slot = ESLOT_W'(offer_slot);
+          info.link = LINK_ID_W'($urandom_range(15));
+          info.src_adapter = ADAPTER_W'(next.entry_cell.source);
+          info.dst_lane = LANE_W'(next.entry_cell.lane);
+          info.tclass = CLASS_W'(next.entry_cell.tclass);
+          info.multicast = next.entry_cell.multicast;
+          info.seq = SEQ_W'(next.entry_cell.seq);
+          info.packet_seq = SEQ_W'(next.entry_cell.packet_seq);
+          info.cell_index = CELL_INDEX_W'(next.entry_cell.index);
+          info.first = next.entry_cell.first;
+          info.last = next.entry_cell.last;
+          info.length = CELL_LEN_W'(next.entry_cell.length);
+          cells_if.info  <= info;
+          cells_if.valid <= 1'b1;
         end
       end
+      packets_if.packet_ready <= ($urandom_range(99) < ready_percent);
+      packets_if.free_ready   <= ($urandom_range(99) < ready_percent);
+      if (hold_left > 0) begin
+        hold_left--;
+        timer_hold <= 1'b1;
+      end else begin
+        timer_hold <= 1'b0;
+        if ($urandom_range(999) < hold_percent) hold_left = $urandom_range(400, 50);
+      end
+    end
 
   end
 
@@ -307,7 +344,7 @@ module tb_ero;
     free_slots.delete();
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_state[slot] = 0;
-      link_next[slot] = 0;
+      link_next[slot]  = 0;
     end
     for (int slot = 0; slot < SLOTS; slot++) free_slots.push_back(slot);
     for (int index = SLOTS - 1; index > 0; index--) begin
@@ -390,7 +427,8 @@ module tb_ero;
       if (roll < traffic.loss_percent) continue;
       delivery.entry_cell = entry_cell;
       delivery.due = sent + $urandom_range(traffic.skew);
-      if ($urandom_range(99) < traffic.late_percent) delivery.due += timeout + traffic.skew + $urandom_range(200);
+      if ($urandom_range(99) < traffic.late_percent)
+        delivery.due += timeout + traffic.skew + $urandom_range(200);
       deliveries.push_back(delivery);
       if ($urandom_range(99) < traffic.duplicate_percent) begin
         delivery.due = sent + $urandom_range(traffic.skew + timeout);
@@ -410,10 +448,10 @@ module tb_ero;
   task automatic run_traffic(int timeout, int ready, int hold);
     longint start = cycle;
     ready_percent = ready;
-    hold_percent = hold;
+    hold_percent  = hold;
     deliveries.sort() with (item.due);
     phase_cycle = 0;
-    traffic_on = 1;
+    traffic_on  = 1;
     while ((deliveries.size() != 0 || cells_if.valid || pending.size() != 0 || model.waiting_total() != 0
             || model.overrun_pending
             || model.expected_packets.size() != 0 || model.expected_free.size() != 0 || hold_left != 0
@@ -421,8 +459,8 @@ module tb_ero;
            && cycle - start < WATCHDOG_CYCLES) begin
       @(posedge clk);
       if ((cycle - start) % 20000 == 0) begin
-        $display("  cycle %0d: %0d arrivals, %0d releases, %0d packets, %0d waiting", cycle - start, arrivals,
-                 releases_seen, packets_seen, model.waiting_total());
+        $display("  cycle %0d: %0d arrivals, %0d releases, %0d packets, %0d waiting",
+                 cycle - start, arrivals, releases_seen, packets_seen, model.waiting_total());
       end
     end
     hold_percent = 0;
@@ -434,9 +472,12 @@ module tb_ero;
   // Compare the counters with the model
   task automatic check_totals();
     if (model.errors != 0) error($sformatf("%0d model check failures", model.errors));
-    if (model.expected_packets.size() != 0) error($sformatf("%0d packets missing", model.expected_packets.size()));
-    if (model.expected_free.size() != 0) error($sformatf("%0d slots never freed", model.expected_free.size()));
-    if (late_seen != model.late_drops) error($sformatf("late count %0d, expected %0d", late_seen, model.late_drops));
+    if (model.expected_packets.size() != 0)
+      error($sformatf("%0d packets missing", model.expected_packets.size()));
+    if (model.expected_free.size() != 0)
+      error($sformatf("%0d slots never freed", model.expected_free.size()));
+    if (late_seen != model.late_drops)
+      error($sformatf("late count %0d, expected %0d", late_seen, model.late_drops));
     if (overrun_seen != model.overrun_drops) begin
       error($sformatf("overrun count %0d, expected %0d", overrun_seen, model.overrun_drops));
     end
@@ -445,14 +486,19 @@ module tb_ero;
     end
     foreach (skip_seen[source]) begin
       if (skip_seen[source] != model.skips[source]) begin
-        error($sformatf("source %0d skip pulses %0d, expected %0d", source, skip_seen[source], model.skips[source]));
+        error($sformatf(
+              "source %0d skip pulses %0d, expected %0d",
+              source,
+              skip_seen[source],
+              model.skips[source]
+              ));
       end
     end
     begin
       int held = 0;
       foreach (slot_state[slot]) held += slot_state[slot];
-      if (held != model.partial_slots()) error($sformatf("%0d slots held, %0d in partial packets", held,
-                                                         model.partial_slots()));
+      if (held != model.partial_slots())
+        error($sformatf("%0d slots held, %0d in partial packets", held, model.partial_slots()));
     end
   endtask
 
@@ -462,8 +508,9 @@ module tb_ero;
     if (packets_seen != 0) begin
       $display("  last cell to packet handover: %0d to %0d cycles", latency_min, latency_max);
     end
-    $display("  %0d arrivals, %0d releases, %0d packets, %0d freed, %0d late, %0d skipped, %0d packet drops",
-             arrivals, releases_seen, packets_seen, freed_slots, late_seen, skipped_seen, dropped_seen);
+    $display(
+        "  %0d arrivals, %0d releases, %0d packets, %0d freed, %0d late, %0d skipped, %0d packet drops",
+        arrivals, releases_seen, packets_seen, freed_slots, late_seen, skipped_seen, dropped_seen);
     if (errors == 0) begin
       passed++;
       $display("PASS %s", name);
@@ -475,8 +522,8 @@ module tb_ero;
   endtask
 
   // Schedule one cell by hand
-  function automatic void schedule(int due, int source, int seq, int packet_seq, int index, bit last,
-                                   int lane = 0, int tclass = 0);
+  function automatic void schedule(int due, int source, int seq, int packet_seq, int index,
+                                   bit last, int lane = 0, int tclass = 0);
     delivery_t delivery;
     delivery.due = due;
     delivery.entry_cell.source = source;
