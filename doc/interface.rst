@@ -647,7 +647,8 @@ initialization. Fields not listed read as zero.
      - ``ECS_SLOW_THRESHOLD``
      - RW
      - 0x00001800
-     - [13:0] global slow threshold in slots
+     - [13:0] global slow threshold in slots. Above it, occupancy plus reservation
+       allows at most one grant attempt every four cycles.
    * - 0x009C
      - ``ECS_STOP_THRESHOLD``
      - RW
@@ -788,7 +789,7 @@ least two cycles after it.
      - Cycles in which admission stalled for lack of a slot
    * - 24
      - ``ECS_GRANTS``
-     - Grants sent
+     - Grant messages sent, answers to flow status and polls included
    * - 25
      - ``ECS_STATUS``
      - Flow-status messages received

@@ -148,7 +148,7 @@ arrived cells       cells accepted by reorder
 written-off bytes   bytes given up as lost by the write-off
 open                the flow holds a reservation
 credit slots        slots still allowed by the credit of this opening
-grants              grants issued in this opening, for the quota
+granted in opening  bytes granted in this opening, for the quota
 write-off mark      the sent total and the time at which a shortfall was seen
 ==================  ==============================================================
 
@@ -176,8 +176,8 @@ never stranded.
 The scheduler chooses among active flows. A grant adds one credit to granted
 bytes, sets echo cells to reported queued cells, and is sent as a grant
 message. A closed flow that receives a grant opens. An open flow that has
-received the flow quota of grants in this opening gets no further grant while
-another flow waits, until it closes.
+been granted ``ECS_FLOW_QUOTA`` bytes or more in this opening gets no further
+grant while another flow waits, until it closes.
 
 Reservation
 ~~~~~~~~~~~
@@ -229,8 +229,10 @@ written-off bytes, and the flow has no write-off mark, it records the reported
 sent total and the time. At a later visit at least the write-off time after
 the mark, it raises written-off bytes so that arrived plus written-off bytes
 reaches the recorded total (if it is not there already) and clears the mark.
-Bytes reported after the mark are not written off. The write-off time must be
-at least the skew timeout and stops counting whenever the reorder timers stop.
+Bytes reported after the mark are not written off. The write-off time is the
+skew timeout (``ERO_SKEW``) and stops counting whenever the reorder timers stop.
+A walker sweep over the flow table starts at most once per refresh period
+(``VCA_TIMERS``).
 The write-off releases no slots by itself. It lets the flow close, and the
 close releases the whole reservation.
 
@@ -500,7 +502,10 @@ operations given above. A source sends up to one cell per cycle into the
 planes. Each cell reaches the context within a skew bound, counted in cycles
 in which the timers run, and one cell arrives per cycle. The planes may lose
 or duplicate one cell. An input stops the timers and holds the cells in the
-planes for a limited number of cycles.
+planes for a limited number of cycles. In the run with liveness the source
+sends nothing while the timers stop, so that no two cells fall due in the same
+cycle. A second run lets the source send while the timers stop and checks
+safety only.
 
 ======================  =======================================================
 Parameter               Value in the model
@@ -519,7 +524,8 @@ The model checks that the released sequence numbers increase strictly, so no
 cell leaves out of order or twice, that every waiting cell lies in the window
 at its own index, and that the first copy of every cell that arrives within
 the skew bound is stored rather than dropped as late or as a duplicate. It
-starts unsynchronized, so the rebase is covered. It leaves out the multicast
+also checks that from every state a state can be reached in which no cell
+waits. It starts unsynchronized, so the rebase is covered. It leaves out the multicast
 idle rebase, more than one context, reassembly, and a multi-cycle search for
 the lowest waiting cell, which the model finds within the cycle.
 
