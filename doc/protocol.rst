@@ -549,17 +549,18 @@ Results
 ~~~~~~~
 
 The table gives one run of ``make model`` on an eight-core machine that was
-shared with other work. The whole target took about 10 minutes.
+shared with other work. The whole target took about 6 minutes.
 
 ====================================  ===========  =============  ========
 Run                                   States       Rules fired    Time (s)
 ====================================  ===========  =============  ========
-message model, liveness               1,365,914    8,224,303      99
-message model, two faults             3,866,070    29,667,212     141
-message model, two flows              1,970,532    12,349,340     82
-message model, two flows, liveness    1,200,586    7,256,193      84
-reorder model                         953,784      7,379,580      40
-restart model                         90,116       734,470        3
+message model, liveness               1,365,914    8,224,303      60
+message model, two faults             3,866,070    29,667,212     52
+message model, two flows              1,970,532    12,349,340     34
+message model, two flows, liveness    1,200,586    7,256,193      83
+reorder model, liveness               334,253      2,691,165      30
+reorder model, sends during stops     953,784      7,379,580      8
+restart model, liveness               90,116       734,470        2
 ====================================  ===========  =============  ========
 
 Every variant run fails with the expected error within a few seconds.

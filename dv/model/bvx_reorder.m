@@ -14,6 +14,7 @@ const
 
   -- Rule variants, each set to 1 only to show the fault it prevents
   NO_BYPASS: 0;
+  SEND_DURING_HOLD: 0;
 
 type
   num_t: -128..128;
@@ -179,9 +180,12 @@ begin
   end;
 end;
 
-function send_allowed(send: boolean): boolean;
+-- Keep the deadlines of the cells in flight distinct
+function send_allowed(send: boolean; hold: boolean): boolean;
 begin
-  return !send | sends_left > 0 & flight_count() < IN_FLIGHT;
+  return !send
+       | sends_left > 0 & flight_count() < IN_FLIGHT
+       & (!hold & !overrun_pending | SEND_DURING_HOLD = 1);
 end;
 
 procedure cycle(arrival: flight_t; has_arrival: boolean; send: boolean; hold: boolean);
@@ -279,7 +283,7 @@ begin
 ruleset arrival: flight_t; send: boolean; hold: boolean do
   rule "cycle with an arrival"
     !isundefined(flight[arrival].seq) & !overrun_pending & (!hold | holds_left > 0)
-    & send_allowed(send) & deadlines_met(arrival, true, hold)
+    & send_allowed(send, hold) & deadlines_met(arrival, true, hold)
   ==>
   begin
     cycle(arrival, true, send, hold);
@@ -288,7 +292,7 @@ end;
 
 ruleset arrival: flight_t; send: boolean; hold: boolean do
   rule "cycle without an arrival"
-    (!hold | holds_left > 0) & send_allowed(send) & deadlines_met(arrival, false, hold)
+    (!hold | holds_left > 0) & send_allowed(send, hold) & deadlines_met(arrival, false, hold)
   ==>
   begin
     cycle(arrival, false, send, hold);
@@ -322,3 +326,6 @@ invariant "waiting cells lie in the window"
       slot_of(window[d].seq) = d
       & wrap_seq(window[d].seq - release_point) < WINDOW
   end;
+
+liveness "every stored cell leaves"
+  !overrun_pending & forall d: offset_t do !window[d].valid end;

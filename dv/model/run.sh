@@ -82,6 +82,11 @@ check credit_two_flows_live \
   "$(variant credit_two_flows_live "$credit" FLOWS=2 BUFFER_SLOTS=5 FAULT_BUDGET=0 DATA_CAPACITY=1)" pass
 
 check reorder "$reorder" pass
+
+# Safety with cells sent while the timers stop
+sed '/^liveness/,$d' "$(variant reorder_send_during_hold "$reorder" SEND_DURING_HOLD=1)" \
+  > "$build/reorder_send_during_hold_safety.m"
+check reorder_send_during_hold "$build/reorder_send_during_hold_safety.m" pass
 check restart "$restart" pass
 
 # Each rule variant must break a property
@@ -101,10 +106,12 @@ check restart_no_epoch "$(variant restart_no_epoch "$restart" NO_EPOCH=1)" \
   "cell of another epoch accepted"
 check reorder_no_bypass "$(variant reorder_no_bypass "$reorder" NO_BYPASS=1)" \
   "waiting cells lie in the window"
-check reorder_timeout_at_skew "$(variant reorder_timeout_at_skew "$reorder" SKEW_TIMEOUT=3)" \
+check reorder_timeout_at_skew \
+  "$(variant reorder_timeout_at_skew "$reorder" SKEW_TIMEOUT=3 SEND_DURING_HOLD=1)" \
   "dropped as late"
 check reorder_long_hold \
-  "$(variant reorder_long_hold "$reorder" WINDOW=4 SEQ_RANGE=16 SEQ_HALF=8 SEQ_START=12 HOLD_BUDGET=4)" \
+  "$(variant reorder_long_hold "$reorder" WINDOW=4 SEQ_RANGE=16 SEQ_HALF=8 SEQ_START=12 HOLD_BUDGET=4 \
+      SEND_DURING_HOLD=1)" \
   "dropped as late"
 
 if [ "$failures" -ne 0 ]; then
