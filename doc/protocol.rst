@@ -425,9 +425,10 @@ Model checking
 
 Three Murphi models in ``dv/model`` check the rules above. ``make model`` runs
 ``dv/model/run.sh``, which translates each model with rumur, compiles it with
-``gcc -O2 -mcx16`` and runs it with a limit of five minutes per run. Each rule
-variant listed at the end of the script turns one rule back into an earlier,
-faulty form and must make the model fail. This shows that each check can fail.
+``gcc -O2 -mcx16`` and runs it with a limit of five minutes per run. Each
+variant run at the end of the script turns one rule back into an earlier,
+faulty form, or breaks one sizing condition, and must make the model fail.
+This shows that each check can fail.
 
 Message model
 ~~~~~~~~~~~~~
