@@ -676,6 +676,12 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
   /* Drive the device inputs for the next edge */
   *rst_n = (svBit)env.rst_n;
   if (env.phase == PH_INIT && env.run_cycle == INIT_CYCLES - 4) host_offer_first();
+  /* Hold the offered beat on the bus until the device takes it */
+  static svBitVecVal held_tdata[HOST_BYTES / 4];
+  static svBitVecVal held_tkeep[HOST_BYTES / 32];
+  static svBit held_tlast;
+  static svBitVecVal held_tid;
+  static svBitVecVal held_tuser;
   if (!env.hrx_valid && (env.phase >= PH_CONFIG || (env.phase == PH_INIT && env.run_cycle >= INIT_CYCLES - 4))) {
     uint8_t data[HOST_BYTES];
     uint8_t keep[HOST_BYTES / 8];
@@ -685,16 +691,21 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
     if (host_rx_next(data, keep, &last, &tid, &tuser)) {
       env.hrx_valid = 1;
       for (int i = 0; i < HOST_BYTES / 4; i++)
-        hrx_tdata[i] = (svBitVecVal)data[4 * i] | ((svBitVecVal)data[4 * i + 1] << 8) |
-                       ((svBitVecVal)data[4 * i + 2] << 16) | ((svBitVecVal)data[4 * i + 3] << 24);
+        held_tdata[i] = (svBitVecVal)data[4 * i] | ((svBitVecVal)data[4 * i + 1] << 8) |
+                        ((svBitVecVal)data[4 * i + 2] << 16) | ((svBitVecVal)data[4 * i + 3] << 24);
       for (int i = 0; i < HOST_BYTES / 32; i++)
-        hrx_tkeep[i] = (svBitVecVal)keep[4 * i] | ((svBitVecVal)keep[4 * i + 1] << 8) |
-                       ((svBitVecVal)keep[4 * i + 2] << 16) | ((svBitVecVal)keep[4 * i + 3] << 24);
-      *hrx_tlast = (svBit)last;
-      *hrx_tid = (svBitVecVal)tid;
-      *hrx_tuser = (svBitVecVal)tuser;
+        held_tkeep[i] = (svBitVecVal)keep[4 * i] | ((svBitVecVal)keep[4 * i + 1] << 8) |
+                        ((svBitVecVal)keep[4 * i + 2] << 16) | ((svBitVecVal)keep[4 * i + 3] << 24);
+      held_tlast = (svBit)last;
+      held_tid = (svBitVecVal)tid;
+      held_tuser = (svBitVecVal)tuser;
     }
   }
+  for (int i = 0; i < HOST_BYTES / 4; i++) hrx_tdata[i] = held_tdata[i];
+  for (int i = 0; i < HOST_BYTES / 32; i++) hrx_tkeep[i] = held_tkeep[i];
+  *hrx_tlast = held_tlast;
+  *hrx_tid = held_tid;
+  *hrx_tuser = held_tuser;
   *hrx_tvalid = (svBit)env.hrx_valid;
 
   env.htx_ready = rng_chance(&env.rng, env.test->htx_ready);
