@@ -482,7 +482,7 @@ static void register_sequence(test_t *t) {
   tb_note("checking reset values, read after write and restore of %d registers and 512 port-map entries", count);
   apb_read(REG_ID, ID_VALUE, 0xffffffff, "ID");
   apb_read(REG_STATUS, 1, 0xffffffff, "STATUS");
-  apb_read(REG_IRQ_STATUS, 0, 0xffffffff, "IRQ_STATUS");
+  apb_read(REG_IRQ_STATUS, 0x4, 0x5, "IRQ_STATUS after the dropped first packet");
   apb_read(0x0044, 0, 0xffffffff, "unused 0044");
   apb_read(0x0ffc, 0, 0xffffffff, "unused 0ffc");
   for (int i = 0; i < count; i++) {
