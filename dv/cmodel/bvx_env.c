@@ -643,15 +643,22 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
   } else if (env.hrx_valid && env.run_cycle == INIT_CYCLES && env.phase == PH_INIT) {
     tb_error("host receive refused a beat in cycle %d, the first cycle after initialization", INIT_CYCLES);
   }
-  if (htx_tvalid && !env.htx_ready && rst_sampled && !env.htx_since) env.htx_since = env.now;
+  if (htx_tvalid && !env.htx_ready && rst_sampled) {
+    if (!env.htx_since) {
+      env.htx_since = env.now;
+      env.htx_since_stalls = env.htx_stalls;
+    }
+    env.htx_stalls++;
+  }
   if (htx_tvalid && env.htx_ready && rst_sampled) {
     uint64_t offered = env.htx_since ? env.htx_since : env.now;
+    uint64_t stalls = env.htx_since ? env.htx_since_stalls : env.htx_stalls;
     uint8_t data[HOST_BYTES];
     uint8_t keep[HOST_BYTES / 8];
     for (int i = 0; i < HOST_BYTES; i++) data[i] = (uint8_t)(htx_tdata[i / 4] >> (8 * (i % 4)));
     for (int i = 0; i < HOST_BYTES / 8; i++) keep[i] = (uint8_t)(htx_tkeep[i / 4] >> (8 * (i % 4)));
     env.htx_since = 0;
-    host_tx_beat(data, keep, htx_tlast, (int)(*htx_tdest & 7), *htx_tuser & 0xffff, offered);
+    host_tx_beat(data, keep, htx_tlast, (int)(*htx_tdest & 7), *htx_tuser & 0xffff, offered, stalls);
   }
   for (int l = 0; l < NUM_LINKS; l++) {
     if (!((tx_valid >> l) & 1) || !rst_sampled) continue;
@@ -716,6 +723,7 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
       if (!on && rng_chance(&env.rng, env.test->pause_rate)) {
         env.pause_in |= 1ULL << bit;
         env.pause_since[bit] = env.now;
+        env.pause_stalls[bit] = env.htx_stalls;
       } else if (on && rng_chance(&env.rng, 0.01)) {
         env.pause_in &= ~(1ULL << bit);
       }

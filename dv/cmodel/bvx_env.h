@@ -253,6 +253,9 @@ typedef struct {
   int hrx_beat_last;
   int htx_ready;
   uint64_t htx_since;
+  uint64_t htx_stalls;
+  uint64_t htx_since_stalls;
+  uint64_t pause_stalls[64];
   uint64_t pause_in;
   uint64_t pause_out;
   uint64_t pause_since[64];
@@ -336,7 +339,8 @@ void host_reset(void);
 void host_generate(void);
 void host_rx_accepted(void);
 int host_rx_next(uint8_t *data, uint8_t *keep, int *last, int *tid, unsigned *tuser);
-void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, unsigned tuser, uint64_t offered);
+void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, unsigned tuser, uint64_t offered,
+                 uint64_t stalls);
 void peers_generate(void);
 uint64_t host_generated(void);
 void host_offer_first(void);

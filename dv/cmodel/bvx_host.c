@@ -215,17 +215,20 @@ int host_rx_next(uint8_t *data, uint8_t *keep, int *last, int *tid, unsigned *tu
 }
 
 /* Collect host transmit beats into packets per port */
-void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, unsigned tuser, uint64_t offered) {
+void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, unsigned tuser, uint64_t offered,
+                 uint64_t stalls) {
   monitor_port_t *m = &env.monitor[dest];
   int dut = env.cfg.dut_id;
   int tclass = (int)(tuser & 7);
   if (!m->active) {
     if (port_first_lane(env.cfg.breakout[dut], dest) != dest || !((env.cfg.lane_enable[dut] >> dest) & 1))
       tb_error("host transmit: packet on tdest %d, which is not the first lane of an enabled port", dest);
+    /* Allow the reaction time, not counting cycles in which the bus was stalled */
     int bit = dest * 8 + tclass;
-    if (((env.pause_in >> bit) & 1) && offered > env.pause_since[bit] + PAUSE_REACTION)
-      tb_error("host transmit: packet of class %d started on lane %d while pause_in[%d] was high for %llu cycles",
-               tclass, dest, bit, (unsigned long long)(offered - env.pause_since[bit]));
+    uint64_t waited = offered - env.pause_since[bit] - (stalls - env.pause_stalls[bit]);
+    if (((env.pause_in >> bit) & 1) && offered > env.pause_since[bit] && waited > PAUSE_REACTION)
+      tb_error("host transmit: packet of class %d started on lane %d %llu unstalled cycles after pause_in[%d] rose",
+               tclass, dest, (unsigned long long)waited, bit);
     m->active = 1;
     m->tuser = tuser;
     m->length = 0;
