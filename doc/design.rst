@@ -72,10 +72,11 @@ when ``run`` rises.
 Host receive (bvx_hrx)
 ----------------------
 
-Host receive keeps one packet context per lane, eight in all, in flops. A beat goes to
-the context of the port that owns lane ``hrx_tid`` (``port_of_lane`` of the breakout
-tree), so beats of different ports can interleave freely. The first beat of a packet
-starts a fresh context and captures the sideband and the lane enable.
+Host receive keeps one packet context per ``hrx_tid`` lane, eight in all, in flops, so
+beats of different ports can interleave freely. The first beat of a packet starts a fresh
+context and captures the sideband and whether the lane is the enabled first lane of a
+port. A packet on any other lane still runs through its own context and ends as a port
+fault.
 
 Cells are carved without a rotator. A beat is two 64-byte halves and a slot is four
 64-byte banks, so the context keeps the bank offset of the next half. With 128-byte cells
@@ -91,8 +92,8 @@ two places before it (cell *i* to cell *i* + 2), and hands the slot of the secon
 with the packet end. The buffer manager then follows two interleaved chains and has a
 spare cycle for every next-pointer read.
 
-The port map is read on the first beat of a unicast packet. The answer arrives in the
-next cycle and is kept per lane, or used directly when the packet ends on its first beat.
+The port map is read on the first beat of every packet. The answer arrives in the next
+cycle and is kept per lane, or used directly when the packet ends on its first beat.
 The checks run in the cycle after the last beat, on registered copies of the context, and
 the packet end reaches the buffer manager one cycle later.
 
@@ -171,8 +172,8 @@ Dropped packets
 
 A dropped packet end goes to a 16-entry FIFO of chains. The walker frees one chain at a
 time, one slot a cycle, with its own copy of the next-pointer RAM, written by the same
-link writes as the engine's copy. Host receive stops taking beats while the FIFO has
-fewer than four free entries, which covers the packet ends already in its pipeline.
+link writes as the engine's copy. Host receive stops taking beats while four or fewer
+entries of the FIFO are free, which covers the packet ends already in its pipeline.
 
 Occupied slots are counted in total, per class and per source lane and class, in flops,
 for the admission and pause of a later release. Nothing reads these counts yet.
@@ -213,8 +214,8 @@ of the current and previous cycle at s1 and the write of the current cycle at s2
 so a lane sees every earlier write to its entry, whichever lane made it, and back-to-back
 events on one queue need no stall. The grant lane charges a service-done of the same
 queue in the same cycle before it clamps, so the balance is the same in every order of
-events. The clamp margin is formed beside the grant step, which keeps the clamp test to
-one carry-save stage and two adders.
+events. Each clamp sum is written whole, so that it maps to one carry-save tree and one
+adder.
 
 Tokens
 ~~~~~~
@@ -420,69 +421,68 @@ Egress reorder and reassembly (bvx_ero)
 ---------------------------------------
 
 Reorder keeps one context per source adapter, 128 in all, each with a window of 1,024
-sequence numbers. The context table (``bvx_ero_context``) keeps in flops, per context,
-the synchronized flag, the release point, a state (idle, in a release burst, or in a
-search), the lowest waiting cell (its offset, deadline and an expired flag) and a 32-bit
-summary with one bit per window word that holds a waiting cell.
+sequence numbers. The context table (``bvx_ero_context``) keeps in flops, per context, the
+synchronized flag, the release point, a state (idle, release burst or search), the lowest
+waiting cell (offset, deadline and an expired flag) and a 32-bit summary with one bit per
+window word that holds a waiting cell.
 
 Window and occupancy
 ~~~~~~~~~~~~~~~~~~~~
 
-The slot of each waiting cell is stored in the window RAM at context and sequence number
-modulo 1,024. The RAM is split into two banks by sequence parity so that a release and a
-head probe can read it in the same cycle. Whether an entry holds a waiting cell is the
-exclusive or of two bitmaps, one toggled by arrivals and one toggled by releases. Each
-bitmap then has one writer, and a release never has to write back the arrival bitmap.
-Both bitmaps are kept in three copies, one per reader (arrival, release engine and
-search). The cell descriptor and arrival time are stored per slot.
+The slot of each waiting cell is stored in the window RAM at its context and sequence
+number modulo 1,024, in two banks by sequence parity so that a release and a head probe
+can read in the same cycle. An entry holds a waiting cell when two bitmaps differ, one
+toggled by arrivals and one by releases, so each bitmap has a single writer. Both are kept
+in three copies, one per reader (arrival, release engine and search). The descriptor and
+arrival time of a cell are stored per slot.
 
 Arrival
 ~~~~~~~
 
-The arrival pipeline (``bvx_ero_arrival``) reads both bitmap words of the cell in its
-first stage and classifies the cell in the second, against the release point after any
-release of the same cycle, as the protocol requires. The bitmap words are forwarded from
-the writes of the current and previous cycle, and a bit released in the same cycle counts
-as free. A cell is stored, dropped, used to rebase an unsynchronized context, used to
-slide the window at once when nothing waits below the target of an idle context, or held.
-A held cell stops both stages and the timer clock until the release point has reached
-its target. Because the input ready comes from flops, the first stage flags a possible
-overrun one cycle early and closes the input.
+The arrival pipeline (``bvx_ero_arrival``) reads both bitmap words of a cell in its first
+stage. In the second it classifies the cell against the release point after any release
+of the same cycle, with the bitmap writes of the current and previous cycle forwarded. A
+cell is stored, dropped, used to rebase an unsynchronized context, or found to overrun the
+window. An overrun slides the window at once when no waiting cell can lie below the
+target. That holds for an idle context whose lowest cell is above the target, for a
+context in search whose target lies below what the search has already ruled out, and for
+the context of the release burst when the target lies within the free run that the burst
+has in its words. Otherwise the cell is held, which stops both stages and the timer clock
+until the release point reaches the target. Because the input ready comes from flops, the
+first stage flags a possible overrun a cycle early and closes the input.
 
 Release and search
 ~~~~~~~~~~~~~~~~~~
 
 A context is eligible when it is idle and its lowest waiting cell is at the release point,
 has expired, or lies below an overrun target. The release engine (``bvx_ero_release``)
-picks an eligible context by a registered round robin within eight groups of 16 and a
-second round robin among the group winners. It releases that cell and then continues on
-the same context, one cell a cycle, while the next number is present, using the current
-bitmap word and a prefetched following word.
+picks one by a registered round robin within eight groups of 16 and a second round robin
+among the group winners. It releases that cell, then continues on the same context, one
+cell a cycle, while the next number is present in the current or the prefetched following
+bitmap word. The window entry is read in the release cycle, before a later arrival one
+window higher can reuse it.
 
-At the first gap the engine hands the context to the search (``bvx_ero_search``) and
-picks another context in the same cycle. The search finds the next waiting cell without a
-loop over the window. If the loaded words do not hold it, the first set bit of the
-context summary names the word, one bitmap read gives the bit, and a probe reads the
-window entry and the arrival time of the cell found. The result is merged with any cell
-that arrived meanwhile, so a lower cell that arrived during the search still becomes the
-head. The search takes a bounded number of cycles whatever the gap.
+At the first gap the engine hands the context to the search (``bvx_ero_search``) and picks
+another context in the same cycle. The search never loops over the window. If the words
+already loaded do not hold the next cell, the first set bit of the summary names its
+word, one bitmap read gives the bit, and a probe reads the window entry and arrival time
+of that cell. The result is merged with any cell that arrived meanwhile, so a lower cell
+that arrived during the search still becomes the head. The search takes a bounded number
+of cycles whatever the gap.
 
-Sequence numbers skipped by a release or a slide are counted per source in flops and
-reported to the credit scheduler one per cycle by a two-level round robin of the same
-shape as the release picker.
+Skipped sequence numbers are counted per source in flops and reported to the credit
+scheduler one per cycle by a two-level round robin like the release picker.
 
 Reassembly
 ~~~~~~~~~~
 
-Released cells read their descriptor, then the reassembly context of their source, lane
-and class (8,192 contexts in one RAM) in a one-stage read-modify-write that forwards the
-previous cycle's write. A first cell opens a packet, a cell with the expected packet
-number and index is chained, and the last cell hands the whole packet to an eight-entry
-packet FIFO. A cell that does not fit drops the partial packet as one chain and the rest
-of its packet as single slots. Chain links go to the output queue unit as they are made.
-
-Reorder and reassembly only release into their output FIFOs while room is left for every
-cell already between the window read and reassembly, so the FIFOs never overflow.
+A released cell reads its descriptor, then the reassembly context of its source, lane and
+class (8,192 contexts in one RAM) in a one-stage read-modify-write that forwards the
+previous write. A first cell opens a packet, a cell with the expected packet number and
+index is chained, and the last cell hands the whole packet to an eight-entry FIFO. A cell
+that does not fit drops the partial packet as one chain and the rest of its packet slot by
+slot. Releases stop while the output FIFOs lack room for every cell already between the
+window read and reassembly.
 
 *Not built in this release:* multicast contexts (multicast cells are dropped at arrival),
 the multicast idle rebase, the reassembly timeout (``ERO_REASSEMBLY`` is not read), and
@@ -502,7 +502,9 @@ reservation, bytes taken in this opening, source deficit, open and listed flags)
 
 Each bank runs one operation a cycle. An admission arrival always takes its bank, and one
 grant attempt, flow status or walker visit may use the other bank. A walker visit that
-has waited 15 cycles goes first, and flow status alternates with grant attempts. A bank reads its entry, updates the report fields in stage one, and updates the credit
+has waited 15 cycles goes first, and flow status alternates with grant attempts.
+
+A bank reads its entry, updates the report fields in stage one, and updates the credit
 fields and writes the whole entry in stage two. Stage one forwards the entry that stage
 two is writing and the one written a cycle before, and stage two forwards the credit
 fields of the two previous writes, so operations on one flow in consecutive cycles see
@@ -608,7 +610,7 @@ Host beat to bank write                              1       Registered in host 
 Last host beat to packet end at the buffer manager   2       Checks, then hand-over
 Packet end to append and enqueue event               1       Tail RAM read, then write
 Credit event to table write                          4       Stages s0 to s3
-Pending pick to token at the dispatcher              3       Group pick, balance read, register
+Pending pick to token at the dispatcher              3       Balance read and registers
 Cell from the buffer manager to a link               2       Cell FIFO, numbering stage
 Link transmit start to PCS beat                      3       Stage one, stage two, output FIFO
 Lock loss to link removed from the sprayer           1       Registered usable mask
