@@ -254,6 +254,7 @@ module bvx_ero_release
   always_comb begin
     logic [2*WORD_BITS-1:0] pair;
     logic [        BIT_W:0] after;
+    logic [      BIT_W+1:0] span;
     logic [      BIT_W+1:0] limit;
     logic [      BIT_W+1:0] free_run;
     pair = {
@@ -261,8 +262,8 @@ module bvx_ero_release
       continue_burst ? occupancy & ~(word_t'(1) << position_bit) : occupancy
     };
     after = (BIT_W + 1)'(position_bit) + (BIT_W + 1)'(continue_burst);
-    limit = (following_adjacent ? (BIT_W + 2)'(2 * WORD_BITS) : (BIT_W + 2)'(WORD_BITS))
-            - (BIT_W + 2)'(after) - 1'b1;
+    span = following_adjacent ? (BIT_W + 2)'(2 * WORD_BITS) : (BIT_W + 2)'(WORD_BITS);
+    limit = (span > (BIT_W + 2)'(after)) ? span - (BIT_W + 2)'(after) - 1'b1 : '0;
     pair = pair >> after;
     free_run = limit;
     for (int index = 2 * WORD_BITS - 1; index >= 0; index--) begin

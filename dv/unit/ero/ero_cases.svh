@@ -326,6 +326,19 @@ task automatic run_cases();
   traffic.hold_percent = 0;
   if (selected("random_lossy_few_sources")) random_phase("random_lossy_few_sources", traffic, 250);
 
+  // Skew beyond the window forces slides, holds and stragglers
+  traffic = quiet_traffic(0, 0, 0);
+  traffic.sources = 2;
+  traffic.cells = 12000;
+  traffic.max_packet_cells = 4;
+  traffic.skew = 1500;
+  traffic.loss_percent = 2;
+  traffic.duplicate_percent = 1;
+  traffic.random_start = 1;
+  traffic.ready_percent = 80;
+  traffic.hold_percent = 1;
+  if (selected("random_overruns")) random_phase("random_overruns", traffic, 2000);
+
   // Reset in mid-traffic, then clean traffic
   if (selected("reset_mid_traffic")) begin
   $display("CASE reset_mid_traffic");

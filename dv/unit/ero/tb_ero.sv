@@ -509,8 +509,9 @@ module tb_ero;
       $display("  last cell to packet handover: %0d to %0d cycles", latency_min, latency_max);
     end
     $display(
-        "  %0d arrivals, %0d releases, %0d packets, %0d freed, %0d late, %0d skipped, %0d packet drops",
-        arrivals, releases_seen, packets_seen, freed_slots, late_seen, skipped_seen, dropped_seen);
+        "  %0d arrivals, %0d releases, %0d packets, %0d freed, %0d late, %0d overruns, %0d skipped, %0d packet drops",
+        arrivals, releases_seen, packets_seen, freed_slots, late_seen, overrun_seen, skipped_seen,
+             dropped_seen);
     if (errors == 0) begin
       passed++;
       $display("PASS %s", name);
