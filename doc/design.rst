@@ -15,25 +15,24 @@ registers, see the *Beaverton-XBAR interface specification*, and for the message
 
    Ingress
 
-   host rx --> bvx_hrx --> bvx_ibm --> bvx_dsp --> bvx_lnk x16, transmit --> planes
-                              |  ^       ^  ^
-                      enqueue |  | done  |  | usable links, reachability, plane xoff
-                              v  |       |  |
-                            bvx_vca -----+  bvx_hlt <-- block lock, reachability cells
-                                tokens,
-                                flow status
+   host rx --> bvx_hrx --> bvx_ibm <=========> bvx_dsp --> bvx_lnk x16, transmit --> planes
+                              |   requests and     ^  ^
+                              |   cells            |  |
+                   enqueue,   v                    |  +-- bvx_hlt: usable links,
+                   done     bvx_vca ---------------+      reachability, plane xoff
+                                 tokens, flow status
 
    Egress
 
-   planes --> bvx_lnk x16, receive --> bvx_eoq --> bvx_ero --> bvx_eoq --> bvx_eps --> host tx
-                    |                admission      |        queues         ^
-                    | messages            |         |            |          |
-                    v                     |         |            |          pause in
-              bvx_msg_merge               | arrivals| skips      | occupancy
-               |         |                v         v            v
-               | grants  +-- flow status --> bvx_ecs --> grants --> bvx_dsp
-               v
-            bvx_vca
+   planes --> bvx_lnk x16, receive --> bvx_eoq admission --> bvx_ero --> bvx_eoq queues
+                  |                        |                    |            |
+                  | messages               | arrivals           | skips      | packets
+                  v                        v                    |            v
+            bvx_msg_merge -- status --> bvx_ecs <---------------+         bvx_eps --> host tx
+                  |                        |                                 ^
+                  | grants                 | grants                       pause in
+                  v                        v
+               bvx_vca                  bvx_dsp
 
    bvx_reg: APB, configuration, port map, counters, interrupt
 
@@ -41,7 +40,9 @@ Every RAM is an instance of the library wrapper ``bvx_ram_1r1w``. It has one rea
 and one write port, returns old data when a read meets a write to the same address, and
 has a read latency of one or two cycles. Most decisions below follow from that. A table
 that a pipeline reads and writes needs forwarding for back-to-back operations on one
-entry, and a table with several writers is split so that each part has one writer.
+entry, and a table with several writers is split so that each part has one writer. No
+unit searches a RAM. Queues are linked lists with their ends in flops, and sets are
+bitmaps picked in two registered levels.
 
 Clock and reset
 ---------------
@@ -50,8 +51,7 @@ The whole block runs on ``clk`` and resets synchronously on ``rst_n`` low. All c
 state is reset, and no RAM content is assumed. Each unit that keeps RAM state clears or
 fills it after reset, one or two entries per cycle, while the register block counts the
 initialization time of 16,400 cycles (the ingress slot count plus 16) and then raises
-``cfg.run``. Until ``run`` is high, host receive holds ``hrx_tready`` low, the link
-receive sides discard beats, the link transmit sides refuse cells, and APB accesses fail.
+``cfg.run``. Every unit keeps its ports idle until ``run`` is high.
 
 ==================  =========================================================  ==========
 Unit                State filled or cleared                                    Cycles
@@ -83,7 +83,7 @@ Cells are carved without a rotator. A beat is two 64-byte halves and a slot is f
 every beat starts a slot, and with 256-byte cells two beats fill one. With 192-byte cells
 the grid repeats every three beats, and in the middle beat the lower half finishes bank 2
 of the current slot while the upper half goes to bank 0 of a new one. A beat therefore
-never writes a bank twice, which the checker asserts. Bank writes are registered once.
+never writes a bank twice, which the checker asserts.
 
 A slot is taken from the head of the free list whenever the grid needs a new cell. If
 the free list is empty the packet is marked, its remaining beats are taken without being
@@ -322,9 +322,9 @@ has room for every beat in flight. While the link is flushed, queued data and co
 cells are discarded at cell boundaries and counted.
 
 The control packer accepts one message a cycle into a 16-entry store. It keeps one open
-cell per destination and closes it when a message for another destination arrives, when
-it holds eight messages, or when the packing wait has passed. Closed cells wait as
-descriptors in a four-entry FIFO.
+cell at a time and closes it when a message for another destination arrives, when it
+holds eight messages, or when the packing wait has passed. Closed cells wait as
+descriptors in a four-entry FIFO, and the messages stay in the store until sent.
 
 Receive
 ~~~~~~~
@@ -566,10 +566,11 @@ been offered is handed back last.
 Registers (bvx_reg)
 -------------------
 
-The register block decodes APB in its setup phase and completes every access in the
-access phase. It holds the configuration registers in flops and drives the ``config_t``
-structure that every unit reads. The port map is kept in two RAM copies, written
-together, one read by host receive and one by APB. The 172 counters are 32-bit flop
+The register block selects read data in the APB setup phase and completes every access in
+the access phase. It holds the configuration registers in flops and drives the
+``config_t`` structure that every unit reads. The port map is kept in two RAM copies,
+written together, one read by host receive and one by APB, and both are cleared during
+initialization because a RAM has no reset. The 172 counters are 32-bit flop
 registers. Each unit reports its events as registered pulses, the register block
 registers them once more and then counts, so a counter includes an event in reads whose
 setup phase is two cycles later. The interrupt status is four sticky bits.
@@ -625,8 +626,8 @@ Event to counter                                     2       Unit register, regi
 Bound checkers
 --------------
 
-Each checker is a separate module bound to its unit, listed in the checker file lists and
-compiled with assertions on in every test.
+Each checker is a separate module that binds itself to its unit. The checkers are listed
+in ``rtl/bvx_checkers.f``, so any build that reads that list gets them.
 
 =============================  ==============================================================
 Checker                        Main assertions
