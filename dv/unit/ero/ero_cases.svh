@@ -56,117 +56,117 @@ task automatic run_cases();
 
   // In-order stream from one source leaves one cell per cycle
   if (selected("stream_in_order")) begin
-  $display("CASE stream_in_order");
-  restart(200);
-  traffic = quiet_traffic(3, 4000, 101);
-  prime(traffic, 200);
-  build_traffic(traffic, 200);
-  releases_seen = 0;
-  run_traffic(200, 100, 0);
-  rate = real'(releases_seen) / real'(last_release - first_release + 1);
-  $display("  release rate %0.3f cells per cycle", rate);
-  if (rate < 0.95) error($sformatf("release rate %0.3f below 0.95", rate));
-  expect_equal("late cells", late_seen, 0);
-  expect_equal("packet drops", dropped_seen, 0);
-  finish("stream_in_order");
+    $display("CASE stream_in_order");
+    restart(200);
+    traffic = quiet_traffic(3, 4000, 101);
+    prime(traffic, 200);
+    build_traffic(traffic, 200);
+    releases_seen = 0;
+    run_traffic(200, 100, 0);
+    rate = real'(releases_seen) / real'(last_release - first_release + 1);
+    $display("  release rate %0.3f cells per cycle", rate);
+    if (rate < 0.95) error($sformatf("release rate %0.3f below 0.95", rate));
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("packet drops", dropped_seen, 0);
+    finish("stream_in_order");
   end
 
   // Many in-order streams interleaved also leave one cell per cycle
   if (selected("streams_interleaved")) begin
-  $display("CASE streams_interleaved");
-  restart(200);
-  traffic = quiet_traffic(0, 6000, 500);
-  traffic.sources = 128;
-  prime(traffic, 200);
-  build_traffic(traffic, 200);
-  releases_seen = 0;
-  run_traffic(200, 100, 0);
-  rate = real'(releases_seen) / real'(last_release - first_release + 1);
-  $display("  release rate %0.3f cells per cycle", rate);
-  if (rate < 0.95) error($sformatf("release rate %0.3f below 0.95", rate));
-  expect_equal("late cells", late_seen, 0);
-  finish("streams_interleaved");
+    $display("CASE streams_interleaved");
+    restart(200);
+    traffic = quiet_traffic(0, 6000, 500);
+    traffic.sources = 128;
+    prime(traffic, 200);
+    build_traffic(traffic, 200);
+    releases_seen = 0;
+    run_traffic(200, 100, 0);
+    rate = real'(releases_seen) / real'(last_release - first_release + 1);
+    $display("  release rate %0.3f cells per cycle", rate);
+    if (rate < 0.95) error($sformatf("release rate %0.3f below 0.95", rate));
+    expect_equal("late cells", late_seen, 0);
+    finish("streams_interleaved");
   end
 
   // A lost cell is skipped after the timeout and costs only its packet
   if (selected("gap_timeout_and_late")) begin
-  $display("CASE gap_timeout_and_late");
-  restart(200);
-  traffic = quiet_traffic(5, 0, 10);
-  prime(traffic, 200);
-  earlier = skip_seen[5];
-  schedule(0, 5, 10, 10, 0, 0);
-  schedule(1, 5, 11, 10, 1, 0);
-  schedule(2, 5, 13, 10, 3, 1);
-  schedule(3, 5, 14, 14, 0, 1);
-  run_traffic(200, 100, 0);
-  expect_equal("skips", skip_seen[5] - earlier, 1);
-  expect_equal("packet drops", dropped_seen, 1);
-  expect_equal("packets", packets_seen, 2);
-  schedule(0, 5, 12, 10, 2, 0);
-  run_traffic(200, 100, 0);
-  expect_equal("late cells", late_seen, 1);
-  finish("gap_timeout_and_late");
+    $display("CASE gap_timeout_and_late");
+    restart(200);
+    traffic = quiet_traffic(5, 0, 10);
+    prime(traffic, 200);
+    earlier = skip_seen[5];
+    schedule(0, 5, 10, 10, 0, 0);
+    schedule(1, 5, 11, 10, 1, 0);
+    schedule(2, 5, 13, 10, 3, 1);
+    schedule(3, 5, 14, 14, 0, 1);
+    run_traffic(200, 100, 0);
+    expect_equal("skips", skip_seen[5] - earlier, 1);
+    expect_equal("packet drops", dropped_seen, 1);
+    expect_equal("packets", packets_seen, 2);
+    schedule(0, 5, 12, 10, 2, 0);
+    run_traffic(200, 100, 0);
+    expect_equal("late cells", late_seen, 1);
+    finish("gap_timeout_and_late");
   end
 
   // A duplicate of a waiting cell is dropped
   if (selected("duplicate_waiting")) begin
-  $display("CASE duplicate_waiting");
-  restart(200);
-  traffic = quiet_traffic(6, 0, 100);
-  prime(traffic, 200);
-  schedule(0, 6, 101, 101, 0, 1);
-  schedule(10, 6, 101, 101, 0, 1);
-  schedule(20, 6, 100, 100, 0, 1);
-  run_traffic(200, 100, 0);
-  expect_equal("late cells", late_seen, 1);
-  expect_equal("packets", packets_seen, 3);
-  finish("duplicate_waiting");
+    $display("CASE duplicate_waiting");
+    restart(200);
+    traffic = quiet_traffic(6, 0, 100);
+    prime(traffic, 200);
+    schedule(0, 6, 101, 101, 0, 1);
+    schedule(10, 6, 101, 101, 0, 1);
+    schedule(20, 6, 100, 100, 0, 1);
+    run_traffic(200, 100, 0);
+    expect_equal("late cells", late_seen, 1);
+    expect_equal("packets", packets_seen, 3);
+    finish("duplicate_waiting");
   end
 
   // A rebased context still takes a lower cell from a slower plane first
   if (selected("rebase_slower_plane")) begin
-  $display("CASE rebase_slower_plane");
-  restart(200);
-  schedule(0, 7, 1000, 1000, 0, 1);
-  for (int seq = 995; seq < 1000; seq++) schedule(50 + seq - 995, 7, seq, seq, 0, 1);
-  run_traffic(200, 100, 0);
-  expect_equal("late cells", late_seen, 0);
-  expect_equal("packets", packets_seen, 6);
-  finish("rebase_slower_plane");
+    $display("CASE rebase_slower_plane");
+    restart(200);
+    schedule(0, 7, 1000, 1000, 0, 1);
+    for (int seq = 995; seq < 1000; seq++) schedule(50 + seq - 995, 7, seq, seq, 0, 1);
+    run_traffic(200, 100, 0);
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("packets", packets_seen, 6);
+    finish("rebase_slower_plane");
   end
 
   // Two lost cells never splice two packets
   if (selected("no_splice")) begin
-  $display("CASE no_splice");
-  restart(200);
-  traffic = quiet_traffic(8, 0, 20);
-  prime(traffic, 200);
-  schedule(0, 8, 20, 20, 0, 0);
-  schedule(1, 8, 23, 22, 1, 1);
-  schedule(2, 8, 24, 24, 0, 1);
-  run_traffic(200, 100, 0);
-  expect_equal("packets", packets_seen, 2);
-  expect_equal("packet drops", dropped_seen, 1);
-  finish("no_splice");
+    $display("CASE no_splice");
+    restart(200);
+    traffic = quiet_traffic(8, 0, 20);
+    prime(traffic, 200);
+    schedule(0, 8, 20, 20, 0, 0);
+    schedule(1, 8, 23, 22, 1, 1);
+    schedule(2, 8, 24, 24, 0, 1);
+    run_traffic(200, 100, 0);
+    expect_equal("packets", packets_seen, 2);
+    expect_equal("packet drops", dropped_seen, 1);
+    finish("no_splice");
   end
 
   // The timeout stands still while the timer is held
   if (selected("timer_hold")) begin
-  $display("CASE timer_hold");
-  restart(200);
-  traffic = quiet_traffic(9, 0, 50);
-  prime(traffic, 200);
-  earlier = releases_seen;
-  schedule(0, 9, 51, 51, 0, 1);
-  hold_left = 700;
-  traffic_on = 1;
-  phase_cycle = 0;
-  repeat (600) @(posedge clk);
-  expect_equal("releases during hold", releases_seen - earlier, 0);
-  run_traffic(200, 100, 0);
-  expect_equal("releases", releases_seen - earlier, 1);
-  finish("timer_hold");
+    $display("CASE timer_hold");
+    restart(200);
+    traffic = quiet_traffic(9, 0, 50);
+    prime(traffic, 200);
+    earlier = releases_seen;
+    schedule(0, 9, 51, 51, 0, 1);
+    hold_left = 700;
+    traffic_on = 1;
+    phase_cycle = 0;
+    repeat (600) @(posedge clk);
+    expect_equal("releases during hold", releases_seen - earlier, 0);
+    run_traffic(200, 100, 0);
+    expect_equal("releases", releases_seen - earlier, 1);
+    finish("timer_hold");
   end
 
   // A cell whose number is skipped in its own arrival cycle is late
@@ -189,24 +189,24 @@ task automatic run_cases();
 
   // An overrun releases the cells below its target at once and moves the window
   if (selected("window_overrun")) begin
-  $display("CASE window_overrun");
-  restart(200);
-  traffic = quiet_traffic(11, 0, 200);
-  prime(traffic, 200);
-  earlier = skip_seen[11];
-  releases_seen = 0;
-  schedule(0, 11, 210, 210, 0, 1);
-  schedule(10, 11, 1300, 1300, 0, 1);
-  traffic_on = 1;
-  phase_cycle = 0;
-  repeat (80) @(posedge clk);
-  expect_equal("releases before the timeout", releases_seen, 1);
-  run_traffic(200, 100, 0);
-  expect_equal("overruns", overrun_seen, 1);
-  expect_equal("late cells", late_seen, 0);
-  expect_equal("skips", skip_seen[11] - earlier, 1099);
-  expect_equal("releases", releases_seen, 2);
-  finish("window_overrun");
+    $display("CASE window_overrun");
+    restart(200);
+    traffic = quiet_traffic(11, 0, 200);
+    prime(traffic, 200);
+    earlier = skip_seen[11];
+    releases_seen = 0;
+    schedule(0, 11, 210, 210, 0, 1);
+    schedule(10, 11, 1300, 1300, 0, 1);
+    traffic_on = 1;
+    phase_cycle = 0;
+    repeat (80) @(posedge clk);
+    expect_equal("releases before the timeout", releases_seen, 1);
+    run_traffic(200, 100, 0);
+    expect_equal("overruns", overrun_seen, 1);
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("skips", skip_seen[11] - earlier, 1099);
+    expect_equal("releases", releases_seen, 2);
+    finish("window_overrun");
   end
 
   // A source that sends more than a window within the skew loses its straggler to a slide
@@ -244,30 +244,30 @@ task automatic run_cases();
 
   // A rebased context takes a stream behind its first cell by overruns
   if (selected("rebase_stream")) begin
-  $display("CASE rebase_stream");
-  restart(300);
-  traffic = quiet_traffic(12, 3000, 5000);
-  start_seq[12] = 5000;
-  build_traffic(traffic, 300);
-  run_traffic(300, 100, 0);
-  expect_equal("late cells", late_seen, 0);
-  expect_equal("packet drops", dropped_seen, 0);
-  finish("rebase_stream");
+    $display("CASE rebase_stream");
+    restart(300);
+    traffic = quiet_traffic(12, 3000, 5000);
+    start_seq[12] = 5000;
+    build_traffic(traffic, 300);
+    run_traffic(300, 100, 0);
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("packet drops", dropped_seen, 0);
+    finish("rebase_stream");
   end
 
   // Sequence wrap at the largest skew the window takes
   if (selected("wrap_max_skew")) begin
-  $display("CASE wrap_max_skew");
-  restart(1000);
-  traffic = quiet_traffic(10, 6000, 63000);
-  traffic.skew = 900;
-  prime(traffic, 1000);
-  build_traffic(traffic, 1000);
-  run_traffic(1000, 100, 0);
-  expect_equal("late cells", late_seen, 0);
-  expect_equal("overruns", overrun_seen, 0);
-  expect_equal("packet drops", dropped_seen, 0);
-  finish("wrap_max_skew");
+    $display("CASE wrap_max_skew");
+    restart(1000);
+    traffic = quiet_traffic(10, 6000, 63000);
+    traffic.skew = 900;
+    prime(traffic, 1000);
+    build_traffic(traffic, 1000);
+    run_traffic(1000, 100, 0);
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("overruns", overrun_seen, 0);
+    expect_equal("packet drops", dropped_seen, 0);
+    finish("wrap_max_skew");
   end
 
   // Reordered arrivals at full rate leave at full rate
@@ -341,20 +341,26 @@ task automatic run_cases();
 
   // Reset in mid-traffic, then clean traffic
   if (selected("reset_mid_traffic")) begin
-  $display("CASE reset_mid_traffic");
-  restart(300);
-  traffic.sources = 32;
-  traffic.cells = 20000;
-  traffic.random_start = 1;
-  prime(traffic, 300);
-  build_traffic(traffic, 300);
-  traffic_on = 1;
-  phase_cycle = 0;
-  repeat (5000) @(posedge clk);
-  restart(300);
-  prime(traffic, 300);
-  build_traffic(traffic, 300);
-  run_traffic(300, 90, 0);
-  finish("reset_mid_traffic");
+    $display("CASE reset_mid_traffic");
+    restart(300);
+    traffic = quiet_traffic(0, 20000, 0);
+    traffic.sources = 32;
+    traffic.max_packet_cells = 12;
+    traffic.skew = 200;
+    traffic.loss_percent = 5;
+    traffic.duplicate_percent = 3;
+    traffic.late_percent = 3;
+    traffic.multicast_percent = 1;
+    traffic.random_start = 1;
+    prime(traffic, 300);
+    build_traffic(traffic, 300);
+    traffic_on = 1;
+    phase_cycle = 0;
+    repeat (5000) @(posedge clk);
+    restart(300);
+    prime(traffic, 300);
+    build_traffic(traffic, 300);
+    run_traffic(300, 90, 0);
+    finish("reset_mid_traffic");
   end
 endtask
