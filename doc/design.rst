@@ -56,8 +56,8 @@ initialization time of 16,400 cycles (the ingress slot count plus 16) and then r
 ==================  =========================================================  ==========
 Unit                State filled or cleared                                    Cycles
 ==================  =========================================================  ==========
-``bvx_ibm``         Free list (two slots a cycle), tail, head, first-packet    8,192
-                    and total tables
+``bvx_ibm``         Free list (two slots a cycle), tail, head and total        8,192
+                    tables
 ``bvx_vca``         Every copy of every credit table                           4,104
 ``bvx_eoq``         Free list, released reference counts                       8,192
 ``bvx_ero``         Occupancy bitmaps, reassembly contexts                     8,192
