@@ -488,8 +488,9 @@ cells received on a disabled link or plane are used like any other.
 
 A plane is expected to send a reachability cell on each of its links at least once
 every ``HLT_REACH_TIMEOUT`` cycles and right after block lock returns. A link comes
-into service, at bring-up as after a fault, once it has held block lock for
-``HLT_RETURN_HOLD`` cycles and has received a reachability cell since lock returned.
+into service, at bring-up as after a fault, once it has block lock, has received a
+reachability cell since lock returned, and has then received ``HLT_RETURN_HOLD`` cycles
+without a HEC or CRC error. An error restarts the hold.
 
 Registers
 ---------
@@ -584,7 +585,8 @@ initialization. Fields not listed read as zero.
      - ``VCA_TIMERS``
      - RW
      - 0x20001000
-     - [15:0] aging time, [31:16] refresh period, both in cycles
+     - [15:0] aging time (later release), [31:16] refresh period, both in cycles. The
+       credit scheduler uses the refresh period to pace its walker.
    * - 0x0054
      - ``LNK_CONFIG``
      - RW
@@ -698,7 +700,7 @@ Port map
 The port map has 512 entries at 0x2000 + 4 x port. Each entry is read-write with reset
 value zero: [10] valid, [9:3] destination adapter, [2:0] first lane of the port at that
 adapter. A host packet takes its entry on its first beat. A write whose access phase is
-in cycle t is seen by first beats in cycle t + 2 and later, and earlier first beats use
+in cycle t is seen by first beats in cycle t + 1 and later, and earlier first beats use
 the old entry.
 
 Counters
@@ -728,8 +730,8 @@ least two cycles after it.
      - Packets dropped for a class at or above ``NUM_CLASSES``
    * - 4
      - ``HRX_DROP_GROUP``
-     - Packets dropped for a bad multicast group, and every multicast packet in this
-       release
+     - Packets dropped for a bad multicast group. In this release every multicast
+       packet without an earlier fault counts here.
    * - 5
      - ``HRX_DROP_ERROR``
      - Packets dropped for the error flag
@@ -768,7 +770,7 @@ least two cycles after it.
      - Received messages of a type not handled
    * - 17
      - ``ERO_LATE``
-     - Cells dropped below the release point
+     - Cells dropped below the release point or as duplicates of a waiting cell
    * - 18
      - ``ERO_SKIPPED``
      - Sequence numbers skipped as lost
@@ -862,8 +864,8 @@ Requests that meet
    * - Grant, enqueue and service of one VOQ or of three VOQs in one cycle
      - All take effect without a stall, and the balance is the same in every order.
    * - A grant arriving just after its VOQ drains
-     - The balance is kept for the aging time, used by a packet that arrives meanwhile,
-       and then reported as aged.
+     - The balance is kept and used by the next packet of that VOQ. Aging of an idle
+       balance is a later release, so in this release the balance is kept until used.
    * - Two messages for one flow in one cycle, on two links
      - They are applied one after the other in a free order. Since each carries running
        totals, the result is the same in every order.
@@ -957,4 +959,4 @@ Clear the link's bit, or the plane's bit, in ``LINK_ENABLE``. The sprayer stops 
 it in the next few cycles, and the cells already in its transmit buffer still leave.
 To return it, set the bit again. A link that loses block lock is taken out by the
 hardware without software action and returns by itself after lock, a fresh reachability
-cell and ``HLT_RETURN_HOLD`` cycles of clean reception.
+cell and ``HLT_RETURN_HOLD`` cycles without a HEC or CRC error.

@@ -72,8 +72,9 @@ A VOQ may start its head packet when all of these hold:
 * the head packet's cells are covered by the granted cells total, that is,
   dequeued cells plus the head packet's cells is not ahead of granted cells.
 
-The packet is then sent whole, back to back unless a higher class preempts it,
-even if the balance goes negative. The balance therefore stays above minus one
+The packet is then sent whole and back to back, even if the balance goes
+negative. A higher class takes over at the end of the current service, which
+holds at most ``ING_SCHED`` burst packets. The balance therefore stays above minus one
 maximum packet. The second condition lets the source spend credit only on
 packets the destination had seen reported when it issued the grant, which is
 what allows the destination to cap a flow's reservation at the reported cells.
