@@ -174,7 +174,6 @@ static void configure(test_t *t) {
   c->status_step = 0x400;
   c->balance_limit = 0x4000;
   c->skew_timeout = t->skew_timeout ? t->skew_timeout : 0x800;
-  c->idle_interval = 0x100;
 
   /* Number the ports of every adapter in a shuffled global order */
   int order[NUM_PORTS];

@@ -167,7 +167,6 @@ typedef struct {
   uint64_t data_out;
   uint64_t data_in;
   uint64_t latency_max;
-  uint64_t idle_in;
 } dut_link_t;
 
 /* Host receive port context */
@@ -308,7 +307,6 @@ int sb_pending_from_peers(void);
 int sb_pending_lanes(unsigned lanes);
 int sb_final_check(void);
 uint64_t sb_dropped(int verdict);
-uint64_t sb_predicted_good_from_dut(void);
 
 /* Adapter models */
 adapter_t *adapter_new(int id);
@@ -342,7 +340,6 @@ int host_rx_next(uint8_t *data, uint8_t *keep, int *last, int *tid, unsigned *tu
 void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, unsigned tuser, uint64_t offered,
                  uint64_t stalls);
 void peers_generate(void);
-uint64_t host_generated(void);
 void host_offer_first(void);
 int global_port(int adapter, int lane);
 

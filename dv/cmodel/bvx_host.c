@@ -7,7 +7,6 @@
 enum { HOST_QUEUE_LIMIT = 6, PEER_BACKLOG_LIMIT = 4000, PAUSE_REACTION = 9 };
 
 static const double bytes_400g = 400e9 / 8.0 / 533e6;
-static uint64_t generated_at_hrx;
 
 static int beats_of(int length) { return (length + HOST_BYTES - 1) / HOST_BYTES; }
 
@@ -136,7 +135,6 @@ void host_generate(void) {
     if (!p) return;
     host_push(lane, p);
     env.host_tokens -= p->length;
-    generated_at_hrx++;
   }
 }
 
@@ -260,7 +258,6 @@ void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, 
   }
 }
 
-uint64_t host_generated(void) { return generated_at_hrx; }
 
 /* Offer a packet that must be taken in the first cycle after initialization */
 void host_offer_first(void) {

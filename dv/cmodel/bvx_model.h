@@ -190,7 +190,6 @@ typedef struct {
   int status_step;
   int balance_limit;
   int skew_timeout;
-  int idle_interval;
 } config_t;
 
 /* Cell format */

@@ -250,13 +250,6 @@ int sb_pending_lanes(unsigned lanes) {
   return n;
 }
 
-uint64_t sb_predicted_good_from_dut(void) {
-  uint64_t n = 0;
-  for (int i = 0; i < packet_count; i++)
-    if (packets[i]->src_adapter == env.cfg.dut_id && packets[i]->flow >= 0) n++;
-  return n;
-}
-
 /* Report every packet that neither arrived nor may be missing */
 int sb_final_check(void) {
   int missing = 0;
