@@ -31,6 +31,8 @@ module bvx_ero
   logic            [BITMAP_ADDR_W-1:0] bitmap_init_address;
   logic                                reasm_init_done;
   logic            [       TIME_W-1:0] now;
+  logic            [       TIME_W-1:0] now_next;
+  logic            [ NUM_CONTEXTS-1:0] expiring;
 
   // Context table
   logic            [ NUM_CONTEXTS-1:0] synced;
@@ -154,9 +156,11 @@ module bvx_ero
   assign run = cfg.run && !bitmap_init && reasm_init_done;
 
   // Count time only while the adapter is not holding cells back
+  assign now_next = (run && !timer_hold && !input_held) ? now + 1'b1 : now;
+
   always_ff @(posedge clk) begin
     if (!rst_n) now <= '0;
-    else if (run && !timer_hold && !input_held) now <= now + 1'b1;
+    else now <= now_next;
   end
 
   // Bitmap banks, one copy per reader
@@ -296,6 +300,7 @@ module bvx_ero
       .clk(clk),
       .rst_n(rst_n),
       .now(now),
+      .now_next(now_next),
       .timeout(cfg.ero_skew_timeout),
       .arrival(arrival_update),
       .release_valid(release_valid),
@@ -323,6 +328,7 @@ module bvx_ero
       .head_valid(head_valid),
       .synced(synced),
       .eligible(eligible),
+      .expiring(expiring),
       .next_seq(next_seq),
       .head_offset(head_offset),
       .summary(summary)
@@ -334,6 +340,7 @@ module bvx_ero
       .rst_n(rst_n),
       .run(run),
       .eligible(eligible),
+      .expiring(expiring),
       .next_seq(next_seq),
       .head_offset(head_offset),
       .arrived_write(arrived_write),

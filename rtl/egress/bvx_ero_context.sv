@@ -7,6 +7,7 @@ module bvx_ero_context
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic            [      TIME_W-1:0] now,
+    input  logic            [      TIME_W-1:0] now_next,
     input  logic            [   TIMEOUT_W-1:0] timeout,
     input  arrival_update_t                    arrival,
     input  logic                               release_valid,
@@ -34,6 +35,7 @@ module bvx_ero_context
     output logic            [NUM_CONTEXTS-1:0] head_valid,
     output logic            [NUM_CONTEXTS-1:0] synced,
     output logic            [NUM_CONTEXTS-1:0] eligible,
+    output logic            [NUM_CONTEXTS-1:0] expiring,
     output logic            [       SEQ_W-1:0] next_seq       [NUM_CONTEXTS],
     output logic            [    WINDOW_W-1:0] head_offset    [NUM_CONTEXTS],
     output word_t                              summary        [NUM_CONTEXTS]
@@ -85,11 +87,12 @@ module bvx_ero_context
     else merge_head = found_head;
   endfunction
 
-  // Mark heads whose deadline is now
+  // Mark heads whose deadline the clock reaches in the next cycle, so that a head may leave in the
+  // very cycle its timeout expires
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_expiry
     always_comb begin
       head_now[c] = head_q[c];
-      if (head_q[c].valid && head_q[c].deadline == now) head_now[c].expired = 1'b1;
+      if (head_q[c].valid && head_q[c].deadline == now_next) head_now[c].expired = 1'b1;
     end
   end
 
@@ -99,7 +102,7 @@ module bvx_ero_context
       empty_done.found,
       empty_done.offset,
       empty_done.arrival_time,
-      now,
+      now_next,
       timeout
   );
   assign probe_head = merge_head(
@@ -107,7 +110,7 @@ module bvx_ero_context
       probe_done.found,
       probe_done.offset - slid_q[probe_done.context_id],
       probe_done.arrival_time,
-      now,
+      now_next,
       timeout
   );
 
@@ -116,7 +119,7 @@ module bvx_ero_context
     fresh_head.valid    = 1'b1;
     fresh_head.offset   = arrival.offset;
     fresh_head.deadline = now + TIME_W'(timeout);
-    fresh_head.expired  = (timeout == '0);
+    fresh_head.expired  = (now_next - now) >= TIME_W'(timeout);
 
     arrival_base = head_now[arrival.context_id];
     if (handoff_valid && handoff_context == arrival.context_id) arrival_base.valid = 1'b0;
@@ -210,6 +213,8 @@ module bvx_ero_context
     assign head_offset[c] = head_q[c].offset;
     assign summary[c] = summary_q[c];
     assign idle[c] = state_q[c] == CONTEXT_IDLE;
+    assign expiring[c] = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid && !head_q[c].expired
+                         && head_now[c].expired;
     assign head_valid[c] = head_q[c].valid;
     assign searching[c] = state_q[c] == CONTEXT_LOOKUP;
     assign floor[c] = floor_q[c];

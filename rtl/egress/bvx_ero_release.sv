@@ -10,6 +10,7 @@ module bvx_ero_release
 
     // Context state
     input logic [NUM_CONTEXTS-1:0] eligible,
+    input logic [NUM_CONTEXTS-1:0] expiring,
     input logic [       SEQ_W-1:0] next_seq   [NUM_CONTEXTS],
     input logic [    WINDOW_W-1:0] head_offset[NUM_CONTEXTS],
 
@@ -148,7 +149,7 @@ module bvx_ero_release
     logic [ 4:0] choice;
 
     always_comb begin
-      request = eligible[16*g+:16];
+      request = eligible[16*g+:16] | expiring[16*g+:16];
       if (start && start_context[CONTEXT_W-1:4] == GROUP_W'(g)) request[start_context[3:0]] = 1'b0;
     end
 

@@ -169,6 +169,43 @@ task automatic run_cases();
     finish("timer_hold");
   end
 
+  // A timeout that expires in the arrival cycle of the missing cell makes it late, one cycle
+  // earlier it is stored, and a timer stop moves the boundary by exactly its length
+  if (selected("timeout_boundary")) begin
+    $display("CASE timeout_boundary");
+    restart(100);
+    traffic = quiet_traffic(50, 0, 600);
+    traffic.sources = 9;
+    prime(traffic, 100);
+    for (int index = 0; index < 5; index++) begin
+      schedule(200 * index, 50 + index, 601, 601, 0, 1);
+      schedule(200 * index + 100 + index - 2, 50 + index, 600, 600, 0, 1);
+    end
+    run_traffic(100, 100, 0);
+    for (int index = 0; index < 5; index++) begin
+      longint gap = handshake_cycle[(50 + index) * 65536 + 600] - handshake_cycle[(50 + index) * 65536 + 601];
+      $display("  arrival %0d cycles after its successor", gap);
+    end
+    expect_equal("late cells without a stop", late_seen, 3);
+    for (int index = 5; index < 9; index++) begin
+      int late_before = late_seen;
+      held_cycles = 0;
+      schedule(0, 50 + index, 601, 601, 0, 1);
+      traffic_on = 1;
+      phase_cycle = 0;
+      repeat (20) @(posedge clk);
+      hold_left = 7;
+      schedule(100 + index - 5 + 5 - 20, 50 + index, 600, 600, 0, 1);
+      run_traffic(100, 100, 0);
+      begin
+        longint gap = handshake_cycle[(50 + index) * 65536 + 600] - handshake_cycle[(50 + index) * 65536 + 601];
+        $display("  stop of %0d cycles, arrival %0d cycles after its successor", held_cycles, gap);
+        expect_equal("late cells with a stop", late_seen - late_before, (gap >= 100 + held_cycles) ? 1 : 0);
+      end
+    end
+    finish("timeout_boundary");
+  end
+
   // A cell whose number is skipped in its own arrival cycle is late
   if (selected("skip_race")) begin
     $display("CASE skip_race");

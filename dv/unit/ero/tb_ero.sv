@@ -109,6 +109,8 @@ module tb_ero;
   longint       first_release;
   longint       resume_cycle;
   int           bypassed;
+  int           held_cycles;
+  longint       handshake_cycle[longint];
   longint       last_release;
 
   // Report a testbench error
@@ -233,6 +235,7 @@ module tb_ero;
         entry.entry_cell = offer_cell;
         entry.slot = offer_slot;
         slot_cycle[offer_slot] = cycle;
+        handshake_cycle[offer_cell.source * 65536 + offer_cell.seq] = cycle;
         pending.push_back(entry);
         arrivals++;
         if ($test$plusargs("trace"))
@@ -252,6 +255,7 @@ module tb_ero;
       if (packets_if.free_valid && packets_if.free_ready)
         check_free(packets_if.free_head, packets_if.free_cells);
       if (status_if.skip_valid) skip_seen[status_if.skip_source]++;
+      if (timer_hold) held_cycles++;
       if (events.cell_late) late_seen++;
       if (events.window_overrun) overrun_seen++;
       if (events.packet_dropped) dropped_seen++;
