@@ -176,6 +176,15 @@ module bvx_vca
   logic [IQUEUE_W-1:0]       report_queue;
   total_t                    report_queued;
 
+  // Refresh walker
+  logic [NUM_IQUEUES-1:0]    queue_needy;
+  logic [NUM_IQUEUES-1:0]    status_recent;
+  logic [VOQ_W-1:0]          walk_queue;
+  logic [3:0]                walk_wait;
+  logic                      walk_visit;
+  logic                      refresh_status;
+  logic                      grant_needy;
+
   assign running = cfg.run && (table_init_done == '1);
 
   // Positive balance, as a signed difference of totals
@@ -510,6 +519,56 @@ module bvx_vca
   end
 
   // ---------------------------------------------------------------------------
+  // Refresh walker
+  // ---------------------------------------------------------------------------
+
+  // Track need per queue from the lanes that change queued bytes or credit. Where both lanes meet
+  // on one queue, either one seeing need sets it, because a spare refresh costs only a message.
+  assign grant_needy = total_ahead(queued_s3[QUEUED_GRANT], grant_credit_s3);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_needy <= '0;
+    end else begin
+      if (grant_valid_s3 && !grant_stale_s3) queue_needy[grant_queue_s3] <= grant_needy;
+      if (enqueue_valid_s3 && unicast(enqueue_queue_s3)) begin
+        queue_needy[enqueue_queue_s3] <= enqueue_needy || (grant_same_queue && grant_needy);
+      end
+    end
+  end
+
+  // Visit one unicast queue every VCA_TIMERS refresh / 4,096 + 1 cycles, so a sweep takes longer
+  // than the refresh time without a divider
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_queue <= '0;
+      walk_wait  <= '0;
+    end else if (running) begin
+      if (walk_wait == '0) begin
+        walk_queue <= walk_queue + 1'b1;
+        walk_wait  <= cfg.vca_refresh_time[15:12];
+      end else begin
+        walk_wait <= walk_wait - 1'b1;
+      end
+    end
+  end
+
+  assign walk_visit = running && (walk_wait == '0);
+
+  // Refresh a needy queue that sent no flow status since the previous visit, at least a sweep ago
+  assign refresh_status = walk_visit && queue_needy[{1'b0, walk_queue}]
+                          && !status_recent[{1'b0, walk_queue}];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_recent <= '0;
+    end else begin
+      if (walk_visit) status_recent[{1'b0, walk_queue}] <= 1'b0;
+      if (status_send_i2) status_recent[status_queue_i2] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Token issue
   // ---------------------------------------------------------------------------
 
@@ -562,12 +621,12 @@ module bvx_vca
           <= STATUS_FIFO_DEPTH - 2);
 
   bvx_vca_pending #(
-    .SETTERS(3)
+    .SETTERS(4)
   ) u_status_pending (
     .clk(clk),
     .rst_n(rst_n),
-    .set({grant_status, done_status, enqueue_status}),
-    .set_queue({grant_queue_s3, done_queue_s3, enqueue_queue_s3}),
+    .set({refresh_status, grant_status, done_status, enqueue_status}),
+    .set_queue({{1'b0, walk_queue}, grant_queue_s3, done_queue_s3, enqueue_queue_s3}),
     .enable(status_enable),
     .pick_valid(status_pick_valid),
     .pick_queue(status_pick_queue)
