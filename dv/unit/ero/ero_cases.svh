@@ -187,6 +187,8 @@ task automatic run_cases();
       $display("  arrival %0d cycles after its successor", gap);
     end
     expect_equal("late cells without a stop", late_seen, 3);
+    $display("  %0d late cells arrived in the cycle of their skip", bypassed);
+    if (bypassed == 0) error("no arrival met the skip of its number in one cycle");
     for (int index = 5; index < 9; index++) begin
       int late_before = late_seen;
       held_cycles = 0;
@@ -219,7 +221,7 @@ task automatic run_cases();
     end
     run_traffic(200, 100, 0);
     $display("  %0d of 48 raced cells were late, %0d of them in the cycle of their skip", late_seen, bypassed);
-    if (bypassed == 0) error("no arrival met the skip of its number in one cycle");
+    if (late_seen == 0 || late_seen == 48) error("the arrivals did not straddle the skips");
     expect_equal("packets", packets_seen, 48 + 48 + 48 - late_seen);
     finish("skip_race");
   end
