@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_*_if.sv" -match "*'rst_n'*"
 
 // Initialization flags of the free lists are checked by the bound register checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/reg/bvx_reg.sv" -match "*_init_done'*"
+
+// Lost-cell reservations are released by the credit scheduler's write-off, which needs no source
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_egress_status_if.sv" -match "*'skip_source'*"

@@ -13,9 +13,11 @@ module bvx_fifo_checker #(
   input logic [COUNT_W-1:0] count
 );
 
-  // Count stays within depth
-  a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  // Count stays within depth, where the count width allows more
+  if ((2 ** COUNT_W) - 1 > DEPTH) begin : g_count_bound
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  end
 
   // Full refuses and empty offers nothing
   a_full_not_ready :

@@ -406,12 +406,15 @@ package bvx_pkg;
   endfunction
 
   // Lanes in the port that owns a lane, as a power of two
+  // The lowest lane bit never changes the width of its port
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] port_width_log2(logic [6:0] breakout, logic [LANE_W-1:0] lane);
     if (!breakout[0]) port_width_log2 = 2'd3;
     else if (!breakout[1+lane[2]]) port_width_log2 = 2'd2;
     else if (!breakout[3+lane[2:1]]) port_width_log2 = 2'd1;
     else port_width_log2 = 2'd0;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Flow number at the egress
   function automatic logic [FLOW_W-1:0] flow_index(logic [LANE_W-1:0] lane, logic [CLASS_W-1:0] tclass,

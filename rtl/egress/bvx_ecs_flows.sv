@@ -57,8 +57,8 @@ module bvx_ecs_flows
   endfunction
 
   function automatic logic [TOTAL_W-1:0] newer(logic [TOTAL_W-1:0] offered,
-                                               logic [TOTAL_W-1:0] stored);
-    newer = total_ahead(offered, stored) ? offered : stored;
+                                               logic [TOTAL_W-1:0] kept);
+    newer = total_ahead(offered, kept) ? offered : kept;
   endfunction
 
   // Table RAM and initialization
