@@ -16,6 +16,7 @@ module bvx_dsp_ready
   localparam int unsigned QUANTUM_SHIFT = 14;
   localparam int unsigned REQUEST_DEPTH = 3;
   localparam int unsigned REQUEST_COUNT_W = $clog2(REQUEST_DEPTH + 1);
+  localparam int unsigned SERVICE_COUNT_W = $clog2(NUM_IQUEUES + 1);
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
@@ -71,10 +72,18 @@ module bvx_dsp_ready
   logic [CLASS_W-1:0]     pop_class;
   logic [IQUEUE_W-1:0]    pop_queue;
 
+  // Burst choice
+  logic [SERVICE_COUNT_W-1:0] services_open;
+  logic [NUM_CLASSES-1:0]     class_single;
+  logic                       unicast_single;
+  logic                       multicast_single;
+  logic                       pop_alone;
+
   // Request stage
   logic                       pending_valid;
   logic                       request_in_ready;
   logic [IQUEUE_W-1:0]        pending_queue;
+  logic                       pending_alone;
   request_t                   pending_request;
   logic [REQUEST_COUNT_W-1:0] request_count;
   request_t                   request_out;
@@ -186,6 +195,23 @@ module bvx_dsp_ready
   assign pop_class     = chosen_class;
   assign pop_queue     = pop_multicast ? mcq_index(multicast_index) : head[chosen_class];
 
+  // Count services between pop and done, since their tokens may compete again
+  always_ff @(posedge clk) begin
+    if (!rst_n) services_open <= '0;
+    else if (pop && !service_done.valid) services_open <= services_open + 1'b1;
+    else if (!pop && service_done.valid) services_open <= services_open - 1'b1;
+  end
+
+  // Find a pop that leaves every list empty with no other service open
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_single
+    assign class_single[class_index] = (count[class_index] == COUNT_W'(1));
+  end
+
+  assign unicast_single   = ((class_busy & (class_busy - 1'b1)) == '0) && ((class_busy & ~class_single) == '0);
+  assign multicast_single = (multicast_ready & (multicast_ready - 1'b1)) == '0;
+  assign pop_alone        = pop && !append && unicast_single && multicast_single
+                            && !(unicast_busy && multicast_busy) && (services_open == '0);
+
   // ---------------------------------------------------------------------------
   // List updates
   // ---------------------------------------------------------------------------
@@ -270,19 +296,27 @@ module bvx_dsp_ready
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk) begin
-    if (!rst_n) pending_valid <= 1'b0;
-    else pending_valid <= pop;
+    if (!rst_n) begin
+      pending_valid <= 1'b0;
+      pending_alone <= 1'b0;
+    end else begin
+      pending_valid <= pop;
+      if (pop) pending_alone <= pop_alone;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (pop) pending_queue <= pop_queue;
   end
 
-  // Send at least one packet per service
+  // Send at least one packet per service, and up to 255 when no other token waits or is in service.
+  // The burst bound only shares the links among queues, and a lone queue held to cfg.ing_burst spends
+  // half its cycles on the token round trip. A class that becomes eligible later waits at most for
+  // one service of 255 packets plus the requests already queued.
   always_comb begin
     pending_request.queue_id    = pending_queue;
     pending_request.budget      = budget_read_data;
-    pending_request.max_packets = (cfg.ing_burst == '0) ? 8'd1 : cfg.ing_burst;
+    pending_request.max_packets = pending_alone ? 8'd255 : (cfg.ing_burst == '0) ? 8'd1 : cfg.ing_burst;
   end
 
   // Three entries let one request leave, one wait and one arrive in every cycle

@@ -149,6 +149,9 @@ module tb_dsp;
   int           cells_out;
   int           cells_in;
   int           stall_cycles;
+  int           request_queues[$];
+  int           request_limits[$];
+  int           queue_cells[int];
   int           messages_sent;
   int           messages_seen;
   int           message_events;
@@ -286,6 +289,8 @@ module tb_dsp;
     end
     want = expected.pop_front();
     queue = want.info.queue_id;
+    if (queue_cells.exists(queue)) queue_cells[queue]++;
+    else queue_cells[queue] = 1;
     if (want.info.multicast) multicast_bytes += header.length;
     else unicast_bytes += header.length;
 
@@ -343,6 +348,8 @@ module tb_dsp;
       // Requests taken by the buffer manager model
       if (service.valid && service.ready) begin
         accept_request('{queue: service.queue_id, budget: service.budget, max_packets: service.max_packets});
+        request_queues.push_back(service.queue_id);
+        request_limits.push_back(service.max_packets);
       end
 
       // Cells handed to the dispatcher
@@ -492,7 +499,18 @@ module tb_dsp;
     cells_out = 0;
     cells_in = 0;
     stall_cycles = 0;
+    request_queues.delete();
+    request_limits.delete();
+    queue_cells.delete();
   endtask
+
+  // Count the requests of the window whose packet limit differs from the given one
+  function automatic int requests_not_at(int limit);
+    int count;
+    count = 0;
+    foreach (request_limits[index]) if (request_limits[index] != limit) count++;
+    return count;
+  endfunction
 
   task automatic start_queues(int queues[$]);
     active_queues = queues;
@@ -615,6 +633,80 @@ module tb_dsp;
     check(cells_out >= 19_000, $sformatf("single queue: %0d cells, below one per cycle", cells_out));
     drain("single queue");
     finish_test("one cell per cycle from one queue", failures_before);
+  endtask
+
+  // One-cell packets from a single queue at the default burst, with no other queue to share with
+  task automatic test_lone_queue();
+    int failures_before;
+    real rate;
+    failures_before = failures;
+    defaults();
+    cfg.ing_burst = 8'd16;
+    budget_min = 2 ** BALANCE_W - 1;
+    budget_max = 2 ** BALANCE_W - 1;
+    packet_min = 64;
+    packet_max = 64;
+    initial_packets = 300;
+    start_queues('{queue_of(500, 3)});
+    run_cycles(200);
+    clear_counts();
+    run_cycles(10_000);
+    rate = real'(cells_out) / 10_000.0;
+    $display("[%0d] lone queue: %0d cells in 10000 cycles, %0.3f per cycle, %0d requests", cycle, cells_out, rate,
+             request_limits.size());
+    check(rate >= 0.95, $sformatf("lone queue: %0.3f cells per cycle, below 0.95", rate));
+    check(request_limits.size() > 0, "lone queue: no service request in the window");
+    check(requests_not_at(255) == 0, $sformatf(
+          "lone queue: %0d of %0d requests below 255 packets", requests_not_at(255), request_limits.size()));
+    drain("lone queue");
+    finish_test("one cell per cycle from a lone queue", failures_before);
+  endtask
+
+  // Two queues of one class keep the burst bound, and the survivor loses it when the other empties
+  task automatic test_shared_burst();
+    int failures_before;
+    int first;
+    int other;
+    real share;
+    failures_before = failures;
+    defaults();
+    cfg.ing_burst = 8'd16;
+    budget_min = 2 ** BALANCE_W - 1;
+    budget_max = 2 ** BALANCE_W - 1;
+    packet_min = 64;
+    packet_max = 64;
+    initial_packets = 300;
+    first = queue_of(400, 4);
+    other = queue_of(401, 4);
+    start_queues('{first, other});
+    run_cycles(1000);
+    clear_counts();
+    run_cycles(5_000);
+    share = real'(queue_cells[first]) / real'(cells_out);
+    $display("[%0d] shared burst: %0d requests, %0d cells, first queue share %0.3f", cycle, request_limits.size(),
+             cells_out, share);
+    check(request_limits.size() > 100, "shared burst: too few service requests");
+    check(requests_not_at(16) == 0, $sformatf(
+          "shared burst: %0d of %0d requests not at the burst of 16", requests_not_at(16), request_limits.size()));
+    check(share > 0.45 && share < 0.55, $sformatf("shared burst: first queue share %0.3f", share));
+
+    // Empty the other queue, then the first one serves alone
+    refill_packets = 0;
+    queue_packets[other].delete();
+    run_cycles(1000);
+    refill_packets = 1;
+    repeat (300) add_packet(first);
+    if (!token_away[first]) pushes.push_back('{queue: first, due_cycle: cycle});
+    run_cycles(1000);
+    clear_counts();
+    run_cycles(5_000);
+    $display("[%0d] shared burst: survivor %0d requests, %0d cells", cycle, request_limits.size(), cells_out);
+    check(request_limits.size() > 0 && requests_not_at(255) == 0, $sformatf(
+          "shared burst: survivor has %0d of %0d requests below 255 packets", requests_not_at(255),
+          request_limits.size()));
+    check(cells_out >= 4_750, $sformatf("shared burst: survivor %0d cells in 5000 cycles", cells_out));
+    drain("shared burst");
+    finish_test("burst bound with two queues of one class", failures_before);
   endtask
 
   // Strict classes take everything while they wait
@@ -924,6 +1016,8 @@ module tb_dsp;
 
     test_many_queues();
     test_single_queue();
+    test_lone_queue();
+    test_shared_burst();
     test_strict();
     test_weighted();
     test_split();
