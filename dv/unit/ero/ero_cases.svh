@@ -281,6 +281,21 @@ task automatic run_cases();
     finish("overrun_during_search");
   end
 
+  // Cells after a rebase slide the window, and a lower cell still in a slower plane leaves first
+  if (selected("rebase_then_lower")) begin
+    $display("CASE rebase_then_lower");
+    restart(200);
+    schedule(0, 15, 2000, 2000, 0, 1);
+    for (int seq = 2001; seq <= 2005; seq++) schedule(seq - 2000, 15, seq, seq, 0, 1);
+    schedule(20, 15, 1998, 1998, 0, 1);
+    run_traffic(200, 100, 0);
+    $display("  %0d input cycles refused during the slides", stalls);
+    expect_equal("overruns", overrun_seen, 5);
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("packets", packets_seen, 7);
+    finish("rebase_then_lower");
+  end
+
   // A rebased context takes a stream behind its first cell by overruns
   if (selected("rebase_stream")) begin
     $display("CASE rebase_stream");
