@@ -21,8 +21,10 @@ module bvx_vca
   localparam int unsigned QUEUED_DONE = 1;
   localparam int unsigned QUEUED_GRANT = 2;
   localparam int unsigned QUEUED_STATUS = 3;
+  localparam int unsigned QUEUED_WALK = 4;
   localparam int unsigned INFO_ENQUEUE = 0;
   localparam int unsigned INFO_STATUS = 1;
+  localparam int unsigned INFO_WALK = 2;
   localparam int unsigned SENT_DONE = 0;
   localparam int unsigned SENT_ENQUEUE = 1;
   localparam int unsigned SENT_GRANT = 2;
@@ -35,9 +37,11 @@ module bvx_vca
   localparam int unsigned CREDIT_DONE = 2;
   localparam int unsigned CREDIT_TOKEN = 3;
   localparam int unsigned CREDIT_STATUS = 4;
+  localparam int unsigned CREDIT_WALK = 5;
 
   localparam int unsigned STATUS_FIFO_DEPTH = 8;
   localparam int unsigned STATUS_COUNT_W = $clog2(STATUS_FIFO_DEPTH + 1);
+  localparam int unsigned STAMP_W = 16;
 
   // Queue information kept from the enqueue side
   typedef struct packed {
@@ -54,7 +58,7 @@ module bvx_vca
   } granted_t;
 
   logic                 running;
-  logic [5:0]           table_init_done;
+  logic [6:0]           table_init_done;
 
   // Enqueue lane
   logic                  enqueue_valid_s0;
@@ -119,24 +123,27 @@ module bvx_vca
 
   // Table ports, where some readers use only one of the two stages
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [3:0][IQUEUE_W-1:0] queued_read;
-  total_t [3:0]             queued_s2;
-  total_t [3:0]             queued_s3;
-  logic [1:0][IQUEUE_W-1:0] info_read;
-  queue_info_t [1:0]        info_s2;
-  queue_info_t [1:0]        info_s3;
+  logic [4:0][IQUEUE_W-1:0] queued_read;
+  total_t [4:0]             queued_s2;
+  total_t [4:0]             queued_s3;
+  logic [2:0][IQUEUE_W-1:0] info_read;
+  queue_info_t [2:0]        info_s2;
+  queue_info_t [2:0]        info_s3;
   logic [4:0][IQUEUE_W-1:0] sent_read;
   total_t [4:0]             sent_s2;
   total_t [4:0]             sent_s3;
   logic [1:0][IQUEUE_W-1:0] granted_read;
   granted_t [1:0]           granted_s2;
   granted_t [1:0]           granted_s3;
-  logic [4:0][IQUEUE_W-1:0] credit_read;
-  total_t [4:0]             credit_s2;
-  total_t [4:0]             credit_s3;
+  logic [5:0][IQUEUE_W-1:0] credit_read;
+  total_t [5:0]             credit_s2;
+  total_t [5:0]             credit_s3;
   logic [0:0][IQUEUE_W-1:0] report_read;
   total_t [0:0]             report_s2;
   total_t [0:0]             report_s3;
+  logic [0:0][IQUEUE_W-1:0] stamp_read;
+  logic [0:0][STAMP_W-1:0]  stamp_s2;
+  logic [0:0][STAMP_W-1:0]  stamp_s3;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decisions
@@ -147,6 +154,18 @@ module bvx_vca
   logic                   done_status;
   logic                   grant_push;
   logic                   grant_status;
+  logic                   walk_status;
+
+  // Refresh walker
+  logic [STAMP_W-1:0]     now;
+  logic                   walk_valid_s0;
+  logic [IQUEUE_W-1:0]    walk_queue_s0;
+  logic                   walk_valid_s1;
+  logic [IQUEUE_W-1:0]    walk_queue_s1;
+  logic                   walk_valid_s2;
+  logic [IQUEUE_W-1:0]    walk_queue_s2;
+  logic                   walk_valid_s3;
+  logic [IQUEUE_W-1:0]    walk_queue_s3;
 
   // Token issue
   logic                 token_pick_valid;
@@ -175,15 +194,6 @@ module bvx_vca
   logic                      report_write;
   logic [IQUEUE_W-1:0]       report_queue;
   total_t                    report_queued;
-
-  // Refresh walker
-  logic [NUM_IQUEUES-1:0]    queue_needy;
-  logic [NUM_IQUEUES-1:0]    status_recent;
-  logic [VOQ_W-1:0]          walk_queue;
-  logic [3:0]                walk_wait;
-  logic                      walk_visit;
-  logic                      refresh_status;
-  logic                      grant_needy;
 
   assign running = cfg.run && (table_init_done == '1);
 
@@ -341,6 +351,47 @@ module bvx_vca
   end
 
   // ---------------------------------------------------------------------------
+  // Refresh walker, one unicast queue per cycle
+  // ---------------------------------------------------------------------------
+
+  // Count cycles for the status stamps
+  always_ff @(posedge clk) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
+
+  // Step through the unicast queues
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_valid_s0 <= 1'b0;
+      walk_queue_s0 <= '0;
+    end else begin
+      walk_valid_s0 <= running;
+      if (walk_valid_s0) begin
+        walk_queue_s0 <= (walk_queue_s0 == IQUEUE_W'(NUM_VOQS - 1)) ? '0 : walk_queue_s0 + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_valid_s1 <= 1'b0;
+      walk_valid_s2 <= 1'b0;
+      walk_valid_s3 <= 1'b0;
+      walk_queue_s1 <= '0;
+      walk_queue_s2 <= '0;
+      walk_queue_s3 <= '0;
+    end else begin
+      walk_valid_s1 <= walk_valid_s0;
+      walk_valid_s2 <= walk_valid_s1;
+      walk_valid_s3 <= walk_valid_s2;
+      walk_queue_s1 <= walk_queue_s0;
+      walk_queue_s2 <= walk_queue_s1;
+      walk_queue_s3 <= walk_queue_s2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tables split by writer
   // ---------------------------------------------------------------------------
 
@@ -348,8 +399,10 @@ module bvx_vca
   assign queued_read[QUEUED_DONE]    = done_queue_s0;
   assign queued_read[QUEUED_GRANT]   = grant_queue_s0;
   assign queued_read[QUEUED_STATUS]  = status_pick_queue;
+  assign queued_read[QUEUED_WALK]    = walk_queue_s0;
   assign info_read[INFO_ENQUEUE]     = enqueue_queue_s0;
   assign info_read[INFO_STATUS]      = status_pick_queue;
+  assign info_read[INFO_WALK]        = walk_queue_s0;
   assign sent_read[SENT_DONE]        = done_queue_s0;
   assign sent_read[SENT_ENQUEUE]     = enqueue_queue_s0;
   assign sent_read[SENT_GRANT]       = grant_queue_s0;
@@ -362,11 +415,13 @@ module bvx_vca
   assign credit_read[CREDIT_DONE]    = done_queue_s0;
   assign credit_read[CREDIT_TOKEN]   = token_pick_queue;
   assign credit_read[CREDIT_STATUS]  = status_pick_queue;
+  assign credit_read[CREDIT_WALK]    = walk_queue_s0;
   assign report_read[0]              = enqueue_queue_s0;
+  assign stamp_read[0]               = walk_queue_s0;
 
   bvx_vca_table #(
     .WIDTH(TOTAL_W),
-    .READERS(4)
+    .READERS(5)
   ) u_queued (
     .clk(clk),
     .rst_n(rst_n),
@@ -381,7 +436,7 @@ module bvx_vca
 
   bvx_vca_table #(
     .WIDTH($bits(queue_info_t)),
-    .READERS(2)
+    .READERS(3)
   ) u_info (
     .clk(clk),
     .rst_n(rst_n),
@@ -426,7 +481,7 @@ module bvx_vca
 
   bvx_vca_table #(
     .WIDTH(TOTAL_W),
-    .READERS(5)
+    .READERS(6)
   ) u_credit (
     .clk(clk),
     .rst_n(rst_n),
@@ -454,6 +509,21 @@ module bvx_vca
     .value_s3(report_s3)
   );
 
+  bvx_vca_table #(
+    .WIDTH(STAMP_W),
+    .READERS(1)
+  ) u_stamp (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(table_init_done[6]),
+    .write(report_write),
+    .write_queue(report_queue),
+    .write_data(now),
+    .read_queue(stamp_read),
+    .value_s2(stamp_s2),
+    .value_s3(stamp_s3)
+  );
+
   // ---------------------------------------------------------------------------
   // Decisions on tokens and flow status
   // ---------------------------------------------------------------------------
@@ -471,6 +541,8 @@ module bvx_vca
   logic   enqueue_held;
   logic   grant_held;
   logic   grant_same_queue;
+  logic   walk_needy;
+  logic   walk_due;
 
   assign enqueue_balance       = credit_s3[CREDIT_ENQUEUE] - sent_s3[SENT_ENQUEUE];
   assign enqueue_queued_before = queued_s3[QUEUED_ENQUEUE] - total_t'(enqueue_bytes_s3);
@@ -485,6 +557,11 @@ module bvx_vca
   assign grant_balance = credit_s3[CREDIT_GRANT] - sent_s3[SENT_GRANT];
   assign grant_backlog = (queued_s3[QUEUED_GRANT] != sent_s3[SENT_GRANT]);
   assign grant_held    = token_held[grant_queue_s3];
+
+  // Refresh a needy queue whose last flow status is at least the refresh time old. Stamps wrap at
+  // 16 bits, so a refresh time within one sweep of 65,536 cycles can miss visits.
+  assign walk_needy = total_ahead(queued_s3[QUEUED_WALK], credit_s3[CREDIT_WALK]);
+  assign walk_due   = (now - stamp_s3[0]) >= cfg.vca_refresh_time;
 
   // Let the grant lane alone release a token when both lanes see it held in one cycle
   assign grant_same_queue = grant_valid_s3 && !grant_stale_s3 && (grant_queue_s3 == enqueue_queue_s3);
@@ -505,6 +582,8 @@ module bvx_vca
     grant_push   = grant_valid_s3 && !grant_stale_s3 && grant_held && grant_backlog
                    && positive(grant_balance);
     grant_status = grant_valid_s3 && (grant_clamped_s3 || (grant_stale_s3 && !positive(grant_balance)));
+
+    walk_status = walk_valid_s3 && info_s3[INFO_WALK].known && walk_needy && walk_due;
   end
 
   // Token location per queue, set while credit accounting holds it
@@ -515,56 +594,6 @@ module bvx_vca
       if (enqueue_push) token_held[enqueue_queue_s3] <= 1'b0;
       if (grant_push) token_held[grant_queue_s3] <= 1'b0;
       if (done_valid_s3) token_held[done_queue_s3] <= !done_push;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Refresh walker
-  // ---------------------------------------------------------------------------
-
-  // Track need per queue from the lanes that change queued bytes or credit. Where both lanes meet
-  // on one queue, either one seeing need sets it, because a spare refresh costs only a message.
-  assign grant_needy = total_ahead(queued_s3[QUEUED_GRANT], grant_credit_s3);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_needy <= '0;
-    end else begin
-      if (grant_valid_s3 && !grant_stale_s3) queue_needy[grant_queue_s3] <= grant_needy;
-      if (enqueue_valid_s3 && unicast(enqueue_queue_s3)) begin
-        queue_needy[enqueue_queue_s3] <= enqueue_needy || (grant_same_queue && grant_needy);
-      end
-    end
-  end
-
-  // Visit one unicast queue every VCA_TIMERS refresh / 4,096 + 1 cycles, so a sweep takes longer
-  // than the refresh time without a divider
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_queue <= '0;
-      walk_wait  <= '0;
-    end else if (running) begin
-      if (walk_wait == '0) begin
-        walk_queue <= walk_queue + 1'b1;
-        walk_wait  <= cfg.vca_refresh_time[15:12];
-      end else begin
-        walk_wait <= walk_wait - 1'b1;
-      end
-    end
-  end
-
-  assign walk_visit = running && (walk_wait == '0);
-
-  // Refresh a needy queue that sent no flow status since the previous visit, at least a sweep ago
-  assign refresh_status = walk_visit && queue_needy[{1'b0, walk_queue}]
-                          && !status_recent[{1'b0, walk_queue}];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      status_recent <= '0;
-    end else begin
-      if (walk_visit) status_recent[{1'b0, walk_queue}] <= 1'b0;
-      if (status_send_i2) status_recent[status_queue_i2] <= 1'b1;
     end
   end
 
@@ -625,8 +654,8 @@ module bvx_vca
   ) u_status_pending (
     .clk(clk),
     .rst_n(rst_n),
-    .set({refresh_status, grant_status, done_status, enqueue_status}),
-    .set_queue({{1'b0, walk_queue}, grant_queue_s3, done_queue_s3, enqueue_queue_s3}),
+    .set({walk_status, grant_status, done_status, enqueue_status}),
+    .set_queue({walk_queue_s3, grant_queue_s3, done_queue_s3, enqueue_queue_s3}),
     .enable(status_enable),
     .pick_valid(status_pick_valid),
     .pick_queue(status_pick_queue)

@@ -11,6 +11,11 @@ module tb_vca;
   localparam int unsigned CELL = 256;
   localparam int unsigned NUM_TEST_QUEUES = 7;
   localparam int unsigned MC_QUEUE = NUM_VOQS + 3;
+  localparam int unsigned REFRESH = 8192;
+  localparam int unsigned REFRESH_SLACK = 32;
+  localparam int unsigned LOST_QUEUE = 700;
+  localparam int unsigned IDLE_QUEUE = 1500;
+  localparam int unsigned COVERED_QUEUE = 1501;
 
   typedef logic [TOTAL_W-1:0] total_t;
 
@@ -124,6 +129,13 @@ module tb_vca;
   int           status_messages;
   int           tokens_seen;
   int           services;
+
+  // Flow status per queue, and one message the network loses
+  int           statuses_of[int];
+  int           last_status_cycle[int];
+  int           drop_queue;
+  int           dropped_cycle;
+  report_t      dropped;
 
   // Stimulus controls
   int           enqueue_percent;
@@ -322,14 +334,29 @@ module tb_vca;
               "queue %0d status aged ahead", queue));
         check(!report[queue].seen || !ahead(report[queue].queued, message.total0), $sformatf(
               "queue %0d status queued went back", queue));
-        report[queue] = '{
-          seen: 1,
-          queued: message.total0,
-          cells: message.total1,
-          sent: message.total2,
-          aged: message.total3
-        };
-        if (message.total2 == model[queue].sent) model[queue].sent_unreported = 1'b0;
+        if (queue == drop_queue) begin
+          drop_queue = -1;
+          dropped_cycle = cycle;
+          dropped = '{
+            seen: 1,
+            queued: message.total0,
+            cells: message.total1,
+            sent: message.total2,
+            aged: message.total3
+          };
+          $display("[%0d] flow status of queue %0d lost", cycle, queue);
+        end else begin
+          report[queue] = '{
+            seen: 1,
+            queued: message.total0,
+            cells: message.total1,
+            sent: message.total2,
+            aged: message.total3
+          };
+          if (message.total2 == model[queue].sent) model[queue].sent_unreported = 1'b0;
+          statuses_of[queue]++;
+          last_status_cycle[queue] = cycle;
+        end
       end
     end
     if (events.grant_in) seen_grants++;
@@ -798,6 +825,110 @@ module tb_vca;
     end_test("reset under traffic and first-cycle events");
   endtask
 
+  // Add a queue outside the random traffic
+  task automatic add_queue(int queue, int adapter, int lane);
+    model[queue].queued = 0;
+    model[queue].cells = 0;
+    model[queue].sent = 0;
+    model[queue].granted = 0;
+    model[queue].granted_cells = 0;
+    model[queue].credit = 0;
+    model[queue].token_out = 0;
+    model[queue].sent_unreported = 0;
+    model[queue].adapter = adapter;
+    model[queue].lane = lane;
+    report[queue] = '{seen: 0, queued: 0, cells: 0, sent: 0, aged: 0};
+    egress_granted[queue] = 0;
+  endtask
+
+  // A needy queue whose flow status is lost sends it again after the refresh time, with the same totals
+  task automatic case_refresh_after_loss();
+    int queue;
+    int count_before;
+    int gap;
+    int deadline;
+    queue = LOST_QUEUE;
+    add_queue(queue, 9, 3);
+    serving = 0;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    status_ready_percent = 100;
+    drop_queue = queue;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 1200);
+    run_cycles(40);
+    check(drop_queue == -1, "refresh: the append sent no flow status");
+    count_before = statuses_of[queue];
+    deadline = int'(REFRESH + NUM_VOQS + REFRESH_SLACK);
+    while (statuses_of[queue] == count_before && cycle - dropped_cycle <= deadline) run_cycles(1);
+    check(statuses_of[queue] == count_before + 1, $sformatf(
+          "refresh: no flow status within %0d cycles of the lost one", deadline));
+    if (statuses_of[queue] != count_before) begin
+      gap = last_status_cycle[queue] - dropped_cycle;
+      $display("[%0d] queue %0d refreshed %0d cycles after the lost flow status", cycle, queue, gap);
+      check(gap >= int'(REFRESH), $sformatf("refresh: sent again after %0d cycles, before the refresh time", gap));
+      check(report[queue].queued == dropped.queued && report[queue].cells == dropped.cells
+            && report[queue].sent == dropped.sent && report[queue].aged == dropped.aged,
+            "refresh: totals differ from the lost flow status");
+    end
+    answer_needs();
+    serving = 1;
+    settle();
+    check(model[queue].queued == model[queue].sent, "refresh: queue did not drain after the grant");
+    check_quiet("refresh after a lost flow status");
+  endtask
+
+  // Queues that are not needy send no refresh, whether idle with credit or holding a covered packet
+  task automatic case_no_refresh_when_served();
+    int idle_before;
+    int covered_before;
+    add_queue(IDLE_QUEUE, 17, 1);
+    add_queue(COVERED_QUEUE, 18, 6);
+    enqueue_percent = 0;
+    grant_percent = 0;
+    status_ready_percent = 100;
+
+    // Leave a positive balance on an empty queue
+    serving = 1;
+    egress_granted[IDLE_QUEUE] = total_t'(CREDIT);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(IDLE_QUEUE, egress_granted[IDLE_QUEUE], 0);
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(IDLE_QUEUE, 500);
+    settle();
+    check(model[IDLE_QUEUE].queued == model[IDLE_QUEUE].sent && balance_of(IDLE_QUEUE) > 0,
+          "no refresh: idle queue not left empty with credit");
+
+    // Hold the token of a queue whose packet the grant covers
+    serving = 0;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(COVERED_QUEUE, 700);
+    run_cycles(20);
+    egress_granted[COVERED_QUEUE] = total_t'(CREDIT);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(COVERED_QUEUE, egress_granted[COVERED_QUEUE], model[COVERED_QUEUE].cells);
+    run_cycles(20);
+    check(tokens.size() == 1 && tokens[0].queue == COVERED_QUEUE, "no refresh: covered queue token not out");
+
+    // Watch both for more than the refresh time and two sweeps
+    idle_before = statuses_of[IDLE_QUEUE];
+    covered_before = statuses_of[COVERED_QUEUE];
+    run_cycles(REFRESH + 2 * NUM_VOQS);
+    check(statuses_of[IDLE_QUEUE] == idle_before, $sformatf(
+          "no refresh: idle queue sent %0d flow status", statuses_of[IDLE_QUEUE] - idle_before));
+    check(statuses_of[COVERED_QUEUE] == covered_before, $sformatf(
+          "no refresh: covered queue sent %0d flow status", statuses_of[COVERED_QUEUE] - covered_before));
+    $display("[%0d] no refresh from an idle and a covered queue", cycle);
+    serving = 1;
+    settle();
+    check_quiet("no refresh when not needy");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -846,6 +977,8 @@ module tb_vca;
     cfg.max_packet = PKT_LEN_W'(MAX_PACKET_BYTES);
     cfg.vca_balance_limit = BALANCE_W'(LIMIT);
     cfg.vca_status_step = 16'(STEP);
+    cfg.vca_refresh_time = 16'(REFRESH);
+    drop_queue = -1;
     cfg.ing_burst = 8'd4;
     cfg.cell_size = CELL_SIZE_256;
     status_out.ready = 1'b1;
@@ -882,6 +1015,12 @@ module tb_vca;
     cfg.ing_burst = 8'd1;
     random_phase("random, one packet per service", 10_000, 90, 60, 90, 100, 5);
     case_reset_under_traffic();
+    begin_test();
+    case_refresh_after_loss();
+    end_test("lost flow status sent again by the refresh walker");
+    begin_test();
+    case_no_refresh_when_served();
+    end_test("no refresh from queues that are not needy");
 
     $display("%0d checks, %0d failures", checks, failures);
     $display("vca: %0d passed, %0d failed", tests_passed, tests_failed);
