@@ -8,9 +8,11 @@ VERILATOR ?= verilator
 JOBS      ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+UNIT_JOBS ?= 4
+
 VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-          --x-assign unique --x-initial unique -O2 -j $(JOBS) \
-          -CFLAGS "-O2" -LDFLAGS "-lz"
+          --x-assign unique --x-initial unique -O2 -j 2 \
+          -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS "-lz"
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
@@ -29,8 +31,10 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	syn/check_elab.sh $(BUILD)/elab/yosys.log
 
-# Unit testbenches, then top-level tests
-test: unit top-test
+# Unit testbenches, several at a time, then top-level tests
+test:
+	$(MAKE) --no-print-directory -j $(UNIT_JOBS) unit
+	$(MAKE) --no-print-directory top-test
 
 unit: $(addprefix unit-,$(UNITS))
 
