@@ -245,10 +245,18 @@ the granted bytes minus the credit total. A queue that never held a packet sends
 since its destination is not known. Picks start only while the eight-entry message FIFO
 has room for every pick in flight.
 
-*Not built in this release:* credit aging and the background walker that would clear an
-idle balance and re-send flow status at the refresh time (``VCA_TIMERS`` is not read
-here), the echo condition of eligibility (a queue is eligible on a positive balance
-alone), restart, and the flush of queues toward an unreachable destination.
+A refresh walker visits one unicast queue per cycle, so a sweep takes 4,096 cycles. It
+reads its own copies of the queued, credit and destination tables and a table of 16-bit
+stamps of the cycle of each queue's last flow status. A queue with a known destination
+that is needy and whose last flow status is at least the refresh period of
+``VCA_TIMERS`` old gets its flow status re-sent through the pending bitmap, as a fourth
+setter beside the three lanes. The stamp wraps at 16 bits, so refresh periods above
+about 61,000 cycles can miss a visit.
+
+*Not built in this release:* credit aging of an idle balance (the aging field of
+``VCA_TIMERS`` is not read), the refresh of a queue that waits for an echo, the echo
+condition of eligibility (a queue is eligible on a positive balance alone), restart, and
+the flush of queues toward an unreachable destination.
 
 Ingress dispatcher and sprayer (bvx_dsp)
 ----------------------------------------
@@ -693,8 +701,9 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_ibm``  Head table                                      1          4,104 x 208     834
 ``bvx_ibm``  First packet per sublist                        2          4,104 x 88      705
 ``bvx_ibm``  Enqueued totals, read copy                      1          4,104 x 15      60
-``bvx_vca``  Queued, sent, credit and report copies          15         4,104 x 24      1,443
-``bvx_vca``  Info copies                                     2          4,104 x 35      281
+``bvx_vca``  Queued, sent, credit and report copies          17         4,104 x 24      1,635
+``bvx_vca``  Info copies                                     3          4,104 x 35      421
+``bvx_vca``  Flow-status stamps                              1          4,104 x 16      64
 ``bvx_vca``  Granted copies                                  2          4,104 x 48      385
 ``bvx_dsp``  Token budgets                                   1          4,104 x 21      84
 ``bvx_dsp``  Ready-list next pointers                        1          4,104 x 13      52
