@@ -735,4 +735,4 @@ again because multicast has none.
 State that is read as a whole every cycle is kept in flops even where it is large. This
 covers the token and pending bits of credit accounting (three vectors of about 4,100
 bits), the 129 sequence counters of the sprayer, the reachability table, the reorder
-context table with its summaries and skip counts, and the 172 counters.
+context table with its summaries and skip counts, and the 176 counters.
