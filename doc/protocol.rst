@@ -287,6 +287,23 @@ Reorder contexts from the peer restart unsynchronized. Because cells of an
 earlier epoch are dropped before reorder, the cell that rebases a context
 comes from the new epoch.
 
+The restart handshake is not built in this release.
+
+Lossless multicast permits
+--------------------------
+
+Multicast is not built in this release, and this rule is written down for it.
+A multicast packet of a lossless class leaves its source before any
+backpressure can return, so the egress cannot reserve room for it by credit.
+Instead, each adapter holds a fixed number of multicast permits per lossless
+class. A source may start a lossless multicast packet only while it holds a
+permit, and the permit returns when every member of the group has completed
+the packet or dropped it as lost. Every egress reserves one maximum packet per
+permit in the system, apart from the unicast reservation, until the packet it
+covers has completed. The buffer therefore always has room to complete every
+lossless multicast packet in flight, and unicast room is never taken by
+multicast.
+
 Reorder release
 ---------------
 
@@ -644,3 +661,9 @@ injected by the plane model.
     for its epoch and counts it, its reorder context stays unsynchronized, and
     A rebases on B's first cell of the new epoch, sequence number 0. The
     restart model shows the loss of this check (``NO_EPOCH``).
+13. Lossless multicast into one adapter. With 128 adapters and 128-byte cells,
+    127 sources each send one 9,216-byte lossless multicast packet to a group
+    that includes adapter A, and the planes interleave the cells. Expected:
+    every packet completes at A with no drop and no admission stall, and unicast
+    traffic to A keeps its throughput. This case waits for the multicast
+    release.
