@@ -136,7 +136,6 @@ module bvx_reg
   logic [1:0][31:0]         eps_class_weight;
   logic [IRQ_BITS-1:0]      irq_status;
   logic [IRQ_BITS-1:0]      irq_enable;
-  logic [IRQ_BITS-1:0]      irq_enable_next;
 
   // Counters
   logic [NUM_COUNTERS-1:0]        counter_event;
@@ -216,6 +215,7 @@ module bvx_reg
       ecs_overspeed       <= 8'd16;
       eps_strict          <= '0;
       eps_class_weight    <= {2{32'h0101_0101}};
+      irq_enable          <= '0;
     end else if (write_access) begin
       case (paddr)
         ADDR_ADAPTER: begin
@@ -275,15 +275,10 @@ module bvx_reg
         ADDR_EPS_STRICT: eps_strict <= pwdata[7:0];
         ADDR_EPS_WEIGHT0: eps_class_weight[0] <= pwdata;
         ADDR_EPS_WEIGHT1: eps_class_weight[1] <= pwdata;
+        ADDR_IRQ_ENABLE: irq_enable <= pwdata[IRQ_BITS-1:0];
         default: ;
       endcase
     end
-  end
-
-  // Next interrupt enable
-  always_comb begin
-    irq_enable_next = irq_enable;
-    if (write_access && paddr == ADDR_IRQ_ENABLE) irq_enable_next = pwdata[IRQ_BITS-1:0];
   end
 
   // Collect interrupt events
@@ -293,14 +288,12 @@ module bvx_reg
                          || hrx_events.drop_group || hrx_events.drop_error || hrx_events.drop_buffer);
   assign irq_event[3] = ero_events.packet_dropped || ero_events.cell_late;
 
-  // Update interrupt status and enable
+  // Update interrupt status
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status <= '0;
-      irq_enable <= '0;
       irq        <= 1'b0;
     end else begin
-      irq_enable <= irq_enable_next;
       if (write_access && paddr == ADDR_IRQ_STATUS) begin
         irq_status <= (irq_status & ~pwdata[IRQ_BITS-1:0]) | irq_event;
       end else begin
