@@ -681,6 +681,21 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x00000000
      - Enable of each ``IRQ_STATUS`` bit
+   * - 0x0100 to 0x010C
+     - ``MC_ADAPTERS0`` to ``3``
+     - RW
+     - 0x00000000
+     - Staged adapter set of a multicast group. Bit b of register r: adapter 32r + b
+   * - 0x0110
+     - ``MC_LANES``
+     - RW
+     - 0x00000000
+     - [7:0] staged local lane set of a multicast group (first lanes of local ports)
+   * - 0x0114
+     - ``MC_WRITE``
+     - WO
+     - 0x00000000
+     - [11:0] group. A write copies the staged adapter and lane sets into that group's entry
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
@@ -702,6 +717,17 @@ value zero: [10] valid, [9:3] destination adapter, [2:0] first lane of the port 
 adapter. A host packet takes its entry on its first beat. A write whose access phase is
 in cycle t is seen by first beats in cycle t + 1 and later, and earlier first beats use
 the old entry.
+
+Multicast groups
+~~~~~~~~~~~~~~~~
+
+The group table has 4,096 entries. Each holds the set of adapters that receive the group
+(the device itself included, when its own ports are members) and the set of local lanes
+that transmit it at this adapter. Every entry is empty after initialization. You write an
+entry by setting ``MC_ADAPTERS0`` to ``3`` and ``MC_LANES`` and then writing the group
+number to ``MC_WRITE``. The entry changes whole in the cycle after that access, so a
+reader never sees half of it. The table cannot be read back through APB, so software must
+keep its own copy.
 
 Counters
 ~~~~~~~~

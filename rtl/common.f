@@ -15,8 +15,11 @@ rtl/common/bvx_epacket_if.sv
 rtl/common/bvx_egress_status_if.sv
 rtl/common/bvx_eq_read_if.sv
 rtl/common/bvx_table_if.sv
+rtl/common/bvx_ram_1p.sv
+rtl/common/bvx_regfile_1r1w.sv
 rtl/common/bvx_ram_1r1w.sv
 rtl/common/bvx_fifo.sv
 rtl/common/bvx_rr_arbiter.sv
 rtl/common/bvx_fifo_checker.sv
 rtl/common/bvx_handshake_checker.sv
+rtl/common/bvx_ram_1p_checker.sv

@@ -72,6 +72,10 @@
 
 #define BVX_IRQ_STATUS              0x00C0u
 #define BVX_IRQ_ENABLE              0x00C4u
+
+#define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
+#define BVX_MC_LANES                0x0110u
+#define BVX_MC_WRITE                0x0114u
 #define BVX_IRQ_LINK_DOWN           (1u << 0)
 #define BVX_IRQ_LINK_UP             (1u << 1)
 #define BVX_IRQ_HOST_DROP           (1u << 2)

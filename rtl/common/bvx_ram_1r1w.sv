@@ -1,4 +1,4 @@
-// One-read one-write RAM wrapper
+// One-read one-write table
 
 module bvx_ram_1r1w #(
   parameter int unsigned DEPTH = 1024,
@@ -7,6 +7,10 @@ module bvx_ram_1r1w #(
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              clk,
+  // Only the two-bank method keeps state under reset
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic              rst_n,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic              write,
   input  logic [ADDR_W-1:0] write_address,
   input  logic [WIDTH-1:0]  write_data,
@@ -15,25 +19,101 @@ module bvx_ram_1r1w #(
   output logic [WIDTH-1:0]  read_data
 );
 
-  // Behavioral array, mapped to macros by the synthesis flow
-  logic [WIDTH-1:0] memory[DEPTH];
+  localparam int unsigned FLOP_BITS = 4096;
+  localparam int unsigned REGFILE_DEPTH = 128;
+  localparam int unsigned REGFILE_WIDTH = 64;
+
   logic [WIDTH-1:0] array_data;
 
-  // Write port
-  always_ff @(posedge clk) begin
-    if (write) memory[write_address] <= write_data;
-  end
+  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
+    logic [WIDTH-1:0] memory[DEPTH];
 
-  // Read port, old data on a same-cycle write to the same address
-  always_ff @(posedge clk) begin
-    if (read) array_data <= memory[read_address];
+    // Store in flops, old data on a same-cycle write
+    always_ff @(posedge clk) begin
+      if (write) memory[write_address] <= write_data;
+    end
+
+    always_ff @(posedge clk) begin
+      if (read) array_data <= memory[read_address];
+    end
+
+  end else if (DEPTH <= REGFILE_DEPTH) begin : g_regfile
+    localparam int unsigned TILES = (WIDTH + REGFILE_WIDTH - 1) / REGFILE_WIDTH;
+    localparam int unsigned PADDED_W = TILES * REGFILE_WIDTH;
+    logic [PADDED_W-1:0] padded_write;
+    logic [PADDED_W-1:0] padded_read;
+
+    // Tile the width over register-file macros
+    if (PADDED_W > WIDTH) begin : g_pad
+      assign padded_write = {{(PADDED_W - WIDTH) {1'b0}}, write_data};
+    end else begin : g_exact
+      assign padded_write = write_data;
+    end
+
+    for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
+      bvx_regfile_1r1w #(
+          .DEPTH(DEPTH),
+          .WIDTH(REGFILE_WIDTH)
+      ) u_regfile (
+          .clk(clk),
+          .write(write),
+          .write_address(write_address),
+          .write_data(padded_write[tile*REGFILE_WIDTH+:REGFILE_WIDTH]),
+          .read(read),
+          .read_address(read_address),
+          .read_data(padded_read[tile*REGFILE_WIDTH+:REGFILE_WIDTH])
+      );
+    end
+
+    assign array_data = padded_read[WIDTH-1:0];
+
+  end else begin : g_two_bank
+    logic             live[DEPTH];
+    logic             read_bank;
+    logic             write_bank;
+    logic             data_bank;
+    logic [WIDTH-1:0] bank_data[2];
+
+    // Read the live bank, write the other one when that bank is busy
+    assign read_bank  = live[read_address];
+    assign write_bank = read ? !read_bank : live[write_address];
+
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      bvx_ram_1p #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_bank (
+          .clk(clk),
+          .write(write && (write_bank == 1'(bank))),
+          .write_address(write_address),
+          .write_data(write_data),
+          .read(read && (read_bank == 1'(bank))),
+          .read_address(read_address),
+          .read_data(bank_data[bank])
+      );
+    end
+
+    // Track the bank that holds each entry
+    always_ff @(posedge clk) begin
+      if (!rst_n) live <= '{default: 1'b0};
+      else if (write) live[write_address] <= write_bank;
+    end
+
+    always_ff @(posedge clk) begin
+      if (read) data_bank <= read_bank;
+    end
+
+    assign array_data = bank_data[data_bank];
   end
 
   // Output register for the two-cycle variant
   if (READ_LATENCY == 2) begin : g_output_register
     logic read_delayed;
 
-    always_ff @(posedge clk) read_delayed <= read;
+    always_ff @(posedge clk) begin
+      if (!rst_n) read_delayed <= 1'b0;
+      else read_delayed <= read;
+    end
 
     always_ff @(posedge clk) begin
       if (read_delayed) read_data <= array_data;

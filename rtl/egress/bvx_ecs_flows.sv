@@ -75,6 +75,7 @@ module bvx_ecs_flows
       .READ_LATENCY(1)
   ) u_table (
       .clk(clk),
+      .rst_n(rst_n),
       .write(ram_write),
       .write_address(ram_write_address),
       .write_data(ram_write_data),

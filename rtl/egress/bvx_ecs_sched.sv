@@ -83,6 +83,7 @@ module bvx_ecs_sched
       .READ_LATENCY(1)
   ) u_next (
       .clk(clk),
+      .rst_n(rst_n),
       .write(next_write),
       .write_address(next_write_address),
       .write_data(next_write_data),

@@ -12,6 +12,7 @@ module bvx_eoq
          bvx_epacket_if.queues       packets,
          bvx_egress_status_if.queues status,
          bvx_eq_read_if.queues       host,
+         bvx_table_if.reader         mc_lane_table,
   output logic                       init_done,
   output eoq_events_t                events
 );
@@ -131,6 +132,7 @@ module bvx_eoq
       .READ_LATENCY(BANK_READ_LATENCY)
     ) u_bank (
       .clk(clk),
+      .rst_n(rst_n),
       .write(write_valid),
       .write_address(write_slot),
       .write_data(write_data[bank*BANK_W+:BANK_W]),
@@ -147,6 +149,7 @@ module bvx_eoq
     .READ_LATENCY(NEXT_READ_LATENCY)
   ) u_host_next (
     .clk(clk),
+    .rst_n(rst_n),
     .write(packets.link_valid),
     .write_address(packets.link_from),
     .write_data(packets.link_to),
@@ -222,5 +225,9 @@ module bvx_eoq
       events.stall_cycle       <= stall;
     end
   end
+
+  // Leave the group table idle, because multicast is not served yet
+  assign mc_lane_table.read    = 1'b0;
+  assign mc_lane_table.address = '0;
 
 endmodule

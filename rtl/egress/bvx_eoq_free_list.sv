@@ -64,6 +64,7 @@ module bvx_eoq_free_list
     .READ_LATENCY(1)
   ) u_list (
     .clk(clk),
+    .rst_n(rst_n),
     .write(ram_write),
     .write_address(ram_write_address),
     .write_data(ram_write_data),

@@ -100,6 +100,7 @@ module bvx_eoq_queues
     .READ_LATENCY(1)
   ) u_descriptor (
     .clk(clk),
+    .rst_n(rst_n),
     .write(enqueue),
     .write_address(enqueue_packet.head),
     .write_data(enqueue_descriptor),
@@ -114,6 +115,7 @@ module bvx_eoq_queues
     .READ_LATENCY(1)
   ) u_packet_next (
     .clk(clk),
+    .rst_n(rst_n),
     .write(next_write),
     .write_address(next_write_address),
     .write_data(next_write_data),

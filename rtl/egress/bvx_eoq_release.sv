@@ -84,6 +84,7 @@ module bvx_eoq_release
     .READ_LATENCY(1)
   ) u_walk_next (
     .clk(clk),
+    .rst_n(rst_n),
     .write(link_valid),
     .write_address(link_from),
     .write_data(link_to),
@@ -134,6 +135,7 @@ module bvx_eoq_release
     .READ_LATENCY(1)
   ) u_granted (
     .clk(clk),
+    .rst_n(rst_n),
     .write(reference_write),
     .write_address(reference_slot),
     .write_data(reference_count),
@@ -148,6 +150,7 @@ module bvx_eoq_release
     .READ_LATENCY(1)
   ) u_released (
     .clk(clk),
+    .rst_n(rst_n),
     .write(released_write),
     .write_address(released_address),
     .write_data(released_value),

@@ -171,6 +171,7 @@ module bvx_ero
         .READ_LATENCY(1)
     ) u_arrived (
         .clk(clk),
+        .rst_n(rst_n),
         .write(bitmap_init || arrived_write),
         .write_address(bitmap_init ? bitmap_init_address : arrived_write_address),
         .write_data(bitmap_init ? '0 : arrived_write_data),
@@ -185,6 +186,7 @@ module bvx_ero
         .READ_LATENCY(1)
     ) u_released (
         .clk(clk),
+        .rst_n(rst_n),
         .write(bitmap_init || released_write),
         .write_address(bitmap_init ? bitmap_init_address : released_write_address),
         .write_data(bitmap_init ? '0 : released_write_data),
@@ -202,6 +204,7 @@ module bvx_ero
         .READ_LATENCY(1)
     ) u_window (
         .clk(clk),
+        .rst_n(rst_n),
         .write(window_write && window_write_address[0] == 1'(bank)),
         .write_address(window_write_address[WINDOW_ADDR_W-1:1]),
         .write_data(window_write_data),
@@ -218,6 +221,7 @@ module bvx_ero
       .READ_LATENCY(1)
   ) u_descriptor (
       .clk(clk),
+      .rst_n(rst_n),
       .write(descriptor_write),
       .write_address(descriptor_write_address),
       .write_data(descriptor_write_data),
@@ -233,6 +237,7 @@ module bvx_ero
       .READ_LATENCY(1)
   ) u_arrival_time (
       .clk(clk),
+      .rst_n(rst_n),
       .write(descriptor_write),
       .write_address(descriptor_write_address),
       .write_data(time_write_data),

@@ -80,6 +80,7 @@ module bvx_ero_reasm
       .READ_LATENCY(1)
   ) u_contexts (
       .clk(clk),
+      .rst_n(rst_n),
       .write(write),
       .write_address(write_address),
       .write_data(write_data),

@@ -119,6 +119,7 @@ module bvx_lnk_pack
       .READ_LATENCY(1)
   ) u_messages (
       .clk(clk),
+      .rst_n(rst_n),
       .write(accept),
       .write_address(write_pointer[POINTER_W-1:0]),
       .write_data(message.message),

@@ -248,6 +248,7 @@ module bvx_lnk_rx
       .READ_LATENCY(1)
   ) u_header_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .write(header_found && (header_take == TAKE_DATA)),
       .write_address(commit_pointer[SLOT_ID_W-1:0]),
       .write_data(beat),
@@ -263,6 +264,7 @@ module bvx_lnk_rx
         .READ_LATENCY(1)
     ) u_payload_ram (
         .clk(clk),
+        .rst_n(rst_n),
         .write(at_payload && (take == TAKE_DATA) && (beat_index[BEAT_INDEX_W-1:0] == BEAT_INDEX_W'(bank))),
         .write_address(commit_pointer[SLOT_ID_W-1:0]),
         .write_data(beat),
@@ -322,6 +324,7 @@ module bvx_lnk_rx
       .READ_LATENCY(1)
   ) u_message_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .write(message_write),
       .write_address(stage_pointer[MESSAGE_ID_W-1:0]),
       .write_data({source, beat}),

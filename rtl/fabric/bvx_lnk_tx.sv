@@ -127,6 +127,7 @@ module bvx_lnk_tx
       .READ_LATENCY(1)
   ) u_header_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .write(write_cell),
       .write_address(write_pointer[SLOT_ID_W-1:0]),
       .write_data(cell_header),
@@ -142,6 +143,7 @@ module bvx_lnk_tx
         .READ_LATENCY(1)
     ) u_payload_ram (
         .clk(clk),
+        .rst_n(rst_n),
         .write(write_cell),
         .write_address(write_pointer[SLOT_ID_W-1:0]),
         .write_data(cell_data[LINK_W*bank+:LINK_W]),

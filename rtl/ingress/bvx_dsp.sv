@@ -14,6 +14,7 @@ module bvx_dsp
   bvx_msg_if.sink              grant_in,
   bvx_reach_if.sprayer         reach,
   bvx_link_tx_if.sprayer       link_tx[NUM_LINKS],
+  bvx_table_if.reader          mc_adapter_table,
   output dsp_events_t          events
 );
 
@@ -96,5 +97,9 @@ module bvx_dsp
       else if (message_sent == 2'b00 && messages_owed != '0) messages_owed <= messages_owed - 1'b1;
     end
   end
+
+  // Leave the group table idle, because multicast is not served yet
+  assign mc_adapter_table.read    = 1'b0;
+  assign mc_adapter_table.address = '0;
 
 endmodule

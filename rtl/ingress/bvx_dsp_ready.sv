@@ -102,6 +102,7 @@ module bvx_dsp_ready
     .READ_LATENCY(1)
   ) u_budget (
     .clk(clk),
+    .rst_n(rst_n),
     .write(append),
     .write_address(token.queue_id),
     .write_data(token.budget),
@@ -116,6 +117,7 @@ module bvx_dsp_ready
     .READ_LATENCY(1)
   ) u_next (
     .clk(clk),
+    .rst_n(rst_n),
     .write(next_write),
     .write_address(next_write_queue),
     .write_data(next_write_data),

@@ -94,6 +94,7 @@ module bvx_ibm
         .READ_LATENCY(1)
     ) u_cells (
         .clk(clk),
+        .rst_n(rst_n),
         .write(host.bank_write[bank]),
         .write_address(host.bank_slot[bank]),
         .write_data(host.bank_data[bank]),

@@ -37,6 +37,7 @@ module bvx_ibm_chain
       .READ_LATENCY(1)
   ) u_next (
       .clk(clk),
+      .rst_n(rst_n),
       .write(link_valid),
       .write_address(link_from),
       .write_data(link_to),

@@ -197,6 +197,7 @@ module bvx_ibm_dequeue
       .READ_LATENCY(1)
   ) u_head (
       .clk(clk),
+      .rst_n(rst_n),
       .write(init_valid || wb_valid),
       .write_address(init_valid ? init_index : wb_queue),
       .write_data(init_valid ? '0 : wb_final),
@@ -213,6 +214,7 @@ module bvx_ibm_dequeue
         .READ_LATENCY(1)
     ) u_first (
         .clk(clk),
+        .rst_n(rst_n),
         .write(append.valid && append.to_first && (append.sublist == 1'(sub))),
         .write_address(append.queue_id),
         .write_data(append.info),
@@ -229,6 +231,7 @@ module bvx_ibm_dequeue
       .READ_LATENCY(1)
   ) u_enqueued (
       .clk(clk),
+      .rst_n(rst_n),
       .write(init_valid || append.valid),
       .write_address(init_valid ? init_index : append.queue_id),
       .write_data(init_valid ? '0 : append.packets),
@@ -244,6 +247,7 @@ module bvx_ibm_dequeue
       .READ_LATENCY(1)
   ) u_pnext (
       .clk(clk),
+      .rst_n(rst_n),
       .write(append.valid && !append.to_first),
       .write_address(append_link),
       .write_data(append.info),

@@ -77,6 +77,7 @@ module bvx_ibm_enqueue
       .READ_LATENCY(1)
   ) u_tail (
       .clk(clk),
+      .rst_n(rst_n),
       .write(tail_write),
       .write_address(tail_address),
       .write_data(tail_data),
@@ -96,6 +97,7 @@ module bvx_ibm_enqueue
       .READ_LATENCY(1)
   ) u_totals (
       .clk(clk),
+      .rst_n(rst_n),
       .write(totals_write),
       .write_address(totals_address),
       .write_data(totals_data),

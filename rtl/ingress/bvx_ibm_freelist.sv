@@ -87,6 +87,7 @@ module bvx_ibm_freelist
         .READ_LATENCY(1)
     ) u_bank (
         .clk(clk),
+        .rst_n(rst_n),
         .write(bank_write[bank]),
         .write_address(bank_index[bank]),
         .write_data(bank_data[bank]),

@@ -68,6 +68,7 @@ module bvx_vca_table
       .READ_LATENCY(1)
     ) u_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .write(ram_write),
       .write_address(ram_write_queue),
       .write_data(ram_write_data),

@@ -19,6 +19,8 @@ module bvx_reg
   input  logic                         ibm_init_done,
   input  logic                         eoq_init_done,
   bvx_table_if.owner                   port_map,
+  bvx_table_if.owner                   mc_adapter_table,
+  bvx_table_if.owner                   mc_lane_table,
   input  hrx_events_t                  hrx_events,
   input  ibm_events_t                  ibm_events,
   input  vca_events_t                  vca_events,
@@ -78,6 +80,9 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_STRICT = 16'h00A4;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT0 = 16'h00A8;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MC_ADAPTERS = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MC_LANES = 16'h0110;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MC_WRITE = 16'h0114;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_COUNTERS = 16'h1000;
@@ -135,6 +140,9 @@ module bvx_reg
   logic [7:0]               eps_strict;
   logic [1:0][31:0]         eps_class_weight;
   logic [IRQ_BITS-1:0]      irq_status;
+  logic [3:0][31:0]         mc_adapters;
+  logic [NUM_LANES-1:0]     mc_lanes;
+  logic                     mc_write;
   logic [IRQ_BITS-1:0]      irq_enable;
 
   // Counters
@@ -216,6 +224,8 @@ module bvx_reg
       eps_strict          <= '0;
       eps_class_weight    <= {2{32'h0101_0101}};
       irq_enable          <= '0;
+      mc_adapters         <= '0;
+      mc_lanes            <= '0;
     end else if (write_access) begin
       case (paddr)
         ADDR_ADAPTER: begin
@@ -276,6 +286,11 @@ module bvx_reg
         ADDR_EPS_WEIGHT0: eps_class_weight[0] <= pwdata;
         ADDR_EPS_WEIGHT1: eps_class_weight[1] <= pwdata;
         ADDR_IRQ_ENABLE: irq_enable <= pwdata[IRQ_BITS-1:0];
+        ADDR_MC_ADAPTERS + 16'h0: mc_adapters[0] <= pwdata;
+        ADDR_MC_ADAPTERS + 16'h4: mc_adapters[1] <= pwdata;
+        ADDR_MC_ADAPTERS + 16'h8: mc_adapters[2] <= pwdata;
+        ADDR_MC_ADAPTERS + 16'hC: mc_adapters[3] <= pwdata;
+        ADDR_MC_LANES: mc_lanes <= pwdata[NUM_LANES-1:0];
         default: ;
       endcase
     end
@@ -373,6 +388,7 @@ module bvx_reg
       .READ_LATENCY(1)
   ) u_port_map_datapath (
       .clk(clk),
+      .rst_n(rst_n),
       .write(map_write),
       .write_address(map_write_address),
       .write_data(map_write_data),
@@ -387,12 +403,29 @@ module bvx_reg
       .READ_LATENCY(1)
   ) u_port_map_readback (
       .clk(clk),
+      .rst_n(rst_n),
       .write(map_write),
       .write_address(map_write_address),
       .write_data(map_write_data),
       .read(map_read),
       .read_address(paddr[2+:FPORT_W]),
       .read_data(map_read_data)
+  );
+
+  // Multicast group tables, written whole from the staging registers
+  assign mc_write = write_access && (paddr == ADDR_MC_WRITE);
+
+  bvx_reg_groups u_groups (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(!run && (init_count < INIT_W'(NUM_MC_GROUPS))),
+      .clear_group(init_count[MCGROUP_W-1:0]),
+      .write(mc_write),
+      .write_group(pwdata[MCGROUP_W-1:0]),
+      .write_adapters(mc_adapters),
+      .write_lanes(mc_lanes),
+      .adapter_table(mc_adapter_table),
+      .lane_table(mc_lane_table)
   );
 
   // Select read data in the setup phase
@@ -445,6 +478,11 @@ module bvx_reg
       ADDR_EPS_WEIGHT1: read_data_next = eps_class_weight[1];
       ADDR_IRQ_STATUS: read_data_next = 32'(irq_status);
       ADDR_IRQ_ENABLE: read_data_next = 32'(irq_enable);
+      ADDR_MC_ADAPTERS + 16'h0: read_data_next = mc_adapters[0];
+      ADDR_MC_ADAPTERS + 16'h4: read_data_next = mc_adapters[1];
+      ADDR_MC_ADAPTERS + 16'h8: read_data_next = mc_adapters[2];
+      ADDR_MC_ADAPTERS + 16'hC: read_data_next = mc_adapters[3];
+      ADDR_MC_LANES: read_data_next = 32'(mc_lanes);
       default: begin
         if (paddr[15:7] == ADDR_GLOBAL_COUNTERS[15:7]) begin
           read_data_next = counters[paddr[6:2]];

@@ -1,1 +1,2 @@
+rtl/reg/bvx_reg_groups.sv
 rtl/reg/bvx_reg.sv

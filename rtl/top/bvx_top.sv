@@ -77,6 +77,22 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  bvx_table_if #(
+      .ADDR_W(MCGROUP_W),
+      .DATA_W(NUM_ADAPTERS)
+  ) mc_adapter_table (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_table_if #(
+      .ADDR_W(MCGROUP_W),
+      .DATA_W(NUM_LANES)
+  ) mc_lane_table (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_hrx_ibm_if host_buffer (
       .clk(clk),
       .rst_n(rst_n)
@@ -190,6 +206,8 @@ module bvx_top
       .ibm_init_done(ibm_init_done),
       .eoq_init_done(eoq_init_done),
       .port_map(port_map_table),
+      .mc_adapter_table(mc_adapter_table),
+      .mc_lane_table(mc_lane_table),
       .hrx_events(hrx_events),
       .ibm_events(ibm_events),
       .vca_events(vca_events),
@@ -261,6 +279,7 @@ module bvx_top
       .grant_in(grant_out),
       .reach(reach),
       .link_tx(link_tx),
+      .mc_adapter_table(mc_adapter_table),
       .events(dsp_events)
   );
 
@@ -318,6 +337,7 @@ module bvx_top
       .packets(egress_packets),
       .status(egress_status),
       .host(queue_read),
+      .mc_lane_table(mc_lane_table),
       .init_done(eoq_init_done),
       .events(eoq_events)
   );

@@ -45,6 +45,13 @@ module tb_dsp;
     .clk(clk),
     .rst_n(rst_n)
   );
+  bvx_table_if #(
+    .ADDR_W(MCGROUP_W),
+    .DATA_W(NUM_ADAPTERS)
+  ) mc_adapter_table (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
 
   bvx_dsp u_dut (
     .clk(clk),
@@ -58,6 +65,7 @@ module tb_dsp;
     .grant_in(grant_in),
     .reach(reach),
     .link_tx(link_tx),
+    .mc_adapter_table(mc_adapter_table),
     .events(events)
   );
 

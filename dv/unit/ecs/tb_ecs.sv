@@ -637,10 +637,23 @@ module tb_ecs;
     check(bad_grant == 0, $sformatf("%s: %0d flows granted outside the active rule", name, bad_grant));
   endtask
 
+  // Read a flow entry from the live bank of its table, for diagnostics
+  function automatic bvx_ecs_pkg::flow_entry_t peek_flow(int flow);
+    int index;
+    index = flow / 2;
+    if (flow % 2 == 0) begin
+      if (dut.g_bank[0].u_flows.u_table.g_two_bank.live[index])
+        return dut.g_bank[0].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
+      return dut.g_bank[0].u_flows.u_table.g_two_bank.g_bank[0].u_bank.memory[index];
+    end
+    if (dut.g_bank[1].u_flows.u_table.g_two_bank.live[index])
+      return dut.g_bank[1].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
+    return dut.g_bank[1].u_flows.u_table.g_two_bank.g_bank[0].u_bank.memory[index];
+  endfunction
+
   task automatic show_flow(int flow);
     bvx_ecs_pkg::flow_entry_t entry;
-    if (flow % 2 == 0) entry = dut.g_bank[0].u_flows.u_table.memory[flow / 2];
-    else entry = dut.g_bank[1].u_flows.u_table.memory[flow / 2];
+    entry = peek_flow(flow);
     $display("  flow %0d: listed %b, open %b, granted %0d, echo %0d, slots %0d, reserved %0d, queued %0d, sent %0d, aged %0d, arrived %0d, written off %0d",
              flow, entry.credit.listed, entry.credit.open, entry.credit.granted_bytes, entry.credit.echo_cells,
              entry.credit.credit_slots, entry.credit.reservation, entry.report.queued_bytes, entry.report.sent_bytes,
@@ -652,8 +665,7 @@ module tb_ecs;
       int flow;
       bvx_ecs_pkg::flow_entry_t entry;
       flow = used_flows[index];
-      if (flow % 2 == 0) entry = dut.g_bank[0].u_flows.u_table.memory[flow / 2];
-      else entry = dut.g_bank[1].u_flows.u_table.memory[flow / 2];
+      entry = peek_flow(flow);
       if (entry.credit.open || entry.credit.reservation != 0) begin
         $display("  open flow %0d: reservation %0d slots %0d echo %0d arrived cells %0d granted %0d sent %0d aged %0d arrived %0d written off %0d mark %0d/%0d queued %0d/%0d tb lost %0d tb aged %0d tb sent %0d",
                  flow, entry.credit.reservation, entry.credit.credit_slots, entry.credit.echo_cells,

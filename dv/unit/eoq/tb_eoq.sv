@@ -35,6 +35,13 @@ module tb_eoq;
     .clk  (clk),
     .rst_n(rst_n)
   );
+  bvx_table_if #(
+    .ADDR_W(MCGROUP_W),
+    .DATA_W(NUM_LANES)
+  ) mc_lane_table (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
 
   logic                         init_done;
   eoq_events_t                  eoq_events;
@@ -57,6 +64,7 @@ module tb_eoq;
     .packets(packets),
     .status(status),
     .host(queue_read),
+    .mc_lane_table(mc_lane_table),
     .init_done(init_done),
     .events(eoq_events)
   );

@@ -31,6 +31,22 @@ module tb_reg;
       .rst_n(rst_n)
   );
 
+  bvx_table_if #(
+      .ADDR_W(MCGROUP_W),
+      .DATA_W(NUM_ADAPTERS)
+  ) mc_adapter_table (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_table_if #(
+      .ADDR_W(MCGROUP_W),
+      .DATA_W(NUM_LANES)
+  ) mc_lane_table (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_reg dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -48,6 +64,8 @@ module tb_reg;
       .ibm_init_done(1'b1),
       .eoq_init_done(1'b1),
       .port_map(port_map),
+      .mc_adapter_table(mc_adapter_table),
+      .mc_lane_table(mc_lane_table),
       .hrx_events(hrx_events),
       .ibm_events('0),
       .vca_events('0),
@@ -80,6 +98,21 @@ module tb_reg;
       failed++;
       $display("FAIL: %s expected 0x%08x seen 0x%08x", what, expected, seen);
     end
+  endtask
+
+  task automatic read_group(int group, output logic [NUM_ADAPTERS-1:0] adapters,
+                            output logic [NUM_LANES-1:0] lanes);
+    @(posedge clk);
+    mc_adapter_table.read <= 1'b1;
+    mc_adapter_table.address <= MCGROUP_W'(group);
+    mc_lane_table.read <= 1'b1;
+    mc_lane_table.address <= MCGROUP_W'(group);
+    @(posedge clk);
+    mc_adapter_table.read <= 1'b0;
+    mc_lane_table.read <= 1'b0;
+    @(negedge clk);
+    adapters = mc_adapter_table.data;
+    lanes = mc_lane_table.data;
   endtask
 
   task automatic apb_write(logic [15:0] address, logic [31:0] data, output logic error);
@@ -165,13 +198,20 @@ module tb_reg;
       '{16'h00A4, 32'h00000000, 32'h000000ff},
       '{16'h00A8, 32'h01010101, 32'hffffffff},
       '{16'h00AC, 32'h01010101, 32'hffffffff},
-      '{16'h00C4, 32'h00000000, 32'h0000000f}
+      '{16'h00C4, 32'h00000000, 32'h0000000f},
+      '{16'h0100, 32'h00000000, 32'hffffffff},
+      '{16'h0104, 32'h00000000, 32'hffffffff},
+      '{16'h0108, 32'h00000000, 32'hffffffff},
+      '{16'h010C, 32'h00000000, 32'hffffffff},
+      '{16'h0110, 32'h00000000, 32'h000000ff}
   };
 
   initial begin
     logic [31:0] data;
     logic        error;
     logic [31:0] pattern;
+    logic [NUM_ADAPTERS-1:0] adapters;
+    logic [NUM_LANES-1:0] lanes;
     int          init_cycles;
 
     rst_n      = 1'b0;
@@ -186,6 +226,10 @@ module tb_reg;
     lnk_events = '0;
     port_map.read = 1'b0;
     port_map.address = '0;
+    mc_adapter_table.read = 1'b0;
+    mc_adapter_table.address = '0;
+    mc_lane_table.read = 1'b0;
+    mc_lane_table.address = '0;
     repeat (5) @(posedge clk);
 
     // Refuse access during reset
@@ -272,6 +316,31 @@ module tb_reg;
       port_map.read <= 1'b0;
       @(negedge clk);
       check($sformatf("port map datapath %0d", port), 32'(port_map.data), 32'(port * 13 % 2048));
+    end
+
+    // Multicast groups start empty and take whole-entry writes
+    $display("test: multicast group tables");
+    for (int group = 0; group < NUM_MC_GROUPS; group += 409) begin
+      read_group(group, adapters, lanes);
+      check($sformatf("group %0d adapters after init", group), 32'(adapters != '0), 32'd0);
+      check($sformatf("group %0d lanes after init", group), 32'(lanes), 32'd0);
+    end
+    for (int group = 5; group < NUM_MC_GROUPS; group += 613) begin
+      for (int word = 0; word < 4; word++) begin
+        apb_write(16'h0100 + 16'(4 * word), 32'(group * 2654435761 + word * 40503), error);
+      end
+      apb_write(16'h0110, 32'(group % 256), error);
+      apb_write(16'h0114, 32'(group), error);
+    end
+    for (int group = 5; group < NUM_MC_GROUPS; group += 613) begin
+      read_group(group, adapters, lanes);
+      for (int word = 0; word < 4; word++) begin
+        check($sformatf("group %0d adapters word %0d", group, word), adapters[32*word+:32],
+              32'(group * 2654435761 + word * 40503));
+      end
+      check($sformatf("group %0d lanes", group), 32'(lanes), 32'(group % 256));
+      read_group(group + 1, adapters, lanes);
+      check($sformatf("group %0d untouched", group + 1), 32'(adapters != '0 || lanes != '0), 32'd0);
     end
 
     // Counters and interrupts
