@@ -675,12 +675,19 @@ initialization. Fields not listed read as zero.
      - ``IRQ_STATUS``
      - W1C
      - 0x00000000
-     - [0] link down, [1] link up, [2] host packet dropped, [3] egress packet dropped
+     - One bit per cause, set by the event and cleared by writing one (see Errors)
    * - 0x00C4
      - ``IRQ_ENABLE``
      - RW
      - 0x00000000
      - Enable of each ``IRQ_STATUS`` bit
+   * - 0x00C8
+     - ``ERR_FIRST``
+     - RO, W1C [31]
+     - 0x00000000
+     - [31] valid, [11:8] cause bit of the first event since the last clear, [3:0] lowest
+       link that raised it (link causes only). Writing one to [31] clears the record, and
+       an event in the same cycle is recorded as the new first
    * - 0x0100 to 0x010C
      - ``MC_ADAPTERS0`` to ``3``
      - RW
@@ -696,6 +703,17 @@ initialization. Fields not listed read as zero.
      - WO
      - 0x00000000
      - [11:0] group. A write copies the staged adapter and lane sets into that group's entry
+   * - 0x00D0
+     - ``EGR_OCCUPANCY``
+     - RO
+     - 0x00000000
+     - [13:0] egress buffer slots in use
+   * - 0x00D4
+     - ``EGR_HIGH_WATER``
+     - RO
+     - 0x00000000
+     - [13:0] largest ``EGR_OCCUPANCY`` since reset or since the last write to this
+       register, which restarts it at the current occupancy
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
@@ -717,6 +735,22 @@ value zero: [10] valid, [9:3] destination adapter, [2:0] first lane of the port 
 adapter. A host packet takes its entry on its first beat. A write whose access phase is
 in cycle t is seen by first beats in cycle t + 1 and later, and earlier first beats use
 the old entry.
+
+Host statistics
+~~~~~~~~~~~~~~~
+
+Every beat taken on the host receive bus and every beat sent on the host transmit bus
+is counted per lane and class in 64-bit counters of packets and bytes. The lane is
+``hrx_tid`` or ``htx_tdest``, the class is taken from the first beat of the packet, the
+bytes are the ones set in ``tkeep``, and a packet counts on its last beat. Receive
+counters include packets that host receive drops later. The counters wrap at 2^64.
+
+Counter entry ``8 x lane + class`` is at 0x3000 + 16 x entry for receive and 0x3400 + 16 x
+entry for transmit, with packets at offset 0x0 (low word) and 0x4 (high word) and bytes
+at 0x8 and 0xC. A read of a low word also keeps the high word of the same counter, and
+the next read of any high-word offset returns that kept word, so you read a consistent
+64-bit value by reading the low word and then the high word. A beat is included in reads
+whose setup phase is at least 72 cycles after it.
 
 Multicast groups
 ~~~~~~~~~~~~~~~~
@@ -955,6 +989,33 @@ Errors
    * - Loss of block lock
      - Take the link out, discard its queued cells
      - ``LNK_DOWN``, ``LNK_FLUSHED``
+
+Each error of the table above raises a cause bit of ``IRQ_STATUS``. A cause bit is set
+by its event in any cycle and stays set until software writes one to it.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - A link was taken out of service
+   * - 1
+     - A link returned to service
+   * - 2
+     - Host receive dropped a packet, for any reason
+   * - 3
+     - Reorder dropped a late cell or reassembly dropped a packet
+   * - 4
+     - A link saw a CRC or header check failure
+   * - 5
+     - A link dropped a cell for another adapter or of an unknown type
+   * - 6
+     - A received control message was dropped for lack of buffer
+   * - 7
+     - A stale or duplicate grant or flow-status total arrived
+   * - 8
+     - A grant was clamped at the balance limit
 
 Software sequences
 ------------------

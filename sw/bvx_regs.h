@@ -72,14 +72,34 @@
 
 #define BVX_IRQ_STATUS              0x00C0u
 #define BVX_IRQ_ENABLE              0x00C4u
-
-#define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
-#define BVX_MC_LANES                0x0110u
-#define BVX_MC_WRITE                0x0114u
+#define BVX_ERR_FIRST               0x00C8u
+#define BVX_ERR_FIRST_VALID         (1u << 31)
+#define BVX_ERR_FIRST_CAUSE(v)      (((uint32_t)(v) >> 8) & 0xfu)
+#define BVX_ERR_FIRST_LINK(v)       ((uint32_t)(v) & 0xfu)
 #define BVX_IRQ_LINK_DOWN           (1u << 0)
 #define BVX_IRQ_LINK_UP             (1u << 1)
 #define BVX_IRQ_HOST_DROP           (1u << 2)
 #define BVX_IRQ_EGRESS_DROP         (1u << 3)
+#define BVX_IRQ_LINK_ERROR          (1u << 4)
+#define BVX_IRQ_MISROUTED           (1u << 5)
+#define BVX_IRQ_MESSAGE_DROP        (1u << 6)
+#define BVX_IRQ_STALE_TOTALS        (1u << 7)
+#define BVX_IRQ_CLAMPED             (1u << 8)
+
+#define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
+#define BVX_MC_LANES                0x0110u
+#define BVX_MC_WRITE                0x0114u
+
+#define BVX_EGR_OCCUPANCY           0x00D0u
+#define BVX_EGR_HIGH_WATER          0x00D4u
+
+/* Host statistics: read the low word first, then the high word of the same counter */
+#define BVX_HRX_STATS(lane, tclass) (0x3000u + 16u * (8u * (uint32_t)(lane) + (uint32_t)(tclass)))
+#define BVX_HTX_STATS(lane, tclass) (0x3400u + 16u * (8u * (uint32_t)(lane) + (uint32_t)(tclass)))
+#define BVX_STATS_PACKETS_LOW       0x0u
+#define BVX_STATS_PACKETS_HIGH      0x4u
+#define BVX_STATS_BYTES_LOW         0x8u
+#define BVX_STATS_BYTES_HIGH        0xCu
 
 /* Port map */
 #define BVX_PORT_MAP(port)          (0x2000u + 4u * (uint32_t)(port))

@@ -75,6 +75,9 @@ package bvx_pkg;
   localparam int unsigned TOTAL_W = 24;
   localparam int unsigned BALANCE_W = 21;
 
+  // Statistics
+  localparam int unsigned STAT_W = 64;
+
   // APB
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
@@ -382,6 +385,15 @@ package bvx_pkg;
   typedef struct packed {
     logic packet_out;
   } eps_events_t;
+
+  // Host bus beat seen by the statistics
+  typedef struct packed {
+    logic                  beat;
+    logic [LANE_W-1:0]     lane;
+    logic [CLASS_W-1:0]    tclass;
+    logic [HOST_BYTES-1:0] keep;
+    logic                  last;
+  } host_tap_t;
 
   // Cell size in bytes
   function automatic logic [CELL_LEN_W-1:0] cell_bytes(cell_size_e size);

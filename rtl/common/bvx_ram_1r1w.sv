@@ -68,7 +68,7 @@ module bvx_ram_1r1w #(
     assign array_data = padded_read[WIDTH-1:0];
 
   end else begin : g_two_bank
-    logic             live[DEPTH];
+    logic [DEPTH-1:0] live;
     logic             read_bank;
     logic             write_bank;
     logic             data_bank;
@@ -95,7 +95,7 @@ module bvx_ram_1r1w #(
 
     // Track the bank that holds each entry
     always_ff @(posedge clk) begin
-      if (!rst_n) live <= '{default: 1'b0};
+      if (!rst_n) live <= '0;
       else if (write) live[write_address] <= write_bank;
     end
 

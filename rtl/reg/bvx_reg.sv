@@ -31,7 +31,10 @@ module bvx_reg
   input  ero_events_t                  ero_events,
   input  eoq_events_t                  eoq_events,
   input  ecs_events_t                  ecs_events,
-  input  eps_events_t                  eps_events
+  input  eps_events_t                  eps_events,
+  input  host_tap_t                    hrx_tap,
+  input  host_tap_t                    htx_tap,
+  input  logic [ECOUNT_W-1:0]          egress_slots
 );
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
@@ -85,11 +88,16 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_WRITE = 16'h0114;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_FIRST = 16'h00C8;
   localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_COUNTERS = 16'h1000;
   localparam logic [APB_ADDR_W-1:0] ADDR_LINK_COUNTERS = 16'h1100;
   localparam logic [APB_ADDR_W-1:0] ADDR_PORT_MAP_BASE = 16'h2000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HOST_STATS = 16'h3000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EGR_OCCUPANCY = 16'h00D0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EGR_HIGH_WATER = 16'h00D4;
 
-  localparam int unsigned IRQ_BITS = 4;
+  localparam int unsigned IRQ_BITS = 9;
+  localparam int unsigned CAUSE_W = $clog2(IRQ_BITS);
 
   // Initialization
   logic [INIT_W-1:0] init_count;
@@ -143,6 +151,7 @@ module bvx_reg
   logic [3:0][31:0]         mc_adapters;
   logic [NUM_LANES-1:0]     mc_lanes;
   logic                     mc_write;
+  logic [ECOUNT_W-1:0]      egress_high_water;
   logic [IRQ_BITS-1:0]      irq_enable;
 
   // Counters
@@ -150,6 +159,14 @@ module bvx_reg
   logic [NUM_COUNTERS-1:0]        counter_event_q;
   logic [NUM_COUNTERS-1:0][31:0]  counters;
   logic [IRQ_BITS-1:0]            irq_event;
+  logic [NUM_LINKS-1:0]           link_error;
+  logic [NUM_LINKS-1:0]           link_misrouted;
+  logic [NUM_LINKS-1:0]           link_message_dropped;
+  logic                           first_valid;
+  logic [CAUSE_W-1:0]             first_cause;
+  logic [LINK_ID_W-1:0]           first_link;
+  logic [CAUSE_W-1:0]             event_cause;
+  logic [LINK_ID_W-1:0]           event_link;
 
   // Port map copies
   logic                    map_clear;
@@ -160,6 +177,15 @@ module bvx_reg
   logic [PORT_MAP_W-1:0]   map_read_data;
   logic                    map_selected;
   logic [APB_ADDR_W-1:0]   link_counter_offset;
+
+  // Host statistics
+  logic                    stats_selected;
+  logic                    stats_transmit;
+  logic [1:0][2*STAT_W-1:0] stats_entry;
+  logic [2*STAT_W-1:0]     stats_read_entry;
+  logic [STAT_W-1:0]       stats_counter;
+  logic [31:0]             stats_word;
+  logic [31:0]             stats_snapshot;
 
   // Count initialization cycles
   always_ff @(posedge clk) begin
@@ -182,7 +208,10 @@ module bvx_reg
   assign write_access = access_phase && pwrite && run && (pstrb == '1);
   assign pready       = 1'b1;
   assign pslverr      = access_phase && !run;
-  assign prdata       = !(access_phase && run) ? '0 : map_selected ? 32'(map_read_data) : read_data;
+  assign prdata       = !(access_phase && run) ? '0
+                        : map_selected ? 32'(map_read_data)
+                        : stats_selected ? stats_word
+                        : read_data;
 
   // Write configuration registers
   always_ff @(posedge clk) begin
@@ -302,6 +331,53 @@ module bvx_reg
   assign irq_event[2] = (hrx_events.drop_length || hrx_events.drop_port || hrx_events.drop_class
                          || hrx_events.drop_group || hrx_events.drop_error || hrx_events.drop_buffer);
   assign irq_event[3] = ero_events.packet_dropped || ero_events.cell_late;
+  assign irq_event[4] = (link_error != '0);
+  assign irq_event[5] = (link_misrouted != '0);
+  assign irq_event[6] = (link_message_dropped != '0) || merge_dropped;
+  assign irq_event[7] = vca_events.grant_stale || ecs_events.status_stale;
+  assign irq_event[8] = vca_events.credit_clamped;
+
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      link_error[link]           = lnk_events[link].crc_error || lnk_events[link].hec_error;
+      link_misrouted[link]       = lnk_events[link].cell_misrouted;
+      link_message_dropped[link] = lnk_events[link].message_dropped;
+    end
+  end
+
+  // Pick the lowest cause of this cycle and the lowest link behind it
+  always_comb begin
+    logic [NUM_LINKS-1:0] links;
+    event_cause = '0;
+    for (int cause = IRQ_BITS - 1; cause >= 0; cause--) begin
+      if (irq_event[cause]) event_cause = CAUSE_W'(cause);
+    end
+    case (event_cause)
+      CAUSE_W'(0): links = hlt_events.link_down;
+      CAUSE_W'(1): links = hlt_events.link_up;
+      CAUSE_W'(4): links = link_error;
+      CAUSE_W'(5): links = link_misrouted;
+      CAUSE_W'(6): links = link_message_dropped;
+      default: links = '0;
+    endcase
+    event_link = '0;
+    for (int link = NUM_LINKS - 1; link >= 0; link--) begin
+      if (links[link]) event_link = LINK_ID_W'(link);
+    end
+  end
+
+  // Keep the details of the first error until software clears them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_valid <= 1'b0;
+      first_cause <= '0;
+      first_link  <= '0;
+    end else if ((write_access && paddr == ADDR_ERR_FIRST && pwdata[31]) || !first_valid) begin
+      first_valid <= (irq_event != '0);
+      first_cause <= event_cause;
+      first_link  <= event_link;
+    end
+  end
 
   // Update interrupt status
   always_ff @(posedge clk) begin
@@ -428,6 +504,57 @@ module bvx_reg
       .lane_table(mc_lane_table)
   );
 
+  // Host statistics per lane and class, received and transmitted
+  assign stats_selected = (paddr[15:11] == ADDR_HOST_STATS[15:11]);
+  assign stats_transmit = paddr[10];
+
+  bvx_reg_stats u_receive_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(!run),
+      .beat(hrx_tap.beat),
+      .lane(hrx_tap.lane),
+      .tclass(hrx_tap.tclass),
+      .keep(hrx_tap.keep),
+      .last(hrx_tap.last),
+      .read(setup_phase && stats_selected && !stats_transmit),
+      .read_entry(paddr[9:4]),
+      .read_data(stats_entry[0])
+  );
+
+  bvx_reg_stats u_transmit_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(!run),
+      .beat(htx_tap.beat),
+      .lane(htx_tap.lane),
+      .tclass(htx_tap.tclass),
+      .keep(htx_tap.keep),
+      .last(htx_tap.last),
+      .read(setup_phase && stats_selected && stats_transmit),
+      .read_entry(paddr[9:4]),
+      .read_data(stats_entry[1])
+  );
+
+  // Return a low word and keep its high word for the next high-word read
+  assign stats_read_entry = stats_entry[stats_transmit];
+  assign stats_counter    = paddr[3] ? stats_read_entry[STAT_W-1:0] : stats_read_entry[2*STAT_W-1:STAT_W];
+  assign stats_word       = paddr[2] ? stats_snapshot : stats_counter[31:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stats_snapshot <= '0;
+    else if (access_phase && run && stats_selected && !pwrite && !paddr[2]) begin
+      stats_snapshot <= stats_counter[STAT_W-1:32];
+    end
+  end
+
+  // Track the egress high-water mark, restarted by any write
+  always_ff @(posedge clk) begin
+    if (!rst_n) egress_high_water <= '0;
+    else if (write_access && paddr == ADDR_EGR_HIGH_WATER) egress_high_water <= egress_slots;
+    else if (egress_slots > egress_high_water) egress_high_water <= egress_slots;
+  end
+
   // Select read data in the setup phase
   assign link_counter_offset = paddr - ADDR_LINK_COUNTERS;
 
@@ -478,11 +605,14 @@ module bvx_reg
       ADDR_EPS_WEIGHT1: read_data_next = eps_class_weight[1];
       ADDR_IRQ_STATUS: read_data_next = 32'(irq_status);
       ADDR_IRQ_ENABLE: read_data_next = 32'(irq_enable);
+      ADDR_ERR_FIRST: read_data_next = {first_valid, 18'd0, 5'(first_cause), 4'd0, first_link};
       ADDR_MC_ADAPTERS + 16'h0: read_data_next = mc_adapters[0];
       ADDR_MC_ADAPTERS + 16'h4: read_data_next = mc_adapters[1];
       ADDR_MC_ADAPTERS + 16'h8: read_data_next = mc_adapters[2];
       ADDR_MC_ADAPTERS + 16'hC: read_data_next = mc_adapters[3];
       ADDR_MC_LANES: read_data_next = 32'(mc_lanes);
+      ADDR_EGR_OCCUPANCY: read_data_next = 32'(egress_slots);
+      ADDR_EGR_HIGH_WATER: read_data_next = 32'(egress_high_water);
       default: begin
         if (paddr[15:7] == ADDR_GLOBAL_COUNTERS[15:7]) begin
           read_data_next = counters[paddr[6:2]];

@@ -1,2 +1,3 @@
 rtl/reg/bvx_reg_groups.sv
+rtl/reg/bvx_reg_stats.sv
 rtl/reg/bvx_reg.sv

@@ -67,6 +67,20 @@ module bvx_top
   eoq_events_t                  eoq_events;
   ecs_events_t                  ecs_events;
   eps_events_t                  eps_events;
+  host_tap_t                    hrx_tap;
+  host_tap_t                    htx_tap;
+
+  // Tap the host buses for the statistics
+  assign hrx_tap.beat   = hrx_tvalid && hrx_tready;
+  assign hrx_tap.lane   = hrx_tid;
+  assign hrx_tap.tclass = hrx_tuser[FPORT_W+:CLASS_W];
+  assign hrx_tap.keep   = hrx_tkeep;
+  assign hrx_tap.last   = hrx_tlast;
+  assign htx_tap.beat   = htx_tvalid && htx_tready;
+  assign htx_tap.lane   = htx_tdest;
+  assign htx_tap.tclass = htx_tuser[CLASS_W-1:0];
+  assign htx_tap.keep   = htx_tkeep;
+  assign htx_tap.last   = htx_tlast;
 
   // Unit interfaces
   bvx_table_if #(
@@ -218,7 +232,10 @@ module bvx_top
       .ero_events(ero_events),
       .eoq_events(eoq_events),
       .ecs_events(ecs_events),
-      .eps_events(eps_events)
+      .eps_events(eps_events),
+      .hrx_tap(hrx_tap),
+      .htx_tap(htx_tap),
+      .egress_slots(egress_status.total_slots)
   );
 
   // Host receive and segmentation

@@ -19,6 +19,11 @@ module tb_reg;
   hrx_events_t                 hrx_events;
   hlt_events_t                 hlt_events;
   lnk_events_t [NUM_LINKS-1:0] lnk_events;
+  host_tap_t                   hrx_tap;
+  host_tap_t                   htx_tap;
+  logic [ECOUNT_W-1:0]         egress_slots;
+  longint unsigned             expected_packets[2][NUM_EQUEUES];
+  longint unsigned             expected_bytes[2][NUM_EQUEUES];
   int                          passed = 0;
   int                          failed = 0;
   longint                      cycle = 0;
@@ -76,6 +81,9 @@ module tb_reg;
       .ero_events('0),
       .eoq_events('0),
       .ecs_events('0),
+      .hrx_tap(hrx_tap),
+      .htx_tap(htx_tap),
+      .egress_slots(egress_slots),
       .eps_events('0)
   );
 
@@ -98,6 +106,117 @@ module tb_reg;
       failed++;
       $display("FAIL: %s expected 0x%08x seen 0x%08x", what, expected, seen);
     end
+  endtask
+
+  // Drive random beats on both host taps and count them here
+  task automatic host_traffic(int cycles, int seed);
+    int unsigned random_state;
+    int          remaining[2][NUM_LANES];
+    int          packet_class[2][NUM_LANES];
+    int          first[2][NUM_LANES];
+    random_state = seed;
+    foreach (remaining[direction, lane]) remaining[direction][lane] = 0;
+    for (int cycle_index = 0; cycle_index < cycles; cycle_index++) begin
+      host_tap_t tap[2];
+      for (int direction = 0; direction < 2; direction++) begin
+        int lane;
+        int bytes;
+        random_state = random_state * 1103515245 + 12345;
+        lane = (random_state >> 8) % NUM_LANES;
+        tap[direction] = '0;
+        if (((random_state >> 16) % 8) != 0) begin
+          if (remaining[direction][lane] == 0) begin
+            first[direction][lane] = 1;
+            remaining[direction][lane] = 64 + ((random_state >> 4) % 1500);
+            packet_class[direction][lane] = (random_state >> 20) % NUM_CLASSES;
+          end
+          bytes = (remaining[direction][lane] > HOST_BYTES) ? HOST_BYTES : remaining[direction][lane];
+          tap[direction].beat = 1'b1;
+          tap[direction].lane = LANE_W'(lane);
+          // Vary the class after the first beat, where it must be ignored
+          tap[direction].tclass = CLASS_W'(packet_class[direction][lane]);
+          if (first[direction][lane] == 0) begin
+            tap[direction].tclass = CLASS_W'(packet_class[direction][lane] + ((random_state >> 24) % 2));
+          end
+          remaining[direction][lane] -= bytes;
+          first[direction][lane] = (remaining[direction][lane] == 0);
+          tap[direction].keep = (bytes == HOST_BYTES) ? '1 : ((HOST_BYTES)'(1) << bytes) - 1'b1;
+          tap[direction].last = (remaining[direction][lane] == 0);
+          expected_bytes[direction][lane*NUM_CLASSES+packet_class[direction][lane]] += longint'(bytes);
+          if (tap[direction].last) begin
+            expected_packets[direction][lane*NUM_CLASSES+packet_class[direction][lane]]++;
+          end
+        end
+      end
+      @(posedge clk);
+      hrx_tap <= tap[0];
+      htx_tap <= tap[1];
+    end
+    // Finish every open packet so that later tests start on clean lanes
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      while (remaining[0][lane] > 0 || remaining[1][lane] > 0) begin
+        host_tap_t tap[2];
+        for (int direction = 0; direction < 2; direction++) begin
+          int bytes;
+          tap[direction] = '0;
+          if (remaining[direction][lane] > 0) begin
+            bytes = (remaining[direction][lane] > HOST_BYTES) ? HOST_BYTES : remaining[direction][lane];
+            remaining[direction][lane] -= bytes;
+            tap[direction].beat = 1'b1;
+            tap[direction].lane = LANE_W'(lane);
+            tap[direction].keep = (bytes == HOST_BYTES) ? '1 : ((HOST_BYTES)'(1) << bytes) - 1'b1;
+            tap[direction].last = (remaining[direction][lane] == 0);
+            expected_bytes[direction][lane*NUM_CLASSES+packet_class[direction][lane]] += longint'(bytes);
+            if (tap[direction].last) begin
+              expected_packets[direction][lane*NUM_CLASSES+packet_class[direction][lane]]++;
+            end
+          end
+        end
+        @(posedge clk);
+        hrx_tap <= tap[0];
+        htx_tap <= tap[1];
+      end
+    end
+    @(posedge clk);
+    hrx_tap <= '0;
+    htx_tap <= '0;
+    repeat (80) @(posedge clk);
+  endtask
+
+  // Preset one entry near the 32-bit boundary in both copies, then count over it
+  task automatic stats_carry();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic        error;
+    longint unsigned preset_bytes;
+    longint unsigned preset_packets;
+    preset_bytes   = 64'h0000_0002_ffff_ff00;
+    preset_packets = 64'h0000_0005_ffff_fffe;
+    dut.u_receive_stats.u_totals.g_regfile.g_tile[0].u_regfile.memory[13] = preset_bytes;
+    dut.u_receive_stats.u_totals.g_regfile.g_tile[1].u_regfile.memory[13] = preset_packets;
+    dut.u_receive_stats.u_readback.g_regfile.g_tile[0].u_regfile.memory[13] = preset_bytes;
+    dut.u_receive_stats.u_readback.g_regfile.g_tile[1].u_regfile.memory[13] = preset_packets;
+    for (int packet = 0; packet < 4; packet++) begin
+      for (int beat_index = 0; beat_index < 2; beat_index++) begin
+        @(posedge clk);
+        hrx_tap.beat   <= 1'b1;
+        hrx_tap.lane   <= LANE_W'(1);
+        hrx_tap.tclass <= CLASS_W'(5);
+        hrx_tap.keep   <= '1;
+        hrx_tap.last   <= (beat_index == 1);
+      end
+    end
+    @(posedge clk);
+    hrx_tap <= '0;
+    repeat (80) @(posedge clk);
+    apb_read(16'h3000 + 16'(13 * 16), low, error);
+    apb_read(16'h3000 + 16'(13 * 16) + 16'h4, high, error);
+    if ({high, low} != preset_packets + 4) $display("  packets seen 0x%08x%08x", high, low);
+    check("packets across the carry", {high, low} == preset_packets + 4 ? 32'd1 : 32'd0, 32'd1);
+    apb_read(16'h3000 + 16'(13 * 16) + 16'h8, low, error);
+    apb_read(16'h3000 + 16'(13 * 16) + 16'hC, high, error);
+    if ({high, low} != preset_bytes + 1024) $display("  bytes seen 0x%08x%08x", high, low);
+    check("bytes across the carry", {high, low} == preset_bytes + 1024 ? 32'd1 : 32'd0, 32'd1);
   endtask
 
   task automatic read_group(int group, output logic [NUM_ADAPTERS-1:0] adapters,
@@ -198,7 +317,7 @@ module tb_reg;
       '{16'h00A4, 32'h00000000, 32'h000000ff},
       '{16'h00A8, 32'h01010101, 32'hffffffff},
       '{16'h00AC, 32'h01010101, 32'hffffffff},
-      '{16'h00C4, 32'h00000000, 32'h0000000f},
+      '{16'h00C4, 32'h00000000, 32'h000001ff},
       '{16'h0100, 32'h00000000, 32'hffffffff},
       '{16'h0104, 32'h00000000, 32'hffffffff},
       '{16'h0108, 32'h00000000, 32'hffffffff},
@@ -226,6 +345,9 @@ module tb_reg;
     lnk_events = '0;
     port_map.read = 1'b0;
     port_map.address = '0;
+    hrx_tap = '0;
+    htx_tap = '0;
+    egress_slots = '0;
     mc_adapter_table.read = 1'b0;
     mc_adapter_table.address = '0;
     mc_lane_table.read = 1'b0;
@@ -343,6 +465,52 @@ module tb_reg;
       check($sformatf("group %0d untouched", group + 1), 32'(adapters != '0 || lanes != '0), 32'd0);
     end
 
+    // Host statistics against an independent count
+    $display("test: host statistics");
+    foreach (expected_packets[direction, entry]) begin
+      expected_packets[direction][entry] = 0;
+      expected_bytes[direction][entry] = 0;
+    end
+    host_traffic(20000, 32'd7);
+    for (int direction = 0; direction < 2; direction++) begin
+      for (int entry = 0; entry < NUM_EQUEUES; entry++) begin
+        logic [15:0] base;
+        logic [31:0] low;
+        logic [31:0] high;
+        base = 16'h3000 + 16'(direction * 16'h400) + 16'(entry * 16);
+        apb_read(base, low, error);
+        apb_read(base + 16'h4, high, error);
+        check($sformatf("packets direction %0d entry %0d", direction, entry), low,
+              expected_packets[direction][entry][31:0]);
+        check($sformatf("packets high direction %0d entry %0d", direction, entry), high,
+              expected_packets[direction][entry][63:32]);
+        apb_read(base + 16'h8, low, error);
+        apb_read(base + 16'hC, high, error);
+        check($sformatf("bytes direction %0d entry %0d", direction, entry), low,
+              expected_bytes[direction][entry][31:0]);
+        check($sformatf("bytes high direction %0d entry %0d", direction, entry), high,
+              expected_bytes[direction][entry][63:32]);
+      end
+    end
+
+    // Carry into the high words of a busy entry
+    $display("test: statistics carry into the high word");
+    stats_carry();
+
+    // Egress occupancy and its high-water mark
+    $display("test: egress high-water mark");
+    egress_slots <= ECOUNT_W'(900);
+    @(posedge clk);
+    egress_slots <= ECOUNT_W'(300);
+    repeat (2) @(posedge clk);
+    apb_read(16'h00D0, data, error);
+    check("EGR_OCCUPANCY", data, 32'd300);
+    apb_read(16'h00D4, data, error);
+    check("EGR_HIGH_WATER", data, 32'd900);
+    apb_write(16'h00D4, 32'd0, error);
+    apb_read(16'h00D4, data, error);
+    check("EGR_HIGH_WATER restarted", data, 32'd300);
+
     // Counters and interrupts
     $display("test: counters and interrupts");
     apb_write(16'h00C4, 32'h0000_0005, error);
@@ -363,9 +531,22 @@ module tb_reg;
     apb_read(16'h1100 + 16'h40 * 9 + 16'hC, data, error);
     check("LNK_CRC_ERRORS link 9", data, 32'd7);
     apb_read(16'h00C0, data, error);
-    check("IRQ_STATUS", data, 32'h4);
+    check("IRQ_STATUS", data, 32'h14);
     check("irq asserted", 32'(irq), 32'd1);
-    apb_write(16'h00C0, 32'h4, error);
+    apb_read(16'h00C8, data, error);
+    check("ERR_FIRST host drop", data, 32'h8000_0200);
+    apb_write(16'h00C8, 32'h8000_0000, error);
+    apb_read(16'h00C8, data, error);
+    check("ERR_FIRST cleared", data, 32'h0);
+    @(posedge clk);
+    lnk_events[11].hec_error <= 1'b1;
+    lnk_events[6].hec_error <= 1'b1;
+    @(posedge clk);
+    lnk_events <= '0;
+    repeat (2) @(posedge clk);
+    apb_read(16'h00C8, data, error);
+    check("ERR_FIRST link error on the lowest link", data, 32'h8000_0406);
+    apb_write(16'h00C0, 32'h14, error);
     repeat (2) @(posedge clk);
     apb_read(16'h00C0, data, error);
     check("IRQ_STATUS cleared", data, 32'h0);
