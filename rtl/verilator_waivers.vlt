@@ -19,5 +19,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_egress_status_if.sv" -match "
 // The multicast group tables are written and cleared but not yet read by the datapath
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*"
 
-// Live-bank bits of the deepest tables are one wide vector cleared by reset
-lint_off -rule WIDTHCONCAT -file "*rtl/common/bvx_ram_1r1w.sv"

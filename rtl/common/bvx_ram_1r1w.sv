@@ -68,15 +68,44 @@ module bvx_ram_1r1w #(
     assign array_data = padded_read[WIDTH-1:0];
 
   end else begin : g_two_bank
-    logic [DEPTH-1:0] live;
-    logic             read_bank;
-    logic             write_bank;
-    logic             data_bank;
-    logic [WIDTH-1:0] bank_data[2];
+    localparam int unsigned LIVE_WORD = (DEPTH > 1024) ? DEPTH / 1024 : 1;
+    localparam int unsigned LIVE_WORDS = DEPTH / LIVE_WORD;
+    localparam int unsigned WORD_W = (LIVE_WORDS > 1) ? $clog2(LIVE_WORDS) : 1;
+    localparam int unsigned BIT_W = (LIVE_WORD > 1) ? $clog2(LIVE_WORD) : 1;
+
+    logic [LIVE_WORD-1:0]  live[LIVE_WORDS];
+    logic [LIVE_WORDS-1:0] word_valid;
+    logic [WORD_W-1:0]     read_word;
+    logic [WORD_W-1:0]     write_word;
+    logic [BIT_W-1:0]      read_bit;
+    logic [BIT_W-1:0]      write_bit;
+    logic [LIVE_WORD-1:0]  read_live;
+    logic [LIVE_WORD-1:0]  write_live;
+    logic                  read_bank;
+    logic                  write_bank;
+    logic                  data_bank;
+    logic [WIDTH-1:0]      bank_data[2];
+
+    // Split entry numbers into live word and bit
+    if (LIVE_WORD > 1) begin : g_words
+      assign read_word  = read_address[ADDR_W-1:BIT_W];
+      assign write_word = write_address[ADDR_W-1:BIT_W];
+      assign read_bit   = read_address[BIT_W-1:0];
+      assign write_bit  = write_address[BIT_W-1:0];
+    end else begin : g_bits
+      assign read_word  = read_address;
+      assign write_word = write_address;
+      assign read_bit   = '0;
+      assign write_bit  = '0;
+    end
+
+    // Treat a live word as zero until its first write after reset
+    assign read_live  = word_valid[read_word] ? live[read_word] : '0;
+    assign write_live = word_valid[write_word] ? live[write_word] : '0;
 
     // Read the live bank, write the other one when that bank is busy
-    assign read_bank  = live[read_address];
-    assign write_bank = read ? !read_bank : live[write_address];
+    assign read_bank  = read_live[read_bit];
+    assign write_bank = read ? !read_bank : write_live[write_bit];
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       bvx_ram_1p #(
@@ -95,8 +124,15 @@ module bvx_ram_1r1w #(
 
     // Track the bank that holds each entry
     always_ff @(posedge clk) begin
-      if (!rst_n) live <= '0;
-      else if (write) live[write_address] <= write_bank;
+      if (!rst_n) word_valid <= '0;
+      else if (write) word_valid[write_word] <= 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      if (write) begin
+        live[write_word] <= write_live;
+        live[write_word][write_bit] <= write_bank;
+      end
     end
 
     always_ff @(posedge clk) begin
