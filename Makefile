@@ -16,7 +16,7 @@ VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint test elab model unit top-test clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model unit top-test synth clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -48,6 +48,10 @@ $(addprefix unit-,$(UNITS)): unit-%:
 
 top-test:
 	$(MAKE) -f dv/top.mk BUILD=$(BUILD)
+
+# Synthesis and slow-corner timing of every unit, outside CI
+synth:
+	syn/synth.sh $(BUILD)/synth
 
 # Protocol models, outside CI
 model:

@@ -736,3 +736,47 @@ State that is read as a whole every cycle is kept in flops even where it is larg
 covers the token and pending bits of credit accounting (three vectors of about 4,100
 bits), the 129 sequence counters of the sprayer, the reachability table, the reorder
 context table with its summaries and skip counts, and the 176 counters.
+
+Synthesis
+---------
+
+``make synth`` maps the full-size design onto ASAP7 and times it at 533 MHz. Yosys reads
+the whole design with ``read_slang`` and keeps one module per unit instance. Each unit is
+then synthesized and timed in a run of its own, and the figures of the units are added up.
+The flat design does not fit one run on the build machines, because the live-bank bits of
+the two-bank tables alone come to several hundred thousand flops. Only link 0 is
+synthesized, and the link figures are multiplied by 16 in the totals. The top-level glue
+(the reorder timer hold) is not synthesized.
+
+For synthesis, ``syn/synth.sh`` swaps ``rtl/common/bvx_ram_1p.sv`` and
+``rtl/common/bvx_regfile_1r1w.sv`` for the versions in ``syn/rtl``, which instantiate the
+platform macros. Simulation, lint and ``make elab`` keep the behavioral wrappers. The macro
+pins come from the platform LIB files, which Yosys reads as black boxes.
+
+======================  ===================================================================
+Wrapper                 Mapping
+======================  ===================================================================
+``bvx_ram_1p``          Tiles of one ``fakeram7`` shape, rows by depth and columns by width.
+                        The shape with the smallest total footprint, including the 2 um
+                        placement halo, is chosen per instance. A registered row select
+                        steers the read data.
+``bvx_regfile_1r1w``    One ``fakeregfile_64x64`` up to 64 entries, else one
+                        ``fakeregfile_128x64``. Both have a separate read and write port in
+                        their LIB files.
+======================  ===================================================================
+
+Note that the macro outputs are not held while a row is idle, unlike the read register of
+the behavioral wrapper. This does not change the area or timing figures, but the
+synthesized netlist of a unit is not meant for simulation.
+
+Timing uses OpenSTA with the slow-corner (SS) RVT NLDM cells, the macro LIB files as they
+are, an ideal clock of 1,876 ps on ``clk`` and no wire load. Data inputs have an input delay
+of 0 and outputs an output delay of 0, so a path that crosses units is timed only up to the
+port in each unit. ``rst_n`` is declared a false path. Reset reaches every control flop of
+a unit from one port and is unbuffered before placement, so its delay there says nothing
+about the layout. The layout flow buffers reset and times it with the other pins.
+
+The script prints, per unit, the cell count, the area in square microns (cells and
+macros), the macro count, the flop count, the worst slack, the total negative slack and
+the number of failing endpoints, followed by the five worst paths of each unit. It fails
+when a unit lacks the cell statistics or one of the timing sections.

@@ -1,0 +1,45 @@
+# Synthesis of one unit for ASAP7
+
+yosys -import
+set build $::env(SYN_BUILD)
+set unit $::env(SYN_UNIT)
+set std_libs $::env(SYN_STD_LIBS)
+set macro_libs $::env(SYN_MACRO_LIBS)
+
+# Load the macros as black boxes
+foreach lib $macro_libs {
+  read_liberty -lib $lib
+}
+
+# Elaborate the full design and keep one unit
+read_slang -f $build/files.f --top bvx_top --best-effort-hierarchy
+hierarchy -top $::env(SYN_MODULE)
+yosys rename -top $unit
+
+# Map to generic gates
+synth -flatten -top $unit
+
+# Map flops and logic to the slow-corner cells
+set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
+set seq_lib [lsearch -inline $std_libs *SEQ*]
+dfflibmap -liberty $seq_lib {*}$dont_use
+set abc_libs {}
+foreach lib $std_libs {
+  lappend abc_libs -liberty $lib
+}
+abc -D 1876 {*}$abc_libs {*}$dont_use
+opt_clean -purge
+
+# Tie constants and clean the netlist for timing
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+setundef -zero
+splitnets -ports -format __
+opt_clean -purge
+
+# Report cells and write the netlist
+set stat_libs {}
+foreach lib [concat $std_libs $macro_libs] {
+  lappend stat_libs -liberty $lib
+}
+tee -q -o $build/$unit.stat stat {*}$stat_libs
+write_verilog -noattr -noexpr -nohex -nodec $build/$unit.v
