@@ -16,7 +16,7 @@ VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint test elab model unit top-test synth clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model unit top-test synth mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -52,6 +52,13 @@ top-test:
 # Synthesis and slow-corner timing of every unit, outside CI
 synth:
 	syn/synth.sh $(BUILD)/synth
+
+# Deliberate RTL faults from the mutant table, each against its own test
+MUTANT_JOBS ?= 3
+MUTANT_ARGS ?=
+
+mutants:
+	dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS) $(MUTANT_ARGS)
 
 # Protocol models, outside CI
 model:

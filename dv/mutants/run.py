@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+# Mutant runs
+
+import argparse
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "table.tsv"
+TREE_PARTS = ["Makefile", "rtl", "dv", "sw"]
+
+
+def read_table():
+    rows = []
+    columns = None
+    for text in TABLE.read_text().splitlines():
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if columns is None:
+            columns = fields
+        else:
+            rows.append(dict(zip(columns, fields)))
+    return rows
+
+
+def make_command(test, build):
+    if test.startswith("unit-"):
+        return ["make", "--no-print-directory", test, f"BUILD={build}"]
+    return ["make", "--no-print-directory", "-f", "dv/top.mk", "top-test", f"BUILD={build}",
+            f"TOP_TESTS={test}", "JOBS=2"]
+
+
+def test_binary(test, build):
+    if test.startswith("unit-"):
+        unit = test[len("unit-"):]
+        return build / "unit" / unit / f"tb_{unit}"
+    return build / "top" / "tb_top"
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    for part in TREE_PARTS:
+        source = ROOT / part
+        if source.is_dir():
+            shutil.copytree(source, destination / part, ignore=shutil.ignore_patterns("mutants"))
+        else:
+            shutil.copy2(source, destination / part)
+    # A listed known failure must not pass for a kill or hide one
+    (destination / "dv" / "known_failures.txt").write_text("")
+
+
+# Find the drawn line by its text, nearest to the recorded line number
+def apply(row, tree):
+    path = tree / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines(keepends=True)
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    recorded = int(row["line"]) - 1
+    index = min(matches, key=lambda match: abs(match - recorded))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return index + 1
+
+
+def run_test(test, tree, build, timeout, log):
+    if build.exists():
+        shutil.rmtree(build)
+    build.mkdir(parents=True)
+    try:
+        result = subprocess.run(make_command(test, build), cwd=tree, stdout=log, stderr=subprocess.STDOUT,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timed out"
+    if not test_binary(test, build).exists():
+        return "not built"
+    return "passed" if result.returncode == 0 else "failed"
+
+
+def run_row(row, work, timeout):
+    directory = work / row["id"]
+    tree = directory / "tree"
+    copy_tree(tree)
+    line = apply(row, tree)
+    if line is None:
+        return row, "gone", 0, None
+    start = time.time()
+    with (directory / "run.log").open("w") as log:
+        outcome = run_test(row["test"], tree, directory / "build", timeout, log)
+    verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
+    return row, verdict, time.time() - start, line
+
+
+def run_baseline(test, work, timeout):
+    directory = work / "baseline" / test
+    directory.mkdir(parents=True, exist_ok=True)
+    with (directory / "run.log").open("w") as log:
+        return test, run_test(test, ROOT, directory / "build", timeout, log)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per row")
+    parser.add_argument("--units", default="", help="space-separated units, all by default")
+    parser.add_argument("--ids", default="", help="space-separated row ids, all by default")
+    parser.add_argument("--no-baseline", action="store_true",
+                        help="trust that the unit tests have just passed on the unmutated tree")
+    args = parser.parse_args()
+
+    work = Path(args.build).resolve() / "mutants"
+    work.mkdir(parents=True, exist_ok=True)
+    rows = read_table()
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units.split()]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split()]
+    print(f"mutants: {len(rows)} rows from {TABLE.relative_to(ROOT)}, {args.jobs} at a time", flush=True)
+
+    # Run each named test once on the unmutated tree
+    skipped = set()
+    if not args.no_baseline:
+        tests = sorted({row["test"] for row in rows})
+        with ThreadPoolExecutor(args.jobs) as pool:
+            for test, outcome in pool.map(lambda test: run_baseline(test, work, args.timeout), tests):
+                print(f"mutants: baseline {test} {outcome}", flush=True)
+                if outcome != "passed":
+                    skipped.add(test)
+    else:
+        known = ROOT / "dv" / "known_failures.txt"
+        listed = {text.split()[0] for text in known.read_text().splitlines()
+                  if text.strip() and not text.startswith("#")} if known.exists() else set()
+        skipped = {row["test"] for row in rows if row["test"] in listed}
+    for row in rows:
+        if row["test"] in skipped:
+            print(f"mutants: {row['id']} not run, {row['test']} fails without the mutant", flush=True)
+    rows = [row for row in rows if row["test"] not in skipped]
+
+    # Apply each row to its own copy and run its test
+    results = []
+    with ThreadPoolExecutor(args.jobs) as pool:
+        futures = [pool.submit(run_row, row, work, args.timeout) for row in rows]
+        for future in as_completed(futures):
+            row, verdict, seconds, line = future.result()
+            where = f"{row['file']}:{line}" if line else row["file"]
+            print(f"mutants: {row['id']} {row['unit']} {verdict} ({row['test']}, {where}, {seconds:.0f} s)",
+                  flush=True)
+            results.append((row, verdict))
+
+    # Summarize, counting a kill as a pass
+    results.sort(key=lambda result: result[0]["id"])
+    with (work / "results.tsv").open("w") as summary:
+        for row, verdict in results:
+            summary.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\n")
+    for verdict in ("survived", "timed out", "not built", "gone"):
+        ids = [row["id"] for row, seen in results if seen == verdict]
+        if ids:
+            print(f"mutants: {verdict}: {' '.join(ids)}")
+    passed = sum(1 for _, verdict in results if verdict == "killed")
+    failed = sum(1 for _, verdict in results if verdict in ("survived", "timed out"))
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and not skipped else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

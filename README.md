@@ -47,12 +47,16 @@ The test command, which CI runs, is:
 make lint test elab
 ```
 
+CI then runs `make mutants` on the unit tests that have just passed.
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design with the bound checkers. Waivers are in rtl/verilator_waivers.vlt, each with its reason |
 | `make test` | Unit testbenches (dv/unit), then the top-level tests (dv/top.mk) |
 | `make elab` | Yosys reads the design and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make model` | Murphi protocol models with rumur (outside CI) |
+| `make synth` | Yosys and OpenSTA, unit by unit, for ASAP7 at 533 MHz at the slow corner, with the RAMs on the platform macros (outside CI, needs `FLOW_HOME`) |
+| `make mutants` | Applies each deliberate RTL fault of dv/mutants/table.tsv to a copy of the tree and runs the test that must catch it |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, gcc with zlib (`zlib1g-dev`), and rumur
 for `make model`. `.ci/run` installs the Debian packages it needs.
