@@ -376,8 +376,13 @@ down, link and plane enabled), a multicast mask of links whose plane reaches eve
 adapter, the table itself, and the plane ``xoff`` of each link. Removal reaches the
 sprayer one cycle after the health monitor sees it.
 
-*Not built in this release:* CRC-rate faults over a window (an error only restarts the
-return hold), hitless software removal (clearing an enable only masks the link, and the
+Error rate is measured with one window counter for all links, which counts down from
+the window length and clears every link's 8-bit error count when it reaches zero. A
+link's count runs only while the link is up. The error that brings the count to the
+threshold is compared against the count before it, so the link leaves the usable mask in
+the same cycle as it would for a loss of lock.
+
+*Not built in this release:* hitless software removal (clearing an enable only masks the link, and the
 drained state of the transmit side is reported but not used), checks of the plane number,
 and the unreachable hold-down.
 

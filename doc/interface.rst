@@ -492,6 +492,24 @@ into service, at bring-up as after a fault, once it has block lock, has received
 reachability cell since lock returned, and has then received ``HLT_RETURN_HOLD`` cycles
 without a HEC or CRC error. An error restarts the hold.
 
+Error rate
+~~~~~~~~~~
+
+A link in service is taken out when it sees ``HLT_ERROR`` threshold errors within one
+error window. Each HEC error and each CRC error counts one, as in ``LNK_HEC_ERRORS`` and
+``LNK_CRC_ERRORS``. Windows are consecutive runs of ``HLT_ERROR`` window cycles (0 counts
+as 1) that start when reset ends, and every link's count is cleared at the end of each
+window. A new window length takes effect at the next window end. The link is removed
+as for a loss of block lock: it leaves the usable mask in the cycle after the error that
+reaches the threshold, its queued cells are discarded, and ``LNK_DOWN`` counts once. It
+then returns like any link after a fault, on a fresh reachability cell followed by a
+clean hold. A threshold of 0 turns the check off.
+
+Because windows are fixed, you cannot rely on the exact split of errors between two
+windows. A link that sees 2 x threshold - 1 errors within any span of window cycles is
+always taken out, and one that sees fewer than threshold errors within every span of
+2 x window cycles is never taken out.
+
 Registers
 ---------
 
@@ -696,6 +714,11 @@ initialization. Fields not listed read as zero.
      - WO
      - 0x00000000
      - [11:0] group. A write copies the staged adapter and lane sets into that group's entry
+   * - 0x0180
+     - ``HLT_ERROR``
+     - RW
+     - 0x20010000
+     - [19:0] error window in cycles, [31:24] error threshold, 0 to disable the check
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
@@ -952,7 +975,7 @@ Errors
    * - Grant beyond the balance limit
      - Clamp, report the excess as aged
      - ``VCA_CLAMPED``
-   * - Loss of block lock
+   * - Loss of block lock, error rate over threshold, reachability timeout
      - Take the link out, discard its queued cells
      - ``LNK_DOWN``, ``LNK_FLUSHED``
 

@@ -54,6 +54,9 @@
 #define BVX_LNK_XOFF                0x0058u
 #define BVX_HLT_REACH_TIMEOUT       0x005Cu
 #define BVX_HLT_RETURN_HOLD         0x0060u
+#define BVX_HLT_ERROR               0x0180u
+#define BVX_HLT_ERROR_VALUE(window, threshold) \
+  (((uint32_t)(window) & 0xfffffu) | (((uint32_t)(threshold) & 0xffu) << 24))
 
 #define BVX_ERO_SKEW                0x0064u
 #define BVX_ERO_REASSEMBLY          0x0068u

@@ -292,6 +292,8 @@ package bvx_pkg;
     logic [5:0]               lnk_pack_wait;
     logic [19:0]              hlt_reach_timeout;
     logic [19:0]              hlt_return_hold;
+    logic [19:0]              hlt_error_window;
+    logic [7:0]               hlt_error_threshold;
 
     // Reorder and reassembly
     logic [15:0]              ero_skew_timeout;

@@ -12,6 +12,7 @@ module bvx_hlt
 );
 
   localparam int unsigned TIMER_W = 20;
+  localparam int unsigned ERROR_COUNT_W = 8;
 
   typedef enum logic [1:0] {
     LINK_DOWN = 2'd0,
@@ -33,9 +34,26 @@ module bvx_hlt
   logic        [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] reach_bitmap;
   logic        [  TIMER_W-1:0]                   hold_count   [NUM_LINKS];
   logic        [  TIMER_W-1:0]                   reach_age    [NUM_LINKS];
+  logic        [  TIMER_W-1:0]                   window_left;
+  logic                                          window_end;
+  logic        [NUM_LINKS-1:0]                   rate_fault;
+
+  // Count down the error window shared by every link
+  assign window_end = (window_left == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_left <= '0;
+    end else if (window_end) begin
+      window_left <= (cfg.hlt_error_window == '0) ? '0 : cfg.hlt_error_window - 1'b1;
+    end else begin
+      window_left <= window_left - 1'b1;
+    end
+  end
 
   for (genvar index = 0; index < NUM_LINKS; index++) begin : g_link
-    logic reach_expired;
+    logic                     reach_expired;
+    logic [ERROR_COUNT_W-1:0] error_count;
 
     // Gather link reports
     assign lock[index] = link[index].block_lock;
@@ -47,12 +65,27 @@ module bvx_hlt
     // A zero timeout leaves reachability refresh unchecked
     assign reach_expired = (cfg.hlt_reach_timeout != '0) && (reach_age[index] >= cfg.hlt_reach_timeout);
 
+    // Count errors of an up link in the current window
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        error_count <= '0;
+      end else if (!up[index] || window_end) begin
+        error_count <= '0;
+      end else if (link_error[index] && (error_count != '1)) begin
+        error_count <= error_count + 1'b1;
+      end
+    end
+
+    // The error that reaches the threshold takes the link out at once
+    assign rate_fault[index] = up[index] && link_error[index] && (cfg.hlt_error_threshold != '0)
+                               && ({1'b0, error_count} + 1'b1 >= {1'b0, cfg.hlt_error_threshold});
+
     // Step the link state
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         state[index]      <= LINK_DOWN;
         hold_count[index] <= '0;
-      end else if (!lock[index]) begin
+      end else if (!lock[index] || rate_fault[index]) begin
         state[index] <= LINK_DOWN;
       end else begin
         unique case (state[index])
@@ -98,7 +131,7 @@ module bvx_hlt
     end
 
     assign up[index] = (state[index] == LINK_UP);
-    assign went_down[index] = up[index] && (!lock[index] || reach_expired);
+    assign went_down[index] = up[index] && (!lock[index] || reach_expired || rate_fault[index]);
     assign came_up[index] = lock[index] && (state[index] == LINK_HOLD) && !link_error[index]
                             && (hold_count[index] >= cfg.hlt_return_hold);
     assign usable_next[index] = up[index] && !went_down[index] && cfg.link_enable[index]

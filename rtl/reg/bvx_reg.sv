@@ -83,6 +83,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_ADAPTERS = 16'h0100;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_LANES = 16'h0110;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_WRITE = 16'h0114;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HLT_ERROR = 16'h0180;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_COUNTERS = 16'h1000;
@@ -127,6 +128,7 @@ module bvx_reg
   logic [15:0]              lnk_xoff;
   logic [19:0]              hlt_reach_timeout;
   logic [19:0]              hlt_return_hold;
+  logic [31:0]              hlt_error;
   logic [15:0]              ero_skew;
   logic [19:0]              ero_reassembly;
   logic [27:0]              ecs_sched;
@@ -211,6 +213,7 @@ module bvx_reg
       lnk_xoff            <= 16'h3028;
       hlt_reach_timeout   <= 20'h10000;
       hlt_return_hold     <= 20'h00400;
+      hlt_error           <= 32'h2001_0000;
       ero_skew            <= 16'h0800;
       ero_reassembly      <= 20'h10000;
       ecs_sched           <= 28'h400_0000;
@@ -266,6 +269,7 @@ module bvx_reg
         ADDR_LNK_XOFF: lnk_xoff <= pwdata[15:0];
         ADDR_HLT_REACH: hlt_reach_timeout <= pwdata[19:0];
         ADDR_HLT_RETURN: hlt_return_hold <= pwdata[19:0];
+        ADDR_HLT_ERROR: hlt_error <= pwdata & 32'hff0f_ffff;
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
         ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
         ADDR_ECS_SCHED: ecs_sched <= pwdata[27:0];
@@ -457,6 +461,7 @@ module bvx_reg
       ADDR_LNK_XOFF: read_data_next = {16'd0, lnk_xoff};
       ADDR_HLT_REACH: read_data_next = {12'd0, hlt_reach_timeout};
       ADDR_HLT_RETURN: read_data_next = {12'd0, hlt_return_hold};
+      ADDR_HLT_ERROR: read_data_next = hlt_error;
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
       ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
       ADDR_ECS_SCHED: read_data_next = {4'd0, ecs_sched};
@@ -540,6 +545,8 @@ module bvx_reg
     cfg.lnk_pack_wait          = lnk_pack_wait;
     cfg.hlt_reach_timeout      = hlt_reach_timeout;
     cfg.hlt_return_hold        = hlt_return_hold;
+    cfg.hlt_error_window       = hlt_error[19:0];
+    cfg.hlt_error_threshold    = hlt_error[31:24];
     cfg.ero_skew_timeout       = ero_skew;
     cfg.ero_reassembly_timeout = ero_reassembly;
     cfg.ecs_port_strict        = ecs_sched[7:0];

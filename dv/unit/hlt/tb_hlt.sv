@@ -88,6 +88,9 @@ module tb_hlt;
   int                                              since_served         [NUM_LINKS];
   int                                              max_wait;
 
+  // Error window reference, stepped like the spec's fixed windows from reset
+  int                                              window_left;
+
   int                                              errors;
   int                                              test_errors;
   int                                              tests_passed;
@@ -134,6 +137,13 @@ module tb_hlt;
   end
 
   assign usable_seen = reach.usable;
+
+  // Track the error windows from reset
+  always @(posedge clk) begin
+    if (!rst_n) window_left <= 0;
+    else if (window_left == 0) window_left <= (cfg.hlt_error_window == 0) ? 0 : int'(cfg.hlt_error_window) - 1;
+    else window_left <= window_left - 1;
+  end
 
   // New message for one link, of a random type
   function automatic void new_offer(int link);
@@ -211,9 +221,11 @@ module tb_hlt;
   endfunction
 
   // Reset and bring every knob to its quiet state
-  task automatic reset_all();
+  task automatic reset_all(int error_window = 0, int error_threshold = 0);
     rst_n = 1'b0;
     cfg = '0;
+    cfg.hlt_error_window = 20'(error_window);
+    cfg.hlt_error_threshold = 8'(error_threshold);
     cfg.run = 1'b1;
     cfg.link_enable = '1;
     cfg.plane_enable = '1;
@@ -401,6 +413,74 @@ module tb_hlt;
     finish_test("reach_timeout");
   endtask
 
+  // Bring every link up with full reachability
+  task automatic bring_all_up();
+    int waited;
+    lock = '1;
+    repeat (5) @(negedge clk);
+    for (int link = 0; link < NUM_LINKS; link++) send_reach(link, '1);
+    wait_usable(0, 1'b1, 300, waited);
+    repeat (REMOVAL_CYCLES) @(negedge clk);
+    if (usable_seen != '1) fail("links not up before the error test");
+  endtask
+
+  // Errors over the threshold within a window take a link out, checked cycle by cycle
+  task automatic test_error_rate(int window, int threshold, int cycles);
+    int count [NUM_LINKS];
+    int percent [NUM_LINKS];
+    bit model_up [NUM_LINKS];
+    int faults;
+    int waited;
+    reset_all(window, threshold);
+    bring_all_up();
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      count[link] = 0;
+      model_up[link] = 1'b1;
+      percent[link] = (link % 4 == 0) ? 0 : $urandom_range(2 * threshold * 100 / window + 1, 1);
+      up_events[link] = 0;
+      down_events[link] = 0;
+    end
+    faults = 0;
+    for (int step = 0; step < cycles; step++) begin
+      @(negedge clk);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (usable_seen[link] !== model_up[link])
+          fail($sformatf("link %0d usable %b, the window model says %b", link, usable_seen[link],
+                         model_up[link]));
+      end
+
+      // Draw this cycle's errors and step the reference
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        error_pulse[link] = ($urandom_range(99, 0) < percent[link]);
+        if (model_up[link] && error_pulse[link] && threshold != 0 && count[link] + 1 >= threshold) begin
+          model_up[link] = 1'b0;
+          faults++;
+        end
+        if (!model_up[link] || window_left == 0) count[link] = 0;
+        else if (error_pulse[link]) count[link]++;
+      end
+    end
+    @(negedge clk);
+    @(negedge clk);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (down_events[link] != int'(!model_up[link]))
+        fail($sformatf("link %0d reported %0d downs", link, down_events[link]));
+      if (!model_up[link] && !flush_seen[link]) fail($sformatf("link %0d out but not flushed", link));
+    end
+    $display("[tb_hlt] error rate window %0d threshold %0d: %0d links taken out", window, threshold, faults);
+    if (threshold != 0 && faults == 0) fail("no link reached the threshold");
+
+    // Return after a fresh reach cell and a clean hold
+    for (int link = 0; link < NUM_LINKS; link++) send_reach(link, '1);
+    wait_usable(1, 1'b1, 300, waited);
+    repeat (REMOVAL_CYCLES + 1) @(negedge clk);
+    if (usable_seen != '1) fail("links did not return after the hold");
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (up_events[link] != int'(!model_up[link])) fail($sformatf("link %0d up events %0d", link, up_events[link]));
+    end
+    finish_test($sformatf("error_rate_%0d_in_%0d", threshold, window));
+  endtask
+
   // Merge keeps each link's order and serves links in turn
   task automatic test_merge(int ready_percent);
     reset_all();
@@ -444,6 +524,10 @@ module tb_hlt;
     test_enables();
     test_multicast_mask();
     test_reach_timeout();
+    test_error_rate(1000, 5, 6000);
+    test_error_rate(1, 1, 300);
+    test_error_rate(300, 40, 3000);
+    test_error_rate(200, 0, 2000);
     test_merge(100);
     test_merge(30);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
