@@ -364,7 +364,7 @@ Link and plane health monitor (bvx_hlt)
 ---------------------------------------
 
 The health monitor keeps a state per link in flops (down, waiting for reachability,
-holding, up). Block lock moves a link from down to waiting, a good reachability cell
+holding, up, draining). Block lock moves a link from down to waiting, a good reachability cell
 moves it to holding, and after the return hold without a HEC or CRC error it is up. An
 error during the hold restarts the count. Loss of lock takes an up link down in the next
 cycle, and so does a reachability timeout when the check is enabled. A link that is not
@@ -382,9 +382,17 @@ link's count runs only while the link is up. The error that brings the count to 
 threshold is compared against the count before it, so the link leaves the usable mask in
 the same cycle as it would for a loss of lock.
 
-*Not built in this release:* hitless software removal (clearing an enable only masks the link, and the
-drained state of the transmit side is reported but not used), checks of the plane number,
-and the unreachable hold-down.
+Software removal adds a draining state. When a link's enable or its plane's enable is
+cleared, an up link leaves the usable mask at once but is not flushed. It stays in the
+draining state until the transmit side reports empty for two cycles in a row, because
+the sprayer and the control lanes can hand over one more cell or message in the cycle
+before they see the mask fall. It then moves to the holding state with a fresh count,
+so a link enabled again returns only after a clean hold. A link enabled again while
+draining goes straight back to up. Faults are taken in the draining state as in the up
+state, and only these count as a link down. The checker asserts that a link never
+leaves the draining state without a fault while its transmit side holds a cell.
+
+*Not built in this release:* checks of the plane number and the unreachable hold-down.
 
 Egress output queues (bvx_eoq)
 ------------------------------

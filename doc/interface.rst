@@ -693,7 +693,8 @@ initialization. Fields not listed read as zero.
      - ``IRQ_STATUS``
      - W1C
      - 0x00000000
-     - [0] link down, [1] link up, [2] host packet dropped, [3] egress packet dropped
+     - [0] link taken out by a fault, [1] link entered service, [2] host packet
+       dropped, [3] egress packet dropped
    * - 0x00C4
      - ``IRQ_ENABLE``
      - RW
@@ -719,6 +720,11 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x20010000
      - [19:0] error window in cycles, [31:24] error threshold, 0 to disable the check
+   * - 0x0184
+     - ``LINK_STATUS``
+     - RO
+     - 0xFFFF0000
+     - [15:0] link in service, [31:16] link drained
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
@@ -881,7 +887,7 @@ least two cycles after it.
      - Queued cells discarded when the link was taken out
    * - 7
      - ``LNK_DOWN``
-     - Times the link was taken out of service
+     - Times a fault took the link out of service
    * - 8
      - ``LNK_RX_OVERFLOW``
      - Data cells lost to a full receive buffer, which the XOFF level must prevent
@@ -1004,8 +1010,44 @@ Other lane groups carry traffic throughout.
 Taking a link or plane out and back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Clear the link's bit, or the plane's bit, in ``LINK_ENABLE``. The sprayer stops choosing
-it in the next few cycles, and the cells already in its transmit buffer still leave.
-To return it, set the bit again. A link that loses block lock is taken out by the
-hardware without software action and returns by itself after lock, a fresh reachability
-cell and ``HLT_RETURN_HOLD`` cycles without a HEC or CRC error.
+Removal is hitless in both directions. Clear the link's bit, or the plane's bit, in
+``LINK_ENABLE``. The link leaves the usable mask two cycles after the write, so the
+sprayer and the control lanes hand it nothing more, while the cells and messages already
+in its transmit buffer still leave in order. The plane's ``xoff`` is honored throughout,
+so draining can take as long as the plane holds the link. Poll ``LINK_STATUS`` until the
+link's drained bit is set, for a plane until both its links are drained. Only then is
+the link out of service. Reception is not affected, because ``LINK_ENABLE`` governs the
+transmit side only.
+
+To return the link, set the bit again. The link goes back into service once it has block
+lock, its reachability is fresh and ``HLT_RETURN_HOLD`` cycles without a HEC or CRC error
+have passed since its drain ended. A link that kept its lock while it was out therefore
+returns at once if it has been out for at least the hold. Poll ``LINK_STATUS`` for the
+in-service bit. If you set the bit again before the drain ends, the link stays in
+service.
+
+A software removal is not a fault. It does not count in ``LNK_DOWN`` and raises no link
+down interrupt, and nothing is flushed. A fault during the drain (loss of lock, error
+rate or reachability timeout) takes the link out at once like any fault, discards what
+is left and counts in ``LNK_DOWN`` and ``LNK_FLUSHED``.
+
+A link that loses block lock is taken out by the hardware without software action and
+returns by itself after lock, a fresh reachability cell and ``HLT_RETURN_HOLD`` cycles
+without a HEC or CRC error.
+
+.. list-table:: Link status bits
+   :header-rows: 1
+
+   * - In service
+     - Drained
+     - Meaning
+   * - 1
+     - 0
+     - The link is enabled, up and usable by the sprayer
+   * - 0
+     - 0
+     - The link is disabled and draining, or out after a fault with cells still being
+       discarded
+   * - 0
+     - 1
+     - The link holds no cell and the sprayer does not choose it

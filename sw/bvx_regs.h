@@ -57,6 +57,9 @@
 #define BVX_HLT_ERROR               0x0180u
 #define BVX_HLT_ERROR_VALUE(window, threshold) \
   (((uint32_t)(window) & 0xfffffu) | (((uint32_t)(threshold) & 0xffu) << 24))
+#define BVX_LINK_STATUS             0x0184u
+#define BVX_LINK_STATUS_IN_SERVICE(link) (1u << (link))
+#define BVX_LINK_STATUS_DRAINED(link) (1u << (16 + (link)))
 
 #define BVX_ERO_SKEW                0x0064u
 #define BVX_ERO_REASSEMBLY          0x0068u

@@ -21,13 +21,14 @@ interface bvx_link_health_if
   logic                    peer_xoff;
   logic                    local_xoff;
 
-  // Reported for drain-based removal, error-rate checks and plane checks, which this release
-  // does not make yet
+  // Transmit side drained
+  logic                    tx_empty;
+
+  // Reported for plane checks, which this release does not make yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PLANE_W-1:0]      reach_plane;
   logic                    cell_good;
   logic                    up;
-  logic                    tx_empty;
   /* verilator lint_on UNUSEDSIGNAL */
 
   modport link(

@@ -362,6 +362,12 @@ package bvx_pkg;
     logic [NUM_LINKS-1:0] link_down;
   } hlt_events_t;
 
+  // Link state shown to software
+  typedef struct packed {
+    logic [NUM_LINKS-1:0] drained;
+    logic [NUM_LINKS-1:0] in_service;
+  } hlt_status_t;
+
   typedef struct packed {
     logic window_overrun;
     logic packet_dropped;

@@ -8,17 +8,24 @@ module bvx_hlt
   input  config_t                   cfg,
          bvx_link_health_if.monitor link  [NUM_LINKS],
          bvx_reach_if.monitor       reach,
-  output hlt_events_t               events
+  output hlt_events_t               events,
+  output hlt_status_t               status
 );
 
   localparam int unsigned TIMER_W = 20;
   localparam int unsigned ERROR_COUNT_W = 8;
 
-  typedef enum logic [1:0] {
-    LINK_DOWN = 2'd0,
-    LINK_WAIT = 2'd1,
-    LINK_HOLD = 2'd2,
-    LINK_UP   = 2'd3
+  // The sprayer and the control lanes can hand a link one more cell or message in the cycle
+  // before they see the mask fall, so a draining link must read empty this many cycles in a row
+  localparam int unsigned DRAIN_SETTLE = 2;
+  localparam int unsigned SETTLE_W = $clog2(DRAIN_SETTLE + 1);
+
+  typedef enum logic [2:0] {
+    LINK_DOWN  = 3'd0,
+    LINK_WAIT  = 3'd1,
+    LINK_HOLD  = 3'd2,
+    LINK_UP    = 3'd3,
+    LINK_DRAIN = 3'd4
   } link_state_e;
 
   link_state_e                                   state        [NUM_LINKS];
@@ -26,7 +33,11 @@ module bvx_hlt
   logic        [NUM_LINKS-1:0]                   reach_seen;
   logic        [NUM_LINKS-1:0]                   link_error;
   logic        [NUM_LINKS-1:0]                   peer_xoff;
+  logic        [NUM_LINKS-1:0]                   tx_empty;
+  logic        [NUM_LINKS-1:0]                   enabled;
   logic        [NUM_LINKS-1:0]                   up;
+  logic        [NUM_LINKS-1:0]                   in_service;
+  logic        [NUM_LINKS-1:0]                   fault;
   logic        [NUM_LINKS-1:0]                   usable_next;
   logic        [NUM_LINKS-1:0]                   went_down;
   logic        [NUM_LINKS-1:0]                   came_up;
@@ -53,7 +64,9 @@ module bvx_hlt
 
   for (genvar index = 0; index < NUM_LINKS; index++) begin : g_link
     logic                     reach_expired;
+    logic                     hold_done;
     logic [ERROR_COUNT_W-1:0] error_count;
+    logic [     SETTLE_W-1:0] empty_cycles;
 
     // Gather link reports
     assign lock[index] = link[index].block_lock;
@@ -61,15 +74,20 @@ module bvx_hlt
     assign reach_bitmap[index] = link[index].reach_adapters;
     assign link_error[index] = link[index].hec_error || link[index].crc_error;
     assign peer_xoff[index] = link[index].peer_xoff;
+    assign tx_empty[index] = link[index].tx_empty;
+    assign enabled[index] = cfg.link_enable[index] && cfg.plane_enable[index/LINKS_PER_PLANE];
+
+    assign up[index] = (state[index] == LINK_UP);
+    assign in_service[index] = up[index] || (state[index] == LINK_DRAIN);
 
     // A zero timeout leaves reachability refresh unchecked
     assign reach_expired = (cfg.hlt_reach_timeout != '0) && (reach_age[index] >= cfg.hlt_reach_timeout);
 
-    // Count errors of an up link in the current window
+    // Count errors of a link in service in the current window
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         error_count <= '0;
-      end else if (!up[index] || window_end) begin
+      end else if (!in_service[index] || window_end) begin
         error_count <= '0;
       end else if (link_error[index] && (error_count != '1)) begin
         error_count <= error_count + 1'b1;
@@ -77,18 +95,22 @@ module bvx_hlt
     end
 
     // The error that reaches the threshold takes the link out at once
-    assign rate_fault[index] = up[index] && link_error[index] && (cfg.hlt_error_threshold != '0)
+    assign rate_fault[index] = in_service[index] && link_error[index] && (cfg.hlt_error_threshold != '0)
                                && ({1'b0, error_count} + 1'b1 >= {1'b0, cfg.hlt_error_threshold});
+
+    assign fault[index] = !lock[index] || (in_service[index] && (reach_expired || rate_fault[index]));
+    assign hold_done = (hold_count[index] >= cfg.hlt_return_hold);
 
     // Step the link state
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         state[index]      <= LINK_DOWN;
         hold_count[index] <= '0;
-      end else if (!lock[index] || rate_fault[index]) begin
+        empty_cycles      <= '0;
+      end else if (fault[index]) begin
         state[index] <= LINK_DOWN;
       end else begin
-        unique case (state[index])
+        case (state[index])
           LINK_DOWN: state[index] <= LINK_WAIT;
           LINK_WAIT: begin
             hold_count[index] <= '0;
@@ -97,15 +119,29 @@ module bvx_hlt
           LINK_HOLD: begin
             if (link_error[index]) begin
               hold_count[index] <= '0;
-            end else if (hold_count[index] >= cfg.hlt_return_hold) begin
-              state[index] <= LINK_UP;
-            end else begin
+            end else if (!hold_done) begin
               hold_count[index] <= hold_count[index] + 1'b1;
+            end else if (enabled[index]) begin
+              state[index] <= LINK_UP;
             end
           end
           LINK_UP: begin
-            if (reach_expired) state[index] <= LINK_DOWN;
+            empty_cycles <= '0;
+            if (!enabled[index]) state[index] <= LINK_DRAIN;
           end
+          LINK_DRAIN: begin
+            if (enabled[index]) begin
+              state[index] <= LINK_UP;
+            end else if (!tx_empty[index]) begin
+              empty_cycles <= '0;
+            end else if (32'(empty_cycles) + 1 < DRAIN_SETTLE) begin
+              empty_cycles <= empty_cycles + 1'b1;
+            end else begin
+              state[index]      <= LINK_HOLD;
+              hold_count[index] <= '0;
+            end
+          end
+          default: state[index] <= LINK_DOWN;
         endcase
       end
     end
@@ -114,7 +150,7 @@ module bvx_hlt
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         reach_age[index] <= '0;
-      end else if (reach_seen[index] || (state[index] != LINK_UP)) begin
+      end else if (reach_seen[index] || !in_service[index]) begin
         reach_age[index] <= '0;
       end else if (reach_age[index] != '1) begin
         reach_age[index] <= reach_age[index] + 1'b1;
@@ -130,16 +166,14 @@ module bvx_hlt
       end
     end
 
-    assign up[index] = (state[index] == LINK_UP);
-    assign went_down[index] = up[index] && (!lock[index] || reach_expired || rate_fault[index]);
-    assign came_up[index] = lock[index] && (state[index] == LINK_HOLD) && !link_error[index]
-                            && (hold_count[index] >= cfg.hlt_return_hold);
-    assign usable_next[index] = up[index] && !went_down[index] && cfg.link_enable[index]
-                                && cfg.plane_enable[index/LINKS_PER_PLANE];
+    assign went_down[index] = in_service[index] && fault[index];
+    assign came_up[index] = (state[index] == LINK_HOLD) && !fault[index] && !link_error[index]
+                            && hold_done && enabled[index];
+    assign usable_next[index] = up[index] && enabled[index] && !fault[index];
 
-    // Drive the link
+    // Drive the link, which discards its queue only once it is out of service
     assign link[index].up = up[index];
-    assign link[index].flush = !up[index];
+    assign link[index].flush = !in_service[index];
   end
 
   // Sprayer view
@@ -148,14 +182,17 @@ module bvx_hlt
       reach.usable           <= '0;
       reach.multicast_usable <= '0;
       events                 <= '0;
+      status                 <= '0;
     end else begin
       reach.usable <= usable_next;
       for (int index = 0; index < NUM_LINKS; index++) begin
         reach.multicast_usable[index] <= usable_next[index]
             && ((table_entry[index] & cfg.active_adapters) == cfg.active_adapters);
       end
-      events.link_down <= went_down;
-      events.link_up   <= came_up;
+      events.link_down  <= went_down;
+      events.link_up    <= came_up;
+      status.in_service <= usable_next;
+      status.drained    <= ~in_service & tx_empty;
     end
   end
 

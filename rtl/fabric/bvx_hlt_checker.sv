@@ -9,7 +9,11 @@ module bvx_hlt_checker #(
   input logic [LINKS-1:0] lock,
   input logic [LINKS-1:0] usable,
   input logic [LINKS-1:0] multicast_usable,
-  input logic [LINKS-1:0] link_enable
+  input logic [LINKS-1:0] link_enable,
+  input logic [LINKS-1:0] in_service,
+  input logic [LINKS-1:0] went_down,
+  input logic [LINKS-1:0] tx_empty,
+  input logic [LINKS-1:0] drained
 );
 
   // Usable links are up and enabled
@@ -26,6 +30,14 @@ module bvx_hlt_checker #(
   a_down_on_lock_loss :
   assert property (@(posedge clk) disable iff (!rst_n) (up & ~$past(lock) & $past(up)) == '0);
 
+  // Software removal waits for the transmit side
+  a_drain_before_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (~in_service & $past(in_service) & ~$past(went_down) & ~$past(tx_empty)) == '0);
+
+  a_drained_not_usable :
+  assert property (@(posedge clk) disable iff (!rst_n) (drained & usable) == '0);
+
 endmodule
 
 bind bvx_hlt bvx_hlt_checker #(
@@ -37,5 +49,9 @@ bind bvx_hlt bvx_hlt_checker #(
     .lock(lock),
     .usable(reach.usable),
     .multicast_usable(reach.multicast_usable),
-    .link_enable(cfg.link_enable)
+    .link_enable(cfg.link_enable),
+    .in_service(in_service),
+    .went_down(went_down),
+    .tx_empty(tx_empty),
+    .drained(status.drained)
 );

@@ -28,6 +28,7 @@ module bvx_reg
   input  lnk_events_t [NUM_LINKS-1:0]  lnk_events,
   input  logic                         merge_dropped,
   input  hlt_events_t                  hlt_events,
+  input  hlt_status_t                  hlt_status,
   input  ero_events_t                  ero_events,
   input  eoq_events_t                  eoq_events,
   input  ecs_events_t                  ecs_events,
@@ -84,6 +85,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_LANES = 16'h0110;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_WRITE = 16'h0114;
   localparam logic [APB_ADDR_W-1:0] ADDR_HLT_ERROR = 16'h0180;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LINK_STATUS = 16'h0184;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_COUNTERS = 16'h1000;
@@ -462,6 +464,7 @@ module bvx_reg
       ADDR_HLT_REACH: read_data_next = {12'd0, hlt_reach_timeout};
       ADDR_HLT_RETURN: read_data_next = {12'd0, hlt_return_hold};
       ADDR_HLT_ERROR: read_data_next = hlt_error;
+      ADDR_LINK_STATUS: read_data_next = hlt_status;
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
       ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
       ADDR_ECS_SCHED: read_data_next = {4'd0, ecs_sched};

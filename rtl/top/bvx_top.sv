@@ -63,6 +63,7 @@ module bvx_top
   lnk_events_t [NUM_LINKS-1:0]  lnk_events;
   logic                         merge_dropped;
   hlt_events_t                  hlt_events;
+  hlt_status_t                  hlt_status;
   ero_events_t                  ero_events;
   eoq_events_t                  eoq_events;
   ecs_events_t                  ecs_events;
@@ -215,6 +216,7 @@ module bvx_top
       .lnk_events(lnk_events),
       .merge_dropped(merge_dropped),
       .hlt_events(hlt_events),
+      .hlt_status(hlt_status),
       .ero_events(ero_events),
       .eoq_events(eoq_events),
       .ecs_events(ecs_events),
@@ -324,7 +326,8 @@ module bvx_top
       .cfg(cfg),
       .link(link_health),
       .reach(reach),
-      .events(hlt_events)
+      .events(hlt_events),
+      .status(hlt_status)
   );
 
   // Egress shared-buffer output queues

@@ -13,6 +13,7 @@ module tb_hlt;
   config_t     cfg;
   longint      cycle;
   hlt_events_t events;
+  hlt_status_t status;
   logic        merge_dropped;
 
   bvx_link_health_if health[NUM_LINKS] (
@@ -46,7 +47,8 @@ module tb_hlt;
       .cfg(cfg),
       .link(health),
       .reach(reach),
-      .events(events)
+      .events(events),
+      .status(status)
   );
 
   bvx_msg_merge u_merge (
@@ -64,6 +66,7 @@ module tb_hlt;
   logic          [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] reach_bitmap;
   logic          [NUM_LINKS-1:0]                   error_pulse;
   logic          [NUM_LINKS-1:0]                   peer_xoff;
+  logic          [NUM_LINKS-1:0]                   tx_empty;
   logic          [NUM_LINKS-1:0]                   up_seen;
   logic          [NUM_LINKS-1:0]                   usable_seen;
   logic          [NUM_LINKS-1:0]                   flush_seen;
@@ -126,7 +129,7 @@ module tb_hlt;
     assign health[link].hec_error      = 1'b0;
     assign health[link].crc_error      = error_pulse[link];
     assign health[link].cell_good      = 1'b0;
-    assign health[link].tx_empty       = 1'b1;
+    assign health[link].tx_empty       = tx_empty[link];
     assign health[link].peer_xoff      = peer_xoff[link];
     assign health[link].local_xoff     = 1'b0;
     assign up_seen[link]               = health[link].up;
@@ -236,6 +239,7 @@ module tb_hlt;
     reach_pulse = '0;
     error_pulse = '0;
     peer_xoff = '0;
+    tx_empty = '1;
     for (int link = 0; link < NUM_LINKS; link++) begin
       reach_bitmap[link] = '0;
       up_events[link] = 0;
@@ -355,22 +359,113 @@ module tb_hlt;
     finish_test("hold_restarts_on_error");
   endtask
 
-  // Link and plane enables mask usable without taking links down
-  task automatic test_enables();
+  // Check that a link stays in service, masked and unflushed, while it drains
+  task automatic expect_draining(int link, string text);
+    if (usable_seen[link] !== 1'b0) fail($sformatf("%s: link %0d still usable", text, link));
+    if (flush_seen[link] !== 1'b0) fail($sformatf("%s: link %0d flushed with cells in flight", text, link));
+    if (status.drained[link] !== 1'b0) fail($sformatf("%s: link %0d reported drained", text, link));
+  endtask
+
+  // Software removal masks a link at once, waits for its cells and then reports it drained
+  task automatic test_software_removal();
     int waited;
+    int downs_before;
+
+    // Remove link 3 with cells in flight
+    downs_before = down_events[3];
+    tx_empty[3] = 1'b0;
     cfg.link_enable[3] = 1'b0;
     wait_usable(3, 1'b0, 20, waited);
-    if (waited > REMOVAL_CYCLES) fail("link enable slow");
-    if (!up_seen[3] || flush_seen[3]) fail("disabled link taken down");
-    cfg.plane_enable[6] = 1'b0;
+    if (waited > REMOVAL_CYCLES) fail($sformatf("link enable took %0d cycles", waited));
+    for (int step = 0; step < 300; step++) begin
+      @(negedge clk);
+      expect_draining(3, "link drain");
+      if (status.in_service[3]) fail("draining link shown in service");
+    end
+    tx_empty[3] = 1'b1;
+    waited = 0;
+    while (!status.drained[3] && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!status.drained[3] || waited > 4) fail($sformatf("drained after %0d cycles", waited));
+    if (usable_seen[4] !== 1'b1 || usable_seen[2] !== 1'b1) fail("neighbours disturbed");
+
+    // Remove plane 5, one link busy and one idle
+    tx_empty[10] = 1'b0;
+    cfg.plane_enable[5] = 1'b0;
+    repeat (REMOVAL_CYCLES + 2) @(negedge clk);
+    if (!status.drained[11]) fail("idle link of a removed plane not drained");
+    for (int step = 0; step < 100; step++) begin
+      @(negedge clk);
+      expect_draining(10, "plane drain");
+    end
+    tx_empty[10] = 1'b1;
+    repeat (5) @(negedge clk);
+    if (!status.drained[10]) fail("busy link of a removed plane not drained");
+
+    // An empty flag that flickers for one cycle does not end the drain
+    tx_empty[6] = 1'b0;
+    cfg.link_enable[6] = 1'b0;
+    repeat (10) @(negedge clk);
+    tx_empty[6] = 1'b1;
+    @(negedge clk);
+    tx_empty[6] = 1'b0;
+    repeat (10) @(negedge clk);
+    expect_draining(6, "flicker");
+
+    // Lock lost while draining is a fault and flushes the rest
+    lock[6] = 1'b0;
+    repeat (3) @(negedge clk);
+    if (!flush_seen[6]) fail("link that lost lock while draining not flushed");
+    if (status.drained[6]) fail("flushed link reported drained before its buffer emptied");
+    tx_empty[6] = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!status.drained[6]) fail("flushed link not drained");
+    if (down_events[6] != 1) fail("lock loss while draining not counted as a fault");
+    if (down_events[3] != downs_before || down_events[10] != 0 || down_events[11] != 0)
+      fail("software removal counted as a fault");
+
+    // Enable again before the drain ends keeps the link in service
+    tx_empty[8] = 1'b0;
+    cfg.link_enable[8] = 1'b0;
+    repeat (20) @(negedge clk);
+    expect_draining(8, "short drain");
+    cfg.link_enable[8] = 1'b1;
+    wait_usable(8, 1'b1, 20, waited);
+    if (waited > REMOVAL_CYCLES) fail("re-enabled draining link slow to return");
+    tx_empty[8] = 1'b1;
+
+    // Return waits for the hold that started when the drain ended
+    cfg.link_enable[3] = 1'b1;
+    cfg.plane_enable[5] = 1'b1;
+    wait_usable(3, 1'b1, 300, waited);
+    if (waited > 100 + REMOVAL_CYCLES) fail($sformatf("link 3 returned after %0d cycles", waited));
+    wait_usable(10, 1'b1, 300, waited);
     repeat (REMOVAL_CYCLES) @(negedge clk);
-    if (usable_seen[12] || usable_seen[13]) fail("plane enable does not mask its links");
-    if (!usable_seen[11] || !usable_seen[14]) fail("plane enable masks other links");
-    cfg.link_enable  = '1;
-    cfg.plane_enable = '1;
+    if (usable_seen[10] !== 1'b1 || usable_seen[11] !== 1'b1) fail("plane did not return");
+    if (!status.in_service[3] || status.drained[3]) fail("returned link status");
+
+    // A link enabled right after its drain waits the whole hold
+    cfg.link_enable[4] = 1'b0;
+    wait_usable(4, 1'b0, 20, waited);
+    repeat (4) @(negedge clk);
+    if (!status.drained[4]) fail("idle link not drained");
+    cfg.link_enable[4] = 1'b1;
+    wait_usable(4, 1'b1, 300, waited);
+    if (waited < 90 || waited > 100 + REMOVAL_CYCLES)
+      fail($sformatf("link enabled after its drain returned in %0d cycles", waited));
+
+    // Link 6 lost lock, so it needs lock, a reach cell and the hold
+    lock[6] = 1'b1;
+    cfg.link_enable[6] = 1'b1;
+    repeat (200) @(negedge clk);
+    if (usable_seen[6]) fail("link returned without a reach cell after lock loss");
+    send_reach(6, '1);
+    wait_usable(6, 1'b1, 300, waited);
     repeat (REMOVAL_CYCLES) @(negedge clk);
-    if (usable_seen != '1) fail("links not usable after enables return");
-    finish_test("link_and_plane_enables");
+    if (usable_seen != '1) fail("not every link back in service");
+    finish_test("software_removal");
   endtask
 
   // Multicast mask follows reachability of the active set
@@ -521,7 +616,7 @@ module tb_hlt;
     test_bring_up();
     test_lock_loss();
     test_hold_errors();
-    test_enables();
+    test_software_removal();
     test_multicast_mask();
     test_reach_timeout();
     test_error_rate(1000, 5, 6000);
