@@ -371,10 +371,25 @@ cycle, and so does a reachability timeout when the check is enabled. A link that
 up is flushed.
 
 The reachability table is 16 bitmaps of 128 adapters in flops, one per link, replaced by
-each good reachability cell. The sprayer sees a registered usable mask (up, not going
-down, link and plane enabled), a multicast mask of links whose plane reaches every active
-adapter, the table itself, and the plane ``xoff`` of each link. Removal reaches the
-sprayer one cycle after the health monitor sees it.
+each good reachability cell and cleared on a fault or when the reachability age passes
+the timeout. The age counts in the holding, up and draining states, so a drained link
+cannot return on stale reachability. The dispatcher sees these registered signals:
+
+==================  ===================================================================
+Signal              Meaning
+==================  ===================================================================
+usable              Link up, not going down, link and plane enabled
+adapters            The table itself, one bitmap per link, not registered
+multicast_usable    Usable and the table holds every active adapter
+unreached           Per link, the active adapters that its table does not hold
+reachable           Adapters held by the table of at least one usable link
+peer_xoff           Plane ``xoff`` of each link, not registered
+==================  ===================================================================
+
+A multicast cell may use link *l* when ``usable[l]`` is set and its group's adapter set
+has no bit in common with ``unreached[l]``, so the per-group check is one AND and
+reduction per link. ``reachable`` serves the hold-down of queues toward an unreachable
+adapter. Removal reaches the sprayer one cycle after the health monitor sees it.
 
 Error rate is measured with one window counter for all links, which counts down from
 the window length and clears every link's 8-bit error count when it reaches zero. A

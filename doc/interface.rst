@@ -492,6 +492,16 @@ into service, at bring-up as after a fault, once it has block lock, has received
 reachability cell since lock returned, and has then received ``HLT_RETURN_HOLD`` cycles
 without a HEC or CRC error. An error restarts the hold.
 
+The reachability of a link is the bitmap of its last good reachability cell. The sprayer
+sends a unicast cell or a control message only on a usable link whose reachability holds
+the destination adapter, and a multicast cell only on a usable link whose reachability
+holds every active adapter of the cell's group. Reachability ages out. When
+``HLT_REACH_TIMEOUT`` cycles pass without a reachability cell (a cell in the last of them
+is in time), the link's reachability is cleared. A link in service is then taken out as a
+fault, and a link that is holding or out of service after a software removal waits for a
+new reachability cell before its hold starts again. Reachability is also cleared when a
+link is taken out for any fault. A ``HLT_REACH_TIMEOUT`` of 0 turns aging off.
+
 Error rate
 ~~~~~~~~~~
 

@@ -12,7 +12,28 @@ interface bvx_reach_if
   logic [NUM_LINKS-1:0]                   multicast_usable;
   logic [NUM_LINKS-1:0]                   peer_xoff;
 
-  modport monitor(output usable, output adapters, output multicast_usable, output peer_xoff);
-  modport sprayer(input usable, input adapters, input multicast_usable, input peer_xoff);
+  // Per-group multicast check and unreachable hold-down, not yet read by the dispatcher
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] unreached;
+  logic [NUM_ADAPTERS-1:0]                reachable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  modport monitor(
+      output usable,
+      output adapters,
+      output multicast_usable,
+      output peer_xoff,
+      output unreached,
+      output reachable
+  );
+
+  modport sprayer(
+      input usable,
+      input adapters,
+      input multicast_usable,
+      input peer_xoff,
+      input unreached,
+      input reachable
+  );
 
 endinterface

@@ -43,6 +43,7 @@ module bvx_hlt
   logic        [NUM_LINKS-1:0]                   came_up;
   logic        [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] table_entry;
   logic        [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] reach_bitmap;
+  logic        [NUM_ADAPTERS-1:0]                reachable_next;
   logic        [  TIMER_W-1:0]                   hold_count   [NUM_LINKS];
   logic        [  TIMER_W-1:0]                   reach_age    [NUM_LINKS];
   logic        [  TIMER_W-1:0]                   window_left;
@@ -80,8 +81,9 @@ module bvx_hlt
     assign up[index] = (state[index] == LINK_UP);
     assign in_service[index] = up[index] || (state[index] == LINK_DRAIN);
 
-    // A zero timeout leaves reachability refresh unchecked
-    assign reach_expired = (cfg.hlt_reach_timeout != '0) && (reach_age[index] >= cfg.hlt_reach_timeout);
+    // A zero timeout leaves reachability refresh unchecked, and a reach cell in the last cycle is in time
+    assign reach_expired = (cfg.hlt_reach_timeout != '0) && (reach_age[index] >= cfg.hlt_reach_timeout)
+                           && !reach_seen[index] && (in_service[index] || (state[index] == LINK_HOLD));
 
     // Count errors of a link in service in the current window
     always_ff @(posedge clk) begin
@@ -117,7 +119,9 @@ module bvx_hlt
             if (reach_seen[index]) state[index] <= LINK_HOLD;
           end
           LINK_HOLD: begin
-            if (link_error[index]) begin
+            if (reach_expired) begin
+              state[index] <= LINK_WAIT;
+            end else if (link_error[index]) begin
               hold_count[index] <= '0;
             end else if (!hold_done) begin
               hold_count[index] <= hold_count[index] + 1'b1;
@@ -150,16 +154,18 @@ module bvx_hlt
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         reach_age[index] <= '0;
-      end else if (reach_seen[index] || !in_service[index]) begin
+      end else if (reach_seen[index] || (state[index] == LINK_DOWN) || (state[index] == LINK_WAIT)) begin
         reach_age[index] <= '0;
       end else if (reach_age[index] != '1) begin
         reach_age[index] <= reach_age[index] + 1'b1;
       end
     end
 
-    // Keep the latest reachability of each link
+    // Keep the latest reachability of each link until it ages out or the link goes down
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        table_entry[index] <= '0;
+      end else if (fault[index] || reach_expired || (state[index] == LINK_DOWN)) begin
         table_entry[index] <= '0;
       end else if (reach_seen[index]) begin
         table_entry[index] <= reach_bitmap[index];
@@ -167,8 +173,8 @@ module bvx_hlt
     end
 
     assign went_down[index] = in_service[index] && fault[index];
-    assign came_up[index] = (state[index] == LINK_HOLD) && !fault[index] && !link_error[index]
-                            && hold_done && enabled[index];
+    assign came_up[index] = (state[index] == LINK_HOLD) && !fault[index] && !reach_expired
+                            && !link_error[index] && hold_done && enabled[index];
     assign usable_next[index] = up[index] && enabled[index] && !fault[index];
 
     // Drive the link, which discards its queue only once it is out of service
@@ -176,16 +182,28 @@ module bvx_hlt
     assign link[index].flush = !in_service[index];
   end
 
+  // Adapters that some usable link reaches
+  always_comb begin
+    reachable_next = '0;
+    for (int index = 0; index < NUM_LINKS; index++) begin
+      if (usable_next[index]) reachable_next = reachable_next | table_entry[index];
+    end
+  end
+
   // Sprayer view
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reach.usable           <= '0;
       reach.multicast_usable <= '0;
+      reach.unreached        <= '0;
+      reach.reachable        <= '0;
       events                 <= '0;
       status                 <= '0;
     end else begin
-      reach.usable <= usable_next;
+      reach.usable    <= usable_next;
+      reach.reachable <= reachable_next;
       for (int index = 0; index < NUM_LINKS; index++) begin
+        reach.unreached[index] <= cfg.active_adapters & ~table_entry[index];
         reach.multicast_usable[index] <= usable_next[index]
             && ((table_entry[index] & cfg.active_adapters) == cfg.active_adapters);
       end

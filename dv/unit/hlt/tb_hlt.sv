@@ -508,6 +508,87 @@ module tb_hlt;
     finish_test("reach_timeout");
   endtask
 
+  // Random adapter set
+  function automatic logic [NUM_ADAPTERS-1:0] random_adapters();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  // Compare the sprayer view with the tables the testbench sent
+  task automatic check_reach_view(logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] expected, string text);
+    logic [NUM_ADAPTERS-1:0] reachable;
+    reachable = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (reach.adapters[link] !== expected[link]) fail($sformatf("%s: table of link %0d", text, link));
+      if (reach.unreached[link] !== (cfg.active_adapters & ~expected[link]))
+        fail($sformatf("%s: unreached set of link %0d", text, link));
+      if (reach.multicast_usable[link] !== (usable_seen[link]
+          && ((expected[link] & cfg.active_adapters) == cfg.active_adapters)))
+        fail($sformatf("%s: multicast mask of link %0d", text, link));
+      if (usable_seen[link]) reachable |= expected[link];
+    end
+    if (reach.reachable !== reachable) fail($sformatf("%s: reachable set", text));
+  endtask
+
+  // Reachability ages out, clears the table and feeds the per-link adapter sets
+  task automatic test_reach_aging();
+    logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] sent;
+    logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] expected;
+    int waited;
+    longint silent_since;
+    reset_all();
+    cfg.hlt_reach_timeout = 20'd400;
+    cfg.active_adapters = random_adapters();
+    lock = '1;
+    repeat (5) @(negedge clk);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      sent[link] = random_adapters() | ((link % 2 == 0) ? cfg.active_adapters : '0);
+      send_reach(link, sent[link]);
+    end
+    silent_since = cycle;
+    wait_usable(0, 1'b1, 300, waited);
+    repeat (REMOVAL_CYCLES) @(negedge clk);
+    check_reach_view(sent, "bring-up");
+
+    // Links 5 and 12 are taken out by software, and links 2, 5 and 9 stop getting reach cells
+    cfg.link_enable[5]  = 1'b0;
+    cfg.link_enable[12] = 1'b0;
+    for (int round = 0; round < 12; round++) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (link == 2 || link == 5 || link == 9) continue;
+        sent[link] = random_adapters() | ((round % 2 == 0) ? cfg.active_adapters : '0);
+        send_reach(link, sent[link]);
+      end
+      if (round == 6) cfg.active_adapters = random_adapters();
+      repeat (50) @(negedge clk);
+      expected = sent;
+      if (cycle - silent_since > 405) begin
+        expected[2] = '0;
+        expected[5] = '0;
+        expected[9] = '0;
+      end
+      if (cycle - silent_since < 395 || cycle - silent_since > 405)
+        check_reach_view(expected, $sformatf("round %0d", round));
+      repeat (100) @(negedge clk);
+    end
+    if (down_events[2] != 1 || down_events[9] != 1) fail("silent links not taken out once");
+    if (down_events[5] != 0) fail("aging of a link out of service counted as a fault");
+    if (!status.drained[5] || !status.drained[12]) fail("links out of service not drained");
+
+    // A refreshed link returns at once, an aged one waits for a reach cell and the hold
+    cfg.link_enable[5]  = 1'b1;
+    cfg.link_enable[12] = 1'b1;
+    repeat (REMOVAL_CYCLES + 1) @(negedge clk);
+    if (!usable_seen[12]) fail("refreshed link did not return at once");
+    repeat (200) @(negedge clk);
+    if (usable_seen[5] || usable_seen[2] || usable_seen[9]) fail("aged link returned without a reach cell");
+    send_reach(5, sent[5]);
+    wait_usable(5, 1'b1, 300, waited);
+    if (waited < 100 || waited > 100 + REMOVAL_CYCLES + 1) fail($sformatf("aged link returned after %0d", waited));
+    cfg.hlt_reach_timeout = 20'd0;
+    cfg.active_adapters = '1;
+    finish_test("reach_aging");
+  endtask
+
   // Bring every link up with full reachability
   task automatic bring_all_up();
     int waited;
@@ -619,6 +700,7 @@ module tb_hlt;
     test_software_removal();
     test_multicast_mask();
     test_reach_timeout();
+    test_reach_aging();
     test_error_rate(1000, 5, 6000);
     test_error_rate(1, 1, 300);
     test_error_rate(300, 40, 3000);
