@@ -364,22 +364,50 @@ Link and plane health monitor (bvx_hlt)
 ---------------------------------------
 
 The health monitor keeps a state per link in flops (down, waiting for reachability,
-holding, up). Block lock moves a link from down to waiting, a good reachability cell
+holding, up, draining). Block lock moves a link from down to waiting, a good reachability cell
 moves it to holding, and after the return hold without a HEC or CRC error it is up. An
 error during the hold restarts the count. Loss of lock takes an up link down in the next
 cycle, and so does a reachability timeout when the check is enabled. A link that is not
 up is flushed.
 
 The reachability table is 16 bitmaps of 128 adapters in flops, one per link, replaced by
-each good reachability cell. The sprayer sees a registered usable mask (up, not going
-down, link and plane enabled), a multicast mask of links whose plane reaches every active
-adapter, the table itself, and the plane ``xoff`` of each link. Removal reaches the
-sprayer one cycle after the health monitor sees it.
+each good reachability cell and cleared on a fault or when the reachability age passes
+the timeout. The age counts in the holding, up and draining states, so a drained link
+cannot return on stale reachability. The dispatcher sees these registered signals:
 
-*Not built in this release:* CRC-rate faults over a window (an error only restarts the
-return hold), hitless software removal (clearing an enable only masks the link, and the
-drained state of the transmit side is reported but not used), checks of the plane number,
-and the unreachable hold-down.
+==================  ===================================================================
+Signal              Meaning
+==================  ===================================================================
+usable              Link up, not going down, link and plane enabled
+adapters            The table itself, one bitmap per link, not registered
+multicast_usable    Usable and the table holds every active adapter
+unreached           Per link, the active adapters that its table does not hold
+reachable           Adapters held by the table of at least one usable link
+peer_xoff           Plane ``xoff`` of each link, not registered
+==================  ===================================================================
+
+A multicast cell may use link *l* when ``usable[l]`` is set and its group's adapter set
+has no bit in common with ``unreached[l]``, so the per-group check is one AND and
+reduction per link. ``reachable`` serves the hold-down of queues toward an unreachable
+adapter. Removal reaches the sprayer one cycle after the health monitor sees it.
+
+Error rate is measured with one window counter for all links, which counts down from
+the window length and clears every link's 8-bit error count when it reaches zero. A
+link's count runs only while the link is up. The error that brings the count to the
+threshold is compared against the count before it, so the link leaves the usable mask in
+the same cycle as it would for a loss of lock.
+
+Software removal adds a draining state. When a link's enable or its plane's enable is
+cleared, an up link leaves the usable mask at once but is not flushed. It stays in the
+draining state until the transmit side reports empty for two cycles in a row, because
+the sprayer and the control lanes can hand over one more cell or message in the cycle
+before they see the mask fall. It then moves to the holding state with a fresh count,
+so a link enabled again returns only after a clean hold. A link enabled again while
+draining goes straight back to up. Faults are taken in the draining state as in the up
+state, and only these count as a link down. The checker asserts that a link never
+leaves the draining state without a fault while its transmit side holds a cell.
+
+*Not built in this release:* checks of the plane number and the unreachable hold-down.
 
 Egress output queues (bvx_eoq)
 ------------------------------

@@ -492,6 +492,34 @@ into service, at bring-up as after a fault, once it has block lock, has received
 reachability cell since lock returned, and has then received ``HLT_RETURN_HOLD`` cycles
 without a HEC or CRC error. An error restarts the hold.
 
+The reachability of a link is the bitmap of its last good reachability cell. The sprayer
+sends a unicast cell or a control message only on a usable link whose reachability holds
+the destination adapter, and a multicast cell only on a usable link whose reachability
+holds every active adapter of the cell's group. Reachability ages out. When
+``HLT_REACH_TIMEOUT`` cycles pass without a reachability cell (a cell in the last of them
+is in time), the link's reachability is cleared. A link in service is then taken out as a
+fault, and a link that is holding or out of service after a software removal waits for a
+new reachability cell before its hold starts again. Reachability is also cleared when a
+link is taken out for any fault. A ``HLT_REACH_TIMEOUT`` of 0 turns aging off.
+
+Error rate
+~~~~~~~~~~
+
+A link in service is taken out when it sees ``HLT_ERROR`` threshold errors within one
+error window. Each HEC error and each CRC error counts one, as in ``LNK_HEC_ERRORS`` and
+``LNK_CRC_ERRORS``. Windows are consecutive runs of ``HLT_ERROR`` window cycles (0 counts
+as 1) that start when reset ends, and every link's count is cleared at the end of each
+window. A new window length takes effect at the next window end. The link is removed
+as for a loss of block lock: it leaves the usable mask in the cycle after the error that
+reaches the threshold, its queued cells are discarded, and ``LNK_DOWN`` counts once. It
+then returns like any link after a fault, on a fresh reachability cell followed by a
+clean hold. A threshold of 0 turns the check off.
+
+Because windows are fixed, you cannot rely on the exact split of errors between two
+windows. A link that sees 2 x threshold - 1 errors within any span of window cycles is
+always taken out, and one that sees fewer than threshold errors within every span of
+2 x window cycles is never taken out.
+
 Registers
 ---------
 
@@ -714,6 +742,16 @@ initialization. Fields not listed read as zero.
      - 0x00000000
      - [13:0] largest ``EGR_OCCUPANCY`` since reset or since the last write to this
        register, which restarts it at the current occupancy
+   * - 0x0180
+     - ``HLT_ERROR``
+     - RW
+     - 0x20010000
+     - [19:0] error window in cycles, [31:24] error threshold, 0 to disable the check
+   * - 0x0184
+     - ``LINK_STATUS``
+     - RO
+     - 0xFFFF0000
+     - [15:0] link in service, [31:16] link drained
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
@@ -892,7 +930,7 @@ least two cycles after it.
      - Queued cells discarded when the link was taken out
    * - 7
      - ``LNK_DOWN``
-     - Times the link was taken out of service
+     - Times a fault took the link out of service
    * - 8
      - ``LNK_RX_OVERFLOW``
      - Data cells lost to a full receive buffer, which the XOFF level must prevent
@@ -986,7 +1024,7 @@ Errors
    * - Grant beyond the balance limit
      - Clamp, report the excess as aged
      - ``VCA_CLAMPED``
-   * - Loss of block lock
+   * - Loss of block lock, error rate over threshold, reachability timeout
      - Take the link out, discard its queued cells
      - ``LNK_DOWN``, ``LNK_FLUSHED``
 
@@ -999,9 +1037,9 @@ by its event in any cycle and stays set until software writes one to it.
    * - Bit
      - Cause
    * - 0
-     - A link was taken out of service
+     - A fault took a link out of service
    * - 1
-     - A link returned to service
+     - A link entered service
    * - 2
      - Host receive dropped a packet, for any reason
    * - 3
@@ -1042,8 +1080,44 @@ Other lane groups carry traffic throughout.
 Taking a link or plane out and back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Clear the link's bit, or the plane's bit, in ``LINK_ENABLE``. The sprayer stops choosing
-it in the next few cycles, and the cells already in its transmit buffer still leave.
-To return it, set the bit again. A link that loses block lock is taken out by the
-hardware without software action and returns by itself after lock, a fresh reachability
-cell and ``HLT_RETURN_HOLD`` cycles without a HEC or CRC error.
+Removal is hitless in both directions. Clear the link's bit, or the plane's bit, in
+``LINK_ENABLE``. The link leaves the usable mask two cycles after the write, so the
+sprayer and the control lanes hand it nothing more, while the cells and messages already
+in its transmit buffer still leave in order. The plane's ``xoff`` is honored throughout,
+so draining can take as long as the plane holds the link. Poll ``LINK_STATUS`` until the
+link's drained bit is set, for a plane until both its links are drained. Only then is
+the link out of service. Reception is not affected, because ``LINK_ENABLE`` governs the
+transmit side only.
+
+To return the link, set the bit again. The link goes back into service once it has block
+lock, its reachability is fresh and ``HLT_RETURN_HOLD`` cycles without a HEC or CRC error
+have passed since its drain ended. A link that kept its lock while it was out therefore
+returns at once if it has been out for at least the hold. Poll ``LINK_STATUS`` for the
+in-service bit. If you set the bit again before the drain ends, the link stays in
+service.
+
+A software removal is not a fault. It does not count in ``LNK_DOWN`` and raises no link
+down interrupt, and nothing is flushed. A fault during the drain (loss of lock, error
+rate or reachability timeout) takes the link out at once like any fault, discards what
+is left and counts in ``LNK_DOWN`` and ``LNK_FLUSHED``.
+
+A link that loses block lock is taken out by the hardware without software action and
+returns by itself after lock, a fresh reachability cell and ``HLT_RETURN_HOLD`` cycles
+without a HEC or CRC error.
+
+.. list-table:: Link status bits
+   :header-rows: 1
+
+   * - In service
+     - Drained
+     - Meaning
+   * - 1
+     - 0
+     - The link is enabled, up and usable by the sprayer
+   * - 0
+     - 0
+     - The link is disabled and draining, or out after a fault with cells still being
+       discarded
+   * - 0
+     - 1
+     - The link holds no cell and the sprayer does not choose it
