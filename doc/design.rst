@@ -431,28 +431,41 @@ Egress reorder and reassembly (bvx_ero)
 Reorder keeps one context per source adapter, 128 in all, each with a window of 1,024
 sequence numbers. The context table (``bvx_ero_context``) keeps in flops, per context, the
 synchronized flag, the release point, a state (idle, release burst or search), the lowest
-waiting cell (offset, deadline and an expired flag) and a 32-bit summary with one bit per
-window word that holds a waiting cell.
+waiting cell (offset, deadline, expired flag and window bank) and a 32-bit summary with one
+bit per window word that holds a waiting cell.
 
 Window and occupancy
 ~~~~~~~~~~~~~~~~~~~~
 
+An entry holds a waiting cell when two bitmaps differ. The arrival table is toggled only
+by arrivals and the release table only by releases, so each is a read-modify-write with a
+single writer. Both are kept in three copies, one per reader (arrival, release engine and
+search), and every copy has one read and one write per cycle. Each reader forwards the
+writes that its read could not see.
+
 The slot of each waiting cell is stored in the window RAM at its context and sequence
-number modulo 1,024, in two banks by sequence parity so that a release and a head probe
-can read in the same cycle. An entry holds a waiting cell when two bitmaps differ, one
-toggled by arrivals and one by releases, so each bitmap has a single writer. Both are kept
-in three copies, one per reader (arrival, release engine and search). The descriptor and
-arrival time of a cell are stored per slot.
+number modulo 1,024. The window is split by sequence parity into two halves, so that a
+release and a head probe can read in the same cycle, and each half is built from two
+full-depth one-port banks with one entry per word. A read uses the bank that holds the
+entry, and the arrival written in that cycle goes to the other bank of its half. The bank
+of every entry is written into the arrival table word together with its arrival bit, so
+the arrival table word is 64 bits wide and no live-bit table is needed. Readers learn the
+bank before they read the window: the release engine from the words it keeps, the search
+from the word it reads, and a burst start from the bank kept with the head of the context.
+The bank of a waiting cell cannot change, because its entry is written only by an arrival
+into an empty entry.
+
+The descriptor and arrival time of a cell are stored per slot.
 
 Arrival
 ~~~~~~~
 
-The arrival pipeline (``bvx_ero_arrival``) reads both bitmap words of a cell in its first
-stage. In the second it classifies the cell against the release point after any release
-of the same cycle, with the bitmap writes of the current and previous cycle forwarded. A
-cell is stored, dropped, used to rebase an unsynchronized context, or found to overrun the
-window. An overrun slides the window at once when no waiting cell can lie below the
-target. That holds for an idle context whose lowest cell is above the target, for a
+The arrival pipeline (``bvx_ero_arrival``) reads the arrival and release words of a cell
+in its first stage. In the second it classifies the cell against the release point after
+any release of the same cycle, with the bitmap writes of the current and previous cycle
+forwarded. A cell is stored, dropped, used to rebase an unsynchronized context, or found to
+overrun the window. An overrun slides the window at once when no waiting cell can lie below
+the target. That holds for an idle context whose lowest cell is above the target, for a
 context in search whose target lies below what the search has already ruled out, and for
 the context of the release burst when the target lies within the free run that the burst
 has in its words. Otherwise the cell is held, which stops both stages and the timer clock
@@ -471,12 +484,20 @@ bitmap word. The window entry is read in the release cycle, before a later arriv
 window higher can reuse it.
 
 At the first gap the engine hands the context to the search (``bvx_ero_search``) and picks
-another context in the same cycle. The search never loops over the window. If the words
-already loaded do not hold the next cell, the first set bit of the summary names its
-word, one bitmap read gives the bit, and a probe reads the window entry and arrival time
-of that cell. The result is merged with any cell that arrived meanwhile, so a lower cell
-that arrived during the search still becomes the head. The search takes a bounded number
-of cycles whatever the gap.
+another context in the same cycle. The search never loops over the window and takes a
+fixed number of stages:
+
+1. Register the summary of the context.
+2. Rotate it to the first word after the words already loaded, mask the words inside the
+   window and register the first busy word.
+3. Read that bitmap word from the registered address.
+4. Take the first waiting cell of the word and queue a probe of its window entry and
+   arrival time.
+
+The summary may be sampled a cycle after the hand-off because no release touches a context
+in search. The result is merged with any cell that arrived meanwhile, so a lower cell that
+arrived during the search still becomes the head. From hand-off to head the search takes
+the same number of cycles whatever the gap, plus any wait for a probe slot.
 
 Skipped sequence numbers are counted per source in flops and reported to the credit
 scheduler one per cycle by a two-level round robin like the release picker.
@@ -492,10 +513,18 @@ that does not fit drops the partial packet as one chain and the rest of its pack
 slot. Releases stop while the output FIFOs lack room for every cell already between the
 window read and reassembly.
 
+Every context write also stamps the context with the timer clock, and a copy of the busy
+flag and stamp is written to a second RAM. A walker reads one context of that copy per
+cycle, so it visits every context within 8,192 cycles. When it finds a busy context whose
+stamp is older than ``ERO_REASSEMBLY``, it stops and asks the release engine for a free
+cycle. The timeout then enters the read-modify-write pipeline in place of a cell, checks
+the context again with forwarding, and drops the partial packet as one chain. The context
+is left in discard state with its packet number, so later cells of that packet are freed
+without a second count. A walker result that a cell has made stale is harmless, because
+the pipeline decides from the current context.
+
 *Not built in this release:* multicast contexts (multicast cells are dropped at arrival),
-the multicast idle rebase, the reassembly timeout (``ERO_REASSEMBLY`` is not read), and
-restart. A packet that lost its last cell is dropped only when the next packet of its
-flow starts.
+the multicast idle rebase and restart.
 
 Egress credit scheduler (bvx_ecs)
 ---------------------------------
@@ -716,11 +745,13 @@ Unit         RAM                                             Instances  Entries 
              packet links
 ``bvx_eoq``  Granted and released reference counts           2          8,192 x 4       64
 ``bvx_eoq``  Packet descriptors                              1          8,192 x 61      488
-``bvx_ero``  Arrival and release bitmaps, three copies each  6          4,096 x 32      768
-``bvx_ero``  Window banks                                    2          65,536 x 13     1,664
+``bvx_ero``  Arrival table with window banks, three copies   3          4,096 x 64      768
+``bvx_ero``  Release table, three copies                     3          4,096 x 32      384
+``bvx_ero``  Window, one-port, two banks per parity half     4          65,536 x 13     3,328
 ``bvx_ero``  Cell descriptors                                1          8,192 x 53      424
 ``bvx_ero``  Arrival times                                   1          8,192 x 24      192
-``bvx_ero``  Reassembly contexts                             1          8,192 x 73      584
+``bvx_ero``  Reassembly contexts                             1          8,192 x 97      776
+``bvx_ero``  Reassembly busy flags and stamps                1          8,192 x 25      200
 ``bvx_ecs``  Flow table banks                                2          4,096 x 332     2,656
 ``bvx_ecs``  Active-list next pointers                       1          8,192 x 7       56
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
@@ -728,9 +759,9 @@ Unit         RAM                                             Instances  Entries 
 
 The RAMs hold about 65,000 kbit, of which the two cell buffers take 49,152 kbit. Against
 the memory budget of *Beaverton-XBAR architecture* (section Memory budget), the reorder
-windows are less than half the size, because there are no multicast contexts and a slot
-number needs only 13 bits, and there are 8,192 reassembly contexts rather than 9,216,
-again because multicast has none.
+window with both of its banks is about the size of the single copy in the budget, because
+there are no multicast contexts and a slot number needs only 13 bits, and there are 8,192
+reassembly contexts rather than 9,216, again because multicast has none.
 
 State that is read as a whole every cycle is kept in flops even where it is large. This
 covers the token and pending bits of credit accounting (three vectors of about 4,100

@@ -37,18 +37,18 @@ module bvx_ero
   // Context table
   logic            [ NUM_CONTEXTS-1:0] synced;
   logic            [ NUM_CONTEXTS-1:0] eligible;
-  logic            [        SEQ_W-1:0] next_seq                 [NUM_CONTEXTS];
-  logic            [     WINDOW_W-1:0] head_offset              [NUM_CONTEXTS];
-  word_t                               summary                  [NUM_CONTEXTS];
+  logic            [        SEQ_W-1:0] next_seq                 [ NUM_CONTEXTS];
+  logic            [     WINDOW_W-1:0] head_offset              [ NUM_CONTEXTS];
+  word_t                               summary                  [ NUM_CONTEXTS];
 
   // Bitmap ports
-  logic                                read_enable              [      COPIES];
-  logic            [BITMAP_ADDR_W-1:0] read_address             [      COPIES];
-  word_t                               arrived_data             [      COPIES];
-  word_t                               released_data            [      COPIES];
+  logic                                read_enable              [       COPIES];
+  logic            [BITMAP_ADDR_W-1:0] read_address             [       COPIES];
+  arrival_word_t                       arrived_data             [       COPIES];
+  word_t                               released_data            [       COPIES];
   logic                                arrived_write;
   logic            [BITMAP_ADDR_W-1:0] arrived_write_address;
-  word_t                               arrived_write_data;
+  arrival_word_t                       arrived_write_data;
   logic                                released_write;
   logic            [BITMAP_ADDR_W-1:0] released_write_address;
   word_t                               released_write_data;
@@ -57,9 +57,12 @@ module bvx_ero
   logic                                window_write;
   logic            [WINDOW_ADDR_W-1:0] window_write_address;
   logic            [      ESLOT_W-1:0] window_write_data;
-  logic                                window_read              [WINDOW_BANKS];
-  logic            [  BANK_ADDR_W-1:0] window_read_address      [WINDOW_BANKS];
-  logic            [      ESLOT_W-1:0] window_data              [WINDOW_BANKS];
+  logic                                window_write_bank;
+  logic                                window_read              [WINDOW_HALVES];
+  logic            [  HALF_ADDR_W-1:0] window_read_address      [WINDOW_HALVES];
+  logic                                window_read_bank         [WINDOW_HALVES];
+  logic                                window_free_bank         [WINDOW_HALVES];
+  logic            [      ESLOT_W-1:0] window_data              [WINDOW_HALVES];
   logic            [       TIME_W-1:0] time_write_data;
   logic                                time_read;
   logic            [      ESLOT_W-1:0] time_read_address;
@@ -84,7 +87,7 @@ module bvx_ero
   logic            [    CONTEXT_W-1:0] move_context;
   logic            [ NUM_CONTEXTS-1:0] idle;
   logic            [ NUM_CONTEXTS-1:0] searching;
-  logic            [     WINDOW_W-1:0] floor                    [NUM_CONTEXTS];
+  logic            [     WINDOW_W-1:0] floor                    [ NUM_CONTEXTS];
   logic            [     WINDOW_W-1:0] handoff_floor;
   logic            [     WINDOW_W-1:0] clear_ahead;
   logic                                burst_valid;
@@ -98,6 +101,8 @@ module bvx_ero
   logic            [    CONTEXT_W-1:0] release_context;
   logic            [        SEQ_W-1:0] release_seq;
   logic            [     WINDOW_W-1:0] release_skip;
+  logic                                release_bank;
+  logic            [ NUM_CONTEXTS-1:0] head_bank;
   logic                                start_valid;
   logic            [    CONTEXT_W-1:0] start_context;
   logic                                handoff_valid;
@@ -123,6 +128,7 @@ module bvx_ero
   logic            [      ESLOT_W-1:0] reasm_free_head;
   logic            [   CELL_INDEX_W:0] reasm_free_cells;
   logic                                reasm_dropped;
+  logic                                reasm_claim;
 
   // Output queues
   logic            [      COUNT_W-1:0] drop_count;
@@ -167,7 +173,7 @@ module bvx_ero
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_bitmap
     bvx_ram_1r1w #(
         .DEPTH(BITMAP_DEPTH),
-        .WIDTH(WORD_BITS),
+        .WIDTH($bits(arrival_word_t)),
         .READ_LATENCY(1)
     ) u_arrived (
         .clk(clk),
@@ -196,22 +202,33 @@ module bvx_ero
     );
   end
 
-  // Slot of each waiting cell, in two banks by sequence parity
-  for (genvar bank = 0; bank < WINDOW_BANKS; bank++) begin : g_window
-    bvx_ram_1r1w #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(ESLOT_W),
-        .READ_LATENCY(1)
-    ) u_window (
-        .clk(clk),
-        .rst_n(rst_n),
-        .write(window_write && window_write_address[0] == 1'(bank)),
-        .write_address(window_write_address[WINDOW_ADDR_W-1:1]),
-        .write_data(window_write_data),
-        .read(window_read[bank]),
-        .read_address(window_read_address[bank]),
-        .read_data(window_data[bank])
-    );
+  // Slot of each waiting cell, by sequence parity, on two full-depth one-port banks per half.
+  // The arrival table word records the bank of every entry, so no live-bit flops are needed.
+  for (genvar half = 0; half < WINDOW_HALVES; half++) begin : g_window
+    logic               data_bank;
+    logic [ESLOT_W-1:0] bank_data [2];
+
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      bvx_ram_1p #(
+          .DEPTH(HALF_DEPTH),
+          .WIDTH(ESLOT_W)
+      ) u_window (
+          .clk(clk),
+          .write(window_write && window_write_address[0] == 1'(half)
+                 && window_write_bank == 1'(bank)),
+          .write_address(window_write_address[WINDOW_ADDR_W-1:1]),
+          .write_data(window_write_data),
+          .read(window_read[half] && window_read_bank[half] == 1'(bank)),
+          .read_address(window_read_address[half]),
+          .read_data(bank_data[bank])
+      );
+    end
+
+    always_ff @(posedge clk) begin
+      if (window_read[half]) data_bank <= window_read_bank[half];
+    end
+
+    assign window_data[half] = bank_data[data_bank];
   end
 
   // Cell descriptor by slot
@@ -277,9 +294,11 @@ module bvx_ero
       .arrived_write(arrived_write),
       .arrived_write_address(arrived_write_address),
       .arrived_write_data(arrived_write_data),
+      .window_free_bank(window_free_bank),
       .window_write(window_write),
       .window_write_address(window_write_address),
       .window_write_data(window_write_data),
+      .window_write_bank(window_write_bank),
       .descriptor_write(descriptor_write),
       .descriptor_write_address(descriptor_write_address),
       .descriptor_write_data(descriptor_write_data),
@@ -336,6 +355,7 @@ module bvx_ero
       .expiring(expiring),
       .next_seq(next_seq),
       .head_offset(head_offset),
+      .head_bank(head_bank),
       .summary(summary)
   );
 
@@ -348,6 +368,7 @@ module bvx_ero
       .expiring(expiring),
       .next_seq(next_seq),
       .head_offset(head_offset),
+      .head_bank(head_bank),
       .arrived_write(arrived_write),
       .arrived_write_address(arrived_write_address),
       .arrived_write_data(arrived_write_data),
@@ -364,6 +385,7 @@ module bvx_ero
       .release_context(release_context),
       .release_seq(release_seq),
       .release_skip(release_skip),
+      .release_bank(release_bank),
       .start_valid(start_valid),
       .start_context(start_context),
       .handoff_valid(handoff_valid),
@@ -410,6 +432,7 @@ module bvx_ero
       .release_valid(release_valid),
       .release_context(release_context),
       .release_index(release_seq[WINDOW_W-1:0]),
+      .release_bank(release_bank),
       .release_space(release_space),
       .probe_valid(probe_valid),
       .probe(probe),
@@ -417,6 +440,8 @@ module bvx_ero
       .cell_space(cell_space),
       .window_read(window_read),
       .window_read_address(window_read_address),
+      .window_read_bank(window_read_bank),
+      .write_bank(window_free_bank),
       .window_data(window_data),
       .descriptor_read(descriptor_read),
       .descriptor_read_address(descriptor_read_address),
@@ -434,6 +459,11 @@ module bvx_ero
       .clk(clk),
       .rst_n(rst_n),
       .init_done(reasm_init_done),
+      .run(run),
+      .now(now),
+      .timeout(cfg.ero_reassembly_timeout),
+      .timeout_claim(reasm_claim),
+      .expire_space(chain_count <= COUNT_W'(QUEUE_DEPTH - 2)),
       .cell_valid(release_cell_valid),
       .released_cell(release_cell),
       .link_valid(packets.link_valid),
@@ -449,7 +479,7 @@ module bvx_ero
 
   // Leave room for every cell between the window read and reassembly
   assign cell_space = (packet_count <= COUNT_W'(QUEUE_DEPTH - 5))
-                      && (chain_count <= COUNT_W'(QUEUE_DEPTH - 5));
+                      && (chain_count <= COUNT_W'(QUEUE_DEPTH - 5)) && !reasm_claim;
 
   // Queue whole packets
   bvx_fifo #(

@@ -29,10 +29,10 @@ module bvx_ero_arrival
     input logic [    SEQ_W-1:0] release_seq,
 
     // Bitmap copies read by arrivals
-    output logic                      bitmap_read,
-    output logic  [BITMAP_ADDR_W-1:0] bitmap_read_address,
-    input  word_t                     arrived_data,
-    input  word_t                     released_data,
+    output logic                              bitmap_read,
+    output logic          [BITMAP_ADDR_W-1:0] bitmap_read_address,
+    input  arrival_word_t                     arrived_data,
+    input  word_t                             released_data,
 
     // Released-bank write this cycle
     input logic                      released_write,
@@ -40,14 +40,16 @@ module bvx_ero_arrival
     input word_t                     released_write_data,
 
     // Arrived-bank write
-    output logic                      arrived_write,
-    output logic  [BITMAP_ADDR_W-1:0] arrived_write_address,
-    output word_t                     arrived_write_data,
+    output logic                              arrived_write,
+    output logic          [BITMAP_ADDR_W-1:0] arrived_write_address,
+    output arrival_word_t                     arrived_write_data,
 
     // Window and descriptor writes
+    input  logic                            window_free_bank        [WINDOW_HALVES],
     output logic                            window_write,
     output logic        [WINDOW_ADDR_W-1:0] window_write_address,
     output logic        [      ESLOT_W-1:0] window_write_data,
+    output logic                            window_write_bank,
     output logic                            descriptor_write,
     output logic        [      ESLOT_W-1:0] descriptor_write_address,
     output descriptor_t                     descriptor_write_data,
@@ -67,50 +69,50 @@ module bvx_ero_arrival
     output logic [    SEQ_W-1:0] overrun_target
 );
 
-  logic                             stage1_valid;
-  egress_cell_t                     stage1_cell;
-  logic                             stage2_valid;
+  logic                              stage1_valid;
+  egress_cell_t                      stage1_cell;
+  logic                              stage2_valid;
 
   // Reorder has no use for the receiving link
   // verilator lint_off UNUSEDSIGNAL
-  egress_cell_t                     stage2_cell;
+  egress_cell_t                      stage2_cell;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                             arrived_last_valid;
-  logic         [BITMAP_ADDR_W-1:0] arrived_last_address;
-  word_t                            arrived_last_data;
-  logic                             released_last_valid;
-  logic         [BITMAP_ADDR_W-1:0] released_last_address;
-  word_t                            released_last_data;
+  logic                              arrived_last_valid;
+  logic          [BITMAP_ADDR_W-1:0] arrived_last_address;
+  arrival_word_t                     arrived_last_data;
+  logic                              released_last_valid;
+  logic          [BITMAP_ADDR_W-1:0] released_last_address;
+  word_t                             released_last_data;
 
-  logic         [    CONTEXT_W-1:0] context_id;
-  logic         [        SEQ_W-1:0] seq;
-  logic         [BITMAP_ADDR_W-1:0] word_address;
-  logic         [        BIT_W-1:0] bit_index;
-  word_t                            arrived_word;
-  word_t                            released_word;
-  logic                             occupied;
-  logic         [        SEQ_W-1:0] base;
-  logic         [        SEQ_W-1:0] offset;
-  logic                             late;
-  logic                             overrun;
-  logic                             duplicate;
-  logic                             rebase;
-  logic                             accept;
-  logic                             hold;
-  logic                             slide;
-  logic                             resting;
-  logic                             engine_clear;
-  logic         [        SEQ_W-1:0] target;
-  logic         [        SEQ_W-1:0] target_distance;
-  logic                             held;
-  logic                             flagged;
-  word_t                            held_word;
-  logic         [    CONTEXT_W-1:0] early_context;
-  logic         [        SEQ_W-1:0] early_base;
-  logic         [        SEQ_W-1:0] early_offset;
-  logic                             early_synced;
-  logic                             early_overrun;
+  logic          [    CONTEXT_W-1:0] context_id;
+  logic          [        SEQ_W-1:0] seq;
+  logic          [BITMAP_ADDR_W-1:0] word_address;
+  logic          [        BIT_W-1:0] bit_index;
+  arrival_word_t                     arrived_word;
+  word_t                             released_word;
+  logic                              occupied;
+  logic          [        SEQ_W-1:0] base;
+  logic          [        SEQ_W-1:0] offset;
+  logic                              late;
+  logic                              overrun;
+  logic                              duplicate;
+  logic                              rebase;
+  logic                              accept;
+  logic                              hold;
+  logic                              slide;
+  logic                              resting;
+  logic                              engine_clear;
+  logic          [        SEQ_W-1:0] target;
+  logic          [        SEQ_W-1:0] target_distance;
+  logic                              held;
+  logic                              flagged;
+  arrival_word_t                     held_word;
+  logic          [    CONTEXT_W-1:0] early_context;
+  logic          [        SEQ_W-1:0] early_base;
+  logic          [        SEQ_W-1:0] early_offset;
+  logic                              early_synced;
+  logic                              early_overrun;
 
   // Close the input a cycle ahead of a possible overrun, since ready comes from flops.
   assign cells.ready = run && drop_space && !flagged && !held;
@@ -195,7 +197,7 @@ module bvx_ero_arrival
 
   // A head released in this cycle has not toggled its released bit yet, and the entry of a held
   // cell is free once the release point has reached its target.
-  assign occupied = (arrived_word[bit_index] ^ released_word[bit_index]) && !held && !slide
+  assign occupied = (arrived_word.arrived[bit_index] ^ released_word[bit_index]) && !held && !slide
                     && !(release_valid && release_context == context_id
                          && release_seq[WINDOW_W-1:0] == seq[WINDOW_W-1:0]);
 
@@ -221,10 +223,17 @@ module bvx_ero_arrival
                   && (rebase || slide || (!late && !overrun && !duplicate));
   assign hold = stage2_valid && !stage2_cell.multicast && !rebase && overrun && !slide;
 
-  // Write the arrived bank, window and descriptor
+  // Write the window bank that no read takes this cycle, and record it with the arrival
+  assign window_write_bank = window_free_bank[seq[0]];
+
+  always_comb begin
+    arrived_write_data = arrived_word;
+    arrived_write_data.arrived[bit_index] = !arrived_word.arrived[bit_index];
+    arrived_write_data.live[bit_index] = window_write_bank;
+  end
+
   assign arrived_write = accept;
   assign arrived_write_address = word_address;
-  assign arrived_write_data = arrived_word ^ (word_t'(1) << bit_index);
 
   assign window_write = accept;
   assign window_write_address = {context_id, seq[WINDOW_W-1:0]};
@@ -254,6 +263,7 @@ module bvx_ero_arrival
     update.rebase_seq = seq - SEQ_W'(REORDER_WINDOW - 1);
     update.offset = (rebase || slide) ? WINDOW_W'(REORDER_WINDOW - 1) : offset[WINDOW_W-1:0];
     update.word = seq[WINDOW_W-1:BIT_W];
+    update.bank = window_write_bank;
     update.slide = slide && !rebase;
     update.slide_target = target;
     update.slide_distance = target_distance;

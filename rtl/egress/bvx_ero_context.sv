@@ -38,6 +38,7 @@ module bvx_ero_context
     output logic            [NUM_CONTEXTS-1:0] expiring,
     output logic            [       SEQ_W-1:0] next_seq       [NUM_CONTEXTS],
     output logic            [    WINDOW_W-1:0] head_offset    [NUM_CONTEXTS],
+    output logic            [NUM_CONTEXTS-1:0] head_bank,
     output word_t                              summary        [NUM_CONTEXTS]
 );
 
@@ -74,11 +75,12 @@ module bvx_ero_context
   logic              below_target;
 
   // Merge a search result with the cells that arrived meanwhile
-  function automatic head_t merge_head(head_t tentative, logic found, logic [WINDOW_W-1:0] offset,
-                                       logic [TIME_W-1:0] arrival_time, logic [TIME_W-1:0] time_now,
-                                       logic [TIMEOUT_W-1:0] wait_cycles);
+  function automatic head_t merge_head(
+      head_t tentative, logic found, logic [WINDOW_W-1:0] offset, logic [TIME_W-1:0] arrival_time,
+      logic bank, logic [TIME_W-1:0] time_now, logic [TIMEOUT_W-1:0] wait_cycles);
     head_t found_head;
     found_head.valid    = 1'b1;
+    found_head.bank     = bank;
     found_head.offset   = offset;
     found_head.deadline = arrival_time + TIME_W'(wait_cycles);
     found_head.expired  = (time_now - arrival_time) >= TIME_W'(wait_cycles);
@@ -102,6 +104,7 @@ module bvx_ero_context
       empty_done.found,
       empty_done.offset,
       empty_done.arrival_time,
+      empty_done.bank,
       now_next,
       timeout
   );
@@ -110,6 +113,7 @@ module bvx_ero_context
       probe_done.found,
       probe_done.offset - slid_q[probe_done.context_id],
       probe_done.arrival_time,
+      probe_done.bank,
       now_next,
       timeout
   );
@@ -120,8 +124,9 @@ module bvx_ero_context
     fresh_head.offset   = arrival.offset;
     fresh_head.deadline = now + TIME_W'(timeout);
     fresh_head.expired  = (now_next - now) >= TIME_W'(timeout);
+    fresh_head.bank     = arrival.bank;
 
-    arrival_base = head_now[arrival.context_id];
+    arrival_base        = head_now[arrival.context_id];
     if (handoff_valid && handoff_context == arrival.context_id) arrival_base.valid = 1'b0;
     if (empty_done.valid && empty_done.context_id == arrival.context_id) arrival_base = empty_head;
     if (probe_done.valid && probe_done.context_id == arrival.context_id) arrival_base = probe_head;
@@ -211,6 +216,7 @@ module bvx_ero_context
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_present
     assign next_seq[c] = next_q[c];
     assign head_offset[c] = head_q[c].offset;
+    assign head_bank[c] = head_q[c].bank;
     assign summary[c] = summary_q[c];
     assign idle[c] = state_q[c] == CONTEXT_IDLE;
     assign expiring[c] = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid && !head_q[c].expired

@@ -11,6 +11,7 @@ module bvx_ero_output
     input  logic                   release_valid,
     input  logic   [CONTEXT_W-1:0] release_context,
     input  logic   [ WINDOW_W-1:0] release_index,
+    input  logic                   release_bank,
     output logic                   release_space,
     input  logic                   probe_valid,
     input  token_t                 probe,
@@ -19,10 +20,12 @@ module bvx_ero_output
     // Room behind reassembly
     input logic cell_space,
 
-    // Window banks by sequence parity
-    output logic                   window_read        [WINDOW_BANKS],
-    output logic [BANK_ADDR_W-1:0] window_read_address[WINDOW_BANKS],
-    input  logic [    ESLOT_W-1:0] window_data        [WINDOW_BANKS],
+    // Window halves by sequence parity, each on two one-port banks
+    output logic                   window_read        [WINDOW_HALVES],
+    output logic [HALF_ADDR_W-1:0] window_read_address[WINDOW_HALVES],
+    output logic                   window_read_bank   [WINDOW_HALVES],
+    output logic                   write_bank         [WINDOW_HALVES],
+    input  logic [    ESLOT_W-1:0] window_data        [WINDOW_HALVES],
 
     // Descriptor of a released cell and arrival time of a probed head
     output logic                      descriptor_read,
@@ -51,14 +54,14 @@ module bvx_ero_output
   // verilator lint_on UNUSEDSIGNAL
   logic   [  COUNT_W-1:0] probe_queue_count;
 
-  logic                   release_bank;
-  logic                   probe_bank;
+  logic                   release_half;
+  logic                   probe_half;
   logic                   take_release;
   logic                   take_probe;
 
   // Release path
   logic                   release1_valid;
-  logic                   release1_bank;
+  logic                   release1_half;
   logic   [CONTEXT_W-1:0] release1_context;
   logic                   release2_valid;
   logic   [CONTEXT_W-1:0] release2_context;
@@ -66,12 +69,14 @@ module bvx_ero_output
 
   // Probe path
   logic                   probe1_valid;
-  logic                   probe1_bank;
+  logic                   probe1_half;
   logic   [CONTEXT_W-1:0] probe1_context;
   logic   [ WINDOW_W-1:0] probe1_offset;
+  logic                   probe1_bank;
   logic                   probe2_valid;
   logic   [CONTEXT_W-1:0] probe2_context;
   logic   [ WINDOW_W-1:0] probe2_offset;
+  logic                   probe2_bank;
 
   // Queue probes
   bvx_fifo #(
@@ -89,15 +94,15 @@ module bvx_ero_output
       .count(probe_queue_count)
   );
 
-  // Keep room for the pushes already decided
-  assign probe_space = probe_queue_count < COUNT_W'(DEPTH - 2);
+  // Keep room for the three search stages and the pop being decided
+  assign probe_space = probe_queue_count < COUNT_W'(DEPTH - 4);
 
   // Read the window in the release cycle, before a later arrival can reuse the entry, and let a
-  // probe use the other bank. A probe that had to wait claims the next cycle from the engine.
-  assign release_bank = release_index[0];
-  assign probe_bank = probe_queue_head.seq[0];
+  // probe use the other half. A probe that had to wait claims the next cycle from the engine.
+  assign release_half = release_index[0];
+  assign probe_half = probe_queue_head.seq[0];
   assign take_release = release_valid;
-  assign take_probe = probe_queue_valid && !(take_release && probe_bank == release_bank);
+  assign take_probe = probe_queue_valid && !(take_release && probe_half == release_half);
   assign probe_queue_ready = take_probe;
   assign release_space = cell_space && !probe_claim;
 
@@ -106,17 +111,21 @@ module bvx_ero_output
     else probe_claim <= probe_queue_valid && !take_probe;
   end
 
-  for (genvar bank = 0; bank < WINDOW_BANKS; bank++) begin : g_bank
+  // Steer each half's read to the bank that holds the entry, and an arrival to the other one
+  for (genvar half = 0; half < WINDOW_HALVES; half++) begin : g_half
     always_comb begin
-      window_read[bank] = 1'b0;
-      window_read_address[bank] = {release_context, release_index[WINDOW_W-1:1]};
-      if (take_release && release_bank == 1'(bank)) window_read[bank] = 1'b1;
-      if (take_probe && probe_bank == 1'(bank)) begin
-        window_read[bank] = 1'b1;
-        window_read_address[bank] = {
+      window_read[half] = 1'b0;
+      window_read_address[half] = {release_context, release_index[WINDOW_W-1:1]};
+      window_read_bank[half] = release_bank;
+      if (take_release && release_half == 1'(half)) window_read[half] = 1'b1;
+      if (take_probe && probe_half == 1'(half)) begin
+        window_read[half] = 1'b1;
+        window_read_address[half] = {
           probe_queue_head.context_id, probe_queue_head.seq[WINDOW_W-1:1]
         };
+        window_read_bank[half] = probe_queue_head.bank;
       end
+      write_bank[half] = window_read[half] && !window_read_bank[half];
     end
   end
 
@@ -136,21 +145,23 @@ module bvx_ero_output
   end
 
   always_ff @(posedge clk) begin
-    release1_bank    <= release_bank;
+    release1_half    <= release_half;
     release1_context <= release_context;
     release2_context <= release1_context;
-    release2_slot    <= window_data[release1_bank];
-    probe1_bank      <= probe_bank;
+    release2_slot    <= window_data[release1_half];
+    probe1_half      <= probe_half;
     probe1_context   <= probe_queue_head.context_id;
     probe1_offset    <= probe_queue_head.offset;
+    probe1_bank      <= probe_queue_head.bank;
     probe2_context   <= probe1_context;
     probe2_offset    <= probe1_offset;
+    probe2_bank      <= probe1_bank;
   end
 
   assign descriptor_read         = release1_valid;
-  assign descriptor_read_address = window_data[release1_bank];
+  assign descriptor_read_address = window_data[release1_half];
   assign time_read               = probe1_valid;
-  assign time_read_address       = window_data[probe1_bank];
+  assign time_read_address       = window_data[probe1_half];
 
   // Hand cells to reassembly and heads to the context table
   always_comb begin
@@ -172,6 +183,7 @@ module bvx_ero_output
     probe_done.found          = 1'b1;
     probe_done.offset         = probe2_offset;
     probe_done.arrival_time   = time_data;
+    probe_done.bank           = probe2_bank;
   end
 
 endmodule

@@ -15,15 +15,22 @@ package bvx_ero_pkg;
   localparam int unsigned BITMAP_ADDR_W = CONTEXT_W + WORD_INDEX_W;
   localparam int unsigned WINDOW_DEPTH = NUM_CONTEXTS * REORDER_WINDOW;
   localparam int unsigned WINDOW_ADDR_W = CONTEXT_W + WINDOW_W;
-  localparam int unsigned WINDOW_BANKS = 2;
-  localparam int unsigned BANK_DEPTH = WINDOW_DEPTH / WINDOW_BANKS;
-  localparam int unsigned BANK_ADDR_W = WINDOW_ADDR_W - 1;
+  localparam int unsigned WINDOW_HALVES = 2;
+  localparam int unsigned HALF_DEPTH = WINDOW_DEPTH / WINDOW_HALVES;
+  localparam int unsigned HALF_ADDR_W = WINDOW_ADDR_W - 1;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned TIMEOUT_W = 16;
+  localparam int unsigned REASM_TIME_W = 20;
   localparam int unsigned REASM_CONTEXTS = NUM_ADAPTERS * NUM_LANES * NUM_CLASSES;
   localparam int unsigned REASM_W = $clog2(REASM_CONTEXTS);
 
   typedef logic [WORD_BITS-1:0] word_t;
+
+  // Arrival table word with the window bank of each entry
+  typedef struct packed {
+    word_t live;
+    word_t arrived;
+  } arrival_word_t;
 
   // Context states
   typedef enum logic [1:0] {
@@ -38,6 +45,7 @@ package bvx_ero_pkg;
     logic [WINDOW_W-1:0] offset;
     logic [TIME_W-1:0]   deadline;
     logic                expired;
+    logic                bank;
   } head_t;
 
   // Cell descriptor per slot
@@ -61,6 +69,7 @@ package bvx_ero_pkg;
     logic [SEQ_W-1:0]        rebase_seq;
     logic [WINDOW_W-1:0]     offset;
     logic [WORD_INDEX_W-1:0] word;
+    logic                    bank;
     logic                    slide;
     logic [SEQ_W-1:0]        slide_target;
     logic [SEQ_W-1:0]        slide_distance;
@@ -72,8 +81,10 @@ package bvx_ero_pkg;
     logic [SEQ_W-1:0]        position;
     logic                    found;
     logic [WINDOW_W-1:0]     offset;
+    logic                    found_bank;
     logic [WORD_INDEX_W-1:0] first_word;
     word_t                   low_bits;
+    word_t                   low_live;
   } handoff_t;
 
   // Window read request, a release or a head probe
@@ -82,6 +93,7 @@ package bvx_ero_pkg;
     logic [CONTEXT_W-1:0] context_id;
     logic [SEQ_W-1:0]     seq;
     logic [WINDOW_W-1:0]  offset;
+    logic                 bank;
   } token_t;
 
   // Head search result
@@ -91,6 +103,7 @@ package bvx_ero_pkg;
     logic                 found;
     logic [WINDOW_W-1:0]  offset;
     logic [TIME_W-1:0]    arrival_time;
+    logic                 bank;
   } completion_t;
 
   // Released cell toward reassembly

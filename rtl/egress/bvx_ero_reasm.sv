@@ -4,9 +4,14 @@ module bvx_ero_reasm
   import bvx_pkg::*;
   import bvx_ero_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
-    output logic init_done,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    output logic                    init_done,
+    input  logic                    run,
+    input  logic [      TIME_W-1:0] now,
+    input  logic [REASM_TIME_W-1:0] timeout,
+    output logic                    timeout_claim,
+    input  logic                    expire_space,
 
     // Released cells
     input logic          cell_valid,
@@ -38,11 +43,18 @@ module bvx_ero_reasm
     logic [ESLOT_W-1:0]      tail;
     logic [CELL_INDEX_W:0]   cells;
     logic [PKT_LEN_W-1:0]    bytes;
+    logic [TIME_W-1:0]       stamp;
   } reassembly_t;
+
+  typedef struct packed {
+    logic              busy;
+    logic [TIME_W-1:0] stamp;
+  } age_t;
 
   logic                        init_active;
   logic          [REASM_W-1:0] init_address;
   logic                        stage_valid;
+  logic                        stage_expire;
   release_cell_t               stage_cell;
   logic          [REASM_W-1:0] stage_address;
   logic                        last_write;
@@ -55,6 +67,22 @@ module bvx_ero_reasm
   logic                        write;
   logic          [REASM_W-1:0] write_address;
   reassembly_t                 write_data;
+  logic                        context_read;
+  logic                        take_expire;
+  logic                        expired;
+
+  // Timeout walker
+  logic                        walk_read;
+  logic          [REASM_W-1:0] walk_address;
+  age_t                        walk_data;
+  logic                        visit_valid;
+  logic          [REASM_W-1:0] visit_address;
+  logic                        check_valid;
+  logic          [REASM_W-1:0] check_address;
+  age_t                        check_age;
+  logic                        found;
+  logic                        pending;
+  logic          [REASM_W-1:0] pending_address;
 
   // Clear every context after reset
   always_ff @(posedge clk) begin
@@ -69,8 +97,10 @@ module bvx_ero_reasm
 
   assign init_done = !init_active;
 
-  // Read the context of each released cell
-  assign read_address = flow_index(
+  // Read the context of each released cell, or of a timeout in a cycle without one
+  assign take_expire = pending && !cell_valid && expire_space;
+  assign context_read = cell_valid || take_expire;
+  assign read_address = take_expire ? pending_address : flow_index(
       released_cell.dst_lane, released_cell.tclass, released_cell.src_adapter
   );
 
@@ -84,25 +114,74 @@ module bvx_ero_reasm
       .write(write),
       .write_address(write_address),
       .write_data(write_data),
-      .read(cell_valid),
+      .read(context_read),
       .read_address(read_address),
       .read_data(read_state)
   );
 
+  // Copy the busy flag and stamp of every write for the walker
+  bvx_ram_1r1w #(
+      .DEPTH(REASM_CONTEXTS),
+      .WIDTH($bits(age_t)),
+      .READ_LATENCY(1)
+  ) u_ages (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write),
+      .write_address(write_address),
+      .write_data({write_data.state == PACKET_BUSY, write_data.stamp}),
+      .read(walk_read),
+      .read_address(walk_address),
+      .read_data(walk_data)
+  );
+
+  // Visit one context a cycle, and stop on a candidate until the pipeline has checked it
+  assign walk_read = run && timeout != '0 && !pending && !found;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid <= 1'b0;
-      last_write  <= 1'b0;
+      walk_address <= '0;
+      visit_valid  <= 1'b0;
+      check_valid  <= 1'b0;
+      pending      <= 1'b0;
     end else begin
-      stage_valid <= cell_valid;
-      last_write  <= stage_valid;
+      visit_valid <= walk_read;
+      check_valid <= visit_valid && !found && !pending;
+      if (found) walk_address <= check_address + 1'b1;
+      else if (walk_read) walk_address <= walk_address + 1'b1;
+      if (found) pending <= 1'b1;
+      else if (take_expire) pending <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
+    visit_address <= walk_address;
+    check_address <= visit_address;
+    check_age     <= walk_data;
+    if (found) pending_address <= check_address;
+  end
+
+  assign found = check_valid && check_age.busy && (now - check_age.stamp) >= TIME_W'(timeout);
+
+  // Ask the release engine for a free cycle while a timeout waits
+  assign timeout_claim = pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid  <= 1'b0;
+      stage_expire <= 1'b0;
+      last_write   <= 1'b0;
+    end else begin
+      stage_valid  <= cell_valid;
+      stage_expire <= take_expire;
+      last_write   <= stage_valid || stage_expire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (context_read) stage_address <= read_address;
     if (cell_valid) begin
-      stage_cell    <= released_cell;
-      stage_address <= read_address;
+      stage_cell <= released_cell;
     end
     last_address <= stage_address;
     last_state   <= updated;
@@ -110,6 +189,8 @@ module bvx_ero_reasm
 
   // Forward the context written by the previous cell
   assign current = (last_write && last_address == stage_address) ? last_state : read_state;
+  assign expired = current.state == PACKET_BUSY && timeout != '0
+                   && (now - current.stamp) >= TIME_W'(timeout);
 
   // Check packet number and cell index, then chain, deliver or drop
   always_comb begin
@@ -133,7 +214,18 @@ module bvx_ero_reasm
     packet.multicast   = stage_cell.multicast;
     packet.mc_group    = stage_cell.mc_group;
 
-    if (stage_valid) begin
+    if (stage_expire) begin
+      // Drop a partial packet that made no progress within the timeout, and free the rest of it
+      // as it comes
+      if (expired) begin
+        free_valid     = 1'b1;
+        free_head      = current.head;
+        free_cells     = current.cells;
+        packet_dropped = 1'b1;
+        updated.state  = PACKET_DISCARD;
+      end
+    end else if (stage_valid) begin
+      updated.stamp = now;
       if (stage_cell.first) begin
         // Drop an unfinished packet and start a new one
         if (current.state == PACKET_BUSY) begin
@@ -190,7 +282,7 @@ module bvx_ero_reasm
     end
   end
 
-  assign write         = init_active || stage_valid;
+  assign write         = init_active || stage_valid || stage_expire;
   assign write_address = init_active ? init_address : stage_address;
   assign write_data    = init_active ? '0 : updated;
 

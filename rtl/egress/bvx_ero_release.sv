@@ -13,17 +13,18 @@ module bvx_ero_release
     input logic [NUM_CONTEXTS-1:0] expiring,
     input logic [       SEQ_W-1:0] next_seq   [NUM_CONTEXTS],
     input logic [    WINDOW_W-1:0] head_offset[NUM_CONTEXTS],
+    input logic [NUM_CONTEXTS-1:0] head_bank,
 
     // Arrived-bank write this cycle
-    input logic                      arrived_write,
-    input logic  [BITMAP_ADDR_W-1:0] arrived_write_address,
-    input word_t                     arrived_write_data,
+    input logic                              arrived_write,
+    input logic          [BITMAP_ADDR_W-1:0] arrived_write_address,
+    input arrival_word_t                     arrived_write_data,
 
     // Bitmap copies read by the engine
-    output logic                      bitmap_read,
-    output logic  [BITMAP_ADDR_W-1:0] bitmap_read_address,
-    input  word_t                     arrived_data,
-    input  word_t                     released_data,
+    output logic                              bitmap_read,
+    output logic          [BITMAP_ADDR_W-1:0] bitmap_read_address,
+    input  arrival_word_t                     arrived_data,
+    input  word_t                             released_data,
 
     // Released-bank write
     output logic                      released_write,
@@ -39,6 +40,7 @@ module bvx_ero_release
     output logic [CONTEXT_W-1:0] release_context,
     output logic [    SEQ_W-1:0] release_seq,
     output logic [ WINDOW_W-1:0] release_skip,
+    output logic                 release_bank,
 
     // Context moves
     output logic                 start_valid,
@@ -62,86 +64,86 @@ module bvx_ero_release
   localparam int unsigned GROUP_W = $clog2(GROUPS);
 
   // Burst state
-  logic                      active;
-  logic  [    CONTEXT_W-1:0] active_context;
-  logic  [        SEQ_W-1:0] position;
-  logic                      current_ok;
-  logic  [ WORD_INDEX_W-1:0] current_word;
-  word_t                     current_arrived;
-  word_t                     current_released;
-  logic                      following_ok;
-  logic  [ WORD_INDEX_W-1:0] following_word;
-  word_t                     following_arrived;
-  word_t                     following_released;
+  logic                              active;
+  logic          [    CONTEXT_W-1:0] active_context;
+  logic          [        SEQ_W-1:0] position;
+  logic                              current_ok;
+  logic          [ WORD_INDEX_W-1:0] current_word;
+  arrival_word_t                     current_arrived;
+  word_t                             current_released;
+  logic                              following_ok;
+  logic          [ WORD_INDEX_W-1:0] following_word;
+  arrival_word_t                     following_arrived;
+  word_t                             following_released;
 
   // Read issued in the previous cycle
-  logic                      read_valid;
-  logic                      read_following;
-  logic  [    CONTEXT_W-1:0] read_context;
-  logic  [ WORD_INDEX_W-1:0] read_word;
-  logic                      read_toggle;
-  logic  [        BIT_W-1:0] read_bit;
-  logic                      arrived_last_valid;
-  logic  [BITMAP_ADDR_W-1:0] arrived_last_address;
-  word_t                     arrived_last_data;
-  logic                      released_last_valid;
-  logic  [BITMAP_ADDR_W-1:0] released_last_address;
-  word_t                     released_last_data;
+  logic                              read_valid;
+  logic                              read_following;
+  logic          [    CONTEXT_W-1:0] read_context;
+  logic          [ WORD_INDEX_W-1:0] read_word;
+  logic                              read_toggle;
+  logic          [        BIT_W-1:0] read_bit;
+  logic                              arrived_last_valid;
+  logic          [BITMAP_ADDR_W-1:0] arrived_last_address;
+  arrival_word_t                     arrived_last_data;
+  logic                              released_last_valid;
+  logic          [BITMAP_ADDR_W-1:0] released_last_address;
+  word_t                             released_last_data;
 
   // Picker
-  logic  [       GROUPS-1:0] group_valid;
-  logic  [              3:0] group_index             [GROUPS];
-  logic  [             15:0] group_mask              [GROUPS];
-  logic  [       GROUPS-1:0] candidate;
-  logic  [       GROUPS-1:0] top_mask;
-  logic                      pick_valid;
-  logic  [      GROUP_W-1:0] pick_group;
-  logic  [    CONTEXT_W-1:0] pick_context;
+  logic          [       GROUPS-1:0] group_valid;
+  logic          [              3:0] group_index             [GROUPS];
+  logic          [             15:0] group_mask              [GROUPS];
+  logic          [       GROUPS-1:0] candidate;
+  logic          [       GROUPS-1:0] top_mask;
+  logic                              pick_valid;
+  logic          [      GROUP_W-1:0] pick_group;
+  logic          [    CONTEXT_W-1:0] pick_context;
 
   // Views of this cycle
-  logic                      load_current;
-  logic                      load_following;
-  word_t                     loaded_arrived;
-  word_t                     loaded_released;
-  logic                      view_current_ok;
-  logic  [ WORD_INDEX_W-1:0] view_current_word;
-  word_t                     view_current_arrived;
-  word_t                     view_current_released;
-  logic                      view_following_ok;
-  logic  [ WORD_INDEX_W-1:0] view_following_word;
-  word_t                     view_following_arrived;
-  word_t                     view_following_released;
-  logic  [ WORD_INDEX_W-1:0] position_word;
-  logic  [        BIT_W-1:0] position_bit;
-  logic                      in_current;
-  logic                      in_following;
-  logic                      known;
-  word_t                     word_arrived;
-  word_t                     word_released;
-  word_t                     occupancy;
-  word_t                     following_occupancy;
-  word_t                     above;
-  word_t                     below;
-  logic                      following_adjacent;
-  logic                      release_space;
-  logic                      continue_burst;
-  logic                      gap;
-  logic                      start;
-  logic  [        SEQ_W-1:0] start_seq;
-  word_t                     written_released;
-  word_t                     written_occupancy;
+  logic                              load_current;
+  logic                              load_following;
+  arrival_word_t                     loaded_arrived;
+  word_t                             loaded_released;
+  logic                              view_current_ok;
+  logic          [ WORD_INDEX_W-1:0] view_current_word;
+  arrival_word_t                     view_current_arrived;
+  word_t                             view_current_released;
+  logic                              view_following_ok;
+  logic          [ WORD_INDEX_W-1:0] view_following_word;
+  arrival_word_t                     view_following_arrived;
+  word_t                             view_following_released;
+  logic          [ WORD_INDEX_W-1:0] position_word;
+  logic          [        BIT_W-1:0] position_bit;
+  logic                              in_current;
+  logic                              in_following;
+  logic                              known;
+  arrival_word_t                     word_arrived;
+  word_t                             word_released;
+  word_t                             occupancy;
+  word_t                             following_occupancy;
+  word_t                             above;
+  word_t                             below;
+  logic                              following_adjacent;
+  logic                              release_space;
+  logic                              continue_burst;
+  logic                              gap;
+  logic                              start;
+  logic          [        SEQ_W-1:0] start_seq;
+  word_t                             written_released;
+  word_t                             written_occupancy;
 
   // Next state
-  logic                      next_current_ok;
-  logic  [ WORD_INDEX_W-1:0] next_current_word;
-  word_t                     next_current_arrived;
-  word_t                     next_current_released;
-  logic                      next_following_ok;
-  logic  [ WORD_INDEX_W-1:0] next_following_word;
-  word_t                     next_following_arrived;
-  word_t                     next_following_released;
-  logic  [    CONTEXT_W-1:0] next_context;
-  logic                      next_active;
+  logic                              next_current_ok;
+  logic          [ WORD_INDEX_W-1:0] next_current_word;
+  arrival_word_t                     next_current_arrived;
+  word_t                             next_current_released;
+  logic                              next_following_ok;
+  logic          [ WORD_INDEX_W-1:0] next_following_word;
+  arrival_word_t                     next_following_arrived;
+  word_t                             next_following_released;
+  logic          [    CONTEXT_W-1:0] next_context;
+  logic                              next_active;
 
   // Pick one eligible context per group, registered
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
@@ -222,8 +224,8 @@ module bvx_ero_release
     known               = in_current || in_following;
     word_arrived        = in_current ? view_current_arrived : view_following_arrived;
     word_released       = in_current ? view_current_released : view_following_released;
-    occupancy           = word_arrived ^ word_released;
-    following_occupancy = view_following_arrived ^ view_following_released;
+    occupancy           = word_arrived.arrived ^ word_released;
+    following_occupancy = view_following_arrived.arrived ^ view_following_released;
 
     release_space       = release_room && run;
     continue_burst      = active && known && occupancy[position_bit] && release_space;
@@ -243,8 +245,11 @@ module bvx_ero_release
     handoff.found = (above != '0) || (following_adjacent && following_occupancy != '0);
     handoff.offset = (above != '0) ? WINDOW_W'(first_set(above) - position_bit) :
         WINDOW_W'(WORD_BITS) - WINDOW_W'(position_bit) + WINDOW_W'(first_set(following_occupancy));
+    handoff.found_bank = (above != '0) ? word_arrived.live[first_set(above)] :
+        view_following_arrived.live[first_set(following_occupancy)];
     handoff.first_word = following_adjacent ? position_word + WORD_INDEX_W'(2) : position_word + 1'b1;
     handoff.low_bits = below;
+    handoff.low_live = word_arrived.live;
   end
 
   assign handoff_valid = gap;
@@ -279,6 +284,7 @@ module bvx_ero_release
     release_context = start ? pick_context : active_context;
     release_seq     = start ? start_seq : position;
     release_skip    = start ? head_offset[pick_context] : '0;
+    release_bank    = start ? head_bank[pick_context] : word_arrived.live[position_bit];
     start_valid     = start;
     start_context   = pick_context;
   end
@@ -292,7 +298,7 @@ module bvx_ero_release
     written_released       = continue_burst ? word_released ^ (word_t'(1) << position_bit)
                                             : view_current_released;
     written_occupancy      = continue_burst ? occupancy & ~(word_t'(1) << position_bit)
-                                            : view_current_arrived ^ view_current_released;
+                                            : view_current_arrived.arrived ^ view_current_released;
     released_write_data = written_released;
     clear_valid = released_write && written_occupancy == '0;
     clear_context = active_context;

@@ -16,18 +16,18 @@ module bvx_ero_search
     input word_t summary[NUM_CONTEXTS],
 
     // Bitmap copies read by the search
-    output logic                      bitmap_read,
-    output logic  [BITMAP_ADDR_W-1:0] bitmap_read_address,
-    input  word_t                     arrived_data,
-    input  word_t                     released_data,
+    output logic                              bitmap_read,
+    output logic          [BITMAP_ADDR_W-1:0] bitmap_read_address,
+    input  arrival_word_t                     arrived_data,
+    input  word_t                             released_data,
 
     // Bitmap writes this cycle
-    input logic                      arrived_write,
-    input logic  [BITMAP_ADDR_W-1:0] arrived_write_address,
-    input word_t                     arrived_write_data,
-    input logic                      released_write,
-    input logic  [BITMAP_ADDR_W-1:0] released_write_address,
-    input word_t                     released_write_data,
+    input logic                              arrived_write,
+    input logic          [BITMAP_ADDR_W-1:0] arrived_write_address,
+    input arrival_word_t                     arrived_write_data,
+    input logic                              released_write,
+    input logic          [BITMAP_ADDR_W-1:0] released_write_address,
+    input word_t                             released_write_data,
 
     // Results
     input  logic        probe_space,
@@ -38,38 +38,52 @@ module bvx_ero_search
 
   localparam int unsigned QUEUE_DEPTH = 4;
 
-  logic                         queue_valid;
-  logic                         queue_ready;
-  handoff_t                     queue_head;
+  logic                              queue_valid;
+  logic                              queue_ready;
+  handoff_t                          queue_head;
 
-  word_t                        rotated;
-  word_t                        considered;
-  logic     [ WORD_INDEX_W-1:0] span;
-  logic     [ WORD_INDEX_W-1:0] found_word;
-  logic                         need_read;
-  logic                         from_low;
+  // Summary stage
+  logic                              summary_valid;
+  handoff_t                          summary_handoff;
+  word_t                             summary_word;
 
-  logic                         stage_valid;
+  // Word choice stage
+  word_t                             rotated;
+  word_t                             considered;
+  logic          [ WORD_INDEX_W-1:0] span;
+  logic          [ WORD_INDEX_W-1:0] found_word;
+  logic                              need_read;
+  logic                              from_low;
+  logic                              read_valid;
+  handoff_t                          read_handoff;
+  logic                              read_needed;
+  logic                              read_low;
+  logic          [ WORD_INDEX_W-1:0] read_word;
 
-  // The first word searched is spent by the second stage
+  // Result stage
+  logic                              stage_valid;
+
+  // The burst end fields left are spent by the earlier stages
   // verilator lint_off UNUSEDSIGNAL
-  handoff_t                     stage_handoff;
+  handoff_t                          stage_handoff;
   // verilator lint_on UNUSEDSIGNAL
-  logic                         stage_read;
-  logic                         stage_low;
-  logic     [ WORD_INDEX_W-1:0] stage_word;
-  logic                         arrived_last_valid;
-  logic     [BITMAP_ADDR_W-1:0] arrived_last_address;
-  word_t                        arrived_last_data;
-  logic                         released_last_valid;
-  logic     [BITMAP_ADDR_W-1:0] released_last_address;
-  word_t                        released_last_data;
-  word_t                        arrived_word;
-  word_t                        released_word;
-  word_t                        result_word;
-  logic     [     WINDOW_W-1:0] result_index;
-  logic     [     WINDOW_W-1:0] result_offset;
-  logic                         result_found;
+  logic                              stage_read;
+  logic                              stage_low;
+  logic          [ WORD_INDEX_W-1:0] stage_word;
+  logic                              arrived_last_valid;
+  logic          [BITMAP_ADDR_W-1:0] arrived_last_address;
+  arrival_word_t                     arrived_last_data;
+  logic                              released_last_valid;
+  logic          [BITMAP_ADDR_W-1:0] released_last_address;
+  word_t                             released_last_data;
+  arrival_word_t                     arrived_word;
+  word_t                             released_word;
+  word_t                             result_word;
+  logic          [        BIT_W-1:0] result_bit;
+  logic          [     WINDOW_W-1:0] result_index;
+  logic          [     WINDOW_W-1:0] result_offset;
+  logic                              result_found;
+  logic                              result_bank;
 
   // Queue burst ends
   bvx_fifo #(
@@ -92,38 +106,61 @@ module bvx_ero_search
 
   assign queue_ready = probe_space;
 
-  // Choose the first busy word after the loaded ones
-  always_comb begin
-    rotated    = (summary[queue_head.context_id] >> queue_head.first_word)
-                 | (summary[queue_head.context_id] << (WORD_INDEX_W + 1)'(WORDS - 32'(queue_head.first_word)));
-    span = queue_head.position[WINDOW_W-1:BIT_W] - queue_head.first_word;
-    considered = rotated & ((word_t'(1) << span) - 1'b1);
-    found_word = queue_head.first_word + first_set(considered);
-    need_read = !queue_head.found && considered != '0;
-    from_low = !queue_head.found && considered == '0 && queue_head.low_bits != '0;
+  // Register the summary of the context, which no release changes while it is searched
+  always_ff @(posedge clk) begin
+    if (!rst_n) summary_valid <= 1'b0;
+    else summary_valid <= queue_valid && queue_ready;
   end
 
-  assign bitmap_read = queue_valid && queue_ready && need_read;
-  assign bitmap_read_address = {queue_head.context_id, found_word};
+  always_ff @(posedge clk) begin
+    summary_handoff <= queue_head;
+    summary_word    <= summary[queue_head.context_id];
+  end
 
-  // Register the search step
+  // Choose the first busy word after the loaded ones
+  always_comb begin
+    rotated    = (summary_word >> summary_handoff.first_word)
+                 | (summary_word << (WORD_INDEX_W + 1)'(WORDS - 32'(summary_handoff.first_word)));
+    span = summary_handoff.position[WINDOW_W-1:BIT_W] - summary_handoff.first_word;
+    considered = rotated & ((word_t'(1) << span) - 1'b1);
+    found_word = summary_handoff.first_word + first_set(considered);
+    need_read = !summary_handoff.found && considered != '0;
+    from_low = !summary_handoff.found && considered == '0 && summary_handoff.low_bits != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_valid <= 1'b0;
+    else read_valid <= summary_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    read_handoff <= summary_handoff;
+    read_needed  <= need_read;
+    read_low     <= from_low;
+    read_word    <= need_read ? found_word : summary_handoff.position[WINDOW_W-1:BIT_W];
+  end
+
+  // Read the chosen word from registers
+  assign bitmap_read = read_valid && read_needed;
+  assign bitmap_read_address = {read_handoff.context_id, read_word};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid         <= 1'b0;
       arrived_last_valid  <= 1'b0;
       released_last_valid <= 1'b0;
     end else begin
-      stage_valid         <= queue_valid && queue_ready;
+      stage_valid         <= read_valid;
       arrived_last_valid  <= arrived_write;
       released_last_valid <= released_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_handoff         <= queue_head;
-    stage_read            <= need_read;
-    stage_low             <= from_low;
-    stage_word            <= need_read ? found_word : queue_head.position[WINDOW_W-1:BIT_W];
+    stage_handoff         <= read_handoff;
+    stage_read            <= read_needed;
+    stage_low             <= read_low;
+    stage_word            <= read_word;
     arrived_last_address  <= arrived_write_address;
     arrived_last_data     <= arrived_write_data;
     released_last_address <= released_write_address;
@@ -140,11 +177,14 @@ module bvx_ero_search
     if (released_last_valid && released_last_address == {stage_handoff.context_id, stage_word}) begin
       released_word = released_last_data;
     end
-    result_word = stage_low ? stage_handoff.low_bits : arrived_word ^ released_word;
-    result_index = {stage_word, first_set(result_word)};
+    result_word = stage_low ? stage_handoff.low_bits : arrived_word.arrived ^ released_word;
+    result_bit = first_set(result_word);
+    result_index = {stage_word, result_bit};
     result_found = stage_handoff.found || stage_read || stage_low;
     result_offset = stage_handoff.found ? stage_handoff.offset
                                         : result_index - stage_handoff.position[WINDOW_W-1:0];
+    result_bank   = stage_handoff.found ? stage_handoff.found_bank
+                    : stage_low ? stage_handoff.low_live[result_bit] : arrived_word.live[result_bit];
   end
 
   // Probe the head found, or report an empty context
@@ -154,12 +194,14 @@ module bvx_ero_search
     probe.context_id        = stage_handoff.context_id;
     probe.offset            = result_offset;
     probe.seq               = stage_handoff.position + SEQ_W'(result_offset);
+    probe.bank              = result_bank;
 
     empty_done.valid        = stage_valid && !result_found;
     empty_done.context_id   = stage_handoff.context_id;
     empty_done.found        = 1'b0;
     empty_done.offset       = '0;
     empty_done.arrival_time = '0;
+    empty_done.bank         = 1'b0;
   end
 
 endmodule

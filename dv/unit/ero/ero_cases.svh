@@ -345,6 +345,56 @@ task automatic run_cases();
     finish("reorder_full_rate");
   end
 
+  // A stream at full rate puts its arrival and its release on one bitmap word in most cycles
+  if (selected("arrival_release_one_word")) begin
+    $display("CASE arrival_release_one_word");
+    restart(200);
+    traffic = quiet_traffic(21, 8000, 3000);
+    prime(traffic, 200);
+    build_traffic(traffic, 200);
+    releases_seen = 0;
+    same_word_cycles = 0;
+    both_write_cycles = 0;
+    run_traffic(200, 100, 0);
+    rate = real'(releases_seen) / real'(last_release - first_release + 1);
+    $display("  release rate %0.3f cells per cycle, %0d cycles with both bitmap writes, %0d on one word",
+             rate, both_write_cycles, same_word_cycles);
+    if (rate < 0.95) error($sformatf("release rate %0.3f below 0.95", rate));
+    if (same_word_cycles < releases_seen * 9 / 10)
+      error($sformatf("only %0d of %0d releases met an arrival on their word", same_word_cycles,
+                      releases_seen));
+    expect_equal("late cells", late_seen, 0);
+    finish("arrival_release_one_word");
+  end
+
+  // A partial packet without progress is dropped after the reassembly timeout, and only it
+  if (selected("reassembly_timeout")) begin
+    $display("CASE reassembly_timeout");
+    restart(200);
+    traffic = quiet_traffic(30, 0, 100);
+    traffic.sources = 3;
+    prime(traffic, 200);
+    cfg.ero_reassembly_timeout = 20'd2000;
+    schedule(0, 30, 100, 100, 0, 0, 1, 2);
+    schedule(1, 30, 101, 100, 1, 0, 1, 2);
+    schedule(2, 32, 100, 100, 0, 0, 3, 4);
+    schedule(3, 32, 101, 100, 1, 1, 3, 4);
+    schedule(4, 31, 100, 100, 0, 0, 2, 5);
+    schedule(1504, 31, 101, 100, 1, 0, 2, 5);
+    schedule(3004, 31, 102, 100, 2, 1, 2, 5);
+    run_traffic(200, 100, 0);
+    expect_equal("timed-out packets", model.reassembly_timeouts, 1);
+    expect_equal("packet drops", dropped_seen, 1);
+
+    // Free the late rest of the dropped packet without a second count
+    schedule(0, 30, 102, 100, 2, 1, 1, 2);
+    schedule(1, 30, 103, 103, 0, 1, 1, 2);
+    run_traffic(200, 100, 0);
+    expect_equal("packet drops", dropped_seen, 1);
+    expect_equal("packets", packets_seen, 6);
+    finish("reassembly_timeout");
+  end
+
   // Random arrivals across many sources
   traffic = quiet_traffic(0, 0, 0);
   traffic.sources = 128;

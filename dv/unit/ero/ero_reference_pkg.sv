@@ -35,6 +35,7 @@ package ero_reference_pkg;
     int packet_seq;
     int next_index;
     int bytes;
+    longint stamp;
     int slots[$];
   } model_flow_t;
 
@@ -71,6 +72,10 @@ package ero_reference_pkg;
     int            releases;
     int            errors;
 
+    // Slots of timed-out packets, with the last cycle their free may come
+    longint        timeout_due[int];
+    int            reassembly_timeouts;
+
     function new(int timeout_cycles);
       timeout = timeout_cycles;
       clear();
@@ -89,6 +94,8 @@ package ero_reference_pkg;
       flows.delete();
       expected_free.delete();
       expected_packets.delete();
+      timeout_due.delete();
+      reassembly_timeouts = 0;
       late_drops = 0;
       overrun_drops = 0;
       packet_drops = 0;
@@ -258,12 +265,12 @@ package ero_reference_pkg;
       waiting[source][entry] = 0;
       waiting_count[source]--;
       releases++;
-      reassemble(waiting_cell[source][entry], waiting_slot[source][entry]);
+      reassemble(waiting_cell[source][entry], waiting_slot[source][entry], now);
       move_to_target();
     endfunction
 
     // Apply the reassembly rules to a released cell
-    function void reassemble(model_cell_t arriving, int slot);
+    function void reassemble(model_cell_t arriving, int slot, longint now);
       int key = (arriving.source << 6) | (arriving.lane << 3) | arriving.tclass;
       model_flow_t flow;
       if (!flows.exists(key)) begin
@@ -274,6 +281,7 @@ package ero_reference_pkg;
         flows[key] = flow;
       end
       flow = flows[key];
+      flow.stamp = now;
       if (arriving.first) begin
         if (flow.state == 1) drop_partial(flow);
         flow.slots.delete();
@@ -322,6 +330,23 @@ package ero_reference_pkg;
       expected_packets.push_back(packet);
       flow.slots.delete();
       flow.state = 0;
+    endfunction
+
+    // Drop partial packets that made no progress for the timeout, allowing the design a few
+    // cycles of stamp skew and one walker sweep before the free must come
+    function void expire(longint now, int limit, longint cycle, int sweep);
+      foreach (flows[key]) begin
+        if (flows[key].state == 1 && now - flows[key].stamp >= limit - 4) begin
+          foreach (flows[key].slots[index]) begin
+            expected_free[flows[key].slots[index]] = 1;
+            timeout_due[flows[key].slots[index]] = cycle + sweep + 64;
+          end
+          flows[key].slots.delete();
+          flows[key].state = 2;
+          packet_drops++;
+          reassembly_timeouts++;
+        end
+      end
     endfunction
 
     // Cells still waiting in reorder

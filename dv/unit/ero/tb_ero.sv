@@ -9,6 +9,7 @@ module tb_ero;
 
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam int LIVENESS_CYCLES = 3000;
+  localparam int REASSEMBLY_SWEEP = 8192;
 
   typedef struct {
     longint      due;
@@ -112,6 +113,8 @@ module tb_ero;
   int           held_cycles;
   longint       handshake_cycle[longint];
   longint       last_release;
+  int           same_word_cycles;
+  int           both_write_cycles;
 
   // Report a testbench error
   function automatic void error(string message);
@@ -182,6 +185,7 @@ module tb_ero;
     for (int index = 0; index < count; index++) begin
       if (!model.expected_free.exists(slot)) error($sformatf("slot %0d freed unexpectedly", slot));
       else model.expected_free.delete(slot);
+      if (model.timeout_due.exists(slot)) model.timeout_due.delete(slot);
       return_slot(slot, "freed");
       freed_slots++;
       slot = link_next[slot];
@@ -193,6 +197,25 @@ module tb_ero;
     if (rst_n && model != null) begin
       bit began_held;
       began_held = model.overrun_pending;
+
+      // Expire partial packets on the timer clock
+      if (cfg.ero_reassembly_timeout != 0) begin
+        model.expire(now, int'(cfg.ero_reassembly_timeout), cycle, REASSEMBLY_SWEEP);
+        begin
+          int overdue[$];
+          foreach (model.timeout_due[slot]) if (model.timeout_due[slot] < cycle) overdue.push_back(slot);
+          foreach (overdue[index]) begin
+            error($sformatf("timed-out slot %0d not freed within a walker sweep", overdue[index]));
+            model.timeout_due.delete(overdue[index]);
+          end
+        end
+      end
+
+      // Count arrival and release writes that meet on one bitmap word
+      if (dut.arrived_write && dut.released_write) begin
+        both_write_cycles++;
+        if (dut.arrived_write_address == dut.released_write_address) same_word_cycles++;
+      end
 
       // Release first, as the order of operations requires
       if (dut.release_valid) begin
@@ -376,6 +399,8 @@ module tb_ero;
     now = 0;
     resume_cycle = 0;
     bypassed = 0;
+    same_word_cycles = 0;
+    both_write_cycles = 0;
     latency_min = 1 << 30;
     latency_max = 0;
     @(negedge clk);
