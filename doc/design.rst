@@ -59,7 +59,7 @@ Unit                State filled or cleared                                    C
 ``bvx_ibm``         Free list (two slots a cycle), tail, head and total        8,192
                     tables
 ``bvx_vca``         Every copy of every credit table                           4,104
-``bvx_eoq``         Free list, released reference counts                       8,192
+``bvx_eoq``         Read counts                                                8,192
 ``bvx_ero``         Occupancy bitmaps, reassembly contexts                     8,192
 ``bvx_ecs``         Both flow table banks                                      4,096
 ``bvx_reg``         Both port map copies                                       512
@@ -387,43 +387,82 @@ Egress output queues (bvx_eoq)
 The output queue unit holds the egress cell buffer and does both admission and packet
 queueing.
 
+Cell buffer
+~~~~~~~~~~~
+
+The buffer has 8,192 slots of 256 bytes in 32 row sub-banks (``bvx_eoq_buffer``). A
+sub-bank holds 256 slots and is eight one-port macros of 256 x 256 bits side by side, so
+a slot number is a 5-bit sub-bank and an 8-bit row. A cell is written whole in one cycle
+into all eight macros of its sub-bank. A host beat reads up to four 64-byte chunks, each a
+pair of macros, from at most two slots. Each chunk has its own address, so the two slots
+of a crossing beat may share a sub-bank.
+
+A beat read is registered twice before it reaches the macros, which gives a read latency
+of three cycles. The first register tells the allocator which sub-banks the macros read in
+the next cycle, and the allocator never gives a slot in one of them, so a write never meets
+a read on a macro.
+
 Admission
 ~~~~~~~~~
 
-A 16-way round robin picks one link receive buffer per cycle. A cell is admitted when a
-free slot is at the head of the free list and reorder can take the cell. The cell is
-written whole into four banks of 8,192 x 512 bits in the next cycle, and its header
-fields go to reorder with the slot. The free list is an 8,192-entry circular list with a
-four-entry prefetch FIFO. A cycle in which a cell waits and no slot is free counts as an
-admission stall, which also stops the reorder timers. Every admission is reported to the
-credit scheduler as an arrival for its flow.
+A 16-way round robin picks one link receive buffer per cycle. A cell is admitted when the
+allocator offers a slot and reorder can take the cell. The cell is written in the next
+cycle, and its header fields go to reorder with the slot. Every admission is reported to
+the credit scheduler as an arrival for its flow.
+
+The allocator (``bvx_eoq_alloc``) keeps a 256-bit free map and one ready slot per
+sub-bank, all in flops. A sub-bank whose ready slot is taken loads the lowest free row of
+its map in the same cycle, so it can give a slot every cycle. The allocator takes the
+lowest sub-bank that has a ready slot and is not read in the write cycle. A cycle in
+which a cell waits and no such slot exists counts as an admission stall, which also stops
+the reorder timers. Near a full buffer this happens when the only free slots lie in a
+sub-bank being read, and the cell is then admitted in the first cycle that the sub-bank
+is not read.
+
+Cell links
+~~~~~~~~~~
+
+Reassembly writes one link per cell into the successor RAM. Because the transmit side
+must not use a RAM output as a RAM address in the same cycle, ``bvx_eoq_links`` also
+builds a skip RAM that holds, for each cell, the slot two cells further on. A link from
+*a* to *b* reads the predecessor of *a* and the first-cell flag of *a*, which admission
+wrote. If *a* is not a first cell, the skip entry of the predecessor is set to *b* two
+cycles later, after the predecessor has been registered. A packet is enqueued at least
+one cycle after its last link, and its skip entries are complete before the port
+scheduler can read them.
 
 Packet queues
 ~~~~~~~~~~~~~
 
 Reassembly hands whole packets as chains of slots. The 64 packet queues, one per local
-lane and class, keep head, tail, packet count and slot count in flops. The descriptor of
-each packet is stored at its head slot and the packet links in a second 8,192-entry RAM,
-so no per-queue RAM is needed. A pop answers in the next cycle. A pop of the queue popped
-in the previous cycle takes its head from that pop's link read, and a packet appended
-behind the head being popped is taken from the append, since the RAM would return the
-old link.
+lane and class, keep packet count and slot count in flops. Each queue is two linked lists
+that enqueue and pop use in turn, with the heads and tails of both in flops. The
+descriptor of each packet is stored at its head slot and the packet links in a second
+8,192-entry RAM. A pop answers in the next cycle, and the link it reads is registered into
+the list head. Since the two lists alternate, back-to-back pops of one queue never use a
+head that is still on its way from the RAM, and one queue can be popped every cycle. A
+packet appended behind the head being popped is taken from the append, since the RAM
+would return the old link.
 
 The port scheduler may hand an unstarted packet back to the head of its queue when its
-class is paused. Enqueues are held in that cycle, because both write the packet link RAM.
+class is paused. The packet goes in front of the list that is not next, and that list
+becomes next. Enqueues are held in that cycle, because both write the packet link RAM.
 
 Release
 ~~~~~~~
 
-Slots are freed by reference count, so that multicast replication can be added without
-a change of structure. A granted count is written at admission. A released count per slot
-is a read-modify-write that forwards the previous cycle's write, and the slot returns to
-the free list when it reaches the granted count. References are dropped by the port
-scheduler, one slot a cycle, and by a walker that frees chains from reassembly with its
-own copy of the chain links and yields to the port scheduler.
+The port scheduler reports each slot once its last chunk has been read, one slot a cycle,
+together with the number of ports that read the slot. A slot with one reader is freed at
+once. For a slot with more readers, a read count per slot is a read-modify-write that
+forwards the previous cycle's write. The reader that brings the count to the number of
+readers writes zero and frees the slot, so a free slot always holds zero and admission
+never writes the table. The table is cleared after reset in 8,192 cycles. A walker frees
+chains dropped by reassembly with its own copy of the chain links. It registers each link
+before using it as an address, so it frees one slot every other cycle, and it yields to
+the port scheduler.
 
-*Not built in this release:* multicast replication (the granted count is always one),
-multicast admission and multicast backpressure.
+*Not built in this release:* multicast replication (every slot has one reader), multicast
+admission and multicast backpressure.
 
 Egress reorder and reassembly (bvx_ero)
 ---------------------------------------
@@ -559,10 +598,16 @@ and prefetches up to three packets. One pop per cycle is granted by round robin 
 ports.
 
 A context walks its packet one host beat at a time. A beat covers two 64-byte chunks,
-which with 192-byte cells may lie in two slots, so the context reads the next slot of the
-chain ahead of time, and a beat that needs a successor that is not known yet waits. The
-bank reads of a beat take two cycles and the beat enters a four-entry output FIFO. Beats
-are shared among ports by an eight-way round robin over lanes, in which each lane
+which with 192-byte cells may lie in two slots. The context keeps the coming slots of its
+packet in a four-entry list in flops and a beat waits until the slots it reads are there.
+It fetches the second slot from the successor RAM, when the packet starts if possible,
+and every later slot from the skip RAM of the output queues, using the slot two places
+back. A fetched slot is registered before it becomes an address, and because each fetch
+depends on a slot fetched two reads earlier, a context can still fetch one slot per cycle.
+The successor and skip reads are each shared among contexts by a round robin.
+
+The bank reads of a beat take three cycles and the beat enters a five-entry output FIFO.
+Beats are shared among ports by an eight-way round robin over lanes, in which each lane
 requests for the port that owns it, so a port gets a share in proportion to its lane
 count. Slots whose last chunk has been read are freed through two four-entry FIFOs.
 
@@ -627,7 +672,7 @@ Admission to egress bank write                       1       Whole cell in one c
 Reorder arrival                                      2       Bitmap read, classify and write
 Release to reassembly                                3       Window, descriptor, context
 Flow table operation to grant message                3       Stage one, stage two, outcome
-Egress beat issue to output FIFO                     2       Bank read latency
+Egress beat issue to output FIFO                     3       Two address registers, macro
 Event to counter                                     2       Unit register, register block
 ===================================================  ======  ==================================
 
@@ -667,7 +712,8 @@ Checker                        Main assertions
                                equals the owned count, enqueued cell counts match the bytes,
                                pops answered in the next cycle, hand-backs never meet an
                                enqueue
-``bvx_eoq_free_list_checker``  Never more free slots than slots, prefetch within depth
+``bvx_eoq_alloc_checker``      A slot is given only from a sub-bank not being read, a freed
+                               slot is neither free nor ready
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
                                the window of a synchronized context, a burst releases at the
                                release point, input closed while a cell is held, a summary bit
@@ -711,10 +757,11 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_lnk``  Receive header and payload                      17 x 16    64 x 128        2,176
 ``bvx_lnk``  Control packer message store                    16         16 x 128        32
 ``bvx_lnk``  Received message store                          16         16 x 135        34
-``bvx_eoq``  Cell banks, read latency 2                      4          8,192 x 512     16,384
-``bvx_eoq``  Free list, cell links, walker links,            4          8,192 x 13      416
-             packet links
-``bvx_eoq``  Granted and released reference counts           2          8,192 x 4       64
+``bvx_eoq``  Cell buffer macros, read latency 3              256        256 x 256       16,384
+``bvx_eoq``  Cell links, predecessors, skip links, walker    5          8,192 x 13      520
+             links, packet links
+``bvx_eoq``  First-cell flags                                1          8,192 x 1       8
+``bvx_eoq``  Read counts                                     1          8,192 x 4       32
 ``bvx_eoq``  Packet descriptors                              1          8,192 x 61      488
 ``bvx_ero``  Arrival and release bitmaps, three copies each  6          4,096 x 32      768
 ``bvx_ero``  Window banks                                    2          65,536 x 13     1,664

@@ -7,6 +7,9 @@ interface bvx_eq_read_if
   input logic rst_n
 );
 
+  // Number of ports that read a slot
+  localparam int unsigned FANOUT_W = $clog2(NUM_LANES + 1);
+
   // Queues holding a whole packet
   logic           [NUM_EQUEUES-1:0]              nonempty;
 
@@ -15,6 +18,7 @@ interface bvx_eq_read_if
   logic           [   EQUEUE_W-1:0]              pop_queue;
   logic                                          packet_valid;
   egress_packet_t                                packet;
+  logic           [       FANOUT_W-1:0]                packet_fanout;
 
   // Newest unstarted packet of a paused class handed back to the head of its queue
   logic                                          return_valid;
@@ -26,7 +30,12 @@ interface bvx_eq_read_if
   logic           [    ESLOT_W-1:0]              next_slot;
   logic           [    ESLOT_W-1:0]              next_data;
 
-  // Bank reads of one host beat, answered two cycles later
+  // Reads of the slot two cells further on, answered in the next cycle
+  logic                                          skip_read;
+  logic           [    ESLOT_W-1:0]              skip_slot;
+  logic           [    ESLOT_W-1:0]              skip_data;
+
+  // Bank reads of one host beat, answered three cycles later
   logic           [  NUM_BANKS-1:0]              bank_read;
   logic           [  NUM_BANKS-1:0][ESLOT_W-1:0] bank_slot;
   logic           [  NUM_BANKS-1:0][ BANK_W-1:0] bank_data;
@@ -35,6 +44,7 @@ interface bvx_eq_read_if
   logic                                          free_valid;
   logic           [    ESLOT_W-1:0]              free_slot;
   logic           [   EQUEUE_W-1:0]              free_queue;
+  logic           [       FANOUT_W-1:0]                free_fanout;
 
   modport queues(
       output nonempty,
@@ -42,18 +52,23 @@ interface bvx_eq_read_if
       input pop_queue,
       output packet_valid,
       output packet,
+      output packet_fanout,
       input return_valid,
       input return_queue,
       input return_slot,
       input next_read,
       input next_slot,
       output next_data,
+      input skip_read,
+      input skip_slot,
+      output skip_data,
       input bank_read,
       input bank_slot,
       output bank_data,
       input free_valid,
       input free_slot,
-      input free_queue
+      input free_queue,
+      input free_fanout
   );
 
   modport port_scheduler(
@@ -62,18 +77,23 @@ interface bvx_eq_read_if
       output pop_queue,
       input packet_valid,
       input packet,
+      input packet_fanout,
       output return_valid,
       output return_queue,
       output return_slot,
       output next_read,
       output next_slot,
       input next_data,
+      output skip_read,
+      output skip_slot,
+      input skip_data,
       output bank_read,
       output bank_slot,
       input bank_data,
       output free_valid,
       output free_slot,
-      output free_queue
+      output free_queue,
+      output free_fanout
   );
 
 endinterface

@@ -24,8 +24,9 @@ module bvx_eoq
   logic         [LINK_ID_W-1:0] link_index;
   logic                         link_any;
 
-  logic                         list_init_done;
+  logic                         alloc_init_done;
   logic                         release_init_done;
+  logic      [NUM_SUBBANKS-1:0] busy_next;
   logic                         enable;
   logic                         free_valid;
   logic         [  ESLOT_W-1:0] free_slot;
@@ -39,6 +40,7 @@ module bvx_eoq
   logic                         write_valid;
   logic         [  ESLOT_W-1:0] write_slot;
   logic         [   SLOT_W-1:0] write_data;
+  logic                         write_first;
   logic                         cell_valid;
   egress_cell_t                 cell_info;
 
@@ -47,7 +49,7 @@ module bvx_eoq
   logic                         enqueue;
   logic                         stall;
 
-  assign init_done = list_init_done && release_init_done;
+  assign init_done = alloc_init_done && release_init_done;
   assign enable    = cfg.run && init_done;
 
   // Gather link receive buffers
@@ -76,10 +78,12 @@ module bvx_eoq
   assign admit_header = link_header[link_index];
   assign stall        = enable && link_any && !free_valid;
 
-  bvx_eoq_free_list u_free_list (
+  // Slot in a sub-bank that the transmit side does not read while the cell is written
+  bvx_eoq_alloc u_alloc (
     .clk(clk),
     .rst_n(rst_n),
-    .init_done(list_init_done),
+    .init_done(alloc_init_done),
+    .busy(busy_next),
     .push(release_valid),
     .push_slot(release_slot),
     .head_valid(free_valid),
@@ -103,6 +107,7 @@ module bvx_eoq
     if (admit) begin
       write_slot <= free_slot;
       write_data <= link_data[link_index];
+      write_first <= admit_header.first;
       cell_info <= '{
           slot: free_slot,
           link: link_index,
@@ -124,38 +129,35 @@ module bvx_eoq
   assign cells.valid = cell_valid;
   assign cells.info  = cell_info;
 
-  // Cell banks
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    bvx_ram_1r1w #(
-      .DEPTH(EGR_SLOTS),
-      .WIDTH(BANK_W),
-      .READ_LATENCY(BANK_READ_LATENCY)
-    ) u_bank (
-      .clk(clk),
-      .rst_n(rst_n),
-      .write(write_valid),
-      .write_address(write_slot),
-      .write_data(write_data[bank*BANK_W+:BANK_W]),
-      .read(host.bank_read[bank]),
-      .read_address(host.bank_slot[bank]),
-      .read_data(host.bank_data[bank])
-    );
-  end
-
-  // Chain links read by the port scheduler
-  bvx_ram_1r1w #(
-    .DEPTH(EGR_SLOTS),
-    .WIDTH(ESLOT_W),
-    .READ_LATENCY(NEXT_READ_LATENCY)
-  ) u_host_next (
+  // Cell buffer
+  bvx_eoq_buffer u_buffer (
     .clk(clk),
     .rst_n(rst_n),
-    .write(packets.link_valid),
-    .write_address(packets.link_from),
-    .write_data(packets.link_to),
-    .read(host.next_read),
-    .read_address(host.next_slot),
-    .read_data(host.next_data)
+    .write(write_valid),
+    .write_slot(write_slot),
+    .write_data(write_data),
+    .read(host.bank_read),
+    .read_slot(host.bank_slot),
+    .read_data(host.bank_data),
+    .busy_next(busy_next)
+  );
+
+  // Cell links read by the port scheduler
+  bvx_eoq_links u_links (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cell_write(write_valid),
+    .cell_slot(write_slot),
+    .cell_first(write_first),
+    .link_valid(packets.link_valid),
+    .link_from(packets.link_from),
+    .link_to(packets.link_to),
+    .next_read(host.next_read),
+    .next_slot(host.next_slot),
+    .next_data(host.next_data),
+    .skip_read(host.skip_read),
+    .skip_slot(host.skip_slot),
+    .skip_data(host.skip_data)
   );
 
   // Reference counts, walker and release
@@ -167,11 +169,9 @@ module bvx_eoq
     .link_valid(packets.link_valid),
     .link_from(packets.link_from),
     .link_to(packets.link_to),
-    .reference_write(write_valid),
-    .reference_slot(write_slot),
-    .reference_count(REFCOUNT_W'(1)),
     .host_free_valid(host.free_valid),
     .host_free_slot(host.free_slot),
+    .host_free_fanout(host.free_fanout),
     .chain_valid(packets.free_valid),
     .chain_ready(packets.free_ready),
     .chain_head(packets.free_head),
@@ -225,6 +225,9 @@ module bvx_eoq
       events.stall_cycle       <= stall;
     end
   end
+
+  // Every queued packet has one reader until local replication is built
+  assign host.packet_fanout = REFCOUNT_W'(1);
 
   // Leave the group table idle, because multicast is not served yet
   assign mc_lane_table.read    = 1'b0;

@@ -41,40 +41,48 @@ module bvx_eoq_queues
 
   localparam int unsigned DESCRIPTOR_W = $bits(descriptor_t);
 
-  logic        [NUM_EQUEUES-1:0][ ESLOT_W-1:0] head;
-  logic        [NUM_EQUEUES-1:0][ ESLOT_W-1:0] tail;
-  logic        [NUM_EQUEUES-1:0][ECOUNT_W-1:0] packets;
+  logic        [NUM_EQUEUES-1:0][1:0][ESLOT_W-1:0] head;
+  logic        [NUM_EQUEUES-1:0][1:0][ESLOT_W-1:0] tail;
+  logic        [NUM_EQUEUES-1:0][     ECOUNT_W-1:0] packets;
+  logic        [NUM_EQUEUES-1:0]                    pop_list;
 
-  logic        [   EQUEUE_W-1:0]               enqueue_queue;
-  logic                                        enqueue_append;
-  logic                                        giveback_link;
-  logic                                        next_write;
-  logic        [    ESLOT_W-1:0]               next_write_address;
-  logic        [    ESLOT_W-1:0]               next_write_data;
-  descriptor_t                                 enqueue_descriptor;
-  logic        [    ESLOT_W-1:0]               pop_slot;
-  logic                                        pop_follows;
-  logic                                        pop_forward;
-  descriptor_t                                 read_descriptor;
-  logic        [    ESLOT_W-1:0]               read_next;
+  logic        [    EQUEUE_W-1:0]                   enqueue_queue;
+  logic                                             enqueue_list;
+  logic                                             enqueue_append;
+  logic                                             giveback_list;
+  logic                                             giveback_link;
+  logic                                             next_write;
+  logic        [     ESLOT_W-1:0]                   next_write_address;
+  logic        [     ESLOT_W-1:0]                   next_write_data;
+  descriptor_t                                      enqueue_descriptor;
+  logic                                             popped_list;
+  logic        [     ESLOT_W-1:0]                   pop_slot;
+  logic                                             pop_forward;
+  descriptor_t                                      read_descriptor;
+  logic        [     ESLOT_W-1:0]                   read_next;
 
-  logic                                        stage_valid;
-  logic        [   EQUEUE_W-1:0]               stage_queue;
-  logic        [    ESLOT_W-1:0]               stage_slot;
-  logic                                        stage_last;
-  logic                                        stage_forward;
-  logic        [    ESLOT_W-1:0]               stage_forward_slot;
-  logic        [    ESLOT_W-1:0]               stage_next;
+  logic                                             stage_valid;
+  logic        [    EQUEUE_W-1:0]                   stage_queue;
+  logic                                             stage_list;
+  logic        [     ESLOT_W-1:0]                   stage_slot;
+  logic                                             stage_last;
+  logic                                             stage_forward;
+  logic        [     ESLOT_W-1:0]                   stage_forward_slot;
+  logic        [     ESLOT_W-1:0]                   stage_next;
 
-  // Append behind the tail unless the queue is empty
-  assign enqueue_queue = {enqueue_packet.dst_lane, enqueue_packet.tclass};
-  assign enqueue_append = enqueue && (packets[enqueue_queue] != '0);
+  // Split each queue over two lists taken in turn
+  // A list is popped at most every other cycle, so the link read of one pop is registered before the next pop
+  // of that list uses it as an address.
+  assign enqueue_queue  = {enqueue_packet.dst_lane, enqueue_packet.tclass};
+  assign enqueue_list   = pop_list[enqueue_queue] ^ packets[enqueue_queue][0];
+  assign enqueue_append = enqueue && (packets[enqueue_queue] > ECOUNT_W'(1));
 
-  // Link a handed-back packet in front of the head, since the queue may have emptied and refilled
-  assign giveback_link = giveback && (packets[giveback_queue] != '0);
+  // Put a handed-back packet in front of the other list, which then goes first
+  assign giveback_list = !pop_list[giveback_queue];
+  assign giveback_link = giveback && (packets[giveback_queue] > ECOUNT_W'(1));
   assign next_write = enqueue_append || giveback_link;
-  assign next_write_address = giveback ? giveback_slot : tail[enqueue_queue];
-  assign next_write_data = giveback ? head[giveback_queue] : enqueue_packet.head;
+  assign next_write_address = giveback ? giveback_slot : tail[enqueue_queue][enqueue_list];
+  assign next_write_data = giveback ? head[giveback_queue][giveback_list] : enqueue_packet.head;
 
   assign enqueue_descriptor = '{
           tail: enqueue_packet.tail,
@@ -87,12 +95,13 @@ module bvx_eoq_queues
           mc_group: enqueue_packet.mc_group
       };
 
-  // Head of the popped queue, taken from the pop before when it was the same queue
-  assign pop_follows = stage_valid && !stage_last && (stage_queue == pop_queue);
-  assign pop_slot = pop_follows ? stage_next : head[pop_queue];
+  // Head of the list whose turn it is
+  assign popped_list = pop_list[pop_queue];
+  assign pop_slot    = head[pop_queue][popped_list];
 
   // Catch an append behind the packet being popped, since the RAM returns old data
-  assign pop_forward = enqueue_append && (enqueue_queue == pop_queue) && (tail[pop_queue] == pop_slot);
+  assign pop_forward = enqueue_append && (enqueue_queue == pop_queue) && (enqueue_list == popped_list) &&
+      (tail[pop_queue][popped_list] == pop_slot);
 
   bvx_ram_1r1w #(
     .DEPTH(EGR_SLOTS),
@@ -129,6 +138,7 @@ module bvx_eoq_queues
     if (!rst_n) begin
       stage_valid        <= 1'b0;
       stage_queue        <= '0;
+      stage_list         <= 1'b0;
       stage_slot         <= '0;
       stage_last         <= 1'b0;
       stage_forward      <= 1'b0;
@@ -136,8 +146,9 @@ module bvx_eoq_queues
     end else begin
       stage_valid        <= pop;
       stage_queue        <= pop_queue;
+      stage_list         <= popped_list;
       stage_slot         <= pop_slot;
-      stage_last         <= (packets[pop_queue] == ECOUNT_W'(1)) && !(enqueue && (enqueue_queue == pop_queue));
+      stage_last         <= (packets[pop_queue] <= ECOUNT_W'(2)) && !pop_forward;
       stage_forward      <= pop_forward;
       stage_forward_slot <= enqueue_packet.head;
     end
@@ -158,33 +169,38 @@ module bvx_eoq_queues
           mc_group: read_descriptor.mc_group
       };
 
-  // Queue heads, tails and packet counts
+  // List heads and tails, turn and packet counts
   for (genvar index = 0; index < NUM_EQUEUES; index++) begin : g_queue
     logic queue_enqueue;
     logic queue_pop;
     logic queue_free;
     logic queue_giveback;
+    logic queue_stage;
 
     assign queue_enqueue  = enqueue && (enqueue_queue == EQUEUE_W'(index));
     assign queue_pop      = pop && (pop_queue == EQUEUE_W'(index));
     assign queue_free     = slot_free && (slot_free_queue == EQUEUE_W'(index));
     assign queue_giveback = giveback && (giveback_queue == EQUEUE_W'(index));
+    assign queue_stage    = stage_valid && !stage_last && (stage_queue == EQUEUE_W'(index));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         head[index]        <= '0;
         tail[index]        <= '0;
         packets[index]     <= '0;
+        pop_list[index]    <= 1'b0;
         queue_slots[index] <= '0;
       end else begin
-        if (queue_enqueue) tail[index] <= enqueue_packet.head;
-        if (queue_giveback) begin
-          head[index] <= giveback_slot;
-        end else if (queue_enqueue && (packets[index] == '0)) begin
-          head[index] <= enqueue_packet.head;
-        end else if (stage_valid && !stage_last && (stage_queue == EQUEUE_W'(index))) begin
-          head[index] <= stage_next;
+        if (queue_stage) head[index][stage_list] <= stage_next;
+        if (queue_enqueue) begin
+          tail[index][enqueue_list] <= enqueue_packet.head;
+          if (packets[index] <= ECOUNT_W'(1)) head[index][enqueue_list] <= enqueue_packet.head;
         end
+        if (queue_giveback) begin
+          head[index][giveback_list] <= giveback_slot;
+          if (packets[index] <= ECOUNT_W'(1)) tail[index][giveback_list] <= giveback_slot;
+        end
+        if (queue_pop || queue_giveback) pop_list[index] <= !pop_list[index];
         packets[index] <= packets[index] + ECOUNT_W'(queue_enqueue) - ECOUNT_W'(queue_pop) + ECOUNT_W'(queue_giveback);
         queue_slots[index] <= queue_slots[index] + (queue_enqueue ? ECOUNT_W'(enqueue_packet.cells) : '0) -
             ECOUNT_W'(queue_free);

@@ -14,14 +14,10 @@ module bvx_eoq_release
   input logic [ESLOT_W-1:0] link_from,
   input logic [ESLOT_W-1:0] link_to,
 
-  // Reference count set at admission
-  input logic                  reference_write,
-  input logic [   ESLOT_W-1:0] reference_slot,
-  input logic [REFCOUNT_W-1:0] reference_count,
-
-  // One reference dropped by the host side
-  input logic               host_free_valid,
-  input logic [ESLOT_W-1:0] host_free_slot,
+  // Last read of a slot by one port, with the number of ports that read it
+  input logic                  host_free_valid,
+  input logic [   ESLOT_W-1:0] host_free_slot,
+  input logic [REFCOUNT_W-1:0] host_free_fanout,
 
   // Chain dropped by reassembly
   input  logic                  chain_valid,
@@ -29,7 +25,7 @@ module bvx_eoq_release
   input  logic [   ESLOT_W-1:0] chain_head,
   input  logic [CELL_INDEX_W:0] chain_cells,
 
-  // Slot back to the free list
+  // Slot back to the allocator
   output logic               release_valid,
   output logic [ESLOT_W-1:0] release_slot
 );
@@ -38,31 +34,32 @@ module bvx_eoq_release
   logic [   ESLOT_W-1:0] init_index;
 
   logic                  walk_active;
-  logic                  walk_from_ram;
+  logic                  walk_wait;
   logic [   ESLOT_W-1:0] walk_slot;
   logic [CELL_INDEX_W:0] walk_left;
-  logic [   ESLOT_W-1:0] walk_current;
   logic                  walk_step;
   logic                  walk_read;
   logic [   ESLOT_W-1:0] next_data;
 
   logic                  drop_valid;
   logic [   ESLOT_W-1:0] drop_slot;
+  logic                  drop_shared;
   logic                  count_valid;
   logic [   ESLOT_W-1:0] count_slot;
-  logic [REFCOUNT_W-1:0] granted_data;
-  logic [REFCOUNT_W-1:0] released_data;
-  logic [REFCOUNT_W-1:0] released_current;
-  logic [REFCOUNT_W-1:0] released_next;
-  logic                  last_reference;
+  logic                  count_shared;
+  logic [REFCOUNT_W-1:0] count_fanout;
+  logic [REFCOUNT_W-1:0] count_data;
+  logic [REFCOUNT_W-1:0] count_current;
+  logic [REFCOUNT_W-1:0] count_next;
+  logic                  last_reader;
   logic                  writeback_valid;
   logic [   ESLOT_W-1:0] writeback_slot;
   logic [REFCOUNT_W-1:0] writeback_value;
-  logic                  released_write;
-  logic [   ESLOT_W-1:0] released_address;
-  logic [REFCOUNT_W-1:0] released_value;
+  logic                  count_write;
+  logic [   ESLOT_W-1:0] count_write_address;
+  logic [REFCOUNT_W-1:0] count_write_value;
 
-  // Clear released counts after reset
+  // Clear the read counts after reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       init_active <= 1'b1;
@@ -89,94 +86,82 @@ module bvx_eoq_release
     .write_address(link_from),
     .write_data(link_to),
     .read(walk_read),
-    .read_address(walk_current),
+    .read_address(walk_slot),
     .read_data(next_data)
   );
 
-  // Take a chain while idle or as the last slot of the current one steps
-  assign chain_ready = enable && (!walk_active || (walk_step && !walk_read));
-  assign walk_current = walk_from_ram ? next_data : walk_slot;
+  // Take a chain while idle
+  assign chain_ready = enable && !walk_active;
 
-  // Step one slot per cycle, yielding to host frees
-  assign walk_step = walk_active && !host_free_valid;
+  // Free one slot every other cycle, yielding to host frees
+  // The link read result is registered before it addresses the RAM again, which halves the walk rate.
+  assign walk_step = walk_active && !walk_wait && !host_free_valid;
   assign walk_read = walk_step && (walk_left > (CELL_INDEX_W + 1)'(1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      walk_active   <= 1'b0;
-      walk_from_ram <= 1'b0;
-      walk_slot     <= '0;
-      walk_left     <= '0;
+      walk_active <= 1'b0;
+      walk_wait   <= 1'b0;
+      walk_slot   <= '0;
+      walk_left   <= '0;
     end else if (chain_valid && chain_ready) begin
-      walk_active   <= 1'b1;
-      walk_from_ram <= 1'b0;
-      walk_slot     <= chain_head;
-      walk_left     <= chain_cells;
-    end else if (walk_active) begin
-      if (walk_step) begin
-        walk_from_ram <= walk_read;
-        walk_left     <= walk_left - 1'b1;
-        if (!walk_read) walk_active <= 1'b0;
-      end else begin
-        walk_slot     <= walk_current;
-        walk_from_ram <= 1'b0;
-      end
+      walk_active <= 1'b1;
+      walk_wait   <= 1'b0;
+      walk_slot   <= chain_head;
+      walk_left   <= chain_cells;
+    end else if (walk_wait) begin
+      walk_wait <= 1'b0;
+      walk_slot <= next_data;
+    end else if (walk_step) begin
+      walk_left <= walk_left - 1'b1;
+      walk_wait <= walk_read;
+      if (!walk_read) walk_active <= 1'b0;
     end
   end
 
   // Merge host frees ahead of the walker
-  assign drop_valid = host_free_valid || walk_step;
-  assign drop_slot  = host_free_valid ? host_free_slot : walk_current;
+  assign drop_valid  = host_free_valid || walk_step;
+  assign drop_slot   = host_free_valid ? host_free_slot : walk_slot;
+  assign drop_shared = host_free_valid && (host_free_fanout > REFCOUNT_W'(1));
 
-  // Reference counts
+  // Count reads of shared slots, written by the transmit side alone
   bvx_ram_1r1w #(
     .DEPTH(EGR_SLOTS),
     .WIDTH(REFCOUNT_W),
     .READ_LATENCY(1)
-  ) u_granted (
+  ) u_reads (
     .clk(clk),
     .rst_n(rst_n),
-    .write(reference_write),
-    .write_address(reference_slot),
-    .write_data(reference_count),
-    .read(drop_valid),
+    .write(count_write),
+    .write_address(count_write_address),
+    .write_data(count_write_value),
+    .read(drop_shared),
     .read_address(drop_slot),
-    .read_data(granted_data)
-  );
-
-  bvx_ram_1r1w #(
-    .DEPTH(EGR_SLOTS),
-    .WIDTH(REFCOUNT_W),
-    .READ_LATENCY(1)
-  ) u_released (
-    .clk(clk),
-    .rst_n(rst_n),
-    .write(released_write),
-    .write_address(released_address),
-    .write_data(released_value),
-    .read(drop_valid),
-    .read_address(drop_slot),
-    .read_data(released_data)
+    .read_data(count_data)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_valid <= 1'b0;
-      count_slot  <= '0;
+      count_valid  <= 1'b0;
+      count_slot   <= '0;
+      count_shared <= 1'b0;
+      count_fanout <= '0;
     end else begin
-      count_valid <= drop_valid;
-      count_slot  <= drop_slot;
+      count_valid  <= drop_valid;
+      count_slot   <= drop_slot;
+      count_shared <= drop_shared;
+      count_fanout <= host_free_fanout;
     end
   end
 
-  // Count the dropped reference, forwarding the previous write
-  assign released_current = (writeback_valid && (writeback_slot == count_slot)) ? writeback_value : released_data;
-  assign released_next    = released_current + 1'b1;
-  assign last_reference   = (released_next == granted_data);
+  // Add this read, forwarding the previous write; the last reader writes zero
+  assign count_current       = (writeback_valid && (writeback_slot == count_slot)) ? writeback_value : count_data;
+  assign count_next          = count_current + 1'b1;
+  assign last_reader         = !count_shared || (count_next == count_fanout);
 
-  assign released_write   = init_active || count_valid;
-  assign released_address = init_active ? init_index : count_slot;
-  assign released_value   = (init_active || last_reference) ? '0 : released_next;
+  assign count_write         = init_active || (count_valid && count_shared);
+  assign count_write_address = init_active ? init_index : count_slot;
+  assign count_write_value   = (init_active || last_reader) ? '0 : count_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,10 +171,10 @@ module bvx_eoq_release
       release_valid   <= 1'b0;
       release_slot    <= '0;
     end else begin
-      writeback_valid <= count_valid;
+      writeback_valid <= count_valid && count_shared;
       writeback_slot  <= count_slot;
-      writeback_value <= released_value;
-      release_valid   <= count_valid && last_reference;
+      writeback_value <= count_write_value;
+      release_valid   <= count_valid && last_reader;
       release_slot    <= count_slot;
     end
   end

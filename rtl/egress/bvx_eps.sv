@@ -19,7 +19,7 @@ module bvx_eps
   output eps_events_t                                   events
 );
 
-  localparam int unsigned OUTPUT_DEPTH = 4;
+  localparam int unsigned OUTPUT_DEPTH = BANK_READ_LATENCY + 2;
   localparam int unsigned OUTPUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
   localparam int unsigned FREE_DEPTH = 4;
 
@@ -42,8 +42,9 @@ module bvx_eps
   } beat_t;
 
   typedef struct packed {
-    logic [EQUEUE_W-1:0] queue_id;
-    logic [ESLOT_W-1:0]  slot;
+    logic [EQUEUE_W-1:0]   queue_id;
+    logic [REFCOUNT_W-1:0] fanout;
+    logic [ESLOT_W-1:0]    slot;
   } free_t;
 
   logic       [        BANK_ID_W-1:0]                last_bank;
@@ -66,16 +67,16 @@ module bvx_eps
   logic       [           LANE_W-1:0]                pop_port;
   logic                                              pop_any;
   logic       [           LANE_W-1:0]                response_port;
-  logic       [        NUM_LANES-1:0]                need;
-  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] need_slot;
-  logic       [        NUM_LANES-1:0]                need_grant;
-  logic       [           LANE_W-1:0]                need_port;
-  logic                                              need_any;
-  logic       [        NUM_LANES-1:0]                advance_read;
-  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] advance_slot;
-  logic       [        NUM_LANES-1:0]                start_read;
-  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] start_slot;
-  logic       [        NUM_LANES-1:0]                start_grant;
+  logic       [        NUM_LANES-1:0]                next_request;
+  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] next_address;
+  logic       [        NUM_LANES-1:0]                next_grant;
+  logic       [           LANE_W-1:0]                next_port;
+  logic                                              next_any;
+  logic       [        NUM_LANES-1:0]                skip_request;
+  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] skip_address;
+  logic       [        NUM_LANES-1:0]                skip_grant;
+  logic       [           LANE_W-1:0]                skip_port;
+  logic                                              skip_any;
   logic       [        NUM_LANES-1:0]                beat_ready;
   logic       [        NUM_LANES-1:0]                beat_allowed;
   logic       [        NUM_LANES-1:0]                issue;
@@ -92,6 +93,7 @@ module bvx_eps
   logic       [        NUM_LANES-1:0]                free_second;
   logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] free_second_slot;
   logic       [        NUM_LANES-1:0][ EQUEUE_W-1:0] queue_id;
+  logic       [        NUM_LANES-1:0][REFCOUNT_W-1:0] fanout;
 
   // Beat selection
   logic       [        NUM_LANES-1:0]                lane_request;
@@ -113,7 +115,6 @@ module bvx_eps
   // Grant vectors and FIFO levels that the credits already cover
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [        NUM_LANES-1:0]                lane_grant;
-  logic       [        NUM_LANES-1:0]                need_grant_vector;
   logic                                              output_accept;
   logic       [                  2:0]                first_free_count;
   logic       [                  2:0]                second_free_count;
@@ -170,20 +171,20 @@ module bvx_eps
       .pop_issued(pop_grant[port]),
       .packet_valid(queues.packet_valid && (response_port == LANE_W'(port))),
       .packet(queues.packet),
+      .packet_fanout(queues.packet_fanout),
       .prefetch_ready(prefetch_ready[port]),
       .giveback_request(giveback_request[port]),
       .giveback_queue(giveback_queue[port]),
       .giveback_slot(giveback_slot[port]),
       .giveback_grant(giveback_grant[port]),
       .next_data(queues.next_data),
-      .need(need[port]),
-      .need_slot(need_slot[port]),
-      .need_grant(need_grant[port]),
-      .advance_read(advance_read[port]),
-      .advance_slot(advance_slot[port]),
-      .start_read(start_read[port]),
-      .start_slot(start_slot[port]),
-      .start_grant(start_grant[port]),
+      .next_request(next_request[port]),
+      .next_address(next_address[port]),
+      .next_grant(next_grant[port]),
+      .skip_data(queues.skip_data),
+      .skip_request(skip_request[port]),
+      .skip_address(skip_address[port]),
+      .skip_grant(skip_grant[port]),
       .beat_ready(beat_ready[port]),
       .issue(issue[port]),
       .first_slot(first_slot[port]),
@@ -198,14 +199,12 @@ module bvx_eps
       .free_first_slot(free_first_slot[port]),
       .free_second(free_second[port]),
       .free_second_slot(free_second_slot[port]),
-      .queue_id(queue_id[port])
+      .queue_id(queue_id[port]),
+      .fanout(fanout[port])
     );
 
-    // A beat that must read a successor waits while another port needs the read port
-    assign beat_allowed[port] = beat_ready[port] && !(advance_read[port] && need_any) && output_room && free_room;
+    assign beat_allowed[port] = beat_ready[port] && output_room && free_room;
     assign issue[port]        = beat_any && (beat_port == LANE_W'(port));
-    assign need_grant[port]   = need_any && (need_port == LANE_W'(port));
-    assign start_grant[port]  = issue[port] && !need_any;
   end
 
   // Pop one head packet per cycle
@@ -265,33 +264,36 @@ module bvx_eps
   assign queues.return_queue = giveback_queue[giveback_port];
   assign queues.return_slot  = giveback_slot[giveback_port];
 
-  // Serve waiting successor reads first
+  // Share the two link read ports between the ports
   bvx_rr_arbiter #(
     .N(NUM_LANES)
-  ) u_need_arbiter (
+  ) u_next_arbiter (
     .clk(clk),
     .rst_n(rst_n),
-    .request(need),
-    .advance(need_any),
-    .grant(need_grant_vector),
-    .grant_index(need_port),
-    .grant_valid(need_any)
+    .request(next_request),
+    .advance(next_any),
+    .grant(next_grant),
+    .grant_index(next_port),
+    .grant_valid(next_any)
   );
 
-  always_comb begin
-    queues.next_read = 1'b0;
-    queues.next_slot = '0;
-    if (need_any) begin
-      queues.next_read = 1'b1;
-      queues.next_slot = need_slot[need_port];
-    end else if (beat_any && advance_read[beat_port]) begin
-      queues.next_read = 1'b1;
-      queues.next_slot = advance_slot[beat_port];
-    end else if (beat_any && last[beat_port] && start_read[beat_port]) begin
-      queues.next_read = 1'b1;
-      queues.next_slot = start_slot[beat_port];
-    end
-  end
+  assign queues.next_read = next_any;
+  assign queues.next_slot = next_address[next_port];
+
+  bvx_rr_arbiter #(
+    .N(NUM_LANES)
+  ) u_skip_arbiter (
+    .clk(clk),
+    .rst_n(rst_n),
+    .request(skip_request),
+    .advance(skip_any),
+    .grant(skip_grant),
+    .grant_index(skip_port),
+    .grant_valid(skip_any)
+  );
+
+  assign queues.skip_read = skip_any;
+  assign queues.skip_slot = skip_address[skip_port];
 
   // Bank reads of the chosen beat
   always_comb begin
@@ -395,7 +397,7 @@ module bvx_eps
     .rst_n(rst_n),
     .in_valid(beat_any && free_first[beat_port]),
     .in_ready(first_free_ready),
-    .in_data({queue_id[beat_port], free_first_slot[beat_port]}),
+    .in_data({queue_id[beat_port], fanout[beat_port], free_first_slot[beat_port]}),
     .out_valid(first_free_valid),
     .out_ready(1'b1),
     .out_data(first_free_head),
@@ -410,7 +412,7 @@ module bvx_eps
     .rst_n(rst_n),
     .in_valid(beat_any && free_second[beat_port]),
     .in_ready(second_free_ready),
-    .in_data({queue_id[beat_port], free_second_slot[beat_port]}),
+    .in_data({queue_id[beat_port], fanout[beat_port], free_second_slot[beat_port]}),
     .out_valid(second_free_valid),
     .out_ready(!first_free_valid),
     .out_data(second_free_head),
@@ -420,6 +422,7 @@ module bvx_eps
   assign queues.free_valid = first_free_valid || second_free_valid;
   assign queues.free_slot  = first_free_valid ? first_free_head.slot : second_free_head.slot;
   assign queues.free_queue = first_free_valid ? first_free_head.queue_id : second_free_head.queue_id;
+  assign queues.free_fanout = first_free_valid ? first_free_head.fanout : second_free_head.fanout;
 
   // Count transmitted packets
   always_ff @(posedge clk) begin

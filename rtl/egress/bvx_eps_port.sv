@@ -2,8 +2,10 @@
 
 module bvx_eps_port
   import bvx_pkg::*;
+  import bvx_eoq_pkg::*;
 #(
-  parameter int unsigned PREFETCH_DEPTH = 3
+  parameter int unsigned PREFETCH_DEPTH = 3,
+  parameter int unsigned SLOT_DEPTH = 4
 ) (
   input logic                   clk,
   input logic                   rst_n,
@@ -12,8 +14,9 @@ module bvx_eps_port
 
   // Packet prefetch
   input  logic           pop_issued,
-  input  logic           packet_valid,
-  input  egress_packet_t packet,
+  input  logic                  packet_valid,
+  input  egress_packet_t        packet,
+  input  logic [REFCOUNT_W-1:0] packet_fanout,
   output logic           prefetch_ready,
 
   // Waiting packet of a paused class to hand back
@@ -22,16 +25,15 @@ module bvx_eps_port
   output logic [ ESLOT_W-1:0] giveback_slot,
   input  logic                giveback_grant,
 
-  // Next-pointer reads
+  // Successor reads, one per packet, then reads two cells ahead
   input  logic [ESLOT_W-1:0] next_data,
-  output logic               need,
-  output logic [ESLOT_W-1:0] need_slot,
-  input  logic               need_grant,
-  output logic               advance_read,
-  output logic [ESLOT_W-1:0] advance_slot,
-  output logic               start_read,
-  output logic [ESLOT_W-1:0] start_slot,
-  input  logic               start_grant,
+  output logic               next_request,
+  output logic [ESLOT_W-1:0] next_address,
+  input  logic               next_grant,
+  input  logic [ESLOT_W-1:0] skip_data,
+  output logic               skip_request,
+  output logic [ESLOT_W-1:0] skip_address,
+  input  logic               skip_grant,
 
   // Beat offered to the bus
   output logic                      beat_ready,
@@ -50,24 +52,21 @@ module bvx_eps_port
   output logic [ ESLOT_W-1:0] free_first_slot,
   output logic                free_second,
   output logic [ ESLOT_W-1:0] free_second_slot,
-  output logic [EQUEUE_W-1:0] queue_id
+  output logic [  EQUEUE_W-1:0] queue_id,
+  output logic [REFCOUNT_W-1:0] fanout
 );
-
-  typedef enum logic [1:0] {
-    NEXT_NONE,
-    NEXT_NEED,
-    NEXT_PENDING,
-    NEXT_VALID
-  } next_state_e;
 
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int unsigned PREFETCH_INDEX_W = $clog2(PREFETCH_DEPTH);
+  localparam int unsigned SLOT_COUNT_W = $clog2(SLOT_DEPTH + 1);
 
   logic                                  pop_pending;
   logic           [PREFETCH_COUNT_W-1:0] prefetch_count;
   logic           [  PREFETCH_DEPTH-1:0] waiting_valid;
   logic           [  PREFETCH_DEPTH-1:0] next_waiting_valid;
   egress_packet_t                        next_waiting       [PREFETCH_DEPTH];
+  logic           [      REFCOUNT_W-1:0] waiting_fanout     [PREFETCH_DEPTH];
+  logic           [      REFCOUNT_W-1:0] next_waiting_fanout[PREFETCH_DEPTH];
   logic           [PREFETCH_INDEX_W-1:0] giveback_index;
   logic                                  giveback_waiting;
   logic                                  giveback_active;
@@ -83,21 +82,29 @@ module bvx_eps_port
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                  active;
-  logic           [         ESLOT_W-1:0] current_slot;
   logic           [       BANK_ID_W-1:0] bank;
   logic           [       PKT_LEN_W-1:0] remaining;
-  logic           [      CELL_INDEX_W:0] cells_left;
-  logic           [         ESLOT_W-1:0] next_slot;
-  next_state_e                           next_state;
-  logic           [         ESLOT_W-1:0] next_known_slot;
-  logic                                  next_known;
+
+  // Slots of the current packet in order, the first being read now
+  logic           [         ESLOT_W-1:0] slots              [SLOT_DEPTH];
+  logic           [    SLOT_COUNT_W-1:0] slot_count;
+  logic           [      CELL_INDEX_W:0] fetch_left;
+  logic                                  fetch_first;
+  logic                                  fetch_room;
+  logic                                  pending;
+  logic                                  pending_skip;
+  logic           [         ESLOT_W-1:0] pending_data;
+  logic           [         ESLOT_W-1:0] latest;
+  logic           [         ESLOT_W-1:0] before_latest;
+  logic                                  start_fetch;
+  logic                                  drop_slot;
+  logic           [    SLOT_COUNT_W-1:0] append_slot;
 
   logic                                  two_chunks;
   logic                                  first_ends_slot;
   logic                                  crosses;
   logic                                  slot_done;
   logic                                  advance;
-  logic                                  needs_next;
 
   // Prefetched packets, oldest first
   always_ff @(posedge clk) begin
@@ -135,24 +142,27 @@ module bvx_eps_port
 
   assign giveback_queue = giveback_waiting ? {waiting[giveback_index].dst_lane, waiting[giveback_index].tclass} :
       queue_id;
-  assign giveback_slot = giveback_waiting ? waiting[giveback_index].head : current_slot;
+  assign giveback_slot = giveback_waiting ? waiting[giveback_index].head : slots[0];
 
   // Remove started and handed-back packets, then append the arriving one
   always_comb begin
     int unsigned kept;
-    next_waiting_valid = '0;
-    next_waiting       = waiting;
-    kept               = 0;
+    next_waiting_valid  = '0;
+    next_waiting        = waiting;
+    next_waiting_fanout = waiting_fanout;
+    kept                = 0;
     for (int index = 0; index < PREFETCH_DEPTH; index++) begin
       if (waiting_valid[index] && !((start && index == 0) || (giveback_grant && giveback_waiting && giveback_index == PREFETCH_INDEX_W'(index)))) begin
-        next_waiting[kept]       = waiting[index];
-        next_waiting_valid[kept] = 1'b1;
+        next_waiting[kept]        = waiting[index];
+        next_waiting_fanout[kept] = waiting_fanout[index];
+        next_waiting_valid[kept]  = 1'b1;
         kept++;
       end
     end
     if (packet_valid && kept < PREFETCH_DEPTH) begin
-      next_waiting[kept]       = packet;
-      next_waiting_valid[kept] = 1'b1;
+      next_waiting[kept]        = packet;
+      next_waiting_fanout[kept] = packet_fanout;
+      next_waiting_valid[kept]  = 1'b1;
     end
   end
 
@@ -162,19 +172,23 @@ module bvx_eps_port
   end
 
   always_ff @(posedge clk) begin
-    waiting <= next_waiting;
+    waiting        <= next_waiting;
+    waiting_fanout <= next_waiting_fanout;
   end
 
   // Start the next packet when idle or on the last beat, unless its class is paused
-  assign start            = head_valid && !pause[head.tclass] && (!active || (issue && last));
-  assign start_read       = head_valid && (head.cells > (CELL_INDEX_W + 1)'(1));
-  assign start_slot       = head.head;
+  assign start = head_valid && !pause[head.tclass] && (!active || (issue && last));
 
-  // Successor of the current slot
-  assign next_known       = (next_state == NEXT_PENDING) || (next_state == NEXT_VALID);
-  assign next_known_slot  = (next_state == NEXT_PENDING) ? next_data : next_slot;
-  assign need             = active && (next_state == NEXT_NEED);
-  assign need_slot        = current_slot;
+  // Fetch the slots of the packet ahead of its beats
+  // A fetched slot is registered before it addresses a link RAM, so a skip read, two cells ahead, keeps one
+  // slot per cycle coming.
+  assign start_fetch  = start && (head.cells > (CELL_INDEX_W + 1)'(1));
+  assign fetch_room   = (32'(slot_count) + 32'(pending)) < SLOT_DEPTH;
+  assign next_request = start_fetch || (active && !start && !fresh_paused && fetch_first && fetch_room);
+  assign next_address = start_fetch ? head.head : latest;
+  assign skip_request = active && !start && !fresh_paused && !fetch_first && (fetch_left != '0) && fetch_room;
+  assign skip_address = pending ? latest : before_latest;
+  assign pending_data = pending_skip ? skip_data : next_data;
 
   // Chunks of the beat
   assign last             = (remaining <= PKT_LEN_W'(HOST_BYTES));
@@ -183,70 +197,91 @@ module bvx_eps_port
   assign crosses          = two_chunks && first_ends_slot;
   assign slot_done        = last || (bank >= last_bank - 1'b1);
   assign advance          = !last && slot_done;
-  assign needs_next       = crosses || advance;
-  assign advance_read     = advance && (cells_left > (CELL_INDEX_W + 1)'(1));
-  assign advance_slot     = next_known_slot;
 
-  assign beat_ready       = active && !fresh_paused && (!needs_next || next_known);
-  assign first_slot       = current_slot;
+  assign beat_ready       = active && !fresh_paused && (slot_count > (crosses ? SLOT_COUNT_W'(1) : '0));
+  assign first_slot       = slots[0];
   assign first_bank       = bank;
   assign second_valid     = two_chunks;
-  assign second_slot      = crosses ? next_known_slot : current_slot;
+  assign second_slot      = crosses ? slots[1] : slots[0];
   assign second_bank      = crosses ? '0 : bank + 1'b1;
   assign keep_bytes       = last ? remaining[7:0] : 8'(HOST_BYTES);
 
   // Slots whose last chunk is read by this beat
   assign free_first       = slot_done;
-  assign free_first_slot  = current_slot;
+  assign free_first_slot  = slots[0];
   assign free_second      = crosses && last;
-  assign free_second_slot = next_known_slot;
+  assign free_second_slot = slots[1];
 
   // Walk the packet one beat at a time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active       <= 1'b0;
-      current_slot <= '0;
-      bank         <= '0;
-      remaining    <= '0;
-      cells_left   <= '0;
-      next_slot    <= '0;
-      next_state   <= NEXT_NONE;
-      user         <= '0;
-      queue_id     <= '0;
-      fresh        <= 1'b0;
+      active        <= 1'b0;
+      bank          <= '0;
+      remaining     <= '0;
+      user          <= '0;
+      queue_id      <= '0;
+      fanout        <= '0;
+      fresh         <= 1'b0;
+      slot_count    <= '0;
+      fetch_left    <= '0;
+      fetch_first   <= 1'b0;
+      pending       <= 1'b0;
+      pending_skip  <= 1'b0;
+      latest        <= '0;
+      before_latest <= '0;
     end else if (giveback_active) begin
       active     <= 1'b0;
       fresh      <= 1'b0;
-      next_state <= NEXT_NONE;
+      slot_count <= '0;
+      fetch_left <= '0;
+      pending    <= 1'b0;
     end else if (start) begin
-      active <= 1'b1;
-      fresh <= 1'b1;
-      current_slot <= head.head;
-      bank <= '0;
-      remaining <= head.bytes;
-      cells_left <= head.cells - 1'b1;
-      user <= '{reserved: '0, multicast: head.multicast, src_adapter: head.src_adapter, tclass: head.tclass};
-      queue_id <= {head.dst_lane, head.tclass};
-      if (!start_read) next_state <= NEXT_NONE;
-      else if (start_grant) next_state <= NEXT_PENDING;
-      else next_state <= NEXT_NEED;
+      active       <= 1'b1;
+      fresh        <= 1'b1;
+      bank         <= '0;
+      remaining    <= head.bytes;
+      user         <= '{reserved: '0, multicast: head.multicast, src_adapter: head.src_adapter, tclass: head.tclass};
+      queue_id     <= {head.dst_lane, head.tclass};
+      fanout       <= waiting_fanout[0];
+      slot_count   <= SLOT_COUNT_W'(1);
+      latest       <= head.head;
+      pending      <= start_fetch && next_grant;
+      pending_skip <= 1'b0;
+      fetch_first  <= start_fetch && !next_grant;
+      fetch_left   <= head.cells - ((start_fetch && next_grant) ? (CELL_INDEX_W + 1)'(2) : (CELL_INDEX_W + 1)'(1));
     end else begin
       if (issue) fresh <= 1'b0;
       if (issue && last) active <= 1'b0;
       if (issue && !last) remaining <= remaining - PKT_LEN_W'(HOST_BYTES);
-      if (issue && advance) begin
-        current_slot <= next_known_slot;
-        bank         <= crosses ? BANK_ID_W'(1) : '0;
-        cells_left   <= cells_left - 1'b1;
-        next_state   <= advance_read ? NEXT_PENDING : NEXT_NONE;
-      end else begin
-        if (issue) bank <= bank + 2'd2;
-        if (need_grant) begin
-          next_state <= NEXT_PENDING;
-        end else if (next_state == NEXT_PENDING) begin
-          next_slot  <= next_data;
-          next_state <= NEXT_VALID;
-        end
+      if (issue && advance) bank <= crosses ? BANK_ID_W'(1) : '0;
+      else if (issue) bank <= bank + 2'd2;
+
+      // Drop the finished slot and append the fetched one
+      slot_count <= slot_count - SLOT_COUNT_W'(drop_slot) + SLOT_COUNT_W'(pending);
+      if (pending) begin
+        latest        <= pending_data;
+        before_latest <= latest;
+      end
+
+      // Track the fetch in flight
+      pending      <= (next_request && next_grant) || (skip_request && skip_grant);
+      pending_skip <= skip_request && skip_grant;
+      if (next_request && next_grant) fetch_first <= 1'b0;
+      if ((next_request && next_grant) || (skip_request && skip_grant)) fetch_left <= fetch_left - 1'b1;
+    end
+  end
+
+  // Shift the slot list as beats finish slots
+  assign drop_slot   = issue && advance;
+  assign append_slot = slot_count - SLOT_COUNT_W'(drop_slot);
+
+  always_ff @(posedge clk) begin
+    if (start && !giveback_active) begin
+      slots[0] <= head.head;
+    end else begin
+      for (int index = 0; index < SLOT_DEPTH; index++) begin
+        if (pending && (append_slot == SLOT_COUNT_W'(index))) slots[index] <= pending_data;
+        else if (drop_slot && (index + 1 < SLOT_DEPTH)) slots[index] <= slots[index+1];
       end
     end
   end

@@ -1,5 +1,7 @@
 rtl/egress/bvx_eoq_pkg.sv
-rtl/egress/bvx_eoq_free_list.sv
+rtl/egress/bvx_eoq_alloc.sv
+rtl/egress/bvx_eoq_buffer.sv
+rtl/egress/bvx_eoq_links.sv
 rtl/egress/bvx_eoq_release.sv
 rtl/egress/bvx_eoq_queues.sv
 rtl/egress/bvx_eoq.sv

@@ -1,5 +1,7 @@
 rtl/egress/bvx_eoq_pkg.sv
-rtl/egress/bvx_eoq_free_list.sv
+rtl/egress/bvx_eoq_alloc.sv
+rtl/egress/bvx_eoq_buffer.sv
+rtl/egress/bvx_eoq_links.sv
 rtl/egress/bvx_eoq_release.sv
 rtl/egress/bvx_eoq_queues.sv
 rtl/egress/bvx_eoq.sv
@@ -7,6 +9,6 @@ rtl/egress/bvx_eps_class_select.sv
 rtl/egress/bvx_eps_port.sv
 rtl/egress/bvx_eps.sv
 rtl/egress/bvx_eoq_checker.sv
-rtl/egress/bvx_eoq_free_list_checker.sv
+rtl/egress/bvx_eoq_alloc_checker.sv
 rtl/egress/bvx_eps_checker.sv
 dv/unit/eoq/tb_eoq.sv

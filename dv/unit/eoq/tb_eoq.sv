@@ -451,6 +451,10 @@ module tb_eoq;
 
   // Corner cases reached, counted from inside the units
   int unsigned cover_pop_follows;
+  int unsigned cover_busy_only;
+  int unsigned window_follow_pops;
+  logic last_pop_valid = 1'b0;
+  logic [EQUEUE_W-1:0] last_pop_queue;
   int unsigned cover_pop_forward;
   int unsigned cover_walk_yield;
   int unsigned cover_need_read;
@@ -470,10 +474,19 @@ module tb_eoq;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (queue_read.pop_valid && u_eoq.u_queues.pop_follows) cover_pop_follows++;
+      if (queue_read.pop_valid && last_pop_valid && queue_read.pop_queue == last_pop_queue) begin
+        cover_pop_follows++;
+        if (window_open) window_follow_pops++;
+      end
+      if (u_eoq.link_any && u_eoq.u_alloc.ready_valid != '0 &&
+          (u_eoq.u_alloc.ready_valid & ~u_eoq.busy_next) == '0) begin
+        cover_busy_only++;
+      end
+      last_pop_valid <= queue_read.pop_valid;
+      last_pop_queue <= queue_read.pop_queue;
       if (queue_read.pop_valid && u_eoq.u_queues.pop_forward) cover_pop_forward++;
       if (u_eoq.u_release.walk_active && queue_read.free_valid) cover_walk_yield++;
-      if (u_eps.need_any) cover_need_read++;
+      if (u_eps.skip_any) cover_need_read++;
       if (u_eps.beat_any && u_eps.free_second[u_eps.beat_port]) cover_two_frees++;
       if (u_eps.beat_any && u_eps.second_valid[u_eps.beat_port] &&
           u_eps.second_slot[u_eps.beat_port] != u_eps.first_slot[u_eps.beat_port]) begin
@@ -1131,6 +1144,66 @@ module tb_eoq;
     finish_phase(name);
   endtask
 
+  // One queue of single-beat packets, popped back to back
+  task automatic run_one_queue();
+    string name;
+    int unsigned window;
+    name = "one_queue_back_to_back";
+    $display("Phase %s", name);
+    set_defaults();
+    class_mask = 8'b0010_0000;
+    reset_and_start(7'b0000000, 8'hff, CELL_SIZE_128);
+    gen_min_bytes = 64;
+    gen_max_bytes = 128;
+    gen_big_percent = 0;
+    gen_drop_percent = 0;
+    tready_percent = 100;
+    fill_then_release(name, 3000, 200000);
+    window = 1000;
+    window_follow_pops = 0;
+    window_open = 1'b1;
+    repeat (window) @(posedge clk);
+    window_open = 1'b0;
+    $display("  %0d beats and %0d pops following a pop of the same queue in %0d cycles", window_beats,
+             window_follow_pops, window);
+    total_checks += 2;
+    if (window_beats < window * 97 / 100) fail($sformatf("only %0d beats in %0d cycles", window_beats, window));
+    if (window_follow_pops < window * 95 / 100) fail($sformatf("only %0d back-to-back pops", window_follow_pops));
+    drain(name, 400000);
+    finish_phase(name);
+  endtask
+
+  // Full buffer refilled while the transmit side reads the sub-bank that holds the only free slots
+  task automatic run_full_read_subbank();
+    string name;
+    int unsigned held_before;
+    name = "full_buffer_read_subbank";
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(7'b0000000, 8'hff, CELL_SIZE_256);
+    gen_min_bytes = 1024;
+    gen_max_bytes = 2048;
+    gen_big_percent = 0;
+    gen_drop_percent = 0;
+    ecell_ready_percent = 100;
+    link_valid_percent = 100;
+    tready_percent = 100;
+    hold_output = 1'b1;
+    gen_remaining = 4000;
+    while (stall_cycles < 200 && cycle < CYCLE_LIMIT) @(posedge clk);
+    $display("  %s: %0d slots held with the output stopped", name, owned_count);
+    total_checks++;
+    if (status.total_slots != ECOUNT_W'(EGR_SLOTS)) fail($sformatf("occupancy %0d when full", status.total_slots));
+    held_before = cover_busy_only;
+    hold_output = 1'b0;
+    repeat (3000) @(posedge clk);
+    $display("  %s: %0d cycles with free slots only in a sub-bank being read", name, cover_busy_only - held_before);
+    total_checks++;
+    if (cover_busy_only == held_before) fail("free slots never confined to the sub-bank being read");
+    drain(name, 400000);
+    finish_phase(name);
+  endtask
+
   // Breakout change on a drained lane group beside a loaded port
   task automatic run_breakout_change();
     string name;
@@ -1195,6 +1268,8 @@ module tb_eoq;
     returns_seen = 0;
     late_start_max = 0;
     cover_pop_follows = 0;
+    cover_busy_only = 0;
+    window_follow_pops = 0;
     cover_pop_forward = 0;
     cover_walk_yield = 0;
     cover_need_read = 0;
@@ -1226,14 +1301,17 @@ module tb_eoq;
     run_throughput("throughput_128_256", CELL_SIZE_128, 256, 2000);
     run_throughput("throughput_192_257", CELL_SIZE_192, 257, 2000);
     run_throughput("throughput_256_1500", CELL_SIZE_256, 1500, 600);
+    run_one_queue();
+    run_full_read_subbank();
     run_breakout_change();
     run_reset_in_traffic();
 
     $display("Corner cases");
     report_cover("back-to-back pops of one queue", cover_pop_follows);
+    report_cover("free slots only in a sub-bank being read", cover_busy_only);
     report_cover("append behind the packet being popped", cover_pop_forward);
     report_cover("chain walker yielding to host frees", cover_walk_yield);
-    report_cover("successor read for a waiting port", cover_need_read);
+    report_cover("link read two cells ahead", cover_need_read);
     report_cover("two slots freed by one beat", cover_two_frees);
     report_cover("beat crossing a slot boundary", cover_crossing);
     report_cover("admission held by reorder", cover_reorder_stall);
