@@ -431,15 +431,30 @@ cycles later, after the predecessor has been registered. A packet is enqueued at
 one cycle after its last link, and its skip entries are complete before the port
 scheduler can read them.
 
+Multicast replication
+~~~~~~~~~~~~~~~~~~~~~
+
+Reassembly hands whole packets as chains of slots (``bvx_eoq_replicate``). A unicast
+packet goes to the queue of its lane and class in the cycle it is taken. A multicast
+packet reads the lane set of its group from the group table of the register block in the
+cycle it is taken. The lane set is masked with the lanes that are the first lane of an
+enabled port, and the result is registered together with its population count, which is
+the number of readers (fanout) of every slot of the packet. From the second cycle after
+the packet was taken, one copy per cycle goes to the queue of the lowest lane left, in the
+packet's class. A cycle in which the port scheduler hands a packet back carries no copy.
+No other packet is taken until the last copy is queued. A multicast packet whose masked
+lane set is empty is handed to the chain walker and freed.
+
 Packet queues
 ~~~~~~~~~~~~~
 
-Reassembly hands whole packets as chains of slots. The 64 packet queues, one per local
-lane and class, keep packet count and slot count in flops. Each queue is two linked lists
-that enqueue and pop use in turn, with the heads and tails of both in flops. The
-descriptor of each packet is stored at its head slot and the packet links in a second
-8,192-entry RAM. A pop answers in the next cycle, and the link it reads is registered into
-the list head. Since the two lists alternate, back-to-back pops of one queue never use a
+The 64 packet queues, one per local lane and class, keep packet count and slot count in
+flops. Each queue is two linked lists that enqueue and pop use in turn, with the heads and
+tails of both in flops. The descriptor of each packet, with its fanout, is stored at its
+head slot by the first copy and is shared by all copies, so a popped packet takes its lane
+and class from the queue. The packet links are indexed by lane and head slot (65,536
+entries), because a multicast packet is linked into the queues of several lanes. A pop
+answers in the next cycle, and the link it reads is registered into the list head. Since the two lists alternate, back-to-back pops of one queue never use a
 head that is still on its way from the RAM, and one queue can be popped every cycle. A
 packet appended behind the head being popped is taken from the append, since the RAM
 would return the old link.
@@ -461,8 +476,7 @@ chains dropped by reassembly with its own copy of the chain links. It registers 
 before using it as an address, so it frees one slot every other cycle, and it yields to
 the port scheduler.
 
-*Not built in this release:* multicast replication (every slot has one reader), multicast
-admission and multicast backpressure.
+*Not built in this release:* multicast admission and multicast backpressure.
 
 Egress reorder and reassembly (bvx_ero)
 ---------------------------------------
@@ -708,10 +722,11 @@ Checker                        Main assertions
 ``bvx_msg_merge_checker``      Handshakes, each output carries only its own message type
 ``bvx_hlt_checker``            Usable links are up and enabled, lock loss removes a link in
                                the next cycle
-``bvx_eoq_checker``            Every slot allocated and released exactly once, occupancy
-                               equals the owned count, enqueued cell counts match the bytes,
-                               pops answered in the next cycle, hand-backs never meet an
-                               enqueue
+``bvx_eoq_checker``            Every slot allocated and released exactly once, and released
+                               only after as many reads as its fanout or by the walker,
+                               occupancy equals the owned count, enqueued cell counts match
+                               the bytes, pops answered in the next cycle, hand-backs never
+                               meet an enqueue
 ``bvx_eoq_alloc_checker``      A slot is given only from a sub-bank not being read, a freed
                                slot is neither free nor ready
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
@@ -758,11 +773,12 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_lnk``  Control packer message store                    16         16 x 128        32
 ``bvx_lnk``  Received message store                          16         16 x 135        34
 ``bvx_eoq``  Cell buffer macros, read latency 3              256        256 x 256       16,384
-``bvx_eoq``  Cell links, predecessors, skip links, walker    5          8,192 x 13      520
-             links, packet links
+``bvx_eoq``  Cell links, predecessors, skip links, walker    4          8,192 x 13      416
+             links
+``bvx_eoq``  Packet links per lane                           1          65,536 x 13     832
 ``bvx_eoq``  First-cell flags                                1          8,192 x 1       8
 ``bvx_eoq``  Read counts                                     1          8,192 x 4       32
-``bvx_eoq``  Packet descriptors                              1          8,192 x 61      488
+``bvx_eoq``  Packet descriptors                              1          8,192 x 59      472
 ``bvx_ero``  Arrival and release bitmaps, three copies each  6          4,096 x 32      768
 ``bvx_ero``  Window banks                                    2          65,536 x 13     1,664
 ``bvx_ero``  Cell descriptors                                1          8,192 x 53      424

@@ -729,6 +729,13 @@ number to ``MC_WRITE``. The entry changes whole in the cycle after that access, 
 reader never sees half of it. The table cannot be read back through APB, so software must
 keep its own copy.
 
+At the egress, a multicast packet is sent once on every local port whose first lane is in
+the lane set of its group and that is enabled. The lane set is read when the whole packet
+has been reassembled, so a write to the entry affects packets that complete later. Lanes
+that are not the first lane of an enabled port are ignored, and a packet with no port left
+is freed without being sent. The copies on different ports are independent and may
+interleave with each other and with other packets.
+
 Counters
 ~~~~~~~~
 
@@ -811,10 +818,11 @@ least two cycles after it.
      - Cells admitted to the egress buffer
    * - 22
      - ``EOQ_PACKETS``
-     - Packets appended to an output queue
+     - Packets appended to an output queue, each multicast copy counted
    * - 23
      - ``EOQ_STALLS``
-     - Cycles in which admission stalled for lack of a slot
+     - Cycles in which a cell waited for a slot, counting cycles in which the only free
+       slots were in a sub-bank being read
    * - 24
      - ``ECS_GRANTS``
      - Grant messages sent, answers to flow status and polls included

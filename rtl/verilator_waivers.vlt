@@ -16,5 +16,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/reg/bvx_reg.sv" -match "*_init_done'*"
 // Lost-cell reservations are released by the credit scheduler's write-off, which needs no source
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_egress_status_if.sv" -match "*'skip_source'*"
 
-// The multicast group tables are written and cleared but not yet read by the datapath
+// The adapter sets of the multicast group table are not yet read by the dispatcher
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*"

@@ -44,6 +44,19 @@ module bvx_eoq
   logic                         cell_valid;
   egress_cell_t                 cell_info;
 
+  logic      [   NUM_LANES-1:0] port_lanes;
+  logic                         enqueue_first;
+  egress_packet_t               enqueue_packet;
+  logic      [  REFCOUNT_W-1:0] enqueue_fanout;
+  logic                         unread_valid;
+  logic                         unread_ready;
+  logic      [     ESLOT_W-1:0] unread_head;
+  logic      [  CELL_INDEX_W:0] unread_cells;
+  logic                         chain_valid;
+  logic                         chain_ready;
+  logic      [     ESLOT_W-1:0] chain_head;
+  logic      [  CELL_INDEX_W:0] chain_cells;
+
   logic                         release_valid;
   logic         [  ESLOT_W-1:0] release_slot;
   logic                         enqueue;
@@ -160,6 +173,13 @@ module bvx_eoq
     .skip_data(host.skip_data)
   );
 
+  // Free unread multicast packets ahead of reassembly drops
+  assign chain_valid        = unread_valid || packets.free_valid;
+  assign chain_head         = unread_valid ? unread_head : packets.free_head;
+  assign chain_cells        = unread_valid ? unread_cells : packets.free_cells;
+  assign unread_ready       = chain_ready;
+  assign packets.free_ready = chain_ready && !unread_valid;
+
   // Reference counts, walker and release
   bvx_eoq_release u_release (
     .clk(clk),
@@ -172,28 +192,54 @@ module bvx_eoq
     .host_free_valid(host.free_valid),
     .host_free_slot(host.free_slot),
     .host_free_fanout(host.free_fanout),
-    .chain_valid(packets.free_valid),
-    .chain_ready(packets.free_ready),
-    .chain_head(packets.free_head),
-    .chain_cells(packets.free_cells),
+    .chain_valid(chain_valid),
+    .chain_ready(chain_ready),
+    .chain_head(chain_head),
+    .chain_cells(chain_cells),
     .release_valid(release_valid),
     .release_slot(release_slot)
   );
 
-  // Packet queues
-  // Hold enqueues while packets are handed back, since both write the packet links
-  assign packets.packet_ready = enable && !host.return_valid;
-  assign enqueue = packets.packet_valid && packets.packet_ready;
+  // Multicast replication, held while packets are handed back, since both write the packet links
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      port_lanes[lane] = (port_of_lane(cfg.breakout, LANE_W'(lane)) == LANE_W'(lane)) && cfg.lane_enable[lane];
+    end
+  end
 
+  bvx_eoq_replicate u_replicate (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(enable),
+    .port_lanes(port_lanes),
+    .packet_valid(packets.packet_valid),
+    .packet_ready(packets.packet_ready),
+    .packet(packets.packet),
+    .hold(host.return_valid),
+    .lane_table(mc_lane_table),
+    .enqueue(enqueue),
+    .enqueue_first(enqueue_first),
+    .enqueue_packet(enqueue_packet),
+    .enqueue_fanout(enqueue_fanout),
+    .drop_valid(unread_valid),
+    .drop_ready(unread_ready),
+    .drop_head(unread_head),
+    .drop_cells(unread_cells)
+  );
+
+  // Packet queues
   bvx_eoq_queues u_queues (
     .clk(clk),
     .rst_n(rst_n),
     .enqueue(enqueue),
-    .enqueue_packet(packets.packet),
+    .enqueue_first(enqueue_first),
+    .enqueue_packet(enqueue_packet),
+    .enqueue_fanout(enqueue_fanout),
     .pop(host.pop_valid),
     .pop_queue(host.pop_queue),
     .popped_valid(host.packet_valid),
     .popped_packet(host.packet),
+    .popped_fanout(host.packet_fanout),
     .nonempty(host.nonempty),
     .giveback(host.return_valid),
     .giveback_queue(host.return_queue),
@@ -225,12 +271,5 @@ module bvx_eoq
       events.stall_cycle       <= stall;
     end
   end
-
-  // Every queued packet has one reader until local replication is built
-  assign host.packet_fanout = REFCOUNT_W'(1);
-
-  // Leave the group table idle, because multicast is not served yet
-  assign mc_lane_table.read    = 1'b0;
-  assign mc_lane_table.address = '0;
 
 endmodule

@@ -2,6 +2,7 @@
 
 module bvx_eoq_checker
   import bvx_pkg::*;
+  import bvx_eoq_pkg::*;
 (
   input logic                           clk,
   input logic                           rst_n,
@@ -32,12 +33,47 @@ module bvx_eoq_checker
   input logic                           popped_valid,
   input logic                           host_free_valid,
   input logic         [    ESLOT_W-1:0] host_free_slot,
+  input logic         [ REFCOUNT_W-1:0] host_free_fanout,
   input logic                           return_valid,
   input logic         [    ESLOT_W-1:0] return_slot
 );
 
   logic [EGR_SLOTS-1:0] allocated;
   logic [ ECOUNT_W-1:0] allocated_count;
+  logic [REFCOUNT_W-1:0] reads_done[EGR_SLOTS];
+  logic [REFCOUNT_W-1:0] reads_due[EGR_SLOTS];
+
+  // Shadow of reads reported per slot since its allocation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_done <= '{default: '0};
+      reads_due  <= '{default: '0};
+    end else begin
+      if (host_free_valid) begin
+        reads_done[host_free_slot] <= reads_done[host_free_slot] + 1'b1;
+        reads_due[host_free_slot]  <= host_free_fanout;
+      end
+      if (release_valid) reads_done[release_slot] <= '0;
+    end
+  end
+
+  // Every reader reports a slot once, all with the same reader count
+  a_reads_within_fanout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_free_valid |-> (host_free_fanout != '0) && (reads_done[host_free_slot] < host_free_fanout));
+
+  a_same_fanout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_free_valid && (reads_done[host_free_slot] != '0) |-> host_free_fanout == reads_due[host_free_slot]);
+
+  // A slot is freed once, after its last reader or, never read, by the walker
+  a_freed_after_last_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> (reads_done[release_slot] == '0) || (reads_done[release_slot] == reads_due[release_slot]));
+
+  a_no_read_after_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_free_valid && release_valid |-> host_free_slot != release_slot);
 
   // Shadow of allocated slots
   always_ff @(posedge clk) begin
@@ -145,21 +181,22 @@ bind bvx_eoq bvx_eoq_checker u_eoq_checker (
   .cell_ready(cells.ready),
   .cell_info(cell_info),
   .enqueue(enqueue),
-  .enqueue_head(packets.packet.head),
-  .enqueue_tail(packets.packet.tail),
-  .enqueue_cells(packets.packet.cells),
-  .enqueue_bytes(packets.packet.bytes),
+  .enqueue_head(enqueue_packet.head),
+  .enqueue_tail(enqueue_packet.tail),
+  .enqueue_cells(enqueue_packet.cells),
+  .enqueue_bytes(enqueue_packet.bytes),
   .cell_size(cfg.cell_size),
-  .chain_valid(packets.free_valid),
-  .chain_ready(packets.free_ready),
-  .chain_head(packets.free_head),
-  .chain_cells(packets.free_cells),
+  .chain_valid(chain_valid),
+  .chain_ready(chain_ready),
+  .chain_head(chain_head),
+  .chain_cells(chain_cells),
   .pop(host.pop_valid),
   .pop_queue(host.pop_queue),
   .nonempty(host.nonempty),
   .popped_valid(host.packet_valid),
   .host_free_valid(host.free_valid),
   .host_free_slot(host.free_slot),
+  .host_free_fanout(host.free_fanout),
   .return_valid(host.return_valid),
   .return_slot(host.return_slot)
 );

@@ -2,19 +2,23 @@
 
 module bvx_eoq_queues
   import bvx_pkg::*;
+  import bvx_eoq_pkg::*;
 (
   input logic clk,
   input logic rst_n,
 
-  // Whole packet from reassembly
-  input logic           enqueue,
-  input egress_packet_t enqueue_packet,
+  // Whole packet or one copy of a multicast packet
+  input logic                  enqueue,
+  input logic                  enqueue_first,
+  input egress_packet_t        enqueue_packet,
+  input logic [REFCOUNT_W-1:0] enqueue_fanout,
 
   // Head packet toward the port scheduler
   input  logic                             pop,
   input  logic           [   EQUEUE_W-1:0] pop_queue,
   output logic                             popped_valid,
   output egress_packet_t                   popped_packet,
+  output logic           [ REFCOUNT_W-1:0] popped_fanout,
   output logic           [NUM_EQUEUES-1:0] nonempty,
 
   // Unstarted packet handed back to the head of its queue
@@ -28,16 +32,18 @@ module bvx_eoq_queues
   output logic [NUM_EQUEUES-1:0][ECOUNT_W-1:0] queue_slots
 );
 
+  // Shared by every copy of a packet, so the lane and class come from the queue instead
   typedef struct packed {
     logic [ESLOT_W-1:0]    tail;
     logic [CELL_INDEX_W:0] cells;
     logic [PKT_LEN_W-1:0]  bytes;
     logic [ADAPTER_W-1:0]  src_adapter;
-    logic [LANE_W-1:0]     dst_lane;
-    logic [CLASS_W-1:0]    tclass;
     logic                  multicast;
     logic [MCGROUP_W-1:0]  mc_group;
+    logic [REFCOUNT_W-1:0] fanout;
   } descriptor_t;
+
+  localparam int unsigned LINK_ADDRESS_W = LANE_W + ESLOT_W;
 
   localparam int unsigned DESCRIPTOR_W = $bits(descriptor_t);
 
@@ -52,7 +58,8 @@ module bvx_eoq_queues
   logic                                             giveback_list;
   logic                                             giveback_link;
   logic                                             next_write;
-  logic        [     ESLOT_W-1:0]                   next_write_address;
+  logic        [LINK_ADDRESS_W-1:0]                 next_write_address;
+  logic        [      LANE_W-1:0]                   link_lane;
   logic        [     ESLOT_W-1:0]                   next_write_data;
   descriptor_t                                      enqueue_descriptor;
   logic                                             popped_list;
@@ -81,7 +88,8 @@ module bvx_eoq_queues
   assign giveback_list = !pop_list[giveback_queue];
   assign giveback_link = giveback && (packets[giveback_queue] > ECOUNT_W'(1));
   assign next_write = enqueue_append || giveback_link;
-  assign next_write_address = giveback ? giveback_slot : tail[enqueue_queue][enqueue_list];
+  assign link_lane = giveback ? giveback_queue[EQUEUE_W-1:CLASS_W] : enqueue_packet.dst_lane;
+  assign next_write_address = {link_lane, giveback ? giveback_slot : tail[enqueue_queue][enqueue_list]};
   assign next_write_data = giveback ? head[giveback_queue][giveback_list] : enqueue_packet.head;
 
   assign enqueue_descriptor = '{
@@ -89,10 +97,9 @@ module bvx_eoq_queues
           cells: enqueue_packet.cells,
           bytes: enqueue_packet.bytes,
           src_adapter: enqueue_packet.src_adapter,
-          dst_lane: enqueue_packet.dst_lane,
-          tclass: enqueue_packet.tclass,
           multicast: enqueue_packet.multicast,
-          mc_group: enqueue_packet.mc_group
+          mc_group: enqueue_packet.mc_group,
+          fanout: enqueue_fanout
       };
 
   // Head of the list whose turn it is
@@ -110,7 +117,7 @@ module bvx_eoq_queues
   ) u_descriptor (
     .clk(clk),
     .rst_n(rst_n),
-    .write(enqueue),
+    .write(enqueue && enqueue_first),
     .write_address(enqueue_packet.head),
     .write_data(enqueue_descriptor),
     .read(pop),
@@ -118,8 +125,9 @@ module bvx_eoq_queues
     .read_data(read_descriptor)
   );
 
+  // Packet links per local lane, since a multicast packet sits in the queues of several lanes
   bvx_ram_1r1w #(
-    .DEPTH(EGR_SLOTS),
+    .DEPTH(NUM_LANES * EGR_SLOTS),
     .WIDTH(ESLOT_W),
     .READ_LATENCY(1)
   ) u_packet_next (
@@ -129,7 +137,7 @@ module bvx_eoq_queues
     .write_address(next_write_address),
     .write_data(next_write_data),
     .read(pop),
-    .read_address(pop_slot),
+    .read_address({pop_queue[EQUEUE_W-1:CLASS_W], pop_slot}),
     .read_data(read_next)
   );
 
@@ -163,11 +171,13 @@ module bvx_eoq_queues
           cells: read_descriptor.cells,
           bytes: read_descriptor.bytes,
           src_adapter: read_descriptor.src_adapter,
-          dst_lane: read_descriptor.dst_lane,
-          tclass: read_descriptor.tclass,
+          dst_lane: stage_queue[EQUEUE_W-1:CLASS_W],
+          tclass: stage_queue[CLASS_W-1:0],
           multicast: read_descriptor.multicast,
           mc_group: read_descriptor.mc_group
       };
+
+  assign popped_fanout = read_descriptor.fanout;
 
   // List heads and tails, turn and packet counts
   for (genvar index = 0; index < NUM_EQUEUES; index++) begin : g_queue

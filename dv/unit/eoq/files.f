@@ -3,6 +3,7 @@ rtl/egress/bvx_eoq_alloc.sv
 rtl/egress/bvx_eoq_buffer.sv
 rtl/egress/bvx_eoq_links.sv
 rtl/egress/bvx_eoq_release.sv
+rtl/egress/bvx_eoq_replicate.sv
 rtl/egress/bvx_eoq_queues.sv
 rtl/egress/bvx_eoq.sv
 rtl/egress/bvx_eps_class_select.sv

@@ -129,6 +129,7 @@ module tb_eoq;
   int unsigned        gen_big_percent;
   int unsigned        gen_drop_percent;
   int unsigned        gen_mc_percent;
+  int unsigned        gen_mc_empty_percent;
   int unsigned        link_valid_percent;
   int unsigned        ecell_ready_percent;
   int unsigned        tready_percent;
@@ -145,6 +146,7 @@ module tb_eoq;
   int unsigned        pkt_lane               [int];
   int unsigned        pkt_class              [int];
   bit                 pkt_mc                 [int];
+  logic         [7:0] pkt_lanes              [int];
   bit                 pkt_drop               [int];
   int unsigned        pkt_received           [int];
   int unsigned        pkt_slot               [int];
@@ -180,7 +182,17 @@ module tb_eoq;
   int                                  expected_queue    [NUM_EQUEUES] [          $];
   int                                  port_order        [  NUM_LANES] [          $];
   bit                                  slot_owned        [  EGR_SLOTS];
-  int                                  slot_queue        [  EGR_SLOTS];
+  int                                  slot_class        [  EGR_SLOTS];
+  logic            [              7:0] slot_lanes        [  EGR_SLOTS];
+
+  // Multicast groups as the register block holds them, and copies due at the queues
+  logic            [    NUM_LANES-1:0] group_lanes       [NUM_MC_GROUPS];
+  typedef struct {
+    int          id;
+    int unsigned lane;
+    longint unsigned due;
+  } copy_t;
+  copy_t                               copies_due        [          $];
   int unsigned                         owned_count;
 
   // Class selection model
@@ -300,7 +312,7 @@ module tb_eoq;
     header.src_adapter = ADAPTER_W'(pkt_src[id]);
     header.dst_lane = LANE_W'(pkt_lane[id]);
     header.tclass = CLASS_W'(pkt_class[id]);
-    header.mc_group = MCGROUP_W'(id * 7);
+    header.mc_group = group_of(id);
     header.seq = SEQ_W'(seq_counter);
     header.packet_seq = SEQ_W'(id);
     header.cell_index = CELL_INDEX_W'(index);
@@ -322,6 +334,10 @@ module tb_eoq;
     return data;
   endfunction
 
+  function automatic logic [MCGROUP_W-1:0] group_of(int unsigned id);
+    return MCGROUP_W'(id * 7);
+  endfunction
+
   // Create one packet and spread its cells over the links
   task automatic generate_packet();
     int unsigned id;
@@ -340,11 +356,25 @@ module tb_eoq;
       pkt_class[id] = tclass;
     end
     pkt_mc[id] = ($urandom_range(99) < gen_mc_percent);
+    pkt_lanes[id] = 8'(1) << pkt_lane[id];
+    if (pkt_mc[id]) begin
+      pkt_lanes[id] = '0;
+      if ($urandom_range(99) >= gen_mc_empty_percent) begin
+        do begin
+          foreach (port_list[index]) if ($urandom_range(1)) pkt_lanes[id][port_list[index]] = 1'b1;
+        end while (pkt_lanes[id] == '0);
+      end
+      group_lanes[group_of(id)] = pkt_lanes[id];
+    end
     pkt_drop[id] = ($urandom_range(99) < gen_drop_percent);
     pkt_received[id] = 0;
     if (!pkt_drop[id]) begin
-      expected_total++;
-      generated_by_port[pkt_lane[id]]++;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (pkt_lanes[id][lane]) begin
+          expected_total++;
+          generated_by_port[lane]++;
+        end
+      end
     end
     for (int unsigned index = 0; index < pkt_cells[id]; index++) begin
       link_queue[$urandom_range(NUM_LINKS-1)].push_back(id * 128 + index);
@@ -357,6 +387,7 @@ module tb_eoq;
     for (int link = 0; link < NUM_LINKS; link++) link_queue[link].delete();
     expected_cells.delete();
     expected_arrivals.delete();
+    copies_due.delete();
     link_writes.delete();
     complete_queue.delete();
     enqueue_wait.delete();
@@ -376,7 +407,8 @@ module tb_eoq;
     end
     for (int slot = 0; slot < EGR_SLOTS; slot++) begin
       slot_owned[slot] = 1'b0;
-      slot_queue[slot] = -1;
+      slot_class[slot] = -1;
+      slot_lanes[slot] = '0;
     end
     pkt_bytes.delete();
     pkt_cells.delete();
@@ -384,6 +416,7 @@ module tb_eoq;
     pkt_lane.delete();
     pkt_class.delete();
     pkt_mc.delete();
+    pkt_lanes.delete();
     pkt_drop.delete();
     pkt_received.delete();
     pkt_slot.delete();
@@ -394,6 +427,30 @@ module tb_eoq;
     dropped = 0;
     expected_total = 0;
   endtask
+
+  // One packet or copy into its queue
+  task automatic enqueue_copy(int id, int unsigned lane);
+    int unsigned queue;
+    queue = lane * NUM_CLASSES + pkt_class[id];
+    expected_queue[queue].push_back(id);
+    model_packets[queue]++;
+    model_slots[queue] += pkt_cells[id];
+    for (int index = 0; index < pkt_cells[id]; index++) begin
+      slot_class[pkt_slot[id*128+index]] = pkt_class[id];
+      slot_lanes[pkt_slot[id*128+index]][lane] = 1'b1;
+    end
+  endtask
+
+  // Group table read port, answering one cycle after the read
+  always @(posedge clk) begin
+    if (mc_lane_table.read) mc_lane_table.data <= group_lanes[mc_lane_table.address];
+  end
+
+  int          last_beat_id = -1;
+  int          last_beat_port = -1;
+  int unsigned cover_mc_interleave = 0;
+  int unsigned cover_count_forward = 0;
+  int unsigned cover_mc_unread = 0;
 
   // Check one output beat against the packet model
   task automatic check_beat();
@@ -441,6 +498,9 @@ module tb_eoq;
         break;
       end
     end
+    if (last_beat_id == id && last_beat_port != int'(port) && pkt_mc[id]) cover_mc_interleave++;
+    last_beat_id   = id;
+    last_beat_port = port;
     out_beat[port]++;
     if (tlast) begin
       out_id[port] = -1;
@@ -493,6 +553,11 @@ module tb_eoq;
         cover_crossing++;
       end
       if (cells.valid && !cells.ready) cover_reorder_stall++;
+      if (u_eoq.u_release.count_valid && u_eoq.u_release.count_shared && u_eoq.u_release.writeback_valid &&
+          u_eoq.u_release.writeback_slot == u_eoq.u_release.count_slot) begin
+        cover_count_forward++;
+      end
+      if (u_eoq.unread_valid && u_eoq.unread_ready) cover_mc_unread++;
       if (queue_read.return_valid && !u_eoq.u_queues.giveback_link) cover_giveback_empty++;
       if (queue_read.return_valid && u_eoq.u_queues.giveback_link) cover_giveback_linked++;
       if (u_eps.is_port != '0 && (u_eps.is_port & u_eps.prefetch_ready) != u_eps.is_port) cover_prefetch_full++;
@@ -608,7 +673,8 @@ module tb_eoq;
           if (got !== expected) fail($sformatf("cell info %h, expected %h", got, expected));
           if (slot_owned[got.slot]) fail($sformatf("slot %0d allocated twice", got.slot));
           slot_owned[got.slot] = 1'b1;
-          slot_queue[got.slot] = -1;
+          slot_class[got.slot] = -1;
+          slot_lanes[got.slot] = '0;
           owned_count++;
           if (owned_count > max_owned) max_owned = owned_count;
           id = got.packet_seq;
@@ -626,12 +692,19 @@ module tb_eoq;
         int unsigned slot;
         slot = queue_read.free_slot;
         total_checks++;
-        if (!slot_owned[slot]) fail($sformatf("host freed slot %0d it does not hold", slot));
-        else if (slot_queue[slot] != int'(queue_read.free_queue)) begin
-          fail($sformatf("slot %0d freed from queue %0d, held by %0d", slot, queue_read.free_queue, slot_queue[slot]));
+        if (!slot_owned[slot]) begin
+          fail($sformatf("host freed slot %0d it does not hold", slot));
+        end else if (slot_class[slot] != int'(queue_read.free_queue[CLASS_W-1:0]) ||
+                     !slot_lanes[slot][queue_read.free_queue[EQUEUE_W-1:CLASS_W]]) begin
+          fail($sformatf("slot %0d freed from queue %0d, held by class %0d lanes %b", slot, queue_read.free_queue,
+                         slot_class[slot], slot_lanes[slot]));
+        end else begin
+          slot_lanes[slot][queue_read.free_queue[EQUEUE_W-1:CLASS_W]] = 1'b0;
+          if (slot_lanes[slot] == '0) begin
+            slot_owned[slot] = 1'b0;
+            owned_count--;
+          end
         end
-        slot_owned[slot] = 1'b0;
-        owned_count--;
         model_slots[queue_read.free_queue]--;
       end
 
@@ -683,7 +756,7 @@ module tb_eoq;
         returns_seen++;
         if (!pause_seen[queue]) fail($sformatf("queue %0d handed back while not paused", queue));
         for (int index = port_order[port].size() - 1; index >= 0 && found < 0; index--) begin
-          if (pkt_lane[port_order[port][index]] * NUM_CLASSES + pkt_class[port_order[port][index]] == queue) begin
+          if (port * NUM_CLASSES + pkt_class[port_order[port][index]] == queue) begin
             found = index;
           end
         end
@@ -713,16 +786,30 @@ module tb_eoq;
         end
       end
 
+      // Copies of a multicast packet reach their queues one per cycle, lowest lane first, from the second
+      // cycle after it was taken, skipping cycles with a hand-back
+      if (copies_due.size() != 0 && cycle >= copies_due[0].due && !queue_read.return_valid) begin
+        copy_t copy;
+        copy = copies_due.pop_front();
+        enqueue_copy(copy.id, copy.lane);
+      end
+
       // Enqueue and chain free handshakes
       if (enqueue_valid && packets.packet_ready) begin
         int id;
-        int unsigned queue;
         id = enqueue_wait.pop_front();
-        queue = pkt_lane[id] * NUM_CLASSES + pkt_class[id];
-        expected_queue[queue].push_back(id);
-        model_packets[queue]++;
-        model_slots[queue] += pkt_cells[id];
-        for (int index = 0; index < pkt_cells[id]; index++) slot_queue[pkt_slot[id*128+index]] = queue;
+        if (!pkt_mc[id]) begin
+          enqueue_copy(id, pkt_lane[id]);
+        end else if (pkt_lanes[id] == '0) begin
+          for (int index = 0; index < pkt_cells[id]; index++) begin
+            slot_owned[pkt_slot[id*128+index]] = 1'b0;
+            owned_count--;
+          end
+        end else begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            if (pkt_lanes[id][lane]) copies_due.push_back('{id: id, lane: lane, due: cycle + 2});
+          end
+        end
         enqueue_valid <= 1'b0;
       end
       if (drop_valid && packets.free_ready) begin
@@ -777,7 +864,7 @@ module tb_eoq;
                 dst_lane: LANE_W'(pkt_lane[id]),
                 tclass: CLASS_W'(pkt_class[id]),
                 multicast: pkt_mc[id],
-                mc_group: MCGROUP_W'(id * 7)
+                mc_group: group_of(id)
             };
           end
         end
@@ -876,6 +963,7 @@ module tb_eoq;
     gen_big_percent = 3;
     gen_drop_percent = 5;
     gen_mc_percent = 10;
+    gen_mc_empty_percent = 5;
     link_valid_percent = 50;
     ecell_ready_percent = 85;
     tready_percent = 75;
@@ -1204,6 +1292,30 @@ module tb_eoq;
     finish_phase(name);
   endtask
 
+  // Multicast packets read by several ports with their beats interleaved
+  task automatic run_multicast(string name, logic [6:0] breakout, cell_size_e size);
+    int unsigned interleaved_before;
+    int unsigned forward_before;
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(breakout, 8'hff, size);
+    gen_mc_percent = 100;
+    gen_min_bytes = 300;
+    gen_max_bytes = 3000;
+    gen_big_percent = 2;
+    tready_percent = 90;
+    interleaved_before = cover_mc_interleave;
+    forward_before = cover_count_forward;
+    gen_remaining = 1200;
+    drain(name, 400000);
+    $display("  %s: %0d beats following a beat of the same packet on another port, %0d read counts forwarded",
+             name, cover_mc_interleave - interleaved_before, cover_count_forward - forward_before);
+    total_checks += 2;
+    if (cover_mc_interleave == interleaved_before) fail("no beat-interleaved multicast copies");
+    if (cover_count_forward == forward_before) fail("no read count taken from the previous write");
+    finish_phase(name);
+  endtask
+
   // Breakout change on a drained lane group beside a loaded port
   task automatic run_breakout_change();
     string name;
@@ -1302,6 +1414,8 @@ module tb_eoq;
     run_throughput("throughput_192_257", CELL_SIZE_192, 257, 2000);
     run_throughput("throughput_256_1500", CELL_SIZE_256, 1500, 600);
     run_one_queue();
+    run_multicast("multicast_8x50", 7'b1111111, CELL_SIZE_128);
+    run_multicast("multicast_mixed_192", 7'b0001011, CELL_SIZE_192);
     run_full_read_subbank();
     run_breakout_change();
     run_reset_in_traffic();
@@ -1309,6 +1423,9 @@ module tb_eoq;
     $display("Corner cases");
     report_cover("back-to-back pops of one queue", cover_pop_follows);
     report_cover("free slots only in a sub-bank being read", cover_busy_only);
+    report_cover("multicast copies interleaved by beat", cover_mc_interleave);
+    report_cover("read count forwarded from the previous write", cover_count_forward);
+    report_cover("multicast packet with no local port freed", cover_mc_unread);
     report_cover("append behind the packet being popped", cover_pop_forward);
     report_cover("chain walker yielding to host frees", cover_walk_yield);
     report_cover("link read two cells ahead", cover_need_read);
