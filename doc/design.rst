@@ -56,8 +56,8 @@ initialization time of 16,400 cycles (the ingress slot count plus 16) and then r
 ==================  =========================================================  ==========
 Unit                State filled or cleared                                    Cycles
 ==================  =========================================================  ==========
-``bvx_ibm``         Free list (two slots a cycle), tail, head and total        8,192
-                    tables
+``bvx_ibm``         Tail, head and total tables (the free-slot maps reset      8,192
+                    in one cycle)
 ``bvx_vca``         Every copy of every credit table                           4,104
 ``bvx_eoq``         Free list, released reference counts                       8,192
 ``bvx_ero``         Occupancy bitmaps, reassembly contexts                     8,192
@@ -78,19 +78,26 @@ context and captures the sideband and whether the lane is the enabled first lane
 port. A packet on any other lane still runs through its own context and ends as a port
 fault.
 
-Cells are carved without a rotator. A beat is two 64-byte halves and a slot is four
-64-byte banks, so the context keeps the bank offset of the next half. With 128-byte cells
-every beat starts a slot, and with 256-byte cells two beats fill one. With 192-byte cells
-the grid repeats every three beats, and in the middle beat the lower half finishes bank 2
-of the current slot while the upper half goes to bank 0 of a new one. A beat therefore
-never writes a bank twice, which the checker asserts.
+Cells are written whole. Each lane holds the open part of its current cell in flops,
+never more than one beat, and the context keeps its offset in 64-byte units (0, 1 or 2).
+With 128-byte cells every beat is a cell. With 256-byte cells the first beat is held and
+the second completes the cell. With 192-byte cells the grid repeats every three beats: the
+first beat is held, the lower half of the second completes the cell and its upper half is
+held, and the third beat completes the next cell. A cell is joined from the held part and
+the beat and written in the cycle after its last beat, so no cell is ever half written.
 
-A slot is taken from the head of the free list whenever the grid needs a new cell. If
-the free list is empty the packet is marked, its remaining beats are taken without being
-written, and it ends as a buffer drop. The context also links each new cell to the cell
-two places before it (cell *i* to cell *i* + 2), and hands the slot of the second cell
-with the packet end. The buffer manager then follows two interleaved chains and has a
-spare cycle for every next-pointer read.
+One beat completes at most two cells. That happens only with 192-byte cells, when the
+last beat of a packet both completes the held cell and carries a tail of at most 64
+bytes in its upper half. The buffer manager offers two slots in different sub-banks every
+cycle. A beat takes one slot per cell that it completes, all of them or none. If it
+cannot, the packet is marked, its remaining beats are taken without being written, and it
+ends as a buffer drop. The tail cell is written to the first two columns of its row only.
+
+Each new cell is linked to the cell two places before it (cell *i* to cell *i* + 2), so
+the buffer manager follows two interleaved chains and has a spare cycle for every link
+read. The last cell of a packet gets no link, because the buffer manager takes it from the
+tail slot of the packet end. A beat that completes two cells therefore writes one link at
+most. The packet end carries the head, second and tail slots.
 
 The port map is read on the first beat of every packet. The answer arrives in the next
 cycle and is kept per lane, or used directly when the packet ends on its first beat.
@@ -103,23 +110,53 @@ like any other and then dropped as a group fault.
 Ingress buffer manager (bvx_ibm)
 --------------------------------
 
-The buffer manager is split into a free list (``bvx_ibm_freelist``), a dropped-chain
-walker (``bvx_ibm_discard``), an enqueue pipeline (``bvx_ibm_enqueue``), a service engine
-(``bvx_ibm_dequeue``) and a chain reader (``bvx_ibm_chain``) used by the walker and the
-engine.
+The buffer manager is split into a slot allocator (``bvx_ibm_alloc``), the cell buffer
+(``bvx_ibm_cells``), a dropped-chain walker (``bvx_ibm_discard``), an enqueue pipeline
+(``bvx_ibm_enqueue``), a service engine (``bvx_ibm_dequeue``) and a chain reader
+(``bvx_ibm_chain``) used by the walker and the engine.
 
-Cell buffer and free list
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Cell buffer
+~~~~~~~~~~~
 
-The cell buffer is four banks of 16,384 x 512 bits, one 64-byte quarter of every slot per
-bank. Host receive writes up to two banks a cycle, and the service engine reads all four
-banks of one slot a cycle.
+The cell buffer is 64 row sub-banks of 256 slots. A sub-bank is one row of eight
+``bvx_ram_1p`` macros of 256 x 256 bits, so one slot is one 2,048-bit word across the row.
+Slot bits [13:8] select the sub-bank and bits [7:0] the row address. Every access uses the
+whole row, apart from the short tail cell, which writes the first two macros.
 
-The free list takes up to two slots a cycle (from the service engine and the
-dropped-chain walker) and gives one. It is a circular list over two RAM banks of 8,192
-entries, steered by entry parity so that two pushes in one cycle land in different banks.
-A four-entry prefetch FIFO holds the head entries, so host receive sees the next free
-slot without a RAM read. Filling two slots a cycle sets the 8,192-cycle fill time.
+In one cycle the buffer takes up to two cell writes from host receive and one cell read
+from the service engine, each in its own sub-bank. The service engine decides its read a
+cycle before the read and the buffer delays it by two register stages. The allocator
+therefore sees, one cycle ahead, the sub-bank that is read in the cycle of each host
+write, and the host never writes there. The read data is selected by the registered
+sub-bank number and lands in the engine three cycles after the step.
+
+=============  =====  ==========  ==================  ======  ==========================
+RAM            Depth  Width       Macro or method     Count   Note
+=============  =====  ==========  ==================  ======  ==========================
+Cell buffer    256    2,048 bits  fakeram7_256x256    512     64 row sub-banks of 8
+Cell links     16K    14 bits     ``bvx_ram_1r1w``    2       Engine and walker copies
+Packet list    16K    102 bits    ``bvx_ram_1r1w``    1       Holds the tail slot too
+=============  =====  ==========  ==================  ======  ==========================
+
+The cell buffer adds the held cells of host receive (eight lanes of 1,024 bits), the two
+write buses (2,560 bits), the read pipeline and the eight-entry output queue of the
+service engine (8 x 2,048 bits).
+
+Slot allocator
+~~~~~~~~~~~~~~
+
+Free slots are kept per sub-bank in flops: a 256-bit map of free rows and one ready slot
+held outside the map. The ready slot is refilled from the lowest set bit of the map in
+the cycle it is taken, or whenever it is empty, so a sub-bank that holds a free slot
+always has one ready. A slot handed back by the service engine or the dropped-chain walker
+is registered once and then set in its map, so it can be offered two cycles after its
+release.
+
+The allocator offers the ready slots of the lowest and the highest eligible sub-bank. A
+sub-bank is eligible when it has a ready slot and is not read in the next cycle. Both
+picks are priority encoders over 64 registered bits, and taking an offer only selects
+between the held and the refilled ready slot. Two releases and two allocations can meet
+in one sub-bank in a cycle.
 
 Enqueue
 ~~~~~~~
@@ -160,9 +197,10 @@ can go negative by less than one packet. Whether another packet follows is decid
 last cell of the current one, so packets of one service leave without a bubble.
 
 The chain reader keeps up to two known next pointers and reads the pointer two cells
-ahead over the interleaved links. Cell data is read from the four banks in the cycle of
-the step into a four-entry output queue, and a step is issued only while that queue has
-room. A slot returns to the free list one cycle after its data was read. The service
+ahead over the interleaved links. For the last cell of a packet it takes the tail slot
+from the packet descriptor instead of a link. Cell data arrives three cycles after the
+step in an eight-entry output queue, and a step is issued only while the queue has room
+for every cell in flight. A slot is handed back in the cycle its data arrives. The service
 report (bytes, cells and packets served, and whether the queue is empty) leaves after the
 last cell of the service. Any append to the queue that meets the report on its way clears
 its empty flag, so credit accounting never sees a stale one.
@@ -171,8 +209,8 @@ Dropped packets
 ~~~~~~~~~~~~~~~
 
 A dropped packet end goes to a 16-entry FIFO of chains. The walker frees one chain at a
-time, one slot a cycle, with its own copy of the next-pointer RAM, written by the same
-link writes as the engine's copy. Host receive stops taking beats while four or fewer
+time, one slot a cycle, with its own copy of the cell-link RAM, written by the same link
+writes as the engine's copy. Host receive stops taking beats while four or fewer
 entries of the FIFO are free, which covers the packet ends already in its pipeline.
 
 Occupied slots are counted in total, per class and per source lane and class, in flops,

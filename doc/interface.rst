@@ -261,6 +261,16 @@ taken, counted in ``HRX_PACKETS`` and dropped as port faults. ``hrx_tready`` is 
 initialization and while the buffer manager cannot take the beat. A new packet can
 start in every cycle.
 
+The ingress buffer has 16,384 slots in 64 sub-banks of 256 (slot bits [13:8] name the
+sub-bank). A cell gets its slot in the cycle of the beat that completes it, and a beat
+completes two cells only with 192-byte cells, when the last beat of a packet also carries
+a tail of at most 64 bytes. A beat finds slots when free slots exist in as many sub-banks
+as it completes cells, not counting the sub-bank that the buffer reads in the next cycle.
+A slot can be given out again from the second cycle after its cell has been read or its
+packet dropped. A beat that finds too few slots takes none, and its packet is taken to
+the end and dropped as a buffer drop. While three or more sub-banks hold free slots, no
+packet is dropped for lack of a slot.
+
 Host transmit
 ~~~~~~~~~~~~~
 
@@ -884,6 +894,9 @@ Requests that meet
      - The bit stays set.
    * - Packets of two ports ending in one cycle
      - Cannot happen, one beat arrives per cycle.
+   * - Host cell writes and a cell read in one buffer sub-bank
+     - Cannot happen. Slots are given out only in sub-banks that are not read in the
+       cycle of the write, and two cells of one beat go to two sub-banks.
    * - Enqueue and service of one VOQ in one cycle
      - Both take effect. Whether the new packet joins that service is free, and packets
        always leave a VOQ in arrival order.

@@ -7,38 +7,47 @@ interface bvx_hrx_ibm_if
   input logic rst_n
 );
 
+  localparam int unsigned TAIL_W = HOST_W / 2;
+
   // Beat acceptance
-  logic                                         ready;
+  logic                                    ready;
 
-  // Free slot at the head of the free list
-  logic                                         free_valid;
-  logic            [  ISLOT_W-1:0]              free_slot;
-  logic                                         free_pop;
+  // Slots offered for the cells that complete in this cycle, in two sub-banks
+  // that the cell buffer does not read in the next cycle
+  logic            [        1:0]              free_valid;
+  logic            [        1:0][ISLOT_W-1:0] free_slot;
+  logic            [        1:0]              free_pop;
 
-  // Bank writes of one host beat
-  logic            [NUM_BANKS-1:0]              bank_write;
-  logic            [NUM_BANKS-1:0][ISLOT_W-1:0] bank_slot;
-  logic            [NUM_BANKS-1:0][ BANK_W-1:0] bank_data;
+  // Whole-cell writes, a cell and a short tail cell at most
+  logic                                    cell_write;
+  logic            [ISLOT_W-1:0]           cell_slot;
+  logic            [ SLOT_W-1:0]           cell_data;
+  logic                                    tail_write;
+  logic            [ISLOT_W-1:0]           tail_slot;
+  logic            [ TAIL_W-1:0]           tail_data;
 
   // Chain link from cell i to cell i+2 of one packet, so a reader follows two
-  // interleaved chains and has a cycle to spare on each next-pointer read
-  logic                                         link_valid;
-  logic            [  ISLOT_W-1:0]              link_from;
-  logic            [  ISLOT_W-1:0]              link_to;
+  // interleaved chains and has a cycle to spare on each link read
+  logic                                    link_valid;
+  logic            [ISLOT_W-1:0]           link_from;
+  logic            [ISLOT_W-1:0]           link_to;
 
   // Packet end, good or dropped, with the slot of the second cell
-  logic                                         packet_valid;
-  ingress_packet_t                              packet;
-  logic            [  ISLOT_W-1:0]              packet_second;
+  logic                                    packet_valid;
+  ingress_packet_t                         packet;
+  logic            [ISLOT_W-1:0]           packet_second;
 
   modport hrx(
       input ready,
       input free_valid,
       input free_slot,
       output free_pop,
-      output bank_write,
-      output bank_slot,
-      output bank_data,
+      output cell_write,
+      output cell_slot,
+      output cell_data,
+      output tail_write,
+      output tail_slot,
+      output tail_data,
       output link_valid,
       output link_from,
       output link_to,
@@ -52,9 +61,12 @@ interface bvx_hrx_ibm_if
       output free_valid,
       output free_slot,
       input free_pop,
-      input bank_write,
-      input bank_slot,
-      input bank_data,
+      input cell_write,
+      input cell_slot,
+      input cell_data,
+      input tail_write,
+      input tail_slot,
+      input tail_data,
       input link_valid,
       input link_from,
       input link_to,

@@ -56,40 +56,38 @@ module bvx_hrx
     hrx_user_t            header;
   } ending_t;
 
-  context_t     [   NUM_LANES-1:0] contexts;
-  context_t                        state;
-  context_t                        state_next;
-  hrx_user_t                       user;
-  logic         [      LANE_W-1:0] lane;
-  logic                            beat;
-  logic                            first;
-  logic                            keep_prefix;
-  logic                            keep_ok;
-  logic         [BEAT_BYTES_W-1:0] beat_bytes;
-  logic                            upper_valid;
-  logic         [     PKT_LEN_W:0] byte_sum;
-  logic                            too_long;
-  logic         [             2:0] cell_units;
-  logic                            split;
-  logic                            need_cell;
-  logic                            allocate;
-  logic                            pop;
-  logic         [             1:0] offset_next;
-  logic         [   BANK_ID_W-1:0] lower_bank;
-  logic         [   BANK_ID_W-1:0] upper_bank;
-  logic         [     ISLOT_W-1:0] lower_slot;
-  logic         [     ISLOT_W-1:0] upper_slot;
-  logic                            lower_write;
-  logic                            upper_write;
-  logic                            writes_on;
-  logic         [   PKT_LEN_W-1:0] limit;
-  logic                            ending_valid;
-  ending_t                         ending;
-  logic                            opening_valid;
-  logic         [      LANE_W-1:0] opening_lane;
-  port_map_t    [   NUM_LANES-1:0] port_entries;
-  port_map_t                       entry;
-  drop_reason_e                    drop;
+  context_t     [   NUM_LANES-1:0]             contexts;
+  logic         [   NUM_LANES-1:0][HOST_W-1:0] partial;
+  context_t                                    state;
+  context_t                                    state_next;
+  hrx_user_t                                   user;
+  logic         [      LANE_W-1:0]             lane;
+  logic                                        beat;
+  logic                                        first;
+  logic                                        keep_prefix;
+  logic                                        keep_ok;
+  logic         [BEAT_BYTES_W-1:0]             beat_bytes;
+  logic                                        upper_valid;
+  logic         [     PKT_LEN_W:0]             byte_sum;
+  logic                                        too_long;
+  logic         [             2:0]             cell_units;
+  logic                                        split;
+  logic                                        cell_done;
+  logic                                        tail_done;
+  logic                                        take;
+  logic                                        enough;
+  logic                                        granted;
+  logic                                        cell_is_last;
+  logic         [             1:0]             offset_next;
+  logic         [      SLOT_W-1:0]             cell_next;
+  logic         [   PKT_LEN_W-1:0]             limit;
+  logic                                        ending_valid;
+  ending_t                                     ending;
+  logic                                        opening_valid;
+  logic         [      LANE_W-1:0]             opening_lane;
+  port_map_t    [   NUM_LANES-1:0]             port_entries;
+  port_map_t                                   entry;
+  drop_reason_e                                drop;
 
   // Take beats while the buffer has room and the block runs
   assign tready = buffer.ready && cfg.run;
@@ -128,36 +126,34 @@ module bvx_hrx
     endcase
   end
 
-  assign split     = (cell_units == 3'd3) && (state.offset == 2'd2);
-  assign need_cell = (state.offset == 2'd0) || (split && upper_valid);
-  assign allocate  = beat && need_cell && !state.no_buffer && !too_long;
-  assign pop       = allocate && buffer.free_valid;
-
   always_comb begin
     offset_next = 2'd0;
     if (state.offset == 2'd0) offset_next = (cell_units == 3'd2) ? 2'd0 : 2'd2;
     else if (state.offset == 2'd2) offset_next = (cell_units == 3'd4) ? 2'd0 : 2'd1;
   end
 
-  // Steer the two beat halves to their banks
-  always_comb begin
-    lower_bank = state.offset;
-    lower_slot = (state.offset == 2'd0) ? buffer.free_slot : state.last_slot;
-    if (state.offset == 2'd0) begin
-      upper_bank = BANK_ID_W'(1);
-      upper_slot = buffer.free_slot;
-    end else if (split) begin
-      upper_bank = BANK_ID_W'(0);
-      upper_slot = buffer.free_slot;
-    end else begin
-      upper_bank = state.offset + 1'b1;
-      upper_slot = state.last_slot;
-    end
-  end
+  // Find the cells this beat completes, a second one only for a short 192-byte tail
+  assign split     = (cell_units == 3'd3) && (state.offset == 2'd2);
+  assign cell_done = (({1'b0, state.offset} + 3'd2) >= cell_units) || tlast;
+  assign tail_done = split && upper_valid && tlast;
 
-  assign writes_on   = beat && !(state.no_buffer || (allocate && !pop)) && !too_long;
-  assign lower_write = writes_on && ((state.offset != 2'd0) || pop);
-  assign upper_write = writes_on && upper_valid && (((state.offset != 2'd0) && !split) || pop);
+  // Take one slot per completed cell, all or none
+  assign take         = beat && cell_done && !state.no_buffer && !too_long;
+  assign enough       = tail_done ? buffer.free_valid[1] : buffer.free_valid[0];
+  assign granted      = take && enough;
+  assign cell_is_last = tlast && !tail_done;
+
+  assign buffer.free_pop[0] = granted;
+  assign buffer.free_pop[1] = granted && tail_done;
+
+  // Join the held part of the cell with this beat
+  always_comb begin
+    case (state.offset)
+      2'd1:    cell_next = {{HALF_W{1'b0}}, tdata, partial[lane][0+:HALF_W]};
+      2'd2:    cell_next = {tdata, partial[lane]};
+      default: cell_next = {{HOST_W{1'b0}}, tdata};
+    endcase
+  end
 
   // Update the context
   always_comb begin
@@ -166,14 +162,20 @@ module bvx_hrx
     state_next.bytes      = too_long ? state.bytes : byte_sum[PKT_LEN_W-1:0];
     state_next.too_long   = too_long;
     state_next.keep_error = state.keep_error || !keep_ok;
-    state_next.no_buffer  = state.no_buffer || (allocate && !pop);
+    state_next.no_buffer  = state.no_buffer || (take && !enough);
     state_next.offset     = offset_next;
-    if (pop) begin
-      state_next.cells       = state.cells + 1'b1;
-      state_next.last_slot   = buffer.free_slot;
-      state_next.before_slot = state.last_slot;
-      if (state.cells == '0) state_next.head = buffer.free_slot;
-      if (state.cells == CELLS_W'(1)) state_next.second = buffer.free_slot;
+    if (granted) begin
+      state_next.cells = state.cells + CELLS_W'(1) + CELLS_W'(tail_done);
+      if (state.cells == '0) state_next.head = buffer.free_slot[0];
+      if (state.cells == CELLS_W'(1)) state_next.second = buffer.free_slot[0];
+      if ((state.cells == '0) && tail_done) state_next.second = buffer.free_slot[1];
+      if (tail_done) begin
+        state_next.last_slot   = buffer.free_slot[1];
+        state_next.before_slot = buffer.free_slot[0];
+      end else begin
+        state_next.last_slot   = buffer.free_slot[0];
+        state_next.before_slot = state.last_slot;
+      end
     end
   end
 
@@ -185,38 +187,37 @@ module bvx_hrx
     end
   end
 
-  assign buffer.free_pop = pop;
+  // Hold at most one beat of the open cell
+  always_ff @(posedge clk) begin
+    if (beat && (offset_next == 2'd2)) partial[lane] <= tdata;
+    else if (beat && (offset_next == 2'd1)) partial[lane][0+:HALF_W] <= tdata[HALF_W+:HALF_W];
+  end
 
   // Look up the destination port on the first beat
   assign port_map.read    = beat && first;
   assign port_map.address = user.dst_port;
 
-  // Register bank writes and links
+  // Write whole cells in the cycle after their last beat
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      buffer.bank_write <= '0;
+      buffer.cell_write <= 1'b0;
+      buffer.tail_write <= 1'b0;
       buffer.link_valid <= 1'b0;
     end else begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        buffer.bank_write[bank] <= (lower_write && (lower_bank == BANK_ID_W'(bank))) ||
-                                   (upper_write && (upper_bank == BANK_ID_W'(bank)));
-      end
-      buffer.link_valid <= pop && (state.cells >= CELLS_W'(2));
+      buffer.cell_write <= granted;
+      buffer.tail_write <= granted && tail_done;
+      buffer.link_valid <= granted && (state.cells >= CELLS_W'(2)) && !cell_is_last;
     end
   end
 
+  // The last cell of a packet gets no link, the reader takes it from the tail
   always_ff @(posedge clk) begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (upper_write && (upper_bank == BANK_ID_W'(bank))) begin
-        buffer.bank_slot[bank] <= upper_slot;
-        buffer.bank_data[bank] <= tdata[HALF_W+:HALF_W];
-      end else begin
-        buffer.bank_slot[bank] <= lower_slot;
-        buffer.bank_data[bank] <= tdata[0+:HALF_W];
-      end
-    end
+    buffer.cell_slot <= buffer.free_slot[0];
+    buffer.cell_data <= cell_next;
+    buffer.tail_slot <= buffer.free_slot[1];
+    buffer.tail_data <= tdata[HALF_W+:HALF_W];
     buffer.link_from <= state.before_slot;
-    buffer.link_to   <= buffer.free_slot;
+    buffer.link_to   <= buffer.free_slot[0];
   end
 
   // Carry the packet end to the port-map result

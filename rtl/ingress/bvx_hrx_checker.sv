@@ -10,9 +10,11 @@ module bvx_hrx_checker
   input logic                          tvalid,
   input logic                          tready,
   input logic                          buffer_ready,
-  input logic                          free_valid,
-  input logic                          free_pop,
-  input logic         [ NUM_BANKS-1:0] bank_write,
+  input logic         [           1:0] free_valid,
+  input logic         [           1:0] free_pop,
+  input logic                          cell_write,
+  input logic                          tail_write,
+  input logic                          link_valid,
   input logic                          packet_valid,
   input drop_reason_e                  packet_drop,
   input logic         [CELL_INDEX_W:0] packet_cells,
@@ -31,11 +33,25 @@ module bvx_hrx_checker
   assert property (@(posedge clk) disable iff (!rst_n) tready |-> run);
 
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) free_pop |-> free_valid && tvalid && tready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_pop[0] |-> free_valid[0] && tvalid && tready);
 
-  // Writes of one beat reach at most two banks, in at most two slots
-  a_two_banks :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(bank_write) <= 2);
+  a_second_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_pop[1] |-> free_pop[0] && free_valid[1]);
+
+  // Each popped slot is written whole in the next cycle
+  a_cell_written :
+  assert property (@(posedge clk) disable iff (!rst_n) free_pop[0] |=> cell_write);
+
+  a_tail_written :
+  assert property (@(posedge clk) disable iff (!rst_n) free_pop[1] |=> tail_write);
+
+  a_tail_with_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_write |-> cell_write);
+
+  a_link_with_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> cell_write);
 
   // A good packet holds exactly the cells its length needs
   assign covered       = (PKT_LEN_W + 2)'(packet_cells) * (PKT_LEN_W + 2)'(cell_bytes(cell_size));
@@ -67,7 +83,9 @@ bind bvx_hrx bvx_hrx_checker u_hrx_checker (
     .buffer_ready(buffer.ready),
     .free_valid(buffer.free_valid),
     .free_pop(buffer.free_pop),
-    .bank_write(buffer.bank_write),
+    .cell_write(buffer.cell_write),
+    .tail_write(buffer.tail_write),
+    .link_valid(buffer.link_valid),
     .packet_valid(buffer.packet_valid),
     .packet_drop(buffer.packet.drop),
     .packet_cells(buffer.packet.cells),

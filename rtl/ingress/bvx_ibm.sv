@@ -43,6 +43,10 @@ module bvx_ibm
   logic                                                      bank_read;
   logic            [              ISLOT_W-1:0]               bank_read_slot;
   logic            [               SLOT_W-1:0]               bank_read_data;
+  logic                                                      read_ahead;
+  logic            [              ISLOT_W-1:0]               read_ahead_slot;
+  logic                                                      read_issue;
+  logic            [              ISLOT_W-1:0]               read_issue_slot;
   logic                                                      dropped;
   logic                                                      appended;
   logic            [             IQUEUE_W-1:0]               packet_queue;
@@ -51,7 +55,7 @@ module bvx_ibm
   logic            [          NUM_CLASSES-1:0][ICOUNT_W-1:0] class_occupancy;
   logic            [NUM_LANES*NUM_CLASSES-1:0][ICOUNT_W-1:0] lane_class_occupancy;
 
-  // Fill the free list and clear the queue tables after reset
+  // Clear the queue tables after reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       init_valid <= 1'b1;
@@ -71,38 +75,52 @@ module bvx_ibm
   // Accept host beats once initialized and while dropped chains have room
   assign host.ready = init_done && drop_ready;
 
-  bvx_ibm_freelist u_freelist (
+  // Delay each cell read by two cycles, so that the allocator knows one cycle
+  // ahead which sub-bank is read and keeps the host writes out of it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_ahead <= 1'b0;
+      read_issue <= 1'b0;
+    end else begin
+      read_ahead <= bank_read;
+      read_issue <= read_ahead;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_ahead_slot <= bank_read_slot;
+    read_issue_slot <= read_ahead_slot;
+  end
+
+  bvx_ibm_alloc u_alloc (
       .clk(clk),
       .rst_n(rst_n),
-      .init_valid(init_valid),
-      .init_index(init_index),
       .release_valid(release_valid),
       .release_slot(release_slot),
       .discard_valid(discard_valid),
       .discard_slot(discard_slot),
+      .exclude_valid(read_ahead),
+      .exclude_subbank(subbank_of(read_ahead_slot)),
       .free_valid(host.free_valid),
       .free_slot(host.free_slot),
       .free_pop(host.free_pop),
       .free_count(free_count)
   );
 
-  // Cell banks, one 64-byte bank of every slot each
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    bvx_ram_1r1w #(
-        .DEPTH(ING_SLOTS),
-        .WIDTH(BANK_W),
-        .READ_LATENCY(1)
-    ) u_cells (
-        .clk(clk),
-        .rst_n(rst_n),
-        .write(host.bank_write[bank]),
-        .write_address(host.bank_slot[bank]),
-        .write_data(host.bank_data[bank]),
-        .read(bank_read),
-        .read_address(bank_read_slot),
-        .read_data(bank_read_data[bank*BANK_W+:BANK_W])
-    );
-  end
+  // Cell buffer in row sub-banks
+  bvx_ibm_cells u_cells (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cell_write(host.cell_write),
+      .cell_slot(host.cell_slot),
+      .cell_data(host.cell_data),
+      .tail_write(host.tail_write),
+      .tail_slot(host.tail_slot),
+      .tail_data(host.tail_data),
+      .read(read_issue),
+      .read_slot(read_issue_slot),
+      .read_data(bank_read_data)
+  );
 
   // Release dropped chains
   assign dropped = host.packet_valid && (host.packet.drop != DROP_NONE);
@@ -116,6 +134,7 @@ module bvx_ibm
       .drop_valid(dropped),
       .drop_head(host.packet.head),
       .drop_second(host.packet_second),
+      .drop_tail(host.packet.tail),
       .drop_cells(host.packet.cells),
       .drop_ready(drop_ready),
       .free_valid(discard_valid),
@@ -130,6 +149,7 @@ module bvx_ibm
     packet_info             = '0;
     packet_info.head        = host.packet.head;
     packet_info.second      = host.packet_second;
+    packet_info.tail        = host.packet.tail;
     packet_info.cells       = host.packet.cells;
     packet_info.bytes       = host.packet.bytes;
     packet_info.dst_port    = host.packet.dst_port;

@@ -2,15 +2,20 @@
 
 module bvx_ibm_checker
   import bvx_pkg::*;
+  import bvx_ibm_pkg::*;
 (
   input logic                                        clk,
   input logic                                        rst_n,
   input logic                                        init_done,
-  input logic                                        free_valid,
-  input logic          [   ISLOT_W-1:0]              free_slot,
-  input logic                                        free_pop,
-  input logic          [ NUM_BANKS-1:0]              bank_write,
-  input logic          [ NUM_BANKS-1:0][ISLOT_W-1:0] bank_slot,
+  input logic          [           1:0]              free_valid,
+  input logic          [           1:0][ISLOT_W-1:0] free_slot,
+  input logic          [           1:0]              free_pop,
+  input logic                                        cell_write,
+  input logic          [   ISLOT_W-1:0]              cell_slot,
+  input logic                                        tail_write,
+  input logic          [   ISLOT_W-1:0]              tail_slot,
+  input logic                                        read_issue,
+  input logic          [   ISLOT_W-1:0]              read_issue_slot,
   input logic                                        link_valid,
   input logic          [   ISLOT_W-1:0]              link_from,
   input logic          [   ISLOT_W-1:0]              link_to,
@@ -30,8 +35,6 @@ module bvx_ibm_checker
   input logic          [   ISLOT_W-1:0]              packet_tail,
   input logic                                        append_valid,
   input logic          [  ICOUNT_W-1:0]              voq_occupancy,
-  input logic                                        prefetch_push,
-  input logic                                        prefetch_ready,
   input logic                                        discard_push,
   input logic                                        discard_push_ready,
   input logic                                        discard_busy,
@@ -41,9 +44,9 @@ module bvx_ibm_checker
   logic             allocated       [ING_SLOTS];
   logic [ISLOT_W:0] allocated_count;
   logic [     31:0] outstanding;
-  logic             allocate;
+  logic [      1:0] allocate;
 
-  assign allocate = free_valid && free_pop;
+  assign allocate = free_valid & free_pop;
 
   // Track slot ownership, one bit per slot
   always_ff @(posedge clk) begin
@@ -51,20 +54,44 @@ module bvx_ibm_checker
       for (int slot = 0; slot < ING_SLOTS; slot++) allocated[slot] <= 1'b0;
       allocated_count <= '0;
     end else begin
-      if (allocate) allocated[free_slot] <= 1'b1;
+      if (allocate[0]) allocated[free_slot[0]] <= 1'b1;
+      if (allocate[1]) allocated[free_slot[1]] <= 1'b1;
       if (release_valid) allocated[release_slot] <= 1'b0;
       if (discard_valid) allocated[discard_slot] <= 1'b0;
-      allocated_count <= allocated_count + (ISLOT_W + 1)'(allocate) - (ISLOT_W + 1)'(release_valid)
-                         - (ISLOT_W + 1)'(discard_valid);
+      allocated_count <= allocated_count + (ISLOT_W + 1)'(allocate[0]) + (ISLOT_W + 1)'(allocate[1])
+                         - (ISLOT_W + 1)'(release_valid) - (ISLOT_W + 1)'(discard_valid);
     end
   end
 
   // Allocate only free slots and free only allocated ones
-  a_allocate_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) allocate |-> !allocated[free_slot]);
+  for (genvar index = 0; index < 2; index++) begin : g_offer
+    a_allocate_free_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        allocate[index] |-> !allocated[free_slot[index]]);
 
-  a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) free_pop |-> free_valid);
+    a_pop_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) free_pop[index] |-> free_valid[index]);
+
+    // Offers stay out of the sub-bank read in the next cycle
+    a_offer_not_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_issue && $past(free_valid[index]) |->
+        subbank_of($past(free_slot[index])) != subbank_of(read_issue_slot));
+  end
+
+  a_offers_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid[1] |-> free_valid[0] && (subbank_of(free_slot[0]) != subbank_of(free_slot[1])));
+
+  // Whole-cell writes never meet the read or each other in one row
+  a_cell_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_write && read_issue |-> subbank_of(cell_slot) != subbank_of(read_issue_slot));
+
+  a_tail_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_write |-> cell_write && (subbank_of(tail_slot) != subbank_of(cell_slot)) &&
+                     !(read_issue && (subbank_of(tail_slot) == subbank_of(read_issue_slot))));
 
   a_release_owned :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> allocated[release_slot]);
@@ -82,15 +109,15 @@ module bvx_ibm_checker
       init_done |-> free_count + allocated_count == (ISLOT_W + 1)'(ING_SLOTS));
 
   // Write and link only owned slots
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    a_write_owned :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        bank_write[bank] |-> allocated[bank_slot[bank]] || (allocate && (free_slot == bank_slot[bank])));
-  end
+  a_cell_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_write |-> allocated[cell_slot]);
+
+  a_tail_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_write |-> allocated[tail_slot]);
 
   a_link_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_valid |-> (allocated[link_from] && (allocated[link_to] || (allocate && (free_slot == link_to)))));
+      link_valid |-> allocated[link_from] && allocated[link_to]);
 
   // Exactly one report per accepted request
   always_ff @(posedge clk) begin
@@ -112,18 +139,14 @@ module bvx_ibm_checker
   // Packet ends name an owned tail
   a_tail_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      packet_valid && (packet_cells != '0) |->
-      allocated[packet_tail] || (allocate && (free_slot == packet_tail)));
+      packet_valid && (packet_cells != '0) |-> allocated[packet_tail]);
 
   // Queue occupancy within the buffer
   a_voq_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n)
       append_valid |-> (voq_occupancy != '0) && (voq_occupancy <= ICOUNT_W'(ING_SLOTS)));
 
-  // Free list prefetch and dropped-chain queue never overflow
-  a_prefetch_room :
-  assert property (@(posedge clk) disable iff (!rst_n) prefetch_push |-> prefetch_ready);
-
+  // Dropped-chain queue never overflows
   a_discard_room :
   assert property (@(posedge clk) disable iff (!rst_n) discard_push |-> discard_push_ready);
 
@@ -150,8 +173,12 @@ bind bvx_ibm bvx_ibm_checker u_ibm_checker (
     .free_valid(host.free_valid),
     .free_slot(host.free_slot),
     .free_pop(host.free_pop),
-    .bank_write(host.bank_write),
-    .bank_slot(host.bank_slot),
+    .cell_write(host.cell_write),
+    .cell_slot(host.cell_slot),
+    .tail_write(host.tail_write),
+    .tail_slot(host.tail_slot),
+    .read_issue(read_issue),
+    .read_issue_slot(read_issue_slot),
     .link_valid(host.link_valid),
     .link_from(host.link_from),
     .link_to(host.link_to),
@@ -171,8 +198,6 @@ bind bvx_ibm bvx_ibm_checker u_ibm_checker (
     .packet_tail(host.packet.tail),
     .append_valid(append.valid),
     .voq_occupancy(voq_occupancy),
-    .prefetch_push(u_freelist.fetched),
-    .prefetch_ready(u_freelist.prefetch_ready),
     .discard_push(u_discard.drop_valid && (u_discard.drop_cells != '0)),
     .discard_push_ready(u_discard.push_ready),
     .discard_busy(u_discard.busy),

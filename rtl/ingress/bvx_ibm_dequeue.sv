@@ -34,7 +34,8 @@ module bvx_ibm_dequeue
 );
 
   localparam int unsigned PENDING = 3;
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned READ_STAGES = 3;
   localparam int unsigned OUT_INDEX_W = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -153,6 +154,12 @@ module bvx_ibm_dequeue
   out_entry_t                          issue_entry;
   logic          [        ISLOT_W-1:0] issue_slot;
   logic          [         LANE_W-1:0] issue_lane;
+  logic          [    READ_STAGES-1:1] stage_valid;
+  out_entry_t    [    READ_STAGES-1:1] stage_entry;
+  logic          [    READ_STAGES-1:1][ISLOT_W-1:0] stage_slot;
+  logic          [    READ_STAGES-1:1][LANE_W-1:0] stage_lane;
+  logic                                landing_valid;
+  out_entry_t                          landing_entry;
   out_entry_t                          issue_next;
   logic          [        ISLOT_W-1:0] issue_slot_next;
   ingress_cell_t                       current_cell;
@@ -323,7 +330,8 @@ module bvx_ibm_dequeue
   always_ff @(posedge clk) pending <= pending_next;
 
   // Choose the step of this cycle
-  assign credit          = ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(issue_valid))
+  assign credit          = ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(issue_valid) +
+                            (OUT_COUNT_W + 1)'($countones(stage_valid)))
                            < (OUT_COUNT_W + 1)'(OUT_DEPTH);
   assign next_index = act.head.totals.packets;
   assign next_sublist = next_index[0];
@@ -354,6 +362,7 @@ module bvx_ibm_dequeue
       .start(do_start),
       .start_head(next_info.head),
       .start_second(next_info.second),
+      .start_tail(next_info.tail),
       .start_cells(next_info.cells),
       .advance(do_cell),
       .busy(chain_busy),
@@ -533,11 +542,36 @@ module bvx_ibm_dequeue
     issue_lane       <= do_start ? next_info.src_lane : current_lane;
   end
 
+  // Follow the cell buffer read, which the buffer manager delays by two cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[READ_STAGES-2:1], issue_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_entry[1]      <= issue_entry;
+    stage_entry[1].done <= merge_empty(issue_entry.done, append.valid, append.queue_id);
+    stage_slot[1]       <= issue_slot;
+    stage_lane[1]       <= issue_lane;
+    for (int stage = 2; stage < READ_STAGES; stage++) begin
+      stage_entry[stage]      <= stage_entry[stage-1];
+      stage_entry[stage].done <= merge_empty(stage_entry[stage-1].done, append.valid, append.queue_id);
+      stage_slot[stage]       <= stage_slot[stage-1];
+      stage_lane[stage]       <= stage_lane[stage-1];
+    end
+  end
+
+  assign landing_valid = stage_valid[READ_STAGES-1];
+  assign landing_entry = stage_entry[READ_STAGES-1];
+
   // Free each slot once its data has been read
-  assign release_valid = issue_valid && issue_entry.has_cell;
-  assign release_slot = issue_slot;
-  assign release_class = issue_entry.info.tclass;
-  assign release_lane = issue_lane;
+  assign release_valid = landing_valid && landing_entry.has_cell;
+  assign release_slot  = stage_slot[READ_STAGES-1];
+  assign release_class = landing_entry.info.tclass;
+  assign release_lane  = stage_lane[READ_STAGES-1];
 
   // Output queue with cell data
   assign out_head = out_entries[out_read];
@@ -549,9 +583,9 @@ module bvx_ibm_dequeue
       out_read  <= '0;
       out_count <= '0;
     end else begin
-      if (issue_valid) out_write <= out_write + 1'b1;
+      if (landing_valid) out_write <= out_write + 1'b1;
       if (out_pop) out_read <= out_read + 1'b1;
-      out_count <= out_count + OUT_COUNT_W'(issue_valid) - OUT_COUNT_W'(out_pop);
+      out_count <= out_count + OUT_COUNT_W'(landing_valid) - OUT_COUNT_W'(out_pop);
     end
   end
 
@@ -560,9 +594,9 @@ module bvx_ibm_dequeue
       out_entries[index].done <=
           merge_empty(out_entries[index].done, append.valid, append.queue_id);
     end
-    if (issue_valid) begin
-      out_entries[out_write]      <= issue_entry;
-      out_entries[out_write].done <= merge_empty(issue_entry.done, append.valid, append.queue_id);
+    if (landing_valid) begin
+      out_entries[out_write]      <= landing_entry;
+      out_entries[out_write].done <= merge_empty(landing_entry.done, append.valid, append.queue_id);
       out_data[out_write]         <= bank_read_data;
     end
   end

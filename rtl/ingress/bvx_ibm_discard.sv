@@ -12,6 +12,7 @@ module bvx_ibm_discard
   input  logic               drop_valid,
   input  logic [ISLOT_W-1:0] drop_head,
   input  logic [ISLOT_W-1:0] drop_second,
+  input  logic [ISLOT_W-1:0] drop_tail,
   input  logic [CELLS_W-1:0] drop_cells,
   output logic               drop_ready,
   output logic               free_valid,
@@ -27,6 +28,7 @@ module bvx_ibm_discard
   typedef struct packed {
     logic [ISLOT_W-1:0] head;
     logic [ISLOT_W-1:0] second;
+    logic [ISLOT_W-1:0] tail;
     logic [CELLS_W-1:0] cells;
   } chain_t;
 
@@ -41,7 +43,7 @@ module bvx_ibm_discard
   logic                 chain_last;
 
   // Queue dropped chains
-  assign incoming = '{head: drop_head, second: drop_second, cells: drop_cells};
+  assign incoming = '{head: drop_head, second: drop_second, tail: drop_tail, cells: drop_cells};
 
   bvx_fifo #(
       .DEPTH(DEPTH),
@@ -72,6 +74,7 @@ module bvx_ibm_discard
       .start(start),
       .start_head(waiting.head),
       .start_second(waiting.second),
+      .start_tail(waiting.tail),
       .start_cells(waiting.cells),
       .advance(1'b1),
       .busy(busy),

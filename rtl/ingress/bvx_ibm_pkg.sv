@@ -11,10 +11,20 @@ package bvx_ibm_pkg;
   localparam int unsigned QUEUE_ADDR_W = $clog2(NUM_IQUEUES);
   localparam int unsigned SIGNED_BUDGET_W = BALANCE_W + 1;
 
+  // Cell buffer rows, a slot is its sub-bank then its row
+  localparam int unsigned SUBBANKS = 64;
+  localparam int unsigned SUBBANK_ROWS = ING_SLOTS / SUBBANKS;
+  localparam int unsigned SUBBANK_W = $clog2(SUBBANKS);
+  localparam int unsigned ROW_W = $clog2(SUBBANK_ROWS);
+  localparam int unsigned MACRO_W = 256;
+  localparam int unsigned MACROS = SLOT_W / MACRO_W;
+  localparam int unsigned TAIL_MACROS = (HOST_W / 2) / MACRO_W;
+
   // Packet descriptor kept in the packet list
   typedef struct packed {
     logic [ISLOT_W-1:0]   head;
     logic [ISLOT_W-1:0]   second;
+    logic [ISLOT_W-1:0]   tail;
     logic [CELLS_W-1:0]   cells;
     logic [PKT_LEN_W-1:0] bytes;
     logic [FPORT_W-1:0]   dst_port;
@@ -57,6 +67,17 @@ package bvx_ibm_pkg;
     logic [SUBLISTS-1:0]         known;
     dequeue_totals_t             totals;
   } head_entry_t;
+
+  // Sub-bank and row of a slot, each reading only its own bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SUBBANK_W-1:0] subbank_of(logic [ISLOT_W-1:0] slot);
+    subbank_of = slot[ISLOT_W-1-:SUBBANK_W];
+  endfunction
+
+  function automatic logic [ROW_W-1:0] row_of(logic [ISLOT_W-1:0] slot);
+    row_of = slot[ROW_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue of packets
   function automatic logic [IQUEUE_W-1:0] queue_of(logic multicast, logic [FPORT_W-1:0] port,

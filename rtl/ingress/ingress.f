@@ -1,7 +1,8 @@
 rtl/ingress/bvx_hrx.sv
 rtl/ingress/bvx_ibm_pkg.sv
 rtl/ingress/bvx_ibm_chain.sv
-rtl/ingress/bvx_ibm_freelist.sv
+rtl/ingress/bvx_ibm_alloc.sv
+rtl/ingress/bvx_ibm_cells.sv
 rtl/ingress/bvx_ibm_discard.sv
 rtl/ingress/bvx_ibm_enqueue.sv
 rtl/ingress/bvx_ibm_dequeue.sv

@@ -79,7 +79,7 @@ module tb_hrx;
   port_map_t                table_entries         [         NUM_FPORTS];
   int                       pool                  [                  $];
   bit                       owned                 [          ING_SLOTS];
-  logic        [BANK_W-1:0] memory                [ING_SLOTS*NUM_BANKS];
+  logic        [SLOT_W-1:0] memory                [ING_SLOTS];
   int                       next_slot             [          ING_SLOTS];
   port_t                    ports                 [          NUM_LANES];
   packet_t                  finished              [          NUM_LANES] [$];
@@ -103,6 +103,14 @@ module tb_hrx;
   int                       event_counts          [                  8];
   int                       packets_in = 0;
   int                       events_in = 0;
+  int                       read_policy = 1;
+  int                       read_now = -1;
+  int                       read_next = -1;
+  int                       last_pops[$];
+  int                       pops_now[$];
+  int                       cover_steered = 0;
+  int                       cover_double = 0;
+  int                       cover_spanning [3];
 
   // Random numbers from a fixed seed
   function automatic int unsigned random_word();
@@ -203,16 +211,20 @@ module tb_hrx;
     return DROP_NONE;
   endfunction
 
-  // Does a beat start a cell of the grid
-  function automatic bit beat_starts_cell(packet_t packet, int beat);
+  // Cells whose last byte falls in a beat
+  function automatic int cells_ending(packet_t packet, int beat);
     int low;
     int high;
-    low  = beat * HOST_BYTES;
-    high = low + ((beat == packet.beats - 1) ? packet.bytes - low : HOST_BYTES);
-    for (int start = 0; start < high; start += cell_size_bytes) begin
-      if ((start >= low) && (start < high)) return 1'b1;
+    int count;
+    low   = beat * HOST_BYTES;
+    high  = low + ((beat == packet.beats - 1) ? packet.bytes - low : HOST_BYTES);
+    count = 0;
+    for (int start = 0; start < packet.bytes; start += cell_size_bytes) begin
+      int last;
+      last = ((start + cell_size_bytes < packet.bytes) ? start + cell_size_bytes : packet.bytes) - 1;
+      if ((last >= low) && (last < high)) count++;
     end
-    return 1'b0;
+    return count;
   endfunction
 
   // Drive the next beat of some port
@@ -243,9 +255,11 @@ module tb_hrx;
           8'hxx;
     end
     tkeep = (count == HOST_BYTES) ? '1 : ((HOST_BYTES)'(1) << count) - 1'b1;
-    if (state.packet.keep_error && (state.beat == state.packet.keep_beat))
-      tkeep[random_range(0, count-1)] = 1'b0;
     tlast = (state.beat == state.packet.beats - 1);
+
+    // A hole at the end of the last beat would only shorten the packet, so keep it inside
+    if (state.packet.keep_error && (state.beat == state.packet.keep_beat))
+      tkeep[random_range(0, (tlast && (count > 1)) ? count - 2 : count - 1)] = 1'b0;
     user = '0;
     user.dst_port = FPORT_W'(state.packet.dst_port);
     user.tclass = CLASS_W'(state.packet.tclass);
@@ -258,12 +272,25 @@ module tb_hrx;
     holding_port = port;
   endtask
 
-  // Record an accepted beat
+  // Record an accepted beat; its completed cells take slots all together or not at all
   task automatic take_beat();
     port_t state;
-    state = ports[holding_port];
-    if (beat_starts_cell(state.packet, state.beat) && !buffer.free_valid)
-      state.packet.no_buffer = 1'b1;
+    int ending;
+    int expected;
+    bit too_long;
+    state    = ports[holding_port];
+    ending   = cells_ending(state.packet, state.beat);
+    too_long = ((state.beat + 1) * HOST_BYTES > MAX_PACKET) && (state.packet.bytes > MAX_PACKET);
+    expected = 0;
+    if (!state.packet.no_buffer && !too_long && (ending > 0)) begin
+      if (buffer.free_valid[ending-1]) expected = ending;
+      else state.packet.no_buffer = 1'b1;
+    end
+    if (!state.packet.keep_error && (pops_now.size() != expected))
+      fail($sformatf("packet %0d beat %0d took %0d slots, expected %0d", state.packet.id,
+                     state.beat, pops_now.size(), expected));
+    if (ending == 2) cover_double++;
+    if ((ending > 0) && (state.beat > 0) && (read_policy == 2)) cover_spanning[cfg.cell_size]++;
     beats_accepted++;
     state.beat++;
     if (state.beat == state.packet.beats) begin
@@ -273,11 +300,12 @@ module tb_hrx;
     ports[holding_port] = state;
   endtask
 
-  // Rebuild a chain from its head, second and links
-  function automatic void chain_slots(int head, int second, int cells, ref int slots[$]);
+  // Rebuild a chain from its head, second, links and tail, the last cell having no link
+  function automatic void chain_slots(int head, int second, int tail, int cells, ref int slots[$]);
     slots.delete();
     for (int index = 0; index < cells; index++) begin
       if (index == 0) slots.push_back(head);
+      else if (index == cells - 1) slots.push_back(tail);
       else if (index == 1) slots.push_back(second);
       else slots.push_back(next_slot[slots[index-2]]);
     end
@@ -311,7 +339,10 @@ module tb_hrx;
            ));
     end
     cells = int'(buffer.packet.cells);
-    chain_slots(int'(buffer.packet.head), int'(buffer.packet_second), cells, slots);
+    chain_slots(int'(buffer.packet.head), int'(buffer.packet_second), int'(buffer.packet.tail), cells,
+                slots);
+    if ((cells >= 2) && (int'(buffer.packet_second) != slots[1]))
+      fail($sformatf("packet %0d second slot differs from its chain", packet.id));
     if (drop == DROP_NONE) begin
       entry = table_entries[packet.dst_port];
       if ((cells != (packet.bytes + cell_size_bytes - 1) / cell_size_bytes) ||
@@ -322,17 +353,14 @@ module tb_hrx;
                                  (buffer.packet.dst_lane != entry.lane))))
         fail($sformatf(
              "packet %0d fields: cells %0d bytes %0d", packet.id, cells, buffer.packet.bytes));
-      if ((cells > 0) && (int'(buffer.packet.tail) != slots[cells-1]))
-        fail("tail is not the last cell");
-
-      // Compare every byte through the banks
+      // Compare every byte through the written cells
       for (int position = 0; position < packet.bytes; position++) begin
         int cell_number;
         int offset;
         logic [7:0] stored;
         cell_number = position / cell_size_bytes;
         offset = position % cell_size_bytes;
-        stored = memory[slots[cell_number]*NUM_BANKS+offset/BANK_BYTES][8*(offset%BANK_BYTES)+:8];
+        stored = memory[slots[cell_number]][8*offset+:8];
         if (stored !== packet_byte(packet.id, position)) begin
           fail($sformatf("packet %0d byte %0d in cell %0d", packet.id, position, cell_number));
           break;
@@ -350,6 +378,36 @@ module tb_hrx;
     end
   endtask
 
+  // Offer two slots from different sub-banks, neither in the sub-bank read next cycle
+  task automatic offer_slots();
+    int found;
+    int first_bank;
+    read_now = read_next;
+    case (read_policy)
+      0: read_next = -1;
+      2: read_next = (pool.size() > 0) ? pool[0] / 256 : -1;
+      default: read_next = chance(60) ? random_range(0, 63) : -1;
+    endcase
+    buffer.free_valid = '0;
+    buffer.free_slot  = '0;
+    if (starve_left > 0) return;
+    found = 0;
+    first_bank = -1;
+    foreach (pool[position]) begin
+      int bank;
+      bank = pool[position] / 256;
+      if ((bank == read_next) || (bank == first_bank)) begin
+        if ((bank == read_next) && (found == 0)) cover_steered++;
+        continue;
+      end
+      buffer.free_valid[found] = 1'b1;
+      buffer.free_slot[found]  = ISLOT_W'(pool[position]);
+      first_bank = bank;
+      found++;
+      if (found == 2) break;
+    end
+  endtask
+
   // One cycle, driven at the falling edge and checked before the rising edge
   task automatic step();
     @(negedge clk);
@@ -360,27 +418,49 @@ module tb_hrx;
     buffer.ready = chance(ready_percent);
     if (starve_left > 0) starve_left--;
     else if (chance(starve_percent)) starve_left = random_range(1, 30);
-    buffer.free_valid = (pool.size() > 0) && (starve_left == 0);
-    buffer.free_slot  = (pool.size() > 0) ? ISLOT_W'(pool[0]) : '0;
+    offer_slots();
     #1;
+    pops_now.delete();
+    for (int index = 0; index < 2; index++) begin
+      if (buffer.free_pop[index]) begin
+        if (!buffer.free_valid[index]) fail("pop with no free slot");
+        else pops_now.push_back(int'(buffer.free_slot[index]));
+      end
+    end
     if (tvalid && tready) begin
       take_beat();
       beat_taken = 1'b1;
+    end else if (pops_now.size() > 0) begin
+      fail("slot taken without a beat");
     end
     holding = tvalid && !tready;
-    if (buffer.free_pop) begin
-      if (!buffer.free_valid) fail("pop with no free slot");
-      else begin
-        owned[pool[0]] = 1'b1;
-        void'(pool.pop_front());
+    foreach (pops_now[index]) begin
+      owned[pops_now[index]] = 1'b1;
+      foreach (pool[position]) begin
+        if (pool[position] == pops_now[index]) begin
+          pool.delete(position);
+          break;
+        end
       end
     end
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (buffer.bank_write[bank]) begin
-        if (!owned[buffer.bank_slot[bank]]) fail("write to a slot not allocated");
-        memory[int'(buffer.bank_slot[bank])*NUM_BANKS+bank] = buffer.bank_data[bank];
-      end
+
+    // Whole cells land in the cycle after their slots were taken, away from the read
+    if ((int'(buffer.cell_write) + int'(buffer.tail_write)) != last_pops.size())
+      fail($sformatf("%0d cell writes for %0d slots taken", buffer.cell_write + buffer.tail_write,
+                     last_pops.size()));
+    if (buffer.cell_write) begin
+      if ((last_pops.size() < 1) || (int'(buffer.cell_slot) != last_pops[0]))
+        fail("cell written to a slot not taken in the previous cycle");
+      if (int'(buffer.cell_slot) / 256 == read_now) fail("cell written in the sub-bank being read");
+      memory[buffer.cell_slot] = buffer.cell_data;
     end
+    if (buffer.tail_write) begin
+      if ((last_pops.size() < 2) || (int'(buffer.tail_slot) != last_pops[1]))
+        fail("tail cell written to a slot not taken in the previous cycle");
+      if (int'(buffer.tail_slot) / 256 == read_now) fail("tail cell written in the sub-bank being read");
+      memory[buffer.tail_slot][HOST_W/2-1:0] = buffer.tail_data;
+    end
+    last_pops = pops_now;
     if (buffer.link_valid) next_slot[buffer.link_from] = int'(buffer.link_to);
     if (buffer.packet_valid) check_packet();
     if (events.packet_in) events_in++;
@@ -435,7 +515,7 @@ module tb_hrx;
     tid = '0;
     tuser = '0;
     buffer.ready = 1'b0;
-    buffer.free_valid = 1'b0;
+    buffer.free_valid = '0;
     buffer.free_slot = '0;
     for (int port = 0; port < NUM_FPORTS; port++) begin
       table_entries[port].valid = chance(92);
@@ -469,6 +549,21 @@ module tb_hrx;
     run_mix(CELL_SIZE_128, 7'b0001011, 200);
     run_mix(CELL_SIZE_256, 7'b1111111, 200);
     run_mix(CELL_SIZE_192, 7'b0001011, 200);
+
+    // Read the sub-bank of the next free slot in every cycle, including the last beat
+    // of every cell
+    read_policy = 2;
+    run_mix(CELL_SIZE_128, 7'b1111111, 100);
+    run_mix(CELL_SIZE_192, 7'b1111111, 150);
+    run_mix(CELL_SIZE_256, 7'b0001011, 150);
+    read_policy = 1;
+    for (int size = 0; size < 3; size++) begin
+      if (cover_spanning[size] == 0)
+        fail($sformatf("no cell completed under a read with %0d-byte cells", cell_bytes(cell_size_e'(size))));
+    end
+    $display("[tb_hrx] cover: offers steered off the read %0d, beats completing two cells %0d",
+             cover_steered, cover_double);
+    if ((cover_steered == 0) || (cover_double == 0)) fail("a slot offer case was never reached");
 
     // Ports with their first lane disabled
     cfg_next.lane_enable = 8'b1010_1110;
@@ -525,6 +620,8 @@ module tb_hrx;
     beat_taken = 1'b0;
     foreach (ports[port]) ports[port].busy = 1'b0;
     foreach (finished[port]) finished[port].delete();
+    last_pops.delete();
+    read_next = -1;
     for (int slot = 0; slot < ING_SLOTS; slot++) begin
       if (owned[slot]) begin
         owned[slot] = 1'b0;

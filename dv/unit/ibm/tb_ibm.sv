@@ -6,6 +6,7 @@ module tb_ibm;
   localparam longint WATCHDOG_CYCLES = 1_500_000;
   localparam int LANES = 8;
   localparam int SETTLE = 3;
+  localparam int TAIL_W = HOST_W / 2;
 
   // Packet as the model keeps it
   typedef struct {
@@ -91,6 +92,33 @@ module tb_ibm;
       .events(events)
   );
 
+  // Allocator alone, for the buffer-full rule
+  logic                    alloc_release_valid;
+  logic [ISLOT_W-1:0]      alloc_release_slot;
+  logic                    alloc_discard_valid;
+  logic [ISLOT_W-1:0]      alloc_discard_slot;
+  logic                    alloc_exclude_valid;
+  logic [5:0]              alloc_exclude_subbank;
+  logic [1:0]              alloc_free_valid;
+  logic [1:0][ISLOT_W-1:0] alloc_free_slot;
+  logic [1:0]              alloc_free_pop;
+  logic [ISLOT_W:0]        alloc_free_count;
+
+  bvx_ibm_alloc alloc_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .release_valid(alloc_release_valid),
+      .release_slot(alloc_release_slot),
+      .discard_valid(alloc_discard_valid),
+      .discard_slot(alloc_discard_slot),
+      .exclude_valid(alloc_exclude_valid),
+      .exclude_subbank(alloc_exclude_subbank),
+      .free_valid(alloc_free_valid),
+      .free_slot(alloc_free_slot),
+      .free_pop(alloc_free_pop),
+      .free_count(alloc_free_count)
+  );
+
   // Test state
   int          passed = 0;
   int          failed = 0;
@@ -123,6 +151,7 @@ module tb_ibm;
   int          cover_discarded = 0;
   int          cover_to_first = 0;
   int          cover_linked = 0;
+  int          cover_double = 0;
   int          last_start_queue = -1;
   longint      last_start_cycle = -10;
 
@@ -175,6 +204,23 @@ module tb_ibm;
     end
   end
 
+  // Coverage of buffer collisions, per cell size
+  int cover_write_read[3];
+  int cover_two_writes_read[3];
+  int cover_steered[3];
+  int cover_links_read[3];
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      if (host.cell_write && dut.read_issue) cover_write_read[cfg.cell_size]++;
+      if (host.cell_write && host.tail_write && dut.read_issue) cover_two_writes_read[cfg.cell_size]++;
+      if (dut.read_ahead && dut.u_alloc.head_valid[dut.read_ahead_slot[ISLOT_W-1-:6]])
+        cover_steered[cfg.cell_size]++;
+      if (host.link_valid && dut.append.valid && !dut.append.to_first && dut.read_issue)
+        cover_links_read[cfg.cell_size]++;
+    end
+  end
+
   // Coverage of colliding operations, seen inside the design
   always @(posedge clk) begin
     if (rst_n && dut.u_enqueue.stage_valid && dut.u_dequeue.act_valid &&
@@ -212,16 +258,65 @@ module tb_ibm;
     return packet;
   endfunction
 
-  // Drive one host step: one cell of one lane
+  // Host outputs for the next cycle, as host receive registers them
+  typedef struct {
+    bit                            cell_write;
+    logic [ISLOT_W-1:0]            cell_slot;
+    logic [SLOT_W-1:0]             cell_data;
+    bit                            tail_write;
+    logic [ISLOT_W-1:0]            tail_slot;
+    logic [TAIL_W-1:0]        tail_data;
+    bit                            link_valid;
+    logic [ISLOT_W-1:0]            link_from;
+    logic [ISLOT_W-1:0]            link_to;
+    bit                            packet_valid;
+    ingress_packet_t               packet;
+    logic [ISLOT_W-1:0]            packet_second;
+  } staged_t;
+
+  staged_t staged;
+  int      double_percent = 70;
+
+  // Put last cycle's writes, link and packet end on the interface
+  task automatic apply_staged();
+    host.cell_write    = staged.cell_write;
+    host.cell_slot     = staged.cell_slot;
+    host.cell_data     = staged.cell_data;
+    host.tail_write    = staged.tail_write;
+    host.tail_slot     = staged.tail_slot;
+    host.tail_data     = staged.tail_data;
+    host.link_valid    = staged.link_valid;
+    host.link_from     = staged.link_from;
+    host.link_to       = staged.link_to;
+    host.packet_valid  = staged.packet_valid;
+    host.packet        = staged.packet;
+    host.packet_second = staged.packet_second;
+    staged.cell_write   = 1'b0;
+    staged.tail_write   = 1'b0;
+    staged.link_valid   = 1'b0;
+    staged.packet_valid = 1'b0;
+  endtask
+
+  task automatic clear_host();
+    staged.cell_write   = 1'b0;
+    staged.tail_write   = 1'b0;
+    staged.link_valid   = 1'b0;
+    staged.packet_valid = 1'b0;
+    apply_staged();
+    host.free_pop = '0;
+  endtask
+
+  // Drive one host step: one cell of one lane, or its last two cells when the
+  // last is short enough for a tail write
   task automatic drive_host();
     int lane;
     int cell_number;
+    int last_length;
+    bit both;
     lane_t state;
     logic [SLOT_W-1:0] data;
-    host.free_pop = 1'b0;
-    host.bank_write = '0;
-    host.link_valid = 1'b0;
-    host.packet_valid = 1'b0;
+    apply_staged();
+    host.free_pop = '0;
     if (!host.ready || !chance(send_percent)) return;
     lane  = random_range(0, LANES - 1);
     state = lanes[lane];
@@ -237,23 +332,42 @@ module tb_ibm;
       state.drop = chance(drop_percent) ? random_range(1, 5) : 0;
     end
     cell_number = state.written;
+    last_length = state.packet.bytes - (state.packet.cells - 1) * cell_size_bytes;
+    both = (cell_number == state.packet.cells - 2) && (last_length <= TAIL_W / 8) &&
+           chance(double_percent);
 
     // Take a slot unless the packet already lost one
     if (!state.no_buffer) begin
-      if (host.free_valid) begin
-        data = cell_data(state.packet.id, cell_number);
-        host.free_pop = 1'b1;
-        state.slots.push_back(int'(host.free_slot));
-        state.allocated++;
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          host.bank_write[bank] = 1'b1;
-          host.bank_slot[bank]  = host.free_slot;
-          host.bank_data[bank]  = data[bank*BANK_W+:BANK_W];
-        end
+      if (both && host.free_valid[1]) begin
+        host.free_pop = 2'b11;
+        state.slots.push_back(int'(host.free_slot[0]));
+        state.slots.push_back(int'(host.free_slot[1]));
+        state.allocated += 2;
+        staged.cell_write = 1'b1;
+        staged.cell_slot  = host.free_slot[0];
+        staged.cell_data  = cell_data(state.packet.id, cell_number);
+        data = cell_data(state.packet.id, cell_number + 1);
+        staged.tail_write = 1'b1;
+        staged.tail_slot  = host.free_slot[1];
+        staged.tail_data  = data[TAIL_W-1:0];
         if (cell_number >= 2) begin
-          host.link_valid = 1'b1;
-          host.link_from = ISLOT_W'(state.slots[cell_number-2]);
-          host.link_to = host.free_slot;
+          staged.link_valid = 1'b1;
+          staged.link_from = ISLOT_W'(state.slots[cell_number-2]);
+          staged.link_to = host.free_slot[0];
+        end
+        cover_double++;
+        state.written++;
+      end else if (host.free_valid[0]) begin
+        host.free_pop = 2'b01;
+        state.slots.push_back(int'(host.free_slot[0]));
+        state.allocated++;
+        staged.cell_write = 1'b1;
+        staged.cell_slot  = host.free_slot[0];
+        staged.cell_data  = cell_data(state.packet.id, cell_number);
+        if ((cell_number >= 2) && (cell_number != state.packet.cells - 1)) begin
+          staged.link_valid = 1'b1;
+          staged.link_from = ISLOT_W'(state.slots[cell_number-2]);
+          staged.link_to = host.free_slot[0];
         end
       end else begin
         state.no_buffer = 1'b1;
@@ -263,24 +377,24 @@ module tb_ibm;
     state.written++;
 
     // End the packet on its last cell
-    if (state.written == state.packet.cells) begin
-      host.packet_valid = 1'b1;
-      host.packet = '0;
-      host.packet.drop = state.no_buffer ? DROP_BUFFER : drop_reason_e'(state.drop);
-      host.packet.head = (state.allocated > 0) ? ISLOT_W'(state.slots[0]) : '0;
-      host.packet.tail = (state.allocated > 0) ? ISLOT_W'(state.slots[state.allocated-1]) : '0;
-      host.packet_second = (state.allocated > 1) ? ISLOT_W'(state.slots[1]) : '0;
-      host.packet.cells = (CELL_INDEX_W + 1)'(state.allocated);
-      host.packet.bytes = PKT_LEN_W'(state.packet.bytes);
-      host.packet.dst_port = FPORT_W'(state.packet.port);
-      host.packet.dst_adapter = ADAPTER_W'(state.packet.adapter);
-      host.packet.dst_lane = LANE_W'(state.packet.dst_lane);
-      host.packet.tclass = CLASS_W'(state.packet.tclass);
-      host.packet.src_lane = LANE_W'(state.packet.src_lane);
-      host.packet.multicast = state.packet.multicast;
-      host.packet.mc_group = MCGROUP_W'(state.packet.group);
-      if (host.packet.drop == DROP_NONE) begin
-        state.packet.submitted = cycle;
+    if (state.written >= state.packet.cells) begin
+      staged.packet_valid = 1'b1;
+      staged.packet = '0;
+      staged.packet.drop = state.no_buffer ? DROP_BUFFER : drop_reason_e'(state.drop);
+      staged.packet.head = (state.allocated > 0) ? ISLOT_W'(state.slots[0]) : '0;
+      staged.packet.tail = (state.allocated > 0) ? ISLOT_W'(state.slots[state.allocated-1]) : '0;
+      staged.packet_second = (state.allocated > 1) ? ISLOT_W'(state.slots[1]) : '0;
+      staged.packet.cells = (CELL_INDEX_W + 1)'(state.allocated);
+      staged.packet.bytes = PKT_LEN_W'(state.packet.bytes);
+      staged.packet.dst_port = FPORT_W'(state.packet.port);
+      staged.packet.dst_adapter = ADAPTER_W'(state.packet.adapter);
+      staged.packet.dst_lane = LANE_W'(state.packet.dst_lane);
+      staged.packet.tclass = CLASS_W'(state.packet.tclass);
+      staged.packet.src_lane = LANE_W'(state.packet.src_lane);
+      staged.packet.multicast = state.packet.multicast;
+      staged.packet.mc_group = MCGROUP_W'(state.packet.group);
+      if (staged.packet.drop == DROP_NONE) begin
+        state.packet.submitted = cycle + 1;
         model[state.packet.queue].push_back(state.packet);
         appended.push_back(state.packet);
         if (!in_service.exists(state.packet.queue) && !(state.packet.queue inside {ready_queues}))
@@ -620,10 +734,7 @@ module tb_ibm;
     @(negedge clk);
     rst_n = 1'b0;
     service.valid = 1'b0;
-    host.free_pop = 1'b0;
-    host.bank_write = '0;
-    host.link_valid = 1'b0;
-    host.packet_valid = 1'b0;
+    clear_host();
     model.delete();
     ready_queues.delete();
     in_service.delete();
@@ -680,43 +791,212 @@ module tb_ibm;
     bit seen[ING_SLOTS];
     int count = 0;
     int idle = 0;
-    host.bank_write   = '0;
-    host.link_valid   = 1'b0;
-    host.packet_valid = 1'b0;
+    clear_host();
     while (idle < 20) begin
       @(negedge clk);
       host.free_pop = host.free_valid;
-      if (host.free_valid) begin
-        if (seen[host.free_slot])
-          fail($sformatf("slot %0d on the free list twice", host.free_slot));
-        seen[host.free_slot] = 1'b1;
-        count++;
-        idle = 0;
-      end else begin
-        idle++;
+      if (host.free_valid != '0) idle = 0;
+      else idle++;
+      for (int index = 0; index < 2; index++) begin
+        if (host.free_valid[index]) begin
+          if (seen[host.free_slot[index]])
+            fail($sformatf("slot %0d on the free list twice", host.free_slot[index]));
+          seen[host.free_slot[index]] = 1'b1;
+          count++;
+        end
       end
     end
     @(negedge clk);
-    host.free_pop = 1'b0;
+    host.free_pop = '0;
     $display("[tb_ibm] free list holds %0d slots", count);
     if (count != ING_SLOTS) fail($sformatf("free list holds %0d slots", count));
     finish_phase("free list complete");
   endtask
 
+  // Allocator against a slot model: offers stay out of the excluded sub-bank, and an
+  // offer is missing only when no other sub-bank holds a slot freed two cycles ago
+  bit     ref_free[ING_SLOTS];
+  longint ref_freed_at[ING_SLOTS];
+  int     ref_owned[$];
+  int     alloc_errors = 0;
+
+  function automatic int subbank_number(int slot);
+    return slot / 256;
+  endfunction
+
+  task automatic alloc_fail(string message);
+    alloc_errors++;
+    fail(message);
+  endtask
+
+  // Check the offers of this cycle, then pop and free as asked
+  task automatic alloc_cycle(bit exclude, int excluded, int pops, int frees);
+    bit banks[64];
+    int ready_banks;
+    int free_total;
+    @(negedge clk);
+    alloc_exclude_valid   = exclude;
+    alloc_exclude_subbank = 6'(excluded);
+    alloc_release_valid   = 1'b0;
+    alloc_discard_valid   = 1'b0;
+    alloc_free_pop        = '0;
+    #1;
+    ready_banks = 0;
+    free_total  = 0;
+    foreach (ref_free[slot]) begin
+      if (!ref_free[slot]) continue;
+      free_total++;
+      if ((ref_freed_at[slot] <= cycle - 2) && !(exclude && (subbank_number(slot) == excluded)) &&
+          !banks[subbank_number(slot)]) begin
+        banks[subbank_number(slot)] = 1'b1;
+        ready_banks++;
+      end
+    end
+    if (int'(alloc_free_count) != free_total)
+      alloc_fail($sformatf("free count %0d, model %0d", alloc_free_count, free_total));
+    if (alloc_free_valid[0] != (ready_banks >= 1) || alloc_free_valid[1] != (ready_banks >= 2))
+      alloc_fail($sformatf("offers %b with %0d ready sub-banks", alloc_free_valid, ready_banks));
+    for (int index = 0; index < 2; index++) begin
+      if (!alloc_free_valid[index]) continue;
+      if (!ref_free[alloc_free_slot[index]])
+        alloc_fail($sformatf("offer of slot %0d that is not free", alloc_free_slot[index]));
+      if (exclude && (subbank_number(int'(alloc_free_slot[index])) == excluded))
+        alloc_fail($sformatf("offer of slot %0d in the excluded sub-bank", alloc_free_slot[index]));
+    end
+    if (alloc_free_valid[1] &&
+        (subbank_number(int'(alloc_free_slot[0])) == subbank_number(int'(alloc_free_slot[1]))))
+      alloc_fail("two offers in one sub-bank");
+
+    // Take offers
+    for (int index = 0; index < pops; index++) begin
+      if (!alloc_free_valid[index]) break;
+      alloc_free_pop[index] = 1'b1;
+      ref_free[alloc_free_slot[index]] = 1'b0;
+      ref_owned.push_back(int'(alloc_free_slot[index]));
+    end
+
+    // Hand owned slots back on both ports
+    if ((frees >= 1) && (ref_owned.size() > 2)) begin
+      int pick;
+      pick = random_range(0, ref_owned.size() - 3);
+      alloc_release_valid = 1'b1;
+      alloc_release_slot  = ISLOT_W'(ref_owned[pick]);
+      ref_free[ref_owned[pick]] = 1'b1;
+      ref_freed_at[ref_owned[pick]] = cycle;
+      ref_owned.delete(pick);
+    end
+    if ((frees >= 2) && (ref_owned.size() > 2)) begin
+      int pick;
+      pick = random_range(0, ref_owned.size() - 3);
+      alloc_discard_valid = 1'b1;
+      alloc_discard_slot  = ISLOT_W'(ref_owned[pick]);
+      ref_free[ref_owned[pick]] = 1'b1;
+      ref_freed_at[ref_owned[pick]] = cycle;
+      ref_owned.delete(pick);
+    end
+  endtask
+
+  // Free one chosen owned slot
+  task automatic alloc_free_slot_now(int slot);
+    @(negedge clk);
+    alloc_free_pop      = '0;
+    alloc_discard_valid = 1'b0;
+    alloc_release_valid = 1'b1;
+    alloc_release_slot  = ISLOT_W'(slot);
+    ref_free[slot]      = 1'b1;
+    ref_freed_at[slot]  = cycle;
+    foreach (ref_owned[index]) begin
+      if (ref_owned[index] == slot) begin
+        ref_owned.delete(index);
+        break;
+      end
+    end
+  endtask
+
+  task automatic run_allocator();
+    int guard;
+    int read_bank;
+    int other_bank;
+    $display("[tb_ibm] allocator: empty the buffer, then free slots in the read sub-bank only");
+    foreach (ref_free[slot]) begin
+      ref_free[slot] = 1'b1;
+      ref_freed_at[slot] = -10;
+    end
+    repeat (3) alloc_cycle(1'b0, 0, 0, 0);
+
+    // Take every slot, with the read sub-bank moving
+    guard = 0;
+    while ((alloc_free_valid != '0) || (guard < 4)) begin
+      alloc_cycle(chance(50), random_range(0, 63), 2, 0);
+      guard++;
+      if (guard > 20000) break;
+    end
+    alloc_cycle(1'b0, 0, 0, 0);
+    if (alloc_free_count != '0) alloc_fail("slots left after taking every offer");
+
+    // Free three slots of one sub-bank and read that sub-bank
+    read_bank  = random_range(0, 63);
+    other_bank = (read_bank + random_range(1, 63)) % 64;
+    for (int count = 0; count < 3; count++) begin
+      foreach (ref_owned[index]) begin
+        if (subbank_number(ref_owned[index]) == read_bank) begin
+          alloc_free_slot_now(ref_owned[index]);
+          break;
+        end
+      end
+    end
+    repeat (4) alloc_cycle(1'b1, read_bank, 0, 0);
+    if (alloc_free_valid != '0) alloc_fail("offer while the only free slots are in the read sub-bank");
+    alloc_cycle(1'b0, read_bank, 0, 0);
+    if (alloc_free_valid != 2'b01) alloc_fail("no single offer once the sub-bank is not read");
+
+    // One slot elsewhere: one offer under the read, none for a second cell
+    foreach (ref_owned[index]) begin
+      if (subbank_number(ref_owned[index]) == other_bank) begin
+        alloc_free_slot_now(ref_owned[index]);
+        break;
+      end
+    end
+    repeat (3) alloc_cycle(1'b1, read_bank, 0, 0);
+    if ((alloc_free_valid != 2'b01) || (subbank_number(int'(alloc_free_slot[0])) != other_bank))
+      alloc_fail("the slot outside the read sub-bank is not offered alone");
+    alloc_cycle(1'b0, read_bank, 0, 0);
+    if (alloc_free_valid != 2'b11) alloc_fail("two sub-banks with free slots give no two offers");
+    alloc_cycle(1'b1, read_bank, 1, 0);
+    repeat (3) alloc_cycle(1'b1, read_bank, 2, 0);
+    if (alloc_free_valid != '0) alloc_fail("offer after the last slot outside the read sub-bank went");
+    repeat (3) alloc_cycle(1'b0, read_bank, 2, 0);
+
+    // Random traffic near full and then from empty
+    $display("[tb_ibm] allocator: random pops and frees with a moving read sub-bank");
+    read_bank = random_range(0, 63);
+    for (int step_count = 0; step_count < 30000; step_count++) begin
+      if (chance(20)) read_bank = random_range(0, 63);
+      alloc_cycle(chance(80), read_bank, random_range(0, 2),
+                  (step_count < 20000) ? random_range(0, 2) : 2);
+    end
+
+    // Give everything back
+    while (ref_owned.size() > 0) alloc_free_slot_now(ref_owned[0]);
+    repeat (4) alloc_cycle(1'b0, 0, 0, 0);
+    if (int'(alloc_free_count) != ING_SLOTS) alloc_fail("slots lost by the allocator");
+    $display("[tb_ibm] allocator: %0d errors", alloc_errors);
+    finish_phase("allocator at full buffer");
+  endtask
+
   initial begin
+    alloc_release_valid = 1'b0;
+    alloc_release_slot  = '0;
+    alloc_discard_valid = 1'b0;
+    alloc_discard_slot  = '0;
+    alloc_exclude_valid = 1'b0;
+    alloc_exclude_subbank = '0;
+    alloc_free_pop = '0;
     cfg = '0;
     cfg.num_classes = 4'd8;
     cfg.max_packet = PKT_LEN_W'(MAX_PACKET);
-    host.free_pop = 1'b0;
-    host.bank_write = '0;
-    host.bank_slot = '0;
-    host.bank_data = '0;
-    host.link_valid = 1'b0;
-    host.link_from = '0;
-    host.link_to = '0;
-    host.packet_valid = 1'b0;
-    host.packet = '0;
-    host.packet_second = '0;
+    staged = '{default: '0};
+    clear_host();
     service.valid = 1'b0;
     service.queue_id = '0;
     service.budget = '0;
@@ -731,6 +1011,7 @@ module tb_ibm;
     if (cycle > INIT_CYCLES) fail("initialization longer than INIT_CYCLES");
     cfg.run = 1'b1;
 
+    run_allocator();
     run_mixed("mixed 128", CELL_SIZE_128, 3000);
     run_mixed("mixed 192", CELL_SIZE_192, 3000);
     run_mixed("mixed 256", CELL_SIZE_256, 3000);
@@ -754,6 +1035,17 @@ module tb_ibm;
       fail($sformatf(
            "%0d packet_discarded events for %0d dropped packets", discarded_events, cover_discarded
            ));
+    for (int size = 0; size < 3; size++) begin
+      $display("[tb_ibm] cover, %0d-byte cells: write with read %0d, two writes with read %0d, %s %0d, %s %0d",
+               int'(cell_bytes(cell_size_e'(size))), cover_write_read[size], cover_two_writes_read[size],
+               "offers steered off the read", cover_steered[size], "cell link, packet link and read",
+               cover_links_read[size]);
+      if ((cover_write_read[size] == 0) || (cover_two_writes_read[size] == 0) ||
+          (cover_steered[size] == 0) || (cover_links_read[size] == 0))
+        fail($sformatf("a buffer collision case was never reached with %0d-byte cells",
+                       int'(cell_bytes(cell_size_e'(size)))));
+    end
+    $display("[tb_ibm] cover: two cells completed in one host step %0d", cover_double);
     finish_phase("cover points");
 
     run_reset();
