@@ -186,10 +186,14 @@ VOQ credit accounting (bvx_vca)
 -------------------------------
 
 Credit accounting keeps running totals per queue in tables split by writer, updated by
-three event lanes. The enqueue lane adds each appended packet to the queued totals, the
-service-done lane adds the bytes of each finished service to the sent total, and the
-grant lane takes the grant totals that are ahead and updates the credit total (granted
-bytes less what the clamp removed). The balance is the credit total minus the sent total.
+four event lanes. The enqueue lane adds each appended packet to the queued totals. The
+dequeue lane watches the cells leaving the buffer manager and adds the bytes of every
+packet to the dequeued total when its first cell is taken. The service-done lane adds the
+bytes of each finished service to the sent total. The grant lane takes the grant totals
+that are ahead and updates the credit total (granted bytes less what the clamp removed).
+The balance is the credit total minus the dequeued total, so it is exact while a service
+is still running, and a grant that arrives during a long service is clamped against what
+the queue really holds. The sent total only feeds flow status and the backlog test.
 
 ==========  ==================  ===========================  ============================
 Table       Writer              Copies (readers)             Contents
@@ -198,8 +202,10 @@ queued      enqueue lane        4 (enqueue, service done,    Queued bytes
                                 grant, flow status)
 info        enqueue lane        2 (enqueue, flow status)     Queued cells, destination
                                                              adapter and lane, known flag
-sent        service-done lane   5 (every lane, token issue,  Sent bytes
+sent        service-done lane   3 (service done, grant,      Sent bytes
                                 flow status)
+dequeued    dequeue lane        5 (every lane, token issue)  Bytes of every packet whose
+                                                             first cell has left
 granted     grant lane          2 (grant, flow status)       Granted bytes and echoed cells
 credit      grant lane          5 (every lane, token issue,  Granted bytes less clamped
                                 flow status)                 bytes
@@ -212,7 +218,7 @@ every reader has its own read port. A lane registers its event (s0), reads (s1),
 registers the operands (s2), and computes and writes in s3. A table forwards the writes
 of the current and previous cycle at s1 and the write of the current cycle at s2 and s3,
 so a lane sees every earlier write to its entry, whichever lane made it, and back-to-back
-events on one queue need no stall. The grant lane charges a service-done of the same
+events on one queue need no stall. The grant lane charges a packet start of the same
 queue in the same cycle before it clamps, so the balance is the same in every order of
 events. Each clamp sum is written whole, so that it maps to one carry-save tree and one
 adder.
@@ -231,6 +237,12 @@ The pending set is a 4,160-bit vector with a two-level round robin. The first le
 one of 65 groups of 64 bits and is registered, the second picks a bit in that group, so
 no cycle looks at more than 64 bits. A picked queue reads its balance and leaves as a
 token with that budget. Multicast queues get an unlimited budget.
+
+A token that the service-done lane releases skips the pending set when the issue stage
+is free in that cycle, and leaves with the balance that the lane has just read. This takes
+five cycles off the loop of a queue that is served alone. The loop from the end of one
+service to the start of the next is still about 16 cycles, so a single queue of one-beat
+packets reaches about 0.94 packets per cycle (255 packets per service at most).
 
 Flow status
 ~~~~~~~~~~~

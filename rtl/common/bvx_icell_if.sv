@@ -14,5 +14,6 @@ interface bvx_icell_if
 
   modport source(output valid, input ready, output info, output data);
   modport sink(input valid, output ready, input info, input data);
+  modport monitor(input valid, input ready, input info);
 
 endinterface

@@ -8,6 +8,7 @@ module bvx_vca
   input  config_t              cfg,
   bvx_enqueue_if.sink          enqueue,
   bvx_service_done_if.sink     service_done,
+  bvx_icell_if.monitor         cells,
   bvx_token_if.source          token,
   bvx_msg_if.sink              grant_in,
   bvx_msg_if.source            status_out,
@@ -26,10 +27,13 @@ module bvx_vca
   localparam int unsigned INFO_STATUS = 1;
   localparam int unsigned INFO_WALK = 2;
   localparam int unsigned SENT_DONE = 0;
-  localparam int unsigned SENT_ENQUEUE = 1;
-  localparam int unsigned SENT_GRANT = 2;
-  localparam int unsigned SENT_TOKEN = 3;
-  localparam int unsigned SENT_STATUS = 4;
+  localparam int unsigned SENT_GRANT = 1;
+  localparam int unsigned SENT_STATUS = 2;
+  localparam int unsigned DEQUEUED_DEQUEUE = 0;
+  localparam int unsigned DEQUEUED_ENQUEUE = 1;
+  localparam int unsigned DEQUEUED_DONE = 2;
+  localparam int unsigned DEQUEUED_GRANT = 3;
+  localparam int unsigned DEQUEUED_TOKEN = 4;
   localparam int unsigned GRANTED_GRANT = 0;
   localparam int unsigned GRANTED_STATUS = 1;
   localparam int unsigned CREDIT_GRANT = 0;
@@ -58,7 +62,7 @@ module bvx_vca
   } granted_t;
 
   logic                 running;
-  logic [6:0]           table_init_done;
+  logic [7:0]           table_init_done;
 
   // Enqueue lane
   logic                  enqueue_valid_s0;
@@ -104,6 +108,20 @@ module bvx_vca
   logic                 done_empty_s3;
   total_t               done_sent_s3;
 
+  // Dequeue lane, one packet start per cycle
+  logic                 dequeue_valid_s0;
+  logic [IQUEUE_W-1:0]  dequeue_queue_s0;
+  logic [PKT_LEN_W-1:0] dequeue_bytes_s0;
+  logic                 dequeue_valid_s1;
+  logic [IQUEUE_W-1:0]  dequeue_queue_s1;
+  logic [PKT_LEN_W-1:0] dequeue_bytes_s1;
+  logic                 dequeue_valid_s2;
+  logic [IQUEUE_W-1:0]  dequeue_queue_s2;
+  logic [PKT_LEN_W-1:0] dequeue_bytes_s2;
+  logic                 dequeue_valid_s3;
+  logic [IQUEUE_W-1:0]  dequeue_queue_s3;
+  total_t               dequeue_total_s3;
+
   // Grant lane
   logic                 grant_valid_s0;
   logic [IQUEUE_W-1:0]  grant_queue_s0;
@@ -129,9 +147,12 @@ module bvx_vca
   logic [2:0][IQUEUE_W-1:0] info_read;
   queue_info_t [2:0]        info_s2;
   queue_info_t [2:0]        info_s3;
-  logic [4:0][IQUEUE_W-1:0] sent_read;
-  total_t [4:0]             sent_s2;
-  total_t [4:0]             sent_s3;
+  logic [2:0][IQUEUE_W-1:0] sent_read;
+  total_t [2:0]             sent_s2;
+  total_t [2:0]             sent_s3;
+  logic [4:0][IQUEUE_W-1:0] dequeued_read;
+  total_t [4:0]             dequeued_s2;
+  total_t [4:0]             dequeued_s3;
   logic [1:0][IQUEUE_W-1:0] granted_read;
   granted_t [1:0]           granted_s2;
   granted_t [1:0]           granted_s3;
@@ -151,6 +172,7 @@ module bvx_vca
   logic                   enqueue_push;
   logic                   enqueue_status;
   logic                   done_push;
+  logic                   done_direct;
   logic                   done_status;
   logic                   grant_push;
   logic                   grant_status;
@@ -216,10 +238,13 @@ module bvx_vca
     if (!rst_n) begin
       enqueue_valid_s0 <= 1'b0;
       done_valid_s0    <= 1'b0;
+      dequeue_valid_s0 <= 1'b0;
       grant_valid_s0   <= 1'b0;
     end else begin
       enqueue_valid_s0 <= running && enqueue.valid;
       done_valid_s0    <= running && service_done.valid;
+      dequeue_valid_s0 <= running && cells.valid && cells.ready && cells.info.first
+                          && unicast(cells.info.queue_id);
       grant_valid_s0   <= running && grant_in.valid
                           && (grant_in.message.message.msg_type == MSG_GRANT);
     end
@@ -234,6 +259,8 @@ module bvx_vca
     done_queue_s0      <= service_done.queue_id;
     done_bytes_s0      <= service_done.bytes;
     done_empty_s0      <= service_done.empty;
+    dequeue_queue_s0   <= cells.info.queue_id;
+    dequeue_bytes_s0   <= cells.info.packet_bytes;
     grant_queue_s0     <= voq_index(grant_in.message.message.port, grant_in.message.message.tclass);
     grant_total_s0     <= '{bytes: grant_in.message.message.total0, cells: grant_in.message.message.total1};
   end
@@ -253,6 +280,9 @@ module bvx_vca
       grant_valid_s1   <= 1'b0;
       grant_valid_s2   <= 1'b0;
       grant_valid_s3   <= 1'b0;
+      dequeue_valid_s1 <= 1'b0;
+      dequeue_valid_s2 <= 1'b0;
+      dequeue_valid_s3 <= 1'b0;
     end else begin
       enqueue_valid_s1 <= enqueue_valid_s0;
       enqueue_valid_s2 <= enqueue_valid_s1;
@@ -263,6 +293,9 @@ module bvx_vca
       grant_valid_s1   <= grant_valid_s0;
       grant_valid_s2   <= grant_valid_s1;
       grant_valid_s3   <= grant_valid_s2;
+      dequeue_valid_s1 <= dequeue_valid_s0;
+      dequeue_valid_s2 <= dequeue_valid_s1;
+      dequeue_valid_s3 <= dequeue_valid_s2;
     end
   end
 
@@ -281,6 +314,8 @@ module bvx_vca
     done_empty_s2      <= done_empty_s1;
     grant_total_s1     <= grant_total_s0;
     grant_total_s2     <= grant_total_s1;
+    dequeue_bytes_s1   <= dequeue_bytes_s0;
+    dequeue_bytes_s2   <= dequeue_bytes_s1;
   end
 
   // Queue numbers follow the table pipelines
@@ -294,6 +329,9 @@ module bvx_vca
     grant_queue_s1   <= grant_queue_s0;
     grant_queue_s2   <= grant_queue_s1;
     grant_queue_s3   <= grant_queue_s2;
+    dequeue_queue_s1 <= dequeue_queue_s0;
+    dequeue_queue_s2 <= dequeue_queue_s1;
+    dequeue_queue_s3 <= dequeue_queue_s2;
   end
 
   // Add the packet to the queued totals
@@ -315,28 +353,34 @@ module bvx_vca
     done_sent_s3    <= sent_s2[SENT_DONE] + total_t'(done_bytes_s2);
   end
 
-  // Take grant totals that are ahead, then clamp the balance at the limit. A service done on the same
+  // Charge a packet start to the dequeued total
+  always_ff @(posedge clk) begin
+    dequeue_total_s3 <= dequeued_s2[DEQUEUED_DEQUEUE] + total_t'(dequeue_bytes_s2);
+  end
+
+  // Take grant totals that are ahead, then clamp the balance at the limit. A packet start on the same
   // queue in this cycle is charged first, so the clamp sees the balance after every event of the
   // cycle whatever their order. Each sum below is written whole so that it maps to one carry-save
   // tree and one adder.
   logic   grant_bytes_ahead;
   logic   grant_cells_ahead;
   total_t grant_step;
-  total_t grant_done_bytes;
+  total_t grant_start_bytes;
   total_t grant_credit_raw;
   total_t grant_credit_clamped;
   total_t grant_excess;
   logic   grant_over_limit;
 
-  assign grant_done_bytes = (done_valid_s2 && done_queue_s2 == grant_queue_s2) ? total_t'(done_bytes_s2) : '0;
+  assign grant_start_bytes = (dequeue_valid_s2 && dequeue_queue_s2 == grant_queue_s2) ? total_t'(dequeue_bytes_s2)
+                                                                                       : '0;
   assign grant_step = grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes;
   assign grant_bytes_ahead = positive(grant_step);
   assign grant_cells_ahead = total_ahead(grant_total_s2.cells, granted_s2[GRANTED_GRANT].cells);
   assign grant_credit_raw = credit_s2[CREDIT_GRANT] + grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes;
   assign grant_excess = credit_s2[CREDIT_GRANT] + grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes
-                        - sent_s2[SENT_GRANT] - grant_done_bytes - total_t'(cfg.vca_balance_limit);
+                        - dequeued_s2[DEQUEUED_GRANT] - grant_start_bytes - total_t'(cfg.vca_balance_limit);
   assign grant_over_limit = grant_bytes_ahead && positive(grant_excess);
-  assign grant_credit_clamped = sent_s2[SENT_GRANT] + grant_done_bytes + total_t'(cfg.vca_balance_limit);
+  assign grant_credit_clamped = dequeued_s2[DEQUEUED_GRANT] + grant_start_bytes + total_t'(cfg.vca_balance_limit);
 
   always_ff @(posedge clk) begin
     grant_stale_s3   <= !grant_bytes_ahead && !grant_cells_ahead;
@@ -404,10 +448,13 @@ module bvx_vca
   assign info_read[INFO_STATUS]      = status_pick_queue;
   assign info_read[INFO_WALK]        = walk_queue_s0;
   assign sent_read[SENT_DONE]        = done_queue_s0;
-  assign sent_read[SENT_ENQUEUE]     = enqueue_queue_s0;
   assign sent_read[SENT_GRANT]       = grant_queue_s0;
-  assign sent_read[SENT_TOKEN]       = token_pick_queue;
   assign sent_read[SENT_STATUS]      = status_pick_queue;
+  assign dequeued_read[DEQUEUED_DEQUEUE] = dequeue_queue_s0;
+  assign dequeued_read[DEQUEUED_ENQUEUE] = enqueue_queue_s0;
+  assign dequeued_read[DEQUEUED_DONE]    = done_queue_s0;
+  assign dequeued_read[DEQUEUED_GRANT]   = grant_queue_s0;
+  assign dequeued_read[DEQUEUED_TOKEN]   = token_pick_queue;
   assign granted_read[GRANTED_GRANT] = grant_queue_s0;
   assign granted_read[GRANTED_STATUS] = status_pick_queue;
   assign credit_read[CREDIT_GRANT]   = grant_queue_s0;
@@ -451,7 +498,7 @@ module bvx_vca
 
   bvx_vca_table #(
     .WIDTH(TOTAL_W),
-    .READERS(5)
+    .READERS(3)
   ) u_sent (
     .clk(clk),
     .rst_n(rst_n),
@@ -462,6 +509,21 @@ module bvx_vca
     .read_queue(sent_read),
     .value_s2(sent_s2),
     .value_s3(sent_s3)
+  );
+
+  bvx_vca_table #(
+    .WIDTH(TOTAL_W),
+    .READERS(5)
+  ) u_dequeued (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(table_init_done[7]),
+    .write(dequeue_valid_s3),
+    .write_queue(dequeue_queue_s3),
+    .write_data(dequeue_total_s3),
+    .read_queue(dequeued_read),
+    .value_s2(dequeued_s2),
+    .value_s3(dequeued_s3)
   );
 
   bvx_vca_table #(
@@ -544,17 +606,17 @@ module bvx_vca
   logic   walk_needy;
   logic   walk_due;
 
-  assign enqueue_balance       = credit_s3[CREDIT_ENQUEUE] - sent_s3[SENT_ENQUEUE];
+  assign enqueue_balance       = credit_s3[CREDIT_ENQUEUE] - dequeued_s3[DEQUEUED_ENQUEUE];
   assign enqueue_queued_before = queued_s3[QUEUED_ENQUEUE] - total_t'(enqueue_bytes_s3);
   assign enqueue_needy         = total_ahead(queued_s3[QUEUED_ENQUEUE], credit_s3[CREDIT_ENQUEUE]);
   assign enqueue_needy_before  = total_ahead(enqueue_queued_before, credit_s3[CREDIT_ENQUEUE]);
   assign enqueue_step_reached  = (queued_s3[QUEUED_ENQUEUE] - report_s3[0]) >= total_t'(cfg.vca_status_step);
   assign enqueue_held          = token_held[enqueue_queue_s3];
 
-  assign done_balance = credit_s3[CREDIT_DONE] - sent_s3[SENT_DONE];
+  assign done_balance = credit_s3[CREDIT_DONE] - dequeued_s3[DEQUEUED_DONE];
   assign done_backlog = (queued_s3[QUEUED_DONE] != sent_s3[SENT_DONE]);
 
-  assign grant_balance = credit_s3[CREDIT_GRANT] - sent_s3[SENT_GRANT];
+  assign grant_balance = credit_s3[CREDIT_GRANT] - dequeued_s3[DEQUEUED_GRANT];
   assign grant_backlog = (queued_s3[QUEUED_GRANT] != sent_s3[SENT_GRANT]);
   assign grant_held    = token_held[grant_queue_s3];
 
@@ -606,7 +668,7 @@ module bvx_vca
   ) u_token_pending (
     .clk(clk),
     .rst_n(rst_n),
-    .set({grant_push, done_push, enqueue_push}),
+    .set({grant_push, done_push && !done_direct, enqueue_push}),
     .set_queue({grant_queue_s3, done_queue_s3, enqueue_queue_s3}),
     .enable(running),
     .pick_valid(token_pick_valid),
@@ -621,19 +683,29 @@ module bvx_vca
     end else begin
       token_valid_i1  <= token_pick_valid;
       token_valid_i2  <= token_valid_i1;
-      token_out_valid <= token_valid_i2;
+      token_out_valid <= token_valid_i2 || done_direct;
     end
   end
 
-  assign token_balance_i2 = credit_s2[CREDIT_TOKEN] - sent_s2[SENT_TOKEN];
+  assign token_balance_i2 = credit_s2[CREDIT_TOKEN] - dequeued_s2[DEQUEUED_TOKEN];
+
+  // Hand a returning token straight back out when the issue stage is free. The done lane already
+  // holds the exact balance, and skipping the pending set takes five cycles off the service loop.
+  assign done_direct = done_push && !token_valid_i2;
 
   // Give the balance as budget, and an unlimited one to multicast queues
   always_ff @(posedge clk) begin
-    token_queue_i1  <= token_pick_queue;
-    token_queue_i2  <= token_queue_i1;
-    token_out_queue <= token_queue_i2;
-    if (!unicast(token_queue_i2)) token_out_budget <= '1;
-    else token_out_budget <= token_balance_i2[BALANCE_W-1:0];
+    token_queue_i1 <= token_pick_queue;
+    token_queue_i2 <= token_queue_i1;
+    if (done_direct) begin
+      token_out_queue <= done_queue_s3;
+      if (!unicast(done_queue_s3)) token_out_budget <= '1;
+      else token_out_budget <= done_balance[BALANCE_W-1:0];
+    end else begin
+      token_out_queue <= token_queue_i2;
+      if (!unicast(token_queue_i2)) token_out_budget <= '1;
+      else token_out_budget <= token_balance_i2[BALANCE_W-1:0];
+    end
   end
 
   assign token.valid    = token_out_valid;

@@ -34,7 +34,9 @@ module bvx_vca_checker
   input logic                   grant_valid_s3,
   input logic [IQUEUE_W-1:0]    grant_queue_s3,
   input logic                   grant_push,
-  input logic [TOTAL_W-1:0]     grant_balance
+  input logic [TOTAL_W-1:0]     grant_balance,
+  input logic                   dequeue_valid_s3,
+  input logic [IQUEUE_W-1:0]    dequeue_queue_s3
 );
 
   logic [NUM_IQUEUES-1:0] token_out;
@@ -83,6 +85,10 @@ module bvx_vca_checker
 
   a_done_token_away :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid_s3 |-> !token_held[done_queue_s3]);
+
+  // A packet starts only while its token is away
+  a_start_token_away :
+  assert property (@(posedge clk) disable iff (!rst_n) dequeue_valid_s3 |-> !token_held[dequeue_queue_s3]);
 
   a_single_push :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,5 +175,7 @@ bind bvx_vca bvx_vca_checker u_vca_checker (
   .grant_valid_s3(grant_valid_s3),
   .grant_queue_s3(grant_queue_s3),
   .grant_push(grant_push),
-  .grant_balance(grant_balance)
+  .grant_balance(grant_balance),
+  .dequeue_valid_s3(dequeue_valid_s3),
+  .dequeue_queue_s3(dequeue_queue_s3)
 );

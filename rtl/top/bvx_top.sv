@@ -260,6 +260,7 @@ module bvx_top
       .cfg(cfg),
       .enqueue(enqueue),
       .service_done(service_done),
+      .cells(ingress_cells),
       .token(token),
       .grant_in(grant_in),
       .status_out(status_out),

@@ -16,6 +16,7 @@ module tb_vca;
   localparam int unsigned LOST_QUEUE = 700;
   localparam int unsigned IDLE_QUEUE = 1500;
   localparam int unsigned COVERED_QUEUE = 1501;
+  localparam int unsigned MEETING_QUEUE = 1600;
 
   typedef logic [TOTAL_W-1:0] total_t;
 
@@ -29,6 +30,10 @@ module tb_vca;
     .rst_n(rst_n)
   );
   bvx_service_done_if service_done (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_icell_if cells (
     .clk(clk),
     .rst_n(rst_n)
   );
@@ -51,6 +56,7 @@ module tb_vca;
     .cfg(cfg),
     .enqueue(enqueue),
     .service_done(service_done),
+    .cells(cells),
     .token(token),
     .grant_in(grant_in),
     .status_out(status_out),
@@ -68,6 +74,7 @@ module tb_vca;
     total_t queued;
     total_t cells;
     total_t sent;
+    total_t dequeued;
     total_t granted;
     total_t granted_cells;
     total_t credit;
@@ -99,7 +106,13 @@ module tb_vca;
     int packets;
     bit empty;
     int due_cycle;
+    int start_mark;
   } done_t;
+
+  typedef struct {
+    int queue;
+    int bytes;
+  } start_t;
 
   queue_model_t model[int];
   report_t      report[int];
@@ -107,6 +120,9 @@ module tb_vca;
   int           test_queues[NUM_TEST_QUEUES];
   held_token_t  tokens[$];
   done_t        dones[$];
+  start_t       starts[$];
+  int           starts_pushed;
+  int           starts_taken;
 
   // Packets offered and served per queue, for the empty flag of the buffer manager
   int           driven_packets[int];
@@ -156,7 +172,7 @@ module tb_vca;
   endfunction
 
   function automatic int balance_of(int queue);
-    return signed_total(model[queue].credit - model[queue].sent);
+    return signed_total(model[queue].credit - model[queue].dequeued);
   endfunction
 
   function automatic bit unicast_queue(int queue);
@@ -192,7 +208,7 @@ module tb_vca;
       balance = balance_of(queue);
       if (balance > int'(cfg.vca_balance_limit)) begin
         expect_clamped++;
-        model[queue].credit = model[queue].sent + total_t'(cfg.vca_balance_limit);
+        model[queue].credit = model[queue].dequeued + total_t'(cfg.vca_balance_limit);
       end
     end
   endtask
@@ -200,10 +216,16 @@ module tb_vca;
   task automatic model_done(int queue, int bytes);
     model[queue].sent += total_t'(bytes);
     model[queue].token_out = 1'b0;
-    if (unicast_queue(queue)) begin
-      check(balance_of(queue) > -int'(cfg.max_packet), $sformatf(
-            "queue %0d balance %0d below bound", queue, balance_of(queue)));
-    end
+    check(model[queue].sent == model[queue].dequeued || !unicast_queue(queue), $sformatf(
+          "queue %0d done before its packet starts", queue));
+  endtask
+
+  // A packet start charges the balance at once
+  task automatic model_dequeue(int queue, int bytes);
+    check(model.exists(queue) && model[queue].token_out, $sformatf("packet start on queue %0d without token", queue));
+    model[queue].dequeued += total_t'(bytes);
+    check(balance_of(queue) > -int'(cfg.max_packet), $sformatf(
+          "queue %0d balance %0d below bound", queue, balance_of(queue)));
   endtask
 
   task automatic model_enqueue(int queue, int bytes, int cells);
@@ -221,6 +243,37 @@ module tb_vca;
     enqueue.valid <= 1'b0;
     service_done.valid <= 1'b0;
     grant_in.valid <= 1'b0;
+    cells.valid <= 1'b0;
+    cells.ready <= 1'($urandom_range(0, 1));
+  endtask
+
+  // Show the first cell of the next packet start, or a later cell that must not count
+  task automatic drive_start(bit ready_now, bit later_cell);
+    ingress_cell_t info;
+    start_t        start;
+    start = starts[0];
+    info = '0;
+    info.queue_id = IQUEUE_W'(start.queue);
+    info.packet_bytes = PKT_LEN_W'(start.bytes);
+    info.first = !later_cell;
+    info.last = later_cell;
+    info.multicast = !unicast_queue(start.queue);
+    cells.valid <= 1'b1;
+    cells.ready <= ready_now;
+    cells.info <= info;
+    if (ready_now && !later_cell) begin
+      void'(starts.pop_front());
+      starts_taken++;
+    end
+  endtask
+
+  // Send every pending packet start, one per cycle
+  task automatic flush_starts();
+    while (starts.size() > 0) begin
+      @(posedge clk);
+      idle_inputs();
+      drive_start(1'b1, 1'b0);
+    end
   endtask
 
   task automatic drive_enqueue(int queue, int bytes);
@@ -263,11 +316,13 @@ module tb_vca;
   function automatic done_t serve(held_token_t held);
     done_t done;
     int    budget;
-    done = '{queue: held.queue, bytes: 0, cells: 0, packets: 0, empty: 0, due_cycle: 0};
+    done = '{queue: held.queue, bytes: 0, cells: 0, packets: 0, empty: 0, due_cycle: 0, start_mark: 0};
     budget = held.budget;
     while (budget > 0 && model[held.queue].packets.size() > 0 && done.packets < int'(cfg.ing_burst)) begin
       int bytes;
       bytes = model[held.queue].packets.pop_front();
+      starts.push_back('{queue: held.queue, bytes: bytes});
+      starts_pushed++;
       budget -= bytes;
       done.bytes += bytes;
       done.cells += (bytes + CELL - 1) / CELL;
@@ -276,6 +331,7 @@ module tb_vca;
     end
     done.empty = (model[held.queue].packets.size() == 0);
     done.due_cycle = cycle + 1 + $urandom_range(0, 12);
+    done.start_mark = starts_pushed;
     return done;
   endfunction
 
@@ -285,6 +341,9 @@ module tb_vca;
 
   // Events of one cycle apply as if the service done came first, then the grant
   task automatic sample_inputs();
+    if (cells.valid && cells.ready && cells.info.first && unicast_queue(cells.info.queue_id)) begin
+      model_dequeue(cells.info.queue_id, cells.info.packet_bytes);
+    end
     if (service_done.valid) model_done(service_done.queue_id, service_done.bytes);
     if (grant_in.valid && grant_in.ready) begin
       model_grant(voq_index(grant_in.message.message.port, grant_in.message.message.tclass),
@@ -419,8 +478,13 @@ module tb_vca;
         tokens.delete(index);
       end
     end
+    if (starts.size() > 0) begin
+      int kind;
+      kind = $urandom_range(0, 99);
+      drive_start(kind < 80 || kind >= 95, kind >= 90);
+    end
     foreach (dones[index]) begin
-      if (dones[index].due_cycle <= cycle) begin
+      if (dones[index].due_cycle <= cycle && dones[index].start_mark <= starts_taken) begin
         drive_done(dones[index]);
         services++;
         dones.delete(index);
@@ -462,7 +526,7 @@ module tb_vca;
     last_activity = tokens_seen + services + status_messages;
     while (quiet < 60) begin
       run_cycles(1);
-      if (tokens.size() != 0 || dones.size() != 0 || tokens_seen + services + status_messages != last_activity) begin
+      if (tokens.size() != 0 || dones.size() != 0 || starts.size() != 0 || tokens_seen + services + status_messages != last_activity) begin
         quiet = 0;
         last_activity = tokens_seen + services + status_messages;
       end else begin
@@ -565,6 +629,7 @@ module tb_vca;
     check(tokens.size() == 1, $sformatf("meeting: %0d tokens out before the meeting", tokens.size()));
     if (tokens.size() == 0) return;
     done = serve(tokens.pop_front());
+    flush_starts();
     egress_granted[queue_c] += total_t'(CREDIT);
     @(posedge clk);
     idle_inputs();
@@ -603,6 +668,7 @@ module tb_vca;
       return;
     end
     done = serve(tokens.pop_front());
+    flush_starts();
     check(done.empty, "drain: queue not empty after service");
     @(posedge clk);
     idle_inputs();
@@ -628,6 +694,54 @@ module tb_vca;
     serving = 1;
     settle();
     check_quiet($sformatf("grant %0d cycles after drain", gap));
+  endtask
+
+  // A packet start and a grant over the limit meet in one cycle, and the start is charged first
+  task automatic case_start_meets_grant();
+    int    queue;
+    int    clamped_before;
+    done_t done;
+    queue = MEETING_QUEUE;
+    add_queue(queue, 21, 2);
+    serving = 0;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    repeat (3) begin
+      @(posedge clk);
+      idle_inputs();
+      drive_enqueue(queue, 3000);
+    end
+    egress_granted[queue] += total_t'(2 * CREDIT);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    repeat (12) @(posedge clk);
+    idle_inputs();
+    if (tokens.size() != 1) begin
+      fail($sformatf("start meets grant: %0d tokens out", tokens.size()));
+      return;
+    end
+    done = serve(tokens.pop_front());
+    clamped_before = expect_clamped;
+    egress_granted[queue] += total_t'(LIMIT);
+    @(posedge clk);
+    idle_inputs();
+    drive_start(1'b1, 1'b0);
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    flush_starts();
+    @(posedge clk);
+    idle_inputs();
+    drive_done(done);
+    services++;
+    @(posedge clk);
+    idle_inputs();
+    repeat (12) @(posedge clk);
+    check(expect_clamped == clamped_before + 1, "start meets grant: no clamp expected by the model");
+    check(tokens.size() == 1 && tokens[0].budget == balance_of(queue) && balance_of(queue) == LIMIT - 3000,
+          $sformatf("start meets grant: balance %0d, expected %0d", balance_of(queue), LIMIT - 3000));
+    serving = 1;
+    settle();
+    check_quiet("start meets grant");
   endtask
 
   // Duplicate, stale and reordered grants change nothing, a poll is answered
@@ -748,6 +862,7 @@ module tb_vca;
       model[queue].queued = 0;
       model[queue].cells = 0;
       model[queue].sent = 0;
+      model[queue].dequeued = 0;
       model[queue].granted = 0;
       model[queue].granted_cells = 0;
       model[queue].credit = 0;
@@ -759,6 +874,7 @@ module tb_vca;
     end
     tokens.delete();
     dones.delete();
+    starts.delete();
     driven_packets.delete();
     served_packets.delete();
     expect_clamped = 0;
@@ -830,6 +946,7 @@ module tb_vca;
     model[queue].queued = 0;
     model[queue].cells = 0;
     model[queue].sent = 0;
+    model[queue].dequeued = 0;
     model[queue].granted = 0;
     model[queue].granted_cells = 0;
     model[queue].credit = 0;
@@ -962,6 +1079,7 @@ module tb_vca;
       model[queue].queued = 0;
       model[queue].cells = 0;
       model[queue].sent = 0;
+      model[queue].dequeued = 0;
       model[queue].granted = 0;
       model[queue].granted_cells = 0;
       model[queue].credit = 0;
@@ -1000,6 +1118,9 @@ module tb_vca;
     begin_test();
     for (int gap = 0; gap < 6; gap++) case_grant_after_drain(gap);
     end_test("grant just after the queue drains");
+    begin_test();
+    case_start_meets_grant();
+    end_test("packet start and grant over the limit in one cycle");
     begin_test();
     case_stale_grants();
     end_test("stale, duplicate and reordered grants");
