@@ -40,7 +40,22 @@ TOP_TESTS := \
   tput_1500_plane_down \
   tput_one_beat \
   tput_one_beat_single_voq \
-  incast_fairness
+  incast_fairness \
+  mc_cell128 \
+  mc_cell192 \
+  mc_cell256 \
+  mc_cell128_one_class \
+  mc_cell192_one_class \
+  mc_cell256_one_class \
+  mc_plane_down_cell128 \
+  mc_plane_down_cell256_one_class \
+  mc_split_cell128 \
+  mc_split_cell192_one_class \
+  mc_split_cell256 \
+  mc_incast_127 \
+  mc_idle_rebase_cell128 \
+  mc_idle_rebase_cell256_one_class \
+  mc_group_write
 
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)

@@ -18,6 +18,7 @@ adapter_t *adapter_new(int id) {
   adapter_t *a = calloc(1, sizeof(adapter_t));
   a->id = id;
   a->next_walk = env.now + WALK_INTERVAL + (uint64_t)id;
+  a->force_plane = -1;
   for (int d = 0; d < MAX_ADAPTERS; d++) a->seq_to[d] = (unsigned)env.test->seq_start & SEQ_MASK;
   return a;
 }
@@ -84,6 +85,15 @@ static void send_grant(adapter_t *a, flow_t *f) {
 
 /* Append a packet from this adapter's host */
 void adapter_enqueue(adapter_t *a, packet_t *p) {
+  if (p->mc) {
+    p->next = NULL;
+    if (a->mc_tail[p->tclass])
+      a->mc_tail[p->tclass]->next = p;
+    else
+      a->mc_head[p->tclass] = p;
+    a->mc_tail[p->tclass] = p;
+    return;
+  }
   voq_t *v = voq_get(a, p->dst_port, p->tclass);
   int was_needy = voq_needy(v);
   p->next = NULL;
@@ -115,11 +125,21 @@ int adapter_link_usable(int adapter, int link, int dst) {
   return plane_link_up(p, adapter, link % 2) && plane_reaches(p, dst);
 }
 
+/* A link whose plane reaches every adapter of a multicast set */
+static int link_usable_set(int adapter, int link, const uint32_t *set) {
+  int p = link / 2;
+  if (env.plane[p].disabled || !plane_link_up(p, adapter, link % 2)) return 0;
+  for (int d = 0; d < env.cfg.adapters; d++)
+    if (((set[d / 32] >> (d % 32)) & 1) && !plane_reaches(p, d)) return 0;
+  return 1;
+}
+
 static int pick_link(adapter_t *a, int dst, int data) {
   for (int k = 0; k < NUM_LINKS; k++) {
     int l = (a->link_rr + k) % NUM_LINKS;
     if (a->link_busy[l] > env.now) continue;
-    if (!adapter_link_usable(a->id, l, dst)) continue;
+    if (dst < 0 ? !link_usable_set(a->id, l, a->current_set) : !adapter_link_usable(a->id, l, dst)) continue;
+    if (dst < 0 && a->force_cells > 0 && l / 2 != (a->current_cell == 0 ? a->force_plane : 0)) continue;
     if (data && plane_input_xoff(l / 2, a->id, l % 2)) continue;
     a->link_rr = (l + 1) % NUM_LINKS;
     return l;
@@ -129,7 +149,12 @@ static int pick_link(adapter_t *a, int dst, int data) {
 
 static void launch(adapter_t *a, cell_t *c, int l) {
   c->born = env.now;
-  a->link_busy[l] = env.now + 2 + (uint64_t)c->beats;
+  if (env.model_device && a->id == env.cfg.dut_id && (c->h.type == CELL_UNICAST || c->h.type == CELL_MULTICAST))
+    env.cell_bytes[c->h.type == CELL_MULTICAST] += c->h.length;
+  uint64_t busy = 2 + (uint64_t)c->beats;
+  if (env.model_device && a->id == env.cfg.dut_id && env.test->link_ready > 0)
+    busy = (uint64_t)((double)busy / env.test->link_ready + 0.5);
+  a->link_busy[l] = env.now + busy;
   plane_accept(l / 2, a->id, l % 2, c);
   c->ready = env.now + 2 + (uint64_t)c->beats;
 }
@@ -159,44 +184,91 @@ static void send_control(adapter_t *a) {
   }
 }
 
+/* Find the next eligible unicast queue and multicast class */
+static int find_unicast(adapter_t *a) {
+  for (int k = 0; k < a->active_count; k++) {
+    int i = (a->rr + k) % a->active_count;
+    voq_t *v = a->active[i];
+    if (v->head && voq_balance(v) > 0 && voq_head_covered(v)) return i;
+  }
+  return -1;
+}
+
+static int find_multicast(adapter_t *a) {
+  for (int k = 0; k < MAX_CLASSES; k++) {
+    int c = (a->mc_rr + k) % MAX_CLASSES;
+    if (a->mc_head[c]) return c;
+  }
+  return -1;
+}
+
+/* Split packet starts between unicast and multicast in the ratio of their weights */
+static void start_packet(adapter_t *a) {
+  double weight[2] = {env.cfg.uc_weight > 0 ? env.cfg.uc_weight : 1, env.cfg.mc_weight > 0 ? env.cfg.mc_weight : 1};
+  int u = find_unicast(a);
+  int m = find_multicast(a);
+  if (u < 0 && m < 0) return;
+  int take_mc = m >= 0 && (u < 0 || a->served[1] / weight[1] < a->served[0] / weight[0]);
+  packet_t *p;
+  if (take_mc) {
+    p = a->mc_head[m];
+    a->mc_head[m] = p->next;
+    if (!a->mc_head[m]) a->mc_tail[m] = NULL;
+    a->mc_rr = (m + 1) % MAX_CLASSES;
+    a->current_voq = NULL;
+    memcpy(a->current_set, env.cfg.group[p->group].adapters, sizeof a->current_set);
+  } else {
+    voq_t *v = a->active[u];
+    p = v->head;
+    v->head = p->next;
+    if (!v->head) v->tail = NULL;
+    v->packets--;
+    v->dequeued_bytes = total_add(v->dequeued_bytes, (uint32_t)p->length);
+    v->dequeued_cells = total_add(v->dequeued_cells, (uint32_t)cells_of(p->length));
+    a->current_voq = v;
+    a->rr = (u + 1) % a->active_count;
+  }
+  p->dispatched = 1;
+  a->current = p;
+  a->current_mc = take_mc;
+  a->current_cell = 0;
+  a->served[take_mc] += p->length;
+
+  /* Keep an idle side from saving up service */
+  for (int k = 0; k < 2; k++) {
+    int idle = k ? m < 0 : u < 0;
+    if (idle && a->served[k] / weight[k] < a->served[1 - k] / weight[1 - k])
+      a->served[k] = a->served[1 - k] * weight[k] / weight[1 - k];
+  }
+}
+
 /* Dispatch one data cell per cycle */
 static void dispatch(adapter_t *a) {
-  if (!a->current) {
-    for (int k = 0; k < a->active_count; k++) {
-      int i = (a->rr + k) % a->active_count;
-      voq_t *v = a->active[i];
-      if (!v->head || voq_balance(v) <= 0 || !voq_head_covered(v)) continue;
-      packet_t *p = v->head;
-      v->head = p->next;
-      if (!v->head) v->tail = NULL;
-      v->packets--;
-      v->dequeued_bytes = total_add(v->dequeued_bytes, (uint32_t)p->length);
-      v->dequeued_cells = total_add(v->dequeued_cells, (uint32_t)cells_of(p->length));
-      p->dispatched = 1;
-      a->current = p;
-      a->current_voq = v;
-      a->current_cell = 0;
-      a->rr = (i + 1) % a->active_count;
-      break;
-    }
-    if (!a->current) return;
-  }
+  if (!a->current) start_packet(a);
+  if (!a->current) return;
 
   packet_t *p = a->current;
   voq_t *v = a->current_voq;
-  int l = pick_link(a, p->dst_adapter, 1);
+  int mc = a->current_mc;
+  int l = pick_link(a, mc ? -1 : p->dst_adapter, 1);
   if (l < 0) return;
   int offset = a->current_cell * env.cfg.cell_size;
   int length = p->length - offset < env.cfg.cell_size ? p->length - offset : env.cfg.cell_size;
   cell_t *c = cell_alloc();
-  unsigned seq = a->seq_to[p->dst_adapter] & SEQ_MASK;
-  a->seq_to[p->dst_adapter] = (seq + 1) & SEQ_MASK;
+  unsigned *counter = mc ? &a->mc_seq : &a->seq_to[p->dst_adapter];
+  unsigned seq = *counter & SEQ_MASK;
+  *counter = (seq + 1) & SEQ_MASK;
   if (a->current_cell == 0) p->packet_seq = seq;
-  c->h.type = CELL_UNICAST;
+  if (mc && a->force_cells > 0) a->force_cells--;
+  c->h.type = mc ? CELL_MULTICAST : CELL_UNICAST;
   c->h.src_adapter = (unsigned)a->id;
-  c->h.dst_adapter = (unsigned)p->dst_adapter;
-  c->h.dst_port = (unsigned)p->dst_port;
-  c->h.dst_lane = (unsigned)p->dst_lane;
+  if (mc) {
+    c->h.mc_group = (unsigned)p->group;
+  } else {
+    c->h.dst_adapter = (unsigned)p->dst_adapter;
+    c->h.dst_port = (unsigned)p->dst_port;
+    c->h.dst_lane = (unsigned)p->dst_lane;
+  }
   c->h.tclass = (unsigned)p->tclass;
   c->h.seq = seq;
   c->h.packet_seq = p->packet_seq;
@@ -212,7 +284,9 @@ static void dispatch(adapter_t *a) {
             a->current_cell, seq, c->h.length, a->id, l);
   a->cells_sent++;
   a->current_cell++;
-  if (c->h.last) {
+  if (c->h.last && mc) {
+    a->current = NULL;
+  } else if (c->h.last) {
     v->sent_bytes = total_add(v->sent_bytes, (uint32_t)p->length);
     a->current = NULL;
     a->current_voq = NULL;
@@ -311,9 +385,11 @@ static void receive_message(adapter_t *a, int src, const message_t *m) {
 /* Hand a packet of released cells to the host of this adapter */
 static void reassemble(adapter_t *a, cell_t *c) {
   int src = (int)c->h.src_adapter;
-  int index = (src * NUM_LANES + (int)c->h.dst_lane) * MAX_CLASSES + (int)c->h.tclass;
-  reassembly_t *r = a->reassembly[index];
-  if (!r) r = a->reassembly[index] = calloc(1, sizeof(reassembly_t));
+  int mc = c->h.type == CELL_MULTICAST;
+  reassembly_t **slot = mc ? &a->mc_reassembly[src * MAX_CLASSES + (int)c->h.tclass]
+                           : &a->reassembly[(src * NUM_LANES + (int)c->h.dst_lane) * MAX_CLASSES + (int)c->h.tclass];
+  reassembly_t *r = *slot;
+  if (!r) r = *slot = calloc(1, sizeof(reassembly_t));
   if (c->h.first) {
     if (r->active) a->packet_drops++;
     r->active = 1;
@@ -331,7 +407,12 @@ static void reassemble(adapter_t *a, cell_t *c) {
   memcpy(r->data + r->length, c->payload, c->h.length);
   r->length += (int)c->h.length;
   r->next_index++;
-  if (c->h.last) {
+  if (c->h.last && mc) {
+    r->active = 0;
+    int lanes = group_lanes((int)c->h.mc_group, a->id);
+    for (int lane = 0; lane < NUM_LANES; lane++)
+      if ((lanes >> lane) & 1) sb_deliver(a->id, lane, (int)c->h.tclass, src, 1, r->data, r->length);
+  } else if (c->h.last) {
     r->active = 0;
     sb_deliver(a->id, (int)c->h.dst_lane, (int)c->h.tclass, src, 0, r->data, r->length);
   }
@@ -373,16 +454,28 @@ static void reorder_release(adapter_t *a, reorder_t *r, int forced_to_valid, uns
 
 static void reorder_arrive(adapter_t *a, cell_t *c) {
   int src = (int)c->h.src_adapter;
-  reorder_t *r = a->reorder[src];
+  int mc = c->h.type == CELL_MULTICAST;
+  reorder_t **slot = mc ? &a->mc_reorder[src] : &a->reorder[src];
+  reorder_t *r = *slot;
   unsigned s = c->h.seq;
-  if (!r) r = a->reorder[src] = calloc(1, sizeof(reorder_t));
+  if (!r) r = *slot = calloc(1, sizeof(reorder_t));
+
+  /* Rebase a multicast context that has been idle long enough for its numbers to alias */
+  if (mc && r->synced && env.now >= a->mc_last[src] + MC_IDLE_REBASE) {
+    if (r->waiting) reorder_release(a, r, 1, (r->release + WINDOW) & SEQ_MASK);
+    r->synced = 0;
+  }
+  if (mc) a->mc_last[src] = env.now;
   if (!r->synced) {
     r->synced = 1;
     r->release = (s - (WINDOW - 1)) & SEQ_MASK;
   }
   unsigned d = (s - r->release) & SEQ_MASK;
   if (d >= 0x8000) {
-    a->late_cells++;
+    if (mc)
+      a->mc_late_cells++;
+    else
+      a->late_cells++;
     cell_free(c);
     return;
   }
@@ -409,6 +502,13 @@ void adapter_receive(adapter_t *a, cell_t *c, int link) {
       receive_message(a, (int)c->h.src_adapter, &m);
     }
     cell_free(c);
+    return;
+  }
+  if (c->h.type == CELL_MULTICAST) {
+    if (c->h.first && (c->h.cell_index != 0 || c->h.packet_seq != c->h.seq))
+      tb_error("adapter %d: first multicast cell from %u has index %u, packet_seq %u, seq %u", a->id,
+               c->h.src_adapter, c->h.cell_index, c->h.packet_seq, c->h.seq);
+    reorder_arrive(a, c);
     return;
   }
   if (c->h.type != CELL_UNICAST || c->h.dst_adapter != (unsigned)a->id) {
@@ -449,8 +549,10 @@ void adapter_step(adapter_t *a) {
   dispatch(a);
   grant_step(a);
   if ((env.now + (uint64_t)a->id) % RELEASE_CHECK == 0)
-    for (int s = 0; s < env.cfg.adapters; s++)
+    for (int s = 0; s < env.cfg.adapters; s++) {
       if (a->reorder[s] && a->reorder[s]->waiting) reorder_release(a, a->reorder[s], 0, 0);
+      if (a->mc_reorder[s] && a->mc_reorder[s]->waiting) reorder_release(a, a->mc_reorder[s], 0, 0);
+    }
   if (env.now >= a->next_walk) {
     a->next_walk = env.now + WALK_INTERVAL;
     walk(a);
@@ -500,4 +602,11 @@ void adapter_forget(adapter_t *a, int peer) {
   }
   for (int k = 0; k < NUM_LANES * MAX_CLASSES; k++)
     if (a->reassembly[peer * NUM_LANES * MAX_CLASSES + k]) a->reassembly[peer * NUM_LANES * MAX_CLASSES + k]->active = 0;
+  if (a->mc_reorder[peer]) {
+    for (int k = 0; k < WINDOW; k++)
+      if (a->mc_reorder[peer]->slot[k]) cell_free(a->mc_reorder[peer]->slot[k]);
+    memset(a->mc_reorder[peer], 0, sizeof(reorder_t));
+  }
+  for (int k = 0; k < MAX_CLASSES; k++)
+    if (a->mc_reassembly[peer * MAX_CLASSES + k]) a->mc_reassembly[peer * MAX_CLASSES + k]->active = 0;
 }

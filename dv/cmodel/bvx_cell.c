@@ -229,10 +229,14 @@ int packet_verdict(const config_t *cfg, int adapter, int lane, unsigned tuser, i
     return VERDICT_LENGTH;
   if (!port_ok) return VERDICT_PORT;
   if ((int)tclass >= cfg->num_classes) return VERDICT_CLASS;
-  if (multicast) return VERDICT_GROUP;
+  if (multicast && group_empty(&cfg->group[(tuser >> 13) & 0xfff])) return VERDICT_GROUP;
   if (error) return VERDICT_ERROR;
   return VERDICT_GOOD;
 }
+
+int group_member(const group_t *g, int adapter) { return (int)((g->adapters[adapter / 32] >> (adapter % 32)) & 1); }
+
+int group_empty(const group_t *g) { return !(g->adapters[0] | g->adapters[1] | g->adapters[2] | g->adapters[3]); }
 
 /* Random numbers */
 void rng_seed(rng_t *r, uint64_t seed) { r->state = seed * 0x9e3779b97f4a7c15ULL + 0x2545f4914f6cdd1dULL; }

@@ -201,6 +201,37 @@ static void configure(test_t *t) {
       used++;
     }
   }
+
+  /* Draw multicast groups with random members and lane sets */
+  c->uc_weight = t->uc_weight ? t->uc_weight : 1;
+  c->mc_weight = t->mc_weight ? t->mc_weight : 1;
+  double member = c->adapters > 16 ? 6.0 / c->adapters : 0.4;
+  for (int k = 0; k < t->groups; k++) {
+    int g;
+    do g = (int)rng_below(&env.rng, NUM_GROUPS);
+    while (!group_empty(&c->group[g]));
+    group_t *e = &c->group[g];
+    for (int a = 0; a < c->adapters; a++)
+      if (rng_chance(&env.rng, a == c->dut_id ? t->dut_member : member)) e->adapters[a / 32] |= 1u << (a % 32);
+    if (group_empty(e)) {
+      int a = (int)rng_below(&env.rng, (uint32_t)c->adapters);
+      e->adapters[a / 32] |= 1u << (a % 32);
+    }
+    for (int a = 0; a < c->adapters; a++) {
+      int ports = group_lanes(-1, a);
+      if (!group_member(e, a) || !ports) continue;
+      while (!(e->lanes[a] & ports)) e->lanes[a] = (uint8_t)(rng_next(&env.rng) & (unsigned)ports);
+    }
+    env.group_list[env.group_count++] = g;
+  }
+}
+
+/* Queue the write of one multicast group entry into the device */
+void write_group(int group) {
+  const group_t *e = &env.cfg.group[group];
+  for (int r = 0; r < 4; r++) apb_write(REG_MC_ADAPTERS + 4u * (unsigned)r, e->adapters[r]);
+  apb_write(REG_MC_LANES, (uint32_t)(e->lanes[env.cfg.dut_id] & group_lanes(-1, env.cfg.dut_id)));
+  apb_write(REG_MC_WRITE, (uint32_t)group);
 }
 
 static unsigned code_of(int value, int base) {
@@ -229,6 +260,9 @@ static void bring_up(void) {
     port_entry_t *e = &c->port_map[port];
     if (e->valid) apb_write(REG_PORT_MAP + 4u * (unsigned)port, 0x400u | ((unsigned)e->adapter << 3) | (unsigned)e->lane);
   }
+  for (int k = 0; k < env.group_count; k++) write_group(env.group_list[k]);
+  if (c->uc_weight != 1 || c->mc_weight != 1)
+    apb_write(REG_ING_SCHED, 0x10000000u | ((unsigned)c->uc_weight << 8) | ((unsigned)c->mc_weight << 16));
   apb_write(REG_VCA_TIMERS, (unsigned)c->aging_time | ((unsigned)c->refresh_time << 16));
   apb_write(REG_ERO_SKEW, (unsigned)c->skew_timeout);
   apb_write(REG_LOSSLESS, c->lossless);
@@ -276,9 +310,12 @@ static void check_counters(void) {
       tb_error("drop counter %d is %u, the model predicts %llu", verdict_counter[v], counters[verdict_counter[v]],
                (unsigned long long)expect);
   }
-  if (counters[CNT_HRX_DROP_BUFFER] != (uint32_t)sb_lost_lossy_from_dut())
-    tb_error("HRX_DROP_BUFFER is %u, the scoreboard misses %llu lossy packets", counters[CNT_HRX_DROP_BUFFER],
-             (unsigned long long)sb_lost_lossy_from_dut());
+  /* A lossy multicast packet may also be dropped at an egress, so its loss only bounds the count */
+  uint64_t lossy = sb_lost_lossy_from_dut();
+  uint64_t lossy_mc = sb_lost_lossy_mc_from_dut();
+  if (counters[CNT_HRX_DROP_BUFFER] < (uint32_t)lossy || counters[CNT_HRX_DROP_BUFFER] > (uint32_t)(lossy + lossy_mc))
+    tb_error("HRX_DROP_BUFFER is %u, the scoreboard misses %llu lossy unicast and %llu lossy multicast packets",
+             counters[CNT_HRX_DROP_BUFFER], (unsigned long long)lossy, (unsigned long long)lossy_mc);
   uint64_t htx = env.delivered_packets[1] - base_delivered_htx;
   if (counters[CNT_EPS_PACKETS] != (uint32_t)htx)
     tb_error("EPS_PACKETS is %u, the monitor saw %llu packets", counters[CNT_EPS_PACKETS], (unsigned long long)htx);
@@ -418,6 +455,8 @@ static void phase_step(void) {
         env.window_packets[1] = env.delivered_packets[1];
         env.window_offered[0] = env.offered_bytes[0];
         env.window_offered[1] = env.offered_bytes[1];
+        env.window_cell_bytes[0] = env.cell_bytes[0];
+        env.window_cell_bytes[1] = env.cell_bytes[1];
         memcpy(env.window_source_bytes, env.source_bytes, sizeof env.source_bytes);
       }
       if (in_phase % 10000 == 0 && in_phase)
@@ -433,6 +472,8 @@ static void phase_step(void) {
           env.window_packets[1] = env.delivered_packets[1] - env.window_packets[1];
           env.window_offered[0] = env.offered_bytes[0] - env.window_offered[0];
           env.window_offered[1] = env.offered_bytes[1] - env.window_offered[1];
+          env.window_cell_bytes[0] = env.cell_bytes[0] - env.window_cell_bytes[0];
+          env.window_cell_bytes[1] = env.cell_bytes[1] - env.window_cell_bytes[1];
           for (int a = 0; a < MAX_ADAPTERS; a++) env.window_source_bytes[a] = env.source_bytes[a] - env.window_source_bytes[a];
           env.window_start = cycles;
         }

@@ -9,6 +9,7 @@ enum { PKT_PENDING = 0, PKT_DELIVERED, PKT_DROPPED, PKT_LOST };
 
 typedef struct packet {
   uint64_t id;
+  uint32_t index;
   int length;
   int src_adapter;
   int src_lane;
@@ -24,6 +25,14 @@ typedef struct packet {
   unsigned packet_seq;
   int flow;
   uint64_t offered;
+  int mc;
+  int group;
+  int optional;
+  int extra_ok;
+  int lossy_counted;
+  struct packet *master;
+  struct packet **copies;
+  int copy_count;
   struct packet *next;
 } packet_t;
 
@@ -81,6 +90,7 @@ typedef struct {
 
 typedef struct {
   int active;
+  int group;
   unsigned packet_seq;
   unsigned next_index;
   int length;
@@ -98,6 +108,18 @@ typedef struct {
   voq_t *current_voq;
   int current_cell;
   unsigned seq_to[MAX_ADAPTERS];
+  packet_t *mc_head[MAX_CLASSES];
+  packet_t *mc_tail[MAX_CLASSES];
+  int mc_rr;
+  unsigned mc_seq;
+  int current_mc;
+  uint32_t current_set[4];
+  double served[2];
+  int force_plane;
+  int force_cells;
+  reorder_t *mc_reorder[MAX_ADAPTERS];
+  uint64_t mc_last[MAX_ADAPTERS];
+  reassembly_t *mc_reassembly[MAX_ADAPTERS * MAX_CLASSES];
   uint64_t link_busy[NUM_LINKS];
   int link_rr;
   flow_t *flow[NUM_LANES * MAX_CLASSES * MAX_ADAPTERS];
@@ -117,6 +139,7 @@ typedef struct {
   uint64_t late_cells;
   uint64_t skipped;
   uint64_t packet_drops;
+  uint64_t mc_late_cells;
 } adapter_t;
 
 /* Plane model */
@@ -220,12 +243,28 @@ struct test {
   int link_faults;
   int seq_start;
   int reset_at;
+  double mc_share;
+  double peer_mc_share;
+  int groups;
+  double dut_member;
+  int uc_weight;
+  int mc_weight;
   void (*setup)(test_t *t);
   void (*config)(test_t *t);
   void (*step)(test_t *t);
   int (*finish)(test_t *t);
   const char *target;
 };
+
+/* Adapter set of a multicast packet, taken when a plane sees its first cell */
+enum { CAPTURE_ENTRIES = 1024, GROUP_CHANGE_WINDOW = 64 };
+
+typedef struct {
+  int valid;
+  unsigned packet_seq;
+  uint64_t time;
+  uint32_t adapters[4];
+} mc_capture_t;
 
 /* Environment state */
 typedef struct {
@@ -284,6 +323,14 @@ typedef struct {
   uint64_t last_progress;
   int apb_outstanding;
   uint32_t counter_snapshot[NUM_COUNTERS];
+  int group_list[NUM_GROUPS];
+  int group_count;
+  uint64_t group_changed[NUM_GROUPS];
+  group_t group_before[NUM_GROUPS];
+  mc_capture_t capture[MAX_ADAPTERS][CAPTURE_ENTRIES];
+  uint64_t cell_bytes[2];
+  uint64_t window_cell_bytes[2];
+  uint64_t mc_delivered[2];
 } env_t;
 
 extern env_t env;
@@ -300,6 +347,10 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
 void sb_drop_predicted(packet_t *p);
 void sb_reset_dut(void);
 void sb_allow_loss(int src, int dst_adapter, int lane, int tclass);
+void sb_allow_loss_mc(int src, int dst_adapter, int group, int tclass);
+packet_t *sb_new_mc_packet(int src, int src_lane, int group, int tclass, int length);
+void sb_group_written(int group);
+uint64_t sb_lost_lossy_mc_from_dut(void);
 void sb_allow_any(int from_dut, int count);
 uint64_t sb_lost_lossy_from_dut(void);
 int sb_pending(void);
@@ -324,6 +375,8 @@ int plane_input_xoff(int plane, int adapter, int side);
 int plane_reaches(int plane, int adapter);
 void planes_flush_dut(void);
 int plane_link_up(int plane, int adapter, int side);
+int group_lanes(int group, int adapter);
+void group_write(int group, const uint32_t *adapters, const uint8_t *lanes);
 
 /* Device links */
 void dut_links_reset(void);
@@ -348,6 +401,7 @@ void apb_write(uint32_t addr, uint32_t data);
 void apb_read(uint32_t addr, uint32_t expect, uint32_t mask, const char *what);
 void apb_read_to(uint32_t addr, uint32_t *dest);
 void apb_probe(uint32_t addr, int expect_error, uint64_t at_cycle);
+void write_group(int group);
 int apb_idle(void);
 
 /* Device counters read at the end of a test, and the traffic clock */

@@ -38,6 +38,39 @@ int plane_reaches(int plane, int adapter) {
 
 int plane_input_xoff(int plane, int adapter, int side) { return env.plane[plane].in_xoff[adapter][side]; }
 
+/* First lanes of the enabled ports of an adapter, within the lane set of a group */
+int group_lanes(int group, int adapter) {
+  int lanes = 0;
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    if (port_first_lane(env.cfg.breakout[adapter], lane) == lane && ((env.cfg.lane_enable[adapter] >> lane) & 1))
+      lanes |= 1 << lane;
+  return group < 0 ? lanes : lanes & env.cfg.group[group].lanes[adapter];
+}
+
+/* Change a group under traffic, keeping the old entry for packets already on their way */
+void group_write(int group, const uint32_t *adapters, const uint8_t *lanes) {
+  group_t *g = &env.cfg.group[group];
+  env.group_before[group] = *g;
+  memcpy(g->adapters, adapters, sizeof g->adapters);
+  memcpy(g->lanes, lanes, sizeof g->lanes);
+  env.group_changed[group] = env.now;
+  sb_group_written(group);
+}
+
+/* Take the adapter set of a multicast packet when a plane first sees one of its cells */
+static const uint32_t *mc_members(const cell_t *c) {
+  mc_capture_t *e = &env.capture[c->h.src_adapter][c->h.packet_seq % CAPTURE_ENTRIES];
+  if (!e->valid || e->packet_seq != c->h.packet_seq || env.now > e->time + 4 * MC_IDLE_REBASE) {
+    e->valid = 1;
+    e->packet_seq = c->h.packet_seq;
+    memcpy(e->adapters, env.cfg.group[c->h.mc_group].adapters, sizeof e->adapters);
+  }
+  e->time = env.now;
+  return e->adapters;
+}
+
+static int member_of(const uint32_t *set, int adapter) { return (int)((set[adapter / 32] >> (adapter % 32)) & 1); }
+
 void planes_init(void) {
   for (int p = 0; p < NUM_PLANES; p++) {
     plane_t *plane = &env.plane[p];
@@ -63,6 +96,10 @@ void plane_accept(int plane, int adapter, int side, cell_t *cell) {
 
 /* Give up a data cell and let the scoreboard expect the loss of its packet */
 static void lose_cell(plane_t *plane, cell_t *c) {
+  if (c->h.type == CELL_MULTICAST) {
+    sb_allow_loss_mc((int)c->h.src_adapter, c->to_adapter, (int)c->h.mc_group, (int)c->h.tclass);
+    plane->lost_cells++;
+  }
   if (c->h.type == CELL_UNICAST) {
     sb_allow_loss(c->h.src_adapter, c->h.dst_adapter, c->h.dst_lane, c->h.tclass);
     plane->lost_cells++;
@@ -97,6 +134,37 @@ void planes_flush_dut(void) {
   }
 }
 
+/* Output queues also hold the cells still crossing the plane, one per three cycles of latency */
+static int out_capacity(const plane_t *plane) { return OUT_CAPACITY + plane->latency / 3; }
+
+/* Replicate a multicast cell to every member once all of their outputs have room */
+static void plane_replicate(int p, cell_queue_t *in, int s) {
+  plane_t *plane = &env.plane[p];
+  cell_t *c = in->head;
+  const uint32_t *set = mc_members(c);
+  for (int d = 0; d < env.cfg.adapters; d++) {
+    if (!member_of(set, d) || !plane_reaches(p, d)) continue;
+    int os = plane_link_up(p, d, s) ? s : 1 - s;
+    if (plane->out_data[d][os].count >= out_capacity(plane)) return;
+  }
+  queue_pop(in);
+  for (int d = 0; d < env.cfg.adapters; d++) {
+    if (!member_of(set, d)) continue;
+    cell_t *copy = cell_alloc();
+    *copy = *c;
+    copy->next = NULL;
+    copy->to_adapter = d;
+    if (!plane_reaches(p, d) || (plane->loss > 0 && rng_chance(&env.rng, plane->loss))) {
+      lose_cell(plane, copy);
+      continue;
+    }
+    int os = plane_link_up(p, d, s) ? s : 1 - s;
+    copy->ready = env.now + plane->latency;
+    queue_push(&plane->out_data[d][os], copy);
+  }
+  cell_free(c);
+}
+
 /* Switch cells from inputs to outputs of one plane */
 static void plane_switch(int p) {
   plane_t *plane = &env.plane[p];
@@ -104,8 +172,11 @@ static void plane_switch(int p) {
     for (int s = 0; s < 2; s++) {
       cell_queue_t *in = &plane->in[a][s];
       cell_t *c = in->head;
-      if (c && c->ready <= env.now) {
+      if (c && c->ready <= env.now && c->h.type == CELL_MULTICAST) {
+        plane_replicate(p, in, s);
+      } else if (c && c->ready <= env.now) {
         int d = (int)c->h.dst_adapter;
+        c->to_adapter = d;
         if (c->h.type != CELL_UNICAST && c->h.type != CELL_CONTROL) {
           cell_free(queue_pop(in));
         } else if (d >= env.cfg.adapters || !plane_reaches(p, d)) {
@@ -119,7 +190,7 @@ static void plane_switch(int p) {
               cell_free(c);
             else
               queue_push(&plane->out_ctrl[d][os], c);
-          } else if (plane->out_data[d][os].count < OUT_CAPACITY) {
+          } else if (plane->out_data[d][os].count < out_capacity(plane)) {
             queue_pop(in);
             if (plane->loss > 0 && rng_chance(&env.rng, plane->loss)) {
               lose_cell(plane, c);
@@ -230,8 +301,25 @@ static void dut_cell_done(int l) {
     tb_error("link %d: device cell type %u carries src_adapter %u, expected %d", l, h.type, h.src_adapter,
              env.cfg.dut_id);
   if (h.reserved != 0) tb_error("link %d: device cell has reserved header bits %04x", l, h.reserved);
-  if (h.type == CELL_UNICAST) {
+  if (h.type == CELL_MULTICAST) {
     link->data_out++;
+    env.cell_bytes[1] += h.length;
+    const group_t *g = &env.cfg.group[h.mc_group];
+    if (group_empty(g) && !(env.group_changed[h.mc_group] && !group_empty(&env.group_before[h.mc_group])))
+      tb_error("link %d: multicast cell for group %u, which has no member", l, h.mc_group);
+    if ((int)h.tclass >= env.cfg.num_classes) tb_error("link %d: multicast cell of class %u", l, h.tclass);
+    if (h.length < 1 || (int)h.length > env.cfg.cell_size)
+      tb_error("link %d: multicast cell length %u outside 1 to %d", l, h.length, env.cfg.cell_size);
+    if (!h.last && (int)h.length != env.cfg.cell_size)
+      tb_error("link %d: multicast cell that is not last carries %u bytes", l, h.length);
+    for (int i = (int)h.length; i < 16 * c->beats; i++)
+      if (c->payload[i]) {
+        tb_error("link %d: multicast cell byte %d past length %u is %02x, not zero", l, i, h.length, c->payload[i]);
+        break;
+      }
+  } else if (h.type == CELL_UNICAST) {
+    link->data_out++;
+    env.cell_bytes[0] += h.length;
     port_entry_t *e = &env.cfg.port_map[h.dst_port];
     if (!e->valid || e->adapter != (int)h.dst_adapter || e->lane != (int)h.dst_lane)
       tb_error("link %d: unicast cell for port %u names adapter %u lane %u, port map says %d lane %d", l,
@@ -265,6 +353,9 @@ void dut_link_tx_beat(int l, beat_t beat) {
       header_t h;
       header_unpack(link->tx_beats[0], &h);
       if (h.type == CELL_UNICAST) sb_allow_loss(h.src_adapter, h.dst_adapter, h.dst_lane, h.tclass);
+      if (h.type == CELL_MULTICAST)
+        for (int d = 0; d < env.cfg.adapters; d++)
+          if (group_member(&env.cfg.group[h.mc_group], d)) sb_allow_loss_mc((int)h.src_adapter, d, (int)h.mc_group, (int)h.tclass);
     }
     link->tx_count = 0;
     return;
@@ -361,6 +452,7 @@ int dut_link_rx_beat(int l, beat_t *beat) {
       header_t h;
       header_unpack(link->rx_beats[0], &h);
       if (h.type == CELL_UNICAST) sb_allow_loss(h.src_adapter, h.dst_adapter, h.dst_lane, h.tclass);
+      if (h.type == CELL_MULTICAST) sb_allow_loss_mc((int)h.src_adapter, env.cfg.dut_id, (int)h.mc_group, (int)h.tclass);
     }
     link->rx_pos = link->rx_count = 0;
     plane_t *plane = &env.plane[l / 2];

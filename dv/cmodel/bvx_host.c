@@ -73,9 +73,17 @@ static int invalid_port(void) {
   return -1;
 }
 
+static int random_group(void) { return env.group_list[rng_below(&env.rng, (uint32_t)env.group_count)]; }
+
 /* Make one host packet for the device, good or with one fault */
 static packet_t *make_host_packet(int lane) {
   test_t *t = env.test;
+  if (t->mc_share > 0 && env.group_count && rng_chance(&env.rng, t->mc_share)) {
+    int tclass = (int)rng_below(&env.rng, (uint32_t)env.cfg.num_classes);
+    packet_t *p = sb_new_mc_packet(env.cfg.dut_id, lane, random_group(), tclass, draw_size());
+    p->verdict = packet_verdict(&env.cfg, env.cfg.dut_id, lane, p->tuser, p->length, 1);
+    return p;
+  }
   int dst_adapter = rng_chance(&env.rng, t->loopback) ? env.cfg.dut_id : random_peer();
   int port = random_port_of(dst_adapter);
   int length = draw_size();
@@ -147,6 +155,15 @@ void peers_generate(void) {
   while (env.peer_tokens > 0) {
     if (sb_pending_from_peers() >= PEER_BACKLOG_LIMIT) return;
     int src = random_peer();
+    if (t->peer_mc_share > 0 && env.group_count && rng_chance(&env.rng, t->peer_mc_share)) {
+      int tclass = (int)rng_below(&env.rng, (uint32_t)env.cfg.num_classes);
+      packet_t *p = sb_new_mc_packet(src, -1, random_group(), tclass, draw_size());
+      p->verdict = VERDICT_GOOD;
+      sb_offer(p);
+      adapter_enqueue(env.peer[src], p);
+      env.peer_tokens -= p->length;
+      continue;
+    }
     int port = t->incast ? global_port(env.cfg.dut_id, 0) : random_port_of(env.cfg.dut_id);
     if (port < 0) return;
     int tclass = t->incast ? 0 : (int)rng_below(&env.rng, (uint32_t)env.cfg.num_classes);

@@ -20,6 +20,8 @@ enum {
   MAX_CELL_BEATS = 16,
   MAX_MESSAGES = 8,
   INIT_CYCLES = 16400,
+  NUM_GROUPS = 4096,
+  MC_IDLE_REBASE = 16384,
   TOTAL_MASK = 0xffffff,
   TOTAL_HALF = 0x800000,
   SEQ_MASK = 0xffff
@@ -48,6 +50,9 @@ enum {
   REG_HLT_REACH_TIMEOUT = 0x005C,
   REG_HLT_RETURN_HOLD = 0x0060,
   REG_ERO_SKEW = 0x0064,
+  REG_MC_ADAPTERS = 0x0100,
+  REG_MC_LANES = 0x0110,
+  REG_MC_WRITE = 0x0114,
   REG_IRQ_STATUS = 0x00C0,
   REG_IRQ_ENABLE = 0x00C4,
   REG_COUNTERS = 0x1000,
@@ -154,6 +159,7 @@ typedef struct cell {
   uint64_t born;
   int from_link;
   int to_link;
+  int to_adapter;
   struct cell *next;
 } cell_t;
 
@@ -169,6 +175,12 @@ typedef struct {
   int adapter;
   int lane;
 } port_entry_t;
+
+/* Multicast group entry, with the lane set of every adapter */
+typedef struct {
+  uint32_t adapters[4];
+  uint8_t lanes[MAX_ADAPTERS];
+} group_t;
 
 /* Fabric-wide and device configuration */
 typedef struct {
@@ -190,6 +202,9 @@ typedef struct {
   int status_step;
   int balance_limit;
   int skew_timeout;
+  int uc_weight;
+  int mc_weight;
+  group_t group[NUM_GROUPS];
 } config_t;
 
 /* Cell format */
@@ -218,6 +233,8 @@ void queue_clear(cell_queue_t *q);
 int port_first_lane(unsigned breakout, int lane);
 int port_lane_count(unsigned breakout, int lane);
 int packet_verdict(const config_t *cfg, int adapter, int lane, unsigned tuser, int length, int keep_ok);
+int group_member(const group_t *g, int adapter);
+int group_empty(const group_t *g);
 
 /* Random numbers */
 typedef struct {

@@ -22,9 +22,10 @@ typedef struct {
 static packet_t **packets;
 static int packet_count;
 static int packet_size;
-static sb_flow_t *flows[1 << 20];
+static sb_flow_t *flows[1 << 21];
 static uint64_t dropped[NUM_VERDICTS];
 static uint64_t lost_lossy_from_dut;
+static uint64_t lost_lossy_mc_from_dut;
 static int reported;
 static int any_allowance[2];
 static int pending_count;
@@ -40,8 +41,8 @@ static void settle(packet_t *p, int state) {
   p->state = state;
 }
 
-static int flow_key(int src, int dst_adapter, int lane, int tclass) {
-  return (src << 13) | (dst_adapter << 6) | (lane << 3) | tclass;
+static int flow_key(int src, int dst_adapter, int lane, int tclass, int mc) {
+  return (mc << 20) | (src << 13) | (dst_adapter << 6) | (lane << 3) | tclass;
 }
 
 static sb_flow_t *flow_get(int key) {
@@ -51,6 +52,16 @@ static sb_flow_t *flow_get(int key) {
 
 static int lossless(int tclass) { return (env.cfg.lossless >> tclass) & 1; }
 
+/* Count a lossy packet of the device lost, once for all copies of a multicast packet */
+static void lost_lossy(packet_t *q) {
+  if (!q->master) {
+    lost_lossy_from_dut++;
+  } else if (!q->master->lossy_counted) {
+    q->master->lossy_counted = 1;
+    lost_lossy_mc_from_dut++;
+  }
+}
+
 packet_t *sb_new_packet(int src, int src_lane, int dst_port, int tclass, int length) {
   packet_t *p = calloc(1, sizeof(packet_t));
   if (packet_count == packet_size) {
@@ -58,6 +69,7 @@ packet_t *sb_new_packet(int src, int src_lane, int dst_port, int tclass, int len
     packets = realloc(packets, packet_size * sizeof(packet_t *));
   }
   p->id = ID_TAG | (uint64_t)packet_count;
+  p->index = (uint32_t)packet_count;
   packets[packet_count++] = p;
   p->length = length;
   p->src_adapter = src;
@@ -71,28 +83,103 @@ packet_t *sb_new_packet(int src, int src_lane, int dst_port, int tclass, int len
   return p;
 }
 
+packet_t *sb_new_mc_packet(int src, int src_lane, int group, int tclass, int length) {
+  int port = -1;
+  for (int k = 0; k < NUM_PORTS && port < 0; k++)
+    if (env.cfg.port_map[k].valid) port = k;
+  packet_t *p = sb_new_packet(src, src_lane, port < 0 ? 0 : port, tclass, length);
+  p->mc = 1;
+  p->group = group;
+  p->dst_adapter = -1;
+  p->dst_lane = -1;
+  p->tuser |= (1u << 12) | ((unsigned)group << 13);
+  return p;
+}
+
 packet_t *sb_find(uint64_t id) {
   if ((id & ID_TAG_MASK) != ID_TAG) return NULL;
   uint64_t index = id & ~ID_TAG_MASK;
   return index < (uint64_t)packet_count ? packets[index] : NULL;
 }
 
+static void offer_copy(packet_t *master, int dst_adapter, int lane, int optional);
+
+/* Expect a multicast packet at every lane of every member, or either set during a table write */
+static void offer_mc(packet_t *p) {
+  int g = p->group;
+  int changing = env.group_changed[g] && env.now < env.group_changed[g] + GROUP_CHANGE_WINDOW;
+  p->flow = -1;
+  p->state = PKT_PENDING;
+  p->offered = env.now;
+  if (changing) p->extra_ok = 1;
+  if (p->src_adapter == env.cfg.dut_id) env.offered_bytes[0] += p->length;
+  for (int d = 0; d < env.cfg.adapters; d++) {
+    int now_lanes = group_member(&env.cfg.group[g], d) ? group_lanes(g, d) : 0;
+    int old_lanes = 0;
+    if (changing && group_member(&env.group_before[g], d)) old_lanes = env.group_before[g].lanes[d] & group_lanes(-1, d);
+    for (int lane = 0; lane < NUM_LANES; lane++) {
+      int now_in = (now_lanes >> lane) & 1;
+      int old_in = (old_lanes >> lane) & 1;
+      if (now_in || old_in) offer_copy(p, d, lane, changing && now_in != old_in);
+    }
+  }
+}
+
 /* Append a packet to its flow in the order its source received it */
 void sb_offer(packet_t *p) {
-  int key = flow_key(p->src_adapter, p->dst_adapter, p->dst_lane, p->tclass);
+  if (p->mc && !p->master) {
+    offer_mc(p);
+    return;
+  }
+  int key = flow_key(p->src_adapter, p->dst_adapter, p->dst_lane, p->tclass, p->mc);
   sb_flow_t *f = flow_get(key);
   if (f->count == f->size) {
     f->size = f->size ? 2 * f->size : 64;
     f->list = realloc(f->list, f->size * sizeof(uint32_t));
   }
-  f->list[f->count++] = (uint32_t)(p->id & ~ID_TAG_MASK);
+  f->list[f->count++] = p->index;
   p->flow = key;
   p->state = PKT_PENDING;
   pending_count++;
   if (p->src_adapter != env.cfg.dut_id) pending_from_peers++;
   p->offered = env.now;
-  if (p->src_adapter == env.cfg.dut_id) env.offered_bytes[0] += p->length;
+  if (p->src_adapter == env.cfg.dut_id && !p->master) env.offered_bytes[0] += p->length;
   if (p->dst_adapter == env.cfg.dut_id) env.offered_bytes[1] += p->length;
+}
+
+static void offer_copy(packet_t *master, int dst_adapter, int lane, int optional) {
+  packet_t *c = calloc(1, sizeof(packet_t));
+  *c = *master;
+  c->master = master;
+  c->copies = NULL;
+  c->copy_count = 0;
+  c->dst_adapter = dst_adapter;
+  c->dst_lane = lane;
+  c->optional = optional;
+  c->next = NULL;
+  master->copies = realloc(master->copies, (size_t)(master->copy_count + 1) * sizeof(packet_t *));
+  master->copies[master->copy_count++] = c;
+  if (packet_count == packet_size) {
+    packet_size = 2 * packet_size;
+    packets = realloc(packets, packet_size * sizeof(packet_t *));
+  }
+  c->index = (uint32_t)packet_count;
+  packets[packet_count++] = c;
+  sb_offer(c);
+}
+
+/* Let copies that a group write removes go missing, and copies it adds arrive */
+void sb_group_written(int group) {
+  for (int i = 0; i < packet_count; i++) {
+    packet_t *p = packets[i];
+    if (!p->mc || p->master || p->group != group || p->state != PKT_PENDING) continue;
+    p->extra_ok = 1;
+    for (int k = 0; k < p->copy_count; k++) {
+      packet_t *c = p->copies[k];
+      if (!group_member(&env.cfg.group[group], c->dst_adapter) || !((group_lanes(group, c->dst_adapter) >> c->dst_lane) & 1))
+        c->optional = 1;
+    }
+  }
 }
 
 void sb_drop_predicted(packet_t *p) {
@@ -119,7 +206,14 @@ static int may_miss(sb_flow_t *f, packet_t *q) {
 }
 
 void sb_allow_loss(int src, int dst_adapter, int lane, int tclass) {
-  flow_get(flow_key(src, dst_adapter, lane, tclass))->allowance++;
+  flow_get(flow_key(src, dst_adapter, lane, tclass, 0))->allowance++;
+}
+
+void sb_allow_loss_mc(int src, int dst_adapter, int group, int tclass) {
+  int lanes = group_lanes(group, dst_adapter);
+  if (env.group_changed[group]) lanes |= env.group_before[group].lanes[dst_adapter] & group_lanes(-1, dst_adapter);
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    if ((lanes >> lane) & 1) flow_get(flow_key(src, dst_adapter, lane, tclass, 1))->allowance++;
 }
 
 static void violation(unsigned bit, const char *fmt, const packet_t *p, const char *detail) {
@@ -147,16 +241,37 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
                tclass, src, length);
     return;
   }
-  if (p->state == PKT_DELIVERED) {
-    violation(FLAG_DUPLICATE, "packet delivered twice", p, NULL);
-    return;
-  }
   if (p->state == PKT_DROPPED) {
     violation(FLAG_CORRUPT, "packet that must be dropped was delivered", p, NULL);
     return;
   }
+  if (p->mc && mc) {
+    packet_t *copy = NULL;
+    for (int k = 0; k < p->copy_count; k++)
+      if (p->copies[k]->dst_adapter == dst_adapter && p->copies[k]->dst_lane == lane) copy = p->copies[k];
+    if (!copy && p->extra_ok && p->src_adapter == src && p->tclass == tclass && p->length == length) {
+      int lanes = group_lanes(p->group, dst_adapter) | (env.group_before[p->group].lanes[dst_adapter] & group_lanes(-1, dst_adapter));
+      if ((lanes >> lane) & 1) {
+        tb_note("multicast packet %llu of group %d reached adapter %d lane %d, a member added by a table write",
+                (unsigned long long)(p->id & ~ID_TAG_MASK), p->group, dst_adapter, lane);
+        return;
+      }
+    }
+    if (!copy) {
+      snprintf(detail, sizeof detail, "multicast group %d seen at adapter %d lane %d, not a member", p->group,
+               dst_adapter, lane);
+      violation(FLAG_CORRUPT, "misrouted multicast packet", p, detail);
+      return;
+    }
+    p = copy;
+    env.mc_delivered[dst_adapter == env.cfg.dut_id ? 1 : 0]++;
+  }
+  if (p->state == PKT_DELIVERED) {
+    violation(FLAG_DUPLICATE, "packet delivered twice", p, NULL);
+    return;
+  }
   if (p->dst_adapter != dst_adapter || p->dst_lane != lane || p->tclass != tclass || p->src_adapter != src ||
-      mc != 0) {
+      (unsigned)p->mc != mc) {
     snprintf(detail, sizeof detail, "seen at adapter %d lane %d class %d src %d mc %u", dst_adapter, lane, tclass,
              src, mc);
     violation(FLAG_CORRUPT, "misrouted packet", p, detail);
@@ -177,7 +292,7 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
 
   /* Retire earlier packets of the flow */
   sb_flow_t *f = flows[p->flow];
-  uint32_t index = (uint32_t)(p->id & ~ID_TAG_MASK);
+  uint32_t index = p->index;
   int found = 0;
   for (int k = f->head; k < f->count; k++)
     if (f->list[k] == index) found = 1;
@@ -189,14 +304,16 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
   while (f->list[f->head] != index) {
     packet_t *q = packets[f->list[f->head]];
     if (q->state == PKT_PENDING) {
-      if (may_miss(f, q)) {
+      if (q->optional) {
+        settle(q, PKT_LOST);
+      } else if (may_miss(f, q)) {
         settle(q, PKT_LOST);
       } else if (env.test->link_faults) {
         deferred[q->src_adapter == env.cfg.dut_id ? 0 : 1]++;
         settle(q, PKT_LOST);
       } else if (!lossless(q->tclass) && q->src_adapter == env.cfg.dut_id) {
         settle(q, PKT_LOST);
-        lost_lossy_from_dut++;
+        lost_lossy(q);
       } else {
         violation(lossless(q->tclass) ? FLAG_LOSSLESS : FLAG_ORDER, "packet missing or overtaken in its flow", q, NULL);
         settle(q, PKT_LOST);
@@ -226,7 +343,8 @@ void sb_reset_dut(void) {
   for (int i = 0; i < packet_count; i++) {
     packet_t *p = packets[i];
     if (p->state != PKT_PENDING || p->flow < 0) continue;
-    if (p->src_adapter == env.cfg.dut_id || p->dispatched) {
+    int dispatched = p->master ? p->master->dispatched && p->dst_adapter == env.cfg.dut_id : p->dispatched;
+    if (p->src_adapter == env.cfg.dut_id || dispatched) {
       settle(p, PKT_LOST);
       lost++;
     }
@@ -257,18 +375,19 @@ int sb_final_check(void) {
     packet_t *p = packets[i];
     if (p->state != PKT_PENDING || p->flow < 0) continue;
     sb_flow_t *f = flows[p->flow];
-    if (may_miss(f, p)) {
+    if (p->optional || may_miss(f, p)) {
       settle(p, PKT_LOST);
       continue;
     }
     if (!lossless(p->tclass) && p->src_adapter == env.cfg.dut_id) {
       settle(p, PKT_LOST);
-      lost_lossy_from_dut++;
+      lost_lossy(p);
       continue;
     }
     if (missing < 10)
-      tb_error("packet %d never delivered: src %d lane %d -> adapter %d lane %d class %d length %d", i,
-               p->src_adapter, p->src_lane, p->dst_adapter, p->dst_lane, p->tclass, p->length);
+      tb_error("%s %llu never delivered: src %d lane %d -> adapter %d lane %d class %d length %d",
+               p->mc ? "multicast packet" : "packet", (unsigned long long)(p->id & ~ID_TAG_MASK), p->src_adapter,
+               p->src_lane, p->dst_adapter, p->dst_lane, p->tclass, p->length);
     missing++;
   }
   for (int side = 0; side < 2; side++) {
@@ -286,3 +405,5 @@ int sb_final_check(void) {
 }
 
 uint64_t sb_lost_lossy_from_dut(void) { return lost_lossy_from_dut; }
+
+uint64_t sb_lost_lossy_mc_from_dut(void) { return lost_lossy_mc_from_dut; }

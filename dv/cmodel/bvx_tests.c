@@ -332,6 +332,33 @@ static void breakout_change(test_t *t) {
   t->finish = breakout_finish;
 }
 
+/* One plane disabled by software under load */
+static uint64_t data_cells_at_disable[NUM_LINKS];
+
+static void plane_disable_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle == 2000) {
+    tb_note("disabling plane 3 under load");
+    apb_write(REG_LINK_ENABLE, 0xffffu | (0xf7u << 16));
+    env.plane[3].disabled = 1;
+  }
+  if (cycle == 4000)
+    for (int l = 0; l < NUM_LINKS; l++) data_cells_at_disable[l] = env.link[l].data_out;
+}
+
+static int plane_drained(void) {
+  int failed = 0;
+  if (env.model_device) return 0;
+  for (int l = 6; l < 8; l++)
+    if (env.link[l].data_out != data_cells_at_disable[l]) {
+      tb_error("link %d sent %llu data cells after plane 3 was disabled and drained", l,
+               (unsigned long long)(env.link[l].data_out - data_cells_at_disable[l]));
+      failed = 1;
+    }
+  return failed;
+}
+
 /* Throughput */
 static double bus_bound(int size) {
   int beats = (size + HOST_BYTES - 1) / HOST_BYTES;
@@ -376,32 +403,7 @@ static void throughput(test_t *t, int size) {
   t->finish = throughput_finish;
 }
 
-/* One plane disabled by software under load */
-static uint64_t data_cells_at_disable[NUM_LINKS];
-
-static void plane_disable_events(test_t *t) {
-  int64_t cycle = env_traffic_cycle();
-  (void)t;
-  if (cycle == 2000) {
-    tb_note("disabling plane 3 under load");
-    apb_write(REG_LINK_ENABLE, 0xffffu | (0xf7u << 16));
-    env.plane[3].disabled = 1;
-  }
-  if (cycle == 4000)
-    for (int l = 0; l < NUM_LINKS; l++) data_cells_at_disable[l] = env.link[l].data_out;
-}
-
-static int plane_down_finish(test_t *t) {
-  int failed = throughput_finish(t);
-  if (env.model_device) return failed;
-  for (int l = 6; l < 8; l++)
-    if (env.link[l].data_out != data_cells_at_disable[l]) {
-      tb_error("link %d sent %llu data cells after plane 3 was disabled and drained", l,
-               (unsigned long long)(env.link[l].data_out - data_cells_at_disable[l]));
-      failed = 1;
-    }
-  return failed;
-}
+static int plane_down_finish(test_t *t) { return throughput_finish(t) | plane_drained(); }
 
 static void tput_1500_plane_down(test_t *t) {
   throughput(t, 1500);
@@ -439,6 +441,329 @@ static void tput_one_beat_single_voq(test_t *t) {
   tput_one_beat(t);
   t->adapters = 2;
   t->classes = 1;
+}
+
+/* Multicast mixed with unicast */
+static void multicast(test_t *t, int cell, int classes) {
+  t->adapters = 16;
+  t->cell_size = cell;
+  t->credit_size = cell == 128 ? 512 : cell == 192 ? 2048 : 1024;
+  t->classes = classes;
+  t->max_size = 3000;
+  t->groups = 24;
+  t->dut_member = 0.5;
+  t->mc_share = 0.25;
+  t->peer_mc_share = 0.2;
+  t->host_load = 1.0;
+  t->peer_load = 0.5;
+  t->loopback = 0.0;
+  t->htx_ready = 0.9;
+  t->traffic_cycles = 20000;
+}
+
+static int multicast_finish(test_t *t) {
+  (void)t;
+  uint64_t late = 0;
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (env.peer[a] && (a != env.cfg.dut_id || env.model_device)) late += env.peer[a]->mc_late_cells;
+  tb_note("multicast: %llu copies delivered at peers, %llu at the device host, %llu late multicast cells in the models",
+          (unsigned long long)env.mc_delivered[0], (unsigned long long)env.mc_delivered[1], (unsigned long long)late);
+  if (!env.mc_delivered[0] || (!env.model_device && !env.mc_delivered[1])) {
+    tb_error("multicast carried no traffic");
+    return 1;
+  }
+  return 0;
+}
+
+static void mc_cell128(test_t *t) {
+  multicast(t, 128, 8);
+  t->finish = multicast_finish;
+}
+
+static void mc_cell192(test_t *t) {
+  multicast(t, 192, 8);
+  t->finish = multicast_finish;
+}
+
+static void mc_cell256(test_t *t) {
+  multicast(t, 256, 8);
+  t->finish = multicast_finish;
+}
+
+static void mc_cell128_one_class(test_t *t) {
+  multicast(t, 128, 1);
+  t->finish = multicast_finish;
+}
+
+static void mc_cell192_one_class(test_t *t) {
+  multicast(t, 192, 1);
+  t->finish = multicast_finish;
+}
+
+static void mc_cell256_one_class(test_t *t) {
+  multicast(t, 256, 1);
+  t->finish = multicast_finish;
+}
+
+static int mc_plane_down_finish(test_t *t) { return multicast_finish(t) | plane_drained(); }
+
+static void mc_plane_down_cell128(test_t *t) {
+  multicast(t, 128, 8);
+  t->step = plane_disable_events;
+  t->finish = mc_plane_down_finish;
+}
+
+static void mc_plane_down_cell256_one_class(test_t *t) {
+  multicast(t, 256, 1);
+  t->step = plane_disable_events;
+  t->finish = mc_plane_down_finish;
+}
+
+/* Unicast and multicast split under saturation */
+static int split_finish(test_t *t) {
+  uint64_t uc = env.window_cell_bytes[0];
+  uint64_t mc = env.window_cell_bytes[1];
+  double programmed = (double)t->mc_weight / (t->uc_weight + t->mc_weight);
+  double share = uc + mc ? (double)mc / (double)(uc + mc) : 0.0;
+  double deviation = share / programmed - 1.0;
+  int ok = uc && mc && fabs(deviation) <= 0.05;
+  printf("make top-test %s: unicast %.1f Gb/s, multicast %.1f Gb/s sent to the links, multicast share %.3f against "
+         "%.3f programmed (weights %d:%d), deviation %.1f%%, target 5%%, over %llu cycles: %s\n",
+         t->name, gbps(uc, env.window_start), gbps(mc, env.window_start), share, programmed, t->uc_weight,
+         t->mc_weight, 100.0 * deviation, (unsigned long long)env.window_start, ok ? "met" : "missed");
+  return !ok;
+}
+
+static void split(test_t *t, int cell, int classes) {
+  t->adapters = 16;
+  t->cell_size = cell;
+  t->credit_size = 2048;
+  t->classes = classes;
+  t->breakout = 0x00;
+  t->peer_breakout = 0x00;
+  t->ports_per_peer = 1;
+  t->lossless = 0x00;
+  t->min_size = 256;
+  t->max_size = 1500;
+  t->groups = 16;
+  t->dut_member = 0.0;
+  t->mc_share = 0.5;
+  t->host_load = 1.0;
+  t->peer_load = 0.2;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->link_ready = 0.25;
+  t->uc_weight = 3;
+  t->mc_weight = 1;
+  t->traffic_cycles = 30000;
+  t->measure = 1;
+  t->finish = split_finish;
+}
+
+static void mc_split_cell128(test_t *t) { split(t, 128, 8); }
+static void mc_split_cell192_one_class(test_t *t) { split(t, 192, 1); }
+static void mc_split_cell256(test_t *t) { split(t, 256, 8); }
+
+/* Lossless multicast of maximum size from every peer into the device */
+static int incast_group;
+
+static void mc_incast_config(test_t *t) {
+  (void)t;
+  group_t *g = &env.cfg.group[incast_group];
+  memset(g, 0, sizeof *g);
+  g->adapters[env.cfg.dut_id / 32] |= 1u << (env.cfg.dut_id % 32);
+  g->lanes[env.cfg.dut_id] = 1;
+  env.group_list[0] = incast_group;
+  env.group_count = 1;
+}
+
+static void mc_incast_events(test_t *t) {
+  (void)t;
+  if (env_traffic_cycle() != 100) return;
+  tb_note("every peer sends one 9216-byte lossless multicast packet to group %d", incast_group);
+  for (int a = 0; a < env.cfg.adapters; a++) {
+    if (a == env.cfg.dut_id) continue;
+    packet_t *p = sb_new_mc_packet(a, -1, incast_group, a % env.cfg.num_classes, MAX_PACKET);
+    p->verdict = VERDICT_GOOD;
+    sb_offer(p);
+    adapter_enqueue(env.peer[a], p);
+  }
+}
+
+static int mc_incast_finish(test_t *t) {
+  int failed = 0;
+  (void)t;
+  tb_note("multicast: %llu of %d packets delivered at the device host", (unsigned long long)env.mc_delivered[1],
+          env.cfg.adapters - 1);
+  if (env.mc_delivered[1] != (uint64_t)(env.cfg.adapters - 1)) {
+    tb_error("lossless multicast incast: %llu packets delivered, expected %d", (unsigned long long)env.mc_delivered[1],
+             env.cfg.adapters - 1);
+    failed = 1;
+  }
+  if (env.model_device) return failed;
+  tb_note("device: ERO_PACKET_DROPS %u, ERO_LATE %u, EOQ_STALLS %u", env_counter(CNT_ERO_PACKET_DROPS),
+          env_counter(CNT_ERO_LATE), env_counter(CNT_EOQ_STALLS));
+  if (env_counter(CNT_ERO_PACKET_DROPS) || env_counter(CNT_ERO_LATE) || env_counter(CNT_EOQ_STALLS)) {
+    tb_error("lossless multicast incast dropped or stalled at the device");
+    failed = 1;
+  }
+  return failed;
+}
+
+static void mc_incast_127(test_t *t) {
+  t->adapters = 128;
+  t->cell_size = 128;
+  t->credit_size = 512;
+  t->ports_per_peer = 1;
+  t->peer_breakout = 0x00;
+  t->host_load = 0.2;
+  t->peer_load = 0.2;
+  t->max_size = 1500;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->skew_timeout = 0x3000;
+  t->traffic_cycles = 12000;
+  t->drain_cycles = 40000;
+  t->config = mc_incast_config;
+  t->step = mc_incast_events;
+  t->finish = mc_incast_finish;
+  incast_group = 4095;
+}
+
+/* Multicast after a long idle gap, its first cell on the slowest plane */
+enum { REBASE_SOURCE = 1, REBASE_PEER = 3, REBASE_ADVANCE = 36000 };
+
+static int rebase_state;
+static unsigned rebase_start_seq;
+static uint64_t rebase_last_time;
+
+static void mc_rebase_config(test_t *t) {
+  (void)t;
+  int dut = env.cfg.dut_id;
+  group_t *near = &env.cfg.group[100];
+  group_t *far = &env.cfg.group[200];
+  memset(near, 0, sizeof *near);
+  memset(far, 0, sizeof *far);
+  near->adapters[0] = (1u << dut) | (1u << REBASE_PEER);
+  near->lanes[dut] = 1;
+  near->lanes[REBASE_PEER] = (uint8_t)group_lanes(-1, REBASE_PEER);
+  far->adapters[0] = 1u << REBASE_PEER;
+  far->lanes[REBASE_PEER] = near->lanes[REBASE_PEER];
+  env.group_list[0] = 100;
+  env.group_list[1] = 200;
+  env.group_count = 2;
+}
+
+static void send_mc(int group, int length, int tclass) {
+  packet_t *p = sb_new_mc_packet(REBASE_SOURCE, -1, group, tclass, length);
+  p->verdict = VERDICT_GOOD;
+  sb_offer(p);
+  adapter_enqueue(env.peer[REBASE_SOURCE], p);
+}
+
+static void mc_rebase_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  adapter_t *a = env.peer[REBASE_SOURCE];
+  int tclass = env.cfg.num_classes - 1;
+  (void)t;
+  if (cycle < 0) return;
+  if (rebase_state == 0 && cycle == 200) {
+    tb_note("adapter %d sends one multicast packet to the device", REBASE_SOURCE);
+    send_mc(100, 3 * env.cfg.cell_size, tclass);
+    rebase_state = 1;
+  } else if (rebase_state == 1 && cycle == 1000) {
+    tb_note("adapter %d starts %d multicast cells to a group without the device", REBASE_SOURCE, REBASE_ADVANCE);
+    rebase_start_seq = a->mc_seq;
+    rebase_state = 2;
+  } else if (rebase_state == 2) {
+    unsigned advanced = (a->mc_seq - rebase_start_seq) & SEQ_MASK;
+    if (advanced >= REBASE_ADVANCE) {
+      tb_note("multicast sequence of adapter %d advanced by %u", REBASE_SOURCE, advanced);
+      rebase_last_time = env.now;
+      rebase_state = 3;
+    } else if (!a->mc_head[tclass]) {
+      send_mc(200, MAX_PACKET, tclass);
+    }
+  } else if (rebase_state == 3 && !a->current && env.now >= rebase_last_time + 2000) {
+    tb_note("adapter %d sends a two-cell multicast packet to the device, first cell on plane 7, second on plane 0",
+            REBASE_SOURCE);
+    a->force_plane = 7;
+    a->force_cells = 2;
+    send_mc(100, env.cfg.cell_size + 16, tclass);
+    rebase_state = 4;
+  }
+}
+
+static int mc_rebase_finish(test_t *t) {
+  int failed = multicast_finish(t);
+  if (rebase_state != 4) {
+    tb_error("the idle multicast sequence did not complete (state %d)", rebase_state);
+    failed = 1;
+  }
+  if (env.model_device) return failed;
+  tb_note("device: ERO_LATE %u, ERO_PACKET_DROPS %u", env_counter(CNT_ERO_LATE), env_counter(CNT_ERO_PACKET_DROPS));
+  if (env_counter(CNT_ERO_LATE) || env_counter(CNT_ERO_PACKET_DROPS)) {
+    tb_error("multicast after an idle gap was dropped as late or partial");
+    failed = 1;
+  }
+  return failed;
+}
+
+static void mc_idle_rebase(test_t *t, int cell, int classes) {
+  t->adapters = 4;
+  t->cell_size = cell;
+  t->credit_size = 1024;
+  t->classes = classes;
+  t->skew = 800;
+  t->max_size = 1500;
+  t->host_load = 0.2;
+  t->peer_load = 0.2;
+  t->traffic_cycles = 70000;
+  t->config = mc_rebase_config;
+  t->step = mc_rebase_events;
+  t->finish = mc_rebase_finish;
+}
+
+static void mc_idle_rebase_cell128(test_t *t) { mc_idle_rebase(t, 128, 8); }
+static void mc_idle_rebase_cell256_one_class(test_t *t) { mc_idle_rebase(t, 256, 1); }
+
+/* Group table writes under traffic */
+static void group_write_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle != 6000 && cycle != 10000 && cycle != 14000) return;
+  int dut = env.cfg.dut_id;
+
+  /* Take the device out of a group at the first and last write and into one at the second */
+  int g = env.group_list[(cycle / 4000) % env.group_count];
+  for (int k = 0; k < env.group_count; k++) {
+    int candidate = env.group_list[(cycle / 4000 + k) % env.group_count];
+    if (group_member(&env.cfg.group[candidate], dut) == (cycle != 10000)) {
+      g = candidate;
+      break;
+    }
+  }
+  group_t next = env.cfg.group[g];
+  for (int k = 0; k < 3; k++) {
+    int a = k == 0 ? dut : (int)rng_below(&env.rng, (uint32_t)env.cfg.adapters);
+    next.adapters[a / 32] ^= 1u << (a % 32);
+    next.lanes[a] = 0;
+    if (group_member(&next, a))
+      while (!next.lanes[a]) next.lanes[a] = (uint8_t)(rng_next(&env.rng) & (unsigned)group_lanes(-1, a));
+  }
+  if (group_empty(&next)) return;
+  tb_note("rewriting multicast group %d under traffic, the device is %s member", g,
+          group_member(&next, dut) ? "now a" : "no longer a");
+  group_write(g, next.adapters, next.lanes);
+  write_group(g);
+}
+
+static void mc_group_write(test_t *t) {
+  multicast(t, 192, 8);
+  t->groups = 6;
+  t->mc_share = 0.4;
+  t->step = group_write_events;
+  t->finish = multicast_finish;
 }
 
 /* Register reset values and read back after write */
@@ -540,6 +865,21 @@ static test_t tests[] = {
     {.name = "tput_1500_plane_down", .setup = tput_1500_plane_down},
     {.name = "tput_one_beat", .setup = tput_one_beat},
     {.name = "tput_one_beat_single_voq", .setup = tput_one_beat_single_voq},
+    {.name = "mc_cell128", .setup = mc_cell128},
+    {.name = "mc_cell192", .setup = mc_cell192},
+    {.name = "mc_cell256", .setup = mc_cell256},
+    {.name = "mc_cell128_one_class", .setup = mc_cell128_one_class},
+    {.name = "mc_cell192_one_class", .setup = mc_cell192_one_class},
+    {.name = "mc_cell256_one_class", .setup = mc_cell256_one_class},
+    {.name = "mc_plane_down_cell128", .setup = mc_plane_down_cell128},
+    {.name = "mc_plane_down_cell256_one_class", .setup = mc_plane_down_cell256_one_class},
+    {.name = "mc_split_cell128", .setup = mc_split_cell128},
+    {.name = "mc_split_cell192_one_class", .setup = mc_split_cell192_one_class},
+    {.name = "mc_split_cell256", .setup = mc_split_cell256},
+    {.name = "mc_incast_127", .setup = mc_incast_127},
+    {.name = "mc_idle_rebase_cell128", .setup = mc_idle_rebase_cell128},
+    {.name = "mc_idle_rebase_cell256_one_class", .setup = mc_idle_rebase_cell256_one_class},
+    {.name = "mc_group_write", .setup = mc_group_write},
 };
 
 test_t *test_find(const char *name) {
