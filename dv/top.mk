@@ -55,7 +55,29 @@ TOP_TESTS := \
   mc_incast_127 \
   mc_idle_rebase_cell128 \
   mc_idle_rebase_cell256_one_class \
-  mc_group_write
+  mc_group_write \
+  loop_256_cell128_16 \
+  loop_512_cell128_16 \
+  loop_1500_cell128_16 \
+  loop_9216_cell128_16 \
+  loop_256_cell256_16 \
+  loop_512_cell256_16 \
+  loop_1500_cell256_16 \
+  loop_9216_cell256_16 \
+  loop_256_cell128_128 \
+  loop_512_cell128_128 \
+  loop_1500_cell128_128 \
+  loop_9216_cell128_128 \
+  loop_256_cell256_128 \
+  loop_512_cell256_128 \
+  loop_1500_cell256_128 \
+  loop_9216_cell256_128 \
+  loop_1500_plane_down \
+  loop_1500_plane_fail \
+  loop_one_beat \
+  loop_skew_lossless \
+  loop_seq_wrap \
+  loop_incast_120
 
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)

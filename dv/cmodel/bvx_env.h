@@ -243,6 +243,7 @@ struct test {
   int link_faults;
   int seq_start;
   int reset_at;
+  int base_latency;
   double mc_share;
   double peer_mc_share;
   int groups;
@@ -331,6 +332,7 @@ typedef struct {
   uint64_t cell_bytes[2];
   uint64_t window_cell_bytes[2];
   uint64_t mc_delivered[2];
+  uint64_t dut_cells_to[MAX_ADAPTERS];
 } env_t;
 
 extern env_t env;

@@ -82,7 +82,7 @@ void planes_init(void) {
         plane->out_busy[a][s] = 0;
         plane->in_xoff[a][s] = 0;
       }
-    plane->latency = 40 + (env.test->skew * p) / (NUM_PLANES - 1);
+    plane->latency = (env.test->base_latency ? env.test->base_latency : 40) + (env.test->skew * p) / (NUM_PLANES - 1);
     plane->loss = env.test->loss;
     plane->control_loss = env.test->control_loss;
     plane->next_reach = 0;
@@ -320,6 +320,7 @@ static void dut_cell_done(int l) {
   } else if (h.type == CELL_UNICAST) {
     link->data_out++;
     env.cell_bytes[0] += h.length;
+    env.dut_cells_to[h.dst_adapter & (MAX_ADAPTERS - 1)]++;
     port_entry_t *e = &env.cfg.port_map[h.dst_port];
     if (!e->valid || e->adapter != (int)h.dst_adapter || e->lane != (int)h.dst_lane)
       tb_error("link %d: unicast cell for port %u names adapter %u lane %u, port map says %d lane %d", l,

@@ -766,6 +766,178 @@ static void mc_group_write(test_t *t) {
   t->finish = multicast_finish;
 }
 
+/* Credit loop of 2 us and 800 cycles of plane skew */
+enum { LOOP_LATENCY = 533, LOOP_SKEW = 800 };
+
+static void long_loop(test_t *t) {
+  t->base_latency = LOOP_LATENCY;
+  t->skew = LOOP_SKEW;
+  t->skew_timeout = 0;
+}
+
+static void loop_throughput(test_t *t, int size, int adapters, int cell) {
+  throughput(t, size);
+  long_loop(t);
+  t->adapters = adapters;
+  t->cell_size = cell;
+  t->classes = 8;
+  t->breakout = 0x07;
+  t->peer_breakout = 0x07;
+  t->ports_per_peer = 4;
+
+  /* Measure 9216-byte packets over twice the window, since one packet is 0.65% of a 15,000-cycle window */
+  if (size == MAX_PACKET) t->traffic_cycles = 60000;
+}
+
+static void loop_256_cell128_16(test_t *t) { loop_throughput(t, 256, 16, 128); }
+static void loop_512_cell128_16(test_t *t) { loop_throughput(t, 512, 16, 128); }
+static void loop_1500_cell128_16(test_t *t) { loop_throughput(t, 1500, 16, 128); }
+static void loop_9216_cell128_16(test_t *t) { loop_throughput(t, 9216, 16, 128); }
+static void loop_256_cell256_16(test_t *t) { loop_throughput(t, 256, 16, 256); }
+static void loop_512_cell256_16(test_t *t) { loop_throughput(t, 512, 16, 256); }
+static void loop_1500_cell256_16(test_t *t) { loop_throughput(t, 1500, 16, 256); }
+static void loop_9216_cell256_16(test_t *t) { loop_throughput(t, 9216, 16, 256); }
+static void loop_256_cell128_128(test_t *t) { loop_throughput(t, 256, 128, 128); }
+static void loop_512_cell128_128(test_t *t) { loop_throughput(t, 512, 128, 128); }
+static void loop_1500_cell128_128(test_t *t) { loop_throughput(t, 1500, 128, 128); }
+static void loop_9216_cell128_128(test_t *t) { loop_throughput(t, 9216, 128, 128); }
+static void loop_256_cell256_128(test_t *t) { loop_throughput(t, 256, 128, 256); }
+static void loop_512_cell256_128(test_t *t) { loop_throughput(t, 512, 128, 256); }
+static void loop_1500_cell256_128(test_t *t) { loop_throughput(t, 1500, 128, 256); }
+static void loop_9216_cell256_128(test_t *t) { loop_throughput(t, 9216, 128, 256); }
+
+static void loop_1500_plane_down(test_t *t) {
+  loop_throughput(t, 1500, 16, 256);
+  t->step = plane_disable_events;
+  t->finish = plane_down_finish;
+}
+
+/* Plane 3 loses block lock on both links under load and stays down */
+static void plane_fail_events(test_t *t) {
+  (void)t;
+  if (env_traffic_cycle() != 2000) return;
+  tb_note("plane 3 loses block lock on links 6 and 7 under load");
+  env.link[6].lock = 0;
+  env.link[7].lock = 0;
+}
+
+static int plane_fail_finish(test_t *t) {
+  int failed = throughput_finish(t);
+  uint32_t flushed = 0;
+  if (env.model_device) return failed;
+  for (int l = 0; l < NUM_LINKS; l++) {
+    uint32_t downs = env_link_counter(l, LCNT_DOWN);
+    uint32_t expect = l == 6 || l == 7;
+    flushed += env_link_counter(l, LCNT_FLUSHED);
+    if (downs != expect) {
+      tb_error("link %d: LNK_DOWN is %u, expected %u", l, downs, expect);
+      failed = 1;
+    }
+  }
+  sb_allow_any(1, (int)flushed);
+  return failed;
+}
+
+static void loop_1500_plane_fail(test_t *t) {
+  loop_throughput(t, 1500, 16, 256);
+  t->link_faults = 1;
+  t->step = plane_fail_events;
+  t->finish = plane_fail_finish;
+}
+
+static void loop_one_beat(test_t *t) {
+  tput_one_beat(t);
+  long_loop(t);
+}
+
+/* No misorder and no lossless drop at 1.5 us of skew */
+static int skew_finish(test_t *t) {
+  (void)t;
+  if (env.model_device) return 0;
+  tb_note("device: ERO_LATE %u, ERO_SKIPPED %u, ERO_PACKET_DROPS %u, ERO_OVERRUNS %u", env_counter(CNT_ERO_LATE),
+          env_counter(CNT_ERO_SKIPPED), env_counter(CNT_ERO_PACKET_DROPS), env_counter(CNT_ERO_OVERRUNS));
+  if (env_counter(CNT_ERO_LATE) || env_counter(CNT_ERO_PACKET_DROPS)) {
+    tb_error("cells dropped as late or packets dropped with skew below the timeout and no loss");
+    return 1;
+  }
+  return 0;
+}
+
+static void loop_skew_lossless(test_t *t) {
+  long_loop(t);
+  t->adapters = 16;
+  t->cell_size = 128;
+  t->credit_size = 1024;
+  t->host_load = 0.9;
+  t->peer_load = 0.9;
+  t->loopback = 0.1;
+  t->traffic_cycles = 30000;
+  t->finish = skew_finish;
+}
+
+/* Sequence numbers of the device and of its peer wrap at the largest skew */
+static int seq_wrap_finish(test_t *t) {
+  int failed = skew_finish(t);
+  int peer = env.cfg.dut_id == 0 ? 1 : 0;
+  uint64_t sent = env.model_device ? env.peer[env.cfg.dut_id]->cells_sent : env.dut_cells_to[peer];
+  unsigned received = env.peer[peer]->seq_to[env.cfg.dut_id];
+  tb_note("the device sent %llu unicast cells to adapter %d, the peer's counter toward the device stands at %u "
+          "after starting at %u", (unsigned long long)sent, peer, received, (unsigned)t->seq_start);
+  if (sent <= SEQ_MASK + 1) {
+    tb_error("the device sent %llu cells to its peer, too few for its sequence number to wrap",
+             (unsigned long long)sent);
+    failed = 1;
+  }
+  return failed;
+}
+
+static void loop_seq_wrap(test_t *t) {
+  long_loop(t);
+  t->adapters = 2;
+  t->cell_size = 128;
+  t->credit_size = 2048;
+  t->classes = 8;
+  t->min_size = 129;
+  t->max_size = 256;
+  t->host_load = 1.0;
+  t->peer_load = 0.8;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->link_ready = 1.0;
+  t->seq_start = 0xff00;
+  t->traffic_cycles = 95000;
+  t->finish = seq_wrap_finish;
+}
+
+/* About 120 sources of maximum-size lossless packets into one device port */
+static int loop_incast_finish(test_t *t) {
+  int failed = skew_finish(t);
+  uint64_t total = 0;
+  for (int a = 0; a < env.cfg.adapters; a++) total += env.source_bytes[a];
+  tb_note("%llu bytes from %d sources delivered at the device host", (unsigned long long)total,
+          env.cfg.adapters - 1);
+  return failed;
+}
+
+static void loop_incast_120(test_t *t) {
+  long_loop(t);
+  t->adapters = 121;
+  t->cell_size = 128;
+  t->credit_size = 512;
+  t->classes = 1;
+  t->breakout = 0x00;
+  t->peer_breakout = 0x00;
+  t->ports_per_peer = 1;
+  t->min_size = t->max_size = MAX_PACKET;
+  t->host_load = 0.0;
+  t->peer_load = 1.0;
+  t->incast = 1;
+  t->htx_ready = 1.0;
+  t->traffic_cycles = 30000;
+  t->drain_cycles = 30000;
+  t->finish = loop_incast_finish;
+}
+
 /* Register reset values and read back after write */
 typedef struct {
   uint32_t addr;
@@ -880,6 +1052,28 @@ static test_t tests[] = {
     {.name = "mc_idle_rebase_cell128", .setup = mc_idle_rebase_cell128},
     {.name = "mc_idle_rebase_cell256_one_class", .setup = mc_idle_rebase_cell256_one_class},
     {.name = "mc_group_write", .setup = mc_group_write},
+    {.name = "loop_256_cell128_16", .setup = loop_256_cell128_16},
+    {.name = "loop_512_cell128_16", .setup = loop_512_cell128_16},
+    {.name = "loop_1500_cell128_16", .setup = loop_1500_cell128_16},
+    {.name = "loop_9216_cell128_16", .setup = loop_9216_cell128_16},
+    {.name = "loop_256_cell256_16", .setup = loop_256_cell256_16},
+    {.name = "loop_512_cell256_16", .setup = loop_512_cell256_16},
+    {.name = "loop_1500_cell256_16", .setup = loop_1500_cell256_16},
+    {.name = "loop_9216_cell256_16", .setup = loop_9216_cell256_16},
+    {.name = "loop_256_cell128_128", .setup = loop_256_cell128_128},
+    {.name = "loop_512_cell128_128", .setup = loop_512_cell128_128},
+    {.name = "loop_1500_cell128_128", .setup = loop_1500_cell128_128},
+    {.name = "loop_9216_cell128_128", .setup = loop_9216_cell128_128},
+    {.name = "loop_256_cell256_128", .setup = loop_256_cell256_128},
+    {.name = "loop_512_cell256_128", .setup = loop_512_cell256_128},
+    {.name = "loop_1500_cell256_128", .setup = loop_1500_cell256_128},
+    {.name = "loop_9216_cell256_128", .setup = loop_9216_cell256_128},
+    {.name = "loop_1500_plane_down", .setup = loop_1500_plane_down},
+    {.name = "loop_1500_plane_fail", .setup = loop_1500_plane_fail},
+    {.name = "loop_one_beat", .setup = loop_one_beat},
+    {.name = "loop_skew_lossless", .setup = loop_skew_lossless},
+    {.name = "loop_seq_wrap", .setup = loop_seq_wrap},
+    {.name = "loop_incast_120", .setup = loop_incast_120},
 };
 
 test_t *test_find(const char *name) {
