@@ -77,7 +77,10 @@ TOP_TESTS := \
   loop_one_beat \
   loop_skew_lossless \
   loop_seq_wrap \
-  loop_incast_120
+  loop_incast_120 \
+  credit_aging \
+  sw_remove_return \
+  plane_fail_midpacket
 
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)

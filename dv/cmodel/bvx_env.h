@@ -258,7 +258,10 @@ struct test {
 };
 
 /* Adapter set of a multicast packet, taken when a plane sees its first cell */
-enum { CAPTURE_ENTRIES = 1024, GROUP_CHANGE_WINDOW = 64 };
+enum { CAPTURE_ENTRIES = 1024, GROUP_CHANGE_WINDOW = 64, LOST_SLOTS = 16384 };
+
+/* Packets toward the device that lost their first cell or a later one */
+enum { LOST_FIRST = 1, LOST_LATER = 2 };
 
 typedef struct {
   int valid;
@@ -333,6 +336,8 @@ typedef struct {
   uint64_t window_cell_bytes[2];
   uint64_t mc_delivered[2];
   uint64_t dut_cells_to[MAX_ADAPTERS];
+  uint32_t lost_key[LOST_SLOTS];
+  uint8_t lost_cells[LOST_SLOTS];
 } env_t;
 
 extern env_t env;
@@ -377,6 +382,7 @@ int plane_input_xoff(int plane, int adapter, int side);
 int plane_reaches(int plane, int adapter);
 void planes_flush_dut(void);
 int plane_link_up(int plane, int adapter, int side);
+void note_lost_to_dut(const header_t *h);
 int group_lanes(int group, int adapter);
 void group_write(int group, const uint32_t *adapters, const uint8_t *lanes);
 

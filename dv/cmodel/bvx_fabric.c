@@ -94,6 +94,16 @@ void plane_accept(int plane, int adapter, int side, cell_t *cell) {
   queue_push(&env.plane[plane].in[adapter][side], cell);
 }
 
+/* Record a unicast cell toward the device that never reaches it, by packet */
+void note_lost_to_dut(const header_t *h) {
+  if (h->type != CELL_UNICAST || h->dst_adapter != (unsigned)env.cfg.dut_id) return;
+  uint32_t key = 0x80000000u | (h->src_adapter << 16) | h->packet_seq;
+  unsigned i = (key * 2654435761u) % LOST_SLOTS;
+  for (int k = 0; k < LOST_SLOTS && env.lost_key[i] && env.lost_key[i] != key; k++) i = (i + 1) % LOST_SLOTS;
+  env.lost_key[i] = key;
+  env.lost_cells[i] |= h->first ? LOST_FIRST : LOST_LATER;
+}
+
 /* Give up a data cell and let the scoreboard expect the loss of its packet */
 static void lose_cell(plane_t *plane, cell_t *c) {
   if (c->h.type == CELL_MULTICAST) {
@@ -104,6 +114,7 @@ static void lose_cell(plane_t *plane, cell_t *c) {
     sb_allow_loss(c->h.src_adapter, c->h.dst_adapter, c->h.dst_lane, c->h.tclass);
     plane->lost_cells++;
     if (c->h.dst_adapter == (unsigned)env.cfg.dut_id) env.lost_to_dut++;
+    note_lost_to_dut(&c->h);
   }
   cell_free(c);
 }
@@ -443,6 +454,7 @@ static void corrupt_cell(dut_link_t *link, const cell_t *c) {
   }
   link->cells_used--;
   if (c->h.type == CELL_UNICAST) sb_allow_loss(c->h.src_adapter, c->h.dst_adapter, c->h.dst_lane, c->h.tclass);
+  note_lost_to_dut(&c->h);
 }
 
 /* Produce the beat that link l delivers to the device this cycle */
@@ -454,6 +466,7 @@ int dut_link_rx_beat(int l, beat_t *beat) {
       header_unpack(link->rx_beats[0], &h);
       if (h.type == CELL_UNICAST) sb_allow_loss(h.src_adapter, h.dst_adapter, h.dst_lane, h.tclass);
       if (h.type == CELL_MULTICAST) sb_allow_loss_mc((int)h.src_adapter, env.cfg.dut_id, (int)h.mc_group, (int)h.tclass);
+      note_lost_to_dut(&h);
     }
     link->rx_pos = link->rx_count = 0;
     plane_t *plane = &env.plane[l / 2];

@@ -938,6 +938,160 @@ static void loop_incast_120(test_t *t) {
   t->finish = loop_incast_finish;
 }
 
+/* Credit left in drained queues ages out and is granted again */
+enum { AGING_STOP = 8000, AGING_CHECK = 22000 };
+
+static int aging_flows;
+static int aging_unaged;
+
+static void credit_aging_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  int dut = env.cfg.dut_id;
+  if (cycle == AGING_STOP) {
+    tb_note("stopping host traffic so that every queue of the device drains");
+    t->host_load = 0.0;
+  }
+  if (cycle != AGING_CHECK) return;
+
+  /* Check that every flow from the device has its unused credit reported as aged */
+  for (int a = 0; a < env.cfg.adapters; a++) {
+    if (a == dut || !env.peer[a]) continue;
+    for (int lane = 0; lane < NUM_LANES; lane++)
+      for (int c = 0; c < MAX_CLASSES; c++) {
+        flow_t *f = env.peer[a]->flow[(dut * NUM_LANES + lane) * MAX_CLASSES + c];
+        if (!f || !f->granted_bytes) continue;
+        aging_flows++;
+        uint32_t unused = total_sub(f->granted_bytes, total_add(f->sent_bytes, f->aged_bytes));
+        if (unused == 0) continue;
+        if (aging_unaged++ < 5)
+          tb_error("adapter %d lane %d class %d: %u bytes granted to the drained device queue are neither sent nor "
+                   "reported aged after %d idle cycles",
+                   a, lane, c, unused, AGING_CHECK - AGING_STOP);
+      }
+  }
+  tb_note("%d flows from the device checked, %d hold credit that did not age; host traffic starts again",
+          aging_flows, aging_unaged);
+  t->host_load = 0.6;
+}
+
+static int credit_aging_finish(test_t *t) {
+  (void)t;
+  if (!aging_flows) {
+    tb_error("no flow from the device was granted credit");
+    return 1;
+  }
+  return aging_unaged != 0;
+}
+
+static void credit_aging(test_t *t) {
+  t->adapters = 16;
+  t->cell_size = 256;
+  t->credit_size = 1024;
+  t->max_size = 1500;
+  t->host_load = 0.6;
+  t->peer_load = 0.3;
+  t->loopback = 0.0;
+  t->traffic_cycles = 30000;
+  t->step = credit_aging_events;
+  t->finish = credit_aging_finish;
+}
+
+/* Software removal and return of a plane and of a link at full load */
+static uint64_t data_cells_at_end[NUM_LINKS];
+
+static void sw_remove_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle == 2000) {
+    tb_note("software removes plane 3 at full load");
+    apb_write(REG_LINK_ENABLE, 0xffffu | (0xf7u << 16));
+    env.plane[3].disabled = 1;
+  } else if (cycle == 8000) {
+    tb_note("software returns plane 3");
+    apb_write(REG_LINK_ENABLE, 0xffffu | (0xffu << 16));
+    env.plane[3].disabled = 0;
+  } else if (cycle == 12000) {
+    tb_note("software removes link 9 at full load");
+    apb_write(REG_LINK_ENABLE, (0xffffu & ~(1u << 9)) | (0xffu << 16));
+  } else if (cycle == 18000) {
+    tb_note("software returns link 9");
+    apb_write(REG_LINK_ENABLE, 0xffffu | (0xffu << 16));
+  } else if (cycle == 24000) {
+    for (int l = 0; l < NUM_LINKS; l++) data_cells_at_end[l] = env.link[l].data_out;
+  }
+}
+
+static int sw_remove_finish(test_t *t) {
+  int failed = throughput_finish(t);
+  if (env.model_device) return failed;
+  for (int l = 0; l < NUM_LINKS; l++)
+    if (env.link[l].data_out <= data_cells_at_end[l]) {
+      tb_error("link %d carried no data cell after the plane and the link had returned", l);
+      failed = 1;
+    }
+  return failed;
+}
+
+static void sw_remove_return(test_t *t) {
+  throughput(t, 1500);
+  t->step = sw_remove_events;
+  t->finish = sw_remove_finish;
+}
+
+/* A plane fails mid-packet at full load and returns */
+static void plane_fail_return_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle == 3000) {
+    tb_note("plane 3 loses block lock on links 6 and 7 with cells in flight");
+    env.link[6].lock = 0;
+    env.link[7].lock = 0;
+  } else if (cycle == 11000) {
+    tb_note("plane 3 regains block lock");
+    for (int l = 6; l < 8; l++) {
+      env.link[l].lock = 1;
+      env.link[l].reach_due = 1;
+    }
+  }
+}
+
+static int plane_fail_midpacket_finish(test_t *t) {
+  int failed = plane_fail_finish(t);
+  uint32_t partial = 0, any = 0;
+  for (int i = 0; i < LOST_SLOTS; i++) {
+    if (!env.lost_key[i]) continue;
+    any++;
+    if (env.lost_cells[i] == LOST_LATER) partial++;
+  }
+  if (env.model_device) return failed;
+  uint32_t drops = env_counter(CNT_ERO_PACKET_DROPS);
+  tb_note("%u packets toward the device lost cells in the plane, %u of them only later cells; ERO_PACKET_DROPS %u, "
+          "ERO_LATE %u",
+          any, partial, drops, env_counter(CNT_ERO_LATE));
+  if (!any) {
+    tb_error("the plane failure lost no cell toward the device");
+    failed = 1;
+  }
+  if (drops < partial || drops > any) {
+    tb_error("ERO_PACKET_DROPS is %u, expected %u to %u for the packets that lost a cell", drops, partial, any);
+    failed = 1;
+  }
+  if (env_counter(CNT_ERO_LATE)) {
+    tb_error("ERO_LATE is %u, no cell may arrive late when a plane fails", env_counter(CNT_ERO_LATE));
+    failed = 1;
+  }
+  return failed;
+}
+
+static void plane_fail_midpacket(test_t *t) {
+  throughput(t, 1500);
+  t->cell_size = 128;
+  t->credit_size = 1024;
+  t->link_faults = 1;
+  t->step = plane_fail_return_events;
+  t->finish = plane_fail_midpacket_finish;
+}
+
 /* Register reset values and read back after write */
 typedef struct {
   uint32_t addr;
@@ -1074,6 +1228,9 @@ static test_t tests[] = {
     {.name = "loop_skew_lossless", .setup = loop_skew_lossless},
     {.name = "loop_seq_wrap", .setup = loop_seq_wrap},
     {.name = "loop_incast_120", .setup = loop_incast_120},
+    {.name = "credit_aging", .setup = credit_aging},
+    {.name = "sw_remove_return", .setup = sw_remove_return},
+    {.name = "plane_fail_midpacket", .setup = plane_fail_midpacket},
 };
 
 test_t *test_find(const char *name) {
