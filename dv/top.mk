@@ -80,7 +80,8 @@ TOP_TESTS := \
   loop_incast_120 \
   credit_aging \
   sw_remove_return \
-  plane_fail_midpacket
+  plane_fail_midpacket \
+  lossless_at_buffer_full
 
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)

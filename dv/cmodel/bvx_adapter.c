@@ -297,7 +297,7 @@ static void dispatch(adapter_t *a) {
 
 /* Grant credit at port rate to active flows */
 static void grant_step(adapter_t *a) {
-  double per_lane = 400e9 / 8.0 / 8.0 / 533e6 * 1.25;
+  double per_lane = 400e9 / 8.0 / 8.0 / 533e6 * 1.25 * (env.test->grant_scale > 0 ? env.test->grant_scale : 1.0);
   for (int lane = 0; lane < NUM_LANES; lane++) {
     if (!a->grant_count[lane]) continue;
     int lanes = port_lane_count(env.cfg.breakout[a->id], lane);

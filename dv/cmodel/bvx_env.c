@@ -669,7 +669,8 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
   }
   rst_sampled_before = rst_sampled;
   env.pause_out = env.model_device ? 0 : vec64(pause_out);
-  if (env.pause_out) {
+  env.pause_seen |= env.pause_out;
+  if (env.pause_out && !env.test->pause_allowed) {
     static int told;
     if (!told++) tb_error("pause_out is %016llx, the specification keeps it low in this release",
                           (unsigned long long)env.pause_out);

@@ -250,6 +250,8 @@ struct test {
   double dut_member;
   int uc_weight;
   int mc_weight;
+  double grant_scale;
+  int pause_allowed;
   void (*setup)(test_t *t);
   void (*config)(test_t *t);
   void (*step)(test_t *t);
@@ -336,6 +338,8 @@ typedef struct {
   uint64_t window_cell_bytes[2];
   uint64_t mc_delivered[2];
   uint64_t dut_cells_to[MAX_ADAPTERS];
+  uint64_t pause_seen;
+  uint64_t class_bytes[MAX_CLASSES];
   uint32_t lost_key[LOST_SLOTS];
   uint8_t lost_cells[LOST_SLOTS];
 } env_t;

@@ -326,6 +326,7 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
   env.last_progress = env.now;
   int dir = dst_adapter == env.cfg.dut_id ? 1 : 0;
   if (src == env.cfg.dut_id) {
+    env.class_bytes[tclass] += (uint64_t)length;
     env.delivered_bytes[0] += length;
     env.delivered_packets[0]++;
   }

@@ -1092,6 +1092,71 @@ static void plane_fail_midpacket(test_t *t) {
   t->finish = plane_fail_midpacket_finish;
 }
 
+/* A lossless class at buffer full while a lossy class floods */
+enum { FLOOD_RESTORE = 25000, FLOOD_WINDOW = 30000 };
+
+static uint64_t flood_bytes_at_window[MAX_CLASSES];
+static uint64_t flood_bytes_at_end[MAX_CLASSES];
+
+static void flood_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  if (cycle == FLOOD_RESTORE) {
+    tb_note("peers grant at full port rate again, pause_out has been %016llx at some time",
+            (unsigned long long)env.pause_seen);
+    t->grant_scale = 1.0;
+  }
+  if (cycle == FLOOD_WINDOW) memcpy(flood_bytes_at_window, env.class_bytes, sizeof flood_bytes_at_window);
+  if (cycle == t->traffic_cycles - 1) memcpy(flood_bytes_at_end, env.class_bytes, sizeof flood_bytes_at_end);
+}
+
+static int flood_finish(test_t *t) {
+  int failed = 0;
+  uint64_t cycles = (uint64_t)(t->traffic_cycles - 1 - FLOOD_WINDOW);
+  double lossless = gbps(flood_bytes_at_end[1] - flood_bytes_at_window[1], cycles);
+  double lossy = gbps(flood_bytes_at_end[0] - flood_bytes_at_window[0], cycles);
+  tb_note("after the grants return: lossless class 1 %.1f Gb/s, lossy class 0 %.1f Gb/s delivered from the device; "
+          "HRX_DROP_BUFFER %u; pause_out seen %016llx, now %016llx",
+          lossless, lossy, env_counter(CNT_HRX_DROP_BUFFER), (unsigned long long)env.pause_seen,
+          (unsigned long long)env.pause_out);
+  if (lossless < 100.0) {
+    tb_error("lossless throughput did not resume after the buffer drained (%.1f Gb/s)", lossless);
+    failed = 1;
+  }
+  if (env.model_device) return failed;
+  if (!env_counter(CNT_HRX_DROP_BUFFER)) {
+    tb_error("the lossy flood was never dropped, so the buffer never filled");
+    failed = 1;
+  }
+  if (!(env.pause_seen & 0x2) || (env.pause_seen & ~0x2ull)) {
+    tb_error("pause_out seen %016llx, expected only bit 1 (lane 0, lossless class 1)", (unsigned long long)env.pause_seen);
+    failed = 1;
+  }
+  if (env.pause_out) {
+    tb_error("pause_out still %016llx after the buffer drained", (unsigned long long)env.pause_out);
+    failed = 1;
+  }
+  return failed;
+}
+
+static void lossless_at_buffer_full(test_t *t) {
+  t->adapters = 4;
+  t->cell_size = 128;
+  t->credit_size = 512;
+  t->classes = 2;
+  t->lossless = 0x2;
+  t->breakout = 0x00;
+  t->min_size = t->max_size = 64;
+  t->host_load = 1.2;
+  t->peer_load = 0.1;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->grant_scale = 0.02;
+  t->pause_allowed = 1;
+  t->traffic_cycles = 40000;
+  t->step = flood_events;
+  t->finish = flood_finish;
+}
+
 /* Register reset values and read back after write */
 typedef struct {
   uint32_t addr;
@@ -1231,6 +1296,7 @@ static test_t tests[] = {
     {.name = "credit_aging", .setup = credit_aging},
     {.name = "sw_remove_return", .setup = sw_remove_return},
     {.name = "plane_fail_midpacket", .setup = plane_fail_midpacket},
+    {.name = "lossless_at_buffer_full", .setup = lossless_at_buffer_full},
 };
 
 test_t *test_find(const char *name) {
