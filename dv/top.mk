@@ -81,7 +81,8 @@ TOP_TESTS := \
   credit_aging \
   sw_remove_return \
   plane_fail_midpacket \
-  lossless_at_buffer_full
+  lossless_at_buffer_full \
+  crc_rate_fault
 
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)

@@ -339,6 +339,7 @@ typedef struct {
   uint64_t mc_delivered[2];
   uint64_t dut_cells_to[MAX_ADAPTERS];
   uint64_t pause_seen;
+  double link_corrupt[NUM_LINKS];
   uint64_t class_bytes[MAX_CLASSES];
   uint32_t lost_key[LOST_SLOTS];
   uint8_t lost_cells[LOST_SLOTS];

@@ -482,8 +482,8 @@ int dut_link_rx_beat(int l, beat_t *beat) {
     link->rx_count = cell_serialize(c, link->rx_beats);
     link->cells_used++;
     int was_hunting = link->hunting;
-    if (env.test->corrupt > 0 && (c->h.type == CELL_UNICAST || c->h.type == CELL_CONTROL) &&
-        rng_chance(&env.rng, env.test->corrupt))
+    double corrupt = env.link_corrupt[l] > 0 ? env.link_corrupt[l] : env.test->corrupt;
+    if (corrupt > 0 && (c->h.type == CELL_UNICAST || c->h.type == CELL_CONTROL) && rng_chance(&env.rng, corrupt))
       corrupt_cell(link, c);
     if (was_hunting && link->hunting == was_hunting && header_hec(link->rx_beats[0]) == (link->rx_beats[0].lo & 0xffff))
       link->hunting = 0;

@@ -1157,6 +1157,66 @@ static void lossless_at_buffer_full(test_t *t) {
   t->finish = flood_finish;
 }
 
+/* Errors over the threshold take a link out, errors below it do not */
+enum { ERROR_WINDOW = 4096, ERROR_THRESHOLD = 8 };
+
+static uint64_t crc_cells_at_return[NUM_LINKS];
+
+static void crc_rate_config(test_t *t) {
+  (void)t;
+  apb_write(REG_HLT_ERROR, ERROR_WINDOW | ((uint32_t)ERROR_THRESHOLD << 24));
+}
+
+static void crc_rate_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle == 3000) {
+    tb_note("corrupting every cell toward the device on link 4, and one cell in 500 on link 5");
+    env.link_corrupt[4] = 1.0;
+    env.link_corrupt[5] = 0.002;
+  } else if (cycle == 4600) {
+    tb_note("link 4 is clean again");
+    env.link_corrupt[4] = 0.0;
+  } else if (cycle == 16000) {
+    for (int l = 0; l < NUM_LINKS; l++) crc_cells_at_return[l] = env.link[l].data_out;
+  }
+}
+
+static int crc_rate_finish(test_t *t) {
+  int failed = 0;
+  uint32_t flushed = 0;
+  (void)t;
+  if (env.model_device) return 0;
+  tb_note("link 4: %llu CRC and %llu header faults injected; link 5: %llu and %llu",
+          (unsigned long long)env.link[4].crc_injected, (unsigned long long)env.link[4].hec_injected,
+          (unsigned long long)env.link[5].crc_injected, (unsigned long long)env.link[5].hec_injected);
+  for (int l = 0; l < NUM_LINKS; l++) {
+    uint32_t downs = env_link_counter(l, LCNT_DOWN);
+    uint32_t expect = l == 4;
+    flushed += env_link_counter(l, LCNT_FLUSHED);
+    if (downs != expect) {
+      tb_error("link %d: LNK_DOWN is %u, expected %u", l, downs, expect);
+      failed = 1;
+    }
+    if (env.link[l].data_out <= crc_cells_at_return[l]) {
+      tb_error("link %d carried no data cell after link 4 had time to return", l);
+      failed = 1;
+    }
+  }
+  sb_allow_any(1, (int)flushed);
+  return failed;
+}
+
+static void crc_rate_fault(test_t *t) {
+  t->cell_size = 192;
+  t->max_size = 1500;
+  t->traffic_cycles = 24000;
+  t->link_faults = 1;
+  t->config = crc_rate_config;
+  t->step = crc_rate_events;
+  t->finish = crc_rate_finish;
+}
+
 /* Register reset values and read back after write */
 typedef struct {
   uint32_t addr;
@@ -1297,6 +1357,7 @@ static test_t tests[] = {
     {.name = "sw_remove_return", .setup = sw_remove_return},
     {.name = "plane_fail_midpacket", .setup = plane_fail_midpacket},
     {.name = "lossless_at_buffer_full", .setup = lossless_at_buffer_full},
+    {.name = "crc_rate_fault", .setup = crc_rate_fault},
 };
 
 test_t *test_find(const char *name) {
