@@ -332,6 +332,33 @@ static void breakout_change(test_t *t) {
   t->finish = breakout_finish;
 }
 
+/* One plane disabled by software under load */
+static uint64_t data_cells_at_disable[NUM_LINKS];
+
+static void plane_disable_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle == 2000) {
+    tb_note("disabling plane 3 under load");
+    apb_write(REG_LINK_ENABLE, 0xffffu | (0xf7u << 16));
+    env.plane[3].disabled = 1;
+  }
+  if (cycle == 4000)
+    for (int l = 0; l < NUM_LINKS; l++) data_cells_at_disable[l] = env.link[l].data_out;
+}
+
+static int plane_drained(void) {
+  int failed = 0;
+  if (env.model_device) return 0;
+  for (int l = 6; l < 8; l++)
+    if (env.link[l].data_out != data_cells_at_disable[l]) {
+      tb_error("link %d sent %llu data cells after plane 3 was disabled and drained", l,
+               (unsigned long long)(env.link[l].data_out - data_cells_at_disable[l]));
+      failed = 1;
+    }
+  return failed;
+}
+
 /* Throughput */
 static double bus_bound(int size) {
   int beats = (size + HOST_BYTES - 1) / HOST_BYTES;
@@ -376,32 +403,7 @@ static void throughput(test_t *t, int size) {
   t->finish = throughput_finish;
 }
 
-/* One plane disabled by software under load */
-static uint64_t data_cells_at_disable[NUM_LINKS];
-
-static void plane_disable_events(test_t *t) {
-  int64_t cycle = env_traffic_cycle();
-  (void)t;
-  if (cycle == 2000) {
-    tb_note("disabling plane 3 under load");
-    apb_write(REG_LINK_ENABLE, 0xffffu | (0xf7u << 16));
-    env.plane[3].disabled = 1;
-  }
-  if (cycle == 4000)
-    for (int l = 0; l < NUM_LINKS; l++) data_cells_at_disable[l] = env.link[l].data_out;
-}
-
-static int plane_down_finish(test_t *t) {
-  int failed = throughput_finish(t);
-  if (env.model_device) return failed;
-  for (int l = 6; l < 8; l++)
-    if (env.link[l].data_out != data_cells_at_disable[l]) {
-      tb_error("link %d sent %llu data cells after plane 3 was disabled and drained", l,
-               (unsigned long long)(env.link[l].data_out - data_cells_at_disable[l]));
-      failed = 1;
-    }
-  return failed;
-}
+static int plane_down_finish(test_t *t) { return throughput_finish(t) | plane_drained(); }
 
 static void tput_1500_plane_down(test_t *t) {
   throughput(t, 1500);
@@ -439,6 +441,780 @@ static void tput_one_beat_single_voq(test_t *t) {
   tput_one_beat(t);
   t->adapters = 2;
   t->classes = 1;
+}
+
+/* Multicast mixed with unicast */
+static void multicast(test_t *t, int cell, int classes) {
+  t->adapters = 16;
+  t->cell_size = cell;
+  t->credit_size = cell == 128 ? 512 : cell == 192 ? 2048 : 1024;
+  t->classes = classes;
+  t->max_size = 3000;
+  t->groups = 24;
+  t->dut_member = 0.5;
+  t->mc_share = 0.25;
+  t->peer_mc_share = 0.2;
+  t->host_load = 1.0;
+  t->peer_load = 0.5;
+  t->loopback = 0.0;
+  t->htx_ready = 0.9;
+  t->traffic_cycles = 20000;
+}
+
+static int multicast_finish(test_t *t) {
+  (void)t;
+  uint64_t late = 0;
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (env.peer[a] && (a != env.cfg.dut_id || env.model_device)) late += env.peer[a]->mc_late_cells;
+  tb_note("multicast: %llu copies delivered at peers, %llu at the device host, %llu late multicast cells in the models",
+          (unsigned long long)env.mc_delivered[0], (unsigned long long)env.mc_delivered[1], (unsigned long long)late);
+  if (!env.mc_delivered[0] || (!env.model_device && !env.mc_delivered[1])) {
+    tb_error("multicast carried no traffic");
+    return 1;
+  }
+  return 0;
+}
+
+static void mc_cell128(test_t *t) {
+  multicast(t, 128, 8);
+  t->finish = multicast_finish;
+}
+
+static void mc_cell192(test_t *t) {
+  multicast(t, 192, 8);
+  t->finish = multicast_finish;
+}
+
+static void mc_cell256(test_t *t) {
+  multicast(t, 256, 8);
+  t->finish = multicast_finish;
+}
+
+static void mc_cell128_one_class(test_t *t) {
+  multicast(t, 128, 1);
+  t->finish = multicast_finish;
+}
+
+static void mc_cell192_one_class(test_t *t) {
+  multicast(t, 192, 1);
+  t->finish = multicast_finish;
+}
+
+static void mc_cell256_one_class(test_t *t) {
+  multicast(t, 256, 1);
+  t->finish = multicast_finish;
+}
+
+static int mc_plane_down_finish(test_t *t) { return multicast_finish(t) | plane_drained(); }
+
+static void mc_plane_down_cell128(test_t *t) {
+  multicast(t, 128, 8);
+  t->step = plane_disable_events;
+  t->finish = mc_plane_down_finish;
+}
+
+static void mc_plane_down_cell256_one_class(test_t *t) {
+  multicast(t, 256, 1);
+  t->step = plane_disable_events;
+  t->finish = mc_plane_down_finish;
+}
+
+/* Unicast and multicast split under saturation */
+static int split_finish(test_t *t) {
+  uint64_t uc = env.window_cell_bytes[0];
+  uint64_t mc = env.window_cell_bytes[1];
+  double programmed = (double)t->mc_weight / (t->uc_weight + t->mc_weight);
+  double share = uc + mc ? (double)mc / (double)(uc + mc) : 0.0;
+  double deviation = share / programmed - 1.0;
+  int ok = uc && mc && fabs(deviation) <= 0.05;
+  printf("make top-test %s: unicast %.1f Gb/s, multicast %.1f Gb/s sent to the links, multicast share %.3f against "
+         "%.3f programmed (weights %d:%d), deviation %.1f%%, target 5%%, over %llu cycles: %s\n",
+         t->name, gbps(uc, env.window_start), gbps(mc, env.window_start), share, programmed, t->uc_weight,
+         t->mc_weight, 100.0 * deviation, (unsigned long long)env.window_start, ok ? "met" : "missed");
+  return !ok;
+}
+
+static void split(test_t *t, int cell, int classes) {
+  t->adapters = 16;
+  t->cell_size = cell;
+  t->credit_size = 2048;
+  t->classes = classes;
+  t->breakout = 0x00;
+  t->peer_breakout = 0x00;
+  t->ports_per_peer = 1;
+  t->lossless = 0x00;
+  t->min_size = 256;
+  t->max_size = 1500;
+  t->groups = 16;
+  t->dut_member = 0.0;
+  t->mc_share = 0.5;
+  t->host_load = 1.0;
+  t->peer_load = 0.2;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->link_ready = 0.25;
+  t->uc_weight = 3;
+  t->mc_weight = 1;
+  t->traffic_cycles = 30000;
+  t->measure = 1;
+  t->finish = split_finish;
+}
+
+static void mc_split_cell128(test_t *t) { split(t, 128, 8); }
+static void mc_split_cell192_one_class(test_t *t) { split(t, 192, 1); }
+static void mc_split_cell256(test_t *t) { split(t, 256, 8); }
+
+/* Lossless multicast of maximum size from every peer into the device */
+static int incast_group;
+
+static void mc_incast_config(test_t *t) {
+  (void)t;
+  group_t *g = &env.cfg.group[incast_group];
+  memset(g, 0, sizeof *g);
+  g->adapters[env.cfg.dut_id / 32] |= 1u << (env.cfg.dut_id % 32);
+  g->lanes[env.cfg.dut_id] = 1;
+  env.group_list[0] = incast_group;
+  env.group_count = 1;
+}
+
+static void mc_incast_events(test_t *t) {
+  (void)t;
+  if (env_traffic_cycle() != 100) return;
+  tb_note("every peer sends one 9216-byte lossless multicast packet to group %d", incast_group);
+  for (int a = 0; a < env.cfg.adapters; a++) {
+    if (a == env.cfg.dut_id) continue;
+    packet_t *p = sb_new_mc_packet(a, -1, incast_group, a % env.cfg.num_classes, MAX_PACKET);
+    p->verdict = VERDICT_GOOD;
+    sb_offer(p);
+    adapter_enqueue(env.peer[a], p);
+  }
+}
+
+static int mc_incast_finish(test_t *t) {
+  int failed = 0;
+  (void)t;
+  tb_note("multicast: %llu of %d packets delivered at the device host", (unsigned long long)env.mc_delivered[1],
+          env.cfg.adapters - 1);
+  if (env.mc_delivered[1] != (uint64_t)(env.cfg.adapters - 1)) {
+    tb_error("lossless multicast incast: %llu packets delivered, expected %d", (unsigned long long)env.mc_delivered[1],
+             env.cfg.adapters - 1);
+    failed = 1;
+  }
+  if (env.model_device) return failed;
+  tb_note("device: ERO_PACKET_DROPS %u, ERO_LATE %u, EOQ_STALLS %u", env_counter(CNT_ERO_PACKET_DROPS),
+          env_counter(CNT_ERO_LATE), env_counter(CNT_EOQ_STALLS));
+  if (env_counter(CNT_ERO_PACKET_DROPS) || env_counter(CNT_ERO_LATE) || env_counter(CNT_EOQ_STALLS)) {
+    tb_error("lossless multicast incast dropped or stalled at the device");
+    failed = 1;
+  }
+  return failed;
+}
+
+static void mc_incast_127(test_t *t) {
+  t->adapters = 128;
+  t->cell_size = 128;
+  t->credit_size = 512;
+  t->ports_per_peer = 1;
+  t->peer_breakout = 0x00;
+  t->host_load = 0.2;
+  t->peer_load = 0.2;
+  t->max_size = 1500;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->skew_timeout = 0x3000;
+  t->traffic_cycles = 12000;
+  t->drain_cycles = 40000;
+  t->config = mc_incast_config;
+  t->step = mc_incast_events;
+  t->finish = mc_incast_finish;
+  incast_group = 4095;
+}
+
+/* Multicast after a long idle gap, its first cell on the slowest plane */
+enum { REBASE_SOURCE = 1, REBASE_PEER = 3, REBASE_ADVANCE = 36000 };
+
+static int rebase_state;
+static unsigned rebase_start_seq;
+static uint64_t rebase_last_time;
+
+static void mc_rebase_config(test_t *t) {
+  (void)t;
+  int dut = env.cfg.dut_id;
+  group_t *near = &env.cfg.group[100];
+  group_t *far = &env.cfg.group[200];
+  memset(near, 0, sizeof *near);
+  memset(far, 0, sizeof *far);
+  near->adapters[0] = (1u << dut) | (1u << REBASE_PEER);
+  near->lanes[dut] = 1;
+  near->lanes[REBASE_PEER] = (uint8_t)group_lanes(-1, REBASE_PEER);
+  far->adapters[0] = 1u << REBASE_PEER;
+  far->lanes[REBASE_PEER] = near->lanes[REBASE_PEER];
+  env.group_list[0] = 100;
+  env.group_list[1] = 200;
+  env.group_count = 2;
+}
+
+static void send_mc(int group, int length, int tclass) {
+  packet_t *p = sb_new_mc_packet(REBASE_SOURCE, -1, group, tclass, length);
+  p->verdict = VERDICT_GOOD;
+  sb_offer(p);
+  adapter_enqueue(env.peer[REBASE_SOURCE], p);
+}
+
+static void mc_rebase_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  adapter_t *a = env.peer[REBASE_SOURCE];
+  int tclass = env.cfg.num_classes - 1;
+  (void)t;
+  if (cycle < 0) return;
+  if (rebase_state == 0 && cycle == 200) {
+    tb_note("adapter %d sends one multicast packet to the device", REBASE_SOURCE);
+    send_mc(100, 3 * env.cfg.cell_size, tclass);
+    rebase_state = 1;
+  } else if (rebase_state == 1 && cycle == 1000) {
+    tb_note("adapter %d starts %d multicast cells to a group without the device", REBASE_SOURCE, REBASE_ADVANCE);
+    rebase_start_seq = a->mc_seq;
+    rebase_state = 2;
+  } else if (rebase_state == 2) {
+    unsigned advanced = (a->mc_seq - rebase_start_seq) & SEQ_MASK;
+    if (advanced >= REBASE_ADVANCE) {
+      tb_note("multicast sequence of adapter %d advanced by %u", REBASE_SOURCE, advanced);
+      rebase_last_time = env.now;
+      rebase_state = 3;
+    } else if (!a->mc_head[tclass]) {
+      send_mc(200, MAX_PACKET, tclass);
+    }
+  } else if (rebase_state == 3 && !a->current && env.now >= rebase_last_time + 2000) {
+    tb_note("adapter %d sends a two-cell multicast packet to the device, first cell on plane 7, second on plane 0",
+            REBASE_SOURCE);
+    a->force_plane = 7;
+    a->force_cells = 2;
+    send_mc(100, env.cfg.cell_size + 16, tclass);
+    rebase_state = 4;
+  }
+}
+
+static int mc_rebase_finish(test_t *t) {
+  int failed = multicast_finish(t);
+  if (rebase_state != 4) {
+    tb_error("the idle multicast sequence did not complete (state %d)", rebase_state);
+    failed = 1;
+  }
+  if (env.model_device) return failed;
+  tb_note("device: ERO_LATE %u, ERO_PACKET_DROPS %u", env_counter(CNT_ERO_LATE), env_counter(CNT_ERO_PACKET_DROPS));
+  if (env_counter(CNT_ERO_LATE) || env_counter(CNT_ERO_PACKET_DROPS)) {
+    tb_error("multicast after an idle gap was dropped as late or partial");
+    failed = 1;
+  }
+  return failed;
+}
+
+static void mc_idle_rebase(test_t *t, int cell, int classes) {
+  t->adapters = 4;
+  t->cell_size = cell;
+  t->credit_size = 1024;
+  t->classes = classes;
+  t->skew = 800;
+  t->max_size = 1500;
+  t->host_load = 0.2;
+  t->peer_load = 0.2;
+  t->traffic_cycles = 70000;
+  t->config = mc_rebase_config;
+  t->step = mc_rebase_events;
+  t->finish = mc_rebase_finish;
+}
+
+static void mc_idle_rebase_cell128(test_t *t) { mc_idle_rebase(t, 128, 8); }
+static void mc_idle_rebase_cell256_one_class(test_t *t) { mc_idle_rebase(t, 256, 1); }
+
+/* Group table writes under traffic */
+static void group_write_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle != 6000 && cycle != 10000 && cycle != 14000) return;
+  int dut = env.cfg.dut_id;
+
+  /* Take the device out of a group at the first and last write and into one at the second */
+  int g = env.group_list[(cycle / 4000) % env.group_count];
+  for (int k = 0; k < env.group_count; k++) {
+    int candidate = env.group_list[(cycle / 4000 + k) % env.group_count];
+    if (group_member(&env.cfg.group[candidate], dut) == (cycle != 10000)) {
+      g = candidate;
+      break;
+    }
+  }
+  group_t next = env.cfg.group[g];
+  for (int k = 0; k < 3; k++) {
+    int a = k == 0 ? dut : (int)rng_below(&env.rng, (uint32_t)env.cfg.adapters);
+    next.adapters[a / 32] ^= 1u << (a % 32);
+    next.lanes[a] = 0;
+    if (group_member(&next, a))
+      while (!next.lanes[a]) next.lanes[a] = (uint8_t)(rng_next(&env.rng) & (unsigned)group_lanes(-1, a));
+  }
+  if (group_empty(&next)) return;
+  tb_note("rewriting multicast group %d under traffic, the device is %s member", g,
+          group_member(&next, dut) ? "now a" : "no longer a");
+  group_write(g, next.adapters, next.lanes);
+  write_group(g);
+}
+
+static void mc_group_write(test_t *t) {
+  multicast(t, 192, 8);
+  t->groups = 6;
+  t->mc_share = 0.4;
+  t->step = group_write_events;
+  t->finish = multicast_finish;
+}
+
+/* Credit loop of 2 us and 800 cycles of plane skew */
+enum { LOOP_LATENCY = 533, LOOP_SKEW = 800 };
+
+static void long_loop(test_t *t) {
+  t->base_latency = LOOP_LATENCY;
+  t->skew = LOOP_SKEW;
+  t->skew_timeout = 0;
+}
+
+static void loop_throughput(test_t *t, int size, int adapters, int cell) {
+  throughput(t, size);
+  long_loop(t);
+  t->adapters = adapters;
+  t->cell_size = cell;
+  t->classes = 8;
+  t->breakout = 0x07;
+  t->peer_breakout = 0x07;
+  t->ports_per_peer = 4;
+
+  /* Measure 9216-byte packets over twice the window, since one packet is 0.65% of a 15,000-cycle window */
+  if (size == MAX_PACKET) t->traffic_cycles = 60000;
+}
+
+static void loop_256_cell128_16(test_t *t) { loop_throughput(t, 256, 16, 128); }
+static void loop_512_cell128_16(test_t *t) { loop_throughput(t, 512, 16, 128); }
+static void loop_1500_cell128_16(test_t *t) { loop_throughput(t, 1500, 16, 128); }
+static void loop_9216_cell128_16(test_t *t) { loop_throughput(t, 9216, 16, 128); }
+static void loop_256_cell256_16(test_t *t) { loop_throughput(t, 256, 16, 256); }
+static void loop_512_cell256_16(test_t *t) { loop_throughput(t, 512, 16, 256); }
+static void loop_1500_cell256_16(test_t *t) { loop_throughput(t, 1500, 16, 256); }
+static void loop_9216_cell256_16(test_t *t) { loop_throughput(t, 9216, 16, 256); }
+static void loop_256_cell128_128(test_t *t) { loop_throughput(t, 256, 128, 128); }
+static void loop_512_cell128_128(test_t *t) { loop_throughput(t, 512, 128, 128); }
+static void loop_1500_cell128_128(test_t *t) { loop_throughput(t, 1500, 128, 128); }
+static void loop_9216_cell128_128(test_t *t) { loop_throughput(t, 9216, 128, 128); }
+static void loop_256_cell256_128(test_t *t) { loop_throughput(t, 256, 128, 256); }
+static void loop_512_cell256_128(test_t *t) { loop_throughput(t, 512, 128, 256); }
+static void loop_1500_cell256_128(test_t *t) { loop_throughput(t, 1500, 128, 256); }
+static void loop_9216_cell256_128(test_t *t) { loop_throughput(t, 9216, 128, 256); }
+
+static void loop_1500_plane_down(test_t *t) {
+  loop_throughput(t, 1500, 16, 256);
+  t->step = plane_disable_events;
+  t->finish = plane_down_finish;
+}
+
+/* Plane 3 loses block lock on both links under load and stays down */
+static void plane_fail_events(test_t *t) {
+  (void)t;
+  if (env_traffic_cycle() != 2000) return;
+  tb_note("plane 3 loses block lock on links 6 and 7 under load");
+  env.link[6].lock = 0;
+  env.link[7].lock = 0;
+}
+
+static int plane_fail_finish(test_t *t) {
+  int failed = throughput_finish(t);
+  uint32_t flushed = 0;
+  if (env.model_device) return failed;
+  for (int l = 0; l < NUM_LINKS; l++) {
+    uint32_t downs = env_link_counter(l, LCNT_DOWN);
+    uint32_t expect = l == 6 || l == 7;
+    flushed += env_link_counter(l, LCNT_FLUSHED);
+    if (downs != expect) {
+      tb_error("link %d: LNK_DOWN is %u, expected %u", l, downs, expect);
+      failed = 1;
+    }
+  }
+  sb_allow_any(1, (int)flushed);
+  return failed;
+}
+
+static void loop_1500_plane_fail(test_t *t) {
+  loop_throughput(t, 1500, 16, 256);
+  t->link_faults = 1;
+  t->step = plane_fail_events;
+  t->finish = plane_fail_finish;
+}
+
+static void loop_one_beat(test_t *t) {
+  tput_one_beat(t);
+  long_loop(t);
+}
+
+/* No misorder and no lossless drop at 1.5 us of skew */
+static int skew_finish(test_t *t) {
+  (void)t;
+  if (env.model_device) return 0;
+  tb_note("device: ERO_LATE %u, ERO_SKIPPED %u, ERO_PACKET_DROPS %u, ERO_OVERRUNS %u", env_counter(CNT_ERO_LATE),
+          env_counter(CNT_ERO_SKIPPED), env_counter(CNT_ERO_PACKET_DROPS), env_counter(CNT_ERO_OVERRUNS));
+  if (env_counter(CNT_ERO_LATE) || env_counter(CNT_ERO_PACKET_DROPS)) {
+    tb_error("cells dropped as late or packets dropped with skew below the timeout and no loss");
+    return 1;
+  }
+  return 0;
+}
+
+static void loop_skew_lossless(test_t *t) {
+  long_loop(t);
+  t->adapters = 16;
+  t->cell_size = 128;
+  t->credit_size = 1024;
+  t->host_load = 0.9;
+  t->peer_load = 0.9;
+  t->loopback = 0.1;
+  t->traffic_cycles = 30000;
+  t->finish = skew_finish;
+}
+
+/* Sequence numbers of the device and of its peer wrap at the largest skew */
+static int seq_wrap_finish(test_t *t) {
+  int failed = skew_finish(t);
+  int peer = env.cfg.dut_id == 0 ? 1 : 0;
+  uint64_t sent = env.model_device ? env.peer[env.cfg.dut_id]->cells_sent : env.dut_cells_to[peer];
+  unsigned received = env.peer[peer]->seq_to[env.cfg.dut_id];
+  tb_note("the device sent %llu unicast cells to adapter %d, the peer's counter toward the device stands at %u "
+          "after starting at %u", (unsigned long long)sent, peer, received, (unsigned)t->seq_start);
+  if (sent <= SEQ_MASK + 1) {
+    tb_error("the device sent %llu cells to its peer, too few for its sequence number to wrap",
+             (unsigned long long)sent);
+    failed = 1;
+  }
+  return failed;
+}
+
+static void loop_seq_wrap(test_t *t) {
+  long_loop(t);
+  t->adapters = 2;
+  t->cell_size = 128;
+  t->credit_size = 2048;
+  t->classes = 8;
+  t->min_size = 129;
+  t->max_size = 256;
+  t->host_load = 1.0;
+  t->peer_load = 0.8;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->link_ready = 1.0;
+  t->seq_start = 0xff00;
+  t->traffic_cycles = 95000;
+  t->finish = seq_wrap_finish;
+}
+
+/* About 120 sources of maximum-size lossless packets into one device port */
+static int loop_incast_finish(test_t *t) {
+  int failed = skew_finish(t);
+  uint64_t total = 0;
+  for (int a = 0; a < env.cfg.adapters; a++) total += env.source_bytes[a];
+  tb_note("%llu bytes from %d sources delivered at the device host", (unsigned long long)total,
+          env.cfg.adapters - 1);
+  return failed;
+}
+
+static void loop_incast_120(test_t *t) {
+  long_loop(t);
+  t->adapters = 121;
+  t->cell_size = 128;
+  t->credit_size = 512;
+  t->classes = 1;
+  t->breakout = 0x00;
+  t->peer_breakout = 0x00;
+  t->ports_per_peer = 1;
+  t->min_size = t->max_size = MAX_PACKET;
+  t->host_load = 0.0;
+  t->peer_load = 1.0;
+  t->incast = 1;
+  t->htx_ready = 1.0;
+  t->traffic_cycles = 30000;
+  t->drain_cycles = 30000;
+  t->finish = loop_incast_finish;
+}
+
+/* Credit left in drained queues ages out and is granted again */
+enum { AGING_STOP = 8000, AGING_CHECK = 22000 };
+
+static int aging_flows;
+static int aging_unaged;
+
+static void credit_aging_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  int dut = env.cfg.dut_id;
+  if (cycle == AGING_STOP) {
+    tb_note("stopping host traffic so that every queue of the device drains");
+    t->host_load = 0.0;
+  }
+  if (cycle != AGING_CHECK) return;
+
+  /* Check that every flow from the device has its unused credit reported as aged */
+  for (int a = 0; a < env.cfg.adapters; a++) {
+    if (a == dut || !env.peer[a]) continue;
+    for (int lane = 0; lane < NUM_LANES; lane++)
+      for (int c = 0; c < MAX_CLASSES; c++) {
+        flow_t *f = env.peer[a]->flow[(dut * NUM_LANES + lane) * MAX_CLASSES + c];
+        if (!f || !f->granted_bytes) continue;
+        aging_flows++;
+        uint32_t unused = total_sub(f->granted_bytes, total_add(f->sent_bytes, f->aged_bytes));
+        if (unused == 0) continue;
+        if (aging_unaged++ < 5)
+          tb_error("adapter %d lane %d class %d: %u bytes granted to the drained device queue are neither sent nor "
+                   "reported aged after %d idle cycles",
+                   a, lane, c, unused, AGING_CHECK - AGING_STOP);
+      }
+  }
+  tb_note("%d flows from the device checked, %d hold credit that did not age; host traffic starts again",
+          aging_flows, aging_unaged);
+  t->host_load = 0.6;
+}
+
+static int credit_aging_finish(test_t *t) {
+  (void)t;
+  if (!aging_flows) {
+    tb_error("no flow from the device was granted credit");
+    return 1;
+  }
+  return aging_unaged != 0;
+}
+
+static void credit_aging(test_t *t) {
+  t->adapters = 16;
+  t->cell_size = 256;
+  t->credit_size = 1024;
+  t->max_size = 1500;
+  t->host_load = 0.6;
+  t->peer_load = 0.3;
+  t->loopback = 0.0;
+  t->traffic_cycles = 30000;
+  t->step = credit_aging_events;
+  t->finish = credit_aging_finish;
+}
+
+/* Software removal and return of a plane and of a link at full load */
+static uint64_t data_cells_at_end[NUM_LINKS];
+
+static void sw_remove_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle == 2000) {
+    tb_note("software removes plane 3 at full load");
+    apb_write(REG_LINK_ENABLE, 0xffffu | (0xf7u << 16));
+    env.plane[3].disabled = 1;
+  } else if (cycle == 8000) {
+    tb_note("software returns plane 3");
+    apb_write(REG_LINK_ENABLE, 0xffffu | (0xffu << 16));
+    env.plane[3].disabled = 0;
+  } else if (cycle == 12000) {
+    tb_note("software removes link 9 at full load");
+    apb_write(REG_LINK_ENABLE, (0xffffu & ~(1u << 9)) | (0xffu << 16));
+  } else if (cycle == 18000) {
+    tb_note("software returns link 9");
+    apb_write(REG_LINK_ENABLE, 0xffffu | (0xffu << 16));
+  } else if (cycle == 24000) {
+    for (int l = 0; l < NUM_LINKS; l++) data_cells_at_end[l] = env.link[l].data_out;
+  }
+}
+
+static int sw_remove_finish(test_t *t) {
+  int failed = throughput_finish(t);
+  if (env.model_device) return failed;
+  for (int l = 0; l < NUM_LINKS; l++)
+    if (env.link[l].data_out <= data_cells_at_end[l]) {
+      tb_error("link %d carried no data cell after the plane and the link had returned", l);
+      failed = 1;
+    }
+  return failed;
+}
+
+static void sw_remove_return(test_t *t) {
+  throughput(t, 1500);
+  t->step = sw_remove_events;
+  t->finish = sw_remove_finish;
+}
+
+/* A plane fails mid-packet at full load and returns */
+static void plane_fail_return_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle == 3000) {
+    tb_note("plane 3 loses block lock on links 6 and 7 with cells in flight");
+    env.link[6].lock = 0;
+    env.link[7].lock = 0;
+  } else if (cycle == 11000) {
+    tb_note("plane 3 regains block lock");
+    for (int l = 6; l < 8; l++) {
+      env.link[l].lock = 1;
+      env.link[l].reach_due = 1;
+    }
+  }
+}
+
+static int plane_fail_midpacket_finish(test_t *t) {
+  int failed = plane_fail_finish(t);
+  uint32_t partial = 0, any = 0;
+  for (int i = 0; i < LOST_SLOTS; i++) {
+    if (!env.lost_key[i]) continue;
+    any++;
+    if (env.lost_cells[i] == LOST_LATER) partial++;
+  }
+  if (env.model_device) return failed;
+  uint32_t drops = env_counter(CNT_ERO_PACKET_DROPS);
+  tb_note("%u packets toward the device lost cells in the plane, %u of them only later cells; ERO_PACKET_DROPS %u, "
+          "ERO_LATE %u",
+          any, partial, drops, env_counter(CNT_ERO_LATE));
+  if (!any) {
+    tb_error("the plane failure lost no cell toward the device");
+    failed = 1;
+  }
+  if (drops < partial || drops > any) {
+    tb_error("ERO_PACKET_DROPS is %u, expected %u to %u for the packets that lost a cell", drops, partial, any);
+    failed = 1;
+  }
+  if (env_counter(CNT_ERO_LATE)) {
+    tb_error("ERO_LATE is %u, no cell may arrive late when a plane fails", env_counter(CNT_ERO_LATE));
+    failed = 1;
+  }
+  return failed;
+}
+
+static void plane_fail_midpacket(test_t *t) {
+  throughput(t, 1500);
+  t->cell_size = 128;
+  t->credit_size = 1024;
+  t->link_faults = 1;
+  t->step = plane_fail_return_events;
+  t->finish = plane_fail_midpacket_finish;
+}
+
+/* A lossless class at buffer full while a lossy class floods */
+enum { FLOOD_RESTORE = 25000, FLOOD_WINDOW = 30000 };
+
+static uint64_t flood_bytes_at_window[MAX_CLASSES];
+static uint64_t flood_bytes_at_end[MAX_CLASSES];
+
+static void flood_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  if (cycle == FLOOD_RESTORE) {
+    tb_note("peers grant at full port rate again, pause_out has been %016llx at some time",
+            (unsigned long long)env.pause_seen);
+    t->grant_scale = 1.0;
+  }
+  if (cycle == FLOOD_WINDOW) memcpy(flood_bytes_at_window, env.class_bytes, sizeof flood_bytes_at_window);
+  if (cycle == t->traffic_cycles - 1) memcpy(flood_bytes_at_end, env.class_bytes, sizeof flood_bytes_at_end);
+}
+
+static int flood_finish(test_t *t) {
+  int failed = 0;
+  uint64_t cycles = (uint64_t)(t->traffic_cycles - 1 - FLOOD_WINDOW);
+  double lossless = gbps(flood_bytes_at_end[1] - flood_bytes_at_window[1], cycles);
+  double lossy = gbps(flood_bytes_at_end[0] - flood_bytes_at_window[0], cycles);
+  tb_note("after the grants return: lossless class 1 %.1f Gb/s, lossy class 0 %.1f Gb/s delivered from the device; "
+          "HRX_DROP_BUFFER %u; pause_out seen %016llx, now %016llx",
+          lossless, lossy, env_counter(CNT_HRX_DROP_BUFFER), (unsigned long long)env.pause_seen,
+          (unsigned long long)env.pause_out);
+  if (lossless < 100.0) {
+    tb_error("lossless throughput did not resume after the buffer drained (%.1f Gb/s)", lossless);
+    failed = 1;
+  }
+  if (env.model_device) return failed;
+  if (!env_counter(CNT_HRX_DROP_BUFFER)) {
+    tb_error("the lossy flood was never dropped, so the buffer never filled");
+    failed = 1;
+  }
+  if (!(env.pause_seen & 0x2) || (env.pause_seen & ~0x2ull)) {
+    tb_error("pause_out seen %016llx, expected only bit 1 (lane 0, lossless class 1)", (unsigned long long)env.pause_seen);
+    failed = 1;
+  }
+  if (env.pause_out) {
+    tb_error("pause_out still %016llx after the buffer drained", (unsigned long long)env.pause_out);
+    failed = 1;
+  }
+  return failed;
+}
+
+static void lossless_at_buffer_full(test_t *t) {
+  t->adapters = 4;
+  t->cell_size = 128;
+  t->credit_size = 512;
+  t->classes = 2;
+  t->lossless = 0x2;
+  t->breakout = 0x00;
+  t->min_size = t->max_size = 64;
+  t->host_load = 1.2;
+  t->peer_load = 0.1;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->grant_scale = 0.02;
+  t->pause_allowed = 1;
+  t->traffic_cycles = 40000;
+  t->step = flood_events;
+  t->finish = flood_finish;
+}
+
+/* Errors over the threshold take a link out, errors below it do not */
+enum { ERROR_WINDOW = 4096, ERROR_THRESHOLD = 8 };
+
+static uint64_t crc_cells_at_return[NUM_LINKS];
+
+static void crc_rate_config(test_t *t) {
+  (void)t;
+  apb_write(REG_HLT_ERROR, ERROR_WINDOW | ((uint32_t)ERROR_THRESHOLD << 24));
+}
+
+static void crc_rate_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle == 3000) {
+    tb_note("corrupting every cell toward the device on link 4, and one cell in 500 on link 5");
+    env.link_corrupt[4] = 1.0;
+    env.link_corrupt[5] = 0.002;
+  } else if (cycle == 4600) {
+    tb_note("link 4 is clean again");
+    env.link_corrupt[4] = 0.0;
+  } else if (cycle == 16000) {
+    for (int l = 0; l < NUM_LINKS; l++) crc_cells_at_return[l] = env.link[l].data_out;
+  }
+}
+
+static int crc_rate_finish(test_t *t) {
+  int failed = 0;
+  uint32_t flushed = 0;
+  (void)t;
+  if (env.model_device) return 0;
+  tb_note("link 4: %llu CRC and %llu header faults injected; link 5: %llu and %llu",
+          (unsigned long long)env.link[4].crc_injected, (unsigned long long)env.link[4].hec_injected,
+          (unsigned long long)env.link[5].crc_injected, (unsigned long long)env.link[5].hec_injected);
+  for (int l = 0; l < NUM_LINKS; l++) {
+    uint32_t downs = env_link_counter(l, LCNT_DOWN);
+    uint32_t expect = l == 4;
+    flushed += env_link_counter(l, LCNT_FLUSHED);
+    if (downs != expect) {
+      tb_error("link %d: LNK_DOWN is %u, expected %u", l, downs, expect);
+      failed = 1;
+    }
+    if (env.link[l].data_out <= crc_cells_at_return[l]) {
+      tb_error("link %d carried no data cell after link 4 had time to return", l);
+      failed = 1;
+    }
+  }
+  sb_allow_any(1, (int)flushed);
+  return failed;
+}
+
+static void crc_rate_fault(test_t *t) {
+  t->cell_size = 192;
+  t->max_size = 1500;
+  t->traffic_cycles = 24000;
+  t->link_faults = 1;
+  t->config = crc_rate_config;
+  t->step = crc_rate_events;
+  t->finish = crc_rate_finish;
 }
 
 /* Register reset values and read back after write */
@@ -542,6 +1318,48 @@ static test_t tests[] = {
     {.name = "tput_1500_plane_down", .setup = tput_1500_plane_down},
     {.name = "tput_one_beat", .setup = tput_one_beat},
     {.name = "tput_one_beat_single_voq", .setup = tput_one_beat_single_voq},
+    {.name = "mc_cell128", .setup = mc_cell128},
+    {.name = "mc_cell192", .setup = mc_cell192},
+    {.name = "mc_cell256", .setup = mc_cell256},
+    {.name = "mc_cell128_one_class", .setup = mc_cell128_one_class},
+    {.name = "mc_cell192_one_class", .setup = mc_cell192_one_class},
+    {.name = "mc_cell256_one_class", .setup = mc_cell256_one_class},
+    {.name = "mc_plane_down_cell128", .setup = mc_plane_down_cell128},
+    {.name = "mc_plane_down_cell256_one_class", .setup = mc_plane_down_cell256_one_class},
+    {.name = "mc_split_cell128", .setup = mc_split_cell128},
+    {.name = "mc_split_cell192_one_class", .setup = mc_split_cell192_one_class},
+    {.name = "mc_split_cell256", .setup = mc_split_cell256},
+    {.name = "mc_incast_127", .setup = mc_incast_127},
+    {.name = "mc_idle_rebase_cell128", .setup = mc_idle_rebase_cell128},
+    {.name = "mc_idle_rebase_cell256_one_class", .setup = mc_idle_rebase_cell256_one_class},
+    {.name = "mc_group_write", .setup = mc_group_write},
+    {.name = "loop_256_cell128_16", .setup = loop_256_cell128_16},
+    {.name = "loop_512_cell128_16", .setup = loop_512_cell128_16},
+    {.name = "loop_1500_cell128_16", .setup = loop_1500_cell128_16},
+    {.name = "loop_9216_cell128_16", .setup = loop_9216_cell128_16},
+    {.name = "loop_256_cell256_16", .setup = loop_256_cell256_16},
+    {.name = "loop_512_cell256_16", .setup = loop_512_cell256_16},
+    {.name = "loop_1500_cell256_16", .setup = loop_1500_cell256_16},
+    {.name = "loop_9216_cell256_16", .setup = loop_9216_cell256_16},
+    {.name = "loop_256_cell128_128", .setup = loop_256_cell128_128},
+    {.name = "loop_512_cell128_128", .setup = loop_512_cell128_128},
+    {.name = "loop_1500_cell128_128", .setup = loop_1500_cell128_128},
+    {.name = "loop_9216_cell128_128", .setup = loop_9216_cell128_128},
+    {.name = "loop_256_cell256_128", .setup = loop_256_cell256_128},
+    {.name = "loop_512_cell256_128", .setup = loop_512_cell256_128},
+    {.name = "loop_1500_cell256_128", .setup = loop_1500_cell256_128},
+    {.name = "loop_9216_cell256_128", .setup = loop_9216_cell256_128},
+    {.name = "loop_1500_plane_down", .setup = loop_1500_plane_down},
+    {.name = "loop_1500_plane_fail", .setup = loop_1500_plane_fail},
+    {.name = "loop_one_beat", .setup = loop_one_beat},
+    {.name = "loop_skew_lossless", .setup = loop_skew_lossless},
+    {.name = "loop_seq_wrap", .setup = loop_seq_wrap},
+    {.name = "loop_incast_120", .setup = loop_incast_120},
+    {.name = "credit_aging", .setup = credit_aging},
+    {.name = "sw_remove_return", .setup = sw_remove_return},
+    {.name = "plane_fail_midpacket", .setup = plane_fail_midpacket},
+    {.name = "lossless_at_buffer_full", .setup = lossless_at_buffer_full},
+    {.name = "crc_rate_fault", .setup = crc_rate_fault},
 };
 
 test_t *test_find(const char *name) {
