@@ -36,13 +36,28 @@ registers, see the *Beaverton-XBAR interface specification*, and for the message
 
    bvx_reg: APB, configuration, port map, counters, interrupt
 
-Every RAM is an instance of the library wrapper ``bvx_ram_1r1w``. It has one read port
-and one write port, returns old data when a read meets a write to the same address, and
-has a read latency of one or two cycles. Most decisions below follow from that. A table
-that a pipeline reads and writes needs forwarding for back-to-back operations on one
-entry, and a table with several writers is split so that each part has one writer. No
-unit searches a RAM. Queues are linked lists with their ends in flops, and sets are
-bitmaps picked in two registered levels.
+The ASAP7 platform has one-port SRAM macros (``fakeram7``, one access per cycle and no
+write mask) and small register files with one read and one write port (``fakeregfile``).
+It has no two-port SRAM, so every RAM in the design is an instance of one of three library
+wrappers:
+
+* ``bvx_ram_1p`` is one one-port macro. It takes a read and a write request, and its bound
+  checker fires when both arrive in one cycle, so the caller must keep them apart. The cell
+  buffers use it directly, in row sub-banks.
+* ``bvx_regfile_1r1w`` is one register-file macro with a read and a write port.
+* ``bvx_ram_1r1w`` is a table with one read and one write per cycle at addresses the
+  pipeline does not choose. It returns old data when a read meets a write to the same
+  address and has a read latency of one or two cycles. Up to 4,096 bits it is built from
+  flops, up to 128 entries from register files, and above that from two full-depth
+  ``bvx_ram_1p`` banks with a live-bank bit per entry. A read uses the bank that holds the
+  entry, and a write goes to the other bank when that one is being read, then moves the
+  live bit. Live bits sit in flops, grouped in words with a valid bit per word that reset
+  clears, so an entry reads bank 0 until it is first written.
+
+Most decisions below follow from that. A table that a pipeline reads and writes needs
+forwarding for back-to-back operations on one entry, and a table with several writers is
+split so that each part has one writer. No unit searches a RAM. Queues are linked lists
+with their ends in flops, and sets are bitmaps picked in two registered levels.
 
 Clock and reset
 ---------------
