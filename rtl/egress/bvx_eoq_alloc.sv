@@ -15,6 +15,10 @@ module bvx_eoq_alloc
   input  logic                    pop
 );
 
+  localparam int unsigned GROUP_ROWS = 16;
+  localparam int unsigned GROUPS = MACRO_DEPTH / GROUP_ROWS;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+
   logic [ MACRO_DEPTH-1:0] free_map   [NUM_SUBBANKS];
   logic [NUM_SUBBANKS-1:0] ready_valid;
   logic [       ROW_W-1:0] ready_row  [NUM_SUBBANKS];
@@ -42,21 +46,36 @@ module bvx_eoq_alloc
 
   // Free rows per sub-bank, each keeping one slot ready
   for (genvar subbank = 0; subbank < NUM_SUBBANKS; subbank++) begin : g_subbank
-    logic             taken;
-    logic             freed;
-    logic             refill;
-    logic [ROW_W-1:0] lowest;
+    logic                   taken;
+    logic                   freed;
+    logic                   refill;
+    logic [     GROUPS-1:0] group_any;
+    logic [    GROUP_W-1:0] group;
+    logic [GROUP_ROWS-1:0]  group_rows;
+    logic [ROW_W-GROUP_W-1:0] offset;
+    logic [      ROW_W-1:0] lowest;
 
     assign taken  = pop && (pick == SUBBANK_W'(subbank));
     assign freed  = push && (subbank_of(push_slot) == SUBBANK_W'(subbank));
     assign refill = (!ready_valid[subbank] || taken) && (free_map[subbank] != '0);
 
+    // Find the lowest free row in two levels of sixteen
     always_comb begin
-      lowest = '0;
-      for (int row = MACRO_DEPTH - 1; row >= 0; row--) begin
-        if (free_map[subbank][row]) lowest = ROW_W'(row);
+      for (int index = 0; index < GROUPS; index++) begin
+        group_any[index] = (free_map[subbank][index*GROUP_ROWS+:GROUP_ROWS] != '0);
+      end
+      group = '0;
+      for (int index = GROUPS - 1; index >= 0; index--) begin
+        if (group_any[index]) group = GROUP_W'(index);
+      end
+      group_rows = free_map[subbank][group*GROUP_ROWS+:GROUP_ROWS];
+      offset = '0;
+      for (int index = GROUP_ROWS - 1; index >= 0; index--) begin
+        if (group_rows[index]) offset = (ROW_W - GROUP_W)'(index);
       end
     end
+
+    assign lowest = {group, offset};
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
