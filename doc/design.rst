@@ -476,7 +476,19 @@ chains dropped by reassembly with its own copy of the chain links. It registers 
 before using it as an address, so it frees one slot every other cycle, and it yields to
 the port scheduler.
 
-*Not built in this release:* multicast admission and multicast backpressure.
+Multicast admission
+~~~~~~~~~~~~~~~~~~~
+
+A kind table written at admission holds the multicast flag and class of every slot, and
+the release stage reads it, so a counter per class can follow the multicast slots from
+the write of a cell to the release of its slot. Each counter is compared with the two
+thresholds of ``EOQ_MC_ADMIT`` into registered flags. The replication stage drops a
+finished multicast packet of a lossy class whose drop flag is set, by handing its chain to
+the walker without a group lookup. The congestion flags leave the unit as
+``mc_congested``, one bit per class.
+
+*Not built in this release:* the multicast backpressure cells themselves, which belong to
+the link layer, and a counter of dropped multicast packets.
 
 Egress reorder and reassembly (bvx_ero)
 ---------------------------------------
@@ -777,7 +789,7 @@ Unit         RAM                                             Instances  Entries 
              links
 ``bvx_eoq``  Packet links per lane                           1          65,536 x 13     832
 ``bvx_eoq``  First-cell flags                                1          8,192 x 1       8
-``bvx_eoq``  Read counts                                     1          8,192 x 4       32
+``bvx_eoq``  Read counts, slot kinds                          2          8,192 x 4       64
 ``bvx_eoq``  Packet descriptors                              1          8,192 x 59      472
 ``bvx_ero``  Arrival and release bitmaps, three copies each  6          4,096 x 32      768
 ``bvx_ero``  Window banks                                    2          65,536 x 13     1,664

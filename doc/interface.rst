@@ -696,6 +696,12 @@ initialization. Fields not listed read as zero.
      - WO
      - 0x00000000
      - [11:0] group. A write copies the staged adapter and lane sets into that group's entry
+   * - 0x01A0
+     - ``EOQ_MC_ADMIT``
+     - RW
+     - 0x20002000
+     - [13:0] multicast drop threshold, [29:16] multicast congestion threshold, both in
+       egress slots per class
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
@@ -735,6 +741,16 @@ has been reassembled, so a write to the entry affects packets that complete late
 that are not the first lane of an enabled port are ignored, and a packet with no port left
 is freed without being sent. The copies on different ports are independent and may
 interleave with each other and with other packets.
+
+The egress counts the slots held by multicast cells of each class, from the cycle after a
+cell is admitted until its slot is freed. When a multicast packet of a lossy class (its bit
+clear in ``LOSSLESS``) has been reassembled while the count of its class is
+above the drop threshold of ``EOQ_MC_ADMIT``, the packet is dropped whole and its slots are
+freed. Multicast of a lossless class is never dropped by this rule. A class whose count is
+above the congestion threshold is reported as congested toward the link layer, which turns
+it into multicast backpressure. Both comparisons use the count as it stood three cycles
+earlier, so a cell admitted in cycle t first counts in decisions of cycle t + 3. The reset
+values of 8,192 keep both rules off.
 
 Counters
 ~~~~~~~~

@@ -76,6 +76,8 @@
 #define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
 #define BVX_MC_LANES                0x0110u
 #define BVX_MC_WRITE                0x0114u
+
+#define BVX_EOQ_MC_ADMIT            0x01A0u
 #define BVX_IRQ_LINK_DOWN           (1u << 0)
 #define BVX_IRQ_LINK_UP             (1u << 1)
 #define BVX_IRQ_HOST_DROP           (1u << 2)

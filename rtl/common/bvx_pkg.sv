@@ -312,6 +312,10 @@ package bvx_pkg;
     // Port scheduler
     logic [NUM_CLASSES-1:0]   eps_class_strict;
     logic [NUM_CLASSES*8-1:0] eps_class_weight;
+
+    // Egress multicast admission
+    logic [ECOUNT_W-1:0]      eoq_mc_drop_threshold;
+    logic [ECOUNT_W-1:0]      eoq_mc_congestion_threshold;
   } config_t;
 
 

@@ -14,6 +14,7 @@ module bvx_eoq
          bvx_eq_read_if.queues       host,
          bvx_table_if.reader         mc_lane_table,
   output logic                       init_done,
+  output logic     [NUM_CLASSES-1:0] mc_congested,
   output eoq_events_t                events
 );
 
@@ -41,6 +42,13 @@ module bvx_eoq
   logic         [  ESLOT_W-1:0] write_slot;
   logic         [   SLOT_W-1:0] write_data;
   logic                         write_first;
+  logic                         write_multicast;
+  logic         [  CLASS_W-1:0] write_class;
+  logic                         release_multicast;
+  logic         [  CLASS_W-1:0] release_class;
+  logic         [NUM_CLASSES-1:0][ECOUNT_W-1:0] mc_slots;
+  logic         [NUM_CLASSES-1:0] mc_over_drop;
+  logic                         mc_drop;
   logic                         cell_valid;
   egress_cell_t                 cell_info;
 
@@ -121,6 +129,8 @@ module bvx_eoq
       write_slot <= free_slot;
       write_data <= link_data[link_index];
       write_first <= admit_header.first;
+      write_multicast <= (admit_header.cell_type == CELL_MULTICAST);
+      write_class <= admit_header.tclass;
       cell_info <= '{
           slot: free_slot,
           link: link_index,
@@ -189,6 +199,10 @@ module bvx_eoq
     .link_valid(packets.link_valid),
     .link_from(packets.link_from),
     .link_to(packets.link_to),
+    .cell_write(write_valid),
+    .cell_slot(write_slot),
+    .cell_multicast(write_multicast),
+    .cell_class(write_class),
     .host_free_valid(host.free_valid),
     .host_free_slot(host.free_slot),
     .host_free_fanout(host.free_fanout),
@@ -197,8 +211,35 @@ module bvx_eoq
     .chain_head(chain_head),
     .chain_cells(chain_cells),
     .release_valid(release_valid),
-    .release_slot(release_slot)
+    .release_slot(release_slot),
+    .release_multicast(release_multicast),
+    .release_class(release_class)
   );
+
+  // Count multicast slots per class and compare them with the thresholds
+  for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_class
+    logic counted;
+    logic released;
+
+    assign counted  = write_valid && write_multicast && (write_class == CLASS_W'(tclass));
+    assign released = release_valid && release_multicast && (release_class == CLASS_W'(tclass));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        mc_slots[tclass]     <= '0;
+        mc_over_drop[tclass] <= 1'b0;
+        mc_congested[tclass] <= 1'b0;
+      end else begin
+        mc_slots[tclass]     <= mc_slots[tclass] + ECOUNT_W'(counted) - ECOUNT_W'(released);
+        mc_over_drop[tclass] <= (mc_slots[tclass] > cfg.eoq_mc_drop_threshold);
+        mc_congested[tclass] <= (mc_slots[tclass] > cfg.eoq_mc_congestion_threshold);
+      end
+    end
+  end
+
+  // Drop a whole multicast packet of a lossy class above the threshold
+  assign mc_drop = packets.packet.multicast && !cfg.lossless[packets.packet.tclass] &&
+      mc_over_drop[packets.packet.tclass];
 
   // Multicast replication, held while packets are handed back, since both write the packet links
   always_comb begin
@@ -215,6 +256,7 @@ module bvx_eoq
     .packet_valid(packets.packet_valid),
     .packet_ready(packets.packet_ready),
     .packet(packets.packet),
+    .drop(mc_drop),
     .hold(host.return_valid),
     .lane_table(mc_lane_table),
     .enqueue(enqueue),

@@ -14,6 +14,12 @@ module bvx_eoq_release
   input logic [ESLOT_W-1:0] link_from,
   input logic [ESLOT_W-1:0] link_to,
 
+  // Kind of each written cell
+  input logic               cell_write,
+  input logic [ESLOT_W-1:0] cell_slot,
+  input logic               cell_multicast,
+  input logic [CLASS_W-1:0] cell_class,
+
   // Last read of a slot by one port, with the number of ports that read it
   input logic                  host_free_valid,
   input logic [   ESLOT_W-1:0] host_free_slot,
@@ -27,7 +33,9 @@ module bvx_eoq_release
 
   // Slot back to the allocator
   output logic               release_valid,
-  output logic [ESLOT_W-1:0] release_slot
+  output logic [ESLOT_W-1:0] release_slot,
+  output logic               release_multicast,
+  output logic [CLASS_W-1:0] release_class
 );
 
   logic                  init_active;
@@ -153,6 +161,22 @@ module bvx_eoq_release
       count_fanout <= host_free_fanout;
     end
   end
+
+  // Kind of the slot that may be released next
+  bvx_ram_1r1w #(
+    .DEPTH(EGR_SLOTS),
+    .WIDTH(1 + CLASS_W),
+    .READ_LATENCY(1)
+  ) u_kind (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write(cell_write),
+    .write_address(cell_slot),
+    .write_data({cell_multicast, cell_class}),
+    .read(count_valid),
+    .read_address(count_slot),
+    .read_data({release_multicast, release_class})
+  );
 
   // Add this read, forwarding the previous write; the last reader writes zero
   assign count_current       = (writeback_valid && (writeback_slot == count_slot)) ? writeback_value : count_data;

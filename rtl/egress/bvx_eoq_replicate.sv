@@ -13,6 +13,7 @@ module bvx_eoq_replicate
   input  logic           packet_valid,
   output logic           packet_ready,
   input  egress_packet_t packet,
+  input  logic           drop,
 
   // Cycle taken by a hand-back, which also writes the packet links
   input logic hold,
@@ -26,7 +27,7 @@ module bvx_eoq_replicate
   output egress_packet_t        enqueue_packet,
   output logic [REFCOUNT_W-1:0] enqueue_fanout,
 
-  // Multicast packet with no local reader
+  // Multicast packet dropped or with no local reader
   output logic                  drop_valid,
   input  logic                  drop_ready,
   output logic [   ESLOT_W-1:0] drop_head,
@@ -34,6 +35,7 @@ module bvx_eoq_replicate
 );
 
   logic                  accept;
+  logic                  drop_now;
   logic                  lookup;
   logic                  copying;
   logic                  first_copy;
@@ -50,8 +52,9 @@ module bvx_eoq_replicate
   assign packet_ready = enable && !hold && !lookup && !copying && !drop_valid;
   assign accept = packet_valid && packet_ready;
 
-  // Look up the group of a multicast packet
-  assign lane_table.read    = accept && packet.multicast;
+  // Look up the group of a multicast packet that is kept
+  assign drop_now           = accept && packet.multicast && drop;
+  assign lane_table.read    = accept && packet.multicast && !drop;
   assign lane_table.address = packet.mc_group;
 
   always_comb begin
@@ -95,13 +98,14 @@ module bvx_eoq_replicate
           first_copy            <= 1'b0;
           if (copy_last) copying <= 1'b0;
         end
-        if (drop_ready) drop_valid <= 1'b0;
+        if (drop_now) drop_valid <= 1'b1;
+        else if (drop_ready) drop_valid <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lane_table.read) held <= packet;
+    if (accept && packet.multicast) held <= packet;
   end
 
   assign drop_head  = held.head;

@@ -83,6 +83,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_ADAPTERS = 16'h0100;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_LANES = 16'h0110;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_WRITE = 16'h0114;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EOQ_MC_ADMIT = 16'h01A0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_COUNTERS = 16'h1000;
@@ -139,6 +140,8 @@ module bvx_reg
   logic [7:0]               ecs_overspeed;
   logic [7:0]               eps_strict;
   logic [1:0][31:0]         eps_class_weight;
+  logic [ECOUNT_W-1:0]      eoq_mc_drop;
+  logic [ECOUNT_W-1:0]      eoq_mc_congestion;
   logic [IRQ_BITS-1:0]      irq_status;
   logic [3:0][31:0]         mc_adapters;
   logic [NUM_LANES-1:0]     mc_lanes;
@@ -223,6 +226,8 @@ module bvx_reg
       ecs_overspeed       <= 8'd16;
       eps_strict          <= '0;
       eps_class_weight    <= {2{32'h0101_0101}};
+      eoq_mc_drop         <= ECOUNT_W'(EGR_SLOTS);
+      eoq_mc_congestion   <= ECOUNT_W'(EGR_SLOTS);
       irq_enable          <= '0;
       mc_adapters         <= '0;
       mc_lanes            <= '0;
@@ -285,6 +290,10 @@ module bvx_reg
         ADDR_EPS_STRICT: eps_strict <= pwdata[7:0];
         ADDR_EPS_WEIGHT0: eps_class_weight[0] <= pwdata;
         ADDR_EPS_WEIGHT1: eps_class_weight[1] <= pwdata;
+        ADDR_EOQ_MC_ADMIT: begin
+          eoq_mc_drop       <= pwdata[ECOUNT_W-1:0];
+          eoq_mc_congestion <= pwdata[16+:ECOUNT_W];
+        end
         ADDR_IRQ_ENABLE: irq_enable <= pwdata[IRQ_BITS-1:0];
         ADDR_MC_ADAPTERS + 16'h0: mc_adapters[0] <= pwdata;
         ADDR_MC_ADAPTERS + 16'h4: mc_adapters[1] <= pwdata;
@@ -476,6 +485,7 @@ module bvx_reg
       ADDR_EPS_STRICT: read_data_next = {24'd0, eps_strict};
       ADDR_EPS_WEIGHT0: read_data_next = eps_class_weight[0];
       ADDR_EPS_WEIGHT1: read_data_next = eps_class_weight[1];
+      ADDR_EOQ_MC_ADMIT: read_data_next = {2'd0, eoq_mc_congestion, 2'd0, eoq_mc_drop};
       ADDR_IRQ_STATUS: read_data_next = 32'(irq_status);
       ADDR_IRQ_ENABLE: read_data_next = 32'(irq_enable);
       ADDR_MC_ADAPTERS + 16'h0: read_data_next = mc_adapters[0];
@@ -556,6 +566,8 @@ module bvx_reg
     cfg.ecs_overspeed          = ecs_overspeed;
     cfg.eps_class_strict       = eps_strict;
     cfg.eps_class_weight       = eps_class_weight;
+    cfg.eoq_mc_drop_threshold  = eoq_mc_drop;
+    cfg.eoq_mc_congestion_threshold = eoq_mc_congestion;
   end
 
 endmodule

@@ -53,6 +53,11 @@ module bvx_top
   config_t                      cfg;
   logic                         ibm_init_done;
   logic                         eoq_init_done;
+
+  // Multicast congestion per class, for the backpressure control cells of the link layer
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CLASSES-1:0]       eoq_mc_congested;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         timer_hold;
   logic [NUM_LINKS-1:0]         link_local_xoff;
 
@@ -339,6 +344,7 @@ module bvx_top
       .host(queue_read),
       .mc_lane_table(mc_lane_table),
       .init_done(eoq_init_done),
+      .mc_congested(eoq_mc_congested),
       .events(eoq_events)
   );
 

@@ -44,6 +44,7 @@ module tb_eoq;
   );
 
   logic                         init_done;
+  logic        [NUM_CLASSES-1:0] mc_congested;
   eoq_events_t                  eoq_events;
   eps_events_t                  eps_events;
   logic                         tvalid;
@@ -66,6 +67,7 @@ module tb_eoq;
     .host(queue_read),
     .mc_lane_table(mc_lane_table),
     .init_done(init_done),
+    .mc_congested(mc_congested),
     .events(eoq_events)
   );
 
@@ -183,6 +185,7 @@ module tb_eoq;
   int                                  port_order        [  NUM_LANES] [          $];
   bit                                  slot_owned        [  EGR_SLOTS];
   int                                  slot_class        [  EGR_SLOTS];
+  bit                                  slot_multicast    [  EGR_SLOTS];
   logic            [              7:0] slot_lanes        [  EGR_SLOTS];
 
   // Multicast groups as the register block holds them, and copies due at the queues
@@ -193,6 +196,17 @@ module tb_eoq;
     longint unsigned due;
   } copy_t;
   copy_t                               copies_due        [          $];
+
+  // Multicast admission model: cells admitted per class, with the counts of three cycles ago
+  int unsigned                         mc_admitted       [NUM_CLASSES];
+  int unsigned                         mc_admitted_old   [NUM_CLASSES] [3];
+  int unsigned                         mc_dropped_cells  [NUM_CLASSES];
+  int unsigned                         mc_freed_cells    [NUM_CLASSES];
+  bit                                  admission_check;
+  int unsigned                         drops_required;
+  int unsigned                         keeps_required;
+  int unsigned                         admission_open_calls;
+  int unsigned                         congestion_checks;
   int unsigned                         owned_count;
 
   // Class selection model
@@ -388,6 +402,12 @@ module tb_eoq;
     expected_cells.delete();
     expected_arrivals.delete();
     copies_due.delete();
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      mc_admitted[tclass] = 0;
+      mc_dropped_cells[tclass] = 0;
+      mc_freed_cells[tclass] = 0;
+      for (int age = 0; age < 3; age++) mc_admitted_old[tclass][age] = 0;
+    end
     link_writes.delete();
     complete_queue.delete();
     enqueue_wait.delete();
@@ -428,6 +448,60 @@ module tb_eoq;
     expected_total = 0;
   endtask
 
+  // Drop rule of a finished multicast packet, from the class occupancy bounds
+  // With the output held, few slots leave except through dropped packets, so the occupancy that the rule
+  // compares lies between the cells admitted three cycles ago less every dropped and every freed cell, and
+  // the cells admitted three cycles ago. Between the bounds either outcome is legal and the unit's choice is followed.
+  task automatic decide_admission(input int id, output bit dropped);
+    int unsigned tclass;
+    int lower;
+    int upper;
+    bit dut_drop;
+    tclass   = pkt_class[id];
+    dut_drop = u_eoq.u_replicate.drop_now;
+    if (!admission_check) begin
+      total_checks++;
+      if (dut_drop) fail($sformatf("multicast packet %0d dropped with admission at its reset thresholds", id));
+      dropped = dut_drop;
+      return;
+    end
+    lower = int'(mc_admitted_old[tclass][2]) - int'(mc_dropped_cells[tclass]) - int'(mc_freed_cells[tclass]);
+    upper = int'(mc_admitted_old[tclass][2]);
+    total_checks++;
+    if (cfg.lossless[tclass] || upper <= int'(cfg.eoq_mc_drop_threshold)) begin
+      keeps_required++;
+      if (dut_drop) fail($sformatf("multicast packet %0d of class %0d dropped at %0d to %0d slots", id, tclass, lower,
+                                   upper));
+      dropped = 1'b0;
+      return;
+    end
+    if (lower > int'(cfg.eoq_mc_drop_threshold)) begin
+      drops_required++;
+      if (!dut_drop) fail($sformatf("multicast packet %0d of class %0d kept at %0d to %0d slots", id, tclass, lower,
+                                    upper));
+      dropped = 1'b1;
+      return;
+    end
+    admission_open_calls++;
+    dropped = dut_drop;
+  endtask
+
+  task automatic check_congestion();
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      int lower;
+      int upper;
+      lower = int'(mc_admitted_old[tclass][2]) - int'(mc_dropped_cells[tclass]) - int'(mc_freed_cells[tclass]);
+      upper = int'(mc_admitted_old[tclass][2]);
+      if (lower > int'(cfg.eoq_mc_congestion_threshold) && !mc_congested[tclass]) begin
+        fail($sformatf("class %0d not congested at %0d to %0d multicast slots", tclass, lower, upper));
+      end
+      if (upper <= int'(cfg.eoq_mc_congestion_threshold) && mc_congested[tclass]) begin
+        fail($sformatf("class %0d congested at %0d to %0d multicast slots", tclass, lower, upper));
+      end
+      congestion_checks++;
+    end
+  endtask
+
   // One packet or copy into its queue
   task automatic enqueue_copy(int id, int unsigned lane);
     int unsigned queue;
@@ -437,6 +511,7 @@ module tb_eoq;
     model_slots[queue] += pkt_cells[id];
     for (int index = 0; index < pkt_cells[id]; index++) begin
       slot_class[pkt_slot[id*128+index]] = pkt_class[id];
+      slot_multicast[pkt_slot[id*128+index]] = pkt_mc[id];
       slot_lanes[pkt_slot[id*128+index]][lane] = 1'b1;
     end
   endtask
@@ -632,6 +707,7 @@ module tb_eoq;
                                       bytes: header.length, multicast: header.cell_type == CELL_MULTICAST});
           void'(link_queue[link].pop_front());
           admitted++;
+          if (header.cell_type == CELL_MULTICAST) mc_admitted[header.tclass]++;
         end
       end
 
@@ -703,6 +779,7 @@ module tb_eoq;
           if (slot_lanes[slot] == '0) begin
             slot_owned[slot] = 1'b0;
             owned_count--;
+            if (slot_multicast[slot]) mc_freed_cells[slot_class[slot]]++;
           end
         end
         model_slots[queue_read.free_queue]--;
@@ -797,8 +874,23 @@ module tb_eoq;
       // Enqueue and chain free handshakes
       if (enqueue_valid && packets.packet_ready) begin
         int id;
+        bit admission_drop;
         id = enqueue_wait.pop_front();
-        if (!pkt_mc[id]) begin
+        admission_drop = 1'b0;
+        if (pkt_mc[id]) decide_admission(id, admission_drop);
+        if (admission_drop) begin
+          for (int index = 0; index < pkt_cells[id]; index++) begin
+            slot_owned[pkt_slot[id*128+index]] = 1'b0;
+            owned_count--;
+          end
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            if (pkt_lanes[id][lane]) begin
+              expected_total--;
+              generated_by_port[lane]--;
+            end
+          end
+          mc_dropped_cells[pkt_class[id]] += pkt_cells[id];
+        end else if (!pkt_mc[id]) begin
           enqueue_copy(id, pkt_lane[id]);
         end else if (pkt_lanes[id] == '0) begin
           for (int index = 0; index < pkt_cells[id]; index++) begin
@@ -904,6 +996,16 @@ module tb_eoq;
       end
       pause_seen = pause_in;
 
+      // Congestion outputs against the occupancy bounds
+      if (admission_check) check_congestion();
+
+      // Shift the admission history
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+        mc_admitted_old[tclass][2] = mc_admitted_old[tclass][1];
+        mc_admitted_old[tclass][1] = mc_admitted_old[tclass][0];
+        mc_admitted_old[tclass][0] = mc_admitted[tclass];
+      end
+
       // Random readiness and pause
       ecell_ready <= ($urandom_range(99) < ecell_ready_percent);
       tready <= !hold_output && ($urandom_range(99) < tready_percent);
@@ -934,6 +1036,8 @@ module tb_eoq;
     cfg.num_classes <= 4'd8;
     cfg.eps_class_strict <= strict_setting;
     cfg.eps_class_weight <= weight_setting;
+    cfg.eoq_mc_drop_threshold <= ECOUNT_W'(EGR_SLOTS);
+    cfg.eoq_mc_congestion_threshold <= ECOUNT_W'(EGR_SLOTS);
     admitted = 0;
     rst_n <= 1'b1;
     traffic_on = offer_early;
@@ -1316,6 +1420,43 @@ module tb_eoq;
     finish_phase(name);
   endtask
 
+  // Lossy multicast dropped and congestion raised above the class thresholds, lossless multicast kept
+  task automatic run_multicast_admission();
+    string name;
+    name = "multicast_admission";
+    $display("Phase %s", name);
+    set_defaults();
+    class_mask = 8'b0100_0010;
+    reset_and_start(7'b0000011, 8'hff, CELL_SIZE_128);
+    cfg.lossless <= 8'b0100_0000;
+    cfg.eoq_mc_drop_threshold <= ECOUNT_W'(400);
+    cfg.eoq_mc_congestion_threshold <= ECOUNT_W'(250);
+    @(posedge clk);
+    gen_mc_percent = 100;
+    gen_mc_empty_percent = 0;
+    gen_drop_percent = 0;
+    gen_min_bytes = 300;
+    gen_max_bytes = 1500;
+    gen_big_percent = 0;
+    drops_required = 0;
+    keeps_required = 0;
+    admission_open_calls = 0;
+    congestion_checks = 0;
+    admission_check = 1'b1;
+    fill_then_release(name, 700, 200000);
+    admission_check = 1'b0;
+    $display("  %s: %0d drops and %0d keeps required, %0d left to the unit, class 1 dropped %0d cells", name,
+             drops_required, keeps_required, admission_open_calls, mc_dropped_cells[1]);
+    total_checks += 3;
+    if (drops_required == 0) fail("no multicast packet had to be dropped");
+    if (keeps_required == 0) fail("no multicast packet had to be kept");
+    if (mc_dropped_cells[6] != 0) fail("lossless multicast dropped");
+    drain(name, 400000);
+    total_checks++;
+    if (mc_congested != '0) fail($sformatf("congestion %b left after drain", mc_congested));
+    finish_phase(name);
+  endtask
+
   // Breakout change on a drained lane group beside a loaded port
   task automatic run_breakout_change();
     string name;
@@ -1380,6 +1521,7 @@ module tb_eoq;
     returns_seen = 0;
     late_start_max = 0;
     cover_pop_follows = 0;
+    admission_check = 1'b0;
     cover_busy_only = 0;
     window_follow_pops = 0;
     cover_pop_forward = 0;
@@ -1416,6 +1558,7 @@ module tb_eoq;
     run_one_queue();
     run_multicast("multicast_8x50", 7'b1111111, CELL_SIZE_128);
     run_multicast("multicast_mixed_192", 7'b0001011, CELL_SIZE_192);
+    run_multicast_admission();
     run_full_read_subbank();
     run_breakout_change();
     run_reset_in_traffic();
