@@ -18,3 +18,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_egress_status_if.sv" -match "
 
 // The adapter sets of the multicast group table are not yet read by the dispatcher
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*"
+
