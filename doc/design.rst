@@ -454,10 +454,10 @@ tails of both in flops. The descriptor of each packet, with its fanout, is store
 head slot by the first copy and is shared by all copies, so a popped packet takes its lane
 and class from the queue. The packet links are indexed by lane and head slot (65,536
 entries), because a multicast packet is linked into the queues of several lanes. A pop
-answers in the next cycle, and the link it reads is registered into the list head. Since the two lists alternate, back-to-back pops of one queue never use a
-head that is still on its way from the RAM, and one queue can be popped every cycle. A
-packet appended behind the head being popped is taken from the append, since the RAM
-would return the old link.
+answers in the next cycle, and the link it reads is registered into the list head. Since
+the two lists alternate, back-to-back pops of one queue never use a head that is still on
+its way from the RAM, and one queue can be popped every cycle. A packet appended behind
+the head being popped is taken from the append, since the RAM would return the old link.
 
 The port scheduler may hand an unstarted packet back to the head of its queue when its
 class is paused. The packet goes in front of the list that is not next, and that list
@@ -741,6 +741,8 @@ Checker                        Main assertions
                                meet an enqueue
 ``bvx_eoq_alloc_checker``      A slot is given only from a sub-bank not being read, a freed
                                slot is neither free nor ready
+``bvx_eoq_links_checker``      The transmit side reads only successor and skip entries written
+                               for the cell now in the slot
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
                                the window of a synchronized context, a burst releases at the
                                release point, input closed while a cell is held, a summary bit

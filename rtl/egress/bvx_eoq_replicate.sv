@@ -114,6 +114,7 @@ module bvx_eoq_replicate
   // Pass unicast packets straight through
   assign enqueue        = (accept && !packet.multicast) || copy;
   assign enqueue_first  = !copying || first_copy;
+
   always_comb begin
     enqueue_packet = packet;
     if (copying) begin

@@ -11,5 +11,6 @@ rtl/egress/bvx_eps_port.sv
 rtl/egress/bvx_eps.sv
 rtl/egress/bvx_eoq_checker.sv
 rtl/egress/bvx_eoq_alloc_checker.sv
+rtl/egress/bvx_eoq_links_checker.sv
 rtl/egress/bvx_eps_checker.sv
 dv/unit/eoq/tb_eoq.sv
