@@ -547,10 +547,10 @@ tails of both in flops. The descriptor of each packet, with its fanout, is store
 head slot by the first copy and is shared by all copies, so a popped packet takes its lane
 and class from the queue. The packet links are indexed by lane and head slot (65,536
 entries), because a multicast packet is linked into the queues of several lanes. A pop
-answers in the next cycle, and the link it reads is registered into the list head. Since the two lists alternate, back-to-back pops of one queue never use a
-head that is still on its way from the RAM, and one queue can be popped every cycle. A
-packet appended behind the head being popped is taken from the append, since the RAM
-would return the old link.
+answers in the next cycle, and the link it reads is registered into the list head. Since
+the two lists alternate, back-to-back pops of one queue never use a head that is still on
+its way from the RAM, and one queue can be popped every cycle. A packet appended behind
+the head being popped is taken from the append, since the RAM would return the old link.
 
 The port scheduler may hand an unstarted packet back to the head of its queue when its
 class is paused. The packet goes in front of the list that is not next, and that list
@@ -569,7 +569,19 @@ chains dropped by reassembly with its own copy of the chain links. It registers 
 before using it as an address, so it frees one slot every other cycle, and it yields to
 the port scheduler.
 
-*Not built in this release:* multicast admission and multicast backpressure.
+Multicast admission
+~~~~~~~~~~~~~~~~~~~
+
+A kind table written at admission holds the multicast flag and class of every slot, and
+the release stage reads it, so a counter per class can follow the multicast slots from
+the write of a cell to the release of its slot. Each counter is compared with the two
+thresholds of ``EOQ_MC_ADMIT`` into registered flags. The replication stage drops a
+finished multicast packet of a lossy class whose drop flag is set, by handing its chain to
+the walker without a group lookup. The congestion flags leave the unit as
+``mc_congested``, one bit per class.
+
+*Not built in this release:* the multicast backpressure cells themselves, which belong to
+the link layer, and a counter of dropped multicast packets.
 
 Egress reorder and reassembly (bvx_ero)
 ---------------------------------------
@@ -851,6 +863,8 @@ Checker                        Main assertions
                                meet an enqueue
 ``bvx_eoq_alloc_checker``      A slot is given only from a sub-bank not being read, a freed
                                slot is neither free nor ready
+``bvx_eoq_links_checker``      The transmit side reads only successor and skip entries written
+                               for the cell now in the slot
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
                                the window of a synchronized context, a burst releases at the
                                release point, input closed while a cell is held, a summary bit
@@ -899,7 +913,7 @@ Unit         RAM                                             Instances  Entries 
              links
 ``bvx_eoq``  Packet links per lane                           1          65,536 x 13     832
 ``bvx_eoq``  First-cell flags                                1          8,192 x 1       8
-``bvx_eoq``  Read counts                                     1          8,192 x 4       32
+``bvx_eoq``  Read counts, slot kinds                          2          8,192 x 4       64
 ``bvx_eoq``  Packet descriptors                              1          8,192 x 59      472
 ``bvx_ero``  Arrival table with window banks, three copies   3          4,096 x 64      768
 ``bvx_ero``  Release table, three copies                     3          4,096 x 32      384

@@ -96,6 +96,8 @@
 #define BVX_MC_LANES                0x0110u
 #define BVX_MC_WRITE                0x0114u
 
+#define BVX_EOQ_MC_ADMIT            0x01A0u
+
 #define BVX_EGR_OCCUPANCY           0x00D0u
 #define BVX_EGR_HIGH_WATER          0x00D4u
 
