@@ -358,7 +358,23 @@ Received messages leave the 16 receive sides on their own path, so a stalled egr
 admission never holds up credit messages. The merge sorts the offers by type. Grants and
 flow status each have a 16-way round-robin arbiter and a two-entry FIFO that breaks the
 ready path, so one grant and one flow status pass per cycle. Messages of other types
-(multicast pause and restart included) are discarded one per cycle and counted.
+(restart included) are discarded one per cycle and counted.
+
+Multicast pause does not use the message store at all. Each receive side ORs the class
+bits of every pause message in a control cell into a staging register and reports them
+for one cycle after a good trailer, so a pause never waits behind grants. The merge ORs
+the reports of all 16 links and loads a 16-bit down counter per class with the expiry.
+The class stays stopped toward the dispatcher until its counter runs out.
+
+Multicast pause source (bvx_mc_pause)
+-------------------------------------
+
+The source masks the egress congestion vector with ``LOSSLESS`` and asks every link to
+send a pause when a class is newly congested or when the refresh interval has passed.
+Each transmit side holds one pending pause, a later request replacing the classes of one
+not yet sent. The pending pause goes ahead of control and data cells at the next cell
+boundary, so it waits at most for one cell of 256 bytes. It is kept only by a link in
+service and dropped when the link is flushed.
 
 Link and plane health monitor (bvx_hlt)
 ---------------------------------------

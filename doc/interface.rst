@@ -328,8 +328,8 @@ payload beat are zero on transmit and ignored on receive.
      - Meaning
    * - [127:124]
      - type
-     - 0 idle, 1 unicast data, 2 multicast data, 3 control, 4 reachability, others
-       unknown
+     - 0 idle, 1 unicast data, 2 multicast data, 3 control, 4 reachability, 5 multicast
+       control, others unknown
    * - [123]
      - xoff
      - The sender's receive buffer on this link asks the far end to stop data cells
@@ -450,8 +450,47 @@ A message for another destination closes the open cell. The header has type 3, `
 Every total is a running count modulo 2^24 since the flow's last restart. A total
 counts only when it is ahead of the stored one by less than half the range, so a
 duplicated, stale or reordered message has no effect. The meaning of each total and the
-rules for sending messages are given in the credit protocol document. Multicast pause
-and restart messages are reserved for a later release and are ignored.
+rules for sending messages are given in the credit protocol document. Restart messages
+are reserved for a later release and are ignored.
+
+Multicast backpressure
+~~~~~~~~~~~~~~~~~~~~~~
+
+An egress that is congested with multicast of a lossless class tells every adapter to
+stop sending multicast of that class. It sends a multicast control cell (type 5) on every
+link in service, with ``src_adapter``, ``mc_group`` = 4095, ``length`` = 16, all other
+fields zero except ``xoff`` and ``hec``, and one message beat. The planes replicate a
+type 5 cell to every adapter, so group 4095 is reserved for this use and must hold every
+adapter in the planes' group tables.
+
+The message has type 3 (multicast pause) and carries the congested classes in bits
+[95:88] (the low eight bits of ``total0``), bit c for class c. Every other field is zero.
+Only classes set in ``LOSSLESS`` are reported. A pause is sent at once when a class
+becomes congested and then every ``MC_PAUSE`` refresh interval while any class stays
+congested. Nothing is sent when congestion ends.
+
+A receiver takes the multicast pause messages of any control cell, of either type, that
+passes the acceptance rules. It stops multicast of each named class for ``MC_PAUSE``
+expiry cycles after the last message that named the class, counted from every adapter
+together. A class therefore restarts one expiry time after the last congested adapter
+stops refreshing. Set the expiry above the refresh interval plus the largest plane skew,
+several refresh intervals if a lost message must not restart a class. An expiry of 0
+ignores multicast pause.
+
+.. list-table:: Multicast pause reaction, with ``link_tx_ready`` high
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Congestion to the pause cell's header on every link in service, behind at most one
+       cell of 256 bytes
+     - 22
+   * - Plane latency, from header out to header in
+     - set by the plane
+   * - Header in to the stop of the class toward the dispatcher
+     - 5
+   * - Total
+     - 27 plus the plane latency
 
 Idle and reachability cells
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -481,9 +520,9 @@ A received cell is used when its HEC and CRC are good, its type is known and, fo
 unicast and control cells, ``dst_adapter`` equals ``ADAPTER_ID``. Every other cell is
 dropped and counted on its link. A trailer with any bit above 31 set counts as a CRC
 error. A header with a good HEC and a length above 256 counts as a header failure. A
-data cell of length 0, a control cell whose length is not 16 to 128 in steps of 16, a
-reachability cell whose length is not 16 and an idle cell with a length count as
-misrouted. ``LINK_ENABLE`` governs the transmit side only, so
+data cell of length 0, a control or multicast control cell whose length is not 16 to 128
+in steps of 16, a reachability cell whose length is not 16 and an idle cell with a length
+count as misrouted. A multicast control cell is used whatever its ``dst_adapter``. ``LINK_ENABLE`` governs the transmit side only, so
 cells received on a disabled link or plane are used like any other.
 
 A plane is expected to send a reachability cell on each of its links at least once
@@ -735,6 +774,11 @@ initialization. Fields not listed read as zero.
      - RO
      - 0xFFFF0000
      - [15:0] link in service, [31:16] link drained
+   * - 0x0188
+     - ``MC_PAUSE``
+     - RW
+     - 0x10000400
+     - [15:0] multicast pause refresh interval, [31:16] expiry, both in cycles
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a

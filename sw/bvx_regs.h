@@ -60,6 +60,8 @@
 #define BVX_LINK_STATUS             0x0184u
 #define BVX_LINK_STATUS_IN_SERVICE(link) (1u << (link))
 #define BVX_LINK_STATUS_DRAINED(link) (1u << (16 + (link)))
+#define BVX_MC_PAUSE                0x0188u
+#define BVX_MC_PAUSE_VALUE(refresh, expiry) (((uint32_t)(refresh) & 0xffffu) | (((uint32_t)(expiry) & 0xffffu) << 16))
 
 #define BVX_ERO_SKEW                0x0064u
 #define BVX_ERO_REASSEMBLY          0x0068u

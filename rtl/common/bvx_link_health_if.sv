@@ -21,14 +21,14 @@ interface bvx_link_health_if
   logic                    peer_xoff;
   logic                    local_xoff;
 
-  // Transmit side drained
+  // Transmit side drained, and link in service
   logic                    tx_empty;
+  logic                    up;
 
   // Reported for plane checks, which this release does not make yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PLANE_W-1:0]      reach_plane;
   logic                    cell_good;
-  logic                    up;
   /* verilator lint_on UNUSEDSIGNAL */
 
   modport link(

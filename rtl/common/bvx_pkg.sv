@@ -99,12 +99,16 @@ package bvx_pkg;
 
   // Cell types on a link
   typedef enum logic [3:0] {
-    CELL_IDLE      = 4'd0,
-    CELL_UNICAST   = 4'd1,
-    CELL_MULTICAST = 4'd2,
-    CELL_CONTROL   = 4'd3,
-    CELL_REACH     = 4'd4
+    CELL_IDLE       = 4'd0,
+    CELL_UNICAST    = 4'd1,
+    CELL_MULTICAST  = 4'd2,
+    CELL_CONTROL    = 4'd3,
+    CELL_REACH      = 4'd4,
+    CELL_MC_CONTROL = 4'd5
   } cell_type_e;
+
+  // Multicast group that the planes replicate to every adapter
+  localparam logic [MCGROUP_W-1:0] MC_GROUP_ALL = '1;
 
   // Control message types
   typedef enum logic [3:0] {
@@ -294,6 +298,8 @@ package bvx_pkg;
     logic [19:0]              hlt_return_hold;
     logic [19:0]              hlt_error_window;
     logic [7:0]               hlt_error_threshold;
+    logic [15:0]              lnk_pause_refresh;
+    logic [15:0]              lnk_pause_expiry;
 
     // Reorder and reassembly
     logic [15:0]              ero_skew_timeout;

@@ -18,6 +18,9 @@ module bvx_lnk
   input  logic                   [LINK_W-1:0] pcs_rx_data,
   input  logic                                pcs_rx_valid,
   input  logic                                pcs_block_lock,
+  input  logic                                pause_send,
+  input  logic                   [NUM_CLASSES-1:0] pause_classes,
+  output logic                   [NUM_CLASSES-1:0] pause_received,
          bvx_link_tx_if.link                  tx,
          bvx_link_rx_if.link                  rx,
          bvx_msg_if.source                    msg_out,
@@ -82,6 +85,9 @@ module bvx_lnk
       .rst_n(rst_n),
       .cfg(cfg),
       .flush(health.flush),
+      .in_service(health.up),
+      .pause_send(pause_send),
+      .pause_classes(pause_classes),
       .local_xoff(local_xoff),
       .peer_xoff(peer_xoff),
       .cell_valid(tx.cell_valid),
@@ -130,6 +136,7 @@ module bvx_lnk
       .cell_overflow(cell_overflow),
       .cell_misrouted(cell_misrouted),
       .message_dropped(message_dropped),
+      .pause_classes(pause_received),
       .peer_xoff(peer_xoff),
       .local_xoff(local_xoff)
   );

@@ -28,6 +28,7 @@ module bvx_lnk_rx
   output logic                             cell_overflow,
   output logic                             cell_misrouted,
   output logic                             message_dropped,
+  output logic          [ NUM_CLASSES-1:0] pause_classes,
   output logic                             peer_xoff,
   output logic                             local_xoff
 );
@@ -103,6 +104,14 @@ module bvx_lnk_rx
   logic                            message_pop;
   logic                            message_fetch;
 
+  // Multicast pause, taken out of control cells beside the message store. Only the type and
+  // the class bits of the beat are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  message_t                        beat_message;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            pause_beat;
+  logic         [ NUM_CLASSES-1:0] pause_stage;
+
   // Register the PCS beat
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,8 +143,9 @@ module bvx_lnk_rx
           header_take = slot_free ? TAKE_DATA : TAKE_OVERFLOW;
         end
       end
-      CELL_CONTROL: begin
-        header_take = (for_us && (header.length[3:0] == '0) && (header.length != '0)
+      CELL_CONTROL, CELL_MC_CONTROL: begin
+        header_take = ((for_us || (header.cell_type == CELL_MC_CONTROL)) && (header.length[3:0] == '0)
+                       && (header.length != '0)
                        && (header.length <= CELL_LEN_W'(MAX_CTL_MESSAGES * LINK_BYTES)))
                       ? TAKE_CONTROL : TAKE_NONE;
       end
@@ -292,8 +302,23 @@ module bvx_lnk_rx
   // Stage messages and commit them with a good CRC
   assign message_pending = message_commit - message_head;
   assign message_room = (stage_pointer - message_head) < (MESSAGE_ID_W + 1)'(MESSAGE_DEPTH);
-  assign message_write = at_payload && (take == TAKE_CONTROL) && message_room;
-  assign message_dropped = at_payload && (take == TAKE_CONTROL) && !message_room;
+  assign beat_message = message_t'(beat);
+  assign pause_beat = at_payload && (take == TAKE_CONTROL) && (beat_message.msg_type == MSG_MC_PAUSE);
+  assign message_write = at_payload && (take == TAKE_CONTROL) && !pause_beat && message_room;
+  assign message_dropped = at_payload && (take == TAKE_CONTROL) && !pause_beat && !message_room;
+
+  // Collect pause classes over the cell and report them with a good CRC. They skip the message
+  // store so that grants waiting there never delay a pause.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pause_stage   <= '0;
+      pause_classes <= '0;
+    end else begin
+      pause_classes <= (message_commit_now) ? pause_stage : '0;
+      if (header_found) pause_stage <= '0;
+      else if (pause_beat) pause_stage <= pause_stage | beat_message.total0[NUM_CLASSES-1:0];
+    end
+  end
   assign message_commit_now = at_trailer && trailer_good && (take == TAKE_CONTROL);
   assign message_abort = !message_commit_now && (at_trailer || !pcs_block_lock || !cfg.run);
   assign message_pop = message_loaded && msg_ready;

@@ -10,6 +10,9 @@ module bvx_lnk_tx
   input  logic                               rst_n,
   input  config_t                            cfg,
   input  logic                               flush,
+  input  logic                               in_service,
+  input  logic                               pause_send,
+  input  logic         [    NUM_CLASSES-1:0] pause_classes,
   input  logic                               local_xoff,
   input  logic                               peer_xoff,
   input  logic                               cell_valid,
@@ -40,7 +43,8 @@ module bvx_lnk_tx
   typedef enum logic [1:0] {
     KIND_DATA    = 2'd0,
     KIND_CONTROL = 2'd1,
-    KIND_IDLE    = 2'd2
+    KIND_IDLE    = 2'd2,
+    KIND_PAUSE   = 2'd3
   } cell_kind_e;
 
   typedef enum logic [1:0] {
@@ -70,6 +74,11 @@ module bvx_lnk_tx
   logic                               discard_data;
   logic                               discard_control;
   logic                               start_control;
+  logic                               start_pause;
+  logic                               pause_pending;
+  logic                               pause_go;
+  logic         [    NUM_CLASSES-1:0] pause_bits;
+  message_t                           pause_message;
   logic                               start_data;
   logic                               start_idle;
   logic                               start_any;
@@ -158,14 +167,16 @@ module bvx_lnk_tx
 
   // Send an idle cell at once when xoff changes, so that the plane never waits for the refresh
   assign idle_due = (idle_count >= cfg.lnk_idle_interval) || (local_xoff != sent_xoff);
+  assign pause_go = !flush && pause_pending;
   assign discard_data = cfg.run && !busy && flush && data_queued;
   assign discard_control = cfg.run && !busy && flush && !data_queued && control_valid;
-  assign start_control = cfg.run && !busy && !flush && room && control_valid;
-  assign start_data = cfg.run && !busy && !flush && room && !control_valid && data_queued
+  assign start_pause = cfg.run && !busy && room && pause_go;
+  assign start_control = cfg.run && !busy && !flush && room && !pause_go && control_valid;
+  assign start_data = cfg.run && !busy && !flush && room && !pause_go && !control_valid && data_queued
                       && !peer_xoff;
-  assign start_idle = cfg.run && !busy && room && !(flush && data_queued) && !control_valid
+  assign start_idle = cfg.run && !busy && room && !pause_go && !(flush && data_queued) && !control_valid
                       && !(data_queued && !peer_xoff) && idle_due;
-  assign start_any = start_control || start_data || start_idle;
+  assign start_any = start_pause || start_control || start_data || start_idle;
 
   assign start_length = slot_length[start_pointer[SLOT_ID_W-1:0]];
   assign start_beats = BEAT_COUNT_W'((start_length + CELL_LEN_W'(LINK_BYTES - 1)) >> 4);
@@ -177,6 +188,27 @@ module bvx_lnk_tx
   assign slot_last_read = issue_trailer && (kind == KIND_DATA);
 
   assign control_pop = start_control || discard_control;
+
+  // Hold one multicast pause, the latest classes replacing older ones, for a link in service
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pause_pending <= 1'b0;
+      pause_bits    <= '0;
+    end else if (pause_send && in_service) begin
+      pause_pending <= 1'b1;
+      pause_bits    <= pause_classes;
+    end else if (start_pause || flush) begin
+      pause_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_pause) begin
+      pause_message          <= '0;
+      pause_message.msg_type <= MSG_MC_PAUSE;
+      pause_message.total0   <= TOTAL_W'(pause_bits);
+    end
+  end
   assign control_discard = discard_control;
   assign message_read = issue_payload && (kind == KIND_CONTROL);
 
@@ -191,7 +223,11 @@ module bvx_lnk_tx
     end else if (start_any) begin
       busy       <= 1'b1;
       beat_index <= '0;
-      if (start_control) begin
+      if (start_pause) begin
+        kind       <= KIND_PAUSE;
+        beat_total <= BEAT_COUNT_W'(1);
+        tail_bytes <= '0;
+      end else if (start_control) begin
         kind       <= KIND_CONTROL;
         beat_total <= BEAT_COUNT_W'(control_count);
         tail_bytes <= '0;
@@ -251,7 +287,8 @@ module bvx_lnk_tx
       s1_valid <= issue;
       if (start_any) begin
         s1_beat  <= BEAT_HEADER;
-        s1_kind  <= start_control ? KIND_CONTROL : (start_data ? KIND_DATA : KIND_IDLE);
+        s1_kind  <= start_pause ? KIND_PAUSE : start_control ? KIND_CONTROL
+                    : (start_data ? KIND_DATA : KIND_IDLE);
         s1_peer  <= control_peer;
         s1_count <= control_count;
       end else if (issue) begin
@@ -269,6 +306,11 @@ module bvx_lnk_tx
     s1_header = '0;
     if (s1_kind == KIND_DATA) begin
       s1_header = stored_header;
+    end else if (s1_kind == KIND_PAUSE) begin
+      s1_header.cell_type   = CELL_MC_CONTROL;
+      s1_header.src_adapter = cfg.adapter_id;
+      s1_header.mc_group    = MC_GROUP_ALL;
+      s1_header.length      = CELL_LEN_W'(LINK_BYTES);
     end else begin
       s1_header.cell_type   = (s1_kind == KIND_CONTROL) ? CELL_CONTROL : CELL_IDLE;
       s1_header.src_adapter = cfg.adapter_id;
@@ -291,7 +333,11 @@ module bvx_lnk_tx
   end
 
   always_comb begin
-    s1_payload = (s1_kind == KIND_DATA) ? stored_beat[s1_index] : message_data;
+    case (s1_kind)
+      KIND_DATA:  s1_payload = stored_beat[s1_index];
+      KIND_PAUSE: s1_payload = pause_message;
+      default:    s1_payload = message_data;
+    endcase
     for (int byte_index = 0; byte_index < LINK_BYTES; byte_index++) begin
       if (!s1_byte_keep[byte_index]) s1_payload[8*byte_index+:8] = 8'h00;
     end
@@ -361,8 +407,8 @@ module bvx_lnk_tx
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Status and events
-  assign tx_empty = (write_pointer == free_pointer) && control_empty && !busy && !s1_valid
-                    && !s2_valid && (out_count == '0);
+  assign tx_empty = (write_pointer == free_pointer) && control_empty && !pause_pending && !busy
+                    && !s1_valid && !s2_valid && (out_count == '0);
   assign cell_out = start_any;
   assign cell_flushed = discard_data || discard_control;
 

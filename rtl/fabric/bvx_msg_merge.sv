@@ -3,12 +3,15 @@
 module bvx_msg_merge
   import bvx_pkg::*;
 (
-  input  logic             clk,
-  input  logic             rst_n,
-         bvx_msg_if.sink   link_msg  [NUM_LINKS],
-         bvx_msg_if.source grant_out,
-         bvx_msg_if.source status_out,
-  output logic             dropped
+  input  logic                   clk,
+  input  logic                   rst_n,
+  input  config_t                cfg,
+         bvx_msg_if.sink         link_msg   [NUM_LINKS],
+  input  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] pause_received,
+         bvx_msg_if.source       grant_out,
+         bvx_msg_if.source       status_out,
+  output logic [NUM_CLASSES-1:0] mc_stopped,
+  output logic                   dropped
 );
 
   localparam int unsigned LINK_ID_BITS = $clog2(NUM_LINKS);
@@ -17,6 +20,8 @@ module bvx_msg_merge
   logic          [   NUM_LINKS-1:0] grant_request;
   logic          [   NUM_LINKS-1:0] status_request;
   logic          [   NUM_LINKS-1:0] other_request;
+  logic          [ NUM_CLASSES-1:0] pause_classes;
+  logic          [            15:0] stop_left      [NUM_CLASSES];
   logic          [   NUM_LINKS-1:0] grant_winner;
   logic          [   NUM_LINKS-1:0] status_winner;
   logic          [   NUM_LINKS-1:0] other_winner;
@@ -41,6 +46,30 @@ module bvx_msg_merge
     assign other_request[link] = link_msg[link].valid && !grant_request[link] && !status_request[link];
     assign link_msg[link].ready = (grant_winner[link] && grant_push)
                                   || (status_winner[link] && status_push) || other_winner[link];
+  end
+
+  // Take multicast pause from every link at once
+  always_comb begin
+    pause_classes = '0;
+    for (int link = 0; link < NUM_LINKS; link++) pause_classes = pause_classes | pause_received[link];
+  end
+
+  // Stop a class until no pause has named it for the expiry time
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stop_left[class_index]  <= '0;
+        mc_stopped[class_index] <= 1'b0;
+      end else if (pause_classes[class_index]) begin
+        stop_left[class_index]  <= cfg.lnk_pause_expiry;
+        mc_stopped[class_index] <= (cfg.lnk_pause_expiry != '0);
+      end else if (stop_left[class_index] != '0) begin
+        stop_left[class_index]  <= stop_left[class_index] - 1'b1;
+        mc_stopped[class_index] <= (stop_left[class_index] != 16'd1);
+      end else begin
+        mc_stopped[class_index] <= 1'b0;
+      end
+    end
   end
 
   // Grants, through a two-entry queue that breaks the ready path. Queue occupancy and the

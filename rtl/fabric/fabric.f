@@ -2,5 +2,6 @@ rtl/fabric/bvx_lnk_pack.sv
 rtl/fabric/bvx_lnk_tx.sv
 rtl/fabric/bvx_lnk_rx.sv
 rtl/fabric/bvx_lnk.sv
+rtl/fabric/bvx_mc_pause.sv
 rtl/fabric/bvx_msg_merge.sv
 rtl/fabric/bvx_hlt.sv

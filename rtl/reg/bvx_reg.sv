@@ -86,6 +86,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_WRITE = 16'h0114;
   localparam logic [APB_ADDR_W-1:0] ADDR_HLT_ERROR = 16'h0180;
   localparam logic [APB_ADDR_W-1:0] ADDR_LINK_STATUS = 16'h0184;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MC_PAUSE = 16'h0188;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_GLOBAL_COUNTERS = 16'h1000;
@@ -131,6 +132,7 @@ module bvx_reg
   logic [19:0]              hlt_reach_timeout;
   logic [19:0]              hlt_return_hold;
   logic [31:0]              hlt_error;
+  logic [31:0]              mc_pause;
   logic [15:0]              ero_skew;
   logic [19:0]              ero_reassembly;
   logic [27:0]              ecs_sched;
@@ -216,6 +218,7 @@ module bvx_reg
       hlt_reach_timeout   <= 20'h10000;
       hlt_return_hold     <= 20'h00400;
       hlt_error           <= 32'h2001_0000;
+      mc_pause            <= 32'h1000_0400;
       ero_skew            <= 16'h0800;
       ero_reassembly      <= 20'h10000;
       ecs_sched           <= 28'h400_0000;
@@ -272,6 +275,7 @@ module bvx_reg
         ADDR_HLT_REACH: hlt_reach_timeout <= pwdata[19:0];
         ADDR_HLT_RETURN: hlt_return_hold <= pwdata[19:0];
         ADDR_HLT_ERROR: hlt_error <= pwdata & 32'hff0f_ffff;
+        ADDR_MC_PAUSE: mc_pause <= pwdata;
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
         ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
         ADDR_ECS_SCHED: ecs_sched <= pwdata[27:0];
@@ -465,6 +469,7 @@ module bvx_reg
       ADDR_HLT_RETURN: read_data_next = {12'd0, hlt_return_hold};
       ADDR_HLT_ERROR: read_data_next = hlt_error;
       ADDR_LINK_STATUS: read_data_next = hlt_status;
+      ADDR_MC_PAUSE: read_data_next = mc_pause;
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
       ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
       ADDR_ECS_SCHED: read_data_next = {4'd0, ecs_sched};
@@ -550,6 +555,8 @@ module bvx_reg
     cfg.hlt_return_hold        = hlt_return_hold;
     cfg.hlt_error_window       = hlt_error[19:0];
     cfg.hlt_error_threshold    = hlt_error[31:24];
+    cfg.lnk_pause_refresh      = mc_pause[15:0];
+    cfg.lnk_pause_expiry       = mc_pause[31:16];
     cfg.ero_skew_timeout       = ero_skew;
     cfg.ero_reassembly_timeout = ero_reassembly;
     cfg.ecs_port_strict        = ecs_sched[7:0];

@@ -64,6 +64,16 @@ module bvx_top
   logic                         merge_dropped;
   hlt_events_t                  hlt_events;
   hlt_status_t                  hlt_status;
+
+  // Multicast backpressure. Congestion comes from the egress queues and the stop vector goes
+  // to the dispatcher once their multicast ports land.
+  logic [NUM_CLASSES-1:0]       mc_congested;
+  logic                         mc_pause_send;
+  logic [NUM_CLASSES-1:0]       mc_pause_classes;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_pause_received;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CLASSES-1:0]       mc_stopped;
+  /* verilator lint_on UNUSEDSIGNAL */
   ero_events_t                  ero_events;
   eoq_events_t                  eoq_events;
   ecs_events_t                  ecs_events;
@@ -285,6 +295,18 @@ module bvx_top
       .events(dsp_events)
   );
 
+  // Multicast pause toward every adapter
+  assign mc_congested = '0;
+
+  bvx_mc_pause u_mc_pause (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .congested(mc_congested),
+      .send(mc_pause_send),
+      .classes(mc_pause_classes)
+  );
+
   // Fabric links
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
     bvx_lnk #(
@@ -299,6 +321,9 @@ module bvx_top
         .pcs_rx_data(link_rx_data[link]),
         .pcs_rx_valid(link_rx_valid[link]),
         .pcs_block_lock(link_block_lock[link]),
+        .pause_send(mc_pause_send),
+        .pause_classes(mc_pause_classes),
+        .pause_received(mc_pause_received[link]),
         .tx(link_tx[link]),
         .rx(link_rx[link]),
         .msg_out(link_msg[link]),
@@ -313,9 +338,12 @@ module bvx_top
   bvx_msg_merge u_msg_merge (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg),
       .link_msg(link_msg),
+      .pause_received(mc_pause_received),
       .grant_out(grant_in),
       .status_out(status_in),
+      .mc_stopped(mc_stopped),
       .dropped(merge_dropped)
   );
 

@@ -1,4 +1,5 @@
 rtl/fabric/bvx_hlt.sv
+rtl/fabric/bvx_mc_pause.sv
 rtl/fabric/bvx_msg_merge.sv
 rtl/fabric/bvx_hlt_checker.sv
 rtl/fabric/bvx_msg_merge_checker.sv

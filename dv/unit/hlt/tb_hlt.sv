@@ -15,6 +15,9 @@ module tb_hlt;
   hlt_events_t events;
   hlt_status_t status;
   logic        merge_dropped;
+  logic [NUM_CLASSES-1:0] mc_stopped;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] pause_received;
+  int pause_percent;
 
   bvx_link_health_if health[NUM_LINKS] (
       .clk  (clk),
@@ -54,9 +57,12 @@ module tb_hlt;
   bvx_msg_merge u_merge (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg),
       .link_msg(link_msg),
+      .pause_received(pause_received),
       .grant_out(grant_out),
       .status_out(status_out),
+      .mc_stopped(mc_stopped),
       .dropped(merge_dropped)
   );
 
@@ -85,6 +91,9 @@ module tb_hlt;
   peer_message_t                                   expect_grant         [NUM_LINKS] [$];
   peer_message_t                                   expect_status        [NUM_LINKS] [$];
   int                                              others_sent;
+  int                                              pauses_sent;
+  longint                                          stop_until           [NUM_CLASSES];
+  int                                              stopped_cycles;
   int                                              others_counted;
   int                                              grants_seen;
   int                                              statuses_seen;
@@ -153,9 +162,9 @@ module tb_hlt;
     int kind;
     offer[link].message = message_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     offer[link].peer = ADAPTER_W'($urandom());
-    kind = $urandom_range(9, 0);
+    kind = $urandom_range(10, 0);
     offer[link].message.msg_type = (kind < 4) ? MSG_GRANT : (kind < 8) ? MSG_FLOW_STATUS
-                                 : (kind == 8) ? MSG_RESTART : MSG_NONE;
+                                 : (kind == 8) ? MSG_RESTART : (kind == 9) ? MSG_MC_PAUSE : MSG_NONE;
     offer_valid[link] = 1'b1;
   endfunction
 
@@ -178,10 +187,26 @@ module tb_hlt;
         new_offer(link);
       end
     end
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      pause_received[link] = ($urandom_range(999, 0) < pause_percent)
+          ? NUM_CLASSES'($urandom_range(255, 0) & $urandom_range(255, 0)) : '0;
+    end
     grant_out.ready  = ($urandom_range(99, 0) < grant_ready_percent);
     status_out.ready = ($urandom_range(99, 0) < status_ready_percent);
     #0.5;
     if (rst_n) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (mc_stopped[class_index] !== (cycle <= stop_until[class_index]))
+          fail($sformatf("class %0d multicast stop %b, expected until cycle %0d", class_index,
+                         mc_stopped[class_index], stop_until[class_index]));
+      end
+      stopped_cycles += int'(mc_stopped != '0);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (pause_received[link] != '0) pauses_sent++;
+        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+          if (pause_received[link][class_index]) stop_until[class_index] = cycle + longint'(cfg.lnk_pause_expiry);
+        end
+      end
       for (int link = 0; link < NUM_LINKS; link++) begin
         since_served[link] += int'(offer_valid[link]);
         if (offer_valid[link] && offer_ready[link]) begin
@@ -252,9 +277,14 @@ module tb_hlt;
     offer_valid = '0;
     offer_taken = '0;
     offer_percent = 0;
+    pause_percent = 0;
+    pause_received = '0;
     grant_ready_percent = 100;
     status_ready_percent = 100;
     others_sent = 0;
+    pauses_sent = 0;
+    stopped_cycles = 0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) stop_until[class_index] = 0;
     others_counted = 0;
     grants_seen = 0;
     statuses_seen = 0;
@@ -658,8 +688,10 @@ module tb_hlt;
   endtask
 
   // Merge keeps each link's order and serves links in turn
-  task automatic test_merge(int ready_percent);
+  task automatic test_merge(int ready_percent, int pause_expiry);
     reset_all();
+    cfg.lnk_pause_expiry = 16'(pause_expiry);
+    pause_percent = 3;
     offer_percent = 70;
     grant_ready_percent = ready_percent;
     status_ready_percent = ready_percent;
@@ -681,11 +713,12 @@ module tb_hlt;
     if (others_counted != others_sent)
       fail($sformatf("%0d other messages, %0d counted", others_sent, others_counted));
     if (grants_seen + statuses_seen + others_sent != 16 * 300) fail("message count");
+    if (pauses_sent == 0 || (pause_expiry != 0 && stopped_cycles == 0)) fail("multicast pause not exercised");
     if (ready_percent == 100 && max_wait > 2 * NUM_LINKS)
       fail($sformatf("a link waited %0d cycles", max_wait));
-    $display("[tb_hlt] merge: %0d grants, %0d flow status, %0d dropped, longest wait %0d cycles",
-             grants_seen, statuses_seen, others_counted, max_wait);
-    finish_test($sformatf("merge_ready_%0d", ready_percent));
+    $display("[tb_hlt] merge: %0d grants, %0d flow status, %0d pauses, %0d dropped, longest wait %0d cycles",
+             grants_seen, statuses_seen, pauses_sent, others_counted, max_wait);
+    finish_test($sformatf("merge_ready_%0d_pause_%0d", ready_percent, pause_expiry));
   endtask
 
   initial begin
@@ -705,8 +738,10 @@ module tb_hlt;
     test_error_rate(1, 1, 300);
     test_error_rate(300, 40, 3000);
     test_error_rate(200, 0, 2000);
-    test_merge(100);
-    test_merge(30);
+    test_merge(100, 40);
+    test_merge(30, 300);
+    test_merge(60, 0);
+    test_merge(100, 1);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end

@@ -55,6 +55,7 @@ module tb_lnk;
   class wire_cell;
     logic   [LINK_W-1:0] beats       [$];
     longint              ready_cycle;
+    bit                  carries_pause;
   endclass
 
   class reach_item;
@@ -75,6 +76,10 @@ module tb_lnk;
   logic                     pcs_rx_valid;
   logic                     pcs_block_lock;
   lnk_events_t              events;
+  logic                     pause_send;
+  logic [NUM_CLASSES-1:0]   pause_classes;
+  logic [NUM_CLASSES-1:0]   pause_received;
+  logic [NUM_CLASSES-1:0]   pause_id;
 
   bvx_link_tx_if tx_if (
       .clk  (clk),
@@ -108,6 +113,9 @@ module tb_lnk;
       .pcs_rx_data(pcs_rx_data),
       .pcs_rx_valid(pcs_rx_valid),
       .pcs_block_lock(pcs_block_lock),
+      .pause_send(pause_send),
+      .pause_classes(pause_classes),
+      .pause_received(pause_received),
       .tx(tx_if.link),
       .rx(rx_if.link),
       .msg_out(msg_if.source),
@@ -134,6 +142,20 @@ module tb_lnk;
   fault_e                   fault_kind;
   bit                       flush_mode;
   bit                       trace;
+  int                       pause_percent;
+
+  // Multicast pause requests not yet seen on the wire, and pause cells not yet delivered
+  longint                   pause_cycles           [$];
+  logic [NUM_CLASSES-1:0]   pause_sets             [$];
+  longint                   pause_headers          [$];
+  bit                       pause_short            [$];
+  logic [NUM_CLASSES-1:0]   expect_pause           [$];
+  bit                       expect_pause_lost      [$];
+  int                       pause_cells;
+  int                       pause_extracted;
+  int                       pause_delivered;
+  longint                   pause_tx_worst;
+  longint                   pause_rx_worst;
 
   // Scoreboards
   data_cell                 expect_tx_data         [$];
@@ -235,6 +257,9 @@ module tb_lnk;
       CELL_CONTROL:
       return (header.dst_adapter == cfg.adapter_id && header.length[3:0] == 0 && header.length != 0
               && header.length <= 128) ? OUT_CONTROL : OUT_MISROUTE;
+      CELL_MC_CONTROL:
+      return (header.length[3:0] == 0 && header.length != 0 && header.length <= 128) ? OUT_CONTROL
+          : OUT_MISROUTE;
       CELL_REACH: return (header.length == 16) ? OUT_REACH : OUT_MISROUTE;
       CELL_IDLE: return (header.length == 0) ? OUT_IDLE : OUT_MISROUTE;
       default: return OUT_MISROUTE;
@@ -286,12 +311,27 @@ module tb_lnk;
       item.maybe_lost = lost;
       expect_rx_data.push_back(item);
     end else if (outcome == OUT_CONTROL) begin
+      logic [NUM_CLASSES-1:0] classes;
+      bit has_pause;
+      classes = '0;
+      has_pause = 1'b0;
       for (int i = 1; i < beats - 1; i++) begin
         message_item item = new();
         item.item.peer = header.src_adapter;
         item.item.message = frame.beats[i];
         item.maybe_lost = lost || messages_maybe_lost;
-        expect_messages.push_back(item);
+        if (item.item.message.msg_type == MSG_MC_PAUSE) begin
+          pause_extracted++;
+          has_pause = 1'b1;
+          classes |= item.item.message.total0[NUM_CLASSES-1:0];
+        end else begin
+          expect_messages.push_back(item);
+        end
+      end
+      if (has_pause && classes != '0) begin
+        expect_pause.push_back(classes);
+        expect_pause_lost.push_back(lost);
+        frame.carries_pause = 1'b1;
       end
     end else if (outcome == OUT_REACH && !lost) begin
       reach_item item = new();
@@ -463,6 +503,38 @@ module tb_lnk;
           end
         end
       end
+      CELL_MC_CONTROL: begin
+        cell_header_t expected_header;
+        message_t     expected_message;
+        int           match;
+        expected_header             = '0;
+        expected_header.cell_type   = CELL_MC_CONTROL;
+        expected_header.xoff        = header.xoff;
+        expected_header.src_adapter = cfg.adapter_id;
+        expected_header.mc_group    = '1;
+        expected_header.length      = 16;
+        expected_header.hec         = header.hec;
+        if (header != expected_header) fail($sformatf("pause header %h", header));
+
+        // The cell carries the latest request, replacing any older one still waiting
+        match = -1;
+        foreach (pause_sets[i]) begin
+          expected_message          = '0;
+          expected_message.msg_type = MSG_MC_PAUSE;
+          expected_message.total0   = TOTAL_W'(pause_sets[i]);
+          if (payload == 1 && parse_beats[1] == expected_message) match = i;
+        end
+        if (match < 0) begin
+          fail($sformatf("pause cell %h matches no request", parse_beats[1]));
+        end else begin
+          if (header_cycle - pause_cycles[0] > pause_tx_worst) pause_tx_worst = header_cycle - pause_cycles[0];
+          for (int i = 0; i <= match; i++) begin
+            void'(pause_cycles.pop_front());
+            void'(pause_sets.pop_front());
+          end
+        end
+        pause_cells++;
+      end
       CELL_IDLE: begin
         longint gap;
         if (header.length != 0 || header.src_adapter != cfg.adapter_id) fail("idle header fields");
@@ -530,6 +602,31 @@ module tb_lnk;
     delivered_data++;
   endfunction
 
+  // Compare a reported multicast pause
+  function automatic void check_pause();
+    while (expect_pause.size() != 0 && expect_pause[0] != pause_received && expect_pause_lost[0]) begin
+      void'(expect_pause.pop_front());
+      void'(expect_pause_lost.pop_front());
+      if (pause_headers.size() != 0) begin
+        void'(pause_headers.pop_front());
+        void'(pause_short.pop_front());
+      end
+    end
+    if (expect_pause.size() == 0 || expect_pause[0] != pause_received) begin
+      fail($sformatf("pause %b reported, expected %b", pause_received,
+                     (expect_pause.size() != 0) ? expect_pause[0] : '0));
+      return;
+    end
+    void'(expect_pause.pop_front());
+    void'(expect_pause_lost.pop_front());
+    if (pause_headers.size() != 0) begin
+      longint delay;
+      delay = cycle - pause_headers.pop_front();
+      if (pause_short.pop_front() && delay > pause_rx_worst) pause_rx_worst = delay;
+    end
+    pause_delivered++;
+  endfunction
+
   // Compare a delivered control message
   function automatic void check_message();
     message_item expected;
@@ -589,6 +686,16 @@ module tb_lnk;
         new_message();
     end
     pcs_tx_ready = ($urandom_range(99, 0) < pcs_ready_percent);
+    pause_send = 1'b0;
+    if (rst_n && cfg.run && $urandom_range(999, 0) < pause_percent) begin
+      pause_send = 1'b1;
+      pause_id = (pause_id == '1) ? NUM_CLASSES'(1) : pause_id + 1'b1;
+      pause_classes = pause_id;
+      if (health_if.up && !health_if.flush) begin
+        pause_cycles.push_back(cycle);
+        pause_sets.push_back(pause_classes);
+      end
+    end
     rx_if.cell_ready = ($urandom_range(99, 0) < rx_ready_percent);
     msg_if.ready = ($urandom_range(99, 0) < msg_ready_percent);
     pcs_rx_valid = 1'b0;
@@ -634,6 +741,7 @@ module tb_lnk;
         );
       if (rx_if.cell_valid && rx_if.cell_ready) check_rx_cell();
       if (msg_if.valid && msg_if.ready) check_message();
+      if (pause_received != '0) check_pause();
       if (health_if.reach_valid) begin
         reach_seen++;
         if (expect_reach.size() == 0) begin
@@ -656,6 +764,10 @@ module tb_lnk;
       count_flushed += int'(events.cell_flushed);
     end
     if (pcs_rx_valid) begin
+      if (channel_index == 0 && channel[0].carries_pause) begin
+        pause_headers.push_back(cycle);
+        pause_short.push_back(channel[0].beats.size() == 3);
+      end
       channel_index++;
       if (channel_index == channel[0].beats.size()) begin
         void'(channel.pop_front());
@@ -683,6 +795,19 @@ module tb_lnk;
     fault_percent = 0;
     fault_kind = FAULT_NONE;
     flush_mode = 1'b0;
+    pause_percent = 0;
+    pause_cycles.delete();
+    pause_sets.delete();
+    pause_headers.delete();
+    pause_short.delete();
+    expect_pause.delete();
+    expect_pause_lost.delete();
+    pause_id = '0;
+    pause_cells = 0;
+    pause_extracted = 0;
+    pause_delivered = 0;
+    pause_tx_worst = 0;
+    pause_rx_worst = 0;
     messages_maybe_lost = 1'b0;
     test_errors = 0;
     count_cell_out = 0;
@@ -719,6 +844,8 @@ module tb_lnk;
     hunting = 1'b0;
     health_if.flush = 1'b0;
     health_if.up = 1'b1;
+    pause_send = 1'b0;
+    pause_classes = '0;
     pcs_block_lock = 1'b1;
     cfg.lnk_pack_wait = 6'd8;
     cfg.lnk_idle_interval = 12'd2000;
@@ -753,6 +880,11 @@ module tb_lnk;
       if (!expect_messages[i].maybe_lost) remaining_messages++;
     end
     if (remaining_data != 0) fail($sformatf("%0d data cells never delivered", remaining_data));
+    foreach (expect_pause_lost[i]) begin
+      if (!expect_pause_lost[i]) fail("multicast pause never reported");
+    end
+    expect_pause.delete();
+    expect_pause_lost.delete();
     if (remaining_messages != 0)
       fail($sformatf("%0d messages never delivered", remaining_messages));
     if (expect_tx_data.size() != 0 && !flush_mode)
@@ -884,6 +1016,32 @@ module tb_lnk;
     spray_budget = cells;
     drain(200000);
     finish_test(name, 1);
+  endtask
+
+  // Multicast pause cells beside full data cells and control traffic
+  task automatic test_pause(int ready_percent);
+    reset_link(6);
+    pcs_ready_percent = ready_percent;
+    spray_min_length = 241;
+    spray_max_length = 256;
+    spray_budget = 1500;
+    message_peers = '{6, 6, 2};
+    message_budget = 400;
+    message_percent = 20;
+    pause_percent = 15;
+    drain(200000);
+    pause_percent = 0;
+    if (pause_cells < 10) fail($sformatf("only %0d pause cells", pause_cells));
+    if (pause_sets.size() != 0) fail($sformatf("%0d pause requests never sent", pause_sets.size()));
+    if (pause_delivered < pause_cells || expect_pause.size() != 0)
+      fail($sformatf("%0d pause cells, %0d reported, %0d waiting", pause_cells, pause_delivered, expect_pause.size()));
+    if (ready_percent == 100 && pause_tx_worst > 22)
+      fail($sformatf("pause header %0d cycles after the request", pause_tx_worst));
+    if (ready_percent == 100 && pause_rx_worst > 5)
+      fail($sformatf("pause reported %0d cycles after its header arrived", pause_rx_worst));
+    $display("[tb_lnk] pause: %0d cells, request to header at most %0d cycles, header in to report at most %0d cycles",
+             pause_cells, pause_tx_worst, pause_rx_worst);
+    finish_test($sformatf("multicast_pause_ready_%0d", ready_percent), 1);
   endtask
 
   // Control packing against the reference packer
@@ -1099,7 +1257,7 @@ module tb_lnk;
     if (lost_messages != count_msg_dropped) begin
       fail($sformatf("%0d messages missing, %0d counted", lost_messages, count_msg_dropped));
     end
-    if (delivered_messages + lost_messages != 400) fail("message accounting");
+    if (delivered_messages + lost_messages + pause_extracted != 400) fail("message accounting");
     finish_test("message_overflow", 1);
   endtask
 
@@ -1233,6 +1391,8 @@ module tb_lnk;
     test_packing(0);
     test_packing(4);
     test_packing(20);
+    test_pause(100);
+    test_pause(60);
     test_throughput(256, 256, 400);
     test_throughput(1, 16, 1200);
     test_idle(40);
