@@ -636,7 +636,6 @@ module tb_hlt;
     int percent [NUM_LINKS];
     bit model_up [NUM_LINKS];
     int faults;
-    int waited;
     reset_all(window, threshold);
     bring_all_up();
     for (int link = 0; link < NUM_LINKS; link++) begin
@@ -678,8 +677,7 @@ module tb_hlt;
 
     // Return after a fresh reach cell and a clean hold
     for (int link = 0; link < NUM_LINKS; link++) send_reach(link, '1);
-    wait_usable(1, 1'b1, 300, waited);
-    repeat (REMOVAL_CYCLES + 1) @(negedge clk);
+    repeat (100 + REMOVAL_CYCLES + 2) @(negedge clk);
     if (usable_seen != '1) fail("links did not return after the hold");
     for (int link = 0; link < NUM_LINKS; link++) begin
       if (up_events[link] != int'(!model_up[link])) fail($sformatf("link %0d up events %0d", link, up_events[link]));
