@@ -329,6 +329,12 @@ the CRC-32 and fills the trailer. A beat is issued only while the four-entry out
 has room for every beat in flight. While the link is flushed, queued data and control
 cells are discarded at cell boundaries and counted.
 
+Both sides update the CRC-32 over a whole beat in one cycle with ``bvx_crc32_beat``. It
+derives, at elaboration, the set of state and beat bits that feed each CRC bit from the
+byte-serial update in the package, and builds each CRC bit as one XOR tree over that set.
+The tree is eight XOR levels deep, where the byte-serial form left a chain of more than 40
+gates in the receive beat register to CRC state path.
+
 The control packer accepts one message a cycle into a 16-entry store. It keeps one open
 cell at a time and closes it when a message for another destination arrives, when it
 holds eight messages, or when the packing wait has passed. Closed cells wait as

@@ -64,6 +64,7 @@ module bvx_lnk_rx
   logic         [BEAT_COUNT_W-1:0] beat_total;
   logic         [   ADAPTER_W-1:0] source;
   logic         [            31:0] crc_state;
+  logic         [            31:0] crc_next;
   logic         [NUM_ADAPTERS-1:0] reach_bitmap;
 
   // Header decode, of which routing reads only some fields
@@ -190,13 +191,17 @@ module bvx_lnk_rx
   end
 
   // Run the CRC over header and payload beats
+  bvx_crc32_beat u_crc (
+      .state(header_found ? CRC32_INIT : crc_state),
+      .beat(beat),
+      .next_state(crc_next)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       crc_state <= CRC32_INIT;
-    end else if (header_found) begin
-      crc_state <= crc32_beat(CRC32_INIT, beat, '1);
-    end else if (at_payload) begin
-      crc_state <= crc32_beat(crc_state, beat, '1);
+    end else if (header_found || at_payload) begin
+      crc_state <= crc_next;
     end
   end
 

@@ -112,6 +112,7 @@ module bvx_lnk_tx
   logic                               s2_trailer;
   logic         [         LINK_W-1:0] s2_data;
   logic         [               31:0] crc_state;
+  logic         [               31:0] crc_next;
 
   // Output queue
   logic         [         LINK_W-1:0] out_data;
@@ -377,11 +378,17 @@ module bvx_lnk_tx
   end
 
   // Run the CRC over header and payload beats
+  bvx_crc32_beat u_crc (
+      .state(s2_header ? CRC32_INIT : crc_state),
+      .beat(s2_data),
+      .next_state(crc_next)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       crc_state <= CRC32_INIT;
     end else if (s2_valid && !s2_trailer) begin
-      crc_state <= crc32_beat(s2_header ? CRC32_INIT : crc_state, s2_data, '1);
+      crc_state <= crc_next;
     end
   end
 
