@@ -467,7 +467,9 @@ The message has type 3 (multicast pause) and carries the congested classes in bi
 [95:88] (the low eight bits of ``total0``), bit c for class c. Every other field is zero.
 Only classes set in ``LOSSLESS`` are reported. A pause is sent at once when a class
 becomes congested and then every ``MC_PAUSE`` refresh interval while any class stays
-congested. Nothing is sent when congestion ends.
+congested. Nothing is sent when congestion ends. A pause cell goes ahead of every other
+cell and takes three beats, so keep the refresh interval in the hundreds of cycles (a
+refresh of 0 sends one every cycle and starves the link).
 
 A receiver takes the multicast pause messages of any control cell, of either type, that
 passes the acceptance rules. It stops multicast of each named class for ``MC_PAUSE``
@@ -476,6 +478,10 @@ together. A class therefore restarts one expiry time after the last congested ad
 stops refreshing. Set the expiry above the refresh interval plus the largest plane skew,
 several refresh intervals if a lost message must not restart a class. An expiry of 0
 ignores multicast pause.
+
+In this release the egress queues do not yet report multicast congestion and the
+dispatcher does not yet read the stop, so the transport is built and tested at the unit
+level but sends nothing in the device.
 
 .. list-table:: Multicast pause reaction, with ``link_tx_ready`` high
    :header-rows: 1
