@@ -265,8 +265,29 @@ that is needy and whose last flow status is at least the refresh period of
 setter beside the three lanes. The stamp wraps at 16 bits, so refresh periods above
 about 61,000 cycles can miss a visit.
 
-*Not built in this release:* credit aging of an idle balance (the aging field of
-``VCA_TIMERS`` is not read), the refresh of a queue that waits for an echo, the echo
+Credit aging
+~~~~~~~~~~~~
+
+The service-done lane writes the current 16-bit cycle stamp into an idle table whenever a
+service leaves its queue empty. The walker also reads the idle stamp, the sent total and
+the dequeued total of the queue it visits. A queue that is empty, holds its token, has a
+positive balance and drained at least the aging time of ``VCA_TIMERS`` ago is handed to
+a one-entry aging request.
+
+The request enters the grant lane in a cycle without a grant message, so the credit table
+keeps its single writer. At s3 the grant lane checks every condition again, since a
+packet may have arrived since the visit, and then writes the credit total down to the
+dequeued total. The balance becomes zero, the aged total of the next flow status grows by
+the old balance, and a flow status is queued. A queue whose destination is not known
+ages without one. The balance is judged at s2 for this write, because the s3 copy of the
+credit table forwards the aging write itself.
+
+A grant that arrives after the queue drained is kept until the same deadline, because
+the stamp is not moved by grants. Aging happens on the first walker visit at least the
+aging time after the drain, so it comes up to one sweep (4,096 cycles) late. An aging
+time of zero turns aging off.
+
+*Not built in this release:* the refresh of a queue that waits for an echo, the echo
 condition of eligibility (a queue is eligible on a positive balance alone), restart, and
 the flush of queues toward an unreachable destination.
 

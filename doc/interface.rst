@@ -585,8 +585,12 @@ initialization. Fields not listed read as zero.
      - ``VCA_TIMERS``
      - RW
      - 0x20001000
-     - [15:0] aging time (later release), [31:16] refresh period, both in cycles. The
-       credit scheduler uses the refresh period to pace its walker.
+     - [15:0] aging time, [31:16] refresh period, both in cycles. A positive balance
+       left on a drained VOQ is given up no earlier than the aging time after the VOQ
+       drained, normally within a further 4,200 cycles. It can wait longer while a grant
+       message arrives in every cycle, or when two VOQs fall due in one walker sweep. An
+       aging time of 0 keeps the balance. The credit scheduler uses the refresh period to
+       pace its walker.
    * - 0x0054
      - ``LNK_CONFIG``
      - RW

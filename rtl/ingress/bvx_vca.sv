@@ -29,11 +29,15 @@ module bvx_vca
   localparam int unsigned SENT_DONE = 0;
   localparam int unsigned SENT_GRANT = 1;
   localparam int unsigned SENT_STATUS = 2;
+  localparam int unsigned SENT_WALK = 3;
   localparam int unsigned DEQUEUED_DEQUEUE = 0;
   localparam int unsigned DEQUEUED_ENQUEUE = 1;
   localparam int unsigned DEQUEUED_DONE = 2;
   localparam int unsigned DEQUEUED_GRANT = 3;
   localparam int unsigned DEQUEUED_TOKEN = 4;
+  localparam int unsigned DEQUEUED_WALK = 5;
+  localparam int unsigned IDLE_WALK = 0;
+  localparam int unsigned IDLE_GRANT = 1;
   localparam int unsigned GRANTED_GRANT = 0;
   localparam int unsigned GRANTED_STATUS = 1;
   localparam int unsigned CREDIT_GRANT = 0;
@@ -62,7 +66,7 @@ module bvx_vca
   } granted_t;
 
   logic                 running;
-  logic [7:0]           table_init_done;
+  logic [8:0]           table_init_done;
 
   // Enqueue lane
   logic                  enqueue_valid_s0;
@@ -107,6 +111,7 @@ module bvx_vca
   logic                 done_charged_s3;
   logic                 done_empty_s3;
   total_t               done_sent_s3;
+  logic                 done_backlog;
 
   // Dequeue lane, one packet start per cycle
   logic                 dequeue_valid_s0;
@@ -124,6 +129,13 @@ module bvx_vca
 
   // Grant lane
   logic                 grant_valid_s0;
+  logic                 age_valid_s0;
+  logic                 age_valid_s1;
+  logic                 age_valid_s2;
+  logic                 age_valid_s3;
+  total_t               age_credit_s3;
+  logic                 age_positive_s3;
+  logic                 age_apply;
   logic [IQUEUE_W-1:0]  grant_queue_s0;
   granted_t             grant_total_s0;
   logic                 grant_valid_s1;
@@ -147,12 +159,15 @@ module bvx_vca
   logic [2:0][IQUEUE_W-1:0] info_read;
   queue_info_t [2:0]        info_s2;
   queue_info_t [2:0]        info_s3;
-  logic [2:0][IQUEUE_W-1:0] sent_read;
-  total_t [2:0]             sent_s2;
-  total_t [2:0]             sent_s3;
-  logic [4:0][IQUEUE_W-1:0] dequeued_read;
-  total_t [4:0]             dequeued_s2;
-  total_t [4:0]             dequeued_s3;
+  logic [3:0][IQUEUE_W-1:0] sent_read;
+  total_t [3:0]             sent_s2;
+  total_t [3:0]             sent_s3;
+  logic [5:0][IQUEUE_W-1:0] dequeued_read;
+  total_t [5:0]             dequeued_s2;
+  total_t [5:0]             dequeued_s3;
+  logic [1:0][IQUEUE_W-1:0] idle_read;
+  logic [1:0][STAMP_W-1:0]  idle_s2;
+  logic [1:0][STAMP_W-1:0]  idle_s3;
   logic [1:0][IQUEUE_W-1:0] granted_read;
   granted_t [1:0]           granted_s2;
   granted_t [1:0]           granted_s3;
@@ -177,6 +192,10 @@ module bvx_vca
   logic                   grant_push;
   logic                   grant_status;
   logic                   walk_status;
+  logic                   walk_age;
+  logic                   age_pending;
+  logic [IQUEUE_W-1:0]    age_queue;
+  logic                   age_take;
 
   // Refresh walker
   logic [STAMP_W-1:0]     now;
@@ -240,6 +259,7 @@ module bvx_vca
       done_valid_s0    <= 1'b0;
       dequeue_valid_s0 <= 1'b0;
       grant_valid_s0   <= 1'b0;
+      age_valid_s0     <= 1'b0;
     end else begin
       enqueue_valid_s0 <= running && enqueue.valid;
       done_valid_s0    <= running && service_done.valid;
@@ -247,6 +267,7 @@ module bvx_vca
                           && unicast(cells.info.queue_id);
       grant_valid_s0   <= running && grant_in.valid
                           && (grant_in.message.message.msg_type == MSG_GRANT);
+      age_valid_s0     <= age_take;
     end
   end
 
@@ -261,7 +282,8 @@ module bvx_vca
     done_empty_s0      <= service_done.empty;
     dequeue_queue_s0   <= cells.info.queue_id;
     dequeue_bytes_s0   <= cells.info.packet_bytes;
-    grant_queue_s0     <= voq_index(grant_in.message.message.port, grant_in.message.message.tclass);
+    grant_queue_s0     <= age_take ? age_queue
+                                   : voq_index(grant_in.message.message.port, grant_in.message.message.tclass);
     grant_total_s0     <= '{bytes: grant_in.message.message.total0, cells: grant_in.message.message.total1};
   end
 
@@ -283,6 +305,9 @@ module bvx_vca
       dequeue_valid_s1 <= 1'b0;
       dequeue_valid_s2 <= 1'b0;
       dequeue_valid_s3 <= 1'b0;
+      age_valid_s1     <= 1'b0;
+      age_valid_s2     <= 1'b0;
+      age_valid_s3     <= 1'b0;
     end else begin
       enqueue_valid_s1 <= enqueue_valid_s0;
       enqueue_valid_s2 <= enqueue_valid_s1;
@@ -296,6 +321,9 @@ module bvx_vca
       dequeue_valid_s1 <= dequeue_valid_s0;
       dequeue_valid_s2 <= dequeue_valid_s1;
       dequeue_valid_s3 <= dequeue_valid_s2;
+      age_valid_s1     <= age_valid_s0;
+      age_valid_s2     <= age_valid_s1;
+      age_valid_s3     <= age_valid_s2;
     end
   end
 
@@ -356,6 +384,13 @@ module bvx_vca
   // Charge a packet start to the dequeued total
   always_ff @(posedge clk) begin
     dequeue_total_s3 <= dequeued_s2[DEQUEUED_DEQUEUE] + total_t'(dequeue_bytes_s2);
+  end
+
+  // Aging leaves a zero balance. The balance is judged at s2 because the credit copy at s3 forwards
+  // the aging write itself, which would close a loop through the write enable.
+  always_ff @(posedge clk) begin
+    age_credit_s3   <= dequeued_s2[DEQUEUED_GRANT];
+    age_positive_s3 <= positive(credit_s2[CREDIT_GRANT] - dequeued_s2[DEQUEUED_GRANT]);
   end
 
   // Take grant totals that are ahead, then clamp the balance at the limit. A packet start on the same
@@ -450,6 +485,10 @@ module bvx_vca
   assign sent_read[SENT_DONE]        = done_queue_s0;
   assign sent_read[SENT_GRANT]       = grant_queue_s0;
   assign sent_read[SENT_STATUS]      = status_pick_queue;
+  assign sent_read[SENT_WALK]        = walk_queue_s0;
+  assign dequeued_read[DEQUEUED_WALK]    = walk_queue_s0;
+  assign idle_read[IDLE_WALK]            = walk_queue_s0;
+  assign idle_read[IDLE_GRANT]           = grant_queue_s0;
   assign dequeued_read[DEQUEUED_DEQUEUE] = dequeue_queue_s0;
   assign dequeued_read[DEQUEUED_ENQUEUE] = enqueue_queue_s0;
   assign dequeued_read[DEQUEUED_DONE]    = done_queue_s0;
@@ -498,7 +537,7 @@ module bvx_vca
 
   bvx_vca_table #(
     .WIDTH(TOTAL_W),
-    .READERS(3)
+    .READERS(4)
   ) u_sent (
     .clk(clk),
     .rst_n(rst_n),
@@ -513,7 +552,7 @@ module bvx_vca
 
   bvx_vca_table #(
     .WIDTH(TOTAL_W),
-    .READERS(5)
+    .READERS(6)
   ) u_dequeued (
     .clk(clk),
     .rst_n(rst_n),
@@ -548,9 +587,9 @@ module bvx_vca
     .clk(clk),
     .rst_n(rst_n),
     .init_done(table_init_done[4]),
-    .write(grant_valid_s3 && !grant_stale_s3),
+    .write((grant_valid_s3 && !grant_stale_s3) || age_apply),
     .write_queue(grant_queue_s3),
-    .write_data(grant_credit_s3),
+    .write_data(age_valid_s3 ? age_credit_s3 : grant_credit_s3),
     .read_queue(credit_read),
     .value_s2(credit_s2),
     .value_s3(credit_s3)
@@ -569,6 +608,22 @@ module bvx_vca
     .read_queue(report_read),
     .value_s2(report_s2),
     .value_s3(report_s3)
+  );
+
+  // Cycle in which each queue last drained
+  bvx_vca_table #(
+    .WIDTH(STAMP_W),
+    .READERS(2)
+  ) u_idle (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(table_init_done[8]),
+    .write(done_valid_s3 && !done_backlog),
+    .write_queue(done_queue_s3),
+    .write_data(now),
+    .read_queue(idle_read),
+    .value_s2(idle_s2),
+    .value_s3(idle_s3)
   );
 
   bvx_vca_table #(
@@ -598,13 +653,14 @@ module bvx_vca
   logic   enqueue_needy;
   logic   enqueue_needy_before;
   logic   enqueue_step_reached;
-  logic   done_backlog;
   logic   grant_backlog;
   logic   enqueue_held;
   logic   grant_held;
   logic   grant_same_queue;
   logic   walk_needy;
   logic   walk_due;
+  logic   walk_idle;
+  logic   grant_idle;
 
   assign enqueue_balance       = credit_s3[CREDIT_ENQUEUE] - dequeued_s3[DEQUEUED_ENQUEUE];
   assign enqueue_queued_before = queued_s3[QUEUED_ENQUEUE] - total_t'(enqueue_bytes_s3);
@@ -625,10 +681,17 @@ module bvx_vca
   assign walk_needy = total_ahead(queued_s3[QUEUED_WALK], credit_s3[CREDIT_WALK]);
   assign walk_due   = (now - stamp_s3[0]) >= cfg.vca_refresh_time;
 
+  // Age a balance left on a drained queue that has held the token for the aging time. The grant lane
+  // checks every condition again before it writes, because a packet may have arrived since the visit.
+  assign walk_idle  = (cfg.vca_aging_time != '0) && ((now - idle_s3[IDLE_WALK]) >= cfg.vca_aging_time);
+  assign grant_idle = (cfg.vca_aging_time != '0) && ((now - idle_s3[IDLE_GRANT]) >= cfg.vca_aging_time);
+
   // Let the grant lane alone release a token when both lanes see it held in one cycle
   assign grant_same_queue = grant_valid_s3 && !grant_stale_s3 && (grant_queue_s3 == enqueue_queue_s3);
 
   always_comb begin
+    age_apply = age_valid_s3 && grant_idle && grant_held && !grant_backlog && age_positive_s3;
+
     enqueue_push   = enqueue_valid_s3 && enqueue_held && !grant_same_queue
                      && (!unicast(enqueue_queue_s3) || positive(enqueue_balance));
     enqueue_status = enqueue_valid_s3 && unicast(enqueue_queue_s3)
@@ -643,9 +706,30 @@ module bvx_vca
 
     grant_push   = grant_valid_s3 && !grant_stale_s3 && grant_held && grant_backlog
                    && positive(grant_balance);
-    grant_status = grant_valid_s3 && (grant_clamped_s3 || (grant_stale_s3 && !positive(grant_balance)));
+    grant_status = (grant_valid_s3 && (grant_clamped_s3 || (grant_stale_s3 && !positive(grant_balance))))
+                   || age_apply;
 
     walk_status = walk_valid_s3 && info_s3[INFO_WALK].known && walk_needy && walk_due;
+
+    walk_age  = walk_valid_s3 && walk_idle && token_held[walk_queue_s3]
+                && (queued_s3[QUEUED_WALK] == sent_s3[SENT_WALK])
+                && positive(credit_s3[CREDIT_WALK] - dequeued_s3[DEQUEUED_WALK]);
+  end
+
+  // Hold one aging request until the grant lane has a free cycle
+  assign age_take = running && age_pending
+                    && !(grant_in.valid && (grant_in.message.message.msg_type == MSG_GRANT));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_pending <= 1'b0;
+      age_queue   <= '0;
+    end else if (age_take) begin
+      age_pending <= 1'b0;
+    end else if (walk_age && !age_pending) begin
+      age_pending <= 1'b1;
+      age_queue   <= walk_queue_s3;
+    end
   end
 
   // Token location per queue, set while credit accounting holds it

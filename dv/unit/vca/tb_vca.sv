@@ -17,6 +17,9 @@ module tb_vca;
   localparam int unsigned IDLE_QUEUE = 1500;
   localparam int unsigned COVERED_QUEUE = 1501;
   localparam int unsigned MEETING_QUEUE = 1600;
+  localparam int unsigned AGING_QUEUE = 1700;
+  localparam int unsigned AGING = 3000;
+  localparam int unsigned AGING_SLACK = 64;
 
   typedef logic [TOTAL_W-1:0] total_t;
 
@@ -123,6 +126,11 @@ module tb_vca;
   start_t       starts[$];
   int           starts_pushed;
   int           starts_taken;
+
+  // Aging is accepted only on queues that a directed case watches
+  bit           aging_allowed[int];
+  int           aged_cycle[int];
+  int           drain_cycle[int];
 
   // Packets offered and served per queue, for the empty flag of the buffer manager
   int           driven_packets[int];
@@ -344,6 +352,7 @@ module tb_vca;
     if (cells.valid && cells.ready && cells.info.first && unicast_queue(cells.info.queue_id)) begin
       model_dequeue(cells.info.queue_id, cells.info.packet_bytes);
     end
+    if (service_done.valid && service_done.empty) drain_cycle[service_done.queue_id] = cycle;
     if (service_done.valid) model_done(service_done.queue_id, service_done.bytes);
     if (grant_in.valid && grant_in.ready) begin
       model_grant(voq_index(grant_in.message.message.port, grant_in.message.message.tclass),
@@ -389,6 +398,17 @@ module tb_vca;
         check(!ahead(message.total0, model[queue].queued), $sformatf("queue %0d status queued ahead", queue));
         check(!ahead(message.total1, model[queue].cells), $sformatf("queue %0d status cells ahead", queue));
         check(!ahead(message.total2, model[queue].sent), $sformatf("queue %0d status sent ahead", queue));
+        if (ahead(message.total3, model[queue].granted - model[queue].credit) && aging_allowed.exists(queue)
+            && aging_allowed[queue]) begin
+          check(message.total3 == model[queue].granted - model[queue].dequeued, $sformatf(
+                "queue %0d aged %0d, not its whole balance", queue, signed_total(
+                message.total3 - (model[queue].granted - model[queue].credit))));
+          check(model[queue].queued == model[queue].sent && !model[queue].token_out, $sformatf(
+                "queue %0d aged while it holds packets or its token is out", queue));
+          model[queue].credit = model[queue].dequeued;
+          aging_allowed[queue] = 1'b0;
+          aged_cycle[queue] = cycle;
+        end
         check(!ahead(message.total3, model[queue].granted - model[queue].credit), $sformatf(
               "queue %0d status aged ahead", queue));
         check(!report[queue].seen || !ahead(report[queue].queued, message.total0), $sformatf(
@@ -742,6 +762,100 @@ module tb_vca;
     serving = 1;
     settle();
     check_quiet("start meets grant");
+  endtask
+
+  // Run until a queue has drained and its token is home
+  task automatic run_until_drained(int queue, string phase);
+    int waited;
+    waited = 0;
+    run_cycles(4);
+    while ((model[queue].queued != model[queue].sent || model[queue].token_out || dones.size() != 0)
+           && waited < 2000) begin
+      run_cycles(1);
+      waited++;
+    end
+    check(waited < 2000, $sformatf("%s: queue %0d did not drain", phase, queue));
+    run_cycles(8);
+  endtask
+
+  // A credit that lands just after the queue drains is kept for the next packet, and a balance left on
+  // a drained queue ages after the aging time and is granted again when a packet arrives
+  task automatic case_aging();
+    int queue;
+    int gap;
+    int started;
+    queue = AGING_QUEUE;
+    started = cycle;
+    add_queue(queue, 22, 4);
+    cfg.vca_aging_time <= 16'(AGING);
+    foreach (model[other]) aging_allowed[other] = 1'b1;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    status_ready_percent = 100;
+    serving = 1;
+
+    // Drain with nothing left, then take a grant three cycles later
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 1024);
+    egress_granted[queue] += total_t'(1024);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    run_until_drained(queue, "aging");
+    check(balance_of(queue) == 0, $sformatf("aging: balance %0d after the first drain", balance_of(queue)));
+    repeat (3) begin
+      @(posedge clk);
+      idle_inputs();
+    end
+    egress_granted[queue] += total_t'(CREDIT);
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    run_cycles(AGING / 2);
+    check(!aged_cycle.exists(queue) && balance_of(queue) == CREDIT, $sformatf(
+          "aging: credit after the drain not kept, balance %0d", balance_of(queue)));
+
+    // Spend part of it, then let the rest age
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 600);
+    run_until_drained(queue, "aging");
+    check(balance_of(queue) == CREDIT - 600, $sformatf("aging: kept credit not used, balance %0d", balance_of(queue)));
+    aging_allowed[queue] = 1'b1;
+    while (!aged_cycle.exists(queue) && cycle - drain_cycle[queue] <= int'(AGING + NUM_VOQS + AGING_SLACK)) begin
+      run_cycles(1);
+    end
+    check(aged_cycle.exists(queue), "aging: balance of a drained queue never aged");
+    if (aged_cycle.exists(queue)) begin
+      gap = aged_cycle[queue] - drain_cycle[queue];
+      $display("[%0d] queue %0d aged %0d bytes %0d cycles after it drained", cycle, queue, CREDIT - 600, gap);
+      check(gap >= int'(AGING), $sformatf("aging: aged after %0d cycles, before the aging time", gap));
+    end
+
+    // A new packet sees no credit and shows its need beyond the granted total
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 800);
+    run_cycles(20);
+    check(!model[queue].token_out, "aging: token issued on aged credit");
+    check(report[queue].queued == model[queue].queued
+          && ahead(report[queue].queued + report[queue].aged, model[queue].granted),
+          "aging: new packet not shown as need beyond the granted total");
+    answer_needs();
+    settle();
+    check(model[queue].queued == model[queue].sent, "aging: packet after aging stranded");
+
+    // Queues that never held a packet age silently, because their destination is not known
+    while (cycle - started <= int'(AGING + NUM_VOQS + AGING_SLACK)) run_cycles(1);
+    foreach (model[other]) begin
+      if (unicast_queue(other) && !(driven_packets.exists(other) && driven_packets[other] != 0)
+          && balance_of(other) > 0) begin
+        model[other].credit = model[other].dequeued;
+      end
+    end
+    cfg.vca_aging_time <= '0;
+    @(posedge clk);
+    foreach (model[other]) aging_allowed[other] = 1'b0;
+    check_quiet("aging");
   endtask
 
   // Duplicate, stale and reordered grants change nothing, a poll is answered
@@ -1118,6 +1232,9 @@ module tb_vca;
     begin_test();
     for (int gap = 0; gap < 6; gap++) case_grant_after_drain(gap);
     end_test("grant just after the queue drains");
+    begin_test();
+    case_aging();
+    end_test("credit kept after a drain, then aged and granted again");
     begin_test();
     case_start_meets_grant();
     end_test("packet start and grant over the limit in one cycle");
