@@ -316,18 +316,33 @@ through a three-entry FIFO, enough for one to leave, one to wait and one to arri
 every cycle. The buffer manager serves one queue at a time, so the cells of a packet
 always leave back to back and are never preempted by a higher class.
 
+The eight multicast queues, one per class, are chosen among themselves by a second
+instance of the class picker, with the same strict set and weights as unicast, and
+charged with the bytes of each multicast service. A multicast class is left out of the
+choice while its bit of ``mc_pause`` is set, which stops new services of that class but
+lets a service already requested finish. Because a class has a single multicast queue and
+up to three services can be in flight, a strict multicast class takes about a fifth of
+the bytes against seven busy weighted classes, not all of them. No credit is needed, so
+a multicast token always carries an unlimited budget.
+
 Numbering and spraying
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Cells from the buffer manager pass through a two-entry FIFO into one output stage. On the
-way in, a cell takes the next sequence number of its destination adapter from 128
-counters in flops (one more serves multicast), and the packet number of its first cell.
-The header is built here, and the link adds ``xoff`` and the HEC.
+Cells from the buffer manager pass through one register stage and a two-entry FIFO into
+one output stage. The first cell of a multicast packet reads the adapter set of its group
+from the group table as it is taken, and the answer, which comes a cycle later, joins the
+cell in the register stage. Later cells of the packet reuse it, so a table write takes
+effect for packets whose first cell is taken after it. On the way out of the FIFO, a cell
+takes the next sequence number of its destination adapter from 128 counters in flops (one
+more serves multicast), and the packet number of its first cell. The header is built
+here, and the link adds ``xoff`` and the HEC.
 
 In the output stage a deficit round robin in bytes picks one of the links that are
 usable, reach the destination, are free of plane ``xoff`` and have room for a whole cell.
-When none of them has credit left, only those links are refilled, by the wire size of the
-longest cell, so a link that is masked or busy banks no credit.
+For a multicast cell a link reaches the destination when its adapter set holds every
+active adapter of the group. When none of them has credit left, only those links are
+refilled, by the wire size of the longest cell, so a link that is masked or busy banks no
+credit.
 
 Messages
 ~~~~~~~~
@@ -338,8 +353,11 @@ grant avoids the link that the flow status took in the same cycle, so two messag
 leave per cycle. An unreachable message is dropped rather than held, so it never blocks
 the lane.
 
-*Not built in this release:* multicast backpressure, the hold-down flush of queues toward
-an unreachable destination, and restart messages.
+*Not built in this release:* the drop of a multicast packet whose group no link covers
+after a hold-down time (such a cell waits in the output stage, as it did before, and holds
+up the cells behind it), the hold-down flush of queues toward an unreachable
+destination, and restart messages. ``mc_pause`` is tied low in ``bvx_top`` until the link
+layer drives it.
 
 Fabric link layer (bvx_lnk)
 ---------------------------

@@ -733,6 +733,13 @@ number to ``MC_WRITE``. The entry changes whole in the cycle after that access, 
 reader never sees half of it. The table cannot be read back through APB, so software must
 keep its own copy.
 
+A multicast cell leaves the device only on a usable link whose reachability holds every
+adapter of its group that is also set in ``ACTIVE_ADAPTERS``. The sprayer reads the entry
+when it takes the first cell of a packet from the buffer, and every cell of the packet
+uses that entry. An ``MC_WRITE`` whose access phase is in cycle t is seen by packets whose
+first cell is taken in cycle t + 1 or later, and earlier packets use the old entry. A multicast cell that no link covers waits in the
+sprayer and holds up the cells behind it (the hold-down drop is not built).
+
 Counters
 ~~~~~~~~
 

@@ -6,6 +6,7 @@ module bvx_dsp
   input  logic                 clk,
   input  logic                 rst_n,
   input  config_t              cfg,
+  input  logic [NUM_MCQS-1:0]  mc_pause,
   bvx_token_if.sink            token,
   bvx_service_if.source        service,
   bvx_service_done_if.sink     service_done,
@@ -36,6 +37,7 @@ module bvx_dsp
     .clk(clk),
     .rst_n(rst_n),
     .cfg(cfg),
+    .mc_pause(mc_pause),
     .token(token),
     .service(service),
     .service_done(service_done)
@@ -47,6 +49,7 @@ module bvx_dsp
     .rst_n(rst_n),
     .cfg(cfg),
     .cells(cells),
+    .mc_adapter_table(mc_adapter_table),
     .reach(reach),
     .cell_ready(cell_ready),
     .cell_valid(cell_valid),
@@ -97,9 +100,5 @@ module bvx_dsp
       else if (message_sent == 2'b00 && messages_owed != '0) messages_owed <= messages_owed - 1'b1;
     end
   end
-
-  // Leave the group table idle, because multicast is not served yet
-  assign mc_adapter_table.read    = 1'b0;
-  assign mc_adapter_table.address = '0;
 
 endmodule

@@ -21,7 +21,7 @@ module bvx_dsp_checker
   input logic [7:0]                             done_packets,
   input logic [NUM_LINKS-1:0]                   usable,
   input logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] adapters,
-  input logic [NUM_LINKS-1:0]                   multicast_usable,
+  input logic [NUM_ADAPTERS-1:0]                multicast_required,
   input logic [NUM_LINKS-1:0]                   peer_xoff,
   input logic [NUM_LINKS-1:0]                   cell_valid,
   input logic [NUM_LINKS-1:0]                   cell_ready,
@@ -52,7 +52,9 @@ module bvx_dsp_checker
     cell_reaches = 1'b1;
     for (int link = 0; link < NUM_LINKS; link++) begin
       if (cell_valid[link]) begin
-        if (header.cell_type == CELL_MULTICAST) cell_reaches = multicast_usable[link];
+        if (header.cell_type == CELL_MULTICAST) begin
+          cell_reaches = usable[link] && ((multicast_required & ~adapters[link]) == '0);
+        end
         else cell_reaches = usable[link] && adapters[link][header.dst_adapter];
       end
     end
@@ -188,7 +190,7 @@ bind bvx_dsp bvx_dsp_checker u_dsp_checker (
   .done_packets(service_done.packets),
   .usable(reach.usable),
   .adapters(reach.adapters),
-  .multicast_usable(reach.multicast_usable),
+  .multicast_required(u_spray.out_required),
   .peer_xoff(reach.peer_xoff),
   .cell_valid(cell_valid),
   .cell_ready(cell_ready),

@@ -6,6 +6,7 @@ module bvx_dsp_ready
   input  logic                 clk,
   input  logic                 rst_n,
   input  config_t              cfg,
+  input  logic [NUM_MCQS-1:0]  mc_pause,
   bvx_token_if.sink            token,
   bvx_service_if.source        service,
   bvx_service_done_if.sink     service_done
@@ -36,10 +37,8 @@ module bvx_dsp_ready
   logic [NUM_CLASSES-1:0][IQUEUE_W-1:0] second_now;
 
   // Multicast queues wait in a bitmap
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_MCQS-1:0] multicast_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_MCQS-1:0] multicast_ready;
+  logic [NUM_MCQS-1:0] multicast_open;
 
   // Next pointers and budgets
   logic                 next_write;
@@ -139,8 +138,10 @@ module bvx_dsp_ready
     assign class_busy[class_index] = (count[class_index] != '0);
   end
 
+  // A multicast class waits while any adapter reports backpressure for it
+  assign multicast_open = multicast_ready & ~mc_pause;
   assign unicast_busy   = (class_busy != '0);
-  assign multicast_busy = (multicast_ready != '0);
+  assign multicast_busy = (multicast_open != '0);
   assign request_room   = (32'(request_count) + 32'(pending_valid) < REQUEST_DEPTH);
   assign choose_any     = cfg.run && request_room && (unicast_busy || multicast_busy);
 
@@ -180,16 +181,23 @@ module bvx_dsp_ready
     .charge_bytes(service_done.bytes)
   );
 
-  bvx_rr_arbiter #(
-    .N(NUM_MCQS)
-  ) u_multicast_arbiter (
+  // Multicast classes follow the same strict and weighted settings as unicast
+  bvx_dsp_class #(
+    .N(NUM_MCQS),
+    .DEFICIT_W(DEFICIT_W),
+    .QUANTUM_SHIFT(QUANTUM_SHIFT)
+  ) u_multicast_class (
     .clk(clk),
     .rst_n(rst_n),
-    .request(multicast_ready),
-    .advance(pop_multicast),
-    .grant(multicast_grant),
-    .grant_index(multicast_index),
-    .grant_valid(multicast_found)
+    .busy(multicast_open),
+    .strict(cfg.ing_class_strict),
+    .weight(cfg.ing_class_weight),
+    .choose(choose_any && split_found && choose_multicast),
+    .chosen(multicast_index),
+    .found(multicast_found),
+    .charge(service_done.valid && service_done.queue_id[IQUEUE_W-1]),
+    .charge_index(service_done.queue_id[CLASS_W-1:0]),
+    .charge_bytes(service_done.bytes)
   );
 
   assign pop_multicast = choose_any && split_found && choose_multicast && multicast_found;
@@ -210,7 +218,7 @@ module bvx_dsp_ready
   end
 
   assign unicast_single   = ((class_busy & (class_busy - 1'b1)) == '0) && ((class_busy & ~class_single) == '0);
-  assign multicast_single = (multicast_ready & (multicast_ready - 1'b1)) == '0;
+  assign multicast_single = (multicast_open & (multicast_open - 1'b1)) == '0;
   assign pop_alone        = pop && !append && unicast_single && multicast_single
                             && !(unicast_busy && multicast_busy) && (services_open == '0);
 

@@ -7,6 +7,7 @@ module bvx_dsp_spray
   input  logic                  rst_n,
   input  config_t               cfg,
   bvx_icell_if.sink             cells,
+  bvx_table_if.reader           mc_adapter_table,
   bvx_reach_if.sprayer          reach,
   input  logic [NUM_LINKS-1:0]  cell_ready,
   output logic [NUM_LINKS-1:0]  cell_valid,
@@ -27,10 +28,19 @@ module bvx_dsp_spray
 
   // Cell as held between the buffer manager and the links
   typedef struct packed {
-    ingress_cell_t     info;
-    logic [SLOT_W-1:0] data;
+    ingress_cell_t           info;
+    logic [NUM_ADAPTERS-1:0] group_adapters;
+    logic [SLOT_W-1:0]       data;
   } held_cell_t;
 
+  logic                                  take;
+  logic                                  staged_valid;
+  ingress_cell_t                         staged_info;
+  logic [SLOT_W-1:0]                     staged_data;
+  logic                                  lookup_valid;
+  logic [NUM_ADAPTERS-1:0]               packet_adapters;
+  logic [NUM_ADAPTERS-1:0]               staged_adapters;
+  logic                                  fifo_in_ready;
   held_cell_t                            fifo_in;
   held_cell_t                            fifo_out;
   logic                                  fifo_valid;
@@ -43,6 +53,8 @@ module bvx_dsp_spray
   logic                                  out_multicast;
   logic [ADAPTER_W-1:0]                  out_adapter;
   logic [WIRE_BYTES_W-1:0]               out_cost;
+  logic [NUM_ADAPTERS-1:0]               out_required;
+  logic [NUM_LINKS-1:0]                  covering;
   logic [NUM_LINKS-1:0]                  reaching;
   logic [NUM_LINKS-1:0]                  eligible;
   logic [NUM_LINKS-1:0]                  candidate;
@@ -62,10 +74,37 @@ module bvx_dsp_spray
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Cell buffer
+  // Group lookup and cell buffer
   // ---------------------------------------------------------------------------
 
-  assign fifo_in = '{info: cells.info, data: cells.data};
+  // Look up the adapters of a multicast group at the first cell of each packet. The answer comes a
+  // cycle later, so every cell waits one stage, and later cells of the packet reuse the answer.
+  assign cells.ready = !staged_valid || fifo_in_ready;
+  assign take        = cells.valid && cells.ready;
+
+  assign mc_adapter_table.read    = take && cells.info.first && cells.info.multicast;
+  assign mc_adapter_table.address = cells.info.mc_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_valid <= 1'b0;
+      lookup_valid <= 1'b0;
+    end else begin
+      if (cells.ready) staged_valid <= cells.valid;
+      lookup_valid <= mc_adapter_table.read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      staged_info <= cells.info;
+      staged_data <= cells.data;
+    end
+    if (lookup_valid) packet_adapters <= mc_adapter_table.data;
+  end
+
+  assign staged_adapters = lookup_valid ? mc_adapter_table.data : packet_adapters;
+  assign fifo_in         = '{info: staged_info, group_adapters: staged_adapters, data: staged_data};
 
   bvx_fifo #(
     .DEPTH(CELL_FIFO_DEPTH),
@@ -73,8 +112,8 @@ module bvx_dsp_spray
   ) u_cells (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(cells.valid),
-    .in_ready(cells.ready),
+    .in_valid(staged_valid),
+    .in_ready(fifo_in_ready),
     .in_data(fifo_in),
     .out_valid(fifo_valid),
     .out_ready(fifo_pop),
@@ -129,6 +168,7 @@ module bvx_dsp_spray
       header.hec         <= '0;
       data               <= fifo_out.data;
       out_multicast      <= fifo_out.info.multicast;
+      out_required       <= fifo_out.info.multicast ? fifo_out.group_adapters & cfg.active_adapters : '0;
       out_adapter        <= fifo_out.info.dst_adapter;
       out_cost           <= wire_bytes(fifo_out.info.length);
     end
@@ -138,8 +178,10 @@ module bvx_dsp_spray
   // Link choice: deficit round robin in bytes over the links that can take the cell now
   // ---------------------------------------------------------------------------
 
+  // A multicast cell needs a link whose plane reaches every active adapter of its group
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_reach
-    assign reaching[link] = out_multicast ? reach.multicast_usable[link]
+    assign covering[link] = (out_required & ~reach.adapters[link]) == '0;
+    assign reaching[link] = out_multicast ? reach.usable[link] && covering[link]
                                           : reach.usable[link] && reach.adapters[link][out_adapter];
     assign candidate[link] = eligible[link] && (deficit[link] > 0);
   end

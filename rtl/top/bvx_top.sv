@@ -267,11 +267,17 @@ module bvx_top
       .events(vca_events)
   );
 
+  // Multicast backpressure per class, not yet driven by the link layer
+  logic [NUM_MCQS-1:0] dsp_mc_pause;
+
+  assign dsp_mc_pause = '0;
+
   // Ingress dispatcher and sprayer
   bvx_dsp u_dsp (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
+      .mc_pause(dsp_mc_pause),
       .token(token),
       .service(service),
       .service_done(service_done),

@@ -12,6 +12,7 @@ module tb_dsp;
   logic    rst_n;
   config_t cfg;
   dsp_events_t events;
+  logic [NUM_MCQS-1:0] mc_pause;
 
   bvx_token_if token (
     .clk(clk),
@@ -57,6 +58,7 @@ module tb_dsp;
     .clk(clk),
     .rst_n(rst_n),
     .cfg(cfg),
+    .mc_pause(mc_pause),
     .token(token),
     .service(service),
     .service_done(service_done),
@@ -92,6 +94,21 @@ module tb_dsp;
     assign link_header[link] = link_tx[link].header;
     assign link_data[link] = link_tx[link].data;
     assign link_message[link] = link_tx[link].message;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multicast group table, answering one cycle after a read
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_ADAPTERS-1:0] group_table[int];
+
+  function automatic logic [NUM_ADAPTERS-1:0] group_adapters(int group);
+    return group_table.exists(group) ? group_table[group] : '0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (mc_adapter_table.read) mc_adapter_table.data <= group_adapters(int'(mc_adapter_table.address));
+    else mc_adapter_table.data <= NUM_ADAPTERS'({$urandom(), $urandom(), $urandom(), $urandom()});
   end
 
   // ---------------------------------------------------------------------------
@@ -303,8 +320,12 @@ module tb_dsp;
     else unicast_bytes += header.length;
 
     // Eligibility as driven in this cycle
-    if (want.info.multicast) check(reach.multicast_usable[link], $sformatf("multicast cell on link %0d", link));
-    else
+    if (want.info.multicast) begin
+      logic [NUM_ADAPTERS-1:0] required;
+      required = group_adapters(int'(want.info.mc_group)) & cfg.active_adapters;
+      check(reach.usable[link] && ((required & ~reach.adapters[link]) == '0), $sformatf(
+            "multicast cell of group %0d on link %0d that does not cover the group", want.info.mc_group, link));
+    end else
       check(reach.usable[link] && reach.adapters[link][want.info.dst_adapter], $sformatf(
             "cell for adapter %0d on link %0d that does not reach it", want.info.dst_adapter, link));
     check(link_cell_ready[link] && !reach.peer_xoff[link], $sformatf("cell on link %0d without room", link));
@@ -831,6 +852,108 @@ module tb_dsp;
     finish_test("unicast and multicast split", failures_before);
   endtask
 
+  // Multicast cells take only links that reach every active adapter of their group
+  task automatic test_multicast_groups();
+    int failures_before;
+    int queues[$];
+    logic [NUM_LINKS-1:0] expected_links;
+    logic [NUM_LINKS-1:0] used_links;
+    failures_before = failures;
+    defaults();
+    cfg.active_adapters <= {{(NUM_ADAPTERS - 16){1'b0}}, 16'hffff};
+
+    // Links reach a different part of the active adapters each, and only link 9 reaches all of them
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      base_adapters[link] = '1;
+      if (link != 9) base_adapters[link][link % 4] = 1'b0;
+    end
+
+    // Group 100 needs adapter 2 (links 0, 1, 3 and others skip it in turn), group 101 needs every
+    // active adapter, group 102 names only inactive ones
+    for (int group = 100; group < 100 + NUM_MCQS; group++) group_table[group] = '0;
+    group_table[100] = NUM_ADAPTERS'(1) << 2;
+    group_table[101] = '1;
+    group_table[102] = NUM_ADAPTERS'(1) << 40;
+    packet_min = 64;
+    packet_max = 1500;
+    for (int index = 0; index < 3; index++) queues.push_back(NUM_VOQS + index);
+    start_queues(queues);
+    run_cycles(300);
+    clear_counts();
+    run_cycles(20_000);
+    used_links = '0;
+    foreach (link_bytes[link]) if (link_bytes[link] != 0) used_links[link] = 1'b1;
+    expected_links = '1;
+    $display("[%0d] multicast groups: %0d cells, links used %b", cycle, cells_out, used_links);
+    check(cells_out > 10_000, $sformatf("multicast groups: only %0d cells", cells_out));
+    check(used_links == expected_links, "multicast groups: a link that covers some group carried nothing");
+    drain("multicast groups");
+
+    // A rewritten group takes effect for the packets that start after it
+    group_table[100] = NUM_ADAPTERS'(1) << 1;
+    start_queues('{NUM_VOQS});
+    run_cycles(2000);
+    drain("multicast group rewrite");
+    foreach (group_table[group]) group_table[group] = '0;
+    cfg.active_adapters <= '0;
+    finish_test("multicast links cover every active adapter of the group", failures_before);
+  endtask
+
+  // Byte share of one class among all classes in the window
+  function automatic real class_share(int tclass);
+    longint total;
+    total = 0;
+    foreach (class_bytes[index]) total += class_bytes[index];
+    return (total == 0) ? 0.0 : real'(class_bytes[tclass]) / real'(total);
+  endfunction
+
+  // A strict multicast class is chosen whenever its token waits, and a class stops under multicast
+  // backpressure. With one queue per class and up to three services in flight, the strict class
+  // cannot take everything. Round robin would give class 7 an eighth of the bytes (0.125), so a
+  // share above 0.17 shows that it is chosen first.
+  task automatic test_multicast_classes();
+    int failures_before;
+    int queues[$];
+    failures_before = failures;
+    defaults();
+    cfg.ing_class_strict = 8'b1000_0000;
+    packet_min = 200;
+    packet_max = 1500;
+    for (int index = 0; index < NUM_MCQS; index++) queues.push_back(NUM_VOQS + index);
+    start_queues(queues);
+    run_cycles(500);
+    clear_counts();
+    run_cycles(20_000);
+    $display("[%0d] multicast strict: class 7 share %0.3f", cycle, class_share(7));
+    check(class_share(7) > 0.17, $sformatf("multicast strict: class 7 share %0.3f", class_share(7)));
+
+    // Backpressure on class 7 hands its bytes to the others
+    mc_pause <= NUM_MCQS'(1) << 7;
+    run_cycles(300);
+    clear_counts();
+    run_cycles(10_000);
+    $display("[%0d] multicast class 7 paused: share %0.3f", cycle, class_share(7));
+    check(class_bytes[7] == 0, "multicast pause: a paused class was served");
+    for (int tclass = 0; tclass < 7; tclass++) begin
+      check(class_bytes[tclass] > 0, $sformatf("multicast pause: class %0d did not take over", tclass));
+    end
+
+    // Two paused classes, then release
+    mc_pause <= NUM_MCQS'(1) << 7 | NUM_MCQS'(1) << 2;
+    run_cycles(300);
+    clear_counts();
+    run_cycles(5000);
+    check(class_bytes[7] == 0 && class_bytes[2] == 0 && class_bytes[5] > 0, "multicast pause: two paused classes");
+    mc_pause <= '0;
+    run_cycles(500);
+    clear_counts();
+    run_cycles(10_000);
+    $display("[%0d] multicast released: class 7 share %0.3f", cycle, class_share(7));
+    check(class_share(7) > 0.17 && class_bytes[2] > 0, "multicast pause: classes not served again after release");
+    drain("multicast classes");
+    finish_test("multicast strict classes and backpressure", failures_before);
+  endtask
+
   // Cells spread evenly in bytes over the links that reach the destination
   task automatic test_spread(string name, logic [NUM_LINKS-1:0] reaching);
     int failures_before;
@@ -1012,6 +1135,7 @@ module tb_dsp;
     reach.adapters = '0;
     reach.multicast_usable = '0;
     reach.peer_xoff = '0;
+    mc_pause = '0;
     foreach (unicast_seq[adapter]) unicast_seq[adapter] = 0;
     multicast_seq = 0;
     rst_n = 1'b0;
@@ -1029,6 +1153,8 @@ module tb_dsp;
     test_strict();
     test_weighted();
     test_split();
+    test_multicast_groups();
+    test_multicast_classes();
     test_spread("spread over all links", '1);
     test_spread("spread over masked links", 16'b1000_0110_0001_1010);
     test_random();
