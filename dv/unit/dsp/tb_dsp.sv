@@ -180,6 +180,17 @@ module tb_dsp;
   int           messages_sent;
   int           messages_seen;
   int           message_events;
+
+  // Cell and packet events against what the links carried, over one test
+  int           cells_total;
+  int           packets_total;
+  int           cell_events;
+  int           packet_events;
+  int           cells_at_start;
+  int           packets_at_start;
+  int           cell_events_at_start;
+  int           packet_events_at_start;
+  bit           events_checked;
   bit           message_pending[int];
   int           message_peer[int];
   int           next_message_id;
@@ -306,6 +317,8 @@ module tb_dsp;
     int           queue;
     header = link_header[link];
     cells_out++;
+    cells_total++;
+    if (header.last) packets_total++;
     link_bytes[link] += wire_bytes(header.length);
     class_bytes[header.tclass] += header.length;
     if (expected.size() == 0) begin
@@ -400,6 +413,8 @@ module tb_dsp;
         if (link_msg_valid[link]) check_message(link);
       end
       if (events.message_out) message_events++;
+      if (events.cell_out) cell_events++;
+      if (events.packet_out) packet_events++;
       if (status_in.valid && status_in.ready) messages_sent++;
       if (grant_in.valid && grant_in.ready) messages_sent++;
     end
@@ -590,6 +605,13 @@ module tb_dsp;
   endfunction
 
   task automatic finish_test(string name, int failures_before);
+    if (events_checked) begin
+      check(cell_events - cell_events_at_start == cells_total - cells_at_start, $sformatf(
+            "%s: %0d cell events for %0d cells", name, cell_events - cell_events_at_start, cells_total - cells_at_start));
+      check(packet_events - packet_events_at_start == packets_total - packets_at_start, $sformatf(
+            "%s: %0d packet events for %0d packets", name, packet_events - packet_events_at_start,
+            packets_total - packets_at_start));
+    end
     if (failures == failures_before) begin
       tests_passed++;
       $display("[%0d] PASS %s", cycle, name);
@@ -600,6 +622,11 @@ module tb_dsp;
   endtask
 
   task automatic defaults();
+    events_checked = 1'b1;
+    cells_at_start = cells_total;
+    packets_at_start = packets_total;
+    cell_events_at_start = cell_events;
+    packet_events_at_start = packet_events;
     service_ready_percent = 100;
     icell_valid_percent = 100;
     link_ready_percent = 100;
@@ -1073,6 +1100,7 @@ module tb_dsp;
     start_queues(queues);
     run_cycles(3000);
     $display("[%0d] reset under traffic", cycle);
+    events_checked = 1'b0;
     rst_n <= 1'b0;
     cfg.run <= 1'b0;
     @(posedge clk);
