@@ -344,6 +344,12 @@ active adapter of the group. When none of them has credit left, only those links
 refilled, by the wire size of the longest cell, so a link that is masked or busy banks no
 credit.
 
+A multicast cell that no usable link covers counts its cycles in the output stage. After
+``DSP_HOLD_DOWN`` cycles it is discarded instead of sent, and so is every later cell of
+its packet, which the stream delivers next. The drop is counted once per packet. The
+whole stream waits behind the held cell, so the hold-down bounds how long a badly
+configured group can stop unicast traffic.
+
 Messages
 ~~~~~~~~
 
@@ -353,9 +359,7 @@ grant avoids the link that the flow status took in the same cycle, so two messag
 leave per cycle. An unreachable message is dropped rather than held, so it never blocks
 the lane.
 
-*Not built in this release:* the drop of a multicast packet whose group no link covers
-after a hold-down time (such a cell waits in the output stage, as it did before, and holds
-up the cells behind it), the hold-down flush of queues toward an unreachable
+*Not built in this release:* the hold-down flush of queues toward an unreachable
 destination, and restart messages. ``mc_pause`` is tied low in ``bvx_top`` until the link
 layer drives it.
 

@@ -718,6 +718,12 @@ initialization. Fields not listed read as zero.
      - 0x00000000
      - [13:0] largest ``EGR_OCCUPANCY`` since reset or since the last write to this
        register, which restarts it at the current occupancy
+   * - 0x01B0
+     - ``DSP_HOLD_DOWN``
+     - RW
+     - 0x00010000
+     - [19:0] cycles that a multicast cell waits for a link covering its group before
+       the rest of its packet is dropped
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
@@ -771,8 +777,13 @@ A multicast cell leaves the device only on a usable link whose reachability hold
 adapter of its group that is also set in ``ACTIVE_ADAPTERS``. The sprayer reads the entry
 when it takes the first cell of a packet from the buffer, and every cell of the packet
 uses that entry. An ``MC_WRITE`` whose access phase is in cycle t is seen by packets whose
-first cell is taken in cycle t + 1 or later, and earlier packets use the old entry. A multicast cell that no link covers waits in the
-sprayer and holds up the cells behind it (the hold-down drop is not built).
+first cell is taken in cycle t + 1 or later, and earlier packets use the old entry.
+
+A multicast cell that no usable link covers waits in the sprayer, and holds up every cell
+behind it, for ``DSP_HOLD_DOWN`` cycles. Its packet is then dropped from that cell on and
+counted once in ``DSP_MC_DROPS``. Cells of the packet that had already left stay sent, and
+the dropped cells keep the multicast sequence numbers they were given, so receivers see
+a gap. A link that comes to cover the group during the wait takes the cell.
 
 Counters
 ~~~~~~~~
@@ -872,6 +883,9 @@ least two cycles after it.
    * - 27
      - ``EPS_PACKETS``
      - Packets sent to the host
+   * - 28
+     - ``DSP_MC_DROPS``
+     - Multicast packets dropped because no link covered their group
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1

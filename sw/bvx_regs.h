@@ -89,6 +89,7 @@
 #define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
 #define BVX_MC_LANES                0x0110u
 #define BVX_MC_WRITE                0x0114u
+#define BVX_DSP_HOLD_DOWN           0x01B0u
 
 #define BVX_EGR_OCCUPANCY           0x00D0u
 #define BVX_EGR_HIGH_WATER          0x00D4u
@@ -136,7 +137,8 @@ enum bvx_counter {
   BVX_ECS_GRANTS = 24,
   BVX_ECS_STATUS = 25,
   BVX_ECS_STATUS_STALE = 26,
-  BVX_EPS_PACKETS = 27
+  BVX_EPS_PACKETS = 27,
+  BVX_DSP_MC_DROPS = 28
 };
 
 /* Link counters */

@@ -275,6 +275,7 @@ package bvx_pkg;
     logic [7:0]               ing_unicast_weight;
     logic [7:0]               ing_multicast_weight;
     logic [7:0]               ing_burst;
+    logic [19:0]              dsp_hold_down;
 
     // Ingress admission
     logic [3:0]               ing_voq_shift;
@@ -342,6 +343,7 @@ package bvx_pkg;
   } vca_events_t;
 
   typedef struct packed {
+    logic mc_dropped;
     logic message_out;
     logic packet_out;
     logic cell_out;

@@ -28,6 +28,7 @@ module bvx_dsp
   peer_message_t [NUM_LINKS-1:0] message;
   logic                 cell_sent;
   logic                 packet_sent;
+  logic                 multicast_dropped;
   logic [1:0]           message_sent;
   logic [1:0]           message_dropped;
   logic [15:0]          messages_owed;
@@ -56,7 +57,8 @@ module bvx_dsp
     .header(header),
     .data(data),
     .cell_sent(cell_sent),
-    .packet_sent(packet_sent)
+    .packet_sent(packet_sent),
+    .multicast_dropped(multicast_dropped)
   );
 
   // Control messages
@@ -94,6 +96,7 @@ module bvx_dsp
       messages_owed <= '0;
     end else begin
       events.cell_out    <= cell_sent;
+      events.mc_dropped  <= multicast_dropped;
       events.packet_out  <= packet_sent;
       events.message_out <= (message_sent != '0) || (messages_owed != '0);
       if (message_sent == 2'b11 && messages_owed != '1) messages_owed <= messages_owed + 1'b1;

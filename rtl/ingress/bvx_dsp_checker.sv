@@ -22,6 +22,7 @@ module bvx_dsp_checker
   input logic [NUM_LINKS-1:0]                   usable,
   input logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] adapters,
   input logic [NUM_ADAPTERS-1:0]                multicast_required,
+  input logic                                   cell_discarded,
   input logic [NUM_LINKS-1:0]                   peer_xoff,
   input logic [NUM_LINKS-1:0]                   cell_valid,
   input logic [NUM_LINKS-1:0]                   cell_ready,
@@ -80,7 +81,7 @@ module bvx_dsp_checker
         in_service[service_queue]    <= 1'b1;
         requested_max[service_queue] <= service_max_packets;
       end
-      if (cell_sent) begin
+      if (cell_sent || cell_discarded) begin
         if (header.cell_type == CELL_MULTICAST) next_multicast_seq <= header.seq + 1'b1;
         else next_seq[header.dst_adapter] <= header.seq + 1'b1;
         in_packet  <= !header.last;
@@ -89,6 +90,11 @@ module bvx_dsp_checker
       end
     end
   end
+
+  // Only multicast cells are dropped, and never while a link could take them
+  a_discard_multicast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_discarded |-> header.cell_type == CELL_MULTICAST && !cell_sent);
 
   // One token per queue, served once at a time
   a_token_once :
@@ -191,6 +197,7 @@ bind bvx_dsp bvx_dsp_checker u_dsp_checker (
   .usable(reach.usable),
   .adapters(reach.adapters),
   .multicast_required(u_spray.out_required),
+  .cell_discarded(u_spray.discard),
   .peer_xoff(reach.peer_xoff),
   .cell_valid(cell_valid),
   .cell_ready(cell_ready),

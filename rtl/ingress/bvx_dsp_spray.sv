@@ -14,7 +14,8 @@ module bvx_dsp_spray
   output cell_header_t          header,
   output logic [SLOT_W-1:0]     data,
   output logic                  cell_sent,
-  output logic                  packet_sent
+  output logic                  packet_sent,
+  output logic                  multicast_dropped
 );
 
   localparam int unsigned CELL_FIFO_DEPTH = 2;
@@ -55,6 +56,11 @@ module bvx_dsp_spray
   logic [WIRE_BYTES_W-1:0]               out_cost;
   logic [NUM_ADAPTERS-1:0]               out_required;
   logic [NUM_LINKS-1:0]                  covering;
+  logic [19:0]                           hold_count;
+  logic                                  dropping;
+  logic                                  uncovered;
+  logic                                  drop_now;
+  logic                                  discard;
   logic [NUM_LINKS-1:0]                  reaching;
   logic [NUM_LINKS-1:0]                  eligible;
   logic [NUM_LINKS-1:0]                  candidate;
@@ -127,7 +133,7 @@ module bvx_dsp_spray
   // Numbering into the output stage
   // ---------------------------------------------------------------------------
 
-  assign fifo_pop = fifo_valid && (!out_valid || send);
+  assign fifo_pop = fifo_valid && (!out_valid || send || discard);
   assign cell_seq = fifo_out.info.multicast ? multicast_seq : unicast_seq[fifo_out.info.dst_adapter];
 
   always_ff @(posedge clk) begin
@@ -143,7 +149,7 @@ module bvx_dsp_spray
         if (fifo_out.info.first) packet_seq <= cell_seq;
       end
       if (fifo_pop) out_valid <= 1'b1;
-      else if (send) out_valid <= 1'b0;
+      else if (send || discard) out_valid <= 1'b0;
     end
   end
 
@@ -202,10 +208,28 @@ module bvx_dsp_spray
     .grant_valid(pick_found)
   );
 
-  assign send        = out_valid && pick_found;
+  assign send        = out_valid && pick_found && !discard;
   assign cell_valid  = send ? pick : '0;
   assign cell_sent   = send;
   assign packet_sent = send && header.last;
+
+  // Drop a multicast packet whose group no usable link has covered for the hold-down time. The
+  // cell has taken its sequence number already, which receivers skip like any multicast gap.
+  assign uncovered         = out_valid && out_multicast && (reaching == '0);
+  assign drop_now          = uncovered && !dropping && (hold_count >= cfg.dsp_hold_down);
+  assign discard           = out_valid && out_multicast && (dropping || drop_now);
+  assign multicast_dropped = drop_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count <= '0;
+      dropping   <= 1'b0;
+    end else begin
+      if (fifo_pop || !uncovered) hold_count <= '0;
+      else if (hold_count != '1) hold_count <= hold_count + 1'b1;
+      if (discard) dropping <= !header.last;
+    end
+  end
 
   // Refill only the links that could take this cell, so a busy or masked link banks no credit
   always_ff @(posedge clk) begin

@@ -86,6 +86,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_ADAPTERS = 16'h0100;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_LANES = 16'h0110;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_WRITE = 16'h0114;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DSP_HOLD_DOWN = 16'h01B0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_FIRST = 16'h00C8;
@@ -135,6 +136,7 @@ module bvx_reg
   logic [15:0]              lnk_xoff;
   logic [19:0]              hlt_reach_timeout;
   logic [19:0]              hlt_return_hold;
+  logic [19:0]              dsp_hold_down;
   logic [15:0]              ero_skew;
   logic [19:0]              ero_reassembly;
   logic [27:0]              ecs_sched;
@@ -240,6 +242,7 @@ module bvx_reg
       lnk_xoff            <= 16'h3028;
       hlt_reach_timeout   <= 20'h10000;
       hlt_return_hold     <= 20'h00400;
+      dsp_hold_down       <= 20'h10000;
       ero_skew            <= 16'h0800;
       ero_reassembly      <= 20'h10000;
       ecs_sched           <= 28'h400_0000;
@@ -295,6 +298,7 @@ module bvx_reg
         ADDR_LNK_XOFF: lnk_xoff <= pwdata[15:0];
         ADDR_HLT_REACH: hlt_reach_timeout <= pwdata[19:0];
         ADDR_HLT_RETURN: hlt_return_hold <= pwdata[19:0];
+        ADDR_DSP_HOLD_DOWN: dsp_hold_down <= pwdata[19:0];
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
         ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
         ADDR_ECS_SCHED: ecs_sched <= pwdata[27:0];
@@ -425,6 +429,7 @@ module bvx_reg
     counter_event[25] = ecs_events.status_in;
     counter_event[26] = ecs_events.status_stale;
     counter_event[27] = eps_events.packet_out;
+    counter_event[28] = dsp_events.mc_dropped;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -584,6 +589,7 @@ module bvx_reg
       ADDR_LNK_XOFF: read_data_next = {16'd0, lnk_xoff};
       ADDR_HLT_REACH: read_data_next = {12'd0, hlt_reach_timeout};
       ADDR_HLT_RETURN: read_data_next = {12'd0, hlt_return_hold};
+      ADDR_DSP_HOLD_DOWN: read_data_next = {12'd0, dsp_hold_down};
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
       ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
       ADDR_ECS_SCHED: read_data_next = {4'd0, ecs_sched};
@@ -670,6 +676,7 @@ module bvx_reg
     cfg.lnk_pack_wait          = lnk_pack_wait;
     cfg.hlt_reach_timeout      = hlt_reach_timeout;
     cfg.hlt_return_hold        = hlt_return_hold;
+    cfg.dsp_hold_down          = dsp_hold_down;
     cfg.ero_skew_timeout       = ero_skew;
     cfg.ero_reassembly_timeout = ero_reassembly;
     cfg.ecs_port_strict        = ecs_sched[7:0];

@@ -133,6 +133,7 @@ module tb_dsp;
     int                done_bytes;
     int                done_cells;
     int                done_packets;
+    bit                doomed;
   } stream_cell_t;
 
   typedef struct {
@@ -191,6 +192,8 @@ module tb_dsp;
   int           cell_events_at_start;
   int           packet_events_at_start;
   bit           events_checked;
+  int           drops_expected;
+  int           drop_events;
   bit           message_pending[int];
   int           message_peer[int];
   int           next_message_id;
@@ -310,11 +313,38 @@ module tb_dsp;
   // Checks at every edge
   // ---------------------------------------------------------------------------
 
+  // A multicast group that no usable link covers, with links steady
+  function automatic bit group_uncovered(int group);
+    logic [NUM_ADAPTERS-1:0] required;
+    required = group_adapters(group) & cfg.active_adapters;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (base_usable[link] && ((required & ~base_adapters[link]) == '0)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Cells of an uncovered group leave the stream with their sequence numbers used
+  task automatic skip_doomed();
+    while (expected.size() > 0 && expected[0].doomed) begin
+      if (expected[0].info.first) drops_expected++;
+      multicast_seq = (multicast_seq + 1) % 65536;
+      void'(expected.pop_front());
+    end
+  endtask
+
+  function automatic int live_expected();
+    int count;
+    count = 0;
+    foreach (expected[index]) if (!expected[index].doomed) count++;
+    return count;
+  endfunction
+
   task automatic check_cell(int link);
     stream_cell_t want;
     cell_header_t header;
     int           adapter;
     int           queue;
+    skip_doomed();
     header = link_header[link];
     cells_out++;
     cells_total++;
@@ -398,6 +428,7 @@ module tb_dsp;
       if (icell.valid && icell.ready) begin
         stream_cell_t entry;
         entry = stream.pop_front();
+        entry.doomed = entry.info.multicast && group_uncovered(int'(entry.info.mc_group));
         expected.push_back(entry);
         cells_in++;
         if (entry.done_queue >= 0) begin
@@ -413,6 +444,7 @@ module tb_dsp;
         if (link_msg_valid[link]) check_message(link);
       end
       if (events.message_out) message_events++;
+      if (events.mc_dropped) drop_events++;
       if (events.cell_out) cell_events++;
       if (events.packet_out) packet_events++;
       if (status_in.valid && status_in.ready) messages_sent++;
@@ -581,13 +613,14 @@ module tb_dsp;
     icell_valid_percent = 100;
     links_flap = 0;
     waited = 0;
-    while ((pushes.size() != 0 || dones.size() != 0 || stream.size() != 0 || expected.size() != 0
+    while ((pushes.size() != 0 || dones.size() != 0 || stream.size() != 0 || live_expected() != 0
             || (message_pending.size() != 0 && !messages_may_drop) || token_away_count() != 0)
            && waited < 50_000) begin
       run_cycles(1);
       waited++;
     end
     run_cycles(50);
+    skip_doomed();
     check(waited < 50_000, $sformatf("%s: drain did not finish", name));
     if (messages_may_drop) begin
       $display("[%0d] %s: %0d messages dropped while their peer was unreachable", cycle, name, message_pending.size());
@@ -645,6 +678,7 @@ module tb_dsp;
     cfg.ing_unicast_weight = 8'd1;
     cfg.ing_multicast_weight = 8'd1;
     cfg.ing_burst = 8'd4;
+    cfg.dsp_hold_down = '1;
   endtask
 
   function automatic int queue_of(int port, int tclass);
@@ -981,6 +1015,47 @@ module tb_dsp;
     finish_test("multicast strict classes and backpressure", failures_before);
   endtask
 
+  // A multicast packet whose group no link covers is dropped after the hold-down time and counted,
+  // and the traffic behind it moves on
+  task automatic test_multicast_drop();
+    int failures_before;
+    int drops_before;
+    int events_before;
+    failures_before = failures;
+    defaults();
+    cfg.active_adapters = {{(NUM_ADAPTERS - 16){1'b0}}, 16'hffff};
+    cfg.dsp_hold_down = 20'd300;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      base_adapters[link] = '1;
+      base_adapters[link][3] = 1'b0;
+    end
+    group_table[104] = (NUM_ADAPTERS'(1) << 3) | (NUM_ADAPTERS'(1) << 5);
+    group_table[101] = NUM_ADAPTERS'(1) << 5;
+    packet_min = 64;
+    packet_max = 700;
+    drops_before = drops_expected;
+    events_before = drop_events;
+    start_queues('{NUM_VOQS + 4, NUM_VOQS + 1, queue_of(70, 2)});
+    run_cycles(200);
+    clear_counts();
+    run_cycles(20_000);
+    $display("[%0d] multicast drop: %0d packets of the uncovered group dropped, %0d unicast and %0d multicast bytes sent",
+             cycle, drops_expected - drops_before, unicast_bytes, multicast_bytes);
+    check(drops_expected - drops_before > 10, "multicast drop: too few packets of the uncovered group");
+    check(unicast_bytes > 0 && class_bytes[1] > 0, "multicast drop: traffic behind the uncovered group stalled");
+    check(class_bytes[4] == 0, "multicast drop: a cell of the uncovered group was sent");
+    check(cells_out + 300 * (drops_expected - drops_before) <= 20_600, $sformatf(
+          "multicast drop: %0d cells sent beside %0d drops, so a drop came before the hold-down", cells_out,
+          drops_expected - drops_before));
+    drain("multicast drop");
+    check(drop_events - events_before == drops_expected - drops_before, $sformatf(
+          "multicast drop: %0d drop events for %0d dropped packets", drop_events - events_before,
+          drops_expected - drops_before));
+    foreach (group_table[group]) group_table[group] = '0;
+    cfg.active_adapters = '0;
+    finish_test("multicast packet of an uncovered group dropped after the hold-down", failures_before);
+  endtask
+
   // Cells spread evenly in bytes over the links that reach the destination
   task automatic test_spread(string name, logic [NUM_LINKS-1:0] reaching);
     int failures_before;
@@ -1183,6 +1258,7 @@ module tb_dsp;
     test_split();
     test_multicast_groups();
     test_multicast_classes();
+    test_multicast_drop();
     test_spread("spread over all links", '1);
     test_spread("spread over masked links", 16'b1000_0110_0001_1010);
     test_random();
