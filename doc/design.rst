@@ -198,18 +198,21 @@ the queue really holds. The sent total only feeds flow status and the backlog te
 ==========  ==================  ===========================  ============================
 Table       Writer              Copies (readers)             Contents
 ==========  ==================  ===========================  ============================
-queued      enqueue lane        4 (enqueue, service done,    Queued bytes
-                                grant, flow status)
-info        enqueue lane        2 (enqueue, flow status)     Queued cells, destination
-                                                             adapter and lane, known flag
-sent        service-done lane   3 (service done, grant,      Sent bytes
-                                flow status)
-dequeued    dequeue lane        5 (every lane, token issue)  Bytes of every packet whose
-                                                             first cell has left
+queued      enqueue lane        5 (enqueue, service done,    Queued bytes
+                                grant, flow status, walker)
+info        enqueue lane        3 (enqueue, flow status,     Queued cells, destination
+                                walker)                      adapter and lane, known flag
+sent        service-done lane   4 (service done, grant,      Sent bytes
+                                flow status, walker)
+dequeued    dequeue lane        6 (every lane, token issue,  Bytes of every packet whose
+                                walker)                      first cell has left
+idle        service-done lane   2 (walker, grant)            Cycle stamp of the last drain
 granted     grant lane          2 (grant, flow status)       Granted bytes and echoed cells
-credit      grant lane          5 (every lane, token issue,  Granted bytes less clamped
-                                flow status)                 bytes
+credit      grant lane          6 (every lane, token issue,  Granted bytes less clamped
+                                flow status, walker)         and aged bytes
 report      flow-status issue   1 (enqueue)                  Queued bytes at the last flow
+                                                             status
+stamp       flow-status issue   1 (walker)                   Cycle stamp of the last flow
                                                              status
 ==========  ==================  ===========================  ============================
 
