@@ -251,18 +251,21 @@ the queue really holds. The sent total only feeds flow status and the backlog te
 ==========  ==================  ===========================  ============================
 Table       Writer              Copies (readers)             Contents
 ==========  ==================  ===========================  ============================
-queued      enqueue lane        4 (enqueue, service done,    Queued bytes
-                                grant, flow status)
-info        enqueue lane        2 (enqueue, flow status)     Queued cells, destination
-                                                             adapter and lane, known flag
-sent        service-done lane   3 (service done, grant,      Sent bytes
-                                flow status)
-dequeued    dequeue lane        5 (every lane, token issue)  Bytes of every packet whose
-                                                             first cell has left
+queued      enqueue lane        5 (enqueue, service done,    Queued bytes
+                                grant, flow status, walker)
+info        enqueue lane        3 (enqueue, flow status,     Queued cells, destination
+                                walker)                      adapter and lane, known flag
+sent        service-done lane   4 (service done, grant,      Sent bytes
+                                flow status, walker)
+dequeued    dequeue lane        6 (every lane, token issue,  Bytes of every packet whose
+                                walker)                      first cell has left
+idle        service-done lane   2 (walker, grant)            Cycle stamp of the last drain
 granted     grant lane          2 (grant, flow status)       Granted bytes and echoed cells
-credit      grant lane          5 (every lane, token issue,  Granted bytes less clamped
-                                flow status)                 bytes
+credit      grant lane          6 (every lane, token issue,  Granted bytes less clamped
+                                flow status, walker)         and aged bytes
 report      flow-status issue   1 (enqueue)                  Queued bytes at the last flow
+                                                             status
+stamp       flow-status issue   1 (walker)                   Cycle stamp of the last flow
                                                              status
 ==========  ==================  ===========================  ============================
 
@@ -318,8 +321,29 @@ that is needy and whose last flow status is at least the refresh period of
 setter beside the three lanes. The stamp wraps at 16 bits, so refresh periods above
 about 61,000 cycles can miss a visit.
 
-*Not built in this release:* credit aging of an idle balance (the aging field of
-``VCA_TIMERS`` is not read), the refresh of a queue that waits for an echo, the echo
+Credit aging
+~~~~~~~~~~~~
+
+The service-done lane writes the current 16-bit cycle stamp into an idle table whenever a
+service leaves its queue empty. The walker also reads the idle stamp, the sent total and
+the dequeued total of the queue it visits. A queue that is empty, holds its token, has a
+positive balance and drained at least the aging time of ``VCA_TIMERS`` ago is handed to
+a one-entry aging request.
+
+The request enters the grant lane in a cycle without a grant message, so the credit table
+keeps its single writer. At s3 the grant lane checks every condition again, since a
+packet may have arrived since the visit, and then writes the credit total down to the
+dequeued total. The balance becomes zero, the aged total of the next flow status grows by
+the old balance, and a flow status is queued. A queue whose destination is not known
+ages without one. The balance is judged at s2 for this write, because the s3 copy of the
+credit table forwards the aging write itself.
+
+A grant that arrives after the queue drained is kept until the same deadline, because
+the stamp is not moved by grants. Aging happens on the first walker visit at least the
+aging time after the drain, so it comes up to one sweep (4,096 cycles) late. An aging
+time of zero turns aging off.
+
+*Not built in this release:* the refresh of a queue that waits for an echo, the echo
 condition of eligibility (a queue is eligible on a positive balance alone), restart, and
 the flush of queues toward an unreachable destination.
 
@@ -348,18 +372,39 @@ through a three-entry FIFO, enough for one to leave, one to wait and one to arri
 every cycle. The buffer manager serves one queue at a time, so the cells of a packet
 always leave back to back and are never preempted by a higher class.
 
+The eight multicast queues, one per class, are chosen among themselves by a second
+instance of the class picker, with the same strict set and weights as unicast, and
+charged with the bytes of each multicast service. A multicast class is left out of the
+choice while its bit of ``mc_pause`` is set, which stops new services of that class but
+lets a service already requested finish. Because a class has a single multicast queue and
+up to three services can be in flight, a strict multicast class takes about a fifth of
+the bytes against seven busy weighted classes, not all of them. No credit is needed, so
+a multicast token always carries an unlimited budget.
+
 Numbering and spraying
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Cells from the buffer manager pass through a two-entry FIFO into one output stage. On the
-way in, a cell takes the next sequence number of its destination adapter from 128
-counters in flops (one more serves multicast), and the packet number of its first cell.
-The header is built here, and the link adds ``xoff`` and the HEC.
+Cells from the buffer manager pass through one register stage and a two-entry FIFO into
+one output stage. The first cell of a multicast packet reads the adapter set of its group
+from the group table as it is taken, and the answer, which comes a cycle later, joins the
+cell in the register stage. Later cells of the packet reuse it, so a table write takes
+effect for packets whose first cell is taken after it. On the way out of the FIFO, a cell
+takes the next sequence number of its destination adapter from 128 counters in flops (one
+more serves multicast), and the packet number of its first cell. The header is built
+here, and the link adds ``xoff`` and the HEC.
 
 In the output stage a deficit round robin in bytes picks one of the links that are
 usable, reach the destination, are free of plane ``xoff`` and have room for a whole cell.
-When none of them has credit left, only those links are refilled, by the wire size of the
-longest cell, so a link that is masked or busy banks no credit.
+For a multicast cell a link reaches the destination when its adapter set holds every
+active adapter of the group. When none of them has credit left, only those links are
+refilled, by the wire size of the longest cell, so a link that is masked or busy banks no
+credit.
+
+A multicast cell that no usable link covers counts its cycles in the output stage. After
+``DSP_HOLD_DOWN`` cycles it is discarded instead of sent, and so is every later cell of
+its packet, which the stream delivers next. The drop is counted once per packet. The
+whole stream waits behind the held cell, so the hold-down bounds how long a badly
+configured group can stop unicast traffic.
 
 Messages
 ~~~~~~~~
@@ -370,8 +415,9 @@ grant avoids the link that the flow status took in the same cycle, so two messag
 leave per cycle. An unreachable message is dropped rather than held, so it never blocks
 the lane.
 
-*Not built in this release:* multicast backpressure, the hold-down flush of queues toward
-an unreachable destination, and restart messages.
+*Not built in this release:* the hold-down flush of queues toward an unreachable
+destination, and restart messages. ``mc_pause`` is tied low in ``bvx_top`` until the link
+layer drives it.
 
 Fabric link layer (bvx_lnk)
 ---------------------------

@@ -668,8 +668,12 @@ initialization. Fields not listed read as zero.
      - ``VCA_TIMERS``
      - RW
      - 0x20001000
-     - [15:0] aging time (later release), [31:16] refresh period, both in cycles. The
-       credit scheduler uses the refresh period to pace its walker.
+     - [15:0] aging time, [31:16] refresh period, both in cycles. A positive balance
+       left on a drained VOQ is given up no earlier than the aging time after the VOQ
+       drained, normally within a further 4,200 cycles. It can wait longer while a grant
+       message arrives in every cycle, or when two VOQs fall due in one walker sweep. An
+       aging time of 0 keeps the balance. The credit scheduler uses the refresh period to
+       pace its walker.
    * - 0x0054
      - ``LNK_CONFIG``
      - RW
@@ -818,6 +822,12 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x10000400
      - [15:0] multicast pause refresh interval, [31:16] expiry, both in cycles
+   * - 0x01B0
+     - ``DSP_HOLD_DOWN``
+     - RW
+     - 0x00010000
+     - [19:0] cycles that a multicast cell waits for a link covering its group before
+       the rest of its packet is dropped
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
@@ -883,6 +893,17 @@ above the congestion threshold is reported as congested toward the link layer, w
 it into multicast backpressure. Both comparisons use the count as it stood three cycles
 earlier, so a cell admitted in cycle t first counts in decisions of cycle t + 3. The reset
 values of 8,192 keep both rules off.
+A multicast cell leaves the device only on a usable link whose reachability holds every
+adapter of its group that is also set in ``ACTIVE_ADAPTERS``. The sprayer reads the entry
+when it takes the first cell of a packet from the buffer, and every cell of the packet
+uses that entry. An ``MC_WRITE`` whose access phase is in cycle t is seen by packets whose
+first cell is taken in cycle t + 1 or later, and earlier packets use the old entry.
+
+A multicast cell that no usable link covers waits in the sprayer, and holds up every cell
+behind it, for ``DSP_HOLD_DOWN`` cycles. Its packet is then dropped from that cell on and
+counted once in ``DSP_MC_DROPS``. Cells of the packet that had already left stay sent, and
+the dropped cells keep the multicast sequence numbers they were given, so receivers see
+a gap. A link that comes to cover the group during the wait takes the cell.
 
 Counters
 ~~~~~~~~
@@ -983,6 +1004,9 @@ least two cycles after it.
    * - 27
      - ``EPS_PACKETS``
      - Packets sent to the host
+   * - 28
+     - ``DSP_MC_DROPS``
+     - Multicast packets dropped because no link covered their group
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1

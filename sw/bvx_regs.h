@@ -97,6 +97,7 @@
 #define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
 #define BVX_MC_LANES                0x0110u
 #define BVX_MC_WRITE                0x0114u
+#define BVX_DSP_HOLD_DOWN           0x01B0u
 
 #define BVX_EOQ_MC_ADMIT            0x01A0u
 
@@ -146,7 +147,8 @@ enum bvx_counter {
   BVX_ECS_GRANTS = 24,
   BVX_ECS_STATUS = 25,
   BVX_ECS_STATUS_STALE = 26,
-  BVX_EPS_PACKETS = 27
+  BVX_EPS_PACKETS = 27,
+  BVX_DSP_MC_DROPS = 28
 };
 
 /* Link counters */

@@ -91,6 +91,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_LINK_STATUS = 16'h0184;
   localparam logic [APB_ADDR_W-1:0] ADDR_EOQ_MC_ADMIT = 16'h01A0;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_PAUSE = 16'h0188;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DSP_HOLD_DOWN = 16'h01B0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_FIRST = 16'h00C8;
@@ -142,6 +143,7 @@ module bvx_reg
   logic [19:0]              hlt_return_hold;
   logic [31:0]              hlt_error;
   logic [31:0]              mc_pause;
+  logic [19:0]              dsp_hold_down;
   logic [15:0]              ero_skew;
   logic [19:0]              ero_reassembly;
   logic [27:0]              ecs_sched;
@@ -251,6 +253,7 @@ module bvx_reg
       hlt_return_hold     <= 20'h00400;
       hlt_error           <= 32'h2001_0000;
       mc_pause            <= 32'h1000_0400;
+      dsp_hold_down       <= 20'h10000;
       ero_skew            <= 16'h0800;
       ero_reassembly      <= 20'h10000;
       ecs_sched           <= 28'h400_0000;
@@ -310,6 +313,7 @@ module bvx_reg
         ADDR_HLT_RETURN: hlt_return_hold <= pwdata[19:0];
         ADDR_HLT_ERROR: hlt_error <= pwdata & 32'hff0f_ffff;
         ADDR_MC_PAUSE: mc_pause <= pwdata;
+        ADDR_DSP_HOLD_DOWN: dsp_hold_down <= pwdata[19:0];
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
         ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
         ADDR_ECS_SCHED: ecs_sched <= pwdata[27:0];
@@ -444,6 +448,7 @@ module bvx_reg
     counter_event[25] = ecs_events.status_in;
     counter_event[26] = ecs_events.status_stale;
     counter_event[27] = eps_events.packet_out;
+    counter_event[28] = dsp_events.mc_dropped;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -606,6 +611,7 @@ module bvx_reg
       ADDR_HLT_ERROR: read_data_next = hlt_error;
       ADDR_LINK_STATUS: read_data_next = hlt_status;
       ADDR_MC_PAUSE: read_data_next = mc_pause;
+      ADDR_DSP_HOLD_DOWN: read_data_next = {12'd0, dsp_hold_down};
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
       ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
       ADDR_ECS_SCHED: read_data_next = {4'd0, ecs_sched};
@@ -697,6 +703,7 @@ module bvx_reg
     cfg.hlt_error_threshold    = hlt_error[31:24];
     cfg.lnk_pause_refresh      = mc_pause[15:0];
     cfg.lnk_pause_expiry       = mc_pause[31:16];
+    cfg.dsp_hold_down          = dsp_hold_down;
     cfg.ero_skew_timeout       = ero_skew;
     cfg.ero_reassembly_timeout = ero_reassembly;
     cfg.ecs_port_strict        = ecs_sched[7:0];
