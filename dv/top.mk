@@ -82,7 +82,9 @@ TOP_TESTS := \
   sw_remove_return \
   plane_fail_midpacket \
   lossless_at_buffer_full \
-  crc_rate_fault
+  crc_rate_fault \
+  host_statistics \
+  sw_remove_status
 
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)

@@ -491,6 +491,7 @@ static void phase_step(void) {
         env.phase = PH_COUNTERS;
         env.phase_time = env.now;
         read_counters();
+        if (t->read) t->read(t);
       }
       break;
     case PH_COUNTERS:

@@ -256,6 +256,7 @@ struct test {
   void (*config)(test_t *t);
   void (*step)(test_t *t);
   int (*finish)(test_t *t);
+  void (*read)(test_t *t);
   const char *target;
 };
 
@@ -339,6 +340,7 @@ typedef struct {
   uint64_t mc_delivered[2];
   uint64_t dut_cells_to[MAX_ADAPTERS];
   uint64_t pause_seen;
+  uint64_t host_stats[2][NUM_LANES * MAX_CLASSES][2];
   double link_corrupt[NUM_LINKS];
   uint64_t class_bytes[MAX_CLASSES];
   uint32_t lost_key[LOST_SLOTS];

@@ -186,6 +186,8 @@ void host_rx_accepted(void) {
   if (!h->head) h->tail = NULL;
   h->count--;
   env.hrx_packets_accepted++;
+  env.host_stats[0][env.hrx_port * MAX_CLASSES + (int)((p->tuser >> 9) & 7)][0]++;
+  env.host_stats[0][env.hrx_port * MAX_CLASSES + (int)((p->tuser >> 9) & 7)][1] += (uint64_t)p->length;
   env.lane_received[env.hrx_port]++;
   if (p->verdict != VERDICT_GOOD) {
     sb_drop_predicted(p);
@@ -271,6 +273,8 @@ void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, 
   }
   if (last) {
     m->active = 0;
+    env.host_stats[1][dest * MAX_CLASSES + m->tclass][0]++;
+    env.host_stats[1][dest * MAX_CLASSES + m->tclass][1] += (uint64_t)m->length;
     sb_deliver(dut, dest, m->tclass, m->src, (tuser >> 10) & 1, m->data, m->length);
   }
 }

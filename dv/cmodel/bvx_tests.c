@@ -1161,6 +1161,12 @@ static void lossless_at_buffer_full(test_t *t) {
 enum { ERROR_WINDOW = 4096, ERROR_THRESHOLD = 8 };
 
 static uint64_t crc_cells_at_return[NUM_LINKS];
+static uint32_t crc_irq_status;
+
+static void crc_rate_read(test_t *t) {
+  (void)t;
+  apb_read_to(REG_IRQ_STATUS, &crc_irq_status);
+}
 
 static void crc_rate_config(test_t *t) {
   (void)t;
@@ -1204,6 +1210,13 @@ static int crc_rate_finish(test_t *t) {
     }
   }
   sb_allow_any(1, (int)flushed);
+
+  /* Expect the link-out, link-in and link-error causes */
+  if ((crc_irq_status & 0x13) != 0x13) {
+    tb_error("IRQ_STATUS is %08x, expected the link taken out, link returned and link error causes (0x13)",
+             crc_irq_status);
+    failed = 1;
+  }
   return failed;
 }
 
@@ -1213,8 +1226,120 @@ static void crc_rate_fault(test_t *t) {
   t->traffic_cycles = 24000;
   t->link_faults = 1;
   t->config = crc_rate_config;
+  t->read = crc_rate_read;
   t->step = crc_rate_events;
   t->finish = crc_rate_finish;
+}
+
+/* Software removal of a plane by the documented sequence, polling LINK_STATUS */
+enum { STATUS_POLL = 64, DRAIN_LIMIT = 4000, RETURN_LIMIT = 10000 };
+
+static int status_state;
+static int64_t status_since;
+static uint32_t link_status;
+static uint64_t status_reads;
+static uint64_t status_cells_at_return[NUM_LINKS];
+
+static void sw_status_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle < 0) return;
+  if (status_state == 0 && cycle == 2000) {
+    tb_note("software removes plane 3 and polls LINK_STATUS for links 6 and 7 drained");
+    apb_write(REG_LINK_ENABLE, 0xffffu | (0xf7u << 16));
+    env.plane[3].disabled = 1;
+    status_state = 1;
+    status_since = cycle;
+  } else if ((status_state == 1 || status_state == 2) && cycle % STATUS_POLL == 0 && apb_idle()) {
+    uint32_t want = status_state == 1 ? 0x00c00000u : 0x000000c0u;
+    if (status_reads && (link_status & want) == want) {
+      tb_note("LINK_STATUS %08x after %lld cycles", link_status, (long long)(cycle - status_since));
+      if (status_state == 1) {
+        tb_note("software returns plane 3 and polls LINK_STATUS for links 6 and 7 in service");
+        apb_write(REG_LINK_ENABLE, 0xffffu | (0xffu << 16));
+        env.plane[3].disabled = 0;
+        status_state = 2;
+        status_since = cycle;
+        status_reads = 0;
+      } else {
+        for (int l = 0; l < NUM_LINKS; l++) status_cells_at_return[l] = env.link[l].data_out;
+        status_state = 3;
+      }
+    } else if (cycle - status_since > (status_state == 1 ? DRAIN_LIMIT : RETURN_LIMIT)) {
+      tb_error("LINK_STATUS is %08x %lld cycles after plane 3 was %s", link_status, (long long)(cycle - status_since),
+               status_state == 1 ? "removed, links 6 and 7 never drained" : "returned, links 6 and 7 never in service");
+      status_state = 4;
+    } else {
+      apb_read_to(REG_LINK_STATUS, &link_status);
+      status_reads++;
+    }
+  }
+}
+
+static int sw_status_finish(test_t *t) {
+  int failed = throughput_finish(t);
+  if (env.model_device) return failed;
+  if (status_state != 3) {
+    tb_error("the removal and return of plane 3 did not complete (state %d)", status_state);
+    return 1;
+  }
+  for (int l = 6; l < 8; l++)
+    if (env.link[l].data_out <= status_cells_at_return[l]) {
+      tb_error("link %d carried no data cell after LINK_STATUS showed it in service", l);
+      failed = 1;
+    }
+  return failed;
+}
+
+static void sw_remove_status(test_t *t) {
+  throughput(t, 1500);
+  t->step = sw_status_events;
+  t->finish = sw_status_finish;
+}
+
+/* Host statistics per lane and class */
+static uint32_t stats_read[2][NUM_LANES * MAX_CLASSES][4];
+
+static void host_stats_read(test_t *t) {
+  (void)t;
+  for (int side = 0; side < 2; side++)
+    for (int entry = 0; entry < NUM_LANES * MAX_CLASSES; entry++)
+      for (int word = 0; word < 4; word++)
+        apb_read_to((side ? REG_HTX_STATS : REG_HRX_STATS) + 16u * (unsigned)entry + 4u * (unsigned)word,
+                    &stats_read[side][entry][word]);
+}
+
+static int host_stats_finish(test_t *t) {
+  int mismatches = 0;
+  uint64_t packets[2] = {0, 0};
+  (void)t;
+  if (env.model_device) return 0;
+  for (int side = 0; side < 2; side++)
+    for (int entry = 0; entry < NUM_LANES * MAX_CLASSES; entry++) {
+      uint64_t *expect = env.host_stats[side][entry];
+      uint32_t *seen = stats_read[side][entry];
+      uint64_t seen_packets = (uint64_t)seen[0] | ((uint64_t)seen[1] << 32);
+      uint64_t seen_bytes = (uint64_t)seen[2] | ((uint64_t)seen[3] << 32);
+      packets[side] += expect[0];
+      if (seen_packets == expect[0] && seen_bytes == expect[1]) continue;
+      if (mismatches++ < 8)
+        tb_error("%s statistics of lane %d class %d: %llu packets and %llu bytes, the model counts %llu and %llu",
+                 side ? "host transmit" : "host receive", entry / MAX_CLASSES, entry % MAX_CLASSES,
+                 (unsigned long long)seen_packets, (unsigned long long)seen_bytes, (unsigned long long)expect[0],
+                 (unsigned long long)expect[1]);
+    }
+  tb_note("host statistics: %llu packets received and %llu sent over 128 counters, %d mismatches",
+          (unsigned long long)packets[0], (unsigned long long)packets[1], mismatches);
+  return mismatches != 0;
+}
+
+static void host_statistics(test_t *t) {
+  t->breakout = 0x0b;
+  t->bad_rate = 0.1;
+  t->max_size = 3000;
+  t->traffic_cycles = 12000;
+  t->read = host_stats_read;
+  t->finish = host_stats_finish;
 }
 
 /* Register reset values and read back after write */
@@ -1360,6 +1485,8 @@ static test_t tests[] = {
     {.name = "plane_fail_midpacket", .setup = plane_fail_midpacket},
     {.name = "lossless_at_buffer_full", .setup = lossless_at_buffer_full},
     {.name = "crc_rate_fault", .setup = crc_rate_fault},
+    {.name = "host_statistics", .setup = host_statistics},
+    {.name = "sw_remove_status", .setup = sw_remove_status},
 };
 
 test_t *test_find(const char *name) {
