@@ -965,8 +965,10 @@ static void credit_aging_events(test_t *t) {
         if (unused == 0) continue;
         if (aging_unaged++ < 5)
           tb_error("adapter %d lane %d class %d: %u bytes granted to the drained device queue are neither sent nor "
-                   "reported aged after %d idle cycles",
-                   a, lane, c, unused, AGING_CHECK - AGING_STOP);
+                   "reported aged after %d idle cycles (totals queued %u, sent %u, aged %u, granted %u, last grant "
+                   "in cycle %llu)",
+                   a, lane, c, unused, AGING_CHECK - AGING_STOP, f->queued_bytes, f->sent_bytes, f->aged_bytes,
+                   f->granted_bytes, (unsigned long long)f->grant_time);
       }
   }
   tb_note("%d flows from the device checked, %d hold credit that did not age; host traffic starts again",
