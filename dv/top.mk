@@ -30,6 +30,7 @@ TOP_TESTS := \
   reset_mid_traffic \
   link_down_up \
   reg_readback \
+  host_stats \
   tput_256 \
   tput_257 \
   tput_281 \

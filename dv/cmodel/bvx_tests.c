@@ -514,6 +514,161 @@ static void reg_readback(test_t *t) {
   t->config = register_sequence;
 }
 
+/* Host statistics per lane and class against the testbench tallies */
+enum {
+  REG_HRX_STATS = 0x3000,
+  REG_HTX_STATS = 0x3400,
+  STATS_ENTRY_STRIDE = 16,
+  REG_EGR_HIGH_WATER = 0x00D4,
+  EGRESS_SLOTS = 8192,
+  STATS_SETTLE_CYCLES = 100
+};
+
+typedef struct {
+  uint64_t packets;
+  uint64_t bytes;
+} stats_tally_t;
+
+static stats_tally_t stats_expect[2][NUM_LANES * MAX_CLASSES];
+static uint32_t stats_words[2][NUM_LANES * MAX_CLASSES][4];
+static uint32_t stats_high_water;
+static uint64_t stats_first_id;
+static int stats_have_id;
+static uint64_t stats_delivered[NUM_LANES];
+static uint64_t stats_signature;
+static uint64_t stats_quiet_since;
+static int stats_read;
+static int stats_traffic_seen;
+
+/* Fold every host beat the testbench saw into one number that moves with each beat */
+static uint64_t host_activity(void) {
+  uint64_t sum = env.hrx_packets_accepted * 1000003u + (uint64_t)env.hrx_valid;
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    sum = sum * 31u + (uint64_t)env.host[lane].beat + ((uint64_t)env.host[lane].count << 16) +
+          ((uint64_t)env.monitor[lane].length << 24) + ((uint64_t)env.monitor[lane].active << 40) +
+          (env.lane_delivered[lane] << 44);
+  return sum;
+}
+
+static void stats_queue_reads(void) {
+  tb_note("host statistics: reading %d receive and %d transmit entries, 64-bit packets and bytes, low word first",
+          NUM_LANES * MAX_CLASSES, NUM_LANES * MAX_CLASSES);
+  for (int dir = 0; dir < 2; dir++)
+    for (int entry = 0; entry < NUM_LANES * MAX_CLASSES; entry++) {
+      uint32_t base = (dir ? REG_HTX_STATS : REG_HRX_STATS) + STATS_ENTRY_STRIDE * (uint32_t)entry;
+      for (int word = 0; word < 4; word++) apb_read_to(base + 4u * (uint32_t)word, &stats_words[dir][entry][word]);
+    }
+  apb_read_to(REG_EGR_HIGH_WATER, &stats_high_water);
+  stats_read = 1;
+}
+
+static void host_stats_events(test_t *t) {
+  (void)t;
+
+  /* Note the first packet so every record can be walked at the end */
+  for (int lane = 0; lane < NUM_LANES && !stats_have_id; lane++)
+    if (env.host[lane].head) {
+      stats_first_id = env.host[lane].head->id;
+      stats_have_id = 1;
+    }
+
+  /* Tally each packet the monitor took off host transmit */
+  for (int lane = 0; lane < NUM_LANES; lane++) {
+    if (env.lane_delivered[lane] == stats_delivered[lane]) continue;
+    if (env.lane_delivered[lane] != stats_delivered[lane] + 1)
+      tb_error("host statistics: lane %d delivered %llu packets in one cycle", lane,
+               (unsigned long long)(env.lane_delivered[lane] - stats_delivered[lane]));
+    stats_delivered[lane] = env.lane_delivered[lane];
+    stats_tally_t *e = &stats_expect[1][8 * lane + env.monitor[lane].tclass];
+    e->packets++;
+    e->bytes += (uint64_t)env.monitor[lane].length;
+  }
+
+  /* Read once both host buses have been quiet long enough */
+  uint64_t signature = host_activity();
+  if (signature != stats_signature) {
+    stats_signature = signature;
+    stats_quiet_since = env.now;
+  }
+  if (env_traffic_cycle() >= 0) stats_traffic_seen = 1;
+  int drained = stats_traffic_seen && !env.generate && sb_pending() == 0;
+  int idle = !env.hrx_valid;
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    if (env.host[lane].head || env.monitor[lane].active) idle = 0;
+  if (!stats_read && drained && idle && env.now >= stats_quiet_since + STATS_SETTLE_CYCLES) stats_queue_reads();
+}
+
+static int host_stats_finish(test_t *t) {
+  int mismatches = 0;
+  uint64_t total[2][2] = {{0, 0}, {0, 0}};
+  (void)t;
+  if (env.model_device) return 0;
+  if (!stats_read || !stats_have_id) {
+    tb_error("host statistics were never read (read %d, packets seen %d)", stats_read, stats_have_id);
+    return 1;
+  }
+
+  /* Tally each packet host receive took, good or dropped, from its record */
+  uint64_t received[NUM_LANES] = {0};
+  for (uint64_t id = stats_first_id; sb_find(id); id++) {
+    packet_t *p = sb_find(id);
+    if (p->src_adapter != env.cfg.dut_id || p->src_lane < 0) continue;
+    if (p->state != PKT_DROPPED && p->flow < 0) continue;
+    stats_tally_t *e = &stats_expect[0][8 * p->src_lane + p->tclass];
+    e->packets++;
+    e->bytes += (uint64_t)p->length;
+    received[p->src_lane]++;
+  }
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    if (received[lane] != env.lane_received[lane])
+      tb_error("host statistics: %llu packet records on lane %d, the driver counted %llu", (unsigned long long)received[lane],
+               lane, (unsigned long long)env.lane_received[lane]);
+
+  /* Compare every entry in both directions */
+  for (int dir = 0; dir < 2; dir++)
+    for (int entry = 0; entry < NUM_LANES * MAX_CLASSES; entry++) {
+      const uint32_t *w = stats_words[dir][entry];
+      uint64_t packets = (uint64_t)w[0] | ((uint64_t)w[1] << 32);
+      uint64_t bytes = (uint64_t)w[2] | ((uint64_t)w[3] << 32);
+      const stats_tally_t *e = &stats_expect[dir][entry];
+      total[dir][0] += e->packets;
+      total[dir][1] += e->bytes;
+      if (packets == e->packets && bytes == e->bytes) continue;
+      mismatches++;
+      tb_error("host statistics: %s lane %d class %d at %04x reads %llu packets and %llu bytes, expected %llu and %llu",
+               dir ? "transmit" : "receive", entry / 8, entry % 8,
+               (dir ? REG_HTX_STATS : REG_HRX_STATS) + STATS_ENTRY_STRIDE * entry, (unsigned long long)packets,
+               (unsigned long long)bytes, (unsigned long long)e->packets, (unsigned long long)e->bytes);
+    }
+
+  /* Check the egress high-water mark */
+  uint32_t high_water = stats_high_water & 0x3fffu;
+  if (!high_water || high_water > EGRESS_SLOTS || (stats_high_water >> 14))
+    tb_error("EGR_HIGH_WATER reads %08x, expected a non-zero level of at most %d slots", stats_high_water,
+             EGRESS_SLOTS);
+
+  tb_note("host statistics: %d of %d entries differ, receive %llu packets %llu bytes, transmit %llu packets %llu "
+          "bytes, EGR_HIGH_WATER %u",
+          mismatches, 2 * NUM_LANES * MAX_CLASSES, (unsigned long long)total[0][0], (unsigned long long)total[0][1],
+          (unsigned long long)total[1][0], (unsigned long long)total[1][1], high_water);
+  return mismatches != 0;
+}
+
+static void host_stats(test_t *t) {
+  t->adapters = 3;
+  t->cell_size = 192;
+  t->classes = 3;
+  t->breakout = 0x07;
+  t->peer_breakout = 0x07;
+  t->min_size = 64;
+  t->max_size = 3000;
+  t->loopback = 0.0;
+  t->htx_ready = 0.7;
+  t->bad_rate = 0.2;
+  t->step = host_stats_events;
+  t->finish = host_stats_finish;
+}
+
 /* Test table */
 static test_t tests[] = {
     {.name = "uc_cell128", .setup = uc_cell128},
@@ -532,6 +687,7 @@ static test_t tests[] = {
     {.name = "reset_mid_traffic", .setup = reset_mid_traffic},
     {.name = "link_down_up", .setup = link_down_up},
     {.name = "reg_readback", .setup = reg_readback},
+    {.name = "host_stats", .setup = host_stats},
     {.name = "tput_256", .setup = tput_256},
     {.name = "tput_257", .setup = tput_257},
     {.name = "tput_281", .setup = tput_281},
