@@ -295,6 +295,8 @@ package bvx_pkg;
     logic [5:0]               lnk_pack_wait;
     logic [19:0]              hlt_reach_timeout;
     logic [19:0]              hlt_return_hold;
+    logic [19:0]              hlt_error_window;
+    logic [7:0]               hlt_error_threshold;
 
     // Reorder and reassembly
     logic [15:0]              ero_skew_timeout;
@@ -362,6 +364,12 @@ package bvx_pkg;
     logic [NUM_LINKS-1:0] link_up;
     logic [NUM_LINKS-1:0] link_down;
   } hlt_events_t;
+
+  // Link state shown to software
+  typedef struct packed {
+    logic [NUM_LINKS-1:0] drained;
+    logic [NUM_LINKS-1:0] in_service;
+  } hlt_status_t;
 
   typedef struct packed {
     logic window_overrun;
