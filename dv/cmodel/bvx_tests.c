@@ -1397,8 +1397,8 @@ static int host_stats_finish(test_t *t) {
   }
   for (int lane = 0; lane < NUM_LANES; lane++)
     if (received[lane] != env.lane_received[lane])
-      tb_error("host statistics: %llu packet records on lane %d, the driver counted %llu", (unsigned long long)received[lane],
-               lane, (unsigned long long)env.lane_received[lane]);
+      tb_error("host statistics: %llu packet records on lane %d, the driver counted %llu",
+               (unsigned long long)received[lane], lane, (unsigned long long)env.lane_received[lane]);
 
   /* Compare every entry in both directions */
   for (int dir = 0; dir < 2; dir++)
