@@ -502,6 +502,15 @@ the same number of cycles whatever the gap, plus any wait for a probe slot.
 Skipped sequence numbers are counted per source in flops and reported to the credit
 scheduler one per cycle by a two-level round robin like the release picker.
 
+Timer clock
+~~~~~~~~~~~
+
+The timer clock is a 24-bit counter. It stops while a cell is held for an overrun, and
+while ``timer_hold`` from the top level is high and a 16-bit stop budget is above zero.
+The budget counts down in those cycles and is set back to ``ERO_STOP_LIMIT`` in any cycle
+without ``timer_hold``. The overrun stall is not charged, because releases below the
+target need no clock and it always ends.
+
 Reassembly
 ~~~~~~~~~~
 

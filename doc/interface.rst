@@ -492,6 +492,41 @@ into service, at bring-up as after a fault, once it has block lock, has received
 reachability cell since lock returned, and has then received ``HLT_RETURN_HOLD`` cycles
 without a HEC or CRC error. An error restarts the hold.
 
+Reorder and reassembly timers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reorder and reassembly measure waiting time on a timer clock. After initialization the
+clock advances by one in every cycle except these:
+
+* a cycle that begins with a cell held at the reorder input by a window overrun,
+* a cycle in which egress admission stalls or any link asserts ``xoff`` toward its plane,
+  while the stop budget is above zero.
+
+The stop budget bounds how long admission and link flow control can stop the clock. It is
+zero at reset. In a cycle with neither an admission stall nor any ``xoff``, it is set to
+``ERO_STOP_LIMIT``. In a cycle that the second item above stops, and that no overrun
+stops, it falls by one. A hold that lasts without a break therefore stops the clock for at
+most ``ERO_STOP_LIMIT`` cycles, and the clock then runs although the hold is still
+asserted. A cell behind a gap then leaves when it has waited the skew timeout on that
+clock, and the missing cell, if it arrives later, is dropped as late and counted in
+``ERO_LATE``. A limit of zero makes the clock ignore admission stalls and ``xoff``.
+
+With the 1,024-entry window, a 1.5 us skew takes 800 cycles of one cell per cycle from one
+source, which leaves 224 cycles for timer stops. A longer stop cannot save a cell that
+more than a window of later cells has overtaken, because the window overrun skips it. The
+reset value is 65,535 cycles all the same, because with a limit of 224 lossless packets
+are lost at full load of one-beat packets, where admission stalls and link flow control
+hold cells in the planes for longer than that. Set a smaller limit only where the planes
+cannot hold cells that long.
+
+A partial packet whose last cell reached reassembly at least ``ERO_REASSEMBLY``
+timer-clock cycles ago is dropped, its slots are freed, and it is counted once in
+``ERO_PACKET_DROPS``. Each reassembly context is checked once every 8,192 cycles, so the
+drop follows that cell by between ``ERO_REASSEMBLY`` timer-clock cycles and that time
+plus 8,256 cycles, and later when several timeouts fall due together. Later cells of the
+dropped packet are freed without a further count, and the next packet of the context
+starts afresh. A value of zero turns the timeout off.
+
 Registers
 ---------
 
@@ -619,7 +654,7 @@ initialization. Fields not listed read as zero.
      - ``ERO_REASSEMBLY``
      - RW
      - 0x00010000
-     - [19:0] reassembly timeout in cycles (later release)
+     - [19:0] reassembly timeout in timer-clock cycles, 0 to disable it
    * - 0x006C
      - ``ECS_SCHED``
      - RW
@@ -671,6 +706,12 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x01010101
      - Host transmit WRR weight of class 4r + k in bits [8k+7:8k]
+   * - 0x00BC
+     - ``ERO_STOP_LIMIT``
+     - RW
+     - 0x0000FFFF
+     - [15:0] largest number of cycles that admission stalls and link flow control can
+       stop the reorder timer clock in a row
    * - 0x00C0
      - ``IRQ_STATUS``
      - W1C
@@ -944,6 +985,9 @@ Errors
      - Skip it
      - ``ERO_SKIPPED``
    * - Packet with a missing or mismatched cell
+     - Drop that packet only
+     - ``ERO_PACKET_DROPS``
+   * - Partial packet without a new cell for ``ERO_REASSEMBLY``
      - Drop that packet only
      - ``ERO_PACKET_DROPS``
    * - Stale or duplicate grant or flow-status totals

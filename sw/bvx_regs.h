@@ -57,6 +57,7 @@
 
 #define BVX_ERO_SKEW                0x0064u
 #define BVX_ERO_REASSEMBLY          0x0068u
+#define BVX_ERO_STOP_LIMIT          0x00BCu
 
 #define BVX_ECS_SCHED               0x006Cu
 #define BVX_ECS_PORT_QUANTUM(r)     (0x0070u + 4u * (uint32_t)(r))

@@ -296,6 +296,7 @@ package bvx_pkg;
     // Reorder and reassembly
     logic [15:0]              ero_skew_timeout;
     logic [19:0]              ero_reassembly_timeout;
+    logic [15:0]              ero_stop_limit;
 
     // Credit scheduler
     logic [NUM_LANES-1:0]     ecs_port_strict;

@@ -32,6 +32,8 @@ module bvx_ero
   logic                                reasm_init_done;
   logic            [       TIME_W-1:0] now;
   logic            [       TIME_W-1:0] now_next;
+  logic            [             15:0] stop_budget;
+  logic                                timers_stopped;
   logic            [ NUM_CONTEXTS-1:0] expiring;
 
   // Context table
@@ -161,8 +163,18 @@ module bvx_ero
 
   assign run = cfg.run && !bitmap_init && reasm_init_done;
 
-  // Count time only while the adapter is not holding cells back
-  assign now_next = (run && !timer_hold && !input_held) ? now + 1'b1 : now;
+  // Count time only while the adapter is not holding cells back. A hold by admission or link
+  // flow control may stop the clock only while its budget lasts, so a stuck plane cannot hold
+  // every gap open. The overrun stall always ends by itself and is not charged.
+  assign timers_stopped = input_held || (timer_hold && stop_budget != '0);
+  assign now_next = (run && !timers_stopped) ? now + 1'b1 : now;
+
+  // Spend the budget on stopped cycles and restore it in any cycle without a hold
+  always_ff @(posedge clk) begin
+    if (!rst_n) stop_budget <= '0;
+    else if (!timer_hold || stop_budget > cfg.ero_stop_limit) stop_budget <= cfg.ero_stop_limit;
+    else if (run && !input_held && stop_budget != '0) stop_budget <= stop_budget - 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) now <= '0;

@@ -69,6 +69,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_HLT_RETURN = 16'h0060;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERO_SKEW = 16'h0064;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERO_REASSEMBLY = 16'h0068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERO_STOP_LIMIT = 16'h00BC;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SCHED = 16'h006C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_PORT_QUANTUM = 16'h0070;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_CLASS_QUANTUM = 16'h0080;
@@ -129,6 +130,7 @@ module bvx_reg
   logic [19:0]              hlt_return_hold;
   logic [15:0]              ero_skew;
   logic [19:0]              ero_reassembly;
+  logic [15:0]              ero_stop_limit;
   logic [27:0]              ecs_sched;
   logic [3:0][27:0]         ecs_port_quantum;
   logic [3:0][27:0]         ecs_class_quantum;
@@ -213,6 +215,7 @@ module bvx_reg
       hlt_return_hold     <= 20'h00400;
       ero_skew            <= 16'h0800;
       ero_reassembly      <= 20'h10000;
+      ero_stop_limit      <= 16'hffff;
       ecs_sched           <= 28'h400_0000;
       ecs_port_quantum    <= {4{28'h400_0400}};
       ecs_class_quantum   <= {4{28'h400_0400}};
@@ -268,6 +271,7 @@ module bvx_reg
         ADDR_HLT_RETURN: hlt_return_hold <= pwdata[19:0];
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
         ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
+        ADDR_ERO_STOP_LIMIT: ero_stop_limit <= pwdata[15:0];
         ADDR_ECS_SCHED: ecs_sched <= pwdata[27:0];
         ADDR_ECS_PORT_QUANTUM + 16'h0: ecs_port_quantum[0] <= pwdata[27:0] & 28'hfff_0fff;
         ADDR_ECS_PORT_QUANTUM + 16'h4: ecs_port_quantum[1] <= pwdata[27:0] & 28'hfff_0fff;
@@ -459,6 +463,7 @@ module bvx_reg
       ADDR_HLT_RETURN: read_data_next = {12'd0, hlt_return_hold};
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
       ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
+      ADDR_ERO_STOP_LIMIT: read_data_next = {16'd0, ero_stop_limit};
       ADDR_ECS_SCHED: read_data_next = {4'd0, ecs_sched};
       ADDR_ECS_PORT_QUANTUM + 16'h0: read_data_next = {4'd0, ecs_port_quantum[0]};
       ADDR_ECS_PORT_QUANTUM + 16'h4: read_data_next = {4'd0, ecs_port_quantum[1]};
@@ -542,6 +547,7 @@ module bvx_reg
     cfg.hlt_return_hold        = hlt_return_hold;
     cfg.ero_skew_timeout       = ero_skew;
     cfg.ero_reassembly_timeout = ero_reassembly;
+    cfg.ero_stop_limit         = ero_stop_limit;
     cfg.ecs_port_strict        = ecs_sched[7:0];
     cfg.ecs_class_strict       = ecs_sched[15:8];
     cfg.ecs_source_quantum     = ecs_sched[27:16];

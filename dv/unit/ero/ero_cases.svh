@@ -395,6 +395,51 @@ task automatic run_cases();
     finish("reassembly_timeout");
   end
 
+  // A hold longer than the stop limit lets the clock run again, so the cell behind a gap leaves
+  // and its missing predecessor is late. A later, shorter hold stops the clock throughout.
+  if (selected("timer_stop_bound")) begin
+    longint arrival;
+    longint release_at;
+    $display("CASE timer_stop_bound");
+    restart(200);
+    cfg.ero_stop_limit = 16'd100;
+    traffic = quiet_traffic(60, 0, 300);
+    prime(traffic, 200);
+    earlier = releases_seen;
+    hold_left = 1000;
+    schedule(0, 60, 301, 301, 0, 1);
+    traffic_on = 1;
+    phase_cycle = 0;
+    repeat (900) @(posedge clk);
+    arrival = handshake_cycle[60 * 65536 + 301];
+    release_at = last_release;
+    $display("  released %0d cycles after arrival under a hold of 1000 cycles", release_at - arrival);
+    expect_equal("releases during the hold", releases_seen - earlier, 1);
+    if (release_at - arrival < 300 || release_at - arrival > 310)
+      error($sformatf("release %0d cycles after arrival, expected 300 to 310", release_at - arrival));
+    run_traffic(200, 100, 0);
+    schedule(0, 60, 300, 300, 0, 1);
+    run_traffic(200, 100, 0);
+    expect_equal("late cells", late_seen, 1);
+
+    // Hold for less than the limit
+    repeat (20) @(posedge clk);
+    earlier = releases_seen;
+    hold_left = 80;
+    schedule(0, 60, 303, 303, 0, 1);
+    traffic_on = 1;
+    phase_cycle = 0;
+    repeat (400) @(posedge clk);
+    arrival = handshake_cycle[60 * 65536 + 303];
+    $display("  released %0d cycles after arrival under a hold of 80 cycles", last_release - arrival);
+    expect_equal("releases after the short hold", releases_seen - earlier, 1);
+    if (last_release - arrival < 280 || last_release - arrival > 290)
+      error($sformatf("release %0d cycles after arrival, expected 280 to 290", last_release - arrival));
+    run_traffic(200, 100, 0);
+    expect_equal("late cells", late_seen, 1);
+    finish("timer_stop_bound");
+  end
+
   // Random arrivals across many sources
   traffic = quiet_traffic(0, 0, 0);
   traffic.sources = 128;

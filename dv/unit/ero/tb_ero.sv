@@ -114,6 +114,7 @@ module tb_ero;
   longint       handshake_cycle[longint];
   longint       last_release;
   int           same_word_cycles;
+  int           stop_budget;
   int           both_write_cycles;
 
   // Report a testbench error
@@ -306,8 +307,12 @@ module tb_ero;
         end
       end
 
-      // The clock stops in every cycle that begins with a held overrun
-      if (cfg.run && !timer_hold && !began_held) now++;
+      // Stop the clock in every cycle that begins with a held overrun, and under a hold while the
+      // stop budget lasts
+      if (cfg.run && !began_held && !(timer_hold && stop_budget != 0)) now++;
+      if (!timer_hold || stop_budget > int'(cfg.ero_stop_limit))
+        stop_budget = int'(cfg.ero_stop_limit);
+      else if (cfg.run && !began_held && stop_budget != 0) stop_budget--;
     end
     cycle++;
     phase_cycle++;
@@ -364,6 +369,8 @@ module tb_ero;
     rst_n = 1'b0;
     cfg = '0;
     cfg.ero_skew_timeout = 16'(timeout);
+    cfg.ero_stop_limit = 16'hffff;
+    stop_budget = 0;
     traffic_on = 0;
     deliveries.delete();
     repeat (4) @(posedge clk);
