@@ -60,7 +60,7 @@ Unit                State filled or cleared                                    C
                     tables
 ``bvx_vca``         Every copy of every credit table                           4,104
 ``bvx_eoq``         Free list, released reference counts                       8,192
-``bvx_ero``         Occupancy bitmaps, reassembly contexts                     8,192
+``bvx_ero``         Occupancy bitmaps, reassembly contexts                     9,216
 ``bvx_ecs``         Both flow table banks                                      4,096
 ``bvx_reg``         Both port map copies                                       512
 ==================  =========================================================  ==========
@@ -428,11 +428,13 @@ multicast admission and multicast backpressure.
 Egress reorder and reassembly (bvx_ero)
 ---------------------------------------
 
-Reorder keeps one context per source adapter, 128 in all, each with a window of 1,024
-sequence numbers. The context table (``bvx_ero_context``) keeps in flops, per context, the
-synchronized flag, the release point, a state (idle, release burst or search), the lowest
-waiting cell (offset, deadline, expired flag and window bank) and a 32-bit summary with one
-bit per window word that holds a waiting cell.
+Reorder keeps a unicast and a multicast context per source adapter, 256 in all, each with
+a window of 1,024 sequence numbers. The context number is the multicast flag above the
+source number, so multicast contexts follow the unicast ones in every table. The context
+table (``bvx_ero_context``) keeps in flops, per context, the synchronized flag, the
+release point, a state (idle, release burst or search), the lowest waiting cell (offset,
+deadline, expired flag and window bank) and a 32-bit summary with one bit per window word
+that holds a waiting cell.
 
 Window and occupancy
 ~~~~~~~~~~~~~~~~~~~~
@@ -477,7 +479,7 @@ Release and search
 
 A context is eligible when it is idle and its lowest waiting cell is at the release point,
 has expired, or lies below an overrun target. The release engine (``bvx_ero_release``)
-picks one by a registered round robin within eight groups of 16 and a second round robin
+picks one by a registered round robin within 16 groups of 16 and a second round robin
 among the group winners. It releases that cell, then continues on the same context, one
 cell a cycle, while the next number is present in the current or the prefetched following
 bitmap word. The window entry is read in the release cycle, before a later arrival one
@@ -502,6 +504,15 @@ the same number of cycles whatever the gap, plus any wait for a probe slot.
 Skipped sequence numbers are counted per source in flops and reported to the credit
 scheduler one per cycle by a two-level round robin like the release picker.
 
+Multicast contexts
+~~~~~~~~~~~~~~~~~~
+
+A multicast context runs the same rules as a unicast one. Its gaps are normal, so its
+skipped numbers are not passed to the skip report. Each multicast context has a 15-bit
+counter of cycles in which it is idle, holds no head and sees no arrival in the second
+arrival stage. When the counter reaches 16,384 the synchronized flag is cleared, and the
+next cell rebases the context. An arrival in the same cycle keeps the flag set.
+
 Timer clock
 ~~~~~~~~~~~
 
@@ -514,17 +525,17 @@ target need no clock and it always ends.
 Reassembly
 ~~~~~~~~~~
 
-A released cell reads its descriptor, then the reassembly context of its source, lane and
-class (8,192 contexts in one RAM) in a one-stage read-modify-write that forwards the
-previous write. A first cell opens a packet, a cell with the expected packet number and
-index is chained, and the last cell hands the whole packet to an eight-entry FIFO. A cell
-that does not fit drops the partial packet as one chain and the rest of its packet slot by
-slot. Releases stop while the output FIFOs lack room for every cell already between the
-window read and reassembly.
+A released cell reads its descriptor, then its reassembly context (9,216 in one RAM: 8,192
+unicast contexts by source, lane and class, then 1,024 multicast contexts by source and
+class) in a one-stage read-modify-write that forwards the previous write. A first cell
+opens a packet, a cell with the expected packet number and index is chained, and the last
+cell hands the whole packet to an eight-entry FIFO. A cell that does not fit drops the
+partial packet as one chain and the rest of its packet slot by slot. Releases stop while
+the output FIFOs lack room for every cell already between the window read and reassembly.
 
 Every context write also stamps the context with the timer clock, and a copy of the busy
 flag and stamp is written to a second RAM. A walker reads one context of that copy per
-cycle, so it visits every context within 8,192 cycles. When it finds a busy context whose
+cycle, so it visits every context within 9,216 cycles. When it finds a busy context whose
 stamp is older than ``ERO_REASSEMBLY``, it stops and asks the release engine for a free
 cycle. The timeout then enters the read-modify-write pipeline in place of a cell, checks
 the context again with forwarding, and drops the partial packet as one chain. The context
@@ -532,8 +543,7 @@ is left in discard state with its packet number, so later cells of that packet a
 without a second count. A walker result that a cell has made stale is harmless, because
 the pipeline decides from the current context.
 
-*Not built in this release:* multicast contexts (multicast cells are dropped at arrival),
-the multicast idle rebase and restart.
+*Not built in this release:* restart.
 
 Egress credit scheduler (bvx_ecs)
 ---------------------------------
@@ -754,23 +764,22 @@ Unit         RAM                                             Instances  Entries 
              packet links
 ``bvx_eoq``  Granted and released reference counts           2          8,192 x 4       64
 ``bvx_eoq``  Packet descriptors                              1          8,192 x 61      488
-``bvx_ero``  Arrival table with window banks, three copies   3          4,096 x 64      768
-``bvx_ero``  Release table, three copies                     3          4,096 x 32      384
-``bvx_ero``  Window, one-port, two banks per parity half     4          65,536 x 13     3,328
+``bvx_ero``  Arrival table with window banks, three copies   3          8,192 x 64      1,536
+``bvx_ero``  Release table, three copies                     3          8,192 x 32      768
+``bvx_ero``  Window, one-port, two banks per parity half     4          131,072 x 13    6,656
 ``bvx_ero``  Cell descriptors                                1          8,192 x 53      424
 ``bvx_ero``  Arrival times                                   1          8,192 x 24      192
-``bvx_ero``  Reassembly contexts                             1          8,192 x 97      776
-``bvx_ero``  Reassembly busy flags and stamps                1          8,192 x 25      200
+``bvx_ero``  Reassembly contexts                             1          9,216 x 97      873
+``bvx_ero``  Reassembly busy flags and stamps                1          9,216 x 25      225
 ``bvx_ecs``  Flow table banks                                2          4,096 x 332     2,656
 ``bvx_ecs``  Active-list next pointers                       1          8,192 x 7       56
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
 ===========  ==============================================  =========  ==============  =======
 
-The RAMs hold about 65,000 kbit, of which the two cell buffers take 49,152 kbit. Against
+The RAMs hold about 72,600 kbit, of which the two cell buffers take 49,152 kbit. Against
 the memory budget of *Beaverton-XBAR architecture* (section Memory budget), the reorder
-window with both of its banks is about the size of the single copy in the budget, because
-there are no multicast contexts and a slot number needs only 13 bits, and there are 8,192
-reassembly contexts rather than 9,216, again because multicast has none.
+window takes both of its one-port banks, each 256 contexts by 1,024 entries of 13 bits
+(a slot number needs no more), and there are 9,216 reassembly contexts as budgeted.
 
 State that is read as a whole every cycle is kept in flops even where it is large. This
 covers the token and pending bits of credit accounting (three vectors of about 4,100

@@ -492,8 +492,25 @@ into service, at bring-up as after a fault, once it has block lock, has received
 reachability cell since lock returned, and has then received ``HLT_RETURN_HOLD`` cycles
 without a HEC or CRC error. An error restarts the hold.
 
-Reorder and reassembly timers
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Reorder and reassembly
+~~~~~~~~~~~~~~~~~~~~~~
+
+Cells are reordered per source in two contexts, one for unicast and one for multicast,
+under the release rules of the credit and reorder protocol document. Multicast cells of a
+source are numbered by a sequence that also counts the cells sent to other adapters, so
+the gaps in a multicast context are normal and a multicast cell usually waits the skew
+timeout. Numbers skipped in a multicast context are neither counted in ``ERO_SKIPPED``
+nor reported to the credit scheduler.
+
+A multicast context becomes unsynchronized after 16,384 cycles in which it has received
+no cell and held no waiting cell. Its next cell rebases it like any unsynchronized
+context: the release point is set one window below the cell, 1,023 numbers, and the cell
+waits the skew timeout, so an earlier cell of the same source still in a slower plane is
+stored and released first. Unicast contexts are never unsynchronized by idle time.
+
+Reassembly keeps a context per source, local lane and class for unicast and per source
+and class for multicast, so a multicast packet is reassembled whatever the lanes of its
+cells.
 
 Reorder and reassembly measure waiting time on a timer clock. After initialization the
 clock advances by one in every cycle except these:
@@ -521,9 +538,9 @@ cannot hold cells that long.
 
 A partial packet whose last cell reached reassembly at least ``ERO_REASSEMBLY``
 timer-clock cycles ago is dropped, its slots are freed, and it is counted once in
-``ERO_PACKET_DROPS``. Each reassembly context is checked once every 8,192 cycles, so the
+``ERO_PACKET_DROPS``. Each reassembly context is checked once every 9,216 cycles, so the
 drop follows that cell by between ``ERO_REASSEMBLY`` timer-clock cycles and that time
-plus 8,256 cycles, and later when several timeouts fall due together. Later cells of the
+plus 9,280 cycles, and later when several timeouts fall due together. Later cells of the
 dropped packet are freed without a further count, and the next packet of the context
 starts afresh. A value of zero turns the timeout off.
 

@@ -78,6 +78,8 @@ module bvx_ero
 
   // Arrival outcome
   arrival_update_t                     arrival_update;
+  logic                                seen_valid;
+  logic            [    CONTEXT_W-1:0] seen_context;
   logic                                drop_valid;
   logic            [      ESLOT_W-1:0] drop_slot;
   logic                                drop_late;
@@ -145,7 +147,7 @@ module bvx_ero
   logic                                chain_queue_ready;
   chain_t                              chain_queue_head;
   logic            [      COUNT_W-1:0] packet_count;
-  logic            [    CONTEXT_W-1:0] skip_source;
+  logic            [    ADAPTER_W-1:0] skip_source;
   logic                                free_locked;
   logic                                free_from_chain;
   logic                                prefer_chain;
@@ -315,6 +317,8 @@ module bvx_ero
       .descriptor_write_address(descriptor_write_address),
       .descriptor_write_data(descriptor_write_data),
       .time_write_data(time_write_data),
+      .seen_valid(seen_valid),
+      .seen_context(seen_context),
       .update(arrival_update),
       .drop_valid(drop_valid),
       .drop_slot(drop_slot),
@@ -339,6 +343,8 @@ module bvx_ero
       .now_next(now_next),
       .timeout(cfg.ero_skew_timeout),
       .arrival(arrival_update),
+      .seen_valid(seen_valid),
+      .seen_context(seen_context),
       .release_valid(release_valid),
       .release_context(release_context),
       .release_seq(release_seq),
@@ -565,11 +571,11 @@ module bvx_ero
   bvx_ero_skip u_skip (
       .clk(clk),
       .rst_n(rst_n),
-      .add_valid(release_valid && release_skip != '0),
-      .add_context(release_context),
+      .add_valid(release_valid && release_skip != '0 && !release_context[CONTEXT_W-1]),
+      .add_context(release_context[ADAPTER_W-1:0]),
       .add_count(release_skip),
-      .move_valid(move_valid),
-      .move_context(move_context),
+      .move_valid(move_valid && !move_context[CONTEXT_W-1]),
+      .move_context(move_context[ADAPTER_W-1:0]),
       .move_count(move_count),
       .skip_valid(status.skip_valid),
       .skip_context(skip_source)

@@ -56,10 +56,12 @@ module bvx_ero_arrival
     output logic        [       TIME_W-1:0] time_write_data,
 
     // Outcome
-    output arrival_update_t               update,
-    output logic                          drop_valid,
-    output logic            [ESLOT_W-1:0] drop_slot,
-    output logic                          drop_late,
+    output logic                            seen_valid,
+    output logic            [CONTEXT_W-1:0] seen_context,
+    output arrival_update_t                 update,
+    output logic                            drop_valid,
+    output logic            [  ESLOT_W-1:0] drop_slot,
+    output logic                            drop_late,
 
     // Window overrun held at the input
     output logic                 overrun_event,
@@ -142,7 +144,7 @@ module bvx_ero_arrival
 
   // Flag a cell that may overrun once it reaches the second stage
   always_comb begin
-    early_context = stage1_cell.src_adapter;
+    early_context = {stage1_cell.multicast, stage1_cell.src_adapter};
     early_base    = next_seq[early_context];
     early_synced  = synced[early_context];
     if (update.valid && update.rebase && update.context_id == early_context) begin
@@ -150,13 +152,13 @@ module bvx_ero_arrival
       early_synced = 1'b1;
     end
     early_offset = stage1_cell.seq - early_base;
-    early_overrun = stage1_valid && !stage1_cell.multicast && early_synced && !early_offset[SEQ_W-1]
+    early_overrun = stage1_valid && early_synced && !early_offset[SEQ_W-1]
                     && (early_offset[SEQ_W-2:WINDOW_W] != '0);
   end
 
   // Read both banks of the cell's bitmap word
   assign bitmap_read = stage1_valid;
-  assign bitmap_read_address = {stage1_cell.src_adapter, stage1_cell.seq[WINDOW_W-1:BIT_W]};
+  assign bitmap_read_address = {early_context, stage1_cell.seq[WINDOW_W-1:BIT_W]};
 
   // Keep the writes that the read could not see
   always_ff @(posedge clk) begin
@@ -177,7 +179,7 @@ module bvx_ero_arrival
   end
 
   // Forward bitmap writes
-  assign context_id   = stage2_cell.src_adapter;
+  assign context_id   = {stage2_cell.multicast, stage2_cell.src_adapter};
   assign seq          = stage2_cell.seq;
   assign word_address = {context_id, seq[WINDOW_W-1:BIT_W]};
   assign bit_index    = seq[BIT_W-1:0];
@@ -219,9 +221,10 @@ module bvx_ero_arrival
                    && (!head_valid[context_id] || SEQ_W'(head_offset[context_id]) >= target_distance);
   assign engine_clear = engine_active && engine_context == context_id
                         && target_distance <= SEQ_W'(clear_ahead);
-  assign accept = stage2_valid && !stage2_cell.multicast
-                  && (rebase || slide || (!late && !overrun && !duplicate));
-  assign hold = stage2_valid && !stage2_cell.multicast && !rebase && overrun && !slide;
+  assign accept = stage2_valid && (rebase || slide || (!late && !overrun && !duplicate));
+  assign hold = stage2_valid && !rebase && overrun && !slide;
+  assign seen_valid = stage2_valid;
+  assign seen_context = context_id;
 
   // Write the window bank that no read takes this cycle, and record it with the arrival
   assign window_write_bank = window_free_bank[seq[0]];

@@ -10,6 +10,8 @@ module bvx_ero_context
     input  logic            [      TIME_W-1:0] now_next,
     input  logic            [   TIMEOUT_W-1:0] timeout,
     input  arrival_update_t                    arrival,
+    input  logic                               seen_valid,
+    input  logic            [   CONTEXT_W-1:0] seen_context,
     input  logic                               release_valid,
     input  logic            [   CONTEXT_W-1:0] release_context,
     input  logic            [       SEQ_W-1:0] release_seq,
@@ -52,6 +54,8 @@ module bvx_ero_context
   head_t                                            probe_head;
   head_t                                            arrival_base;
   logic                                             held_move;
+  logic           [NUM_ADAPTERS-1:0][   IDLE_W-1:0] idle_count;
+  logic           [NUM_ADAPTERS-1:0]                quiet;
 
   // Lowest offset that can still hold a cell found before a search, and the slides since
   logic           [NUM_CONTEXTS-1:0][ WINDOW_W-1:0] floor_q;
@@ -158,11 +162,26 @@ module bvx_ero_context
     target_hit[overrun_context] = target_ahead && below_target;
   end
 
+  // Count the cycles in which a multicast context neither receives nor holds a cell
+  for (genvar source = 0; source < NUM_ADAPTERS; source++) begin : g_idle
+    localparam int unsigned C = NUM_ADAPTERS + source;
+
+    assign quiet[source] = state_q[C] == CONTEXT_IDLE && !head_q[C].valid
+                           && !(seen_valid && seen_context == CONTEXT_W'(C));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) idle_count[source] <= '0;
+      else if (!quiet[source]) idle_count[source] <= '0;
+      else if (idle_count[source] != IDLE_W'(IDLE_REBASE))
+        idle_count[source] <= idle_count[source] + 1'b1;
+    end
+  end
+
   // Apply this cycle's updates, lowest priority first
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q   <= '0;
-      head_q    <= '0;
+      state_q <= '0;
+      for (int c = 0; c < NUM_CONTEXTS; c++) head_q[c] <= '0;
       synced    <= '0;
       next_q    <= '0;
       summary_q <= '0;
@@ -170,6 +189,14 @@ module bvx_ero_context
       slid_q    <= '0;
     end else begin
       head_q <= head_now;
+
+      // Rebase a multicast context on its next cell once it has been quiet long enough that
+      // its sequence numbers may have moved by half their range
+      for (int source = 0; source < NUM_ADAPTERS; source++) begin
+        if (quiet[source] && idle_count[source] == IDLE_W'(IDLE_REBASE - 1)) begin
+          synced[NUM_ADAPTERS+source] <= 1'b0;
+        end
+      end
 
       // Track the release point
       if (release_valid) next_q[release_context] <= release_seq + 1'b1;

@@ -62,9 +62,9 @@ module bvx_ero_output
   // Release path
   logic                   release1_valid;
   logic                   release1_half;
-  logic   [CONTEXT_W-1:0] release1_context;
+  logic   [ADAPTER_W-1:0] release1_source;
   logic                   release2_valid;
-  logic   [CONTEXT_W-1:0] release2_context;
+  logic   [ADAPTER_W-1:0] release2_source;
   logic   [  ESLOT_W-1:0] release2_slot;
 
   // Probe path
@@ -145,17 +145,17 @@ module bvx_ero_output
   end
 
   always_ff @(posedge clk) begin
-    release1_half    <= release_half;
-    release1_context <= release_context;
-    release2_context <= release1_context;
-    release2_slot    <= window_data[release1_half];
-    probe1_half      <= probe_half;
-    probe1_context   <= probe_queue_head.context_id;
-    probe1_offset    <= probe_queue_head.offset;
-    probe1_bank      <= probe_queue_head.bank;
-    probe2_context   <= probe1_context;
-    probe2_offset    <= probe1_offset;
-    probe2_bank      <= probe1_bank;
+    release1_half   <= release_half;
+    release1_source <= release_context[ADAPTER_W-1:0];
+    release2_source <= release1_source;
+    release2_slot   <= window_data[release1_half];
+    probe1_half     <= probe_half;
+    probe1_context  <= probe_queue_head.context_id;
+    probe1_offset   <= probe_queue_head.offset;
+    probe1_bank     <= probe_queue_head.bank;
+    probe2_context  <= probe1_context;
+    probe2_offset   <= probe1_offset;
+    probe2_bank     <= probe1_bank;
   end
 
   assign descriptor_read         = release1_valid;
@@ -167,7 +167,7 @@ module bvx_ero_output
   always_comb begin
     cell_valid                = release2_valid;
     released_cell.slot        = release2_slot;
-    released_cell.src_adapter = release2_context;
+    released_cell.src_adapter = release2_source;
     released_cell.dst_lane    = descriptor_data.dst_lane;
     released_cell.tclass      = descriptor_data.tclass;
     released_cell.multicast   = descriptor_data.multicast;

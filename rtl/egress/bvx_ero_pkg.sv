@@ -4,8 +4,8 @@ package bvx_ero_pkg;
 
   import bvx_pkg::*;
 
-  // Context and window sizes
-  localparam int unsigned NUM_CONTEXTS = NUM_ADAPTERS;
+  // Context and window sizes, unicast contexts first and then one multicast context per source
+  localparam int unsigned NUM_CONTEXTS = 2 * NUM_ADAPTERS;
   localparam int unsigned CONTEXT_W = $clog2(NUM_CONTEXTS);
   localparam int unsigned WORD_BITS = 32;
   localparam int unsigned BIT_W = $clog2(WORD_BITS);
@@ -21,8 +21,13 @@ package bvx_ero_pkg;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned REASM_TIME_W = 20;
-  localparam int unsigned REASM_CONTEXTS = NUM_ADAPTERS * NUM_LANES * NUM_CLASSES;
+  localparam int unsigned UNICAST_REASM = NUM_ADAPTERS * NUM_LANES * NUM_CLASSES;
+  localparam int unsigned REASM_CONTEXTS = UNICAST_REASM + NUM_ADAPTERS * NUM_CLASSES;
   localparam int unsigned REASM_W = $clog2(REASM_CONTEXTS);
+
+  // Cycles without a cell after which a multicast context rebases
+  localparam int unsigned IDLE_REBASE = 16384;
+  localparam int unsigned IDLE_W = $clog2(IDLE_REBASE + 1);
 
   typedef logic [WORD_BITS-1:0] word_t;
 

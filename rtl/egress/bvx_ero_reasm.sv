@@ -100,9 +100,11 @@ module bvx_ero_reasm
   // Read the context of each released cell, or of a timeout in a cycle without one
   assign take_expire = pending && !cell_valid && expire_space;
   assign context_read = cell_valid || take_expire;
-  assign read_address = take_expire ? pending_address : flow_index(
+  assign read_address = take_expire ? pending_address : released_cell.multicast ?
+      REASM_W'(UNICAST_REASM) + REASM_W'({released_cell.tclass, released_cell.src_adapter}) :
+      REASM_W'(flow_index(
       released_cell.dst_lane, released_cell.tclass, released_cell.src_adapter
-  );
+  ));
 
   bvx_ram_1r1w #(
       .DEPTH(REASM_CONTEXTS),
@@ -135,6 +137,11 @@ module bvx_ero_reasm
       .read_data(walk_data)
   );
 
+  // Step to the next context, wrapping at the table depth
+  function automatic logic [REASM_W-1:0] following(logic [REASM_W-1:0] address);
+    following = (address == REASM_W'(REASM_CONTEXTS - 1)) ? '0 : address + 1'b1;
+  endfunction
+
   // Visit one context a cycle, and stop on a candidate until the pipeline has checked it
   assign walk_read = run && timeout != '0 && !pending && !found;
 
@@ -147,8 +154,8 @@ module bvx_ero_reasm
     end else begin
       visit_valid <= walk_read;
       check_valid <= visit_valid && !found && !pending;
-      if (found) walk_address <= check_address + 1'b1;
-      else if (walk_read) walk_address <= walk_address + 1'b1;
+      if (found) walk_address <= following(check_address);
+      else if (walk_read) walk_address <= following(walk_address);
       if (found) pending <= 1'b1;
       else if (take_expire) pending <= 1'b0;
     end

@@ -178,12 +178,18 @@ module bvx_ero_release
   always_comb begin
     // Fewer than 16 groups leave the top index bit unused
     // verilator lint_off UNUSEDSIGNAL
-    logic [4:0] choice;
+    logic [ 4:0] choice;
     // verilator lint_on UNUSEDSIGNAL
-    choice       = round_robin(16'(candidate), 16'(top_mask));
-    pick_valid   = choice[4];
-    pick_group   = choice[GROUP_W-1:0];
-    pick_context = {pick_group, group_index[pick_group]};
+    logic [15:0] request;
+    logic [15:0] mask;
+    request             = '0;
+    mask                = '0;
+    request[GROUPS-1:0] = candidate;
+    mask[GROUPS-1:0]    = top_mask;
+    choice              = round_robin(request, mask);
+    pick_valid          = choice[4];
+    pick_group          = choice[GROUP_W-1:0];
+    pick_context        = {pick_group, group_index[pick_group]};
   end
 
   always_ff @(posedge clk) begin

@@ -7,22 +7,22 @@ module bvx_ero_skip
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 add_valid,
-    input  logic [CONTEXT_W-1:0] add_context,
+    input  logic [ADAPTER_W-1:0] add_context,
     input  logic [ WINDOW_W-1:0] add_count,
     input  logic                 move_valid,
-    input  logic [CONTEXT_W-1:0] move_context,
+    input  logic [ADAPTER_W-1:0] move_context,
     input  logic [    SEQ_W-1:0] move_count,
     output logic                 skip_valid,
-    output logic [CONTEXT_W-1:0] skip_context
+    output logic [ADAPTER_W-1:0] skip_context
 );
 
-  localparam int unsigned GROUPS = NUM_CONTEXTS / 16;
+  localparam int unsigned GROUPS = NUM_ADAPTERS / 16;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned PENDING_W = 16;
 
-  logic [NUM_CONTEXTS-1:0][PENDING_W-1:0] pending;
-  logic [NUM_CONTEXTS-1:0][PENDING_W-1:0] pending_next;
-  logic [NUM_CONTEXTS-1:0]                nonzero;
+  logic [NUM_ADAPTERS-1:0][PENDING_W-1:0] pending;
+  logic [NUM_ADAPTERS-1:0][PENDING_W-1:0] pending_next;
+  logic [NUM_ADAPTERS-1:0]                nonzero;
   logic [      GROUPS-1:0]                group_valid;
   logic [             3:0]                group_index  [GROUPS];
   logic [            15:0]                group_mask   [GROUPS];
@@ -49,7 +49,7 @@ module bvx_ero_skip
       end else begin
         group_valid[g] <= choice[4];
         group_index[g] <= choice[3:0];
-        if (skip_valid && skip_context[CONTEXT_W-1:4] == GROUP_W'(g)) begin
+        if (skip_valid && skip_context[ADAPTER_W-1:4] == GROUP_W'(g)) begin
           group_mask[g] <= ~((16'd2 << skip_context[3:0]) - 1'b1);
         end
       end
@@ -82,7 +82,7 @@ module bvx_ero_skip
     else pending <= pending_next;
   end
 
-  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_nonzero
+  for (genvar c = 0; c < NUM_ADAPTERS; c++) begin : g_nonzero
     assign nonzero[c] = pending[c] != '0;
   end
 

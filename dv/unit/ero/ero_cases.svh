@@ -440,6 +440,64 @@ task automatic run_cases();
     finish("timer_stop_bound");
   end
 
+  // Multicast cells wait the skew timeout behind the numbers that went to other adapters, the
+  // gaps are not reported as skipped, and reassembly keys multicast by source and class only
+  if (selected("multicast_waits_timeout")) begin
+    $display("CASE multicast_waits_timeout");
+    restart(300);
+    traffic = quiet_traffic(71, 0, 40);
+    prime(traffic, 300);
+    earlier = skip_seen[71];
+    schedule(0, 71, 100, 100, 0, 0, 1, 3, 1);
+    schedule(1, 71, 40, 40, 0, 0, 2, 3);
+    schedule(2, 71, 101, 100, 1, 1, 5, 3, 1);
+    schedule(3, 71, 41, 40, 1, 1, 2, 3);
+    schedule(4, 71, 104, 104, 0, 1, 0, 3, 1);
+    schedule(5, 71, 110, 110, 0, 1, 0, 3, 1);
+    releases_seen = 0;
+    run_traffic(300, 100, 0);
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("packet drops", dropped_seen, 0);
+    expect_equal("packets", packets_seen, 1 + 4);
+    expect_equal("unicast skips", skip_seen[71] - earlier, 0);
+    finish("multicast_waits_timeout");
+  end
+
+  // After 16,384 quiet cycles a multicast context rebases, so a first cell far ahead is
+  // stored, and its predecessor from a slower plane 800 cycles later is not late
+  if (selected("multicast_idle_rebase")) begin
+    $display("CASE multicast_idle_rebase");
+    restart(1000);
+    schedule(0, 70, 500, 500, 0, 1, 0, 2, 1);
+    run_traffic(1000, 100, 0);
+    repeat (IDLE_REBASE) @(posedge clk);
+    schedule(0, 70, 36501, 36501, 0, 0, 0, 2, 1);
+    schedule(800, 70, 36500, 36500, 0, 1, 0, 2, 1);
+    schedule(1, 70, 36502, 36501, 1, 1, 0, 2, 1);
+    run_traffic(1000, 100, 0);
+    expect_equal("idle rebases", model.idle_rebases, 1);
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("packet drops", dropped_seen, 0);
+    expect_equal("packets", packets_seen, 3);
+    finish("multicast_idle_rebase");
+  end
+
+  // A multicast context quiet for less than the idle time keeps its base
+  if (selected("multicast_short_idle")) begin
+    $display("CASE multicast_short_idle");
+    restart(300);
+    schedule(0, 72, 500, 500, 0, 1, 0, 1, 1);
+    run_traffic(300, 100, 0);
+    repeat (IDLE_REBASE - 2000) @(posedge clk);
+    schedule(0, 72, 36500, 36500, 0, 1, 0, 1, 1);
+    schedule(1, 72, 501, 501, 0, 1, 0, 1, 1);
+    run_traffic(300, 100, 0);
+    expect_equal("idle rebases", model.idle_rebases, 0);
+    expect_equal("late cells", late_seen, 1);
+    expect_equal("packets", packets_seen, 2);
+    finish("multicast_short_idle");
+  end
+
   // Random arrivals across many sources
   traffic = quiet_traffic(0, 0, 0);
   traffic.sources = 128;

@@ -4,6 +4,8 @@ package ero_reference_pkg;
 
   localparam int WINDOW = 1024;
   localparam int SOURCES = 128;
+  localparam int CONTEXTS = 2 * SOURCES;
+  localparam int IDLE_REBASE = 16384;
   localparam int SLOTS = 8192;
 
   // Cell as the sender numbered it
@@ -43,14 +45,15 @@ package ero_reference_pkg;
     int            timeout;
 
     // Reorder contexts
-    bit            synced             [SOURCES];
-    int            release_point      [SOURCES];
-    bit            waiting            [SOURCES] [WINDOW];
-    int            waiting_seq        [SOURCES] [WINDOW];
-    int            waiting_slot       [SOURCES] [WINDOW];
-    longint        waiting_stamp      [SOURCES] [WINDOW];
-    model_cell_t   waiting_cell       [SOURCES] [WINDOW];
-    int            waiting_count      [SOURCES];
+    bit            synced             [CONTEXTS];
+    int            release_point      [CONTEXTS];
+    bit            waiting            [CONTEXTS] [WINDOW];
+    int            waiting_seq        [CONTEXTS] [WINDOW];
+    int            waiting_slot       [CONTEXTS] [WINDOW];
+    longint        waiting_stamp      [CONTEXTS] [WINDOW];
+    model_cell_t   waiting_cell       [CONTEXTS] [WINDOW];
+    int            waiting_count      [CONTEXTS];
+    longint        last_active        [CONTEXTS];
 
     // Window overrun holding the arrival stage
     bit            overrun_pending;
@@ -75,6 +78,7 @@ package ero_reference_pkg;
     // Slots of timed-out packets, with the last cycle their free may come
     longint        timeout_due[int];
     int            reassembly_timeouts;
+    int            idle_rebases;
 
     function new(int timeout_cycles);
       timeout = timeout_cycles;
@@ -83,24 +87,36 @@ package ero_reference_pkg;
 
     // Forget everything, as after a reset
     function void clear();
-      foreach (synced[source]) begin
-        synced[source] = 0;
-        release_point[source] = 0;
-        waiting_count[source] = 0;
-        skips[source] = 0;
-        for (int entry = 0; entry < WINDOW; entry++) waiting[source][entry] = 0;
+      foreach (synced[reorder_context]) begin
+        synced[reorder_context] = 0;
+        release_point[reorder_context] = 0;
+        waiting_count[reorder_context] = 0;
+        last_active[reorder_context] = 0;
+        for (int entry = 0; entry < WINDOW; entry++) waiting[reorder_context][entry] = 0;
       end
+      foreach (skips[source]) skips[source] = 0;
       overrun_pending = 0;
       flows.delete();
       expected_free.delete();
       expected_packets.delete();
       timeout_due.delete();
       reassembly_timeouts = 0;
+      idle_rebases = 0;
       late_drops = 0;
       overrun_drops = 0;
       packet_drops = 0;
       releases = 0;
       errors = 0;
+    endfunction
+
+    // Reorder context of a cell, multicast after unicast
+    function int context_of(model_cell_t arriving);
+      return arriving.source + (arriving.multicast ? SOURCES : 0);
+    endfunction
+
+    // Only unicast gaps are reported as skipped
+    function void add_skips(int reorder_context, int count);
+      if (reorder_context < SOURCES) skips[reorder_context] += count;
     endfunction
 
     function int distance(int seq, int base);
@@ -113,15 +129,18 @@ package ero_reference_pkg;
     endfunction
 
     // Store or drop an arriving cell, returning "store", "late", "duplicate" or "overrun"
-    function string arrive(model_cell_t arriving, int slot, longint now);
-      int source = arriving.source;
+    function string arrive(model_cell_t arriving, int slot, longint now, longint cycle);
+      int source = context_of(arriving);
       int entry = arriving.seq % WINDOW;
       int d;
-      if (arriving.multicast) begin
-        expected_free[slot] = 1;
-        late_drops++;
-        return "late";
+
+      // A multicast reorder_context that has been quiet for the idle time rebases
+      if (arriving.multicast && synced[source] && waiting_count[source] == 0
+          && cycle - last_active[source] >= IDLE_REBASE) begin
+        synced[source] = 0;
+        idle_rebases++;
       end
+      last_active[source] = cycle;
       if (!synced[source]) begin
         synced[source] = 1;
         release_point[source] = (arriving.seq - (WINDOW - 1)) & 16'hffff;
@@ -142,7 +161,7 @@ package ero_reference_pkg;
                 target, release_point[source]
             )) begin
           // Nothing waits below the target, so the window slides at once
-          skips[source] += distance(target, release_point[source]);
+          add_skips(source, distance(target, release_point[source]));
           release_point[source] = target;
           d = WINDOW - 1;
         end else begin
@@ -176,11 +195,11 @@ package ero_reference_pkg;
       int seq = lowest(source);
       if (!overrun_pending || reach == 0 || reach >= 32768) return;
       if (seq >= 0 && distance(seq, release_point[source]) < reach) return;
-      skips[source] += reach;
+      add_skips(source, reach);
       release_point[source] = overrun_target;
     endfunction
 
-    // True while a cell lies below the overrun target of its context
+    // True while a cell lies below the overrun target of its reorder_context
     function bit below_target(int source, int seq);
       int reach;
       if (!overrun_pending || overrun_source != source) return 0;
@@ -189,28 +208,28 @@ package ero_reference_pkg;
     endfunction
 
     // Store the held cell when the design lets it in
-    function void store_held(longint now);
+    function void store_held(longint now, longint cycle);
       string outcome;
       if (!overrun_pending) begin
         fail("design stored a held cell that the model does not hold");
         return;
       end
       overrun_pending = 0;
-      if (distance(held_cell.seq, release_point[held_cell.source]) >= WINDOW) begin
+      if (distance(held_cell.seq, release_point[context_of(held_cell)]) >= WINDOW) begin
         fail($sformatf(
              "source %0d stored %0d before the release point %0d reached its target",
              held_cell.source,
              held_cell.seq,
-             release_point[held_cell.source]
+             release_point[context_of(held_cell)]
              ));
       end
-      outcome = arrive(held_cell, held_slot, now);
+      outcome = arrive(held_cell, held_slot, now, cycle);
       if (outcome != "store")
         fail($sformatf(
              "held cell %0d of source %0d was %s", held_cell.seq, held_cell.source, outcome));
     endfunction
 
-    // Lowest waiting cell of a context, or -1
+    // Lowest waiting cell of a reorder_context, or -1
     function int lowest(int source);
       if (waiting_count[source] == 0) return -1;
       for (int d = 0; d < WINDOW; d++) begin
@@ -231,7 +250,7 @@ package ero_reference_pkg;
     endfunction
 
     // Check one release decided by the design and pass the cell to reassembly
-    function void release_cell(int source, int seq, longint now);
+    function void release_cell(int source, int seq, longint now, longint cycle);
       int expected = lowest(source);
       int entry = seq % WINDOW;
       if (expected < 0) begin
@@ -260,7 +279,8 @@ package ero_reference_pkg;
              timeout
              ));
       end
-      skips[source] += distance(seq, release_point[source]);
+      add_skips(source, distance(seq, release_point[source]));
+      last_active[source] = cycle;
       release_point[source]  = (seq + 1) & 16'hffff;
       waiting[source][entry] = 0;
       waiting_count[source]--;
@@ -271,7 +291,8 @@ package ero_reference_pkg;
 
     // Apply the reassembly rules to a released cell
     function void reassemble(model_cell_t arriving, int slot, longint now);
-      int key = (arriving.source << 6) | (arriving.lane << 3) | arriving.tclass;
+      int key = arriving.multicast ? (1 << 16) | (arriving.source << 3) | arriving.tclass
+                                   : (arriving.source << 6) | (arriving.lane << 3) | arriving.tclass;
       model_flow_t flow;
       if (!flows.exists(key)) begin
         flow.state = 0;

@@ -9,7 +9,7 @@ module tb_ero;
 
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam int LIVENESS_CYCLES = 3000;
-  localparam int REASSEMBLY_SWEEP = 8192;
+  localparam int REASSEMBLY_SWEEP = 9216;
 
   typedef struct {
     longint      due;
@@ -95,7 +95,7 @@ module tb_ero;
   longint       latency_min;
   longint       latency_max;
   int           link_next           [  SLOTS];
-  longint       eligible_since      [SOURCES];
+  longint       eligible_since      [CONTEXTS];
 
   int           skip_seen           [SOURCES];
   int           late_seen;
@@ -204,6 +204,7 @@ module tb_ero;
         model.expire(now, int'(cfg.ero_reassembly_timeout), cycle, REASSEMBLY_SWEEP);
         begin
           int overdue[$];
+          overdue.delete();
           foreach (model.timeout_due[slot]) if (model.timeout_due[slot] < cycle) overdue.push_back(slot);
           foreach (overdue[index]) begin
             error($sformatf("timed-out slot %0d not freed within a walker sweep", overdue[index]));
@@ -231,13 +232,13 @@ module tb_ero;
               dut.release_seq,
               phase_cycle
           );
-        model.release_cell(int'(dut.release_context), int'(dut.release_seq), now);
+        model.release_cell(int'(dut.release_context), int'(dut.release_seq), now, cycle);
         eligible_since[dut.release_context] = -1;
       end
 
       // A held overrun enters when the design stores it, and later arrivals follow a cycle after
       if (dut.u_arrival.held && dut.u_arrival.accept) begin
-        model.store_held(now);
+        model.store_held(now, cycle);
         resume_cycle = cycle + 1;
       end
 
@@ -245,9 +246,9 @@ module tb_ero;
       while (pending.size() != 0 && pending[0].process_cycle <= cycle && !model.overrun_pending
              && cycle >= resume_cycle) begin
         if (model.arrive(
-                pending[0].entry_cell, pending[0].slot, now
+                pending[0].entry_cell, pending[0].slot, now, cycle
             ) == "late" && dut.release_valid &&
-                dut.release_context == pending[0].entry_cell.source) begin
+                dut.release_context == model.context_of(pending[0].entry_cell)) begin
           bypassed++;
         end
         void'(pending.pop_front());
@@ -287,7 +288,7 @@ module tb_ero;
 
       // Every waiting head that may leave must leave soon
       if (cycle % 64 == 0) begin
-        for (int source = 0; source < SOURCES; source++) begin
+        for (int source = 0; source < CONTEXTS; source++) begin
           if (model.waiting_count[source] != 0 && model.releasable(source, now)) begin
             if (eligible_since[source] < 0) eligible_since[source] = cycle;
             else if (cycle - eligible_since[source] > LIVENESS_CYCLES) begin
@@ -390,10 +391,8 @@ module tb_ero;
     if (model == null) model = new(timeout);
     model.timeout = timeout;
     model.clear();
-    foreach (skip_seen[source]) begin
-      skip_seen[source] = 0;
-      eligible_since[source] = -1;
-    end
+    foreach (skip_seen[source]) skip_seen[source] = 0;
+    foreach (eligible_since[reorder_context]) eligible_since[reorder_context] = -1;
     late_seen = 0;
     overrun_seen = 0;
     dropped_seen = 0;
@@ -560,7 +559,7 @@ module tb_ero;
 
   // Schedule one cell by hand
   function automatic void schedule(int due, int source, int seq, int packet_seq, int index,
-                                   bit last, int lane = 0, int tclass = 0);
+                                   bit last, int lane = 0, int tclass = 0, bit multicast = 0);
     delivery_t delivery;
     delivery.due = due;
     delivery.entry_cell.source = source;
@@ -572,7 +571,7 @@ module tb_ero;
     delivery.entry_cell.lane = lane;
     delivery.entry_cell.tclass = tclass;
     delivery.entry_cell.length = last ? 64 : 256;
-    delivery.entry_cell.multicast = 0;
+    delivery.entry_cell.multicast = multicast;
     deliveries.push_back(delivery);
   endfunction
 
