@@ -18,3 +18,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_egress_status_if.sv" -match "
 
 // The multicast group tables are written and cleared but not yet read by the datapath
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*"
+
