@@ -43,7 +43,8 @@ wrappers:
 
 * ``bvx_ram_1p`` is one one-port macro. It takes a read and a write request, and its bound
   checker fires when both arrive in one cycle, so the caller must keep them apart. The cell
-  buffers use it directly, in row sub-banks.
+  buffers use it directly, in row sub-banks, and so does the reorder window, whose bank
+  bits sit in the arrival table.
 * ``bvx_regfile_1r1w`` is one register-file macro with a read and a write port.
 * ``bvx_ram_1r1w`` is a table with one read and one write per cycle at addresses the
   pipeline does not choose. It returns old data when a read meets a write to the same

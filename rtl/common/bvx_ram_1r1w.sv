@@ -68,8 +68,9 @@ module bvx_ram_1r1w #(
     assign array_data = padded_read[WIDTH-1:0];
 
   end else begin : g_two_bank
-    localparam int unsigned LIVE_WORD = (DEPTH > 1024) ? DEPTH / 1024 : 1;
-    localparam int unsigned LIVE_WORDS = DEPTH / LIVE_WORD;
+    // Round the live word to a power of two so that an entry number splits into word and bit
+    localparam int unsigned LIVE_WORD = (DEPTH > 1024) ? 2 ** $clog2(DEPTH / 1024) : 1;
+    localparam int unsigned LIVE_WORDS = (DEPTH + LIVE_WORD - 1) / LIVE_WORD;
     localparam int unsigned WORD_W = (LIVE_WORDS > 1) ? $clog2(LIVE_WORDS) : 1;
     localparam int unsigned BIT_W = (LIVE_WORD > 1) ? $clog2(LIVE_WORD) : 1;
 
