@@ -574,6 +574,57 @@ Because windows are fixed, you cannot rely on the exact split of errors between 
 windows. A link that sees 2 x threshold - 1 errors within any span of window cycles is
 always taken out, and one that sees fewer than threshold errors within every span of
 2 x window cycles is never taken out.
+Reorder and reassembly
+~~~~~~~~~~~~~~~~~~~~~~
+
+Cells are reordered per source in two contexts, one for unicast and one for multicast,
+under the release rules of the credit and reorder protocol document. Multicast cells of a
+source are numbered by a sequence that also counts the cells sent to other adapters, so
+the gaps in a multicast context are normal and a multicast cell usually waits the skew
+timeout. Numbers skipped in a multicast context are neither counted in ``ERO_SKIPPED``
+nor reported to the credit scheduler.
+
+A multicast context becomes unsynchronized after 16,384 cycles in which it has received
+no cell and held no waiting cell. Its next cell rebases it like any unsynchronized
+context: the release point is set one window below the cell, 1,023 numbers, and the cell
+waits the skew timeout, so an earlier cell of the same source still in a slower plane is
+stored and released first. Unicast contexts are never unsynchronized by idle time.
+
+Reassembly keeps a context per source, local lane and class for unicast and per source
+and class for multicast, so a multicast packet is reassembled whatever the lanes of its
+cells.
+
+Reorder and reassembly measure waiting time on a timer clock. After initialization the
+clock advances by one in every cycle except these:
+
+* a cycle that begins with a cell held at the reorder input by a window overrun,
+* a cycle in which egress admission stalls or any link asserts ``xoff`` toward its plane,
+  while the stop budget is above zero.
+
+The stop budget bounds how long admission and link flow control can stop the clock. It is
+zero at reset. In a cycle with neither an admission stall nor any ``xoff``, it is set to
+``ERO_STOP_LIMIT``. In a cycle that the second item above stops, and that no overrun
+stops, it falls by one. A hold that lasts without a break therefore stops the clock for at
+most ``ERO_STOP_LIMIT`` cycles, and the clock then runs although the hold is still
+asserted. A cell behind a gap then leaves when it has waited the skew timeout on that
+clock, and the missing cell, if it arrives later, is dropped as late and counted in
+``ERO_LATE``. A limit of zero makes the clock ignore admission stalls and ``xoff``.
+
+With the 1,024-entry window, a 1.5 us skew takes 800 cycles of one cell per cycle from one
+source, which leaves 224 cycles for timer stops. A longer stop cannot save a cell that
+more than a window of later cells has overtaken, because the window overrun skips it. The
+reset value is 65,535 cycles all the same, because with a limit of 224 lossless packets
+are lost at full load of one-beat packets, where admission stalls and link flow control
+hold cells in the planes for longer than that. Set a smaller limit only where the planes
+cannot hold cells that long.
+
+A partial packet whose last cell reached reassembly at least ``ERO_REASSEMBLY``
+timer-clock cycles ago is dropped, its slots are freed, and it is counted once in
+``ERO_PACKET_DROPS``. Each reassembly context is checked once every 9,216 cycles, so the
+drop follows that cell by between ``ERO_REASSEMBLY`` timer-clock cycles and that time
+plus 9,280 cycles, and later when several timeouts fall due together. Later cells of the
+dropped packet are freed without a further count, and the next packet of the context
+starts afresh. A value of zero turns the timeout off.
 
 Registers
 ---------
@@ -706,7 +757,7 @@ initialization. Fields not listed read as zero.
      - ``ERO_REASSEMBLY``
      - RW
      - 0x00010000
-     - [19:0] reassembly timeout in cycles (later release)
+     - [19:0] reassembly timeout in timer-clock cycles, 0 to disable it
    * - 0x006C
      - ``ECS_SCHED``
      - RW
@@ -758,6 +809,12 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x01010101
      - Host transmit WRR weight of class 4r + k in bits [8k+7:8k]
+   * - 0x00BC
+     - ``ERO_STOP_LIMIT``
+     - RW
+     - 0x0000FFFF
+     - [15:0] largest number of cycles that admission stalls and link flow control can
+       stop the reorder timer clock in a row
    * - 0x00C0
      - ``IRQ_STATUS``
      - W1C
@@ -1127,6 +1184,9 @@ Errors
      - Skip it
      - ``ERO_SKIPPED``
    * - Packet with a missing or mismatched cell
+     - Drop that packet only
+     - ``ERO_PACKET_DROPS``
+   * - Partial packet without a new cell for ``ERO_REASSEMBLY``
      - Drop that packet only
      - ``ERO_PACKET_DROPS``
    * - Stale or duplicate grant or flow-status totals
