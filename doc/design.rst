@@ -213,12 +213,30 @@ time, one slot a cycle, with its own copy of the cell-link RAM, written by the s
 writes as the engine's copy. Host receive stops taking beats while four or fewer
 entries of the FIFO are free, which covers the packet ends already in its pipeline.
 
-Occupied slots are counted in total, per class and per source lane and class, in flops,
-for the admission and pause of a later release. Nothing reads these counts yet.
+A packet refused by admission joins the same FIFO. Drops from host receive are delayed by
+one cycle on their way there, so they line up with the refusals, which come one cycle
+after the packet end. The two can never meet in one cycle because each packet end is
+either dropped by host receive or offered to admission.
 
-*Not built in this release:* dynamic admission thresholds (``ING_ADMIT`` and ``ING_XOFF``
-are stored and not used), pause generation (``pause_out`` is tied low) and headroom drops
-for lossless classes. The eight multicast queues exist but never receive a packet.
+Admission and pause
+~~~~~~~~~~~~~~~~~~~
+
+Occupied slots are counted in total, per class and per source lane and class, in flops.
+A count rises in the cycle of the append and falls when a cell is read. The queue, class
+and headroom limits are recomputed every cycle from the free-slot count into flops, so the
+decision only adds the packet to three counts and compares.
+
+Admission runs in the enqueue stage, where the queue occupancy is already known from the
+tail entry and the dequeue totals. A refused packet writes no tail entry and sends no
+enqueue event, and its chain goes to the dropped-chain FIFO. Class counts are flops updated
+by the append itself, so back-to-back packets of one class need no forwarding. The pause
+state is one flop per source lane and class with the XOFF and XON hysteresis, and it is
+cleared at once for a class that is not lossless.
+
+Admission is decided at the end of a packet, not at its first cell. The packet is still
+taken or dropped whole, but a refused packet holds its slots while it arrives.
+
+*Not built in this release:* the eight multicast queues exist but never receive a packet.
 
 VOQ credit accounting (bvx_vca)
 -------------------------------

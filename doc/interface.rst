@@ -271,6 +271,35 @@ packet dropped. A beat that finds too few slots takes none, and its packet is ta
 the end and dropped as a buffer drop. While three or more sub-banks hold free slots, no
 packet is dropped for lack of a slot.
 
+Ingress admission
+~~~~~~~~~~~~~~~~~
+
+A packet that passes the host checks is admitted or refused whole, in the cycle before it
+would join its queue, so a refused packet never reaches credit accounting. Occupancy is
+counted in slots, from the packet end until each cell is read out. Let *F* be the number
+of free slots, *M* the guaranteed limit and *e* the extra shift of the class (all from
+``ING_LIMITS``).
+
+A packet of a lossy class is refused when ``ING_LIMITS`` [15] is set and its queue would
+hold more than max(*M*, *F* >> (VOQ shift + *e*)) slots with it, counted as
+``IBM_DROP_VOQ``. It is otherwise refused when its class would hold more than
+max(*M*, *F* >> (class shift + *e*)) slots, counted as ``IBM_DROP_CLASS``. *F* is taken
+from one cycle before the decision. A lossless class is never refused by these limits.
+
+Lossless classes are protected by pause. Bit ``8 x lane + class`` of ``pause_out`` rises
+in the cycle after the slots held by that source lane and class exceed the XOFF level of
+``ING_XOFF``, and falls in the cycle after they are at or below the XON level. A lossless
+packet that would take its source lane and class above XOFF plus ``ING_HEADROOM`` is
+refused, counted as ``IBM_DROP_HEADROOM`` and raises ``IRQ_STATUS`` [2].
+
+The packet processor must stop starting packets of a paused class within 256 cycles of
+the rise of ``pause_out``, and may finish the packets it has started. A packet is counted
+only when it ends, so two packets of 72 slots each can still be outside the count when
+pause rises. The headroom must therefore be at least 256 + 2 x 72 = 400 slots, and the
+reset value of 1,024 slots covers it. The XOFF level plus headroom of all lossless lanes
+and classes together should stay below the buffer size less the space given to lossy
+traffic, or the lossless traffic can meet a buffer drop first.
+
 Host transmit
 ~~~~~~~~~~~~~
 
@@ -310,7 +339,8 @@ can still start up to 8 cycles after the bit rises, not counting cycles in which
 ``htx_tvalid`` is high and ``htx_tready`` low. A beat already offered on the bus is never
 withdrawn, so a first beat held by backpressure still leaves. Bit
 ``8 x lane + class`` of ``pause_out`` asks the packet processor to stop sending that
-class on the port whose first lane is ``lane``. In this release ``pause_out`` stays low.
+class on the port whose first lane is ``lane``. It is driven for lossless classes only,
+as given under ingress admission.
 
 Fabric links
 ------------
@@ -575,12 +605,12 @@ initialization. Fields not listed read as zero.
      - ``ING_ADMIT``
      - RW
      - 0x00000012
-     - [3:0] VOQ threshold shift, [7:4] class threshold shift (later release)
+     - [3:0] VOQ limit shift, [7:4] class limit shift
    * - 0x0040
      - ``ING_XOFF``
      - RW
      - 0x28003000
-     - [14:0] pause XOFF level in slots, [30:16] XON level (later release)
+     - [14:0] pause XOFF level in slots, [30:16] XON level
    * - 0x0048
      - ``VCA_LIMIT``
      - RW
@@ -681,11 +711,23 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x01010101
      - Host transmit WRR weight of class 4r + k in bits [8k+7:8k]
+   * - 0x00B0
+     - ``ING_LIMITS``
+     - RW
+     - 0x00000000
+     - [14:0] guaranteed queue and class limit in slots, [15] lossy limits enabled,
+       [2c+17:2c+16] extra limit shift of class c
+   * - 0x00B4
+     - ``ING_HEADROOM``
+     - RW
+     - 0x00000400
+     - [14:0] lossless headroom above the XOFF level, in slots
    * - 0x00C0
      - ``IRQ_STATUS``
      - W1C
      - 0x00000000
-     - [0] link down, [1] link up, [2] host packet dropped, [3] egress packet dropped
+     - [0] link down, [1] link up, [2] host packet dropped (headroom drops included),
+       [3] egress packet dropped
    * - 0x00C4
      - ``IRQ_ENABLE``
      - RW
@@ -837,6 +879,15 @@ least two cycles after it.
    * - 27
      - ``EPS_PACKETS``
      - Packets sent to the host
+   * - 28
+     - ``IBM_DROP_VOQ``
+     - Lossy packets refused at their queue limit
+   * - 29
+     - ``IBM_DROP_CLASS``
+     - Lossy packets refused at their class limit
+   * - 30
+     - ``IBM_DROP_HEADROOM``
+     - Lossless packets refused because their source lane and class used up the headroom
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1
@@ -894,6 +945,9 @@ Requests that meet
      - The bit stays set.
    * - Packets of two ports ending in one cycle
      - Cannot happen, one beat arrives per cycle.
+   * - Two packets of one queue, class or source lane ending back to back
+     - The second is admitted or refused with the first already counted, whatever the
+       first decision was.
    * - Host cell writes and a cell read in one buffer sub-bank
      - Cannot happen. Slots are given out only in sub-banks that are not read in the
        cycle of the write, and two cells of one beat go to two sub-banks.
@@ -938,6 +992,12 @@ Errors
    * - No free ingress cell slot
      - Drop the packet
      - ``HRX_DROP_BUFFER``
+   * - Lossy packet over its queue or class limit
+     - Drop the packet
+     - ``IBM_DROP_VOQ``, ``IBM_DROP_CLASS``
+   * - Lossless packet over its headroom
+     - Drop the packet, interrupt
+     - ``IBM_DROP_HEADROOM``
    * - Header check failure
      - Hunt for the next good header, discarding beats
      - ``LNK_HEC_ERRORS``

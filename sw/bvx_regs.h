@@ -70,6 +70,12 @@
 #define BVX_EPS_STRICT              0x00A4u
 #define BVX_EPS_CLASS_WEIGHT(r)     (0x00A8u + 4u * (uint32_t)(r))
 
+#define BVX_ING_LIMITS              0x00B0u
+#define BVX_ING_LIMITS_VALUE(minimum, enable, class_scale) \
+  (((uint32_t)(minimum) & 0x7fffu) | ((enable) ? (1u << 15) : 0u) | \
+   (((uint32_t)(class_scale) & 0xffffu) << 16))
+#define BVX_ING_HEADROOM            0x00B4u
+
 #define BVX_IRQ_STATUS              0x00C0u
 #define BVX_IRQ_ENABLE              0x00C4u
 
@@ -116,7 +122,10 @@ enum bvx_counter {
   BVX_ECS_GRANTS = 24,
   BVX_ECS_STATUS = 25,
   BVX_ECS_STATUS_STALE = 26,
-  BVX_EPS_PACKETS = 27
+  BVX_EPS_PACKETS = 27,
+  BVX_IBM_DROP_VOQ = 28,
+  BVX_IBM_DROP_CLASS = 29,
+  BVX_IBM_DROP_HEADROOM = 30
 };
 
 /* Link counters */

@@ -278,6 +278,10 @@ package bvx_pkg;
     logic [3:0]               ing_class_shift;
     logic [ICOUNT_W-1:0]      ing_xoff_level;
     logic [ICOUNT_W-1:0]      ing_xon_level;
+    logic                     ing_admit_enable;
+    logic [ICOUNT_W-1:0]      ing_admit_minimum;
+    logic [ICOUNT_W-1:0]      ing_headroom;
+    logic [2*NUM_CLASSES-1:0] ing_class_scale;
 
     // Credit accounting
     logic [BALANCE_W-1:0]     vca_balance_limit;
@@ -327,6 +331,9 @@ package bvx_pkg;
   } hrx_events_t;
 
   typedef struct packed {
+    logic drop_headroom;
+    logic drop_class_limit;
+    logic drop_voq_limit;
     logic packet_discarded;
     logic packet_enqueued;
   } ibm_events_t;

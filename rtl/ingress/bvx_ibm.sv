@@ -54,6 +54,24 @@ module bvx_ibm
   logic            [             ICOUNT_W-1:0]               total_occupancy;
   logic            [          NUM_CLASSES-1:0][ICOUNT_W-1:0] class_occupancy;
   logic            [NUM_LANES*NUM_CLASSES-1:0][ICOUNT_W-1:0] lane_class_occupancy;
+  logic            [          NUM_CLASSES-1:0][ICOUNT_W-1:0] voq_limit;
+  logic            [          NUM_CLASSES-1:0][ICOUNT_W-1:0] class_limit;
+  logic            [             ICOUNT_W-1:0]               headroom_limit;
+  logic                                                      refused;
+  logic            [              ISLOT_W-1:0]               refused_head;
+  logic            [              ISLOT_W-1:0]               refused_second;
+  logic            [              ISLOT_W-1:0]               refused_tail;
+  logic            [              CELLS_W-1:0]               refused_cells;
+  logic                                                      refused_voq;
+  logic                                                      refused_class;
+  logic                                                      refused_headroom;
+  logic                                                      dropped_late;
+  logic            [              ISLOT_W-1:0]               dropped_head;
+  logic            [              ISLOT_W-1:0]               dropped_second;
+  logic            [              ISLOT_W-1:0]               dropped_tail;
+  logic            [              CELLS_W-1:0]               dropped_cells;
+  logic                                                      discard_push;
+  logic            [PAUSE_W-1:0]                             pause_state;
 
   // Clear the queue tables after reset
   always_ff @(posedge clk) begin
@@ -122,8 +140,23 @@ module bvx_ibm
       .read_data(bank_read_data)
   );
 
-  // Release dropped chains
+  // Release dropped chains, from host receive one cycle late so that they line up
+  // with the chains that admission refuses
   assign dropped = host.packet_valid && (host.packet.drop != DROP_NONE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dropped_late <= 1'b0;
+    else dropped_late <= dropped;
+  end
+
+  always_ff @(posedge clk) begin
+    dropped_head   <= host.packet.head;
+    dropped_second <= host.packet_second;
+    dropped_tail   <= host.packet.tail;
+    dropped_cells  <= host.packet.cells;
+  end
+
+  assign discard_push = dropped_late || refused;
 
   bvx_ibm_discard u_discard (
       .clk(clk),
@@ -131,11 +164,11 @@ module bvx_ibm
       .link_valid(host.link_valid),
       .link_from(host.link_from),
       .link_to(host.link_to),
-      .drop_valid(dropped),
-      .drop_head(host.packet.head),
-      .drop_second(host.packet_second),
-      .drop_tail(host.packet.tail),
-      .drop_cells(host.packet.cells),
+      .drop_valid(discard_push),
+      .drop_head(refused ? refused_head : dropped_head),
+      .drop_second(refused ? refused_second : dropped_second),
+      .drop_tail(refused ? refused_tail : dropped_tail),
+      .drop_cells(refused ? refused_cells : dropped_cells),
       .drop_ready(drop_ready),
       .free_valid(discard_valid),
       .free_slot(discard_slot)
@@ -169,6 +202,13 @@ module bvx_ibm
       .packet_valid(appended),
       .packet_queue(packet_queue),
       .packet_info(packet_info),
+      .admit_enable(cfg.ing_admit_enable),
+      .lossless(cfg.lossless),
+      .voq_limit(voq_limit),
+      .class_limit(class_limit),
+      .headroom_limit(headroom_limit),
+      .class_occupancy(class_occupancy),
+      .lane_class_occupancy(lane_class_occupancy),
       .active_valid(active_valid),
       .active_queue(active_queue),
       .active_totals(active_totals),
@@ -177,7 +217,15 @@ module bvx_ibm
       .writeback_totals(writeback_totals),
       .append(append),
       .append_link(append_link),
-      .occupancy(voq_occupancy)
+      .occupancy(voq_occupancy),
+      .refused(refused),
+      .refused_head(refused_head),
+      .refused_second(refused_second),
+      .refused_tail(refused_tail),
+      .refused_cells(refused_cells),
+      .refused_voq(refused_voq),
+      .refused_class(refused_class),
+      .refused_headroom(refused_headroom)
   );
 
   // Serve queues
@@ -243,8 +291,34 @@ module bvx_ibm
     end
   end
 
-  // Pause outputs held released
-  assign pause_out = '0;
+  // Scale the limits with the free slots, never below the guaranteed minimum
+  always_ff @(posedge clk) begin
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      logic [ICOUNT_W-1:0] scaled;
+      scaled = (free_count >> cfg.ing_voq_shift) >> cfg.ing_class_scale[2*tclass+:2];
+      voq_limit[tclass] <= (scaled > cfg.ing_admit_minimum) ? scaled : cfg.ing_admit_minimum;
+      scaled = (free_count >> cfg.ing_class_shift) >> cfg.ing_class_scale[2*tclass+:2];
+      class_limit[tclass] <= (scaled > cfg.ing_admit_minimum) ? scaled : cfg.ing_admit_minimum;
+    end
+    headroom_limit <= cfg.ing_xoff_level + cfg.ing_headroom;
+  end
+
+  // Pause a lossless source lane and class above XOFF until it falls to XON
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pause_state <= '0;
+    end else begin
+      for (int flow = 0; flow < PAUSE_W; flow++) begin
+        if (!cfg.lossless[flow%NUM_CLASSES]) pause_state[flow] <= 1'b0;
+        else if (lane_class_occupancy[flow] > cfg.ing_xoff_level) pause_state[flow] <= 1'b1;
+        else if (lane_class_occupancy[flow] <= cfg.ing_xon_level) pause_state[flow] <= 1'b0;
+      end
+    end
+  end
+
+  // Hold pause low while reset is asserted, before the first clock edge has cleared the
+  // flops as well
+  assign pause_out = rst_n ? pause_state : '0;
 
   // Event pulses
   always_ff @(posedge clk) begin
@@ -252,7 +326,10 @@ module bvx_ibm
       events <= '0;
     end else begin
       events.packet_enqueued  <= append.valid;
-      events.packet_discarded <= dropped;
+      events.packet_discarded <= discard_push;
+      events.drop_voq_limit   <= refused_voq;
+      events.drop_class_limit <= refused_class;
+      events.drop_headroom    <= refused_headroom;
     end
   end
 

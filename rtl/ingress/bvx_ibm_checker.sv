@@ -38,7 +38,14 @@ module bvx_ibm_checker
   input logic                                        discard_push,
   input logic                                        discard_push_ready,
   input logic                                        discard_busy,
-  input logic                                        discard_last
+  input logic                                        discard_last,
+  input logic          [ NUM_CLASSES-1:0]            lossless,
+  input logic          [     PAUSE_W-1:0]            pause_out,
+  input logic                                        refused_voq,
+  input logic                                        refused_class,
+  input logic                                        refused_headroom,
+  input logic          [     CLASS_W-1:0]            refused_tclass,
+  input logic                                        dropped_late
 );
 
   logic             allocated       [ING_SLOTS];
@@ -153,6 +160,29 @@ module bvx_ibm_checker
   a_discard_last_busy :
   assert property (@(posedge clk) disable iff (!rst_n) discard_last |-> discard_busy);
 
+  // One refusal reason, never a limit for a lossless class, never with a host drop
+  a_one_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({refused_voq, refused_class, refused_headroom}));
+
+  a_lossless_not_limited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refused_voq || refused_class |-> !lossless[refused_tclass]);
+
+  a_headroom_lossless :
+  assert property (@(posedge clk) disable iff (!rst_n) refused_headroom |-> lossless[refused_tclass]);
+
+  a_refusal_not_with_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dropped_late && (refused_voq || refused_class || refused_headroom)));
+
+  // Pause only for lossless classes
+  for (genvar flow = 0; flow < PAUSE_W; flow++) begin : g_pause
+    a_pause_lossless :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pause_out[flow] |-> $past(lossless[flow%NUM_CLASSES]));
+  end
+
   // Cells held until taken
   bvx_handshake_checker #(
       .WIDTH($bits(ingress_cell_t))
@@ -201,5 +231,12 @@ bind bvx_ibm bvx_ibm_checker u_ibm_checker (
     .discard_push(u_discard.drop_valid && (u_discard.drop_cells != '0)),
     .discard_push_ready(u_discard.push_ready),
     .discard_busy(u_discard.busy),
-    .discard_last(u_discard.chain_last)
+    .discard_last(u_discard.chain_last),
+    .lossless(cfg.lossless),
+    .pause_out(pause_out),
+    .refused_voq(refused_voq),
+    .refused_class(refused_class),
+    .refused_headroom(refused_headroom),
+    .refused_tclass(u_enqueue.stage_info.tclass),
+    .dropped_late(dropped_late)
 );

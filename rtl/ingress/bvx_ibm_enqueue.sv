@@ -11,6 +11,13 @@ module bvx_ibm_enqueue
   input  logic                               packet_valid,
   input  logic            [    IQUEUE_W-1:0] packet_queue,
   input  packet_info_t                       packet_info,
+  input  logic                               admit_enable,
+  input  logic            [ NUM_CLASSES-1:0] lossless,
+  input  logic            [ NUM_CLASSES-1:0][ICOUNT_W-1:0] voq_limit,
+  input  logic            [ NUM_CLASSES-1:0][ICOUNT_W-1:0] class_limit,
+  input  logic            [    ICOUNT_W-1:0] headroom_limit,
+  input  logic            [ NUM_CLASSES-1:0][ICOUNT_W-1:0] class_occupancy,
+  input  logic            [NUM_LANES*NUM_CLASSES-1:0][ICOUNT_W-1:0] lane_class_occupancy,
   input  logic                               active_valid,
   input  logic            [    IQUEUE_W-1:0] active_queue,
   input  dequeue_totals_t                    active_totals,
@@ -19,7 +26,15 @@ module bvx_ibm_enqueue
   input  dequeue_totals_t                    writeback_totals,
   output append_t                            append,
   output logic            [     ISLOT_W-1:0] append_link,
-  output logic            [    QCOUNT_W-1:0] occupancy
+  output logic            [    QCOUNT_W-1:0] occupancy,
+  output logic                               refused,
+  output logic            [     ISLOT_W-1:0] refused_head,
+  output logic            [     ISLOT_W-1:0] refused_second,
+  output logic            [     ISLOT_W-1:0] refused_tail,
+  output logic            [     CELLS_W-1:0] refused_cells,
+  output logic                               refused_voq,
+  output logic                               refused_class,
+  output logic                               refused_headroom
 );
 
   logic                               accept;
@@ -47,6 +62,13 @@ module bvx_ibm_enqueue
   logic                               totals_write;
   logic            [QUEUE_ADDR_W-1:0] totals_address;
   dequeue_totals_t                    totals_data;
+  logic            [    ICOUNT_W-1:0] voq_before;
+  logic            [    ICOUNT_W-1:0] stage_cells;
+  logic                               stage_lossless;
+  logic                               over_voq;
+  logic                               over_class;
+  logic                               over_headroom;
+  logic                               admitted;
 
   // Take good packets
   assign accept       = packet_valid;
@@ -67,7 +89,7 @@ module bvx_ibm_enqueue
   end
 
   // Tail table, written by this pipeline only
-  assign tail_write   = init_valid || stage_valid;
+  assign tail_write   = init_valid || admitted;
   assign tail_address = init_valid ? init_index : stage_queue;
   assign tail_data    = init_valid ? '0 : tail_next;
 
@@ -112,7 +134,7 @@ module bvx_ibm_enqueue
       last_valid    <= 1'b0;
       settled_valid <= 1'b0;
     end else begin
-      last_valid    <= stage_valid;
+      last_valid    <= admitted;
       settled_valid <= writeback_valid;
     end
   end
@@ -134,6 +156,26 @@ module bvx_ibm_enqueue
     else totals_current = totals_read;
   end
 
+  // Admit the whole packet against its queue, class and source lane limits
+  assign voq_before     = tail_current.cells - totals_current.cells;
+  assign stage_cells    = ICOUNT_W'(stage_info.cells);
+  assign stage_lossless = lossless[stage_info.tclass];
+  assign over_voq       = (voq_before + stage_cells) > voq_limit[stage_info.tclass];
+  assign over_class     = (class_occupancy[stage_info.tclass] + stage_cells) >
+                          class_limit[stage_info.tclass];
+  assign over_headroom  = (lane_class_occupancy[{stage_info.src_lane, stage_info.tclass}] + stage_cells) >
+                          headroom_limit;
+
+  assign refused_voq      = stage_valid && admit_enable && !stage_lossless && over_voq;
+  assign refused_class    = stage_valid && admit_enable && !stage_lossless && !over_voq && over_class;
+  assign refused_headroom = stage_valid && stage_lossless && over_headroom;
+  assign refused          = refused_voq || refused_class || refused_headroom;
+  assign refused_head     = stage_info.head;
+  assign refused_second   = stage_info.second;
+  assign refused_tail     = stage_info.tail;
+  assign refused_cells    = stage_info.cells;
+  assign admitted         = stage_valid && !refused;
+
   // Link behind the sublist tail, or start the sublist when its tail has left
   assign queued  = tail_current.packets - totals_current.packets;
   assign sublist = tail_current.packets[0];
@@ -147,7 +189,7 @@ module bvx_ibm_enqueue
 
   always_comb begin
     append          = '0;
-    append.valid    = stage_valid;
+    append.valid    = admitted;
     append.queue_id = stage_queue;
     append.sublist  = sublist;
     append.to_first = (queued < QCOUNT_W'(2));

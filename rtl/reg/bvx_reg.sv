@@ -80,6 +80,8 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_STRICT = 16'h00A4;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT0 = 16'h00A8;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_LIMITS = 16'h00B0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_HEADROOM = 16'h00B4;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_ADAPTERS = 16'h0100;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_LANES = 16'h0110;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_WRITE = 16'h0114;
@@ -119,6 +121,8 @@ module bvx_reg
   logic [1:0][31:0]         ing_class_weight;
   logic [7:0]               ing_admit;
   logic [31:0]              ing_xoff;
+  logic [31:0]              ing_limits;
+  logic [ICOUNT_W-1:0]      ing_headroom;
   logic [BALANCE_W-1:0]     vca_limit;
   logic [15:0]              vca_step;
   logic [31:0]              vca_timers;
@@ -203,6 +207,8 @@ module bvx_reg
       ing_class_weight    <= {2{32'h0101_0101}};
       ing_admit           <= 8'h12;
       ing_xoff            <= 32'h2800_3000;
+      ing_limits          <= '0;
+      ing_headroom        <= ICOUNT_W'(1024);
       vca_limit           <= BALANCE_W'(16384);
       vca_step            <= 16'd1024;
       vca_timers          <= 32'h2000_1000;
@@ -256,6 +262,8 @@ module bvx_reg
         ADDR_ING_WEIGHT1: ing_class_weight[1] <= pwdata;
         ADDR_ING_ADMIT: ing_admit <= pwdata[7:0];
         ADDR_ING_XOFF: ing_xoff <= pwdata & 32'h7fff_7fff;
+        ADDR_ING_LIMITS: ing_limits <= pwdata;
+        ADDR_ING_HEADROOM: ing_headroom <= pwdata[ICOUNT_W-1:0];
         ADDR_VCA_LIMIT: vca_limit <= pwdata[BALANCE_W-1:0];
         ADDR_VCA_STEP: vca_step <= pwdata[15:0];
         ADDR_VCA_TIMERS: vca_timers <= pwdata;
@@ -300,7 +308,8 @@ module bvx_reg
   assign irq_event[0] = (hlt_events.link_down != '0);
   assign irq_event[1] = (hlt_events.link_up != '0);
   assign irq_event[2] = (hrx_events.drop_length || hrx_events.drop_port || hrx_events.drop_class
-                         || hrx_events.drop_group || hrx_events.drop_error || hrx_events.drop_buffer);
+                         || hrx_events.drop_group || hrx_events.drop_error || hrx_events.drop_buffer
+                         || ibm_events.drop_headroom);
   assign irq_event[3] = ero_events.packet_dropped || ero_events.cell_late;
 
   // Update interrupt status
@@ -349,6 +358,9 @@ module bvx_reg
     counter_event[25] = ecs_events.status_in;
     counter_event[26] = ecs_events.status_stale;
     counter_event[27] = eps_events.packet_out;
+    counter_event[28] = ibm_events.drop_voq_limit;
+    counter_event[29] = ibm_events.drop_class_limit;
+    counter_event[30] = ibm_events.drop_headroom;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -450,6 +462,8 @@ module bvx_reg
       ADDR_ING_WEIGHT1: read_data_next = ing_class_weight[1];
       ADDR_ING_ADMIT: read_data_next = {24'd0, ing_admit};
       ADDR_ING_XOFF: read_data_next = ing_xoff;
+      ADDR_ING_LIMITS: read_data_next = ing_limits;
+      ADDR_ING_HEADROOM: read_data_next = 32'(ing_headroom);
       ADDR_VCA_LIMIT: read_data_next = 32'(vca_limit);
       ADDR_VCA_STEP: read_data_next = {16'd0, vca_step};
       ADDR_VCA_TIMERS: read_data_next = vca_timers;
@@ -530,6 +544,10 @@ module bvx_reg
     cfg.ing_class_shift        = ing_admit[7:4];
     cfg.ing_xoff_level         = ing_xoff[ICOUNT_W-1:0];
     cfg.ing_xon_level          = ing_xoff[16+:ICOUNT_W];
+    cfg.ing_admit_minimum      = ing_limits[ICOUNT_W-1:0];
+    cfg.ing_admit_enable       = ing_limits[15];
+    cfg.ing_class_scale        = ing_limits[31:16];
+    cfg.ing_headroom           = ing_headroom;
     cfg.vca_balance_limit      = vca_limit;
     cfg.vca_status_step        = vca_step;
     cfg.vca_aging_time         = vca_timers[15:0];

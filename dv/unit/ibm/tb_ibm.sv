@@ -22,6 +22,8 @@ module tb_ibm;
     bit multicast;
     int group;
     longint submitted;
+    int free_low;
+    int free_high;
   } packet_t;
 
   // Packet being written by one host lane
@@ -152,6 +154,7 @@ module tb_ibm;
   int          cover_to_first = 0;
   int          cover_linked = 0;
   int          cover_double = 0;
+  int          cover_paused = 0;
   int          last_start_queue = -1;
   longint      last_start_cycle = -10;
 
@@ -227,7 +230,7 @@ module tb_ibm;
         (dut.u_enqueue.stage_queue == dut.u_dequeue.act.queue_id) &&
         (dut.u_dequeue.do_start || dut.u_dequeue.do_cell))
       cover_same_queue++;
-    if (rst_n && dut.u_enqueue.stage_valid) begin
+    if (rst_n && dut.append.valid) begin
       if (dut.append.to_first) cover_to_first++;
       else cover_linked++;
     end
@@ -395,12 +398,12 @@ module tb_ibm;
       staged.packet.mc_group = MCGROUP_W'(state.packet.group);
       if (staged.packet.drop == DROP_NONE) begin
         state.packet.submitted = cycle + 1;
-        model[state.packet.queue].push_back(state.packet);
+        state.packet.free_high = ING_SLOTS - pops_total + delivered_total + discard_cells_total + 16;
+        state.packet.free_low  = ING_SLOTS - pops_total + delivered_total + settled_discard_cells() - 6;
         appended.push_back(state.packet);
-        if (!in_service.exists(state.packet.queue) && !(state.packet.queue inside {ready_queues}))
-          ready_queues.push_back(state.packet.queue);
       end else begin
         cover_discarded++;
+        note_discard(state.allocated);
       end
       state.busy = 1'b0;
     end
@@ -526,6 +529,10 @@ module tb_ibm;
     end
     entry.served_cells++;
     entry.next_cell++;
+    delivered_total++;
+    voq_occupancy[entry.queue]--;
+    class_occupancy[entry.current.tclass]--;
+    flow_occupancy[entry.current.src_lane*NUM_CLASSES+entry.current.tclass]--;
     if (entry.next_cell == entry.current.cells) entry.in_packet = 1'b0;
     services[0] = entry;
     cells_out++;
@@ -580,6 +587,114 @@ module tb_ibm;
   int discarded_events = 0;
   packet_t appended[$];
 
+  // Admission reference: occupancy per queue, class and source lane in slots, counted from
+  // append to departure, and the free slots known within a range at each packet end
+  int     pops_total = 0;
+  int     delivered_total = 0;
+  int     discard_cells_total = 0;
+  int     discard_cells_at[$];
+  longint discard_cycle_at[$];
+  int     settled_discards = 0;
+  int     voq_occupancy[int];
+  int     class_occupancy[NUM_CLASSES];
+  int     flow_occupancy[NUM_LANES*NUM_CLASSES];
+  int     flow_low_since[NUM_LANES*NUM_CLASSES];
+  bit     check_admit = 1'b0;
+  int     admit_checked = 0;
+  int     admit_ambiguous = 0;
+  int     refused_count[4];
+
+  task automatic note_discard(int slots);
+    discard_cells_total += slots;
+    discard_cells_at.push_back(slots);
+    discard_cycle_at.push_back(cycle);
+  endtask
+
+  // A dropped chain is surely back after the walker has had time for every chain ahead of it
+  function automatic int settled_discard_cells();
+    while ((discard_cycle_at.size() > 0) && (discard_cycle_at[0] < cycle - 2000)) begin
+      settled_discards += discard_cells_at.pop_front();
+      void'(discard_cycle_at.pop_front());
+    end
+    return settled_discards;
+  endfunction
+
+  task automatic add_occupancy(packet_t packet, int sign);
+    if (!voq_occupancy.exists(packet.queue)) voq_occupancy[packet.queue] = 0;
+    voq_occupancy[packet.queue] += sign * packet.cells;
+    class_occupancy[packet.tclass] += sign * packet.cells;
+    flow_occupancy[packet.src_lane*NUM_CLASSES+packet.tclass] += sign * packet.cells;
+  endtask
+
+  // Refusal reason from the rules: 0 taken, 1 queue limit, 2 class limit, 3 headroom
+  function automatic int expected_refusal(packet_t packet, int free);
+    int scaled;
+    int limit;
+    int queued;
+    queued = voq_occupancy.exists(packet.queue) ? voq_occupancy[packet.queue] : 0;
+    if (cfg.lossless[packet.tclass])
+      return (flow_occupancy[packet.src_lane*NUM_CLASSES+packet.tclass] + packet.cells >
+              int'(cfg.ing_xoff_level) + int'(cfg.ing_headroom)) ? 3 : 0;
+    if (!cfg.ing_admit_enable) return 0;
+    scaled = (free >> cfg.ing_voq_shift) >> cfg.ing_class_scale[2*packet.tclass+:2];
+    limit  = (scaled > int'(cfg.ing_admit_minimum)) ? scaled : int'(cfg.ing_admit_minimum);
+    if (queued + packet.cells > limit) return 1;
+    scaled = (free >> cfg.ing_class_shift) >> cfg.ing_class_scale[2*packet.tclass+:2];
+    limit  = (scaled > int'(cfg.ing_admit_minimum)) ? scaled : int'(cfg.ing_admit_minimum);
+    if (class_occupancy[packet.tclass] + packet.cells > limit) return 2;
+    return 0;
+  endfunction
+
+  // Compare a decision with the rules where the free-slot range leaves no doubt
+  task automatic check_admission(packet_t packet, int seen);
+    int low;
+    int high;
+    if (!check_admit) return;
+    low  = expected_refusal(packet, packet.free_low);
+    high = expected_refusal(packet, packet.free_high);
+    if (low != high) begin
+      admit_ambiguous++;
+      return;
+    end
+    admit_checked++;
+    if (low != seen)
+      fail($sformatf("packet %0d of class %0d (%0d cells, queue holds %0d): decision %0d, expected %0d",
+                     packet.id, packet.tclass, packet.cells,
+                     voq_occupancy.exists(packet.queue) ? voq_occupancy[packet.queue] : 0, seen, low));
+  endtask
+
+  // A refused packet leaves the order of good packets like an appended one
+  task automatic check_refusal();
+    packet_t packet;
+    int reason;
+    reason = events.drop_voq_limit ? 1 : (events.drop_class_limit ? 2 : 3);
+    if ($countones({events.drop_voq_limit, events.drop_class_limit, events.drop_headroom}) != 1)
+      fail("more than one refusal reason at once");
+    if (appended.size() == 0) begin
+      fail("refusal with no packet");
+      return;
+    end
+    packet = appended.pop_front();
+    refused_count[reason]++;
+    cover_discarded++;
+    note_discard(packet.cells);
+    if (cfg.lossless[packet.tclass] && (reason != 3))
+      fail($sformatf("lossless packet %0d refused by a threshold", packet.id));
+    check_admission(packet, reason);
+  endtask
+
+  // Pause follows the lossless source lane and class occupancy, with the XON hysteresis
+  task automatic check_pause();
+    for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow++) begin
+      if (!cfg.lossless[flow%NUM_CLASSES] && pause_out[flow])
+        fail($sformatf("pause of lossy flow %0d", flow));
+      if (flow_occupancy[flow] <= int'(cfg.ing_xon_level)) flow_low_since[flow]++;
+      else flow_low_since[flow] = 0;
+      if ((flow_low_since[flow] > 4) && pause_out[flow])
+        fail($sformatf("pause of flow %0d held at %0d slots", flow, flow_occupancy[flow]));
+    end
+  endtask
+
   // Enqueue events follow the good packets in order
   task automatic check_enqueue();
     packet_t packet;
@@ -589,6 +704,12 @@ module tb_ibm;
       return;
     end
     packet = appended.pop_front();
+    check_admission(packet, 0);
+    add_occupancy(packet, 1);
+    packet.submitted = cycle;
+    model[packet.queue].push_back(packet);
+    if (!in_service.exists(packet.queue) && !(packet.queue inside {ready_queues}))
+      ready_queues.push_back(packet.queue);
     if ((int'(enqueue.queue_id) != packet.queue) || (int'(enqueue.bytes) != packet.bytes) ||
         (int'(enqueue.cells) != packet.cells) || (int'(enqueue.dst_adapter) != packet.adapter) ||
         (int'(enqueue.dst_lane) != packet.dst_lane))
@@ -614,12 +735,14 @@ module tb_ibm;
       take_request();
       request_taken = 1'b1;
     end
+    pops_total += int'(host.free_pop[0]) + int'(host.free_pop[1]);
+    if (events.drop_voq_limit || events.drop_class_limit || events.drop_headroom) check_refusal();
+    if (enqueue.valid) check_enqueue();
     if (service_done.valid) check_done();
     if (cells.valid && cells.ready) check_cell();
-    if (enqueue.valid) check_enqueue();
     if (events.packet_enqueued) enqueued_events++;
     if (events.packet_discarded) discarded_events++;
-    if (pause_out != '0) fail("pause asserted");
+    check_pause();
   endtask
 
   function automatic int queued_packets();
@@ -635,7 +758,7 @@ module tb_ibm;
     send_percent = 90;
     draining = 1'b1;
     while (((packets_to_send > 0) || !lanes_idle() || (queued_packets() > 0) || (services.size() > 0) ||
-            service.valid) && (guard < 400000)) begin
+            service.valid || (appended.size() > 0)) && (guard < 400000)) begin
       step();
       guard++;
     end
@@ -716,6 +839,53 @@ module tb_ibm;
     finish_phase(name);
   endtask
 
+  // Admission with no service, so that every occupancy is exact, then a drain
+  task automatic run_admission(string name, bit enable, logic [NUM_CLASSES-1:0] lossless, int count);
+    cfg.cell_size = CELL_SIZE_192;
+    cell_size_bytes = 192;
+    cfg.lossless = lossless;
+    cfg.ing_admit_enable = enable;
+    cfg.ing_voq_shift = 4'(random_range(0, 3));
+    cfg.ing_class_shift = 4'(random_range(0, 2));
+    cfg.ing_admit_minimum = ICOUNT_W'(random_range(0, 200));
+    cfg.ing_class_scale = 16'(random_word());
+    cfg.ing_xoff_level = ICOUNT_W'(random_range(200, 1500));
+    cfg.ing_xon_level = cfg.ing_xoff_level - ICOUNT_W'(random_range(50, 150));
+    cfg.ing_headroom = ICOUNT_W'(random_range(100, 400));
+    queue_set.delete();
+    for (int index = 0; index < 12; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
+    single_cell = 1'b0;
+    send_percent = 100;
+    request_percent = 0;
+    drop_percent = 5;
+    packets_to_send = count;
+    check_admit = 1'b1;
+    $display("[tb_ibm] %s: voq shift %0d, class shift %0d, minimum %0d, class scale %h, xoff %0d, xon %0d, headroom %0d, lossless %b",
+             name, cfg.ing_voq_shift, cfg.ing_class_shift, cfg.ing_admit_minimum, cfg.ing_class_scale,
+             cfg.ing_xoff_level, cfg.ing_xon_level, cfg.ing_headroom, cfg.lossless);
+    while ((packets_to_send > 0) || !lanes_idle() || (appended.size() > 0)) step();
+    repeat (10) step();
+
+    // Pause stands exactly where a lossless flow passed XOFF, since nothing left yet
+    for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow++) begin
+      bit expected;
+      expected = cfg.lossless[flow%NUM_CLASSES] && (flow_occupancy[flow] > int'(cfg.ing_xoff_level));
+      if (pause_out[flow] != expected)
+        fail($sformatf("pause of flow %0d is %0d at %0d slots", flow, pause_out[flow], flow_occupancy[flow]));
+      if (expected) cover_paused++;
+    end
+    check_admit = 1'b0;
+    request_percent = 90;
+    ready_percent = 80;
+    drain(name);
+    if (pause_out != '0) fail("pause left on after the drain");
+    $display("[tb_ibm] %s: so far %0d decisions checked, %0d near a limit, refused %0d by queue, %0d by class, %0d by headroom",
+             name, admit_checked, admit_ambiguous, refused_count[1], refused_count[2], refused_count[3]);
+    cfg.lossless = '0;
+    cfg.ing_admit_enable = 1'b0;
+    finish_phase(name);
+  endtask
+
   // Reset under traffic, then traffic from the first cycle after reset
   task automatic run_reset();
     longint released;
@@ -740,6 +910,15 @@ module tb_ibm;
     in_service.delete();
     services.delete();
     appended.delete();
+    voq_occupancy.delete();
+    class_occupancy = '{default: 0};
+    flow_occupancy = '{default: 0};
+    discard_cells_at.delete();
+    discard_cycle_at.delete();
+    delivered_total = 0;
+    pops_total = 0;
+    discard_cells_total = 0;
+    settled_discards = 0;
     request_taken = 1'b0;
     foreach (lanes[lane]) lanes[lane].busy = 1'b0;
     repeat (3) @(negedge clk);
@@ -1019,6 +1198,12 @@ module tb_ibm;
     run_rate("many queues at one cell per cycle", 4096, 1, 950);
     run_rate("two queues at one cell per cycle", 2, 255, 950);
     run_exhaustion();
+    run_admission("lossy limits", 1'b1, 8'h00, 4000);
+    run_admission("lossless headroom beside lossy limits", 1'b1, 8'h5a, 4000);
+    run_admission("lossless headroom alone", 1'b0, 8'hff, 3000);
+    if ((refused_count[1] == 0) || (refused_count[2] == 0) || (refused_count[3] == 0) || (cover_paused == 0))
+      fail("an admission rule was never used");
+    finish_phase("admission rules reached");
 
     // Coverage of the cases the plan names
     $display(
