@@ -36,13 +36,28 @@ registers, see the *Beaverton-XBAR interface specification*, and for the message
 
    bvx_reg: APB, configuration, port map, counters, interrupt
 
-Every RAM is an instance of the library wrapper ``bvx_ram_1r1w``. It has one read port
-and one write port, returns old data when a read meets a write to the same address, and
-has a read latency of one or two cycles. Most decisions below follow from that. A table
-that a pipeline reads and writes needs forwarding for back-to-back operations on one
-entry, and a table with several writers is split so that each part has one writer. No
-unit searches a RAM. Queues are linked lists with their ends in flops, and sets are
-bitmaps picked in two registered levels.
+The ASAP7 platform has one-port SRAM macros (``fakeram7``, one access per cycle and no
+write mask) and small register files with one read and one write port (``fakeregfile``).
+It has no two-port SRAM, so every RAM in the design is an instance of one of three library
+wrappers:
+
+* ``bvx_ram_1p`` is one one-port macro. It takes a read and a write request, and its bound
+  checker fires when both arrive in one cycle, so the caller must keep them apart. The cell
+  buffers use it directly, in row sub-banks.
+* ``bvx_regfile_1r1w`` is one register-file macro with a read and a write port.
+* ``bvx_ram_1r1w`` is a table with one read and one write per cycle at addresses the
+  pipeline does not choose. It returns old data when a read meets a write to the same
+  address and has a read latency of one or two cycles. Up to 4,096 bits it is built from
+  flops, up to 128 entries from register files, and above that from two full-depth
+  ``bvx_ram_1p`` banks with a live-bank bit per entry. A read uses the bank that holds the
+  entry, and a write goes to the other bank when that one is being read, then moves the
+  live bit. Live bits sit in flops, grouped in words with a valid bit per word that reset
+  clears, so an entry reads bank 0 until it is first written.
+
+Most decisions below follow from that. A table that a pipeline reads and writes needs
+forwarding for back-to-back operations on one entry, and a table with several writers is
+split so that each part has one writer. No unit searches a RAM. Queues are linked lists
+with their ends in flops, and sets are bitmaps picked in two registered levels.
 
 Clock and reset
 ---------------
@@ -59,7 +74,7 @@ Unit                State filled or cleared                                    C
 ``bvx_ibm``         Tail, head and total tables (the free-slot maps reset      8,192
                     in one cycle)
 ``bvx_vca``         Every copy of every credit table                           4,104
-``bvx_eoq``         Free list, released reference counts                       8,192
+``bvx_eoq``         Read counts                                                8,192
 ``bvx_ero``         Occupancy bitmaps, reassembly contexts                     8,192
 ``bvx_ecs``         Both flow table banks                                      4,096
 ``bvx_reg``         Both port map copies                                       512
@@ -242,10 +257,14 @@ VOQ credit accounting (bvx_vca)
 -------------------------------
 
 Credit accounting keeps running totals per queue in tables split by writer, updated by
-three event lanes. The enqueue lane adds each appended packet to the queued totals, the
-service-done lane adds the bytes of each finished service to the sent total, and the
-grant lane takes the grant totals that are ahead and updates the credit total (granted
-bytes less what the clamp removed). The balance is the credit total minus the sent total.
+four event lanes. The enqueue lane adds each appended packet to the queued totals. The
+dequeue lane watches the cells leaving the buffer manager and adds the bytes of every
+packet to the dequeued total when its first cell is taken. The service-done lane adds the
+bytes of each finished service to the sent total. The grant lane takes the grant totals
+that are ahead and updates the credit total (granted bytes less what the clamp removed).
+The balance is the credit total minus the dequeued total, so it is exact while a service
+is still running, and a grant that arrives during a long service is clamped against what
+the queue really holds. The sent total only feeds flow status and the backlog test.
 
 ==========  ==================  ===========================  ============================
 Table       Writer              Copies (readers)             Contents
@@ -254,8 +273,10 @@ queued      enqueue lane        4 (enqueue, service done,    Queued bytes
                                 grant, flow status)
 info        enqueue lane        2 (enqueue, flow status)     Queued cells, destination
                                                              adapter and lane, known flag
-sent        service-done lane   5 (every lane, token issue,  Sent bytes
+sent        service-done lane   3 (service done, grant,      Sent bytes
                                 flow status)
+dequeued    dequeue lane        5 (every lane, token issue)  Bytes of every packet whose
+                                                             first cell has left
 granted     grant lane          2 (grant, flow status)       Granted bytes and echoed cells
 credit      grant lane          5 (every lane, token issue,  Granted bytes less clamped
                                 flow status)                 bytes
@@ -268,7 +289,7 @@ every reader has its own read port. A lane registers its event (s0), reads (s1),
 registers the operands (s2), and computes and writes in s3. A table forwards the writes
 of the current and previous cycle at s1 and the write of the current cycle at s2 and s3,
 so a lane sees every earlier write to its entry, whichever lane made it, and back-to-back
-events on one queue need no stall. The grant lane charges a service-done of the same
+events on one queue need no stall. The grant lane charges a packet start of the same
 queue in the same cycle before it clamps, so the balance is the same in every order of
 events. Each clamp sum is written whole, so that it maps to one carry-save tree and one
 adder.
@@ -287,6 +308,12 @@ The pending set is a 4,160-bit vector with a two-level round robin. The first le
 one of 65 groups of 64 bits and is registered, the second picks a bit in that group, so
 no cycle looks at more than 64 bits. A picked queue reads its balance and leaves as a
 token with that budget. Multicast queues get an unlimited budget.
+
+A token that the service-done lane releases skips the pending set when the issue stage
+is free in that cycle, and leaves with the balance that the lane has just read. This takes
+five cycles off the loop of a queue that is served alone. The loop from the end of one
+service to the start of the next is still about 16 cycles, so a single queue of one-beat
+packets reaches about 0.94 packets per cycle (255 packets per service at most).
 
 Flow status
 ~~~~~~~~~~~
@@ -420,22 +447,50 @@ Link and plane health monitor (bvx_hlt)
 ---------------------------------------
 
 The health monitor keeps a state per link in flops (down, waiting for reachability,
-holding, up). Block lock moves a link from down to waiting, a good reachability cell
+holding, up, draining). Block lock moves a link from down to waiting, a good reachability cell
 moves it to holding, and after the return hold without a HEC or CRC error it is up. An
 error during the hold restarts the count. Loss of lock takes an up link down in the next
 cycle, and so does a reachability timeout when the check is enabled. A link that is not
 up is flushed.
 
 The reachability table is 16 bitmaps of 128 adapters in flops, one per link, replaced by
-each good reachability cell. The sprayer sees a registered usable mask (up, not going
-down, link and plane enabled), a multicast mask of links whose plane reaches every active
-adapter, the table itself, and the plane ``xoff`` of each link. Removal reaches the
-sprayer one cycle after the health monitor sees it.
+each good reachability cell and cleared on a fault or when the reachability age passes
+the timeout. The age counts in the holding, up and draining states, so a drained link
+cannot return on stale reachability. The dispatcher sees these registered signals:
 
-*Not built in this release:* CRC-rate faults over a window (an error only restarts the
-return hold), hitless software removal (clearing an enable only masks the link, and the
-drained state of the transmit side is reported but not used), checks of the plane number,
-and the unreachable hold-down.
+==================  ===================================================================
+Signal              Meaning
+==================  ===================================================================
+usable              Link up, not going down, link and plane enabled
+adapters            The table itself, one bitmap per link, not registered
+multicast_usable    Usable and the table holds every active adapter
+unreached           Per link, the active adapters that its table does not hold
+reachable           Adapters held by the table of at least one usable link
+peer_xoff           Plane ``xoff`` of each link, not registered
+==================  ===================================================================
+
+A multicast cell may use link *l* when ``usable[l]`` is set and its group's adapter set
+has no bit in common with ``unreached[l]``, so the per-group check is one AND and
+reduction per link. ``reachable`` serves the hold-down of queues toward an unreachable
+adapter. Removal reaches the sprayer one cycle after the health monitor sees it.
+
+Error rate is measured with one window counter for all links, which counts down from
+the window length and clears every link's 8-bit error count when it reaches zero. A
+link's count runs only while the link is up. The error that brings the count to the
+threshold is compared against the count before it, so the link leaves the usable mask in
+the same cycle as it would for a loss of lock.
+
+Software removal adds a draining state. When a link's enable or its plane's enable is
+cleared, an up link leaves the usable mask at once but is not flushed. It stays in the
+draining state until the transmit side reports empty for two cycles in a row, because
+the sprayer and the control lanes can hand over one more cell or message in the cycle
+before they see the mask fall. It then moves to the holding state with a fresh count,
+so a link enabled again returns only after a clean hold. A link enabled again while
+draining goes straight back to up. Faults are taken in the draining state as in the up
+state, and only these count as a link down. The checker asserts that a link never
+leaves the draining state without a fault while its transmit side holds a cell.
+
+*Not built in this release:* checks of the plane number and the unreachable hold-down.
 
 Egress output queues (bvx_eoq)
 ------------------------------
@@ -443,43 +498,96 @@ Egress output queues (bvx_eoq)
 The output queue unit holds the egress cell buffer and does both admission and packet
 queueing.
 
+Cell buffer
+~~~~~~~~~~~
+
+The buffer has 8,192 slots of 256 bytes in 32 row sub-banks (``bvx_eoq_buffer``). A
+sub-bank holds 256 slots and is eight one-port macros of 256 x 256 bits side by side, so
+a slot number is a 5-bit sub-bank and an 8-bit row. A cell is written whole in one cycle
+into all eight macros of its sub-bank. A host beat reads up to four 64-byte chunks, each a
+pair of macros, from at most two slots. Each chunk has its own address, so the two slots
+of a crossing beat may share a sub-bank.
+
+A beat read is registered twice before it reaches the macros, which gives a read latency
+of three cycles. The first register tells the allocator which sub-banks the macros read in
+the next cycle, and the allocator never gives a slot in one of them, so a write never meets
+a read on a macro.
+
 Admission
 ~~~~~~~~~
 
-A 16-way round robin picks one link receive buffer per cycle. A cell is admitted when a
-free slot is at the head of the free list and reorder can take the cell. The cell is
-written whole into four banks of 8,192 x 512 bits in the next cycle, and its header
-fields go to reorder with the slot. The free list is an 8,192-entry circular list with a
-four-entry prefetch FIFO. A cycle in which a cell waits and no slot is free counts as an
-admission stall, which also stops the reorder timers. Every admission is reported to the
-credit scheduler as an arrival for its flow.
+A 16-way round robin picks one link receive buffer per cycle. A cell is admitted when the
+allocator offers a slot and reorder can take the cell. The cell is written in the next
+cycle, and its header fields go to reorder with the slot. Every admission is reported to
+the credit scheduler as an arrival for its flow.
+
+The allocator (``bvx_eoq_alloc``) keeps a 256-bit free map and one ready slot per
+sub-bank, all in flops. A sub-bank whose ready slot is taken loads the lowest free row of
+its map in the same cycle, so it can give a slot every cycle. The allocator takes the
+lowest sub-bank that has a ready slot and is not read in the write cycle. A cycle in
+which a cell waits and no such slot exists counts as an admission stall, which also stops
+the reorder timers. Near a full buffer this happens when the only free slots lie in a
+sub-bank being read, and the cell is then admitted in the first cycle that the sub-bank
+is not read.
+
+Cell links
+~~~~~~~~~~
+
+Reassembly writes one link per cell into the successor RAM. Because the transmit side
+must not use a RAM output as a RAM address in the same cycle, ``bvx_eoq_links`` also
+builds a skip RAM that holds, for each cell, the slot two cells further on. A link from
+*a* to *b* reads the predecessor of *a* and the first-cell flag of *a*, which admission
+wrote. If *a* is not a first cell, the skip entry of the predecessor is set to *b* two
+cycles later, after the predecessor has been registered. A packet is enqueued at least
+one cycle after its last link, and its skip entries are complete before the port
+scheduler can read them.
+
+Multicast replication
+~~~~~~~~~~~~~~~~~~~~~
+
+Reassembly hands whole packets as chains of slots (``bvx_eoq_replicate``). A unicast
+packet goes to the queue of its lane and class in the cycle it is taken. A multicast
+packet reads the lane set of its group from the group table of the register block in the
+cycle it is taken. The lane set is masked with the lanes that are the first lane of an
+enabled port, and the result is registered together with its population count, which is
+the number of readers (fanout) of every slot of the packet. From the second cycle after
+the packet was taken, one copy per cycle goes to the queue of the lowest lane left, in the
+packet's class. A cycle in which the port scheduler hands a packet back carries no copy.
+No other packet is taken until the last copy is queued. A multicast packet whose masked
+lane set is empty is handed to the chain walker and freed.
 
 Packet queues
 ~~~~~~~~~~~~~
 
-Reassembly hands whole packets as chains of slots. The 64 packet queues, one per local
-lane and class, keep head, tail, packet count and slot count in flops. The descriptor of
-each packet is stored at its head slot and the packet links in a second 8,192-entry RAM,
-so no per-queue RAM is needed. A pop answers in the next cycle. A pop of the queue popped
-in the previous cycle takes its head from that pop's link read, and a packet appended
-behind the head being popped is taken from the append, since the RAM would return the
-old link.
+The 64 packet queues, one per local lane and class, keep packet count and slot count in
+flops. Each queue is two linked lists that enqueue and pop use in turn, with the heads and
+tails of both in flops. The descriptor of each packet, with its fanout, is stored at its
+head slot by the first copy and is shared by all copies, so a popped packet takes its lane
+and class from the queue. The packet links are indexed by lane and head slot (65,536
+entries), because a multicast packet is linked into the queues of several lanes. A pop
+answers in the next cycle, and the link it reads is registered into the list head. Since the two lists alternate, back-to-back pops of one queue never use a
+head that is still on its way from the RAM, and one queue can be popped every cycle. A
+packet appended behind the head being popped is taken from the append, since the RAM
+would return the old link.
 
 The port scheduler may hand an unstarted packet back to the head of its queue when its
-class is paused. Enqueues are held in that cycle, because both write the packet link RAM.
+class is paused. The packet goes in front of the list that is not next, and that list
+becomes next. Enqueues are held in that cycle, because both write the packet link RAM.
 
 Release
 ~~~~~~~
 
-Slots are freed by reference count, so that multicast replication can be added without
-a change of structure. A granted count is written at admission. A released count per slot
-is a read-modify-write that forwards the previous cycle's write, and the slot returns to
-the free list when it reaches the granted count. References are dropped by the port
-scheduler, one slot a cycle, and by a walker that frees chains from reassembly with its
-own copy of the chain links and yields to the port scheduler.
+The port scheduler reports each slot once its last chunk has been read, one slot a cycle,
+together with the number of ports that read the slot. A slot with one reader is freed at
+once. For a slot with more readers, a read count per slot is a read-modify-write that
+forwards the previous cycle's write. The reader that brings the count to the number of
+readers writes zero and frees the slot, so a free slot always holds zero and admission
+never writes the table. The table is cleared after reset in 8,192 cycles. A walker frees
+chains dropped by reassembly with its own copy of the chain links. It registers each link
+before using it as an address, so it frees one slot every other cycle, and it yields to
+the port scheduler.
 
-*Not built in this release:* multicast replication (the granted count is always one),
-multicast admission and multicast backpressure.
+*Not built in this release:* multicast admission and multicast backpressure.
 
 Egress reorder and reassembly (bvx_ero)
 ---------------------------------------
@@ -487,28 +595,41 @@ Egress reorder and reassembly (bvx_ero)
 Reorder keeps one context per source adapter, 128 in all, each with a window of 1,024
 sequence numbers. The context table (``bvx_ero_context``) keeps in flops, per context, the
 synchronized flag, the release point, a state (idle, release burst or search), the lowest
-waiting cell (offset, deadline and an expired flag) and a 32-bit summary with one bit per
-window word that holds a waiting cell.
+waiting cell (offset, deadline, expired flag and window bank) and a 32-bit summary with one
+bit per window word that holds a waiting cell.
 
 Window and occupancy
 ~~~~~~~~~~~~~~~~~~~~
 
+An entry holds a waiting cell when two bitmaps differ. The arrival table is toggled only
+by arrivals and the release table only by releases, so each is a read-modify-write with a
+single writer. Both are kept in three copies, one per reader (arrival, release engine and
+search), and every copy has one read and one write per cycle. Each reader forwards the
+writes that its read could not see.
+
 The slot of each waiting cell is stored in the window RAM at its context and sequence
-number modulo 1,024, in two banks by sequence parity so that a release and a head probe
-can read in the same cycle. An entry holds a waiting cell when two bitmaps differ, one
-toggled by arrivals and one by releases, so each bitmap has a single writer. Both are kept
-in three copies, one per reader (arrival, release engine and search). The descriptor and
-arrival time of a cell are stored per slot.
+number modulo 1,024. The window is split by sequence parity into two halves, so that a
+release and a head probe can read in the same cycle, and each half is built from two
+full-depth one-port banks with one entry per word. A read uses the bank that holds the
+entry, and the arrival written in that cycle goes to the other bank of its half. The bank
+of every entry is written into the arrival table word together with its arrival bit, so
+the arrival table word is 64 bits wide and no live-bit table is needed. Readers learn the
+bank before they read the window: the release engine from the words it keeps, the search
+from the word it reads, and a burst start from the bank kept with the head of the context.
+The bank of a waiting cell cannot change, because its entry is written only by an arrival
+into an empty entry.
+
+The descriptor and arrival time of a cell are stored per slot.
 
 Arrival
 ~~~~~~~
 
-The arrival pipeline (``bvx_ero_arrival``) reads both bitmap words of a cell in its first
-stage. In the second it classifies the cell against the release point after any release
-of the same cycle, with the bitmap writes of the current and previous cycle forwarded. A
-cell is stored, dropped, used to rebase an unsynchronized context, or found to overrun the
-window. An overrun slides the window at once when no waiting cell can lie below the
-target. That holds for an idle context whose lowest cell is above the target, for a
+The arrival pipeline (``bvx_ero_arrival``) reads the arrival and release words of a cell
+in its first stage. In the second it classifies the cell against the release point after
+any release of the same cycle, with the bitmap writes of the current and previous cycle
+forwarded. A cell is stored, dropped, used to rebase an unsynchronized context, or found to
+overrun the window. An overrun slides the window at once when no waiting cell can lie below
+the target. That holds for an idle context whose lowest cell is above the target, for a
 context in search whose target lies below what the search has already ruled out, and for
 the context of the release burst when the target lies within the free run that the burst
 has in its words. Otherwise the cell is held, which stops both stages and the timer clock
@@ -527,12 +648,20 @@ bitmap word. The window entry is read in the release cycle, before a later arriv
 window higher can reuse it.
 
 At the first gap the engine hands the context to the search (``bvx_ero_search``) and picks
-another context in the same cycle. The search never loops over the window. If the words
-already loaded do not hold the next cell, the first set bit of the summary names its
-word, one bitmap read gives the bit, and a probe reads the window entry and arrival time
-of that cell. The result is merged with any cell that arrived meanwhile, so a lower cell
-that arrived during the search still becomes the head. The search takes a bounded number
-of cycles whatever the gap.
+another context in the same cycle. The search never loops over the window and takes a
+fixed number of stages:
+
+1. Register the summary of the context.
+2. Rotate it to the first word after the words already loaded, mask the words inside the
+   window and register the first busy word.
+3. Read that bitmap word from the registered address.
+4. Take the first waiting cell of the word and queue a probe of its window entry and
+   arrival time.
+
+The summary may be sampled a cycle after the hand-off because no release touches a context
+in search. The result is merged with any cell that arrived meanwhile, so a lower cell that
+arrived during the search still becomes the head. From hand-off to head the search takes
+the same number of cycles whatever the gap, plus any wait for a probe slot.
 
 Skipped sequence numbers are counted per source in flops and reported to the credit
 scheduler one per cycle by a two-level round robin like the release picker.
@@ -548,10 +677,18 @@ that does not fit drops the partial packet as one chain and the rest of its pack
 slot. Releases stop while the output FIFOs lack room for every cell already between the
 window read and reassembly.
 
+Every context write also stamps the context with the timer clock, and a copy of the busy
+flag and stamp is written to a second RAM. A walker reads one context of that copy per
+cycle, so it visits every context within 8,192 cycles. When it finds a busy context whose
+stamp is older than ``ERO_REASSEMBLY``, it stops and asks the release engine for a free
+cycle. The timeout then enters the read-modify-write pipeline in place of a cell, checks
+the context again with forwarding, and drops the partial packet as one chain. The context
+is left in discard state with its packet number, so later cells of that packet are freed
+without a second count. A walker result that a cell has made stale is harmless, because
+the pipeline decides from the current context.
+
 *Not built in this release:* multicast contexts (multicast cells are dropped at arrival),
-the multicast idle rebase, the reassembly timeout (``ERO_REASSEMBLY`` is not read), and
-restart. A packet that lost its last cell is dropped only when the next packet of its
-flow starts.
+the multicast idle rebase and restart.
 
 Egress credit scheduler (bvx_ecs)
 ---------------------------------
@@ -615,10 +752,16 @@ and prefetches up to three packets. One pop per cycle is granted by round robin 
 ports.
 
 A context walks its packet one host beat at a time. A beat covers two 64-byte chunks,
-which with 192-byte cells may lie in two slots, so the context reads the next slot of the
-chain ahead of time, and a beat that needs a successor that is not known yet waits. The
-bank reads of a beat take two cycles and the beat enters a four-entry output FIFO. Beats
-are shared among ports by an eight-way round robin over lanes, in which each lane
+which with 192-byte cells may lie in two slots. The context keeps the coming slots of its
+packet in a four-entry list in flops and a beat waits until the slots it reads are there.
+It fetches the second slot from the successor RAM, when the packet starts if possible,
+and every later slot from the skip RAM of the output queues, using the slot two places
+back. A fetched slot is registered before it becomes an address, and because each fetch
+depends on a slot fetched two reads earlier, a context can still fetch one slot per cycle.
+The successor and skip reads are each shared among contexts by a round robin.
+
+The bank reads of a beat take three cycles and the beat enters a five-entry output FIFO.
+Beats are shared among ports by an eight-way round robin over lanes, in which each lane
 requests for the port that owns it, so a port gets a share in proportion to its lane
 count. Slots whose last chunk has been read are freed through two four-entry FIFOs.
 
@@ -683,7 +826,7 @@ Admission to egress bank write                       1       Whole cell in one c
 Reorder arrival                                      2       Bitmap read, classify and write
 Release to reassembly                                3       Window, descriptor, context
 Flow table operation to grant message                3       Stage one, stage two, outcome
-Egress beat issue to output FIFO                     2       Bank read latency
+Egress beat issue to output FIFO                     3       Two address registers, macro
 Event to counter                                     2       Unit register, register block
 ===================================================  ======  ==================================
 
@@ -696,11 +839,14 @@ in ``rtl/bvx_checkers.f``, so any build that reads that list gets them.
 =============================  ==============================================================
 Checker                        Main assertions
 =============================  ==============================================================
-``bvx_hrx_checker``            Ready rule, at most two banks per beat, a good packet has a
-                               legal length and exactly the cells it needs
+``bvx_hrx_checker``            Ready rule, every slot taken is written whole in the next
+                               cycle, a good packet has a legal length and exactly the cells
+                               it needs
 ``bvx_ibm_checker``            Slots allocated only when free and freed only when owned, free
-                               plus owned is the slot count, one report per service request,
-                               no FIFO overflow, cell handshake
+                               plus owned is the slot count, offers and writes never in the
+                               sub-bank being read, one refusal reason and none by a limit
+                               for a lossless class, one report per service request, no FIFO
+                               overflow, cell handshake
 ``bvx_ibm_dequeue_checker``    One service per queue in the engine, dequeued never passes
                                enqueued, one step per cycle
 ``bvx_vca_checker``            One token per queue in one place, balance between minus one
@@ -719,11 +865,13 @@ Checker                        Main assertions
 ``bvx_msg_merge_checker``      Handshakes, each output carries only its own message type
 ``bvx_hlt_checker``            Usable links are up and enabled, lock loss removes a link in
                                the next cycle
-``bvx_eoq_checker``            Every slot allocated and released exactly once, occupancy
-                               equals the owned count, enqueued cell counts match the bytes,
-                               pops answered in the next cycle, hand-backs never meet an
-                               enqueue
-``bvx_eoq_free_list_checker``  Never more free slots than slots, prefetch within depth
+``bvx_eoq_checker``            Every slot allocated and released exactly once, and released
+                               only after as many reads as its fanout or by the walker,
+                               occupancy equals the owned count, enqueued cell counts match
+                               the bytes, pops answered in the next cycle, hand-backs never
+                               meet an enqueue
+``bvx_eoq_alloc_checker``      A slot is given only from a sub-bank not being read, a freed
+                               slot is neither free nor ready
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
                                the window of a synchronized context, a burst releases at the
                                release point, input closed while a cell is held, a summary bit
@@ -748,14 +896,13 @@ count all 16 links.
 ===========  ==============================================  =========  ==============  =======
 Unit         RAM                                             Instances  Entries x bits  kbit
 ===========  ==============================================  =========  ==============  =======
-``bvx_ibm``  Cell banks                                      4          16,384 x 512    32,768
-``bvx_ibm``  Free list banks                                 2          8,192 x 14      224
+``bvx_ibm``  Cell buffer macros, read latency 3              512        256 x 256       32,768
 ``bvx_ibm``  Cell next pointers, engine and walker copies    2          16,384 x 14     448
-``bvx_ibm``  Packet list                                     1          16,384 x 88     1,408
+``bvx_ibm``  Packet list                                     1          16,384 x 102    1,632
 ``bvx_ibm``  Tail table                                      1          4,104 x 58      232
 ``bvx_ibm``  Dequeue totals, read copy                       1          4,104 x 30      120
-``bvx_ibm``  Head table                                      1          4,104 x 208     834
-``bvx_ibm``  First packet per sublist                        2          4,104 x 88      705
+``bvx_ibm``  Head table                                      1          4,104 x 236     946
+``bvx_ibm``  First packet per sublist                        2          4,104 x 102     818
 ``bvx_ibm``  Enqueued totals, read copy                      1          4,104 x 15      60
 ``bvx_vca``  Queued, sent, credit and report copies          17         4,104 x 24      1,635
 ``bvx_vca``  Info copies                                     3          4,104 x 35      421
@@ -767,16 +914,20 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_lnk``  Receive header and payload                      17 x 16    64 x 128        2,176
 ``bvx_lnk``  Control packer message store                    16         16 x 128        32
 ``bvx_lnk``  Received message store                          16         16 x 135        34
-``bvx_eoq``  Cell banks, read latency 2                      4          8,192 x 512     16,384
-``bvx_eoq``  Free list, cell links, walker links,            4          8,192 x 13      416
-             packet links
-``bvx_eoq``  Granted and released reference counts           2          8,192 x 4       64
-``bvx_eoq``  Packet descriptors                              1          8,192 x 61      488
-``bvx_ero``  Arrival and release bitmaps, three copies each  6          4,096 x 32      768
-``bvx_ero``  Window banks                                    2          65,536 x 13     1,664
+``bvx_eoq``  Cell buffer macros, read latency 3              256        256 x 256       16,384
+``bvx_eoq``  Cell links, predecessors, skip links, walker    4          8,192 x 13      416
+             links
+``bvx_eoq``  Packet links per lane                           1          65,536 x 13     832
+``bvx_eoq``  First-cell flags                                1          8,192 x 1       8
+``bvx_eoq``  Read counts                                     1          8,192 x 4       32
+``bvx_eoq``  Packet descriptors                              1          8,192 x 59      472
+``bvx_ero``  Arrival table with window banks, three copies   3          4,096 x 64      768
+``bvx_ero``  Release table, three copies                     3          4,096 x 32      384
+``bvx_ero``  Window, one-port, two banks per parity half     4          65,536 x 13     3,328
 ``bvx_ero``  Cell descriptors                                1          8,192 x 53      424
 ``bvx_ero``  Arrival times                                   1          8,192 x 24      192
-``bvx_ero``  Reassembly contexts                             1          8,192 x 73      584
+``bvx_ero``  Reassembly contexts                             1          8,192 x 97      776
+``bvx_ero``  Reassembly busy flags and stamps                1          8,192 x 25      200
 ``bvx_ecs``  Flow table banks                                2          4,096 x 332     2,656
 ``bvx_ecs``  Active-list next pointers                       1          8,192 x 7       56
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
@@ -784,11 +935,55 @@ Unit         RAM                                             Instances  Entries 
 
 The RAMs hold about 65,000 kbit, of which the two cell buffers take 49,152 kbit. Against
 the memory budget of *Beaverton-XBAR architecture* (section Memory budget), the reorder
-windows are less than half the size, because there are no multicast contexts and a slot
-number needs only 13 bits, and there are 8,192 reassembly contexts rather than 9,216,
-again because multicast has none.
+window with both of its banks is about the size of the single copy in the budget, because
+there are no multicast contexts and a slot number needs only 13 bits, and there are 8,192
+reassembly contexts rather than 9,216, again because multicast has none.
 
 State that is read as a whole every cycle is kept in flops even where it is large. This
 covers the token and pending bits of credit accounting (three vectors of about 4,100
 bits), the 129 sequence counters of the sprayer, the reachability table, the reorder
 context table with its summaries and skip counts, and the 176 counters.
+
+Synthesis
+---------
+
+``make synth`` maps the full-size design onto ASAP7 and times it at 533 MHz. Yosys reads
+the whole design with ``read_slang`` and keeps one module per unit instance. Each unit is
+then synthesized and timed in a run of its own, and the figures of the units are added up.
+The flat design does not fit one run on the build machines, because the live-bank bits of
+the two-bank tables alone come to several hundred thousand flops. Only link 0 is
+synthesized, and the link figures are multiplied by 16 in the totals. The top-level glue
+(the reorder timer hold) is not synthesized.
+
+For synthesis, ``syn/synth.sh`` swaps ``rtl/common/bvx_ram_1p.sv`` and
+``rtl/common/bvx_regfile_1r1w.sv`` for the versions in ``syn/rtl``, which instantiate the
+platform macros. Simulation, lint and ``make elab`` keep the behavioral wrappers. The macro
+pins come from the platform LIB files, which Yosys reads as black boxes.
+
+======================  ===================================================================
+Wrapper                 Mapping
+======================  ===================================================================
+``bvx_ram_1p``          Tiles of one ``fakeram7`` shape, rows by depth and columns by width.
+                        The shape with the smallest total footprint, including the 2 um
+                        placement halo, is chosen per instance. A registered row select
+                        steers the read data.
+``bvx_regfile_1r1w``    One ``fakeregfile_64x64`` up to 64 entries, else one
+                        ``fakeregfile_128x64``. Both have a separate read and write port in
+                        their LIB files.
+======================  ===================================================================
+
+Note that the macro outputs are not held while a row is idle, unlike the read register of
+the behavioral wrapper. This does not change the area or timing figures, but the
+synthesized netlist of a unit is not meant for simulation.
+
+Timing uses OpenSTA with the slow-corner (SS) RVT NLDM cells, the macro LIB files as they
+are, an ideal clock of 1,876 ps on ``clk`` and no wire load. Data inputs have an input delay
+of 0 and outputs an output delay of 0, so a path that crosses units is timed only up to the
+port in each unit. ``rst_n`` is declared a false path. Reset reaches every control flop of
+a unit from one port and is unbuffered before placement, so its delay there says nothing
+about the layout. The layout flow buffers reset and times it with the other pins.
+
+The script prints, per unit, the cell count, the area in square microns (cells and
+macros), the macro count, the flop count, the worst slack, the total negative slack and
+the number of failing endpoints, followed by the five worst paths of each unit. It fails
+when a unit lacks the cell statistics or one of the timing sections.

@@ -532,6 +532,34 @@ into service, at bring-up as after a fault, once it has block lock, has received
 reachability cell since lock returned, and has then received ``HLT_RETURN_HOLD`` cycles
 without a HEC or CRC error. An error restarts the hold.
 
+The reachability of a link is the bitmap of its last good reachability cell. The sprayer
+sends a unicast cell or a control message only on a usable link whose reachability holds
+the destination adapter, and a multicast cell only on a usable link whose reachability
+holds every active adapter of the cell's group. Reachability ages out. When
+``HLT_REACH_TIMEOUT`` cycles pass without a reachability cell (a cell in the last of them
+is in time), the link's reachability is cleared. A link in service is then taken out as a
+fault, and a link that is holding or out of service after a software removal waits for a
+new reachability cell before its hold starts again. Reachability is also cleared when a
+link is taken out for any fault. A ``HLT_REACH_TIMEOUT`` of 0 turns aging off.
+
+Error rate
+~~~~~~~~~~
+
+A link in service is taken out when it sees ``HLT_ERROR`` threshold errors within one
+error window. Each HEC error and each CRC error counts one, as in ``LNK_HEC_ERRORS`` and
+``LNK_CRC_ERRORS``. Windows are consecutive runs of ``HLT_ERROR`` window cycles (0 counts
+as 1) that start when reset ends, and every link's count is cleared at the end of each
+window. A new window length takes effect at the next window end. The link is removed
+as for a loss of block lock: it leaves the usable mask in the cycle after the error that
+reaches the threshold, its queued cells are discarded, and ``LNK_DOWN`` counts once. It
+then returns like any link after a fault, on a fresh reachability cell followed by a
+clean hold. A threshold of 0 turns the check off.
+
+Because windows are fixed, you cannot rely on the exact split of errors between two
+windows. A link that sees 2 x threshold - 1 errors within any span of window cycles is
+always taken out, and one that sees fewer than threshold errors within every span of
+2 x window cycles is never taken out.
+
 Registers
 ---------
 
@@ -726,13 +754,19 @@ initialization. Fields not listed read as zero.
      - ``IRQ_STATUS``
      - W1C
      - 0x00000000
-     - [0] link down, [1] link up, [2] host packet dropped (headroom drops included),
-       [3] egress packet dropped
+     - One bit per cause, set by the event and cleared by writing one (see Errors)
    * - 0x00C4
      - ``IRQ_ENABLE``
      - RW
      - 0x00000000
      - Enable of each ``IRQ_STATUS`` bit
+   * - 0x00C8
+     - ``ERR_FIRST``
+     - RO, W1C [31]
+     - 0x00000000
+     - [31] valid, [11:8] cause bit of the first event since the last clear, [3:0] lowest
+       link that raised it (link causes only). Writing one to [31] clears the record, and
+       an event in the same cycle is recorded as the new first
    * - 0x0100 to 0x010C
      - ``MC_ADAPTERS0`` to ``3``
      - RW
@@ -748,6 +782,27 @@ initialization. Fields not listed read as zero.
      - WO
      - 0x00000000
      - [11:0] group. A write copies the staged adapter and lane sets into that group's entry
+   * - 0x00D0
+     - ``EGR_OCCUPANCY``
+     - RO
+     - 0x00000000
+     - [13:0] egress buffer slots in use
+   * - 0x00D4
+     - ``EGR_HIGH_WATER``
+     - RO
+     - 0x00000000
+     - [13:0] largest ``EGR_OCCUPANCY`` since reset or since the last write to this
+       register, which restarts it at the current occupancy
+   * - 0x0180
+     - ``HLT_ERROR``
+     - RW
+     - 0x20010000
+     - [19:0] error window in cycles, [31:24] error threshold, 0 to disable the check
+   * - 0x0184
+     - ``LINK_STATUS``
+     - RO
+     - 0xFFFF0000
+     - [15:0] link in service, [31:16] link drained
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
@@ -770,6 +825,22 @@ adapter. A host packet takes its entry on its first beat. A write whose access p
 in cycle t is seen by first beats in cycle t + 1 and later, and earlier first beats use
 the old entry.
 
+Host statistics
+~~~~~~~~~~~~~~~
+
+Every beat taken on the host receive bus and every beat sent on the host transmit bus
+is counted per lane and class in 64-bit counters of packets and bytes. The lane is
+``hrx_tid`` or ``htx_tdest``, the class is taken from the first beat of the packet, the
+bytes are the ones set in ``tkeep``, and a packet counts on its last beat. Receive
+counters include packets that host receive drops later. The counters wrap at 2^64.
+
+Counter entry ``8 x lane + class`` is at 0x3000 + 16 x entry for receive and 0x3400 + 16 x
+entry for transmit, with packets at offset 0x0 (low word) and 0x4 (high word) and bytes
+at 0x8 and 0xC. A read of a low word also keeps the high word of the same counter, and
+the next read of any high-word offset returns that kept word, so you read a consistent
+64-bit value by reading the low word and then the high word. A beat is included in reads
+whose setup phase is at least 72 cycles after it.
+
 Multicast groups
 ~~~~~~~~~~~~~~~~
 
@@ -780,6 +851,13 @@ entry by setting ``MC_ADAPTERS0`` to ``3`` and ``MC_LANES`` and then writing the
 number to ``MC_WRITE``. The entry changes whole in the cycle after that access, so a
 reader never sees half of it. The table cannot be read back through APB, so software must
 keep its own copy.
+
+At the egress, a multicast packet is sent once on every local port whose first lane is in
+the lane set of its group and that is enabled. The lane set is read when the whole packet
+has been reassembled, so a write to the entry affects packets that complete later. Lanes
+that are not the first lane of an enabled port are ignored, and a packet with no port left
+is freed without being sent. The copies on different ports are independent and may
+interleave with each other and with other packets.
 
 Counters
 ~~~~~~~~
@@ -863,10 +941,11 @@ least two cycles after it.
      - Cells admitted to the egress buffer
    * - 22
      - ``EOQ_PACKETS``
-     - Packets appended to an output queue
+     - Packets appended to an output queue, each multicast copy counted
    * - 23
      - ``EOQ_STALLS``
-     - Cycles in which admission stalled for lack of a slot
+     - Cycles in which a cell waited for a slot, counting cycles in which the only free
+       slots were in a sub-bank being read
    * - 24
      - ``ECS_GRANTS``
      - Grant messages sent, answers to flow status and polls included
@@ -919,7 +998,7 @@ least two cycles after it.
      - Queued cells discarded when the link was taken out
    * - 7
      - ``LNK_DOWN``
-     - Times the link was taken out of service
+     - Times a fault took the link out of service
    * - 8
      - ``LNK_RX_OVERFLOW``
      - Data cells lost to a full receive buffer, which the XOFF level must prevent
@@ -1025,9 +1104,37 @@ Errors
    * - Grant beyond the balance limit
      - Clamp, report the excess as aged
      - ``VCA_CLAMPED``
-   * - Loss of block lock
+   * - Loss of block lock, error rate over threshold, reachability timeout
      - Take the link out, discard its queued cells
      - ``LNK_DOWN``, ``LNK_FLUSHED``
+
+Each error of the table above raises a cause bit of ``IRQ_STATUS``. A cause bit is set
+by its event in any cycle and stays set until software writes one to it.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - A fault took a link out of service
+   * - 1
+     - A link entered service
+   * - 2
+     - Host receive dropped a packet, for any reason, or admission refused a lossless
+       packet for its headroom
+   * - 3
+     - Reorder dropped a late cell or reassembly dropped a packet
+   * - 4
+     - A link saw a CRC or header check failure
+   * - 5
+     - A link dropped a cell for another adapter or of an unknown type
+   * - 6
+     - A received control message was dropped for lack of buffer
+   * - 7
+     - A stale or duplicate grant or flow-status total arrived
+   * - 8
+     - A grant was clamped at the balance limit
 
 Software sequences
 ------------------
@@ -1054,8 +1161,44 @@ Other lane groups carry traffic throughout.
 Taking a link or plane out and back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Clear the link's bit, or the plane's bit, in ``LINK_ENABLE``. The sprayer stops choosing
-it in the next few cycles, and the cells already in its transmit buffer still leave.
-To return it, set the bit again. A link that loses block lock is taken out by the
-hardware without software action and returns by itself after lock, a fresh reachability
-cell and ``HLT_RETURN_HOLD`` cycles without a HEC or CRC error.
+Removal is hitless in both directions. Clear the link's bit, or the plane's bit, in
+``LINK_ENABLE``. The link leaves the usable mask two cycles after the write, so the
+sprayer and the control lanes hand it nothing more, while the cells and messages already
+in its transmit buffer still leave in order. The plane's ``xoff`` is honored throughout,
+so draining can take as long as the plane holds the link. Poll ``LINK_STATUS`` until the
+link's drained bit is set, for a plane until both its links are drained. Only then is
+the link out of service. Reception is not affected, because ``LINK_ENABLE`` governs the
+transmit side only.
+
+To return the link, set the bit again. The link goes back into service once it has block
+lock, its reachability is fresh and ``HLT_RETURN_HOLD`` cycles without a HEC or CRC error
+have passed since its drain ended. A link that kept its lock while it was out therefore
+returns at once if it has been out for at least the hold. Poll ``LINK_STATUS`` for the
+in-service bit. If you set the bit again before the drain ends, the link stays in
+service.
+
+A software removal is not a fault. It does not count in ``LNK_DOWN`` and raises no link
+down interrupt, and nothing is flushed. A fault during the drain (loss of lock, error
+rate or reachability timeout) takes the link out at once like any fault, discards what
+is left and counts in ``LNK_DOWN`` and ``LNK_FLUSHED``.
+
+A link that loses block lock is taken out by the hardware without software action and
+returns by itself after lock, a fresh reachability cell and ``HLT_RETURN_HOLD`` cycles
+without a HEC or CRC error.
+
+.. list-table:: Link status bits
+   :header-rows: 1
+
+   * - In service
+     - Drained
+     - Meaning
+   * - 1
+     - 0
+     - The link is enabled, up and usable by the sprayer
+   * - 0
+     - 0
+     - The link is disabled and draining, or out after a fault with cells still being
+       discarded
+   * - 0
+     - 1
+     - The link holds no cell and the sprayer does not choose it

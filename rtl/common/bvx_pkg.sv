@@ -75,6 +75,9 @@ package bvx_pkg;
   localparam int unsigned TOTAL_W = 24;
   localparam int unsigned BALANCE_W = 21;
 
+  // Statistics
+  localparam int unsigned STAT_W = 64;
+
   // APB
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
@@ -296,6 +299,8 @@ package bvx_pkg;
     logic [5:0]               lnk_pack_wait;
     logic [19:0]              hlt_reach_timeout;
     logic [19:0]              hlt_return_hold;
+    logic [19:0]              hlt_error_window;
+    logic [7:0]               hlt_error_threshold;
 
     // Reorder and reassembly
     logic [15:0]              ero_skew_timeout;
@@ -367,6 +372,12 @@ package bvx_pkg;
     logic [NUM_LINKS-1:0] link_down;
   } hlt_events_t;
 
+  // Link state shown to software
+  typedef struct packed {
+    logic [NUM_LINKS-1:0] drained;
+    logic [NUM_LINKS-1:0] in_service;
+  } hlt_status_t;
+
   typedef struct packed {
     logic window_overrun;
     logic packet_dropped;
@@ -389,6 +400,15 @@ package bvx_pkg;
   typedef struct packed {
     logic packet_out;
   } eps_events_t;
+
+  // Host bus beat seen by the statistics
+  typedef struct packed {
+    logic                  beat;
+    logic [LANE_W-1:0]     lane;
+    logic [CLASS_W-1:0]    tclass;
+    logic [HOST_BYTES-1:0] keep;
+    logic                  last;
+  } host_tap_t;
 
   // Cell size in bytes
   function automatic logic [CELL_LEN_W-1:0] cell_bytes(cell_size_e size);

@@ -24,8 +24,9 @@ module bvx_eoq
   logic         [LINK_ID_W-1:0] link_index;
   logic                         link_any;
 
-  logic                         list_init_done;
+  logic                         alloc_init_done;
   logic                         release_init_done;
+  logic      [NUM_SUBBANKS-1:0] busy_next;
   logic                         enable;
   logic                         free_valid;
   logic         [  ESLOT_W-1:0] free_slot;
@@ -39,15 +40,29 @@ module bvx_eoq
   logic                         write_valid;
   logic         [  ESLOT_W-1:0] write_slot;
   logic         [   SLOT_W-1:0] write_data;
+  logic                         write_first;
   logic                         cell_valid;
   egress_cell_t                 cell_info;
+
+  logic      [   NUM_LANES-1:0] port_lanes;
+  logic                         enqueue_first;
+  egress_packet_t               enqueue_packet;
+  logic      [  REFCOUNT_W-1:0] enqueue_fanout;
+  logic                         unread_valid;
+  logic                         unread_ready;
+  logic      [     ESLOT_W-1:0] unread_head;
+  logic      [  CELL_INDEX_W:0] unread_cells;
+  logic                         chain_valid;
+  logic                         chain_ready;
+  logic      [     ESLOT_W-1:0] chain_head;
+  logic      [  CELL_INDEX_W:0] chain_cells;
 
   logic                         release_valid;
   logic         [  ESLOT_W-1:0] release_slot;
   logic                         enqueue;
   logic                         stall;
 
-  assign init_done = list_init_done && release_init_done;
+  assign init_done = alloc_init_done && release_init_done;
   assign enable    = cfg.run && init_done;
 
   // Gather link receive buffers
@@ -76,10 +91,12 @@ module bvx_eoq
   assign admit_header = link_header[link_index];
   assign stall        = enable && link_any && !free_valid;
 
-  bvx_eoq_free_list u_free_list (
+  // Slot in a sub-bank that the transmit side does not read while the cell is written
+  bvx_eoq_alloc u_alloc (
     .clk(clk),
     .rst_n(rst_n),
-    .init_done(list_init_done),
+    .init_done(alloc_init_done),
+    .busy(busy_next),
     .push(release_valid),
     .push_slot(release_slot),
     .head_valid(free_valid),
@@ -103,6 +120,7 @@ module bvx_eoq
     if (admit) begin
       write_slot <= free_slot;
       write_data <= link_data[link_index];
+      write_first <= admit_header.first;
       cell_info <= '{
           slot: free_slot,
           link: link_index,
@@ -124,39 +142,43 @@ module bvx_eoq
   assign cells.valid = cell_valid;
   assign cells.info  = cell_info;
 
-  // Cell banks
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    bvx_ram_1r1w #(
-      .DEPTH(EGR_SLOTS),
-      .WIDTH(BANK_W),
-      .READ_LATENCY(BANK_READ_LATENCY)
-    ) u_bank (
-      .clk(clk),
-      .rst_n(rst_n),
-      .write(write_valid),
-      .write_address(write_slot),
-      .write_data(write_data[bank*BANK_W+:BANK_W]),
-      .read(host.bank_read[bank]),
-      .read_address(host.bank_slot[bank]),
-      .read_data(host.bank_data[bank])
-    );
-  end
-
-  // Chain links read by the port scheduler
-  bvx_ram_1r1w #(
-    .DEPTH(EGR_SLOTS),
-    .WIDTH(ESLOT_W),
-    .READ_LATENCY(NEXT_READ_LATENCY)
-  ) u_host_next (
+  // Cell buffer
+  bvx_eoq_buffer u_buffer (
     .clk(clk),
     .rst_n(rst_n),
-    .write(packets.link_valid),
-    .write_address(packets.link_from),
-    .write_data(packets.link_to),
-    .read(host.next_read),
-    .read_address(host.next_slot),
-    .read_data(host.next_data)
+    .write(write_valid),
+    .write_slot(write_slot),
+    .write_data(write_data),
+    .read(host.bank_read),
+    .read_slot(host.bank_slot),
+    .read_data(host.bank_data),
+    .busy_next(busy_next)
   );
+
+  // Cell links read by the port scheduler
+  bvx_eoq_links u_links (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cell_write(write_valid),
+    .cell_slot(write_slot),
+    .cell_first(write_first),
+    .link_valid(packets.link_valid),
+    .link_from(packets.link_from),
+    .link_to(packets.link_to),
+    .next_read(host.next_read),
+    .next_slot(host.next_slot),
+    .next_data(host.next_data),
+    .skip_read(host.skip_read),
+    .skip_slot(host.skip_slot),
+    .skip_data(host.skip_data)
+  );
+
+  // Free unread multicast packets ahead of reassembly drops
+  assign chain_valid        = unread_valid || packets.free_valid;
+  assign chain_head         = unread_valid ? unread_head : packets.free_head;
+  assign chain_cells        = unread_valid ? unread_cells : packets.free_cells;
+  assign unread_ready       = chain_ready;
+  assign packets.free_ready = chain_ready && !unread_valid;
 
   // Reference counts, walker and release
   bvx_eoq_release u_release (
@@ -167,33 +189,57 @@ module bvx_eoq
     .link_valid(packets.link_valid),
     .link_from(packets.link_from),
     .link_to(packets.link_to),
-    .reference_write(write_valid),
-    .reference_slot(write_slot),
-    .reference_count(REFCOUNT_W'(1)),
     .host_free_valid(host.free_valid),
     .host_free_slot(host.free_slot),
-    .chain_valid(packets.free_valid),
-    .chain_ready(packets.free_ready),
-    .chain_head(packets.free_head),
-    .chain_cells(packets.free_cells),
+    .host_free_fanout(host.free_fanout),
+    .chain_valid(chain_valid),
+    .chain_ready(chain_ready),
+    .chain_head(chain_head),
+    .chain_cells(chain_cells),
     .release_valid(release_valid),
     .release_slot(release_slot)
   );
 
-  // Packet queues
-  // Hold enqueues while packets are handed back, since both write the packet links
-  assign packets.packet_ready = enable && !host.return_valid;
-  assign enqueue = packets.packet_valid && packets.packet_ready;
+  // Multicast replication, held while packets are handed back, since both write the packet links
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      port_lanes[lane] = (port_of_lane(cfg.breakout, LANE_W'(lane)) == LANE_W'(lane)) && cfg.lane_enable[lane];
+    end
+  end
 
+  bvx_eoq_replicate u_replicate (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(enable),
+    .port_lanes(port_lanes),
+    .packet_valid(packets.packet_valid),
+    .packet_ready(packets.packet_ready),
+    .packet(packets.packet),
+    .hold(host.return_valid),
+    .lane_table(mc_lane_table),
+    .enqueue(enqueue),
+    .enqueue_first(enqueue_first),
+    .enqueue_packet(enqueue_packet),
+    .enqueue_fanout(enqueue_fanout),
+    .drop_valid(unread_valid),
+    .drop_ready(unread_ready),
+    .drop_head(unread_head),
+    .drop_cells(unread_cells)
+  );
+
+  // Packet queues
   bvx_eoq_queues u_queues (
     .clk(clk),
     .rst_n(rst_n),
     .enqueue(enqueue),
-    .enqueue_packet(packets.packet),
+    .enqueue_first(enqueue_first),
+    .enqueue_packet(enqueue_packet),
+    .enqueue_fanout(enqueue_fanout),
     .pop(host.pop_valid),
     .pop_queue(host.pop_queue),
     .popped_valid(host.packet_valid),
     .popped_packet(host.packet),
+    .popped_fanout(host.packet_fanout),
     .nonempty(host.nonempty),
     .giveback(host.return_valid),
     .giveback_queue(host.return_queue),
@@ -225,9 +271,5 @@ module bvx_eoq
       events.stall_cycle       <= stall;
     end
   end
-
-  // Leave the group table idle, because multicast is not served yet
-  assign mc_lane_table.read    = 1'b0;
-  assign mc_lane_table.address = '0;
 
 endmodule

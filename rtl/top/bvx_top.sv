@@ -63,10 +63,25 @@ module bvx_top
   lnk_events_t [NUM_LINKS-1:0]  lnk_events;
   logic                         merge_dropped;
   hlt_events_t                  hlt_events;
+  hlt_status_t                  hlt_status;
   ero_events_t                  ero_events;
   eoq_events_t                  eoq_events;
   ecs_events_t                  ecs_events;
   eps_events_t                  eps_events;
+  host_tap_t                    hrx_tap;
+  host_tap_t                    htx_tap;
+
+  // Tap the host buses for the statistics
+  assign hrx_tap.beat   = hrx_tvalid && hrx_tready;
+  assign hrx_tap.lane   = hrx_tid;
+  assign hrx_tap.tclass = hrx_tuser[FPORT_W+:CLASS_W];
+  assign hrx_tap.keep   = hrx_tkeep;
+  assign hrx_tap.last   = hrx_tlast;
+  assign htx_tap.beat   = htx_tvalid && htx_tready;
+  assign htx_tap.lane   = htx_tdest;
+  assign htx_tap.tclass = htx_tuser[CLASS_W-1:0];
+  assign htx_tap.keep   = htx_tkeep;
+  assign htx_tap.last   = htx_tlast;
 
   // Unit interfaces
   bvx_table_if #(
@@ -215,10 +230,14 @@ module bvx_top
       .lnk_events(lnk_events),
       .merge_dropped(merge_dropped),
       .hlt_events(hlt_events),
+      .hlt_status(hlt_status),
       .ero_events(ero_events),
       .eoq_events(eoq_events),
       .ecs_events(ecs_events),
-      .eps_events(eps_events)
+      .eps_events(eps_events),
+      .hrx_tap(hrx_tap),
+      .htx_tap(htx_tap),
+      .egress_slots(egress_status.total_slots)
   );
 
   // Host receive and segmentation
@@ -260,6 +279,7 @@ module bvx_top
       .cfg(cfg),
       .enqueue(enqueue),
       .service_done(service_done),
+      .cells(ingress_cells),
       .token(token),
       .grant_in(grant_in),
       .status_out(status_out),
@@ -324,7 +344,8 @@ module bvx_top
       .cfg(cfg),
       .link(link_health),
       .reach(reach),
-      .events(hlt_events)
+      .events(hlt_events),
+      .status(hlt_status)
   );
 
   // Egress shared-buffer output queues
