@@ -229,12 +229,30 @@ time, one slot a cycle, with its own copy of the cell-link RAM, written by the s
 writes as the engine's copy. Host receive stops taking beats while four or fewer
 entries of the FIFO are free, which covers the packet ends already in its pipeline.
 
-Occupied slots are counted in total, per class and per source lane and class, in flops,
-for the admission and pause of a later release. Nothing reads these counts yet.
+A packet refused by admission joins the same FIFO. Drops from host receive are delayed by
+one cycle on their way there, so they line up with the refusals, which come one cycle
+after the packet end. The two can never meet in one cycle because each packet end is
+either dropped by host receive or offered to admission.
 
-*Not built in this release:* dynamic admission thresholds (``ING_ADMIT`` and ``ING_XOFF``
-are stored and not used), pause generation (``pause_out`` is tied low) and headroom drops
-for lossless classes. The eight multicast queues exist but never receive a packet.
+Admission and pause
+~~~~~~~~~~~~~~~~~~~
+
+Occupied slots are counted in total, per class and per source lane and class, in flops.
+A count rises in the cycle of the append and falls when a cell is read. The queue, class
+and headroom limits are recomputed every cycle from the free-slot count into flops, so the
+decision only adds the packet to three counts and compares.
+
+Admission runs in the enqueue stage, where the queue occupancy is already known from the
+tail entry and the dequeue totals. A refused packet writes no tail entry and sends no
+enqueue event, and its chain goes to the dropped-chain FIFO. Class counts are flops updated
+by the append itself, so back-to-back packets of one class need no forwarding. The pause
+state is one flop per source lane and class with the XOFF and XON hysteresis, and it is
+cleared at once for a class that is not lossless.
+
+Admission is decided at the end of a packet, not at its first cell. The packet is still
+taken or dropped whole, but a refused packet holds its slots while it arrives.
+
+*Not built in this release:* the eight multicast queues exist but never receive a packet.
 
 VOQ credit accounting (bvx_vca)
 -------------------------------
@@ -921,11 +939,14 @@ in ``rtl/bvx_checkers.f``, so any build that reads that list gets them.
 =============================  ==============================================================
 Checker                        Main assertions
 =============================  ==============================================================
-``bvx_hrx_checker``            Ready rule, at most two banks per beat, a good packet has a
-                               legal length and exactly the cells it needs
+``bvx_hrx_checker``            Ready rule, every slot taken is written whole in the next
+                               cycle, a good packet has a legal length and exactly the cells
+                               it needs
 ``bvx_ibm_checker``            Slots allocated only when free and freed only when owned, free
-                               plus owned is the slot count, one report per service request,
-                               no FIFO overflow, cell handshake
+                               plus owned is the slot count, offers and writes never in the
+                               sub-bank being read, one refusal reason and none by a limit
+                               for a lossless class, one report per service request, no FIFO
+                               overflow, cell handshake
 ``bvx_ibm_dequeue_checker``    One service per queue in the engine, dequeued never passes
                                enqueued, one step per cycle
 ``bvx_vca_checker``            One token per queue in one place, balance between minus one
@@ -977,14 +998,13 @@ count all 16 links.
 ===========  ==============================================  =========  ==============  =======
 Unit         RAM                                             Instances  Entries x bits  kbit
 ===========  ==============================================  =========  ==============  =======
-``bvx_ibm``  Cell banks                                      4          16,384 x 512    32,768
-``bvx_ibm``  Free list banks                                 2          8,192 x 14      224
+``bvx_ibm``  Cell buffer macros, read latency 3              512        256 x 256       32,768
 ``bvx_ibm``  Cell next pointers, engine and walker copies    2          16,384 x 14     448
-``bvx_ibm``  Packet list                                     1          16,384 x 88     1,408
+``bvx_ibm``  Packet list                                     1          16,384 x 102    1,632
 ``bvx_ibm``  Tail table                                      1          4,104 x 58      232
 ``bvx_ibm``  Dequeue totals, read copy                       1          4,104 x 30      120
-``bvx_ibm``  Head table                                      1          4,104 x 208     834
-``bvx_ibm``  First packet per sublist                        2          4,104 x 88      705
+``bvx_ibm``  Head table                                      1          4,104 x 236     946
+``bvx_ibm``  First packet per sublist                        2          4,104 x 102     818
 ``bvx_ibm``  Enqueued totals, read copy                      1          4,104 x 15      60
 ``bvx_vca``  Queued, sent, credit and report copies          17         4,104 x 24      1,635
 ``bvx_vca``  Info copies                                     3          4,104 x 35      421
