@@ -1419,8 +1419,6 @@ static void reg_readback(test_t *t) {
 
 /* Host statistics per lane and class against the testbench tallies */
 enum {
-  REG_HRX_STATS = 0x3000,
-  REG_HTX_STATS = 0x3400,
   STATS_ENTRY_STRIDE = 16,
   REG_EGR_HIGH_WATER = 0x00D4,
   EGRESS_SLOTS = 8192,
@@ -1440,7 +1438,7 @@ static int stats_have_id;
 static uint64_t stats_delivered[NUM_LANES];
 static uint64_t stats_signature;
 static uint64_t stats_quiet_since;
-static int stats_read;
+static int counters_read;
 static int stats_traffic_seen;
 
 /* Fold every host beat the testbench saw into one number that moves with each beat */
@@ -1462,7 +1460,7 @@ static void stats_queue_reads(void) {
       for (int word = 0; word < 4; word++) apb_read_to(base + 4u * (uint32_t)word, &stats_words[dir][entry][word]);
     }
   apb_read_to(REG_EGR_HIGH_WATER, &stats_high_water);
-  stats_read = 1;
+  counters_read = 1;
 }
 
 static void host_stats_events(test_t *t) {
@@ -1498,16 +1496,16 @@ static void host_stats_events(test_t *t) {
   int idle = !env.hrx_valid;
   for (int lane = 0; lane < NUM_LANES; lane++)
     if (env.host[lane].head || env.monitor[lane].active) idle = 0;
-  if (!stats_read && drained && idle && env.now >= stats_quiet_since + STATS_SETTLE_CYCLES) stats_queue_reads();
+  if (!counters_read && drained && idle && env.now >= stats_quiet_since + STATS_SETTLE_CYCLES) stats_queue_reads();
 }
 
-static int host_stats_finish(test_t *t) {
+static int host_counters_finish(test_t *t) {
   int mismatches = 0;
   uint64_t total[2][2] = {{0, 0}, {0, 0}};
   (void)t;
   if (env.model_device) return 0;
-  if (!stats_read || !stats_have_id) {
-    tb_error("host statistics were never read (read %d, packets seen %d)", stats_read, stats_have_id);
+  if (!counters_read || !stats_have_id) {
+    tb_error("host statistics were never read (read %d, packets seen %d)", counters_read, stats_have_id);
     return 1;
   }
 
@@ -1569,7 +1567,7 @@ static void host_stats(test_t *t) {
   t->htx_ready = 0.7;
   t->bad_rate = 0.2;
   t->step = host_stats_events;
-  t->finish = host_stats_finish;
+  t->finish = host_counters_finish;
 }
 
 /* Test table */
