@@ -14,6 +14,7 @@ module bvx_hrx
   input  logic               [    LANE_W-1:0] tid,
   input  logic               [HRX_USER_W-1:0] tuser,
          bvx_table_if.reader                  port_map,
+  input  logic               [NUM_MC_GROUPS-1:0] mc_group_valid,
          bvx_hrx_ibm_if.hrx                   buffer,
   output hrx_events_t                         events
 );
@@ -267,9 +268,9 @@ module bvx_hrx
     if (ending.keep_error || ending.too_long || (ending.bytes < PKT_LEN_W'(MIN_PACKET)) ||
         (ending.bytes > limit))
       drop = DROP_LENGTH;
-    else if (ending.disabled || !entry.valid) drop = DROP_PORT;
+    else if (ending.disabled || (!ending.header.multicast && !entry.valid)) drop = DROP_PORT;
     else if ({1'b0, ending.header.tclass} >= cfg.num_classes) drop = DROP_CLASS;
-    else if (ending.header.multicast) drop = DROP_GROUP;
+    else if (ending.header.multicast && !mc_group_valid[ending.header.mc_group]) drop = DROP_GROUP;
     else if (ending.error) drop = DROP_ERROR;
     else if (ending.no_buffer) drop = DROP_BUFFER;
     else drop = DROP_NONE;

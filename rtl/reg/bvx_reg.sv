@@ -21,6 +21,7 @@ module bvx_reg
   bvx_table_if.owner                   port_map,
   bvx_table_if.owner                   mc_adapter_table,
   bvx_table_if.owner                   mc_lane_table,
+  output logic [NUM_MC_GROUPS-1:0]     mc_group_valid,
   input  hrx_events_t                  hrx_events,
   input  ibm_events_t                  ibm_events,
   input  vca_events_t                  vca_events,
@@ -541,7 +542,8 @@ module bvx_reg
       .write_adapters(mc_adapters),
       .write_lanes(mc_lanes),
       .adapter_table(mc_adapter_table),
-      .lane_table(mc_lane_table)
+      .lane_table(mc_lane_table),
+      .group_valid(mc_group_valid)
   );
 
   // Host statistics per lane and class, received and transmitted

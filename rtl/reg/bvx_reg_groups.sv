@@ -12,7 +12,8 @@ module bvx_reg_groups
   input  logic [NUM_ADAPTERS-1:0] write_adapters,
   input  logic [NUM_LANES-1:0]    write_lanes,
   bvx_table_if.owner              adapter_table,
-  bvx_table_if.owner              lane_table
+  bvx_table_if.owner              lane_table,
+  output logic [NUM_MC_GROUPS-1:0] group_valid
 );
 
   logic                    table_write;
@@ -25,6 +26,12 @@ module bvx_reg_groups
   assign table_group    = clear ? clear_group : write_group;
   assign table_adapters = clear ? '0 : write_adapters;
   assign table_lanes    = clear ? '0 : write_lanes;
+
+  // Mark a group valid while its adapter set is not empty
+  always_ff @(posedge clk) begin
+    if (!rst_n) group_valid <= '0;
+    else if (write) group_valid[write_group] <= (write_adapters != '0);
+  end
 
   // Adapter sets for the dispatcher
   bvx_ram_1r1w #(

@@ -84,6 +84,7 @@ module bvx_top
   ecs_events_t                  ecs_events;
   eps_events_t                  eps_events;
   host_tap_t                    hrx_tap;
+  logic [NUM_MC_GROUPS-1:0]     mc_group_valid;
   host_tap_t                    htx_tap;
 
   // Tap the host buses for the statistics
@@ -238,6 +239,7 @@ module bvx_top
       .port_map(port_map_table),
       .mc_adapter_table(mc_adapter_table),
       .mc_lane_table(mc_lane_table),
+      .mc_group_valid(mc_group_valid),
       .hrx_events(hrx_events),
       .ibm_events(ibm_events),
       .vca_events(vca_events),
@@ -268,6 +270,7 @@ module bvx_top
       .tid(hrx_tid),
       .tuser(hrx_tuser),
       .port_map(port_map_table),
+      .mc_group_valid(mc_group_valid),
       .buffer(host_buffer),
       .events(hrx_events)
   );

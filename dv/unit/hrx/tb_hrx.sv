@@ -31,6 +31,7 @@ module tb_hrx;
   logic    clk = 1'b0;
   logic    rst_n;
   config_t cfg;
+  logic    [NUM_MC_GROUPS-1:0] mc_group_valid;
   config_t cfg_next;
   logic    tvalid;
   logic    tready;
@@ -66,6 +67,7 @@ module tb_hrx;
       .tid(tid),
       .tuser(tuser),
       .port_map(port_map),
+      .mc_group_valid(mc_group_valid),
       .buffer(buffer),
       .events(events)
   );
@@ -202,10 +204,10 @@ module tb_hrx;
       return DROP_LENGTH;
     if (!cfg_next.lane_enable[packet.port] || (int'(port_of_lane(
             cfg_next.breakout, LANE_W'(packet.port)
-        )) != packet.port) || !table_entries[packet.dst_port].valid)
+        )) != packet.port) || (!packet.multicast && !table_entries[packet.dst_port].valid))
       return DROP_PORT;
     if (packet.tclass >= int'(cfg_next.num_classes)) return DROP_CLASS;
-    if (packet.multicast) return DROP_GROUP;
+    if (packet.multicast && !mc_group_valid[packet.group]) return DROP_GROUP;
     if (packet.error) return DROP_ERROR;
     if (packet.no_buffer) return DROP_BUFFER;
     return DROP_NONE;
@@ -522,6 +524,7 @@ module tb_hrx;
       table_entries[port].adapter = ADAPTER_W'(random_range(0, NUM_ADAPTERS - 1));
       table_entries[port].lane = LANE_W'(random_range(0, NUM_LANES - 1));
     end
+    for (int group = 0; group < NUM_MC_GROUPS; group++) mc_group_valid[group] = chance(60);
     for (int slot = 0; slot < ING_SLOTS; slot++) pool.push_back(slot);
     rst_n = 1'b0;
     repeat (4) @(negedge clk);

@@ -20,6 +20,7 @@ module tb_reg;
   hlt_events_t                 hlt_events;
   lnk_events_t [NUM_LINKS-1:0] lnk_events;
   host_tap_t                   hrx_tap;
+  logic [NUM_MC_GROUPS-1:0]    mc_group_valid;
   host_tap_t                   htx_tap;
   logic [ECOUNT_W-1:0]         egress_slots;
   longint unsigned             expected_packets[2][NUM_EQUEUES];
@@ -71,6 +72,7 @@ module tb_reg;
       .port_map(port_map),
       .mc_adapter_table(mc_adapter_table),
       .mc_lane_table(mc_lane_table),
+      .mc_group_valid(mc_group_valid),
       .hrx_events(hrx_events),
       .ibm_events('0),
       .vca_events('0),
@@ -461,6 +463,8 @@ module tb_reg;
               32'(group * 2654435761 + word * 40503));
       end
       check($sformatf("group %0d lanes", group), 32'(lanes), 32'(group % 256));
+      check($sformatf("group %0d valid", group), 32'(mc_group_valid[group]), 32'd1);
+      check($sformatf("group %0d neighbor not valid", group + 1), 32'(mc_group_valid[group+1]), 32'd0);
       read_group(group + 1, adapters, lanes);
       check($sformatf("group %0d untouched", group + 1), 32'(adapters != '0 || lanes != '0), 32'd0);
     end
@@ -510,6 +514,13 @@ module tb_reg;
     apb_write(16'h00D4, 32'd0, error);
     apb_read(16'h00D4, data, error);
     check("EGR_HIGH_WATER restarted", data, 32'd300);
+
+    // An empty adapter set makes a group invalid again
+    for (int word = 0; word < 4; word++) apb_write(16'h0100 + 16'(4 * word), 32'd0, error);
+    apb_write(16'h0114, 32'd5, error);
+    @(posedge clk);
+    check("group 5 invalid after an empty write", 32'(mc_group_valid[5]), 32'd0);
+    check("group 618 still valid", 32'(mc_group_valid[618]), 32'd1);
 
     // Counters and interrupts
     $display("test: counters and interrupts");
