@@ -233,13 +233,13 @@ taken from the last beat.
      - Meaning
    * - [8:0]
      - dst_port
-     - Global fabric port, 0 to 511, looked up in the port map
+     - Global fabric port, 0 to 511, looked up in the port map (ignored for multicast)
    * - [11:9]
      - class
      - Traffic class, below ``NUM_CLASSES``
    * - [12]
      - multicast
-     - Multicast packet, served in a later release and dropped as a bad group now
+     - Multicast packet, sent to the group in mc_group
    * - [24:13]
      - mc_group
      - Multicast group
@@ -251,7 +251,8 @@ taken from the last beat.
      - Zero
 
 A packet is accepted for transport when its length is 64 to 9,216 bytes and no more
-than ``MAX_PACKET``, its port-map entry is valid, its class is below ``NUM_CLASSES``,
+than ``MAX_PACKET``, its port-map entry is valid (unicast) or its group has a non-empty
+adapter set (multicast), its class is below ``NUM_CLASSES``,
 its ``hrx_tkeep`` follows the rule above and its error flag is clear. Any other packet is
 dropped whole and counted by reason, and a packet that finds no free cell slot is
 dropped and counted as a buffer drop. A packet with several faults is counted once,
@@ -1030,8 +1031,7 @@ least two cycles after it.
      - Packets dropped for a class at or above ``NUM_CLASSES``
    * - 4
      - ``HRX_DROP_GROUP``
-     - Packets dropped for a bad multicast group. In this release every multicast
-       packet without an earlier fault counts here.
+     - Multicast packets dropped because the adapter set of their group is empty
    * - 5
      - ``HRX_DROP_ERROR``
      - Packets dropped for the error flag
@@ -1209,7 +1209,7 @@ Errors
    * - Class at or above ``NUM_CLASSES``
      - Drop the packet
      - ``HRX_DROP_CLASS``
-   * - Multicast packet (this release)
+   * - Multicast group with an empty adapter set
      - Drop the packet
      - ``HRX_DROP_GROUP``
    * - Error flag on the last beat
