@@ -17,7 +17,7 @@ hierarchy -top $::env(SYN_MODULE)
 yosys rename -top $unit
 
 # Map to generic gates
-synth -flatten -top $unit
+synth -flatten -noabc -top $unit
 
 # Map flops and logic to the slow-corner cells
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
