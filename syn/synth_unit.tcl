@@ -27,7 +27,15 @@ set abc_libs {}
 foreach lib $std_libs {
   lappend abc_libs -liberty $lib
 }
-abc -D 1876 {*}$abc_libs {*}$dont_use
+
+# Buffer and size the mapped netlist against a BUFx2 driver, because unbuffered nets with
+# hundreds of loads would swamp the timing report before placement.
+set constraints [open $build/$unit.abc.constr w]
+puts $constraints "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constraints "set_load 3.898"
+close $constraints
+set abc_script "+strash;dch;map -B 0.9;topo;stime -c;buffer -c;upsize -c;dnsize -c"
+abc -script $abc_script -constr $build/$unit.abc.constr -D 1876 {*}$abc_libs {*}$dont_use
 opt_clean -purge
 
 # Tie constants and clean the netlist for timing
