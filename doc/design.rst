@@ -743,10 +743,9 @@ Synthesis
 ``make synth`` maps the full-size design onto ASAP7 and times it at 533 MHz. Yosys reads
 the whole design with ``read_slang`` and keeps one module per unit instance. Each unit is
 then synthesized and timed in a run of its own, and the figures of the units are added up.
-The flat design does not fit one run on the build machines, because the live-bank bits of
-the two-bank tables alone come to several hundred thousand flops. Only link 0 is
-synthesized, and the link figures are multiplied by 16 in the totals. The top-level glue
-(the reorder timer hold) is not synthesized.
+The flat design is too large for one run in the time and memory of a shared build
+machine. Only link 0 is synthesized, so multiply the link figures by 16 for the device.
+The top-level glue (the reorder timer hold) is not synthesized.
 
 For synthesis, ``syn/synth.sh`` swaps ``rtl/common/bvx_ram_1p.sv`` and
 ``rtl/common/bvx_regfile_1r1w.sv`` for the versions in ``syn/rtl``, which instantiate the
@@ -780,3 +779,36 @@ The script prints, per unit, the cell count, the area in square microns (cells a
 macros), the macro count, the flop count, the worst slack, the total negative slack and
 the number of failing endpoints, followed by the five worst paths of each unit. It fails
 when a unit lacks the cell statistics or one of the timing sections.
+
+The table gives the figures of the last ``make synth`` run on this release. Area is in
+square microns and includes the macros. Slack is in picoseconds. The link row is one link,
+so multiply it by 16 for the device.
+
+=====================  =======  ==========  ======  ======  ===========  =========
+Unit                   Cells    Area        Macros  Flops   Worst slack  Failing
+=====================  =======  ==========  ======  ======  ===========  =========
+``bvx_hrx``            17,261   2,758       0       3,331   254          0
+``bvx_dsp``            139,394  33,370      260     20,646  -3,280       2,083
+``bvx_lnk``, one link  99,821   21,051      34      16,373  -1,179       134
+``bvx_msg_merge``      12,323   1,440       0       598     1,132        0
+``bvx_hlt``            16,457   2,358       0       2,784   1,382        0
+``bvx_eps``            48,695   6,362       0       7,093   664          0
+``bvx_reg``            127,136  90,317      36      22,935  -12,926      12,993
+=====================  =======  ==========  ======  ======  ===========  =========
+
+``bvx_ibm``, ``bvx_vca``, ``bvx_eoq``, ``bvx_ero`` and ``bvx_ecs`` have no figures yet.
+Their runs did not finish in the time available, and the ``bvx_ibm`` run was stopped by
+the machine running out of memory. The table therefore gives no device total.
+
+The failing paths of the units that were timed are these:
+
+* ``bvx_lnk``: the CRC-32 update of a 128-bit beat with its byte mask, from
+  ``u_rx.beat`` to ``u_rx.crc_state``, is 63 cell stages deep and misses by about
+  1,180 ps.
+* ``bvx_dsp``: the path from ``u_ready.count`` through the class pick to the address of
+  the ``u_ready.u_budget`` tiles takes about 1,580 ps of logic, and the address then
+  drives 65 macro pins. It misses by 3,280 ps.
+* ``bvx_reg``: the port map write decode, from ``cfg`` to the live-bank bits of
+  ``u_groups.u_lanes``. This unit was mapped before buffering was added to the script, so
+  its slack is dominated by nets with thousands of loads and does not measure the logic
+  depth.

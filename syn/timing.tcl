@@ -27,15 +27,18 @@ if {[llength [get_ports -quiet rst_n]]} {
 set_input_delay 0 -clock clk $data_inputs
 set_output_delay 0 -clock clk [all_outputs]
 
-# Name a path end by its port or by the net its register drives
+# Name a path end by its port, the net its register drives, or its macro pin
 proc register_name {pin} {
   if {[$pin is_top_level_port]} {
     return [get_full_name $pin]
   }
-  foreach output [get_pins -of_objects [$pin instance] -filter "direction == output"] {
-    return [get_full_name [get_nets -of_objects $output]]
+  set instance [$pin instance]
+  if {[string match "DFF*" [get_property $instance ref_name]]} {
+    foreach output [get_pins -of_objects $instance -filter "direction == output"] {
+      return [get_full_name [get_nets -of_objects $output]]
+    }
   }
-  return [get_full_name $pin]
+  return "[get_full_name $instance]/[get_property $pin name]"
 }
 
 # Report the worst paths in one line each, with the cells that drive each stage

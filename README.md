@@ -58,8 +58,9 @@ CI then runs `make mutants` on the unit tests that have just passed.
 | `make synth` | Yosys and OpenSTA, unit by unit, for ASAP7 at 533 MHz at the slow corner, with the RAMs on the platform macros (outside CI, needs `FLOW_HOME`) |
 | `make mutants` | Applies each deliberate RTL fault of dv/mutants/table.tsv to a copy of the tree and runs the test that must catch it |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, gcc with zlib (`zlib1g-dev`), and rumur
-for `make model`. `.ci/run` installs the Debian packages it needs.
+Tools: Verilator 5.052, slang, Yosys with read_slang, gcc with zlib (`zlib1g-dev`), rumur
+for `make model`, OpenSTA and the ASAP7 platform of the OpenROAD flow for `make synth`, and
+Python 3 for `make mutants` (with eqy for `dv/mutants/prove.py`). `.ci/run` installs the Debian packages it needs.
 
 Every test starts from random initial state (`--x-assign unique --x-initial unique`,
 `+verilator+rand+reset+2`) with assertions on, a cycle watchdog and a fixed seed. The top-level
@@ -120,8 +121,21 @@ A packet of 257 to 281 bytes takes three host beats, so the host bus itself cann
 each must fail. All checks pass. The largest run, the credit message model with liveness,
 explores 1,365,914 states.
 
-Timing at 533 MHz, area and layout have not been run yet (`make synth` and `make pnr` do not
-exist in this release).
+`make mutants` ran the 30 rows of dv/mutants/table.tsv, each against its unit test. 25 were
+killed and 5 survived:
+
+| Row | Unit | Fault | Status |
+|---|---|---|---|
+| m02 | dsp | `packet_sent` counts on `send \|\| header.last` | Needs a check of the `packet_out` event count in tb_dsp |
+| m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Equivalent, because the extra iteration writes outside the beat. eqy did not finish the CRC partition in 15 minutes |
+| m19 | vca | `enqueue_status` needs a positive balance for a needy queue at its step | Needs a check of the status events of the enqueue lane in tb_vca |
+| m24 | ero | The window read generate loop runs one bank past `WINDOW_BANKS` | Equivalent in Verilator, which drops the out-of-range writes. slang rejects the mutant, so it does not pass `make lint` |
+| m27 | eoq | Upper half of a one-chunk host beat filled with ones | Changes only bytes with `htx_tkeep` low, which the interface specification leaves undefined |
+
+`make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
+corner. Its figures and failing paths are in doc/design.rst (Synthesis). It times data pins
+only and leaves `rst_n` untimed, because reset is unbuffered before placement and its delay
+there would say nothing about the layout. Layout (`make pnr`) does not exist in this release.
 
 ## Known issues
 
