@@ -793,10 +793,11 @@ Unit                   Cells    Area        Macros  Flops   Worst slack  Failing
 ``bvx_msg_merge``      12,323   1,440       0       598     1,132        0
 ``bvx_hlt``            16,457   2,358       0       2,784   1,382        0
 ``bvx_eps``            48,695   6,362       0       7,093   664          0
+``bvx_ecs``            207,066  296,356     80      27,654  -1,341       18,594
 ``bvx_reg``            127,136  90,317      36      22,935  -12,926      12,993
 =====================  =======  ==========  ======  ======  ===========  =========
 
-``bvx_ibm``, ``bvx_vca``, ``bvx_eoq``, ``bvx_ero`` and ``bvx_ecs`` have no figures yet.
+``bvx_ibm``, ``bvx_vca``, ``bvx_eoq`` and ``bvx_ero`` have no figures yet.
 Their runs did not finish in the time available, and the ``bvx_ibm`` run was stopped by
 the machine running out of memory. The table therefore gives no device total.
 
@@ -808,6 +809,8 @@ The failing paths of the units that were timed are these:
 * ``bvx_dsp``: the path from ``u_ready.count`` through the class pick to the address of
   the ``u_ready.u_budget`` tiles takes about 1,580 ps of logic, and the address then
   drives 65 macro pins. It misses by 3,280 ps.
+* ``bvx_ecs``: the path from ``u_sched.count`` to the address of the flow table tiles is
+  69 cell stages deep and misses by 1,341 ps.
 * ``bvx_reg``: the port map write decode, from ``cfg`` to the live-bank bits of
   ``u_groups.u_lanes``. This unit was mapped before buffering was added to the script, so
   its slack is dominated by nets with thousands of loads and does not measure the logic
