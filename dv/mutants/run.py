@@ -11,6 +11,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "table.tsv"
+SURVIVORS = Path(__file__).resolve().parent / "survivors.txt"
 TREE_PARTS = ["Makefile", "rtl", "dv", "sw"]
 
 
@@ -26,6 +27,18 @@ def read_table():
         else:
             rows.append(dict(zip(columns, fields)))
     return rows
+
+
+# Rows known to survive, each with its reason, as the README's known issues list them
+def read_survivors():
+    if not SURVIVORS.exists():
+        return {}
+    listed = {}
+    for text in SURVIVORS.read_text().splitlines():
+        if text.strip() and not text.startswith("#"):
+            identifier, _, reason = text.partition(" ")
+            listed[identifier] = reason.strip()
+    return listed
 
 
 def make_command(test, build):
@@ -167,8 +180,15 @@ def main():
         ids = [row["id"] for row, seen in results if seen == verdict]
         if ids:
             print(f"mutants: {verdict}: {' '.join(ids)}")
+    listed = read_survivors()
+    for row, verdict in results:
+        if row["id"] in listed and verdict == "killed":
+            print(f"mutants: {row['id']} is listed as a survivor but was killed, take it off the list")
+        if row["id"] in listed and verdict == "survived":
+            print(f"mutants: {row['id']} survived as listed: {listed[row['id']]}")
     passed = sum(1 for _, verdict in results if verdict == "killed")
-    failed = sum(1 for _, verdict in results if verdict in ("survived", "timed out"))
+    failed = sum(1 for row, verdict in results
+                 if verdict == "timed out" or (verdict == "survived" and row["id"] not in listed))
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and not skipped else 1
 
