@@ -1088,8 +1088,11 @@ macros), the macro count, the flop count, the worst slack, the total negative sl
 the number of failing endpoints, followed by the five worst paths of each unit. It fails
 when a unit lacks the cell statistics or one of the timing sections.
 
-The table gives the figures of the last ``make synth`` run on this release. Area is in
-square microns and includes the macros. Slack is in picoseconds. The link row is one link,
+The table gives the figures of a ``make synth`` run on an earlier state of this release,
+before the last unit changes were merged, so they show where the design stands rather
+than its final numbers. Since that run the link CRC-32 has been rewritten as one XOR tree
+per output bit and has not been timed again. Area is in square microns and includes the
+macros. Slack is in picoseconds. The link row is one link,
 so multiply it by 16 for the device.
 
 =====================  =======  ==========  ======  ======  ===========  =========

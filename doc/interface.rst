@@ -520,9 +520,10 @@ stops refreshing. Set the expiry above the refresh interval plus the largest pla
 several refresh intervals if a lost message must not restart a class. An expiry of 0
 ignores multicast pause.
 
-In this release the egress queues do not yet report multicast congestion and the
-dispatcher does not yet read the stop, so the transport is built and tested at the unit
-level but sends nothing in the device.
+The egress queues report a class as congested while its multicast slots are above the
+congestion threshold of ``EOQ_MC_ADMIT``, and the dispatcher stops starting multicast
+packets of a stopped class. Note that no top-level test covers this loop yet. The link
+layer part and the dispatcher part are each tested in their unit testbenches.
 
 .. list-table:: Multicast pause reaction, with ``link_tx_ready`` high
    :header-rows: 1

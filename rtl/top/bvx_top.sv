@@ -55,9 +55,7 @@ module bvx_top
   logic                         eoq_init_done;
 
   // Multicast congestion per class, for the backpressure control cells of the link layer
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_CLASSES-1:0]       eoq_mc_congested;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                         timer_hold;
   logic [NUM_LINKS-1:0]         link_local_xoff;
 
@@ -70,15 +68,12 @@ module bvx_top
   hlt_events_t                  hlt_events;
   hlt_status_t                  hlt_status;
 
-  // Multicast backpressure. Congestion comes from the egress queues and the stop vector goes
-  // to the dispatcher once their multicast ports land.
+  // Multicast backpressure from the egress queues to the dispatchers of every adapter
   logic [NUM_CLASSES-1:0]       mc_congested;
   logic                         mc_pause_send;
   logic [NUM_CLASSES-1:0]       mc_pause_classes;
   logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_pause_received;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_CLASSES-1:0]       mc_stopped;
-  /* verilator lint_on UNUSEDSIGNAL */
   ero_events_t                  ero_events;
   eoq_events_t                  eoq_events;
   ecs_events_t                  ecs_events;
@@ -304,17 +299,12 @@ module bvx_top
       .events(vca_events)
   );
 
-  // Multicast backpressure per class, not yet driven by the link layer
-  logic [NUM_MCQS-1:0] dsp_mc_pause;
-
-  assign dsp_mc_pause = '0;
-
   // Ingress dispatcher and sprayer
   bvx_dsp u_dsp (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
-      .mc_pause(dsp_mc_pause),
+      .mc_pause(mc_stopped),
       .token(token),
       .service(service),
       .service_done(service_done),
@@ -328,7 +318,7 @@ module bvx_top
   );
 
   // Multicast pause toward every adapter
-  assign mc_congested = '0;
+  assign mc_congested = eoq_mc_congested;
 
   bvx_mc_pause u_mc_pause (
       .clk(clk),

@@ -71,51 +71,96 @@ checked against zlib's `crc32` on every link.
 ## Features in this release
 
 - Host receive on eight 50G lanes with any breakout of 1x400G, 2x200G, 4x100G, 8x50G or a
-  mix, beats of different ports interleaved, packet checks with drop counters by reason, and
-  cell carving for 128, 192 and 256-byte cells straight into four 64-byte banks.
-- Ingress buffer of 16,384 slots with a free list, 4,096 linked-list VOQs (and eight
-  multicast queue heads), one cell written and one read per cycle, and tables split by
-  writer so that enqueue, service and grant meet in one cycle without a stall.
-- VOQ credit accounting with running totals modulo 2^24, clamp at the balance limit,
-  flow-status messages on the protocol's triggers and a refresh walker that repairs a lost
-  flow status.
-- Dispatcher with strict or weighted class selection, round robin over VOQs with a bounded
-  burst, one sequence counter per destination adapter and per-link deficit round robin over
-  the links that are up, enabled, not paused and reach the destination.
-- Sixteen fabric links with HEC delineation and hunting, CRC-32, control-cell packing,
-  idle refresh and link flow control both ways, and a health monitor that takes a link out
-  on loss of block lock and returns it after lock, a reachability cell and a clean hold.
-- Egress buffer of 8,192 slots with admission of one cell per cycle from sixteen receive
-  buffers, per-source reorder windows of 1,024 entries with skew timeout, rebase and window
-  overrun, reassembly that drops only a packet that lost a cell, 64 output queues, and a
-  port scheduler with strict or WRR classes, pause in and beat interleaving by lane count.
+  mix, beats of different ports interleaved, packet checks with drop counters by reason,
+  multicast tagging with a group check, and cell carving for 128, 192 and 256-byte cells.
+  Each lane holds its open cell in flops and writes whole cells.
+- Ingress buffer of 16,384 slots in 64 row sub-banks of one-port macros, with free slots
+  kept per sub-bank and an allocator that never writes the sub-bank being read. 4,096
+  linked-list VOQs and eight multicast queues, one cell written and one read per cycle,
+  tables split by writer. Dynamic admission of lossy packets against queue and class
+  limits that scale with free buffer, and pause out per source lane and class for lossless
+  classes with XOFF, XON and headroom.
+- VOQ credit accounting with running totals modulo 2^24, the balance charged at packet
+  start, clamp at the balance limit, credit aging of drained VOQs, flow-status messages on
+  the protocol's triggers and a refresh walker that repairs a lost flow status.
+- Dispatcher with strict or weighted class selection, the unicast/multicast split, a single
+  multicast sequence, multicast only on links that reach every adapter of the group (a
+  group no link covers is dropped after a hold-down), one sequence counter per destination
+  adapter and per-link deficit round robin over the usable links.
+- Sixteen fabric links with HEC delineation, CRC-32, control-cell packing, idle refresh and
+  link flow control both ways. The health monitor takes a link out on loss of block lock,
+  on an error rate over a threshold or when reachability ages out, returns it after a clean
+  hold, and removes and returns a link or plane hitlessly on software request with a
+  drained status. Multicast backpressure cells are carried and honored per class.
+- Egress buffer of 8,192 slots in 32 row sub-banks of one-port macros, with admission of
+  one cell per cycle and read counts kept by the transmit side. Per-source unicast and
+  multicast reorder windows with skew timeout, rebase, idle rebase for multicast and a
+  bounded timer stop. Reassembly that drops only a packet that lost a cell or timed out, 64
+  output queues with local multicast replication, multicast admission, and a port
+  scheduler with strict or WRR classes, pause in and beat interleaving by lane count.
 - Egress credit scheduler over 8,192 flows with strict plus DWRR at port, class and source
   level, the slot reservation with its open, close, echo cap, write-off and poll rules, and
   throttling on occupancy plus reservation.
-- APB registers, a 512-entry port map, 176 counters and a level interrupt.
+- APB registers, a 512-entry port map, a 4,096-entry multicast group table, 64-bit host
+  statistics per lane and class in both directions, 176 event counters, the egress
+  high-water mark, nine interrupt causes with a first-error record and a level interrupt.
+- Every RAM sits behind one of three wrappers that map onto the ASAP7 one-port SRAM and
+  register-file macros, with a bound checker on every one-port macro.
 
 ## Measured results
 
 Each figure below was printed by `make top-test` (dv/top.mk) with seed 1. Throughput is
-measured over 15,000 cycles of steady traffic between the device and its peer models, with
-all-to-all random destinations and all planes up unless the test says otherwise.
+measured over 15,000 cycles of steady traffic (30,000 for 9,216-byte packets) between the
+device and its peer models, with all-to-all random destinations and all planes up unless
+the test says otherwise. The `tput_*` tests use planes of 40 cycles. The `loop_*` tests set
+plane latency for a 2 us grant-to-cell round trip (1,066 cycles) with 800 cycles of skew
+between the fastest and the slowest plane. A throughput target counts as met at 396 Gb/s
+or more.
 
-| Test | Packets | Host receive | Host transmit | Target | Result |
+| Test | Setup | Host receive | Host transmit | Target | Result |
 |---|---|---|---|---|---|
-| tput_256 | 256 bytes | 400.4 Gb/s | 399.7 Gb/s | 400 Gb/s | met |
+| tput_256 | 256 bytes | 399.7 Gb/s | 400.2 Gb/s | 400 Gb/s | met |
 | tput_257 | 257 bytes | 365.4 Gb/s | 365.3 Gb/s | 365.3 Gb/s, host-bus bound | met |
 | tput_281 | 281 bytes | 399.5 Gb/s | 399.4 Gb/s | 399.4 Gb/s, host-bus bound | met |
-| tput_282 | 282 bytes | 399.6 Gb/s | 400.8 Gb/s | 400 Gb/s | met |
-| tput_512 | 512 bytes | 399.8 Gb/s | 399.4 Gb/s | 400 Gb/s | met |
+| tput_282 | 282 bytes | 399.5 Gb/s | 400.8 Gb/s | 400 Gb/s | met |
+| tput_512 | 512 bytes | 400.2 Gb/s | 399.8 Gb/s | 400 Gb/s | met |
 | tput_1500 | 1,500 bytes | 400.4 Gb/s | 400.4 Gb/s | 400 Gb/s | met |
-| tput_9216 | 9,216 bytes | 398.2 Gb/s | 400.8 Gb/s | 400 Gb/s | met |
-| tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.8 Gb/s | 400.0 Gb/s | 400 Gb/s | met |
-| tput_one_beat | 64 bytes, many VOQs | 1.000 packets per cycle | 0.999 packets per cycle | 1 packet per cycle | met |
-| tput_one_beat_single_voq | 64 bytes, one VOQ | 0.867 packets per cycle | 0.680 packets per cycle | 1 packet per cycle | missed |
+| tput_9216 | 9,216 bytes | 398.2 Gb/s | 403.4 Gb/s | 400 Gb/s | met |
+| tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 401.2 Gb/s | 400.0 Gb/s | 400 Gb/s | met |
+| tput_one_beat | 64 bytes, many VOQs | 0.999 packets per cycle | 0.998 packets per cycle | 1 packet per cycle | met |
+| tput_one_beat_single_voq | 64 bytes, one VOQ | 0.933 packets per cycle | 0.683 packets per cycle | 1 packet per cycle | missed |
+| loop_256_cell128_16 | 16 adapters, 128-byte cells | 401.6 Gb/s | 399.9 Gb/s | 400 Gb/s | met |
+| loop_512_cell128_16 | 16 adapters, 128-byte cells | 399.5 Gb/s | 397.9 Gb/s | 400 Gb/s | met |
+| loop_1500_cell128_16 | 16 adapters, 128-byte cells | 403.8 Gb/s | 400.4 Gb/s | 400 Gb/s | met |
+| loop_9216_cell128_16 | 16 adapters, 128-byte cells | 399.5 Gb/s | 402.1 Gb/s | 400 Gb/s | met |
+| loop_256_cell256_16 | 16 adapters, 256-byte cells | 401.6 Gb/s | 399.2 Gb/s | 400 Gb/s | met |
+| loop_512_cell256_16 | 16 adapters, 256-byte cells | 397.2 Gb/s | 401.8 Gb/s | 400 Gb/s | met |
+| loop_1500_cell256_16 | 16 adapters, 256-byte cells | 405.9 Gb/s | 399.1 Gb/s | 400 Gb/s | met |
+| loop_9216_cell256_16 | 16 adapters, 256-byte cells | 395.6 Gb/s | 403.4 Gb/s | 400 Gb/s | missed |
+| loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 387.9 Gb/s | 377.7 Gb/s | 400 Gb/s | missed |
+| loop_512_cell128_128 | as above | 396.9 Gb/s | 397.8 Gb/s | 400 Gb/s | met |
+| loop_1500_cell128_128 | as above | 398.3 Gb/s | 400.8 Gb/s | 400 Gb/s | met |
+| loop_9216_cell128_128 | as above | 400.8 Gb/s | 400.8 Gb/s | 400 Gb/s | met |
+| loop_256_cell256_128 | 128 adapters, 256-byte cells | 401.3 Gb/s | 399.6 Gb/s | 400 Gb/s | met |
+| loop_512_cell256_128 | as above | 396.5 Gb/s | 400.5 Gb/s | 400 Gb/s | met |
+| loop_1500_cell256_128 | as above | 397.0 Gb/s | 397.8 Gb/s | 400 Gb/s | met |
+| loop_9216_cell256_128 | as above | 398.2 Gb/s | 404.8 Gb/s | 400 Gb/s | met |
+| loop_1500_plane_down | one plane disabled under load | 403.4 Gb/s | 397.4 Gb/s | 400 Gb/s | met |
+| loop_1500_plane_fail | one plane losing block lock under load | 406.8 Gb/s | 398.7 Gb/s | 400 Gb/s | met |
+| loop_one_beat | 64 bytes | 0.995 packets per cycle | 0.992 packets per cycle | 1 packet per cycle | met |
 | incast_fairness | 16 sources onto one 100G port | largest share deviation -14.5% | 159.9 Gb/s | 5% | missed |
+| mc_split_cell128 | unicast/multicast weights 3:1 | multicast share 0.240 | | 0.250 within 5% | met |
+| mc_split_cell192_one_class | as above, one class | multicast share 0.138 | | 0.250 within 5% | missed |
+| mc_split_cell256 | as above | multicast share 0.281 | | 0.250 within 5% | missed |
 
 A packet of 257 to 281 bytes takes three host beats, so the host bus itself cannot carry
-400 Gb/s of them. Those rows are measured against that bound.
+400 Gb/s of them. Those rows are measured against that bound. The ordering and lossless
+targets are checked in every top-level test by the scoreboard, which fails a test on any
+misordered packet per source, port and class and on any drop in a lossless class. At 1.5 us
+of skew that holds in the `loop_*` tests above, in `loop_skew_lossless`, in the
+sequence-wrap test `loop_seq_wrap` (device and peer counters wrap while skew is 800
+cycles) and in `loop_incast_120` (about 120 sources of 9,216-byte lossless packets into
+the device, 128-byte cells, 512-byte credits).
 
 `make model` runs the three Murphi models of doc/protocol.rst and the rule variants that
 each must fail. All checks pass. The largest run, the credit message model with liveness,
@@ -141,12 +186,19 @@ there would say nothing about the layout. Layout (`make pnr`) does not exist in 
 
 | Issue | Reason |
 |---|---|
-| tput_one_beat_single_voq misses one packet per cycle | Each VOQ service costs a token round trip of about 17 cycles through credit accounting, dispatcher and buffer manager, and the credit scheduler grants one flow about one credit every four cycles. The test is listed in dv/known_failures.txt. |
-| incast_fairness misses 5% | Port and cell shaping are not built, so 16 sources onto one 100G port are not held to its rate. The test is listed in dv/known_failures.txt. |
-| Source does not check the echo | A VOQ is eligible on a positive balance alone. The protocol also requires its head packet to be covered by the echoed cell total, so a source can send cells the destination has not reserved. Admission then stalls rather than drops. |
-| Not built | Multicast end to end, dynamic ingress admission and pause out, credit aging, unreachable-destination flush, the restart handshake, CRC-rate link faults, hitless software removal of a link or plane, the reassembly timeout, port and cell shaping. |
-| Reorder timer stop is unbounded | The credit protocol model shows that a timer stop longer than the window covers loses an in-time cell. The egress does not yet bound how long link flow control may stop the timers. |
+| tput_one_beat_single_voq misses one packet per cycle | About 16 cycles pass between the end of one VOQ service and the start of the next, the buffer manager needs about 4 idle cycles to restart the same queue, and the credit scheduler grants one flow too slowly for host transmit. Listed in dv/known_failures.txt. |
+| incast_fairness misses 5% | Port-rate shaping and the global cell shaper are not built in this release, so 16 sources onto one 100G port are not held to its rate. A design that charges the port shaper a full credit per grant was tried and cut 128-adapter throughput to about 180 Gb/s, because sparse flows use a small part of each credit. Listed in dv/known_failures.txt. |
+| loop_256_cell128_128 misses 400 Gb/s | 128 adapters with four 100G ports and eight classes, 256-byte packets and 128-byte cells reach 377.7 Gb/s at host transmit. The reservation of thousands of sparse open flows is the suspected limit. Listed in dv/known_failures.txt. |
+| loop_9216_cell256_16 misses by 0.4 Gb/s | Host receive reaches 395.6 Gb/s against the 396 Gb/s floor. The test met its target before the ingress admission, multicast and reorder changes of this release were merged, and the cause is not found. Listed in dv/known_failures.txt. |
+| lossless_at_buffer_full loses lossless packets | With the lossy admission limits at their reset value (off) and the default XOFF level of 12,288 slots, a lossy flood fills the ingress buffer and lossless packets are lost. Until shown otherwise this is a data-loss bug. Listed in dv/known_failures.txt. |
+| credit_aging leaves one VOQ unaged | One drained device VOQ keeps 1,024 bytes of granted credit that is neither sent nor reported aged. Listed in dv/known_failures.txt. |
+| Unicast/multicast split off its ratio | mc_split_cell192_one_class gives a multicast share of 0.138 and mc_split_cell256 0.281 against 0.250. Listed in dv/known_failures.txt. |
+| mc_group_write counter mismatch | After group table writes under traffic, EPS_PACKETS is one above the packets the host monitor saw. Listed in dv/known_failures.txt. |
+| Lossless multicast can hang | The lossless multicast permits of the credit protocol are not built, so 127 sources of 9,216-byte lossless multicast packets stall the device (mc_incast_127, listed in dv/known_failures.txt). |
+| Not built | The restart handshake with epochs (peers must be reset with the adapter), the unreachable-destination flush, the source echo rule (a VOQ is eligible on a positive balance alone), port and cell shaping, per-source weights and strict sources at the egress, and statistics per source and per reason beyond the counters listed in doc/interface.rst. |
+| Admission decided at packet end | A lossy packet is admitted or refused whole when its last cell arrives, not at its first cell, so a refused packet holds slots while it arrives. |
+| Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Reservation growth | Credit slots grow by credit/64 per grant while large cells take fewer slots, so a long-open flow can hold reservation up to the stop threshold and pause all grants until it closes or is written off. |
-| Timing loops | The egress queues read a RAM and use the result as the next RAM address in the same cycle in three places (beat successor chase, back-to-back pops of one queue, chain walker). These paths are not timed. |
-| Reset of one adapter | Without the restart handshake, peers must be reset with the adapter, as doc/interface.rst says. |
-| Not tested | A port-map write under traffic at exact cycle timing, device-side sequence wrap, a lossless class at buffer full while a lossy class floods (dynamic admission is not built), and reset of a peer alone. |
+| Timing not met or not measured | make synth ran on an earlier state of this release. bvx_dsp (-3,280 ps), bvx_ecs (-1,341 ps), bvx_lnk (-1,179 ps, CRC path since rewritten and not re-timed) and bvx_reg (unbuffered run) fail 533 MHz, and bvx_ibm, bvx_vca, bvx_eoq and bvx_ero were not timed. See doc/design.rst (Synthesis). Layout (make pnr) does not exist yet. |
+| Mutant survivors | m19 (vca) and m24 (ero) survive their unit tests and need new checks. m17 (lnk) and m27 (eoq) are waived as equivalent. dv/mutants/survivors.txt gives each reason. |
+| Not tested | A grant arriving just after its VOQ drains as a directed top-level case (it occurs at random in credit_aging), the pause reaction time and headroom with one-beat packets, multicast backpressure end to end, reset of a peer alone, multicast sequence wrap, and the first-beat class rule of the host statistics at the top level. Host statistics high words are checked only in the register unit test. |
