@@ -28,8 +28,9 @@ First review
        reserves room for its largest packet, and a closed flow opens only when the
        reservation has room.
      - Model run ``credit`` (no cell arrives unreserved, no deadlock). ``unit-ecs``
-       flood tests with 120 sources of 9,216-byte packets. A top-level incast of
-       maximum-size lossless packets is not written yet.
+       flood tests with 120 sources of 9,216-byte packets. Top-level ``loop_incast_120``
+       (about 120 sources of 9,216-byte lossless packets, 128-byte cells, 512-byte
+       credits, 2 us credit loop).
    * - 2. An ON/OFF flow status whose OFF is lost keeps a flow active for good, and a
        strict class sends every credit to an empty VOQ.
      - High
@@ -57,10 +58,11 @@ First review
        its predecessor in a slower plane was dropped as late.
      - High
      - A rebase puts the release point one window below the cell, which then waits
-       the skew timeout. The multicast idle rebase is not built, since multicast is a
-       later release.
+       the skew timeout. A multicast context rebases after 16,384 idle cycles.
      - Model run ``reorder``. ``unit-ero`` cases ``rebase_slower_plane``,
-       ``rebase_stream`` and ``rebase_then_lower`` for unicast.
+       ``rebase_stream``, ``rebase_then_lower``, ``multicast_idle_rebase`` and
+       ``multicast_short_idle``. Top-level ``mc_idle_rebase_cell128`` and
+       ``mc_idle_rebase_cell256_one_class``.
    * - 6. With P's second and Q's first cell lost, reassembly joined P's first cell to
        Q's last cell with good CRCs.
      - High
@@ -73,8 +75,8 @@ First review
      - All buffer accounting is in slots, flow status reports cells, and an open flow
        keeps its reservation until everything reported sent has arrived or been
        written off.
-     - Model run ``credit``. ``unit-ecs`` reservation tests. The host-pause test with
-       small packets is not written yet, and pause out is not built.
+     - Model run ``credit``. ``unit-ecs`` reservation tests. Pause out is built, but the
+       host-pause test with small packets and long aging is not written yet.
    * - 8. An enqueue, a dequeue and a grant on three VOQs meet in one cycle and need
        two read-modify-writes of one table.
      - High
@@ -84,9 +86,10 @@ First review
    * - 9. Reorder timers fire while the adapter itself holds cells back, so a waiting
        cell is declared lost.
      - High
-     - Reorder timers stop while admission stalls or any link asserts XOFF. The
-       reassembly timeout is not built in this release.
-     - ``unit-ero`` cases ``timer_hold`` and ``timeout_boundary``.
+     - Reorder and reassembly timers stop while admission stalls or any link asserts
+       XOFF, for at most ``ERO_STOP_LIMIT`` cycles in a row.
+     - ``unit-ero`` cases ``timer_hold``, ``timeout_boundary``, ``timer_stop_bound`` and
+       ``reassembly_timeout``. Top-level ``loop_skew_lossless``.
    * - 10. One cell per cycle gives no internal speedup with 128-byte cells.
      - None
      - No change. The smallest cell is one host beat, so a packet never has more
@@ -115,15 +118,16 @@ Second review
        waits for unrelated traffic.
      - High
      - A flow is active while queued plus aged is ahead of granted, and clamped credit
-       is reported as aged. Aging itself is a later release.
+       is reported as aged. A drained VOQ ages its balance after ``VCA_TIMERS``.
      - Model run ``credit_active_without_aged``. ``unit-ecs`` aged credit granted again.
-       ``unit-vca`` clamped credit granted again.
+       ``unit-vca`` clamped credit granted again and the aging case. Top-level
+       ``credit_aging`` fails: one VOQ keeps its credit unaged (README known issues).
    * - 3. Lossless multicast can fill the egress buffer with partial packets and hang
        the adapter.
      - High
      - Not built in this release. The plan is permits for lossless multicast packets
        in flight, each with a maximum-packet reservation at every egress.
-     - Multicast is not built. No test yet.
+     - Top-level ``mc_incast_127`` fails as the case predicts (README known issues).
    * - 4. Reserving a maximum packet per open flow limits all-to-all traffic to about
        231 Gb/s.
      - High
@@ -145,3 +149,56 @@ Second review
        reported sent has arrived or been written off.
      - Model run ``credit_close_on_arrived``. ``unit-ecs`` reservation held while a
        packet is in flight.
+
+Review of the memory mapping
+----------------------------
+
+The ASAP7 platform has one-port SRAM macros and small register files but no two-port
+SRAM, so the plan was changed to map every RAM onto those. One reviewer worked cases
+through the new mapping.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 11. A cell written over two beats meets a cell read in its row sub-bank, so one
+       macro sees a read and a write in one cycle.
+     - High
+     - Host receive holds each lane's open cell in flops and writes whole cells. One
+       beat can complete two cells, so the allocator gives two slots in two sub-banks,
+       neither of them the one being read.
+     - ``unit-ibm`` and ``unit-hrx``, which require a write under a read, two writes with
+       a read and a steered offer for 128, 192 and 256-byte cells, and the allocator test
+       with free slots only in the sub-bank being read. The ``bvx_ram_1p`` checker is
+       bound in every test.
+   * - 12. The ingress next-pointer RAM needs two writes per cycle under breakout.
+     - High
+     - A cell-link RAM written by host receive and a packet-link RAM written by enqueue,
+       each with one read and one write per cycle. The packet links stay indexed by the
+       head slot of an earlier packet of the sublist rather than by the last cell.
+     - ``unit-ibm``, which requires a cell link, a packet link and a read in one cycle
+       for every cell size.
+   * - 13. Reorder bitmaps without write mask need two reads and two writes per cycle.
+     - High
+     - An arrival table flipped by arrival and a release table flipped by release, each
+       with read copies, and the window bank of an entry kept in its arrival word.
+     - ``unit-ero`` case ``arrival_release_one_word``. Top-level ``tput_one_beat``.
+   * - 14. Egress reference counts need one read and two writes per cycle with
+       multicast.
+     - High
+     - Only the transmit side writes read counts, against the fanout in the descriptor.
+       The last reader frees the slot, and unicast slots skip the table.
+     - ``unit-eoq`` multicast phases with ports interleaving beats of one packet and the
+       slot-freed-once checks of the eoq checker. Top-level ``mc_cell128`` and the other
+       multicast tests.
+   * - 15. The memory budget left out the doubling, the live bits and the free-slot
+       bitmaps.
+     - Medium
+     - doc/design.rst lists every RAM with its depth, width, count and method, and
+       ``make synth`` reports macros and flops by unit.
+     - The memory table in doc/design.rst. ``make synth`` ran for eight of twelve units
+       only, so the flop and macro totals of the device are not measured yet.
