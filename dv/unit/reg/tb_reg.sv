@@ -110,69 +110,60 @@ module tb_reg;
     end
   endtask
 
-  // Drive random beats on both host taps and count them here
+  // Open packets on the host taps, per direction and lane
+  int host_remaining[2][NUM_LANES];
+  int host_class[2][NUM_LANES];
+  int host_first[2][NUM_LANES];
+
+  // Take the next beat of the open packet of a lane and count it here
+  function automatic host_tap_t host_beat(int direction, int lane, int class_offset);
+    host_tap_t tap;
+    int        bytes;
+    bytes = (host_remaining[direction][lane] > HOST_BYTES) ? HOST_BYTES : host_remaining[direction][lane];
+    tap = '0;
+    tap.beat = 1'b1;
+    tap.lane = LANE_W'(lane);
+    // Vary the class after the first beat, where it must be ignored
+    tap.tclass = CLASS_W'(host_class[direction][lane] + (host_first[direction][lane] ? 0 : class_offset));
+    host_remaining[direction][lane] -= bytes;
+    host_first[direction][lane] = (host_remaining[direction][lane] == 0);
+    tap.keep = (bytes == HOST_BYTES) ? '1 : ((HOST_BYTES)'(1) << bytes) - 1'b1;
+    tap.last = (host_remaining[direction][lane] == 0);
+    expected_bytes[direction][lane*NUM_CLASSES+host_class[direction][lane]] += longint'(bytes);
+    if (tap.last) expected_packets[direction][lane*NUM_CLASSES+host_class[direction][lane]]++;
+    return tap;
+  endfunction
+
+  // Drive random beats on both host taps, then finish every open packet
   task automatic host_traffic(int cycles, int seed);
     int unsigned random_state;
-    int          remaining[2][NUM_LANES];
-    int          packet_class[2][NUM_LANES];
-    int          first[2][NUM_LANES];
     random_state = seed;
-    foreach (remaining[direction, lane]) remaining[direction][lane] = 0;
+    foreach (host_remaining[direction, lane]) host_remaining[direction][lane] = 0;
     for (int cycle_index = 0; cycle_index < cycles; cycle_index++) begin
       host_tap_t tap[2];
       for (int direction = 0; direction < 2; direction++) begin
         int lane;
-        int bytes;
         random_state = random_state * 1103515245 + 12345;
         lane = (random_state >> 8) % NUM_LANES;
         tap[direction] = '0;
         if (((random_state >> 16) % 8) != 0) begin
-          if (remaining[direction][lane] == 0) begin
-            first[direction][lane] = 1;
-            remaining[direction][lane] = 64 + ((random_state >> 4) % 1500);
-            packet_class[direction][lane] = (random_state >> 20) % NUM_CLASSES;
+          if (host_remaining[direction][lane] == 0) begin
+            host_first[direction][lane] = 1;
+            host_remaining[direction][lane] = 64 + ((random_state >> 4) % 1500);
+            host_class[direction][lane] = (random_state >> 20) % NUM_CLASSES;
           end
-          bytes = (remaining[direction][lane] > HOST_BYTES) ? HOST_BYTES : remaining[direction][lane];
-          tap[direction].beat = 1'b1;
-          tap[direction].lane = LANE_W'(lane);
-          // Vary the class after the first beat, where it must be ignored
-          tap[direction].tclass = CLASS_W'(packet_class[direction][lane]);
-          if (first[direction][lane] == 0) begin
-            tap[direction].tclass = CLASS_W'(packet_class[direction][lane] + ((random_state >> 24) % 2));
-          end
-          remaining[direction][lane] -= bytes;
-          first[direction][lane] = (remaining[direction][lane] == 0);
-          tap[direction].keep = (bytes == HOST_BYTES) ? '1 : ((HOST_BYTES)'(1) << bytes) - 1'b1;
-          tap[direction].last = (remaining[direction][lane] == 0);
-          expected_bytes[direction][lane*NUM_CLASSES+packet_class[direction][lane]] += longint'(bytes);
-          if (tap[direction].last) begin
-            expected_packets[direction][lane*NUM_CLASSES+packet_class[direction][lane]]++;
-          end
+          tap[direction] = host_beat(direction, lane, (random_state >> 24) % 2);
         end
       end
       @(posedge clk);
       hrx_tap <= tap[0];
       htx_tap <= tap[1];
     end
-    // Finish every open packet so that later tests start on clean lanes
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      while (remaining[0][lane] > 0 || remaining[1][lane] > 0) begin
+      while (host_remaining[0][lane] > 0 || host_remaining[1][lane] > 0) begin
         host_tap_t tap[2];
         for (int direction = 0; direction < 2; direction++) begin
-          int bytes;
-          tap[direction] = '0;
-          if (remaining[direction][lane] > 0) begin
-            bytes = (remaining[direction][lane] > HOST_BYTES) ? HOST_BYTES : remaining[direction][lane];
-            remaining[direction][lane] -= bytes;
-            tap[direction].beat = 1'b1;
-            tap[direction].lane = LANE_W'(lane);
-            tap[direction].keep = (bytes == HOST_BYTES) ? '1 : ((HOST_BYTES)'(1) << bytes) - 1'b1;
-            tap[direction].last = (remaining[direction][lane] == 0);
-            expected_bytes[direction][lane*NUM_CLASSES+packet_class[direction][lane]] += longint'(bytes);
-            if (tap[direction].last) begin
-              expected_packets[direction][lane*NUM_CLASSES+packet_class[direction][lane]]++;
-            end
-          end
+          tap[direction] = (host_remaining[direction][lane] > 0) ? host_beat(direction, lane, 1) : '0;
         end
         @(posedge clk);
         hrx_tap <= tap[0];
