@@ -166,16 +166,21 @@ the device, 128-byte cells, 512-byte credits).
 each must fail. All checks pass. The largest run, the credit message model with liveness,
 explores 1,365,914 states.
 
-`make mutants` ran the 30 rows of dv/mutants/table.tsv, each against its unit test. 25 were
-killed and 5 survived:
+`make mutants`, as `.ci/run` runs it, applied the 30 rows of dv/mutants/table.tsv (deliberate
+test bugs, each on a copy of the tree) to the final tree of this release. 21 were killed by
+their unit tests, 3 survived and 6 are gone, because the lines they were drawn on were
+rewritten by the RAM and multicast changes (m07, m16, m18, m24, m28, m29). The survivors
+are listed with their reasons in dv/mutants/survivors.txt, and only an unlisted survivor or
+a time-out fails the step:
 
 | Row | Unit | Fault | Status |
 |---|---|---|---|
-| m02 | dsp | `packet_sent` counts on `send \|\| header.last` | Needs a check of the `packet_out` event count in tb_dsp |
-| m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Equivalent, because the extra iteration writes outside the beat. eqy did not finish the CRC partition in 15 minutes |
+| m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Waived as equivalent, because the extra iteration writes outside the beat. eqy did not finish the CRC partition in 15 minutes |
 | m19 | vca | `enqueue_status` needs a positive balance for a needy queue at its step | Needs a check of the status events of the enqueue lane in tb_vca |
-| m24 | ero | The window read generate loop runs one bank past `WINDOW_BANKS` | Equivalent in Verilator, which drops the out-of-range writes. slang rejects the mutant, so it does not pass `make lint` |
-| m27 | eoq | Upper half of a one-chunk host beat filled with ones | Changes only bytes with `htx_tkeep` low, which the interface specification leaves undefined |
+| m27 | eoq | Upper half of a one-chunk host beat filled with ones | Waived as equivalent at the ports, because it changes only bytes with `htx_tkeep` low, which the interface specification leaves undefined |
+
+`.ci/run` took 19 minutes from a fresh clone on an 8-core machine, of which the mutants
+took about 6.
 
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
 corner. Its figures and failing paths are in doc/design.rst (Synthesis). It times data pins
@@ -200,5 +205,6 @@ there would say nothing about the layout. Layout (`make pnr`) does not exist in 
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Reservation growth | Credit slots grow by credit/64 per grant while large cells take fewer slots, so a long-open flow can hold reservation up to the stop threshold and pause all grants until it closes or is written off. |
 | Timing not met or not measured | make synth ran on an earlier state of this release. bvx_dsp (-3,280 ps), bvx_ecs (-1,341 ps), bvx_lnk (-1,179 ps, CRC path since rewritten and not re-timed) and bvx_reg (unbuffered run) fail 533 MHz, and bvx_ibm, bvx_vca, bvx_eoq and bvx_ero were not timed. See doc/design.rst (Synthesis). Layout (make pnr) does not exist yet. |
-| Mutant survivors | m19 (vca) and m24 (ero) survive their unit tests and need new checks. m17 (lnk) and m27 (eoq) are waived as equivalent. dv/mutants/survivors.txt gives each reason. |
+| Mutant survivors and gone rows | m19 (vca) survives its unit test and needs a new check. m17 (lnk) and m27 (eoq) are waived as equivalent. Six rows are gone with their lines, so only 24 of the 30 rows run until a new draw adds rows. |
+| CI time | .ci/run takes about 19 minutes, above the ten-minute aim. The top-level suite has grown to 71 tests and the mutants add about 6 minutes. |
 | Not tested | A grant arriving just after its VOQ drains as a directed top-level case (it occurs at random in credit_aging), the pause reaction time and headroom with one-beat packets, multicast backpressure end to end, reset of a peer alone, multicast sequence wrap, and the first-beat class rule of the host statistics at the top level. Host statistics high words are checked only in the register unit test. |
