@@ -880,11 +880,29 @@ written together, one read by host receive and one by APB, and both are cleared 
 initialization because a RAM has no reset. The 172 counters are 32-bit flop
 registers. Each unit reports its events as registered pulses, the register block
 registers them once more and then counts, so a counter includes an event in reads whose
-setup phase is two cycles later. The interrupt status is four sticky bits.
+setup phase is two cycles later.
 
-*Not built in this release:* the restart number is stored and not used, the counters are
-flops rather than a counter RAM, and the interrupt tree has no sources beyond the four
-status bits.
+The multicast group table (``bvx_reg_groups``) holds the adapter set of each group for the
+dispatcher and the local lane set for the output queues, in two ``bvx_ram_1r1w`` tables
+written whole from staging registers. A valid bit per group in flops, set while the
+adapter set is not empty, answers the group check of host receive.
+
+The host statistics (``bvx_reg_stats``, one instance per direction) tap the host buses at
+the top level. A beat is counted in a 16-bit byte and 8-bit packet accumulator per lane
+and class in flops, which can take a beat in every cycle. A walker visits one of the 64
+entries per cycle, moves its accumulators into the 64-bit totals and clears them. The add
+is split over two stages (low halves with carries, then high halves), and because the
+walker comes back to an entry only after 64 cycles no forwarding is needed. The totals are
+kept in a walker copy and a register-read copy, each a 64 x 128 register file. An entry
+gathers at most 64 x 128 bytes between visits, so the accumulators never overflow.
+
+The interrupt status has one sticky bit per cause. ``ERR_FIRST`` records the lowest cause
+and the lowest link of the first event after a clear. The egress high-water mark follows
+``total_slots`` of the egress status interface.
+
+*Not built in this release:* the restart number is stored and not used, the event counters
+are flops rather than a counter RAM, and there are no per-source reorder or credit event
+counters.
 
 Common library
 --------------
