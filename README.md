@@ -194,7 +194,7 @@ there would say nothing about the layout. Layout (`make pnr`) does not exist in 
 | tput_one_beat_single_voq misses one packet per cycle | About 16 cycles pass between the end of one VOQ service and the start of the next, the buffer manager needs about 4 idle cycles to restart the same queue, and the credit scheduler grants one flow too slowly for host transmit. Listed in dv/known_failures.txt. |
 | incast_fairness misses 5% | Port-rate shaping and the global cell shaper are not built in this release, so 16 sources onto one 100G port are not held to its rate. A design that charges the port shaper a full credit per grant was tried and cut 128-adapter throughput to about 180 Gb/s, because sparse flows use a small part of each credit. Listed in dv/known_failures.txt. |
 | loop_256_cell128_128 misses 400 Gb/s | 128 adapters with four 100G ports and eight classes, 256-byte packets and 128-byte cells reach 377.7 Gb/s at host transmit. The reservation of thousands of sparse open flows is the suspected limit. Listed in dv/known_failures.txt. |
-| loop_9216_cell256_16 misses by 0.4 Gb/s | Host receive reaches 395.6 Gb/s against the 396 Gb/s floor. The test met its target before the ingress admission, multicast and reorder changes of this release were merged, and the cause is not found. Listed in dv/known_failures.txt. |
+| loop_9216_cell256_16 misses by 0.4 Gb/s | Host receive reaches 395.6 Gb/s against the 396 Gb/s floor. It meets the target (399.5 Gb/s) with credit aging alone and misses once the dispatcher's multicast service is added, although the test sends no multicast. The cause is not found. Listed in dv/known_failures.txt. |
 | lossless_at_buffer_full loses lossless packets | With the lossy admission limits at their reset value (off) and the default XOFF level of 12,288 slots, a lossy flood fills the ingress buffer and lossless packets are lost. Until shown otherwise this is a data-loss bug. Listed in dv/known_failures.txt. |
 | credit_aging leaves one VOQ unaged | One drained device VOQ keeps 1,024 bytes of granted credit that is neither sent nor reported aged. Listed in dv/known_failures.txt. |
 | Unicast/multicast split off its ratio | mc_split_cell192_one_class gives a multicast share of 0.138 and mc_split_cell256 0.281 against 0.250. Listed in dv/known_failures.txt. |
