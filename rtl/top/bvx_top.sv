@@ -54,8 +54,6 @@ module bvx_top
   logic                         ibm_init_done;
   logic                         eoq_init_done;
 
-  // Multicast congestion per class, for the backpressure control cells of the link layer
-  logic [NUM_CLASSES-1:0]       eoq_mc_congested;
   logic                         timer_hold;
   logic [NUM_LINKS-1:0]         link_local_xoff;
 
@@ -318,8 +316,6 @@ module bvx_top
   );
 
   // Multicast pause toward every adapter
-  assign mc_congested = eoq_mc_congested;
-
   bvx_mc_pause u_mc_pause (
       .clk(clk),
       .rst_n(rst_n),
@@ -392,7 +388,7 @@ module bvx_top
       .host(queue_read),
       .mc_lane_table(mc_lane_table),
       .init_done(eoq_init_done),
-      .mc_congested(eoq_mc_congested),
+      .mc_congested(mc_congested),
       .events(eoq_events)
   );
 
