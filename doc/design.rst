@@ -347,10 +347,12 @@ The service-done lane writes the current 16-bit cycle stamp into an idle table w
 service leaves its queue empty. The walker also reads the idle stamp, the sent total and
 the dequeued total of the queue it visits. A queue that is empty, holds its token, has a
 positive balance and drained at least the aging time of ``VCA_TIMERS`` ago is handed to
-a one-entry aging request.
+a three-entry aging queue.
 
-The request enters the grant lane in a cycle without a grant message, so the credit table
-keeps its single writer. At s3 the grant lane checks every condition again, since a
+A request enters the grant lane in a cycle without a grant message, so the credit table
+keeps its single writer. The walker can find a queue due in every cycle, so when two
+requests wait, the oldest takes the lane and the grant input is held for that cycle. No
+visit is lost and every queue ages within one sweep of its deadline. At s3 the grant lane checks every condition again, since a
 packet may have arrived since the visit, and then writes the credit total down to the
 dequeued total. The balance becomes zero, the aged total of the next flow status grows by
 the old balance, and a flow status is queued. A queue whose destination is not known

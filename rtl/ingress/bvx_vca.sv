@@ -50,6 +50,8 @@ module bvx_vca
   localparam int unsigned STATUS_FIFO_DEPTH = 8;
   localparam int unsigned STATUS_COUNT_W = $clog2(STATUS_FIFO_DEPTH + 1);
   localparam int unsigned STAMP_W = 16;
+  localparam int unsigned AGE_FIFO_DEPTH = 3;
+  localparam int unsigned AGE_COUNT_W = $clog2(AGE_FIFO_DEPTH + 1);
 
   // Queue information kept from the enqueue side
   typedef struct packed {
@@ -196,6 +198,8 @@ module bvx_vca
   logic                   age_pending;
   logic [IQUEUE_W-1:0]    age_queue;
   logic                   age_take;
+  logic                   age_backed_up;
+  logic [AGE_COUNT_W-1:0] age_count;
 
   // Refresh walker
   logic [STAMP_W-1:0]     now;
@@ -251,7 +255,8 @@ module bvx_vca
   // Input registers
   // ---------------------------------------------------------------------------
 
-  assign grant_in.ready = running;
+  // Hold grant messages back while two aging requests wait
+  assign grant_in.ready = running && !age_backed_up;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -265,7 +270,7 @@ module bvx_vca
       done_valid_s0    <= running && service_done.valid;
       dequeue_valid_s0 <= running && cells.valid && cells.ready && cells.info.first
                           && unicast(cells.info.queue_id);
-      grant_valid_s0   <= running && grant_in.valid
+      grant_valid_s0   <= grant_in.valid && grant_in.ready
                           && (grant_in.message.message.msg_type == MSG_GRANT);
       age_valid_s0     <= age_take;
     end
@@ -716,21 +721,29 @@ module bvx_vca
                 && positive(credit_s3[CREDIT_WALK] - dequeued_s3[DEQUEUED_WALK]);
   end
 
-  // Hold one aging request until the grant lane has a free cycle
+  // Queue aging requests for free cycles of the grant lane. The walker may find one due in every
+  // cycle, so two waiting requests take the lane from grant messages rather than lose a visit.
+  assign age_backed_up = (age_count >= AGE_COUNT_W'(2));
   assign age_take = running && age_pending
-                    && !(grant_in.valid && (grant_in.message.message.msg_type == MSG_GRANT));
+                    && (age_backed_up || !(grant_in.valid && (grant_in.message.message.msg_type == MSG_GRANT)));
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      age_pending <= 1'b0;
-      age_queue   <= '0;
-    end else if (age_take) begin
-      age_pending <= 1'b0;
-    end else if (walk_age && !age_pending) begin
-      age_pending <= 1'b1;
-      age_queue   <= walk_queue_s3;
-    end
-  end
+  // The count alone keeps the queue from filling
+  /* verilator lint_off PINCONNECTEMPTY */
+  bvx_fifo #(
+    .DEPTH(AGE_FIFO_DEPTH),
+    .WIDTH(IQUEUE_W)
+  ) u_age_fifo (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(walk_age),
+    .in_ready(),
+    .in_data(walk_queue_s3),
+    .out_valid(age_pending),
+    .out_ready(age_take),
+    .out_data(age_queue),
+    .count(age_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Token location per queue, set while credit accounting holds it
   always_ff @(posedge clk) begin
