@@ -788,6 +788,23 @@ is left in discard state with its packet number, so later cells of that packet a
 without a second count. A walker result that a cell has made stale is harmless, because
 the pipeline decides from the current context.
 
+Statistics per source
+~~~~~~~~~~~~~~~~~~~~~
+
+The late, skipped, timed-out and overrun events are counted per source in
+``bvx_ero_stats``, which is laid out like the host statistics. The events are registered
+once and added into an 8-bit near count per source and event in flops, since every kind
+has at most one event per cycle. A walker visits one source per cycle, so each near count
+is drained every 128 cycles, long before it can overflow. The drained counts are added to
+the 64-bit totals in two stages (low halves with carries, then high halves). The totals
+sit in a walker copy and a register-read copy, each a 128 x 256 ``bvx_ram_1r1w``, and the
+walker clears both before ``run``. The register block reads the second copy through a
+``bvx_table_if`` and selects the event one cycle later.
+
+The skipped count takes the one-per-cycle skip report, so it matches ``ERO_SKIPPED``
+exactly. A timed-out event is a release that starts a context past a gap while the
+context is not held by an overrun target, which is the expired case of the release rule.
+
 *Not built in this release:* restart.
 
 Egress credit scheduler (bvx_ecs)
@@ -901,7 +918,7 @@ and the lowest link of the first event after a clear. The egress high-water mark
 ``total_slots`` of the egress status interface.
 
 *Not built in this release:* the restart number is stored and not used, the event counters
-are flops rather than a counter RAM, and there are no per-source reorder or credit event
+are flops rather than a counter RAM, and there are no per-source credit event
 counters.
 
 Common library
@@ -1048,12 +1065,13 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_ero``  Arrival times                                   1          8,192 x 24      192
 ``bvx_ero``  Reassembly contexts                             1          9,216 x 97      873
 ``bvx_ero``  Reassembly busy flags and stamps                1          9,216 x 25      225
+``bvx_ero``  Per-source statistics, walker and read copies   2          128 x 256       64
 ``bvx_ecs``  Flow table banks                                2          4,096 x 332     2,656
 ``bvx_ecs``  Active-list next pointers                       1          8,192 x 7       56
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
 ===========  ==============================================  =========  ==============  =======
 
-The RAMs hold about 72,600 kbit, of which the two cell buffers take 49,152 kbit. Against
+The RAMs hold about 72,700 kbit, of which the two cell buffers take 49,152 kbit. Against
 the memory budget of *Beaverton-XBAR architecture* (section Memory budget), the reorder
 window takes both of its one-port banks, each 256 contexts by 1,024 entries of 13 bits
 (a slot number needs no more), and there are 9,216 reassembly contexts as budgeted.

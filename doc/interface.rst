@@ -966,6 +966,43 @@ the next read of any high-word offset returns that kept word, so you read a cons
 64-bit value by reading the low word and then the high word. A beat is included in reads
 whose setup phase is at least 72 cycles after it.
 
+Reorder statistics per source
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reorder counts four events per source adapter in 64-bit counters that start at zero at
+reset and wrap at 2^64. Counter entry ``4 x source + event`` is at 0x4000 + 8 x entry, with
+the low word at offset 0x0 and the high word at 0x4. The read rule of the host statistics
+applies: a read of a low word keeps the high word of the same counter, and the next read of
+any high-word offset in either statistics region returns that kept word. Read the low word
+and then the high word to get a consistent 64-bit value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Name
+     - Counts
+   * - 0
+     - late
+     - Cells of the source dropped below the release point or as duplicates of a waiting
+       cell, in its unicast and multicast contexts
+   * - 1
+     - skipped
+     - Sequence numbers skipped in the unicast context of the source
+   * - 2
+     - timed out
+     - Cells of the unicast context released past a gap because they had waited the skew
+       timeout. A cell released past a gap because it lay below an overrun target is not
+       counted.
+   * - 3
+     - overrun
+     - Window overruns in the unicast and multicast contexts of the source
+
+A per-source count includes an event in reads whose setup phase is at least 140 cycles
+after the event. The late, skipped and overrun counts of all sources therefore add up,
+modulo 2^32, to ``ERO_LATE``, ``ERO_SKIPPED`` and ``ERO_OVERRUNS`` once reorder has seen no
+event for 140 cycles.
+
 Multicast groups
 ~~~~~~~~~~~~~~~~
 

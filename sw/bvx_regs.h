@@ -119,6 +119,17 @@
 #define BVX_STATS_BYTES_LOW         0x8u
 #define BVX_STATS_BYTES_HIGH        0xCu
 
+/* Reorder events per source adapter: read the low word first, then the high word */
+#define BVX_SOURCE_STATS(source, event) (0x4000u + 8u * (4u * (uint32_t)(source) + (uint32_t)(event)))
+#define BVX_SOURCE_STATS_LOW        0x0u
+#define BVX_SOURCE_STATS_HIGH       0x4u
+enum bvx_source_event {
+  BVX_SOURCE_LATE = 0,
+  BVX_SOURCE_SKIPPED = 1,
+  BVX_SOURCE_TIMED_OUT = 2,
+  BVX_SOURCE_OVERRUN = 3
+};
+
 /* Port map */
 #define BVX_PORT_MAP(port)          (0x2000u + 4u * (uint32_t)(port))
 #define BVX_PORT_MAP_VALUE(adapter, lane) \

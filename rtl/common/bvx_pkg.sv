@@ -78,6 +78,11 @@ package bvx_pkg;
   // Statistics
   localparam int unsigned STAT_W = 64;
 
+  // Reorder events counted per source: late, skipped, timed out, overrun
+  localparam int unsigned SOURCE_EVENTS = 4;
+  localparam int unsigned EVENT_INDEX_W = $clog2(SOURCE_EVENTS);
+  localparam int unsigned SOURCE_STAT_W = ADAPTER_W + EVENT_INDEX_W;
+
   // APB
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;

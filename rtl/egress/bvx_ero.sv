@@ -11,6 +11,7 @@ module bvx_ero
            bvx_ecell_if.sink            cells,
            bvx_epacket_if.reassembly    packets,
            bvx_egress_status_if.reorder status,
+           bvx_table_if.owner           source_stats,
     output ero_events_t                 events
 );
 
@@ -35,6 +36,7 @@ module bvx_ero
   logic            [             15:0] stop_budget;
   logic                                timers_stopped;
   logic            [ NUM_CONTEXTS-1:0] expiring;
+  logic            [ NUM_CONTEXTS-1:0] forced;
 
   // Context table
   logic            [ NUM_CONTEXTS-1:0] synced;
@@ -149,6 +151,8 @@ module bvx_ero
   logic            [      COUNT_W-1:0] packet_count;
   logic            [    ADAPTER_W-1:0] skip_source;
   logic                                free_locked;
+  logic            [SOURCE_EVENTS-1:0] source_event_valid;
+  logic            [SOURCE_EVENTS-1:0][ADAPTER_W-1:0] source_event_source;
   logic                                free_from_chain;
   logic                                prefer_chain;
 
@@ -371,6 +375,7 @@ module bvx_ero
       .synced(synced),
       .eligible(eligible),
       .expiring(expiring),
+      .forced(forced),
       .next_seq(next_seq),
       .head_offset(head_offset),
       .head_bank(head_bank),
@@ -582,6 +587,28 @@ module bvx_ero
   );
 
   assign status.skip_source = skip_source;
+
+  // Count reorder events per source. A head released past a gap counts as timed out unless an
+  // overrun target forced it out, which the overrun count already covers.
+  assign source_event_valid[SOURCE_LATE] = drop_late;
+  assign source_event_source[SOURCE_LATE] = seen_context[ADAPTER_W-1:0];
+  assign source_event_valid[SOURCE_SKIPPED] = status.skip_valid;
+  assign source_event_source[SOURCE_SKIPPED] = skip_source;
+  assign source_event_valid[SOURCE_TIMED_OUT] = start_valid && release_skip != '0
+                                                && !release_context[CONTEXT_W-1]
+                                                && !forced[release_context];
+  assign source_event_source[SOURCE_TIMED_OUT] = release_context[ADAPTER_W-1:0];
+  assign source_event_valid[SOURCE_OVERRUN] = overrun_event;
+  assign source_event_source[SOURCE_OVERRUN] = seen_context[ADAPTER_W-1:0];
+
+  bvx_ero_stats u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(run),
+      .event_valid(source_event_valid),
+      .event_source(source_event_source),
+      .read_port(source_stats)
+  );
 
   // Count events
   always_comb begin

@@ -38,6 +38,7 @@ module bvx_ero_context
     output logic            [NUM_CONTEXTS-1:0] synced,
     output logic            [NUM_CONTEXTS-1:0] eligible,
     output logic            [NUM_CONTEXTS-1:0] expiring,
+    output logic            [NUM_CONTEXTS-1:0] forced,
     output logic            [       SEQ_W-1:0] next_seq       [NUM_CONTEXTS],
     output logic            [    WINDOW_W-1:0] head_offset    [NUM_CONTEXTS],
     output logic            [NUM_CONTEXTS-1:0] head_bank,
@@ -250,6 +251,7 @@ module bvx_ero_context
                          && head_now[c].expired;
     assign head_valid[c] = head_q[c].valid;
     assign searching[c] = state_q[c] == CONTEXT_LOOKUP;
+    assign forced[c] = target_hit[c];
     assign floor[c] = floor_q[c];
     assign eligible[c]    = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid
                             && (head_q[c].offset == '0 || head_q[c].expired || target_hit[c]);

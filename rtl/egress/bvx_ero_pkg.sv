@@ -31,6 +31,12 @@ package bvx_ero_pkg;
 
   typedef logic [WORD_BITS-1:0] word_t;
 
+  // Per-source event counters, in register order
+  localparam int unsigned SOURCE_LATE = 0;
+  localparam int unsigned SOURCE_SKIPPED = 1;
+  localparam int unsigned SOURCE_TIMED_OUT = 2;
+  localparam int unsigned SOURCE_OVERRUN = 3;
+
   // Arrival table word with the window bank of each entry
   typedef struct packed {
     word_t live;

@@ -21,6 +21,7 @@ module bvx_reg
   bvx_table_if.owner                   port_map,
   bvx_table_if.owner                   mc_adapter_table,
   bvx_table_if.owner                   mc_lane_table,
+  bvx_table_if.reader                  source_stats,
   output logic [NUM_MC_GROUPS-1:0]     mc_group_valid,
   input  hrx_events_t                  hrx_events,
   input  ibm_events_t                  ibm_events,
@@ -103,6 +104,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_LINK_COUNTERS = 16'h1100;
   localparam logic [APB_ADDR_W-1:0] ADDR_PORT_MAP_BASE = 16'h2000;
   localparam logic [APB_ADDR_W-1:0] ADDR_HOST_STATS = 16'h3000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SOURCE_STATS = 16'h4000;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_OCCUPANCY = 16'h00D0;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_HIGH_WATER = 16'h00D4;
 
@@ -204,6 +206,7 @@ module bvx_reg
   logic [STAT_W-1:0]       stats_counter;
   logic [31:0]             stats_word;
   logic [31:0]             stats_snapshot;
+  logic                    source_selected;
 
   // Count initialization cycles
   always_ff @(posedge clk) begin
@@ -228,7 +231,7 @@ module bvx_reg
   assign pslverr      = access_phase && !run;
   assign prdata       = !(access_phase && run) ? '0
                         : map_selected ? 32'(map_read_data)
-                        : stats_selected ? stats_word
+                        : (stats_selected || source_selected) ? stats_word
                         : read_data;
 
   // Write configuration registers
@@ -578,14 +581,20 @@ module bvx_reg
       .read_data(stats_entry[1])
   );
 
-  // Return a low word and keep its high word for the next high-word read
+  // Reorder events per source, read from the reorder unit
+  assign source_selected      = (paddr[15:12] == ADDR_SOURCE_STATS[15:12]);
+  assign source_stats.read    = setup_phase && source_selected;
+  assign source_stats.address = paddr[3+:SOURCE_STAT_W];
+
+  // Return a low word and keep its high word for the next high-word read of either region
   assign stats_read_entry = stats_entry[stats_transmit];
-  assign stats_counter    = paddr[3] ? stats_read_entry[STAT_W-1:0] : stats_read_entry[2*STAT_W-1:STAT_W];
+  assign stats_counter    = source_selected ? source_stats.data
+                            : paddr[3] ? stats_read_entry[STAT_W-1:0] : stats_read_entry[2*STAT_W-1:STAT_W];
   assign stats_word       = paddr[2] ? stats_snapshot : stats_counter[31:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) stats_snapshot <= '0;
-    else if (access_phase && run && stats_selected && !pwrite && !paddr[2]) begin
+    else if (access_phase && run && (stats_selected || source_selected) && !pwrite && !paddr[2]) begin
       stats_snapshot <= stats_counter[STAT_W-1:32];
     end
   end

@@ -117,6 +117,14 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  bvx_table_if #(
+      .ADDR_W(SOURCE_STAT_W),
+      .DATA_W(STAT_W)
+  ) source_stats (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_hrx_ibm_if host_buffer (
       .clk(clk),
       .rst_n(rst_n)
@@ -232,6 +240,7 @@ module bvx_top
       .port_map(port_map_table),
       .mc_adapter_table(mc_adapter_table),
       .mc_lane_table(mc_lane_table),
+      .source_stats(source_stats),
       .mc_group_valid(mc_group_valid),
       .hrx_events(hrx_events),
       .ibm_events(ibm_events),
@@ -404,6 +413,7 @@ module bvx_top
       .cells(egress_cells),
       .packets(egress_packets),
       .status(egress_status),
+      .source_stats(source_stats),
       .events(ero_events)
   );
 

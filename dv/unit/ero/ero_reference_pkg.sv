@@ -72,6 +72,9 @@ package ero_reference_pkg;
     int            overrun_drops;
     int            packet_drops;
     int            skips              [SOURCES];
+    int            source_late        [SOURCES];
+    int            source_overruns    [SOURCES];
+    int            source_timeouts    [SOURCES];
     int            releases;
     int            errors;
 
@@ -94,7 +97,12 @@ package ero_reference_pkg;
         last_active[reorder_context] = 0;
         for (int entry = 0; entry < WINDOW; entry++) waiting[reorder_context][entry] = 0;
       end
-      foreach (skips[source]) skips[source] = 0;
+      foreach (skips[source]) begin
+        skips[source] = 0;
+        source_late[source] = 0;
+        source_overruns[source] = 0;
+        source_timeouts[source] = 0;
+      end
       overrun_pending = 0;
       flows.delete();
       expected_free.delete();
@@ -149,12 +157,14 @@ package ero_reference_pkg;
       if (d >= 32768) begin
         expected_free[slot] = 1;
         late_drops++;
+        source_late[arriving.source]++;
         return "late";
       end
       if (d >= WINDOW) begin
         int seq = lowest(source);
         int target = (arriving.seq - (WINDOW - 1)) & 16'hffff;
         overrun_drops++;
+        source_overruns[arriving.source]++;
         if (seq < 0 || distance(
                 seq, release_point[source]
             ) >= distance(
@@ -177,6 +187,7 @@ package ero_reference_pkg;
       if (waiting[source][entry]) begin
         expected_free[slot] = 1;
         late_drops++;
+        source_late[arriving.source]++;
         return "duplicate";
       end
       waiting[source][entry] = 1;
@@ -279,6 +290,8 @@ package ero_reference_pkg;
              timeout
              ));
       end
+      if (source < SOURCES && seq != release_point[source] && !below_target(source, seq))
+        source_timeouts[source]++;
       add_skips(source, distance(seq, release_point[source]));
       last_active[source] = cycle;
       release_point[source]  = (seq + 1) & 16'hffff;

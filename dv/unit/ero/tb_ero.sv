@@ -62,6 +62,14 @@ module tb_ero;
       .rst_n(rst_n)
   );
 
+  bvx_table_if #(
+      .ADDR_W(SOURCE_STAT_W),
+      .DATA_W(STAT_W)
+  ) source_stats_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   bvx_ero dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -70,6 +78,7 @@ module tb_ero;
       .cells(cells_if),
       .packets(packets_if),
       .status(status_if),
+      .source_stats(source_stats_if),
       .events(events)
   );
 
@@ -504,8 +513,44 @@ module tb_ero;
     if (cycle - start >= WATCHDOG_CYCLES) error("watchdog: traffic did not drain");
   endtask
 
+  // Read every per-source counter and compare it with the model
+  task automatic check_source_counters();
+    int mismatches = 0;
+    longint sums[SOURCE_EVENTS] = '{default: 0};
+    repeat (140) @(posedge clk);
+    for (int source = 0; source < SOURCES; source++) begin
+      for (int kind = 0; kind < SOURCE_EVENTS; kind++) begin
+        longint expected;
+        longint seen;
+        case (kind)
+          0: expected = model.source_late[source];
+          1: expected = model.skips[source];
+          2: expected = model.source_timeouts[source];
+          default: expected = model.source_overruns[source];
+        endcase
+        @(negedge clk);
+        source_stats_if.read = 1'b1;
+        source_stats_if.address = SOURCE_STAT_W'(SOURCE_EVENTS * source + kind);
+        @(negedge clk);
+        source_stats_if.read = 1'b0;
+        seen = longint'(source_stats_if.data);
+        sums[kind] += seen;
+        if (seen != expected) begin
+          mismatches++;
+          if (mismatches <= 8)
+            error($sformatf("source %0d counter %0d reads %0d, expected %0d", source, kind, seen, expected));
+        end
+      end
+    end
+    $display("  per-source counters add to %0d late, %0d skipped, %0d timed out, %0d overruns",
+             sums[0], sums[1], sums[2], sums[3]);
+    if (sums[0] != late_seen || sums[1] != skipped_seen || sums[3] != overrun_seen)
+      error("per-source counters do not add up to the global events");
+  endtask
+
   // Compare the counters with the model
   task automatic check_totals();
+    check_source_counters();
     if (model.errors != 0) error($sformatf("%0d model check failures", model.errors));
     if (model.expected_packets.size() != 0)
       error($sformatf("%0d packets missing", model.expected_packets.size()));
@@ -590,6 +635,8 @@ module tb_ero;
     cfg = '0;
     timer_hold = 1'b0;
     cells_if.valid = 1'b0;
+    source_stats_if.read = 1'b0;
+    source_stats_if.address = '0;
     run_cases();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

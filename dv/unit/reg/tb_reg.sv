@@ -53,6 +53,23 @@ module tb_reg;
       .rst_n(rst_n)
   );
 
+  bvx_table_if #(
+      .ADDR_W(SOURCE_STAT_W),
+      .DATA_W(STAT_W)
+  ) source_stats (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  // Answer per-source counter reads one cycle later with a value made from the entry
+  function automatic logic [STAT_W-1:0] source_value(int entry);
+    return {32'hA500_0000 | 32'(entry), 32'(entry) * 32'h0001_0003};
+  endfunction
+
+  always @(posedge clk) begin
+    if (source_stats.read) source_stats.data <= source_value(int'(source_stats.address));
+  end
+
   bvx_reg dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -72,6 +89,7 @@ module tb_reg;
       .port_map(port_map),
       .mc_adapter_table(mc_adapter_table),
       .mc_lane_table(mc_lane_table),
+      .source_stats(source_stats),
       .mc_group_valid(mc_group_valid),
       .hrx_events(hrx_events),
       .ibm_events('0),
@@ -325,6 +343,9 @@ module tb_reg;
     logic [NUM_ADAPTERS-1:0] adapters;
     logic [NUM_LANES-1:0] lanes;
     int          init_cycles;
+    logic [31:0] low;
+    logic [31:0] high;
+    int          source_entries[4] = '{0, 5, 258, 511};
 
     rst_n      = 1'b0;
     psel       = 1'b0;
@@ -491,6 +512,18 @@ module tb_reg;
     // Carry into the high words of a busy entry
     $display("test: statistics carry into the high word");
     stats_carry();
+
+    // Per-source reorder counters, low word then the kept high word
+    $display("test: per-source reorder counter decode");
+    foreach (source_entries[index]) begin
+      int entry;
+      entry = source_entries[index];
+      apb_read(16'h4000 + 16'(8 * entry), low, error);
+      check($sformatf("source counter %0d low", entry), low, source_value(entry)[31:0]);
+      apb_read(16'h3004, high, error);
+      check($sformatf("source counter %0d high through any high offset", entry), high,
+            source_value(entry)[63:32]);
+    end
 
     // Egress occupancy and its high-water mark
     $display("test: egress high-water mark");
