@@ -805,7 +805,25 @@ The skipped count takes the one-per-cycle skip report, so it matches ``ERO_SKIPP
 exactly. A timed-out event is a release that starts a context past a gap while the
 context is not held by an overrun target, which is the expired case of the release rule.
 
-*Not built in this release:* restart.
+Peer restart
+~~~~~~~~~~~~
+
+``bvx_ero_restart`` takes the ``peer_reset`` request of the restart handshake, one peer at a
+time. It first flushes both reorder contexts of the peer. While the flush runs, the arrival
+stage drops new cells of the peer as late, and the context table makes each of its waiting
+heads eligible at once, so the release engine empties the window in sequence order through
+the usual bursts and searches. Reassembly frees every released cell of the peer on its own
+without touching a context, and these releases report no skipped numbers and no timeouts.
+A cell already held for an overrun is stored and flushed like the others, which keeps the
+overrun stall intact.
+
+Once both contexts are idle with no head and no held cell, their synchronized flags are
+cleared and the 72 reassembly contexts of the peer (64 unicast, 8 multicast) are reset one
+per cycle through the timeout slot of the reassembly pipeline, which claims the free cycles
+from the release engine. A busy context frees its partial packet as one chain and counts it
+in ``ERO_PACKET_DROPS``, and every context ends idle, not in discard state, because the
+peer numbers its packets from zero again. ``done`` is then high for one cycle. A restart
+of a peer with nothing waiting takes about 80 cycles.
 
 Egress credit scheduler (bvx_ecs)
 ---------------------------------

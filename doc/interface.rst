@@ -650,6 +650,13 @@ are lost at full load of one-beat packets, where admission stalls and link flow 
 hold cells in the planes for longer than that. Set a smaller limit only where the planes
 cannot hold cells that long.
 
+When the restart handshake resets its state for a peer, reorder frees every cell of that
+peer that waits in its unicast and multicast windows without counting it, drops each partial
+packet of the peer once in ``ERO_PACKET_DROPS``, and then makes both contexts unsynchronized,
+so they rebase on the peer's next cell. Cells of the peer that arrive before the reset is
+done are dropped and counted in ``ERO_LATE``. Other sources are not disturbed, apart from up
+to 72 cycles in which no cell leaves reorder.
+
 A partial packet whose last cell reached reassembly at least ``ERO_REASSEMBLY``
 timer-clock cycles ago is dropped, its slots are freed, and it is counted once in
 ``ERO_PACKET_DROPS``. Each reassembly context is checked once every 9,216 cycles, so the

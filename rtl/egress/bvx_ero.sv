@@ -12,6 +12,7 @@ module bvx_ero
            bvx_epacket_if.reassembly    packets,
            bvx_egress_status_if.reorder status,
            bvx_table_if.owner           source_stats,
+           bvx_peer_reset_if.unit       peer_reset,
     output ero_events_t                 events
 );
 
@@ -37,6 +38,15 @@ module bvx_ero
   logic                                timers_stopped;
   logic            [ NUM_CONTEXTS-1:0] expiring;
   logic            [ NUM_CONTEXTS-1:0] forced;
+
+  // Restart of a peer
+  logic                                flush_active;
+  logic            [    ADAPTER_W-1:0] flush_adapter;
+  logic            [ NUM_CONTEXTS-1:0] flushing;
+  logic                                unsync;
+  logic                                reasm_reset;
+  logic            [      REASM_W-1:0] reasm_reset_address;
+  logic                                reasm_reset_taken;
 
   // Context table
   logic            [ NUM_CONTEXTS-1:0] synced;
@@ -297,6 +307,7 @@ module bvx_ero
       .engine_context(burst_context),
       .clear_ahead(clear_ahead),
       .head_valid(head_valid),
+      .flushing(flushing),
       .head_offset(head_offset),
       .next_seq(next_seq),
       .release_valid(release_valid),
@@ -363,6 +374,9 @@ module bvx_ero
       .empty_done(empty_done),
       .probe_done(probe_done),
       .overrun_valid(overrun_valid),
+      .flushing(flushing),
+      .unsync(unsync),
+      .unsync_adapter(flush_adapter),
       .overrun_context(overrun_context),
       .overrun_target(overrun_target),
       .move_valid(move_valid),
@@ -487,6 +501,11 @@ module bvx_ero
       .timeout(cfg.ero_reassembly_timeout),
       .timeout_claim(reasm_claim),
       .expire_space(chain_count <= COUNT_W'(QUEUE_DEPTH - 2)),
+      .restart_valid(reasm_reset),
+      .restart_address(reasm_reset_address),
+      .restart_taken(reasm_reset_taken),
+      .flush_active(flush_active),
+      .flush_adapter(flush_adapter),
       .cell_valid(release_cell_valid),
       .released_cell(release_cell),
       .link_valid(packets.link_valid),
@@ -572,11 +591,30 @@ module bvx_ero
   assign chain_queue_ready  = packets.free_ready && free_from_chain;
   assign drop_queue_ready   = packets.free_ready && !free_from_chain;
 
+  // Flush the contexts of a restarted peer, then reset its reassembly contexts
+  bvx_ero_restart u_restart (
+      .clk(clk),
+      .rst_n(rst_n),
+      .peer_reset(peer_reset),
+      .idle(idle),
+      .head_valid(head_valid),
+      .input_held(input_held),
+      .held_source(overrun_context[ADAPTER_W-1:0]),
+      .flush_active(flush_active),
+      .flush_adapter(flush_adapter),
+      .flushing(flushing),
+      .unsync(unsync),
+      .reasm_reset(reasm_reset),
+      .reasm_reset_address(reasm_reset_address),
+      .reasm_reset_taken(reasm_reset_taken)
+  );
+
   // Report skipped numbers one per cycle
   bvx_ero_skip u_skip (
       .clk(clk),
       .rst_n(rst_n),
-      .add_valid(release_valid && release_skip != '0 && !release_context[CONTEXT_W-1]),
+      .add_valid(release_valid && release_skip != '0 && !release_context[CONTEXT_W-1]
+                 && !flushing[release_context]),
       .add_context(release_context[ADAPTER_W-1:0]),
       .add_count(release_skip),
       .move_valid(move_valid && !move_context[CONTEXT_W-1]),
@@ -596,7 +634,8 @@ module bvx_ero
   assign source_event_source[SOURCE_SKIPPED] = skip_source;
   assign source_event_valid[SOURCE_TIMED_OUT] = start_valid && release_skip != '0
                                                 && !release_context[CONTEXT_W-1]
-                                                && !forced[release_context];
+                                                && !forced[release_context]
+                                                && !flushing[release_context];
   assign source_event_source[SOURCE_TIMED_OUT] = release_context[ADAPTER_W-1:0];
   assign source_event_valid[SOURCE_OVERRUN] = overrun_event;
   assign source_event_source[SOURCE_OVERRUN] = seen_context[ADAPTER_W-1:0];

@@ -20,6 +20,7 @@ module bvx_ero_arrival
     input logic [   CONTEXT_W-1:0] engine_context,
     input logic [    WINDOW_W-1:0] clear_ahead,
     input logic [NUM_CONTEXTS-1:0] head_valid,
+    input logic [NUM_CONTEXTS-1:0] flushing,
     input logic [    WINDOW_W-1:0] head_offset   [NUM_CONTEXTS],
     input logic [       SEQ_W-1:0] next_seq      [NUM_CONTEXTS],
 
@@ -100,6 +101,7 @@ module bvx_ero_arrival
   logic                              overrun;
   logic                              duplicate;
   logic                              rebase;
+  logic                              flushed;
   logic                              accept;
   logic                              hold;
   logic                              slide;
@@ -221,8 +223,10 @@ module bvx_ero_arrival
                    && (!head_valid[context_id] || SEQ_W'(head_offset[context_id]) >= target_distance);
   assign engine_clear = engine_active && engine_context == context_id
                         && target_distance <= SEQ_W'(clear_ahead);
-  assign accept = stage2_valid && (rebase || slide || (!late && !overrun && !duplicate));
-  assign hold = stage2_valid && !rebase && overrun && !slide;
+  // Drop a new cell of a restarted peer, but store one already held so the flush can free it
+  assign flushed = flushing[context_id] && !held;
+  assign accept = stage2_valid && !flushed && (rebase || slide || (!late && !overrun && !duplicate));
+  assign hold = stage2_valid && !flushed && !rebase && overrun && !slide;
   assign seen_valid = stage2_valid;
   assign seen_context = context_id;
 

@@ -31,7 +31,14 @@ module bvx_ero_checker
     input logic                              queue_overflow,
     input logic                              arrival_hold,
     input logic                              search_read_valid,
-    input word_t                             search_word
+    input word_t                             search_word,
+    input logic                              restart_request,
+    input logic           [   ADAPTER_W-1:0] restart_adapter,
+    input logic                              restart_done,
+    input logic                              flush_active,
+    input logic           [   ADAPTER_W-1:0] flush_adapter,
+    input logic                              unsync,
+    input logic                              packet_from_flushed
 );
 
   logic               held             [EGR_SLOTS];
@@ -138,6 +145,21 @@ module bvx_ero_checker
   a_summary_exact :
   assert property (@(posedge clk) disable iff (!rst_n) search_read_valid |-> search_word != '0);
 
+  // A peer restart answers only its own request, and no packet of the peer leaves meanwhile
+  a_restart_done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_done |-> restart_request);
+
+  a_restart_adapter_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_active && restart_request |-> restart_adapter == flush_adapter);
+
+  a_restart_no_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) !packet_from_flushed);
+
+  a_restart_unsync_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unsync |-> !eligible[{1'b0, flush_adapter}] && !eligible[{1'b1, flush_adapter}]);
+
   // No unknown control
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -177,5 +199,12 @@ bind bvx_ero bvx_ero_checker u_ero_checker (
                     || (handoff_valid && !handoff_space)),
     .arrival_hold(u_arrival.hold),
     .search_read_valid(u_search.stage_valid && u_search.stage_read),
-    .search_word(u_search.result_word)
+    .search_word(u_search.result_word),
+    .restart_request(peer_reset.request),
+    .restart_adapter(peer_reset.adapter),
+    .restart_done(peer_reset.done),
+    .flush_active(flush_active),
+    .flush_adapter(flush_adapter),
+    .unsync(unsync),
+    .packet_from_flushed(reasm_packet_valid && flush_active && reasm_packet.src_adapter == flush_adapter)
 );

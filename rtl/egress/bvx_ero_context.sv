@@ -26,6 +26,9 @@ module bvx_ero_context
     input  completion_t                        empty_done,
     input  completion_t                        probe_done,
     input  logic                               overrun_valid,
+    input  logic            [NUM_CONTEXTS-1:0] flushing,
+    input  logic                               unsync,
+    input  logic            [   ADAPTER_W-1:0] unsync_adapter,
     input  logic            [   CONTEXT_W-1:0] overrun_context,
     input  logic            [       SEQ_W-1:0] overrun_target,
     output logic                               move_valid,
@@ -212,6 +215,12 @@ module bvx_ero_context
         synced[arrival.context_id] <= 1'b1;
       end
 
+      // Both contexts of a restarted peer rebase on its next cell
+      if (unsync) begin
+        synced[{1'b0, unsync_adapter}] <= 1'b0;
+        synced[{1'b1, unsync_adapter}] <= 1'b0;
+      end
+
       // Move between idle, burst and search
       if (start_valid) state_q[start_context] <= CONTEXT_ACTIVE;
       if (handoff_valid) state_q[handoff_context] <= CONTEXT_LOOKUP;
@@ -254,7 +263,7 @@ module bvx_ero_context
     assign forced[c] = target_hit[c];
     assign floor[c] = floor_q[c];
     assign eligible[c]    = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid
-                            && (head_q[c].offset == '0 || head_q[c].expired || target_hit[c]);
+                            && (head_q[c].offset == '0 || head_q[c].expired || target_hit[c] || flushing[c]);
   end
 
 endmodule

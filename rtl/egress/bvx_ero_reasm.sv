@@ -13,6 +13,13 @@ module bvx_ero_reasm
     output logic                    timeout_claim,
     input  logic                    expire_space,
 
+    // Contexts of a restarted peer, and its cells still on their way
+    input  logic                    restart_valid,
+    input  logic [     REASM_W-1:0] restart_address,
+    output logic                    restart_taken,
+    input  logic                    flush_active,
+    input  logic [   ADAPTER_W-1:0] flush_adapter,
+
     // Released cells
     input logic          cell_valid,
     input release_cell_t released_cell,
@@ -55,6 +62,7 @@ module bvx_ero_reasm
   logic          [REASM_W-1:0] init_address;
   logic                        stage_valid;
   logic                        stage_expire;
+  logic                        stage_restart;
   release_cell_t               stage_cell;
   logic          [REASM_W-1:0] stage_address;
   logic                        last_write;
@@ -69,6 +77,7 @@ module bvx_ero_reasm
   reassembly_t                 write_data;
   logic                        context_read;
   logic                        take_expire;
+  logic                        take_restart;
   logic                        expired;
 
   // Timeout walker
@@ -97,10 +106,12 @@ module bvx_ero_reasm
 
   assign init_done = !init_active;
 
-  // Read the context of each released cell, or of a timeout in a cycle without one
-  assign take_expire = pending && !cell_valid && expire_space;
-  assign context_read = cell_valid || take_expire;
-  assign read_address = take_expire ? pending_address : released_cell.multicast ?
+  // Read the context of each released cell, or of a restart or timeout in a cycle without one
+  assign take_restart  = restart_valid && !cell_valid && expire_space;
+  assign take_expire   = pending && !cell_valid && expire_space && !restart_valid;
+  assign restart_taken = take_restart;
+  assign context_read  = cell_valid || take_restart || take_expire;
+  assign read_address = take_restart ? restart_address : take_expire ? pending_address : released_cell.multicast ?
       REASM_W'(UNICAST_REASM) + REASM_W'({released_cell.tclass, released_cell.src_adapter}) :
       REASM_W'(flow_index(
       released_cell.dst_lane, released_cell.tclass, released_cell.src_adapter
@@ -170,18 +181,20 @@ module bvx_ero_reasm
 
   assign found = check_valid && check_age.busy && (now - check_age.stamp) >= TIME_W'(timeout);
 
-  // Ask the release engine for a free cycle while a timeout waits
-  assign timeout_claim = pending;
+  // Ask the release engine for a free cycle while a timeout or restart waits
+  assign timeout_claim = pending || restart_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid  <= 1'b0;
-      stage_expire <= 1'b0;
-      last_write   <= 1'b0;
+      stage_valid   <= 1'b0;
+      stage_expire  <= 1'b0;
+      stage_restart <= 1'b0;
+      last_write    <= 1'b0;
     end else begin
-      stage_valid  <= cell_valid;
-      stage_expire <= take_expire;
-      last_write   <= stage_valid || stage_expire;
+      stage_valid   <= cell_valid;
+      stage_expire  <= take_expire;
+      stage_restart <= take_restart;
+      last_write    <= stage_valid || stage_expire || stage_restart;
     end
   end
 
@@ -221,7 +234,19 @@ module bvx_ero_reasm
     packet.multicast   = stage_cell.multicast;
     packet.mc_group    = stage_cell.mc_group;
 
-    if (stage_expire) begin
+    if (stage_restart) begin
+      // Drop the partial packet of a restarted peer and start the context afresh
+      if (current.state == PACKET_BUSY) begin
+        free_valid     = 1'b1;
+        free_head      = current.head;
+        free_cells     = current.cells;
+        packet_dropped = 1'b1;
+      end
+      updated.state = PACKET_IDLE;
+    end else if (stage_valid && flush_active && stage_cell.src_adapter == flush_adapter) begin
+      // Free a cell of a restarted peer without touching its context
+      free_valid = 1'b1;
+    end else if (stage_expire) begin
       // Drop a partial packet that made no progress within the timeout, and free the rest of it
       // as it comes
       if (expired) begin
@@ -289,7 +314,7 @@ module bvx_ero_reasm
     end
   end
 
-  assign write         = init_active || stage_valid || stage_expire;
+  assign write         = init_active || stage_valid || stage_expire || stage_restart;
   assign write_address = init_active ? init_address : stage_address;
   assign write_data    = init_active ? '0 : updated;
 

@@ -546,6 +546,56 @@ task automatic run_cases();
   traffic.hold_percent = 1;
   if (selected("random_overruns")) random_phase("random_overruns", traffic, 2000);
 
+  // A restarted peer loses its waiting cells and partial packets, and its next cells rebase
+  if (selected("peer_restart")) begin
+    $display("CASE peer_restart");
+    restart(3000);
+    traffic = quiet_traffic(8, 3000, 0);
+    traffic.sources = 12;
+    traffic.skew = 100;
+    traffic.loss_percent = 2;
+    traffic.random_start = 1;
+    start_seq[7] = 100;
+    schedule(0, 7, 99, 99, 0, 1);
+    prime(traffic, 3000);
+    build_traffic(traffic, 3000);
+
+    // A whole packet, a packet that lost its middle cell and a lone multicast cell
+    schedule(10, 7, 100, 100, 0, 0);
+    schedule(11, 7, 101, 100, 1, 0);
+    schedule(12, 7, 102, 100, 2, 1);
+    schedule(13, 7, 103, 103, 0, 0);
+    schedule(15, 7, 105, 103, 2, 1);
+    schedule(20, 7, 500, 500, 0, 0, 0, 3, 1);
+
+    // The restarted peer numbers from zero again
+    schedule(2500, 7, 0, 0, 0, 0, 2, 5);
+    schedule(2501, 7, 1, 0, 1, 1, 2, 5);
+
+    fork
+      begin
+        longint requested;
+        wait (traffic_on && phase_cycle >= 600);
+        $display("  restart of peer 7 requested at phase cycle %0d", phase_cycle);
+        @(negedge clk);
+        peer_reset_if.request = 1'b1;
+        peer_reset_if.adapter = ADAPTER_W'(7);
+        requested = cycle;
+        while (!peer_reset_if.done && cycle - requested < 20000) @(negedge clk);
+        if (!peer_reset_if.done) error("restart of peer 7 never reported done");
+        else $display("  restart of peer 7 done after %0d cycles", cycle - requested);
+
+        // Drop the request in the cycle after done, as the handshake unit does
+        @(negedge clk);
+        peer_reset_if.request = 1'b0;
+      end
+    join_none
+    run_traffic(3000, 100, 0);
+    expect_equal("restart done pulses", restarts_done, 1);
+    expect_equal("late cells", late_seen, 0);
+    finish("peer_restart");
+  end
+
   // Reset in mid-traffic, then clean traffic
   if (selected("reset_mid_traffic")) begin
     $display("CASE reset_mid_traffic");

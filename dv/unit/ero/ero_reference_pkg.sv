@@ -383,6 +383,40 @@ package ero_reference_pkg;
       end
     endfunction
 
+    // Free a waiting cell that the flush of a restarted peer takes out of its window
+    function void flush_release(int reorder_context, int seq);
+      int entry = seq % WINDOW;
+      if (!waiting[reorder_context][entry] || waiting_seq[reorder_context][entry] != seq) begin
+        fail($sformatf("context %0d flushed %0d, which does not wait", reorder_context, seq));
+        return;
+      end
+      expected_free[waiting_slot[reorder_context][entry]] = 1;
+      waiting[reorder_context][entry] = 0;
+      waiting_count[reorder_context]--;
+      release_point[reorder_context] = (seq + 1) & 16'hffff;
+    endfunction
+
+    // Forget a restarted peer: its contexts rebase and its partial packets are dropped
+    function void restart_source(int source);
+      foreach (flows[key]) begin
+        int flow_source = key[16] ? (key >> 3) & 8'h7f : (key >> 6) & 8'h7f;
+        if (flow_source != source) continue;
+        if (flows[key].state == 1) begin
+          foreach (flows[key].slots[index]) expected_free[flows[key].slots[index]] = 1;
+          packet_drops++;
+        end
+        flows[key].slots.delete();
+        flows[key].state = 0;
+      end
+      foreach (synced[reorder_context]) begin
+        if (reorder_context % SOURCES != source) continue;
+        if (waiting_count[reorder_context] != 0)
+          fail($sformatf("context %0d restarted with %0d cells waiting", reorder_context,
+                         waiting_count[reorder_context]));
+        synced[reorder_context] = 0;
+      end
+    endfunction
+
     // Cells still waiting in reorder
     function int waiting_total();
       int total = 0;

@@ -7,6 +7,7 @@ rtl/egress/bvx_ero_output.sv
 rtl/egress/bvx_ero_reasm.sv
 rtl/egress/bvx_ero_skip.sv
 rtl/egress/bvx_ero_stats.sv
+rtl/egress/bvx_ero_restart.sv
 rtl/egress/bvx_ero.sv
 +incdir+dv/unit/ero
 dv/unit/ero/ero_reference_pkg.sv

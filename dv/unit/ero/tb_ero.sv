@@ -70,6 +70,11 @@ module tb_ero;
       .rst_n(rst_n)
   );
 
+  bvx_peer_reset_if peer_reset_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   bvx_ero dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -79,6 +84,7 @@ module tb_ero;
       .packets(packets_if),
       .status(status_if),
       .source_stats(source_stats_if),
+      .peer_reset(peer_reset_if),
       .events(events)
   );
 
@@ -125,6 +131,7 @@ module tb_ero;
   int           same_word_cycles;
   int           stop_budget;
   int           both_write_cycles;
+  int           restarts_done;
 
   // Report a testbench error
   function automatic void error(string message);
@@ -241,9 +248,17 @@ module tb_ero;
               dut.release_seq,
               phase_cycle
           );
-        model.release_cell(int'(dut.release_context), int'(dut.release_seq), now, cycle);
+        if (dut.flushing[dut.release_context]) begin
+          model.flush_release(int'(dut.release_context), int'(dut.release_seq));
+        end else begin
+          model.release_cell(int'(dut.release_context), int'(dut.release_seq), now, cycle);
+        end
         eligible_since[dut.release_context] = -1;
       end
+
+      // Mirror the reset of a restarted peer once its windows are empty
+      if (dut.unsync) model.restart_source(int'(dut.flush_adapter));
+      if (peer_reset_if.done) restarts_done++;
 
       // A held overrun enters when the design stores it, and later arrivals follow a cycle after
       if (dut.u_arrival.held && dut.u_arrival.accept) begin
@@ -403,6 +418,7 @@ module tb_ero;
     foreach (skip_seen[source]) skip_seen[source] = 0;
     foreach (eligible_since[reorder_context]) eligible_since[reorder_context] = -1;
     late_seen = 0;
+    restarts_done = 0;
     overrun_seen = 0;
     dropped_seen = 0;
     skipped_seen = 0;
@@ -637,6 +653,9 @@ module tb_ero;
     cells_if.valid = 1'b0;
     source_stats_if.read = 1'b0;
     source_stats_if.address = '0;
+    peer_reset_if.request = 1'b0;
+    peer_reset_if.adapter = '0;
+    peer_reset_if.open = '1;
     run_cases();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
