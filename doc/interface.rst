@@ -44,10 +44,16 @@ behave as follows.
      - ``irq`` is low.
 
 Every register returns to its reset value, every counter to zero, and all traffic held
-in the block is lost. The restart handshake of the credit protocol document is not built
-in this release, so after a reset of one adapter you must also clear the state that its
-peers hold for it: in practice, reset the peers or stop all traffic to and from the
-adapter until its peers have been reset.
+in the block is lost. A reset of the device alone keeps no state at all, restart
+handshake records included. Its peers keep what they hold for it until they see a restart
+message with a new number, so you must write a restart number other than the one used
+before the reset, as given under Restart handshake, before you enable the handshake.
+
+The restart handshake is off after reset. In the first cycle after initialization, and
+for as long as ``RESTART_CONFIG`` [0] stays clear, every peer counts as open to the
+dispatcher and the credit scheduler, header bits [31:16] are sent as zero and never
+checked, restart messages are neither sent nor taken, and an APB access completes like
+any other.
 
 Ports
 -----
@@ -412,9 +418,13 @@ payload beat are zero on transmit and ignored on receive.
      - length
      - Payload bytes: 1 to the cell size for data, 16 per message for control, 16 for
        reachability, 0 for idle
-   * - [31:16]
-     - reserved
-     - Zero
+   * - [31:24]
+     - src_number
+     - Restart number of the sending adapter (data and control cells, handshake enabled)
+   * - [23:16]
+     - dst_number
+     - Restart number of ``dst_adapter`` as the sender holds it (unicast and control cells,
+       handshake enabled), zero in multicast cells
    * - [15:0]
      - hec
      - Header check sequence
@@ -491,8 +501,33 @@ A message for another destination closes the open cell. The header has type 3, `
 Every total is a running count modulo 2^24 since the flow's last restart. A total
 counts only when it is ahead of the stored one by less than half the range, so a
 duplicated, stale or reordered message has no effect. The meaning of each total and the
-rules for sending messages are given in the credit protocol document. Restart messages
-are reserved for a later release and are ignored.
+rules for sending messages are given in the credit protocol document.
+
+A restart message (type 4) uses the upper bits of ``total0`` and leaves every other field
+zero. Its rules are given under Restart handshake.
+
+.. list-table:: Restart message
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [127:124]
+     - type
+     - 4
+   * - [111:104]
+     - number
+     - Restart number of the sending adapter
+   * - [103:96]
+     - held_number
+     - Restart number of the receiving adapter as the sender has recorded it, zero when
+       none is recorded
+   * - [95]
+     - held_valid
+     - The sender has recorded a number for the receiver
+   * - [94]
+     - answer
+     - The message answers a restart message and is not answered itself
 
 Multicast backpressure
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -606,6 +641,73 @@ Because windows are fixed, you cannot rely on the exact split of errors between 
 windows. A link that sees 2 x threshold - 1 errors within any span of window cycles is
 always taken out, and one that sees fewer than threshold errors within every span of
 2 x window cycles is never taken out.
+
+Restart handshake
+~~~~~~~~~~~~~~~~~
+
+Software gives the device a new restart number (``ADAPTER`` [15:8]) at every reset and then
+sets ``RESTART_CONFIG`` [0]. The device and each peer then agree on the pair of numbers,
+the epoch, under which cells and messages between them are valid, and each resets what it
+holds for the other when it sees a new number. The rules of the handshake are given in the
+credit protocol document (Restart). This section gives what you see at the links and
+registers while the handshake is enabled.
+
+The device keeps, for every adapter, the last restart number received from it with a
+valid bit, whether the handshake with it is complete, and whether a peer reset is pending
+or in progress for it. The adapter is open while the handshake is complete and no peer
+reset is pending or in progress. The dispatcher sends no data cell and the credit
+scheduler no grant to an adapter that is not open. All of this state is cleared when the
+enable is cleared and by reset.
+
+Every unicast data cell and control cell that the device sends carries its own number in
+``src_number`` and the number it holds for ``dst_adapter`` in ``dst_number`` (zero when
+none is held). Multicast data cells and multicast control cells carry its own number and
+zero. Idle and reachability cells carry zero in both.
+
+A received cell whose HEC and CRC are good is checked for its epoch before the rules of
+Cell acceptance. A unicast data cell matches when a number is recorded for
+``src_adapter``, ``src_number`` equals it and ``dst_number`` equals the device's own
+number. A multicast data cell matches on ``src_number`` alone. A data cell that does not
+match is dropped and counted in ``LNK_EPOCH_CELLS`` and in no other link counter. A control
+cell that does not match is taken under the usual rules, but only its restart messages are
+kept. Each of its other messages is dropped and counted in ``LNK_EPOCH_MESSAGES`` as it
+arrives, even if the cell later fails its CRC. Multicast control, idle and reachability
+cells are not checked.
+
+Restart messages are taken from any control cell that passes Cell acceptance, whatever its
+epoch, and go to the handshake unit through the received message path. The unit takes one
+per cycle and counts it in ``RESTART_IN``. With a number that is new for the sender it
+counts ``RESTART_NEW`` and raises ``IRQ_STATUS`` [9], and a stale one is dropped and counted
+in ``RESTART_STALE``. While the handshake is off, restart messages are counted in
+``MSG_DROPPED`` like any message type that is not handled.
+
+The device sends restart messages on the control-cell path of the links, at most one per
+cycle, each on one usable link whose reachability holds the peer, chosen round robin. A
+restart message for which no such link exists is dropped without a count, because the
+handshake repeats it. Each message sent is counted in ``RESTART_OUT``. The device sends
+these messages:
+
+* At every refresh time, a restart message that is not an answer to every adapter set in
+  ``ACTIVE_ADAPTERS`` whose handshake is incomplete. The first refresh time is the first
+  cycle with the enable set, and later ones follow every ``RESTART_CONFIG`` [31:16] cycles
+  (0 counts as 1) while it stays set.
+* For every restart message received that is not an answer and not stale, one answer.
+  Answers to one adapter that have not left yet are merged into one, and a message that is
+  not an answer, when one is due to the same adapter, replaces them.
+* Nothing to an adapter while a peer reset is pending or in progress for it. Its messages
+  wait and leave after the reset.
+
+A peer reset asks the credit accounting, the dispatcher, the credit scheduler and the
+reorder unit to reset their state for one adapter, one adapter at a time, and waits until
+all four have finished before it starts the next. A new number from an adapter whose
+reset is in progress makes the reset run once more for it afterwards. The four units and
+what each resets are listed in the design document (Restart handshake).
+
+You can read the state of one adapter through ``RESTART_PEER`` and
+``RESTART_PEER_STATE``. Change ``ADAPTER`` [15:8] only while the enable is clear, and
+enable the handshake again only with a number that every peer will see as new, because
+clearing the enable forgets every record while the peers keep theirs. A peer reset in
+progress when the enable is cleared still runs to its end.
 Reorder and reassembly
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -911,6 +1013,23 @@ initialization. Fields not listed read as zero.
      - RO
      - 0xFFFF0000
      - [15:0] link in service, [31:16] link drained
+   * - 0x018C
+     - ``RESTART_CONFIG``
+     - RW
+     - 0x10000000
+     - [0] restart handshake enabled, [31:16] refresh interval in cycles
+   * - 0x0190
+     - ``RESTART_PEER``
+     - RW
+     - 0x00000000
+     - [6:0] adapter shown in ``RESTART_PEER_STATE``
+   * - 0x0194
+     - ``RESTART_PEER_STATE``
+     - RO
+     - 0x00000000
+     - Handshake state of the adapter in ``RESTART_PEER``: [7:0] recorded restart number,
+       [8] number recorded, [9] handshake complete, [10] peer reset pending or in
+       progress, [11] open. A read shows the state two cycles before its setup phase
    * - 0x01A0
      - ``EOQ_MC_ADMIT``
      - RW
@@ -1115,6 +1234,18 @@ least two cycles after it.
    * - 31
      - ``DSP_MC_DROPS``
      - Multicast packets dropped because no link covered their group
+   * - 32
+     - ``RESTART_IN``
+     - Restart messages taken by the handshake unit
+   * - 33
+     - ``RESTART_NEW``
+     - Restart messages with a new number
+   * - 34
+     - ``RESTART_STALE``
+     - Restart messages dropped as stale
+   * - 35
+     - ``RESTART_OUT``
+     - Restart messages handed to a link, answers included
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1
@@ -1150,6 +1281,12 @@ least two cycles after it.
    * - 8
      - ``LNK_RX_OVERFLOW``
      - Data cells lost to a full receive buffer, which the XOFF level must prevent
+   * - 9
+     - ``LNK_EPOCH_CELLS``
+     - Data cells dropped for their epoch
+   * - 10
+     - ``LNK_EPOCH_MESSAGES``
+     - Messages other than restart messages dropped for the epoch of their control cell
 
 Requests that meet
 ------------------
@@ -1258,6 +1395,18 @@ Errors
    * - Loss of block lock, error rate over threshold, reachability timeout
      - Take the link out, discard its queued cells
      - ``LNK_DOWN``, ``LNK_FLUSHED``
+   * - Data cell of another epoch
+     - Drop the cell
+     - ``LNK_EPOCH_CELLS``
+   * - Message of another epoch, restart messages excepted
+     - Drop the message
+     - ``LNK_EPOCH_MESSAGES``
+   * - Restart message with a new number
+     - Reset all state for that adapter, answer after the reset, interrupt
+     - ``RESTART_NEW``
+   * - Stale restart message
+     - Drop the message
+     - ``RESTART_STALE``
 
 Each error of the table above raises a cause bit of ``IRQ_STATUS``. A cause bit is set
 by its event in any cycle and stays set until software writes one to it.
@@ -1286,6 +1435,8 @@ by its event in any cycle and stays set until software writes one to it.
      - A stale or duplicate grant or flow-status total arrived
    * - 8
      - A grant was clamped at the balance limit
+   * - 9
+     - A restart message with a new number arrived
 
 Software sequences
 ------------------
@@ -1298,6 +1449,11 @@ map, the scheduler and threshold registers and ``LOSSLESS``. Then write ``LINK_E
 with the links and planes in use, and last ``BREAKOUT`` with ``LANE_ENABLE``. A link
 carries cells once it has block lock and has received a reachability cell from its
 plane.
+
+To use the restart handshake, write ``ADAPTER`` with a restart number one above the one
+used before the reset (software must keep it across resets), then write ``RESTART_CONFIG``
+with the enable set after ``LINK_ENABLE``. Traffic to each adapter starts once it is open,
+which you can poll in ``RESTART_PEER_STATE`` [11].
 
 Taking a lane group out and back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

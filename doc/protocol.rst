@@ -257,37 +257,81 @@ message rate.
 Restart
 -------
 
-Each adapter has a restart number that software advances by one at every
-reset. Data cells and control messages between two adapters carry the pair's
-epoch, made of the sender's restart number and the receiver's restart number
-as the sender knows it. A receiver drops, before any other check, a cell or
-message whose epoch does not match its own view of the pair, and counts it.
+Each adapter has a restart number of eight bits that software advances by one at every
+reset. Data cells and control cells between two adapters carry the pair's epoch, made
+of the sender's restart number and the receiver's restart number as the sender holds it.
+A receiver drops a data cell, or a message other than a restart message, whose epoch does
+not match its own view of the pair, and counts it. It does so before reorder or credit
+accounting see the cell or message, so nothing of an earlier epoch is ever late, stale or
+counted as arrived. The field layout and the link-level order of checks are in the
+interface specification.
 
-A restart message carries the sender's number, the number it holds for the
-receiver (if any), and an answer flag. An adapter whose handshake with a peer
-is incomplete sends a restart message that is not an answer to the peer at
-each refresh time, and sends that peer nothing else.
+Per-peer state
+~~~~~~~~~~~~~~
 
-* A restart message is new when no number is recorded for the peer, or when
-  its number differs from the recorded one and is not behind it (modulo 256,
-  half range). The receiver resets all its state for that peer (the sequence
-  counter toward it, the totals of the VOQs toward it, its flows from it with
-  their reservations, and its reorder contexts from it), records the number,
-  and marks its own handshake with the peer incomplete. A VOQ keeps its
-  packets and restarts its totals as if they had just been appended.
-* A restart message whose number is behind the recorded number is stale and is
-  dropped.
-* Every restart message that is not an answer is answered with a restart
-  message that is one.
-* The handshake with a peer completes when the adapter holds the peer's number
-  and has received a restart message from the peer that carries its own
-  number.
+Each adapter keeps these fields for every adapter of the fabric, itself included. All of
+them are cleared by reset.
 
-Reorder contexts from the peer restart unsynchronized. Because cells of an
-earlier epoch are dropped before reorder, the cell that rebases a context
-comes from the new epoch.
+==================  ==============================================================
+Field               Meaning
+==================  ==============================================================
+recorded number     the restart number last taken from the peer
+recorded            a number has been recorded
+complete            the handshake with the peer is complete
+reset pending       a peer reset for the peer is waiting or in progress
+==================  ==============================================================
 
-The restart handshake is not built in this release.
+The peer is open while it is complete and has no peer reset pending. An adapter sends data
+cells and grants only to an open peer. A cell from the peer matches when a number is
+recorded, the cell's sender number equals it, and, for a unicast cell or a control cell,
+the cell's receiver number equals the adapter's own number. A multicast cell is sent to
+many receivers at once, so it carries zero as the receiver number and only its sender
+number is checked.
+
+Restart messages
+~~~~~~~~~~~~~~~~
+
+A restart message carries the sender's number, the number that the sender holds for the
+receiver with a valid bit, and an answer flag. Restart messages are taken whatever the
+epoch of the cell that carries them. Number ``n`` is new for a peer when no number is
+recorded, or when ``(n - recorded) mod 256`` lies between 1 and 128. It is stale when that
+difference lies between 129 and 255. A number exactly half the range away counts as new,
+so that a card reset many times cannot stall the handshake. A receiver treats a restart
+message as follows:
+
+* A stale message is dropped and counted. It is not answered and changes nothing.
+* A new number resets all state for that peer: the sequence counter toward it, the totals
+  of the VOQs toward it, its flows from it with their reservations, and its reorder
+  contexts and partial packets from it. A VOQ keeps its packets and restarts its totals
+  as if they had just been appended. The receiver records the number, marks the peer
+  incomplete and starts a peer reset, and it counts the message and raises an interrupt.
+* After the two steps above, a message that is not stale and whose held number is valid
+  and equal to the receiver's own number completes the handshake with the peer.
+* Every message that is not stale and not an answer is answered with a restart message
+  that is one.
+
+An adapter sends a restart message that is not an answer to every active peer whose
+handshake is incomplete at each refresh time. It sends no restart message to a peer while
+the peer reset for it is pending. Its answers and refreshes for that peer wait until the
+reset has finished. The answer to a new number therefore leaves only when the state for
+the peer has been reset, so the peer cannot complete, and send cells of the new epoch,
+before the receiver is ready for them.
+
+Peer reset
+~~~~~~~~~~
+
+The handshake unit resets one peer at a time. It asks the four units that hold state per
+peer (credit accounting, dispatcher, credit scheduler and reorder) together and waits until
+each has reported that it is done before it takes the next peer. A new number from a peer
+whose reset is already in progress starts another reset of that peer when the present one
+ends, because state of the new epoch may already have been built during the first.
+
+Reorder contexts from the peer restart unsynchronized. Because cells of an earlier epoch
+are dropped before reorder, the cell that rebases a context comes from the new epoch.
+
+With the handshake disabled, every peer counts as open, epochs are neither sent nor
+checked and restart messages are not handled. This is how the adapter runs after reset
+until software enables the handshake.
 
 Lossless multicast permits
 --------------------------
@@ -425,8 +469,9 @@ which the models showed to be necessary.
   the 64-byte smallest packet, because the bytes of a credit can be spent on
   packets of any size.
 * The restart becomes a handshake with an epoch in every cell and message
-  between two adapters. It needs eight bits of the reserved header field and
-  of the reserved message field for each of the two restart numbers.
+  between two adapters. The two restart numbers take the sixteen reserved bits of
+  the cell header. A control cell carries the messages of one pair, so its header
+  epoch covers every message in it, and the message fields stay free.
 * Reorder classifies an arrival against the release point after the release of
   the same cycle, and a window overrun moves the window at once when nothing
   waits below the target.
