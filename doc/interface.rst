@@ -557,8 +557,7 @@ ignores multicast pause.
 
 The egress queues report a class as congested while its multicast slots are above the
 congestion threshold of ``EOQ_MC_ADMIT``, and the dispatcher stops starting multicast
-packets of a stopped class. Note that no top-level test covers this loop yet. The link
-layer part and the dispatcher part are each tested in their unit testbenches.
+packets of a stopped class.
 
 .. list-table:: Multicast pause reaction, with ``link_tx_ready`` high
    :header-rows: 1
