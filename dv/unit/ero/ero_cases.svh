@@ -568,6 +568,11 @@ task automatic run_cases();
     schedule(15, 7, 105, 103, 2, 1);
     schedule(20, 7, 500, 500, 0, 0, 0, 3, 1);
 
+    // Cells behind a gap that meet the restart, some stored and flushed, the rest dropped as late
+    for (int index = 0; index < 40; index++) begin
+      schedule(index < 20 ? 500 + 4 * index : 590 + index, 7, 110 + index, 110 + index, 0, 1, 1, 1);
+    end
+
     // The restarted peer numbers from zero again
     schedule(2500, 7, 0, 0, 0, 0, 2, 5);
     schedule(2501, 7, 1, 0, 1, 1, 2, 5);
@@ -592,7 +597,8 @@ task automatic run_cases();
     join_none
     run_traffic(3000, 100, 0);
     expect_equal("restart done pulses", restarts_done, 1);
-    expect_equal("late cells", late_seen, 0);
+    if (late_seen == 0 || late_seen >= 40)
+      error($sformatf("%0d cells of the peer dropped during the restart, expected some but not all", late_seen));
     finish("peer_restart");
   end
 

@@ -396,6 +396,13 @@ package ero_reference_pkg;
       release_point[reorder_context] = (seq + 1) & 16'hffff;
     endfunction
 
+    // Drop a cell of a peer whose contexts are being flushed
+    function void flush_drop(model_cell_t arriving, int slot);
+      expected_free[slot] = 1;
+      late_drops++;
+      source_late[arriving.source]++;
+    endfunction
+
     // Forget a restarted peer: its contexts rebase and its partial packets are dropped
     function void restart_source(int source);
       foreach (flows[key]) begin

@@ -269,7 +269,10 @@ module tb_ero;
       // Arrivals reach the context two cycles after the handshake
       while (pending.size() != 0 && pending[0].process_cycle <= cycle && !model.overrun_pending
              && cycle >= resume_cycle) begin
-        if (model.arrive(
+        if (dut.u_arrival.stage2_valid && dut.u_arrival.flushed
+            && dut.u_arrival.context_id == model.context_of(pending[0].entry_cell)) begin
+          model.flush_drop(pending[0].entry_cell, pending[0].slot);
+        end else if (model.arrive(
                 pending[0].entry_cell, pending[0].slot, now, cycle
             ) == "late" && dut.release_valid &&
                 dut.release_context == model.context_of(pending[0].entry_cell)) begin
