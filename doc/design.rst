@@ -1030,7 +1030,8 @@ Checker                        Main assertions
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
                                the window of a synchronized context, a burst releases at the
                                release point, input closed while a cell is held, a summary bit
-                               names a busy word
+                               names a busy word, a peer restart is done only on request and
+                               lets no packet of the peer out
 ``bvx_ecs_checker``            One outcome of each kind per cycle, one attempt in flight per
                                list, results return to the list that was tried, total
                                reservation within the buffer and never negative
