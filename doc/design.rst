@@ -454,7 +454,10 @@ cover the time the dispatcher needs to see ``cell_ready`` fall.
 At each cell boundary a sequencer picks a control cell first, then a data cell unless the
 plane asserts ``xoff``, then an idle cell when the idle interval has passed or the local
 ``xoff`` has changed since the last header. Stage one reads the payload RAM or message
-store and builds the header with the current local ``xoff`` and its HEC. Stage two runs
+store and builds the header with the current local ``xoff``, the epoch and its HEC. The
+epoch of the next cell is looked up in the restart records as the cell starts, from the
+destination of a small per-slot copy or from the control descriptor, and registered, so
+the header stage only places it. Stage two runs
 the CRC-32 and fills the trailer. A beat is issued only while the four-entry output FIFO
 has room for every beat in flight. While the link is flushed, queued data and control
 cells are discarded at cell boundaries and counted.
@@ -465,7 +468,9 @@ byte-serial update in the package, and builds each CRC bit as one XOR tree over 
 The tree is eight XOR levels deep, where the byte-serial form left a chain of more than 40
 gates in the receive beat register to CRC state path.
 
-The control packer accepts one message a cycle into a 16-entry store. It keeps one open
+The control packer accepts one message a cycle into a 16-entry store. A restart message
+from the handshake unit goes ahead of the dispatcher's message in the same cycle, and the
+dispatcher sees ``msg_ready`` low on that link for that cycle. It keeps one open
 cell at a time and closes it when a message for another destination arrives, when it
 holds eight messages, or when the packing wait has passed. Closed cells wait as
 descriptors in a four-entry FIFO, and the messages stay in the store until sent.
@@ -477,6 +482,12 @@ The receive side registers each PCS beat and steps a delineation state (hunt, he
 payload, trailer). In hunt every beat is tested as a header, and a good HEC with a length
 of at most 256 bytes locks the state. A bad expected header returns to hunt. The CRC-32
 is compared at the trailer, and the ``xoff`` of every good header is taken at once.
+
+The epoch of a candidate header is compared with the restart record of its source beside
+the HEC check, and the result is registered when the header is taken. A data cell of
+another epoch is then not committed at its trailer and counts only as an epoch drop. In a
+control cell the registered result drops each message beat other than a restart message
+as it arrives, before the message store and the multicast pause staging.
 
 A data cell is written beat by beat into a 64-cell receive buffer (a header RAM and 16
 payload RAMs) and committed only at a good trailer, so a bad cell is dropped by not moving
@@ -493,8 +504,9 @@ Message merge (bvx_msg_merge)
 Received messages leave the 16 receive sides on their own path, so a stalled egress
 admission never holds up credit messages. The merge sorts the offers by type. Grants and
 flow status each have a 16-way round-robin arbiter and a two-entry FIFO that breaks the
-ready path, so one grant and one flow status pass per cycle. Messages of other types
-(restart included) are discarded one per cycle and counted.
+ready path, so one grant and one flow status pass per cycle. Restart messages take a third arbiter
+and FIFO toward the handshake unit while the handshake is enabled. Messages of other types,
+and restart messages while it is disabled, are discarded one per cycle and counted.
 
 Multicast pause does not use the message store at all. Each receive side ORs the class
 bits of every pause message in a control cell into a staging register and reports them
@@ -560,6 +572,56 @@ state, and only these count as a link down. The checker asserts that a link neve
 leaves the draining state without a fault while its transmit side holds a cell.
 
 *Not built in this release:* checks of the plane number and the unreachable hold-down.
+
+Restart handshake (bvx_rst)
+---------------------------
+
+The handshake unit keeps its per-peer state in flops: the recorded number with its valid
+bit, the complete bit, a reset-pending bit, and one answer-due and one request-due bit per
+peer. The records go straight to all 16 links, which read them for the epoch of each cell
+they send and receive.
+
+A restart message from the merge is registered and applied in the next cycle. The unit
+reads the record of its sender, decides new or stale from the 8-bit difference, and
+writes the record, complete, reset-pending and answer-due bits of that peer in the same
+cycle, so back-to-back messages from one peer need no forwarding. A refresh sets the
+request-due bit of every active peer that is not complete.
+
+The sender scans one group of 16 peers per cycle for a due message whose peer is not
+under reset, taking the lowest candidate past the group's last choice, and moves to the
+next group after every choice. This bounds the wait of any due peer to eight group visits
+per message ahead of it, even when a short refresh interval keeps every bit set. The
+chosen peer is held until a usable link that reaches it and whose packer has room is found
+by round robin. The message is built as it leaves, from the record at that time, and is an
+answer only if no request is due for the peer. The due bits are cleared as it leaves, so a
+peer that comes under reset meanwhile is let go and served after the reset.
+
+Peer resets run one at a time. A second scanner over the reset-pending bits starts the
+next reset when none is active, clearing the peer's bit, so a new number during the reset
+sets it again and the peer is reset once more afterwards. The unit raises ``request`` on
+all four ``bvx_peer_reset_if`` instances with the adapter, lowers each request in the
+cycle after its unit pulses ``done``, and ends the reset once all four have. The units and
+what each resets are listed below.
+
+=========  ==============================================================================
+Unit       State reset for the peer
+=========  ==============================================================================
+vca        Totals of the VOQs toward the peer, restarted as if their packets had just
+           been appended
+dsp        Sequence counter toward the peer
+ecs        Flows from the peer with their reservations
+ero        Reorder contexts and partial packets from the peer
+=========  ==============================================================================
+
+``open`` is built from the flops without a register (complete and not pending or under
+reset), and is all ones while the handshake is disabled. Clearing the enable clears every
+record and due bit in one cycle, but a running peer reset still waits for its four done
+pulses, because the units hold their request state until then.
+
+The checker asserts that at most one link takes a restart message per cycle and only one
+that reaches the peer and has room, that no message leaves toward a peer under reset, that
+``open`` implies a complete handshake, and that each request is held with its adapter
+until its unit is done and then falls.
 
 Egress output queues (bvx_eoq)
 ------------------------------
@@ -900,8 +962,7 @@ The interrupt status has one sticky bit per cause. ``ERR_FIRST`` records the low
 and the lowest link of the first event after a clear. The egress high-water mark follows
 ``total_slots`` of the egress status interface.
 
-*Not built in this release:* the restart number is stored and not used, the event counters
-are flops rather than a counter RAM, and there are no per-source reorder or credit event
+*Not built in this release:* the event counters are flops rather than a counter RAM, and there are no per-source reorder or credit event
 counters.
 
 Common library

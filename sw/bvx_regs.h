@@ -62,6 +62,15 @@
 #define BVX_LINK_STATUS_DRAINED(link) (1u << (16 + (link)))
 #define BVX_MC_PAUSE                0x0188u
 #define BVX_MC_PAUSE_VALUE(refresh, expiry) (((uint32_t)(refresh) & 0xffffu) | (((uint32_t)(expiry) & 0xffffu) << 16))
+#define BVX_RESTART_CONFIG          0x018Cu
+#define BVX_RESTART_CONFIG_VALUE(enable, refresh) (((enable) ? 1u : 0u) | (((uint32_t)(refresh) & 0xffffu) << 16))
+#define BVX_RESTART_PEER            0x0190u
+#define BVX_RESTART_PEER_STATE      0x0194u
+#define BVX_RESTART_STATE_NUMBER(v) ((uint32_t)(v) & 0xffu)
+#define BVX_RESTART_STATE_RECORDED  (1u << 8)
+#define BVX_RESTART_STATE_COMPLETE  (1u << 9)
+#define BVX_RESTART_STATE_RESETTING (1u << 10)
+#define BVX_RESTART_STATE_OPEN      (1u << 11)
 
 #define BVX_ERO_SKEW                0x0064u
 #define BVX_ERO_REASSEMBLY          0x0068u
@@ -100,6 +109,7 @@
 #define BVX_IRQ_MESSAGE_DROP        (1u << 6)
 #define BVX_IRQ_STALE_TOTALS        (1u << 7)
 #define BVX_IRQ_CLAMPED             (1u << 8)
+#define BVX_IRQ_RESTART             (1u << 9)
 
 #define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
 #define BVX_MC_LANES                0x0110u
@@ -158,7 +168,11 @@ enum bvx_counter {
   BVX_IBM_DROP_VOQ = 28,
   BVX_IBM_DROP_CLASS = 29,
   BVX_IBM_DROP_HEADROOM = 30,
-  BVX_DSP_MC_DROPS = 31
+  BVX_DSP_MC_DROPS = 31,
+  BVX_RESTART_IN = 32,
+  BVX_RESTART_NEW = 33,
+  BVX_RESTART_STALE = 34,
+  BVX_RESTART_OUT = 35
 };
 
 /* Link counters */
@@ -172,7 +186,9 @@ enum bvx_link_counter {
   BVX_LNK_MSG_DROPPED = 5,
   BVX_LNK_FLUSHED = 6,
   BVX_LNK_DOWN = 7,
-  BVX_LNK_RX_OVERFLOW = 8
+  BVX_LNK_RX_OVERFLOW = 8,
+  BVX_LNK_EPOCH_CELLS = 9,
+  BVX_LNK_EPOCH_MESSAGES = 10
 };
 
 #define BVX_INIT_CYCLES             16400u

@@ -75,6 +75,11 @@ package bvx_pkg;
   localparam int unsigned TOTAL_W = 24;
   localparam int unsigned BALANCE_W = 21;
 
+  // Restart handshake
+  localparam int unsigned RESTART_W = 8;
+  localparam int unsigned RESTART_HALF = 128;
+  localparam int unsigned RESTART_STATE_W = RESTART_W + 4;
+
   // Statistics
   localparam int unsigned STAT_W = 64;
 
@@ -153,6 +158,17 @@ package bvx_pkg;
     logic [TOTAL_W-1:0]   total3;
     logic [15:0]          reserved;
   } message_t;
+
+  // Restart message, laid over a message beat
+  typedef struct packed {
+    msg_type_e              msg_type;
+    logic [FPORT_W+CLASS_W-1:0] flow;
+    logic [RESTART_W-1:0]   number;
+    logic [RESTART_W-1:0]   held_number;
+    logic                   held_valid;
+    logic                   answer;
+    logic [93:0]            reserved;
+  } restart_message_t;
 
   // Message with the adapter at the other end
   typedef struct packed {
@@ -308,6 +324,9 @@ package bvx_pkg;
     logic [7:0]               hlt_error_threshold;
     logic [15:0]              lnk_pause_refresh;
     logic [15:0]              lnk_pause_expiry;
+    logic                     restart_enable;
+    logic [15:0]              restart_refresh;
+    logic [ADAPTER_W-1:0]     restart_peer;
 
     // Reorder and reassembly
     logic [15:0]              ero_skew_timeout;
@@ -370,6 +389,8 @@ package bvx_pkg;
   } dsp_events_t;
 
   typedef struct packed {
+    logic epoch_message;
+    logic epoch_cell;
     logic cell_overflow;
     logic cell_flushed;
     logic message_dropped;
@@ -384,6 +405,13 @@ package bvx_pkg;
     logic [NUM_LINKS-1:0] link_up;
     logic [NUM_LINKS-1:0] link_down;
   } hlt_events_t;
+
+  typedef struct packed {
+    logic restart_out;
+    logic restart_stale;
+    logic restart_new;
+    logic restart_in;
+  } rst_events_t;
 
   // Link state shown to software
   typedef struct packed {

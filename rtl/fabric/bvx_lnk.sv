@@ -24,6 +24,9 @@ module bvx_lnk
          bvx_link_tx_if.link                  tx,
          bvx_link_rx_if.link                  rx,
          bvx_msg_if.source                    msg_out,
+         bvx_msg_if.sink                      restart,
+  input  logic [NUM_ADAPTERS-1:0][RESTART_W-1:0] peer_number,
+  input  logic                   [NUM_ADAPTERS-1:0] peer_recorded,
          bvx_link_health_if.link              health,
   output lnk_events_t                         events
 );
@@ -57,6 +60,9 @@ module bvx_lnk
   logic                           message_dropped;
   logic                           hec_error;
   logic                           crc_error;
+  logic                           epoch_cell;
+  logic                           epoch_message;
+  logic                           pack_ready;
 
   // Control message packing
   bvx_lnk_pack u_pack (
@@ -64,9 +70,9 @@ module bvx_lnk
       .rst_n(rst_n),
       .run(cfg.run),
       .pack_wait(cfg.lnk_pack_wait),
-      .msg_valid(tx.msg_valid),
-      .msg_ready(tx.msg_ready),
-      .message(tx.message),
+      .msg_valid(restart.valid || tx.msg_valid),
+      .msg_ready(pack_ready),
+      .message(restart.valid ? restart.message : tx.message),
       .cell_valid(control_valid),
       .cell_peer(control_peer),
       .cell_count(control_count),
@@ -76,6 +82,10 @@ module bvx_lnk
       .message_data(message_data),
       .empty(control_empty)
   );
+
+  // Restart messages go ahead of the sprayer's messages
+  assign restart.ready = pack_ready;
+  assign tx.msg_ready  = pack_ready && !restart.valid;
 
   // Transmit side
   bvx_lnk_tx #(
@@ -94,6 +104,8 @@ module bvx_lnk
       .cell_ready(tx.cell_ready),
       .cell_header(tx.header),
       .cell_data(tx.data),
+      .peer_number(peer_number),
+      .peer_recorded(peer_recorded),
       .control_valid(control_valid),
       .control_peer(control_peer),
       .control_count(control_count),
@@ -120,6 +132,8 @@ module bvx_lnk
       .pcs_rx_data(pcs_rx_data),
       .pcs_rx_valid(pcs_rx_valid),
       .pcs_block_lock(pcs_block_lock),
+      .peer_number(peer_number),
+      .peer_recorded(peer_recorded),
       .cell_valid(rx.cell_valid),
       .cell_ready(rx.cell_ready),
       .cell_header(rx.header),
@@ -136,6 +150,8 @@ module bvx_lnk
       .cell_overflow(cell_overflow),
       .cell_misrouted(cell_misrouted),
       .message_dropped(message_dropped),
+      .epoch_cell(epoch_cell),
+      .epoch_message(epoch_message),
       .pause_classes(pause_received),
       .peer_xoff(peer_xoff),
       .local_xoff(local_xoff)
@@ -160,6 +176,8 @@ module bvx_lnk
     events.message_dropped = message_dropped;
     events.cell_flushed    = cell_flushed;
     events.cell_overflow   = cell_overflow;
+    events.epoch_cell      = epoch_cell;
+    events.epoch_message   = epoch_message;
   end
 
 endmodule

@@ -12,6 +12,8 @@ module bvx_lnk_rx
   input  logic          [      LINK_W-1:0] pcs_rx_data,
   input  logic                             pcs_rx_valid,
   input  logic                             pcs_block_lock,
+  input  logic [NUM_ADAPTERS-1:0][RESTART_W-1:0] peer_number,
+  input  logic          [NUM_ADAPTERS-1:0] peer_recorded,
   output logic                             cell_valid,
   input  logic                             cell_ready,
   output cell_header_t                     cell_header,
@@ -28,6 +30,8 @@ module bvx_lnk_rx
   output logic                             cell_overflow,
   output logic                             cell_misrouted,
   output logic                             message_dropped,
+  output logic                             epoch_cell,
+  output logic                             epoch_message,
   output logic          [ NUM_CLASSES-1:0] pause_classes,
   output logic                             peer_xoff,
   output logic                             local_xoff
@@ -72,6 +76,7 @@ module bvx_lnk_rx
   cell_header_t                    header;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            header_good;
+  logic         [            15:0] beat_hec;
   logic         [BEAT_COUNT_W-1:0] header_beats;
   logic                            for_us;
   take_e                           header_take;
@@ -81,6 +86,14 @@ module bvx_lnk_rx
   logic                            at_payload;
   logic                            at_trailer;
   logic                            trailer_good;
+  logic                            trailer_kept;
+
+  // Epoch of the cell, checked against the record of its sender
+  logic                            header_epoch_match;
+  logic                            epoch_match;
+  logic                            data_cell;
+  logic                            control_cell;
+  logic                            epoch_block;
 
   // Receive buffer
   logic         [     SLOT_ID_W:0] commit_pointer;
@@ -128,9 +141,12 @@ module bvx_lnk_rx
 
   // Decode a candidate header
   assign header = cell_header_t'(beat);
-  assign header_good = (header_hec(
-      beat
-  ) == header.hec) && (header.length <= CELL_LEN_W'(SLOT_BYTES));
+  bvx_hec_beat u_hec (
+      .covered(beat[LINK_W-1:16]),
+      .hec(beat_hec)
+  );
+
+  assign header_good = (beat_hec == header.hec) && (header.length <= CELL_LEN_W'(SLOT_BYTES));
   assign header_beats = BEAT_COUNT_W'((header.length + CELL_LEN_W'(LINK_BYTES - 1)) >> 4);
   assign for_us = (header.dst_adapter == cfg.adapter_id);
   assign slot_free = pending < (SLOT_ID_W + 1)'(RX_CELLS);
@@ -156,6 +172,24 @@ module bvx_lnk_rx
     endcase
   end
 
+  // Compare the epoch beside the HEC, a multicast cell by its sender number alone
+  assign header_epoch_match = peer_recorded[header.src_adapter]
+                              && (peer_number[header.src_adapter] == header.reserved[15:8])
+                              && ((header.cell_type == CELL_MULTICAST)
+                                  || (header.reserved[7:0] == cfg.restart_number));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_match  <= 1'b1;
+      data_cell    <= 1'b0;
+      control_cell <= 1'b0;
+    end else if (header_found) begin
+      epoch_match  <= !cfg.restart_enable || header_epoch_match;
+      data_cell    <= (header.cell_type == CELL_UNICAST) || (header.cell_type == CELL_MULTICAST);
+      control_cell <= (header.cell_type == CELL_CONTROL);
+    end
+  end
+
   // Classify the current beat
   assign at_header = beat_valid && ((phase == PHASE_HUNT) || (phase == PHASE_HEADER));
   assign header_found = at_header && header_good;
@@ -163,6 +197,7 @@ module bvx_lnk_rx
   assign at_payload = beat_valid && (phase == PHASE_PAYLOAD);
   assign at_trailer = beat_valid && (phase == PHASE_TRAILER);
   assign trailer_good = (beat[31:0] == ~crc_state) && (beat[LINK_W-1:32] == '0);
+  assign trailer_kept = trailer_good && !(data_cell && !epoch_match);
 
   // Step the delineation state
   always_ff @(posedge clk) begin
@@ -232,9 +267,10 @@ module bvx_lnk_rx
   assign reach_valid = at_trailer && trailer_good && (take == TAKE_REACH);
   assign hec_error = header_lost;
   assign crc_error = at_trailer && !trailer_good;
-  assign cell_overflow = at_trailer && trailer_good && (take == TAKE_OVERFLOW);
-  assign cell_good = at_trailer && trailer_good && (take != TAKE_NONE) && (take != TAKE_OVERFLOW);
-  assign cell_misrouted = at_trailer && trailer_good && (take == TAKE_NONE);
+  assign epoch_cell = at_trailer && trailer_good && data_cell && !epoch_match;
+  assign cell_overflow = at_trailer && trailer_kept && (take == TAKE_OVERFLOW);
+  assign cell_good = at_trailer && trailer_kept && (take != TAKE_NONE) && (take != TAKE_OVERFLOW);
+  assign cell_misrouted = at_trailer && trailer_kept && (take == TAKE_NONE);
 
   // Receive buffer banks, one per payload beat plus the header
   assign pending = commit_pointer - head_pointer;
@@ -247,7 +283,7 @@ module bvx_lnk_rx
       head_pointer   <= '0;
       cell_loaded    <= 1'b0;
     end else begin
-      if (at_trailer && trailer_good && (take == TAKE_DATA))
+      if (at_trailer && trailer_kept && (take == TAKE_DATA))
         commit_pointer <= commit_pointer + 1'b1;
       if (cell_pop) head_pointer <= head_pointer + 1'b1;
       if (cell_read) cell_loaded <= 1'b1;
@@ -308,9 +344,14 @@ module bvx_lnk_rx
   assign message_pending = message_commit - message_head;
   assign message_room = (stage_pointer - message_head) < (MESSAGE_ID_W + 1)'(MESSAGE_DEPTH);
   assign beat_message = message_t'(beat);
-  assign pause_beat = at_payload && (take == TAKE_CONTROL) && (beat_message.msg_type == MSG_MC_PAUSE);
-  assign message_write = at_payload && (take == TAKE_CONTROL) && !pause_beat && message_room;
-  assign message_dropped = at_payload && (take == TAKE_CONTROL) && !pause_beat && !message_room;
+  assign epoch_block = at_payload && (take == TAKE_CONTROL) && control_cell && !epoch_match
+                       && (beat_message.msg_type != MSG_RESTART);
+  assign epoch_message = epoch_block;
+  assign pause_beat = at_payload && (take == TAKE_CONTROL) && !epoch_block
+                      && (beat_message.msg_type == MSG_MC_PAUSE);
+  assign message_write = at_payload && (take == TAKE_CONTROL) && !epoch_block && !pause_beat && message_room;
+  assign message_dropped = at_payload && (take == TAKE_CONTROL) && !epoch_block && !pause_beat
+                           && !message_room;
 
   // Collect pause classes over the cell and report them with a good CRC. They skip the message
   // store so that grants waiting there never delay a pause.

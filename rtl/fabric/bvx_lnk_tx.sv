@@ -19,6 +19,8 @@ module bvx_lnk_tx
   output logic                               cell_ready,
   input  cell_header_t                       cell_header,
   input  logic         [         SLOT_W-1:0] cell_data,
+  input  logic [NUM_ADAPTERS-1:0][RESTART_W-1:0] peer_number,
+  input  logic         [   NUM_ADAPTERS-1:0] peer_recorded,
   input  logic                               control_valid,
   input  logic         [      ADAPTER_W-1:0] control_peer,
   input  logic         [MESSAGE_COUNT_W-1:0] control_count,
@@ -87,8 +89,10 @@ module bvx_lnk_tx
   logic                               issue;
   logic                               slot_last_read;
 
-  // Per-slot payload size
+  // Per-slot payload size and receiving adapter
   logic         [     CELL_LEN_W-1:0] slot_length     [         TX_CELLS];
+  logic         [      ADAPTER_W-1:0] slot_peer       [         TX_CELLS];
+  logic                               slot_unicast    [         TX_CELLS];
   logic         [     CELL_LEN_W-1:0] start_length;
   logic         [   BEAT_COUNT_W-1:0] start_beats;
 
@@ -102,9 +106,15 @@ module bvx_lnk_tx
   logic         [      ADAPTER_W-1:0] s1_peer;
   logic         [MESSAGE_COUNT_W-1:0] s1_count;
   cell_header_t                       s1_header;
+  cell_header_t                       s1_fields;
+  logic         [               15:0] s1_hec;
   logic         [         LINK_W-1:0] s1_payload;
   logic         [         LINK_W-1:0] s1_data;
   logic         [     LINK_BYTES-1:0] s1_byte_keep;
+  logic         [      RESTART_W-1:0] s1_src_number;
+  logic         [      RESTART_W-1:0] s1_dst_number;
+  logic         [      ADAPTER_W-1:0] epoch_peer;
+  logic                               epoch_to_peer;
 
   // Stage 2
   logic                               s2_valid;
@@ -128,7 +138,11 @@ module bvx_lnk_tx
   assign data_queued = (write_pointer != start_pointer);
 
   always_ff @(posedge clk) begin
-    if (write_cell) slot_length[write_pointer[SLOT_ID_W-1:0]] <= cell_header.length;
+    if (write_cell) begin
+      slot_length[write_pointer[SLOT_ID_W-1:0]]  <= cell_header.length;
+      slot_peer[write_pointer[SLOT_ID_W-1:0]]    <= cell_header.dst_adapter;
+      slot_unicast[write_pointer[SLOT_ID_W-1:0]] <= (cell_header.cell_type == CELL_UNICAST);
+    end
   end
 
   bvx_ram_1r1w #(
@@ -302,27 +316,52 @@ module bvx_lnk_tx
     end
   end
 
+  // Look up the epoch of the next cell while it starts, so the header stage only places it
+  assign epoch_peer = start_control ? control_peer : slot_peer[start_pointer[SLOT_ID_W-1:0]];
+  assign epoch_to_peer = start_control || (start_data && slot_unicast[start_pointer[SLOT_ID_W-1:0]]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_src_number <= '0;
+      s1_dst_number <= '0;
+    end else if (start_any) begin
+      s1_src_number <= (cfg.restart_enable && !start_idle) ? cfg.restart_number : '0;
+      s1_dst_number <= (cfg.restart_enable && epoch_to_peer && peer_recorded[epoch_peer])
+                       ? peer_number[epoch_peer] : '0;
+    end
+  end
+
   // Build the header with the current xoff and its HEC
   always_comb begin
-    s1_header = '0;
+    s1_fields = '0;
     if (s1_kind == KIND_DATA) begin
-      s1_header = stored_header;
+      s1_fields = stored_header;
     end else if (s1_kind == KIND_PAUSE) begin
-      s1_header.cell_type   = CELL_MC_CONTROL;
-      s1_header.src_adapter = cfg.adapter_id;
-      s1_header.mc_group    = MC_GROUP_ALL;
-      s1_header.length      = CELL_LEN_W'(LINK_BYTES);
+      s1_fields.cell_type   = CELL_MC_CONTROL;
+      s1_fields.src_adapter = cfg.adapter_id;
+      s1_fields.mc_group    = MC_GROUP_ALL;
+      s1_fields.length      = CELL_LEN_W'(LINK_BYTES);
     end else begin
-      s1_header.cell_type   = (s1_kind == KIND_CONTROL) ? CELL_CONTROL : CELL_IDLE;
-      s1_header.src_adapter = cfg.adapter_id;
+      s1_fields.cell_type   = (s1_kind == KIND_CONTROL) ? CELL_CONTROL : CELL_IDLE;
+      s1_fields.src_adapter = cfg.adapter_id;
       if (s1_kind == KIND_CONTROL) begin
-        s1_header.dst_adapter = s1_peer;
-        s1_header.length      = CELL_LEN_W'({s1_count, 4'b0000});
+        s1_fields.dst_adapter = s1_peer;
+        s1_fields.length      = CELL_LEN_W'({s1_count, 4'b0000});
       end
     end
-    s1_header.xoff     = local_xoff;
-    s1_header.reserved = '0;
-    s1_header.hec      = header_hec(s1_header);
+    s1_fields.xoff     = local_xoff;
+    s1_fields.reserved = {s1_src_number, s1_dst_number};
+    s1_fields.hec      = '0;
+  end
+
+  bvx_hec_beat u_hec (
+      .covered(s1_fields[LINK_W-1:16]),
+      .hec(s1_hec)
+  );
+
+  always_comb begin
+    s1_header     = s1_fields;
+    s1_header.hec = s1_hec;
   end
 
   // Zero bytes past the length in the last payload beat

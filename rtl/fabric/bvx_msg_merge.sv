@@ -10,6 +10,7 @@ module bvx_msg_merge
   input  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] pause_received,
          bvx_msg_if.source       grant_out,
          bvx_msg_if.source       status_out,
+         bvx_msg_if.source       restart_out,
   output logic [NUM_CLASSES-1:0] mc_stopped,
   output logic                   dropped
 );
@@ -19,14 +20,20 @@ module bvx_msg_merge
 
   logic          [   NUM_LINKS-1:0] grant_request;
   logic          [   NUM_LINKS-1:0] status_request;
+  logic          [   NUM_LINKS-1:0] restart_request;
   logic          [   NUM_LINKS-1:0] other_request;
   logic          [ NUM_CLASSES-1:0] pause_classes;
   logic          [            15:0] stop_left      [NUM_CLASSES];
   logic          [   NUM_LINKS-1:0] grant_winner;
   logic          [   NUM_LINKS-1:0] status_winner;
+  logic          [   NUM_LINKS-1:0] restart_winner;
   logic          [   NUM_LINKS-1:0] other_winner;
   logic          [LINK_ID_BITS-1:0] grant_index;
   logic          [LINK_ID_BITS-1:0] status_index;
+  logic          [LINK_ID_BITS-1:0] restart_index;
+  logic                             restart_found;
+  logic                             restart_room;
+  logic                             restart_push;
   logic                             grant_found;
   logic                             status_found;
   logic                             other_found;
@@ -43,9 +50,13 @@ module bvx_msg_merge
                                  && (link_msg[link].message.message.msg_type == MSG_GRANT);
     assign status_request[link] = link_msg[link].valid
                                   && (link_msg[link].message.message.msg_type == MSG_FLOW_STATUS);
-    assign other_request[link] = link_msg[link].valid && !grant_request[link] && !status_request[link];
+    assign restart_request[link] = link_msg[link].valid && cfg.restart_enable
+                                   && (link_msg[link].message.message.msg_type == MSG_RESTART);
+    assign other_request[link] = link_msg[link].valid && !grant_request[link] && !status_request[link]
+                                 && !restart_request[link];
     assign link_msg[link].ready = (grant_winner[link] && grant_push)
-                                  || (status_winner[link] && status_push) || other_winner[link];
+                                  || (status_winner[link] && status_push)
+                                  || (restart_winner[link] && restart_push) || other_winner[link];
   end
 
   // Take multicast pause from every link at once
@@ -131,6 +142,36 @@ module bvx_msg_merge
       .out_valid(status_out.valid),
       .out_ready(status_out.ready),
       .out_data(status_out.message),
+      .count()
+  );
+
+  // Restart messages, taken only while the handshake is enabled
+  bvx_rr_arbiter #(
+      .N(NUM_LINKS)
+  ) u_restart_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(restart_request),
+      .advance(restart_push),
+      .grant(restart_winner),
+      .grant_index(restart_index),
+      .grant_valid(restart_found)
+  );
+
+  assign restart_push = restart_found && restart_room;
+
+  bvx_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(peer_message_t))
+  ) u_restart_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(restart_push),
+      .in_ready(restart_room),
+      .in_data(link_message[restart_index]),
+      .out_valid(restart_out.valid),
+      .out_ready(restart_out.ready),
+      .out_data(restart_out.message),
       .count()
   );
 

@@ -1,4 +1,5 @@
 rtl/fabric/bvx_crc32_beat.sv
+rtl/fabric/bvx_hec_beat.sv
 rtl/fabric/bvx_lnk_pack.sv
 rtl/fabric/bvx_lnk_tx.sv
 rtl/fabric/bvx_lnk_rx.sv
@@ -6,3 +7,4 @@ rtl/fabric/bvx_lnk.sv
 rtl/fabric/bvx_mc_pause.sv
 rtl/fabric/bvx_msg_merge.sv
 rtl/fabric/bvx_hlt.sv
+rtl/fabric/bvx_rst.sv

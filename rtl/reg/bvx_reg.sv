@@ -30,6 +30,8 @@ module bvx_reg
   input  logic                         merge_dropped,
   input  hlt_events_t                  hlt_events,
   input  hlt_status_t                  hlt_status,
+  input  rst_events_t                  rst_events,
+  input  logic [RESTART_STATE_W-1:0]   restart_peer_state,
   input  ero_events_t                  ero_events,
   input  eoq_events_t                  eoq_events,
   input  ecs_events_t                  ecs_events,
@@ -41,8 +43,8 @@ module bvx_reg
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned GLOBAL_COUNTERS = 32;
-  localparam int unsigned LINK_COUNTERS = 9;
+  localparam int unsigned GLOBAL_COUNTERS = 36;
+  localparam int unsigned LINK_COUNTERS = 11;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
   localparam int unsigned COUNTER_ID_W = $clog2(NUM_COUNTERS);
@@ -95,6 +97,9 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_LINK_STATUS = 16'h0184;
   localparam logic [APB_ADDR_W-1:0] ADDR_EOQ_MC_ADMIT = 16'h01A0;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_PAUSE = 16'h0188;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_CONFIG = 16'h018C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_PEER = 16'h0190;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_PEER_STATE = 16'h0194;
   localparam logic [APB_ADDR_W-1:0] ADDR_DSP_HOLD_DOWN = 16'h01B0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
@@ -106,7 +111,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_OCCUPANCY = 16'h00D0;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_HIGH_WATER = 16'h00D4;
 
-  localparam int unsigned IRQ_BITS = 9;
+  localparam int unsigned IRQ_BITS = 10;
   localparam int unsigned CAUSE_W = $clog2(IRQ_BITS);
 
   // Initialization
@@ -123,6 +128,9 @@ module bvx_reg
   // Register storage
   logic [ADAPTER_W-1:0]     adapter_id;
   logic [7:0]               restart_number;
+  logic                     restart_enable;
+  logic [15:0]              restart_refresh;
+  logic [ADAPTER_W-1:0]     restart_peer;
   logic [1:0]               cell_size_code;
   logic [1:0]               credit_size_code;
   logic [3:0]               num_classes;
@@ -236,6 +244,9 @@ module bvx_reg
     if (!rst_n) begin
       adapter_id          <= '0;
       restart_number      <= '0;
+      restart_enable      <= 1'b0;
+      restart_refresh     <= 16'h1000;
+      restart_peer        <= '0;
       cell_size_code      <= CELL_SIZE_256;
       credit_size_code    <= CREDIT_1024;
       num_classes         <= 4'd8;
@@ -325,6 +336,11 @@ module bvx_reg
         ADDR_HLT_RETURN: hlt_return_hold <= pwdata[19:0];
         ADDR_HLT_ERROR: hlt_error <= pwdata & 32'hff0f_ffff;
         ADDR_MC_PAUSE: mc_pause <= pwdata;
+        ADDR_RESTART_CONFIG: begin
+          restart_enable  <= pwdata[0];
+          restart_refresh <= pwdata[31:16];
+        end
+        ADDR_RESTART_PEER: restart_peer <= pwdata[ADAPTER_W-1:0];
         ADDR_DSP_HOLD_DOWN: dsp_hold_down <= pwdata[19:0];
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
         ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
@@ -373,6 +389,7 @@ module bvx_reg
   assign irq_event[6] = (link_message_dropped != '0) || merge_dropped;
   assign irq_event[7] = vca_events.grant_stale || ecs_events.status_stale;
   assign irq_event[8] = vca_events.credit_clamped;
+  assign irq_event[9] = rst_events.restart_new;
 
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
@@ -466,6 +483,10 @@ module bvx_reg
     counter_event[29] = ibm_events.drop_class_limit;
     counter_event[30] = ibm_events.drop_headroom;
     counter_event[31] = dsp_events.mc_dropped;
+    counter_event[32] = rst_events.restart_in;
+    counter_event[33] = rst_events.restart_new;
+    counter_event[34] = rst_events.restart_stale;
+    counter_event[35] = rst_events.restart_out;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -476,6 +497,8 @@ module bvx_reg
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+6] = lnk_events[link].cell_flushed;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+7] = hlt_events.link_down[link];
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+8] = lnk_events[link].cell_overflow;
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+9] = lnk_events[link].epoch_cell;
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+10] = lnk_events[link].epoch_message;
     end
   end
 
@@ -631,6 +654,9 @@ module bvx_reg
       ADDR_HLT_ERROR: read_data_next = hlt_error;
       ADDR_LINK_STATUS: read_data_next = hlt_status;
       ADDR_MC_PAUSE: read_data_next = mc_pause;
+      ADDR_RESTART_CONFIG: read_data_next = {restart_refresh, 15'd0, restart_enable};
+      ADDR_RESTART_PEER: read_data_next = 32'(restart_peer);
+      ADDR_RESTART_PEER_STATE: read_data_next = 32'(restart_peer_state);
       ADDR_DSP_HOLD_DOWN: read_data_next = {12'd0, dsp_hold_down};
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
       ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
@@ -664,8 +690,8 @@ module bvx_reg
       ADDR_EGR_OCCUPANCY: read_data_next = 32'(egress_slots);
       ADDR_EGR_HIGH_WATER: read_data_next = 32'(egress_high_water);
       default: begin
-        if (paddr[15:7] == ADDR_GLOBAL_COUNTERS[15:7]) begin
-          read_data_next = counters[paddr[6:2]];
+        if (paddr[15:8] == ADDR_GLOBAL_COUNTERS[15:8]) begin
+          if (paddr[7:2] < 6'(GLOBAL_COUNTERS)) read_data_next = counters[COUNTER_ID_W'(paddr[7:2])];
         end else if (link_counter_offset < 16'(4 * NUM_LINKS * LINK_STRIDE)
                      && link_counter_offset[5:2] < 4'(LINK_COUNTERS)) begin
           read_data_next = counters[COUNTER_ID_W'(GLOBAL_COUNTERS)
@@ -728,6 +754,9 @@ module bvx_reg
     cfg.hlt_error_threshold    = hlt_error[31:24];
     cfg.lnk_pause_refresh      = mc_pause[15:0];
     cfg.lnk_pause_expiry       = mc_pause[31:16];
+    cfg.restart_enable         = restart_enable;
+    cfg.restart_refresh        = restart_refresh;
+    cfg.restart_peer           = restart_peer;
     cfg.dsp_hold_down          = dsp_hold_down;
     cfg.ero_skew_timeout       = ero_skew;
     cfg.ero_reassembly_timeout = ero_reassembly;

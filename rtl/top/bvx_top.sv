@@ -65,6 +65,10 @@ module bvx_top
   logic                         merge_dropped;
   hlt_events_t                  hlt_events;
   hlt_status_t                  hlt_status;
+  rst_events_t                  rst_events;
+  logic [NUM_ADAPTERS-1:0][RESTART_W-1:0] peer_number;
+  logic [NUM_ADAPTERS-1:0]      peer_recorded;
+  logic [RESTART_STATE_W-1:0]   restart_peer_state;
 
   // Multicast backpressure from the egress queues to the dispatchers of every adapter
   logic [NUM_CLASSES-1:0]       mc_congested;
@@ -212,6 +216,38 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  // Restart messages in from the merge and out to each link
+  bvx_msg_if restart_in (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_msg_if restart_link[NUM_LINKS] (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  // Peer restart requests from the handshake unit, one per unit with per-peer state
+  bvx_peer_reset_if peer_reset_vca (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_peer_reset_if peer_reset_dsp (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_peer_reset_if peer_reset_ecs (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_peer_reset_if peer_reset_ero (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   // Registers, statistics and interrupts
   bvx_reg u_reg (
       .clk(clk),
@@ -241,6 +277,8 @@ module bvx_top
       .merge_dropped(merge_dropped),
       .hlt_events(hlt_events),
       .hlt_status(hlt_status),
+      .rst_events(rst_events),
+      .restart_peer_state(restart_peer_state),
       .ero_events(ero_events),
       .eoq_events(eoq_events),
       .ecs_events(ecs_events),
@@ -345,6 +383,9 @@ module bvx_top
         .tx(link_tx[link]),
         .rx(link_rx[link]),
         .msg_out(link_msg[link]),
+        .restart(restart_link[link]),
+        .peer_number(peer_number),
+        .peer_recorded(peer_recorded),
         .health(link_health[link]),
         .events(lnk_events[link])
     );
@@ -361,8 +402,27 @@ module bvx_top
       .pause_received(mc_pause_received),
       .grant_out(grant_in),
       .status_out(status_in),
+      .restart_out(restart_in),
       .mc_stopped(mc_stopped),
       .dropped(merge_dropped)
+  );
+
+  // Restart handshake
+  bvx_rst u_rst (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .restart_in(restart_in),
+      .restart_out(restart_link),
+      .reach(reach),
+      .peer_reset_vca(peer_reset_vca),
+      .peer_reset_dsp(peer_reset_dsp),
+      .peer_reset_ecs(peer_reset_ecs),
+      .peer_reset_ero(peer_reset_ero),
+      .peer_number(peer_number),
+      .peer_recorded(peer_recorded),
+      .peer_state(restart_peer_state),
+      .events(rst_events)
   );
 
   // Link and plane health monitor
@@ -418,6 +478,12 @@ module bvx_top
       .link_rx_busy(link_local_xoff),
       .events(ecs_events)
   );
+
+  // Keep done low for each unit that has not yet connected its side of the peer restart
+  assign peer_reset_vca.done = 1'b0;
+  assign peer_reset_dsp.done = 1'b0;
+  assign peer_reset_ecs.done = 1'b0;
+  assign peer_reset_ero.done = 1'b0;
 
   // Egress port scheduler and host transmit
   bvx_eps u_eps (

@@ -54,6 +54,14 @@ module tb_hlt;
       .status(status)
   );
 
+  // Restart messages are not enabled in this testbench
+  bvx_msg_if restart_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign restart_out.ready = 1'b1;
+
   bvx_msg_merge u_merge (
       .clk(clk),
       .rst_n(rst_n),
@@ -62,6 +70,7 @@ module tb_hlt;
       .pause_received(pause_received),
       .grant_out(grant_out),
       .status_out(status_out),
+      .restart_out(restart_out),
       .mc_stopped(mc_stopped),
       .dropped(merge_dropped)
   );

@@ -1,4 +1,5 @@
 rtl/fabric/bvx_crc32_beat.sv
+rtl/fabric/bvx_hec_beat.sv
 rtl/fabric/bvx_lnk_pack.sv
 rtl/fabric/bvx_lnk_tx.sv
 rtl/fabric/bvx_lnk_rx.sv

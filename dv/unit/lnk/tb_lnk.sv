@@ -23,7 +23,8 @@ module tb_lnk;
     OUT_REACH,
     OUT_IDLE,
     OUT_MISROUTE,
-    OUT_BAD_HEADER
+    OUT_BAD_HEADER,
+    OUT_EPOCH
   } outcome_e;
 
   // Channel faults
@@ -101,6 +102,18 @@ module tb_lnk;
       .rst_n(rst_n)
   );
 
+  // Restart messages from the handshake unit stay idle, and the records are set by the epoch test
+  bvx_msg_if restart_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  logic [NUM_ADAPTERS-1:0][RESTART_W-1:0] peer_number;
+  logic [NUM_ADAPTERS-1:0]                peer_recorded;
+
+  assign restart_if.valid   = 1'b0;
+  assign restart_if.message = '0;
+
   bvx_lnk #(
       .LINK_INDEX(0)
   ) u_dut (
@@ -119,6 +132,9 @@ module tb_lnk;
       .tx(tx_if.link),
       .rx(rx_if.link),
       .msg_out(msg_if.source),
+      .restart(restart_if.sink),
+      .peer_number(peer_number),
+      .peer_recorded(peer_recorded),
       .health(health_if.link),
       .events(events)
   );
@@ -129,6 +145,7 @@ module tb_lnk;
   int                       spray_min_length;
   int                       spray_max_length;
   int                       spray_misroute_percent;
+  int                       spray_source;
   int                       message_budget;
   int                       message_percent;
   int                       message_peers          [$];
@@ -198,6 +215,10 @@ module tb_lnk;
   int                       count_misrouted;
   int                       count_msg_dropped;
   int                       count_flushed;
+  int                       count_epoch_cells;
+  int                       count_epoch_messages;
+  int                       expect_epoch_cells;
+  int                       expect_epoch_messages;
   int                       parsed_cells;
   int                       parsed_data;
   int                       parsed_control;
@@ -244,12 +265,34 @@ module tb_lnk;
     end
   end
 
-  // Classify a wire cell by the acceptance rules
+  // Epoch a sent header must carry, from the records and the own restart number
+  function automatic logic [15:0] expected_epoch(cell_header_t header);
+    logic [RESTART_W-1:0] held;
+    held = peer_recorded[header.dst_adapter] ? peer_number[header.dst_adapter] : '0;
+    if (!cfg.restart_enable) return '0;
+    case (header.cell_type)
+      CELL_UNICAST, CELL_CONTROL: return {cfg.restart_number, held};
+      CELL_MULTICAST, CELL_MC_CONTROL: return {cfg.restart_number, 8'h00};
+      default: return '0;
+    endcase
+  endfunction
+
+  // Whether a received header matches the record of its source
+  function automatic bit epoch_matches(cell_header_t header);
+    if (!cfg.restart_enable) return 1'b1;
+    if (!peer_recorded[header.src_adapter] || peer_number[header.src_adapter] != header.reserved[15:8])
+      return 1'b0;
+    return (header.cell_type == CELL_MULTICAST) || (header.reserved[7:0] == cfg.restart_number);
+  endfunction
+
+  // Classify a wire cell by the acceptance rules, the epoch of a data cell first
   function automatic outcome_e classify(logic [LINK_W-1:0] beat);
     cell_header_t header;
     header = cell_header_t'(beat);
     if (ref_hec(beat) != 32'(header.hec) || header.length > CELL_LEN_W'(SLOT_BYTES))
       return OUT_BAD_HEADER;
+    if ((header.cell_type == CELL_UNICAST || header.cell_type == CELL_MULTICAST) && !epoch_matches(header))
+      return OUT_EPOCH;
     case (header.cell_type)
       CELL_UNICAST:
       return (header.length != 0 && header.dst_adapter == cfg.adapter_id) ? OUT_DATA : OUT_MISROUTE;
@@ -299,6 +342,8 @@ module tb_lnk;
     end else if (outcome == OUT_MISROUTE) begin
       expect_misrouted_max++;
       if (!lost) expect_misrouted_min++;
+    end else if (outcome == OUT_EPOCH) begin
+      expect_epoch_cells++;
     end else begin
       expect_cell_in_max++;
       if (!lost) expect_cell_in_min++;
@@ -320,7 +365,10 @@ module tb_lnk;
         item.item.peer = header.src_adapter;
         item.item.message = frame.beats[i];
         item.maybe_lost = lost || messages_maybe_lost;
-        if (item.item.message.msg_type == MSG_MC_PAUSE) begin
+        if (header.cell_type == CELL_CONTROL && !epoch_matches(header)
+            && item.item.message.msg_type != MSG_RESTART) begin
+          expect_epoch_messages++;
+        end else if (item.item.message.msg_type == MSG_MC_PAUSE) begin
           pause_extracted++;
           has_pause = 1'b1;
           classes |= item.item.message.total0[NUM_CLASSES-1:0];
@@ -435,7 +483,8 @@ module tb_lnk;
     if (parse_beats[payload+1] != {96'h0, crc}) begin
       fail($sformatf("transmit trailer %h, zlib crc32 %h", parse_beats[payload+1], crc));
     end
-    if (header.reserved != 0) fail("transmit header reserved bits set");
+    if (header.reserved != expected_epoch(header))
+      fail($sformatf("transmit epoch %h, expected %h", header.reserved, expected_epoch(header)));
     parsed_cells++;
 
     case (header.cell_type)
@@ -457,7 +506,7 @@ module tb_lnk;
           compare = expected.header;
           compare.xoff = header.xoff;
           compare.hec = header.hec;
-          compare.reserved = '0;
+          compare.reserved = header.reserved;
           if (compare != header) fail($sformatf("data header %h expected %h", header, compare));
           if (payload != (int'(header.length) + 15) / 16) fail("data payload beat count");
           for (int b = 0; b < payload * 16; b++) begin
@@ -513,6 +562,7 @@ module tb_lnk;
         expected_header.src_adapter = cfg.adapter_id;
         expected_header.mc_group    = '1;
         expected_header.length      = 16;
+        expected_header.reserved    = expected_epoch(header);
         expected_header.hec         = header.hec;
         if (header != expected_header) fail($sformatf("pause header %h", header));
 
@@ -657,6 +707,7 @@ module tb_lnk;
     header.dst_adapter = ($urandom_range(99, 0) < spray_misroute_percent) ? cfg.adapter_id + 7'd1 :
         cfg.adapter_id;
     header.length = CELL_LEN_W'($urandom_range(spray_max_length, spray_min_length));
+    if (spray_source >= 0) header.src_adapter = ADAPTER_W'(spray_source);
     for (int w = 0; w < SLOT_W / 32; w++) data[32*w+:32] = $urandom();
     tx_if.header = header;
     tx_if.data = data;
@@ -762,6 +813,8 @@ module tb_lnk;
       count_misrouted += int'(events.cell_misrouted);
       count_msg_dropped += int'(events.message_dropped);
       count_flushed += int'(events.cell_flushed);
+      count_epoch_cells += int'(events.epoch_cell);
+      count_epoch_messages += int'(events.epoch_message);
     end
     if (pcs_rx_valid) begin
       if (channel_index == 0 && channel[0].carries_pause) begin
@@ -783,6 +836,7 @@ module tb_lnk;
     spray_min_length = 1;
     spray_max_length = 256;
     spray_misroute_percent = 0;
+    spray_source = -1;
     message_budget = 0;
     message_percent = 100;
     message_peers = '{0};
@@ -817,6 +871,10 @@ module tb_lnk;
     count_misrouted = 0;
     count_msg_dropped = 0;
     count_flushed = 0;
+    count_epoch_cells = 0;
+    count_epoch_messages = 0;
+    expect_epoch_cells = 0;
+    expect_epoch_messages = 0;
     parsed_cells = 0;
     parsed_data = 0;
     parsed_control = 0;
@@ -910,6 +968,10 @@ module tb_lnk;
         fail($sformatf("hec errors %0d outside %0d..%0d", count_hec, expect_hec_min, expect_hec_max
              ));
       end
+      if (count_epoch_cells != expect_epoch_cells || count_epoch_messages != expect_epoch_messages) begin
+        fail($sformatf("epoch drops %0d cells and %0d messages, expected %0d and %0d", count_epoch_cells,
+                       count_epoch_messages, expect_epoch_cells, expect_epoch_messages));
+      end
       if (count_crc < expect_crc_min || count_crc > expect_crc_max) begin
         fail($sformatf("crc errors %0d outside %0d..%0d", count_crc, expect_crc_min, expect_crc_max
              ));
@@ -938,6 +1000,8 @@ module tb_lnk;
     cfg.adapter_id = ADAPTER_W'(adapter);
     cfg.lnk_xoff_level = 8'(XOFF_LEVEL);
     cfg.lnk_xon_level = 8'(XON_LEVEL);
+    peer_number = '0;
+    peer_recorded = '0;
     tx_if.cell_valid = 1'b0;
     tx_if.msg_valid = 1'b0;
     spray_pending = 1'b0;
@@ -1180,6 +1244,96 @@ module tb_lnk;
     finish_test("injected_cells", 1);
   endtask
 
+  // Cells and messages of another epoch are dropped, restart messages kept, and sent cells stamped
+  task automatic test_epoch();
+    cell_header_t header;
+    logic [LINK_W-1:0] payload[$];
+    message_t message;
+    localparam logic [RESTART_W-1:0] OWN = 8'h5a;
+    reset_link(12);
+    loopback = 1'b0;
+    cfg.restart_enable = 1'b1;
+    cfg.restart_number = OWN;
+    peer_recorded[9] = 1'b1;
+    peer_number[9] = 8'd40;
+    repeat (20) @(negedge clk);
+    for (int round = 0; round < 20; round++) begin
+      // Unicast data in the right epoch, then with each number wrong
+      header = '0;
+      header.cell_type = CELL_UNICAST;
+      header.src_adapter = 7'd9;
+      header.dst_adapter = 7'd12;
+      header.seq = SEQ_W'(round);
+      header.first = 1'b1;
+      header.last = 1'b1;
+      header.length = 20;
+      header.reserved = {8'd40, OWN};
+      payload = '{{$urandom(), $urandom(), $urandom(), $urandom()}, {$urandom(), $urandom(), $urandom(), $urandom()}};
+      inject(header, payload, FAULT_NONE);
+      header.reserved = {8'd41, OWN};
+      inject(header, payload, FAULT_NONE);
+      header.reserved = {8'd40, OWN + 8'd1};
+      inject(header, payload, FAULT_NONE);
+
+      // Multicast checks the sender number only
+      header.cell_type = CELL_MULTICAST;
+      header.reserved = {8'd40, 8'd99};
+      inject(header, payload, FAULT_NONE);
+      header.reserved = {8'd39, 8'd0};
+      inject(header, payload, FAULT_NONE);
+
+      // A sender without a record
+      header.cell_type = CELL_UNICAST;
+      header.src_adapter = 7'd10;
+      header.reserved = '0;
+      inject(header, payload, FAULT_NONE);
+
+      // Control cell of another epoch keeps only its restart message
+      header = '0;
+      header.cell_type = CELL_CONTROL;
+      header.src_adapter = 7'd9;
+      header.dst_adapter = 7'd12;
+      header.length = 48;
+      header.reserved = {8'd41, OWN};
+      payload.delete();
+      message = message_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+      message.msg_type = MSG_GRANT;
+      payload.push_back(message);
+      message.msg_type = MSG_RESTART;
+      payload.push_back(message);
+      message = '0;
+      message.msg_type = MSG_MC_PAUSE;
+      message.total0 = TOTAL_W'(round % 255 + 1);
+      payload.push_back(message);
+      inject(header, payload, FAULT_NONE);
+
+      // The same cell in the right epoch delivers everything
+      header.reserved = {8'd40, OWN};
+      inject(header, payload, FAULT_NONE);
+      repeat (60) @(negedge clk);
+    end
+    drain(20000);
+    finish_test("epoch_injected", 1);
+
+    // Loop back with the own record, then with a wrong one so that every data cell is dropped
+    for (int pass = 0; pass < 2; pass++) begin
+      reset_link(12);
+      cfg.restart_enable = 1'b1;
+      cfg.restart_number = OWN;
+      peer_recorded[12] = 1'b1;
+      peer_number[12] = (pass == 0) ? OWN : OWN + 8'd3;
+      peer_recorded[7] = 1'b1;
+      peer_number[7] = 8'd200;
+      message_peers = '{7, 12};
+      spray_source = 12;
+      spray_budget = 300;
+      message_budget = 200;
+      message_percent = 30;
+      drain(100000);
+      finish_test((pass == 0) ? "epoch_loopback" : "epoch_loopback_wrong_record", 1);
+    end
+  endtask
+
   // Data stops while the plane says xoff
   task automatic test_peer_xoff();
     cell_header_t header;
@@ -1403,6 +1557,7 @@ module tb_lnk;
     test_fault("beat_drop", FAULT_DROP_BEAT, 1);
     test_fault("bit_slip", FAULT_BIT_SLIP, 1);
     test_injected();
+    test_epoch();
     test_peer_xoff();
     test_local_xoff(1, 16);
     test_local_xoff(1, 256);

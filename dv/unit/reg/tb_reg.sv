@@ -80,6 +80,8 @@ module tb_reg;
       .lnk_events(lnk_events),
       .merge_dropped(1'b0),
       .hlt_events(hlt_events),
+      .rst_events('0),
+      .restart_peer_state('0),
       .ero_events('0),
       .eoq_events('0),
       .ecs_events('0),
@@ -310,12 +312,14 @@ module tb_reg;
       '{16'h00A4, 32'h00000000, 32'h000000ff},
       '{16'h00A8, 32'h01010101, 32'hffffffff},
       '{16'h00AC, 32'h01010101, 32'hffffffff},
-      '{16'h00C4, 32'h00000000, 32'h000001ff},
+      '{16'h00C4, 32'h00000000, 32'h000003ff},
       '{16'h0100, 32'h00000000, 32'hffffffff},
       '{16'h0104, 32'h00000000, 32'hffffffff},
       '{16'h0108, 32'h00000000, 32'hffffffff},
       '{16'h010C, 32'h00000000, 32'hffffffff},
-      '{16'h0110, 32'h00000000, 32'h000000ff}
+      '{16'h0110, 32'h00000000, 32'h000000ff},
+      '{16'h018C, 32'h10000000, 32'hffff0001},
+      '{16'h0190, 32'h00000000, 32'h0000007f}
   };
 
   initial begin
