@@ -85,7 +85,15 @@ TOP_TESTS := \
   lossless_at_buffer_full \
   crc_rate_fault \
   host_statistics \
-  sw_remove_status
+  sw_remove_status \
+  stats_readback \
+  mc_backpressure \
+  pause_reaction_one_beat \
+  credit_after_drain \
+  restart_device_alone \
+  restart_peer_alone \
+  restart_stale_cell \
+  unreachable_flush
 
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)

@@ -19,6 +19,7 @@ adapter_t *adapter_new(int id) {
   a->id = id;
   a->next_walk = env.now + WALK_INTERVAL + (uint64_t)id;
   a->force_plane = -1;
+  a->number = 1;
   for (int d = 0; d < MAX_ADAPTERS; d++) a->seq_to[d] = (unsigned)env.test->seq_start & SEQ_MASK;
   return a;
 }
@@ -121,7 +122,7 @@ void adapter_enqueue(adapter_t *a, packet_t *p) {
 /* A link may carry a cell toward dst */
 int adapter_link_usable(int adapter, int link, int dst) {
   int p = link / 2;
-  if (env.plane[p].disabled) return 0;
+  if (env.plane[p].disabled || ((env.unreachable[adapter / 32] >> (adapter % 32)) & 1)) return 0;
   return plane_link_up(p, adapter, link % 2) && plane_reaches(p, dst);
 }
 
@@ -149,6 +150,11 @@ static int pick_link(adapter_t *a, int dst, int data) {
 
 static void launch(adapter_t *a, cell_t *c, int l) {
   c->born = env.now;
+  if (env.restart_on) {
+    int d = (int)c->h.dst_adapter;
+    unsigned held = (c->h.type == CELL_UNICAST || c->h.type == CELL_CONTROL) && a->has_record[d] ? a->recorded[d] : 0;
+    c->h.reserved = (a->number << 8) | held;
+  }
   if (env.model_device && a->id == env.cfg.dut_id && (c->h.type == CELL_UNICAST || c->h.type == CELL_MULTICAST))
     env.cell_bytes[c->h.type == CELL_MULTICAST] += c->h.length;
   uint64_t busy = 2 + (uint64_t)c->beats;
@@ -164,7 +170,7 @@ static void send_control(adapter_t *a) {
   if (!a->pending_total) return;
   for (int dst = 0; dst < env.cfg.adapters; dst++) {
     int n = a->pending_count[dst];
-    if (!n) continue;
+    if (!n || !adapter_open(a, dst)) continue;
     if (n < MAX_MESSAGES && env.now < a->pending_since[dst] + CONTROL_WAIT) continue;
     int l = pick_link(a, dst, 0);
     if (l < 0) return;
@@ -189,7 +195,7 @@ static int find_unicast(adapter_t *a) {
   for (int k = 0; k < a->active_count; k++) {
     int i = (a->rr + k) % a->active_count;
     voq_t *v = a->active[i];
-    if (v->head && voq_balance(v) > 0 && voq_head_covered(v)) return i;
+    if (v->head && voq_balance(v) > 0 && voq_head_covered(v) && adapter_open(a, v->dst_adapter)) return i;
   }
   return -1;
 }
@@ -197,9 +203,35 @@ static int find_unicast(adapter_t *a) {
 static int find_multicast(adapter_t *a) {
   for (int k = 0; k < MAX_CLASSES; k++) {
     int c = (a->mc_rr + k) % MAX_CLASSES;
-    if (a->mc_head[c]) return c;
+    if (a->mc_head[c] && env.now >= a->mc_stop_until[c]) return c;
   }
   return -1;
+}
+
+int port_blocked(int port) { return (int)((env.blocked_ports[port / 32] >> (port % 32)) & 1); }
+
+static int mc_pause_expiry(void) { return env.test->mc_pause_expiry ? env.test->mc_pause_expiry : 0x1000; }
+
+static int mc_pause_refresh(void) { return env.test->mc_pause_refresh ? env.test->mc_pause_refresh : 0x400; }
+
+/* Send a multicast pause cell on every link, ahead of other cells */
+void adapter_send_mc_pause(adapter_t *a, unsigned classes) {
+  message_t m = {0};
+  m.type = MSG_MC_PAUSE;
+  m.total[0] = classes & 0xff;
+  for (int l = 0; l < NUM_LINKS; l++) {
+    if (!plane_link_up(l / 2, a->id, l % 2) || env.plane[l / 2].disabled) continue;
+    cell_t *c = cell_alloc();
+    c->h.type = CELL_MC_CONTROL;
+    c->h.src_adapter = (unsigned)a->id;
+    c->h.mc_group = 4095;
+    c->h.length = 16;
+    c->beats = 1;
+    beat_to_bytes(message_pack(&m), c->payload);
+    c->born = env.now;
+    plane_accept(l / 2, a->id, l % 2, c);
+  }
+  a->mc_pause_cells++;
 }
 
 /* Split packet starts between unicast and multicast in the ratio of their weights */
@@ -308,6 +340,7 @@ static void grant_step(adapter_t *a) {
     for (int k = 0; k < a->grant_count[lane]; k++) {
       int i = (a->grant_rr[lane] + k) % a->grant_count[lane];
       flow_t *f = a->grant_list[lane][i];
+      if (port_blocked(f->port) || !adapter_open(a, f->src)) continue;
       if (!total_ahead(total_add(f->queued_bytes, f->aged_bytes), f->granted_bytes)) continue;
       f->granted_bytes = total_add(f->granted_bytes, (uint32_t)env.cfg.credit_size);
       f->echo_cells = f->queued_cells;
@@ -340,8 +373,12 @@ static void take_total(uint32_t *stored, uint32_t value, int *advanced) {
 }
 
 /* Apply one received message */
+static void receive_restart(adapter_t *a, int src, const message_t *m);
+
 static void receive_message(adapter_t *a, int src, const message_t *m) {
-  if (m->type == MSG_GRANT) {
+  if (m->type == MSG_RESTART && env.restart_on) {
+    receive_restart(a, src, m);
+  } else if (m->type == MSG_GRANT) {
     voq_t *v = voq_get(a, (int)m->port, (int)m->tclass);
     int advanced = 0;
     if (v->dst_adapter != src)
@@ -491,10 +528,102 @@ static void reorder_arrive(adapter_t *a, cell_t *c) {
   reorder_release(a, r, 0, 0);
 }
 
+/* Restart handshake */
+int adapter_open(const adapter_t *a, int peer) { return !env.restart_on || a->complete[peer]; }
+
+int restart_number_new(unsigned number, int has_record, unsigned recorded) {
+  unsigned d = (number - recorded) & 0xff;
+  return !has_record || (d >= 1 && d <= 128);
+}
+
+static int restart_refresh(void) { return env.restart_refresh > 0 ? env.restart_refresh : 0x1000; }
+
+static void send_restart(adapter_t *a, int dst, int answer) {
+  message_t m = {0};
+  int l = pick_link(a, dst, 0);
+  if (l < 0) return;
+  m.type = MSG_RESTART;
+  m.total[0] = (a->number << 16) | (a->has_record[dst] ? (a->recorded[dst] << 8) | 0x80 : 0) | (answer ? 0x40 : 0);
+  cell_t *c = cell_alloc();
+  c->h.type = CELL_CONTROL;
+  c->h.src_adapter = (unsigned)a->id;
+  c->h.dst_adapter = (unsigned)dst;
+  c->h.length = 16;
+  c->beats = 1;
+  beat_to_bytes(message_pack(&m), c->payload);
+  launch(a, c, l);
+}
+
+/* Reset everything held for a peer that has restarted */
+void adapter_restart_peer(adapter_t *a, int peer) {
+  int lost = sb_lose_dispatched(a->id, peer);
+  adapter_forget(a, peer);
+  a->seq_to[peer] = 0;
+  a->complete[peer] = 0;
+  if (lost) tb_note("adapter %d: adapter %d restarted with number %u, %d packets in flight toward it are lost", a->id,
+                    peer, a->recorded[peer], lost);
+}
+
+static void receive_restart(adapter_t *a, int src, const message_t *m) {
+  unsigned number = (m->total[0] >> 16) & 0xff;
+  unsigned held = (m->total[0] >> 8) & 0xff;
+  int held_valid = (m->total[0] >> 7) & 1;
+  int answer = (m->total[0] >> 6) & 1;
+  if (!restart_number_new(number, a->has_record[src], a->recorded[src])) {
+    if (number != a->recorded[src]) {
+      a->restarts_stale++;
+      return;
+    }
+  } else {
+    a->recorded[src] = number;
+    a->has_record[src] = 1;
+    a->restarts_new++;
+    adapter_restart_peer(a, src);
+  }
+  if (held_valid && held == a->number) a->complete[src] = 1;
+  if (!answer) send_restart(a, src, 1);
+}
+
+/* A cell of another epoch is dropped before reorder and credit accounting */
+static int epoch_matches(const adapter_t *a, const cell_t *c) {
+  int src = (int)c->h.src_adapter;
+  unsigned sender = c->h.reserved >> 8;
+  unsigned receiver = c->h.reserved & 0xff;
+  if (!a->has_record[src] || sender != a->recorded[src]) return 0;
+  return c->h.type == CELL_MULTICAST || receiver == a->number;
+}
+
 /* Take one cell from a plane */
 void adapter_receive(adapter_t *a, cell_t *c, int link) {
   (void)link;
   a->cells_received++;
+  if (env.restart_on && (c->h.type == CELL_CONTROL || c->h.type == CELL_UNICAST || c->h.type == CELL_MULTICAST) &&
+      !epoch_matches(a, c)) {
+    if (c->h.type == CELL_CONTROL) {
+      for (int i = 0; i < c->beats; i++) {
+        message_t m;
+        message_unpack(bytes_to_beat(c->payload + 16 * i), &m);
+        if (m.type == MSG_RESTART)
+          receive_restart(a, (int)c->h.src_adapter, &m);
+        else
+          a->epoch_messages++;
+      }
+    } else {
+      a->epoch_cells++;
+      if (c->h.type == CELL_UNICAST) sb_allow_loss(c->h.src_adapter, a->id, c->h.dst_lane, c->h.tclass);
+      if (c->h.type == CELL_MULTICAST) sb_allow_loss_mc((int)c->h.src_adapter, a->id, (int)c->h.mc_group, (int)c->h.tclass);
+    }
+    cell_free(c);
+    return;
+  }
+  if (c->h.type == CELL_MC_CONTROL) {
+    message_t m;
+    message_unpack(bytes_to_beat(c->payload), &m);
+    for (int k = 0; k < MAX_CLASSES && m.type == MSG_MC_PAUSE && mc_pause_expiry(); k++)
+      if ((m.total[0] >> k) & 1) a->mc_stop_until[k] = env.now + (uint64_t)mc_pause_expiry();
+    cell_free(c);
+    return;
+  }
   if (c->h.type == CELL_CONTROL) {
     for (int i = 0; i < c->beats; i++) {
       message_t m;
@@ -545,6 +674,15 @@ static void walk(adapter_t *a) {
 }
 
 void adapter_step(adapter_t *a) {
+  if (env.restart_on && env.restart_live && env.now >= a->restart_next) {
+    a->restart_next = env.now + (uint64_t)restart_refresh();
+    for (int d = 0; d < env.cfg.adapters; d++)
+      if (!a->complete[d]) send_restart(a, d, 0);
+  }
+  if (a->mc_congested && env.now >= a->mc_pause_next) {
+    adapter_send_mc_pause(a, a->mc_congested);
+    a->mc_pause_next = env.now + (uint64_t)mc_pause_refresh();
+  }
   send_control(a);
   dispatch(a);
   grant_step(a);
@@ -609,4 +747,11 @@ void adapter_forget(adapter_t *a, int peer) {
   }
   for (int k = 0; k < MAX_CLASSES; k++)
     if (a->mc_reassembly[peer * MAX_CLASSES + k]) a->mc_reassembly[peer * MAX_CLASSES + k]->active = 0;
+}
+
+/* Grant more than a flow needs, as an egress that overshoots would */
+void adapter_grant_extra(adapter_t *a, flow_t *f, uint32_t bytes) {
+  f->granted_bytes = total_add(f->granted_bytes, bytes);
+  f->echo_cells = f->queued_cells;
+  send_grant(a, f);
 }

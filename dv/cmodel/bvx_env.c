@@ -25,8 +25,8 @@ extern int plane_xoff_reaction;
 static uint64_t base_verdicts[NUM_VERDICTS];
 
 static const char *phase_name[] = {"reset", "init", "config", "traffic", "drain", "counters", "done"};
-static int verdict_counter[NUM_VERDICTS] = {0, CNT_HRX_DROP_LENGTH, CNT_HRX_DROP_PORT, CNT_HRX_DROP_CLASS,
-                                            CNT_HRX_DROP_GROUP, CNT_HRX_DROP_ERROR};
+static int verdict_counter[NUM_HOST_VERDICTS] = {0, CNT_HRX_DROP_LENGTH, CNT_HRX_DROP_PORT, CNT_HRX_DROP_CLASS,
+                                                 CNT_HRX_DROP_GROUP, CNT_HRX_DROP_ERROR};
 
 /* Reporting */
 void tb_error(const char *fmt, ...) {
@@ -110,6 +110,12 @@ void apb_probe(uint32_t addr, int expect_error, uint64_t at_cycle) {
   op->at_cycle = at_cycle;
 }
 
+void apb_probe_value(uint32_t addr, uint32_t expect, uint64_t at_cycle) {
+  apb_op_t *op = apb_push(APB_PROBE, addr);
+  op->data = expect;
+  op->at_cycle = at_cycle;
+}
+
 int apb_idle(void) {
   if (env.model_device) apb_head = apb_tail;
   return apb_head == apb_tail && !env.apb_outstanding;
@@ -134,6 +140,15 @@ void bvx_apb_complete(const svBitVecVal *rdata, svBit slverr) {
   apb_op_t *op = &apb_current;
   uint32_t value = *rdata;
   env.apb_outstanding = 0;
+  if (op->kind == APB_PROBE && op->addr != REG_ID) {
+    if (slverr || value != op->data)
+      tb_error("APB read of %04x completing in cycle %llu after reset: pslverr %d prdata %08x, expected %08x", op->addr,
+               (unsigned long long)op->at_cycle, slverr, value, op->data);
+    else
+      tb_note("APB read of %04x completing in cycle %llu after reset: %08x as expected", op->addr,
+              (unsigned long long)op->at_cycle, value);
+    return;
+  }
   if (op->kind == APB_PROBE) {
     if (slverr != op->expect_error || (slverr && value != 0) || (!slverr && value != ID_VALUE))
       tb_error("APB read of ID completing in cycle %llu: pslverr %d prdata %08x, expected pslverr %d prdata %08x",
@@ -148,6 +163,7 @@ void bvx_apb_complete(const svBitVecVal *rdata, svBit slverr) {
              op->addr, (unsigned long long)op->at_cycle);
     return;
   }
+  if (op->kind == APB_WRITE && op->addr == REG_RESTART_CONFIG) env.dut_restart_enabled = (int)(op->data & 1);
   if (op->kind == APB_READ && (value & op->mask) != (op->data & op->mask))
     tb_error("register %s at %04x reads %08x, expected %08x (mask %08x)", op->what, op->addr, value, op->data,
              op->mask);
@@ -268,6 +284,8 @@ static void bring_up(void) {
   apb_write(REG_LOSSLESS, c->lossless);
   apb_write(REG_LINK_ENABLE, c->link_enable | (c->plane_enable << 16));
   apb_write(REG_BREAKOUT, c->breakout[c->dut_id] | (c->lane_enable[c->dut_id] << 8));
+  if (env.restart_on)
+    apb_write(REG_RESTART_CONFIG, 1u | ((uint32_t)(env.restart_refresh > 0 ? env.restart_refresh : 0x1000) << 16));
   apb_read(REG_CELL_CONFIG, cell_config, 0x3fff00ff, "CELL_CONFIG");
   apb_read(REG_BREAKOUT, c->breakout[c->dut_id] | (c->lane_enable[c->dut_id] << 8), 0xff7f, "BREAKOUT");
   apb_read(REG_ADAPTER, (unsigned)c->dut_id | (c->restart_number << 8), 0xff7f, "ADAPTER");
@@ -296,6 +314,7 @@ static void read_counters(void) {
 }
 
 uint32_t env_counter(int index) { return counters[index]; }
+uint64_t env_verdicts(int verdict) { return sb_dropped(verdict) - base_verdicts[verdict]; }
 uint32_t env_link_counter(int link, int index) { return link_counters[link][index]; }
 
 /* Compare device counters with the model */
@@ -304,7 +323,7 @@ static void check_counters(void) {
   if (counters[CNT_HRX_PACKETS] != (uint32_t)accepted)
     tb_error("HRX_PACKETS is %u, the model counts %llu host packets", counters[CNT_HRX_PACKETS],
              (unsigned long long)accepted);
-  for (int v = 1; v < NUM_VERDICTS; v++) {
+  for (int v = 1; v < NUM_HOST_VERDICTS; v++) {
     uint64_t expect = sb_dropped(v) - base_verdicts[v];
     if (counters[verdict_counter[v]] != (uint32_t)expect)
       tb_error("drop counter %d is %u, the model predicts %llu", verdict_counter[v], counters[verdict_counter[v]],
@@ -334,7 +353,7 @@ static void check_counters(void) {
     if (link_counters[l][LCNT_RX_OVERFLOW])
       tb_error("link %d: LNK_RX_OVERFLOW is %u, the plane honored xoff within %d cycles", l,
                link_counters[l][LCNT_RX_OVERFLOW], plane_xoff_reaction);
-    if (env.test->corrupt > 0 || env.test->link_faults) continue;
+    if (env.test->corrupt > 0 || env.test->link_faults || env.test->corrupt_control_only) continue;
     if (link_counters[l][LCNT_HEC_ERRORS] || link_counters[l][LCNT_CRC_ERRORS] || link_counters[l][LCNT_MISROUTED])
       tb_error("link %d counts %u HEC errors, %u CRC errors and %u misrouted cells, the planes sent none", l,
                link_counters[l][LCNT_HEC_ERRORS], link_counters[l][LCNT_CRC_ERRORS], link_counters[l][LCNT_MISROUTED]);
@@ -355,9 +374,15 @@ static void device_reset_effects(void) {
   planes_flush_dut();
   host_reset();
   dut_links_reset();
-  for (int a = 0; a < env.cfg.adapters; a++)
+  for (int a = 0; a < env.cfg.adapters && !env.restart_on; a++)
     if (env.peer[a] && a != env.cfg.dut_id) adapter_forget(env.peer[a], env.cfg.dut_id);
+  env.dut_restart_enabled = 0;
+  memset(env.dut_has_record, 0, sizeof env.dut_has_record);
   memset(env.first_seq_valid, 0, sizeof env.first_seq_valid);
+  memset(&env.tally, 0, sizeof env.tally);
+  ero_reset();
+  memset(env.dut_granted, 0, sizeof env.dut_granted);
+  memset(env.dut_flow_totals, 0, sizeof env.dut_flow_totals);
   if (env.model_device) env.peer[env.cfg.dut_id] = adapter_new(env.cfg.dut_id);
   for (int v = 0; v < NUM_VERDICTS; v++) base_verdicts[v] = sb_dropped(v);
   base_accepted = env.hrx_packets_accepted;
@@ -618,6 +643,7 @@ int bvx_tb_init(const char *name, int seed, int model_device, const char *cases,
   }
   rng_seed(&env.rng, (uint64_t)seed);
   env.run_cycle = -1;
+  env.flush_adapter = -1;
   configure(env.test);
   planes_init();
   dut_links_reset();
@@ -771,7 +797,7 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
       }
     }
   } else {
-    env.pause_in = 0;
+    env.pause_in = env.pause_in_hold;
   }
   pause_in[0] = (svBitVecVal)env.pause_in;
   pause_in[1] = (svBitVecVal)(env.pause_in >> 32);

@@ -140,6 +140,19 @@ typedef struct {
   uint64_t skipped;
   uint64_t packet_drops;
   uint64_t mc_late_cells;
+  uint64_t mc_stop_until[MAX_CLASSES];
+  uint64_t mc_pause_next;
+  unsigned mc_congested;
+  uint64_t mc_pause_cells;
+  unsigned number;
+  unsigned recorded[MAX_ADAPTERS];
+  uint8_t has_record[MAX_ADAPTERS];
+  uint8_t complete[MAX_ADAPTERS];
+  uint64_t restart_next;
+  uint64_t epoch_cells;
+  uint64_t epoch_messages;
+  uint64_t restarts_new;
+  uint64_t restarts_stale;
 } adapter_t;
 
 /* Plane model */
@@ -190,6 +203,8 @@ typedef struct {
   uint64_t data_out;
   uint64_t data_in;
   uint64_t latency_max;
+  uint64_t tx_header_time;
+  uint64_t misrouted_injected;
 } dut_link_t;
 
 /* Host receive port context */
@@ -251,7 +266,13 @@ struct test {
   int uc_weight;
   int mc_weight;
   double grant_scale;
+  int mc_pause_refresh;
+  int mc_pause_expiry;
   int pause_allowed;
+  int traffic_classes;
+  int corrupt_control_only;
+  int ignore_pause;
+  int (*admit)(test_t *t, packet_t *p);
   void (*setup)(test_t *t);
   void (*config)(test_t *t);
   void (*step)(test_t *t);
@@ -272,6 +293,32 @@ typedef struct {
   uint64_t time;
   uint32_t adapters[4];
 } mc_capture_t;
+
+/* Cells and messages seen at the device links, for the counter checks */
+typedef struct {
+  uint64_t data_cells[2];
+  uint64_t packets[2];
+  uint64_t messages[16];
+  uint64_t mc_control;
+  uint64_t rx_data[2];
+  uint64_t rx_grants;
+  uint64_t rx_grants_stale;
+  uint64_t rx_status;
+  uint64_t rx_status_stale;
+  uint64_t rx_unhandled;
+  uint64_t rx_mc_pause;
+  uint64_t ero_skipped;
+  uint64_t ero_overruns;
+  uint64_t ero_late;
+  uint64_t rx_class_cells[MAX_CLASSES];
+  uint64_t rx_last_trailer;
+  uint64_t restart_in;
+  uint64_t restart_new;
+  uint64_t restart_stale;
+  uint64_t restart_out;
+  uint64_t epoch_cells[NUM_LINKS];
+  uint64_t epoch_messages[NUM_LINKS];
+} port_tally_t;
 
 /* Environment state */
 typedef struct {
@@ -302,6 +349,7 @@ typedef struct {
   uint64_t htx_since_stalls;
   uint64_t pause_stalls[64];
   uint64_t pause_in;
+  uint64_t pause_in_hold;
   uint64_t pause_out;
   uint64_t pause_since[64];
   double host_tokens;
@@ -345,6 +393,35 @@ typedef struct {
   uint64_t class_bytes[MAX_CLASSES];
   uint32_t lost_key[LOST_SLOTS];
   uint8_t lost_cells[LOST_SLOTS];
+  port_tally_t tally;
+  uint32_t dut_granted[NUM_PORTS * MAX_CLASSES][2];
+  uint32_t dut_flow_totals[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES][4];
+  uint32_t unreachable[4];
+  unsigned blocked_ports[NUM_PORTS / 32];
+  uint64_t mc_pause_header[NUM_LINKS];
+  uint64_t mc_pause_count[NUM_LINKS];
+  unsigned mc_pause_classes;
+  uint64_t mc_first_cells[MAX_CLASSES];
+  uint64_t mc_last_start[MAX_CLASSES];
+  uint64_t peer_mc_pause_in;
+  unsigned peer_mc_pause_classes;
+  int restart_on;
+  int restart_live;
+  int restart_refresh;
+  int dut_restart_enabled;
+  unsigned dut_recorded[MAX_ADAPTERS];
+  uint8_t dut_has_record[MAX_ADAPTERS];
+  uint64_t dut_restart_out_at;
+  int watch_adapter;
+  int watch_seq;
+  unsigned watch_number;
+  int flush_adapter;
+  uint64_t flush_from;
+  uint64_t flush_to;
+  uint64_t flushed_packets;
+  cell_t stale_cell;
+  int stale_valid;
+  int stale_link;
 } env_t;
 
 extern env_t env;
@@ -360,6 +437,8 @@ void sb_offer(packet_t *p);
 void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, const uint8_t *data, int length);
 void sb_drop_predicted(packet_t *p);
 void sb_reset_dut(void);
+int sb_lose_dispatched(int src, int dst_adapter);
+int sb_lose_from(int src);
 void sb_allow_loss(int src, int dst_adapter, int lane, int tclass);
 void sb_allow_loss_mc(int src, int dst_adapter, int group, int tclass);
 packet_t *sb_new_mc_packet(int src, int src_lane, int group, int tclass, int length);
@@ -379,6 +458,10 @@ void adapter_enqueue(adapter_t *a, packet_t *p);
 void adapter_step(adapter_t *a);
 void adapter_receive(adapter_t *a, cell_t *cell, int link);
 void adapter_forget(adapter_t *a, int peer);
+void adapter_grant_extra(adapter_t *a, flow_t *f, uint32_t bytes);
+void adapter_restart_peer(adapter_t *a, int peer);
+int adapter_open(const adapter_t *a, int peer);
+int restart_number_new(unsigned number, int has_record, unsigned recorded);
 int adapter_link_usable(int adapter, int link, int dst);
 
 /* Planes */
@@ -388,6 +471,7 @@ void plane_accept(int plane, int adapter, int side, cell_t *cell);
 int plane_input_xoff(int plane, int adapter, int side);
 int plane_reaches(int plane, int adapter);
 void planes_flush_dut(void);
+void planes_flush_adapter(int adapter);
 int plane_link_up(int plane, int adapter, int side);
 void note_lost_to_dut(const header_t *h);
 int group_lanes(int group, int adapter);
@@ -395,6 +479,8 @@ void group_write(int group, const uint32_t *adapters, const uint8_t *lanes);
 
 /* Device links */
 void dut_links_reset(void);
+void ero_settle(void);
+void ero_reset(void);
 void rebase_skips(uint64_t *low, uint64_t *high);
 void dut_link_tx_beat(int l, beat_t beat);
 void dut_link_tx_offer(int l);
@@ -416,15 +502,31 @@ void apb_write(uint32_t addr, uint32_t data);
 void apb_read(uint32_t addr, uint32_t expect, uint32_t mask, const char *what);
 void apb_read_to(uint32_t addr, uint32_t *dest);
 void apb_probe(uint32_t addr, int expect_error, uint64_t at_cycle);
+void apb_probe_value(uint32_t addr, uint32_t expect, uint64_t at_cycle);
 void write_group(int group);
 int apb_idle(void);
 
+/* Directed stimulus */
+void host_send(int lane, packet_t *p);
+void inject_to_dut(int link, cell_t *cell);
+void adapter_send_mc_pause(adapter_t *a, unsigned classes);
+int port_blocked(int port);
+
 /* Device counters read at the end of a test, and the traffic clock */
 uint32_t env_counter(int index);
+uint64_t env_verdicts(int verdict);
 uint32_t env_link_counter(int link, int index);
 int64_t env_traffic_cycle(void);
 
 /* Tests */
+void stats_readback(test_t *t);
+void mc_backpressure(test_t *t);
+void pause_reaction_one_beat(test_t *t);
+void credit_after_drain(test_t *t);
+void restart_device_alone(test_t *t);
+void restart_peer_alone(test_t *t);
+void restart_stale_cell(test_t *t);
+void unreachable_flush(test_t *t);
 test_t *test_find(const char *name);
 void test_list(void);
 double gbps(uint64_t bytes, uint64_t cycles);

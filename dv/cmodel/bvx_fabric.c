@@ -33,6 +33,7 @@ int plane_link_up(int plane, int adapter, int side) {
 }
 
 int plane_reaches(int plane, int adapter) {
+  if ((env.unreachable[adapter / 32] >> (adapter % 32)) & 1) return 0;
   return plane_link_up(plane, adapter, 0) || plane_link_up(plane, adapter, 1);
 }
 
@@ -132,8 +133,10 @@ static void flush_queue(cell_queue_t *q, unsigned dut) {
   *q = keep;
 }
 
-void planes_flush_dut(void) {
-  unsigned dut = (unsigned)env.cfg.dut_id;
+void planes_flush_dut(void) { planes_flush_adapter(env.cfg.dut_id); }
+
+void planes_flush_adapter(int adapter) {
+  unsigned dut = (unsigned)adapter;
   for (int p = 0; p < NUM_PLANES; p++) {
     plane_t *plane = &env.plane[p];
     for (int a = 0; a < env.cfg.adapters; a++)
@@ -185,6 +188,18 @@ static void plane_switch(int p) {
       cell_t *c = in->head;
       if (c && c->ready <= env.now && c->h.type == CELL_MULTICAST) {
         plane_replicate(p, in, s);
+      } else if (c && c->ready <= env.now && c->h.type == CELL_MC_CONTROL) {
+        queue_pop(in);
+        for (int d = 0; d < env.cfg.adapters; d++) {
+          if (!plane_reaches(p, d)) continue;
+          cell_t *copy = cell_alloc();
+          *copy = *c;
+          copy->next = NULL;
+          copy->to_adapter = d;
+          copy->ready = env.now + plane->latency;
+          queue_push(&plane->out_ctrl[d][plane_link_up(p, d, s) ? s : 1 - s], copy);
+        }
+        cell_free(c);
       } else if (c && c->ready <= env.now) {
         int d = (int)c->h.dst_adapter;
         c->to_adapter = d;
@@ -278,6 +293,27 @@ void dut_links_reset(void) {
   }
 }
 
+/* Check the epoch fields of a cell the device sent */
+static void check_epoch_out(int l, const header_t *h) {
+  unsigned sender = h->reserved >> 8;
+  unsigned receiver = h->reserved & 0xff;
+  if (!env.dut_restart_enabled || h->type == CELL_IDLE || h->type == CELL_REACH) {
+    if (h->reserved) tb_error("link %d: device cell of type %u has epoch bits %04x with the handshake off", l, h->type,
+                              h->reserved);
+    return;
+  }
+  if (sender != env.cfg.restart_number)
+    tb_error("link %d: device cell of type %u names restart number %u, the device has %u", l, h->type, sender,
+             env.cfg.restart_number);
+  int d = (int)h->dst_adapter & (MAX_ADAPTERS - 1);
+  if (h->type == CELL_MULTICAST || h->type == CELL_MC_CONTROL) {
+    if (receiver) tb_error("link %d: multicast cell from the device carries receiver number %u", l, receiver);
+  } else if (receiver != (env.dut_has_record[d] ? env.dut_recorded[d] : 0) && !(h->type == CELL_CONTROL)) {
+    tb_error("link %d: device cell for adapter %d carries receiver number %u, the adapter restarted with %u", l, d,
+             receiver, env.dut_recorded[d]);
+  }
+}
+
 /* Check one cell sent by the device and hand it to its plane */
 static void dut_cell_done(int l) {
   dut_link_t *link = &env.link[l];
@@ -293,6 +329,7 @@ static void dut_cell_done(int l) {
     return;
   }
   link->cells_out++;
+  if (h.type == CELL_IDLE && h.reserved) tb_error("link %d: idle cell from the device has epoch bits %04x", l, h.reserved);
   if ((int)h.xoff != link->xoff_last && link->xoff_count < 16) {
     int slot = (link->xoff_head + link->xoff_count++) % 16;
     link->xoff_value[slot] = (int)h.xoff;
@@ -311,7 +348,55 @@ static void dut_cell_done(int l) {
   if (h.src_adapter != (unsigned)env.cfg.dut_id)
     tb_error("link %d: device cell type %u carries src_adapter %u, expected %d", l, h.type, h.src_adapter,
              env.cfg.dut_id);
-  if (h.reserved != 0) tb_error("link %d: device cell has reserved header bits %04x", l, h.reserved);
+  if (h.type == CELL_UNICAST || h.type == CELL_MULTICAST) {
+    int mc = h.type == CELL_MULTICAST;
+    env.tally.data_cells[mc]++;
+    if (!mc && (int)h.dst_adapter == env.watch_adapter && env.watch_seq < 0 && env.dut_has_record[env.watch_adapter] &&
+        (h.reserved & 0xff) == env.watch_number)
+      env.watch_seq = (int)h.seq;
+    if (h.first && h.length >= 8) {
+      uint64_t id = 0;
+      for (int i = 0; i < 8; i++) id |= (uint64_t)c->payload[i] << (8 * i);
+      packet_t *p = sb_find(id);
+      if (p) p->dispatched = 1;
+    }
+    if (h.last) env.tally.packets[mc]++;
+    if (mc && h.first) {
+      env.mc_first_cells[h.tclass & 7]++;
+      env.mc_last_start[h.tclass & 7] = link->tx_header_time;
+    }
+  }
+  if (h.type == CELL_CONTROL)
+    for (int b = 0; b < c->beats; b++) {
+      message_t m;
+      message_unpack(bytes_to_beat(c->payload + 16 * b), &m);
+      env.tally.messages[m.type & 15]++;
+      if (m.type != MSG_RESTART) continue;
+      env.tally.restart_out++;
+      env.dut_restart_out_at = env.now;
+      if (((m.total[0] >> 16) & 0xff) != env.cfg.restart_number || (m.total[0] & 0x3f) || m.port || m.tclass ||
+          m.total[1] || m.total[2] || m.total[3] || m.reserved)
+        tb_error("link %d: restart message from the device wrong (total0 %06x, number %u expected)", l, m.total[0],
+                 env.cfg.restart_number);
+    }
+  check_epoch_out(l, &h);
+  if (h.type == CELL_MC_CONTROL) {
+    message_t m;
+    message_unpack(bytes_to_beat(c->payload), &m);
+    env.tally.mc_control++;
+    if (h.mc_group != 4095 || h.length != 16 || h.dst_adapter || h.dst_port || h.dst_lane || h.tclass || h.seq ||
+        h.packet_seq || h.cell_index || h.first || h.last)
+      tb_error("link %d: multicast control cell header fields wrong (group %u length %u)", l, h.mc_group, h.length);
+    if (m.type != MSG_MC_PAUSE || m.port || m.tclass || (m.total[0] >> 8) || m.total[1] || m.total[2] ||
+        m.total[3] || m.reserved)
+      tb_error("link %d: multicast pause message wrong (type %u total0 %06x)", l, m.type, m.total[0]);
+    if ((m.total[0] & 0xff) & ~env.cfg.lossless)
+      tb_error("link %d: multicast pause names classes %02x, lossless classes are %02x", l, m.total[0] & 0xff,
+               env.cfg.lossless);
+    env.mc_pause_header[l] = link->tx_header_time;
+    env.mc_pause_count[l]++;
+    env.mc_pause_classes |= m.total[0] & 0xff;
+  }
   if (h.type == CELL_MULTICAST) {
     link->data_out++;
     env.cell_bytes[1] += h.length;
@@ -345,6 +430,7 @@ static void dut_cell_done(int l) {
         tb_error("link %d: unicast cell byte %d past length %u is %02x, not zero", l, i, h.length, c->payload[i]);
         break;
       }
+  } else if (h.type == CELL_MC_CONTROL) {
   } else if (h.type == CELL_CONTROL) {
     if (h.length == 0 || h.length > 16 * MAX_MESSAGES || h.length % 16 || h.dst_port || h.dst_lane || h.tclass ||
         h.mc_group || h.seq || h.packet_seq || h.cell_index || h.first || h.last)
@@ -377,6 +463,7 @@ void dut_link_tx_beat(int l, beat_t beat) {
     header_unpack(beat, &h);
     uint64_t start = link->header_since ? link->header_since : env.now;
     link->header_since = 0;
+    link->tx_header_time = env.now;
     if (h.type == CELL_UNICAST && link->plane_xoff && start > link->plane_xoff_time + 1 + DUT_XOFF_REACTION)
       tb_error("link %d: device started a data cell %llu cycles after the plane's xoff header reached it", l,
                (unsigned long long)(start - link->plane_xoff_time - 1));
@@ -457,6 +544,184 @@ static void corrupt_cell(dut_link_t *link, const cell_t *c) {
   note_lost_to_dut(&c->h);
 }
 
+/* Reorder contexts of the device as the release rules run them, to predict its counters */
+typedef struct {
+  int synced;
+  unsigned release;
+  int waiting;
+  uint64_t last_cell;
+  uint8_t valid[WINDOW];
+  uint64_t stamp[WINDOW];
+} ero_context_t;
+
+static ero_context_t ero_contexts[2][MAX_ADAPTERS];
+
+static void ero_release_to(ero_context_t *r, int mc, uint64_t now, unsigned target, int forced) {
+  while (r->waiting) {
+    unsigned lowest = r->release;
+    int d = 0;
+    while (d < WINDOW && !r->valid[lowest % WINDOW]) {
+      lowest = (lowest + 1) & SEQ_MASK;
+      d++;
+    }
+    int below_target = forced && ((target - lowest) & SEQ_MASK) < 0x8000 && lowest != target;
+    if (d && !below_target && r->stamp[lowest % WINDOW] + (uint64_t)env.cfg.skew_timeout > now) break;
+    if (!mc) env.tally.ero_skipped += (uint64_t)d;
+    r->valid[lowest % WINDOW] = 0;
+    r->waiting--;
+    r->release = (lowest + 1) & SEQ_MASK;
+  }
+  if (forced && ((target - r->release) & SEQ_MASK) < 0x8000) {
+    if (!mc) env.tally.ero_skipped += (target - r->release) & SEQ_MASK;
+    r->release = target;
+  }
+}
+
+static void ero_arrive(const cell_t *c) {
+  int mc = c->h.type == CELL_MULTICAST;
+  ero_context_t *r = &ero_contexts[mc][c->h.src_adapter & (MAX_ADAPTERS - 1)];
+  unsigned s = c->h.seq;
+  if (r->waiting) ero_release_to(r, mc, env.now, 0, 0);
+  if (mc && r->synced && !r->waiting && env.now >= r->last_cell + MC_IDLE_REBASE) r->synced = 0;
+  r->last_cell = env.now;
+  if (!r->synced) {
+    r->synced = 1;
+    r->release = (s - (WINDOW - 1)) & SEQ_MASK;
+  }
+  unsigned d = (s - r->release) & SEQ_MASK;
+  if (d >= 0x8000) {
+    env.tally.ero_late++;
+    return;
+  }
+  if (d >= WINDOW) {
+    env.tally.ero_overruns++;
+    ero_release_to(r, mc, env.now, (s - (WINDOW - 1)) & SEQ_MASK, 1);
+  }
+  if (r->valid[s % WINDOW]) {
+    env.tally.ero_late++;
+    return;
+  }
+  r->valid[s % WINDOW] = 1;
+  r->stamp[s % WINDOW] = env.now;
+  r->waiting++;
+}
+
+/* Run every device context up to now, for the counters at the end of a test */
+void ero_settle(void) {
+  for (int mc = 0; mc < 2; mc++)
+    for (int a = 0; a < MAX_ADAPTERS; a++)
+      if (ero_contexts[mc][a].waiting) ero_release_to(&ero_contexts[mc][a], mc, env.now, 0, 0);
+}
+
+void ero_reset(void) { memset(ero_contexts, 0, sizeof ero_contexts); }
+
+/* The device takes a cell when it matches the epoch it holds for the sender */
+static int dut_epoch_matches(const cell_t *c) {
+  int src = (int)c->h.src_adapter;
+  unsigned sender = c->h.reserved >> 8;
+  unsigned receiver = c->h.reserved & 0xff;
+  if (!env.dut_has_record[src] || sender != env.dut_recorded[src]) return 0;
+  return c->h.type == CELL_MULTICAST || receiver == env.cfg.restart_number;
+}
+
+static void dut_restart_message(const cell_t *c, const message_t *m) {
+  port_tally_t *t = &env.tally;
+  int src = (int)c->h.src_adapter;
+  unsigned number = (m->total[0] >> 16) & 0xff;
+  if (!env.dut_restart_enabled) {
+    t->rx_unhandled++;
+    return;
+  }
+  t->restart_in++;
+  if (restart_number_new(number, env.dut_has_record[src], env.dut_recorded[src])) {
+    t->restart_new++;
+    env.dut_recorded[src] = number;
+    env.dut_has_record[src] = 1;
+    memset(&ero_contexts[0][src], 0, sizeof ero_contexts[0][src]);
+    memset(&ero_contexts[1][src], 0, sizeof ero_contexts[1][src]);
+  } else if (number != env.dut_recorded[src]) {
+    t->restart_stale++;
+  }
+}
+
+/* Note what the device takes from one good cell, as its counters should */
+static void tally_received(const cell_t *c, int l) {
+  port_tally_t *t = &env.tally;
+  if (env.dut_restart_enabled && (c->h.type == CELL_UNICAST || c->h.type == CELL_MULTICAST) && !dut_epoch_matches(c)) {
+    t->epoch_cells[l]++;
+    if (c->injected) return;
+    if (c->h.type == CELL_UNICAST) sb_allow_loss(c->h.src_adapter, env.cfg.dut_id, c->h.dst_lane, c->h.tclass);
+    if (c->h.type == CELL_MULTICAST)
+      sb_allow_loss_mc((int)c->h.src_adapter, env.cfg.dut_id, (int)c->h.mc_group, (int)c->h.tclass);
+    return;
+  }
+  if (env.dut_restart_enabled && c->h.type == CELL_CONTROL && c->h.dst_adapter == (unsigned)env.cfg.dut_id &&
+      !dut_epoch_matches(c)) {
+    for (int b = 0; b < c->beats; b++) {
+      message_t m;
+      message_unpack(bytes_to_beat(c->payload + 16 * b), &m);
+      if (m.type == MSG_RESTART)
+        dut_restart_message(c, &m);
+      else
+        t->epoch_messages[l]++;
+    }
+    return;
+  }
+  if (c->h.type == CELL_UNICAST && env.stale_valid == 1 && (int)c->h.src_adapter == env.watch_adapter && !c->injected) {
+    env.stale_cell = *c;
+    env.stale_cell.next = NULL;
+    env.stale_link = l;
+    env.stale_valid = 2;
+  }
+  if (c->h.type == CELL_UNICAST || c->h.type == CELL_MULTICAST) {
+    t->rx_data[c->h.type == CELL_MULTICAST]++;
+    if (c->h.type == CELL_MULTICAST) t->rx_class_cells[c->h.tclass & 7]++;
+    t->rx_last_trailer = env.now + 1 + (uint64_t)c->beats;
+    ero_arrive(c);
+  }
+  if (c->h.type == CELL_MC_CONTROL) {
+    t->rx_mc_pause++;
+    env.peer_mc_pause_in = env.now;
+  }
+  if (c->h.type != CELL_CONTROL || c->h.dst_adapter != (unsigned)env.cfg.dut_id) return;
+  for (int b = 0; b < c->beats; b++) {
+    message_t m;
+    int advanced = 0;
+    message_unpack(bytes_to_beat(c->payload + 16 * b), &m);
+    if (m.type == MSG_GRANT) {
+      uint32_t *g = env.dut_granted[(m.port & (NUM_PORTS - 1)) * MAX_CLASSES + (m.tclass & 7)];
+      for (int k = 0; k < 2; k++)
+        if (total_ahead(m.total[k], g[k])) {
+          g[k] = m.total[k];
+          advanced = 1;
+        }
+      t->rx_grants++;
+      if (!advanced) t->rx_grants_stale++;
+    } else if (m.type == MSG_STATUS) {
+      int lane = (int)(m.reserved & 7);
+      uint32_t *f = env.dut_flow_totals[(c->h.src_adapter * NUM_LANES + (unsigned)lane) * MAX_CLASSES + (m.tclass & 7)];
+      for (int k = 0; k < 4; k++)
+        if (total_ahead(m.total[k], f[k])) {
+          f[k] = m.total[k];
+          advanced = 1;
+        }
+      t->rx_status++;
+      if (!advanced) t->rx_status_stale++;
+    } else if (m.type == MSG_RESTART) {
+      dut_restart_message(c, &m);
+    } else if (m.type != MSG_MC_PAUSE) {
+      t->rx_unhandled++;
+    }
+  }
+}
+
+/* Queue a cell that the plane of link l sends to the device next */
+void inject_to_dut(int l, cell_t *c) {
+  if (!c->injected) c->injected = INJECT_PLAIN;
+  c->ready = env.now;
+  queue_push(&env.plane[l / 2].out_ctrl[env.cfg.dut_id][l % 2], c);
+}
+
 /* Produce the beat that link l delivers to the device this cycle */
 int dut_link_rx_beat(int l, beat_t *beat) {
   dut_link_t *link = &env.link[l];
@@ -483,8 +748,19 @@ int dut_link_rx_beat(int l, beat_t *beat) {
     link->cells_used++;
     int was_hunting = link->hunting;
     double corrupt = env.link_corrupt[l] > 0 ? env.link_corrupt[l] : env.test->corrupt;
-    if (corrupt > 0 && (c->h.type == CELL_UNICAST || c->h.type == CELL_CONTROL) && rng_chance(&env.rng, corrupt))
+    int corrupted = 0;
+    int eligible = env.test->corrupt_control_only ? c->h.type == CELL_CONTROL
+                                                  : c->h.type == CELL_UNICAST || c->h.type == CELL_CONTROL;
+    if (corrupt > 0 && eligible && rng_chance(&env.rng, corrupt)) {
       corrupt_cell(link, c);
+      corrupted = 1;
+    }
+    if (c->injected == INJECT_MISROUTED) {
+      link->cells_used--;
+      link->misrouted_injected++;
+    } else if (!corrupted) {
+      tally_received(c, l);
+    }
     if (was_hunting && link->hunting == was_hunting && header_hec(link->rx_beats[0]) == (link->rx_beats[0].lo & 0xffff))
       link->hunting = 0;
     link->rx_xoff_sent = (int)c->h.xoff;

@@ -8,6 +8,8 @@ enum { HOST_QUEUE_LIMIT = 6, PEER_BACKLOG_LIMIT = 4000, PAUSE_REACTION = 9 };
 
 static const double bytes_400g = 400e9 / 8.0 / 533e6;
 
+static void host_push(int lane, packet_t *p);
+
 static int beats_of(int length) { return (length + HOST_BYTES - 1) / HOST_BYTES; }
 
 void host_reset(void) {
@@ -75,11 +77,16 @@ static int invalid_port(void) {
 
 static int random_group(void) { return env.group_list[rng_below(&env.rng, (uint32_t)env.group_count)]; }
 
+static int traffic_class(void) {
+  int classes = env.test->traffic_classes ? env.test->traffic_classes : env.cfg.num_classes;
+  return (int)rng_below(&env.rng, (uint32_t)classes);
+}
+
 /* Make one host packet for the device, good or with one fault */
 static packet_t *make_host_packet(int lane) {
   test_t *t = env.test;
   if (t->mc_share > 0 && env.group_count && rng_chance(&env.rng, t->mc_share)) {
-    int tclass = (int)rng_below(&env.rng, (uint32_t)env.cfg.num_classes);
+    int tclass = traffic_class();
     packet_t *p = sb_new_mc_packet(env.cfg.dut_id, lane, random_group(), tclass, draw_size());
     p->verdict = packet_verdict(&env.cfg, env.cfg.dut_id, lane, p->tuser, p->length, 1);
     return p;
@@ -87,7 +94,7 @@ static packet_t *make_host_packet(int lane) {
   int dst_adapter = rng_chance(&env.rng, t->loopback) ? env.cfg.dut_id : random_peer();
   int port = random_port_of(dst_adapter);
   int length = draw_size();
-  int tclass = (int)rng_below(&env.rng, (uint32_t)env.cfg.num_classes);
+  int tclass = traffic_class();
   unsigned extra = 0;
   int keep_bad = 0;
   if (port < 0) return NULL;
@@ -115,6 +122,11 @@ static packet_t *make_host_packet(int lane) {
   p->keep_bad = keep_bad;
   p->verdict = packet_verdict(&env.cfg, env.cfg.dut_id, lane, p->tuser, length, !keep_bad);
   return p;
+}
+
+void host_send(int lane, packet_t *p) {
+  p->verdict = packet_verdict(&env.cfg, env.cfg.dut_id, lane, p->tuser, p->length, !p->keep_bad);
+  host_push(lane, p);
 }
 
 static void host_push(int lane, packet_t *p) {
@@ -156,7 +168,7 @@ void peers_generate(void) {
     if (sb_pending_from_peers() >= PEER_BACKLOG_LIMIT) return;
     int src = random_peer();
     if (t->peer_mc_share > 0 && env.group_count && rng_chance(&env.rng, t->peer_mc_share)) {
-      int tclass = (int)rng_below(&env.rng, (uint32_t)env.cfg.num_classes);
+      int tclass = traffic_class();
       packet_t *p = sb_new_mc_packet(src, -1, random_group(), tclass, draw_size());
       p->verdict = VERDICT_GOOD;
       sb_offer(p);
@@ -166,7 +178,7 @@ void peers_generate(void) {
     }
     int port = t->incast ? global_port(env.cfg.dut_id, 0) : random_port_of(env.cfg.dut_id);
     if (port < 0) return;
-    int tclass = t->incast ? 0 : (int)rng_below(&env.rng, (uint32_t)env.cfg.num_classes);
+    int tclass = t->incast ? 0 : traffic_class();
     packet_t *p = sb_new_packet(src, -1, port, tclass, draw_size());
     p->verdict = VERDICT_GOOD;
     sb_offer(p);
@@ -189,6 +201,7 @@ void host_rx_accepted(void) {
   env.host_stats[0][env.hrx_port * MAX_CLASSES + (int)((p->tuser >> 9) & 7)][0]++;
   env.host_stats[0][env.hrx_port * MAX_CLASSES + (int)((p->tuser >> 9) & 7)][1] += (uint64_t)p->length;
   env.lane_received[env.hrx_port]++;
+  if (p->verdict == VERDICT_GOOD && env.test->admit) p->verdict = env.test->admit(env.test, p);
   if (p->verdict != VERDICT_GOOD) {
     sb_drop_predicted(p);
     return;
@@ -204,7 +217,7 @@ int host_rx_next(uint8_t *data, uint8_t *keep, int *last, int *tid, unsigned *tu
   for (int lane = 0; lane < NUM_LANES; lane++) {
     host_port_t *h = &env.host[lane];
     if (!h->head) continue;
-    if (h->beat == 0 && ((env.pause_out >> (lane * 8 + h->head->tclass)) & 1)) continue;
+    if (h->beat == 0 && !env.test->ignore_pause && ((env.pause_out >> (lane * 8 + h->head->tclass)) & 1)) continue;
     candidates[n++] = lane;
   }
   if (!n) return 0;

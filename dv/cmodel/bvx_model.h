@@ -28,7 +28,7 @@ enum {
 };
 
 /* Cell and message types */
-enum { CELL_IDLE = 0, CELL_UNICAST = 1, CELL_MULTICAST = 2, CELL_CONTROL = 3, CELL_REACH = 4 };
+enum { CELL_IDLE = 0, CELL_UNICAST = 1, CELL_MULTICAST = 2, CELL_CONTROL = 3, CELL_REACH = 4, CELL_MC_CONTROL = 5 };
 enum { MSG_GRANT = 1, MSG_STATUS = 2, MSG_MC_PAUSE = 3, MSG_RESTART = 4 };
 
 /* Register map */
@@ -42,6 +42,8 @@ enum {
   REG_LINK_ENABLE = 0x001C,
   REG_ACTIVE_ADAPTERS = 0x0020,
   REG_ING_SCHED = 0x0030,
+  REG_ING_ADMIT = 0x003C,
+  REG_ING_XOFF = 0x0040,
   REG_VCA_LIMIT = 0x0048,
   REG_VCA_STEP = 0x004C,
   REG_VCA_TIMERS = 0x0050,
@@ -50,6 +52,17 @@ enum {
   REG_HLT_REACH_TIMEOUT = 0x005C,
   REG_HLT_RETURN_HOLD = 0x0060,
   REG_ERO_SKEW = 0x0064,
+  REG_ERO_REASSEMBLY = 0x0068,
+  REG_ING_LIMITS = 0x00B0,
+  REG_ING_HEADROOM = 0x00B4,
+  REG_EGR_OCCUPANCY = 0x00D0,
+  REG_EGR_HIGH_WATER_ADDR = 0x00D4,
+  REG_MC_PAUSE = 0x0188,
+  REG_RESTART_CONFIG = 0x018C,
+  REG_RESTART_PEER = 0x0190,
+  REG_RESTART_PEER_STATE = 0x0194,
+  REG_EOQ_MC_ADMIT = 0x01A0,
+  REG_DSP_HOLD_DOWN = 0x01B0,
   REG_MC_ADAPTERS = 0x0100,
   REG_HLT_ERROR = 0x0180,
   REG_LINK_STATUS = 0x0184,
@@ -96,6 +109,14 @@ enum {
   CNT_ECS_STATUS,
   CNT_ECS_STATUS_STALE,
   CNT_EPS_PACKETS,
+  CNT_IBM_DROP_VOQ,
+  CNT_IBM_DROP_CLASS,
+  CNT_IBM_DROP_HEADROOM,
+  CNT_DSP_MC_DROPS,
+  CNT_RESTART_IN,
+  CNT_RESTART_NEW,
+  CNT_RESTART_STALE,
+  CNT_RESTART_OUT,
   NUM_COUNTERS
 };
 
@@ -109,6 +130,8 @@ enum {
   LCNT_FLUSHED,
   LCNT_DOWN,
   LCNT_RX_OVERFLOW,
+  LCNT_EPOCH_CELLS,
+  LCNT_EPOCH_MESSAGES,
   NUM_LINK_COUNTERS
 };
 
@@ -120,6 +143,11 @@ enum {
   VERDICT_CLASS,
   VERDICT_GROUP,
   VERDICT_ERROR,
+  NUM_HOST_VERDICTS,
+  VERDICT_ADMIT_VOQ = NUM_HOST_VERDICTS,
+  VERDICT_ADMIT_CLASS,
+  VERDICT_HEADROOM,
+  VERDICT_MC_HOLD,
   NUM_VERDICTS
 };
 
@@ -155,6 +183,9 @@ typedef struct {
   unsigned reserved;
 } message_t;
 
+/* Cells a test hands to a plane directly */
+enum { INJECT_PLAIN = 1, INJECT_MISROUTED = 2 };
+
 typedef struct cell {
   header_t h;
   int beats;
@@ -164,6 +195,7 @@ typedef struct cell {
   int from_link;
   int to_link;
   int to_adapter;
+  int injected;
   struct cell *next;
 } cell_t;
 

@@ -103,6 +103,7 @@ packet_t *sb_find(uint64_t id) {
 }
 
 static void offer_copy(packet_t *master, int dst_adapter, int lane, int optional);
+static void count_delivery(int dst_adapter, int lane, int tclass, int src, int length);
 
 /* Expect a multicast packet at every lane of every member, or either set during a table write */
 static void offer_mc(packet_t *p) {
@@ -194,6 +195,11 @@ void sb_allow_any(int from_dut, int count) { any_allowance[from_dut ? 0 : 1] += 
 /* Use up an allowance for a packet that may be missing */
 static int may_miss(sb_flow_t *f, packet_t *q) {
   int side = q->src_adapter == env.cfg.dut_id ? 0 : 1;
+  if (env.flush_adapter >= 0 && q->src_adapter == env.cfg.dut_id && q->dst_adapter == env.flush_adapter && !q->mc &&
+      q->offered >= env.flush_from && q->offered <= env.flush_to) {
+    env.flushed_packets++;
+    return 1;
+  }
   if (f->allowance > 0) {
     f->allowance--;
     return 1;
@@ -254,6 +260,7 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
       if ((lanes >> lane) & 1) {
         tb_note("multicast packet %llu of group %d reached adapter %d lane %d, a member added by a table write",
                 (unsigned long long)(p->id & ~ID_TAG_MASK), p->group, dst_adapter, lane);
+        count_delivery(dst_adapter, lane, tclass, src, length);
         return;
       }
     }
@@ -323,6 +330,11 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
   }
   f->head++;
   settle(p, PKT_DELIVERED);
+  count_delivery(dst_adapter, lane, tclass, src, length);
+}
+
+/* Count a packet seen at a host port, for the rates and the host counters */
+static void count_delivery(int dst_adapter, int lane, int tclass, int src, int length) {
   env.last_progress = env.now;
   int dir = dst_adapter == env.cfg.dut_id ? 1 : 0;
   if (src == env.cfg.dut_id) {
@@ -351,6 +363,34 @@ void sb_reset_dut(void) {
     }
   }
   tb_note("device reset: %d packets in flight through the device are lost", lost);
+}
+
+/* Lose the packets from src toward dst_adapter that had started to leave, as a restart of either end does */
+int sb_lose_dispatched(int src, int dst_adapter) {
+  int lost = 0;
+  for (int i = 0; i < packet_count; i++) {
+    packet_t *p = packets[i];
+    if (p->state != PKT_PENDING || p->flow < 0 || p->mc || p->src_adapter != src || p->dst_adapter != dst_adapter)
+      continue;
+    if (!p->dispatched) continue;
+    settle(p, PKT_LOST);
+    lost++;
+  }
+  return lost;
+}
+
+/* Lose every packet that an adapter still held when it was reset, and those on their way to it */
+int sb_lose_from(int adapter) {
+  int lost = 0;
+  for (int i = 0; i < packet_count; i++) {
+    packet_t *p = packets[i];
+    if (p->state != PKT_PENDING || p->flow < 0) continue;
+    if (p->src_adapter == adapter || (p->dst_adapter == adapter && (p->master ? p->master->dispatched : p->dispatched))) {
+      settle(p, PKT_LOST);
+      lost++;
+    }
+  }
+  return lost;
 }
 
 int sb_pending(void) { return pending_count; }

@@ -1643,6 +1643,14 @@ static test_t tests[] = {
     {.name = "crc_rate_fault", .setup = crc_rate_fault},
     {.name = "host_statistics", .setup = host_statistics},
     {.name = "sw_remove_status", .setup = sw_remove_status},
+    {.name = "stats_readback", .setup = stats_readback},
+    {.name = "mc_backpressure", .setup = mc_backpressure},
+    {.name = "pause_reaction_one_beat", .setup = pause_reaction_one_beat},
+    {.name = "credit_after_drain", .setup = credit_after_drain},
+    {.name = "restart_device_alone", .setup = restart_device_alone},
+    {.name = "restart_peer_alone", .setup = restart_peer_alone},
+    {.name = "restart_stale_cell", .setup = restart_stale_cell},
+    {.name = "unreachable_flush", .setup = unreachable_flush},
 };
 
 test_t *test_find(const char *name) {

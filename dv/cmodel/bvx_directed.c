@@ -1,0 +1,1347 @@
+/* Directed top-level tests */
+#include <string.h>
+
+#include "bvx_env.h"
+
+static int cells_of(int length) { return (length + env.cfg.cell_size - 1) / env.cfg.cell_size; }
+
+/* Compare one device count with the model and report it */
+static int expect_count(const char *name, uint32_t seen, uint64_t expect) {
+  if (seen == (uint32_t)expect) {
+    tb_note("  %-20s %10u  model %llu", name, seen, (unsigned long long)expect);
+    return 0;
+  }
+  tb_error("%s reads %u, the model expects %llu", name, seen, (unsigned long long)expect);
+  return 1;
+}
+
+/* Send one packet from a peer into the fabric */
+static packet_t *peer_send(int src, int port, int tclass, int length) {
+  packet_t *p = sb_new_packet(src, -1, port, tclass, length);
+  p->verdict = VERDICT_GOOD;
+  sb_offer(p);
+  adapter_enqueue(env.peer[src], p);
+  return p;
+}
+
+static packet_t *peer_send_mc(int src, int group, int tclass, int length) {
+  packet_t *p = sb_new_mc_packet(src, -1, group, tclass, length);
+  p->verdict = VERDICT_GOOD;
+  sb_offer(p);
+  adapter_enqueue(env.peer[src], p);
+  return p;
+}
+
+static void block_port(int port, int on) {
+  if (on)
+    env.blocked_ports[port / 32] |= 1u << (port % 32);
+  else
+    env.blocked_ports[port / 32] &= ~(1u << (port % 32));
+}
+
+/* Peers other than the device, in order */
+static int peer_number(int k) {
+  int n = 0;
+  for (int a = 0; a < env.cfg.adapters; a++) {
+    if (a == env.cfg.dut_id) continue;
+    if (n++ == k) return a;
+  }
+  return -1;
+}
+
+/* Statistics after directed traffic */
+enum {
+  STATS_PRIME = 1500,
+  STATS_LOAD_ON = 4500,
+  STATS_LOAD_OFF = 13000,
+  STATS_INJECT = 26000,
+  STATS_CLAMP = 26200,
+  STATS_ADMIT = 27000,
+  STATS_ADMIT_SEND = 27100,
+  STATS_ADMIT_END = 29000,
+  STATS_HOLD = 31000,
+  STATS_HOLD_SEND = 31300,
+  STATS_HOLD_END = 36000,
+  STATS_END = 50000,
+  ADMIT_GUARANTEED = 20,
+  ADMIT_XOFF = 16,
+  ADMIT_XON = 8,
+  ADMIT_HEADROOM = 12,
+  ADMIT_LENGTH = 1000,
+  LOSSY_ADMIT_CLASS = 5,
+  LOSSLESS_ADMIT_CLASS = 6,
+  HOLD_DOWN = 1500,
+  UNHANDLED_MESSAGES = 3
+};
+
+typedef struct {
+  int admitting;
+  int voq_slots[NUM_PORTS * MAX_CLASSES];
+  int class_slots[MAX_CLASSES];
+  int source_slots[NUM_LANES * MAX_CLASSES];
+  int ports[3];
+  int clamp_sent;
+  int primed_sources;
+  uint32_t global[2][NUM_COUNTERS];
+  uint32_t stats[2][NUM_LANES * MAX_CLASSES][4];
+  uint32_t occupancy;
+  uint32_t high_water[2];
+  int largest_packet;
+  int hold_group;
+} stats_state_t;
+
+static stats_state_t stats;
+
+/* Admission of the directed phase: nothing leaves, so slots only grow */
+static int stats_admit(test_t *t, packet_t *p) {
+  (void)t;
+  if (!stats.admitting || p->mc) return VERDICT_GOOD;
+  int cells = cells_of(p->length);
+  int voq = p->dst_port * MAX_CLASSES + p->tclass;
+  int source = p->src_lane * MAX_CLASSES + p->tclass;
+  if ((env.cfg.lossless >> p->tclass) & 1) {
+    if (stats.source_slots[source] + cells > ADMIT_XOFF + ADMIT_HEADROOM) return VERDICT_HEADROOM;
+  } else {
+    if (stats.voq_slots[voq] + cells > ADMIT_GUARANTEED) return VERDICT_ADMIT_VOQ;
+    if (stats.class_slots[p->tclass] + cells > ADMIT_GUARANTEED) return VERDICT_ADMIT_CLASS;
+  }
+  stats.voq_slots[voq] += cells;
+  stats.class_slots[p->tclass] += cells;
+  stats.source_slots[source] += cells;
+  return VERDICT_GOOD;
+}
+
+static void stats_config(test_t *t) {
+  (void)t;
+  apb_write(REG_VCA_LIMIT, 0x1fffff);
+  apb_write(REG_ERO_REASSEMBLY, 0x4000);
+}
+
+static void send_directed(int lane, int port, int tclass, int count) {
+  for (int k = 0; k < count; k++) host_send(lane, sb_new_packet(env.cfg.dut_id, lane, port, tclass, ADMIT_LENGTH));
+}
+
+/* Cells that reach the device but are not for it, and messages it does not handle */
+static void inject_bad_cells(void) {
+  int dut = env.cfg.dut_id;
+  int peer = peer_number(0);
+  cell_t *c = cell_alloc();
+  c->h.type = CELL_CONTROL;
+  c->h.src_adapter = (unsigned)peer;
+  c->h.dst_adapter = (unsigned)peer_number(1);
+  c->h.length = 16;
+  c->beats = 1;
+  c->injected = INJECT_MISROUTED;
+  inject_to_dut(2, c);
+
+  c = cell_alloc();
+  c->h.type = 7;
+  c->h.src_adapter = (unsigned)peer;
+  c->h.dst_adapter = (unsigned)dut;
+  c->h.length = 16;
+  c->beats = 1;
+  c->injected = INJECT_MISROUTED;
+  inject_to_dut(9, c);
+
+  c = cell_alloc();
+  c->h.type = CELL_CONTROL;
+  c->h.src_adapter = (unsigned)peer;
+  c->h.dst_adapter = (unsigned)dut;
+  c->h.length = 16 * UNHANDLED_MESSAGES;
+  c->beats = UNHANDLED_MESSAGES;
+  unsigned types[UNHANDLED_MESSAGES] = {6, 7, 15};
+  for (int k = 0; k < UNHANDLED_MESSAGES; k++) {
+    message_t m = {0};
+    m.type = types[k];
+    m.port = 3;
+    m.total[0] = 0x1234;
+    beat_to_bytes(message_pack(&m), c->payload + 16 * k);
+  }
+  inject_to_dut(4, c);
+  tb_note("a control cell for adapter %d on link 2, a cell of type 7 on link 9, and %d messages of unhandled types "
+          "on link 4",
+          peer_number(1), UNHANDLED_MESSAGES);
+}
+
+/* Give one drained device queue more credit than its balance limit allows */
+static void send_clamp_grant(void) {
+  int dut = env.cfg.dut_id;
+  for (int k = 0; k < env.cfg.adapters - 1 && !stats.clamp_sent; k++) {
+    adapter_t *a = env.peer[peer_number(k)];
+    for (int i = 0; i < NUM_LANES * MAX_CLASSES && !stats.clamp_sent; i++) {
+      flow_t *f = a->flow[dut * NUM_LANES * MAX_CLASSES + i];
+      if (!f || !f->granted_bytes) continue;
+      tb_note("adapter %d grants %d bytes beyond the balance limit to the device queue for port %d class %d", a->id,
+              2048, f->port, f->tclass);
+      adapter_grant_extra(a, f, 0x4000 + 2048);
+      stats.clamp_sent = 1;
+    }
+  }
+  if (!stats.clamp_sent) tb_error("no device queue had been granted credit, so no clamp could be provoked");
+}
+
+static void stats_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  int dut = env.cfg.dut_id;
+  if (cycle < 0) return;
+
+  /* Prime every reorder context with a lone cell */
+  if (cycle == STATS_PRIME) {
+    int group = env.group_list[0];
+    for (int k = 0; k < env.cfg.adapters - 1; k++) {
+      int a = peer_number(k);
+      peer_send(a, global_port(dut, 0), 0, 64);
+      peer_send_mc(a, group, 0, 64);
+    }
+    host_send(0, sb_new_packet(dut, 0, global_port(dut, 2), 0, 64));
+    host_send(0, sb_new_mc_packet(dut, 0, group, 0, 64));
+    stats.primed_sources = env.cfg.adapters;
+    tb_note("one lone unicast and multicast cell from every adapter, including the device to itself");
+  }
+
+  /* Random traffic with bad packets and corrupted control cells */
+  if (cycle == STATS_LOAD_ON) {
+    tb_note("random traffic on, with host faults and corrupted control cells toward the device");
+    t->host_load = 0.35;
+    t->peer_load = 0.3;
+    for (int l = 0; l < NUM_LINKS; l++) env.link_corrupt[l] = 0.01;
+  }
+  if (cycle == STATS_LOAD_OFF) {
+    tb_note("traffic off, corruption off");
+    t->host_load = 0.0;
+    t->peer_load = 0.0;
+    for (int l = 0; l < NUM_LINKS; l++) env.link_corrupt[l] = 0.0;
+  }
+
+  /* Bad cells, unhandled messages and a clamp */
+  if (cycle == STATS_INJECT) {
+    inject_bad_cells();
+    apb_write(REG_VCA_LIMIT, 0x4000);
+  }
+  if (cycle == STATS_CLAMP) send_clamp_grant();
+
+  /* Admission limits with queues that receive no credit */
+  if (cycle == STATS_ADMIT) {
+    stats.ports[0] = global_port(peer_number(0), 0);
+    stats.ports[1] = global_port(peer_number(0), 2);
+    stats.ports[2] = global_port(peer_number(1), 0);
+    for (int k = 0; k < 3; k++) block_port(stats.ports[k], 1);
+    tb_note("admission limits on: guaranteed %d slots, XOFF %d, XON %d, headroom %d; ports %d, %d and %d get no "
+            "credit",
+            ADMIT_GUARANTEED, ADMIT_XOFF, ADMIT_XON, ADMIT_HEADROOM, stats.ports[0], stats.ports[1], stats.ports[2]);
+    apb_write(REG_ING_ADMIT, 0xff);
+    apb_write(REG_ING_LIMITS, ADMIT_GUARANTEED | (1u << 15));
+    apb_write(REG_ING_XOFF, ADMIT_XOFF | ((uint32_t)ADMIT_XON << 16));
+    apb_write(REG_ING_HEADROOM, ADMIT_HEADROOM);
+    t->ignore_pause = 1;
+  }
+  if (cycle == STATS_ADMIT_SEND) {
+    stats.admitting = 1;
+    send_directed(0, stats.ports[0], LOSSY_ADMIT_CLASS, 8);
+    send_directed(4, stats.ports[2], LOSSLESS_ADMIT_CLASS, 10);
+  }
+  if (cycle == STATS_ADMIT_SEND + 400) send_directed(2, stats.ports[1], LOSSY_ADMIT_CLASS, 3);
+  if (cycle == STATS_ADMIT_END) {
+    tb_note("admission limits off, the blocked ports get credit again");
+    stats.admitting = 0;
+    t->ignore_pause = 0;
+    for (int k = 0; k < 3; k++) block_port(stats.ports[k], 0);
+    apb_write(REG_ING_LIMITS, 0);
+    apb_write(REG_ING_ADMIT, 0x12);
+    apb_write(REG_ING_XOFF, 0x28003000);
+    apb_write(REG_ING_HEADROOM, 0x400);
+  }
+
+  /* Multicast to a group with an adapter that no plane reaches */
+  if (cycle == STATS_HOLD) {
+    int lost = peer_number(2);
+    tb_note("adapter %d becomes unreachable in every plane, hold-down %d cycles", lost, HOLD_DOWN);
+    env.unreachable[lost / 32] |= 1u << (lost % 32);
+    for (int l = 0; l < NUM_LINKS; l++) env.link[l].reach_due = 1;
+    apb_write(REG_DSP_HOLD_DOWN, HOLD_DOWN);
+    uint32_t adapters[4] = {0, 0, 0, 0};
+    uint8_t lanes[MAX_ADAPTERS];
+    memset(lanes, 0, sizeof lanes);
+    adapters[lost / 32] |= 1u << (lost % 32);
+    adapters[peer_number(0) / 32] |= 1u << (peer_number(0) % 32);
+    lanes[lost] = 1;
+    lanes[peer_number(0)] = 1;
+    stats.hold_group = 4094;
+    while (!group_empty(&env.cfg.group[stats.hold_group])) stats.hold_group--;
+    group_write(stats.hold_group, adapters, lanes);
+    write_group(stats.hold_group);
+  }
+  if (cycle == STATS_HOLD_SEND) {
+    for (int k = 0; k < 2; k++) {
+      packet_t *p = sb_new_mc_packet(dut, 6, stats.hold_group, 0, 300);
+      host_send(6, p);
+      p->verdict = VERDICT_MC_HOLD;
+    }
+  }
+  if (cycle == STATS_HOLD_END) {
+    int lost = peer_number(2);
+    tb_note("adapter %d is reachable again", lost);
+    env.unreachable[lost / 32] &= ~(1u << (lost % 32));
+    for (int l = 0; l < NUM_LINKS; l++) env.link[l].reach_due = 1;
+    apb_write(REG_DSP_HOLD_DOWN, 0x10000);
+  }
+
+  if (cycle > 0 && cycle % 5000 == 0) tb_note("statistics test at cycle %lld", (long long)cycle);
+}
+
+/* Read everything the counter section lists, twice for the global counters */
+static void stats_read(test_t *t) {
+  (void)t;
+  tb_note("reading %d global counters twice, host statistics, occupancy and high-water", NUM_COUNTERS);
+  for (int i = 0; i < NUM_COUNTERS; i++) apb_read_to(REG_COUNTERS + 4u * (unsigned)i, &stats.global[0][i]);
+  for (int dir = 0; dir < 2; dir++)
+    for (int entry = 0; entry < NUM_LANES * MAX_CLASSES; entry++)
+      for (int word = 0; word < 4; word++)
+        apb_read_to((dir ? REG_HTX_STATS : REG_HRX_STATS) + 16u * (unsigned)entry + 4u * (unsigned)word,
+                    &stats.stats[dir][entry][word]);
+  apb_read_to(REG_EGR_OCCUPANCY, &stats.occupancy);
+  apb_read_to(REG_EGR_HIGH_WATER_ADDR, &stats.high_water[0]);
+  apb_write(REG_EGR_HIGH_WATER_ADDR, 0);
+  apb_read_to(REG_EGR_HIGH_WATER_ADDR, &stats.high_water[1]);
+  for (int i = 0; i < NUM_COUNTERS; i++) apb_read_to(REG_COUNTERS + 4u * (unsigned)i, &stats.global[1][i]);
+}
+
+static int stats_finish(test_t *t) {
+  int failed = 0;
+  const port_tally_t *y = &env.tally;
+  uint32_t *g = stats.global[0];
+  (void)t;
+  if (env.model_device) return 0;
+
+  /* Host drops and admission */
+  uint64_t host_drops = 0;
+  for (int v = 1; v < NUM_HOST_VERDICTS; v++) host_drops += env_verdicts(v);
+  uint64_t refused = env_verdicts(VERDICT_ADMIT_VOQ) + env_verdicts(VERDICT_ADMIT_CLASS) + env_verdicts(VERDICT_HEADROOM);
+  uint64_t accepted = g[CNT_HRX_PACKETS];
+  tb_note("global counters against the model:");
+  failed |= expect_count("HRX_DROP_BUFFER", g[CNT_HRX_DROP_BUFFER], 0);
+  failed |= expect_count("IBM_ENQUEUED", g[CNT_IBM_ENQUEUED], accepted - host_drops - refused);
+  failed |= expect_count("IBM_DISCARDED", g[CNT_IBM_DISCARDED], host_drops + refused);
+  failed |= expect_count("IBM_DROP_VOQ", g[CNT_IBM_DROP_VOQ], env_verdicts(VERDICT_ADMIT_VOQ));
+  failed |= expect_count("IBM_DROP_CLASS", g[CNT_IBM_DROP_CLASS], env_verdicts(VERDICT_ADMIT_CLASS));
+  failed |= expect_count("IBM_DROP_HEADROOM", g[CNT_IBM_DROP_HEADROOM], env_verdicts(VERDICT_HEADROOM));
+  failed |= expect_count("DSP_MC_DROPS", g[CNT_DSP_MC_DROPS], env_verdicts(VERDICT_MC_HOLD));
+
+  /* Messages both ways */
+  failed |= expect_count("VCA_GRANTS", g[CNT_VCA_GRANTS], y->rx_grants);
+  failed |= expect_count("VCA_GRANTS_STALE", g[CNT_VCA_GRANTS_STALE], y->rx_grants_stale);
+  failed |= expect_count("VCA_CLAMPED", g[CNT_VCA_CLAMPED], (uint64_t)stats.clamp_sent);
+  failed |= expect_count("VCA_STATUS", g[CNT_VCA_STATUS], y->messages[MSG_STATUS]);
+  failed |= expect_count("ECS_GRANTS", g[CNT_ECS_GRANTS], y->messages[MSG_GRANT]);
+  failed |= expect_count("ECS_STATUS", g[CNT_ECS_STATUS], y->rx_status);
+  failed |= expect_count("ECS_STATUS_STALE", g[CNT_ECS_STATUS_STALE], y->rx_status_stale);
+  failed |= expect_count("DSP_MESSAGES", g[CNT_DSP_MESSAGES], y->messages[MSG_GRANT] + y->messages[MSG_STATUS]);
+  failed |= expect_count("MSG_DROPPED", g[CNT_MSG_DROPPED], y->rx_unhandled);
+
+  /* Data cells and packets */
+  failed |= expect_count("DSP_CELLS", g[CNT_DSP_CELLS], y->data_cells[0] + y->data_cells[1]);
+  failed |= expect_count("DSP_PACKETS", g[CNT_DSP_PACKETS], y->packets[0] + y->packets[1]);
+  failed |= expect_count("EOQ_CELLS", g[CNT_EOQ_CELLS], y->rx_data[0] + y->rx_data[1]);
+  failed |= expect_count("EOQ_PACKETS", g[CNT_EOQ_PACKETS], env.delivered_packets[1]);
+  failed |= expect_count("EOQ_STALLS", g[CNT_EOQ_STALLS], 0);
+
+  /* Reorder, from the release rules run on the arrivals at the links */
+  ero_settle();
+  uint64_t skip_low, skip_high;
+  rebase_skips(&skip_low, &skip_high);
+  tb_note("  reorder model: %llu numbers skipped, rebase skips seen at the links %llu to %llu",
+          (unsigned long long)y->ero_skipped, (unsigned long long)skip_low, (unsigned long long)skip_high);
+  failed |= expect_count("ERO_SKIPPED", g[CNT_ERO_SKIPPED], y->ero_skipped);
+  failed |= expect_count("ERO_LATE", g[CNT_ERO_LATE], y->ero_late);
+  failed |= expect_count("ERO_PACKET_DROPS", g[CNT_ERO_PACKET_DROPS], 0);
+  failed |= expect_count("ERO_OVERRUNS", g[CNT_ERO_OVERRUNS], y->ero_overruns);
+
+  /* Counters must not move once everything is quiet */
+  for (int i = 0; i < NUM_COUNTERS; i++)
+    if (stats.global[1][i] != g[i]) {
+      tb_error("global counter %d moved from %u to %u between two reads with no traffic", i, g[i], stats.global[1][i]);
+      failed = 1;
+    }
+
+  /* Link counters */
+  uint64_t hec = 0, crc = 0;
+  for (int l = 0; l < NUM_LINKS; l++) {
+    dut_link_t *link = &env.link[l];
+    uint32_t seen[3] = {env_link_counter(l, LCNT_HEC_ERRORS), env_link_counter(l, LCNT_CRC_ERRORS),
+                        env_link_counter(l, LCNT_MISROUTED)};
+    uint64_t expect[3] = {link->hec_injected, link->crc_injected, link->misrouted_injected};
+    const char *names[3] = {"LNK_HEC_ERRORS", "LNK_CRC_ERRORS", "LNK_MISROUTED"};
+    hec += link->hec_injected;
+    crc += link->crc_injected;
+    for (int k = 0; k < 3; k++)
+      if (seen[k] != (uint32_t)expect[k]) {
+        tb_error("link %d: %s reads %u, the model expects %llu", l, names[k], seen[k], (unsigned long long)expect[k]);
+        failed = 1;
+      }
+    if (env_link_counter(l, LCNT_MSG_DROPPED)) {
+      tb_error("link %d: LNK_MSG_DROPPED reads %u, no message buffer can fill at this load", l,
+               env_link_counter(l, LCNT_MSG_DROPPED));
+      failed = 1;
+    }
+  }
+  tb_note("link counters: %llu header and %llu CRC faults injected, 2 cells misrouted, checked on 16 links",
+          (unsigned long long)hec, (unsigned long long)crc);
+
+  /* Host statistics, 64-bit, low word first */
+  int mismatches = 0;
+  uint64_t totals[2] = {0, 0};
+  for (int dir = 0; dir < 2; dir++)
+    for (int entry = 0; entry < NUM_LANES * MAX_CLASSES; entry++) {
+      const uint32_t *w = stats.stats[dir][entry];
+      uint64_t packets = (uint64_t)w[0] | ((uint64_t)w[1] << 32);
+      uint64_t bytes = (uint64_t)w[2] | ((uint64_t)w[3] << 32);
+      const uint64_t *e = env.host_stats[dir][entry];
+      totals[dir] += e[0];
+      if (packets == e[0] && bytes == e[1]) continue;
+      if (mismatches++ < 8)
+        tb_error("host %s statistics of lane %d class %d: %llu packets and %llu bytes, the model counts %llu and %llu",
+                 dir ? "transmit" : "receive", entry / MAX_CLASSES, entry % MAX_CLASSES, (unsigned long long)packets,
+                 (unsigned long long)bytes, (unsigned long long)e[0], (unsigned long long)e[1]);
+    }
+  tb_note("host statistics: %llu packets received and %llu sent over 128 entries, %d entries differ",
+          (unsigned long long)totals[0], (unsigned long long)totals[1], mismatches);
+  failed |= mismatches != 0;
+
+  /* Egress occupancy and high-water */
+  uint32_t high = stats.high_water[0] & 0x3fff;
+  tb_note("EGR_OCCUPANCY %u, EGR_HIGH_WATER %u, after its restart %u; the largest packet took %d slots",
+          stats.occupancy, high, stats.high_water[1], cells_of(stats.largest_packet));
+  if (stats.occupancy != 0 || stats.high_water[1] != 0) {
+    tb_error("egress occupancy %u and restarted high-water %u with every packet delivered, expected 0 and 0",
+             stats.occupancy, stats.high_water[1]);
+    failed = 1;
+  }
+  if ((stats.high_water[0] >> 14) || high > 8192 || high < (uint32_t)cells_of(stats.largest_packet)) {
+    tb_error("EGR_HIGH_WATER reads %08x, expected at least the %d slots of the largest packet and at most 8192",
+             stats.high_water[0], cells_of(stats.largest_packet));
+    failed = 1;
+  }
+  return failed;
+}
+
+/* Note the largest packet the device delivered, one packet per cycle at most */
+static void stats_track(test_t *t) {
+  static uint64_t delivered_before;
+  int length = (int)(env.delivered_bytes[1] - delivered_before);
+  delivered_before = env.delivered_bytes[1];
+  if (length > stats.largest_packet) stats.largest_packet = length;
+  stats_events(t);
+}
+
+void stats_readback(test_t *t) {
+  t->adapters = 4;
+  t->cell_size = 256;
+  t->credit_size = 1024;
+  t->classes = 7;
+  t->traffic_classes = 4;
+  t->lossless = 0x4a;
+  t->groups = 6;
+  t->dut_member = 1.0;
+  t->mc_share = 0.15;
+  t->peer_mc_share = 0.15;
+  t->max_size = 1500;
+  t->bad_rate = 0.15;
+  t->host_load = 0.0;
+  t->peer_load = 0.0;
+  t->htx_ready = 0.9;
+  t->corrupt_control_only = 1;
+  t->pause_allowed = 1;
+  t->traffic_cycles = STATS_END;
+  t->config = stats_config;
+  t->admit = stats_admit;
+  t->step = stats_track;
+  t->read = stats_read;
+  t->finish = stats_finish;
+}
+
+/* Multicast backpressure in both directions */
+enum {
+  MCB_THRESHOLD = 48,
+  MCB_REFRESH = 300,
+  MCB_EXPIRY = 1200,
+  MCB_LOSSLESS = 1,
+  MCB_LOSSY = 2,
+  MCB_SOURCE_CLASS = 3,
+  MCB_OTHER_CLASS = 0,
+  MCB_RELEASE = 6000,
+  MCB_PEERS_OFF = 9000,
+  MCB_THRESHOLD_OFF = 9500,
+  MCB_HOST_ON = 10000,
+  MCB_CONGEST = 11000,
+  MCB_CONGEST_END = 14000,
+  MCB_HOST_OFF = 17000,
+  MCB_END = 19000,
+  MCB_ADMIT_ALLOWANCE = 16,
+  MCB_TRANSMIT_ALLOWANCE = 32,
+  MCB_STOP_CYCLES = 5,
+  MCB_SEND_REACTION = 22,
+  MCB_COUNT_DELAY = 3
+};
+
+typedef struct {
+  int occupancy[MAX_CLASSES];
+  int peak;
+  uint64_t congested_at;
+  uint64_t pause_seen[NUM_LINKS];
+  uint64_t last_pause[NUM_LINKS];
+  uint64_t refresh_low;
+  uint64_t refresh_high;
+  uint64_t worst_reaction;
+  uint64_t released_at;
+  uint64_t last_pause_any;
+  uint64_t first_in;
+  uint64_t last_in;
+  uint64_t starts_seen[MAX_CLASSES];
+  uint64_t late_start;
+  uint64_t other_starts;
+  uint64_t resumed_at;
+  uint64_t rx_mc_before;
+  int failed;
+} mcb_state_t;
+
+static mcb_state_t mcb;
+
+static void mcb_config(test_t *t) {
+  (void)t;
+  apb_write(REG_EOQ_MC_ADMIT, 0x1fffu | ((uint32_t)MCB_THRESHOLD << 16));
+  apb_write(REG_MC_PAUSE, MCB_REFRESH | ((uint32_t)MCB_EXPIRY << 16));
+  for (int lane = 0; lane < NUM_LANES; lane += 2)
+    env.pause_in_hold |= (1ull << (lane * 8 + MCB_LOSSLESS)) | (1ull << (lane * 8 + MCB_LOSSY));
+}
+
+static void mcb_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle < 0) return;
+
+  /* Peers send lossless and lossy multicast at the device while its host holds both classes */
+  if (cycle < MCB_PEERS_OFF && cycle % 40 == 0) {
+    int src = peer_number((int)((cycle / 40) % (uint64_t)(env.cfg.adapters - 1)));
+    int tclass = (cycle / 40) % 2 ? MCB_LOSSY : MCB_LOSSLESS;
+    if (tclass == MCB_LOSSLESS || cycle < 3000)
+      peer_send_mc(src, env.group_list[rng_below(&env.rng, (uint32_t)env.group_count)], tclass,
+                   rng_range(&env.rng, 64, 1024));
+  }
+
+  /* Pause cells from the device */
+  for (int l = 0; l < NUM_LINKS; l++) {
+    if (env.mc_pause_count[l] == mcb.pause_seen[l]) continue;
+    mcb.pause_seen[l] = env.mc_pause_count[l];
+    uint64_t at = env.mc_pause_header[l];
+    if (mcb.last_pause[l] && !mcb.released_at) {
+      uint64_t gap = at - mcb.last_pause[l];
+      if (!mcb.refresh_low || gap < mcb.refresh_low) mcb.refresh_low = gap;
+      if (gap > mcb.refresh_high) mcb.refresh_high = gap;
+    }
+    if (!mcb.last_pause[l] && mcb.congested_at && at - mcb.congested_at > mcb.worst_reaction)
+      mcb.worst_reaction = at - mcb.congested_at;
+    if (!mcb.congested_at) {
+      tb_error("link %d: multicast pause cell in cycle %llu before the lossless count passed %d slots", l,
+               (unsigned long long)at, MCB_THRESHOLD);
+      mcb.failed = 1;
+    }
+    mcb.last_pause[l] = at;
+    mcb.last_pause_any = at;
+  }
+
+  /* Host transmit takes both classes again */
+  if (cycle == MCB_RELEASE) {
+    tb_note("host transmit takes classes %d and %d again after %d lossless slots at most; pause cells every %llu to "
+            "%llu cycles on each link",
+            MCB_LOSSLESS, MCB_LOSSY, mcb.peak, (unsigned long long)mcb.refresh_low,
+            (unsigned long long)mcb.refresh_high);
+    env.pause_in_hold = 0;
+    mcb.released_at = env.now;
+  }
+  if (cycle == MCB_THRESHOLD_OFF) apb_write(REG_EOQ_MC_ADMIT, 0x20002000);
+
+  /* The device as a source: a peer reports congestion of one class */
+  if (cycle == MCB_HOST_ON)
+    tb_note("device host sends multicast of classes %d and %d", MCB_SOURCE_CLASS, MCB_OTHER_CLASS);
+  if (cycle >= MCB_HOST_ON && cycle < MCB_HOST_OFF && cycle % 16 == 0)
+    for (int lane = 0; lane < NUM_LANES; lane += 2)
+      if (env.host[lane].count < 3) {
+        int tclass = (cycle / 16) % 2 ? MCB_SOURCE_CLASS : MCB_OTHER_CLASS;
+        host_send(lane, sb_new_mc_packet(env.cfg.dut_id, lane, env.group_list[rng_below(&env.rng,
+                                         (uint32_t)env.group_count)], tclass, rng_range(&env.rng, 64, 600)));
+      }
+  if (cycle == MCB_CONGEST) {
+    tb_note("adapter %d reports class %d congested every %d cycles", peer_number(0), MCB_SOURCE_CLASS, MCB_REFRESH);
+    env.peer[peer_number(0)]->mc_congested = 1u << MCB_SOURCE_CLASS;
+  }
+  if (cycle == MCB_CONGEST_END) {
+    tb_note("adapter %d stops reporting congestion", peer_number(0));
+    env.peer[peer_number(0)]->mc_congested = 0;
+  }
+
+  /* Pause cells reaching the device, and its multicast starts */
+  if (env.tally.rx_mc_pause != mcb.rx_mc_before) {
+    mcb.rx_mc_before = env.tally.rx_mc_pause;
+    if (cycle >= MCB_CONGEST) {
+      if (!mcb.first_in) mcb.first_in = env.peer_mc_pause_in;
+      mcb.last_in = env.peer_mc_pause_in;
+    }
+  }
+  for (int c = 0; c < MAX_CLASSES; c++) {
+    if (env.mc_first_cells[c] == mcb.starts_seen[c]) continue;
+    mcb.starts_seen[c] = env.mc_first_cells[c];
+    uint64_t start = env.mc_last_start[c];
+    if (c == MCB_OTHER_CLASS && mcb.first_in && !mcb.resumed_at) mcb.other_starts++;
+    if (c != MCB_SOURCE_CLASS || !mcb.first_in) continue;
+    uint64_t stop = mcb.first_in + MCB_STOP_CYCLES + MCB_TRANSMIT_ALLOWANCE;
+    if (start > stop && start < mcb.last_in + MCB_EXPIRY) {
+      if (start - mcb.first_in > mcb.late_start) mcb.late_start = start - mcb.first_in;
+      tb_error("device started a class %d multicast packet in cycle %llu, %llu cycles after the first pause cell "
+               "reached it",
+               c, (unsigned long long)start, (unsigned long long)(start - mcb.first_in));
+      mcb.failed = 1;
+    }
+    if (!mcb.resumed_at && start >= mcb.last_in + MCB_EXPIRY && env.now > MCB_CONGEST_END) mcb.resumed_at = start;
+  }
+}
+
+/* Track the multicast count of the device egress, which cannot fall while host transmit holds the class */
+static void mcb_step(test_t *t) {
+  static uint64_t cells_seen[2];
+  if (!mcb.released_at) {
+    for (int k = 0; k < 2; k++) {
+      int c = k ? MCB_LOSSY : MCB_LOSSLESS;
+      uint64_t n = env.tally.rx_class_cells[c];
+      if (n == cells_seen[k]) continue;
+      cells_seen[k] = n;
+      mcb.occupancy[c] = (int)n;
+      if (c == MCB_LOSSLESS && n > MCB_THRESHOLD && !mcb.congested_at) {
+        mcb.congested_at = env.tally.rx_last_trailer;
+        tb_note("the device egress holds %llu lossless multicast slots, above the congestion threshold", 
+                (unsigned long long)n);
+      }
+      if (c == MCB_LOSSLESS && (int)n > mcb.peak) mcb.peak = (int)n;
+    }
+  }
+  mcb_events(t);
+}
+
+static int mcb_finish(test_t *t) {
+  int failed = mcb.failed;
+  int in_service = 0;
+  (void)t;
+  if (env.model_device) return 0;
+  uint64_t bound = MCB_SEND_REACTION + MCB_COUNT_DELAY + MCB_ADMIT_ALLOWANCE;
+  int limit = MCB_THRESHOLD + (env.cfg.adapters - 1) * (cells_of(1024) + (int)(bound + 40 + MCB_STOP_CYCLES + 20));
+  for (int l = 0; l < NUM_LINKS; l++) in_service += mcb.last_pause[l] != 0;
+  tb_note("device egress: congested in cycle %llu, pause header on %d links, worst %llu cycles after the congesting "
+          "cell (bound %llu)",
+          (unsigned long long)mcb.congested_at, in_service, (unsigned long long)mcb.worst_reaction,
+          (unsigned long long)bound);
+  tb_note("lossless multicast slots peaked at %d (threshold %d, bound %d); lossy class %d reached %d slots, "
+          "classes named %02x",
+          mcb.peak, MCB_THRESHOLD, limit, MCB_LOSSY, mcb.occupancy[MCB_LOSSY], env.mc_pause_classes);
+  tb_note("refresh %llu to %llu cycles (interval %d); last pause header %llu cycles after host transmit resumed",
+          (unsigned long long)mcb.refresh_low, (unsigned long long)mcb.refresh_high, MCB_REFRESH,
+          (unsigned long long)(mcb.last_pause_any > mcb.released_at ? mcb.last_pause_any - mcb.released_at : 0));
+  tb_note("device as a source: pause cells reached it from cycle %llu to %llu, %llu class %d starts while stopped, "
+          "class %d resumed %llu cycles after the last pause cell (expiry %d)",
+          (unsigned long long)mcb.first_in, (unsigned long long)mcb.last_in, (unsigned long long)mcb.other_starts,
+          MCB_OTHER_CLASS, MCB_SOURCE_CLASS,
+          (unsigned long long)(mcb.resumed_at ? mcb.resumed_at - mcb.last_in : 0), MCB_EXPIRY);
+  if (!mcb.congested_at || in_service != NUM_LINKS) {
+    tb_error("pause cells seen on %d of %d links in service", in_service, NUM_LINKS);
+    failed = 1;
+  }
+  if (mcb.worst_reaction > bound) {
+    tb_error("the pause header left %llu cycles after congestion, more than %llu", (unsigned long long)mcb.worst_reaction,
+             (unsigned long long)bound);
+    failed = 1;
+  }
+  if (mcb.refresh_low < MCB_REFRESH || mcb.refresh_high > MCB_REFRESH + 20) {
+    tb_error("pause refresh every %llu to %llu cycles, programmed %d", (unsigned long long)mcb.refresh_low,
+             (unsigned long long)mcb.refresh_high, MCB_REFRESH);
+    failed = 1;
+  }
+  if (env.mc_pause_classes != 1u << MCB_LOSSLESS) {
+    tb_error("pause cells named classes %02x, only lossless class %d was congested", env.mc_pause_classes,
+             MCB_LOSSLESS);
+    failed = 1;
+  }
+  if (mcb.peak > limit) {
+    tb_error("lossless multicast slots reached %d, the sources did not stop", mcb.peak);
+    failed = 1;
+  }
+  if (mcb.last_pause_any > mcb.released_at + 4000) {
+    tb_error("pause cells went on %llu cycles after the congestion ended",
+             (unsigned long long)(mcb.last_pause_any - mcb.released_at));
+    failed = 1;
+  }
+  if (!mcb.first_in || !mcb.other_starts || !mcb.resumed_at) {
+    tb_error("device as a source: pause in %llu, other class starts %llu, resumed %llu", (unsigned long long)mcb.first_in,
+             (unsigned long long)mcb.other_starts, (unsigned long long)mcb.resumed_at);
+    failed = 1;
+  }
+  if (mcb.resumed_at && mcb.resumed_at > mcb.last_in + MCB_EXPIRY + 400) {
+    tb_error("class %d multicast resumed %llu cycles after the last pause cell, expiry %d", MCB_SOURCE_CLASS,
+             (unsigned long long)(mcb.resumed_at - mcb.last_in), MCB_EXPIRY);
+    failed = 1;
+  }
+  return failed;
+}
+
+void mc_backpressure(test_t *t) {
+  t->adapters = 4;
+  t->cell_size = 256;
+  t->classes = 4;
+  t->lossless = (1u << MCB_LOSSLESS) | (1u << MCB_SOURCE_CLASS);
+  t->groups = 6;
+  t->dut_member = 1.0;
+  t->host_load = 0.0;
+  t->peer_load = 0.0;
+  t->htx_ready = 1.0;
+  t->link_ready = 1.0;
+  t->skew = 0;
+  t->mc_pause_refresh = MCB_REFRESH;
+  t->mc_pause_expiry = MCB_EXPIRY;
+  t->traffic_cycles = MCB_END;
+  t->config = mcb_config;
+  t->step = mcb_step;
+  t->finish = mcb_finish;
+}
+
+/* Pause reaction and headroom with one-beat lossless packets */
+enum {
+  PAUSE_XOFF = 2000,
+  PAUSE_XON = 1000,
+  PAUSE_REACTION_LIMIT = 256,
+  PAUSE_HEADROOM_LIMIT = 400,
+  PAUSE_SMALL_HEADROOM = 100,
+  PAUSE_CLASS_FIRST = 1,
+  PAUSE_CLASS_SECOND = 0,
+  PAUSE_ROUND_CYCLES = 9000,
+  PAUSE_SECOND_ROUND = 10000,
+  PAUSE_END = 22000
+};
+
+typedef struct {
+  int round;
+  int sending;
+  int headroom;
+  int slots;
+  int admitted;
+  int refused;
+  int refused_total;
+  int after_rise;
+  uint64_t rise;
+  uint64_t crossed;
+  uint64_t fall;
+  uint64_t released;
+  uint64_t cells_at_release;
+  uint64_t xon_cells_at;
+  int port;
+  int tclass;
+  int rise_delay;
+  int worst_fall;
+  int failed;
+} pause_state_t;
+
+static pause_state_t pr;
+
+static int pause_admit(test_t *t, packet_t *p) {
+  (void)t;
+  if (!pr.sending || p->tclass != pr.tclass) return VERDICT_GOOD;
+  if (pr.slots + 1 > PAUSE_XOFF + pr.headroom) {
+    pr.refused++;
+    return VERDICT_HEADROOM;
+  }
+  pr.slots++;
+  pr.admitted++;
+  if (pr.rise) pr.after_rise++;
+  if (pr.slots == PAUSE_XOFF + 1) pr.crossed = env.now;
+  return VERDICT_GOOD;
+}
+
+/* Each round uses a class whose queue has never held credit */
+static void pause_round(int headroom, int tclass) {
+  pr.round++;
+  pr.tclass = tclass;
+  pr.headroom = headroom;
+  pr.slots = pr.admitted = pr.refused = pr.after_rise = 0;
+  pr.rise = pr.crossed = pr.fall = pr.released = pr.xon_cells_at = 0;
+  pr.sending = 1;
+  block_port(pr.port, 1);
+  apb_write(REG_ING_HEADROOM, (uint32_t)headroom);
+  tb_note("round %d: one-beat lossless packets of class %d at one per cycle toward port %d, which gets no credit; "
+          "XOFF %d, headroom %d",
+          pr.round, tclass, pr.port, PAUSE_XOFF, headroom);
+}
+
+static void pause_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  int bit = pr.tclass;
+  (void)t;
+  if (cycle < 0) return;
+  if (cycle == 100) {
+    pr.port = global_port(peer_number(0), 0);
+    pause_round(PAUSE_HEADROOM_LIMIT, PAUSE_CLASS_FIRST);
+  }
+  if (cycle == PAUSE_SECOND_ROUND) pause_round(PAUSE_SMALL_HEADROOM, PAUSE_CLASS_SECOND);
+
+  /* Offer a packet whenever the lane has room, until the reaction limit after the rise */
+  int on = (int)((env.pause_out >> bit) & 1);
+  if (pr.sending && on && !pr.rise) {
+    pr.rise = env.now;
+    pr.rise_delay = pr.crossed ? (int)(env.now - pr.crossed) : -1;
+    tb_note("pause_out[%d] rose with %d slots held, %d cycles after the packet that passed XOFF", bit, pr.slots,
+            pr.rise_delay);
+  }
+  if (pr.sending && pr.rise && env.now >= pr.rise + PAUSE_REACTION_LIMIT) {
+    /* Withdraw the queued packets, but never the beat already on the bus */
+    host_port_t *h = &env.host[0];
+    packet_t *held = env.hrx_valid ? h->head : NULL;
+    if (held) held->next = NULL;
+    h->head = h->tail = held;
+    h->count = held ? 1 : 0;
+    pr.sending = 0;
+    tb_note("the host stops starting packets %d cycles after the rise: %d admitted after the rise, %d refused",
+            PAUSE_REACTION_LIMIT, pr.after_rise, pr.refused);
+  }
+  if (pr.sending && env.host[0].count < 3)
+    host_send(0, sb_new_packet(env.cfg.dut_id, 0, pr.port, pr.tclass, 64));
+
+  /* Give credit again once the host has stopped, and watch pause_out fall */
+  if (!pr.sending && pr.rise && !pr.released && env.now >= pr.rise + PAUSE_REACTION_LIMIT + 500) {
+    pr.released = env.now;
+    pr.cells_at_release = env.tally.data_cells[0];
+    block_port(pr.port, 0);
+    tb_note("port %d gets credit again", pr.port);
+  }
+  if (pr.released && !pr.xon_cells_at && env.tally.data_cells[0] - pr.cells_at_release >= (uint64_t)(pr.slots - PAUSE_XON))
+    pr.xon_cells_at = env.now;
+  if (pr.released && !on && !pr.fall) {
+    pr.fall = env.now;
+    tb_note("pause_out[%d] fell %llu cycles after credit returned", bit, (unsigned long long)(pr.fall - pr.released));
+  }
+  if (pr.released && pr.xon_cells_at && !pr.fall && env.now == pr.xon_cells_at + 9) {
+    tb_error("pause_out[%d] still high 8 cycles after %d cells had left, which brings the count to XON",
+             bit, pr.slots - PAUSE_XON);
+    pr.failed = 1;
+  }
+  if (pr.released && pr.fall == env.now) {
+    int expect_refused = pr.round == 1 ? 0 : -1;
+    tb_note("round %d: %d packets admitted (%d after the rise), %d refused, headroom used %d of %d slots", pr.round,
+            pr.admitted, pr.after_rise, pr.refused, pr.slots > PAUSE_XOFF ? pr.slots - PAUSE_XOFF : 0, pr.headroom);
+    if (expect_refused == 0 && pr.refused) {
+      tb_error("%d lossless packets refused with the headroom at the specification's %d slots", pr.refused,
+               PAUSE_HEADROOM_LIMIT);
+      pr.failed = 1;
+    }
+    if (pr.round == 2 && !pr.refused) {
+      tb_error("no packet refused with a headroom of %d slots, which the reaction time must exceed",
+               PAUSE_SMALL_HEADROOM);
+      pr.failed = 1;
+    }
+    if (pr.rise_delay < 0 || pr.rise_delay > 2) {
+      tb_error("pause_out rose %d cycles after the packet that took the slots past XOFF", pr.rise_delay);
+      pr.failed = 1;
+    }
+    pr.refused_total += pr.refused;
+  }
+}
+
+static void pause_config(test_t *t) {
+  (void)t;
+  apb_write(REG_ING_XOFF, PAUSE_XOFF | ((uint32_t)PAUSE_XON << 16));
+}
+
+static int pause_finish(test_t *t) {
+  int failed = pr.failed;
+  (void)t;
+  if (env.model_device) return 0;
+  failed |= expect_count("IBM_DROP_HEADROOM", env_counter(CNT_IBM_DROP_HEADROOM), (uint64_t)pr.refused_total);
+  if (env.pause_out) {
+    tb_error("pause_out is %016llx with every queue drained", (unsigned long long)env.pause_out);
+    failed = 1;
+  }
+  if (pr.round != 2 || !pr.fall) {
+    tb_error("the second round did not complete (round %d)", pr.round);
+    failed = 1;
+  }
+  return failed;
+}
+
+void pause_reaction_one_beat(test_t *t) {
+  t->adapters = 2;
+  t->cell_size = 128;
+  t->credit_size = 512;
+  t->classes = 2;
+  t->lossless = (1u << PAUSE_CLASS_FIRST) | (1u << PAUSE_CLASS_SECOND);
+  t->breakout = 0x00;
+  t->peer_breakout = 0x00;
+  t->host_load = 0.0;
+  t->peer_load = 0.0;
+  t->htx_ready = 1.0;
+  t->link_ready = 1.0;
+  t->ignore_pause = 1;
+  t->pause_allowed = 1;
+  t->traffic_cycles = PAUSE_END;
+  t->config = pause_config;
+  t->admit = pause_admit;
+  t->step = pause_events;
+  t->finish = pause_finish;
+}
+
+/* A grant just after a queue drains, its use by the next packet, and aged credit granted again */
+enum {
+  DRAIN_CLASS = 2,
+  DRAIN_AGING = 0x1000,
+  DRAIN_WALK = 4200,
+  DRAIN_LOOP_LIMIT = 1000,
+  DRAIN_WIRE_ALLOWANCE = 64,
+  DRAIN_END = 30000
+};
+
+typedef struct {
+  int state;
+  int port;
+  flow_t *flow;
+  uint64_t packets_seen;
+  uint64_t drained;
+  uint64_t sent_at;
+  uint32_t granted_before;
+  uint32_t aged_before;
+  uint64_t aged_at;
+  int failed;
+} drain_state_t;
+
+static drain_state_t dr;
+
+static void drain_send(int length) {
+  host_send(0, sb_new_packet(env.cfg.dut_id, 0, dr.port, DRAIN_CLASS, length));
+  dr.sent_at = env.now;
+}
+
+static void drain_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  int dut = env.cfg.dut_id;
+  adapter_t *peer = env.peer[peer_number(0)];
+  (void)t;
+  if (cycle < 0) return;
+  int left = env.tally.packets[0] != dr.packets_seen;
+  dr.packets_seen = env.tally.packets[0];
+  if (!dr.flow && dr.port) dr.flow = peer->flow[(dut * NUM_LANES + env.cfg.port_map[dr.port].lane) * MAX_CLASSES + DRAIN_CLASS];
+
+  switch (dr.state) {
+    case 0:
+      if (cycle != 100) break;
+      dr.port = global_port(peer_number(0), 0);
+      tb_note("packet 1 of 300 bytes toward port %d class %d", dr.port, DRAIN_CLASS);
+      drain_send(300);
+      dr.state = 1;
+      break;
+    case 1:
+      if (!left) break;
+      dr.drained = env.now;
+      tb_note("packet 1 left the device %llu cycles after it was offered; the peer grants one more credit now",
+              (unsigned long long)(env.now - dr.sent_at));
+      adapter_grant_extra(peer, dr.flow, (uint32_t)env.cfg.credit_size);
+      dr.granted_before = dr.flow->granted_bytes;
+      dr.state = 2;
+      break;
+    case 2:
+      if (env.now < dr.drained + 1000) break;
+      tb_note("packet 2 of 600 bytes, which the kept balance covers");
+      drain_send(600);
+      dr.state = 3;
+      break;
+    case 3:
+      if (!left) break;
+      dr.drained = env.now;
+      tb_note("packet 2 left %llu cycles after it was offered, granted total %u before and %u now",
+              (unsigned long long)(env.now - dr.sent_at), dr.granted_before, dr.flow->granted_bytes);
+      if (dr.flow->granted_bytes != dr.granted_before) {
+        tb_error("packet 2 needed new credit although the queue kept a balance of %u bytes",
+                 dr.granted_before - 300);
+        dr.failed = 1;
+      }
+      dr.aged_before = dr.flow->aged_bytes;
+      dr.state = 4;
+      break;
+    case 4:
+      if (dr.flow->aged_bytes == dr.aged_before) {
+        if (env.now > dr.drained + DRAIN_AGING + DRAIN_WALK + 400) {
+          tb_error("the drained queue kept its balance %llu cycles", (unsigned long long)(env.now - dr.drained));
+          dr.failed = 1;
+          dr.state = 6;
+        }
+        break;
+      }
+      dr.aged_at = env.now;
+      uint32_t unused = total_sub(dr.flow->granted_bytes, total_add(dr.flow->sent_bytes, dr.flow->aged_bytes));
+      tb_note("the balance aged %llu cycles after packet 2 left (aging time %d): aged total %u, sent %u, granted %u",
+              (unsigned long long)(env.now - dr.drained), DRAIN_AGING, dr.flow->aged_bytes, dr.flow->sent_bytes,
+              dr.flow->granted_bytes);
+      if (env.now + DRAIN_WIRE_ALLOWANCE < dr.drained + DRAIN_AGING) {
+        tb_error("the balance aged before the aging time");
+        dr.failed = 1;
+      }
+      if (unused) {
+        tb_error("%u granted bytes are neither sent nor reported aged", unused);
+        dr.failed = 1;
+      }
+      dr.granted_before = dr.flow->granted_bytes;
+      dr.state = 5;
+      break;
+    case 5:
+      if (env.now < dr.aged_at + 500) break;
+      tb_note("packet 3 of 900 bytes, which needs the aged credit granted again");
+      drain_send(900);
+      dr.state = 6;
+      break;
+    case 6:
+      if (!left) break;
+      tb_note("packet 3 left %llu cycles after it was offered, granted total %u before and %u now",
+              (unsigned long long)(env.now - dr.sent_at), dr.granted_before, dr.flow->granted_bytes);
+      if (env.now - dr.sent_at > DRAIN_LOOP_LIMIT) {
+        tb_error("packet 3 waited more than %d cycles for credit", DRAIN_LOOP_LIMIT);
+        dr.failed = 1;
+      }
+      if (dr.flow->granted_bytes == dr.granted_before) {
+        tb_error("packet 3 left without a new grant, so the aged credit was spent twice");
+        dr.failed = 1;
+      }
+      dr.state = 7;
+      break;
+    default:
+      break;
+  }
+}
+
+static int drain_finish(test_t *t) {
+  (void)t;
+  if (env.model_device) return 0;
+  if (dr.state != 7) {
+    tb_error("the sequence stopped in step %d", dr.state);
+    return 1;
+  }
+  return dr.failed;
+}
+
+void credit_after_drain(test_t *t) {
+  t->adapters = 2;
+  t->cell_size = 256;
+  t->credit_size = 1024;
+  t->classes = 4;
+  t->host_load = 0.0;
+  t->peer_load = 0.0;
+  t->htx_ready = 1.0;
+  t->traffic_cycles = DRAIN_END;
+  t->step = drain_events;
+  t->finish = drain_finish;
+}
+
+/* Restart handshake with epochs */
+enum {
+  RESTART_REFRESH = 600,
+  RESTART_RESET_AT = 8000,
+  RESTART_PEER_AT = 8000,
+  RESTART_INIT_PROBE = INIT_CYCLES + 2,
+  RESTART_TRAFFIC = 24000
+};
+
+typedef struct {
+  int peer;
+  uint32_t peer_state[MAX_ADAPTERS];
+  int probed;
+  int injected;
+  uint64_t injected_at;
+  int failed;
+} restart_state_t;
+
+static restart_state_t rs;
+
+static void restart_config(test_t *t) {
+  (void)t;
+  if (env.reset_count > 1) {
+    env.cfg.restart_number = (env.cfg.restart_number + 1) & 0xff;
+    if (env.model_device) env.peer[env.cfg.dut_id]->number = env.cfg.restart_number;
+    tb_note("software writes restart number %u after the reset", env.cfg.restart_number);
+  }
+}
+
+/* Check the handshake registers in the first cycles after each reset */
+static void restart_probe(void) {
+  if (env.rst_n && env.run_cycle == 0 && rs.probed < env.reset_count) {
+    rs.probed = env.reset_count;
+    apb_probe_value(REG_RESTART_CONFIG, 0x10000000, RESTART_INIT_PROBE);
+    apb_probe_value(REG_RESTART_PEER_STATE, 0, RESTART_INIT_PROBE + 2);
+  }
+}
+
+static void restart_read(test_t *t) {
+  (void)t;
+  for (int a = 0; a < env.cfg.adapters; a++) {
+    apb_write(REG_RESTART_PEER, (uint32_t)a);
+    apb_read_to(REG_RESTART_PEER_STATE, &rs.peer_state[a]);
+  }
+}
+
+static int restart_finish(test_t *t) {
+  int failed = rs.failed;
+  const port_tally_t *y = &env.tally;
+  (void)t;
+  if (env.model_device) return 0;
+  tb_note("restart counters and epoch drops against the model:");
+  failed |= expect_count("RESTART_IN", env_counter(CNT_RESTART_IN), y->restart_in);
+  failed |= expect_count("RESTART_NEW", env_counter(CNT_RESTART_NEW), y->restart_new);
+  failed |= expect_count("RESTART_STALE", env_counter(CNT_RESTART_STALE), y->restart_stale);
+  failed |= expect_count("RESTART_OUT", env_counter(CNT_RESTART_OUT), y->restart_out);
+  failed |= expect_count("ERO_LATE", env_counter(CNT_ERO_LATE), 0);
+  failed |= expect_count("MSG_DROPPED", env_counter(CNT_MSG_DROPPED), y->rx_unhandled);
+  uint64_t cells = 0, messages = 0;
+  for (int l = 0; l < NUM_LINKS; l++) {
+    cells += y->epoch_cells[l];
+    messages += y->epoch_messages[l];
+    if (env_link_counter(l, LCNT_EPOCH_CELLS) != (uint32_t)y->epoch_cells[l] ||
+        env_link_counter(l, LCNT_EPOCH_MESSAGES) != (uint32_t)y->epoch_messages[l]) {
+      tb_error("link %d: LNK_EPOCH_CELLS %u and LNK_EPOCH_MESSAGES %u, the model expects %llu and %llu", l,
+               env_link_counter(l, LCNT_EPOCH_CELLS), env_link_counter(l, LCNT_EPOCH_MESSAGES),
+               (unsigned long long)y->epoch_cells[l], (unsigned long long)y->epoch_messages[l]);
+      failed = 1;
+    }
+  }
+  tb_note("  epoch drops over all links: %llu cells and %llu messages", (unsigned long long)cells,
+          (unsigned long long)messages);
+  for (int a = 0; a < env.cfg.adapters; a++) {
+    uint32_t expect = 0xb00u | env.dut_recorded[a];
+    uint32_t seen = rs.peer_state[a] & 0xfffu;
+    if (seen == expect) continue;
+    tb_error("RESTART_PEER_STATE of adapter %d reads %03x, expected %03x (recorded, complete, no reset pending, open)",
+             a, seen, expect);
+    failed = 1;
+  }
+  tb_note("RESTART_PEER_STATE read for %d adapters", env.cfg.adapters);
+  return failed;
+}
+
+static void restart_common(test_t *t) {
+  t->adapters = 4;
+  t->cell_size = 256;
+  t->credit_size = 1024;
+  t->classes = 4;
+  t->lossless = 0x0a;
+  t->max_size = 1500;
+  t->host_load = 0.4;
+  t->peer_load = 0.4;
+  t->traffic_cycles = RESTART_TRAFFIC;
+  t->config = restart_config;
+  t->read = restart_read;
+  t->finish = restart_finish;
+  env.restart_on = 1;
+  env.restart_refresh = RESTART_REFRESH;
+}
+
+/* The device is reset alone while its peers keep running */
+static void restart_device_events(test_t *t) {
+  (void)t;
+  restart_probe();
+  if (env_traffic_cycle() >= 0) env.restart_live = 1;
+}
+
+void restart_device_alone(test_t *t) {
+  restart_common(t);
+  t->reset_at = RESTART_RESET_AT;
+  t->step = restart_device_events;
+}
+
+/* One peer is reset alone and comes back with a new number */
+static void restart_peer_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  restart_probe();
+  if (cycle >= 0) env.restart_live = 1;
+  if (cycle != RESTART_PEER_AT) return;
+  int p = peer_number(1);
+  adapter_t *old = env.peer[p];
+  int lost = sb_lose_from(p);
+  planes_flush_adapter(p);
+  env.peer[p] = adapter_new(p);
+  env.peer[p]->number = (old->number + 1) & 0xff;
+  env.watch_adapter = p;
+  env.watch_number = env.peer[p]->number;
+  env.watch_seq = -1;
+  tb_note("adapter %d is reset alone with %d packets in it or on their way to it, and restarts with number %u", p,
+          lost, env.peer[p]->number);
+}
+
+static int restart_peer_finish(test_t *t) {
+  int failed = restart_finish(t);
+  if (!env.model_device && env.watch_seq != 0) {
+    tb_error("the first unicast cell of the new epoch toward adapter %d has sequence number %d, expected 0",
+             env.watch_adapter, env.watch_seq);
+    failed = 1;
+  }
+  return failed;
+}
+
+void restart_peer_alone(test_t *t) {
+  restart_common(t);
+  t->step = restart_peer_events;
+  t->finish = restart_peer_finish;
+}
+
+/* A cell sent before the peer saw the device restart arrives after it */
+static void restart_stale_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  restart_probe();
+  if (cycle >= 0 && !env.restart_live) {
+    env.restart_live = 1;
+    env.watch_adapter = peer_number(0);
+  }
+  if (cycle == RESTART_RESET_AT - 500) env.stale_valid = 1;
+  if (env.reset_count > 1 && env.stale_valid == 2 && !rs.injected && env.dut_restart_out_at &&
+      env.dut_restart_out_at >= env.phase_time) {
+    cell_t *c = cell_alloc();
+    *c = env.stale_cell;
+    c->next = NULL;
+    c->injected = INJECT_PLAIN;
+    inject_to_dut(env.stale_link, c);
+    rs.injected = 1;
+    rs.injected_at = env.now;
+    tb_note("an old cell of adapter %d (sequence %u, epoch %04x) reaches the device on link %d after its first "
+            "restart message",
+            env.watch_adapter, c->h.seq, c->h.reserved, env.stale_link);
+  }
+}
+
+static int restart_stale_finish(test_t *t) {
+  int failed = restart_finish(t);
+  if (!env.model_device && !rs.injected) {
+    tb_error("the old cell was never delivered after the restart");
+    failed = 1;
+  }
+  return failed;
+}
+
+void restart_stale_cell(test_t *t) {
+  restart_common(t);
+  t->seq_start = 20000;
+  t->reset_at = RESTART_RESET_AT;
+  t->step = restart_stale_events;
+  t->finish = restart_stale_finish;
+}
+
+/* A destination that every plane loses is flushed while the others run */
+enum {
+  FLUSH_HOLD_DOWN = 3000,
+  FLUSH_LOSE = 4000,
+  FLUSH_RETURN = 14000,
+  FLUSH_SETTLE = 2 * 2048,
+  FLUSH_END = 24000,
+  FLUSH_REG_HOLD_DOWN = 0x01B4
+};
+
+typedef struct {
+  int lost;
+  uint64_t lost_at;
+  uint64_t window_start;
+  uint64_t bytes_start[MAX_ADAPTERS];
+  uint64_t offered_start[MAX_ADAPTERS];
+  uint64_t bytes_end[MAX_ADAPTERS];
+  uint64_t offered_end[MAX_ADAPTERS];
+  uint64_t window_end;
+} flush_state_t;
+
+static flush_state_t fl;
+
+/* Bytes the device delivered to and took for each peer, from the packet records */
+static void flush_snapshot(uint64_t *delivered, uint64_t *offered) {
+  memset(delivered, 0, sizeof(uint64_t) * MAX_ADAPTERS);
+  memset(offered, 0, sizeof(uint64_t) * MAX_ADAPTERS);
+  for (uint64_t id = 0xb5c3000000000000ULL; sb_find(id); id++) {
+    packet_t *p = sb_find(id);
+    if (p->src_adapter != env.cfg.dut_id || p->mc || p->flow < 0 || p->dst_adapter < 0) continue;
+    offered[p->dst_adapter] += (uint64_t)p->length;
+    if (p->state == PKT_DELIVERED) delivered[p->dst_adapter] += (uint64_t)p->length;
+  }
+}
+
+static void flush_config(test_t *t) {
+  (void)t;
+  apb_write(FLUSH_REG_HOLD_DOWN, FLUSH_HOLD_DOWN);
+}
+
+static void flush_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle < 0) return;
+  if (cycle == FLUSH_LOSE) {
+    fl.lost = peer_number(2);
+    fl.lost_at = env.now;
+    env.unreachable[fl.lost / 32] |= 1u << (fl.lost % 32);
+    for (int l = 0; l < NUM_LINKS; l++) env.link[l].reach_due = 1;
+    env.flush_adapter = fl.lost;
+    env.flush_from = env.now > 2000 ? env.now - 2000 : 0;
+    env.flush_to = UINT64_MAX;
+    tb_note("every plane loses adapter %d, hold-down %d cycles", fl.lost, FLUSH_HOLD_DOWN);
+  }
+  if (cycle == FLUSH_LOSE + FLUSH_HOLD_DOWN + 1000) {
+    fl.window_start = env.now;
+    flush_snapshot(fl.bytes_start, fl.offered_start);
+  }
+  if (cycle == FLUSH_RETURN) {
+    fl.window_end = env.now;
+    flush_snapshot(fl.bytes_end, fl.offered_end);
+    env.unreachable[fl.lost / 32] &= ~(1u << (fl.lost % 32));
+    for (int l = 0; l < NUM_LINKS; l++) env.link[l].reach_due = 1;
+    env.flush_to = env.now + FLUSH_SETTLE;
+    tb_note("adapter %d is reachable again", fl.lost);
+  }
+}
+
+static int flush_finish(test_t *t) {
+  int failed = 0;
+  (void)t;
+  if (env.model_device) return 0;
+  uint64_t cycles = fl.window_end - fl.window_start;
+  for (int k = 0; k < env.cfg.adapters - 1; k++) {
+    int a = peer_number(k);
+    uint64_t delivered = fl.bytes_end[a] - fl.bytes_start[a];
+    uint64_t offered = fl.offered_end[a] - fl.offered_start[a];
+    tb_note("toward adapter %d while adapter %d was flushed: %.1f Gb/s taken, %.1f Gb/s delivered", a, fl.lost,
+            gbps(offered, cycles), gbps(delivered, cycles));
+    if (a != fl.lost && (double)delivered < 0.97 * (double)offered) {
+      tb_error("traffic toward adapter %d fell to %.1f of %.1f Gb/s during the flush", a, gbps(delivered, cycles),
+               gbps(offered, cycles));
+      failed = 1;
+    }
+  }
+  tb_note("%llu packets toward adapter %d were not delivered, allowed from %llu cycles before the loss to %d cycles "
+          "after its return",
+          (unsigned long long)env.flushed_packets, fl.lost, 2000ull, FLUSH_SETTLE);
+  if (!env.flushed_packets) {
+    tb_error("no packet toward adapter %d was flushed, its queues waited for it", fl.lost);
+    failed = 1;
+  }
+  return failed;
+}
+
+void unreachable_flush(test_t *t) {
+  t->adapters = 4;
+  t->cell_size = 256;
+  t->credit_size = 1024;
+  t->classes = 4;
+  t->lossless = 0x02;
+  t->min_size = 64;
+  t->max_size = 1500;
+  t->host_load = 0.9;
+  t->peer_load = 0.3;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->traffic_cycles = FLUSH_END;
+  t->config = flush_config;
+  t->step = flush_events;
+  t->finish = flush_finish;
+}
