@@ -81,7 +81,6 @@ typedef struct {
   int source_slots[NUM_LANES * MAX_CLASSES];
   int ports[3];
   int clamp_sent;
-  int primed_sources;
   uint32_t global[2][NUM_COUNTERS];
   uint32_t stats[2][NUM_LANES * MAX_CLASSES][4];
   uint32_t occupancy;
@@ -195,7 +194,6 @@ static void stats_events(test_t *t) {
     }
     host_send(0, sb_new_packet(dut, 0, global_port(dut, 2), 0, 64));
     host_send(0, sb_new_mc_packet(dut, 0, group, 0, 64));
-    stats.primed_sources = env.cfg.adapters;
     tb_note("one lone unicast and multicast cell from every adapter, including the device to itself");
   }
 
@@ -356,6 +354,12 @@ static int stats_finish(test_t *t) {
   failed |= expect_count("ERO_PACKET_DROPS", g[CNT_ERO_PACKET_DROPS], 0);
   failed |= expect_count("ERO_OVERRUNS", g[CNT_ERO_OVERRUNS], y->ero_overruns);
 
+  /* The handshake stays off, so nothing of it may count */
+  failed |= expect_count("RESTART_IN", g[CNT_RESTART_IN], 0);
+  failed |= expect_count("RESTART_NEW", g[CNT_RESTART_NEW], 0);
+  failed |= expect_count("RESTART_STALE", g[CNT_RESTART_STALE], 0);
+  failed |= expect_count("RESTART_OUT", g[CNT_RESTART_OUT], 0);
+
   /* Counters must not move once everything is quiet */
   for (int i = 0; i < NUM_COUNTERS; i++)
     if (stats.global[1][i] != g[i]) {
@@ -378,6 +382,11 @@ static int stats_finish(test_t *t) {
         tb_error("link %d: %s reads %u, the model expects %llu", l, names[k], seen[k], (unsigned long long)expect[k]);
         failed = 1;
       }
+    if (env_link_counter(l, LCNT_EPOCH_CELLS) || env_link_counter(l, LCNT_EPOCH_MESSAGES)) {
+      tb_error("link %d: LNK_EPOCH_CELLS %u and LNK_EPOCH_MESSAGES %u with the handshake off", l,
+               env_link_counter(l, LCNT_EPOCH_CELLS), env_link_counter(l, LCNT_EPOCH_MESSAGES));
+      failed = 1;
+    }
     if (env_link_counter(l, LCNT_MSG_DROPPED)) {
       tb_error("link %d: LNK_MSG_DROPPED reads %u, no message buffer can fill at this load", l,
                env_link_counter(l, LCNT_MSG_DROPPED));
