@@ -247,6 +247,7 @@ static void start_packet(adapter_t *a) {
     a->mc_head[m] = p->next;
     if (!a->mc_head[m]) a->mc_tail[m] = NULL;
     a->mc_rr = (m + 1) % MAX_CLASSES;
+    a->mc_started[m] = env.now;
     a->current_voq = NULL;
     memcpy(a->current_set, env.cfg.group[p->group].adapters, sizeof a->current_set);
   } else {
@@ -620,7 +621,10 @@ void adapter_receive(adapter_t *a, cell_t *c, int link) {
     message_t m;
     message_unpack(bytes_to_beat(c->payload), &m);
     for (int k = 0; k < MAX_CLASSES && m.type == MSG_MC_PAUSE && mc_pause_expiry(); k++)
-      if ((m.total[0] >> k) & 1) a->mc_stop_until[k] = env.now + (uint64_t)mc_pause_expiry();
+      if ((m.total[0] >> k) & 1) {
+        if (!a->mc_stop_seen[k]) a->mc_stop_seen[k] = env.now;
+        a->mc_stop_until[k] = env.now + (uint64_t)mc_pause_expiry();
+      }
     cell_free(c);
     return;
   }

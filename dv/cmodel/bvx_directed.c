@@ -510,6 +510,8 @@ typedef struct {
   uint64_t other_starts;
   uint64_t resumed_at;
   uint64_t rx_mc_before;
+  uint64_t first_out;
+  uint64_t peer_late[MAX_ADAPTERS];
   int failed;
 } mcb_state_t;
 
@@ -556,6 +558,20 @@ static void mcb_events(test_t *t) {
     }
     mcb.last_pause[l] = at;
     mcb.last_pause_any = at;
+    if (!mcb.first_out) mcb.first_out = at;
+  }
+
+  /* Every peer stops starting lossless multicast once the first pause cell has crossed its plane */
+  for (int k = 0; k < env.cfg.adapters - 1 && mcb.first_out && !mcb.released_at; k++) {
+    adapter_t *a = env.peer[peer_number(k)];
+    uint64_t reaction = mcb.first_out + (uint64_t)env.plane[0].latency + 3 + MCB_STOP_CYCLES;
+    if (a->mc_started[MCB_LOSSLESS] > reaction && a->mc_started[MCB_LOSSLESS] < a->mc_stop_until[MCB_LOSSLESS] &&
+        a->mc_started[MCB_LOSSLESS] != mcb.peer_late[k]) {
+      mcb.peer_late[k] = a->mc_started[MCB_LOSSLESS];
+      tb_error("adapter %d started class %d multicast %llu cycles after the device's first pause header", a->id,
+               MCB_LOSSLESS, (unsigned long long)(a->mc_started[MCB_LOSSLESS] - mcb.first_out));
+      mcb.failed = 1;
+    }
   }
 
   /* Host transmit takes both classes again */
@@ -650,6 +666,17 @@ static int mcb_finish(test_t *t) {
   tb_note("lossless multicast slots peaked at %d (threshold %d, bound %d); lossy class %d reached %d slots, "
           "classes named %02x",
           mcb.peak, MCB_THRESHOLD, limit, MCB_LOSSY, mcb.occupancy[MCB_LOSSY], env.mc_pause_classes);
+  for (int k = 0; k < env.cfg.adapters - 1; k++) {
+    adapter_t *a = env.peer[peer_number(k)];
+    tb_note("adapter %d stopped class %d multicast %llu cycles after the device's first pause header (plane latency "
+            "%d)",
+            a->id, MCB_LOSSLESS, (unsigned long long)(a->mc_stop_seen[MCB_LOSSLESS] - mcb.first_out),
+            env.plane[0].latency);
+    if (!a->mc_stop_seen[MCB_LOSSLESS]) {
+      tb_error("adapter %d never received a pause cell from the device", a->id);
+      failed = 1;
+    }
+  }
   tb_note("refresh %llu to %llu cycles (interval %d); last pause header %llu cycles after host transmit resumed",
           (unsigned long long)mcb.refresh_low, (unsigned long long)mcb.refresh_high, MCB_REFRESH,
           (unsigned long long)(mcb.last_pause_any > mcb.released_at ? mcb.last_pause_any - mcb.released_at : 0));

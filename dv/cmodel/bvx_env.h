@@ -144,6 +144,8 @@ typedef struct {
   uint64_t mc_pause_next;
   unsigned mc_congested;
   uint64_t mc_pause_cells;
+  uint64_t mc_started[MAX_CLASSES];
+  uint64_t mc_stop_seen[MAX_CLASSES];
   unsigned number;
   unsigned recorded[MAX_ADAPTERS];
   uint8_t has_record[MAX_ADAPTERS];
