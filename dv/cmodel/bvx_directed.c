@@ -5,6 +5,16 @@
 
 static int cells_of(int length) { return (length + env.cfg.cell_size - 1) / env.cfg.cell_size; }
 
+/* Compare one device count with the model, which may leave a few events to a free order */
+static int expect_range(const char *name, uint32_t seen, uint64_t low, uint64_t high) {
+  if (seen >= (uint32_t)low && seen <= (uint32_t)high) {
+    tb_note("  %-20s %10u  model %llu to %llu", name, seen, (unsigned long long)low, (unsigned long long)high);
+    return 0;
+  }
+  tb_error("%s reads %u, the model expects %llu to %llu", name, seen, (unsigned long long)low, (unsigned long long)high);
+  return 1;
+}
+
 /* Compare one device count with the model and report it */
 static int expect_count(const char *name, uint32_t seen, uint64_t expect) {
   if (seen == (uint32_t)expect) {
@@ -327,12 +337,14 @@ static int stats_finish(test_t *t) {
 
   /* Messages both ways */
   failed |= expect_count("VCA_GRANTS", g[CNT_VCA_GRANTS], y->rx_grants);
-  failed |= expect_count("VCA_GRANTS_STALE", g[CNT_VCA_GRANTS_STALE], y->rx_grants_stale);
+  failed |= expect_range("VCA_GRANTS_STALE", g[CNT_VCA_GRANTS_STALE], y->rx_grants_stale,
+                         y->rx_grants_stale + y->rx_grants_tied);
   failed |= expect_count("VCA_CLAMPED", g[CNT_VCA_CLAMPED], (uint64_t)stats.clamp_sent);
   failed |= expect_count("VCA_STATUS", g[CNT_VCA_STATUS], y->messages[MSG_STATUS]);
   failed |= expect_count("ECS_GRANTS", g[CNT_ECS_GRANTS], y->messages[MSG_GRANT]);
   failed |= expect_count("ECS_STATUS", g[CNT_ECS_STATUS], y->rx_status);
-  failed |= expect_count("ECS_STATUS_STALE", g[CNT_ECS_STATUS_STALE], y->rx_status_stale);
+  failed |= expect_range("ECS_STATUS_STALE", g[CNT_ECS_STATUS_STALE], y->rx_status_stale,
+                         y->rx_status_stale + y->rx_status_tied);
   failed |= expect_count("DSP_MESSAGES", g[CNT_DSP_MESSAGES], y->messages[MSG_GRANT] + y->messages[MSG_STATUS]);
   failed |= expect_count("MSG_DROPPED", g[CNT_MSG_DROPPED], y->rx_unhandled);
 

@@ -383,6 +383,8 @@ static void device_reset_effects(void) {
   ero_reset();
   memset(env.dut_granted, 0, sizeof env.dut_granted);
   memset(env.dut_flow_totals, 0, sizeof env.dut_flow_totals);
+  memset(env.dut_grant_time, 0, sizeof env.dut_grant_time);
+  memset(env.dut_status_time, 0, sizeof env.dut_status_time);
   if (env.model_device) env.peer[env.cfg.dut_id] = adapter_new(env.cfg.dut_id);
   for (int v = 0; v < NUM_VERDICTS; v++) base_verdicts[v] = sb_dropped(v);
   base_accepted = env.hrx_packets_accepted;

@@ -207,6 +207,8 @@ typedef struct {
   uint64_t latency_max;
   uint64_t tx_header_time;
   uint64_t misrouted_injected;
+  cell_t rx_cell;
+  int rx_cell_pending;
 } dut_link_t;
 
 /* Host receive port context */
@@ -314,6 +316,8 @@ typedef struct {
   uint64_t ero_late;
   uint64_t rx_class_cells[MAX_CLASSES];
   uint64_t rx_last_trailer;
+  uint64_t rx_grants_tied;
+  uint64_t rx_status_tied;
   uint64_t restart_in;
   uint64_t restart_new;
   uint64_t restart_stale;
@@ -398,6 +402,10 @@ typedef struct {
   port_tally_t tally;
   uint32_t dut_granted[NUM_PORTS * MAX_CLASSES][2];
   uint32_t dut_flow_totals[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES][4];
+  uint64_t dut_grant_time[NUM_PORTS * MAX_CLASSES];
+  uint64_t dut_status_time[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES];
+  uint8_t dut_grant_link[NUM_PORTS * MAX_CLASSES];
+  uint8_t dut_status_link[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES];
   uint32_t unreachable[4];
   unsigned blocked_ports[NUM_PORTS / 32];
   uint64_t mc_pause_header[NUM_LINKS];

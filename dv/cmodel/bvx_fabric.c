@@ -676,7 +676,7 @@ static void tally_received(const cell_t *c, int l) {
   if (c->h.type == CELL_UNICAST || c->h.type == CELL_MULTICAST) {
     t->rx_data[c->h.type == CELL_MULTICAST]++;
     if (c->h.type == CELL_MULTICAST) t->rx_class_cells[c->h.tclass & 7]++;
-    t->rx_last_trailer = env.now + 1 + (uint64_t)c->beats;
+    t->rx_last_trailer = env.now;
     ero_arrive(c);
   }
   if (c->h.type == CELL_MC_CONTROL) {
@@ -689,7 +689,11 @@ static void tally_received(const cell_t *c, int l) {
     int advanced = 0;
     message_unpack(bytes_to_beat(c->payload + 16 * b), &m);
     if (m.type == MSG_GRANT) {
-      uint32_t *g = env.dut_granted[(m.port & (NUM_PORTS - 1)) * MAX_CLASSES + (m.tclass & 7)];
+      int flow = (int)(m.port & (NUM_PORTS - 1)) * MAX_CLASSES + (int)(m.tclass & 7);
+      uint32_t *g = env.dut_granted[flow];
+      if (env.dut_grant_time[flow] == env.now && env.dut_grant_link[flow] != l) t->rx_grants_tied++;
+      env.dut_grant_time[flow] = env.now;
+      env.dut_grant_link[flow] = l;
       for (int k = 0; k < 2; k++)
         if (total_ahead(m.total[k], g[k])) {
           g[k] = m.total[k];
@@ -699,7 +703,11 @@ static void tally_received(const cell_t *c, int l) {
       if (!advanced) t->rx_grants_stale++;
     } else if (m.type == MSG_STATUS) {
       int lane = (int)(m.reserved & 7);
-      uint32_t *f = env.dut_flow_totals[(c->h.src_adapter * NUM_LANES + (unsigned)lane) * MAX_CLASSES + (m.tclass & 7)];
+      int flow = (int)((c->h.src_adapter * NUM_LANES + (unsigned)lane) * MAX_CLASSES + (m.tclass & 7));
+      uint32_t *f = env.dut_flow_totals[flow];
+      if (env.dut_status_time[flow] == env.now && env.dut_status_link[flow] != l) t->rx_status_tied++;
+      env.dut_status_time[flow] = env.now;
+      env.dut_status_link[flow] = l;
       for (int k = 0; k < 4; k++)
         if (total_ahead(m.total[k], f[k])) {
           f[k] = m.total[k];
@@ -734,6 +742,7 @@ int dut_link_rx_beat(int l, beat_t *beat) {
       note_lost_to_dut(&h);
     }
     link->rx_pos = link->rx_count = 0;
+    link->rx_cell_pending = 0;
     plane_t *plane = &env.plane[l / 2];
     cell_t *c;
     while ((c = queue_pop(&plane->out_data[env.cfg.dut_id][l % 2])) != NULL) lose_cell(plane, c);
@@ -759,7 +768,9 @@ int dut_link_rx_beat(int l, beat_t *beat) {
       link->cells_used--;
       link->misrouted_injected++;
     } else if (!corrupted) {
-      tally_received(c, l);
+      link->rx_cell = *c;
+      link->rx_cell.next = NULL;
+      link->rx_cell_pending = 1;
     }
     if (was_hunting && link->hunting == was_hunting && header_hec(link->rx_beats[0]) == (link->rx_beats[0].lo & 0xffff))
       link->hunting = 0;
@@ -793,5 +804,11 @@ int dut_link_rx_beat(int l, beat_t *beat) {
     link->plane_xoff = xoff;
   }
   *beat = link->rx_beats[link->rx_pos++];
+
+  /* The device acts on a cell once its trailer is in */
+  if (link->rx_pos == link->rx_count && link->rx_cell_pending) {
+    link->rx_cell_pending = 0;
+    tally_received(&link->rx_cell, l);
+  }
   return 1;
 }
