@@ -769,7 +769,10 @@ enum {
   PAUSE_CLASS_SECOND = 0,
   PAUSE_ROUND_CYCLES = 9000,
   PAUSE_SECOND_ROUND = 10000,
-  PAUSE_END = 22000
+  PAUSE_HOST_ROUND = 18000,
+  PAUSE_HOST_HOLD = 4000,
+  PAUSE_HOST_END = 26000,
+  PAUSE_END = 34000
 };
 
 typedef struct {
@@ -791,6 +794,8 @@ typedef struct {
   int tclass;
   int rise_delay;
   int worst_fall;
+  uint32_t host_stalls;
+  uint32_t high_water;
   int failed;
 } pause_state_t;
 
@@ -825,6 +830,29 @@ static void pause_round(int headroom, int tclass) {
           pr.round, tclass, pr.port, PAUSE_XOFF, headroom);
 }
 
+/* Host pause at the device egress while a peer sends one-beat lossless packets at one per cycle */
+static void pause_host_round(void) {
+  int64_t cycle = env_traffic_cycle();
+  int bit = PAUSE_CLASS_FIRST;
+  if (cycle == PAUSE_HOST_ROUND) {
+    tb_note("round 3: adapter %d sends one-beat class %d packets at one per cycle to the device, whose host pauses "
+            "the class for %d cycles",
+            peer_number(0), bit, PAUSE_HOST_HOLD);
+    pr.host_stalls = env_counter(CNT_EOQ_STALLS);
+  }
+  if (cycle >= PAUSE_HOST_ROUND && cycle < PAUSE_HOST_END && sb_pending_from_peers() < 3000)
+    peer_send(peer_number(0), global_port(env.cfg.dut_id, 0), bit, 64);
+  if (cycle == PAUSE_HOST_ROUND + 500) {
+    env.pause_in_hold |= 1ull << bit;
+    env.pause_since[bit] = env.now;
+    env.pause_stalls[bit] = env.htx_stalls;
+  }
+  if (cycle == PAUSE_HOST_ROUND + 500 + PAUSE_HOST_HOLD) {
+    env.pause_in_hold &= ~(1ull << bit);
+    tb_note("round 3: host pause released, %d packets wait at the peer or in the device", sb_pending_from_peers());
+  }
+}
+
 static void pause_events(test_t *t) {
   int64_t cycle = env_traffic_cycle();
   int bit = pr.tclass;
@@ -835,6 +863,7 @@ static void pause_events(test_t *t) {
     pause_round(PAUSE_HEADROOM_LIMIT, PAUSE_CLASS_FIRST);
   }
   if (cycle == PAUSE_SECOND_ROUND) pause_round(PAUSE_SMALL_HEADROOM, PAUSE_CLASS_SECOND);
+  pause_host_round();
 
   /* Offer a packet whenever the lane has room, until the reaction limit after the rise */
   int on = (int)((env.pause_out >> bit) & 1);
@@ -901,6 +930,12 @@ static void pause_events(test_t *t) {
 static void pause_config(test_t *t) {
   (void)t;
   apb_write(REG_ING_XOFF, PAUSE_XOFF | ((uint32_t)PAUSE_XON << 16));
+  apb_write(REG_VCA_TIMERS, 0xffffu | (0x2000u << 16));
+}
+
+static void pause_read(test_t *t) {
+  (void)t;
+  apb_read_to(REG_EGR_HIGH_WATER_ADDR, &pr.high_water);
 }
 
 static int pause_finish(test_t *t) {
@@ -908,6 +943,12 @@ static int pause_finish(test_t *t) {
   (void)t;
   if (env.model_device) return 0;
   failed |= expect_count("IBM_DROP_HEADROOM", env_counter(CNT_IBM_DROP_HEADROOM), (uint64_t)pr.refused_total);
+  failed |= expect_count("EOQ_STALLS", env_counter(CNT_EOQ_STALLS), 0);
+  failed |= expect_count("ERO_LATE", env_counter(CNT_ERO_LATE), 0);
+  tb_note("round 3: %llu packets delivered to the device host, egress high-water %u slots, largest fabric delay %llu "
+          "cycles",
+          (unsigned long long)env.delivered_packets[1], pr.high_water & 0x3fff,
+          (unsigned long long)env.link[0].latency_max);
   if (env.pause_out) {
     tb_error("pause_out is %016llx with every queue drained", (unsigned long long)env.pause_out);
     failed = 1;
@@ -934,8 +975,10 @@ void pause_reaction_one_beat(test_t *t) {
   t->ignore_pause = 1;
   t->pause_allowed = 1;
   t->traffic_cycles = PAUSE_END;
+  t->drain_cycles = 30000;
   t->config = pause_config;
   t->admit = pause_admit;
+  t->read = pause_read;
   t->step = pause_events;
   t->finish = pause_finish;
 }
