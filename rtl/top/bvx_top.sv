@@ -464,16 +464,6 @@ module bvx_top
   // Hold reorder timers while the adapter itself holds cells back
   assign timer_hold = egress_status.admission_stall || (link_local_xoff != '0);
 
-  // Peer restart requests toward reorder, idle until the restart handshake drives them
-  bvx_peer_reset_if peer_reset_ero (
-      .clk(clk),
-      .rst_n(rst_n)
-  );
-
-  assign peer_reset_ero.request = 1'b0;
-  assign peer_reset_ero.adapter = '0;
-  assign peer_reset_ero.open    = '1;
-
   // Egress reorder and reassembly
   bvx_ero u_ero (
       .clk(clk),
@@ -504,7 +494,6 @@ module bvx_top
   assign peer_reset_vca.done = 1'b0;
   assign peer_reset_dsp.done = 1'b0;
   assign peer_reset_ecs.done = 1'b0;
-  assign peer_reset_ero.done = 1'b0;
 
   // Egress port scheduler and host transmit
   bvx_eps u_eps (
