@@ -1365,7 +1365,7 @@ static const reg_t registers[] = {
     {0x0088, 0x04000400, 0x0fff0fff}, {0x008C, 0x04000400, 0x0fff0fff}, {0x0090, 0x00004000, 0x0000ffff},
     {0x0094, 0x00000800, 0x00003fff}, {0x0098, 0x00001800, 0x00003fff}, {0x009C, 0x00001E00, 0x00003fff},
     {0x00A0, 0x00000010, 0x000000ff}, {0x00A4, 0x00000000, 0x000000ff}, {0x00A8, 0x01010101, 0xffffffff},
-    {0x00AC, 0x01010101, 0xffffffff}, {0x00C4, 0x00000000, 0x000001ff}, {0x0100, 0x00000000, 0xffffffff},
+    {0x00AC, 0x01010101, 0xffffffff}, {0x00C4, 0x00000000, 0x000003ff}, {0x0100, 0x00000000, 0xffffffff},
     {0x0104, 0x00000000, 0xffffffff}, {0x0108, 0x00000000, 0xffffffff}, {0x010C, 0x00000000, 0xffffffff},
     {0x0110, 0x00000000, 0x000000ff},
 };
@@ -1643,6 +1643,14 @@ static test_t tests[] = {
     {.name = "crc_rate_fault", .setup = crc_rate_fault},
     {.name = "host_statistics", .setup = host_statistics},
     {.name = "sw_remove_status", .setup = sw_remove_status},
+    {.name = "stats_readback", .setup = stats_readback},
+    {.name = "mc_backpressure", .setup = mc_backpressure},
+    {.name = "pause_reaction_one_beat", .setup = pause_reaction_one_beat},
+    {.name = "credit_after_drain", .setup = credit_after_drain},
+    {.name = "restart_device_alone", .setup = restart_device_alone},
+    {.name = "restart_peer_alone", .setup = restart_peer_alone},
+    {.name = "restart_stale_cell", .setup = restart_stale_cell},
+    {.name = "unreachable_flush", .setup = unreachable_flush},
 };
 
 test_t *test_find(const char *name) {
