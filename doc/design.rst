@@ -547,8 +547,33 @@ and stop thresholds. Above the slow threshold one attempt is made every four cyc
 none above the stop threshold or while any link receive buffer asserts ``xoff``. Openings
 are limited by the lower of the stop threshold and the buffer size.
 
-*Not built in this release:* port shaping and the global cell shaper (``ECS_OVERSPEED`` is
-not read), and multicast flows.
+Shapers
+~~~~~~~
+
+Each possible first lane has a token bucket (``bvx_ecs_shaper``) that the port level checks
+before it picks the lane, and every grant to the port takes one credit from it when its
+outcome returns. The bucket holds tokens in 1/65,536 byte, so the rate is exact to a few
+parts per million, and it may run into debt by the attempts still in flight. A port that
+is not rated in ``ECS_PORT_RATE`` fills at its share of the host transmit bus (16 bytes per
+cycle per lane, 68.2 Gb/s) times ``ECS_OVERSPEED``/16. The bucket is 32 credits deep, so
+the tokens of a short gap in demand are not lost. A lane whose bucket is empty drops out
+of the port round and rejoins it with no deficit.
+
+The global cell shaper gains one cell per cycle, the rate of egress admission, and holds
+every grant while it is below zero. Each grant takes the cells that its credit can bring
+(``step_charge``), found from the bytes per cell of the flow's data that has not yet
+arrived. A flow status stores that density in the flow entry as one of nine steps from 64
+to 256 bytes per cell, rounded down, so the estimate is high by at most a quarter. The
+charge is capped by the cells that the flow still has to send. Both shapers act on the
+outcome of an attempt, three to five cycles after the pick, which adds a few grants of
+burst and no error in the long-run rate.
+
+The same stored density sizes the reservation. A grant adds the cells of one credit at the
+flow's density, where it used to add one slot per 64 bytes, and every arriving cell frees
+one slot. With 256-byte cells and 2,048-byte credits the old rule grew a long-open flow by
+24 slots a grant until its reservation reached the stop threshold and held every grant.
+
+*Not built in this release:* multicast flows.
 
 Egress port scheduler (bvx_eps)
 -------------------------------

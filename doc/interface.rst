@@ -660,7 +660,7 @@ initialization. Fields not listed read as zero.
      - ``ECS_OVERSPEED``
      - RW
      - 0x00000010
-     - [7:0] port shaper overspeed in sixteenths (later release)
+     - [7:0] port shaper overspeed in sixteenths of the port's host-bus share
    * - 0x00A4
      - ``EPS_STRICT``
      - RW
@@ -681,6 +681,13 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x00000000
      - Enable of each ``IRQ_STATUS`` bit
+   * - 0x0180 to 0x018C
+     - ``ECS_PORT_RATE0`` to ``3``
+     - RW
+     - 0x00000000
+     - Grant rate of the port at lane 2r in [11:0] and at lane 2r + 1 in [27:16], in
+       1/256 of a lane (0.0625 bytes per cycle). Zero selects the host-bus share times
+       ``ECS_OVERSPEED``
    * - 0x0100 to 0x010C
      - ``MC_ADAPTERS0`` to ``3``
      - RW
@@ -705,6 +712,16 @@ packets of one VOQ service, and zero counts as one. The sprayer charges each lin
 bytes of the header, payload beats and trailer of every cell it sends there. A control
 message whose destination no usable link reaches is dropped without a count, because
 running totals repair it once a link returns.
+
+The credit scheduler grants each local port at most its rate plus a burst. A lane of a
+port is worth 16 bytes per cycle (68.2 Gb/s, an eighth of the host transmit bus), so a
+port of n lanes with a zero ``ECS_PORT_RATE`` field is granted n x 16 x
+``ECS_OVERSPEED``/16 bytes per cycle. To shape a port at its Ethernet rate, program its
+rate field, for example 375 for 100 Gb/s. Over any window of w cycles the credit granted
+to one port stays within its rate times w plus 40 credits. All grants together bring at
+most one cell per cycle plus a burst of 128 cells and one credit. The cells of a
+grant are estimated from the bytes and cells that a flow has reported and that have not
+yet arrived, so this bound holds for flows whose packet sizes do not change abruptly.
 
 ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. An event
 in the same cycle as a write of one to its status bit leaves the bit set.

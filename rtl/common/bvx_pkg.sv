@@ -308,6 +308,7 @@ package bvx_pkg;
     logic [ECOUNT_W-1:0]      ecs_slow_threshold;
     logic [ECOUNT_W-1:0]      ecs_stop_threshold;
     logic [7:0]               ecs_overspeed;
+    logic [NUM_LANES*12-1:0]  ecs_port_rate;
 
     // Port scheduler
     logic [NUM_CLASSES-1:0]   eps_class_strict;

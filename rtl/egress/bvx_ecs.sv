@@ -27,20 +27,30 @@ module bvx_ecs
   localparam int unsigned WALK_PATIENCE = 15;
   localparam int unsigned WALK_WAIT_W = 4;
 
+  // Cells of one grant at each step of bytes per cell, rounded up
+  logic [3:0][DENSITY_STEPS-1:0][CHARGE_W-1:0] charge_table;
+
+  for (genvar size = 0; size < 4; size++) begin : g_charge_size
+    for (genvar step = 0; step < DENSITY_STEPS; step++) begin : g_charge_step
+      assign charge_table[size][step] = CHARGE_W'(((512 << size) + DENSITY_BYTES[step] - 1)
+                                                  / DENSITY_BYTES[step]);
+    end
+  end
+
   // Settings derived from the configuration
   logic [CREDIT_W-1:0] credit;
-  logic [ SLOTS_W-1:0] credit_cells;
   logic [ SLOTS_W-1:0] packet_cells;
+  logic [DENSITY_STEPS-1:0][CHARGE_W-1:0] step_charge;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit       <= '0;
-      credit_cells <= '0;
       packet_cells <= '0;
+      step_charge  <= '0;
     end else begin
       credit       <= credit_bytes(cfg.credit_size);
-      credit_cells <= SLOTS_W'(credit_bytes(cfg.credit_size) >> 6);
       packet_cells <= packet_slots(cfg.max_packet, cfg.cell_size);
+      step_charge  <= charge_table[cfg.credit_size];
     end
   end
 
@@ -161,14 +171,16 @@ module bvx_ecs
   logic signed   [     DELTA_W:0]             open_room;
   logic          [   SLOTS_W-1:0]             pending;
   logic                                       flows_waiting;
+  logic          [FLOW_BANKS-1:0]             bank_charge_valid;
+  logic          [FLOW_BANKS-1:0][CHARGE_W-1:0] bank_charge_cells;
 
   for (genvar bank = 0; bank < FLOW_BANKS; bank++) begin : g_bank
     bvx_ecs_flows u_flows (
         .clk(clk),
         .rst_n(rst_n),
         .credit(credit),
-        .credit_cells(credit_cells),
         .packet_cells(packet_cells),
+        .step_charge(step_charge),
         .source_quantum(cfg.ecs_source_quantum),
         .flow_quota(cfg.ecs_flow_quota),
         .writeoff_clock(writeoff_clock),
@@ -188,7 +200,9 @@ module bvx_ecs
         .result(bank_result[bank]),
         .delta_valid(bank_delta_valid[bank]),
         .delta(bank_delta[bank]),
-        .status_stale(bank_status_stale[bank])
+        .status_stale(bank_status_stale[bank]),
+        .charge_valid(bank_charge_valid[bank]),
+        .charge_cells(bank_charge_cells[bank])
     );
   end
 
@@ -296,6 +310,40 @@ module bvx_ecs
       .stop(stop)
   );
 
+  // Cell estimates of the grants toward the cell shaper
+  logic                cell_charge_valid;
+  logic [CHARGE_W-1:0] cell_charge;
+
+  always_comb begin
+    cell_charge_valid = 1'b0;
+    cell_charge       = bank_charge_cells[0];
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      if (bank_charge_valid[bank]) begin
+        cell_charge_valid = 1'b1;
+        cell_charge       = bank_charge_cells[bank];
+      end
+    end
+  end
+
+  // Port shapers charged by every grant, and the cell shaper
+  logic [NUM_LANES-1:0] lane_open;
+  logic                 cell_open;
+
+  bvx_ecs_shaper u_shaper (
+      .clk(clk),
+      .rst_n(rst_n),
+      .breakout(cfg.breakout),
+      .overspeed(cfg.ecs_overspeed),
+      .port_rate(cfg.ecs_port_rate),
+      .credit(credit),
+      .charge_valid(result_valid && result.granted),
+      .charge_lane(result.flow[FLOW_W-1-:LANE_W]),
+      .cell_charge_valid(cell_charge_valid),
+      .cell_charge(cell_charge),
+      .lane_open(lane_open),
+      .cell_open(cell_open)
+  );
+
   // Hierarchy over the active lists
   logic              request_valid;
   logic              request_ready;
@@ -309,9 +357,10 @@ module bvx_ecs
       .class_strict(cfg.ecs_class_strict),
       .class_quantum(cfg.ecs_class_quantum),
       .credit(credit),
-      .enable(engine_ready && !stop && (link_rx_busy == '0)),
+      .enable(engine_ready && !stop && (link_rx_busy == '0) && cell_open),
       .slow(slow),
       .queue_open(queue_open),
+      .lane_open(lane_open),
       .request_valid(request_valid),
       .request_ready(request_ready),
       .request_flow(request_flow),

@@ -9,8 +9,8 @@ module bvx_ecs_flows
 
     // Settings
     input logic [ CREDIT_W-1:0] credit,
-    input logic [  SLOTS_W-1:0] credit_cells,
     input logic [  SLOTS_W-1:0] packet_cells,
+    input logic [DENSITY_STEPS-1:0][CHARGE_W-1:0] step_charge,
     input logic [QUANTUM_W-1:0] source_quantum,
     input logic [         15:0] flow_quota,
     input logic [  CLOCK_W-1:0] writeoff_clock,
@@ -37,7 +37,11 @@ module bvx_ecs_flows
     output list_result_t               result,
     output logic                       delta_valid,
     output flow_delta_t                delta,
-    output logic                       status_stale
+    output logic                       status_stale,
+
+    // Cell estimate of each grant
+    output logic                charge_valid,
+    output logic [CHARGE_W-1:0] charge_cells
 );
 
   localparam int unsigned ENTRY_W = $bits(flow_entry_t);
@@ -108,6 +112,7 @@ module bvx_ecs_flows
   logic         [    TOTAL_W-1:0] p2_queued_aged;
   logic         [    TOTAL_W-1:0] p2_sent_aged;
   logic         [    SLOTS_W-1:0] p2_queued_unarrived;
+  logic         [    TOTAL_W-1:0] p2_unarrived_bytes;
   logic                           p2_sent_arrived;
 
   // Written entries not yet visible to a read
@@ -198,6 +203,7 @@ module bvx_ecs_flows
       p2_queued_aged <= p1_report.queued_bytes + p1_report.aged_bytes;
       p2_sent_aged <= p1_report.sent_bytes + p1_report.aged_bytes;
       p2_queued_unarrived <= cells_between(p1_report.queued_cells, p1_report.arrived_cells);
+      p2_unarrived_bytes <= p1_report.queued_bytes - p1_report.arrived_bytes;
       p2_sent_arrived <= !total_ahead(
           p1_report.sent_bytes, p1_report.arrived_bytes + p1_report.written_off
       );
@@ -230,6 +236,7 @@ module bvx_ecs_flows
   // Size a grant. Compare the new reservation with the room plus the flow's own reservation,
   // less the change still being added, so that no subtraction follows the minimum.
   logic                      opening;
+  logic        [SLOTS_W-1:0] grant_cells;
   logic        [  SLOTS_W:0] grant_slots_sum;
   logic        [SLOTS_W-1:0] grant_slots;
   logic        [SLOTS_W-1:0] grant_reservation;
@@ -240,8 +247,9 @@ module bvx_ecs_flows
   logic                      grant_issued;
 
   assign opening = !stored.open;
+  assign grant_cells = SLOTS_W'(step_charge[stored.density]);
   assign grant_slots_sum = (opening ? {1'b0, packet_cells} : {1'b0, stored.credit_slots})
-                         + {1'b0, credit_cells};
+                         + {1'b0, grant_cells};
   assign grant_slots = grant_slots_sum[SLOTS_W] ? '1 : grant_slots_sum[SLOTS_W-1:0];
   assign grant_reservation = min_slots(grant_slots, p2_queued_unarrived);
   assign room_offset = $signed(
@@ -253,6 +261,20 @@ module bvx_ecs_flows
   assign quota_reached = stored.open && (stored.taken >= TAKEN_W'(flow_quota)) && flows_waiting;
   assign grant_fits = $signed((DELTA_W + 1)'(grant_reservation)) <= grant_room;
   assign grant_issued = (p2_kind == OP_GRANT) && active && !quota_reached && grant_fits;
+
+  // Find the bytes per cell of the data still to arrive, rounded down to a step so that the
+  // cells of a grant are never underestimated on average
+  logic [DENSITY_W-1:0] density_next;
+
+  always_comb begin
+    density_next = '0;
+    for (int step = 1; step < DENSITY_STEPS; step++) begin
+      if (!p2_unarrived_bytes[TOTAL_W-1]
+          && (p2_unarrived_bytes >= TOTAL_W'(p2_queued_unarrived) * TOTAL_W'(DENSITY_BYTES[step]))) begin
+        density_next = DENSITY_W'(step);
+      end
+    end
+  end
 
   // Size an echo raise
   logic               raise_wanted;
@@ -332,6 +354,7 @@ module bvx_ecs_flows
         end
       end
       OP_STATUS: begin
+        credit_next.density = density_next;
         if (raise_issued) begin
           credit_next.echo_cells = p2_report.queued_cells;
         end
@@ -464,6 +487,29 @@ module bvx_ecs_flows
       delta.reservation <= reservation_change;
       delta.waiting     <= 2'(now_waiting) - 2'(was_waiting);
     end
+  end
+
+  // Hand the cells of each grant to the cell shaper, no more than are still to come
+  logic               charge_pending;
+  logic [SLOTS_W-1:0] charge_step_cells;
+  logic [SLOTS_W-1:0] charge_unarrived;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_pending <= 1'b0;
+      charge_valid   <= 1'b0;
+    end else begin
+      charge_pending <= p2_valid && grant_issued;
+      charge_valid   <= charge_pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid) begin
+      charge_step_cells <= grant_cells;
+      charge_unarrived  <= p2_queued_unarrived;
+    end
+    if (charge_pending) charge_cells <= CHARGE_W'(min_slots(charge_step_cells, charge_unarrived));
   end
 
 endmodule

@@ -20,6 +20,31 @@ package bvx_ecs_pkg;
   localparam int unsigned WAITING_W = FLOW_W + 1;
   localparam int unsigned CLOCK_W = 16;
 
+  // Port shaper. Tokens count 1/65536 byte, and a rate scale of 256 is one lane.
+  localparam int unsigned RATE_W = 12;
+  localparam int unsigned SCALE_W = 15;
+  localparam int unsigned TOKEN_FRACTION_W = 16;
+  localparam int unsigned INCREMENT_W = 27;
+  localparam int unsigned TOKEN_W = 36;
+
+  // A lane drains an eighth of the host transmit bus, 16 bytes per cycle (68.2 Gb/s). Tokens
+  // per cycle of one lane, divided by 256.
+  localparam int unsigned LANE_TOKENS = 4096;
+
+  // Global cell shaper, one cell per cycle
+  localparam int unsigned CELL_TOKEN_W = 16;
+  localparam int unsigned CELL_BURST = 128;
+
+  // Steps of bytes per cell for the cell estimate of a grant, and cells per grant
+  localparam int unsigned DENSITY_STEPS = 9;
+  localparam int unsigned DENSITY_BYTES[DENSITY_STEPS] = '{64, 80, 96, 112, 128, 160, 192, 224, 256};
+  localparam int unsigned CHARGE_W = 7;
+  localparam int unsigned DENSITY_W = $clog2(DENSITY_STEPS);
+
+  // Bucket depth in credits. A shallow bucket loses the tokens of every short gap in demand
+  // and keeps a saturated port a few percent below its rate.
+  localparam int unsigned BURST_SHIFT = 5;
+
   // Operations on the flow table
   typedef enum logic [1:0] {
     OP_WALK    = 2'd0,
@@ -62,6 +87,7 @@ package bvx_ecs_pkg;
     logic [SLOTS_W-1:0]          reservation;
     logic [TAKEN_W-1:0]          taken;
     logic [SOURCE_DEFICIT_W-1:0] deficit;
+    logic [DENSITY_W-1:0]        density;
     logic                        open;
     logic                        listed;
   } flow_credit_t;
@@ -92,11 +118,6 @@ package bvx_ecs_pkg;
     logic signed [1:0]         waiting;
   } flow_delta_t;
 
-  // Output queue of a flow
-  function automatic logic [EQUEUE_W-1:0] flow_queue(logic [FLOW_W-1:0] flow);
-    flow_queue = EQUEUE_W'(flow >> ADAPTER_W);
-  endfunction
-
   // Slots of one maximum packet, rounded up
   function automatic logic [SLOTS_W-1:0] packet_slots(logic [PKT_LEN_W-1:0] max_packet,
                                                       cell_size_e size);
@@ -109,6 +130,11 @@ package bvx_ecs_pkg;
       CELL_SIZE_256: packet_slots = (quarter_cells + SLOTS_W'(3)) >> 2;
       default:       packet_slots = (quarter_cells + SLOTS_W'(1)) >> 1;
     endcase
+  endfunction
+
+  // Output queue of a flow
+  function automatic logic [EQUEUE_W-1:0] flow_queue(logic [FLOW_W-1:0] flow);
+    flow_queue = EQUEUE_W'(flow >> ADAPTER_W);
   endfunction
 
 endpackage

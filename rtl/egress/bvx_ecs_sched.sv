@@ -18,6 +18,7 @@ module bvx_ecs_sched
     input logic                   enable,
     input logic                   slow,
     input logic [NUM_EQUEUES-1:0] queue_open,
+    input logic [  NUM_LANES-1:0] lane_open,
 
     // Grant attempt toward the flow table
     output logic              request_valid,
@@ -223,7 +224,7 @@ module bvx_ecs_sched
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_ready[lane] = lane_pick_valid[lane] && ready[{LANE_W'(lane), lane_pick[lane]}];
+      lane_ready[lane] = lane_pick_valid[lane] && ready[{LANE_W'(lane), lane_pick[lane]}] && lane_open[lane];
       strict_lanes[lane] = lane_ready[lane] && port_strict[lane];
       weighted_lanes[lane] = lane_ready[lane] && !port_strict[lane] && port_funded[lane];
     end
@@ -346,7 +347,9 @@ module bvx_ecs_sched
   always_comb begin
     port_refill = 1'b1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (lane_work[lane] && !port_strict[lane] && (port_deficit[lane] > 0)) port_refill = 1'b0;
+      if (lane_work[lane] && lane_open[lane] && !port_strict[lane] && (port_deficit[lane] > 0)) begin
+        port_refill = 1'b0;
+      end
     end
   end
 
@@ -381,7 +384,7 @@ module bvx_ecs_sched
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         deficit_t next_deficit;
         next_deficit = port_deficit[lane];
-        if (!lane_work[lane] || port_strict[lane]) begin
+        if (!lane_work[lane] || !lane_open[lane] || port_strict[lane]) begin
           next_deficit = '0;
         end else if (port_refill) begin
           next_deficit = next_deficit + deficit_t'(port_quantum[12*lane+:12]);

@@ -16,6 +16,7 @@ rtl/egress/bvx_ecs_pkg.sv
 rtl/egress/bvx_ecs_flows.sv
 rtl/egress/bvx_ecs_reserve.sv
 rtl/egress/bvx_ecs_sched.sv
+rtl/egress/bvx_ecs_shaper.sv
 rtl/egress/bvx_ecs.sv
 rtl/egress/bvx_eps_class_select.sv
 rtl/egress/bvx_eps_port.sv

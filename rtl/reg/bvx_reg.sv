@@ -77,6 +77,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SLOW_THRESHOLD = 16'h0098;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_STOP_THRESHOLD = 16'h009C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_OVERSPEED = 16'h00A0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_PORT_RATE = 16'h0180;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_STRICT = 16'h00A4;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT0 = 16'h00A8;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
@@ -137,6 +138,7 @@ module bvx_reg
   logic [ECOUNT_W-1:0]      ecs_slow_threshold;
   logic [ECOUNT_W-1:0]      ecs_stop_threshold;
   logic [7:0]               ecs_overspeed;
+  logic [3:0][27:0]         ecs_port_rate;
   logic [7:0]               eps_strict;
   logic [1:0][31:0]         eps_class_weight;
   logic [IRQ_BITS-1:0]      irq_status;
@@ -221,6 +223,7 @@ module bvx_reg
       ecs_slow_threshold  <= ECOUNT_W'(6144);
       ecs_stop_threshold  <= ECOUNT_W'(7680);
       ecs_overspeed       <= 8'd16;
+      ecs_port_rate       <= '0;
       eps_strict          <= '0;
       eps_class_weight    <= {2{32'h0101_0101}};
       irq_enable          <= '0;
@@ -282,6 +285,10 @@ module bvx_reg
         ADDR_ECS_SLOW_THRESHOLD: ecs_slow_threshold <= pwdata[ECOUNT_W-1:0];
         ADDR_ECS_STOP_THRESHOLD: ecs_stop_threshold <= pwdata[ECOUNT_W-1:0];
         ADDR_ECS_OVERSPEED: ecs_overspeed <= pwdata[7:0];
+        ADDR_ECS_PORT_RATE + 16'h0: ecs_port_rate[0] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_PORT_RATE + 16'h4: ecs_port_rate[1] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_PORT_RATE + 16'h8: ecs_port_rate[2] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_PORT_RATE + 16'hC: ecs_port_rate[3] <= pwdata[27:0] & 28'hfff_0fff;
         ADDR_EPS_STRICT: eps_strict <= pwdata[7:0];
         ADDR_EPS_WEIGHT0: eps_class_weight[0] <= pwdata;
         ADDR_EPS_WEIGHT1: eps_class_weight[1] <= pwdata;
@@ -473,6 +480,10 @@ module bvx_reg
       ADDR_ECS_SLOW_THRESHOLD: read_data_next = 32'(ecs_slow_threshold);
       ADDR_ECS_STOP_THRESHOLD: read_data_next = 32'(ecs_stop_threshold);
       ADDR_ECS_OVERSPEED: read_data_next = {24'd0, ecs_overspeed};
+      ADDR_ECS_PORT_RATE + 16'h0: read_data_next = {4'd0, ecs_port_rate[0]};
+      ADDR_ECS_PORT_RATE + 16'h4: read_data_next = {4'd0, ecs_port_rate[1]};
+      ADDR_ECS_PORT_RATE + 16'h8: read_data_next = {4'd0, ecs_port_rate[2]};
+      ADDR_ECS_PORT_RATE + 16'hC: read_data_next = {4'd0, ecs_port_rate[3]};
       ADDR_EPS_STRICT: read_data_next = {24'd0, eps_strict};
       ADDR_EPS_WEIGHT0: read_data_next = eps_class_weight[0];
       ADDR_EPS_WEIGHT1: read_data_next = eps_class_weight[1];
@@ -548,6 +559,7 @@ module bvx_reg
     for (int index = 0; index < NUM_LANES; index++) begin
       cfg.ecs_port_quantum[12*index+:12] = ecs_port_quantum[index/2][16*(index%2)+:12];
       cfg.ecs_class_quantum[12*index+:12] = ecs_class_quantum[index/2][16*(index%2)+:12];
+      cfg.ecs_port_rate[12*index+:12] = ecs_port_rate[index/2][16*(index%2)+:12];
     end
     cfg.ecs_flow_quota         = ecs_flow_quota;
     cfg.ecs_queue_threshold    = ecs_queue_threshold;

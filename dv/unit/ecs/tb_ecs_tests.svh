@@ -117,6 +117,9 @@
     aging_time   = 0;
     refresh_time = 0;
     restart();
+
+    // Lift the port shapers so that only the pick rate is measured
+    cfg.ecs_overspeed = 8'd255;
     for (int lane = 0; lane < lanes; lane++) begin
       for (int tclass = 0; tclass < classes; tclass++) begin
         for (int source = 0; source < 2; source++) active.push_back(flow_of(lane, tclass, 2 * lane + source));
@@ -306,6 +309,115 @@
     active.push_back(flow_of(6, 6, 23));
     active.push_back(flow_of(6, 6, 24));
     run_shares("strict classes on weighted ports", active);
+  endtask
+
+  // Port rate in bytes per cycle from its share of the 1,024-bit host bus, the overspeed and
+  // the rate field
+  function automatic real port_rate_bytes(int lane);
+    real lane_bytes;
+    int  field;
+    int  lanes;
+    lane_bytes = 1024.0 / 8.0 / 8.0;
+    field = int'(cfg.ecs_port_rate[12*lane+:12]);
+    if (field != 0) return lane_bytes * real'(field) / 256.0;
+    if (!cfg.breakout[0]) lanes = 8;
+    else if (!cfg.breakout[1+lane/4]) lanes = 4;
+    else if (!cfg.breakout[3+lane/2]) lanes = 2;
+    else lanes = 1;
+    return lane_bytes * real'(lanes) * real'(cfg.ecs_overspeed) / 16.0;
+  endfunction
+
+  // Saturated ports receive grants at their shaped rate
+  task automatic test_port_shaping(string name, logic [6:0] breakout, int overspeed, int rated_lane, int rate,
+                                   int ports[$]);
+    longint start_bytes[NUM_LANES];
+    longint window;
+    int     bad;
+    $display("test port shaping, %s", name);
+    default_config();
+    cfg.credit_size = CREDIT_1024;
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.breakout      = breakout;
+    cfg.ecs_overspeed = 8'(overspeed);
+    if (rated_lane >= 0) cfg.ecs_port_rate[12*rated_lane+:12] = 12'(rate);
+    foreach (ports[index]) begin
+      for (int source = 0; source < 3; source++) begin
+        send_status(flow_of(ports[index], source % 2, 7 * index + source), 64'd4_000_000, 1, 0, 0);
+      end
+    end
+    repeat (3000) @(posedge clk);
+    window = 40000;
+    foreach (ports[index]) begin
+      start_bytes[ports[index]] = 0;
+      for (int tclass = 0; tclass < 2; tclass++) begin
+        for (int source = 0; source < NUM_ADAPTERS; source++) begin
+          start_bytes[ports[index]] += granted_bytes[flow_of(ports[index], tclass, source)];
+        end
+      end
+    end
+    repeat (window) @(posedge clk);
+    bad = 0;
+    foreach (ports[index]) begin
+      longint bytes;
+      real    expected;
+      bytes = -start_bytes[ports[index]];
+      for (int tclass = 0; tclass < 2; tclass++) begin
+        for (int source = 0; source < NUM_ADAPTERS; source++) begin
+          bytes += granted_bytes[flow_of(ports[index], tclass, source)];
+        end
+      end
+      expected = port_rate_bytes(ports[index]) * real'(window);
+      $display("  port at lane %0d: %0d bytes granted, %0.0f expected", ports[index], bytes, expected);
+      if (real'(bytes) > expected * 1.005 + 2.0 * credit_of() || real'(bytes) < expected * 0.995 - 2.0 * credit_of()) begin
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("port shaping, %s: %0d ports off their rate", name, bad));
+  endtask
+
+  // Grants stay under one admitted cell per cycle whatever the packet size
+  task automatic test_cell_shaper(string name, int packet_bytes, cell_size_e cell_size, credit_size_e credit_size);
+    int     active[$];
+    longint start;
+    real    cells_per_cycle;
+    $display("test cell shaper, %s", name);
+    default_config();
+    cfg.cell_size   = cell_size;
+    cfg.credit_size = credit_size;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.ecs_overspeed = 8'd255;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int source = 0; source < 2; source++) active.push_back(flow_of(lane, source, 3 * lane + source));
+    end
+    foreach (active[index]) begin
+      for (int packet = 0; packet < 1000 * cell_size_bytes(cell_size) / packet_bytes; packet++) begin
+        append_packet(active[index], packet_bytes);
+      end
+    end
+    repeat (3000) @(posedge clk);
+    start = total_grants;
+    repeat (10000) @(posedge clk);
+
+    // The estimate rounds bytes per cell down to a step at most 25% below the true value
+    cells_per_cycle = real'(total_grants - start) * real'(credit_of()) * real'(cells_of(packet_bytes))
+                    / real'(packet_bytes) / 10000.0;
+    $display("  %0d grants, %0.3f cells per cycle", total_grants - start, cells_per_cycle);
+    // Allow the shaper's burst of 128 cells and one grant in flight at either end of the window
+    check(cells_per_cycle <= 1.0 + real'(128 + credit_of() / 64) / 10000.0,
+          $sformatf("cell shaper, %s: %0.3f cells per cycle", name, cells_per_cycle));
+    check(cells_per_cycle >= 0.8, $sformatf("cell shaper, %s: only %0.3f cells per cycle", name,
+                                            cells_per_cycle));
+    if (cells_per_cycle < 0.8) show_lists();
+    sources_send = 1'b1;
+    aging_time   = 300;
+    settle(600, 400000);
+    check_drained(name);
+    check_released(name);
   endtask
 
   // An open flow at its quota gives way to a waiting flow
@@ -633,6 +745,13 @@
     test_shares();
     test_grant_rate(8, 8);
     test_grant_rate(1, 1);
+    test_cell_shaper("64-byte packets", 64, CELL_SIZE_128, CREDIT_512);
+    test_cell_shaper("64-byte packets, 4096-byte credit", 64, CELL_SIZE_192, CREDIT_4096);
+    test_cell_shaper("1500-byte packets in 128-byte cells", 1500, CELL_SIZE_128, CREDIT_1024);
+    test_cell_shaper("256-byte packets in 256-byte cells", 256, CELL_SIZE_256, CREDIT_2048);
+    test_port_shaping("four 2-lane ports, one rated at half a lane", 7'h07, 20, 4, 128, '{0, 2, 4, 6});
+    test_port_shaping("one 8-lane port", 7'h00, 12, -1, 0, '{0});
+    test_port_shaping("4-lane, 2-lane and two 1-lane ports, one rated at 0.39 lane", 7'h45, 18, 7, 100, '{0, 4, 6, 7});
     test_quota();
     test_reported_cells();
     test_packet_in_flight();
