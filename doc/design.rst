@@ -534,7 +534,10 @@ next-pointer RAM with head, tail and count in flops, and each list has at most o
 in flight. The class level picks a list per lane by strict priority or deficit round robin
 and is registered, and the port level picks a lane the same way in the next cycle. The
 source level is the list order, with a per-flow deficit in the flow table that keeps a
-flow at the head while it has quantum left. Every level is charged the credit size per
+flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
+of the source in ``ECS_SOURCE``. A strict flow is appended at the head of its list and is
+kept there after every grant. The append waits while the list has an attempt in flight,
+because an outcome always applies to the head. Every level is charged the credit size per
 grant. A list whose flows have all been refused in turn is set aside until the next
 append or a retry timer, so a strict list that waits for room cannot block the others.
 
@@ -544,7 +547,8 @@ Reservation and throttling
 The reservation unit (``bvx_ecs_reserve``) sums the reservation changes of both banks, in
 total and per output queue, and compares occupancy plus reservation with the queue, slow
 and stop thresholds. Above the slow threshold one attempt is made every four cycles, and
-none above the stop threshold or while any link receive buffer asserts ``xoff``. Openings
+none above the stop threshold. The number of link receive buffers asserting ``xoff`` is
+counted each cycle and compared with the two levels of ``ECS_LINK_THROTTLE``. Openings
 are limited by the lower of the stop threshold and the buffer size.
 
 Shapers
@@ -700,6 +704,9 @@ Checker                        Main assertions
 ``bvx_ecs_checker``            One outcome of each kind per cycle, one attempt in flight per
                                list, results return to the list that was tried, total
                                reservation within the buffer and never negative
+``bvx_ecs_shaper_checker``     Port buckets owe at most one grant per class list, and the cell
+                               shaper owes at most one estimate per list and stays within its
+                               depth
 ``bvx_eps_checker``            Host handshake and byte-enable rules, sideband constant over a
                                packet, pops only of unpaused queues, hand-backs only of paused
                                ones, one beat per cycle
@@ -746,7 +753,7 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_ero``  Cell descriptors                                1          8,192 x 53      424
 ``bvx_ero``  Arrival times                                   1          8,192 x 24      192
 ``bvx_ero``  Reassembly contexts                             1          8,192 x 73      584
-``bvx_ecs``  Flow table banks                                2          4,096 x 332     2,656
+``bvx_ecs``  Flow table banks                                2          4,096 x 336     2,688
 ``bvx_ecs``  Active-list next pointers                       1          8,192 x 7       56
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
 ===========  ==============================================  =========  ==============  =======

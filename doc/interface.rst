@@ -710,6 +710,19 @@ initialization. Fields not listed read as zero.
      - Grant rate of the port at lane 2r in [11:0] and at lane 2r + 1 in [27:16], in
        1/256 of a lane (0.0625 bytes per cycle). Zero selects the host-bus share times
        ``ECS_OVERSPEED``
+   * - 0x0190
+     - ``ECS_LINK_THROTTLE``
+     - RW
+     - 0x00000101
+     - [4:0] number of link receive buffers asserting ``xoff`` at which grant attempts
+       slow to one every four cycles, [12:8] the number at which they stop. Zero turns
+       either throttle off
+   * - 0x0400 to 0x05FC
+     - ``ECS_SOURCE``
+     - RW
+     - 0x00000000
+     - One entry per source adapter at 0x0400 + 4 x source: [11:0] DWRR quantum in bytes
+       (zero selects the source quantum of ``ECS_SCHED``), [16] strict
    * - 0x00D0
      - ``EGR_OCCUPANCY``
      - RO
@@ -730,6 +743,12 @@ packets of one VOQ service, and zero counts as one. The sprayer charges each lin
 bytes of the header, payload beats and trailer of every cell it sends there. A control
 message whose destination no usable link reaches is dropped without a count, because
 running totals repair it once a link returns.
+
+Within one output queue, a strict source is served before every weighted source and keeps
+the turn for as long as it needs credit, and weighted sources share by deficit round robin
+with their own quanta. Among strict sources the one that became active last goes first. A
+strict source that is refused for lack of room goes to the back of the queue until it is
+next served.
 
 The credit scheduler grants each local port at most its rate plus a burst. A lane of a
 port is worth 16 bytes per cycle (68.2 Gb/s, an eighth of the host transmit bus), so a

@@ -67,6 +67,8 @@
 #define BVX_ECS_STOP_THRESHOLD      0x009Cu
 #define BVX_ECS_OVERSPEED           0x00A0u
 #define BVX_ECS_PORT_RATE(r)        (0x0180u + 4u * (uint32_t)(r))
+#define BVX_ECS_SOURCE(s)           (0x0400u + 4u * (uint32_t)(s))
+#define BVX_ECS_LINK_THROTTLE       0x0190u
 
 #define BVX_EPS_STRICT              0x00A4u
 #define BVX_EPS_CLASS_WEIGHT(r)     (0x00A8u + 4u * (uint32_t)(r))

@@ -312,6 +312,10 @@ package bvx_pkg;
     logic [ECOUNT_W-1:0]      ecs_stop_threshold;
     logic [7:0]               ecs_overspeed;
     logic [NUM_LANES*12-1:0]  ecs_port_rate;
+    logic [NUM_ADAPTERS*12-1:0] ecs_source_weight;
+    logic [NUM_ADAPTERS-1:0]  ecs_source_strict;
+    logic [4:0]               ecs_link_slow;
+    logic [4:0]               ecs_link_stop;
 
     // Port scheduler
     logic [NUM_CLASSES-1:0]   eps_class_strict;

@@ -162,6 +162,7 @@ module bvx_ecs
   peer_message_t [FLOW_BANKS-1:0]             bank_message;
   logic          [FLOW_BANKS-1:0]             bank_append_valid;
   logic          [FLOW_BANKS-1:0][FLOW_W-1:0] bank_append_flow;
+  logic          [FLOW_BANKS-1:0]             bank_append_strict;
   logic          [FLOW_BANKS-1:0]             bank_result_valid;
   list_result_t  [FLOW_BANKS-1:0]             bank_result;
   logic          [FLOW_BANKS-1:0]             bank_delta_valid;
@@ -182,6 +183,8 @@ module bvx_ecs
         .packet_cells(packet_cells),
         .step_charge(step_charge),
         .source_quantum(cfg.ecs_source_quantum),
+        .source_weight(cfg.ecs_source_weight),
+        .source_strict(cfg.ecs_source_strict),
         .flow_quota(cfg.ecs_flow_quota),
         .writeoff_clock(writeoff_clock),
         .writeoff_time(cfg.ero_skew_timeout),
@@ -196,6 +199,7 @@ module bvx_ecs
         .message(bank_message[bank]),
         .append_valid(bank_append_valid[bank]),
         .append_flow(bank_append_flow[bank]),
+        .append_strict(bank_append_strict[bank]),
         .result_valid(bank_result_valid[bank]),
         .result(bank_result[bank]),
         .delta_valid(bank_delta_valid[bank]),
@@ -241,6 +245,8 @@ module bvx_ecs
   // Flows that became active, toward the lists
   logic                      append_push;
   logic [        FLOW_W-1:0] append_push_flow;
+  logic                      append_push_strict;
+  logic                      append_strict;
   logic                      append_fifo_ready;
   logic                      append_valid;
   logic                      append_ready;
@@ -248,28 +254,30 @@ module bvx_ecs
   logic [APPEND_COUNT_W-1:0] append_count;
 
   always_comb begin
-    append_push      = 1'b0;
-    append_push_flow = bank_append_flow[0];
+    append_push        = 1'b0;
+    append_push_flow   = bank_append_flow[0];
+    append_push_strict = bank_append_strict[0];
     for (int bank = 0; bank < FLOW_BANKS; bank++) begin
       if (bank_append_valid[bank]) begin
-        append_push      = 1'b1;
-        append_push_flow = bank_append_flow[bank];
+        append_push        = 1'b1;
+        append_push_flow   = bank_append_flow[bank];
+        append_push_strict = bank_append_strict[bank];
       end
     end
   end
 
   bvx_fifo #(
       .DEPTH(APPEND_DEPTH),
-      .WIDTH(FLOW_W)
+      .WIDTH(FLOW_W + 1)
   ) u_append_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(append_push),
       .in_ready(append_fifo_ready),
-      .in_data(append_push_flow),
+      .in_data({append_push_strict, append_push_flow}),
       .out_valid(append_valid),
       .out_ready(append_ready),
-      .out_data(append_flow),
+      .out_data({append_strict, append_flow}),
       .count(append_count)
   );
 
@@ -344,6 +352,25 @@ module bvx_ecs
       .cell_open(cell_open)
   );
 
+  // Count the link receive buffers asserting xoff
+  localparam int unsigned LINK_COUNT_W = $clog2(NUM_LINKS + 1);
+
+  logic [LINK_COUNT_W-1:0] links_busy;
+  logic                    links_slow;
+  logic                    links_stop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      links_busy <= '0;
+    end else begin
+      links_busy <= LINK_COUNT_W'($countones(link_rx_busy));
+    end
+  end
+
+  // A level of zero turns its throttle off
+  assign links_slow = (cfg.ecs_link_slow != '0) && (links_busy >= cfg.ecs_link_slow);
+  assign links_stop = (cfg.ecs_link_stop != '0) && (links_busy >= cfg.ecs_link_stop);
+
   // Hierarchy over the active lists
   logic              request_valid;
   logic              request_ready;
@@ -357,8 +384,8 @@ module bvx_ecs
       .class_strict(cfg.ecs_class_strict),
       .class_quantum(cfg.ecs_class_quantum),
       .credit(credit),
-      .enable(engine_ready && !stop && (link_rx_busy == '0) && cell_open),
-      .slow(slow),
+      .enable(engine_ready && !stop && !links_stop && cell_open),
+      .slow(slow || links_slow),
       .queue_open(queue_open),
       .lane_open(lane_open),
       .request_valid(request_valid),
@@ -368,7 +395,8 @@ module bvx_ecs
       .result(result),
       .append_valid(append_valid),
       .append_ready(append_ready),
-      .append_flow(append_flow)
+      .append_flow(append_flow),
+      .append_strict(append_strict)
   );
 
   // Choose the grant attempt, flow status or walker visit that joins the arrival this cycle

@@ -12,6 +12,8 @@ module bvx_ecs_flows
     input logic [  SLOTS_W-1:0] packet_cells,
     input logic [DENSITY_STEPS-1:0][CHARGE_W-1:0] step_charge,
     input logic [QUANTUM_W-1:0] source_quantum,
+    input logic [NUM_ADAPTERS*QUANTUM_W-1:0] source_weight,
+    input logic [NUM_ADAPTERS-1:0] source_strict,
     input logic [         15:0] flow_quota,
     input logic [  CLOCK_W-1:0] writeoff_clock,
     input logic [  CLOCK_W-1:0] writeoff_time,
@@ -33,6 +35,7 @@ module bvx_ecs_flows
     output peer_message_t              message,
     output logic                       append_valid,
     output logic          [FLOW_W-1:0] append_flow,
+    output logic                       append_strict,
     output logic                       result_valid,
     output list_result_t               result,
     output logic                       delta_valid,
@@ -114,6 +117,8 @@ module bvx_ecs_flows
   logic         [    SLOTS_W-1:0] p2_queued_unarrived;
   logic         [    TOTAL_W-1:0] p2_unarrived_bytes;
   logic                           p2_sent_arrived;
+  logic         [  QUANTUM_W-1:0] p2_quantum;
+  logic                           p2_strict;
 
   // Written entries not yet visible to a read
   logic                           w0_valid;
@@ -149,6 +154,13 @@ module bvx_ecs_flows
   assign p1_mark_age  = writeoff_clock - p1_stored.mark_time;
 
   assign p1_address   = p1_op.flow[FLOW_W-1:BANK_SEL_W];
+
+  // Look up the weight and strict bit of the source
+  logic [ADAPTER_W-1:0] p1_source;
+  logic [QUANTUM_W-1:0] p1_weight;
+
+  assign p1_source = p1_op.flow[ADAPTER_W-1:0];
+  assign p1_weight = source_weight[QUANTUM_W*p1_source+:QUANTUM_W];
 
   always_comb begin
     if (p2_valid && (p2_flow == p1_op.flow)) p1_stored = p2_report;
@@ -204,6 +216,8 @@ module bvx_ecs_flows
       p2_sent_aged <= p1_report.sent_bytes + p1_report.aged_bytes;
       p2_queued_unarrived <= cells_between(p1_report.queued_cells, p1_report.arrived_cells);
       p2_unarrived_bytes <= p1_report.queued_bytes - p1_report.arrived_bytes;
+      p2_quantum <= (p1_weight != '0) ? p1_weight : source_quantum;
+      p2_strict <= source_strict[p1_source];
       p2_sent_arrived <= !total_ahead(
           p1_report.sent_bytes, p1_report.arrived_bytes + p1_report.written_off
       );
@@ -309,7 +323,7 @@ module bvx_ecs_flows
   logic                               turn_over;
 
   assign deficit_charged  = $signed(stored.deficit) - $signed(SOURCE_DEFICIT_W'(credit));
-  assign deficit_refilled = deficit_charged + $signed(SOURCE_DEFICIT_W'(source_quantum));
+  assign deficit_refilled = deficit_charged + $signed(SOURCE_DEFICIT_W'(p2_quantum));
   assign deficit_floor    = -$signed(SOURCE_DEFICIT_W'(credit));
   assign turn_over        = (deficit_charged <= 0);
 
@@ -339,7 +353,9 @@ module bvx_ecs_flows
           if (opening) credit_next.taken = TAKEN_W'(credit);
           else if (stored.taken < TAKEN_W'(flow_quota))
             credit_next.taken = stored.taken + TAKEN_W'(credit);
-          if (!turn_over) begin
+          if (p2_strict) begin
+            action = LIST_KEEP;
+          end else if (!turn_over) begin
             action              = LIST_KEEP;
             credit_next.deficit = deficit_charged;
           end else if (deficit_refilled < deficit_floor) begin
@@ -361,7 +377,7 @@ module bvx_ecs_flows
         if (!stored.listed && active) begin
           append              = 1'b1;
           credit_next.listed  = 1'b1;
-          credit_next.deficit = SOURCE_DEFICIT_W'(source_quantum);
+          credit_next.deficit = SOURCE_DEFICIT_W'(p2_quantum);
         end
         answer = total_ahead(stored.granted_bytes, p2_sent_aged);
       end
@@ -479,6 +495,7 @@ module bvx_ecs_flows
     if (p2_valid) begin
       message           <= grant_message;
       append_flow       <= p2_flow;
+      append_strict     <= p2_strict;
       result.flow       <= p2_flow;
       result.action     <= action;
       result.charged    <= active;

@@ -9,9 +9,9 @@ module bvx_ecs_sched
 
     // Settings
     input logic [     NUM_LANES-1:0] port_strict,
-    input logic [  NUM_LANES*12-1:0] port_quantum,
+    input logic [  NUM_LANES*QUANTUM_W-1:0] port_quantum,
     input logic [   NUM_CLASSES-1:0] class_strict,
-    input logic [NUM_CLASSES*12-1:0] class_quantum,
+    input logic [NUM_CLASSES*QUANTUM_W-1:0] class_quantum,
     input logic [      CREDIT_W-1:0] credit,
 
     // Throttling
@@ -32,7 +32,8 @@ module bvx_ecs_sched
     // Flow that became active
     input  logic              append_valid,
     output logic              append_ready,
-    input  logic [FLOW_W-1:0] append_flow
+    input  logic [FLOW_W-1:0] append_flow,
+    input  logic              append_strict
 );
 
   localparam int unsigned COUNT_W = ADAPTER_W + 1;
@@ -41,22 +42,50 @@ module bvx_ecs_sched
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
-  // Lowest set bit at or after a start index, cyclically
-  function automatic logic [LANE_W:0] pick_after(logic [NUM_CLASSES-1:0] request,
-                                                 logic [CLASS_W-1:0] last);
+  typedef struct packed {
+    logic               valid;
+    logic [CLASS_W-1:0] tclass;
+  } class_pick_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [LANE_W-1:0] lane;
+  } lane_pick_t;
+
+  // First class with a request after the last one served, cyclically
+  function automatic class_pick_t class_after(logic [NUM_CLASSES-1:0] request,
+                                              logic [CLASS_W-1:0] last);
     logic [2*NUM_CLASSES-1:0] doubled;
-    pick_after = '0;
+    class_after = '0;
     doubled = {request, request} >> (last + 1'b1);
     for (int index = 2 * NUM_CLASSES - 1; index >= 0; index--) begin
-      if (doubled[index]) pick_after = {1'b1, CLASS_W'(index + int'(last) + 1)};
+      if (doubled[index]) class_after = '{valid: 1'b1, tclass: CLASS_W'(index + int'(last) + 1)};
     end
   endfunction
 
-  // Highest set bit
-  function automatic logic [LANE_W:0] pick_highest(logic [NUM_CLASSES-1:0] request);
-    pick_highest = '0;
+  // Highest class with a request
+  function automatic class_pick_t class_highest(logic [NUM_CLASSES-1:0] request);
+    class_highest = '0;
     for (int index = 0; index < NUM_CLASSES; index++) begin
-      if (request[index]) pick_highest = {1'b1, CLASS_W'(index)};
+      if (request[index]) class_highest = '{valid: 1'b1, tclass: CLASS_W'(index)};
+    end
+  endfunction
+
+  // First lane with a request after the last one served, cyclically
+  function automatic lane_pick_t lane_after(logic [NUM_LANES-1:0] request, logic [LANE_W-1:0] last);
+    logic [2*NUM_LANES-1:0] doubled;
+    lane_after = '0;
+    doubled = {request, request} >> (last + 1'b1);
+    for (int index = 2 * NUM_LANES - 1; index >= 0; index--) begin
+      if (doubled[index]) lane_after = '{valid: 1'b1, lane: LANE_W'(index + int'(last) + 1)};
+    end
+  endfunction
+
+  // Highest lane with a request
+  function automatic lane_pick_t lane_highest(logic [NUM_LANES-1:0] request);
+    lane_highest = '0;
+    for (int index = 0; index < NUM_LANES; index++) begin
+      if (request[index]) lane_highest = '{valid: 1'b1, lane: LANE_W'(index)};
     end
   endfunction
 
@@ -99,12 +128,17 @@ module bvx_ecs_sched
   logic [ EQUEUE_W-1:0] append_queue;
   logic                 rotate;
   logic                 append;
+  logic                 append_front;
 
   assign result_queue = flow_queue(result.flow);
   assign append_queue = flow_queue(append_flow);
   assign append_source = append_flow[ADAPTER_W-1:0];
   assign rotate = result_valid && (result.action == LIST_ROTATE) && (count[result_queue] > 1);
-  assign append_ready = !rotate && !(result_valid && (result_queue == append_queue));
+  // Put a strict source at the head of its list. It waits while an attempt is in flight,
+  // because the outcome of an attempt is applied to the head.
+  assign append_front = append_strict && (count[append_queue] != '0);
+  assign append_ready = !rotate && !(result_valid && (result_queue == append_queue))
+                      && !(append_front && busy[append_queue]);
   assign append = append_valid && append_ready;
 
   // Write a next pointer for a rotation or an append
@@ -116,6 +150,10 @@ module bvx_ecs_sched
       next_write         = 1'b1;
       next_write_address = {result_queue, tail[result_queue]};
       next_write_data    = head[result_queue];
+    end else if (append && append_front) begin
+      next_write         = 1'b1;
+      next_write_address = {append_queue, append_source};
+      next_write_data    = head[append_queue];
     end else if (append && (count[append_queue] != '0)) begin
       next_write         = 1'b1;
       next_write_address = {append_queue, tail[append_queue]};
@@ -182,18 +220,18 @@ module bvx_ecs_sched
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         logic [NUM_CLASSES-1:0] strict_ready;
         logic [NUM_CLASSES-1:0] weighted_ready;
-        logic [       LANE_W:0] strict_pick;
-        logic [       LANE_W:0] weighted_pick;
+        class_pick_t            strict_pick;
+        class_pick_t            weighted_pick;
         for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
           strict_ready[tclass] = ready_early[lane*NUM_CLASSES+tclass] && class_strict[tclass];
           weighted_ready[tclass] = ready_early[lane*NUM_CLASSES+tclass] && !class_strict[tclass]
                                  && class_funded[lane*NUM_CLASSES+tclass];
         end
-        strict_pick   = pick_highest(strict_ready);
-        weighted_pick = pick_after(weighted_ready, class_last[lane]);
-        lane_pick_valid[lane] <= strict_pick[LANE_W] || weighted_pick[LANE_W];
-        lane_pick_strict[lane] <= strict_pick[LANE_W];
-        lane_pick[lane]        <= strict_pick[LANE_W] ? strict_pick[CLASS_W-1:0] : weighted_pick[CLASS_W-1:0];
+        strict_pick   = class_highest(strict_ready);
+        weighted_pick = class_after(weighted_ready, class_last[lane]);
+        lane_pick_valid[lane]  <= strict_pick.valid || weighted_pick.valid;
+        lane_pick_strict[lane] <= strict_pick.valid;
+        lane_pick[lane]        <= strict_pick.valid ? strict_pick.tclass : weighted_pick.tclass;
       end
     end
   end
@@ -204,7 +242,8 @@ module bvx_ecs_sched
   always_comb begin
     for (int index = 0; index < NUM_EQUEUES; index++) begin
       class_funded[index] = (class_deficit[index] > 0) || (class_refill[index/NUM_CLASSES]
-          && (class_deficit[index] + deficit_t'(class_quantum[12*(index%NUM_CLASSES)+:12]) > 0));
+          && (class_deficit[index]
+              + deficit_t'(class_quantum[QUANTUM_W*(index%NUM_CLASSES)+:QUANTUM_W]) > 0));
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       port_funded[lane] = (port_deficit[lane] > 0) || (port_refill && port_refill_funds[lane]);
@@ -215,8 +254,8 @@ module bvx_ecs_sched
   logic [NUM_LANES-1:0] lane_ready;
   logic [NUM_LANES-1:0] strict_lanes;
   logic [NUM_LANES-1:0] weighted_lanes;
-  logic [     LANE_W:0] strict_lane_pick;
-  logic [     LANE_W:0] weighted_lane_pick;
+  lane_pick_t           strict_lane_pick;
+  lane_pick_t           weighted_lane_pick;
   logic                 issue_valid;
   logic [   LANE_W-1:0] issue_lane;
   logic [ EQUEUE_W-1:0] issue_queue;
@@ -230,12 +269,11 @@ module bvx_ecs_sched
     end
   end
 
-  assign strict_lane_pick = pick_highest(strict_lanes);
-  assign weighted_lane_pick = pick_after(weighted_lanes, port_last);
-  assign issue_lane         = strict_lane_pick[LANE_W] ? strict_lane_pick[LANE_W-1:0]
-                                                       : weighted_lane_pick[LANE_W-1:0];
+  assign strict_lane_pick = lane_highest(strict_lanes);
+  assign weighted_lane_pick = lane_after(weighted_lanes, port_last);
+  assign issue_lane = strict_lane_pick.valid ? strict_lane_pick.lane : weighted_lane_pick.lane;
   assign issue_queue = {issue_lane, lane_pick[issue_lane]};
-  assign issue_valid        = (strict_lane_pick[LANE_W] || weighted_lane_pick[LANE_W]) && enable
+  assign issue_valid        = (strict_lane_pick.valid || weighted_lane_pick.valid) && enable
                             && (!slow || (slow_gap == 2'(SLOW_GAP))) && !append_starved;
 
   assign request_valid = issue_valid;
@@ -315,7 +353,11 @@ module bvx_ecs_sched
           tail[result_queue] <= head[result_queue];
         end
       end
-      if (append) begin
+      if (append && append_front) begin
+        head[append_queue]      <= append_source;
+        head_next[append_queue] <= head[append_queue];
+        count[append_queue]     <= count[append_queue] + 1'b1;
+      end else if (append) begin
         tail[append_queue]  <= append_source;
         count[append_queue] <= count[append_queue] + 1'b1;
         if (count[append_queue] == '0) head[append_queue] <= append_source;
@@ -374,7 +416,7 @@ module bvx_ecs_sched
         if (!has_work[index] || class_strict[tclass]) begin
           next_deficit = '0;
         end else if (class_refill[index/NUM_CLASSES]) begin
-          next_deficit = next_deficit + deficit_t'(class_quantum[12*tclass+:12]);
+          next_deficit = next_deficit + deficit_t'(class_quantum[QUANTUM_W*tclass+:QUANTUM_W]);
         end
         if (result_valid && result.charged && (result_queue == EQUEUE_W'(index))) begin
           next_deficit = next_deficit - deficit_t'(credit);
@@ -387,13 +429,13 @@ module bvx_ecs_sched
         if (!lane_work[lane] || !lane_open[lane] || port_strict[lane]) begin
           next_deficit = '0;
         end else if (port_refill) begin
-          next_deficit = next_deficit + deficit_t'(port_quantum[12*lane+:12]);
+          next_deficit = next_deficit + deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]);
         end
         if (result_valid && result.charged && (result_lane == LANE_W'(lane))) begin
           next_deficit = next_deficit - deficit_t'(credit);
         end
         port_deficit[lane] <= next_deficit;
-        port_refill_funds[lane] <= next_deficit + deficit_t'(port_quantum[12*lane+:12]) > 0;
+        port_refill_funds[lane] <= next_deficit + deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]) > 0;
       end
       if (issued) begin
         port_last <= issue_lane;

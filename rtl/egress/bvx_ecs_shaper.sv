@@ -86,8 +86,8 @@ module bvx_ecs_shaper
     end
   end
 
-  // Fill the buckets up to the burst depth. The full flag is a cycle late, so a bucket can
-  // pass its cap by one increment.
+  // Fill the buckets up to the burst depth. The full flag is registered from the previous
+  // count, so a bucket can pass its cap by two increments.
   token_t [NUM_LANES-1:0] tokens;
   logic   [NUM_LANES-1:0] full;
 

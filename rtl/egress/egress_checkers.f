@@ -2,4 +2,5 @@ rtl/egress/bvx_eoq_checker.sv
 rtl/egress/bvx_eoq_free_list_checker.sv
 rtl/egress/bvx_eps_checker.sv
 rtl/egress/bvx_ecs_checker.sv
+rtl/egress/bvx_ecs_shaper_checker.sv
 rtl/egress/bvx_ero_checker.sv

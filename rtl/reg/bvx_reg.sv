@@ -81,6 +81,8 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_STOP_THRESHOLD = 16'h009C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_OVERSPEED = 16'h00A0;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_PORT_RATE = 16'h0180;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SOURCE = 16'h0400;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_LINK_THROTTLE = 16'h0190;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_STRICT = 16'h00A4;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT0 = 16'h00A8;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
@@ -147,6 +149,9 @@ module bvx_reg
   logic [ECOUNT_W-1:0]      ecs_stop_threshold;
   logic [7:0]               ecs_overspeed;
   logic [3:0][27:0]         ecs_port_rate;
+  logic [NUM_ADAPTERS-1:0][12:0] ecs_source;
+  logic                     source_selected;
+  logic [12:0]              ecs_link_throttle;
   logic [7:0]               eps_strict;
   logic [1:0][31:0]         eps_class_weight;
   logic [IRQ_BITS-1:0]      irq_status;
@@ -253,6 +258,8 @@ module bvx_reg
       ecs_stop_threshold  <= ECOUNT_W'(7680);
       ecs_overspeed       <= 8'd16;
       ecs_port_rate       <= '0;
+      ecs_source          <= '0;
+      ecs_link_throttle   <= 13'h0101;
       eps_strict          <= '0;
       eps_class_weight    <= {2{32'h0101_0101}};
       irq_enable          <= '0;
@@ -318,6 +325,7 @@ module bvx_reg
         ADDR_ECS_PORT_RATE + 16'h4: ecs_port_rate[1] <= pwdata[27:0] & 28'hfff_0fff;
         ADDR_ECS_PORT_RATE + 16'h8: ecs_port_rate[2] <= pwdata[27:0] & 28'hfff_0fff;
         ADDR_ECS_PORT_RATE + 16'hC: ecs_port_rate[3] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_LINK_THROTTLE: ecs_link_throttle <= pwdata[12:0] & 13'h1f1f;
         ADDR_EPS_STRICT: eps_strict <= pwdata[7:0];
         ADDR_EPS_WEIGHT0: eps_class_weight[0] <= pwdata;
         ADDR_EPS_WEIGHT1: eps_class_weight[1] <= pwdata;
@@ -327,7 +335,9 @@ module bvx_reg
         ADDR_MC_ADAPTERS + 16'h8: mc_adapters[2] <= pwdata;
         ADDR_MC_ADAPTERS + 16'hC: mc_adapters[3] <= pwdata;
         ADDR_MC_LANES: mc_lanes <= pwdata[NUM_LANES-1:0];
-        default: ;
+        default: begin
+          if (source_selected) ecs_source[paddr[2+:ADAPTER_W]] <= {pwdata[16], pwdata[11:0]};
+        end
       endcase
     end
   end
@@ -513,6 +523,7 @@ module bvx_reg
 
   // Host statistics per lane and class, received and transmitted
   assign stats_selected = (paddr[15:11] == ADDR_HOST_STATS[15:11]);
+  assign source_selected = (paddr[15:9] == ADDR_ECS_SOURCE[15:9]);
   assign stats_transmit = paddr[10];
 
   bvx_reg_stats u_receive_stats (
@@ -611,6 +622,7 @@ module bvx_reg
       ADDR_ECS_PORT_RATE + 16'h4: read_data_next = {4'd0, ecs_port_rate[1]};
       ADDR_ECS_PORT_RATE + 16'h8: read_data_next = {4'd0, ecs_port_rate[2]};
       ADDR_ECS_PORT_RATE + 16'hC: read_data_next = {4'd0, ecs_port_rate[3]};
+      ADDR_ECS_LINK_THROTTLE: read_data_next = 32'(ecs_link_throttle);
       ADDR_EPS_STRICT: read_data_next = {24'd0, eps_strict};
       ADDR_EPS_WEIGHT0: read_data_next = eps_class_weight[0];
       ADDR_EPS_WEIGHT1: read_data_next = eps_class_weight[1];
@@ -625,7 +637,10 @@ module bvx_reg
       ADDR_EGR_OCCUPANCY: read_data_next = 32'(egress_slots);
       ADDR_EGR_HIGH_WATER: read_data_next = 32'(egress_high_water);
       default: begin
-        if (paddr[15:7] == ADDR_GLOBAL_COUNTERS[15:7]) begin
+        if (source_selected) begin
+          read_data_next = {15'd0, ecs_source[paddr[2+:ADAPTER_W]][12], 4'd0,
+                            ecs_source[paddr[2+:ADAPTER_W]][11:0]};
+        end else if (paddr[15:7] == ADDR_GLOBAL_COUNTERS[15:7]) begin
           read_data_next = counters[paddr[6:2]];
         end else if (link_counter_offset < 16'(4 * NUM_LINKS * LINK_STRIDE)
                      && link_counter_offset[5:2] < 4'(LINK_COUNTERS)) begin
@@ -691,6 +706,12 @@ module bvx_reg
       cfg.ecs_class_quantum[12*index+:12] = ecs_class_quantum[index/2][16*(index%2)+:12];
       cfg.ecs_port_rate[12*index+:12] = ecs_port_rate[index/2][16*(index%2)+:12];
     end
+    for (int source = 0; source < NUM_ADAPTERS; source++) begin
+      cfg.ecs_source_weight[12*source+:12] = ecs_source[source][11:0];
+      cfg.ecs_source_strict[source]        = ecs_source[source][12];
+    end
+    cfg.ecs_link_slow          = ecs_link_throttle[4:0];
+    cfg.ecs_link_stop          = ecs_link_throttle[12:8];
     cfg.ecs_flow_quota         = ecs_flow_quota;
     cfg.ecs_queue_threshold    = ecs_queue_threshold;
     cfg.ecs_slow_threshold     = ecs_slow_threshold;

@@ -544,6 +544,8 @@ module tb_ecs;
     cfg.ecs_slow_threshold  = ECOUNT_W'(6144);
     cfg.ecs_stop_threshold  = ECOUNT_W'(7680);
     cfg.ecs_overspeed       = 8'd16;
+    cfg.ecs_link_slow       = 5'd1;
+    cfg.ecs_link_stop       = 5'd1;
     cfg.ero_skew_timeout    = 16'd2000;
     cfg.vca_refresh_time    = 16'd1000;
     sources_send            = 1'b1;

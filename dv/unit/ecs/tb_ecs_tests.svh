@@ -420,6 +420,104 @@
     check_released(name);
   endtask
 
+  // Per-source weights share a list, and a strict source takes it while it has need
+  task automatic test_source_table();
+    int     weighted[$];
+    int     weights[$];
+    int     strict_flow;
+    longint start_grants[NUM_FLOWS];
+    longint window_total;
+    longint weight_sum;
+    int     bad;
+    $display("test per-source weights and strict sources");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    busy_period  = 4;
+    restart();
+    weights = '{512, 1024, 2048, 3072, 0};
+    weight_sum = 0;
+    foreach (weights[index]) begin
+      int source;
+      source = 20 + 9 * index;
+      weighted.push_back(flow_of(5, 3, source));
+      cfg.ecs_source_weight[12*source+:12] = 12'(weights[index]);
+      weight_sum += (weights[index] == 0) ? int'(cfg.ecs_source_quantum) : weights[index];
+    end
+    foreach (weighted[index]) send_status(weighted[index], 64'd4_000_000, 1, 0, 0);
+    repeat (3000) @(posedge clk);
+    foreach (weighted[index]) start_grants[weighted[index]] = grants[weighted[index]];
+    window_total = total_grants;
+    repeat (30000) @(posedge clk);
+    window_total = total_grants - window_total;
+    bad = 0;
+    foreach (weighted[index]) begin
+      real expected;
+      real got;
+      int  weight;
+      weight   = (weights[index] == 0) ? int'(cfg.ecs_source_quantum) : weights[index];
+      expected = real'(window_total) * real'(weight) / real'(weight_sum);
+      got      = real'(grants[weighted[index]] - start_grants[weighted[index]]);
+      $display("  source weight %0d: %0.0f grants, expected %0.1f", weight, got, expected);
+      if (got > expected * 1.04 + 8.0 || got < expected * 0.96 - 8.0) bad++;
+    end
+    check(window_total > 1000, $sformatf("source table: only %0d grants in the window", window_total));
+    check(bad == 0, $sformatf("source table: %0d weighted sources outside their share", bad));
+
+    // A strict source in the same list takes every grant while it has need
+    strict_flow = flow_of(5, 3, 90);
+    cfg.ecs_source_strict[90] = 1'b1;
+    send_status(strict_flow, 40 * credit_of(), 1, 0, 0);
+    while (grants[strict_flow] == 0 && cycle - test_start < 200000) @(posedge clk);
+    foreach (weighted[index]) start_grants[weighted[index]] = grants[weighted[index]];
+    while (grants[strict_flow] < 40 && cycle - test_start < 200000) @(posedge clk);
+    window_total = 0;
+    foreach (weighted[index]) window_total += grants[weighted[index]] - start_grants[weighted[index]];
+    $display("  strict source took 40 grants while the weighted sources took %0d", window_total);
+    check(grants[strict_flow] == 40, $sformatf("source table: strict source got %0d of 40 grants", grants[strict_flow]));
+    check(window_total <= 2, $sformatf("source table: %0d weighted grants beside a strict source", window_total));
+  endtask
+
+  // Links in xoff slow or stop the grants at their programmed counts
+  task automatic test_link_throttle();
+    longint start;
+    longint slow_grants;
+    longint stopped_grants;
+    $display("test throttling on link receive buffers");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.ecs_overspeed = 8'd255;
+    for (int source = 0; source < 8; source++) begin
+      send_status(flow_of(source, 0, source), 64'd4_000_000, 1, 0, 0);
+    end
+    repeat (2000) @(posedge clk);
+
+    // One link busy with slow at one link and stop at two
+    cfg.ecs_link_slow = 5'd1;
+    cfg.ecs_link_stop = 5'd2;
+    busy_period = 1_000_000;
+    repeat (100) @(posedge clk);
+    start = total_grants;
+    repeat (8000) @(posedge clk);
+    slow_grants = total_grants - start;
+
+    // The same link stops every grant at a stop level of one
+    cfg.ecs_link_stop = 5'd1;
+    repeat (100) @(posedge clk);
+    start = total_grants;
+    repeat (8000) @(posedge clk);
+    stopped_grants = total_grants - start;
+    busy_period = 0;
+    $display("  %0d grants while slowed, %0d while stopped", slow_grants, stopped_grants);
+    check(slow_grants >= 1900 && slow_grants <= 2010,
+          $sformatf("link throttle: %0d grants in 8000 slowed cycles, one every four expected", slow_grants));
+    check(stopped_grants == 0, $sformatf("link throttle: %0d grants while stopped", stopped_grants));
+  endtask
+
   // An open flow at its quota gives way to a waiting flow
   task automatic test_quota();
     int     flows[2];
@@ -680,6 +778,10 @@
     for (int index = 0; index < NUM_LANES; index++) cfg.ecs_port_quantum[12*index+:12] = 12'(random_range(256, 4095));
     for (int index = 0; index < NUM_CLASSES; index++) cfg.ecs_class_quantum[12*index+:12] = 12'(random_range(256, 4095));
     cfg.ecs_source_quantum = 12'(random_range(0, 4095));
+    for (int source = 0; source < NUM_ADAPTERS; source++) begin
+      cfg.ecs_source_weight[12*source+:12] = (random_below(2) == 0) ? 12'(random_range(0, 4095)) : '0;
+      cfg.ecs_source_strict[source] = random_below(16) == 0;
+    end
     cfg.ecs_flow_quota     = 16'(random_range(512, 65535));
     aging_time          = random_range(100, 800);
     refresh_time        = random_range(500, 3000);
@@ -745,6 +847,8 @@
     test_shares();
     test_grant_rate(8, 8);
     test_grant_rate(1, 1);
+    test_source_table();
+    test_link_throttle();
     test_cell_shaper("64-byte packets", 64, CELL_SIZE_128, CREDIT_512);
     test_cell_shaper("64-byte packets, 4096-byte credit", 64, CELL_SIZE_192, CREDIT_4096);
     test_cell_shaper("1500-byte packets in 128-byte cells", 1500, CELL_SIZE_128, CREDIT_1024);
