@@ -233,13 +233,13 @@ taken from the last beat.
      - Meaning
    * - [8:0]
      - dst_port
-     - Global fabric port, 0 to 511, looked up in the port map
+     - Global fabric port, 0 to 511, looked up in the port map (ignored for multicast)
    * - [11:9]
      - class
      - Traffic class, below ``NUM_CLASSES``
    * - [12]
      - multicast
-     - Multicast packet, served in a later release and dropped as a bad group now
+     - Multicast packet, sent to the group in mc_group
    * - [24:13]
      - mc_group
      - Multicast group
@@ -251,7 +251,8 @@ taken from the last beat.
      - Zero
 
 A packet is accepted for transport when its length is 64 to 9,216 bytes and no more
-than ``MAX_PACKET``, its port-map entry is valid, its class is below ``NUM_CLASSES``,
+than ``MAX_PACKET``, its port-map entry is valid (unicast) or its group has a non-empty
+adapter set (multicast), its class is below ``NUM_CLASSES``,
 its ``hrx_tkeep`` follows the rule above and its error flag is clear. Any other packet is
 dropped whole and counted by reason, and a packet that finds no free cell slot is
 dropped and counted as a buffer drop. A packet with several faults is counted once,
@@ -260,6 +261,45 @@ after initialization see the reset values, so with ``LANE_ENABLE`` still zero th
 taken, counted in ``HRX_PACKETS`` and dropped as port faults. ``hrx_tready`` is low only during reset and
 initialization and while the buffer manager cannot take the beat. A new packet can
 start in every cycle.
+
+The ingress buffer has 16,384 slots in 64 sub-banks of 256 (slot bits [13:8] name the
+sub-bank). A cell gets its slot in the cycle of the beat that completes it, and a beat
+completes two cells only with 192-byte cells, when the last beat of a packet also carries
+a tail of at most 64 bytes. A beat finds slots when free slots exist in as many sub-banks
+as it completes cells, not counting the sub-bank that the buffer reads in the next cycle.
+A slot can be given out again from the second cycle after its cell has been read or its
+packet dropped. A beat that finds too few slots takes none, and its packet is taken to
+the end and dropped as a buffer drop. While three or more sub-banks hold free slots, no
+packet is dropped for lack of a slot.
+
+Ingress admission
+~~~~~~~~~~~~~~~~~
+
+A packet that passes the host checks is admitted or refused whole, in the cycle before it
+would join its queue, so a refused packet never reaches credit accounting. Occupancy is
+counted in slots, from the packet end until each cell is read out. Let *F* be the number
+of free slots, *M* the guaranteed limit and *e* the extra shift of the class (all from
+``ING_LIMITS``).
+
+A packet of a lossy class is refused when ``ING_LIMITS`` [15] is set and its queue would
+hold more than max(*M*, *F* >> (VOQ shift + *e*)) slots with it, counted as
+``IBM_DROP_VOQ``. It is otherwise refused when its class would hold more than
+max(*M*, *F* >> (class shift + *e*)) slots, counted as ``IBM_DROP_CLASS``. *F* is taken
+from one cycle before the decision. A lossless class is never refused by these limits.
+
+Lossless classes are protected by pause. Bit ``8 x lane + class`` of ``pause_out`` rises
+in the cycle after the slots held by that source lane and class exceed the XOFF level of
+``ING_XOFF``, and falls in the cycle after they are at or below the XON level. A lossless
+packet that would take its source lane and class above XOFF plus ``ING_HEADROOM`` is
+refused, counted as ``IBM_DROP_HEADROOM`` and raises ``IRQ_STATUS`` [2].
+
+The packet processor must stop starting packets of a paused class within 256 cycles of
+the rise of ``pause_out``, and may finish the packets it has started. A packet is counted
+only when it ends, so two packets of 72 slots each can still be outside the count when
+pause rises. The headroom must therefore be at least 256 + 2 x 72 = 400 slots, and the
+reset value of 1,024 slots covers it. The XOFF level plus headroom of all lossless lanes
+and classes together should stay below the buffer size less the space given to lossy
+traffic, or the lossless traffic can meet a buffer drop first.
 
 Host transmit
 ~~~~~~~~~~~~~
@@ -300,7 +340,8 @@ can still start up to 8 cycles after the bit rises, not counting cycles in which
 ``htx_tvalid`` is high and ``htx_tready`` low. A beat already offered on the bus is never
 withdrawn, so a first beat held by backpressure still leaves. Bit
 ``8 x lane + class`` of ``pause_out`` asks the packet processor to stop sending that
-class on the port whose first lane is ``lane``. In this release ``pause_out`` stays low.
+class on the port whose first lane is ``lane``. It is driven for lossless classes only,
+as given under ingress admission.
 
 Fabric links
 ------------
@@ -328,8 +369,8 @@ payload beat are zero on transmit and ignored on receive.
      - Meaning
    * - [127:124]
      - type
-     - 0 idle, 1 unicast data, 2 multicast data, 3 control, 4 reachability, others
-       unknown
+     - 0 idle, 1 unicast data, 2 multicast data, 3 control, 4 reachability, 5 multicast
+       control, others unknown
    * - [123]
      - xoff
      - The sender's receive buffer on this link asks the far end to stop data cells
@@ -450,8 +491,54 @@ A message for another destination closes the open cell. The header has type 3, `
 Every total is a running count modulo 2^24 since the flow's last restart. A total
 counts only when it is ahead of the stored one by less than half the range, so a
 duplicated, stale or reordered message has no effect. The meaning of each total and the
-rules for sending messages are given in the credit protocol document. Multicast pause
-and restart messages are reserved for a later release and are ignored.
+rules for sending messages are given in the credit protocol document. Restart messages
+are reserved for a later release and are ignored.
+
+Multicast backpressure
+~~~~~~~~~~~~~~~~~~~~~~
+
+An egress that is congested with multicast of a lossless class tells every adapter to
+stop sending multicast of that class. It sends a multicast control cell (type 5) on every
+link in service, with ``src_adapter``, ``mc_group`` = 4095, ``length`` = 16, all other
+fields zero except ``xoff`` and ``hec``, and one message beat. The planes replicate a
+type 5 cell to every adapter, so group 4095 is reserved for this use and must hold every
+adapter in the planes' group tables.
+
+The message has type 3 (multicast pause) and carries the congested classes in bits
+[95:88] (the low eight bits of ``total0``), bit c for class c. Every other field is zero.
+Only classes set in ``LOSSLESS`` are reported. A pause is sent at once when a class
+becomes congested and then every ``MC_PAUSE`` refresh interval while any class stays
+congested. Nothing is sent when congestion ends. A pause cell goes ahead of every other
+cell and takes three beats, so keep the refresh interval in the hundreds of cycles (a
+refresh of 0 sends one every cycle and starves the link).
+
+A receiver takes the multicast pause messages of any control cell, of either type, that
+passes the acceptance rules. It stops multicast of each named class for ``MC_PAUSE``
+expiry cycles after the last message that named the class, counted from every adapter
+together. A class therefore restarts one expiry time after the last congested adapter
+stops refreshing. Set the expiry above the refresh interval plus the largest plane skew,
+several refresh intervals if a lost message must not restart a class. An expiry of 0
+ignores multicast pause.
+
+The egress queues report a class as congested while its multicast slots are above the
+congestion threshold of ``EOQ_MC_ADMIT``, and the dispatcher stops starting multicast
+packets of a stopped class. Note that no top-level test covers this loop yet. The link
+layer part and the dispatcher part are each tested in their unit testbenches.
+
+.. list-table:: Multicast pause reaction, with ``link_tx_ready`` high
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Congestion to the pause cell's header on every link in service, behind at most one
+       cell of 256 bytes
+     - 22
+   * - Plane latency, from header out to header in
+     - set by the plane
+   * - Header in to the stop of the class toward the dispatcher
+     - 5
+   * - Total
+     - 27 plus the plane latency
 
 Idle and reachability cells
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -481,9 +568,9 @@ A received cell is used when its HEC and CRC are good, its type is known and, fo
 unicast and control cells, ``dst_adapter`` equals ``ADAPTER_ID``. Every other cell is
 dropped and counted on its link. A trailer with any bit above 31 set counts as a CRC
 error. A header with a good HEC and a length above 256 counts as a header failure. A
-data cell of length 0, a control cell whose length is not 16 to 128 in steps of 16, a
-reachability cell whose length is not 16 and an idle cell with a length count as
-misrouted. ``LINK_ENABLE`` governs the transmit side only, so
+data cell of length 0, a control or multicast control cell whose length is not 16 to 128
+in steps of 16, a reachability cell whose length is not 16 and an idle cell with a length
+count as misrouted. A multicast control cell is used whatever its ``dst_adapter``. ``LINK_ENABLE`` governs the transmit side only, so
 cells received on a disabled link or plane are used like any other.
 
 A plane is expected to send a reachability cell on each of its links at least once
@@ -491,6 +578,85 @@ every ``HLT_REACH_TIMEOUT`` cycles and right after block lock returns. A link co
 into service, at bring-up as after a fault, once it has block lock, has received a
 reachability cell since lock returned, and has then received ``HLT_RETURN_HOLD`` cycles
 without a HEC or CRC error. An error restarts the hold.
+
+The reachability of a link is the bitmap of its last good reachability cell. The sprayer
+sends a unicast cell or a control message only on a usable link whose reachability holds
+the destination adapter, and a multicast cell only on a usable link whose reachability
+holds every active adapter of the cell's group. Reachability ages out. When
+``HLT_REACH_TIMEOUT`` cycles pass without a reachability cell (a cell in the last of them
+is in time), the link's reachability is cleared. A link in service is then taken out as a
+fault, and a link that is holding or out of service after a software removal waits for a
+new reachability cell before its hold starts again. Reachability is also cleared when a
+link is taken out for any fault. A ``HLT_REACH_TIMEOUT`` of 0 turns aging off.
+
+Error rate
+~~~~~~~~~~
+
+A link in service is taken out when it sees ``HLT_ERROR`` threshold errors within one
+error window. Each HEC error and each CRC error counts one, as in ``LNK_HEC_ERRORS`` and
+``LNK_CRC_ERRORS``. Windows are consecutive runs of ``HLT_ERROR`` window cycles (0 counts
+as 1) that start when reset ends, and every link's count is cleared at the end of each
+window. A new window length takes effect at the next window end. The link is removed
+as for a loss of block lock: it leaves the usable mask in the cycle after the error that
+reaches the threshold, its queued cells are discarded, and ``LNK_DOWN`` counts once. It
+then returns like any link after a fault, on a fresh reachability cell followed by a
+clean hold. A threshold of 0 turns the check off.
+
+Because windows are fixed, you cannot rely on the exact split of errors between two
+windows. A link that sees 2 x threshold - 1 errors within any span of window cycles is
+always taken out, and one that sees fewer than threshold errors within every span of
+2 x window cycles is never taken out.
+Reorder and reassembly
+~~~~~~~~~~~~~~~~~~~~~~
+
+Cells are reordered per source in two contexts, one for unicast and one for multicast,
+under the release rules of the credit and reorder protocol document. Multicast cells of a
+source are numbered by a sequence that also counts the cells sent to other adapters, so
+the gaps in a multicast context are normal and a multicast cell usually waits the skew
+timeout. Numbers skipped in a multicast context are neither counted in ``ERO_SKIPPED``
+nor reported to the credit scheduler.
+
+A multicast context becomes unsynchronized after 16,384 cycles in which it has received
+no cell and held no waiting cell. Its next cell rebases it like any unsynchronized
+context: the release point is set one window below the cell, 1,023 numbers, and the cell
+waits the skew timeout, so an earlier cell of the same source still in a slower plane is
+stored and released first. Unicast contexts are never unsynchronized by idle time.
+
+Reassembly keeps a context per source, local lane and class for unicast and per source
+and class for multicast, so a multicast packet is reassembled whatever the lanes of its
+cells.
+
+Reorder and reassembly measure waiting time on a timer clock. After initialization the
+clock advances by one in every cycle except these:
+
+* a cycle that begins with a cell held at the reorder input by a window overrun,
+* a cycle in which egress admission stalls or any link asserts ``xoff`` toward its plane,
+  while the stop budget is above zero.
+
+The stop budget bounds how long admission and link flow control can stop the clock. It is
+zero at reset. In a cycle with neither an admission stall nor any ``xoff``, it is set to
+``ERO_STOP_LIMIT``. In a cycle that the second item above stops, and that no overrun
+stops, it falls by one. A hold that lasts without a break therefore stops the clock for at
+most ``ERO_STOP_LIMIT`` cycles, and the clock then runs although the hold is still
+asserted. A cell behind a gap then leaves when it has waited the skew timeout on that
+clock, and the missing cell, if it arrives later, is dropped as late and counted in
+``ERO_LATE``. A limit of zero makes the clock ignore admission stalls and ``xoff``.
+
+With the 1,024-entry window, a 1.5 us skew takes 800 cycles of one cell per cycle from one
+source, which leaves 224 cycles for timer stops. A longer stop cannot save a cell that
+more than a window of later cells has overtaken, because the window overrun skips it. The
+reset value is 65,535 cycles all the same, because with a limit of 224 lossless packets
+are lost at full load of one-beat packets, where admission stalls and link flow control
+hold cells in the planes for longer than that. Set a smaller limit only where the planes
+cannot hold cells that long.
+
+A partial packet whose last cell reached reassembly at least ``ERO_REASSEMBLY``
+timer-clock cycles ago is dropped, its slots are freed, and it is counted once in
+``ERO_PACKET_DROPS``. Each reassembly context is checked once every 9,216 cycles, so the
+drop follows that cell by between ``ERO_REASSEMBLY`` timer-clock cycles and that time
+plus 9,280 cycles, and later when several timeouts fall due together. Later cells of the
+dropped packet are freed without a further count, and the next packet of the context
+starts afresh. A value of zero turns the timeout off.
 
 Registers
 ---------
@@ -565,12 +731,12 @@ initialization. Fields not listed read as zero.
      - ``ING_ADMIT``
      - RW
      - 0x00000012
-     - [3:0] VOQ threshold shift, [7:4] class threshold shift (later release)
+     - [3:0] VOQ limit shift, [7:4] class limit shift
    * - 0x0040
      - ``ING_XOFF``
      - RW
      - 0x28003000
-     - [14:0] pause XOFF level in slots, [30:16] XON level (later release)
+     - [14:0] pause XOFF level in slots, [30:16] XON level
    * - 0x0048
      - ``VCA_LIMIT``
      - RW
@@ -585,8 +751,12 @@ initialization. Fields not listed read as zero.
      - ``VCA_TIMERS``
      - RW
      - 0x20001000
-     - [15:0] aging time (later release), [31:16] refresh period, both in cycles. The
-       credit scheduler uses the refresh period to pace its walker.
+     - [15:0] aging time, [31:16] refresh period, both in cycles. A positive balance
+       left on a drained VOQ is given up no earlier than the aging time after the VOQ
+       drained, normally within a further 4,200 cycles. It can wait longer while a grant
+       message arrives in every cycle, or when two VOQs fall due in one walker sweep. An
+       aging time of 0 keeps the balance. The credit scheduler uses the refresh period to
+       pace its walker.
    * - 0x0054
      - ``LNK_CONFIG``
      - RW
@@ -619,7 +789,7 @@ initialization. Fields not listed read as zero.
      - ``ERO_REASSEMBLY``
      - RW
      - 0x00010000
-     - [19:0] reassembly timeout in cycles (later release)
+     - [19:0] reassembly timeout in timer-clock cycles, 0 to disable it
    * - 0x006C
      - ``ECS_SCHED``
      - RW
@@ -671,6 +841,23 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x01010101
      - Host transmit WRR weight of class 4r + k in bits [8k+7:8k]
+   * - 0x00B0
+     - ``ING_LIMITS``
+     - RW
+     - 0x00000000
+     - [14:0] guaranteed queue and class limit in slots, [15] lossy limits enabled,
+       [2c+17:2c+16] extra limit shift of class c
+   * - 0x00B4
+     - ``ING_HEADROOM``
+     - RW
+     - 0x00000400
+     - [14:0] lossless headroom above the XOFF level, in slots
+   * - 0x00BC
+     - ``ERO_STOP_LIMIT``
+     - RW
+     - 0x0000FFFF
+     - [15:0] largest number of cycles that admission stalls and link flow control can
+       stop the reorder timer clock in a row
    * - 0x00C0
      - ``IRQ_STATUS``
      - W1C
@@ -703,14 +890,14 @@ initialization. Fields not listed read as zero.
      - WO
      - 0x00000000
      - [11:0] group. A write copies the staged adapter and lane sets into that group's entry
-   * - 0x0180 to 0x018C
+   * - 0x01C0 to 0x01CC
      - ``ECS_PORT_RATE0`` to ``3``
      - RW
      - 0x00000000
      - Grant rate of the port at lane 2r in [11:0] and at lane 2r + 1 in [27:16], in
        1/256 of a lane (0.0625 bytes per cycle). Zero selects the host-bus share times
        ``ECS_OVERSPEED``
-   * - 0x0190
+   * - 0x01D0
      - ``ECS_LINK_THROTTLE``
      - RW
      - 0x00000101
@@ -734,6 +921,33 @@ initialization. Fields not listed read as zero.
      - 0x00000000
      - [13:0] largest ``EGR_OCCUPANCY`` since reset or since the last write to this
        register, which restarts it at the current occupancy
+   * - 0x0180
+     - ``HLT_ERROR``
+     - RW
+     - 0x20010000
+     - [19:0] error window in cycles, [31:24] error threshold, 0 to disable the check
+   * - 0x0184
+     - ``LINK_STATUS``
+     - RO
+     - 0xFFFF0000
+     - [15:0] link in service, [31:16] link drained
+   * - 0x01A0
+     - ``EOQ_MC_ADMIT``
+     - RW
+     - 0x20002000
+     - [13:0] multicast drop threshold, [29:16] multicast congestion threshold, both in
+       egress slots per class
+   * - 0x0188
+     - ``MC_PAUSE``
+     - RW
+     - 0x10000400
+     - [15:0] multicast pause refresh interval, [31:16] expiry, both in cycles
+   * - 0x01B0
+     - ``DSP_HOLD_DOWN``
+     - RW
+     - 0x00010000
+     - [19:0] cycles that a multicast cell waits for a link covering its group before
+       the rest of its packet is dropped
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
@@ -799,6 +1013,34 @@ number to ``MC_WRITE``. The entry changes whole in the cycle after that access, 
 reader never sees half of it. The table cannot be read back through APB, so software must
 keep its own copy.
 
+At the egress, a multicast packet is sent once on every local port whose first lane is in
+the lane set of its group and that is enabled. The lane set is read when the whole packet
+has been reassembled, so a write to the entry affects packets that complete later. Lanes
+that are not the first lane of an enabled port are ignored, and a packet with no port left
+is freed without being sent. The copies on different ports are independent and may
+interleave with each other and with other packets.
+
+The egress counts the slots held by multicast cells of each class, from the cycle after a
+cell is admitted until its slot is freed. When a multicast packet of a lossy class (its bit
+clear in ``LOSSLESS``) has been reassembled while the count of its class is
+above the drop threshold of ``EOQ_MC_ADMIT``, the packet is dropped whole and its slots are
+freed. Multicast of a lossless class is never dropped by this rule. A class whose count is
+above the congestion threshold is reported as congested toward the link layer, which turns
+it into multicast backpressure. Both comparisons use the count as it stood three cycles
+earlier, so a cell admitted in cycle t first counts in decisions of cycle t + 3. The reset
+values of 8,192 keep both rules off.
+A multicast cell leaves the device only on a usable link whose reachability holds every
+adapter of its group that is also set in ``ACTIVE_ADAPTERS``. The sprayer reads the entry
+when it takes the first cell of a packet from the buffer, and every cell of the packet
+uses that entry. An ``MC_WRITE`` whose access phase is in cycle t is seen by packets whose
+first cell is taken in cycle t + 1 or later, and earlier packets use the old entry.
+
+A multicast cell that no usable link covers waits in the sprayer, and holds up every cell
+behind it, for ``DSP_HOLD_DOWN`` cycles. Its packet is then dropped from that cell on and
+counted once in ``DSP_MC_DROPS``. Cells of the packet that had already left stay sent, and
+the dropped cells keep the multicast sequence numbers they were given, so receivers see
+a gap. A link that comes to cover the group during the wait takes the cell.
+
 Counters
 ~~~~~~~~
 
@@ -826,8 +1068,7 @@ least two cycles after it.
      - Packets dropped for a class at or above ``NUM_CLASSES``
    * - 4
      - ``HRX_DROP_GROUP``
-     - Packets dropped for a bad multicast group. In this release every multicast
-       packet without an earlier fault counts here.
+     - Multicast packets dropped because the adapter set of their group is empty
    * - 5
      - ``HRX_DROP_ERROR``
      - Packets dropped for the error flag
@@ -881,10 +1122,11 @@ least two cycles after it.
      - Cells admitted to the egress buffer
    * - 22
      - ``EOQ_PACKETS``
-     - Packets appended to an output queue
+     - Packets appended to an output queue, each multicast copy counted
    * - 23
      - ``EOQ_STALLS``
-     - Cycles in which admission stalled for lack of a slot
+     - Cycles in which a cell waited for a slot, counting cycles in which the only free
+       slots were in a sub-bank being read
    * - 24
      - ``ECS_GRANTS``
      - Grant messages sent, answers to flow status and polls included
@@ -897,6 +1139,18 @@ least two cycles after it.
    * - 27
      - ``EPS_PACKETS``
      - Packets sent to the host
+   * - 28
+     - ``IBM_DROP_VOQ``
+     - Lossy packets refused at their queue limit
+   * - 29
+     - ``IBM_DROP_CLASS``
+     - Lossy packets refused at their class limit
+   * - 30
+     - ``IBM_DROP_HEADROOM``
+     - Lossless packets refused because their source lane and class used up the headroom
+   * - 31
+     - ``DSP_MC_DROPS``
+     - Multicast packets dropped because no link covered their group
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1
@@ -928,7 +1182,7 @@ least two cycles after it.
      - Queued cells discarded when the link was taken out
    * - 7
      - ``LNK_DOWN``
-     - Times the link was taken out of service
+     - Times a fault took the link out of service
    * - 8
      - ``LNK_RX_OVERFLOW``
      - Data cells lost to a full receive buffer, which the XOFF level must prevent
@@ -954,6 +1208,12 @@ Requests that meet
      - The bit stays set.
    * - Packets of two ports ending in one cycle
      - Cannot happen, one beat arrives per cycle.
+   * - Two packets of one queue, class or source lane ending back to back
+     - The second is admitted or refused with the first already counted, whatever the
+       first decision was.
+   * - Host cell writes and a cell read in one buffer sub-bank
+     - Cannot happen. Slots are given out only in sub-banks that are not read in the
+       cycle of the write, and two cells of one beat go to two sub-banks.
    * - Enqueue and service of one VOQ in one cycle
      - Both take effect. Whether the new packet joins that service is free, and packets
        always leave a VOQ in arrival order.
@@ -986,7 +1246,7 @@ Errors
    * - Class at or above ``NUM_CLASSES``
      - Drop the packet
      - ``HRX_DROP_CLASS``
-   * - Multicast packet (this release)
+   * - Multicast group with an empty adapter set
      - Drop the packet
      - ``HRX_DROP_GROUP``
    * - Error flag on the last beat
@@ -995,6 +1255,12 @@ Errors
    * - No free ingress cell slot
      - Drop the packet
      - ``HRX_DROP_BUFFER``
+   * - Lossy packet over its queue or class limit
+     - Drop the packet
+     - ``IBM_DROP_VOQ``, ``IBM_DROP_CLASS``
+   * - Lossless packet over its headroom
+     - Drop the packet, interrupt
+     - ``IBM_DROP_HEADROOM``
    * - Header check failure
      - Hunt for the next good header, discarding beats
      - ``LNK_HEC_ERRORS``
@@ -1016,13 +1282,16 @@ Errors
    * - Packet with a missing or mismatched cell
      - Drop that packet only
      - ``ERO_PACKET_DROPS``
+   * - Partial packet without a new cell for ``ERO_REASSEMBLY``
+     - Drop that packet only
+     - ``ERO_PACKET_DROPS``
    * - Stale or duplicate grant or flow-status totals
      - No effect
      - ``VCA_GRANTS_STALE``, ``ECS_STATUS_STALE``
    * - Grant beyond the balance limit
      - Clamp, report the excess as aged
      - ``VCA_CLAMPED``
-   * - Loss of block lock
+   * - Loss of block lock, error rate over threshold, reachability timeout
      - Take the link out, discard its queued cells
      - ``LNK_DOWN``, ``LNK_FLUSHED``
 
@@ -1035,11 +1304,12 @@ by its event in any cycle and stays set until software writes one to it.
    * - Bit
      - Cause
    * - 0
-     - A link was taken out of service
+     - A fault took a link out of service (a software removal does not count)
    * - 1
-     - A link returned to service
+     - A link entered service, after a fault or a software removal
    * - 2
-     - Host receive dropped a packet, for any reason
+     - Host receive dropped a packet, for any reason, or admission refused a lossless
+       packet for its headroom
    * - 3
      - Reorder dropped a late cell or reassembly dropped a packet
    * - 4
@@ -1078,8 +1348,44 @@ Other lane groups carry traffic throughout.
 Taking a link or plane out and back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Clear the link's bit, or the plane's bit, in ``LINK_ENABLE``. The sprayer stops choosing
-it in the next few cycles, and the cells already in its transmit buffer still leave.
-To return it, set the bit again. A link that loses block lock is taken out by the
-hardware without software action and returns by itself after lock, a fresh reachability
-cell and ``HLT_RETURN_HOLD`` cycles without a HEC or CRC error.
+Removal is hitless in both directions. Clear the link's bit, or the plane's bit, in
+``LINK_ENABLE``. The link leaves the usable mask two cycles after the write, so the
+sprayer and the control lanes hand it nothing more, while the cells and messages already
+in its transmit buffer still leave in order. The plane's ``xoff`` is honored throughout,
+so draining can take as long as the plane holds the link. Poll ``LINK_STATUS`` until the
+link's drained bit is set, for a plane until both its links are drained. Only then is
+the link out of service. Reception is not affected, because ``LINK_ENABLE`` governs the
+transmit side only.
+
+To return the link, set the bit again. The link goes back into service once it has block
+lock, its reachability is fresh and ``HLT_RETURN_HOLD`` cycles without a HEC or CRC error
+have passed since its drain ended. A link that kept its lock while it was out therefore
+returns at once if it has been out for at least the hold. Poll ``LINK_STATUS`` for the
+in-service bit. If you set the bit again before the drain ends, the link stays in
+service.
+
+A software removal is not a fault. It does not count in ``LNK_DOWN`` and raises no link
+down interrupt, and nothing is flushed. A fault during the drain (loss of lock, error
+rate or reachability timeout) takes the link out at once like any fault, discards what
+is left and counts in ``LNK_DOWN`` and ``LNK_FLUSHED``.
+
+A link that loses block lock is taken out by the hardware without software action and
+returns by itself after lock, a fresh reachability cell and ``HLT_RETURN_HOLD`` cycles
+without a HEC or CRC error.
+
+.. list-table:: Link status bits
+   :header-rows: 1
+
+   * - In service
+     - Drained
+     - Meaning
+   * - 1
+     - 0
+     - The link is enabled, up and usable by the sprayer
+   * - 0
+     - 0
+     - The link is disabled and draining, or out after a fault with cells still being
+       discarded
+   * - 0
+     - 1
+     - The link holds no cell and the sprayer does not choose it

@@ -30,6 +30,7 @@ TOP_TESTS := \
   reset_mid_traffic \
   link_down_up \
   reg_readback \
+  host_stats \
   tput_256 \
   tput_257 \
   tput_281 \
@@ -40,7 +41,51 @@ TOP_TESTS := \
   tput_1500_plane_down \
   tput_one_beat \
   tput_one_beat_single_voq \
-  incast_fairness
+  incast_fairness \
+  mc_cell128 \
+  mc_cell192 \
+  mc_cell256 \
+  mc_cell128_one_class \
+  mc_cell192_one_class \
+  mc_cell256_one_class \
+  mc_plane_down_cell128 \
+  mc_plane_down_cell256_one_class \
+  mc_split_cell128 \
+  mc_split_cell192_one_class \
+  mc_split_cell256 \
+  mc_incast_127 \
+  mc_idle_rebase_cell128 \
+  mc_idle_rebase_cell256_one_class \
+  mc_group_write \
+  loop_256_cell128_16 \
+  loop_512_cell128_16 \
+  loop_1500_cell128_16 \
+  loop_9216_cell128_16 \
+  loop_256_cell256_16 \
+  loop_512_cell256_16 \
+  loop_1500_cell256_16 \
+  loop_9216_cell256_16 \
+  loop_256_cell128_128 \
+  loop_512_cell128_128 \
+  loop_1500_cell128_128 \
+  loop_9216_cell128_128 \
+  loop_256_cell256_128 \
+  loop_512_cell256_128 \
+  loop_1500_cell256_128 \
+  loop_9216_cell256_128 \
+  loop_1500_plane_down \
+  loop_1500_plane_fail \
+  loop_one_beat \
+  loop_skew_lossless \
+  loop_seq_wrap \
+  loop_incast_120 \
+  credit_aging \
+  sw_remove_return \
+  plane_fail_midpacket \
+  lossless_at_buffer_full \
+  crc_rate_fault \
+  host_statistics \
+  sw_remove_status
 
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)

@@ -54,9 +54,18 @@
 #define BVX_LNK_XOFF                0x0058u
 #define BVX_HLT_REACH_TIMEOUT       0x005Cu
 #define BVX_HLT_RETURN_HOLD         0x0060u
+#define BVX_HLT_ERROR               0x0180u
+#define BVX_HLT_ERROR_VALUE(window, threshold) \
+  (((uint32_t)(window) & 0xfffffu) | (((uint32_t)(threshold) & 0xffu) << 24))
+#define BVX_LINK_STATUS             0x0184u
+#define BVX_LINK_STATUS_IN_SERVICE(link) (1u << (link))
+#define BVX_LINK_STATUS_DRAINED(link) (1u << (16 + (link)))
+#define BVX_MC_PAUSE                0x0188u
+#define BVX_MC_PAUSE_VALUE(refresh, expiry) (((uint32_t)(refresh) & 0xffffu) | (((uint32_t)(expiry) & 0xffffu) << 16))
 
 #define BVX_ERO_SKEW                0x0064u
 #define BVX_ERO_REASSEMBLY          0x0068u
+#define BVX_ERO_STOP_LIMIT          0x00BCu
 
 #define BVX_ECS_SCHED               0x006Cu
 #define BVX_ECS_PORT_QUANTUM(r)     (0x0070u + 4u * (uint32_t)(r))
@@ -66,12 +75,18 @@
 #define BVX_ECS_SLOW_THRESHOLD      0x0098u
 #define BVX_ECS_STOP_THRESHOLD      0x009Cu
 #define BVX_ECS_OVERSPEED           0x00A0u
-#define BVX_ECS_PORT_RATE(r)        (0x0180u + 4u * (uint32_t)(r))
+#define BVX_ECS_PORT_RATE(r)        (0x01C0u + 4u * (uint32_t)(r))
 #define BVX_ECS_SOURCE(s)           (0x0400u + 4u * (uint32_t)(s))
-#define BVX_ECS_LINK_THROTTLE       0x0190u
+#define BVX_ECS_LINK_THROTTLE       0x01D0u
 
 #define BVX_EPS_STRICT              0x00A4u
 #define BVX_EPS_CLASS_WEIGHT(r)     (0x00A8u + 4u * (uint32_t)(r))
+
+#define BVX_ING_LIMITS              0x00B0u
+#define BVX_ING_LIMITS_VALUE(minimum, enable, class_scale) \
+  (((uint32_t)(minimum) & 0x7fffu) | ((enable) ? (1u << 15) : 0u) | \
+   (((uint32_t)(class_scale) & 0xffffu) << 16))
+#define BVX_ING_HEADROOM            0x00B4u
 
 #define BVX_IRQ_STATUS              0x00C0u
 #define BVX_IRQ_ENABLE              0x00C4u
@@ -92,6 +107,9 @@
 #define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
 #define BVX_MC_LANES                0x0110u
 #define BVX_MC_WRITE                0x0114u
+#define BVX_DSP_HOLD_DOWN           0x01B0u
+
+#define BVX_EOQ_MC_ADMIT            0x01A0u
 
 #define BVX_EGR_OCCUPANCY           0x00D0u
 #define BVX_EGR_HIGH_WATER          0x00D4u
@@ -139,7 +157,11 @@ enum bvx_counter {
   BVX_ECS_GRANTS = 24,
   BVX_ECS_STATUS = 25,
   BVX_ECS_STATUS_STALE = 26,
-  BVX_EPS_PACKETS = 27
+  BVX_EPS_PACKETS = 27,
+  BVX_IBM_DROP_VOQ = 28,
+  BVX_IBM_DROP_CLASS = 29,
+  BVX_IBM_DROP_HEADROOM = 30,
+  BVX_DSP_MC_DROPS = 31
 };
 
 /* Link counters */

@@ -102,12 +102,16 @@ package bvx_pkg;
 
   // Cell types on a link
   typedef enum logic [3:0] {
-    CELL_IDLE      = 4'd0,
-    CELL_UNICAST   = 4'd1,
-    CELL_MULTICAST = 4'd2,
-    CELL_CONTROL   = 4'd3,
-    CELL_REACH     = 4'd4
+    CELL_IDLE       = 4'd0,
+    CELL_UNICAST    = 4'd1,
+    CELL_MULTICAST  = 4'd2,
+    CELL_CONTROL    = 4'd3,
+    CELL_REACH      = 4'd4,
+    CELL_MC_CONTROL = 4'd5
   } cell_type_e;
+
+  // Multicast group that the planes replicate to every adapter
+  localparam logic [MCGROUP_W-1:0] MC_GROUP_ALL = '1;
 
   // Control message types
   typedef enum logic [3:0] {
@@ -275,12 +279,17 @@ package bvx_pkg;
     logic [7:0]               ing_unicast_weight;
     logic [7:0]               ing_multicast_weight;
     logic [7:0]               ing_burst;
+    logic [19:0]              dsp_hold_down;
 
     // Ingress admission
     logic [3:0]               ing_voq_shift;
     logic [3:0]               ing_class_shift;
     logic [ICOUNT_W-1:0]      ing_xoff_level;
     logic [ICOUNT_W-1:0]      ing_xon_level;
+    logic                     ing_admit_enable;
+    logic [ICOUNT_W-1:0]      ing_admit_minimum;
+    logic [ICOUNT_W-1:0]      ing_headroom;
+    logic [2*NUM_CLASSES-1:0] ing_class_scale;
 
     // Credit accounting
     logic [BALANCE_W-1:0]     vca_balance_limit;
@@ -295,10 +304,15 @@ package bvx_pkg;
     logic [5:0]               lnk_pack_wait;
     logic [19:0]              hlt_reach_timeout;
     logic [19:0]              hlt_return_hold;
+    logic [19:0]              hlt_error_window;
+    logic [7:0]               hlt_error_threshold;
+    logic [15:0]              lnk_pause_refresh;
+    logic [15:0]              lnk_pause_expiry;
 
     // Reorder and reassembly
     logic [15:0]              ero_skew_timeout;
     logic [19:0]              ero_reassembly_timeout;
+    logic [15:0]              ero_stop_limit;
 
     // Credit scheduler
     logic [NUM_LANES-1:0]     ecs_port_strict;
@@ -320,6 +334,10 @@ package bvx_pkg;
     // Port scheduler
     logic [NUM_CLASSES-1:0]   eps_class_strict;
     logic [NUM_CLASSES*8-1:0] eps_class_weight;
+
+    // Egress multicast admission
+    logic [ECOUNT_W-1:0]      eoq_mc_drop_threshold;
+    logic [ECOUNT_W-1:0]      eoq_mc_congestion_threshold;
   } config_t;
 
 
@@ -335,6 +353,9 @@ package bvx_pkg;
   } hrx_events_t;
 
   typedef struct packed {
+    logic drop_headroom;
+    logic drop_class_limit;
+    logic drop_voq_limit;
     logic packet_discarded;
     logic packet_enqueued;
   } ibm_events_t;
@@ -347,6 +368,7 @@ package bvx_pkg;
   } vca_events_t;
 
   typedef struct packed {
+    logic mc_dropped;
     logic message_out;
     logic packet_out;
     logic cell_out;
@@ -367,6 +389,12 @@ package bvx_pkg;
     logic [NUM_LINKS-1:0] link_up;
     logic [NUM_LINKS-1:0] link_down;
   } hlt_events_t;
+
+  // Link state shown to software
+  typedef struct packed {
+    logic [NUM_LINKS-1:0] drained;
+    logic [NUM_LINKS-1:0] in_service;
+  } hlt_status_t;
 
   typedef struct packed {
     logic window_overrun;

@@ -29,10 +29,10 @@ module bvx_ero_arrival
     input logic [    SEQ_W-1:0] release_seq,
 
     // Bitmap copies read by arrivals
-    output logic                      bitmap_read,
-    output logic  [BITMAP_ADDR_W-1:0] bitmap_read_address,
-    input  word_t                     arrived_data,
-    input  word_t                     released_data,
+    output logic                              bitmap_read,
+    output logic          [BITMAP_ADDR_W-1:0] bitmap_read_address,
+    input  arrival_word_t                     arrived_data,
+    input  word_t                             released_data,
 
     // Released-bank write this cycle
     input logic                      released_write,
@@ -40,24 +40,28 @@ module bvx_ero_arrival
     input word_t                     released_write_data,
 
     // Arrived-bank write
-    output logic                      arrived_write,
-    output logic  [BITMAP_ADDR_W-1:0] arrived_write_address,
-    output word_t                     arrived_write_data,
+    output logic                              arrived_write,
+    output logic          [BITMAP_ADDR_W-1:0] arrived_write_address,
+    output arrival_word_t                     arrived_write_data,
 
     // Window and descriptor writes
+    input  logic                            window_free_bank        [WINDOW_HALVES],
     output logic                            window_write,
     output logic        [WINDOW_ADDR_W-1:0] window_write_address,
     output logic        [      ESLOT_W-1:0] window_write_data,
+    output logic                            window_write_bank,
     output logic                            descriptor_write,
     output logic        [      ESLOT_W-1:0] descriptor_write_address,
     output descriptor_t                     descriptor_write_data,
     output logic        [       TIME_W-1:0] time_write_data,
 
     // Outcome
-    output arrival_update_t               update,
-    output logic                          drop_valid,
-    output logic            [ESLOT_W-1:0] drop_slot,
-    output logic                          drop_late,
+    output logic                            seen_valid,
+    output logic            [CONTEXT_W-1:0] seen_context,
+    output arrival_update_t                 update,
+    output logic                            drop_valid,
+    output logic            [  ESLOT_W-1:0] drop_slot,
+    output logic                            drop_late,
 
     // Window overrun held at the input
     output logic                 overrun_event,
@@ -67,50 +71,50 @@ module bvx_ero_arrival
     output logic [    SEQ_W-1:0] overrun_target
 );
 
-  logic                             stage1_valid;
-  egress_cell_t                     stage1_cell;
-  logic                             stage2_valid;
+  logic                              stage1_valid;
+  egress_cell_t                      stage1_cell;
+  logic                              stage2_valid;
 
   // Reorder has no use for the receiving link
   // verilator lint_off UNUSEDSIGNAL
-  egress_cell_t                     stage2_cell;
+  egress_cell_t                      stage2_cell;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                             arrived_last_valid;
-  logic         [BITMAP_ADDR_W-1:0] arrived_last_address;
-  word_t                            arrived_last_data;
-  logic                             released_last_valid;
-  logic         [BITMAP_ADDR_W-1:0] released_last_address;
-  word_t                            released_last_data;
+  logic                              arrived_last_valid;
+  logic          [BITMAP_ADDR_W-1:0] arrived_last_address;
+  arrival_word_t                     arrived_last_data;
+  logic                              released_last_valid;
+  logic          [BITMAP_ADDR_W-1:0] released_last_address;
+  word_t                             released_last_data;
 
-  logic         [    CONTEXT_W-1:0] context_id;
-  logic         [        SEQ_W-1:0] seq;
-  logic         [BITMAP_ADDR_W-1:0] word_address;
-  logic         [        BIT_W-1:0] bit_index;
-  word_t                            arrived_word;
-  word_t                            released_word;
-  logic                             occupied;
-  logic         [        SEQ_W-1:0] base;
-  logic         [        SEQ_W-1:0] offset;
-  logic                             late;
-  logic                             overrun;
-  logic                             duplicate;
-  logic                             rebase;
-  logic                             accept;
-  logic                             hold;
-  logic                             slide;
-  logic                             resting;
-  logic                             engine_clear;
-  logic         [        SEQ_W-1:0] target;
-  logic         [        SEQ_W-1:0] target_distance;
-  logic                             held;
-  logic                             flagged;
-  word_t                            held_word;
-  logic         [    CONTEXT_W-1:0] early_context;
-  logic         [        SEQ_W-1:0] early_base;
-  logic         [        SEQ_W-1:0] early_offset;
-  logic                             early_synced;
-  logic                             early_overrun;
+  logic          [    CONTEXT_W-1:0] context_id;
+  logic          [        SEQ_W-1:0] seq;
+  logic          [BITMAP_ADDR_W-1:0] word_address;
+  logic          [        BIT_W-1:0] bit_index;
+  arrival_word_t                     arrived_word;
+  word_t                             released_word;
+  logic                              occupied;
+  logic          [        SEQ_W-1:0] base;
+  logic          [        SEQ_W-1:0] offset;
+  logic                              late;
+  logic                              overrun;
+  logic                              duplicate;
+  logic                              rebase;
+  logic                              accept;
+  logic                              hold;
+  logic                              slide;
+  logic                              resting;
+  logic                              engine_clear;
+  logic          [        SEQ_W-1:0] target;
+  logic          [        SEQ_W-1:0] target_distance;
+  logic                              held;
+  logic                              flagged;
+  arrival_word_t                     held_word;
+  logic          [    CONTEXT_W-1:0] early_context;
+  logic          [        SEQ_W-1:0] early_base;
+  logic          [        SEQ_W-1:0] early_offset;
+  logic                              early_synced;
+  logic                              early_overrun;
 
   // Close the input a cycle ahead of a possible overrun, since ready comes from flops.
   assign cells.ready = run && drop_space && !flagged && !held;
@@ -140,7 +144,7 @@ module bvx_ero_arrival
 
   // Flag a cell that may overrun once it reaches the second stage
   always_comb begin
-    early_context = stage1_cell.src_adapter;
+    early_context = {stage1_cell.multicast, stage1_cell.src_adapter};
     early_base    = next_seq[early_context];
     early_synced  = synced[early_context];
     if (update.valid && update.rebase && update.context_id == early_context) begin
@@ -148,13 +152,13 @@ module bvx_ero_arrival
       early_synced = 1'b1;
     end
     early_offset = stage1_cell.seq - early_base;
-    early_overrun = stage1_valid && !stage1_cell.multicast && early_synced && !early_offset[SEQ_W-1]
+    early_overrun = stage1_valid && early_synced && !early_offset[SEQ_W-1]
                     && (early_offset[SEQ_W-2:WINDOW_W] != '0);
   end
 
   // Read both banks of the cell's bitmap word
   assign bitmap_read = stage1_valid;
-  assign bitmap_read_address = {stage1_cell.src_adapter, stage1_cell.seq[WINDOW_W-1:BIT_W]};
+  assign bitmap_read_address = {early_context, stage1_cell.seq[WINDOW_W-1:BIT_W]};
 
   // Keep the writes that the read could not see
   always_ff @(posedge clk) begin
@@ -175,7 +179,7 @@ module bvx_ero_arrival
   end
 
   // Forward bitmap writes
-  assign context_id   = stage2_cell.src_adapter;
+  assign context_id   = {stage2_cell.multicast, stage2_cell.src_adapter};
   assign seq          = stage2_cell.seq;
   assign word_address = {context_id, seq[WINDOW_W-1:BIT_W]};
   assign bit_index    = seq[BIT_W-1:0];
@@ -195,7 +199,7 @@ module bvx_ero_arrival
 
   // A head released in this cycle has not toggled its released bit yet, and the entry of a held
   // cell is free once the release point has reached its target.
-  assign occupied = (arrived_word[bit_index] ^ released_word[bit_index]) && !held && !slide
+  assign occupied = (arrived_word.arrived[bit_index] ^ released_word[bit_index]) && !held && !slide
                     && !(release_valid && release_context == context_id
                          && release_seq[WINDOW_W-1:0] == seq[WINDOW_W-1:0]);
 
@@ -217,14 +221,22 @@ module bvx_ero_arrival
                    && (!head_valid[context_id] || SEQ_W'(head_offset[context_id]) >= target_distance);
   assign engine_clear = engine_active && engine_context == context_id
                         && target_distance <= SEQ_W'(clear_ahead);
-  assign accept = stage2_valid && !stage2_cell.multicast
-                  && (rebase || slide || (!late && !overrun && !duplicate));
-  assign hold = stage2_valid && !stage2_cell.multicast && !rebase && overrun && !slide;
+  assign accept = stage2_valid && (rebase || slide || (!late && !overrun && !duplicate));
+  assign hold = stage2_valid && !rebase && overrun && !slide;
+  assign seen_valid = stage2_valid;
+  assign seen_context = context_id;
 
-  // Write the arrived bank, window and descriptor
+  // Write the window bank that no read takes this cycle, and record it with the arrival
+  assign window_write_bank = window_free_bank[seq[0]];
+
+  always_comb begin
+    arrived_write_data = arrived_word;
+    arrived_write_data.arrived[bit_index] = !arrived_word.arrived[bit_index];
+    arrived_write_data.live[bit_index] = window_write_bank;
+  end
+
   assign arrived_write = accept;
   assign arrived_write_address = word_address;
-  assign arrived_write_data = arrived_word ^ (word_t'(1) << bit_index);
 
   assign window_write = accept;
   assign window_write_address = {context_id, seq[WINDOW_W-1:0]};
@@ -254,6 +266,7 @@ module bvx_ero_arrival
     update.rebase_seq = seq - SEQ_W'(REORDER_WINDOW - 1);
     update.offset = (rebase || slide) ? WINDOW_W'(REORDER_WINDOW - 1) : offset[WINDOW_W-1:0];
     update.word = seq[WINDOW_W-1:BIT_W];
+    update.bank = window_write_bank;
     update.slide = slide && !rebase;
     update.slide_target = target;
     update.slide_distance = target_distance;

@@ -10,6 +10,8 @@ module bvx_ero_context
     input  logic            [      TIME_W-1:0] now_next,
     input  logic            [   TIMEOUT_W-1:0] timeout,
     input  arrival_update_t                    arrival,
+    input  logic                               seen_valid,
+    input  logic            [   CONTEXT_W-1:0] seen_context,
     input  logic                               release_valid,
     input  logic            [   CONTEXT_W-1:0] release_context,
     input  logic            [       SEQ_W-1:0] release_seq,
@@ -38,6 +40,7 @@ module bvx_ero_context
     output logic            [NUM_CONTEXTS-1:0] expiring,
     output logic            [       SEQ_W-1:0] next_seq       [NUM_CONTEXTS],
     output logic            [    WINDOW_W-1:0] head_offset    [NUM_CONTEXTS],
+    output logic            [NUM_CONTEXTS-1:0] head_bank,
     output word_t                              summary        [NUM_CONTEXTS]
 );
 
@@ -51,6 +54,8 @@ module bvx_ero_context
   head_t                                            probe_head;
   head_t                                            arrival_base;
   logic                                             held_move;
+  logic           [NUM_ADAPTERS-1:0][   IDLE_W-1:0] idle_count;
+  logic           [NUM_ADAPTERS-1:0]                quiet;
 
   // Lowest offset that can still hold a cell found before a search, and the slides since
   logic           [NUM_CONTEXTS-1:0][ WINDOW_W-1:0] floor_q;
@@ -74,11 +79,12 @@ module bvx_ero_context
   logic              below_target;
 
   // Merge a search result with the cells that arrived meanwhile
-  function automatic head_t merge_head(head_t tentative, logic found, logic [WINDOW_W-1:0] offset,
-                                       logic [TIME_W-1:0] arrival_time, logic [TIME_W-1:0] time_now,
-                                       logic [TIMEOUT_W-1:0] wait_cycles);
+  function automatic head_t merge_head(
+      head_t tentative, logic found, logic [WINDOW_W-1:0] offset, logic [TIME_W-1:0] arrival_time,
+      logic bank, logic [TIME_W-1:0] time_now, logic [TIMEOUT_W-1:0] wait_cycles);
     head_t found_head;
     found_head.valid    = 1'b1;
+    found_head.bank     = bank;
     found_head.offset   = offset;
     found_head.deadline = arrival_time + TIME_W'(wait_cycles);
     found_head.expired  = (time_now - arrival_time) >= TIME_W'(wait_cycles);
@@ -102,6 +108,7 @@ module bvx_ero_context
       empty_done.found,
       empty_done.offset,
       empty_done.arrival_time,
+      empty_done.bank,
       now_next,
       timeout
   );
@@ -110,6 +117,7 @@ module bvx_ero_context
       probe_done.found,
       probe_done.offset - slid_q[probe_done.context_id],
       probe_done.arrival_time,
+      probe_done.bank,
       now_next,
       timeout
   );
@@ -120,8 +128,9 @@ module bvx_ero_context
     fresh_head.offset   = arrival.offset;
     fresh_head.deadline = now + TIME_W'(timeout);
     fresh_head.expired  = (now_next - now) >= TIME_W'(timeout);
+    fresh_head.bank     = arrival.bank;
 
-    arrival_base = head_now[arrival.context_id];
+    arrival_base        = head_now[arrival.context_id];
     if (handoff_valid && handoff_context == arrival.context_id) arrival_base.valid = 1'b0;
     if (empty_done.valid && empty_done.context_id == arrival.context_id) arrival_base = empty_head;
     if (probe_done.valid && probe_done.context_id == arrival.context_id) arrival_base = probe_head;
@@ -153,11 +162,26 @@ module bvx_ero_context
     target_hit[overrun_context] = target_ahead && below_target;
   end
 
+  // Count the cycles in which a multicast context neither receives nor holds a cell
+  for (genvar source = 0; source < NUM_ADAPTERS; source++) begin : g_idle
+    localparam int unsigned C = NUM_ADAPTERS + source;
+
+    assign quiet[source] = state_q[C] == CONTEXT_IDLE && !head_q[C].valid
+                           && !(seen_valid && seen_context == CONTEXT_W'(C));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) idle_count[source] <= '0;
+      else if (!quiet[source]) idle_count[source] <= '0;
+      else if (idle_count[source] != IDLE_W'(IDLE_REBASE))
+        idle_count[source] <= idle_count[source] + 1'b1;
+    end
+  end
+
   // Apply this cycle's updates, lowest priority first
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q   <= '0;
-      head_q    <= '0;
+      state_q <= '0;
+      for (int c = 0; c < NUM_CONTEXTS; c++) head_q[c] <= '0;
       synced    <= '0;
       next_q    <= '0;
       summary_q <= '0;
@@ -165,6 +189,14 @@ module bvx_ero_context
       slid_q    <= '0;
     end else begin
       head_q <= head_now;
+
+      // Rebase a multicast context on its next cell once it has been quiet long enough that
+      // its sequence numbers may have moved by half their range
+      for (int source = 0; source < NUM_ADAPTERS; source++) begin
+        if (quiet[source] && idle_count[source] == IDLE_W'(IDLE_REBASE - 1)) begin
+          synced[NUM_ADAPTERS+source] <= 1'b0;
+        end
+      end
 
       // Track the release point
       if (release_valid) next_q[release_context] <= release_seq + 1'b1;
@@ -211,6 +243,7 @@ module bvx_ero_context
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_present
     assign next_seq[c] = next_q[c];
     assign head_offset[c] = head_q[c].offset;
+    assign head_bank[c] = head_q[c].bank;
     assign summary[c] = summary_q[c];
     assign idle[c] = state_q[c] == CONTEXT_IDLE;
     assign expiring[c] = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid && !head_q[c].expired

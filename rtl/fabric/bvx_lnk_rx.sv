@@ -28,6 +28,7 @@ module bvx_lnk_rx
   output logic                             cell_overflow,
   output logic                             cell_misrouted,
   output logic                             message_dropped,
+  output logic          [ NUM_CLASSES-1:0] pause_classes,
   output logic                             peer_xoff,
   output logic                             local_xoff
 );
@@ -63,6 +64,7 @@ module bvx_lnk_rx
   logic         [BEAT_COUNT_W-1:0] beat_total;
   logic         [   ADAPTER_W-1:0] source;
   logic         [            31:0] crc_state;
+  logic         [            31:0] crc_next;
   logic         [NUM_ADAPTERS-1:0] reach_bitmap;
 
   // Header decode, of which routing reads only some fields
@@ -103,6 +105,14 @@ module bvx_lnk_rx
   logic                            message_pop;
   logic                            message_fetch;
 
+  // Multicast pause, taken out of control cells beside the message store. Only the type and
+  // the class bits of the beat are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  message_t                        beat_message;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            pause_beat;
+  logic         [ NUM_CLASSES-1:0] pause_stage;
+
   // Register the PCS beat
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,8 +144,9 @@ module bvx_lnk_rx
           header_take = slot_free ? TAKE_DATA : TAKE_OVERFLOW;
         end
       end
-      CELL_CONTROL: begin
-        header_take = (for_us && (header.length[3:0] == '0) && (header.length != '0)
+      CELL_CONTROL, CELL_MC_CONTROL: begin
+        header_take = ((for_us || (header.cell_type == CELL_MC_CONTROL)) && (header.length[3:0] == '0)
+                       && (header.length != '0)
                        && (header.length <= CELL_LEN_W'(MAX_CTL_MESSAGES * LINK_BYTES)))
                       ? TAKE_CONTROL : TAKE_NONE;
       end
@@ -180,13 +191,17 @@ module bvx_lnk_rx
   end
 
   // Run the CRC over header and payload beats
+  bvx_crc32_beat u_crc (
+      .state(header_found ? CRC32_INIT : crc_state),
+      .beat(beat),
+      .next_state(crc_next)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       crc_state <= CRC32_INIT;
-    end else if (header_found) begin
-      crc_state <= crc32_beat(CRC32_INIT, beat, '1);
-    end else if (at_payload) begin
-      crc_state <= crc32_beat(crc_state, beat, '1);
+    end else if (header_found || at_payload) begin
+      crc_state <= crc_next;
     end
   end
 
@@ -292,8 +307,23 @@ module bvx_lnk_rx
   // Stage messages and commit them with a good CRC
   assign message_pending = message_commit - message_head;
   assign message_room = (stage_pointer - message_head) < (MESSAGE_ID_W + 1)'(MESSAGE_DEPTH);
-  assign message_write = at_payload && (take == TAKE_CONTROL) && message_room;
-  assign message_dropped = at_payload && (take == TAKE_CONTROL) && !message_room;
+  assign beat_message = message_t'(beat);
+  assign pause_beat = at_payload && (take == TAKE_CONTROL) && (beat_message.msg_type == MSG_MC_PAUSE);
+  assign message_write = at_payload && (take == TAKE_CONTROL) && !pause_beat && message_room;
+  assign message_dropped = at_payload && (take == TAKE_CONTROL) && !pause_beat && !message_room;
+
+  // Collect pause classes over the cell and report them with a good CRC. They skip the message
+  // store so that grants waiting there never delay a pause.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pause_stage   <= '0;
+      pause_classes <= '0;
+    end else begin
+      pause_classes <= (message_commit_now) ? pause_stage : '0;
+      if (header_found) pause_stage <= '0;
+      else if (pause_beat) pause_stage <= pause_stage | beat_message.total0[NUM_CLASSES-1:0];
+    end
+  end
   assign message_commit_now = at_trailer && trailer_good && (take == TAKE_CONTROL);
   assign message_abort = !message_commit_now && (at_trailer || !pcs_block_lock || !cfg.run);
   assign message_pop = message_loaded && msg_ready;

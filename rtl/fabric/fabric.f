@@ -1,6 +1,8 @@
+rtl/fabric/bvx_crc32_beat.sv
 rtl/fabric/bvx_lnk_pack.sv
 rtl/fabric/bvx_lnk_tx.sv
 rtl/fabric/bvx_lnk_rx.sv
 rtl/fabric/bvx_lnk.sv
+rtl/fabric/bvx_mc_pause.sv
 rtl/fabric/bvx_msg_merge.sv
 rtl/fabric/bvx_hlt.sv

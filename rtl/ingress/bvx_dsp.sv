@@ -6,6 +6,7 @@ module bvx_dsp
   input  logic                 clk,
   input  logic                 rst_n,
   input  config_t              cfg,
+  input  logic [NUM_MCQS-1:0]  mc_pause,
   bvx_token_if.sink            token,
   bvx_service_if.source        service,
   bvx_service_done_if.sink     service_done,
@@ -27,6 +28,7 @@ module bvx_dsp
   peer_message_t [NUM_LINKS-1:0] message;
   logic                 cell_sent;
   logic                 packet_sent;
+  logic                 multicast_dropped;
   logic [1:0]           message_sent;
   logic [1:0]           message_dropped;
   logic [15:0]          messages_owed;
@@ -36,6 +38,7 @@ module bvx_dsp
     .clk(clk),
     .rst_n(rst_n),
     .cfg(cfg),
+    .mc_pause(mc_pause),
     .token(token),
     .service(service),
     .service_done(service_done)
@@ -47,13 +50,15 @@ module bvx_dsp
     .rst_n(rst_n),
     .cfg(cfg),
     .cells(cells),
+    .mc_adapter_table(mc_adapter_table),
     .reach(reach),
     .cell_ready(cell_ready),
     .cell_valid(cell_valid),
     .header(header),
     .data(data),
     .cell_sent(cell_sent),
-    .packet_sent(packet_sent)
+    .packet_sent(packet_sent),
+    .multicast_dropped(multicast_dropped)
   );
 
   // Control messages
@@ -91,15 +96,12 @@ module bvx_dsp
       messages_owed <= '0;
     end else begin
       events.cell_out    <= cell_sent;
+      events.mc_dropped  <= multicast_dropped;
       events.packet_out  <= packet_sent;
       events.message_out <= (message_sent != '0) || (messages_owed != '0);
       if (message_sent == 2'b11 && messages_owed != '1) messages_owed <= messages_owed + 1'b1;
       else if (message_sent == 2'b00 && messages_owed != '0) messages_owed <= messages_owed - 1'b1;
     end
   end
-
-  // Leave the group table idle, because multicast is not served yet
-  assign mc_adapter_table.read    = 1'b0;
-  assign mc_adapter_table.address = '0;
 
 endmodule

@@ -21,6 +21,7 @@ module bvx_reg
   bvx_table_if.owner                   port_map,
   bvx_table_if.owner                   mc_adapter_table,
   bvx_table_if.owner                   mc_lane_table,
+  output logic [NUM_MC_GROUPS-1:0]     mc_group_valid,
   input  hrx_events_t                  hrx_events,
   input  ibm_events_t                  ibm_events,
   input  vca_events_t                  vca_events,
@@ -28,6 +29,7 @@ module bvx_reg
   input  lnk_events_t [NUM_LINKS-1:0]  lnk_events,
   input  logic                         merge_dropped,
   input  hlt_events_t                  hlt_events,
+  input  hlt_status_t                  hlt_status,
   input  ero_events_t                  ero_events,
   input  eoq_events_t                  eoq_events,
   input  ecs_events_t                  ecs_events,
@@ -72,6 +74,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_HLT_RETURN = 16'h0060;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERO_SKEW = 16'h0064;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERO_REASSEMBLY = 16'h0068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERO_STOP_LIMIT = 16'h00BC;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SCHED = 16'h006C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_PORT_QUANTUM = 16'h0070;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_CLASS_QUANTUM = 16'h0080;
@@ -80,15 +83,22 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SLOW_THRESHOLD = 16'h0098;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_STOP_THRESHOLD = 16'h009C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_OVERSPEED = 16'h00A0;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_PORT_RATE = 16'h0180;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_PORT_RATE = 16'h01C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SOURCE = 16'h0400;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_LINK_THROTTLE = 16'h0190;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_LINK_THROTTLE = 16'h01D0;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_STRICT = 16'h00A4;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT0 = 16'h00A8;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_LIMITS = 16'h00B0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_HEADROOM = 16'h00B4;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_ADAPTERS = 16'h0100;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_LANES = 16'h0110;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_WRITE = 16'h0114;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HLT_ERROR = 16'h0180;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LINK_STATUS = 16'h0184;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EOQ_MC_ADMIT = 16'h01A0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MC_PAUSE = 16'h0188;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DSP_HOLD_DOWN = 16'h01B0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_FIRST = 16'h00C8;
@@ -130,6 +140,8 @@ module bvx_reg
   logic [1:0][31:0]         ing_class_weight;
   logic [7:0]               ing_admit;
   logic [31:0]              ing_xoff;
+  logic [31:0]              ing_limits;
+  logic [ICOUNT_W-1:0]      ing_headroom;
   logic [BALANCE_W-1:0]     vca_limit;
   logic [15:0]              vca_step;
   logic [31:0]              vca_timers;
@@ -138,8 +150,12 @@ module bvx_reg
   logic [15:0]              lnk_xoff;
   logic [19:0]              hlt_reach_timeout;
   logic [19:0]              hlt_return_hold;
+  logic [31:0]              hlt_error;
+  logic [31:0]              mc_pause;
+  logic [19:0]              dsp_hold_down;
   logic [15:0]              ero_skew;
   logic [19:0]              ero_reassembly;
+  logic [15:0]              ero_stop_limit;
   logic [27:0]              ecs_sched;
   logic [3:0][27:0]         ecs_port_quantum;
   logic [3:0][27:0]         ecs_class_quantum;
@@ -154,6 +170,8 @@ module bvx_reg
   logic [12:0]              ecs_link_throttle;
   logic [7:0]               eps_strict;
   logic [1:0][31:0]         eps_class_weight;
+  logic [ECOUNT_W-1:0]      eoq_mc_drop;
+  logic [ECOUNT_W-1:0]      eoq_mc_congestion;
   logic [IRQ_BITS-1:0]      irq_status;
   logic [3:0][31:0]         mc_adapters;
   logic [NUM_LANES-1:0]     mc_lanes;
@@ -239,6 +257,8 @@ module bvx_reg
       ing_class_weight    <= {2{32'h0101_0101}};
       ing_admit           <= 8'h12;
       ing_xoff            <= 32'h2800_3000;
+      ing_limits          <= '0;
+      ing_headroom        <= ICOUNT_W'(1024);
       vca_limit           <= BALANCE_W'(16384);
       vca_step            <= 16'd1024;
       vca_timers          <= 32'h2000_1000;
@@ -247,8 +267,12 @@ module bvx_reg
       lnk_xoff            <= 16'h3028;
       hlt_reach_timeout   <= 20'h10000;
       hlt_return_hold     <= 20'h00400;
+      hlt_error           <= 32'h2001_0000;
+      mc_pause            <= 32'h1000_0400;
+      dsp_hold_down       <= 20'h10000;
       ero_skew            <= 16'h0800;
       ero_reassembly      <= 20'h10000;
+      ero_stop_limit      <= 16'hffff;
       ecs_sched           <= 28'h400_0000;
       ecs_port_quantum    <= {4{28'h400_0400}};
       ecs_class_quantum   <= {4{28'h400_0400}};
@@ -262,6 +286,8 @@ module bvx_reg
       ecs_link_throttle   <= 13'h0101;
       eps_strict          <= '0;
       eps_class_weight    <= {2{32'h0101_0101}};
+      eoq_mc_drop         <= ECOUNT_W'(EGR_SLOTS);
+      eoq_mc_congestion   <= ECOUNT_W'(EGR_SLOTS);
       irq_enable          <= '0;
       mc_adapters         <= '0;
       mc_lanes            <= '0;
@@ -295,6 +321,8 @@ module bvx_reg
         ADDR_ING_WEIGHT1: ing_class_weight[1] <= pwdata;
         ADDR_ING_ADMIT: ing_admit <= pwdata[7:0];
         ADDR_ING_XOFF: ing_xoff <= pwdata & 32'h7fff_7fff;
+        ADDR_ING_LIMITS: ing_limits <= pwdata;
+        ADDR_ING_HEADROOM: ing_headroom <= pwdata[ICOUNT_W-1:0];
         ADDR_VCA_LIMIT: vca_limit <= pwdata[BALANCE_W-1:0];
         ADDR_VCA_STEP: vca_step <= pwdata[15:0];
         ADDR_VCA_TIMERS: vca_timers <= pwdata;
@@ -305,8 +333,12 @@ module bvx_reg
         ADDR_LNK_XOFF: lnk_xoff <= pwdata[15:0];
         ADDR_HLT_REACH: hlt_reach_timeout <= pwdata[19:0];
         ADDR_HLT_RETURN: hlt_return_hold <= pwdata[19:0];
+        ADDR_HLT_ERROR: hlt_error <= pwdata & 32'hff0f_ffff;
+        ADDR_MC_PAUSE: mc_pause <= pwdata;
+        ADDR_DSP_HOLD_DOWN: dsp_hold_down <= pwdata[19:0];
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
         ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
+        ADDR_ERO_STOP_LIMIT: ero_stop_limit <= pwdata[15:0];
         ADDR_ECS_SCHED: ecs_sched <= pwdata[27:0];
         ADDR_ECS_PORT_QUANTUM + 16'h0: ecs_port_quantum[0] <= pwdata[27:0] & 28'hfff_0fff;
         ADDR_ECS_PORT_QUANTUM + 16'h4: ecs_port_quantum[1] <= pwdata[27:0] & 28'hfff_0fff;
@@ -329,6 +361,10 @@ module bvx_reg
         ADDR_EPS_STRICT: eps_strict <= pwdata[7:0];
         ADDR_EPS_WEIGHT0: eps_class_weight[0] <= pwdata;
         ADDR_EPS_WEIGHT1: eps_class_weight[1] <= pwdata;
+        ADDR_EOQ_MC_ADMIT: begin
+          eoq_mc_drop       <= pwdata[ECOUNT_W-1:0];
+          eoq_mc_congestion <= pwdata[16+:ECOUNT_W];
+        end
         ADDR_IRQ_ENABLE: irq_enable <= pwdata[IRQ_BITS-1:0];
         ADDR_MC_ADAPTERS + 16'h0: mc_adapters[0] <= pwdata;
         ADDR_MC_ADAPTERS + 16'h4: mc_adapters[1] <= pwdata;
@@ -346,7 +382,8 @@ module bvx_reg
   assign irq_event[0] = (hlt_events.link_down != '0);
   assign irq_event[1] = (hlt_events.link_up != '0);
   assign irq_event[2] = (hrx_events.drop_length || hrx_events.drop_port || hrx_events.drop_class
-                         || hrx_events.drop_group || hrx_events.drop_error || hrx_events.drop_buffer);
+                         || hrx_events.drop_group || hrx_events.drop_error || hrx_events.drop_buffer
+                         || ibm_events.drop_headroom);
   assign irq_event[3] = ero_events.packet_dropped || ero_events.cell_late;
   assign irq_event[4] = (link_error != '0);
   assign irq_event[5] = (link_misrouted != '0);
@@ -442,6 +479,10 @@ module bvx_reg
     counter_event[25] = ecs_events.status_in;
     counter_event[26] = ecs_events.status_stale;
     counter_event[27] = eps_events.packet_out;
+    counter_event[28] = ibm_events.drop_voq_limit;
+    counter_event[29] = ibm_events.drop_class_limit;
+    counter_event[30] = ibm_events.drop_headroom;
+    counter_event[31] = dsp_events.mc_dropped;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -518,7 +559,8 @@ module bvx_reg
       .write_adapters(mc_adapters),
       .write_lanes(mc_lanes),
       .adapter_table(mc_adapter_table),
-      .lane_table(mc_lane_table)
+      .lane_table(mc_lane_table),
+      .group_valid(mc_group_valid)
   );
 
   // Host statistics per lane and class, received and transmitted
@@ -595,6 +637,8 @@ module bvx_reg
       ADDR_ING_WEIGHT1: read_data_next = ing_class_weight[1];
       ADDR_ING_ADMIT: read_data_next = {24'd0, ing_admit};
       ADDR_ING_XOFF: read_data_next = ing_xoff;
+      ADDR_ING_LIMITS: read_data_next = ing_limits;
+      ADDR_ING_HEADROOM: read_data_next = 32'(ing_headroom);
       ADDR_VCA_LIMIT: read_data_next = 32'(vca_limit);
       ADDR_VCA_STEP: read_data_next = {16'd0, vca_step};
       ADDR_VCA_TIMERS: read_data_next = vca_timers;
@@ -602,8 +646,13 @@ module bvx_reg
       ADDR_LNK_XOFF: read_data_next = {16'd0, lnk_xoff};
       ADDR_HLT_REACH: read_data_next = {12'd0, hlt_reach_timeout};
       ADDR_HLT_RETURN: read_data_next = {12'd0, hlt_return_hold};
+      ADDR_HLT_ERROR: read_data_next = hlt_error;
+      ADDR_LINK_STATUS: read_data_next = hlt_status;
+      ADDR_MC_PAUSE: read_data_next = mc_pause;
+      ADDR_DSP_HOLD_DOWN: read_data_next = {12'd0, dsp_hold_down};
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
       ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
+      ADDR_ERO_STOP_LIMIT: read_data_next = {16'd0, ero_stop_limit};
       ADDR_ECS_SCHED: read_data_next = {4'd0, ecs_sched};
       ADDR_ECS_PORT_QUANTUM + 16'h0: read_data_next = {4'd0, ecs_port_quantum[0]};
       ADDR_ECS_PORT_QUANTUM + 16'h4: read_data_next = {4'd0, ecs_port_quantum[1]};
@@ -626,6 +675,7 @@ module bvx_reg
       ADDR_EPS_STRICT: read_data_next = {24'd0, eps_strict};
       ADDR_EPS_WEIGHT0: read_data_next = eps_class_weight[0];
       ADDR_EPS_WEIGHT1: read_data_next = eps_class_weight[1];
+      ADDR_EOQ_MC_ADMIT: read_data_next = {2'd0, eoq_mc_congestion, 2'd0, eoq_mc_drop};
       ADDR_IRQ_STATUS: read_data_next = 32'(irq_status);
       ADDR_IRQ_ENABLE: read_data_next = 32'(irq_enable);
       ADDR_ERR_FIRST: read_data_next = {first_valid, 18'd0, 5'(first_cause), 4'd0, first_link};
@@ -686,6 +736,10 @@ module bvx_reg
     cfg.ing_class_shift        = ing_admit[7:4];
     cfg.ing_xoff_level         = ing_xoff[ICOUNT_W-1:0];
     cfg.ing_xon_level          = ing_xoff[16+:ICOUNT_W];
+    cfg.ing_admit_minimum      = ing_limits[ICOUNT_W-1:0];
+    cfg.ing_admit_enable       = ing_limits[15];
+    cfg.ing_class_scale        = ing_limits[31:16];
+    cfg.ing_headroom           = ing_headroom;
     cfg.vca_balance_limit      = vca_limit;
     cfg.vca_status_step        = vca_step;
     cfg.vca_aging_time         = vca_timers[15:0];
@@ -696,8 +750,14 @@ module bvx_reg
     cfg.lnk_pack_wait          = lnk_pack_wait;
     cfg.hlt_reach_timeout      = hlt_reach_timeout;
     cfg.hlt_return_hold        = hlt_return_hold;
+    cfg.hlt_error_window       = hlt_error[19:0];
+    cfg.hlt_error_threshold    = hlt_error[31:24];
+    cfg.lnk_pause_refresh      = mc_pause[15:0];
+    cfg.lnk_pause_expiry       = mc_pause[31:16];
+    cfg.dsp_hold_down          = dsp_hold_down;
     cfg.ero_skew_timeout       = ero_skew;
     cfg.ero_reassembly_timeout = ero_reassembly;
+    cfg.ero_stop_limit         = ero_stop_limit;
     cfg.ecs_port_strict        = ecs_sched[7:0];
     cfg.ecs_class_strict       = ecs_sched[15:8];
     cfg.ecs_source_quantum     = ecs_sched[27:16];
@@ -719,6 +779,8 @@ module bvx_reg
     cfg.ecs_overspeed          = ecs_overspeed;
     cfg.eps_class_strict       = eps_strict;
     cfg.eps_class_weight       = eps_class_weight;
+    cfg.eoq_mc_drop_threshold  = eoq_mc_drop;
+    cfg.eoq_mc_congestion_threshold = eoq_mc_congestion;
   end
 
 endmodule

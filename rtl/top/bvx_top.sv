@@ -53,6 +53,7 @@ module bvx_top
   config_t                      cfg;
   logic                         ibm_init_done;
   logic                         eoq_init_done;
+
   logic                         timer_hold;
   logic [NUM_LINKS-1:0]         link_local_xoff;
 
@@ -63,11 +64,20 @@ module bvx_top
   lnk_events_t [NUM_LINKS-1:0]  lnk_events;
   logic                         merge_dropped;
   hlt_events_t                  hlt_events;
+  hlt_status_t                  hlt_status;
+
+  // Multicast backpressure from the egress queues to the dispatchers of every adapter
+  logic [NUM_CLASSES-1:0]       mc_congested;
+  logic                         mc_pause_send;
+  logic [NUM_CLASSES-1:0]       mc_pause_classes;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] mc_pause_received;
+  logic [NUM_CLASSES-1:0]       mc_stopped;
   ero_events_t                  ero_events;
   eoq_events_t                  eoq_events;
   ecs_events_t                  ecs_events;
   eps_events_t                  eps_events;
   host_tap_t                    hrx_tap;
+  logic [NUM_MC_GROUPS-1:0]     mc_group_valid;
   host_tap_t                    htx_tap;
 
   // Tap the host buses for the statistics
@@ -222,6 +232,7 @@ module bvx_top
       .port_map(port_map_table),
       .mc_adapter_table(mc_adapter_table),
       .mc_lane_table(mc_lane_table),
+      .mc_group_valid(mc_group_valid),
       .hrx_events(hrx_events),
       .ibm_events(ibm_events),
       .vca_events(vca_events),
@@ -229,6 +240,7 @@ module bvx_top
       .lnk_events(lnk_events),
       .merge_dropped(merge_dropped),
       .hlt_events(hlt_events),
+      .hlt_status(hlt_status),
       .ero_events(ero_events),
       .eoq_events(eoq_events),
       .ecs_events(ecs_events),
@@ -251,6 +263,7 @@ module bvx_top
       .tid(hrx_tid),
       .tuser(hrx_tuser),
       .port_map(port_map_table),
+      .mc_group_valid(mc_group_valid),
       .buffer(host_buffer),
       .events(hrx_events)
   );
@@ -277,6 +290,7 @@ module bvx_top
       .cfg(cfg),
       .enqueue(enqueue),
       .service_done(service_done),
+      .cells(ingress_cells),
       .token(token),
       .grant_in(grant_in),
       .status_out(status_out),
@@ -288,6 +302,7 @@ module bvx_top
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
+      .mc_pause(mc_stopped),
       .token(token),
       .service(service),
       .service_done(service_done),
@@ -298,6 +313,16 @@ module bvx_top
       .link_tx(link_tx),
       .mc_adapter_table(mc_adapter_table),
       .events(dsp_events)
+  );
+
+  // Multicast pause toward every adapter
+  bvx_mc_pause u_mc_pause (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .congested(mc_congested),
+      .send(mc_pause_send),
+      .classes(mc_pause_classes)
   );
 
   // Fabric links
@@ -314,6 +339,9 @@ module bvx_top
         .pcs_rx_data(link_rx_data[link]),
         .pcs_rx_valid(link_rx_valid[link]),
         .pcs_block_lock(link_block_lock[link]),
+        .pause_send(mc_pause_send),
+        .pause_classes(mc_pause_classes),
+        .pause_received(mc_pause_received[link]),
         .tx(link_tx[link]),
         .rx(link_rx[link]),
         .msg_out(link_msg[link]),
@@ -328,9 +356,12 @@ module bvx_top
   bvx_msg_merge u_msg_merge (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg),
       .link_msg(link_msg),
+      .pause_received(mc_pause_received),
       .grant_out(grant_in),
       .status_out(status_in),
+      .mc_stopped(mc_stopped),
       .dropped(merge_dropped)
   );
 
@@ -341,7 +372,8 @@ module bvx_top
       .cfg(cfg),
       .link(link_health),
       .reach(reach),
-      .events(hlt_events)
+      .events(hlt_events),
+      .status(hlt_status)
   );
 
   // Egress shared-buffer output queues
@@ -356,6 +388,7 @@ module bvx_top
       .host(queue_read),
       .mc_lane_table(mc_lane_table),
       .init_done(eoq_init_done),
+      .mc_congested(mc_congested),
       .events(eoq_events)
   );
 

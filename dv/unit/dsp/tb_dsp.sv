@@ -12,6 +12,7 @@ module tb_dsp;
   logic    rst_n;
   config_t cfg;
   dsp_events_t events;
+  logic [NUM_MCQS-1:0] mc_pause;
 
   bvx_token_if token (
     .clk(clk),
@@ -57,6 +58,7 @@ module tb_dsp;
     .clk(clk),
     .rst_n(rst_n),
     .cfg(cfg),
+    .mc_pause(mc_pause),
     .token(token),
     .service(service),
     .service_done(service_done),
@@ -95,6 +97,21 @@ module tb_dsp;
   end
 
   // ---------------------------------------------------------------------------
+  // Multicast group table, answering one cycle after a read
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_ADAPTERS-1:0] group_table[int];
+
+  function automatic logic [NUM_ADAPTERS-1:0] group_adapters(int group);
+    return group_table.exists(group) ? group_table[group] : '0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (mc_adapter_table.read) mc_adapter_table.data <= group_adapters(int'(mc_adapter_table.address));
+    else mc_adapter_table.data <= NUM_ADAPTERS'({$urandom(), $urandom(), $urandom(), $urandom()});
+  end
+
+  // ---------------------------------------------------------------------------
   // Models of credit accounting and the buffer manager
   // ---------------------------------------------------------------------------
 
@@ -116,6 +133,7 @@ module tb_dsp;
     int                done_bytes;
     int                done_cells;
     int                done_packets;
+    bit                doomed;
   } stream_cell_t;
 
   typedef struct {
@@ -163,6 +181,19 @@ module tb_dsp;
   int           messages_sent;
   int           messages_seen;
   int           message_events;
+
+  // Cell and packet events against what the links carried, over one test
+  int           cells_total;
+  int           packets_total;
+  int           cell_events;
+  int           packet_events;
+  int           cells_at_start;
+  int           packets_at_start;
+  int           cell_events_at_start;
+  int           packet_events_at_start;
+  bit           events_checked;
+  int           drops_expected;
+  int           drop_events;
   bit           message_pending[int];
   int           message_peer[int];
   int           next_message_id;
@@ -282,13 +313,42 @@ module tb_dsp;
   // Checks at every edge
   // ---------------------------------------------------------------------------
 
+  // A multicast group that no usable link covers, with links steady
+  function automatic bit group_uncovered(int group);
+    logic [NUM_ADAPTERS-1:0] required;
+    required = group_adapters(group) & cfg.active_adapters;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (base_usable[link] && ((required & ~base_adapters[link]) == '0)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Cells of an uncovered group leave the stream with their sequence numbers used
+  task automatic skip_doomed();
+    while (expected.size() > 0 && expected[0].doomed) begin
+      if (expected[0].info.first) drops_expected++;
+      multicast_seq = (multicast_seq + 1) % 65536;
+      void'(expected.pop_front());
+    end
+  endtask
+
+  function automatic int live_expected();
+    int count;
+    count = 0;
+    foreach (expected[index]) if (!expected[index].doomed) count++;
+    return count;
+  endfunction
+
   task automatic check_cell(int link);
     stream_cell_t want;
     cell_header_t header;
     int           adapter;
     int           queue;
+    skip_doomed();
     header = link_header[link];
     cells_out++;
+    cells_total++;
+    if (header.last) packets_total++;
     link_bytes[link] += wire_bytes(header.length);
     class_bytes[header.tclass] += header.length;
     if (expected.size() == 0) begin
@@ -303,8 +363,12 @@ module tb_dsp;
     else unicast_bytes += header.length;
 
     // Eligibility as driven in this cycle
-    if (want.info.multicast) check(reach.multicast_usable[link], $sformatf("multicast cell on link %0d", link));
-    else
+    if (want.info.multicast) begin
+      logic [NUM_ADAPTERS-1:0] required;
+      required = group_adapters(int'(want.info.mc_group)) & cfg.active_adapters;
+      check(reach.usable[link] && ((required & ~reach.adapters[link]) == '0), $sformatf(
+            "multicast cell of group %0d on link %0d that does not cover the group", want.info.mc_group, link));
+    end else
       check(reach.usable[link] && reach.adapters[link][want.info.dst_adapter], $sformatf(
             "cell for adapter %0d on link %0d that does not reach it", want.info.dst_adapter, link));
     check(link_cell_ready[link] && !reach.peer_xoff[link], $sformatf("cell on link %0d without room", link));
@@ -364,6 +428,7 @@ module tb_dsp;
       if (icell.valid && icell.ready) begin
         stream_cell_t entry;
         entry = stream.pop_front();
+        entry.doomed = entry.info.multicast && group_uncovered(int'(entry.info.mc_group));
         expected.push_back(entry);
         cells_in++;
         if (entry.done_queue >= 0) begin
@@ -379,6 +444,9 @@ module tb_dsp;
         if (link_msg_valid[link]) check_message(link);
       end
       if (events.message_out) message_events++;
+      if (events.mc_dropped) drop_events++;
+      if (events.cell_out) cell_events++;
+      if (events.packet_out) packet_events++;
       if (status_in.valid && status_in.ready) messages_sent++;
       if (grant_in.valid && grant_in.ready) messages_sent++;
     end
@@ -545,13 +613,14 @@ module tb_dsp;
     icell_valid_percent = 100;
     links_flap = 0;
     waited = 0;
-    while ((pushes.size() != 0 || dones.size() != 0 || stream.size() != 0 || expected.size() != 0
+    while ((pushes.size() != 0 || dones.size() != 0 || stream.size() != 0 || live_expected() != 0
             || (message_pending.size() != 0 && !messages_may_drop) || token_away_count() != 0)
            && waited < 50_000) begin
       run_cycles(1);
       waited++;
     end
     run_cycles(50);
+    skip_doomed();
     check(waited < 50_000, $sformatf("%s: drain did not finish", name));
     if (messages_may_drop) begin
       $display("[%0d] %s: %0d messages dropped while their peer was unreachable", cycle, name, message_pending.size());
@@ -569,6 +638,13 @@ module tb_dsp;
   endfunction
 
   task automatic finish_test(string name, int failures_before);
+    if (events_checked) begin
+      check(cell_events - cell_events_at_start == cells_total - cells_at_start, $sformatf(
+            "%s: %0d cell events for %0d cells", name, cell_events - cell_events_at_start, cells_total - cells_at_start));
+      check(packet_events - packet_events_at_start == packets_total - packets_at_start, $sformatf(
+            "%s: %0d packet events for %0d packets", name, packet_events - packet_events_at_start,
+            packets_total - packets_at_start));
+    end
     if (failures == failures_before) begin
       tests_passed++;
       $display("[%0d] PASS %s", cycle, name);
@@ -579,6 +655,11 @@ module tb_dsp;
   endtask
 
   task automatic defaults();
+    events_checked = 1'b1;
+    cells_at_start = cells_total;
+    packets_at_start = packets_total;
+    cell_events_at_start = cell_events;
+    packet_events_at_start = packet_events;
     service_ready_percent = 100;
     icell_valid_percent = 100;
     link_ready_percent = 100;
@@ -597,6 +678,7 @@ module tb_dsp;
     cfg.ing_unicast_weight = 8'd1;
     cfg.ing_multicast_weight = 8'd1;
     cfg.ing_burst = 8'd4;
+    cfg.dsp_hold_down = '1;
   endtask
 
   function automatic int queue_of(int port, int tclass);
@@ -831,6 +913,149 @@ module tb_dsp;
     finish_test("unicast and multicast split", failures_before);
   endtask
 
+  // Multicast cells take only links that reach every active adapter of their group
+  task automatic test_multicast_groups();
+    int failures_before;
+    int queues[$];
+    logic [NUM_LINKS-1:0] expected_links;
+    logic [NUM_LINKS-1:0] used_links;
+    failures_before = failures;
+    defaults();
+    cfg.active_adapters <= {{(NUM_ADAPTERS - 16){1'b0}}, 16'hffff};
+
+    // Links reach a different part of the active adapters each, and only link 9 reaches all of them
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      base_adapters[link] = '1;
+      if (link != 9) base_adapters[link][link % 4] = 1'b0;
+    end
+
+    // Group 100 needs adapter 2 (links 0, 1, 3 and others skip it in turn), group 101 needs every
+    // active adapter, group 102 names only inactive ones
+    for (int group = 100; group < 100 + NUM_MCQS; group++) group_table[group] = '0;
+    group_table[100] = NUM_ADAPTERS'(1) << 2;
+    group_table[101] = '1;
+    group_table[102] = NUM_ADAPTERS'(1) << 40;
+    packet_min = 64;
+    packet_max = 1500;
+    for (int index = 0; index < 3; index++) queues.push_back(NUM_VOQS + index);
+    start_queues(queues);
+    run_cycles(300);
+    clear_counts();
+    run_cycles(20_000);
+    used_links = '0;
+    foreach (link_bytes[link]) if (link_bytes[link] != 0) used_links[link] = 1'b1;
+    expected_links = '1;
+    $display("[%0d] multicast groups: %0d cells, links used %b", cycle, cells_out, used_links);
+    check(cells_out > 10_000, $sformatf("multicast groups: only %0d cells", cells_out));
+    check(used_links == expected_links, "multicast groups: a link that covers some group carried nothing");
+    drain("multicast groups");
+
+    // A rewritten group takes effect for the packets that start after it
+    group_table[100] = NUM_ADAPTERS'(1) << 1;
+    start_queues('{NUM_VOQS});
+    run_cycles(2000);
+    drain("multicast group rewrite");
+    foreach (group_table[group]) group_table[group] = '0;
+    cfg.active_adapters <= '0;
+    finish_test("multicast links cover every active adapter of the group", failures_before);
+  endtask
+
+  // Byte share of one class among all classes in the window
+  function automatic real class_share(int tclass);
+    longint total;
+    total = 0;
+    foreach (class_bytes[index]) total += class_bytes[index];
+    return (total == 0) ? 0.0 : real'(class_bytes[tclass]) / real'(total);
+  endfunction
+
+  // A strict multicast class is chosen whenever its token waits, and a class stops under multicast
+  // backpressure. With one queue per class and up to three services in flight, the strict class
+  // cannot take everything. Round robin would give class 7 an eighth of the bytes (0.125), so a
+  // share above 0.17 shows that it is chosen first.
+  task automatic test_multicast_classes();
+    int failures_before;
+    int queues[$];
+    failures_before = failures;
+    defaults();
+    cfg.ing_class_strict = 8'b1000_0000;
+    packet_min = 200;
+    packet_max = 1500;
+    for (int index = 0; index < NUM_MCQS; index++) queues.push_back(NUM_VOQS + index);
+    start_queues(queues);
+    run_cycles(500);
+    clear_counts();
+    run_cycles(20_000);
+    $display("[%0d] multicast strict: class 7 share %0.3f", cycle, class_share(7));
+    check(class_share(7) > 0.17, $sformatf("multicast strict: class 7 share %0.3f", class_share(7)));
+
+    // Backpressure on class 7 hands its bytes to the others
+    mc_pause <= NUM_MCQS'(1) << 7;
+    run_cycles(300);
+    clear_counts();
+    run_cycles(10_000);
+    $display("[%0d] multicast class 7 paused: share %0.3f", cycle, class_share(7));
+    check(class_bytes[7] == 0, "multicast pause: a paused class was served");
+    for (int tclass = 0; tclass < 7; tclass++) begin
+      check(class_bytes[tclass] > 0, $sformatf("multicast pause: class %0d did not take over", tclass));
+    end
+
+    // Two paused classes, then release
+    mc_pause <= NUM_MCQS'(1) << 7 | NUM_MCQS'(1) << 2;
+    run_cycles(300);
+    clear_counts();
+    run_cycles(5000);
+    check(class_bytes[7] == 0 && class_bytes[2] == 0 && class_bytes[5] > 0, "multicast pause: two paused classes");
+    mc_pause <= '0;
+    run_cycles(500);
+    clear_counts();
+    run_cycles(10_000);
+    $display("[%0d] multicast released: class 7 share %0.3f", cycle, class_share(7));
+    check(class_share(7) > 0.17 && class_bytes[2] > 0, "multicast pause: classes not served again after release");
+    drain("multicast classes");
+    finish_test("multicast strict classes and backpressure", failures_before);
+  endtask
+
+  // A multicast packet whose group no link covers is dropped after the hold-down time and counted,
+  // and the traffic behind it moves on
+  task automatic test_multicast_drop();
+    int failures_before;
+    int drops_before;
+    int events_before;
+    failures_before = failures;
+    defaults();
+    cfg.active_adapters = {{(NUM_ADAPTERS - 16){1'b0}}, 16'hffff};
+    cfg.dsp_hold_down = 20'd300;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      base_adapters[link] = '1;
+      base_adapters[link][3] = 1'b0;
+    end
+    group_table[104] = (NUM_ADAPTERS'(1) << 3) | (NUM_ADAPTERS'(1) << 5);
+    group_table[101] = NUM_ADAPTERS'(1) << 5;
+    packet_min = 64;
+    packet_max = 700;
+    drops_before = drops_expected;
+    events_before = drop_events;
+    start_queues('{NUM_VOQS + 4, NUM_VOQS + 1, queue_of(70, 2)});
+    run_cycles(200);
+    clear_counts();
+    run_cycles(20_000);
+    $display("[%0d] multicast drop: %0d packets of the uncovered group dropped, %0d unicast and %0d multicast bytes sent",
+             cycle, drops_expected - drops_before, unicast_bytes, multicast_bytes);
+    check(drops_expected - drops_before > 10, "multicast drop: too few packets of the uncovered group");
+    check(unicast_bytes > 0 && class_bytes[1] > 0, "multicast drop: traffic behind the uncovered group stalled");
+    check(class_bytes[4] == 0, "multicast drop: a cell of the uncovered group was sent");
+    check(cells_out + 300 * (drops_expected - drops_before) <= 20_600, $sformatf(
+          "multicast drop: %0d cells sent beside %0d drops, so a drop came before the hold-down", cells_out,
+          drops_expected - drops_before));
+    drain("multicast drop");
+    check(drop_events - events_before == drops_expected - drops_before, $sformatf(
+          "multicast drop: %0d drop events for %0d dropped packets", drop_events - events_before,
+          drops_expected - drops_before));
+    foreach (group_table[group]) group_table[group] = '0;
+    cfg.active_adapters = '0;
+    finish_test("multicast packet of an uncovered group dropped after the hold-down", failures_before);
+  endtask
+
   // Cells spread evenly in bytes over the links that reach the destination
   task automatic test_spread(string name, logic [NUM_LINKS-1:0] reaching);
     int failures_before;
@@ -950,6 +1175,7 @@ module tb_dsp;
     start_queues(queues);
     run_cycles(3000);
     $display("[%0d] reset under traffic", cycle);
+    events_checked = 1'b0;
     rst_n <= 1'b0;
     cfg.run <= 1'b0;
     @(posedge clk);
@@ -1012,6 +1238,7 @@ module tb_dsp;
     reach.adapters = '0;
     reach.multicast_usable = '0;
     reach.peer_xoff = '0;
+    mc_pause = '0;
     foreach (unicast_seq[adapter]) unicast_seq[adapter] = 0;
     multicast_seq = 0;
     rst_n = 1'b0;
@@ -1029,6 +1256,9 @@ module tb_dsp;
     test_strict();
     test_weighted();
     test_split();
+    test_multicast_groups();
+    test_multicast_classes();
+    test_multicast_drop();
     test_spread("spread over all links", '1);
     test_spread("spread over masked links", 16'b1000_0110_0001_1010);
     test_random();

@@ -44,6 +44,7 @@ module tb_eoq;
   );
 
   logic                         init_done;
+  logic        [NUM_CLASSES-1:0] mc_congested;
   eoq_events_t                  eoq_events;
   eps_events_t                  eps_events;
   logic                         tvalid;
@@ -66,6 +67,7 @@ module tb_eoq;
     .host(queue_read),
     .mc_lane_table(mc_lane_table),
     .init_done(init_done),
+    .mc_congested(mc_congested),
     .events(eoq_events)
   );
 
@@ -129,6 +131,7 @@ module tb_eoq;
   int unsigned        gen_big_percent;
   int unsigned        gen_drop_percent;
   int unsigned        gen_mc_percent;
+  int unsigned        gen_mc_empty_percent;
   int unsigned        link_valid_percent;
   int unsigned        ecell_ready_percent;
   int unsigned        tready_percent;
@@ -145,6 +148,7 @@ module tb_eoq;
   int unsigned        pkt_lane               [int];
   int unsigned        pkt_class              [int];
   bit                 pkt_mc                 [int];
+  logic         [7:0] pkt_lanes              [int];
   bit                 pkt_drop               [int];
   int unsigned        pkt_received           [int];
   int unsigned        pkt_slot               [int];
@@ -180,7 +184,29 @@ module tb_eoq;
   int                                  expected_queue    [NUM_EQUEUES] [          $];
   int                                  port_order        [  NUM_LANES] [          $];
   bit                                  slot_owned        [  EGR_SLOTS];
-  int                                  slot_queue        [  EGR_SLOTS];
+  int                                  slot_class        [  EGR_SLOTS];
+  bit                                  slot_multicast    [  EGR_SLOTS];
+  logic            [              7:0] slot_lanes        [  EGR_SLOTS];
+
+  // Multicast groups as the register block holds them, and copies due at the queues
+  logic            [    NUM_LANES-1:0] group_lanes       [NUM_MC_GROUPS];
+  typedef struct {
+    int          id;
+    int unsigned lane;
+    longint unsigned due;
+  } copy_t;
+  copy_t                               copies_due        [          $];
+
+  // Multicast admission model: cells admitted per class, with the counts of three cycles ago
+  int unsigned                         mc_admitted       [NUM_CLASSES];
+  int unsigned                         mc_admitted_old   [NUM_CLASSES] [3];
+  int unsigned                         mc_dropped_cells  [NUM_CLASSES];
+  int unsigned                         mc_freed_cells    [NUM_CLASSES];
+  bit                                  admission_check;
+  int unsigned                         drops_required;
+  int unsigned                         keeps_required;
+  int unsigned                         admission_open_calls;
+  int unsigned                         congestion_checks;
   int unsigned                         owned_count;
 
   // Class selection model
@@ -300,7 +326,7 @@ module tb_eoq;
     header.src_adapter = ADAPTER_W'(pkt_src[id]);
     header.dst_lane = LANE_W'(pkt_lane[id]);
     header.tclass = CLASS_W'(pkt_class[id]);
-    header.mc_group = MCGROUP_W'(id * 7);
+    header.mc_group = group_of(id);
     header.seq = SEQ_W'(seq_counter);
     header.packet_seq = SEQ_W'(id);
     header.cell_index = CELL_INDEX_W'(index);
@@ -322,6 +348,10 @@ module tb_eoq;
     return data;
   endfunction
 
+  function automatic logic [MCGROUP_W-1:0] group_of(int unsigned id);
+    return MCGROUP_W'(id * 7);
+  endfunction
+
   // Create one packet and spread its cells over the links
   task automatic generate_packet();
     int unsigned id;
@@ -340,11 +370,25 @@ module tb_eoq;
       pkt_class[id] = tclass;
     end
     pkt_mc[id] = ($urandom_range(99) < gen_mc_percent);
+    pkt_lanes[id] = 8'(1) << pkt_lane[id];
+    if (pkt_mc[id]) begin
+      pkt_lanes[id] = '0;
+      if ($urandom_range(99) >= gen_mc_empty_percent) begin
+        do begin
+          foreach (port_list[index]) if ($urandom_range(1)) pkt_lanes[id][port_list[index]] = 1'b1;
+        end while (pkt_lanes[id] == '0);
+      end
+      group_lanes[group_of(id)] = pkt_lanes[id];
+    end
     pkt_drop[id] = ($urandom_range(99) < gen_drop_percent);
     pkt_received[id] = 0;
     if (!pkt_drop[id]) begin
-      expected_total++;
-      generated_by_port[pkt_lane[id]]++;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (pkt_lanes[id][lane]) begin
+          expected_total++;
+          generated_by_port[lane]++;
+        end
+      end
     end
     for (int unsigned index = 0; index < pkt_cells[id]; index++) begin
       link_queue[$urandom_range(NUM_LINKS-1)].push_back(id * 128 + index);
@@ -357,6 +401,13 @@ module tb_eoq;
     for (int link = 0; link < NUM_LINKS; link++) link_queue[link].delete();
     expected_cells.delete();
     expected_arrivals.delete();
+    copies_due.delete();
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      mc_admitted[tclass] = 0;
+      mc_dropped_cells[tclass] = 0;
+      mc_freed_cells[tclass] = 0;
+      for (int age = 0; age < 3; age++) mc_admitted_old[tclass][age] = 0;
+    end
     link_writes.delete();
     complete_queue.delete();
     enqueue_wait.delete();
@@ -376,7 +427,8 @@ module tb_eoq;
     end
     for (int slot = 0; slot < EGR_SLOTS; slot++) begin
       slot_owned[slot] = 1'b0;
-      slot_queue[slot] = -1;
+      slot_class[slot] = -1;
+      slot_lanes[slot] = '0;
     end
     pkt_bytes.delete();
     pkt_cells.delete();
@@ -384,6 +436,7 @@ module tb_eoq;
     pkt_lane.delete();
     pkt_class.delete();
     pkt_mc.delete();
+    pkt_lanes.delete();
     pkt_drop.delete();
     pkt_received.delete();
     pkt_slot.delete();
@@ -394,6 +447,85 @@ module tb_eoq;
     dropped = 0;
     expected_total = 0;
   endtask
+
+  // Drop rule of a finished multicast packet, from the class occupancy bounds
+  // With the output held, few slots leave except through dropped packets, so the occupancy that the rule
+  // compares lies between the cells admitted three cycles ago less every dropped and every freed cell, and
+  // the cells admitted three cycles ago. Between the bounds either outcome is legal and the unit's choice is followed.
+  task automatic decide_admission(input int id, output bit dropped);
+    int unsigned tclass;
+    int lower;
+    int upper;
+    bit dut_drop;
+    tclass   = pkt_class[id];
+    dut_drop = u_eoq.u_replicate.drop_now;
+    if (!admission_check) begin
+      total_checks++;
+      if (dut_drop) fail($sformatf("multicast packet %0d dropped with admission at its reset thresholds", id));
+      dropped = dut_drop;
+      return;
+    end
+    lower = int'(mc_admitted_old[tclass][2]) - int'(mc_dropped_cells[tclass]) - int'(mc_freed_cells[tclass]);
+    upper = int'(mc_admitted_old[tclass][2]);
+    total_checks++;
+    if (cfg.lossless[tclass] || upper <= int'(cfg.eoq_mc_drop_threshold)) begin
+      keeps_required++;
+      if (dut_drop) fail($sformatf("multicast packet %0d of class %0d dropped at %0d to %0d slots", id, tclass, lower,
+                                   upper));
+      dropped = 1'b0;
+      return;
+    end
+    if (lower > int'(cfg.eoq_mc_drop_threshold)) begin
+      drops_required++;
+      if (!dut_drop) fail($sformatf("multicast packet %0d of class %0d kept at %0d to %0d slots", id, tclass, lower,
+                                    upper));
+      dropped = 1'b1;
+      return;
+    end
+    admission_open_calls++;
+    dropped = dut_drop;
+  endtask
+
+  task automatic check_congestion();
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      int lower;
+      int upper;
+      lower = int'(mc_admitted_old[tclass][2]) - int'(mc_dropped_cells[tclass]) - int'(mc_freed_cells[tclass]);
+      upper = int'(mc_admitted_old[tclass][2]);
+      if (lower > int'(cfg.eoq_mc_congestion_threshold) && !mc_congested[tclass]) begin
+        fail($sformatf("class %0d not congested at %0d to %0d multicast slots", tclass, lower, upper));
+      end
+      if (upper <= int'(cfg.eoq_mc_congestion_threshold) && mc_congested[tclass]) begin
+        fail($sformatf("class %0d congested at %0d to %0d multicast slots", tclass, lower, upper));
+      end
+      congestion_checks++;
+    end
+  endtask
+
+  // One packet or copy into its queue
+  task automatic enqueue_copy(int id, int unsigned lane);
+    int unsigned queue;
+    queue = lane * NUM_CLASSES + pkt_class[id];
+    expected_queue[queue].push_back(id);
+    model_packets[queue]++;
+    model_slots[queue] += pkt_cells[id];
+    for (int index = 0; index < pkt_cells[id]; index++) begin
+      slot_class[pkt_slot[id*128+index]] = pkt_class[id];
+      slot_multicast[pkt_slot[id*128+index]] = pkt_mc[id];
+      slot_lanes[pkt_slot[id*128+index]][lane] = 1'b1;
+    end
+  endtask
+
+  // Group table read port, answering one cycle after the read
+  always @(posedge clk) begin
+    if (mc_lane_table.read) mc_lane_table.data <= group_lanes[mc_lane_table.address];
+  end
+
+  int          last_beat_id = -1;
+  int          last_beat_port = -1;
+  int unsigned cover_mc_interleave = 0;
+  int unsigned cover_count_forward = 0;
+  int unsigned cover_mc_unread = 0;
 
   // Check one output beat against the packet model
   task automatic check_beat();
@@ -441,6 +573,9 @@ module tb_eoq;
         break;
       end
     end
+    if (last_beat_id == id && last_beat_port != int'(port) && pkt_mc[id]) cover_mc_interleave++;
+    last_beat_id   = id;
+    last_beat_port = port;
     out_beat[port]++;
     if (tlast) begin
       out_id[port] = -1;
@@ -451,6 +586,10 @@ module tb_eoq;
 
   // Corner cases reached, counted from inside the units
   int unsigned cover_pop_follows;
+  int unsigned cover_busy_only;
+  int unsigned window_follow_pops;
+  logic last_pop_valid = 1'b0;
+  logic [EQUEUE_W-1:0] last_pop_queue;
   int unsigned cover_pop_forward;
   int unsigned cover_walk_yield;
   int unsigned cover_need_read;
@@ -470,16 +609,30 @@ module tb_eoq;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (queue_read.pop_valid && u_eoq.u_queues.pop_follows) cover_pop_follows++;
+      if (queue_read.pop_valid && last_pop_valid && queue_read.pop_queue == last_pop_queue) begin
+        cover_pop_follows++;
+        if (window_open) window_follow_pops++;
+      end
+      if (u_eoq.link_any && u_eoq.u_alloc.ready_valid != '0 &&
+          (u_eoq.u_alloc.ready_valid & ~u_eoq.busy_next) == '0) begin
+        cover_busy_only++;
+      end
+      last_pop_valid <= queue_read.pop_valid;
+      last_pop_queue <= queue_read.pop_queue;
       if (queue_read.pop_valid && u_eoq.u_queues.pop_forward) cover_pop_forward++;
       if (u_eoq.u_release.walk_active && queue_read.free_valid) cover_walk_yield++;
-      if (u_eps.need_any) cover_need_read++;
+      if (u_eps.skip_any) cover_need_read++;
       if (u_eps.beat_any && u_eps.free_second[u_eps.beat_port]) cover_two_frees++;
       if (u_eps.beat_any && u_eps.second_valid[u_eps.beat_port] &&
           u_eps.second_slot[u_eps.beat_port] != u_eps.first_slot[u_eps.beat_port]) begin
         cover_crossing++;
       end
       if (cells.valid && !cells.ready) cover_reorder_stall++;
+      if (u_eoq.u_release.count_valid && u_eoq.u_release.count_shared && u_eoq.u_release.writeback_valid &&
+          u_eoq.u_release.writeback_slot == u_eoq.u_release.count_slot) begin
+        cover_count_forward++;
+      end
+      if (u_eoq.unread_valid && u_eoq.unread_ready) cover_mc_unread++;
       if (queue_read.return_valid && !u_eoq.u_queues.giveback_link) cover_giveback_empty++;
       if (queue_read.return_valid && u_eoq.u_queues.giveback_link) cover_giveback_linked++;
       if (u_eps.is_port != '0 && (u_eps.is_port & u_eps.prefetch_ready) != u_eps.is_port) cover_prefetch_full++;
@@ -554,6 +707,7 @@ module tb_eoq;
                                       bytes: header.length, multicast: header.cell_type == CELL_MULTICAST});
           void'(link_queue[link].pop_front());
           admitted++;
+          if (header.cell_type == CELL_MULTICAST) mc_admitted[header.tclass]++;
         end
       end
 
@@ -595,7 +749,8 @@ module tb_eoq;
           if (got !== expected) fail($sformatf("cell info %h, expected %h", got, expected));
           if (slot_owned[got.slot]) fail($sformatf("slot %0d allocated twice", got.slot));
           slot_owned[got.slot] = 1'b1;
-          slot_queue[got.slot] = -1;
+          slot_class[got.slot] = -1;
+          slot_lanes[got.slot] = '0;
           owned_count++;
           if (owned_count > max_owned) max_owned = owned_count;
           id = got.packet_seq;
@@ -613,12 +768,20 @@ module tb_eoq;
         int unsigned slot;
         slot = queue_read.free_slot;
         total_checks++;
-        if (!slot_owned[slot]) fail($sformatf("host freed slot %0d it does not hold", slot));
-        else if (slot_queue[slot] != int'(queue_read.free_queue)) begin
-          fail($sformatf("slot %0d freed from queue %0d, held by %0d", slot, queue_read.free_queue, slot_queue[slot]));
+        if (!slot_owned[slot]) begin
+          fail($sformatf("host freed slot %0d it does not hold", slot));
+        end else if (slot_class[slot] != int'(queue_read.free_queue[CLASS_W-1:0]) ||
+                     !slot_lanes[slot][queue_read.free_queue[EQUEUE_W-1:CLASS_W]]) begin
+          fail($sformatf("slot %0d freed from queue %0d, held by class %0d lanes %b", slot, queue_read.free_queue,
+                         slot_class[slot], slot_lanes[slot]));
+        end else begin
+          slot_lanes[slot][queue_read.free_queue[EQUEUE_W-1:CLASS_W]] = 1'b0;
+          if (slot_lanes[slot] == '0) begin
+            slot_owned[slot] = 1'b0;
+            owned_count--;
+            if (slot_multicast[slot]) mc_freed_cells[slot_class[slot]]++;
+          end
         end
-        slot_owned[slot] = 1'b0;
-        owned_count--;
         model_slots[queue_read.free_queue]--;
       end
 
@@ -670,7 +833,7 @@ module tb_eoq;
         returns_seen++;
         if (!pause_seen[queue]) fail($sformatf("queue %0d handed back while not paused", queue));
         for (int index = port_order[port].size() - 1; index >= 0 && found < 0; index--) begin
-          if (pkt_lane[port_order[port][index]] * NUM_CLASSES + pkt_class[port_order[port][index]] == queue) begin
+          if (port * NUM_CLASSES + pkt_class[port_order[port][index]] == queue) begin
             found = index;
           end
         end
@@ -700,16 +863,45 @@ module tb_eoq;
         end
       end
 
+      // Copies of a multicast packet reach their queues one per cycle, lowest lane first, from the second
+      // cycle after it was taken, skipping cycles with a hand-back
+      if (copies_due.size() != 0 && cycle >= copies_due[0].due && !queue_read.return_valid) begin
+        copy_t copy;
+        copy = copies_due.pop_front();
+        enqueue_copy(copy.id, copy.lane);
+      end
+
       // Enqueue and chain free handshakes
       if (enqueue_valid && packets.packet_ready) begin
         int id;
-        int unsigned queue;
+        bit admission_drop;
         id = enqueue_wait.pop_front();
-        queue = pkt_lane[id] * NUM_CLASSES + pkt_class[id];
-        expected_queue[queue].push_back(id);
-        model_packets[queue]++;
-        model_slots[queue] += pkt_cells[id];
-        for (int index = 0; index < pkt_cells[id]; index++) slot_queue[pkt_slot[id*128+index]] = queue;
+        admission_drop = 1'b0;
+        if (pkt_mc[id]) decide_admission(id, admission_drop);
+        if (admission_drop) begin
+          for (int index = 0; index < pkt_cells[id]; index++) begin
+            slot_owned[pkt_slot[id*128+index]] = 1'b0;
+            owned_count--;
+          end
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            if (pkt_lanes[id][lane]) begin
+              expected_total--;
+              generated_by_port[lane]--;
+            end
+          end
+          mc_dropped_cells[pkt_class[id]] += pkt_cells[id];
+        end else if (!pkt_mc[id]) begin
+          enqueue_copy(id, pkt_lane[id]);
+        end else if (pkt_lanes[id] == '0) begin
+          for (int index = 0; index < pkt_cells[id]; index++) begin
+            slot_owned[pkt_slot[id*128+index]] = 1'b0;
+            owned_count--;
+          end
+        end else begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            if (pkt_lanes[id][lane]) copies_due.push_back('{id: id, lane: lane, due: cycle + 2});
+          end
+        end
         enqueue_valid <= 1'b0;
       end
       if (drop_valid && packets.free_ready) begin
@@ -764,7 +956,7 @@ module tb_eoq;
                 dst_lane: LANE_W'(pkt_lane[id]),
                 tclass: CLASS_W'(pkt_class[id]),
                 multicast: pkt_mc[id],
-                mc_group: MCGROUP_W'(id * 7)
+                mc_group: group_of(id)
             };
           end
         end
@@ -804,6 +996,16 @@ module tb_eoq;
       end
       pause_seen = pause_in;
 
+      // Congestion outputs against the occupancy bounds
+      if (admission_check) check_congestion();
+
+      // Shift the admission history
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+        mc_admitted_old[tclass][2] = mc_admitted_old[tclass][1];
+        mc_admitted_old[tclass][1] = mc_admitted_old[tclass][0];
+        mc_admitted_old[tclass][0] = mc_admitted[tclass];
+      end
+
       // Random readiness and pause
       ecell_ready <= ($urandom_range(99) < ecell_ready_percent);
       tready <= !hold_output && ($urandom_range(99) < tready_percent);
@@ -834,6 +1036,8 @@ module tb_eoq;
     cfg.num_classes <= 4'd8;
     cfg.eps_class_strict <= strict_setting;
     cfg.eps_class_weight <= weight_setting;
+    cfg.eoq_mc_drop_threshold <= ECOUNT_W'(EGR_SLOTS);
+    cfg.eoq_mc_congestion_threshold <= ECOUNT_W'(EGR_SLOTS);
     admitted = 0;
     rst_n <= 1'b1;
     traffic_on = offer_early;
@@ -863,6 +1067,7 @@ module tb_eoq;
     gen_big_percent = 3;
     gen_drop_percent = 5;
     gen_mc_percent = 10;
+    gen_mc_empty_percent = 5;
     link_valid_percent = 50;
     ecell_ready_percent = 85;
     tready_percent = 75;
@@ -1131,6 +1336,127 @@ module tb_eoq;
     finish_phase(name);
   endtask
 
+  // One queue of single-beat packets, popped back to back
+  task automatic run_one_queue();
+    string name;
+    int unsigned window;
+    name = "one_queue_back_to_back";
+    $display("Phase %s", name);
+    set_defaults();
+    class_mask = 8'b0010_0000;
+    reset_and_start(7'b0000000, 8'hff, CELL_SIZE_128);
+    gen_min_bytes = 64;
+    gen_max_bytes = 128;
+    gen_big_percent = 0;
+    gen_drop_percent = 0;
+    tready_percent = 100;
+    fill_then_release(name, 3000, 200000);
+    window = 1000;
+    window_follow_pops = 0;
+    window_open = 1'b1;
+    repeat (window) @(posedge clk);
+    window_open = 1'b0;
+    $display("  %0d beats and %0d pops following a pop of the same queue in %0d cycles", window_beats,
+             window_follow_pops, window);
+    total_checks += 2;
+    if (window_beats < window * 97 / 100) fail($sformatf("only %0d beats in %0d cycles", window_beats, window));
+    if (window_follow_pops < window * 95 / 100) fail($sformatf("only %0d back-to-back pops", window_follow_pops));
+    drain(name, 400000);
+    finish_phase(name);
+  endtask
+
+  // Full buffer refilled while the transmit side reads the sub-bank that holds the only free slots
+  task automatic run_full_read_subbank();
+    string name;
+    int unsigned held_before;
+    name = "full_buffer_read_subbank";
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(7'b0000000, 8'hff, CELL_SIZE_256);
+    gen_min_bytes = 1024;
+    gen_max_bytes = 2048;
+    gen_big_percent = 0;
+    gen_drop_percent = 0;
+    ecell_ready_percent = 100;
+    link_valid_percent = 100;
+    tready_percent = 100;
+    hold_output = 1'b1;
+    gen_remaining = 4000;
+    while (stall_cycles < 200 && cycle < CYCLE_LIMIT) @(posedge clk);
+    $display("  %s: %0d slots held with the output stopped", name, owned_count);
+    total_checks++;
+    if (status.total_slots != ECOUNT_W'(EGR_SLOTS)) fail($sformatf("occupancy %0d when full", status.total_slots));
+    held_before = cover_busy_only;
+    hold_output = 1'b0;
+    repeat (3000) @(posedge clk);
+    $display("  %s: %0d cycles with free slots only in a sub-bank being read", name, cover_busy_only - held_before);
+    total_checks++;
+    if (cover_busy_only == held_before) fail("free slots never confined to the sub-bank being read");
+    drain(name, 400000);
+    finish_phase(name);
+  endtask
+
+  // Multicast packets read by several ports with their beats interleaved
+  task automatic run_multicast(string name, logic [6:0] breakout, cell_size_e size);
+    int unsigned interleaved_before;
+    int unsigned forward_before;
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(breakout, 8'hff, size);
+    gen_mc_percent = 100;
+    gen_min_bytes = 300;
+    gen_max_bytes = 3000;
+    gen_big_percent = 2;
+    tready_percent = 90;
+    interleaved_before = cover_mc_interleave;
+    forward_before = cover_count_forward;
+    gen_remaining = 1200;
+    drain(name, 400000);
+    $display("  %s: %0d beats following a beat of the same packet on another port, %0d read counts forwarded",
+             name, cover_mc_interleave - interleaved_before, cover_count_forward - forward_before);
+    total_checks += 2;
+    if (cover_mc_interleave == interleaved_before) fail("no beat-interleaved multicast copies");
+    if (cover_count_forward == forward_before) fail("no read count taken from the previous write");
+    finish_phase(name);
+  endtask
+
+  // Lossy multicast dropped and congestion raised above the class thresholds, lossless multicast kept
+  task automatic run_multicast_admission();
+    string name;
+    name = "multicast_admission";
+    $display("Phase %s", name);
+    set_defaults();
+    class_mask = 8'b0100_0010;
+    reset_and_start(7'b0000011, 8'hff, CELL_SIZE_128);
+    cfg.lossless <= 8'b0100_0000;
+    cfg.eoq_mc_drop_threshold <= ECOUNT_W'(400);
+    cfg.eoq_mc_congestion_threshold <= ECOUNT_W'(250);
+    @(posedge clk);
+    gen_mc_percent = 100;
+    gen_mc_empty_percent = 0;
+    gen_drop_percent = 0;
+    gen_min_bytes = 300;
+    gen_max_bytes = 1500;
+    gen_big_percent = 0;
+    drops_required = 0;
+    keeps_required = 0;
+    admission_open_calls = 0;
+    congestion_checks = 0;
+    admission_check = 1'b1;
+    fill_then_release(name, 700, 200000);
+    admission_check = 1'b0;
+    $display("  %s: %0d drops and %0d keeps required, %0d left to the unit, class 1 dropped %0d cells", name,
+             drops_required, keeps_required, admission_open_calls, mc_dropped_cells[1]);
+    total_checks += 3;
+    if (drops_required == 0) fail("no multicast packet had to be dropped");
+    if (keeps_required == 0) fail("no multicast packet had to be kept");
+    if (mc_dropped_cells[6] != 0) fail("lossless multicast dropped");
+    drain(name, 400000);
+    total_checks++;
+    if (mc_congested != '0) fail($sformatf("congestion %b left after drain", mc_congested));
+    finish_phase(name);
+  endtask
+
   // Breakout change on a drained lane group beside a loaded port
   task automatic run_breakout_change();
     string name;
@@ -1195,6 +1521,9 @@ module tb_eoq;
     returns_seen = 0;
     late_start_max = 0;
     cover_pop_follows = 0;
+    admission_check = 1'b0;
+    cover_busy_only = 0;
+    window_follow_pops = 0;
     cover_pop_forward = 0;
     cover_walk_yield = 0;
     cover_need_read = 0;
@@ -1226,14 +1555,23 @@ module tb_eoq;
     run_throughput("throughput_128_256", CELL_SIZE_128, 256, 2000);
     run_throughput("throughput_192_257", CELL_SIZE_192, 257, 2000);
     run_throughput("throughput_256_1500", CELL_SIZE_256, 1500, 600);
+    run_one_queue();
+    run_multicast("multicast_8x50", 7'b1111111, CELL_SIZE_128);
+    run_multicast("multicast_mixed_192", 7'b0001011, CELL_SIZE_192);
+    run_multicast_admission();
+    run_full_read_subbank();
     run_breakout_change();
     run_reset_in_traffic();
 
     $display("Corner cases");
     report_cover("back-to-back pops of one queue", cover_pop_follows);
+    report_cover("free slots only in a sub-bank being read", cover_busy_only);
+    report_cover("multicast copies interleaved by beat", cover_mc_interleave);
+    report_cover("read count forwarded from the previous write", cover_count_forward);
+    report_cover("multicast packet with no local port freed", cover_mc_unread);
     report_cover("append behind the packet being popped", cover_pop_forward);
     report_cover("chain walker yielding to host frees", cover_walk_yield);
-    report_cover("successor read for a waiting port", cover_need_read);
+    report_cover("link read two cells ahead", cover_need_read);
     report_cover("two slots freed by one beat", cover_two_frees);
     report_cover("beat crossing a slot boundary", cover_crossing);
     report_cover("admission held by reorder", cover_reorder_stall);

@@ -345,6 +345,159 @@ task automatic run_cases();
     finish("reorder_full_rate");
   end
 
+  // A stream at full rate puts its arrival and its release on one bitmap word in most cycles
+  if (selected("arrival_release_one_word")) begin
+    $display("CASE arrival_release_one_word");
+    restart(200);
+    traffic = quiet_traffic(21, 8000, 3000);
+    prime(traffic, 200);
+    build_traffic(traffic, 200);
+    releases_seen = 0;
+    same_word_cycles = 0;
+    both_write_cycles = 0;
+    run_traffic(200, 100, 0);
+    rate = real'(releases_seen) / real'(last_release - first_release + 1);
+    $display("  release rate %0.3f cells per cycle, %0d cycles with both bitmap writes, %0d on one word",
+             rate, both_write_cycles, same_word_cycles);
+    if (rate < 0.95) error($sformatf("release rate %0.3f below 0.95", rate));
+    if (same_word_cycles < releases_seen * 9 / 10)
+      error($sformatf("only %0d of %0d releases met an arrival on their word", same_word_cycles,
+                      releases_seen));
+    expect_equal("late cells", late_seen, 0);
+    finish("arrival_release_one_word");
+  end
+
+  // A partial packet without progress is dropped after the reassembly timeout, and only it
+  if (selected("reassembly_timeout")) begin
+    $display("CASE reassembly_timeout");
+    restart(200);
+    traffic = quiet_traffic(30, 0, 100);
+    traffic.sources = 3;
+    prime(traffic, 200);
+    cfg.ero_reassembly_timeout = 20'd2000;
+    schedule(0, 30, 100, 100, 0, 0, 1, 2);
+    schedule(1, 30, 101, 100, 1, 0, 1, 2);
+    schedule(2, 32, 100, 100, 0, 0, 3, 4);
+    schedule(3, 32, 101, 100, 1, 1, 3, 4);
+    schedule(4, 31, 100, 100, 0, 0, 2, 5);
+    schedule(1504, 31, 101, 100, 1, 0, 2, 5);
+    schedule(3004, 31, 102, 100, 2, 1, 2, 5);
+    run_traffic(200, 100, 0);
+    expect_equal("timed-out packets", model.reassembly_timeouts, 1);
+    expect_equal("packet drops", dropped_seen, 1);
+
+    // Free the late rest of the dropped packet without a second count
+    schedule(0, 30, 102, 100, 2, 1, 1, 2);
+    schedule(1, 30, 103, 103, 0, 1, 1, 2);
+    run_traffic(200, 100, 0);
+    expect_equal("packet drops", dropped_seen, 1);
+    expect_equal("packets", packets_seen, 6);
+    finish("reassembly_timeout");
+  end
+
+  // A hold longer than the stop limit lets the clock run again, so the cell behind a gap leaves
+  // and its missing predecessor is late. A later, shorter hold stops the clock throughout.
+  if (selected("timer_stop_bound")) begin
+    longint arrival;
+    longint release_at;
+    $display("CASE timer_stop_bound");
+    restart(200);
+    cfg.ero_stop_limit = 16'd100;
+    traffic = quiet_traffic(60, 0, 300);
+    prime(traffic, 200);
+    earlier = releases_seen;
+    hold_left = 1000;
+    schedule(0, 60, 301, 301, 0, 1);
+    traffic_on = 1;
+    phase_cycle = 0;
+    repeat (900) @(posedge clk);
+    arrival = handshake_cycle[60 * 65536 + 301];
+    release_at = last_release;
+    $display("  released %0d cycles after arrival under a hold of 1000 cycles", release_at - arrival);
+    expect_equal("releases during the hold", releases_seen - earlier, 1);
+    if (release_at - arrival < 300 || release_at - arrival > 310)
+      error($sformatf("release %0d cycles after arrival, expected 300 to 310", release_at - arrival));
+    run_traffic(200, 100, 0);
+    schedule(0, 60, 300, 300, 0, 1);
+    run_traffic(200, 100, 0);
+    expect_equal("late cells", late_seen, 1);
+
+    // Hold for less than the limit
+    repeat (20) @(posedge clk);
+    earlier = releases_seen;
+    hold_left = 80;
+    schedule(0, 60, 303, 303, 0, 1);
+    traffic_on = 1;
+    phase_cycle = 0;
+    repeat (400) @(posedge clk);
+    arrival = handshake_cycle[60 * 65536 + 303];
+    $display("  released %0d cycles after arrival under a hold of 80 cycles", last_release - arrival);
+    expect_equal("releases after the short hold", releases_seen - earlier, 1);
+    if (last_release - arrival < 280 || last_release - arrival > 290)
+      error($sformatf("release %0d cycles after arrival, expected 280 to 290", last_release - arrival));
+    run_traffic(200, 100, 0);
+    expect_equal("late cells", late_seen, 1);
+    finish("timer_stop_bound");
+  end
+
+  // Multicast cells wait the skew timeout behind the numbers that went to other adapters, the
+  // gaps are not reported as skipped, and reassembly keys multicast by source and class only
+  if (selected("multicast_waits_timeout")) begin
+    $display("CASE multicast_waits_timeout");
+    restart(300);
+    traffic = quiet_traffic(71, 0, 40);
+    prime(traffic, 300);
+    earlier = skip_seen[71];
+    schedule(0, 71, 100, 100, 0, 0, 1, 3, 1);
+    schedule(1, 71, 40, 40, 0, 0, 2, 3);
+    schedule(2, 71, 101, 100, 1, 1, 5, 3, 1);
+    schedule(3, 71, 41, 40, 1, 1, 2, 3);
+    schedule(4, 71, 104, 104, 0, 1, 0, 3, 1);
+    schedule(5, 71, 110, 110, 0, 1, 0, 3, 1);
+    releases_seen = 0;
+    run_traffic(300, 100, 0);
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("packet drops", dropped_seen, 0);
+    expect_equal("packets", packets_seen, 1 + 4);
+    expect_equal("unicast skips", skip_seen[71] - earlier, 0);
+    finish("multicast_waits_timeout");
+  end
+
+  // After 16,384 quiet cycles a multicast context rebases, so a first cell far ahead is
+  // stored, and its predecessor from a slower plane 800 cycles later is not late
+  if (selected("multicast_idle_rebase")) begin
+    $display("CASE multicast_idle_rebase");
+    restart(1000);
+    schedule(0, 70, 500, 500, 0, 1, 0, 2, 1);
+    run_traffic(1000, 100, 0);
+    repeat (IDLE_REBASE) @(posedge clk);
+    schedule(0, 70, 36501, 36501, 0, 0, 0, 2, 1);
+    schedule(800, 70, 36500, 36500, 0, 1, 0, 2, 1);
+    schedule(1, 70, 36502, 36501, 1, 1, 0, 2, 1);
+    run_traffic(1000, 100, 0);
+    expect_equal("idle rebases", model.idle_rebases, 1);
+    expect_equal("late cells", late_seen, 0);
+    expect_equal("packet drops", dropped_seen, 0);
+    expect_equal("packets", packets_seen, 3);
+    finish("multicast_idle_rebase");
+  end
+
+  // A multicast context quiet for less than the idle time keeps its base
+  if (selected("multicast_short_idle")) begin
+    $display("CASE multicast_short_idle");
+    restart(300);
+    schedule(0, 72, 500, 500, 0, 1, 0, 1, 1);
+    run_traffic(300, 100, 0);
+    repeat (IDLE_REBASE - 2000) @(posedge clk);
+    schedule(0, 72, 36500, 36500, 0, 1, 0, 1, 1);
+    schedule(1, 72, 501, 501, 0, 1, 0, 1, 1);
+    run_traffic(300, 100, 0);
+    expect_equal("idle rebases", model.idle_rebases, 0);
+    expect_equal("late cells", late_seen, 1);
+    expect_equal("packets", packets_seen, 2);
+    finish("multicast_short_idle");
+  end
+
   // Random arrivals across many sources
   traffic = quiet_traffic(0, 0, 0);
   traffic.sources = 128;

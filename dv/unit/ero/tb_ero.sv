@@ -9,6 +9,7 @@ module tb_ero;
 
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam int LIVENESS_CYCLES = 3000;
+  localparam int REASSEMBLY_SWEEP = 9216;
 
   typedef struct {
     longint      due;
@@ -94,7 +95,7 @@ module tb_ero;
   longint       latency_min;
   longint       latency_max;
   int           link_next           [  SLOTS];
-  longint       eligible_since      [SOURCES];
+  longint       eligible_since      [CONTEXTS];
 
   int           skip_seen           [SOURCES];
   int           late_seen;
@@ -112,6 +113,9 @@ module tb_ero;
   int           held_cycles;
   longint       handshake_cycle[longint];
   longint       last_release;
+  int           same_word_cycles;
+  int           stop_budget;
+  int           both_write_cycles;
 
   // Report a testbench error
   function automatic void error(string message);
@@ -182,6 +186,7 @@ module tb_ero;
     for (int index = 0; index < count; index++) begin
       if (!model.expected_free.exists(slot)) error($sformatf("slot %0d freed unexpectedly", slot));
       else model.expected_free.delete(slot);
+      if (model.timeout_due.exists(slot)) model.timeout_due.delete(slot);
       return_slot(slot, "freed");
       freed_slots++;
       slot = link_next[slot];
@@ -193,6 +198,26 @@ module tb_ero;
     if (rst_n && model != null) begin
       bit began_held;
       began_held = model.overrun_pending;
+
+      // Expire partial packets on the timer clock
+      if (cfg.ero_reassembly_timeout != 0) begin
+        model.expire(now, int'(cfg.ero_reassembly_timeout), cycle, REASSEMBLY_SWEEP);
+        begin
+          int overdue[$];
+          overdue.delete();
+          foreach (model.timeout_due[slot]) if (model.timeout_due[slot] < cycle) overdue.push_back(slot);
+          foreach (overdue[index]) begin
+            error($sformatf("timed-out slot %0d not freed within a walker sweep", overdue[index]));
+            model.timeout_due.delete(overdue[index]);
+          end
+        end
+      end
+
+      // Count arrival and release writes that meet on one bitmap word
+      if (dut.arrived_write && dut.released_write) begin
+        both_write_cycles++;
+        if (dut.arrived_write_address == dut.released_write_address) same_word_cycles++;
+      end
 
       // Release first, as the order of operations requires
       if (dut.release_valid) begin
@@ -207,13 +232,13 @@ module tb_ero;
               dut.release_seq,
               phase_cycle
           );
-        model.release_cell(int'(dut.release_context), int'(dut.release_seq), now);
+        model.release_cell(int'(dut.release_context), int'(dut.release_seq), now, cycle);
         eligible_since[dut.release_context] = -1;
       end
 
       // A held overrun enters when the design stores it, and later arrivals follow a cycle after
       if (dut.u_arrival.held && dut.u_arrival.accept) begin
-        model.store_held(now);
+        model.store_held(now, cycle);
         resume_cycle = cycle + 1;
       end
 
@@ -221,9 +246,9 @@ module tb_ero;
       while (pending.size() != 0 && pending[0].process_cycle <= cycle && !model.overrun_pending
              && cycle >= resume_cycle) begin
         if (model.arrive(
-                pending[0].entry_cell, pending[0].slot, now
+                pending[0].entry_cell, pending[0].slot, now, cycle
             ) == "late" && dut.release_valid &&
-                dut.release_context == pending[0].entry_cell.source) begin
+                dut.release_context == model.context_of(pending[0].entry_cell)) begin
           bypassed++;
         end
         void'(pending.pop_front());
@@ -263,7 +288,7 @@ module tb_ero;
 
       // Every waiting head that may leave must leave soon
       if (cycle % 64 == 0) begin
-        for (int source = 0; source < SOURCES; source++) begin
+        for (int source = 0; source < CONTEXTS; source++) begin
           if (model.waiting_count[source] != 0 && model.releasable(source, now)) begin
             if (eligible_since[source] < 0) eligible_since[source] = cycle;
             else if (cycle - eligible_since[source] > LIVENESS_CYCLES) begin
@@ -283,8 +308,12 @@ module tb_ero;
         end
       end
 
-      // The clock stops in every cycle that begins with a held overrun
-      if (cfg.run && !timer_hold && !began_held) now++;
+      // Stop the clock in every cycle that begins with a held overrun, and under a hold while the
+      // stop budget lasts
+      if (cfg.run && !began_held && !(timer_hold && stop_budget != 0)) now++;
+      if (!timer_hold || stop_budget > int'(cfg.ero_stop_limit))
+        stop_budget = int'(cfg.ero_stop_limit);
+      else if (cfg.run && !began_held && stop_budget != 0) stop_budget--;
     end
     cycle++;
     phase_cycle++;
@@ -341,6 +370,8 @@ module tb_ero;
     rst_n = 1'b0;
     cfg = '0;
     cfg.ero_skew_timeout = 16'(timeout);
+    cfg.ero_stop_limit = 16'hffff;
+    stop_budget = 0;
     traffic_on = 0;
     deliveries.delete();
     repeat (4) @(posedge clk);
@@ -360,10 +391,8 @@ module tb_ero;
     if (model == null) model = new(timeout);
     model.timeout = timeout;
     model.clear();
-    foreach (skip_seen[source]) begin
-      skip_seen[source] = 0;
-      eligible_since[source] = -1;
-    end
+    foreach (skip_seen[source]) skip_seen[source] = 0;
+    foreach (eligible_since[reorder_context]) eligible_since[reorder_context] = -1;
     late_seen = 0;
     overrun_seen = 0;
     dropped_seen = 0;
@@ -376,6 +405,8 @@ module tb_ero;
     now = 0;
     resume_cycle = 0;
     bypassed = 0;
+    same_word_cycles = 0;
+    both_write_cycles = 0;
     latency_min = 1 << 30;
     latency_max = 0;
     @(negedge clk);
@@ -528,7 +559,7 @@ module tb_ero;
 
   // Schedule one cell by hand
   function automatic void schedule(int due, int source, int seq, int packet_seq, int index,
-                                   bit last, int lane = 0, int tclass = 0);
+                                   bit last, int lane = 0, int tclass = 0, bit multicast = 0);
     delivery_t delivery;
     delivery.due = due;
     delivery.entry_cell.source = source;
@@ -540,7 +571,7 @@ module tb_ero;
     delivery.entry_cell.lane = lane;
     delivery.entry_cell.tclass = tclass;
     delivery.entry_cell.length = last ? 64 : 256;
-    delivery.entry_cell.multicast = 0;
+    delivery.entry_cell.multicast = multicast;
     deliveries.push_back(delivery);
   endfunction
 

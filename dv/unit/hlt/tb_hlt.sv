@@ -13,7 +13,11 @@ module tb_hlt;
   config_t     cfg;
   longint      cycle;
   hlt_events_t events;
+  hlt_status_t status;
   logic        merge_dropped;
+  logic [NUM_CLASSES-1:0] mc_stopped;
+  logic [NUM_LINKS-1:0][NUM_CLASSES-1:0] pause_received;
+  int pause_percent;
 
   bvx_link_health_if health[NUM_LINKS] (
       .clk  (clk),
@@ -46,15 +50,19 @@ module tb_hlt;
       .cfg(cfg),
       .link(health),
       .reach(reach),
-      .events(events)
+      .events(events),
+      .status(status)
   );
 
   bvx_msg_merge u_merge (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg),
       .link_msg(link_msg),
+      .pause_received(pause_received),
       .grant_out(grant_out),
       .status_out(status_out),
+      .mc_stopped(mc_stopped),
       .dropped(merge_dropped)
   );
 
@@ -64,6 +72,7 @@ module tb_hlt;
   logic          [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] reach_bitmap;
   logic          [NUM_LINKS-1:0]                   error_pulse;
   logic          [NUM_LINKS-1:0]                   peer_xoff;
+  logic          [NUM_LINKS-1:0]                   tx_empty;
   logic          [NUM_LINKS-1:0]                   up_seen;
   logic          [NUM_LINKS-1:0]                   usable_seen;
   logic          [NUM_LINKS-1:0]                   flush_seen;
@@ -82,11 +91,17 @@ module tb_hlt;
   peer_message_t                                   expect_grant         [NUM_LINKS] [$];
   peer_message_t                                   expect_status        [NUM_LINKS] [$];
   int                                              others_sent;
+  int                                              pauses_sent;
+  longint                                          stop_until           [NUM_CLASSES];
+  int                                              stopped_cycles;
   int                                              others_counted;
   int                                              grants_seen;
   int                                              statuses_seen;
   int                                              since_served         [NUM_LINKS];
   int                                              max_wait;
+
+  // Error window reference, stepped like the spec's fixed windows from reset
+  int                                              window_left;
 
   int                                              errors;
   int                                              test_errors;
@@ -123,7 +138,7 @@ module tb_hlt;
     assign health[link].hec_error      = 1'b0;
     assign health[link].crc_error      = error_pulse[link];
     assign health[link].cell_good      = 1'b0;
-    assign health[link].tx_empty       = 1'b1;
+    assign health[link].tx_empty       = tx_empty[link];
     assign health[link].peer_xoff      = peer_xoff[link];
     assign health[link].local_xoff     = 1'b0;
     assign up_seen[link]               = health[link].up;
@@ -135,14 +150,21 @@ module tb_hlt;
 
   assign usable_seen = reach.usable;
 
+  // Track the error windows from reset
+  always @(posedge clk) begin
+    if (!rst_n) window_left <= 0;
+    else if (window_left == 0) window_left <= (cfg.hlt_error_window == 0) ? 0 : int'(cfg.hlt_error_window) - 1;
+    else window_left <= window_left - 1;
+  end
+
   // New message for one link, of a random type
   function automatic void new_offer(int link);
     int kind;
     offer[link].message = message_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     offer[link].peer = ADAPTER_W'($urandom());
-    kind = $urandom_range(9, 0);
+    kind = $urandom_range(10, 0);
     offer[link].message.msg_type = (kind < 4) ? MSG_GRANT : (kind < 8) ? MSG_FLOW_STATUS
-                                 : (kind == 8) ? MSG_RESTART : MSG_NONE;
+                                 : (kind == 8) ? MSG_RESTART : (kind == 9) ? MSG_MC_PAUSE : MSG_NONE;
     offer_valid[link] = 1'b1;
   endfunction
 
@@ -165,10 +187,26 @@ module tb_hlt;
         new_offer(link);
       end
     end
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      pause_received[link] = ($urandom_range(999, 0) < pause_percent)
+          ? NUM_CLASSES'($urandom_range(255, 0) & $urandom_range(255, 0)) : '0;
+    end
     grant_out.ready  = ($urandom_range(99, 0) < grant_ready_percent);
     status_out.ready = ($urandom_range(99, 0) < status_ready_percent);
     #0.5;
     if (rst_n) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (mc_stopped[class_index] !== (cycle <= stop_until[class_index]))
+          fail($sformatf("class %0d multicast stop %b, expected until cycle %0d", class_index,
+                         mc_stopped[class_index], stop_until[class_index]));
+      end
+      stopped_cycles += int'(mc_stopped != '0);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (pause_received[link] != '0) pauses_sent++;
+        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+          if (pause_received[link][class_index]) stop_until[class_index] = cycle + longint'(cfg.lnk_pause_expiry);
+        end
+      end
       for (int link = 0; link < NUM_LINKS; link++) begin
         since_served[link] += int'(offer_valid[link]);
         if (offer_valid[link] && offer_ready[link]) begin
@@ -211,9 +249,11 @@ module tb_hlt;
   endfunction
 
   // Reset and bring every knob to its quiet state
-  task automatic reset_all();
+  task automatic reset_all(int error_window = 0, int error_threshold = 0);
     rst_n = 1'b0;
     cfg = '0;
+    cfg.hlt_error_window = 20'(error_window);
+    cfg.hlt_error_threshold = 8'(error_threshold);
     cfg.run = 1'b1;
     cfg.link_enable = '1;
     cfg.plane_enable = '1;
@@ -224,6 +264,7 @@ module tb_hlt;
     reach_pulse = '0;
     error_pulse = '0;
     peer_xoff = '0;
+    tx_empty = '1;
     for (int link = 0; link < NUM_LINKS; link++) begin
       reach_bitmap[link] = '0;
       up_events[link] = 0;
@@ -236,9 +277,14 @@ module tb_hlt;
     offer_valid = '0;
     offer_taken = '0;
     offer_percent = 0;
+    pause_percent = 0;
+    pause_received = '0;
     grant_ready_percent = 100;
     status_ready_percent = 100;
     others_sent = 0;
+    pauses_sent = 0;
+    stopped_cycles = 0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) stop_until[class_index] = 0;
     others_counted = 0;
     grants_seen = 0;
     statuses_seen = 0;
@@ -343,22 +389,113 @@ module tb_hlt;
     finish_test("hold_restarts_on_error");
   endtask
 
-  // Link and plane enables mask usable without taking links down
-  task automatic test_enables();
+  // Check that a link stays in service, masked and unflushed, while it drains
+  task automatic expect_draining(int link, string text);
+    if (usable_seen[link] !== 1'b0) fail($sformatf("%s: link %0d still usable", text, link));
+    if (flush_seen[link] !== 1'b0) fail($sformatf("%s: link %0d flushed with cells in flight", text, link));
+    if (status.drained[link] !== 1'b0) fail($sformatf("%s: link %0d reported drained", text, link));
+  endtask
+
+  // Software removal masks a link at once, waits for its cells and then reports it drained
+  task automatic test_software_removal();
     int waited;
+    int downs_before;
+
+    // Remove link 3 with cells in flight
+    downs_before = down_events[3];
+    tx_empty[3] = 1'b0;
     cfg.link_enable[3] = 1'b0;
     wait_usable(3, 1'b0, 20, waited);
-    if (waited > REMOVAL_CYCLES) fail("link enable slow");
-    if (!up_seen[3] || flush_seen[3]) fail("disabled link taken down");
-    cfg.plane_enable[6] = 1'b0;
+    if (waited > REMOVAL_CYCLES) fail($sformatf("link enable took %0d cycles", waited));
+    for (int step = 0; step < 300; step++) begin
+      @(negedge clk);
+      expect_draining(3, "link drain");
+      if (status.in_service[3]) fail("draining link shown in service");
+    end
+    tx_empty[3] = 1'b1;
+    waited = 0;
+    while (!status.drained[3] && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!status.drained[3] || waited > 4) fail($sformatf("drained after %0d cycles", waited));
+    if (usable_seen[4] !== 1'b1 || usable_seen[2] !== 1'b1) fail("neighbours disturbed");
+
+    // Remove plane 5, one link busy and one idle
+    tx_empty[10] = 1'b0;
+    cfg.plane_enable[5] = 1'b0;
+    repeat (REMOVAL_CYCLES + 2) @(negedge clk);
+    if (!status.drained[11]) fail("idle link of a removed plane not drained");
+    for (int step = 0; step < 100; step++) begin
+      @(negedge clk);
+      expect_draining(10, "plane drain");
+    end
+    tx_empty[10] = 1'b1;
+    repeat (5) @(negedge clk);
+    if (!status.drained[10]) fail("busy link of a removed plane not drained");
+
+    // An empty flag that flickers for one cycle does not end the drain
+    tx_empty[6] = 1'b0;
+    cfg.link_enable[6] = 1'b0;
+    repeat (10) @(negedge clk);
+    tx_empty[6] = 1'b1;
+    @(negedge clk);
+    tx_empty[6] = 1'b0;
+    repeat (10) @(negedge clk);
+    expect_draining(6, "flicker");
+
+    // Lock lost while draining is a fault and flushes the rest
+    lock[6] = 1'b0;
+    repeat (3) @(negedge clk);
+    if (!flush_seen[6]) fail("link that lost lock while draining not flushed");
+    if (status.drained[6]) fail("flushed link reported drained before its buffer emptied");
+    tx_empty[6] = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!status.drained[6]) fail("flushed link not drained");
+    if (down_events[6] != 1) fail("lock loss while draining not counted as a fault");
+    if (down_events[3] != downs_before || down_events[10] != 0 || down_events[11] != 0)
+      fail("software removal counted as a fault");
+
+    // Enable again before the drain ends keeps the link in service
+    tx_empty[8] = 1'b0;
+    cfg.link_enable[8] = 1'b0;
+    repeat (20) @(negedge clk);
+    expect_draining(8, "short drain");
+    cfg.link_enable[8] = 1'b1;
+    wait_usable(8, 1'b1, 20, waited);
+    if (waited > REMOVAL_CYCLES) fail("re-enabled draining link slow to return");
+    tx_empty[8] = 1'b1;
+
+    // Return waits for the hold that started when the drain ended
+    cfg.link_enable[3] = 1'b1;
+    cfg.plane_enable[5] = 1'b1;
+    wait_usable(3, 1'b1, 300, waited);
+    if (waited > 100 + REMOVAL_CYCLES) fail($sformatf("link 3 returned after %0d cycles", waited));
+    wait_usable(10, 1'b1, 300, waited);
     repeat (REMOVAL_CYCLES) @(negedge clk);
-    if (usable_seen[12] || usable_seen[13]) fail("plane enable does not mask its links");
-    if (!usable_seen[11] || !usable_seen[14]) fail("plane enable masks other links");
-    cfg.link_enable  = '1;
-    cfg.plane_enable = '1;
+    if (usable_seen[10] !== 1'b1 || usable_seen[11] !== 1'b1) fail("plane did not return");
+    if (!status.in_service[3] || status.drained[3]) fail("returned link status");
+
+    // A link enabled right after its drain waits the whole hold
+    cfg.link_enable[4] = 1'b0;
+    wait_usable(4, 1'b0, 20, waited);
+    repeat (4) @(negedge clk);
+    if (!status.drained[4]) fail("idle link not drained");
+    cfg.link_enable[4] = 1'b1;
+    wait_usable(4, 1'b1, 300, waited);
+    if (waited < 90 || waited > 100 + REMOVAL_CYCLES)
+      fail($sformatf("link enabled after its drain returned in %0d cycles", waited));
+
+    // Link 6 lost lock, so it needs lock, a reach cell and the hold
+    lock[6] = 1'b1;
+    cfg.link_enable[6] = 1'b1;
+    repeat (200) @(negedge clk);
+    if (usable_seen[6]) fail("link returned without a reach cell after lock loss");
+    send_reach(6, '1);
+    wait_usable(6, 1'b1, 300, waited);
     repeat (REMOVAL_CYCLES) @(negedge clk);
-    if (usable_seen != '1) fail("links not usable after enables return");
-    finish_test("link_and_plane_enables");
+    if (usable_seen != '1) fail("not every link back in service");
+    finish_test("software_removal");
   endtask
 
   // Multicast mask follows reachability of the active set
@@ -401,9 +538,158 @@ module tb_hlt;
     finish_test("reach_timeout");
   endtask
 
-  // Merge keeps each link's order and serves links in turn
-  task automatic test_merge(int ready_percent);
+  // Random adapter set
+  function automatic logic [NUM_ADAPTERS-1:0] random_adapters();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  // Compare the sprayer view with the tables the testbench sent
+  task automatic check_reach_view(logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] expected, string text);
+    logic [NUM_ADAPTERS-1:0] reachable;
+    reachable = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (reach.adapters[link] !== expected[link]) fail($sformatf("%s: table of link %0d", text, link));
+      if (reach.unreached[link] !== (cfg.active_adapters & ~expected[link]))
+        fail($sformatf("%s: unreached set of link %0d", text, link));
+      if (reach.multicast_usable[link] !== (usable_seen[link]
+          && ((expected[link] & cfg.active_adapters) == cfg.active_adapters)))
+        fail($sformatf("%s: multicast mask of link %0d", text, link));
+      if (usable_seen[link]) reachable |= expected[link];
+    end
+    if (reach.reachable !== reachable) fail($sformatf("%s: reachable set", text));
+  endtask
+
+  // Reachability ages out, clears the table and feeds the per-link adapter sets
+  task automatic test_reach_aging();
+    logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] sent;
+    logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] expected;
+    int waited;
+    longint silent_since;
     reset_all();
+    cfg.hlt_reach_timeout = 20'd400;
+    cfg.active_adapters = random_adapters();
+    lock = '1;
+    repeat (5) @(negedge clk);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      sent[link] = random_adapters() | ((link % 2 == 0) ? cfg.active_adapters : '0);
+      send_reach(link, sent[link]);
+    end
+    silent_since = cycle;
+    wait_usable(0, 1'b1, 300, waited);
+    repeat (REMOVAL_CYCLES) @(negedge clk);
+    check_reach_view(sent, "bring-up");
+
+    // Links 5 and 12 are taken out by software, and links 2, 5 and 9 stop getting reach cells
+    cfg.link_enable[5]  = 1'b0;
+    cfg.link_enable[12] = 1'b0;
+    for (int round = 0; round < 12; round++) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (link == 2 || link == 5 || link == 9) continue;
+        sent[link] = random_adapters() | ((round % 2 == 0) ? cfg.active_adapters : '0);
+        send_reach(link, sent[link]);
+      end
+      if (round == 6) cfg.active_adapters = random_adapters();
+      repeat (50) @(negedge clk);
+      expected = sent;
+      if (cycle - silent_since > 405) begin
+        expected[2] = '0;
+        expected[5] = '0;
+        expected[9] = '0;
+      end
+      if (cycle - silent_since < 395 || cycle - silent_since > 405)
+        check_reach_view(expected, $sformatf("round %0d", round));
+      repeat (100) @(negedge clk);
+    end
+    if (down_events[2] != 1 || down_events[9] != 1) fail("silent links not taken out once");
+    if (down_events[5] != 0) fail("aging of a link out of service counted as a fault");
+    if (!status.drained[5] || !status.drained[12]) fail("links out of service not drained");
+
+    // A refreshed link returns at once, an aged one waits for a reach cell and the hold
+    cfg.link_enable[5]  = 1'b1;
+    cfg.link_enable[12] = 1'b1;
+    repeat (REMOVAL_CYCLES + 1) @(negedge clk);
+    if (!usable_seen[12]) fail("refreshed link did not return at once");
+    repeat (200) @(negedge clk);
+    if (usable_seen[5] || usable_seen[2] || usable_seen[9]) fail("aged link returned without a reach cell");
+    send_reach(5, sent[5]);
+    wait_usable(5, 1'b1, 300, waited);
+    if (waited < 100 || waited > 100 + REMOVAL_CYCLES + 1) fail($sformatf("aged link returned after %0d", waited));
+    cfg.hlt_reach_timeout = 20'd0;
+    cfg.active_adapters = '1;
+    finish_test("reach_aging");
+  endtask
+
+  // Bring every link up with full reachability
+  task automatic bring_all_up();
+    int waited;
+    lock = '1;
+    repeat (5) @(negedge clk);
+    for (int link = 0; link < NUM_LINKS; link++) send_reach(link, '1);
+    wait_usable(0, 1'b1, 300, waited);
+    repeat (REMOVAL_CYCLES) @(negedge clk);
+    if (usable_seen != '1) fail("links not up before the error test");
+  endtask
+
+  // Errors over the threshold within a window take a link out, checked cycle by cycle
+  task automatic test_error_rate(int window, int threshold, int cycles);
+    int count [NUM_LINKS];
+    int percent [NUM_LINKS];
+    bit model_up [NUM_LINKS];
+    int faults;
+    reset_all(window, threshold);
+    bring_all_up();
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      count[link] = 0;
+      model_up[link] = 1'b1;
+      percent[link] = (link % 4 == 0) ? 0 : $urandom_range(2 * threshold * 100 / window + 1, 1);
+      up_events[link] = 0;
+      down_events[link] = 0;
+    end
+    faults = 0;
+    for (int step = 0; step < cycles; step++) begin
+      @(negedge clk);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (usable_seen[link] !== model_up[link])
+          fail($sformatf("link %0d usable %b, the window model says %b", link, usable_seen[link],
+                         model_up[link]));
+      end
+
+      // Draw this cycle's errors and step the reference
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        error_pulse[link] = ($urandom_range(99, 0) < percent[link]);
+        if (model_up[link] && error_pulse[link] && threshold != 0 && count[link] + 1 >= threshold) begin
+          model_up[link] = 1'b0;
+          faults++;
+        end
+        if (!model_up[link] || window_left == 0) count[link] = 0;
+        else if (error_pulse[link]) count[link]++;
+      end
+    end
+    @(negedge clk);
+    @(negedge clk);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (down_events[link] != int'(!model_up[link]))
+        fail($sformatf("link %0d reported %0d downs", link, down_events[link]));
+      if (!model_up[link] && !flush_seen[link]) fail($sformatf("link %0d out but not flushed", link));
+    end
+    $display("[tb_hlt] error rate window %0d threshold %0d: %0d links taken out", window, threshold, faults);
+    if (threshold != 0 && faults == 0) fail("no link reached the threshold");
+
+    // Return after a fresh reach cell and a clean hold
+    for (int link = 0; link < NUM_LINKS; link++) send_reach(link, '1);
+    repeat (100 + REMOVAL_CYCLES + 2) @(negedge clk);
+    if (usable_seen != '1) fail("links did not return after the hold");
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (up_events[link] != int'(!model_up[link])) fail($sformatf("link %0d up events %0d", link, up_events[link]));
+    end
+    finish_test($sformatf("error_rate_%0d_in_%0d", threshold, window));
+  endtask
+
+  // Merge keeps each link's order and serves links in turn
+  task automatic test_merge(int ready_percent, int pause_expiry);
+    reset_all();
+    cfg.lnk_pause_expiry = 16'(pause_expiry);
+    pause_percent = 3;
     offer_percent = 70;
     grant_ready_percent = ready_percent;
     status_ready_percent = ready_percent;
@@ -425,11 +711,12 @@ module tb_hlt;
     if (others_counted != others_sent)
       fail($sformatf("%0d other messages, %0d counted", others_sent, others_counted));
     if (grants_seen + statuses_seen + others_sent != 16 * 300) fail("message count");
+    if (pauses_sent == 0 || (pause_expiry != 0 && stopped_cycles == 0)) fail("multicast pause not exercised");
     if (ready_percent == 100 && max_wait > 2 * NUM_LINKS)
       fail($sformatf("a link waited %0d cycles", max_wait));
-    $display("[tb_hlt] merge: %0d grants, %0d flow status, %0d dropped, longest wait %0d cycles",
-             grants_seen, statuses_seen, others_counted, max_wait);
-    finish_test($sformatf("merge_ready_%0d", ready_percent));
+    $display("[tb_hlt] merge: %0d grants, %0d flow status, %0d pauses, %0d dropped, longest wait %0d cycles",
+             grants_seen, statuses_seen, pauses_sent, others_counted, max_wait);
+    finish_test($sformatf("merge_ready_%0d_pause_%0d", ready_percent, pause_expiry));
   endtask
 
   initial begin
@@ -441,11 +728,18 @@ module tb_hlt;
     test_bring_up();
     test_lock_loss();
     test_hold_errors();
-    test_enables();
+    test_software_removal();
     test_multicast_mask();
     test_reach_timeout();
-    test_merge(100);
-    test_merge(30);
+    test_reach_aging();
+    test_error_rate(1000, 5, 6000);
+    test_error_rate(1, 1, 300);
+    test_error_rate(300, 40, 3000);
+    test_error_rate(200, 0, 2000);
+    test_merge(100, 40);
+    test_merge(30, 300);
+    test_merge(60, 0);
+    test_merge(100, 1);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end

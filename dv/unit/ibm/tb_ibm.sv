@@ -6,6 +6,7 @@ module tb_ibm;
   localparam longint WATCHDOG_CYCLES = 1_500_000;
   localparam int LANES = 8;
   localparam int SETTLE = 3;
+  localparam int TAIL_W = HOST_W / 2;
 
   // Packet as the model keeps it
   typedef struct {
@@ -21,6 +22,8 @@ module tb_ibm;
     bit multicast;
     int group;
     longint submitted;
+    int free_low;
+    int free_high;
   } packet_t;
 
   // Packet being written by one host lane
@@ -91,6 +94,33 @@ module tb_ibm;
       .events(events)
   );
 
+  // Allocator alone, for the buffer-full rule
+  logic                    alloc_release_valid;
+  logic [ISLOT_W-1:0]      alloc_release_slot;
+  logic                    alloc_discard_valid;
+  logic [ISLOT_W-1:0]      alloc_discard_slot;
+  logic                    alloc_exclude_valid;
+  logic [5:0]              alloc_exclude_subbank;
+  logic [1:0]              alloc_free_valid;
+  logic [1:0][ISLOT_W-1:0] alloc_free_slot;
+  logic [1:0]              alloc_free_pop;
+  logic [ISLOT_W:0]        alloc_free_count;
+
+  bvx_ibm_alloc alloc_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .release_valid(alloc_release_valid),
+      .release_slot(alloc_release_slot),
+      .discard_valid(alloc_discard_valid),
+      .discard_slot(alloc_discard_slot),
+      .exclude_valid(alloc_exclude_valid),
+      .exclude_subbank(alloc_exclude_subbank),
+      .free_valid(alloc_free_valid),
+      .free_slot(alloc_free_slot),
+      .free_pop(alloc_free_pop),
+      .free_count(alloc_free_count)
+  );
+
   // Test state
   int          passed = 0;
   int          failed = 0;
@@ -123,6 +153,8 @@ module tb_ibm;
   int          cover_discarded = 0;
   int          cover_to_first = 0;
   int          cover_linked = 0;
+  int          cover_double = 0;
+  int          cover_paused = 0;
   int          last_start_queue = -1;
   longint      last_start_cycle = -10;
 
@@ -175,13 +207,30 @@ module tb_ibm;
     end
   end
 
+  // Coverage of buffer collisions, per cell size
+  int cover_write_read[3];
+  int cover_two_writes_read[3];
+  int cover_steered[3];
+  int cover_links_read[3];
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      if (host.cell_write && dut.read_issue) cover_write_read[cfg.cell_size]++;
+      if (host.cell_write && host.tail_write && dut.read_issue) cover_two_writes_read[cfg.cell_size]++;
+      if (dut.read_ahead && dut.u_alloc.head_valid[dut.read_ahead_slot[ISLOT_W-1-:6]])
+        cover_steered[cfg.cell_size]++;
+      if (host.link_valid && dut.append.valid && !dut.append.to_first && dut.read_issue)
+        cover_links_read[cfg.cell_size]++;
+    end
+  end
+
   // Coverage of colliding operations, seen inside the design
   always @(posedge clk) begin
     if (rst_n && dut.u_enqueue.stage_valid && dut.u_dequeue.act_valid &&
         (dut.u_enqueue.stage_queue == dut.u_dequeue.act.queue_id) &&
         (dut.u_dequeue.do_start || dut.u_dequeue.do_cell))
       cover_same_queue++;
-    if (rst_n && dut.u_enqueue.stage_valid) begin
+    if (rst_n && dut.append.valid) begin
       if (dut.append.to_first) cover_to_first++;
       else cover_linked++;
     end
@@ -212,16 +261,65 @@ module tb_ibm;
     return packet;
   endfunction
 
-  // Drive one host step: one cell of one lane
+  // Host outputs for the next cycle, as host receive registers them
+  typedef struct {
+    bit                            cell_write;
+    logic [ISLOT_W-1:0]            cell_slot;
+    logic [SLOT_W-1:0]             cell_data;
+    bit                            tail_write;
+    logic [ISLOT_W-1:0]            tail_slot;
+    logic [TAIL_W-1:0]        tail_data;
+    bit                            link_valid;
+    logic [ISLOT_W-1:0]            link_from;
+    logic [ISLOT_W-1:0]            link_to;
+    bit                            packet_valid;
+    ingress_packet_t               packet;
+    logic [ISLOT_W-1:0]            packet_second;
+  } staged_t;
+
+  staged_t staged;
+  int      double_percent = 70;
+
+  // Put last cycle's writes, link and packet end on the interface
+  task automatic apply_staged();
+    host.cell_write    = staged.cell_write;
+    host.cell_slot     = staged.cell_slot;
+    host.cell_data     = staged.cell_data;
+    host.tail_write    = staged.tail_write;
+    host.tail_slot     = staged.tail_slot;
+    host.tail_data     = staged.tail_data;
+    host.link_valid    = staged.link_valid;
+    host.link_from     = staged.link_from;
+    host.link_to       = staged.link_to;
+    host.packet_valid  = staged.packet_valid;
+    host.packet        = staged.packet;
+    host.packet_second = staged.packet_second;
+    staged.cell_write   = 1'b0;
+    staged.tail_write   = 1'b0;
+    staged.link_valid   = 1'b0;
+    staged.packet_valid = 1'b0;
+  endtask
+
+  task automatic clear_host();
+    staged.cell_write   = 1'b0;
+    staged.tail_write   = 1'b0;
+    staged.link_valid   = 1'b0;
+    staged.packet_valid = 1'b0;
+    apply_staged();
+    host.free_pop = '0;
+  endtask
+
+  // Drive one host step: one cell of one lane, or its last two cells when the
+  // last is short enough for a tail write
   task automatic drive_host();
     int lane;
     int cell_number;
+    int last_length;
+    bit both;
     lane_t state;
     logic [SLOT_W-1:0] data;
-    host.free_pop = 1'b0;
-    host.bank_write = '0;
-    host.link_valid = 1'b0;
-    host.packet_valid = 1'b0;
+    apply_staged();
+    host.free_pop = '0;
     if (!host.ready || !chance(send_percent)) return;
     lane  = random_range(0, LANES - 1);
     state = lanes[lane];
@@ -237,23 +335,42 @@ module tb_ibm;
       state.drop = chance(drop_percent) ? random_range(1, 5) : 0;
     end
     cell_number = state.written;
+    last_length = state.packet.bytes - (state.packet.cells - 1) * cell_size_bytes;
+    both = (cell_number == state.packet.cells - 2) && (last_length <= TAIL_W / 8) &&
+           chance(double_percent);
 
     // Take a slot unless the packet already lost one
     if (!state.no_buffer) begin
-      if (host.free_valid) begin
-        data = cell_data(state.packet.id, cell_number);
-        host.free_pop = 1'b1;
-        state.slots.push_back(int'(host.free_slot));
-        state.allocated++;
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          host.bank_write[bank] = 1'b1;
-          host.bank_slot[bank]  = host.free_slot;
-          host.bank_data[bank]  = data[bank*BANK_W+:BANK_W];
-        end
+      if (both && host.free_valid[1]) begin
+        host.free_pop = 2'b11;
+        state.slots.push_back(int'(host.free_slot[0]));
+        state.slots.push_back(int'(host.free_slot[1]));
+        state.allocated += 2;
+        staged.cell_write = 1'b1;
+        staged.cell_slot  = host.free_slot[0];
+        staged.cell_data  = cell_data(state.packet.id, cell_number);
+        data = cell_data(state.packet.id, cell_number + 1);
+        staged.tail_write = 1'b1;
+        staged.tail_slot  = host.free_slot[1];
+        staged.tail_data  = data[TAIL_W-1:0];
         if (cell_number >= 2) begin
-          host.link_valid = 1'b1;
-          host.link_from = ISLOT_W'(state.slots[cell_number-2]);
-          host.link_to = host.free_slot;
+          staged.link_valid = 1'b1;
+          staged.link_from = ISLOT_W'(state.slots[cell_number-2]);
+          staged.link_to = host.free_slot[0];
+        end
+        cover_double++;
+        state.written++;
+      end else if (host.free_valid[0]) begin
+        host.free_pop = 2'b01;
+        state.slots.push_back(int'(host.free_slot[0]));
+        state.allocated++;
+        staged.cell_write = 1'b1;
+        staged.cell_slot  = host.free_slot[0];
+        staged.cell_data  = cell_data(state.packet.id, cell_number);
+        if ((cell_number >= 2) && (cell_number != state.packet.cells - 1)) begin
+          staged.link_valid = 1'b1;
+          staged.link_from = ISLOT_W'(state.slots[cell_number-2]);
+          staged.link_to = host.free_slot[0];
         end
       end else begin
         state.no_buffer = 1'b1;
@@ -263,30 +380,30 @@ module tb_ibm;
     state.written++;
 
     // End the packet on its last cell
-    if (state.written == state.packet.cells) begin
-      host.packet_valid = 1'b1;
-      host.packet = '0;
-      host.packet.drop = state.no_buffer ? DROP_BUFFER : drop_reason_e'(state.drop);
-      host.packet.head = (state.allocated > 0) ? ISLOT_W'(state.slots[0]) : '0;
-      host.packet.tail = (state.allocated > 0) ? ISLOT_W'(state.slots[state.allocated-1]) : '0;
-      host.packet_second = (state.allocated > 1) ? ISLOT_W'(state.slots[1]) : '0;
-      host.packet.cells = (CELL_INDEX_W + 1)'(state.allocated);
-      host.packet.bytes = PKT_LEN_W'(state.packet.bytes);
-      host.packet.dst_port = FPORT_W'(state.packet.port);
-      host.packet.dst_adapter = ADAPTER_W'(state.packet.adapter);
-      host.packet.dst_lane = LANE_W'(state.packet.dst_lane);
-      host.packet.tclass = CLASS_W'(state.packet.tclass);
-      host.packet.src_lane = LANE_W'(state.packet.src_lane);
-      host.packet.multicast = state.packet.multicast;
-      host.packet.mc_group = MCGROUP_W'(state.packet.group);
-      if (host.packet.drop == DROP_NONE) begin
-        state.packet.submitted = cycle;
-        model[state.packet.queue].push_back(state.packet);
+    if (state.written >= state.packet.cells) begin
+      staged.packet_valid = 1'b1;
+      staged.packet = '0;
+      staged.packet.drop = state.no_buffer ? DROP_BUFFER : drop_reason_e'(state.drop);
+      staged.packet.head = (state.allocated > 0) ? ISLOT_W'(state.slots[0]) : '0;
+      staged.packet.tail = (state.allocated > 0) ? ISLOT_W'(state.slots[state.allocated-1]) : '0;
+      staged.packet_second = (state.allocated > 1) ? ISLOT_W'(state.slots[1]) : '0;
+      staged.packet.cells = (CELL_INDEX_W + 1)'(state.allocated);
+      staged.packet.bytes = PKT_LEN_W'(state.packet.bytes);
+      staged.packet.dst_port = FPORT_W'(state.packet.port);
+      staged.packet.dst_adapter = ADAPTER_W'(state.packet.adapter);
+      staged.packet.dst_lane = LANE_W'(state.packet.dst_lane);
+      staged.packet.tclass = CLASS_W'(state.packet.tclass);
+      staged.packet.src_lane = LANE_W'(state.packet.src_lane);
+      staged.packet.multicast = state.packet.multicast;
+      staged.packet.mc_group = MCGROUP_W'(state.packet.group);
+      if (staged.packet.drop == DROP_NONE) begin
+        state.packet.submitted = cycle + 1;
+        state.packet.free_high = ING_SLOTS - pops_total + delivered_total + discard_cells_total + 16;
+        state.packet.free_low  = ING_SLOTS - pops_total + delivered_total + settled_discard_cells() - 6;
         appended.push_back(state.packet);
-        if (!in_service.exists(state.packet.queue) && !(state.packet.queue inside {ready_queues}))
-          ready_queues.push_back(state.packet.queue);
       end else begin
         cover_discarded++;
+        note_discard(state.allocated);
       end
       state.busy = 1'b0;
     end
@@ -412,6 +529,10 @@ module tb_ibm;
     end
     entry.served_cells++;
     entry.next_cell++;
+    delivered_total++;
+    voq_occupancy[entry.queue]--;
+    class_occupancy[entry.current.tclass]--;
+    flow_occupancy[entry.current.src_lane*NUM_CLASSES+entry.current.tclass]--;
     if (entry.next_cell == entry.current.cells) entry.in_packet = 1'b0;
     services[0] = entry;
     cells_out++;
@@ -466,6 +587,114 @@ module tb_ibm;
   int discarded_events = 0;
   packet_t appended[$];
 
+  // Admission reference: occupancy per queue, class and source lane in slots, counted from
+  // append to departure, and the free slots known within a range at each packet end
+  int     pops_total = 0;
+  int     delivered_total = 0;
+  int     discard_cells_total = 0;
+  int     discard_cells_at[$];
+  longint discard_cycle_at[$];
+  int     settled_discards = 0;
+  int     voq_occupancy[int];
+  int     class_occupancy[NUM_CLASSES];
+  int     flow_occupancy[NUM_LANES*NUM_CLASSES];
+  int     flow_low_since[NUM_LANES*NUM_CLASSES];
+  bit     check_admit = 1'b0;
+  int     admit_checked = 0;
+  int     admit_ambiguous = 0;
+  int     refused_count[4];
+
+  task automatic note_discard(int slots);
+    discard_cells_total += slots;
+    discard_cells_at.push_back(slots);
+    discard_cycle_at.push_back(cycle);
+  endtask
+
+  // A dropped chain is surely back after the walker has had time for every chain ahead of it
+  function automatic int settled_discard_cells();
+    while ((discard_cycle_at.size() > 0) && (discard_cycle_at[0] < cycle - 2000)) begin
+      settled_discards += discard_cells_at.pop_front();
+      void'(discard_cycle_at.pop_front());
+    end
+    return settled_discards;
+  endfunction
+
+  task automatic add_occupancy(packet_t packet, int sign);
+    if (!voq_occupancy.exists(packet.queue)) voq_occupancy[packet.queue] = 0;
+    voq_occupancy[packet.queue] += sign * packet.cells;
+    class_occupancy[packet.tclass] += sign * packet.cells;
+    flow_occupancy[packet.src_lane*NUM_CLASSES+packet.tclass] += sign * packet.cells;
+  endtask
+
+  // Refusal reason from the rules: 0 taken, 1 queue limit, 2 class limit, 3 headroom
+  function automatic int expected_refusal(packet_t packet, int free);
+    int scaled;
+    int limit;
+    int queued;
+    queued = voq_occupancy.exists(packet.queue) ? voq_occupancy[packet.queue] : 0;
+    if (cfg.lossless[packet.tclass])
+      return (flow_occupancy[packet.src_lane*NUM_CLASSES+packet.tclass] + packet.cells >
+              int'(cfg.ing_xoff_level) + int'(cfg.ing_headroom)) ? 3 : 0;
+    if (!cfg.ing_admit_enable) return 0;
+    scaled = (free >> cfg.ing_voq_shift) >> cfg.ing_class_scale[2*packet.tclass+:2];
+    limit  = (scaled > int'(cfg.ing_admit_minimum)) ? scaled : int'(cfg.ing_admit_minimum);
+    if (queued + packet.cells > limit) return 1;
+    scaled = (free >> cfg.ing_class_shift) >> cfg.ing_class_scale[2*packet.tclass+:2];
+    limit  = (scaled > int'(cfg.ing_admit_minimum)) ? scaled : int'(cfg.ing_admit_minimum);
+    if (class_occupancy[packet.tclass] + packet.cells > limit) return 2;
+    return 0;
+  endfunction
+
+  // Compare a decision with the rules where the free-slot range leaves no doubt
+  task automatic check_admission(packet_t packet, int seen);
+    int low;
+    int high;
+    if (!check_admit) return;
+    low  = expected_refusal(packet, packet.free_low);
+    high = expected_refusal(packet, packet.free_high);
+    if (low != high) begin
+      admit_ambiguous++;
+      return;
+    end
+    admit_checked++;
+    if (low != seen)
+      fail($sformatf("packet %0d of class %0d (%0d cells, queue holds %0d): decision %0d, expected %0d",
+                     packet.id, packet.tclass, packet.cells,
+                     voq_occupancy.exists(packet.queue) ? voq_occupancy[packet.queue] : 0, seen, low));
+  endtask
+
+  // A refused packet leaves the order of good packets like an appended one
+  task automatic check_refusal();
+    packet_t packet;
+    int reason;
+    reason = events.drop_voq_limit ? 1 : (events.drop_class_limit ? 2 : 3);
+    if ($countones({events.drop_voq_limit, events.drop_class_limit, events.drop_headroom}) != 1)
+      fail("more than one refusal reason at once");
+    if (appended.size() == 0) begin
+      fail("refusal with no packet");
+      return;
+    end
+    packet = appended.pop_front();
+    refused_count[reason]++;
+    cover_discarded++;
+    note_discard(packet.cells);
+    if (cfg.lossless[packet.tclass] && (reason != 3))
+      fail($sformatf("lossless packet %0d refused by a threshold", packet.id));
+    check_admission(packet, reason);
+  endtask
+
+  // Pause follows the lossless source lane and class occupancy, with the XON hysteresis
+  task automatic check_pause();
+    for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow++) begin
+      if (!cfg.lossless[flow%NUM_CLASSES] && pause_out[flow])
+        fail($sformatf("pause of lossy flow %0d", flow));
+      if (flow_occupancy[flow] <= int'(cfg.ing_xon_level)) flow_low_since[flow]++;
+      else flow_low_since[flow] = 0;
+      if ((flow_low_since[flow] > 4) && pause_out[flow])
+        fail($sformatf("pause of flow %0d held at %0d slots", flow, flow_occupancy[flow]));
+    end
+  endtask
+
   // Enqueue events follow the good packets in order
   task automatic check_enqueue();
     packet_t packet;
@@ -475,6 +704,12 @@ module tb_ibm;
       return;
     end
     packet = appended.pop_front();
+    check_admission(packet, 0);
+    add_occupancy(packet, 1);
+    packet.submitted = cycle;
+    model[packet.queue].push_back(packet);
+    if (!in_service.exists(packet.queue) && !(packet.queue inside {ready_queues}))
+      ready_queues.push_back(packet.queue);
     if ((int'(enqueue.queue_id) != packet.queue) || (int'(enqueue.bytes) != packet.bytes) ||
         (int'(enqueue.cells) != packet.cells) || (int'(enqueue.dst_adapter) != packet.adapter) ||
         (int'(enqueue.dst_lane) != packet.dst_lane))
@@ -500,12 +735,14 @@ module tb_ibm;
       take_request();
       request_taken = 1'b1;
     end
+    pops_total += int'(host.free_pop[0]) + int'(host.free_pop[1]);
+    if (events.drop_voq_limit || events.drop_class_limit || events.drop_headroom) check_refusal();
+    if (enqueue.valid) check_enqueue();
     if (service_done.valid) check_done();
     if (cells.valid && cells.ready) check_cell();
-    if (enqueue.valid) check_enqueue();
     if (events.packet_enqueued) enqueued_events++;
     if (events.packet_discarded) discarded_events++;
-    if (pause_out != '0) fail("pause asserted");
+    check_pause();
   endtask
 
   function automatic int queued_packets();
@@ -521,7 +758,7 @@ module tb_ibm;
     send_percent = 90;
     draining = 1'b1;
     while (((packets_to_send > 0) || !lanes_idle() || (queued_packets() > 0) || (services.size() > 0) ||
-            service.valid) && (guard < 400000)) begin
+            service.valid || (appended.size() > 0)) && (guard < 400000)) begin
       step();
       guard++;
     end
@@ -602,6 +839,53 @@ module tb_ibm;
     finish_phase(name);
   endtask
 
+  // Admission with no service, so that every occupancy is exact, then a drain
+  task automatic run_admission(string name, bit enable, logic [NUM_CLASSES-1:0] lossless, int count);
+    cfg.cell_size = CELL_SIZE_192;
+    cell_size_bytes = 192;
+    cfg.lossless = lossless;
+    cfg.ing_admit_enable = enable;
+    cfg.ing_voq_shift = 4'(random_range(0, 3));
+    cfg.ing_class_shift = 4'(random_range(0, 2));
+    cfg.ing_admit_minimum = ICOUNT_W'(random_range(0, 200));
+    cfg.ing_class_scale = 16'(random_word());
+    cfg.ing_xoff_level = ICOUNT_W'(random_range(200, 1500));
+    cfg.ing_xon_level = cfg.ing_xoff_level - ICOUNT_W'(random_range(50, 150));
+    cfg.ing_headroom = ICOUNT_W'(random_range(100, 400));
+    queue_set.delete();
+    for (int index = 0; index < 12; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
+    single_cell = 1'b0;
+    send_percent = 100;
+    request_percent = 0;
+    drop_percent = 5;
+    packets_to_send = count;
+    check_admit = 1'b1;
+    $display("[tb_ibm] %s: voq shift %0d, class shift %0d, minimum %0d, class scale %h, xoff %0d, xon %0d, headroom %0d, lossless %b",
+             name, cfg.ing_voq_shift, cfg.ing_class_shift, cfg.ing_admit_minimum, cfg.ing_class_scale,
+             cfg.ing_xoff_level, cfg.ing_xon_level, cfg.ing_headroom, cfg.lossless);
+    while ((packets_to_send > 0) || !lanes_idle() || (appended.size() > 0)) step();
+    repeat (10) step();
+
+    // Pause stands exactly where a lossless flow passed XOFF, since nothing left yet
+    for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow++) begin
+      bit expected;
+      expected = cfg.lossless[flow%NUM_CLASSES] && (flow_occupancy[flow] > int'(cfg.ing_xoff_level));
+      if (pause_out[flow] != expected)
+        fail($sformatf("pause of flow %0d is %0d at %0d slots", flow, pause_out[flow], flow_occupancy[flow]));
+      if (expected) cover_paused++;
+    end
+    check_admit = 1'b0;
+    request_percent = 90;
+    ready_percent = 80;
+    drain(name);
+    if (pause_out != '0) fail("pause left on after the drain");
+    $display("[tb_ibm] %s: so far %0d decisions checked, %0d near a limit, refused %0d by queue, %0d by class, %0d by headroom",
+             name, admit_checked, admit_ambiguous, refused_count[1], refused_count[2], refused_count[3]);
+    cfg.lossless = '0;
+    cfg.ing_admit_enable = 1'b0;
+    finish_phase(name);
+  endtask
+
   // Reset under traffic, then traffic from the first cycle after reset
   task automatic run_reset();
     longint released;
@@ -620,15 +904,21 @@ module tb_ibm;
     @(negedge clk);
     rst_n = 1'b0;
     service.valid = 1'b0;
-    host.free_pop = 1'b0;
-    host.bank_write = '0;
-    host.link_valid = 1'b0;
-    host.packet_valid = 1'b0;
+    clear_host();
     model.delete();
     ready_queues.delete();
     in_service.delete();
     services.delete();
     appended.delete();
+    voq_occupancy.delete();
+    class_occupancy = '{default: 0};
+    flow_occupancy = '{default: 0};
+    discard_cells_at.delete();
+    discard_cycle_at.delete();
+    delivered_total = 0;
+    pops_total = 0;
+    discard_cells_total = 0;
+    settled_discards = 0;
     request_taken = 1'b0;
     foreach (lanes[lane]) lanes[lane].busy = 1'b0;
     repeat (3) @(negedge clk);
@@ -680,43 +970,212 @@ module tb_ibm;
     bit seen[ING_SLOTS];
     int count = 0;
     int idle = 0;
-    host.bank_write   = '0;
-    host.link_valid   = 1'b0;
-    host.packet_valid = 1'b0;
+    clear_host();
     while (idle < 20) begin
       @(negedge clk);
       host.free_pop = host.free_valid;
-      if (host.free_valid) begin
-        if (seen[host.free_slot])
-          fail($sformatf("slot %0d on the free list twice", host.free_slot));
-        seen[host.free_slot] = 1'b1;
-        count++;
-        idle = 0;
-      end else begin
-        idle++;
+      if (host.free_valid != '0) idle = 0;
+      else idle++;
+      for (int index = 0; index < 2; index++) begin
+        if (host.free_valid[index]) begin
+          if (seen[host.free_slot[index]])
+            fail($sformatf("slot %0d on the free list twice", host.free_slot[index]));
+          seen[host.free_slot[index]] = 1'b1;
+          count++;
+        end
       end
     end
     @(negedge clk);
-    host.free_pop = 1'b0;
+    host.free_pop = '0;
     $display("[tb_ibm] free list holds %0d slots", count);
     if (count != ING_SLOTS) fail($sformatf("free list holds %0d slots", count));
     finish_phase("free list complete");
   endtask
 
+  // Allocator against a slot model: offers stay out of the excluded sub-bank, and an
+  // offer is missing only when no other sub-bank holds a slot freed two cycles ago
+  bit     ref_free[ING_SLOTS];
+  longint ref_freed_at[ING_SLOTS];
+  int     ref_owned[$];
+  int     alloc_errors = 0;
+
+  function automatic int subbank_number(int slot);
+    return slot / 256;
+  endfunction
+
+  task automatic alloc_fail(string message);
+    alloc_errors++;
+    fail(message);
+  endtask
+
+  // Check the offers of this cycle, then pop and free as asked
+  task automatic alloc_cycle(bit exclude, int excluded, int pops, int frees);
+    bit banks[64];
+    int ready_banks;
+    int free_total;
+    @(negedge clk);
+    alloc_exclude_valid   = exclude;
+    alloc_exclude_subbank = 6'(excluded);
+    alloc_release_valid   = 1'b0;
+    alloc_discard_valid   = 1'b0;
+    alloc_free_pop        = '0;
+    #1;
+    ready_banks = 0;
+    free_total  = 0;
+    foreach (ref_free[slot]) begin
+      if (!ref_free[slot]) continue;
+      free_total++;
+      if ((ref_freed_at[slot] <= cycle - 2) && !(exclude && (subbank_number(slot) == excluded)) &&
+          !banks[subbank_number(slot)]) begin
+        banks[subbank_number(slot)] = 1'b1;
+        ready_banks++;
+      end
+    end
+    if (int'(alloc_free_count) != free_total)
+      alloc_fail($sformatf("free count %0d, model %0d", alloc_free_count, free_total));
+    if (alloc_free_valid[0] != (ready_banks >= 1) || alloc_free_valid[1] != (ready_banks >= 2))
+      alloc_fail($sformatf("offers %b with %0d ready sub-banks", alloc_free_valid, ready_banks));
+    for (int index = 0; index < 2; index++) begin
+      if (!alloc_free_valid[index]) continue;
+      if (!ref_free[alloc_free_slot[index]])
+        alloc_fail($sformatf("offer of slot %0d that is not free", alloc_free_slot[index]));
+      if (exclude && (subbank_number(int'(alloc_free_slot[index])) == excluded))
+        alloc_fail($sformatf("offer of slot %0d in the excluded sub-bank", alloc_free_slot[index]));
+    end
+    if (alloc_free_valid[1] &&
+        (subbank_number(int'(alloc_free_slot[0])) == subbank_number(int'(alloc_free_slot[1]))))
+      alloc_fail("two offers in one sub-bank");
+
+    // Take offers
+    for (int index = 0; index < pops; index++) begin
+      if (!alloc_free_valid[index]) break;
+      alloc_free_pop[index] = 1'b1;
+      ref_free[alloc_free_slot[index]] = 1'b0;
+      ref_owned.push_back(int'(alloc_free_slot[index]));
+    end
+
+    // Hand owned slots back on both ports
+    if ((frees >= 1) && (ref_owned.size() > 2)) begin
+      int pick;
+      pick = random_range(0, ref_owned.size() - 3);
+      alloc_release_valid = 1'b1;
+      alloc_release_slot  = ISLOT_W'(ref_owned[pick]);
+      ref_free[ref_owned[pick]] = 1'b1;
+      ref_freed_at[ref_owned[pick]] = cycle;
+      ref_owned.delete(pick);
+    end
+    if ((frees >= 2) && (ref_owned.size() > 2)) begin
+      int pick;
+      pick = random_range(0, ref_owned.size() - 3);
+      alloc_discard_valid = 1'b1;
+      alloc_discard_slot  = ISLOT_W'(ref_owned[pick]);
+      ref_free[ref_owned[pick]] = 1'b1;
+      ref_freed_at[ref_owned[pick]] = cycle;
+      ref_owned.delete(pick);
+    end
+  endtask
+
+  // Free one chosen owned slot
+  task automatic alloc_free_slot_now(int slot);
+    @(negedge clk);
+    alloc_free_pop      = '0;
+    alloc_discard_valid = 1'b0;
+    alloc_release_valid = 1'b1;
+    alloc_release_slot  = ISLOT_W'(slot);
+    ref_free[slot]      = 1'b1;
+    ref_freed_at[slot]  = cycle;
+    foreach (ref_owned[index]) begin
+      if (ref_owned[index] == slot) begin
+        ref_owned.delete(index);
+        break;
+      end
+    end
+  endtask
+
+  task automatic run_allocator();
+    int guard;
+    int read_bank;
+    int other_bank;
+    $display("[tb_ibm] allocator: empty the buffer, then free slots in the read sub-bank only");
+    foreach (ref_free[slot]) begin
+      ref_free[slot] = 1'b1;
+      ref_freed_at[slot] = -10;
+    end
+    repeat (3) alloc_cycle(1'b0, 0, 0, 0);
+
+    // Take every slot, with the read sub-bank moving
+    guard = 0;
+    while ((alloc_free_valid != '0) || (guard < 4)) begin
+      alloc_cycle(chance(50), random_range(0, 63), 2, 0);
+      guard++;
+      if (guard > 20000) break;
+    end
+    alloc_cycle(1'b0, 0, 0, 0);
+    if (alloc_free_count != '0) alloc_fail("slots left after taking every offer");
+
+    // Free three slots of one sub-bank and read that sub-bank
+    read_bank  = random_range(0, 63);
+    other_bank = (read_bank + random_range(1, 63)) % 64;
+    for (int count = 0; count < 3; count++) begin
+      foreach (ref_owned[index]) begin
+        if (subbank_number(ref_owned[index]) == read_bank) begin
+          alloc_free_slot_now(ref_owned[index]);
+          break;
+        end
+      end
+    end
+    repeat (4) alloc_cycle(1'b1, read_bank, 0, 0);
+    if (alloc_free_valid != '0) alloc_fail("offer while the only free slots are in the read sub-bank");
+    alloc_cycle(1'b0, read_bank, 0, 0);
+    if (alloc_free_valid != 2'b01) alloc_fail("no single offer once the sub-bank is not read");
+
+    // One slot elsewhere: one offer under the read, none for a second cell
+    foreach (ref_owned[index]) begin
+      if (subbank_number(ref_owned[index]) == other_bank) begin
+        alloc_free_slot_now(ref_owned[index]);
+        break;
+      end
+    end
+    repeat (3) alloc_cycle(1'b1, read_bank, 0, 0);
+    if ((alloc_free_valid != 2'b01) || (subbank_number(int'(alloc_free_slot[0])) != other_bank))
+      alloc_fail("the slot outside the read sub-bank is not offered alone");
+    alloc_cycle(1'b0, read_bank, 0, 0);
+    if (alloc_free_valid != 2'b11) alloc_fail("two sub-banks with free slots give no two offers");
+    alloc_cycle(1'b1, read_bank, 1, 0);
+    repeat (3) alloc_cycle(1'b1, read_bank, 2, 0);
+    if (alloc_free_valid != '0) alloc_fail("offer after the last slot outside the read sub-bank went");
+    repeat (3) alloc_cycle(1'b0, read_bank, 2, 0);
+
+    // Random traffic near full and then from empty
+    $display("[tb_ibm] allocator: random pops and frees with a moving read sub-bank");
+    read_bank = random_range(0, 63);
+    for (int step_count = 0; step_count < 30000; step_count++) begin
+      if (chance(20)) read_bank = random_range(0, 63);
+      alloc_cycle(chance(80), read_bank, random_range(0, 2),
+                  (step_count < 20000) ? random_range(0, 2) : 2);
+    end
+
+    // Give everything back
+    while (ref_owned.size() > 0) alloc_free_slot_now(ref_owned[0]);
+    repeat (4) alloc_cycle(1'b0, 0, 0, 0);
+    if (int'(alloc_free_count) != ING_SLOTS) alloc_fail("slots lost by the allocator");
+    $display("[tb_ibm] allocator: %0d errors", alloc_errors);
+    finish_phase("allocator at full buffer");
+  endtask
+
   initial begin
+    alloc_release_valid = 1'b0;
+    alloc_release_slot  = '0;
+    alloc_discard_valid = 1'b0;
+    alloc_discard_slot  = '0;
+    alloc_exclude_valid = 1'b0;
+    alloc_exclude_subbank = '0;
+    alloc_free_pop = '0;
     cfg = '0;
     cfg.num_classes = 4'd8;
     cfg.max_packet = PKT_LEN_W'(MAX_PACKET);
-    host.free_pop = 1'b0;
-    host.bank_write = '0;
-    host.bank_slot = '0;
-    host.bank_data = '0;
-    host.link_valid = 1'b0;
-    host.link_from = '0;
-    host.link_to = '0;
-    host.packet_valid = 1'b0;
-    host.packet = '0;
-    host.packet_second = '0;
+    staged = '{default: '0};
+    clear_host();
     service.valid = 1'b0;
     service.queue_id = '0;
     service.budget = '0;
@@ -731,6 +1190,7 @@ module tb_ibm;
     if (cycle > INIT_CYCLES) fail("initialization longer than INIT_CYCLES");
     cfg.run = 1'b1;
 
+    run_allocator();
     run_mixed("mixed 128", CELL_SIZE_128, 3000);
     run_mixed("mixed 192", CELL_SIZE_192, 3000);
     run_mixed("mixed 256", CELL_SIZE_256, 3000);
@@ -738,6 +1198,12 @@ module tb_ibm;
     run_rate("many queues at one cell per cycle", 4096, 1, 950);
     run_rate("two queues at one cell per cycle", 2, 255, 950);
     run_exhaustion();
+    run_admission("lossy limits", 1'b1, 8'h00, 4000);
+    run_admission("lossless headroom beside lossy limits", 1'b1, 8'h5a, 4000);
+    run_admission("lossless headroom alone", 1'b0, 8'hff, 3000);
+    if ((refused_count[1] == 0) || (refused_count[2] == 0) || (refused_count[3] == 0) || (cover_paused == 0))
+      fail("an admission rule was never used");
+    finish_phase("admission rules reached");
 
     // Coverage of the cases the plan names
     $display(
@@ -754,6 +1220,17 @@ module tb_ibm;
       fail($sformatf(
            "%0d packet_discarded events for %0d dropped packets", discarded_events, cover_discarded
            ));
+    for (int size = 0; size < 3; size++) begin
+      $display("[tb_ibm] cover, %0d-byte cells: write with read %0d, two writes with read %0d, %s %0d, %s %0d",
+               int'(cell_bytes(cell_size_e'(size))), cover_write_read[size], cover_two_writes_read[size],
+               "offers steered off the read", cover_steered[size], "cell link, packet link and read",
+               cover_links_read[size]);
+      if ((cover_write_read[size] == 0) || (cover_two_writes_read[size] == 0) ||
+          (cover_steered[size] == 0) || (cover_links_read[size] == 0))
+        fail($sformatf("a buffer collision case was never reached with %0d-byte cells",
+                       int'(cell_bytes(cell_size_e'(size)))));
+    end
+    $display("[tb_ibm] cover: two cells completed in one host step %0d", cover_double);
     finish_phase("cover points");
 
     run_reset();

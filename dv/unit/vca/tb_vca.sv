@@ -16,6 +16,10 @@ module tb_vca;
   localparam int unsigned LOST_QUEUE = 700;
   localparam int unsigned IDLE_QUEUE = 1500;
   localparam int unsigned COVERED_QUEUE = 1501;
+  localparam int unsigned MEETING_QUEUE = 1600;
+  localparam int unsigned AGING_QUEUE = 1700;
+  localparam int unsigned AGING = 3000;
+  localparam int unsigned AGING_SLACK = 64;
 
   typedef logic [TOTAL_W-1:0] total_t;
 
@@ -29,6 +33,10 @@ module tb_vca;
     .rst_n(rst_n)
   );
   bvx_service_done_if service_done (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_icell_if cells (
     .clk(clk),
     .rst_n(rst_n)
   );
@@ -51,6 +59,7 @@ module tb_vca;
     .cfg(cfg),
     .enqueue(enqueue),
     .service_done(service_done),
+    .cells(cells),
     .token(token),
     .grant_in(grant_in),
     .status_out(status_out),
@@ -68,6 +77,7 @@ module tb_vca;
     total_t queued;
     total_t cells;
     total_t sent;
+    total_t dequeued;
     total_t granted;
     total_t granted_cells;
     total_t credit;
@@ -99,7 +109,13 @@ module tb_vca;
     int packets;
     bit empty;
     int due_cycle;
+    int start_mark;
   } done_t;
+
+  typedef struct {
+    int queue;
+    int bytes;
+  } start_t;
 
   queue_model_t model[int];
   report_t      report[int];
@@ -107,6 +123,14 @@ module tb_vca;
   int           test_queues[NUM_TEST_QUEUES];
   held_token_t  tokens[$];
   done_t        dones[$];
+  start_t       starts[$];
+  int           starts_pushed;
+  int           starts_taken;
+
+  // Aging is accepted only on queues that a directed case watches
+  bit           aging_allowed[int];
+  int           aged_cycle[int];
+  int           drain_cycle[int];
 
   // Packets offered and served per queue, for the empty flag of the buffer manager
   int           driven_packets[int];
@@ -156,7 +180,7 @@ module tb_vca;
   endfunction
 
   function automatic int balance_of(int queue);
-    return signed_total(model[queue].credit - model[queue].sent);
+    return signed_total(model[queue].credit - model[queue].dequeued);
   endfunction
 
   function automatic bit unicast_queue(int queue);
@@ -192,7 +216,7 @@ module tb_vca;
       balance = balance_of(queue);
       if (balance > int'(cfg.vca_balance_limit)) begin
         expect_clamped++;
-        model[queue].credit = model[queue].sent + total_t'(cfg.vca_balance_limit);
+        model[queue].credit = model[queue].dequeued + total_t'(cfg.vca_balance_limit);
       end
     end
   endtask
@@ -200,10 +224,16 @@ module tb_vca;
   task automatic model_done(int queue, int bytes);
     model[queue].sent += total_t'(bytes);
     model[queue].token_out = 1'b0;
-    if (unicast_queue(queue)) begin
-      check(balance_of(queue) > -int'(cfg.max_packet), $sformatf(
-            "queue %0d balance %0d below bound", queue, balance_of(queue)));
-    end
+    check(model[queue].sent == model[queue].dequeued || !unicast_queue(queue), $sformatf(
+          "queue %0d done before its packet starts", queue));
+  endtask
+
+  // A packet start charges the balance at once
+  task automatic model_dequeue(int queue, int bytes);
+    check(model.exists(queue) && model[queue].token_out, $sformatf("packet start on queue %0d without token", queue));
+    model[queue].dequeued += total_t'(bytes);
+    check(balance_of(queue) > -int'(cfg.max_packet), $sformatf(
+          "queue %0d balance %0d below bound", queue, balance_of(queue)));
   endtask
 
   task automatic model_enqueue(int queue, int bytes, int cells);
@@ -221,6 +251,37 @@ module tb_vca;
     enqueue.valid <= 1'b0;
     service_done.valid <= 1'b0;
     grant_in.valid <= 1'b0;
+    cells.valid <= 1'b0;
+    cells.ready <= 1'($urandom_range(0, 1));
+  endtask
+
+  // Show the first cell of the next packet start, or a later cell that must not count
+  task automatic drive_start(bit ready_now, bit later_cell);
+    ingress_cell_t info;
+    start_t        start;
+    start = starts[0];
+    info = '0;
+    info.queue_id = IQUEUE_W'(start.queue);
+    info.packet_bytes = PKT_LEN_W'(start.bytes);
+    info.first = !later_cell;
+    info.last = later_cell;
+    info.multicast = !unicast_queue(start.queue);
+    cells.valid <= 1'b1;
+    cells.ready <= ready_now;
+    cells.info <= info;
+    if (ready_now && !later_cell) begin
+      void'(starts.pop_front());
+      starts_taken++;
+    end
+  endtask
+
+  // Send every pending packet start, one per cycle
+  task automatic flush_starts();
+    while (starts.size() > 0) begin
+      @(posedge clk);
+      idle_inputs();
+      drive_start(1'b1, 1'b0);
+    end
   endtask
 
   task automatic drive_enqueue(int queue, int bytes);
@@ -263,11 +324,13 @@ module tb_vca;
   function automatic done_t serve(held_token_t held);
     done_t done;
     int    budget;
-    done = '{queue: held.queue, bytes: 0, cells: 0, packets: 0, empty: 0, due_cycle: 0};
+    done = '{queue: held.queue, bytes: 0, cells: 0, packets: 0, empty: 0, due_cycle: 0, start_mark: 0};
     budget = held.budget;
     while (budget > 0 && model[held.queue].packets.size() > 0 && done.packets < int'(cfg.ing_burst)) begin
       int bytes;
       bytes = model[held.queue].packets.pop_front();
+      starts.push_back('{queue: held.queue, bytes: bytes});
+      starts_pushed++;
       budget -= bytes;
       done.bytes += bytes;
       done.cells += (bytes + CELL - 1) / CELL;
@@ -276,6 +339,7 @@ module tb_vca;
     end
     done.empty = (model[held.queue].packets.size() == 0);
     done.due_cycle = cycle + 1 + $urandom_range(0, 12);
+    done.start_mark = starts_pushed;
     return done;
   endfunction
 
@@ -285,6 +349,10 @@ module tb_vca;
 
   // Events of one cycle apply as if the service done came first, then the grant
   task automatic sample_inputs();
+    if (cells.valid && cells.ready && cells.info.first && unicast_queue(cells.info.queue_id)) begin
+      model_dequeue(cells.info.queue_id, cells.info.packet_bytes);
+    end
+    if (service_done.valid && service_done.empty) drain_cycle[service_done.queue_id] = cycle;
     if (service_done.valid) model_done(service_done.queue_id, service_done.bytes);
     if (grant_in.valid && grant_in.ready) begin
       model_grant(voq_index(grant_in.message.message.port, grant_in.message.message.tclass),
@@ -330,6 +398,17 @@ module tb_vca;
         check(!ahead(message.total0, model[queue].queued), $sformatf("queue %0d status queued ahead", queue));
         check(!ahead(message.total1, model[queue].cells), $sformatf("queue %0d status cells ahead", queue));
         check(!ahead(message.total2, model[queue].sent), $sformatf("queue %0d status sent ahead", queue));
+        if (ahead(message.total3, model[queue].granted - model[queue].credit) && aging_allowed.exists(queue)
+            && aging_allowed[queue]) begin
+          check(message.total3 == model[queue].granted - model[queue].dequeued, $sformatf(
+                "queue %0d aged %0d, not its whole balance", queue, signed_total(
+                message.total3 - (model[queue].granted - model[queue].credit))));
+          check(model[queue].queued == model[queue].sent && !model[queue].token_out, $sformatf(
+                "queue %0d aged while it holds packets or its token is out", queue));
+          model[queue].credit = model[queue].dequeued;
+          aging_allowed[queue] = 1'b0;
+          aged_cycle[queue] = cycle;
+        end
         check(!ahead(message.total3, model[queue].granted - model[queue].credit), $sformatf(
               "queue %0d status aged ahead", queue));
         check(!report[queue].seen || !ahead(report[queue].queued, message.total0), $sformatf(
@@ -419,8 +498,13 @@ module tb_vca;
         tokens.delete(index);
       end
     end
+    if (starts.size() > 0) begin
+      int kind;
+      kind = $urandom_range(0, 99);
+      drive_start(kind < 80 || kind >= 95, kind >= 90);
+    end
     foreach (dones[index]) begin
-      if (dones[index].due_cycle <= cycle) begin
+      if (dones[index].due_cycle <= cycle && dones[index].start_mark <= starts_taken) begin
         drive_done(dones[index]);
         services++;
         dones.delete(index);
@@ -462,7 +546,7 @@ module tb_vca;
     last_activity = tokens_seen + services + status_messages;
     while (quiet < 60) begin
       run_cycles(1);
-      if (tokens.size() != 0 || dones.size() != 0 || tokens_seen + services + status_messages != last_activity) begin
+      if (tokens.size() != 0 || dones.size() != 0 || starts.size() != 0 || tokens_seen + services + status_messages != last_activity) begin
         quiet = 0;
         last_activity = tokens_seen + services + status_messages;
       end else begin
@@ -565,6 +649,7 @@ module tb_vca;
     check(tokens.size() == 1, $sformatf("meeting: %0d tokens out before the meeting", tokens.size()));
     if (tokens.size() == 0) return;
     done = serve(tokens.pop_front());
+    flush_starts();
     egress_granted[queue_c] += total_t'(CREDIT);
     @(posedge clk);
     idle_inputs();
@@ -603,6 +688,7 @@ module tb_vca;
       return;
     end
     done = serve(tokens.pop_front());
+    flush_starts();
     check(done.empty, "drain: queue not empty after service");
     @(posedge clk);
     idle_inputs();
@@ -628,6 +714,148 @@ module tb_vca;
     serving = 1;
     settle();
     check_quiet($sformatf("grant %0d cycles after drain", gap));
+  endtask
+
+  // A packet start and a grant over the limit meet in one cycle, and the start is charged first
+  task automatic case_start_meets_grant();
+    int    queue;
+    int    clamped_before;
+    done_t done;
+    queue = MEETING_QUEUE;
+    add_queue(queue, 21, 2);
+    serving = 0;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    repeat (3) begin
+      @(posedge clk);
+      idle_inputs();
+      drive_enqueue(queue, 3000);
+    end
+    egress_granted[queue] += total_t'(2 * CREDIT);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    repeat (12) @(posedge clk);
+    idle_inputs();
+    if (tokens.size() != 1) begin
+      fail($sformatf("start meets grant: %0d tokens out", tokens.size()));
+      return;
+    end
+    done = serve(tokens.pop_front());
+    clamped_before = expect_clamped;
+    egress_granted[queue] += total_t'(LIMIT);
+    @(posedge clk);
+    idle_inputs();
+    drive_start(1'b1, 1'b0);
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    flush_starts();
+    @(posedge clk);
+    idle_inputs();
+    drive_done(done);
+    services++;
+    @(posedge clk);
+    idle_inputs();
+    repeat (12) @(posedge clk);
+    check(expect_clamped == clamped_before + 1, "start meets grant: no clamp expected by the model");
+    check(tokens.size() == 1 && tokens[0].budget == balance_of(queue) && balance_of(queue) == LIMIT - 3000,
+          $sformatf("start meets grant: balance %0d, expected %0d", balance_of(queue), LIMIT - 3000));
+    serving = 1;
+    settle();
+    check_quiet("start meets grant");
+  endtask
+
+  // Run until a queue has drained and its token is home
+  task automatic run_until_drained(int queue, string phase);
+    int waited;
+    waited = 0;
+    run_cycles(4);
+    while ((model[queue].queued != model[queue].sent || model[queue].token_out || dones.size() != 0)
+           && waited < 2000) begin
+      run_cycles(1);
+      waited++;
+    end
+    check(waited < 2000, $sformatf("%s: queue %0d did not drain", phase, queue));
+    run_cycles(8);
+  endtask
+
+  // A credit that lands just after the queue drains is kept for the next packet, and a balance left on
+  // a drained queue ages after the aging time and is granted again when a packet arrives
+  task automatic case_aging();
+    int queue;
+    int gap;
+    int started;
+    queue = AGING_QUEUE;
+    started = cycle;
+    add_queue(queue, 22, 4);
+    cfg.vca_aging_time <= 16'(AGING);
+    foreach (model[other]) aging_allowed[other] = 1'b1;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    status_ready_percent = 100;
+    serving = 1;
+
+    // Drain with nothing left, then take a grant three cycles later
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 1024);
+    egress_granted[queue] += total_t'(1024);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    run_until_drained(queue, "aging");
+    check(balance_of(queue) == 0, $sformatf("aging: balance %0d after the first drain", balance_of(queue)));
+    repeat (3) begin
+      @(posedge clk);
+      idle_inputs();
+    end
+    egress_granted[queue] += total_t'(CREDIT);
+    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    run_cycles(AGING / 2);
+    check(!aged_cycle.exists(queue) && balance_of(queue) == CREDIT, $sformatf(
+          "aging: credit after the drain not kept, balance %0d", balance_of(queue)));
+
+    // Spend part of it, then let the rest age
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 600);
+    run_until_drained(queue, "aging");
+    check(balance_of(queue) == CREDIT - 600, $sformatf("aging: kept credit not used, balance %0d", balance_of(queue)));
+    aging_allowed[queue] = 1'b1;
+    while (!aged_cycle.exists(queue) && cycle - drain_cycle[queue] <= int'(AGING + NUM_VOQS + AGING_SLACK)) begin
+      run_cycles(1);
+    end
+    check(aged_cycle.exists(queue), "aging: balance of a drained queue never aged");
+    if (aged_cycle.exists(queue)) begin
+      gap = aged_cycle[queue] - drain_cycle[queue];
+      $display("[%0d] queue %0d aged %0d bytes %0d cycles after it drained", cycle, queue, CREDIT - 600, gap);
+      check(gap >= int'(AGING), $sformatf("aging: aged after %0d cycles, before the aging time", gap));
+    end
+
+    // A new packet sees no credit and shows its need beyond the granted total
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 800);
+    run_cycles(20);
+    check(!model[queue].token_out, "aging: token issued on aged credit");
+    check(report[queue].queued == model[queue].queued
+          && ahead(report[queue].queued + report[queue].aged, model[queue].granted),
+          "aging: new packet not shown as need beyond the granted total");
+    answer_needs();
+    settle();
+    check(model[queue].queued == model[queue].sent, "aging: packet after aging stranded");
+
+    // Queues that never held a packet age silently, because their destination is not known
+    while (cycle - started <= int'(AGING + NUM_VOQS + AGING_SLACK)) run_cycles(1);
+    foreach (model[other]) begin
+      if (unicast_queue(other) && !(driven_packets.exists(other) && driven_packets[other] != 0)
+          && balance_of(other) > 0) begin
+        model[other].credit = model[other].dequeued;
+      end
+    end
+    cfg.vca_aging_time <= '0;
+    @(posedge clk);
+    foreach (model[other]) aging_allowed[other] = 1'b0;
+    check_quiet("aging");
   endtask
 
   // Duplicate, stale and reordered grants change nothing, a poll is answered
@@ -748,6 +976,7 @@ module tb_vca;
       model[queue].queued = 0;
       model[queue].cells = 0;
       model[queue].sent = 0;
+      model[queue].dequeued = 0;
       model[queue].granted = 0;
       model[queue].granted_cells = 0;
       model[queue].credit = 0;
@@ -759,6 +988,7 @@ module tb_vca;
     end
     tokens.delete();
     dones.delete();
+    starts.delete();
     driven_packets.delete();
     served_packets.delete();
     expect_clamped = 0;
@@ -830,6 +1060,7 @@ module tb_vca;
     model[queue].queued = 0;
     model[queue].cells = 0;
     model[queue].sent = 0;
+    model[queue].dequeued = 0;
     model[queue].granted = 0;
     model[queue].granted_cells = 0;
     model[queue].credit = 0;
@@ -962,6 +1193,7 @@ module tb_vca;
       model[queue].queued = 0;
       model[queue].cells = 0;
       model[queue].sent = 0;
+      model[queue].dequeued = 0;
       model[queue].granted = 0;
       model[queue].granted_cells = 0;
       model[queue].credit = 0;
@@ -1000,6 +1232,12 @@ module tb_vca;
     begin_test();
     for (int gap = 0; gap < 6; gap++) case_grant_after_drain(gap);
     end_test("grant just after the queue drains");
+    begin_test();
+    case_aging();
+    end_test("credit kept after a drain, then aged and granted again");
+    begin_test();
+    case_start_meets_grant();
+    end_test("packet start and grant over the limit in one cycle");
     begin_test();
     case_stale_grants();
     end_test("stale, duplicate and reordered grants");
