@@ -826,13 +826,24 @@ Active flows wait in 64 lists, one per output queue, linked through an 8,192-ent
 next-pointer RAM with head, tail and count in flops, and each list has at most one attempt
 in flight. The class level picks a list per lane by strict priority or deficit round robin
 and is registered, and the port level picks a lane the same way in the next cycle. The
-source level is the list order, with a per-flow deficit in the flow table that keeps a
+port pick is held in a register, so the flow table address always comes from flops. A
+list is busy from its pick until its outcome returns. The class level already counts a
+list whose attempt is in the last flow-table stage, and the port level counts one whose
+outcome returns in the same cycle and takes the head that the outcome leaves, so one list
+still gets an attempt every four cycles.
+
+The source level is the list order, with a per-flow deficit in the flow table that keeps a
 flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
 of the source in ``ECS_SOURCE``. A strict flow is appended at the head of its list and is
-kept there after every grant. The append waits while the list has an attempt in flight,
-because an outcome always applies to the head. Every level is charged the credit size per
-grant. A list whose flows have all been refused in turn is set aside until the next
-append or a retry timer, so a strict list that waits for room cannot block the others.
+kept there after every grant. The append waits while the list is busy, because an outcome
+always applies to the head. Every level is charged the credit size per grant. A list whose
+flows have all been refused in turn is set aside until the next append or a retry timer,
+so a strict list that waits for room cannot block the others.
+
+A flow that closed after it reached ``ECS_FLOW_QUOTA`` keeps its count of bytes taken. Its
+next attempt while another flow waits to open is refused and clears the count. Without
+this, grants that only repay the overdraft of its last packet can come ahead of the
+waiting flow's opening.
 
 Reservation and throttling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -847,25 +858,39 @@ are limited by the lower of the stop threshold and the buffer size.
 Shapers
 ~~~~~~~
 
-Each possible first lane has a token bucket (``bvx_ecs_shaper``) that the port level checks
-before it picks the lane, and every grant to the port takes one credit from it when its
-outcome returns. The bucket holds tokens in 1/65,536 byte, so the rate is exact to a few
-parts per million, and it may run into debt by the attempts still in flight. A port that
-is not rated in ``ECS_PORT_RATE`` fills at its share of the host transmit bus (16 bytes per
-cycle per lane, 68.2 Gb/s) times ``ECS_OVERSPEED``/16. The bucket is 32 credits deep, so
-the tokens of a short gap in demand are not lost. A lane whose bucket is empty drops out
-of the port round and rejoins it with no deficit.
+Both shapers are charged with what the grants will bring, not with the credit they carry.
+A flow entry keeps the bytes and cells that the flow is expected to bring and that the
+shapers have already been charged for. The expected bytes are the smaller of the credit
+not yet spent (granted less reported aged, arrived and written-off bytes) and the bytes
+reported queued that have not arrived. Every operation on the flow recomputes them, and
+the change plus the bytes of an arriving cell is charged to the port's bucket three
+cycles later. A grant to a flow with a deep queue is therefore charged one credit, a grant
+to a sparse flow only the packet it waits for, and a source that spends leftover credit
+on a new packet is charged when its flow status reports the packet. Aged and written-off
+bytes come back as a refund. Bytes that a source sends beyond its credit (the last packet
+may overdraw it) are charged when they arrive.
 
-The global cell shaper gains one cell per cycle, the rate of egress admission, and holds
-every grant while it is below zero. Each grant takes the cells that its credit can bring
-(``step_charge``), found from the bytes per cell of the flow's data that has not yet
+The expected cells follow the same rule. When the credit covers everything reported
+queued, they are the reported cells not yet arrived. Otherwise each grant adds the cells
+of one credit at the flow's density (``step_charge``), capped by the cells not yet
 arrived. A flow status stores that density in the flow entry as one of nine steps from 64
-to 256 bytes per cell, rounded down, so the estimate is high by at most a quarter. The
-charge is capped by the cells that the flow still has to send. Both shapers act on the
-outcome of an attempt, three to five cycles after the pick, which adds a few grants of
-burst and no error in the long-run rate.
+to 256 bytes per cell, rounded down, so the estimate is high by at most a quarter.
 
-The same stored density sizes the reservation. A grant adds the cells of one credit at the
+Each possible first lane has a token bucket (``bvx_ecs_shaper``) that the port level checks
+before it picks the lane. The bucket holds tokens in 1/65,536 byte, so the rate is exact to
+a few parts per million. A port that is not rated in ``ECS_PORT_RATE`` fills at its share
+of the host transmit bus (16 bytes per cycle per lane, 68.2 Gb/s) times
+``ECS_OVERSPEED``/16. The bucket is 32 credits deep, so the tokens of a short gap in demand
+are not lost. A lane whose bucket is empty drops out of the port round and rejoins it with
+no deficit. The bucket may run into debt by the attempts in flight and by charges that no
+grant precedes (leftover credit and overdrafts). Those are bounded by the reservations,
+so the 40-bit count cannot wrap.
+
+The global cell shaper gains one cell per cycle, the rate of egress admission, up to 128
+cells, and holds every grant while it is below zero. Charges reach it from both banks in
+the same cycle and are summed first.
+
+The stored density also sizes the reservation. A grant adds the cells of one credit at the
 flow's density, where it used to add one slot per 64 bytes, and every arriving cell frees
 one slot. With 256-byte cells and 2,048-byte credits the old rule grew a long-open flow by
 24 slots a grant until its reservation reached the stop threshold and held every grant.

@@ -964,15 +964,18 @@ with their own quanta. Among strict sources the one that became active last goes
 strict source that is refused for lack of room goes to the back of the queue until it is
 next served.
 
-The credit scheduler grants each local port at most its rate plus a burst. A lane of a
-port is worth 16 bytes per cycle (68.2 Gb/s, an eighth of the host transmit bus), so a
-port of n lanes with a zero ``ECS_PORT_RATE`` field is granted n x 16 x
-``ECS_OVERSPEED``/16 bytes per cycle. To shape a port at its Ethernet rate, program its
-rate field, for example 375 for 100 Gb/s. Over any window of w cycles the credit granted
-to one port stays within its rate times w plus 40 credits. All grants together bring at
-most one cell per cycle plus a burst of 128 cells and one credit. The cells of a
-grant are estimated from the bytes and cells that a flow has reported and that have not
-yet arrived, so this bound holds for flows whose packet sizes do not change abruptly.
+The credit scheduler shapes the bytes that its grants bring to each local port, not the
+credit they carry, so a port of sparse flows whose packets use a small part of each credit
+still reaches its rate. A lane of a port is worth 16 bytes per cycle (68.2 Gb/s, an eighth
+of the host transmit bus), so a port of n lanes with a zero ``ECS_PORT_RATE`` field
+receives at most n x 16 x ``ECS_OVERSPEED``/16 bytes per cycle. To shape a port at its
+Ethernet rate, program its rate field, for example 375 for 100 Gb/s. Over any window of w
+cycles the unicast payload that arrives for one port stays within its rate times w plus 40
+credits, plus the bytes by which sources overdraw their credit with their last packet. All
+grants together bring at most one cell per cycle plus a burst of 128 cells and one credit.
+The cells of a grant are estimated from the bytes and cells that a flow has reported and
+that have not yet arrived, so this bound holds for flows whose packet sizes do not change
+abruptly.
 
 ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. An event
 in the same cycle as a write of one to its status bit leaves the bit set.

@@ -163,6 +163,8 @@ module bvx_ecs
   logic          [FLOW_BANKS-1:0]             bank_append_valid;
   logic          [FLOW_BANKS-1:0][FLOW_W-1:0] bank_append_flow;
   logic          [FLOW_BANKS-1:0]             bank_append_strict;
+  logic          [FLOW_BANKS-1:0]             bank_attempt_ending;
+  logic          [FLOW_BANKS-1:0][FLOW_W-1:0] bank_attempt_flow;
   logic          [FLOW_BANKS-1:0]             bank_result_valid;
   list_result_t  [FLOW_BANKS-1:0]             bank_result;
   logic          [FLOW_BANKS-1:0]             bank_delta_valid;
@@ -172,8 +174,11 @@ module bvx_ecs
   logic signed   [     DELTA_W:0]             open_room;
   logic          [   SLOTS_W-1:0]             pending;
   logic                                       flows_waiting;
+  logic                                       others_waiting;
   logic          [FLOW_BANKS-1:0]             bank_charge_valid;
-  logic          [FLOW_BANKS-1:0][CHARGE_W-1:0] bank_charge_cells;
+  logic          [FLOW_BANKS-1:0][LANE_W-1:0] bank_charge_lane;
+  logic signed   [FLOW_BANKS-1:0][BYTE_CHARGE_W-1:0] bank_charge_bytes;
+  logic signed   [FLOW_BANKS-1:0][CELL_CHARGE_W-1:0] bank_charge_cells;
 
   for (genvar bank = 0; bank < FLOW_BANKS; bank++) begin : g_bank
     bvx_ecs_flows u_flows (
@@ -192,6 +197,7 @@ module bvx_ecs
         .open_room(open_room),
         .pending(pending),
         .flows_waiting(flows_waiting),
+        .others_waiting(others_waiting),
         .init_done(bank_init_done[bank]),
         .op_valid(bank_op_valid[bank]),
         .op(bank_op[bank]),
@@ -202,10 +208,14 @@ module bvx_ecs
         .append_strict(bank_append_strict[bank]),
         .result_valid(bank_result_valid[bank]),
         .result(bank_result[bank]),
+        .attempt_ending(bank_attempt_ending[bank]),
+        .attempt_flow(bank_attempt_flow[bank]),
         .delta_valid(bank_delta_valid[bank]),
         .delta(bank_delta[bank]),
         .status_stale(bank_status_stale[bank]),
         .charge_valid(bank_charge_valid[bank]),
+        .charge_lane(bank_charge_lane[bank]),
+        .charge_bytes(bank_charge_bytes[bank]),
         .charge_cells(bank_charge_cells[bank])
     );
   end
@@ -281,9 +291,22 @@ module bvx_ecs
       .count(append_count)
   );
 
-  // Attempt outcomes toward the lists
-  logic         result_valid;
-  list_result_t result;
+  // Attempt outcomes toward the lists, and the attempt that returns next
+  logic              result_valid;
+  list_result_t      result;
+  logic              attempt_ending;
+  logic [FLOW_W-1:0] attempt_flow;
+
+  always_comb begin
+    attempt_ending = 1'b0;
+    attempt_flow   = bank_attempt_flow[0];
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      if (bank_attempt_ending[bank]) begin
+        attempt_ending = 1'b1;
+        attempt_flow   = bank_attempt_flow[bank];
+      end
+    end
+  end
 
   always_comb begin
     result_valid = 1'b0;
@@ -313,27 +336,13 @@ module bvx_ecs
       .open_room(open_room),
       .pending(pending),
       .flows_waiting(flows_waiting),
+      .others_waiting(others_waiting),
       .queue_open(queue_open),
       .slow(slow),
       .stop(stop)
   );
 
-  // Cell estimates of the grants toward the cell shaper
-  logic                cell_charge_valid;
-  logic [CHARGE_W-1:0] cell_charge;
-
-  always_comb begin
-    cell_charge_valid = 1'b0;
-    cell_charge       = bank_charge_cells[0];
-    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
-      if (bank_charge_valid[bank]) begin
-        cell_charge_valid = 1'b1;
-        cell_charge       = bank_charge_cells[bank];
-      end
-    end
-  end
-
-  // Port shapers charged by every grant, and the cell shaper
+  // Port shapers and the cell shaper, charged with what each flow is expected to bring
   logic [NUM_LANES-1:0] lane_open;
   logic                 cell_open;
 
@@ -344,10 +353,10 @@ module bvx_ecs
       .overspeed(cfg.ecs_overspeed),
       .port_rate(cfg.ecs_port_rate),
       .credit(credit),
-      .charge_valid(result_valid && result.granted),
-      .charge_lane(result.flow[FLOW_W-1-:LANE_W]),
-      .cell_charge_valid(cell_charge_valid),
-      .cell_charge(cell_charge),
+      .charge_valid(bank_charge_valid),
+      .charge_lane(bank_charge_lane),
+      .charge_bytes(bank_charge_bytes),
+      .charge_cells(bank_charge_cells),
       .lane_open(lane_open),
       .cell_open(cell_open)
   );
@@ -391,6 +400,8 @@ module bvx_ecs
       .request_valid(request_valid),
       .request_ready(request_ready),
       .request_flow(request_flow),
+      .attempt_ending(attempt_ending),
+      .attempt_flow(attempt_flow),
       .result_valid(result_valid),
       .result(result),
       .append_valid(append_valid),

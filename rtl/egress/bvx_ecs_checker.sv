@@ -27,8 +27,10 @@ module bvx_ecs_checker
     input logic          [NUM_EQUEUES-1:0][ADAPTER_W-1:0] head,
     input logic          [    SLOTS_W-1:0]                reserved_total,
     input logic          [  WAITING_W-1:0]                waiting,
-    input logic                                           issued,
-    input logic          [   EQUEUE_W-1:0]                issue_queue
+    input logic                                           load,
+    input logic          [   EQUEUE_W-1:0]                issue_queue,
+    input logic                                           request_valid,
+    input logic          [     FLOW_W-1:0]                request_flow
 );
 
   logic [EQUEUE_W-1:0] result_queue;
@@ -90,8 +92,15 @@ module bvx_ecs_checker
   end
 
   // One attempt in flight per list
-  a_issue_idle_list :
-  assert property (@(posedge clk) disable iff (!rst_n) issued |-> !busy[issue_queue]);
+  a_pick_idle_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load |-> !busy[issue_queue] || (result_valid && (result_queue == issue_queue)));
+
+  // A held attempt keeps its list busy and names the head of that list
+  a_held_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid |-> busy[flow_queue(request_flow)]
+          && (head[flow_queue(request_flow)] == request_flow[ADAPTER_W-1:0]));
 
   // Every reservation was granted against room in the buffer
   a_reservation_bound :
@@ -134,6 +143,8 @@ bind bvx_ecs bvx_ecs_checker u_ecs_checker (
     .head(u_sched.head),
     .reserved_total(u_reserve.reserved_total),
     .waiting(u_reserve.waiting),
-    .issued(u_sched.issued),
-    .issue_queue(u_sched.issue_queue)
+    .load(u_sched.load),
+    .issue_queue(u_sched.issue_queue),
+    .request_valid(request_valid),
+    .request_flow(request_flow)
 );

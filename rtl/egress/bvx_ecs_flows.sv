@@ -23,6 +23,7 @@ module bvx_ecs_flows
     input logic signed [  DELTA_W:0] open_room,
     input logic        [SLOTS_W-1:0] pending,
     input logic                      flows_waiting,
+    input logic                      others_waiting,
 
     output logic init_done,
 
@@ -38,13 +39,17 @@ module bvx_ecs_flows
     output logic                       append_strict,
     output logic                       result_valid,
     output list_result_t               result,
+    output logic                       attempt_ending,
+    output logic          [FLOW_W-1:0] attempt_flow,
     output logic                       delta_valid,
     output flow_delta_t                delta,
     output logic                       status_stale,
 
-    // Cell estimate of each grant
-    output logic                charge_valid,
-    output logic [CHARGE_W-1:0] charge_cells
+    // Shaper charges for the bytes and cells the flow is expected to bring
+    output logic                            charge_valid,
+    output logic        [       LANE_W-1:0] charge_lane,
+    output logic signed [BYTE_CHARGE_W-1:0] charge_bytes,
+    output logic signed [CELL_CHARGE_W-1:0] charge_cells
 );
 
   localparam int unsigned ENTRY_W = $bits(flow_entry_t);
@@ -57,6 +62,13 @@ module bvx_ecs_flows
     if (difference[TOTAL_W-1]) cells_between = '0;
     else if (difference[TOTAL_W-2:SLOTS_W] != '0) cells_between = '1;
     else cells_between = difference[SLOTS_W-1:0];
+  endfunction
+
+  // Bytes of a modular difference, zero when negative and saturated above
+  function automatic logic [EXPECT_W-1:0] bytes_left(logic [TOTAL_W-1:0] difference);
+    if (difference[TOTAL_W-1]) bytes_left = '0;
+    else if (difference[TOTAL_W-2:EXPECT_W] != '0) bytes_left = '1;
+    else bytes_left = difference[EXPECT_W-1:0];
   endfunction
 
   function automatic logic [SLOTS_W-1:0] min_slots(logic [SLOTS_W-1:0] a, logic [SLOTS_W-1:0] b);
@@ -119,6 +131,9 @@ module bvx_ecs_flows
   logic                           p2_sent_arrived;
   logic         [  QUANTUM_W-1:0] p2_quantum;
   logic                           p2_strict;
+  logic         [    TOTAL_W-1:0] p2_spent;
+  logic         [   EXPECT_W-1:0] p2_queued_left;
+  logic         [ CELL_LEN_W-1:0] p2_arrival_bytes;
 
   // Written entries not yet visible to a read
   logic                           w0_valid;
@@ -221,6 +236,11 @@ module bvx_ecs_flows
       p2_sent_arrived <= !total_ahead(
           p1_report.sent_bytes, p1_report.arrived_bytes + p1_report.written_off
       );
+      p2_spent <= p1_report.aged_bytes + p1_report.arrived_bytes + p1_report.written_off;
+      p2_queued_left <= bytes_left(
+          p1_report.queued_bytes - p1_report.arrived_bytes - p1_report.written_off
+      );
+      p2_arrival_bytes <= (p1_op.kind == OP_ARRIVAL) ? p1_op.bytes : '0;
     end
   end
 
@@ -272,7 +292,14 @@ module bvx_ecs_flows
       (DELTA_W + 1)'(pending)
   );
   assign grant_room = (opening ? open_room : buffer_room) + room_offset;
-  assign quota_reached = stored.open && (stored.taken >= TAKEN_W'(flow_quota)) && flows_waiting;
+  // A flow that closed at its quota yields its next turn to a flow waiting to open, so that
+  // grants which only repay its overdraft do not come ahead of that opening
+  logic quota_spent;
+  logic quota_yield;
+
+  assign quota_spent = stored.taken >= TAKEN_W'(flow_quota);
+  assign quota_yield = !stored.open && quota_spent && others_waiting;
+  assign quota_reached = quota_spent && (stored.open ? flows_waiting : others_waiting);
   assign grant_fits = $signed((DELTA_W + 1)'(grant_reservation)) <= grant_room;
   assign grant_issued = (p2_kind == OP_GRANT) && active && !quota_reached && grant_fits;
 
@@ -342,6 +369,7 @@ module bvx_ecs_flows
     action      = LIST_ROTATE;
     case (p2_kind)
       OP_GRANT: begin
+        if (quota_yield) credit_next.taken = '0;
         if (!active) begin
           action             = LIST_REMOVE;
           credit_next.listed = 1'b0;
@@ -391,6 +419,40 @@ module bvx_ecs_flows
     endcase
   end
 
+  // Expect the smaller of the credit not yet spent and the bytes reported queued, so a grant
+  // to a sparse flow is charged only the bytes that it will bring
+  logic [EXPECT_W-1:0] credit_left;
+  logic [EXPECT_W-1:0] credit_left_granted;
+  logic                all_queued;
+  logic [EXPECT_W-1:0] expected_bytes;
+
+  assign credit_left = bytes_left(stored.granted_bytes - p2_spent);
+  assign credit_left_granted = bytes_left(granted_next - p2_spent);
+
+  always_comb begin
+    logic [EXPECT_W-1:0] left;
+    left = grant_issued ? credit_left_granted : credit_left;
+    all_queued = p2_queued_left <= left;
+    expected_bytes = all_queued ? p2_queued_left : left;
+  end
+
+  // Count the cells the same way, at the flow's density while credit is the limit
+  logic [SLOTS_W-1:0] cells_kept;
+  logic [  SLOTS_W:0] cells_added;
+  logic [SLOTS_W-1:0] expected_cells;
+
+  assign cells_kept = ((p2_kind == OP_ARRIVAL) && (stored.expected_cells != '0))
+                    ? stored.expected_cells - 1'b1
+                    : (p2_kind == OP_ARRIVAL) ? '0 : stored.expected_cells;
+  assign cells_added = {1'b0, cells_kept} + (grant_issued ? {1'b0, grant_cells} : '0);
+
+  always_comb begin
+    if (expected_bytes == '0) expected_cells = '0;
+    else if (all_queued) expected_cells = p2_queued_unarrived;
+    else if (cells_added[SLOTS_W]) expected_cells = p2_queued_unarrived;
+    else expected_cells = min_slots(cells_added[SLOTS_W-1:0], p2_queued_unarrived);
+  end
+
   // Close a flow that has nothing left in flight
   logic               reservation_cleared;
   logic [SLOTS_W-1:0] reservation_done;
@@ -425,9 +487,10 @@ module bvx_ecs_flows
     if (closing) begin
       credit_done.open         = 1'b0;
       credit_done.credit_slots = '0;
-      credit_done.taken        = '0;
     end
-    credit_done.reservation = reservation_done;
+    credit_done.reservation    = reservation_done;
+    credit_done.expected_bytes = expected_bytes;
+    credit_done.expected_cells = expected_cells;
   end
 
   // Write back
@@ -455,6 +518,10 @@ module bvx_ecs_flows
       w1_credit  <= w0_entry.credit;
     end
   end
+
+  // Tell the lists a cycle ahead which attempt returns
+  assign attempt_ending = p2_valid && (p2_kind == OP_GRANT);
+  assign attempt_flow   = p2_flow;
 
   // Stage three: report the outcome
   logic was_waiting;
@@ -506,27 +573,44 @@ module bvx_ecs_flows
     end
   end
 
-  // Hand the cells of each grant to the cell shaper, no more than are still to come
-  logic               charge_pending;
-  logic [SLOTS_W-1:0] charge_step_cells;
-  logic [SLOTS_W-1:0] charge_unarrived;
+  // Charge the shapers with the change in what the flow is expected to bring. A cell that
+  // arrives beyond the expectation is charged on arrival.
+  logic                      p3_valid;
+  logic [      LANE_W-1:0] p3_lane;
+  logic [    EXPECT_W-1:0] p3_bytes_before;
+  logic [    EXPECT_W-1:0] p3_bytes_after;
+  logic [  CELL_LEN_W-1:0] p3_arrival_bytes;
+  logic [     SLOTS_W-1:0] p3_cells_before;
+  logic [     SLOTS_W-1:0] p3_cells_after;
+  logic                    p3_arrival;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      charge_pending <= 1'b0;
-      charge_valid   <= 1'b0;
+      p3_valid     <= 1'b0;
+      charge_valid <= 1'b0;
     end else begin
-      charge_pending <= p2_valid && grant_issued;
-      charge_valid   <= charge_pending;
+      p3_valid     <= p2_valid;
+      charge_valid <= p3_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (p2_valid) begin
-      charge_step_cells <= grant_cells;
-      charge_unarrived  <= p2_queued_unarrived;
+      p3_lane          <= p2_flow[FLOW_W-1-:LANE_W];
+      p3_bytes_before  <= stored.expected_bytes;
+      p3_bytes_after   <= expected_bytes;
+      p3_arrival_bytes <= p2_arrival_bytes;
+      p3_cells_before  <= stored.expected_cells;
+      p3_cells_after   <= expected_cells;
+      p3_arrival       <= p2_kind == OP_ARRIVAL;
     end
-    if (charge_pending) charge_cells <= CHARGE_W'(min_slots(charge_step_cells, charge_unarrived));
+    if (p3_valid) begin
+      charge_lane  <= p3_lane;
+      charge_bytes <= $signed({2'b00, p3_bytes_after}) - $signed({2'b00, p3_bytes_before})
+                    + $signed(BYTE_CHARGE_W'(p3_arrival_bytes));
+      charge_cells <= $signed({2'b00, p3_cells_after}) - $signed({2'b00, p3_cells_before})
+                    + $signed(CELL_CHARGE_W'(p3_arrival));
+    end
   end
 
 endmodule

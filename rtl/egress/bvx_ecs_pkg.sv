@@ -25,14 +25,14 @@ package bvx_ecs_pkg;
   localparam int unsigned SCALE_W = 15;
   localparam int unsigned TOKEN_FRACTION_W = 16;
   localparam int unsigned INCREMENT_W = 27;
-  localparam int unsigned TOKEN_W = 36;
+  localparam int unsigned TOKEN_W = 40;
 
   // A lane drains an eighth of the host transmit bus, 16 bytes per cycle (68.2 Gb/s). Tokens
   // per cycle of one lane, divided by 256.
   localparam int unsigned LANE_TOKENS = 4096;
 
   // Global cell shaper, one cell per cycle
-  localparam int unsigned CELL_TOKEN_W = 16;
+  localparam int unsigned CELL_TOKEN_W = 20;
   localparam int unsigned CELL_BURST = 128;
 
   // Steps of bytes per cell for the cell estimate of a grant, and cells per grant
@@ -40,6 +40,11 @@ package bvx_ecs_pkg;
   localparam int unsigned DENSITY_BYTES[DENSITY_STEPS] = '{64, 80, 96, 112, 128, 160, 192, 224, 256};
   localparam int unsigned CHARGE_W = 7;
   localparam int unsigned DENSITY_W = $clog2(DENSITY_STEPS);
+
+  // Bytes and cells a flow is expected to bring that the shapers have already been charged
+  localparam int unsigned EXPECT_W = 22;
+  localparam int unsigned BYTE_CHARGE_W = EXPECT_W + 2;
+  localparam int unsigned CELL_CHARGE_W = SLOTS_W + 2;
 
   // Bucket depth in credits. A shallow bucket loses the tokens of every short gap in demand
   // and keeps a saturated port a few percent below its rate.
@@ -88,6 +93,8 @@ package bvx_ecs_pkg;
     logic [TAKEN_W-1:0]          taken;
     logic [SOURCE_DEFICIT_W-1:0] deficit;
     logic [DENSITY_W-1:0]        density;
+    logic [EXPECT_W-1:0]         expected_bytes;
+    logic [SLOTS_W-1:0]          expected_cells;
     logic                        open;
     logic                        listed;
   } flow_credit_t;

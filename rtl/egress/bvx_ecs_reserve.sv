@@ -21,6 +21,7 @@ module bvx_ecs_reserve
     output logic signed [      DELTA_W:0] open_room,
     output logic        [    SLOTS_W-1:0] pending,
     output logic                          flows_waiting,
+    output logic                          others_waiting,
     output logic        [NUM_EQUEUES-1:0] queue_open,
     output logic                          slow,
     output logic                          stop
@@ -115,6 +116,7 @@ module bvx_ecs_reserve
   end
 
   assign flows_waiting = (waiting != '0);
+  assign others_waiting = (waiting > WAITING_W'(1));
   assign slow = committed >= SLOTS_W'(cfg.ecs_slow_threshold);
   assign stop = committed >= SLOTS_W'(cfg.ecs_stop_threshold);
 

@@ -25,8 +25,10 @@ module bvx_ecs_sched
     input  logic              request_ready,
     output logic [FLOW_W-1:0] request_flow,
 
-    // Outcome of an attempt
-    input logic         result_valid,
+    // Outcome of an attempt, announced a cycle ahead
+    input logic              attempt_ending,
+    input logic [FLOW_W-1:0] attempt_flow,
+    input logic              result_valid,
     input list_result_t result,
 
     // Flow that became active
@@ -180,11 +182,13 @@ module bvx_ecs_sched
     end
   end
 
-  // Readiness of each list. The class stage may count a list whose result returns in this
-  // cycle as ready, because the port stage checks it again once the result has been applied.
+  // Readiness of each list. A list whose result returns in this cycle counts as ready, and a
+  // pick of it takes the head that the result leaves. The registered class stage also counts a
+  // list whose result returns in the next cycle.
   logic [NUM_EQUEUES-1:0] has_work;
   logic [NUM_EQUEUES-1:0] ready;
   logic [NUM_EQUEUES-1:0] ready_early;
+  logic [NUM_EQUEUES-1:0] ready_soon;
 
   always_comb begin
     for (int index = 0; index < NUM_EQUEUES; index++) begin
@@ -193,6 +197,8 @@ module bvx_ecs_sched
       ready_early[index] = ready[index] || (has_work[index] && result_valid
                          && (result_queue == EQUEUE_W'(index))
                          && !((result.action == LIST_REMOVE) && (count[index] == COUNT_W'(1))));
+      ready_soon[index] = ready_early[index] || (has_work[index] && attempt_ending
+                        && (flow_queue(attempt_flow) == EQUEUE_W'(index)));
     end
   end
 
@@ -223,8 +229,8 @@ module bvx_ecs_sched
         class_pick_t            strict_pick;
         class_pick_t            weighted_pick;
         for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-          strict_ready[tclass] = ready_early[lane*NUM_CLASSES+tclass] && class_strict[tclass];
-          weighted_ready[tclass] = ready_early[lane*NUM_CLASSES+tclass] && !class_strict[tclass]
+          strict_ready[tclass] = ready_soon[lane*NUM_CLASSES+tclass] && class_strict[tclass];
+          weighted_ready[tclass] = ready_soon[lane*NUM_CLASSES+tclass] && !class_strict[tclass]
                                  && class_funded[lane*NUM_CLASSES+tclass];
         end
         strict_pick   = class_highest(strict_ready);
@@ -263,7 +269,8 @@ module bvx_ecs_sched
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_ready[lane] = lane_pick_valid[lane] && ready[{LANE_W'(lane), lane_pick[lane]}] && lane_open[lane];
+      lane_ready[lane] = lane_pick_valid[lane] && ready_early[{LANE_W'(lane), lane_pick[lane]}]
+                       && lane_open[lane];
       strict_lanes[lane] = lane_ready[lane] && port_strict[lane];
       weighted_lanes[lane] = lane_ready[lane] && !port_strict[lane] && port_funded[lane];
     end
@@ -276,16 +283,47 @@ module bvx_ecs_sched
   assign issue_valid        = (strict_lane_pick.valid || weighted_lane_pick.valid) && enable
                             && (!slow || (slow_gap == 2'(SLOW_GAP))) && !append_starved;
 
-  assign request_valid = issue_valid;
-  assign request_flow = {issue_queue, head[issue_queue]};
+  // Hold the pick in a register, so the flow table address comes from flops. The list is
+  // busy from the pick on, so its head cannot move before the attempt is taken.
+  logic                 load;
+  logic                 held_valid;
+  logic [ EQUEUE_W-1:0] held_queue;
+  logic [ADAPTER_W-1:0] held_source;
+  logic                 issued;
+
+  assign issued = held_valid && request_ready;
+  assign load   = issue_valid && (!held_valid || request_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else if (load) begin
+      held_valid <= 1'b1;
+    end else if (issued) begin
+      held_valid <= 1'b0;
+    end
+  end
+
+  logic head_moves;
+
+  assign head_moves = result_valid && (result_queue == issue_queue)
+                    && ((result.action == LIST_REMOVE) || rotate);
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      held_queue  <= issue_queue;
+      held_source <= head_moves ? head_next[issue_queue] : head[issue_queue];
+    end
+  end
+
+  assign request_valid = held_valid;
+  assign request_flow  = {held_queue, held_source};
 
   // Fetch the successor of an issued head
-  logic                issued;
   logic                fetch_valid;
   logic                fetch_use;
   logic [EQUEUE_W-1:0] fetch_queue;
 
-  assign issued            = request_valid && request_ready;
   assign next_read         = issued;
   assign next_read_address = request_flow;
 
@@ -297,9 +335,9 @@ module bvx_ecs_sched
       slow_gap    <= '0;
     end else begin
       fetch_valid <= issued;
-      fetch_use   <= issued && (count[issue_queue] > 1);
-      fetch_queue <= issue_queue;
-      if (issued) slow_gap <= '0;
+      fetch_use   <= issued && (count[held_queue] > 1);
+      fetch_queue <= held_queue;
+      if (load) slow_gap <= '0;
       else if (slow_gap != 2'(SLOW_GAP)) slow_gap <= slow_gap + 1'b1;
     end
   end
@@ -342,7 +380,6 @@ module bvx_ecs_sched
       busy      <= '0;
     end else begin
       if (fetch_valid && fetch_use) head_next[fetch_queue] <= next_read_data;
-      if (issued) busy[issue_queue] <= 1'b1;
       if (result_valid) begin
         busy[result_queue] <= 1'b0;
         if (result.action == LIST_REMOVE) begin
@@ -363,6 +400,7 @@ module bvx_ecs_sched
         if (count[append_queue] == '0) head[append_queue] <= append_source;
         if (count[append_queue] == COUNT_W'(1)) head_next[append_queue] <= append_source;
       end
+      if (load) busy[issue_queue] <= 1'b1;
     end
   end
 
@@ -437,7 +475,7 @@ module bvx_ecs_sched
         port_deficit[lane] <= next_deficit;
         port_refill_funds[lane] <= next_deficit + deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]) > 0;
       end
-      if (issued) begin
+      if (load) begin
         port_last <= issue_lane;
         if (!lane_pick_strict[issue_lane]) class_last[issue_lane] <= lane_pick[issue_lane];
       end

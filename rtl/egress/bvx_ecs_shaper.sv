@@ -8,18 +8,16 @@ module bvx_ecs_shaper
     input logic rst_n,
 
     // Settings
-    input logic [              6:0] breakout,
-    input logic [              7:0] overspeed,
+    input logic [                 6:0] breakout,
+    input logic [                 7:0] overspeed,
     input logic [NUM_LANES*RATE_W-1:0] port_rate,
-    input logic [     CREDIT_W-1:0] credit,
+    input logic [        CREDIT_W-1:0] credit,
 
-    // Grants issued
-    input logic              charge_valid,
-    input logic [LANE_W-1:0] charge_lane,
-
-    // Cell estimates of the grants
-    input logic                cell_charge_valid,
-    input logic [CHARGE_W-1:0] cell_charge,
+    // Changes in the bytes and cells that flows are expected to bring, one per bank
+    input logic        [FLOW_BANKS-1:0]                    charge_valid,
+    input logic        [FLOW_BANKS-1:0][       LANE_W-1:0] charge_lane,
+    input logic signed [FLOW_BANKS-1:0][BYTE_CHARGE_W-1:0] charge_bytes,
+    input logic signed [FLOW_BANKS-1:0][CELL_CHARGE_W-1:0] charge_cells,
 
     // Lanes with tokens left, and room under one cell per cycle
     output logic [NUM_LANES-1:0] lane_open,
@@ -27,19 +25,19 @@ module bvx_ecs_shaper
 );
 
   typedef logic signed [TOKEN_W-1:0] token_t;
+  typedef logic signed [BYTE_CHARGE_W:0] lane_charge_t;
+  typedef logic signed [CELL_CHARGE_W:0] cell_charge_t;
 
   // Scale each port by its programmed rate, or by its lanes times the overspeed
   logic [NUM_LANES-1:0][    SCALE_W-1:0] scale;
   logic [NUM_LANES-1:0][INCREMENT_W-1:0] increment;
-  token_t                                charge_tokens;
   token_t                                burst_tokens;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      scale         <= '0;
-      increment     <= '0;
-      charge_tokens <= '0;
-      burst_tokens  <= '0;
+      scale        <= '0;
+      increment    <= '0;
+      burst_tokens <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         logic [RATE_W-1:0] rate;
@@ -51,43 +49,42 @@ module bvx_ecs_shaper
         end
         increment[lane] <= INCREMENT_W'(scale[lane]) * INCREMENT_W'(LANE_TOKENS);
       end
-      charge_tokens <= token_t'(credit) <<< TOKEN_FRACTION_W;
-      burst_tokens  <= token_t'(credit) <<< (TOKEN_FRACTION_W + BURST_SHIFT);
+      burst_tokens <= token_t'(credit) <<< (TOKEN_FRACTION_W + BURST_SHIFT);
     end
   end
 
-  // Precompute the two addends so that the bucket takes one add per cycle
-  token_t [NUM_LANES-1:0] add_idle;
-  token_t [NUM_LANES-1:0] add_charged;
+  // Sum the charges of both banks per lane
+  lane_charge_t [NUM_LANES-1:0] lane_charge;
+  cell_charge_t                 cell_charge;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      add_idle    <= '0;
-      add_charged <= '0;
+      lane_charge <= '0;
+      cell_charge <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        add_idle[lane]    <= token_t'(increment[lane]);
-        add_charged[lane] <= token_t'(increment[lane]) - charge_tokens;
+        lane_charge_t sum;
+        sum = '0;
+        for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+          if (charge_valid[bank] && (charge_lane[bank] == LANE_W'(lane))) begin
+            sum = sum + lane_charge_t'($signed(charge_bytes[bank]));
+          end
+        end
+        lane_charge[lane] <= sum;
+      end
+      begin
+        cell_charge_t sum;
+        sum = '0;
+        for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+          if (charge_valid[bank]) sum = sum + cell_charge_t'($signed(charge_cells[bank]));
+        end
+        cell_charge <= sum;
       end
     end
   end
 
-  // Register the charge
-  logic              charged;
-  logic [LANE_W-1:0] charged_lane;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      charged      <= 1'b0;
-      charged_lane <= '0;
-    end else begin
-      charged      <= charge_valid;
-      charged_lane <= charge_lane;
-    end
-  end
-
   // Fill the buckets up to the burst depth. The full flag is registered from the previous
-  // count, so a bucket can pass its cap by two increments.
+  // count, so a bucket can pass its cap by two increments or by a refund.
   token_t [NUM_LANES-1:0] tokens;
   logic   [NUM_LANES-1:0] full;
 
@@ -97,12 +94,9 @@ module bvx_ecs_shaper
       full   <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        logic   hit;
-        token_t addend;
-        hit = charged && (charged_lane == LANE_W'(lane));
-        if (full[lane]) addend = hit ? -charge_tokens : '0;
-        else addend = hit ? add_charged[lane] : add_idle[lane];
-        tokens[lane] <= tokens[lane] + addend;
+        token_t fill;
+        fill = full[lane] ? '0 : token_t'(increment[lane]);
+        tokens[lane] <= tokens[lane] + fill - (token_t'(lane_charge[lane]) <<< TOKEN_FRACTION_W);
         full[lane]   <= tokens[lane] >= burst_tokens;
       end
     end
@@ -112,7 +106,7 @@ module bvx_ecs_shaper
     for (int lane = 0; lane < NUM_LANES; lane++) lane_open[lane] = !tokens[lane][TOKEN_W-1];
   end
 
-  // Add one cell per cycle, the rate of egress admission, and take each estimate
+  // Add one cell per cycle, the rate of egress admission, up to a burst
   typedef logic signed [CELL_TOKEN_W-1:0] cell_token_t;
 
   cell_token_t cell_tokens;
@@ -121,10 +115,9 @@ module bvx_ecs_shaper
     if (!rst_n) begin
       cell_tokens <= '0;
     end else begin
-      cell_token_t addend;
-      addend = (cell_tokens < cell_token_t'(CELL_BURST)) ? cell_token_t'(1) : '0;
-      if (cell_charge_valid) addend = addend - cell_token_t'(cell_charge);
-      cell_tokens <= cell_tokens + addend;
+      cell_token_t fill;
+      fill = (cell_tokens < cell_token_t'(CELL_BURST)) ? cell_token_t'(1) : '0;
+      cell_tokens <= cell_tokens + fill - cell_token_t'(cell_charge);
     end
   end
 

@@ -378,6 +378,72 @@
     check(bad == 0, $sformatf("port shaping, %s: %0d ports off their rate", name, bad));
   endtask
 
+  // Append one 256-byte packet per flow and period, spread evenly over the period
+  task automatic sparse_traffic(int flows[$], int period, int cycles, output longint offered);
+    offered = 0;
+    for (int step = 0; step < cycles; step++) begin
+      foreach (flows[index]) begin
+        if ((step + index * period / flows.size()) % period == 0) begin
+          append_packet(flows[index], 256);
+          offered += 256;
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic longint arrived_sum(int flows[$]);
+    longint sum;
+    sum = 0;
+    foreach (flows[index]) sum += arrived_bytes[flows[index]];
+    return sum;
+  endfunction
+
+  // Sparse flows use half of each credit, and the port still carries its full rate
+  task automatic test_sparse_shaping();
+    int     flows[$];
+    longint start;
+    longint offered;
+    longint carried;
+    real    rate;
+    int     window;
+    $display("test port shaping with sparse flows");
+    default_config();
+    aging_time   = 300;
+    refresh_time = 2000;
+    restart();
+    cfg.breakout = 7'h07;
+    cfg.ecs_port_rate[11:0] = 12'd256;
+    rate   = port_rate_bytes(0);
+    window = 30000;
+    for (int source = 0; source < 64; source++) flows.push_back(flow_of(0, 0, source));
+
+    // Below the rate every packet passes
+    sparse_traffic(flows, 1170, 4000, offered);
+    start = arrived_sum(flows);
+    sparse_traffic(flows, 1170, window, offered);
+    carried = arrived_sum(flows) - start;
+    $display("  below the rate: %0d bytes offered, %0d carried, port rate %0.1f bytes per cycle", offered,
+             carried, rate);
+    check(real'(carried) >= 0.95 * real'(offered),
+          $sformatf("sparse shaping: %0d of %0d offered bytes carried below the rate", carried, offered));
+
+    // Above the rate the port is held to it
+    sparse_traffic(flows, 512, 4000, offered);
+    start = arrived_sum(flows);
+    sparse_traffic(flows, 512, window, offered);
+    carried = arrived_sum(flows) - start;
+    $display("  above the rate: %0d bytes offered, %0d carried, %0.0f expected", offered, carried,
+             rate * real'(window));
+    check(real'(carried) <= rate * real'(window) * 1.01 + real'(34 * credit_of()),
+          $sformatf("sparse shaping: %0d bytes carried above the rate", carried));
+    check(real'(carried) >= rate * real'(window) * 0.97,
+          $sformatf("sparse shaping: only %0d bytes carried above the rate", carried));
+    settle(600, 600000);
+    check_drained("sparse shaping");
+    check_released("sparse shaping");
+  endtask
+
   // Grants stay under one admitted cell per cycle whatever the packet size
   task automatic test_cell_shaper(string name, int packet_bytes, cell_size_e cell_size, credit_size_e credit_size);
     int     active[$];
@@ -856,6 +922,7 @@
     test_port_shaping("four 2-lane ports, one rated at half a lane", 7'h07, 20, 4, 128, '{0, 2, 4, 6});
     test_port_shaping("one 8-lane port", 7'h00, 12, -1, 0, '{0});
     test_port_shaping("4-lane, 2-lane and two 1-lane ports, one rated at 0.39 lane", 7'h45, 18, 7, 100, '{0, 4, 6, 7});
+    test_sparse_shaping();
     test_quota();
     test_reported_cells();
     test_packet_in_flight();
