@@ -925,10 +925,24 @@ Active flows wait in 64 lists, one per output queue, linked through an 8,192-ent
 next-pointer RAM with head, tail and count in flops, and each list has at most one attempt
 in flight. The class level picks a list per lane by strict priority or deficit round robin
 and is registered, and the port level picks a lane the same way in the next cycle. The
-source level is the list order, with a per-flow deficit in the flow table that keeps a
-flow at the head while it has quantum left. Every level is charged the credit size per
-grant. A list whose flows have all been refused in turn is set aside until the next
-append or a retry timer, so a strict list that waits for room cannot block the others.
+port pick is held in a register, so the flow table address always comes from flops. A
+list is busy from its pick until its outcome returns. The class level already counts a
+list whose attempt is in the last flow-table stage, and the port level counts one whose
+outcome returns in the same cycle and takes the head that the outcome leaves, so one list
+still gets an attempt every four cycles.
+
+The source level is the list order, with a per-flow deficit in the flow table that keeps a
+flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
+of the source in ``ECS_SOURCE``. A strict flow is appended at the head of its list and is
+kept there after every grant. The append waits while the list is busy, because an outcome
+always applies to the head. Every level is charged the credit size per grant. A list whose
+flows have all been refused in turn is set aside until the next append or a retry timer,
+so a strict list that waits for room cannot block the others.
+
+A flow that closed after it reached ``ECS_FLOW_QUOTA`` keeps its count of bytes taken. Its
+next attempt while another flow waits to open is refused and clears the count. Without
+this, grants that only repay the overdraft of its last packet can come ahead of the
+waiting flow's opening.
 
 Reservation and throttling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -936,11 +950,51 @@ Reservation and throttling
 The reservation unit (``bvx_ecs_reserve``) sums the reservation changes of both banks, in
 total and per output queue, and compares occupancy plus reservation with the queue, slow
 and stop thresholds. Above the slow threshold one attempt is made every four cycles, and
-none above the stop threshold or while any link receive buffer asserts ``xoff``. Openings
+none above the stop threshold. The number of link receive buffers asserting ``xoff`` is
+counted each cycle and compared with the two levels of ``ECS_LINK_THROTTLE``. Openings
 are limited by the lower of the stop threshold and the buffer size.
 
-*Not built in this release:* port shaping and the global cell shaper (``ECS_OVERSPEED`` is
-not read), and multicast flows.
+Shapers
+~~~~~~~
+
+Both shapers are charged with what the grants will bring, not with the credit they carry.
+A flow entry keeps the bytes and cells that the flow is expected to bring and that the
+shapers have already been charged for. The expected bytes are the smaller of the credit
+not yet spent (granted less reported aged, arrived and written-off bytes) and the bytes
+reported queued that have not arrived. Every operation on the flow recomputes them, and
+the change plus the bytes of an arriving cell is charged to the port's bucket three
+cycles later. A grant to a flow with a deep queue is therefore charged one credit, a grant
+to a sparse flow only the packet it waits for, and a source that spends leftover credit
+on a new packet is charged when its flow status reports the packet. Aged and written-off
+bytes come back as a refund. Bytes that a source sends beyond its credit (the last packet
+may overdraw it) are charged when they arrive.
+
+The expected cells follow the same rule. When the credit covers everything reported
+queued, they are the reported cells not yet arrived. Otherwise each grant adds the cells
+of one credit at the flow's density (``step_charge``), capped by the cells not yet
+arrived. A flow status stores that density in the flow entry as one of nine steps from 64
+to 256 bytes per cell, rounded down, so the estimate is high by at most a quarter.
+
+Each possible first lane has a token bucket (``bvx_ecs_shaper``) that the port level checks
+before it picks the lane. The bucket holds tokens in 1/65,536 byte, so the rate is exact to
+a few parts per million. A port that is not rated in ``ECS_PORT_RATE`` fills at its share
+of the host transmit bus (16 bytes per cycle per lane, 68.2 Gb/s) times
+``ECS_OVERSPEED``/16. The bucket is 32 credits deep, so the tokens of a short gap in demand
+are not lost. A lane whose bucket is empty drops out of the port round and rejoins it with
+no deficit. The bucket may run into debt by the attempts in flight and by charges that no
+grant precedes (leftover credit and overdrafts). Those are bounded by the reservations,
+so the 40-bit count cannot wrap.
+
+The global cell shaper gains one cell per cycle, the rate of egress admission, up to 128
+cells, and holds every grant while it is below zero. Charges reach it from both banks in
+the same cycle and are summed first.
+
+The stored density also sizes the reservation. A grant adds the cells of one credit at the
+flow's density, where it used to add one slot per 64 bytes, and every arriving cell frees
+one slot. With 256-byte cells and 2,048-byte credits the old rule grew a long-open flow by
+24 slots a grant until its reservation reached the stop threshold and held every grant.
+
+*Not built in this release:* multicast flows.
 
 Egress port scheduler (bvx_eps)
 -------------------------------
@@ -1098,6 +1152,9 @@ Checker                        Main assertions
 ``bvx_ecs_checker``            One outcome of each kind per cycle, one attempt in flight per
                                list, results return to the list that was tried, total
                                reservation within the buffer and never negative
+``bvx_ecs_shaper_checker``     Port buckets owe at most one grant per class list, and the cell
+                               shaper owes at most one estimate per list and stays within its
+                               depth
 ``bvx_eps_checker``            Host handshake and byte-enable rules, sideband constant over a
                                packet, pops only of unpaused queues, hand-backs only of paused
                                ones, one beat per cycle
@@ -1148,7 +1205,7 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_ero``  Reassembly contexts                             1          9,216 x 97      873
 ``bvx_ero``  Reassembly busy flags and stamps                1          9,216 x 25      225
 ``bvx_ero``  Per-source statistics, walker and read copies   2          128 x 256       64
-``bvx_ecs``  Flow table banks                                2          4,096 x 332     2,656
+``bvx_ecs``  Flow table banks                                2          4,096 x 336     2,688
 ``bvx_ecs``  Active-list next pointers                       1          8,192 x 7       56
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
 ===========  ==============================================  =========  ==============  =======

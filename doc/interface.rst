@@ -938,7 +938,7 @@ initialization. Fields not listed read as zero.
      - ``ECS_OVERSPEED``
      - RW
      - 0x00000010
-     - [7:0] port shaper overspeed in sixteenths (later release)
+     - [7:0] port shaper overspeed in sixteenths of the port's host-bus share
    * - 0x00A4
      - ``EPS_STRICT``
      - RW
@@ -998,6 +998,26 @@ initialization. Fields not listed read as zero.
      - WO
      - 0x00000000
      - [11:0] group. A write copies the staged adapter and lane sets into that group's entry
+   * - 0x01C0 to 0x01CC
+     - ``ECS_PORT_RATE0`` to ``3``
+     - RW
+     - 0x00000000
+     - Grant rate of the port at lane 2r in [11:0] and at lane 2r + 1 in [27:16], in
+       1/256 of a lane (0.0625 bytes per cycle). Zero selects the host-bus share times
+       ``ECS_OVERSPEED``
+   * - 0x01D0
+     - ``ECS_LINK_THROTTLE``
+     - RW
+     - 0x00000101
+     - [4:0] number of link receive buffers asserting ``xoff`` at which grant attempts
+       slow to one every four cycles, [12:8] the number at which they stop. Zero turns
+       either throttle off
+   * - 0x0400 to 0x05FC
+     - ``ECS_SOURCE``
+     - RW
+     - 0x00000000
+     - One entry per source adapter at 0x0400 + 4 x source: [11:0] DWRR quantum in bytes
+       (zero selects the source quantum of ``ECS_SCHED``), [16] strict
    * - 0x00D0
      - ``EGR_OCCUPANCY``
      - RO
@@ -1062,6 +1082,25 @@ packets of one VOQ service, and zero counts as one. The sprayer charges each lin
 bytes of the header, payload beats and trailer of every cell it sends there. A control
 message whose destination no usable link reaches is dropped without a count, because
 running totals repair it once a link returns.
+
+Within one output queue, a strict source is served before every weighted source and keeps
+the turn for as long as it needs credit, and weighted sources share by deficit round robin
+with their own quanta. Among strict sources the one that became active last goes first. A
+strict source that is refused for lack of room goes to the back of the queue until it is
+next served.
+
+The credit scheduler shapes the bytes that its grants bring to each local port, not the
+credit they carry, so a port of sparse flows whose packets use a small part of each credit
+still reaches its rate. A lane of a port is worth 16 bytes per cycle (68.2 Gb/s, an eighth
+of the host transmit bus), so a port of n lanes with a zero ``ECS_PORT_RATE`` field
+receives at most n x 16 x ``ECS_OVERSPEED``/16 bytes per cycle. To shape a port at its
+Ethernet rate, program its rate field, for example 375 for 100 Gb/s. Over any window of w
+cycles the unicast payload that arrives for one port stays within its rate times w plus 40
+credits, plus the bytes by which sources overdraw their credit with their last packet. All
+grants together bring at most one cell per cycle plus a burst of 128 cells and one credit.
+The cells of a grant are estimated from the bytes and cells that a flow has reported and
+that have not yet arrived, so this bound holds for flows whose packet sizes do not change
+abruptly.
 
 ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. An event
 in the same cycle as a write of one to its status bit leaves the bit set.

@@ -84,6 +84,9 @@
 #define BVX_ECS_SLOW_THRESHOLD      0x0098u
 #define BVX_ECS_STOP_THRESHOLD      0x009Cu
 #define BVX_ECS_OVERSPEED           0x00A0u
+#define BVX_ECS_PORT_RATE(r)        (0x01C0u + 4u * (uint32_t)(r))
+#define BVX_ECS_SOURCE(s)           (0x0400u + 4u * (uint32_t)(s))
+#define BVX_ECS_LINK_THROTTLE       0x01D0u
 
 #define BVX_EPS_STRICT              0x00A4u
 #define BVX_EPS_CLASS_WEIGHT(r)     (0x00A8u + 4u * (uint32_t)(r))
