@@ -370,60 +370,107 @@ Ingress dispatcher and sprayer (bvx_dsp)
 ----------------------------------------
 
 The dispatcher is split into service selection (``bvx_dsp_ready``), cell numbering and
-spraying (``bvx_dsp_spray``) and message spraying (``bvx_dsp_ctl``).
+spraying (``bvx_dsp_spray``), the flush detector (``bvx_dsp_flush``) and message spraying
+(``bvx_dsp_ctl``).
 
 Service selection
 ~~~~~~~~~~~~~~~~~
 
-Tokens join a ready list per class, linked through a 4,104-entry next-pointer RAM with
-head, second entry, tail and count in flops. The entry behind the new head is fetched
-when the head is popped, so a list can be popped in every cycle while a token joins it.
-The budget of each token waits in a second RAM. Multicast queues wait in an eight-bit
-mask instead.
+Tokens join a ready list per class. The first four tokens of a list, each with its budget,
+are kept in flops, and the rest are linked through a 4,096-entry RAM whose entry for a
+queue holds the token behind it. The head of the RAM part is kept in flops as well, so a
+refill moves that head into the flops of its class and reads the entry behind it in the
+same cycle. The refill is chosen one cycle ahead by a round robin over the classes with
+room in flops and tokens in RAM (classes with fewer than two tokens in flops first), and a
+class refilled in one cycle is skipped in the next, until its new RAM head has arrived.
+Every RAM address therefore comes from a flop. A class can be popped in every cycle for
+four pops and then in every second cycle, which is more than a queue service needs. The
+eight multicast queues, one per class, wait in an eight-bit mask with their budgets in
+flops.
 
-The choice is made in one cycle. A two-way deficit round robin splits service between
-unicast and multicast, a class is chosen by strict priority or deficit round robin, and
-the head of its list is served. Deficits are charged with the bytes of each finished
-service. A lone weighted requester restarts from one quantum, so a long service neither
-stalls it nor leaves it a debt. Round robin among the queues of a class follows from the
-list order, because a served queue that is still eligible rejoins the tail. Requests pass
-through a three-entry FIFO, enough for one to leave, one to wait and one to arrive in
-every cycle. The buffer manager serves one queue at a time, so the cells of a packet
-always leave back to back and are never preempted by a higher class.
+The choice is made in one cycle from flops. A two-way deficit round robin splits service
+between unicast and multicast, a class is chosen by strict priority or deficit round
+robin, and the head of its list is served. The request, with the queue, its budget and
+its packet limit, is written to a three-entry FIFO in the cycle of the choice, which holds
+one request to leave, one to wait and one to arrive in every cycle. Deficits are charged
+with the bytes of each finished service. The deficit logic works out every outcome (kept,
+refilled, restarted) with its sign from the flops, and the choice only selects one, so
+no adder follows the arbiter. Round robin among the queues of a class follows from the
+list order, because a served queue that is still eligible rejoins the tail. The buffer
+manager serves one queue at a time, so the cells of a packet always leave back to back and
+are never preempted by a higher class.
 
-The eight multicast queues, one per class, are chosen among themselves by a second
-instance of the class picker, with the same strict set and weights as unicast, and
-charged with the bytes of each multicast service. A multicast class is left out of the
-choice while its bit of ``mc_pause`` is set, which stops new services of that class but
-lets a service already requested finish. Because a class has a single multicast queue and
-up to three services can be in flight, a strict multicast class takes about a fifth of
-the bytes against seven busy weighted classes, not all of them. No credit is needed, so
-a multicast token always carries an unlimited budget.
+In the split, a side is active while it is busy or while one of its services is in
+flight, and multicast also stays active after a service that left its queue not empty,
+until the token is back. A round ends only when no active side has credit left, and
+every active side is refilled at its end. A single multicast queue, which is away for
+every service, therefore keeps its programmed share instead of missing the refills. While
+a side that is away still has credit, the other side waits once its own credit is spent.
+Only a side that is alone restarts from one quantum, so a long service neither stalls it
+nor leaves it a debt. While unicast is busy, multicast has one service in flight at a
+time. Its services are large (up to the burst of whole packets, with no budget) and are
+charged only when they end, so several in flight would overrun its share by whole
+services and leave the split off by several percent over tens of thousands of cycles.
+
+The multicast classes are chosen among themselves by a second instance of the class
+picker, with the same strict set and weights as unicast, and charged with the bytes of
+each multicast service. A multicast class is left out while its bit of ``mc_pause`` is
+set, which stops new services of that class but lets a service already requested finish.
+Because a class has a single multicast queue and up to three services can be in flight, a
+strict multicast class takes about a fifth of the bytes against seven busy weighted
+classes, not all of them. No credit is needed, so a multicast token always carries an
+unlimited budget.
 
 Numbering and spraying
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Cells from the buffer manager pass through one register stage and a two-entry FIFO into
-one output stage. The first cell of a multicast packet reads the adapter set of its group
-from the group table as it is taken, and the answer, which comes a cycle later, joins the
-cell in the register stage. Later cells of the packet reuse it, so a table write takes
-effect for packets whose first cell is taken after it. On the way out of the FIFO, a cell
-takes the next sequence number of its destination adapter from 128 counters in flops (one
-more serves multicast), and the packet number of its first cell. The header is built
+Cells from the buffer manager pass through a two-entry FIFO into one output stage. The
+first cell of a multicast packet reads the adapter set of its group from the group table
+as it enters the FIFO. The answer comes a cycle later and waits in a FIFO of its own until
+that cell leaves, or is taken from the table output when the cell leaves in that cycle,
+so unicast cells see no extra stage. Later cells of the packet reuse it, so a table write
+takes effect for packets whose first cell is taken after it. On the way out of the FIFO, a
+cell takes the next sequence number of its destination adapter from 128 counters in flops
+(one more serves multicast), and the packet number of its first cell. The header is built
 here, and the link adds ``xoff`` and the HEC.
 
 In the output stage a deficit round robin in bytes picks one of the links that are
 usable, reach the destination, are free of plane ``xoff`` and have room for a whole cell.
 For a multicast cell a link reaches the destination when its adapter set holds every
-active adapter of the group. When none of them has credit left, only those links are
-refilled, by the wire size of the longest cell, so a link that is masked or busy banks no
-credit.
+active adapter of the group. A unicast cell also needs its peer to be open. When none of
+the links has credit left, only those links are refilled, by the wire size of the longest
+cell, so a link that is masked or busy banks no credit.
 
 A multicast cell that no usable link covers counts its cycles in the output stage. After
 ``DSP_HOLD_DOWN`` cycles it is discarded instead of sent, and so is every later cell of
 its packet, which the stream delivers next. The drop is counted once per packet. The
 whole stream waits behind the held cell, so the hold-down bounds how long a badly
 configured group can stop unicast traffic.
+
+Unreachable flush
+~~~~~~~~~~~~~~~~~
+
+``bvx_dsp_flush`` times every active adapter whose ``reachable`` bit is low, with a
+17-bit count per adapter that a prescaler advances every 256 cycles. A count above
+``DSP_FLUSH_HOLD`` sets the adapter's flush bit, which drives ``flush`` of
+``bvx_flush_if`` toward the buffer manager and credit accounting, and clears with the
+count when the adapter is reachable again. An adapter that enters the flush is marked in
+a 128-bit set that a pointer visits one adapter per cycle, so many adapters flushed in one
+cycle (a failed plane) still count one event each. The sprayer discards a unicast cell for
+a flushed adapter in its output stage, like the multicast drop, and keeps its sequence
+number used.
+
+Peer restart
+~~~~~~~~~~~~
+
+The dispatcher answers ``bvx_peer_reset_if`` in one cycle. In the first cycle of a
+request it stops the FIFO and the output stage, clears the sequence counter of the
+adapter and pulses ``done`` in the next cycle. A unicast cell for that adapter that waits
+in the output stage takes sequence and packet number zero, and the counter moves to one,
+so the peer sees the new numbering from its first cell. When a packet toward that
+adapter is partly sent, the rest of it keeps packet number zero, and the peer drops it as
+a partial packet. A unicast cell for a peer whose ``open`` bit is low waits in the output
+stage and holds up the cells behind it.
 
 Messages
 ~~~~~~~~
@@ -434,9 +481,6 @@ grant avoids the link that the flow status took in the same cycle, so two messag
 leave per cycle. An unreachable message is dropped rather than held, so it never blocks
 the lane.
 
-*Not built in this release:* the hold-down flush of queues toward an unreachable
-destination, and restart messages. ``mc_pause`` is tied low in ``bvx_top`` until the link
-layer drives it.
 
 Fabric link layer (bvx_lnk)
 ---------------------------
@@ -937,6 +981,7 @@ Last host beat to packet end at the buffer manager   2       Checks, then hand-o
 Packet end to append and enqueue event               1       Tail RAM read, then write
 Credit event to table write                          4       Stages s0 to s3
 Pending pick to token at the dispatcher              3       Balance read and registers
+Token to service request                             1       Ready list in flops, request FIFO
 Cell from the buffer manager to a link               2       Cell FIFO, numbering stage
 Link transmit start to PCS beat                      3       Stage one, stage two, output FIFO
 Lock loss to link removed from the sprayer           1       Registered usable mask
@@ -973,8 +1018,10 @@ Checker                        Main assertions
 ``bvx_vca_table_checker``      Every forwarded value equals a shadow array of all writes
 ``bvx_dsp_checker``            Services only of listed queues, one cell per cycle to a ready,
                                reaching link without ``xoff``, sequence numbers count up per
-                               destination, cells of a packet consecutive with the right
-                               index and packet number, messages only to reaching links
+                               destination and restart at a peer reset, cells of a packet
+                               consecutive with the right index and packet number, no unicast
+                               cell to a closed peer, drops only of multicast or flushed cells,
+                               ready-list flops within bounds, messages only to reaching links
 ``bvx_lnk_tx_checker``         Handshakes, no output FIFO overflow, one boundary decision per
                                cycle, no data cell started under plane ``xoff``
 ``bvx_lnk_rx_checker``         Handshakes, no receive-buffer overflow, known control outputs
@@ -1028,8 +1075,7 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_vca``  Info copies                                     3          4,104 x 35      421
 ``bvx_vca``  Flow-status stamps                              1          4,104 x 16      64
 ``bvx_vca``  Granted copies                                  2          4,104 x 48      385
-``bvx_dsp``  Token budgets                                   1          4,104 x 21      84
-``bvx_dsp``  Ready-list next pointers                        1          4,104 x 13      52
+``bvx_dsp``  Ready-list links with budgets                   1          4,096 x 33      132
 ``bvx_lnk``  Transmit header and payload                     17 x 16    4 x 128         136
 ``bvx_lnk``  Receive header and payload                      17 x 16    64 x 128        2,176
 ``bvx_lnk``  Control packer message store                    16         16 x 128        32

@@ -928,11 +928,19 @@ initialization. Fields not listed read as zero.
      - 0x00010000
      - [19:0] cycles that a multicast cell waits for a link covering its group before
        the rest of its packet is dropped
+   * - 0x01B4
+     - ``DSP_FLUSH_HOLD``
+     - RW
+     - 0x00000000
+     - [15:0] hold-down of the unreachable flush in units of 256 cycles, 0 to turn the
+       flush off
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
 quantum of 16 KiB per weight unit at the ingress and one packet per weight unit at host
-transmit, and a weight of zero counts as one. The ingress burst of ``ING_SCHED`` bounds the
+transmit, and a weight of zero counts as one. The split between unicast and multicast of
+``ING_SCHED`` is a deficit round robin of the same kind, charged with the bytes of each
+queue service, and holds its weights while both kinds have traffic waiting. The ingress burst of ``ING_SCHED`` bounds the
 packets of one VOQ service, and zero counts as one. The sprayer charges each link the
 bytes of the header, payload beats and trailer of every cell it sends there. A control
 message whose destination no usable link reaches is dropped without a count, because
@@ -1004,6 +1012,29 @@ behind it, for ``DSP_HOLD_DOWN`` cycles. Its packet is then dropped from that ce
 counted once in ``DSP_MC_DROPS``. Cells of the packet that had already left stay sent, and
 the dropped cells keep the multicast sequence numbers they were given, so receivers see
 a gap. A link that comes to cover the group during the wait takes the cell.
+
+Unreachable flush
+~~~~~~~~~~~~~~~~~
+
+An adapter set in ``ACTIVE_ADAPTERS`` that no usable link reaches is timed by the
+dispatcher. Once ``DSP_FLUSH_HOLD`` steps of 256 cycles have passed, the adapter is
+flushed: its bit of the flush vector is set, ``DSP_FLUSHES`` counts one and
+``IRQ_STATUS`` [10] is raised. The flush starts between 256 x ``DSP_FLUSH_HOLD`` + 1
+and 256 x (``DSP_FLUSH_HOLD`` + 1) + 2 cycles after the last cycle in which a usable
+link reached the adapter, and the count follows it by up to 130 cycles. It ends two
+cycles after a usable link reaches the adapter again, and a later loss starts the
+hold-down afresh. A value of 0 turns the flush off and clears the vector.
+
+While an adapter is flushed, the buffer manager drops the packets of every VOQ toward it,
+lossless classes included, and credit accounting clears the credit state of those VOQs.
+The dispatcher drops each unicast cell for that adapter that reaches its output stage,
+instead of holding the cells behind it. A unicast cell for an adapter that is not
+flushed and that no usable link reaches waits in the output stage and holds up every
+cell behind it, so the hold-down bounds how long an unreachable destination can stop
+other traffic. Traffic to other destinations is not affected by the flush.
+
+A peer that is not open (see Restart handshake) gets no unicast data cell. Such a cell
+waits in the output stage and holds up the cells behind it until the peer is open again.
 
 Counters
 ~~~~~~~~
@@ -1115,6 +1146,9 @@ least two cycles after it.
    * - 31
      - ``DSP_MC_DROPS``
      - Multicast packets dropped because no link covered their group
+   * - 36
+     - ``DSP_FLUSHES``
+     - Active adapters that became flushed after their hold-down
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1
@@ -1258,6 +1292,9 @@ Errors
    * - Loss of block lock, error rate over threshold, reachability timeout
      - Take the link out, discard its queued cells
      - ``LNK_DOWN``, ``LNK_FLUSHED``
+   * - Active adapter that no usable link reaches for ``DSP_FLUSH_HOLD``
+     - Flush the queues toward it, as given under Unreachable flush
+     - ``DSP_FLUSHES``
 
 Each error of the table above raises a cause bit of ``IRQ_STATUS``. A cause bit is set
 by its event in any cycle and stays set until software writes one to it.
@@ -1286,6 +1323,8 @@ by its event in any cycle and stays set until software writes one to it.
      - A stale or duplicate grant or flow-status total arrived
    * - 8
      - A grant was clamped at the balance limit
+   * - 10
+     - An active adapter became flushed
 
 Software sequences
 ------------------

@@ -19,3 +19,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_egress_status_if.sv" -match "
 // The adapter sets of the multicast group table are not yet read by the dispatcher
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*"
 
+
+// The flush vector has no reader until the queue units connect to it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_flush_if.sv" -match "*'flush'*"
+
+// The dispatcher's peer reset answer has no reader while the handshake unit is not built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_peer_reset_if.sv" -match "*'done'*"

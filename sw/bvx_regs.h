@@ -100,11 +100,13 @@
 #define BVX_IRQ_MESSAGE_DROP        (1u << 6)
 #define BVX_IRQ_STALE_TOTALS        (1u << 7)
 #define BVX_IRQ_CLAMPED             (1u << 8)
+#define BVX_IRQ_FLUSH               (1u << 10)
 
 #define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
 #define BVX_MC_LANES                0x0110u
 #define BVX_MC_WRITE                0x0114u
 #define BVX_DSP_HOLD_DOWN           0x01B0u
+#define BVX_DSP_FLUSH_HOLD          0x01B4u
 
 #define BVX_EOQ_MC_ADMIT            0x01A0u
 
@@ -158,7 +160,8 @@ enum bvx_counter {
   BVX_IBM_DROP_VOQ = 28,
   BVX_IBM_DROP_CLASS = 29,
   BVX_IBM_DROP_HEADROOM = 30,
-  BVX_DSP_MC_DROPS = 31
+  BVX_DSP_MC_DROPS = 31,
+  BVX_DSP_FLUSHES = 36
 };
 
 /* Link counters */

@@ -280,6 +280,7 @@ package bvx_pkg;
     logic [7:0]               ing_multicast_weight;
     logic [7:0]               ing_burst;
     logic [19:0]              dsp_hold_down;
+    logic [15:0]              dsp_flush_hold;
 
     // Ingress admission
     logic [3:0]               ing_voq_shift;
@@ -363,6 +364,7 @@ package bvx_pkg;
   } vca_events_t;
 
   typedef struct packed {
+    logic flush;
     logic mc_dropped;
     logic message_out;
     logic packet_out;

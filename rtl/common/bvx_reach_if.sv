@@ -11,11 +11,11 @@ interface bvx_reach_if
   logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] adapters;
   logic [NUM_LINKS-1:0]                   multicast_usable;
   logic [NUM_LINKS-1:0]                   peer_xoff;
+  logic [NUM_ADAPTERS-1:0]                reachable;
 
-  // Per-group multicast check and unreachable hold-down, not yet read by the dispatcher
+  // Per-group multicast check, not read by the dispatcher
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] unreached;
-  logic [NUM_ADAPTERS-1:0]                reachable;
   /* verilator lint_on UNUSEDSIGNAL */
 
   modport monitor(

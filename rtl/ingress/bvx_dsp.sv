@@ -16,6 +16,8 @@ module bvx_dsp
   bvx_reach_if.sprayer         reach,
   bvx_link_tx_if.sprayer       link_tx[NUM_LINKS],
   bvx_table_if.reader          mc_adapter_table,
+  bvx_flush_if.detector        flush,
+  bvx_peer_reset_if.unit       peer_reset,
   output dsp_events_t          events
 );
 
@@ -32,6 +34,10 @@ module bvx_dsp
   logic [1:0]           message_sent;
   logic [1:0]           message_dropped;
   logic [15:0]          messages_owed;
+  logic [NUM_ADAPTERS-1:0] flushed;
+  logic                 flush_event;
+  logic                 restart;
+  logic                 restart_done;
 
   // Service selection
   bvx_dsp_ready u_ready (
@@ -44,6 +50,27 @@ module bvx_dsp
     .service_done(service_done)
   );
 
+  // Unreachable destinations
+  bvx_dsp_flush u_flush (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .reachable(reach.reachable),
+    .flush(flushed),
+    .flush_event(flush_event)
+  );
+
+  assign flush.flush = flushed;
+
+  // Reset the sequence toward a peer in one cycle and report it in the next
+  assign restart         = peer_reset.request && !restart_done;
+  assign peer_reset.done = restart_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) restart_done <= 1'b0;
+    else restart_done <= restart;
+  end
+
   // Data cells
   bvx_dsp_spray u_spray (
     .clk(clk),
@@ -52,6 +79,10 @@ module bvx_dsp
     .cells(cells),
     .mc_adapter_table(mc_adapter_table),
     .reach(reach),
+    .flushed(flushed),
+    .peer_open(peer_reset.open),
+    .restart(restart),
+    .restart_adapter(peer_reset.adapter),
     .cell_ready(cell_ready),
     .cell_valid(cell_valid),
     .header(header),
@@ -96,6 +127,7 @@ module bvx_dsp
       messages_owed <= '0;
     end else begin
       events.cell_out    <= cell_sent;
+      events.flush       <= flush_event;
       events.mc_dropped  <= multicast_dropped;
       events.packet_out  <= packet_sent;
       events.message_out <= (message_sent != '0) || (messages_owed != '0);

@@ -23,6 +23,14 @@ module bvx_dsp_checker
   input logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] adapters,
   input logic [NUM_ADAPTERS-1:0]                multicast_required,
   input logic                                   cell_discarded,
+  input logic [NUM_ADAPTERS-1:0]                flushed,
+  input logic [NUM_ADAPTERS-1:0]                peer_open,
+  input logic                                   restart,
+  input logic [ADAPTER_W-1:0]                   restart_adapter,
+  input logic                                   restart_renumber,
+  input logic [NUM_CLASSES-1:0][2:0]            front_count,
+  input logic                                   groups_ready,
+  input logic                                   groups_push,
   input logic [NUM_LINKS-1:0]                   peer_xoff,
   input logic [NUM_LINKS-1:0]                   cell_valid,
   input logic [NUM_LINKS-1:0]                   cell_ready,
@@ -46,6 +54,8 @@ module bvx_dsp_checker
   logic [CELL_INDEX_W-1:0]            next_index;
   logic                               cell_sent;
   logic                               cell_reaches;
+  logic                               last_unicast;
+  logic [ADAPTER_W-1:0]               last_adapter;
 
   assign cell_sent = (cell_valid != '0);
 
@@ -71,6 +81,8 @@ module bvx_dsp_checker
       in_packet          <= 1'b0;
       packet_seq         <= '0;
       next_index         <= '0;
+      last_unicast       <= 1'b0;
+      last_adapter       <= '0;
     end else begin
       if (done_valid) begin
         token_inside[done_queue] <= 1'b0;
@@ -87,14 +99,35 @@ module bvx_dsp_checker
         in_packet  <= !header.last;
         packet_seq <= header.packet_seq;
         next_index <= header.cell_index + 1'b1;
+        last_unicast <= (header.cell_type == CELL_UNICAST);
+        last_adapter <= header.dst_adapter;
       end
+      if (restart) next_seq[restart_adapter] <= '0;
+      if (restart && in_packet && last_unicast && last_adapter == restart_adapter) packet_seq <= '0;
     end
   end
 
-  // Only multicast cells are dropped, and never while a link could take them
+  // Only multicast cells and cells for a flushed destination are dropped, never beside a send
   a_discard_multicast :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cell_discarded |-> header.cell_type == CELL_MULTICAST && !cell_sent);
+      cell_discarded |-> (header.cell_type == CELL_MULTICAST || flushed[header.dst_adapter]) && !cell_sent);
+
+  // No unicast cell to a peer that is not open, and nothing leaves in the cycle of a peer reset
+  a_cell_peer_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_sent && header.cell_type == CELL_UNICAST |-> peer_open[header.dst_adapter]);
+
+  a_restart_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |-> !cell_sent && !cell_discarded);
+
+  // A unicast cell for the reset peer that waits in the output stage leaves with the first number
+  a_restart_renumber :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_renumber |=> header.seq == '0 && header.packet_seq == '0);
+
+  // Lookup answers never overflow their FIFO
+  a_group_room :
+  assert property (@(posedge clk) disable iff (!rst_n) groups_push |-> groups_ready);
 
   // One token per queue, served once at a time
   a_token_once :
@@ -124,6 +157,12 @@ module bvx_dsp_checker
     .ready(service_ready),
     .payload({service_queue, service_budget, service_max_packets})
   );
+
+  // Ready lists never overfill their flops
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_front
+    a_front_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) front_count[class_index] <= 3'd4);
+  end
 
   // Requests never find the buffer full
   a_request_room :
@@ -198,6 +237,14 @@ bind bvx_dsp bvx_dsp_checker u_dsp_checker (
   .adapters(reach.adapters),
   .multicast_required(u_spray.out_required),
   .cell_discarded(u_spray.discard),
+  .flushed(flushed),
+  .peer_open(peer_reset.open),
+  .restart(restart),
+  .restart_adapter(peer_reset.adapter),
+  .restart_renumber(u_spray.out_renumber),
+  .front_count(u_ready.front_count),
+  .groups_ready(u_spray.group_ready),
+  .groups_push(u_spray.group_push),
   .peer_xoff(reach.peer_xoff),
   .cell_valid(cell_valid),
   .cell_ready(cell_ready),
@@ -207,6 +254,6 @@ bind bvx_dsp bvx_dsp_checker u_dsp_checker (
   .message(message),
   .message_dropped(message_dropped),
   .held_message(u_ctl.held),
-  .request_push(u_ready.pending_valid),
+  .request_push(u_ready.request_push),
   .request_in_ready(u_ready.request_in_ready)
 );

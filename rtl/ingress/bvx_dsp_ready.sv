@@ -12,14 +12,20 @@ module bvx_dsp_ready
   bvx_service_done_if.sink     service_done
 );
 
-  localparam int unsigned COUNT_W = IQUEUE_W + 1;
+  localparam int unsigned FRONT_DEPTH = 4;
+  localparam int unsigned FRONT_COUNT_W = $clog2(FRONT_DEPTH + 1);
+  localparam int unsigned BACK_COUNT_W = VOQ_W + 1;
   localparam int unsigned DEFICIT_W = 26;
   localparam int unsigned QUANTUM_SHIFT = 14;
   localparam int unsigned REQUEST_DEPTH = 3;
   localparam int unsigned REQUEST_COUNT_W = $clog2(REQUEST_DEPTH + 1);
   localparam int unsigned SERVICE_COUNT_W = $clog2(NUM_IQUEUES + 1);
 
-  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+  // Unicast token with its budget
+  typedef struct packed {
+    logic [VOQ_W-1:0]     voq;
+    logic [BALANCE_W-1:0] budget;
+  } entry_t;
 
   // Service request as queued toward the buffer manager
   typedef struct packed {
@@ -28,48 +34,69 @@ module bvx_dsp_ready
     logic [7:0]           max_packets;
   } request_t;
 
-  // Unicast list per class
-  logic [NUM_CLASSES-1:0][IQUEUE_W-1:0] head;
-  logic [NUM_CLASSES-1:0][IQUEUE_W-1:0] second;
-  logic [NUM_CLASSES-1:0][IQUEUE_W-1:0] tail;
-  logic [NUM_CLASSES-1:0][COUNT_W-1:0]  count;
-  logic [NUM_CLASSES-1:0]               second_from_ram;
-  logic [NUM_CLASSES-1:0][IQUEUE_W-1:0] second_now;
+  // Unicast list per class: the first entries in flops, the rest linked in RAM
+  entry_t [NUM_CLASSES-1:0][FRONT_DEPTH-1:0] front;
+  logic [NUM_CLASSES-1:0][FRONT_COUNT_W-1:0] front_count;
+  entry_t [NUM_CLASSES-1:0]                  back_head;
+  logic [NUM_CLASSES-1:0][VOQ_W-1:0]         back_tail;
+  logic [NUM_CLASSES-1:0][BACK_COUNT_W-1:0]  back_count;
 
   // Multicast queues wait in a bitmap
-  logic [NUM_MCQS-1:0] multicast_ready;
-  logic [NUM_MCQS-1:0] multicast_open;
+  logic [NUM_MCQS-1:0]                 multicast_ready;
+  logic [NUM_MCQS-1:0][BALANCE_W-1:0]  multicast_budget;
+  logic [NUM_MCQS-1:0]                 multicast_away;
+  logic [NUM_MCQS-1:0]                 multicast_open;
+  logic [NUM_MCQS-1:0]                 multicast_active;
 
-  // Next pointers and budgets
-  logic                 next_write;
-  logic [IQUEUE_W-1:0]  next_write_queue;
-  logic [IQUEUE_W-1:0]  next_write_data;
-  logic                 next_read;
-  logic [IQUEUE_W-1:0]  next_read_queue;
-  logic [IQUEUE_W-1:0]  next_read_data;
-  logic [BALANCE_W-1:0] budget_read_data;
+  // Link RAM
+  logic                 link_write;
+  logic [VOQ_W-1:0]     link_write_queue;
+  logic                 link_read;
+  logic [VOQ_W-1:0]     link_read_queue;
+  entry_t               link_read_data;
 
   // Token intake
-  logic                 append;
-  logic [CLASS_W-1:0]   append_class;
-  logic                 append_multicast;
+  logic                   append;
+  logic [CLASS_W-1:0]     append_class;
+  logic                   append_multicast;
+  entry_t                 append_entry;
+  logic [NUM_CLASSES-1:0] append_front;
+  logic [NUM_CLASSES-1:0] append_back;
+
+  // Refill of the flops from RAM
+  logic                   refill_valid;
+  logic [CLASS_W-1:0]     refill_class;
+  logic                   fetch_valid;
+  logic [CLASS_W-1:0]     fetch_class;
+  logic [NUM_CLASSES-1:0] refill_eligible;
+  logic [NUM_CLASSES-1:0] refill_urgent;
+  logic [NUM_CLASSES-1:0] refill_request;
+  logic [CLASS_W-1:0]     refill_pick;
+  logic                   refill_found;
+
+  // Only the index form of the refill grant is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CLASSES-1:0] refill_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Selection
-  logic                   request_room;
-  logic [NUM_CLASSES-1:0] class_busy;
-  logic                   unicast_busy;
-  logic                   multicast_busy;
-  logic                   choose_multicast;
-  logic                   split_found;
-  logic                   choose_any;
-  logic [CLASS_W-1:0]     chosen_class;
-  logic                   class_found;
-  logic [CLASS_W-1:0]     multicast_index;
-  logic                   multicast_found;
-  logic                   pop;
-  logic                   pop_multicast;
-  logic [CLASS_W-1:0]     pop_class;
-  logic [IQUEUE_W-1:0]    pop_queue;
+  logic                       request_room;
+  logic [NUM_CLASSES-1:0]     class_busy;
+  logic                       unicast_busy;
+  logic                       multicast_busy;
+  logic                       choose_multicast;
+  logic                       split_found;
+  logic                       choose_any;
+  logic [CLASS_W-1:0]         chosen_class;
+  logic                       class_found;
+  logic [CLASS_W-1:0]         multicast_index;
+  logic                       multicast_found;
+  logic                       pop;
+  logic                       pop_multicast;
+  logic [CLASS_W-1:0]         pop_class;
+  logic [SERVICE_COUNT_W-1:0] unicast_services;
+  logic [SERVICE_COUNT_W-1:0] multicast_services;
+  logic                       multicast_clear;
 
   // Burst choice
   logic [SERVICE_COUNT_W-1:0] services_open;
@@ -79,11 +106,9 @@ module bvx_dsp_ready
   logic                       pop_alone;
 
   // Request stage
-  logic                       pending_valid;
+  logic                       request_push;
   logic                       request_in_ready;
-  logic [IQUEUE_W-1:0]        pending_queue;
-  logic                       pending_alone;
-  request_t                   pending_request;
+  request_t                   request_in;
   logic [REQUEST_COUNT_W-1:0] request_count;
   request_t                   request_out;
 
@@ -94,40 +119,89 @@ module bvx_dsp_ready
   assign append           = token.valid;
   assign append_multicast = token.queue_id[IQUEUE_W-1];
   assign append_class     = token.queue_id[CLASS_W-1:0];
+  assign append_entry     = '{voq: token.queue_id[VOQ_W-1:0], budget: token.budget};
 
+  // A token goes straight to the flops while its list has nothing in RAM and the flops have room
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_append
+    logic mine;
+    assign mine                      = append && !append_multicast && (append_class == CLASS_W'(class_index));
+    assign append_front[class_index] = mine && (back_count[class_index] == '0)
+                                       && (front_count[class_index] != FRONT_COUNT_W'(FRONT_DEPTH));
+    assign append_back[class_index]  = mine && !append_front[class_index];
+  end
+
+  // Each entry holds the token behind its queue, so a refill reads the queue it moves to the flops
   bvx_ram_1r1w #(
-    .DEPTH(NUM_IQUEUES),
-    .WIDTH(BALANCE_W),
+    .DEPTH(NUM_VOQS),
+    .WIDTH($bits(entry_t)),
     .READ_LATENCY(1)
-  ) u_budget (
+  ) u_links (
     .clk(clk),
     .rst_n(rst_n),
-    .write(append),
-    .write_address(token.queue_id),
-    .write_data(token.budget),
-    .read(pop),
-    .read_address(pop_queue),
-    .read_data(budget_read_data)
+    .write(link_write),
+    .write_address(link_write_queue),
+    .write_data(append_entry),
+    .read(link_read),
+    .read_address(link_read_queue),
+    .read_data(link_read_data)
   );
 
-  bvx_ram_1r1w #(
-    .DEPTH(NUM_IQUEUES),
-    .WIDTH(IQUEUE_W),
-    .READ_LATENCY(1)
-  ) u_next (
+  // Link behind the tail unless the token becomes the only entry in RAM
+  always_comb begin
+    link_write       = 1'b0;
+    link_write_queue = back_tail[append_class];
+    if (append_back[append_class]) begin
+      if (!(back_count[append_class] == '0
+            || (back_count[append_class] == BACK_COUNT_W'(1) && refill_valid && refill_class == append_class))) begin
+        link_write = 1'b1;
+      end
+    end
+  end
+
+  // Fetch the entry behind the one that moves to the flops
+  assign link_read       = refill_valid && (back_count[refill_class] >= BACK_COUNT_W'(2));
+  assign link_read_queue = back_head[refill_class].voq;
+
+  // ---------------------------------------------------------------------------
+  // Refill choice, one cycle ahead
+  // ---------------------------------------------------------------------------
+
+  // A class refilled in this cycle waits a cycle, until its RAM head has arrived in the flops
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_refill
+    assign refill_eligible[class_index] = (back_count[class_index] != '0)
+                                          && (front_count[class_index] != FRONT_COUNT_W'(FRONT_DEPTH))
+                                          && !(refill_valid && refill_class == CLASS_W'(class_index));
+    assign refill_urgent[class_index]   = refill_eligible[class_index]
+                                          && (front_count[class_index] < FRONT_COUNT_W'(2));
+  end
+
+  assign refill_request = (refill_urgent != '0) ? refill_urgent : refill_eligible;
+
+  bvx_rr_arbiter #(
+    .N(NUM_CLASSES)
+  ) u_refill_arbiter (
     .clk(clk),
     .rst_n(rst_n),
-    .write(next_write),
-    .write_address(next_write_queue),
-    .write_data(next_write_data),
-    .read(next_read),
-    .read_address(next_read_queue),
-    .read_data(next_read_data)
+    .request(refill_request),
+    .advance(1'b1),
+    .grant(refill_grant),
+    .grant_index(refill_pick),
+    .grant_valid(refill_found)
   );
 
-  // Second entry comes from the pointer read of the previous cycle
-  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_second
-    assign second_now[class_index] = second_from_ram[class_index] ? next_read_data : second[class_index];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_valid <= 1'b0;
+      fetch_valid  <= 1'b0;
+    end else begin
+      refill_valid <= refill_found;
+      fetch_valid  <= link_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    refill_class <= refill_pick;
+    fetch_class  <= refill_class;
   end
 
   // ---------------------------------------------------------------------------
@@ -135,15 +209,23 @@ module bvx_dsp_ready
   // ---------------------------------------------------------------------------
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_busy
-    assign class_busy[class_index] = (count[class_index] != '0);
+    assign class_busy[class_index]   = (front_count[class_index] != '0);
+    assign class_single[class_index] = (front_count[class_index] == FRONT_COUNT_W'(1))
+                                       && (back_count[class_index] == '0);
   end
 
-  // A multicast class waits while any adapter reports backpressure for it
-  assign multicast_open = multicast_ready & ~mc_pause;
-  assign unicast_busy   = (class_busy != '0);
-  assign multicast_busy = (multicast_open != '0);
-  assign request_room   = (32'(request_count) + 32'(pending_valid) < REQUEST_DEPTH);
-  assign choose_any     = cfg.run && request_room && (unicast_busy || multicast_busy);
+  // A multicast class waits while any adapter reports backpressure for it. A class whose token is in
+  // service or on its way back stays active for the weighted choices.
+  assign multicast_open   = multicast_ready & ~mc_pause;
+  assign multicast_active = multicast_away & ~mc_pause;
+  assign unicast_busy     = (class_busy != '0);
+  assign multicast_busy   = (multicast_open != '0);
+  assign request_room     = (request_count != REQUEST_COUNT_W'(REQUEST_DEPTH));
+  assign choose_any       = cfg.run && request_room && (unicast_busy || multicast_busy);
+
+  // Against unicast, multicast has one service in flight at a time. Its services are large and are
+  // charged only when they end, so several in flight would overrun its share by whole services.
+  assign multicast_clear = (multicast_services == '0) || !unicast_busy;
 
   bvx_dsp_class #(
     .N(NUM_CLASSES),
@@ -153,6 +235,7 @@ module bvx_dsp_ready
     .clk(clk),
     .rst_n(rst_n),
     .busy(class_busy),
+    .active('0),
     .strict(cfg.ing_class_strict),
     .weight(cfg.ing_class_weight),
     .choose(choose_any && split_found && !choose_multicast),
@@ -170,7 +253,8 @@ module bvx_dsp_ready
   ) u_split (
     .clk(clk),
     .rst_n(rst_n),
-    .busy({multicast_busy, unicast_busy}),
+    .busy({multicast_busy && multicast_clear, unicast_busy}),
+    .active({multicast_active != '0, unicast_services != '0}),
     .strict(2'b00),
     .weight({cfg.ing_multicast_weight, cfg.ing_unicast_weight}),
     .choose(choose_any),
@@ -181,7 +265,8 @@ module bvx_dsp_ready
     .charge_bytes(service_done.bytes)
   );
 
-  // Multicast classes follow the same strict and weighted settings as unicast
+  // Multicast classes follow the same strict and weighted settings as unicast. A class that is away
+  // does not hold the others back here, because the split would then lose the turns of multicast.
   bvx_dsp_class #(
     .N(NUM_MCQS),
     .DEFICIT_W(DEFICIT_W),
@@ -190,6 +275,7 @@ module bvx_dsp_ready
     .clk(clk),
     .rst_n(rst_n),
     .busy(multicast_open),
+    .active('0),
     .strict(cfg.ing_class_strict),
     .weight(cfg.ing_class_weight),
     .choose(choose_any && split_found && choose_multicast),
@@ -203,20 +289,23 @@ module bvx_dsp_ready
   assign pop_multicast = choose_any && split_found && choose_multicast && multicast_found;
   assign pop           = pop_multicast || (choose_any && split_found && !choose_multicast && class_found);
   assign pop_class     = chosen_class;
-  assign pop_queue     = pop_multicast ? mcq_index(multicast_index) : head[chosen_class];
 
   // Count services between pop and done, since their tokens may compete again
   always_ff @(posedge clk) begin
-    if (!rst_n) services_open <= '0;
-    else if (pop && !service_done.valid) services_open <= services_open + 1'b1;
-    else if (!pop && service_done.valid) services_open <= services_open - 1'b1;
+    if (!rst_n) begin
+      services_open      <= '0;
+      unicast_services   <= '0;
+      multicast_services <= '0;
+    end else begin
+      services_open      <= services_open + SERVICE_COUNT_W'(pop) - SERVICE_COUNT_W'(service_done.valid);
+      unicast_services   <= unicast_services + SERVICE_COUNT_W'(pop && !pop_multicast)
+                            - SERVICE_COUNT_W'(service_done.valid && !service_done.queue_id[IQUEUE_W-1]);
+      multicast_services <= multicast_services + SERVICE_COUNT_W'(pop_multicast)
+                            - SERVICE_COUNT_W'(service_done.valid && service_done.queue_id[IQUEUE_W-1]);
+    end
   end
 
   // Find a pop that leaves every list empty with no other service open
-  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_single
-    assign class_single[class_index] = (count[class_index] == COUNT_W'(1));
-  end
-
   assign unicast_single   = ((class_busy & (class_busy - 1'b1)) == '0) && ((class_busy & ~class_single) == '0);
   assign multicast_single = (multicast_open & (multicast_open - 1'b1)) == '0;
   assign pop_alone        = pop && !append && unicast_single && multicast_single
@@ -226,78 +315,71 @@ module bvx_dsp_ready
   // List updates
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    next_write       = 1'b0;
-    next_write_queue = tail[append_class];
-    next_write_data  = token.queue_id;
-    next_read        = 1'b0;
-    next_read_queue  = second_now[pop_class];
-
-    // Link behind the tail when the list already holds two or more
-    if (append && !append_multicast && count[append_class] >= COUNT_W'(2)
-        && !(pop && !pop_multicast && pop_class == append_class && count[append_class] == COUNT_W'(2))) begin
-      next_write = 1'b1;
-    end
-
-    // Fetch the entry behind the new head
-    if (pop && !pop_multicast && count[pop_class] >= COUNT_W'(3)) next_read = 1'b1;
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count           <= '0;
-      second_from_ram <= '0;
-      head            <= '0;
-      second          <= '0;
-      tail            <= '0;
-      multicast_ready <= '0;
+      front_count      <= '0;
+      back_count       <= '0;
+      multicast_ready  <= '0;
+      multicast_away   <= '0;
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        logic                take;
-        logic                give;
-        logic [COUNT_W-1:0]  size;
+        logic take;
+        logic fill;
         take = pop && !pop_multicast && (pop_class == CLASS_W'(class_index));
-        give = append && !append_multicast && (append_class == CLASS_W'(class_index));
-        size = count[class_index];
-
-        // Settle a second entry read last cycle
-        if (second_from_ram[class_index]) begin
-          second[class_index]          <= next_read_data;
-          second_from_ram[class_index] <= 1'b0;
-        end
-
-        if (take && give) begin
-          if (size == COUNT_W'(1)) begin
-            head[class_index] <= token.queue_id;
-          end else if (size == COUNT_W'(2)) begin
-            head[class_index]            <= second_now[class_index];
-            second[class_index]          <= token.queue_id;
-            second_from_ram[class_index] <= 1'b0;
-          end else begin
-            head[class_index]            <= second_now[class_index];
-            second_from_ram[class_index] <= 1'b1;
-          end
-          tail[class_index] <= token.queue_id;
-        end else if (take) begin
-          head[class_index]  <= second_now[class_index];
-          count[class_index] <= size - 1'b1;
-          if (size >= COUNT_W'(3)) second_from_ram[class_index] <= 1'b1;
-        end else if (give) begin
-          if (size == COUNT_W'(0)) head[class_index] <= token.queue_id;
-          if (size == COUNT_W'(1)) begin
-            second[class_index]          <= token.queue_id;
-            second_from_ram[class_index] <= 1'b0;
-          end
-          tail[class_index]  <= token.queue_id;
-          count[class_index] <= size + 1'b1;
-        end
+        fill = refill_valid && (refill_class == CLASS_W'(class_index));
+        front_count[class_index] <= front_count[class_index] - FRONT_COUNT_W'(take)
+                                    + FRONT_COUNT_W'(fill || append_front[class_index]);
+        back_count[class_index]  <= back_count[class_index] - BACK_COUNT_W'(fill)
+                                    + BACK_COUNT_W'(append_back[class_index]);
       end
 
-      // Multicast bitmap
+      // Multicast bitmap, and the classes whose token is away
       for (int queue = 0; queue < NUM_MCQS; queue++) begin
+        logic mine_done;
+        mine_done = service_done.valid && service_done.queue_id[IQUEUE_W-1]
+                    && (service_done.queue_id[CLASS_W-1:0] == CLASS_W'(queue));
         if (pop_multicast && multicast_index == CLASS_W'(queue)) multicast_ready[queue] <= 1'b0;
         if (append && append_multicast && append_class == CLASS_W'(queue)) multicast_ready[queue] <= 1'b1;
+        if (mine_done && service_done.empty) multicast_away[queue] <= 1'b0;
+        if (append && append_multicast && append_class == CLASS_W'(queue)) multicast_away[queue] <= 1'b0;
+        if (pop_multicast && multicast_index == CLASS_W'(queue)) multicast_away[queue] <= 1'b1;
       end
+    end
+  end
+
+  // Entries in flops and the RAM ends
+  always_ff @(posedge clk) begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      logic                     take;
+      logic                     fill;
+      logic                     push;
+      entry_t                   pushed;
+      logic [FRONT_COUNT_W-1:0] slot;
+      take   = pop && !pop_multicast && (pop_class == CLASS_W'(class_index));
+      fill   = refill_valid && (refill_class == CLASS_W'(class_index));
+      push   = fill || append_front[class_index];
+      pushed = fill ? back_head[class_index] : append_entry;
+      slot   = front_count[class_index] - FRONT_COUNT_W'(take);
+
+      // Shift out the popped head and put the new entry behind the last one
+      for (int position = 0; position < FRONT_DEPTH; position++) begin
+        if (push && slot == FRONT_COUNT_W'(position)) front[class_index][position] <= pushed;
+        else if (take && position < FRONT_DEPTH - 1) front[class_index][position] <= front[class_index][position+1];
+      end
+
+      // A fetch of the last cycle delivers the next RAM head
+      if (fetch_valid && fetch_class == CLASS_W'(class_index)) back_head[class_index] <= link_read_data;
+
+      if (append_back[class_index]) begin
+        back_tail[class_index] <= append_entry.voq;
+        if (back_count[class_index] == '0 || (back_count[class_index] == BACK_COUNT_W'(1) && fill)) begin
+          back_head[class_index] <= append_entry;
+        end
+      end
+    end
+
+    for (int queue = 0; queue < NUM_MCQS; queue++) begin
+      if (append && append_multicast && append_class == CLASS_W'(queue)) multicast_budget[queue] <= token.budget;
     end
   end
 
@@ -305,28 +387,21 @@ module bvx_dsp_ready
   // Service requests
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending_valid <= 1'b0;
-      pending_alone <= 1'b0;
-    end else begin
-      pending_valid <= pop;
-      if (pop) pending_alone <= pop_alone;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop) pending_queue <= pop_queue;
-  end
-
   // Send at least one packet per service, and up to 255 when no other token waits or is in service.
   // The burst bound only shares the links among queues, and a lone queue held to cfg.ing_burst spends
   // half its cycles on the token round trip. A class that becomes eligible later waits at most for
   // one service of 255 packets plus the requests already queued.
+  assign request_push = pop;
+
   always_comb begin
-    pending_request.queue_id    = pending_queue;
-    pending_request.budget      = budget_read_data;
-    pending_request.max_packets = pending_alone ? 8'd255 : (cfg.ing_burst == '0) ? 8'd1 : cfg.ing_burst;
+    if (pop_multicast) begin
+      request_in.queue_id = mcq_index(multicast_index);
+      request_in.budget   = multicast_budget[multicast_index];
+    end else begin
+      request_in.queue_id = {1'b0, front[pop_class][0].voq};
+      request_in.budget   = front[pop_class][0].budget;
+    end
+    request_in.max_packets = pop_alone ? 8'd255 : (cfg.ing_burst == '0) ? 8'd1 : cfg.ing_burst;
   end
 
   // Three entries let one request leave, one wait and one arrive in every cycle
@@ -336,9 +411,9 @@ module bvx_dsp_ready
   ) u_requests (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(pending_valid),
+    .in_valid(request_push),
     .in_ready(request_in_ready),
-    .in_data(pending_request),
+    .in_data(request_in),
     .out_valid(service.valid),
     .out_ready(service.ready),
     .out_data(request_out),

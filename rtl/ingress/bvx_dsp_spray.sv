@@ -9,6 +9,10 @@ module bvx_dsp_spray
   bvx_icell_if.sink             cells,
   bvx_table_if.reader           mc_adapter_table,
   bvx_reach_if.sprayer          reach,
+  input  logic [NUM_ADAPTERS-1:0] flushed,
+  input  logic [NUM_ADAPTERS-1:0] peer_open,
+  input  logic                  restart,
+  input  logic [ADAPTER_W-1:0]  restart_adapter,
   input  logic [NUM_LINKS-1:0]  cell_ready,
   output logic [NUM_LINKS-1:0]  cell_valid,
   output cell_header_t          header,
@@ -29,19 +33,19 @@ module bvx_dsp_spray
 
   // Cell as held between the buffer manager and the links
   typedef struct packed {
-    ingress_cell_t           info;
-    logic [NUM_ADAPTERS-1:0] group_adapters;
-    logic [SLOT_W-1:0]       data;
+    ingress_cell_t     info;
+    logic [SLOT_W-1:0] data;
   } held_cell_t;
 
   logic                                  take;
-  logic                                  staged_valid;
-  ingress_cell_t                         staged_info;
-  logic [SLOT_W-1:0]                     staged_data;
   logic                                  lookup_valid;
+  logic                                  group_ready;
+  logic                                  group_valid;
+  logic [NUM_ADAPTERS-1:0]               group_head;
+  logic                                  group_pop;
+  logic                                  group_push;
+  logic [NUM_ADAPTERS-1:0]               cell_adapters;
   logic [NUM_ADAPTERS-1:0]               packet_adapters;
-  logic [NUM_ADAPTERS-1:0]               staged_adapters;
-  logic                                  fifo_in_ready;
   held_cell_t                            fifo_in;
   held_cell_t                            fifo_out;
   logic                                  fifo_valid;
@@ -70,6 +74,11 @@ module bvx_dsp_spray
   logic [LINK_ID_W-1:0]                  pick_index;
   logic                                  pick_found;
   logic                                  send;
+  logic                                  out_flushed;
+  logic                                  out_renumber;
+  logic                                  numbered_open;
+  logic                                  numbered_unicast;
+  logic [ADAPTER_W-1:0]                  numbered_adapter;
   deficit_t [NUM_LINKS-1:0]              deficit;
 
   // Bytes on the link: header, payload beats and trailer
@@ -83,34 +92,20 @@ module bvx_dsp_spray
   // Group lookup and cell buffer
   // ---------------------------------------------------------------------------
 
-  // Look up the adapters of a multicast group at the first cell of each packet. The answer comes a
-  // cycle later, so every cell waits one stage, and later cells of the packet reuse the answer.
-  assign cells.ready = !staged_valid || fifo_in_ready;
-  assign take        = cells.valid && cells.ready;
+  // Look up the adapters of a multicast group as the first cell of its packet enters the FIFO. The
+  // answer comes a cycle later and waits in a small FIFO of its own until that cell leaves, so unicast
+  // cells pass without an extra stage. Later cells of the packet reuse the answer.
+  assign take = cells.valid && cells.ready;
 
   assign mc_adapter_table.read    = take && cells.info.first && cells.info.multicast;
   assign mc_adapter_table.address = cells.info.mc_group;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      staged_valid <= 1'b0;
-      lookup_valid <= 1'b0;
-    end else begin
-      if (cells.ready) staged_valid <= cells.valid;
-      lookup_valid <= mc_adapter_table.read;
-    end
+    if (!rst_n) lookup_valid <= 1'b0;
+    else lookup_valid <= mc_adapter_table.read;
   end
 
-  always_ff @(posedge clk) begin
-    if (take) begin
-      staged_info <= cells.info;
-      staged_data <= cells.data;
-    end
-    if (lookup_valid) packet_adapters <= mc_adapter_table.data;
-  end
-
-  assign staged_adapters = lookup_valid ? mc_adapter_table.data : packet_adapters;
-  assign fifo_in         = '{info: staged_info, group_adapters: staged_adapters, data: staged_data};
+  assign fifo_in = '{info: cells.info, data: cells.data};
 
   bvx_fifo #(
     .DEPTH(CELL_FIFO_DEPTH),
@@ -118,8 +113,8 @@ module bvx_dsp_spray
   ) u_cells (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(staged_valid),
-    .in_ready(fifo_in_ready),
+    .in_valid(cells.valid),
+    .in_ready(cells.ready),
     .in_data(fifo_in),
     .out_valid(fifo_valid),
     .out_ready(fifo_pop),
@@ -129,25 +124,65 @@ module bvx_dsp_spray
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Take the answer from the table output when its cell leaves in the cycle it arrives
+  assign group_pop  = fifo_pop && fifo_out.info.multicast && fifo_out.info.first;
+  assign group_push = lookup_valid && !(group_pop && !group_valid);
+
+  bvx_fifo #(
+    .DEPTH(CELL_FIFO_DEPTH),
+    .WIDTH(NUM_ADAPTERS)
+  ) u_groups (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(group_push),
+    .in_ready(group_ready),
+    .in_data(mc_adapter_table.data),
+    .out_valid(group_valid),
+    .out_ready(group_pop),
+    .out_data(group_head),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign cell_adapters = !fifo_out.info.first ? packet_adapters : group_valid ? group_head : mc_adapter_table.data;
+
+  always_ff @(posedge clk) begin
+    if (group_pop) packet_adapters <= cell_adapters;
+  end
+
   // ---------------------------------------------------------------------------
   // Numbering into the output stage
   // ---------------------------------------------------------------------------
 
-  assign fifo_pop = fifo_valid && (!out_valid || send || discard);
+  // Stop the output stage for the cycle of a peer reset, so no cell is numbered or sent around it
+  assign fifo_pop = fifo_valid && !restart && (!out_valid || send || discard);
   assign cell_seq = fifo_out.info.multicast ? multicast_seq : unicast_seq[fifo_out.info.dst_adapter];
+
+  // A unicast cell for the reset peer that waits in the output stage starts the new numbering, and
+  // the rest of a packet toward that peer keeps packet number zero
+  assign out_renumber = restart && out_valid && !out_multicast && (out_adapter == restart_adapter);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      unicast_seq   <= '0;
-      multicast_seq <= '0;
-      packet_seq    <= '0;
-      out_valid     <= 1'b0;
+      unicast_seq      <= '0;
+      multicast_seq    <= '0;
+      packet_seq       <= '0;
+      out_valid        <= 1'b0;
+      numbered_open    <= 1'b0;
+      numbered_unicast <= 1'b0;
+      numbered_adapter <= '0;
     end else begin
       if (fifo_pop) begin
+        numbered_open    <= !fifo_out.info.last;
+        numbered_unicast <= !fifo_out.info.multicast;
+        numbered_adapter <= fifo_out.info.dst_adapter;
         if (fifo_out.info.multicast) multicast_seq <= multicast_seq + 1'b1;
         else unicast_seq[fifo_out.info.dst_adapter] <= cell_seq + 1'b1;
         if (fifo_out.info.first) packet_seq <= cell_seq;
       end
+      if (restart) unicast_seq[restart_adapter] <= out_renumber ? SEQ_W'(1) : '0;
+      if (restart && numbered_open && numbered_unicast && numbered_adapter == restart_adapter) packet_seq <= '0;
       if (fifo_pop) out_valid <= 1'b1;
       else if (send || discard) out_valid <= 1'b0;
     end
@@ -174,9 +209,12 @@ module bvx_dsp_spray
       header.hec         <= '0;
       data               <= fifo_out.data;
       out_multicast      <= fifo_out.info.multicast;
-      out_required       <= fifo_out.info.multicast ? fifo_out.group_adapters & cfg.active_adapters : '0;
+      out_required       <= fifo_out.info.multicast ? cell_adapters & cfg.active_adapters : '0;
       out_adapter        <= fifo_out.info.dst_adapter;
       out_cost           <= wire_bytes(fifo_out.info.length);
+    end else if (out_renumber) begin
+      header.seq        <= '0;
+      header.packet_seq <= '0;
     end
   end
 
@@ -188,7 +226,8 @@ module bvx_dsp_spray
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_reach
     assign covering[link] = (out_required & ~reach.adapters[link]) == '0;
     assign reaching[link] = out_multicast ? reach.usable[link] && covering[link]
-                                          : reach.usable[link] && reach.adapters[link][out_adapter];
+                                          : reach.usable[link] && reach.adapters[link][out_adapter]
+                                            && peer_open[out_adapter];
     assign candidate[link] = eligible[link] && (deficit[link] > 0);
   end
 
@@ -208,17 +247,19 @@ module bvx_dsp_spray
     .grant_valid(pick_found)
   );
 
-  assign send        = out_valid && pick_found && !discard;
+  assign send        = out_valid && pick_found && !discard && !restart;
   assign cell_valid  = send ? pick : '0;
   assign cell_sent   = send;
   assign packet_sent = send && header.last;
 
   // Drop a multicast packet whose group no usable link has covered for the hold-down time. The
-  // cell has taken its sequence number already, which receivers skip like any multicast gap.
+  // cell has taken its sequence number already, which receivers skip like any multicast gap. A
+  // unicast cell for a flushed destination is dropped at once, because it would hold up the rest.
   assign uncovered         = out_valid && out_multicast && (reaching == '0);
   assign drop_now          = uncovered && !dropping && (hold_count >= cfg.dsp_hold_down);
-  assign discard           = out_valid && out_multicast && (dropping || drop_now);
-  assign multicast_dropped = drop_now;
+  assign out_flushed       = flushed[out_adapter];
+  assign discard           = out_valid && !restart && (out_multicast ? (dropping || drop_now) : out_flushed);
+  assign multicast_dropped = drop_now && !restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,7 +268,7 @@ module bvx_dsp_spray
     end else begin
       if (fifo_pop || !uncovered) hold_count <= '0;
       else if (hold_count != '1) hold_count <= hold_count + 1'b1;
-      if (discard) dropping <= !header.last;
+      if (discard && out_multicast) dropping <= !header.last;
     end
   end
 

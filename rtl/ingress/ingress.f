@@ -13,5 +13,6 @@ rtl/ingress/bvx_vca.sv
 rtl/ingress/bvx_dsp_class.sv
 rtl/ingress/bvx_dsp_ready.sv
 rtl/ingress/bvx_dsp_spray.sv
+rtl/ingress/bvx_dsp_flush.sv
 rtl/ingress/bvx_dsp_ctl.sv
 rtl/ingress/bvx_dsp.sv

@@ -41,7 +41,7 @@ module bvx_reg
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned GLOBAL_COUNTERS = 32;
+  localparam int unsigned GLOBAL_COUNTERS = 37;
   localparam int unsigned LINK_COUNTERS = 9;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
@@ -96,6 +96,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_EOQ_MC_ADMIT = 16'h01A0;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_PAUSE = 16'h0188;
   localparam logic [APB_ADDR_W-1:0] ADDR_DSP_HOLD_DOWN = 16'h01B0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DSP_FLUSH_HOLD = 16'h01B4;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_FIRST = 16'h00C8;
@@ -106,7 +107,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_OCCUPANCY = 16'h00D0;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_HIGH_WATER = 16'h00D4;
 
-  localparam int unsigned IRQ_BITS = 9;
+  localparam int unsigned IRQ_BITS = 11;
   localparam int unsigned CAUSE_W = $clog2(IRQ_BITS);
 
   // Initialization
@@ -150,6 +151,7 @@ module bvx_reg
   logic [31:0]              hlt_error;
   logic [31:0]              mc_pause;
   logic [19:0]              dsp_hold_down;
+  logic [15:0]              dsp_flush_hold;
   logic [15:0]              ero_skew;
   logic [19:0]              ero_reassembly;
   logic [15:0]              ero_stop_limit;
@@ -263,6 +265,7 @@ module bvx_reg
       hlt_error           <= 32'h2001_0000;
       mc_pause            <= 32'h1000_0400;
       dsp_hold_down       <= 20'h10000;
+      dsp_flush_hold      <= '0;
       ero_skew            <= 16'h0800;
       ero_reassembly      <= 20'h10000;
       ero_stop_limit      <= 16'hffff;
@@ -326,6 +329,7 @@ module bvx_reg
         ADDR_HLT_ERROR: hlt_error <= pwdata & 32'hff0f_ffff;
         ADDR_MC_PAUSE: mc_pause <= pwdata;
         ADDR_DSP_HOLD_DOWN: dsp_hold_down <= pwdata[19:0];
+        ADDR_DSP_FLUSH_HOLD: dsp_flush_hold <= pwdata[15:0];
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
         ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
         ADDR_ERO_STOP_LIMIT: ero_stop_limit <= pwdata[15:0];
@@ -373,6 +377,8 @@ module bvx_reg
   assign irq_event[6] = (link_message_dropped != '0) || merge_dropped;
   assign irq_event[7] = vca_events.grant_stale || ecs_events.status_stale;
   assign irq_event[8] = vca_events.credit_clamped;
+  assign irq_event[9] = 1'b0;
+  assign irq_event[10] = dsp_events.flush;
 
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
@@ -466,6 +472,7 @@ module bvx_reg
     counter_event[29] = ibm_events.drop_class_limit;
     counter_event[30] = ibm_events.drop_headroom;
     counter_event[31] = dsp_events.mc_dropped;
+    counter_event[36] = dsp_events.flush;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -632,6 +639,7 @@ module bvx_reg
       ADDR_LINK_STATUS: read_data_next = hlt_status;
       ADDR_MC_PAUSE: read_data_next = mc_pause;
       ADDR_DSP_HOLD_DOWN: read_data_next = {12'd0, dsp_hold_down};
+      ADDR_DSP_FLUSH_HOLD: read_data_next = 32'(dsp_flush_hold);
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
       ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
       ADDR_ERO_STOP_LIMIT: read_data_next = {16'd0, ero_stop_limit};
@@ -664,8 +672,8 @@ module bvx_reg
       ADDR_EGR_OCCUPANCY: read_data_next = 32'(egress_slots);
       ADDR_EGR_HIGH_WATER: read_data_next = 32'(egress_high_water);
       default: begin
-        if (paddr[15:7] == ADDR_GLOBAL_COUNTERS[15:7]) begin
-          read_data_next = counters[paddr[6:2]];
+        if (paddr[15:8] == ADDR_GLOBAL_COUNTERS[15:8]) begin
+          if (paddr[7:2] < 6'(GLOBAL_COUNTERS)) read_data_next = counters[COUNTER_ID_W'(paddr[7:2])];
         end else if (link_counter_offset < 16'(4 * NUM_LINKS * LINK_STRIDE)
                      && link_counter_offset[5:2] < 4'(LINK_COUNTERS)) begin
           read_data_next = counters[COUNTER_ID_W'(GLOBAL_COUNTERS)
@@ -729,6 +737,7 @@ module bvx_reg
     cfg.lnk_pause_refresh      = mc_pause[15:0];
     cfg.lnk_pause_expiry       = mc_pause[31:16];
     cfg.dsp_hold_down          = dsp_hold_down;
+    cfg.dsp_flush_hold         = dsp_flush_hold;
     cfg.ero_skew_timeout       = ero_skew;
     cfg.ero_reassembly_timeout = ero_reassembly;
     cfg.ero_stop_limit         = ero_stop_limit;

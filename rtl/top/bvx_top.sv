@@ -172,6 +172,16 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  bvx_flush_if unreachable_flush (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_peer_reset_if peer_reset_dsp (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_link_tx_if link_tx[NUM_LINKS] (
       .clk(clk),
       .rst_n(rst_n)
@@ -312,8 +322,15 @@ module bvx_top
       .reach(reach),
       .link_tx(link_tx),
       .mc_adapter_table(mc_adapter_table),
+      .flush(unreachable_flush),
+      .peer_reset(peer_reset_dsp),
       .events(dsp_events)
   );
+
+  // Peer restart toward the dispatcher, held open while the handshake unit is not built
+  assign peer_reset_dsp.request = 1'b0;
+  assign peer_reset_dsp.adapter = '0;
+  assign peer_reset_dsp.open    = '1;
 
   // Multicast pause toward every adapter
   bvx_mc_pause u_mc_pause (

@@ -54,6 +54,15 @@ module tb_dsp;
     .rst_n(rst_n)
   );
 
+  bvx_flush_if flush (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_peer_reset_if peer_reset (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+
   bvx_dsp u_dut (
     .clk(clk),
     .rst_n(rst_n),
@@ -68,6 +77,8 @@ module tb_dsp;
     .reach(reach),
     .link_tx(link_tx),
     .mc_adapter_table(mc_adapter_table),
+    .flush(flush),
+    .peer_reset(peer_reset),
     .events(events)
   );
 
@@ -208,6 +219,12 @@ module tb_dsp;
   logic [NUM_LINKS-1:0] base_usable;
   logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] base_adapters;
 
+  // Flush and peer reset
+  int           flush_target;
+  int           flushed_cells;
+  int           flush_events;
+  int           restarts_applied;
+
   int           cycle;
   int           failures;
   int           checks;
@@ -226,6 +243,14 @@ module tb_dsp;
 
   function automatic int port_adapter(int port);
     return (port * 7 + 3) % NUM_ADAPTERS;
+  endfunction
+
+  function automatic logic [NUM_ADAPTERS-1:0] reachable_of(logic [NUM_LINKS-1:0] usable,
+                                                          logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] adapters);
+    logic [NUM_ADAPTERS-1:0] reached;
+    reached = '0;
+    for (int link = 0; link < NUM_LINKS; link++) if (usable[link]) reached |= adapters[link];
+    return reached;
   endfunction
 
   function automatic bit unicast_queue(int queue);
@@ -326,8 +351,13 @@ module tb_dsp;
   // Cells of an uncovered group leave the stream with their sequence numbers used
   task automatic skip_doomed();
     while (expected.size() > 0 && expected[0].doomed) begin
-      if (expected[0].info.first) drops_expected++;
-      multicast_seq = (multicast_seq + 1) % 65536;
+      if (expected[0].info.multicast) begin
+        if (expected[0].info.first) drops_expected++;
+        multicast_seq = (multicast_seq + 1) % 65536;
+      end else begin
+        unicast_seq[expected[0].info.dst_adapter] = (unicast_seq[expected[0].info.dst_adapter] + 1) % 65536;
+        flushed_cells++;
+      end
       void'(expected.pop_front());
     end
   endtask
@@ -372,6 +402,10 @@ module tb_dsp;
       check(reach.usable[link] && reach.adapters[link][want.info.dst_adapter], $sformatf(
             "cell for adapter %0d on link %0d that does not reach it", want.info.dst_adapter, link));
     check(link_cell_ready[link] && !reach.peer_xoff[link], $sformatf("cell on link %0d without room", link));
+    if (!want.info.multicast) begin
+      check(peer_reset.open[want.info.dst_adapter], $sformatf("cell for adapter %0d while it is not open",
+                                                               want.info.dst_adapter));
+    end
 
     // Header fields and payload
     adapter = want.info.dst_adapter;
@@ -428,7 +462,8 @@ module tb_dsp;
       if (icell.valid && icell.ready) begin
         stream_cell_t entry;
         entry = stream.pop_front();
-        entry.doomed = entry.info.multicast && group_uncovered(int'(entry.info.mc_group));
+        entry.doomed = entry.info.multicast ? group_uncovered(int'(entry.info.mc_group))
+                                            : (int'(entry.info.dst_adapter) == flush_target);
         expected.push_back(entry);
         cells_in++;
         if (entry.done_queue >= 0) begin
@@ -445,6 +480,29 @@ module tb_dsp;
       end
       if (events.message_out) message_events++;
       if (events.mc_dropped) drop_events++;
+      if (events.flush) flush_events++;
+      if (cfg.dsp_flush_hold == '0) check(flush.flush == '0, "flush raised with the hold-down at zero");
+
+      // A peer reset applies in the cycle it is first seen, and later cells restart from zero
+      if (peer_reset.request && !peer_reset.done) begin
+        int adapter;
+        int head;
+        adapter = int'(peer_reset.adapter);
+        restarts_applied++;
+        skip_doomed();
+        unicast_seq[adapter] = 0;
+        head = -1;
+        foreach (expected[index]) begin
+          if (!expected[index].doomed) begin
+            head = index;
+            break;
+          end
+        end
+        if (head >= 0 && !expected[head].info.multicast && int'(expected[head].info.dst_adapter) == adapter
+            && !expected[head].info.first) begin
+          open_packet_seq = 0;
+        end
+      end
       if (events.cell_out) cell_events++;
       if (events.packet_out) packet_events++;
       if (status_in.valid && status_in.ready) messages_sent++;
@@ -541,6 +599,7 @@ module tb_dsp;
     end
     reach.adapters <= base_adapters;
     reach.multicast_usable <= base_usable;
+    reach.reachable <= reachable_of(reach.usable, base_adapters);
 
     // Messages
     if (!(status_in.valid && !status_in.ready)) begin
@@ -596,8 +655,9 @@ module tb_dsp;
       queue = queues[index];
       if (!queue_packets.exists(queue)) queue_packets[queue] = {};
       repeat (initial_packets) add_packet(queue);
+      // A queue named twice gets one token
       if (!token_away.exists(queue) || !token_away[queue]) begin
-        token_away[queue] = 1'b0;
+        token_away[queue] = 1'b1;
         pushes.push_back('{queue: queue, due_cycle: cycle + index});
       end
     end
@@ -679,6 +739,10 @@ module tb_dsp;
     cfg.ing_multicast_weight = 8'd1;
     cfg.ing_burst = 8'd4;
     cfg.dsp_hold_down = '1;
+    cfg.dsp_flush_hold = '0;
+    flush_target = -1;
+    peer_reset.request <= 1'b0;
+    peer_reset.open <= '1;
   endtask
 
   function automatic int queue_of(int port, int tclass);
@@ -1221,6 +1285,133 @@ module tb_dsp;
     finish_test("reset under traffic and first-cycle token", failures_before);
   endtask
 
+
+  // A single multicast queue keeps its share although its token is away for every service
+  task automatic test_split_one_queue();
+    int failures_before;
+    int queues[$];
+    real share;
+    failures_before = failures;
+    defaults();
+    cfg.ing_unicast_weight = 8'd3;
+    cfg.ing_multicast_weight = 8'd1;
+    cfg.ing_burst = 8'd16;
+    packet_min = 256;
+    packet_max = 1500;
+    budget_min = 2048;
+    budget_max = 4096;
+    link_ready_percent = 20;
+    queues.push_back(NUM_VOQS);
+    for (int index = 0; index < 16; index++) queues.push_back(queue_of(100 + index, 0));
+    start_queues(queues);
+    run_cycles(2000);
+    clear_counts();
+    run_cycles(60_000);
+    share = real'(multicast_bytes) / real'(unicast_bytes + multicast_bytes);
+    $display("[%0d] split with one multicast queue: multicast share %0.3f, weight share 0.250", cycle, share);
+    check(share > 0.2375 && share < 0.2625, $sformatf("split with one multicast queue: multicast share %0.3f", share));
+    drain("split with one multicast queue");
+    finish_test("unicast and multicast split with one multicast queue", failures_before);
+  endtask
+
+  // A destination that no link reaches is flushed after the hold-down, its cells are dropped, and
+  // the traffic behind them moves on
+  task automatic test_flush();
+    int failures_before;
+    int queues[$];
+    int lost_cycle;
+    int flush_cycle;
+    int events_before;
+    int cells_before;
+    int inactive;
+    failures_before = failures;
+    defaults();
+    packet_min = 64;
+    packet_max = 700;
+    flush_target = port_adapter(90);
+    inactive = port_adapter(95);
+    cfg.active_adapters = '1;
+    cfg.active_adapters[inactive] = 1'b0;
+    cfg.dsp_flush_hold = 16'd2;
+    flushed_cells = 0;
+    events_before = flush_events;
+    for (int index = 0; index < 4; index++) queues.push_back(queue_of(90 + index, index));
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      base_adapters[link][flush_target] = 1'b0;
+      base_adapters[link][inactive] = 1'b0;
+    end
+
+    // Time the flush from the cycle the destination became unreachable
+    lost_cycle = cycle;
+    start_queues(queues);
+    flush_cycle = -1;
+    repeat (2000) begin
+      @(posedge clk);
+      if (flush_cycle < 0 && flush.flush[flush_target]) flush_cycle = cycle;
+    end
+    $display("[%0d] flush: adapter %0d flushed %0d cycles after it became unreachable, %0d cells dropped", cycle,
+             flush_target, flush_cycle - lost_cycle, flushed_cells);
+    check(flush_cycle >= lost_cycle + 512 && flush_cycle <= lost_cycle + 512 + 256 + 4, $sformatf(
+          "flush: raised %0d cycles after the loss, hold-down 512", flush_cycle - lost_cycle));
+    check(!flush.flush[inactive], "flush: an inactive adapter was flushed");
+    check(flush_events - events_before == 1, $sformatf("flush: %0d events for one adapter",
+                                                       flush_events - events_before));
+    cells_before = cells_out;
+    run_cycles(5000);
+    check(cells_out - cells_before > 1000, "flush: traffic to reachable destinations stalled behind the flush");
+    check(flushed_cells > 0, "flush: no cell of the flushed destination was dropped");
+
+    // Drain with the flush on, then the destination returns and the flush ends
+    drain("flush");
+    base_adapters = '1;
+    repeat (4) @(posedge clk);
+    check(!flush.flush[flush_target], "flush: still raised after the destination returned");
+    flush_target = -1;
+    cfg.active_adapters = '0;
+    finish_test("unreachable destination flush", failures_before);
+  endtask
+
+  // A peer reset restarts the numbering toward that peer only, and a peer that is not open gets no cell
+  task automatic test_peer_reset();
+    int failures_before;
+    int queues[$];
+    int target;
+    int applied_before;
+    int waited;
+    failures_before = failures;
+    defaults();
+    packet_min = 64;
+    packet_max = 1200;
+    link_ready_percent = 70;
+    target = port_adapter(120);
+    for (int index = 0; index < 6; index++) queues.push_back(queue_of(120 + index, index));
+    start_queues(queues);
+    run_cycles(500);
+    applied_before = restarts_applied;
+    for (int round = 0; round < 40; round++) begin
+      peer_reset.adapter <= ADAPTER_W'((round % 3 == 0) ? target : port_adapter(120 + round % 6));
+      peer_reset.request <= 1'b1;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!peer_reset.done && waited < 10);
+      check(peer_reset.done && waited <= 2, $sformatf("peer reset: done after %0d cycles", waited));
+      peer_reset.request <= 1'b0;
+      run_cycles($urandom_range(1, 60));
+    end
+    check(restarts_applied - applied_before == 40, $sformatf("peer reset: %0d resets applied for 40 requests",
+                                                            restarts_applied - applied_before));
+
+    // A closed peer holds its cells until it opens, and others wait behind them
+    peer_reset.open[target] <= 1'b0;
+    run_cycles(3000);
+    peer_reset.open[target] <= 1'b1;
+    run_cycles(1000);
+    drain("peer reset");
+    finish_test("peer reset and closed peer", failures_before);
+  endtask
+
   initial begin
     cfg = '0;
     cfg.adapter_id = ADAPTER_W'(OWN_ADAPTER);
@@ -1239,6 +1430,10 @@ module tb_dsp;
     reach.multicast_usable = '0;
     reach.peer_xoff = '0;
     mc_pause = '0;
+    reach.reachable = '0;
+    peer_reset.request = 1'b0;
+    peer_reset.adapter = '0;
+    peer_reset.open = '1;
     foreach (unicast_seq[adapter]) unicast_seq[adapter] = 0;
     multicast_seq = 0;
     rst_n = 1'b0;
@@ -1256,12 +1451,15 @@ module tb_dsp;
     test_strict();
     test_weighted();
     test_split();
+    test_split_one_queue();
     test_multicast_groups();
     test_multicast_classes();
     test_multicast_drop();
     test_spread("spread over all links", '1);
     test_spread("spread over masked links", 16'b1000_0110_0001_1010);
     test_random();
+    test_flush();
+    test_peer_reset();
     test_unreachable();
     message_events = 0;
     messages_seen = 0;
