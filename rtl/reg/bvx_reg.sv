@@ -44,7 +44,7 @@ module bvx_reg
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned GLOBAL_COUNTERS = 36;
+  localparam int unsigned GLOBAL_COUNTERS = 37;
   localparam int unsigned LINK_COUNTERS = 11;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
@@ -105,6 +105,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_PEER = 16'h0190;
   localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_PEER_STATE = 16'h0194;
   localparam logic [APB_ADDR_W-1:0] ADDR_DSP_HOLD_DOWN = 16'h01B0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DSP_FLUSH_HOLD = 16'h01B4;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_FIRST = 16'h00C8;
@@ -116,7 +117,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_OCCUPANCY = 16'h00D0;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_HIGH_WATER = 16'h00D4;
 
-  localparam int unsigned IRQ_BITS = 10;
+  localparam int unsigned IRQ_BITS = 11;
   localparam int unsigned CAUSE_W = $clog2(IRQ_BITS);
 
   // Initialization
@@ -163,6 +164,7 @@ module bvx_reg
   logic [31:0]              hlt_error;
   logic [31:0]              mc_pause;
   logic [19:0]              dsp_hold_down;
+  logic [15:0]              dsp_flush_hold;
   logic [15:0]              ero_skew;
   logic [19:0]              ero_reassembly;
   logic [15:0]              ero_stop_limit;
@@ -284,6 +286,7 @@ module bvx_reg
       hlt_error           <= 32'h2001_0000;
       mc_pause            <= 32'h1000_0400;
       dsp_hold_down       <= 20'h10000;
+      dsp_flush_hold      <= '0;
       ero_skew            <= 16'h0800;
       ero_reassembly      <= 20'h10000;
       ero_stop_limit      <= 16'hffff;
@@ -355,6 +358,7 @@ module bvx_reg
         end
         ADDR_RESTART_PEER: restart_peer <= pwdata[ADAPTER_W-1:0];
         ADDR_DSP_HOLD_DOWN: dsp_hold_down <= pwdata[19:0];
+        ADDR_DSP_FLUSH_HOLD: dsp_flush_hold <= pwdata[15:0];
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
         ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
         ADDR_ERO_STOP_LIMIT: ero_stop_limit <= pwdata[15:0];
@@ -410,6 +414,7 @@ module bvx_reg
   assign irq_event[7] = vca_events.grant_stale || ecs_events.status_stale;
   assign irq_event[8] = vca_events.credit_clamped;
   assign irq_event[9] = rst_events.restart_new;
+  assign irq_event[10] = dsp_events.flush;
 
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
@@ -507,6 +512,7 @@ module bvx_reg
     counter_event[33] = rst_events.restart_new;
     counter_event[34] = rst_events.restart_stale;
     counter_event[35] = rst_events.restart_out;
+    counter_event[36] = dsp_events.flush;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -685,6 +691,7 @@ module bvx_reg
       ADDR_RESTART_PEER: read_data_next = 32'(restart_peer);
       ADDR_RESTART_PEER_STATE: read_data_next = 32'(restart_peer_state);
       ADDR_DSP_HOLD_DOWN: read_data_next = {12'd0, dsp_hold_down};
+      ADDR_DSP_FLUSH_HOLD: read_data_next = 32'(dsp_flush_hold);
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
       ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
       ADDR_ERO_STOP_LIMIT: read_data_next = {16'd0, ero_stop_limit};
@@ -793,6 +800,7 @@ module bvx_reg
     cfg.restart_refresh        = restart_refresh;
     cfg.restart_peer           = restart_peer;
     cfg.dsp_hold_down          = dsp_hold_down;
+    cfg.dsp_flush_hold         = dsp_flush_hold;
     cfg.ero_skew_timeout       = ero_skew;
     cfg.ero_reassembly_timeout = ero_reassembly;
     cfg.ero_stop_limit         = ero_stop_limit;

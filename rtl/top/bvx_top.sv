@@ -189,6 +189,11 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  bvx_flush_if unreachable_flush (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_link_tx_if link_tx[NUM_LINKS] (
       .clk(clk),
       .rst_n(rst_n)
@@ -365,6 +370,8 @@ module bvx_top
       .reach(reach),
       .link_tx(link_tx),
       .mc_adapter_table(mc_adapter_table),
+      .flush(unreachable_flush),
+      .peer_reset(peer_reset_dsp),
       .events(dsp_events)
   );
 
@@ -498,7 +505,6 @@ module bvx_top
 
   // Keep done low for each unit that has not yet connected its side of the peer restart
   assign peer_reset_vca.done = 1'b0;
-  assign peer_reset_dsp.done = 1'b0;
   assign peer_reset_ecs.done = 1'b0;
 
   // Egress port scheduler and host transmit
