@@ -178,7 +178,7 @@ module bvx_reg
   logic [7:0]               ecs_overspeed;
   logic [3:0][27:0]         ecs_port_rate;
   logic [NUM_ADAPTERS-1:0][12:0] ecs_source;
-  logic                     source_selected;
+  logic                     ecs_source_selected;
   logic [12:0]              ecs_link_throttle;
   logic [7:0]               eps_strict;
   logic [1:0][31:0]         eps_class_weight;
@@ -395,7 +395,7 @@ module bvx_reg
         ADDR_MC_ADAPTERS + 16'hC: mc_adapters[3] <= pwdata;
         ADDR_MC_LANES: mc_lanes <= pwdata[NUM_LANES-1:0];
         default: begin
-          if (source_selected) ecs_source[paddr[2+:ADAPTER_W]] <= {pwdata[16], pwdata[11:0]};
+          if (ecs_source_selected) ecs_source[paddr[2+:ADAPTER_W]] <= {pwdata[16], pwdata[11:0]};
         end
       endcase
     end
@@ -597,7 +597,7 @@ module bvx_reg
 
   // Host statistics per lane and class, received and transmitted
   assign stats_selected = (paddr[15:11] == ADDR_HOST_STATS[15:11]);
-  assign source_selected = (paddr[15:9] == ADDR_ECS_SOURCE[15:9]);
+  assign ecs_source_selected = (paddr[15:9] == ADDR_ECS_SOURCE[15:9]);
   assign stats_transmit = paddr[10];
 
   bvx_reg_stats u_receive_stats (
@@ -729,7 +729,7 @@ module bvx_reg
       ADDR_EGR_OCCUPANCY: read_data_next = 32'(egress_slots);
       ADDR_EGR_HIGH_WATER: read_data_next = 32'(egress_high_water);
       default: begin
-        if (source_selected) begin
+        if (ecs_source_selected) begin
           read_data_next = {15'd0, ecs_source[paddr[2+:ADAPTER_W]][12], 4'd0,
                             ecs_source[paddr[2+:ADAPTER_W]][11:0]};
         end else if (paddr[15:8] == ADDR_GLOBAL_COUNTERS[15:8]) begin
