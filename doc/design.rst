@@ -272,20 +272,26 @@ Table       Writer              Copies (readers)             Contents
 ==========  ==================  ===========================  ============================
 queued      enqueue lane        5 (enqueue, service done,    Queued bytes
                                 grant, flow status, walker)
-info        enqueue lane        3 (enqueue, flow status,     Queued cells, destination
-                                walker)                      adapter and lane, known flag
-sent        service-done lane   4 (service done, grant,      Sent bytes
-                                flow status, walker)
+info        enqueue lane        4 (enqueue, flow status,     Queued cells, destination
+                                walker, token issue)         adapter and lane, known flag
+sent        service-done lane   6 (service done, grant,      Sent bytes, and the cells
+                                flow status, walker,         of the same packets modulo
+                                enqueue, token issue)        2^16
 dequeued    dequeue lane        6 (every lane, token issue,  Bytes of every packet whose
-                                walker)                      first cell has left
+                                walker)                      first cell has left, and of
+                                                             packets the flush dropped
 idle        service-done lane   2 (walker, grant)            Cycle stamp of the last drain
 granted     grant lane          2 (grant, flow status)       Granted bytes and echoed cells
 credit      grant lane          6 (every lane, token issue,  Granted bytes less clamped
-                                flow status, walker)         and aged bytes
+                                flow status, walker)         and aged bytes, and the
+                                                             echoed cells modulo 2^16
 report      flow-status issue   1 (enqueue)                  Queued bytes at the last flow
                                                              status
 stamp       flow-status issue   1 (walker)                   Cycle stamp of the last flow
                                                              status
+base        grant lane          1 (flow status)              Offsets of the queued, cell
+                                                             and credit totals since the
+                                                             last peer restart
 ==========  ==================  ===========================  ============================
 
 Each table is a ``bvx_vca_table`` with one RAM copy per reader, all written together, so
@@ -303,21 +309,39 @@ Tokens
 
 Each queue owns one eligibility token, held by credit accounting, waiting in the
 dispatcher, or in service. A bit per queue in flops marks the tokens that credit
-accounting holds. A lane that sees the token held and the queue eligible (a packet queued
-and, for unicast, a positive balance) sets the queue in a pending set. When the enqueue
-and grant lanes would both release one token in a cycle, the grant lane alone does. The
-service-done lane releases the token again at once if the queue is still eligible.
+accounting holds. A lane that sees the token held and the queue eligible sets the queue
+in a pending set. A multicast queue is eligible while it holds a packet. A unicast queue
+is eligible while it holds a packet, its balance is positive and its echoed cells are
+ahead of its sent cells. While the token is held no service runs, so the sent cells are
+the cells of every packet started, and since an echo ends on a packet boundary this is
+the echo rule of the protocol. When the enqueue and grant lanes would both release one
+token in a cycle, the grant lane alone does. The service-done lane releases the token
+again at once if the queue is still eligible.
 
 The pending set is a 4,160-bit vector with a two-level round robin. The first level picks
 one of 65 groups of 64 bits and is registered, the second picks a bit in that group, so
 no cycle looks at more than 64 bits. A picked queue reads its balance and leaves as a
-token with that budget. Multicast queues get an unlimited budget.
+token with that budget, capped at 64 bytes for each echoed cell not yet sent. The
+service engine starts packets while its budget is positive, and every packet carries at
+least 64 bytes per cell, so a service never starts a packet beyond the echo. The cap
+costs services of large packets some length but needs no cell count in the engine.
+Multicast queues get an unlimited budget.
 
 A token that the service-done lane releases skips the pending set when the issue stage
 is free in that cycle, and leaves with the balance that the lane has just read. This takes
-five cycles off the loop of a queue that is served alone. The loop from the end of one
-service to the start of the next is still about 16 cycles, so a single queue of one-beat
-packets reaches about 0.94 packets per cycle (255 packets per service at most).
+five cycles off the loop of a queue that is served alone.
+
+Credit that arrives while a service runs is sent to the service engine as a top-up, so
+that a queue served alone keeps its service while credit flows. The allowance of a
+service is the smaller of the credit total less the sent bytes and 64 bytes per echoed
+cell not yet sent, and the sent totals stand still while the service runs. A bit per
+queue marks the unicast tokens whose budget has been read. When a grant message moves
+the allowance of such a queue, the grant lane computes the allowance before and after
+it at s3 and sends the difference two cycles later on ``bvx_topup_if``. The engine adds it
+to the budget of the service of that queue, or drops it if no service of that queue is
+in the engine, in which case the credit simply stays in the balance. No top-up is sent
+while the done report of the queue is in the service-done lane, because the token could
+leave again and be served before the top-up arrives, and would then count it twice.
 
 Flow status
 ~~~~~~~~~~~
@@ -326,16 +350,19 @@ Flow status has a second pending set of the same kind. The enqueue lane sets it 
 queue becomes needy, when the queued bytes have grown by the status step since the last
 flow status, and on any append under a positive balance. The service-done lane sets it
 when a service leaves the balance at zero or below, and the grant lane on a clamp and on a
-grant message that advances nothing while the balance is not positive. The message is one
+grant message that advances nothing while the balance is not positive. Both also set it
+when they leave a queue with a packet, a positive balance and no echo for the head
+packet, so that the destination raises the echo. The message is one
 snapshot of all tables, read by the flow-status copies in one cycle, and its aged total is
 the granted bytes minus the credit total. A queue that never held a packet sends nothing,
 since its destination is not known. Picks start only while the eight-entry message FIFO
 has room for every pick in flight.
 
 A refresh walker visits one unicast queue per cycle, so a sweep takes 4,096 cycles. It
-reads its own copies of the queued, credit and destination tables and a table of 16-bit
-stamps of the cycle of each queue's last flow status. A queue with a known destination
-that is needy and whose last flow status is at least the refresh period of
+reads its own copies of the queued, credit, sent, dequeued and destination tables and a
+table of 16-bit stamps of the cycle of each queue's last flow status. A queue with a
+known destination that is needy or waits for an echo, and whose last flow status is at
+least the refresh period of
 ``VCA_TIMERS`` old gets its flow status re-sent through the pending bitmap, as a fourth
 setter beside the three lanes. The stamp wraps at 16 bits, so refresh periods above
 about 61,000 cycles can miss a visit.
@@ -351,10 +378,10 @@ a three-entry aging queue.
 
 A request enters the grant lane in a cycle without a grant message, so the credit table
 keeps its single writer. The walker can find a queue due in every cycle, so when two
-requests wait, the oldest takes the lane and the grant input is held for that cycle. No
-visit is lost and every queue ages within one sweep of its deadline. At s3 the grant lane checks every condition again, since a
-packet may have arrived since the visit, and then writes the credit total down to the
-dequeued total. The balance becomes zero, the aged total of the next flow status grows by
+requests wait, the oldest takes the lane and the grant input is held for that cycle, so
+no visit is lost. At s3 the grant lane checks every condition again, since a packet may
+have arrived since the visit, and then writes the credit total down to the dequeued
+total. The balance becomes zero, the aged total of the next flow status grows by
 the old balance, and a flow status is queued. A queue whose destination is not known
 ages without one. The balance is judged at s2 for this write, because the s3 copy of the
 credit table forwards the aging write itself.
@@ -364,9 +391,45 @@ the stamp is not moved by grants. Aging happens on the first walker visit at lea
 aging time after the drain, so it comes up to one sweep (4,096 cycles) late. An aging
 time of zero turns aging off.
 
-*Not built in this release:* the refresh of a queue that waits for an echo, the echo
-condition of eligibility (a queue is eligible on a positive balance alone), restart, and
-the flush of queues toward an unreachable destination.
+Peer reset
+~~~~~~~~~~
+
+A restart request from the handshake unit is served by the refresh walker. From the queue
+it visits next, the walker hands every queue whose destination is the restarting peer to
+the aging queue as a restart request, for exactly one sweep of 4,096 visits. The grant lane
+takes a restart like an aging request and writes three tables at s3: the credit total
+becomes the dequeued total, so the balance is zero, the granted totals become zero, and a
+base table records the sent bytes, the sent cells and the new credit total. Flow status
+subtracts the bases from the queued, sent and queued-cell totals and adds the credit base
+to the aged total, so the peer sees totals that start again while the tables keep running.
+The echo is kept in the queue's own cell numbering (each grant adds the step of the echoed
+total), so it needs no base. A restart also queues a flow status. When the sweep has ended
+and the last request has left the grant lane, ``done`` pulses for one cycle, about 4,100
+cycles after the request. The unit takes the next request once ``request`` has been low.
+
+A token that waits in the pending set when a restart clears its balance is taken back at
+issue, without a budget, because no lane would release it again.
+
+Unreachable flush
+~~~~~~~~~~~~~~~~~
+
+A unicast queue that holds its token and a packet, and whose destination adapter has its
+``flush`` bit set, is released by the walker, and the token leaves with an unlimited budget.
+The service engine drops the packets of that service and reports them as served, with no
+cell on the cell interface. The dequeue lane therefore never sees them, so the service-done
+lane keeps the token while the sent total is ahead of the dequeued total. The walker finds
+such a queue at its next visit and hands the difference to the dequeue lane as a charge,
+which enters in a cycle without a packet start. After the charge the balance holds the
+debt of the dropped packets, and the enqueue and grant lanes do not release a token while
+a charge is outstanding. The walker also releases any held token whose queue is eligible,
+which serves a queue whose charge left it with credit.
+
+Events
+~~~~~~
+
+Besides grants, stale grants, clamps and flow-status messages, credit accounting reports
+each balance given up by aging (``VCA_AGED``) and each flow status requested by the refresh
+walker (``VCA_REFRESH``).
 
 Ingress dispatcher and sprayer (bvx_dsp)
 ----------------------------------------

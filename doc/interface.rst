@@ -1218,7 +1218,8 @@ least two cycles after it.
      - Grants clamped at the balance limit
    * - 12
      - ``VCA_STATUS``
-     - Flow-status messages sent
+     - Flow-status messages handed to the dispatcher, including those it drops because
+       no link reaches the destination
    * - 13
      - ``DSP_CELLS``
      - Data cells sent to the links
@@ -1289,6 +1290,13 @@ least two cycles after it.
    * - 35
      - ``RESTART_OUT``
      - Restart messages handed to a link, answers included
+   * - 37
+     - ``VCA_AGED``
+     - Balances of drained VOQs given up by credit aging
+   * - 38
+     - ``VCA_REFRESH``
+     - Flow-status messages requested again by the refresh walker, for a VOQ that is
+       needy or waits for an echo
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1
@@ -1364,8 +1372,9 @@ Requests that meet
    * - Grant, enqueue and service of one VOQ or of three VOQs in one cycle
      - All take effect without a stall, and the balance is the same in every order.
    * - A grant arriving just after its VOQ drains
-     - The balance is kept and used by the next packet of that VOQ. Aging of an idle
-       balance is a later release, so in this release the balance is kept until used.
+     - The balance is kept for the next packet of that VOQ, which can use it once a
+       grant message echoes that packet. A balance still unused after the aging time of
+       ``VCA_TIMERS`` is given up and reported as aged.
    * - Two messages for one flow in one cycle, on two links
      - They are applied one after the other in a free order. Since each carries running
        totals, the result is the same in every order.

@@ -79,6 +79,11 @@ maximum packet. The second condition lets the source spend credit only on
 packets the destination had seen reported when it issued the grant, which is
 what allows the destination to cap a flow's reservation at the reported cells.
 
+An echo is always the queued-cells total of some flow status, and queued totals
+grow by whole packets, so an echo ends on a packet boundary. The second
+condition therefore holds exactly when granted cells is ahead of dequeued
+cells, and the source needs no per-packet cell count to test it.
+
 Aging and clamp
 ~~~~~~~~~~~~~~~
 
@@ -109,6 +114,8 @@ append under credit        an append while the balance is positive
 aged or clamped            aging or the clamp raises the aged total
 credit used                the last cell of a packet leaves with the balance
                            at zero or below
+echo wait                  a grant message, or the end of a service, leaves
+                           the VOQ waiting for an echo
 refresh                    a walker visit at least the refresh time after the
                            last flow status, while the VOQ is needy or waits
                            for an echo
@@ -126,6 +133,30 @@ takes each total that is ahead of its own. A grant message that advances
 neither total is a duplicate, a stale message or a poll. It is counted and
 changes no state, and it is answered with flow status under the poll-answer
 rule above.
+
+Peer reset and unreachable flush at the source
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A peer reset restarts the totals of every VOQ toward that peer. Queued bytes and
+queued cells start again from the packets not yet sent, including a packet in
+progress. Sent, aged and granted totals and the echo start again from zero, and
+the balance is cleared. The flow status that follows shows the destination the
+queued packets as if they had just been appended. A service in flight at the
+reset keeps the budget it was given, so the balance can end below minus one
+maximum packet by what that service still starts. Those packets are part of the
+new queued totals, so the destination grants them.
+
+A VOQ whose destination adapter is flushed (unreachable for longer than the
+hold-down) is served with an unlimited budget, whatever its credit, and the
+buffer manager drops its packets whole instead of sending them. A dropped packet
+counts as sent, and its bytes are charged to the balance as if it had been
+dispatched, so the balance falls below zero by the dropped bytes that no grant
+covered. The totals do not restart, because the destination keeps its state for
+the flow. Once the destination is reachable again, flow status shows it the
+dropped bytes as sent and the uncovered part as need. The destination grants the
+need and writes off the sent bytes that never arrive, so the flow closes, and the
+VOQ starts new packets once grants have paid for the dropped ones. A packet whose
+first cell had left before the flush is sent whole.
 
 Destination side
 ----------------

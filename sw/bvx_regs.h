@@ -183,7 +183,9 @@ enum bvx_counter {
   BVX_RESTART_IN = 32,
   BVX_RESTART_NEW = 33,
   BVX_RESTART_STALE = 34,
-  BVX_RESTART_OUT = 35
+  BVX_RESTART_OUT = 35,
+  BVX_VCA_AGED = 37,
+  BVX_VCA_REFRESH = 38
 };
 
 /* Link counters */

@@ -380,6 +380,8 @@ package bvx_pkg;
   } ibm_events_t;
 
   typedef struct packed {
+    logic status_refresh;
+    logic credit_aged;
     logic status_out;
     logic credit_clamped;
     logic grant_stale;

@@ -11,6 +11,8 @@ module bvx_vca
   bvx_icell_if.monitor         cells,
   bvx_token_if.source          token,
   bvx_topup_if.source          topup,
+  bvx_flush_if.queue           flush,
+  bvx_peer_reset_if.unit       peer_reset,
   bvx_msg_if.sink              grant_in,
   bvx_msg_if.source            status_out,
   output vca_events_t          events
@@ -27,10 +29,13 @@ module bvx_vca
   localparam int unsigned INFO_ENQUEUE = 0;
   localparam int unsigned INFO_STATUS = 1;
   localparam int unsigned INFO_WALK = 2;
+  localparam int unsigned INFO_TOKEN = 3;
   localparam int unsigned SENT_DONE = 0;
   localparam int unsigned SENT_GRANT = 1;
   localparam int unsigned SENT_STATUS = 2;
   localparam int unsigned SENT_WALK = 3;
+  localparam int unsigned SENT_ENQUEUE = 4;
+  localparam int unsigned SENT_TOKEN = 5;
   localparam int unsigned DEQUEUED_DEQUEUE = 0;
   localparam int unsigned DEQUEUED_ENQUEUE = 1;
   localparam int unsigned DEQUEUED_DONE = 2;
@@ -47,11 +52,18 @@ module bvx_vca
   localparam int unsigned CREDIT_TOKEN = 3;
   localparam int unsigned CREDIT_STATUS = 4;
   localparam int unsigned CREDIT_WALK = 5;
+  localparam int unsigned BASE_STATUS = 0;
 
   localparam int unsigned STATUS_FIFO_DEPTH = 8;
   localparam int unsigned STATUS_COUNT_W = $clog2(STATUS_FIFO_DEPTH + 1);
   localparam int unsigned STAMP_W = 16;
   localparam int unsigned AGE_FIFO_DEPTH = 3;
+  localparam int unsigned RESTART_COUNT_W = $clog2(NUM_VOQS + 1);
+
+  // Cell totals for the echo rule are kept modulo 2^16, which is far more than the cells one queue
+  // can hold, and one echoed cell allows a service 64 bytes, the smallest packet.
+  localparam int unsigned ECHO_W = 16;
+  localparam int unsigned CELL_BYTES_LOG2 = 6;
   localparam int unsigned AGE_COUNT_W = $clog2(AGE_FIFO_DEPTH + 1);
 
   // Queue information kept from the enqueue side
@@ -62,6 +74,38 @@ module bvx_vca
     logic [LANE_W-1:0]    lane;
   } queue_info_t;
 
+  typedef logic [ECHO_W-1:0] echo_t;
+
+  // Credit table entry, with the low bits of the echoed cells
+  typedef struct packed {
+    echo_t  echo;
+    total_t credit;
+  } credit_entry_t;
+
+  // Sent table entry, with the cells of the same packets
+  typedef struct packed {
+    total_t cells;
+    total_t bytes;
+  } sent_entry_t;
+
+  // Offsets between the kept totals and the totals a flow status shows, set by a restart
+  typedef struct packed {
+    total_t queued;
+    total_t cells;
+    total_t credit;
+  } base_entry_t;
+
+  // Requests that the walker hands to the grant lane
+  typedef enum logic [1:0] {
+    WALK_AGE,
+    WALK_RESTART
+  } walk_request_e;
+
+  typedef struct packed {
+    walk_request_e        kind;
+    logic [IQUEUE_W-1:0]  queue_id;
+  } walk_request_t;
+
   // Grant totals kept from the grant side
   typedef struct packed {
     total_t bytes;
@@ -69,7 +113,7 @@ module bvx_vca
   } granted_t;
 
   logic                 running;
-  logic [8:0]           table_init_done;
+  logic [9:0]           table_init_done;
 
   // Enqueue lane
   logic                  enqueue_valid_s0;
@@ -113,19 +157,24 @@ module bvx_vca
   logic [IQUEUE_W-1:0]  done_queue_s3;
   logic                 done_charged_s3;
   logic                 done_empty_s3;
-  total_t               done_sent_s3;
+  logic [ISLOT_W:0]     done_cells_s0;
+  logic [ISLOT_W:0]     done_cells_s1;
+  logic [ISLOT_W:0]     done_cells_s2;
+  sent_entry_t          done_sent_s3;
+  total_t               done_rested_s3;
+  logic                 done_dropped;
   logic                 done_backlog;
 
   // Dequeue lane, one packet start per cycle
   logic                 dequeue_valid_s0;
   logic [IQUEUE_W-1:0]  dequeue_queue_s0;
-  logic [PKT_LEN_W-1:0] dequeue_bytes_s0;
+  total_t               dequeue_bytes_s0;
   logic                 dequeue_valid_s1;
   logic [IQUEUE_W-1:0]  dequeue_queue_s1;
-  logic [PKT_LEN_W-1:0] dequeue_bytes_s1;
+  total_t               dequeue_bytes_s1;
   logic                 dequeue_valid_s2;
   logic [IQUEUE_W-1:0]  dequeue_queue_s2;
-  logic [PKT_LEN_W-1:0] dequeue_bytes_s2;
+  total_t               dequeue_bytes_s2;
   logic                 dequeue_valid_s3;
   logic [IQUEUE_W-1:0]  dequeue_queue_s3;
   total_t               dequeue_total_s3;
@@ -136,7 +185,23 @@ module bvx_vca
   logic                 age_valid_s1;
   logic                 age_valid_s2;
   logic                 age_valid_s3;
+  walk_request_e        age_kind_s0;
+  walk_request_e        age_kind_s1;
+  walk_request_e        age_kind_s2;
+  walk_request_e        age_kind_s3;
   total_t               age_credit_s3;
+  sent_entry_t          age_sent_s3;
+  logic                 restart_apply;
+  logic                 charge_valid;
+  logic [IQUEUE_W-1:0]  charge_queue;
+  total_t               charge_bytes;
+  logic                 charge_take;
+  logic                 dequeue_start;
+  logic                 dequeue_charge_s0;
+  logic                 dequeue_charge_s1;
+  logic                 dequeue_charge_s2;
+  logic                 dequeue_charge_s3;
+  echo_t                age_echo_s3;
   logic                 age_positive_s3;
   logic                 age_apply;
   logic [IQUEUE_W-1:0]  grant_queue_s0;
@@ -153,18 +218,23 @@ module bvx_vca
   logic                 grant_clamped_s3;
   granted_t             grant_granted_s3;
   total_t               grant_credit_s3;
+  echo_t                grant_echo_s3;
+  credit_entry_t        grant_before_s3;
 
   // Table ports, where some readers use only one of the two stages
   /* verilator lint_off UNUSEDSIGNAL */
   logic [4:0][IQUEUE_W-1:0] queued_read;
   total_t [4:0]             queued_s2;
   total_t [4:0]             queued_s3;
-  logic [2:0][IQUEUE_W-1:0] info_read;
-  queue_info_t [2:0]        info_s2;
-  queue_info_t [2:0]        info_s3;
-  logic [3:0][IQUEUE_W-1:0] sent_read;
-  total_t [3:0]             sent_s2;
-  total_t [3:0]             sent_s3;
+  logic [3:0][IQUEUE_W-1:0] info_read;
+  queue_info_t [3:0]        info_s2;
+  queue_info_t [3:0]        info_s3;
+  logic [0:0][IQUEUE_W-1:0] base_read;
+  base_entry_t [0:0]        base_s2;
+  base_entry_t [0:0]        base_s3;
+  logic [5:0][IQUEUE_W-1:0] sent_read;
+  sent_entry_t [5:0]        sent_s2;
+  sent_entry_t [5:0]        sent_s3;
   logic [5:0][IQUEUE_W-1:0] dequeued_read;
   total_t [5:0]             dequeued_s2;
   total_t [5:0]             dequeued_s3;
@@ -175,8 +245,8 @@ module bvx_vca
   granted_t [1:0]           granted_s2;
   granted_t [1:0]           granted_s3;
   logic [5:0][IQUEUE_W-1:0] credit_read;
-  total_t [5:0]             credit_s2;
-  total_t [5:0]             credit_s3;
+  credit_entry_t [5:0]      credit_s2;
+  credit_entry_t [5:0]      credit_s3;
   logic [0:0][IQUEUE_W-1:0] report_read;
   total_t [0:0]             report_s2;
   total_t [0:0]             report_s3;
@@ -187,6 +257,7 @@ module bvx_vca
 
   // Decisions
   logic [NUM_IQUEUES-1:0] token_held;
+  logic [NUM_IQUEUES-1:0] token_issued;
   logic                   enqueue_push;
   logic                   enqueue_status;
   logic                   done_push;
@@ -197,7 +268,9 @@ module bvx_vca
   logic                   walk_status;
   logic                   walk_age;
   logic                   age_pending;
-  logic [IQUEUE_W-1:0]    age_queue;
+  walk_request_t          age_request;
+  walk_request_t          walk_request;
+  logic                   walk_push;
   logic                   age_take;
   logic                   age_backed_up;
   logic [AGE_COUNT_W-1:0] age_count;
@@ -212,6 +285,17 @@ module bvx_vca
   logic [IQUEUE_W-1:0]    walk_queue_s2;
   logic                   walk_valid_s3;
   logic [IQUEUE_W-1:0]    walk_queue_s3;
+  logic                   walk_restarting_s1;
+  logic                   walk_restarting_s2;
+  logic                   walk_restarting_s3;
+
+  // Peer restart
+  logic                       restart_active;
+  logic                       restart_swept;
+  logic                       restart_wait;
+  logic [ADAPTER_W-1:0]       restart_adapter;
+  logic [RESTART_COUNT_W-1:0] restart_visits;
+  logic                       restart_done;
 
   // Token issue
   logic                 token_pick_valid;
@@ -221,6 +305,8 @@ module bvx_vca
   logic [IQUEUE_W-1:0]  token_queue_i1;
   logic [IQUEUE_W-1:0]  token_queue_i2;
   total_t               token_balance_i2;
+  logic                 token_flushed_i2;
+  logic                 token_return_i2;
   logic                 token_out_valid;
   logic [IQUEUE_W-1:0]  token_out_queue;
   logic [BALANCE_W-1:0] token_out_budget;
@@ -248,6 +334,24 @@ module bvx_vca
     positive = (value != '0) && !value[TOTAL_W-1];
   endfunction
 
+  // An echo is the queued cells of some flow status, so it ends on a packet boundary, and an echo
+  // ahead of the cells already started covers the whole head packet.
+  function automatic logic echo_ahead(echo_t echo, echo_t started);
+    echo_t difference;
+    difference = echo - started;
+    echo_ahead = (difference != '0) && !difference[ECHO_W-1];
+  endfunction
+
+  // Cap a positive balance at 64 bytes per echoed cell not yet started. Every packet has at least 64
+  // bytes per cell, so a service that starts packets while its budget is positive stays in the echo.
+  function automatic logic [BALANCE_W-1:0] echo_budget(total_t balance, echo_t echo, echo_t started);
+    echo_t  room;
+    total_t cap;
+    room = echo - started;
+    cap = total_t'(room) << CELL_BYTES_LOG2;
+    echo_budget = (balance < cap) ? balance[BALANCE_W-1:0] : cap[BALANCE_W-1:0];
+  endfunction
+
   function automatic logic unicast(logic [IQUEUE_W-1:0] queue);
     unicast = !queue[IQUEUE_W-1];
   endfunction
@@ -259,18 +363,21 @@ module bvx_vca
   // Hold grant messages back while two aging requests wait
   assign grant_in.ready = running && !age_backed_up;
 
+  assign dequeue_start = cells.valid && cells.ready && cells.info.first && unicast(cells.info.queue_id);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enqueue_valid_s0 <= 1'b0;
       done_valid_s0    <= 1'b0;
       dequeue_valid_s0 <= 1'b0;
+      dequeue_charge_s0 <= 1'b0;
       grant_valid_s0   <= 1'b0;
       age_valid_s0     <= 1'b0;
     end else begin
       enqueue_valid_s0 <= running && enqueue.valid;
       done_valid_s0    <= running && service_done.valid;
-      dequeue_valid_s0 <= running && cells.valid && cells.ready && cells.info.first
-                          && unicast(cells.info.queue_id);
+      dequeue_valid_s0 <= running && (dequeue_start || charge_take);
+      dequeue_charge_s0 <= running && !dequeue_start && charge_take;
       grant_valid_s0   <= grant_in.valid && grant_in.ready
                           && (grant_in.message.message.msg_type == MSG_GRANT);
       age_valid_s0     <= age_take;
@@ -286,9 +393,10 @@ module bvx_vca
     done_queue_s0      <= service_done.queue_id;
     done_bytes_s0      <= service_done.bytes;
     done_empty_s0      <= service_done.empty;
-    dequeue_queue_s0   <= cells.info.queue_id;
-    dequeue_bytes_s0   <= cells.info.packet_bytes;
-    grant_queue_s0     <= age_take ? age_queue
+    done_cells_s0      <= service_done.cells;
+    dequeue_queue_s0   <= dequeue_start ? cells.info.queue_id : charge_queue;
+    dequeue_bytes_s0   <= dequeue_start ? total_t'(cells.info.packet_bytes) : charge_bytes;
+    grant_queue_s0     <= age_take ? age_request.queue_id
                                    : voq_index(grant_in.message.message.port, grant_in.message.message.tclass);
     grant_total_s0     <= '{bytes: grant_in.message.message.total0, cells: grant_in.message.message.total1};
   end
@@ -309,6 +417,9 @@ module bvx_vca
       grant_valid_s2   <= 1'b0;
       grant_valid_s3   <= 1'b0;
       dequeue_valid_s1 <= 1'b0;
+      dequeue_charge_s1 <= 1'b0;
+      dequeue_charge_s2 <= 1'b0;
+      dequeue_charge_s3 <= 1'b0;
       dequeue_valid_s2 <= 1'b0;
       dequeue_valid_s3 <= 1'b0;
       age_valid_s1     <= 1'b0;
@@ -325,12 +436,22 @@ module bvx_vca
       grant_valid_s2   <= grant_valid_s1;
       grant_valid_s3   <= grant_valid_s2;
       dequeue_valid_s1 <= dequeue_valid_s0;
+      dequeue_charge_s1 <= dequeue_charge_s0;
+      dequeue_charge_s2 <= dequeue_charge_s1;
+      dequeue_charge_s3 <= dequeue_charge_s2;
       dequeue_valid_s2 <= dequeue_valid_s1;
       dequeue_valid_s3 <= dequeue_valid_s2;
       age_valid_s1     <= age_valid_s0;
       age_valid_s2     <= age_valid_s1;
       age_valid_s3     <= age_valid_s2;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    age_kind_s0 <= age_request.kind;
+    age_kind_s1 <= age_kind_s0;
+    age_kind_s2 <= age_kind_s1;
+    age_kind_s3 <= age_kind_s2;
   end
 
   always_ff @(posedge clk) begin
@@ -346,6 +467,8 @@ module bvx_vca
     done_bytes_s2      <= done_bytes_s1;
     done_empty_s1      <= done_empty_s0;
     done_empty_s2      <= done_empty_s1;
+    done_cells_s1      <= done_cells_s0;
+    done_cells_s2      <= done_cells_s1;
     grant_total_s1     <= grant_total_s0;
     grant_total_s2     <= grant_total_s1;
     dequeue_bytes_s1   <= dequeue_bytes_s0;
@@ -383,21 +506,28 @@ module bvx_vca
   // Charge the service to the sent total
   always_ff @(posedge clk) begin
     done_charged_s3 <= (done_bytes_s2 != '0);
+    done_rested_s3  <= sent_s2[SENT_DONE].bytes + total_t'(done_bytes_s2);
     done_empty_s3   <= done_empty_s2;
-    done_sent_s3    <= sent_s2[SENT_DONE] + total_t'(done_bytes_s2);
+    done_sent_s3    <= '{
+        cells: sent_s2[SENT_DONE].cells + total_t'(done_cells_s2),
+        bytes: sent_s2[SENT_DONE].bytes + total_t'(done_bytes_s2)
+    };
   end
 
   // Charge a packet start to the dequeued total
   always_ff @(posedge clk) begin
-    dequeue_total_s3 <= dequeued_s2[DEQUEUED_DEQUEUE] + total_t'(dequeue_bytes_s2);
+    dequeue_total_s3 <= dequeued_s2[DEQUEUED_DEQUEUE] + dequeue_bytes_s2;
   end
 
   // Aging leaves a zero balance. The balance is judged at s2 because the credit copy at s3 forwards
   // the aging write itself, which would close a loop through the write enable.
   always_ff @(posedge clk) begin
     age_credit_s3   <= dequeued_s2[DEQUEUED_GRANT];
-    age_positive_s3 <= positive(credit_s2[CREDIT_GRANT] - dequeued_s2[DEQUEUED_GRANT]);
+    age_echo_s3     <= credit_s2[CREDIT_GRANT].echo;
+    age_positive_s3 <= positive(credit_s2[CREDIT_GRANT].credit - dequeued_s2[DEQUEUED_GRANT]);
+    age_sent_s3     <= sent_s2[SENT_GRANT];
   end
+
 
   // Take grant totals that are ahead, then clamp the balance at the limit. A packet start on the same
   // queue in this cycle is charged first, so the clamp sees the balance after every event of the
@@ -412,13 +542,13 @@ module bvx_vca
   total_t grant_excess;
   logic   grant_over_limit;
 
-  assign grant_start_bytes = (dequeue_valid_s2 && dequeue_queue_s2 == grant_queue_s2) ? total_t'(dequeue_bytes_s2)
+  assign grant_start_bytes = (dequeue_valid_s2 && dequeue_queue_s2 == grant_queue_s2) ? dequeue_bytes_s2
                                                                                        : '0;
   assign grant_step = grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes;
   assign grant_bytes_ahead = positive(grant_step);
   assign grant_cells_ahead = total_ahead(grant_total_s2.cells, granted_s2[GRANTED_GRANT].cells);
-  assign grant_credit_raw = credit_s2[CREDIT_GRANT] + grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes;
-  assign grant_excess = credit_s2[CREDIT_GRANT] + grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes
+  assign grant_credit_raw = credit_s2[CREDIT_GRANT].credit + grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes;
+  assign grant_excess = credit_s2[CREDIT_GRANT].credit + grant_total_s2.bytes - granted_s2[GRANTED_GRANT].bytes
                         - dequeued_s2[DEQUEUED_GRANT] - grant_start_bytes - total_t'(cfg.vca_balance_limit);
   assign grant_over_limit = grant_bytes_ahead && positive(grant_excess);
   assign grant_credit_clamped = dequeued_s2[DEQUEUED_GRANT] + grant_start_bytes + total_t'(cfg.vca_balance_limit);
@@ -430,9 +560,14 @@ module bvx_vca
         bytes: grant_bytes_ahead ? grant_total_s2.bytes : granted_s2[GRANTED_GRANT].bytes,
         cells: grant_cells_ahead ? grant_total_s2.cells : granted_s2[GRANTED_GRANT].cells
     };
+    grant_before_s3  <= credit_s2[CREDIT_GRANT];
+    grant_echo_s3    <= grant_cells_ahead
+                        ? credit_s2[CREDIT_GRANT].echo
+                          + echo_t'(grant_total_s2.cells - granted_s2[GRANTED_GRANT].cells)
+                        : credit_s2[CREDIT_GRANT].echo;
     if (grant_over_limit) grant_credit_s3 <= grant_credit_clamped;
     else if (grant_bytes_ahead) grant_credit_s3 <= grant_credit_raw;
-    else grant_credit_s3 <= credit_s2[CREDIT_GRANT];
+    else grant_credit_s3 <= credit_s2[CREDIT_GRANT].credit;
   end
 
   // ---------------------------------------------------------------------------
@@ -466,15 +601,74 @@ module bvx_vca
       walk_queue_s1 <= '0;
       walk_queue_s2 <= '0;
       walk_queue_s3 <= '0;
+      walk_restarting_s1 <= 1'b0;
+      walk_restarting_s2 <= 1'b0;
+      walk_restarting_s3 <= 1'b0;
     end else begin
       walk_valid_s1 <= walk_valid_s0;
       walk_valid_s2 <= walk_valid_s1;
       walk_valid_s3 <= walk_valid_s2;
+      walk_restarting_s1 <= walk_valid_s0 && restart_active && !restart_swept;
+      walk_restarting_s2 <= walk_restarting_s1;
+      walk_restarting_s3 <= walk_restarting_s2;
       walk_queue_s1 <= walk_queue_s0;
       walk_queue_s2 <= walk_queue_s1;
       walk_queue_s3 <= walk_queue_s2;
     end
   end
+
+  // A restart shows the peer the packets still queued as if just appended: the flow-status totals
+  // start from the sent totals of this moment, the granted totals and the echo start again, and the
+  // balance is cleared. A service in flight keeps its budget, so the balance can end below minus
+  // one maximum packet by what that service still starts.
+  credit_entry_t credit_write_data;
+  base_entry_t   base_write_data;
+
+  always_comb begin
+    if (restart_apply) begin
+      credit_write_data = '{echo: age_sent_s3.cells[ECHO_W-1:0], credit: age_credit_s3};
+    end else if (age_valid_s3) begin
+      credit_write_data = '{echo: age_echo_s3, credit: age_credit_s3};
+    end else begin
+      credit_write_data = '{echo: grant_echo_s3, credit: grant_credit_s3};
+    end
+  end
+
+  assign base_write_data = '{queued: age_sent_s3.bytes, cells: age_sent_s3.cells, credit: age_credit_s3};
+
+  // Restart every queue toward a peer in one sweep of the walker, starting from the queue it visits
+  // next, then wait until the last request has left the grant lane
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_active  <= 1'b0;
+      restart_swept   <= 1'b0;
+      restart_wait    <= 1'b0;
+      restart_adapter <= '0;
+      restart_visits  <= '0;
+      restart_done    <= 1'b0;
+    end else begin
+      restart_done <= 1'b0;
+      if (!restart_active) begin
+        if (!peer_reset.request) restart_wait <= 1'b0;
+        if (running && peer_reset.request && !restart_wait && !restart_done) begin
+          restart_active  <= 1'b1;
+          restart_swept   <= 1'b0;
+          restart_adapter <= peer_reset.adapter;
+          restart_visits  <= '0;
+        end
+      end else if (!restart_swept) begin
+        if (walk_valid_s0) restart_visits <= restart_visits + 1'b1;
+        if (walk_valid_s0 && (restart_visits == RESTART_COUNT_W'(NUM_VOQS - 1))) restart_swept <= 1'b1;
+      end else if (!walk_restarting_s1 && !walk_restarting_s2 && !walk_restarting_s3 && !age_pending
+                   && !age_valid_s0 && !age_valid_s1 && !age_valid_s2 && !age_valid_s3) begin
+        restart_active <= 1'b0;
+        restart_wait   <= 1'b1;
+        restart_done   <= 1'b1;
+      end
+    end
+  end
+
+  assign peer_reset.done = restart_done;
 
   // ---------------------------------------------------------------------------
   // Tables split by writer
@@ -488,10 +682,14 @@ module bvx_vca
   assign info_read[INFO_ENQUEUE]     = enqueue_queue_s0;
   assign info_read[INFO_STATUS]      = status_pick_queue;
   assign info_read[INFO_WALK]        = walk_queue_s0;
+  assign info_read[INFO_TOKEN]       = token_pick_queue;
+  assign base_read[BASE_STATUS]      = status_pick_queue;
   assign sent_read[SENT_DONE]        = done_queue_s0;
   assign sent_read[SENT_GRANT]       = grant_queue_s0;
   assign sent_read[SENT_STATUS]      = status_pick_queue;
   assign sent_read[SENT_WALK]        = walk_queue_s0;
+  assign sent_read[SENT_ENQUEUE]     = enqueue_queue_s0;
+  assign sent_read[SENT_TOKEN]       = token_pick_queue;
   assign dequeued_read[DEQUEUED_WALK]    = walk_queue_s0;
   assign idle_read[IDLE_WALK]            = walk_queue_s0;
   assign idle_read[IDLE_GRANT]           = grant_queue_s0;
@@ -528,7 +726,7 @@ module bvx_vca
 
   bvx_vca_table #(
     .WIDTH($bits(queue_info_t)),
-    .READERS(3)
+    .READERS(4)
   ) u_info (
     .clk(clk),
     .rst_n(rst_n),
@@ -542,8 +740,8 @@ module bvx_vca
   );
 
   bvx_vca_table #(
-    .WIDTH(TOTAL_W),
-    .READERS(4)
+    .WIDTH($bits(sent_entry_t)),
+    .READERS(6)
   ) u_sent (
     .clk(clk),
     .rst_n(rst_n),
@@ -578,27 +776,43 @@ module bvx_vca
     .clk(clk),
     .rst_n(rst_n),
     .init_done(table_init_done[3]),
-    .write(grant_valid_s3 && !grant_stale_s3),
+    .write((grant_valid_s3 && !grant_stale_s3) || restart_apply),
     .write_queue(grant_queue_s3),
-    .write_data(grant_granted_s3),
+    .write_data(restart_apply ? '0 : grant_granted_s3),
     .read_queue(granted_read),
     .value_s2(granted_s2),
     .value_s3(granted_s3)
   );
 
   bvx_vca_table #(
-    .WIDTH(TOTAL_W),
+    .WIDTH($bits(credit_entry_t)),
     .READERS(6)
   ) u_credit (
     .clk(clk),
     .rst_n(rst_n),
     .init_done(table_init_done[4]),
-    .write((grant_valid_s3 && !grant_stale_s3) || age_apply),
+    .write((grant_valid_s3 && !grant_stale_s3) || age_apply || restart_apply),
     .write_queue(grant_queue_s3),
-    .write_data(age_valid_s3 ? age_credit_s3 : grant_credit_s3),
+    .write_data(credit_write_data),
     .read_queue(credit_read),
     .value_s2(credit_s2),
     .value_s3(credit_s3)
+  );
+
+  // Offsets for flow status, written by the grant lane on a restart
+  bvx_vca_table #(
+    .WIDTH($bits(base_entry_t)),
+    .READERS(1)
+  ) u_base (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(table_init_done[9]),
+    .write(restart_apply),
+    .write_queue(grant_queue_s3),
+    .write_data(base_write_data),
+    .read_queue(base_read),
+    .value_s2(base_s2),
+    .value_s3(base_s3)
   );
 
   bvx_vca_table #(
@@ -667,24 +881,52 @@ module bvx_vca
   logic   walk_due;
   logic   walk_idle;
   logic   grant_idle;
+  logic   enqueue_covered;
+  logic   done_covered;
+  logic   grant_covered;
+  total_t walk_balance;
+  logic   walk_backlog;
+  logic   walk_waiting;
+  total_t walk_unsent;
+  logic   walk_restart;
+  logic   walk_dropped;
+  logic   walk_token;
+  logic   walk_covered;
+  logic   enqueue_settled;
+  logic   grant_settled;
 
-  assign enqueue_balance       = credit_s3[CREDIT_ENQUEUE] - dequeued_s3[DEQUEUED_ENQUEUE];
+  assign enqueue_balance       = credit_s3[CREDIT_ENQUEUE].credit - dequeued_s3[DEQUEUED_ENQUEUE];
   assign enqueue_queued_before = queued_s3[QUEUED_ENQUEUE] - total_t'(enqueue_bytes_s3);
-  assign enqueue_needy         = total_ahead(queued_s3[QUEUED_ENQUEUE], credit_s3[CREDIT_ENQUEUE]);
-  assign enqueue_needy_before  = total_ahead(enqueue_queued_before, credit_s3[CREDIT_ENQUEUE]);
+  assign enqueue_needy         = total_ahead(queued_s3[QUEUED_ENQUEUE], credit_s3[CREDIT_ENQUEUE].credit);
+  assign enqueue_needy_before  = total_ahead(enqueue_queued_before, credit_s3[CREDIT_ENQUEUE].credit);
   assign enqueue_step_reached  = (queued_s3[QUEUED_ENQUEUE] - report_s3[0]) >= total_t'(cfg.vca_status_step);
   assign enqueue_held          = token_held[enqueue_queue_s3];
+  assign enqueue_covered       = echo_ahead(credit_s3[CREDIT_ENQUEUE].echo, sent_s3[SENT_ENQUEUE].cells[ECHO_W-1:0]);
 
-  assign done_balance = credit_s3[CREDIT_DONE] - dequeued_s3[DEQUEUED_DONE];
-  assign done_backlog = (queued_s3[QUEUED_DONE] != sent_s3[SENT_DONE]);
+  assign done_balance = credit_s3[CREDIT_DONE].credit - dequeued_s3[DEQUEUED_DONE];
+  assign done_backlog = (queued_s3[QUEUED_DONE] != sent_s3[SENT_DONE].bytes);
+  // A service that dropped packets for the flush reports bytes that no packet start charged
+  assign done_dropped = (done_rested_s3 != dequeued_s3[DEQUEUED_DONE]);
 
-  assign grant_balance = credit_s3[CREDIT_GRANT] - dequeued_s3[DEQUEUED_GRANT];
-  assign grant_backlog = (queued_s3[QUEUED_GRANT] != sent_s3[SENT_GRANT]);
+  // A queue whose dropped packets are not yet charged waits for the charge before its next service
+  assign enqueue_settled = (sent_s3[SENT_ENQUEUE].bytes == dequeued_s3[DEQUEUED_ENQUEUE]);
+  assign grant_settled   = (sent_s3[SENT_GRANT].bytes == dequeued_s3[DEQUEUED_GRANT]);
+  assign done_covered = echo_ahead(credit_s3[CREDIT_DONE].echo, done_sent_s3.cells[ECHO_W-1:0]);
+
+  assign grant_balance = credit_s3[CREDIT_GRANT].credit - dequeued_s3[DEQUEUED_GRANT];
+  assign grant_backlog = (queued_s3[QUEUED_GRANT] != sent_s3[SENT_GRANT].bytes);
   assign grant_held    = token_held[grant_queue_s3];
+  assign grant_covered = echo_ahead(credit_s3[CREDIT_GRANT].echo, sent_s3[SENT_GRANT].cells[ECHO_W-1:0]);
 
-  // Refresh a needy queue whose last flow status is at least the refresh time old. Stamps wrap at
-  // 16 bits, so a refresh time within one sweep of 65,536 cycles can miss visits.
-  assign walk_needy = total_ahead(queued_s3[QUEUED_WALK], credit_s3[CREDIT_WALK]);
+  // Refresh a queue that is needy or waits for an echo when its last flow status is at least the
+  // refresh time old. Stamps wrap at 16 bits, so a refresh time within one sweep of 65,536 cycles
+  // can miss visits.
+  assign walk_needy   = total_ahead(queued_s3[QUEUED_WALK], credit_s3[CREDIT_WALK].credit);
+  assign walk_balance = credit_s3[CREDIT_WALK].credit - dequeued_s3[DEQUEUED_WALK];
+  assign walk_backlog = (queued_s3[QUEUED_WALK] != sent_s3[SENT_WALK].bytes);
+  assign walk_unsent  = sent_s3[SENT_WALK].bytes - dequeued_s3[DEQUEUED_WALK];
+  assign walk_covered = echo_ahead(credit_s3[CREDIT_WALK].echo, sent_s3[SENT_WALK].cells[ECHO_W-1:0]);
+  assign walk_waiting = token_held[walk_queue_s3] && walk_backlog && positive(walk_balance) && !walk_covered;
   assign walk_due   = (now - stamp_s3[0]) >= cfg.vca_refresh_time;
 
   // Age a balance left on a drained queue that has held the token for the aging time. The grant lane
@@ -693,33 +935,67 @@ module bvx_vca
   assign grant_idle = (cfg.vca_aging_time != '0) && ((now - idle_s3[IDLE_GRANT]) >= cfg.vca_aging_time);
 
   // Let the grant lane alone release a token when both lanes see it held in one cycle
-  assign grant_same_queue = grant_valid_s3 && !grant_stale_s3 && (grant_queue_s3 == enqueue_queue_s3);
+  assign grant_same_queue = grant_push && (grant_queue_s3 == enqueue_queue_s3);
 
   always_comb begin
-    age_apply = age_valid_s3 && grant_idle && grant_held && !grant_backlog && age_positive_s3;
+    age_apply     = age_valid_s3 && (age_kind_s3 == WALK_AGE) && grant_idle && grant_held && !grant_backlog
+                    && age_positive_s3;
+    restart_apply = age_valid_s3 && (age_kind_s3 == WALK_RESTART);
 
     enqueue_push   = enqueue_valid_s3 && enqueue_held && !grant_same_queue
-                     && (!unicast(enqueue_queue_s3) || positive(enqueue_balance));
+                     && (!unicast(enqueue_queue_s3)
+                         || (positive(enqueue_balance) && enqueue_covered && enqueue_settled));
     enqueue_status = enqueue_valid_s3 && unicast(enqueue_queue_s3)
                      && ((enqueue_needy && !enqueue_needy_before)
                          || (enqueue_needy && enqueue_step_reached)
                          || positive(enqueue_balance));
 
     done_push   = done_valid_s3 && done_backlog
-                  && (!unicast(done_queue_s3) || positive(done_balance));
-    done_status = done_valid_s3 && unicast(done_queue_s3) && done_charged_s3
-                  && !positive(done_balance);
+                  && (!unicast(done_queue_s3) || (positive(done_balance) && done_covered && !done_dropped));
+    done_status = done_valid_s3 && unicast(done_queue_s3)
+                  && ((done_charged_s3 && !positive(done_balance))
+                      || (done_backlog && positive(done_balance) && !done_covered));
 
     grant_push   = grant_valid_s3 && !grant_stale_s3 && grant_held && grant_backlog
-                   && positive(grant_balance);
+                   && positive(grant_balance) && grant_covered && grant_settled;
     grant_status = (grant_valid_s3 && (grant_clamped_s3 || (grant_stale_s3 && !positive(grant_balance))))
-                   || age_apply;
+                   || (grant_valid_s3 && !grant_stale_s3 && grant_held && grant_backlog
+                       && positive(grant_balance) && !grant_covered)
+                   || age_apply || restart_apply;
 
-    walk_status = walk_valid_s3 && info_s3[INFO_WALK].known && walk_needy && walk_due;
+    walk_status = walk_valid_s3 && info_s3[INFO_WALK].known && (walk_needy || walk_waiting) && walk_due;
 
-    walk_age  = walk_valid_s3 && walk_idle && token_held[walk_queue_s3]
-                && (queued_s3[QUEUED_WALK] == sent_s3[SENT_WALK])
-                && positive(credit_s3[CREDIT_WALK] - dequeued_s3[DEQUEUED_WALK]);
+    walk_age  = walk_valid_s3 && walk_idle && token_held[walk_queue_s3] && !walk_backlog
+                && positive(walk_balance);
+
+    walk_restart = walk_valid_s3 && walk_restarting_s3 && info_s3[INFO_WALK].known
+                   && (info_s3[INFO_WALK].adapter == restart_adapter);
+    walk_dropped = walk_valid_s3 && token_held[walk_queue_s3] && (walk_unsent != '0);
+    walk_token = walk_valid_s3 && token_held[walk_queue_s3] && walk_backlog && !walk_dropped
+                 && ((info_s3[INFO_WALK].known && flush.flush[info_s3[INFO_WALK].adapter])
+                     || (positive(walk_balance) && walk_covered));
+
+    walk_push          = walk_restart || (walk_age && !walk_dropped);
+    walk_request.queue_id = walk_queue_s3;
+    walk_request.kind  = walk_restart ? WALK_RESTART : WALK_AGE;
+  end
+
+  // Charge the packets that the flush dropped to the dequeued total in a cycle without a packet
+  // start. They never reached the dispatcher, so no dequeue event counted them.
+  assign charge_take = charge_valid && !dequeue_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_valid <= 1'b0;
+      charge_queue <= '0;
+      charge_bytes <= '0;
+    end else if (charge_take) begin
+      charge_valid <= 1'b0;
+    end else if (walk_dropped && !charge_valid) begin
+      charge_valid <= 1'b1;
+      charge_queue <= walk_queue_s3;
+      charge_bytes <= walk_unsent;
+    end
   end
 
   // Queue aging requests for free cycles of the grant lane. The walker may find one due in every
@@ -732,16 +1008,16 @@ module bvx_vca
   /* verilator lint_off PINCONNECTEMPTY */
   bvx_fifo #(
     .DEPTH(AGE_FIFO_DEPTH),
-    .WIDTH(IQUEUE_W)
+    .WIDTH($bits(walk_request_t))
   ) u_age_fifo (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(walk_age),
+    .in_valid(walk_push),
     .in_ready(),
-    .in_data(walk_queue_s3),
+    .in_data(walk_request),
     .out_valid(age_pending),
     .out_ready(age_take),
-    .out_data(age_queue),
+    .out_data(age_request),
     .count(age_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -753,7 +1029,20 @@ module bvx_vca
     end else begin
       if (enqueue_push) token_held[enqueue_queue_s3] <= 1'b0;
       if (grant_push) token_held[grant_queue_s3] <= 1'b0;
+      if (walk_token) token_held[walk_queue_s3] <= 1'b0;
+      if (token_return_i2) token_held[token_queue_i2] <= 1'b1;
       if (done_valid_s3) token_held[done_queue_s3] <= !done_push;
+    end
+  end
+
+  // Unicast tokens whose budget has been read, until their service is done
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_issued <= '0;
+    end else begin
+      if (done_valid_s3) token_issued[done_queue_s3] <= 1'b0;
+      if (token_valid_i2 && unicast(token_queue_i2) && !token_return_i2) token_issued[token_queue_i2] <= 1'b1;
+      if (done_direct && unicast(done_queue_s3)) token_issued[done_queue_s3] <= 1'b1;
     end
   end
 
@@ -762,12 +1051,12 @@ module bvx_vca
   // ---------------------------------------------------------------------------
 
   bvx_vca_pending #(
-    .SETTERS(3)
+    .SETTERS(4)
   ) u_token_pending (
     .clk(clk),
     .rst_n(rst_n),
-    .set({grant_push, done_push && !done_direct, enqueue_push}),
-    .set_queue({grant_queue_s3, done_queue_s3, enqueue_queue_s3}),
+    .set({walk_token, grant_push, done_push && !done_direct, enqueue_push}),
+    .set_queue({walk_queue_s3, grant_queue_s3, done_queue_s3, enqueue_queue_s3}),
     .enable(running),
     .pick_valid(token_pick_valid),
     .pick_queue(token_pick_queue)
@@ -781,34 +1070,94 @@ module bvx_vca
     end else begin
       token_valid_i1  <= token_pick_valid;
       token_valid_i2  <= token_valid_i1;
-      token_out_valid <= token_valid_i2 || done_direct;
+      token_out_valid <= (token_valid_i2 && !token_return_i2) || done_direct;
     end
   end
 
-  assign token_balance_i2 = credit_s2[CREDIT_TOKEN] - dequeued_s2[DEQUEUED_TOKEN];
+  assign token_balance_i2 = credit_s2[CREDIT_TOKEN].credit - dequeued_s2[DEQUEUED_TOKEN];
+  assign token_flushed_i2 = info_s2[INFO_TOKEN].known && flush.flush[info_s2[INFO_TOKEN].adapter];
+
+  // Take back a unicast token that a restart or a flush charge left without credit or echo while it
+  // waited in the pending set
+  assign token_return_i2 = token_valid_i2 && unicast(token_queue_i2) && !token_flushed_i2
+                           && !(positive(token_balance_i2)
+                                && echo_ahead(credit_s2[CREDIT_TOKEN].echo, sent_s2[SENT_TOKEN].cells[ECHO_W-1:0]));
 
   // Hand a returning token straight back out when the issue stage is free. The done lane already
   // holds the exact balance, and skipping the pending set takes five cycles off the service loop.
   assign done_direct = done_push && !token_valid_i2;
 
-  // Give the balance as budget, and an unlimited one to multicast queues
+  // Give the balance within the echo as budget, and an unlimited one to multicast queues. A unicast
+  // queue toward a flushed adapter also gets an unlimited budget, because the buffer manager drops
+  // its packets instead of sending them. If the flush ends while such a token is out, its service
+  // sends what it starts without credit.
   always_ff @(posedge clk) begin
     token_queue_i1 <= token_pick_queue;
     token_queue_i2 <= token_queue_i1;
     if (done_direct) begin
       token_out_queue <= done_queue_s3;
       if (!unicast(done_queue_s3)) token_out_budget <= '1;
-      else token_out_budget <= done_balance[BALANCE_W-1:0];
+      else token_out_budget <= echo_budget(done_balance, credit_s3[CREDIT_DONE].echo, done_sent_s3.cells[ECHO_W-1:0]);
     end else begin
       token_out_queue <= token_queue_i2;
       if (!unicast(token_queue_i2)) token_out_budget <= '1;
-      else token_out_budget <= token_balance_i2[BALANCE_W-1:0];
+      else if (token_flushed_i2) token_out_budget <= '1;
+      else token_out_budget <= echo_budget(token_balance_i2, credit_s2[CREDIT_TOKEN].echo,
+                                           sent_s2[SENT_TOKEN].cells[ECHO_W-1:0]);
     end
   end
 
-  assign topup.valid    = 1'b0;
-  assign topup.queue_id = '0;
-  assign topup.bytes    = '0;
+  // ---------------------------------------------------------------------------
+  // Credit top-up of a service in progress
+  // ---------------------------------------------------------------------------
+
+  // A service may spend the credit and echo that its queue holds beyond the packets sent before it
+  // started, and the sent totals stand still while it runs. A grant that raises that allowance after
+  // the budget was read sends the increase to the service engine, which drops it if the service has
+  // ended.
+  total_t               topup_rested_s3;
+  logic                 topup_valid_s4;
+  logic [IQUEUE_W-1:0]  topup_queue_s4;
+  logic [BALANCE_W-1:0] topup_after_s4;
+  logic [BALANCE_W-1:0] topup_before_s4;
+  logic                 topup_out_valid;
+  logic [IQUEUE_W-1:0]  topup_out_queue;
+  logic [BALANCE_W-1:0] topup_out_bytes;
+
+  // Send nothing for a service whose done report is already in the done lane, because the token may
+  // leave again before the top-up and would then count it twice
+  logic topup_done_near;
+
+  assign topup_done_near = (done_valid_s1 && (done_queue_s1 == grant_queue_s3))
+                           || (done_valid_s2 && (done_queue_s2 == grant_queue_s3))
+                           || (done_valid_s3 && (done_queue_s3 == grant_queue_s3));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      topup_valid_s4  <= 1'b0;
+      topup_out_valid <= 1'b0;
+    end else begin
+      topup_valid_s4  <= grant_valid_s3 && !grant_stale_s3 && token_issued[grant_queue_s3] && !topup_done_near;
+      topup_out_valid <= topup_valid_s4 && (topup_after_s4 != topup_before_s4);
+    end
+  end
+
+  // Bytes charged to the queue when its service started
+  always_ff @(posedge clk) topup_rested_s3 <= sent_s2[SENT_GRANT].bytes;
+
+  always_ff @(posedge clk) begin
+    topup_queue_s4  <= grant_queue_s3;
+    topup_after_s4  <= echo_budget(grant_credit_s3 - topup_rested_s3, grant_echo_s3,
+                                   sent_s3[SENT_GRANT].cells[ECHO_W-1:0]);
+    topup_before_s4 <= echo_budget(grant_before_s3.credit - topup_rested_s3, grant_before_s3.echo,
+                                   sent_s3[SENT_GRANT].cells[ECHO_W-1:0]);
+    topup_out_queue <= topup_queue_s4;
+    topup_out_bytes <= topup_after_s4 - topup_before_s4;
+  end
+
+  assign topup.valid    = topup_out_valid;
+  assign topup.queue_id = topup_out_queue;
+  assign topup.bytes    = topup_out_bytes;
   assign topup.cells    = '0;
 
   assign token.valid    = token_out_valid;
@@ -865,10 +1214,11 @@ module bvx_vca
     status_message_i2.message.msg_type         = MSG_FLOW_STATUS;
     status_message_i2.message.port             = status_queue_i2[CLASS_W+:FPORT_W];
     status_message_i2.message.tclass           = status_queue_i2[CLASS_W-1:0];
-    status_message_i2.message.total0           = queued_s2[QUEUED_STATUS];
-    status_message_i2.message.total1           = info_s2[INFO_STATUS].cells;
-    status_message_i2.message.total2           = sent_s2[SENT_STATUS];
-    status_message_i2.message.total3           = granted_s2[GRANTED_STATUS].bytes - credit_s2[CREDIT_STATUS];
+    status_message_i2.message.total0           = queued_s2[QUEUED_STATUS] - base_s2[BASE_STATUS].queued;
+    status_message_i2.message.total1           = info_s2[INFO_STATUS].cells - base_s2[BASE_STATUS].cells;
+    status_message_i2.message.total2           = sent_s2[SENT_STATUS].bytes - base_s2[BASE_STATUS].queued;
+    status_message_i2.message.total3           = granted_s2[GRANTED_STATUS].bytes - credit_s2[CREDIT_STATUS].credit
+                                                 + base_s2[BASE_STATUS].credit;
     status_message_i2.message.reserved[LANE_W-1:0] = info_s2[INFO_STATUS].lane;
   end
 
@@ -899,6 +1249,8 @@ module bvx_vca
       events.grant_stale    <= grant_valid_s3 && grant_stale_s3;
       events.credit_clamped <= grant_valid_s3 && grant_clamped_s3;
       events.status_out     <= status_out.valid && status_out.ready;
+      events.credit_aged    <= age_apply;
+      events.status_refresh <= walk_status;
     end
   end
 

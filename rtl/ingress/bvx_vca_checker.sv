@@ -40,17 +40,20 @@ module bvx_vca_checker
   input logic                   grant_push,
   input logic [TOTAL_W-1:0]     grant_balance,
   input logic                   dequeue_valid_s3,
-  input logic [IQUEUE_W-1:0]    dequeue_queue_s3
+  input logic [IQUEUE_W-1:0]    dequeue_queue_s3,
+  input logic                   restart_apply,
+  input logic                   dequeue_charge_s3
 );
 
   logic [NUM_IQUEUES-1:0] token_out;
+  logic                   rebased;
 
   // Balance within minus one maximum packet and the limit
   function automatic logic balance_bounded(logic [TOTAL_W-1:0] balance, logic [PKT_LEN_W-1:0] max_packet,
-                                           logic [BALANCE_W-1:0] limit);
+                                           logic [BALANCE_W-1:0] limit, logic overdrawn);
     logic signed [TOTAL_W:0] value;
     value = $signed({balance[TOTAL_W-1], balance});
-    balance_bounded = (value > -$signed({1'b0, TOTAL_W'(max_packet)}))
+    balance_bounded = (overdrawn || (value > -$signed({1'b0, TOTAL_W'(max_packet)})))
                       && (value <= $signed({1'b0, TOTAL_W'(limit)}));
   endfunction
 
@@ -62,6 +65,13 @@ module bvx_vca_checker
       if (done_valid) token_out[done_queue] <= 1'b0;
       if (token_valid) token_out[token_queue] <= 1'b1;
     end
+  end
+
+  // A restart clears the balance under a service in flight and a flush charges dropped packets to
+  // the balance, so after either the lower bound of the balance no longer holds
+  always_ff @(posedge clk) begin
+    if (!rst_n) rebased <= 1'b0;
+    else if (restart_apply || dequeue_charge_s3) rebased <= 1'b1;
   end
 
   // Nothing moves before initialization ends
@@ -78,11 +88,11 @@ module bvx_vca_checker
   a_done_for_token_out :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> token_out[done_queue]);
 
-  // Top-ups go only to a unicast token that is out, and carry something
-  a_topup_token_out :
+  // Top-ups go only to unicast queues and carry credit. The service may have ended just before, in
+  // which case the engine drops the top-up.
+  a_topup_unicast :
   assert property (@(posedge clk) disable iff (!rst_n)
-      topup_valid |-> token_out[topup_queue] && !topup_queue[IQUEUE_W-1]
-                      && (topup_bytes != '0 || topup_cells != '0));
+      topup_valid |-> !topup_queue[IQUEUE_W-1] && (topup_bytes != '0 || topup_cells != '0));
 
   a_token_not_both :
   assert property (@(posedge clk) disable iff (!rst_n) token_valid && done_valid |-> token_queue != done_queue);
@@ -98,7 +108,13 @@ module bvx_vca_checker
 
   // A packet starts only while its token is away
   a_start_token_away :
-  assert property (@(posedge clk) disable iff (!rst_n) dequeue_valid_s3 |-> !token_held[dequeue_queue_s3]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dequeue_valid_s3 && !dequeue_charge_s3 |-> !token_held[dequeue_queue_s3]);
+
+  // A flush charge goes only to a queue at rest
+  a_charge_token_home :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dequeue_valid_s3 && dequeue_charge_s3 |-> token_held[dequeue_queue_s3]);
 
   a_single_push :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,7 +124,7 @@ module bvx_vca_checker
   a_budget_positive :
   assert property (@(posedge clk) disable iff (!rst_n)
       token_valid && !token_queue[IQUEUE_W-1] |-> token_budget != '0
-                                                  && token_budget <= cfg.vca_balance_limit);
+                                                  && (token_budget <= cfg.vca_balance_limit || token_budget == '1));
 
   // The buffer manager and the queued totals agree on an empty queue
   a_done_empty_agrees :
@@ -127,17 +143,17 @@ module bvx_vca_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       enqueue_valid_s3 && !enqueue_queue_s3[IQUEUE_W-1]
       |-> balance_bounded(
-    enqueue_balance, cfg.max_packet, cfg.vca_balance_limit
+    enqueue_balance, cfg.max_packet, cfg.vca_balance_limit, rebased
   ));
 
   a_balance_done :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid_s3 && !done_queue_s3[IQUEUE_W-1] |-> balance_bounded(
-    done_balance, cfg.max_packet, cfg.vca_balance_limit
+    done_balance, cfg.max_packet, cfg.vca_balance_limit, rebased
   ));
 
   a_balance_grant :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid_s3 |-> balance_bounded(
-    grant_balance, cfg.max_packet, cfg.vca_balance_limit
+    grant_balance, cfg.max_packet, cfg.vca_balance_limit, rebased
   ));
 
   // Flow status handshake
@@ -191,5 +207,7 @@ bind bvx_vca bvx_vca_checker u_vca_checker (
   .grant_push(grant_push),
   .grant_balance(grant_balance),
   .dequeue_valid_s3(dequeue_valid_s3),
-  .dequeue_queue_s3(dequeue_queue_s3)
+  .dequeue_queue_s3(dequeue_queue_s3),
+  .restart_apply(restart_apply),
+  .dequeue_charge_s3(dequeue_charge_s3)
 );

@@ -189,6 +189,11 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  bvx_flush_if unreachable_flush (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_link_tx_if link_tx[NUM_LINKS] (
       .clk(clk),
       .rst_n(rst_n)
@@ -335,6 +340,9 @@ module bvx_top
       .events(ibm_events)
   );
 
+  // No flush until the dispatcher detects unreachable destinations
+  assign unreachable_flush.flush = '0;
+
   // VOQ credit accounting
   bvx_vca u_vca (
       .clk(clk),
@@ -345,6 +353,8 @@ module bvx_top
       .cells(ingress_cells),
       .token(token),
       .topup(topup),
+      .flush(unreachable_flush),
+      .peer_reset(peer_reset_vca),
       .grant_in(grant_in),
       .status_out(status_out),
       .events(vca_events)
@@ -497,7 +507,6 @@ module bvx_top
   );
 
   // Keep done low for each unit that has not yet connected its side of the peer restart
-  assign peer_reset_vca.done = 1'b0;
   assign peer_reset_dsp.done = 1'b0;
   assign peer_reset_ecs.done = 1'b0;
 

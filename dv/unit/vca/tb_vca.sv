@@ -18,6 +18,12 @@ module tb_vca;
   localparam int unsigned COVERED_QUEUE = 1501;
   localparam int unsigned MEETING_QUEUE = 1600;
   localparam int unsigned AGING_QUEUE = 1700;
+  localparam int unsigned ECHO_QUEUE = 1800;
+  localparam int unsigned RESTART_QUEUE = 1900;
+  localparam int unsigned RESTART_OTHER = 1901;
+  localparam int unsigned RESTART_PEER = 30;
+  localparam int unsigned FLUSH_QUEUE = 1950;
+  localparam int unsigned FLUSH_PEER = 40;
   localparam int unsigned AGING = 3000;
   localparam int unsigned AGING_SLACK = 64;
 
@@ -48,6 +54,14 @@ module tb_vca;
     .clk(clk),
     .rst_n(rst_n)
   );
+  bvx_flush_if unreachable (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_peer_reset_if peer_reset (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
   bvx_msg_if grant_in (
     .clk(clk),
     .rst_n(rst_n)
@@ -66,6 +80,8 @@ module tb_vca;
     .cells(cells),
     .token(token),
     .topup(topup),
+    .flush(unreachable),
+    .peer_reset(peer_reset),
     .grant_in(grant_in),
     .status_out(status_out),
     .events(events)
@@ -83,8 +99,12 @@ module tb_vca;
     total_t cells;
     total_t sent;
     total_t dequeued;
+    total_t dequeued_cells;
     total_t granted;
     total_t granted_cells;
+    total_t queued_base;
+    total_t cells_base;
+    total_t credit_base;
     total_t credit;
     logic   token_out;
     logic   sent_unreported;
@@ -113,6 +133,7 @@ module tb_vca;
     int cells;
     int packets;
     bit empty;
+    bit flushed;
     int due_cycle;
     int start_mark;
   } done_t;
@@ -125,6 +146,12 @@ module tb_vca;
   queue_model_t model[int];
   report_t      report[int];
   total_t       egress_granted[int];
+  total_t       egress_echo[int];
+
+  // Queued total that a flow status of the enqueue lane must reach, per queue
+  total_t       status_due[int];
+  int           status_due_cycle[int];
+  int           enqueue_status_expected;
   int           test_queues[NUM_TEST_QUEUES];
   held_token_t  tokens[$];
   done_t        dones[$];
@@ -139,8 +166,10 @@ module tb_vca;
 
   // Packets offered and served per queue, for the empty flag of the buffer manager
   int           driven_packets[int];
+  total_t       driven_cells[int];
   int           served_packets[int];
   int           done_queue_now;
+  bit           flushed_done;
 
   int           cycle;
   int           failures;
@@ -155,8 +184,12 @@ module tb_vca;
   int           seen_stale;
   int           seen_grants;
   int           seen_status_events;
+  int           seen_aged_events;
+  int           seen_refresh_events;
   int           status_messages;
   int           tokens_seen;
+  int           topups_taken;
+  int           topups_dropped;
   int           services;
 
   // Flow status per queue, and one message the network loses
@@ -190,6 +223,26 @@ module tb_vca;
 
   function automatic bit unicast_queue(int queue);
     return queue < NUM_VOQS;
+  endfunction
+
+  // Echo in the cell numbering of the queue, and the totals that flow status shows after a restart
+  function automatic total_t echo_of(int queue);
+    return model[queue].granted_cells + model[queue].cells_base;
+  endfunction
+
+  function automatic total_t aged_of(int queue);
+    return model[queue].granted - model[queue].credit + model[queue].credit_base;
+  endfunction
+
+  function automatic total_t cells_driven(int queue);
+    return driven_cells.exists(queue) ? driven_cells[queue] : total_t'(0);
+  endfunction
+
+  // Budget of a unicast token, the balance capped at 64 bytes per echoed cell not yet started
+  function automatic int expected_budget(int queue);
+    int room;
+    room = int'(echo_of(queue) - model[queue].dequeued_cells) * 64;
+    return (balance_of(queue) < room) ? balance_of(queue) : room;
   endfunction
 
   task automatic fail(string text);
@@ -237,8 +290,12 @@ module tb_vca;
   task automatic model_dequeue(int queue, int bytes);
     check(model.exists(queue) && model[queue].token_out, $sformatf("packet start on queue %0d without token", queue));
     model[queue].dequeued += total_t'(bytes);
+    model[queue].dequeued_cells += total_t'((bytes + CELL - 1) / CELL);
     check(balance_of(queue) > -int'(cfg.max_packet), $sformatf(
           "queue %0d balance %0d below bound", queue, balance_of(queue)));
+    check(!ahead(model[queue].dequeued_cells, echo_of(queue)), $sformatf(
+          "queue %0d started a packet beyond the echo (cells %0d, echo %0d)", queue, model[queue].dequeued_cells,
+          echo_of(queue)));
   endtask
 
   task automatic model_enqueue(int queue, int bytes, int cells);
@@ -293,6 +350,8 @@ module tb_vca;
     int cells;
     cells = (bytes + CELL - 1) / CELL;
     driven_packets[queue]++;
+    if (!driven_cells.exists(queue)) driven_cells[queue] = 0;
+    driven_cells[queue] += total_t'(cells);
     if (done_queue_now == queue) service_done.empty <= 1'b0;
     enqueue.valid <= 1'b1;
     enqueue.queue_id <= IQUEUE_W'(queue);
@@ -311,6 +370,7 @@ module tb_vca;
     message.message.tclass = CLASS_W'(queue);
     message.message.total0 = bytes;
     message.message.total1 = cells;
+    if (!egress_echo.exists(queue) || ahead(cells, egress_echo[queue])) egress_echo[queue] = cells;
     grant_in.valid <= 1'b1;
     grant_in.message <= message;
   endtask
@@ -323,19 +383,23 @@ module tb_vca;
     service_done.packets <= 8'(done.packets);
     service_done.empty <= (driven_packets[done.queue] == served_packets[done.queue]);
     done_queue_now = done.queue;
+    flushed_done <= done.flushed;
   endtask
 
   // Serve a token the way the buffer manager does
   function automatic done_t serve(held_token_t held);
     done_t done;
     int    budget;
-    done = '{queue: held.queue, bytes: 0, cells: 0, packets: 0, empty: 0, due_cycle: 0, start_mark: 0};
+    done = '{queue: held.queue, bytes: 0, cells: 0, packets: 0, empty: 0, flushed: 0, due_cycle: 0, start_mark: 0};
+    done.flushed = unicast_queue(held.queue) && unreachable.flush[model[held.queue].adapter];
     budget = held.budget;
     while (budget > 0 && model[held.queue].packets.size() > 0 && done.packets < int'(cfg.ing_burst)) begin
       int bytes;
       bytes = model[held.queue].packets.pop_front();
-      starts.push_back('{queue: held.queue, bytes: bytes});
-      starts_pushed++;
+      if (!done.flushed) begin
+        starts.push_back('{queue: held.queue, bytes: bytes});
+        starts_pushed++;
+      end
       budget -= bytes;
       done.bytes += bytes;
       done.cells += (bytes + CELL - 1) / CELL;
@@ -358,6 +422,10 @@ module tb_vca;
       model_dequeue(cells.info.queue_id, cells.info.packet_bytes);
     end
     if (service_done.valid && service_done.empty) drain_cycle[service_done.queue_id] = cycle;
+    if (service_done.valid && flushed_done) begin
+      model[service_done.queue_id].dequeued += total_t'(service_done.bytes);
+      model[service_done.queue_id].dequeued_cells += total_t'(service_done.cells);
+    end
     if (service_done.valid) model_done(service_done.queue_id, service_done.bytes);
     if (grant_in.valid && grant_in.ready) begin
       model_grant(voq_index(grant_in.message.message.port, grant_in.message.message.tclass),
@@ -369,7 +437,25 @@ module tb_vca;
       model[service_done.queue_id].sent_unreported = (service_done.bytes != 0) &&
         (balance_of(service_done.queue_id) <= 0);
     end
-    if (enqueue.valid) model_enqueue(enqueue.queue_id, enqueue.bytes, enqueue.cells);
+    if (enqueue.valid) begin
+      int     queue;
+      bit     needy_before;
+      bit     needy_after;
+      queue = enqueue.queue_id;
+      needy_before = ahead(model[queue].queued, model[queue].credit);
+      model_enqueue(queue, enqueue.bytes, enqueue.cells);
+      needy_after = ahead(model[queue].queued, model[queue].credit);
+      expect_enqueue_status(queue, (needy_after && !needy_before) || balance_of(queue) > 0);
+    end
+  endtask
+
+  // An append that makes the queue needy or finds credit must be reported. The pending set merges
+  // triggers, so one later flow status that shows the new queued total answers all of them.
+  task automatic expect_enqueue_status(int queue, bit due);
+    if (!due || !unicast_queue(queue) || (aging_allowed.exists(queue) && aging_allowed[queue])) return;
+    enqueue_status_expected++;
+    if (!status_due.exists(queue)) status_due_cycle[queue] = cycle;
+    status_due[queue] = model[queue].queued;
   endtask
 
   task automatic sample_outputs();
@@ -381,12 +467,37 @@ module tb_vca;
       if (model.exists(queue)) begin
         check(!model[queue].token_out, $sformatf("second token for queue %0d", queue));
         check(model[queue].queued != model[queue].sent, $sformatf("token for empty queue %0d", queue));
-        if (unicast_queue(queue)) begin
+        if (unicast_queue(queue) && unreachable.flush[model[queue].adapter]) begin
+          check(token.budget == '1, $sformatf("queue %0d toward a flushed adapter got budget %0d", queue,
+                                             token.budget));
+        end else if (unicast_queue(queue)) begin
           check(int'(token.budget) > 0 && int'(token.budget) <= balance_of(queue), $sformatf(
                 "queue %0d budget %0d against balance %0d", queue, token.budget, balance_of(queue)));
+          check(ahead(echo_of(queue), model[queue].dequeued_cells)
+                && int'(token.budget) <= 64 * int'(echo_of(queue) - model[queue].dequeued_cells),
+                $sformatf("queue %0d budget %0d beyond the echo (cells %0d, echo %0d)", queue, token.budget,
+                          model[queue].dequeued_cells, echo_of(queue)));
         end
         model[queue].token_out = 1'b1;
         tokens.push_back('{queue: queue, budget: int'(token.budget), ready_cycle: cycle + $urandom_range(0, 6)});
+      end
+    end
+    // Add a top-up to a token that waits for service, as the engine does, and drop it otherwise
+    if (topup.valid) begin
+      int queue;
+      int index[$];
+      queue = topup.queue_id;
+      check(unicast_queue(queue) && topup.bytes != 0, $sformatf("top-up of %0d bytes for queue %0d", topup.bytes,
+                                                                queue));
+      index = tokens.find_first_index(held) with (held.queue == queue);
+      if (index.size() != 0) begin
+        tokens[index[0]].budget += int'(topup.bytes);
+        topups_taken++;
+        check(tokens[index[0]].budget <= expected_budget(queue), $sformatf(
+              "queue %0d budget %0d after a top-up beyond balance and echo (%0d)", queue, tokens[index[0]].budget,
+              expected_budget(queue)));
+      end else begin
+        topups_dropped++;
       end
     end
     if (status_out.valid && status_out.ready) begin
@@ -396,26 +507,28 @@ module tb_vca;
       queue = voq_index(message.port, message.tclass);
       status_messages++;
       check(message.msg_type == MSG_FLOW_STATUS, "status message type");
+      if (status_due.exists(queue) && !ahead(status_due[queue], message.total0)) status_due.delete(queue);
       check(model.exists(queue), $sformatf("status for unknown queue %0d", queue));
       if (model.exists(queue)) begin
         check(int'(status_out.message.peer) == model[queue].adapter, $sformatf("status peer for queue %0d", queue));
         check(int'(message.reserved[LANE_W-1:0]) == model[queue].lane, $sformatf("status lane for queue %0d", queue));
-        check(!ahead(message.total0, model[queue].queued), $sformatf("queue %0d status queued ahead", queue));
-        check(!ahead(message.total1, model[queue].cells), $sformatf("queue %0d status cells ahead", queue));
-        check(!ahead(message.total2, model[queue].sent), $sformatf("queue %0d status sent ahead", queue));
-        if (ahead(message.total3, model[queue].granted - model[queue].credit) && aging_allowed.exists(queue)
+        check(!ahead(message.total0, model[queue].queued - model[queue].queued_base), $sformatf(
+              "queue %0d status queued ahead", queue));
+        check(!ahead(message.total1, model[queue].cells - model[queue].cells_base), $sformatf(
+              "queue %0d status cells ahead", queue));
+        check(!ahead(message.total2, model[queue].sent - model[queue].queued_base), $sformatf(
+              "queue %0d status sent ahead", queue));
+        if (ahead(message.total3, aged_of(queue)) && aging_allowed.exists(queue)
             && aging_allowed[queue]) begin
-          check(message.total3 == model[queue].granted - model[queue].dequeued, $sformatf(
-                "queue %0d aged %0d, not its whole balance", queue, signed_total(
-                message.total3 - (model[queue].granted - model[queue].credit))));
+          check(message.total3 == aged_of(queue) + model[queue].credit - model[queue].dequeued, $sformatf(
+                "queue %0d aged %0d, not its whole balance", queue, signed_total(message.total3 - aged_of(queue))));
           check(model[queue].queued == model[queue].sent && !model[queue].token_out, $sformatf(
                 "queue %0d aged while it holds packets or its token is out", queue));
           model[queue].credit = model[queue].dequeued;
           aging_allowed[queue] = 1'b0;
           aged_cycle[queue] = cycle;
         end
-        check(!ahead(message.total3, model[queue].granted - model[queue].credit), $sformatf(
-              "queue %0d status aged ahead", queue));
+        check(!ahead(message.total3, aged_of(queue)), $sformatf("queue %0d status aged ahead", queue));
         check(!report[queue].seen || !ahead(report[queue].queued, message.total0), $sformatf(
               "queue %0d status queued went back", queue));
         if (queue == drop_queue) begin
@@ -437,7 +550,7 @@ module tb_vca;
             sent: message.total2,
             aged: message.total3
           };
-          if (message.total2 == model[queue].sent) model[queue].sent_unreported = 1'b0;
+          if (message.total2 == model[queue].sent - model[queue].queued_base) model[queue].sent_unreported = 1'b0;
           statuses_of[queue]++;
           last_status_cycle[queue] = cycle;
         end
@@ -447,6 +560,8 @@ module tb_vca;
     if (events.grant_stale) seen_stale++;
     if (events.credit_clamped) seen_clamped++;
     if (events.status_out) seen_status_events++;
+    if (events.credit_aged) seen_aged_events++;
+    if (events.status_refresh) seen_refresh_events++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -584,11 +699,15 @@ module tb_vca;
         check(!backlog, $sformatf("%s: multicast queue %0d stranded", phase, queue));
         continue;
       end
-      check(!(backlog && balance_of(queue) > 0), $sformatf(
-            "%s: queue %0d stranded with balance %0d", phase, queue, balance_of(queue)));
+      if (backlog && balance_of(queue) > 0) begin
+        check(!ahead(echo_of(queue), model[queue].dequeued_cells), $sformatf(
+              "%s: queue %0d stranded with balance %0d", phase, queue, balance_of(queue)));
+        check(report[queue].seen && ahead(report[queue].cells, model[queue].granted_cells), $sformatf(
+              "%s: queue %0d waits for an echo that its flow status never asked for", phase, queue));
+      end
       check(!model[queue].sent_unreported, $sformatf("%s: queue %0d used credit without report", phase, queue));
       if (model[queue].granted != model[queue].credit && driven_packets[queue] != 0) begin
-        check(report[queue].seen && report[queue].aged == model[queue].granted - model[queue].credit, $sformatf(
+        check(report[queue].seen && report[queue].aged == aged_of(queue), $sformatf(
               "%s: queue %0d clamp not reported", phase, queue));
       end
       if (ahead(model[queue].queued, model[queue].credit)) begin
@@ -597,6 +716,11 @@ module tb_vca;
               "%s: queue %0d need hidden from the destination", phase, queue));
       end
     end
+    foreach (status_due[queue]) begin
+      fail($sformatf("%s: queue %0d owes the flow status of an append in cycle %0d", phase, queue,
+                     status_due_cycle[queue]));
+    end
+    status_due.delete();
     check(seen_grants == expect_grants, $sformatf(
           "%s: grant events %0d, expected %0d", phase, seen_grants, expect_grants));
     check(seen_stale == expect_stale, $sformatf("%s: stale events %0d, expected %0d", phase, seen_stale, expect_stale));
@@ -604,8 +728,9 @@ module tb_vca;
           "%s: clamp events %0d, expected %0d", phase, seen_clamped, expect_clamped));
     check(seen_status_events == status_messages, $sformatf(
           "%s: status events %0d for %0d messages", phase, seen_status_events, status_messages));
-    $display("[%0d] %s: %0d tokens, %0d services, %0d flow status, %0d clamped, %0d stale, %0d failures", cycle, phase,
-             tokens_seen, services, status_messages, seen_clamped, seen_stale, failures);
+    $display("[%0d] %s: %0d tokens, %0d services, %0d top-ups taken, %0d dropped, %0d flow status, %0d clamped, %0d stale, %0d failures",
+             cycle, phase, tokens_seen, services, topups_taken, topups_dropped, status_messages, seen_clamped, seen_stale,
+             failures);
   endtask
 
   // Grant every queue that the destination sees as needy
@@ -617,8 +742,22 @@ module tb_vca;
         @(posedge clk);
         idle_inputs();
         drive_grant(queue, egress_granted[queue], report[queue].cells);
+      end else if (!egress_echo.exists(queue) || ahead(report[queue].cells, egress_echo[queue])) begin
+        @(posedge clk);
+        idle_inputs();
+        drive_grant(queue, egress_granted[queue], report[queue].cells);
       end
     end
+    @(posedge clk);
+    idle_inputs();
+  endtask
+
+  // Answer the newest flow status of one queue as the destination does, raising the echo
+  task automatic answer_echo(int queue);
+    run_cycles(20);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], report[queue].cells);
     @(posedge clk);
     idle_inputs();
   endtask
@@ -648,7 +787,7 @@ module tb_vca;
     egress_granted[queue_a] += total_t'(CREDIT);
     @(posedge clk);
     idle_inputs();
-    drive_grant(queue_a, egress_granted[queue_a], model[queue_a].cells);
+    drive_grant(queue_a, egress_granted[queue_a], cells_driven(queue_a));
     repeat (12) @(posedge clk);
     idle_inputs();
     check(tokens.size() == 1, $sformatf("meeting: %0d tokens out before the meeting", tokens.size()));
@@ -661,7 +800,7 @@ module tb_vca;
     drive_done(done);
     services++;
     drive_enqueue(queue_b, 300);
-    drive_grant(queue_c, egress_granted[queue_c], model[queue_c].cells);
+    drive_grant(queue_c, egress_granted[queue_c], cells_driven(queue_c));
     @(posedge clk);
     idle_inputs();
     repeat (12) @(posedge clk);
@@ -685,7 +824,7 @@ module tb_vca;
     egress_granted[queue] += total_t'(CREDIT);
     @(posedge clk);
     idle_inputs();
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
     repeat (12) @(posedge clk);
     idle_inputs();
     if (tokens.size() != 1) begin
@@ -704,7 +843,7 @@ module tb_vca;
       idle_inputs();
     end
     egress_granted[queue] += total_t'(CREDIT);
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
     @(posedge clk);
     idle_inputs();
     repeat (10) @(posedge clk);
@@ -714,7 +853,12 @@ module tb_vca;
     @(posedge clk);
     idle_inputs();
     repeat (12) @(posedge clk);
-    check(tokens.size() == 1 && tokens[0].budget == balance_of(queue), $sformatf(
+    check(tokens.size() == 0, $sformatf("drain gap %0d: token for a packet outside the echo", gap));
+    check(report[queue].cells == model[queue].cells, $sformatf(
+          "drain gap %0d: packet appended under credit not reported", gap));
+    answer_echo(queue);
+    repeat (12) @(posedge clk);
+    check(tokens.size() == 1 && tokens[0].budget == expected_budget(queue), $sformatf(
           "drain gap %0d: kept credit not offered to the next packet", gap));
     serving = 1;
     settle();
@@ -739,7 +883,7 @@ module tb_vca;
     egress_granted[queue] += total_t'(2 * CREDIT);
     @(posedge clk);
     idle_inputs();
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
     repeat (12) @(posedge clk);
     idle_inputs();
     if (tokens.size() != 1) begin
@@ -752,7 +896,7 @@ module tb_vca;
     @(posedge clk);
     idle_inputs();
     drive_start(1'b1, 1'b0);
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
     flush_starts();
     @(posedge clk);
     idle_inputs();
@@ -762,8 +906,9 @@ module tb_vca;
     idle_inputs();
     repeat (12) @(posedge clk);
     check(expect_clamped == clamped_before + 1, "start meets grant: no clamp expected by the model");
-    check(tokens.size() == 1 && tokens[0].budget == balance_of(queue) && balance_of(queue) == LIMIT - 3000,
-          $sformatf("start meets grant: balance %0d, expected %0d", balance_of(queue), LIMIT - 3000));
+    check(tokens.size() == 1 && tokens[0].budget == expected_budget(queue)
+          && balance_of(queue) == LIMIT - 3000 * (done.packets - 1),
+          $sformatf("start meets grant: balance %0d, expected %0d", balance_of(queue), LIMIT - 3000 * (done.packets - 1)));
     serving = 1;
     settle();
     check_quiet("start meets grant");
@@ -789,6 +934,7 @@ module tb_vca;
     int queue;
     int gap;
     int started;
+    int aged_before;
     queue = AGING_QUEUE;
     started = cycle;
     add_queue(queue, 22, 4);
@@ -806,7 +952,7 @@ module tb_vca;
     egress_granted[queue] += total_t'(1024);
     @(posedge clk);
     idle_inputs();
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
     run_until_drained(queue, "aging");
     check(balance_of(queue) == 0, $sformatf("aging: balance %0d after the first drain", balance_of(queue)));
     repeat (3) begin
@@ -814,7 +960,7 @@ module tb_vca;
       idle_inputs();
     end
     egress_granted[queue] += total_t'(CREDIT);
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
     run_cycles(AGING / 2);
     check(!aged_cycle.exists(queue) && balance_of(queue) == CREDIT, $sformatf(
           "aging: credit after the drain not kept, balance %0d", balance_of(queue)));
@@ -823,9 +969,11 @@ module tb_vca;
     @(posedge clk);
     idle_inputs();
     drive_enqueue(queue, 600);
+    answer_echo(queue);
     run_until_drained(queue, "aging");
     check(balance_of(queue) == CREDIT - 600, $sformatf("aging: kept credit not used, balance %0d", balance_of(queue)));
     aging_allowed[queue] = 1'b1;
+    aged_before = seen_aged_events;
     while (!aged_cycle.exists(queue) && cycle - drain_cycle[queue] <= int'(AGING + NUM_VOQS + AGING_SLACK)) begin
       run_cycles(1);
     end
@@ -834,6 +982,7 @@ module tb_vca;
       gap = aged_cycle[queue] - drain_cycle[queue];
       $display("[%0d] queue %0d aged %0d bytes %0d cycles after it drained", cycle, queue, CREDIT - 600, gap);
       check(gap >= int'(AGING), $sformatf("aging: aged after %0d cycles, before the aging time", gap));
+      check(seen_aged_events > aged_before, "aging: no aging event for an aged balance");
     end
 
     // A new packet sees no credit and shows its need beyond the granted total
@@ -879,13 +1028,13 @@ module tb_vca;
     egress_granted[queue] += total_t'(CREDIT);
     @(posedge clk);
     idle_inputs();
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
     @(posedge clk);
     idle_inputs();
-    drive_grant(queue, older, model[queue].cells);
+    drive_grant(queue, older, cells_driven(queue));
     @(posedge clk);
     idle_inputs();
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
     @(posedge clk);
     idle_inputs();
     settle();
@@ -894,7 +1043,7 @@ module tb_vca;
     check(balance_before <= 0, $sformatf("stale: balance %0d left after service", balance_before));
     @(posedge clk);
     idle_inputs();
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
     @(posedge clk);
     idle_inputs();
     settle();
@@ -919,10 +1068,10 @@ module tb_vca;
     egress_granted[queue] += total_t'(LIMIT + 3000);
     @(posedge clk);
     idle_inputs();
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
     run_cycles(20);
     check(
-      report[queue].seen && report[queue].aged == model[queue].granted - model[queue].credit && report[queue].aged != 0,
+      report[queue].seen && report[queue].aged == aged_of(queue) && report[queue].aged != 0,
       "clamp while waiting: clamped credit not reported as aged");
 
     // Use the credit and drain the queue, then queue one more packet
@@ -933,6 +1082,7 @@ module tb_vca;
       @(posedge clk);
       idle_inputs();
       drive_enqueue(queue, 1500);
+      answer_echo(queue);
       run_cycles(4);
     end
     for (int round = 0; round < 20 && model[queue].queued != model[queue].sent; round++) begin
@@ -964,7 +1114,7 @@ module tb_vca;
     @(posedge clk);
     idle_inputs();
     egress_granted[queue] += total_t'(LIMIT + 7000);
-    drive_grant(queue, egress_granted[queue], model[queue].cells);
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
     enqueue_percent = 0;
     grant_percent = 0;
     run_cycles(20);
@@ -982,8 +1132,12 @@ module tb_vca;
       model[queue].cells = 0;
       model[queue].sent = 0;
       model[queue].dequeued = 0;
+      model[queue].dequeued_cells = 0;
       model[queue].granted = 0;
       model[queue].granted_cells = 0;
+      model[queue].queued_base = 0;
+      model[queue].cells_base = 0;
+      model[queue].credit_base = 0;
       model[queue].credit = 0;
       model[queue].token_out = 0;
       model[queue].sent_unreported = 0;
@@ -991,10 +1145,13 @@ module tb_vca;
       report[queue] = '{seen: 0, queued: 0, cells: 0, sent: 0, aged: 0};
       egress_granted[queue] = 0;
     end
+    egress_echo.delete();
+    status_due.delete();
     tokens.delete();
     dones.delete();
     starts.delete();
     driven_packets.delete();
+    driven_cells.delete();
     served_packets.delete();
     expect_clamped = 0;
     expect_stale = 0;
@@ -1035,11 +1192,11 @@ module tb_vca;
     cfg.run <= 1'b1;
     drive_enqueue(test_queues[0], 500);
     egress_granted[test_queues[0]] = total_t'(CREDIT);
-    drive_grant(test_queues[0], egress_granted[test_queues[0]], 0);
+    drive_grant(test_queues[0], egress_granted[test_queues[0]], total_t'(2));
     @(posedge clk);
     idle_inputs();
     repeat (12) @(posedge clk);
-    check(tokens.size() == 1 && tokens[0].queue == test_queues[0] && tokens[0].budget == CREDIT,
+    check(tokens.size() == 1 && tokens[0].queue == test_queues[0] && tokens[0].budget == expected_budget(test_queues[0]),
           "reset: events of the first running cycle not taken");
 
     // A queue that never held a packet since the reset gets a clamped grant and no flow status
@@ -1066,8 +1223,12 @@ module tb_vca;
     model[queue].cells = 0;
     model[queue].sent = 0;
     model[queue].dequeued = 0;
+    model[queue].dequeued_cells = 0;
     model[queue].granted = 0;
     model[queue].granted_cells = 0;
+    model[queue].queued_base = 0;
+    model[queue].cells_base = 0;
+    model[queue].credit_base = 0;
     model[queue].credit = 0;
     model[queue].token_out = 0;
     model[queue].sent_unreported = 0;
@@ -1081,6 +1242,7 @@ module tb_vca;
   task automatic case_refresh_after_loss();
     int queue;
     int count_before;
+    int refresh_before;
     int gap;
     int deadline;
     queue = LOST_QUEUE;
@@ -1096,6 +1258,7 @@ module tb_vca;
     run_cycles(40);
     check(drop_queue == -1, "refresh: the append sent no flow status");
     count_before = statuses_of[queue];
+    refresh_before = seen_refresh_events;
     deadline = int'(REFRESH + NUM_VOQS + REFRESH_SLACK);
     while (statuses_of[queue] == count_before && cycle - dropped_cycle <= deadline) run_cycles(1);
     check(statuses_of[queue] == count_before + 1, $sformatf(
@@ -1104,6 +1267,7 @@ module tb_vca;
       gap = last_status_cycle[queue] - dropped_cycle;
       $display("[%0d] queue %0d refreshed %0d cycles after the lost flow status", cycle, queue, gap);
       check(gap >= int'(REFRESH), $sformatf("refresh: sent again after %0d cycles, before the refresh time", gap));
+      check(seen_refresh_events > refresh_before, "refresh: no refresh event for a refreshed flow status");
       check(report[queue].queued == dropped.queued && report[queue].cells == dropped.cells
             && report[queue].sent == dropped.sent && report[queue].aged == dropped.aged,
             "refresh: totals differ from the lost flow status");
@@ -1134,6 +1298,7 @@ module tb_vca;
     @(posedge clk);
     idle_inputs();
     drive_enqueue(IDLE_QUEUE, 500);
+    answer_echo(IDLE_QUEUE);
     settle();
     check(model[IDLE_QUEUE].queued == model[IDLE_QUEUE].sent && balance_of(IDLE_QUEUE) > 0,
           "no refresh: idle queue not left empty with credit");
@@ -1147,7 +1312,7 @@ module tb_vca;
     egress_granted[COVERED_QUEUE] = total_t'(CREDIT);
     @(posedge clk);
     idle_inputs();
-    drive_grant(COVERED_QUEUE, egress_granted[COVERED_QUEUE], model[COVERED_QUEUE].cells);
+    drive_grant(COVERED_QUEUE, egress_granted[COVERED_QUEUE], cells_driven(COVERED_QUEUE));
     run_cycles(20);
     check(tokens.size() == 1 && tokens[0].queue == COVERED_QUEUE, "no refresh: covered queue token not out");
 
@@ -1163,6 +1328,188 @@ module tb_vca;
     serving = 1;
     settle();
     check_quiet("no refresh when not needy");
+  endtask
+
+  // A packet queued after the flow status that a grant echoes waits for an echo that covers it
+  task automatic case_echo_limit();
+    int queue;
+    queue = ECHO_QUEUE;
+    add_queue(queue, 23, 5);
+    serving = 1;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    status_ready_percent = 100;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 64);
+    run_cycles(20);
+    check(report[queue].seen && report[queue].cells == 1, "echo: first packet not reported");
+
+    // Queue a second packet before the grant that echoes one cell arrives
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 64);
+    egress_granted[queue] = total_t'(512);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], total_t'(1));
+    run_cycles(60);
+    check(model[queue].sent == total_t'(64) && !model[queue].token_out, $sformatf(
+          "echo: %0d bytes sent under an echo of one cell", model[queue].sent));
+    check(report[queue].cells == 2, "echo: waiting packet not reported");
+
+    // The answer raises the echo and the packet leaves on the credit left
+    answer_echo(queue);
+    run_until_drained(queue, "echo");
+    check(model[queue].sent == total_t'(128) && balance_of(queue) == 384, $sformatf(
+          "echo: sent %0d, balance %0d after the echo covers the packet", model[queue].sent, balance_of(queue)));
+    check_quiet("echo limit");
+  endtask
+
+  // A peer restart shows the packets still queued toward that peer as if just appended and clears
+  // the credit, while a queue toward another peer keeps its state
+  task automatic case_restart();
+    int     queue;
+    int     other;
+    int     waited;
+    int     pulses;
+    int     other_balance;
+    int     other_statuses;
+    queue = RESTART_QUEUE;
+    other = RESTART_OTHER;
+    add_queue(queue, RESTART_PEER, 3);
+    add_queue(other, RESTART_PEER + 1, 3);
+    enqueue_percent = 0;
+    grant_percent = 0;
+    status_ready_percent = 100;
+
+    // Leave credit on both queues, then queue two packets that no echo covers
+    serving = 1;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 1000);
+    drive_grant(queue, total_t'(2048), total_t'(4));
+    egress_granted[queue] = total_t'(2048);
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(other, 700);
+    drive_grant(other, total_t'(2048), total_t'(3));
+    egress_granted[other] = total_t'(2048);
+    run_until_drained(queue, "restart");
+    run_until_drained(other, "restart");
+    serving = 0;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 600);
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 800);
+    run_cycles(40);
+    check(!model[queue].token_out && balance_of(queue) == 1048, $sformatf(
+          "restart: balance %0d before the restart", balance_of(queue)));
+    other_balance = balance_of(other);
+    other_statuses = statuses_of.exists(other) ? statuses_of[other] : 0;
+
+    // Restart the peer and wait for done, which must come within one sweep
+    report[queue] = '{seen: 0, queued: 0, cells: 0, sent: 0, aged: 0};
+    peer_reset.adapter <= ADAPTER_W'(RESTART_PEER);
+    peer_reset.request <= 1'b1;
+    waited = 0;
+    pulses = 0;
+    while (pulses == 0 && waited < int'(NUM_VOQS) + 64) begin
+      run_cycles(1);
+      waited++;
+      if (peer_reset.done) pulses++;
+    end
+    peer_reset.request <= 1'b0;
+    repeat (3) begin
+      run_cycles(1);
+      if (peer_reset.done) pulses++;
+    end
+    check(pulses == 1, $sformatf("restart: %0d done pulses within %0d cycles", pulses, waited));
+    $display("[%0d] restart of peer %0d done after %0d cycles", cycle, RESTART_PEER, waited);
+
+    // The destination forgot the flow, so its totals start again
+    model[queue].queued_base = model[queue].sent;
+    model[queue].cells_base = model[queue].dequeued_cells;
+    model[queue].credit_base = model[queue].dequeued;
+    model[queue].credit = model[queue].dequeued;
+    model[queue].granted = 0;
+    model[queue].granted_cells = 0;
+    egress_granted[queue] = 0;
+    egress_echo[queue] = 0;
+    run_cycles(20);
+    check(report[queue].seen && report[queue].queued == 1400 && report[queue].cells == 7 && report[queue].sent == 0
+          && report[queue].aged == 0, $sformatf(
+          "restart: flow status shows queued %0d, cells %0d, sent %0d, aged %0d", report[queue].queued,
+          report[queue].cells, report[queue].sent, report[queue].aged));
+    check(balance_of(other) == other_balance && statuses_of[other] == other_statuses,
+          "restart: a queue toward another peer changed");
+
+    // Credit granted in the new numbering serves both packets
+    serving = 1;
+    answer_needs();
+    settle();
+    check(model[queue].queued == model[queue].sent, "restart: queue did not drain after the restart");
+    check_quiet("restart");
+  endtask
+
+  // Packets that the flush drops count as sent, their bytes are charged to the balance, and the flow
+  // recovers with credit from the destination once it is back
+  task automatic case_flush();
+    int queue;
+    int waited;
+    queue = FLUSH_QUEUE;
+    add_queue(queue, FLUSH_PEER, 1);
+    enqueue_percent = 0;
+    grant_percent = 0;
+    status_ready_percent = 100;
+    serving = 1;
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 500);
+    drive_grant(queue, total_t'(2048), total_t'(2));
+    egress_granted[queue] = total_t'(2048);
+    run_until_drained(queue, "flush");
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 900);
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 700);
+    run_cycles(40);
+    check(!model[queue].token_out && model[queue].queued != model[queue].sent, "flush: packets not waiting");
+
+    // The walker hands out the token with an unlimited budget and the engine drops the packets, one
+    // per service with the burst of one, and each drop is charged before the next service
+    unreachable.flush[FLUSH_PEER] <= 1'b1;
+    waited = 0;
+    while (model[queue].queued != model[queue].sent && waited < 3 * int'(NUM_VOQS)) begin
+      run_cycles(1);
+      waited++;
+    end
+    check(model[queue].queued == model[queue].sent, "flush: packets toward a flushed adapter not dropped");
+    unreachable.flush[FLUSH_PEER] <= 1'b0;
+
+    // After the charge and the refresh time the destination sees the drops as sent and a need of 52
+    run_cycles(int'(REFRESH) + 2 * int'(NUM_VOQS));
+    check(balance_of(queue) == -52, $sformatf("flush: model balance %0d", balance_of(queue)));
+    check(report[queue].seen && report[queue].queued == 2100 && report[queue].sent == 2100 && report[queue].aged == 0
+          && report[queue].cells == 9, $sformatf(
+          "flush: flow status shows queued %0d, sent %0d, aged %0d, cells %0d", report[queue].queued,
+          report[queue].sent, report[queue].aged, report[queue].cells));
+
+    // Credit for the debt, then a new packet, and the flow carries on
+    answer_needs();
+    settle();
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 300);
+    run_cycles(30);
+    answer_needs();
+    settle();
+    check(model[queue].queued == model[queue].sent, "flush: packet after the flush not sent");
+    check_quiet("flush");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1199,8 +1546,12 @@ module tb_vca;
       model[queue].cells = 0;
       model[queue].sent = 0;
       model[queue].dequeued = 0;
+      model[queue].dequeued_cells = 0;
       model[queue].granted = 0;
       model[queue].granted_cells = 0;
+      model[queue].queued_base = 0;
+      model[queue].cells_base = 0;
+      model[queue].credit_base = 0;
       model[queue].credit = 0;
       model[queue].token_out = 0;
       model[queue].sent_unreported = 0;
@@ -1210,6 +1561,10 @@ module tb_vca;
       egress_granted[queue] = 0;
     end
 
+    unreachable.flush = '0;
+    peer_reset.request = 1'b0;
+    peer_reset.adapter = '0;
+    peer_reset.open = '1;
     cfg = '0;
     cfg.max_packet = PKT_LEN_W'(MAX_PACKET_BYTES);
     cfg.vca_balance_limit = BALANCE_W'(LIMIT);
@@ -1241,6 +1596,9 @@ module tb_vca;
     case_aging();
     end_test("credit kept after a drain, then aged and granted again");
     begin_test();
+    case_echo_limit();
+    end_test("credit spent only on packets inside the echo");
+    begin_test();
     case_start_meets_grant();
     end_test("packet start and grant over the limit in one cycle");
     begin_test();
@@ -1264,6 +1622,12 @@ module tb_vca;
     begin_test();
     case_no_refresh_when_served();
     end_test("no refresh from queues that are not needy");
+    begin_test();
+    case_restart();
+    end_test("peer restart restarts the totals of its queues");
+    begin_test();
+    case_flush();
+    end_test("unreachable flush charges the dropped packets");
 
     $display("%0d checks, %0d failures", checks, failures);
     $display("vca: %0d passed, %0d failed", tests_passed, tests_failed);
