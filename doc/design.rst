@@ -455,9 +455,10 @@ At each cell boundary a sequencer picks a control cell first, then a data cell u
 plane asserts ``xoff``, then an idle cell when the idle interval has passed or the local
 ``xoff`` has changed since the last header. Stage one reads the payload RAM or message
 store and builds the header with the current local ``xoff``, the epoch and its HEC. The
-epoch of the next cell is looked up in the restart records as the cell starts, from the
-destination of a small per-slot copy or from the control descriptor, and registered, so
-the header stage only places it. Stage two runs
+receiver number is looked up in the restart records as a data cell enters the buffer and
+kept per slot, and as a message enters the packer, which keeps it with the open cell and
+its descriptor. The header stage only places it. A lookup at the cell start would give a
+cell queued before a restart the new epoch with a sequence number of the old one. Stage two runs
 the CRC-32 and fills the trailer. A beat is issued only while the four-entry output FIFO
 has room for every beat in flight. While the link is flushed, queued data and control
 cells are discarded at cell boundaries and counted.

@@ -664,6 +664,13 @@ Every unicast data cell and control cell that the device sends carries its own n
 none is held). Multicast data cells and multicast control cells carry its own number and
 zero. Idle and reachability cells carry zero in both.
 
+The receiver number is taken when a cell enters the link, not when it leaves. A data cell
+takes it when the link accepts the cell from the dispatcher, and a control cell when its
+first message enters the link. A message joins an open control cell only while the record
+of its peer is unchanged. A cell queued before a record changes therefore never leaves
+under the new epoch, and after the change each link can still send the data cells it holds
+(at most four) and the control cells it has packed (at most five) under the old number.
+
 A received cell whose HEC and CRC are good is checked for its epoch before the rules of
 Cell acceptance. A unicast data cell matches when a number is recorded for
 ``src_adapter``, ``src_number`` equals it and ``dst_number`` equals the device's own
@@ -676,7 +683,10 @@ cells are not checked.
 
 Restart messages are taken from any control cell that passes Cell acceptance, whatever its
 epoch, and go to the handshake unit through the received message path. The unit takes one
-per cycle and counts it in ``RESTART_IN``. With a number that is new for the sender it
+per cycle and counts it in ``RESTART_IN``. A restart message changes the record of its
+sender from the sixth cycle after the trailer beat of its cell was on ``link_rx_data`` at
+the earliest, later when other messages of that link or other restart messages wait ahead
+of it. With a number that is new for the sender it
 counts ``RESTART_NEW`` and raises ``IRQ_STATUS`` [9], and a stale one is dropped and counted
 in ``RESTART_STALE``. While the handshake is off, restart messages are counted in
 ``MSG_DROPPED`` like any message type that is not handled.
@@ -1029,7 +1039,10 @@ initialization. Fields not listed read as zero.
      - 0x00000000
      - Handshake state of the adapter in ``RESTART_PEER``: [7:0] recorded restart number,
        [8] number recorded, [9] handshake complete, [10] peer reset pending or in
-       progress, [11] open. A read shows the state two cycles before its setup phase
+       progress, [11] open (bit 9 set and bit 10 clear). A read shows the state in its
+       setup phase, for the adapter written by an earlier access. While the handshake is
+       disabled it reads zero, except bit 10 for a peer reset that was running when the
+       enable was cleared
    * - 0x01A0
      - ``EOQ_MC_ADMIT``
      - RW

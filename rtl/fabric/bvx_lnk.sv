@@ -63,6 +63,9 @@ module bvx_lnk
   logic                           epoch_cell;
   logic                           epoch_message;
   logic                           pack_ready;
+  peer_message_t                  pack_message;
+  logic           [RESTART_W-1:0] pack_epoch;
+  logic           [RESTART_W-1:0] control_epoch;
 
   // Control message packing
   bvx_lnk_pack u_pack (
@@ -72,10 +75,12 @@ module bvx_lnk
       .pack_wait(cfg.lnk_pack_wait),
       .msg_valid(restart.valid || tx.msg_valid),
       .msg_ready(pack_ready),
-      .message(restart.valid ? restart.message : tx.message),
+      .message(pack_message),
+      .message_epoch(pack_epoch),
       .cell_valid(control_valid),
       .cell_peer(control_peer),
       .cell_count(control_count),
+      .cell_epoch(control_epoch),
       .cell_pop(control_pop),
       .cell_discard(control_discard),
       .message_read(message_read),
@@ -83,9 +88,13 @@ module bvx_lnk
       .empty(control_empty)
   );
 
-  // Restart messages go ahead of the sprayer's messages
+  // Restart messages go ahead of the sprayer's messages, and each message takes the epoch of its
+  // peer as it enters, like a data cell
   assign restart.ready = pack_ready;
   assign tx.msg_ready  = pack_ready && !restart.valid;
+  assign pack_message  = restart.valid ? restart.message : tx.message;
+  assign pack_epoch    = (cfg.restart_enable && peer_recorded[pack_message.peer])
+                         ? peer_number[pack_message.peer] : '0;
 
   // Transmit side
   bvx_lnk_tx #(
@@ -109,6 +118,7 @@ module bvx_lnk
       .control_valid(control_valid),
       .control_peer(control_peer),
       .control_count(control_count),
+      .control_epoch(control_epoch),
       .control_pop(control_pop),
       .control_discard(control_discard),
       .message_read(message_read),

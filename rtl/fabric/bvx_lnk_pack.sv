@@ -14,9 +14,11 @@ module bvx_lnk_pack
   input  logic                                msg_valid,
   output logic                                msg_ready,
   input  peer_message_t                       message,
+  input  logic          [      RESTART_W-1:0] message_epoch,
   output logic                                cell_valid,
   output logic          [      ADAPTER_W-1:0] cell_peer,
   output logic          [MESSAGE_COUNT_W-1:0] cell_count,
+  output logic          [      RESTART_W-1:0] cell_epoch,
   input  logic                                cell_pop,
   input  logic                                cell_discard,
   input  logic                                message_read,
@@ -26,7 +28,7 @@ module bvx_lnk_pack
 
   localparam int unsigned POINTER_W = $clog2(MESSAGE_DEPTH);
   localparam int unsigned AGE_W = 7;
-  localparam int unsigned CELL_W = ADAPTER_W + MESSAGE_COUNT_W;
+  localparam int unsigned CELL_W = RESTART_W + ADAPTER_W + MESSAGE_COUNT_W;
 
   logic [        POINTER_W:0] write_pointer;
   logic [        POINTER_W:0] read_pointer;
@@ -34,6 +36,7 @@ module bvx_lnk_pack
   logic                       accept;
   logic                       open;
   logic [      ADAPTER_W-1:0] open_peer;
+  logic [      RESTART_W-1:0] open_epoch;
   logic [MESSAGE_COUNT_W-1:0] open_count;
   logic [          AGE_W-1:0] open_age;
   logic [          AGE_W-1:0] wait_limit;
@@ -49,9 +52,11 @@ module bvx_lnk_pack
   assign msg_ready = run && (stored < (POINTER_W + 1)'(MESSAGE_DEPTH)) && cell_in_ready;
   assign accept = msg_valid && msg_ready;
 
-  // Join, open or close the packing cell
+  // Join, open or close the packing cell. A message joins only under the epoch of the open cell,
+  // so a restart record that changes meanwhile closes it.
   assign wait_limit = (pack_wait == '0) ? AGE_W'(1) : AGE_W'(pack_wait);
-  assign join_cell = accept && open && (message.peer == open_peer) && (open_age <= wait_limit);
+  assign join_cell = accept && open && (message.peer == open_peer) && (message_epoch == open_epoch)
+                     && (open_age <= wait_limit);
   assign start_cell = accept && !join_cell;
   assign close_count = open_count + MESSAGE_COUNT_W'(join_cell);
 
@@ -64,11 +69,13 @@ module bvx_lnk_pack
     if (!rst_n) begin
       open       <= 1'b0;
       open_peer  <= '0;
+      open_epoch <= '0;
       open_count <= '0;
       open_age   <= '0;
     end else if (start_cell) begin
       open       <= 1'b1;
       open_peer  <= message.peer;
+      open_epoch <= message_epoch;
       open_count <= MESSAGE_COUNT_W'(1);
       open_age   <= AGE_W'(1);
     end else if (close_cell) begin
@@ -89,7 +96,7 @@ module bvx_lnk_pack
       .rst_n(rst_n),
       .in_valid(close_cell),
       .in_ready(cell_in_ready),
-      .in_data({open_peer, close_count}),
+      .in_data({open_epoch, open_peer, close_count}),
       .out_valid(cell_valid),
       .out_ready(cell_pop),
       .out_data(cell_out),
@@ -97,7 +104,8 @@ module bvx_lnk_pack
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign cell_peer = cell_out[CELL_W-1:MESSAGE_COUNT_W];
+  assign cell_epoch = cell_out[CELL_W-1:ADAPTER_W+MESSAGE_COUNT_W];
+  assign cell_peer = cell_out[ADAPTER_W+MESSAGE_COUNT_W-1:MESSAGE_COUNT_W];
   assign cell_count = cell_out[MESSAGE_COUNT_W-1:0];
   assign empty = !open && !cell_valid;
 

@@ -22,6 +22,7 @@ module bvx_lnk_tx
   input  logic [NUM_ADAPTERS-1:0][RESTART_W-1:0] peer_number,
   input  logic         [   NUM_ADAPTERS-1:0] peer_recorded,
   input  logic                               control_valid,
+  input  logic         [      RESTART_W-1:0] control_epoch,
   input  logic         [      ADAPTER_W-1:0] control_peer,
   input  logic         [MESSAGE_COUNT_W-1:0] control_count,
   output logic                               control_pop,
@@ -91,8 +92,7 @@ module bvx_lnk_tx
 
   // Per-slot payload size and receiving adapter
   logic         [     CELL_LEN_W-1:0] slot_length     [         TX_CELLS];
-  logic         [      ADAPTER_W-1:0] slot_peer       [         TX_CELLS];
-  logic                               slot_unicast    [         TX_CELLS];
+  logic         [      RESTART_W-1:0] slot_epoch      [         TX_CELLS];
   logic         [     CELL_LEN_W-1:0] start_length;
   logic         [   BEAT_COUNT_W-1:0] start_beats;
 
@@ -113,8 +113,7 @@ module bvx_lnk_tx
   logic         [     LINK_BYTES-1:0] s1_byte_keep;
   logic         [      RESTART_W-1:0] s1_src_number;
   logic         [      RESTART_W-1:0] s1_dst_number;
-  logic         [      ADAPTER_W-1:0] epoch_peer;
-  logic                               epoch_to_peer;
+  logic         [      RESTART_W-1:0] write_epoch;
 
   // Stage 2
   logic                               s2_valid;
@@ -140,8 +139,7 @@ module bvx_lnk_tx
   always_ff @(posedge clk) begin
     if (write_cell) begin
       slot_length[write_pointer[SLOT_ID_W-1:0]]  <= cell_header.length;
-      slot_peer[write_pointer[SLOT_ID_W-1:0]]    <= cell_header.dst_adapter;
-      slot_unicast[write_pointer[SLOT_ID_W-1:0]] <= (cell_header.cell_type == CELL_UNICAST);
+      slot_epoch[write_pointer[SLOT_ID_W-1:0]]   <= write_epoch;
     end
   end
 
@@ -316,9 +314,10 @@ module bvx_lnk_tx
     end
   end
 
-  // Look up the epoch of the next cell while it starts, so the header stage only places it
-  assign epoch_peer = start_control ? control_peer : slot_peer[start_pointer[SLOT_ID_W-1:0]];
-  assign epoch_to_peer = start_control || (start_data && slot_unicast[start_pointer[SLOT_ID_W-1:0]]);
+  // Take the receiver's number as a cell enters the buffer, so a cell queued before a restart
+  // record changes never leaves under the new epoch
+  assign write_epoch = (cfg.restart_enable && (cell_header.cell_type == CELL_UNICAST)
+                        && peer_recorded[cell_header.dst_adapter]) ? peer_number[cell_header.dst_adapter] : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -326,8 +325,8 @@ module bvx_lnk_tx
       s1_dst_number <= '0;
     end else if (start_any) begin
       s1_src_number <= (cfg.restart_enable && !start_idle) ? cfg.restart_number : '0;
-      s1_dst_number <= (cfg.restart_enable && epoch_to_peer && peer_recorded[epoch_peer])
-                       ? peer_number[epoch_peer] : '0;
+      s1_dst_number <= start_control ? control_epoch
+                       : start_data ? slot_epoch[start_pointer[SLOT_ID_W-1:0]] : '0;
     end
   end
 

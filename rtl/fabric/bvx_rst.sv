@@ -347,15 +347,10 @@ module bvx_rst
   assign peer_reset_ecs.open    = open;
   assign peer_reset_ero.open    = open;
 
-  // Show one peer to software
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      peer_state <= '0;
-    end else begin
-      peer_state <= {open[cfg.restart_peer], busy[cfg.restart_peer], complete[cfg.restart_peer],
-                     peer_recorded[cfg.restart_peer], peer_number[cfg.restart_peer]};
-    end
-  end
+  // Show one peer to software, unregistered so that a read right after the selection sees it
+  assign peer_state = {complete[cfg.restart_peer] && !busy[cfg.restart_peer], busy[cfg.restart_peer],
+                       complete[cfg.restart_peer], peer_recorded[cfg.restart_peer],
+                       peer_number[cfg.restart_peer]};
 
   // Events
   always_comb begin
