@@ -851,7 +851,42 @@ is left in discard state with its packet number, so later cells of that packet a
 without a second count. A walker result that a cell has made stale is harmless, because
 the pipeline decides from the current context.
 
-*Not built in this release:* restart.
+Statistics per source
+~~~~~~~~~~~~~~~~~~~~~
+
+The late, skipped, timed-out and overrun events are counted per source in
+``bvx_ero_stats``, which is laid out like the host statistics. The events are registered
+once and added into an 8-bit near count per source and event in flops, since every kind
+has at most one event per cycle. A walker visits one source per cycle, so each near count
+is drained every 128 cycles, long before it can overflow. The drained counts are added to
+the 64-bit totals in two stages (low halves with carries, then high halves). The totals
+sit in a walker copy and a register-read copy, each a 128 x 256 ``bvx_ram_1r1w``, and the
+walker clears both before ``run``. The register block reads the second copy through a
+``bvx_table_if`` and selects the event one cycle later.
+
+The skipped count takes the one-per-cycle skip report, so it matches ``ERO_SKIPPED``
+exactly. A timed-out event is a release that starts a context past a gap while the
+context is not held by an overrun target, which is the expired case of the release rule.
+
+Peer restart
+~~~~~~~~~~~~
+
+``bvx_ero_restart`` takes the ``peer_reset`` request of the restart handshake, one peer at a
+time. It first flushes both reorder contexts of the peer. While the flush runs, the arrival
+stage drops new cells of the peer as late, and the context table makes each of its waiting
+heads eligible at once, so the release engine empties the window in sequence order through
+the usual bursts and searches. Reassembly frees every released cell of the peer on its own
+without touching a context, and these releases report no skipped numbers and no timeouts.
+A cell already held for an overrun is stored and flushed like the others, which keeps the
+overrun stall intact.
+
+Once both contexts are idle with no head and no held cell, their synchronized flags are
+cleared and the 72 reassembly contexts of the peer (64 unicast, 8 multicast) are reset one
+per cycle through the timeout slot of the reassembly pipeline, which claims the free cycles
+from the release engine. A busy context frees its partial packet as one chain and counts it
+in ``ERO_PACKET_DROPS``, and every context ends idle, not in discard state, because the
+peer numbers its packets from zero again. ``done`` is then high for one cycle. A restart
+of a peer with nothing waiting takes about 80 cycles.
 
 Egress credit scheduler (bvx_ecs)
 ---------------------------------
@@ -963,7 +998,7 @@ The interrupt status has one sticky bit per cause. ``ERR_FIRST`` records the low
 and the lowest link of the first event after a clear. The egress high-water mark follows
 ``total_slots`` of the egress status interface.
 
-*Not built in this release:* the event counters are flops rather than a counter RAM, and there are no per-source reorder or credit event
+*Not built in this release:* the event counters are flops rather than a counter RAM, and there are no per-source credit event
 counters.
 
 Common library
@@ -1057,7 +1092,8 @@ Checker                        Main assertions
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
                                the window of a synchronized context, a burst releases at the
                                release point, input closed while a cell is held, a summary bit
-                               names a busy word
+                               names a busy word, a peer restart is done only on request and
+                               lets no packet of the peer out
 ``bvx_ecs_checker``            One outcome of each kind per cycle, one attempt in flight per
                                list, results return to the list that was tried, total
                                reservation within the buffer and never negative
@@ -1110,12 +1146,13 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_ero``  Arrival times                                   1          8,192 x 24      192
 ``bvx_ero``  Reassembly contexts                             1          9,216 x 97      873
 ``bvx_ero``  Reassembly busy flags and stamps                1          9,216 x 25      225
+``bvx_ero``  Per-source statistics, walker and read copies   2          128 x 256       64
 ``bvx_ecs``  Flow table banks                                2          4,096 x 332     2,656
 ``bvx_ecs``  Active-list next pointers                       1          8,192 x 7       56
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
 ===========  ==============================================  =========  ==============  =======
 
-The RAMs hold about 72,600 kbit, of which the two cell buffers take 49,152 kbit. Against
+The RAMs hold about 72,700 kbit, of which the two cell buffers take 49,152 kbit. Against
 the memory budget of *Beaverton-XBAR architecture* (section Memory budget), the reorder
 window takes both of its one-port banks, each 256 contexts by 1,024 entries of 13 bits
 (a slot number needs no more), and there are 9,216 reassembly contexts as budgeted.

@@ -121,6 +121,14 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  bvx_table_if #(
+      .ADDR_W(SOURCE_STAT_W),
+      .DATA_W(STAT_W)
+  ) source_stats (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_hrx_ibm_if host_buffer (
       .clk(clk),
       .rst_n(rst_n)
@@ -268,6 +276,7 @@ module bvx_top
       .port_map(port_map_table),
       .mc_adapter_table(mc_adapter_table),
       .mc_lane_table(mc_lane_table),
+      .source_stats(source_stats),
       .mc_group_valid(mc_group_valid),
       .hrx_events(hrx_events),
       .ibm_events(ibm_events),
@@ -464,6 +473,8 @@ module bvx_top
       .cells(egress_cells),
       .packets(egress_packets),
       .status(egress_status),
+      .source_stats(source_stats),
+      .peer_reset(peer_reset_ero),
       .events(ero_events)
   );
 
@@ -483,7 +494,6 @@ module bvx_top
   assign peer_reset_vca.done = 1'b0;
   assign peer_reset_dsp.done = 1'b0;
   assign peer_reset_ecs.done = 1'b0;
-  assign peer_reset_ero.done = 1'b0;
 
   // Egress port scheduler and host transmit
   bvx_eps u_eps (
