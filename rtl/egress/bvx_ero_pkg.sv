@@ -132,27 +132,39 @@ package bvx_ero_pkg;
     logic [CELL_LEN_W-1:0]   length;
   } release_cell_t;
 
-  // Lowest set bit of a word
+  // Lowest set bit of a word. Each bit is kept only when every bit below it is clear, and the
+  // index is an OR tree over that one-hot word, because a loop of priority ifs maps to a chain
+  // of muxes as deep as the word.
   function automatic logic [BIT_W-1:0] first_set(word_t value);
-    first_set = '0;
-    for (int index = WORD_BITS - 1; index >= 0; index--) begin
-      if (value[index]) first_set = BIT_W'(index);
+    word_t lowest;
+    for (int index = 0; index < WORD_BITS; index++) begin
+      lowest[index] = value[index] && ((value & ((word_t'(1) << index) - 1'b1)) == '0);
+    end
+    for (int index_bit = 0; index_bit < BIT_W; index_bit++) begin
+      word_t select;
+      for (int index = 0; index < WORD_BITS; index++) select[index] = 1'((index >> index_bit) & 1);
+      first_set[index_bit] = |(lowest & select);
     end
   endfunction
 
-  // Round-robin choice among requests at or above a pointer
+  // Lowest set bit of 16 requests, built like first_set
+  function automatic logic [3:0] first_set16(logic [15:0] value);
+    logic [15:0] lowest;
+    for (int index = 0; index < 16; index++) begin
+      lowest[index] = value[index] && ((value & ((16'd1 << index) - 1'b1)) == '0);
+    end
+    for (int index_bit = 0; index_bit < 4; index_bit++) begin
+      logic [15:0] select;
+      for (int index = 0; index < 16; index++) select[index] = 1'((index >> index_bit) & 1);
+      first_set16[index_bit] = |(lowest & select);
+    end
+  endfunction
+
+  // Round-robin choice among requests at or above a pointer, both candidates found in parallel
   function automatic logic [4:0] round_robin(logic [15:0] request, logic [15:0] mask);
     logic [15:0] masked;
-    logic [ 3:0] index;
     masked = request & mask;
-    index  = '0;
-    for (int bit_index = 15; bit_index >= 0; bit_index--) begin
-      if (request[bit_index]) index = 4'(bit_index);
-    end
-    for (int bit_index = 15; bit_index >= 0; bit_index--) begin
-      if (masked[bit_index]) index = 4'(bit_index);
-    end
-    round_robin = {request != '0, index};
+    round_robin = {request != '0, (masked != '0) ? first_set16(masked) : first_set16(request)};
   endfunction
 
 endpackage

@@ -269,6 +269,8 @@ module bvx_ero_release
     logic [      BIT_W+1:0] span;
     logic [      BIT_W+1:0] limit;
     logic [      BIT_W+1:0] free_run;
+    logic [2*WORD_BITS-1:0] lowest_pair;
+    logic [        BIT_W:0] lowest_index;
     pair = {
       following_adjacent ? following_occupancy : word_t'(0),
       continue_burst ? occupancy & ~(word_t'(1) << position_bit) : occupancy
@@ -277,10 +279,19 @@ module bvx_ero_release
     span = following_adjacent ? (BIT_W + 2)'(2 * WORD_BITS) : (BIT_W + 2)'(WORD_BITS);
     limit = (span > (BIT_W + 2)'(after)) ? span - (BIT_W + 2)'(after) - 1'b1 : '0;
     pair = pair >> after;
-    free_run = limit;
-    for (int index = 2 * WORD_BITS - 1; index >= 0; index--) begin
-      if (pair[index] && (BIT_W + 2)'(index) < free_run) free_run = (BIT_W + 2)'(index);
+
+    // Take the lowest waiting position, capped at the limit, without a chain through the pair
+    lowest_pair = '0;
+    for (int index = 0; index < 2 * WORD_BITS; index++) begin
+      lowest_pair[index] = pair[index] && ((pair & (((2 * WORD_BITS)'(1) << index) - 1'b1)) == '0);
     end
+    lowest_index = '0;
+    for (int index_bit = 0; index_bit < BIT_W + 1; index_bit++) begin
+      logic [2*WORD_BITS-1:0] select;
+      for (int index = 0; index < 2 * WORD_BITS; index++) select[index] = 1'((index >> index_bit) & 1);
+      lowest_index[index_bit] = |(lowest_pair & select);
+    end
+    free_run = (pair != '0 && (BIT_W + 2)'(lowest_index) < limit) ? (BIT_W + 2)'(lowest_index) : limit;
     clear_ahead = (active && known) ? WINDOW_W'(free_run) : '0;
   end
 
