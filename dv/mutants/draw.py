@@ -166,6 +166,7 @@ def shuf(items, count):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--units", default="", help="space-separated units to draw from, all by default")
     args = parser.parse_args()
 
     # Read rows drawn before
@@ -179,7 +180,10 @@ def main():
 
     # Draw half the lines from control logic
     print(f"draw: scanning unit RTL, {len(rows)} rows already in the table")
-    pool = candidates(unit_files(), taken)
+    owner = unit_files()
+    if args.units:
+        owner = {path: unit for path, unit in owner.items() if unit in args.units.split()}
+    pool = candidates(owner, taken)
     control = [line for line in pool if line[1] == "control"]
     data = [line for line in pool if line[1] == "data"]
     print(f"draw: {len(control)} control and {len(data)} datapath candidate lines")
