@@ -21,6 +21,7 @@ for unit in "$@"; do
     continue
   fi
   awk -v unit="$unit" '
+    { sub(/^\[[0-9.]+\] */, "") }
     FILENAME ~ /stat$/ && $3 == "cells" && cells == "" { cells = $1 }
     FILENAME ~ /stat$/ && $3 ~ /^(fakeram|fakeregfile)/ { macros += $1 }
     FILENAME ~ /stat$/ && $3 ~ /^(DFF|ASYNC_DFF)/ { flops += $1 }

@@ -4,6 +4,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 build=${1:-build/synth}
 jobs=${SYN_JOBS:-2}
+limit=${SYN_TIMEOUT:-5400}
 units=${SYN_UNITS:-"ibm eoq ero ecs eps dsp vca hrx lnk msg_merge hlt reg"}
 export TMPDIR=/tmp
 mkdir -p "$build"
@@ -35,21 +36,29 @@ expand rtl/bvx_top.f > "$build/files.f"
 grep -q syn/rtl/bvx_ram_1p.sv "$build/files.f" || { echo "synth: bvx_ram_1p.sv not in the file list"; exit 1; }
 grep -q syn/rtl/bvx_regfile_1r1w.sv "$build/files.f" || { echo "synth: bvx_regfile_1r1w.sv not in the file list"; exit 1; }
 
-# Synthesize and time one unit
+# Synthesize and time one unit, under a time limit so that a stuck run is reported
 run_unit() {
-  local unit=$1 module
+  local unit=$1 module usage
   if [ "$unit" = lnk ]; then
     module='bvx_lnk$bvx_top.g_link[0].u_lnk'
   else
     module="bvx_$unit\$bvx_top.u_$unit"
   fi
+  rm -f "$SYN_BUILD/bvx_$unit.stat" "$SYN_BUILD/bvx_$unit.v" "$SYN_BUILD/bvx_$unit.sta"
   echo "synth: $unit started"
-  local start=$SECONDS
-  if ! SYN_UNIT=bvx_$unit SYN_MODULE=$module yosys -q -l "$SYN_BUILD/bvx_$unit.yosys.log" -c syn/synth_unit.tcl \
-       > /dev/null 2>&1; then
-    echo "synth: $unit synthesis failed, see $SYN_BUILD/bvx_$unit.yosys.log"
+  local start=$SECONDS status=0
+  SYN_UNIT=bvx_$unit SYN_MODULE=$module /usr/bin/time -f "%e %M" -o "$SYN_BUILD/bvx_$unit.usage" \
+    timeout "$SYN_LIMIT" yosys -t -q -l "$SYN_BUILD/bvx_$unit.yosys.log" -c syn/synth_unit.tcl \
+    > /dev/null 2>&1 || status=$?
+  usage=$(tail -n 1 "$SYN_BUILD/bvx_$unit.usage" | awk '{ printf "%d s, %.1f GB", $1, $2 / 1048576 }')
+  if [ "$status" -eq 124 ]; then
+    echo "synth: $unit synthesis timed out after $SYN_LIMIT s, see $SYN_BUILD/bvx_$unit.yosys.log"
+    return 1
+  elif [ "$status" -ne 0 ]; then
+    echo "synth: $unit synthesis failed with status $status ($usage, 137 means killed, often for memory), see $SYN_BUILD/bvx_$unit.yosys.log"
     return 1
   fi
+  echo "synth: $unit synthesized ($usage)"
   if ! SYN_UNIT=bvx_$unit sta -no_splash -exit syn/timing.tcl > "$SYN_BUILD/bvx_$unit.sta" 2>&1; then
     echo "synth: $unit timing failed, see $SYN_BUILD/bvx_$unit.sta"
     return 1
@@ -57,6 +66,7 @@ run_unit() {
   echo "synth: $unit done in $((SECONDS - start)) s"
 }
 export -f run_unit
+export SYN_LIMIT=$limit
 printf '%s\n' $units | xargs -P "$jobs" -I{} bash -c 'run_unit {}' || true
 
 syn/summary.sh "$build" $units

@@ -16,8 +16,14 @@ read_slang -f $build/files.f --top bvx_top --best-effort-hierarchy
 hierarchy -top $::env(SYN_MODULE)
 yosys rename -top $unit
 
-# Map to generic gates
-synth -flatten -noabc -top $unit
+# Map to generic gates, with one fast pass after memory mapping instead of the full
+# optimization loop, which took most of the run on the larger units
+synth -flatten -noabc -top $unit -run begin:fine
+opt -fast -full
+memory_map
+opt -fast
+techmap -map +/techmap.v -map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+opt -fast
 
 # Map flops and logic to the slow-corner cells
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
@@ -34,7 +40,10 @@ set constraints [open $build/$unit.abc.constr w]
 puts $constraints "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constraints "set_load 3.898"
 close $constraints
-set abc_script "+strash;dch;map -B 0.9;topo;stime -c;buffer -c;upsize -c;dnsize -c"
+
+# Map without structural choices, because dch did not finish on the larger units and took
+# over ten minutes on 240,000 AND nodes, where the mapper alone takes seconds
+set abc_script "+strash;&get -n;&st;&nf;&put;topo;stime -c;buffer -c;upsize -c;dnsize -c"
 abc -script $abc_script -constr $build/$unit.abc.constr -D 1876 {*}$abc_libs {*}$dont_use
 opt_clean -purge
 
