@@ -36,7 +36,14 @@ expand rtl/bvx_top.f > "$build/files.f"
 grep -q syn/rtl/bvx_ram_1p.sv "$build/files.f" || { echo "synth: bvx_ram_1p.sv not in the file list"; exit 1; }
 grep -q syn/rtl/bvx_regfile_1r1w.sv "$build/files.f" || { echo "synth: bvx_regfile_1r1w.sv not in the file list"; exit 1; }
 
-# Synthesize and time one unit, under a time limit so that a stuck run is reported
+# Elaborate the design once for every unit, under the time limit
+echo "synth: elaborating bvx_top"
+if ! timeout "$limit" yosys -t -q -l "$build/elaborate.log" -c syn/elaborate.tcl > /dev/null 2>&1; then
+  echo "synth: elaboration failed, see $build/elaborate.log"
+  exit 1
+fi
+
+# Synthesize and time one unit, under the time limit so that a stuck run is reported
 run_unit() {
   local unit=$1 module usage
   if [ "$unit" = lnk ]; then

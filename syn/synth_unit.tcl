@@ -6,13 +6,8 @@ set unit $::env(SYN_UNIT)
 set std_libs $::env(SYN_STD_LIBS)
 set macro_libs $::env(SYN_MACRO_LIBS)
 
-# Load the macros as black boxes
-foreach lib $macro_libs {
-  read_liberty -lib $lib
-}
-
-# Elaborate the full design and keep one unit
-read_slang -f $build/files.f --top bvx_top --best-effort-hierarchy
+# Read the elaborated design and keep one unit
+read_rtlil $build/bvx_top.il
 hierarchy -top $::env(SYN_MODULE)
 yosys rename -top $unit
 
