@@ -16,7 +16,7 @@ VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint test elab model unit top-test synth mutants clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model unit top-test top-build synth mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -31,9 +31,9 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	syn/check_elab.sh $(BUILD)/elab/yosys.log
 
-# Unit testbenches, several at a time, then top-level tests
+# Unit testbenches, several at a time while the top-level testbench builds, then top-level tests
 test:
-	$(MAKE) --no-print-directory -j $(UNIT_JOBS) unit
+	$(MAKE) --no-print-directory -k -j $$(( $(UNIT_JOBS) + 1 )) top-build unit
 	$(MAKE) --no-print-directory top-test
 
 unit: $(addprefix unit-,$(UNITS))
@@ -48,6 +48,9 @@ $(addprefix unit-,$(UNITS)): unit-%:
 
 top-test:
 	$(MAKE) -f dv/top.mk BUILD=$(BUILD)
+
+top-build:
+	$(MAKE) --no-print-directory -f dv/top.mk BUILD=$(BUILD) top-build
 
 # Synthesis and slow-corner timing of every unit, outside CI
 synth:

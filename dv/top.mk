@@ -87,6 +87,22 @@ TOP_TESTS := \
   host_statistics \
   sw_remove_status
 
+# Start the longest tests first, so that the run does not end waiting for one of them
+TOP_FIRST := \
+  loop_9216_cell256_128 \
+  loop_seq_wrap \
+  loop_256_cell256_128 \
+  loop_512_cell256_128 \
+  loop_1500_cell256_128 \
+  loop_9216_cell128_128 \
+  loop_1500_plane_down \
+  loop_one_beat \
+  loop_1500_plane_fail \
+  credit_aging \
+  mc_incast_127 \
+  incast_fairness
+TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
+
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)
 TOP_H     := $(wildcard dv/cmodel/*.h)
@@ -106,7 +122,7 @@ top-test:
 	  echo "0 passed, $(words $(TOP_TESTS)) failed"; exit 1; fi
 	@echo "== top-level tests: $(words $(TOP_TESTS)) tests, seed $(TOP_SEED), logs in $(TOP_DIR)"
 	@rm -f $(TOP_DIR)/*.result
-	@printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} bash -c '\
+	@printf '%s\n' $(TOP_ORDER) | xargs -P $(JOBS) -I{} bash -c '\
 	  start=$$(date +%s); \
 	  $(TOP_BIN) +test={} +seed=$(TOP_SEED) $(TOP_RUN_ARGS) $(TOP_ARGS) > $(TOP_DIR)/{}.log 2>&1; \
 	  status=$$?; \

@@ -11,15 +11,36 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run import ROOT, apply, copy_tree, read_table  # noqa: E402
 
 
-def unit_sources(unit):
-    entries = (ROOT / "dv" / "unit" / unit / "files.f").read_text().split()
-    return [entry for entry in entries if entry.startswith("rtl/") and not entry.endswith("_checker.sv")]
+def expand(tree, listing):
+    entries = []
+    for entry in (tree / listing).read_text().split("\n"):
+        entry = entry.strip()
+        if entry.startswith("-f "):
+            entries += expand(tree, entry[3:].strip())
+        elif entry:
+            entries.append(str(tree / entry))
+    return entries
 
 
-def read_step(tree, sources, top, listing):
-    common = (ROOT / "rtl" / "common_rtl.f").read_text().split()
-    listing.write_text("".join(f"{tree / entry}\n" for entry in common + sources))
-    return f"read_slang -f {listing} --top {top}\nprep -flatten -top {top}\n"
+# Elaborate the whole design and keep the module as bvx_top instantiates it, because a unit
+# with interface ports cannot be elaborated as a top of its own
+def read_step(tree, top, listing):
+    listing.write_text("\n".join(expand(tree, "rtl/bvx_top.f")) + "\n")
+    return (f"read_slang -f {listing} --top bvx_top --best-effort-hierarchy\n"
+            f"hierarchy -top {instance_module(listing, top)}\n"
+            f"rename -top {top}\n"
+            f"prep -flatten -top {top}\n")
+
+
+def instance_module(listing, top):
+    modules = listing.with_suffix(".modules")
+    subprocess.run(["yosys", "-q", "-p", f"read_slang -f {listing} --top bvx_top --best-effort-hierarchy; "
+                    f"tee -q -o {modules} ls"], check=True)
+    listed = modules.read_text().split()
+    names = [name for name in listed if name == top or name.startswith(top + "$")]
+    if not names:
+        raise SystemExit(f"prove: no instance of {top} in bvx_top")
+    return sorted(names)[0]
 
 
 def main():
@@ -47,11 +68,11 @@ def main():
     print(f"prove: {row['id']} {row['file']}:{line} in {top}")
 
     # Compare the product against the mutant, module by module
-    sources = unit_sources(row["unit"])
+    print(f"prove: elaborating bvx_top to find {top}", flush=True)
     config = work / f"{row['id']}.eqy"
     config.write_text(
-        "[gold]\n" + read_step(ROOT, sources, top, work / "gold.f")
-        + "\n[gate]\n" + read_step(gate, sources, top, work / "gate.f")
+        "[gold]\n" + read_step(ROOT, top, work / "gold.f")
+        + "\n[gate]\n" + read_step(gate, top, work / "gate.f")
         + f"\n[strategy simple]\nuse sat\ndepth {args.depth}\n"
         + f"\n[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc bitwuzla\n")
     result = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(config)], cwd=ROOT)
