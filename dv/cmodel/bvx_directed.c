@@ -1174,6 +1174,9 @@ static void restart_read(test_t *t) {
   (void)t;
   for (int a = 0; a < env.cfg.adapters; a++) {
     apb_write(REG_RESTART_PEER, (uint32_t)a);
+
+    /* Leave a read between, since the state read shows the state two cycles before its setup phase */
+    apb_read(REG_ID, ID_VALUE, 0xffffffff, "ID");
     apb_read_to(REG_RESTART_PEER_STATE, &rs.peer_state[a]);
   }
 }
