@@ -557,8 +557,7 @@ ignores multicast pause.
 
 The egress queues report a class as congested while its multicast slots are above the
 congestion threshold of ``EOQ_MC_ADMIT``, and the dispatcher stops starting multicast
-packets of a stopped class. Note that no top-level test covers this loop yet. The link
-layer part and the dispatcher part are each tested in their unit testbenches.
+packets of a stopped class.
 
 .. list-table:: Multicast pause reaction, with ``link_tx_ready`` high
    :header-rows: 1
@@ -751,6 +750,13 @@ reset value is 65,535 cycles all the same, because with a limit of 224 lossless 
 are lost at full load of one-beat packets, where admission stalls and link flow control
 hold cells in the planes for longer than that. Set a smaller limit only where the planes
 cannot hold cells that long.
+
+When the restart handshake resets its state for a peer, reorder frees every cell of that
+peer that waits in its unicast and multicast windows without counting it, drops each partial
+packet of the peer once in ``ERO_PACKET_DROPS``, and then makes both contexts unsynchronized,
+so they rebase on the peer's next cell. Cells of the peer that arrive before the reset is
+done are dropped and counted in ``ERO_LATE``. Other sources are not disturbed, apart from up
+to 72 cycles in which no cell leaves reorder.
 
 A partial packet whose last cell reached reassembly at least ``ERO_REASSEMBLY``
 timer-clock cycles ago is dropped, its slots are freed, and it is counted once in
@@ -1084,6 +1090,43 @@ at 0x8 and 0xC. A read of a low word also keeps the high word of the same counte
 the next read of any high-word offset returns that kept word, so you read a consistent
 64-bit value by reading the low word and then the high word. A beat is included in reads
 whose setup phase is at least 72 cycles after it.
+
+Reorder statistics per source
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reorder counts four events per source adapter in 64-bit counters that start at zero at
+reset and wrap at 2^64. Counter entry ``4 x source + event`` is at 0x4000 + 8 x entry, with
+the low word at offset 0x0 and the high word at 0x4. The read rule of the host statistics
+applies: a read of a low word keeps the high word of the same counter, and the next read of
+any high-word offset in either statistics region returns that kept word. Read the low word
+and then the high word to get a consistent 64-bit value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Name
+     - Counts
+   * - 0
+     - late
+     - Cells of the source dropped below the release point or as duplicates of a waiting
+       cell, in its unicast and multicast contexts
+   * - 1
+     - skipped
+     - Sequence numbers skipped in the unicast context of the source
+   * - 2
+     - timed out
+     - Cells of the unicast context released past a gap because they had waited the skew
+       timeout. A cell released past a gap because it lay below an overrun target is not
+       counted.
+   * - 3
+     - overrun
+     - Window overruns in the unicast and multicast contexts of the source
+
+A per-source count includes an event in reads whose setup phase is at least 140 cycles
+after the event. The late, skipped and overrun counts of all sources therefore add up,
+modulo 2^32, to ``ERO_LATE``, ``ERO_SKIPPED`` and ``ERO_OVERRUNS`` once reorder has seen no
+event for 140 cycles.
 
 Multicast groups
 ~~~~~~~~~~~~~~~~

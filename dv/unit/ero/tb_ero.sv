@@ -62,6 +62,19 @@ module tb_ero;
       .rst_n(rst_n)
   );
 
+  bvx_table_if #(
+      .ADDR_W(SOURCE_STAT_W),
+      .DATA_W(STAT_W)
+  ) source_stats_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_peer_reset_if peer_reset_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   bvx_ero dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -70,6 +83,8 @@ module tb_ero;
       .cells(cells_if),
       .packets(packets_if),
       .status(status_if),
+      .source_stats(source_stats_if),
+      .peer_reset(peer_reset_if),
       .events(events)
   );
 
@@ -116,6 +131,7 @@ module tb_ero;
   int           same_word_cycles;
   int           stop_budget;
   int           both_write_cycles;
+  int           restarts_done;
 
   // Report a testbench error
   function automatic void error(string message);
@@ -232,9 +248,17 @@ module tb_ero;
               dut.release_seq,
               phase_cycle
           );
-        model.release_cell(int'(dut.release_context), int'(dut.release_seq), now, cycle);
+        if (dut.flushing[dut.release_context]) begin
+          model.flush_release(int'(dut.release_context), int'(dut.release_seq));
+        end else begin
+          model.release_cell(int'(dut.release_context), int'(dut.release_seq), now, cycle);
+        end
         eligible_since[dut.release_context] = -1;
       end
+
+      // Mirror the reset of a restarted peer once its windows are empty
+      if (dut.unsync) model.restart_source(int'(dut.flush_adapter));
+      if (peer_reset_if.done) restarts_done++;
 
       // A held overrun enters when the design stores it, and later arrivals follow a cycle after
       if (dut.u_arrival.held && dut.u_arrival.accept) begin
@@ -245,7 +269,10 @@ module tb_ero;
       // Arrivals reach the context two cycles after the handshake
       while (pending.size() != 0 && pending[0].process_cycle <= cycle && !model.overrun_pending
              && cycle >= resume_cycle) begin
-        if (model.arrive(
+        if (dut.u_arrival.stage2_valid && dut.u_arrival.flushed
+            && dut.u_arrival.context_id == model.context_of(pending[0].entry_cell)) begin
+          model.flush_drop(pending[0].entry_cell, pending[0].slot);
+        end else if (model.arrive(
                 pending[0].entry_cell, pending[0].slot, now, cycle
             ) == "late" && dut.release_valid &&
                 dut.release_context == model.context_of(pending[0].entry_cell)) begin
@@ -394,6 +421,7 @@ module tb_ero;
     foreach (skip_seen[source]) skip_seen[source] = 0;
     foreach (eligible_since[reorder_context]) eligible_since[reorder_context] = -1;
     late_seen = 0;
+    restarts_done = 0;
     overrun_seen = 0;
     dropped_seen = 0;
     skipped_seen = 0;
@@ -504,8 +532,44 @@ module tb_ero;
     if (cycle - start >= WATCHDOG_CYCLES) error("watchdog: traffic did not drain");
   endtask
 
+  // Read every per-source counter and compare it with the model
+  task automatic check_source_counters();
+    int mismatches = 0;
+    longint sums[SOURCE_EVENTS] = '{default: 0};
+    repeat (140) @(posedge clk);
+    for (int source = 0; source < SOURCES; source++) begin
+      for (int kind = 0; kind < SOURCE_EVENTS; kind++) begin
+        longint expected;
+        longint seen;
+        case (kind)
+          0: expected = model.source_late[source];
+          1: expected = model.skips[source];
+          2: expected = model.source_timeouts[source];
+          default: expected = model.source_overruns[source];
+        endcase
+        @(negedge clk);
+        source_stats_if.read = 1'b1;
+        source_stats_if.address = SOURCE_STAT_W'(SOURCE_EVENTS * source + kind);
+        @(negedge clk);
+        source_stats_if.read = 1'b0;
+        seen = longint'(source_stats_if.data);
+        sums[kind] += seen;
+        if (seen != expected) begin
+          mismatches++;
+          if (mismatches <= 8)
+            error($sformatf("source %0d counter %0d reads %0d, expected %0d", source, kind, seen, expected));
+        end
+      end
+    end
+    $display("  per-source counters add to %0d late, %0d skipped, %0d timed out, %0d overruns",
+             sums[0], sums[1], sums[2], sums[3]);
+    if (sums[0] != late_seen || sums[1] != skipped_seen || sums[3] != overrun_seen)
+      error("per-source counters do not add up to the global events");
+  endtask
+
   // Compare the counters with the model
   task automatic check_totals();
+    check_source_counters();
     if (model.errors != 0) error($sformatf("%0d model check failures", model.errors));
     if (model.expected_packets.size() != 0)
       error($sformatf("%0d packets missing", model.expected_packets.size()));
@@ -590,6 +654,11 @@ module tb_ero;
     cfg = '0;
     timer_hold = 1'b0;
     cells_if.valid = 1'b0;
+    source_stats_if.read = 1'b0;
+    source_stats_if.address = '0;
+    peer_reset_if.request = 1'b0;
+    peer_reset_if.adapter = '0;
+    peer_reset_if.open = '1;
     run_cases();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
