@@ -93,6 +93,7 @@ typedef struct {
   int clamp_sent;
   uint32_t global[2][NUM_COUNTERS];
   uint32_t stats[2][NUM_LANES * MAX_CLASSES][4];
+  uint32_t source[MAX_ADAPTERS][4][2];
   uint32_t occupancy;
   uint32_t high_water[2];
   int largest_packet;
@@ -101,7 +102,7 @@ typedef struct {
 
 static stats_state_t stats;
 
-/* Admission of the directed phase: nothing leaves, so slots only grow */
+/* Admit as the device must while nothing leaves, so slots only grow */
 static int stats_admit(test_t *t, packet_t *p) {
   (void)t;
   if (!stats.admitting || p->mc) return VERDICT_GOOD;
@@ -207,28 +208,30 @@ static void stats_events(test_t *t) {
     tb_note("one lone unicast and multicast cell from every adapter, including the device to itself");
   }
 
-  /* Random traffic with bad packets and corrupted control cells */
+  /* Run random traffic with bad packets, corrupted control cells and lost cells */
   if (cycle == STATS_LOAD_ON) {
-    tb_note("random traffic on, with host faults and corrupted control cells toward the device");
+    tb_note("random traffic on, with host faults, corrupted control cells and lost later cells toward the device");
     t->host_load = 0.35;
     t->peer_load = 0.3;
     for (int l = 0; l < NUM_LINKS; l++) env.link_corrupt[l] = 0.01;
+    for (int p = 0; p < NUM_PLANES; p++) env.plane[p].loss = 0.01;
   }
   if (cycle == STATS_LOAD_OFF) {
-    tb_note("traffic off, corruption off");
+    tb_note("traffic off, corruption and loss off");
     t->host_load = 0.0;
     t->peer_load = 0.0;
     for (int l = 0; l < NUM_LINKS; l++) env.link_corrupt[l] = 0.0;
+    for (int p = 0; p < NUM_PLANES; p++) env.plane[p].loss = 0.0;
   }
 
-  /* Bad cells, unhandled messages and a clamp */
+  /* Inject bad cells and unhandled messages, then provoke a clamp */
   if (cycle == STATS_INJECT) {
     inject_bad_cells();
     apb_write(REG_VCA_LIMIT, 0x4000);
   }
   if (cycle == STATS_CLAMP) send_clamp_grant();
 
-  /* Admission limits with queues that receive no credit */
+  /* Test admission limits on queues that receive no credit */
   if (cycle == STATS_ADMIT) {
     stats.ports[0] = global_port(peer_number(0), 0);
     stats.ports[1] = global_port(peer_number(0), 2);
@@ -260,7 +263,7 @@ static void stats_events(test_t *t) {
     apb_write(REG_ING_HEADROOM, 0x400);
   }
 
-  /* Multicast to a group with an adapter that no plane reaches */
+  /* Send multicast to a group with an adapter that no plane reaches */
   if (cycle == STATS_HOLD) {
     int lost = peer_number(2);
     tb_note("adapter %d becomes unreachable in every plane, hold-down %d cycles", lost, HOLD_DOWN);
@@ -307,6 +310,11 @@ static void stats_read(test_t *t) {
       for (int word = 0; word < 4; word++)
         apb_read_to((dir ? REG_HTX_STATS : REG_HRX_STATS) + 16u * (unsigned)entry + 4u * (unsigned)word,
                     &stats.stats[dir][entry][word]);
+  for (int a = 0; a < env.cfg.adapters; a++)
+    for (int event = 0; event < 4; event++)
+      for (int word = 0; word < 2; word++)
+        apb_read_to(REG_SOURCE_STATS + 8u * (4u * (unsigned)a + (unsigned)event) + 4u * (unsigned)word,
+                    &stats.source[a][event][word]);
   apb_read_to(REG_EGR_OCCUPANCY, &stats.occupancy);
   apb_read_to(REG_EGR_HIGH_WATER_ADDR, &stats.high_water[0]);
   apb_write(REG_EGR_HIGH_WATER_ADDR, 0);
@@ -321,7 +329,7 @@ static int stats_finish(test_t *t) {
   (void)t;
   if (env.model_device) return 0;
 
-  /* Host drops and admission */
+  /* Check host drops and admission */
   uint64_t host_drops = 0;
   for (int v = 1; v < NUM_HOST_VERDICTS; v++) host_drops += env_verdicts(v);
   uint64_t refused = env_verdicts(VERDICT_ADMIT_VOQ) + env_verdicts(VERDICT_ADMIT_CLASS) + env_verdicts(VERDICT_HEADROOM);
@@ -335,7 +343,7 @@ static int stats_finish(test_t *t) {
   failed |= expect_count("IBM_DROP_HEADROOM", g[CNT_IBM_DROP_HEADROOM], env_verdicts(VERDICT_HEADROOM));
   failed |= expect_count("DSP_MC_DROPS", g[CNT_DSP_MC_DROPS], env_verdicts(VERDICT_MC_HOLD));
 
-  /* Messages both ways */
+  /* Check messages both ways */
   failed |= expect_count("VCA_GRANTS", g[CNT_VCA_GRANTS], y->rx_grants);
   failed |= expect_range("VCA_GRANTS_STALE", g[CNT_VCA_GRANTS_STALE], y->rx_grants_stale,
                          y->rx_grants_stale + y->rx_grants_tied);
@@ -348,14 +356,14 @@ static int stats_finish(test_t *t) {
   failed |= expect_count("DSP_MESSAGES", g[CNT_DSP_MESSAGES], y->messages[MSG_GRANT] + y->messages[MSG_STATUS]);
   failed |= expect_count("MSG_DROPPED", g[CNT_MSG_DROPPED], y->rx_unhandled);
 
-  /* Data cells and packets */
+  /* Check data cells and packets */
   failed |= expect_count("DSP_CELLS", g[CNT_DSP_CELLS], y->data_cells[0] + y->data_cells[1]);
   failed |= expect_count("DSP_PACKETS", g[CNT_DSP_PACKETS], y->packets[0] + y->packets[1]);
   failed |= expect_count("EOQ_CELLS", g[CNT_EOQ_CELLS], y->rx_data[0] + y->rx_data[1]);
   failed |= expect_count("EOQ_PACKETS", g[CNT_EOQ_PACKETS], env.delivered_packets[1]);
   failed |= expect_count("EOQ_STALLS", g[CNT_EOQ_STALLS], 0);
 
-  /* Reorder, from the release rules run on the arrivals at the links */
+  /* Check reorder against the release rules run on the arrivals at the links */
   ero_settle();
   uint64_t skip_low, skip_high;
   rebase_skips(&skip_low, &skip_high);
@@ -363,10 +371,32 @@ static int stats_finish(test_t *t) {
           (unsigned long long)y->ero_skipped, (unsigned long long)skip_low, (unsigned long long)skip_high);
   failed |= expect_count("ERO_SKIPPED", g[CNT_ERO_SKIPPED], y->ero_skipped);
   failed |= expect_count("ERO_LATE", g[CNT_ERO_LATE], y->ero_late);
-  failed |= expect_count("ERO_PACKET_DROPS", g[CNT_ERO_PACKET_DROPS], 0);
+  uint64_t partial = 0;
+  for (int i = 0; i < LOST_SLOTS; i++)
+    if (env.lost_key[i] && env.lost_cells[i] == LOST_LATER) partial++;
+  failed |= expect_count("ERO_PACKET_DROPS", g[CNT_ERO_PACKET_DROPS], partial);
   failed |= expect_count("ERO_OVERRUNS", g[CNT_ERO_OVERRUNS], y->ero_overruns);
 
-  /* The handshake stays off, so nothing of it may count */
+  /* Check reorder events per source, 64-bit, low word first */
+  const char *event_names[4] = {"late", "skipped", "timed out", "overrun"};
+  int source_mismatches = 0;
+  uint64_t source_total[4] = {0, 0, 0, 0};
+  for (int a = 0; a < env.cfg.adapters; a++)
+    for (int event = 0; event < 4; event++) {
+      uint64_t seen = (uint64_t)stats.source[a][event][0] | ((uint64_t)stats.source[a][event][1] << 32);
+      uint64_t expect = y->source_events[a][event];
+      source_total[event] += expect;
+      if (seen == expect) continue;
+      source_mismatches++;
+      tb_error("reorder statistics of source %d: %s reads %llu, the model expects %llu", a, event_names[event],
+               (unsigned long long)seen, (unsigned long long)expect);
+    }
+  tb_note("reorder statistics of %d sources: late %llu, skipped %llu, timed out %llu, overrun %llu, %d differ",
+          env.cfg.adapters, (unsigned long long)source_total[0], (unsigned long long)source_total[1],
+          (unsigned long long)source_total[2], (unsigned long long)source_total[3], source_mismatches);
+  failed |= source_mismatches != 0;
+
+  /* Expect no handshake counts, since the handshake stays off */
   failed |= expect_count("RESTART_IN", g[CNT_RESTART_IN], 0);
   failed |= expect_count("RESTART_NEW", g[CNT_RESTART_NEW], 0);
   failed |= expect_count("RESTART_STALE", g[CNT_RESTART_STALE], 0);
@@ -379,7 +409,7 @@ static int stats_finish(test_t *t) {
       failed = 1;
     }
 
-  /* Link counters */
+  /* Check link counters */
   uint64_t hec = 0, crc = 0;
   for (int l = 0; l < NUM_LINKS; l++) {
     dut_link_t *link = &env.link[l];
@@ -408,7 +438,7 @@ static int stats_finish(test_t *t) {
   tb_note("link counters: %llu header and %llu CRC faults injected, 2 cells misrouted, checked on 16 links",
           (unsigned long long)hec, (unsigned long long)crc);
 
-  /* Host statistics, 64-bit, low word first */
+  /* Check host statistics, 64-bit, low word first */
   int mismatches = 0;
   uint64_t totals[2] = {0, 0};
   for (int dir = 0; dir < 2; dir++)
@@ -428,7 +458,7 @@ static int stats_finish(test_t *t) {
           (unsigned long long)totals[0], (unsigned long long)totals[1], mismatches);
   failed |= mismatches != 0;
 
-  /* Egress occupancy and high-water */
+  /* Check egress occupancy and high-water */
   uint32_t high = stats.high_water[0] & 0x3fff;
   tb_note("EGR_OCCUPANCY %u, EGR_HIGH_WATER %u, after its restart %u; the largest packet took %d slots",
           stats.occupancy, high, stats.high_water[1], cells_of(stats.largest_packet));
@@ -471,6 +501,7 @@ void stats_readback(test_t *t) {
   t->peer_load = 0.0;
   t->htx_ready = 0.9;
   t->corrupt_control_only = 1;
+  t->loss_later_only = 1;
   t->pause_allowed = 1;
   t->traffic_cycles = STATS_END;
   t->config = stats_config;
@@ -542,7 +573,7 @@ static void mcb_events(test_t *t) {
   (void)t;
   if (cycle < 0) return;
 
-  /* Peers send lossless and lossy multicast at the device while its host holds both classes */
+  /* Send lossless and lossy multicast from the peers while the device host holds both classes */
   if (cycle < MCB_PEERS_OFF && cycle % 40 == 0) {
     int src = peer_number((int)((cycle / 40) % (uint64_t)(env.cfg.adapters - 1)));
     int tclass = (cycle / 40) % 2 ? MCB_LOSSY : MCB_LOSSLESS;
@@ -551,7 +582,7 @@ static void mcb_events(test_t *t) {
                    rng_range(&env.rng, 64, 1024));
   }
 
-  /* Pause cells from the device */
+  /* Follow the pause cells from the device */
   for (int l = 0; l < NUM_LINKS; l++) {
     if (env.mc_pause_count[l] == mcb.pause_seen[l]) continue;
     mcb.pause_seen[l] = env.mc_pause_count[l];
@@ -573,7 +604,7 @@ static void mcb_events(test_t *t) {
     if (!mcb.first_out) mcb.first_out = at;
   }
 
-  /* Every peer stops starting lossless multicast once the first pause cell has crossed its plane */
+  /* Check that every peer stops lossless multicast once the first pause cell has crossed its plane */
   for (int k = 0; k < env.cfg.adapters - 1 && mcb.first_out && !mcb.released_at; k++) {
     adapter_t *a = env.peer[peer_number(k)];
     uint64_t reaction = mcb.first_out + (uint64_t)env.plane[0].latency + 3 + MCB_STOP_CYCLES;
@@ -586,7 +617,7 @@ static void mcb_events(test_t *t) {
     }
   }
 
-  /* Host transmit takes both classes again */
+  /* Let host transmit take both classes again */
   if (cycle == MCB_RELEASE) {
     tb_note("host transmit takes classes %d and %d again after %d lossless slots at most; pause cells every %llu to "
             "%llu cycles on each link",
@@ -597,7 +628,7 @@ static void mcb_events(test_t *t) {
   }
   if (cycle == MCB_THRESHOLD_OFF) apb_write(REG_EOQ_MC_ADMIT, 0x20002000);
 
-  /* The device as a source: a peer reports congestion of one class */
+  /* Let a peer report congestion of one class to the device as a source */
   if (cycle == MCB_HOST_ON)
     tb_note("device host sends multicast of classes %d and %d", MCB_SOURCE_CLASS, MCB_OTHER_CLASS);
   if (cycle >= MCB_HOST_ON && cycle < MCB_HOST_OFF && cycle % 16 == 0)
@@ -616,7 +647,7 @@ static void mcb_events(test_t *t) {
     env.peer[peer_number(0)]->mc_congested = 0;
   }
 
-  /* Pause cells reaching the device, and its multicast starts */
+  /* Follow pause cells reaching the device, and its multicast starts */
   if (env.tally.rx_mc_pause != mcb.rx_mc_before) {
     mcb.rx_mc_before = env.tally.rx_mc_pause;
     if (cycle >= MCB_CONGEST) {

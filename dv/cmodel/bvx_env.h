@@ -275,6 +275,7 @@ struct test {
   int pause_allowed;
   int traffic_classes;
   int corrupt_control_only;
+  int loss_later_only;
   int ignore_pause;
   int (*admit)(test_t *t, packet_t *p);
   void (*setup)(test_t *t);
@@ -314,6 +315,7 @@ typedef struct {
   uint64_t ero_skipped;
   uint64_t ero_overruns;
   uint64_t ero_late;
+  uint64_t source_events[MAX_ADAPTERS][4];
   uint64_t rx_class_cells[MAX_CLASSES];
   uint64_t rx_last_trailer;
   uint64_t rx_grants_tied;

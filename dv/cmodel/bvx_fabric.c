@@ -168,7 +168,7 @@ static void plane_replicate(int p, cell_queue_t *in, int s) {
     *copy = *c;
     copy->next = NULL;
     copy->to_adapter = d;
-    if (!plane_reaches(p, d) || (plane->loss > 0 && rng_chance(&env.rng, plane->loss))) {
+    if (!plane_reaches(p, d) || (plane->loss > 0 && !env.test->loss_later_only && rng_chance(&env.rng, plane->loss))) {
       lose_cell(plane, copy);
       continue;
     }
@@ -218,7 +218,8 @@ static void plane_switch(int p) {
               queue_push(&plane->out_ctrl[d][os], c);
           } else if (plane->out_data[d][os].count < out_capacity(plane)) {
             queue_pop(in);
-            if (plane->loss > 0 && rng_chance(&env.rng, plane->loss)) {
+            int later = !c->h.first && d == env.cfg.dut_id;
+            if (plane->loss > 0 && rng_chance(&env.rng, plane->loss) && (!env.test->loss_later_only || later)) {
               lose_cell(plane, c);
             } else {
               c->ready = env.now + plane->latency;
@@ -556,7 +557,10 @@ typedef struct {
 
 static ero_context_t ero_contexts[2][MAX_ADAPTERS];
 
-static void ero_release_to(ero_context_t *r, int mc, uint64_t now, unsigned target, int forced) {
+enum { SOURCE_LATE = 0, SOURCE_SKIPPED, SOURCE_TIMED_OUT, SOURCE_OVERRUN };
+
+static void ero_release_to(ero_context_t *r, int mc, int src, uint64_t now, unsigned target, int forced) {
+  uint64_t *events = env.tally.source_events[src];
   while (r->waiting) {
     unsigned lowest = r->release;
     int d = 0;
@@ -567,21 +571,26 @@ static void ero_release_to(ero_context_t *r, int mc, uint64_t now, unsigned targ
     int below_target = forced && ((target - lowest) & SEQ_MASK) < 0x8000 && lowest != target;
     if (d && !below_target && r->stamp[lowest % WINDOW] + (uint64_t)env.cfg.skew_timeout > now) break;
     if (!mc) env.tally.ero_skipped += (uint64_t)d;
+    if (!mc) events[SOURCE_SKIPPED] += (uint64_t)d;
+    if (!mc && d && !below_target) events[SOURCE_TIMED_OUT]++;
     r->valid[lowest % WINDOW] = 0;
     r->waiting--;
     r->release = (lowest + 1) & SEQ_MASK;
   }
   if (forced && ((target - r->release) & SEQ_MASK) < 0x8000) {
     if (!mc) env.tally.ero_skipped += (target - r->release) & SEQ_MASK;
+    if (!mc) events[SOURCE_SKIPPED] += (target - r->release) & SEQ_MASK;
     r->release = target;
   }
 }
 
 static void ero_arrive(const cell_t *c) {
   int mc = c->h.type == CELL_MULTICAST;
-  ero_context_t *r = &ero_contexts[mc][c->h.src_adapter & (MAX_ADAPTERS - 1)];
+  int src = (int)(c->h.src_adapter & (MAX_ADAPTERS - 1));
+  ero_context_t *r = &ero_contexts[mc][src];
+  uint64_t *events = env.tally.source_events[src];
   unsigned s = c->h.seq;
-  if (r->waiting) ero_release_to(r, mc, env.now, 0, 0);
+  if (r->waiting) ero_release_to(r, mc, src, env.now, 0, 0);
   if (mc && r->synced && !r->waiting && env.now >= r->last_cell + MC_IDLE_REBASE) r->synced = 0;
   r->last_cell = env.now;
   if (!r->synced) {
@@ -591,14 +600,17 @@ static void ero_arrive(const cell_t *c) {
   unsigned d = (s - r->release) & SEQ_MASK;
   if (d >= 0x8000) {
     env.tally.ero_late++;
+    events[SOURCE_LATE]++;
     return;
   }
   if (d >= WINDOW) {
     env.tally.ero_overruns++;
-    ero_release_to(r, mc, env.now, (s - (WINDOW - 1)) & SEQ_MASK, 1);
+    events[SOURCE_OVERRUN]++;
+    ero_release_to(r, mc, src, env.now, (s - (WINDOW - 1)) & SEQ_MASK, 1);
   }
   if (r->valid[s % WINDOW]) {
     env.tally.ero_late++;
+    events[SOURCE_LATE]++;
     return;
   }
   r->valid[s % WINDOW] = 1;
@@ -610,7 +622,7 @@ static void ero_arrive(const cell_t *c) {
 void ero_settle(void) {
   for (int mc = 0; mc < 2; mc++)
     for (int a = 0; a < MAX_ADAPTERS; a++)
-      if (ero_contexts[mc][a].waiting) ero_release_to(&ero_contexts[mc][a], mc, env.now, 0, 0);
+      if (ero_contexts[mc][a].waiting) ero_release_to(&ero_contexts[mc][a], mc, a, env.now, 0, 0);
 }
 
 void ero_reset(void) { memset(ero_contexts, 0, sizeof ero_contexts); }
