@@ -207,6 +207,7 @@ typedef struct {
   uint64_t latency_max;
   uint64_t tx_header_time;
   uint64_t misrouted_injected;
+  int tx_skip;
   cell_t rx_cell;
   int rx_cell_pending;
 } dut_link_t;
@@ -423,6 +424,9 @@ typedef struct {
   int dut_restart_enabled;
   unsigned dut_recorded[MAX_ADAPTERS];
   uint8_t dut_has_record[MAX_ADAPTERS];
+  unsigned dut_previous[MAX_ADAPTERS];
+  int epoch_late_data[MAX_ADAPTERS][NUM_LINKS];
+  int epoch_late_control[MAX_ADAPTERS][NUM_LINKS];
   uint64_t dut_restart_out_at;
   int watch_adapter;
   int watch_seq;

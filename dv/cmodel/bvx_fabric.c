@@ -309,9 +309,14 @@ static void check_epoch_out(int l, const header_t *h) {
   int d = (int)h->dst_adapter & (MAX_ADAPTERS - 1);
   if (h->type == CELL_MULTICAST || h->type == CELL_MC_CONTROL) {
     if (receiver) tb_error("link %d: multicast cell from the device carries receiver number %u", l, receiver);
-  } else if (receiver != (env.dut_has_record[d] ? env.dut_recorded[d] : 0) && !(h->type == CELL_CONTROL)) {
-    tb_error("link %d: device cell for adapter %d carries receiver number %u, the adapter restarted with %u", l, d,
-             receiver, env.dut_recorded[d]);
+  } else if (receiver != (env.dut_has_record[d] ? env.dut_recorded[d] : 0)) {
+    /* A link may still send four data cells and five control cells under the number it held before */
+    int *late = h->type == CELL_CONTROL ? &env.epoch_late_control[d][l] : &env.epoch_late_data[d][l];
+    int limit = h->type == CELL_CONTROL ? 5 : 4;
+    if (receiver != env.dut_previous[d] || ++*late > limit)
+      tb_error("link %d: device cell of type %u for adapter %d carries receiver number %u, the adapter restarted "
+               "with %u",
+               l, h->type, d, receiver, env.dut_recorded[d]);
   }
 }
 
@@ -448,17 +453,23 @@ static void dut_cell_done(int l) {
 void dut_link_tx_beat(int l, beat_t beat) {
   dut_link_t *link = &env.link[l];
   if (!link->lock) {
-    if (link->tx_count) {
+    /* Allow the loss of a cell cut by the loss of lock, or started before the device removed the link */
+    int cut = link->tx_count > 0;
+    int started = !cut && !link->tx_skip && header_hec(beat) == (beat.lo & 0xffff);
+    if (cut || started) {
       header_t h;
-      header_unpack(link->tx_beats[0], &h);
+      header_unpack(cut ? link->tx_beats[0] : beat, &h);
+      if (started) link->tx_skip = 1 + payload_beats(&h);
       if (h.type == CELL_UNICAST) sb_allow_loss(h.src_adapter, h.dst_adapter, h.dst_lane, h.tclass);
       if (h.type == CELL_MULTICAST)
         for (int d = 0; d < env.cfg.adapters; d++)
           if (group_member(&env.cfg.group[h.mc_group], d)) sb_allow_loss_mc((int)h.src_adapter, d, (int)h.mc_group, (int)h.tclass);
     }
+    if (link->tx_skip) link->tx_skip--;
     link->tx_count = 0;
     return;
   }
+  link->tx_skip = 0;
   if (link->tx_count == 0) {
     header_t h;
     header_unpack(beat, &h);
@@ -647,6 +658,9 @@ static void dut_restart_message(const cell_t *c, const message_t *m) {
   t->restart_in++;
   if (restart_number_new(number, env.dut_has_record[src], env.dut_recorded[src])) {
     t->restart_new++;
+    env.dut_previous[src] = env.dut_has_record[src] ? env.dut_recorded[src] : 0;
+    memset(env.epoch_late_data[src], 0, sizeof env.epoch_late_data[src]);
+    memset(env.epoch_late_control[src], 0, sizeof env.epoch_late_control[src]);
     env.dut_recorded[src] = number;
     env.dut_has_record[src] = 1;
     memset(&ero_contexts[0][src], 0, sizeof ero_contexts[0][src]);
