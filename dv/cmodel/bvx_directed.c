@@ -1360,7 +1360,8 @@ void restart_stale_cell(test_t *t) {
 
 /* A destination that every plane loses is flushed while the others run */
 enum {
-  FLUSH_HOLD_DOWN = 3000,
+  FLUSH_HOLD_STEPS = 12,
+  FLUSH_HOLD_DOWN = 256 * (FLUSH_HOLD_STEPS + 1) + 2,
   FLUSH_LOSE = 4000,
   FLUSH_RETURN = 14000,
   FLUSH_SETTLE = 2 * 2048,
@@ -1395,7 +1396,7 @@ static void flush_snapshot(uint64_t *delivered, uint64_t *offered) {
 
 static void flush_config(test_t *t) {
   (void)t;
-  apb_write(FLUSH_REG_HOLD_DOWN, FLUSH_HOLD_DOWN);
+  apb_write(FLUSH_REG_HOLD_DOWN, FLUSH_HOLD_STEPS);
 }
 
 static void flush_events(test_t *t) {
@@ -1410,7 +1411,7 @@ static void flush_events(test_t *t) {
     env.flush_adapter = fl.lost;
     env.flush_from = env.now > 2000 ? env.now - 2000 : 0;
     env.flush_to = UINT64_MAX;
-    tb_note("every plane loses adapter %d, hold-down %d cycles", fl.lost, FLUSH_HOLD_DOWN);
+    tb_note("every plane loses adapter %d, hold-down %d steps of 256 cycles", fl.lost, FLUSH_HOLD_STEPS);
   }
   if (cycle == FLUSH_LOSE + FLUSH_HOLD_DOWN + 1000) {
     fl.window_start = env.now;
