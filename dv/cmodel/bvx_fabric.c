@@ -168,7 +168,7 @@ static void plane_replicate(int p, cell_queue_t *in, int s) {
     *copy = *c;
     copy->next = NULL;
     copy->to_adapter = d;
-    if (!plane_reaches(p, d) || (plane->loss > 0 && rng_chance(&env.rng, plane->loss))) {
+    if (!plane_reaches(p, d) || (plane->loss > 0 && !env.test->loss_later_only && rng_chance(&env.rng, plane->loss))) {
       lose_cell(plane, copy);
       continue;
     }
@@ -218,7 +218,8 @@ static void plane_switch(int p) {
               queue_push(&plane->out_ctrl[d][os], c);
           } else if (plane->out_data[d][os].count < out_capacity(plane)) {
             queue_pop(in);
-            if (plane->loss > 0 && rng_chance(&env.rng, plane->loss)) {
+            int later = !c->h.first && d == env.cfg.dut_id;
+            if (plane->loss > 0 && rng_chance(&env.rng, plane->loss) && (!env.test->loss_later_only || later)) {
               lose_cell(plane, c);
             } else {
               c->ready = env.now + plane->latency;
@@ -308,9 +309,14 @@ static void check_epoch_out(int l, const header_t *h) {
   int d = (int)h->dst_adapter & (MAX_ADAPTERS - 1);
   if (h->type == CELL_MULTICAST || h->type == CELL_MC_CONTROL) {
     if (receiver) tb_error("link %d: multicast cell from the device carries receiver number %u", l, receiver);
-  } else if (receiver != (env.dut_has_record[d] ? env.dut_recorded[d] : 0) && !(h->type == CELL_CONTROL)) {
-    tb_error("link %d: device cell for adapter %d carries receiver number %u, the adapter restarted with %u", l, d,
-             receiver, env.dut_recorded[d]);
+  } else if (receiver != (env.dut_has_record[d] ? env.dut_recorded[d] : 0)) {
+    /* A link may still send four data cells and five control cells under the number it held before */
+    int *late = h->type == CELL_CONTROL ? &env.epoch_late_control[d][l] : &env.epoch_late_data[d][l];
+    int limit = h->type == CELL_CONTROL ? 5 : 4;
+    if (receiver != env.dut_previous[d] || ++*late > limit)
+      tb_error("link %d: device cell of type %u for adapter %d carries receiver number %u, the adapter restarted "
+               "with %u",
+               l, h->type, d, receiver, env.dut_recorded[d]);
   }
 }
 
@@ -447,17 +453,23 @@ static void dut_cell_done(int l) {
 void dut_link_tx_beat(int l, beat_t beat) {
   dut_link_t *link = &env.link[l];
   if (!link->lock) {
-    if (link->tx_count) {
+    /* Allow the loss of a cell cut by the loss of lock, or started before the device removed the link */
+    int cut = link->tx_count > 0;
+    int started = !cut && !link->tx_skip && header_hec(beat) == (beat.lo & 0xffff);
+    if (cut || started) {
       header_t h;
-      header_unpack(link->tx_beats[0], &h);
+      header_unpack(cut ? link->tx_beats[0] : beat, &h);
+      if (started) link->tx_skip = 1 + payload_beats(&h);
       if (h.type == CELL_UNICAST) sb_allow_loss(h.src_adapter, h.dst_adapter, h.dst_lane, h.tclass);
       if (h.type == CELL_MULTICAST)
         for (int d = 0; d < env.cfg.adapters; d++)
           if (group_member(&env.cfg.group[h.mc_group], d)) sb_allow_loss_mc((int)h.src_adapter, d, (int)h.mc_group, (int)h.tclass);
     }
+    if (link->tx_skip) link->tx_skip--;
     link->tx_count = 0;
     return;
   }
+  link->tx_skip = 0;
   if (link->tx_count == 0) {
     header_t h;
     header_unpack(beat, &h);
@@ -556,7 +568,10 @@ typedef struct {
 
 static ero_context_t ero_contexts[2][MAX_ADAPTERS];
 
-static void ero_release_to(ero_context_t *r, int mc, uint64_t now, unsigned target, int forced) {
+enum { SOURCE_LATE = 0, SOURCE_SKIPPED, SOURCE_TIMED_OUT, SOURCE_OVERRUN };
+
+static void ero_release_to(ero_context_t *r, int mc, int src, uint64_t now, unsigned target, int forced) {
+  uint64_t *events = env.tally.source_events[src];
   while (r->waiting) {
     unsigned lowest = r->release;
     int d = 0;
@@ -567,21 +582,26 @@ static void ero_release_to(ero_context_t *r, int mc, uint64_t now, unsigned targ
     int below_target = forced && ((target - lowest) & SEQ_MASK) < 0x8000 && lowest != target;
     if (d && !below_target && r->stamp[lowest % WINDOW] + (uint64_t)env.cfg.skew_timeout > now) break;
     if (!mc) env.tally.ero_skipped += (uint64_t)d;
+    if (!mc) events[SOURCE_SKIPPED] += (uint64_t)d;
+    if (!mc && d && !below_target) events[SOURCE_TIMED_OUT]++;
     r->valid[lowest % WINDOW] = 0;
     r->waiting--;
     r->release = (lowest + 1) & SEQ_MASK;
   }
   if (forced && ((target - r->release) & SEQ_MASK) < 0x8000) {
     if (!mc) env.tally.ero_skipped += (target - r->release) & SEQ_MASK;
+    if (!mc) events[SOURCE_SKIPPED] += (target - r->release) & SEQ_MASK;
     r->release = target;
   }
 }
 
 static void ero_arrive(const cell_t *c) {
   int mc = c->h.type == CELL_MULTICAST;
-  ero_context_t *r = &ero_contexts[mc][c->h.src_adapter & (MAX_ADAPTERS - 1)];
+  int src = (int)(c->h.src_adapter & (MAX_ADAPTERS - 1));
+  ero_context_t *r = &ero_contexts[mc][src];
+  uint64_t *events = env.tally.source_events[src];
   unsigned s = c->h.seq;
-  if (r->waiting) ero_release_to(r, mc, env.now, 0, 0);
+  if (r->waiting) ero_release_to(r, mc, src, env.now, 0, 0);
   if (mc && r->synced && !r->waiting && env.now >= r->last_cell + MC_IDLE_REBASE) r->synced = 0;
   r->last_cell = env.now;
   if (!r->synced) {
@@ -591,14 +611,17 @@ static void ero_arrive(const cell_t *c) {
   unsigned d = (s - r->release) & SEQ_MASK;
   if (d >= 0x8000) {
     env.tally.ero_late++;
+    events[SOURCE_LATE]++;
     return;
   }
   if (d >= WINDOW) {
     env.tally.ero_overruns++;
-    ero_release_to(r, mc, env.now, (s - (WINDOW - 1)) & SEQ_MASK, 1);
+    events[SOURCE_OVERRUN]++;
+    ero_release_to(r, mc, src, env.now, (s - (WINDOW - 1)) & SEQ_MASK, 1);
   }
   if (r->valid[s % WINDOW]) {
     env.tally.ero_late++;
+    events[SOURCE_LATE]++;
     return;
   }
   r->valid[s % WINDOW] = 1;
@@ -610,7 +633,7 @@ static void ero_arrive(const cell_t *c) {
 void ero_settle(void) {
   for (int mc = 0; mc < 2; mc++)
     for (int a = 0; a < MAX_ADAPTERS; a++)
-      if (ero_contexts[mc][a].waiting) ero_release_to(&ero_contexts[mc][a], mc, env.now, 0, 0);
+      if (ero_contexts[mc][a].waiting) ero_release_to(&ero_contexts[mc][a], mc, a, env.now, 0, 0);
 }
 
 void ero_reset(void) { memset(ero_contexts, 0, sizeof ero_contexts); }
@@ -635,6 +658,9 @@ static void dut_restart_message(const cell_t *c, const message_t *m) {
   t->restart_in++;
   if (restart_number_new(number, env.dut_has_record[src], env.dut_recorded[src])) {
     t->restart_new++;
+    env.dut_previous[src] = env.dut_has_record[src] ? env.dut_recorded[src] : 0;
+    memset(env.epoch_late_data[src], 0, sizeof env.epoch_late_data[src]);
+    memset(env.epoch_late_control[src], 0, sizeof env.epoch_late_control[src]);
     env.dut_recorded[src] = number;
     env.dut_has_record[src] = 1;
     memset(&ero_contexts[0][src], 0, sizeof ero_contexts[0][src]);
