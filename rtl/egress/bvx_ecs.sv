@@ -11,6 +11,7 @@ module bvx_ecs
            bvx_msg_if.source                              grant_out,
            bvx_egress_status_if.scheduler                 status,
     input  logic                          [NUM_LINKS-1:0] link_rx_busy,
+           bvx_peer_reset_if.unit                         peer_reset,
     output ecs_events_t                                   events
 );
 
@@ -58,6 +59,7 @@ module bvx_ecs
   logic                  arrival_valid;
   logic [    FLOW_W-1:0] arrival_flow;
   logic [CELL_LEN_W-1:0] arrival_bytes;
+  logic [BANK_SEL_W-1:0] arrival_bank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -190,6 +192,7 @@ module bvx_ecs
         .source_quantum(cfg.ecs_source_quantum),
         .source_weight(cfg.ecs_source_weight),
         .source_strict(cfg.ecs_source_strict),
+        .peer_open(peer_reset.open),
         .flow_quota(cfg.ecs_flow_quota),
         .writeoff_clock(writeoff_clock),
         .writeoff_time(cfg.ero_skew_timeout),
@@ -237,6 +240,12 @@ module bvx_ecs
     end
   end
 
+  // Drop a queued grant message whose peer has started a restart
+  logic          output_valid;
+  logic          output_pop;
+  peer_message_t output_head;
+  logic          output_peer_open;
+
   bvx_fifo #(
       .DEPTH(OUTPUT_DEPTH),
       .WIDTH($bits(peer_message_t))
@@ -246,11 +255,24 @@ module bvx_ecs
       .in_valid(output_push),
       .in_ready(output_ready),
       .in_data(output_message),
-      .out_valid(grant_out.valid),
-      .out_ready(grant_out.ready),
-      .out_data(grant_out.message),
+      .out_valid(output_valid),
+      .out_ready(output_pop),
+      .out_data(output_head),
       .count(output_count)
   );
+
+  // A message already offered stays offered, so the channel never withdraws valid
+  logic output_offered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) output_offered <= 1'b0;
+    else output_offered <= grant_out.valid && !grant_out.ready;
+  end
+
+  assign output_peer_open  = peer_reset.open[output_head.peer];
+  assign grant_out.valid   = output_valid && (output_peer_open || output_offered);
+  assign grant_out.message = output_head;
+  assign output_pop        = grant_out.ready || (output_valid && !output_peer_open && !output_offered);
 
   // Flows that became active, toward the lists
   logic                      append_push;
@@ -410,8 +432,70 @@ module bvx_ecs
       .append_strict(append_strict)
   );
 
+  // Clear the flows of one peer on request, one entry a cycle in the peer's bank
+  localparam int unsigned PEER_FLOWS = NUM_LANES * NUM_CLASSES;
+  localparam int unsigned PEER_INDEX_W = $clog2(PEER_FLOWS);
+  localparam int unsigned RESET_DRAIN = 4;
+
+  typedef enum logic [1:0] {
+    RESET_IDLE,
+    RESET_CLEAR,
+    RESET_DRAIN_WAIT
+  } reset_state_e;
+
+  reset_state_e              reset_state;
+  logic [PEER_INDEX_W-1:0]   reset_index;
+  logic [   ADAPTER_W-1:0]   reset_peer;
+  logic [             2:0]   reset_wait;
+  logic                      reset_done;
+  logic                      take_reset;
+  logic [BANK_SEL_W-1:0]     reset_bank;
+  logic [      FLOW_W-1:0]   reset_flow;
+
+  assign reset_bank = reset_peer[BANK_SEL_W-1:0];
+  assign reset_flow = {reset_index, reset_peer};
+  assign take_reset = (reset_state == RESET_CLEAR) && engine_ready
+                    && !(arrival_valid && (arrival_bank == reset_bank));
+  assign peer_reset.done = reset_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_state <= RESET_IDLE;
+      reset_index <= '0;
+      reset_peer  <= '0;
+      reset_wait  <= '0;
+      reset_done  <= 1'b0;
+    end else begin
+      reset_done <= 1'b0;
+      case (reset_state)
+        RESET_IDLE: begin
+          if (peer_reset.request && !reset_done) begin
+            reset_state <= RESET_CLEAR;
+            reset_peer  <= peer_reset.adapter;
+            reset_index <= '0;
+          end
+        end
+        RESET_CLEAR: begin
+          if (take_reset) begin
+            reset_index <= reset_index + 1'b1;
+            if (reset_index == PEER_INDEX_W'(PEER_FLOWS - 1)) begin
+              reset_state <= RESET_DRAIN_WAIT;
+              reset_wait  <= '0;
+            end
+          end
+        end
+        default: begin
+          reset_wait <= reset_wait + 1'b1;
+          if (reset_wait == 3'(RESET_DRAIN - 1)) begin
+            reset_state <= RESET_IDLE;
+            reset_done  <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
   // Choose the grant attempt, flow status or walker visit that joins the arrival this cycle
-  logic [BANK_SEL_W-1:0] arrival_bank;
   logic [BANK_SEL_W-1:0] request_bank;
   logic [BANK_SEL_W-1:0] status_bank;
   logic [BANK_SEL_W-1:0] walk_bank;
@@ -432,11 +516,12 @@ module bvx_ecs
   assign output_room = output_count <= OUTPUT_COUNT_W'(OUTPUT_DEPTH - FIFO_MARGIN);
   assign append_room = append_count <= APPEND_COUNT_W'(APPEND_DEPTH - FIFO_MARGIN);
 
-  assign request_possible = request_valid && engine_ready && output_room
+  assign request_possible = request_valid && engine_ready && output_room && !take_reset
                           && !(arrival_valid && (arrival_bank == request_bank));
   assign status_possible = status_waiting && status_is_flow && engine_ready && output_room && append_room
+                         && !take_reset
                          && !(arrival_valid && (arrival_bank == status_bank));
-  assign walk_possible = walk_active && engine_ready && output_room
+  assign walk_possible = walk_active && engine_ready && output_room && !take_reset
                        && !(arrival_valid && (arrival_bank == walk_bank));
   assign walk_first = walk_wait == WALK_WAIT_W'(WALK_PATIENCE);
   assign take_walk = walk_possible && (walk_first || (!request_possible && !status_possible));
@@ -455,6 +540,7 @@ module bvx_ecs
   flow_op_t request_op;
   flow_op_t status_op;
   flow_op_t walk_op;
+  flow_op_t reset_op;
 
   always_comb begin
     arrival_op             = '0;
@@ -469,6 +555,11 @@ module bvx_ecs
     walk_op                = '0;
     walk_op.kind           = OP_WALK;
     walk_op.flow           = walk_flow;
+
+    reset_op               = '0;
+    reset_op.kind          = OP_WALK;
+    reset_op.clear         = 1'b1;
+    reset_op.flow          = reset_flow;
 
     status_op              = '0;
     status_op.kind         = OP_STATUS;
@@ -487,6 +578,9 @@ module bvx_ecs
       if (arrival_valid && (arrival_bank == BANK_SEL_W'(bank))) begin
         bank_op_valid[bank] = 1'b1;
         bank_op[bank]       = arrival_op;
+      end else if (take_reset && (reset_bank == BANK_SEL_W'(bank))) begin
+        bank_op_valid[bank] = 1'b1;
+        bank_op[bank]       = reset_op;
       end else if (take_request && (request_bank == BANK_SEL_W'(bank))) begin
         bank_op_valid[bank] = 1'b1;
       end else if (take_status && (status_bank == BANK_SEL_W'(bank))) begin

@@ -60,6 +60,7 @@ package bvx_ecs_pkg;
 
   typedef struct packed {
     flow_op_e                kind;
+    logic                    clear;
     logic [FLOW_W-1:0] flow;
     logic [CELL_LEN_W-1:0]   bytes;
     logic [FPORT_W-1:0]      port;

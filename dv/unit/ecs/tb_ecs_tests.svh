@@ -378,6 +378,112 @@
     check(bad == 0, $sformatf("port shaping, %s: %0d ports off their rate", name, bad));
   endtask
 
+  // Sum of the reservations of some flows, read from the table
+  function automatic longint reserved_sum(int flows[$]);
+    longint sum;
+    sum = 0;
+    foreach (flows[index]) sum += peek_flow(flows[index]).credit.reservation;
+    return sum;
+  endfunction
+
+  // A peer restart clears the peer's flows and reservations and holds its grants
+  task automatic test_peer_reset();
+    int     peer;
+    int     other;
+    int     peer_flows[$];
+    int     other_flows[$];
+    longint peer_grants;
+    longint waited;
+    int     cleared;
+    $display("test peer restart");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    peer  = 9;
+    other = 12;
+    for (int lane = 0; lane < NUM_LANES; lane += 3) begin
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass += 2) begin
+        peer_flows.push_back(flow_of(lane, tclass, peer));
+        other_flows.push_back(flow_of(lane, tclass, other));
+      end
+    end
+    foreach (peer_flows[index]) send_status(peer_flows[index], 3 * credit_of(), 12, 0, 0);
+    foreach (other_flows[index]) send_status(other_flows[index], 3 * credit_of(), 12, 0, 0);
+    repeat (3000) @(posedge clk);
+    check(reserved_sum(peer_flows) != 0, "peer restart: the peer holds no reservation before the restart");
+
+    // Close the peer, then request its reset
+    peer_reset.open[peer] = 1'b0;
+    repeat (20) @(posedge clk);
+    peer_grants = 0;
+    foreach (peer_flows[index]) peer_grants += grants[peer_flows[index]];
+    foreach (peer_flows[index]) send_status(peer_flows[index], 6 * credit_of(), 24, 0, 0);
+    while (status_queue.size() != 0 || status_in.valid) @(posedge clk);
+    repeat (300) @(posedge clk);
+    begin
+      longint closed_grants;
+      closed_grants = 0;
+      foreach (peer_flows[index]) closed_grants += grants[peer_flows[index]];
+      check(closed_grants == peer_grants, $sformatf("peer restart: %0d grants to a closed peer",
+                                                    closed_grants - peer_grants));
+    end
+    peer_reset.adapter = ADAPTER_W'(peer);
+    peer_reset.request = 1'b1;
+    waited = 0;
+    while (!peer_reset.done && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    peer_reset.request = 1'b0;
+    check(waited < 2000, "peer restart: done not pulsed within 2000 cycles");
+    $display("  done after %0d cycles", waited);
+    repeat (200) @(posedge clk);
+    check(peer_reset.done == 1'b0, "peer restart: done held high");
+    cleared = 0;
+    foreach (peer_flows[index]) begin
+      bvx_ecs_pkg::flow_entry_t entry;
+      entry = peek_flow(peer_flows[index]);
+      if (entry.credit.open || entry.credit.reservation != 0 || entry.credit.granted_bytes != 0
+          || entry.report.queued_bytes != 0) begin
+        if (cleared < 4) show_flow(peer_flows[index]);
+        cleared++;
+      end
+    end
+    check(cleared == 0, $sformatf("peer restart: %0d flows of the peer not cleared", cleared));
+    check(longint'(dut.u_reserve.reserved_total) == reserved_sum(other_flows),
+          $sformatf("peer restart: %0d slots reserved, the other peer holds %0d", dut.u_reserve.reserved_total,
+                    reserved_sum(other_flows)));
+    begin
+      longint after;
+      after = 0;
+      foreach (peer_flows[index]) after += grants[peer_flows[index]];
+      check(after == peer_grants, $sformatf("peer restart: %0d grants while the peer was closed",
+                                            after - peer_grants));
+    end
+
+    // The peer opens again with totals from zero and is served
+    foreach (peer_flows[index]) begin
+      int flow;
+      flow = peer_flows[index];
+      queued_bytes[flow]  = 0;
+      queued_cells[flow]  = 0;
+      granted_bytes[flow] = 0;
+      echo_cells[flow]    = 0;
+    end
+    peer_reset.open[peer] = 1'b1;
+    foreach (peer_flows[index]) send_status(peer_flows[index], 2 * credit_of(), 8, 0, 0);
+    repeat (3000) @(posedge clk);
+    begin
+      int unserved;
+      unserved = 0;
+      foreach (peer_flows[index]) if (granted_bytes[peer_flows[index]] != 2 * credit_of()) unserved++;
+      check(unserved == 0, $sformatf("peer restart: %0d flows of the peer not granted again", unserved));
+    end
+  endtask
+
   // Append one 256-byte packet per flow and period, spread evenly over the period
   task automatic sparse_traffic(int flows[$], int period, int cycles, output longint offered);
     offered = 0;
@@ -923,6 +1029,7 @@
     test_port_shaping("one 8-lane port", 7'h00, 12, -1, 0, '{0});
     test_port_shaping("4-lane, 2-lane and two 1-lane ports, one rated at 0.39 lane", 7'h45, 18, 7, 100, '{0, 4, 6, 7});
     test_sparse_shaping();
+    test_peer_reset();
     test_quota();
     test_reported_cells();
     test_packet_in_flight();
