@@ -690,6 +690,47 @@
     check(stopped_grants == 0, $sformatf("link throttle: %0d grants while stopped", stopped_grants));
   endtask
 
+  // Occupancy plus reservation above the slow threshold paces the attempts, and above the
+  // stop threshold holds them
+  task automatic test_buffer_throttle();
+    longint start;
+    longint free_grants;
+    longint slow_grants;
+    longint stopped_grants;
+    $display("test throttling on occupancy plus reservation");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.ecs_overspeed = 8'd255;
+    for (int source = 0; source < 8; source++) begin
+      for (int tclass = 0; tclass < 8; tclass++) send_status(flow_of(source, tclass, source), 64'd4_000_000, 1, 0, 0);
+    end
+    repeat (2000) @(posedge clk);
+    start = total_grants;
+    repeat (4000) @(posedge clk);
+    free_grants = total_grants - start;
+
+    // The reservation of these flows is one slot each, so a threshold of one is exceeded
+    cfg.ecs_slow_threshold = ECOUNT_W'(1);
+    repeat (100) @(posedge clk);
+    start = total_grants;
+    repeat (8000) @(posedge clk);
+    slow_grants = total_grants - start;
+    cfg.ecs_stop_threshold = ECOUNT_W'(1);
+    repeat (100) @(posedge clk);
+    start = total_grants;
+    repeat (8000) @(posedge clk);
+    stopped_grants = total_grants - start;
+    $display("  %0d grants in 4000 free cycles, %0d in 8000 slowed, %0d in 8000 stopped", free_grants, slow_grants,
+             stopped_grants);
+    check(free_grants > 3000, $sformatf("buffer throttle: only %0d grants in 4000 free cycles", free_grants));
+    check(slow_grants >= 1900 && slow_grants <= 2010,
+          $sformatf("buffer throttle: %0d grants in 8000 slowed cycles, one every four expected", slow_grants));
+    check(stopped_grants == 0, $sformatf("buffer throttle: %0d grants while stopped", stopped_grants));
+  endtask
+
   // An open flow at its quota gives way to a waiting flow
   task automatic test_quota();
     int     flows[2];
@@ -1021,6 +1062,7 @@
     test_grant_rate(1, 1);
     test_source_table();
     test_link_throttle();
+    test_buffer_throttle();
     test_cell_shaper("64-byte packets", 64, CELL_SIZE_128, CREDIT_512);
     test_cell_shaper("64-byte packets, 4096-byte credit", 64, CELL_SIZE_192, CREDIT_4096);
     test_cell_shaper("1500-byte packets in 128-byte cells", 1500, CELL_SIZE_128, CREDIT_1024);
