@@ -898,9 +898,16 @@ by the low source bit. An entry holds the reported, arrived and written-off tota
 write-off mark, and the credit fields (granted bytes, echoed cells, credit slots,
 reservation, bytes taken in this opening, source deficit, open and listed flags).
 
-Each bank runs one operation a cycle. An admission arrival always takes its bank, and one
-grant attempt, flow status or walker visit may use the other bank. A walker visit that
-has waited 15 cycles goes first, and flow status alternates with grant attempts.
+Each bank runs one operation a cycle. An admission arrival always takes its bank and a
+peer reset comes next. A grant attempt, a flow status and a walker visit each go to the
+bank of their own flow, so two of them run in one cycle when they fall in different free
+banks. Flow status alternates with grant attempts that want the same bank. The walker
+takes only a bank that nothing else wants, unless its visit has waited 255 cycles, because
+at the reset refresh period (8,192 cycles) a sweep of 8,192 flows would otherwise take
+every free slot ahead of flow status. A sweep therefore takes longer than the refresh
+period under load, which delays write-offs and polls but changes no rule. Each bank has
+its own eight-entry grant message FIFO, and the two heads are offered on ``grant_out`` in
+turn.
 
 A bank reads its entry, updates the report fields in stage one, and updates the credit
 fields and writes the whole entry in stage two. Stage one forwards the entry that stage
@@ -997,15 +1004,15 @@ Peer restart
 
 A peer reset request (``bvx_peer_reset_if``) clears the 64 flows of the adapter, one a
 cycle, as a walker operation with a clear flag in the bank of the adapter's low bit. It
-waits only for an arrival to the same bank and goes ahead of every other operation. The
-clear zeroes the report and credit fields, so the reservation, the waiting count and the
-shaper expectations are released through the usual change outputs. The listed flag is
+waits only for an arrival to that bank and goes ahead of every other operation there.
+The clear zeroes the report and credit fields, so the reservation, the waiting count and
+the shaper expectations are released through the usual change outputs. The listed flag is
 kept, because the flow may still be linked in its list. Its next attempt finds it inactive
 and removes it, or grants it if the peer has reported new need meanwhile. Four cycles
 after the last clear, ``done`` is pulsed for one cycle.
 
 A flow whose peer is not ``open`` gets no grant and sends no answer or poll, and a grant
-message at the head of the output FIFO whose peer is not open is dropped. A message
+message at the head of either output FIFO whose peer is not open is dropped. A message
 already offered on ``grant_out`` stays until it is taken, so that valid never falls
 without ready.
 

@@ -24,9 +24,10 @@ module bvx_ecs
   // Keep an output slot for every operation still in the pipeline
   localparam int unsigned FIFO_MARGIN = 4;
 
-  // Cycles a walker visit may wait before it takes the turn of a grant or status
-  localparam int unsigned WALK_PATIENCE = 15;
-  localparam int unsigned WALK_WAIT_W = 4;
+  // Cycles a walker visit may wait before it takes the turn of a grant or status. The sweep
+  // would take every free slot at the reset refresh period, so it mostly waits for a free bank.
+  localparam int unsigned WALK_PATIENCE = 255;
+  localparam int unsigned WALK_WAIT_W = 8;
 
   // Cells of one grant at each step of bytes per cell, rounded up
   logic [3:0][DENSITY_STEPS-1:0][CHARGE_W-1:0] charge_table;
@@ -223,56 +224,68 @@ module bvx_ecs
     );
   end
 
-  // Grant messages out
-  logic                               output_push;
-  peer_message_t                      output_message;
-  logic                               output_ready;
-  logic          [OUTPUT_COUNT_W-1:0] output_count;
+  // Grant messages out, one FIFO per bank because both banks may send in one cycle
+  logic          [FLOW_BANKS-1:0]                     output_ready;
+  logic          [FLOW_BANKS-1:0]                     output_valid;
+  logic          [FLOW_BANKS-1:0]                     output_pop;
+  peer_message_t [FLOW_BANKS-1:0]                     output_head;
+  logic          [FLOW_BANKS-1:0][OUTPUT_COUNT_W-1:0] output_count;
+  logic          [FLOW_BANKS-1:0]                     output_room;
+
+  for (genvar bank = 0; bank < FLOW_BANKS; bank++) begin : g_output
+    bvx_fifo #(
+        .DEPTH(OUTPUT_DEPTH),
+        .WIDTH($bits(peer_message_t))
+    ) u_output_fifo (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(bank_message_valid[bank]),
+        .in_ready(output_ready[bank]),
+        .in_data(bank_message[bank]),
+        .out_valid(output_valid[bank]),
+        .out_ready(output_pop[bank]),
+        .out_data(output_head[bank]),
+        .count(output_count[bank])
+    );
+
+    assign output_room[bank] = output_count[bank] <= OUTPUT_COUNT_W'(OUTPUT_DEPTH - FIFO_MARGIN);
+  end
+
+  // Offer the two heads in turn. An offered message stays offered until it is taken, so the
+  // channel never withdraws valid, and a head whose peer has started a restart is dropped.
+  logic                  output_offered;
+  logic [BANK_SEL_W-1:0] output_last;
+  logic [BANK_SEL_W-1:0] output_kept;
+  logic [BANK_SEL_W-1:0] output_bank;
+  logic                  output_peer_open;
 
   always_comb begin
-    output_push    = 1'b0;
-    output_message = bank_message[0];
-    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
-      if (bank_message_valid[bank]) begin
-        output_push    = 1'b1;
-        output_message = bank_message[bank];
-      end
-    end
+    if (output_offered) output_bank = output_kept;
+    else if (output_valid[!output_last]) output_bank = !output_last;
+    else output_bank = output_last;
   end
 
-  // Drop a queued grant message whose peer has started a restart
-  logic          output_valid;
-  logic          output_pop;
-  peer_message_t output_head;
-  logic          output_peer_open;
+  assign output_peer_open  = peer_reset.open[output_head[output_bank].peer];
+  assign grant_out.valid   = output_valid[output_bank] && (output_peer_open || output_offered);
+  assign grant_out.message = output_head[output_bank];
 
-  bvx_fifo #(
-      .DEPTH(OUTPUT_DEPTH),
-      .WIDTH($bits(peer_message_t))
-  ) u_output_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(output_push),
-      .in_ready(output_ready),
-      .in_data(output_message),
-      .out_valid(output_valid),
-      .out_ready(output_pop),
-      .out_data(output_head),
-      .count(output_count)
-  );
-
-  // A message already offered stays offered, so the channel never withdraws valid
-  logic output_offered;
+  always_comb begin
+    output_pop = '0;
+    output_pop[output_bank] = grant_out.ready
+                            || (output_valid[output_bank] && !output_peer_open && !output_offered);
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) output_offered <= 1'b0;
-    else output_offered <= grant_out.valid && !grant_out.ready;
+    if (!rst_n) begin
+      output_offered <= 1'b0;
+      output_last    <= '0;
+      output_kept    <= '0;
+    end else begin
+      output_offered <= grant_out.valid && !grant_out.ready;
+      output_kept    <= output_bank;
+      if (output_pop != '0) output_last <= output_bank;
+    end
   end
-
-  assign output_peer_open  = peer_reset.open[output_head.peer];
-  assign grant_out.valid   = output_valid && (output_peer_open || output_offered);
-  assign grant_out.message = output_head;
-  assign output_pop        = grant_out.ready || (output_valid && !output_peer_open && !output_offered);
 
   // Flows that became active, toward the lists
   logic                      append_push;
@@ -495,44 +508,54 @@ module bvx_ecs
     end
   end
 
-  // Choose the grant attempt, flow status or walker visit that joins the arrival this cycle
+  // Give each bank one operation a cycle. An arrival always takes its bank, a peer reset
+  // comes next, and the grant attempt, flow status and walker visit share what is left.
   logic [BANK_SEL_W-1:0] request_bank;
   logic [BANK_SEL_W-1:0] status_bank;
   logic [BANK_SEL_W-1:0] walk_bank;
+  logic [FLOW_BANKS-1:0] bank_free;
   logic                  walk_possible;
   logic                  walk_first;
-  logic                  output_room;
   logic                  append_room;
   logic                  request_possible;
   logic                  status_possible;
   logic                  status_turn;
   logic                  take_request;
   logic                  take_status;
+  logic                  walk_ahead;
 
   assign arrival_bank = arrival_flow[BANK_SEL_W-1:0];
   assign request_bank = request_flow[BANK_SEL_W-1:0];
   assign status_bank = status_flow[BANK_SEL_W-1:0];
   assign walk_bank = walk_flow[BANK_SEL_W-1:0];
-  assign output_room = output_count <= OUTPUT_COUNT_W'(OUTPUT_DEPTH - FIFO_MARGIN);
   assign append_room = append_count <= APPEND_COUNT_W'(APPEND_DEPTH - FIFO_MARGIN);
 
-  assign request_possible = request_valid && engine_ready && output_room && !take_reset
-                          && !(arrival_valid && (arrival_bank == request_bank));
-  assign status_possible = status_waiting && status_is_flow && engine_ready && output_room && append_room
-                         && !take_reset
-                         && !(arrival_valid && (arrival_bank == status_bank));
-  assign walk_possible = walk_active && engine_ready && output_room && !take_reset
-                       && !(arrival_valid && (arrival_bank == walk_bank));
+  always_comb begin
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      bank_free[bank] = engine_ready && !(arrival_valid && (arrival_bank == BANK_SEL_W'(bank)))
+                      && !(take_reset && (reset_bank == BANK_SEL_W'(bank)));
+    end
+  end
+
+  assign request_possible = request_valid && bank_free[request_bank] && output_room[request_bank];
+  assign status_possible = status_waiting && status_is_flow && bank_free[status_bank]
+                         && output_room[status_bank] && append_room;
+  assign walk_possible = walk_active && bank_free[walk_bank] && output_room[walk_bank];
   assign walk_first = walk_wait == WALK_WAIT_W'(WALK_PATIENCE);
-  assign take_walk = walk_possible && (walk_first || (!request_possible && !status_possible));
-  assign take_status = status_possible && !take_walk && (status_turn || !request_possible);
-  assign take_request = request_possible && !take_walk && !take_status;
+  assign walk_ahead = walk_possible && walk_first;
+
+  assign take_status = status_possible && !(walk_ahead && (walk_bank == status_bank))
+                     && (status_turn || !request_possible || (request_bank != status_bank));
+  assign take_request = request_possible && !(walk_ahead && (walk_bank == request_bank))
+                      && !(take_status && (status_bank == request_bank));
+  assign take_walk = walk_possible && (walk_first || (!(take_status && (status_bank == walk_bank))
+                                                      && !(take_request && (request_bank == walk_bank))));
   assign request_ready = take_request;
   assign status_pop = take_status || (status_waiting && !status_is_flow);
 
   always_ff @(posedge clk) begin
     if (!rst_n) status_turn <= 1'b0;
-    else status_turn <= take_request;
+    else if (status_possible && request_possible && (request_bank == status_bank)) status_turn <= take_request;
   end
 
   // Route operations to the banks

@@ -11,8 +11,7 @@ module bvx_ecs_checker
     input logic                                           grant_ready,
     input peer_message_t                                  grant_message,
     input logic                                           status_ready,
-    input logic                                           output_push,
-    input logic                                           output_ready,
+    input logic          [ FLOW_BANKS-1:0]                output_ready,
     input logic                                           append_push,
     input logic                                           append_fifo_ready,
     input logic          [            1:0]                status_count,
@@ -52,11 +51,11 @@ module bvx_ecs_checker
 
   // Nothing taken or sent before the run
   a_quiet_before_run :
-  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !status_ready && !output_push);
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !status_ready && (bank_message_valid == '0));
 
   // Internal buffers never overflow
   a_output_room :
-  assert property (@(posedge clk) disable iff (!rst_n) output_push |-> output_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_message_valid & ~output_ready) == '0);
 
   a_append_room :
   assert property (@(posedge clk) disable iff (!rst_n) append_push |-> append_fifo_ready);
@@ -64,10 +63,7 @@ module bvx_ecs_checker
   a_status_count :
   assert property (@(posedge clk) disable iff (!rst_n) status_count <= 2'd2);
 
-  // One grant or status operation, so one outcome of each kind per cycle
-  a_one_message :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_message_valid));
-
+  // One grant attempt and one flow status a cycle, so one outcome of each kind
   a_one_append :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_append_valid));
 
@@ -127,7 +123,6 @@ bind bvx_ecs bvx_ecs_checker u_ecs_checker (
     .grant_ready(grant_out.ready),
     .grant_message(grant_out.message),
     .status_ready(status_in.ready),
-    .output_push(output_push),
     .output_ready(output_ready),
     .append_push(append_push),
     .append_fifo_ready(append_fifo_ready),
