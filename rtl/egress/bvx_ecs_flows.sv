@@ -14,6 +14,7 @@ module bvx_ecs_flows
     input logic [QUANTUM_W-1:0] source_quantum,
     input logic [NUM_ADAPTERS*QUANTUM_W-1:0] source_weight,
     input logic [NUM_ADAPTERS-1:0] source_strict,
+    input logic [NUM_ADAPTERS-1:0] peer_open,
     input logic [         15:0] flow_quota,
     input logic [  CLOCK_W-1:0] writeoff_clock,
     input logic [  CLOCK_W-1:0] writeoff_time,
@@ -131,6 +132,8 @@ module bvx_ecs_flows
   logic                           p2_sent_arrived;
   logic         [  QUANTUM_W-1:0] p2_quantum;
   logic                           p2_strict;
+  logic                           p2_peer_open;
+  logic                           p2_clear;
   logic         [    TOTAL_W-1:0] p2_spent;
   logic         [   EXPECT_W-1:0] p2_queued_left;
   logic         [ CELL_LEN_W-1:0] p2_arrival_bytes;
@@ -203,7 +206,9 @@ module bvx_ecs_flows
         p1_report.arrived_cells = p1_stored.arrived_cells + 1'b1;
       end
       OP_WALK: begin
-        if (p1_stored.mark_valid) begin
+        if (p1_op.clear) begin
+          p1_report = '0;
+        end else if (p1_stored.mark_valid) begin
           if (p1_mark_age >= writeoff_time) begin
             p1_report.mark_valid = 1'b0;
             if (total_ahead(p1_stored.mark_sent, p1_accounted)) begin
@@ -233,6 +238,8 @@ module bvx_ecs_flows
       p2_unarrived_bytes <= p1_report.queued_bytes - p1_report.arrived_bytes;
       p2_quantum <= (p1_weight != '0) ? p1_weight : source_quantum;
       p2_strict <= source_strict[p1_source];
+      p2_peer_open <= peer_open[p1_source];
+      p2_clear <= (p1_op.kind == OP_WALK) && p1_op.clear;
       p2_sent_arrived <= !total_ahead(
           p1_report.sent_bytes, p1_report.arrived_bytes + p1_report.written_off
       );
@@ -301,7 +308,7 @@ module bvx_ecs_flows
   assign quota_yield = !stored.open && quota_spent && others_waiting;
   assign quota_reached = quota_spent && (stored.open ? flows_waiting : others_waiting);
   assign grant_fits = $signed((DELTA_W + 1)'(grant_reservation)) <= grant_room;
-  assign grant_issued = (p2_kind == OP_GRANT) && active && !quota_reached && grant_fits;
+  assign grant_issued = (p2_kind == OP_GRANT) && active && !quota_reached && grant_fits && p2_peer_open;
 
   // Find the bytes per cell of the data still to arrive, rounded down to a step so that the
   // cells of a grant are never underestimated on average
@@ -414,6 +421,11 @@ module bvx_ecs_flows
       end
       OP_WALK: begin
         answer = stored.open && total_ahead(stored.granted_bytes, p2_sent_aged);
+        if (p2_clear) begin
+          credit_next        = '0;
+          credit_next.listed = stored.listed;
+          answer             = 1'b0;
+        end
       end
       default: ;
     endcase
@@ -431,7 +443,8 @@ module bvx_ecs_flows
 
   always_comb begin
     logic [EXPECT_W-1:0] left;
-    left = grant_issued ? credit_left_granted : credit_left;
+    if (p2_clear) left = '0;
+    else left = grant_issued ? credit_left_granted : credit_left;
     all_queued = p2_queued_left <= left;
     expected_bytes = all_queued ? p2_queued_left : left;
   end
@@ -458,7 +471,7 @@ module bvx_ecs_flows
   logic [SLOTS_W-1:0] reservation_done;
 
   assign closing = grant_issued ? closes_granted : stored.open && closes_kept;
-  assign reservation_cleared = grant_issued ? closes_granted : !stored.open || closes_kept;
+  assign reservation_cleared = grant_issued ? closes_granted : !stored.open || closes_kept || p2_clear;
 
   // Select the reservation and its change, each change formed beside its candidate
   logic [DELTA_W-1:0] reservation_change;
@@ -538,7 +551,7 @@ module bvx_ecs_flows
       delta_valid   <= 1'b0;
       status_stale  <= 1'b0;
     end else begin
-      message_valid <= p2_valid && (grant_issued || answer);
+      message_valid <= p2_valid && (grant_issued || answer) && p2_peer_open;
       append_valid  <= p2_valid && append;
       result_valid  <= p2_valid && (p2_kind == OP_GRANT);
       delta_valid   <= p2_valid;

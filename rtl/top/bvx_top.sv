@@ -502,11 +502,11 @@ module bvx_top
       .grant_out(grant_out),
       .status(egress_status),
       .link_rx_busy(link_local_xoff),
+      .peer_reset(peer_reset_ecs),
       .events(ecs_events)
   );
 
   // Keep done low for each unit that has not yet connected its side of the peer restart
-  assign peer_reset_ecs.done = 1'b0;
 
   // Egress port scheduler and host transmit
   bvx_eps u_eps (

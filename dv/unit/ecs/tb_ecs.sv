@@ -33,6 +33,11 @@ module tb_ecs;
       .rst_n(rst_n)
   );
 
+  bvx_peer_reset_if peer_reset (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_ecs dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -41,6 +46,7 @@ module tb_ecs;
       .grant_out(grant_out),
       .status(status),
       .link_rx_busy(link_rx_busy),
+      .peer_reset(peer_reset),
       .events(events)
   );
 
@@ -54,6 +60,13 @@ module tb_ecs;
       $display("%0d passed, %0d failed", passed, failed + 1);
       $finish;
     end
+  end
+
+  // Peer restart requests, idle unless a test drives them
+  initial begin
+    peer_reset.request = 1'b0;
+    peer_reset.adapter = '0;
+    peer_reset.open    = '1;
   end
 
   // Result bookkeeping
@@ -564,6 +577,8 @@ module tb_ecs;
   // Reset the unit and wait for the run
   task automatic restart();
     test_start = cycle;
+    peer_reset.request = 1'b0;
+    peer_reset.open    = '1;
     cfg.run = 1'b0;
     rst_n   = 1'b0;
     repeat (4) @(posedge clk);
@@ -639,17 +654,23 @@ module tb_ecs;
     check(bad_grant == 0, $sformatf("%s: %0d flows granted outside the active rule", name, bad_grant));
   endtask
 
-  // Read a flow entry from the live bank of its table, for diagnostics
+  // Read a flow entry from the live bank of its table. A live word counts as zero until it is
+  // first written, and each word holds the live bits of four entries.
   function automatic bvx_ecs_pkg::flow_entry_t peek_flow(int flow);
     int index;
+    int word;
+    bit bank;
     index = flow / 2;
+    word  = index / 4;
     if (flow % 2 == 0) begin
-      if (dut.g_bank[0].u_flows.u_table.g_two_bank.live[index])
-        return dut.g_bank[0].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
+      bank = dut.g_bank[0].u_flows.u_table.g_two_bank.word_valid[word]
+          && dut.g_bank[0].u_flows.u_table.g_two_bank.live[word][index%4];
+      if (bank) return dut.g_bank[0].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
       return dut.g_bank[0].u_flows.u_table.g_two_bank.g_bank[0].u_bank.memory[index];
     end
-    if (dut.g_bank[1].u_flows.u_table.g_two_bank.live[index])
-      return dut.g_bank[1].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
+    bank = dut.g_bank[1].u_flows.u_table.g_two_bank.word_valid[word]
+        && dut.g_bank[1].u_flows.u_table.g_two_bank.live[word][index%4];
+    if (bank) return dut.g_bank[1].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
     return dut.g_bank[1].u_flows.u_table.g_two_bank.g_bank[0].u_bank.memory[index];
   endfunction
 

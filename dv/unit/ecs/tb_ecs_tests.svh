@@ -378,6 +378,112 @@
     check(bad == 0, $sformatf("port shaping, %s: %0d ports off their rate", name, bad));
   endtask
 
+  // Sum of the reservations of some flows, read from the table
+  function automatic longint reserved_sum(int flows[$]);
+    longint sum;
+    sum = 0;
+    foreach (flows[index]) sum += peek_flow(flows[index]).credit.reservation;
+    return sum;
+  endfunction
+
+  // A peer restart clears the peer's flows and reservations and holds its grants
+  task automatic test_peer_reset();
+    int     peer;
+    int     other;
+    int     peer_flows[$];
+    int     other_flows[$];
+    longint peer_grants;
+    longint waited;
+    int     cleared;
+    $display("test peer restart");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    peer  = 9;
+    other = 12;
+    for (int lane = 0; lane < NUM_LANES; lane += 3) begin
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass += 2) begin
+        peer_flows.push_back(flow_of(lane, tclass, peer));
+        other_flows.push_back(flow_of(lane, tclass, other));
+      end
+    end
+    foreach (peer_flows[index]) send_status(peer_flows[index], 3 * credit_of(), 12, 0, 0);
+    foreach (other_flows[index]) send_status(other_flows[index], 3 * credit_of(), 12, 0, 0);
+    repeat (3000) @(posedge clk);
+    check(reserved_sum(peer_flows) != 0, "peer restart: the peer holds no reservation before the restart");
+
+    // Close the peer, then request its reset
+    peer_reset.open[peer] = 1'b0;
+    repeat (20) @(posedge clk);
+    peer_grants = 0;
+    foreach (peer_flows[index]) peer_grants += grants[peer_flows[index]];
+    foreach (peer_flows[index]) send_status(peer_flows[index], 6 * credit_of(), 24, 0, 0);
+    while (status_queue.size() != 0 || status_in.valid) @(posedge clk);
+    repeat (300) @(posedge clk);
+    begin
+      longint closed_grants;
+      closed_grants = 0;
+      foreach (peer_flows[index]) closed_grants += grants[peer_flows[index]];
+      check(closed_grants == peer_grants, $sformatf("peer restart: %0d grants to a closed peer",
+                                                    closed_grants - peer_grants));
+    end
+    peer_reset.adapter = ADAPTER_W'(peer);
+    peer_reset.request = 1'b1;
+    waited = 0;
+    while (!peer_reset.done && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    peer_reset.request = 1'b0;
+    check(waited < 2000, "peer restart: done not pulsed within 2000 cycles");
+    $display("  done after %0d cycles", waited);
+    repeat (200) @(posedge clk);
+    check(peer_reset.done == 1'b0, "peer restart: done held high");
+    cleared = 0;
+    foreach (peer_flows[index]) begin
+      bvx_ecs_pkg::flow_entry_t entry;
+      entry = peek_flow(peer_flows[index]);
+      if (entry.credit.open || entry.credit.reservation != 0 || entry.credit.granted_bytes != 0
+          || entry.report.queued_bytes != 0) begin
+        if (cleared < 4) show_flow(peer_flows[index]);
+        cleared++;
+      end
+    end
+    check(cleared == 0, $sformatf("peer restart: %0d flows of the peer not cleared", cleared));
+    check(longint'(dut.u_reserve.reserved_total) == reserved_sum(other_flows),
+          $sformatf("peer restart: %0d slots reserved, the other peer holds %0d", dut.u_reserve.reserved_total,
+                    reserved_sum(other_flows)));
+    begin
+      longint after;
+      after = 0;
+      foreach (peer_flows[index]) after += grants[peer_flows[index]];
+      check(after == peer_grants, $sformatf("peer restart: %0d grants while the peer was closed",
+                                            after - peer_grants));
+    end
+
+    // The peer opens again with totals from zero and is served
+    foreach (peer_flows[index]) begin
+      int flow;
+      flow = peer_flows[index];
+      queued_bytes[flow]  = 0;
+      queued_cells[flow]  = 0;
+      granted_bytes[flow] = 0;
+      echo_cells[flow]    = 0;
+    end
+    peer_reset.open[peer] = 1'b1;
+    foreach (peer_flows[index]) send_status(peer_flows[index], 2 * credit_of(), 8, 0, 0);
+    repeat (3000) @(posedge clk);
+    begin
+      int unserved;
+      unserved = 0;
+      foreach (peer_flows[index]) if (granted_bytes[peer_flows[index]] != 2 * credit_of()) unserved++;
+      check(unserved == 0, $sformatf("peer restart: %0d flows of the peer not granted again", unserved));
+    end
+  endtask
+
   // Append one 256-byte packet per flow and period, spread evenly over the period
   task automatic sparse_traffic(int flows[$], int period, int cycles, output longint offered);
     offered = 0;
@@ -582,6 +688,47 @@
     check(slow_grants >= 1900 && slow_grants <= 2010,
           $sformatf("link throttle: %0d grants in 8000 slowed cycles, one every four expected", slow_grants));
     check(stopped_grants == 0, $sformatf("link throttle: %0d grants while stopped", stopped_grants));
+  endtask
+
+  // Occupancy plus reservation above the slow threshold paces the attempts, and above the
+  // stop threshold holds them
+  task automatic test_buffer_throttle();
+    longint start;
+    longint free_grants;
+    longint slow_grants;
+    longint stopped_grants;
+    $display("test throttling on occupancy plus reservation");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.ecs_overspeed = 8'd255;
+    for (int source = 0; source < 8; source++) begin
+      for (int tclass = 0; tclass < 8; tclass++) send_status(flow_of(source, tclass, source), 64'd4_000_000, 1, 0, 0);
+    end
+    repeat (2000) @(posedge clk);
+    start = total_grants;
+    repeat (4000) @(posedge clk);
+    free_grants = total_grants - start;
+
+    // The reservation of these flows is one slot each, so a threshold of one is exceeded
+    cfg.ecs_slow_threshold = ECOUNT_W'(1);
+    repeat (100) @(posedge clk);
+    start = total_grants;
+    repeat (8000) @(posedge clk);
+    slow_grants = total_grants - start;
+    cfg.ecs_stop_threshold = ECOUNT_W'(1);
+    repeat (100) @(posedge clk);
+    start = total_grants;
+    repeat (8000) @(posedge clk);
+    stopped_grants = total_grants - start;
+    $display("  %0d grants in 4000 free cycles, %0d in 8000 slowed, %0d in 8000 stopped", free_grants, slow_grants,
+             stopped_grants);
+    check(free_grants > 3000, $sformatf("buffer throttle: only %0d grants in 4000 free cycles", free_grants));
+    check(slow_grants >= 1900 && slow_grants <= 2010,
+          $sformatf("buffer throttle: %0d grants in 8000 slowed cycles, one every four expected", slow_grants));
+    check(stopped_grants == 0, $sformatf("buffer throttle: %0d grants while stopped", stopped_grants));
   endtask
 
   // An open flow at its quota gives way to a waiting flow
@@ -915,6 +1062,7 @@
     test_grant_rate(1, 1);
     test_source_table();
     test_link_throttle();
+    test_buffer_throttle();
     test_cell_shaper("64-byte packets", 64, CELL_SIZE_128, CREDIT_512);
     test_cell_shaper("64-byte packets, 4096-byte credit", 64, CELL_SIZE_192, CREDIT_4096);
     test_cell_shaper("1500-byte packets in 128-byte cells", 1500, CELL_SIZE_128, CREDIT_1024);
@@ -923,6 +1071,7 @@
     test_port_shaping("one 8-lane port", 7'h00, 12, -1, 0, '{0});
     test_port_shaping("4-lane, 2-lane and two 1-lane ports, one rated at 0.39 lane", 7'h45, 18, 7, 100, '{0, 4, 6, 7});
     test_sparse_shaping();
+    test_peer_reset();
     test_quota();
     test_reported_cells();
     test_packet_in_flight();
