@@ -99,6 +99,7 @@ module bvx_lnk_rx
   logic         [     SLOT_ID_W:0] commit_pointer;
   logic         [     SLOT_ID_W:0] head_pointer;
   logic         [     SLOT_ID_W:0] pending;
+  logic                            cell_commit;
   logic                            slot_free;
   logic                            cell_loaded;
   logic                            cell_pop;
@@ -272,20 +273,24 @@ module bvx_lnk_rx
   assign cell_good = at_trailer && trailer_kept && (take != TAKE_NONE) && (take != TAKE_OVERFLOW);
   assign cell_misrouted = at_trailer && trailer_kept && (take == TAKE_NONE);
 
-  // Receive buffer banks, one per payload beat plus the header
-  assign pending = commit_pointer - head_pointer;
+  // Receive buffer banks, one per payload beat plus the header. The count of committed cells is
+  // kept in its own register, because a pointer difference ahead of the read enable of 17 RAMs
+  // left too little time to buffer it.
+  assign cell_commit = at_trailer && trailer_kept && (take == TAKE_DATA);
   assign cell_pop = cell_loaded && cell_ready;
-  assign cell_read = (!cell_loaded && (pending != '0)) || (cell_pop && (pending > (SLOT_ID_W + 1)'(1)));
+  assign cell_read = (!cell_loaded && (pending != '0)) || (cell_pop && (pending[SLOT_ID_W:1] != '0));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_pointer <= '0;
       head_pointer   <= '0;
+      pending        <= '0;
       cell_loaded    <= 1'b0;
     end else begin
-      if (at_trailer && trailer_kept && (take == TAKE_DATA))
-        commit_pointer <= commit_pointer + 1'b1;
+      if (cell_commit) commit_pointer <= commit_pointer + 1'b1;
       if (cell_pop) head_pointer <= head_pointer + 1'b1;
+      if (cell_commit && !cell_pop) pending <= pending + 1'b1;
+      else if (cell_pop && !cell_commit) pending <= pending - 1'b1;
       if (cell_read) cell_loaded <= 1'b1;
       else if (cell_pop) cell_loaded <= 1'b0;
     end

@@ -17,6 +17,7 @@ module bvx_lnk_rx_checker #(
   input logic [         134:0] msg,
   input logic                  overflow,
   input logic [   SLOT_ID_W:0] pending,
+  input logic [   SLOT_ID_W:0] pointer_distance,
   input logic [MESSAGE_ID_W:0] staged_messages,
   input logic [MESSAGE_ID_W:0] committed_messages,
   input logic                  local_xoff,
@@ -49,6 +50,10 @@ module bvx_lnk_rx_checker #(
   a_cell_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pending <= (SLOT_ID_W + 1)'(RX_CELLS));
 
+  // The kept count agrees with the buffer pointers
+  a_pending_count :
+  assert property (@(posedge clk) disable iff (!rst_n) pending == pointer_distance);
+
   a_message_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       staged_messages <= (MESSAGE_ID_W + 1)'(MESSAGE_DEPTH) && committed_messages <= staged_messages);
@@ -76,6 +81,7 @@ bind bvx_lnk_rx bvx_lnk_rx_checker #(
     .msg(msg),
     .overflow(at_trailer && trailer_good && (take == TAKE_OVERFLOW)),
     .pending(pending),
+    .pointer_distance(commit_pointer - head_pointer),
     .staged_messages(stage_pointer - message_head),
     .committed_messages(message_commit - message_head),
     .local_xoff(local_xoff),

@@ -31,7 +31,7 @@ module bvx_mc_pause
       if (due) begin
         classes    <= active;
         reported   <= active;
-        since_sent <= '0;
+        since_sent <= 16'd1;  // Counts the cycle of the send, so sends are the interval apart
       end else begin
         reported <= reported & active;
         if (since_sent != '1) since_sent <= since_sent + 1'b1;

@@ -54,6 +54,20 @@ module tb_hlt;
       .status(status)
   );
 
+  // Multicast pause source, driven from the congestion vector below
+  logic [NUM_CLASSES-1:0] congested;
+  logic                   pause_send;
+  logic [NUM_CLASSES-1:0] pause_classes;
+
+  bvx_mc_pause u_mc_pause (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .congested(congested),
+      .send(pause_send),
+      .classes(pause_classes)
+  );
+
   // Restart messages are not enabled in this testbench
   bvx_msg_if restart_out (
       .clk  (clk),
@@ -288,6 +302,7 @@ module tb_hlt;
     offer_percent = 0;
     pause_percent = 0;
     pause_received = '0;
+    congested = '0;
     grant_ready_percent = 100;
     status_ready_percent = 100;
     others_sent = 0;
@@ -728,6 +743,68 @@ module tb_hlt;
     finish_test($sformatf("merge_ready_%0d_pause_%0d", ready_percent, pause_expiry));
   endtask
 
+  // Watch the pause source for a number of cycles, returning the cycles of its sends
+  task automatic watch_pause(int cycles, logic [NUM_CLASSES-1:0] expected_classes, output longint sends[$]);
+    sends.delete();
+    repeat (cycles) begin
+      @(posedge clk);
+      #0.1;
+      if (pause_send) begin
+        sends.push_back(cycle);
+        if (pause_classes != expected_classes)
+          fail($sformatf("pause names classes %b, expected %b", pause_classes, expected_classes));
+      end
+    end
+  endtask
+
+  // Pause at once for a newly congested lossless class, then every refresh interval, never otherwise
+  task automatic test_pause_source(int refresh);
+    longint sends[$];
+    longint rise_cycle;
+    int     expected_sends;
+    reset_all();
+    cfg.lossless = 8'h06;
+    cfg.lnk_pause_refresh = 16'(refresh);
+
+    // Nothing congested
+    watch_pause(1000, '0, sends);
+    if (sends.size() != 0) fail($sformatf("%0d pauses with nothing congested", sends.size()));
+
+    // A lossy class alone
+    @(negedge clk);
+    congested = 8'h01;
+    watch_pause(1000, '0, sends);
+    if (sends.size() != 0) fail($sformatf("%0d pauses for a lossy class", sends.size()));
+
+    // Class 1 for 350 cycles, the lossy class still set
+    @(negedge clk);
+    congested = 8'h03;
+    rise_cycle = cycle;
+    watch_pause(350, 8'h02, sends);
+    expected_sends = (349 / refresh) + 1;
+    if (sends.size() != expected_sends)
+      fail($sformatf("%0d pauses in 350 cycles, expected %0d", sends.size(), expected_sends));
+    if (sends.size() != 0 && sends[0] != rise_cycle + 1)
+      fail($sformatf("first pause %0d cycles after the rise, expected 1", sends[0] - rise_cycle));
+    for (int index = 1; index < sends.size(); index++) begin
+      if (sends[index] - sends[index-1] != refresh)
+        fail($sformatf("pauses %0d cycles apart, expected %0d", sends[index] - sends[index-1], refresh));
+    end
+
+    // A second class joins and is sent at once with both
+    @(negedge clk);
+    congested = 8'h07;
+    watch_pause(2, 8'h06, sends);
+    if (sends.size() != 1) fail("no pause at once for the newly congested class");
+
+    // Congestion ends
+    @(negedge clk);
+    congested = 8'h01;
+    watch_pause(1000, '0, sends);
+    if (sends.size() != 0) fail($sformatf("%0d pauses after congestion ended", sends.size()));
+    finish_test($sformatf("pause_source_refresh_%0d", refresh));
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -749,6 +826,8 @@ module tb_hlt;
     test_merge(30, 300);
     test_merge(60, 0);
     test_merge(100, 1);
+    test_pause_source(100);
+    test_pause_source(37);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end

@@ -41,11 +41,13 @@ module tb_lnk;
     cell_header_t              header;
     logic         [SLOT_W-1:0] data;
     bit                        maybe_lost;
+    logic         [      15:0] epoch;
   endclass
 
   class control_cell;
-    int       peer;
-    message_t messages[$];
+    int                   peer;
+    message_t             messages[$];
+    logic [RESTART_W-1:0] epoch;
   endclass
 
   class message_item;
@@ -265,6 +267,11 @@ module tb_lnk;
     end
   end
 
+  // Receiver number the link takes for a peer as a cell or message enters
+  function automatic logic [RESTART_W-1:0] held_number(logic [ADAPTER_W-1:0] peer);
+    return (cfg.restart_enable && peer_recorded[peer]) ? peer_number[peer] : '0;
+  endfunction
+
   // Epoch a sent header must carry, from the records and the own restart number
   function automatic logic [15:0] expected_epoch(cell_header_t header);
     logic [RESTART_W-1:0] held;
@@ -456,12 +463,13 @@ module tb_lnk;
     longint limit;
     limit = (cfg.lnk_pack_wait == 0) ? 1 : longint'(cfg.lnk_pack_wait);
     if (pack_open && int'(item.peer) == pack_peer && (cycle - pack_cycle) <= limit
-        && pack_cell.messages.size() < MAX_CTL_MESSAGES) begin
+        && pack_cell.messages.size() < MAX_CTL_MESSAGES && held_number(item.peer) == pack_cell.epoch) begin
       pack_cell.messages.push_back(item.message);
     end else begin
       if (pack_open) pack_close();
       pack_cell = new();
       pack_cell.peer = int'(item.peer);
+      pack_cell.epoch = held_number(item.peer);
       pack_cell.messages.push_back(item.message);
       pack_open  = 1'b1;
       pack_peer  = int'(item.peer);
@@ -483,7 +491,8 @@ module tb_lnk;
     if (parse_beats[payload+1] != {96'h0, crc}) begin
       fail($sformatf("transmit trailer %h, zlib crc32 %h", parse_beats[payload+1], crc));
     end
-    if (header.reserved != expected_epoch(header))
+    if ((header.cell_type != CELL_UNICAST && header.cell_type != CELL_MULTICAST && header.cell_type != CELL_CONTROL)
+        && header.reserved != expected_epoch(header))
       fail($sformatf("transmit epoch %h, expected %h", header.reserved, expected_epoch(header)));
     parsed_cells++;
 
@@ -506,7 +515,7 @@ module tb_lnk;
           compare = expected.header;
           compare.xoff = header.xoff;
           compare.hec = header.hec;
-          compare.reserved = header.reserved;
+          compare.reserved = expected.epoch;
           if (compare != header) fail($sformatf("data header %h expected %h", header, compare));
           if (payload != (int'(header.length) + 15) / 16) fail("data payload beat count");
           for (int b = 0; b < payload * 16; b++) begin
@@ -538,6 +547,8 @@ module tb_lnk;
           fail("unexpected control cell on transmit");
         end else begin
           expected = expect_tx_control.pop_front();
+          if (header.reserved != (cfg.restart_enable ? {cfg.restart_number, expected.epoch} : 16'h0000))
+            fail($sformatf("control cell epoch %h, packed under %h", header.reserved, expected.epoch));
           if (int'(header.dst_adapter) != expected.peer || header.src_adapter != cfg.adapter_id) begin
             fail($sformatf(
                  "control cell adapters %0d to %0d", header.src_adapter, header.dst_adapter));
@@ -764,6 +775,9 @@ module tb_lnk;
         item = new();
         item.header = tx_if.header;
         item.data = tx_if.data;
+        item.epoch = cfg.restart_enable ? {cfg.restart_number,
+                                           (tx_if.header.cell_type == CELL_UNICAST) ? held_number(tx_if.header.dst_adapter)
+                                                                                    : 8'h00} : 16'h0000;
         expect_tx_data.push_back(item);
         if (trace) $display("[trace] %0d accept %h", cycle, tx_if.header);
         accepted_data++;
@@ -1314,6 +1328,27 @@ module tb_lnk;
     end
     drain(20000);
     finish_test("epoch_injected", 1);
+
+    // Records that change under traffic: every cell keeps the number it took on entry
+    reset_link(12);
+    loopback = 1'b0;
+    cfg.restart_enable = 1'b1;
+    cfg.restart_number = OWN;
+    message_peers = '{7, 12, 12};
+    spray_source = 12;
+    spray_budget = 400;
+    message_budget = 300;
+    message_percent = 40;
+    pcs_ready_percent = 50;
+    for (int step = 0; step < 200 && (spray_budget > 0 || message_budget > 0); step++) begin
+      repeat ($urandom_range(40, 3)) @(negedge clk);
+      peer_recorded[12] = $urandom_range(3, 0) != 0;
+      peer_number[12] = 8'($urandom_range(255, 0));
+      peer_recorded[7] = $urandom_range(3, 0) != 0;
+      peer_number[7] = 8'($urandom_range(255, 0));
+    end
+    drain(100000);
+    finish_test("epoch_taken_on_entry", 0);
 
     // Loop back with the own record, then with a wrong one so that every data cell is dropped
     for (int pass = 0; pass < 2; pass++) begin
