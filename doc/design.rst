@@ -492,7 +492,8 @@ as it arrives, before the message store and the multicast pause staging.
 
 A data cell is written beat by beat into a 64-cell receive buffer (a header RAM and 16
 payload RAMs) and committed only at a good trailer, so a bad cell is dropped by not moving
-the commit pointer. Control messages are staged in a 16-entry store and committed the same
+the commit pointer. The number of committed cells is kept in its own register rather than
+taken as the pointer difference, because the read enable of all 17 RAMs depends on it. Control messages are staged in a 16-entry store and committed the same
 way, and reachability bitmaps are reported at a good trailer. Local ``xoff`` rises when
 the free cells reach the XOFF level and falls at the XON level, with a cell in progress
 counted as taken. After ``xoff`` rises, up to 43 beats can pass before its header has
