@@ -725,10 +725,13 @@ Release and search
 A context is eligible when it is idle and its lowest waiting cell is at the release point,
 has expired, or lies below an overrun target. The release engine (``bvx_ero_release``)
 picks one by a registered round robin within 16 groups of 16 and a second round robin
-among the group winners. It releases that cell, then continues on the same context, one
-cell a cycle, while the next number is present in the current or the prefetched following
-bitmap word. The window entry is read in the release cycle, before a later arrival one
-window higher can reuse it.
+among the group winners. A group pointer moves a cycle after the start it follows, so a
+group can offer the context that has just started once more, and the winner is checked
+against the eligible set again before it starts. Every priority pick takes the lowest bit
+of a one-hot word through an OR tree. The engine releases that cell, then continues on the
+same context, one cell a cycle, while the next number is present in the current or the
+prefetched following bitmap word. The window entry is read in the release cycle, before a
+later arrival one window higher can reuse it.
 
 At the first gap the engine hands the context to the search (``bvx_ero_search``) and picks
 another context in the same cycle. The search never loops over the window and takes a

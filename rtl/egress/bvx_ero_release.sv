@@ -129,6 +129,8 @@ module bvx_ero_release
   logic                              continue_burst;
   logic                              gap;
   logic                              start;
+  logic                              started;
+  logic          [    CONTEXT_W-1:0] started_context;
   logic          [        SEQ_W-1:0] start_seq;
   word_t                             written_released;
   word_t                             written_occupancy;
@@ -145,15 +147,24 @@ module bvx_ero_release
   logic          [    CONTEXT_W-1:0] next_context;
   logic                              next_active;
 
+  // Remember the last start for the group pointers. A group may register the context that just
+  // started, which is no longer eligible in the next cycle, so it only costs that group a cycle,
+  // and keeps the start off the path into the group registers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) started <= 1'b0;
+    else started <= start;
+  end
+
+  always_ff @(posedge clk) begin
+    started_context <= start_context;
+  end
+
   // Pick one eligible context per group, registered
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     logic [15:0] request;
     logic [ 4:0] choice;
 
-    always_comb begin
-      request = eligible[16*g+:16] | expiring[16*g+:16];
-      if (start && start_context[CONTEXT_W-1:4] == GROUP_W'(g)) request[start_context[3:0]] = 1'b0;
-    end
+    assign request = eligible[16*g+:16] | expiring[16*g+:16];
 
     assign choice = round_robin(request, group_mask[g]);
 
@@ -165,8 +176,8 @@ module bvx_ero_release
       end else begin
         group_valid[g] <= choice[4];
         group_index[g] <= choice[3:0];
-        if (start && start_context[CONTEXT_W-1:4] == GROUP_W'(g)) begin
-          group_mask[g] <= ~((16'd2 << start_context[3:0]) - 1'b1);
+        if (started && started_context[CONTEXT_W-1:4] == GROUP_W'(g)) begin
+          group_mask[g] <= ~((16'd2 << started_context[3:0]) - 1'b1);
         end
       end
     end
@@ -262,37 +273,42 @@ module bvx_ero_release
   assign burst_valid   = active;
   assign burst_context = active_context;
 
-  // Count the free positions after this cycle's release that the kept words vouch for
-  always_comb begin
-    logic [2*WORD_BITS-1:0] pair;
-    logic [        BIT_W:0] after;
-    logic [      BIT_W+1:0] span;
+  // Free positions from a start position up to the end of the kept words, at most the limit
+  function automatic logic [BIT_W+1:0] free_from(logic [2*WORD_BITS-1:0] pair, logic [BIT_W:0] after,
+                                                  logic [BIT_W+1:0] span);
+    logic [2*WORD_BITS-1:0] ahead;
+    logic [2*WORD_BITS-1:0] lowest;
+    logic [        BIT_W:0] index;
     logic [      BIT_W+1:0] limit;
-    logic [      BIT_W+1:0] free_run;
-    logic [2*WORD_BITS-1:0] lowest_pair;
-    logic [        BIT_W:0] lowest_index;
-    pair = {
-      following_adjacent ? following_occupancy : word_t'(0),
-      continue_burst ? occupancy & ~(word_t'(1) << position_bit) : occupancy
-    };
-    after = (BIT_W + 1)'(position_bit) + (BIT_W + 1)'(continue_burst);
-    span = following_adjacent ? (BIT_W + 2)'(2 * WORD_BITS) : (BIT_W + 2)'(WORD_BITS);
-    limit = (span > (BIT_W + 2)'(after)) ? span - (BIT_W + 2)'(after) - 1'b1 : '0;
-    pair = pair >> after;
-
-    // Take the lowest waiting position, capped at the limit, without a chain through the pair
-    lowest_pair = '0;
-    for (int index = 0; index < 2 * WORD_BITS; index++) begin
-      lowest_pair[index] = pair[index] && ((pair & (((2 * WORD_BITS)'(1) << index) - 1'b1)) == '0);
+    ahead = pair & ({(2 * WORD_BITS) {1'b1}} << after);
+    for (int position_index = 0; position_index < 2 * WORD_BITS; position_index++) begin
+      lowest[position_index] = ahead[position_index]
+          && ((ahead & (((2 * WORD_BITS)'(1) << position_index) - 1'b1)) == '0);
     end
-    lowest_index = '0;
     for (int index_bit = 0; index_bit < BIT_W + 1; index_bit++) begin
       logic [2*WORD_BITS-1:0] select;
-      for (int index = 0; index < 2 * WORD_BITS; index++) select[index] = 1'((index >> index_bit) & 1);
-      lowest_index[index_bit] = |(lowest_pair & select);
+      for (int position_index = 0; position_index < 2 * WORD_BITS; position_index++) begin
+        select[position_index] = 1'((position_index >> index_bit) & 1);
+      end
+      index[index_bit] = |(lowest & select);
     end
-    free_run = (pair != '0 && (BIT_W + 2)'(lowest_index) < limit) ? (BIT_W + 2)'(lowest_index) : limit;
-    clear_ahead = (active && known) ? WINDOW_W'(free_run) : '0;
+    limit = (span > (BIT_W + 2)'(after)) ? span - (BIT_W + 2)'(after) - 1'b1 : '0;
+    free_from = (ahead != '0 && (BIT_W + 2)'(index) < span - 1'b1) ? (BIT_W + 2)'(index - after) : limit;
+  endfunction
+
+  // Count the free positions after this cycle's release that the kept words vouch for. Both
+  // outcomes of the release are counted from the unshifted words and chosen last, because
+  // whether the burst continues is known late in the cycle.
+  always_comb begin
+    logic [2*WORD_BITS-1:0] pair;
+    logic [      BIT_W+1:0] span;
+    logic [      BIT_W+1:0] run_kept;
+    logic [      BIT_W+1:0] run_released;
+    pair = {following_adjacent ? following_occupancy : word_t'(0), occupancy};
+    span = following_adjacent ? (BIT_W + 2)'(2 * WORD_BITS) : (BIT_W + 2)'(WORD_BITS);
+    run_kept = free_from(pair, (BIT_W + 1)'(position_bit), span);
+    run_released = free_from(pair, (BIT_W + 1)'(position_bit) + 1'b1, span);
+    clear_ahead = (active && known) ? WINDOW_W'(continue_burst ? run_released : run_kept) : '0;
   end
 
   // Release the head of a new context or the next cell of the burst
