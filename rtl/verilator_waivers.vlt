@@ -23,3 +23,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*
 // The per-peer units connect their side of the peer restart one at a time, so a signal can
 // lack its reader in a build where some units have not connected yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_peer_reset_if.sv"
+
+// The flush vector has no reader until the queue units connect to it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_flush_if.sv" -match "*'flush'*"

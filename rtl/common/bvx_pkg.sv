@@ -75,6 +75,11 @@ package bvx_pkg;
   localparam int unsigned TOTAL_W = 24;
   localparam int unsigned BALANCE_W = 21;
 
+  // Restart handshake
+  localparam int unsigned RESTART_W = 8;
+  localparam int unsigned RESTART_HALF = 128;
+  localparam int unsigned RESTART_STATE_W = RESTART_W + 4;
+
   // Statistics
   localparam int unsigned STAT_W = 64;
 
@@ -158,6 +163,17 @@ package bvx_pkg;
     logic [TOTAL_W-1:0]   total3;
     logic [15:0]          reserved;
   } message_t;
+
+  // Restart message, laid over a message beat
+  typedef struct packed {
+    msg_type_e              msg_type;
+    logic [FPORT_W+CLASS_W-1:0] flow;
+    logic [RESTART_W-1:0]   number;
+    logic [RESTART_W-1:0]   held_number;
+    logic                   held_valid;
+    logic                   answer;
+    logic [93:0]            reserved;
+  } restart_message_t;
 
   // Message with the adapter at the other end
   typedef struct packed {
@@ -285,6 +301,7 @@ package bvx_pkg;
     logic [7:0]               ing_multicast_weight;
     logic [7:0]               ing_burst;
     logic [19:0]              dsp_hold_down;
+    logic [15:0]              dsp_flush_hold;
 
     // Ingress admission
     logic [3:0]               ing_voq_shift;
@@ -313,6 +330,9 @@ package bvx_pkg;
     logic [7:0]               hlt_error_threshold;
     logic [15:0]              lnk_pause_refresh;
     logic [15:0]              lnk_pause_expiry;
+    logic                     restart_enable;
+    logic [15:0]              restart_refresh;
+    logic [ADAPTER_W-1:0]     restart_peer;
 
     // Reorder and reassembly
     logic [15:0]              ero_skew_timeout;
@@ -330,6 +350,11 @@ package bvx_pkg;
     logic [ECOUNT_W-1:0]      ecs_slow_threshold;
     logic [ECOUNT_W-1:0]      ecs_stop_threshold;
     logic [7:0]               ecs_overspeed;
+    logic [NUM_LANES*12-1:0]  ecs_port_rate;
+    logic [NUM_ADAPTERS*12-1:0] ecs_source_weight;
+    logic [NUM_ADAPTERS-1:0]  ecs_source_strict;
+    logic [4:0]               ecs_link_slow;
+    logic [4:0]               ecs_link_stop;
 
     // Port scheduler
     logic [NUM_CLASSES-1:0]   eps_class_strict;
@@ -368,6 +393,7 @@ package bvx_pkg;
   } vca_events_t;
 
   typedef struct packed {
+    logic flush;
     logic mc_dropped;
     logic message_out;
     logic packet_out;
@@ -375,6 +401,8 @@ package bvx_pkg;
   } dsp_events_t;
 
   typedef struct packed {
+    logic epoch_message;
+    logic epoch_cell;
     logic cell_overflow;
     logic cell_flushed;
     logic message_dropped;
@@ -389,6 +417,13 @@ package bvx_pkg;
     logic [NUM_LINKS-1:0] link_up;
     logic [NUM_LINKS-1:0] link_down;
   } hlt_events_t;
+
+  typedef struct packed {
+    logic restart_out;
+    logic restart_stale;
+    logic restart_new;
+    logic restart_in;
+  } rst_events_t;
 
   // Link state shown to software
   typedef struct packed {

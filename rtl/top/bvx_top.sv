@@ -65,6 +65,10 @@ module bvx_top
   logic                         merge_dropped;
   hlt_events_t                  hlt_events;
   hlt_status_t                  hlt_status;
+  rst_events_t                  rst_events;
+  logic [NUM_ADAPTERS-1:0][RESTART_W-1:0] peer_number;
+  logic [NUM_ADAPTERS-1:0]      peer_recorded;
+  logic [RESTART_STATE_W-1:0]   restart_peer_state;
 
   // Multicast backpressure from the egress queues to the dispatchers of every adapter
   logic [NUM_CLASSES-1:0]       mc_congested;
@@ -170,12 +174,22 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  bvx_topup_if topup (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_msg_if status_in (
       .clk(clk),
       .rst_n(rst_n)
   );
 
   bvx_reach_if reach (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_flush_if unreachable_flush (
       .clk(clk),
       .rst_n(rst_n)
   );
@@ -220,6 +234,38 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  // Restart messages in from the merge and out to each link
+  bvx_msg_if restart_in (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_msg_if restart_link[NUM_LINKS] (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  // Peer restart requests from the handshake unit, one per unit with per-peer state
+  bvx_peer_reset_if peer_reset_vca (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_peer_reset_if peer_reset_dsp (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_peer_reset_if peer_reset_ecs (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_peer_reset_if peer_reset_ero (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   // Registers, statistics and interrupts
   bvx_reg u_reg (
       .clk(clk),
@@ -250,6 +296,8 @@ module bvx_top
       .merge_dropped(merge_dropped),
       .hlt_events(hlt_events),
       .hlt_status(hlt_status),
+      .rst_events(rst_events),
+      .restart_peer_state(restart_peer_state),
       .ero_events(ero_events),
       .eoq_events(eoq_events),
       .ecs_events(ecs_events),
@@ -301,6 +349,7 @@ module bvx_top
       .service_done(service_done),
       .cells(ingress_cells),
       .token(token),
+      .topup(topup),
       .grant_in(grant_in),
       .status_out(status_out),
       .events(vca_events)
@@ -321,6 +370,8 @@ module bvx_top
       .reach(reach),
       .link_tx(link_tx),
       .mc_adapter_table(mc_adapter_table),
+      .flush(unreachable_flush),
+      .peer_reset(peer_reset_dsp),
       .events(dsp_events)
   );
 
@@ -354,6 +405,9 @@ module bvx_top
         .tx(link_tx[link]),
         .rx(link_rx[link]),
         .msg_out(link_msg[link]),
+        .restart(restart_link[link]),
+        .peer_number(peer_number),
+        .peer_recorded(peer_recorded),
         .health(link_health[link]),
         .events(lnk_events[link])
     );
@@ -370,8 +424,27 @@ module bvx_top
       .pause_received(mc_pause_received),
       .grant_out(grant_in),
       .status_out(status_in),
+      .restart_out(restart_in),
       .mc_stopped(mc_stopped),
       .dropped(merge_dropped)
+  );
+
+  // Restart handshake
+  bvx_rst u_rst (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .restart_in(restart_in),
+      .restart_out(restart_link),
+      .reach(reach),
+      .peer_reset_vca(peer_reset_vca),
+      .peer_reset_dsp(peer_reset_dsp),
+      .peer_reset_ecs(peer_reset_ecs),
+      .peer_reset_ero(peer_reset_ero),
+      .peer_number(peer_number),
+      .peer_recorded(peer_recorded),
+      .peer_state(restart_peer_state),
+      .events(rst_events)
   );
 
   // Link and plane health monitor
@@ -404,16 +477,6 @@ module bvx_top
   // Hold reorder timers while the adapter itself holds cells back
   assign timer_hold = egress_status.admission_stall || (link_local_xoff != '0);
 
-  // Peer restart requests toward reorder, idle until the restart handshake drives them
-  bvx_peer_reset_if peer_reset_ero (
-      .clk(clk),
-      .rst_n(rst_n)
-  );
-
-  assign peer_reset_ero.request = 1'b0;
-  assign peer_reset_ero.adapter = '0;
-  assign peer_reset_ero.open    = '1;
-
   // Egress reorder and reassembly
   bvx_ero u_ero (
       .clk(clk),
@@ -439,6 +502,10 @@ module bvx_top
       .link_rx_busy(link_local_xoff),
       .events(ecs_events)
   );
+
+  // Keep done low for each unit that has not yet connected its side of the peer restart
+  assign peer_reset_vca.done = 1'b0;
+  assign peer_reset_ecs.done = 1'b0;
 
   // Egress port scheduler and host transmit
   bvx_eps u_eps (
