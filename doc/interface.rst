@@ -938,7 +938,7 @@ initialization. Fields not listed read as zero.
      - ``ECS_OVERSPEED``
      - RW
      - 0x00000010
-     - [7:0] port shaper overspeed in sixteenths (later release)
+     - [7:0] port shaper overspeed in sixteenths of the port's host-bus share
    * - 0x00A4
      - ``EPS_STRICT``
      - RW
@@ -998,6 +998,26 @@ initialization. Fields not listed read as zero.
      - WO
      - 0x00000000
      - [11:0] group. A write copies the staged adapter and lane sets into that group's entry
+   * - 0x01C0 to 0x01CC
+     - ``ECS_PORT_RATE0`` to ``3``
+     - RW
+     - 0x00000000
+     - Grant rate of the port at lane 2r in [11:0] and at lane 2r + 1 in [27:16], in
+       1/256 of a lane (0.0625 bytes per cycle). Zero selects the host-bus share times
+       ``ECS_OVERSPEED``
+   * - 0x01D0
+     - ``ECS_LINK_THROTTLE``
+     - RW
+     - 0x00000101
+     - [4:0] number of link receive buffers asserting ``xoff`` at which grant attempts
+       slow to one every four cycles, [12:8] the number at which they stop. Zero turns
+       either throttle off
+   * - 0x0400 to 0x05FC
+     - ``ECS_SOURCE``
+     - RW
+     - 0x00000000
+     - One entry per source adapter at 0x0400 + 4 x source: [11:0] DWRR quantum in bytes
+       (zero selects the source quantum of ``ECS_SCHED``), [16] strict
    * - 0x00D0
      - ``EGR_OCCUPANCY``
      - RO
@@ -1053,15 +1073,42 @@ initialization. Fields not listed read as zero.
      - 0x00010000
      - [19:0] cycles that a multicast cell waits for a link covering its group before
        the rest of its packet is dropped
+   * - 0x01B4
+     - ``DSP_FLUSH_HOLD``
+     - RW
+     - 0x00000000
+     - [15:0] hold-down of the unreachable flush in units of 256 cycles, 0 to turn the
+       flush off
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
 quantum of 16 KiB per weight unit at the ingress and one packet per weight unit at host
-transmit, and a weight of zero counts as one. The ingress burst of ``ING_SCHED`` bounds the
+transmit, and a weight of zero counts as one. The split between unicast and multicast of
+``ING_SCHED`` is a deficit round robin of the same kind, charged with the bytes of each
+queue service, and holds its weights while both kinds have traffic waiting. The ingress burst of ``ING_SCHED`` bounds the
 packets of one VOQ service, and zero counts as one. The sprayer charges each link the
 bytes of the header, payload beats and trailer of every cell it sends there. A control
 message whose destination no usable link reaches is dropped without a count, because
 running totals repair it once a link returns.
+
+Within one output queue, a strict source is served before every weighted source and keeps
+the turn for as long as it needs credit, and weighted sources share by deficit round robin
+with their own quanta. Among strict sources the one that became active last goes first. A
+strict source that is refused for lack of room goes to the back of the queue until it is
+next served.
+
+The credit scheduler shapes the bytes that its grants bring to each local port, not the
+credit they carry, so a port of sparse flows whose packets use a small part of each credit
+still reaches its rate. A lane of a port is worth 16 bytes per cycle (68.2 Gb/s, an eighth
+of the host transmit bus), so a port of n lanes with a zero ``ECS_PORT_RATE`` field
+receives at most n x 16 x ``ECS_OVERSPEED``/16 bytes per cycle. To shape a port at its
+Ethernet rate, program its rate field, for example 375 for 100 Gb/s. Over any window of w
+cycles the unicast payload that arrives for one port stays within its rate times w plus 40
+credits, plus the bytes by which sources overdraw their credit with their last packet. All
+grants together bring at most one cell per cycle plus a burst of 128 cells and one credit.
+The cells of a grant are estimated from the bytes and cells that a flow has reported and
+that have not yet arrived, so this bound holds for flows whose packet sizes do not change
+abruptly.
 
 ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. An event
 in the same cycle as a write of one to its status bit leaves the bit set.
@@ -1166,6 +1213,29 @@ behind it, for ``DSP_HOLD_DOWN`` cycles. Its packet is then dropped from that ce
 counted once in ``DSP_MC_DROPS``. Cells of the packet that had already left stay sent, and
 the dropped cells keep the multicast sequence numbers they were given, so receivers see
 a gap. A link that comes to cover the group during the wait takes the cell.
+
+Unreachable flush
+~~~~~~~~~~~~~~~~~
+
+An adapter set in ``ACTIVE_ADAPTERS`` that no usable link reaches is timed by the
+dispatcher. Once ``DSP_FLUSH_HOLD`` steps of 256 cycles have passed, the adapter is
+flushed: its bit of the flush vector is set, ``DSP_FLUSHES`` counts one and
+``IRQ_STATUS`` [10] is raised. The flush starts between 256 x ``DSP_FLUSH_HOLD`` + 1
+and 256 x (``DSP_FLUSH_HOLD`` + 1) + 2 cycles after the last cycle in which a usable
+link reached the adapter, and the count follows it by up to 130 cycles. It ends two
+cycles after a usable link reaches the adapter again, and a later loss starts the
+hold-down afresh. A value of 0 turns the flush off and clears the vector.
+
+While an adapter is flushed, the buffer manager drops the packets of every VOQ toward it,
+lossless classes included, and credit accounting clears the credit state of those VOQs.
+The dispatcher drops each unicast cell for that adapter that reaches its output stage,
+instead of holding the cells behind it. A unicast cell for an adapter that is not
+flushed and that no usable link reaches waits in the output stage and holds up every
+cell behind it, so the hold-down bounds how long an unreachable destination can stop
+other traffic. Traffic to other destinations is not affected by the flush.
+
+A peer that is not open (see Restart handshake) gets no unicast data cell. Such a cell
+waits in the output stage and holds up the cells behind it until the peer is open again.
 
 Counters
 ~~~~~~~~
@@ -1289,6 +1359,9 @@ least two cycles after it.
    * - 35
      - ``RESTART_OUT``
      - Restart messages handed to a link, answers included
+   * - 36
+     - ``DSP_FLUSHES``
+     - Active adapters that became flushed after their hold-down
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1
@@ -1450,6 +1523,9 @@ Errors
    * - Stale restart message
      - Drop the message
      - ``RESTART_STALE``
+   * - Active adapter that no usable link reaches for ``DSP_FLUSH_HOLD``
+     - Flush the queues toward it, as given under Unreachable flush
+     - ``DSP_FLUSHES``
 
 Each error of the table above raises a cause bit of ``IRQ_STATUS``. A cause bit is set
 by its event in any cycle and stays set until software writes one to it.
@@ -1480,6 +1556,8 @@ by its event in any cycle and stays set until software writes one to it.
      - A grant was clamped at the balance limit
    * - 9
      - A restart message with a new number arrived
+   * - 10
+     - An active adapter became flushed
 
 Software sequences
 ------------------

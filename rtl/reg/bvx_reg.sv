@@ -44,7 +44,7 @@ module bvx_reg
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned GLOBAL_COUNTERS = 36;
+  localparam int unsigned GLOBAL_COUNTERS = 37;
   localparam int unsigned LINK_COUNTERS = 11;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
@@ -86,6 +86,9 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SLOW_THRESHOLD = 16'h0098;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_STOP_THRESHOLD = 16'h009C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_OVERSPEED = 16'h00A0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_PORT_RATE = 16'h01C0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SOURCE = 16'h0400;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECS_LINK_THROTTLE = 16'h01D0;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_STRICT = 16'h00A4;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT0 = 16'h00A8;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
@@ -102,6 +105,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_PEER = 16'h0190;
   localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_PEER_STATE = 16'h0194;
   localparam logic [APB_ADDR_W-1:0] ADDR_DSP_HOLD_DOWN = 16'h01B0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DSP_FLUSH_HOLD = 16'h01B4;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_FIRST = 16'h00C8;
@@ -113,7 +117,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_OCCUPANCY = 16'h00D0;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_HIGH_WATER = 16'h00D4;
 
-  localparam int unsigned IRQ_BITS = 10;
+  localparam int unsigned IRQ_BITS = 11;
   localparam int unsigned CAUSE_W = $clog2(IRQ_BITS);
 
   // Initialization
@@ -160,6 +164,7 @@ module bvx_reg
   logic [31:0]              hlt_error;
   logic [31:0]              mc_pause;
   logic [19:0]              dsp_hold_down;
+  logic [15:0]              dsp_flush_hold;
   logic [15:0]              ero_skew;
   logic [19:0]              ero_reassembly;
   logic [15:0]              ero_stop_limit;
@@ -171,6 +176,10 @@ module bvx_reg
   logic [ECOUNT_W-1:0]      ecs_slow_threshold;
   logic [ECOUNT_W-1:0]      ecs_stop_threshold;
   logic [7:0]               ecs_overspeed;
+  logic [3:0][27:0]         ecs_port_rate;
+  logic [NUM_ADAPTERS-1:0][12:0] ecs_source;
+  logic                     ecs_source_selected;
+  logic [12:0]              ecs_link_throttle;
   logic [7:0]               eps_strict;
   logic [1:0][31:0]         eps_class_weight;
   logic [ECOUNT_W-1:0]      eoq_mc_drop;
@@ -277,6 +286,7 @@ module bvx_reg
       hlt_error           <= 32'h2001_0000;
       mc_pause            <= 32'h1000_0400;
       dsp_hold_down       <= 20'h10000;
+      dsp_flush_hold      <= '0;
       ero_skew            <= 16'h0800;
       ero_reassembly      <= 20'h10000;
       ero_stop_limit      <= 16'hffff;
@@ -288,6 +298,9 @@ module bvx_reg
       ecs_slow_threshold  <= ECOUNT_W'(6144);
       ecs_stop_threshold  <= ECOUNT_W'(7680);
       ecs_overspeed       <= 8'd16;
+      ecs_port_rate       <= '0;
+      ecs_source          <= '0;
+      ecs_link_throttle   <= 13'h0101;
       eps_strict          <= '0;
       eps_class_weight    <= {2{32'h0101_0101}};
       eoq_mc_drop         <= ECOUNT_W'(EGR_SLOTS);
@@ -345,6 +358,7 @@ module bvx_reg
         end
         ADDR_RESTART_PEER: restart_peer <= pwdata[ADAPTER_W-1:0];
         ADDR_DSP_HOLD_DOWN: dsp_hold_down <= pwdata[19:0];
+        ADDR_DSP_FLUSH_HOLD: dsp_flush_hold <= pwdata[15:0];
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
         ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
         ADDR_ERO_STOP_LIMIT: ero_stop_limit <= pwdata[15:0];
@@ -362,6 +376,11 @@ module bvx_reg
         ADDR_ECS_SLOW_THRESHOLD: ecs_slow_threshold <= pwdata[ECOUNT_W-1:0];
         ADDR_ECS_STOP_THRESHOLD: ecs_stop_threshold <= pwdata[ECOUNT_W-1:0];
         ADDR_ECS_OVERSPEED: ecs_overspeed <= pwdata[7:0];
+        ADDR_ECS_PORT_RATE + 16'h0: ecs_port_rate[0] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_PORT_RATE + 16'h4: ecs_port_rate[1] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_PORT_RATE + 16'h8: ecs_port_rate[2] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_PORT_RATE + 16'hC: ecs_port_rate[3] <= pwdata[27:0] & 28'hfff_0fff;
+        ADDR_ECS_LINK_THROTTLE: ecs_link_throttle <= pwdata[12:0] & 13'h1f1f;
         ADDR_EPS_STRICT: eps_strict <= pwdata[7:0];
         ADDR_EPS_WEIGHT0: eps_class_weight[0] <= pwdata;
         ADDR_EPS_WEIGHT1: eps_class_weight[1] <= pwdata;
@@ -375,7 +394,9 @@ module bvx_reg
         ADDR_MC_ADAPTERS + 16'h8: mc_adapters[2] <= pwdata;
         ADDR_MC_ADAPTERS + 16'hC: mc_adapters[3] <= pwdata;
         ADDR_MC_LANES: mc_lanes <= pwdata[NUM_LANES-1:0];
-        default: ;
+        default: begin
+          if (ecs_source_selected) ecs_source[paddr[2+:ADAPTER_W]] <= {pwdata[16], pwdata[11:0]};
+        end
       endcase
     end
   end
@@ -393,6 +414,7 @@ module bvx_reg
   assign irq_event[7] = vca_events.grant_stale || ecs_events.status_stale;
   assign irq_event[8] = vca_events.credit_clamped;
   assign irq_event[9] = rst_events.restart_new;
+  assign irq_event[10] = dsp_events.flush;
 
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
@@ -490,6 +512,7 @@ module bvx_reg
     counter_event[33] = rst_events.restart_new;
     counter_event[34] = rst_events.restart_stale;
     counter_event[35] = rst_events.restart_out;
+    counter_event[36] = dsp_events.flush;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -574,6 +597,7 @@ module bvx_reg
 
   // Host statistics per lane and class, received and transmitted
   assign stats_selected = (paddr[15:11] == ADDR_HOST_STATS[15:11]);
+  assign ecs_source_selected = (paddr[15:9] == ADDR_ECS_SOURCE[15:9]);
   assign stats_transmit = paddr[10];
 
   bvx_reg_stats u_receive_stats (
@@ -667,6 +691,7 @@ module bvx_reg
       ADDR_RESTART_PEER: read_data_next = 32'(restart_peer);
       ADDR_RESTART_PEER_STATE: read_data_next = 32'(restart_peer_state);
       ADDR_DSP_HOLD_DOWN: read_data_next = {12'd0, dsp_hold_down};
+      ADDR_DSP_FLUSH_HOLD: read_data_next = 32'(dsp_flush_hold);
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
       ADDR_ERO_REASSEMBLY: read_data_next = {12'd0, ero_reassembly};
       ADDR_ERO_STOP_LIMIT: read_data_next = {16'd0, ero_stop_limit};
@@ -684,6 +709,11 @@ module bvx_reg
       ADDR_ECS_SLOW_THRESHOLD: read_data_next = 32'(ecs_slow_threshold);
       ADDR_ECS_STOP_THRESHOLD: read_data_next = 32'(ecs_stop_threshold);
       ADDR_ECS_OVERSPEED: read_data_next = {24'd0, ecs_overspeed};
+      ADDR_ECS_PORT_RATE + 16'h0: read_data_next = {4'd0, ecs_port_rate[0]};
+      ADDR_ECS_PORT_RATE + 16'h4: read_data_next = {4'd0, ecs_port_rate[1]};
+      ADDR_ECS_PORT_RATE + 16'h8: read_data_next = {4'd0, ecs_port_rate[2]};
+      ADDR_ECS_PORT_RATE + 16'hC: read_data_next = {4'd0, ecs_port_rate[3]};
+      ADDR_ECS_LINK_THROTTLE: read_data_next = 32'(ecs_link_throttle);
       ADDR_EPS_STRICT: read_data_next = {24'd0, eps_strict};
       ADDR_EPS_WEIGHT0: read_data_next = eps_class_weight[0];
       ADDR_EPS_WEIGHT1: read_data_next = eps_class_weight[1];
@@ -699,7 +729,10 @@ module bvx_reg
       ADDR_EGR_OCCUPANCY: read_data_next = 32'(egress_slots);
       ADDR_EGR_HIGH_WATER: read_data_next = 32'(egress_high_water);
       default: begin
-        if (paddr[15:8] == ADDR_GLOBAL_COUNTERS[15:8]) begin
+        if (ecs_source_selected) begin
+          read_data_next = {15'd0, ecs_source[paddr[2+:ADAPTER_W]][12], 4'd0,
+                            ecs_source[paddr[2+:ADAPTER_W]][11:0]};
+        end else if (paddr[15:8] == ADDR_GLOBAL_COUNTERS[15:8]) begin
           if (paddr[7:2] < 6'(GLOBAL_COUNTERS)) read_data_next = counters[COUNTER_ID_W'(paddr[7:2])];
         end else if (link_counter_offset < 16'(4 * NUM_LINKS * LINK_STRIDE)
                      && link_counter_offset[5:2] < 4'(LINK_COUNTERS)) begin
@@ -767,6 +800,7 @@ module bvx_reg
     cfg.restart_refresh        = restart_refresh;
     cfg.restart_peer           = restart_peer;
     cfg.dsp_hold_down          = dsp_hold_down;
+    cfg.dsp_flush_hold         = dsp_flush_hold;
     cfg.ero_skew_timeout       = ero_skew;
     cfg.ero_reassembly_timeout = ero_reassembly;
     cfg.ero_stop_limit         = ero_stop_limit;
@@ -776,7 +810,14 @@ module bvx_reg
     for (int index = 0; index < NUM_LANES; index++) begin
       cfg.ecs_port_quantum[12*index+:12] = ecs_port_quantum[index/2][16*(index%2)+:12];
       cfg.ecs_class_quantum[12*index+:12] = ecs_class_quantum[index/2][16*(index%2)+:12];
+      cfg.ecs_port_rate[12*index+:12] = ecs_port_rate[index/2][16*(index%2)+:12];
     end
+    for (int source = 0; source < NUM_ADAPTERS; source++) begin
+      cfg.ecs_source_weight[12*source+:12] = ecs_source[source][11:0];
+      cfg.ecs_source_strict[source]        = ecs_source[source][12];
+    end
+    cfg.ecs_link_slow          = ecs_link_throttle[4:0];
+    cfg.ecs_link_stop          = ecs_link_throttle[12:8];
     cfg.ecs_flow_quota         = ecs_flow_quota;
     cfg.ecs_queue_threshold    = ecs_queue_threshold;
     cfg.ecs_slow_threshold     = ecs_slow_threshold;

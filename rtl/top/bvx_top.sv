@@ -174,12 +174,22 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  bvx_topup_if topup (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_msg_if status_in (
       .clk(clk),
       .rst_n(rst_n)
   );
 
   bvx_reach_if reach (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_flush_if unreachable_flush (
       .clk(clk),
       .rst_n(rst_n)
   );
@@ -339,6 +349,7 @@ module bvx_top
       .service_done(service_done),
       .cells(ingress_cells),
       .token(token),
+      .topup(topup),
       .grant_in(grant_in),
       .status_out(status_out),
       .events(vca_events)
@@ -359,6 +370,8 @@ module bvx_top
       .reach(reach),
       .link_tx(link_tx),
       .mc_adapter_table(mc_adapter_table),
+      .flush(unreachable_flush),
+      .peer_reset(peer_reset_dsp),
       .events(dsp_events)
   );
 
@@ -492,7 +505,6 @@ module bvx_top
 
   // Keep done low for each unit that has not yet connected its side of the peer restart
   assign peer_reset_vca.done = 1'b0;
-  assign peer_reset_dsp.done = 1'b0;
   assign peer_reset_ecs.done = 1'b0;
 
   // Egress port scheduler and host transmit
