@@ -401,6 +401,7 @@ static int stats_finish(test_t *t) {
   failed |= expect_count("RESTART_NEW", g[CNT_RESTART_NEW], 0);
   failed |= expect_count("RESTART_STALE", g[CNT_RESTART_STALE], 0);
   failed |= expect_count("RESTART_OUT", g[CNT_RESTART_OUT], 0);
+  failed |= expect_count("DSP_FLUSHES", g[CNT_DSP_FLUSHES], 0);
 
   /* Counters must not move once everything is quiet */
   for (int i = 0; i < NUM_COUNTERS; i++)
@@ -1451,6 +1452,7 @@ static int flush_finish(test_t *t) {
     tb_error("no packet toward adapter %d was flushed, its queues waited for it", fl.lost);
     failed = 1;
   }
+  failed |= expect_count("DSP_FLUSHES", env_counter(CNT_DSP_FLUSHES), 1);
   return failed;
 }
 
