@@ -301,6 +301,7 @@ package bvx_pkg;
     logic [7:0]               ing_multicast_weight;
     logic [7:0]               ing_burst;
     logic [19:0]              dsp_hold_down;
+    logic [15:0]              dsp_flush_hold;
 
     // Ingress admission
     logic [3:0]               ing_voq_shift;
@@ -349,6 +350,11 @@ package bvx_pkg;
     logic [ECOUNT_W-1:0]      ecs_slow_threshold;
     logic [ECOUNT_W-1:0]      ecs_stop_threshold;
     logic [7:0]               ecs_overspeed;
+    logic [NUM_LANES*12-1:0]  ecs_port_rate;
+    logic [NUM_ADAPTERS*12-1:0] ecs_source_weight;
+    logic [NUM_ADAPTERS-1:0]  ecs_source_strict;
+    logic [4:0]               ecs_link_slow;
+    logic [4:0]               ecs_link_stop;
 
     // Port scheduler
     logic [NUM_CLASSES-1:0]   eps_class_strict;
@@ -389,6 +395,7 @@ package bvx_pkg;
   } vca_events_t;
 
   typedef struct packed {
+    logic flush;
     logic mc_dropped;
     logic message_out;
     logic packet_out;

@@ -9,9 +9,11 @@ module bvx_ecs_flows
 
     // Settings
     input logic [ CREDIT_W-1:0] credit,
-    input logic [  SLOTS_W-1:0] credit_cells,
     input logic [  SLOTS_W-1:0] packet_cells,
+    input logic [DENSITY_STEPS-1:0][CHARGE_W-1:0] step_charge,
     input logic [QUANTUM_W-1:0] source_quantum,
+    input logic [NUM_ADAPTERS*QUANTUM_W-1:0] source_weight,
+    input logic [NUM_ADAPTERS-1:0] source_strict,
     input logic [         15:0] flow_quota,
     input logic [  CLOCK_W-1:0] writeoff_clock,
     input logic [  CLOCK_W-1:0] writeoff_time,
@@ -21,6 +23,7 @@ module bvx_ecs_flows
     input logic signed [  DELTA_W:0] open_room,
     input logic        [SLOTS_W-1:0] pending,
     input logic                      flows_waiting,
+    input logic                      others_waiting,
 
     output logic init_done,
 
@@ -33,11 +36,20 @@ module bvx_ecs_flows
     output peer_message_t              message,
     output logic                       append_valid,
     output logic          [FLOW_W-1:0] append_flow,
+    output logic                       append_strict,
     output logic                       result_valid,
     output list_result_t               result,
+    output logic                       attempt_ending,
+    output logic          [FLOW_W-1:0] attempt_flow,
     output logic                       delta_valid,
     output flow_delta_t                delta,
-    output logic                       status_stale
+    output logic                       status_stale,
+
+    // Shaper charges for the bytes and cells the flow is expected to bring
+    output logic                            charge_valid,
+    output logic        [       LANE_W-1:0] charge_lane,
+    output logic signed [BYTE_CHARGE_W-1:0] charge_bytes,
+    output logic signed [CELL_CHARGE_W-1:0] charge_cells
 );
 
   localparam int unsigned ENTRY_W = $bits(flow_entry_t);
@@ -50,6 +62,13 @@ module bvx_ecs_flows
     if (difference[TOTAL_W-1]) cells_between = '0;
     else if (difference[TOTAL_W-2:SLOTS_W] != '0) cells_between = '1;
     else cells_between = difference[SLOTS_W-1:0];
+  endfunction
+
+  // Bytes of a modular difference, zero when negative and saturated above
+  function automatic logic [EXPECT_W-1:0] bytes_left(logic [TOTAL_W-1:0] difference);
+    if (difference[TOTAL_W-1]) bytes_left = '0;
+    else if (difference[TOTAL_W-2:EXPECT_W] != '0) bytes_left = '1;
+    else bytes_left = difference[EXPECT_W-1:0];
   endfunction
 
   function automatic logic [SLOTS_W-1:0] min_slots(logic [SLOTS_W-1:0] a, logic [SLOTS_W-1:0] b);
@@ -108,7 +127,13 @@ module bvx_ecs_flows
   logic         [    TOTAL_W-1:0] p2_queued_aged;
   logic         [    TOTAL_W-1:0] p2_sent_aged;
   logic         [    SLOTS_W-1:0] p2_queued_unarrived;
+  logic         [    TOTAL_W-1:0] p2_unarrived_bytes;
   logic                           p2_sent_arrived;
+  logic         [  QUANTUM_W-1:0] p2_quantum;
+  logic                           p2_strict;
+  logic         [    TOTAL_W-1:0] p2_spent;
+  logic         [   EXPECT_W-1:0] p2_queued_left;
+  logic         [ CELL_LEN_W-1:0] p2_arrival_bytes;
 
   // Written entries not yet visible to a read
   logic                           w0_valid;
@@ -144,6 +169,13 @@ module bvx_ecs_flows
   assign p1_mark_age  = writeoff_clock - p1_stored.mark_time;
 
   assign p1_address   = p1_op.flow[FLOW_W-1:BANK_SEL_W];
+
+  // Look up the weight and strict bit of the source
+  logic [ADAPTER_W-1:0] p1_source;
+  logic [QUANTUM_W-1:0] p1_weight;
+
+  assign p1_source = p1_op.flow[ADAPTER_W-1:0];
+  assign p1_weight = source_weight[QUANTUM_W*p1_source+:QUANTUM_W];
 
   always_comb begin
     if (p2_valid && (p2_flow == p1_op.flow)) p1_stored = p2_report;
@@ -198,9 +230,17 @@ module bvx_ecs_flows
       p2_queued_aged <= p1_report.queued_bytes + p1_report.aged_bytes;
       p2_sent_aged <= p1_report.sent_bytes + p1_report.aged_bytes;
       p2_queued_unarrived <= cells_between(p1_report.queued_cells, p1_report.arrived_cells);
+      p2_unarrived_bytes <= p1_report.queued_bytes - p1_report.arrived_bytes;
+      p2_quantum <= (p1_weight != '0) ? p1_weight : source_quantum;
+      p2_strict <= source_strict[p1_source];
       p2_sent_arrived <= !total_ahead(
           p1_report.sent_bytes, p1_report.arrived_bytes + p1_report.written_off
       );
+      p2_spent <= p1_report.aged_bytes + p1_report.arrived_bytes + p1_report.written_off;
+      p2_queued_left <= bytes_left(
+          p1_report.queued_bytes - p1_report.arrived_bytes - p1_report.written_off
+      );
+      p2_arrival_bytes <= (p1_op.kind == OP_ARRIVAL) ? p1_op.bytes : '0;
     end
   end
 
@@ -230,6 +270,7 @@ module bvx_ecs_flows
   // Size a grant. Compare the new reservation with the room plus the flow's own reservation,
   // less the change still being added, so that no subtraction follows the minimum.
   logic                      opening;
+  logic        [SLOTS_W-1:0] grant_cells;
   logic        [  SLOTS_W:0] grant_slots_sum;
   logic        [SLOTS_W-1:0] grant_slots;
   logic        [SLOTS_W-1:0] grant_reservation;
@@ -240,8 +281,9 @@ module bvx_ecs_flows
   logic                      grant_issued;
 
   assign opening = !stored.open;
+  assign grant_cells = SLOTS_W'(step_charge[stored.density]);
   assign grant_slots_sum = (opening ? {1'b0, packet_cells} : {1'b0, stored.credit_slots})
-                         + {1'b0, credit_cells};
+                         + {1'b0, grant_cells};
   assign grant_slots = grant_slots_sum[SLOTS_W] ? '1 : grant_slots_sum[SLOTS_W-1:0];
   assign grant_reservation = min_slots(grant_slots, p2_queued_unarrived);
   assign room_offset = $signed(
@@ -250,9 +292,30 @@ module bvx_ecs_flows
       (DELTA_W + 1)'(pending)
   );
   assign grant_room = (opening ? open_room : buffer_room) + room_offset;
-  assign quota_reached = stored.open && (stored.taken >= TAKEN_W'(flow_quota)) && flows_waiting;
+  // A flow that closed at its quota yields its next turn to a flow waiting to open, so that
+  // grants which only repay its overdraft do not come ahead of that opening
+  logic quota_spent;
+  logic quota_yield;
+
+  assign quota_spent = stored.taken >= TAKEN_W'(flow_quota);
+  assign quota_yield = !stored.open && quota_spent && others_waiting;
+  assign quota_reached = quota_spent && (stored.open ? flows_waiting : others_waiting);
   assign grant_fits = $signed((DELTA_W + 1)'(grant_reservation)) <= grant_room;
   assign grant_issued = (p2_kind == OP_GRANT) && active && !quota_reached && grant_fits;
+
+  // Find the bytes per cell of the data still to arrive, rounded down to a step so that the
+  // cells of a grant are never underestimated on average
+  logic [DENSITY_W-1:0] density_next;
+
+  always_comb begin
+    density_next = '0;
+    for (int step = 1; step < DENSITY_STEPS; step++) begin
+      if (!p2_unarrived_bytes[TOTAL_W-1]
+          && (p2_unarrived_bytes >= TOTAL_W'(p2_queued_unarrived) * TOTAL_W'(DENSITY_BYTES[step]))) begin
+        density_next = DENSITY_W'(step);
+      end
+    end
+  end
 
   // Size an echo raise
   logic               raise_wanted;
@@ -287,7 +350,7 @@ module bvx_ecs_flows
   logic                               turn_over;
 
   assign deficit_charged  = $signed(stored.deficit) - $signed(SOURCE_DEFICIT_W'(credit));
-  assign deficit_refilled = deficit_charged + $signed(SOURCE_DEFICIT_W'(source_quantum));
+  assign deficit_refilled = deficit_charged + $signed(SOURCE_DEFICIT_W'(p2_quantum));
   assign deficit_floor    = -$signed(SOURCE_DEFICIT_W'(credit));
   assign turn_over        = (deficit_charged <= 0);
 
@@ -306,6 +369,7 @@ module bvx_ecs_flows
     action      = LIST_ROTATE;
     case (p2_kind)
       OP_GRANT: begin
+        if (quota_yield) credit_next.taken = '0;
         if (!active) begin
           action             = LIST_REMOVE;
           credit_next.listed = 1'b0;
@@ -317,7 +381,9 @@ module bvx_ecs_flows
           if (opening) credit_next.taken = TAKEN_W'(credit);
           else if (stored.taken < TAKEN_W'(flow_quota))
             credit_next.taken = stored.taken + TAKEN_W'(credit);
-          if (!turn_over) begin
+          if (p2_strict) begin
+            action = LIST_KEEP;
+          end else if (!turn_over) begin
             action              = LIST_KEEP;
             credit_next.deficit = deficit_charged;
           end else if (deficit_refilled < deficit_floor) begin
@@ -332,13 +398,14 @@ module bvx_ecs_flows
         end
       end
       OP_STATUS: begin
+        credit_next.density = density_next;
         if (raise_issued) begin
           credit_next.echo_cells = p2_report.queued_cells;
         end
         if (!stored.listed && active) begin
           append              = 1'b1;
           credit_next.listed  = 1'b1;
-          credit_next.deficit = SOURCE_DEFICIT_W'(source_quantum);
+          credit_next.deficit = SOURCE_DEFICIT_W'(p2_quantum);
         end
         answer = total_ahead(stored.granted_bytes, p2_sent_aged);
       end
@@ -350,6 +417,40 @@ module bvx_ecs_flows
       end
       default: ;
     endcase
+  end
+
+  // Expect the smaller of the credit not yet spent and the bytes reported queued, so a grant
+  // to a sparse flow is charged only the bytes that it will bring
+  logic [EXPECT_W-1:0] credit_left;
+  logic [EXPECT_W-1:0] credit_left_granted;
+  logic                all_queued;
+  logic [EXPECT_W-1:0] expected_bytes;
+
+  assign credit_left = bytes_left(stored.granted_bytes - p2_spent);
+  assign credit_left_granted = bytes_left(granted_next - p2_spent);
+
+  always_comb begin
+    logic [EXPECT_W-1:0] left;
+    left = grant_issued ? credit_left_granted : credit_left;
+    all_queued = p2_queued_left <= left;
+    expected_bytes = all_queued ? p2_queued_left : left;
+  end
+
+  // Count the cells the same way, at the flow's density while credit is the limit
+  logic [SLOTS_W-1:0] cells_kept;
+  logic [  SLOTS_W:0] cells_added;
+  logic [SLOTS_W-1:0] expected_cells;
+
+  assign cells_kept = ((p2_kind == OP_ARRIVAL) && (stored.expected_cells != '0))
+                    ? stored.expected_cells - 1'b1
+                    : (p2_kind == OP_ARRIVAL) ? '0 : stored.expected_cells;
+  assign cells_added = {1'b0, cells_kept} + (grant_issued ? {1'b0, grant_cells} : '0);
+
+  always_comb begin
+    if (expected_bytes == '0) expected_cells = '0;
+    else if (all_queued) expected_cells = p2_queued_unarrived;
+    else if (cells_added[SLOTS_W]) expected_cells = p2_queued_unarrived;
+    else expected_cells = min_slots(cells_added[SLOTS_W-1:0], p2_queued_unarrived);
   end
 
   // Close a flow that has nothing left in flight
@@ -386,9 +487,10 @@ module bvx_ecs_flows
     if (closing) begin
       credit_done.open         = 1'b0;
       credit_done.credit_slots = '0;
-      credit_done.taken        = '0;
     end
-    credit_done.reservation = reservation_done;
+    credit_done.reservation    = reservation_done;
+    credit_done.expected_bytes = expected_bytes;
+    credit_done.expected_cells = expected_cells;
   end
 
   // Write back
@@ -416,6 +518,10 @@ module bvx_ecs_flows
       w1_credit  <= w0_entry.credit;
     end
   end
+
+  // Tell the lists a cycle ahead which attempt returns
+  assign attempt_ending = p2_valid && (p2_kind == OP_GRANT);
+  assign attempt_flow   = p2_flow;
 
   // Stage three: report the outcome
   logic was_waiting;
@@ -456,6 +562,7 @@ module bvx_ecs_flows
     if (p2_valid) begin
       message           <= grant_message;
       append_flow       <= p2_flow;
+      append_strict     <= p2_strict;
       result.flow       <= p2_flow;
       result.action     <= action;
       result.charged    <= active;
@@ -463,6 +570,46 @@ module bvx_ecs_flows
       delta.out_queue   <= flow_queue(p2_flow);
       delta.reservation <= reservation_change;
       delta.waiting     <= 2'(now_waiting) - 2'(was_waiting);
+    end
+  end
+
+  // Charge the shapers with the change in what the flow is expected to bring. A cell that
+  // arrives beyond the expectation is charged on arrival.
+  logic                      p3_valid;
+  logic [      LANE_W-1:0] p3_lane;
+  logic [    EXPECT_W-1:0] p3_bytes_before;
+  logic [    EXPECT_W-1:0] p3_bytes_after;
+  logic [  CELL_LEN_W-1:0] p3_arrival_bytes;
+  logic [     SLOTS_W-1:0] p3_cells_before;
+  logic [     SLOTS_W-1:0] p3_cells_after;
+  logic                    p3_arrival;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p3_valid     <= 1'b0;
+      charge_valid <= 1'b0;
+    end else begin
+      p3_valid     <= p2_valid;
+      charge_valid <= p3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid) begin
+      p3_lane          <= p2_flow[FLOW_W-1-:LANE_W];
+      p3_bytes_before  <= stored.expected_bytes;
+      p3_bytes_after   <= expected_bytes;
+      p3_arrival_bytes <= p2_arrival_bytes;
+      p3_cells_before  <= stored.expected_cells;
+      p3_cells_after   <= expected_cells;
+      p3_arrival       <= p2_kind == OP_ARRIVAL;
+    end
+    if (p3_valid) begin
+      charge_lane  <= p3_lane;
+      charge_bytes <= $signed({2'b00, p3_bytes_after}) - $signed({2'b00, p3_bytes_before})
+                    + $signed(BYTE_CHARGE_W'(p3_arrival_bytes));
+      charge_cells <= $signed({2'b00, p3_cells_after}) - $signed({2'b00, p3_cells_before})
+                    + $signed(CELL_CHARGE_W'(p3_arrival));
     end
   end
 

@@ -340,9 +340,6 @@ module bvx_top
       .events(ibm_events)
   );
 
-  // No flush until the dispatcher detects unreachable destinations
-  assign unreachable_flush.flush = '0;
-
   // VOQ credit accounting
   bvx_vca u_vca (
       .clk(clk),
@@ -375,6 +372,8 @@ module bvx_top
       .reach(reach),
       .link_tx(link_tx),
       .mc_adapter_table(mc_adapter_table),
+      .flush(unreachable_flush),
+      .peer_reset(peer_reset_dsp),
       .events(dsp_events)
   );
 
@@ -507,7 +506,6 @@ module bvx_top
   );
 
   // Keep done low for each unit that has not yet connected its side of the peer restart
-  assign peer_reset_dsp.done = 1'b0;
   assign peer_reset_ecs.done = 1'b0;
 
   // Egress port scheduler and host transmit
