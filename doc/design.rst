@@ -275,8 +275,8 @@ queued      enqueue lane        5 (enqueue, service done,    Queued bytes
 info        enqueue lane        4 (enqueue, flow status,     Queued cells, destination
                                 walker, token issue)         adapter and lane, known flag
 sent        service-done lane   6 (service done, grant,      Sent bytes, and the cells
-                                flow status, walker,         of the same packets modulo
-                                enqueue, token issue)        2^16
+                                flow status, walker,         of the same packets
+                                enqueue, token issue)
 dequeued    dequeue lane        6 (every lane, token issue,  Bytes of every packet whose
                                 walker)                      first cell has left, and of
                                                              packets the flush dropped
@@ -284,7 +284,7 @@ idle        service-done lane   2 (walker, grant)            Cycle stamp of the 
 granted     grant lane          2 (grant, flow status)       Granted bytes and echoed cells
 credit      grant lane          6 (every lane, token issue,  Granted bytes less clamped
                                 flow status, walker)         and aged bytes, and the
-                                                             echoed cells modulo 2^16
+                                                             echoed cells
 report      flow-status issue   1 (enqueue)                  Queued bytes at the last flow
                                                              status
 stamp       flow-status issue   1 (walker)                   Cycle stamp of the last flow
@@ -324,7 +324,9 @@ no cycle looks at more than 64 bits. A picked queue reads its balance and leaves
 token with that budget, capped at 64 bytes for each echoed cell not yet sent. The
 service engine starts packets while its budget is positive, and every packet carries at
 least 64 bytes per cell, so a service never starts a packet beyond the echo. The cap
-costs services of large packets some length but needs no cell count in the engine.
+costs services of large packets some length but needs no cell count in the engine. The
+balance, the cap and the sign of their difference are formed as three sums side by side,
+so the choice sits behind one carry chain.
 Multicast queues get an unlimited budget.
 
 A token that the service-done lane releases skips the pending set when the issue stage

@@ -60,9 +60,8 @@ module bvx_vca
   localparam int unsigned AGE_FIFO_DEPTH = 3;
   localparam int unsigned RESTART_COUNT_W = $clog2(NUM_VOQS + 1);
 
-  // Cell totals for the echo rule are kept modulo 2^16, which is far more than the cells one queue
-  // can hold, and one echoed cell allows a service 64 bytes, the smallest packet.
-  localparam int unsigned ECHO_W = 16;
+  // One echoed cell allows a service 64 bytes, the smallest packet
+  localparam int unsigned ECHO_W = TOTAL_W;
   localparam int unsigned CELL_BYTES_LOG2 = 6;
   localparam int unsigned AGE_COUNT_W = $clog2(AGE_FIFO_DEPTH + 1);
 
@@ -76,7 +75,7 @@ module bvx_vca
 
   typedef logic [ECHO_W-1:0] echo_t;
 
-  // Credit table entry, with the low bits of the echoed cells
+  // Credit table entry, with the echoed cells
   typedef struct packed {
     echo_t  echo;
     total_t credit;
@@ -344,12 +343,16 @@ module bvx_vca
 
   // Cap a positive balance at 64 bytes per echoed cell not yet started. Every packet has at least 64
   // bytes per cell, so a service that starts packets while its budget is positive stays in the echo.
-  function automatic logic [BALANCE_W-1:0] echo_budget(total_t balance, echo_t echo, echo_t started);
-    echo_t  room;
-    total_t cap;
-    room = echo - started;
-    cap = total_t'(room) << CELL_BYTES_LOG2;
-    echo_budget = (balance < cap) ? balance[BALANCE_W-1:0] : cap[BALANCE_W-1:0];
+  // The balance, the cap and their comparison are three sums side by side rather than a compare
+  // behind a subtraction, which would not fit the cycle.
+  function automatic logic [BALANCE_W-1:0] echo_budget(total_t credit, total_t charged, echo_t echo, echo_t started);
+    logic [BALANCE_W-1:0] balance;
+    logic [BALANCE_W-1:0] cap;
+    total_t               beyond;
+    balance = BALANCE_W'(credit - charged);
+    cap     = BALANCE_W'((echo - started) << CELL_BYTES_LOG2);
+    beyond  = credit - charged - (echo << CELL_BYTES_LOG2) + (started << CELL_BYTES_LOG2);
+    echo_budget = beyond[TOTAL_W-1] ? balance : cap;
   endfunction
 
   function automatic logic unicast(logic [IQUEUE_W-1:0] queue);
@@ -563,7 +566,7 @@ module bvx_vca
     grant_before_s3  <= credit_s2[CREDIT_GRANT];
     grant_echo_s3    <= grant_cells_ahead
                         ? credit_s2[CREDIT_GRANT].echo
-                          + echo_t'(grant_total_s2.cells - granted_s2[GRANTED_GRANT].cells)
+                          + grant_total_s2.cells - granted_s2[GRANTED_GRANT].cells
                         : credit_s2[CREDIT_GRANT].echo;
     if (grant_over_limit) grant_credit_s3 <= grant_credit_clamped;
     else if (grant_bytes_ahead) grant_credit_s3 <= grant_credit_raw;
@@ -626,7 +629,7 @@ module bvx_vca
 
   always_comb begin
     if (restart_apply) begin
-      credit_write_data = '{echo: age_sent_s3.cells[ECHO_W-1:0], credit: age_credit_s3};
+      credit_write_data = '{echo: age_sent_s3.cells, credit: age_credit_s3};
     end else if (age_valid_s3) begin
       credit_write_data = '{echo: age_echo_s3, credit: age_credit_s3};
     end else begin
@@ -901,7 +904,7 @@ module bvx_vca
   assign enqueue_needy_before  = total_ahead(enqueue_queued_before, credit_s3[CREDIT_ENQUEUE].credit);
   assign enqueue_step_reached  = (queued_s3[QUEUED_ENQUEUE] - report_s3[0]) >= total_t'(cfg.vca_status_step);
   assign enqueue_held          = token_held[enqueue_queue_s3];
-  assign enqueue_covered       = echo_ahead(credit_s3[CREDIT_ENQUEUE].echo, sent_s3[SENT_ENQUEUE].cells[ECHO_W-1:0]);
+  assign enqueue_covered       = echo_ahead(credit_s3[CREDIT_ENQUEUE].echo, sent_s3[SENT_ENQUEUE].cells);
 
   assign done_balance = credit_s3[CREDIT_DONE].credit - dequeued_s3[DEQUEUED_DONE];
   assign done_backlog = (queued_s3[QUEUED_DONE] != sent_s3[SENT_DONE].bytes);
@@ -911,12 +914,12 @@ module bvx_vca
   // A queue whose dropped packets are not yet charged waits for the charge before its next service
   assign enqueue_settled = (sent_s3[SENT_ENQUEUE].bytes == dequeued_s3[DEQUEUED_ENQUEUE]);
   assign grant_settled   = (sent_s3[SENT_GRANT].bytes == dequeued_s3[DEQUEUED_GRANT]);
-  assign done_covered = echo_ahead(credit_s3[CREDIT_DONE].echo, done_sent_s3.cells[ECHO_W-1:0]);
+  assign done_covered = echo_ahead(credit_s3[CREDIT_DONE].echo, done_sent_s3.cells);
 
   assign grant_balance = credit_s3[CREDIT_GRANT].credit - dequeued_s3[DEQUEUED_GRANT];
   assign grant_backlog = (queued_s3[QUEUED_GRANT] != sent_s3[SENT_GRANT].bytes);
   assign grant_held    = token_held[grant_queue_s3];
-  assign grant_covered = echo_ahead(credit_s3[CREDIT_GRANT].echo, sent_s3[SENT_GRANT].cells[ECHO_W-1:0]);
+  assign grant_covered = echo_ahead(credit_s3[CREDIT_GRANT].echo, sent_s3[SENT_GRANT].cells);
 
   // Refresh a queue that is needy or waits for an echo when its last flow status is at least the
   // refresh time old. Stamps wrap at 16 bits, so a refresh time within one sweep of 65,536 cycles
@@ -925,7 +928,7 @@ module bvx_vca
   assign walk_balance = credit_s3[CREDIT_WALK].credit - dequeued_s3[DEQUEUED_WALK];
   assign walk_backlog = (queued_s3[QUEUED_WALK] != sent_s3[SENT_WALK].bytes);
   assign walk_unsent  = sent_s3[SENT_WALK].bytes - dequeued_s3[DEQUEUED_WALK];
-  assign walk_covered = echo_ahead(credit_s3[CREDIT_WALK].echo, sent_s3[SENT_WALK].cells[ECHO_W-1:0]);
+  assign walk_covered = echo_ahead(credit_s3[CREDIT_WALK].echo, sent_s3[SENT_WALK].cells);
   assign walk_waiting = token_held[walk_queue_s3] && walk_backlog && positive(walk_balance) && !walk_covered;
   assign walk_due   = (now - stamp_s3[0]) >= cfg.vca_refresh_time;
 
@@ -1077,11 +1080,11 @@ module bvx_vca
   assign token_balance_i2 = credit_s2[CREDIT_TOKEN].credit - dequeued_s2[DEQUEUED_TOKEN];
   assign token_flushed_i2 = info_s2[INFO_TOKEN].known && flush.flush[info_s2[INFO_TOKEN].adapter];
 
-  // Take back a unicast token that a restart or a flush charge left without credit or echo while it
-  // waited in the pending set
+  // Take back a unicast token that a restart left without credit or echo while it waited in the
+  // pending set
   assign token_return_i2 = token_valid_i2 && unicast(token_queue_i2) && !token_flushed_i2
                            && !(positive(token_balance_i2)
-                                && echo_ahead(credit_s2[CREDIT_TOKEN].echo, sent_s2[SENT_TOKEN].cells[ECHO_W-1:0]));
+                                && echo_ahead(credit_s2[CREDIT_TOKEN].echo, sent_s2[SENT_TOKEN].cells));
 
   // Hand a returning token straight back out when the issue stage is free. The done lane already
   // holds the exact balance, and skipping the pending set takes five cycles off the service loop.
@@ -1097,13 +1100,14 @@ module bvx_vca
     if (done_direct) begin
       token_out_queue <= done_queue_s3;
       if (!unicast(done_queue_s3)) token_out_budget <= '1;
-      else token_out_budget <= echo_budget(done_balance, credit_s3[CREDIT_DONE].echo, done_sent_s3.cells[ECHO_W-1:0]);
+      else token_out_budget <= echo_budget(credit_s3[CREDIT_DONE].credit, dequeued_s3[DEQUEUED_DONE],
+                                           credit_s3[CREDIT_DONE].echo, done_sent_s3.cells);
     end else begin
       token_out_queue <= token_queue_i2;
       if (!unicast(token_queue_i2)) token_out_budget <= '1;
       else if (token_flushed_i2) token_out_budget <= '1;
-      else token_out_budget <= echo_budget(token_balance_i2, credit_s2[CREDIT_TOKEN].echo,
-                                           sent_s2[SENT_TOKEN].cells[ECHO_W-1:0]);
+      else token_out_budget <= echo_budget(credit_s2[CREDIT_TOKEN].credit, dequeued_s2[DEQUEUED_TOKEN],
+                                           credit_s2[CREDIT_TOKEN].echo, sent_s2[SENT_TOKEN].cells);
     end
   end
 
@@ -1147,10 +1151,9 @@ module bvx_vca
 
   always_ff @(posedge clk) begin
     topup_queue_s4  <= grant_queue_s3;
-    topup_after_s4  <= echo_budget(grant_credit_s3 - topup_rested_s3, grant_echo_s3,
-                                   sent_s3[SENT_GRANT].cells[ECHO_W-1:0]);
-    topup_before_s4 <= echo_budget(grant_before_s3.credit - topup_rested_s3, grant_before_s3.echo,
-                                   sent_s3[SENT_GRANT].cells[ECHO_W-1:0]);
+    topup_after_s4  <= echo_budget(grant_credit_s3, topup_rested_s3, grant_echo_s3, sent_s3[SENT_GRANT].cells);
+    topup_before_s4 <= echo_budget(grant_before_s3.credit, topup_rested_s3, grant_before_s3.echo,
+                                   sent_s3[SENT_GRANT].cells);
     topup_out_queue <= topup_queue_s4;
     topup_out_bytes <= topup_after_s4 - topup_before_s4;
   end
