@@ -24,5 +24,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*
 // lack its reader in a build where some units have not connected yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_peer_reset_if.sv"
 
-// The flush vector has no reader until the queue units connect to it
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_flush_if.sv" -match "*'flush'*"
