@@ -84,6 +84,9 @@
 #define BVX_ECS_SLOW_THRESHOLD      0x0098u
 #define BVX_ECS_STOP_THRESHOLD      0x009Cu
 #define BVX_ECS_OVERSPEED           0x00A0u
+#define BVX_ECS_PORT_RATE(r)        (0x01C0u + 4u * (uint32_t)(r))
+#define BVX_ECS_SOURCE(s)           (0x0400u + 4u * (uint32_t)(s))
+#define BVX_ECS_LINK_THROTTLE       0x01D0u
 
 #define BVX_EPS_STRICT              0x00A4u
 #define BVX_EPS_CLASS_WEIGHT(r)     (0x00A8u + 4u * (uint32_t)(r))
@@ -110,11 +113,13 @@
 #define BVX_IRQ_STALE_TOTALS        (1u << 7)
 #define BVX_IRQ_CLAMPED             (1u << 8)
 #define BVX_IRQ_RESTART             (1u << 9)
+#define BVX_IRQ_FLUSH               (1u << 10)
 
 #define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
 #define BVX_MC_LANES                0x0110u
 #define BVX_MC_WRITE                0x0114u
 #define BVX_DSP_HOLD_DOWN           0x01B0u
+#define BVX_DSP_FLUSH_HOLD          0x01B4u
 
 #define BVX_EOQ_MC_ADMIT            0x01A0u
 
@@ -183,7 +188,8 @@ enum bvx_counter {
   BVX_RESTART_IN = 32,
   BVX_RESTART_NEW = 33,
   BVX_RESTART_STALE = 34,
-  BVX_RESTART_OUT = 35
+  BVX_RESTART_OUT = 35,
+  BVX_DSP_FLUSHES = 36
 };
 
 /* Link counters */

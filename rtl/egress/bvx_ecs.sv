@@ -27,20 +27,30 @@ module bvx_ecs
   localparam int unsigned WALK_PATIENCE = 15;
   localparam int unsigned WALK_WAIT_W = 4;
 
+  // Cells of one grant at each step of bytes per cell, rounded up
+  logic [3:0][DENSITY_STEPS-1:0][CHARGE_W-1:0] charge_table;
+
+  for (genvar size = 0; size < 4; size++) begin : g_charge_size
+    for (genvar step = 0; step < DENSITY_STEPS; step++) begin : g_charge_step
+      assign charge_table[size][step] = CHARGE_W'(((512 << size) + DENSITY_BYTES[step] - 1)
+                                                  / DENSITY_BYTES[step]);
+    end
+  end
+
   // Settings derived from the configuration
   logic [CREDIT_W-1:0] credit;
-  logic [ SLOTS_W-1:0] credit_cells;
   logic [ SLOTS_W-1:0] packet_cells;
+  logic [DENSITY_STEPS-1:0][CHARGE_W-1:0] step_charge;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit       <= '0;
-      credit_cells <= '0;
       packet_cells <= '0;
+      step_charge  <= '0;
     end else begin
       credit       <= credit_bytes(cfg.credit_size);
-      credit_cells <= SLOTS_W'(credit_bytes(cfg.credit_size) >> 6);
       packet_cells <= packet_slots(cfg.max_packet, cfg.cell_size);
+      step_charge  <= charge_table[cfg.credit_size];
     end
   end
 
@@ -152,6 +162,9 @@ module bvx_ecs
   peer_message_t [FLOW_BANKS-1:0]             bank_message;
   logic          [FLOW_BANKS-1:0]             bank_append_valid;
   logic          [FLOW_BANKS-1:0][FLOW_W-1:0] bank_append_flow;
+  logic          [FLOW_BANKS-1:0]             bank_append_strict;
+  logic          [FLOW_BANKS-1:0]             bank_attempt_ending;
+  logic          [FLOW_BANKS-1:0][FLOW_W-1:0] bank_attempt_flow;
   logic          [FLOW_BANKS-1:0]             bank_result_valid;
   list_result_t  [FLOW_BANKS-1:0]             bank_result;
   logic          [FLOW_BANKS-1:0]             bank_delta_valid;
@@ -161,15 +174,22 @@ module bvx_ecs
   logic signed   [     DELTA_W:0]             open_room;
   logic          [   SLOTS_W-1:0]             pending;
   logic                                       flows_waiting;
+  logic                                       others_waiting;
+  logic          [FLOW_BANKS-1:0]             bank_charge_valid;
+  logic          [FLOW_BANKS-1:0][LANE_W-1:0] bank_charge_lane;
+  logic signed   [FLOW_BANKS-1:0][BYTE_CHARGE_W-1:0] bank_charge_bytes;
+  logic signed   [FLOW_BANKS-1:0][CELL_CHARGE_W-1:0] bank_charge_cells;
 
   for (genvar bank = 0; bank < FLOW_BANKS; bank++) begin : g_bank
     bvx_ecs_flows u_flows (
         .clk(clk),
         .rst_n(rst_n),
         .credit(credit),
-        .credit_cells(credit_cells),
         .packet_cells(packet_cells),
+        .step_charge(step_charge),
         .source_quantum(cfg.ecs_source_quantum),
+        .source_weight(cfg.ecs_source_weight),
+        .source_strict(cfg.ecs_source_strict),
         .flow_quota(cfg.ecs_flow_quota),
         .writeoff_clock(writeoff_clock),
         .writeoff_time(cfg.ero_skew_timeout),
@@ -177,6 +197,7 @@ module bvx_ecs
         .open_room(open_room),
         .pending(pending),
         .flows_waiting(flows_waiting),
+        .others_waiting(others_waiting),
         .init_done(bank_init_done[bank]),
         .op_valid(bank_op_valid[bank]),
         .op(bank_op[bank]),
@@ -184,11 +205,18 @@ module bvx_ecs
         .message(bank_message[bank]),
         .append_valid(bank_append_valid[bank]),
         .append_flow(bank_append_flow[bank]),
+        .append_strict(bank_append_strict[bank]),
         .result_valid(bank_result_valid[bank]),
         .result(bank_result[bank]),
+        .attempt_ending(bank_attempt_ending[bank]),
+        .attempt_flow(bank_attempt_flow[bank]),
         .delta_valid(bank_delta_valid[bank]),
         .delta(bank_delta[bank]),
-        .status_stale(bank_status_stale[bank])
+        .status_stale(bank_status_stale[bank]),
+        .charge_valid(bank_charge_valid[bank]),
+        .charge_lane(bank_charge_lane[bank]),
+        .charge_bytes(bank_charge_bytes[bank]),
+        .charge_cells(bank_charge_cells[bank])
     );
   end
 
@@ -227,6 +255,8 @@ module bvx_ecs
   // Flows that became active, toward the lists
   logic                      append_push;
   logic [        FLOW_W-1:0] append_push_flow;
+  logic                      append_push_strict;
+  logic                      append_strict;
   logic                      append_fifo_ready;
   logic                      append_valid;
   logic                      append_ready;
@@ -234,34 +264,49 @@ module bvx_ecs
   logic [APPEND_COUNT_W-1:0] append_count;
 
   always_comb begin
-    append_push      = 1'b0;
-    append_push_flow = bank_append_flow[0];
+    append_push        = 1'b0;
+    append_push_flow   = bank_append_flow[0];
+    append_push_strict = bank_append_strict[0];
     for (int bank = 0; bank < FLOW_BANKS; bank++) begin
       if (bank_append_valid[bank]) begin
-        append_push      = 1'b1;
-        append_push_flow = bank_append_flow[bank];
+        append_push        = 1'b1;
+        append_push_flow   = bank_append_flow[bank];
+        append_push_strict = bank_append_strict[bank];
       end
     end
   end
 
   bvx_fifo #(
       .DEPTH(APPEND_DEPTH),
-      .WIDTH(FLOW_W)
+      .WIDTH(FLOW_W + 1)
   ) u_append_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(append_push),
       .in_ready(append_fifo_ready),
-      .in_data(append_push_flow),
+      .in_data({append_push_strict, append_push_flow}),
       .out_valid(append_valid),
       .out_ready(append_ready),
-      .out_data(append_flow),
+      .out_data({append_strict, append_flow}),
       .count(append_count)
   );
 
-  // Attempt outcomes toward the lists
-  logic         result_valid;
-  list_result_t result;
+  // Attempt outcomes toward the lists, and the attempt that returns next
+  logic              result_valid;
+  list_result_t      result;
+  logic              attempt_ending;
+  logic [FLOW_W-1:0] attempt_flow;
+
+  always_comb begin
+    attempt_ending = 1'b0;
+    attempt_flow   = bank_attempt_flow[0];
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      if (bank_attempt_ending[bank]) begin
+        attempt_ending = 1'b1;
+        attempt_flow   = bank_attempt_flow[bank];
+      end
+    end
+  end
 
   always_comb begin
     result_valid = 1'b0;
@@ -291,10 +336,49 @@ module bvx_ecs
       .open_room(open_room),
       .pending(pending),
       .flows_waiting(flows_waiting),
+      .others_waiting(others_waiting),
       .queue_open(queue_open),
       .slow(slow),
       .stop(stop)
   );
+
+  // Port shapers and the cell shaper, charged with what each flow is expected to bring
+  logic [NUM_LANES-1:0] lane_open;
+  logic                 cell_open;
+
+  bvx_ecs_shaper u_shaper (
+      .clk(clk),
+      .rst_n(rst_n),
+      .breakout(cfg.breakout),
+      .overspeed(cfg.ecs_overspeed),
+      .port_rate(cfg.ecs_port_rate),
+      .credit(credit),
+      .charge_valid(bank_charge_valid),
+      .charge_lane(bank_charge_lane),
+      .charge_bytes(bank_charge_bytes),
+      .charge_cells(bank_charge_cells),
+      .lane_open(lane_open),
+      .cell_open(cell_open)
+  );
+
+  // Count the link receive buffers asserting xoff
+  localparam int unsigned LINK_COUNT_W = $clog2(NUM_LINKS + 1);
+
+  logic [LINK_COUNT_W-1:0] links_busy;
+  logic                    links_slow;
+  logic                    links_stop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      links_busy <= '0;
+    end else begin
+      links_busy <= LINK_COUNT_W'($countones(link_rx_busy));
+    end
+  end
+
+  // A level of zero turns its throttle off
+  assign links_slow = (cfg.ecs_link_slow != '0) && (links_busy >= cfg.ecs_link_slow);
+  assign links_stop = (cfg.ecs_link_stop != '0) && (links_busy >= cfg.ecs_link_stop);
 
   // Hierarchy over the active lists
   logic              request_valid;
@@ -309,17 +393,21 @@ module bvx_ecs
       .class_strict(cfg.ecs_class_strict),
       .class_quantum(cfg.ecs_class_quantum),
       .credit(credit),
-      .enable(engine_ready && !stop && (link_rx_busy == '0)),
-      .slow(slow),
+      .enable(engine_ready && !stop && !links_stop && cell_open),
+      .slow(slow || links_slow),
       .queue_open(queue_open),
+      .lane_open(lane_open),
       .request_valid(request_valid),
       .request_ready(request_ready),
       .request_flow(request_flow),
+      .attempt_ending(attempt_ending),
+      .attempt_flow(attempt_flow),
       .result_valid(result_valid),
       .result(result),
       .append_valid(append_valid),
       .append_ready(append_ready),
-      .append_flow(append_flow)
+      .append_flow(append_flow),
+      .append_strict(append_strict)
   );
 
   // Choose the grant attempt, flow status or walker visit that joins the arrival this cycle

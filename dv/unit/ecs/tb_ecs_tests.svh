@@ -117,6 +117,9 @@
     aging_time   = 0;
     refresh_time = 0;
     restart();
+
+    // Lift the port shapers so that only the pick rate is measured
+    cfg.ecs_overspeed = 8'd255;
     for (int lane = 0; lane < lanes; lane++) begin
       for (int tclass = 0; tclass < classes; tclass++) begin
         for (int source = 0; source < 2; source++) active.push_back(flow_of(lane, tclass, 2 * lane + source));
@@ -306,6 +309,279 @@
     active.push_back(flow_of(6, 6, 23));
     active.push_back(flow_of(6, 6, 24));
     run_shares("strict classes on weighted ports", active);
+  endtask
+
+  // Port rate in bytes per cycle from its share of the 1,024-bit host bus, the overspeed and
+  // the rate field
+  function automatic real port_rate_bytes(int lane);
+    real lane_bytes;
+    int  field;
+    int  lanes;
+    lane_bytes = 1024.0 / 8.0 / 8.0;
+    field = int'(cfg.ecs_port_rate[12*lane+:12]);
+    if (field != 0) return lane_bytes * real'(field) / 256.0;
+    if (!cfg.breakout[0]) lanes = 8;
+    else if (!cfg.breakout[1+lane/4]) lanes = 4;
+    else if (!cfg.breakout[3+lane/2]) lanes = 2;
+    else lanes = 1;
+    return lane_bytes * real'(lanes) * real'(cfg.ecs_overspeed) / 16.0;
+  endfunction
+
+  // Saturated ports receive grants at their shaped rate
+  task automatic test_port_shaping(string name, logic [6:0] breakout, int overspeed, int rated_lane, int rate,
+                                   int ports[$]);
+    longint start_bytes[NUM_LANES];
+    longint window;
+    int     bad;
+    $display("test port shaping, %s", name);
+    default_config();
+    cfg.credit_size = CREDIT_1024;
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.breakout      = breakout;
+    cfg.ecs_overspeed = 8'(overspeed);
+    if (rated_lane >= 0) cfg.ecs_port_rate[12*rated_lane+:12] = 12'(rate);
+    foreach (ports[index]) begin
+      for (int source = 0; source < 3; source++) begin
+        send_status(flow_of(ports[index], source % 2, 7 * index + source), 64'd4_000_000, 1, 0, 0);
+      end
+    end
+    repeat (3000) @(posedge clk);
+    window = 40000;
+    foreach (ports[index]) begin
+      start_bytes[ports[index]] = 0;
+      for (int tclass = 0; tclass < 2; tclass++) begin
+        for (int source = 0; source < NUM_ADAPTERS; source++) begin
+          start_bytes[ports[index]] += granted_bytes[flow_of(ports[index], tclass, source)];
+        end
+      end
+    end
+    repeat (window) @(posedge clk);
+    bad = 0;
+    foreach (ports[index]) begin
+      longint bytes;
+      real    expected;
+      bytes = -start_bytes[ports[index]];
+      for (int tclass = 0; tclass < 2; tclass++) begin
+        for (int source = 0; source < NUM_ADAPTERS; source++) begin
+          bytes += granted_bytes[flow_of(ports[index], tclass, source)];
+        end
+      end
+      expected = port_rate_bytes(ports[index]) * real'(window);
+      $display("  port at lane %0d: %0d bytes granted, %0.0f expected", ports[index], bytes, expected);
+      if (real'(bytes) > expected * 1.005 + 2.0 * credit_of() || real'(bytes) < expected * 0.995 - 2.0 * credit_of()) begin
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("port shaping, %s: %0d ports off their rate", name, bad));
+  endtask
+
+  // Append one 256-byte packet per flow and period, spread evenly over the period
+  task automatic sparse_traffic(int flows[$], int period, int cycles, output longint offered);
+    offered = 0;
+    for (int step = 0; step < cycles; step++) begin
+      foreach (flows[index]) begin
+        if ((step + index * period / flows.size()) % period == 0) begin
+          append_packet(flows[index], 256);
+          offered += 256;
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic longint arrived_sum(int flows[$]);
+    longint sum;
+    sum = 0;
+    foreach (flows[index]) sum += arrived_bytes[flows[index]];
+    return sum;
+  endfunction
+
+  // Sparse flows use half of each credit, and the port still carries its full rate
+  task automatic test_sparse_shaping();
+    int     flows[$];
+    longint start;
+    longint offered;
+    longint carried;
+    real    rate;
+    int     window;
+    $display("test port shaping with sparse flows");
+    default_config();
+    aging_time   = 300;
+    refresh_time = 2000;
+    restart();
+    cfg.breakout = 7'h07;
+    cfg.ecs_port_rate[11:0] = 12'd256;
+    rate   = port_rate_bytes(0);
+    window = 30000;
+    for (int source = 0; source < 64; source++) flows.push_back(flow_of(0, 0, source));
+
+    // Below the rate every packet passes
+    sparse_traffic(flows, 1170, 4000, offered);
+    start = arrived_sum(flows);
+    sparse_traffic(flows, 1170, window, offered);
+    carried = arrived_sum(flows) - start;
+    $display("  below the rate: %0d bytes offered, %0d carried, port rate %0.1f bytes per cycle", offered,
+             carried, rate);
+    check(real'(carried) >= 0.95 * real'(offered),
+          $sformatf("sparse shaping: %0d of %0d offered bytes carried below the rate", carried, offered));
+
+    // Above the rate the port is held to it
+    sparse_traffic(flows, 512, 4000, offered);
+    start = arrived_sum(flows);
+    sparse_traffic(flows, 512, window, offered);
+    carried = arrived_sum(flows) - start;
+    $display("  above the rate: %0d bytes offered, %0d carried, %0.0f expected", offered, carried,
+             rate * real'(window));
+    check(real'(carried) <= rate * real'(window) * 1.01 + real'(34 * credit_of()),
+          $sformatf("sparse shaping: %0d bytes carried above the rate", carried));
+    check(real'(carried) >= rate * real'(window) * 0.97,
+          $sformatf("sparse shaping: only %0d bytes carried above the rate", carried));
+    settle(600, 600000);
+    check_drained("sparse shaping");
+    check_released("sparse shaping");
+  endtask
+
+  // Grants stay under one admitted cell per cycle whatever the packet size
+  task automatic test_cell_shaper(string name, int packet_bytes, cell_size_e cell_size, credit_size_e credit_size);
+    int     active[$];
+    longint start;
+    real    cells_per_cycle;
+    $display("test cell shaper, %s", name);
+    default_config();
+    cfg.cell_size   = cell_size;
+    cfg.credit_size = credit_size;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.ecs_overspeed = 8'd255;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int source = 0; source < 2; source++) active.push_back(flow_of(lane, source, 3 * lane + source));
+    end
+    foreach (active[index]) begin
+      for (int packet = 0; packet < 1000 * cell_size_bytes(cell_size) / packet_bytes; packet++) begin
+        append_packet(active[index], packet_bytes);
+      end
+    end
+    repeat (3000) @(posedge clk);
+    start = total_grants;
+    repeat (10000) @(posedge clk);
+
+    // The estimate rounds bytes per cell down to a step at most 25% below the true value
+    cells_per_cycle = real'(total_grants - start) * real'(credit_of()) * real'(cells_of(packet_bytes))
+                    / real'(packet_bytes) / 10000.0;
+    $display("  %0d grants, %0.3f cells per cycle", total_grants - start, cells_per_cycle);
+    // Allow the shaper's burst of 128 cells and one grant in flight at either end of the window
+    check(cells_per_cycle <= 1.0 + real'(128 + credit_of() / 64) / 10000.0,
+          $sformatf("cell shaper, %s: %0.3f cells per cycle", name, cells_per_cycle));
+    check(cells_per_cycle >= 0.8, $sformatf("cell shaper, %s: only %0.3f cells per cycle", name,
+                                            cells_per_cycle));
+    if (cells_per_cycle < 0.8) show_lists();
+    sources_send = 1'b1;
+    aging_time   = 300;
+    settle(600, 400000);
+    check_drained(name);
+    check_released(name);
+  endtask
+
+  // Per-source weights share a list, and a strict source takes it while it has need
+  task automatic test_source_table();
+    int     weighted[$];
+    int     weights[$];
+    int     strict_flow;
+    longint start_grants[NUM_FLOWS];
+    longint window_total;
+    longint weight_sum;
+    int     bad;
+    $display("test per-source weights and strict sources");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    busy_period  = 4;
+    restart();
+    weights = '{512, 1024, 2048, 3072, 0};
+    weight_sum = 0;
+    foreach (weights[index]) begin
+      int source;
+      source = 20 + 9 * index;
+      weighted.push_back(flow_of(5, 3, source));
+      cfg.ecs_source_weight[12*source+:12] = 12'(weights[index]);
+      weight_sum += (weights[index] == 0) ? int'(cfg.ecs_source_quantum) : weights[index];
+    end
+    foreach (weighted[index]) send_status(weighted[index], 64'd4_000_000, 1, 0, 0);
+    repeat (3000) @(posedge clk);
+    foreach (weighted[index]) start_grants[weighted[index]] = grants[weighted[index]];
+    window_total = total_grants;
+    repeat (30000) @(posedge clk);
+    window_total = total_grants - window_total;
+    bad = 0;
+    foreach (weighted[index]) begin
+      real expected;
+      real got;
+      int  weight;
+      weight   = (weights[index] == 0) ? int'(cfg.ecs_source_quantum) : weights[index];
+      expected = real'(window_total) * real'(weight) / real'(weight_sum);
+      got      = real'(grants[weighted[index]] - start_grants[weighted[index]]);
+      $display("  source weight %0d: %0.0f grants, expected %0.1f", weight, got, expected);
+      if (got > expected * 1.04 + 8.0 || got < expected * 0.96 - 8.0) bad++;
+    end
+    check(window_total > 1000, $sformatf("source table: only %0d grants in the window", window_total));
+    check(bad == 0, $sformatf("source table: %0d weighted sources outside their share", bad));
+
+    // A strict source in the same list takes every grant while it has need
+    strict_flow = flow_of(5, 3, 90);
+    cfg.ecs_source_strict[90] = 1'b1;
+    send_status(strict_flow, 40 * credit_of(), 1, 0, 0);
+    while (grants[strict_flow] == 0 && cycle - test_start < 200000) @(posedge clk);
+    foreach (weighted[index]) start_grants[weighted[index]] = grants[weighted[index]];
+    while (grants[strict_flow] < 40 && cycle - test_start < 200000) @(posedge clk);
+    window_total = 0;
+    foreach (weighted[index]) window_total += grants[weighted[index]] - start_grants[weighted[index]];
+    $display("  strict source took 40 grants while the weighted sources took %0d", window_total);
+    check(grants[strict_flow] == 40, $sformatf("source table: strict source got %0d of 40 grants", grants[strict_flow]));
+    check(window_total <= 2, $sformatf("source table: %0d weighted grants beside a strict source", window_total));
+  endtask
+
+  // Links in xoff slow or stop the grants at their programmed counts
+  task automatic test_link_throttle();
+    longint start;
+    longint slow_grants;
+    longint stopped_grants;
+    $display("test throttling on link receive buffers");
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.ecs_overspeed = 8'd255;
+    for (int source = 0; source < 8; source++) begin
+      send_status(flow_of(source, 0, source), 64'd4_000_000, 1, 0, 0);
+    end
+    repeat (2000) @(posedge clk);
+
+    // One link busy with slow at one link and stop at two
+    cfg.ecs_link_slow = 5'd1;
+    cfg.ecs_link_stop = 5'd2;
+    busy_period = 1_000_000;
+    repeat (100) @(posedge clk);
+    start = total_grants;
+    repeat (8000) @(posedge clk);
+    slow_grants = total_grants - start;
+
+    // The same link stops every grant at a stop level of one
+    cfg.ecs_link_stop = 5'd1;
+    repeat (100) @(posedge clk);
+    start = total_grants;
+    repeat (8000) @(posedge clk);
+    stopped_grants = total_grants - start;
+    busy_period = 0;
+    $display("  %0d grants while slowed, %0d while stopped", slow_grants, stopped_grants);
+    check(slow_grants >= 1900 && slow_grants <= 2010,
+          $sformatf("link throttle: %0d grants in 8000 slowed cycles, one every four expected", slow_grants));
+    check(stopped_grants == 0, $sformatf("link throttle: %0d grants while stopped", stopped_grants));
   endtask
 
   // An open flow at its quota gives way to a waiting flow
@@ -568,6 +844,10 @@
     for (int index = 0; index < NUM_LANES; index++) cfg.ecs_port_quantum[12*index+:12] = 12'(random_range(256, 4095));
     for (int index = 0; index < NUM_CLASSES; index++) cfg.ecs_class_quantum[12*index+:12] = 12'(random_range(256, 4095));
     cfg.ecs_source_quantum = 12'(random_range(0, 4095));
+    for (int source = 0; source < NUM_ADAPTERS; source++) begin
+      cfg.ecs_source_weight[12*source+:12] = (random_below(2) == 0) ? 12'(random_range(0, 4095)) : '0;
+      cfg.ecs_source_strict[source] = random_below(16) == 0;
+    end
     cfg.ecs_flow_quota     = 16'(random_range(512, 65535));
     aging_time          = random_range(100, 800);
     refresh_time        = random_range(500, 3000);
@@ -633,6 +913,16 @@
     test_shares();
     test_grant_rate(8, 8);
     test_grant_rate(1, 1);
+    test_source_table();
+    test_link_throttle();
+    test_cell_shaper("64-byte packets", 64, CELL_SIZE_128, CREDIT_512);
+    test_cell_shaper("64-byte packets, 4096-byte credit", 64, CELL_SIZE_192, CREDIT_4096);
+    test_cell_shaper("1500-byte packets in 128-byte cells", 1500, CELL_SIZE_128, CREDIT_1024);
+    test_cell_shaper("256-byte packets in 256-byte cells", 256, CELL_SIZE_256, CREDIT_2048);
+    test_port_shaping("four 2-lane ports, one rated at half a lane", 7'h07, 20, 4, 128, '{0, 2, 4, 6});
+    test_port_shaping("one 8-lane port", 7'h00, 12, -1, 0, '{0});
+    test_port_shaping("4-lane, 2-lane and two 1-lane ports, one rated at 0.39 lane", 7'h45, 18, 7, 100, '{0, 4, 6, 7});
+    test_sparse_shaping();
     test_quota();
     test_reported_cells();
     test_packet_in_flight();
