@@ -1269,12 +1269,29 @@ context table with its summaries and skip counts, and the 176 counters.
 Synthesis
 ---------
 
-``make synth`` maps the full-size design onto ASAP7 and times it at 533 MHz. Yosys reads
-the whole design with ``read_slang`` and keeps one module per unit instance. Each unit is
-then synthesized and timed in a run of its own, and the figures of the units are added up.
-The flat design is too large for one run in the time and memory of a shared build
-machine. Only link 0 is synthesized, so multiply the link figures by 16 for the device.
-The top-level glue (the reorder timer hold) is not synthesized.
+``make synth`` maps the full-size design onto ASAP7 and times it at 533 MHz. Yosys
+elaborates the whole design once with ``read_slang`` and writes it to ``bvx_top.il`` in
+the build folder. Each unit is then read from that file as ``bvx_top`` instantiates it,
+synthesized and timed in a run of its own, and the figures of the units are added up. The
+flat design is too large for one run in the time and memory of a shared build machine.
+Only link 0 is synthesized, so multiply the link figures by 16 for the device. The
+top-level glue (the reorder timer hold), the multicast pause source (``bvx_mc_pause``) and
+the restart handshake unit (``bvx_rst``) are not synthesized.
+
+The units run two at a time by default. You can set ``SYN_JOBS`` for more or fewer at a
+time, ``SYN_UNITS`` for a subset (for example ``SYN_UNITS="dsp ecs" make synth``) and
+``SYN_TIMEOUT`` for the time limit of one unit, 5,400 s by default. The script prints the
+run time and peak memory of every unit. A unit that ends with status 137 was killed, most
+often by the kernel for lack of memory, so run fewer units at a time. The larger units
+(``bvx_ibm``, ``bvx_eoq``, ``bvx_ero``) take about 3 GB each.
+
+Generic synthesis runs the coarse steps of the Yosys ``synth`` script, maps the memories
+that stay in flops, and then does one fast optimization pass instead of the full loop,
+which took most of the run on the larger units. Adders use the Kogge-Stone carry network
+of the OpenROAD flow. ABC maps the logic with its delay-oriented mapper ``&nf``, then
+buffers and sizes it against a ``BUFx2`` driver. It computes no structural choices
+(``dch``), because that step did not finish on the larger units. Note that the slack
+figures are therefore somewhat pessimistic against a full mapping.
 
 For synthesis, ``syn/synth.sh`` swaps ``rtl/common/bvx_ram_1p.sv`` and
 ``rtl/common/bvx_regfile_1r1w.sv`` for the versions in ``syn/rtl``, which instantiate the
@@ -1309,41 +1326,32 @@ macros), the macro count, the flop count, the worst slack, the total negative sl
 the number of failing endpoints, followed by the five worst paths of each unit. It fails
 when a unit lacks the cell statistics or one of the timing sections.
 
-The table gives the figures of a ``make synth`` run on an earlier state of this release,
-before the last unit changes were merged, so they show where the design stands rather
-than its final numbers. Since that run the link CRC-32 has been rewritten as one XOR tree
-per output bit and has not been timed again. Area is in square microns and includes the
-macros. Slack is in picoseconds. The link row is one link,
-so multiply it by 16 for the device.
+The table gives the figures of a ``make synth`` run on this release. The target is 533 MHz
+(1,876 ps) at the slow corner, which a unit meets with a worst slack of zero or more and
+no failing endpoint. Area is in square microns and includes the macros. Slack is in
+picoseconds. The link row is one link, so multiply it by 16 for the device.
 
-=====================  =======  ==========  ======  ======  ===========  =========
-Unit                   Cells    Area        Macros  Flops   Worst slack  Failing
-=====================  =======  ==========  ======  ======  ===========  =========
-``bvx_hrx``            17,261   2,758       0       3,331   254          0
-``bvx_dsp``            139,394  33,370      260     20,646  -3,280       2,083
-``bvx_lnk``, one link  99,821   21,051      34      16,373  -1,179       134
-``bvx_msg_merge``      12,323   1,440       0       598     1,132        0
-``bvx_hlt``            16,457   2,358       0       2,784   1,382        0
-``bvx_eps``            48,695   6,362       0       7,093   664          0
-``bvx_ecs``            207,066  296,356     80      27,654  -1,341       18,594
-``bvx_reg``            127,136  90,317      36      22,935  -12,926      12,993
-=====================  =======  ==========  ======  ======  ===========  =========
+=====================  =======  =======  ======  ======  ============  =======
+Unit                   Cells    Area     Macros  Flops   Worst slack   Failing
+=====================  =======  =======  ======  ======  ============  =======
+``bvx_hrx``            78,178   10,213   0       11,991  153           0
+``bvx_ibm``                                              not finished
+``bvx_vca``                                              not finished
+``bvx_dsp``            187,854  35,905   4       20,017  393           0
+``bvx_lnk``, one link  93,620   20,860   34      16,429  192           0
+``bvx_msg_merge``      20,016   2,084    0       1,025   946           0
+``bvx_hlt``            27,645   4,001    0       5,172   838           0
+``bvx_ero``                                              not finished
+``bvx_eoq``                                              not finished
+``bvx_ecs``            353,926  335,278  88      29,098  -847          10,936
+``bvx_eps``            65,905   8,275    0       9,020   210           0
+``bvx_reg``            258,203  103,897  36      30,369  411           0
+=====================  =======  =======  ======  ======  ============  =======
 
-``bvx_ibm``, ``bvx_vca``, ``bvx_eoq`` and ``bvx_ero`` have no figures yet.
-Their runs did not finish in the time available, and the ``bvx_ibm`` run was stopped by
-the machine running out of memory. The table therefore gives no device total.
-
-The failing paths of the units that were timed are these:
-
-* ``bvx_lnk``: the CRC-32 update of a 128-bit beat with its byte mask, from
-  ``u_rx.beat`` to ``u_rx.crc_state``, is 63 cell stages deep and misses by about
-  1,180 ps.
-* ``bvx_dsp``: the path from ``u_ready.count`` through the class pick to the address of
-  the ``u_ready.u_budget`` tiles takes about 1,580 ps of logic, and the address then
-  drives 65 macro pins. It misses by 3,280 ps.
-* ``bvx_ecs``: the path from ``u_sched.count`` to the address of the flow table tiles is
-  69 cell stages deep and misses by 1,341 ps.
-* ``bvx_reg``: the port map write decode, from ``cfg`` to the live-bank bits of
-  ``u_groups.u_lanes``. This unit was mapped before buffering was added to the script, so
-  its slack is dominated by nets with thousands of loads and does not measure the logic
-  depth.
+Every unit that finished meets 533 MHz except ``bvx_ecs``. Its worst path runs from the
+address stage in front of the flow table through the address compare and the bank choice
+of the two-bank table to the address pins of the table macros, and misses by 847 ps at
+10,936 endpoints. ``bvx_ibm``, ``bvx_vca``, ``bvx_ero`` and ``bvx_eoq`` did not finish in
+that run. Each takes about an hour and 3 GB on a loaded build machine, and earlier runs of
+``bvx_ibm`` and ``bvx_eoq`` were killed for lack of memory. These four units have not been
+timed, so the table gives no device total.
