@@ -189,7 +189,9 @@ enum bvx_counter {
   BVX_RESTART_NEW = 33,
   BVX_RESTART_STALE = 34,
   BVX_RESTART_OUT = 35,
-  BVX_DSP_FLUSHES = 36
+  BVX_DSP_FLUSHES = 36,
+  BVX_VCA_AGED = 37,
+  BVX_VCA_REFRESH = 38
 };
 
 /* Link counters */

@@ -350,6 +350,8 @@ module bvx_top
       .cells(ingress_cells),
       .token(token),
       .topup(topup),
+      .flush(unreachable_flush),
+      .peer_reset(peer_reset_vca),
       .grant_in(grant_in),
       .status_out(status_out),
       .events(vca_events)
@@ -504,7 +506,6 @@ module bvx_top
   );
 
   // Keep done low for each unit that has not yet connected its side of the peer restart
-  assign peer_reset_vca.done = 1'b0;
   assign peer_reset_ecs.done = 1'b0;
 
   // Egress port scheduler and host transmit
