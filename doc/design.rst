@@ -1416,6 +1416,7 @@ Every unit that finished meets 533 MHz except ``bvx_ecs``. Its worst path runs f
 address stage in front of the flow table through the address compare and the bank choice
 of the two-bank table to the address pins of the table macros, and misses by 847 ps at
 10,936 endpoints. ``bvx_ibm``, ``bvx_vca``, ``bvx_ero`` and ``bvx_eoq`` did not finish in
-that run. Each takes about an hour and 3 GB on a loaded build machine, and earlier runs of
-``bvx_ibm`` and ``bvx_eoq`` were killed for lack of memory. These four units have not been
-timed, so the table gives no device total.
+that run. Each takes more than an hour and about 3 GB on a loaded build machine. Earlier
+runs of ``bvx_ibm`` and ``bvx_eoq`` were killed for lack of memory, and one of ``bvx_ero``
+reached the default time limit. These four units have not been timed, so the table gives
+no device total.
