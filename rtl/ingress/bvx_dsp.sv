@@ -35,9 +35,9 @@ module bvx_dsp
   logic [1:0]           message_dropped;
   logic [15:0]          messages_owed;
   logic [NUM_ADAPTERS-1:0] flushed;
-  logic                 flush_event;
-  logic                 restart;
-  logic                 restart_done;
+  logic                    flush_event;
+  logic                    restart;
+  logic                    restart_done;
 
   // Service selection
   bvx_dsp_ready u_ready (

@@ -21,6 +21,7 @@ module bvx_reg
   bvx_table_if.owner                   port_map,
   bvx_table_if.owner                   mc_adapter_table,
   bvx_table_if.owner                   mc_lane_table,
+  bvx_table_if.reader                  source_stats,
   output logic [NUM_MC_GROUPS-1:0]     mc_group_valid,
   input  hrx_events_t                  hrx_events,
   input  ibm_events_t                  ibm_events,
@@ -30,6 +31,8 @@ module bvx_reg
   input  logic                         merge_dropped,
   input  hlt_events_t                  hlt_events,
   input  hlt_status_t                  hlt_status,
+  input  rst_events_t                  rst_events,
+  input  logic [RESTART_STATE_W-1:0]   restart_peer_state,
   input  ero_events_t                  ero_events,
   input  eoq_events_t                  eoq_events,
   input  ecs_events_t                  ecs_events,
@@ -42,7 +45,7 @@ module bvx_reg
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
   localparam int unsigned GLOBAL_COUNTERS = 37;
-  localparam int unsigned LINK_COUNTERS = 9;
+  localparam int unsigned LINK_COUNTERS = 11;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
   localparam int unsigned COUNTER_ID_W = $clog2(NUM_COUNTERS);
@@ -95,6 +98,9 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_LINK_STATUS = 16'h0184;
   localparam logic [APB_ADDR_W-1:0] ADDR_EOQ_MC_ADMIT = 16'h01A0;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_PAUSE = 16'h0188;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_CONFIG = 16'h018C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_PEER = 16'h0190;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_PEER_STATE = 16'h0194;
   localparam logic [APB_ADDR_W-1:0] ADDR_DSP_HOLD_DOWN = 16'h01B0;
   localparam logic [APB_ADDR_W-1:0] ADDR_DSP_FLUSH_HOLD = 16'h01B4;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
@@ -104,6 +110,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_LINK_COUNTERS = 16'h1100;
   localparam logic [APB_ADDR_W-1:0] ADDR_PORT_MAP_BASE = 16'h2000;
   localparam logic [APB_ADDR_W-1:0] ADDR_HOST_STATS = 16'h3000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SOURCE_STATS = 16'h4000;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_OCCUPANCY = 16'h00D0;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_HIGH_WATER = 16'h00D4;
 
@@ -124,6 +131,9 @@ module bvx_reg
   // Register storage
   logic [ADAPTER_W-1:0]     adapter_id;
   logic [7:0]               restart_number;
+  logic                     restart_enable;
+  logic [15:0]              restart_refresh;
+  logic [ADAPTER_W-1:0]     restart_peer;
   logic [1:0]               cell_size_code;
   logic [1:0]               credit_size_code;
   logic [3:0]               num_classes;
@@ -206,6 +216,7 @@ module bvx_reg
   logic [STAT_W-1:0]       stats_counter;
   logic [31:0]             stats_word;
   logic [31:0]             stats_snapshot;
+  logic                    source_selected;
 
   // Count initialization cycles
   always_ff @(posedge clk) begin
@@ -230,7 +241,7 @@ module bvx_reg
   assign pslverr      = access_phase && !run;
   assign prdata       = !(access_phase && run) ? '0
                         : map_selected ? 32'(map_read_data)
-                        : stats_selected ? stats_word
+                        : (stats_selected || source_selected) ? stats_word
                         : read_data;
 
   // Write configuration registers
@@ -238,6 +249,9 @@ module bvx_reg
     if (!rst_n) begin
       adapter_id          <= '0;
       restart_number      <= '0;
+      restart_enable      <= 1'b0;
+      restart_refresh     <= 16'h1000;
+      restart_peer        <= '0;
       cell_size_code      <= CELL_SIZE_256;
       credit_size_code    <= CREDIT_1024;
       num_classes         <= 4'd8;
@@ -328,6 +342,11 @@ module bvx_reg
         ADDR_HLT_RETURN: hlt_return_hold <= pwdata[19:0];
         ADDR_HLT_ERROR: hlt_error <= pwdata & 32'hff0f_ffff;
         ADDR_MC_PAUSE: mc_pause <= pwdata;
+        ADDR_RESTART_CONFIG: begin
+          restart_enable  <= pwdata[0];
+          restart_refresh <= pwdata[31:16];
+        end
+        ADDR_RESTART_PEER: restart_peer <= pwdata[ADAPTER_W-1:0];
         ADDR_DSP_HOLD_DOWN: dsp_hold_down <= pwdata[19:0];
         ADDR_DSP_FLUSH_HOLD: dsp_flush_hold <= pwdata[15:0];
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
@@ -377,7 +396,7 @@ module bvx_reg
   assign irq_event[6] = (link_message_dropped != '0) || merge_dropped;
   assign irq_event[7] = vca_events.grant_stale || ecs_events.status_stale;
   assign irq_event[8] = vca_events.credit_clamped;
-  assign irq_event[9] = 1'b0;
+  assign irq_event[9] = rst_events.restart_new;
   assign irq_event[10] = dsp_events.flush;
 
   always_comb begin
@@ -472,6 +491,10 @@ module bvx_reg
     counter_event[29] = ibm_events.drop_class_limit;
     counter_event[30] = ibm_events.drop_headroom;
     counter_event[31] = dsp_events.mc_dropped;
+    counter_event[32] = rst_events.restart_in;
+    counter_event[33] = rst_events.restart_new;
+    counter_event[34] = rst_events.restart_stale;
+    counter_event[35] = rst_events.restart_out;
     counter_event[36] = dsp_events.flush;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
@@ -483,6 +506,8 @@ module bvx_reg
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+6] = lnk_events[link].cell_flushed;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+7] = hlt_events.link_down[link];
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+8] = lnk_events[link].cell_overflow;
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+9] = lnk_events[link].epoch_cell;
+      counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+10] = lnk_events[link].epoch_message;
     end
   end
 
@@ -585,14 +610,20 @@ module bvx_reg
       .read_data(stats_entry[1])
   );
 
-  // Return a low word and keep its high word for the next high-word read
+  // Reorder events per source, read from the reorder unit
+  assign source_selected      = (paddr[15:12] == ADDR_SOURCE_STATS[15:12]);
+  assign source_stats.read    = setup_phase && source_selected;
+  assign source_stats.address = paddr[3+:SOURCE_STAT_W];
+
+  // Return a low word and keep its high word for the next high-word read of either region
   assign stats_read_entry = stats_entry[stats_transmit];
-  assign stats_counter    = paddr[3] ? stats_read_entry[STAT_W-1:0] : stats_read_entry[2*STAT_W-1:STAT_W];
+  assign stats_counter    = source_selected ? source_stats.data
+                            : paddr[3] ? stats_read_entry[STAT_W-1:0] : stats_read_entry[2*STAT_W-1:STAT_W];
   assign stats_word       = paddr[2] ? stats_snapshot : stats_counter[31:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) stats_snapshot <= '0;
-    else if (access_phase && run && stats_selected && !pwrite && !paddr[2]) begin
+    else if (access_phase && run && (stats_selected || source_selected) && !pwrite && !paddr[2]) begin
       stats_snapshot <= stats_counter[STAT_W-1:32];
     end
   end
@@ -638,6 +669,9 @@ module bvx_reg
       ADDR_HLT_ERROR: read_data_next = hlt_error;
       ADDR_LINK_STATUS: read_data_next = hlt_status;
       ADDR_MC_PAUSE: read_data_next = mc_pause;
+      ADDR_RESTART_CONFIG: read_data_next = {restart_refresh, 15'd0, restart_enable};
+      ADDR_RESTART_PEER: read_data_next = 32'(restart_peer);
+      ADDR_RESTART_PEER_STATE: read_data_next = 32'(restart_peer_state);
       ADDR_DSP_HOLD_DOWN: read_data_next = {12'd0, dsp_hold_down};
       ADDR_DSP_FLUSH_HOLD: read_data_next = 32'(dsp_flush_hold);
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
@@ -736,6 +770,9 @@ module bvx_reg
     cfg.hlt_error_threshold    = hlt_error[31:24];
     cfg.lnk_pause_refresh      = mc_pause[15:0];
     cfg.lnk_pause_expiry       = mc_pause[31:16];
+    cfg.restart_enable         = restart_enable;
+    cfg.restart_refresh        = restart_refresh;
+    cfg.restart_peer           = restart_peer;
     cfg.dsp_hold_down          = dsp_hold_down;
     cfg.dsp_flush_hold         = dsp_flush_hold;
     cfg.ero_skew_timeout       = ero_skew;

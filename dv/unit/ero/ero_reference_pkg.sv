@@ -72,6 +72,9 @@ package ero_reference_pkg;
     int            overrun_drops;
     int            packet_drops;
     int            skips              [SOURCES];
+    int            source_late        [SOURCES];
+    int            source_overruns    [SOURCES];
+    int            source_timeouts    [SOURCES];
     int            releases;
     int            errors;
 
@@ -94,7 +97,12 @@ package ero_reference_pkg;
         last_active[reorder_context] = 0;
         for (int entry = 0; entry < WINDOW; entry++) waiting[reorder_context][entry] = 0;
       end
-      foreach (skips[source]) skips[source] = 0;
+      foreach (skips[source]) begin
+        skips[source] = 0;
+        source_late[source] = 0;
+        source_overruns[source] = 0;
+        source_timeouts[source] = 0;
+      end
       overrun_pending = 0;
       flows.delete();
       expected_free.delete();
@@ -149,12 +157,14 @@ package ero_reference_pkg;
       if (d >= 32768) begin
         expected_free[slot] = 1;
         late_drops++;
+        source_late[arriving.source]++;
         return "late";
       end
       if (d >= WINDOW) begin
         int seq = lowest(source);
         int target = (arriving.seq - (WINDOW - 1)) & 16'hffff;
         overrun_drops++;
+        source_overruns[arriving.source]++;
         if (seq < 0 || distance(
                 seq, release_point[source]
             ) >= distance(
@@ -177,6 +187,7 @@ package ero_reference_pkg;
       if (waiting[source][entry]) begin
         expected_free[slot] = 1;
         late_drops++;
+        source_late[arriving.source]++;
         return "duplicate";
       end
       waiting[source][entry] = 1;
@@ -279,6 +290,8 @@ package ero_reference_pkg;
              timeout
              ));
       end
+      if (source < SOURCES && seq != release_point[source] && !below_target(source, seq))
+        source_timeouts[source]++;
       add_skips(source, distance(seq, release_point[source]));
       last_active[source] = cycle;
       release_point[source]  = (seq + 1) & 16'hffff;
@@ -367,6 +380,47 @@ package ero_reference_pkg;
           packet_drops++;
           reassembly_timeouts++;
         end
+      end
+    endfunction
+
+    // Free a waiting cell that the flush of a restarted peer takes out of its window
+    function void flush_release(int reorder_context, int seq);
+      int entry = seq % WINDOW;
+      if (!waiting[reorder_context][entry] || waiting_seq[reorder_context][entry] != seq) begin
+        fail($sformatf("context %0d flushed %0d, which does not wait", reorder_context, seq));
+        return;
+      end
+      expected_free[waiting_slot[reorder_context][entry]] = 1;
+      waiting[reorder_context][entry] = 0;
+      waiting_count[reorder_context]--;
+      release_point[reorder_context] = (seq + 1) & 16'hffff;
+    endfunction
+
+    // Drop a cell of a peer whose contexts are being flushed
+    function void flush_drop(model_cell_t arriving, int slot);
+      expected_free[slot] = 1;
+      late_drops++;
+      source_late[arriving.source]++;
+    endfunction
+
+    // Forget a restarted peer: its contexts rebase and its partial packets are dropped
+    function void restart_source(int source);
+      foreach (flows[key]) begin
+        int flow_source = key[16] ? (key >> 3) & 8'h7f : (key >> 6) & 8'h7f;
+        if (flow_source != source) continue;
+        if (flows[key].state == 1) begin
+          foreach (flows[key].slots[index]) expected_free[flows[key].slots[index]] = 1;
+          packet_drops++;
+        end
+        flows[key].slots.delete();
+        flows[key].state = 0;
+      end
+      foreach (synced[reorder_context]) begin
+        if (reorder_context % SOURCES != source) continue;
+        if (waiting_count[reorder_context] != 0)
+          fail($sformatf("context %0d restarted with %0d cells waiting", reorder_context,
+                         waiting_count[reorder_context]));
+        synced[reorder_context] = 0;
       end
     endfunction
 
