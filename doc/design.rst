@@ -452,7 +452,7 @@ Unreachable flush
 
 ``bvx_dsp_flush`` times every active adapter whose ``reachable`` bit is low, with a
 17-bit count per adapter that a prescaler advances every 256 cycles. A count above
-``DSP_FLUSH_HOLD`` sets the adapter's flush bit, which drives ``flush`` of
+``DSP_FLUSH_HOLD`` in whole steps, rounded up, sets the adapter's flush bit, which drives ``flush`` of
 ``bvx_flush_if`` toward the buffer manager and credit accounting, and clears with the
 count when the adapter is reachable again. An adapter that enters the flush is marked in
 a 128-bit set that a pointer visits one adapter per cycle, so many adapters flushed in one

@@ -1057,8 +1057,7 @@ initialization. Fields not listed read as zero.
      - ``DSP_FLUSH_HOLD``
      - RW
      - 0x00000000
-     - [15:0] hold-down of the unreachable flush in units of 256 cycles, 0 to turn the
-       flush off
+     - [23:0] hold-down of the unreachable flush in cycles, 0 to turn the flush off
 
 Scheduling registers follow the same rules at both ends. Among strict classes the highest
 class number is served first. Weighted classes share by deficit round robin, with a
@@ -1179,11 +1178,12 @@ Unreachable flush
 ~~~~~~~~~~~~~~~~~
 
 An adapter set in ``ACTIVE_ADAPTERS`` that no usable link reaches is timed by the
-dispatcher. Once ``DSP_FLUSH_HOLD`` steps of 256 cycles have passed, the adapter is
-flushed: its bit of the flush vector is set, ``DSP_FLUSHES`` counts one and
-``IRQ_STATUS`` [10] is raised. The flush starts between 256 x ``DSP_FLUSH_HOLD`` + 1
-and 256 x (``DSP_FLUSH_HOLD`` + 1) + 2 cycles after the last cycle in which a usable
-link reached the adapter, and the count follows it by up to 130 cycles. It ends two
+dispatcher in steps of 256 cycles. Once the hold-down of ``DSP_FLUSH_HOLD`` has passed,
+the adapter is flushed: its bit of the flush vector is set, ``DSP_FLUSHES`` counts one and
+``IRQ_STATUS`` [10] is raised. With the hold-down rounded up to whole steps (H = 256 x
+ceil(``DSP_FLUSH_HOLD`` / 256)), the flush starts between H + 1 and H + 258 cycles after
+the last cycle in which a usable link reached the adapter, and the count follows it by up
+to 130 cycles. It ends two
 cycles after a usable link reaches the adapter again, and a later loss starts the
 hold-down afresh. A value of 0 turns the flush off and clears the vector.
 

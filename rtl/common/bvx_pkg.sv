@@ -301,7 +301,7 @@ package bvx_pkg;
     logic [7:0]               ing_multicast_weight;
     logic [7:0]               ing_burst;
     logic [19:0]              dsp_hold_down;
-    logic [15:0]              dsp_flush_hold;
+    logic [23:0]              dsp_flush_hold;
 
     // Ingress admission
     logic [3:0]               ing_voq_shift;

@@ -22,11 +22,13 @@ module bvx_dsp_flush
   logic [NUM_ADAPTERS-1:0]             owed;
   logic [ADAPTER_W-1:0]                visit;
   logic                                enabled;
+  logic [WAIT_W-1:0]                   hold_steps;
 
-  assign enabled   = (cfg.dsp_flush_hold != '0);
-  assign unreached = cfg.active_adapters & ~reachable & {NUM_ADAPTERS{enabled && cfg.run}};
+  assign enabled    = (cfg.dsp_flush_hold != '0);
+  assign hold_steps = WAIT_W'(cfg.dsp_flush_hold[23:TICK_W]) + WAIT_W'(cfg.dsp_flush_hold[TICK_W-1:0] != '0);
+  assign unreached  = cfg.active_adapters & ~reachable & {NUM_ADAPTERS{enabled && cfg.run}};
 
-  // Count the hold-down in steps of 256 cycles
+  // Count the time in steps of 256 cycles, and round the hold-down up to whole steps
   always_ff @(posedge clk) begin
     if (!rst_n) prescale <= '0;
     else prescale <= prescale + 1'b1;
@@ -37,7 +39,7 @@ module bvx_dsp_flush
   // Time each active adapter that no usable link reaches, and flush it once the hold-down is over.
   // A count above the setting waits a whole step, so the flush never comes early.
   for (genvar adapter = 0; adapter < NUM_ADAPTERS; adapter++) begin : g_entering
-    assign entering[adapter] = unreached[adapter] && !flush[adapter] && (waited[adapter] > WAIT_W'(cfg.dsp_flush_hold));
+    assign entering[adapter] = unreached[adapter] && !flush[adapter] && (waited[adapter] > hold_steps);
   end
 
   always_ff @(posedge clk) begin

@@ -161,7 +161,7 @@ module bvx_reg
   logic [31:0]              hlt_error;
   logic [31:0]              mc_pause;
   logic [19:0]              dsp_hold_down;
-  logic [15:0]              dsp_flush_hold;
+  logic [23:0]              dsp_flush_hold;
   logic [15:0]              ero_skew;
   logic [19:0]              ero_reassembly;
   logic [15:0]              ero_stop_limit;
@@ -348,7 +348,7 @@ module bvx_reg
         end
         ADDR_RESTART_PEER: restart_peer <= pwdata[ADAPTER_W-1:0];
         ADDR_DSP_HOLD_DOWN: dsp_hold_down <= pwdata[19:0];
-        ADDR_DSP_FLUSH_HOLD: dsp_flush_hold <= pwdata[15:0];
+        ADDR_DSP_FLUSH_HOLD: dsp_flush_hold <= pwdata[23:0];
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
         ADDR_ERO_REASSEMBLY: ero_reassembly <= pwdata[19:0];
         ADDR_ERO_STOP_LIMIT: ero_stop_limit <= pwdata[15:0];

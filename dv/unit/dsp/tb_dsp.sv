@@ -1332,7 +1332,7 @@ module tb_dsp;
     inactive = port_adapter(95);
     cfg.active_adapters = '1;
     cfg.active_adapters[inactive] = 1'b0;
-    cfg.dsp_flush_hold = 16'd2;
+    cfg.dsp_flush_hold = 24'd512;
     flushed_cells = 0;
     events_before = flush_events;
     for (int index = 0; index < 4; index++) queues.push_back(queue_of(90 + index, index));
