@@ -424,12 +424,12 @@ unlimited budget.
 Numbering and spraying
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Cells from the buffer manager pass through a two-entry FIFO into one output stage. The
-first cell of a multicast packet reads the adapter set of its group from the group table
-as it enters the FIFO. The answer comes a cycle later and waits in a FIFO of its own until
-that cell leaves, or is taken from the table output when the cell leaves in that cycle,
-so unicast cells see no extra stage. Later cells of the packet reuse it, so a table write
-takes effect for packets whose first cell is taken after it. On the way out of the FIFO, a
+Cells from the buffer manager pass through one register stage and a two-entry FIFO into
+one output stage. The first cell of a multicast packet reads the adapter set of its group
+from the group table as it is taken. The answer comes a cycle later and waits in a
+three-entry FIFO of its own until that cell leaves the cell FIFO. Later cells of the
+packet reuse it, so a table write takes effect for packets whose first cell is taken
+after it. On the way out of the FIFO, a
 cell takes the next sequence number of its destination adapter from 128 counters in flops
 (one more serves multicast), and the packet number of its first cell. The header is built
 here, and the link adds ``xoff`` and the HEC.
@@ -1261,7 +1261,7 @@ so multiply it by 16 for the device.
 Unit                   Cells    Area        Macros  Flops   Worst slack  Failing
 =====================  =======  ==========  ======  ======  ===========  =========
 ``bvx_hrx``            17,261   2,758       0       3,331   254          0
-``bvx_dsp``            139,394  33,370      260     20,646  -3,280       2,083
+``bvx_dsp``            143,786  32,193      4       20,017  559          0
 ``bvx_lnk``, one link  99,821   21,051      34      16,373  -1,179       134
 ``bvx_msg_merge``      12,323   1,440       0       598     1,132        0
 ``bvx_hlt``            16,457   2,358       0       2,784   1,382        0
@@ -1279,9 +1279,6 @@ The failing paths of the units that were timed are these:
 * ``bvx_lnk``: the CRC-32 update of a 128-bit beat with its byte mask, from
   ``u_rx.beat`` to ``u_rx.crc_state``, is 63 cell stages deep and misses by about
   1,180 ps.
-* ``bvx_dsp``: the path from ``u_ready.count`` through the class pick to the address of
-  the ``u_ready.u_budget`` tiles takes about 1,580 ps of logic, and the address then
-  drives 65 macro pins. It misses by 3,280 ps.
 * ``bvx_ecs``: the path from ``u_sched.count`` to the address of the flow table tiles is
   69 cell stages deep and misses by 1,341 ps.
 * ``bvx_reg``: the port map write decode, from ``cfg`` to the live-bank bits of

@@ -46,7 +46,9 @@ module bvx_dsp_spray
   logic                                  group_push;
   logic [NUM_ADAPTERS-1:0]               cell_adapters;
   logic [NUM_ADAPTERS-1:0]               packet_adapters;
-  held_cell_t                            fifo_in;
+  logic                                  staged_valid;
+  held_cell_t                            staged;
+  logic                                  fifo_in_ready;
   held_cell_t                            fifo_out;
   logic                                  fifo_valid;
   logic                                  fifo_pop;
@@ -92,20 +94,28 @@ module bvx_dsp_spray
   // Group lookup and cell buffer
   // ---------------------------------------------------------------------------
 
-  // Look up the adapters of a multicast group as the first cell of its packet enters the FIFO. The
-  // answer comes a cycle later and waits in a small FIFO of its own until that cell leaves, so unicast
-  // cells pass without an extra stage. Later cells of the packet reuse the answer.
-  assign take = cells.valid && cells.ready;
+  // Look up the adapters of a multicast group as the first cell of its packet is taken. The answer
+  // comes a cycle later and waits in a small FIFO of its own until that cell leaves the FIFO. Later
+  // cells of the packet reuse the answer. Every cell passes one register stage first.
+  assign cells.ready = !staged_valid || fifo_in_ready;
+  assign take        = cells.valid && cells.ready;
 
   assign mc_adapter_table.read    = take && cells.info.first && cells.info.multicast;
   assign mc_adapter_table.address = cells.info.mc_group;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) lookup_valid <= 1'b0;
-    else lookup_valid <= mc_adapter_table.read;
+    if (!rst_n) begin
+      staged_valid <= 1'b0;
+      lookup_valid <= 1'b0;
+    end else begin
+      if (cells.ready) staged_valid <= cells.valid;
+      lookup_valid <= mc_adapter_table.read;
+    end
   end
 
-  assign fifo_in = '{info: cells.info, data: cells.data};
+  always_ff @(posedge clk) begin
+    if (take) staged <= '{info: cells.info, data: cells.data};
+  end
 
   bvx_fifo #(
     .DEPTH(CELL_FIFO_DEPTH),
@@ -113,9 +123,9 @@ module bvx_dsp_spray
   ) u_cells (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(cells.valid),
-    .in_ready(cells.ready),
-    .in_data(fifo_in),
+    .in_valid(staged_valid),
+    .in_ready(fifo_in_ready),
+    .in_data(staged),
     .out_valid(fifo_valid),
     .out_ready(fifo_pop),
     .out_data(fifo_out),
@@ -124,12 +134,12 @@ module bvx_dsp_spray
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Take the answer from the table output when its cell leaves in the cycle it arrives
+  // Take the answer from the table output if its cell leaves in the cycle it arrives
   assign group_pop  = fifo_pop && fifo_out.info.multicast && fifo_out.info.first;
   assign group_push = lookup_valid && !(group_pop && !group_valid);
 
   bvx_fifo #(
-    .DEPTH(CELL_FIFO_DEPTH),
+    .DEPTH(CELL_FIFO_DEPTH + 1),
     .WIDTH(NUM_ADAPTERS)
   ) u_groups (
     .clk(clk),
