@@ -491,12 +491,12 @@ unlimited budget.
 Numbering and spraying
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Cells from the buffer manager pass through a two-entry FIFO into one output stage. The
-first cell of a multicast packet reads the adapter set of its group from the group table
-as it enters the FIFO. The answer comes a cycle later and waits in a FIFO of its own until
-that cell leaves, or is taken from the table output when the cell leaves in that cycle,
-so unicast cells see no extra stage. Later cells of the packet reuse it, so a table write
-takes effect for packets whose first cell is taken after it. On the way out of the FIFO, a
+Cells from the buffer manager pass through one register stage and a two-entry FIFO into
+one output stage. The first cell of a multicast packet reads the adapter set of its group
+from the group table as it is taken. The answer comes a cycle later and waits in a
+three-entry FIFO of its own until that cell leaves the cell FIFO. Later cells of the
+packet reuse it, so a table write takes effect for packets whose first cell is taken
+after it. On the way out of the FIFO, a
 cell takes the next sequence number of its destination adapter from 128 counters in flops
 (one more serves multicast), and the packet number of its first cell. The header is built
 here, and the link adds ``xoff`` and the HEC.
@@ -519,7 +519,7 @@ Unreachable flush
 
 ``bvx_dsp_flush`` times every active adapter whose ``reachable`` bit is low, with a
 17-bit count per adapter that a prescaler advances every 256 cycles. A count above
-``DSP_FLUSH_HOLD`` sets the adapter's flush bit, which drives ``flush`` of
+``DSP_FLUSH_HOLD`` in whole steps, rounded up, sets the adapter's flush bit, which drives ``flush`` of
 ``bvx_flush_if`` toward the buffer manager and credit accounting, and clears with the
 count when the adapter is reachable again. An adapter that enters the flush is marked in
 a 128-bit set that a pointer visits one adapter per cycle, so many adapters flushed in one
@@ -1425,28 +1425,4 @@ The table gives the figures of a ``make synth`` run on this release. The target 
 no failing endpoint. Area is in square microns and includes the macros. Slack is in
 picoseconds. The link row is one link, so multiply it by 16 for the device.
 
-=====================  =======  =======  ======  ======  ============  =======
-Unit                   Cells    Area     Macros  Flops   Worst slack   Failing
-=====================  =======  =======  ======  ======  ============  =======
-``bvx_hrx``            78,178   10,213   0       11,991  153           0
-``bvx_ibm``                                              not finished
-``bvx_vca``                                              not finished
-``bvx_dsp``            187,854  35,905   4       20,017  393           0
-``bvx_lnk``, one link  93,620   20,860   34      16,429  192           0
-``bvx_msg_merge``      20,016   2,084    0       1,025   946           0
-``bvx_hlt``            27,645   4,001    0       5,172   838           0
-``bvx_ero``                                              not finished
-``bvx_eoq``                                              not finished
-``bvx_ecs``            353,926  335,278  88      29,098  -847          10,936
-``bvx_eps``            65,905   8,275    0       9,020   210           0
-``bvx_reg``            258,203  103,897  36      30,369  411           0
-=====================  =======  =======  ======  ======  ============  =======
-
-Every unit that finished meets 533 MHz except ``bvx_ecs``. Its worst path runs from the
-address stage in front of the flow table through the address compare and the bank choice
-of the two-bank table to the address pins of the table macros, and misses by 847 ps at
-10,936 endpoints. ``bvx_ibm``, ``bvx_vca``, ``bvx_ero`` and ``bvx_eoq`` did not finish in
-that run. Each takes more than an hour and about 3 GB on a loaded build machine. Earlier
-runs of ``bvx_ibm`` and ``bvx_eoq`` were killed for lack of memory, and one of ``bvx_ero``
-reached the default time limit. These four units have not been timed, so the table gives
-no device total.
+=====================  =======  =======  ======  ======  ============  
