@@ -194,6 +194,11 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  bvx_flush_if vca_flush (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_link_tx_if link_tx[NUM_LINKS] (
       .clk(clk),
       .rst_n(rst_n)
@@ -340,6 +345,10 @@ module bvx_top
       .events(ibm_events)
   );
 
+  // Keep credit accounting out of the flush, because its unlimited budget for a flushed queue
+  // relies on the buffer manager dropping that queue's packets, which it does not do yet
+  assign vca_flush.flush = '0;
+
   // VOQ credit accounting
   bvx_vca u_vca (
       .clk(clk),
@@ -350,7 +359,7 @@ module bvx_top
       .cells(ingress_cells),
       .token(token),
       .topup(topup),
-      .flush(unreachable_flush),
+      .flush(vca_flush),
       .peer_reset(peer_reset_vca),
       .grant_in(grant_in),
       .status_out(status_out),
