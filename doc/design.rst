@@ -120,9 +120,6 @@ cycle and is kept per lane, or used directly when the packet ends on its first b
 The checks run in the cycle after the last beat, on registered copies of the context, and
 the packet end reaches the buffer manager one cycle later.
 
-*Not built in this release:* multicast tagging. A multicast packet is carved and stored
-like any other and then dropped as a group fault.
-
 Ingress buffer manager (bvx_ibm)
 --------------------------------
 
@@ -251,8 +248,6 @@ cleared at once for a class that is not lossless.
 
 Admission is decided at the end of a packet, not at its first cell. The packet is still
 taken or dropped whole, but a refused packet holds its slots while it arrives.
-
-*Not built in this release:* the eight multicast queues exist but never receive a packet.
 
 VOQ credit accounting (bvx_vca)
 -------------------------------
@@ -841,9 +836,6 @@ thresholds of ``EOQ_MC_ADMIT`` into registered flags. The replication stage drop
 finished multicast packet of a lossy class whose drop flag is set, by handing its chain to
 the walker without a group lookup. The congestion flags leave the unit as
 ``mc_congested``, one bit per class.
-
-*Not built in this release:* the multicast backpressure cells themselves, which belong to
-the link layer, and a counter of dropped multicast packets.
 
 Egress reorder and reassembly (bvx_ero)
 ---------------------------------------

@@ -45,8 +45,9 @@ First review
      - High
      - Restart handshake with a software-advanced restart number and unsynchronized
        reorder contexts that rebase, specified in the credit protocol document.
-     - Model run ``restart``. Not built in this release, so no RTL test. Top-level
-       ``reset_mid_traffic`` resets the device together with its peers.
+     - Model run ``restart``. ``unit-rst``. Top-level ``reset_mid_traffic`` resets the
+       device together with its peers. ``restart_device_alone`` and ``restart_peer_alone``
+       fail (README known issues).
    * - 4. Credits metered in bytes let four sources of 64-byte packets be granted 781 M
        cells a second against 533 M that admission takes.
      - High
@@ -121,7 +122,7 @@ Second review
        is reported as aged. A drained VOQ ages its balance after ``VCA_TIMERS``.
      - Model run ``credit_active_without_aged``. ``unit-ecs`` aged credit granted again.
        ``unit-vca`` clamped credit granted again and the aging case. Top-level
-       ``credit_aging`` fails: one VOQ keeps its credit unaged (README known issues).
+       ``credit_aging`` and ``credit_after_drain``.
    * - 3. Lossless multicast can fill the egress buffer with partial packets and hang
        the adapter.
      - High
@@ -131,8 +132,8 @@ Second review
    * - 4. Reserving a maximum packet per open flow limits all-to-all traffic to about
        231 Gb/s.
      - High
-     - The reservation of a flow is capped at echoed cells not yet arrived. The source
-       rule that spends credit only on echoed packets is not built yet.
+     - The reservation of a flow is capped at echoed cells not yet arrived, and the
+       source spends credit only on echoed packets.
      - Model run ``credit_no_echo_limit``. ``unit-ecs`` reservation capped at reported
        cells. Top-level ``uc_128_adapters``.
    * - 5. A cell sent before the peer sees a restart makes the restarted adapter rebase
@@ -140,8 +141,8 @@ Second review
      - High
      - Restart becomes an acknowledged handshake with an epoch per adapter pair, and
        cells and messages of another epoch are dropped.
-     - Model runs ``restart`` and ``restart_no_epoch``. Not built in this release and
-       not tested in RTL.
+     - Model runs ``restart`` and ``restart_no_epoch``. ``unit-lnk`` epoch checks.
+       Top-level ``restart_stale_cell`` fails (README known issues).
    * - 6. A flow closes when two of 36 cells have arrived, because arrived equals
        granted, and its room is given away.
      - High

@@ -367,7 +367,7 @@ until software enables the handshake.
 Lossless multicast permits
 --------------------------
 
-Multicast is not built in this release, and this rule is written down for it.
+The permits are not built in this release.
 A multicast packet of a lossless class leaves its source before any
 backpressure can return, so the egress cannot reserve room for it by credit.
 Instead, each adapter holds a fixed number of multicast permits per lossless
