@@ -410,6 +410,10 @@ issue, without a budget, because no lane would release it again.
 Unreachable flush
 ~~~~~~~~~~~~~~~~~
 
+This release ties the ``flush`` input of ``bvx_vca`` low in ``bvx_top``, because the
+service engine of the buffer manager does not yet drop the packets of a flushed service.
+The rule below is built and covered by ``unit-vca``.
+
 A unicast queue that holds its token and a packet, and whose destination adapter has its
 ``flush`` bit set, is released by the walker, and the token leaves with an unlimited budget.
 The service engine drops the packets of that service and reports them as served, with no
@@ -515,7 +519,7 @@ Unreachable flush
 ``bvx_dsp_flush`` times every active adapter whose ``reachable`` bit is low, with a
 17-bit count per adapter that a prescaler advances every 256 cycles. A count above
 ``DSP_FLUSH_HOLD`` in whole steps, rounded up, sets the adapter's flush bit, which drives ``flush`` of
-``bvx_flush_if`` toward the buffer manager and credit accounting, and clears with the
+``bvx_flush_if`` (no unit outside the dispatcher takes it in this release), and clears with the
 count when the adapter is reachable again. An adapter that enters the flush is marked in
 a 128-bit set that a pointer visits one adapter per cycle, so many adapters flushed in one
 cycle (a failed plane) still count one event each. The sprayer discards a unicast cell for
@@ -1417,4 +1421,46 @@ The table gives the figures of a ``make synth`` run on this release. The target 
 no failing endpoint. Area is in square microns and includes the macros. Slack is in
 picoseconds. The link row is one link, so multiply it by 16 for the device.
 
-=====================  =======  =======  ======  ======  ============  
+=====================  =========  =========  ======  =======  ===========  =======
+Unit                   Cells      Area       Macros  Flops    Worst slack  Failing
+=====================  =========  =========  ======  =======  ===========  =======
+``bvx_hrx``            78,178     10,213     0       11,991   153          0
+``bvx_ibm``                                                   not timed
+``bvx_vca``            1,614,502  798,524    1,758   196,404  -13,823      153,742
+``bvx_dsp``            187,854    35,905     4       20,017   393          0
+``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
+``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
+``bvx_hlt``            27,645     4,001      0       5,172    838          0
+``bvx_ero``            1,428,779  1,470,728  462     133,204  -5,221       116,380
+``bvx_eoq``                                                   not timed
+``bvx_ecs``            353,926    335,278    88      29,098   -847         10,936
+``bvx_eps``            65,905     8,275      0       9,020    210          0
+``bvx_reg``            258,203    103,897    36      30,369   411          0
+=====================  =========  =========  ======  =======  ===========  =======
+
+The rows of ``bvx_vca`` and ``bvx_ero`` come from a later run of those two units alone
+(``SYN_UNITS="ibm vca eoq ero"``, four at a time) on the final RTL of this release, in which
+``bvx_ibm`` and ``bvx_eoq`` were stopped to free memory for the test runs. The other rows
+come from a run on the tree after the dispatcher and credit scheduler fixes were merged.
+
+Seven units meet 533 MHz. Three do not:
+
+* ``bvx_ecs`` misses by 847 ps at 10,936 endpoints. Its worst path runs from the address
+  stage in front of the flow table through the address compare and the bank choice of the
+  two-bank table to the address pins of the table macros. Two attempts brought it from
+  -1,763 ps (on this flow): the port pick now sits in a register, and the flow table takes
+  one operation per bank in each cycle.
+* ``bvx_ero`` misses by 5,221 ps at 116,380 endpoints. The worst path starts at the
+  overrun context register and runs through 79 cell stages of window position arithmetic
+  to the address pins of the reorder window macros. Its submodules were retimed in two
+  attempts when timed alone (the release stage from -7,412 ps to -43 ps), but the paths
+  between the submodules were not timed until this run.
+* ``bvx_vca`` misses by 13,823 ps at 153,742 endpoints. The worst paths are short (nine
+  cell stages) but start at the table initialization flag, which drives the read data
+  selection of the credit table copies, so the failure appears to be the fanout of that
+  flag rather than logic depth. The unit also maps onto 1,758 macros, which has not been
+  examined yet.
+
+``bvx_ibm`` and ``bvx_eoq`` have not been timed. Their runs take more than an hour and 3 to
+6 GB each and were killed for lack of memory or stopped on the shared build machine, so
+the table gives no device total.

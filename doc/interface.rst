@@ -1239,10 +1239,11 @@ to 130 cycles. It ends two
 cycles after a usable link reaches the adapter again, and a later loss starts the
 hold-down afresh. A value of 0 turns the flush off and clears the vector.
 
-While an adapter is flushed, the buffer manager drops the packets of every VOQ toward it,
-lossless classes included, and credit accounting clears the credit state of those VOQs.
-The dispatcher drops each unicast cell for that adapter that reaches its output stage,
-instead of holding the cells behind it. A unicast cell for an adapter that is not
+While an adapter is flushed, the dispatcher drops each unicast cell for that adapter that
+reaches its output stage, lossless classes included, instead of holding the cells behind
+it. In this release the buffer manager does not drop the queued packets of those VOQs as
+a whole and credit accounting keeps their credit state, so a VOQ toward a flushed adapter
+empties only as far as its credit lets the dispatcher serve it. A unicast cell for an adapter that is not
 flushed and that no usable link reaches waits in the output stage and holds up every
 cell behind it, so the hold-down bounds how long an unreachable destination can stop
 other traffic. Traffic to other destinations is not affected by the flush.

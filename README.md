@@ -198,12 +198,16 @@ dv/mutants/survivors.txt, and only an unlisted survivor or a time-out fails the 
 run starts cold), runs `make lint` beside `make test` and `make elab` beside the mutants,
 builds the top-level testbench while the unit tests run, and starts the longest top-level
 tests first. With the cache, a mutant rebuild of the health monitor testbench took 15 s
-instead of 138 s. The previous release took 948 s in CI.
+instead of 138 s. On this release `.ci/run` took 912 s from a fresh clone with an empty
+environment on an 8-core machine: `make test` passed at 485 s with lint beside it, and
+the mutants and elab took the rest. All 30 mutant rows ran: 25 were killed and the 5
+listed survivors survived.
 
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
-corner. Of the units timed in this release, bvx_hrx, bvx_dsp, bvx_lnk, bvx_msg_merge,
+corner. Of the ten units timed in this release, bvx_hrx, bvx_dsp, bvx_lnk, bvx_msg_merge,
 bvx_hlt, bvx_eps and bvx_reg meet 533 MHz (bvx_dsp was at -3,280 ps and bvx_lnk at -1,179
-ps in the previous release) and bvx_ecs misses by 847 ps (from -1,341 ps). The figures and the failing paths are in doc/design.rst (Synthesis).
+ps in the previous release), and bvx_ecs (-847 ps), bvx_ero (-5,221 ps) and bvx_vca
+(-13,823 ps) miss. bvx_ibm and bvx_eoq were not timed. The figures and the failing paths are in doc/design.rst (Synthesis).
 It times data pins only and leaves `rst_n` untimed, because reset is unbuffered before
 placement and its delay there would say nothing about the layout. Layout (`make pnr`)
 does not exist in this release.
@@ -224,7 +228,7 @@ does not exist in this release.
 | Peer restart edges | The handshake unit has no time limit on a unit's answer, so a unit that never answers blocks every later peer reset. A reorder flush for a restarting peer can also free a cell of an old packet that was released just before the flush. |
 | 9,216-byte tests at the floor | tput_9216 and loop_9216_cell256_16 measure whole packets in their window, so their figures move by one 9,216-byte packet (2.6 Gb/s in 15,000 cycles) with the phase of the credit loop. Both pass with seed 1, but other seeds and earlier states fell one packet short of 396 Gb/s. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
-| Timing not met or not measured | bvx_ecs misses 533 MHz by 847 ps at 10,936 endpoints, on the path from the stage in front of the flow table through the address compare and bank choice of the two-bank table to the address pins of the table macros, after two attempts (-1,763 ps on the flow of this release before them). bvx_ibm, bvx_vca, bvx_eoq and bvx_ero have no figures, because their runs (over an hour and 3 to 6 GB each on a loaded build machine) were killed for lack of memory or reached the time limit. The submodules of bvx_ero were timed alone after two attempts (release stage -43 ps at 10 endpoints, from -7,412 ps), which does not time the paths between them. See doc/design.rst (Synthesis). Layout (make pnr) does not exist yet. |
+| Timing not met or not measured | Three units miss 533 MHz. bvx_ecs misses by 847 ps at 10,936 endpoints on the path from the stage in front of the flow table through the address compare and bank choice to the table macro addresses, after two attempts (from -1,763 ps on the flow of this release). bvx_ero misses by 5,221 ps at 116,380 endpoints on a 79-stage path from the overrun context register to the reorder window macro addresses; its submodules were retimed twice when timed alone, but the paths between them were first timed after that. bvx_vca misses by 13,823 ps at 153,742 endpoints on short paths from the table initialization flag, which appears to be a fanout problem; no fix was attempted on a timed netlist. bvx_ibm and bvx_eoq have not been timed, because their runs (over an hour and 3 to 6 GB each on the shared build machine) were killed for lack of memory or stopped. See doc/design.rst (Synthesis). Layout (make pnr) does not exist yet. |
 | Mutant survivors | m31, m33 and m37 survive and are argued equivalent, but none is proved and together with m17 and m27 they exceed the two waivers. |
-| CI time | .ci/run has not been timed end to end on this release, so the ten-minute aim is not shown. |
+| CI time | .ci/run takes 912 s (about 15 minutes), above the ten-minute aim. make test takes 485 s and the mutant step the rest. |
 | Not tested | Multicast across a restart, the new epoch starting at sequence 0 end to end, and the high words of the 64-bit statistics at the top level (counts stay below 2^32). |
