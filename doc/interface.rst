@@ -1022,6 +1022,13 @@ initialization. Fields not listed read as zero.
      - [4:0] number of link receive buffers asserting ``xoff`` at which grant attempts
        slow to one every four cycles, [12:8] the number at which they stop. Zero turns
        either throttle off
+   * - 0x01D4
+     - ``MC_PERMIT``
+     - RW
+     - 0x00040000
+     - Lossless multicast permits. [0] enable, [14:8] home adapter that holds the pool,
+       [19:16] permits in the pool per lossless class. Every adapter must hold the same
+       value, and it may change only while no lossless multicast is in flight
    * - 0x0400 to 0x05FC
      - ``ECS_SOURCE``
      - RW

@@ -87,6 +87,7 @@
 #define BVX_ECS_PORT_RATE(r)        (0x01C0u + 4u * (uint32_t)(r))
 #define BVX_ECS_SOURCE(s)           (0x0400u + 4u * (uint32_t)(s))
 #define BVX_ECS_LINK_THROTTLE       0x01D0u
+#define BVX_MC_PERMIT               0x01D4u
 
 #define BVX_EPS_STRICT              0x00A4u
 #define BVX_EPS_CLASS_WEIGHT(r)     (0x00A8u + 4u * (uint32_t)(r))

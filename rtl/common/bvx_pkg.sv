@@ -75,6 +75,10 @@ package bvx_pkg;
   localparam int unsigned TOTAL_W = 24;
   localparam int unsigned BALANCE_W = 21;
 
+  // Lossless multicast permits
+  localparam int unsigned PERMIT_POOL_W = 4;
+  localparam int unsigned PERMITS_PER_SOURCE = 2;
+
   // Restart handshake
   localparam int unsigned RESTART_W = 8;
   localparam int unsigned RESTART_HALF = 128;
@@ -129,7 +133,11 @@ package bvx_pkg;
     MSG_GRANT       = 4'd1,
     MSG_FLOW_STATUS = 4'd2,
     MSG_MC_PAUSE    = 4'd3,
-    MSG_RESTART     = 4'd4
+    MSG_RESTART     = 4'd4,
+    MSG_PERMIT_ASK  = 4'd5,
+    MSG_PERMIT_GIVE = 4'd6,
+    MSG_MC_DONE     = 4'd7,
+    MSG_PERMIT_FREE = 4'd8
   } msg_type_e;
 
   // Cell header beat, most significant field first
@@ -174,6 +182,14 @@ package bvx_pkg;
     logic                   answer;
     logic [93:0]            reserved;
   } restart_message_t;
+
+  // Permit message, laid over a message beat
+  typedef struct packed {
+    msg_type_e            msg_type;
+    logic [CLASS_W-1:0]   tclass;
+    logic [SEQ_W-1:0]     packet_seq;
+    logic [104:0]         reserved;
+  } permit_message_t;
 
   // Message with the adapter at the other end
   typedef struct packed {
@@ -363,6 +379,11 @@ package bvx_pkg;
     // Egress multicast admission
     logic [ECOUNT_W-1:0]      eoq_mc_drop_threshold;
     logic [ECOUNT_W-1:0]      eoq_mc_congestion_threshold;
+
+    // Lossless multicast permits
+    logic                     mc_permit_enable;
+    logic [ADAPTER_W-1:0]     mc_permit_home;
+    logic [PERMIT_POOL_W-1:0] mc_permit_pool;
   } config_t;
 
 

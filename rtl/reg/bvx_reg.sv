@@ -89,6 +89,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_PORT_RATE = 16'h01C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SOURCE = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_LINK_THROTTLE = 16'h01D0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MC_PERMIT = 16'h01D4;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_STRICT = 16'h00A4;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT0 = 16'h00A8;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
@@ -180,6 +181,7 @@ module bvx_reg
   logic [NUM_ADAPTERS-1:0][12:0] ecs_source;
   logic                     ecs_source_selected;
   logic [12:0]              ecs_link_throttle;
+  logic [19:0]              mc_permit;
   logic [7:0]               eps_strict;
   logic [1:0][31:0]         eps_class_weight;
   logic [ECOUNT_W-1:0]      eoq_mc_drop;
@@ -301,6 +303,7 @@ module bvx_reg
       ecs_port_rate       <= '0;
       ecs_source          <= '0;
       ecs_link_throttle   <= 13'h0101;
+      mc_permit           <= 20'h4_0000;
       eps_strict          <= '0;
       eps_class_weight    <= {2{32'h0101_0101}};
       eoq_mc_drop         <= ECOUNT_W'(EGR_SLOTS);
@@ -381,6 +384,7 @@ module bvx_reg
         ADDR_ECS_PORT_RATE + 16'h8: ecs_port_rate[2] <= pwdata[27:0] & 28'hfff_0fff;
         ADDR_ECS_PORT_RATE + 16'hC: ecs_port_rate[3] <= pwdata[27:0] & 28'hfff_0fff;
         ADDR_ECS_LINK_THROTTLE: ecs_link_throttle <= pwdata[12:0] & 13'h1f1f;
+        ADDR_MC_PERMIT: mc_permit <= pwdata[19:0] & 20'hf_7f01;
         ADDR_EPS_STRICT: eps_strict <= pwdata[7:0];
         ADDR_EPS_WEIGHT0: eps_class_weight[0] <= pwdata;
         ADDR_EPS_WEIGHT1: eps_class_weight[1] <= pwdata;
@@ -716,6 +720,7 @@ module bvx_reg
       ADDR_ECS_PORT_RATE + 16'h8: read_data_next = {4'd0, ecs_port_rate[2]};
       ADDR_ECS_PORT_RATE + 16'hC: read_data_next = {4'd0, ecs_port_rate[3]};
       ADDR_ECS_LINK_THROTTLE: read_data_next = 32'(ecs_link_throttle);
+      ADDR_MC_PERMIT: read_data_next = 32'(mc_permit);
       ADDR_EPS_STRICT: read_data_next = {24'd0, eps_strict};
       ADDR_EPS_WEIGHT0: read_data_next = eps_class_weight[0];
       ADDR_EPS_WEIGHT1: read_data_next = eps_class_weight[1];
@@ -828,6 +833,9 @@ module bvx_reg
     cfg.eps_class_strict       = eps_strict;
     cfg.eps_class_weight       = eps_class_weight;
     cfg.eoq_mc_drop_threshold  = eoq_mc_drop;
+    cfg.mc_permit_enable       = mc_permit[0];
+    cfg.mc_permit_home         = mc_permit[8+:ADAPTER_W];
+    cfg.mc_permit_pool         = mc_permit[19:16];
     cfg.eoq_mc_congestion_threshold = eoq_mc_congestion;
   end
 
