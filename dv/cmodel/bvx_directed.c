@@ -1397,7 +1397,7 @@ static void flush_snapshot(uint64_t *delivered, uint64_t *offered) {
 
 static void flush_config(test_t *t) {
   (void)t;
-  apb_write(FLUSH_REG_HOLD_DOWN, FLUSH_HOLD_STEPS);
+  apb_write(FLUSH_REG_HOLD_DOWN, 256u * FLUSH_HOLD_STEPS);
 }
 
 static void flush_events(test_t *t) {

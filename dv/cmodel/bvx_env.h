@@ -210,6 +210,8 @@ typedef struct {
   int tx_skip;
   cell_t rx_cell;
   int rx_cell_pending;
+  int rx_epoch_checked;
+  int rx_epoch_match;
 } dut_link_t;
 
 /* Host receive port context */

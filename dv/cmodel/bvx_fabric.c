@@ -357,8 +357,9 @@ static void dut_cell_done(int l) {
   if (h.type == CELL_UNICAST || h.type == CELL_MULTICAST) {
     int mc = h.type == CELL_MULTICAST;
     env.tally.data_cells[mc]++;
-    if (!mc && (int)h.dst_adapter == env.watch_adapter && env.watch_seq < 0 && env.dut_has_record[env.watch_adapter] &&
-        (h.reserved & 0xff) == env.watch_number)
+    /* Cells toward one peer finish in any order across links, so keep the lowest number of the new epoch */
+    if (!mc && (int)h.dst_adapter == env.watch_adapter && env.dut_has_record[env.watch_adapter] &&
+        (h.reserved & 0xff) == env.watch_number && (env.watch_seq < 0 || (int)h.seq < env.watch_seq))
       env.watch_seq = (int)h.seq;
     if (h.first && h.length >= 8) {
       uint64_t id = 0;
@@ -673,7 +674,9 @@ static void dut_restart_message(const cell_t *c, const message_t *m) {
 /* Note what the device takes from one good cell, as its counters should */
 static void tally_received(const cell_t *c, int l) {
   port_tally_t *t = &env.tally;
-  if (env.dut_restart_enabled && (c->h.type == CELL_UNICAST || c->h.type == CELL_MULTICAST) && !dut_epoch_matches(c)) {
+  int checked = env.link[l].rx_epoch_checked;
+  int matches = env.link[l].rx_epoch_match;
+  if (checked && (c->h.type == CELL_UNICAST || c->h.type == CELL_MULTICAST) && !matches) {
     t->epoch_cells[l]++;
     if (c->injected) return;
     if (c->h.type == CELL_UNICAST) sb_allow_loss(c->h.src_adapter, env.cfg.dut_id, c->h.dst_lane, c->h.tclass);
@@ -681,8 +684,7 @@ static void tally_received(const cell_t *c, int l) {
       sb_allow_loss_mc((int)c->h.src_adapter, env.cfg.dut_id, (int)c->h.mc_group, (int)c->h.tclass);
     return;
   }
-  if (env.dut_restart_enabled && c->h.type == CELL_CONTROL && c->h.dst_adapter == (unsigned)env.cfg.dut_id &&
-      !dut_epoch_matches(c)) {
+  if (checked && c->h.type == CELL_CONTROL && c->h.dst_adapter == (unsigned)env.cfg.dut_id && !matches) {
     for (int b = 0; b < c->beats; b++) {
       message_t m;
       message_unpack(bytes_to_beat(c->payload + 16 * b), &m);
@@ -823,6 +825,11 @@ int dut_link_rx_beat(int l, beat_t *beat) {
         env.lowest_seq[src] = c->h.seq;
     }
     cell_free(c);
+  }
+  /* Decide the epoch of a cell by the enable and the record in force when its header arrives */
+  if (link->rx_pos == 0) {
+    link->rx_epoch_checked = env.dut_restart_enabled;
+    link->rx_epoch_match = !link->rx_cell_pending || dut_epoch_matches(&link->rx_cell);
   }
   if (link->rx_pos == 0 && header_hec(link->rx_beats[0]) == (link->rx_beats[0].lo & 0xffff)) {
     int xoff = (int)((link->rx_beats[0].hi >> 59) & 1);
