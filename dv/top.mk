@@ -54,6 +54,8 @@ TOP_TESTS := \
   mc_split_cell192_one_class \
   mc_split_cell256 \
   mc_incast_127 \
+  mc_permit_source \
+  mc_permit_pool_one \
   mc_idle_rebase_cell128 \
   mc_idle_rebase_cell256_one_class \
   mc_group_write \

@@ -200,9 +200,13 @@ static int find_unicast(adapter_t *a) {
   return -1;
 }
 
+/* Lossless multicast needs a permit while permits are enabled */
+static int permit_needed(int tclass) { return env.permit_on && ((env.cfg.lossless >> tclass) & 1); }
+
 static int find_multicast(adapter_t *a) {
   for (int k = 0; k < MAX_CLASSES; k++) {
     int c = (a->mc_rr + k) % MAX_CLASSES;
+    if (permit_needed(c) && !a->permits[c]) continue;
     if (a->mc_head[c] && env.now >= a->mc_stop_until[c]) return c;
   }
   return -1;
@@ -248,6 +252,7 @@ static void start_packet(adapter_t *a) {
     if (!a->mc_head[m]) a->mc_tail[m] = NULL;
     a->mc_rr = (m + 1) % MAX_CLASSES;
     a->mc_started[m] = env.now;
+    if (permit_needed(m)) a->permits[m]--;
     a->current_voq = NULL;
     memcpy(a->current_set, env.cfg.group[p->group].adapters, sizeof a->current_set);
   } else {
@@ -275,6 +280,140 @@ static void start_packet(adapter_t *a) {
   }
 }
 
+/* Permit messages */
+static void send_permit(adapter_t *a, int dst, unsigned type, int tclass, unsigned packet_seq) {
+  message_t m;
+  permit_message(&m, type, (unsigned)tclass, packet_seq);
+  post_message(a, dst, &m);
+  if (type == MSG_PERMIT_FREE && dst == env.cfg.dut_id) env.permit_frees[tclass]++;
+}
+
+static int count_set(const uint32_t *set) {
+  int n = 0;
+  for (int d = 0; d < env.cfg.adapters; d++) n += (int)((set[d / 32] >> (d % 32)) & 1);
+  return n;
+}
+
+/* Count the active adapters of a group, each of which reports a packet done */
+int permit_members(int group) { return count_set(env.cfg.group[group].adapters); }
+
+static void permit_bind(adapter_t *a, int tclass, unsigned packet_seq) {
+  int members = count_set(a->current_set);
+  if (!members) {
+    send_permit(a, env.permit_home, MSG_PERMIT_FREE, tclass, 0);
+    return;
+  }
+  if (a->bound_count[tclass] == BIND_SLOTS) {
+    tb_error("adapter %d: more than %d lossless multicast packets of class %d in flight", a->id, BIND_SLOTS, tclass);
+    return;
+  }
+  permit_bind_t *b = &a->bound[tclass][a->bound_count[tclass]++];
+  memset(b, 0, sizeof *b);
+  b->packet_seq = packet_seq;
+  b->members = members;
+  b->started = env.now;
+}
+
+/* Count one member done, and return 1 when the packet has them all */
+int permit_bind_done(permit_bind_t *list, int *count, int src, unsigned packet_seq, const char *who) {
+  for (int i = 0; i < *count; i++) {
+    permit_bind_t *b = &list[i];
+    if (b->packet_seq != packet_seq) continue;
+    if ((b->reported[src / 32] >> (src % 32)) & 1) {
+      tb_error("%s: adapter %d reported multicast packet %u done twice", who, src, packet_seq);
+      return 0;
+    }
+    b->reported[src / 32] |= 1u << (src % 32);
+    if (++b->done < b->members) return 0;
+    memmove(b, b + 1, (size_t)(*count - i - 1) * sizeof *b);
+    (*count)--;
+    return 1;
+  }
+  tb_error("%s: adapter %d reported multicast packet %u done, which holds no permit", who, src, packet_seq);
+  return 0;
+}
+
+void adapter_permits_enable(adapter_t *a) {
+  for (int c = 0; c < MAX_CLASSES; c++)
+    a->permit_free[c] = a->id == env.permit_home && ((env.cfg.lossless >> c) & 1) ? env.permit_pool : 0;
+}
+
+/* Give permits in round-robin order of sources, and ask for one while a packet waits without one */
+static void permit_step(adapter_t *a) {
+  for (int c = 0; c < MAX_CLASSES; c++) {
+    if (!permit_needed(c)) continue;
+    while (a->id == env.permit_home && a->permit_free[c] > 0) {
+      int src = -1;
+      for (int k = 0; k < env.cfg.adapters && src < 0; k++) {
+        int s = (a->permit_rr[c] + k) % env.cfg.adapters;
+        if ((a->permit_asked[c][s / 32] >> (s % 32)) & 1) src = s;
+      }
+      if (src < 0) break;
+      a->permit_asked[c][src / 32] &= ~(1u << (src % 32));
+      a->permit_free[c]--;
+      a->permit_rr[c] = (src + 1) % env.cfg.adapters;
+      send_permit(a, src, MSG_PERMIT_GIVE, c, 0);
+    }
+    if (a->mc_head[c] && !a->permits[c] && !a->permit_asking[c] && a->bound_count[c] < PERMITS_PER_SOURCE) {
+      a->permit_asking[c] = 1;
+      a->permit_asked_at[c] = env.now;
+      if (env.permit_home == env.cfg.dut_id && (int)(env.permit_gives[c] - env.permit_frees[c]) >= env.permit_pool)
+        a->permit_waits++;
+      send_permit(a, env.permit_home, MSG_PERMIT_ASK, c, 0);
+    }
+  }
+}
+
+/* Report a lossless multicast packet completed or dropped to its source, once */
+static void report_done(adapter_t *a, int src, int tclass, unsigned packet_seq) {
+  int k = src * MAX_CLASSES + tclass;
+  if (!permit_needed(tclass) || (a->done_valid[k] && a->done_seq[k] == packet_seq)) return;
+  a->done_valid[k] = 1;
+  a->done_seq[k] = packet_seq;
+  send_permit(a, src, MSG_MC_DONE, tclass, packet_seq);
+}
+
+static void receive_permit(adapter_t *a, int src, const message_t *m) {
+  unsigned tclass, packet_seq;
+  int clean = permit_fields(m, &tclass, &packet_seq);
+  int c = (int)tclass;
+  char who[48];
+  snprintf(who, sizeof who, "adapter %d", a->id);
+  if (!env.permit_on || !clean || !((env.cfg.lossless >> c) & 1) ||
+      ((m->type == MSG_PERMIT_ASK || m->type == MSG_PERMIT_GIVE || m->type == MSG_PERMIT_FREE) && packet_seq)) {
+    tb_error("adapter %d: permit message type %u class %u sequence %u from adapter %d, permits %s, lossless %02x", a->id,
+             m->type, tclass, packet_seq, src, env.permit_on ? "on" : "off", env.cfg.lossless);
+    return;
+  }
+  if (m->type == MSG_PERMIT_ASK) {
+    if (a->id != env.permit_home) tb_error("adapter %d: permit ask from adapter %d, the home is %d", a->id, src, env.permit_home);
+    if ((a->permit_asked[c][src / 32] >> (src % 32)) & 1)
+      tb_error("adapter %d: second permit ask of class %d from adapter %d while one is outstanding", a->id, c, src);
+    a->permit_asked[c][src / 32] |= 1u << (src % 32);
+  } else if (m->type == MSG_PERMIT_GIVE) {
+    if (src != env.permit_home || !a->permit_asking[c])
+      tb_error("adapter %d: permit of class %d from adapter %d without an ask (home %d)", a->id, c, src, env.permit_home);
+    uint64_t waited = env.now - a->permit_asked_at[c];
+    a->permit_asking[c] = 0;
+    a->permits[c]++;
+    if (waited > a->permit_wait_cycles) a->permit_wait_cycles = waited;
+    if (src == env.cfg.dut_id) {
+      int held = (int)(++env.permit_gives[c] - env.permit_frees[c]);
+      if (held > env.permit_peak[c]) env.permit_peak[c] = held;
+      if (held > env.permit_pool)
+        tb_error("device as home: %d permits of class %d out at once, the pool holds %d", held, c, env.permit_pool);
+    }
+  } else if (m->type == MSG_MC_DONE) {
+    if (permit_bind_done(a->bound[c], &a->bound_count[c], src, packet_seq, who))
+      send_permit(a, env.permit_home, MSG_PERMIT_FREE, c, 0);
+  } else {
+    if (a->id != env.permit_home) tb_error("adapter %d: permit freed by adapter %d, the home is %d", a->id, src, env.permit_home);
+    if (++a->permit_free[c] > env.permit_pool)
+      tb_error("adapter %d: pool of class %d holds %d permits after a free from adapter %d, more than %d", a->id, c,
+               a->permit_free[c], src, env.permit_pool);
+  }
+}
+
 /* Dispatch one data cell per cycle */
 static void dispatch(adapter_t *a) {
   if (!a->current) start_packet(a);
@@ -292,6 +431,7 @@ static void dispatch(adapter_t *a) {
   unsigned seq = *counter & SEQ_MASK;
   *counter = (seq + 1) & SEQ_MASK;
   if (a->current_cell == 0) p->packet_seq = seq;
+  if (mc && a->current_cell == 0 && permit_needed(p->tclass)) permit_bind(a, p->tclass, seq);
   if (mc && a->force_cells > 0) a->force_cells--;
   c->h.type = mc ? CELL_MULTICAST : CELL_UNICAST;
   c->h.src_adapter = (unsigned)a->id;
@@ -379,6 +519,8 @@ static void receive_restart(adapter_t *a, int src, const message_t *m);
 static void receive_message(adapter_t *a, int src, const message_t *m) {
   if (m->type == MSG_RESTART && env.restart_on) {
     receive_restart(a, src, m);
+  } else if (m->type >= MSG_PERMIT_ASK && m->type <= MSG_PERMIT_FREE) {
+    receive_permit(a, src, m);
   } else if (m->type == MSG_GRANT) {
     voq_t *v = voq_get(a, (int)m->port, (int)m->tclass);
     int advanced = 0;
@@ -430,6 +572,7 @@ static void reassemble(adapter_t *a, cell_t *c) {
   if (!r) r = *slot = calloc(1, sizeof(reassembly_t));
   if (c->h.first) {
     if (r->active) a->packet_drops++;
+    if (r->active && mc) report_done(a, src, (int)c->h.tclass, r->packet_seq);
     r->active = 1;
     r->packet_seq = c->h.packet_seq;
     r->next_index = 0;
@@ -438,6 +581,8 @@ static void reassemble(adapter_t *a, cell_t *c) {
   if (!r->active || c->h.packet_seq != r->packet_seq || c->h.cell_index != r->next_index ||
       r->length + (int)c->h.length > MAX_PACKET) {
     if (r->active) a->packet_drops++;
+    if (mc && r->active) report_done(a, src, (int)c->h.tclass, r->packet_seq);
+    if (mc) report_done(a, src, (int)c->h.tclass, c->h.packet_seq);
     r->active = 0;
     cell_free(c);
     return;
@@ -447,6 +592,7 @@ static void reassemble(adapter_t *a, cell_t *c) {
   r->next_index++;
   if (c->h.last && mc) {
     r->active = 0;
+    report_done(a, src, (int)c->h.tclass, r->packet_seq);
     int lanes = group_lanes((int)c->h.mc_group, a->id);
     for (int lane = 0; lane < NUM_LANES; lane++)
       if ((lanes >> lane) & 1) sb_deliver(a->id, lane, (int)c->h.tclass, src, 1, r->data, r->length);
@@ -687,6 +833,7 @@ void adapter_step(adapter_t *a) {
     adapter_send_mc_pause(a, a->mc_congested);
     a->mc_pause_next = env.now + (uint64_t)mc_pause_refresh();
   }
+  if (env.permit_on) permit_step(a);
   send_control(a);
   dispatch(a);
   grant_step(a);

@@ -159,7 +159,7 @@ static void inject_bad_cells(void) {
   c->h.dst_adapter = (unsigned)dut;
   c->h.length = 16 * UNHANDLED_MESSAGES;
   c->beats = UNHANDLED_MESSAGES;
-  unsigned types[UNHANDLED_MESSAGES] = {6, 7, 15};
+  unsigned types[UNHANDLED_MESSAGES] = {9, 12, 15};
   for (int k = 0; k < UNHANDLED_MESSAGES; k++) {
     message_t m = {0};
     m.type = types[k];

@@ -18,7 +18,7 @@ enum {
   PH_DONE
 };
 
-enum { RESET_CYCLES = 16, ERROR_LIMIT = 200, DRAIN_CHECK = 256 };
+enum { RESET_CYCLES = 16, ERROR_LIMIT = 200, DRAIN_CHECK = 256, PERMIT_SETTLE = 2000 };
 
 extern int plane_xoff_reaction;
 
@@ -513,6 +513,8 @@ static void phase_step(void) {
       break;
     case PH_DRAIN:
       if (in_phase % DRAIN_CHECK) break;
+      /* Let the last done reports and permit returns cross the planes before the pools are checked */
+      if (sb_pending() == 0 && env.permit_on && env.now < env.last_progress + PERMIT_SETTLE) break;
       if (sb_pending() == 0 || env.now > env.last_progress + (uint64_t)t->drain_cycles) {
         if (sb_pending()) tb_note("drain made no progress for %d cycles", t->drain_cycles);
         env.phase = PH_COUNTERS;

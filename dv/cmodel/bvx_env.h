@@ -97,6 +97,17 @@ typedef struct {
   uint8_t data[MAX_PACKET];
 } reassembly_t;
 
+/* Lossless multicast packet bound to a permit, until every member reports it done */
+typedef struct {
+  unsigned packet_seq;
+  int members;
+  int done;
+  uint32_t reported[4];
+  uint64_t started;
+} permit_bind_t;
+
+enum { BIND_SLOTS = 8 };
+
 /* Adapter model, one instance per peer */
 typedef struct {
   int id;
@@ -155,6 +166,18 @@ typedef struct {
   uint64_t epoch_messages;
   uint64_t restarts_new;
   uint64_t restarts_stale;
+  int permit_free[MAX_CLASSES];
+  uint32_t permit_asked[MAX_CLASSES][4];
+  int permit_rr[MAX_CLASSES];
+  int permits[MAX_CLASSES];
+  int permit_asking[MAX_CLASSES];
+  uint64_t permit_asked_at[MAX_CLASSES];
+  permit_bind_t bound[MAX_CLASSES][BIND_SLOTS];
+  int bound_count[MAX_CLASSES];
+  uint64_t permit_waits;
+  uint64_t permit_wait_cycles;
+  int done_valid[MAX_ADAPTERS * MAX_CLASSES];
+  unsigned done_seq[MAX_ADAPTERS * MAX_CLASSES];
 } adapter_t;
 
 /* Plane model */
@@ -440,6 +463,20 @@ typedef struct {
   cell_t stale_cell;
   int stale_valid;
   int stale_link;
+  int permit_on;
+  int permit_home;
+  int permit_pool;
+  uint64_t permit_gives[MAX_CLASSES];
+  uint64_t permit_frees[MAX_CLASSES];
+  int permit_peak[MAX_CLASSES];
+  uint64_t dut_gives[MAX_CLASSES];
+  uint64_t dut_starts[MAX_CLASSES];
+  uint64_t dut_frees[MAX_CLASSES];
+  uint64_t dut_completed[MAX_CLASSES];
+  uint64_t dut_asks[MAX_CLASSES];
+  uint64_t dut_dones_out;
+  permit_bind_t dut_bound[MAX_CLASSES][BIND_SLOTS];
+  int dut_bound_count[MAX_CLASSES];
 } env_t;
 
 extern env_t env;
@@ -481,6 +518,9 @@ void adapter_restart_peer(adapter_t *a, int peer);
 int adapter_open(const adapter_t *a, int peer);
 int restart_number_new(unsigned number, int has_record, unsigned recorded);
 int adapter_link_usable(int adapter, int link, int dst);
+void adapter_permits_enable(adapter_t *a);
+int permit_members(int group);
+int permit_bind_done(permit_bind_t *list, int *count, int src, unsigned packet_seq, const char *who);
 
 /* Planes */
 void planes_init(void);

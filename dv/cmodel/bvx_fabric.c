@@ -320,6 +320,57 @@ static void check_epoch_out(int l, const header_t *h) {
   }
 }
 
+/* Bind a lossless multicast packet of the device to the permit it must hold */
+static void dut_permit_start(int l, const header_t *h) {
+  int c = (int)(h->tclass & 7);
+  int members = permit_members((int)h->mc_group);
+  env.dut_starts[c]++;
+  if (env.permit_home != env.cfg.dut_id && env.dut_starts[c] > env.dut_gives[c])
+    tb_error("link %d: device starts lossless multicast packet %u of class %d holding no permit (%llu started, %llu "
+             "given)",
+             l, h->seq, c, (unsigned long long)env.dut_starts[c], (unsigned long long)env.dut_gives[c]);
+  if (!members) {
+    env.dut_completed[c]++;
+    return;
+  }
+  if (env.dut_bound_count[c] == BIND_SLOTS) {
+    tb_error("link %d: device has more than %d lossless multicast packets of class %d in flight", l, BIND_SLOTS, c);
+    return;
+  }
+  permit_bind_t *b = &env.dut_bound[c][env.dut_bound_count[c]++];
+  memset(b, 0, sizeof *b);
+  b->packet_seq = h->seq;
+  b->members = members;
+  b->started = env.now;
+}
+
+/* Check a permit message that the device sends */
+static void dut_permit_out(int l, const header_t *h, const message_t *m) {
+  unsigned tclass, packet_seq;
+  int clean = permit_fields(m, &tclass, &packet_seq);
+  int c = (int)tclass;
+  int to_home = (int)h->dst_adapter == env.permit_home;
+  if (!env.permit_on || !clean || !((env.cfg.lossless >> c) & 1) || (m->type != MSG_MC_DONE && packet_seq)) {
+    tb_error("link %d: device sends permit message type %u class %u sequence %u to adapter %u, permits %s", l, m->type,
+             tclass, packet_seq, h->dst_adapter, env.permit_on ? "on" : "off");
+    return;
+  }
+  if (m->type == MSG_PERMIT_ASK) {
+    env.dut_asks[c]++;
+    if (!to_home) tb_error("link %d: device asks adapter %u for a permit, the home is %d", l, h->dst_adapter, env.permit_home);
+  } else if (m->type == MSG_PERMIT_FREE) {
+    env.dut_frees[c]++;
+    if (!to_home) tb_error("link %d: device frees a permit to adapter %u, the home is %d", l, h->dst_adapter, env.permit_home);
+    if (env.dut_frees[c] > env.dut_completed[c])
+      tb_error("link %d: device frees permit %llu of class %d, only %llu of its packets are done at every member", l,
+               (unsigned long long)env.dut_frees[c], c, (unsigned long long)env.dut_completed[c]);
+  } else if (m->type == MSG_PERMIT_GIVE) {
+    if (env.permit_home != env.cfg.dut_id) tb_error("link %d: device gives a permit, the home is %d", l, env.permit_home);
+  } else {
+    env.dut_dones_out++;
+  }
+}
+
 /* Check one cell sent by the device and hand it to its plane */
 static void dut_cell_done(int l) {
   dut_link_t *link = &env.link[l];
@@ -371,6 +422,7 @@ static void dut_cell_done(int l) {
     if (mc && h.first) {
       env.mc_first_cells[h.tclass & 7]++;
       env.mc_last_start[h.tclass & 7] = link->tx_header_time;
+      if (env.permit_on && ((env.cfg.lossless >> (h.tclass & 7)) & 1)) dut_permit_start(l, &h);
     }
   }
   if (h.type == CELL_CONTROL)
@@ -378,6 +430,7 @@ static void dut_cell_done(int l) {
       message_t m;
       message_unpack(bytes_to_beat(c->payload + 16 * b), &m);
       env.tally.messages[m.type & 15]++;
+      if (m.type >= MSG_PERMIT_ASK && m.type <= MSG_PERMIT_FREE) dut_permit_out(l, &h, &m);
       if (m.type != MSG_RESTART) continue;
       env.tally.restart_out++;
       env.dut_restart_out_at = env.now;
@@ -671,6 +724,19 @@ static void dut_restart_message(const cell_t *c, const message_t *m) {
   }
 }
 
+/* Follow the permits and done reports that reach the device as a source */
+static void dut_permit_in(const cell_t *c, const message_t *m) {
+  unsigned tclass, packet_seq;
+  permit_fields(m, &tclass, &packet_seq);
+  int k = (int)tclass;
+  if (m->type == MSG_PERMIT_GIVE) {
+    env.dut_gives[k]++;
+  } else if (m->type == MSG_MC_DONE &&
+             permit_bind_done(env.dut_bound[k], &env.dut_bound_count[k], (int)c->h.src_adapter, packet_seq, "device")) {
+    env.dut_completed[k]++;
+  }
+}
+
 /* Note what the device takes from one good cell, as its counters should */
 static void tally_received(const cell_t *c, int l) {
   port_tally_t *t = &env.tally;
@@ -745,6 +811,8 @@ static void tally_received(const cell_t *c, int l) {
       if (!advanced) t->rx_status_stale++;
     } else if (m.type == MSG_RESTART) {
       dut_restart_message(c, &m);
+    } else if (env.permit_on && m.type >= MSG_PERMIT_ASK && m.type <= MSG_PERMIT_FREE) {
+      dut_permit_in(c, &m);
     } else if (m.type != MSG_MC_PAUSE) {
       t->rx_unhandled++;
     }

@@ -29,7 +29,19 @@ enum {
 
 /* Cell and message types */
 enum { CELL_IDLE = 0, CELL_UNICAST = 1, CELL_MULTICAST = 2, CELL_CONTROL = 3, CELL_REACH = 4, CELL_MC_CONTROL = 5 };
-enum { MSG_GRANT = 1, MSG_STATUS = 2, MSG_MC_PAUSE = 3, MSG_RESTART = 4 };
+enum {
+  MSG_GRANT = 1,
+  MSG_STATUS = 2,
+  MSG_MC_PAUSE = 3,
+  MSG_RESTART = 4,
+  MSG_PERMIT_ASK = 5,
+  MSG_PERMIT_GIVE = 6,
+  MSG_MC_DONE = 7,
+  MSG_PERMIT_FREE = 8
+};
+
+/* Lossless multicast permits */
+enum { PERMITS_PER_SOURCE = 2, PERMIT_POOL_RESET = 4 };
 
 /* Register map */
 enum {
@@ -63,6 +75,7 @@ enum {
   REG_RESTART_PEER_STATE = 0x0194,
   REG_EOQ_MC_ADMIT = 0x01A0,
   REG_DSP_HOLD_DOWN = 0x01B0,
+  REG_MC_PERMIT = 0x01D4,
   REG_MC_ADAPTERS = 0x0100,
   REG_HLT_ERROR = 0x0180,
   REG_LINK_STATUS = 0x0184,
@@ -251,6 +264,8 @@ void header_unpack(beat_t beat, header_t *h);
 unsigned header_hec(beat_t beat);
 beat_t message_pack(const message_t *m);
 void message_unpack(beat_t beat, message_t *m);
+void permit_message(message_t *m, unsigned type, unsigned tclass, unsigned packet_seq);
+int permit_fields(const message_t *m, unsigned *tclass, unsigned *packet_seq);
 void beat_to_bytes(beat_t beat, uint8_t *bytes);
 beat_t bytes_to_beat(const uint8_t *bytes);
 uint32_t cell_crc(const beat_t *beats, int count);

@@ -564,6 +564,66 @@ static void mc_split_cell128(test_t *t) { split(t, 128, 8); }
 static void mc_split_cell192_one_class(test_t *t) { split(t, 192, 1); }
 static void mc_split_cell256(test_t *t) { split(t, 256, 8); }
 
+/* Enable lossless multicast permits on the device and every peer, with one home */
+static void permits_enable(int home, int pool) {
+  env.permit_on = 1;
+  env.permit_home = home;
+  env.permit_pool = pool;
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (env.peer[a]) adapter_permits_enable(env.peer[a]);
+  apb_write(REG_MC_PERMIT, 1u | ((uint32_t)home << 8) | ((uint32_t)pool << 16));
+  tb_note("lossless multicast permits on, home adapter %d, %d permits per lossless class", home, pool);
+}
+
+/* Check that every permit went back to its pool and every bound packet was reported done */
+static int permit_finish(void) {
+  int failed = 0;
+  uint64_t asks = 0, starts = 0, waits = 0, wait_cycles = 0;
+  for (int c = 0; c < MAX_CLASSES; c++) {
+    if (!((env.cfg.lossless >> c) & 1) || c >= env.cfg.num_classes) continue;
+    asks += env.dut_asks[c];
+    starts += env.dut_starts[c];
+    if (env.permit_home == env.cfg.dut_id && env.permit_gives[c] != env.permit_frees[c]) {
+      tb_error("class %d: the device as home gave %llu permits and got %llu back", c,
+               (unsigned long long)env.permit_gives[c], (unsigned long long)env.permit_frees[c]);
+      failed = 1;
+    }
+    if (env.permit_home != env.cfg.dut_id && !env.model_device &&
+        (env.dut_frees[c] != env.dut_starts[c] || env.dut_bound_count[c])) {
+      tb_error("class %d: the device started %llu lossless multicast packets, freed %llu permits and waits on %d", c,
+               (unsigned long long)env.dut_starts[c], (unsigned long long)env.dut_frees[c], env.dut_bound_count[c]);
+      failed = 1;
+    }
+    for (int a = 0; a < env.cfg.adapters; a++) {
+      adapter_t *p = env.peer[a];
+      if (!p || (a == env.cfg.dut_id && !env.model_device)) continue;
+      if (p->bound_count[c] || p->permit_asking[c] || p->permits[c]) {
+        tb_error("adapter %d class %d: %d packets still bound, %d permits held, ask outstanding %d", a, c,
+                 p->bound_count[c], p->permits[c], p->permit_asking[c]);
+        failed = 1;
+      }
+      if (a == env.permit_home && p->permit_free[c] != env.permit_pool) {
+        tb_error("class %d: the pool of home adapter %d holds %d permits at the end, expected %d", c, a,
+                 p->permit_free[c], env.permit_pool);
+        failed = 1;
+      }
+    }
+  }
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (env.peer[a]) {
+      waits += env.peer[a]->permit_waits;
+      if (env.peer[a]->permit_wait_cycles > wait_cycles) wait_cycles = env.peer[a]->permit_wait_cycles;
+    }
+  int peak = 0;
+  for (int c = 0; c < MAX_CLASSES; c++)
+    if (env.permit_peak[c] > peak) peak = env.permit_peak[c];
+  tb_note("permits: device asked %llu times and started %llu lossless multicast packets, sent %llu done reports; "
+          "peers waited %llu times, longest wait %llu cycles, at most %d permits of one class out from the device",
+          (unsigned long long)asks, (unsigned long long)starts, (unsigned long long)env.dut_dones_out,
+          (unsigned long long)waits, (unsigned long long)wait_cycles, peak);
+  return failed;
+}
+
 /* Lossless multicast of maximum size from every peer into the device */
 static int incast_group;
 
@@ -575,6 +635,7 @@ static void mc_incast_config(test_t *t) {
   g->lanes[env.cfg.dut_id] = 1;
   env.group_list[0] = incast_group;
   env.group_count = 1;
+  permits_enable(env.cfg.dut_id, PERMIT_POOL_RESET);
 }
 
 static void mc_incast_events(test_t *t) {
@@ -591,7 +652,7 @@ static void mc_incast_events(test_t *t) {
 }
 
 static int mc_incast_finish(test_t *t) {
-  int failed = 0;
+  int failed = permit_finish();
   (void)t;
   tb_note("multicast: %llu of %d packets delivered at the device host", (unsigned long long)env.mc_delivered[1],
           env.cfg.adapters - 1);
@@ -628,6 +689,75 @@ static void mc_incast_127(test_t *t) {
   t->step = mc_incast_events;
   t->finish = mc_incast_finish;
   incast_group = 4095;
+}
+
+/* The device as a lossless multicast source beside unicast, with a peer as the home */
+enum { PERMIT_PEER_HOME = 3 };
+
+static void mc_permit_source_config(test_t *t) {
+  (void)t;
+  permits_enable(PERMIT_PEER_HOME, PERMIT_POOL_RESET);
+}
+
+static int mc_permit_source_finish(test_t *t) {
+  int failed = permit_finish();
+  uint64_t starts = 0;
+  (void)t;
+  for (int c = 0; c < MAX_CLASSES; c++) starts += env.dut_starts[c];
+  tb_note("multicast: %llu copies delivered at peers", (unsigned long long)env.mc_delivered[0]);
+  if (!env.mc_delivered[0] || (!env.model_device && !starts)) {
+    tb_error("the device started %llu lossless multicast packets, the peers received %llu copies",
+             (unsigned long long)starts, (unsigned long long)env.mc_delivered[0]);
+    failed = 1;
+  }
+  return failed;
+}
+
+static void mc_permit_source(test_t *t) {
+  multicast(t, 256, 8);
+  t->dut_member = 0.0;
+  t->mc_share = 0.15;
+  t->peer_mc_share = 0.05;
+  t->traffic_cycles = 15000;
+  t->drain_cycles = 30000;
+  t->config = mc_permit_source_config;
+  t->finish = mc_permit_source_finish;
+}
+
+/* One permit per class in the pool, so that the sources queue at the device as the home */
+static void mc_permit_pool_one_config(test_t *t) {
+  (void)t;
+  permits_enable(env.cfg.dut_id, 1);
+}
+
+static int mc_permit_pool_one_finish(test_t *t) {
+  int failed = multicast_finish(t) | permit_finish();
+  uint64_t waits = 0;
+  int peak = 0;
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (env.peer[a]) waits += env.peer[a]->permit_waits;
+  for (int c = 0; c < MAX_CLASSES; c++)
+    if (env.permit_peak[c] > peak) peak = env.permit_peak[c];
+  if (!waits || (!env.model_device && peak != 1)) {
+    tb_error("with one permit per class, %llu asks found the pool empty and %d permits were out at the peak", 
+             (unsigned long long)waits, peak);
+    failed = 1;
+  }
+  return failed;
+}
+
+static void mc_permit_pool_one(test_t *t) {
+  multicast(t, 128, 2);
+  t->dut_member = 1.0;
+  t->groups = 8;
+  t->mc_share = 0.0;
+  t->peer_mc_share = 0.15;
+  t->host_load = 0.5;
+  t->peer_load = 0.3;
+  t->traffic_cycles = 15000;
+  t->drain_cycles = 40000;
+  t->config = mc_permit_pool_one_config;
+  t->finish = mc_permit_pool_one_finish;
 }
 
 /* Multicast after a long idle gap, its first cell on the slowest plane */
@@ -1611,6 +1741,8 @@ static test_t tests[] = {
     {.name = "mc_split_cell192_one_class", .setup = mc_split_cell192_one_class},
     {.name = "mc_split_cell256", .setup = mc_split_cell256},
     {.name = "mc_incast_127", .setup = mc_incast_127},
+    {.name = "mc_permit_source", .setup = mc_permit_source},
+    {.name = "mc_permit_pool_one", .setup = mc_permit_pool_one},
     {.name = "mc_idle_rebase_cell128", .setup = mc_idle_rebase_cell128},
     {.name = "mc_idle_rebase_cell256_one_class", .setup = mc_idle_rebase_cell256_one_class},
     {.name = "mc_group_write", .setup = mc_group_write},
