@@ -249,6 +249,16 @@ by the append itself, so back-to-back packets of one class need no forwarding. T
 state is one flop per source lane and class with the XOFF and XON hysteresis, and it is
 cleared at once for a class that is not lossless.
 
+Lossy cells are kept out of the space that lossless flows may still take. Each of the 64
+source lane and class pairs that is lossless and belongs to an enabled port reserves XOFF
+plus headroom less its occupancy. The 64 reservations are registered, summed in registered
+groups of four over three stages and taken from the free-slot count, and the remainder
+less a margin of 16 slots goes to host receive as ``lossy_spare``. Host receive gives a
+lossy cell a slot only while the spare is above zero. The sum lags the counts by five
+cycles, in which at most ten slots are taken and five released, and the margin covers
+that. Occupancy is counted from the append, so a lossless packet still arriving is counted
+in the free slots but not yet in its reservation. That errs on the safe side.
+
 Admission is decided at the end of a packet, not at its first cell. The packet is still
 taken or dropped whole, but a refused packet holds its slots while it arrives.
 

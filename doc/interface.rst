@@ -297,9 +297,19 @@ The packet processor must stop starting packets of a paused class within 256 cyc
 the rise of ``pause_out``, and may finish the packets it has started. A packet is counted
 only when it ends, so two packets of 72 slots each can still be outside the count when
 pause rises. The headroom must therefore be at least 256 + 2 x 72 = 400 slots, and the
-reset value of 1,024 slots covers it. The XOFF level plus headroom of all lossless lanes
-and classes together should stay below the buffer size less the space given to lossy
-traffic, or the lossless traffic can meet a buffer drop first.
+reset value of 1,024 slots covers it.
+
+Lossy packets never take the slots that lossless traffic may still need. Every lossless
+class below ``NUM_CLASSES`` on every enabled port (its first lane set in ``LANE_ENABLE``)
+has a reservation of XOFF plus headroom less the slots it holds, and never less than zero.
+A lossy cell gets a slot only while the free slots exceed the sum of these reservations by
+more than 16, whatever ``ING_LIMITS`` says. Otherwise its packet is taken to the end and
+dropped as a buffer drop (``HRX_DROP_BUFFER``). The sum follows the occupancy with a lag of
+a few cycles, and the 16 slots cover it. A lossless packet whose source keeps to pause and
+headroom therefore always finds a slot, with the reset values as with any other. Note that
+the reservation of all lossless classes and ports can exceed the buffer (8 ports with 8
+lossless classes at the reset values need 852,000 slots). Lossy traffic then gets no slot
+at all, so lower XOFF or headroom where lossy and lossless classes share the buffer.
 
 Host transmit
 ~~~~~~~~~~~~~

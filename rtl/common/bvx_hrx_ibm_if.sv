@@ -18,6 +18,9 @@ interface bvx_hrx_ibm_if
   logic            [        1:0][ISLOT_W-1:0] free_slot;
   logic            [        1:0]              free_pop;
 
+  // Free slots that lossy packets may still take, beyond the lossless reservation
+  logic            [ISLOT_W:0]                lossy_spare;
+
   // Whole-cell writes, a cell and a short tail cell at most
   logic                                    cell_write;
   logic            [ISLOT_W-1:0]           cell_slot;
@@ -42,6 +45,7 @@ interface bvx_hrx_ibm_if
       input free_valid,
       input free_slot,
       output free_pop,
+      input lossy_spare,
       output cell_write,
       output cell_slot,
       output cell_data,
@@ -61,6 +65,7 @@ interface bvx_hrx_ibm_if
       output free_valid,
       output free_slot,
       input free_pop,
+      output lossy_spare,
       input cell_write,
       input cell_slot,
       input cell_data,

@@ -77,6 +77,7 @@ module bvx_hrx
   logic                                        tail_done;
   logic                                        take;
   logic                                        enough;
+  logic                                        lossy_blocked;
   logic                                        granted;
   logic                                        cell_is_last;
   logic         [             1:0]             offset_next;
@@ -138,9 +139,11 @@ module bvx_hrx
   assign cell_done = (({1'b0, state.offset} + 3'd2) >= cell_units) || tlast;
   assign tail_done = split && upper_valid && tlast;
 
-  // Take one slot per completed cell, all or none
-  assign take         = beat && cell_done && !state.no_buffer && !too_long;
-  assign enough       = tail_done ? buffer.free_valid[1] : buffer.free_valid[0];
+  // Take one slot per completed cell, all or none, and leave lossy packets out of the
+  // space reserved for lossless classes
+  assign lossy_blocked = !cfg.lossless[state.header.tclass] && (buffer.lossy_spare == '0);
+  assign take          = beat && cell_done && !state.no_buffer && !too_long;
+  assign enough        = (tail_done ? buffer.free_valid[1] : buffer.free_valid[0]) && !lossy_blocked;
   assign granted      = take && enough;
   assign cell_is_last = tlast && !tail_done;
 

@@ -19,6 +19,15 @@ module bvx_ibm
 
   localparam int unsigned INIT_STEPS = ING_SLOTS / 2;
   localparam int unsigned INIT_W = ISLOT_W - 1;
+  localparam int unsigned FLOWS = NUM_LANES * NUM_CLASSES;
+  localparam int unsigned NEED_W = ICOUNT_W + 1;
+  localparam int unsigned QUARTERS = FLOWS / 4;
+  localparam int unsigned SIXTEENTHS = FLOWS / 16;
+  localparam int unsigned RESERVE_W = NEED_W + $clog2(FLOWS);
+
+  // Slots kept back from lossy packets to cover the five-cycle lag of the reservation sum,
+  // in which up to two slots a cycle are taken and one released
+  localparam int unsigned LOSSY_MARGIN = 16;
 
   logic                                                      init_valid;
   logic            [               INIT_W-1:0]               init_index;
@@ -72,6 +81,13 @@ module bvx_ibm
   logic            [              CELLS_W-1:0]               dropped_cells;
   logic                                                      discard_push;
   logic            [PAUSE_W-1:0]                             pause_state;
+  logic            [               NEED_W-1:0]               lossless_level;
+  logic            [                FLOWS-1:0]               guarded;
+  logic            [                FLOWS-1:0][  NEED_W-1:0] flow_need;
+  logic            [             QUARTERS-1:0][NEED_W+1:0]   quarter_need;
+  logic            [           SIXTEENTHS-1:0][NEED_W+3:0]   sixteenth_need;
+  logic            [            RESERVE_W-1:0]               reserved;
+  logic            [              ISLOT_W:0]                 lossy_spare;
 
   // Clear the queue tables after reset
   always_ff @(posedge clk) begin
@@ -302,6 +318,58 @@ module bvx_ibm
     end
     headroom_limit <= cfg.ing_xoff_level + cfg.ing_headroom;
   end
+
+  // Reserve for every lossless class of every enabled port what it may still take up to
+  // XOFF plus headroom, so that lossy packets never use that space
+  always_comb begin
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      logic [LANE_W-1:0] lane;
+      logic [CLASS_W-1:0] tclass;
+      lane = LANE_W'(flow / NUM_CLASSES);
+      tclass = CLASS_W'(flow % NUM_CLASSES);
+      guarded[flow] = cfg.lossless[tclass] && ({1'b0, tclass} < cfg.num_classes) &&
+                      cfg.lane_enable[lane] && (port_of_lane(cfg.breakout, lane) == lane);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lossless_level <= NEED_W'(cfg.ing_xoff_level) + NEED_W'(cfg.ing_headroom);
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      if (guarded[flow] && (NEED_W'(lane_class_occupancy[flow]) < lossless_level))
+        flow_need[flow] <= lossless_level - NEED_W'(lane_class_occupancy[flow]);
+      else flow_need[flow] <= '0;
+    end
+  end
+
+  // Sum the reservation in registered groups of four
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < QUARTERS; group++) begin
+      quarter_need[group] <= (NEED_W + 2)'(flow_need[4*group]) + (NEED_W + 2)'(flow_need[4*group+1]) +
+                             (NEED_W + 2)'(flow_need[4*group+2]) + (NEED_W + 2)'(flow_need[4*group+3]);
+    end
+    for (int group = 0; group < SIXTEENTHS; group++) begin
+      sixteenth_need[group] <= (NEED_W + 4)'(quarter_need[4*group]) +
+                               (NEED_W + 4)'(quarter_need[4*group+1]) +
+                               (NEED_W + 4)'(quarter_need[4*group+2]) +
+                               (NEED_W + 4)'(quarter_need[4*group+3]);
+    end
+    reserved <= RESERVE_W'(sixteenth_need[0]) + RESERVE_W'(sixteenth_need[1]) +
+                RESERVE_W'(sixteenth_need[2]) + RESERVE_W'(sixteenth_need[3]);
+  end
+
+  // Offer lossy packets the free slots beyond the reservation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lossy_spare <= '0;
+    end else if ((RESERVE_W + 1)'(free_count) > (RESERVE_W + 1)'(reserved) + (RESERVE_W + 1)'(LOSSY_MARGIN)) begin
+      lossy_spare <= (ISLOT_W + 1)'((RESERVE_W + 1)'(free_count) - (RESERVE_W + 1)'(reserved) -
+                                    (RESERVE_W + 1)'(LOSSY_MARGIN));
+    end else begin
+      lossy_spare <= '0;
+    end
+  end
+
+  assign host.lossy_spare = lossy_spare;
 
   // Pause a lossless source lane and class above XOFF until it falls to XON
   always_ff @(posedge clk) begin

@@ -95,6 +95,8 @@ module tb_hrx;
   int                       ready_percent = 90;
   int                       valid_percent = 90;
   int                       starve_percent = 0;
+  int                       lossy_stop_percent = 0;
+  int                       cover_lossy_stopped = 0;
   int                       starve_left = 0;
   bit                       one_beat = 1'b0;
   bit                       holding = 1'b0;
@@ -285,8 +287,13 @@ module tb_hrx;
     too_long = ((state.beat + 1) * HOST_BYTES > MAX_PACKET) && (state.packet.bytes > MAX_PACKET);
     expected = 0;
     if (!state.packet.no_buffer && !too_long && (ending > 0)) begin
-      if (buffer.free_valid[ending-1]) expected = ending;
-      else state.packet.no_buffer = 1'b1;
+      if (buffer.free_valid[ending-1] &&
+          (cfg.lossless[state.packet.tclass] || (buffer.lossy_spare != '0))) begin
+        expected = ending;
+      end else begin
+        state.packet.no_buffer = 1'b1;
+        if (buffer.free_valid[ending-1]) cover_lossy_stopped++;
+      end
     end
     if (!state.packet.keep_error && (pops_now.size() != expected))
       fail($sformatf("packet %0d beat %0d took %0d slots, expected %0d", state.packet.id,
@@ -421,6 +428,7 @@ module tb_hrx;
     if (starve_left > 0) starve_left--;
     else if (chance(starve_percent)) starve_left = random_range(1, 30);
     offer_slots();
+    buffer.lossy_spare = chance(lossy_stop_percent) ? '0 : '1;
     #1;
     pops_now.delete();
     for (int index = 0; index < 2; index++) begin
@@ -519,6 +527,7 @@ module tb_hrx;
     buffer.ready = 1'b0;
     buffer.free_valid = '0;
     buffer.free_slot = '0;
+    buffer.lossy_spare = '1;
     for (int port = 0; port < NUM_FPORTS; port++) begin
       table_entries[port].valid = chance(92);
       table_entries[port].adapter = ADAPTER_W'(random_range(0, NUM_ADAPTERS - 1));
@@ -584,6 +593,16 @@ module tb_hrx;
     run_mix(CELL_SIZE_192, 7'b0000001, 150);
     starve_percent = 0;
     if (drop_counts[DROP_BUFFER] == 0) fail("no packet lost its buffer");
+
+    // Lossy classes kept out of the lossless reservation
+    cfg_next.lossless = 8'b0101_0101;
+    lossy_stop_percent = 5;
+    run_mix(CELL_SIZE_128, 7'b1111111, 200);
+    run_mix(CELL_SIZE_192, 7'b0000111, 150);
+    lossy_stop_percent = 0;
+    cfg_next.lossless = '0;
+    $display("[tb_hrx] cover: lossy beats stopped by the reservation %0d", cover_lossy_stopped);
+    if (cover_lossy_stopped == 0) fail("no lossy packet met the reservation");
 
     // One-beat packets at one per cycle
     begin

@@ -279,6 +279,9 @@ module tb_ibm;
 
   staged_t staged;
   int      double_percent = 70;
+  bit      honor_pause = 1'b0;
+  int      cover_lossy_stopped = 0;
+  int      lossless_no_buffer = 0;
 
   // Put last cycle's writes, link and packet end on the interface
   task automatic apply_staged();
@@ -325,9 +328,10 @@ module tb_ibm;
     state = lanes[lane];
     if (!state.busy) begin
       if (packets_to_send == 0) return;
+      state.packet = new_packet(lane);
+      if (honor_pause && pause_out[state.packet.src_lane*NUM_CLASSES+state.packet.tclass]) return;
       packets_to_send--;
       state.busy = 1'b1;
-      state.packet = new_packet(lane);
       state.written = 0;
       state.allocated = 0;
       state.slots.delete();
@@ -339,7 +343,12 @@ module tb_ibm;
     both = (cell_number == state.packet.cells - 2) && (last_length <= TAIL_W / 8) &&
            chance(double_percent);
 
-    // Take a slot unless the packet already lost one
+    // Take a slot unless the packet already lost one, and keep lossy packets out of the
+    // lossless reservation as host receive does
+    if (!state.no_buffer && !cfg.lossless[state.packet.tclass] && (host.lossy_spare == '0)) begin
+      state.no_buffer = 1'b1;
+      cover_lossy_stopped++;
+    end
     if (!state.no_buffer) begin
       if (both && host.free_valid[1]) begin
         host.free_pop = 2'b11;
@@ -375,6 +384,7 @@ module tb_ibm;
       end else begin
         state.no_buffer = 1'b1;
         cover_no_buffer++;
+        if (cfg.lossless[state.packet.tclass]) lossless_no_buffer++;
       end
     end
     state.written++;
@@ -695,6 +705,39 @@ module tb_ibm;
     end
   endtask
 
+  // The lossy spare never reaches into what lossless flows may still take. Slots leave the
+  // model up to a dozen cycles after the buffer frees them, hence the slack.
+  localparam int SPARE_SLACK = 24;
+  config_t spare_cfg;
+  int      spare_settle = 0;
+
+  task automatic check_spare();
+    int free_high;
+    int reserved;
+    if (cfg != spare_cfg) spare_settle = 8;
+    spare_cfg = cfg;
+    if (spare_settle > 0) begin
+      spare_settle--;
+      return;
+    end
+    free_high = ING_SLOTS - pops_total + delivered_total + discard_cells_total;
+    reserved  = 0;
+    for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow++) begin
+      int lane;
+      int tclass;
+      int level;
+      lane   = flow / NUM_CLASSES;
+      tclass = flow % NUM_CLASSES;
+      level  = int'(cfg.ing_xoff_level) + int'(cfg.ing_headroom);
+      if (cfg.lossless[tclass] && (tclass < int'(cfg.num_classes)) && cfg.lane_enable[lane] &&
+          (int'(port_of_lane(cfg.breakout, LANE_W'(lane))) == lane) && (flow_occupancy[flow] < level))
+        reserved += level - flow_occupancy[flow];
+    end
+    if ((host.lossy_spare != '0) && (int'(host.lossy_spare) > free_high - reserved + SPARE_SLACK))
+      fail($sformatf("lossy spare %0d with at most %0d free slots and %0d reserved",
+                     host.lossy_spare, free_high, reserved));
+  endtask
+
   // Enqueue events follow the good packets in order
   task automatic check_enqueue();
     packet_t packet;
@@ -743,6 +786,7 @@ module tb_ibm;
     if (events.packet_enqueued) enqueued_events++;
     if (events.packet_discarded) discarded_events++;
     check_pause();
+    check_spare();
   endtask
 
   function automatic int queued_packets();
@@ -849,9 +893,9 @@ module tb_ibm;
     cfg.ing_class_shift = 4'(random_range(0, 2));
     cfg.ing_admit_minimum = ICOUNT_W'(random_range(0, 200));
     cfg.ing_class_scale = 16'(random_word());
-    cfg.ing_xoff_level = ICOUNT_W'(random_range(200, 1500));
+    cfg.ing_xoff_level = ICOUNT_W'(random_range(160, 500));
     cfg.ing_xon_level = cfg.ing_xoff_level - ICOUNT_W'(random_range(50, 150));
-    cfg.ing_headroom = ICOUNT_W'(random_range(100, 400));
+    cfg.ing_headroom = ICOUNT_W'(random_range(60, 200));
     queue_set.delete();
     for (int index = 0; index < 12; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
     single_cell = 1'b0;
@@ -884,6 +928,49 @@ module tb_ibm;
     cfg.lossless = '0;
     cfg.ing_admit_enable = 1'b0;
     finish_phase(name);
+  endtask
+
+  // Lossy flood with no service beside lossless flows that stop at pause: no lossless
+  // packet may find the buffer full
+  task automatic run_reservation();
+    cfg.cell_size = CELL_SIZE_192;
+    cell_size_bytes = 192;
+    cfg.num_classes = 4'd8;
+    cfg.breakout = 7'h7f;
+    cfg.lane_enable = '1;
+    cfg.lossless = 8'h5a;
+    cfg.ing_admit_enable = 1'b0;
+    cfg.ing_xoff_level = ICOUNT_W'(random_range(150, 250));
+    cfg.ing_xon_level = cfg.ing_xoff_level - ICOUNT_W'(50);
+    cfg.ing_headroom = ICOUNT_W'(random_range(110, 150));
+    queue_set.delete();
+    for (int index = 0; index < 16; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
+    single_cell = 1'b0;
+    send_percent = 100;
+    request_percent = 0;
+    drop_percent = 5;
+    honor_pause = 1'b1;
+    packets_to_send = 100000;
+    lossless_no_buffer = 0;
+    $display("[tb_ibm] lossless reservation: xoff %0d, headroom %0d, lossless %b, 8 ports",
+             cfg.ing_xoff_level, cfg.ing_headroom, cfg.lossless);
+    repeat (30000) step();
+    packets_to_send = 0;
+    while (!lanes_idle() || (appended.size() > 0)) step();
+    repeat (10) step();
+    $display("[tb_ibm] lossless reservation: lossy cells stopped %0d, lossless packets out of buffer %0d, refused by headroom %0d",
+             cover_lossy_stopped, lossless_no_buffer, refused_count[3]);
+    if (cover_lossy_stopped == 0) fail("the lossy flood never met the reservation");
+    if (lossless_no_buffer != 0) fail("a lossless packet found the buffer full");
+    honor_pause = 1'b0;
+    request_percent = 90;
+    ready_percent = 80;
+    drain("lossless reservation");
+    if (pause_out != '0) fail("pause left on after the drain");
+    cfg.lossless = '0;
+    cfg.lane_enable = '0;
+    cfg.breakout = '0;
+    finish_phase("lossless reservation");
   endtask
 
   // Reset under traffic, then traffic from the first cycle after reset
@@ -951,6 +1038,11 @@ module tb_ibm;
     request_percent = 0;
     drop_percent = 5;
     packets_to_send = 100000;
+
+    // Lossless classes with no enabled port and no reachable headroom limit, so that the
+    // reservation keeps nothing back and the free list itself runs dry
+    cfg.lossless = '1;
+    cfg.ing_xoff_level = '1;
     $display("[tb_ibm] exhaustion: filling the buffer with no service");
     while ((cover_no_buffer < 20) && (guard < 200000)) begin
       step();
@@ -962,6 +1054,8 @@ module tb_ibm;
     request_percent = 90;
     ready_percent   = 60;
     drain("exhaustion");
+    cfg.lossless = '0;
+    cfg.ing_xoff_level = '0;
     finish_phase("exhaustion");
   endtask
 
@@ -1201,6 +1295,7 @@ module tb_ibm;
     run_admission("lossy limits", 1'b1, 8'h00, 4000);
     run_admission("lossless headroom beside lossy limits", 1'b1, 8'h5a, 4000);
     run_admission("lossless headroom alone", 1'b0, 8'hff, 3000);
+    run_reservation();
     if ((refused_count[1] == 0) || (refused_count[2] == 0) || (refused_count[3] == 0) || (cover_paused == 0))
       fail("an admission rule was never used");
     finish_phase("admission rules reached");
