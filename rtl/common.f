@@ -12,6 +12,7 @@ rtl/common/bvx_link_health_if.sv
 rtl/common/bvx_reach_if.sv
 rtl/common/bvx_peer_reset_if.sv
 rtl/common/bvx_flush_if.sv
+rtl/common/bvx_topup_if.sv
 rtl/common/bvx_ecell_if.sv
 rtl/common/bvx_epacket_if.sv
 rtl/common/bvx_egress_status_if.sv

@@ -10,6 +10,7 @@ module bvx_vca
   bvx_service_done_if.sink     service_done,
   bvx_icell_if.monitor         cells,
   bvx_token_if.source          token,
+  bvx_topup_if.source          topup,
   bvx_msg_if.sink              grant_in,
   bvx_msg_if.source            status_out,
   output vca_events_t          events
@@ -791,6 +792,11 @@ module bvx_vca
       else token_out_budget <= token_balance_i2[BALANCE_W-1:0];
     end
   end
+
+  assign topup.valid    = 1'b0;
+  assign topup.queue_id = '0;
+  assign topup.bytes    = '0;
+  assign topup.cells    = '0;
 
   assign token.valid    = token_out_valid;
   assign token.queue_id = token_out_queue;

@@ -13,6 +13,10 @@ module bvx_vca_checker
   input logic                   token_valid,
   input logic [IQUEUE_W-1:0]    token_queue,
   input logic [BALANCE_W-1:0]   token_budget,
+  input logic                   topup_valid,
+  input logic [IQUEUE_W-1:0]    topup_queue,
+  input logic [BALANCE_W-1:0]   topup_bytes,
+  input logic [ISLOT_W:0]       topup_cells,
   input logic                   token_valid_i2,
   input logic [IQUEUE_W-1:0]    token_queue_i2,
   input logic [TOTAL_W-1:BALANCE_W] token_balance_high,
@@ -73,6 +77,12 @@ module bvx_vca_checker
 
   a_done_for_token_out :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> token_out[done_queue]);
+
+  // Top-ups go only to a unicast token that is out, and carry something
+  a_topup_token_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      topup_valid |-> token_out[topup_queue] && !topup_queue[IQUEUE_W-1]
+                      && (topup_bytes != '0 || topup_cells != '0));
 
   a_token_not_both :
   assert property (@(posedge clk) disable iff (!rst_n) token_valid && done_valid |-> token_queue != done_queue);
@@ -154,6 +164,10 @@ bind bvx_vca bvx_vca_checker u_vca_checker (
   .token_valid(token.valid),
   .token_queue(token.queue_id),
   .token_budget(token.budget),
+  .topup_valid(topup.valid),
+  .topup_queue(topup.queue_id),
+  .topup_bytes(topup.bytes),
+  .topup_cells(topup.cells),
   .token_valid_i2(token_valid_i2),
   .token_queue_i2(token_queue_i2),
   .token_balance_high(token_balance_i2[TOTAL_W-1:BALANCE_W]),

@@ -162,6 +162,11 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  bvx_topup_if topup (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_msg_if status_in (
       .clk(clk),
       .rst_n(rst_n)
@@ -292,6 +297,7 @@ module bvx_top
       .service_done(service_done),
       .cells(ingress_cells),
       .token(token),
+      .topup(topup),
       .grant_in(grant_in),
       .status_out(status_out),
       .events(vca_events)

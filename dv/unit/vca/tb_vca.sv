@@ -44,6 +44,10 @@ module tb_vca;
     .clk(clk),
     .rst_n(rst_n)
   );
+  bvx_topup_if topup (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
   bvx_msg_if grant_in (
     .clk(clk),
     .rst_n(rst_n)
@@ -61,6 +65,7 @@ module tb_vca;
     .service_done(service_done),
     .cells(cells),
     .token(token),
+    .topup(topup),
     .grant_in(grant_in),
     .status_out(status_out),
     .events(events)
