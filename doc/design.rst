@@ -115,6 +115,10 @@ read. The last cell of a packet gets no link, because the buffer manager takes i
 tail slot of the packet end. A beat that completes two cells therefore writes one link at
 most. The packet end carries the head, second and tail slots.
 
+The first beat also admits or refuses the packet from the flags of the buffer manager,
+as described under its admission. A refused packet takes no slot, its remaining beats are
+taken without being written, and its end carries the reason.
+
 The port map is read on the first beat of every packet. The answer arrives in the next
 cycle and is kept per lane, or used directly when the packet ends on its first beat.
 The checks run in the cycle after the last beat, on registered copies of the context, and
@@ -199,18 +203,36 @@ single-cell packet per cycle with a one-cycle RAM.
 Service engine
 ~~~~~~~~~~~~~~
 
-The dispatcher asks for a queue with a byte budget and a packet limit. The engine refuses
-a request for a queue that is already anywhere in the engine, so a queue is never served
-twice at once, and keeps up to three requests waiting behind the active one. A request
+The dispatcher asks for a queue with a byte budget and a packet limit. The engine keeps up
+to three requests waiting behind the active one, served in request order. A request
 reads the head table, both first-packet entries and the enqueued-total copy, and merges
 the append of the previous cycle, which the read missed. Waiting and active services
 merge every append of their queue as it happens.
+
+A request may name a queue that is already in the engine. It then waits like any other,
+and its copy of the queue state is replaced whenever a service of that queue writes back,
+including a write-back that met its table read one cycle earlier. When it is next in line
+as the service of its own queue ends, it takes that service's final state directly and
+starts on the following cycle, so one queue can be served back to back with no idle
+cycle. The packet-list read of the last start then completes the new service instead of
+the write-back. The write-back that is skipped this way is stale, and the following
+service of that queue always writes back again before anything reads it.
 
 The active service takes one step per cycle. It starts a packet, sends the next cell of
 the packet in progress, or ends. A packet starts only while the budget is positive, the
 packet limit is not used up and a packet is queued, and is then sent whole, so the budget
 can go negative by less than one packet. Whether another packet follows is decided at the
-last cell of the current one, so packets of one service leave without a bubble.
+last cell of the current one, so packets of one service leave without a bubble. A packet
+limit of zero means no limit. Such a service gives way at a packet boundary, after at
+least one packet, as soon as another request waits, and before its byte or cell count
+could wrap in the report. Its packet count saturates at 255. Credit accounting can add a
+top-up to the budget of one service of a queue, the active one first, then the oldest
+waiting one, then the one being read. Credit accounting must keep a budget and its
+top-ups below 2^21 bytes, because the engine does not saturate the signed budget. The
+engine registers a top-up and adds it in the next cycle, which a service that ends in that cycle loses, and so is a top-up for a queue
+with no service in the engine. The active budget takes the packet length and the top-up
+in one carry-save step ahead of a single adder, because the length arrives late from the
+descriptor select.
 
 The chain reader keeps up to two known next pointers and reads the pointer two cells
 ahead over the interleaved links. For the last cell of a packet it takes the tail slot
@@ -234,33 +256,51 @@ one cycle on their way there, so they line up with the refusals, which come one 
 after the packet end. The two can never meet in one cycle because each packet end is
 either dropped by host receive or offered to admission.
 
+A unicast packet whose destination adapter is set in the flush vector of
+``bvx_flush_if`` is dropped in the enqueue stage like a packet over its queue limit. A
+packet already queued toward such an adapter is dropped by the service engine when a
+service reaches it at a packet start. Its cells are stepped through as usual but not read,
+each slot is handed back when its step lands, and the service report counts the packet as
+served, so credit accounting can write its bytes off. Credit accounting hands out the
+token of such a queue whatever its credit, so the dispatcher asks for it. A packet whose
+first cell has already left is finished. The flush acts on the adapter that the port map
+gave the packet at its first beat, and both kinds of drop are counted together.
+
 Admission and pause
 ~~~~~~~~~~~~~~~~~~~
 
-Occupied slots are counted in total, per class and per source lane and class, in flops.
-A count rises in the cycle of the append and falls when a cell is read. The queue, class
-and headroom limits are recomputed every cycle from the free-slot count into flops, so the
-decision only adds the packet to three counts and compares.
+Host receive decides on a packet at its first beat from flags that the buffer manager
+registers every cycle, so the decision is a lookup and a refused packet never takes a
+slot. The buffer manager counts taken slots per class and per source lane and class in
+flops. A count rises with the slots popped for that packet (host receive sends the class
+and lane with every pop) and falls when a cell is read or a dropped chain is walked (the
+dropped-chain FIFO carries class and lane for that). From these counts it registers
+``class_room`` (the class limit has room for a maximum packet plus 4) and ``flow_room``
+(the headroom level has room for a maximum packet plus 4), and the cells of a maximum
+packet. A 192-byte cell count divides by three as a multiply by 171 and a shift of 9,
+which is exact below 256 units of 64 bytes.
 
-Admission runs in the enqueue stage, where the queue occupancy is already known from the
-tail entry and the dequeue totals. A refused packet writes no tail entry and sends no
-enqueue event, and its chain goes to the dropped-chain FIFO. Class counts are flops updated
-by the append itself, so back-to-back packets of one class need no forwarding. The pause
-state is one flop per source lane and class with the XOFF and XON hysteresis, and it is
-cleared at once for a class that is not lossless.
+Lossy packets are kept out of a lossless reserve. The buffer manager registers the free
+slots above the reserve less a margin of 24 slots as ``lossy_spare``. Host receive keeps
+the sum of a maximum packet for every lossy packet in progress, and registers whether the
+spare covers that sum plus two more maximum packets, one of them for a packet that starts
+while the flag is computed. A lossy packet starts only on that flag, so an admitted lossy
+packet always finds its slots and never reaches into the reserve. The pops are registered
+before they reach the counts, because they come late in the cycle from the host beat, so
+the flags read counts up to three cycles old.
 
-Lossy cells are kept out of the space that lossless flows may still take. Each of the 64
-source lane and class pairs that is lossless and belongs to an enabled port reserves XOFF
-plus headroom less its occupancy. The 64 reservations are registered, summed in registered
-groups of four over three stages and taken from the free-slot count, and the remainder
-less a margin of 16 slots goes to host receive as ``lossy_spare``. Host receive gives a
-lossy cell a slot only while the spare is above zero. The sum lags the counts by five
-cycles, in which at most ten slots are taken and five released, and the margin covers
-that. Occupancy is counted from the append, so a lossless packet still arriving is counted
-in the free slots but not yet in its reservation. That errs on the safe side.
+Pause has two parts. Each source lane and class has its own XOFF and XON state on the
+slots it holds in its queues, and one shared state follows the free-slot count with its
+own XOFF and XON levels. The shared state is applied, through one register stage, to
+every lossless class of every enabled port.
 
-Admission is decided at the end of a packet, not at its first cell. The packet is still
-taken or dropped whole, but a refused packet holds its slots while it arrives.
+The queue limit still acts at the packet end in the enqueue stage, where the queue
+occupancy is known from the tail entry and the dequeue totals. A packet refused there
+writes no tail entry and sends no enqueue event, and its chain goes to the dropped-chain
+FIFO. A packet refused at its first beat reaches the buffer manager as an empty packet end
+with a refusal flag, only for its count. The own pause state is one flop per source lane
+and class, driven by the occupancy counted from the append, and it is cleared at once for
+a class that is not lossless.
 
 *Not built in this release:* the eight multicast queues exist but never receive a packet.
 

@@ -275,41 +275,72 @@ packet is dropped for lack of a slot.
 Ingress admission
 ~~~~~~~~~~~~~~~~~
 
-A packet that passes the host checks is admitted or refused whole, in the cycle before it
-would join its queue, so a refused packet never reaches credit accounting. Occupancy is
-counted in slots, from the packet end until each cell is read out. Let *F* be the number
-of free slots, *M* the guaranteed limit and *e* the extra shift of the class (all from
-``ING_LIMITS``).
+Admission decides on a packet at its first beat, so a refused packet takes no slot and an
+admitted packet finds a slot for every cell. The length is not known at that point, so the
+rules keep room for a maximum packet of *C* cells, which is ``MAX_PACKET`` (at most 9,216
+bytes) divided by the cell size and rounded up. A refused packet is still taken from the
+host bus to its end and is counted when it ends, under its host fault if it has one.
 
-A packet of a lossy class is refused when ``ING_LIMITS`` [15] is set and its queue would
-hold more than max(*M*, *F* >> (VOQ shift + *e*)) slots with it, counted as
-``IBM_DROP_VOQ``. It is otherwise refused when its class would hold more than
-max(*M*, *F* >> (class shift + *e*)) slots, counted as ``IBM_DROP_CLASS``. *F* is taken
-from one cycle before the decision. A lossless class is never refused by these limits.
+Admission counts the slots of each class and of each source lane and class from the cycle
+a cell takes its slot until the cell is read out or its dropped packet is freed. Let *F*
+be the number of free slots, *R* the lossless reserve of ``ING_RESERVE``, *M* the
+guaranteed limit and *e* the extra shift of the class (both from ``ING_LIMITS``). The
+rules are checked in this order.
 
-Lossless classes are protected by pause. Bit ``8 x lane + class`` of ``pause_out`` rises
-in the cycle after the slots held by that source lane and class exceed the XOFF level of
-``ING_XOFF``, and falls in the cycle after they are at or below the XON level. A lossless
-packet that would take its source lane and class above XOFF plus ``ING_HEADROOM`` is
-refused, counted as ``IBM_DROP_HEADROOM`` and raises ``IRQ_STATUS`` [2].
+.. list-table::
+   :header-rows: 1
+
+   * - Packet
+     - Refused at its first beat when
+     - Counted in
+   * - Lossy
+     - *F* less *R*, less 24, less *C* for every lossy packet in progress one cycle
+       earlier, is below 2 x *C*
+     - ``HRX_DROP_BUFFER``
+   * - Lossy, ``ING_LIMITS`` [15] set
+     - its class holds more than max(*M*, *F* >> (class shift + *e*)) - *C* - 4 slots
+     - ``IBM_DROP_CLASS``
+   * - Lossless
+     - its source lane and class holds more than XOFF + ``ING_HEADROOM`` - *C* - 4 slots
+     - ``IBM_DROP_HEADROOM``, ``IRQ_STATUS`` [2]
+
+The first rule holds whatever ``ING_LIMITS`` says, so lossy packets never take the last
+*R* free slots, which stay for lossless traffic. The counts reach the rules up to three
+cycles late and *F* up to two cycles late. The margins of 4 and 24 slots cover the cells
+taken and released in that time.
+
+The queue limit acts at the packet end, because the occupancy of a queue is only known
+when the packet joins it. A lossy packet is refused there when ``ING_LIMITS`` [15] is set
+and its queue would hold more than max(*M*, *F* >> (VOQ shift + *e*)) slots with it,
+counted from append to read-out, and is counted as ``IBM_DROP_VOQ``. Such a packet holds
+its slots until it ends, and a refused packet never reaches credit accounting.
+
+Lossless classes are protected by pause. Bit ``8 x lane + class`` of ``pause_out`` is
+high while either of two states holds for a lossless class:
+
+* Its own state rises in the cycle after the slots that source lane and class holds in
+  its queues exceed the XOFF level of ``ING_XOFF``, and falls in the cycle after they are
+  at or below the XON level. These slots are counted from the cycle the packet joins its
+  queue, which is four cycles after its last beat, so the rise follows that beat by five
+  cycles.
+* The shared state rises for every lossless class below ``NUM_CLASSES`` of every enabled
+  port in the second cycle after *F* falls below the shared XOFF level of
+  ``ING_SHARED_XOFF``, and falls in the second cycle after *F* is back at or above the
+  shared XON level.
 
 The packet processor must stop starting packets of a paused class within 256 cycles of
-the rise of ``pause_out``, and may finish the packets it has started. A packet is counted
-only when it ends, so two packets of 72 slots each can still be outside the count when
-pause rises. The headroom must therefore be at least 256 + 2 x 72 = 400 slots, and the
-reset value of 1,024 slots covers it.
-
-Lossy packets never take the slots that lossless traffic may still need. Every lossless
-class below ``NUM_CLASSES`` on every enabled port (its first lane set in ``LANE_ENABLE``)
-has a reservation of XOFF plus headroom less the slots it holds, and never less than zero.
-A lossy cell gets a slot only while the free slots exceed the sum of these reservations by
-more than 16, whatever ``ING_LIMITS`` says. Otherwise its packet is taken to the end and
-dropped as a buffer drop (``HRX_DROP_BUFFER``). The sum follows the occupancy with a lag of
-a few cycles, and the 16 slots cover it. A lossless packet whose source keeps to pause and
-headroom therefore always finds a slot, with the reset values as with any other. Note that
-the reservation of all lossless classes and ports can exceed the buffer (8 ports with 8
-lossless classes at the reset values need 852,000 slots). Lossy traffic then gets no slot
-at all, so lower XOFF or headroom where lossy and lossless classes share the buffer.
+the rise of ``pause_out``, and may finish the packets it has started. The own state
+covers one source. Two packets of 72 slots each can still be outside its count when it
+rises, and the headroom rule keeps room for one more maximum packet, so the headroom must
+be at least 256 + 5 + 3 x 72 + 4 = 481 slots. The reset value of 1,024 slots covers it.
+The shared state covers the whole buffer. After it rises, every port can still send for
+256 cycles and finish a packet per lane, at most 256 + 8 x 72 = 832 slots at one beat a
+cycle, and these must come from the reserve, because lossy packets stop at *R*. The reset
+values (*R* = 1,024, shared XOFF 1,088 and shared XON 2,112 free slots) keep a lossless
+packet whose source obeys pause from ever meeting a full buffer. Keep *R* at 832 or more
+and the shared XOFF level above *R*. The reset XOFF level lies below the point where lossy
+packets stop (*R* + 24 + 2 x *C*, at least *R* + 96), so a lossy flood is refused before
+it pauses lossless traffic that shares its host port.
 
 Host transmit
 ~~~~~~~~~~~~~
@@ -862,6 +893,11 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x00000400
      - [14:0] lossless headroom above the XOFF level, in slots
+   * - 0x00B8
+     - ``ING_RESERVE``
+     - RW
+     - 0x00000400
+     - [14:0] lossless reserve in free slots, which lossy packets never take
    * - 0x00BC
      - ``ERO_STOP_LIMIT``
      - RW
@@ -911,6 +947,23 @@ initialization. Fields not listed read as zero.
      - 0x00000000
      - [13:0] largest ``EGR_OCCUPANCY`` since reset or since the last write to this
        register, which restarts it at the current occupancy
+   * - 0x00D8
+     - ``ING_OCCUPANCY``
+     - RO
+     - 0x00000000
+     - [14:0] ingress buffer slots in use, from the cycle a slot is taken until it is
+       back on the free list, dropped packets included
+   * - 0x00DC
+     - ``ING_HIGH_WATER``
+     - RO
+     - 0x00000000
+     - [14:0] largest ``ING_OCCUPANCY`` since reset or since the last write to this
+       register, which restarts it at the current occupancy
+   * - 0x00E0
+     - ``ING_SHARED_XOFF``
+     - RW
+     - 0x08400440
+     - [14:0] shared pause XOFF level, [30:16] shared XON level, both in free slots
    * - 0x0180
      - ``HLT_ERROR``
      - RW
@@ -1125,6 +1178,11 @@ least two cycles after it.
    * - 31
      - ``DSP_MC_DROPS``
      - Multicast packets dropped because no link covered their group
+   * - 39
+     - ``IBM_FLUSHED``
+     - Unicast packets dropped whole because the unreachable flush held their destination
+       adapter. A drop at the append and one in the service engine in the same cycle are
+       counted one cycle apart
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1
@@ -1182,9 +1240,12 @@ Requests that meet
      - The bit stays set.
    * - Packets of two ports ending in one cycle
      - Cannot happen, one beat arrives per cycle.
-   * - Two packets of one queue, class or source lane ending back to back
-     - The second is admitted or refused with the first already counted, whatever the
-       first decision was.
+   * - Two packets of one queue ending back to back
+     - The second is admitted or refused at the queue limit with the first already
+       counted, whatever the first decision was.
+   * - Packets of one class or source lane starting in consecutive cycles
+     - Each is decided on counts up to two cycles old. The buffer rule counts every lossy
+       packet in progress at *C* cells, the class limit only the cells already taken.
    * - Host cell writes and a cell read in one buffer sub-bank
      - Cannot happen. Slots are given out only in sub-banks that are not read in the
        cycle of the write, and two cells of one beat go to two sub-banks.
@@ -1235,6 +1296,11 @@ Errors
    * - Lossless packet over its headroom
      - Drop the packet, interrupt
      - ``IBM_DROP_HEADROOM``
+   * - Unicast packet toward an adapter that the unreachable flush holds
+     - Drop the packet whole when it joins its queue or, when it is already queued, when
+       its queue is next served, lossless classes included. A packet whose first cell has
+       left is finished.
+     - ``IBM_FLUSHED``
    * - Header check failure
      - Hunt for the next good header, discarding beats
      - ``LNK_HEC_ERRORS``

@@ -110,6 +110,10 @@
 
 #define BVX_EGR_OCCUPANCY           0x00D0u
 #define BVX_EGR_HIGH_WATER          0x00D4u
+#define BVX_ING_RESERVE             0x00B8u
+#define BVX_ING_SHARED_XOFF         0x00E0u
+#define BVX_ING_OCCUPANCY           0x00D8u
+#define BVX_ING_HIGH_WATER          0x00DCu
 
 /* Host statistics: read the low word first, then the high word of the same counter */
 #define BVX_HRX_STATS(lane, tclass) (0x3000u + 16u * (8u * (uint32_t)(lane) + (uint32_t)(tclass)))

@@ -18,8 +18,17 @@ interface bvx_hrx_ibm_if
   logic            [        1:0][ISLOT_W-1:0] free_slot;
   logic            [        1:0]              free_pop;
 
-  // Free slots that lossy packets may still take, beyond the lossless reservation
-  logic            [ISLOT_W:0]                lossy_spare;
+  // Class and source lane of the packet that takes the offered slots
+  logic            [CLASS_W-1:0]              pop_class;
+  logic            [ LANE_W-1:0]              pop_lane;
+
+  // Admission at the first beat: free slots beyond the lossless reservation, the cells of
+  // a maximum packet, lossy classes under their limit and lossless lanes and classes under
+  // their headroom, each with room for a maximum packet
+  logic            [  ISLOT_W:0]              lossy_spare;
+  logic            [CELL_INDEX_W:0]           max_cells;
+  logic            [NUM_CLASSES-1:0]          class_room;
+  logic            [    PAUSE_W-1:0]          flow_room;
 
   // Whole-cell writes, a cell and a short tail cell at most
   logic                                    cell_write;
@@ -35,17 +44,25 @@ interface bvx_hrx_ibm_if
   logic            [ISLOT_W-1:0]           link_from;
   logic            [ISLOT_W-1:0]           link_to;
 
-  // Packet end, good or dropped, with the slot of the second cell
+  // Packet end, good or dropped, with the slot of the second cell, and a good packet that
+  // admission refused at its first beat
   logic                                    packet_valid;
   ingress_packet_t                         packet;
   logic            [ISLOT_W-1:0]           packet_second;
+  logic                                    packet_over_class;
+  logic                                    packet_over_headroom;
 
   modport hrx(
       input ready,
       input free_valid,
       input free_slot,
       output free_pop,
+      output pop_class,
+      output pop_lane,
       input lossy_spare,
+      input max_cells,
+      input class_room,
+      input flow_room,
       output cell_write,
       output cell_slot,
       output cell_data,
@@ -57,7 +74,9 @@ interface bvx_hrx_ibm_if
       output link_to,
       output packet_valid,
       output packet,
-      output packet_second
+      output packet_second,
+      output packet_over_class,
+      output packet_over_headroom
   );
 
   modport ibm(
@@ -65,7 +84,12 @@ interface bvx_hrx_ibm_if
       output free_valid,
       output free_slot,
       input free_pop,
+      input pop_class,
+      input pop_lane,
       output lossy_spare,
+      output max_cells,
+      output class_room,
+      output flow_room,
       input cell_write,
       input cell_slot,
       input cell_data,
@@ -77,7 +101,9 @@ interface bvx_hrx_ibm_if
       input link_to,
       input packet_valid,
       input packet,
-      input packet_second
+      input packet_second,
+      input packet_over_class,
+      input packet_over_headroom
   );
 
 endinterface

@@ -289,6 +289,9 @@ package bvx_pkg;
     logic                     ing_admit_enable;
     logic [ICOUNT_W-1:0]      ing_admit_minimum;
     logic [ICOUNT_W-1:0]      ing_headroom;
+    logic [ICOUNT_W-1:0]      ing_reserve;
+    logic [ICOUNT_W-1:0]      ing_shared_xoff;
+    logic [ICOUNT_W-1:0]      ing_shared_xon;
     logic [2*NUM_CLASSES-1:0] ing_class_scale;
 
     // Credit accounting
@@ -348,6 +351,7 @@ package bvx_pkg;
   } hrx_events_t;
 
   typedef struct packed {
+    logic packet_flushed;
     logic drop_headroom;
     logic drop_class_limit;
     logic drop_voq_limit;

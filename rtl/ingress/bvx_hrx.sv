@@ -31,6 +31,10 @@ module bvx_hrx
     logic                 too_long;
     logic                 keep_error;
     logic                 no_buffer;
+    logic                 over_class;
+    logic                 over_headroom;
+    logic                 lossy_open;
+    logic [CELLS_W-1:0]   reserve;
     logic [1:0]           offset;
     logic [CELLS_W-1:0]   cells;
     logic [ISLOT_W-1:0]   head;
@@ -49,6 +53,8 @@ module bvx_hrx
     logic                 too_long;
     logic                 keep_error;
     logic                 no_buffer;
+    logic                 over_class;
+    logic                 over_headroom;
     logic                 error;
     logic [CELLS_W-1:0]   cells;
     logic [ISLOT_W-1:0]   head;
@@ -77,7 +83,11 @@ module bvx_hrx
   logic                                        tail_done;
   logic                                        take;
   logic                                        enough;
-  logic                                        lossy_blocked;
+  logic                                        first_lossless;
+  logic                                        lossy_room;
+  logic         [       ISLOT_W:0]             lossy_reserve;
+  logic         [       ISLOT_W:0]             reserve_add;
+  logic         [       ISLOT_W:0]             reserve_sub;
   logic                                        granted;
   logic                                        cell_is_last;
   logic         [             1:0]             offset_next;
@@ -101,13 +111,39 @@ module bvx_hrx
   assign lane   = tid;
   assign first  = !contexts[lane].busy;
 
-  // Start a fresh context on the first beat
+  // Start a fresh context on the first beat and admit or refuse the packet there, so that
+  // a refused packet takes no slot. A lossy packet needs room for a maximum packet beyond
+  // the lossless reservation and the lossy packets in progress, and under its class limit.
+  // A lossless packet needs room for a maximum packet under its headroom.
+  assign first_lossless = cfg.lossless[user.tclass];
+
   always_comb begin
     state = contexts[lane];
     if (first) begin
-      state          = '0;
-      state.header   = user;
-      state.disabled = !cfg.lane_enable[lane] || (port_of_lane(cfg.breakout, lane) != lane);
+      state               = '0;
+      state.header        = user;
+      state.disabled      = !cfg.lane_enable[lane] || (port_of_lane(cfg.breakout, lane) != lane);
+      state.no_buffer     = !first_lossless && !lossy_room;
+      state.over_class    = !first_lossless && lossy_room && !buffer.class_room[user.tclass];
+      state.over_headroom = first_lossless && !buffer.flow_room[{lane, user.tclass}];
+      state.lossy_open    = !first_lossless && lossy_room && buffer.class_room[user.tclass];
+      state.reserve       = buffer.max_cells;
+    end
+  end
+
+  // Keep a maximum packet of room for every lossy packet in progress. The room flag is
+  // taken from the registered sum and allows for two more packets, because a packet that
+  // starts in this cycle is not yet in it.
+  assign reserve_add = (beat && first && state.lossy_open) ? (ISLOT_W + 1)'(state.reserve) : '0;
+  assign reserve_sub = (beat && tlast && state.lossy_open) ? (ISLOT_W + 1)'(state.reserve) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lossy_reserve <= '0;
+      lossy_room    <= 1'b0;
+    end else begin
+      lossy_reserve <= lossy_reserve + reserve_add - reserve_sub;
+      lossy_room    <= buffer.lossy_spare >= lossy_reserve + ((ISLOT_W + 1)'(buffer.max_cells) << 1);
     end
   end
 
@@ -139,16 +175,17 @@ module bvx_hrx
   assign cell_done = (({1'b0, state.offset} + 3'd2) >= cell_units) || tlast;
   assign tail_done = split && upper_valid && tlast;
 
-  // Take one slot per completed cell, all or none, and leave lossy packets out of the
-  // space reserved for lossless classes
-  assign lossy_blocked = !cfg.lossless[state.header.tclass] && (buffer.lossy_spare == '0);
-  assign take          = beat && cell_done && !state.no_buffer && !too_long;
-  assign enough        = (tail_done ? buffer.free_valid[1] : buffer.free_valid[0]) && !lossy_blocked;
+  // Take one slot per completed cell, all or none
+  assign take   = beat && cell_done && !state.no_buffer && !state.over_class && !state.over_headroom &&
+                  !too_long;
+  assign enough = tail_done ? buffer.free_valid[1] : buffer.free_valid[0];
   assign granted      = take && enough;
   assign cell_is_last = tlast && !tail_done;
 
   assign buffer.free_pop[0] = granted;
   assign buffer.free_pop[1] = granted && tail_done;
+  assign buffer.pop_class   = state.header.tclass;
+  assign buffer.pop_lane    = lane;
 
   // Join the held part of the cell with this beat
   always_comb begin
@@ -244,6 +281,8 @@ module bvx_hrx
     ending.keep_error <= state_next.keep_error;
     ending.disabled   <= state.disabled;
     ending.no_buffer  <= state_next.no_buffer;
+    ending.over_class <= state.over_class;
+    ending.over_headroom <= state.over_headroom;
     ending.error      <= user.error;
     ending.cells      <= state_next.cells;
     ending.head       <= state_next.head;
@@ -310,6 +349,8 @@ module bvx_hrx
     buffer.packet.multicast   <= ending.header.multicast;
     buffer.packet.mc_group    <= ending.header.mc_group;
     buffer.packet_second      <= ending.second;
+    buffer.packet_over_class  <= (drop == DROP_NONE) && ending.over_class;
+    buffer.packet_over_headroom <= (drop == DROP_NONE) && ending.over_headroom;
   end
 
 endmodule

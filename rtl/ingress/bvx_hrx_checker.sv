@@ -18,7 +18,8 @@ module bvx_hrx_checker
   input logic                          packet_valid,
   input drop_reason_e                  packet_drop,
   input logic         [CELL_INDEX_W:0] packet_cells,
-  input logic         [ PKT_LEN_W-1:0] packet_bytes
+  input logic         [ PKT_LEN_W-1:0] packet_bytes,
+  input logic                          packet_refused
 );
 
   logic [PKT_LEN_W+1:0] covered;
@@ -59,13 +60,18 @@ module bvx_hrx_checker
 
   a_good_cells :
   assert property (@(posedge clk) disable iff (!rst_n)
-      packet_valid && (packet_drop == DROP_NONE) |->
+      packet_valid && (packet_drop == DROP_NONE) && !packet_refused |->
       (covered >= (PKT_LEN_W + 2)'(packet_bytes)) && (short_of_last < (PKT_LEN_W + 2)'(packet_bytes)));
 
   a_good_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       packet_valid && (packet_drop == DROP_NONE) |->
       (packet_bytes >= PKT_LEN_W'(MIN_PACKET)) && (packet_bytes <= PKT_LEN_W'(MAX_PACKET)));
+
+  // A packet refused at its first beat takes no slot
+  a_refused_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_valid && packet_refused |-> (packet_drop == DROP_NONE) && (packet_cells == '0));
 
   a_cells_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -89,5 +95,6 @@ bind bvx_hrx bvx_hrx_checker u_hrx_checker (
     .packet_valid(buffer.packet_valid),
     .packet_drop(buffer.packet.drop),
     .packet_cells(buffer.packet.cells),
-    .packet_bytes(buffer.packet.bytes)
+    .packet_bytes(buffer.packet.bytes),
+    .packet_refused(buffer.packet_over_class || buffer.packet_over_headroom)
 );

@@ -10,10 +10,13 @@ module bvx_ibm
          bvx_hrx_ibm_if.ibm                       host,
          bvx_enqueue_if.source                    enqueue,
          bvx_service_if.sink                      service,
+         bvx_topup_if.sink                        topup,
+         bvx_flush_if.queue                       flush,
          bvx_service_done_if.source               service_done,
          bvx_icell_if.source                      cells,
   output logic                      [PAUSE_W-1:0] pause_out,
   output logic                                    init_done,
+  output logic                     [ICOUNT_W-1:0] occupancy,
   output ibm_events_t                             events
 );
 
@@ -21,13 +24,12 @@ module bvx_ibm
   localparam int unsigned INIT_W = ISLOT_W - 1;
   localparam int unsigned FLOWS = NUM_LANES * NUM_CLASSES;
   localparam int unsigned NEED_W = ICOUNT_W + 1;
-  localparam int unsigned QUARTERS = FLOWS / 4;
-  localparam int unsigned SIXTEENTHS = FLOWS / 16;
-  localparam int unsigned RESERVE_W = NEED_W + $clog2(FLOWS);
 
-  // Slots kept back from lossy packets to cover the five-cycle lag of the reservation sum,
-  // in which up to two slots a cycle are taken and one released
-  localparam int unsigned LOSSY_MARGIN = 16;
+  // Slots kept back from lossy packets beyond the reserve, for the lag of the free count
+  localparam int unsigned LOSSY_MARGIN = 24;
+
+  // Cells that a flow can take between its count and the first beat that reads its flag
+  localparam int unsigned ROOM_MARGIN = 4;
 
   logic                                                      init_valid;
   logic            [               INIT_W-1:0]               init_index;
@@ -61,17 +63,32 @@ module bvx_ibm
   logic            [             IQUEUE_W-1:0]               packet_queue;
   packet_info_t                                              packet_info;
   logic            [             ICOUNT_W-1:0]               total_occupancy;
-  logic            [          NUM_CLASSES-1:0][ICOUNT_W-1:0] class_occupancy;
   logic            [NUM_LANES*NUM_CLASSES-1:0][ICOUNT_W-1:0] lane_class_occupancy;
+  logic            [                      1:0]               popped;
+  logic            [              CLASS_W-1:0]               popped_class;
+  logic            [               LANE_W-1:0]               popped_lane;
+  logic            [          NUM_CLASSES-1:0][ICOUNT_W-1:0] class_taken;
+  logic            [                FLOWS-1:0][ICOUNT_W-1:0] flow_taken;
   logic            [          NUM_CLASSES-1:0][ICOUNT_W-1:0] voq_limit;
   logic            [          NUM_CLASSES-1:0][ICOUNT_W-1:0] class_limit;
-  logic            [             ICOUNT_W-1:0]               headroom_limit;
+  logic            [              PKT_LEN_W-1:0]             packet_limit;
+  logic            [                      7:0]               packet_units;
+  logic            [              CELLS_W-1:0]               max_cells;
+  logic            [          NUM_CLASSES-1:0]               class_room;
+  logic            [                FLOWS-1:0]               flow_room;
+  logic            [              CLASS_W-1:0]               discard_class;
+  logic            [               LANE_W-1:0]               discard_lane;
   logic                                                      refused;
   logic            [              ISLOT_W-1:0]               refused_head;
   logic            [              ISLOT_W-1:0]               refused_second;
   logic            [              ISLOT_W-1:0]               refused_tail;
   logic            [              CELLS_W-1:0]               refused_cells;
+  logic            [              CLASS_W-1:0]               refused_tclass;
+  logic            [               LANE_W-1:0]               refused_lane;
   logic                                                      refused_voq;
+  logic                                                      refused_flush;
+  logic                                                      flush_drop;
+  logic            [                      2:0]               flushed_owed;
   logic                                                      refused_class;
   logic                                                      refused_headroom;
   logic                                                      dropped_late;
@@ -79,14 +96,14 @@ module bvx_ibm
   logic            [              ISLOT_W-1:0]               dropped_second;
   logic            [              ISLOT_W-1:0]               dropped_tail;
   logic            [              CELLS_W-1:0]               dropped_cells;
+  logic            [              CLASS_W-1:0]               dropped_class;
+  logic            [               LANE_W-1:0]               dropped_lane;
   logic                                                      discard_push;
   logic            [PAUSE_W-1:0]                             pause_state;
   logic            [               NEED_W-1:0]               lossless_level;
   logic            [                FLOWS-1:0]               guarded;
-  logic            [                FLOWS-1:0][  NEED_W-1:0] flow_need;
-  logic            [             QUARTERS-1:0][NEED_W+1:0]   quarter_need;
-  logic            [           SIXTEENTHS-1:0][NEED_W+3:0]   sixteenth_need;
-  logic            [            RESERVE_W-1:0]               reserved;
+  logic                                                      shared_pause;
+  logic            [                FLOWS-1:0]               shared_paused;
   logic            [              ISLOT_W:0]                 lossy_spare;
 
   // Clear the queue tables after reset
@@ -157,12 +174,22 @@ module bvx_ibm
   );
 
   // Release dropped chains, from host receive one cycle late so that they line up
-  // with the chains that admission refuses
-  assign dropped = host.packet_valid && (host.packet.drop != DROP_NONE);
+  // with the chains that admission refuses. A packet refused at its first beat holds no
+  // cell and only passes through for its count.
+  assign dropped = host.packet_valid && ((host.packet.drop != DROP_NONE) ||
+                   host.packet_over_class || host.packet_over_headroom);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) dropped_late <= 1'b0;
-    else dropped_late <= dropped;
+    if (!rst_n) begin
+      dropped_late     <= 1'b0;
+      refused_class    <= 1'b0;
+      refused_headroom <= 1'b0;
+    end else begin
+      dropped_late     <= dropped;
+      refused_class    <= host.packet_valid && (host.packet.drop == DROP_NONE) && host.packet_over_class;
+      refused_headroom <= host.packet_valid && (host.packet.drop == DROP_NONE) &&
+                          host.packet_over_headroom;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -170,6 +197,8 @@ module bvx_ibm
     dropped_second <= host.packet_second;
     dropped_tail   <= host.packet.tail;
     dropped_cells  <= host.packet.cells;
+    dropped_class  <= host.packet.tclass;
+    dropped_lane   <= host.packet.src_lane;
   end
 
   assign discard_push = dropped_late || refused;
@@ -185,13 +214,17 @@ module bvx_ibm
       .drop_second(refused ? refused_second : dropped_second),
       .drop_tail(refused ? refused_tail : dropped_tail),
       .drop_cells(refused ? refused_cells : dropped_cells),
+      .drop_class(refused ? refused_tclass : dropped_class),
+      .drop_lane(refused ? refused_lane : dropped_lane),
       .drop_ready(drop_ready),
       .free_valid(discard_valid),
-      .free_slot(discard_slot)
+      .free_slot(discard_slot),
+      .free_class(discard_class),
+      .free_lane(discard_lane)
   );
 
   // Append good packets that hold cells
-  assign appended     = host.packet_valid && (host.packet.drop == DROP_NONE) && (host.packet.cells != '0);
+  assign appended     = host.packet_valid && !dropped && (host.packet.cells != '0);
   assign packet_queue = queue_of(host.packet.multicast, host.packet.dst_port, host.packet.tclass);
 
   always_comb begin
@@ -219,12 +252,9 @@ module bvx_ibm
       .packet_queue(packet_queue),
       .packet_info(packet_info),
       .admit_enable(cfg.ing_admit_enable),
+      .flush(flush.flush),
       .lossless(cfg.lossless),
       .voq_limit(voq_limit),
-      .class_limit(class_limit),
-      .headroom_limit(headroom_limit),
-      .class_occupancy(class_occupancy),
-      .lane_class_occupancy(lane_class_occupancy),
       .active_valid(active_valid),
       .active_queue(active_queue),
       .active_totals(active_totals),
@@ -239,9 +269,10 @@ module bvx_ibm
       .refused_second(refused_second),
       .refused_tail(refused_tail),
       .refused_cells(refused_cells),
+      .refused_tclass(refused_tclass),
+      .refused_lane(refused_lane),
       .refused_voq(refused_voq),
-      .refused_class(refused_class),
-      .refused_headroom(refused_headroom)
+      .refused_flush(refused_flush)
   );
 
   // Serve queues
@@ -258,6 +289,9 @@ module bvx_ibm
       .append(append),
       .append_link(append_link),
       .service(service),
+      .topup(topup),
+      .flush(flush.flush),
+      .flush_drop(flush_drop),
       .cells(cells),
       .service_done(service_done),
       .bank_read(bank_read),
@@ -283,21 +317,14 @@ module bvx_ibm
   assign enqueue.dst_adapter = append.info.dst_adapter;
   assign enqueue.dst_lane    = append.info.dst_lane;
 
-  // Queued slots, global, per class and per source lane and class
+  // Queued slots, global and per source lane and class, for pause
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       total_occupancy      <= '0;
-      class_occupancy      <= '0;
       lane_class_occupancy <= '0;
     end else begin
       total_occupancy <= total_occupancy + (append.valid ? ICOUNT_W'(append.info.cells) : '0)
                          - ICOUNT_W'(release_valid);
-      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-        class_occupancy[tclass] <= class_occupancy[tclass]
-            + ((append.valid && (append.info.tclass == CLASS_W'(tclass))) ?
-               ICOUNT_W'(append.info.cells) : '0)
-            - ICOUNT_W'(release_valid && (release_class == CLASS_W'(tclass)));
-      end
       for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow ++) begin
         lane_class_occupancy[flow] <= lane_class_occupancy[flow]
             + ((append.valid && ({append.info.src_lane, append.info.tclass} == (LANE_W + CLASS_W)'(flow))) ?
@@ -306,6 +333,69 @@ module bvx_ibm
       end
     end
   end
+
+  // Count slots from the cycle after they are taken, per class and per source lane and
+  // class, for admission and the lossless reservation. The pops are registered first,
+  // because they come late in the cycle from the host beat.
+  always_ff @(posedge clk) begin
+    if (!rst_n) popped <= '0;
+    else popped <= host.free_pop;
+  end
+
+  always_ff @(posedge clk) begin
+    popped_class <= host.pop_class;
+    popped_lane  <= host.pop_lane;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      class_taken <= '0;
+      flow_taken  <= '0;
+    end else begin
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+        class_taken[tclass] <= class_taken[tclass]
+            + ((popped_class == CLASS_W'(tclass)) ? ICOUNT_W'(popped[0]) + ICOUNT_W'(popped[1]) : '0)
+            - ICOUNT_W'(release_valid && (release_class == CLASS_W'(tclass)))
+            - ICOUNT_W'(discard_valid && (discard_class == CLASS_W'(tclass)));
+      end
+      for (int flow = 0; flow < FLOWS; flow++) begin
+        flow_taken[flow] <= flow_taken[flow]
+            + (({popped_lane, popped_class} == (LANE_W + CLASS_W)'(flow)) ?
+               ICOUNT_W'(popped[0]) + ICOUNT_W'(popped[1]) : '0)
+            - ICOUNT_W'(release_valid && ({release_lane, release_class} == (LANE_W + CLASS_W)'(flow)))
+            - ICOUNT_W'(discard_valid && ({discard_lane, discard_class} == (LANE_W + CLASS_W)'(flow)));
+      end
+    end
+  end
+
+  // Cells of a maximum packet at the configured cell size. A 192-byte cell is three
+  // 64-byte units, and the multiply by 171 over 512 divides by three exactly below 256.
+  always_ff @(posedge clk) begin
+    packet_limit <= (cfg.max_packet < PKT_LEN_W'(MAX_PACKET)) ? cfg.max_packet : PKT_LEN_W'(MAX_PACKET);
+    packet_units <= 8'((packet_limit + PKT_LEN_W'(63)) >> 6);
+    case (cfg.cell_size)
+      CELL_SIZE_192: max_cells <= CELLS_W'(((17'(packet_units) + 17'd2) * 17'd171) >> 9);
+      CELL_SIZE_256: max_cells <= CELLS_W'((9'(packet_units) + 9'd3) >> 2);
+      default:       max_cells <= CELLS_W'((9'(packet_units) + 9'd1) >> 1);
+    endcase
+  end
+
+  // Room for a maximum packet under the class limit and under the lossless headroom
+  always_ff @(posedge clk) begin
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      class_room[tclass] <= !cfg.ing_admit_enable ||
+          ((NEED_W'(class_taken[tclass]) + NEED_W'(max_cells) + NEED_W'(ROOM_MARGIN)) <=
+           NEED_W'(class_limit[tclass]));
+    end
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      flow_room[flow] <= (NEED_W'(flow_taken[flow]) + NEED_W'(max_cells) + NEED_W'(ROOM_MARGIN)) <=
+                         lossless_level;
+    end
+  end
+
+  assign host.max_cells  = max_cells;
+  assign host.class_room = class_room;
+  assign host.flow_room  = flow_room;
 
   // Scale the limits with the free slots, never below the guaranteed minimum
   always_ff @(posedge clk) begin
@@ -316,11 +406,9 @@ module bvx_ibm
       scaled = (free_count >> cfg.ing_class_shift) >> cfg.ing_class_scale[2*tclass+:2];
       class_limit[tclass] <= (scaled > cfg.ing_admit_minimum) ? scaled : cfg.ing_admit_minimum;
     end
-    headroom_limit <= cfg.ing_xoff_level + cfg.ing_headroom;
   end
 
-  // Reserve for every lossless class of every enabled port what it may still take up to
-  // XOFF plus headroom, so that lossy packets never use that space
+  // Lossless classes of enabled ports, for the shared pause
   always_comb begin
     for (int flow = 0; flow < FLOWS; flow++) begin
       logic [LANE_W-1:0] lane;
@@ -332,44 +420,26 @@ module bvx_ibm
     end
   end
 
-  always_ff @(posedge clk) begin
-    lossless_level <= NEED_W'(cfg.ing_xoff_level) + NEED_W'(cfg.ing_headroom);
-    for (int flow = 0; flow < FLOWS; flow++) begin
-      if (guarded[flow] && (NEED_W'(lane_class_occupancy[flow]) < lossless_level))
-        flow_need[flow] <= lossless_level - NEED_W'(lane_class_occupancy[flow]);
-      else flow_need[flow] <= '0;
-    end
-  end
+  always_ff @(posedge clk) lossless_level <= NEED_W'(cfg.ing_xoff_level) + NEED_W'(cfg.ing_headroom);
 
-  // Sum the reservation in registered groups of four
-  always_ff @(posedge clk) begin
-    for (int group = 0; group < QUARTERS; group++) begin
-      quarter_need[group] <= (NEED_W + 2)'(flow_need[4*group]) + (NEED_W + 2)'(flow_need[4*group+1]) +
-                             (NEED_W + 2)'(flow_need[4*group+2]) + (NEED_W + 2)'(flow_need[4*group+3]);
-    end
-    for (int group = 0; group < SIXTEENTHS; group++) begin
-      sixteenth_need[group] <= (NEED_W + 4)'(quarter_need[4*group]) +
-                               (NEED_W + 4)'(quarter_need[4*group+1]) +
-                               (NEED_W + 4)'(quarter_need[4*group+2]) +
-                               (NEED_W + 4)'(quarter_need[4*group+3]);
-    end
-    reserved <= RESERVE_W'(sixteenth_need[0]) + RESERVE_W'(sixteenth_need[1]) +
-                RESERVE_W'(sixteenth_need[2]) + RESERVE_W'(sixteenth_need[3]);
-  end
-
-  // Offer lossy packets the free slots beyond the reservation
+  // Offer lossy packets the free slots above the lossless reserve
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lossy_spare <= '0;
-    end else if ((RESERVE_W + 1)'(free_count) > (RESERVE_W + 1)'(reserved) + (RESERVE_W + 1)'(LOSSY_MARGIN)) begin
-      lossy_spare <= (ISLOT_W + 1)'((RESERVE_W + 1)'(free_count) - (RESERVE_W + 1)'(reserved) -
-                                    (RESERVE_W + 1)'(LOSSY_MARGIN));
+    end else if (NEED_W'(free_count) > NEED_W'(cfg.ing_reserve) + NEED_W'(LOSSY_MARGIN)) begin
+      lossy_spare <= (ISLOT_W + 1)'(NEED_W'(free_count) - NEED_W'(cfg.ing_reserve) - NEED_W'(LOSSY_MARGIN));
     end else begin
       lossy_spare <= '0;
     end
   end
 
   assign host.lossy_spare = lossy_spare;
+
+  // Slots in use, for the occupancy register
+  always_ff @(posedge clk) begin
+    if (!rst_n) occupancy <= '0;
+    else occupancy <= ICOUNT_W'(ING_SLOTS) - ICOUNT_W'(free_count);
+  end
 
   // Pause a lossless source lane and class above XOFF until it falls to XON
   always_ff @(posedge clk) begin
@@ -384,9 +454,34 @@ module bvx_ibm
     end
   end
 
+  // Pause every lossless class of every enabled port while the free slots are below the
+  // shared XOFF level, until they are back at the shared XON level
+  always_ff @(posedge clk) begin
+    if (!rst_n) shared_pause <= 1'b0;
+    else if (free_count < cfg.ing_shared_xoff) shared_pause <= 1'b1;
+    else if (free_count >= cfg.ing_shared_xon) shared_pause <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) shared_paused <= '0;
+    else shared_paused <= shared_pause ? guarded : '0;
+  end
+
   // Hold pause low while reset is asserted, before the first clock edge has cleared the
   // flops as well
-  assign pause_out = rst_n ? pause_state : '0;
+  assign pause_out = rst_n ? (pause_state | shared_paused) : '0;
+
+  // A flush drop at the append and one in the service engine can meet in a cycle, and the
+  // counter takes one event a cycle, so the second is owed and counted a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushed_owed <= '0;
+    end else if (refused_flush && flush_drop) begin
+      flushed_owed <= flushed_owed + 1'b1;
+    end else if (!refused_flush && !flush_drop && (flushed_owed != '0)) begin
+      flushed_owed <= flushed_owed - 1'b1;
+    end
+  end
 
   // Event pulses
   always_ff @(posedge clk) begin
@@ -398,6 +493,7 @@ module bvx_ibm
       events.drop_voq_limit   <= refused_voq;
       events.drop_class_limit <= refused_class;
       events.drop_headroom    <= refused_headroom;
+      events.packet_flushed   <= refused_flush || flush_drop || (flushed_owed != '0);
     end
   end
 

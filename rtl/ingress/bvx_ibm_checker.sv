@@ -45,7 +45,9 @@ module bvx_ibm_checker
   input logic                                        refused_class,
   input logic                                        refused_headroom,
   input logic          [     CLASS_W-1:0]            refused_tclass,
-  input logic                                        dropped_late
+  input logic          [     CLASS_W-1:0]            dropped_tclass,
+  input logic                                        dropped_late,
+  input logic                                        packet_early_refusal
 );
 
   logic             allocated       [ING_SLOTS];
@@ -167,14 +169,18 @@ module bvx_ibm_checker
 
   a_lossless_not_limited :
   assert property (@(posedge clk) disable iff (!rst_n)
-      refused_voq || refused_class |-> !lossless[refused_tclass]);
+      !(refused_voq && lossless[refused_tclass]) && !(refused_class && lossless[dropped_tclass]));
 
   a_headroom_lossless :
-  assert property (@(posedge clk) disable iff (!rst_n) refused_headroom |-> lossless[refused_tclass]);
+  assert property (@(posedge clk) disable iff (!rst_n) refused_headroom |-> lossless[dropped_tclass]);
 
   a_refusal_not_with_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dropped_late && refused_voq));
+
+  // A packet refused at its first beat took no slot
+  a_early_refusal_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(dropped_late && (refused_voq || refused_class || refused_headroom)));
+      packet_valid && packet_early_refusal |-> (packet_cells == '0));
 
   // Pause only for lossless classes
   for (genvar flow = 0; flow < PAUSE_W; flow++) begin : g_pause
@@ -238,5 +244,7 @@ bind bvx_ibm bvx_ibm_checker u_ibm_checker (
     .refused_class(refused_class),
     .refused_headroom(refused_headroom),
     .refused_tclass(u_enqueue.stage_info.tclass),
-    .dropped_late(dropped_late)
+    .dropped_tclass(dropped_class),
+    .dropped_late(dropped_late),
+    .packet_early_refusal(host.packet_over_class || host.packet_over_headroom)
 );

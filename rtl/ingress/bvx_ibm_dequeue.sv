@@ -16,6 +16,9 @@ module bvx_ibm_dequeue
   input  append_t                                      append,
   input  logic                      [     ISLOT_W-1:0] append_link,
          bvx_service_if.sink                           service,
+         bvx_topup_if.sink                             topup,
+  input  logic                      [NUM_ADAPTERS-1:0] flush,
+  output logic                                         flush_drop,
          bvx_icell_if.source                           cells,
          bvx_service_done_if.source                    service_done,
   output logic                                         bank_read,
@@ -44,6 +47,7 @@ module bvx_ibm_dequeue
     logic [IQUEUE_W-1:0]        queue_id;
     logic [SIGNED_BUDGET_W-1:0] budget;
     logic [7:0]                 packets_left;
+    logic                       unbounded;
     head_entry_t                head;
     logic [QCOUNT_W-1:0]        enqueued;
   } service_t;
@@ -60,6 +64,7 @@ module bvx_ibm_dequeue
   // Output entry, a cell and or an end of service
   typedef struct packed {
     logic          has_cell;
+    logic          has_slot;
     ingress_cell_t info;
     logic          has_done;
     done_t         done;
@@ -79,6 +84,15 @@ module bvx_ibm_dequeue
     return result;
   endfunction
 
+  // Take the queue state that a service of the same queue has just written back
+  function automatic service_t merge_writeback(service_t state, logic valid,
+                                               logic [IQUEUE_W-1:0] queue_id, head_entry_t head);
+    service_t result;
+    result = state;
+    if (valid && (queue_id == state.queue_id)) result.head = head;
+    return result;
+  endfunction
+
   // Clear the empty flag of a pending report on an append to its queue
   function automatic done_t merge_empty(done_t pending_report, logic append_valid,
                                         logic [IQUEUE_W-1:0] append_queue);
@@ -91,7 +105,29 @@ module bvx_ibm_dequeue
   // Signals
   logic          [   QUEUE_ADDR_W-1:0] request_address;
   logic                                accept;
-  logic                                hazard;
+  logic                                next_flushed;
+  logic                                current_flushed;
+  logic                                others_waiting;
+  logic                                bound_reached;
+  logic                                report_full;
+  logic                                bound_after_single;
+  logic                                follow_on;
+  logic                                topup_valid;
+  logic          [       IQUEUE_W-1:0] topup_queue;
+  logic          [SIGNED_BUDGET_W-1:0] topup_bytes;
+  logic          [SIGNED_BUDGET_W-1:0] topup_act_bytes;
+  logic          [SIGNED_BUDGET_W-1:0] minus_bytes;
+  logic          [SIGNED_BUDGET_W-1:0] budget_sum;
+  logic          [SIGNED_BUDGET_W-2:0] budget_majority;
+  logic          [SIGNED_BUDGET_W-1:0] budget_carry;
+  logic                                topup_act;
+  logic          [        PENDING-1:0] topup_pending;
+  logic                                topup_loaded;
+  service_t      [        PENDING-1:0] pending_now;
+  service_t                            loaded_now;
+  logic                                last_wb_valid;
+  logic          [       IQUEUE_W-1:0] last_wb_queue;
+  head_entry_t                         last_wb_head;
   head_entry_t                         head_read;
   packet_info_t  [       SUBLISTS-1:0] first_read;
   logic          [       QCOUNT_W-1:0] enqueued_read;
@@ -179,22 +215,14 @@ module bvx_ibm_dequeue
   assign cell_size_bytes = cell_bytes(cell_size);
   assign request_address = service.queue_id;
 
-  // Accept a request for a queue not already in the engine
-  always_comb begin
-    hazard = (read_valid && (read_queue == service.queue_id)) ||
-             (act_valid && (act.queue_id == service.queue_id)) ||
-             (wb_valid && (wb_queue == service.queue_id));
-    for (int index = 0; index < PENDING; index++) begin
-      if (pending_valid[index] && (pending[index].queue_id == service.queue_id)) hazard = 1'b1;
-    end
-  end
-
+  // Accept any request while a place is free. A request for a queue already in the
+  // engine waits behind the earlier service and takes over its state when it starts.
   always_comb begin
     pending_count = '0;
     for (int index = 0; index < PENDING; index++) pending_count += 2'(pending_valid[index]);
   end
 
-  assign service.ready = enable && !hazard && ((3'(pending_count) + 3'(read_valid)) <= 3'd2);
+  assign service.ready = enable && ((3'(pending_count) + 3'(read_valid)) <= 3'd2);
   assign accept        = service.valid && service.ready;
 
   // Head table, written at the end of each service
@@ -286,12 +314,62 @@ module bvx_ibm_dequeue
     loaded.queue_id     = read_queue;
     loaded.budget       = {1'b0, read_budget};
     loaded.packets_left = read_max;
+    loaded.unbounded    = (read_max == '0);
     loaded.head         = head_read;
     loaded.enqueued     = enqueued_read;
     for (int sub = 0; sub < SUBLISTS; sub++) begin
       if (!head_read.known[sub]) loaded.head.info[sub] = first_read[sub];
     end
+    loaded = merge_writeback(loaded, last_wb_valid, last_wb_queue, last_wb_head);
     loaded = merge_append(loaded, append_last);
+  end
+
+  // Keep the last write-back for a request whose table read met it
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_wb_valid <= 1'b0;
+    else last_wb_valid <= wb_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    last_wb_queue <= wb_queue;
+    last_wb_head  <= wb_final;
+  end
+
+  // Register each credit top-up, then add it to exactly one service of its queue: the
+  // active one, else the oldest waiting one, else the one being loaded
+  always_ff @(posedge clk) begin
+    if (!rst_n) topup_valid <= 1'b0;
+    else topup_valid <= topup.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    topup_queue <= topup.queue_id;
+    topup_bytes <= SIGNED_BUDGET_W'(topup.bytes);
+  end
+
+  always_comb begin
+    logic taken;
+    topup_act     = topup_valid && act_valid && (act.queue_id == topup_queue);
+    taken         = topup_act;
+    topup_pending = '0;
+    for (int index = 0; index < PENDING; index++) begin
+      if (!taken && topup_valid && pending_valid[index] && (pending[index].queue_id == topup_queue)) begin
+        topup_pending[index] = 1'b1;
+        taken = 1'b1;
+      end
+    end
+    topup_loaded = !taken && topup_valid && read_valid && (read_queue == topup_queue);
+  end
+
+  // Waiting services as of this cycle, with write-backs and top-ups of their queue
+  always_comb begin
+    for (int index = 0; index < PENDING; index++) begin
+      pending_now[index] = merge_writeback(pending[index], wb_valid, wb_queue, wb_final);
+      if (topup_pending[index])
+        pending_now[index].budget = pending[index].budget + topup_bytes;
+    end
+    loaded_now = merge_writeback(loaded, wb_valid, wb_queue, wb_final);
+    if (topup_loaded) loaded_now.budget = loaded.budget + topup_bytes;
   end
 
   // Move waiting services forward, watching appends
@@ -300,12 +378,12 @@ module bvx_ibm_dequeue
   always_comb begin
     pending_valid_next = pending_valid;
     for (int index = 0; index < PENDING; index++) begin
-      pending_next[index] = merge_append(pending[index], append);
+      pending_next[index] = merge_append(pending_now[index], append);
     end
     if (activate) begin
       for (int index = 0; index < PENDING - 1; index++) begin
         pending_valid_next[index] = pending_valid[index+1];
-        pending_next[index]       = merge_append(pending[index+1], append);
+        pending_next[index]       = merge_append(pending_now[index+1], append);
       end
       pending_valid_next[PENDING-1] = 1'b0;
     end
@@ -313,7 +391,7 @@ module bvx_ibm_dequeue
       for (int index = PENDING - 1; index >= 0; index--) begin
         if (!pending_valid_next[index] && ((index == 0) || pending_valid_next[index-1])) begin
           pending_valid_next[index] = 1'b1;
-          pending_next[index]       = merge_append(loaded, append);
+          pending_next[index]       = merge_append(loaded_now, append);
         end
       end
     end
@@ -338,17 +416,41 @@ module bvx_ibm_dequeue
   assign next_info = act.head.info[next_sublist];
   assign next_exists = (act.enqueued != next_index);
   assign budget_positive = !act.budget[SIGNED_BUDGET_W-1] && (act.budget != '0);
-  assign may_start = next_exists && budget_positive && (act.packets_left != '0);
+
+  // A service with no packet bound gives way at a packet boundary to any waiting request,
+  // and before its report fields could wrap
+  assign others_waiting = pending_valid[0] || read_valid;
+  assign report_full = (served_cells >= (ISLOT_W + 1)'(2 ** (ISLOT_W + 1) - 2 * MAX_CELLS)) ||
+                       (served_bytes >= BALANCE_W'(2 ** BALANCE_W - 2 * MAX_PACKET));
+  assign bound_reached = act.unbounded ?
+      ((others_waiting && (served_packets != '0)) || report_full) : (act.packets_left == '0);
+  assign bound_after_single = act.unbounded ? (others_waiting || report_full) : (act.packets_left <= 8'd1);
+  assign may_start = next_exists && budget_positive && !bound_reached;
+
+  // Drop a unicast packet toward a flushed adapter whole when its service reaches it: its
+  // slots go back and no cell leaves, and the report counts it as served
+  assign next_flushed = !next_info.multicast && flush[next_info.dst_adapter];
   assign do_cell = act_valid && credit && chain_busy;
   assign do_start = act_valid && credit && !chain_busy && may_start;
   assign do_empty = act_valid && credit && !chain_busy && !may_start;
   assign budget_after = act.budget - SIGNED_BUDGET_W'(next_info.bytes);
 
+  // Take the packet and add a top-up in one carry-save step and one adder, since the
+  // packet length comes late from the descriptor select. The borrow of the subtraction
+  // enters as the carry into bit 0.
+  assign topup_act_bytes = topup_act ? topup_bytes : '0;
+  assign minus_bytes     = ~SIGNED_BUDGET_W'(next_info.bytes);
+  assign budget_sum      = act.budget ^ minus_bytes ^ topup_act_bytes;
+  assign budget_majority = (act.budget[SIGNED_BUDGET_W-2:0] & minus_bytes[SIGNED_BUDGET_W-2:0]) |
+                           (act.budget[SIGNED_BUDGET_W-2:0] & topup_act_bytes[SIGNED_BUDGET_W-2:0]) |
+                           (minus_bytes[SIGNED_BUDGET_W-2:0] & topup_act_bytes[SIGNED_BUDGET_W-2:0]);
+  assign budget_carry    = {budget_majority, 1'b1};
+
   // Decide at the last cell whether another packet follows at once
-  assign continue_after_last = next_exists && budget_positive && (act.packets_left != '0);
+  assign continue_after_last = next_exists && budget_positive && !bound_reached;
   assign continue_after_single = ((act.enqueued - next_index) >= QCOUNT_W'(2)) &&
                                  !budget_after[SIGNED_BUDGET_W-1] && (budget_after != '0) &&
-                                 (act.packets_left > 8'd1);
+                                 !bound_after_single;
   assign ends = do_empty || (do_cell && chain_last && !continue_after_last) ||
                 (do_start && (next_info.cells == CELLS_W'(1)) && !continue_after_single);
 
@@ -392,11 +494,12 @@ module bvx_ibm_dequeue
     end
     if (do_start) begin
       act_next.head.totals.packets = act.head.totals.packets + 1'b1;
-      act_next.budget              = budget_after;
-      act_next.packets_left        = act.packets_left - 1'b1;
+      act_next.budget              = budget_sum + budget_carry;
+      if (!act.unbounded) act_next.packets_left = act.packets_left - 1'b1;
       served_bytes_next            = served_bytes + BALANCE_W'(next_info.bytes);
-      served_packets_next          = served_packets + 1'b1;
+      if (served_packets != '1) served_packets_next = served_packets + 1'b1;
     end
+    if (topup_act && !do_start) act_next.budget = act.budget + topup_bytes;
     if (do_start || do_cell) begin
       act_next.head.totals.cells = act.head.totals.cells + 1'b1;
       served_cells_next          = served_cells + 1'b1;
@@ -427,13 +530,20 @@ module bvx_ibm_dequeue
       else if (ends) act_valid <= 1'b0;
       wb_valid             <= ends;
       resolve_valid        <= do_start;
-      resolve_to_writeback <= ends;
+      resolve_to_writeback <= ends && !follow_on;
     end
   end
 
+  // A service that follows one of its own queue continues from that service's state
+  assign follow_on = activate && act_valid && (pending[0].queue_id == act.queue_id);
+
   always_ff @(posedge clk) begin
     if (activate) begin
-      act            <= merge_append(pending[0], append);
+      act <= merge_append(pending_now[0], append);
+      if (follow_on) begin
+        act.head     <= act_next.head;
+        act.enqueued <= act_next.enqueued;
+      end
       served_bytes   <= '0;
       served_cells   <= '0;
       served_packets <= '0;
@@ -454,6 +564,11 @@ module bvx_ibm_dequeue
   end
 
   // Track the packet in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) current_flushed <= 1'b0;
+    else if (do_start) current_flushed <= next_flushed;
+  end
+
   always_ff @(posedge clk) begin
     if (do_start) begin
       current_cell  <= start_cell;
@@ -511,10 +626,12 @@ module bvx_ibm_dequeue
     issue_next.done     = report;
     if (do_start) begin
       issue_slot_next     = next_info.head;
-      issue_next.has_cell = 1'b1;
+      issue_next.has_cell = !next_flushed;
+      issue_next.has_slot = 1'b1;
       issue_next.info     = start_cell;
     end else if (do_cell) begin
-      issue_next.has_cell        = 1'b1;
+      issue_next.has_cell        = !current_flushed;
+      issue_next.has_slot        = 1'b1;
       issue_next.info            = current_cell;
       issue_next.info.cell_index = current_index;
       issue_next.info.first      = 1'b0;
@@ -524,7 +641,8 @@ module bvx_ibm_dequeue
   end
 
   assign issue_any      = do_start || do_cell || do_empty;
-  assign bank_read      = do_start || do_cell;
+  assign bank_read      = (do_start && !next_flushed) || (do_cell && !current_flushed);
+  assign flush_drop     = do_start && next_flushed;
   assign bank_read_slot = issue_slot_next;
 
   always_ff @(posedge clk) begin
@@ -568,7 +686,7 @@ module bvx_ibm_dequeue
   assign landing_entry = stage_entry[READ_STAGES-1];
 
   // Free each slot once its data has been read
-  assign release_valid = landing_valid && landing_entry.has_cell;
+  assign release_valid = landing_valid && landing_entry.has_slot;
   assign release_slot  = stage_slot[READ_STAGES-1];
   assign release_class = landing_entry.info.tclass;
   assign release_lane  = stage_lane[READ_STAGES-1];

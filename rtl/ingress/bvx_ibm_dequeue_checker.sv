@@ -10,16 +10,19 @@ module bvx_ibm_dequeue_checker
 ) (
   input logic                                 clk,
   input logic                                 rst_n,
-  input logic                                 read_valid,
-  input logic [   IQUEUE_W-1:0]               read_queue,
   input logic [    PENDING-1:0]               pending_valid,
-  input logic [    PENDING-1:0][IQUEUE_W-1:0] pending_queue,
   input logic                                 act_valid,
-  input logic [   IQUEUE_W-1:0]               act_queue,
   input logic [   QCOUNT_W-1:0]               act_enqueued,
   input logic [   QCOUNT_W-1:0]               act_dequeued,
-  input logic                                 wb_valid,
-  input logic [   IQUEUE_W-1:0]               wb_queue,
+  input logic                                 follow_on,
+  input dequeue_totals_t                      act_totals,
+  input dequeue_totals_t                      act_next_totals,
+  input logic                                 topup_act,
+  input logic [    PENDING-1:0]               topup_pending,
+  input logic                                 topup_loaded,
+  input logic                                 out_valid,
+  input logic                                 out_has_cell,
+  input logic                                 out_has_slot,
   input logic [OUT_COUNT_W-1:0]               out_count,
   input logic                                 do_start,
   input logic                                 do_cell,
@@ -28,30 +31,18 @@ module bvx_ibm_dequeue_checker
   input logic [  PKT_LEN_W-1:0]               next_bytes
 );
 
-  // One service per queue in the engine
-  for (genvar index = 0; index < PENDING; index++) begin : g_pending
-    a_pending_not_active :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pending_valid[index] && act_valid |-> pending_queue[index] != act_queue);
-
-    a_pending_not_written_back :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pending_valid[index] && wb_valid |-> pending_queue[index] != wb_queue);
-
-    a_pending_not_read :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pending_valid[index] && read_valid |-> pending_queue[index] != read_queue);
-
-    for (genvar other = index + 1; other < PENDING; other++) begin : g_other
-      a_pending_distinct :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          pending_valid[index] && pending_valid[other] |-> pending_queue[index] != pending_queue[other]);
-    end
-  end
-
-  a_active_not_written_back :
+  // A service that follows its own queue starts from the state the last one left
+  a_follow_on_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      act_valid && wb_valid |-> act_queue != wb_queue);
+      follow_on |=> (act_valid && (act_totals == $past(act_next_totals))));
+
+  // Every cell in the output queue still owns its slot
+  a_cell_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_has_cell |-> out_has_slot);
+
+  // A top-up lands in at most one service
+  a_topup_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({topup_act, topup_pending, topup_loaded}));
 
   // Waiting services stay packed at the front
   a_pending_packed :
@@ -83,16 +74,19 @@ bind bvx_ibm_dequeue bvx_ibm_dequeue_checker #(
 ) u_dequeue_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .read_valid(read_valid),
-    .read_queue(read_queue),
     .pending_valid(pending_valid),
-    .pending_queue({pending[2].queue_id, pending[1].queue_id, pending[0].queue_id}),
     .act_valid(act_valid),
-    .act_queue(act.queue_id),
     .act_enqueued(act.enqueued),
     .act_dequeued(act.head.totals.packets),
-    .wb_valid(wb_valid),
-    .wb_queue(wb_queue),
+    .follow_on(follow_on),
+    .act_totals(act.head.totals),
+    .act_next_totals(act_next.head.totals),
+    .topup_act(topup_act),
+    .topup_pending(topup_pending),
+    .topup_loaded(topup_loaded),
+    .out_valid(out_count != '0),
+    .out_has_cell(out_head.has_cell),
+    .out_has_slot(out_head.has_slot),
     .out_count(out_count),
     .do_start(do_start),
     .do_cell(do_cell),

@@ -14,9 +14,13 @@ module bvx_ibm_discard
   input  logic [ISLOT_W-1:0] drop_second,
   input  logic [ISLOT_W-1:0] drop_tail,
   input  logic [CELLS_W-1:0] drop_cells,
+  input  logic [CLASS_W-1:0] drop_class,
+  input  logic [ LANE_W-1:0] drop_lane,
   output logic               drop_ready,
   output logic               free_valid,
-  output logic [ISLOT_W-1:0] free_slot
+  output logic [ISLOT_W-1:0] free_slot,
+  output logic [CLASS_W-1:0] free_class,
+  output logic [ LANE_W-1:0] free_lane
 );
 
   localparam int unsigned DEPTH = 16;
@@ -30,10 +34,14 @@ module bvx_ibm_discard
     logic [ISLOT_W-1:0] second;
     logic [ISLOT_W-1:0] tail;
     logic [CELLS_W-1:0] cells;
+    logic [CLASS_W-1:0] tclass;
+    logic [LANE_W-1:0]  lane;
   } chain_t;
 
   chain_t               incoming;
   chain_t               waiting;
+  logic   [CLASS_W-1:0] walking_class;
+  logic   [ LANE_W-1:0] walking_lane;
   logic                 waiting_valid;
   logic                 push_ready;
   logic   [COUNT_W-1:0] count;
@@ -43,7 +51,14 @@ module bvx_ibm_discard
   logic                 chain_last;
 
   // Queue dropped chains
-  assign incoming = '{head: drop_head, second: drop_second, tail: drop_tail, cells: drop_cells};
+  assign incoming = '{
+          head: drop_head,
+          second: drop_second,
+          tail: drop_tail,
+          cells: drop_cells,
+          tclass: drop_class,
+          lane: drop_lane
+      };
 
   bvx_fifo #(
       .DEPTH(DEPTH),
@@ -82,14 +97,25 @@ module bvx_ibm_discard
       .last(chain_last)
   );
 
-  // Release the walked slot
+  // Release the walked slot, with the class and lane of its chain
+  always_ff @(posedge clk) begin
+    if (start) begin
+      walking_class <= waiting.tclass;
+      walking_lane  <= waiting.lane;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_valid <= 1'b0;
       free_slot  <= '0;
+      free_class <= '0;
+      free_lane  <= '0;
     end else begin
       free_valid <= start || busy;
       free_slot  <= start ? waiting.head : chain_slot;
+      free_class <= start ? waiting.tclass : walking_class;
+      free_lane  <= start ? waiting.lane : walking_lane;
     end
   end
 

@@ -12,12 +12,9 @@ module bvx_ibm_enqueue
   input  logic            [    IQUEUE_W-1:0] packet_queue,
   input  packet_info_t                       packet_info,
   input  logic                               admit_enable,
+  input  logic            [NUM_ADAPTERS-1:0] flush,
   input  logic            [ NUM_CLASSES-1:0] lossless,
   input  logic            [ NUM_CLASSES-1:0][ICOUNT_W-1:0] voq_limit,
-  input  logic            [ NUM_CLASSES-1:0][ICOUNT_W-1:0] class_limit,
-  input  logic            [    ICOUNT_W-1:0] headroom_limit,
-  input  logic            [ NUM_CLASSES-1:0][ICOUNT_W-1:0] class_occupancy,
-  input  logic            [NUM_LANES*NUM_CLASSES-1:0][ICOUNT_W-1:0] lane_class_occupancy,
   input  logic                               active_valid,
   input  logic            [    IQUEUE_W-1:0] active_queue,
   input  dequeue_totals_t                    active_totals,
@@ -32,9 +29,10 @@ module bvx_ibm_enqueue
   output logic            [     ISLOT_W-1:0] refused_second,
   output logic            [     ISLOT_W-1:0] refused_tail,
   output logic            [     CELLS_W-1:0] refused_cells,
+  output logic            [     CLASS_W-1:0] refused_tclass,
+  output logic            [      LANE_W-1:0] refused_lane,
   output logic                               refused_voq,
-  output logic                               refused_class,
-  output logic                               refused_headroom
+  output logic                               refused_flush
 );
 
   logic                               accept;
@@ -66,8 +64,6 @@ module bvx_ibm_enqueue
   logic            [    ICOUNT_W-1:0] stage_cells;
   logic                               stage_lossless;
   logic                               over_voq;
-  logic                               over_class;
-  logic                               over_headroom;
   logic                               admitted;
 
   // Take good packets
@@ -156,24 +152,25 @@ module bvx_ibm_enqueue
     else totals_current = totals_read;
   end
 
-  // Admit the whole packet against its queue, class and source lane limits
+  // Admit the whole packet against its queue limit, which needs the queue occupancy of
+  // the tail entry, so it stays at the packet end
   assign voq_before     = tail_current.cells - totals_current.cells;
   assign stage_cells    = ICOUNT_W'(stage_info.cells);
   assign stage_lossless = lossless[stage_info.tclass];
   assign over_voq       = (voq_before + stage_cells) > voq_limit[stage_info.tclass];
-  assign over_class     = (class_occupancy[stage_info.tclass] + stage_cells) >
-                          class_limit[stage_info.tclass];
-  assign over_headroom  = (lane_class_occupancy[{stage_info.src_lane, stage_info.tclass}] + stage_cells) >
-                          headroom_limit;
 
-  assign refused_voq      = stage_valid && admit_enable && !stage_lossless && over_voq;
-  assign refused_class    = stage_valid && admit_enable && !stage_lossless && !over_voq && over_class;
-  assign refused_headroom = stage_valid && stage_lossless && over_headroom;
-  assign refused          = refused_voq || refused_class || refused_headroom;
+  assign refused_voq = stage_valid && admit_enable && !stage_lossless && over_voq;
+
+  // Drop a unicast packet toward an adapter being flushed, lossless included
+  assign refused_flush = stage_valid && !stage_info.multicast && flush[stage_info.dst_adapter] &&
+                         !refused_voq;
+  assign refused       = refused_voq || refused_flush;
   assign refused_head     = stage_info.head;
   assign refused_second   = stage_info.second;
   assign refused_tail     = stage_info.tail;
   assign refused_cells    = stage_info.cells;
+  assign refused_tclass   = stage_info.tclass;
+  assign refused_lane     = stage_info.src_lane;
   assign admitted         = stage_valid && !refused;
 
   // Link behind the sublist tail, or start the sublist when its tail has left

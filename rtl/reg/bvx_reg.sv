@@ -36,12 +36,13 @@ module bvx_reg
   input  eps_events_t                  eps_events,
   input  host_tap_t                    hrx_tap,
   input  host_tap_t                    htx_tap,
-  input  logic [ECOUNT_W-1:0]          egress_slots
+  input  logic [ECOUNT_W-1:0]          egress_slots,
+  input  logic [ICOUNT_W-1:0]          ingress_slots
 );
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned GLOBAL_COUNTERS = 32;
+  localparam int unsigned GLOBAL_COUNTERS = 40;
   localparam int unsigned LINK_COUNTERS = 9;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
@@ -88,6 +89,8 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
   localparam logic [APB_ADDR_W-1:0] ADDR_ING_LIMITS = 16'h00B0;
   localparam logic [APB_ADDR_W-1:0] ADDR_ING_HEADROOM = 16'h00B4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_RESERVE = 16'h00B8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_SHARED_XOFF = 16'h00E0;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_ADAPTERS = 16'h0100;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_LANES = 16'h0110;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_WRITE = 16'h0114;
@@ -105,6 +108,8 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_HOST_STATS = 16'h3000;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_OCCUPANCY = 16'h00D0;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_HIGH_WATER = 16'h00D4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_OCCUPANCY = 16'h00D8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_HIGH_WATER = 16'h00DC;
 
   localparam int unsigned IRQ_BITS = 9;
   localparam int unsigned CAUSE_W = $clog2(IRQ_BITS);
@@ -139,6 +144,8 @@ module bvx_reg
   logic [31:0]              ing_xoff;
   logic [31:0]              ing_limits;
   logic [ICOUNT_W-1:0]      ing_headroom;
+  logic [ICOUNT_W-1:0]      ing_reserve;
+  logic [31:0]              ing_shared_xoff;
   logic [BALANCE_W-1:0]     vca_limit;
   logic [15:0]              vca_step;
   logic [31:0]              vca_timers;
@@ -170,6 +177,7 @@ module bvx_reg
   logic [NUM_LANES-1:0]     mc_lanes;
   logic                     mc_write;
   logic [ECOUNT_W-1:0]      egress_high_water;
+  logic [ICOUNT_W-1:0]      ingress_high_water;
   logic [IRQ_BITS-1:0]      irq_enable;
 
   // Counters
@@ -252,6 +260,8 @@ module bvx_reg
       ing_xoff            <= 32'h2800_3000;
       ing_limits          <= '0;
       ing_headroom        <= ICOUNT_W'(1024);
+      ing_reserve         <= ICOUNT_W'(1024);
+      ing_shared_xoff     <= 32'h0840_0440;
       vca_limit           <= BALANCE_W'(16384);
       vca_step            <= 16'd1024;
       vca_timers          <= 32'h2000_1000;
@@ -313,6 +323,8 @@ module bvx_reg
         ADDR_ING_XOFF: ing_xoff <= pwdata & 32'h7fff_7fff;
         ADDR_ING_LIMITS: ing_limits <= pwdata;
         ADDR_ING_HEADROOM: ing_headroom <= pwdata[ICOUNT_W-1:0];
+        ADDR_ING_RESERVE: ing_reserve <= pwdata[ICOUNT_W-1:0];
+        ADDR_ING_SHARED_XOFF: ing_shared_xoff <= pwdata & 32'h7fff_7fff;
         ADDR_VCA_LIMIT: vca_limit <= pwdata[BALANCE_W-1:0];
         ADDR_VCA_STEP: vca_step <= pwdata[15:0];
         ADDR_VCA_TIMERS: vca_timers <= pwdata;
@@ -466,6 +478,7 @@ module bvx_reg
     counter_event[29] = ibm_events.drop_class_limit;
     counter_event[30] = ibm_events.drop_headroom;
     counter_event[31] = dsp_events.mc_dropped;
+    counter_event[39] = ibm_events.packet_flushed;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -597,6 +610,13 @@ module bvx_reg
     else if (egress_slots > egress_high_water) egress_high_water <= egress_slots;
   end
 
+  // Track the ingress high-water mark the same way
+  always_ff @(posedge clk) begin
+    if (!rst_n) ingress_high_water <= '0;
+    else if (write_access && paddr == ADDR_ING_HIGH_WATER) ingress_high_water <= ingress_slots;
+    else if (ingress_slots > ingress_high_water) ingress_high_water <= ingress_slots;
+  end
+
   // Select read data in the setup phase
   assign link_counter_offset = paddr - ADDR_LINK_COUNTERS;
 
@@ -621,6 +641,8 @@ module bvx_reg
       ADDR_ING_XOFF: read_data_next = ing_xoff;
       ADDR_ING_LIMITS: read_data_next = ing_limits;
       ADDR_ING_HEADROOM: read_data_next = 32'(ing_headroom);
+      ADDR_ING_RESERVE: read_data_next = 32'(ing_reserve);
+      ADDR_ING_SHARED_XOFF: read_data_next = ing_shared_xoff;
       ADDR_VCA_LIMIT: read_data_next = 32'(vca_limit);
       ADDR_VCA_STEP: read_data_next = {16'd0, vca_step};
       ADDR_VCA_TIMERS: read_data_next = vca_timers;
@@ -663,9 +685,11 @@ module bvx_reg
       ADDR_MC_LANES: read_data_next = 32'(mc_lanes);
       ADDR_EGR_OCCUPANCY: read_data_next = 32'(egress_slots);
       ADDR_EGR_HIGH_WATER: read_data_next = 32'(egress_high_water);
+      ADDR_ING_OCCUPANCY: read_data_next = 32'(ingress_slots);
+      ADDR_ING_HIGH_WATER: read_data_next = 32'(ingress_high_water);
       default: begin
-        if (paddr[15:7] == ADDR_GLOBAL_COUNTERS[15:7]) begin
-          read_data_next = counters[paddr[6:2]];
+        if ((paddr[15:8] == ADDR_GLOBAL_COUNTERS[15:8]) && (paddr[7:2] < 6'(GLOBAL_COUNTERS))) begin
+          read_data_next = counters[COUNTER_ID_W'(paddr[7:2])];
         end else if (link_counter_offset < 16'(4 * NUM_LINKS * LINK_STRIDE)
                      && link_counter_offset[5:2] < 4'(LINK_COUNTERS)) begin
           read_data_next = counters[COUNTER_ID_W'(GLOBAL_COUNTERS)
@@ -714,6 +738,9 @@ module bvx_reg
     cfg.ing_admit_enable       = ing_limits[15];
     cfg.ing_class_scale        = ing_limits[31:16];
     cfg.ing_headroom           = ing_headroom;
+    cfg.ing_reserve            = ing_reserve;
+    cfg.ing_shared_xoff        = ing_shared_xoff[ICOUNT_W-1:0];
+    cfg.ing_shared_xon         = ing_shared_xoff[16+:ICOUNT_W];
     cfg.vca_balance_limit      = vca_limit;
     cfg.vca_status_step        = vca_step;
     cfg.vca_aging_time         = vca_timers[15:0];

@@ -59,6 +59,7 @@ module bvx_top
 
   hrx_events_t                  hrx_events;
   ibm_events_t                  ibm_events;
+  logic [ICOUNT_W-1:0]          ingress_slots;
   vca_events_t                  vca_events;
   dsp_events_t                  dsp_events;
   lnk_events_t [NUM_LINKS-1:0]  lnk_events;
@@ -167,6 +168,11 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  bvx_flush_if unreachable (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_msg_if status_in (
       .clk(clk),
       .rst_n(rst_n)
@@ -252,7 +258,8 @@ module bvx_top
       .eps_events(eps_events),
       .hrx_tap(hrx_tap),
       .htx_tap(htx_tap),
-      .egress_slots(egress_status.total_slots)
+      .egress_slots(egress_status.total_slots),
+      .ingress_slots(ingress_slots)
   );
 
   // Host receive and segmentation
@@ -281,12 +288,18 @@ module bvx_top
       .host(host_buffer),
       .enqueue(enqueue),
       .service(service),
+      .topup(topup),
+      .flush(unreachable),
       .service_done(service_done),
       .cells(ingress_cells),
       .pause_out(pause_out),
       .init_done(ibm_init_done),
+      .occupancy(ingress_slots),
       .events(ibm_events)
   );
+
+  // No flush until the dispatcher detects unreachable destinations
+  assign unreachable.flush = '0;
 
   // VOQ credit accounting
   bvx_vca u_vca (

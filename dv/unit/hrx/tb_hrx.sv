@@ -18,6 +18,7 @@ module tb_hrx;
     bit keep_error;
     int keep_beat;
     bit no_buffer;
+    int refusal;
     int beats;
   } packet_t;
 
@@ -96,7 +97,10 @@ module tb_hrx;
   int                       valid_percent = 90;
   int                       starve_percent = 0;
   int                       lossy_stop_percent = 0;
+  int                       room_stop_percent = 0;
   int                       cover_lossy_stopped = 0;
+  int                       cover_refused[3];
+  logic [ISLOT_W:0]         spare_before = '1;
   int                       starve_left = 0;
   bit                       one_beat = 1'b0;
   bit                       holding = 1'b0;
@@ -195,6 +199,7 @@ module tb_hrx;
     packet.keep_error = !one_beat && chance(3);
     packet.keep_beat = random_range(0, packet.beats - 1);
     packet.no_buffer = 1'b0;
+    packet.refusal = 0;
     return packet;
   endfunction
 
@@ -286,14 +291,24 @@ module tb_hrx;
     ending   = cells_ending(state.packet, state.beat);
     too_long = ((state.beat + 1) * HOST_BYTES > MAX_PACKET) && (state.packet.bytes > MAX_PACKET);
     expected = 0;
-    if (!state.packet.no_buffer && !too_long && (ending > 0)) begin
-      if (buffer.free_valid[ending-1] &&
-          (cfg.lossless[state.packet.tclass] || (buffer.lossy_spare != '0))) begin
-        expected = ending;
-      end else begin
+
+    // Admission at the first beat: room beyond the reservation from the spare of the cycle
+    // before, then the class and headroom flags of this cycle
+    if (state.beat == 0) begin
+      if (cfg.lossless[state.packet.tclass]) begin
+        if (!buffer.flow_room[state.packet.port*NUM_CLASSES+state.packet.tclass])
+          state.packet.refusal = 2;
+      end else if (spare_before == '0) begin
         state.packet.no_buffer = 1'b1;
-        if (buffer.free_valid[ending-1]) cover_lossy_stopped++;
+        cover_lossy_stopped++;
+      end else if (!buffer.class_room[state.packet.tclass]) begin
+        state.packet.refusal = 1;
       end
+      cover_refused[state.packet.refusal]++;
+    end
+    if (!state.packet.no_buffer && (state.packet.refusal == 0) && !too_long && (ending > 0)) begin
+      if (buffer.free_valid[ending-1]) expected = ending;
+      else state.packet.no_buffer = 1'b1;
     end
     if (!state.packet.keep_error && (pops_now.size() != expected))
       fail($sformatf("packet %0d beat %0d took %0d slots, expected %0d", state.packet.id,
@@ -352,7 +367,13 @@ module tb_hrx;
                 slots);
     if ((cells >= 2) && (int'(buffer.packet_second) != slots[1]))
       fail($sformatf("packet %0d second slot differs from its chain", packet.id));
-    if (drop == DROP_NONE) begin
+    if (buffer.packet_over_class != ((drop == DROP_NONE) && (packet.refusal == 1)))
+      fail($sformatf("packet %0d class refusal flag %0d", packet.id, buffer.packet_over_class));
+    if (buffer.packet_over_headroom != ((drop == DROP_NONE) && (packet.refusal == 2)))
+      fail($sformatf("packet %0d headroom refusal flag %0d", packet.id, buffer.packet_over_headroom));
+    if ((packet.refusal != 0) && (cells != 0))
+      fail($sformatf("packet %0d refused at its first beat holds %0d cells", packet.id, cells));
+    if ((drop == DROP_NONE) && (packet.refusal == 0)) begin
       entry = table_entries[packet.dst_port];
       if ((cells != (packet.bytes + cell_size_bytes - 1) / cell_size_bytes) ||
           (int'(buffer.packet.bytes) != packet.bytes) || (int'(buffer.packet.tclass) != packet.tclass) ||
@@ -428,7 +449,11 @@ module tb_hrx;
     if (starve_left > 0) starve_left--;
     else if (chance(starve_percent)) starve_left = random_range(1, 30);
     offer_slots();
+    spare_before = buffer.lossy_spare;
     buffer.lossy_spare = chance(lossy_stop_percent) ? '0 : '1;
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++)
+      buffer.class_room[tclass] = !chance(room_stop_percent);
+    for (int flow = 0; flow < PAUSE_W; flow++) buffer.flow_room[flow] = !chance(room_stop_percent);
     #1;
     pops_now.delete();
     for (int index = 0; index < 2; index++) begin
@@ -528,6 +553,9 @@ module tb_hrx;
     buffer.free_valid = '0;
     buffer.free_slot = '0;
     buffer.lossy_spare = '1;
+    buffer.max_cells = (CELL_INDEX_W + 1)'(MAX_CELLS);
+    buffer.class_room = '1;
+    buffer.flow_room = '1;
     for (int port = 0; port < NUM_FPORTS; port++) begin
       table_entries[port].valid = chance(92);
       table_entries[port].adapter = ADAPTER_W'(random_range(0, NUM_ADAPTERS - 1));
@@ -594,15 +622,21 @@ module tb_hrx;
     starve_percent = 0;
     if (drop_counts[DROP_BUFFER] == 0) fail("no packet lost its buffer");
 
-    // Lossy classes kept out of the lossless reservation
+    // Admission at the first beat, lossy packets against the reservation and their class
+    // limit, lossless packets against their headroom
     cfg_next.lossless = 8'b0101_0101;
     lossy_stop_percent = 5;
+    room_stop_percent = 10;
     run_mix(CELL_SIZE_128, 7'b1111111, 200);
     run_mix(CELL_SIZE_192, 7'b0000111, 150);
+    run_mix(CELL_SIZE_256, 7'b0000001, 150);
     lossy_stop_percent = 0;
+    room_stop_percent = 0;
     cfg_next.lossless = '0;
-    $display("[tb_hrx] cover: lossy beats stopped by the reservation %0d", cover_lossy_stopped);
-    if (cover_lossy_stopped == 0) fail("no lossy packet met the reservation");
+    $display("[tb_hrx] cover: refused at the first beat for the reservation %0d, class limit %0d, headroom %0d",
+             cover_lossy_stopped, cover_refused[1], cover_refused[2]);
+    if ((cover_lossy_stopped == 0) || (cover_refused[1] == 0) || (cover_refused[2] == 0))
+      fail("an admission refusal was never reached");
 
     // One-beat packets at one per cycle
     begin

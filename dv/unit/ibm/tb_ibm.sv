@@ -24,6 +24,7 @@ module tb_ibm;
     longint submitted;
     int free_low;
     int free_high;
+    int refusal;
   } packet_t;
 
   // Packet being written by one host lane
@@ -35,6 +36,8 @@ module tb_ibm;
     int      slots[$];
     bit      no_buffer;
     int      drop;
+    bit      lossy_open;
+    int      reserve;
   } lane_t;
 
   // Service request in flight
@@ -50,6 +53,7 @@ module tb_ibm;
     bit      in_packet;
     packet_t current;
     int      next_cell;
+    longint  topped_up;
   } service_t;
 
   logic    clk = 1'b0;
@@ -57,6 +61,7 @@ module tb_ibm;
   config_t cfg;
   logic [PAUSE_W-1:0] pause_out;
   logic    init_done;
+  logic [ICOUNT_W-1:0] occupancy;
   ibm_events_t events;
 
   bvx_hrx_ibm_if host (
@@ -68,6 +73,14 @@ module tb_ibm;
       .rst_n(rst_n)
   );
   bvx_service_if service (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  bvx_topup_if topup (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  bvx_flush_if unreachable (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -87,10 +100,13 @@ module tb_ibm;
       .host(host),
       .enqueue(enqueue),
       .service(service),
+      .topup(topup),
+      .flush(unreachable),
       .service_done(service_done),
       .cells(cells),
       .pause_out(pause_out),
       .init_done(init_done),
+      .occupancy(occupancy),
       .events(events)
   );
 
@@ -128,7 +144,7 @@ module tb_ibm;
   int unsigned seed = 32'h1234_5678;
   packet_t     model                  [int]   [$];
   int          ready_queues           [    $];
-  bit          in_service             [int];
+  int          in_service             [int];
   service_t    services               [    $];
   lane_t       lanes                  [LANES];
   int          next_id = 1;
@@ -148,6 +164,13 @@ module tb_ibm;
   longint      cells_out = 0;
   int          phase_errors = 0;
   int          cover_same_queue = 0;
+  int          cover_follow_requests = 0;
+  int          cover_follow_on = 0;
+  int          cover_topups = 0;
+  int          follow_percent = 10;
+  int          topup_percent = 0;
+  bit          bounded_only = 1'b0;
+  int          ends_unreported = 0;
   int          cover_back_to_back = 0;
   int          cover_no_buffer = 0;
   int          cover_discarded = 0;
@@ -191,7 +214,7 @@ module tb_ibm;
   task automatic fail(string message);
     failed++;
     phase_errors++;
-    if (failed < 20) $display("[tb_ibm] cycle %0d: FAIL %s", cycle, message);
+    if (phase_errors <= 10) $display("[tb_ibm] cycle %0d: FAIL %s", cycle, message);
     $fflush;
   endtask
 
@@ -234,6 +257,7 @@ module tb_ibm;
       if (dut.append.to_first) cover_to_first++;
       else cover_linked++;
     end
+    if (rst_n && dut.u_dequeue.follow_on) cover_follow_on++;
     if (rst_n && dut.u_dequeue.do_start) begin
       if ((dut.u_dequeue.act.queue_id == last_start_queue) && (last_start_cycle == cycle - 1))
         cover_back_to_back++;
@@ -275,6 +299,8 @@ module tb_ibm;
     bit                            packet_valid;
     ingress_packet_t               packet;
     logic [ISLOT_W-1:0]            packet_second;
+    bit                            over_class;
+    bit                            over_headroom;
   } staged_t;
 
   staged_t staged;
@@ -282,6 +308,19 @@ module tb_ibm;
   bit      honor_pause = 1'b0;
   int      cover_lossy_stopped = 0;
   int      lossless_no_buffer = 0;
+  int      cover_shared_pause = 0;
+  int      cover_early[3];
+
+  // Lossy packets in progress at a maximum packet each, as host receive keeps them
+  int      lossy_reserve = 0;
+  bit      lossy_room = 1'b0;
+
+  // Slots taken per source lane and class, from the pop to departure or discard
+  int      flow_pops[NUM_LANES*NUM_CLASSES];
+  int      flow_delivered[NUM_LANES*NUM_CLASSES];
+  int      flow_discarded[NUM_LANES*NUM_CLASSES];
+  int      flow_settled[NUM_LANES*NUM_CLASSES];
+  int      discard_flow_at[$];
 
   // Put last cycle's writes, link and packet end on the interface
   task automatic apply_staged();
@@ -297,6 +336,10 @@ module tb_ibm;
     host.packet_valid  = staged.packet_valid;
     host.packet        = staged.packet;
     host.packet_second = staged.packet_second;
+    host.packet_over_class = staged.over_class;
+    host.packet_over_headroom = staged.over_headroom;
+    staged.over_class   = 1'b0;
+    staged.over_headroom = 1'b0;
     staged.cell_write   = 1'b0;
     staged.tail_write   = 1'b0;
     staged.link_valid   = 1'b0;
@@ -304,6 +347,8 @@ module tb_ibm;
   endtask
 
   task automatic clear_host();
+    staged.over_class   = 1'b0;
+    staged.over_headroom = 1'b0;
     staged.cell_write   = 1'b0;
     staged.tail_write   = 1'b0;
     staged.link_valid   = 1'b0;
@@ -315,6 +360,11 @@ module tb_ibm;
   // Drive one host step: one cell of one lane, or its last two cells when the
   // last is short enough for a tail write
   task automatic drive_host();
+    drive_lane();
+    lossy_room = (int'(host.lossy_spare) >= lossy_reserve + int'(host.max_cells));
+  endtask
+
+  task automatic drive_lane();
     int lane;
     int cell_number;
     int last_length;
@@ -323,6 +373,8 @@ module tb_ibm;
     logic [SLOT_W-1:0] data;
     apply_staged();
     host.free_pop = '0;
+    host.pop_class = '0;
+    host.pop_lane = '0;
     if (!host.ready || !chance(send_percent)) return;
     lane  = random_range(0, LANES - 1);
     state = lanes[lane];
@@ -337,21 +389,36 @@ module tb_ibm;
       state.slots.delete();
       state.no_buffer = 1'b0;
       state.drop = chance(drop_percent) ? random_range(1, 5) : 0;
+      state.lossy_open = 1'b0;
+      state.packet.refusal = 0;
+
+      // Admit at the first cell as host receive does
+      if (cfg.lossless[state.packet.tclass]) begin
+        if (!host.flow_room[lane*NUM_CLASSES+state.packet.tclass]) state.packet.refusal = 2;
+      end else if (!lossy_room) begin
+        state.no_buffer = 1'b1;
+        cover_lossy_stopped++;
+      end else if (!host.class_room[state.packet.tclass]) begin
+        state.packet.refusal = 1;
+      end else begin
+        state.lossy_open = 1'b1;
+        state.reserve = int'(host.max_cells);
+        lossy_reserve += state.reserve;
+      end
+      cover_early[state.packet.refusal]++;
     end
     cell_number = state.written;
     last_length = state.packet.bytes - (state.packet.cells - 1) * cell_size_bytes;
     both = (cell_number == state.packet.cells - 2) && (last_length <= TAIL_W / 8) &&
            chance(double_percent);
 
-    // Take a slot unless the packet already lost one, and keep lossy packets out of the
-    // lossless reservation as host receive does
-    if (!state.no_buffer && !cfg.lossless[state.packet.tclass] && (host.lossy_spare == '0)) begin
-      state.no_buffer = 1'b1;
-      cover_lossy_stopped++;
-    end
-    if (!state.no_buffer) begin
+    // Take a slot unless the packet was refused or already lost one
+    host.pop_class = CLASS_W'(state.packet.tclass);
+    host.pop_lane  = LANE_W'(lane);
+    if (!state.no_buffer && (state.packet.refusal == 0)) begin
       if (both && host.free_valid[1]) begin
         host.free_pop = 2'b11;
+        flow_pops[lane*NUM_CLASSES+state.packet.tclass] += 2;
         state.slots.push_back(int'(host.free_slot[0]));
         state.slots.push_back(int'(host.free_slot[1]));
         state.allocated += 2;
@@ -371,6 +438,7 @@ module tb_ibm;
         state.written++;
       end else if (host.free_valid[0]) begin
         host.free_pop = 2'b01;
+        flow_pops[lane*NUM_CLASSES+state.packet.tclass]++;
         state.slots.push_back(int'(host.free_slot[0]));
         state.allocated++;
         staged.cell_write = 1'b1;
@@ -391,6 +459,7 @@ module tb_ibm;
 
     // End the packet on its last cell
     if (state.written >= state.packet.cells) begin
+      if (state.lossy_open) lossy_reserve -= state.reserve;
       staged.packet_valid = 1'b1;
       staged.packet = '0;
       staged.packet.drop = state.no_buffer ? DROP_BUFFER : drop_reason_e'(state.drop);
@@ -406,6 +475,8 @@ module tb_ibm;
       staged.packet.src_lane = LANE_W'(state.packet.src_lane);
       staged.packet.multicast = state.packet.multicast;
       staged.packet.mc_group = MCGROUP_W'(state.packet.group);
+      staged.over_class = (staged.packet.drop == DROP_NONE) && (state.packet.refusal == 1);
+      staged.over_headroom = (staged.packet.drop == DROP_NONE) && (state.packet.refusal == 2);
       if (staged.packet.drop == DROP_NONE) begin
         state.packet.submitted = cycle + 1;
         state.packet.free_high = ING_SLOTS - pops_total + delivered_total + discard_cells_total + 16;
@@ -413,7 +484,7 @@ module tb_ibm;
         appended.push_back(state.packet);
       end else begin
         cover_discarded++;
-        note_discard(state.allocated);
+        note_discard(state.allocated, lane * NUM_CLASSES + state.packet.tclass);
       end
       state.busy = 1'b0;
     end
@@ -432,14 +503,17 @@ module tb_ibm;
     if (service.valid) return;
     if (!chance(request_percent)) return;
     if (draining && (ready_queues.size() == 0) && (packets_to_send == 0) && lanes_idle()) return;
-    if ((ready_queues.size() > 0) && (full_budget || !chance(5))) begin
+    if (full_budget && (ready_queues.size() == 0) && (follow_percent > 0)) begin
+      queue = queue_set[random_range(0, queue_set.size()-1)];
+      if (model[queue].size() == 0) return;
+    end else if ((ready_queues.size() > 0) && (full_budget || !chance(5))) begin
       pick  = chance(70) ? 0 : random_range(0, ready_queues.size() - 1);
       queue = ready_queues[pick];
       ready_queues.delete(pick);
     end else begin
       if (full_budget) return;
       queue = queue_set[random_range(0, queue_set.size()-1)];
-      if (in_service.exists(queue)) return;
+      if (in_service.exists(queue) && !chance(follow_percent)) return;
       foreach (ready_queues[index]) begin
         if (ready_queues[index] == queue) begin
           ready_queues.delete(index);
@@ -447,7 +521,12 @@ module tb_ibm;
         end
       end
     end
-    in_service[queue] = 1'b1;
+    if (in_service.exists(queue)) begin
+      in_service[queue]++;
+      cover_follow_requests++;
+    end else begin
+      in_service[queue] = 1;
+    end
     service.valid = 1'b1;
     service.queue_id = IQUEUE_W'(queue);
     case (full_budget ? 2 : random_range(
@@ -455,11 +534,83 @@ module tb_ibm;
     ))
       0: service.budget = BALANCE_W'(random_range(1, 300));
       1: service.budget = BALANCE_W'(random_range(1, 20000));
-      2: service.budget = '1;
+      // Budget and top-ups together stay below 2^21 bytes, as credit accounting keeps them
+      2: service.budget = (topup_percent > 0) ? BALANCE_W'(random_range(1, 100000)) : '1;
       default: service.budget = BALANCE_W'(random_range(0, 3000));
     endcase
     service.max_packets = full_budget ?
-        8'(burst_max) : (chance(3) ? 8'd0 : (chance(20) ? 8'd255 : 8'(random_range(1, burst_max))));
+        8'(burst_max) : ((chance(3) && !bounded_only) ? 8'd0 :
+                         (chance(20) ? 8'd255 : 8'(random_range(1, burst_max))));
+  endtask
+
+  // Offer a credit top-up, mostly for a queue in the engine. The engine registers it and
+  // adds it in the next cycle to the active service of its queue, else to the oldest
+  // waiting one, else to the one being read. The model follows the engine order, in which
+  // the services that have ended but not yet reported come first.
+  bit topup_sent = 1'b0;
+  int topup_sent_queue;
+  int topup_sent_bytes;
+
+  task automatic apply_topup();
+    int target;
+    int position;
+    bit expect_act;
+    int expect_pending;
+    bit expect_loaded;
+    if (!topup_sent) return;
+    topup_sent = 1'b0;
+    target = -1;
+    position = ends_unreported;
+    expect_act = 1'b0;
+    expect_pending = -1;
+    expect_loaded = 1'b0;
+    if (dut.u_dequeue.act_valid) begin
+      if (int'(dut.u_dequeue.act.queue_id) == topup_sent_queue) begin
+        expect_act = 1'b1;
+        if (!dut.u_dequeue.ends) target = position;
+      end
+      position++;
+    end
+    for (int index = 0; index < 3; index++) begin
+      if (!dut.u_dequeue.pending_valid[index]) continue;
+      if (!expect_act && (expect_pending < 0) && (int'(dut.u_dequeue.pending[index].queue_id) == topup_sent_queue)) begin
+        expect_pending = index;
+        target = position;
+      end
+      position++;
+    end
+    if (!expect_act && (expect_pending < 0) && dut.u_dequeue.read_valid &&
+        (int'(dut.u_dequeue.read_queue) == topup_sent_queue)) begin
+      expect_loaded = 1'b1;
+      target = position;
+    end
+    if ((dut.u_dequeue.topup_act != expect_act) || (dut.u_dequeue.topup_loaded != expect_loaded) ||
+        (dut.u_dequeue.topup_pending != ((expect_pending < 0) ? 3'b000 : 3'(1 << expect_pending))))
+      fail($sformatf("top-up for queue %0d landed in the wrong service", topup_sent_queue));
+    if (target >= 0) begin
+      if (target >= services.size()) begin
+        fail("top-up for a service the model does not hold");
+        return;
+      end
+      services[target].budget += topup_sent_bytes;
+      services[target].remaining += topup_sent_bytes;
+      services[target].topped_up = cycle;
+      cover_topups++;
+    end
+  endtask
+
+  task automatic drive_topup();
+    int queue;
+    if (!rst_n || !chance(topup_percent)) return;
+    if ((services.size() > 0) && chance(85)) queue = services[random_range(0, services.size() - 1)].queue;
+    else queue = queue_set[random_range(0, queue_set.size()-1)];
+    topup_sent = 1'b1;
+    topup_sent_queue = queue;
+    topup_sent_bytes = random_range(1, 3000);
+    topup.valid = 1'b1;
+    topup.queue_id = IQUEUE_W'(queue);
+    topup.bytes = BALANCE_W'(topup_sent_bytes);
+    topup.cells = '0;
   endtask
 
   // Record an accepted request
@@ -475,6 +626,7 @@ module tb_ibm;
     entry.served_bytes = 0;
     entry.in_packet = 1'b0;
     entry.next_cell = 0;
+    entry.topped_up = -100;
     services.push_back(entry);
   endtask
 
@@ -493,13 +645,16 @@ module tb_ibm;
       return;
     end
     if (!entry.in_packet) begin
+      while ((model[entry.queue].size() > 0) && flushed_packet(model[entry.queue][0]))
+        drop_flushed(entry);
       if (!cells.info.first) fail("packet does not start with a first cell");
       if (model[entry.queue].size() == 0) begin
         fail($sformatf("cell from queue %0d that holds no packet", entry.queue));
         return;
       end
       if (entry.remaining <= 0) fail("packet started with no budget left");
-      if (entry.served_packets >= entry.max_packets) fail("packet started past max_packets");
+      if ((entry.max_packets != 0) && (entry.served_packets >= entry.max_packets))
+        fail("packet started past max_packets");
       entry.current   = model[entry.queue].pop_front();
       entry.in_packet = 1'b1;
       entry.next_cell = 0;
@@ -540,12 +695,35 @@ module tb_ibm;
     entry.served_cells++;
     entry.next_cell++;
     delivered_total++;
+    flow_delivered[entry.current.src_lane*NUM_CLASSES+entry.current.tclass]++;
     voq_occupancy[entry.queue]--;
     class_occupancy[entry.current.tclass]--;
     flow_occupancy[entry.current.src_lane*NUM_CLASSES+entry.current.tclass]--;
     if (entry.next_cell == entry.current.cells) entry.in_packet = 1'b0;
     services[0] = entry;
     cells_out++;
+  endtask
+
+  // A service drops whole packets toward a flushed adapter when it reaches them
+  int flush_dropped = 0;
+
+  function automatic bit flushed_packet(packet_t packet);
+    return !packet.multicast && unreachable.flush[packet.adapter];
+  endfunction
+
+  task automatic drop_flushed(inout service_t entry);
+    packet_t packet;
+    packet = model[entry.queue].pop_front();
+    if (!flushed_packet(packet))
+      fail($sformatf("packet %0d toward adapter %0d dropped by a flush", packet.id, packet.adapter));
+    entry.served_packets++;
+    entry.served_cells += packet.cells;
+    entry.served_bytes += packet.bytes;
+    entry.remaining -= packet.bytes;
+    delivered_total += packet.cells;
+    flow_delivered[packet.src_lane*NUM_CLASSES+packet.tclass] += packet.cells;
+    add_occupancy(packet, -1);
+    flush_dropped++;
   endtask
 
   // Check one end of service against the model
@@ -557,9 +735,13 @@ module tb_ibm;
       return;
     end
     entry = services.pop_front();
+    ends_unreported--;
     if (int'(service_done.queue_id) != entry.queue) fail("service_done out of request order");
+    while (!entry.in_packet && (int'(service_done.packets) > entry.served_packets) &&
+           (model[entry.queue].size() > 0) && flushed_packet(model[entry.queue][0]))
+      drop_flushed(entry);
     if (entry.in_packet) fail("service_done in the middle of a packet");
-    if ((int'(service_done.packets) != entry.served_packets) ||
+    if ((int'(service_done.packets) != ((entry.served_packets > 255) ? 255 : entry.served_packets)) ||
         (int'(service_done.cells) != entry.served_cells) ||
         (longint'(service_done.bytes) != (entry.served_bytes % (longint'(1) << BALANCE_W))))
       fail($sformatf(
@@ -577,8 +759,13 @@ module tb_ibm;
     foreach (model[entry.queue][index]) begin
       if (model[entry.queue][index].submitted < entry.accepted - SETTLE) old_packet_left = 1'b1;
     end
-    if (old_packet_left && (entry.remaining > 0) && (entry.served_packets < entry.max_packets))
-      fail($sformatf("queue %0d left packets with budget and packets to spare", entry.queue));
+    // A top-up counts for the decision to go on only from the cycle after it lands, so a
+    // service that ended near one may leave budget unused
+    if (old_packet_left && (entry.remaining > 0) && (entry.max_packets != 0) &&
+        (entry.served_packets < entry.max_packets) && (cycle - entry.topped_up > 20))
+      fail($sformatf("queue %0d left packets with budget and packets to spare: budget %0d left %0d, %0d of %0d packets, accepted %0d, top-up %0d",
+                     entry.queue, entry.budget, entry.remaining, entry.served_packets, entry.max_packets,
+                     entry.accepted, entry.topped_up));
 
     // Empty flag against the model
     if (service_done.empty && (model[entry.queue].size() > 0) &&
@@ -586,8 +773,12 @@ module tb_ibm;
       fail($sformatf("queue %0d reported empty with packets", entry.queue));
     if (!service_done.empty && (model[entry.queue].size() == 0))
       fail($sformatf("queue %0d reported not empty with none", entry.queue));
-    in_service.delete(entry.queue);
-    if (model[entry.queue].size() > 0) ready_queues.push_back(entry.queue);
+    in_service[entry.queue]--;
+    if (in_service[entry.queue] == 0) begin
+      in_service.delete(entry.queue);
+      if ((model[entry.queue].size() > 0) && !(entry.queue inside {ready_queues}))
+        ready_queues.push_back(entry.queue);
+    end
   endtask
 
   // Enqueue events against the model
@@ -612,19 +803,23 @@ module tb_ibm;
   bit     check_admit = 1'b0;
   int     admit_checked = 0;
   int     admit_ambiguous = 0;
-  int     refused_count[4];
+  int     refused_count[5];
 
-  task automatic note_discard(int slots);
+  task automatic note_discard(int slots, int flow);
     discard_cells_total += slots;
     discard_cells_at.push_back(slots);
     discard_cycle_at.push_back(cycle);
+    discard_flow_at.push_back(flow);
+    flow_discarded[flow] += slots;
   endtask
 
   // A dropped chain is surely back after the walker has had time for every chain ahead of it
   function automatic int settled_discard_cells();
     while ((discard_cycle_at.size() > 0) && (discard_cycle_at[0] < cycle - 2000)) begin
+      flow_settled[discard_flow_at[0]] += discard_cells_at[0];
       settled_discards += discard_cells_at.pop_front();
       void'(discard_cycle_at.pop_front());
+      void'(discard_flow_at.pop_front());
     end
     return settled_discards;
   endfunction
@@ -636,22 +831,17 @@ module tb_ibm;
     flow_occupancy[packet.src_lane*NUM_CLASSES+packet.tclass] += sign * packet.cells;
   endtask
 
-  // Refusal reason from the rules: 0 taken, 1 queue limit, 2 class limit, 3 headroom
+  // Refusal at the packet end from the queue rule: 0 taken, 1 queue limit. The class and
+  // headroom rules act at the first cell and are checked on the flags.
   function automatic int expected_refusal(packet_t packet, int free);
     int scaled;
     int limit;
     int queued;
     queued = voq_occupancy.exists(packet.queue) ? voq_occupancy[packet.queue] : 0;
-    if (cfg.lossless[packet.tclass])
-      return (flow_occupancy[packet.src_lane*NUM_CLASSES+packet.tclass] + packet.cells >
-              int'(cfg.ing_xoff_level) + int'(cfg.ing_headroom)) ? 3 : 0;
-    if (!cfg.ing_admit_enable) return 0;
+    if (cfg.lossless[packet.tclass] || !cfg.ing_admit_enable) return 0;
     scaled = (free >> cfg.ing_voq_shift) >> cfg.ing_class_scale[2*packet.tclass+:2];
     limit  = (scaled > int'(cfg.ing_admit_minimum)) ? scaled : int'(cfg.ing_admit_minimum);
     if (queued + packet.cells > limit) return 1;
-    scaled = (free >> cfg.ing_class_shift) >> cfg.ing_class_scale[2*packet.tclass+:2];
-    limit  = (scaled > int'(cfg.ing_admit_minimum)) ? scaled : int'(cfg.ing_admit_minimum);
-    if (class_occupancy[packet.tclass] + packet.cells > limit) return 2;
     return 0;
   endfunction
 
@@ -687,11 +877,42 @@ module tb_ibm;
     packet = appended.pop_front();
     refused_count[reason]++;
     cover_discarded++;
-    note_discard(packet.cells);
+
+    if (packet.refusal != 0) begin
+      if (reason != packet.refusal + 1)
+        fail($sformatf("packet %0d refused at its first cell for reason %0d, counted as %0d",
+                       packet.id, packet.refusal + 1, reason));
+      return;
+    end
+    note_discard(packet.cells, packet.src_lane * NUM_CLASSES + packet.tclass);
     if (cfg.lossless[packet.tclass] && (reason != 3))
       fail($sformatf("lossless packet %0d refused by a threshold", packet.id));
     check_admission(packet, reason);
   endtask
+
+  // A packet toward a flushed adapter is dropped at its append, seen in the enqueue stage a
+  // cycle before the other refusals, whose packets ended earlier
+  int flushed_events = 0;
+
+  task automatic check_flush_refusal();
+    packet_t packet;
+    if (appended.size() == 0) begin
+      fail("flush refusal with no packet");
+      return;
+    end
+    packet = appended.pop_front();
+    refused_count[4]++;
+    cover_discarded++;
+    if (packet.multicast || !unreachable.flush[packet.adapter] || (packet.refusal != 0))
+      fail($sformatf("packet %0d to adapter %0d dropped by a flush", packet.id, packet.adapter));
+    note_discard(packet.cells, packet.src_lane * NUM_CLASSES + packet.tclass);
+  endtask
+
+  // The shared pause may hold while the free slots can be under the shared XON level
+  function automatic bit shared_pause_possible();
+    return (ING_SLOTS - pops_total + delivered_total + settled_discard_cells() - 16) <
+           int'(cfg.ing_shared_xon) + 16;
+  endfunction
 
   // Pause follows the lossless source lane and class occupancy, with the XON hysteresis
   task automatic check_pause();
@@ -700,40 +921,104 @@ module tb_ibm;
         fail($sformatf("pause of lossy flow %0d", flow));
       if (flow_occupancy[flow] <= int'(cfg.ing_xon_level)) flow_low_since[flow]++;
       else flow_low_since[flow] = 0;
-      if ((flow_low_since[flow] > 4) && pause_out[flow])
+      if ((flow_low_since[flow] > 4) && pause_out[flow] && !shared_pause_possible())
         fail($sformatf("pause of flow %0d held at %0d slots", flow, flow_occupancy[flow]));
     end
   endtask
 
-  // The lossy spare never reaches into what lossless flows may still take. Slots leave the
-  // model up to a dozen cycles after the buffer frees them, hence the slack.
-  localparam int SPARE_SLACK = 24;
+  // Flags and spare against the slots taken per flow, known within a range: cells leave the
+  // model up to a dozen cycles after the buffer frees them, dropped chains return within
+  // the settle time, and the flags read counts three cycles old
+  localparam int OUT_LAG = 12;
+  localparam int COUNT_LAG = 6;
   config_t spare_cfg;
   int      spare_settle = 0;
+  int      flag_checked = 0;
 
-  task automatic check_spare();
+  function automatic int expected_max_cells();
+    int limit;
+    int size;
+    limit = (int'(cfg.max_packet) < MAX_PACKET) ? int'(cfg.max_packet) : MAX_PACKET;
+    size = int'(cell_bytes(cfg.cell_size));
+    return (limit + size - 1) / size;
+  endfunction
+
+  function automatic int scaled_limit(int free, int shift, int tclass);
+    int scaled;
+    scaled = (free >> shift) >> cfg.ing_class_scale[2*tclass+:2];
+    return (scaled > int'(cfg.ing_admit_minimum)) ? scaled : int'(cfg.ing_admit_minimum);
+  endfunction
+
+  task automatic check_flags();
     int free_high;
+    int free_low;
     int reserved;
+    int level;
+    int maxc;
+    int flow_high[NUM_LANES*NUM_CLASSES];
+    int flow_low[NUM_LANES*NUM_CLASSES];
+    int class_high[NUM_CLASSES];
+    int class_low[NUM_CLASSES];
+    int drop_slack;
     if (cfg != spare_cfg) spare_settle = 8;
     spare_cfg = cfg;
     if (spare_settle > 0) begin
       spare_settle--;
       return;
     end
-    free_high = ING_SLOTS - pops_total + delivered_total + discard_cells_total;
+    maxc = expected_max_cells();
+    if (int'(host.max_cells) != maxc)
+      fail($sformatf("max_cells %0d, expected %0d", host.max_cells, maxc));
+    // A packet that a flush drops gives its slots back before the model sees the drop, and
+    // the engine drops one packet at a time
+    drop_slack = (unreachable.flush != '0) ? MAX_CELLS : 0;
+    free_high = ING_SLOTS - pops_total + delivered_total + discard_cells_total + OUT_LAG + drop_slack;
+    free_low  = ING_SLOTS - pops_total + delivered_total + settled_discard_cells() - COUNT_LAG;
+    if (free_low < COUNT_LAG) free_low = COUNT_LAG;
+    if (free_high > ING_SLOTS) free_high = ING_SLOTS;
+    level     = int'(cfg.ing_xoff_level) + int'(cfg.ing_headroom);
+    class_high = '{default: 0};
+    class_low  = '{default: 0};
     reserved  = 0;
     for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow++) begin
       int lane;
       int tclass;
-      int level;
       lane   = flow / NUM_CLASSES;
       tclass = flow % NUM_CLASSES;
-      level  = int'(cfg.ing_xoff_level) + int'(cfg.ing_headroom);
-      if (cfg.lossless[tclass] && (tclass < int'(cfg.num_classes)) && cfg.lane_enable[lane] &&
-          (int'(port_of_lane(cfg.breakout, LANE_W'(lane))) == lane) && (flow_occupancy[flow] < level))
-        reserved += level - flow_occupancy[flow];
+      flow_high[flow] = flow_pops[flow] - flow_delivered[flow] - flow_settled[flow];
+      flow_low[flow]  = flow_pops[flow] - flow_delivered[flow] - flow_discarded[flow] - OUT_LAG - drop_slack;
+      class_high[tclass] += flow_high[flow];
+      class_low[tclass]  += flow_low[flow];
+
+      // Headroom flag of every flow
+      if ((flow_high[flow] + COUNT_LAG + maxc + 4 <= level) && !host.flow_room[flow])
+        fail($sformatf("flow %0d holds at most %0d slots, room flag low", flow, flow_high[flow]));
+      if ((flow_low[flow] - COUNT_LAG + maxc + 4 > level) && host.flow_room[flow])
+        fail($sformatf("flow %0d holds at least %0d slots, room flag high", flow, flow_low[flow]));
+      flag_checked++;
     end
-    if ((host.lossy_spare != '0) && (int'(host.lossy_spare) > free_high - reserved + SPARE_SLACK))
+
+    // Class limit flags
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      int limit_low;
+      int limit_high;
+      if (!cfg.ing_admit_enable) begin
+        if (!host.class_room[tclass]) fail("class room flag low with the limits off");
+        continue;
+      end
+      limit_low  = scaled_limit(free_low - COUNT_LAG, int'(cfg.ing_class_shift), tclass);
+      limit_high = scaled_limit(free_high + COUNT_LAG, int'(cfg.ing_class_shift), tclass);
+      if ((class_high[tclass] + COUNT_LAG + maxc + 4 <= limit_low) && !host.class_room[tclass])
+        fail($sformatf("class %0d holds at most %0d slots under %0d, room flag low", tclass,
+                       class_high[tclass], limit_low));
+      if ((class_low[tclass] - COUNT_LAG + maxc + 4 > limit_high) && host.class_room[tclass])
+        fail($sformatf("class %0d holds at least %0d slots over %0d, room flag high", tclass,
+                       class_low[tclass], limit_high));
+    end
+
+    // Spare never reaches into the lossless reserve
+    reserved = int'(cfg.ing_reserve);
+    if ((host.lossy_spare != '0) && (int'(host.lossy_spare) > free_high - reserved))
       fail($sformatf("lossy spare %0d with at most %0d free slots and %0d reserved",
                      host.lossy_spare, free_high, reserved));
   endtask
@@ -747,6 +1032,9 @@ module tb_ibm;
       return;
     end
     packet = appended.pop_front();
+    if (packet.refusal != 0) fail($sformatf("packet %0d refused at its first cell was queued", packet.id));
+    if (!packet.multicast && unreachable.flush[packet.adapter])
+      fail($sformatf("packet %0d to flushed adapter %0d was queued", packet.id, packet.adapter));
     check_admission(packet, 0);
     add_occupancy(packet, 1);
     packet.submitted = cycle;
@@ -773,20 +1061,27 @@ module tb_ibm;
     drive_host();
     drive_service();
     cells.ready = chance(ready_percent);
+    topup.valid = 1'b0;
     #1;
     if (service.valid && service.ready) begin
       take_request();
       request_taken = 1'b1;
     end
+    apply_topup();
+    if (dut.u_dequeue.ends) ends_unreported++;
+    drive_topup();
     pops_total += int'(host.free_pop[0]) + int'(host.free_pop[1]);
     if (events.drop_voq_limit || events.drop_class_limit || events.drop_headroom) check_refusal();
+    if (events.packet_flushed) flushed_events++;
+    if (dut.refused_flush) check_flush_refusal();
     if (enqueue.valid) check_enqueue();
     if (service_done.valid) check_done();
     if (cells.valid && cells.ready) check_cell();
     if (events.packet_enqueued) enqueued_events++;
     if (events.packet_discarded) discarded_events++;
     check_pause();
-    check_spare();
+    if (dut.shared_pause) cover_shared_pause++;
+    check_flags();
   endtask
 
   function automatic int queued_packets();
@@ -851,6 +1146,44 @@ module tb_ibm;
              cell_size_bytes);
     drain(name);
     finish_phase(name);
+  endtask
+
+  // Packets toward flushed adapters are dropped whole, lossless included: queued ones when
+  // their service reaches them, new ones at their append
+  task automatic run_flush();
+    cfg.cell_size = CELL_SIZE_128;
+    cell_size_bytes = 128;
+    cfg.lossless = 8'h0f;
+    queue_set.delete();
+    for (int index = 0; index < 12; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
+    queue_set.push_back(NUM_VOQS + random_range(0, NUM_MCQS - 1));
+    single_cell = 1'b0;
+    send_percent = 100;
+    request_percent = 0;
+    drop_percent = 0;
+    packets_to_send = 400;
+    $display("[tb_ibm] flush: 400 packets queued, then half the adapters flushed");
+    while ((packets_to_send > 0) || !lanes_idle() || (appended.size() > 0)) step();
+    repeat (10) step();
+    for (int adapter = 0; adapter < NUM_ADAPTERS; adapter++) unreachable.flush[adapter] = chance(50);
+    repeat (4) step();
+    request_percent = 40;
+    ready_percent = 80;
+    burst_max = 8;
+    packets_to_send = 1000;
+    bounded_only = 1'b1;
+    drain("flush");
+    bounded_only = 1'b0;
+    $display("[tb_ibm] flush: %0d queued packets dropped by their services, %0d at the append",
+             flush_dropped, refused_count[4]);
+    if ((flush_dropped == 0) || (refused_count[4] == 0)) fail("a flush case was never reached");
+    if (flushed_events != flush_dropped + refused_count[4])
+      fail($sformatf("%0d flush events for %0d dropped packets", flushed_events,
+                     flush_dropped + refused_count[4]));
+    unreachable.flush = '0;
+    repeat (40) step();
+    cfg.lossless = '0;
+    finish_phase("flush");
   endtask
 
   // One-cell packets at one per cycle, measured on the output
@@ -931,7 +1264,8 @@ module tb_ibm;
   endtask
 
   // Lossy flood with no service beside lossless flows that stop at pause: no lossless
-  // packet may find the buffer full
+  // packet may find the buffer full. The host may finish the packets it has started, up to
+  // one per lane of 48 cells, which the reserve covers.
   task automatic run_reservation();
     cfg.cell_size = CELL_SIZE_192;
     cell_size_bytes = 192;
@@ -940,9 +1274,12 @@ module tb_ibm;
     cfg.lane_enable = '1;
     cfg.lossless = 8'h5a;
     cfg.ing_admit_enable = 1'b0;
-    cfg.ing_xoff_level = ICOUNT_W'(random_range(150, 250));
+    cfg.ing_xoff_level = ICOUNT_W'(random_range(1500, 2500));
     cfg.ing_xon_level = cfg.ing_xoff_level - ICOUNT_W'(50);
     cfg.ing_headroom = ICOUNT_W'(random_range(110, 150));
+    cfg.ing_reserve = ICOUNT_W'(random_range(500, 700));
+    cfg.ing_shared_xoff = cfg.ing_reserve + ICOUNT_W'(random_range(400, 800));
+    cfg.ing_shared_xon = cfg.ing_shared_xoff + ICOUNT_W'(400);
     queue_set.delete();
     for (int index = 0; index < 16; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
     single_cell = 1'b0;
@@ -952,8 +1289,8 @@ module tb_ibm;
     honor_pause = 1'b1;
     packets_to_send = 100000;
     lossless_no_buffer = 0;
-    $display("[tb_ibm] lossless reservation: xoff %0d, headroom %0d, lossless %b, 8 ports",
-             cfg.ing_xoff_level, cfg.ing_headroom, cfg.lossless);
+    $display("[tb_ibm] lossless reservation: reserve %0d, shared xoff %0d, xon %0d, lossless %b, 8 ports",
+             cfg.ing_reserve, cfg.ing_shared_xoff, cfg.ing_shared_xon, cfg.lossless);
     repeat (30000) step();
     packets_to_send = 0;
     while (!lanes_idle() || (appended.size() > 0)) step();
@@ -962,6 +1299,7 @@ module tb_ibm;
              cover_lossy_stopped, lossless_no_buffer, refused_count[3]);
     if (cover_lossy_stopped == 0) fail("the lossy flood never met the reservation");
     if (lossless_no_buffer != 0) fail("a lossless packet found the buffer full");
+    if (cover_shared_pause == 0) fail("the shared pause never rose");
     honor_pause = 1'b0;
     request_percent = 90;
     ready_percent = 80;
@@ -970,6 +1308,9 @@ module tb_ibm;
     cfg.lossless = '0;
     cfg.lane_enable = '0;
     cfg.breakout = '0;
+    cfg.ing_reserve = '0;
+    cfg.ing_shared_xoff = '0;
+    cfg.ing_shared_xon = '0;
     finish_phase("lossless reservation");
   endtask
 
@@ -996,12 +1337,22 @@ module tb_ibm;
     ready_queues.delete();
     in_service.delete();
     services.delete();
+    ends_unreported = 0;
+    topup.valid = 1'b0;
+    topup_sent = 1'b0;
     appended.delete();
     voq_occupancy.delete();
     class_occupancy = '{default: 0};
     flow_occupancy = '{default: 0};
     discard_cells_at.delete();
     discard_cycle_at.delete();
+    discard_flow_at.delete();
+    flow_pops = '{default: 0};
+    flow_delivered = '{default: 0};
+    flow_discarded = '{default: 0};
+    flow_settled = '{default: 0};
+    lossy_reserve = 0;
+    lossy_room = 1'b0;
     delivered_total = 0;
     pops_total = 0;
     discard_cells_total = 0;
@@ -1049,6 +1400,9 @@ module tb_ibm;
       guard++;
     end
     if (cover_no_buffer < 20) fail("free list never ran out");
+    repeat (3) step();
+    $display("[tb_ibm] exhaustion: occupancy %0d slots", occupancy);
+    if (int'(occupancy) < ING_SLOTS - 2) fail($sformatf("occupancy %0d at full buffer", occupancy));
     packets_to_send = 200;
     repeat (200) step();
     request_percent = 90;
@@ -1065,6 +1419,8 @@ module tb_ibm;
     int count = 0;
     int idle = 0;
     clear_host();
+    repeat (4) @(negedge clk);
+    if (occupancy != '0) fail($sformatf("occupancy %0d with every slot free", occupancy));
     while (idle < 20) begin
       @(negedge clk);
       host.free_pop = host.free_valid;
@@ -1274,6 +1630,11 @@ module tb_ibm;
     service.queue_id = '0;
     service.budget = '0;
     service.max_packets = '0;
+    unreachable.flush = '0;
+    topup.valid = 1'b0;
+    topup.queue_id = '0;
+    topup.bytes = '0;
+    topup.cells = '0;
     cells.ready = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -1286,9 +1647,12 @@ module tb_ibm;
 
     run_allocator();
     run_mixed("mixed 128", CELL_SIZE_128, 3000);
-    run_mixed("mixed 192", CELL_SIZE_192, 3000);
+    topup_percent = 20;
+    run_mixed("mixed 192, credit top-ups", CELL_SIZE_192, 3000);
+    topup_percent = 0;
+    run_flush();
     run_mixed("mixed 256", CELL_SIZE_256, 3000);
-    run_rate("one queue at one cell per cycle", 1, 255, 950);
+    run_rate("one queue at one cell per cycle", 1, 255, 995);
     run_rate("many queues at one cell per cycle", 4096, 1, 950);
     run_rate("two queues at one cell per cycle", 2, 255, 950);
     run_exhaustion();
@@ -1326,6 +1690,13 @@ module tb_ibm;
                        int'(cell_bytes(cell_size_e'(size)))));
     end
     $display("[tb_ibm] cover: two cells completed in one host step %0d", cover_double);
+    $display("[tb_ibm] cover: requests for a queue in service %0d, services started on their own queue %0d, top-ups %0d",
+             cover_follow_requests, cover_follow_on, cover_topups);
+    $display("[tb_ibm] cover: refused at the first cell for the reservation %0d, class limit %0d, headroom %0d",
+             cover_lossy_stopped, cover_early[1], cover_early[2]);
+    if ((cover_follow_requests == 0) || (cover_follow_on == 0) || (cover_topups == 0) ||
+        (cover_lossy_stopped == 0) || (cover_early[1] == 0) || (cover_early[2] == 0))
+      fail("a service or admission case was never reached");
     finish_phase("cover points");
 
     run_reset();

@@ -23,6 +23,7 @@ module tb_reg;
   logic [NUM_MC_GROUPS-1:0]    mc_group_valid;
   host_tap_t                   htx_tap;
   logic [ECOUNT_W-1:0]         egress_slots;
+  logic [ICOUNT_W-1:0]         ingress_slots;
   longint unsigned             expected_packets[2][NUM_EQUEUES];
   longint unsigned             expected_bytes[2][NUM_EQUEUES];
   int                          passed = 0;
@@ -86,6 +87,7 @@ module tb_reg;
       .hrx_tap(hrx_tap),
       .htx_tap(htx_tap),
       .egress_slots(egress_slots),
+      .ingress_slots(ingress_slots),
       .eps_events('0)
   );
 
@@ -341,6 +343,7 @@ module tb_reg;
     hrx_tap = '0;
     htx_tap = '0;
     egress_slots = '0;
+    ingress_slots = '0;
     mc_adapter_table.read = 1'b0;
     mc_adapter_table.address = '0;
     mc_lane_table.read = 1'b0;
@@ -505,6 +508,20 @@ module tb_reg;
     apb_write(16'h00D4, 32'd0, error);
     apb_read(16'h00D4, data, error);
     check("EGR_HIGH_WATER restarted", data, 32'd300);
+
+    // Ingress occupancy and its high-water mark
+    $display("test: ingress high-water mark");
+    ingress_slots <= ICOUNT_W'(16384);
+    @(posedge clk);
+    ingress_slots <= ICOUNT_W'(5000);
+    repeat (2) @(posedge clk);
+    apb_read(16'h00D8, data, error);
+    check("ING_OCCUPANCY", data, 32'd5000);
+    apb_read(16'h00DC, data, error);
+    check("ING_HIGH_WATER", data, 32'd16384);
+    apb_write(16'h00DC, 32'd0, error);
+    apb_read(16'h00DC, data, error);
+    check("ING_HIGH_WATER restarted", data, 32'd5000);
 
     // An empty adapter set makes a group invalid again
     for (int word = 0; word < 4; word++) apb_write(16'h0100 + 16'(4 * word), 32'd0, error);
