@@ -124,9 +124,6 @@ cycle and is kept per lane, or used directly when the packet ends on its first b
 The checks run in the cycle after the last beat, on registered copies of the context, and
 the packet end reaches the buffer manager one cycle later.
 
-*Not built in this release:* multicast tagging. A multicast packet is carved and stored
-like any other and then dropped as a group fault.
-
 Ingress buffer manager (bvx_ibm)
 --------------------------------
 
@@ -302,8 +299,6 @@ with a refusal flag, only for its count. The own pause state is one flop per sou
 and class, driven by the occupancy counted from the append, and it is cleared at once for
 a class that is not lossless.
 
-*Not built in this release:* the eight multicast queues exist but never receive a packet.
-
 VOQ credit accounting (bvx_vca)
 -------------------------------
 
@@ -322,20 +317,26 @@ Table       Writer              Copies (readers)             Contents
 ==========  ==================  ===========================  ============================
 queued      enqueue lane        5 (enqueue, service done,    Queued bytes
                                 grant, flow status, walker)
-info        enqueue lane        3 (enqueue, flow status,     Queued cells, destination
-                                walker)                      adapter and lane, known flag
-sent        service-done lane   4 (service done, grant,      Sent bytes
-                                flow status, walker)
+info        enqueue lane        4 (enqueue, flow status,     Queued cells, destination
+                                walker, token issue)         adapter and lane, known flag
+sent        service-done lane   6 (service done, grant,      Sent bytes, and the cells
+                                flow status, walker,         of the same packets
+                                enqueue, token issue)
 dequeued    dequeue lane        6 (every lane, token issue,  Bytes of every packet whose
-                                walker)                      first cell has left
+                                walker)                      first cell has left, and of
+                                                             packets the flush dropped
 idle        service-done lane   2 (walker, grant)            Cycle stamp of the last drain
 granted     grant lane          2 (grant, flow status)       Granted bytes and echoed cells
 credit      grant lane          6 (every lane, token issue,  Granted bytes less clamped
-                                flow status, walker)         and aged bytes
+                                flow status, walker)         and aged bytes, and the
+                                                             echoed cells
 report      flow-status issue   1 (enqueue)                  Queued bytes at the last flow
                                                              status
 stamp       flow-status issue   1 (walker)                   Cycle stamp of the last flow
                                                              status
+base        grant lane          1 (flow status)              Offsets of the queued, cell
+                                                             and credit totals since the
+                                                             last peer restart
 ==========  ==================  ===========================  ============================
 
 Each table is a ``bvx_vca_table`` with one RAM copy per reader, all written together, so
@@ -353,21 +354,41 @@ Tokens
 
 Each queue owns one eligibility token, held by credit accounting, waiting in the
 dispatcher, or in service. A bit per queue in flops marks the tokens that credit
-accounting holds. A lane that sees the token held and the queue eligible (a packet queued
-and, for unicast, a positive balance) sets the queue in a pending set. When the enqueue
-and grant lanes would both release one token in a cycle, the grant lane alone does. The
-service-done lane releases the token again at once if the queue is still eligible.
+accounting holds. A lane that sees the token held and the queue eligible sets the queue
+in a pending set. A multicast queue is eligible while it holds a packet. A unicast queue
+is eligible while it holds a packet, its balance is positive and its echoed cells are
+ahead of its sent cells. While the token is held no service runs, so the sent cells are
+the cells of every packet started, and since an echo ends on a packet boundary this is
+the echo rule of the protocol. When the enqueue and grant lanes would both release one
+token in a cycle, the grant lane alone does. The service-done lane releases the token
+again at once if the queue is still eligible.
 
 The pending set is a 4,160-bit vector with a two-level round robin. The first level picks
 one of 65 groups of 64 bits and is registered, the second picks a bit in that group, so
 no cycle looks at more than 64 bits. A picked queue reads its balance and leaves as a
-token with that budget. Multicast queues get an unlimited budget.
+token with that budget, capped at 64 bytes for each echoed cell not yet sent. The
+service engine starts packets while its budget is positive, and every packet carries at
+least 64 bytes per cell, so a service never starts a packet beyond the echo. The cap
+costs services of large packets some length but needs no cell count in the engine. The
+balance, the cap and the sign of their difference are formed as three sums side by side,
+so the choice sits behind one carry chain.
+Multicast queues get an unlimited budget.
 
 A token that the service-done lane releases skips the pending set when the issue stage
 is free in that cycle, and leaves with the balance that the lane has just read. This takes
-five cycles off the loop of a queue that is served alone. The loop from the end of one
-service to the start of the next is still about 16 cycles, so a single queue of one-beat
-packets reaches about 0.94 packets per cycle (255 packets per service at most).
+five cycles off the loop of a queue that is served alone.
+
+Credit that arrives while a service runs is sent to the service engine as a top-up, so
+that a queue served alone keeps its service while credit flows. The allowance of a
+service is the smaller of the credit total less the sent bytes and 64 bytes per echoed
+cell not yet sent, and the sent totals stand still while the service runs. A bit per
+queue marks the unicast tokens whose budget has been read. When a grant message moves
+the allowance of such a queue, the grant lane computes the allowance before and after
+it at s3 and sends the difference two cycles later on ``bvx_topup_if``. The engine adds it
+to the budget of the service of that queue, or drops it if no service of that queue is
+in the engine, in which case the credit simply stays in the balance. No top-up is sent
+while the done report of the queue is in the service-done lane, because the token could
+leave again and be served before the top-up arrives, and would then count it twice.
 
 Flow status
 ~~~~~~~~~~~
@@ -376,16 +397,19 @@ Flow status has a second pending set of the same kind. The enqueue lane sets it 
 queue becomes needy, when the queued bytes have grown by the status step since the last
 flow status, and on any append under a positive balance. The service-done lane sets it
 when a service leaves the balance at zero or below, and the grant lane on a clamp and on a
-grant message that advances nothing while the balance is not positive. The message is one
+grant message that advances nothing while the balance is not positive. Both also set it
+when they leave a queue with a packet, a positive balance and no echo for the head
+packet, so that the destination raises the echo. The message is one
 snapshot of all tables, read by the flow-status copies in one cycle, and its aged total is
 the granted bytes minus the credit total. A queue that never held a packet sends nothing,
 since its destination is not known. Picks start only while the eight-entry message FIFO
 has room for every pick in flight.
 
 A refresh walker visits one unicast queue per cycle, so a sweep takes 4,096 cycles. It
-reads its own copies of the queued, credit and destination tables and a table of 16-bit
-stamps of the cycle of each queue's last flow status. A queue with a known destination
-that is needy and whose last flow status is at least the refresh period of
+reads its own copies of the queued, credit, sent, dequeued and destination tables and a
+table of 16-bit stamps of the cycle of each queue's last flow status. A queue with a
+known destination that is needy or waits for an echo, and whose last flow status is at
+least the refresh period of
 ``VCA_TIMERS`` old gets its flow status re-sent through the pending bitmap, as a fourth
 setter beside the three lanes. The stamp wraps at 16 bits, so refresh periods above
 about 61,000 cycles can miss a visit.
@@ -397,12 +421,14 @@ The service-done lane writes the current 16-bit cycle stamp into an idle table w
 service leaves its queue empty. The walker also reads the idle stamp, the sent total and
 the dequeued total of the queue it visits. A queue that is empty, holds its token, has a
 positive balance and drained at least the aging time of ``VCA_TIMERS`` ago is handed to
-a one-entry aging request.
+a three-entry aging queue.
 
-The request enters the grant lane in a cycle without a grant message, so the credit table
-keeps its single writer. At s3 the grant lane checks every condition again, since a
-packet may have arrived since the visit, and then writes the credit total down to the
-dequeued total. The balance becomes zero, the aged total of the next flow status grows by
+A request enters the grant lane in a cycle without a grant message, so the credit table
+keeps its single writer. The walker can find a queue due in every cycle, so when two
+requests wait, the oldest takes the lane and the grant input is held for that cycle, so
+no visit is lost. At s3 the grant lane checks every condition again, since a packet may
+have arrived since the visit, and then writes the credit total down to the dequeued
+total. The balance becomes zero, the aged total of the next flow status grows by
 the old balance, and a flow status is queued. A queue whose destination is not known
 ages without one. The balance is judged at s2 for this write, because the s3 copy of the
 credit table forwards the aging write itself.
@@ -412,68 +438,155 @@ the stamp is not moved by grants. Aging happens on the first walker visit at lea
 aging time after the drain, so it comes up to one sweep (4,096 cycles) late. An aging
 time of zero turns aging off.
 
-*Not built in this release:* the refresh of a queue that waits for an echo, the echo
-condition of eligibility (a queue is eligible on a positive balance alone), restart, and
-the flush of queues toward an unreachable destination.
+Peer reset
+~~~~~~~~~~
+
+A restart request from the handshake unit is served by the refresh walker. From the queue
+it visits next, the walker hands every queue whose destination is the restarting peer to
+the aging queue as a restart request, for exactly one sweep of 4,096 visits. The grant lane
+takes a restart like an aging request and writes three tables at s3: the credit total
+becomes the dequeued total, so the balance is zero, the granted totals become zero, and a
+base table records the sent bytes, the sent cells and the new credit total. Flow status
+subtracts the bases from the queued, sent and queued-cell totals and adds the credit base
+to the aged total, so the peer sees totals that start again while the tables keep running.
+The echo is kept in the queue's own cell numbering (each grant adds the step of the echoed
+total), so it needs no base. A restart also queues a flow status. When the sweep has ended
+and the last request has left the grant lane, ``done`` pulses for one cycle, about 4,100
+cycles after the request. The unit takes the next request once ``request`` has been low.
+
+A token that waits in the pending set when a restart clears its balance is taken back at
+issue, without a budget, because no lane would release it again.
+
+Unreachable flush
+~~~~~~~~~~~~~~~~~
+
+This release ties the ``flush`` input of ``bvx_vca`` low in ``bvx_top``, because the
+service engine of the buffer manager does not yet drop the packets of a flushed service.
+The rule below is built and covered by ``unit-vca``.
+
+A unicast queue that holds its token and a packet, and whose destination adapter has its
+``flush`` bit set, is released by the walker, and the token leaves with an unlimited budget.
+The service engine drops the packets of that service and reports them as served, with no
+cell on the cell interface. The dequeue lane therefore never sees them, so the service-done
+lane keeps the token while the sent total is ahead of the dequeued total. The walker finds
+such a queue at its next visit and hands the difference to the dequeue lane as a charge,
+which enters in a cycle without a packet start. After the charge the balance holds the
+debt of the dropped packets, and the enqueue and grant lanes do not release a token while
+a charge is outstanding. The walker also releases any held token whose queue is eligible,
+which serves a queue whose charge left it with credit.
+
+Events
+~~~~~~
+
+Besides grants, stale grants, clamps and flow-status messages, credit accounting reports
+each balance given up by aging (``VCA_AGED``) and each flow status requested by the refresh
+walker (``VCA_REFRESH``).
 
 Ingress dispatcher and sprayer (bvx_dsp)
 ----------------------------------------
 
 The dispatcher is split into service selection (``bvx_dsp_ready``), cell numbering and
-spraying (``bvx_dsp_spray``) and message spraying (``bvx_dsp_ctl``).
+spraying (``bvx_dsp_spray``), the flush detector (``bvx_dsp_flush``) and message spraying
+(``bvx_dsp_ctl``).
 
 Service selection
 ~~~~~~~~~~~~~~~~~
 
-Tokens join a ready list per class, linked through a 4,104-entry next-pointer RAM with
-head, second entry, tail and count in flops. The entry behind the new head is fetched
-when the head is popped, so a list can be popped in every cycle while a token joins it.
-The budget of each token waits in a second RAM. Multicast queues wait in an eight-bit
-mask instead.
+Tokens join a ready list per class. The first four tokens of a list, each with its budget,
+are kept in flops, and the rest are linked through a 4,096-entry RAM whose entry for a
+queue holds the token behind it. The head of the RAM part is kept in flops as well, so a
+refill moves that head into the flops of its class and reads the entry behind it in the
+same cycle. The refill is chosen one cycle ahead by a round robin over the classes with
+room in flops and tokens in RAM (classes with fewer than two tokens in flops first), and a
+class refilled in one cycle is skipped in the next, until its new RAM head has arrived.
+Every RAM address therefore comes from a flop. A class can be popped in every cycle for
+four pops and then in every second cycle, which is more than a queue service needs. The
+eight multicast queues, one per class, wait in an eight-bit mask with their budgets in
+flops.
 
-The choice is made in one cycle. A two-way deficit round robin splits service between
-unicast and multicast, a class is chosen by strict priority or deficit round robin, and
-the head of its list is served. Deficits are charged with the bytes of each finished
-service. A lone weighted requester restarts from one quantum, so a long service neither
-stalls it nor leaves it a debt. Round robin among the queues of a class follows from the
-list order, because a served queue that is still eligible rejoins the tail. Requests pass
-through a three-entry FIFO, enough for one to leave, one to wait and one to arrive in
-every cycle. The buffer manager serves one queue at a time, so the cells of a packet
-always leave back to back and are never preempted by a higher class.
+The choice is made in one cycle from flops. A two-way deficit round robin splits service
+between unicast and multicast, a class is chosen by strict priority or deficit round
+robin, and the head of its list is served. The request, with the queue, its budget and
+its packet limit, is written to a three-entry FIFO in the cycle of the choice, which holds
+one request to leave, one to wait and one to arrive in every cycle. Deficits are charged
+with the bytes of each finished service. The deficit logic works out every outcome (kept,
+refilled, restarted) with its sign from the flops, and the choice only selects one, so
+no adder follows the arbiter. Round robin among the queues of a class follows from the
+list order, because a served queue that is still eligible rejoins the tail. The buffer
+manager serves one queue at a time, so the cells of a packet always leave back to back and
+are never preempted by a higher class.
 
-The eight multicast queues, one per class, are chosen among themselves by a second
-instance of the class picker, with the same strict set and weights as unicast, and
-charged with the bytes of each multicast service. A multicast class is left out of the
-choice while its bit of ``mc_pause`` is set, which stops new services of that class but
-lets a service already requested finish. Because a class has a single multicast queue and
-up to three services can be in flight, a strict multicast class takes about a fifth of
-the bytes against seven busy weighted classes, not all of them. No credit is needed, so
-a multicast token always carries an unlimited budget.
+In the split, a side is active while it is busy or while one of its services is in
+flight, and multicast also stays active after a service that left its queue not empty,
+until the token is back. A round ends only when no active side has credit left, and
+every active side is refilled at its end. A single multicast queue, which is away for
+every service, therefore keeps its programmed share instead of missing the refills. While
+a side that is away still has credit, the other side waits once its own credit is spent.
+Only a side that is alone restarts from one quantum, so a long service neither stalls it
+nor leaves it a debt. While unicast is busy, multicast has one service in flight at a
+time. Its services are large (up to the burst of whole packets, with no budget) and are
+charged only when they end, so several in flight would overrun its share by whole
+services and leave the split off by several percent over tens of thousands of cycles.
+
+The multicast classes are chosen among themselves by a second instance of the class
+picker, with the same strict set and weights as unicast, and charged with the bytes of
+each multicast service. A multicast class is left out while its bit of ``mc_pause`` is
+set, which stops new services of that class but lets a service already requested finish.
+Because a class has a single multicast queue and up to three services can be in flight, a
+strict multicast class takes about a fifth of the bytes against seven busy weighted
+classes, not all of them. No credit is needed, so a multicast token always carries an
+unlimited budget.
 
 Numbering and spraying
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Cells from the buffer manager pass through one register stage and a two-entry FIFO into
 one output stage. The first cell of a multicast packet reads the adapter set of its group
-from the group table as it is taken, and the answer, which comes a cycle later, joins the
-cell in the register stage. Later cells of the packet reuse it, so a table write takes
-effect for packets whose first cell is taken after it. On the way out of the FIFO, a cell
-takes the next sequence number of its destination adapter from 128 counters in flops (one
-more serves multicast), and the packet number of its first cell. The header is built
+from the group table as it is taken. The answer comes a cycle later and waits in a
+three-entry FIFO of its own until that cell leaves the cell FIFO. Later cells of the
+packet reuse it, so a table write takes effect for packets whose first cell is taken
+after it. On the way out of the FIFO, a
+cell takes the next sequence number of its destination adapter from 128 counters in flops
+(one more serves multicast), and the packet number of its first cell. The header is built
 here, and the link adds ``xoff`` and the HEC.
 
 In the output stage a deficit round robin in bytes picks one of the links that are
 usable, reach the destination, are free of plane ``xoff`` and have room for a whole cell.
 For a multicast cell a link reaches the destination when its adapter set holds every
-active adapter of the group. When none of them has credit left, only those links are
-refilled, by the wire size of the longest cell, so a link that is masked or busy banks no
-credit.
+active adapter of the group. A unicast cell also needs its peer to be open. When none of
+the links has credit left, only those links are refilled, by the wire size of the longest
+cell, so a link that is masked or busy banks no credit.
 
 A multicast cell that no usable link covers counts its cycles in the output stage. After
 ``DSP_HOLD_DOWN`` cycles it is discarded instead of sent, and so is every later cell of
 its packet, which the stream delivers next. The drop is counted once per packet. The
 whole stream waits behind the held cell, so the hold-down bounds how long a badly
 configured group can stop unicast traffic.
+
+Unreachable flush
+~~~~~~~~~~~~~~~~~
+
+``bvx_dsp_flush`` times every active adapter whose ``reachable`` bit is low, with a
+17-bit count per adapter that a prescaler advances every 256 cycles. A count above
+``DSP_FLUSH_HOLD`` in whole steps, rounded up, sets the adapter's flush bit, which drives ``flush`` of
+``bvx_flush_if`` (no unit outside the dispatcher takes it in this release), and clears with the
+count when the adapter is reachable again. An adapter that enters the flush is marked in
+a 128-bit set that a pointer visits one adapter per cycle, so many adapters flushed in one
+cycle (a failed plane) still count one event each. The sprayer discards a unicast cell for
+a flushed adapter in its output stage, like the multicast drop, and keeps its sequence
+number used.
+
+Peer restart
+~~~~~~~~~~~~
+
+The dispatcher answers ``bvx_peer_reset_if`` in one cycle. In the first cycle of a
+request it stops the FIFO and the output stage, clears the sequence counter of the
+adapter and pulses ``done`` in the next cycle. A unicast cell for that adapter that waits
+in the output stage takes sequence and packet number zero, and the counter moves to one,
+so the peer sees the new numbering from its first cell. When a packet toward that
+adapter is partly sent, the rest of it keeps packet number zero, and the peer drops it as
+a partial packet. A unicast cell for a peer whose ``open`` bit is low waits in the output
+stage and holds up the cells behind it.
 
 Messages
 ~~~~~~~~
@@ -484,9 +597,6 @@ grant avoids the link that the flow status took in the same cycle, so two messag
 leave per cycle. An unreachable message is dropped rather than held, so it never blocks
 the lane.
 
-*Not built in this release:* the hold-down flush of queues toward an unreachable
-destination, and restart messages. ``mc_pause`` is tied low in ``bvx_top`` until the link
-layer drives it.
 
 Fabric link layer (bvx_lnk)
 ---------------------------
@@ -504,7 +614,11 @@ cover the time the dispatcher needs to see ``cell_ready`` fall.
 At each cell boundary a sequencer picks a control cell first, then a data cell unless the
 plane asserts ``xoff``, then an idle cell when the idle interval has passed or the local
 ``xoff`` has changed since the last header. Stage one reads the payload RAM or message
-store and builds the header with the current local ``xoff`` and its HEC. Stage two runs
+store and builds the header with the current local ``xoff``, the epoch and its HEC. The
+receiver number is looked up in the restart records as a data cell enters the buffer and
+kept per slot, and as a message enters the packer, which keeps it with the open cell and
+its descriptor. The header stage only places it. A lookup at the cell start would give a
+cell queued before a restart the new epoch with a sequence number of the old one. Stage two runs
 the CRC-32 and fills the trailer. A beat is issued only while the four-entry output FIFO
 has room for every beat in flight. While the link is flushed, queued data and control
 cells are discarded at cell boundaries and counted.
@@ -515,7 +629,9 @@ byte-serial update in the package, and builds each CRC bit as one XOR tree over 
 The tree is eight XOR levels deep, where the byte-serial form left a chain of more than 40
 gates in the receive beat register to CRC state path.
 
-The control packer accepts one message a cycle into a 16-entry store. It keeps one open
+The control packer accepts one message a cycle into a 16-entry store. A restart message
+from the handshake unit goes ahead of the dispatcher's message in the same cycle, and the
+dispatcher sees ``msg_ready`` low on that link for that cycle. It keeps one open
 cell at a time and closes it when a message for another destination arrives, when it
 holds eight messages, or when the packing wait has passed. Closed cells wait as
 descriptors in a four-entry FIFO, and the messages stay in the store until sent.
@@ -528,9 +644,16 @@ payload, trailer). In hunt every beat is tested as a header, and a good HEC with
 of at most 256 bytes locks the state. A bad expected header returns to hunt. The CRC-32
 is compared at the trailer, and the ``xoff`` of every good header is taken at once.
 
+The epoch of a candidate header is compared with the restart record of its source beside
+the HEC check, and the result is registered when the header is taken. A data cell of
+another epoch is then not committed at its trailer and counts only as an epoch drop. In a
+control cell the registered result drops each message beat other than a restart message
+as it arrives, before the message store and the multicast pause staging.
+
 A data cell is written beat by beat into a 64-cell receive buffer (a header RAM and 16
 payload RAMs) and committed only at a good trailer, so a bad cell is dropped by not moving
-the commit pointer. Control messages are staged in a 16-entry store and committed the same
+the commit pointer. The number of committed cells is kept in its own register rather than
+taken as the pointer difference, because the read enable of all 17 RAMs depends on it. Control messages are staged in a 16-entry store and committed the same
 way, and reachability bitmaps are reported at a good trailer. Local ``xoff`` rises when
 the free cells reach the XOFF level and falls at the XON level, with a cell in progress
 counted as taken. After ``xoff`` rises, up to 43 beats can pass before its header has
@@ -543,8 +666,9 @@ Message merge (bvx_msg_merge)
 Received messages leave the 16 receive sides on their own path, so a stalled egress
 admission never holds up credit messages. The merge sorts the offers by type. Grants and
 flow status each have a 16-way round-robin arbiter and a two-entry FIFO that breaks the
-ready path, so one grant and one flow status pass per cycle. Messages of other types
-(restart included) are discarded one per cycle and counted.
+ready path, so one grant and one flow status pass per cycle. Restart messages take a third arbiter
+and FIFO toward the handshake unit while the handshake is enabled. Messages of other types,
+and restart messages while it is disabled, are discarded one per cycle and counted.
 
 Multicast pause does not use the message store at all. Each receive side ORs the class
 bits of every pause message in a control cell into a staging register and reports them
@@ -610,6 +734,56 @@ state, and only these count as a link down. The checker asserts that a link neve
 leaves the draining state without a fault while its transmit side holds a cell.
 
 *Not built in this release:* checks of the plane number and the unreachable hold-down.
+
+Restart handshake (bvx_rst)
+---------------------------
+
+The handshake unit keeps its per-peer state in flops: the recorded number with its valid
+bit, the complete bit, a reset-pending bit, and one answer-due and one request-due bit per
+peer. The records go straight to all 16 links, which read them for the epoch of each cell
+they send and receive.
+
+A restart message from the merge is registered and applied in the next cycle. The unit
+reads the record of its sender, decides new or stale from the 8-bit difference, and
+writes the record, complete, reset-pending and answer-due bits of that peer in the same
+cycle, so back-to-back messages from one peer need no forwarding. A refresh sets the
+request-due bit of every active peer that is not complete.
+
+The sender scans one group of 16 peers per cycle for a due message whose peer is not
+under reset, taking the lowest candidate past the group's last choice, and moves to the
+next group after every choice. This bounds the wait of any due peer to eight group visits
+per message ahead of it, even when a short refresh interval keeps every bit set. The
+chosen peer is held until a usable link that reaches it and whose packer has room is found
+by round robin. The message is built as it leaves, from the record at that time, and is an
+answer only if no request is due for the peer. The due bits are cleared as it leaves, so a
+peer that comes under reset meanwhile is let go and served after the reset.
+
+Peer resets run one at a time. A second scanner over the reset-pending bits starts the
+next reset when none is active, clearing the peer's bit, so a new number during the reset
+sets it again and the peer is reset once more afterwards. The unit raises ``request`` on
+all four ``bvx_peer_reset_if`` instances with the adapter, lowers each request in the
+cycle after its unit pulses ``done``, and ends the reset once all four have. The units and
+what each resets are listed below.
+
+=========  ==============================================================================
+Unit       State reset for the peer
+=========  ==============================================================================
+vca        Totals of the VOQs toward the peer, restarted as if their packets had just
+           been appended
+dsp        Sequence counter toward the peer
+ecs        Flows from the peer with their reservations
+ero        Reorder contexts and partial packets from the peer
+=========  ==============================================================================
+
+``open`` is built from the flops without a register (complete and not pending or under
+reset), and is all ones while the handshake is disabled. Clearing the enable clears every
+record and due bit in one cycle, but a running peer reset still waits for its four done
+pulses, because the units hold their request state until then.
+
+The checker asserts that at most one link takes a restart message per cycle and only one
+that reaches the peer and has room, that no message leaves toward a peer under reset, that
+``open`` implies a complete handshake, and that each request is held with its adapter
+until its unit is done and then falls.
 
 Egress output queues (bvx_eoq)
 ------------------------------
@@ -717,9 +891,6 @@ finished multicast packet of a lossy class whose drop flag is set, by handing it
 the walker without a group lookup. The congestion flags leave the unit as
 ``mc_congested``, one bit per class.
 
-*Not built in this release:* the multicast backpressure cells themselves, which belong to
-the link layer, and a counter of dropped multicast packets.
-
 Egress reorder and reassembly (bvx_ero)
 ---------------------------------------
 
@@ -775,10 +946,13 @@ Release and search
 A context is eligible when it is idle and its lowest waiting cell is at the release point,
 has expired, or lies below an overrun target. The release engine (``bvx_ero_release``)
 picks one by a registered round robin within 16 groups of 16 and a second round robin
-among the group winners. It releases that cell, then continues on the same context, one
-cell a cycle, while the next number is present in the current or the prefetched following
-bitmap word. The window entry is read in the release cycle, before a later arrival one
-window higher can reuse it.
+among the group winners. A group pointer moves a cycle after the start it follows, so a
+group can offer the context that has just started once more, and the winner is checked
+against the eligible set again before it starts. Every priority pick takes the lowest bit
+of a one-hot word through an OR tree. The engine releases that cell, then continues on the
+same context, one cell a cycle, while the next number is present in the current or the
+prefetched following bitmap word. The window entry is read in the release cycle, before a
+later arrival one window higher can reuse it.
 
 At the first gap the engine hands the context to the search (``bvx_ero_search``) and picks
 another context in the same cycle. The search never loops over the window and takes a
@@ -838,7 +1012,42 @@ is left in discard state with its packet number, so later cells of that packet a
 without a second count. A walker result that a cell has made stale is harmless, because
 the pipeline decides from the current context.
 
-*Not built in this release:* restart.
+Statistics per source
+~~~~~~~~~~~~~~~~~~~~~
+
+The late, skipped, timed-out and overrun events are counted per source in
+``bvx_ero_stats``, which is laid out like the host statistics. The events are registered
+once and added into an 8-bit near count per source and event in flops, since every kind
+has at most one event per cycle. A walker visits one source per cycle, so each near count
+is drained every 128 cycles, long before it can overflow. The drained counts are added to
+the 64-bit totals in two stages (low halves with carries, then high halves). The totals
+sit in a walker copy and a register-read copy, each a 128 x 256 ``bvx_ram_1r1w``, and the
+walker clears both before ``run``. The register block reads the second copy through a
+``bvx_table_if`` and selects the event one cycle later.
+
+The skipped count takes the one-per-cycle skip report, so it matches ``ERO_SKIPPED``
+exactly. A timed-out event is a release that starts a context past a gap while the
+context is not held by an overrun target, which is the expired case of the release rule.
+
+Peer restart
+~~~~~~~~~~~~
+
+``bvx_ero_restart`` takes the ``peer_reset`` request of the restart handshake, one peer at a
+time. It first flushes both reorder contexts of the peer. While the flush runs, the arrival
+stage drops new cells of the peer as late, and the context table makes each of its waiting
+heads eligible at once, so the release engine empties the window in sequence order through
+the usual bursts and searches. Reassembly frees every released cell of the peer on its own
+without touching a context, and these releases report no skipped numbers and no timeouts.
+A cell already held for an overrun is stored and flushed like the others, which keeps the
+overrun stall intact.
+
+Once both contexts are idle with no head and no held cell, their synchronized flags are
+cleared and the 72 reassembly contexts of the peer (64 unicast, 8 multicast) are reset one
+per cycle through the timeout slot of the reassembly pipeline, which claims the free cycles
+from the release engine. A busy context frees its partial packet as one chain and counts it
+in ``ERO_PACKET_DROPS``, and every context ends idle, not in discard state, because the
+peer numbers its packets from zero again. ``done`` is then high for one cycle. A restart
+of a peer with nothing waiting takes about 80 cycles.
 
 Egress credit scheduler (bvx_ecs)
 ---------------------------------
@@ -851,9 +1060,16 @@ by the low source bit. An entry holds the reported, arrived and written-off tota
 write-off mark, and the credit fields (granted bytes, echoed cells, credit slots,
 reservation, bytes taken in this opening, source deficit, open and listed flags).
 
-Each bank runs one operation a cycle. An admission arrival always takes its bank, and one
-grant attempt, flow status or walker visit may use the other bank. A walker visit that
-has waited 15 cycles goes first, and flow status alternates with grant attempts.
+Each bank runs one operation a cycle. An admission arrival always takes its bank and a
+peer reset comes next. A grant attempt, a flow status and a walker visit each go to the
+bank of their own flow, so two of them run in one cycle when they fall in different free
+banks. Flow status alternates with grant attempts that want the same bank. The walker
+takes only a bank that nothing else wants, unless its visit has waited 255 cycles, because
+at the reset refresh period (8,192 cycles) a sweep of 8,192 flows would otherwise take
+every free slot ahead of flow status. A sweep therefore takes longer than the refresh
+period under load, which delays write-offs and polls but changes no rule. Each bank has
+its own eight-entry grant message FIFO, and the two heads are offered on ``grant_out`` in
+turn.
 
 A bank reads its entry, updates the report fields in stage one, and updates the credit
 fields and writes the whole entry in stage two. Stage one forwards the entry that stage
@@ -876,10 +1092,24 @@ Active flows wait in 64 lists, one per output queue, linked through an 8,192-ent
 next-pointer RAM with head, tail and count in flops, and each list has at most one attempt
 in flight. The class level picks a list per lane by strict priority or deficit round robin
 and is registered, and the port level picks a lane the same way in the next cycle. The
-source level is the list order, with a per-flow deficit in the flow table that keeps a
-flow at the head while it has quantum left. Every level is charged the credit size per
-grant. A list whose flows have all been refused in turn is set aside until the next
-append or a retry timer, so a strict list that waits for room cannot block the others.
+port pick is held in a register, so the flow table address always comes from flops. A
+list is busy from its pick until its outcome returns. The class level already counts a
+list whose attempt is in the last flow-table stage, and the port level counts one whose
+outcome returns in the same cycle and takes the head that the outcome leaves, so one list
+still gets an attempt every four cycles.
+
+The source level is the list order, with a per-flow deficit in the flow table that keeps a
+flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
+of the source in ``ECS_SOURCE``. A strict flow is appended at the head of its list and is
+kept there after every grant. The append waits while the list is busy, because an outcome
+always applies to the head. Every level is charged the credit size per grant. A list whose
+flows have all been refused in turn is set aside until the next append or a retry timer,
+so a strict list that waits for room cannot block the others.
+
+A flow that closed after it reached ``ECS_FLOW_QUOTA`` keeps its count of bytes taken. Its
+next attempt while another flow waits to open is refused and clears the count. Without
+this, grants that only repay the overdraft of its last packet can come ahead of the
+waiting flow's opening.
 
 Reservation and throttling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -887,11 +1117,68 @@ Reservation and throttling
 The reservation unit (``bvx_ecs_reserve``) sums the reservation changes of both banks, in
 total and per output queue, and compares occupancy plus reservation with the queue, slow
 and stop thresholds. Above the slow threshold one attempt is made every four cycles, and
-none above the stop threshold or while any link receive buffer asserts ``xoff``. Openings
+none above the stop threshold. The number of link receive buffers asserting ``xoff`` is
+counted each cycle and compared with the two levels of ``ECS_LINK_THROTTLE``. Openings
 are limited by the lower of the stop threshold and the buffer size.
 
-*Not built in this release:* port shaping and the global cell shaper (``ECS_OVERSPEED`` is
-not read), and multicast flows.
+Shapers
+~~~~~~~
+
+Both shapers are charged with what the grants will bring, not with the credit they carry.
+A flow entry keeps the bytes and cells that the flow is expected to bring and that the
+shapers have already been charged for. The expected bytes are the smaller of the credit
+not yet spent (granted less reported aged, arrived and written-off bytes) and the bytes
+reported queued that have not arrived. Every operation on the flow recomputes them, and
+the change plus the bytes of an arriving cell is charged to the port's bucket three
+cycles later. A grant to a flow with a deep queue is therefore charged one credit, a grant
+to a sparse flow only the packet it waits for, and a source that spends leftover credit
+on a new packet is charged when its flow status reports the packet. Aged and written-off
+bytes come back as a refund. Bytes that a source sends beyond its credit (the last packet
+may overdraw it) are charged when they arrive.
+
+The expected cells follow the same rule. When the credit covers everything reported
+queued, they are the reported cells not yet arrived. Otherwise each grant adds the cells
+of one credit at the flow's density (``step_charge``), capped by the cells not yet
+arrived. A flow status stores that density in the flow entry as one of nine steps from 64
+to 256 bytes per cell, rounded down, so the estimate is high by at most a quarter.
+
+Each possible first lane has a token bucket (``bvx_ecs_shaper``) that the port level checks
+before it picks the lane. The bucket holds tokens in 1/65,536 byte, so the rate is exact to
+a few parts per million. A port that is not rated in ``ECS_PORT_RATE`` fills at its share
+of the host transmit bus (16 bytes per cycle per lane, 68.2 Gb/s) times
+``ECS_OVERSPEED``/16. The bucket is 32 credits deep, so the tokens of a short gap in demand
+are not lost. A lane whose bucket is empty drops out of the port round and rejoins it with
+no deficit. The bucket may run into debt by the attempts in flight and by charges that no
+grant precedes (leftover credit and overdrafts). Those are bounded by the reservations,
+so the 40-bit count cannot wrap.
+
+The global cell shaper gains one cell per cycle, the rate of egress admission, up to 128
+cells, and holds every grant while it is below zero. Charges reach it from both banks in
+the same cycle and are summed first.
+
+The stored density also sizes the reservation. A grant adds the cells of one credit at the
+flow's density, where it used to add one slot per 64 bytes, and every arriving cell frees
+one slot. With 256-byte cells and 2,048-byte credits the old rule grew a long-open flow by
+24 slots a grant until its reservation reached the stop threshold and held every grant.
+
+Peer restart
+~~~~~~~~~~~~
+
+A peer reset request (``bvx_peer_reset_if``) clears the 64 flows of the adapter, one a
+cycle, as a walker operation with a clear flag in the bank of the adapter's low bit. It
+waits only for an arrival to that bank and goes ahead of every other operation there.
+The clear zeroes the report and credit fields, so the reservation, the waiting count and
+the shaper expectations are released through the usual change outputs. The listed flag is
+kept, because the flow may still be linked in its list. Its next attempt finds it inactive
+and removes it, or grants it if the peer has reported new need meanwhile. Four cycles
+after the last clear, ``done`` is pulsed for one cycle.
+
+A flow whose peer is not ``open`` gets no grant and sends no answer or poll, and a grant
+message at the head of either output FIFO whose peer is not open is dropped. A message
+already offered on ``grant_out`` stays until it is taken, so that valid never falls
+without ready.
+
+*Not built in this release:* multicast flows.
 
 Egress port scheduler (bvx_eps)
 -------------------------------
@@ -950,8 +1237,7 @@ The interrupt status has one sticky bit per cause. ``ERR_FIRST`` records the low
 and the lowest link of the first event after a clear. The egress high-water mark follows
 ``total_slots`` of the egress status interface.
 
-*Not built in this release:* the restart number is stored and not used, the event counters
-are flops rather than a counter RAM, and there are no per-source reorder or credit event
+*Not built in this release:* the event counters are flops rather than a counter RAM, and there are no per-source credit event
 counters.
 
 Common library
@@ -987,6 +1273,7 @@ Last host beat to packet end at the buffer manager   2       Checks, then hand-o
 Packet end to append and enqueue event               1       Tail RAM read, then write
 Credit event to table write                          4       Stages s0 to s3
 Pending pick to token at the dispatcher              3       Balance read and registers
+Token to service request                             1       Ready list in flops, request FIFO
 Cell from the buffer manager to a link               2       Cell FIFO, numbering stage
 Link transmit start to PCS beat                      3       Stage one, stage two, output FIFO
 Lock loss to link removed from the sprayer           1       Registered usable mask
@@ -1023,8 +1310,10 @@ Checker                        Main assertions
 ``bvx_vca_table_checker``      Every forwarded value equals a shadow array of all writes
 ``bvx_dsp_checker``            Services only of listed queues, one cell per cycle to a ready,
                                reaching link without ``xoff``, sequence numbers count up per
-                               destination, cells of a packet consecutive with the right
-                               index and packet number, messages only to reaching links
+                               destination and restart at a peer reset, cells of a packet
+                               consecutive with the right index and packet number, no unicast
+                               cell to a closed peer, drops only of multicast or flushed cells,
+                               ready-list flops within bounds, messages only to reaching links
 ``bvx_lnk_tx_checker``         Handshakes, no output FIFO overflow, one boundary decision per
                                cycle, no data cell started under plane ``xoff``
 ``bvx_lnk_rx_checker``         Handshakes, no receive-buffer overflow, known control outputs
@@ -1045,10 +1334,14 @@ Checker                        Main assertions
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
                                the window of a synchronized context, a burst releases at the
                                release point, input closed while a cell is held, a summary bit
-                               names a busy word
+                               names a busy word, a peer restart is done only on request and
+                               lets no packet of the peer out
 ``bvx_ecs_checker``            One outcome of each kind per cycle, one attempt in flight per
                                list, results return to the list that was tried, total
                                reservation within the buffer and never negative
+``bvx_ecs_shaper_checker``     Port buckets owe at most one grant per class list, and the cell
+                               shaper owes at most one estimate per list and stays within its
+                               depth
 ``bvx_eps_checker``            Host handshake and byte-enable rules, sideband constant over a
                                packet, pops only of unpaused queues, hand-backs only of paused
                                ones, one beat per cycle
@@ -1078,8 +1371,7 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_vca``  Info copies                                     3          4,104 x 35      421
 ``bvx_vca``  Flow-status stamps                              1          4,104 x 16      64
 ``bvx_vca``  Granted copies                                  2          4,104 x 48      385
-``bvx_dsp``  Token budgets                                   1          4,104 x 21      84
-``bvx_dsp``  Ready-list next pointers                        1          4,104 x 13      52
+``bvx_dsp``  Ready-list links with budgets                   1          4,096 x 33      132
 ``bvx_lnk``  Transmit header and payload                     17 x 16    4 x 128         136
 ``bvx_lnk``  Receive header and payload                      17 x 16    64 x 128        2,176
 ``bvx_lnk``  Control packer message store                    16         16 x 128        32
@@ -1098,12 +1390,13 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_ero``  Arrival times                                   1          8,192 x 24      192
 ``bvx_ero``  Reassembly contexts                             1          9,216 x 97      873
 ``bvx_ero``  Reassembly busy flags and stamps                1          9,216 x 25      225
-``bvx_ecs``  Flow table banks                                2          4,096 x 332     2,656
+``bvx_ero``  Per-source statistics, walker and read copies   2          128 x 256       64
+``bvx_ecs``  Flow table banks                                2          4,096 x 374     2,992
 ``bvx_ecs``  Active-list next pointers                       1          8,192 x 7       56
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
 ===========  ==============================================  =========  ==============  =======
 
-The RAMs hold about 72,600 kbit, of which the two cell buffers take 49,152 kbit. Against
+The RAMs hold about 72,700 kbit, of which the two cell buffers take 49,152 kbit. Against
 the memory budget of *Beaverton-XBAR architecture* (section Memory budget), the reorder
 window takes both of its one-port banks, each 256 contexts by 1,024 entries of 13 bits
 (a slot number needs no more), and there are 9,216 reassembly contexts as budgeted.
@@ -1116,12 +1409,29 @@ context table with its summaries and skip counts, and the 176 counters.
 Synthesis
 ---------
 
-``make synth`` maps the full-size design onto ASAP7 and times it at 533 MHz. Yosys reads
-the whole design with ``read_slang`` and keeps one module per unit instance. Each unit is
-then synthesized and timed in a run of its own, and the figures of the units are added up.
-The flat design is too large for one run in the time and memory of a shared build
-machine. Only link 0 is synthesized, so multiply the link figures by 16 for the device.
-The top-level glue (the reorder timer hold) is not synthesized.
+``make synth`` maps the full-size design onto ASAP7 and times it at 533 MHz. Yosys
+elaborates the whole design once with ``read_slang`` and writes it to ``bvx_top.il`` in
+the build folder. Each unit is then read from that file as ``bvx_top`` instantiates it,
+synthesized and timed in a run of its own, and the figures of the units are added up. The
+flat design is too large for one run in the time and memory of a shared build machine.
+Only link 0 is synthesized, so multiply the link figures by 16 for the device. The
+top-level glue (the reorder timer hold), the multicast pause source (``bvx_mc_pause``) and
+the restart handshake unit (``bvx_rst``) are not synthesized.
+
+The units run two at a time by default. You can set ``SYN_JOBS`` for more or fewer at a
+time, ``SYN_UNITS`` for a subset (for example ``SYN_UNITS="dsp ecs" make synth``) and
+``SYN_TIMEOUT`` for the time limit of one unit, 5,400 s by default. The script prints the
+run time and peak memory of every unit. A unit that ends with status 137 was killed, most
+often by the kernel for lack of memory, so run fewer units at a time. The larger units
+(``bvx_ibm``, ``bvx_eoq``, ``bvx_ero``) take about 3 GB each.
+
+Generic synthesis runs the coarse steps of the Yosys ``synth`` script, maps the memories
+that stay in flops, and then does one fast optimization pass instead of the full loop,
+which took most of the run on the larger units. Adders use the Kogge-Stone carry network
+of the OpenROAD flow. ABC maps the logic with its delay-oriented mapper ``&nf``, then
+buffers and sizes it against a ``BUFx2`` driver. It computes no structural choices
+(``dch``), because that step did not finish on the larger units. Note that the slack
+figures are therefore somewhat pessimistic against a full mapping.
 
 For synthesis, ``syn/synth.sh`` swaps ``rtl/common/bvx_ram_1p.sv`` and
 ``rtl/common/bvx_regfile_1r1w.sv`` for the versions in ``syn/rtl``, which instantiate the
@@ -1156,41 +1466,51 @@ macros), the macro count, the flop count, the worst slack, the total negative sl
 the number of failing endpoints, followed by the five worst paths of each unit. It fails
 when a unit lacks the cell statistics or one of the timing sections.
 
-The table gives the figures of a ``make synth`` run on an earlier state of this release,
-before the last unit changes were merged, so they show where the design stands rather
-than its final numbers. Since that run the link CRC-32 has been rewritten as one XOR tree
-per output bit and has not been timed again. Area is in square microns and includes the
-macros. Slack is in picoseconds. The link row is one link,
-so multiply it by 16 for the device.
+The table gives the figures of a ``make synth`` run on this release. The target is 533 MHz
+(1,876 ps) at the slow corner, which a unit meets with a worst slack of zero or more and
+no failing endpoint. Area is in square microns and includes the macros. Slack is in
+picoseconds. The link row is one link, so multiply it by 16 for the device.
 
-=====================  =======  ==========  ======  ======  ===========  =========
-Unit                   Cells    Area        Macros  Flops   Worst slack  Failing
-=====================  =======  ==========  ======  ======  ===========  =========
-``bvx_hrx``            17,261   2,758       0       3,331   254          0
-``bvx_dsp``            139,394  33,370      260     20,646  -3,280       2,083
-``bvx_lnk``, one link  99,821   21,051      34      16,373  -1,179       134
-``bvx_msg_merge``      12,323   1,440       0       598     1,132        0
-``bvx_hlt``            16,457   2,358       0       2,784   1,382        0
-``bvx_eps``            48,695   6,362       0       7,093   664          0
-``bvx_ecs``            207,066  296,356     80      27,654  -1,341       18,594
-``bvx_reg``            127,136  90,317      36      22,935  -12,926      12,993
-=====================  =======  ==========  ======  ======  ===========  =========
+=====================  =========  =========  ======  =======  ===========  =======
+Unit                   Cells      Area       Macros  Flops    Worst slack  Failing
+=====================  =========  =========  ======  =======  ===========  =======
+``bvx_hrx``            78,178     10,213     0       11,991   153          0
+``bvx_ibm``                                                   not timed
+``bvx_vca``            1,614,502  798,524    1,758   196,404  -13,823      153,742
+``bvx_dsp``            187,854    35,905     4       20,017   393          0
+``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
+``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
+``bvx_hlt``            27,645     4,001      0       5,172    838          0
+``bvx_ero``            1,428,779  1,470,728  462     133,204  -5,221       116,380
+``bvx_eoq``                                                   not timed
+``bvx_ecs``            353,926    335,278    88      29,098   -847         10,936
+``bvx_eps``            65,905     8,275      0       9,020    210          0
+``bvx_reg``            258,203    103,897    36      30,369   411          0
+=====================  =========  =========  ======  =======  ===========  =======
 
-``bvx_ibm``, ``bvx_vca``, ``bvx_eoq`` and ``bvx_ero`` have no figures yet.
-Their runs did not finish in the time available, and the ``bvx_ibm`` run was stopped by
-the machine running out of memory. The table therefore gives no device total.
+The rows of ``bvx_vca`` and ``bvx_ero`` come from a later run of those two units alone
+(``SYN_UNITS="ibm vca eoq ero"``, four at a time) on the final RTL of this release, in which
+``bvx_ibm`` and ``bvx_eoq`` were stopped to free memory for the test runs. The other rows
+come from a run on the tree after the dispatcher and credit scheduler fixes were merged.
 
-The failing paths of the units that were timed are these:
+Seven units meet 533 MHz. Three do not:
 
-* ``bvx_lnk``: the CRC-32 update of a 128-bit beat with its byte mask, from
-  ``u_rx.beat`` to ``u_rx.crc_state``, is 63 cell stages deep and misses by about
-  1,180 ps.
-* ``bvx_dsp``: the path from ``u_ready.count`` through the class pick to the address of
-  the ``u_ready.u_budget`` tiles takes about 1,580 ps of logic, and the address then
-  drives 65 macro pins. It misses by 3,280 ps.
-* ``bvx_ecs``: the path from ``u_sched.count`` to the address of the flow table tiles is
-  69 cell stages deep and misses by 1,341 ps.
-* ``bvx_reg``: the port map write decode, from ``cfg`` to the live-bank bits of
-  ``u_groups.u_lanes``. This unit was mapped before buffering was added to the script, so
-  its slack is dominated by nets with thousands of loads and does not measure the logic
-  depth.
+* ``bvx_ecs`` misses by 847 ps at 10,936 endpoints. Its worst path runs from the address
+  stage in front of the flow table through the address compare and the bank choice of the
+  two-bank table to the address pins of the table macros. Two attempts brought it from
+  -1,763 ps (on this flow): the port pick now sits in a register, and the flow table takes
+  one operation per bank in each cycle.
+* ``bvx_ero`` misses by 5,221 ps at 116,380 endpoints. The worst path starts at the
+  overrun context register and runs through 79 cell stages of window position arithmetic
+  to the address pins of the reorder window macros. Its submodules were retimed in two
+  attempts when timed alone (the release stage from -7,412 ps to -43 ps), but the paths
+  between the submodules were not timed until this run.
+* ``bvx_vca`` misses by 13,823 ps at 153,742 endpoints. The worst paths are short (nine
+  cell stages) but start at the table initialization flag, which drives the read data
+  selection of the credit table copies, so the failure appears to be the fanout of that
+  flag rather than logic depth. The unit also maps onto 1,758 macros, which has not been
+  examined yet.
+
+``bvx_ibm`` and ``bvx_eoq`` have not been timed. Their runs take more than an hour and 3 to
+6 GB each and were killed for lack of memory or stopped on the shared build machine, so
+the table gives no device total.

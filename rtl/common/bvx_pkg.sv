@@ -75,8 +75,22 @@ package bvx_pkg;
   localparam int unsigned TOTAL_W = 24;
   localparam int unsigned BALANCE_W = 21;
 
+  // Lossless multicast permits
+  localparam int unsigned PERMIT_POOL_W = 4;
+  localparam int unsigned PERMITS_PER_SOURCE = 2;
+
+  // Restart handshake
+  localparam int unsigned RESTART_W = 8;
+  localparam int unsigned RESTART_HALF = 128;
+  localparam int unsigned RESTART_STATE_W = RESTART_W + 4;
+
   // Statistics
   localparam int unsigned STAT_W = 64;
+
+  // Reorder events counted per source: late, skipped, timed out, overrun
+  localparam int unsigned SOURCE_EVENTS = 4;
+  localparam int unsigned EVENT_INDEX_W = $clog2(SOURCE_EVENTS);
+  localparam int unsigned SOURCE_STAT_W = ADAPTER_W + EVENT_INDEX_W;
 
   // APB
   localparam int unsigned APB_ADDR_W = 16;
@@ -119,7 +133,11 @@ package bvx_pkg;
     MSG_GRANT       = 4'd1,
     MSG_FLOW_STATUS = 4'd2,
     MSG_MC_PAUSE    = 4'd3,
-    MSG_RESTART     = 4'd4
+    MSG_RESTART     = 4'd4,
+    MSG_PERMIT_ASK  = 4'd5,
+    MSG_PERMIT_GIVE = 4'd6,
+    MSG_MC_DONE     = 4'd7,
+    MSG_PERMIT_FREE = 4'd8
   } msg_type_e;
 
   // Cell header beat, most significant field first
@@ -153,6 +171,25 @@ package bvx_pkg;
     logic [TOTAL_W-1:0]   total3;
     logic [15:0]          reserved;
   } message_t;
+
+  // Restart message, laid over a message beat
+  typedef struct packed {
+    msg_type_e              msg_type;
+    logic [FPORT_W+CLASS_W-1:0] flow;
+    logic [RESTART_W-1:0]   number;
+    logic [RESTART_W-1:0]   held_number;
+    logic                   held_valid;
+    logic                   answer;
+    logic [93:0]            reserved;
+  } restart_message_t;
+
+  // Permit message, laid over a message beat
+  typedef struct packed {
+    msg_type_e            msg_type;
+    logic [CLASS_W-1:0]   tclass;
+    logic [SEQ_W-1:0]     packet_seq;
+    logic [104:0]         reserved;
+  } permit_message_t;
 
   // Message with the adapter at the other end
   typedef struct packed {
@@ -280,6 +317,7 @@ package bvx_pkg;
     logic [7:0]               ing_multicast_weight;
     logic [7:0]               ing_burst;
     logic [19:0]              dsp_hold_down;
+    logic [23:0]              dsp_flush_hold;
 
     // Ingress admission
     logic [3:0]               ing_voq_shift;
@@ -311,6 +349,9 @@ package bvx_pkg;
     logic [7:0]               hlt_error_threshold;
     logic [15:0]              lnk_pause_refresh;
     logic [15:0]              lnk_pause_expiry;
+    logic                     restart_enable;
+    logic [15:0]              restart_refresh;
+    logic [ADAPTER_W-1:0]     restart_peer;
 
     // Reorder and reassembly
     logic [15:0]              ero_skew_timeout;
@@ -328,6 +369,11 @@ package bvx_pkg;
     logic [ECOUNT_W-1:0]      ecs_slow_threshold;
     logic [ECOUNT_W-1:0]      ecs_stop_threshold;
     logic [7:0]               ecs_overspeed;
+    logic [NUM_LANES*12-1:0]  ecs_port_rate;
+    logic [NUM_ADAPTERS*12-1:0] ecs_source_weight;
+    logic [NUM_ADAPTERS-1:0]  ecs_source_strict;
+    logic [4:0]               ecs_link_slow;
+    logic [4:0]               ecs_link_stop;
 
     // Port scheduler
     logic [NUM_CLASSES-1:0]   eps_class_strict;
@@ -336,6 +382,11 @@ package bvx_pkg;
     // Egress multicast admission
     logic [ECOUNT_W-1:0]      eoq_mc_drop_threshold;
     logic [ECOUNT_W-1:0]      eoq_mc_congestion_threshold;
+
+    // Lossless multicast permits
+    logic                     mc_permit_enable;
+    logic [ADAPTER_W-1:0]     mc_permit_home;
+    logic [PERMIT_POOL_W-1:0] mc_permit_pool;
   } config_t;
 
 
@@ -360,6 +411,8 @@ package bvx_pkg;
   } ibm_events_t;
 
   typedef struct packed {
+    logic status_refresh;
+    logic credit_aged;
     logic status_out;
     logic credit_clamped;
     logic grant_stale;
@@ -367,6 +420,7 @@ package bvx_pkg;
   } vca_events_t;
 
   typedef struct packed {
+    logic flush;
     logic mc_dropped;
     logic message_out;
     logic packet_out;
@@ -374,6 +428,8 @@ package bvx_pkg;
   } dsp_events_t;
 
   typedef struct packed {
+    logic epoch_message;
+    logic epoch_cell;
     logic cell_overflow;
     logic cell_flushed;
     logic message_dropped;
@@ -388,6 +444,13 @@ package bvx_pkg;
     logic [NUM_LINKS-1:0] link_up;
     logic [NUM_LINKS-1:0] link_down;
   } hlt_events_t;
+
+  typedef struct packed {
+    logic restart_out;
+    logic restart_stale;
+    logic restart_new;
+    logic restart_in;
+  } rst_events_t;
 
   // Link state shown to software
   typedef struct packed {

@@ -11,8 +11,7 @@ module bvx_ecs_checker
     input logic                                           grant_ready,
     input peer_message_t                                  grant_message,
     input logic                                           status_ready,
-    input logic                                           output_push,
-    input logic                                           output_ready,
+    input logic          [ FLOW_BANKS-1:0]                output_ready,
     input logic                                           append_push,
     input logic                                           append_fifo_ready,
     input logic          [            1:0]                status_count,
@@ -27,8 +26,10 @@ module bvx_ecs_checker
     input logic          [NUM_EQUEUES-1:0][ADAPTER_W-1:0] head,
     input logic          [    SLOTS_W-1:0]                reserved_total,
     input logic          [  WAITING_W-1:0]                waiting,
-    input logic                                           issued,
-    input logic          [   EQUEUE_W-1:0]                issue_queue
+    input logic                                           load,
+    input logic          [   EQUEUE_W-1:0]                issue_queue,
+    input logic                                           request_valid,
+    input logic          [     FLOW_W-1:0]                request_flow
 );
 
   logic [EQUEUE_W-1:0] result_queue;
@@ -50,11 +51,11 @@ module bvx_ecs_checker
 
   // Nothing taken or sent before the run
   a_quiet_before_run :
-  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !status_ready && !output_push);
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !status_ready && (bank_message_valid == '0));
 
   // Internal buffers never overflow
   a_output_room :
-  assert property (@(posedge clk) disable iff (!rst_n) output_push |-> output_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_message_valid & ~output_ready) == '0);
 
   a_append_room :
   assert property (@(posedge clk) disable iff (!rst_n) append_push |-> append_fifo_ready);
@@ -62,10 +63,7 @@ module bvx_ecs_checker
   a_status_count :
   assert property (@(posedge clk) disable iff (!rst_n) status_count <= 2'd2);
 
-  // One grant or status operation, so one outcome of each kind per cycle
-  a_one_message :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_message_valid));
-
+  // One grant attempt and one flow status a cycle, so one outcome of each kind
   a_one_append :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_append_valid));
 
@@ -90,8 +88,15 @@ module bvx_ecs_checker
   end
 
   // One attempt in flight per list
-  a_issue_idle_list :
-  assert property (@(posedge clk) disable iff (!rst_n) issued |-> !busy[issue_queue]);
+  a_pick_idle_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load |-> !busy[issue_queue] || (result_valid && (result_queue == issue_queue)));
+
+  // A held attempt keeps its list busy and names the head of that list
+  a_held_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid |-> busy[flow_queue(request_flow)]
+          && (head[flow_queue(request_flow)] == request_flow[ADAPTER_W-1:0]));
 
   // Every reservation was granted against room in the buffer
   a_reservation_bound :
@@ -118,7 +123,6 @@ bind bvx_ecs bvx_ecs_checker u_ecs_checker (
     .grant_ready(grant_out.ready),
     .grant_message(grant_out.message),
     .status_ready(status_in.ready),
-    .output_push(output_push),
     .output_ready(output_ready),
     .append_push(append_push),
     .append_fifo_ready(append_fifo_ready),
@@ -134,6 +138,8 @@ bind bvx_ecs bvx_ecs_checker u_ecs_checker (
     .head(u_sched.head),
     .reserved_total(u_reserve.reserved_total),
     .waiting(u_reserve.waiting),
-    .issued(u_sched.issued),
-    .issue_queue(u_sched.issue_queue)
+    .load(u_sched.load),
+    .issue_queue(u_sched.issue_queue),
+    .request_valid(request_valid),
+    .request_flow(request_flow)
 );

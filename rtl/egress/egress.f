@@ -14,11 +14,14 @@ rtl/egress/bvx_ero_search.sv
 rtl/egress/bvx_ero_output.sv
 rtl/egress/bvx_ero_reasm.sv
 rtl/egress/bvx_ero_skip.sv
+rtl/egress/bvx_ero_stats.sv
+rtl/egress/bvx_ero_restart.sv
 rtl/egress/bvx_ero.sv
 rtl/egress/bvx_ecs_pkg.sv
 rtl/egress/bvx_ecs_flows.sv
 rtl/egress/bvx_ecs_reserve.sv
 rtl/egress/bvx_ecs_sched.sv
+rtl/egress/bvx_ecs_shaper.sv
 rtl/egress/bvx_ecs.sv
 rtl/egress/bvx_eps_class_select.sv
 rtl/egress/bvx_eps_port.sv

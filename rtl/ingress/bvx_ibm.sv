@@ -438,7 +438,7 @@ module bvx_ibm
   // Slots in use, for the occupancy register
   always_ff @(posedge clk) begin
     if (!rst_n) occupancy <= '0;
-    else occupancy <= ICOUNT_W'(ING_SLOTS) - ICOUNT_W'(free_count);
+    else occupancy <= ICOUNT_W'(ING_SLOTS) - free_count;
   end
 
   // Pause a lossless source lane and class above XOFF until it falls to XON
