@@ -39,12 +39,13 @@ module bvx_reg
   input  eps_events_t                  eps_events,
   input  host_tap_t                    hrx_tap,
   input  host_tap_t                    htx_tap,
-  input  logic [ECOUNT_W-1:0]          egress_slots
+  input  logic [ECOUNT_W-1:0]          egress_slots,
+  input  logic [ICOUNT_W-1:0]          ingress_slots
 );
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned GLOBAL_COUNTERS = 39;
+  localparam int unsigned GLOBAL_COUNTERS = 40;
   localparam int unsigned LINK_COUNTERS = 11;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
@@ -95,6 +96,8 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
   localparam logic [APB_ADDR_W-1:0] ADDR_ING_LIMITS = 16'h00B0;
   localparam logic [APB_ADDR_W-1:0] ADDR_ING_HEADROOM = 16'h00B4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_RESERVE = 16'h00B8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_SHARED_XOFF = 16'h00E0;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_ADAPTERS = 16'h0100;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_LANES = 16'h0110;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_WRITE = 16'h0114;
@@ -117,6 +120,8 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_SOURCE_STATS = 16'h4000;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_OCCUPANCY = 16'h00D0;
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_HIGH_WATER = 16'h00D4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_OCCUPANCY = 16'h00D8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ING_HIGH_WATER = 16'h00DC;
 
   localparam int unsigned IRQ_BITS = 11;
   localparam int unsigned CAUSE_W = $clog2(IRQ_BITS);
@@ -154,6 +159,8 @@ module bvx_reg
   logic [31:0]              ing_xoff;
   logic [31:0]              ing_limits;
   logic [ICOUNT_W-1:0]      ing_headroom;
+  logic [ICOUNT_W-1:0]      ing_reserve;
+  logic [31:0]              ing_shared_xoff;
   logic [BALANCE_W-1:0]     vca_limit;
   logic [15:0]              vca_step;
   logic [31:0]              vca_timers;
@@ -191,6 +198,7 @@ module bvx_reg
   logic [NUM_LANES-1:0]     mc_lanes;
   logic                     mc_write;
   logic [ECOUNT_W-1:0]      egress_high_water;
+  logic [ICOUNT_W-1:0]      ingress_high_water;
   logic [IRQ_BITS-1:0]      irq_enable;
 
   // Counters
@@ -277,6 +285,8 @@ module bvx_reg
       ing_xoff            <= 32'h2800_3000;
       ing_limits          <= '0;
       ing_headroom        <= ICOUNT_W'(1024);
+      ing_reserve         <= ICOUNT_W'(1024);
+      ing_shared_xoff     <= 32'h0840_0440;
       vca_limit           <= BALANCE_W'(16384);
       vca_step            <= 16'd1024;
       vca_timers          <= 32'h2000_1000;
@@ -343,6 +353,8 @@ module bvx_reg
         ADDR_ING_XOFF: ing_xoff <= pwdata & 32'h7fff_7fff;
         ADDR_ING_LIMITS: ing_limits <= pwdata;
         ADDR_ING_HEADROOM: ing_headroom <= pwdata[ICOUNT_W-1:0];
+        ADDR_ING_RESERVE: ing_reserve <= pwdata[ICOUNT_W-1:0];
+        ADDR_ING_SHARED_XOFF: ing_shared_xoff <= pwdata & 32'h7fff_7fff;
         ADDR_VCA_LIMIT: vca_limit <= pwdata[BALANCE_W-1:0];
         ADDR_VCA_STEP: vca_step <= pwdata[15:0];
         ADDR_VCA_TIMERS: vca_timers <= pwdata;
@@ -519,6 +531,7 @@ module bvx_reg
     counter_event[36] = dsp_events.flush;
     counter_event[37] = vca_events.credit_aged;
     counter_event[38] = vca_events.status_refresh;
+    counter_event[39] = ibm_events.packet_flushed;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -659,6 +672,13 @@ module bvx_reg
     else if (egress_slots > egress_high_water) egress_high_water <= egress_slots;
   end
 
+  // Track the ingress high-water mark the same way
+  always_ff @(posedge clk) begin
+    if (!rst_n) ingress_high_water <= '0;
+    else if (write_access && paddr == ADDR_ING_HIGH_WATER) ingress_high_water <= ingress_slots;
+    else if (ingress_slots > ingress_high_water) ingress_high_water <= ingress_slots;
+  end
+
   // Select read data in the setup phase
   assign link_counter_offset = paddr - ADDR_LINK_COUNTERS;
 
@@ -683,6 +703,8 @@ module bvx_reg
       ADDR_ING_XOFF: read_data_next = ing_xoff;
       ADDR_ING_LIMITS: read_data_next = ing_limits;
       ADDR_ING_HEADROOM: read_data_next = 32'(ing_headroom);
+      ADDR_ING_RESERVE: read_data_next = 32'(ing_reserve);
+      ADDR_ING_SHARED_XOFF: read_data_next = ing_shared_xoff;
       ADDR_VCA_LIMIT: read_data_next = 32'(vca_limit);
       ADDR_VCA_STEP: read_data_next = {16'd0, vca_step};
       ADDR_VCA_TIMERS: read_data_next = vca_timers;
@@ -735,6 +757,8 @@ module bvx_reg
       ADDR_MC_LANES: read_data_next = 32'(mc_lanes);
       ADDR_EGR_OCCUPANCY: read_data_next = 32'(egress_slots);
       ADDR_EGR_HIGH_WATER: read_data_next = 32'(egress_high_water);
+      ADDR_ING_OCCUPANCY: read_data_next = 32'(ingress_slots);
+      ADDR_ING_HIGH_WATER: read_data_next = 32'(ingress_high_water);
       default: begin
         if (ecs_source_selected) begin
           read_data_next = {15'd0, ecs_source[paddr[2+:ADAPTER_W]][12], 4'd0,
@@ -789,6 +813,9 @@ module bvx_reg
     cfg.ing_admit_enable       = ing_limits[15];
     cfg.ing_class_scale        = ing_limits[31:16];
     cfg.ing_headroom           = ing_headroom;
+    cfg.ing_reserve            = ing_reserve;
+    cfg.ing_shared_xoff        = ing_shared_xoff[ICOUNT_W-1:0];
+    cfg.ing_shared_xon         = ing_shared_xoff[16+:ICOUNT_W];
     cfg.vca_balance_limit      = vca_limit;
     cfg.vca_status_step        = vca_step;
     cfg.vca_aging_time         = vca_timers[15:0];

@@ -59,6 +59,7 @@ module bvx_top
 
   hrx_events_t                  hrx_events;
   ibm_events_t                  ibm_events;
+  logic [ICOUNT_W-1:0]          ingress_slots;
   vca_events_t                  vca_events;
   dsp_events_t                  dsp_events;
   lnk_events_t [NUM_LINKS-1:0]  lnk_events;
@@ -194,11 +195,6 @@ module bvx_top
       .rst_n(rst_n)
   );
 
-  bvx_flush_if vca_flush (
-      .clk(clk),
-      .rst_n(rst_n)
-  );
-
   bvx_link_tx_if link_tx[NUM_LINKS] (
       .clk(clk),
       .rst_n(rst_n)
@@ -309,7 +305,8 @@ module bvx_top
       .eps_events(eps_events),
       .hrx_tap(hrx_tap),
       .htx_tap(htx_tap),
-      .egress_slots(egress_status.total_slots)
+      .egress_slots(egress_status.total_slots),
+      .ingress_slots(ingress_slots)
   );
 
   // Host receive and segmentation
@@ -338,16 +335,15 @@ module bvx_top
       .host(host_buffer),
       .enqueue(enqueue),
       .service(service),
+      .topup(topup),
+      .flush(unreachable_flush),
       .service_done(service_done),
       .cells(ingress_cells),
       .pause_out(pause_out),
       .init_done(ibm_init_done),
+      .occupancy(ingress_slots),
       .events(ibm_events)
   );
-
-  // Keep credit accounting out of the flush, because its unlimited budget for a flushed queue
-  // relies on the buffer manager dropping that queue's packets, which it does not do yet
-  assign vca_flush.flush = '0;
 
   // VOQ credit accounting
   bvx_vca u_vca (
@@ -359,7 +355,7 @@ module bvx_top
       .cells(ingress_cells),
       .token(token),
       .topup(topup),
-      .flush(vca_flush),
+      .flush(unreachable_flush),
       .peer_reset(peer_reset_vca),
       .grant_in(grant_in),
       .status_out(status_out),
