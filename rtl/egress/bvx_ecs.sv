@@ -56,6 +56,31 @@ module bvx_ecs
     end
   end
 
+  // Count slots held for multicast permits
+  localparam int unsigned PERMIT_PACKETS_W = PERMIT_POOL_W + CLASS_W + 1;
+
+  logic [           CLASS_W:0] lossless_count;
+  logic [PERMIT_PACKETS_W-1:0] permit_packets;
+  logic [         SLOTS_W-1:0] permit_slots;
+
+  always_comb begin
+    lossless_count = '0;
+    for (int index = 0; index < NUM_CLASSES; index++) begin
+      lossless_count = lossless_count + (CLASS_W + 1)'(cfg.lossless[index]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      permit_packets <= '0;
+      permit_slots   <= '0;
+    end else begin
+      permit_packets <= cfg.mc_permit_enable
+                      ? PERMIT_PACKETS_W'(cfg.mc_permit_pool) * PERMIT_PACKETS_W'(lossless_count) : '0;
+      permit_slots   <= SLOTS_W'(permit_packets) * packet_cells;
+    end
+  end
+
   // Register unicast arrivals
   logic                  arrival_valid;
   logic [    FLOW_W-1:0] arrival_flow;
@@ -365,6 +390,7 @@ module bvx_ecs
       .cfg(cfg),
       .queue_slots(status.queue_slots),
       .total_slots(status.total_slots),
+      .permit_slots(permit_slots),
       .delta_valid(bank_delta_valid),
       .delta(bank_delta),
       .buffer_room(buffer_room),

@@ -12,6 +12,9 @@ module bvx_ecs_reserve
     input logic [NUM_EQUEUES-1:0][ECOUNT_W-1:0] queue_slots,
     input logic [   ECOUNT_W-1:0]               total_slots,
 
+    // Slots held back for lossless multicast permits
+    input logic [    SLOTS_W-1:0]               permit_slots,
+
     // Changes from the flow table banks
     input logic        [FLOW_BANKS-1:0] delta_valid,
     input flow_delta_t [FLOW_BANKS-1:0] delta,
@@ -56,16 +59,22 @@ module bvx_ecs_reserve
 
   assign committed_next = SLOTS_W'(total_slots) + reserved_next;
 
-  // Open flows only under the stop threshold and never beyond the buffer
-  logic [ECOUNT_W-1:0] open_limit;
+  // Open flows only under the stop threshold and never beyond the buffer, both less the
+  // permit slots
+  logic signed [DELTA_W:0] buffer_limit;
+  logic signed [DELTA_W:0] open_limit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_limit <= '0;
-    end else if (cfg.ecs_stop_threshold < ECOUNT_W'(EGR_SLOTS)) begin
-      open_limit <= cfg.ecs_stop_threshold;
+      buffer_limit <= '0;
+      open_limit   <= '0;
     end else begin
-      open_limit <= ECOUNT_W'(EGR_SLOTS);
+      buffer_limit <= $signed(SUM_W'(EGR_SLOTS)) - $signed(SUM_W'(permit_slots));
+      if (cfg.ecs_stop_threshold < ECOUNT_W'(EGR_SLOTS)) begin
+        open_limit <= $signed(SUM_W'(cfg.ecs_stop_threshold)) - $signed(SUM_W'(permit_slots));
+      end else begin
+        open_limit <= $signed(SUM_W'(EGR_SLOTS)) - $signed(SUM_W'(permit_slots));
+      end
     end
   end
 
@@ -80,8 +89,8 @@ module bvx_ecs_reserve
       reserved_total <= reserved_next;
       waiting        <= waiting_next;
       committed      <= committed_next;
-      buffer_room    <= $signed(SUM_W'(EGR_SLOTS)) - $signed(SUM_W'(committed_next));
-      open_room      <= $signed(SUM_W'(open_limit)) - $signed(SUM_W'(committed_next));
+      buffer_room    <= buffer_limit - $signed(SUM_W'(committed_next));
+      open_room      <= open_limit - $signed(SUM_W'(committed_next));
     end
   end
 

@@ -797,6 +797,52 @@
     check_released("opening room");
   endtask
 
+  // Permit slots come off the room for unicast openings while permits are enabled
+  task automatic test_permit_room(string name, int pool, logic [NUM_CLASSES-1:0] lossless, cell_size_e cell_size);
+    int flows[3];
+    int packet_cells;
+    int permit_slots;
+    $display("test %s", name);
+    default_config();
+    sources_send = 1'b0;
+    aging_time   = 300;
+    refresh_time = 0;
+    restart();
+    packet_cells = (9216 + int'(cell_bytes(cell_size)) - 1) / int'(cell_bytes(cell_size));
+    permit_slots = pool * $countones(lossless) * packet_cells;
+    cfg.cell_size           = cell_size;
+    cfg.lossless            = lossless;
+    cfg.mc_permit_enable    = 1'b1;
+    cfg.mc_permit_pool      = PERMIT_POOL_W'(pool);
+    cfg.mc_permit_home      = ADAPTER_W'(9);
+    cfg.ecs_stop_threshold  = ECOUNT_W'(permit_slots + 2 * packet_cells + packet_cells / 2);
+    cfg.ecs_slow_threshold  = cfg.ecs_stop_threshold;
+    cfg.ecs_queue_threshold = ECOUNT_W'(8191);
+    $display("  %0d permit slots, stop threshold %0d", permit_slots, cfg.ecs_stop_threshold);
+    repeat (10) @(posedge clk);
+    foreach (flows[index]) begin
+      flows[index] = flow_of(2, 3, 40 + index);
+      append_packet(flows[index], 9216);
+      repeat (30) @(posedge clk);
+    end
+    settle(200, 50000);
+    $display("  with permits: grants %0d, %0d and %0d, %0d slots reserved", grants[flows[0]], grants[flows[1]],
+             grants[flows[2]], dut.u_reserve.reserved_total);
+    check(grants[flows[0]] == 18 && grants[flows[1]] == 18,
+          $sformatf("%s: the first two flows were not granted their packets", name));
+    check(grants[flows[2]] == 0, $sformatf("%s: a third flow opened inside the permit slots", name));
+    check(int'(dut.u_reserve.reserved_total) == 2 * packet_cells,
+          $sformatf("%s: %0d slots reserved, expected %0d", name, dut.u_reserve.reserved_total, 2 * packet_cells));
+    cfg.mc_permit_enable = 1'b0;
+    settle(200, 50000);
+    $display("  without permits: grants %0d, %0d and %0d", grants[flows[0]], grants[flows[1]], grants[flows[2]]);
+    check(grants[flows[2]] == 18, $sformatf("%s: the third flow did not open once permits were off", name));
+    sources_send = 1'b1;
+    settle(600, 100000);
+    check_drained(name);
+    check_released(name);
+  endtask
+
   // Many sources flood one port with maximum-size packets
   task automatic test_flood(string name, int sources, int queue_threshold, int pause_cycles,
                             int stop_threshold);
@@ -1079,6 +1125,8 @@
     test_lost_status();
     test_reset_traffic();
     test_opening_room();
+    test_permit_room("permit slots, pool of one, one lossless class", 1, 8'h01, CELL_SIZE_128);
+    test_permit_room("permit slots, pool of four, eight lossless classes", 4, 8'hff, CELL_SIZE_256);
     test_flood("flood of maximum packets from 120 sources", 120, 2048, 0, 7680);
     test_flood("flood into a paused port without a queue threshold", 120, 8191, 30000, 7680);
     test_flood("flood into a paused port held only by the buffer bound", 120, 16383, 30000, 16383);
