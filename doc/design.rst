@@ -617,8 +617,10 @@ Received messages leave the 16 receive sides on their own path, so a stalled egr
 admission never holds up credit messages. The merge sorts the offers by type. Grants and
 flow status each have a 16-way round-robin arbiter and a two-entry FIFO that breaks the
 ready path, so one grant and one flow status pass per cycle. Restart messages take a third arbiter
-and FIFO toward the handshake unit while the handshake is enabled. Messages of other types,
-and restart messages while it is disabled, are discarded one per cycle and counted.
+and FIFO toward the handshake unit while the handshake is enabled, and permit messages a
+fourth toward the permit unit while permits are enabled. Messages of other types, and
+restart or permit messages while their unit is disabled, are discarded one per cycle and
+counted.
 
 Multicast pause does not use the message store at all. Each receive side ORs the class
 bits of every pause message in a control cell into a staging register and reports them
@@ -734,6 +736,68 @@ The checker asserts that at most one link takes a restart message per cycle and 
 that reaches the peer and has room, that no message leaves toward a peer under reset, that
 ``open`` implies a complete handshake, and that each request is held with its adapter
 until its unit is done and then falls.
+
+Lossless multicast permits (bvx_mcp)
+------------------------------------
+
+The permit unit holds the home pool, the permits of the adapter as a source and the queue
+of done reports from reassembly. It takes one permit message and sends one in every
+cycle, and all of its state is in flops.
+
+Input and loop
+~~~~~~~~~~~~~~
+
+A message for the adapter itself is never sent on a link. When the output register holds
+one, it moves into a one-entry loop register, and the loop and the message merge then
+take turns at the input. The input is registered and handled in the next cycle, and the
+handling never stalls, so ``ready`` toward the merge is low only in a cycle in which the
+loop has its turn. A message from the own adapter therefore follows the same rules, and
+arrives in the same order, as one from a peer.
+
+Home
+~~~~
+
+For each class the home keeps a free count, a 128-bit set of the sources that asked and
+the source it gave to last. An ask sets the bit of its source and a free raises the
+count. A give takes three stages:
+
+1. Launch picks a class by round robin among the classes with a free permit, a waiting
+   source and no give in flight. It registers the asked set of that class twice, once
+   whole and once masked to the sources above the last one given.
+2. Pick takes the lowest source of the masked set, or of the whole set when the masked
+   one is empty. Each search finds the first of eight groups of 16 and the first source
+   within every group side by side, so no 128-bit priority chain is built.
+3. Commit clears the source's bit, lowers the count, records the source and writes the
+   give into a four-entry FIFO.
+
+A launch waits while the FIFO and the two later stages hold four gives, so the FIFO never
+overflows. A class can give every third cycle, and different classes in consecutive
+cycles. An ask for a source whose give commits in the same cycle leaves its bit set, and
+the source returns the second permit. A free in the cycle of a commit of its class leaves
+the count unchanged. While permits are disabled, or the adapter is not the home, the
+counts are held at the pool size for lossless classes and at zero for the others, and
+the sets are clear.
+
+Source
+~~~~~~
+
+Each class has a count of unbound permits, two bound slots (packet number, members and
+done reports counted), an ask flag, an ask-due flag and a count of frees due. A done
+message is compared with both slots of its class at once. Frees and asks are kept as a
+count and a flag rather than queued messages, because a bind with no members, a done
+message and a returned give can each add a free in one cycle. ``available`` is high for
+every class while permits are disabled, and otherwise while the class holds an unbound
+permit, so it reflects a bind from the next cycle. A 16-bit free-running timer sets the
+ask-due flag of every class whose ask was already outstanding when it last wrapped.
+
+Output
+~~~~~~
+
+A round robin over four kinds (gives, done reports, frees, asks) loads the output
+register, and a round robin over classes picks the free or ask within its kind. The
+register drives ``message_out`` until it is taken, or moves to the loop register. Done
+reports wait in a 128-entry FIFO, one entry for each permit that can exist (15 per class
+in eight classes), since ``bvx_mc_done_if`` has no ready.
 
 Egress output queues (bvx_eoq)
 ------------------------------
@@ -1071,6 +1135,12 @@ none above the stop threshold. The number of link receive buffers asserting ``xo
 counted each cycle and compared with the two levels of ``ECS_LINK_THROTTLE``. Openings
 are limited by the lower of the stop threshold and the buffer size.
 
+While ``MC_PERMIT`` enables permits, the permit slots (the pool size times the classes
+set in ``LOSSLESS`` times the slots of one maximum packet) are taken off both limits. The
+product is formed in two registered steps from the configuration and the difference is
+registered ahead of the room, so the room sum keeps its length. The slots stay held while
+permits are enabled, even when no lossless multicast is in flight.
+
 Shapers
 ~~~~~~~
 
@@ -1209,6 +1279,11 @@ The top level has flat ports and connects the units through interface instances.
 logic is the timer hold of reorder, which is the admission stall or the local ``xoff`` of
 any link. The credit scheduler forms its write-off clock from the same two conditions.
 
+The permit unit is connected to the message merge, but its dispatcher and reassembly
+sides are held idle and its outgoing messages are not taken, because the dispatcher has
+no permit input and reassembly no done report in this build. Keep ``MC_PERMIT`` [0]
+clear.
+
 Pipeline latencies
 ------------------
 
@@ -1270,6 +1345,10 @@ Checker                        Main assertions
 ``bvx_lnk_pack_checker``       An open cell holds one to seven messages, a closing cell finds
                                room
 ``bvx_msg_merge_checker``      Handshakes, each output carries only its own message type
+``bvx_mcp_checker``            Pool never above its size, a source never above two permits of
+                               a class, no FIFO or count overflow, a done message for an
+                               unknown packet is counted, binds only with a permit held,
+                               output held until taken
 ``bvx_hlt_checker``            Usable links are up and enabled, lock loss removes a link in
                                the next cycle
 ``bvx_eoq_checker``            Every slot allocated and released exactly once, and released

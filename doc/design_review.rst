@@ -126,9 +126,13 @@ Second review
    * - 3. Lossless multicast can fill the egress buffer with partial packets and hang
        the adapter.
      - High
-     - Not built in this release. The plan is permits for lossless multicast packets
-       in flight, each with a maximum-packet reservation at every egress.
-     - Top-level ``mc_incast_127`` fails as the case predicts (README known issues).
+     - A source starts a lossless multicast packet only with a permit from a pool per
+       lossless class kept at one home adapter, and every egress holds one maximum packet
+       per permit out of the unicast room. A fixed permit per source would need 9,144
+       slots with 127 sources and 128-byte cells.
+     - ``unit-mcp`` (home, source, loop, round robin, unmatched messages, reset under
+       traffic) and ``unit-ecs`` permit slots. Top-level ``mc_incast_127`` still fails
+       (README known issues).
    * - 4. Reserving a maximum packet per open flow limits all-to-all traffic to about
        231 Gb/s.
      - High

@@ -474,7 +474,8 @@ A message for another destination closes the open cell. The header has type 3, `
      - Meaning
    * - [127:124]
      - type
-     - 1 grant, 2 flow status, 3 multicast pause, 4 restart, 0 and others ignored
+     - 1 grant, 2 flow status, 3 multicast pause, 4 restart, 5 to 8 permit messages, 0 and
+       others ignored
    * - [123:115]
      - port
      - Global fabric port of the flow
@@ -528,6 +529,30 @@ zero. Its rules are given under Restart handshake.
    * - [94]
      - answer
      - The message answers a restart message and is not answered itself
+
+A permit message (types 5 to 8) carries a class and, in ``MC_DONE``, a packet number. Its
+rules are given in the credit protocol document (Lossless multicast permits). While
+``MC_PERMIT`` is disabled a received permit message is discarded and counted in
+``MSG_DROPPED``.
+
+.. list-table:: Permit message
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [127:124]
+     - type
+     - 5 ``ASK``, 6 ``GIVE``, 7 ``MC_DONE``, 8 ``FREE``
+   * - [123:121]
+     - class
+     - Lossless class of the permit
+   * - [120:105]
+     - packet_seq
+     - ``MC_DONE``: sequence number of the first cell of the packet. Zero otherwise
+   * - [104:0]
+     - reserved
+     - Zero
 
 Multicast backpressure
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1028,7 +1053,9 @@ initialization. Fields not listed read as zero.
      - 0x00040000
      - Lossless multicast permits. [0] enable, [14:8] home adapter that holds the pool,
        [19:16] permits in the pool per lossless class. Every adapter must hold the same
-       value, and it may change only while no lossless multicast is in flight
+       value, and it may change only while no lossless multicast is in flight. Enable
+       the home first. While [0] is set the credit scheduler keeps pool x (classes set in
+       ``LOSSLESS``) x (slots of one maximum packet) out of the unicast room
    * - 0x0400 to 0x05FC
      - ``ECS_SOURCE``
      - RW
@@ -1391,6 +1418,13 @@ least two cycles after it.
      - ``VCA_REFRESH``
      - Flow-status messages requested again by the refresh walker, for a VOQ that is
        needy or waits for an echo
+   * - 40
+     - ``MCP_GIVEN``
+     - Permits given by the home, those to the adapter itself included
+   * - 41
+     - ``MCP_UNMATCHED``
+     - Permit messages with no effect (see the credit protocol document, Lossless
+       multicast permits), and done reports from reassembly lost to a full queue
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1

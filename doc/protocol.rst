@@ -367,17 +367,121 @@ until software enables the handshake.
 Lossless multicast permits
 --------------------------
 
-The permits are not built in this release.
-A multicast packet of a lossless class leaves its source before any
-backpressure can return, so the egress cannot reserve room for it by credit.
-Instead, each adapter holds a fixed number of multicast permits per lossless
-class. A source may start a lossless multicast packet only while it holds a
-permit, and the permit returns when every member of the group has completed
-the packet or dropped it as lost. Every egress reserves one maximum packet per
-permit in the system, apart from the unicast reservation, until the packet it
-covers has completed. The buffer therefore always has room to complete every
-lossless multicast packet in flight, and unicast room is never taken by
-multicast.
+A multicast packet of a lossless class leaves its source before any backpressure can
+return, so the egress cannot reserve room for it by credit. A source therefore starts a
+lossless multicast packet only while it holds a permit, and every egress keeps room for
+one maximum packet per permit in the fabric, apart from the unicast reservation. A
+permit returns when every member of the packet's group has completed the packet or
+dropped it as lost. The buffer then always has room to complete every lossless multicast
+packet in flight, and multicast never takes room that unicast has reserved.
+
+The permits of a class are kept in one pool at a home adapter. A fixed share per source
+cannot fit: with 128 adapters and 128-byte cells, 127 sources holding one permit each for
+a 9,216-byte packet (72 slots) would need 9,144 slots at every egress, more than the
+8,192 of the buffer. With a pool of ``T`` permits per lossless class, every egress holds
+``T x L x M`` slots, where ``L`` is the number of classes set in ``LOSSLESS`` and ``M``
+the slots of one maximum packet (the packet limit divided by the cell size, rounded up).
+At the reset pool of four, with eight lossless classes and 128-byte cells, that is 2,304
+slots. While permits are enabled the credit scheduler takes these slots off both the
+buffer size and the stop threshold before it checks the room for an opening or a grant.
+
+Permit messages
+~~~~~~~~~~~~~~~
+
+==============  ======================  ==================  ============================
+Message         Sent by                 To                  Carries
+==============  ======================  ==================  ============================
+``ASK`` (5)     source                  home                class
+``GIVE`` (6)    home                    source              class, one permit
+``MC_DONE`` (7) member egress           packet's source     class and packet number
+``FREE`` (8)    source                  home                class, one permit
+==============  ======================  ==================  ============================
+
+The packet number is the sequence number of the packet's first cell. Permit messages
+travel in control cells like grants and flow status, and a message between an adapter and
+itself never leaves the adapter but is handled exactly as one from a peer.
+
+Home
+~~~~
+
+The home is the adapter whose ID equals the home field of ``MC_PERMIT``. For each
+lossless class it keeps a free count and the set of sources that have asked. The count
+is ``T`` while permits are disabled. While the count is above zero and the set is not
+empty, the home gives one permit to a source of the set and removes it from the set. It
+serves the set in round-robin order of adapter IDs, starting after the source it gave to
+last. An ask from a source already in the set changes nothing. A ``FREE`` raises the
+count by one.
+
+Source
+~~~~~~
+
+For each lossless class a source holds at most ``PERMITS_PER_SOURCE`` (2) permits, unbound
+or bound to packets in flight, and has at most one ask outstanding. It asks when the
+dispatcher has a lossless multicast packet of the class waiting, it holds no unbound
+permit, it holds fewer than two permits in all and no ask is outstanding. A ``GIVE``
+ends the ask and adds an unbound permit.
+
+The dispatcher starts a lossless multicast packet only while the source holds an unbound
+permit of its class, and serves one packet per service. At the packet's first cell the
+permit is bound to the class, the packet number and the number of members, which is the
+number of active adapters in the group's adapter set. Each ``MC_DONE`` of that class and
+packet number counts one member. When the count reaches the number of members, the
+permit goes back to the home with ``FREE``. A packet with no members frees its permit at
+once.
+
+An ask is sent again when it has been outstanding over a whole period of a free-running
+65,536-cycle timer, which is 65,536 to 131,071 cycles after it was sent, and again at the
+end of every later period. The home keeps a source in its set once, so a repeated ask adds a give only when the first one has
+already been answered, and the source returns that extra permit as described below. The
+repeat repairs a lost ask and an ask that reached the home before permits were enabled
+there.
+
+Egress
+~~~~~~
+
+Reassembly reports every lossless multicast packet that it completes or drops, and the
+egress sends ``MC_DONE`` to the packet's source. The reports wait in a queue that holds
+one report for every permit that can exist, so reassembly never waits for it.
+
+Messages with no effect
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the following is counted in ``MCP_UNMATCHED`` and changes nothing else:
+
+- an ``ASK`` or ``FREE`` at an adapter that is not the home, or for a class that is not
+  lossless;
+- a ``FREE`` that would raise the free count above ``T``;
+- an ``MC_DONE`` that matches no bound packet of its class;
+- a ``GIVE`` that arrives with no ask outstanding, or that would give the source a third
+  permit, which the source also returns at once with ``FREE``.
+
+While permits are disabled, a received permit message is discarded as a message of a type
+that is not handled.
+
+Configuration and limits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every adapter must hold the same ``MC_PERMIT``, and it may change only while no lossless
+multicast is in flight. Enable the home first and then the others. Disabling permits
+clears every pool, ask and permit of the adapter. ``T x L x M`` must stay well below the
+buffer size, because it is taken from the unicast room for as long as permits are
+enabled, and cells of lossless multicast packets in the buffer count in its occupancy as
+well.
+
+A source can have two packets of a class in flight, so its lossless multicast rate per
+class is two maximum packets per round trip of a permit (send, reassembly, ``MC_DONE`` and
+the next ``GIVE``).
+
+These cases are not repaired in this release:
+
+- A lost ``GIVE`` or ``FREE`` takes a permit out of the pool for good, and a lost
+  ``MC_DONE`` keeps its permit bound at the source for good. The planes can drop a
+  control cell, so this can happen on a link with CRC errors.
+- A peer reset and the unreachable flush of a peer release nothing. Permits held by that
+  peer, and ``MC_DONE`` messages it still owed, stay lost.
+
+In both cases you recover the pool by stopping lossless multicast, disabling permits on
+every adapter and enabling them again, the home first.
 
 Reorder release
 ---------------
@@ -741,5 +845,5 @@ injected by the plane model.
     127 sources each send one 9,216-byte lossless multicast packet to a group
     that includes adapter A, and the planes interleave the cells. Expected:
     every packet completes at A with no drop and no admission stall, and unicast
-    traffic to A keeps its throughput. This case waits for the multicast
-    release.
+    traffic to A keeps its throughput. It needs the permits enabled on every
+    adapter, with a pool small enough that ``T x L x M`` leaves unicast its room.

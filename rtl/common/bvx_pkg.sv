@@ -477,6 +477,11 @@ package bvx_pkg;
     logic packet_out;
   } eps_events_t;
 
+  typedef struct packed {
+    logic unmatched;
+    logic given;
+  } mcp_events_t;
+
   // Host bus beat seen by the statistics
   typedef struct packed {
     logic                  beat;

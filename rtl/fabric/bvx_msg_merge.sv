@@ -11,6 +11,7 @@ module bvx_msg_merge
          bvx_msg_if.source       grant_out,
          bvx_msg_if.source       status_out,
          bvx_msg_if.source       restart_out,
+         bvx_msg_if.source       permit_out,
   output logic [NUM_CLASSES-1:0] mc_stopped,
   output logic                   dropped
 );
@@ -21,12 +22,14 @@ module bvx_msg_merge
   logic          [   NUM_LINKS-1:0] grant_request;
   logic          [   NUM_LINKS-1:0] status_request;
   logic          [   NUM_LINKS-1:0] restart_request;
+  logic          [   NUM_LINKS-1:0] permit_request;
   logic          [   NUM_LINKS-1:0] other_request;
   logic          [ NUM_CLASSES-1:0] pause_classes;
   logic          [            15:0] stop_left      [NUM_CLASSES];
   logic          [   NUM_LINKS-1:0] grant_winner;
   logic          [   NUM_LINKS-1:0] status_winner;
   logic          [   NUM_LINKS-1:0] restart_winner;
+  logic          [   NUM_LINKS-1:0] permit_winner;
   logic          [   NUM_LINKS-1:0] other_winner;
   logic          [LINK_ID_BITS-1:0] grant_index;
   logic          [LINK_ID_BITS-1:0] status_index;
@@ -34,6 +37,10 @@ module bvx_msg_merge
   logic                             restart_found;
   logic                             restart_room;
   logic                             restart_push;
+  logic          [LINK_ID_BITS-1:0] permit_index;
+  logic                             permit_found;
+  logic                             permit_room;
+  logic                             permit_push;
   logic                             grant_found;
   logic                             status_found;
   logic                             other_found;
@@ -52,11 +59,15 @@ module bvx_msg_merge
                                   && (link_msg[link].message.message.msg_type == MSG_FLOW_STATUS);
     assign restart_request[link] = link_msg[link].valid && cfg.restart_enable
                                    && (link_msg[link].message.message.msg_type == MSG_RESTART);
+    assign permit_request[link] = link_msg[link].valid && cfg.mc_permit_enable
+                                  && (link_msg[link].message.message.msg_type >= MSG_PERMIT_ASK)
+                                  && (link_msg[link].message.message.msg_type <= MSG_PERMIT_FREE);
     assign other_request[link] = link_msg[link].valid && !grant_request[link] && !status_request[link]
-                                 && !restart_request[link];
+                                 && !restart_request[link] && !permit_request[link];
     assign link_msg[link].ready = (grant_winner[link] && grant_push)
                                   || (status_winner[link] && status_push)
-                                  || (restart_winner[link] && restart_push) || other_winner[link];
+                                  || (restart_winner[link] && restart_push)
+                                  || (permit_winner[link] && permit_push) || other_winner[link];
   end
 
   // Take multicast pause from every link at once
@@ -172,6 +183,36 @@ module bvx_msg_merge
       .out_valid(restart_out.valid),
       .out_ready(restart_out.ready),
       .out_data(restart_out.message),
+      .count()
+  );
+
+  // Permit messages, taken only while permits are enabled
+  bvx_rr_arbiter #(
+      .N(NUM_LINKS)
+  ) u_permit_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(permit_request),
+      .advance(permit_push),
+      .grant(permit_winner),
+      .grant_index(permit_index),
+      .grant_valid(permit_found)
+  );
+
+  assign permit_push = permit_found && permit_room;
+
+  bvx_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(peer_message_t))
+  ) u_permit_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(permit_push),
+      .in_ready(permit_room),
+      .in_data(link_message[permit_index]),
+      .out_valid(permit_out.valid),
+      .out_ready(permit_out.ready),
+      .out_data(permit_out.message),
       .count()
   );
 

@@ -37,6 +37,7 @@ module bvx_reg
   input  eoq_events_t                  eoq_events,
   input  ecs_events_t                  ecs_events,
   input  eps_events_t                  eps_events,
+  input  mcp_events_t                  mcp_events,
   input  host_tap_t                    hrx_tap,
   input  host_tap_t                    htx_tap,
   input  logic [ECOUNT_W-1:0]          egress_slots
@@ -44,7 +45,7 @@ module bvx_reg
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned GLOBAL_COUNTERS = 39;
+  localparam int unsigned GLOBAL_COUNTERS = 42;
   localparam int unsigned LINK_COUNTERS = 11;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
@@ -519,6 +520,8 @@ module bvx_reg
     counter_event[36] = dsp_events.flush;
     counter_event[37] = vca_events.credit_aged;
     counter_event[38] = vca_events.status_refresh;
+    counter_event[40] = mcp_events.given;
+    counter_event[41] = mcp_events.unmatched;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;

@@ -80,6 +80,7 @@ module bvx_top
   eoq_events_t                  eoq_events;
   ecs_events_t                  ecs_events;
   eps_events_t                  eps_events;
+  mcp_events_t                  mcp_events;
   host_tap_t                    hrx_tap;
   logic [NUM_MC_GROUPS-1:0]     mc_group_valid;
   host_tap_t                    htx_tap;
@@ -250,6 +251,27 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  // Lossless multicast permits
+  bvx_msg_if permit_in (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_msg_if permit_out (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_permit_if permit (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_mc_done_if mc_done (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   // Peer restart requests from the handshake unit, one per unit with per-peer state
   bvx_peer_reset_if peer_reset_vca (
       .clk(clk),
@@ -307,6 +329,7 @@ module bvx_top
       .eoq_events(eoq_events),
       .ecs_events(ecs_events),
       .eps_events(eps_events),
+      .mcp_events(mcp_events),
       .hrx_tap(hrx_tap),
       .htx_tap(htx_tap),
       .egress_slots(egress_status.total_slots)
@@ -436,9 +459,34 @@ module bvx_top
       .grant_out(grant_in),
       .status_out(status_in),
       .restart_out(restart_in),
+      .permit_out(permit_in),
       .mc_stopped(mc_stopped),
       .dropped(merge_dropped)
   );
+
+  // Lossless multicast permits
+  bvx_mcp u_mcp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .permit(permit),
+      .done(mc_done),
+      .message_in(permit_in),
+      .message_out(permit_out),
+      .events(mcp_events)
+  );
+
+  // Hold the permit side of the dispatcher and reassembly idle until their ports are connected
+  assign permit.wanted          = '0;
+  assign permit.bind_valid      = 1'b0;
+  assign permit.bind_class      = '0;
+  assign permit.bind_packet_seq = '0;
+  assign permit.bind_members    = '0;
+  assign permit_out.ready       = 1'b0;
+  assign mc_done.valid          = 1'b0;
+  assign mc_done.source         = '0;
+  assign mc_done.tclass         = '0;
+  assign mc_done.packet_seq     = '0;
 
   // Restart handshake
   bvx_rst u_rst (

@@ -76,6 +76,13 @@ module tb_hlt;
 
   assign restart_out.ready = 1'b1;
 
+  bvx_msg_if permit_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign permit_out.ready = 1'b1;
+
   bvx_msg_merge u_merge (
       .clk(clk),
       .rst_n(rst_n),
@@ -85,6 +92,7 @@ module tb_hlt;
       .grant_out(grant_out),
       .status_out(status_out),
       .restart_out(restart_out),
+      .permit_out(permit_out),
       .mc_stopped(mc_stopped),
       .dropped(merge_dropped)
   );

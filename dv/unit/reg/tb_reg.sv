@@ -106,7 +106,8 @@ module tb_reg;
       .hrx_tap(hrx_tap),
       .htx_tap(htx_tap),
       .egress_slots(egress_slots),
-      .eps_events('0)
+      .eps_events('0),
+      .mcp_events('0)
   );
 
   always #1 clk = ~clk;
