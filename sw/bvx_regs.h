@@ -192,7 +192,9 @@ enum bvx_counter {
   BVX_RESTART_OUT = 35,
   BVX_DSP_FLUSHES = 36,
   BVX_VCA_AGED = 37,
-  BVX_VCA_REFRESH = 38
+  BVX_VCA_REFRESH = 38,
+  BVX_MCP_GIVEN = 40,
+  BVX_MCP_UNMATCHED = 41
 };
 
 /* Link counters */
