@@ -541,11 +541,12 @@ stage and holds up the cells behind it.
 Messages
 ~~~~~~~~
 
-Flow status and grants each have a lane with a two-entry input FIFO and a held message.
-Each lane picks a usable link that reaches the peer and has room, by round robin, and a
-grant avoids the link that the flow status took in the same cycle, so two messages can
-leave per cycle. An unreachable message is dropped rather than held, so it never blocks
-the lane.
+Flow status has one lane, and grants and permit messages share the other, taking turns
+while both wait. Each lane has a two-entry input FIFO and a held message. Each lane picks
+a usable link that reaches the peer and has room, by round robin, and the second lane
+avoids the link that the flow status took in the same cycle, so two messages can leave
+per cycle. An unreachable message is dropped rather than held, so it never blocks the
+lane.
 
 
 Fabric link layer (bvx_lnk)

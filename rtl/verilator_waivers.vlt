@@ -24,3 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*
 // lack its reader in a build where some units have not connected yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_peer_reset_if.sv"
 
+
+// The dispatcher and the permit unit connect their sides of the permit interface one at a time
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_permit_if.sv"

@@ -13,11 +13,13 @@ module bvx_dsp
   bvx_icell_if.sink            cells,
   bvx_msg_if.sink              status_in,
   bvx_msg_if.sink              grant_in,
+  bvx_msg_if.sink              permit_in,
   bvx_reach_if.sprayer         reach,
   bvx_link_tx_if.sprayer       link_tx[NUM_LINKS],
   bvx_table_if.reader          mc_adapter_table,
   bvx_flush_if.detector        flush,
   bvx_peer_reset_if.unit       peer_reset,
+  bvx_permit_if.dispatcher     permit,
   output dsp_events_t          events
 );
 
@@ -99,6 +101,7 @@ module bvx_dsp
     .cfg(cfg),
     .status_in(status_in),
     .grant_in(grant_in),
+    .permit_in(permit_in),
     .reach(reach),
     .msg_ready(msg_ready),
     .msg_valid(msg_valid),
@@ -106,6 +109,13 @@ module bvx_dsp
     .message_sent(message_sent),
     .message_dropped(message_dropped)
   );
+
+  // Lossless multicast runs without permits for now
+  assign permit.wanted          = '0;
+  assign permit.bind_valid      = 1'b0;
+  assign permit.bind_class      = '0;
+  assign permit.bind_packet_seq = '0;
+  assign permit.bind_members    = '0;
 
   // Fan out to the links
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link

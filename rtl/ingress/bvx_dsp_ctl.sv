@@ -8,6 +8,7 @@ module bvx_dsp_ctl
   input  config_t                              cfg,
   bvx_msg_if.sink                              status_in,
   bvx_msg_if.sink                              grant_in,
+  bvx_msg_if.sink                              permit_in,
   bvx_reach_if.sprayer                         reach,
   input  logic          [NUM_LINKS-1:0]        msg_ready,
   output logic          [NUM_LINKS-1:0]        msg_valid,
@@ -16,7 +17,8 @@ module bvx_dsp_ctl
   output logic          [            1:0]      message_dropped
 );
 
-  // Flow status takes lane 0, grants lane 1, and each lane may send one message per cycle
+  // Flow status takes lane 0, grants and permit messages lane 1, and each lane may send one message per
+  // cycle
   localparam int unsigned LANES = 2;
   localparam int unsigned INPUT_DEPTH = 2;
 
@@ -34,16 +36,26 @@ module bvx_dsp_ctl
   logic          [LANES-1:0]                pick_found;
   logic          [LANES-1:0]                send;
   logic          [LANES-1:0]                drop;
+  logic                                     permit_turn;
+  logic                                     permit_pick;
 
   // Only the one-hot form of each link grant is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [LANES-1:0][LINK_ID_W-1:0] pick_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign in_valid        = {grant_in.valid, status_in.valid};
-  assign in_message      = {grant_in.message, status_in.message};
+  // Let permit messages and grants take turns on their lane while both wait
+  assign permit_pick     = permit_in.valid && (!grant_in.valid || permit_turn);
+  assign in_valid        = {grant_in.valid || permit_in.valid, status_in.valid};
+  assign in_message      = {permit_pick ? permit_in.message : grant_in.message, status_in.message};
   assign status_in.ready = in_ready[0];
-  assign grant_in.ready  = in_ready[1];
+  assign grant_in.ready  = in_ready[1] && !permit_pick;
+  assign permit_in.ready = in_ready[1] && permit_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) permit_turn <= 1'b0;
+    else if (in_ready[1] && grant_in.valid && permit_in.valid) permit_turn <= !permit_pick;
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Buffer the input

@@ -194,6 +194,17 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  // Lossless multicast permits between the dispatcher and the permit unit
+  bvx_msg_if permit_message (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_permit_if permit (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_flush_if vca_flush (
       .clk(clk),
       .rst_n(rst_n)
@@ -383,8 +394,15 @@ module bvx_top
       .mc_adapter_table(mc_adapter_table),
       .flush(unreachable_flush),
       .peer_reset(peer_reset_dsp),
+      .permit_in(permit_message),
+      .permit(permit),
       .events(dsp_events)
   );
+
+  // No permit unit yet, so no permit message and every class may start
+  assign permit_message.valid   = 1'b0;
+  assign permit_message.message = '0;
+  assign permit.available       = '1;
 
   // Multicast pause toward every adapter
   bvx_mc_pause u_mc_pause (

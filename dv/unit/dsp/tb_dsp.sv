@@ -62,6 +62,14 @@ module tb_dsp;
     .clk(clk),
     .rst_n(rst_n)
   );
+  bvx_msg_if permit_in (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
+  bvx_permit_if permit (
+    .clk(clk),
+    .rst_n(rst_n)
+  );
 
   bvx_dsp u_dut (
     .clk(clk),
@@ -79,6 +87,8 @@ module tb_dsp;
     .mc_adapter_table(mc_adapter_table),
     .flush(flush),
     .peer_reset(peer_reset),
+    .permit_in(permit_in),
+    .permit(permit),
     .events(events)
   );
 
@@ -115,6 +125,17 @@ module tb_dsp;
 
   function automatic logic [NUM_ADAPTERS-1:0] group_adapters(int group);
     return group_table.exists(group) ? group_table[group] : '0;
+  endfunction
+
+  function automatic bit permit_class(int tclass);
+    return cfg.mc_permit_enable && cfg.lossless[tclass];
+  endfunction
+
+  function automatic int count_members(logic [NUM_ADAPTERS-1:0] adapters);
+    int count;
+    count = 0;
+    foreach (adapters[adapter]) if (adapters[adapter]) count++;
+    return count;
   endfunction
 
   always @(posedge clk) begin
@@ -191,6 +212,8 @@ module tb_dsp;
   int           queue_cells[int];
   int           messages_sent;
   int           messages_seen;
+  int           grants_seen;
+  int           permits_seen;
   int           message_events;
 
   // Cell and packet events against what the links carried, over one test
@@ -214,10 +237,28 @@ module tb_dsp;
   int           icell_valid_percent;
   int           link_ready_percent;
   int           message_percent;
+  int           permit_percent;
   bit           links_flap;
   bit           messages_may_drop;
   logic [NUM_LINKS-1:0] base_usable;
   logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] base_adapters;
+
+  // Permit unit model: unbound permits per class, given after a delay while the class wants one
+  typedef struct {
+    int tclass;
+    int packet_seq;
+    int members;
+  } bind_t;
+
+  bind_t        binds_expected[$];
+  int           permits_free[NUM_CLASSES];
+  int           permit_due[NUM_CLASSES];
+  int           permits_given;
+  int           binds_seen;
+  int           permit_packets[NUM_CLASSES];
+  int           permit_delay_max;
+  bit           permit_model_on;
+  bit           permit_withheld;
 
   // Flush and peer reset
   int           flush_target;
@@ -353,6 +394,9 @@ module tb_dsp;
     while (expected.size() > 0 && expected[0].doomed) begin
       if (expected[0].info.multicast) begin
         if (expected[0].info.first) drops_expected++;
+        if (expected[0].info.first && permit_class(int'(expected[0].info.tclass))) begin
+          binds_expected.push_back('{tclass: int'(expected[0].info.tclass), packet_seq: multicast_seq, members: 0});
+        end
         multicast_seq = (multicast_seq + 1) % 65536;
       end else begin
         unicast_seq[expected[0].info.dst_adapter] = (unicast_seq[expected[0].info.dst_adapter] + 1) % 65536;
@@ -420,6 +464,11 @@ module tb_dsp;
       check(header.mc_group == want.info.mc_group, "multicast group");
       check(int'(header.seq) == multicast_seq, "multicast sequence");
       if (want.info.first) open_packet_seq = multicast_seq;
+      if (want.info.first && permit_class(int'(want.info.tclass))) begin
+        binds_expected.push_back('{tclass: int'(want.info.tclass), packet_seq: multicast_seq,
+                                   members: count_members(group_adapters(int'(want.info.mc_group))
+                                                          & cfg.active_adapters)});
+      end
       multicast_seq = (multicast_seq + 1) % 65536;
     end else begin
       check(
@@ -445,6 +494,8 @@ module tb_dsp;
     check(reach.usable[link] && reach.adapters[link][message_peer[id]], $sformatf(
           "message %0d on link %0d that does not reach adapter %0d", id, link, message_peer[id]));
     check(link_message[link].peer == ADAPTER_W'(message_peer[id]), "message peer");
+    if (link_message[link].message.msg_type == MSG_GRANT) grants_seen++;
+    if (link_message[link].message.msg_type == MSG_PERMIT_GIVE) permits_seen++;
     message_pending.delete(id);
   endtask
 
@@ -453,6 +504,13 @@ module tb_dsp;
     if (rst_n) begin
       // Requests taken by the buffer manager model
       if (service.valid && service.ready) begin
+        if (!unicast_queue(int'(service.queue_id)) && permit_class(int'(service.queue_id) % NUM_MCQS)) begin
+          check(service.max_packets == 8'd1, $sformatf("permit class %0d served for %0d packets",
+                                                       int'(service.queue_id) % NUM_MCQS, service.max_packets));
+          permit_packets[int'(service.queue_id) % NUM_MCQS]++;
+          check(permit_packets[int'(service.queue_id) % NUM_MCQS] == 1, $sformatf(
+                "permit class %0d served again before its last packet was bound", int'(service.queue_id) % NUM_MCQS));
+        end
         accept_request('{queue: service.queue_id, budget: service.budget, max_packets: service.max_packets});
         request_queues.push_back(service.queue_id);
         request_limits.push_back(service.max_packets);
@@ -503,10 +561,37 @@ module tb_dsp;
           open_packet_seq = 0;
         end
       end
+      // Permit binds, in the order the first cells left
+      if (permit.bind_valid) begin
+        bind_t want;
+        int    tclass;
+        skip_doomed();
+        binds_seen++;
+        tclass = int'(permit.bind_class);
+        if (binds_expected.size() == 0) begin
+          fail($sformatf("permit bind of class %0d with no packet to bind", tclass));
+        end else begin
+          want = binds_expected.pop_front();
+          check(tclass == want.tclass && int'(permit.bind_packet_seq) == want.packet_seq
+                && int'(permit.bind_members) == want.members, $sformatf(
+                "permit bind class %0d packet %0d members %0d, expected class %0d packet %0d members %0d", tclass,
+                permit.bind_packet_seq, permit.bind_members, want.tclass, want.packet_seq, want.members));
+        end
+        check(permits_free[tclass] > 0, $sformatf("permit bind of class %0d with no permit held", tclass));
+        if (permits_free[tclass] > 0) permits_free[tclass]--;
+        if (permit_packets[tclass] > 0) permit_packets[tclass]--;
+      end
+      foreach (permit.wanted[tclass]) begin
+        if (permit.wanted[tclass]) begin
+          check(permit_class(tclass) && token_away.exists(NUM_VOQS + tclass) && token_away[NUM_VOQS+tclass], $sformatf(
+                "permit wanted for class %0d without a waiting lossless multicast token", tclass));
+        end
+      end
       if (events.cell_out) cell_events++;
       if (events.packet_out) packet_events++;
       if (status_in.valid && status_in.ready) messages_sent++;
       if (grant_in.valid && grant_in.ready) messages_sent++;
+      if (permit_in.valid && permit_in.ready) messages_sent++;
     end
   endtask
 
@@ -520,12 +605,15 @@ module tb_dsp;
     peer = $urandom_range(0, NUM_ADAPTERS - 1);
     message = '0;
     message.peer = ADAPTER_W'(peer);
-    message.message.msg_type = source ? MSG_GRANT : MSG_FLOW_STATUS;
+    message.message.msg_type = (source == 2) ? MSG_PERMIT_GIVE : (source == 1) ? MSG_GRANT : MSG_FLOW_STATUS;
     message.message.total0 = TOTAL_W'(next_message_id);
     message_pending[next_message_id] = 1'b1;
     message_peer[next_message_id] = peer;
     next_message_id++;
-    if (source) begin
+    if (source == 2) begin
+      permit_in.valid <= 1'b1;
+      permit_in.message <= message;
+    end else if (source == 1) begin
       grant_in.valid <= 1'b1;
       grant_in.message <= message;
     end else begin
@@ -573,6 +661,22 @@ module tb_dsp;
       end
     end
 
+    // Permit unit: one more permit a few cycles after a class asks, at most two held
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      if (!permit_model_on) begin
+        permit_due[tclass] = -1;
+      end else if (permit_withheld) begin
+        permit_due[tclass] = -1;
+      end else if (permit_due[tclass] >= 0 && permit_due[tclass] <= cycle) begin
+        permits_free[tclass]++;
+        permits_given++;
+        permit_due[tclass] = -1;
+      end else if (permit_due[tclass] < 0 && permit.wanted[tclass] && permits_free[tclass] == 0) begin
+        permit_due[tclass] = cycle + $urandom_range(1, permit_delay_max);
+      end
+      permit.available[tclass] <= !permit_model_on || (permits_free[tclass] > 0);
+    end
+
     // Buffer manager: request intake and cell stream
     service.ready <= ($urandom_range(0, 99) < service_ready_percent) && (stream.size() < STREAM_LIMIT);
     if (!(icell.valid && !icell.ready)) begin
@@ -609,6 +713,10 @@ module tb_dsp;
     if (!(grant_in.valid && !grant_in.ready)) begin
       grant_in.valid <= 1'b0;
       if ($urandom_range(0, 99) < message_percent) new_message(1);
+    end
+    if (!(permit_in.valid && !permit_in.ready)) begin
+      permit_in.valid <= 1'b0;
+      if ($urandom_range(0, 99) < permit_percent) new_message(2);
     end
   endtask
 
@@ -668,6 +776,7 @@ module tb_dsp;
     int waited;
     refill_packets = 0;
     message_percent = 0;
+    permit_percent = 0;
     link_ready_percent = 100;
     service_ready_percent = 100;
     icell_valid_percent = 100;
@@ -724,6 +833,7 @@ module tb_dsp;
     icell_valid_percent = 100;
     link_ready_percent = 100;
     message_percent = 0;
+    permit_percent = 0;
     links_flap = 0;
     messages_may_drop = 0;
     initial_packets = 4;
@@ -1169,6 +1279,7 @@ module tb_dsp;
     icell_valid_percent = 70;
     link_ready_percent = 60;
     message_percent = 30;
+    permit_percent = 15;
     links_flap = 1;
     messages_may_drop = 1;
     packet_min = 64;
@@ -1208,6 +1319,34 @@ module tb_dsp;
     check(message_events == messages_seen, $sformatf(
           "message rate: %0d message events for %0d messages", message_events, messages_seen));
     finish_test("two messages per cycle", failures_before);
+  endtask
+
+  // Permit messages and grants share their lane in turns, at two messages per cycle in all
+  task automatic test_permit_messages();
+    int failures_before;
+    int seen_before;
+    int grants_before;
+    int permits_before;
+    real permit_share;
+    failures_before = failures;
+    defaults();
+    message_percent = 100;
+    permit_percent = 100;
+    run_cycles(100);
+    seen_before = messages_seen;
+    grants_before = grants_seen;
+    permits_before = permits_seen;
+    run_cycles(5_000);
+    permit_share = real'(permits_seen - permits_before) / real'(grants_seen - grants_before + permits_seen - permits_before);
+    $display("[%0d] permit messages: %0d messages in 5000 cycles, permit share of the grant lane %0.3f", cycle,
+             messages_seen - seen_before, permit_share);
+    check(messages_seen - seen_before >= 9_800, "permit messages: below two messages per cycle");
+    check(permit_share > 0.45 && permit_share < 0.55, $sformatf("permit messages: share %0.3f", permit_share));
+    drain("permit messages");
+    run_cycles(6_000);
+    check(message_events == messages_seen, $sformatf(
+          "permit messages: %0d message events for %0d messages", message_events, messages_seen));
+    finish_test("permit messages beside grants", failures_before);
   endtask
 
   // Messages to unreachable peers are dropped, the others arrive once
@@ -1422,6 +1561,11 @@ module tb_dsp;
     icell.valid = 1'b0;
     status_in.valid = 1'b0;
     grant_in.valid = 1'b0;
+    permit_in.valid = 1'b0;
+    permit.available = '1;
+    permit_model_on = 1'b0;
+    permit_withheld = 1'b0;
+    permit_delay_max = 1;
     service.ready = 1'b0;
     link_cell_ready = '0;
     link_msg_ready = '0;
@@ -1464,6 +1608,7 @@ module tb_dsp;
     message_events = 0;
     messages_seen = 0;
     test_message_rate();
+    test_permit_messages();
     test_reset();
 
     $display("%0d checks, %0d failures", checks, failures);
