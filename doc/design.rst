@@ -541,11 +541,12 @@ stage and holds up the cells behind it.
 Messages
 ~~~~~~~~
 
-Flow status and grants each have a lane with a two-entry input FIFO and a held message.
-Each lane picks a usable link that reaches the peer and has room, by round robin, and a
-grant avoids the link that the flow status took in the same cycle, so two messages can
-leave per cycle. An unreachable message is dropped rather than held, so it never blocks
-the lane.
+Flow status has one lane, and grants and permit messages share the other, taking turns
+while both wait. Each lane has a two-entry input FIFO and a held message. Each lane picks
+a usable link that reaches the peer and has room, by round robin, and the second lane
+avoids the link that the flow status took in the same cycle, so two messages can leave
+per cycle. An unreachable message is dropped rather than held, so it never blocks the
+lane.
 
 
 Fabric link layer (bvx_lnk)
@@ -1279,9 +1280,9 @@ The top level has flat ports and connects the units through interface instances.
 logic is the timer hold of reorder, which is the admission stall or the local ``xoff`` of
 any link. The credit scheduler forms its write-off clock from the same two conditions.
 
-The permit unit is connected to the message merge, but its dispatcher and reassembly
-sides are held idle and its outgoing messages are not taken, because the dispatcher has
-no permit input and reassembly no done report in this build. Keep ``MC_PERMIT`` [0]
+The permit unit takes messages from the merge and sends them through the dispatcher. Its
+done input is held idle, because reassembly has no done report in this build, so a
+lossless multicast packet that needs a permit never frees it. Keep ``MC_PERMIT`` [0]
 clear.
 
 Pipeline latencies

@@ -195,6 +195,17 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  // Lossless multicast permits between the dispatcher and the permit unit
+  bvx_msg_if permit_message (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_permit_if permit (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_flush_if vca_flush (
       .clk(clk),
       .rst_n(rst_n)
@@ -251,18 +262,8 @@ module bvx_top
       .rst_n(rst_n)
   );
 
-  // Lossless multicast permits
+  // Permit messages from the merge, and done reports from reassembly
   bvx_msg_if permit_in (
-      .clk(clk),
-      .rst_n(rst_n)
-  );
-
-  bvx_msg_if permit_out (
-      .clk(clk),
-      .rst_n(rst_n)
-  );
-
-  bvx_permit_if permit (
       .clk(clk),
       .rst_n(rst_n)
   );
@@ -406,6 +407,8 @@ module bvx_top
       .mc_adapter_table(mc_adapter_table),
       .flush(unreachable_flush),
       .peer_reset(peer_reset_dsp),
+      .permit_in(permit_message),
+      .permit(permit),
       .events(dsp_events)
   );
 
@@ -472,21 +475,15 @@ module bvx_top
       .permit(permit),
       .done(mc_done),
       .message_in(permit_in),
-      .message_out(permit_out),
+      .message_out(permit_message),
       .events(mcp_events)
   );
 
-  // Hold the permit side of the dispatcher and reassembly idle until their ports are connected
-  assign permit.wanted          = '0;
-  assign permit.bind_valid      = 1'b0;
-  assign permit.bind_class      = '0;
-  assign permit.bind_packet_seq = '0;
-  assign permit.bind_members    = '0;
-  assign permit_out.ready       = 1'b0;
-  assign mc_done.valid          = 1'b0;
-  assign mc_done.source         = '0;
-  assign mc_done.tclass         = '0;
-  assign mc_done.packet_seq     = '0;
+  // Hold the done reports idle until reassembly is connected
+  assign mc_done.valid      = 1'b0;
+  assign mc_done.source     = '0;
+  assign mc_done.tclass     = '0;
+  assign mc_done.packet_seq = '0;
 
   // Restart handshake
   bvx_rst u_rst (
