@@ -81,6 +81,7 @@ module bvx_top
   eoq_events_t                  eoq_events;
   ecs_events_t                  ecs_events;
   eps_events_t                  eps_events;
+  mcp_events_t                  mcp_events;
   host_tap_t                    hrx_tap;
   logic [NUM_MC_GROUPS-1:0]     mc_group_valid;
   host_tap_t                    htx_tap;
@@ -195,6 +196,17 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  // Lossless multicast permits between the dispatcher and the permit unit
+  bvx_msg_if permit_message (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_permit_if permit (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   bvx_link_tx_if link_tx[NUM_LINKS] (
       .clk(clk),
       .rst_n(rst_n)
@@ -242,6 +254,17 @@ module bvx_top
   );
 
   bvx_msg_if restart_link[NUM_LINKS] (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  // Permit messages from the merge, and done reports from reassembly
+  bvx_msg_if permit_in (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  bvx_mc_done_if mc_done (
       .clk(clk),
       .rst_n(rst_n)
   );
@@ -303,6 +326,7 @@ module bvx_top
       .eoq_events(eoq_events),
       .ecs_events(ecs_events),
       .eps_events(eps_events),
+      .mcp_events(mcp_events),
       .hrx_tap(hrx_tap),
       .htx_tap(htx_tap),
       .egress_slots(egress_status.total_slots),
@@ -379,6 +403,8 @@ module bvx_top
       .mc_adapter_table(mc_adapter_table),
       .flush(unreachable_flush),
       .peer_reset(peer_reset_dsp),
+      .permit_in(permit_message),
+      .permit(permit),
       .events(dsp_events)
   );
 
@@ -432,9 +458,28 @@ module bvx_top
       .grant_out(grant_in),
       .status_out(status_in),
       .restart_out(restart_in),
+      .permit_out(permit_in),
       .mc_stopped(mc_stopped),
       .dropped(merge_dropped)
   );
+
+  // Lossless multicast permits
+  bvx_mcp u_mcp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .permit(permit),
+      .done(mc_done),
+      .message_in(permit_in),
+      .message_out(permit_message),
+      .events(mcp_events)
+  );
+
+  // Hold the done reports idle until reassembly is connected
+  assign mc_done.valid      = 1'b0;
+  assign mc_done.source     = '0;
+  assign mc_done.tclass     = '0;
+  assign mc_done.packet_seq = '0;
 
   // Restart handshake
   bvx_rst u_rst (

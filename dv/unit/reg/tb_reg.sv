@@ -108,7 +108,8 @@ module tb_reg;
       .htx_tap(htx_tap),
       .egress_slots(egress_slots),
       .ingress_slots(ingress_slots),
-      .eps_events('0)
+      .eps_events('0),
+      .mcp_events('0)
   );
 
   always #1 clk = ~clk;
