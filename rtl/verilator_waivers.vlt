@@ -24,3 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*
 // lack its reader in a build where some units have not connected yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_peer_reset_if.sv"
 
+
+// Reassembly drives the done reports before the permit unit that reads them is connected
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_mc_done_if.sv"

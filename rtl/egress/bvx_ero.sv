@@ -13,6 +13,7 @@ module bvx_ero
            bvx_egress_status_if.reorder status,
            bvx_table_if.owner           source_stats,
            bvx_peer_reset_if.unit       peer_reset,
+           bvx_mc_done_if.reassembly    mc_done,
     output ero_events_t                 events
 );
 
@@ -145,6 +146,15 @@ module bvx_ero
   logic            [   CELL_INDEX_W:0] reasm_free_cells;
   logic                                reasm_dropped;
   logic                                reasm_claim;
+  logic                                done_multicast;
+  logic            [    ADAPTER_W-1:0] done_source;
+  logic            [      CLASS_W-1:0] done_class;
+  logic                                done_old_valid;
+  logic            [        SEQ_W-1:0] done_old_seq;
+  logic                                done_new_valid;
+  logic            [        SEQ_W-1:0] done_new_seq;
+  logic                                done_space;
+  logic                                done_overflow;
 
   // Output queues
   logic            [      COUNT_W-1:0] drop_count;
@@ -500,7 +510,7 @@ module bvx_ero
       .now(now),
       .timeout(cfg.ero_reassembly_timeout),
       .timeout_claim(reasm_claim),
-      .expire_space(chain_count <= COUNT_W'(QUEUE_DEPTH - 2)),
+      .expire_space(chain_count <= COUNT_W'(QUEUE_DEPTH - 2) && done_space),
       .restart_valid(reasm_reset),
       .restart_address(reasm_reset_address),
       .restart_taken(reasm_reset_taken),
@@ -516,12 +526,37 @@ module bvx_ero
       .free_valid(reasm_free_valid),
       .free_head(reasm_free_head),
       .free_cells(reasm_free_cells),
-      .packet_dropped(reasm_dropped)
+      .packet_dropped(reasm_dropped),
+      .done_multicast(done_multicast),
+      .done_source(done_source),
+      .done_class(done_class),
+      .done_old_valid(done_old_valid),
+      .done_old_seq(done_old_seq),
+      .done_new_valid(done_new_valid),
+      .done_new_seq(done_new_seq)
+  );
+
+  // Report lossless multicast packets to the permit unit
+  bvx_ero_done u_done (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(cfg.mc_permit_enable),
+      .lossless(cfg.lossless),
+      .multicast(done_multicast),
+      .source(done_source),
+      .tclass(done_class),
+      .old_valid(done_old_valid),
+      .old_seq(done_old_seq),
+      .new_valid(done_new_valid),
+      .new_seq(done_new_seq),
+      .mc_done(mc_done),
+      .space(done_space),
+      .overflow(done_overflow)
   );
 
   // Leave room for every cell between the window read and reassembly
   assign cell_space = (packet_count <= COUNT_W'(QUEUE_DEPTH - 5))
-                      && (chain_count <= COUNT_W'(QUEUE_DEPTH - 5)) && !reasm_claim;
+                      && (chain_count <= COUNT_W'(QUEUE_DEPTH - 5)) && done_space && !reasm_claim;
 
   // Queue whole packets
   bvx_fifo #(

@@ -196,7 +196,7 @@ bind bvx_ero bvx_ero_checker u_ero_checker (
     .queue_overflow((drop_valid && !drop_in_ready) || (reasm_free_valid && !chain_in_ready)
                     || (reasm_packet_valid && !packet_in_ready)
                     || (u_output.probe_valid && !u_output.probe_in_ready)
-                    || (handoff_valid && !handoff_space)),
+                    || (handoff_valid && !handoff_space) || done_overflow),
     .arrival_hold(u_arrival.hold),
     .search_read_valid(u_search.stage_valid && u_search.stage_read),
     .search_word(u_search.result_word),

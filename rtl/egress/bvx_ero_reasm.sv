@@ -33,7 +33,16 @@ module bvx_ero_reasm
     output logic                            free_valid,
     output logic           [   ESLOT_W-1:0] free_head,
     output logic           [CELL_INDEX_W:0] free_cells,
-    output logic                            packet_dropped
+    output logic                            packet_dropped,
+
+    // Packets finished or dropped, the older one first
+    output logic                            done_multicast,
+    output logic           [ ADAPTER_W-1:0] done_source,
+    output logic           [   CLASS_W-1:0] done_class,
+    output logic                            done_old_valid,
+    output logic           [     SEQ_W-1:0] done_old_seq,
+    output logic                            done_new_valid,
+    output logic           [     SEQ_W-1:0] done_new_seq
 );
 
   typedef enum logic [1:0] {
@@ -79,6 +88,7 @@ module bvx_ero_reasm
   logic                        take_expire;
   logic                        take_restart;
   logic                        expired;
+  logic [ADAPTER_W+CLASS_W-1:0] multicast_index;
 
   // Timeout walker
   logic                        walk_read;
@@ -223,6 +233,8 @@ module bvx_ero_reasm
     free_head          = stage_cell.slot;
     free_cells         = (CELL_INDEX_W + 1)'(1);
     packet_dropped     = 1'b0;
+    done_old_valid     = 1'b0;
+    done_new_valid     = 1'b0;
 
     packet.head        = current.head;
     packet.tail        = stage_cell.slot;
@@ -241,6 +253,7 @@ module bvx_ero_reasm
         free_head      = current.head;
         free_cells     = current.cells;
         packet_dropped = 1'b1;
+        done_old_valid = 1'b1;
       end
       updated.state = PACKET_IDLE;
     end else if (stage_valid && flush_active && stage_cell.src_adapter == flush_adapter) begin
@@ -254,6 +267,7 @@ module bvx_ero_reasm
         free_head      = current.head;
         free_cells     = current.cells;
         packet_dropped = 1'b1;
+        done_old_valid = 1'b1;
         updated.state  = PACKET_DISCARD;
       end
     end else if (stage_valid) begin
@@ -265,6 +279,7 @@ module bvx_ero_reasm
           free_head      = current.head;
           free_cells     = current.cells;
           packet_dropped = 1'b1;
+          done_old_valid = 1'b1;
         end
         updated.state      = stage_cell.last ? PACKET_IDLE : PACKET_BUSY;
         updated.packet_seq = stage_cell.packet_seq;
@@ -274,8 +289,9 @@ module bvx_ero_reasm
         updated.cells      = (CELL_INDEX_W + 1)'(1);
         updated.bytes      = PKT_LEN_W'(stage_cell.length);
         if (stage_cell.last) begin
-          packet_valid = 1'b1;
-          packet.head  = stage_cell.slot;
+          packet_valid   = 1'b1;
+          done_new_valid = 1'b1;
+          packet.head    = stage_cell.slot;
           packet.cells = (CELL_INDEX_W + 1)'(1);
           packet.bytes = PKT_LEN_W'(stage_cell.length);
         end
@@ -288,8 +304,9 @@ module bvx_ero_reasm
         updated.bytes      = current.bytes + PKT_LEN_W'(stage_cell.length);
         updated.next_index = current.next_index + 1'b1;
         if (stage_cell.last) begin
-          packet_valid  = 1'b1;
-          updated.state = PACKET_IDLE;
+          packet_valid   = 1'b1;
+          done_new_valid = 1'b1;
+          updated.state  = PACKET_IDLE;
         end
       end else if (current.state == PACKET_BUSY) begin
         // Free the broken packet with this cell on its chain
@@ -298,6 +315,8 @@ module bvx_ero_reasm
         free_head          = current.head;
         free_cells         = current.cells + 1'b1;
         packet_dropped     = 1'b1;
+        done_old_valid     = 1'b1;
+        done_new_valid     = stage_cell.packet_seq != current.packet_seq;
         updated.state      = stage_cell.last ? PACKET_IDLE : PACKET_DISCARD;
         updated.packet_seq = stage_cell.packet_seq;
       end else if (current.state == PACKET_DISCARD && stage_cell.packet_seq == current.packet_seq) begin
@@ -308,9 +327,28 @@ module bvx_ero_reasm
         // Free a cell whose packet lost its first cell
         free_valid         = 1'b1;
         packet_dropped     = 1'b1;
+        done_new_valid     = 1'b1;
         updated.state      = stage_cell.last ? PACKET_IDLE : PACKET_DISCARD;
         updated.packet_seq = stage_cell.packet_seq;
       end
+    end
+  end
+
+  // Name the packets that left the context. A timeout or restart has no cell, so its source and
+  // class come from the context address.
+  assign multicast_index = (ADAPTER_W + CLASS_W)'(stage_address - REASM_W'(UNICAST_REASM));
+
+  always_comb begin
+    done_old_seq = current.packet_seq;
+    done_new_seq = stage_cell.packet_seq;
+    if (stage_valid) begin
+      done_multicast = stage_cell.multicast;
+      done_source    = stage_cell.src_adapter;
+      done_class     = stage_cell.tclass;
+    end else begin
+      done_multicast = stage_address >= REASM_W'(UNICAST_REASM);
+      done_source    = multicast_index[ADAPTER_W-1:0];
+      done_class     = multicast_index[ADAPTER_W+:CLASS_W];
     end
   end
 

@@ -271,6 +271,12 @@ module bvx_top
       .rst_n(rst_n)
   );
 
+  // Lossless multicast packets finished by reassembly, for the permit unit
+  bvx_mc_done_if mc_done (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
   // Registers, statistics and interrupts
   bvx_reg u_reg (
       .clk(clk),
@@ -499,6 +505,7 @@ module bvx_top
       .status(egress_status),
       .source_stats(source_stats),
       .peer_reset(peer_reset_ero),
+      .mc_done(mc_done),
       .events(ero_events)
   );
 

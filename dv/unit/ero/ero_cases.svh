@@ -31,6 +31,7 @@ function automatic traffic_t quiet_traffic(int source, int cells, int start);
   traffic.duplicate_percent = 0;
   traffic.late_percent = 0;
   traffic.multicast_percent = 0;
+  traffic.multicast_packet_percent = 0;
   traffic.start_seq = start;
   traffic.random_start = 0;
   traffic.ready_percent = 100;
@@ -545,6 +546,86 @@ task automatic run_cases();
   traffic.ready_percent = 80;
   traffic.hold_percent = 1;
   if (selected("random_overruns")) random_phase("random_overruns", traffic, 2000);
+
+  // Lossless multicast packets are reported once each when they finish or drop, two in one
+  // cycle where a cell closes a partial packet and its own, and lossy or unicast never
+  if (selected("mc_done_reports")) begin
+    $display("CASE mc_done_reports");
+    restart(200);
+    cfg.mc_permit_enable = 1'b1;
+    cfg.lossless = 8'h0f;
+    cfg.ero_reassembly_timeout = 20'd2000;
+    model.report_done = 1;
+    model.lossless_classes = 8'h0f;
+    traffic = quiet_traffic(42, 0, 500);
+    prime(traffic, 200);
+
+    // Whole, lost middle, closed by a one-cell packet, broken by the next packet, lost first
+    schedule(0, 40, 100, 100, 0, 0, 0, 2, 1);
+    schedule(1, 40, 101, 100, 1, 0, 0, 2, 1);
+    schedule(2, 40, 102, 100, 2, 1, 0, 2, 1);
+    schedule(3, 40, 103, 103, 0, 0, 0, 2, 1);
+    schedule(4, 40, 105, 103, 2, 1, 0, 2, 1);
+    schedule(5, 40, 106, 106, 0, 0, 0, 2, 1);
+    schedule(6, 40, 107, 107, 0, 1, 0, 2, 1);
+    schedule(7, 40, 108, 108, 0, 0, 0, 2, 1);
+    schedule(8, 40, 111, 110, 1, 0, 0, 2, 1);
+    schedule(9, 40, 112, 110, 2, 1, 0, 2, 1);
+    schedule(10, 40, 114, 113, 1, 0, 0, 2, 1);
+    schedule(11, 40, 115, 113, 2, 1, 0, 2, 1);
+
+    // A lossy multicast packet and a unicast packet report nothing
+    schedule(12, 41, 200, 200, 0, 0, 0, 5, 1);
+    schedule(13, 41, 201, 200, 1, 1, 0, 5, 1);
+    schedule(14, 42, 500, 500, 0, 0, 1, 1);
+    schedule(15, 42, 501, 500, 1, 1, 1, 1);
+
+    // A partial packet that times out
+    schedule(16, 43, 300, 300, 0, 0, 0, 3, 1);
+    run_traffic(200, 100, 0);
+    repeat (2000 + REASSEMBLY_SWEEP + 100) @(posedge clk);
+    expect_equal("timed-out packets", model.reassembly_timeouts, 1);
+    expect_equal("expected reports", model.done_total, 8);
+    expect_equal("done reports", done_reports, 8);
+
+    // Open a partial packet on 20 contexts, then close each with a one-cell packet in
+    // consecutive cycles, two reports a cycle
+    for (int index = 0; index < 20; index++) schedule(index, 80 + index, 1000, 1000, 0, 0, 0, 1, 1);
+    run_traffic(200, 100, 0);
+    done_peak = 0;
+    for (int index = 0; index < 20; index++) schedule(index, 80 + index, 1001, 1001, 0, 1, 0, 1, 1);
+    run_traffic(200, 100, 0);
+    $display("  done queue peak %0d reports", done_peak);
+    if (done_peak < 6) error("the one-cell packets did not fill the done queue");
+    expect_equal("expected reports", model.done_total, 48);
+    expect_equal("done reports", done_reports, 48);
+    finish("mc_done_reports");
+  end
+
+  // Random lossless and lossy multicast packets with loss, duplicates, stragglers and
+  // backpressure, each lossless one reported exactly once
+  if (selected("random_mc_done")) begin
+    $display("CASE random_mc_done");
+    restart(300);
+    cfg.mc_permit_enable = 1'b1;
+    cfg.lossless = 8'h3c;
+    model.report_done = 1;
+    model.lossless_classes = 8'h3c;
+    traffic = quiet_traffic(0, 0, 0);
+    traffic.sources = 16;
+    traffic.cells = 20000;
+    traffic.max_packet_cells = 6;
+    traffic.skew = 300;
+    traffic.loss_percent = 3;
+    traffic.duplicate_percent = 1;
+    traffic.late_percent = 1;
+    traffic.multicast_packet_percent = 60;
+    traffic.random_start = 1;
+    prime(traffic, 300);
+    build_traffic(traffic, 300);
+    run_traffic(300, 60, 1);
+    finish("random_mc_done");
+  end
 
   // A restarted peer loses its waiting cells and partial packets, and its next cells rebase
   if (selected("peer_restart")) begin

@@ -78,6 +78,13 @@ package ero_reference_pkg;
     int            releases;
     int            errors;
 
+    // Lossless multicast packets that reassembly finished or dropped, by source, class and
+    // packet number
+    bit            report_done;
+    bit      [7:0] lossless_classes;
+    int            done_expected[longint];
+    int            done_total;
+
     // Slots of timed-out packets, with the last cycle their free may come
     longint        timeout_due[int];
     int            reassembly_timeouts;
@@ -104,6 +111,8 @@ package ero_reference_pkg;
         source_timeouts[source] = 0;
       end
       overrun_pending = 0;
+      done_expected.delete();
+      done_total = 0;
       flows.delete();
       expected_free.delete();
       expected_packets.delete();
@@ -302,6 +311,21 @@ package ero_reference_pkg;
       move_to_target();
     endfunction
 
+    // Key of a done report
+    function longint done_key(int source, int tclass, int packet_seq);
+      return (longint'(source) << 19) | (longint'(tclass) << 16) | longint'(packet_seq & 16'hffff);
+    endfunction
+
+    // Expect a done report for a packet that left a lossless multicast context
+    function void note_done(bit multicast, int source, int tclass, int packet_seq);
+      longint key;
+      if (!report_done || !multicast || !lossless_classes[tclass]) return;
+      key = done_key(source, tclass, packet_seq);
+      if (done_expected.exists(key)) done_expected[key]++;
+      else done_expected[key] = 1;
+      done_total++;
+    endfunction
+
     // Apply the reassembly rules to a released cell
     function void reassemble(model_cell_t arriving, int slot, longint now);
       int key = arriving.multicast ? (1 << 16) | (arriving.source << 3) | arriving.tclass
@@ -317,20 +341,32 @@ package ero_reference_pkg;
       flow = flows[key];
       flow.stamp = now;
       if (arriving.first) begin
-        if (flow.state == 1) drop_partial(flow);
+        if (flow.state == 1) begin
+          note_done(arriving.multicast, arriving.source, arriving.tclass, flow.packet_seq);
+          drop_partial(flow);
+        end
         flow.slots.delete();
         flow.slots.push_back(slot);
         flow.bytes = arriving.length;
         flow.packet_seq = arriving.packet_seq;
         flow.next_index = 1;
         flow.state = 1;
-        if (arriving.last) deliver(flow, arriving);
+        if (arriving.last) begin
+          note_done(arriving.multicast, arriving.source, arriving.tclass, arriving.packet_seq);
+          deliver(flow, arriving);
+        end
       end else if (flow.state == 1 && arriving.packet_seq == flow.packet_seq && arriving.index == flow.next_index) begin
         flow.slots.push_back(slot);
         flow.bytes += arriving.length;
         flow.next_index++;
-        if (arriving.last) deliver(flow, arriving);
+        if (arriving.last) begin
+          note_done(arriving.multicast, arriving.source, arriving.tclass, arriving.packet_seq);
+          deliver(flow, arriving);
+        end
       end else if (flow.state == 1) begin
+        note_done(arriving.multicast, arriving.source, arriving.tclass, flow.packet_seq);
+        if (arriving.packet_seq != flow.packet_seq)
+          note_done(arriving.multicast, arriving.source, arriving.tclass, arriving.packet_seq);
         flow.slots.push_back(slot);
         drop_partial(flow);
         flow.state = arriving.last ? 0 : 2;
@@ -339,6 +375,7 @@ package ero_reference_pkg;
         expected_free[slot] = 1;
         if (arriving.last) flow.state = 0;
       end else begin
+        note_done(arriving.multicast, arriving.source, arriving.tclass, arriving.packet_seq);
         expected_free[slot] = 1;
         packet_drops++;
         flow.state = arriving.last ? 0 : 2;
@@ -371,6 +408,7 @@ package ero_reference_pkg;
     function void expire(longint now, int limit, longint cycle, int sweep);
       foreach (flows[key]) begin
         if (flows[key].state == 1 && now - flows[key].stamp >= limit - 4) begin
+          if (key[16]) note_done(1, (key >> 3) & 8'h7f, key & 7, flows[key].packet_seq);
           foreach (flows[key].slots[index]) begin
             expected_free[flows[key].slots[index]] = 1;
             timeout_due[flows[key].slots[index]] = cycle + sweep + 64;
@@ -409,6 +447,7 @@ package ero_reference_pkg;
         int flow_source = key[16] ? (key >> 3) & 8'h7f : (key >> 6) & 8'h7f;
         if (flow_source != source) continue;
         if (flows[key].state == 1) begin
+          if (key[16]) note_done(1, source, key & 7, flows[key].packet_seq);
           foreach (flows[key].slots[index]) expected_free[flows[key].slots[index]] = 1;
           packet_drops++;
         end

@@ -33,6 +33,7 @@ module tb_ero;
     int duplicate_percent;
     int late_percent;
     int multicast_percent;
+    int multicast_packet_percent;
     int start_seq;
     bit random_start;
     int ready_percent;
@@ -75,6 +76,11 @@ module tb_ero;
       .rst_n(rst_n)
   );
 
+  bvx_mc_done_if mc_done_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   bvx_ero dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -85,6 +91,7 @@ module tb_ero;
       .status(status_if),
       .source_stats(source_stats_if),
       .peer_reset(peer_reset_if),
+      .mc_done(mc_done_if),
       .events(events)
   );
 
@@ -132,6 +139,9 @@ module tb_ero;
   int           stop_budget;
   int           both_write_cycles;
   int           restarts_done;
+  int           done_seen[longint];
+  int           done_reports;
+  int           done_peak;
 
   // Report a testbench error
   function automatic void error(string message);
@@ -307,6 +317,16 @@ module tb_ero;
       if (packets_if.free_valid && packets_if.free_ready)
         check_free(packets_if.free_head, packets_if.free_cells);
       if (status_if.skip_valid) skip_seen[status_if.skip_source]++;
+      if (int'(dut.u_done.count) > done_peak) done_peak = int'(dut.u_done.count);
+      if (mc_done_if.valid) begin
+        longint key;
+        key = model.done_key(int'(mc_done_if.source), int'(mc_done_if.tclass),
+                             int'(mc_done_if.packet_seq));
+        if (!cfg.mc_permit_enable) error("done report while permits are off");
+        if (done_seen.exists(key)) done_seen[key]++;
+        else done_seen[key] = 1;
+        done_reports++;
+      end
       if (timer_hold) held_cycles++;
       if (events.cell_late) late_seen++;
       if (events.window_overrun) overrun_seen++;
@@ -418,6 +438,10 @@ module tb_ero;
     if (model == null) model = new(timeout);
     model.timeout = timeout;
     model.clear();
+    model.report_done = 0;
+    model.lossless_classes = '0;
+    done_seen.delete();
+    done_reports = 0;
     foreach (skip_seen[source]) skip_seen[source] = 0;
     foreach (eligible_since[reorder_context]) eligible_since[reorder_context] = -1;
     late_seen = 0;
@@ -454,6 +478,7 @@ module tb_ero;
     int packet_index[SOURCES];
     int lane[SOURCES];
     int tclass[SOURCES];
+    bit packet_multicast[SOURCES];
     deliveries.delete();
     for (int index = 0; index < traffic.sources; index++) begin
       int source = traffic.first_source + index;
@@ -471,6 +496,9 @@ module tb_ero;
         packet_index[source] = 0;
         lane[source] = $urandom_range(7);
         tclass[source] = $urandom_range(7);
+        packet_multicast[source] = 0;
+        if (traffic.multicast_packet_percent != 0)
+          packet_multicast[source] = $urandom_range(99) < traffic.multicast_packet_percent;
       end
       entry_cell.source = source;
       entry_cell.seq = seq[source];
@@ -482,6 +510,7 @@ module tb_ero;
       entry_cell.tclass = tclass[source];
       entry_cell.length = entry_cell.last ? 16 * $urandom_range(16, 1) : 256;
       entry_cell.multicast = $urandom_range(99) < traffic.multicast_percent;
+      if (packet_multicast[source]) entry_cell.multicast = 1;
       seq[source] = (seq[source] + 1) & 16'hffff;
       packet_index[source]++;
       packet_left[source]--;
@@ -575,6 +604,17 @@ module tb_ero;
       error($sformatf("%0d packets missing", model.expected_packets.size()));
     if (model.expected_free.size() != 0)
       error($sformatf("%0d slots never freed", model.expected_free.size()));
+    foreach (model.done_expected[key]) begin
+      int seen = done_seen.exists(key) ? done_seen[key] : 0;
+      if (seen != model.done_expected[key])
+        error($sformatf("source %0d class %0d packet %0d reported done %0d times, expected %0d",
+                        key >> 19, (key >> 16) & 7, key & 16'hffff, seen, model.done_expected[key]));
+    end
+    foreach (done_seen[key]) begin
+      if (!model.done_expected.exists(key))
+        error($sformatf("source %0d class %0d packet %0d reported done, expected never",
+                        key >> 19, (key >> 16) & 7, key & 16'hffff));
+    end
     if (late_seen != model.late_drops)
       error($sformatf("late count %0d, expected %0d", late_seen, model.late_drops));
     if (overrun_seen != model.overrun_drops) begin
@@ -607,6 +647,8 @@ module tb_ero;
     if (packets_seen != 0) begin
       $display("  last cell to packet handover: %0d to %0d cycles", latency_min, latency_max);
     end
+    if (model.done_total != 0 || done_reports != 0)
+      $display("  %0d done reports, %0d expected", done_reports, model.done_total);
     $display(
         "  %0d arrivals, %0d releases, %0d packets, %0d freed, %0d late, %0d overruns, %0d skipped, %0d packet drops",
         arrivals, releases_seen, packets_seen, freed_slots, late_seen, overrun_seen, skipped_seen,
