@@ -258,13 +258,8 @@ module bvx_top
       .rst_n(rst_n)
   );
 
-  // Permit messages from the merge, and done reports from reassembly
+  // Permit messages from the merge
   bvx_msg_if permit_in (
-      .clk(clk),
-      .rst_n(rst_n)
-  );
-
-  bvx_mc_done_if mc_done (
       .clk(clk),
       .rst_n(rst_n)
   );
@@ -286,6 +281,12 @@ module bvx_top
   );
 
   bvx_peer_reset_if peer_reset_ero (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  // Lossless multicast packets finished by reassembly, for the permit unit
+  bvx_mc_done_if mc_done (
       .clk(clk),
       .rst_n(rst_n)
   );
@@ -475,12 +476,6 @@ module bvx_top
       .events(mcp_events)
   );
 
-  // Hold the done reports idle until reassembly is connected
-  assign mc_done.valid      = 1'b0;
-  assign mc_done.source     = '0;
-  assign mc_done.tclass     = '0;
-  assign mc_done.packet_seq = '0;
-
   // Restart handshake
   bvx_rst u_rst (
       .clk(clk),
@@ -540,6 +535,7 @@ module bvx_top
       .status(egress_status),
       .source_stats(source_stats),
       .peer_reset(peer_reset_ero),
+      .mc_done(mc_done),
       .events(ero_events)
   );
 
