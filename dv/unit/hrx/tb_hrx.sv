@@ -97,6 +97,7 @@ module tb_hrx;
   int                       starve_percent = 0;
   int                       starve_left = 0;
   bit                       one_beat = 1'b0;
+  bit                       noisy_sideband = 1'b0;
   bit                       holding = 1'b0;
   bit                       beat_taken = 1'b0;
   int                       holding_port = 0;
@@ -268,6 +269,15 @@ module tb_hrx;
     user.multicast = state.packet.multicast;
     user.mc_group = MCGROUP_W'(state.packet.group);
     user.error = tlast && state.packet.error;
+
+    // Scramble the sideband of later beats, which host receive must ignore
+    if (noisy_sideband && (state.beat > 0)) begin
+      user.dst_port = FPORT_W'(random_range(0, NUM_FPORTS - 1));
+      user.tclass = CLASS_W'(random_range(0, NUM_CLASSES - 1));
+      user.multicast = chance(50);
+      user.mc_group = MCGROUP_W'(random_range(0, NUM_MC_GROUPS - 1));
+      if (!tlast) user.error = chance(50);
+    end
     tuser = HRX_USER_W'(user);
     tid = LANE_W'(port);
     tvalid = 1'b1;
@@ -572,6 +582,13 @@ module tb_hrx;
     cfg_next.lane_enable = 8'b1010_1110;
     run_mix(CELL_SIZE_128, 7'b1111111, 150);
     cfg_next.lane_enable = '1;
+
+    // Sideband taken from the first beat, the error flag from the last
+    noisy_sideband = 1'b1;
+    $display("[tb_hrx] sideband of later beats scrambled");
+    run_mix(CELL_SIZE_128, 7'b0001011, 150);
+    run_mix(CELL_SIZE_192, 7'b1111111, 150);
+    noisy_sideband = 1'b0;
 
     // Programmed packet limit
     cfg_next.max_packet  = PKT_LEN_W'(1500);
