@@ -19,8 +19,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_egress_status_if.sv" -match "
 // The adapter sets of the multicast group table are not yet read by the dispatcher
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*"
 
-
 // The per-peer units connect their side of the peer restart one at a time, so a signal can
 // lack its reader in a build where some units have not connected yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_peer_reset_if.sv"
 
+
+// The dispatcher does not yet read the permits it may use, because its permit gate is not built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_permit_if.sv" -match "*'available'*"
