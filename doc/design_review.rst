@@ -46,8 +46,9 @@ First review
      - Restart handshake with a software-advanced restart number and unsynchronized
        reorder contexts that rebase, specified in the credit protocol document.
      - Model run ``restart``. ``unit-rst``. Top-level ``reset_mid_traffic`` resets the
-       device together with its peers. ``restart_device_alone`` and ``restart_peer_alone``
-       fail (README known issues).
+       device together with its peers, ``restart_device_alone`` resets the device alone
+       and ``restart_peer_alone`` one peer alone, each under traffic, and
+       ``restart_multicast`` resets the device alone with multicast running both ways.
    * - 4. Credits metered in bytes let four sources of 64-byte packets be granted 781 M
        cells a second against 533 M that admission takes.
      - High
@@ -128,7 +129,10 @@ Second review
      - High
      - Not built in this release. The plan is permits for lossless multicast packets
        in flight, each with a maximum-packet reservation at every egress.
-     - Top-level ``mc_incast_127`` fails as the case predicts (README known issues).
+     - Top-level ``mc_incast_127`` (127 sources into the device as the home),
+       ``mc_permit_source`` (the device as a source beside unicast, a peer as the home)
+       and ``mc_permit_pool_one`` (one permit per class, so sources wait). All three fail
+       until the permit unit is built (README known issues).
    * - 4. Reserving a maximum packet per open flow limits all-to-all traffic to about
        231 Gb/s.
      - High
@@ -142,7 +146,7 @@ Second review
      - Restart becomes an acknowledged handshake with an epoch per adapter pair, and
        cells and messages of another epoch are dropped.
      - Model runs ``restart`` and ``restart_no_epoch``. ``unit-lnk`` epoch checks.
-       Top-level ``restart_stale_cell`` fails (README known issues).
+       Top-level ``restart_stale_cell``.
    * - 6. A flow closes when two of 36 cells have arrived, because arrived equals
        granted, and its room is given away.
      - High

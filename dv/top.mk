@@ -93,6 +93,7 @@ TOP_TESTS := \
   pause_reaction_one_beat \
   credit_after_drain \
   restart_device_alone \
+  restart_multicast \
   restart_peer_alone \
   restart_stale_cell \
   unreachable_flush

@@ -203,11 +203,22 @@ static int find_unicast(adapter_t *a) {
 /* Lossless multicast needs a permit while permits are enabled */
 static int permit_needed(int tclass) { return env.permit_on && ((env.cfg.lossless >> tclass) & 1); }
 
+/* The repeat period of an ask, less the largest difference in plane delay */
+enum { PERMIT_REASK = 65536 - 4096 };
+
+/* A multicast packet waits until every member of its group is open */
+static int members_open(const adapter_t *a, int group) {
+  if (!env.restart_on) return 1;
+  for (int d = 0; d < env.cfg.adapters; d++)
+    if (group_member(&env.cfg.group[group], d) && !adapter_open(a, d)) return 0;
+  return 1;
+}
+
 static int find_multicast(adapter_t *a) {
   for (int k = 0; k < MAX_CLASSES; k++) {
     int c = (a->mc_rr + k) % MAX_CLASSES;
     if (permit_needed(c) && !a->permits[c]) continue;
-    if (a->mc_head[c] && env.now >= a->mc_stop_until[c]) return c;
+    if (a->mc_head[c] && env.now >= a->mc_stop_until[c] && members_open(a, a->mc_head[c]->group)) return c;
   }
   return -1;
 }
@@ -387,8 +398,10 @@ static void receive_permit(adapter_t *a, int src, const message_t *m) {
   }
   if (m->type == MSG_PERMIT_ASK) {
     if (a->id != env.permit_home) tb_error("adapter %d: permit ask from adapter %d, the home is %d", a->id, src, env.permit_home);
-    if ((a->permit_asked[c][src / 32] >> (src % 32)) & 1)
+    /* A source repeats an ask only after a whole period of its 65,536-cycle timer */
+    if (((a->permit_asked[c][src / 32] >> (src % 32)) & 1) && env.now < a->permit_ask_time[c][src] + PERMIT_REASK)
       tb_error("adapter %d: second permit ask of class %d from adapter %d while one is outstanding", a->id, c, src);
+    if (!((a->permit_asked[c][src / 32] >> (src % 32)) & 1)) a->permit_ask_time[c][src] = env.now;
     a->permit_asked[c][src / 32] |= 1u << (src % 32);
   } else if (m->type == MSG_PERMIT_GIVE) {
     if (src != env.permit_home || !a->permit_asking[c])

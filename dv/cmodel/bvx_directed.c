@@ -74,10 +74,15 @@ enum {
   STATS_HOLD_END = 36000,
   STATS_END = 50000,
   ADMIT_GUARANTEED = 20,
+  ADMIT_VOQ_SHIFT = 15,
+  ADMIT_CLASS_SHIFT = 8,
   ADMIT_XOFF = 16,
   ADMIT_XON = 8,
-  ADMIT_HEADROOM = 12,
+  ADMIT_HEADROOM = 40,
   ADMIT_LENGTH = 1000,
+  ADMIT_GAP = 40,
+  ADMIT_HELD = 44,
+  BUFFER_SLOTS = 16384,
   LOSSY_ADMIT_CLASS = 5,
   LOSSLESS_ADMIT_CLASS = 6,
   HOLD_DOWN = 1500,
@@ -102,18 +107,29 @@ typedef struct {
 
 static stats_state_t stats;
 
-/* Admit as the device must while nothing leaves, so slots only grow */
+static int at_least(int a, int b) { return a > b ? a : b; }
+
+/* Admit as the device must while nothing leaves, so slots only grow. Packets of one lane are sent far apart, so that
+   every count has settled by the next first beat. */
 static int stats_admit(test_t *t, packet_t *p) {
   (void)t;
   if (!stats.admitting || p->mc) return VERDICT_GOOD;
   int cells = cells_of(p->length);
   int voq = p->dst_port * MAX_CLASSES + p->tclass;
   int source = p->src_lane * MAX_CLASSES + p->tclass;
+  int margin = cells_of(env.cfg.max_packet) + 4;
+  int held = 0;
+  for (int c = 0; c < MAX_CLASSES; c++) held += stats.class_slots[c];
+  int free_slots = BUFFER_SLOTS - held;
+
+  /* Apply the first-beat rules, then the queue limit at the packet end */
   if ((env.cfg.lossless >> p->tclass) & 1) {
-    if (stats.source_slots[source] + cells > ADMIT_XOFF + ADMIT_HEADROOM) return VERDICT_HEADROOM;
+    if (stats.source_slots[source] > ADMIT_XOFF + ADMIT_HEADROOM - margin) return VERDICT_HEADROOM;
   } else {
-    if (stats.voq_slots[voq] + cells > ADMIT_GUARANTEED) return VERDICT_ADMIT_VOQ;
-    if (stats.class_slots[p->tclass] + cells > ADMIT_GUARANTEED) return VERDICT_ADMIT_CLASS;
+    if (stats.class_slots[p->tclass] > at_least(ADMIT_GUARANTEED, free_slots >> ADMIT_CLASS_SHIFT) - margin)
+      return VERDICT_ADMIT_CLASS;
+    if (stats.voq_slots[voq] + cells > at_least(ADMIT_GUARANTEED, free_slots >> ADMIT_VOQ_SHIFT))
+      return VERDICT_ADMIT_VOQ;
   }
   stats.voq_slots[voq] += cells;
   stats.class_slots[p->tclass] += cells;
@@ -127,8 +143,8 @@ static void stats_config(test_t *t) {
   apb_write(REG_ERO_REASSEMBLY, 0x4000);
 }
 
-static void send_directed(int lane, int port, int tclass, int count) {
-  for (int k = 0; k < count; k++) host_send(lane, sb_new_packet(env.cfg.dut_id, lane, port, tclass, ADMIT_LENGTH));
+static void send_directed(int lane, int port, int tclass) {
+  host_send(lane, sb_new_packet(env.cfg.dut_id, lane, port, tclass, ADMIT_LENGTH));
 }
 
 /* Cells that reach the device but are not for it, and messages it does not handle */
@@ -240,18 +256,24 @@ static void stats_events(test_t *t) {
     tb_note("admission limits on: guaranteed %d slots, XOFF %d, XON %d, headroom %d; ports %d, %d and %d get no "
             "credit",
             ADMIT_GUARANTEED, ADMIT_XOFF, ADMIT_XON, ADMIT_HEADROOM, stats.ports[0], stats.ports[1], stats.ports[2]);
-    apb_write(REG_ING_ADMIT, 0xff);
+    apb_read(REG_ING_OCCUPANCY, 0, 0x7fff, "ING_OCCUPANCY with the buffer drained");
+    apb_write(REG_ING_ADMIT, ADMIT_VOQ_SHIFT | (ADMIT_CLASS_SHIFT << 4));
     apb_write(REG_ING_LIMITS, ADMIT_GUARANTEED | (1u << 15));
     apb_write(REG_ING_XOFF, ADMIT_XOFF | ((uint32_t)ADMIT_XON << 16));
     apb_write(REG_ING_HEADROOM, ADMIT_HEADROOM);
     t->ignore_pause = 1;
   }
-  if (cycle == STATS_ADMIT_SEND) {
-    stats.admitting = 1;
-    send_directed(0, stats.ports[0], LOSSY_ADMIT_CLASS, 8);
-    send_directed(4, stats.ports[2], LOSSLESS_ADMIT_CLASS, 10);
+
+  /* Send 8 lossy packets to one queue, 10 lossless packets from another lane, then 3 lossy packets to a second queue */
+  if (cycle == STATS_ADMIT_SEND) stats.admitting = 1;
+  for (int k = 0; k < 10; k++) {
+    if (cycle != STATS_ADMIT_SEND + k * ADMIT_GAP) continue;
+    if (k < 8) send_directed(0, stats.ports[0], LOSSY_ADMIT_CLASS);
+    send_directed(4, stats.ports[2], LOSSLESS_ADMIT_CLASS);
   }
-  if (cycle == STATS_ADMIT_SEND + 400) send_directed(2, stats.ports[1], LOSSY_ADMIT_CLASS, 3);
+  for (int k = 0; k < 3; k++)
+    if (cycle == STATS_ADMIT_SEND + 600 + k * ADMIT_GAP) send_directed(2, stats.ports[1], LOSSY_ADMIT_CLASS);
+  if (cycle == STATS_ADMIT_END - 200) apb_read(REG_ING_OCCUPANCY, ADMIT_HELD, 0x7fff, "ING_OCCUPANCY under the limits");
   if (cycle == STATS_ADMIT_END) {
     tb_note("admission limits off, the blocked ports get credit again");
     stats.admitting = 0;
@@ -402,6 +424,9 @@ static int stats_finish(test_t *t) {
   failed |= expect_count("RESTART_STALE", g[CNT_RESTART_STALE], 0);
   failed |= expect_count("RESTART_OUT", g[CNT_RESTART_OUT], 0);
   failed |= expect_count("DSP_FLUSHES", g[CNT_DSP_FLUSHES], 0);
+  failed |= expect_count("IBM_FLUSHED", g[CNT_IBM_FLUSHED], 0);
+  failed |= expect_count("MCP_GIVEN", g[CNT_MCP_GIVEN], 0);
+  failed |= expect_count("MCP_UNMATCHED", g[CNT_MCP_UNMATCHED], 0);
 
   /* Counters must not move once everything is quiet */
   for (int i = 0; i < NUM_COUNTERS; i++)
@@ -795,7 +820,8 @@ enum {
   PAUSE_XOFF = 2000,
   PAUSE_XON = 1000,
   PAUSE_REACTION_LIMIT = 256,
-  PAUSE_HEADROOM_LIMIT = 400,
+  PAUSE_HEADROOM_LIMIT = 256 + 5 + 3 * 72 + 4,
+  PAUSE_COUNT_LAG = 3,
   PAUSE_SMALL_HEADROOM = 100,
   PAUSE_CLASS_FIRST = 1,
   PAUSE_CLASS_SECOND = 0,
@@ -814,7 +840,9 @@ typedef struct {
   int slots;
   int admitted;
   int refused;
+  int maybe;
   int refused_total;
+  int maybe_total;
   int after_rise;
   uint64_t rise;
   uint64_t crossed;
@@ -833,12 +861,19 @@ typedef struct {
 
 static pause_state_t pr;
 
+/* The headroom rule sees the lane's count up to three cycles late, so the first packets past its limit may go either
+   way. Once one is refused the count stops growing, so every later one is refused too. */
 static int pause_admit(test_t *t, packet_t *p) {
   (void)t;
   if (!pr.sending || p->tclass != pr.tclass) return VERDICT_GOOD;
-  if (pr.slots + 1 > PAUSE_XOFF + pr.headroom) {
+  int limit = PAUSE_XOFF + pr.headroom - cells_of(env.cfg.max_packet) - 4;
+  if (pr.slots > limit + PAUSE_COUNT_LAG) {
     pr.refused++;
     return VERDICT_HEADROOM;
+  }
+  if (pr.slots > limit) {
+    p->optional = 1;
+    pr.maybe++;
   }
   pr.slots++;
   pr.admitted++;
@@ -852,7 +887,7 @@ static void pause_round(int headroom, int tclass) {
   pr.round++;
   pr.tclass = tclass;
   pr.headroom = headroom;
-  pr.slots = pr.admitted = pr.refused = pr.after_rise = 0;
+  pr.slots = pr.admitted = pr.refused = pr.maybe = pr.after_rise = 0;
   pr.rise = pr.crossed = pr.fall = pr.released = pr.xon_cells_at = 0;
   pr.sending = 1;
   block_port(pr.port, 1);
@@ -939,9 +974,11 @@ static void pause_events(test_t *t) {
   }
   if (pr.released && pr.fall == env.now) {
     int expect_refused = pr.round == 1 ? 0 : -1;
-    tb_note("round %d: %d packets admitted (%d after the rise), %d refused, headroom used %d of %d slots", pr.round,
-            pr.admitted, pr.after_rise, pr.refused, pr.slots > PAUSE_XOFF ? pr.slots - PAUSE_XOFF : 0, pr.headroom);
-    if (expect_refused == 0 && pr.refused) {
+    tb_note("round %d: %d packets admitted (%d after the rise, the last %d of them may be refused), %d refused, headroom "
+            "used %d of %d slots",
+            pr.round, pr.admitted, pr.after_rise, pr.maybe, pr.refused, pr.slots > PAUSE_XOFF ? pr.slots - PAUSE_XOFF : 0,
+            pr.headroom);
+    if (expect_refused == 0 && (pr.refused || pr.maybe)) {
       tb_error("%d lossless packets refused with the headroom at the specification's %d slots", pr.refused,
                PAUSE_HEADROOM_LIMIT);
       pr.failed = 1;
@@ -956,6 +993,7 @@ static void pause_events(test_t *t) {
       pr.failed = 1;
     }
     pr.refused_total += pr.refused;
+    pr.maybe_total += pr.maybe;
   }
 }
 
@@ -974,7 +1012,8 @@ static int pause_finish(test_t *t) {
   int failed = pr.failed;
   (void)t;
   if (env.model_device) return 0;
-  failed |= expect_count("IBM_DROP_HEADROOM", env_counter(CNT_IBM_DROP_HEADROOM), (uint64_t)pr.refused_total);
+  failed |= expect_range("IBM_DROP_HEADROOM", env_counter(CNT_IBM_DROP_HEADROOM), (uint64_t)pr.refused_total,
+                         (uint64_t)(pr.refused_total + pr.maybe_total));
   failed |= expect_count("EOQ_STALLS", env_counter(CNT_EOQ_STALLS), 0);
   failed |= expect_count("ERO_LATE", env_counter(CNT_ERO_LATE), 0);
   tb_note("round 3: %llu packets delivered to the device host, egress high-water %u slots, largest fabric delay %llu "
@@ -1275,10 +1314,35 @@ static void restart_device_events(test_t *t) {
   if (env_traffic_cycle() >= 0) env.restart_live = 1;
 }
 
+/* Every peer must see the device's new epoch start at sequence number 0 */
+static int restart_device_finish(test_t *t) {
+  int failed = restart_finish(t);
+  if (env.model_device) return failed;
+  for (int k = 0; k < env.cfg.adapters - 1; k++) {
+    int a = peer_number(k);
+    if (env.epoch_low[a] == 0) continue;
+    tb_error("the lowest unicast sequence number of the device's new epoch toward adapter %d is %d, expected 0", a,
+             env.epoch_low[a]);
+    failed = 1;
+  }
+  tb_note("the device's new epoch started at sequence number 0 toward all %d peers", env.cfg.adapters - 1);
+  return failed;
+}
+
 void restart_device_alone(test_t *t) {
   restart_common(t);
   t->reset_at = RESTART_RESET_AT;
   t->step = restart_device_events;
+  t->finish = restart_device_finish;
+}
+
+/* The device is reset alone while multicast runs both ways beside unicast */
+void restart_multicast(test_t *t) {
+  restart_device_alone(t);
+  t->groups = 6;
+  t->dut_member = 0.5;
+  t->mc_share = 0.2;
+  t->peer_mc_share = 0.2;
 }
 
 /* One peer is reset alone and comes back with a new number */
@@ -1453,6 +1517,14 @@ static int flush_finish(test_t *t) {
     failed = 1;
   }
   failed |= expect_count("DSP_FLUSHES", env_counter(CNT_DSP_FLUSHES), 1);
+  uint64_t undelivered = 0;
+  for (uint64_t id = 0xb5c3000000000000ULL; sb_find(id); id++) {
+    packet_t *p = sb_find(id);
+    if (p->src_adapter == env.cfg.dut_id && p->dst_adapter == fl.lost && !p->mc && p->flow >= 0 &&
+        p->state != PKT_DELIVERED && p->offered >= env.flush_from && p->offered <= env.flush_to)
+      undelivered++;
+  }
+  failed |= expect_range("IBM_FLUSHED", env_counter(CNT_IBM_FLUSHED), 1, undelivered);
   return failed;
 }
 

@@ -163,7 +163,7 @@ void bvx_apb_complete(const svBitVecVal *rdata, svBit slverr) {
              op->addr, (unsigned long long)op->at_cycle);
     return;
   }
-  if (op->kind == APB_WRITE && op->addr == REG_RESTART_CONFIG) env.dut_restart_enabled = (int)(op->data & 1);
+  if (op->kind == APB_WRITE && op->addr == REG_RESTART_CONFIG) dut_restart_enable((int)(op->data & 1));
   if (op->kind == APB_READ && (value & op->mask) != (op->data & op->mask))
     tb_error("register %s at %04x reads %08x, expected %08x (mask %08x)", op->what, op->addr, value, op->data,
              op->mask);
@@ -378,6 +378,7 @@ static void device_reset_effects(void) {
     if (env.peer[a] && a != env.cfg.dut_id) adapter_forget(env.peer[a], env.cfg.dut_id);
   env.dut_restart_enabled = 0;
   memset(env.dut_has_record, 0, sizeof env.dut_has_record);
+  for (int a = 0; a < MAX_ADAPTERS; a++) env.epoch_low[a] = -1;
   memset(env.first_seq_valid, 0, sizeof env.first_seq_valid);
   memset(&env.tally, 0, sizeof env.tally);
   ero_reset();

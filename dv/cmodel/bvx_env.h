@@ -168,6 +168,7 @@ typedef struct {
   uint64_t restarts_stale;
   int permit_free[MAX_CLASSES];
   uint32_t permit_asked[MAX_CLASSES][4];
+  uint64_t permit_ask_time[MAX_CLASSES][MAX_ADAPTERS];
   int permit_rr[MAX_CLASSES];
   int permits[MAX_CLASSES];
   int permit_asking[MAX_CLASSES];
@@ -463,6 +464,7 @@ typedef struct {
   cell_t stale_cell;
   int stale_valid;
   int stale_link;
+  int epoch_low[MAX_ADAPTERS];
   int permit_on;
   int permit_home;
   int permit_pool;
@@ -537,6 +539,7 @@ void group_write(int group, const uint32_t *adapters, const uint8_t *lanes);
 
 /* Device links */
 void dut_links_reset(void);
+void dut_restart_enable(int on);
 void ero_settle(void);
 void ero_reset(void);
 void rebase_skips(uint64_t *low, uint64_t *high);
@@ -582,6 +585,7 @@ void mc_backpressure(test_t *t);
 void pause_reaction_one_beat(test_t *t);
 void credit_after_drain(test_t *t);
 void restart_device_alone(test_t *t);
+void restart_multicast(test_t *t);
 void restart_peer_alone(test_t *t);
 void restart_stale_cell(test_t *t);
 void unreachable_flush(test_t *t);

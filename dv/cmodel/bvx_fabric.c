@@ -146,6 +146,9 @@ void planes_flush_adapter(int adapter) {
         flush_queue(&plane->out_ctrl[a][s], dut);
       }
   }
+
+  /* Forget the adapter sets taken for its packets, since its multicast numbers start again from the reset */
+  memset(env.capture[adapter], 0, sizeof env.capture[adapter]);
 }
 
 /* Output queues also hold the cells still crossing the plane, one per three cycles of latency */
@@ -323,7 +326,8 @@ static void check_epoch_out(int l, const header_t *h) {
 /* Bind a lossless multicast packet of the device to the permit it must hold */
 static void dut_permit_start(int l, const header_t *h) {
   int c = (int)(h->tclass & 7);
-  int members = permit_members((int)h->mc_group);
+  /* The device's own done report never leaves it, so only the peers among the members are followed */
+  int members = permit_members((int)h->mc_group) - group_member(&env.cfg.group[h->mc_group], env.cfg.dut_id);
   env.dut_starts[c]++;
   if (env.permit_home != env.cfg.dut_id && env.dut_starts[c] > env.dut_gives[c])
     tb_error("link %d: device starts lossless multicast packet %u of class %d holding no permit (%llu started, %llu "
@@ -412,6 +416,10 @@ static void dut_cell_done(int l) {
     if (!mc && (int)h.dst_adapter == env.watch_adapter && env.dut_has_record[env.watch_adapter] &&
         (h.reserved & 0xff) == env.watch_number && (env.watch_seq < 0 || (int)h.seq < env.watch_seq))
       env.watch_seq = (int)h.seq;
+    if (!mc && env.reset_count > 1 && (h.reserved >> 8) == env.cfg.restart_number) {
+      int *low = &env.epoch_low[h.dst_adapter & (MAX_ADAPTERS - 1)];
+      if (*low < 0 || (int)h.seq < *low) *low = (int)h.seq;
+    }
     if (h.first && h.length >= 8) {
       uint64_t id = 0;
       for (int i = 0; i < 8; i++) id |= (uint64_t)c->payload[i] << (8 * i);
@@ -701,12 +709,28 @@ static int dut_epoch_matches(const cell_t *c) {
   return c->h.type == CELL_MULTICAST || receiver == env.cfg.restart_number;
 }
 
+/* Restart messages that arrived with the handshake off, which the handshake unit may still take as on */
+enum { RESTART_TAKE_DELAY = 6, LATE_RESTARTS = 16 };
+
+typedef struct {
+  cell_t cell;
+  message_t message;
+  uint64_t time;
+} late_restart_t;
+
+static late_restart_t late_restarts[LATE_RESTARTS];
+static int late_restart_count;
+
 static void dut_restart_message(const cell_t *c, const message_t *m) {
   port_tally_t *t = &env.tally;
   int src = (int)c->h.src_adapter;
   unsigned number = (m->total[0] >> 16) & 0xff;
   if (!env.dut_restart_enabled) {
     t->rx_unhandled++;
+    late_restart_t *r = &late_restarts[late_restart_count++ % LATE_RESTARTS];
+    r->cell = *c;
+    r->message = *m;
+    r->time = env.now;
     return;
   }
   t->restart_in++;
@@ -722,6 +746,21 @@ static void dut_restart_message(const cell_t *c, const message_t *m) {
   } else if (number != env.dut_recorded[src]) {
     t->restart_stale++;
   }
+}
+
+/* The handshake unit takes a restart message some cycles after its trailer, so one that came just before the enable
+   counts as taken */
+void dut_restart_enable(int on) {
+  int was = env.dut_restart_enabled;
+  env.dut_restart_enabled = on;
+  if (!on || was) return;
+  for (int k = 0; k < LATE_RESTARTS && k < late_restart_count; k++) {
+    late_restart_t *r = &late_restarts[k];
+    if (env.now > r->time + RESTART_TAKE_DELAY) continue;
+    env.tally.rx_unhandled--;
+    dut_restart_message(&r->cell, &r->message);
+  }
+  late_restart_count = 0;
 }
 
 /* Follow the permits and done reports that reach the device as a source */

@@ -617,6 +617,17 @@ static int permit_finish(void) {
   int peak = 0;
   for (int c = 0; c < MAX_CLASSES; c++)
     if (env.permit_peak[c] > peak) peak = env.permit_peak[c];
+  if (!env.model_device) {
+    uint64_t given = 0;
+    for (int c = 0; c < MAX_CLASSES; c++) given += env.permit_gives[c];
+    if (env.permit_home != env.cfg.dut_id) given = 0;
+    if (env_counter(CNT_MCP_GIVEN) != (uint32_t)given || env_counter(CNT_MCP_UNMATCHED)) {
+      tb_error("MCP_GIVEN reads %u and MCP_UNMATCHED %u, the peers received %llu permits from the device and sent "
+               "nothing it could not match",
+               env_counter(CNT_MCP_GIVEN), env_counter(CNT_MCP_UNMATCHED), (unsigned long long)given);
+      failed = 1;
+    }
+  }
   tb_note("permits: device asked %llu times and started %llu lossless multicast packets, sent %llu done reports; "
           "peers waited %llu times, longest wait %llu cycles, at most %d permits of one class out from the device",
           (unsigned long long)asks, (unsigned long long)starts, (unsigned long long)env.dut_dones_out,
@@ -1780,6 +1791,7 @@ static test_t tests[] = {
     {.name = "pause_reaction_one_beat", .setup = pause_reaction_one_beat},
     {.name = "credit_after_drain", .setup = credit_after_drain},
     {.name = "restart_device_alone", .setup = restart_device_alone},
+    {.name = "restart_multicast", .setup = restart_multicast},
     {.name = "restart_peer_alone", .setup = restart_peer_alone},
     {.name = "restart_stale_cell", .setup = restart_stale_cell},
     {.name = "unreachable_flush", .setup = unreachable_flush},
