@@ -1280,10 +1280,8 @@ The top level has flat ports and connects the units through interface instances.
 logic is the timer hold of reorder, which is the admission stall or the local ``xoff`` of
 any link. The credit scheduler forms its write-off clock from the same two conditions.
 
-The permit unit takes messages from the merge and sends them through the dispatcher. Its
-done input is held idle, because reassembly has no done report in this build, so a
-lossless multicast packet that needs a permit never frees it. Keep ``MC_PERMIT`` [0]
-clear.
+The permit unit takes messages from the merge, sends them through the dispatcher and
+takes the done reports of reassembly.
 
 Pipeline latencies
 ------------------
