@@ -1508,6 +1508,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_dsp``            187,854    35,905     4       20,017   393          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
+``bvx_mcp``            40,130     5,097      0       5,554    919          0
 ``bvx_hlt``            27,645     4,001      0       5,172    838          0
 ``bvx_ero``            1,428,779  1,470,728  462     133,204  -5,221       116,380
 ``bvx_eoq``                                                   not timed
@@ -1520,8 +1521,10 @@ The rows of ``bvx_vca`` and ``bvx_ero`` come from a later run of those two units
 (``SYN_UNITS="ibm vca eoq ero"``, four at a time) on the final RTL of this release, in which
 ``bvx_ibm`` and ``bvx_eoq`` were stopped to free memory for the test runs. The other rows
 come from a run on the tree after the dispatcher and credit scheduler fixes were merged.
+The ``bvx_mcp`` row comes from a run of that unit alone (``SYN_UNITS=mcp``), which is not
+in the default unit list of ``syn/synth.sh``.
 
-Seven units meet 533 MHz. Three do not:
+Eight units meet 533 MHz. Three do not:
 
 * ``bvx_ecs`` misses by 847 ps at 10,936 endpoints. Its worst path runs from the address
   stage in front of the flow table through the address compare and the bank choice of the

@@ -238,8 +238,9 @@ packet that the last positive balance may start, plus ``K`` cells per credit.
 The second holds because a source only sends cells that an echo covered.
 
 A grant, or a raise of the echo, may only be issued if buffer occupancy plus
-the sum of all reservations, after the change, stays within the buffer. The
-throttling thresholds are applied on top of this bound. Accepting a cell never
+the sum of all reservations, after the change, stays within the buffer. While
+lossless multicast permits are enabled, their slots are taken off the buffer for this
+check. The throttling thresholds are applied on top of this bound. Accepting a cell never
 changes occupancy plus reservations.
 
 Closing a flow and write-off
