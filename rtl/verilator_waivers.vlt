@@ -23,6 +23,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*
 // lack its reader in a build where some units have not connected yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_peer_reset_if.sv"
 
-
-// The dispatcher does not yet read the permits it may use, because its permit gate is not built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_permit_if.sv" -match "*'available'*"
