@@ -548,6 +548,28 @@ avoids the link that the flow status took in the same cycle, so two messages can
 per cycle. An unreachable message is dropped rather than held, so it never blocks the
 lane.
 
+Lossless multicast permits
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``MC_PERMIT`` [0] is set, the multicast queue of a lossless class joins the choice
+only while ``available`` of its class is high in ``bvx_permit_if``, and its service asks
+for exactly one packet. A pending bit per class is set when the queue is chosen and
+cleared when the packet's permit is bound, and the class stays out of the choice while it
+is set. The token can come back before the packet's first cell has left the sprayer, and
+``available`` would then still show the permit that this packet is about to take. A
+service that ends with no packet clears the bit as well. ``wanted`` is high for each
+permit class whose token waits in the multicast mask.
+
+The sprayer binds the permit when the packet's first cell leaves the output stage, sent
+or dropped after ``DSP_HOLD_DOWN``. The bind carries the class, the packet number (the
+multicast sequence number of the first cell) and the number of receivers, which is the
+number of adapters set both in the group's adapter set and in ``ACTIVE_ADAPTERS``. The
+count is taken over two cycles, as sixteen counts of eight bits and then a tree of adds,
+so ``bind_valid`` follows the first cell by two cycles. A first cell that is dropped
+reaches nobody and binds with no receivers, so its permit returns at once. A packet that
+loses later cells still reaches its receivers in part, and their reassembly reports it as
+dropped.
+
 
 Fabric link layer (bvx_lnk)
 ---------------------------

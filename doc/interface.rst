@@ -1233,6 +1233,14 @@ counted once in ``DSP_MC_DROPS``. Cells of the packet that had already left stay
 the dropped cells keep the multicast sequence numbers they were given, so receivers see
 a gap. A link that comes to cover the group during the wait takes the cell.
 
+While ``MC_PERMIT`` [0] is set, a multicast packet of a lossless class leaves the buffer
+only while the adapter holds an unbound permit of its class, and each permit starts one
+packet. The permit is bound to the packet when its first cell leaves the sprayer. The
+bind names the class, the sequence number of the first cell and the number of adapters
+set both in the group's adapter set and in ``ACTIVE_ADAPTERS``. A first cell that is
+dropped after ``DSP_HOLD_DOWN`` binds its permit with no adapters. Multicast of lossy
+classes does not take permits.
+
 Unreachable flush
 ~~~~~~~~~~~~~~~~~
 

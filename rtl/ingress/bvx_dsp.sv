@@ -40,6 +40,10 @@ module bvx_dsp
   logic                    flush_event;
   logic                    restart;
   logic                    restart_done;
+  logic [NUM_CLASSES-1:0]  permit_classes;
+
+  // Lossless classes wait for permits to start multicast
+  assign permit_classes = cfg.mc_permit_enable ? cfg.lossless : '0;
 
   // Service selection
   bvx_dsp_ready u_ready (
@@ -47,6 +51,11 @@ module bvx_dsp
     .rst_n(rst_n),
     .cfg(cfg),
     .mc_pause(mc_pause),
+    .permit_classes(permit_classes),
+    .permit_available(permit.available),
+    .permit_bound(permit.bind_valid),
+    .permit_bound_class(permit.bind_class),
+    .permit_wanted(permit.wanted),
     .token(token),
     .service(service),
     .service_done(service_done)
@@ -85,6 +94,11 @@ module bvx_dsp
     .peer_open(peer_reset.open),
     .restart(restart),
     .restart_adapter(peer_reset.adapter),
+    .permit_classes(permit_classes),
+    .bind_valid(permit.bind_valid),
+    .bind_class(permit.bind_class),
+    .bind_packet_seq(permit.bind_packet_seq),
+    .bind_members(permit.bind_members),
     .cell_ready(cell_ready),
     .cell_valid(cell_valid),
     .header(header),
@@ -109,13 +123,6 @@ module bvx_dsp
     .message_sent(message_sent),
     .message_dropped(message_dropped)
   );
-
-  // Lossless multicast runs without permits for now
-  assign permit.wanted          = '0;
-  assign permit.bind_valid      = 1'b0;
-  assign permit.bind_class      = '0;
-  assign permit.bind_packet_seq = '0;
-  assign permit.bind_members    = '0;
 
   // Fan out to the links
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link

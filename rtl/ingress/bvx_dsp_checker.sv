@@ -41,7 +41,14 @@ module bvx_dsp_checker
   input logic [1:0]                             message_dropped,
   input peer_message_t [1:0]                    held_message,
   input logic                                   request_push,
-  input logic                                   request_in_ready
+  input logic                                   request_in_ready,
+  input logic [NUM_CLASSES-1:0]                 permit_classes,
+  input logic [NUM_CLASSES-1:0]                 permit_available,
+  input logic                                   permit_pop,
+  input logic [CLASS_W-1:0]                     permit_pop_class,
+  input logic                                   bind_valid,
+  input logic [CLASS_W-1:0]                     bind_class,
+  input logic [ADAPTER_W:0]                     bind_members
 );
 
   logic [NUM_IQUEUES-1:0]             token_inside;
@@ -56,6 +63,16 @@ module bvx_dsp_checker
   logic                               cell_reaches;
   logic                               last_unicast;
   logic [ADAPTER_W-1:0]               last_adapter;
+  logic [NUM_CLASSES-1:0]             permit_started;
+  logic                               service_permit;
+  logic [CLASS_W-1:0]                 service_class;
+  logic                               done_permit;
+  logic [CLASS_W-1:0]                 done_class;
+
+  assign service_class  = service_queue[CLASS_W-1:0];
+  assign service_permit = service_queue[IQUEUE_W-1] && permit_classes[service_class];
+  assign done_class     = done_queue[CLASS_W-1:0];
+  assign done_permit    = done_queue[IQUEUE_W-1] && permit_classes[done_class];
 
   assign cell_sent = (cell_valid != '0);
 
@@ -83,7 +100,11 @@ module bvx_dsp_checker
       next_index         <= '0;
       last_unicast       <= 1'b0;
       last_adapter       <= '0;
+      permit_started     <= '0;
     end else begin
+      if (bind_valid) permit_started[bind_class] <= 1'b0;
+      if (done_valid && done_permit && done_packets == '0) permit_started[done_class] <= 1'b0;
+      if (service_valid && service_ready && service_permit) permit_started[service_class] <= 1'b1;
       if (done_valid) begin
         token_inside[done_queue] <= 1'b0;
         in_service[done_queue]   <= 1'b0;
@@ -147,6 +168,24 @@ module bvx_dsp_checker
 
   a_service_burst :
   assert property (@(posedge clk) disable iff (!rst_n) service_valid |-> service_max_packets != '0);
+
+  // A lossless multicast packet starts only on an available permit, one at a time per class, and
+  // each started packet binds once
+  a_permit_pop_available :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      permit_pop && permit_classes[permit_pop_class] |-> permit_available[permit_pop_class]);
+
+  a_permit_one_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      service_valid && service_permit |-> service_max_packets == 8'd1);
+
+  a_permit_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      service_valid && service_ready && service_permit |-> !permit_started[service_class]);
+
+  a_permit_bind_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_valid |-> permit_started[bind_class] && 32'(bind_members) <= NUM_ADAPTERS);
 
   bvx_handshake_checker #(
     .WIDTH(IQUEUE_W + BALANCE_W + 8)
@@ -255,5 +294,12 @@ bind bvx_dsp bvx_dsp_checker u_dsp_checker (
   .message_dropped(message_dropped),
   .held_message(u_ctl.held),
   .request_push(u_ready.request_push),
-  .request_in_ready(u_ready.request_in_ready)
+  .request_in_ready(u_ready.request_in_ready),
+  .permit_classes(permit_classes),
+  .permit_available(permit.available),
+  .permit_pop(u_ready.pop_multicast),
+  .permit_pop_class(u_ready.multicast_index),
+  .bind_valid(permit.bind_valid),
+  .bind_class(permit.bind_class),
+  .bind_members(permit.bind_members)
 );

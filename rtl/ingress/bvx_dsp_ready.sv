@@ -7,6 +7,11 @@ module bvx_dsp_ready
   input  logic                 rst_n,
   input  config_t              cfg,
   input  logic [NUM_MCQS-1:0]  mc_pause,
+  input  logic [NUM_MCQS-1:0]  permit_classes,
+  input  logic [NUM_MCQS-1:0]  permit_available,
+  input  logic                 permit_bound,
+  input  logic [CLASS_W-1:0]   permit_bound_class,
+  output logic [NUM_MCQS-1:0]  permit_wanted,
   bvx_token_if.sink            token,
   bvx_service_if.source        service,
   bvx_service_done_if.sink     service_done
@@ -47,6 +52,8 @@ module bvx_dsp_ready
   logic [NUM_MCQS-1:0]                 multicast_away;
   logic [NUM_MCQS-1:0]                 multicast_open;
   logic [NUM_MCQS-1:0]                 multicast_active;
+  logic [NUM_MCQS-1:0]                 multicast_allowed;
+  logic [NUM_MCQS-1:0]                 permit_pending;
 
   // Link RAM
   logic                 link_write;
@@ -216,7 +223,7 @@ module bvx_dsp_ready
 
   // A multicast class waits while any adapter reports backpressure for it. A class whose token is in
   // service or on its way back stays active for the weighted choices.
-  assign multicast_open   = multicast_ready & ~mc_pause;
+  assign multicast_open   = multicast_ready & ~mc_pause & multicast_allowed;
   assign multicast_active = multicast_away & ~mc_pause;
   assign unicast_busy     = (class_busy != '0);
   assign multicast_busy   = (multicast_open != '0);
@@ -312,6 +319,34 @@ module bvx_dsp_ready
                             && !(unicast_busy && multicast_busy) && (services_open == '0);
 
   // ---------------------------------------------------------------------------
+  // Lossless multicast permits
+  // ---------------------------------------------------------------------------
+
+  // A permit class starts a packet only on an unbound permit, and not again until the sprayer has bound
+  // the last one. The token can be back before the packet's first cell leaves the sprayer, while
+  // the permit that the packet will take still shows as available.
+  assign multicast_allowed = ~permit_classes | (permit_available & ~permit_pending);
+  assign permit_wanted     = multicast_ready & permit_classes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      permit_pending <= '0;
+    end else begin
+      for (int queue = 0; queue < NUM_MCQS; queue++) begin
+        logic served;
+        logic bound;
+        logic missed;
+        served = pop_multicast && multicast_index == CLASS_W'(queue) && permit_classes[queue];
+        bound  = permit_bound && permit_bound_class == CLASS_W'(queue);
+        missed = service_done.valid && service_done.queue_id == mcq_index(CLASS_W'(queue))
+                 && service_done.packets == '0;
+        if (served) permit_pending[queue] <= 1'b1;
+        else if (bound || missed || !permit_classes[queue]) permit_pending[queue] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // List updates
   // ---------------------------------------------------------------------------
 
@@ -402,6 +437,9 @@ module bvx_dsp_ready
       request_in.budget   = front[pop_class][0].budget;
     end
     request_in.max_packets = pop_alone ? 8'd255 : (cfg.ing_burst == '0) ? 8'd1 : cfg.ing_burst;
+
+    // One packet for each permit
+    if (pop_multicast && permit_classes[multicast_index]) request_in.max_packets = 8'd1;
   end
 
   // Three entries let one request leave, one wait and one arrive in every cycle

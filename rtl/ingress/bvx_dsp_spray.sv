@@ -13,6 +13,11 @@ module bvx_dsp_spray
   input  logic [NUM_ADAPTERS-1:0] peer_open,
   input  logic                  restart,
   input  logic [ADAPTER_W-1:0]  restart_adapter,
+  input  logic [NUM_CLASSES-1:0] permit_classes,
+  output logic                  bind_valid,
+  output logic [CLASS_W-1:0]    bind_class,
+  output logic [SEQ_W-1:0]      bind_packet_seq,
+  output logic [ADAPTER_W:0]    bind_members,
   input  logic [NUM_LINKS-1:0]  cell_ready,
   output logic [NUM_LINKS-1:0]  cell_valid,
   output cell_header_t          header,
@@ -25,6 +30,9 @@ module bvx_dsp_spray
   localparam int unsigned CELL_FIFO_DEPTH = 2;
   localparam int unsigned DEFICIT_W = 12;
   localparam int unsigned WIRE_BYTES_W = $clog2((MAX_PAYLOAD_BEATS + 2) * LINK_BYTES + 1);
+  localparam int unsigned MEMBER_GROUP = 8;
+  localparam int unsigned MEMBER_GROUPS = NUM_ADAPTERS / MEMBER_GROUP;
+  localparam int unsigned GROUP_COUNT_W = $clog2(MEMBER_GROUP + 1);
 
   // One link quantum covers the longest cell with its header and trailer beats
   localparam int unsigned LINK_QUANTUM = (MAX_PAYLOAD_BEATS + 2) * LINK_BYTES;
@@ -82,6 +90,12 @@ module bvx_dsp_spray
   logic                                  numbered_unicast;
   logic [ADAPTER_W-1:0]                  numbered_adapter;
   deficit_t [NUM_LINKS-1:0]              deficit;
+  logic                                  out_permit;
+  logic                                  bind_stage;
+  logic                                  stage_sent;
+  logic [CLASS_W-1:0]                    stage_class;
+  logic [SEQ_W-1:0]                      stage_packet_seq;
+  logic [MEMBER_GROUPS-1:0][GROUP_COUNT_W-1:0] group_members;
 
   // Bytes on the link: header, payload beats and trailer
   function automatic logic [WIRE_BYTES_W-1:0] wire_bytes(logic [CELL_LEN_W-1:0] length);
@@ -221,6 +235,7 @@ module bvx_dsp_spray
       out_multicast      <= fifo_out.info.multicast;
       out_required       <= fifo_out.info.multicast ? cell_adapters & cfg.active_adapters : '0;
       out_adapter        <= fifo_out.info.dst_adapter;
+      out_permit         <= fifo_out.info.multicast && fifo_out.info.first && permit_classes[fifo_out.info.tclass];
       out_cost           <= wire_bytes(fifo_out.info.length);
     end else if (out_renumber) begin
       header.seq        <= '0;
@@ -279,6 +294,52 @@ module bvx_dsp_spray
       if (fifo_pop || !uncovered) hold_count <= '0;
       else if (hold_count != '1) hold_count <= hold_count + 1'b1;
       if (discard && out_multicast) dropping <= !header.last;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Permit binding
+  // ---------------------------------------------------------------------------
+
+  // Bind the permit as the first cell leaves the output stage, sent or dropped, and count the
+  // receiving adapters over the next two cycles. A dropped first cell reaches nobody, so its permit
+  // binds with no members and is freed at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bind_stage <= 1'b0;
+      bind_valid <= 1'b0;
+    end else begin
+      bind_stage <= out_valid && out_permit && (send || discard);
+      bind_valid <= bind_stage;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < MEMBER_GROUPS; group++) begin
+      logic [GROUP_COUNT_W-1:0] count;
+      count = '0;
+      for (int member = 0; member < MEMBER_GROUP; member++) begin
+        count = count + GROUP_COUNT_W'(out_required[group*MEMBER_GROUP+member]);
+      end
+      group_members[group] <= count;
+    end
+
+    if (out_valid && out_permit && (send || discard)) begin
+      stage_sent       <= send;
+      stage_class      <= header.tclass;
+      stage_packet_seq <= header.packet_seq;
+    end
+
+    // Add the group counts as a tree
+    if (bind_stage) begin
+      logic [MEMBER_GROUPS-1:0][ADAPTER_W:0] partial;
+      for (int group = 0; group < MEMBER_GROUPS; group++) partial[group] = (ADAPTER_W + 1)'(group_members[group]);
+      for (int width = MEMBER_GROUPS >> 1; width > 0; width = width >> 1) begin
+        for (int index = 0; index < width; index++) partial[index] = partial[2*index] + partial[2*index+1];
+      end
+      bind_class      <= stage_class;
+      bind_packet_seq <= stage_packet_seq;
+      bind_members    <= stage_sent ? partial[0] : '0;
     end
   end
 

@@ -1453,6 +1453,80 @@ module tb_dsp;
     finish_test("unicast and multicast split with one multicast queue", failures_before);
   endtask
 
+  // Lossless multicast starts a packet only on a permit, one packet per service, and binds the permit
+  // at the first cell with its class, packet number and receivers. Lossy multicast and unicast run
+  // beside it as usual, and a dropped packet binds with no receivers.
+  task automatic test_permits();
+    int failures_before;
+    int queues[$];
+    int binds_before;
+    int permits_before;
+    longint lossless_bytes;
+    int unicast_classes[4] = '{0, 4, 6, 7};
+    failures_before = failures;
+    defaults();
+    cfg.mc_permit_enable = 1'b1;
+    cfg.lossless = 8'b0010_0110;
+    cfg.active_adapters = {{(NUM_ADAPTERS - 64){1'b0}}, {2{32'($urandom())}}};
+    cfg.dsp_hold_down = 20'd40;
+    link_ready_percent = 80;
+    icell_valid_percent = 90;
+    packet_min = 64;
+    packet_max = 1500;
+    permit_delay_max = 40;
+    permit_model_on = 1'b1;
+    foreach (permits_free[tclass]) permits_free[tclass] = 0;
+    foreach (permit_packets[tclass]) permit_packets[tclass] = 0;
+    for (int group = 100; group < 100 + NUM_MCQS; group++) group_table[group] = {4{32'($urandom())}};
+
+    // Group 105 of lossless class 5 reaches an adapter that no link covers, so its packets drop
+    for (int link = 0; link < NUM_LINKS; link++) base_adapters[link][60] = 1'b0;
+    cfg.active_adapters[60] = 1'b1;
+    group_table[105][60] = 1'b1;
+    group_table[102][60] = 1'b0;
+    group_table[101][60] = 1'b0;
+    group_table[103][60] = 1'b0;
+    for (int index = 1; index < 4; index++) queues.push_back(NUM_VOQS + index);
+    queues.push_back(NUM_VOQS + 5);
+    // Unicast only in classes without multicast here, so class bytes count multicast alone
+    foreach (unicast_classes[index]) queues.push_back(queue_of(40 + index, unicast_classes[index]));
+    binds_before = binds_seen;
+    permits_before = permits_given;
+    start_queues(queues);
+    run_cycles(300);
+    clear_counts();
+    run_cycles(20_000);
+    lossless_bytes = class_bytes[1] + class_bytes[2];
+    $display("[%0d] permits: %0d binds for %0d permits given, %0d bytes of lossless multicast, %0d of lossy class 3",
+             cycle, binds_seen - binds_before, permits_given - permits_before, lossless_bytes, class_bytes[3]);
+    check(binds_seen - binds_before > 100, "permits: too few lossless multicast packets started");
+    check(class_bytes[3] > lossless_bytes, "permits: lossy multicast held back by the permits");
+
+    // No more permits: lossless multicast stops once the last ones are bound and asks, the rest
+    // keeps going
+    permit_withheld = 1'b1;
+    run_cycles(2000);
+    clear_counts();
+    run_cycles(3000);
+    $display("[%0d] permits withheld: lossless classes 1, 2 and 5 sent %0d, %0d and %0d bytes, class 3 %0d bytes", cycle,
+             class_bytes[1], class_bytes[2], class_bytes[5], class_bytes[3]);
+    check(class_bytes[1] == 0 && class_bytes[2] == 0 && class_bytes[5] == 0,
+          "permits: lossless multicast started with no permit");
+    check(class_bytes[3] > 0, "permits: lossy multicast stopped with the lossless classes");
+    check(permit.wanted[1] && permit.wanted[2] && !permit.wanted[3], $sformatf(
+          "permits: wanted %b while lossless classes wait", permit.wanted));
+    permit_withheld = 1'b0;
+    drain("permits");
+    check(binds_expected.size() == 0, $sformatf("permits: %0d packets never bound", binds_expected.size()));
+    binds_expected.delete();
+    permit_model_on = 1'b0;
+    cfg.mc_permit_enable = 1'b0;
+    cfg.lossless = '0;
+    cfg.active_adapters = '0;
+    foreach (group_table[group]) group_table[group] = '0;
+    finish_test("lossless multicast permits", failures_before);
+  endtask
+
   // A destination that no link reaches is flushed after the hold-down, its cells are dropped, and
   // the traffic behind them moves on
   task automatic test_flush();
@@ -1599,6 +1673,7 @@ module tb_dsp;
     test_multicast_groups();
     test_multicast_classes();
     test_multicast_drop();
+    test_permits();
     test_spread("spread over all links", '1);
     test_spread("spread over masked links", 16'b1000_0110_0001_1010);
     test_random();
