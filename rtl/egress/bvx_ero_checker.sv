@@ -145,7 +145,8 @@ module bvx_ero_checker
   a_summary_exact :
   assert property (@(posedge clk) disable iff (!rst_n) search_read_valid |-> search_word != '0);
 
-  // A peer restart answers only its own request, and no packet of the peer leaves meanwhile
+  // A peer restart answers only its own request, and no packet of the peer leaves once its
+  // windows are drained
   a_restart_done_requested :
   assert property (@(posedge clk) disable iff (!rst_n) restart_done |-> restart_request);
 
@@ -206,5 +207,6 @@ bind bvx_ero bvx_ero_checker u_ero_checker (
     .flush_active(flush_active),
     .flush_adapter(flush_adapter),
     .unsync(unsync),
-    .packet_from_flushed(reasm_packet_valid && flush_active && reasm_packet.src_adapter == flush_adapter)
+    .packet_from_flushed(reasm_packet_valid && (reasm_reset || peer_reset.done)
+                         && reasm_packet.src_adapter == flush_adapter)
 );

@@ -12,6 +12,7 @@ module bvx_ero_output
     input  logic   [CONTEXT_W-1:0] release_context,
     input  logic   [ WINDOW_W-1:0] release_index,
     input  logic                   release_bank,
+    input  logic                   release_flushed,
     output logic                   release_space,
     input  logic                   probe_valid,
     input  token_t                 probe,
@@ -63,8 +64,10 @@ module bvx_ero_output
   logic                   release1_valid;
   logic                   release1_half;
   logic   [ADAPTER_W-1:0] release1_source;
+  logic                   release1_flushed;
   logic                   release2_valid;
   logic   [ADAPTER_W-1:0] release2_source;
+  logic                   release2_flushed;
   logic   [  ESLOT_W-1:0] release2_slot;
 
   // Probe path
@@ -148,6 +151,8 @@ module bvx_ero_output
     release1_half   <= release_half;
     release1_source <= release_context[ADAPTER_W-1:0];
     release2_source <= release1_source;
+    release1_flushed <= release_flushed;
+    release2_flushed <= release1_flushed;
     release2_slot   <= window_data[release1_half];
     probe1_half     <= probe_half;
     probe1_context  <= probe_queue_head.context_id;
@@ -166,6 +171,7 @@ module bvx_ero_output
   // Hand cells to reassembly and heads to the context table
   always_comb begin
     cell_valid                = release2_valid;
+    released_cell.flushed     = release2_flushed;
     released_cell.slot        = release2_slot;
     released_cell.src_adapter = release2_source;
     released_cell.dst_lane    = descriptor_data.dst_lane;

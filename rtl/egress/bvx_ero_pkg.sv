@@ -119,6 +119,7 @@ package bvx_ero_pkg;
 
   // Released cell toward reassembly
   typedef struct packed {
+    logic                    flushed;
     logic [ESLOT_W-1:0]      slot;
     logic [ADAPTER_W-1:0]    src_adapter;
     logic [LANE_W-1:0]       dst_lane;

@@ -13,12 +13,10 @@ module bvx_ero_reasm
     output logic                    timeout_claim,
     input  logic                    expire_space,
 
-    // Contexts of a restarted peer, and its cells still on their way
+    // Contexts of a restarted peer
     input  logic                    restart_valid,
     input  logic [     REASM_W-1:0] restart_address,
     output logic                    restart_taken,
-    input  logic                    flush_active,
-    input  logic [   ADAPTER_W-1:0] flush_adapter,
 
     // Released cells
     input logic          cell_valid,
@@ -256,8 +254,10 @@ module bvx_ero_reasm
         done_old_valid = 1'b1;
       end
       updated.state = PACKET_IDLE;
-    end else if (stage_valid && flush_active && stage_cell.src_adapter == flush_adapter) begin
-      // Free a cell of a restarted peer without touching its context
+    end else if (stage_valid && stage_cell.flushed) begin
+      // Free a cell that the flush of a restarted peer took out of its window, without touching
+      // its context. A cell released before the flush began is reassembled as usual, and the
+      // reset of the context frees it with its packet if it stays partial.
       free_valid = 1'b1;
     end else if (stage_expire) begin
       // Drop a partial packet that made no progress within the timeout, and free the rest of it

@@ -683,6 +683,46 @@ task automatic run_cases();
     finish("peer_restart");
   end
 
+  // A packet whose last cell is released in the cycles just before a peer restart begins is
+  // reassembled and delivered, and every slot of the peer is handed on exactly once
+  if (selected("restart_after_release")) begin
+    $display("CASE restart_after_release");
+    restart(200);
+    traffic = quiet_traffic(20, 0, 300);
+    traffic.sources = 5;
+    prime(traffic, 200);
+    for (int offset = 0; offset < 5; offset++) begin
+      int peer = 20 + offset;
+      int packets_before = packets_seen;
+      longint requested;
+      schedule(0, peer, 300, 300, 0, 0, 3, 2);
+      schedule(1, peer, 301, 300, 1, 1, 3, 2);
+      deliveries.sort() with (item.due);
+      phase_cycle = 0;
+      traffic_on = 1;
+
+      // Request the restart a set number of cycles after the release of the last cell
+      requested = cycle;
+      do @(negedge clk);
+      while (!(dut.release_valid && dut.release_context == 8'(peer) && dut.release_seq == 16'd301)
+             && cycle - requested < 2000);
+      repeat (offset) @(negedge clk);
+      peer_reset_if.request = 1'b1;
+      peer_reset_if.adapter = ADAPTER_W'(peer);
+      requested = cycle;
+      while (!peer_reset_if.done && cycle - requested < 2000) @(negedge clk);
+      if (!peer_reset_if.done) error($sformatf("restart of peer %0d never reported done", peer));
+      @(negedge clk);
+      peer_reset_if.request = 1'b0;
+      run_traffic(200, 100, 0);
+      $display("  restart %0d cycles after the last release: %0d packet delivered",
+               offset, packets_seen - packets_before);
+      expect_equal("packets of the peer", packets_seen - packets_before, 1);
+    end
+    expect_equal("restart done pulses", restarts_done, 5);
+    finish("restart_after_release");
+  end
+
   // Reset in mid-traffic, then clean traffic
   if (selected("reset_mid_traffic")) begin
     $display("CASE reset_mid_traffic");
