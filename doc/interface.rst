@@ -680,6 +680,13 @@ kept. Each of its other messages is dropped and counted in ``LNK_EPOCH_MESSAGES`
 arrives, even if the cell later fails its CRC. Multicast control, idle and reachability
 cells are not checked.
 
+The check is made once per cell. It uses ``RESTART_CONFIG`` [0] and the record of
+``src_adapter`` as they stand in the cycle after the header beat is on ``link_rx_data``, and
+its result holds for the whole cell even if the enable or the record changes before the
+trailer. A cell whose header is on ``link_rx_data`` in the access phase of the write that
+sets the enable, or later, is checked. A cell whose header comes earlier is taken whole as
+with the handshake off, so none of its messages is counted in ``LNK_EPOCH_MESSAGES``.
+
 Restart messages are taken from any control cell that passes Cell acceptance, whatever its
 epoch, and go to the handshake unit through the received message path. The unit takes one
 per cycle and counts it in ``RESTART_IN``. A restart message changes the record of its

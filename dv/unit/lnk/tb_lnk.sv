@@ -1369,6 +1369,60 @@ module tb_lnk;
     end
   endtask
 
+  // The epoch check of a cell is decided at its header, so an enable that changes after the cycle
+  // in which the header is checked leaves the whole cell as decided
+  task automatic test_epoch_at_header();
+    cell_header_t header;
+    logic [LINK_W-1:0] payload[$];
+    logic [LINK_W-1:0] header_beat;
+    message_t message;
+    localparam logic [RESTART_W-1:0] OWN = 8'h5a;
+    for (int pass = 0; pass < 4; pass++) begin
+      bit start_enabled;
+      bit in_time;
+      start_enabled = pass >= 2;
+      in_time = pass[0];
+      reset_link(12);
+      loopback = 1'b0;
+      cfg.restart_number = OWN;
+      peer_recorded[9] = 1'b1;
+      peer_number[9] = 8'd40;
+      repeat (20) @(negedge clk);
+
+      // Control cell of eight grants in the wrong epoch
+      header = '0;
+      header.cell_type = CELL_CONTROL;
+      header.src_adapter = 7'd9;
+      header.dst_adapter = 7'd12;
+      header.length = 128;
+      header.reserved = {8'd41, OWN};
+      payload.delete();
+      for (int index = 0; index < MAX_CTL_MESSAGES; index++) begin
+        message = message_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+        message.msg_type = MSG_GRANT;
+        payload.push_back(message);
+      end
+      header.hec = 16'(ref_hec(header));
+      header_beat = header;
+
+      // Expect the outcome under the enable that the check will see
+      cfg.restart_enable = in_time ? !start_enabled : start_enabled;
+      inject(header, payload, FAULT_NONE);
+      cfg.restart_enable = start_enabled;
+
+      // Flip the enable in the cycle of the check, or one cycle after it
+      do begin
+        @(negedge clk);
+        #0.1;
+      end while (!(pcs_rx_valid && pcs_rx_data == header_beat));
+      @(negedge clk);
+      if (!in_time) @(negedge clk);
+      cfg.restart_enable = !start_enabled;
+      drain(2000);
+      finish_test({"epoch_at_header_", start_enabled ? "disable" : "enable", in_time ? "_in_time" : "_late"}, 1);
+    end
+  endtask
+
   // Data stops while the plane says xoff
   task automatic test_peer_xoff();
     cell_header_t header;
@@ -1593,6 +1647,7 @@ module tb_lnk;
     test_fault("bit_slip", FAULT_BIT_SLIP, 1);
     test_injected();
     test_epoch();
+    test_epoch_at_header();
     test_peer_xoff();
     test_local_xoff(1, 16);
     test_local_xoff(1, 256);
