@@ -42,9 +42,12 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	@echo "== unit $*"
 	rm -rf $(BUILD)/unit/$*
 	mkdir -p $(BUILD)/unit
+	@date +%s > $(BUILD)/unit-$*.start
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$* -f rtl/common.f -f dv/unit/$*/files.f \
 	  --top-module tb_$* -o tb_$* > $(BUILD)/unit-$*.build.log 2>&1 || (tail -40 $(BUILD)/unit-$*.build.log; exit 1)
+	@echo "== unit $* built in $$(( $$(date +%s) - $$(cat $(BUILD)/unit-$*.start) )) s"
 	dv/check_result.sh unit-$* $(BUILD)/unit/$*/tb_$* +verilator+rand+reset+2
+	@echo "== unit $* done in $$(( $$(date +%s) - $$(cat $(BUILD)/unit-$*.start) )) s"
 
 top-test:
 	$(MAKE) -f dv/top.mk BUILD=$(BUILD)

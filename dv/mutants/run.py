@@ -2,9 +2,13 @@
 # Mutant runs
 
 import argparse
+import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
@@ -13,6 +17,14 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "table.tsv"
 SURVIVORS = Path(__file__).resolve().parent / "survivors.txt"
 TREE_PARTS = ["Makefile", "rtl", "dv", "sw"]
+
+# A line that every testbench prints only for a failed check or assertion
+FAILURE = re.compile(r"\bFAIL\b|\bERROR\b|%Error")
+
+# Seconds that one mutant of each unit took with ccache on the CI machine, so that the
+# longest start first
+UNIT_SECONDS = {"ero": 170, "ibm": 135, "ecs": 110, "vca": 56, "eoq": 45, "dsp": 38, "hrx": 30,
+                "lnk": 20, "hlt": 19, "reg": 14}
 
 
 def read_table():
@@ -86,18 +98,40 @@ def apply(row, tree):
     return index + 1
 
 
-def run_test(test, tree, build, timeout, log):
+# Run the test and, when stop_early is set, end it at its first failure line, because the test
+# can no longer pass once it has printed one
+def run_test(test, tree, build, timeout, log, stop_early=False):
     if build.exists():
         shutil.rmtree(build)
     build.mkdir(parents=True)
-    try:
-        result = subprocess.run(make_command(test, build), cwd=tree, stdout=log, stderr=subprocess.STDOUT,
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
+    process = subprocess.Popen(make_command(test, build), cwd=tree, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace", start_new_session=True)
+    expired = threading.Event()
+    timer = threading.Timer(timeout, lambda: (expired.set(), stop(process)))
+    timer.start()
+    stopped_at = None
+    for text in process.stdout:
+        log.write(text)
+        if stop_early and stopped_at is None and test_binary(test, build).exists() and FAILURE.search(text):
+            stopped_at = text.strip()
+            log.write("mutants: test stopped at its first failure\n")
+            stop(process)
+    process.wait()
+    timer.cancel()
+    if expired.is_set() and stopped_at is None:
         return "timed out"
     if not test_binary(test, build).exists():
         return "not built"
-    return "passed" if result.returncode == 0 else "failed"
+    if stopped_at is not None:
+        return "failed"
+    return "passed" if process.returncode == 0 else "failed"
+
+
+def stop(process):
+    try:
+        os.killpg(process.pid, signal.SIGTERM)
+    except ProcessLookupError:
+        pass
 
 
 def run_row(row, work, timeout):
@@ -109,7 +143,7 @@ def run_row(row, work, timeout):
         return row, "gone", 0, None
     start = time.time()
     with (directory / "run.log").open("w") as log:
-        outcome = run_test(row["test"], tree, directory / "build", timeout, log)
+        outcome = run_test(row["test"], tree, directory / "build", timeout, log, stop_early=True)
     verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
     return row, verdict, time.time() - start, line
 
@@ -160,7 +194,8 @@ def main():
             print(f"mutants: {row['id']} not run, {row['test']} fails without the mutant", flush=True)
     rows = [row for row in rows if row["test"] not in skipped]
 
-    # Apply each row to its own copy and run its test
+    # Apply each row to its own copy and run its test, longest units first
+    rows.sort(key=lambda row: -UNIT_SECONDS.get(row["unit"], 60))
     results = []
     with ThreadPoolExecutor(args.jobs) as pool:
         futures = [pool.submit(run_row, row, work, args.timeout) for row in rows]
