@@ -1,53 +1,120 @@
 #!/usr/bin/env python3
-# Mutant equivalence proof with eqy
+# Mutant equivalence proof
 
 import argparse
 import re
 import subprocess
 import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run import ROOT, apply, copy_tree, read_table  # noqa: E402
 
+HERE = Path(__file__).resolve().parent
 
+# Each proof keeps the instances below bvx_top that it needs and turns every other unit and
+# every RAM array into a black box. Gold and mutant then share each black box, and the proof
+# must show that its inputs are equal in every cycle, so a difference that reaches one is never
+# hidden. The read register of every RAM stays in the kept logic.
+PROOFS = {
+    "m33": {
+        "keep": ["u_reg"],
+    },
+    # The extra captures and read strobes of the mutant come in access and idle cycles, so the
+    # registers they load differ there and are left unmatched. The top-level ports, the
+    # black-box inputs and all other state must still match.
+    "m31": {
+        "keep": ["u_reg", "u_ero.u_stats"],
+        "assume": "apb_protocol.sv",
+        "unmatched": [
+            "u_reg.setup_phase", "u_reg.read_data", "u_reg.map_read", "u_reg.map_read_data",
+            "u_reg.stats_entry", "u_reg.stats_read_entry", "u_reg.stats_counter", "u_reg.stats_word",
+            "u_reg.source_stats.read", "u_reg.source_stats.data",
+            "u_reg.u_port_map_readback.read", "u_reg.u_port_map_readback.read_data",
+            "u_reg.u_port_map_readback.array_data",
+            "u_reg.u_receive_stats.read", "u_reg.u_receive_stats.read_data",
+            "u_reg.u_receive_stats.u_readback.read", "u_reg.u_receive_stats.u_readback.read_data",
+            "u_reg.u_receive_stats.u_readback.array_data",
+            "u_reg.u_transmit_stats.read", "u_reg.u_transmit_stats.read_data",
+            "u_reg.u_transmit_stats.u_readback.read", "u_reg.u_transmit_stats.u_readback.read_data",
+            "u_reg.u_transmit_stats.u_readback.array_data",
+            "u_ero.source_stats.read", "u_ero.source_stats.data",
+            "u_ero.u_stats.read_port.read", "u_ero.u_stats.read_port.data", "u_ero.u_stats.read_event",
+            "u_ero.u_stats.read_totals", "u_ero.u_stats.u_readback.read",
+            "u_ero.u_stats.u_readback.read_data", "u_ero.u_stats.u_readback.array_data",
+        ],
+        "depth": 3,
+    },
+}
+
+
+# List the design files, with the ideal RAM model in place of the wrapper
 def expand(tree, listing):
     entries = []
     for entry in (tree / listing).read_text().split("\n"):
         entry = entry.strip()
         if entry.startswith("-f "):
             entries += expand(tree, entry[3:].strip())
+        elif entry == "rtl/common/bvx_ram_1r1w.sv":
+            entries.append(str(HERE / "ram_model.sv"))
         elif entry:
             entries.append(str(tree / entry))
     return entries
 
 
-# Elaborate the whole design and keep the module as bvx_top instantiates it, because a unit
-# with interface ports cannot be elaborated as a top of its own
-def read_step(tree, top, listing):
-    listing.write_text("\n".join(expand(tree, "rtl/bvx_top.f")) + "\n")
+# Module selection of every module at or below an instance path
+def below(path):
+    return f"*$bvx_top.{path} *$bvx_top.{path}.* %u"
+
+
+def side_script(tree, name, proof, work):
+    listing = work / f"{name}.f"
+    files = expand(tree, "rtl/bvx_top.f")
+    if proof.get("assume"):
+        files.append(str(HERE / proof["assume"]))
+    listing.write_text("\n".join(files) + "\n")
+    keep = proof["keep"]
+    opened = sorted({".".join(path.split(".")[:depth]) for path in keep
+                     for depth in range(1, path.count(".") + 1)})
+    units = " ".join(["*$bvx_top.*"] + [f"{below(path)} %d" for path in keep]
+                     + [f"*$bvx_top.{path} %d" for path in opened])
+
+    # Move the own logic of a unit that is opened only for a child into a black box as well
+    glue = ""
+    for index, path in enumerate(opened):
+        children = {kept.split(".")[path.count(".") + 1] for kept in keep if kept.startswith(path + ".")}
+        cells = " ".join([f"*$bvx_top.{path}/c:*"] + [f"*$bvx_top.{path}/c:{child} %d" for child in children])
+        glue += f"submod -name bvx_proof_glue{index} {cells}\nblackbox bvx_proof_glue{index}\n"
     return (f"read_slang -f {listing} --top bvx_top --best-effort-hierarchy\n"
-            f"hierarchy -top {instance_module(listing, top)}\n"
-            f"rename -top {top}\n"
-            f"prep -flatten -top {top}\n")
+            f"hierarchy -top bvx_top\n"
+            f"blackbox {units}\n"
+            f"blackbox bvx_ram_array$*\n"
+            f"hierarchy -top bvx_top\n"
+            f"proc\n"
+            f"{glue}"
+            f"flatten\n"
+            f"opt_clean\n"
+            f"rename bvx_top {name}\n"
+            f"tee -o {work / name}.blackboxes select -list =A:blackbox\n"
+            f"write_rtlil {work / name}.il\n"
+            f"select {name}\n"
+            f"write_rtlil -selected {work / name}_top.il\n")
 
 
-def instance_module(listing, top):
-    modules = listing.with_suffix(".modules")
-    subprocess.run(["yosys", "-q", "-p", f"read_slang -f {listing} --top bvx_top --best-effort-hierarchy; "
-                    f"tee -q -o {modules} ls"], check=True)
-    listed = modules.read_text().split()
-    names = [name for name in listed if name == top or name.startswith(top + "$")]
-    if not names:
-        raise SystemExit(f"prove: no instance of {top} in bvx_top")
-    return sorted(names)[0]
+def run_yosys(script, log):
+    start = time.time()
+    result = subprocess.run(["yosys", "-q", "-l", str(log), "-s", str(script)],
+                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    return result.returncode, time.time() - start
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("id")
     parser.add_argument("--build", default="build")
-    parser.add_argument("--depth", type=int, default=8)
+    parser.add_argument("--keep", default="", help="space-separated instance paths, instead of the row's own")
     args = parser.parse_args()
 
     rows = [row for row in read_table() if row["id"] == args.id]
@@ -55,30 +122,58 @@ def main():
         print(f"prove: no row {args.id}")
         return 1
     row = rows[0]
+    proof = dict(PROOFS.get(args.id, {"keep": [f"u_{row['unit']}"]}))
+    if args.keep:
+        proof["keep"] = args.keep.split()
     work = Path(args.build).resolve() / "mutants" / "prove" / row["id"]
+    work.mkdir(parents=True, exist_ok=True)
 
-    # Build the mutated tree and name the module that holds the line
+    # Build the mutated tree
     gate = work / "tree"
     copy_tree(gate)
     line = apply(row, gate)
     if line is None:
         print(f"prove: {row['id']} line is gone")
         return 1
-    top = re.search(r"^\s*module\s+(\w+)", (ROOT / row["file"]).read_text(), re.MULTILINE).group(1)
-    print(f"prove: {row['id']} {row['file']}:{line} in {top}")
+    print(f"prove: {row['id']} {row['file']}:{line}, keeping {' '.join(proof['keep'])}", flush=True)
 
-    # Compare the product against the mutant, module by module
-    print(f"prove: elaborating bvx_top to find {top}", flush=True)
-    config = work / f"{row['id']}.eqy"
-    config.write_text(
-        "[gold]\n" + read_step(ROOT, top, work / "gold.f")
-        + "\n[gate]\n" + read_step(gate, top, work / "gate.f")
-        + f"\n[strategy simple]\nuse sat\ndepth {args.depth}\n"
-        + f"\n[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc bitwuzla\n")
-    result = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(config)], cwd=ROOT)
-    verdict = "equivalent" if result.returncode == 0 else "not proved equivalent"
+    # Elaborate product and mutant side by side
+    for name, tree in (("gold", ROOT), ("gate", gate)):
+        (work / f"{name}.ys").write_text(side_script(tree, name, proof, work))
+    with ThreadPoolExecutor(2) as pool:
+        results = list(pool.map(lambda name: run_yosys(work / f"{name}.ys", work / f"{name}.log"),
+                                ("gold", "gate")))
+    for name, (status, seconds) in zip(("gold", "gate"), results):
+        print(f"prove: {name} elaborated in {seconds:.0f} s, status {status}", flush=True)
+        if status != 0:
+            print(f"prove: see {work / name}.log")
+            return 1
+
+    # Pair every signal of the same name, prove the pairs, then fail on any pair left
+    (work / "unmatched.txt").write_text("\n".join(proof.get("unmatched", [])) + "\n")
+    depth = proof.get("depth", 2)
+    (work / "equiv.ys").write_text(
+        f"read_rtlil {work}/gold.il\n"
+        f"read_rtlil {work}/gate_top.il\n"
+        f"equiv_make -blacklist {work}/unmatched.txt gold gate equiv\n"
+        f"hierarchy -top equiv\n"
+        f"equiv_struct -icells\n"
+        f"equiv_simple\n"
+        f"equiv_induct -set-assumes -ignore-unknown-cells -seq {depth}\n"
+        f"tee -o {work}/status.txt equiv_status\n"
+        f"equiv_status -assert\n")
+    print("prove: pairing and proving", flush=True)
+    status, seconds = run_yosys(work / "equiv.ys", work / "equiv.log")
+    summary = (work / "status.txt").read_text() if (work / "status.txt").exists() else ""
+    found = re.search(r"Of those cells (\d+) are proven and (\d+) are unproven", summary)
+    if found:
+        print(f"prove: {found.group(1)} pairs proven, {found.group(2)} unproven, {seconds:.0f} s")
+    for text in summary.splitlines()[:20]:
+        if "Unproven" in text:
+            print(f"prove: {text.strip()}")
+    verdict = "equivalent" if status == 0 else "not proved equivalent"
     print(f"prove: {row['id']} {verdict}")
-    return result.returncode
+    return 0 if status == 0 else 1
 
 
 if __name__ == "__main__":
