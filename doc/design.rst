@@ -1463,4 +1463,6 @@ Seven units meet 533 MHz. Three do not:
 
 ``bvx_ibm`` and ``bvx_eoq`` have not been timed. Their runs take more than an hour and 3 to
 6 GB each and were killed for lack of memory or stopped on the shared build machine, so
-the table gives no device total.
+the table gives no device total. The latest ``bvx_eoq`` run mapped 156,712 flops onto
+``DFFHQx4`` cells, spent 19 minutes in the optimization pass after technology mapping and
+was killed by the kernel for lack of memory (2.9 GB) about ten minutes into ABC.

@@ -60,7 +60,7 @@ CI then runs `make mutants` on the unit tests that have just passed.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, gcc with zlib (`zlib1g-dev`), rumur
 for `make model`, OpenSTA and the ASAP7 platform of the OpenROAD flow for `make synth`, and
-Python 3 for `make mutants` (with eqy for `dv/mutants/prove.py`). `.ci/run` installs the Debian packages it needs.
+Python 3 for `make mutants` (with Yosys for `dv/mutants/prove.py`). `.ci/run` installs the Debian packages it needs.
 
 Every test starts from random initial state (`--x-assign unique --x-initial unique`,
 `+verilator+rand+reset+2`) with assertions on, a cycle watchdog and a fixed seed. The top-level
@@ -182,26 +182,42 @@ copy of the tree) and runs the unit test named in each row. Nine rows left the t
 the lines they were drawn on were rewritten (m06, m07, m09, m10, m16, m18, m24, m28, m29),
 and nine rows (m31 to m39) were drawn in their place from the host receive, health monitor
 and register units, the units whose lines were not being rewritten at the time of the
-draw. Of the new rows, m32, m34, m35, m36, m38 and m39 are killed, and m31, m33 and m37
-survive. m19 is now killed by unit-vca. The survivors are listed with their reasons in
-dv/mutants/survivors.txt, and only an unlisted survivor or a time-out fails the step:
+draw. A test stops at its first failure line, which counts as the kill. The survivors are
+listed with their reasons in dv/mutants/survivors.txt, and only an unlisted survivor or a
+time-out fails the step:
 
 | Row | Unit | Fault | Status |
 |---|---|---|---|
-| m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Waived as equivalent, because the extra iteration writes outside the beat. eqy did not finish the CRC partition in 15 minutes |
+| m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Waived as equivalent, because the extra iteration writes outside the beat |
 | m27 | eoq | Upper half of a one-chunk host beat filled with ones | Waived as equivalent at the ports, because it changes only bytes with `htx_tkeep` low, which the interface specification leaves undefined |
 | m31 | reg | `setup_phase` also true in access and idle cycles | Equivalent under the APB protocol, because every access phase follows a setup phase that captures the read first. Not proved, and beyond the two waivers |
-| m33 | reg | The counter loop runs one pass past the last counter | Writes a counter that does not exist. A Yosys equivalence check left 19,732 cells unproven after 25 minutes. Not proved, and beyond the two waivers |
-| m37 | hrx | The port map is read in every cycle of a free lane, not only on a first beat | Equivalent in use, because host receive takes the read data only after a beat. Not proved, and beyond the two waivers |
+| m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` (118,084 signal pairs, none unproven) |
+| m37 | hrx | The port map is read on every beat, not only on a first beat | Killed by unit-hrx, which now changes the sideband of every beat after the first |
+
+`dv/mutants/prove.py <row>` checks a survivor for equivalence with the Yosys equivalence
+commands (`equiv_make`, `equiv_struct`, `equiv_simple`, `equiv_induct`), on one flat
+miter rather than in eqy's partitions. It keeps the instances that the row needs, the
+register unit for m33, and turns every other unit and every RAM array into a black box that
+the product and the mutant share. The proof must then show that the inputs of each black
+box match in every cycle, so a difference that reaches one is reported, not hidden. As a
+check of the flow, the killed row m39 is reported as not equivalent (one pair unproven).
+Both copies are assumed to start from the same state. For m31 the proof also keeps the
+reorder statistics and assumes that every access phase follows a setup phase (APB with
+`pready` always high). That proof has not finished: two runs proved about four pairs a
+second out of 145,000 and were stopped, and a third, with the own logic of the reorder unit
+also in a black box, was killed for lack of memory on the shared build machine.
 
 `.ci/run` caches compiled testbench objects with ccache (inside the build folder, so every
-run starts cold), runs `make lint` beside `make test` and `make elab` beside the mutants,
-builds the top-level testbench while the unit tests run, and starts the longest top-level
-tests first. With the cache, a mutant rebuild of the health monitor testbench took 15 s
-instead of 138 s. On this release `.ci/run` took 912 s from a fresh clone with an empty
-environment on an 8-core machine: `make test` passed at 485 s with lint beside it, and
-the mutants and elab took the rest. All 30 mutant rows ran: 25 were killed and the 5
-listed survivors survived.
+run starts cold). It starts `make lint` and `make elab` at once beside the unit tests,
+builds the top-level testbench while the unit tests run, starts the longest top-level tests
+first, and runs the mutants beside the top-level tests as soon as the unit tests have
+passed. A mutant's test stops at its first failure line. With the cache, a mutant rebuild
+of the health monitor testbench took 15 s instead of 138 s. At the previous release
+`.ci/run` took 912 s from a fresh clone with an empty environment on an 8-core machine
+(`make test` passed at 485 s, and `make elab`, started then beside the mutants, finished
+last at 912 s). The
+new order has not been timed end to end, because the build machine was overloaded when it
+was tried.
 
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
 corner. Of the ten units timed in this release, bvx_hrx, bvx_dsp, bvx_lnk, bvx_msg_merge,
@@ -229,6 +245,6 @@ does not exist in this release.
 | 9,216-byte tests at the floor | tput_9216 and loop_9216_cell256_16 measure whole packets in their window, so their figures move by one 9,216-byte packet (2.6 Gb/s in 15,000 cycles) with the phase of the credit loop. Both pass with seed 1, but other seeds and earlier states fell one packet short of 396 Gb/s. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Three units miss 533 MHz. bvx_ecs misses by 847 ps at 10,936 endpoints on the path from the stage in front of the flow table through the address compare and bank choice to the table macro addresses, after two attempts (from -1,763 ps on the flow of this release). bvx_ero misses by 5,221 ps at 116,380 endpoints on a 79-stage path from the overrun context register to the reorder window macro addresses; its submodules were retimed twice when timed alone, but the paths between them were first timed after that. bvx_vca misses by 13,823 ps at 153,742 endpoints on short paths from the table initialization flag, which appears to be a fanout problem; no fix was attempted on a timed netlist. bvx_ibm and bvx_eoq have not been timed, because their runs (over an hour and 3 to 6 GB each on the shared build machine) were killed for lack of memory or stopped. See doc/design.rst (Synthesis). Layout (make pnr) does not exist yet. |
-| Mutant survivors | m31, m33 and m37 survive and are argued equivalent, but none is proved and together with m17 and m27 they exceed the two waivers. |
-| CI time | .ci/run takes 912 s (about 15 minutes), above the ten-minute aim. make test takes 485 s and the mutant step the rest. |
+| Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof has not finished, so together with the waived m17 and m27 it exceeds the two waivers. |
+| CI time | .ci/run took 912 s (about 15 minutes) before the current order of steps, above the ten-minute aim, and the current order has not been timed. |
 | Not tested | Multicast across a restart, the new epoch starting at sequence 0 end to end, and the high words of the 64-bit statistics at the top level (counts stay below 2^32). |
