@@ -508,8 +508,12 @@ The choice is made in one cycle from flops. A two-way deficit round robin splits
 between unicast and multicast, a class is chosen by strict priority or deficit round
 robin, and the head of its list is served. The request, with the queue, its budget and
 its packet limit, is written to a three-entry FIFO in the cycle of the choice, which holds
-one request to leave, one to wait and one to arrive in every cycle. Deficits are charged
-with the bytes of each finished service. The deficit logic works out every outcome (kept,
+one request to leave, one to wait and one to arrive in every cycle. The packet limit is the
+burst of ``ING_SCHED``, except for a queue chosen while every list would be empty after
+the pop and no other service is open. That queue is asked for with a limit of zero (no
+limit), so a lone queue keeps its service while credit flows and loses no cycles to the
+token round trip, and the engine ends the service once another request waits. Deficits
+are charged with the bytes of each finished service. The deficit logic works out every outcome (kept,
 refilled, restarted) with its sign from the flops, and the choice only selects one, so
 no adder follows the arbiter. Round robin among the queues of a class follows from the
 list order, because a served queue that is still eligible rejoins the tail. The buffer

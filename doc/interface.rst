@@ -1202,7 +1202,10 @@ quantum of 16 KiB per weight unit at the ingress and one packet per weight unit 
 transmit, and a weight of zero counts as one. The split between unicast and multicast of
 ``ING_SCHED`` is a deficit round robin of the same kind, charged with the bytes of each
 queue service, and holds its weights while both kinds have traffic waiting. The ingress burst of ``ING_SCHED`` bounds the
-packets of one VOQ service, and zero counts as one. The sprayer charges each link the
+packets of one VOQ service, and zero counts as one. A queue that is chosen while no other
+queue has a token waiting or a service open is served with no packet bound. That service
+gives way at a packet boundary, after at least one packet, as soon as another request
+waits. The sprayer charges each link the
 bytes of the header, payload beats and trailer of every cell it sends there. A control
 message whose destination no usable link reaches is dropped without a count, because
 running totals repair it once a link returns.

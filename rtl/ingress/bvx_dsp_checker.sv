@@ -163,11 +163,14 @@ module bvx_dsp_checker
 
   a_done_within_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid |-> done_packets <= requested_max[done_queue] && 32'(done_cells) >= 32'(done_packets)
+    done_valid |-> (requested_max[done_queue] == '0 || done_packets <= requested_max[done_queue])
+                   && 32'(done_cells) >= 32'(done_packets)
                    && ((done_packets == '0) == (done_bytes == '0)));
 
+  // No packet bound only for a queue served alone, which is never a permit class
   a_service_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) service_valid |-> service_max_packets != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      service_valid && service_max_packets == '0 |-> !service_permit);
 
   // A lossless multicast packet starts only on an available permit, one at a time per class, and
   // each started packet binds once

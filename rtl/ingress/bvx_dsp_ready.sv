@@ -422,10 +422,10 @@ module bvx_dsp_ready
   // Service requests
   // ---------------------------------------------------------------------------
 
-  // Send at least one packet per service, and up to 255 when no other token waits or is in service.
-  // The burst bound only shares the links among queues, and a lone queue held to cfg.ing_burst spends
-  // half its cycles on the token round trip. A class that becomes eligible later waits at most for
-  // one service of 255 packets plus the requests already queued.
+  // Send at least one packet per service, and no packet bound (0) when no other token waits or is in
+  // service. The burst bound only shares the links among queues, and a lone queue held to it spends
+  // half its cycles on the token round trip. The engine ends an unbound service at the next packet
+  // boundary once another request waits, so a class that becomes eligible later still gets its turn.
   assign request_push = pop;
 
   always_comb begin
@@ -436,7 +436,7 @@ module bvx_dsp_ready
       request_in.queue_id = {1'b0, front[pop_class][0].voq};
       request_in.budget   = front[pop_class][0].budget;
     end
-    request_in.max_packets = pop_alone ? 8'd255 : (cfg.ing_burst == '0) ? 8'd1 : cfg.ing_burst;
+    request_in.max_packets = pop_alone ? 8'd0 : (cfg.ing_burst == '0) ? 8'd1 : cfg.ing_burst;
 
     // One packet for each permit
     if (pop_multicast && permit_classes[multicast_index]) request_in.max_packets = 8'd1;

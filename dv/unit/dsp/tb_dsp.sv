@@ -333,6 +333,9 @@ module tb_dsp;
     done_packets = 0;
     first_index = stream.size();
     check(token_away[request.queue], $sformatf("service for queue %0d without its token", request.queue));
+    // No packet bound: the engine ends such a service at a packet boundary once another request waits,
+    // which this model does not see, so it stops at 255
+    if (request.max_packets == 0) request.max_packets = 255;
     while (budget > 0 && done_packets < request.max_packets && queue_packets[request.queue].size() > 0) begin
       packet_t packet;
       int cell_count;
@@ -920,8 +923,8 @@ module tb_dsp;
              request_limits.size());
     check(rate >= 0.95, $sformatf("lone queue: %0.3f cells per cycle, below 0.95", rate));
     check(request_limits.size() > 0, "lone queue: no service request in the window");
-    check(requests_not_at(255) == 0, $sformatf(
-          "lone queue: %0d of %0d requests below 255 packets", requests_not_at(255), request_limits.size()));
+    check(requests_not_at(0) == 0, $sformatf(
+          "lone queue: %0d of %0d requests with a packet bound", requests_not_at(0), request_limits.size()));
     drain("lone queue");
     finish_test("one cell per cycle from a lone queue", failures_before);
   endtask
@@ -965,8 +968,8 @@ module tb_dsp;
     clear_counts();
     run_cycles(5_000);
     $display("[%0d] shared burst: survivor %0d requests, %0d cells", cycle, request_limits.size(), cells_out);
-    check(request_limits.size() > 0 && requests_not_at(255) == 0, $sformatf(
-          "shared burst: survivor has %0d of %0d requests below 255 packets", requests_not_at(255),
+    check(request_limits.size() > 0 && requests_not_at(0) == 0, $sformatf(
+          "shared burst: survivor has %0d of %0d requests with a packet bound", requests_not_at(0),
           request_limits.size()));
     check(cells_out >= 4_750, $sformatf("shared burst: survivor %0d cells in 5000 cycles", cells_out));
     drain("shared burst");
