@@ -741,5 +741,7 @@ injected by the plane model.
     127 sources each send one 9,216-byte lossless multicast packet to a group
     that includes adapter A, and the planes interleave the cells. Expected:
     every packet completes at A with no drop and no admission stall, and unicast
-    traffic to A keeps its throughput. This case waits for the multicast
-    release.
+    traffic to A keeps its throughput. ``mc_incast_127`` runs this case with
+    permits enabled and A as the home, ``mc_permit_source`` makes A a source
+    beside unicast with a peer as the home, and ``mc_permit_pool_one`` gives
+    each class one permit, so that sources wait for each other.

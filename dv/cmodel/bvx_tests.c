@@ -1141,10 +1141,39 @@ static void credit_aging(test_t *t) {
 
 /* Software removal and return of a plane and of a link at full load */
 static uint64_t data_cells_at_end[NUM_LINKS];
+static uint64_t removed_cells[2][NUM_LINKS];
+static uint32_t sw_irq_status;
+
+/* A removed link may still send what its transmit buffer held, at most four data cells */
+enum { SW_DRAIN_CYCLES = 1000 };
+
+static void sw_remove_snapshot(int k) {
+  for (int l = 0; l < NUM_LINKS; l++) removed_cells[k][l] = env.link[l].data_out;
+}
+
+static void sw_remove_read(test_t *t) {
+  (void)t;
+  apb_read_to(REG_IRQ_STATUS, &sw_irq_status);
+}
 
 static void sw_remove_events(test_t *t) {
   int64_t cycle = env_traffic_cycle();
   (void)t;
+  if (cycle == 2000 + SW_DRAIN_CYCLES) sw_remove_snapshot(0);
+  if (cycle == 7990) {
+    sw_remove_snapshot(1);
+    for (int l = 6; l < 8; l++)
+      if (removed_cells[1][l] != removed_cells[0][l])
+        tb_error("link %d of removed plane 3 sent %llu data cells more than %d cycles after the removal", l,
+                 (unsigned long long)(removed_cells[1][l] - removed_cells[0][l]), SW_DRAIN_CYCLES);
+  }
+  if (cycle == 12000 + SW_DRAIN_CYCLES) sw_remove_snapshot(0);
+  if (cycle == 17990) {
+    sw_remove_snapshot(1);
+    if (removed_cells[1][9] != removed_cells[0][9])
+      tb_error("removed link 9 sent %llu data cells more than %d cycles after the removal",
+               (unsigned long long)(removed_cells[1][9] - removed_cells[0][9]), SW_DRAIN_CYCLES);
+  }
   if (cycle == 2000) {
     tb_note("software removes plane 3 at full load");
     apb_write(REG_LINK_ENABLE, 0xffffu | (0xf7u << 16));
@@ -1167,6 +1196,13 @@ static void sw_remove_events(test_t *t) {
 static int sw_remove_finish(test_t *t) {
   int failed = throughput_finish(t);
   if (env.model_device) return failed;
+
+  /* A software removal is not a fault, and every removed link came back into service */
+  tb_note("IRQ_STATUS %03x after the removals", sw_irq_status);
+  if ((sw_irq_status & 1) || !(sw_irq_status & 2)) {
+    tb_error("IRQ_STATUS reads %03x, expected bit 0 clear (no fault) and bit 1 set (links returned)", sw_irq_status);
+    failed = 1;
+  }
   for (int l = 0; l < NUM_LINKS; l++)
     if (env.link[l].data_out <= data_cells_at_end[l]) {
       tb_error("link %d carried no data cell after the plane and the link had returned", l);
@@ -1178,6 +1214,7 @@ static int sw_remove_finish(test_t *t) {
 static void sw_remove_return(test_t *t) {
   throughput(t, 1500);
   t->step = sw_remove_events;
+  t->read = sw_remove_read;
   t->finish = sw_remove_finish;
 }
 
