@@ -848,3 +848,7 @@ injected by the plane model.
     every packet completes at A with no drop and no admission stall, and unicast
     traffic to A keeps its throughput. It needs the permits enabled on every
     adapter, with a pool small enough that ``T x L x M`` leaves unicast its room.
+    ``mc_incast_127`` runs this case with permits enabled and A as the home,
+    ``mc_permit_source`` makes A a source beside unicast with a peer as the home,
+    and ``mc_permit_pool_one`` gives each class one permit, so that sources wait
+    for each other.
