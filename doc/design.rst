@@ -728,12 +728,23 @@ ero        Reorder contexts and partial packets from the peer
 ``open`` is built from the flops without a register (complete and not pending or under
 reset), and is all ones while the handshake is disabled. Clearing the enable clears every
 record and due bit in one cycle, but a running peer reset still waits for its four done
-pulses, because the units hold their request state until then.
+pulses or its time limit, because the units hold their request state until then.
+
+A 20-bit timer runs from the start of each reset and ends it at ``RESTART_LIMIT`` x 16
+cycles with the units that have not answered marked late. A late unit gets no request
+until its own ``done`` arrives, and that pulse is not counted for the reset then running.
+Without this, a unit that finishes the abandoned reset after the time-out would be taken
+as done for the next peer before it had started on it. The unit interfaces need no
+change, because every unit already finishes a reset it has started whether or not the
+request stays up. Each peer reset in the top-level restart tests took 4,102 cycles, set by
+the credit accounting's sweep over its 4,096 unicast VOQs, so the reset value of 65,536 cycles
+leaves a wide margin.
 
 The checker asserts that at most one link takes a restart message per cycle and only one
 that reaches the peer and has room, that no message leaves toward a peer under reset, that
 ``open`` implies a complete handshake, and that each request is held with its adapter
-until its unit is done and then falls.
+until its unit is done or the reset times out, and then falls. It also asserts that a late
+unit is never asked.
 
 Egress output queues (bvx_eoq)
 ------------------------------
@@ -1365,8 +1376,9 @@ the build folder. Each unit is then read from that file as ``bvx_top`` instantia
 synthesized and timed in a run of its own, and the figures of the units are added up. The
 flat design is too large for one run in the time and memory of a shared build machine.
 Only link 0 is synthesized, so multiply the link figures by 16 for the device. The
-top-level glue (the reorder timer hold), the multicast pause source (``bvx_mc_pause``) and
-the restart handshake unit (``bvx_rst``) are not synthesized.
+top-level glue (the reorder timer hold) is not synthesized. The multicast pause source
+(``bvx_mc_pause``) and the restart handshake unit (``bvx_rst``) are left out of the default
+unit list and run when you name them (``SYN_UNITS="rst mc_pause"``).
 
 The units run two at a time by default. You can set ``SYN_JOBS`` for more or fewer at a
 time, ``SYN_UNITS`` for a subset (for example ``SYN_UNITS="dsp ecs" make synth``) and
@@ -1431,6 +1443,8 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
 ``bvx_hlt``            27,645     4,001      0       5,172    838          0
+``bvx_rst``            24,942     2,710      0       1,900    606          0
+``bvx_mc_pause``       276        36         0       33       1,336        0
 ``bvx_ero``            1,428,779  1,470,728  462     133,204  -5,221       116,380
 ``bvx_eoq``                                                   not timed
 ``bvx_ecs``            353,926    335,278    88      29,098   -847         10,936
@@ -1442,8 +1456,11 @@ The rows of ``bvx_vca`` and ``bvx_ero`` come from a later run of those two units
 (``SYN_UNITS="ibm vca eoq ero"``, four at a time) on the final RTL of this release, in which
 ``bvx_ibm`` and ``bvx_eoq`` were stopped to free memory for the test runs. The other rows
 come from a run on the tree after the dispatcher and credit scheduler fixes were merged.
+The rows of ``bvx_rst`` and ``bvx_mc_pause`` come from a run of those two units alone, with
+the time limit of the peer reset in ``bvx_rst``. The worst path of ``bvx_rst`` runs from the
+held message through the link arbiter to its priority mask in 31 stages.
 
-Seven units meet 533 MHz. Three do not:
+Nine units meet 533 MHz. Three do not:
 
 * ``bvx_ecs`` misses by 847 ps at 10,936 endpoints. Its worst path runs from the address
   stage in front of the flow table through the address compare and the bank choice of the

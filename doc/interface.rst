@@ -719,6 +719,18 @@ all four have finished before it starts the next. A new number from an adapter w
 reset is in progress makes the reset run once more for it afterwards. The four units and
 what each resets are listed in the design document (Restart handshake).
 
+A peer reset is bounded by ``RESTART_LIMIT``. Count the first cycle in which the reset
+asks the units as cycle 1. If some unit has not reported done by cycle 16 x
+``RESTART_LIMIT``, the reset ends with that cycle as if all four had finished, so no
+request is held for longer than 16 x ``RESTART_LIMIT`` cycles, and ``RESTART_TIMEOUTS``
+counts one. A unit that reports done in that cycle is in time. Each unit that had not
+reported done is late. A late unit is asked for no peer reset until it reports done, and
+that done counts for no reset. The handshake then goes on as after any peer reset, so the
+adapter becomes open once its handshake is complete, but the late unit may still hold
+state of the earlier epoch for it. A time-out therefore means a unit is stuck, and you
+should reset the device. A ``RESTART_LIMIT`` of 0 turns the bound off. A new value applies
+from the next cycle, also to a reset in progress.
+
 You can read the state of one adapter through ``RESTART_PEER`` and
 ``RESTART_PEER_STATE``. Change ``ADAPTER`` [15:8] only while the enable is clear, and
 enable the handshake again only with a number that every peer will see as new, because
@@ -1083,6 +1095,11 @@ initialization. Fields not listed read as zero.
        setup phase, for the adapter written by an earlier access. While the handshake is
        disabled it reads zero, except bit 10 for a peer reset that was running when the
        enable was cleared
+   * - 0x0198
+     - ``RESTART_LIMIT``
+     - RW
+     - 0x00001000
+     - [15:0] time limit of one peer reset in steps of 16 cycles, 0 for no limit
    * - 0x01A0
      - ``EOQ_MC_ADMIT``
      - RW
@@ -1398,6 +1415,9 @@ least two cycles after it.
      - ``VCA_REFRESH``
      - Flow-status messages requested again by the refresh walker, for a VOQ that is
        needy or waits for an echo
+   * - 42
+     - ``RESTART_TIMEOUTS``
+     - Peer resets ended by ``RESTART_LIMIT`` with a unit late
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1

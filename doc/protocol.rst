@@ -357,6 +357,12 @@ each has reported that it is done before it takes the next peer. A new number fr
 whose reset is already in progress starts another reset of that peer when the present one
 ends, because state of the new epoch may already have been built during the first.
 
+A peer reset has a time limit (``RESTART_LIMIT`` in the interface specification). A unit
+that has not finished by then is left behind and raises an error, and the handshake goes
+on without it, so one stuck unit cannot hold the resets of every later peer. The state
+that such a unit holds for the peer is not reset, so the rules above no longer hold for
+that peer. The limit is far above the longest reset of a working unit.
+
 Reorder contexts from the peer restart unsynchronized. Because cells of an earlier epoch
 are dropped before reorder, the cell that rebases a context comes from the new epoch.
 

@@ -71,6 +71,7 @@
 #define BVX_RESTART_STATE_COMPLETE  (1u << 9)
 #define BVX_RESTART_STATE_RESETTING (1u << 10)
 #define BVX_RESTART_STATE_OPEN      (1u << 11)
+#define BVX_RESTART_LIMIT           0x0198u
 
 #define BVX_ERO_SKEW                0x0064u
 #define BVX_ERO_REASSEMBLY          0x0068u
@@ -192,7 +193,8 @@ enum bvx_counter {
   BVX_RESTART_OUT = 35,
   BVX_DSP_FLUSHES = 36,
   BVX_VCA_AGED = 37,
-  BVX_VCA_REFRESH = 38
+  BVX_VCA_REFRESH = 38,
+  BVX_RESTART_TIMEOUTS = 42
 };
 
 /* Link counters */

@@ -349,6 +349,7 @@ package bvx_pkg;
     logic                     restart_enable;
     logic [15:0]              restart_refresh;
     logic [ADAPTER_W-1:0]     restart_peer;
+    logic [15:0]              restart_limit;
 
     // Reorder and reassembly
     logic [15:0]              ero_skew_timeout;
@@ -442,6 +443,7 @@ package bvx_pkg;
   } hlt_events_t;
 
   typedef struct packed {
+    logic restart_timeout;
     logic restart_out;
     logic restart_stale;
     logic restart_new;

@@ -24,6 +24,7 @@ module bvx_rst
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned MEMBER_W = $clog2(GROUP_SIZE);
   localparam int unsigned UNITS = 4;
+  localparam int unsigned TIMER_W = 20;
 
   // Per-peer state
   logic          [NUM_ADAPTERS-1:0] complete;
@@ -96,6 +97,10 @@ module bvx_rst
   logic          [       UNITS-1:0] done_seen;
   logic          [       UNITS-1:0] done_now;
   logic                             reset_finish;
+  logic          [     TIMER_W-1:0] reset_timer;
+  logic                             reset_timeout;
+  logic          [       UNITS-1:0] late;
+  logic          [       UNITS-1:0] requesting;
 
   // Take received restart messages, one per cycle
   assign restart_in.ready = 1'b1;
@@ -314,30 +319,50 @@ module bvx_rst
 
   // Request every unit until it reports done, and finish when all four have
   assign unit_done = {peer_reset_ero.done, peer_reset_ecs.done, peer_reset_dsp.done, peer_reset_vca.done};
-  assign done_now = done_seen | (unit_done & ~done_seen & {UNITS{reset_active}});
+  assign done_now = done_seen | (unit_done & ~done_seen & ~late & {UNITS{reset_active}});
   assign reset_finish = reset_active && (done_now == '1);
+
+  // Give up on a reset that has run for the limit, so that a unit that never answers cannot
+  // hold every later peer reset
+  assign reset_timeout = reset_active && !reset_finish && (cfg.restart_limit != '0)
+                         && (reset_timer >= {cfg.restart_limit, 4'd0});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reset_active <= 1'b0;
       reset_peer   <= '0;
       done_seen    <= '0;
+      reset_timer  <= '0;
     end else if (reset_start) begin
       reset_active <= 1'b1;
       reset_peer   <= reset_peer_next;
       done_seen    <= '0;
-    end else if (reset_finish) begin
+      reset_timer  <= TIMER_W'(1);
+    end else if (reset_finish || reset_timeout) begin
       reset_active <= 1'b0;
       done_seen    <= '0;
     end else begin
       done_seen <= done_now;
+      if (reset_active && (reset_timer != '1)) reset_timer <= reset_timer + 1'b1;
     end
   end
 
-  assign peer_reset_vca.request = reset_active && !done_seen[0];
-  assign peer_reset_dsp.request = reset_active && !done_seen[1];
-  assign peer_reset_ecs.request = reset_active && !done_seen[2];
-  assign peer_reset_ero.request = reset_active && !done_seen[3];
+  // A unit left behind by a timeout gets no request until its late done has come, because that
+  // done would otherwise be taken for the next peer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late <= '0;
+    end else begin
+      late <= (late & ~unit_done) | ({UNITS{reset_timeout}} & ~done_now);
+    end
+  end
+
+  assign requesting = {UNITS{reset_active}} & ~done_seen & ~late;
+
+  assign peer_reset_vca.request = requesting[0];
+  assign peer_reset_dsp.request = requesting[1];
+  assign peer_reset_ecs.request = requesting[2];
+  assign peer_reset_ero.request = requesting[3];
   assign peer_reset_vca.adapter = reset_peer;
   assign peer_reset_dsp.adapter = reset_peer;
   assign peer_reset_ecs.adapter = reset_peer;
@@ -354,11 +379,12 @@ module bvx_rst
 
   // Events
   always_comb begin
-    events               = '0;
-    events.restart_in    = in_valid;
-    events.restart_new   = in_valid && in_new;
-    events.restart_stale = in_valid && in_stale;
-    events.restart_out   = send;
+    events                 = '0;
+    events.restart_in      = in_valid;
+    events.restart_new     = in_valid && in_new;
+    events.restart_stale   = in_valid && in_stale;
+    events.restart_out     = send;
+    events.restart_timeout = reset_timeout;
   end
 
 endmodule

@@ -17,7 +17,9 @@ module bvx_rst_checker
   input logic                    reset_active,
   input logic [   ADAPTER_W-1:0] reset_peer,
   input logic [           3:0]   request,
-  input logic [           3:0]   done
+  input logic [           3:0]   done,
+  input logic                    timeout,
+  input logic [           3:0]   late
 );
 
   // One link at a time, and only one that takes the message
@@ -41,11 +43,18 @@ module bvx_rst_checker
   a_open_off :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> open == '1);
 
-  // Each request holds its peer until that unit reports done, then falls
+  // Each request holds its peer until that unit reports done or the reset times out, then falls
   for (genvar unit_index = 0; unit_index < 4; unit_index++) begin : g_unit
     a_request_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        request[unit_index] && !done[unit_index] |=> request[unit_index] && $stable(reset_peer));
+        request[unit_index] && !done[unit_index] && !timeout |=> request[unit_index] && $stable(reset_peer));
+
+    a_request_timeout :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request[unit_index] && !done[unit_index] && timeout |=> !request[unit_index] && late[unit_index]);
+
+    a_no_request_late :
+    assert property (@(posedge clk) disable iff (!rst_n) late[unit_index] |-> !request[unit_index]);
 
     a_request_released :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -55,10 +64,13 @@ module bvx_rst_checker
     assert property (@(posedge clk) disable iff (!rst_n) request[unit_index] |-> reset_active);
   end
 
-  // A reset ends only after every unit has reported done
+  // A reset ends only after every unit has reported done, or at its time limit
   a_reset_runs_until_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reset_active && ((request & ~done) != '0) |=> reset_active);
+      reset_active && ((request & ~done) != '0) && !timeout |=> reset_active);
+
+  a_timeout_ends_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout |-> reset_active ##1 !reset_active);
 
 endmodule
 
@@ -77,5 +89,7 @@ bind bvx_rst bvx_rst_checker u_rst_checker (
     .reset_active(reset_active),
     .reset_peer(reset_peer),
     .request({peer_reset_ero.request, peer_reset_ecs.request, peer_reset_dsp.request, peer_reset_vca.request}),
-    .done(unit_done)
+    .done(unit_done),
+    .timeout(reset_timeout),
+    .late(late)
 );

@@ -44,7 +44,7 @@ module bvx_reg
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned GLOBAL_COUNTERS = 39;
+  localparam int unsigned GLOBAL_COUNTERS = 43;
   localparam int unsigned LINK_COUNTERS = 11;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
@@ -105,6 +105,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_CONFIG = 16'h018C;
   localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_PEER = 16'h0190;
   localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_PEER_STATE = 16'h0194;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RESTART_LIMIT = 16'h0198;
   localparam logic [APB_ADDR_W-1:0] ADDR_DSP_HOLD_DOWN = 16'h01B0;
   localparam logic [APB_ADDR_W-1:0] ADDR_DSP_FLUSH_HOLD = 16'h01B4;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h00C0;
@@ -138,6 +139,7 @@ module bvx_reg
   logic                     restart_enable;
   logic [15:0]              restart_refresh;
   logic [ADAPTER_W-1:0]     restart_peer;
+  logic [15:0]              restart_limit;
   logic [1:0]               cell_size_code;
   logic [1:0]               credit_size_code;
   logic [3:0]               num_classes;
@@ -261,6 +263,7 @@ module bvx_reg
       restart_enable      <= 1'b0;
       restart_refresh     <= 16'h1000;
       restart_peer        <= '0;
+      restart_limit       <= 16'h1000;
       cell_size_code      <= CELL_SIZE_256;
       credit_size_code    <= CREDIT_1024;
       num_classes         <= 4'd8;
@@ -360,6 +363,7 @@ module bvx_reg
           restart_refresh <= pwdata[31:16];
         end
         ADDR_RESTART_PEER: restart_peer <= pwdata[ADAPTER_W-1:0];
+        ADDR_RESTART_LIMIT: restart_limit <= pwdata[15:0];
         ADDR_DSP_HOLD_DOWN: dsp_hold_down <= pwdata[19:0];
         ADDR_DSP_FLUSH_HOLD: dsp_flush_hold <= pwdata[23:0];
         ADDR_ERO_SKEW: ero_skew <= pwdata[15:0];
@@ -519,6 +523,7 @@ module bvx_reg
     counter_event[36] = dsp_events.flush;
     counter_event[37] = vca_events.credit_aged;
     counter_event[38] = vca_events.status_refresh;
+    counter_event[42] = rst_events.restart_timeout;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -696,6 +701,7 @@ module bvx_reg
       ADDR_RESTART_CONFIG: read_data_next = {restart_refresh, 15'd0, restart_enable};
       ADDR_RESTART_PEER: read_data_next = 32'(restart_peer);
       ADDR_RESTART_PEER_STATE: read_data_next = 32'(restart_peer_state);
+      ADDR_RESTART_LIMIT: read_data_next = 32'(restart_limit);
       ADDR_DSP_HOLD_DOWN: read_data_next = {12'd0, dsp_hold_down};
       ADDR_DSP_FLUSH_HOLD: read_data_next = 32'(dsp_flush_hold);
       ADDR_ERO_SKEW: read_data_next = {16'd0, ero_skew};
@@ -806,6 +812,7 @@ module bvx_reg
     cfg.restart_enable         = restart_enable;
     cfg.restart_refresh        = restart_refresh;
     cfg.restart_peer           = restart_peer;
+    cfg.restart_limit          = restart_limit;
     cfg.dsp_hold_down          = dsp_hold_down;
     cfg.dsp_flush_hold         = dsp_flush_hold;
     cfg.ero_skew_timeout       = ero_skew;

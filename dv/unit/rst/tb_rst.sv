@@ -77,6 +77,7 @@ module tb_rst;
   logic [NUM_LINKS-1:0]                   link_usable;
   logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] link_reach;
   int                                     done_delay_max;
+  int                                     done_delay_fixed;
   logic [UNITS-1:0]                       done_blocked;
   logic [NUM_LINKS-1:0]                   link_ready;
 
@@ -89,11 +90,14 @@ module tb_rst;
   logic [NUM_ADAPTERS-1:0]                model_request_due;
   logic                                   model_resetting;
   logic [UNITS-1:0]                       model_done_seen;
+  logic [UNITS-1:0]                       model_late;
+  int                                     model_reset_age;
   logic [ADAPTER_W-1:0]                   model_reset_peer;
   int                                     model_refresh_left;
   int                                     expect_new;
   int                                     expect_stale;
   int                                     expect_in;
+  int                                     expect_timeout;
   int                                     resets_of       [NUM_ADAPTERS];
   int                                     answers_out     [NUM_ADAPTERS];
   int                                     requests_out    [NUM_ADAPTERS];
@@ -103,6 +107,7 @@ module tb_rst;
   int                                     seen_stale;
   int                                     seen_in;
   int                                     seen_out;
+  int                                     seen_timeout;
 
   int                                     test_errors;
   int                                     tests_passed;
@@ -156,7 +161,8 @@ module tb_rst;
     end
   end
 
-  // Units that answer a peer reset after a random delay
+  // Units that answer a peer reset after a random delay, or once unblocked, even if the request
+  // has fallen meanwhile
   task automatic unit_model(int index);
     int delay;
     forever begin
@@ -167,8 +173,8 @@ module tb_rst;
         2: reset_ecs.done <= 1'b0;
         default: reset_ero.done <= 1'b0;
       endcase
-      if (rst_n && unit_request(index) && !done_blocked[index]) begin
-        delay = $urandom_range(done_delay_max, 0);
+      if (rst_n && unit_request(index)) begin
+        delay = (done_delay_fixed >= 0) ? done_delay_fixed : $urandom_range(done_delay_max, 0);
         repeat (delay) @(posedge clk);
         while (done_blocked[index]) @(posedge clk);
         case (index)
@@ -199,6 +205,17 @@ module tb_rst;
 
   function automatic logic [UNITS-1:0] unit_done();
     return {reset_ero.done, reset_ecs.done, reset_dsp.done, reset_vca.done};
+  endfunction
+
+  function automatic logic [UNITS-1:0] unit_requests();
+    return {reset_ero.request, reset_ecs.request, reset_dsp.request, reset_vca.request};
+  endfunction
+
+  function automatic int first_requested();
+    for (int index = 0; index < UNITS; index++) begin
+      if (unit_request(index)) return index;
+    end
+    return 0;
   endfunction
 
   // Peers that some usable link reaches, the only ones a message can go to
@@ -308,22 +325,45 @@ module tb_rst;
       if (sends > 1) fail("more than one restart message in a cycle");
       seen_out <= seen_out + sends;
 
-      // Follow the peer resets the units see
-      if (unit_request(0) && !model_resetting) begin
-        model_resetting  <= 1'b1;
-        model_reset_peer <= unit_adapter(0);
+      // Follow the peer resets the units see. A unit left behind by a timeout is not asked again
+      // until its late done arrives, and that done counts for no reset.
+      if (!model_resetting && unit_requests() != '0) begin
+        peer = unit_adapter(first_requested());
+        model_resetting   <= 1'b1;
+        model_reset_peer  <= peer;
         // The reset started a cycle ago, so a new number applied then stays pending
-        if (!model_pending[unit_adapter(0)]) fail($sformatf("reset of %0d that is not pending", unit_adapter(0)));
-        if (!(last_new && last_new_peer == unit_adapter(0))) model_pending[unit_adapter(0)] <= 1'b0;
-        resets_of[unit_adapter(0)]++;
+        if (!model_pending[peer]) fail($sformatf("reset of %0d that is not pending", peer));
+        if (!(last_new && last_new_peer == peer)) model_pending[peer] <= 1'b0;
+        if (unit_requests() != ~model_late)
+          fail($sformatf("reset of %0d asks units %b, late units %b", peer, unit_requests(), model_late));
+        resets_of[peer]++;
+        model_reset_age = 1;
       end
-      if (model_resetting) begin
-        if ((model_done_seen | unit_done()) == '1) begin
+      if (model_resetting || unit_requests() != '0) begin
+        logic [UNITS-1:0] seen;
+        seen = model_done_seen | (unit_done() & ~model_late);
+        if (model_resetting && unit_requests() != (~model_done_seen & ~model_late))
+          fail($sformatf("units asked %b, done %b, late %b", unit_requests(), model_done_seen, model_late));
+        if (seen == '1) begin
           model_resetting <= 1'b0;
           model_done_seen <= '0;
+          model_late      <= model_late & ~unit_done();
+          if (events.restart_timeout) fail("timeout in the cycle the last unit is done");
+        end else if (cfg.restart_limit != '0 && model_reset_age >= 16 * int'(cfg.restart_limit)) begin
+          model_resetting <= 1'b0;
+          model_done_seen <= '0;
+          model_late      <= (model_late & ~unit_done()) | ~seen;
+          expect_timeout++;
+          if (!events.restart_timeout) fail($sformatf("no timeout after %0d cycles", model_reset_age));
         end else begin
-          model_done_seen <= model_done_seen | unit_done();
+          model_done_seen <= seen;
+          model_late      <= model_late & ~unit_done();
+          if (events.restart_timeout) fail($sformatf("timeout after %0d cycles", model_reset_age));
         end
+        model_reset_age++;
+      end else begin
+        model_late <= model_late & ~unit_done();
+        if (events.restart_timeout) fail("timeout with no reset running");
       end
 
       // Apply the message taken in the previous cycle
@@ -358,7 +398,24 @@ module tb_rst;
       seen_in    <= seen_in + int'(events.restart_in);
       seen_new   <= seen_new + int'(events.restart_new);
       seen_stale <= seen_stale + int'(events.restart_stale);
+      seen_timeout <= seen_timeout + int'(events.restart_timeout);
       if (events.restart_out != (sends != 0)) fail("restart_out event does not match the links");
+    end
+  end
+
+  // Measure how long the credit scheduler's request stays up
+  int ecs_request_run;
+  int ecs_request_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecs_request_run  <= 0;
+      ecs_request_last <= 0;
+    end else if (reset_ecs.request) begin
+      ecs_request_run <= ecs_request_run + 1;
+    end else if (ecs_request_run != 0) begin
+      ecs_request_last <= ecs_request_run;
+      ecs_request_run  <= 0;
     end
   end
 
@@ -434,17 +491,22 @@ module tb_rst;
     link_usable = '1;
     link_reach = '1;
     done_delay_max = 6;
+    done_delay_fixed = -1;
     done_blocked = '0;
     test_errors = 0;
     expect_new = 0;
     expect_stale = 0;
     expect_in = 0;
+    expect_timeout = 0;
+    seen_timeout = 0;
     seen_new = 0;
     seen_stale = 0;
     seen_in = 0;
     seen_out = 0;
     model_resetting = 1'b0;
     model_done_seen = '0;
+    model_late = '0;
+    model_reset_age = 0;
     model_reset_peer = '0;
     for (int index = 0; index < NUM_ADAPTERS; index++) begin
       resets_of[index] = 0;
@@ -467,6 +529,7 @@ module tb_rst;
     check($sformatf("new count %0d, model %0d", seen_new, expect_new), seen_new == expect_new);
     check($sformatf("stale count %0d, model %0d", seen_stale, expect_stale), seen_stale == expect_stale);
     check($sformatf("taken count %0d, model %0d", seen_in, expect_in), seen_in == expect_in);
+    check($sformatf("timeout count %0d, model %0d", seen_timeout, expect_timeout), seen_timeout == expect_timeout);
     if (test_errors == 0) begin
       tests_passed++;
       $display("[tb_rst] cycle %0d PASS %s (%0d in, %0d new, %0d stale, %0d out)", cycle, name, seen_in,
@@ -596,6 +659,67 @@ module tb_rst;
     finish_test("restart during a peer reset");
   endtask
 
+  // A unit that never answers ends the reset at the limit, and is asked again only after its late done
+  task automatic test_timeout();
+    start_test("peer reset time limit", 1'b1);
+    @(negedge clk);
+    cfg.restart_limit = 16'd4;
+    done_blocked[2] = 1'b1;
+    send_restart(50, 1, 1'b1, int'(OWN_NUMBER), 1'b0);
+    wait_cycles(100);
+    check("first reset timed out", seen_timeout == 1 && resets_of[50] == 1);
+    check($sformatf("request held %0d cycles, limit 64", ecs_request_last), ecs_request_last == 64);
+    settle(500);
+    check("peer 50 answered and open", answers_out[50] == 1 && reset_vca.open[50]);
+
+    // The late unit is left out of the next reset, which times out again
+    send_restart(51, 2, 1'b1, int'(OWN_NUMBER), 1'b0);
+    wait_cycles(100);
+    check("second reset timed out", seen_timeout == 2 && resets_of[51] == 1);
+    check("late unit not asked", ecs_request_run == 0 && ecs_request_last == 64);
+    settle(500);
+    check("peer 51 open", reset_vca.open[51]);
+
+    // Its late done in the middle of the next reset counts for nothing, and the unit is then asked
+    send_restart(52, 3, 1'b1, int'(OWN_NUMBER), 1'b0);
+    wait_cycles(20);
+    done_blocked[2] = 1'b0;
+    settle(500);
+    check("third reset finished without a timeout", seen_timeout == 2 && resets_of[52] == 1);
+    check($sformatf("late unit asked after its late done (%0d cycles)", ecs_request_last),
+          ecs_request_last >= 1 && ecs_request_last <= 10);
+    check("peer 52 open", reset_vca.open[52]);
+
+    // A done in the last cycle of the limit finishes the reset, one cycle later it is late
+    @(negedge clk);
+    done_delay_fixed = 62;
+    send_restart(53, 4, 1'b1, int'(OWN_NUMBER), 1'b0);
+    settle(500);
+    check("done in the last cycle is in time", seen_timeout == 2 && reset_vca.open[53]);
+    @(negedge clk);
+    done_delay_fixed = 63;
+    send_restart(54, 5, 1'b1, int'(OWN_NUMBER), 1'b0);
+    settle(500);
+    check("done one cycle after the limit is late", seen_timeout == 3 && reset_vca.open[54]);
+    @(negedge clk);
+    done_delay_fixed = 2;
+    send_restart(55, 6, 1'b1, int'(OWN_NUMBER), 1'b0);
+    settle(500);
+    check("a late done that came at once leaves no unit behind", seen_timeout == 3 && reset_vca.open[55]);
+
+    // A limit of 0 waits for ever
+    @(negedge clk);
+    cfg.restart_limit = 16'd0;
+    done_blocked[3] = 1'b1;
+    send_restart(56, 7, 1'b1, int'(OWN_NUMBER), 1'b0);
+    wait_cycles(3000);
+    check("no timeout with the limit off", seen_timeout == 3 && !reset_vca.open[56] && reset_ero.request);
+    done_blocked[3] = 1'b0;
+    settle(500);
+    check("peer 56 open", reset_vca.open[56]);
+    finish_test("peer reset time limit");
+  endtask
+
   // No link reaches the peer, then links refuse for a while
   task automatic test_reach();
     start_test("reach and link ready", 1'b1);
@@ -683,6 +807,7 @@ module tb_rst;
     test_two_restarts();
     test_restart_during_reset();
     test_reach();
+    test_timeout();
     test_enable_off();
     test_random(2000);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
