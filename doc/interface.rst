@@ -695,7 +695,12 @@ the earliest, later when other messages of that link or other restart messages w
 of it. With a number that is new for the sender it
 counts ``RESTART_NEW`` and raises ``IRQ_STATUS`` [9], and a stale one is dropped and counted
 in ``RESTART_STALE``. While the handshake is off, restart messages are counted in
-``MSG_DROPPED`` like any message type that is not handled.
+``MSG_DROPPED`` like any message type that is not handled. Which of the two applies
+follows ``RESTART_CONFIG`` [0] in the cycle in which the link offers the message to the
+message merge. That is the third cycle after the trailer beat was on ``link_rx_data`` at
+the earliest, later when other messages of that link wait ahead of it. A restart message
+offered in the access phase of the write that clears the enable is dropped without a
+count.
 
 The device sends restart messages on the control-cell path of the links, at most one per
 cycle, each on one usable link whose reachability holds the peer, chosen round robin. A
