@@ -761,7 +761,12 @@ the earliest, later when other messages of that link or other restart messages w
 of it. With a number that is new for the sender it
 counts ``RESTART_NEW`` and raises ``IRQ_STATUS`` [9], and a stale one is dropped and counted
 in ``RESTART_STALE``. While the handshake is off, restart messages are counted in
-``MSG_DROPPED`` like any message type that is not handled.
+``MSG_DROPPED`` like any message type that is not handled. Which of the two applies
+follows ``RESTART_CONFIG`` [0] in the cycle in which the link offers the message to the
+message merge. That is the third cycle after the trailer beat was on ``link_rx_data`` at
+the earliest, later when other messages of that link wait ahead of it. A restart message
+offered in the access phase of the write that clears the enable is dropped without a
+count.
 
 The device sends restart messages on the control-cell path of the links, at most one per
 cycle, each on one usable link whose reachability holds the peer, chosen round robin. A
@@ -784,6 +789,18 @@ reorder unit to reset their state for one adapter, one adapter at a time, and wa
 all four have finished before it starts the next. A new number from an adapter whose
 reset is in progress makes the reset run once more for it afterwards. The four units and
 what each resets are listed in the design document (Restart handshake).
+
+A peer reset is bounded by ``RESTART_LIMIT``. Count the first cycle in which the reset
+asks the units as cycle 1. If some unit has not reported done by cycle 16 x
+``RESTART_LIMIT``, the reset ends with that cycle as if all four had finished, so no
+request is held for longer than 16 x ``RESTART_LIMIT`` cycles, and ``RESTART_TIMEOUTS``
+counts one. A unit that reports done in that cycle is in time. Each unit that had not
+reported done is late. A late unit is asked for no peer reset until it reports done, and
+that done counts for no reset. The handshake then goes on as after any peer reset, so the
+adapter becomes open once its handshake is complete, but the late unit may still hold
+state of the earlier epoch for it. A time-out therefore means a unit is stuck, and you
+should reset the device. A ``RESTART_LIMIT`` of 0 turns the bound off. A new value applies
+from the next cycle, also to a reset in progress.
 
 You can read the state of one adapter through ``RESTART_PEER`` and
 ``RESTART_PEER_STATE``. Change ``ADAPTER`` [15:8] only while the enable is clear, and
@@ -1173,6 +1190,11 @@ initialization. Fields not listed read as zero.
        setup phase, for the adapter written by an earlier access. While the handshake is
        disabled it reads zero, except bit 10 for a peer reset that was running when the
        enable was cleared
+   * - 0x0198
+     - ``RESTART_LIMIT``
+     - RW
+     - 0x00001000
+     - [15:0] time limit of one peer reset in steps of 16 cycles, 0 for no limit
    * - 0x01A0
      - ``EOQ_MC_ADMIT``
      - RW
@@ -1511,6 +1533,9 @@ least two cycles after it.
      - ``MCP_UNMATCHED``
      - Permit messages with no effect (see the credit protocol document, Lossless
        multicast permits), and done reports from reassembly lost to a full queue
+   * - 42
+     - ``RESTART_TIMEOUTS``
+     - Peer resets ended by ``RESTART_LIMIT`` with a unit late
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1

@@ -71,6 +71,7 @@
 #define BVX_RESTART_STATE_COMPLETE  (1u << 9)
 #define BVX_RESTART_STATE_RESETTING (1u << 10)
 #define BVX_RESTART_STATE_OPEN      (1u << 11)
+#define BVX_RESTART_LIMIT           0x0198u
 
 #define BVX_ERO_SKEW                0x0064u
 #define BVX_ERO_REASSEMBLY          0x0068u
@@ -197,8 +198,10 @@ enum bvx_counter {
   BVX_DSP_FLUSHES = 36,
   BVX_VCA_AGED = 37,
   BVX_VCA_REFRESH = 38,
+  BVX_IBM_FLUSHED = 39,
   BVX_MCP_GIVEN = 40,
-  BVX_MCP_UNMATCHED = 41
+  BVX_MCP_UNMATCHED = 41,
+  BVX_RESTART_TIMEOUTS = 42
 };
 
 /* Link counters */
