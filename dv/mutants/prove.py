@@ -93,6 +93,7 @@ def side_script(tree, name, proof, work):
             f"blackbox bvx_ram_array$*\n"
             f"hierarchy -top bvx_top\n"
             f"proc\n"
+            f"chformal -lower\n"
             f"{glue}"
             f"flatten\n"
             f"opt_clean\n"
@@ -149,7 +150,8 @@ def main():
             print(f"prove: see {work / name}.log")
             return 1
 
-    # Pair every signal of the same name, prove the pairs, then fail on any pair left
+    # Pair every signal of the same name, prove the pairs, then fail on any pair left. Structural
+    # merging runs forward only, because a backward sweep pairs the unmatched signals again.
     (work / "unmatched.txt").write_text("\n".join(proof.get("unmatched", [])) + "\n")
     depth = proof.get("depth", 2)
     (work / "equiv.ys").write_text(
@@ -157,7 +159,7 @@ def main():
         f"read_rtlil {work}/gate_top.il\n"
         f"equiv_make -blacklist {work}/unmatched.txt gold gate equiv\n"
         f"hierarchy -top equiv\n"
-        f"equiv_struct -icells\n"
+        f"equiv_struct -icells -fwd\n"
         f"equiv_simple\n"
         f"equiv_induct -set-assumes -ignore-unknown-cells -seq {depth}\n"
         f"tee -o {work}/status.txt equiv_status\n"
