@@ -203,9 +203,11 @@ box match in every cycle, so a difference that reaches one is reported, not hidd
 check of the flow, the killed row m39 is reported as not equivalent (one pair unproven).
 Both copies are assumed to start from the same state. For m31 the proof also keeps the
 reorder statistics and assumes that every access phase follows a setup phase (APB with
-`pready` always high). That proof has not finished: two runs proved about four pairs a
-second out of 145,000 and were stopped, and a third, with the own logic of the reorder unit
-also in a black box, was killed for lack of memory on the shared build machine.
+`pready` always high). That proof is not conclusive. In the last run 124,673 of 124,674
+pairs were proven, but the structural merge paired `setup_phase` of the product with that of
+the mutant although the row leaves it unmatched, and that pair, which really differs, stays
+unproven. The other pairs were proven with that merge in place, so they prove nothing for
+m31.
 
 `.ci/run` caches compiled testbench objects with ccache (inside the build folder, so every
 run starts cold). It starts `make lint` and `make elab` at once beside the unit tests,
