@@ -1450,7 +1450,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_hrx``            78,178     10,213     0       11,991   153          0
 ``bvx_ibm``                                                   not timed
 ``bvx_vca``            1,614,502  798,524    1,758   196,404  -13,823      153,742
-``bvx_dsp``            187,854    35,905     4       20,017   393          0
+``bvx_dsp``            197,545    37,475     4       22,373   391          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
 ``bvx_hlt``            27,645     4,001      0       5,172    838          0
@@ -1464,7 +1464,11 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 The rows of ``bvx_vca`` and ``bvx_ero`` come from a later run of those two units alone
 (``SYN_UNITS="ibm vca eoq ero"``, four at a time) on the final RTL of this release, in which
 ``bvx_ibm`` and ``bvx_eoq`` were stopped to free memory for the test runs. The other rows
-come from a run on the tree after the dispatcher and credit scheduler fixes were merged.
+come from a run on the tree after the dispatcher and credit scheduler fixes were merged,
+except the ``bvx_dsp`` row, which comes from a run of that unit alone (``SYN_UNITS=dsp``)
+with the lossless multicast permits in. Its worst path is unchanged by them: it runs from
+the destination of the held cell through the reach masks and the deficit compare to the
+link deficits.
 
 Seven units meet 533 MHz. Three do not:
 
