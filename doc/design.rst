@@ -265,17 +265,15 @@ the queue really holds. The sent total only feeds flow status and the backlog te
 ==========  ==================  ===========================  ============================
 Table       Writer              Copies (readers)             Contents
 ==========  ==================  ===========================  ============================
-queued      enqueue lane        5 (enqueue, service done,    Queued bytes
-                                grant, flow status, walker)
-info        enqueue lane        4 (enqueue, flow status,     Queued cells, destination
-                                walker, token issue)         adapter and lane, known flag
-sent        service-done lane   6 (service done, grant,      Sent bytes, and the cells
-                                flow status, walker,         of the same packets
-                                enqueue, token issue)
+enqueued    enqueue lane        6 (enqueue, service done,    Queued bytes and cells,
+                                grant, flow status, walker,  destination adapter and
+                                token issue)                 lane, known flag
+sent        service-done lane   6 (service done, grant,      Sent bytes, the cells of the
+                                flow status, walker,         same packets, and the cycle
+                                enqueue, token issue)        stamp of the last drain
 dequeued    dequeue lane        6 (every lane, token issue,  Bytes of every packet whose
                                 walker)                      first cell has left, and of
                                                              packets the flush dropped
-idle        service-done lane   2 (walker, grant)            Cycle stamp of the last drain
 granted     grant lane          2 (grant, flow status)       Granted bytes and echoed cells
 credit      grant lane          6 (every lane, token issue,  Granted bytes less clamped
                                 flow status, walker)         and aged bytes, and the
@@ -289,15 +287,26 @@ base        grant lane          1 (flow status)              Offsets of the queu
                                                              last peer restart
 ==========  ==================  ===========================  ============================
 
-Each table is a ``bvx_vca_table`` with one RAM copy per reader, all written together, so
-every reader has its own read port. A lane registers its event (s0), reads (s1),
-registers the operands (s2), and computes and writes in s3. A table forwards the writes
-of the current and previous cycle at s1 and the write of the current cycle at s2 and s3,
-so a lane sees every earlier write to its entry, whichever lane made it, and back-to-back
-events on one queue need no stall. The grant lane charges a packet start of the same
-queue in the same cycle before it clamps, so the balance is the same in every order of
-events. Each clamp sum is written whole, so that it maps to one carry-save tree and one
-adder.
+Each table is a ``bvx_vca_table`` with one copy per reader, all written together, so
+every reader has its own read port. A copy is a grid of ``bvx_regfile_1r1w`` register
+files (``fakeregfile_128x64``), 33 rows of 128 entries and one column for every 64 bits
+of entry. Each register file has a read port and a write port of its own, so a copy needs
+neither the second bank nor the live bits of the two-bank method. The queued totals share
+an entry with the queue information, and the sent totals with the drain stamp, because
+each pair has a single writer. This saves five copies. After reset a table clears all rows
+at once in 128 cycles.
+
+A lane registers its event (s0), reads (s1), registers the operands (s2), and computes and
+writes in s3. Every copy registers its own read queue from the queue of the next cycle,
+and registers each write to make it one cycle after the lane. Every macro pin is then
+driven by a flop of its copy, with 33 loads at most, because synthesis sees no load on a
+macro pin and leaves such a net unbuffered. A table forwards the writes of the current
+cycle and of the two cycles before at s1, since the copies had not yet made them when the
+read was taken, and the write of the current cycle at s2 and s3. A lane therefore sees
+every earlier write to its entry, whichever lane made it, and back-to-back events on one
+queue need no stall. The grant lane charges a packet start of the same queue in the same
+cycle before it clamps, so the balance is the same in every order of events. Each clamp
+sum is written whole, so that it maps to one carry-save tree and one adder.
 
 Tokens
 ~~~~~~
@@ -315,8 +324,8 @@ again at once if the queue is still eligible.
 
 The pending set is a 4,160-bit vector with a two-level round robin. The first level picks
 one of 65 groups of 64 bits and is registered, the second picks a bit in that group, so
-no cycle looks at more than 64 bits. A picked queue reads its balance and leaves as a
-token with that budget, capped at 64 bytes for each echoed cell not yet sent. The
+no cycle looks at more than 64 bits. The pick is registered, reads its balance and
+leaves four cycles after the pick as a token with that budget, capped at 64 bytes for each echoed cell not yet sent. The
 service engine starts packets while its budget is positive, and every packet carries at
 least 64 bytes per cell, so a service never starts a packet beyond the echo. The cap
 costs services of large packets some length but needs no cell count in the engine. The
@@ -410,11 +419,8 @@ issue, without a budget, because no lane would release it again.
 Unreachable flush
 ~~~~~~~~~~~~~~~~~
 
-This release ties the ``flush`` input of ``bvx_vca`` low in ``bvx_top``, because the
-service engine of the buffer manager does not yet drop the packets of a flushed service.
-The rule below is built and covered by ``unit-vca``.
-
-A unicast queue that holds its token and a packet, and whose destination adapter has its
+The ``flush`` input of ``bvx_vca`` takes the flush vector of the dispatcher, the same one
+that the buffer manager uses to drop the packets of flushed queues. A unicast queue that holds its token and a packet, and whose destination adapter has its
 ``flush`` bit set, is released by the walker, and the token leaves with an unlimited budget.
 The service engine drops the packets of that service and reports them as served, with no
 cell on the cell interface. The dequeue lane therefore never sees them, so the service-done
@@ -423,14 +429,37 @@ such a queue at its next visit and hands the difference to the dequeue lane as a
 which enters in a cycle without a packet start. After the charge the balance holds the
 debt of the dropped packets, and the enqueue and grant lanes do not release a token while
 a charge is outstanding. The walker also releases any held token whose queue is eligible,
-which serves a queue whose charge left it with credit.
+which serves a queue whose charge left it with credit. A service that began before the
+flush can also drop packets, and the same charge covers them.
+
+The checker bounds a balance below by minus one maximum packet. A restart that clears the
+balance under a service in flight, a flush charge, and a token with an unlimited budget
+(whose service can start packets without credit if the flush ends first) each relax that
+bound for their queue. The bound is armed again once the queue has no service left from
+that time (its next done, or a lane event while the token is at home) and its balance is
+back within the bound.
 
 Events
 ~~~~~~
 
 Besides grants, stale grants, clamps and flow-status messages, credit accounting reports
 each balance given up by aging (``VCA_AGED``) and each flow status requested by the refresh
-walker (``VCA_REFRESH``).
+walker (``VCA_REFRESH``). Four more events count the credit that moves outside grant
+messages:
+
+=====================  ==============================================================
+Counter                Event in credit accounting
+=====================  ==============================================================
+``VCA_TOPUPS``         A top-up leaves on ``bvx_topup_if``
+``VCA_ECHO_WAITS``     The service-done lane keeps a token of a queue that has packets
+                       and a positive balance but no echo for its head packet, and the
+                       service dropped nothing for a flush
+``VCA_FLUSH_CHARGES``  A flush charge enters the dequeue lane
+``VCA_RESTARTS``       The grant lane applies a restart request to a queue
+=====================  ==============================================================
+
+Each event is registered once in ``bvx_vca`` and can occur at most once per cycle, so the
+counters of the register block count it exactly.
 
 Ingress dispatcher and sprayer (bvx_dsp)
 ----------------------------------------
@@ -1455,11 +1484,16 @@ Seven units meet 533 MHz. Three do not:
   to the address pins of the reorder window macros. Its submodules were retimed in two
   attempts when timed alone (the release stage from -7,412 ps to -43 ps), but the paths
   between the submodules were not timed until this run.
-* ``bvx_vca`` misses by 13,823 ps at 153,742 endpoints. The worst paths are short (nine
-  cell stages) but start at the table initialization flag, which drives the read data
-  selection of the credit table copies, so the failure appears to be the fanout of that
-  flag rather than logic depth. The unit also maps onto 1,758 macros, which has not been
-  examined yet.
+* ``bvx_vca`` misses by 13,823 ps at 153,742 endpoints in the table above. A second run
+  on the same RTL gave -13,809 ps at 153,740 endpoints and showed the cause. The worst
+  path is nine stages long, but one of them is an ``INVx1`` that drives the write data of
+  396 macro pins (six copies of the sent table, two banks each, 33 macros per bank) and
+  takes 12.7 ns. ABC sizes and buffers only the nets it sees, and a macro pin is outside
+  its view, so a net that fans out to many macros stays unbuffered. The 1,758 macros came
+  from 34 table copies of 4,104 entries, each of two full-depth banks of small one-port
+  macros, and most of the 196,404 flops were the live bits of those banks. The tables were
+  therefore rebuilt as described under VOQ credit accounting: register-file tiles without
+  live bits, five fewer copies, and a flop of each copy on every macro pin.
 
 ``bvx_ibm`` and ``bvx_eoq`` have not been timed. Their runs take more than an hour and 3 to
 6 GB each and were killed for lack of memory or stopped on the shared build machine, so

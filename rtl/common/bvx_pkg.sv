@@ -407,6 +407,10 @@ package bvx_pkg;
   } ibm_events_t;
 
   typedef struct packed {
+    logic queue_restarted;
+    logic flush_charged;
+    logic echo_wait;
+    logic topup;
     logic status_refresh;
     logic credit_aged;
     logic status_out;

@@ -26,24 +26,25 @@ module bvx_vca
   localparam int unsigned QUEUED_GRANT = 2;
   localparam int unsigned QUEUED_STATUS = 3;
   localparam int unsigned QUEUED_WALK = 4;
-  localparam int unsigned INFO_ENQUEUE = 0;
-  localparam int unsigned INFO_STATUS = 1;
-  localparam int unsigned INFO_WALK = 2;
-  localparam int unsigned INFO_TOKEN = 3;
+  localparam int unsigned QUEUED_TOKEN = 5;
+  localparam int unsigned INFO_ENQUEUE = QUEUED_ENQUEUE;
+  localparam int unsigned INFO_STATUS = QUEUED_STATUS;
+  localparam int unsigned INFO_WALK = QUEUED_WALK;
+  localparam int unsigned INFO_TOKEN = QUEUED_TOKEN;
   localparam int unsigned SENT_DONE = 0;
   localparam int unsigned SENT_GRANT = 1;
   localparam int unsigned SENT_STATUS = 2;
   localparam int unsigned SENT_WALK = 3;
   localparam int unsigned SENT_ENQUEUE = 4;
   localparam int unsigned SENT_TOKEN = 5;
+  localparam int unsigned IDLE_WALK = SENT_WALK;
+  localparam int unsigned IDLE_GRANT = SENT_GRANT;
   localparam int unsigned DEQUEUED_DEQUEUE = 0;
   localparam int unsigned DEQUEUED_ENQUEUE = 1;
   localparam int unsigned DEQUEUED_DONE = 2;
   localparam int unsigned DEQUEUED_GRANT = 3;
   localparam int unsigned DEQUEUED_TOKEN = 4;
   localparam int unsigned DEQUEUED_WALK = 5;
-  localparam int unsigned IDLE_WALK = 0;
-  localparam int unsigned IDLE_GRANT = 1;
   localparam int unsigned GRANTED_GRANT = 0;
   localparam int unsigned GRANTED_STATUS = 1;
   localparam int unsigned CREDIT_GRANT = 0;
@@ -75,6 +76,12 @@ module bvx_vca
 
   typedef logic [ECHO_W-1:0] echo_t;
 
+  // Queued totals and queue information share a table, since both are written by the enqueue lane
+  typedef struct packed {
+    total_t      queued;
+    queue_info_t info;
+  } enqueued_entry_t;
+
   // Credit table entry, with the echoed cells
   typedef struct packed {
     echo_t  echo;
@@ -86,6 +93,12 @@ module bvx_vca
     total_t cells;
     total_t bytes;
   } sent_entry_t;
+
+  // Sent totals and the stamp of the last drain share a table written by the service-done lane
+  typedef struct packed {
+    sent_entry_t        sent;
+    logic [STAMP_W-1:0] idle;
+  } done_entry_t;
 
   // Offsets between the kept totals and the totals a flow status shows, set by a restart
   typedef struct packed {
@@ -112,7 +125,7 @@ module bvx_vca
   } granted_t;
 
   logic                 running;
-  logic [9:0]           table_init_done;
+  logic [7:0]           table_init_done;
 
   // Enqueue lane
   logic                  enqueue_valid_s0;
@@ -161,10 +174,12 @@ module bvx_vca
   logic [ISLOT_W:0]     done_cells_s2;
   sent_entry_t          done_sent_s3;
   total_t               done_rested_s3;
+  logic [STAMP_W-1:0]   done_idle_s3;
   logic                 done_dropped;
   logic                 done_backlog;
 
   // Dequeue lane, one packet start per cycle
+  logic [IQUEUE_W-1:0]  dequeue_queue_next;
   logic                 dequeue_valid_s0;
   logic [IQUEUE_W-1:0]  dequeue_queue_s0;
   total_t               dequeue_bytes_s0;
@@ -203,6 +218,7 @@ module bvx_vca
   echo_t                age_echo_s3;
   logic                 age_positive_s3;
   logic                 age_apply;
+  logic [IQUEUE_W-1:0]  grant_queue_next;
   logic [IQUEUE_W-1:0]  grant_queue_s0;
   granted_t             grant_total_s0;
   logic                 grant_valid_s1;
@@ -222,24 +238,26 @@ module bvx_vca
 
   // Table ports, where some readers use only one of the two stages
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [4:0][IQUEUE_W-1:0] queued_read;
-  total_t [4:0]             queued_s2;
-  total_t [4:0]             queued_s3;
-  logic [3:0][IQUEUE_W-1:0] info_read;
-  queue_info_t [3:0]        info_s2;
-  queue_info_t [3:0]        info_s3;
+  logic [5:0][IQUEUE_W-1:0] queued_read;
+  enqueued_entry_t [5:0]    enqueued_s2;
+  enqueued_entry_t [5:0]    enqueued_s3;
+  total_t [5:0]             queued_s2;
+  total_t [5:0]             queued_s3;
+  queue_info_t [5:0]        info_s2;
+  queue_info_t [5:0]        info_s3;
   logic [0:0][IQUEUE_W-1:0] base_read;
   base_entry_t [0:0]        base_s2;
   base_entry_t [0:0]        base_s3;
   logic [5:0][IQUEUE_W-1:0] sent_read;
+  done_entry_t [5:0]        done_entry_s2;
+  done_entry_t [5:0]        done_entry_s3;
   sent_entry_t [5:0]        sent_s2;
   sent_entry_t [5:0]        sent_s3;
+  logic [5:0][STAMP_W-1:0]  idle_s2;
+  logic [5:0][STAMP_W-1:0]  idle_s3;
   logic [5:0][IQUEUE_W-1:0] dequeued_read;
   total_t [5:0]             dequeued_s2;
   total_t [5:0]             dequeued_s3;
-  logic [1:0][IQUEUE_W-1:0] idle_read;
-  logic [1:0][STAMP_W-1:0]  idle_s2;
-  logic [1:0][STAMP_W-1:0]  idle_s3;
   logic [1:0][IQUEUE_W-1:0] granted_read;
   granted_t [1:0]           granted_s2;
   granted_t [1:0]           granted_s3;
@@ -277,6 +295,7 @@ module bvx_vca
   // Refresh walker
   logic [STAMP_W-1:0]     now;
   logic                   walk_valid_s0;
+  logic [IQUEUE_W-1:0]    walk_queue_next;
   logic [IQUEUE_W-1:0]    walk_queue_s0;
   logic                   walk_valid_s1;
   logic [IQUEUE_W-1:0]    walk_queue_s1;
@@ -301,11 +320,13 @@ module bvx_vca
   logic [IQUEUE_W-1:0]  token_pick_queue;
   logic                 token_valid_i1;
   logic                 token_valid_i2;
+  logic                 token_valid_i3;
   logic [IQUEUE_W-1:0]  token_queue_i1;
   logic [IQUEUE_W-1:0]  token_queue_i2;
-  total_t               token_balance_i2;
-  logic                 token_flushed_i2;
-  logic                 token_return_i2;
+  logic [IQUEUE_W-1:0]  token_queue_i3;
+  total_t               token_balance_i3;
+  logic                 token_flushed_i3;
+  logic                 token_return_i3;
   logic                 token_out_valid;
   logic [IQUEUE_W-1:0]  token_out_queue;
   logic [BALANCE_W-1:0] token_out_budget;
@@ -316,10 +337,12 @@ module bvx_vca
   logic                      status_enable;
   logic                      status_valid_i1;
   logic                      status_valid_i2;
-  logic                      status_send_i2;
+  logic                      status_valid_i3;
+  logic                      status_send_i3;
   logic [IQUEUE_W-1:0]       status_queue_i1;
   logic [IQUEUE_W-1:0]       status_queue_i2;
-  peer_message_t             status_message_i2;
+  logic [IQUEUE_W-1:0]       status_queue_i3;
+  peer_message_t             status_message_i3;
   logic [STATUS_COUNT_W-1:0] status_count;
   logic                      status_fifo_ready;
   logic                      report_write;
@@ -368,6 +391,11 @@ module bvx_vca
 
   assign dequeue_start = cells.valid && cells.ready && cells.info.first && unicast(cells.info.queue_id);
 
+  // Queues that the lanes read in the next cycle
+  assign dequeue_queue_next = dequeue_start ? cells.info.queue_id : charge_queue;
+  assign grant_queue_next   = age_take ? age_request.queue_id
+                                       : voq_index(grant_in.message.message.port, grant_in.message.message.tclass);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enqueue_valid_s0 <= 1'b0;
@@ -397,10 +425,9 @@ module bvx_vca
     done_bytes_s0      <= service_done.bytes;
     done_empty_s0      <= service_done.empty;
     done_cells_s0      <= service_done.cells;
-    dequeue_queue_s0   <= dequeue_start ? cells.info.queue_id : charge_queue;
+    dequeue_queue_s0   <= dequeue_queue_next;
     dequeue_bytes_s0   <= dequeue_start ? total_t'(cells.info.packet_bytes) : charge_bytes;
-    grant_queue_s0     <= age_take ? age_request.queue_id
-                                   : voq_index(grant_in.message.message.port, grant_in.message.message.tclass);
+    grant_queue_s0     <= grant_queue_next;
     grant_total_s0     <= '{bytes: grant_in.message.message.total0, cells: grant_in.message.message.total1};
   end
 
@@ -511,6 +538,7 @@ module bvx_vca
     done_charged_s3 <= (done_bytes_s2 != '0);
     done_rested_s3  <= sent_s2[SENT_DONE].bytes + total_t'(done_bytes_s2);
     done_empty_s3   <= done_empty_s2;
+    done_idle_s3    <= idle_s2[SENT_DONE];
     done_sent_s3    <= '{
         cells: sent_s2[SENT_DONE].cells + total_t'(done_cells_s2),
         bytes: sent_s2[SENT_DONE].bytes + total_t'(done_bytes_s2)
@@ -583,18 +611,20 @@ module bvx_vca
     else now <= now + 1'b1;
   end
 
-  // Step through the unicast queues
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_valid_s0 <= 1'b0;
-      walk_queue_s0 <= '0;
-    end else begin
-      walk_valid_s0 <= running;
-      if (walk_valid_s0) begin
-        walk_queue_s0 <= (walk_queue_s0 == IQUEUE_W'(NUM_VOQS - 1)) ? '0 : walk_queue_s0 + 1'b1;
-      end
-    end
+  // Step through the unicast queues. The table copies register the next queue themselves.
+  always_comb begin
+    if (!rst_n) walk_queue_next = '0;
+    else if (!walk_valid_s0) walk_queue_next = walk_queue_s0;
+    else if (walk_queue_s0 == IQUEUE_W'(NUM_VOQS - 1)) walk_queue_next = '0;
+    else walk_queue_next = walk_queue_s0 + 1'b1;
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) walk_valid_s0 <= 1'b0;
+    else walk_valid_s0 <= running;
+  end
+
+  always_ff @(posedge clk) walk_queue_s0 <= walk_queue_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -677,85 +707,87 @@ module bvx_vca
   // Tables split by writer
   // ---------------------------------------------------------------------------
 
-  assign queued_read[QUEUED_ENQUEUE] = enqueue_queue_s0;
-  assign queued_read[QUEUED_DONE]    = done_queue_s0;
-  assign queued_read[QUEUED_GRANT]   = grant_queue_s0;
+  // Each copy registers the queue of the next cycle, so the lanes read at s0 as before
+  assign queued_read[QUEUED_ENQUEUE] = enqueue.queue_id;
+  assign queued_read[QUEUED_DONE]    = service_done.queue_id;
+  assign queued_read[QUEUED_GRANT]   = grant_queue_next;
   assign queued_read[QUEUED_STATUS]  = status_pick_queue;
-  assign queued_read[QUEUED_WALK]    = walk_queue_s0;
-  assign info_read[INFO_ENQUEUE]     = enqueue_queue_s0;
-  assign info_read[INFO_STATUS]      = status_pick_queue;
-  assign info_read[INFO_WALK]        = walk_queue_s0;
-  assign info_read[INFO_TOKEN]       = token_pick_queue;
+  assign queued_read[QUEUED_WALK]    = walk_queue_next;
+  assign queued_read[QUEUED_TOKEN]   = token_pick_queue;
   assign base_read[BASE_STATUS]      = status_pick_queue;
-  assign sent_read[SENT_DONE]        = done_queue_s0;
-  assign sent_read[SENT_GRANT]       = grant_queue_s0;
+  assign sent_read[SENT_DONE]        = service_done.queue_id;
+  assign sent_read[SENT_GRANT]       = grant_queue_next;
   assign sent_read[SENT_STATUS]      = status_pick_queue;
-  assign sent_read[SENT_WALK]        = walk_queue_s0;
-  assign sent_read[SENT_ENQUEUE]     = enqueue_queue_s0;
+  assign sent_read[SENT_WALK]        = walk_queue_next;
+  assign sent_read[SENT_ENQUEUE]     = enqueue.queue_id;
   assign sent_read[SENT_TOKEN]       = token_pick_queue;
-  assign dequeued_read[DEQUEUED_WALK]    = walk_queue_s0;
-  assign idle_read[IDLE_WALK]            = walk_queue_s0;
-  assign idle_read[IDLE_GRANT]           = grant_queue_s0;
-  assign dequeued_read[DEQUEUED_DEQUEUE] = dequeue_queue_s0;
-  assign dequeued_read[DEQUEUED_ENQUEUE] = enqueue_queue_s0;
-  assign dequeued_read[DEQUEUED_DONE]    = done_queue_s0;
-  assign dequeued_read[DEQUEUED_GRANT]   = grant_queue_s0;
+  assign dequeued_read[DEQUEUED_WALK]    = walk_queue_next;
+  assign dequeued_read[DEQUEUED_DEQUEUE] = dequeue_queue_next;
+  assign dequeued_read[DEQUEUED_ENQUEUE] = enqueue.queue_id;
+  assign dequeued_read[DEQUEUED_DONE]    = service_done.queue_id;
+  assign dequeued_read[DEQUEUED_GRANT]   = grant_queue_next;
   assign dequeued_read[DEQUEUED_TOKEN]   = token_pick_queue;
-  assign granted_read[GRANTED_GRANT] = grant_queue_s0;
+  assign granted_read[GRANTED_GRANT] = grant_queue_next;
   assign granted_read[GRANTED_STATUS] = status_pick_queue;
-  assign credit_read[CREDIT_GRANT]   = grant_queue_s0;
-  assign credit_read[CREDIT_ENQUEUE] = enqueue_queue_s0;
-  assign credit_read[CREDIT_DONE]    = done_queue_s0;
+  assign credit_read[CREDIT_GRANT]   = grant_queue_next;
+  assign credit_read[CREDIT_ENQUEUE] = enqueue.queue_id;
+  assign credit_read[CREDIT_DONE]    = service_done.queue_id;
   assign credit_read[CREDIT_TOKEN]   = token_pick_queue;
   assign credit_read[CREDIT_STATUS]  = status_pick_queue;
-  assign credit_read[CREDIT_WALK]    = walk_queue_s0;
-  assign report_read[0]              = enqueue_queue_s0;
-  assign stamp_read[0]               = walk_queue_s0;
+  assign credit_read[CREDIT_WALK]    = walk_queue_next;
+  assign report_read[0]              = enqueue.queue_id;
+  assign stamp_read[0]               = walk_queue_next;
+
+  enqueued_entry_t enqueue_write_data;
+  done_entry_t     done_write_data;
+
+  assign enqueue_write_data = '{queued: enqueue_queued_s3, info: enqueue_info_s3};
+  assign done_write_data    = '{sent: done_sent_s3, idle: done_backlog ? done_idle_s3 : now};
 
   bvx_vca_table #(
-    .WIDTH(TOTAL_W),
-    .READERS(5)
-  ) u_queued (
+    .WIDTH($bits(enqueued_entry_t)),
+    .READERS(6)
+  ) u_enqueued (
     .clk(clk),
     .rst_n(rst_n),
     .init_done(table_init_done[0]),
     .write(enqueue_valid_s3),
     .write_queue(enqueue_queue_s3),
-    .write_data(enqueue_queued_s3),
-    .read_queue(queued_read),
-    .value_s2(queued_s2),
-    .value_s3(queued_s3)
+    .write_data(enqueue_write_data),
+    .read_queue_next(queued_read),
+    .value_s2(enqueued_s2),
+    .value_s3(enqueued_s3)
   );
 
-  bvx_vca_table #(
-    .WIDTH($bits(queue_info_t)),
-    .READERS(4)
-  ) u_info (
-    .clk(clk),
-    .rst_n(rst_n),
-    .init_done(table_init_done[1]),
-    .write(enqueue_valid_s3),
-    .write_queue(enqueue_queue_s3),
-    .write_data(enqueue_info_s3),
-    .read_queue(info_read),
-    .value_s2(info_s2),
-    .value_s3(info_s3)
-  );
+  for (genvar reader = 0; reader < 6; reader++) begin : g_enqueued
+    assign queued_s2[reader] = enqueued_s2[reader].queued;
+    assign queued_s3[reader] = enqueued_s3[reader].queued;
+    assign info_s2[reader]   = enqueued_s2[reader].info;
+    assign info_s3[reader]   = enqueued_s3[reader].info;
+  end
 
+  // A drain writes the cycle stamp, any other service keeps the stamp of the last drain
   bvx_vca_table #(
-    .WIDTH($bits(sent_entry_t)),
+    .WIDTH($bits(done_entry_t)),
     .READERS(6)
   ) u_sent (
     .clk(clk),
     .rst_n(rst_n),
-    .init_done(table_init_done[2]),
+    .init_done(table_init_done[1]),
     .write(done_valid_s3),
     .write_queue(done_queue_s3),
-    .write_data(done_sent_s3),
-    .read_queue(sent_read),
-    .value_s2(sent_s2),
-    .value_s3(sent_s3)
+    .write_data(done_write_data),
+    .read_queue_next(sent_read),
+    .value_s2(done_entry_s2),
+    .value_s3(done_entry_s3)
   );
+
+  for (genvar reader = 0; reader < 6; reader++) begin : g_sent
+    assign sent_s2[reader] = done_entry_s2[reader].sent;
+    assign sent_s3[reader] = done_entry_s3[reader].sent;
+    assign idle_s2[reader] = done_entry_s2[reader].idle;
+    assign idle_s3[reader] = done_entry_s3[reader].idle;
+  end
 
   bvx_vca_table #(
     .WIDTH(TOTAL_W),
@@ -763,11 +795,11 @@ module bvx_vca
   ) u_dequeued (
     .clk(clk),
     .rst_n(rst_n),
-    .init_done(table_init_done[7]),
+    .init_done(table_init_done[2]),
     .write(dequeue_valid_s3),
     .write_queue(dequeue_queue_s3),
     .write_data(dequeue_total_s3),
-    .read_queue(dequeued_read),
+    .read_queue_next(dequeued_read),
     .value_s2(dequeued_s2),
     .value_s3(dequeued_s3)
   );
@@ -782,7 +814,7 @@ module bvx_vca
     .write((grant_valid_s3 && !grant_stale_s3) || restart_apply),
     .write_queue(grant_queue_s3),
     .write_data(restart_apply ? '0 : grant_granted_s3),
-    .read_queue(granted_read),
+    .read_queue_next(granted_read),
     .value_s2(granted_s2),
     .value_s3(granted_s3)
   );
@@ -797,7 +829,7 @@ module bvx_vca
     .write((grant_valid_s3 && !grant_stale_s3) || age_apply || restart_apply),
     .write_queue(grant_queue_s3),
     .write_data(credit_write_data),
-    .read_queue(credit_read),
+    .read_queue_next(credit_read),
     .value_s2(credit_s2),
     .value_s3(credit_s3)
   );
@@ -809,11 +841,11 @@ module bvx_vca
   ) u_base (
     .clk(clk),
     .rst_n(rst_n),
-    .init_done(table_init_done[9]),
+    .init_done(table_init_done[5]),
     .write(restart_apply),
     .write_queue(grant_queue_s3),
     .write_data(base_write_data),
-    .read_queue(base_read),
+    .read_queue_next(base_read),
     .value_s2(base_s2),
     .value_s3(base_s3)
   );
@@ -824,29 +856,13 @@ module bvx_vca
   ) u_report (
     .clk(clk),
     .rst_n(rst_n),
-    .init_done(table_init_done[5]),
+    .init_done(table_init_done[6]),
     .write(report_write),
     .write_queue(report_queue),
     .write_data(report_queued),
-    .read_queue(report_read),
+    .read_queue_next(report_read),
     .value_s2(report_s2),
     .value_s3(report_s3)
-  );
-
-  // Cycle in which each queue last drained
-  bvx_vca_table #(
-    .WIDTH(STAMP_W),
-    .READERS(2)
-  ) u_idle (
-    .clk(clk),
-    .rst_n(rst_n),
-    .init_done(table_init_done[8]),
-    .write(done_valid_s3 && !done_backlog),
-    .write_queue(done_queue_s3),
-    .write_data(now),
-    .read_queue(idle_read),
-    .value_s2(idle_s2),
-    .value_s3(idle_s3)
   );
 
   bvx_vca_table #(
@@ -855,11 +871,11 @@ module bvx_vca
   ) u_stamp (
     .clk(clk),
     .rst_n(rst_n),
-    .init_done(table_init_done[6]),
+    .init_done(table_init_done[7]),
     .write(report_write),
     .write_queue(report_queue),
     .write_data(now),
-    .read_queue(stamp_read),
+    .read_queue_next(stamp_read),
     .value_s2(stamp_s2),
     .value_s3(stamp_s3)
   );
@@ -896,6 +912,7 @@ module bvx_vca
   logic   walk_token;
   logic   walk_covered;
   logic   enqueue_settled;
+  logic   done_echo_wait;
   logic   grant_settled;
 
   assign enqueue_balance       = credit_s3[CREDIT_ENQUEUE].credit - dequeued_s3[DEQUEUED_ENQUEUE];
@@ -915,6 +932,8 @@ module bvx_vca
   assign enqueue_settled = (sent_s3[SENT_ENQUEUE].bytes == dequeued_s3[DEQUEUED_ENQUEUE]);
   assign grant_settled   = (sent_s3[SENT_GRANT].bytes == dequeued_s3[DEQUEUED_GRANT]);
   assign done_covered = echo_ahead(credit_s3[CREDIT_DONE].echo, done_sent_s3.cells);
+  assign done_echo_wait = done_valid_s3 && unicast(done_queue_s3) && done_backlog && positive(done_balance)
+                          && !done_covered && !done_dropped;
 
   assign grant_balance = credit_s3[CREDIT_GRANT].credit - dequeued_s3[DEQUEUED_GRANT];
   assign grant_backlog = (queued_s3[QUEUED_GRANT] != sent_s3[SENT_GRANT].bytes);
@@ -1033,7 +1052,7 @@ module bvx_vca
       if (enqueue_push) token_held[enqueue_queue_s3] <= 1'b0;
       if (grant_push) token_held[grant_queue_s3] <= 1'b0;
       if (walk_token) token_held[walk_queue_s3] <= 1'b0;
-      if (token_return_i2) token_held[token_queue_i2] <= 1'b1;
+      if (token_return_i3) token_held[token_queue_i3] <= 1'b1;
       if (done_valid_s3) token_held[done_queue_s3] <= !done_push;
     end
   end
@@ -1044,7 +1063,7 @@ module bvx_vca
       token_issued <= '0;
     end else begin
       if (done_valid_s3) token_issued[done_queue_s3] <= 1'b0;
-      if (token_valid_i2 && unicast(token_queue_i2) && !token_return_i2) token_issued[token_queue_i2] <= 1'b1;
+      if (token_valid_i3 && unicast(token_queue_i3) && !token_return_i3) token_issued[token_queue_i3] <= 1'b1;
       if (done_direct && unicast(done_queue_s3)) token_issued[done_queue_s3] <= 1'b1;
     end
   end
@@ -1069,26 +1088,28 @@ module bvx_vca
     if (!rst_n) begin
       token_valid_i1  <= 1'b0;
       token_valid_i2  <= 1'b0;
+      token_valid_i3  <= 1'b0;
       token_out_valid <= 1'b0;
     end else begin
       token_valid_i1  <= token_pick_valid;
       token_valid_i2  <= token_valid_i1;
-      token_out_valid <= (token_valid_i2 && !token_return_i2) || done_direct;
+      token_valid_i3  <= token_valid_i2;
+      token_out_valid <= (token_valid_i3 && !token_return_i3) || done_direct;
     end
   end
 
-  assign token_balance_i2 = credit_s2[CREDIT_TOKEN].credit - dequeued_s2[DEQUEUED_TOKEN];
-  assign token_flushed_i2 = info_s2[INFO_TOKEN].known && flush.flush[info_s2[INFO_TOKEN].adapter];
+  assign token_balance_i3 = credit_s2[CREDIT_TOKEN].credit - dequeued_s2[DEQUEUED_TOKEN];
+  assign token_flushed_i3 = info_s2[INFO_TOKEN].known && flush.flush[info_s2[INFO_TOKEN].adapter];
 
   // Take back a unicast token that a restart left without credit or echo while it waited in the
   // pending set
-  assign token_return_i2 = token_valid_i2 && unicast(token_queue_i2) && !token_flushed_i2
-                           && !(positive(token_balance_i2)
+  assign token_return_i3 = token_valid_i3 && unicast(token_queue_i3) && !token_flushed_i3
+                           && !(positive(token_balance_i3)
                                 && echo_ahead(credit_s2[CREDIT_TOKEN].echo, sent_s2[SENT_TOKEN].cells));
 
   // Hand a returning token straight back out when the issue stage is free. The done lane already
   // holds the exact balance, and skipping the pending set takes five cycles off the service loop.
-  assign done_direct = done_push && !token_valid_i2;
+  assign done_direct = done_push && !token_valid_i3;
 
   // Give the balance within the echo as budget, and an unlimited one to multicast queues. A unicast
   // queue toward a flushed adapter also gets an unlimited budget, because the buffer manager drops
@@ -1097,15 +1118,16 @@ module bvx_vca
   always_ff @(posedge clk) begin
     token_queue_i1 <= token_pick_queue;
     token_queue_i2 <= token_queue_i1;
+    token_queue_i3 <= token_queue_i2;
     if (done_direct) begin
       token_out_queue <= done_queue_s3;
       if (!unicast(done_queue_s3)) token_out_budget <= '1;
       else token_out_budget <= echo_budget(credit_s3[CREDIT_DONE].credit, dequeued_s3[DEQUEUED_DONE],
                                            credit_s3[CREDIT_DONE].echo, done_sent_s3.cells);
     end else begin
-      token_out_queue <= token_queue_i2;
-      if (!unicast(token_queue_i2)) token_out_budget <= '1;
-      else if (token_flushed_i2) token_out_budget <= '1;
+      token_out_queue <= token_queue_i3;
+      if (!unicast(token_queue_i3)) token_out_budget <= '1;
+      else if (token_flushed_i3) token_out_budget <= '1;
       else token_out_budget <= echo_budget(credit_s2[CREDIT_TOKEN].credit, dequeued_s2[DEQUEUED_TOKEN],
                                            credit_s2[CREDIT_TOKEN].echo, sent_s2[SENT_TOKEN].cells);
     end
@@ -1174,6 +1196,7 @@ module bvx_vca
   // Start a pick only while the message buffer has room for every pick in flight
   assign status_enable = running
       && (32'(status_count) + 32'(status_pick_valid) + 32'(status_valid_i1) + 32'(status_valid_i2)
+          + 32'(status_valid_i3)
           <= STATUS_FIFO_DEPTH - 2);
 
   bvx_vca_pending #(
@@ -1192,37 +1215,40 @@ module bvx_vca
     if (!rst_n) begin
       status_valid_i1 <= 1'b0;
       status_valid_i2 <= 1'b0;
+      status_valid_i3 <= 1'b0;
       report_write    <= 1'b0;
     end else begin
       status_valid_i1 <= status_pick_valid;
       status_valid_i2 <= status_valid_i1;
-      report_write    <= status_send_i2;
+      status_valid_i3 <= status_valid_i2;
+      report_write    <= status_send_i3;
     end
   end
 
   always_ff @(posedge clk) begin
     status_queue_i1 <= status_pick_queue;
     status_queue_i2 <= status_queue_i1;
-    report_queue    <= status_queue_i2;
+    status_queue_i3 <= status_queue_i2;
+    report_queue    <= status_queue_i3;
     report_queued   <= queued_s2[QUEUED_STATUS];
   end
 
   // Send nothing for a queue that never held a packet, since its destination adapter is not known
-  assign status_send_i2 = status_valid_i2 && info_s2[INFO_STATUS].known;
+  assign status_send_i3 = status_valid_i3 && info_s2[INFO_STATUS].known;
 
   // Snapshot every total of the queue in one cycle
   always_comb begin
-    status_message_i2                          = '0;
-    status_message_i2.peer                     = info_s2[INFO_STATUS].adapter;
-    status_message_i2.message.msg_type         = MSG_FLOW_STATUS;
-    status_message_i2.message.port             = status_queue_i2[CLASS_W+:FPORT_W];
-    status_message_i2.message.tclass           = status_queue_i2[CLASS_W-1:0];
-    status_message_i2.message.total0           = queued_s2[QUEUED_STATUS] - base_s2[BASE_STATUS].queued;
-    status_message_i2.message.total1           = info_s2[INFO_STATUS].cells - base_s2[BASE_STATUS].cells;
-    status_message_i2.message.total2           = sent_s2[SENT_STATUS].bytes - base_s2[BASE_STATUS].queued;
-    status_message_i2.message.total3           = granted_s2[GRANTED_STATUS].bytes - credit_s2[CREDIT_STATUS].credit
+    status_message_i3                          = '0;
+    status_message_i3.peer                     = info_s2[INFO_STATUS].adapter;
+    status_message_i3.message.msg_type         = MSG_FLOW_STATUS;
+    status_message_i3.message.port             = status_queue_i3[CLASS_W+:FPORT_W];
+    status_message_i3.message.tclass           = status_queue_i3[CLASS_W-1:0];
+    status_message_i3.message.total0           = queued_s2[QUEUED_STATUS] - base_s2[BASE_STATUS].queued;
+    status_message_i3.message.total1           = info_s2[INFO_STATUS].cells - base_s2[BASE_STATUS].cells;
+    status_message_i3.message.total2           = sent_s2[SENT_STATUS].bytes - base_s2[BASE_STATUS].queued;
+    status_message_i3.message.total3           = granted_s2[GRANTED_STATUS].bytes - credit_s2[CREDIT_STATUS].credit
                                                  + base_s2[BASE_STATUS].credit;
-    status_message_i2.message.reserved[LANE_W-1:0] = info_s2[INFO_STATUS].lane;
+    status_message_i3.message.reserved[LANE_W-1:0] = info_s2[INFO_STATUS].lane;
   end
 
   bvx_fifo #(
@@ -1231,9 +1257,9 @@ module bvx_vca
   ) u_status_fifo (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(status_send_i2),
+    .in_valid(status_send_i3),
     .in_ready(status_fifo_ready),
-    .in_data(status_message_i2),
+    .in_data(status_message_i3),
     .out_valid(status_out.valid),
     .out_ready(status_out.ready),
     .out_data(status_out.message),
@@ -1254,6 +1280,10 @@ module bvx_vca
       events.status_out     <= status_out.valid && status_out.ready;
       events.credit_aged    <= age_apply;
       events.status_refresh <= walk_status;
+      events.topup          <= topup_out_valid;
+      events.echo_wait      <= done_echo_wait;
+      events.flush_charged  <= dequeue_valid_s3 && dequeue_charge_s3;
+      events.queue_restarted <= restart_apply;
     end
   end
 

@@ -17,8 +17,8 @@ module bvx_vca_checker
   input logic [IQUEUE_W-1:0]    topup_queue,
   input logic [BALANCE_W-1:0]   topup_bytes,
   input logic [ISLOT_W:0]       topup_cells,
-  input logic                   token_valid_i2,
-  input logic [IQUEUE_W-1:0]    token_queue_i2,
+  input logic                   token_valid_i3,
+  input logic [IQUEUE_W-1:0]    token_queue_i3,
   input logic [TOTAL_W-1:BALANCE_W] token_balance_high,
   input logic                   status_fifo_push,
   input logic                   status_fifo_ready,
@@ -46,7 +46,12 @@ module bvx_vca_checker
 );
 
   logic [NUM_IQUEUES-1:0] token_out;
-  logic                   rebased;
+  logic [NUM_IQUEUES-1:0] relaxed;
+  logic                   restart_on_grant;
+  logic                   charge_now;
+  logic                   enqueue_relaxed;
+  logic                   done_relaxed;
+  logic                   grant_relaxed;
 
   // Balance within minus one maximum packet and the limit
   function automatic logic balance_bounded(logic [TOTAL_W-1:0] balance, logic [PKT_LEN_W-1:0] max_packet,
@@ -67,11 +72,39 @@ module bvx_vca_checker
     end
   end
 
-  // A restart clears the balance under a service in flight and a flush charges dropped packets to
-  // the balance, so after either the lower bound of the balance no longer holds
+  // A restart clears the balance under a service in flight, a flush charges dropped packets to
+  // the balance, and a token with an unlimited budget can start packets without credit if the
+  // flush ends, so the lower bound of that queue is relaxed. It is armed again once the queue has
+  // no service left from that time (a done, or the token at home) and its balance is back in bounds.
+  assign restart_on_grant = restart_apply;
+  assign charge_now       = dequeue_valid_s3 && dequeue_charge_s3;
+
+  assign enqueue_relaxed = relaxed[enqueue_queue_s3] || (restart_on_grant && grant_queue_s3 == enqueue_queue_s3)
+                           || (charge_now && dequeue_queue_s3 == enqueue_queue_s3);
+  assign done_relaxed    = relaxed[done_queue_s3] || (restart_on_grant && grant_queue_s3 == done_queue_s3)
+                           || (charge_now && dequeue_queue_s3 == done_queue_s3);
+  assign grant_relaxed   = relaxed[grant_queue_s3] || restart_on_grant
+                           || (charge_now && dequeue_queue_s3 == grant_queue_s3);
+
   always_ff @(posedge clk) begin
-    if (!rst_n) rebased <= 1'b0;
-    else if (restart_apply || dequeue_charge_s3) rebased <= 1'b1;
+    if (!rst_n) begin
+      relaxed <= '0;
+    end else begin
+      if (done_valid_s3 && balance_bounded(done_balance, cfg.max_packet, cfg.vca_balance_limit, 1'b0)) begin
+        relaxed[done_queue_s3] <= 1'b0;
+      end
+      if (enqueue_valid_s3 && token_held[enqueue_queue_s3]
+          && balance_bounded(enqueue_balance, cfg.max_packet, cfg.vca_balance_limit, 1'b0)) begin
+        relaxed[enqueue_queue_s3] <= 1'b0;
+      end
+      if (grant_valid_s3 && token_held[grant_queue_s3]
+          && balance_bounded(grant_balance, cfg.max_packet, cfg.vca_balance_limit, 1'b0)) begin
+        relaxed[grant_queue_s3] <= 1'b0;
+      end
+      if (restart_on_grant) relaxed[grant_queue_s3] <= 1'b1;
+      if (charge_now) relaxed[dequeue_queue_s3] <= 1'b1;
+      if (token_valid && !token_queue[IQUEUE_W-1] && token_budget == '1) relaxed[token_queue] <= 1'b1;
+    end
   end
 
   // Nothing moves before initialization ends
@@ -133,7 +166,7 @@ module bvx_vca_checker
   // Budget fits the token and the message buffer never overflows
   a_budget_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      token_valid_i2 && !token_queue_i2[IQUEUE_W-1] |-> token_balance_high == '0);
+      token_valid_i3 && !token_queue_i3[IQUEUE_W-1] |-> token_balance_high == '0);
 
   a_status_room :
   assert property (@(posedge clk) disable iff (!rst_n) status_fifo_push |-> status_fifo_ready);
@@ -143,17 +176,17 @@ module bvx_vca_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       enqueue_valid_s3 && !enqueue_queue_s3[IQUEUE_W-1]
       |-> balance_bounded(
-    enqueue_balance, cfg.max_packet, cfg.vca_balance_limit, rebased
+    enqueue_balance, cfg.max_packet, cfg.vca_balance_limit, enqueue_relaxed
   ));
 
   a_balance_done :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid_s3 && !done_queue_s3[IQUEUE_W-1] |-> balance_bounded(
-    done_balance, cfg.max_packet, cfg.vca_balance_limit, rebased
+    done_balance, cfg.max_packet, cfg.vca_balance_limit, done_relaxed
   ));
 
   a_balance_grant :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid_s3 |-> balance_bounded(
-    grant_balance, cfg.max_packet, cfg.vca_balance_limit, rebased
+    grant_balance, cfg.max_packet, cfg.vca_balance_limit, grant_relaxed
   ));
 
   // Flow status handshake
@@ -184,10 +217,10 @@ bind bvx_vca bvx_vca_checker u_vca_checker (
   .topup_queue(topup.queue_id),
   .topup_bytes(topup.bytes),
   .topup_cells(topup.cells),
-  .token_valid_i2(token_valid_i2),
-  .token_queue_i2(token_queue_i2),
-  .token_balance_high(token_balance_i2[TOTAL_W-1:BALANCE_W]),
-  .status_fifo_push(status_valid_i2),
+  .token_valid_i3(token_valid_i3),
+  .token_queue_i3(token_queue_i3),
+  .token_balance_high(token_balance_i3[TOTAL_W-1:BALANCE_W]),
+  .status_fifo_push(status_valid_i3),
   .status_fifo_ready(status_fifo_ready),
   .status_valid(status_out.valid),
   .status_ready(status_out.ready),

@@ -12,70 +12,145 @@ module bvx_vca_table
   input  logic                               write,
   input  logic [IQUEUE_W-1:0]                write_queue,
   input  logic [WIDTH-1:0]                   write_data,
-  input  logic [READERS-1:0][IQUEUE_W-1:0]   read_queue,
+  input  logic [READERS-1:0][IQUEUE_W-1:0]   read_queue_next,
   output logic [READERS-1:0][WIDTH-1:0]      value_s2,
   output logic [READERS-1:0][WIDTH-1:0]      value_s3
 );
 
-  logic                ram_write;
-  logic [IQUEUE_W-1:0] ram_write_queue;
-  logic [WIDTH-1:0]    ram_write_data;
-  logic [IQUEUE_W-1:0] init_queue;
-  logic                last_valid;
-  logic [IQUEUE_W-1:0] last_queue;
-  logic [WIDTH-1:0]    last_data;
+  // Register-file tiles, rows by depth and columns by width
+  localparam int unsigned TILE_DEPTH = 128;
+  localparam int unsigned TILE_WIDTH = 64;
+  localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+  localparam int unsigned ROWS = (NUM_IQUEUES + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int unsigned ROW_W = IQUEUE_W - TILE_ADDR_W;
+  localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam int unsigned PADDED_W = COLUMNS * TILE_WIDTH;
 
-  // Clear every entry after reset
+  function automatic logic [PADDED_W-1:0] padded(logic [WIDTH-1:0] value);
+    padded = '0;
+    padded[WIDTH-1:0] = value;
+  endfunction
+
+  if (IQUEUE_W <= TILE_ADDR_W) begin : g_too_small
+    $error("bvx_vca_table needs more than one register-file row");
+  end
+
+  logic                   ram_write;
+  logic [IQUEUE_W-1:0]    ram_write_queue;
+  logic [WIDTH-1:0]       ram_write_data;
+  logic [TILE_ADDR_W-1:0] init_address;
+  logic                   init_write;
+  logic                   init_tail;
+  logic                   last_valid;
+  logic [IQUEUE_W-1:0]    last_queue;
+  logic [WIDTH-1:0]       last_data;
+  logic                   older_valid;
+  logic [IQUEUE_W-1:0]    older_queue;
+  logic [WIDTH-1:0]       older_data;
+
+  // Clear every row at once after reset, one word per cycle. Done rises once the copies have
+  // made their last clearing write.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      init_queue <= '0;
-      init_done  <= 1'b0;
-    end else if (!init_done) begin
-      init_queue <= init_queue + 1'b1;
-      init_done  <= (init_queue == IQUEUE_W'(NUM_IQUEUES - 1));
+      init_address <= '0;
+      init_write   <= 1'b1;
+      init_tail    <= 1'b0;
+      init_done    <= 1'b0;
+    end else begin
+      init_tail <= init_write;
+      if (init_write) begin
+        init_address <= init_address + 1'b1;
+        if (init_address == TILE_ADDR_W'(TILE_DEPTH - 1)) init_write <= 1'b0;
+      end
+      if (init_tail && !init_write) init_done <= 1'b1;
     end
   end
 
-  assign ram_write       = !init_done || write;
-  assign ram_write_queue = init_done ? write_queue : init_queue;
-  assign ram_write_data  = init_done ? write_data : '0;
+  assign ram_write       = write && init_done;
+  assign ram_write_queue = write_queue;
+  assign ram_write_data  = write_data;
 
-  // Remember the write that the array hides from a read in the same cycle
+  // Remember the two writes that the copies have not yet made when a read is taken
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_valid <= 1'b0;
-      last_queue <= '0;
-      last_data  <= '0;
+      last_valid  <= 1'b0;
+      older_valid <= 1'b0;
     end else begin
-      last_valid <= ram_write;
-      last_queue <= ram_write_queue;
-      last_data  <= ram_write_data;
+      last_valid  <= ram_write;
+      older_valid <= last_valid;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    last_queue  <= ram_write_queue;
+    last_data   <= ram_write_data;
+    older_queue <= last_queue;
+    older_data  <= last_data;
   end
 
   for (genvar reader = 0; reader < READERS; reader++) begin : g_reader
-    logic [WIDTH-1:0]    ram_data;
-    logic [IQUEUE_W-1:0] queue_s1;
-    logic [IQUEUE_W-1:0] queue_s2;
-    logic [IQUEUE_W-1:0] queue_s3;
-    logic [WIDTH-1:0]    value_s1;
-    logic [WIDTH-1:0]    data_s2;
-    logic [WIDTH-1:0]    data_s3;
+    logic                   copy_clear;
+    logic                   copy_write;
+    logic [ROW_W-1:0]       copy_row;
+    logic [TILE_ADDR_W-1:0] copy_address;
+    logic [PADDED_W-1:0]    copy_data;
+    logic [ROW_W-1:0]       read_row;
+    logic [ROW_W-1:0]       row_s1;
+    // Padding columns are written as zeros and never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PADDED_W-1:0]    row_data[ROWS];
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [WIDTH-1:0]       ram_data;
+    logic [IQUEUE_W-1:0]    queue_s0;
+    logic [IQUEUE_W-1:0]    queue_s1;
+    logic [IQUEUE_W-1:0]    queue_s2;
+    logic [IQUEUE_W-1:0]    queue_s3;
+    logic [WIDTH-1:0]       value_s1;
+    logic [WIDTH-1:0]       data_s2;
+    logic [WIDTH-1:0]       data_s3;
 
-    bvx_ram_1r1w #(
-      .DEPTH(NUM_IQUEUES),
-      .WIDTH(WIDTH),
-      .READ_LATENCY(1)
-    ) u_ram (
-      .clk(clk),
-      .rst_n(rst_n),
-      .write(ram_write),
-      .write_address(ram_write_queue),
-      .write_data(ram_write_data),
-      .read(1'b1),
-      .read_address(read_queue[reader]),
-      .read_data(ram_data)
-    );
+    // Register the write of each copy one cycle late. The macros see no load in synthesis, so
+    // every copy gets flops of its own to drive its tiles.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        copy_clear <= 1'b0;
+        copy_write <= 1'b0;
+      end else begin
+        copy_clear <= init_write;
+        copy_write <= ram_write;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      copy_row     <= ram_write_queue[IQUEUE_W-1:TILE_ADDR_W];
+      copy_address <= init_write ? init_address : ram_write_queue[TILE_ADDR_W-1:0];
+      copy_data    <= init_write ? '0 : padded(ram_write_data);
+    end
+
+    // Register the read address of each copy for the same reason
+    always_ff @(posedge clk) begin
+      queue_s0 <= read_queue_next[reader];
+    end
+
+    assign read_row = queue_s0[IQUEUE_W-1:TILE_ADDR_W];
+
+    // Read only the addressed row
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        bvx_regfile_1r1w #(
+          .DEPTH(TILE_DEPTH),
+          .WIDTH(TILE_WIDTH)
+        ) u_tile (
+          .clk(clk),
+          .write(copy_clear || (copy_write && (copy_row == ROW_W'(row)))),
+          .write_address(copy_address),
+          .write_data(copy_data[column*TILE_WIDTH+:TILE_WIDTH]),
+          .read(read_row == ROW_W'(row)),
+          .read_address(queue_s0[TILE_ADDR_W-1:0]),
+          .read_data(row_data[row][column*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
 
     // Track the read address down the pipeline
     always_ff @(posedge clk) begin
@@ -84,16 +159,20 @@ module bvx_vca_table
         queue_s2 <= '0;
         queue_s3 <= '0;
       end else begin
-        queue_s1 <= read_queue[reader];
+        queue_s1 <= queue_s0;
         queue_s2 <= queue_s1;
         queue_s3 <= queue_s2;
       end
     end
 
-    // Forward the write of this cycle and of the cycle before
+    assign row_s1   = queue_s1[IQUEUE_W-1:TILE_ADDR_W];
+    assign ram_data = row_data[row_s1][WIDTH-1:0];
+
+    // Forward the write of this cycle and the two before, which the tiles did not yet hold at the read
     always_comb begin
       if (ram_write && ram_write_queue == queue_s1) value_s1 = ram_write_data;
       else if (last_valid && last_queue == queue_s1) value_s1 = last_data;
+      else if (older_valid && older_queue == queue_s1) value_s1 = older_data;
       else value_s1 = ram_data;
     end
 

@@ -186,6 +186,13 @@ module tb_vca;
   int           seen_status_events;
   int           seen_aged_events;
   int           seen_refresh_events;
+  int           seen_topup_events;
+  int           topups_offered;
+  int           seen_echo_wait_events;
+  int           expect_echo_waits;
+  int           seen_charge_events;
+  int           expect_charges;
+  int           seen_restart_events;
   int           status_messages;
   int           tokens_seen;
   int           topups_taken;
@@ -447,6 +454,17 @@ module tb_vca;
       needy_after = ahead(model[queue].queued, model[queue].credit);
       expect_enqueue_status(queue, (needy_after && !needy_before) || balance_of(queue) > 0);
     end
+
+    // A service that leaves packets behind a positive balance but outside the echo is an echo wait
+    if (service_done.valid && unicast_queue(service_done.queue_id)) begin
+      int queue;
+      queue = service_done.queue_id;
+      if (flushed_done && service_done.bytes != 0) expect_charges++;
+      if (!flushed_done && model[queue].queued != model[queue].sent && balance_of(queue) > 0
+          && !ahead(echo_of(queue), model[queue].dequeued_cells)) begin
+        expect_echo_waits++;
+      end
+    end
   endtask
 
   // An append that makes the queue needy or finds credit must be reported. The pending set merges
@@ -487,6 +505,7 @@ module tb_vca;
       int queue;
       int index[$];
       queue = topup.queue_id;
+      topups_offered++;
       check(unicast_queue(queue) && topup.bytes != 0, $sformatf("top-up of %0d bytes for queue %0d", topup.bytes,
                                                                 queue));
       index = tokens.find_first_index(held) with (held.queue == queue);
@@ -562,6 +581,10 @@ module tb_vca;
     if (events.status_out) seen_status_events++;
     if (events.credit_aged) seen_aged_events++;
     if (events.status_refresh) seen_refresh_events++;
+    if (events.topup) seen_topup_events++;
+    if (events.echo_wait) seen_echo_wait_events++;
+    if (events.flush_charged) seen_charge_events++;
+    if (events.queue_restarted) seen_restart_events++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -728,9 +751,15 @@ module tb_vca;
           "%s: clamp events %0d, expected %0d", phase, seen_clamped, expect_clamped));
     check(seen_status_events == status_messages, $sformatf(
           "%s: status events %0d for %0d messages", phase, seen_status_events, status_messages));
-    $display("[%0d] %s: %0d tokens, %0d services, %0d top-ups taken, %0d dropped, %0d flow status, %0d clamped, %0d stale, %0d failures",
+    check(seen_topup_events == topups_offered, $sformatf(
+          "%s: top-up events %0d for %0d top-ups", phase, seen_topup_events, topups_offered));
+    check(seen_echo_wait_events == expect_echo_waits, $sformatf(
+          "%s: echo wait events %0d, expected %0d", phase, seen_echo_wait_events, expect_echo_waits));
+    check(seen_charge_events == expect_charges, $sformatf(
+          "%s: flush charge events %0d, expected %0d", phase, seen_charge_events, expect_charges));
+    $display("[%0d] %s: %0d tokens, %0d services, %0d top-ups taken, %0d dropped, %0d flow status, %0d clamped, %0d stale, %0d echo waits, %0d failures",
              cycle, phase, tokens_seen, services, topups_taken, topups_dropped, status_messages, seen_clamped, seen_stale,
-             failures);
+             seen_echo_wait_events, failures);
   endtask
 
   // Grant every queue that the destination sees as needy
@@ -1160,6 +1189,12 @@ module tb_vca;
     seen_stale = 0;
     seen_grants = 0;
     seen_status_events = 0;
+    seen_topup_events = 0;
+    topups_offered = 0;
+    seen_echo_wait_events = 0;
+    expect_echo_waits = 0;
+    seen_charge_events = 0;
+    expect_charges = 0;
     status_messages = 0;
     tokens_seen = 0;
     services = 0;
@@ -1333,7 +1368,9 @@ module tb_vca;
   // A packet queued after the flow status that a grant echoes waits for an echo that covers it
   task automatic case_echo_limit();
     int queue;
+    int waits_before;
     queue = ECHO_QUEUE;
+    waits_before = seen_echo_wait_events;
     add_queue(queue, 23, 5);
     serving = 1;
     enqueue_percent = 0;
@@ -1357,6 +1394,9 @@ module tb_vca;
     check(model[queue].sent == total_t'(64) && !model[queue].token_out, $sformatf(
           "echo: %0d bytes sent under an echo of one cell", model[queue].sent));
     check(report[queue].cells == 2, "echo: waiting packet not reported");
+    check(seen_echo_wait_events == waits_before + 1, $sformatf(
+          "echo: %0d echo waits counted for the one service that stopped at the echo",
+          seen_echo_wait_events - waits_before));
 
     // The answer raises the echo and the packet leaves on the credit left
     answer_echo(queue);
@@ -1375,6 +1415,8 @@ module tb_vca;
     int     pulses;
     int     other_balance;
     int     other_statuses;
+    int     restarted;
+    int     restarts_before;
     queue = RESTART_QUEUE;
     other = RESTART_OTHER;
     add_queue(queue, RESTART_PEER, 3);
@@ -1411,6 +1453,14 @@ module tb_vca;
     other_statuses = statuses_of.exists(other) ? statuses_of[other] : 0;
 
     // Restart the peer and wait for done, which must come within one sweep
+    restarted = 0;
+    foreach (model[known]) begin
+      if (unicast_queue(known) && model[known].adapter == RESTART_PEER && driven_packets.exists(known)
+          && driven_packets[known] != 0) begin
+        restarted++;
+      end
+    end
+    restarts_before = seen_restart_events;
     report[queue] = '{seen: 0, queued: 0, cells: 0, sent: 0, aged: 0};
     peer_reset.adapter <= ADAPTER_W'(RESTART_PEER);
     peer_reset.request <= 1'b1;
@@ -1428,6 +1478,9 @@ module tb_vca;
     end
     check(pulses == 1, $sformatf("restart: %0d done pulses within %0d cycles", pulses, waited));
     $display("[%0d] restart of peer %0d done after %0d cycles", cycle, RESTART_PEER, waited);
+    check(seen_restart_events - restarts_before == restarted, $sformatf(
+          "restart: %0d queue restarts counted for %0d queues toward the peer", seen_restart_events - restarts_before,
+          restarted));
 
     // The destination forgot the flow, so its totals start again
     model[queue].queued_base = model[queue].sent;
@@ -1459,6 +1512,7 @@ module tb_vca;
   task automatic case_flush();
     int queue;
     int waited;
+    int charges_before;
     queue = FLUSH_QUEUE;
     add_queue(queue, FLUSH_PEER, 1);
     enqueue_percent = 0;
@@ -1482,6 +1536,7 @@ module tb_vca;
 
     // The walker hands out the token with an unlimited budget and the engine drops the packets, one
     // per service with the burst of one, and each drop is charged before the next service
+    charges_before = seen_charge_events;
     unreachable.flush[FLUSH_PEER] <= 1'b1;
     waited = 0;
     while (model[queue].queued != model[queue].sent && waited < 3 * int'(NUM_VOQS)) begin
@@ -1494,6 +1549,8 @@ module tb_vca;
     // After the charge and the refresh time the destination sees the drops as sent and a need of 52
     run_cycles(int'(REFRESH) + 2 * int'(NUM_VOQS));
     check(balance_of(queue) == -52, $sformatf("flush: model balance %0d", balance_of(queue)));
+    check(seen_charge_events - charges_before == 2, $sformatf(
+          "flush: %0d charges counted for two dropped packets", seen_charge_events - charges_before));
     check(report[queue].seen && report[queue].queued == 2100 && report[queue].sent == 2100 && report[queue].aged == 0
           && report[queue].cells == 9, $sformatf(
           "flush: flow status shows queued %0d, sent %0d, aged %0d, cells %0d", report[queue].queued,
