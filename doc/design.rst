@@ -1455,7 +1455,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            78,178     10,213     0       11,991   153          0
 ``bvx_ibm``                                                   not timed
-``bvx_vca``            1,614,502  798,524    1,758   196,404  -13,823      153,742
+``bvx_vca``            338,112    310,280    990     22,341   -753         16,866
 ``bvx_dsp``            187,854    35,905     4       20,017   393          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
@@ -1467,9 +1467,11 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_reg``            258,203    103,897    36      30,369   411          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The rows of ``bvx_vca`` and ``bvx_ero`` come from a later run of those two units alone
-(``SYN_UNITS="ibm vca eoq ero"``, four at a time) on the final RTL of this release, in which
-``bvx_ibm`` and ``bvx_eoq`` were stopped to free memory for the test runs. The other rows
+The row of ``bvx_ero`` comes from a later run (``SYN_UNITS="ibm vca eoq ero"``, four at a
+time) on the final RTL of this release, in which ``bvx_ibm`` and ``bvx_eoq`` were stopped
+to free memory for the test runs. The row of ``bvx_vca`` comes from a run of that unit
+alone on its rebuilt tables, whose timing was taken with ``syn/timing.tcl`` after the run
+was stopped at the end of synthesis. The other rows
 come from a run on the tree after the dispatcher and credit scheduler fixes were merged.
 
 Seven units meet 533 MHz. Three do not:
@@ -1484,8 +1486,10 @@ Seven units meet 533 MHz. Three do not:
   to the address pins of the reorder window macros. Its submodules were retimed in two
   attempts when timed alone (the release stage from -7,412 ps to -43 ps), but the paths
   between the submodules were not timed until this run.
-* ``bvx_vca`` misses by 13,823 ps at 153,742 endpoints in the table above. A second run
-  on the same RTL gave -13,809 ps at 153,740 endpoints and showed the cause. The worst
+* ``bvx_vca`` misses by 753 ps at 16,866 endpoints after one attempt. Before it, the unit
+  missed by 13,823 ps at 153,742 endpoints with 1,614,502 cells, 798,524 square microns,
+  1,758 macros and 196,404 flops, and a second run on that RTL gave -13,809 ps at 153,740
+  endpoints and showed the cause. The worst
   path is nine stages long, but one of them is an ``INVx1`` that drives the write data of
   396 macro pins (six copies of the sent table, two banks each, 33 macros per bank) and
   takes 12.7 ns. ABC sizes and buffers only the nets it sees, and a macro pin is outside
@@ -1493,7 +1497,11 @@ Seven units meet 533 MHz. Three do not:
   from 34 table copies of 4,104 entries, each of two full-depth banks of small one-port
   macros, and most of the 196,404 flops were the live bits of those banks. The tables were
   therefore rebuilt as described under VOQ credit accounting: register-file tiles without
-  live bits, five fewer copies, and a flop of each copy on every macro pin.
+  live bits, five fewer copies, and a flop of each copy on every macro pin. That attempt
+  took the unit to 990 ``fakeregfile_128x64`` macros and 22,341 flops. The worst path
+  left runs 59 stages from the enqueue lane's s3 queue register into the token bits, through
+  the forwarding compare and the s3 decisions, so the decision stage needs to be split
+  next. No second attempt was made.
 
 ``bvx_ibm`` and ``bvx_eoq`` have not been timed. Their runs take more than an hour and 3 to
 6 GB each and were killed for lack of memory or stopped on the shared build machine, so
