@@ -74,7 +74,7 @@ Unit                State filled or cleared                                    C
 ==================  =========================================================  ==========
 ``bvx_ibm``         Tail, head and total tables (the free-slot maps reset      8,192
                     in one cycle)
-``bvx_vca``         Every copy of every credit table                           4,104
+``bvx_vca``         Every copy of every credit table, all rows at once         128
 ``bvx_eoq``         Read counts                                                8,192
 ``bvx_ero``         Occupancy bitmaps, reassembly contexts                     9,216
 ``bvx_ecs``         Both flow table banks                                      4,096
@@ -299,8 +299,8 @@ at once in 128 cycles.
 A lane registers its event (s0), reads (s1), registers the operands (s2), and computes and
 writes in s3. Every copy registers its own read queue from the queue of the next cycle,
 and registers each write to make it one cycle after the lane. Every macro pin is then
-driven by a flop of its copy, with 33 loads at most, because synthesis sees no load on a
-macro pin and leaves such a net unbuffered. A table forwards the writes of the current
+driven by a flop of its copy, with one macro per row and column as its loads, because
+synthesis sees no load on a macro pin and leaves such a net unbuffered. A table forwards the writes of the current
 cycle and of the two cycles before at s1, since the copies had not yet made them when the
 read was taken, and the write of the current cycle at s2 and s3. A lane therefore sees
 every earlier write to its entry, whichever lane made it, and back-to-back events on one
@@ -1346,10 +1346,13 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_ibm``  Head table                                      1          4,104 x 236     946
 ``bvx_ibm``  First packet per sublist                        2          4,104 x 102     818
 ``bvx_ibm``  Enqueued totals, read copy                      1          4,104 x 15      60
-``bvx_vca``  Queued, sent, credit and report copies          17         4,104 x 24      1,635
-``bvx_vca``  Info copies                                     3          4,104 x 35      421
-``bvx_vca``  Flow-status stamps                              1          4,104 x 16      64
+``bvx_vca``  Enqueued copies (queued totals, information)    6          4,104 x 59      1,419
+``bvx_vca``  Sent copies (sent totals and drain stamps)      6          4,104 x 64      1,539
+``bvx_vca``  Dequeued copies                                 6          4,104 x 24      577
+``bvx_vca``  Credit copies                                   6          4,104 x 48      1,154
 ``bvx_vca``  Granted copies                                  2          4,104 x 48      385
+``bvx_vca``  Restart bases                                   1          4,104 x 72      289
+``bvx_vca``  Flow-status reports and stamps                  2          4,104 x 24, 16  160
 ``bvx_dsp``  Ready-list links with budgets                   1          4,096 x 33      132
 ``bvx_lnk``  Transmit header and payload                     17 x 16    4 x 128         136
 ``bvx_lnk``  Receive header and payload                      17 x 16    64 x 128        2,176
@@ -1375,7 +1378,7 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
 ===========  ==============================================  =========  ==============  =======
 
-The RAMs hold about 72,700 kbit, of which the two cell buffers take 49,152 kbit. Against
+The RAMs hold about 75,700 kbit, of which the two cell buffers take 49,152 kbit. Against
 the memory budget of *Beaverton-XBAR architecture* (section Memory budget), the reorder
 window takes both of its one-port banks, each 256 contexts by 1,024 entries of 13 bits
 (a slot number needs no more), and there are 9,216 reassembly contexts as budgeted.
