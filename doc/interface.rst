@@ -1391,21 +1391,21 @@ least two cycles after it.
      - ``VCA_REFRESH``
      - Flow-status messages requested again by the refresh walker, for a VOQ that is
        needy or waits for an echo
-   * - 42
+   * - 43
      - ``VCA_TOPUPS``
      - Credit top-ups sent to the service engine for a VOQ whose token is out, whether
        or not the engine still holds a service of that VOQ
-   * - 43
+   * - 44
      - ``VCA_ECHO_WAITS``
      - Services that end with packets left in their unicast VOQ and a positive balance,
        but with no echo of the next packet, so the token stays with credit accounting
        until a grant message raises the echo. Services that dropped packets for an
        unreachable flush are not counted.
-   * - 44
+   * - 45
      - ``VCA_FLUSH_CHARGES``
      - Charges of the packets that one service dropped for an unreachable flush to the
        balance of their VOQ
-   * - 45
+   * - 46
      - ``VCA_RESTARTS``
      - VOQs whose totals and balance a peer restart set back, one for each VOQ toward
        the restarting peer that has held a packet since reset

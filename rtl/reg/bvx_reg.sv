@@ -44,7 +44,7 @@ module bvx_reg
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned GLOBAL_COUNTERS = 46;
+  localparam int unsigned GLOBAL_COUNTERS = 47;
   localparam int unsigned LINK_COUNTERS = 11;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
@@ -519,10 +519,10 @@ module bvx_reg
     counter_event[36] = dsp_events.flush;
     counter_event[37] = vca_events.credit_aged;
     counter_event[38] = vca_events.status_refresh;
-    counter_event[42] = vca_events.topup;
-    counter_event[43] = vca_events.echo_wait;
-    counter_event[44] = vca_events.flush_charged;
-    counter_event[45] = vca_events.queue_restarted;
+    counter_event[43] = vca_events.topup;
+    counter_event[44] = vca_events.echo_wait;
+    counter_event[45] = vca_events.flush_charged;
+    counter_event[46] = vca_events.queue_restarted;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
