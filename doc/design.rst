@@ -74,7 +74,7 @@ Unit                State filled or cleared                                    C
 ==================  =========================================================  ==========
 ``bvx_ibm``         Tail, head and total tables (the free-slot maps reset      8,192
                     in one cycle)
-``bvx_vca``         Every copy of every credit table                           4,104
+``bvx_vca``         Every copy of every credit table, all rows at once         128
 ``bvx_eoq``         Read counts                                                8,192
 ``bvx_ero``         Occupancy bitmaps, reassembly contexts                     9,216
 ``bvx_ecs``         Both flow table banks                                      4,096
@@ -315,17 +315,15 @@ the queue really holds. The sent total only feeds flow status and the backlog te
 ==========  ==================  ===========================  ============================
 Table       Writer              Copies (readers)             Contents
 ==========  ==================  ===========================  ============================
-queued      enqueue lane        5 (enqueue, service done,    Queued bytes
-                                grant, flow status, walker)
-info        enqueue lane        4 (enqueue, flow status,     Queued cells, destination
-                                walker, token issue)         adapter and lane, known flag
-sent        service-done lane   6 (service done, grant,      Sent bytes, and the cells
-                                flow status, walker,         of the same packets
-                                enqueue, token issue)
+enqueued    enqueue lane        6 (enqueue, service done,    Queued bytes and cells,
+                                grant, flow status, walker,  destination adapter and
+                                token issue)                 lane, known flag
+sent        service-done lane   6 (service done, grant,      Sent bytes, the cells of the
+                                flow status, walker,         same packets, and the cycle
+                                enqueue, token issue)        stamp of the last drain
 dequeued    dequeue lane        6 (every lane, token issue,  Bytes of every packet whose
                                 walker)                      first cell has left, and of
                                                              packets the flush dropped
-idle        service-done lane   2 (walker, grant)            Cycle stamp of the last drain
 granted     grant lane          2 (grant, flow status)       Granted bytes and echoed cells
 credit      grant lane          6 (every lane, token issue,  Granted bytes less clamped
                                 flow status, walker)         and aged bytes, and the
@@ -339,15 +337,26 @@ base        grant lane          1 (flow status)              Offsets of the queu
                                                              last peer restart
 ==========  ==================  ===========================  ============================
 
-Each table is a ``bvx_vca_table`` with one RAM copy per reader, all written together, so
-every reader has its own read port. A lane registers its event (s0), reads (s1),
-registers the operands (s2), and computes and writes in s3. A table forwards the writes
-of the current and previous cycle at s1 and the write of the current cycle at s2 and s3,
-so a lane sees every earlier write to its entry, whichever lane made it, and back-to-back
-events on one queue need no stall. The grant lane charges a packet start of the same
-queue in the same cycle before it clamps, so the balance is the same in every order of
-events. Each clamp sum is written whole, so that it maps to one carry-save tree and one
-adder.
+Each table is a ``bvx_vca_table`` with one copy per reader, all written together, so
+every reader has its own read port. A copy is a grid of ``bvx_regfile_1r1w`` register
+files (``fakeregfile_128x64``), 33 rows of 128 entries and one column for every 64 bits
+of entry. Each register file has a read port and a write port of its own, so a copy needs
+neither the second bank nor the live bits of the two-bank method. The queued totals share
+an entry with the queue information, and the sent totals with the drain stamp, because
+each pair has a single writer. This saves five copies. After reset a table clears all rows
+at once in 128 cycles.
+
+A lane registers its event (s0), reads (s1), registers the operands (s2), and computes and
+writes in s3. Every copy registers its own read queue from the queue of the next cycle,
+and registers each write to make it one cycle after the lane. Every macro pin is then
+driven by a flop of its copy, with one macro per row and column as its loads, because
+synthesis sees no load on a macro pin and leaves such a net unbuffered. A table forwards the writes of the current
+cycle and of the two cycles before at s1, since the copies had not yet made them when the
+read was taken, and the write of the current cycle at s2 and s3. A lane therefore sees
+every earlier write to its entry, whichever lane made it, and back-to-back events on one
+queue need no stall. The grant lane charges a packet start of the same queue in the same
+cycle before it clamps, so the balance is the same in every order of events. Each clamp
+sum is written whole, so that it maps to one carry-save tree and one adder.
 
 Tokens
 ~~~~~~
@@ -365,8 +374,8 @@ again at once if the queue is still eligible.
 
 The pending set is a 4,160-bit vector with a two-level round robin. The first level picks
 one of 65 groups of 64 bits and is registered, the second picks a bit in that group, so
-no cycle looks at more than 64 bits. A picked queue reads its balance and leaves as a
-token with that budget, capped at 64 bytes for each echoed cell not yet sent. The
+no cycle looks at more than 64 bits. The pick is registered, reads its balance and
+leaves four cycles after the pick as a token with that budget, capped at 64 bytes for each echoed cell not yet sent. The
 service engine starts packets while its budget is positive, and every packet carries at
 least 64 bytes per cell, so a service never starts a packet beyond the echo. The cap
 costs services of large packets some length but needs no cell count in the engine. The
@@ -460,11 +469,8 @@ issue, without a budget, because no lane would release it again.
 Unreachable flush
 ~~~~~~~~~~~~~~~~~
 
-This release ties the ``flush`` input of ``bvx_vca`` low in ``bvx_top``, because the
-service engine of the buffer manager does not yet drop the packets of a flushed service.
-The rule below is built and covered by ``unit-vca``.
-
-A unicast queue that holds its token and a packet, and whose destination adapter has its
+The ``flush`` input of ``bvx_vca`` takes the flush vector of the dispatcher, the same one
+that the buffer manager uses to drop the packets of flushed queues. A unicast queue that holds its token and a packet, and whose destination adapter has its
 ``flush`` bit set, is released by the walker, and the token leaves with an unlimited budget.
 The service engine drops the packets of that service and reports them as served, with no
 cell on the cell interface. The dequeue lane therefore never sees them, so the service-done
@@ -473,14 +479,37 @@ such a queue at its next visit and hands the difference to the dequeue lane as a
 which enters in a cycle without a packet start. After the charge the balance holds the
 debt of the dropped packets, and the enqueue and grant lanes do not release a token while
 a charge is outstanding. The walker also releases any held token whose queue is eligible,
-which serves a queue whose charge left it with credit.
+which serves a queue whose charge left it with credit. A service that began before the
+flush can also drop packets, and the same charge covers them.
+
+The checker bounds a balance below by minus one maximum packet. A restart that clears the
+balance under a service in flight, a flush charge, and a token with an unlimited budget
+(whose service can start packets without credit if the flush ends first) each relax that
+bound for their queue. The bound is armed again once the queue has no service left from
+that time (its next done, or a lane event while the token is at home) and its balance is
+back within the bound.
 
 Events
 ~~~~~~
 
 Besides grants, stale grants, clamps and flow-status messages, credit accounting reports
 each balance given up by aging (``VCA_AGED``) and each flow status requested by the refresh
-walker (``VCA_REFRESH``).
+walker (``VCA_REFRESH``). Four more events count the credit that moves outside grant
+messages:
+
+=====================  ==============================================================
+Counter                Event in credit accounting
+=====================  ==============================================================
+``VCA_TOPUPS``         A top-up leaves on ``bvx_topup_if``
+``VCA_ECHO_WAITS``     The service-done lane keeps a token of a queue that has packets
+                       and a positive balance but no echo for its head packet, and the
+                       service dropped nothing for a flush
+``VCA_FLUSH_CHARGES``  A flush charge enters the dequeue lane
+``VCA_RESTARTS``       The grant lane applies a restart request to a queue
+=====================  ==============================================================
+
+Each event is registered once in ``bvx_vca`` and can occur at most once per cycle, so the
+counters of the register block count it exactly.
 
 Ingress dispatcher and sprayer (bvx_dsp)
 ----------------------------------------
@@ -1482,10 +1511,13 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_ibm``  Head table                                      1          4,104 x 236     946
 ``bvx_ibm``  First packet per sublist                        2          4,104 x 102     818
 ``bvx_ibm``  Enqueued totals, read copy                      1          4,104 x 15      60
-``bvx_vca``  Queued, sent, credit and report copies          17         4,104 x 24      1,635
-``bvx_vca``  Info copies                                     3          4,104 x 35      421
-``bvx_vca``  Flow-status stamps                              1          4,104 x 16      64
+``bvx_vca``  Enqueued copies (queued totals, information)    6          4,104 x 59      1,419
+``bvx_vca``  Sent copies (sent totals and drain stamps)      6          4,104 x 64      1,539
+``bvx_vca``  Dequeued copies                                 6          4,104 x 24      577
+``bvx_vca``  Credit copies                                   6          4,104 x 48      1,154
 ``bvx_vca``  Granted copies                                  2          4,104 x 48      385
+``bvx_vca``  Restart bases                                   1          4,104 x 72      289
+``bvx_vca``  Flow-status reports and stamps                  2          4,104 x 24, 16  160
 ``bvx_dsp``  Ready-list links with budgets                   1          4,096 x 33      132
 ``bvx_lnk``  Transmit header and payload                     17 x 16    4 x 128         136
 ``bvx_lnk``  Receive header and payload                      17 x 16    64 x 128        2,176
@@ -1511,7 +1543,7 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
 ===========  ==============================================  =========  ==============  =======
 
-The RAMs hold about 72,700 kbit, of which the two cell buffers take 49,152 kbit. Against
+The RAMs hold about 75,700 kbit, of which the two cell buffers take 49,152 kbit. Against
 the memory budget of *Beaverton-XBAR architecture* (section Memory budget), the reorder
 window takes both of its one-port banks, each 256 contexts by 1,024 entries of 13 bits
 (a slot number needs no more), and there are 9,216 reassembly contexts as budgeted.
@@ -1592,7 +1624,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            78,178     10,213     0       11,991   153          0
 ``bvx_ibm``                                                   not timed
-``bvx_vca``            1,614,502  798,524    1,758   196,404  -13,823      153,742
+``bvx_vca``            338,112    310,280    990     22,341   -753         16,866
 ``bvx_dsp``            197,545    37,475     4       22,373   391          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
@@ -1607,15 +1639,17 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_reg``            258,203    103,897    36      30,369   411          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The rows of ``bvx_vca`` and ``bvx_ero`` come from a later run of those two units alone
-(``SYN_UNITS="ibm vca eoq ero"``, four at a time) on the final RTL of this release, in which
-``bvx_ibm`` and ``bvx_eoq`` were stopped to free memory for the test runs. The other rows
-come from a run on the tree after the dispatcher and credit scheduler fixes were merged,
-except the ``bvx_dsp`` row, which comes from a run of that unit alone (``SYN_UNITS=dsp``)
-with the lossless multicast permits in. Its worst path is unchanged by them: it runs from
-the destination of the held cell through the reach masks and the deficit compare to the
-link deficits. The ``bvx_mcp`` row comes from a run of that unit alone (``SYN_UNITS=mcp``),
-which is not in the default unit list of ``syn/synth.sh``.
+The row of ``bvx_ero`` comes from a later run (``SYN_UNITS="ibm vca eoq ero"``, four at a
+time) on the final RTL of this release, in which ``bvx_ibm`` and ``bvx_eoq`` were stopped
+to free memory for the test runs. The row of ``bvx_vca`` comes from a run of that unit
+alone on its rebuilt tables, whose timing was taken with ``syn/timing.tcl`` after the run
+was stopped at the end of synthesis. The other rows come from a run on the tree after the
+dispatcher and credit scheduler fixes were merged, except the ``bvx_dsp`` row, which comes
+from a run of that unit alone (``SYN_UNITS=dsp``) with the lossless multicast permits in.
+Its worst path is unchanged by them: it runs from the destination of the held cell through
+the reach masks and the deficit compare to the link deficits. The ``bvx_mcp`` row comes
+from a run of that unit alone (``SYN_UNITS=mcp``), which is not in the default unit list of
+``syn/synth.sh``.
 
 The rows of ``bvx_rst`` and ``bvx_mc_pause`` come from a run of those two units alone, with
 the time limit of the peer reset in ``bvx_rst``. The worst path of ``bvx_rst`` runs from the
@@ -1633,11 +1667,22 @@ Ten units meet 533 MHz. Three do not:
   to the address pins of the reorder window macros. Its submodules were retimed in two
   attempts when timed alone (the release stage from -7,412 ps to -43 ps), but the paths
   between the submodules were not timed until this run.
-* ``bvx_vca`` misses by 13,823 ps at 153,742 endpoints. The worst paths are short (nine
-  cell stages) but start at the table initialization flag, which drives the read data
-  selection of the credit table copies, so the failure appears to be the fanout of that
-  flag rather than logic depth. The unit also maps onto 1,758 macros, which has not been
-  examined yet.
+* ``bvx_vca`` misses by 753 ps at 16,866 endpoints after one attempt. Before it, the unit
+  missed by 13,823 ps at 153,742 endpoints with 1,614,502 cells, 798,524 square microns,
+  1,758 macros and 196,404 flops, and a second run on that RTL gave -13,809 ps at 153,740
+  endpoints and showed the cause. The worst
+  path is nine stages long, but one of them is an ``INVx1`` that drives the write data of
+  396 macro pins (six copies of the sent table, two banks each, 33 macros per bank) and
+  takes 12.7 ns. ABC sizes and buffers only the nets it sees, and a macro pin is outside
+  its view, so a net that fans out to many macros stays unbuffered. The 1,758 macros came
+  from 34 table copies of 4,104 entries, each of two full-depth banks of small one-port
+  macros, and most of the 196,404 flops were the live bits of those banks. The tables were
+  therefore rebuilt as described under VOQ credit accounting: register-file tiles without
+  live bits, five fewer copies, and a flop of each copy on every macro pin. That attempt
+  took the unit to 990 ``fakeregfile_128x64`` macros and 22,341 flops. The worst path
+  left runs 59 stages from the enqueue lane's s3 queue register into the token bits, through
+  the forwarding compare and the s3 decisions, so the decision stage needs to be split
+  next. No second attempt was made.
 
 ``bvx_ibm`` and ``bvx_eoq`` have not been timed. Their runs take more than an hour and 3 to
 6 GB each and were killed for lack of memory or stopped on the shared build machine, so

@@ -1536,6 +1536,24 @@ least two cycles after it.
    * - 42
      - ``RESTART_TIMEOUTS``
      - Peer resets ended by ``RESTART_LIMIT`` with a unit late
+   * - 43
+     - ``VCA_TOPUPS``
+     - Credit top-ups sent to the service engine for a VOQ whose token is out, whether
+       or not the engine still holds a service of that VOQ
+   * - 44
+     - ``VCA_ECHO_WAITS``
+     - Services that end with packets left in their unicast VOQ and a positive balance,
+       but with no echo of the next packet, so the token stays with credit accounting
+       until a grant message raises the echo. Services that dropped packets for an
+       unreachable flush are not counted.
+   * - 45
+     - ``VCA_FLUSH_CHARGES``
+     - Charges of the packets that one service dropped for an unreachable flush to the
+       balance of their VOQ
+   * - 46
+     - ``VCA_RESTARTS``
+     - VOQs whose totals and balance a peer restart set back, one for each VOQ toward
+       the restarting peer that has held a packet since reset
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1
