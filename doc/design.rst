@@ -295,9 +295,20 @@ The queue limit still acts at the packet end in the enqueue stage, where the que
 occupancy is known from the tail entry and the dequeue totals. A packet refused there
 writes no tail entry and sends no enqueue event, and its chain goes to the dropped-chain
 FIFO. A packet refused at its first beat reaches the buffer manager as an empty packet end
-with a refusal flag, only for its count. The own pause state is one flop per source lane
-and class, driven by the occupancy counted from the append, and it is cleared at once for
-a class that is not lossless.
+with a refusal flag, only for its count.
+
+The own pause state is one flop per source lane and class, cleared at once for a class
+that is not lossless. It is driven by a third count per source lane and class, the slots
+held from the packet end. Host receive reports the last beat of every packet that it did
+not refuse at the first beat (``end_valid``, lane, class and cells) in the same cycle,
+with the cells counted before the slot grant of that beat, because the grant comes late.
+The buffer manager adds them and compares the new count with XOFF and XON into the pause
+flop, so pause rises in the cycle after the last beat. The same number travels with the
+packet end (``packet_counted``) and is taken off again when the packet is dropped by host
+receive or refused in the enqueue stage. These drops and the read-outs are summed per
+source lane and class one cycle ahead, so the late path is one small add, a 15-bit add and
+a compare. The path starts at the host beat in host receive and is not seen by a timing
+run of the buffer manager alone.
 
 VOQ credit accounting (bvx_vca)
 -------------------------------

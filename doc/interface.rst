@@ -324,11 +324,12 @@ its slots until it ends, and a refused packet never reaches credit accounting.
 Lossless classes are protected by pause. Bit ``8 x lane + class`` of ``pause_out`` is
 high while either of two states holds for a lossless class:
 
-* Its own state rises in the cycle after the slots that source lane and class holds in
-  its queues exceed the XOFF level of ``ING_XOFF``, and falls in the cycle after they are
-  at or below the XON level. These slots are counted from the cycle the packet joins its
-  queue, which is four cycles after its last beat, so the rise follows that beat by five
-  cycles.
+* Its own state rises in the cycle after the last beat of a packet that takes the slots
+  held by that source lane and class above the XOFF level of ``ING_XOFF``, and falls in
+  the cycle after they are at or below the XON level. A packet is held from its last beat
+  until each of its cells is read out. A packet that is dropped after its last beat (by a
+  host check, for want of a slot or by the unreachable flush) is still counted until the
+  fifth cycle after that beat, so it can raise the pause, which then holds until XON.
 * The shared state rises for every lossless class below ``NUM_CLASSES`` of every enabled
   port in the second cycle after *F* falls below the shared XOFF level of
   ``ING_SHARED_XOFF``, and falls in the second cycle after *F* is back at or above the
@@ -338,7 +339,7 @@ The packet processor must stop starting packets of a paused class within 256 cyc
 the rise of ``pause_out``, and may finish the packets it has started. The own state
 covers one source. Two packets of 72 slots each can still be outside its count when it
 rises, and the headroom rule keeps room for one more maximum packet, so the headroom must
-be at least 256 + 5 + 3 x 72 + 4 = 481 slots. The reset value of 1,024 slots covers it.
+be at least 256 + 3 x 72 + 4 = 476 slots. The reset value of 1,024 slots covers it.
 The shared state covers the whole buffer. After it rises, every port can still send for
 256 cycles and finish a packet per lane, at most 256 + 8 x 72 = 832 slots at one beat a
 cycle, and these must come from the reserve, because lossy packets stop at *R*. The reset

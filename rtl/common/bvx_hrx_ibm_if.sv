@@ -44,13 +44,20 @@ interface bvx_hrx_ibm_if
   logic            [ISLOT_W-1:0]           link_from;
   logic            [ISLOT_W-1:0]           link_to;
 
-  // Packet end, good or dropped, with the slot of the second cell, and a good packet that
-  // admission refused at its first beat
+  // Last beat of a packet that admission took, with the cells it holds, for pause
+  logic                                    end_valid;
+  logic            [ LANE_W-1:0]           end_lane;
+  logic            [CLASS_W-1:0]           end_class;
+  logic            [CELL_INDEX_W:0]        end_cells;
+
+  // Packet end, good or dropped, with the slot of the second cell, a good packet that
+  // admission refused at its first beat, and the cells that its last beat counted
   logic                                    packet_valid;
   ingress_packet_t                         packet;
   logic            [ISLOT_W-1:0]           packet_second;
   logic                                    packet_over_class;
   logic                                    packet_over_headroom;
+  logic            [CELL_INDEX_W:0]        packet_counted;
 
   modport hrx(
       input ready,
@@ -72,11 +79,16 @@ interface bvx_hrx_ibm_if
       output link_valid,
       output link_from,
       output link_to,
+      output end_valid,
+      output end_lane,
+      output end_class,
+      output end_cells,
       output packet_valid,
       output packet,
       output packet_second,
       output packet_over_class,
-      output packet_over_headroom
+      output packet_over_headroom,
+      output packet_counted
   );
 
   modport ibm(
@@ -99,11 +111,16 @@ interface bvx_hrx_ibm_if
       input link_valid,
       input link_from,
       input link_to,
+      input end_valid,
+      input end_lane,
+      input end_class,
+      input end_cells,
       input packet_valid,
       input packet,
       input packet_second,
       input packet_over_class,
-      input packet_over_headroom
+      input packet_over_headroom,
+      input packet_counted
   );
 
 endinterface

@@ -57,6 +57,7 @@ module bvx_hrx
     logic                 over_headroom;
     logic                 error;
     logic [CELLS_W-1:0]   cells;
+    logic [CELLS_W-1:0]   counted;
     logic [ISLOT_W-1:0]   head;
     logic [ISLOT_W-1:0]   second;
     logic [ISLOT_W-1:0]   tail;
@@ -90,6 +91,8 @@ module bvx_hrx
   logic         [       ISLOT_W:0]             reserve_sub;
   logic                                        granted;
   logic                                        cell_is_last;
+  logic                                        end_counted;
+  logic         [       CELLS_W-1:0]             end_cells;
   logic         [             1:0]             offset_next;
   logic         [      SLOT_W-1:0]             cell_next;
   logic         [   PKT_LEN_W-1:0]             limit;
@@ -181,6 +184,17 @@ module bvx_hrx
   assign enough = tail_done ? buffer.free_valid[1] : buffer.free_valid[0];
   assign granted      = take && enough;
   assign cell_is_last = tlast && !tail_done;
+
+  // Count the packet for pause at its last beat, with the cells it would hold if this beat
+  // gets its slots. The grant comes too late in the cycle, so a packet that misses a slot
+  // or a host check is taken off again with the same number when it is dropped.
+  assign end_counted = !state.no_buffer && !state.over_class && !state.over_headroom;
+  assign end_cells   = end_counted ? (state.cells + CELLS_W'(1) + CELLS_W'(tail_done)) : '0;
+
+  assign buffer.end_valid = beat && tlast && end_counted;
+  assign buffer.end_lane  = lane;
+  assign buffer.end_class = state.header.tclass;
+  assign buffer.end_cells = end_cells;
 
   assign buffer.free_pop[0] = granted;
   assign buffer.free_pop[1] = granted && tail_done;
@@ -285,6 +299,7 @@ module bvx_hrx
     ending.over_headroom <= state.over_headroom;
     ending.error      <= user.error;
     ending.cells      <= state_next.cells;
+    ending.counted    <= end_cells;
     ending.head       <= state_next.head;
     ending.second     <= state_next.second;
     ending.tail       <= state_next.last_slot;
@@ -351,6 +366,7 @@ module bvx_hrx
     buffer.packet_second      <= ending.second;
     buffer.packet_over_class  <= (drop == DROP_NONE) && ending.over_class;
     buffer.packet_over_headroom <= (drop == DROP_NONE) && ending.over_headroom;
+    buffer.packet_counted     <= ending.counted;
   end
 
 endmodule

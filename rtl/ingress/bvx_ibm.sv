@@ -24,6 +24,7 @@ module bvx_ibm
   localparam int unsigned INIT_W = ISLOT_W - 1;
   localparam int unsigned FLOWS = NUM_LANES * NUM_CLASSES;
   localparam int unsigned NEED_W = ICOUNT_W + 1;
+  localparam int unsigned MINUS_W = CELLS_W + 1;
 
   // Slots kept back from lossy packets beyond the reserve, for the lag of the free count
   localparam int unsigned LOSSY_MARGIN = 24;
@@ -62,8 +63,9 @@ module bvx_ibm
   logic                                                      appended;
   logic            [             IQUEUE_W-1:0]               packet_queue;
   packet_info_t                                              packet_info;
-  logic            [             ICOUNT_W-1:0]               total_occupancy;
-  logic            [NUM_LANES*NUM_CLASSES-1:0][ICOUNT_W-1:0] lane_class_occupancy;
+  logic            [                FLOWS-1:0][ICOUNT_W-1:0] flow_held;
+  logic            [                FLOWS-1:0][ICOUNT_W-1:0] flow_held_next;
+  logic            [                FLOWS-1:0][ MINUS_W-1:0] flow_minus;
   logic            [                      1:0]               popped;
   logic            [              CLASS_W-1:0]               popped_class;
   logic            [               LANE_W-1:0]               popped_lane;
@@ -317,21 +319,35 @@ module bvx_ibm
   assign enqueue.dst_adapter = append.info.dst_adapter;
   assign enqueue.dst_lane    = append.info.dst_lane;
 
-  // Queued slots, global and per source lane and class, for pause
+  // Slots held per source lane and class from each packet end, for pause. Drops and
+  // read-outs are gathered one cycle ahead, so that only the packet end from host receive
+  // arrives late in the cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      total_occupancy      <= '0;
-      lane_class_occupancy <= '0;
+      flow_minus <= '0;
     end else begin
-      total_occupancy <= total_occupancy + (append.valid ? ICOUNT_W'(append.info.cells) : '0)
-                         - ICOUNT_W'(release_valid);
-      for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow ++) begin
-        lane_class_occupancy[flow] <= lane_class_occupancy[flow]
-            + ((append.valid && ({append.info.src_lane, append.info.tclass} == (LANE_W + CLASS_W)'(flow))) ?
-               ICOUNT_W'(append.info.cells) : '0)
-            - ICOUNT_W'(release_valid && ({release_lane, release_class} == (LANE_W + CLASS_W)'(flow)));
+      for (int flow = 0; flow < FLOWS; flow++) begin
+        flow_minus[flow] <=
+            ((dropped && ({host.packet.src_lane, host.packet.tclass} == (LANE_W + CLASS_W)'(flow))) ?
+             MINUS_W'(host.packet_counted) : '0)
+            + ((refused && ({refused_lane, refused_tclass} == (LANE_W + CLASS_W)'(flow))) ?
+               MINUS_W'(refused_cells) : '0)
+            + MINUS_W'(release_valid && ({release_lane, release_class} == (LANE_W + CLASS_W)'(flow)));
       end
     end
+  end
+
+  always_comb begin
+    for (int flow = 0; flow < FLOWS; flow++) begin
+      flow_held_next[flow] = flow_held[flow] - ICOUNT_W'(flow_minus[flow])
+          + ((host.end_valid && ({host.end_lane, host.end_class} == (LANE_W + CLASS_W)'(flow))) ?
+             ICOUNT_W'(host.end_cells) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flow_held <= '0;
+    else flow_held <= flow_held_next;
   end
 
   // Count slots from the cycle after they are taken, per class and per source lane and
@@ -441,15 +457,16 @@ module bvx_ibm
     else occupancy <= ICOUNT_W'(ING_SLOTS) - free_count;
   end
 
-  // Pause a lossless source lane and class above XOFF until it falls to XON
+  // Pause a lossless source lane and class above XOFF until it falls to XON, in the cycle
+  // after the packet end that passes the level
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pause_state <= '0;
     end else begin
       for (int flow = 0; flow < PAUSE_W; flow++) begin
         if (!cfg.lossless[flow%NUM_CLASSES]) pause_state[flow] <= 1'b0;
-        else if (lane_class_occupancy[flow] > cfg.ing_xoff_level) pause_state[flow] <= 1'b1;
-        else if (lane_class_occupancy[flow] <= cfg.ing_xon_level) pause_state[flow] <= 1'b0;
+        else if (flow_held_next[flow] > cfg.ing_xoff_level) pause_state[flow] <= 1'b1;
+        else if (flow_held_next[flow] <= cfg.ing_xon_level) pause_state[flow] <= 1'b0;
       end
     end
   end

@@ -47,7 +47,10 @@ module bvx_ibm_checker
   input logic          [     CLASS_W-1:0]            refused_tclass,
   input logic          [     CLASS_W-1:0]            dropped_tclass,
   input logic                                        dropped_late,
-  input logic                                        packet_early_refusal
+  input logic                                        packet_early_refusal,
+  input logic                                        packet_kept,
+  input logic          [CELL_INDEX_W:0]              packet_counted,
+  input logic          [     PAUSE_W-1:0][ICOUNT_W-1:0] flow_held
 );
 
   logic             allocated       [ING_SLOTS];
@@ -182,6 +185,16 @@ module bvx_ibm_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       packet_valid && packet_early_refusal |-> (packet_cells == '0));
 
+  // Pause counts a kept packet with exactly its cells, and no count wraps
+  a_counted_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_valid && packet_kept |-> (packet_counted == packet_cells));
+
+  for (genvar flow = 0; flow < PAUSE_W; flow++) begin : g_held
+    a_held_in_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n) flow_held[flow] <= ICOUNT_W'(ING_SLOTS));
+  end
+
   // Pause only for lossless classes
   for (genvar flow = 0; flow < PAUSE_W; flow++) begin : g_pause
     a_pause_lossless :
@@ -246,5 +259,8 @@ bind bvx_ibm bvx_ibm_checker u_ibm_checker (
     .refused_tclass(u_enqueue.stage_info.tclass),
     .dropped_tclass(dropped_class),
     .dropped_late(dropped_late),
-    .packet_early_refusal(host.packet_over_class || host.packet_over_headroom)
+    .packet_early_refusal(host.packet_over_class || host.packet_over_headroom),
+    .packet_kept(!dropped),
+    .packet_counted(host.packet_counted),
+    .flow_held(flow_held)
 );

@@ -20,6 +20,8 @@ module tb_hrx;
     bit no_buffer;
     int refusal;
     int beats;
+    int taken;
+    int counted;
   } packet_t;
 
   // Port with a packet in progress
@@ -118,6 +120,7 @@ module tb_hrx;
   int                       pops_now[$];
   int                       cover_steered = 0;
   int                       cover_double = 0;
+  int                       cover_end_counted = 0;
   int                       cover_spanning [3];
 
   // Random numbers from a fixed seed
@@ -286,7 +289,9 @@ module tb_hrx;
     port_t state;
     int ending;
     int expected;
+    int counted;
     bit too_long;
+    bit open;
     state    = ports[holding_port];
     ending   = cells_ending(state.packet, state.beat);
     too_long = ((state.beat + 1) * HOST_BYTES > MAX_PACKET) && (state.packet.bytes > MAX_PACKET);
@@ -306,6 +311,7 @@ module tb_hrx;
       end
       cover_refused[state.packet.refusal]++;
     end
+    open = !state.packet.no_buffer && (state.packet.refusal == 0);
     if (!state.packet.no_buffer && (state.packet.refusal == 0) && !too_long && (ending > 0)) begin
       if (buffer.free_valid[ending-1]) expected = ending;
       else state.packet.no_buffer = 1'b1;
@@ -313,6 +319,23 @@ module tb_hrx;
     if (!state.packet.keep_error && (pops_now.size() != expected))
       fail($sformatf("packet %0d beat %0d took %0d slots, expected %0d", state.packet.id,
                      state.beat, pops_now.size(), expected));
+
+    // The last beat counts the packet for pause with the cells it would hold
+    if (state.beat == state.packet.beats - 1) begin
+      counted = open ? state.packet.taken + ending : 0;
+      if (state.packet.keep_error && open) counted = int'(buffer.end_cells);
+      if ((buffer.end_valid != open) ||
+          (open && ((int'(buffer.end_lane) != holding_port) ||
+                    (int'(buffer.end_class) != state.packet.tclass) || (int'(buffer.end_cells) != counted))))
+        fail($sformatf("packet %0d end for pause: valid %0d lane %0d class %0d cells %0d, expected %0d cells",
+                       state.packet.id, buffer.end_valid, buffer.end_lane, buffer.end_class,
+                       buffer.end_cells, open ? counted : -1));
+      state.packet.counted = counted;
+      if (open) cover_end_counted++;
+    end else if (buffer.end_valid) begin
+      fail($sformatf("packet %0d beat %0d counted as a packet end", state.packet.id, state.beat));
+    end
+    state.packet.taken += pops_now.size();
     if (ending == 2) cover_double++;
     if ((ending > 0) && (state.beat > 0) && (read_policy == 2)) cover_spanning[cfg.cell_size]++;
     beats_accepted++;
@@ -371,6 +394,9 @@ module tb_hrx;
       fail($sformatf("packet %0d class refusal flag %0d", packet.id, buffer.packet_over_class));
     if (buffer.packet_over_headroom != ((drop == DROP_NONE) && (packet.refusal == 2)))
       fail($sformatf("packet %0d headroom refusal flag %0d", packet.id, buffer.packet_over_headroom));
+    if (int'(buffer.packet_counted) != packet.counted)
+      fail($sformatf("packet %0d carries %0d counted cells, its end counted %0d", packet.id,
+                     buffer.packet_counted, packet.counted));
     if ((packet.refusal != 0) && (cells != 0))
       fail($sformatf("packet %0d refused at its first beat holds %0d cells", packet.id, cells));
     if ((drop == DROP_NONE) && (packet.refusal == 0)) begin
@@ -467,6 +493,8 @@ module tb_hrx;
       beat_taken = 1'b1;
     end else if (pops_now.size() > 0) begin
       fail("slot taken without a beat");
+    end else if (buffer.end_valid) begin
+      fail("packet end counted without a beat");
     end
     holding = tvalid && !tready;
     foreach (pops_now[index]) begin
@@ -604,6 +632,8 @@ module tb_hrx;
     $display("[tb_hrx] cover: offers steered off the read %0d, beats completing two cells %0d",
              cover_steered, cover_double);
     if ((cover_steered == 0) || (cover_double == 0)) fail("a slot offer case was never reached");
+    $display("[tb_hrx] cover: packet ends counted for pause %0d", cover_end_counted);
+    if (cover_end_counted == 0) fail("no packet end was counted for pause");
 
     // Ports with their first lane disabled
     cfg_next.lane_enable = 8'b1010_1110;

@@ -301,6 +301,7 @@ module tb_ibm;
     logic [ISLOT_W-1:0]            packet_second;
     bit                            over_class;
     bit                            over_headroom;
+    logic [CELL_INDEX_W:0]         counted;
   } staged_t;
 
   staged_t staged;
@@ -314,6 +315,15 @@ module tb_ibm;
   // Lossy packets in progress at a maximum packet each, as host receive keeps them
   int      lossy_reserve = 0;
   bit      lossy_room = 1'b0;
+
+  // Slots counted for pause per source lane and class from the packet ends of a phase with
+  // no service, and the flows that must show pause in the next cycle
+  int      end_held[NUM_LANES*NUM_CLASSES];
+  int      end_dropped[NUM_LANES*NUM_CLASSES];
+  bit      pause_due[NUM_LANES*NUM_CLASSES];
+  bit      pause_due_next[NUM_LANES*NUM_CLASSES];
+  bit      pause_timed = 1'b0;
+  int      cover_pause_timed = 0;
 
   // Slots taken per source lane and class, from the pop to departure or discard
   int      flow_pops[NUM_LANES*NUM_CLASSES];
@@ -338,6 +348,7 @@ module tb_ibm;
     host.packet_second = staged.packet_second;
     host.packet_over_class = staged.over_class;
     host.packet_over_headroom = staged.over_headroom;
+    host.packet_counted = staged.counted;
     staged.over_class   = 1'b0;
     staged.over_headroom = 1'b0;
     staged.cell_write   = 1'b0;
@@ -355,6 +366,7 @@ module tb_ibm;
     staged.packet_valid = 1'b0;
     apply_staged();
     host.free_pop = '0;
+    host.end_valid = 1'b0;
   endtask
 
   // Drive one host step: one cell of one lane, or its last two cells when the
@@ -369,12 +381,19 @@ module tb_ibm;
     int cell_number;
     int last_length;
     bit both;
+    bit counted_open;
+    int counted;
+    int flow;
     lane_t state;
     logic [SLOT_W-1:0] data;
     apply_staged();
     host.free_pop = '0;
     host.pop_class = '0;
     host.pop_lane = '0;
+    host.end_valid = 1'b0;
+    host.end_lane = '0;
+    host.end_class = '0;
+    host.end_cells = '0;
     if (!host.ready || !chance(send_percent)) return;
     lane  = random_range(0, LANES - 1);
     state = lanes[lane];
@@ -411,6 +430,10 @@ module tb_ibm;
     last_length = state.packet.bytes - (state.packet.cells - 1) * cell_size_bytes;
     both = (cell_number == state.packet.cells - 2) && (last_length <= TAIL_W / 8) &&
            chance(double_percent);
+
+    // Count for pause what the last step would take, as host receive does before its grant
+    counted_open = !state.no_buffer && (state.packet.refusal == 0);
+    counted = counted_open ? state.allocated + ((both && host.free_valid[1]) ? 2 : 1) : 0;
 
     // Take a slot unless the packet was refused or already lost one
     host.pop_class = CLASS_W'(state.packet.tclass);
@@ -459,6 +482,17 @@ module tb_ibm;
 
     // End the packet on its last cell
     if (state.written >= state.packet.cells) begin
+      flow = state.packet.src_lane * NUM_CLASSES + state.packet.tclass;
+      if (counted_open) begin
+        host.end_valid = 1'b1;
+        host.end_lane  = LANE_W'(state.packet.src_lane);
+        host.end_class = CLASS_W'(state.packet.tclass);
+        host.end_cells = (CELL_INDEX_W + 1)'(counted);
+        end_held[flow] += counted;
+        if (state.no_buffer || (state.drop != 0)) end_dropped[flow] += counted;
+        else if (end_held[flow] - end_dropped[flow] > int'(cfg.ing_xoff_level)) pause_due_next[flow] = 1'b1;
+      end
+      staged.counted = (CELL_INDEX_W + 1)'(counted);
       if (state.lossy_open) lossy_reserve -= state.reserve;
       staged.packet_valid = 1'b1;
       staged.packet = '0;
@@ -917,6 +951,16 @@ module tb_ibm;
   // Pause follows the lossless source lane and class occupancy, with the XON hysteresis
   task automatic check_pause();
     for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow++) begin
+      if (pause_timed && cfg.lossless[flow%NUM_CLASSES]) begin
+        if (pause_due[flow] && !pause_out[flow])
+          fail($sformatf("pause of flow %0d late after a packet end at %0d slots", flow,
+                         end_held[flow] - end_dropped[flow]));
+        if (pause_due[flow] && pause_out[flow]) cover_pause_timed++;
+        if (pause_out[flow] && (end_held[flow] <= int'(cfg.ing_xoff_level)) && !shared_pause_possible())
+          fail($sformatf("pause of flow %0d early at %0d slots", flow, end_held[flow]));
+      end
+      pause_due[flow] = pause_due_next[flow];
+      pause_due_next[flow] = 1'b0;
       if (!cfg.lossless[flow%NUM_CLASSES] && pause_out[flow])
         fail($sformatf("pause of lossy flow %0d", flow));
       if (flow_occupancy[flow] <= int'(cfg.ing_xon_level)) flow_low_since[flow]++;
@@ -1237,6 +1281,13 @@ module tb_ibm;
     drop_percent = 5;
     packets_to_send = count;
     check_admit = 1'b1;
+    foreach (end_held[flow]) begin
+      end_held[flow] = 0;
+      end_dropped[flow] = 0;
+      pause_due[flow] = 1'b0;
+      pause_due_next[flow] = 1'b0;
+    end
+    pause_timed = 1'b1;
     $display("[tb_ibm] %s: voq shift %0d, class shift %0d, minimum %0d, class scale %h, xoff %0d, xon %0d, headroom %0d, lossless %b",
              name, cfg.ing_voq_shift, cfg.ing_class_shift, cfg.ing_admit_minimum, cfg.ing_class_scale,
              cfg.ing_xoff_level, cfg.ing_xon_level, cfg.ing_headroom, cfg.lossless);
@@ -1252,6 +1303,7 @@ module tb_ibm;
       if (expected) cover_paused++;
     end
     check_admit = 1'b0;
+    pause_timed = 1'b0;
     request_percent = 90;
     ready_percent = 80;
     drain(name);
@@ -1662,6 +1714,8 @@ module tb_ibm;
     run_reservation();
     if ((refused_count[1] == 0) || (refused_count[2] == 0) || (refused_count[3] == 0) || (cover_paused == 0))
       fail("an admission rule was never used");
+    $display("[tb_ibm] pause rose in the cycle after %0d packet ends that passed XOFF", cover_pause_timed);
+    if (cover_pause_timed == 0) fail("no packet end took a flow past XOFF");
     finish_phase("admission rules reached");
 
     // Coverage of the cases the plan names
