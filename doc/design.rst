@@ -1486,7 +1486,7 @@ picoseconds. The link row is one link, so multiply it by 16 for the device.
 Unit                   Cells      Area       Macros  Flops    Worst slack  Failing
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            78,178     10,213     0       11,991   153          0
-``bvx_ibm``                                                   not timed
+``bvx_ibm``            1,467,265  2,051,364  1,060   124,635  -5,307       53,664
 ``bvx_vca``            1,614,502  798,524    1,758   196,404  -13,823      153,742
 ``bvx_dsp``            187,854    35,905     4       20,017   393          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
@@ -1503,8 +1503,11 @@ The rows of ``bvx_vca`` and ``bvx_ero`` come from a later run of those two units
 (``SYN_UNITS="ibm vca eoq ero"``, four at a time) on the final RTL of this release, in which
 ``bvx_ibm`` and ``bvx_eoq`` were stopped to free memory for the test runs. The other rows
 come from a run on the tree after the dispatcher and credit scheduler fixes were merged.
+The ``bvx_ibm`` row comes from a run of that unit alone (``SYN_UNITS=ibm``, 1,222 s and
+4.9 GB for synthesis) on the buffer manager with first-beat admission and the one-cycle
+pause.
 
-Seven units meet 533 MHz. Three do not:
+Seven units meet 533 MHz. Four do not:
 
 * ``bvx_ecs`` misses by 847 ps at 10,936 endpoints. Its worst path runs from the address
   stage in front of the flow table through the address compare and the bank choice of the
@@ -1522,6 +1525,12 @@ Seven units meet 533 MHz. Three do not:
   flag rather than logic depth. The unit also maps onto 1,758 macros, which has not been
   examined yet.
 
-``bvx_ibm`` and ``bvx_eoq`` have not been timed. Their runs take more than an hour and 3 to
-6 GB each and were killed for lack of memory or stopped on the shared build machine, so
-the table gives no device total.
+* ``bvx_ibm`` misses by 5,307 ps at 53,664 endpoints. The worst path (35 cell stages)
+  starts at the registered queue number of the append and ends at the address pins of the
+  macros of the two-bank enqueued-total copy in the service engine (``u_enqueued``). Its
+  cells suggest the address compare and bank choice of the two-bank wrapper, as in
+  ``bvx_ecs``. No fix has been tried yet.
+
+``bvx_eoq`` has not been timed. Its runs take more than an hour and 3 to 6 GB and were
+killed for lack of memory or stopped on the shared build machine, so the table gives no
+device total.
