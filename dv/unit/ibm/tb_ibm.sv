@@ -322,6 +322,12 @@ module tb_ibm;
   int      end_dropped[NUM_LANES*NUM_CLASSES];
   bit      pause_due[NUM_LANES*NUM_CLASSES];
   bit      pause_due_next[NUM_LANES*NUM_CLASSES];
+
+  // A dropped packet counts for a few cycles after its end and can raise pause, so keep
+  // the highest count each flow could have had
+  int      recent_dropped[NUM_LANES*NUM_CLASSES];
+  longint  recent_until[NUM_LANES*NUM_CLASSES];
+  int      peak_held[NUM_LANES*NUM_CLASSES];
   bit      pause_timed = 1'b0;
   int      cover_pause_timed = 0;
 
@@ -489,8 +495,17 @@ module tb_ibm;
         host.end_class = CLASS_W'(state.packet.tclass);
         host.end_cells = (CELL_INDEX_W + 1)'(counted);
         end_held[flow] += counted;
-        if (state.no_buffer || (state.drop != 0)) end_dropped[flow] += counted;
-        else if (end_held[flow] - end_dropped[flow] > int'(cfg.ing_xoff_level)) pause_due_next[flow] = 1'b1;
+        if (state.no_buffer || (state.drop != 0)) begin
+          end_dropped[flow] += counted;
+          if (cycle > recent_until[flow]) recent_dropped[flow] = 0;
+          recent_dropped[flow] += counted;
+          recent_until[flow] = cycle + 8;
+        end else if (end_held[flow] - end_dropped[flow] > int'(cfg.ing_xoff_level)) begin
+          pause_due_next[flow] = 1'b1;
+        end
+        if (end_held[flow] - end_dropped[flow] + ((cycle <= recent_until[flow]) ? recent_dropped[flow] : 0) >
+            peak_held[flow])
+          peak_held[flow] = end_held[flow] - end_dropped[flow] + ((cycle <= recent_until[flow]) ? recent_dropped[flow] : 0);
       end
       staged.counted = (CELL_INDEX_W + 1)'(counted);
       if (state.lossy_open) lossy_reserve -= state.reserve;
@@ -1284,6 +1299,9 @@ module tb_ibm;
     foreach (end_held[flow]) begin
       end_held[flow] = 0;
       end_dropped[flow] = 0;
+      recent_dropped[flow] = 0;
+      recent_until[flow] = 0;
+      peak_held[flow] = 0;
       pause_due[flow] = 1'b0;
       pause_due_next[flow] = 1'b0;
     end
@@ -1294,11 +1312,15 @@ module tb_ibm;
     while ((packets_to_send > 0) || !lanes_idle() || (appended.size() > 0)) step();
     repeat (10) step();
 
-    // Pause stands exactly where a lossless flow passed XOFF, since nothing left yet
+    // Pause stands exactly where a lossless flow passed XOFF, since nothing left yet, or
+    // where a dropped packet took it past XOFF for a moment and it has not fallen to XON
     for (int flow = 0; flow < NUM_LANES * NUM_CLASSES; flow++) begin
       bit expected;
+      bit allowed;
       expected = cfg.lossless[flow%NUM_CLASSES] && (flow_occupancy[flow] > int'(cfg.ing_xoff_level));
-      if (pause_out[flow] != expected)
+      allowed = expected || (cfg.lossless[flow%NUM_CLASSES] && (peak_held[flow] > int'(cfg.ing_xoff_level)) &&
+                             (flow_occupancy[flow] > int'(cfg.ing_xon_level)));
+      if ((pause_out[flow] && !allowed) || (!pause_out[flow] && expected))
         fail($sformatf("pause of flow %0d is %0d at %0d slots", flow, pause_out[flow], flow_occupancy[flow]));
       if (expected) cover_paused++;
     end
