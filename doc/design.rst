@@ -295,9 +295,20 @@ The queue limit still acts at the packet end in the enqueue stage, where the que
 occupancy is known from the tail entry and the dequeue totals. A packet refused there
 writes no tail entry and sends no enqueue event, and its chain goes to the dropped-chain
 FIFO. A packet refused at its first beat reaches the buffer manager as an empty packet end
-with a refusal flag, only for its count. The own pause state is one flop per source lane
-and class, driven by the occupancy counted from the append, and it is cleared at once for
-a class that is not lossless.
+with a refusal flag, only for its count.
+
+The own pause state is one flop per source lane and class, cleared at once for a class
+that is not lossless. It is driven by a third count per source lane and class, the slots
+held from the packet end. Host receive reports the last beat of every packet that it did
+not refuse at the first beat (``end_valid``, lane, class and cells) in the same cycle,
+with the cells counted before the slot grant of that beat, because the grant comes late.
+The buffer manager adds them and compares the new count with XOFF and XON into the pause
+flop, so pause rises in the cycle after the last beat. The same number travels with the
+packet end (``packet_counted``) and is taken off again when the packet is dropped by host
+receive or refused in the enqueue stage. These drops and the read-outs are summed per
+source lane and class one cycle ahead, so the late path is one small add, a 15-bit add and
+a compare. The path starts at the host beat in host receive and is not seen by a timing
+run of the buffer manager alone.
 
 VOQ credit accounting (bvx_vca)
 -------------------------------
@@ -1623,7 +1634,7 @@ picoseconds. The link row is one link, so multiply it by 16 for the device.
 Unit                   Cells      Area       Macros  Flops    Worst slack  Failing
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            78,178     10,213     0       11,991   153          0
-``bvx_ibm``                                                   not timed
+``bvx_ibm``            1,467,265  2,051,364  1,060   124,635  -5,307       53,664
 ``bvx_vca``            338,112    310,280    990     22,341   -753         16,866
 ``bvx_dsp``            197,545    37,475     4       22,373   391          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
@@ -1655,7 +1666,11 @@ The rows of ``bvx_rst`` and ``bvx_mc_pause`` come from a run of those two units 
 the time limit of the peer reset in ``bvx_rst``. The worst path of ``bvx_rst`` runs from the
 held message through the link arbiter to its priority mask in 31 stages.
 
-Ten units meet 533 MHz. Three do not:
+The ``bvx_ibm`` row comes from a run of that unit alone (``SYN_UNITS=ibm``, 1,222 s and
+4.9 GB for synthesis) on the buffer manager with first-beat admission and the one-cycle
+pause.
+
+Ten units meet 533 MHz. Four do not:
 
 * ``bvx_ecs`` misses by 847 ps at 10,936 endpoints. Its worst path runs from the address
   stage in front of the flow table through the address compare and the bank choice of the
@@ -1684,8 +1699,14 @@ Ten units meet 533 MHz. Three do not:
   the forwarding compare and the s3 decisions, so the decision stage needs to be split
   next. No second attempt was made.
 
-``bvx_ibm`` and ``bvx_eoq`` have not been timed. Their runs take more than an hour and 3 to
-6 GB each and were killed for lack of memory or stopped on the shared build machine, so
-the table gives no device total. The latest ``bvx_eoq`` run mapped 156,712 flops onto
-``DFFHQx4`` cells, spent 19 minutes in the optimization pass after technology mapping and
-was killed by the kernel for lack of memory (2.9 GB) about ten minutes into ABC.
+* ``bvx_ibm`` misses by 5,307 ps at 53,664 endpoints. The worst path (35 cell stages)
+  starts at the registered queue number of the append and ends at the address pins of the
+  macros of the two-bank enqueued-total copy in the service engine (``u_enqueued``). Its
+  cells suggest the address compare and bank choice of the two-bank wrapper, as in
+  ``bvx_ecs``. No fix has been tried yet.
+
+``bvx_eoq`` has not been timed. Its runs take more than an hour and 3 to 6 GB and were
+killed for lack of memory or stopped on the shared build machine, so the table gives no
+device total. The latest ``bvx_eoq`` run mapped 156,712 flops onto ``DFFHQx4`` cells, spent
+19 minutes in the optimization pass after technology mapping and was killed by the kernel
+for lack of memory (2.9 GB) about ten minutes into ABC.
