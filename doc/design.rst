@@ -986,8 +986,12 @@ Peer restart
 time. It first flushes both reorder contexts of the peer. While the flush runs, the arrival
 stage drops new cells of the peer as late, and the context table makes each of its waiting
 heads eligible at once, so the release engine empties the window in sequence order through
-the usual bursts and searches. Reassembly frees every released cell of the peer on its own
-without touching a context, and these releases report no skipped numbers and no timeouts.
+the usual bursts and searches. Every release carries a flag that its context was flushing,
+and reassembly frees each flagged cell on its own without touching a context. These
+releases report no skipped numbers and no timeouts. A cell released before the flush began
+carries no flag and is reassembled as usual, even when it reaches reassembly during the
+flush, so a packet released whole is delivered and a partial one is freed with its
+context below.
 A cell already held for an overrun is stored and flushed like the others, which keeps the
 overrun stall intact.
 
@@ -998,6 +1002,18 @@ from the release engine. A busy context frees its partial packet as one chain an
 in ``ERO_PACKET_DROPS``, and every context ends idle, not in discard state, because the
 peer numbers its packets from zero again. ``done`` is then high for one cycle. A restart
 of a peer with nothing waiting takes about 80 cycles.
+
+Lossless multicast reports
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reassembly stage names up to two packets of its context in a cycle: the partial packet
+it drops and the packet of the current cell when that cell completes it or shows that it
+lost cells. A first cell that meets a partial packet, and a cell of a new packet that
+meets a partial one, name both. A timeout or a restart takes its source and class from the
+context address. ``bvx_ero_done`` keeps the multicast packets of lossless classes while
+``mc_permit_enable`` is set, older first, in a 16-entry queue in flops and drives one a
+cycle onto ``mc_done``, which has no ready. Releases stop while fewer than 10 entries are
+free, two for every cell between the window read and reassembly.
 
 Egress credit scheduler (bvx_ecs)
 ---------------------------------

@@ -766,7 +766,9 @@ peer that waits in its unicast and multicast windows without counting it, drops 
 packet of the peer once in ``ERO_PACKET_DROPS``, and then makes both contexts unsynchronized,
 so they rebase on the peer's next cell. Cells of the peer that arrive before the reset is
 done are dropped and counted in ``ERO_LATE``. Other sources are not disturbed, apart from up
-to 72 cycles in which no cell leaves reorder.
+to 72 cycles in which no cell leaves reorder. A cell of the peer that left its window before
+the reset began is reassembled as usual, so a packet whose last cell left by then is still
+delivered.
 
 A partial packet whose last cell reached reassembly at least ``ERO_REASSEMBLY``
 timer-clock cycles ago is dropped, its slots are freed, and it is counted once in
@@ -775,6 +777,16 @@ drop follows that cell by between ``ERO_REASSEMBLY`` timer-clock cycles and that
 plus 9,280 cycles, and later when several timeouts fall due together. Later cells of the
 dropped packet are freed without a further count, and the next packet of the context
 starts afresh. A value of zero turns the timeout off.
+
+While ``MC_PERMIT`` [0] is set, reassembly reports every multicast packet of a class set in
+``LOSSLESS`` once to the permit unit, which answers the source with an ``MC_DONE`` message
+for that class and the packet's first sequence number. A packet is reported when its last
+cell completes it, and when it is dropped for any reason: a lost or late first, middle or
+last cell (seen when a later cell of the context arrives), the reassembly timeout, or the
+reset of the contexts of a restarted source. A packet of which no cell reaches reassembly
+is never reported, and neither are the cells that reorder frees while it resets a
+restarted source. Reports wait in a queue of 16, and reorder stops releasing cells while
+fewer than 10 places are free, so no report is lost.
 
 Registers
 ---------
