@@ -873,7 +873,15 @@ from the word it reads, and a burst start from the bank kept with the head of th
 The bank of a waiting cell cannot change, because its entry is written only by an arrival
 into an empty entry.
 
-The descriptor and arrival time of a cell are stored per slot.
+One address drives all 64 macros of a window bank, so every bank registers its read and
+write requests, address and data for one cycle before the macros. Reads and writes take
+the same extra cycle, which keeps their order on each bank, and the bank choices made in
+the request cycle stay valid. Window data arrives two cycles after the release or probe
+that asked for it.
+
+The descriptor and arrival time of a cell are stored per slot in ``bvx_ero_table``, two
+one-port banks with a live bit per slot in flops and the same input register. Its read
+data arrives two cycles after the read.
 
 Arrival
 ~~~~~~~
@@ -894,15 +902,28 @@ Release and search
 ~~~~~~~~~~~~~~~~~~
 
 A context is eligible when it is idle and its lowest waiting cell is at the release point,
-has expired, or lies below an overrun target. The release engine (``bvx_ero_release``)
-picks one by a registered round robin within 16 groups of 16 and a second round robin
-among the group winners. A group pointer moves a cycle after the start it follows, so a
-group can offer the context that has just started once more, and the winner is checked
-against the eligible set again before it starts. Every priority pick takes the lowest bit
-of a one-hot word through an OR tree. The engine releases that cell, then continues on the
-same context, one cell a cycle, while the next number is present in the current or the
-prefetched following bitmap word. The window entry is read in the release cycle, before a
-later arrival one window higher can reuse it.
+has expired, or lies below an overrun target. The overrun mark is registered, so a head
+below a new target becomes eligible a cycle after the target is set. The mark cannot free
+a head early, since the context is in a burst when its release point reaches the target.
+The release engine (``bvx_ero_release``) picks one by a registered round robin within 16
+groups of 16 and a second round robin among the group winners. The group level also takes
+heads whose deadline the clock reaches two cycles ahead, so an expired head still leaves
+in the cycle its timeout expires.
+
+The second round robin chooses the start of the next cycle and registers the context with
+its first sequence number, skip and bank. It is computed twice, once as if the current
+cycle starts nothing and once as if it starts the registered choice, which is then left
+out, and only the final mux waits for the start decision. A registered choice starts only
+if it is still eligible and, in the cycle it was chosen, no arrival became the head of its
+context and no window move touched it, because either changes its numbers.
+
+A group pointer moves a cycle after the start it follows, so a group can offer the context
+that has just started once more, and the winner is checked against the eligible set again
+before it starts. Every priority pick takes the lowest bit of a one-hot word through an OR
+tree. The engine releases that cell, then continues on the same context, one cell a cycle,
+while the next number is present in the current or the prefetched following bitmap word.
+The window entry is read in the release cycle, before a later arrival one window higher can
+reuse it.
 
 At the first gap the engine hands the context to the search (``bvx_ero_search``) and picks
 another context in the same cycle. The search never loops over the window and takes a
@@ -944,13 +965,15 @@ target need no clock and it always ends.
 Reassembly
 ~~~~~~~~~~
 
-A released cell reads its descriptor, then its reassembly context (9,216 in one RAM: 8,192
-unicast contexts by source, lane and class, then 1,024 multicast contexts by source and
-class) in a one-stage read-modify-write that forwards the previous write. A first cell
+A released cell reads its descriptor, is registered, and then reads its reassembly context
+(9,216 in one RAM: 8,192 unicast contexts by source, lane and class, then 1,024 multicast
+contexts by source and class) in a one-stage read-modify-write that forwards the previous
+write. A first cell
 opens a packet, a cell with the expected packet number and index is chained, and the last
 cell hands the whole packet to an eight-entry FIFO. A cell that does not fit drops the
-partial packet as one chain and the rest of its packet slot by slot. Releases stop while
-the output FIFOs lack room for every cell already between the window read and reassembly.
+partial packet as one chain and the rest of its packet slot by slot. The packet and chain
+FIFOs hold 16 entries each, and releases stop while either holds more than six, which
+leaves room for every cell between the release decision and reassembly and for a timeout.
 
 Every context write also stamps the context with the timer clock, and a copy of the busy
 flag and stamp is written to a second RAM. A walker reads one context of that copy per
@@ -995,13 +1018,14 @@ context below.
 A cell already held for an overrun is stored and flushed like the others, which keeps the
 overrun stall intact.
 
-Once both contexts are idle with no head and no held cell, their synchronized flags are
-cleared and the 72 reassembly contexts of the peer (64 unicast, 8 multicast) are reset one
-per cycle through the timeout slot of the reassembly pipeline, which claims the free cycles
-from the release engine. A busy context frees its partial packet as one chain and counts it
-in ``ERO_PACKET_DROPS``, and every context ends idle, not in discard state, because the
-peer numbers its packets from zero again. ``done`` is then high for one cycle. A restart
-of a peer with nothing waiting takes about 80 cycles.
+Once both contexts are idle with no head and no held cell, and eight more cycles have let
+every cell released before pass reassembly, their synchronized flags are cleared and the 72
+reassembly contexts of the peer (64 unicast, 8 multicast) are reset one per cycle through
+the timeout slot of the reassembly pipeline, which claims the free cycles from the release
+engine. A busy context frees its partial packet as one chain and counts it in
+``ERO_PACKET_DROPS``, and every context ends idle, not in discard state, because the peer
+numbers its packets from zero again. ``done`` is then high for one cycle. A restart of a
+peer with nothing waiting takes about 80 cycles.
 
 Lossless multicast reports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1011,9 +1035,9 @@ it drops and the packet of the current cell when that cell completes it or shows
 lost cells. A first cell that meets a partial packet, and a cell of a new packet that
 meets a partial one, name both. A timeout or a restart takes its source and class from the
 context address. ``bvx_ero_done`` keeps the multicast packets of lossless classes while
-``mc_permit_enable`` is set, older first, in a 16-entry queue in flops and drives one a
-cycle onto ``mc_done``, which has no ready. Releases stop while fewer than 10 entries are
-free, two for every cell between the window read and reassembly.
+``mc_permit_enable`` is set, older first, in a 32-entry queue in flops and drives one a
+cycle onto ``mc_done``, which has no ready. Releases stop while fewer than 20 entries are
+free, two for every cell between the release decision and reassembly.
 
 Egress credit scheduler (bvx_ecs)
 ---------------------------------
@@ -1245,7 +1269,9 @@ Link transmit start to PCS beat                      3       Stage one, stage tw
 Lock loss to link removed from the sprayer           1       Registered usable mask
 Admission to egress bank write                       1       Whole cell in one cycle
 Reorder arrival                                      2       Bitmap read, classify and write
-Release to reassembly                                3       Window, descriptor, context
+Release to reassembly                                6       Window and descriptor input
+                                                             registers, slot and cell
+                                                             registers
 Flow table operation to grant message                3       Stage one, stage two, outcome
 Egress beat issue to output FIFO                     3       Two address registers, macro
 Event to counter                                     2       Unit register, register block
@@ -1470,7 +1496,19 @@ Seven units meet 533 MHz. Three do not:
   overrun context register and runs through 79 cell stages of window position arithmetic
   to the address pins of the reorder window macros. Its submodules were retimed in two
   attempts when timed alone (the release stage from -7,412 ps to -43 ps), but the paths
-  between the submodules were not timed until this run.
+  between the submodules were not timed until this run. A second run of the same RTL gave
+  -5,224 ps at 116,388 endpoints. More than half of that path is the last two cells,
+  which drive the address pins of all 64 macros of a window bank (3,460 ps), because the
+  flow does not buffer nets that end at macro pins. The next worst endpoints are the
+  descriptor and arrival time tables (-2,826 ps), whose two-bank wrapper chooses the bank
+  from the live bits and then steers every macro address of the bank. The first attempt
+  against these registers the inputs of every window bank and of both slot tables, chooses
+  the next release start a cycle ahead with its first sequence number, registers the
+  overrun mark, and registers the window data and the released cell before they address
+  the next table. The release to reassembly path grows from three to six cycles. This
+  RTL has not been timed yet. The arrival, release and search copies of the reorder bitmaps
+  and the reassembly tables still use the two-bank wrapper with a read latency of one, so
+  they are expected to fail in the same way as the slot tables did.
 * ``bvx_vca`` misses by 13,823 ps at 153,742 endpoints. The worst paths are short (nine
   cell stages) but start at the table initialization flag, which drives the read data
   selection of the credit table copies, so the failure appears to be the fanout of that

@@ -785,8 +785,8 @@ cell completes it, and when it is dropped for any reason: a lost or late first, 
 last cell (seen when a later cell of the context arrives), the reassembly timeout, or the
 reset of the contexts of a restarted source. A packet of which no cell reaches reassembly
 is never reported, and neither are the cells that reorder frees while it resets a
-restarted source. Reports wait in a queue of 16, and reorder stops releasing cells while
-fewer than 10 places are free, so no report is lost.
+restarted source. Reports wait in a queue of 32, and reorder stops releasing cells while
+fewer than 20 places are free, so no report is lost.
 
 Registers
 ---------

@@ -17,7 +17,7 @@ module bvx_ero
     output ero_events_t                 events
 );
 
-  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned COPIES = 3;
   localparam int unsigned COPY_ARRIVAL = 0;
@@ -38,6 +38,8 @@ module bvx_ero
   logic            [             15:0] stop_budget;
   logic                                timers_stopped;
   logic            [ NUM_CONTEXTS-1:0] expiring;
+  logic            [ NUM_CONTEXTS-1:0] expiring_soon;
+  logic            [ NUM_CONTEXTS-1:0] becoming;
   logic            [ NUM_CONTEXTS-1:0] forced;
 
   // Restart of a peer
@@ -100,6 +102,7 @@ module bvx_ero
   logic                                overrun_valid;
   logic            [    CONTEXT_W-1:0] overrun_context;
   logic            [        SEQ_W-1:0] overrun_target;
+  logic                                head_changed;
   logic                                move_valid;
   logic            [    CONTEXT_W-1:0] move_context;
   logic            [ NUM_CONTEXTS-1:0] idle;
@@ -243,37 +246,75 @@ module bvx_ero
   // Slot of each waiting cell, by sequence parity, on two full-depth one-port banks per half.
   // The arrival table word records the bank of every entry, so no live-bit flops are needed.
   for (genvar half = 0; half < WINDOW_HALVES; half++) begin : g_window
+    logic               pending_read;
+    logic               pending_bank;
     logic               data_bank;
     logic [ESLOT_W-1:0] bank_data [2];
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      logic                   write_request;
+      logic                   read_request;
+      logic                   access_valid;
+      logic                   access_kind;
+      logic                   access_write;
+      logic                   access_read;
+      logic [HALF_ADDR_W-1:0] access_address;
+      logic [    ESLOT_W-1:0] access_data;
+
+      assign write_request = window_write && window_write_address[0] == 1'(half)
+                             && window_write_bank == 1'(bank);
+      assign read_request  = window_read[half] && window_read_bank[half] == 1'(bank);
+
+      // Register the macro inputs, because one address drives every macro of the bank. Reads
+      // and writes take the same extra cycle, so their order on the bank is kept.
+      always_ff @(posedge clk) begin
+        if (!rst_n) access_valid <= 1'b0;
+        else access_valid <= write_request || read_request;
+      end
+
+      // Derive both controls from one kind bit, so they never meet even before the first reset
+      assign access_write = access_valid && access_kind;
+      assign access_read  = access_valid && !access_kind;
+
+      always_ff @(posedge clk) begin
+        access_kind <= write_request;
+        if (write_request) access_address <= window_write_address[WINDOW_ADDR_W-1:1];
+        else if (read_request) access_address <= window_read_address[half];
+        if (write_request) access_data <= window_write_data;
+      end
+
       bvx_ram_1p #(
           .DEPTH(HALF_DEPTH),
           .WIDTH(ESLOT_W)
       ) u_window (
           .clk(clk),
-          .write(window_write && window_write_address[0] == 1'(half)
-                 && window_write_bank == 1'(bank)),
-          .write_address(window_write_address[WINDOW_ADDR_W-1:1]),
-          .write_data(window_write_data),
-          .read(window_read[half] && window_read_bank[half] == 1'(bank)),
-          .read_address(window_read_address[half]),
+          .write(access_write),
+          .write_address(access_address),
+          .write_data(access_data),
+          .read(access_read),
+          .read_address(access_address),
           .read_data(bank_data[bank])
       );
     end
 
+    // Select the bank read two cycles earlier
     always_ff @(posedge clk) begin
-      if (window_read[half]) data_bank <= window_read_bank[half];
+      if (!rst_n) pending_read <= 1'b0;
+      else pending_read <= window_read[half];
+    end
+
+    always_ff @(posedge clk) begin
+      if (window_read[half]) pending_bank <= window_read_bank[half];
+      if (pending_read) data_bank <= pending_bank;
     end
 
     assign window_data[half] = bank_data[data_bank];
   end
 
   // Cell descriptor by slot
-  bvx_ram_1r1w #(
+  bvx_ero_table #(
       .DEPTH(EGR_SLOTS),
-      .WIDTH($bits(descriptor_t)),
-      .READ_LATENCY(1)
+      .WIDTH($bits(descriptor_t))
   ) u_descriptor (
       .clk(clk),
       .rst_n(rst_n),
@@ -286,10 +327,9 @@ module bvx_ero
   );
 
   // Arrival time by slot
-  bvx_ram_1r1w #(
+  bvx_ero_table #(
       .DEPTH(EGR_SLOTS),
-      .WIDTH(TIME_W),
-      .READ_LATENCY(1)
+      .WIDTH(TIME_W)
   ) u_arrival_time (
       .clk(clk),
       .rst_n(rst_n),
@@ -389,6 +429,7 @@ module bvx_ero
       .unsync_adapter(flush_adapter),
       .overrun_context(overrun_context),
       .overrun_target(overrun_target),
+      .head_changed(head_changed),
       .move_valid(move_valid),
       .move_context(move_context),
       .move_count(move_count),
@@ -399,6 +440,8 @@ module bvx_ero
       .synced(synced),
       .eligible(eligible),
       .expiring(expiring),
+      .expiring_soon(expiring_soon),
+      .becoming(becoming),
       .forced(forced),
       .next_seq(next_seq),
       .head_offset(head_offset),
@@ -413,9 +456,15 @@ module bvx_ero
       .run(run),
       .eligible(eligible),
       .expiring(expiring),
+      .expiring_soon(expiring_soon),
+      .becoming(becoming),
       .next_seq(next_seq),
       .head_offset(head_offset),
       .head_bank(head_bank),
+      .arrival_valid(head_changed),
+      .arrival_context(arrival_update.context_id),
+      .move_valid(move_valid),
+      .move_context(move_context),
       .arrived_write(arrived_write),
       .arrived_write_address(arrived_write_address),
       .arrived_write_data(arrived_write_data),
@@ -553,9 +602,9 @@ module bvx_ero
       .overflow(done_overflow)
   );
 
-  // Leave room for every cell between the window read and reassembly
-  assign cell_space = (packet_count <= COUNT_W'(QUEUE_DEPTH - 5))
-                      && (chain_count <= COUNT_W'(QUEUE_DEPTH - 5)) && done_space && !reasm_claim;
+  // Leave room for every cell between the release decision and reassembly, and for a timeout
+  assign cell_space = (packet_count <= COUNT_W'(QUEUE_DEPTH - 10))
+                      && (chain_count <= COUNT_W'(QUEUE_DEPTH - 10)) && done_space && !reasm_claim;
 
   // Queue whole packets
   bvx_fifo #(

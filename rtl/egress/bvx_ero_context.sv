@@ -31,6 +31,7 @@ module bvx_ero_context
     input  logic            [   ADAPTER_W-1:0] unsync_adapter,
     input  logic            [   CONTEXT_W-1:0] overrun_context,
     input  logic            [       SEQ_W-1:0] overrun_target,
+    output logic                               head_changed,
     output logic                               move_valid,
     output logic            [   CONTEXT_W-1:0] move_context,
     output logic            [       SEQ_W-1:0] move_count,
@@ -41,6 +42,8 @@ module bvx_ero_context
     output logic            [NUM_CONTEXTS-1:0] synced,
     output logic            [NUM_CONTEXTS-1:0] eligible,
     output logic            [NUM_CONTEXTS-1:0] expiring,
+    output logic            [NUM_CONTEXTS-1:0] expiring_soon,
+    output logic            [NUM_CONTEXTS-1:0] becoming,
     output logic            [NUM_CONTEXTS-1:0] forced,
     output logic            [       SEQ_W-1:0] next_seq       [NUM_CONTEXTS],
     output logic            [    WINDOW_W-1:0] head_offset    [NUM_CONTEXTS],
@@ -54,6 +57,8 @@ module bvx_ero_context
   logic           [NUM_CONTEXTS-1:0][    SEQ_W-1:0] next_q;
   logic           [NUM_CONTEXTS-1:0][WORD_BITS-1:0] summary_q;
   logic           [NUM_CONTEXTS-1:0]                target_hit;
+  logic           [NUM_CONTEXTS-1:0]                target_hit_q;
+  logic           [      TIME_W-1:0]                time_after;
   head_t                                            empty_head;
   head_t                                            probe_head;
   head_t                                            arrival_base;
@@ -148,6 +153,22 @@ module bvx_ero_context
     end
   end
 
+  // Announce the contexts whose head becomes eligible in the next cycle through an arrival or a
+  // search result, so the release picker can offer them a cycle early
+  always_comb begin
+    becoming = '0;
+    if (empty_done.valid && empty_head.valid && (empty_head.offset == '0 || empty_head.expired))
+      becoming[empty_done.context_id] = 1'b1;
+    if (probe_done.valid && probe_head.valid && (probe_head.offset == '0 || probe_head.expired))
+      becoming[probe_done.context_id] = 1'b1;
+    if (arrival.valid && state_q[arrival.context_id] == CONTEXT_IDLE && arrival_head.offset == '0)
+      becoming[arrival.context_id] = 1'b1;
+  end
+
+  // Tell the release engine when an arrival moves the head or the release point
+  assign head_changed = arrival.valid && (arrival.rebase || arrival.slide || !arrival_base.valid
+                                          || arrival.offset < arrival_base.offset);
+
   // Release below an overrun target, then move the release point up to it
   always_comb begin
     target_distance = overrun_target - next_q[overrun_context];
@@ -165,6 +186,16 @@ module bvx_ero_context
     target_hit = '0;
     target_hit[overrun_context] = target_ahead && below_target;
   end
+
+  // Let the overrun target free a head a cycle later, to keep the window position arithmetic off
+  // the release path. A stale mark cannot free a head early, because the context leaves idle in
+  // the cycle the release point reaches the target and its mark is recomputed before it returns.
+  always_ff @(posedge clk) begin
+    if (!rst_n) target_hit_q <= '0;
+    else target_hit_q <= target_hit;
+  end
+
+  assign time_after = now_next + 1'b1;
 
   // Count the cycles in which a multicast context neither receives nor holds a cell
   for (genvar source = 0; source < NUM_ADAPTERS; source++) begin : g_idle
@@ -258,12 +289,15 @@ module bvx_ero_context
     assign idle[c] = state_q[c] == CONTEXT_IDLE;
     assign expiring[c] = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid && !head_q[c].expired
                          && head_now[c].expired;
+    assign expiring_soon[c] = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid && !head_now[c].expired
+                              && head_q[c].deadline == time_after;
     assign head_valid[c] = head_q[c].valid;
     assign searching[c] = state_q[c] == CONTEXT_LOOKUP;
     assign forced[c] = target_hit[c];
     assign floor[c] = floor_q[c];
     assign eligible[c]    = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid
-                            && (head_q[c].offset == '0 || head_q[c].expired || target_hit[c] || flushing[c]);
+                            && (head_q[c].offset == '0 || head_q[c].expired || target_hit_q[c]
+                                || flushing[c]);
   end
 
 endmodule

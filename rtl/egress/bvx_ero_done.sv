@@ -22,7 +22,7 @@ module bvx_ero_done
     output logic                     overflow
 );
 
-  localparam int unsigned DEPTH = 16;
+  localparam int unsigned DEPTH = 32;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
@@ -72,9 +72,9 @@ module bvx_ero_done
     end
   end
 
-  // Releases stop while the queue lacks room for two reports of every cell between the window
-  // read and reassembly, because a cell can close a partial packet and its own in one cycle
-  assign space    = count <= COUNT_W'(DEPTH - 10);
+  // Releases stop while the queue lacks room for two reports of every cell between the release
+  // decision and reassembly, because a cell can close a partial packet and its own in one cycle
+  assign space    = count <= COUNT_W'(DEPTH - 20);
   assign filled   = (COUNT_W + 2)'(count) + (COUNT_W + 2)'(pushes) - (COUNT_W + 2)'(count != '0);
   assign overflow = filled > (COUNT_W + 2)'(DEPTH);
 

@@ -60,26 +60,34 @@ module bvx_ero_output
   logic                   take_release;
   logic                   take_probe;
 
-  // Release path
-  logic                   release1_valid;
-  logic                   release1_half;
-  logic   [ADAPTER_W-1:0] release1_source;
-  logic                   release1_flushed;
-  logic                   release2_valid;
-  logic   [ADAPTER_W-1:0] release2_source;
-  logic                   release2_flushed;
-  logic   [  ESLOT_W-1:0] release2_slot;
+  // Release path, one register per stage: window access, window data, descriptor access,
+  // descriptor data
+  typedef struct packed {
+    logic                 half;
+    logic [ADAPTER_W-1:0] source;
+    logic                 flushed;
+    logic [ESLOT_W-1:0]   slot;
+  } release_stage_t;
 
-  // Probe path
-  logic                   probe1_valid;
-  logic                   probe1_half;
-  logic   [CONTEXT_W-1:0] probe1_context;
-  logic   [ WINDOW_W-1:0] probe1_offset;
-  logic                   probe1_bank;
-  logic                   probe2_valid;
-  logic   [CONTEXT_W-1:0] probe2_context;
-  logic   [ WINDOW_W-1:0] probe2_offset;
-  logic                   probe2_bank;
+  // The last stage leaves its half unused, and the first stages their slot
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [4:0] release_valid_q;
+  release_stage_t [4:0] release_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Probe path, staged the same way
+  typedef struct packed {
+    logic                 half;
+    logic [CONTEXT_W-1:0] context_id;
+    logic [WINDOW_W-1:0]  offset;
+    logic                 bank;
+    logic [ESLOT_W-1:0]   slot;
+  } probe_stage_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [4:0] probe_valid_q;
+  probe_stage_t   [4:0] probe_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Queue probes
   bvx_fifo #(
@@ -132,48 +140,52 @@ module bvx_ero_output
     end
   end
 
-  // Follow the slots to the descriptor and the arrival time
+  // Follow the slots to the descriptor and the arrival time. The window data is registered
+  // before it addresses the descriptor and time tables, since both sit on macros as well.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      release1_valid <= 1'b0;
-      release2_valid <= 1'b0;
-      probe1_valid   <= 1'b0;
-      probe2_valid   <= 1'b0;
+      release_valid_q <= '0;
+      probe_valid_q   <= '0;
     end else begin
-      release1_valid <= take_release;
-      release2_valid <= release1_valid;
-      probe1_valid   <= take_probe;
-      probe2_valid   <= probe1_valid;
+      release_valid_q <= {release_valid_q[3:0], take_release};
+      probe_valid_q   <= {probe_valid_q[3:0], take_probe};
     end
   end
 
   always_ff @(posedge clk) begin
-    release1_half   <= release_half;
-    release1_source <= release_context[ADAPTER_W-1:0];
-    release2_source <= release1_source;
-    release1_flushed <= release_flushed;
-    release2_flushed <= release1_flushed;
-    release2_slot   <= window_data[release1_half];
-    probe1_half     <= probe_half;
-    probe1_context  <= probe_queue_head.context_id;
-    probe1_offset   <= probe_queue_head.offset;
-    probe1_bank     <= probe_queue_head.bank;
-    probe2_context  <= probe1_context;
-    probe2_offset   <= probe1_offset;
-    probe2_bank     <= probe1_bank;
+    release_q[0].half    <= release_half;
+    release_q[0].source  <= release_context[ADAPTER_W-1:0];
+    release_q[0].flushed <= release_flushed;
+    release_q[0].slot    <= '0;
+    release_q[1]         <= release_q[0];
+    release_q[2]         <= release_q[1];
+    release_q[2].slot    <= window_data[release_q[1].half];
+    release_q[3]         <= release_q[2];
+    release_q[4]         <= release_q[3];
+
+    probe_q[0].half       <= probe_half;
+    probe_q[0].context_id <= probe_queue_head.context_id;
+    probe_q[0].offset     <= probe_queue_head.offset;
+    probe_q[0].bank       <= probe_queue_head.bank;
+    probe_q[0].slot       <= '0;
+    probe_q[1]            <= probe_q[0];
+    probe_q[2]            <= probe_q[1];
+    probe_q[2].slot       <= window_data[probe_q[1].half];
+    probe_q[3]            <= probe_q[2];
+    probe_q[4]            <= probe_q[3];
   end
 
-  assign descriptor_read         = release1_valid;
-  assign descriptor_read_address = window_data[release1_half];
-  assign time_read               = probe1_valid;
-  assign time_read_address       = window_data[probe1_half];
+  assign descriptor_read         = release_valid_q[2];
+  assign descriptor_read_address = release_q[2].slot;
+  assign time_read               = probe_valid_q[2];
+  assign time_read_address       = probe_q[2].slot;
 
   // Hand cells to reassembly and heads to the context table
   always_comb begin
-    cell_valid                = release2_valid;
-    released_cell.flushed     = release2_flushed;
-    released_cell.slot        = release2_slot;
-    released_cell.src_adapter = release2_source;
+    cell_valid                = release_valid_q[4];
+    released_cell.flushed     = release_q[4].flushed;
+    released_cell.slot        = release_q[4].slot;
+    released_cell.src_adapter = release_q[4].source;
     released_cell.dst_lane    = descriptor_data.dst_lane;
     released_cell.tclass      = descriptor_data.tclass;
     released_cell.multicast   = descriptor_data.multicast;
@@ -184,12 +196,12 @@ module bvx_ero_output
     released_cell.last        = descriptor_data.last;
     released_cell.length      = descriptor_data.length;
 
-    probe_done.valid          = probe2_valid;
-    probe_done.context_id     = probe2_context;
+    probe_done.valid          = probe_valid_q[4];
+    probe_done.context_id     = probe_q[4].context_id;
     probe_done.found          = 1'b1;
-    probe_done.offset         = probe2_offset;
+    probe_done.offset         = probe_q[4].offset;
     probe_done.arrival_time   = time_data;
-    probe_done.bank           = probe2_bank;
+    probe_done.bank           = probe_q[4].bank;
   end
 
 endmodule

@@ -66,6 +66,8 @@ module bvx_ero_reasm
   } age_t;
 
   logic                        init_active;
+  logic                        input_valid;
+  release_cell_t               input_cell;
   logic          [REASM_W-1:0] init_address;
   logic                        stage_valid;
   logic                        stage_expire;
@@ -114,15 +116,26 @@ module bvx_ero_reasm
 
   assign init_done = !init_active;
 
+  // Register each released cell before it addresses the context table, since the cell comes
+  // straight from the descriptor macros
+  always_ff @(posedge clk) begin
+    if (!rst_n) input_valid <= 1'b0;
+    else input_valid <= cell_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cell_valid) input_cell <= released_cell;
+  end
+
   // Read the context of each released cell, or of a restart or timeout in a cycle without one
-  assign take_restart  = restart_valid && !cell_valid && expire_space;
-  assign take_expire   = pending && !cell_valid && expire_space && !restart_valid;
+  assign take_restart  = restart_valid && !input_valid && expire_space;
+  assign take_expire   = pending && !input_valid && expire_space && !restart_valid;
   assign restart_taken = take_restart;
-  assign context_read  = cell_valid || take_restart || take_expire;
-  assign read_address = take_restart ? restart_address : take_expire ? pending_address : released_cell.multicast ?
-      REASM_W'(UNICAST_REASM) + REASM_W'({released_cell.tclass, released_cell.src_adapter}) :
+  assign context_read  = input_valid || take_restart || take_expire;
+  assign read_address = take_restart ? restart_address : take_expire ? pending_address : input_cell.multicast ?
+      REASM_W'(UNICAST_REASM) + REASM_W'({input_cell.tclass, input_cell.src_adapter}) :
       REASM_W'(flow_index(
-      released_cell.dst_lane, released_cell.tclass, released_cell.src_adapter
+      input_cell.dst_lane, input_cell.tclass, input_cell.src_adapter
   ));
 
   bvx_ram_1r1w #(
@@ -199,7 +212,7 @@ module bvx_ero_reasm
       stage_restart <= 1'b0;
       last_write    <= 1'b0;
     end else begin
-      stage_valid   <= cell_valid;
+      stage_valid   <= input_valid;
       stage_expire  <= take_expire;
       stage_restart <= take_restart;
       last_write    <= stage_valid || stage_expire || stage_restart;
@@ -208,8 +221,8 @@ module bvx_ero_reasm
 
   always_ff @(posedge clk) begin
     if (context_read) stage_address <= read_address;
-    if (cell_valid) begin
-      stage_cell <= released_cell;
+    if (input_valid) begin
+      stage_cell <= input_cell;
     end
     last_address <= stage_address;
     last_state   <= updated;

@@ -11,6 +11,8 @@ module bvx_ero_release
     // Context state
     input logic [NUM_CONTEXTS-1:0] eligible,
     input logic [NUM_CONTEXTS-1:0] expiring,
+    input logic [NUM_CONTEXTS-1:0] expiring_soon,
+    input logic [NUM_CONTEXTS-1:0] becoming,
     input logic [       SEQ_W-1:0] next_seq   [NUM_CONTEXTS],
     input logic [    WINDOW_W-1:0] head_offset[NUM_CONTEXTS],
     input logic [NUM_CONTEXTS-1:0] head_bank,
@@ -49,6 +51,12 @@ module bvx_ero_release
     output logic [ WINDOW_W-1:0] clear_ahead,
     output logic                 burst_valid,
     output logic [CONTEXT_W-1:0] burst_context,
+
+    // Context updates that make a chosen start stale
+    input logic                 arrival_valid,
+    input logic [CONTEXT_W-1:0] arrival_context,
+    input logic                 move_valid,
+    input logic [CONTEXT_W-1:0] move_context,
 
     // Window slide of the active context by an arrival
     input  logic                        slide_valid,
@@ -96,9 +104,24 @@ module bvx_ero_release
   logic          [             15:0] group_mask              [GROUPS];
   logic          [       GROUPS-1:0] candidate;
   logic          [       GROUPS-1:0] top_mask;
+  logic          [        SEQ_W-1:0] group_seq               [GROUPS];
+  logic                              keep_valid;
+  logic          [      GROUP_W-1:0] keep_group;
+  logic                              after_valid;
+  logic          [      GROUP_W-1:0] after_group;
+  logic                              choice_valid;
+  logic          [      GROUP_W-1:0] choice_group;
+  logic          [    CONTEXT_W-1:0] choice_context;
+
+  // Start chosen in the previous cycle
   logic                              pick_valid;
+  logic                              pick_fresh;
   logic          [      GROUP_W-1:0] pick_group;
   logic          [    CONTEXT_W-1:0] pick_context;
+  logic          [        SEQ_W-1:0] pick_seq;
+  logic          [     WINDOW_W-1:0] pick_skip;
+  logic                              pick_bank;
+  logic                              pick_ready;
 
   // Views of this cycle
   logic                              load_current;
@@ -164,7 +187,8 @@ module bvx_ero_release
     logic [15:0] request;
     logic [ 4:0] choice;
 
-    assign request = eligible[16*g+:16] | expiring[16*g+:16];
+    assign request = eligible[16*g+:16] | expiring[16*g+:16] | expiring_soon[16*g+:16]
+                     | becoming[16*g+:16];
 
     assign choice = round_robin(request, group_mask[g]);
 
@@ -182,26 +206,69 @@ module bvx_ero_release
       end
     end
 
-    assign candidate[g] = group_valid[g] && eligible[{GROUP_W'(g), group_index[g]}];
+    assign candidate[g] = group_valid[g] && (eligible[{GROUP_W'(g), group_index[g]}]
+                                             || expiring[{GROUP_W'(g), group_index[g]}]);
+
+    // First number of each group winner, from flops early in the cycle
+    assign group_seq[g] = next_seq[{GROUP_W'(g), group_index[g]}]
+                          + SEQ_W'(head_offset[{GROUP_W'(g), group_index[g]}]);
   end
 
-  // Choose among the group winners
+  // Choose the next start a cycle ahead, once as if this cycle starts nothing and once as if it
+  // starts the chosen context, which must then not be chosen again. Only the last mux waits for
+  // the late start decision.
   always_comb begin
     // Fewer than 16 groups leave the top index bit unused
     // verilator lint_off UNUSEDSIGNAL
-    logic [ 4:0] choice;
+    logic [ 4:0] keep_choice;
+    logic [ 4:0] after_choice;
     // verilator lint_on UNUSEDSIGNAL
-    logic [15:0] request;
-    logic [15:0] mask;
-    request             = '0;
-    mask                = '0;
-    request[GROUPS-1:0] = candidate;
-    mask[GROUPS-1:0]    = top_mask;
-    choice              = round_robin(request, mask);
-    pick_valid          = choice[4];
-    pick_group          = choice[GROUP_W-1:0];
-    pick_context        = {pick_group, group_index[pick_group]};
+    logic [15:0] keep_request;
+    logic [15:0] after_request;
+    logic [15:0] keep_mask;
+    logic [15:0] after_mask;
+    keep_request                = '0;
+    keep_mask                   = '0;
+    after_request               = '0;
+    after_mask                  = '0;
+    keep_request[GROUPS-1:0]    = candidate;
+    keep_mask[GROUPS-1:0]       = top_mask;
+    after_request[GROUPS-1:0]   = candidate;
+    if (group_index[pick_group] == pick_context[3:0]) after_request[pick_group] = 1'b0;
+    after_mask[GROUPS-1:0]      = ~((GROUPS'(2) << pick_group) - 1'b1);
+    keep_choice                 = round_robin(keep_request, keep_mask);
+    after_choice                = round_robin(after_request, after_mask);
+    keep_valid                  = keep_choice[4];
+    keep_group                  = keep_choice[GROUP_W-1:0];
+    after_valid                 = after_choice[4];
+    after_group                 = after_choice[GROUP_W-1:0];
+    choice_valid                = start ? after_valid : keep_valid;
+    choice_group                = start ? after_group : keep_group;
+    choice_context              = {choice_group, group_index[choice_group]};
   end
+
+  // Register the choice with its numbers. An arrival that becomes the head of the chosen context
+  // in this cycle, or a window move there, changes its numbers, so such a choice is not used.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick_fresh <= 1'b0;
+    end else begin
+      pick_valid <= choice_valid;
+      pick_fresh <= !(arrival_valid && arrival_context == choice_context)
+                    && !(move_valid && move_context == choice_context);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_group   <= choice_group;
+    pick_context <= choice_context;
+    pick_seq     <= group_seq[choice_group];
+    pick_skip    <= head_offset[choice_context];
+    pick_bank    <= head_bank[choice_context];
+  end
+
+  assign pick_ready = pick_valid && pick_fresh && eligible[pick_context];
 
   always_ff @(posedge clk) begin
     if (!rst_n) top_mask <= '1;
@@ -247,8 +314,8 @@ module bvx_ero_release
     release_space       = release_room && run;
     continue_burst      = active && known && occupancy[position_bit] && release_space;
     gap                 = active && known && !occupancy[position_bit] && handoff_space;
-    start               = (!active || gap) && pick_valid && release_space;
-    start_seq           = next_seq[pick_context] + SEQ_W'(head_offset[pick_context]);
+    start               = (!active || gap) && pick_ready && release_space;
+    start_seq           = pick_seq;
   end
 
   // Find the next waiting cell in the loaded words
@@ -316,8 +383,8 @@ module bvx_ero_release
     release_valid   = continue_burst || start;
     release_context = start ? pick_context : active_context;
     release_seq     = start ? start_seq : position;
-    release_skip    = start ? head_offset[pick_context] : '0;
-    release_bank    = start ? head_bank[pick_context] : word_arrived.live[position_bit];
+    release_skip    = start ? pick_skip : '0;
+    release_bank    = start ? pick_bank : word_arrived.live[position_bit];
     start_valid     = start;
     start_context   = pick_context;
   end

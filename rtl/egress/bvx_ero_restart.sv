@@ -31,11 +31,16 @@ module bvx_ero_restart
   localparam int unsigned PEER_REASM = NUM_LANES * NUM_CLASSES + NUM_CLASSES;
   localparam int unsigned STEP_W = $clog2(PEER_REASM);
 
-  typedef enum logic [1:0] {
-    RESTART_IDLE  = 2'd0,
-    RESTART_DRAIN = 2'd1,
-    RESTART_REASM = 2'd2,
-    RESTART_DONE  = 2'd3
+  // Cells released before the windows drained reach the reassembly stage up to seven cycles
+  // later, so the contexts are reset only after eight more cycles
+  localparam int unsigned SETTLE_CYCLES = 8;
+
+  typedef enum logic [2:0] {
+    RESTART_IDLE   = 3'd0,
+    RESTART_DRAIN  = 3'd1,
+    RESTART_SETTLE = 3'd2,
+    RESTART_REASM  = 3'd3,
+    RESTART_DONE   = 3'd4
   } restart_state_e;
 
   restart_state_e              state;
@@ -66,6 +71,13 @@ module bvx_ero_restart
         end
         RESTART_DRAIN: begin
           if (drained) begin
+            state <= RESTART_SETTLE;
+            step  <= '0;
+          end
+        end
+        RESTART_SETTLE: begin
+          step <= step + 1'b1;
+          if (unsync) begin
             state <= RESTART_REASM;
             step  <= '0;
           end
@@ -82,7 +94,7 @@ module bvx_ero_restart
   end
 
   assign flush_active = state != RESTART_IDLE;
-  assign unsync       = drained;
+  assign unsync       = state == RESTART_SETTLE && step == STEP_W'(SETTLE_CYCLES - 1);
 
   always_comb begin
     flushing = '0;
