@@ -1492,7 +1492,7 @@ Seven units meet 533 MHz. Three do not:
   two-bank table to the address pins of the table macros. Two attempts brought it from
   -1,763 ps (on this flow): the port pick now sits in a register, and the flow table takes
   one operation per bank in each cycle.
-* ``bvx_ero`` misses by 5,221 ps at 116,380 endpoints. The worst path starts at the
+* ``bvx_ero`` missed by 5,221 ps at 116,380 endpoints in the run of the table. The worst path starts at the
   overrun context register and runs through 79 cell stages of window position arithmetic
   to the address pins of the reorder window macros. Its submodules were retimed in two
   attempts when timed alone (the release stage from -7,412 ps to -43 ps), but the paths
@@ -1505,10 +1505,12 @@ Seven units meet 533 MHz. Three do not:
   against these registers the inputs of every window bank and of both slot tables, chooses
   the next release start a cycle ahead with its first sequence number, registers the
   overrun mark, and registers the window data and the released cell before they address
-  the next table. The release to reassembly path grows from three to six cycles. This
-  RTL has not been timed yet. The arrival, release and search copies of the reorder bitmaps
-  and the reassembly tables still use the two-bank wrapper with a read latency of one, so
-  they are expected to fail in the same way as the slot tables did.
+  the next table. The release to reassembly path grows from three to six cycles. A
+  ``make synth`` run of this RTL gives 1,436,751 cells, 133,722 flops, a worst slack of
+  -2,028 ps and 107,170 failing endpoints. The worst path now starts at the initialization
+  flag of reassembly and runs through the two-bank wrapper of the reassembly age table
+  (33 stages) to its macro addresses. The reorder bitmap copies and the reassembly tables
+  still use that wrapper with a read latency of one, which needs a second attempt.
 * ``bvx_vca`` misses by 13,823 ps at 153,742 endpoints. The worst paths are short (nine
   cell stages) but start at the table initialization flag, which drives the read data
   selection of the credit table copies, so the failure appears to be the fanout of that
