@@ -836,7 +836,9 @@ Home
 
 For each class the home keeps a free count, a 128-bit set of the sources that asked and
 the source it gave to last. An ask sets the bit of its source and a free raises the
-count. A give takes three stages:
+count. Until the adapter is the home, every class count is loaded with ``T`` whether or
+not the class is lossless, so you can write ``ADAPTER``, ``LOSSLESS`` and ``MC_PERMIT`` in
+any order. A give takes three stages:
 
 1. Launch picks a class by round robin among the classes with a free permit, a waiting
    source and no give in flight. It registers the asked set of that class twice, once

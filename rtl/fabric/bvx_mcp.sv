@@ -215,9 +215,10 @@ module bvx_mcp
       asked      <= '0;
       give_busy  <= '0;
       last_given <= '0;
-      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-        pool_free[tclass] <= cfg.lossless[tclass] ? cfg.mc_permit_pool : '0;
-      end
+
+      // Fill every class, not only the lossless ones, because LOSSLESS and the adapter ID can be
+      // written after MC_PERMIT and the pool is not loaded again once this adapter is the home
+      pool_free  <= {NUM_CLASSES{cfg.mc_permit_pool}};
     end else begin
       if (give_launch) give_busy[give_class] <= 1'b1;
       if (pick_valid) begin

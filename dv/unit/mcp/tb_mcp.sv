@@ -568,7 +568,7 @@ module tb_mcp;
     for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
       int expected;
       int seen;
-      expected = cfg.lossless[tclass] ? pool : 0;
+      expected = (cfg.lossless[tclass] || home == OWN) ? pool : 0;
       if (home == OWN) seen = int'(u_dut.pool_free[tclass]) + device_permits(tclass);
       else seen = home_free[tclass] + device_permits(tclass);
       if (seen != expected) begin
@@ -676,6 +676,38 @@ module tb_mcp;
     check(given_events == gives_seen, $sformatf("round robin: %0d gives counted, %0d seen", given_events, gives_seen));
     check_conserved("round robin");
     check_errors("round robin");
+  endtask
+
+  // The home still gives when the adapter ID and LOSSLESS are written after MC_PERMIT, as the
+  // bring-up of a device does
+  task automatic test_enable_order();
+    $display("test adapter ID and lossless classes written after the enable");
+    default_config();
+    home              = OWN;
+    pool              = 1;
+    peer_ask_permille = 1000;
+    peer_hold_max     = 20;
+    cfg.adapter_id    = '0;
+    cfg.lossless      = '0;
+    restart();
+
+    // Write the ID, then the classes
+    repeat (20) @(posedge clk);
+    cfg.adapter_id = ADAPTER_W'(OWN);
+    repeat (20) @(posedge clk);
+    cfg.lossless = 8'h41;
+    repeat (4) @(posedge clk);
+
+    // Let the peers ask
+    peers_ask = 1'b1;
+    repeat (20_000) @(posedge clk);
+    peers_ask = 1'b0;
+    settle("enable order", 100_000);
+    $display("  %0d gives seen", gives_seen);
+    check(gives_seen > 20, $sformatf("enable order: %0d gives seen", gives_seen));
+    check(given_events == gives_seen, $sformatf("enable order: %0d gives counted, %0d seen", given_events, gives_seen));
+    check_conserved("enable order");
+    check_errors("enable order");
   endtask
 
   // Messages that find no state are counted and change nothing
@@ -786,6 +818,7 @@ module tb_mcp;
     test_home("device as the home and a source, pool of three", 300, 3, 20);
     test_home("device as the home, pool of one, busy peers", 100, 1, 100);
     test_round_robin();
+    test_enable_order();
     test_lost_ask();
     test_reset_traffic();
     $display("%0d passed, %0d failed", passed, failed);
