@@ -599,8 +599,10 @@ Flow status has one lane, and grants and permit messages share the other, taking
 while both wait. Each lane has a two-entry input FIFO and a held message. Each lane picks
 a usable link that reaches the peer and has room, by round robin, and the second lane
 avoids the link that the flow status took in the same cycle, so two messages can leave
-per cycle. An unreachable message is dropped rather than held, so it never blocks the
-lane.
+per cycle. An unreachable grant or flow status is dropped rather than held, so it never
+blocks the lane. A permit message is held for up to ``DSP_HOLD_DOWN`` cycles while no
+link reaches its peer, because it is not repaired by a later message. At bring-up a peer
+can ask the home before any reachability cell has named that peer.
 
 Lossless multicast permits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1189,7 +1189,8 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x00010000
      - [19:0] cycles that a multicast cell waits for a link covering its group before
-       the rest of its packet is dropped
+       the rest of its packet is dropped, and that a permit message waits for a link
+       reaching its peer
    * - 0x01B4
      - ``DSP_FLUSH_HOLD``
      - RW
@@ -1208,7 +1209,9 @@ gives way at a packet boundary, after at least one packet, as soon as another re
 waits. The sprayer charges each link the
 bytes of the header, payload beats and trailer of every cell it sends there. A control
 message whose destination no usable link reaches is dropped without a count, because
-running totals repair it once a link returns.
+running totals repair it once a link returns. A permit message (types 5 to 8) waits for
+such a link for up to ``DSP_HOLD_DOWN`` cycles, and grants wait behind it, before it is
+dropped in the same way.
 
 Within one output queue, a strict source is served before every weighted source and keeps
 the turn for as long as it needs credit, and weighted sources share by deficit round robin

@@ -38,6 +38,9 @@ module bvx_dsp_ctl
   logic          [LANES-1:0]                drop;
   logic                                     permit_turn;
   logic                                     permit_pick;
+  logic                                     permit_held;
+  logic          [                    19:0] permit_wait;
+  logic          [LANES-1:0]                drop_allowed;
 
   // Only the one-hot form of each link grant is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,6 +97,18 @@ module bvx_dsp_ctl
     end
   end
 
+  // Hold an unreachable permit message for up to DSP_HOLD_DOWN cycles before it is dropped. A lost
+  // GIVE, FREE or MC_DONE is never repaired, unlike a running total, and at bring-up a peer can ask
+  // before the reachability of any link holds it.
+  assign permit_held = (held[1].message.msg_type >= MSG_PERMIT_ASK)
+                       && (held[1].message.msg_type <= MSG_PERMIT_FREE);
+  assign drop_allowed = {!permit_held || (permit_wait >= cfg.dsp_hold_down), 1'b1};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || take[1]) permit_wait <= '0;
+    else if (held_valid[1] && (permit_wait != '1)) permit_wait <= permit_wait + 1'b1;
+  end
+
   // Choose a usable link that reaches the peer and has room, grants avoiding the link of the flow status
   assign eligible[0] = reaching[0] & msg_ready & {NUM_LINKS{cfg.run}};
   assign eligible[1] = reaching[1] & msg_ready & {NUM_LINKS{cfg.run}} & ~(send[0] ? pick[0] : '0);
@@ -111,9 +126,10 @@ module bvx_dsp_ctl
       .grant_valid(pick_found[lane])
     );
 
-    // Drop a message that no link reaches, since a later message repairs it and holding it would block others
+    // Drop a message that no link reaches, since a later message repairs a grant or flow status and
+    // holding it would block others
     assign send[lane] = held_valid[lane] && pick_found[lane];
-    assign drop[lane] = held_valid[lane] && (reaching[lane] == '0) && cfg.run;
+    assign drop[lane] = held_valid[lane] && (reaching[lane] == '0) && cfg.run && drop_allowed[lane];
   end
 
   // Steer each lane's message to its link
