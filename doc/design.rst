@@ -639,8 +639,10 @@ Flow status has one lane, and grants and permit messages share the other, taking
 while both wait. Each lane has a two-entry input FIFO and a held message. Each lane picks
 a usable link that reaches the peer and has room, by round robin, and the second lane
 avoids the link that the flow status took in the same cycle, so two messages can leave
-per cycle. An unreachable message is dropped rather than held, so it never blocks the
-lane.
+per cycle. An unreachable grant or flow status is dropped rather than held, so it never
+blocks the lane. A permit message is held for up to ``DSP_HOLD_DOWN`` cycles while no
+link reaches its peer, because it is not repaired by a later message. At bring-up a peer
+can ask the home before any reachability cell has named that peer.
 
 Lossless multicast permits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -887,7 +889,9 @@ Home
 
 For each class the home keeps a free count, a 128-bit set of the sources that asked and
 the source it gave to last. An ask sets the bit of its source and a free raises the
-count. A give takes three stages:
+count. Until the adapter is the home, every class count is loaded with ``T`` whether or
+not the class is lossless, so you can write ``ADAPTER``, ``LOSSLESS`` and ``MC_PERMIT`` in
+any order. A give takes three stages:
 
 1. Launch picks a class by round robin among the classes with a free permit, a waiting
    source and no give in flight. It registers the asked set of that class twice, once
