@@ -192,14 +192,15 @@ the home and as a source.
 each must fail. All checks pass. The largest run, the credit message model with liveness,
 explores 1,365,914 states.
 
-`make mutants` applies the 30 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
-copy of the tree) and runs the unit test named in each row. Nine rows left the table because
-the lines they were drawn on were rewritten (m06, m07, m09, m10, m16, m18, m24, m28, m29),
+`make mutants` applies the 29 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
+copy of the tree) and runs the unit test named in each row. Ten rows left the table because
+the lines they were drawn on were rewritten (m06, m07, m09, m10, m16, m18, m24, m28, m29, and m32 of host receive in this release),
 and nine rows (m31 to m39) were drawn in their place from the host receive, health monitor
 and register units, the units whose lines were not being rewritten at the time of the
 draw. A test stops at its first failure line, which counts as the kill. The survivors are
 listed with their reasons in dv/mutants/survivors.txt, and only an unlisted survivor or a
-time-out fails the step:
+time-out fails the step. In the `.ci/run` of this release 25 rows were killed and the four
+listed rows m17, m27, m31 and m33 survived:
 
 | Row | Unit | Fault | Status |
 |---|---|---|---|
@@ -231,10 +232,10 @@ first, and runs the mutants beside the top-level tests as soon as the unit tests
 passed. A mutant's test stops at its first failure line. With the cache, a mutant rebuild
 of the health monitor testbench took 15 s instead of 138 s. At the previous release
 `.ci/run` took 912 s from a fresh clone with an empty environment on an 8-core machine
-(`make test` passed at 485 s, and `make elab`, started then beside the mutants, finished
-last at 912 s). The
-new order has not been timed end to end, because the build machine was overloaded when it
-was tried.
+(`make test` passed at 485 s). In this release it took 1,353 s (about 23 minutes) on the same
+machine with nothing else running: the unit tests passed at 637 s, of which the build of
+the buffer manager's unit testbench took 424 s, and the top-level tests, lint, elab
+and the mutants all ended at 1,353 s.
 
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
 corner. Of the fourteen units timed, bvx_hrx, bvx_dsp, bvx_lnk, bvx_msg_merge, bvx_mcp,
@@ -262,5 +263,5 @@ does not exist in this release.
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm misses by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine, and no fix has been tried. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), now from the reassembly initialization flag through the two-bank wrapper of the age table. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
-| CI time | See the CI paragraph above for the time of this release's `.ci/run`, which is above the ten-minute aim. |
+| CI time | `.ci/run` took 1,353 s from a fresh clone with an empty environment, more than twice the ten-minute aim. The build of the buffer manager's unit testbench alone took 424 s of it. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
