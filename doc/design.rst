@@ -1075,8 +1075,10 @@ the same extra cycle, which keeps their order on each bank, and the bank choices
 the request cycle stay valid. Window data arrives two cycles after the release or probe
 that asked for it.
 
-The descriptor and arrival time of a cell are stored per slot in ``bvx_ero_table``, two
-one-port banks with a live bit per slot in flops and the same input register. Its read
+The window halves and the slot tables share one bank pair (``bvx_ero_banks``): two
+one-port banks behind the input register, with the bank of each read carried to the
+output. The descriptor and arrival time of a cell are stored per slot in
+``bvx_ero_table``, which adds a live bit per slot in flops to choose the banks. Its read
 data arrives two cycles after the read.
 
 Arrival

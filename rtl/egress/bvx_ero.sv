@@ -246,69 +246,21 @@ module bvx_ero
   // Slot of each waiting cell, by sequence parity, on two full-depth one-port banks per half.
   // The arrival table word records the bank of every entry, so no live-bit flops are needed.
   for (genvar half = 0; half < WINDOW_HALVES; half++) begin : g_window
-    logic               pending_read;
-    logic               pending_bank;
-    logic               data_bank;
-    logic [ESLOT_W-1:0] bank_data [2];
-
-    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-      logic                   write_request;
-      logic                   read_request;
-      logic                   access_valid;
-      logic                   access_kind;
-      logic                   access_write;
-      logic                   access_read;
-      logic [HALF_ADDR_W-1:0] access_address;
-      logic [    ESLOT_W-1:0] access_data;
-
-      assign write_request = window_write && window_write_address[0] == 1'(half)
-                             && window_write_bank == 1'(bank);
-      assign read_request  = window_read[half] && window_read_bank[half] == 1'(bank);
-
-      // Register the macro inputs, because one address drives every macro of the bank. Reads
-      // and writes take the same extra cycle, so their order on the bank is kept.
-      always_ff @(posedge clk) begin
-        if (!rst_n) access_valid <= 1'b0;
-        else access_valid <= write_request || read_request;
-      end
-
-      // Derive both controls from one kind bit, so they never meet even before the first reset
-      assign access_write = access_valid && access_kind;
-      assign access_read  = access_valid && !access_kind;
-
-      always_ff @(posedge clk) begin
-        access_kind <= write_request;
-        if (write_request) access_address <= window_write_address[WINDOW_ADDR_W-1:1];
-        else if (read_request) access_address <= window_read_address[half];
-        if (write_request) access_data <= window_write_data;
-      end
-
-      bvx_ram_1p #(
-          .DEPTH(HALF_DEPTH),
-          .WIDTH(ESLOT_W)
-      ) u_window (
-          .clk(clk),
-          .write(access_write),
-          .write_address(access_address),
-          .write_data(access_data),
-          .read(access_read),
-          .read_address(access_address),
-          .read_data(bank_data[bank])
-      );
-    end
-
-    // Select the bank read two cycles earlier
-    always_ff @(posedge clk) begin
-      if (!rst_n) pending_read <= 1'b0;
-      else pending_read <= window_read[half];
-    end
-
-    always_ff @(posedge clk) begin
-      if (window_read[half]) pending_bank <= window_read_bank[half];
-      if (pending_read) data_bank <= pending_bank;
-    end
-
-    assign window_data[half] = bank_data[data_bank];
+    bvx_ero_banks #(
+        .DEPTH(HALF_DEPTH),
+        .WIDTH(ESLOT_W)
+    ) u_window (
+        .clk(clk),
+        .rst_n(rst_n),
+        .write(window_write && window_write_address[0] == 1'(half)),
+        .write_bank(window_write_bank),
+        .write_address(window_write_address[WINDOW_ADDR_W-1:1]),
+        .write_data(window_write_data),
+        .read(window_read[half]),
+        .read_bank(window_read_bank[half]),
+        .read_address(window_read_address[half]),
+        .read_data(window_data[half])
+    );
   end
 
   // Cell descriptor by slot

@@ -9,6 +9,7 @@ rtl/egress/bvx_ero_skip.sv
 rtl/egress/bvx_ero_stats.sv
 rtl/egress/bvx_ero_restart.sv
 rtl/egress/bvx_ero_done.sv
+rtl/egress/bvx_ero_banks.sv
 rtl/egress/bvx_ero_table.sv
 rtl/egress/bvx_ero.sv
 +incdir+dv/unit/ero
