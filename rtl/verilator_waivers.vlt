@@ -16,10 +16,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/reg/bvx_reg.sv" -match "*_init_done'*"
 // Lost-cell reservations are released by the credit scheduler's write-off, which needs no source
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_egress_status_if.sv" -match "*'skip_source'*"
 
-// The adapter sets of the multicast group table are not yet read by the dispatcher
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_table_if.sv" -match "*'data'*"
-
-// The per-peer units connect their side of the peer restart one at a time, so a signal can
-// lack its reader in a build where some units have not connected yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bvx_peer_reset_if.sv"
-

@@ -552,8 +552,6 @@ module bvx_top
       .events(ecs_events)
   );
 
-  // Keep done low for each unit that has not yet connected its side of the peer restart
-
   // Egress port scheduler and host transmit
   bvx_eps u_eps (
       .clk(clk),
