@@ -4,10 +4,11 @@ module bvx_ram_1r1w #(
   parameter int unsigned DEPTH = 1024,
   parameter int unsigned WIDTH = 32,
   parameter int unsigned READ_LATENCY = 1,
+  parameter bit PIN_FLOPS = 1'b0,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              clk,
-  // Only the two-bank method keeps state under reset
+  // The flop method without pin flops keeps no state under reset
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic              rst_n,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -26,15 +27,45 @@ module bvx_ram_1r1w #(
   logic [WIDTH-1:0] array_data;
 
   if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
-    logic [WIDTH-1:0] memory[DEPTH];
+    logic [WIDTH-1:0]  memory[DEPTH];
+    logic              array_write;
+    logic [ADDR_W-1:0] array_write_address;
+    logic [WIDTH-1:0]  array_write_data;
+    logic              array_read;
+    logic [ADDR_W-1:0] array_read_address;
+
+    // Delay the access as the macro tables do, to keep one latency per mode
+    if (PIN_FLOPS) begin : g_delay
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          array_write <= 1'b0;
+          array_read  <= 1'b0;
+        end else begin
+          array_write <= write;
+          array_read  <= read;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        array_write_address <= write_address;
+        array_write_data    <= write_data;
+        array_read_address  <= read_address;
+      end
+    end else begin : g_now
+      assign array_write         = write;
+      assign array_write_address = write_address;
+      assign array_write_data    = write_data;
+      assign array_read          = read;
+      assign array_read_address  = read_address;
+    end
 
     // Store in flops, old data on a same-cycle write
     always_ff @(posedge clk) begin
-      if (write) memory[write_address] <= write_data;
+      if (array_write) memory[array_write_address] <= array_write_data;
     end
 
     always_ff @(posedge clk) begin
-      if (read) array_data <= memory[read_address];
+      if (array_read) array_data <= memory[array_read_address];
     end
 
   end else if (DEPTH <= REGFILE_DEPTH) begin : g_regfile
@@ -53,9 +84,11 @@ module bvx_ram_1r1w #(
     for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
       bvx_regfile_1r1w #(
           .DEPTH(DEPTH),
-          .WIDTH(REGFILE_WIDTH)
+          .WIDTH(REGFILE_WIDTH),
+          .PIN_FLOPS(PIN_FLOPS)
       ) u_regfile (
           .clk(clk),
+          .rst_n(rst_n),
           .write(write),
           .write_address(write_address),
           .write_data(padded_write[tile*REGFILE_WIDTH+:REGFILE_WIDTH]),
@@ -111,9 +144,11 @@ module bvx_ram_1r1w #(
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       bvx_ram_1p #(
           .DEPTH(DEPTH),
-          .WIDTH(WIDTH)
+          .WIDTH(WIDTH),
+          .PIN_FLOPS(PIN_FLOPS)
       ) u_bank (
           .clk(clk),
+          .rst_n(rst_n),
           .write(write && (write_bank == 1'(bank))),
           .write_address(write_address),
           .write_data(write_data),
@@ -136,8 +171,24 @@ module bvx_ram_1r1w #(
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (read) data_bank <= read_bank;
+    // Steer the read data by the bank chosen at the request
+    if (PIN_FLOPS) begin : g_bank_delay
+      logic pin_read;
+      logic pin_bank;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) pin_read <= 1'b0;
+        else pin_read <= read;
+      end
+
+      always_ff @(posedge clk) begin
+        if (read) pin_bank <= read_bank;
+        if (pin_read) data_bank <= pin_bank;
+      end
+    end else begin : g_bank_now
+      always_ff @(posedge clk) begin
+        if (read) data_bank <= read_bank;
+      end
     end
 
     assign array_data = bank_data[data_bank];
@@ -145,15 +196,17 @@ module bvx_ram_1r1w #(
 
   // Output register for the two-cycle variant
   if (READ_LATENCY == 2) begin : g_output_register
-    logic read_delayed;
+    localparam int unsigned DELAY = 1 + int'(PIN_FLOPS);
+
+    logic [DELAY-1:0] read_delayed;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) read_delayed <= 1'b0;
-      else read_delayed <= read;
+      if (!rst_n) read_delayed <= '0;
+      else read_delayed <= DELAY'({read_delayed, read});
     end
 
     always_ff @(posedge clk) begin
-      if (read_delayed) read_data <= array_data;
+      if (read_delayed[DELAY-1]) read_data <= array_data;
     end
   end else begin : g_direct
     assign read_data = array_data;

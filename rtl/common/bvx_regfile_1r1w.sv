@@ -3,9 +3,14 @@
 module bvx_regfile_1r1w #(
   parameter int unsigned DEPTH = 128,
   parameter int unsigned WIDTH = 64,
+  parameter bit PIN_FLOPS = 1'b0,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              clk,
+  // Only the pin flops are reset
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic              rst_n,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic              write,
   input  logic [ADDR_W-1:0] write_address,
   input  logic [WIDTH-1:0]  write_data,
@@ -14,16 +19,47 @@ module bvx_regfile_1r1w #(
   output logic [WIDTH-1:0]  read_data
 );
 
+  logic              pin_write;
+  logic [ADDR_W-1:0] pin_write_address;
+  logic [WIDTH-1:0]  pin_write_data;
+  logic              pin_read;
+  logic [ADDR_W-1:0] pin_read_address;
+
+  // Register the access a cycle ahead of the macro when asked
+  if (PIN_FLOPS) begin : g_pin_flops
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pin_write <= 1'b0;
+        pin_read  <= 1'b0;
+      end else begin
+        pin_write <= write;
+        pin_read  <= read;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      pin_write_address <= write_address;
+      pin_write_data    <= write_data;
+      pin_read_address  <= read_address;
+    end
+  end else begin : g_direct_pins
+    assign pin_write         = write;
+    assign pin_write_address = write_address;
+    assign pin_write_data    = write_data;
+    assign pin_read          = read;
+    assign pin_read_address  = read_address;
+  end
+
   // Macro array with one read and one write port
   logic [WIDTH-1:0] memory[DEPTH];
 
   always_ff @(posedge clk) begin
-    if (write) memory[write_address] <= write_data;
+    if (pin_write) memory[pin_write_address] <= pin_write_data;
   end
 
   // Read returns the old word on a same-cycle write
   always_ff @(posedge clk) begin
-    if (read) read_data <= memory[read_address];
+    if (pin_read) read_data <= memory[pin_read_address];
   end
 
 endmodule

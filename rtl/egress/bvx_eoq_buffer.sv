@@ -73,6 +73,7 @@ module bvx_eoq_buffer
         .WIDTH(MACRO_W)
       ) u_macro (
         .clk(clk),
+        .rst_n(rst_n),
         .write(subbank_write),
         .write_address(row_of(write_slot)),
         .write_data(write_data[column*MACRO_W+:MACRO_W]),

@@ -58,6 +58,7 @@ module bvx_ero_banks #(
         .WIDTH(WIDTH)
     ) u_bank (
         .clk(clk),
+        .rst_n(rst_n),
         .write(access_write),
         .write_address(access_address),
         .write_data(access_data),

@@ -49,6 +49,7 @@ module bvx_ibm_cells
           .WIDTH(MACRO_W)
       ) u_macro (
           .clk(clk),
+          .rst_n(rst_n),
           .write(write),
           .write_address(write_row),
           .write_data(write_data),

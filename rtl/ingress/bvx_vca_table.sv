@@ -142,6 +142,7 @@ module bvx_vca_table
           .WIDTH(TILE_WIDTH)
         ) u_tile (
           .clk(clk),
+          .rst_n(rst_n),
           .write(copy_clear || (copy_write && (copy_row == ROW_W'(row)))),
           .write_address(copy_address),
           .write_data(copy_data[column*TILE_WIDTH+:TILE_WIDTH]),
