@@ -572,8 +572,8 @@ zero. Its rules are given under Restart handshake.
      - answer
      - The message answers a restart message and is not answered itself
 
-A permit message (types 5 to 8) carries a class and, in ``MC_DONE``, a packet number. Its
-rules are given in the credit protocol document (Lossless multicast permits). While
+A permit message (types 5 to 8) carries a class, in ``MC_DONE`` a packet number, and in
+``GIVE`` and ``FREE`` a permit number and generation. Its rules are given in the credit protocol document (Lossless multicast permits). While
 ``MC_PERMIT`` is disabled a received permit message is discarded and counted in
 ``MSG_DROPPED``.
 
@@ -592,7 +592,13 @@ rules are given in the credit protocol document (Lossless multicast permits). Wh
    * - [120:105]
      - packet_seq
      - ``MC_DONE``: sequence number of the first cell of the packet. Zero otherwise
-   * - [104:0]
+   * - [104:101]
+     - permit
+     - ``GIVE`` and ``FREE``: number of the permit at the home. Zero otherwise
+   * - [100:97]
+     - generation
+     - ``GIVE`` and ``FREE``: generation of the permit. Zero otherwise
+   * - [96:0]
      - reserved
      - Zero
 
@@ -876,7 +882,8 @@ cell completes it, and when it is dropped for any reason: a lost or late first, 
 last cell (seen when a later cell of the context arrives), the reassembly timeout, or the
 reset of the contexts of a restarted source. A packet of which no cell reaches reassembly
 is never reported, and neither are the cells that reorder frees while it resets a
-restarted source. Reports wait in a queue of 32, and reorder stops releasing cells while
+restarted source. Its source returns the permit when the lease of ``MCP_SOURCE_TIMES``
+ends. Reports wait in a queue of 32, and reorder stops releasing cells while
 fewer than 20 places are free, so no report is lost.
 
 Registers
@@ -1135,10 +1142,38 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x00040000
      - Lossless multicast permits. [0] enable, [14:8] home adapter that holds the pool,
-       [19:16] permits in the pool per lossless class. Every adapter must hold the same
-       value, and it may change only while no lossless multicast is in flight. Enable
-       the home first. While [0] is set the credit scheduler keeps pool x (classes set in
-       ``LOSSLESS``) x (slots of one maximum packet) out of the unicast room
+       [19:16] permits in the pool per lossless class, [20] no reset wait at the home.
+       Every adapter must hold the same value, and it may change only while no lossless
+       multicast is in flight. Enable the home first. While permits are on the credit
+       scheduler keeps pool x (classes set in ``LOSSLESS``) x (slots of one maximum
+       packet) out of the unicast room. Permits turn on or off within four cycles of a
+       write that changes [0], the pool, ``LOSSLESS`` or ``CELL_CONFIG``, and they stay
+       off while the pool does not fit (see ``MCP_STATUS``)
+   * - 0x01D8
+     - ``MCP_SOURCE_TIMES``
+     - RW
+     - 0x01804040
+     - Permit times at the source in ticks of 256 cycles, 0 turning a time off: [7:0]
+       unbound hold, [15:8] send limit, [31:16] lease
+   * - 0x01DC
+     - ``MCP_HOME_LEASE``
+     - RW
+     - 0x00000240
+     - [15:0] home lease of a permit in ticks of 256 cycles, 0 for no take-back and no
+       reset wait
+   * - 0x01E0
+     - ``MCP_FREE``
+     - RO
+     - 0x44444444
+     - Free permits of class c at the home in [4c+3:4c]. The pool size of ``MC_PERMIT``
+       for every class while permits are off or the adapter is not the home
+   * - 0x01E4
+     - ``MCP_STATUS``
+     - RO
+     - 0x00000004
+     - [0] permits on, [1] pool refused (``MC_PERMIT`` [0] set with a pool over 4,096
+       slots), [2] reset wait of the home running, [29:16] pool slots (pool x lossless
+       classes x slots of one maximum packet), counted whether or not [0] is set
    * - 0x0400 to 0x05FC
      - ``ECS_SOURCE``
      - RW
@@ -1224,8 +1259,8 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x00010000
      - [19:0] cycles that a multicast cell waits for a link covering its group before
-       the rest of its packet is dropped, and that a permit message waits for a link
-       reaching its peer
+       the rest of its packet is dropped, and that a permit message waits on its lane for
+       a link reaching its peer
    * - 0x01B4
      - ``DSP_FLUSH_HOLD``
      - RW
@@ -1244,9 +1279,12 @@ gives way at a packet boundary, after at least one packet, as soon as another re
 waits. The sprayer charges each link the
 bytes of the header, payload beats and trailer of every cell it sends there. A control
 message whose destination no usable link reaches is dropped without a count, because
-running totals repair it once a link returns. A permit message (types 5 to 8) waits for
-such a link for up to ``DSP_HOLD_DOWN`` cycles, and grants wait behind it, before it is
-dropped in the same way.
+running totals repair it once a link returns. Permit messages (types 5 to 8) have a lane
+of their own beside the lanes of flow status and grants. A permit message waits on it for
+a link that reaches its peer for up to ``DSP_HOLD_DOWN`` cycles and is then dropped
+without a count, while grants and flow status go on. Only permit messages wait behind it.
+The grant and permit lanes take turns for the link choice while both have a message, so
+together they send at most one message per cycle.
 
 Within one output queue, a strict source is served before every weighted source and keeps
 the turn for as long as it needs credit, and weighted sources share by deficit round robin
@@ -1374,10 +1412,12 @@ a gap. A link that comes to cover the group during the wait takes the cell.
 While ``MC_PERMIT`` [0] is set, a multicast packet of a lossless class leaves the buffer
 only while the adapter holds an unbound permit of its class, and each permit starts one
 packet. The permit is bound to the packet when its first cell leaves the sprayer. The
-bind names the class, the sequence number of the first cell and the number of adapters
-set both in the group's adapter set and in ``ACTIVE_ADAPTERS``. A first cell that is
-dropped after ``DSP_HOLD_DOWN`` binds its permit with no adapters. Multicast of lossy
-classes does not take permits.
+bind names the class, the sequence number of the first cell and the adapters set both in
+the group's adapter set and in ``ACTIVE_ADAPTERS``. A first cell that is dropped after
+``DSP_HOLD_DOWN`` or by the send limit binds its permit with no adapters. When the send
+limit of the permit ends before the packet's last cell has left, the sprayer drops that
+packet's cells from the one in its output stage on, as for the hold-down, but does not
+count the packet in ``DSP_MC_DROPS``. Multicast of lossy classes does not take permits.
 
 Unreachable flush
 ~~~~~~~~~~~~~~~~~
@@ -1570,6 +1610,21 @@ least two cycles after it.
      - ``VCA_RESTARTS``
      - VOQs whose totals and balance a peer restart set back, one for each VOQ toward
        the restarting peer that has held a packet since reset
+   * - 47
+     - ``MCP_EXPIRED``
+     - Permits that this adapter as a source returned because a time ran out: an unbound
+       permit at the end of its unbound hold, or a bound permit at the end of its lease
+       with members not cleared
+   * - 48
+     - ``MCP_TAKEN_BACK``
+     - Permits that this adapter as the home took back at the end of their home lease
+   * - 49
+     - ``MCP_CUTS``
+     - Lossless multicast packets of this adapter whose send limit ended before their last
+       cell left
+
+Several permit events of one tick reach ``MCP_EXPIRED`` and ``MCP_TAKEN_BACK`` one per
+cycle, so such a count can follow its event by up to 256 cycles.
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1
@@ -1656,6 +1711,12 @@ Requests that meet
        totals, the result is the same in every order.
    * - Cells of one source on several links in one cycle
      - Admitted in a free order and restored to sequence order by reorder.
+   * - ``FREE`` of a permit and the end of its home lease in one cycle
+     - The ``FREE`` matches and the permit is not counted as taken back.
+   * - The last ``MC_DONE`` of a bound permit and the end of its lease in one cycle
+     - The ``MC_DONE`` matches and the permit is not counted as expired.
+   * - A bind and the end of the unbound hold of the permit it takes in one cycle
+     - The bind takes the permit, and its send limit starts.
 
 Errors
 ------
@@ -1743,6 +1804,9 @@ Errors
    * - Active adapter that no usable link reaches for ``DSP_FLUSH_HOLD``
      - Flush the queues toward it, as given under Unreachable flush
      - ``DSP_FLUSHES``
+   * - ``MC_PERMIT`` [0] set with a pool over 4,096 slots
+     - Keep permits off, set ``MCP_STATUS`` [1]
+     - None
 
 Each error of the table above raises a cause bit of ``IRQ_STATUS``. A cause bit is set
 by its event in any cycle and stays set until software writes one to it.
@@ -1775,6 +1839,8 @@ by its event in any cycle and stays set until software writes one to it.
      - A restart message with a new number arrived
    * - 10
      - An active adapter became flushed
+   * - 11
+     - Permits are refused, raised in every cycle in which ``MCP_STATUS`` [1] is set
 
 Software sequences
 ------------------

@@ -379,7 +379,8 @@ return, so the egress cannot reserve room for it by credit. A source therefore s
 lossless multicast packet only while it holds a permit, and every egress keeps room for
 one maximum packet per permit in the fabric, apart from the unicast reservation. A
 permit returns when every member of the packet's group has completed the packet or
-dropped it as lost. The buffer then always has room to complete every lossless multicast
+dropped it as lost, or at the latest when a lease ends, so no lost message or packet keeps
+it from the pool for good. The buffer then always has room to complete every lossless multicast
 packet in flight, and multicast never takes room that unicast has reserved.
 
 The permits of a class are kept in one pool at a home adapter. A fixed share per source
@@ -395,60 +396,184 @@ buffer size and the stop threshold before it checks the room for an opening or a
 Permit messages
 ~~~~~~~~~~~~~~~
 
-==============  ======================  ==================  ============================
-Message         Sent by                 To                  Carries
-==============  ======================  ==================  ============================
-``ASK`` (5)     source                  home                class
-``GIVE`` (6)    home                    source              class, one permit
-``MC_DONE`` (7) member egress           packet's source     class and packet number
-``FREE`` (8)    source                  home                class, one permit
-==============  ======================  ==================  ============================
+================  ==============  ================  ===================================
+Message           Sent by         To                Carries
+================  ==============  ================  ===================================
+``ASK`` (5)       source          home              class
+``GIVE`` (6)      home            source            class, permit number and generation
+``MC_DONE`` (7)   member egress   packet's source   class and packet number
+``FREE`` (8)      source          home              class, permit number and generation
+================  ==============  ================  ===================================
 
-The packet number is the sequence number of the packet's first cell. Permit messages
-travel in control cells like grants and flow status, and a message between an adapter and
-itself never leaves the adapter but is handled exactly as one from a peer.
+The packet number is the sequence number of the packet's first cell. The permits of a class
+are numbered 0 to ``T`` - 1 at the home. The generation of a permit is zero after reset and
+while the adapter is not the home, and every give advances it by one, modulo 16, before the
+``GIVE`` is sent. A ``FREE`` names the permit it returns, so the home can tell a late or repeated
+``FREE`` from a current one. Permit messages travel in control cells like grants and flow
+status, and a message between an adapter and itself never leaves the adapter but is
+handled exactly as one from a peer.
+
+Permit times
+~~~~~~~~~~~~
+
+Permits recover from lost messages, lost packets and resets through four times, set in
+ticks of 256 cycles in ``MCP_SOURCE_TIMES`` and ``MCP_HOME_LEASE``. One tick counter serves
+every time. A time of ``n`` ticks that starts in cycle ``t`` ends at the (``n`` + 1)-th
+tick after ``t``, which is between ``t`` + 256n + 1 and ``t`` + 256(n + 1). A time of zero
+never ends, which turns its rule off.
+
+======  ==================  ============================================================
+Time    Name                Runs
+======  ==================  ============================================================
+``U``   unbound hold        at the source, from the arrival of a ``GIVE``
+``S``   send limit          at the source, from the end of ``U`` while a packet of the
+                            class has been started on the permit and its last cell has
+                            not left
+``E``   lease               at the source, from the cycle in which the last cell of the
+                            permit's packet leaves the dispatcher, sent or dropped
+``H``   home lease          at the home, from the give of a permit
+======  ==================  ============================================================
+
+The hardware does not check the times against the fabric. For the rules below to hold you
+must set them as follows, where ``B`` is the longest time from the last cell of a packet
+leaving its source to every member having completed or dropped the packet. ``B`` is the
+worst latency of the fabric including plane skew, plus ``ERO_SKEW``, plus ``ERO_REASSEMBLY``
+and the 9,280 cycles of the reassembly check, plus the time for which the reorder timers
+of a member can stop meanwhile.
+
+* ``E`` covers ``B``.
+* ``H`` is at least ``U`` + ``S`` + ``E`` + 8 plus twice the worst latency of a permit
+  message, in ticks. That latency includes the ``DSP_HOLD_DOWN`` for which the dispatcher
+  of the sender can hold the message.
+* ``DSP_FLUSH_HOLD`` is zero or covers ``B``.
 
 Home
 ~~~~
 
-The home is the adapter whose ID equals the home field of ``MC_PERMIT``. For each
-lossless class it keeps a free count and the set of sources that have asked. The count
-is ``T`` while permits are disabled. While the count is above zero and the set is not
-empty, the home gives one permit to a source of the set and removes it from the set. It
-serves the set in round-robin order of adapter IDs, starting after the source it gave to
-last. An ask from a source already in the set changes nothing. A ``FREE`` raises the
-count by one.
+The home is the adapter whose ID equals the home field of ``MC_PERMIT``. For each lossless
+class it keeps its ``T`` permits, each either free or out to one source with its generation
+and its home lease, and the set of sources that have asked. The free count is the number of
+free permits, which is ``T`` while permits are disabled or the adapter is not the home, and
+you can read it in ``MCP_FREE``.
+
+While a class has a free permit and the set is not empty, the home gives the lowest-numbered
+free permit to a source of the set and removes the source from the set. It serves the set in
+round-robin order of adapter IDs, starting after the source it gave to last, and passes
+over a source that its unreachable flush holds. Such a source keeps its place in the set
+and is served once the flush ends. The give advances the permit's generation, records the
+source and starts the home lease. An ask from a source already in the set changes nothing.
+
+A ``FREE`` whose sender holds the named permit with the named generation makes the permit
+free. When the home lease of a permit that is out ends, the home takes the permit back,
+makes it free and counts it in ``MCP_TAKEN_BACK``.
+
+After reset, the home gives no permit until ``H`` has ended, counted from the end of reset
+with ``H`` as it stands at each tick, so that every permit it gave before the reset has
+expired at its source. ``MCP_STATUS`` [2] is set while this reset wait lasts. If every
+adapter of the fabric was reset since the home last gave a permit, as at the bring-up of
+the whole fabric, no permit can be out. You can then set ``MC_PERMIT`` [20] and the home
+gives at once.
 
 Source
 ~~~~~~
 
-For each lossless class a source holds at most ``PERMITS_PER_SOURCE`` (2) permits, unbound
-or bound to packets in flight, and has at most one ask outstanding. It asks when the
-dispatcher has a lossless multicast packet of the class waiting, it holds no unbound
-permit, it holds fewer than two permits in all and no ask is outstanding. A ``GIVE``
-ends the ask and adds an unbound permit.
+For each lossless class a source holds at most ``PERMITS_PER_SOURCE`` (2) permits, each
+unbound, bound to a packet, or waiting to leave in a ``FREE``. It has at most one ask
+outstanding. It asks when the dispatcher has a lossless multicast packet of the class
+waiting, it holds no unbound permit, it holds fewer than two permits in all and no ask is
+outstanding. A ``GIVE`` ends the ask, adds an unbound permit with the number and generation
+that it carries, and starts the unbound hold.
 
 The dispatcher starts a lossless multicast packet only while the source holds an unbound
-permit of its class, and serves one packet per service. At the packet's first cell the
-permit is bound to the class, the packet number and the number of members, which is the
-number of active adapters in the group's adapter set. Each ``MC_DONE`` of that class and
-packet number counts one member. When the count reaches the number of members, the
-permit goes back to the home with ``FREE``. A packet with no members frees its permit at
-once.
+permit of its class whose unbound hold has not ended, and serves one packet per service. At
+the packet's first cell the permit is bound to the packet number and to its members, which
+are the adapters set both in the group's adapter set and in ``ACTIVE_ADAPTERS`` (the source
+itself included when it is set there). Each ``MC_DONE`` of that class and packet number
+from a member that has not yet reported clears that member.
+
+The source returns a permit with ``FREE`` in each of these cases:
+
+* The last cell of its packet has left and every member has been cleared.
+* The lease ends. The permit counts in ``MCP_EXPIRED``.
+* The unbound hold ends while no packet has been started on the permit. The permit counts
+  in ``MCP_EXPIRED``.
+* The packet binds with no members, because its first cell was dropped.
+
+When the unbound hold ends while a packet of the class has been started on the permit and
+its last cell has not left, the send limit starts. If it ends before the last cell leaves,
+the dispatcher drops every cell of that packet that has not left, from the cell in its
+output stage on, and ``MCP_CUTS`` counts the packet. Members drop what they received of it
+as a packet with missing cells. A packet whose first cell is dropped this way binds with no
+members. The unbound hold and the send limit together bound the time from the ``GIVE`` to
+the last cell, whatever stalls the packet (multicast backpressure, link flow control, a
+higher class), and only a packet stalled for longer than the send limit is lost.
 
 An ask is sent again when it has been outstanding over a whole period of a free-running
 65,536-cycle timer, which is 65,536 to 131,071 cycles after it was sent, and again at the
-end of every later period. The home keeps a source in its set once, so a repeated ask adds a give only when the first one has
-already been answered, and the source returns that extra permit as described below. The
-repeat repairs a lost ask and an ask that reached the home before permits were enabled
-there.
+end of every later period. The home keeps a source in its set once, so a repeated ask adds
+a give only when the first one has already been answered, and the source returns that
+extra permit as described below. The repeat repairs a lost ask, a lost ``GIVE`` whose
+permit the home takes back later, and an ask that reached the home before permits were
+enabled there or before its reset.
 
 Egress
 ~~~~~~
 
 Reassembly reports every lossless multicast packet that it completes or drops, and the
 egress sends ``MC_DONE`` to the packet's source. The reports wait in a queue that holds
-one report for every permit that can exist, so reassembly never waits for it.
+one report for every permit that can exist, so reassembly never waits for it. The egress
+does not know whether the source still holds the permit. A report for a permit that its
+source has already returned is counted at the source in ``MCP_UNMATCHED`` and has no other
+effect.
+
+Peer reset and unreachable flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A peer reset of adapter ``P`` (see Restart) releases what ``P`` holds and owes:
+
+* At the home, ``P`` leaves the ask set of every class, and the home lease of every permit
+  out to ``P`` is shortened so that it ends no later than ``E`` after the peer reset.
+* At a source, ``P`` is cleared as a member of every bound permit.
+* At a source whose home is ``P``, an outstanding ask is sent again at once, because the
+  home has lost its ask set.
+
+While the unreachable flush holds adapter ``P``, every source clears ``P`` as a member of
+its bound permits, and the home gives nothing to ``P`` as described above. The permits that
+``P`` holds come back to the home through their home lease, which a flush does not shorten.
+
+Why no permit is used twice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every egress holds room for ``T`` packets of each lossless class. This room is never
+overrun if, at every moment, each permit number of a class has at most one packet that is
+still incomplete at some member, where a packet counts from its first cell leaving the
+source until every member has completed or dropped it and no cell of it remains in the
+fabric.
+
+A packet started on a permit leaves its last cell within ``U`` + ``S`` + 2 ticks of the
+``GIVE`` arriving at the source, because of the send limit, and is finished at every member
+``B`` later, which ``E`` covers. The ``GIVE`` arrives within one permit message latency of
+the give. The permit comes back to the home in one of two ways:
+
+* A ``FREE`` of the current generation. The source sends it only once every member has
+  reported the packet after its last cell left, once the lease that covers ``B`` has
+  ended, or for a permit on which no cell left. In each case the packet is finished.
+* The end of the home lease. ``H`` is larger than ``U`` + ``S`` + ``E`` + 2 ticks plus the
+  message latency, so the packet of that give is finished by then.
+
+A ``FREE`` of an earlier generation, a repeated ``FREE`` and a ``FREE`` that arrives after
+the take-back do not match, so they cannot free a later give of the same permit. A ``FREE``
+is sent at the latest ``U`` + ``S`` + ``E`` + 3 ticks after the ``GIVE`` arrived and
+arrives within one more message latency, which ``H`` covers, so no ``FREE`` of a give before
+a reset reaches the home after its reset wait.
+
+A peer reset of ``P`` follows the reset of ``P``, which stopped every packet of ``P``, so
+each of them is finished ``B`` after the peer reset, and the shortened home lease covers
+that. A member ``P`` that was reset holds no cell of an earlier packet, because the cells
+that reach it during its reset and initialization are discarded, and initialization takes
+longer than the worst latency of the fabric. A member that the flush holds has had no
+usable link from the source for ``DSP_FLUSH_HOLD``, so the last cell toward it left at least
+that long ago, and that time covers ``B``.
 
 Messages with no effect
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -457,10 +582,13 @@ Each of the following is counted in ``MCP_UNMATCHED`` and changes nothing else:
 
 - an ``ASK`` or ``FREE`` at an adapter that is not the home, or for a class that is not
   lossless;
-- a ``FREE`` that would raise the free count above ``T``;
-- an ``MC_DONE`` that matches no bound packet of its class;
+- a ``FREE`` whose permit is free, out to another source or out with another generation,
+  or whose number is ``T`` or above;
+- an ``MC_DONE`` for which no bound permit of its class has that packet number and its
+  sender as a member not yet cleared;
 - a ``GIVE`` that arrives with no ask outstanding, or that would give the source a third
-  permit, which the source also returns at once with ``FREE``.
+  permit, which the source also returns at once with a ``FREE`` of the same number and
+  generation.
 
 While permits are disabled, a received permit message is discarded as a message of a type
 that is not handled.
@@ -468,27 +596,21 @@ that is not handled.
 Configuration and limits
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every adapter must hold the same ``MC_PERMIT``, and it may change only while no lossless
-multicast is in flight. Enable the home first and then the others. Disabling permits
-clears every pool, ask and permit of the adapter. ``T x L x M`` must stay well below the
-buffer size, because it is taken from the unicast room for as long as permits are
-enabled, and cells of lossless multicast packets in the buffer count in its occupancy as
-well.
+Every adapter must hold the same ``MC_PERMIT``, ``MCP_SOURCE_TIMES`` and ``MCP_HOME_LEASE``,
+and ``MC_PERMIT`` may change only while no lossless multicast is in flight. Enable the home
+first and then the others. Disabling permits clears every pool, ask and permit of the
+adapter, but not the reset wait.
+
+The pool fits when ``T x L x M`` is at most half the egress buffer (4,096 slots). While
+``MC_PERMIT`` [0] is set with a pool that does not fit, permits stay off on the adapter,
+exactly as if [0] were clear, ``MCP_STATUS`` [1] is set and ``IRQ_STATUS`` [11] is raised.
+Lossless multicast then needs no permit at that adapter, so you must fix the setting on
+every adapter before you send lossless multicast.
 
 A source can have two packets of a class in flight, so its lossless multicast rate per
 class is two maximum packets per round trip of a permit (send, reassembly, ``MC_DONE`` and
-the next ``GIVE``).
-
-These cases are not repaired in this release:
-
-- A lost ``GIVE`` or ``FREE`` takes a permit out of the pool for good, and a lost
-  ``MC_DONE`` keeps its permit bound at the source for good. The planes can drop a
-  control cell, so this can happen on a link with CRC errors.
-- A peer reset and the unreachable flush of a peer release nothing. Permits held by that
-  peer, and ``MC_DONE`` messages it still owed, stay lost.
-
-In both cases you recover the pool by stopping lossless multicast, disabling permits on
-every adapter and enabling them again, the home first.
+the next ``GIVE``). A lost ``GIVE`` or ``FREE`` keeps its permit away from the pool for up to
+the home lease, and a lost ``MC_DONE`` keeps its permit bound for up to the lease.
 
 Reorder release
 ---------------

@@ -89,6 +89,19 @@
 #define BVX_ECS_SOURCE(s)           (0x0400u + 4u * (uint32_t)(s))
 #define BVX_ECS_LINK_THROTTLE       0x01D0u
 #define BVX_MC_PERMIT               0x01D4u
+#define BVX_MC_PERMIT_VALUE(home, pool, no_wait) \
+  (1u | (((uint32_t)(home) & 0x7fu) << 8) | (((uint32_t)(pool) & 0xfu) << 16) | ((no_wait) ? (1u << 20) : 0u))
+#define BVX_MCP_SOURCE_TIMES        0x01D8u
+#define BVX_MCP_SOURCE_TIMES_VALUE(unbound, send, lease) \
+  (((uint32_t)(unbound) & 0xffu) | (((uint32_t)(send) & 0xffu) << 8) | (((uint32_t)(lease) & 0xffffu) << 16))
+#define BVX_MCP_HOME_LEASE          0x01DCu
+#define BVX_MCP_FREE                0x01E0u
+#define BVX_MCP_FREE_CLASS(v, c)    (((uint32_t)(v) >> (4u * (uint32_t)(c))) & 0xfu)
+#define BVX_MCP_STATUS              0x01E4u
+#define BVX_MCP_STATUS_ON           (1u << 0)
+#define BVX_MCP_STATUS_REFUSED      (1u << 1)
+#define BVX_MCP_STATUS_WAIT         (1u << 2)
+#define BVX_MCP_STATUS_SLOTS(v)     (((uint32_t)(v) >> 16) & 0x3fffu)
 
 #define BVX_EPS_STRICT              0x00A4u
 #define BVX_EPS_CLASS_WEIGHT(r)     (0x00A8u + 4u * (uint32_t)(r))
@@ -116,6 +129,7 @@
 #define BVX_IRQ_CLAMPED             (1u << 8)
 #define BVX_IRQ_RESTART             (1u << 9)
 #define BVX_IRQ_FLUSH               (1u << 10)
+#define BVX_IRQ_PERMIT_REFUSED      (1u << 11)
 
 #define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
 #define BVX_MC_LANES                0x0110u
@@ -205,7 +219,10 @@ enum bvx_counter {
   BVX_VCA_TOPUPS = 43,
   BVX_VCA_ECHO_WAITS = 44,
   BVX_VCA_FLUSH_CHARGES = 45,
-  BVX_VCA_RESTARTS = 46
+  BVX_VCA_RESTARTS = 46,
+  BVX_MCP_EXPIRED = 47,
+  BVX_MCP_TAKEN_BACK = 48,
+  BVX_MCP_CUTS = 49
 };
 
 /* Link counters */
