@@ -635,14 +635,15 @@ stage and holds up the cells behind it.
 Messages
 ~~~~~~~~
 
-Flow status has one lane, and grants and permit messages share the other, taking turns
-while both wait. Each lane has a two-entry input FIFO and a held message. Each lane picks
-a usable link that reaches the peer and has room, by round robin, and the second lane
-avoids the link that the flow status took in the same cycle, so two messages can leave
-per cycle. An unreachable grant or flow status is dropped rather than held, so it never
-blocks the lane. A permit message is held for up to ``DSP_HOLD_DOWN`` cycles while no
-link reaches its peer, because it is not repaired by a later message. At bring-up a peer
-can ask the home before any reachability cell has named that peer.
+Flow status, grants and permit messages have a lane each. Each lane has a two-entry input
+FIFO and a held message, and picks a usable link that reaches the peer and has room, by
+round robin. The grant and permit lanes avoid the link that the flow status took in the
+same cycle and share one send, taking turns while both can go, so two messages at most
+leave per cycle and the message counter needs no third pulse. An unreachable grant or
+flow status is dropped rather than held, so it never blocks its lane. A permit message is
+held for up to ``DSP_HOLD_DOWN`` cycles while no link reaches its peer, because at bring-up
+a peer can ask the home before any reachability cell has named that peer. It holds up
+only the permit messages behind it.
 
 Lossless multicast permits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -657,14 +658,23 @@ service that ends with no packet clears the bit as well. ``wanted`` is high for 
 permit class whose token waits in the multicast mask.
 
 The sprayer binds the permit when the packet's first cell leaves the output stage, sent
-or dropped after ``DSP_HOLD_DOWN``. The bind carries the class, the packet number (the
-multicast sequence number of the first cell) and the number of receivers, which is the
-number of adapters set both in the group's adapter set and in ``ACTIVE_ADAPTERS``. The
-count is taken over two cycles, as sixteen counts of eight bits and then a tree of adds,
-so ``bind_valid`` follows the first cell by two cycles. A first cell that is dropped
-reaches nobody and binds with no receivers, so its permit returns at once. A packet that
-loses later cells still reaches its receivers in part, and their reassembly reports it as
-dropped.
+or dropped. The bind carries the class, the packet number (the multicast sequence number
+of the first cell), the set of receivers, which are the adapters set both in the group's
+adapter set and in ``ACTIVE_ADAPTERS``, and their number. The count is taken over two
+cycles, as sixteen counts of eight bits and then a tree of adds, so ``bind_valid`` follows
+the first cell by two cycles. A first cell that is dropped reaches nobody and binds with no
+receivers, so its permit returns at once. A packet that loses later cells still reaches
+its receivers in part, and their reassembly reports it as dropped.
+
+The last cell of a permit packet is reported on ``last_valid`` one cycle after it leaves,
+sent or dropped, so for a packet of one or two cells the report can come a cycle before
+the bind or with it. The last cell of a packet whose first cell was dropped is not
+reported. ``pending`` shows the pending bits to the permit unit, which keeps a permit
+whose unbound hold ends while its packet is pending. ``cut`` of a class makes the output
+stage drop every multicast cell of that class, and the dropping flag then carries the
+drop to the packet's last cell, as for the hold-down. The permit unit lowers ``cut`` in
+the cycle in which the last cell or the bind of the class is reported, so the next packet
+of the class is never cut by a late ``cut``.
 
 
 Fabric link layer (bvx_lnk)
@@ -884,52 +894,87 @@ handling never stalls, so ``ready`` toward the merge is low only in a cycle in w
 loop has its turn. A message from the own adapter therefore follows the same rules, and
 arrives in the same order, as one from a peer.
 
-Home
-~~~~
+Times
+~~~~~
 
-For each class the home keeps a free count, a 128-bit set of the sources that asked and
-the source it gave to last. An ask sets the bit of its source and a free raises the
-count. Until the adapter is the home, every class count is loaded with ``T`` whether or
-not the class is lossless, so you can write ``ADAPTER``, ``LOSSLESS`` and ``MC_PERMIT`` in
-any order. A give takes three stages:
+An eight-bit counter gives a tick every 256 cycles to every permit time. Each time is a
+down-counter with an on bit, loaded with the register value when it starts and turned off
+when that value is zero. At a tick a running counter above zero counts down, and one at
+zero ends, so a time of n ticks ends at the (n + 1)-th tick. A 16-bit free-running timer
+repeats open asks as before.
 
-1. Launch picks a class by round robin among the classes with a free permit, a waiting
-   source and no give in flight. It registers the asked set of that class twice, once
-   whole and once masked to the sources above the last one given.
+Peer reset and flush
+~~~~~~~~~~~~~~~~~~~~
+
+The unit watches the dispatcher's ``bvx_peer_reset_if`` through an observer modport. A
+request that rises, or that names another adapter than in the cycle before, gives a
+one-cycle release pulse with the adapter. The release takes effect in the next cycle, well
+before the dispatcher reports done, so the handshake unit needs no fifth done. The
+flush vector is read from ``bvx_flush_if`` as it stands in each cycle.
+
+Home (bvx_mcp_home)
+~~~~~~~~~~~~~~~~~~~
+
+For each class the home keeps a table of 15 permits in flops, each with an out bit, the
+holder, a four-bit generation, a 16-bit lease counter and its on bit, and beside it a
+128-bit set of the sources that asked and the source it gave to last. The free map is
+the inverse of the out bits masked to the pool size, and the free count is its
+population count, registered for ``MCP_FREE``. A give takes three stages:
+
+1. Launch picks a class by round robin among the classes with a free permit, a source
+   that asked and that the flush does not hold, and no give in flight. It registers that
+   set twice, once whole and once masked to the sources above the last one given. Nothing
+   launches during the reset wait.
 2. Pick takes the lowest source of the masked set, or of the whole set when the masked
    one is empty. Each search finds the first of eight groups of 16 and the first source
    within every group side by side, so no 128-bit priority chain is built.
-3. Commit clears the source's bit, lowers the count, records the source and writes the
-   give into a four-entry FIFO.
+3. Commit takes the lowest free permit of the class, marks it out, records the source,
+   advances the generation, starts the lease and writes the ``GIVE`` into a four-entry
+   FIFO.
 
 A launch waits while the FIFO and the two later stages hold four gives, so the FIFO never
 overflows. A class can give every third cycle, and different classes in consecutive
 cycles. An ask for a source whose give commits in the same cycle leaves its bit set, and
-the source returns the second permit. A free in the cycle of a commit of its class leaves
-the count unchanged. While permits are disabled, or the adapter is not the home, the
-counts are held at the pool size for lossless classes and at zero for the others, and
-the sets are clear.
+the source returns the second permit. A ``FREE`` is compared with all 15 permits of its
+class at once. The end of a lease and a matching ``FREE`` of the same permit can meet in
+a cycle, and the take-back is then not counted. A tick can end many leases, so the
+take-backs of a tick are counted per class in the next cycle, added to a count owed and
+sent to the register block one per cycle. A release pulse clears the source's ask bits and
+loads the lease of each permit out to it with the source lease when that is shorter or the
+lease was off. While permits are disabled, or the adapter is not the home, the table and
+the sets are clear and the free count reads the pool size. The reset wait counts ticks
+from reset in a saturating counter and compares it with ``MCP_HOME_LEASE``.
 
-Source
-~~~~~~
+Source (bvx_mcp_source)
+~~~~~~~~~~~~~~~~~~~~~~~
 
-Each class has a count of unbound permits, two bound slots (packet number, members and
-done reports counted), an ask flag, an ask-due flag and a count of frees due. A done
-message is compared with both slots of its class at once. Frees and asks are kept as a
-count and a flag rather than queued messages, because a bind with no members, a done
-message and a returned give can each add a free in one cycle. ``available`` is high for
-every class while permits are disabled, and otherwise while the class holds an unbound
-permit, so it reflects a bind from the next cycle. A 16-bit free-running timer sets the
-ask-due flag of every class whose ask was already outstanding when it last wrapped.
+Each class has two slots and a spare register. A slot is empty, unbound, sending, leased or
+returning, and holds the permit number and generation, a timer with its on bit, an
+overtime bit (the unbound hold has ended and the send limit runs), a cut bit, the packet
+number and a 128-bit set of the members that still owe a done report. A ``GIVE`` that
+finds an open ask fills the lowest empty slot as unbound. One that finds no open ask fills
+it as returning, or the spare register when both slots are taken, and a ``GIVE`` of a
+number and generation that a slot already holds is dropped as a duplicate. A bind takes
+the unbound slot, and a last cell moves the sending slot to leased or, when it comes
+before the bind, is kept in a flag for the bind. A done message is compared with both
+slots of its class at once and clears its member, and the release pulse and the flush
+clear members in every slot. A leased slot with no member left, or whose lease ends,
+becomes returning. An unbound slot whose unbound hold has ended becomes returning in the
+first cycle in which the dispatcher has no packet pending for the class. Returning slots
+and spare registers request a ``FREE`` with their number and generation, and the slot is
+empty again when the output takes it. ``available`` is high for every class while permits
+are disabled, and otherwise while the class has an unbound slot in its unbound hold.
+Expiries and cuts of one tick are counted through a count owed, like the take-backs.
 
 Output
 ~~~~~~
 
 A round robin over four kinds (gives, done reports, frees, asks) loads the output
-register, and a round robin over classes picks the free or ask within its kind. The
-register drives ``message_out`` until it is taken, or moves to the loop register. Done
-reports wait in a 128-entry FIFO, one entry for each permit that can exist (15 per class
-in eight classes), since ``bvx_mc_done_if`` has no ready.
+register, a round robin over the 24 returning slots and spare registers picks the free,
+ordered slot by slot so that the low bits of the winner name the class, and a round robin
+over classes picks the ask. The register drives ``message_out`` until it is taken, or moves
+to the loop register. Done reports wait in a 128-entry FIFO, one entry for each permit that
+can exist (15 per class in eight classes), since ``bvx_mc_done_if`` has no ready.
 
 Egress output queues (bvx_eoq)
 ------------------------------
@@ -1408,10 +1453,16 @@ The register block selects read data in the APB setup phase and completes every 
 the access phase. It holds the configuration registers in flops and drives the
 ``config_t`` structure that every unit reads. The port map is kept in two RAM copies,
 written together, one read by host receive and one by APB, and both are cleared during
-initialization because a RAM has no reset. The 176 event counters are 32-bit flop
+initialization because a RAM has no reset. The 179 event counters are 32-bit flop
 registers. Each unit reports its events as registered pulses, the register block
 registers them once more and then counts, so a counter includes an event in reads whose
 setup phase is two cycles later.
+
+The permit pool check multiplies the pool by the number of lossless classes and then by
+the slots of one maximum packet (the credit scheduler's ``packet_slots``), one product per
+stage, and compares the result with half the egress buffer. The enable bit of
+``MC_PERMIT`` is delayed alongside, so ``mc_permit_enable`` in ``config_t`` is never set by
+a pool that the check has not yet seen.
 
 The multicast group table (``bvx_reg_groups``) holds the adapter set of each group for the
 dispatcher and the local lane set for the output queues, in two ``bvx_ram_1r1w`` tables
@@ -1519,10 +1570,13 @@ Checker                        Main assertions
 ``bvx_lnk_pack_checker``       An open cell holds one to seven messages, a closing cell finds
                                room
 ``bvx_msg_merge_checker``      Handshakes, each output carries only its own message type
-``bvx_mcp_checker``            Pool never above its size, a source never above two permits of
-                               a class, no FIFO or count overflow, a done message for an
-                               unknown packet is counted, binds only with a permit held,
-                               output held until taken
+``bvx_mcp_checker``            No done queue overflow, a done message for an unknown packet is
+                               counted, output held until taken
+``bvx_mcp_home_checker``       Free count never above the pool, only numbers below the pool go
+                               out, a permit is never given while it is out, no give during
+                               the reset wait or into a full FIFO
+``bvx_mcp_source_checker``     A permit is never held twice, at most one unbound permit per
+                               class, binds only with an unbound permit
 ``bvx_hlt_checker``            Usable links are up and enabled, lock loss removes a link in
                                the next cycle
 ``bvx_eoq_checker``            Every slot allocated and released exactly once, and released
@@ -1610,7 +1664,7 @@ window takes both of its one-port banks, each 256 contexts by 1,024 entries of 1
 State that is read as a whole every cycle is kept in flops even where it is large. This
 covers the token and pending bits of credit accounting (three vectors of about 4,100
 bits), the 129 sequence counters of the sprayer, the reachability table, the reorder
-context table with its summaries and skip counts, and the 176 counters.
+context table with its summaries and skip counts, and the 179 counters.
 
 Synthesis
 ---------

@@ -589,6 +589,8 @@ Each of the following is counted in ``MCP_UNMATCHED`` and changes nothing else:
 - a ``GIVE`` that arrives with no ask outstanding, or that would give the source a third
   permit, which the source also returns at once with a ``FREE`` of the same number and
   generation.
+- a ``GIVE`` of a number and generation that the source already holds, which the source
+  takes for a duplicate and does not return.
 
 While permits are disabled, a received permit message is discarded as a message of a type
 that is not handled.

@@ -29,4 +29,10 @@ interface bvx_peer_reset_if
       output done
   );
 
+  // A unit that releases its state in one cycle and needs no done of its own
+  modport observer(
+      input request,
+      input adapter
+  );
+
 endinterface

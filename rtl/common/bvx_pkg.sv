@@ -78,6 +78,11 @@ package bvx_pkg;
   // Lossless multicast permits
   localparam int unsigned PERMIT_POOL_W = 4;
   localparam int unsigned PERMITS_PER_SOURCE = 2;
+  localparam int unsigned PERMIT_ID_W = PERMIT_POOL_W;
+  localparam int unsigned GENERATION_W = 4;
+  localparam int unsigned PERMIT_TICK_W = 8;
+  localparam int unsigned PERMIT_TAG_W = PERMIT_ID_W + GENERATION_W;
+  localparam int unsigned PERMIT_RETURNS = PERMITS_PER_SOURCE + 1;
 
   // Restart handshake
   localparam int unsigned RESTART_W = 8;
@@ -188,7 +193,9 @@ package bvx_pkg;
     msg_type_e            msg_type;
     logic [CLASS_W-1:0]   tclass;
     logic [SEQ_W-1:0]     packet_seq;
-    logic [104:0]         reserved;
+    logic [PERMIT_ID_W-1:0] permit;
+    logic [GENERATION_W-1:0] generation;
+    logic [96:0]          reserved;
   } permit_message_t;
 
   // Message with the adapter at the other end
@@ -388,6 +395,11 @@ package bvx_pkg;
     logic                     mc_permit_enable;
     logic [ADAPTER_W-1:0]     mc_permit_home;
     logic [PERMIT_POOL_W-1:0] mc_permit_pool;
+    logic                     mc_permit_no_wait;
+    logic [7:0]               mcp_unbound_hold;
+    logic [7:0]               mcp_send_limit;
+    logic [15:0]              mcp_lease;
+    logic [15:0]              mcp_home_lease;
   } config_t;
 
 
@@ -488,9 +500,18 @@ package bvx_pkg;
   } eps_events_t;
 
   typedef struct packed {
+    logic cut;
+    logic taken_back;
+    logic expired;
     logic unmatched;
     logic given;
   } mcp_events_t;
+
+  // Permit state for the register block
+  typedef struct packed {
+    logic                                      reset_wait;
+    logic [NUM_CLASSES-1:0][PERMIT_POOL_W-1:0] free;
+  } mcp_status_t;
 
   // Host bus beat seen by the statistics
   typedef struct packed {

@@ -10,20 +10,15 @@ module bvx_mcp
          bvx_mc_done_if.permits done,
          bvx_msg_if.sink        message_in,
          bvx_msg_if.source      message_out,
-  output mcp_events_t           events
+         bvx_flush_if.queue     flush,
+         bvx_peer_reset_if.observer peer_reset,
+  output mcp_events_t           events,
+  output mcp_status_t           status
 );
 
-  localparam int unsigned HELD_W = $clog2(PERMITS_PER_SOURCE + 1);
-  localparam int unsigned BOUND_INDEX_W = (PERMITS_PER_SOURCE > 1) ? $clog2(PERMITS_PER_SOURCE) : 1;
-  localparam int unsigned MEMBERS_W = ADAPTER_W + 1;
-  localparam int unsigned DUE_W = PERMIT_POOL_W + 2;
-  localparam int unsigned GIVE_DEPTH = 4;
-  localparam int unsigned GIVE_COUNT_W = $clog2(GIVE_DEPTH + 1);
-  localparam int unsigned GROUP_SIZE = 16;
-  localparam int unsigned GROUPS = NUM_ADAPTERS / GROUP_SIZE;
-  localparam int unsigned GROUP_W = $clog2(GROUPS);
-  localparam int unsigned MEMBER_W = $clog2(GROUP_SIZE);
   localparam int unsigned REPEAT_W = 16;
+  localparam int unsigned RETURNS = NUM_CLASSES * PERMIT_RETURNS;
+  localparam int unsigned RETURN_INDEX_W = $clog2(RETURNS);
 
   // The done FIFO holds one report per permit that can exist, 15 per class in 8 classes
   localparam int unsigned DONE_DEPTH = 128;
@@ -41,49 +36,23 @@ module bvx_mcp
     KIND_ASK  = 2'd3
   } out_kind_e;
 
-  // Lowest set bit of an adapter vector, searched in groups of 16
-  function automatic logic [ADAPTER_W-1:0] lowest_adapter(logic [NUM_ADAPTERS-1:0] row);
-    logic [GROUPS-1:0]               group_any;
-    logic [GROUPS-1:0][MEMBER_W-1:0] group_first;
-    logic [GROUP_W-1:0]              group;
-    for (int index = 0; index < GROUPS; index++) begin
-      group_any[index]   = |row[index*GROUP_SIZE+:GROUP_SIZE];
-      group_first[index] = '0;
-      for (int member = GROUP_SIZE - 1; member >= 0; member--) begin
-        if (row[index*GROUP_SIZE+member]) group_first[index] = MEMBER_W'(member);
-      end
-    end
-    group = '0;
-    for (int index = GROUPS - 1; index >= 0; index--) begin
-      if (group_any[index]) group = GROUP_W'(index);
-    end
-    lowest_adapter = {group, group_first[group]};
-  endfunction
-
   function automatic peer_message_t permit_message(logic [ADAPTER_W-1:0] peer, msg_type_e kind,
                                                    logic [CLASS_W-1:0] tclass,
-                                                   logic [SEQ_W-1:0] packet_seq);
+                                                   logic [SEQ_W-1:0] packet_seq,
+                                                   logic [PERMIT_TAG_W-1:0] tag);
     permit_message_t fields;
     fields            = '0;
     fields.msg_type   = kind;
     fields.tclass     = tclass;
     fields.packet_seq = packet_seq;
+    {fields.permit, fields.generation} = tag;
     permit_message    = '{peer: peer, message: message_t'(fields)};
   endfunction
 
   // Settings
   logic enable;
-  logic home_here;
 
   assign enable = cfg.mc_permit_enable;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      home_here <= 1'b0;
-    end else begin
-      home_here <= cfg.mc_permit_enable && (cfg.mc_permit_home == cfg.adapter_id);
-    end
-  end
 
   // Take one message a cycle, alternating between the link input and the own loop
   logic          loop_valid;
@@ -132,128 +101,71 @@ module bvx_mcp
   assign input_done = input_valid && (input_fields.msg_type == MSG_MC_DONE);
   assign input_free = input_valid && (input_fields.msg_type == MSG_PERMIT_FREE);
 
-  // Home pool and the sources that asked
-  logic [NUM_CLASSES-1:0][PERMIT_POOL_W-1:0] pool_free;
-  logic [NUM_CLASSES-1:0][ NUM_ADAPTERS-1:0] asked;
-  logic [NUM_CLASSES-1:0][    ADAPTER_W-1:0] last_given;
-  logic [NUM_CLASSES-1:0]                    give_busy;
-  logic                                      ask_taken;
-  logic                                      free_taken;
+  // Release what a reset peer holds and owes, once per reset. The dispatcher's request is watched,
+  // because the release takes one cycle and needs no done of its own.
+  logic                 reset_seen;
+  logic [ADAPTER_W-1:0] reset_seen_adapter;
+  logic                 release_valid;
+  logic [ADAPTER_W-1:0] release_adapter;
 
-  // Give stage registers
-  logic                                      scan_valid;
-  logic [      CLASS_W-1:0]                  scan_class;
-  logic [ NUM_ADAPTERS-1:0]                  scan_row;
-  logic [ NUM_ADAPTERS-1:0]                  scan_upper;
-  logic                                      pick_valid;
-  logic [      CLASS_W-1:0]                  pick_class;
-  logic [    ADAPTER_W-1:0]                  pick_source;
-
-  assign ask_taken  = input_ask && home_here && cfg.lossless[input_class];
-  assign free_taken = input_free && home_here && cfg.lossless[input_class]
-                      && ((pool_free[input_class] < cfg.mc_permit_pool)
-                          || (pick_valid && (pick_class == input_class)));
-
-  // Launch a give for a class with free permits and a waiting source
-  logic [NUM_CLASSES-1:0]                   give_request;
-  logic [    CLASS_W-1:0]                   give_class;
-  logic                                     give_found;
-  logic                                     give_launch;
-  logic [GIVE_COUNT_W-1:0]                  give_count;
-  logic [NUM_CLASSES-1:0][NUM_ADAPTERS-1:0] upper_rows;
-
-  for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_give_request
-    assign give_request[tclass] = home_here && (pool_free[tclass] != '0) && (asked[tclass] != '0)
-                                  && !give_busy[tclass];
-    assign upper_rows[tclass] = asked[tclass] & ((~NUM_ADAPTERS'(0) << last_given[tclass]) << 1);
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  bvx_rr_arbiter #(
-      .N(NUM_CLASSES)
-  ) u_give_arbiter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(give_request),
-      .advance(give_launch),
-      .grant(),
-      .grant_index(give_class),
-      .grant_valid(give_found)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign give_launch = give_found
-                       && ((GIVE_COUNT_W + 1)'(give_count) + (GIVE_COUNT_W + 1)'(scan_valid)
-                           + (GIVE_COUNT_W + 1)'(pick_valid) < (GIVE_COUNT_W + 1)'(GIVE_DEPTH));
-
-  // Pick the next source after the last one given, round robin
   always_ff @(posedge clk) begin
-    if (!rst_n || !home_here) begin
-      scan_valid <= 1'b0;
-      pick_valid <= 1'b0;
+    if (!rst_n) begin
+      reset_seen    <= 1'b0;
+      release_valid <= 1'b0;
     end else begin
-      scan_valid <= give_launch;
-      pick_valid <= scan_valid;
+      reset_seen    <= peer_reset.request;
+      release_valid <= peer_reset.request && !(reset_seen && reset_seen_adapter == peer_reset.adapter);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (give_launch) begin
-      scan_class <= give_class;
-      scan_row   <= asked[give_class];
-      scan_upper <= upper_rows[give_class];
-    end
-    if (scan_valid) begin
-      pick_class  <= scan_class;
-      pick_source <= (scan_upper != '0) ? lowest_adapter(scan_upper) : lowest_adapter(scan_row);
-    end
+    reset_seen_adapter <= peer_reset.adapter;
+    release_adapter    <= peer_reset.adapter;
   end
 
-  // Commit the give
+  // Tick of the permit times
+  logic [PERMIT_TICK_W-1:0] tick_count;
+  logic                     tick;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || !home_here) begin
-      asked      <= '0;
-      give_busy  <= '0;
-      last_given <= '0;
-
-      // Fill every class, not only the lossless ones, because LOSSLESS and the adapter ID can be
-      // written after MC_PERMIT and the pool is not loaded again once this adapter is the home
-      pool_free  <= {NUM_CLASSES{cfg.mc_permit_pool}};
-    end else begin
-      if (give_launch) give_busy[give_class] <= 1'b1;
-      if (pick_valid) begin
-        asked[pick_class][pick_source] <= 1'b0;
-        give_busy[pick_class]          <= 1'b0;
-        last_given[pick_class]         <= pick_source;
-      end
-      if (ask_taken) asked[input_class][input_peer] <= 1'b1;
-      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-        pool_free[tclass] <= pool_free[tclass]
-                             + PERMIT_POOL_W'(free_taken && (input_class == CLASS_W'(tclass)))
-                             - PERMIT_POOL_W'(pick_valid && (pick_class == CLASS_W'(tclass)));
-      end
-    end
+    if (!rst_n) tick_count <= '0;
+    else tick_count <= tick_count + 1'b1;
   end
 
-  // Queue gives for the output
-  logic          give_room;
+  assign tick = tick_count == '1;
+
+  // Home pool
+  logic          ask_taken;
+  logic          free_taken;
   logic          give_waiting;
   logic          give_pop;
   peer_message_t give_message;
+  logic          given;
+  logic          taken_back;
 
-  bvx_fifo #(
-      .DEPTH(GIVE_DEPTH),
-      .WIDTH($bits(peer_message_t))
-  ) u_give_fifo (
+  bvx_mcp_home u_home (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(pick_valid && home_here),
-      .in_ready(give_room),
-      .in_data(permit_message(pick_source, MSG_PERMIT_GIVE, pick_class, '0)),
-      .out_valid(give_waiting),
-      .out_ready(give_pop),
-      .out_data(give_message),
-      .count(give_count)
+      .cfg(cfg),
+      .tick(tick),
+      .flushed(flush.flush),
+      .release_valid(release_valid),
+      .release_adapter(release_adapter),
+      .ask_valid(input_ask),
+      .free_valid(input_free),
+      .input_class(input_class),
+      .input_peer(input_peer),
+      .input_permit(input_fields.permit),
+      .input_generation(input_fields.generation),
+      .ask_taken(ask_taken),
+      .free_taken(free_taken),
+      .give_waiting(give_waiting),
+      .give_pop(give_pop),
+      .give_message(give_message),
+      .given(given),
+      .taken_back(taken_back),
+      .free_count(status.free),
+      .reset_wait(status.reset_wait)
   );
 
   // Queue done reports from reassembly
@@ -294,155 +206,92 @@ module bvx_mcp
 
   assign repeat_tick = repeat_timer == '1;
 
-  // Source permits per class
-  logic [NUM_CLASSES-1:0][HELD_W-1:0]                            held;
-  logic [NUM_CLASSES-1:0]                                        ask_open;
-  logic [NUM_CLASSES-1:0]                                        ask_aged;
+  // Permits of the adapter as a source
+  logic                                                          give_taken;
+  logic                                                          done_matched;
   logic [NUM_CLASSES-1:0]                                        ask_due;
-  logic [NUM_CLASSES-1:0][DUE_W-1:0]                             free_due;
-  logic [NUM_CLASSES-1:0][PERMITS_PER_SOURCE-1:0]                bound_valid;
-  logic [NUM_CLASSES-1:0][PERMITS_PER_SOURCE-1:0][SEQ_W-1:0]     bound_seq;
-  logic [NUM_CLASSES-1:0][PERMITS_PER_SOURCE-1:0][MEMBERS_W-1:0] bound_members;
-  logic [NUM_CLASSES-1:0][PERMITS_PER_SOURCE-1:0][MEMBERS_W-1:0] bound_done;
   logic [NUM_CLASSES-1:0]                                        ask_sent;
-  logic [NUM_CLASSES-1:0]                                        free_sent;
-  logic [NUM_CLASSES-1:0]                                        give_taken;
-  logic [NUM_CLASSES-1:0]                                        done_matched;
+  logic [NUM_CLASSES-1:0][PERMIT_RETURNS-1:0]                    return_due;
+  logic [NUM_CLASSES-1:0][PERMIT_RETURNS-1:0][PERMIT_TAG_W-1:0]  return_tag;
+  logic [NUM_CLASSES-1:0][PERMIT_RETURNS-1:0]                    return_sent;
+  logic                                                          expired;
+  logic                                                          cut;
 
-  for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_source
-    logic [HELD_W:0]                  in_use;
-    logic                             give_here;
-    logic                             give_back;
-    logic                             bind_here;
-    logic                             bind_empty;
-    logic [BOUND_INDEX_W-1:0]                bind_slot;
-    logic                             slot_found;
-    logic [PERMITS_PER_SOURCE-1:0]    match;
-    logic [PERMITS_PER_SOURCE-1:0]    finished;
-    logic                             ask_start;
-    logic [1:0]                       frees_added;
-
-    // Count permits held and bound
-    always_comb begin
-      in_use = (HELD_W + 1)'(held[tclass]);
-      for (int slot = 0; slot < PERMITS_PER_SOURCE; slot++) begin
-        in_use = in_use + (HELD_W + 1)'(bound_valid[tclass][slot]);
-      end
-    end
-
-    // Find a free slot for the bind
-    always_comb begin
-      bind_slot  = '0;
-      slot_found = 1'b0;
-      for (int slot = PERMITS_PER_SOURCE - 1; slot >= 0; slot--) begin
-        if (!bound_valid[tclass][slot]) begin
-          bind_slot  = BOUND_INDEX_W'(slot);
-          slot_found = 1'b1;
-        end
-      end
-    end
-
-    // Match a done report with a bound packet
-    for (genvar slot = 0; slot < PERMITS_PER_SOURCE; slot++) begin : g_match
-      assign match[slot] = input_done && enable && (input_class == CLASS_W'(tclass))
-                           && bound_valid[tclass][slot]
-                           && (bound_seq[tclass][slot] == input_fields.packet_seq);
-      assign finished[slot] = match[slot]
-                              && ((bound_done[tclass][slot] + 1'b1) >= bound_members[tclass][slot]);
-    end
-
-    assign done_matched[tclass] = match != '0;
-    assign give_here = input_give && enable && (input_class == CLASS_W'(tclass));
-    assign give_taken[tclass] = give_here && ask_open[tclass]
-                                && (in_use < (HELD_W + 1)'(PERMITS_PER_SOURCE));
-    assign give_back = give_here && !give_taken[tclass];
-    assign bind_here = permit.bind_valid && enable && (permit.bind_class == CLASS_W'(tclass))
-                       && (held[tclass] != '0);
-    assign bind_empty = bind_here && (permit.bind_members == '0);
-    assign ask_start = enable && cfg.lossless[tclass] && permit.wanted[tclass] && (held[tclass] == '0)
-                       && !ask_open[tclass] && (in_use < (HELD_W + 1)'(PERMITS_PER_SOURCE));
-    assign frees_added = 2'(finished != '0) + 2'(bind_empty) + 2'(give_back);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || !enable) begin
-        held[tclass]        <= '0;
-        ask_open[tclass]    <= 1'b0;
-        ask_aged[tclass]    <= 1'b0;
-        ask_due[tclass]     <= 1'b0;
-        free_due[tclass]    <= '0;
-        bound_valid[tclass] <= '0;
-      end else begin
-        held[tclass] <= held[tclass] + HELD_W'(give_taken[tclass]) - HELD_W'(bind_here);
-        if (give_taken[tclass]) begin
-          ask_open[tclass] <= 1'b0;
-        end else if (ask_start) begin
-          ask_open[tclass] <= 1'b1;
-        end
-        if (give_taken[tclass] || ask_start) begin
-          ask_aged[tclass] <= 1'b0;
-        end else if (repeat_tick) begin
-          ask_aged[tclass] <= ask_open[tclass];
-        end
-        if (ask_start || (ask_aged[tclass] && !give_taken[tclass] && repeat_tick)) begin
-          ask_due[tclass] <= 1'b1;
-        end else if (ask_sent[tclass] || give_taken[tclass]) begin
-          ask_due[tclass] <= 1'b0;
-        end
-        free_due[tclass] <= free_due[tclass] + DUE_W'(frees_added) - DUE_W'(free_sent[tclass]);
-        for (int slot = 0; slot < PERMITS_PER_SOURCE; slot++) begin
-          if (finished[slot]) bound_valid[tclass][slot] <= 1'b0;
-        end
-        if (bind_here && !bind_empty && slot_found) bound_valid[tclass][bind_slot] <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      for (int slot = 0; slot < PERMITS_PER_SOURCE; slot++) begin
-        if (match[slot]) bound_done[tclass][slot] <= bound_done[tclass][slot] + 1'b1;
-      end
-      if (bind_here && !bind_empty && slot_found) begin
-        bound_seq[tclass][bind_slot]     <= permit.bind_packet_seq;
-        bound_members[tclass][bind_slot] <= permit.bind_members;
-        bound_done[tclass][bind_slot]    <= '0;
-      end
-    end
-
-    assign permit.available[tclass] = !enable || (held[tclass] != '0);
-  end
+  bvx_mcp_source u_source (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .enable(enable),
+      .tick(tick),
+      .repeat_tick(repeat_tick),
+      .flushed(flush.flush),
+      .release_valid(release_valid),
+      .release_adapter(release_adapter),
+      .permit(permit),
+      .give_valid(input_give),
+      .done_valid(input_done),
+      .input_class(input_class),
+      .input_peer(input_peer),
+      .input_packet_seq(input_fields.packet_seq),
+      .input_permit(input_fields.permit),
+      .input_generation(input_fields.generation),
+      .give_taken(give_taken),
+      .done_matched(done_matched),
+      .ask_due(ask_due),
+      .ask_sent(ask_sent),
+      .return_due(return_due),
+      .return_tag(return_tag),
+      .return_sent(return_sent),
+      .expired(expired),
+      .cut(cut)
+  );
 
   // Choose the next message out, round robin over gives, done reports, frees and asks
-  logic [NUM_CLASSES-1:0] free_request;
-  logic [NUM_CLASSES-1:0] ask_request;
-  logic [NUM_CLASSES-1:0] free_winner;
-  logic [NUM_CLASSES-1:0] ask_winner;
-  logic [    CLASS_W-1:0] free_class;
-  logic [    CLASS_W-1:0] ask_class;
-  logic                   free_found;
-  logic                   ask_found;
-  logic [            3:0] kind_request;
-  logic [            1:0] kind_index;
-  logic                   kind_found;
-  logic                   out_load;
+  logic [RETURNS-1:0]        return_request;
+  logic [RETURNS-1:0]        return_winner;
+  logic [RETURN_INDEX_W-1:0] return_index;
+  logic [NUM_CLASSES-1:0]    ask_winner;
+  logic [CLASS_W-1:0]        free_class;
+  logic [PERMIT_TAG_W-1:0]   free_tag;
+  logic [CLASS_W-1:0]        ask_class;
+  logic                      free_found;
+  logic                      ask_found;
+  logic [3:0]                kind_request;
+  logic [1:0]                kind_index;
+  logic                      kind_found;
+  logic                      out_load;
+
+  // Requests are ordered slot by slot, so the low bits of the index name the class
+  logic [RETURN_INDEX_W-CLASS_W-1:0] free_slot;
+
+  for (genvar slot = 0; slot < PERMIT_RETURNS; slot++) begin : g_return
+    for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_class
+      assign return_request[slot*NUM_CLASSES+tclass] = return_due[tclass][slot];
+      assign return_sent[tclass][slot] = out_load && (kind_index == KIND_FREE)
+                                         && return_winner[slot*NUM_CLASSES+tclass];
+    end
+  end
+
+  assign free_class = return_index[CLASS_W-1:0];
+  assign free_slot  = return_index[RETURN_INDEX_W-1:CLASS_W];
+  assign free_tag   = return_tag[free_class][free_slot];
 
   for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_out_request
-    assign free_request[tclass] = free_due[tclass] != '0;
-    assign ask_request[tclass]  = ask_due[tclass];
-    assign free_sent[tclass]    = out_load && (kind_index == KIND_FREE) && free_winner[tclass];
-    assign ask_sent[tclass]     = out_load && (kind_index == KIND_ASK) && ask_winner[tclass];
+    assign ask_sent[tclass] = out_load && (kind_index == KIND_ASK) && ask_winner[tclass];
   end
 
   assign kind_request = {ask_found, free_found, done_waiting, give_waiting};
 
   /* verilator lint_off PINCONNECTEMPTY */
   bvx_rr_arbiter #(
-      .N(NUM_CLASSES)
+      .N(RETURNS)
   ) u_free_arbiter (
       .clk(clk),
       .rst_n(rst_n),
-      .request(free_request),
+      .request(return_request),
       .advance(out_load && (kind_index == KIND_FREE)),
-      .grant(free_winner),
-      .grant_index(free_class),
+      .grant(return_winner),
+      .grant_index(return_index),
       .grant_valid(free_found)
   );
 
@@ -451,7 +300,7 @@ module bvx_mcp
   ) u_ask_arbiter (
       .clk(clk),
       .rst_n(rst_n),
-      .request(ask_request),
+      .request(ask_due),
       .advance(out_load && (kind_index == KIND_ASK)),
       .grant(ask_winner),
       .grant_index(ask_class),
@@ -480,9 +329,9 @@ module bvx_mcp
     case (out_kind_e'(kind_index))
       KIND_GIVE: out_next = give_message;
       KIND_DONE: out_next = permit_message(done_entry.source, MSG_MC_DONE, done_entry.tclass,
-                                           done_entry.packet_seq);
-      KIND_FREE: out_next = permit_message(cfg.mc_permit_home, MSG_PERMIT_FREE, free_class, '0);
-      default:   out_next = permit_message(cfg.mc_permit_home, MSG_PERMIT_ASK, ask_class, '0);
+                                           done_entry.packet_seq, '0);
+      KIND_FREE: out_next = permit_message(cfg.mc_permit_home, MSG_PERMIT_FREE, free_class, '0, free_tag);
+      default:   out_next = permit_message(cfg.mc_permit_home, MSG_PERMIT_ASK, ask_class, '0, '0);
     endcase
   end
 
@@ -523,16 +372,20 @@ module bvx_mcp
   logic unmatched;
 
   assign unmatched = (input_ask && !ask_taken) || (input_free && !free_taken)
-                     || (input_give && (give_taken == '0))
-                     || (input_done && (done_matched == '0))
+                     || (input_give && !give_taken)
+                     || (input_done && !done_matched)
                      || (input_valid && !input_ask && !input_give && !input_done && !input_free)
                      || (done_push && !done_room);
 
+  assign events.given      = given;
+  assign events.taken_back = taken_back;
+  assign events.expired    = expired;
+  assign events.cut        = cut;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      events <= '0;
+      events.unmatched <= 1'b0;
     end else begin
-      events.given     <= pick_valid && home_here;
       events.unmatched <= unmatched;
     end
   end

@@ -8,4 +8,6 @@ rtl/fabric/bvx_mc_pause.sv
 rtl/fabric/bvx_msg_merge.sv
 rtl/fabric/bvx_hlt.sv
 rtl/fabric/bvx_rst.sv
+rtl/fabric/bvx_mcp_home.sv
+rtl/fabric/bvx_mcp_source.sv
 rtl/fabric/bvx_mcp.sv

@@ -34,7 +34,7 @@ module bvx_dsp
   logic                 packet_sent;
   logic                 multicast_dropped;
   logic [1:0]           message_sent;
-  logic [1:0]           message_dropped;
+  logic [2:0]           message_dropped;
   logic [15:0]          messages_owed;
   logic [NUM_ADAPTERS-1:0] flushed;
   logic                    flush_event;
@@ -56,6 +56,7 @@ module bvx_dsp
     .permit_bound(permit.bind_valid),
     .permit_bound_class(permit.bind_class),
     .permit_wanted(permit.wanted),
+    .permit_pending(permit.pending),
     .token(token),
     .service(service),
     .service_done(service_done)
@@ -99,6 +100,10 @@ module bvx_dsp
     .bind_class(permit.bind_class),
     .bind_packet_seq(permit.bind_packet_seq),
     .bind_members(permit.bind_members),
+    .bind_adapters(permit.bind_adapters),
+    .permit_last_valid(permit.last_valid),
+    .permit_last_class(permit.last_class),
+    .permit_cut(permit.cut),
     .cell_ready(cell_ready),
     .cell_valid(cell_valid),
     .header(header),

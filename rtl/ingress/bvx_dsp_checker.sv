@@ -38,8 +38,8 @@ module bvx_dsp_checker
   input logic [NUM_LINKS-1:0]                   msg_valid,
   input logic [NUM_LINKS-1:0]                   msg_ready,
   input peer_message_t [NUM_LINKS-1:0]          message,
-  input logic [1:0]                             message_dropped,
-  input peer_message_t [1:0]                    held_message,
+  input logic [2:0]                             message_dropped,
+  input peer_message_t [2:0]                    held_message,
   input logic                                   request_push,
   input logic                                   request_in_ready,
   input logic [NUM_CLASSES-1:0]                 permit_classes,
@@ -48,7 +48,8 @@ module bvx_dsp_checker
   input logic [CLASS_W-1:0]                     permit_pop_class,
   input logic                                   bind_valid,
   input logic [CLASS_W-1:0]                     bind_class,
-  input logic [ADAPTER_W:0]                     bind_members
+  input logic [ADAPTER_W:0]                     bind_members,
+  input logic [NUM_ADAPTERS-1:0]                bind_adapters
 );
 
   logic [NUM_IQUEUES-1:0]             token_inside;
@@ -190,6 +191,11 @@ module bvx_dsp_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       bind_valid |-> permit_started[bind_class] && 32'(bind_members) <= NUM_ADAPTERS);
 
+  // The member set matches the member count
+  a_permit_bind_adapters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_valid |-> $countones(bind_adapters) == 32'(bind_members));
+
   bvx_handshake_checker #(
     .WIDTH(IQUEUE_W + BALANCE_W + 8)
   ) u_service_handshake (
@@ -239,13 +245,17 @@ module bvx_dsp_checker
   a_message_ready :
   assert property (@(posedge clk) disable iff (!rst_n) (msg_valid & ~msg_ready) == '0);
 
+  // Grants and permit messages share one send, so at most two messages leave per cycle
+  a_message_two :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(msg_valid) <= 2);
+
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_message
     a_message_reaches :
     assert property (@(posedge clk) disable iff (!rst_n)
       msg_valid[link] |-> usable[link] && adapters[link][message[link].peer]);
   end
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_drop
+  for (genvar lane = 0; lane < 3; lane++) begin : g_drop
     a_message_drop_unreachable :
     assert property (@(posedge clk) disable iff (!rst_n) message_dropped[lane] |-> (usable & reach_mask(
       adapters, held_message[lane].peer
@@ -304,5 +314,6 @@ bind bvx_dsp bvx_dsp_checker u_dsp_checker (
   .permit_pop_class(u_ready.multicast_index),
   .bind_valid(permit.bind_valid),
   .bind_class(permit.bind_class),
-  .bind_members(permit.bind_members)
+  .bind_members(permit.bind_members),
+  .bind_adapters(permit.bind_adapters)
 );

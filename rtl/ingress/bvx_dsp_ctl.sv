@@ -14,12 +14,12 @@ module bvx_dsp_ctl
   output logic          [NUM_LINKS-1:0]        msg_valid,
   output peer_message_t [NUM_LINKS-1:0]        message,
   output logic          [            1:0]      message_sent,
-  output logic          [            1:0]      message_dropped
+  output logic          [            2:0]      message_dropped
 );
 
-  // Flow status takes lane 0, grants and permit messages lane 1, and each lane may send one message per
-  // cycle
-  localparam int unsigned LANES = 2;
+  // Flow status takes lane 0, grants lane 1 and permit messages lane 2. Lanes 1 and 2 share one
+  // send a cycle, so at most two messages leave per cycle.
+  localparam int unsigned LANES = 3;
   localparam int unsigned INPUT_DEPTH = 2;
 
   logic          [LANES-1:0]                in_valid;
@@ -36,29 +36,21 @@ module bvx_dsp_ctl
   logic          [LANES-1:0]                pick_found;
   logic          [LANES-1:0]                send;
   logic          [LANES-1:0]                drop;
+  logic                                     grant_wants;
+  logic                                     permit_wants;
   logic                                     permit_turn;
-  logic                                     permit_pick;
-  logic                                     permit_held;
   logic          [                    19:0] permit_wait;
-  logic          [LANES-1:0]                drop_allowed;
 
   // Only the one-hot form of each link grant is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [LANES-1:0][LINK_ID_W-1:0] pick_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Let permit messages and grants take turns on their lane while both wait
-  assign permit_pick     = permit_in.valid && (!grant_in.valid || permit_turn);
-  assign in_valid        = {grant_in.valid || permit_in.valid, status_in.valid};
-  assign in_message      = {permit_pick ? permit_in.message : grant_in.message, status_in.message};
+  assign in_valid        = {permit_in.valid, grant_in.valid, status_in.valid};
+  assign in_message      = {permit_in.message, grant_in.message, status_in.message};
   assign status_in.ready = in_ready[0];
-  assign grant_in.ready  = in_ready[1] && !permit_pick;
-  assign permit_in.ready = in_ready[1] && permit_pick;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) permit_turn <= 1'b0;
-    else if (in_ready[1] && grant_in.valid && permit_in.valid) permit_turn <= !permit_pick;
-  end
+  assign grant_in.ready  = in_ready[1];
+  assign permit_in.ready = in_ready[2];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Buffer the input
@@ -97,21 +89,18 @@ module bvx_dsp_ctl
     end
   end
 
-  // Hold an unreachable permit message for up to DSP_HOLD_DOWN cycles before it is dropped. A lost
-  // GIVE, FREE or MC_DONE is never repaired, unlike a running total, and at bring-up a peer can ask
-  // before the reachability of any link holds it.
-  assign permit_held = (held[1].message.msg_type >= MSG_PERMIT_ASK)
-                       && (held[1].message.msg_type <= MSG_PERMIT_FREE);
-  assign drop_allowed = {!permit_held || (permit_wait >= cfg.dsp_hold_down), 1'b1};
-
+  // Time an unreachable permit message, which waits on its own lane so no grant waits behind it.
+  // At bring-up a peer can ask before the reachability of any link holds it.
   always_ff @(posedge clk) begin
-    if (!rst_n || take[1]) permit_wait <= '0;
-    else if (held_valid[1] && (permit_wait != '1)) permit_wait <= permit_wait + 1'b1;
+    if (!rst_n || take[2]) permit_wait <= '0;
+    else if (held_valid[2] && (permit_wait != '1)) permit_wait <= permit_wait + 1'b1;
   end
 
-  // Choose a usable link that reaches the peer and has room, grants avoiding the link of the flow status
+  // Choose a usable link that reaches the peer and has room, grants and permits avoiding the link of
+  // the flow status
   assign eligible[0] = reaching[0] & msg_ready & {NUM_LINKS{cfg.run}};
   assign eligible[1] = reaching[1] & msg_ready & {NUM_LINKS{cfg.run}} & ~(send[0] ? pick[0] : '0);
+  assign eligible[2] = reaching[2] & msg_ready & {NUM_LINKS{cfg.run}} & ~(send[0] ? pick[0] : '0);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_pick
     bvx_rr_arbiter #(
@@ -125,20 +114,33 @@ module bvx_dsp_ctl
       .grant_index(pick_index[lane]),
       .grant_valid(pick_found[lane])
     );
-
-    // Drop a message that no link reaches, since a later message repairs a grant or flow status and
-    // holding it would block others
-    assign send[lane] = held_valid[lane] && pick_found[lane];
-    assign drop[lane] = held_valid[lane] && (reaching[lane] == '0) && cfg.run && drop_allowed[lane];
   end
+
+  // Let grants and permit messages take turns on their shared send while both can go
+  assign grant_wants  = held_valid[1] && pick_found[1];
+  assign permit_wants = held_valid[2] && pick_found[2];
+  assign send[0]      = held_valid[0] && pick_found[0];
+  assign send[1]      = grant_wants && (!permit_wants || !permit_turn);
+  assign send[2]      = permit_wants && (!grant_wants || permit_turn);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) permit_turn <= 1'b0;
+    else if (grant_wants && permit_wants) permit_turn <= !permit_turn;
+  end
+
+  // Drop a message that no link reaches, since a later message repairs a grant or flow status and
+  // holding it would block others. A permit message is dropped after DSP_HOLD_DOWN.
+  assign drop[0] = held_valid[0] && (reaching[0] == '0) && cfg.run;
+  assign drop[1] = held_valid[1] && (reaching[1] == '0) && cfg.run;
+  assign drop[2] = held_valid[2] && (reaching[2] == '0) && cfg.run && (permit_wait >= cfg.dsp_hold_down);
 
   // Steer each lane's message to its link
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
-    assign msg_valid[link] = (send[0] && pick[0][link]) || (send[1] && pick[1][link]);
-    assign message[link]   = (send[0] && pick[0][link]) ? held[0] : held[1];
+    assign msg_valid[link] = (send[0] && pick[0][link]) || (send[1] && pick[1][link]) || (send[2] && pick[2][link]);
+    assign message[link]   = (send[0] && pick[0][link]) ? held[0] : send[1] ? held[1] : held[2];
   end
 
-  assign message_sent    = send;
+  assign message_sent    = {send[1] || send[2], send[0]};
   assign message_dropped = drop;
 
 endmodule

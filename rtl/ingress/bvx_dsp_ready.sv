@@ -12,6 +12,7 @@ module bvx_dsp_ready
   input  logic                 permit_bound,
   input  logic [CLASS_W-1:0]   permit_bound_class,
   output logic [NUM_MCQS-1:0]  permit_wanted,
+  output logic [NUM_MCQS-1:0]  permit_pending,
   bvx_token_if.sink            token,
   bvx_service_if.source        service,
   bvx_service_done_if.sink     service_done
@@ -53,7 +54,6 @@ module bvx_dsp_ready
   logic [NUM_MCQS-1:0]                 multicast_open;
   logic [NUM_MCQS-1:0]                 multicast_active;
   logic [NUM_MCQS-1:0]                 multicast_allowed;
-  logic [NUM_MCQS-1:0]                 permit_pending;
 
   // Link RAM
   logic                 link_write;

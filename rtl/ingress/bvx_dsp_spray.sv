@@ -18,6 +18,10 @@ module bvx_dsp_spray
   output logic [CLASS_W-1:0]    bind_class,
   output logic [SEQ_W-1:0]      bind_packet_seq,
   output logic [ADAPTER_W:0]    bind_members,
+  output logic [NUM_ADAPTERS-1:0] bind_adapters,
+  output logic                  permit_last_valid,
+  output logic [CLASS_W-1:0]    permit_last_class,
+  input  logic [NUM_CLASSES-1:0] permit_cut,
   input  logic [NUM_LINKS-1:0]  cell_ready,
   output logic [NUM_LINKS-1:0]  cell_valid,
   output cell_header_t          header,
@@ -91,6 +95,10 @@ module bvx_dsp_spray
   logic [ADAPTER_W-1:0]                  numbered_adapter;
   deficit_t [NUM_LINKS-1:0]              deficit;
   logic                                  out_permit;
+  logic                                  out_lossless;
+  logic                                  first_sent;
+  logic                                  cut_now;
+  logic [NUM_ADAPTERS-1:0]               stage_adapters;
   logic                                  bind_stage;
   logic                                  stage_sent;
   logic [CLASS_W-1:0]                    stage_class;
@@ -236,6 +244,7 @@ module bvx_dsp_spray
       out_required       <= fifo_out.info.multicast ? cell_adapters & cfg.active_adapters : '0;
       out_adapter        <= fifo_out.info.dst_adapter;
       out_permit         <= fifo_out.info.multicast && fifo_out.info.first && permit_classes[fifo_out.info.tclass];
+      out_lossless       <= fifo_out.info.multicast && permit_classes[fifo_out.info.tclass];
       out_cost           <= wire_bytes(fifo_out.info.length);
     end else if (out_renumber) begin
       header.seq        <= '0;
@@ -283,8 +292,9 @@ module bvx_dsp_spray
   assign uncovered         = out_valid && out_multicast && (reaching == '0);
   assign drop_now          = uncovered && !dropping && (hold_count >= cfg.dsp_hold_down);
   assign out_flushed       = flushed[out_adapter];
-  assign discard           = out_valid && !restart && (out_multicast ? (dropping || drop_now) : out_flushed);
-  assign multicast_dropped = drop_now && !restart;
+  assign cut_now           = out_lossless && permit_cut[header.tclass];
+  assign discard           = out_valid && !restart && (out_multicast ? (dropping || drop_now || cut_now) : out_flushed);
+  assign multicast_dropped = drop_now && !cut_now && !restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -328,6 +338,7 @@ module bvx_dsp_spray
       stage_sent       <= send;
       stage_class      <= header.tclass;
       stage_packet_seq <= header.packet_seq;
+      stage_adapters   <= out_required;
     end
 
     // Add the group counts as a tree
@@ -340,7 +351,26 @@ module bvx_dsp_spray
       bind_class      <= stage_class;
       bind_packet_seq <= stage_packet_seq;
       bind_members    <= stage_sent ? partial[0] : '0;
+      bind_adapters   <= stage_sent ? stage_adapters : '0;
     end
+  end
+
+  // Report the last cell of a permit packet a cycle after it leaves, which can be a cycle before
+  // the bind of a packet of one or two cells. A packet whose first cell was dropped binds with no
+  // members and returns its permit at once, so its last cell is not reported.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      permit_last_valid <= 1'b0;
+      first_sent        <= 1'b0;
+    end else begin
+      permit_last_valid <= out_valid && out_lossless && header.last && (send || discard)
+                           && (out_permit ? send : first_sent);
+      if (out_valid && out_permit && (send || discard)) first_sent <= send;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid && header.last) permit_last_class <= header.tclass;
   end
 
   // Refill only the links that could take this cell, so a busy or masked link banks no credit

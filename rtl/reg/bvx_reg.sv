@@ -2,6 +2,8 @@
 
 module bvx_reg
   import bvx_pkg::*;
+  import bvx_ecs_pkg::SLOTS_W;
+  import bvx_ecs_pkg::packet_slots;
 (
   input  logic                         clk,
   input  logic                         rst_n,
@@ -38,6 +40,7 @@ module bvx_reg
   input  ecs_events_t                  ecs_events,
   input  eps_events_t                  eps_events,
   input  mcp_events_t                  mcp_events,
+  input  mcp_status_t                  mcp_status,
   input  host_tap_t                    hrx_tap,
   input  host_tap_t                    htx_tap,
   input  logic [ECOUNT_W-1:0]          egress_slots,
@@ -46,7 +49,7 @@ module bvx_reg
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned GLOBAL_COUNTERS = 47;
+  localparam int unsigned GLOBAL_COUNTERS = 50;
   localparam int unsigned LINK_COUNTERS = 11;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
@@ -92,6 +95,10 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_SOURCE = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] ADDR_ECS_LINK_THROTTLE = 16'h01D0;
   localparam logic [APB_ADDR_W-1:0] ADDR_MC_PERMIT = 16'h01D4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MCP_SOURCE_TIMES = 16'h01D8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MCP_HOME_LEASE = 16'h01DC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MCP_FREE = 16'h01E0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MCP_STATUS = 16'h01E4;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_STRICT = 16'h00A4;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT0 = 16'h00A8;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPS_WEIGHT1 = 16'h00AC;
@@ -125,7 +132,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_ING_OCCUPANCY = 16'h00D8;
   localparam logic [APB_ADDR_W-1:0] ADDR_ING_HIGH_WATER = 16'h00DC;
 
-  localparam int unsigned IRQ_BITS = 11;
+  localparam int unsigned IRQ_BITS = 12;
   localparam int unsigned CAUSE_W = $clog2(IRQ_BITS);
 
   // Initialization
@@ -191,7 +198,9 @@ module bvx_reg
   logic [NUM_ADAPTERS-1:0][12:0] ecs_source;
   logic                     ecs_source_selected;
   logic [12:0]              ecs_link_throttle;
-  logic [19:0]              mc_permit;
+  logic [20:0]              mc_permit;
+  logic [31:0]              mcp_source_times;
+  logic [15:0]              mcp_home_lease;
   logic [7:0]               eps_strict;
   logic [1:0][31:0]         eps_class_weight;
   logic [ECOUNT_W-1:0]      eoq_mc_drop;
@@ -317,7 +326,9 @@ module bvx_reg
       ecs_port_rate       <= '0;
       ecs_source          <= '0;
       ecs_link_throttle   <= 13'h0101;
-      mc_permit           <= 20'h4_0000;
+      mc_permit           <= 21'h04_0000;
+      mcp_source_times    <= 32'h0180_4040;
+      mcp_home_lease      <= 16'h0240;
       eps_strict          <= '0;
       eps_class_weight    <= {2{32'h0101_0101}};
       eoq_mc_drop         <= ECOUNT_W'(EGR_SLOTS);
@@ -401,7 +412,9 @@ module bvx_reg
         ADDR_ECS_PORT_RATE + 16'h8: ecs_port_rate[2] <= pwdata[27:0] & 28'hfff_0fff;
         ADDR_ECS_PORT_RATE + 16'hC: ecs_port_rate[3] <= pwdata[27:0] & 28'hfff_0fff;
         ADDR_ECS_LINK_THROTTLE: ecs_link_throttle <= pwdata[12:0] & 13'h1f1f;
-        ADDR_MC_PERMIT: mc_permit <= pwdata[19:0] & 20'hf_7f01;
+        ADDR_MC_PERMIT: mc_permit <= pwdata[20:0] & 21'h1f_7f01;
+        ADDR_MCP_SOURCE_TIMES: mcp_source_times <= pwdata;
+        ADDR_MCP_HOME_LEASE: mcp_home_lease <= pwdata[15:0];
         ADDR_EPS_STRICT: eps_strict <= pwdata[7:0];
         ADDR_EPS_WEIGHT0: eps_class_weight[0] <= pwdata;
         ADDR_EPS_WEIGHT1: eps_class_weight[1] <= pwdata;
@@ -423,6 +436,42 @@ module bvx_reg
   end
 
   // Collect interrupt events
+  // Check the permit pool against the egress buffer, with the enable delayed alongside
+  localparam int unsigned POOL_LIMIT = EGR_SLOTS / 2;
+
+  logic [CLASS_W:0]           lossless_count;
+  logic [7:0]                 permit_packets;
+  logic [SLOTS_W-1:0]         packet_cells;
+  logic [SLOTS_W-1:0]         pool_slots;
+  logic [1:0]                 permit_asked;
+  logic                       permit_on;
+  logic                       permit_refused;
+
+  always_comb begin
+    lossless_count = '0;
+    for (int index = 0; index < NUM_CLASSES; index++) begin
+      lossless_count = lossless_count + (CLASS_W + 1)'(lossless[index]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      permit_packets <= '0;
+      packet_cells   <= '0;
+      pool_slots     <= '0;
+      permit_asked   <= '0;
+      permit_on      <= 1'b0;
+      permit_refused <= 1'b0;
+    end else begin
+      permit_packets <= 8'(mc_permit[19:16]) * 8'(lossless_count);
+      packet_cells   <= packet_slots(max_packet, cell_size_e'(cell_size_code));
+      pool_slots     <= SLOTS_W'(permit_packets) * packet_cells;
+      permit_asked   <= {permit_asked[0], mc_permit[0]};
+      permit_on      <= permit_asked[1] && (pool_slots <= SLOTS_W'(POOL_LIMIT));
+      permit_refused <= permit_asked[1] && (pool_slots > SLOTS_W'(POOL_LIMIT));
+    end
+  end
+
   assign irq_event[0] = (hlt_events.link_down != '0);
   assign irq_event[1] = (hlt_events.link_up != '0);
   assign irq_event[2] = (hrx_events.drop_length || hrx_events.drop_port || hrx_events.drop_class
@@ -436,6 +485,7 @@ module bvx_reg
   assign irq_event[8] = vca_events.credit_clamped;
   assign irq_event[9] = rst_events.restart_new;
   assign irq_event[10] = dsp_events.flush;
+  assign irq_event[11] = permit_refused;
 
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
@@ -544,6 +594,9 @@ module bvx_reg
     counter_event[44] = vca_events.echo_wait;
     counter_event[45] = vca_events.flush_charged;
     counter_event[46] = vca_events.queue_restarted;
+    counter_event[47] = mcp_events.expired;
+    counter_event[48] = mcp_events.taken_back;
+    counter_event[49] = mcp_events.cut;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -756,6 +809,10 @@ module bvx_reg
       ADDR_ECS_PORT_RATE + 16'hC: read_data_next = {4'd0, ecs_port_rate[3]};
       ADDR_ECS_LINK_THROTTLE: read_data_next = 32'(ecs_link_throttle);
       ADDR_MC_PERMIT: read_data_next = 32'(mc_permit);
+      ADDR_MCP_SOURCE_TIMES: read_data_next = mcp_source_times;
+      ADDR_MCP_HOME_LEASE: read_data_next = {16'd0, mcp_home_lease};
+      ADDR_MCP_FREE: read_data_next = 32'(mcp_status.free);
+      ADDR_MCP_STATUS: read_data_next = {2'd0, pool_slots[13:0], 13'd0, mcp_status.reset_wait, permit_refused, permit_on};
       ADDR_EPS_STRICT: read_data_next = {24'd0, eps_strict};
       ADDR_EPS_WEIGHT0: read_data_next = eps_class_weight[0];
       ADDR_EPS_WEIGHT1: read_data_next = eps_class_weight[1];
@@ -874,9 +931,14 @@ module bvx_reg
     cfg.eps_class_strict       = eps_strict;
     cfg.eps_class_weight       = eps_class_weight;
     cfg.eoq_mc_drop_threshold  = eoq_mc_drop;
-    cfg.mc_permit_enable       = mc_permit[0];
+    cfg.mc_permit_enable       = permit_on;
     cfg.mc_permit_home         = mc_permit[8+:ADAPTER_W];
     cfg.mc_permit_pool         = mc_permit[19:16];
+    cfg.mc_permit_no_wait      = mc_permit[20];
+    cfg.mcp_unbound_hold       = mcp_source_times[7:0];
+    cfg.mcp_send_limit         = mcp_source_times[15:8];
+    cfg.mcp_lease              = mcp_source_times[31:16];
+    cfg.mcp_home_lease         = mcp_home_lease;
     cfg.eoq_mc_congestion_threshold = eoq_mc_congestion;
   end
 

@@ -82,6 +82,7 @@ module bvx_top
   ecs_events_t                  ecs_events;
   eps_events_t                  eps_events;
   mcp_events_t                  mcp_events;
+  mcp_status_t                  mcp_status;
   host_tap_t                    hrx_tap;
   logic [NUM_MC_GROUPS-1:0]     mc_group_valid;
   host_tap_t                    htx_tap;
@@ -328,6 +329,7 @@ module bvx_top
       .ecs_events(ecs_events),
       .eps_events(eps_events),
       .mcp_events(mcp_events),
+      .mcp_status(mcp_status),
       .hrx_tap(hrx_tap),
       .htx_tap(htx_tap),
       .egress_slots(egress_status.total_slots),
@@ -473,7 +475,10 @@ module bvx_top
       .done(mc_done),
       .message_in(permit_in),
       .message_out(permit_message),
-      .events(mcp_events)
+      .flush(unreachable_flush),
+      .peer_reset(peer_reset_dsp),
+      .events(mcp_events),
+      .status(mcp_status)
   );
 
   // Restart handshake
