@@ -214,6 +214,7 @@ module tb_dsp;
   int           messages_seen;
   int           grants_seen;
   int           permits_seen;
+  int           permit_peer;
   int           message_events;
 
   // Cell and packet events against what the links carried, over one test
@@ -605,7 +606,7 @@ module tb_dsp;
   task automatic new_message(int source);
     peer_message_t message;
     int            peer;
-    peer = $urandom_range(0, NUM_ADAPTERS - 1);
+    peer = (source == 2 && permit_peer >= 0) ? permit_peer : $urandom_range(0, NUM_ADAPTERS - 1);
     message = '0;
     message.peer = ADAPTER_W'(peer);
     message.message.msg_type = (source == 2) ? MSG_PERMIT_GIVE : (source == 1) ? MSG_GRANT : MSG_FLOW_STATUS;
@@ -679,6 +680,7 @@ module tb_dsp;
       end
       permit.available[tclass] <= !permit_model_on || (permits_free[tclass] > 0);
     end
+    permit.cut <= '0;
 
     // Buffer manager: request intake and cell stream
     service.ready <= ($urandom_range(0, 99) < service_ready_percent) && (stream.size() < STREAM_LIMIT);
@@ -780,6 +782,7 @@ module tb_dsp;
     refill_packets = 0;
     message_percent = 0;
     permit_percent = 0;
+    permit_peer = -1;
     link_ready_percent = 100;
     service_ready_percent = 100;
     icell_valid_percent = 100;
@@ -837,6 +840,7 @@ module tb_dsp;
     link_ready_percent = 100;
     message_percent = 0;
     permit_percent = 0;
+    permit_peer = -1;
     links_flap = 0;
     messages_may_drop = 0;
     initial_packets = 4;
@@ -1352,6 +1356,35 @@ module tb_dsp;
     finish_test("permit messages beside grants", failures_before);
   endtask
 
+  // A permit message that waits for an unreachable peer holds up no grant
+  task automatic test_permit_unreachable();
+    int failures_before;
+    int grants_before;
+    int permits_before;
+    failures_before = failures;
+    defaults();
+    base_adapters = {NUM_LINKS{{NUM_ADAPTERS / 2{2'b01}}}};
+    cfg.dsp_hold_down = 20'd4000;
+    permit_peer = 1;
+    message_percent = 50;
+    permit_percent = 100;
+    run_cycles(200);
+    permit_percent = 0;
+    grants_before = grants_seen;
+    permits_before = permits_seen;
+    run_cycles(2_000);
+    $display("[%0d] unreachable permit messages: %0d grants and %0d permit messages in 2000 cycles", cycle,
+             grants_seen - grants_before, permits_seen - permits_before);
+    check(grants_seen - grants_before > 300, $sformatf(
+          "unreachable permit messages: %0d grants in 2000 cycles", grants_seen - grants_before));
+    check(permits_seen == permits_before, "unreachable permit messages: a permit message left");
+    foreach (message_pending[id]) begin
+      if (message_peer[id] % 2 == 1) message_pending.delete(id);
+    end
+    drain("unreachable permit messages");
+    finish_test("permit messages to an unreachable peer", failures_before);
+  endtask
+
   // Messages to unreachable peers are dropped, the others arrive once
   task automatic test_unreachable();
     int failures_before;
@@ -1636,6 +1669,7 @@ module tb_dsp;
     token.valid = 1'b0;
     service_done.valid = 1'b0;
     icell.valid = 1'b0;
+    permit.cut = '0;
     status_in.valid = 1'b0;
     grant_in.valid = 1'b0;
     permit_in.valid = 1'b0;
@@ -1687,6 +1721,7 @@ module tb_dsp;
     messages_seen = 0;
     test_message_rate();
     test_permit_messages();
+    test_permit_unreachable();
     test_reset();
 
     $display("%0d checks, %0d failures", checks, failures);

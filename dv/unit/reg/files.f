@@ -1,3 +1,4 @@
+rtl/egress/bvx_ecs_pkg.sv
 rtl/reg/bvx_reg_groups.sv
 rtl/reg/bvx_reg_stats.sv
 rtl/reg/bvx_reg.sv

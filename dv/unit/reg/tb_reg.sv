@@ -23,6 +23,7 @@ module tb_reg;
   logic [NUM_MC_GROUPS-1:0]    mc_group_valid;
   host_tap_t                   htx_tap;
   logic [ECOUNT_W-1:0]         egress_slots;
+  mcp_status_t                 mcp_status;
   logic [ICOUNT_W-1:0]         ingress_slots;
   longint unsigned             expected_packets[2][NUM_EQUEUES];
   longint unsigned             expected_bytes[2][NUM_EQUEUES];
@@ -109,7 +110,8 @@ module tb_reg;
       .egress_slots(egress_slots),
       .ingress_slots(ingress_slots),
       .eps_events('0),
-      .mcp_events('0)
+      .mcp_events('0),
+      .mcp_status(mcp_status)
   );
 
   always #1 clk = ~clk;
@@ -333,7 +335,7 @@ module tb_reg;
       '{16'h00A4, 32'h00000000, 32'h000000ff},
       '{16'h00A8, 32'h01010101, 32'hffffffff},
       '{16'h00AC, 32'h01010101, 32'hffffffff},
-      '{16'h00C4, 32'h00000000, 32'h000007ff},
+      '{16'h00C4, 32'h00000000, 32'h00000fff},
       '{16'h0100, 32'h00000000, 32'hffffffff},
       '{16'h0104, 32'h00000000, 32'hffffffff},
       '{16'h0108, 32'h00000000, 32'hffffffff},
@@ -347,7 +349,9 @@ module tb_reg;
       '{16'h01C8, 32'h00000000, 32'h0fff0fff},
       '{16'h01CC, 32'h00000000, 32'h0fff0fff},
       '{16'h01D0, 32'h00000101, 32'h00001f1f},
-      '{16'h01D4, 32'h00040000, 32'h000f7f01}
+      '{16'h01D4, 32'h00040000, 32'h001f7f01},
+      '{16'h01D8, 32'h01804040, 32'hffffffff},
+      '{16'h01DC, 32'h00000240, 32'h0000ffff}
   };
 
   initial begin
@@ -377,6 +381,7 @@ module tb_reg;
     htx_tap = '0;
     egress_slots = '0;
     ingress_slots = '0;
+    mcp_status = '0;
     mc_adapter_table.read = 1'b0;
     mc_adapter_table.address = '0;
     mc_lane_table.read = 1'b0;
@@ -574,6 +579,36 @@ module tb_reg;
     @(posedge clk);
     check("group 5 invalid after an empty write", 32'(mc_group_valid[5]), 32'd0);
     check("group 618 still valid", 32'(mc_group_valid[618]), 32'd1);
+
+    // Permit pool check, free counts and status
+    $display("test: permit pool check");
+    apb_write(16'h01D4, 32'h0, error);
+    apb_write(16'h0018, 32'hff, error);
+    apb_write(16'h0010, 32'h2400_0086, error);
+    mcp_status.free = 32'h7654_3210;
+    mcp_status.reset_wait = 1'b1;
+    apb_write(16'h00C0, 32'hfff, error);
+    apb_read(16'h01E0, data, error);
+    check("MCP_FREE", data, 32'h7654_3210);
+    apb_write(16'h01D4, 32'h0004_0001, error);
+    repeat (4) @(posedge clk);
+    check("permits on with a pool of 1,152 slots", 32'(cfg.mc_permit_enable), 32'd1);
+    apb_read(16'h01E4, data, error);
+    check("MCP_STATUS on", data, 32'h0480_0005);
+    apb_write(16'h01D4, 32'h000f_0001, error);
+    repeat (4) @(posedge clk);
+    check("permits off with a pool of 4,320 slots", 32'(cfg.mc_permit_enable), 32'd0);
+    apb_read(16'h01E4, data, error);
+    check("MCP_STATUS refused", data, 32'h10e0_0006);
+    apb_read(16'h00C0, data, error);
+    check("IRQ_STATUS permit refused", data, 32'h800);
+    apb_write(16'h0018, 32'h0f, error);
+    repeat (4) @(posedge clk);
+    check("permits on with fewer lossless classes", 32'(cfg.mc_permit_enable), 32'd1);
+    apb_write(16'h01D4, 32'h0, error);
+    apb_write(16'h0018, 32'h0, error);
+    apb_write(16'h00C0, 32'hfff, error);
+    mcp_status = '0;
 
     // Counters and interrupts
     $display("test: counters and interrupts");
