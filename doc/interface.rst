@@ -1623,8 +1623,8 @@ least two cycles after it.
      - Lossless multicast packets of this adapter whose send limit ended before their last
        cell left
 
-Several permit events of one tick reach ``MCP_EXPIRED`` and ``MCP_TAKEN_BACK`` one per
-cycle, so such a count can follow its event by up to 256 cycles.
+Several permit events of one tick reach ``MCP_EXPIRED``, ``MCP_TAKEN_BACK`` and
+``MCP_CUTS`` one per cycle, so such a count can follow its event by up to 256 cycles.
 
 .. list-table:: Link counters at 0x1100 + 0x40 x link + 4 x index
    :header-rows: 1
