@@ -1364,7 +1364,7 @@ module tb_dsp;
     failures_before = failures;
     defaults();
     base_adapters = {NUM_LINKS{{NUM_ADAPTERS / 2{2'b01}}}};
-    cfg.dsp_hold_down = 20'd4000;
+    cfg.dsp_hold_down = 20'd400;
     permit_peer = 1;
     message_percent = 50;
     permit_percent = 100;
@@ -1378,6 +1378,10 @@ module tb_dsp;
     check(grants_seen - grants_before > 300, $sformatf(
           "unreachable permit messages: %0d grants in 2000 cycles", grants_seen - grants_before));
     check(permits_seen == permits_before, "unreachable permit messages: a permit message left");
+
+    // Let every held permit message reach its hold-down while the peer is still unreachable
+    message_percent = 0;
+    run_cycles(2_500);
     foreach (message_pending[id]) begin
       if (message_peer[id] % 2 == 1) message_pending.delete(id);
     end

@@ -608,6 +608,7 @@ module tb_reg;
     apb_write(16'h01D4, 32'h0, error);
     apb_write(16'h0018, 32'h0, error);
     apb_write(16'h00C0, 32'hfff, error);
+    apb_write(16'h00C8, 32'h8000_0000, error);
     mcp_status = '0;
 
     // Counters and interrupts

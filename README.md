@@ -100,7 +100,12 @@ checked against zlib's `crc32` on every link.
   packet only with a permit from a pool per class held by one home adapter, every member
   of the group reports the packet done when reassembly completes or drops it, and every
   egress keeps one maximum packet per permit out of the room for unicast, so 127 sources of
-  9,216-byte lossless multicast into one adapter all complete (mc_incast_127).
+  9,216-byte lossless multicast into one adapter all complete (mc_incast_127). Permits are
+  numbered with a generation, and they come back by themselves after a lost ask, give,
+  done report or free, a lost packet, a peer reset or a flush, through an unbound hold, a
+  send limit and a lease at the source and a home lease at the home. A pool that does not
+  fit half the egress buffer is refused with an interrupt, and permit messages wait for an
+  unreachable peer on a lane of their own in the dispatcher.
 - Sixteen fabric links with HEC delineation, CRC-32, control-cell packing, idle refresh and
   link flow control both ways. The health monitor takes a link out on loss of block lock,
   on an error rate over a threshold or when reachability ages out, returns it after a clean
@@ -255,7 +260,7 @@ does not exist in this release.
 | loop_256_cell128_128 misses 400 Gb/s | 128 adapters with four 100G ports and eight classes, 256-byte packets and 128-byte cells reach 392.0 Gb/s at host receive and 392.7 Gb/s at host transmit (395.3 and 394.6 in the previous release; the extra issue stage of credit accounting and the first-beat admission came in between, and which one costs the difference was not measured). The limit is the rate at which the credit scheduler works through flow statuses and grants. Listed in dv/known_failures.txt. |
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | restart_multicast loses lossless multicast | New test: after the device's own reset in mid-traffic, lossless multicast packets that the device sends to its own group (source adapter 2 to its own lanes) are missing or overtaken, so this is a data-loss bug. It passed with seed 1 on the tree before this release's dispatcher, reorder and credit accounting changes were merged, and it fails with seed 2 also with credit accounting taken back to its earlier version, so the fault depends on timing. The cause has not been found. Listed in dv/known_failures.txt. |
-| Lossless multicast permit limits | A lost permit message (ask, give, done or free) takes a permit out of the pool or keeps it bound, and only disabling and enabling the permits on every adapter recovers it. Peer reset and unreachable flush release no permit. A packet none of whose cells reaches reassembly is never reported done, so its permit stays bound. Nothing checks that the pool (T x lossless classes x cells of one maximum packet) fits the egress buffer. Permit messages toward a peer that no link reaches wait on the grant lane of the dispatcher for up to `DSP_HOLD_DOWN` and hold the grants behind them. The reference model's peers never repeat an ask. |
+| Lossless multicast permit limits | The recovery rules are safe only with the permit times set as doc/protocol.rst (Permit times) requires, which the hardware does not check. A packet stalled for longer than its unbound hold and send limit is cut, which drops a lossless packet (counted in `MCP_CUTS`). The permit unit sees peer resets through the dispatcher's request, so a peer reset that reaches the dispatcher late, after `RESTART_LIMIT`, releases nothing early, and the leases recover those permits. A stray `GIVE` that finds both slots and the spare register of its class taken is dropped, and the home lease recovers it. The recovery rules (leases, take-back, send limit, release at peer reset and flush, reset wait) are tested in the permit unit's testbench only. The reference model follows the permit number and generation of `GIVE` and `FREE` but none of the recovery rules, and its peers never repeat an ask. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
 | Reference model | Adding one field to a tally structure of the C model changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL, which points to undefined behaviour in the model that AddressSanitizer did not find. A check of VCA_AGED against the model was withdrawn after it read 69 against 53 in one run, and the cause was not found. |
