@@ -114,6 +114,12 @@ TOP_FIRST := \
   incast_fairness
 TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 
+# Throughput tests, run by make perf with several seeds
+PERF_TESTS := $(filter tput_% loop_%,$(TOP_TESTS))
+PERF_TESTS := $(filter-out loop_skew_lossless loop_seq_wrap loop_incast_120,$(PERF_TESTS))
+PERF_SEEDS ?= 1 2 3
+PERF_JOBS  ?= 2
+
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)
 TOP_H     := $(wildcard dv/cmodel/*.h)
@@ -125,7 +131,7 @@ TOP_VFLAGS := -Irtl --binary --timing --assert --x-assign unique --x-initial uni
               -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 -j $(JOBS) \
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: top-test top-build
+.PHONY: top-test top-build perf
 
 # A testbench that does not build fails every test
 top-test:
@@ -159,6 +165,9 @@ top-test:
 	 [ $$unknown -eq 0 ]
 
 top-build: $(TOP_BIN)
+
+perf: $(TOP_BIN)
+	dv/perf.sh $(TOP_BIN) $(TOP_DIR)/perf $(PERF_JOBS) "$(PERF_SEEDS)" $(PERF_TESTS)
 
 $(MODEL_LIB): $(TOP_C) $(TOP_H)
 	@mkdir -p $(TOP_DIR)/model

@@ -285,6 +285,7 @@ struct test {
   double control_loss;
   double corrupt;
   int measure;
+  int steady;
   int incast;
   int link_faults;
   int seq_start;

@@ -3,6 +3,7 @@
 #include <string.h>
 
 #include "bvx_env.h"
+#include "bvx_perf.h"
 
 /* Settings shared by every test unless it changes them */
 static void defaults(test_t *t) {
@@ -403,38 +404,36 @@ static void throughput(test_t *t, int size) {
   t->finish = throughput_finish;
 }
 
-static int plane_down_finish(test_t *t) { return throughput_finish(t) | plane_drained(); }
+/* Throughput in steady state, sized by perf_plan once the setup is complete */
+static void steady_throughput(test_t *t, int size) {
+  throughput(t, size);
+  t->measure = 0;
+  t->steady = 1;
+  t->finish = perf_finish;
+}
+
+static int rate_finish(test_t *t) { return t->steady ? perf_finish(t) : throughput_finish(t); }
+
+static int plane_down_finish(test_t *t) { return rate_finish(t) | plane_drained(); }
 
 static void tput_1500_plane_down(test_t *t) {
-  throughput(t, 1500);
+  steady_throughput(t, 1500);
   t->step = plane_disable_events;
   t->finish = plane_down_finish;
 }
 
-static void tput_256(test_t *t) { throughput(t, 256); }
-static void tput_257(test_t *t) { throughput(t, 257); }
-static void tput_281(test_t *t) { throughput(t, 281); }
-static void tput_282(test_t *t) { throughput(t, 282); }
-static void tput_512(test_t *t) { throughput(t, 512); }
-static void tput_1500(test_t *t) { throughput(t, 1500); }
-static void tput_9216(test_t *t) { throughput(t, 9216); }
-
-static int one_beat_finish(test_t *t) {
-  uint64_t cycles = env.window_start;
-  double rx = cycles ? (double)env.window_packets[0] / cycles : 0.0;
-  double tx = cycles ? (double)env.window_packets[1] / cycles : 0.0;
-  int ok = rx >= 0.99 && tx >= 0.99;
-  printf("make top-test %s: 64-byte packets, host receive %.3f packets per cycle delivered, host transmit %.3f "
-         "packets per cycle, target 1 packet per cycle, over %llu cycles: %s\n",
-         t->name, rx, tx, (unsigned long long)cycles, ok ? "met" : "missed");
-  return !ok;
-}
+static void tput_256(test_t *t) { steady_throughput(t, 256); }
+static void tput_257(test_t *t) { steady_throughput(t, 257); }
+static void tput_281(test_t *t) { steady_throughput(t, 281); }
+static void tput_282(test_t *t) { steady_throughput(t, 282); }
+static void tput_512(test_t *t) { steady_throughput(t, 512); }
+static void tput_1500(test_t *t) { steady_throughput(t, 1500); }
+static void tput_9216(test_t *t) { steady_throughput(t, 9216); }
 
 static void tput_one_beat(test_t *t) {
-  throughput(t, 64);
+  steady_throughput(t, 64);
   t->host_load = 1.2;
   t->peer_load = 1.2;
-  t->finish = one_beat_finish;
 }
 
 static void tput_one_beat_single_voq(test_t *t) {
@@ -917,7 +916,7 @@ static void long_loop(test_t *t) {
 }
 
 static void loop_throughput(test_t *t, int size, int adapters, int cell) {
-  throughput(t, size);
+  steady_throughput(t, size);
   long_loop(t);
   t->adapters = adapters;
   t->cell_size = cell;
@@ -925,9 +924,6 @@ static void loop_throughput(test_t *t, int size, int adapters, int cell) {
   t->breakout = 0x07;
   t->peer_breakout = 0x07;
   t->ports_per_peer = 4;
-
-  /* Measure 9216-byte packets over twice the window, since one packet is 0.65% of a 15,000-cycle window */
-  if (size == MAX_PACKET) t->traffic_cycles = 60000;
 }
 
 static void loop_256_cell128_16(test_t *t) { loop_throughput(t, 256, 16, 128); }
@@ -963,7 +959,7 @@ static void plane_fail_events(test_t *t) {
 }
 
 static int plane_fail_finish(test_t *t) {
-  int failed = throughput_finish(t);
+  int failed = rate_finish(t);
   uint32_t flushed = 0;
   if (env.model_device) return failed;
   for (int l = 0; l < NUM_LINKS; l++) {
@@ -1841,6 +1837,7 @@ test_t *test_find(const char *name) {
       void (*setup)(test_t *) = t->setup;
       defaults(t);
       setup(t);
+      if (t->steady) perf_plan(t);
       return t;
     }
   return NULL;

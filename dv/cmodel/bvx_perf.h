@@ -1,0 +1,10 @@
+/* Steady-state throughput */
+#ifndef BVX_PERF_H
+#define BVX_PERF_H
+
+#include "bvx_env.h"
+
+void perf_plan(test_t *t);
+int perf_finish(test_t *t);
+
+#endif
