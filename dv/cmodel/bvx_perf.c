@@ -21,12 +21,12 @@ enum {
 #define GBPS_PER_BYTE (8.0 * 0.533)
 #define TARGET_BYTES (400.0 / GBPS_PER_BYTE)
 
-/* Device counters of dropped packets and cells */
-static const int drop_counters[] = {CNT_HRX_DROP_LENGTH, CNT_HRX_DROP_PORT,    CNT_HRX_DROP_CLASS,
-                                    CNT_HRX_DROP_GROUP,  CNT_HRX_DROP_ERROR,   CNT_HRX_DROP_BUFFER,
-                                    CNT_IBM_DROP_VOQ,    CNT_IBM_DROP_CLASS,   CNT_IBM_DROP_HEADROOM,
-                                    CNT_DSP_MC_DROPS,    CNT_DSP_FLUSHES,      CNT_IBM_FLUSHED,
-                                    CNT_ERO_LATE,        CNT_ERO_SKIPPED,      CNT_ERO_PACKET_DROPS};
+/* Device counters of dropped packets and cells. ERO_SKIPPED is left out, because a rebase also skips numbers */
+static const int drop_counters[] = {CNT_HRX_DROP_LENGTH, CNT_HRX_DROP_PORT,     CNT_HRX_DROP_CLASS,
+                                    CNT_HRX_DROP_GROUP,  CNT_HRX_DROP_ERROR,    CNT_HRX_DROP_BUFFER,
+                                    CNT_IBM_DROP_VOQ,    CNT_IBM_DROP_CLASS,    CNT_IBM_DROP_HEADROOM,
+                                    CNT_DSP_MC_DROPS,    CNT_DSP_FLUSHES,       CNT_IBM_FLUSHED,
+                                    CNT_ERO_LATE,        CNT_ERO_PACKET_DROPS};
 #define DROP_COUNTERS ((int)(sizeof drop_counters / sizeof drop_counters[0]))
 
 typedef struct {
@@ -177,7 +177,11 @@ int perf_finish(test_t *t) {
   /* Drops, pause and growth of the ingress buffer in the window */
   uint64_t drops = b->peer_drops - a->peer_drops;
   if (!env.model_device)
-    for (int k = 0; k < DROP_COUNTERS; k++) drops += (uint32_t)(b->counters[k] - a->counters[k]);
+    for (int k = 0; k < DROP_COUNTERS; k++) {
+      uint32_t delta = b->counters[k] - a->counters[k];
+      if (delta) tb_note("counter %d rose by %u in the window", drop_counters[k], delta);
+      drops += delta;
+    }
   double growth = env.model_device ? 0.0 : occupancy_growth(p);
   int cells = (p->size + env.cfg.cell_size - 1) / env.cfg.cell_size;
   double slot_units = p->packets ? 1.0 / cells : (double)p->size / cells;
