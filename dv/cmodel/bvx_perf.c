@@ -138,20 +138,30 @@ static void perf_step(test_t *t) {
   }
 }
 
-/* Fit a line to the occupancy samples and give its rise over the window, in slots */
-static double occupancy_growth(const perf_t *p) {
-  double n = p->samples, sx = 0, sy = 0, sxx = 0, sxy = 0;
+/* Fit a line to the occupancy samples and give its rise over the window and the standard error of that rise */
+static void occupancy_growth(const perf_t *p, double *rise, double *spread) {
+  double n = p->samples, mean_x = 0, mean_y = 0, sxx = 0, sxy = 0, residual = 0;
+  *rise = 0.0;
+  *spread = 0.0;
+  if (p->samples < 3) return;
   for (int k = 0; k < p->samples; k++) {
-    double x = (double)k * p->interval;
-    double y = (double)(p->occupancy[k] & OCCUPANCY_MASK);
-    sx += x;
-    sy += y;
+    mean_x += (double)k * p->interval / n;
+    mean_y += (double)(p->occupancy[k] & OCCUPANCY_MASK) / n;
+  }
+  for (int k = 0; k < p->samples; k++) {
+    double x = (double)k * p->interval - mean_x;
+    double y = (double)(p->occupancy[k] & OCCUPANCY_MASK) - mean_y;
     sxx += x * x;
     sxy += x * y;
   }
-  double denominator = n * sxx - sx * sx;
-  if (p->samples < 2 || denominator <= 0) return 0.0;
-  return (n * sxy - sx * sy) / denominator * p->window;
+  double slope = sxy / sxx;
+  for (int k = 0; k < p->samples; k++) {
+    double x = (double)k * p->interval - mean_x;
+    double y = (double)(p->occupancy[k] & OCCUPANCY_MASK) - mean_y;
+    residual += (y - slope * x) * (y - slope * x);
+  }
+  *rise = slope * p->window;
+  *spread = sqrt(residual / (n - 2) / sxx) * p->window;
 }
 
 int perf_finish(test_t *t) {
@@ -182,23 +192,25 @@ int perf_finish(test_t *t) {
       if (delta) tb_note("counter %d rose by %u in the window", drop_counters[k], delta);
       drops += delta;
     }
-  double growth = env.model_device ? 0.0 : occupancy_growth(p);
+  /* Count the buffer as growing when its fitted rise exceeds the error budget by three standard errors */
+  double growth = 0.0, spread = 0.0;
+  if (!env.model_device) occupancy_growth(p, &growth, &spread);
   int cells = (p->size + env.cfg.cell_size - 1) / env.cfg.cell_size;
   double slot_units = p->packets ? 1.0 / cells : (double)p->size / cells;
-  double growth_limit = (p->edge + p->phase) / slot_units;
+  double growth_limit = (p->edge + p->phase) / slot_units + 3.0 * spread;
   int steady = growth <= growth_limit;
 
   int ok = rx >= floor && tx >= floor && !drops && !p->pause_cycles && steady;
   if (p->packets)
     printf("make top-test %s: %d-byte packets, host receive %.4f packets per cycle, host transmit %.4f packets per "
            "cycle, target 1 packet per cycle less %.2f%% (%.4f), window %d cycles after %d (%d ports, credit loop %d "
-           "cycles), ingress occupancy %+.0f slots (limit %.0f), %llu drops, %llu pause cycles: %s\n",
+           "cycles), ingress occupancy %+.1f slots (limit %.1f), %llu drops, %llu pause cycles: %s\n",
            t->name, p->size, rx, tx, 100.0 * p->error, floor, p->window, p->settle, p->ports, p->loop, growth,
            growth_limit, (unsigned long long)drops, (unsigned long long)p->pause_cycles, ok ? "met" : "missed");
   else
     printf("make top-test %s: %d-byte packets, host receive %.2f Gb/s, host transmit %.2f Gb/s, target %.1f Gb/s%s "
            "less %.2f%% (%.2f Gb/s), window %d cycles after %d (%d ports, credit loop %d cycles), ingress occupancy "
-           "%+.0f slots (limit %.0f), %llu drops, %llu pause cycles: %s\n",
+           "%+.1f slots (limit %.1f), %llu drops, %llu pause cycles: %s\n",
            t->name, p->size, rx * GBPS_PER_BYTE, tx * GBPS_PER_BYTE, p->target * GBPS_PER_BYTE,
            p->target < TARGET_BYTES ? " (host-bus bound, one packet segment per beat)" : "", 100.0 * p->error,
            floor * GBPS_PER_BYTE, p->window, p->settle, p->ports, p->loop, growth, growth_limit,
