@@ -180,7 +180,7 @@ or more, and are marked as such.
 | tput_9216 | 9,216 bytes | 400.8 Gb/s | 400.8 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 399.5 Gb/s | 400.0 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9989 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | missed |
-| tput_one_beat_single_voq | 64 bytes, one VOQ | 0.998 packets per cycle | 0.725 packets per cycle | 1 packet per cycle | previous rule, 15,000 cycles | missed by the previous rule, not run with the new one |
+| tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 0.7286 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | missed |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 402.4 Gb/s | 398.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 398.5 Gb/s | 399.2 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_1500_cell128_16 | 16 adapters, 128-byte cells | 399.5 Gb/s | 396.1 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
@@ -199,7 +199,7 @@ or more, and are marked as such.
 | loop_9216_cell256_128 | as above | 400.8 Gb/s | 407.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_1500_plane_down | one plane disabled under load | 402.1 Gb/s | 398.3 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_1500_plane_fail | one plane losing block lock under load | 404.2 Gb/s | 402.1 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_one_beat | 64 bytes | 0.999 packets per cycle | 0.993 packets per cycle | 1 packet per cycle | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
+| loop_one_beat | 64 bytes | 1.0000 packets per cycle | 0.9936 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 21,688 | missed |
 
 The other targets are measured over the second half of the traffic phase, as before.
 
@@ -285,7 +285,7 @@ does not exist in this release.
 
 | Issue | Reason |
 |---|---|
-| tput_one_beat_single_voq misses one packet per cycle | One VOQ of 64-byte packets now reaches 0.998 packets per cycle at host receive (0.933 before), because the buffer manager continues a queue without an idle cycle, applies credit top-ups and serves a lone queue without a packet bound. Host transmit stays at 0.725: the dispatcher sent all but one of the packets offered, so the limit is on the egress side for a single flow, most likely the grant rate of the credit scheduler for one flow, which has not been raised. Listed in dv/known_failures.txt. |
+| tput_one_beat_single_voq misses one packet per cycle | In the steady-state window with seed 1, one VOQ of 64-byte packets is taken at 1.0000 packets per cycle at host receive while ingress occupancy rises by 68 slots over the window, and host transmit reaches 0.7286 against 0.9999. The dispatcher sent all but one of the packets offered, so the limit is on the egress side for a single flow, most likely the grant rate of the credit scheduler for one flow, which has not been raised. Listed in dv/known_failures.txt. |
 | loop_256_cell128_128 misses 400 Gb/s | 128 adapters with four 100G ports and eight classes, 256-byte packets and 128-byte cells reach 392.0 Gb/s at host receive and 392.7 Gb/s at host transmit (395.3 and 394.6 in the previous release; the extra issue stage of credit accounting and the first-beat admission came in between, and which one costs the difference was not measured). The limit is the rate at which the credit scheduler works through flow statuses and grants. Listed in dv/known_failures.txt. |
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | restart_multicast loses lossless multicast | New test: after the device's own reset in mid-traffic, lossless multicast packets that the device sends to its own group (source adapter 2 to its own lanes) are missing or overtaken, so this is a data-loss bug. It passed with seed 1 on the tree before this release's dispatcher, reorder and credit accounting changes were merged, and it fails with seed 2 also with credit accounting taken back to its earlier version, so the fault depends on timing. The cause has not been found. Listed in dv/known_failures.txt. |
@@ -293,6 +293,7 @@ does not exist in this release.
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
 | Reference model | Adding one field to a tally structure of the C model changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL, which points to undefined behaviour in the model that AddressSanitizer did not find. A check of VCA_AGED against the model was withdrawn after it read 69 against 53 in one run, and the cause was not found. |
+| loop_one_beat misses 1 packet per cycle in steady state | With the 2 us credit loop, 64-byte packets reach 1.0000 packets per cycle at host receive and 0.9936 at host transmit with seed 1, against 0.9999. It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | tput_one_beat misses 1 packet per cycle in steady state | 64-byte packets over many VOQs reach 1.0000 packets per cycle at host receive and 0.9989 at host transmit with seed 1, against 0.9999 (1 less the 0.01% window error). It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run. `make test` and `make perf` run all of them, which adds much to CI time. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
