@@ -16,7 +16,7 @@ VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint test elab model unit top-test top-build perf synth mutants clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model unit top-test top-build perf regress synth mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -58,6 +58,10 @@ top-build:
 # Throughput tests with seeds 1 to 3, outside CI
 perf:
 	$(MAKE) --no-print-directory -f dv/top.mk BUILD=$(BUILD) perf
+
+# Random configurations beyond the CI seeds (SEEDS=N), outside CI
+regress:
+	$(MAKE) --no-print-directory -f dv/top.mk BUILD=$(BUILD) regress
 
 # Synthesis and slow-corner timing of every unit, outside CI
 synth:

@@ -114,6 +114,14 @@ TOP_FIRST := \
   incast_fairness
 TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 
+# Random configurations, one run per seed of the CI list, named test.seed
+RANDOM_SEEDS := $(shell sed -e 's/\#.*//' dv/tests/cases/random_seeds.txt)
+RANDOM_RUNS  := $(addprefix random_config.,$(RANDOM_SEEDS))
+TOP_RUNS     := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(RANDOM_RUNS) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
+SEEDS        ?= 20
+REGRESS_FROM ?= 1000
+REGRESS_JOBS ?= 2
+
 # Throughput tests, run by make perf with several seeds
 PERF_TESTS := $(filter tput_% loop_%,$(TOP_TESTS))
 PERF_TESTS := $(filter-out loop_skew_lossless loop_seq_wrap loop_incast_120,$(PERF_TESTS))
@@ -131,19 +139,21 @@ TOP_VFLAGS := -Irtl --binary --timing --assert --x-assign unique --x-initial uni
               -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 -j $(JOBS) \
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: top-test top-build perf
+.PHONY: top-test top-build perf regress
 
 # A testbench that does not build fails every test
 top-test:
 	@if ! $(MAKE) --no-print-directory -f dv/top.mk BUILD=$(BUILD) top-build; then \
 	  echo "0 passed, $(words $(TOP_TESTS)) failed"; exit 1; fi
-	@echo "== top-level tests: $(words $(TOP_TESTS)) tests, seed $(TOP_SEED), logs in $(TOP_DIR)"
+	@echo "== top-level tests: $(words $(TOP_TESTS)) tests with seed $(TOP_SEED) and $(words $(RANDOM_RUNS)) random configurations, logs in $(TOP_DIR)"
 	@rm -f $(TOP_DIR)/*.result
-	@printf '%s\n' $(TOP_ORDER) | xargs -P $(JOBS) -I{} bash -c '\
+	@printf '%s\n' $(TOP_RUNS) | xargs -P $(JOBS) -I{} bash -c '\
 	  start=$$(date +%s); \
-	  $(TOP_BIN) +test={} +seed=$(TOP_SEED) $(TOP_RUN_ARGS) $(TOP_ARGS) > $(TOP_DIR)/{}.log 2>&1; \
+	  test={}; seed=$(TOP_SEED); \
+	  case {} in *.*) test=$${test%%.*}; seed={}; seed=$${seed#*.};; esac; \
+	  $(TOP_BIN) +test=$$test +seed=$$seed $(TOP_RUN_ARGS) $(TOP_ARGS) > $(TOP_DIR)/{}.log 2>&1; \
 	  status=$$?; \
-	  if [ $$status -eq 0 ] && grep -q "^PASS {}:" $(TOP_DIR)/{}.log && ! grep -q "%Error" $(TOP_DIR)/{}.log; then \
+	  if [ $$status -eq 0 ] && grep -q "^PASS $$test:" $(TOP_DIR)/{}.log && ! grep -q "%Error" $(TOP_DIR)/{}.log; then \
 	    result=passed; else result=failed; fi; \
 	  echo $$result > $(TOP_DIR)/{}.result; \
 	  report="-- {} $$result in $$(( $$(date +%s) - start )) s"; \
@@ -155,7 +165,7 @@ top-test:
 	  fi; \
 	  printf "%s\n" "$$report"'
 	@passed=0; failed=0; unknown=0; \
-	 for t in $(TOP_TESTS); do \
+	 for t in $(TOP_TESTS) $(RANDOM_RUNS); do \
 	   if grep -q passed $(TOP_DIR)/$$t.result 2>/dev/null; then passed=$$((passed + 1)); continue; fi; \
 	   failed=$$((failed + 1)); \
 	   if grep -qE "^$$t[[:space:]]" dv/known_failures.txt 2>/dev/null; then echo "KNOWN FAILURE: $$t"; \
@@ -168,6 +178,9 @@ top-build: $(TOP_BIN)
 
 perf: $(TOP_BIN)
 	dv/perf.sh $(TOP_BIN) $(TOP_DIR)/perf $(PERF_JOBS) "$(PERF_SEEDS)" $(PERF_TESTS)
+
+regress: $(TOP_BIN)
+	dv/regress.sh $(TOP_BIN) $(TOP_DIR)/regress $(REGRESS_JOBS) $(REGRESS_FROM) $(SEEDS)
 
 $(MODEL_LIB): $(TOP_C) $(TOP_H)
 	@mkdir -p $(TOP_DIR)/model

@@ -176,7 +176,7 @@ static void configure(test_t *t) {
   config_t *c = &env.cfg;
   memset(c, 0, sizeof *c);
   c->adapters = t->adapters;
-  c->dut_id = t->adapters > 2 ? (t->adapters * 5) / 8 : 1;
+  c->dut_id = t->dut_id >= 0 ? t->dut_id : t->adapters > 2 ? (t->adapters * 5) / 8 : 1;
   c->cell_size = t->cell_size;
   c->credit_size = t->credit_size;
   c->num_classes = t->classes;
@@ -640,13 +640,15 @@ int bvx_tb_init(const char *name, int seed, int model_device, const char *cases,
   memset(&env, 0, sizeof env);
   env.trace_packet = trace;
   env.model_device = model_device;
+
+  /* Seed before the setup, because a random configuration draws its settings there */
+  rng_seed(&env.rng, (uint64_t)seed);
   env.test = test_find(name);
   if (!env.test) {
     printf("unknown test %s, known tests:\n", name);
     test_list();
     return 0;
   }
-  rng_seed(&env.rng, (uint64_t)seed);
   env.run_cycle = -1;
   env.flush_adapter = -1;
   configure(env.test);

@@ -261,6 +261,7 @@ typedef struct test test_t;
 struct test {
   const char *name;
   int adapters;
+  int dut_id;
   int cell_size;
   int credit_size;
   int classes;
@@ -590,6 +591,7 @@ void restart_multicast(test_t *t);
 void restart_peer_alone(test_t *t);
 void restart_stale_cell(test_t *t);
 void unreachable_flush(test_t *t);
+void random_config(test_t *t);
 test_t *test_find(const char *name);
 void test_list(void);
 double gbps(uint64_t bytes, uint64_t cycles);

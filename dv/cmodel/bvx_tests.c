@@ -8,6 +8,7 @@
 /* Settings shared by every test unless it changes them */
 static void defaults(test_t *t) {
   t->adapters = 2;
+  t->dut_id = -1;
   t->cell_size = 256;
   t->credit_size = 1024;
   t->classes = 8;
@@ -1828,6 +1829,7 @@ static test_t tests[] = {
     {.name = "restart_peer_alone", .setup = restart_peer_alone},
     {.name = "restart_stale_cell", .setup = restart_stale_cell},
     {.name = "unreachable_flush", .setup = unreachable_flush},
+    {.name = "random_config", .setup = random_config},
 };
 
 test_t *test_find(const char *name) {

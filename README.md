@@ -55,6 +55,7 @@ CI then runs `make mutants` on the unit tests that have just passed.
 | `make test` | Unit testbenches (dv/unit), then the top-level tests (dv/top.mk) |
 | `make elab` | Yosys reads the design and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make perf` | Every throughput test with seeds 1, 2 and 3, two at a time (`PERF_JOBS`), printing the lowest figure of each and failing on a miss that dv/known_failures.txt does not list (outside CI, which runs seed 1 in `make test`) |
+| `make regress SEEDS=N` | The random-configuration test with N seeds from 1000 on (`REGRESS_FROM`), two at a time (`REGRESS_JOBS`), failing on a failure that dv/known_failures.txt does not list (outside CI) |
 | `make model` | Murphi protocol models with rumur (outside CI) |
 | `make synth` | Yosys and OpenSTA, unit by unit, for ASAP7 at 533 MHz at the slow corner, with the RAMs on the platform macros (outside CI, needs `FLOW_HOME`) |
 | `make mutants` | Applies each deliberate RTL fault of dv/mutants/table.tsv to a copy of the tree and runs the test that must catch it |
@@ -280,6 +281,51 @@ The figures, the runs they come from and the failing paths are in doc/design.rst
 It times data pins only and leaves `rst_n` untimed, because reset is unbuffered before
 placement and its delay there would say nothing about the layout. Layout (`make pnr`)
 does not exist in this release.
+
+## Random configurations
+
+The test `random_config` draws from its seed every setting that software makes and the
+behavior of the plane models, then runs mixed traffic with the scoreboard, the counter checks
+and every bound checker on. It prints what it drew at the start, lines beginning with
+`random:`, so a failure reruns from its seed alone:
+
+```
+build/top/tb_top +test=random_config +seed=17 +verilator+rand+reset+2 +verilator+error+limit+10000
+```
+
+`make test` runs the seeds listed in dv/tests/cases/random_seeds.txt, each as a test named
+`random_config.<seed>`. A seed that fails is listed under that name in
+dv/known_failures.txt, and its drawn configuration is kept as
+dv/tests/cases/random_config.<seed>.txt. The draw (dv/cmodel/bvx_random.c) covers these
+settings.
+
+| Setting | Range drawn |
+|---|---|
+| Adapters and the device's own number | 2 to 16 (half the seeds), 17 to 64, or 65 to 128, and any number below that count |
+| Breakout | Any legal split tree for the device and for every peer, each enabled port kept with probability 0.85 (the first always), at most 512 ports in all |
+| Port map | Every enabled port in a shuffled global order, the rest invalid |
+| Cell size, credit size, classes, lossless mask | 128, 192 or 256 bytes, 512 to 4,096 bytes, 1 to 8 classes, any 8-bit mask |
+| `MAX_PACKET` | 9,216 bytes, or in three seeds of ten any value from the largest packet drawn up to 9,216 |
+| Active planes | Any non-empty subset, written to `LINK_ENABLE` and taken out of the plane models |
+| `ING_SCHED`, `ING_CLASS_WEIGHT` | Any strict class mask, unicast and multicast weights and burst 1 to 255, class weights 1 to 255 |
+| `ECS_SCHED`, quanta, `ECS_SOURCE` | Any strict port and class masks, quanta of 64 to 4,095 bytes, a third of the sources with their own quantum and a tenth strict |
+| `EPS_STRICT`, `EPS_CLASS_WEIGHT` | Any strict mask, weights 1 to 255 |
+| `ECS_PORT_RATE`, `ECS_OVERSPEED` | Zero, or in half the seeds 0.5 to 1 of each port's lanes, overspeed 16 to 32 |
+| Multicast | In six seeds of ten, 1 to 24 groups (never group 4095), 0 to 0.4 of device traffic and 0 to 0.3 of peer traffic |
+| Ingress admission and pause | XOFF 256 to 12,288 slots and XON down to a quarter of it, headroom 476 to 2,048, reserve 832 to 2,048, shared XOFF 64 to 1,024 above the reserve and shared XON 256 to 2,048 above that |
+| Credit accounting | `VCA_LIMIT` from `MAX_PACKET` plus a credit to 262,144, `VCA_STEP` 64 to 16,384, aging 256 to 65,535, refresh 1,024 to 32,768 cycles |
+| Credit scheduler thresholds | Flow quota from two credits to 65,535 bytes, queue threshold 256 to 4,096, slow 2,048 to 7,168 and stop above slow up to 8,000 slots |
+| Links and health | Idle interval 16 to 4,095, packing wait 1 to 63, link XOFF 40 to 56 and XON up to 8 above it, reachability time-out 0 or 8,192 to 262,144, return hold 256 to 8,192 cycles |
+| Reorder and reassembly | Skew time-out from the skew plus 1,024 to 8,192 cycles, reassembly time-out 65,536 to 1,048,575 |
+| Multicast backpressure | Refresh 100 to 1,000 cycles, expiry above refresh plus skew, congestion threshold 1,024 to 8,192 slots |
+| Traffic | Packets of 64 to 300, 64 to 1,500, up to 9,216 or near 9,216 bytes, loads of 0.05 to 1 of what the planes, the enabled ports and host transmit carry, loopback, host transmit ready 0.3 to 1, link ready 0.6 to 1, pause in, and in a fifth of the seeds bad host packets |
+| Plane models | Latency 20 to 533 cycles, skew up to 800 cycles (1.5 us), a sequence start anywhere, in a quarter of the seeds cell loss of 0.05% to 0.3% and control loss up to 2%, and in a fifth one link losing block lock for 1,000 to 5,000 cycles |
+
+Loss is drawn only where the outcome is defined: a lost cell drops its packet, a lost
+control message is repaired by the running totals, and a link fault discards the cells it
+cuts. The lossy admission limits (`ING_LIMITS` [15]), the egress multicast drop threshold and
+the lossless multicast permits stay at their reset values, because the scoreboard does not
+yet predict the drops they cause.
 
 ## Known issues
 
