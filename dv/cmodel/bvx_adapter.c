@@ -263,11 +263,7 @@ static void start_packet(adapter_t *a) {
     if (!a->mc_head[m]) a->mc_tail[m] = NULL;
     a->mc_rr = (m + 1) % MAX_CLASSES;
     a->mc_started[m] = env.now;
-    if (permit_needed(m)) {
-      a->permits[m]--;
-      a->current_tag[m] = a->permit_tag[m][0];
-      a->permit_tag[m][0] = a->permit_tag[m][1];
-    }
+    if (permit_needed(m)) a->permits[m]--;
     a->current_voq = NULL;
     memcpy(a->current_set, env.cfg.group[p->group].adapters, sizeof a->current_set);
   } else {
@@ -296,10 +292,9 @@ static void start_packet(adapter_t *a) {
 }
 
 /* Permit messages */
-static void send_permit(adapter_t *a, int dst, unsigned type, int tclass, unsigned packet_seq, unsigned tag) {
+static void send_permit(adapter_t *a, int dst, unsigned type, int tclass, unsigned packet_seq) {
   message_t m;
   permit_message(&m, type, (unsigned)tclass, packet_seq);
-  permit_set_tag(&m, tag);
   post_message(a, dst, &m);
   if (type == MSG_PERMIT_FREE && dst == env.cfg.dut_id) env.permit_frees[tclass]++;
 }
@@ -316,7 +311,7 @@ int permit_members(int group) { return count_set(env.cfg.group[group].adapters);
 static void permit_bind(adapter_t *a, int tclass, unsigned packet_seq) {
   int members = count_set(a->current_set);
   if (!members) {
-    send_permit(a, env.permit_home, MSG_PERMIT_FREE, tclass, 0, a->current_tag[tclass]);
+    send_permit(a, env.permit_home, MSG_PERMIT_FREE, tclass, 0);
     return;
   }
   if (a->bound_count[tclass] == BIND_SLOTS) {
@@ -328,11 +323,10 @@ static void permit_bind(adapter_t *a, int tclass, unsigned packet_seq) {
   b->packet_seq = packet_seq;
   b->members = members;
   b->started = env.now;
-  b->tag = a->current_tag[tclass];
 }
 
 /* Count one member done, and return 1 when the packet has them all */
-int permit_bind_done(permit_bind_t *list, int *count, int src, unsigned packet_seq, const char *who, unsigned *tag) {
+int permit_bind_done(permit_bind_t *list, int *count, int src, unsigned packet_seq, const char *who) {
   for (int i = 0; i < *count; i++) {
     permit_bind_t *b = &list[i];
     if (b->packet_seq != packet_seq) continue;
@@ -342,7 +336,6 @@ int permit_bind_done(permit_bind_t *list, int *count, int src, unsigned packet_s
     }
     b->reported[src / 32] |= 1u << (src % 32);
     if (++b->done < b->members) return 0;
-    if (tag) *tag = b->tag;
     memmove(b, b + 1, (size_t)(*count - i - 1) * sizeof *b);
     (*count)--;
     return 1;
@@ -370,14 +363,14 @@ static void permit_step(adapter_t *a) {
       a->permit_asked[c][src / 32] &= ~(1u << (src % 32));
       a->permit_free[c]--;
       a->permit_rr[c] = (src + 1) % env.cfg.adapters;
-      send_permit(a, src, MSG_PERMIT_GIVE, c, 0, a->permit_next_tag[c]++ & 0xffu);
+      send_permit(a, src, MSG_PERMIT_GIVE, c, 0);
     }
     if (a->mc_head[c] && !a->permits[c] && !a->permit_asking[c] && a->bound_count[c] < PERMITS_PER_SOURCE) {
       a->permit_asking[c] = 1;
       a->permit_asked_at[c] = env.now;
       if (env.permit_home == env.cfg.dut_id && (int)(env.permit_gives[c] - env.permit_frees[c]) >= env.permit_pool)
         a->permit_waits++;
-      send_permit(a, env.permit_home, MSG_PERMIT_ASK, c, 0, 0);
+      send_permit(a, env.permit_home, MSG_PERMIT_ASK, c, 0);
     }
   }
 }
@@ -388,7 +381,7 @@ static void report_done(adapter_t *a, int src, int tclass, unsigned packet_seq) 
   if (!permit_needed(tclass) || (a->done_valid[k] && a->done_seq[k] == packet_seq)) return;
   a->done_valid[k] = 1;
   a->done_seq[k] = packet_seq;
-  send_permit(a, src, MSG_MC_DONE, tclass, packet_seq, 0);
+  send_permit(a, src, MSG_MC_DONE, tclass, packet_seq);
 }
 
 static void receive_permit(adapter_t *a, int src, const message_t *m) {
@@ -415,7 +408,6 @@ static void receive_permit(adapter_t *a, int src, const message_t *m) {
       tb_error("adapter %d: permit of class %d from adapter %d without an ask (home %d)", a->id, c, src, env.permit_home);
     uint64_t waited = env.now - a->permit_asked_at[c];
     a->permit_asking[c] = 0;
-    if (a->permits[c] < 2) a->permit_tag[c][a->permits[c]] = permit_tag(m);
     a->permits[c]++;
     if (waited > a->permit_wait_cycles) a->permit_wait_cycles = waited;
     if (src == env.cfg.dut_id) {
@@ -425,9 +417,8 @@ static void receive_permit(adapter_t *a, int src, const message_t *m) {
         tb_error("device as home: %d permits of class %d out at once, the pool holds %d", held, c, env.permit_pool);
     }
   } else if (m->type == MSG_MC_DONE) {
-    unsigned tag = 0;
-    if (permit_bind_done(a->bound[c], &a->bound_count[c], src, packet_seq, who, &tag))
-      send_permit(a, env.permit_home, MSG_PERMIT_FREE, c, 0, tag);
+    if (permit_bind_done(a->bound[c], &a->bound_count[c], src, packet_seq, who))
+      send_permit(a, env.permit_home, MSG_PERMIT_FREE, c, 0);
   } else {
     if (a->id != env.permit_home) tb_error("adapter %d: permit freed by adapter %d, the home is %d", a->id, src, env.permit_home);
     if (++a->permit_free[c] > env.permit_pool)

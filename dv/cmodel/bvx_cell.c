@@ -128,22 +128,13 @@ void permit_message(message_t *m, unsigned type, unsigned tclass, unsigned packe
   message_unpack(b, m);
 }
 
-/* Return 1 when the bits below the permit number and generation are zero */
+/* Return 1 when the bits below the sequence number are zero */
 int permit_fields(const message_t *m, unsigned *tclass, unsigned *packet_seq) {
   beat_t b = message_pack(m);
   *tclass = (unsigned)get_field(b, 121, 3);
   *packet_seq = (unsigned)get_field(b, 105, 16);
-  return b.lo == 0 && get_field(b, 64, 33) == 0;
+  return b.lo == 0 && get_field(b, 64, 41) == 0;
 }
-
-/* Permit number and generation of a GIVE or FREE, as one 8-bit tag */
-void permit_set_tag(message_t *m, unsigned tag) {
-  beat_t b = message_pack(m);
-  set_field(&b, 97, 8, tag & 0xffu);
-  message_unpack(b, m);
-}
-
-unsigned permit_tag(const message_t *m) { return (unsigned)get_field(message_pack(m), 97, 8); }
 
 /* Run zlib crc32 over whole beats in link order */
 uint32_t cell_crc(const beat_t *beats, int count) {

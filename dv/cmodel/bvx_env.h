@@ -104,7 +104,6 @@ typedef struct {
   int done;
   uint32_t reported[4];
   uint64_t started;
-  unsigned tag;
 } permit_bind_t;
 
 enum { BIND_SLOTS = 8 };
@@ -172,9 +171,6 @@ typedef struct {
   uint64_t permit_ask_time[MAX_CLASSES][MAX_ADAPTERS];
   int permit_rr[MAX_CLASSES];
   int permits[MAX_CLASSES];
-  unsigned permit_tag[MAX_CLASSES][2];
-  unsigned current_tag[MAX_CLASSES];
-  unsigned permit_next_tag[MAX_CLASSES];
   int permit_asking[MAX_CLASSES];
   uint64_t permit_asked_at[MAX_CLASSES];
   permit_bind_t bound[MAX_CLASSES][BIND_SLOTS];
@@ -528,7 +524,7 @@ int restart_number_new(unsigned number, int has_record, unsigned recorded);
 int adapter_link_usable(int adapter, int link, int dst);
 void adapter_permits_enable(adapter_t *a);
 int permit_members(int group);
-int permit_bind_done(permit_bind_t *list, int *count, int src, unsigned packet_seq, const char *who, unsigned *tag);
+int permit_bind_done(permit_bind_t *list, int *count, int src, unsigned packet_seq, const char *who);
 
 /* Planes */
 void planes_init(void);

@@ -771,8 +771,7 @@ static void dut_permit_in(const cell_t *c, const message_t *m) {
   if (m->type == MSG_PERMIT_GIVE) {
     env.dut_gives[k]++;
   } else if (m->type == MSG_MC_DONE &&
-             permit_bind_done(env.dut_bound[k], &env.dut_bound_count[k], (int)c->h.src_adapter, packet_seq, "device",
-                              NULL)) {
+             permit_bind_done(env.dut_bound[k], &env.dut_bound_count[k], (int)c->h.src_adapter, packet_seq, "device")) {
     env.dut_completed[k]++;
   }
 }

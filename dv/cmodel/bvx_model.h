@@ -275,8 +275,6 @@ beat_t message_pack(const message_t *m);
 void message_unpack(beat_t beat, message_t *m);
 void permit_message(message_t *m, unsigned type, unsigned tclass, unsigned packet_seq);
 int permit_fields(const message_t *m, unsigned *tclass, unsigned *packet_seq);
-void permit_set_tag(message_t *m, unsigned tag);
-unsigned permit_tag(const message_t *m);
 void beat_to_bytes(beat_t beat, uint8_t *bytes);
 beat_t bytes_to_beat(const uint8_t *bytes);
 uint32_t cell_crc(const beat_t *beats, int count);

@@ -571,8 +571,7 @@ static void permits_enable(int home, int pool) {
   env.permit_pool = pool;
   for (int a = 0; a < env.cfg.adapters; a++)
     if (env.peer[a]) adapter_permits_enable(env.peer[a]);
-  /* Every adapter starts together, so no permit of an earlier life of the home can be out */
-  apb_write(REG_MC_PERMIT, 1u | ((uint32_t)home << 8) | ((uint32_t)pool << 16) | (1u << 20));
+  apb_write(REG_MC_PERMIT, 1u | ((uint32_t)home << 8) | ((uint32_t)pool << 16));
   tb_note("lossless multicast permits on, home adapter %d, %d permits per lossless class", home, pool);
 }
 
