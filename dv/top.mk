@@ -125,7 +125,7 @@ TOP_VFLAGS := -Irtl --binary --timing --assert --x-assign unique --x-initial uni
               -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 -j $(JOBS) \
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: top-test top-build
+.PHONY: top-test top-build top-sanitize
 
 # A testbench that does not build fails every test
 top-test:
@@ -174,3 +174,55 @@ $(TOP_BIN): $(MODEL_LIB) $(TOP_SV) $(TOP_RTL)
 	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(TOP_VFLAGS) --build-jobs $(JOBS) -Mdir $(TOP_DIR)/obj -f rtl/bvx_top.f -f rtl/bvx_checkers.f $(TOP_SV) \
 	  --top-module tb_top -o $(abspath $(TOP_BIN)) -LDFLAGS "$(abspath $(MODEL_LIB)) -lz -lm" \
 	  > $(TOP_DIR)/build.log 2>&1 || (tail -40 $(TOP_DIR)/build.log; exit 1)
+
+# Reference model under AddressSanitizer and UndefinedBehaviorSanitizer, linked with the design that top-build made
+SAN_TESTS ?= stats_readback credit_aging restart_peer_alone mc_incast_127 uc_cell128
+SAN_JOBS  ?= 2
+SAN_DIR   := $(TOP_DIR)/sanitize
+SAN_LIB   := $(SAN_DIR)/libbvx_model.a
+SAN_BIN   := $(SAN_DIR)/tb_top
+SAN_FLAGS := -fsanitize=address,undefined -fno-omit-frame-pointer -fno-sanitize-recover=all
+
+# The model keeps its packet records to the end, so leak reports are turned off
+SAN_ENV   := ASAN_OPTIONS=detect_leaks=0:abort_on_error=0 UBSAN_OPTIONS=print_stacktrace=1:halt_on_error=1
+
+$(SAN_LIB): $(TOP_C) $(TOP_H)
+	@mkdir -p $(SAN_DIR)/model
+	@echo "== build reference model with $(SAN_FLAGS)"
+	@for f in $(TOP_C); do \
+	  gcc -O1 -g -std=c11 -Wall -Wextra $(SAN_FLAGS) -DBVX_SANITIZE -I$(DPI_INC) -Idv/cmodel -c $$f \
+	    -o $(SAN_DIR)/model/$$(basename $$f .c).o || exit 1; \
+	done
+	@rm -f $@
+	@ar rcs $@ $(SAN_DIR)/model/*.o
+
+# Link the verilated design of the last top-build again, so that only the model is rebuilt
+$(TOP_DIR)/obj/Vtb_top__ALL.a:
+	@echo "no verilated design in $(TOP_DIR)/obj, run top-build first"; exit 1
+
+$(SAN_BIN): $(SAN_LIB) $(TOP_DIR)/obj/Vtb_top__ALL.a
+	@echo "== link sanitizer testbench"
+	@g++ $(SAN_FLAGS) -o $@ $(TOP_DIR)/obj/verilated*.o $(TOP_DIR)/obj/Vtb_top__ALL.a $(SAN_LIB) -lz -lm -pthread -latomic
+
+top-sanitize: $(SAN_BIN)
+	@echo "== sanitizer runs: $(SAN_TESTS), seed $(TOP_SEED), logs in $(SAN_DIR)"
+	@rm -f $(SAN_DIR)/*.result
+	@printf '%s\n' $(SAN_TESTS) | xargs -P $(SAN_JOBS) -I{} bash -c '\
+	  start=$$(date +%s); \
+	  $(SAN_ENV) $(SAN_BIN) +test={} +seed=$(TOP_SEED) $(TOP_RUN_ARGS) > $(SAN_DIR)/{}.log 2>&1; \
+	  if grep -qE "runtime error|AddressSanitizer|UndefinedBehaviorSanitizer" $(SAN_DIR)/{}.log; then \
+	    result="sanitizer report"; \
+	  elif ! grep -qE "^(PASS|FAIL) {}:" $(SAN_DIR)/{}.log; then \
+	    result="no end of test"; \
+	  else \
+	    result=clean; \
+	  fi; \
+	  echo "$$result" > $(SAN_DIR)/{}.result; \
+	  echo "-- {} $$result in $$(( $$(date +%s) - start )) s, test $$(grep -ohE "^(PASS|FAIL) {}" $(SAN_DIR)/{}.log | cut -d" " -f1)"; \
+	  [ "$$result" = clean ] || grep -m 6 -E "runtime error|ERROR: AddressSanitizer|SUMMARY|#[0-5] " $(SAN_DIR)/{}.log | cut -c1-200 | sed "s/^/   /"'
+	@clean=0; reported=0; \
+	 for t in $(SAN_TESTS); do \
+	   if grep -qx clean $(SAN_DIR)/$$t.result 2>/dev/null; then clean=$$((clean + 1)); else reported=$$((reported + 1)); fi; \
+	 done; \
+	 echo "$$clean passed, $$reported failed"; \
+	 [ $$reported -eq 0 ]

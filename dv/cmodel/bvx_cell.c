@@ -184,13 +184,22 @@ cell_t *cell_alloc(void) {
     free_cells = c->next;
   else
     c = malloc(sizeof(cell_t));
+  if (!c) {
+    fprintf(stderr, "reference model: out of memory for cells\n");
+    abort();
+  }
   memset(c, 0, sizeof(*c));
   return c;
 }
 
+/* Return every cell to the heap under the sanitizers, so that a use after free is reported */
 void cell_free(cell_t *cell) {
+#ifdef BVX_SANITIZE
+  free(cell);
+#else
   cell->next = free_cells;
   free_cells = cell;
+#endif
 }
 
 void queue_push(cell_queue_t *q, cell_t *cell) {

@@ -370,6 +370,7 @@ static int stats_finish(test_t *t) {
   failed |= expect_range("VCA_GRANTS_STALE", g[CNT_VCA_GRANTS_STALE], y->rx_grants_stale,
                          y->rx_grants_stale + y->rx_grants_tied);
   failed |= expect_count("VCA_CLAMPED", g[CNT_VCA_CLAMPED], (uint64_t)stats.clamp_sent);
+  failed |= expect_count("VCA_AGED", g[CNT_VCA_AGED], y->aged_advances - (uint64_t)stats.clamp_sent);
   failed |= expect_count("VCA_STATUS", g[CNT_VCA_STATUS], y->messages[MSG_STATUS]);
   failed |= expect_count("ECS_GRANTS", g[CNT_ECS_GRANTS], y->messages[MSG_GRANT]);
   failed |= expect_count("ECS_STATUS", g[CNT_ECS_STATUS], y->rx_status);

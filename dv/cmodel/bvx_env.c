@@ -384,6 +384,7 @@ static void device_reset_effects(void) {
   ero_reset();
   memset(env.dut_granted, 0, sizeof env.dut_granted);
   memset(env.dut_flow_totals, 0, sizeof env.dut_flow_totals);
+  memset(env.dut_sent_aged, 0, sizeof env.dut_sent_aged);
   memset(env.dut_grant_time, 0, sizeof env.dut_grant_time);
   memset(env.dut_status_time, 0, sizeof env.dut_status_time);
   if (env.model_device) env.peer[env.cfg.dut_id] = adapter_new(env.cfg.dut_id);

@@ -347,6 +347,7 @@ typedef struct {
   uint64_t rx_last_trailer;
   uint64_t rx_grants_tied;
   uint64_t rx_status_tied;
+  uint64_t aged_advances;
   uint64_t restart_in;
   uint64_t restart_new;
   uint64_t restart_stale;
@@ -431,6 +432,7 @@ typedef struct {
   port_tally_t tally;
   uint32_t dut_granted[NUM_PORTS * MAX_CLASSES][2];
   uint32_t dut_flow_totals[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES][4];
+  uint32_t dut_sent_aged[NUM_PORTS * MAX_CLASSES];
   uint64_t dut_grant_time[NUM_PORTS * MAX_CLASSES];
   uint64_t dut_status_time[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES];
   uint8_t dut_grant_link[NUM_PORTS * MAX_CLASSES];

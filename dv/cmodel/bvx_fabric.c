@@ -375,6 +375,14 @@ static void dut_permit_out(int l, const header_t *h, const message_t *m) {
   }
 }
 
+/* Count the flow status of the device whose aged total moved, for aging and clamp */
+static void note_status_out(const message_t *m) {
+  uint32_t *aged = &env.dut_sent_aged[(m->port & (NUM_PORTS - 1)) * MAX_CLASSES + (m->tclass & 7)];
+  if (!total_ahead(m->total[3], *aged)) return;
+  *aged = m->total[3];
+  env.tally.aged_advances++;
+}
+
 /* Check one cell sent by the device and hand it to its plane */
 static void dut_cell_done(int l) {
   dut_link_t *link = &env.link[l];
@@ -438,6 +446,7 @@ static void dut_cell_done(int l) {
       message_t m;
       message_unpack(bytes_to_beat(c->payload + 16 * b), &m);
       env.tally.messages[m.type & 15]++;
+      if (m.type == MSG_STATUS) note_status_out(&m);
       if (m.type >= MSG_PERMIT_ASK && m.type <= MSG_PERMIT_FREE) dut_permit_out(l, &h, &m);
       if (m.type != MSG_RESTART) continue;
       env.tally.restart_out++;

@@ -45,8 +45,18 @@ static int flow_key(int src, int dst_adapter, int lane, int tclass, int mc) {
   return (mc << 20) | (src << 13) | (dst_adapter << 6) | (lane << 3) | tclass;
 }
 
+/* Stop the run when the host is out of memory */
+static void *zero_alloc(size_t size) {
+  void *p = calloc(1, size);
+  if (!p) {
+    fprintf(stderr, "scoreboard: out of memory\n");
+    abort();
+  }
+  return p;
+}
+
 static sb_flow_t *flow_get(int key) {
-  if (!flows[key]) flows[key] = calloc(1, sizeof(sb_flow_t));
+  if (!flows[key]) flows[key] = zero_alloc(sizeof(sb_flow_t));
   return flows[key];
 }
 
@@ -63,7 +73,7 @@ static void lost_lossy(packet_t *q) {
 }
 
 packet_t *sb_new_packet(int src, int src_lane, int dst_port, int tclass, int length) {
-  packet_t *p = calloc(1, sizeof(packet_t));
+  packet_t *p = zero_alloc(sizeof(packet_t));
   if (packet_count == packet_size) {
     packet_size = packet_size ? 2 * packet_size : 65536;
     packets = realloc(packets, packet_size * sizeof(packet_t *));
@@ -149,7 +159,7 @@ void sb_offer(packet_t *p) {
 }
 
 static void offer_copy(packet_t *master, int dst_adapter, int lane, int optional) {
-  packet_t *c = calloc(1, sizeof(packet_t));
+  packet_t *c = zero_alloc(sizeof(packet_t));
   *c = *master;
   c->master = master;
   c->copies = NULL;
