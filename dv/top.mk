@@ -56,6 +56,15 @@ TOP_TESTS := \
   mc_incast_127 \
   mc_permit_source \
   mc_permit_pool_one \
+  mc_permit_lost_ask \
+  mc_permit_lost_give \
+  mc_permit_lost_done \
+  mc_permit_lost_free \
+  mc_permit_self_group \
+  mc_permit_reset_source \
+  mc_permit_reset_home \
+  mc_permit_incast_127_plane_fail \
+  mc_permit_pool_refused \
   mc_idle_rebase_cell128 \
   mc_idle_rebase_cell256_one_class \
   mc_group_write \
@@ -111,6 +120,9 @@ TOP_FIRST := \
   loop_1500_plane_fail \
   credit_aging \
   mc_incast_127 \
+  mc_permit_lost_ask \
+  mc_permit_lost_give \
+  mc_permit_incast_127_plane_fail \
   incast_fairness
 TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 

@@ -58,6 +58,8 @@ static void post_message(adapter_t *a, int dst, const message_t *m) {
   a->pending[dst][a->pending_count[dst]++] = *m;
 }
 
+void adapter_post_message(adapter_t *a, int dst, const message_t *m) { post_message(a, dst, m); }
+
 static void send_status(adapter_t *a, voq_t *v) {
   message_t m = {0};
   m.type = MSG_STATUS;
@@ -203,9 +205,6 @@ static int find_unicast(adapter_t *a) {
 /* Lossless multicast needs a permit while permits are enabled */
 static int permit_needed(int tclass) { return env.permit_on && ((env.cfg.lossless >> tclass) & 1); }
 
-/* The repeat period of an ask, less the largest difference in plane delay */
-enum { PERMIT_REASK = 65536 - 4096 };
-
 /* A multicast packet waits until every member of its group is open */
 static int members_open(const adapter_t *a, int group) {
   if (!env.restart_on) return 1;
@@ -217,7 +216,7 @@ static int members_open(const adapter_t *a, int group) {
 static int find_multicast(adapter_t *a) {
   for (int k = 0; k < MAX_CLASSES; k++) {
     int c = (a->mc_rr + k) % MAX_CLASSES;
-    if (permit_needed(c) && !a->permits[c]) continue;
+    if (permit_needed(c) && !permit_usable(a, c)) continue;
     if (a->mc_head[c] && env.now >= a->mc_stop_until[c] && members_open(a, a->mc_head[c]->group)) return c;
   }
   return -1;
@@ -263,7 +262,7 @@ static void start_packet(adapter_t *a) {
     if (!a->mc_head[m]) a->mc_tail[m] = NULL;
     a->mc_rr = (m + 1) % MAX_CLASSES;
     a->mc_started[m] = env.now;
-    if (permit_needed(m)) a->permits[m]--;
+    if (permit_needed(m)) permit_take(a, m);
     a->current_voq = NULL;
     memcpy(a->current_set, env.cfg.group[p->group].adapters, sizeof a->current_set);
   } else {
@@ -291,140 +290,15 @@ static void start_packet(adapter_t *a) {
   }
 }
 
-/* Permit messages */
-static void send_permit(adapter_t *a, int dst, unsigned type, int tclass, unsigned packet_seq) {
-  message_t m;
-  permit_message(&m, type, (unsigned)tclass, packet_seq);
-  post_message(a, dst, &m);
-  if (type == MSG_PERMIT_FREE && dst == env.cfg.dut_id) env.permit_frees[tclass]++;
-}
-
-static int count_set(const uint32_t *set) {
-  int n = 0;
-  for (int d = 0; d < env.cfg.adapters; d++) n += (int)((set[d / 32] >> (d % 32)) & 1);
-  return n;
-}
-
-/* Count the active adapters of a group, each of which reports a packet done */
-int permit_members(int group) { return count_set(env.cfg.group[group].adapters); }
-
-static void permit_bind(adapter_t *a, int tclass, unsigned packet_seq) {
-  int members = count_set(a->current_set);
-  if (!members) {
-    send_permit(a, env.permit_home, MSG_PERMIT_FREE, tclass, 0);
-    return;
-  }
-  if (a->bound_count[tclass] == BIND_SLOTS) {
-    tb_error("adapter %d: more than %d lossless multicast packets of class %d in flight", a->id, BIND_SLOTS, tclass);
-    return;
-  }
-  permit_bind_t *b = &a->bound[tclass][a->bound_count[tclass]++];
-  memset(b, 0, sizeof *b);
-  b->packet_seq = packet_seq;
-  b->members = members;
-  b->started = env.now;
-}
-
-/* Count one member done, and return 1 when the packet has them all */
-int permit_bind_done(permit_bind_t *list, int *count, int src, unsigned packet_seq, const char *who) {
-  for (int i = 0; i < *count; i++) {
-    permit_bind_t *b = &list[i];
-    if (b->packet_seq != packet_seq) continue;
-    if ((b->reported[src / 32] >> (src % 32)) & 1) {
-      tb_error("%s: adapter %d reported multicast packet %u done twice", who, src, packet_seq);
-      return 0;
-    }
-    b->reported[src / 32] |= 1u << (src % 32);
-    if (++b->done < b->members) return 0;
-    memmove(b, b + 1, (size_t)(*count - i - 1) * sizeof *b);
-    (*count)--;
-    return 1;
-  }
-  tb_error("%s: adapter %d reported multicast packet %u done, which holds no permit", who, src, packet_seq);
-  return 0;
-}
-
-void adapter_permits_enable(adapter_t *a) {
-  for (int c = 0; c < MAX_CLASSES; c++)
-    a->permit_free[c] = a->id == env.permit_home && ((env.cfg.lossless >> c) & 1) ? env.permit_pool : 0;
-}
-
-/* Give permits in round-robin order of sources, and ask for one while a packet waits without one */
-static void permit_step(adapter_t *a) {
-  for (int c = 0; c < MAX_CLASSES; c++) {
-    if (!permit_needed(c)) continue;
-    while (a->id == env.permit_home && a->permit_free[c] > 0) {
-      int src = -1;
-      for (int k = 0; k < env.cfg.adapters && src < 0; k++) {
-        int s = (a->permit_rr[c] + k) % env.cfg.adapters;
-        if ((a->permit_asked[c][s / 32] >> (s % 32)) & 1) src = s;
-      }
-      if (src < 0) break;
-      a->permit_asked[c][src / 32] &= ~(1u << (src % 32));
-      a->permit_free[c]--;
-      a->permit_rr[c] = (src + 1) % env.cfg.adapters;
-      send_permit(a, src, MSG_PERMIT_GIVE, c, 0);
-    }
-    if (a->mc_head[c] && !a->permits[c] && !a->permit_asking[c] && a->bound_count[c] < PERMITS_PER_SOURCE) {
-      a->permit_asking[c] = 1;
-      a->permit_asked_at[c] = env.now;
-      if (env.permit_home == env.cfg.dut_id && (int)(env.permit_gives[c] - env.permit_frees[c]) >= env.permit_pool)
-        a->permit_waits++;
-      send_permit(a, env.permit_home, MSG_PERMIT_ASK, c, 0);
-    }
-  }
-}
-
 /* Report a lossless multicast packet completed or dropped to its source, once */
 static void report_done(adapter_t *a, int src, int tclass, unsigned packet_seq) {
   int k = src * MAX_CLASSES + tclass;
+  message_t m;
   if (!permit_needed(tclass) || (a->done_valid[k] && a->done_seq[k] == packet_seq)) return;
   a->done_valid[k] = 1;
   a->done_seq[k] = packet_seq;
-  send_permit(a, src, MSG_MC_DONE, tclass, packet_seq);
-}
-
-static void receive_permit(adapter_t *a, int src, const message_t *m) {
-  unsigned tclass, packet_seq;
-  int clean = permit_fields(m, &tclass, &packet_seq);
-  int c = (int)tclass;
-  char who[48];
-  snprintf(who, sizeof who, "adapter %d", a->id);
-  if (!env.permit_on || !clean || !((env.cfg.lossless >> c) & 1) ||
-      ((m->type == MSG_PERMIT_ASK || m->type == MSG_PERMIT_GIVE || m->type == MSG_PERMIT_FREE) && packet_seq)) {
-    tb_error("adapter %d: permit message type %u class %u sequence %u from adapter %d, permits %s, lossless %02x", a->id,
-             m->type, tclass, packet_seq, src, env.permit_on ? "on" : "off", env.cfg.lossless);
-    return;
-  }
-  if (m->type == MSG_PERMIT_ASK) {
-    if (a->id != env.permit_home) tb_error("adapter %d: permit ask from adapter %d, the home is %d", a->id, src, env.permit_home);
-    /* A source repeats an ask only after a whole period of its 65,536-cycle timer */
-    if (((a->permit_asked[c][src / 32] >> (src % 32)) & 1) && env.now < a->permit_ask_time[c][src] + PERMIT_REASK)
-      tb_error("adapter %d: second permit ask of class %d from adapter %d while one is outstanding", a->id, c, src);
-    if (!((a->permit_asked[c][src / 32] >> (src % 32)) & 1)) a->permit_ask_time[c][src] = env.now;
-    a->permit_asked[c][src / 32] |= 1u << (src % 32);
-  } else if (m->type == MSG_PERMIT_GIVE) {
-    if (src != env.permit_home || !a->permit_asking[c])
-      tb_error("adapter %d: permit of class %d from adapter %d without an ask (home %d)", a->id, c, src, env.permit_home);
-    uint64_t waited = env.now - a->permit_asked_at[c];
-    a->permit_asking[c] = 0;
-    a->permits[c]++;
-    if (waited > a->permit_wait_cycles) a->permit_wait_cycles = waited;
-    if (src == env.cfg.dut_id) {
-      int held = (int)(++env.permit_gives[c] - env.permit_frees[c]);
-      if (held > env.permit_peak[c]) env.permit_peak[c] = held;
-      if (held > env.permit_pool)
-        tb_error("device as home: %d permits of class %d out at once, the pool holds %d", held, c, env.permit_pool);
-    }
-  } else if (m->type == MSG_MC_DONE) {
-    if (permit_bind_done(a->bound[c], &a->bound_count[c], src, packet_seq, who))
-      send_permit(a, env.permit_home, MSG_PERMIT_FREE, c, 0);
-  } else {
-    if (a->id != env.permit_home) tb_error("adapter %d: permit freed by adapter %d, the home is %d", a->id, src, env.permit_home);
-    if (++a->permit_free[c] > env.permit_pool)
-      tb_error("adapter %d: pool of class %d holds %d permits after a free from adapter %d, more than %d", a->id, c,
-               a->permit_free[c], src, env.permit_pool);
-  }
+  permit_encode(&m, MSG_MC_DONE, tclass, packet_seq, 0, 0);
+  post_message(a, src, &m);
 }
 
 /* Dispatch one data cell per cycle */
@@ -471,6 +345,7 @@ static void dispatch(adapter_t *a) {
   a->cells_sent++;
   a->current_cell++;
   if (c->h.last && mc) {
+    if (permit_needed(p->tclass)) permit_last_cell(a, p->tclass, p->packet_seq);
     a->current = NULL;
   } else if (c->h.last) {
     v->sent_bytes = total_add(v->sent_bytes, (uint32_t)p->length);
@@ -720,6 +595,7 @@ void adapter_restart_peer(adapter_t *a, int peer) {
   adapter_forget(a, peer);
   a->seq_to[peer] = 0;
   a->complete[peer] = 0;
+  permit_peer_reset(a, peer);
   if (lost) tb_note("adapter %d: adapter %d restarted with number %u, %d packets in flight toward it are lost", a->id,
                     peer, a->recorded[peer], lost);
 }

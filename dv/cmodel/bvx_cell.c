@@ -128,14 +128,6 @@ void permit_message(message_t *m, unsigned type, unsigned tclass, unsigned packe
   message_unpack(b, m);
 }
 
-/* Return 1 when the bits below the sequence number are zero */
-int permit_fields(const message_t *m, unsigned *tclass, unsigned *packet_seq) {
-  beat_t b = message_pack(m);
-  *tclass = (unsigned)get_field(b, 121, 3);
-  *packet_seq = (unsigned)get_field(b, 105, 16);
-  return b.lo == 0 && get_field(b, 64, 41) == 0;
-}
-
 /* Run zlib crc32 over whole beats in link order */
 uint32_t cell_crc(const beat_t *beats, int count) {
   uLong crc = crc32(0L, Z_NULL, 0);

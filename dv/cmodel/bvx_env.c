@@ -371,6 +371,7 @@ static void start_reset(void) {
 
 static void device_reset_effects(void) {
   sb_reset_dut();
+  permit_dut_reset();
   planes_flush_dut();
   host_reset();
   dut_links_reset();

@@ -97,17 +97,6 @@ typedef struct {
   uint8_t data[MAX_PACKET];
 } reassembly_t;
 
-/* Lossless multicast packet bound to a permit, until every member reports it done */
-typedef struct {
-  unsigned packet_seq;
-  int members;
-  int done;
-  uint32_t reported[4];
-  uint64_t started;
-} permit_bind_t;
-
-enum { BIND_SLOTS = 8 };
-
 /* Adapter model, one instance per peer */
 typedef struct {
   int id;
@@ -173,10 +162,14 @@ typedef struct {
   int permits[MAX_CLASSES];
   int permit_asking[MAX_CLASSES];
   uint64_t permit_asked_at[MAX_CLASSES];
-  permit_bind_t bound[MAX_CLASSES][BIND_SLOTS];
   int bound_count[MAX_CLASSES];
   uint64_t permit_waits;
   uint64_t permit_wait_cycles;
+  uint64_t permit_expired;
+  uint64_t permit_taken_back;
+  uint64_t permit_cuts;
+  uint64_t permit_unmatched;
+  uint64_t permit_asks_repeated;
   int done_valid[MAX_ADAPTERS * MAX_CLASSES];
   unsigned done_seq[MAX_ADAPTERS * MAX_CLASSES];
 } adapter_t;
@@ -470,17 +463,14 @@ typedef struct {
   int permit_on;
   int permit_home;
   int permit_pool;
+  int permit_no_wait;
   uint64_t permit_gives[MAX_CLASSES];
   uint64_t permit_frees[MAX_CLASSES];
   int permit_peak[MAX_CLASSES];
-  uint64_t dut_gives[MAX_CLASSES];
   uint64_t dut_starts[MAX_CLASSES];
   uint64_t dut_frees[MAX_CLASSES];
-  uint64_t dut_completed[MAX_CLASSES];
   uint64_t dut_asks[MAX_CLASSES];
   uint64_t dut_dones_out;
-  permit_bind_t dut_bound[MAX_CLASSES][BIND_SLOTS];
-  int dut_bound_count[MAX_CLASSES];
 } env_t;
 
 extern env_t env;
@@ -522,9 +512,53 @@ void adapter_restart_peer(adapter_t *a, int peer);
 int adapter_open(const adapter_t *a, int peer);
 int restart_number_new(unsigned number, int has_record, unsigned recorded);
 int adapter_link_usable(int adapter, int link, int dst);
+void adapter_post_message(adapter_t *a, int dst, const message_t *m);
+
+/* Lossless multicast permits (bvx_permit.c), times in ticks of 256 cycles */
+typedef struct {
+  int unbound;
+  int send;
+  int lease;
+  int home;
+} permit_times_t;
+
+/* Device permit events the model expects, followed at the device links */
+typedef struct {
+  uint64_t dut_gives_out;
+  uint64_t dut_unmatched;
+  uint64_t dut_expired;
+  uint64_t dut_repeats;
+  uint64_t home_taken_back;
+  uint64_t free_late;
+  uint64_t dones_unfollowed;
+} permit_tally_t;
+
+extern permit_times_t permit_times;
+extern permit_tally_t permit_tally;
+
+void permit_encode(message_t *m, unsigned type, int tclass, unsigned packet_seq, unsigned number, unsigned generation);
+int permit_decode(const message_t *m, unsigned *tclass, unsigned *packet_seq, unsigned *number, unsigned *generation);
+int permit_pool_slots(int pool);
+void permit_drop_set(unsigned type, int count, double rate, int from, int to);
+uint64_t permit_dropped(unsigned type);
+int permit_drop_filter(cell_t *c);
 void adapter_permits_enable(adapter_t *a);
-int permit_members(int group);
-int permit_bind_done(permit_bind_t *list, int *count, int src, unsigned packet_seq, const char *who);
+int permit_usable(adapter_t *a, int tclass);
+void permit_take(adapter_t *a, int tclass);
+void permit_bind(adapter_t *a, int tclass, unsigned packet_seq);
+void permit_last_cell(adapter_t *a, int tclass, unsigned packet_seq);
+void permit_step(adapter_t *a);
+void receive_permit(adapter_t *a, int src, const message_t *m);
+void permit_peer_reset(adapter_t *a, int peer);
+void dut_permit_start(int l, const header_t *h);
+void dut_permit_last(int l, const header_t *h);
+void dut_permit_out(int l, const header_t *h, const message_t *m);
+void dut_permit_in(const cell_t *cell, const message_t *m);
+void permit_dut_reset(void);
+int permit_dut_held(int c);
+int permit_dut_asking(int c);
+int permit_dut_out(int c);
+void permits_setup(int home, int pool, int no_wait);
 
 /* Planes */
 void planes_init(void);
@@ -593,6 +627,8 @@ void restart_stale_cell(test_t *t);
 void unreachable_flush(test_t *t);
 test_t *test_find(const char *name);
 void test_list(void);
+test_t *permit_test_find(const char *name);
+void permit_test_list(void);
 double gbps(uint64_t bytes, uint64_t cycles);
 
 #endif

@@ -215,7 +215,7 @@ static void plane_switch(int p) {
           if (c->h.type == CELL_CONTROL) {
             queue_pop(in);
             c->ready = env.now + plane->latency;
-            if (plane->control_loss > 0 && rng_chance(&env.rng, plane->control_loss))
+            if ((plane->control_loss > 0 && rng_chance(&env.rng, plane->control_loss)) || permit_drop_filter(c))
               cell_free(c);
             else
               queue_push(&plane->out_ctrl[d][os], c);
@@ -323,58 +323,6 @@ static void check_epoch_out(int l, const header_t *h) {
   }
 }
 
-/* Bind a lossless multicast packet of the device to the permit it must hold */
-static void dut_permit_start(int l, const header_t *h) {
-  int c = (int)(h->tclass & 7);
-  /* The device's own done report never leaves it, so only the peers among the members are followed */
-  int members = permit_members((int)h->mc_group) - group_member(&env.cfg.group[h->mc_group], env.cfg.dut_id);
-  env.dut_starts[c]++;
-  if (env.permit_home != env.cfg.dut_id && env.dut_starts[c] > env.dut_gives[c])
-    tb_error("link %d: device starts lossless multicast packet %u of class %d holding no permit (%llu started, %llu "
-             "given)",
-             l, h->seq, c, (unsigned long long)env.dut_starts[c], (unsigned long long)env.dut_gives[c]);
-  if (!members) {
-    env.dut_completed[c]++;
-    return;
-  }
-  if (env.dut_bound_count[c] == BIND_SLOTS) {
-    tb_error("link %d: device has more than %d lossless multicast packets of class %d in flight", l, BIND_SLOTS, c);
-    return;
-  }
-  permit_bind_t *b = &env.dut_bound[c][env.dut_bound_count[c]++];
-  memset(b, 0, sizeof *b);
-  b->packet_seq = h->seq;
-  b->members = members;
-  b->started = env.now;
-}
-
-/* Check a permit message that the device sends */
-static void dut_permit_out(int l, const header_t *h, const message_t *m) {
-  unsigned tclass, packet_seq;
-  int clean = permit_fields(m, &tclass, &packet_seq);
-  int c = (int)tclass;
-  int to_home = (int)h->dst_adapter == env.permit_home;
-  if (!env.permit_on || !clean || !((env.cfg.lossless >> c) & 1) || (m->type != MSG_MC_DONE && packet_seq)) {
-    tb_error("link %d: device sends permit message type %u class %u sequence %u to adapter %u, permits %s", l, m->type,
-             tclass, packet_seq, h->dst_adapter, env.permit_on ? "on" : "off");
-    return;
-  }
-  if (m->type == MSG_PERMIT_ASK) {
-    env.dut_asks[c]++;
-    if (!to_home) tb_error("link %d: device asks adapter %u for a permit, the home is %d", l, h->dst_adapter, env.permit_home);
-  } else if (m->type == MSG_PERMIT_FREE) {
-    env.dut_frees[c]++;
-    if (!to_home) tb_error("link %d: device frees a permit to adapter %u, the home is %d", l, h->dst_adapter, env.permit_home);
-    if (env.dut_frees[c] > env.dut_completed[c])
-      tb_error("link %d: device frees permit %llu of class %d, only %llu of its packets are done at every member", l,
-               (unsigned long long)env.dut_frees[c], c, (unsigned long long)env.dut_completed[c]);
-  } else if (m->type == MSG_PERMIT_GIVE) {
-    if (env.permit_home != env.cfg.dut_id) tb_error("link %d: device gives a permit, the home is %d", l, env.permit_home);
-  } else {
-    env.dut_dones_out++;
-  }
-}
-
 /* Count the flow status of the device whose aged total moved, for aging and clamp */
 static void note_status_out(const message_t *m) {
   uint32_t *aged = &env.dut_sent_aged[(m->port & (NUM_PORTS - 1)) * MAX_CLASSES + (m->tclass & 7)];
@@ -440,6 +388,7 @@ static void dut_cell_done(int l) {
       env.mc_last_start[h.tclass & 7] = link->tx_header_time;
       if (env.permit_on && ((env.cfg.lossless >> (h.tclass & 7)) & 1)) dut_permit_start(l, &h);
     }
+    if (mc && h.last && env.permit_on && ((env.cfg.lossless >> (h.tclass & 7)) & 1)) dut_permit_last(l, &h);
   }
   if (h.type == CELL_CONTROL)
     for (int b = 0; b < c->beats; b++) {
@@ -770,19 +719,6 @@ void dut_restart_enable(int on) {
     dut_restart_message(&r->cell, &r->message);
   }
   late_restart_count = 0;
-}
-
-/* Follow the permits and done reports that reach the device as a source */
-static void dut_permit_in(const cell_t *c, const message_t *m) {
-  unsigned tclass, packet_seq;
-  permit_fields(m, &tclass, &packet_seq);
-  int k = (int)tclass;
-  if (m->type == MSG_PERMIT_GIVE) {
-    env.dut_gives[k]++;
-  } else if (m->type == MSG_MC_DONE &&
-             permit_bind_done(env.dut_bound[k], &env.dut_bound_count[k], (int)c->h.src_adapter, packet_seq, "device")) {
-    env.dut_completed[k]++;
-  }
 }
 
 /* Note what the device takes from one good cell, as its counters should */

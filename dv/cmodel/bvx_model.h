@@ -80,6 +80,10 @@ enum {
   REG_EOQ_MC_ADMIT = 0x01A0,
   REG_DSP_HOLD_DOWN = 0x01B0,
   REG_MC_PERMIT = 0x01D4,
+  REG_MCP_SOURCE_TIMES = 0x01D8,
+  REG_MCP_HOME_LEASE = 0x01DC,
+  REG_MCP_FREE = 0x01E0,
+  REG_MCP_STATUS = 0x01E4,
   REG_MC_ADAPTERS = 0x0100,
   REG_HLT_ERROR = 0x0180,
   REG_LINK_STATUS = 0x0184,
@@ -143,6 +147,9 @@ enum {
   CNT_MCP_UNMATCHED,
   NUM_COUNTERS
 };
+
+/* Permit counters past the ones read at the end of every test */
+enum { CNT_MCP_EXPIRED = 47, CNT_MCP_TAKEN_BACK = 48, CNT_MCP_CUTS = 49 };
 
 enum {
   LCNT_CELLS_OUT = 0,
@@ -274,7 +281,6 @@ unsigned header_hec(beat_t beat);
 beat_t message_pack(const message_t *m);
 void message_unpack(beat_t beat, message_t *m);
 void permit_message(message_t *m, unsigned type, unsigned tclass, unsigned packet_seq);
-int permit_fields(const message_t *m, unsigned *tclass, unsigned *packet_seq);
 void beat_to_bytes(beat_t beat, uint8_t *bytes);
 beat_t bytes_to_beat(const uint8_t *bytes);
 uint32_t cell_crc(const beat_t *beats, int count);

@@ -564,16 +564,8 @@ static void mc_split_cell128(test_t *t) { split(t, 128, 8); }
 static void mc_split_cell192_one_class(test_t *t) { split(t, 192, 1); }
 static void mc_split_cell256(test_t *t) { split(t, 256, 8); }
 
-/* Enable lossless multicast permits on the device and every peer, with one home */
-static void permits_enable(int home, int pool) {
-  env.permit_on = 1;
-  env.permit_home = home;
-  env.permit_pool = pool;
-  for (int a = 0; a < env.cfg.adapters; a++)
-    if (env.peer[a]) adapter_permits_enable(env.peer[a]);
-  apb_write(REG_MC_PERMIT, 1u | ((uint32_t)home << 8) | ((uint32_t)pool << 16));
-  tb_note("lossless multicast permits on, home adapter %d, %d permits per lossless class", home, pool);
-}
+/* Enable lossless multicast permits on the device and every peer, with one home and no reset wait at the start */
+static void permits_enable(int home, int pool) { permits_setup(home, pool, env.reset_count == 1); }
 
 /* Check that every permit went back to its pool and every bound packet was reported done */
 static int permit_finish(void) {
@@ -589,9 +581,9 @@ static int permit_finish(void) {
       failed = 1;
     }
     if (env.permit_home != env.cfg.dut_id && !env.model_device &&
-        (env.dut_frees[c] != env.dut_starts[c] || env.dut_bound_count[c])) {
-      tb_error("class %d: the device started %llu lossless multicast packets, freed %llu permits and waits on %d", c,
-               (unsigned long long)env.dut_starts[c], (unsigned long long)env.dut_frees[c], env.dut_bound_count[c]);
+        (env.dut_frees[c] != env.dut_starts[c] || permit_dut_held(c))) {
+      tb_error("class %d: the device started %llu lossless multicast packets, freed %llu permits and holds %d", c,
+               (unsigned long long)env.dut_starts[c], (unsigned long long)env.dut_frees[c], permit_dut_held(c));
       failed = 1;
     }
     for (int a = 0; a < env.cfg.adapters; a++) {
@@ -1835,17 +1827,18 @@ static test_t tests[] = {
 };
 
 test_t *test_find(const char *name) {
+  test_t *t = NULL;
   for (size_t i = 0; i < sizeof tests / sizeof tests[0]; i++)
-    if (!strcmp(tests[i].name, name)) {
-      test_t *t = &tests[i];
-      void (*setup)(test_t *) = t->setup;
-      defaults(t);
-      setup(t);
-      return t;
-    }
-  return NULL;
+    if (!strcmp(tests[i].name, name)) t = &tests[i];
+  if (!t) t = permit_test_find(name);
+  if (!t) return NULL;
+  void (*setup)(test_t *) = t->setup;
+  defaults(t);
+  setup(t);
+  return t;
 }
 
 void test_list(void) {
   for (size_t i = 0; i < sizeof tests / sizeof tests[0]; i++) printf("  %s\n", tests[i].name);
+  permit_test_list();
 }
