@@ -128,14 +128,6 @@ void permit_message(message_t *m, unsigned type, unsigned tclass, unsigned packe
   message_unpack(b, m);
 }
 
-/* Return 1 when the bits below the sequence number are zero */
-int permit_fields(const message_t *m, unsigned *tclass, unsigned *packet_seq) {
-  beat_t b = message_pack(m);
-  *tclass = (unsigned)get_field(b, 121, 3);
-  *packet_seq = (unsigned)get_field(b, 105, 16);
-  return b.lo == 0 && get_field(b, 64, 41) == 0;
-}
-
 /* Run zlib crc32 over whole beats in link order */
 uint32_t cell_crc(const beat_t *beats, int count) {
   uLong crc = crc32(0L, Z_NULL, 0);
@@ -184,13 +176,22 @@ cell_t *cell_alloc(void) {
     free_cells = c->next;
   else
     c = malloc(sizeof(cell_t));
+  if (!c) {
+    fprintf(stderr, "reference model: out of memory for cells\n");
+    abort();
+  }
   memset(c, 0, sizeof(*c));
   return c;
 }
 
+/* Return every cell to the heap under the sanitizers, so that a use after free is reported */
 void cell_free(cell_t *cell) {
+#ifdef BVX_SANITIZE
+  free(cell);
+#else
   cell->next = free_cells;
   free_cells = cell;
+#endif
 }
 
 void queue_push(cell_queue_t *q, cell_t *cell) {
