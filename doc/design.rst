@@ -597,9 +597,10 @@ here, and the link adds ``xoff`` and the HEC.
 In the output stage a deficit round robin in bytes picks one of the links that are
 usable, reach the destination, are free of plane ``xoff`` and have room for a whole cell.
 For a multicast cell a link reaches the destination when its adapter set holds every
-active adapter of the group. A unicast cell also needs its peer to be open. When none of
-the links has credit left, only those links are refilled, by the wire size of the longest
-cell, so a link that is masked or busy banks no credit.
+active adapter of the group. A unicast cell also needs its peer to be open, and a
+multicast cell every active adapter of its group. When none of the links has credit left,
+only those links are refilled, by the wire size of the longest cell, so a link that is
+masked or busy banks no credit.
 
 A multicast cell that no usable link covers counts its cycles in the output stage. After
 ``DSP_HOLD_DOWN`` cycles it is discarded instead of sent, and so is every later cell of
@@ -630,7 +631,12 @@ in the output stage takes sequence and packet number zero, and the counter moves
 so the peer sees the new numbering from its first cell. When a packet toward that
 adapter is partly sent, the rest of it keeps packet number zero, and the peer drops it as
 a partial packet. A unicast cell for a peer whose ``open`` bit is low waits in the output
-stage and holds up the cells behind it.
+stage and holds up the cells behind it, and so does a multicast cell while an active
+adapter of its group is not open. That wait does not count toward ``DSP_HOLD_DOWN``,
+because the links cover the group. The adapter itself is one of those adapters when its
+own ports are in the group, so after its own reset its multicast to itself waits until
+its own peer reset has run. A cell sent earlier would be freed unreported from its own
+multicast window by that reset.
 
 Messages
 ~~~~~~~~
@@ -1511,7 +1517,8 @@ Checker                        Main assertions
                                reaching link without ``xoff``, sequence numbers count up per
                                destination and restart at a peer reset, cells of a packet
                                consecutive with the right index and packet number, no unicast
-                               cell to a closed peer, drops only of multicast or flushed cells,
+                               cell to a closed peer and no multicast cell to a group that
+                               holds one, drops only of multicast or flushed cells,
                                ready-list flops within bounds, messages only to reaching links
 ``bvx_lnk_tx_checker``         Handshakes, no output FIFO overflow, one boundary decision per
                                cycle, no data cell started under plane ``xoff``

@@ -1365,6 +1365,12 @@ when it takes the first cell of a packet from the buffer, and every cell of the 
 uses that entry. An ``MC_WRITE`` whose access phase is in cycle t is seen by packets whose
 first cell is taken in cycle t + 1 or later, and earlier packets use the old entry.
 
+A multicast cell also waits in the sprayer, and holds up every cell behind it, while an
+adapter of its group that is set in ``ACTIVE_ADAPTERS`` is not open (see Restart
+handshake). The device itself counts here when it is in the group. This wait is not
+bounded by ``DSP_HOLD_DOWN`` and drops nothing, so lossless multicast survives the
+handshake that follows a reset.
+
 A multicast cell that no usable link covers waits in the sprayer, and holds up every cell
 behind it, for ``DSP_HOLD_DOWN`` cycles. Its packet is then dropped from that cell on and
 counted once in ``DSP_MC_DROPS``. Cells of the packet that had already left stay sent, and
@@ -1401,8 +1407,9 @@ flushed and that no usable link reaches waits in the output stage and holds up e
 cell behind it, so the hold-down bounds how long an unreachable destination can stop
 other traffic. Traffic to other destinations is not affected by the flush.
 
-A peer that is not open (see Restart handshake) gets no unicast data cell. Such a cell
-waits in the output stage and holds up the cells behind it until the peer is open again.
+A peer that is not open (see Restart handshake) gets no data cell. A unicast cell for it,
+or a multicast cell of a group that holds it, waits in the output stage and holds up the
+cells behind it until the peer is open again.
 
 Counters
 ~~~~~~~~

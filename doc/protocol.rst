@@ -314,11 +314,14 @@ reset pending       a peer reset for the peer is waiting or in progress
 ==================  ==============================================================
 
 The peer is open while it is complete and has no peer reset pending. An adapter sends data
-cells and grants only to an open peer. A cell from the peer matches when a number is
-recorded, the cell's sender number equals it, and, for a unicast cell or a control cell,
-the cell's receiver number equals the adapter's own number. A multicast cell is sent to
-many receivers at once, so it carries zero as the receiver number and only its sender
-number is checked.
+cells and grants only to an open peer, and a multicast cell only while every active member
+of its group is open, the adapter itself included. Otherwise a multicast cell sent to the
+adapter itself during its own handshake would be stored in its own reorder window and
+freed by the reset of its own contexts that follows. A cell from the peer matches when a
+number is recorded, the cell's sender number equals it, and, for a unicast cell or a
+control cell, the cell's receiver number equals the adapter's own number. A multicast cell
+is sent to many receivers at once, so it carries zero as the receiver number and only its
+sender number is checked.
 
 Restart messages
 ~~~~~~~~~~~~~~~~

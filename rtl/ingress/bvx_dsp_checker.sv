@@ -138,6 +138,11 @@ module bvx_dsp_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cell_sent && header.cell_type == CELL_UNICAST |-> peer_open[header.dst_adapter]);
 
+  // No multicast cell while an adapter of its group is not open
+  a_multicast_peer_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_sent && header.cell_type == CELL_MULTICAST |-> (multicast_required & ~peer_open) == '0);
+
   a_restart_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) restart |-> !cell_sent && !cell_discarded);
 

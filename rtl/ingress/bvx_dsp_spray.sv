@@ -70,6 +70,7 @@ module bvx_dsp_spray
   logic [WIRE_BYTES_W-1:0]               out_cost;
   logic [NUM_ADAPTERS-1:0]               out_required;
   logic [NUM_LINKS-1:0]                  covering;
+  logic                                  members_open;
   logic [19:0]                           hold_count;
   logic                                  dropping;
   logic                                  uncovered;
@@ -256,7 +257,11 @@ module bvx_dsp_spray
     assign candidate[link] = eligible[link] && (deficit[link] > 0);
   end
 
-  assign eligible = reaching & ~reach.peer_xoff & cell_ready & {NUM_LINKS{cfg.run}};
+  // Hold a multicast cell while an adapter of its group is not open. The wait is not a lack of
+  // links, so the hold-down does not count it.
+  assign members_open = (out_required & ~peer_open) == '0;
+
+  assign eligible = reaching & ~reach.peer_xoff & cell_ready & {NUM_LINKS{cfg.run && members_open}};
   assign refill   = (candidate == '0);
   assign request  = refill ? eligible : candidate;
 

@@ -445,6 +445,8 @@ module tb_dsp;
       required = group_adapters(int'(want.info.mc_group)) & cfg.active_adapters;
       check(reach.usable[link] && ((required & ~reach.adapters[link]) == '0), $sformatf(
             "multicast cell of group %0d on link %0d that does not cover the group", want.info.mc_group, link));
+      check((required & ~peer_reset.open) == '0, $sformatf(
+            "multicast cell of group %0d while an adapter of the group is not open", want.info.mc_group));
     end else
       check(reach.usable[link] && reach.adapters[link][want.info.dst_adapter], $sformatf(
             "cell for adapter %0d on link %0d that does not reach it", want.info.dst_adapter, link));
@@ -1594,6 +1596,7 @@ module tb_dsp;
     int target;
     int applied_before;
     int waited;
+    int drops_before;
     failures_before = failures;
     defaults();
     packet_min = 64;
@@ -1625,6 +1628,29 @@ module tb_dsp;
     peer_reset.open[target] <= 1'b1;
     run_cycles(1000);
     drain("peer reset");
+
+    // Close an adapter of a multicast group for longer than the hold-down, which must not drop
+    cfg.active_adapters = {{(NUM_ADAPTERS - 16){1'b0}}, 16'hffff};
+    cfg.dsp_hold_down = 20'd300;
+    group_table[101] = (NUM_ADAPTERS'(1) << 3) | (NUM_ADAPTERS'(1) << 5);
+    group_table[102] = NUM_ADAPTERS'(1) << 6;
+    drops_before = drop_events;
+    start_queues('{NUM_VOQS + 1, NUM_VOQS + 2});
+    run_cycles(500);
+    peer_reset.open[3] <= 1'b0;
+    run_cycles(3000);
+    clear_counts();
+    run_cycles(2000);
+    $display("[%0d] closed multicast member: %0d bytes of its group and %0d of an open group sent", cycle,
+             class_bytes[1], class_bytes[2]);
+    check(class_bytes[1] == 0, "closed multicast member: a cell of its group was sent");
+    peer_reset.open[3] <= 1'b1;
+    run_cycles(1000);
+    drain("closed multicast member");
+    check(drop_events == drops_before, $sformatf("closed multicast member: %0d packets dropped",
+                                                 drop_events - drops_before));
+    foreach (group_table[group]) group_table[group] = '0;
+    cfg.active_adapters = '0;
     finish_test("peer reset and closed peer", failures_before);
   endtask
 
