@@ -512,7 +512,7 @@ module bvx_ero
       .now(now),
       .timeout(cfg.ero_reassembly_timeout),
       .timeout_claim(reasm_claim),
-      .expire_space(chain_count <= COUNT_W'(QUEUE_DEPTH - 2) && done_space),
+      .expire_space(chain_count <= COUNT_W'(QUEUE_DEPTH - 3) && done_space),
       .restart_valid(reasm_reset),
       .restart_address(reasm_reset_address),
       .restart_taken(reasm_reset_taken),

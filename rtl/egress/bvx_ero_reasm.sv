@@ -69,6 +69,11 @@ module bvx_ero_reasm
   logic                        input_valid;
   release_cell_t               input_cell;
   logic          [REASM_W-1:0] init_address;
+  logic                        wait_valid;
+  logic                        wait_expire;
+  logic                        wait_restart;
+  release_cell_t               wait_cell;
+  logic          [REASM_W-1:0] wait_address;
   logic                        stage_valid;
   logic                        stage_expire;
   logic                        stage_restart;
@@ -77,6 +82,9 @@ module bvx_ero_reasm
   logic                        last_write;
   logic          [REASM_W-1:0] last_address;
   reassembly_t                 last_state;
+  logic                        older_write;
+  logic          [REASM_W-1:0] older_address;
+  reassembly_t                 older_state;
   reassembly_t                 read_state;
   reassembly_t                 current;
   reassembly_t                 updated;
@@ -96,6 +104,8 @@ module bvx_ero_reasm
   age_t                        walk_data;
   logic                        visit_valid;
   logic          [REASM_W-1:0] visit_address;
+  logic                        arrive_valid;
+  logic          [REASM_W-1:0] arrive_address;
   logic                        check_valid;
   logic          [REASM_W-1:0] check_address;
   age_t                        check_age;
@@ -141,7 +151,8 @@ module bvx_ero_reasm
   bvx_ram_1r1w #(
       .DEPTH(REASM_CONTEXTS),
       .WIDTH($bits(reassembly_t)),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_contexts (
       .clk(clk),
       .rst_n(rst_n),
@@ -157,7 +168,8 @@ module bvx_ero_reasm
   bvx_ram_1r1w #(
       .DEPTH(REASM_CONTEXTS),
       .WIDTH($bits(age_t)),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_ages (
       .clk(clk),
       .rst_n(rst_n),
@@ -174,18 +186,21 @@ module bvx_ero_reasm
     following = (address == REASM_W'(REASM_CONTEXTS - 1)) ? '0 : address + 1'b1;
   endfunction
 
-  // Visit one context a cycle, and stop on a candidate until the pipeline has checked it
+  // Visit one context a cycle, and stop on a candidate until the pipeline has checked it.
+  // The age arrives two cycles after its read, because the table pins are registered.
   assign walk_read = run && timeout != '0 && !pending && !found;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_address <= '0;
       visit_valid  <= 1'b0;
+      arrive_valid <= 1'b0;
       check_valid  <= 1'b0;
       pending      <= 1'b0;
     end else begin
-      visit_valid <= walk_read;
-      check_valid <= visit_valid && !found && !pending;
+      visit_valid  <= walk_read;
+      arrive_valid <= visit_valid && !found && !pending;
+      check_valid  <= arrive_valid && !found && !pending;
       if (found) walk_address <= following(check_address);
       else if (walk_read) walk_address <= following(walk_address);
       if (found) pending <= 1'b1;
@@ -194,8 +209,9 @@ module bvx_ero_reasm
   end
 
   always_ff @(posedge clk) begin
-    visit_address <= walk_address;
-    check_address <= visit_address;
+    visit_address  <= walk_address;
+    arrive_address <= visit_address;
+    check_address  <= arrive_address;
     check_age     <= walk_data;
     if (found) pending_address <= check_address;
   end
@@ -205,31 +221,47 @@ module bvx_ero_reasm
   // Ask the release engine for a free cycle while a timeout or restart waits
   assign timeout_claim = pending || restart_valid;
 
+  // Hold each operation for the context read, which answers two cycles later because the
+  // table pins are registered
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      wait_valid    <= 1'b0;
+      wait_expire   <= 1'b0;
+      wait_restart  <= 1'b0;
       stage_valid   <= 1'b0;
       stage_expire  <= 1'b0;
       stage_restart <= 1'b0;
       last_write    <= 1'b0;
+      older_write   <= 1'b0;
     end else begin
-      stage_valid   <= input_valid;
-      stage_expire  <= take_expire;
-      stage_restart <= take_restart;
+      wait_valid    <= input_valid;
+      wait_expire   <= take_expire;
+      wait_restart  <= take_restart;
+      stage_valid   <= wait_valid;
+      stage_expire  <= wait_expire;
+      stage_restart <= wait_restart;
       last_write    <= stage_valid || stage_expire || stage_restart;
+      older_write   <= last_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (context_read) stage_address <= read_address;
-    if (input_valid) begin
-      stage_cell <= input_cell;
-    end
-    last_address <= stage_address;
-    last_state   <= updated;
+    if (context_read) wait_address <= read_address;
+    if (input_valid) wait_cell <= input_cell;
+    if (wait_valid || wait_expire || wait_restart) stage_address <= wait_address;
+    if (wait_valid) stage_cell <= wait_cell;
+    last_address  <= stage_address;
+    last_state    <= updated;
+    older_address <= last_address;
+    older_state   <= last_state;
   end
 
-  // Forward the context written by the previous cell
-  assign current = (last_write && last_address == stage_address) ? last_state : read_state;
+  // Forward the contexts written in the two cycles that the read missed, the later first
+  always_comb begin
+    if (last_write && last_address == stage_address) current = last_state;
+    else if (older_write && older_address == stage_address) current = older_state;
+    else current = read_state;
+  end
   assign expired = current.state == PACKET_BUSY && timeout != '0
                    && (now - current.stamp) >= TIME_W'(timeout);
 
