@@ -172,14 +172,14 @@ or more, and are marked as such.
 
 | Test | Setup | Host receive | Host transmit | Target less error | Window after settling | Result |
 |---|---|---|---|---|---|---|
-| tput_256 | 256 bytes | 400.7 Gb/s | 400.7 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
+| tput_256 | 256 bytes | 399.99 Gb/s | 399.90 Gb/s | 400.0 less 0.24% (399.03 Gb/s) | 60,000 after 12,144 | met |
 | tput_257 | 257 bytes | 365.28 Gb/s | 365.28 Gb/s | 365.3 less 0.02% (365.21 Gb/s) | 15,000 after 12,144 | met |
 | tput_281 | 281 bytes | 399.39 Gb/s | 399.39 Gb/s | 399.4 less 0.02% (399.31 Gb/s) | 15,000 after 12,144 | met |
-| tput_282 | 282 bytes | 400.01 Gb/s | 400.82 Gb/s | 400.0 less 0.03% (399.89 Gb/s) | 15,000 after 12,144 | missed |
-| tput_512 | 512 bytes | 399.5 Gb/s | 400.1 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| tput_1500 | 1,500 bytes | 399.1 Gb/s | 400.0 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| tput_9216 | 9,216 bytes | 400.8 Gb/s | 400.8 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 399.5 Gb/s | 400.0 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
+| tput_282 | 282 bytes | 400.01 Gb/s | 400.82 Gb/s | 400.0 less 0.03% (399.89 Gb/s) | 15,000 after 12,144 | met |
+| tput_512 | 512 bytes | 399.99 Gb/s | 400.27 Gb/s | 400.0 less 0.24% (399.03 Gb/s) | 61,000 after 12,144 | met |
+| tput_1500 | 1,500 bytes | 400.01 Gb/s | 399.70 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
+| tput_9216 | 9,216 bytes | 400.19 Gb/s | 400.19 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 98,000 after 12,144 | met |
+| tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9989 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | missed |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 0.7286 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | missed |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 402.4 Gb/s | 398.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
