@@ -19,7 +19,7 @@ enum {
 #define HOST_BUS_BYTES 128.0
 #define TARGET_BYTES (400e9 / 8.0 / 533e6)
 
-/* Register values the seed draws, written before bring-up */
+/* What the seed draws, and where the run stands */
 typedef struct {
   int size_mode;
   double host_share;
@@ -40,7 +40,6 @@ typedef struct {
   uint32_t ing_shared_xoff;
   uint32_t vca_limit;
   uint32_t vca_step;
-  uint32_t vca_timers;
   uint32_t lnk_config;
   uint32_t lnk_xoff;
   uint32_t hlt_reach_timeout;
@@ -316,39 +315,45 @@ static void draw_registers(test_t *t) {
   d->eoq_mc_admit = 0x2000u | ((uint32_t)range(1024, 0x2000) << 16);
 }
 
+/* Print each drawn register value as it is queued, so the case can be rebuilt from the log */
+static void set_register(uint32_t addr, uint32_t value) {
+  tb_note("random: register %04x = %08x", addr, value);
+  apb_write(addr, value);
+}
+
 static void write_registers(void) {
   random_draw_t *d = &draw;
-  apb_write(REG_ING_SCHED, d->ing_sched);
-  apb_write(0x0034, d->ing_class_weight[0]);
-  apb_write(0x0038, d->ing_class_weight[1]);
-  apb_write(REG_ING_XOFF, d->ing_xoff);
-  apb_write(REG_ING_HEADROOM, d->ing_headroom);
-  apb_write(REG_ING_RESERVE, d->ing_reserve);
-  apb_write(REG_ING_SHARED_XOFF, d->ing_shared_xoff);
-  apb_write(REG_VCA_LIMIT, d->vca_limit);
-  apb_write(REG_VCA_STEP, d->vca_step);
-  apb_write(REG_LNK_CONFIG, d->lnk_config);
-  apb_write(REG_LNK_XOFF, d->lnk_xoff);
-  apb_write(REG_HLT_REACH_TIMEOUT, d->hlt_reach_timeout);
-  apb_write(REG_HLT_RETURN_HOLD, d->hlt_return_hold);
-  apb_write(REG_ERO_REASSEMBLY, d->ero_reassembly);
-  apb_write(0x006C, d->ecs_sched);
+  set_register(REG_ING_SCHED, d->ing_sched);
+  set_register(0x0034, d->ing_class_weight[0]);
+  set_register(0x0038, d->ing_class_weight[1]);
+  set_register(REG_ING_XOFF, d->ing_xoff);
+  set_register(REG_ING_HEADROOM, d->ing_headroom);
+  set_register(REG_ING_RESERVE, d->ing_reserve);
+  set_register(REG_ING_SHARED_XOFF, d->ing_shared_xoff);
+  set_register(REG_VCA_LIMIT, d->vca_limit);
+  set_register(REG_VCA_STEP, d->vca_step);
+  set_register(REG_LNK_CONFIG, d->lnk_config);
+  set_register(REG_LNK_XOFF, d->lnk_xoff);
+  set_register(REG_HLT_REACH_TIMEOUT, d->hlt_reach_timeout);
+  set_register(REG_HLT_RETURN_HOLD, d->hlt_return_hold);
+  set_register(REG_ERO_REASSEMBLY, d->ero_reassembly);
+  set_register(0x006C, d->ecs_sched);
   for (int r = 0; r < 4; r++) {
-    apb_write(0x0070 + 4u * (unsigned)r, d->ecs_port_quantum[r]);
-    apb_write(0x0080 + 4u * (unsigned)r, d->ecs_class_quantum[r]);
-    apb_write(0x01C0 + 4u * (unsigned)r, d->ecs_port_rate[r]);
+    set_register(0x0070 + 4u * (unsigned)r, d->ecs_port_quantum[r]);
+    set_register(0x0080 + 4u * (unsigned)r, d->ecs_class_quantum[r]);
+    set_register(0x01C0 + 4u * (unsigned)r, d->ecs_port_rate[r]);
   }
-  for (int a = 0; a < env.cfg.adapters; a++) apb_write(0x0400 + 4u * (unsigned)a, d->ecs_source[a]);
-  apb_write(0x0090, d->ecs_flow_quota);
-  apb_write(0x0094, d->ecs_queue_threshold);
-  apb_write(0x0098, d->ecs_slow_threshold);
-  apb_write(0x009C, d->ecs_stop_threshold);
-  apb_write(0x00A0, d->ecs_overspeed);
-  apb_write(0x00A4, d->eps_strict);
-  apb_write(0x00A8, d->eps_class_weight[0]);
-  apb_write(0x00AC, d->eps_class_weight[1]);
-  apb_write(REG_MC_PAUSE, d->mc_pause);
-  apb_write(REG_EOQ_MC_ADMIT, d->eoq_mc_admit);
+  for (int a = 0; a < env.cfg.adapters; a++) set_register(0x0400 + 4u * (unsigned)a, d->ecs_source[a]);
+  set_register(0x0090, d->ecs_flow_quota);
+  set_register(0x0094, d->ecs_queue_threshold);
+  set_register(0x0098, d->ecs_slow_threshold);
+  set_register(0x009C, d->ecs_stop_threshold);
+  set_register(0x00A0, d->ecs_overspeed);
+  set_register(0x00A4, d->eps_strict);
+  set_register(0x00A8, d->eps_class_weight[0]);
+  set_register(0x00AC, d->eps_class_weight[1]);
+  set_register(REG_MC_PAUSE, d->mc_pause);
+  set_register(REG_EOQ_MC_ADMIT, d->eoq_mc_admit);
 }
 
 /* Set the offered loads from what the planes, the enabled ports and host transmit can carry */
