@@ -52,7 +52,7 @@ CI then runs `make mutants` on the unit tests that have just passed.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design with the bound checkers. Waivers are in rtl/verilator_waivers.vlt, each with its reason |
-| `make test` | Unit testbenches (dv/unit), then the top-level tests (dv/top.mk) |
+| `make test` | Unit testbenches (dv/unit), then the top-level tests (dv/top.mk), among them the random-configuration seeds of dv/tests/cases/random_seeds.txt |
 | `make elab` | Yosys reads the design and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make perf` | Every throughput test with seeds 1, 2 and 3, two at a time (`PERF_JOBS`), printing the lowest figure of each and failing on a miss that dv/known_failures.txt does not list (outside CI, which runs seed 1 in `make test`) |
 | `make regress SEEDS=N` | The random-configuration test with N seeds from 1000 on (`REGRESS_FROM`), two at a time (`REGRESS_JOBS`), failing on a failure that dv/known_failures.txt does not list (outside CI) |
@@ -178,14 +178,14 @@ or more, and are marked as such.
 
 | Test | Setup | Host receive | Host transmit | Target less error | Window after settling | Result |
 |---|---|---|---|---|---|---|
-| tput_256 | 256 bytes | 400.7 Gb/s | 400.7 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
+| tput_256 | 256 bytes | 399.99 Gb/s | 399.90 Gb/s | 400.0 less 0.24% (399.03 Gb/s) | 60,000 after 12,144 | met |
 | tput_257 | 257 bytes | 365.28 Gb/s | 365.28 Gb/s | 365.3 less 0.02% (365.21 Gb/s) | 15,000 after 12,144 | met |
 | tput_281 | 281 bytes | 399.39 Gb/s | 399.39 Gb/s | 399.4 less 0.02% (399.31 Gb/s) | 15,000 after 12,144 | met |
-| tput_282 | 282 bytes | 400.01 Gb/s | 400.82 Gb/s | 400.0 less 0.03% (399.89 Gb/s) | 15,000 after 12,144 | missed |
-| tput_512 | 512 bytes | 399.5 Gb/s | 400.1 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| tput_1500 | 1,500 bytes | 399.1 Gb/s | 400.0 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| tput_9216 | 9,216 bytes | 400.8 Gb/s | 400.8 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 399.5 Gb/s | 400.0 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
+| tput_282 | 282 bytes | 400.01 Gb/s | 400.82 Gb/s | 400.0 less 0.03% (399.89 Gb/s) | 15,000 after 12,144 | met |
+| tput_512 | 512 bytes | 399.99 Gb/s | 400.27 Gb/s | 400.0 less 0.24% (399.03 Gb/s) | 61,000 after 12,144 | met |
+| tput_1500 | 1,500 bytes | 400.01 Gb/s | 399.70 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
+| tput_9216 | 9,216 bytes | 400.19 Gb/s | 400.19 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 98,000 after 12,144 | met |
+| tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9989 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | missed |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 0.7286 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | missed |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 402.4 Gb/s | 398.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
@@ -327,6 +327,12 @@ settings.
 | Traffic | Packets of 64 to 300, 64 to 1,500, up to 9,216 or near 9,216 bytes, loads of 0.05 to 1 of what the planes, the enabled ports and host transmit carry, loopback, host transmit ready 0.3 to 1, link ready 0.6 to 1, pause in, and in a fifth of the seeds bad host packets |
 | Plane models | Latency 20 to 533 cycles, skew up to 800 cycles (1.5 us), a sequence start anywhere, in a quarter of the seeds cell loss of 0.05% to 0.3% and control loss up to 2%, and in a fifth one link losing block lock for 1,000 to 5,000 cycles |
 
+In this release seeds 1 to 9 and 1000 on were run one at a time on a shared machine. Seeds
+1 to 6, 8, 9 and 1000 pass, and seed 7 fails (Known issues). The CI list holds seeds 1 to 9
+and 1000, which took 20 to 78 s of CPU time each, about 10 minutes of CPU in all, so they add
+one to two minutes to `make test` on eight cores. The seeds of `make regress` beyond 1000
+were not all run.
+
 Loss is drawn only where the outcome is defined: a lost cell drops its packet, a lost
 control message is repaired by the running totals, and a link fault discards the cells it
 cuts. The lossy admission limits (`ING_LIMITS` [15]), the egress multicast drop threshold and
@@ -345,6 +351,7 @@ yet predict the drops they cause.
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, and stats_readback gave the same log with stack variables filled with zeros and with a pattern. stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
+| random_config seed 7 loses a lossless packet | With 47 adapters, 256-byte cells, 1,024-byte credits, five classes and planes 1, 2, 3, 6 and 7 active (dv/tests/cases/random_config.7.txt), the bound assertions `a_held_busy` and `a_result_head` of the credit scheduler fire about 6,750 cycles into traffic, and a lossless unicast packet from adapter 19 to the device is never delivered. No loss and no link fault were drawn, so the specification allows no drop here. The cause has not been found. Listed in dv/known_failures.txt as random_config.7. |
 | loop_one_beat misses 1 packet per cycle in steady state | With the 2 us credit loop, 64-byte packets reach 1.0000 packets per cycle at host receive and 0.9936 at host transmit with seed 1, against 0.9999. It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | tput_one_beat misses 1 packet per cycle in steady state | 64-byte packets over many VOQs reach 1.0000 packets per cycle at host receive and 0.9989 at host transmit with seed 1, against 0.9999 (1 less the 0.01% window error). It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run. `make test` and `make perf` run all of them, which adds much to CI time. |
