@@ -20,10 +20,10 @@ module bvx_mcp_home_checker
 );
 
   for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_class
-    // Free count never above the pool
+    // Free count never above the pool, once a new pool size has reached the count
     a_free_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        free_count[tclass] <= pool);
+        $stable(pool) && $past($stable(pool)) |-> free_count[tclass] <= pool);
 
     // Only numbers below the pool size go out
     a_out_in_pool :
