@@ -11,7 +11,8 @@ enum {
   POOL_SLOT_LIMIT = 4096,
   SOURCE_SLOTS = PERMITS_PER_SOURCE + 1,
   MCP_SOURCE_TIMES_RESET = 0x01804040,
-  MCP_HOME_LEASE_RESET = 0x240
+  MCP_HOME_LEASE_RESET = 0x240,
+  LINK_MARGIN = 512
 };
 
 /* Source permit states */
@@ -107,13 +108,14 @@ static uint64_t tick_end(int adapter, uint64_t t, int ticks) {
   return first + (uint64_t)TICK_CYCLES * (uint64_t)ticks;
 }
 
-/* Earliest and latest end of a time that the device started in cycle t */
+/* Earliest and latest end of a time that the device started near cycle t, as seen at its links. The margin covers
+   the cycles between a permit event inside the device and its message or cell on a link. */
 static uint64_t device_end_low(uint64_t t, int ticks) {
-  return ticks ? t + (uint64_t)TICK_CYCLES * (uint64_t)ticks + 1 : UINT64_MAX;
+  return ticks ? t + (uint64_t)TICK_CYCLES * (uint64_t)ticks + 1 - LINK_MARGIN : UINT64_MAX;
 }
 
 static uint64_t device_end_high(uint64_t t, int ticks) {
-  return ticks ? t + (uint64_t)TICK_CYCLES * (uint64_t)(ticks + 1) : UINT64_MAX;
+  return ticks ? t + (uint64_t)TICK_CYCLES * (uint64_t)(ticks + 1) + LINK_MARGIN : UINT64_MAX;
 }
 
 /* Plane loss of permit messages on command */
@@ -543,7 +545,7 @@ void dut_permit_out(int l, const header_t *h, const message_t *m) {
     if (dut_asking[c]) {
       uint64_t since = env.now - dut_ask_last[c];
       int home_reset = peer_reset_at[env.permit_home] > dut_ask_last[c];
-      if (since < ASK_PERIOD - 64 && !home_reset)
+      if (since < ASK_PERIOD - LINK_MARGIN && !home_reset)
         tb_error("link %d: device repeats its ask of class %d after %llu cycles, before a whole period of %d", l, c,
                  (unsigned long long)since, ASK_PERIOD);
       permit_tally.dut_repeats++;
@@ -675,6 +677,10 @@ void permit_dut_reset(void) {
   memset(dut_home, 0, sizeof dut_home);
   memset(&permit_tally, 0, sizeof permit_tally);
   dut_reset_end = env.now + 1;
+
+  /* Clear the slots of the reference model standing in for the device */
+  memset(source_slots[env.cfg.dut_id], 0, sizeof source_slots[env.cfg.dut_id]);
+  if (env.permit_home == env.cfg.dut_id) memset(home_slots, 0, sizeof home_slots);
 }
 
 int permit_dut_held(int c) {

@@ -221,7 +221,8 @@ static void permit_loss_test(test_t *t, unsigned type, int home_is_dut, int traf
 
 /* The device's first ask is lost, and its repeat after a whole period of its ask timer brings the permit */
 static void mc_permit_lost_ask(test_t *t) {
-  permit_loss_test(t, MSG_PERMIT_ASK, 0, LOAD_CYCLES + ASK_REPEAT_LATEST + 20000);
+  permit_loss_test(t, MSG_PERMIT_ASK, 0, LOAD_CYCLES + 4000);
+  t->drain_cycles = ASK_REPEAT_LATEST + 10000;
   t->dut_member = 0.0;
   t->peer_mc_share = 0.05;
   pt.drop_from = THE_DEVICE;
@@ -229,7 +230,8 @@ static void mc_permit_lost_ask(test_t *t) {
 
 /* A give of the device as home is lost, the home takes it back and the peer's repeated ask gets another */
 static void mc_permit_lost_give(test_t *t) {
-  permit_loss_test(t, MSG_PERMIT_GIVE, 1, LOAD_CYCLES + ASK_REPEAT_LATEST + 20000);
+  permit_loss_test(t, MSG_PERMIT_GIVE, 1, LOAD_CYCLES + 4000);
+  t->drain_cycles = ASK_REPEAT_LATEST + 10000;
   t->mc_share = 0.0;
 }
 
@@ -312,7 +314,7 @@ static void mc_permit_self_group(test_t *t) {
 }
 
 /* Resets in mid-traffic with permits in flight, with the restart handshake on */
-enum { PERMIT_RESET_AT = 6000, PERMIT_RESTART_REFRESH = 0x400 };
+enum { PERMIT_RESET_AT = 6000, PERMIT_RESTART_REFRESH = 0x400, PERMIT_INIT_CYCLES = 16400 };
 
 static void reset_config(test_t *t, int home) {
   (void)t;
@@ -346,7 +348,8 @@ static void permit_reset_test(test_t *t, int home_is_dut) {
   memset(&pt, 0, sizeof pt);
   t->reset_at = PERMIT_RESET_AT;
   t->dut_member = 0.0;
-  t->traffic_cycles = LOAD_CYCLES + (RECOVER_HOME + RECOVER_UNBOUND + RECOVER_SEND + RECOVER_LEASE + 16) * TICK;
+  t->traffic_cycles = PERMIT_RESET_AT + PERMIT_INIT_CYCLES + (RECOVER_LEASE + 16) * TICK;
+  t->drain_cycles = (RECOVER_HOME + 16) * TICK;
   t->config = home_is_dut ? reset_home_config : reset_source_config;
   t->step = reset_events;
   t->read = permit_read;

@@ -186,8 +186,26 @@ sequence-wrap test `loop_seq_wrap` (device and peer counters wrap while skew is 
 cycles) and in `loop_incast_120` (about 120 sources of 9,216-byte lossless packets into
 the device, 128-byte cells, 512-byte credits). With lossless multicast permits enabled,
 `mc_incast_127` delivers all 127 of its 9,216-byte lossless multicast packets into the
-device as the home, and `mc_permit_pool_one` and `mc_permit_source` pass with the device as
-the home and as a source.
+device as the home, and `mc_permit_pool_one` and `mc_permit_source` run the device as the
+home and as a source.
+
+The permit recovery tests (`mc_permit_*`, dv/cmodel/bvx_tests_permit.c) set the permit
+times to cover their fabric, let the plane model drop one permit message of a chosen type,
+reset the device with permits in flight or fail a plane, and then check that every packet
+arrives, that no lossless packet is dropped, that `MCP_FREE` reads back the full pool and
+that the permit counters agree with the reference model:
+
+| Test | Case |
+|---|---|
+| mc_permit_lost_ask | The first ask of the device as a source is lost, and its repeat after a whole period of the 65,536-cycle timer brings the permit |
+| mc_permit_lost_give | A give of the device as the home is lost, the home takes the permit back and the repeated ask of the peer gets another |
+| mc_permit_lost_done | A done report to the device as a source is lost, and the permit returns at the end of its lease |
+| mc_permit_lost_free | A free to the device as the home is lost, and the home takes the permit back at the end of the home lease |
+| mc_permit_self_group | The device sends lossless multicast to groups that contain itself, with a peer as the home |
+| mc_permit_reset_source | The device as a source is reset in mid-traffic, and the peer home takes back what it held |
+| mc_permit_reset_home | The device as the home is reset in mid-traffic, waits one home lease and gives again |
+| mc_permit_incast_127_plane_fail | 127 sources of 9,216-byte lossless multicast into the device as the home after a plane lost block lock |
+| mc_permit_pool_refused | A pool over 4,096 slots keeps permits off, sets `MCP_STATUS` [1] and raises cause 11 |
 
 `make model` runs the three Murphi models of doc/protocol.rst and the rule variants that
 each must fail. All checks pass. The largest run, the credit message model with liveness,
@@ -256,13 +274,14 @@ does not exist in this release.
 | loop_256_cell128_128 misses 400 Gb/s | 128 adapters with four 100G ports and eight classes, 256-byte packets and 128-byte cells reach 392.0 Gb/s at host receive and 392.7 Gb/s at host transmit (395.3 and 394.6 in the previous release; the extra issue stage of credit accounting and the first-beat admission came in between, and which one costs the difference was not measured). The limit is the rate at which the credit scheduler works through flow statuses and grants. Listed in dv/known_failures.txt. |
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | restart_multicast loses lossless multicast | New test: after the device's own reset in mid-traffic, lossless multicast packets that the device sends to its own group (source adapter 2 to its own lanes) are missing or overtaken, so this is a data-loss bug. It passed with seed 1 on the tree before this release's dispatcher, reorder and credit accounting changes were merged, and it fails with seed 2 also with credit accounting taken back to its earlier version, so the fault depends on timing. The cause has not been found. Listed in dv/known_failures.txt. |
-| Lossless multicast permit limits | A lost permit message (ask, give, done or free) takes a permit out of the pool or keeps it bound, and only disabling and enabling the permits on every adapter recovers it. Peer reset and unreachable flush release no permit. A packet none of whose cells reaches reassembly is never reported done, so its permit stays bound. Nothing checks that the pool (T x lossless classes x cells of one maximum packet) fits the egress buffer. Permit messages toward a peer that no link reaches wait on the grant lane of the dispatcher for up to `DSP_HOLD_DOWN` and hold the grants behind them. The reference model's peers never repeat an ask. |
+| Permit tests need the permit recovery RTL | The reference model follows the permit recovery rules (numbered permits with generations, unbound hold, send limit, leases, home lease and reset wait, release at peer reset, pool check). Against the RTL of this branch, which gives every permit with generation 0 and has none of the new registers, `mc_incast_127`, `mc_permit_pool_one`, `mc_permit_source` and the nine new `mc_permit_*` tests fail. They are listed in dv/known_failures.txt until the permit recovery RTL is merged. |
+| Permit model limits | The peer models do not run the unreachable flush, so a peer source never clears a flushed member and a peer home never passes over a flushed source. A peer as the home is never reset, so its reset wait is not modelled. The send limit of a peer cuts its packet but no test stalls a peer that long. At the device links the model can bound a permit time only to the tick, so a free that reaches the device as home within one tick of the end of its home lease may count either as matched or as unmatched and taken back. In `model_device` runs the reset tests report packets of the device missing after its reset, which was not looked into, so they are run against the design only. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
-| Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, and stats_readback gave the same log with stack variables filled with zeros and with a pattern. stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
+| Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
 | 9,216-byte tests at the floor | tput_9216 and loop_9216_cell256_16 measure whole packets in their window, so their figures move by one 9,216-byte packet (2.6 Gb/s in 15,000 cycles) with the phase of the credit loop. Both pass with seed 1, but other seeds and earlier states fell one packet short of 396 Gb/s. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm misses by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine, and no fix has been tried. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), now from the reassembly initialization flag through the two-bank wrapper of the age table. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s from a fresh clone with an empty environment, more than twice the ten-minute aim. The build of the buffer manager's unit testbench alone took 424 s of it. |
-| Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
+| Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, and the round-robin order of permits at the home. |
