@@ -139,6 +139,15 @@ def unit_files():
     return owner
 
 
+# Name a file by the design unit whose prefix it carries, or by its testbench where that
+# prefix is no unit of its own (bvx_eps files are tested by unit-eoq, bvx_crc32_beat by unit-lnk)
+def design_unit(path, testbench):
+    prefix = Path(path).stem.split("_")[1]
+    if list((ROOT / "rtl").glob(f"*/bvx_{prefix}.sv")):
+        return prefix
+    return testbench
+
+
 def candidates(owner, taken):
     lines = []
     for path, unit in sorted(owner.items()):
@@ -150,7 +159,7 @@ def candidates(owner, taken):
                 continue
             if any(operator(text) not in (None, text) for operator in OPERATORS.values()):
                 kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
-                lines.append((unit, kind, path, number, text))
+                lines.append((design_unit(path, unit), unit, kind, path, number, text))
     return lines
 
 
@@ -167,6 +176,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", default="", help="space-separated units to draw from, all by default")
+    parser.add_argument("--per-unit", type=int, default=0,
+                        help="rows from each design unit named in --units, instead of --count in all")
     args = parser.parse_args()
 
     # Read rows drawn before
@@ -181,17 +192,23 @@ def main():
     # Draw half the lines from control logic
     print(f"draw: scanning unit RTL, {len(rows)} rows already in the table")
     owner = unit_files()
-    if args.units:
-        owner = {path: unit for path, unit in owner.items() if unit in args.units.split()}
     pool = candidates(owner, taken)
-    control = [line for line in pool if line[1] == "control"]
-    data = [line for line in pool if line[1] == "data"]
-    print(f"draw: {len(control)} control and {len(data)} datapath candidate lines")
-    half = args.count // 2
-    drawn = shuf(control, half) + shuf(data, args.count - half)
+    units = args.units.split()
+    if units:
+        pool = [line for line in pool if line[0] in units or (not args.per_unit and line[1] in units)]
+    groups = [(unit, [line for line in pool if line[0] == unit]) for unit in units] if args.per_unit \
+        else [("all", pool)]
+    drawn = []
+    for name, lines in groups:
+        control = [line for line in lines if line[2] == "control"]
+        data = [line for line in lines if line[2] == "data"]
+        print(f"draw: {name}: {len(control)} control and {len(data)} datapath candidate lines")
+        count = args.per_unit or args.count
+        half = min(count // 2, len(control))
+        drawn += shuf(control, half) + shuf(data, count - half)
 
     # Pick each line's fault from the operators that change it
-    for unit, kind, path, number, text in drawn:
+    for unit, testbench, kind, path, number, text in drawn:
         names = [name for name, operator in OPERATORS.items() if operator(text) not in (None, text)]
         seed = int(hashlib.sha256(f"{path}:{text}".encode()).hexdigest(), 16)
         name = random.Random(seed).choice(names)
@@ -204,7 +221,7 @@ def main():
             "operator": name,
             "old": text.strip(),
             "new": OPERATORS[name](text).strip(),
-            "test": f"unit-{unit}",
+            "test": f"unit-{testbench}",
         })
         print(f"draw: m{next_id:02d} {unit} {path}:{number} {name}")
         next_id += 1
