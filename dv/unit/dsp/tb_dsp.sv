@@ -183,6 +183,7 @@ module tb_dsp;
 
   packet_t      queue_packets[int][$];
   bit           token_away[int];
+  longint       token_budget[int];
   int           active_queues[$];
   push_t        pushes[$];
   done_t        dones[$];
@@ -514,6 +515,16 @@ module tb_dsp;
           check(permit_packets[int'(service.queue_id) % NUM_MCQS] == 1, $sformatf(
                 "permit class %0d served again before its last packet was bound", int'(service.queue_id) % NUM_MCQS));
         end
+        // A request carries the budget of the token that queued it
+        begin
+          int queue;
+          longint expected_budget;
+          queue = int'(service.queue_id);
+          expected_budget = token_budget.exists(queue) ? token_budget[queue] : -1;
+          check(longint'(service.budget) == expected_budget,
+                $sformatf("queue %0d served with budget %0d, its token had %0d", queue,
+                          service.budget, expected_budget));
+        end
         accept_request('{queue: service.queue_id, budget: service.budget, max_packets: service.max_packets});
         request_queues.push_back(service.queue_id);
         request_limits.push_back(service.max_packets);
@@ -657,7 +668,9 @@ module tb_dsp;
         queue = pushes[index].queue;
         token.valid <= 1'b1;
         token.queue_id <= IQUEUE_W'(queue);
-        token.budget <= unicast_queue(queue) ? BALANCE_W'($urandom_range(budget_min, budget_max)) : '1;
+        token_budget[queue] = unicast_queue(queue) ? $urandom_range(budget_min, budget_max)
+                                                   : 2 ** BALANCE_W - 1;
+        token.budget <= BALANCE_W'(token_budget[queue]);
         token_away[queue] = 1'b1;
         pushes.delete(index);
         break;
@@ -1418,6 +1431,7 @@ module tb_dsp;
       token.valid <= 1'b1;
       token.queue_id <= IQUEUE_W'(first.queue);
       token.budget <= BALANCE_W'(budget_max);
+      token_budget[first.queue] = budget_max;
       token_away[first.queue] = 1'b1;
     end
     cfg.run <= 1'b1;

@@ -534,6 +534,16 @@ task automatic run_cases();
   traffic.hold_percent = 0;
   if (selected("random_lossy_few_sources")) random_phase("random_lossy_few_sources", traffic, 250);
 
+  // Hold the packet output back in most cycles, so that packets pile up and the cell input
+  // must stall before they overrun their queue
+  traffic = quiet_traffic(0, 0, 0);
+  traffic.sources = 16;
+  traffic.cells = 3000;
+  traffic.max_packet_cells = 1;
+  traffic.random_start = 1;
+  traffic.ready_percent = 30;
+  if (selected("slow_packet_output")) random_phase("slow_packet_output", traffic, 400);
+
   // Skew beyond the window forces slides, holds and stragglers
   traffic = quiet_traffic(0, 0, 0);
   traffic.sources = 2;

@@ -739,6 +739,33 @@ module tb_rst;
     finish_test("reach and link ready");
   endtask
 
+  // Every refresh reaches every incomplete active peer before the next one, with links that
+  // are ready only half of the time and some peers reached by one link alone
+  task automatic test_refresh_every_peer();
+    int periods;
+    start_test("refresh every peer", 1'b1);
+    @(negedge clk);
+    cfg.active_adapters = '1;
+    cfg.restart_refresh = 16'd600;
+    link_ready_percent = 50;
+    for (int peer = 0; peer < NUM_ADAPTERS; peer += 3) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        link_reach[link][peer] = (link == peer % NUM_LINKS);
+      end
+    end
+    periods = 0;
+    while (periods < 4) begin
+      @(negedge clk);
+      if (model_refresh_left == 1) begin
+        check($sformatf("requests due at the refresh time: %h", model_request_due & reached()),
+              (model_request_due & reached()) == '0);
+        periods++;
+      end
+    end
+    check("requests left", requests_out[0] >= 3 && requests_out[NUM_ADAPTERS-1] >= 3);
+    finish_test("refresh every peer");
+  endtask
+
   // With the enable off nothing is taken or sent and every peer is open
   task automatic test_enable_off();
     start_test("enable off", 1'b0);
@@ -807,6 +834,7 @@ module tb_rst;
     test_two_restarts();
     test_restart_during_reset();
     test_reach();
+    test_refresh_every_peer();
     test_timeout();
     test_enable_off();
     test_random(2000);
