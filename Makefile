@@ -16,7 +16,7 @@ VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint test elab model unit top-test top-build synth mutants clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model formal unit top-test top-build synth mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -65,6 +65,12 @@ MUTANT_ARGS ?=
 
 mutants:
 	dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS) $(MUTANT_ARGS)
+
+# SymbiYosys proofs at small sizes
+FORMAL_JOBS ?= 2
+
+formal:
+	FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run.sh $(BUILD)
 
 # Protocol models, outside CI
 model:

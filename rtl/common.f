@@ -28,3 +28,4 @@ rtl/common/bvx_rr_arbiter.sv
 rtl/common/bvx_fifo_checker.sv
 rtl/common/bvx_handshake_checker.sv
 rtl/common/bvx_ram_1p_checker.sv
+rtl/common/bvx_ram_1r1w_checker.sv

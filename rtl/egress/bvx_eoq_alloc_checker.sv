@@ -17,6 +17,25 @@ module bvx_eoq_alloc_checker
   input logic [       ROW_W-1:0] ready_row  [NUM_SUBBANKS]
 );
 
+  logic allocated[EGR_SLOTS];
+
+  // Track slot ownership, one bit per slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < EGR_SLOTS; slot++) allocated[slot] <= 1'b0;
+    end else begin
+      if (push) allocated[push_slot] <= 1'b0;
+      if (pop) allocated[head_slot] <= 1'b1;
+    end
+  end
+
+  // A slot is handed out only while nobody holds it, and freed only while held
+  a_pop_unowned :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !allocated[head_slot]);
+
+  a_push_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> allocated[push_slot]);
+
   // Allocation only from a ready slot in a sub-bank that is not read
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);

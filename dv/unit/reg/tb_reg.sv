@@ -212,6 +212,9 @@ module tb_reg;
     dut.u_receive_stats.u_totals.g_regfile.g_tile[1].u_regfile.memory[13] = preset_packets;
     dut.u_receive_stats.u_readback.g_regfile.g_tile[0].u_regfile.memory[13] = preset_bytes;
     dut.u_receive_stats.u_readback.g_regfile.g_tile[1].u_regfile.memory[13] = preset_packets;
+    // Leave the preset entry out of the table checkers, because it bypassed the write port
+    dut.u_receive_stats.u_totals.u_ram_1r1w_checker.written[13] = 1'b0;
+    dut.u_receive_stats.u_readback.u_ram_1r1w_checker.written[13] = 1'b0;
     for (int packet = 0; packet < 4; packet++) begin
       for (int beat_index = 0; beat_index < 2; beat_index++) begin
         @(posedge clk);
