@@ -60,11 +60,11 @@ synth:
 	syn/synth.sh $(BUILD)/synth
 
 # Deliberate RTL faults from the mutant table, each against its own test
-MUTANT_JOBS ?= 3
+MUTANT_JOBS ?=
 MUTANT_ARGS ?=
 
 mutants:
-	dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS) $(MUTANT_ARGS)
+	dv/mutants/run.py --build $(BUILD) $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(MUTANT_ARGS)
 
 # SymbiYosys proofs at small sizes
 FORMAL_JOBS ?= 2

@@ -23,8 +23,8 @@ FAILURE = re.compile(r"\bFAIL\b|\bERROR\b|%Error")
 
 # Seconds that one mutant of each unit took with ccache on the CI machine, so that the
 # longest start first
-UNIT_SECONDS = {"ero": 170, "ibm": 135, "ecs": 110, "vca": 56, "eoq": 45, "dsp": 38, "hrx": 30,
-                "lnk": 20, "hlt": 19, "reg": 14}
+UNIT_SECONDS = {"ero": 170, "ibm": 135, "ecs": 110, "vca": 56, "eoq": 45, "eps": 45, "dsp": 38,
+                "hrx": 30, "lnk": 20, "hlt": 19, "reg": 14}
 
 
 def read_table():
@@ -158,7 +158,8 @@ def run_baseline(test, work, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
-    parser.add_argument("--jobs", type=int, default=3)
+    # Each testbench build compiles on two threads, so run one row per two cores
+    parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per row")
     parser.add_argument("--units", default="", help="space-separated units, all by default")
     parser.add_argument("--ids", default="", help="space-separated row ids, all by default")
