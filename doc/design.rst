@@ -1248,16 +1248,30 @@ by the low source bit. An entry holds the reported, arrived and written-off tota
 write-off mark, and the credit fields (granted bytes, echoed cells, credit slots,
 reservation, bytes taken in this opening, source deficit, open and listed flags).
 
-Each bank runs one operation a cycle. An admission arrival always takes its bank and a
-peer reset comes next. A grant attempt, a flow status and a walker visit each go to the
-bank of their own flow, so two of them run in one cycle when they fall in different free
-banks. Flow status alternates with grant attempts that want the same bank. The walker
-takes only a bank that nothing else wants, unless its visit has waited 255 cycles, because
-at the reset refresh period (8,192 cycles) a sweep of 8,192 flows would otherwise take
-every free slot ahead of flow status. A sweep therefore takes longer than the refresh
-period under load, which delays write-offs and polls but changes no rule. Each bank has
-its own eight-entry grant message FIFO, and the two heads are offered on ``grant_out`` in
-turn.
+Each bank runs one operation a cycle. Admission arrivals wait in a four-entry arrival
+queue per bank (``bvx_ecs_arrivals``), and a cell of the same flow as the newest entry is
+added to that entry, up to 16 cells, so one operation can apply several arrivals. A grant
+attempt, a flow status and a walker visit each go to the bank of their own flow, so two of
+them run in one cycle when they fall in different free banks, and the oldest queued
+arrival takes a bank that none of them wants. Flow status alternates with grant attempts
+that want the same bank. The walker takes only a bank that nothing else wants, unless its
+visit has waited 255 cycles, because at the reset refresh period (8,192 cycles) a sweep of
+8,192 flows would otherwise take every free slot ahead of flow status. A sweep therefore
+takes longer than the refresh period under load, which delays write-offs and polls but
+changes no rule.
+
+An arrival queue goes ahead of everything else in its bank once it holds three entries,
+once its oldest entry has waited 15 cycles, and throughout a peer reset, and a peer reset
+comes next. Without the queue, one flow of one-cell packets at one cell per cycle took its
+bank in every cycle and left no room for its own flow status and grants. While an arrival
+waits, its cell is counted both in the buffer occupancy and in its flow's reservation, so
+the room check is only more cautious. The bound of 15 cycles keeps that delay far below
+the write-off time.
+
+The chosen operation of each bank is registered before it reads the table, so the table
+address comes from a flop. Each bank has its own eight-entry grant message FIFO, which
+takes new work only while it has room for every operation in the pipeline, and the two
+heads are offered on ``grant_out`` in turn.
 
 A bank reads its entry, updates the report fields in stage one, and updates the credit
 fields and writes the whole entry in stage two. Stage one forwards the entry that stage
@@ -1280,11 +1294,11 @@ Active flows wait in 64 lists, one per output queue, linked through an 8,192-ent
 next-pointer RAM with head, tail and count in flops, and each list has at most one attempt
 in flight. The class level picks a list per lane by strict priority or deficit round robin
 and is registered, and the port level picks a lane the same way in the next cycle. The
-port pick is held in a register, so the flow table address always comes from flops. A
+port pick is held in a register until its bank takes it. A
 list is busy from its pick until its outcome returns. The class level already counts a
 list whose attempt is in the last flow-table stage, and the port level counts one whose
 outcome returns in the same cycle and takes the head that the outcome leaves, so one list
-still gets an attempt every four cycles.
+still gets an attempt every five cycles.
 
 The source level is the list order, with a per-flow deficit in the flow table that keeps a
 flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
@@ -1360,11 +1374,12 @@ Peer restart
 
 A peer reset request (``bvx_peer_reset_if``) clears the 64 flows of the adapter, one a
 cycle, as a walker operation with a clear flag in the bank of the adapter's low bit. It
-waits only for an arrival to that bank and goes ahead of every other operation there.
+waits until the arrival queue of that bank is empty, which the reset hurries by putting the
+queue ahead of other work, and goes ahead of every other operation there.
 The clear zeroes the report and credit fields, so the reservation, the waiting count and
 the shaper expectations are released through the usual change outputs. The listed flag is
 kept, because the flow may still be linked in its list. Its next attempt finds it inactive
-and removes it, or grants it if the peer has reported new need meanwhile. Four cycles
+and removes it, or grants it if the peer has reported new need meanwhile. Five cycles
 after the last clear, ``done`` is pulsed for one cycle.
 
 A flow whose peer is not ``open`` gets no grant and sends no answer or poll, and a grant

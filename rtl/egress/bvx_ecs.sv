@@ -22,7 +22,7 @@ module bvx_ecs
   localparam int unsigned APPEND_COUNT_W = $clog2(APPEND_DEPTH + 1);
 
   // Keep an output slot for every operation still in the pipeline
-  localparam int unsigned FIFO_MARGIN = 4;
+  localparam int unsigned FIFO_MARGIN = 5;
 
   // Cycles a walker visit may wait before it takes the turn of a grant or status. The sweep
   // would take every free slot at the reset refresh period, so it mostly waits for a free bank.
@@ -86,6 +86,12 @@ module bvx_ecs
   logic [    FLOW_W-1:0] arrival_flow;
   logic [CELL_LEN_W-1:0] arrival_bytes;
   logic [BANK_SEL_W-1:0] arrival_bank;
+  logic [FLOW_BANKS-1:0]                       arrival_waiting;
+  logic [FLOW_BANKS-1:0]                       arrival_forced;
+  logic [FLOW_BANKS-1:0]                       take_arrival;
+  logic [FLOW_BANKS-1:0][          FLOW_W-1:0] queued_flow;
+  logic [FLOW_BANKS-1:0][ARRIVAL_BYTES_W-1:0] queued_bytes;
+  logic [FLOW_BANKS-1:0][ARRIVAL_CELLS_W-1:0] queued_cells;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,6 +192,8 @@ module bvx_ecs
   // Flow table banks
   logic          [FLOW_BANKS-1:0]             bank_op_valid;
   flow_op_t      [FLOW_BANKS-1:0]             bank_op;
+  logic          [FLOW_BANKS-1:0]             table_op_valid;
+  flow_op_t      [FLOW_BANKS-1:0]             table_op;
   logic          [FLOW_BANKS-1:0]             bank_message_valid;
   peer_message_t [FLOW_BANKS-1:0]             bank_message;
   logic          [FLOW_BANKS-1:0]             bank_append_valid;
@@ -228,8 +236,8 @@ module bvx_ecs
         .flows_waiting(flows_waiting),
         .others_waiting(others_waiting),
         .init_done(bank_init_done[bank]),
-        .op_valid(bank_op_valid[bank]),
-        .op(bank_op[bank]),
+        .op_valid(table_op_valid[bank]),
+        .op(table_op[bank]),
         .message_valid(bank_message_valid[bank]),
         .message(bank_message[bank]),
         .append_valid(bank_append_valid[bank]),
@@ -474,7 +482,7 @@ module bvx_ecs
   // Clear the flows of one peer on request, one entry a cycle in the peer's bank
   localparam int unsigned PEER_FLOWS = NUM_LANES * NUM_CLASSES;
   localparam int unsigned PEER_INDEX_W = $clog2(PEER_FLOWS);
-  localparam int unsigned RESET_DRAIN = 4;
+  localparam int unsigned RESET_DRAIN = 5;
 
   typedef enum logic [1:0] {
     RESET_IDLE,
@@ -493,8 +501,7 @@ module bvx_ecs
 
   assign reset_bank = reset_peer[BANK_SEL_W-1:0];
   assign reset_flow = {reset_index, reset_peer};
-  assign take_reset = (reset_state == RESET_CLEAR) && engine_ready
-                    && !(arrival_valid && (arrival_bank == reset_bank));
+  assign take_reset = (reset_state == RESET_CLEAR) && engine_ready && !arrival_waiting[reset_bank];
   assign peer_reset.done = reset_done;
 
   always_ff @(posedge clk) begin
@@ -534,8 +541,27 @@ module bvx_ecs
     end
   end
 
-  // Give each bank one operation a cycle. An arrival always takes its bank, a peer reset
-  // comes next, and the grant attempt, flow status and walker visit share what is left.
+  // Queue arrivals per bank
+  for (genvar bank = 0; bank < FLOW_BANKS; bank++) begin : g_arrivals
+    bvx_ecs_arrivals u_arrivals (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(arrival_valid && (arrival_bank == BANK_SEL_W'(bank))),
+        .in_flow(arrival_flow),
+        .in_bytes(arrival_bytes),
+        .drain(reset_state != RESET_IDLE),
+        .out_valid(arrival_waiting[bank]),
+        .out_forced(arrival_forced[bank]),
+        .out_flow(queued_flow[bank]),
+        .out_bytes(queued_bytes[bank]),
+        .out_cells(queued_cells[bank]),
+        .take(take_arrival[bank])
+    );
+  end
+
+  // Give each bank one operation a cycle. A queued arrival that must leave takes its bank
+  // first and a peer reset comes next. The grant attempt, flow status and walker visit
+  // share what is left, and any other queued arrival takes a bank that none of them wants.
   logic [BANK_SEL_W-1:0] request_bank;
   logic [BANK_SEL_W-1:0] status_bank;
   logic [BANK_SEL_W-1:0] walk_bank;
@@ -558,7 +584,7 @@ module bvx_ecs
 
   always_comb begin
     for (int bank = 0; bank < FLOW_BANKS; bank++) begin
-      bank_free[bank] = engine_ready && !(arrival_valid && (arrival_bank == BANK_SEL_W'(bank)))
+      bank_free[bank] = engine_ready && !arrival_forced[bank]
                       && !(take_reset && (reset_bank == BANK_SEL_W'(bank)));
     end
   end
@@ -577,6 +603,18 @@ module bvx_ecs
   assign take_walk = walk_possible && (walk_first || (!(take_status && (status_bank == walk_bank))
                                                       && !(take_request && (request_bank == walk_bank))));
   assign request_ready = take_request;
+
+  // Fill a bank that no other operation wants with its oldest arrival
+  always_comb begin
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      take_arrival[bank] = engine_ready && arrival_waiting[bank]
+                         && (arrival_forced[bank]
+                             || !((request_possible && (request_bank == BANK_SEL_W'(bank)))
+                                  || (status_possible && (status_bank == BANK_SEL_W'(bank)))
+                                  || (walk_possible && (walk_bank == BANK_SEL_W'(bank)))));
+    end
+  end
+
   assign status_pop = take_status || (status_waiting && !status_is_flow);
 
   always_ff @(posedge clk) begin
@@ -585,17 +623,20 @@ module bvx_ecs
   end
 
   // Route operations to the banks
-  flow_op_t arrival_op;
+  flow_op_t [FLOW_BANKS-1:0] arrival_op;
   flow_op_t request_op;
   flow_op_t status_op;
   flow_op_t walk_op;
   flow_op_t reset_op;
 
   always_comb begin
-    arrival_op             = '0;
-    arrival_op.kind        = OP_ARRIVAL;
-    arrival_op.flow        = arrival_flow;
-    arrival_op.bytes       = arrival_bytes;
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      arrival_op[bank]       = '0;
+      arrival_op[bank].kind  = OP_ARRIVAL;
+      arrival_op[bank].flow  = queued_flow[bank];
+      arrival_op[bank].bytes = queued_bytes[bank];
+      arrival_op[bank].cells = queued_cells[bank];
+    end
 
     request_op             = '0;
     request_op.kind        = OP_GRANT;
@@ -624,9 +665,9 @@ module bvx_ecs
     for (int bank = 0; bank < FLOW_BANKS; bank++) begin
       bank_op_valid[bank] = 1'b0;
       bank_op[bank]       = request_op;
-      if (arrival_valid && (arrival_bank == BANK_SEL_W'(bank))) begin
+      if (take_arrival[bank]) begin
         bank_op_valid[bank] = 1'b1;
-        bank_op[bank]       = arrival_op;
+        bank_op[bank]       = arrival_op[bank];
       end else if (take_reset && (reset_bank == BANK_SEL_W'(bank))) begin
         bank_op_valid[bank] = 1'b1;
         bank_op[bank]       = reset_op;
@@ -639,6 +680,21 @@ module bvx_ecs
         bank_op_valid[bank] = 1'b1;
         bank_op[bank]       = walk_op;
       end
+    end
+  end
+
+  // Register each bank's operation, so the table address comes from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_op_valid <= '0;
+    end else begin
+      table_op_valid <= bank_op_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      if (bank_op_valid[bank]) table_op[bank] <= bank_op[bank];
     end
   end
 

@@ -29,7 +29,10 @@ module bvx_ecs_checker
     input logic                                           load,
     input logic          [   EQUEUE_W-1:0]                issue_queue,
     input logic                                           request_valid,
-    input logic          [     FLOW_W-1:0]                request_flow
+    input logic          [     FLOW_W-1:0]                request_flow,
+    input logic          [ FLOW_BANKS-1:0]                arrival_forced,
+    input logic          [ FLOW_BANKS-1:0]                take_arrival,
+    input logic          [ FLOW_BANKS-1:0]                arrival_full
 );
 
   logic [EQUEUE_W-1:0] result_queue;
@@ -109,6 +112,13 @@ module bvx_ecs_checker
   a_waiting_bound :
   assert property (@(posedge clk) disable iff (!rst_n) waiting <= WAITING_W'(NUM_FLOWS));
 
+  // An arrival queue that must leave takes its bank, so it never fills up
+  a_forced_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) (arrival_forced & ~take_arrival) == '0);
+
+  a_arrival_room :
+  assert property (@(posedge clk) disable iff (!rst_n) arrival_full == '0);
+
   // Banks take work only after their table is cleared
   a_op_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_op_valid != '0) |-> run);
@@ -141,5 +151,11 @@ bind bvx_ecs bvx_ecs_checker u_ecs_checker (
     .load(u_sched.load),
     .issue_queue(u_sched.issue_queue),
     .request_valid(request_valid),
-    .request_flow(request_flow)
+    .request_flow(request_flow),
+    .arrival_forced(arrival_forced),
+    .take_arrival(take_arrival),
+    .arrival_full({
+      g_arrivals[1].u_arrivals.count == 3'(ARRIVAL_DEPTH),
+      g_arrivals[0].u_arrivals.count == 3'(ARRIVAL_DEPTH)
+    })
 );

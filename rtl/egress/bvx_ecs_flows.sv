@@ -136,7 +136,8 @@ module bvx_ecs_flows
   logic                           p2_clear;
   logic         [    TOTAL_W-1:0] p2_spent;
   logic         [   EXPECT_W-1:0] p2_queued_left;
-  logic         [ CELL_LEN_W-1:0] p2_arrival_bytes;
+  logic    [ARRIVAL_BYTES_W-1:0] p2_arrival_bytes;
+  logic    [ARRIVAL_CELLS_W-1:0] p2_arrival_cells;
 
   // Written entries not yet visible to a read
   logic                           w0_valid;
@@ -203,7 +204,7 @@ module bvx_ecs_flows
       end
       OP_ARRIVAL: begin
         p1_report.arrived_bytes = p1_stored.arrived_bytes + TOTAL_W'(p1_op.bytes);
-        p1_report.arrived_cells = p1_stored.arrived_cells + 1'b1;
+        p1_report.arrived_cells = p1_stored.arrived_cells + TOTAL_W'(p1_op.cells);
       end
       OP_WALK: begin
         if (p1_op.clear) begin
@@ -248,6 +249,7 @@ module bvx_ecs_flows
           p1_report.queued_bytes - p1_report.arrived_bytes - p1_report.written_off
       );
       p2_arrival_bytes <= (p1_op.kind == OP_ARRIVAL) ? p1_op.bytes : '0;
+      p2_arrival_cells <= (p1_op.kind == OP_ARRIVAL) ? p1_op.cells : '0;
     end
   end
 
@@ -346,7 +348,8 @@ module bvx_ecs_flows
 
   assign closes_granted = p2_sent_arrived && !total_ahead(granted_next, p2_sent_aged);
   assign closes_kept = p2_sent_arrived && !total_ahead(stored.granted_bytes, p2_sent_aged);
-  assign arrival_slots = (stored.credit_slots != '0) ? stored.credit_slots - 1'b1 : '0;
+  assign arrival_slots = (stored.credit_slots > SLOTS_W'(p2_arrival_cells))
+                       ? stored.credit_slots - SLOTS_W'(p2_arrival_cells) : '0;
   assign arrival_reservation = min_slots(arrival_slots, echo_unarrived);
   assign kept_reservation = min_slots(stored.credit_slots, echo_unarrived);
 
@@ -454,9 +457,8 @@ module bvx_ecs_flows
   logic [  SLOTS_W:0] cells_added;
   logic [SLOTS_W-1:0] expected_cells;
 
-  assign cells_kept = ((p2_kind == OP_ARRIVAL) && (stored.expected_cells != '0))
-                    ? stored.expected_cells - 1'b1
-                    : (p2_kind == OP_ARRIVAL) ? '0 : stored.expected_cells;
+  assign cells_kept = (stored.expected_cells > SLOTS_W'(p2_arrival_cells))
+                    ? stored.expected_cells - SLOTS_W'(p2_arrival_cells) : '0;
   assign cells_added = {1'b0, cells_kept} + (grant_issued ? {1'b0, grant_cells} : '0);
 
   always_comb begin
@@ -592,10 +594,10 @@ module bvx_ecs_flows
   logic [      LANE_W-1:0] p3_lane;
   logic [    EXPECT_W-1:0] p3_bytes_before;
   logic [    EXPECT_W-1:0] p3_bytes_after;
-  logic [  CELL_LEN_W-1:0] p3_arrival_bytes;
+  logic [ARRIVAL_BYTES_W-1:0] p3_arrival_bytes;
   logic [     SLOTS_W-1:0] p3_cells_before;
   logic [     SLOTS_W-1:0] p3_cells_after;
-  logic                    p3_arrival;
+  logic [ARRIVAL_CELLS_W-1:0] p3_arrival_cells;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -615,14 +617,14 @@ module bvx_ecs_flows
       p3_arrival_bytes <= p2_arrival_bytes;
       p3_cells_before  <= stored.expected_cells;
       p3_cells_after   <= expected_cells;
-      p3_arrival       <= p2_kind == OP_ARRIVAL;
+      p3_arrival_cells <= p2_arrival_cells;
     end
     if (p3_valid) begin
       charge_lane  <= p3_lane;
       charge_bytes <= $signed({2'b00, p3_bytes_after}) - $signed({2'b00, p3_bytes_before})
                     + $signed(BYTE_CHARGE_W'(p3_arrival_bytes));
       charge_cells <= $signed({2'b00, p3_cells_after}) - $signed({2'b00, p3_cells_before})
-                    + $signed(CELL_CHARGE_W'(p3_arrival));
+                    + $signed(CELL_CHARGE_W'(p3_arrival_cells));
     end
   end
 

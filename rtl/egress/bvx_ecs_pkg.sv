@@ -50,6 +50,15 @@ package bvx_ecs_pkg;
   // and keeps a saturated port a few percent below its rate.
   localparam int unsigned BURST_SHIFT = 5;
 
+  // Arrival queue per bank. Cells of one flow that arrive back to back share an entry, and
+  // the queue is handed to its bank ahead of other work once it is nearly full or its oldest
+  // entry has waited the patience.
+  localparam int unsigned ARRIVAL_DEPTH = 4;
+  localparam int unsigned ARRIVAL_MERGE = 16;
+  localparam int unsigned ARRIVAL_PATIENCE = 15;
+  localparam int unsigned ARRIVAL_CELLS_W = $clog2(ARRIVAL_MERGE + 1);
+  localparam int unsigned ARRIVAL_BYTES_W = $clog2(ARRIVAL_MERGE * SLOT_BYTES + 1);
+
   // Operations on the flow table
   typedef enum logic [1:0] {
     OP_WALK    = 2'd0,
@@ -62,7 +71,8 @@ package bvx_ecs_pkg;
     flow_op_e                kind;
     logic                    clear;
     logic [FLOW_W-1:0] flow;
-    logic [CELL_LEN_W-1:0]   bytes;
+    logic [ARRIVAL_BYTES_W-1:0] bytes;
+    logic [ARRIVAL_CELLS_W-1:0] cells;
     logic [FPORT_W-1:0]      port;
     logic [TOTAL_W-1:0]      queued_bytes;
     logic [TOTAL_W-1:0]      queued_cells;

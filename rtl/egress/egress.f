@@ -21,6 +21,7 @@ rtl/egress/bvx_ero_banks.sv
 rtl/egress/bvx_ero_table.sv
 rtl/egress/bvx_ero.sv
 rtl/egress/bvx_ecs_pkg.sv
+rtl/egress/bvx_ecs_arrivals.sv
 rtl/egress/bvx_ecs_flows.sv
 rtl/egress/bvx_ecs_reserve.sv
 rtl/egress/bvx_ecs_sched.sv

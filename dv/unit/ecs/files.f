@@ -1,4 +1,5 @@
 rtl/egress/bvx_ecs_pkg.sv
+rtl/egress/bvx_ecs_arrivals.sv
 rtl/egress/bvx_ecs_flows.sv
 rtl/egress/bvx_ecs_reserve.sv
 rtl/egress/bvx_ecs_sched.sv

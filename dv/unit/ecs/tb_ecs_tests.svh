@@ -131,7 +131,8 @@
     repeat (10000) @(posedge clk);
     rate = real'(total_grants - start) / 10000.0;
     $display("  %0.3f grants per cycle", rate);
-    check(rate > ((lanes * classes >= 8) ? 0.8 : 0.2), $sformatf("grant rate %0.3f per cycle", rate));
+    // One list gets an attempt every five cycles
+    check(rate > ((lanes * classes >= 8) ? 0.8 : 0.195), $sformatf("grant rate %0.3f per cycle", rate));
   endtask
 
   // One flow from first status to close
@@ -155,6 +156,46 @@
     check(aged_bytes[flow] == 36, $sformatf("single flow: aged %0d", aged_bytes[flow]));
     check_drained("single flow");
     check_released("single flow");
+  endtask
+
+  // One flow of one-cell packets keeps one cell per cycle arriving while its statuses and
+  // grants share the flow's bank with the arrivals
+  task automatic test_single_flow_rate(cell_size_e cell_size, credit_size_e credit_size);
+    int     flow;
+    longint start_bytes;
+    longint start_cycle;
+    real    rate;
+    $display("test single flow of 64-byte packets at one cell per cycle, %0d-byte cells, %0d-byte credit",
+             cell_size_bytes(cell_size), 512 << credit_size);
+    default_config();
+    cfg.cell_size   = cell_size;
+    cfg.credit_size = credit_size;
+    aging_time      = 0;
+    flight_skew     = 0;
+    restart();
+    flow = flow_of(0, 0, 3);
+
+    // Keep 64 packets queued at the source
+    fork
+      begin
+        repeat (24000) begin
+          while (packets[flow].size() < 64) append_packet(flow, 64);
+          @(posedge clk);
+        end
+      end
+      begin
+        repeat (4000) @(posedge clk);
+        start_bytes = arrived_bytes[flow];
+        start_cycle = cycle;
+        repeat (16000) @(posedge clk);
+        rate = real'(arrived_bytes[flow] - start_bytes) / 64.0 / real'(cycle - start_cycle);
+      end
+    join
+    $display("  %0.3f cells per cycle", rate);
+    check(rate >= 0.99, $sformatf("single flow: %0.3f cells per cycle", rate));
+    settle(600, 40000);
+    check_drained("single flow rate");
+    check_released("single flow rate");
   endtask
 
   // Duplicate, stale, reordered and foreign messages
@@ -1101,6 +1142,8 @@
     default_config();
     rst_n = 1'b0;
     test_single_flow();
+    test_single_flow_rate(CELL_SIZE_256, CREDIT_2048);
+    test_single_flow_rate(CELL_SIZE_128, CREDIT_512);
     test_stale_status();
     test_aged_credit();
     test_shares();
