@@ -1269,7 +1269,7 @@ the room check is only more cautious. The bound of 15 cycles keeps that delay fa
 the write-off time.
 
 The chosen operation of each bank is registered before it reads the table, so the table
-address comes from a flop. Each bank has its own eight-entry grant message FIFO, which
+address comes from a flop. Each bank has its own nine-entry grant message FIFO, which
 takes new work only while it has room for every operation in the pipeline, and the two
 heads are offered on ``grant_out`` in turn.
 
@@ -1739,7 +1739,10 @@ Ten units meet 533 MHz. Four do not:
   stage in front of the flow table through the address compare and the bank choice of the
   two-bank table to the address pins of the table macros. Two attempts brought it from
   -1,763 ps (on this flow): the port pick now sits in a register, and the flow table takes
-  one operation per bank in each cycle.
+  one operation per bank in each cycle. Each bank's operation is now registered before it
+  reads the table, so the operation choice is off this path and only the bank choice of
+  the wrapper stays between the flop and the macro pins. The unit has not been timed with
+  that register.
 * ``bvx_ero`` missed by 5,221 ps at 116,380 endpoints in the run of the table. The worst path starts at the
   overrun context register and runs through 79 cell stages of window position arithmetic
   to the address pins of the reorder window macros. Its submodules were retimed in two

@@ -120,9 +120,11 @@ checked against zlib's `crc32` on every link.
 - Egress credit scheduler over 8,192 flows with strict plus DWRR at port, class and source
   level (per-source quanta and strict bits), port-rate shaping, a global cell shaper that
   keeps grants under one cell per cycle, both charged with the bytes and cells each grant
-  is expected to bring, the slot reservation sized by the flow's bytes per cell with its
-  open, close, echo cap, write-off and poll rules, and throttling on occupancy plus
-  reservation and on the number of link receive buffers in XOFF.
+  is expected to bring, an arrival queue per flow-table bank that merges back-to-back cells
+  of one flow and fills the cycles that flow status and grants leave free, the slot
+  reservation sized by the flow's bytes per cell with its open, close, echo cap, write-off
+  and poll rules, and throttling on occupancy plus reservation and on the number of link
+  receive buffers in XOFF.
 - APB registers, a 512-entry port map, a 4,096-entry multicast group table, 64-bit host
   statistics per lane and class in both directions, 64-bit reorder event counters per
   source (late, skipped, timed out, overrun), 223 event counters (credit events among them), the egress high-water
@@ -151,7 +153,7 @@ or more.
 | tput_9216 | 9,216 bytes | 400.8 Gb/s | 400.8 Gb/s | 400 Gb/s | met |
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 399.5 Gb/s | 400.0 Gb/s | 400 Gb/s | met |
 | tput_one_beat | 64 bytes, many VOQs | 1.000 packets per cycle | 0.999 packets per cycle | 1 packet per cycle | met |
-| tput_one_beat_single_voq | 64 bytes, one VOQ | 0.998 packets per cycle | 0.725 packets per cycle | 1 packet per cycle | missed |
+| tput_one_beat_single_voq | 64 bytes, one VOQ | 1.001 packets per cycle | 1.000 packets per cycle | 1 packet per cycle | met |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 402.4 Gb/s | 398.4 Gb/s | 400 Gb/s | met |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 398.5 Gb/s | 399.2 Gb/s | 400 Gb/s | met |
 | loop_1500_cell128_16 | 16 adapters, 128-byte cells | 399.5 Gb/s | 396.1 Gb/s | 400 Gb/s | met |
@@ -160,7 +162,7 @@ or more.
 | loop_512_cell256_16 | 16 adapters, 256-byte cells | 401.0 Gb/s | 400.1 Gb/s | 400 Gb/s | met |
 | loop_1500_cell256_16 | 16 adapters, 256-byte cells | 402.9 Gb/s | 397.0 Gb/s | 400 Gb/s | met |
 | loop_9216_cell256_16 | 16 adapters, 256-byte cells | 398.2 Gb/s | 400.8 Gb/s | 400 Gb/s | met |
-| loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 392.0 Gb/s | 392.7 Gb/s | 400 Gb/s | missed |
+| loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 400.2 Gb/s | 400.4 Gb/s | 400 Gb/s | met |
 | loop_512_cell128_128 | as above | 400.2 Gb/s | 398.2 Gb/s | 400 Gb/s | met |
 | loop_1500_cell128_128 | as above | 401.2 Gb/s | 403.4 Gb/s | 400 Gb/s | met |
 | loop_9216_cell128_128 | as above | 403.4 Gb/s | 399.5 Gb/s | 400 Gb/s | met |
@@ -251,8 +253,6 @@ does not exist in this release.
 
 | Issue | Reason |
 |---|---|
-| tput_one_beat_single_voq misses one packet per cycle | One VOQ of 64-byte packets now reaches 0.998 packets per cycle at host receive (0.933 before), because the buffer manager continues a queue without an idle cycle, applies credit top-ups and serves a lone queue without a packet bound. Host transmit stays at 0.725: the dispatcher sent all but one of the packets offered, so the limit is on the egress side for a single flow, most likely the grant rate of the credit scheduler for one flow, which has not been raised. Listed in dv/known_failures.txt. |
-| loop_256_cell128_128 misses 400 Gb/s | 128 adapters with four 100G ports and eight classes, 256-byte packets and 128-byte cells reach 392.0 Gb/s at host receive and 392.7 Gb/s at host transmit (395.3 and 394.6 in the previous release; the extra issue stage of credit accounting and the first-beat admission came in between, and which one costs the difference was not measured). The limit is the rate at which the credit scheduler works through flow statuses and grants. Listed in dv/known_failures.txt. |
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | restart_multicast loses lossless multicast | New test: after the device's own reset in mid-traffic, lossless multicast packets that the device sends to its own group (source adapter 2 to its own lanes) are missing or overtaken, so this is a data-loss bug. It passed with seed 1 on the tree before this release's dispatcher, reorder and credit accounting changes were merged, and it fails with seed 2 also with credit accounting taken back to its earlier version, so the fault depends on timing. The cause has not been found. Listed in dv/known_failures.txt. |
 | Lossless multicast permit limits | A lost permit message (ask, give, done or free) takes a permit out of the pool or keeps it bound, and only disabling and enabling the permits on every adapter recovers it. Peer reset and unreachable flush release no permit. A packet none of whose cells reaches reassembly is never reported done, so its permit stays bound. Nothing checks that the pool (T x lossless classes x cells of one maximum packet) fits the egress buffer. Permit messages toward a peer that no link reaches wait on the grant lane of the dispatcher for up to `DSP_HOLD_DOWN` and hold the grants behind them. The reference model's peers never repeat an ask. |
@@ -261,7 +261,7 @@ does not exist in this release.
 | Reference model | Adding one field to a tally structure of the C model changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL, which points to undefined behaviour in the model that AddressSanitizer did not find. A check of VCA_AGED against the model was withdrawn after it read 69 against 53 in one run, and the cause was not found. |
 | 9,216-byte tests at the floor | tput_9216 and loop_9216_cell256_16 measure whole packets in their window, so their figures move by one 9,216-byte packet (2.6 Gb/s in 15,000 cycles) with the phase of the credit loop. Both pass with seed 1, but other seeds and earlier states fell one packet short of 396 Gb/s. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
-| Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm misses by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine, and no fix has been tried. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), now from the reassembly initialization flag through the two-bank wrapper of the age table. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
+| Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm misses by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine, and no fix has been tried. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), now from the reassembly initialization flag through the two-bank wrapper of the age table. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. bvx_ecs missed by 847 ps at 10,936 endpoints after two attempts, from the operation choice in front of the flow table through the bank choice of its two-bank wrapper to the macro pins. Each bank's operation is now registered before the table, which takes the operation choice off that path, but the unit has not been timed since. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s from a fresh clone with an empty environment, more than twice the ten-minute aim. The build of the buffer manager's unit testbench alone took 424 s of it. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
