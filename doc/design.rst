@@ -1269,7 +1269,7 @@ the room check is only more cautious. The bound of 15 cycles keeps that delay fa
 the write-off time.
 
 The chosen operation of each bank is registered before it reads the table, so the table
-address comes from a flop. Each bank has its own nine-entry grant message FIFO, which
+address comes from a flop. Each bank has its own eight-entry grant message FIFO, which
 takes new work only while it has room for every operation in the pipeline, and the two
 heads are offered on ``grant_out`` in turn.
 

@@ -16,8 +16,8 @@ module bvx_ecs
 );
 
   localparam int unsigned STATUS_DEPTH = 2;
-  localparam int unsigned OUTPUT_DEPTH = 9;
-  localparam int unsigned APPEND_DEPTH = 9;
+  localparam int unsigned OUTPUT_DEPTH = 8;
+  localparam int unsigned APPEND_DEPTH = 8;
   localparam int unsigned OUTPUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
   localparam int unsigned APPEND_COUNT_W = $clog2(APPEND_DEPTH + 1);
 
