@@ -154,7 +154,7 @@ or more.
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 399.5 Gb/s | 400.0 Gb/s | 400 Gb/s | met |
 | tput_one_beat | 64 bytes, many VOQs | 1.000 packets per cycle | 0.999 packets per cycle | 1 packet per cycle | met |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.001 packets per cycle | 1.000 packets per cycle | 1 packet per cycle | met |
-| loop_256_cell128_16 | 16 adapters, 128-byte cells | 402.4 Gb/s | 398.4 Gb/s | 400 Gb/s | met |
+| loop_256_cell128_16 | 16 adapters, 128-byte cells | 399.2 Gb/s | 400.5 Gb/s | 400 Gb/s | met |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 398.5 Gb/s | 399.2 Gb/s | 400 Gb/s | met |
 | loop_1500_cell128_16 | 16 adapters, 128-byte cells | 399.5 Gb/s | 396.1 Gb/s | 400 Gb/s | met |
 | loop_9216_cell128_16 | 16 adapters, 128-byte cells | 400.8 Gb/s | 399.5 Gb/s | 400 Gb/s | met |
@@ -163,17 +163,17 @@ or more.
 | loop_1500_cell256_16 | 16 adapters, 256-byte cells | 402.9 Gb/s | 397.0 Gb/s | 400 Gb/s | met |
 | loop_9216_cell256_16 | 16 adapters, 256-byte cells | 398.2 Gb/s | 400.8 Gb/s | 400 Gb/s | met |
 | loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 400.2 Gb/s | 400.4 Gb/s | 400 Gb/s | met |
-| loop_512_cell128_128 | as above | 400.2 Gb/s | 398.2 Gb/s | 400 Gb/s | met |
+| loop_512_cell128_128 | as above | 399.2 Gb/s | 398.9 Gb/s | 400 Gb/s | met |
 | loop_1500_cell128_128 | as above | 401.2 Gb/s | 403.4 Gb/s | 400 Gb/s | met |
 | loop_9216_cell128_128 | as above | 403.4 Gb/s | 399.5 Gb/s | 400 Gb/s | met |
-| loop_256_cell256_128 | 128 adapters, 256-byte cells | 400.2 Gb/s | 398.4 Gb/s | 400 Gb/s | met |
+| loop_256_cell256_128 | 128 adapters, 256-byte cells | 400.4 Gb/s | 399.9 Gb/s | 400 Gb/s | met |
 | loop_512_cell256_128 | as above | 401.7 Gb/s | 397.3 Gb/s | 400 Gb/s | met |
 | loop_1500_cell256_128 | as above | 402.1 Gb/s | 398.3 Gb/s | 400 Gb/s | met |
 | loop_9216_cell256_128 | as above | 400.8 Gb/s | 407.4 Gb/s | 400 Gb/s | met |
 | loop_1500_plane_down | one plane disabled under load | 402.1 Gb/s | 398.3 Gb/s | 400 Gb/s | met |
 | loop_1500_plane_fail | one plane losing block lock under load | 404.2 Gb/s | 402.1 Gb/s | 400 Gb/s | met |
-| loop_one_beat | 64 bytes | 0.999 packets per cycle | 0.993 packets per cycle | 1 packet per cycle | met |
-| incast_fairness | 16 sources onto one 100G port | largest share deviation 0.5% | 136.4 Gb/s | 5% | met |
+| loop_one_beat | 64 bytes | 1.002 packets per cycle | 0.995 packets per cycle | 1 packet per cycle | met |
+| incast_fairness | 16 sources onto one 100G port | largest share deviation 0.5% | 136.5 Gb/s | 5% | met |
 | mc_split_cell128 | unicast/multicast weights 3:1 | multicast share 0.257 | | 0.250 within 5% | met |
 | mc_split_cell192_one_class | as above, one class | multicast share 0.235 | | 0.250 within 5% | missed |
 | mc_split_cell256 | as above | multicast share 0.254 | | 0.250 within 5% | met |
@@ -253,6 +253,7 @@ does not exist in this release.
 
 | Issue | Reason |
 |---|---|
+| stats_readback regressed | With seed 1 the counter check fails on VCA_GRANTS_STALE, which reads 88 against the model's 86 to 86, since the credit scheduler queues its arrivals and registers its flow-table operation. Seeds 2 and 3 pass, and in the failing run the credit scheduler never held back a flow status. The counter belongs to credit accounting, so the change only moves message timing. The extra stale grants are most likely grants of one queue that reach credit accounting from two links in the opposite order to their arrival, which the model allows only within one cycle, but this has not been confirmed. Listed in dv/known_failures.txt. |
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | restart_multicast loses lossless multicast | New test: after the device's own reset in mid-traffic, lossless multicast packets that the device sends to its own group (source adapter 2 to its own lanes) are missing or overtaken, so this is a data-loss bug. It passed with seed 1 on the tree before this release's dispatcher, reorder and credit accounting changes were merged, and it fails with seed 2 also with credit accounting taken back to its earlier version, so the fault depends on timing. The cause has not been found. Listed in dv/known_failures.txt. |
 | Lossless multicast permit limits | A lost permit message (ask, give, done or free) takes a permit out of the pool or keeps it bound, and only disabling and enabling the permits on every adapter recovers it. Peer reset and unreachable flush release no permit. A packet none of whose cells reaches reassembly is never reported done, so its permit stays bound. Nothing checks that the pool (T x lossless classes x cells of one maximum packet) fits the egress buffer. Permit messages toward a peer that no link reaches wait on the grant lane of the dispatcher for up to `DSP_HOLD_DOWN` and hold the grants behind them. The reference model's peers never repeat an ask. |
