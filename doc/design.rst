@@ -1294,11 +1294,11 @@ Active flows wait in 64 lists, one per output queue, linked through an 8,192-ent
 next-pointer RAM with head, tail and count in flops, and each list has at most one attempt
 in flight. The class level picks a list per lane by strict priority or deficit round robin
 and is registered, and the port level picks a lane the same way in the next cycle. The
-port pick is held in a register until its bank takes it. A
-list is busy from its pick until its outcome returns. The class level already counts a
-list whose attempt is in the last flow-table stage, and the port level counts one whose
-outcome returns in the same cycle and takes the head that the outcome leaves, so one list
-still gets an attempt every five cycles.
+port pick is held in a register until its bank takes it. A list is busy from its pick
+until its outcome returns. The class level already counts a list whose attempt is in the
+last flow-table stage, and the port level counts one whose outcome returns in the same
+cycle and takes the head that the outcome leaves, so one list still gets an attempt every
+five cycles.
 
 The source level is the list order, with a per-flow deficit in the flow table that keeps a
 flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
@@ -1556,7 +1556,9 @@ Checker                        Main assertions
                                lets no packet of the peer out
 ``bvx_ecs_checker``            One outcome of each kind per cycle, one attempt in flight per
                                list, results return to the list that was tried, total
-                               reservation within the buffer and never negative
+                               reservation within the buffer and never negative, an
+                               arrival queue that must leave takes its bank and never
+                               fills
 ``bvx_ecs_shaper_checker``     Port buckets owe at most one grant per class list, and the cell
                                shaper owes at most one estimate per list and stays within its
                                depth
