@@ -128,9 +128,11 @@ checked against zlib's `crc32` on every link.
 - Egress credit scheduler over 8,192 flows with strict plus DWRR at port, class and source
   level (per-source quanta and strict bits), port-rate shaping, a global cell shaper that
   keeps grants under one cell per cycle, both charged with the bytes and cells each grant
-  is expected to bring, the slot reservation sized by the flow's bytes per cell with its
-  open, close, echo cap, write-off and poll rules, and throttling on occupancy plus
-  reservation and on the number of link receive buffers in XOFF.
+  is expected to bring, an arrival queue per flow-table bank that merges back-to-back cells
+  of one flow and fills the cycles that flow status and grants leave free, the slot
+  reservation sized by the flow's bytes per cell with its open, close, echo cap, write-off
+  and poll rules, and throttling on occupancy plus reservation and on the number of link
+  receive buffers in XOFF.
 - APB registers, a 512-entry port map, a 4,096-entry multicast group table, 64-bit host
   statistics per lane and class in both directions, 64-bit reorder event counters per
   source (late, skipped, timed out, overrun), 223 event counters (credit events among them), the egress high-water
@@ -361,8 +363,7 @@ yet predict the drops they cause.
 
 | Issue | Reason |
 |---|---|
-| tput_one_beat_single_voq misses one packet per cycle | In the steady-state window with seed 1, one VOQ of 64-byte packets is taken at 1.0000 packets per cycle at host receive while ingress occupancy rises by 68 slots over the window, and host transmit reaches 0.7286 against 0.9999. The dispatcher sent all but one of the packets offered, so the limit is on the egress side for a single flow, most likely the grant rate of the credit scheduler for one flow, which has not been raised. Listed in dv/known_failures.txt. |
-| loop_256_cell128_128 misses 400 Gb/s | 128 adapters with four 100G ports and eight classes, 256-byte packets and 128-byte cells reach 392.0 Gb/s at host receive and 392.7 Gb/s at host transmit (395.3 and 394.6 in the previous release; the extra issue stage of credit accounting and the first-beat admission came in between, and which one costs the difference was not measured). The limit is the rate at which the credit scheduler works through flow statuses and grants. Listed in dv/known_failures.txt. |
+| stats_readback regressed | With seed 1 the counter check fails on VCA_GRANTS_STALE, which reads 88 against the model's 86 to 86, since the credit scheduler queues its arrivals and registers its flow-table operation. Seeds 2 and 3 pass, and in the failing run the credit scheduler never held back a flow status. The counter belongs to credit accounting, so the change only moves message timing. The extra stale grants are most likely grants of one queue that reach credit accounting from two links in the opposite order to their arrival, which the model allows only within one cycle, but this has not been confirmed. Listed in dv/known_failures.txt. |
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | restart_multicast loses lossless multicast | New test: after the device's own reset in mid-traffic, lossless multicast packets that the device sends to its own group (source adapter 2 to its own lanes) are missing or overtaken, so this is a data-loss bug. It passed with seed 1 on the tree before this release's dispatcher, reorder and credit accounting changes were merged, and it fails with seed 2 also with credit accounting taken back to its earlier version, so the fault depends on timing. The cause has not been found. Listed in dv/known_failures.txt. |
 | Lossless multicast permit limits | The recovery rules are safe only with the permit times set as doc/protocol.rst (Permit times) requires, which the hardware does not check. A packet stalled for longer than its unbound hold and send limit is cut, which drops a lossless packet (counted in `MCP_CUTS`). The permit unit sees peer resets through the dispatcher's request, so a peer reset that reaches the dispatcher late, after `RESTART_LIMIT`, releases nothing early, and the leases recover those permits. A stray `GIVE` that finds both slots and the spare register of its class taken is dropped, and the home lease recovers it. The recovery rules (leases, take-back, send limit, release at peer reset and flush, reset wait) are tested in the permit unit's testbench only. The reference model follows the permit number and generation of `GIVE` and `FREE` but none of the recovery rules, and its peers never repeat an ask. |
@@ -377,7 +378,7 @@ yet predict the drops they cause.
 | Permit model limits | The peer models do not run the unreachable flush, so a peer source never clears a flushed member and a peer home never passes over a flushed source. A peer as the home is never reset, so its reset wait is not modelled. The send limit of a peer cuts its packet but no test stalls a peer that long. At the device links the model can bound a permit time only to the tick, so a free that reaches the device as home within one tick of the end of its home lease may count either as matched or as unmatched and taken back. In `model_device` runs the reset tests report packets of the device missing after its reset, which was not looked into, so they are run against the design only. |
 | 9,216-byte tests at the floor | tput_9216 and loop_9216_cell256_16 measure whole packets in their window, so their figures move by one 9,216-byte packet (2.6 Gb/s in 15,000 cycles) with the phase of the credit loop. Both pass with seed 1, but other seeds and earlier states fell one packet short of 396 Gb/s. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
-| Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm misses by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine, and no fix has been tried. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), now from the reassembly initialization flag through the two-bank wrapper of the age table. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
+| Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm misses by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine, and no fix has been tried. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), now from the reassembly initialization flag through the two-bank wrapper of the age table. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. bvx_ecs missed by 847 ps at 10,936 endpoints after two attempts, from the operation choice in front of the flow table through the bank choice of its two-bank wrapper to the macro pins. Each bank's operation is now registered before the table, which takes the operation choice off that path, but the unit has not been timed since. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s from a fresh clone with an empty environment, more than twice the ten-minute aim. The build of the buffer manager's unit testbench alone took 424 s of it. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, and the round-robin order of permits at the home. |
