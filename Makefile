@@ -1,7 +1,7 @@
 # Beaverton-XBAR build and test
 
 BUILD     ?= build
-RTL_F     := rtl/bvx_top.f
+CONFIG    ?= full
 CHECK_F   := rtl/bvx_checkers.f
 TOP       := bvx_top
 VERILATOR ?= verilator
@@ -9,6 +9,15 @@ JOBS      ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
 UNIT_JOBS ?= 4
+
+# Full-size design or the reduced layout configuration
+ifeq ($(CONFIG),full)
+RTL_F := rtl/bvx_top.f
+else ifeq ($(CONFIG),reduced)
+RTL_F := rtl/bvx_top_reduced.f
+else
+$(error CONFIG must be full or reduced, not $(CONFIG))
+endif
 
 VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
           --x-assign unique --x-initial unique -O2 -j 2 \
@@ -28,8 +37,8 @@ lint:
 # Elaborate with Yosys and reject latches, loops and driver faults
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	syn/check_elab.sh $(BUILD)/elab/yosys.log
+	yosys -q -l $(BUILD)/elab/yosys-$(CONFIG).log -p "read_slang -f $(RTL_F) --top $(TOP); script syn/elab.ys"
+	syn/check_elab.sh $(BUILD)/elab/yosys-$(CONFIG).log
 
 # Unit testbenches, several at a time while the top-level testbench builds, then top-level tests
 test:

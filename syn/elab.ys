@@ -1,5 +1,4 @@
-# Elaboration check of the whole design
-read_slang -f rtl/bvx_top.f --top bvx_top
+# Elaboration check of the whole design, read by the Makefile for the chosen configuration
 hierarchy -check -top bvx_top
 proc
 flatten

@@ -2,18 +2,34 @@
 
 package bvx_pkg;
 
-  // Fabric dimensions
+  // Select the reduced layout configuration, which keeps every unit and shrinks only counts
+`ifdef BVX_REDUCED
+  localparam int unsigned NUM_LINKS = 4;
+  localparam int unsigned NUM_PLANES = 2;
+  localparam int unsigned NUM_ADAPTERS = 32;
+  localparam int unsigned NUM_FPORTS = 64;
+  localparam int unsigned NUM_MC_GROUPS = 256;
+  localparam int unsigned ING_SLOTS = 2048;
+  localparam int unsigned EGR_SLOTS = 2048;
+  localparam int unsigned REORDER_WINDOW = 256;
+`else
   localparam int unsigned NUM_LINKS = 16;
   localparam int unsigned NUM_PLANES = 8;
-  localparam int unsigned LINKS_PER_PLANE = NUM_LINKS / NUM_PLANES;
   localparam int unsigned NUM_ADAPTERS = 128;
   localparam int unsigned NUM_FPORTS = 512;
+  localparam int unsigned NUM_MC_GROUPS = 4096;
+  localparam int unsigned ING_SLOTS = 16384;
+  localparam int unsigned EGR_SLOTS = 8192;
+  localparam int unsigned REORDER_WINDOW = 1024;
+`endif
+
+  // Fabric dimensions
+  localparam int unsigned LINKS_PER_PLANE = NUM_LINKS / NUM_PLANES;
   localparam int unsigned NUM_CLASSES = 8;
   localparam int unsigned NUM_LANES = 8;
   localparam int unsigned NUM_VOQS = NUM_FPORTS * NUM_CLASSES;
   localparam int unsigned NUM_MCQS = NUM_CLASSES;
   localparam int unsigned NUM_IQUEUES = NUM_VOQS + NUM_MCQS;
-  localparam int unsigned NUM_MC_GROUPS = 4096;
   localparam int unsigned NUM_EQUEUES = NUM_LANES * NUM_CLASSES;
   localparam int unsigned NUM_FLOWS = NUM_LANES * NUM_CLASSES * NUM_ADAPTERS;
 
@@ -36,16 +52,13 @@ package bvx_pkg;
   localparam int unsigned BANK_W = BANK_BYTES * 8;
   localparam int unsigned SLOT_W = SLOT_BYTES * 8;
   localparam int unsigned BANK_ID_W = $clog2(NUM_BANKS);
-  localparam int unsigned ING_SLOTS = 16384;
   localparam int unsigned ISLOT_W = $clog2(ING_SLOTS);
-  localparam int unsigned EGR_SLOTS = 8192;
   localparam int unsigned ESLOT_W = $clog2(EGR_SLOTS);
   localparam int unsigned ICOUNT_W = ISLOT_W + 1;
   localparam int unsigned ECOUNT_W = ESLOT_W + 1;
 
   // Reorder
   localparam int unsigned SEQ_W = 16;
-  localparam int unsigned REORDER_WINDOW = 1024;
   localparam int unsigned WINDOW_W = $clog2(REORDER_WINDOW);
 
   // Host bus
@@ -98,6 +111,15 @@ package bvx_pkg;
 
   // Initialization after reset, in cycles, before any port takes a transfer
   localparam int unsigned INIT_CYCLES = ING_SLOTS + 16;
+
+  // Spare bits of the link and host formats, which take up what narrower fields free
+  localparam int unsigned HEADER_RESERVED_W = LINK_W - 4 - 1 - 2 * ADAPTER_W - FPORT_W - LANE_W - CLASS_W
+                                              - MCGROUP_W - 2 * SEQ_W - CELL_INDEX_W - 2 - CELL_LEN_W - 16;
+  localparam int unsigned MESSAGE_RESERVED_W = LINK_W - 4 - FPORT_W - CLASS_W - 4 * TOTAL_W;
+  localparam int unsigned RESTART_RESERVED_W = LINK_W - 4 - FPORT_W - CLASS_W - 2 * RESTART_W - 2;
+  localparam int unsigned PERMIT_RESERVED_W = LINK_W - 4 - CLASS_W - SEQ_W;
+  localparam int unsigned HRX_RESERVED_W = HRX_USER_W - 1 - MCGROUP_W - 1 - CLASS_W - FPORT_W;
+  localparam int unsigned HTX_RESERVED_W = HTX_USER_W - 1 - ADAPTER_W - CLASS_W;
 
   // Cell size setting
   typedef enum logic [1:0] {
@@ -156,7 +178,7 @@ package bvx_pkg;
     logic                    first;
     logic                    last;
     logic [CELL_LEN_W-1:0]   length;
-    logic [15:0]             reserved;
+    logic [HEADER_RESERVED_W-1:0] reserved;
     logic [15:0]             hec;
   } cell_header_t;
 
@@ -169,7 +191,7 @@ package bvx_pkg;
     logic [TOTAL_W-1:0]   total1;
     logic [TOTAL_W-1:0]   total2;
     logic [TOTAL_W-1:0]   total3;
-    logic [15:0]          reserved;
+    logic [MESSAGE_RESERVED_W-1:0] reserved;
   } message_t;
 
   // Restart message, laid over a message beat
@@ -180,7 +202,7 @@ package bvx_pkg;
     logic [RESTART_W-1:0]   held_number;
     logic                   held_valid;
     logic                   answer;
-    logic [93:0]            reserved;
+    logic [RESTART_RESERVED_W-1:0] reserved;
   } restart_message_t;
 
   // Permit message, laid over a message beat
@@ -188,7 +210,7 @@ package bvx_pkg;
     msg_type_e            msg_type;
     logic [CLASS_W-1:0]   tclass;
     logic [SEQ_W-1:0]     packet_seq;
-    logic [104:0]         reserved;
+    logic [PERMIT_RESERVED_W-1:0] reserved;
   } permit_message_t;
 
   // Message with the adapter at the other end
@@ -199,7 +221,7 @@ package bvx_pkg;
 
   // Host receive sideband
   typedef struct packed {
-    logic [5:0]           reserved;
+    logic [HRX_RESERVED_W-1:0] reserved;
     logic                 error;
     logic [MCGROUP_W-1:0] mc_group;
     logic                 multicast;
@@ -209,7 +231,7 @@ package bvx_pkg;
 
   // Host transmit sideband
   typedef struct packed {
-    logic [4:0]           reserved;
+    logic [HTX_RESERVED_W-1:0] reserved;
     logic                 multicast;
     logic [ADAPTER_W-1:0] src_adapter;
     logic [CLASS_W-1:0]   tclass;

@@ -1,0 +1,2 @@
++define+BVX_REDUCED
+-f rtl/bvx_top.f
