@@ -438,8 +438,10 @@ module bvx_ecs
   end
 
   // A level of zero turns its throttle off
-  assign links_slow = (cfg.ecs_link_slow != '0) && (links_busy >= cfg.ecs_link_slow);
-  assign links_stop = (cfg.ecs_link_stop != '0) && (links_busy >= cfg.ecs_link_stop);
+  assign links_slow = (cfg.ecs_link_slow != '0)
+                      && ({{($bits(cfg.ecs_link_slow) - LINK_COUNT_W){1'b0}}, links_busy} >= cfg.ecs_link_slow);
+  assign links_stop = (cfg.ecs_link_stop != '0)
+                      && ({{($bits(cfg.ecs_link_stop) - LINK_COUNT_W){1'b0}}, links_busy} >= cfg.ecs_link_stop);
 
   // Hierarchy over the active lists
   logic              request_valid;

@@ -275,8 +275,8 @@ module bvx_ero_context
       end
 
       // Clear emptied words before setting new arrivals
-      if (clear_valid) summary_q[clear_context][clear_word] <= 1'b0;
-      if (arrival.valid) summary_q[arrival.context_id][arrival.word] <= 1'b1;
+      if (clear_valid) summary_q[clear_context][{{(BIT_W - WORD_INDEX_W){1'b0}}, clear_word}] <= 1'b0;
+      if (arrival.valid) summary_q[arrival.context_id][{{(BIT_W - WORD_INDEX_W){1'b0}}, arrival.word}] <= 1'b1;
     end
   end
 

@@ -234,7 +234,7 @@ module bvx_ero_release
     keep_request[GROUPS-1:0]    = candidate;
     keep_mask[GROUPS-1:0]       = top_mask;
     after_request[GROUPS-1:0]   = candidate;
-    if (group_index[pick_group] == pick_context[3:0]) after_request[pick_group] = 1'b0;
+    if (group_index[pick_group] == pick_context[3:0]) after_request[{{(4 - GROUP_W){1'b0}}, pick_group}] = 1'b0;
     after_mask[GROUPS-1:0]      = ~((GROUPS'(2) << pick_group) - 1'b1);
     keep_choice                 = round_robin(keep_request, keep_mask);
     after_choice                = round_robin(after_request, after_mask);

@@ -52,6 +52,10 @@ module bvx_ero_search
   word_t                             considered;
   logic          [ WORD_INDEX_W-1:0] span;
   logic          [ WORD_INDEX_W-1:0] found_word;
+  // Windows of fewer than 32 words leave the top bits unused
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [        BIT_W-1:0] found_offset;
+  // verilator lint_on UNUSEDSIGNAL
   logic                              need_read;
   logic                              from_low;
   logic                              read_valid;
@@ -123,7 +127,8 @@ module bvx_ero_search
                  | (summary_word << (WORD_INDEX_W + 1)'(WORDS - 32'(summary_handoff.first_word)));
     span = summary_handoff.position[WINDOW_W-1:BIT_W] - summary_handoff.first_word;
     considered = rotated & ((word_t'(1) << span) - 1'b1);
-    found_word = summary_handoff.first_word + first_set(considered);
+    found_offset = first_set(considered);
+    found_word = summary_handoff.first_word + found_offset[WORD_INDEX_W-1:0];
     need_read = !summary_handoff.found && considered != '0;
     from_low = !summary_handoff.found && considered == '0 && summary_handoff.low_bits != '0;
   end

@@ -10,7 +10,7 @@ module bvx_lnk_pack_checker #(
   input logic                       rst_n,
   input logic                       msg_valid,
   input logic                       msg_ready,
-  input logic [              134:0] message,
+  input bvx_pkg::peer_message_t     message,
   input logic                       open,
   input logic [MESSAGE_COUNT_W-1:0] open_count,
   input logic                       close_cell,

@@ -258,7 +258,7 @@ module bvx_lnk_rx
     end else begin
       if (header_found && (header_take == TAKE_REACH))
         reach_plane <= header.src_adapter[PLANE_W-1:0];
-      if (at_payload && (take == TAKE_REACH)) reach_bitmap <= beat;
+      if (at_payload && (take == TAKE_REACH)) reach_bitmap <= beat[NUM_ADAPTERS-1:0];
     end
   end
 

@@ -14,7 +14,7 @@ module bvx_lnk_rx_checker #(
   input logic [        2047:0] cell_data,
   input logic                  msg_valid,
   input logic                  msg_ready,
-  input logic [         134:0] msg,
+  input bvx_pkg::peer_message_t msg,
   input logic                  overflow,
   input logic [   SLOT_ID_W:0] pending,
   input logic [   SLOT_ID_W:0] pointer_distance,

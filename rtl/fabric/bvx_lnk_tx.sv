@@ -349,7 +349,7 @@ module bvx_lnk_tx
       end
     end
     s1_fields.xoff     = local_xoff;
-    s1_fields.reserved = {s1_src_number, s1_dst_number};
+    s1_fields.reserved = {{(HEADER_RESERVED_W - 16){1'b0}}, s1_src_number, s1_dst_number};
     s1_fields.hec      = '0;
   end
 

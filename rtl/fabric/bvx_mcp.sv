@@ -165,7 +165,7 @@ module bvx_mcp
   for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_give_request
     assign give_request[tclass] = home_here && (pool_free[tclass] != '0) && (asked[tclass] != '0)
                                   && !give_busy[tclass];
-    assign upper_rows[tclass] = asked[tclass] & ((~NUM_ADAPTERS'(0) << last_given[tclass]) << 1);
+    assign upper_rows[tclass] = asked[tclass] & ((~NUM_ADAPTERS'(1'b0) << last_given[tclass]) << 1);
   end
 
   /* verilator lint_off PINCONNECTEMPTY */

@@ -65,7 +65,7 @@ module bvx_dsp_flush
     end else begin
       visit       <= visit + 1'b1;
       flush_event <= owed[visit];
-      owed        <= (owed & ~(NUM_ADAPTERS'(1) << visit)) | entering;
+      owed        <= (owed & ~(NUM_ADAPTERS'(1'b1) << visit)) | entering;
     end
   end
 

@@ -12,8 +12,8 @@ package bvx_ibm_pkg;
   localparam int unsigned SIGNED_BUDGET_W = BALANCE_W + 1;
 
   // Cell buffer rows, a slot is its sub-bank then its row
-  localparam int unsigned SUBBANKS = 64;
-  localparam int unsigned SUBBANK_ROWS = ING_SLOTS / SUBBANKS;
+  localparam int unsigned SUBBANK_ROWS = 256;
+  localparam int unsigned SUBBANKS = ING_SLOTS / SUBBANK_ROWS;
   localparam int unsigned SUBBANK_W = $clog2(SUBBANKS);
   localparam int unsigned ROW_W = $clog2(SUBBANK_ROWS);
   localparam int unsigned MACRO_W = 256;

@@ -52,6 +52,9 @@ module bvx_reg
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
   localparam int unsigned COUNTER_ID_W = $clog2(NUM_COUNTERS);
   localparam int unsigned PORT_MAP_W = $bits(port_map_t);
+  localparam int unsigned ADAPTER_WORDS = NUM_ADAPTERS / 32;
+  localparam int unsigned MAP_ADAPTER_BIT = 3;
+  localparam int unsigned MAP_VALID_BIT = 10;
 
   // Register addresses
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
@@ -155,7 +158,7 @@ module bvx_reg
   logic [NUM_CLASSES-1:0]   lossless;
   logic [NUM_LINKS-1:0]     link_enable;
   logic [NUM_PLANES-1:0]    plane_enable;
-  logic [3:0][31:0]         active_adapters;
+  logic [ADAPTER_WORDS-1:0][31:0] active_adapters;
   logic [31:0]              ing_sched;
   logic [1:0][31:0]         ing_class_weight;
   logic [7:0]               ing_admit;
@@ -197,7 +200,7 @@ module bvx_reg
   logic [ECOUNT_W-1:0]      eoq_mc_drop;
   logic [ECOUNT_W-1:0]      eoq_mc_congestion;
   logic [IRQ_BITS-1:0]      irq_status;
-  logic [3:0][31:0]         mc_adapters;
+  logic [ADAPTER_WORDS-1:0][31:0] mc_adapters;
   logic [NUM_LANES-1:0]     mc_lanes;
   logic                     mc_write;
   logic [ECOUNT_W-1:0]      egress_high_water;
@@ -226,6 +229,8 @@ module bvx_reg
   logic                    map_read;
   logic [PORT_MAP_W-1:0]   map_read_data;
   logic                    map_selected;
+  port_map_t               map_read_entry;
+  logic [31:0]             map_read_word;
   logic [APB_ADDR_W-1:0]   link_counter_offset;
 
   // Host statistics
@@ -260,7 +265,7 @@ module bvx_reg
   assign pready       = 1'b1;
   assign pslverr      = access_phase && !run;
   assign prdata       = !(access_phase && run) ? '0
-                        : map_selected ? 32'(map_read_data)
+                        : map_selected ? map_read_word
                         : (stats_selected || source_selected) ? stats_word
                         : read_data;
 
@@ -343,13 +348,14 @@ module bvx_reg
         end
         ADDR_LOSSLESS: lossless <= pwdata[7:0];
         ADDR_LINK_ENABLE: begin
-          link_enable  <= pwdata[15:0];
-          plane_enable <= pwdata[23:16];
+          link_enable  <= pwdata[NUM_LINKS-1:0];
+          plane_enable <= pwdata[16+:NUM_PLANES];
         end
-        ADDR_ACTIVE0: active_adapters[0] <= pwdata;
-        ADDR_ACTIVE1: active_adapters[1] <= pwdata;
-        ADDR_ACTIVE2: active_adapters[2] <= pwdata;
-        ADDR_ACTIVE3: active_adapters[3] <= pwdata;
+        ADDR_ACTIVE0, ADDR_ACTIVE1, ADDR_ACTIVE2, ADDR_ACTIVE3: begin
+          for (int word = 0; word < ADAPTER_WORDS; word++) begin
+            if (paddr[3:2] == 2'(word)) active_adapters[word] <= pwdata;
+          end
+        end
         ADDR_ING_SCHED: ing_sched <= pwdata;
         ADDR_ING_WEIGHT0: ing_class_weight[0] <= pwdata;
         ADDR_ING_WEIGHT1: ing_class_weight[1] <= pwdata;
@@ -410,10 +416,12 @@ module bvx_reg
           eoq_mc_congestion <= pwdata[16+:ECOUNT_W];
         end
         ADDR_IRQ_ENABLE: irq_enable <= pwdata[IRQ_BITS-1:0];
-        ADDR_MC_ADAPTERS + 16'h0: mc_adapters[0] <= pwdata;
-        ADDR_MC_ADAPTERS + 16'h4: mc_adapters[1] <= pwdata;
-        ADDR_MC_ADAPTERS + 16'h8: mc_adapters[2] <= pwdata;
-        ADDR_MC_ADAPTERS + 16'hC: mc_adapters[3] <= pwdata;
+        ADDR_MC_ADAPTERS + 16'h0, ADDR_MC_ADAPTERS + 16'h4, ADDR_MC_ADAPTERS + 16'h8,
+        ADDR_MC_ADAPTERS + 16'hC: begin
+          for (int word = 0; word < ADAPTER_WORDS; word++) begin
+            if (paddr[3:2] == 2'(word)) mc_adapters[word] <= pwdata;
+          end
+        end
         ADDR_MC_LANES: mc_lanes <= pwdata[NUM_LANES-1:0];
         default: begin
           if (ecs_source_selected) ecs_source[paddr[2+:ADAPTER_W]] <= {pwdata[16], pwdata[11:0]};
@@ -575,8 +583,9 @@ module bvx_reg
   // Port map, one copy for the datapath and one for register reads
   assign map_write         = map_clear || (write_access && map_selected);
   assign map_write_address = map_clear ? init_count[FPORT_W-1:0] : paddr[2+:FPORT_W];
-  assign map_write_data    = map_clear ? '0 : pwdata[PORT_MAP_W-1:0];
-  assign map_selected      = (paddr[15:11] == ADDR_PORT_MAP_BASE[15:11]);
+  assign map_write_data    = map_clear ? '0 : {pwdata[MAP_VALID_BIT], pwdata[MAP_ADAPTER_BIT+:ADAPTER_W],
+                                                  pwdata[LANE_W-1:0]};
+  assign map_selected      = (paddr[15:11] == ADDR_PORT_MAP_BASE[15:11]) && (32'(paddr[10:2]) < NUM_FPORTS);
   assign map_read          = setup_phase && map_selected;
 
   bvx_ram_1r1w #(
@@ -609,6 +618,15 @@ module bvx_reg
       .read_data(map_read_data)
   );
 
+  // Place the entry fields at their register bits, which do not move with the adapter width
+  always_comb begin
+    map_read_entry = map_read_data;
+    map_read_word  = '0;
+    map_read_word[LANE_W-1:0]                  = map_read_entry.lane;
+    map_read_word[MAP_ADAPTER_BIT+:ADAPTER_W] = map_read_entry.adapter;
+    map_read_word[MAP_VALID_BIT]              = map_read_entry.valid;
+  end
+
   // Multicast group tables, written whole from the staging registers
   assign mc_write = write_access && (paddr == ADDR_MC_WRITE);
 
@@ -628,7 +646,7 @@ module bvx_reg
 
   // Host statistics per lane and class, received and transmitted
   assign stats_selected = (paddr[15:11] == ADDR_HOST_STATS[15:11]);
-  assign ecs_source_selected = (paddr[15:9] == ADDR_ECS_SOURCE[15:9]);
+  assign ecs_source_selected = (paddr[15:9] == ADDR_ECS_SOURCE[15:9]) && (32'(paddr[8:2]) < NUM_ADAPTERS);
   assign stats_transmit = paddr[10];
 
   bvx_reg_stats u_receive_stats (
@@ -660,7 +678,8 @@ module bvx_reg
   );
 
   // Reorder events per source, read from the reorder unit
-  assign source_selected      = (paddr[15:12] == ADDR_SOURCE_STATS[15:12]);
+  assign source_selected      = (paddr[15:12] == ADDR_SOURCE_STATS[15:12])
+                                && (32'(paddr[11:3]) < NUM_ADAPTERS * SOURCE_EVENTS);
   assign source_stats.read    = setup_phase && source_selected;
   assign source_stats.address = paddr[3+:SOURCE_STAT_W];
 
@@ -699,15 +718,22 @@ module bvx_reg
     case (paddr)
       ADDR_ID: read_data_next = BLOCK_ID;
       ADDR_STATUS: read_data_next = {31'd0, run};
-      ADDR_ADAPTER: read_data_next = {16'd0, restart_number, 1'b0, adapter_id};
+      ADDR_ADAPTER: begin
+        read_data_next[ADAPTER_W-1:0] = adapter_id;
+        read_data_next[15:8]          = restart_number;
+      end
       ADDR_CELL_CONFIG: read_data_next = {2'd0, max_packet, 8'd0, num_classes, credit_size_code, cell_size_code};
       ADDR_BREAKOUT: read_data_next = {16'd0, lane_enable, 1'b0, breakout};
       ADDR_LOSSLESS: read_data_next = {24'd0, lossless};
-      ADDR_LINK_ENABLE: read_data_next = {8'd0, plane_enable, link_enable};
-      ADDR_ACTIVE0: read_data_next = active_adapters[0];
-      ADDR_ACTIVE1: read_data_next = active_adapters[1];
-      ADDR_ACTIVE2: read_data_next = active_adapters[2];
-      ADDR_ACTIVE3: read_data_next = active_adapters[3];
+      ADDR_LINK_ENABLE: begin
+        read_data_next[NUM_LINKS-1:0]    = link_enable;
+        read_data_next[16+:NUM_PLANES] = plane_enable;
+      end
+      ADDR_ACTIVE0, ADDR_ACTIVE1, ADDR_ACTIVE2, ADDR_ACTIVE3: begin
+        for (int word = 0; word < ADAPTER_WORDS; word++) begin
+          if (paddr[3:2] == 2'(word)) read_data_next = active_adapters[word];
+        end
+      end
       ADDR_ING_SCHED: read_data_next = ing_sched;
       ADDR_ING_WEIGHT0: read_data_next = ing_class_weight[0];
       ADDR_ING_WEIGHT1: read_data_next = ing_class_weight[1];
@@ -725,7 +751,10 @@ module bvx_reg
       ADDR_HLT_REACH: read_data_next = {12'd0, hlt_reach_timeout};
       ADDR_HLT_RETURN: read_data_next = {12'd0, hlt_return_hold};
       ADDR_HLT_ERROR: read_data_next = hlt_error;
-      ADDR_LINK_STATUS: read_data_next = hlt_status;
+      ADDR_LINK_STATUS: begin
+        read_data_next[NUM_LINKS-1:0]  = hlt_status.in_service;
+        read_data_next[16+:NUM_LINKS] = hlt_status.drained;
+      end
       ADDR_MC_PAUSE: read_data_next = mc_pause;
       ADDR_RESTART_CONFIG: read_data_next = {restart_refresh, 15'd0, restart_enable};
       ADDR_RESTART_PEER: read_data_next = 32'(restart_peer);
@@ -759,14 +788,23 @@ module bvx_reg
       ADDR_EPS_STRICT: read_data_next = {24'd0, eps_strict};
       ADDR_EPS_WEIGHT0: read_data_next = eps_class_weight[0];
       ADDR_EPS_WEIGHT1: read_data_next = eps_class_weight[1];
-      ADDR_EOQ_MC_ADMIT: read_data_next = {2'd0, eoq_mc_congestion, 2'd0, eoq_mc_drop};
+      ADDR_EOQ_MC_ADMIT: begin
+        read_data_next[ECOUNT_W-1:0]  = eoq_mc_drop;
+        read_data_next[16+:ECOUNT_W] = eoq_mc_congestion;
+      end
       ADDR_IRQ_STATUS: read_data_next = 32'(irq_status);
       ADDR_IRQ_ENABLE: read_data_next = 32'(irq_enable);
-      ADDR_ERR_FIRST: read_data_next = {first_valid, 18'd0, 5'(first_cause), 4'd0, first_link};
-      ADDR_MC_ADAPTERS + 16'h0: read_data_next = mc_adapters[0];
-      ADDR_MC_ADAPTERS + 16'h4: read_data_next = mc_adapters[1];
-      ADDR_MC_ADAPTERS + 16'h8: read_data_next = mc_adapters[2];
-      ADDR_MC_ADAPTERS + 16'hC: read_data_next = mc_adapters[3];
+      ADDR_ERR_FIRST: begin
+        read_data_next[31]              = first_valid;
+        read_data_next[12:8]            = 5'(first_cause);
+        read_data_next[LINK_ID_W-1:0]   = first_link;
+      end
+      ADDR_MC_ADAPTERS + 16'h0, ADDR_MC_ADAPTERS + 16'h4, ADDR_MC_ADAPTERS + 16'h8,
+      ADDR_MC_ADAPTERS + 16'hC: begin
+        for (int word = 0; word < ADAPTER_WORDS; word++) begin
+          if (paddr[3:2] == 2'(word)) read_data_next = mc_adapters[word];
+        end
+      end
       ADDR_MC_LANES: read_data_next = 32'(mc_lanes);
       ADDR_EGR_OCCUPANCY: read_data_next = 32'(egress_slots);
       ADDR_EGR_HIGH_WATER: read_data_next = 32'(egress_high_water);
