@@ -9,7 +9,7 @@ package bvx_pkg;
   localparam int unsigned NUM_ADAPTERS = 32;
   localparam int unsigned NUM_FPORTS = 64;
   localparam int unsigned NUM_MC_GROUPS = 256;
-  localparam int unsigned ING_SLOTS = 2048;
+  localparam int unsigned ING_SLOTS = 8192;
   localparam int unsigned EGR_SLOTS = 2048;
   localparam int unsigned REORDER_WINDOW = 256;
 `else

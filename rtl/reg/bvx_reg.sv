@@ -291,7 +291,7 @@ module bvx_reg
       ing_sched           <= 32'h1001_0100;
       ing_class_weight    <= {2{32'h0101_0101}};
       ing_admit           <= 8'h12;
-      ing_xoff            <= 32'h2800_3000;
+      ing_xoff            <= {16'(ING_SLOTS * 5 / 8), 16'(ING_SLOTS * 3 / 4)};
       ing_limits          <= '0;
       ing_headroom        <= ICOUNT_W'(1024);
       ing_reserve         <= ICOUNT_W'(1024);
@@ -315,9 +315,9 @@ module bvx_reg
       ecs_port_quantum    <= {4{28'h400_0400}};
       ecs_class_quantum   <= {4{28'h400_0400}};
       ecs_flow_quota      <= 16'h4000;
-      ecs_queue_threshold <= ECOUNT_W'(2048);
-      ecs_slow_threshold  <= ECOUNT_W'(6144);
-      ecs_stop_threshold  <= ECOUNT_W'(7680);
+      ecs_queue_threshold <= ECOUNT_W'(EGR_SLOTS / 4);
+      ecs_slow_threshold  <= ECOUNT_W'(EGR_SLOTS * 3 / 4);
+      ecs_stop_threshold  <= ECOUNT_W'(EGR_SLOTS * 15 / 16);
       ecs_overspeed       <= 8'd16;
       ecs_port_rate       <= '0;
       ecs_source          <= '0;
