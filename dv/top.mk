@@ -11,6 +11,8 @@ TOP_ARGS  ?=
 TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+error+limit+10000
 TOP_DIR   := $(BUILD)/top
 TOP_BIN   := $(TOP_DIR)/tb_top
+REDUCED_DIR := $(BUILD)/top_reduced
+REDUCED_BIN := $(REDUCED_DIR)/tb_top
 export TMPDIR ?= /tmp
 
 # Tests run by make top-test, in this order
@@ -114,6 +116,18 @@ TOP_FIRST := \
   incast_fairness
 TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 
+# Tests of the reduced layout configuration, run after the longest full-size tests
+REDUCED_TESTS := \
+  uc_cell128 \
+  mc_cell128 \
+  mc_plane_down_cell128 \
+  restart_device_alone \
+  reg_readback
+
+# Run list of configuration and test pairs, results named configuration/test
+RUN_LIST := $(addprefix top/,$(filter $(TOP_TESTS),$(TOP_FIRST))) $(addprefix top_reduced/,$(REDUCED_TESTS)) \
+            $(addprefix top/,$(filter-out $(TOP_FIRST),$(TOP_TESTS)))
+
 TOP_SV    := dv/tb/tb_port_checker.sv dv/tb/tb_top.sv
 TOP_C     := $(wildcard dv/cmodel/*.c)
 TOP_H     := $(wildcard dv/cmodel/*.h)
@@ -130,35 +144,37 @@ TOP_VFLAGS := -Irtl --binary --timing --assert --x-assign unique --x-initial uni
 # A testbench that does not build fails every test
 top-test:
 	@if ! $(MAKE) --no-print-directory -f dv/top.mk BUILD=$(BUILD) top-build; then \
-	  echo "0 passed, $(words $(TOP_TESTS)) failed"; exit 1; fi
-	@echo "== top-level tests: $(words $(TOP_TESTS)) tests, seed $(TOP_SEED), logs in $(TOP_DIR)"
-	@rm -f $(TOP_DIR)/*.result
-	@printf '%s\n' $(TOP_ORDER) | xargs -P $(JOBS) -I{} bash -c '\
+	  echo "0 passed, $(words $(RUN_LIST)) failed"; exit 1; fi
+	@echo "== top-level tests: $(words $(TOP_TESTS)) full-size and $(words $(REDUCED_TESTS)) reduced, seed $(TOP_SEED), logs in $(TOP_DIR) and $(REDUCED_DIR)"
+	@rm -f $(TOP_DIR)/*.result $(REDUCED_DIR)/*.result
+	@printf '%s\n' $(RUN_LIST) | xargs -P $(JOBS) -I{} bash -c '\
 	  start=$$(date +%s); \
-	  $(TOP_BIN) +test={} +seed=$(TOP_SEED) $(TOP_RUN_ARGS) $(TOP_ARGS) > $(TOP_DIR)/{}.log 2>&1; \
+	  test=$$(basename {}); \
+	  $(BUILD)/$$(dirname {})/tb_top +test=$$test +seed=$(TOP_SEED) $(TOP_RUN_ARGS) $(TOP_ARGS) > $(BUILD)/{}.log 2>&1; \
 	  status=$$?; \
-	  if [ $$status -eq 0 ] && grep -q "^PASS {}:" $(TOP_DIR)/{}.log && ! grep -q "%Error" $(TOP_DIR)/{}.log; then \
+	  if [ $$status -eq 0 ] && grep -q "^PASS $$test:" $(BUILD)/{}.log && ! grep -q "%Error" $(BUILD)/{}.log; then \
 	    result=passed; else result=failed; fi; \
-	  echo $$result > $(TOP_DIR)/{}.result; \
+	  echo $$result > $(BUILD)/{}.result; \
 	  report="-- {} $$result in $$(( $$(date +%s) - start )) s"; \
-	  figures=$$(grep -h "^make top-test" $(TOP_DIR)/{}.log); \
+	  figures=$$(grep -h "^make top-test" $(BUILD)/{}.log); \
 	  [ -n "$$figures" ] && report="$$report"$$'"'"'\n'"'"'"$$figures"; \
 	  if [ $$result = failed ]; then \
-	    reasons=$$(grep -m 4 -E "ERROR|%Error|%Fatal|watchdog" $(TOP_DIR)/{}.log | cut -c1-200 | sed "s/^/   /"); \
+	    reasons=$$(grep -m 4 -E "ERROR|%Error|%Fatal|watchdog" $(BUILD)/{}.log | cut -c1-200 | sed "s/^/   /"); \
 	    report="$$report"$$'"'"'\n'"'"'"$$reasons"; \
 	  fi; \
 	  printf "%s\n" "$$report"'
 	@passed=0; failed=0; unknown=0; \
-	 for t in $(TOP_TESTS); do \
-	   if grep -q passed $(TOP_DIR)/$$t.result 2>/dev/null; then passed=$$((passed + 1)); continue; fi; \
+	 for run in $(RUN_LIST); do \
+	   if grep -q passed $(BUILD)/$$run.result 2>/dev/null; then passed=$$((passed + 1)); continue; fi; \
 	   failed=$$((failed + 1)); \
-	   if grep -qE "^$$t[[:space:]]" dv/known_failures.txt 2>/dev/null; then echo "KNOWN FAILURE: $$t"; \
+	   name=$$(basename $$run); [ $$(dirname $$run) = top_reduced ] && name=reduced/$$name; \
+	   if grep -qE "^$$name[[:space:]]" dv/known_failures.txt 2>/dev/null; then echo "KNOWN FAILURE: $$name"; \
 	   else unknown=$$((unknown + 1)); fi; \
 	 done; \
 	 echo "$$passed passed, $$failed failed"; \
 	 [ $$unknown -eq 0 ]
 
-top-build: $(TOP_BIN)
+top-build: $(TOP_BIN) $(REDUCED_BIN)
 
 $(MODEL_LIB): $(TOP_C) $(TOP_H)
 	@mkdir -p $(TOP_DIR)/model
@@ -174,3 +190,11 @@ $(TOP_BIN): $(MODEL_LIB) $(TOP_SV) $(TOP_RTL)
 	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(TOP_VFLAGS) --build-jobs $(JOBS) -Mdir $(TOP_DIR)/obj -f rtl/bvx_top.f -f rtl/bvx_checkers.f $(TOP_SV) \
 	  --top-module tb_top -o $(abspath $(TOP_BIN)) -LDFLAGS "$(abspath $(MODEL_LIB)) -lz -lm" \
 	  > $(TOP_DIR)/build.log 2>&1 || (tail -40 $(TOP_DIR)/build.log; exit 1)
+
+$(REDUCED_BIN): $(MODEL_LIB) $(TOP_SV) $(TOP_RTL)
+	@echo "== build top-level testbench of the reduced configuration"
+	@mkdir -p $(REDUCED_DIR)
+	@rm -f $@
+	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(TOP_VFLAGS) --build-jobs $(JOBS) -Mdir $(REDUCED_DIR)/obj -f rtl/bvx_top_reduced.f -f rtl/bvx_checkers.f $(TOP_SV) \
+	  --top-module tb_top -o $(abspath $(REDUCED_BIN)) -LDFLAGS "$(abspath $(MODEL_LIB)) -lz -lm" \
+	  > $(REDUCED_DIR)/build.log 2>&1 || (tail -40 $(REDUCED_DIR)/build.log; exit 1)

@@ -676,7 +676,7 @@ static void reorder_arrive(adapter_t *a, cell_t *c) {
     cell_free(c);
     return;
   }
-  if (d >= WINDOW) reorder_release(a, r, 1, (s - (WINDOW - 1)) & SEQ_MASK);
+  if (d >= (unsigned)WINDOW) reorder_release(a, r, 1, (s - (WINDOW - 1)) & SEQ_MASK);
   if (r->slot[s % WINDOW]) {
     tb_error("adapter %d: cell seq %u from adapter %d arrived twice", a->id, s, src);
     cell_free(c);

@@ -55,69 +55,101 @@ unsigned header_hec(beat_t beat) {
   return crc;
 }
 
+/* Place fields from the top bit down, so that narrower adapter, port and group fields leave
+   their spare bits to the reserved field below them */
+static void put_next(beat_t *b, int *top, int width, uint64_t value) {
+  *top -= width;
+  set_field(b, *top, width, value);
+}
+
+static unsigned get_next(beat_t b, int *top, int width) {
+  *top -= width;
+  return (unsigned)get_field(b, *top, width);
+}
+
 beat_t header_pack(const header_t *h) {
   beat_t b = {0, 0};
-  set_field(&b, 124, 4, h->type);
-  set_field(&b, 123, 1, h->xoff);
-  set_field(&b, 116, 7, h->src_adapter);
-  set_field(&b, 109, 7, h->dst_adapter);
-  set_field(&b, 100, 9, h->dst_port);
-  set_field(&b, 97, 3, h->dst_lane);
-  set_field(&b, 94, 3, h->tclass);
-  set_field(&b, 82, 12, h->mc_group);
-  set_field(&b, 66, 16, h->seq);
-  set_field(&b, 50, 16, h->packet_seq);
-  set_field(&b, 43, 7, h->cell_index);
-  set_field(&b, 42, 1, h->first);
-  set_field(&b, 41, 1, h->last);
-  set_field(&b, 32, 9, h->length);
-  set_field(&b, 16, 16, h->reserved);
+  int top = 128;
+  put_next(&b, &top, 4, h->type);
+  put_next(&b, &top, 1, h->xoff);
+  put_next(&b, &top, sizes.adapter_bits, h->src_adapter);
+  put_next(&b, &top, sizes.adapter_bits, h->dst_adapter);
+  put_next(&b, &top, sizes.port_bits, h->dst_port);
+  put_next(&b, &top, 3, h->dst_lane);
+  put_next(&b, &top, 3, h->tclass);
+  put_next(&b, &top, sizes.group_bits, h->mc_group);
+  put_next(&b, &top, 16, h->seq);
+  put_next(&b, &top, 16, h->packet_seq);
+  put_next(&b, &top, 7, h->cell_index);
+  put_next(&b, &top, 1, h->first);
+  put_next(&b, &top, 1, h->last);
+  put_next(&b, &top, 9, h->length);
+  put_next(&b, &top, top - 16, h->reserved);
   set_field(&b, 0, 16, header_hec(b));
   return b;
 }
 
 void header_unpack(beat_t b, header_t *h) {
-  h->type = get_field(b, 124, 4);
-  h->xoff = get_field(b, 123, 1);
-  h->src_adapter = get_field(b, 116, 7);
-  h->dst_adapter = get_field(b, 109, 7);
-  h->dst_port = get_field(b, 100, 9);
-  h->dst_lane = get_field(b, 97, 3);
-  h->tclass = get_field(b, 94, 3);
-  h->mc_group = get_field(b, 82, 12);
-  h->seq = get_field(b, 66, 16);
-  h->packet_seq = get_field(b, 50, 16);
-  h->cell_index = get_field(b, 43, 7);
-  h->first = get_field(b, 42, 1);
-  h->last = get_field(b, 41, 1);
-  h->length = get_field(b, 32, 9);
-  h->reserved = get_field(b, 16, 16);
+  int top = 128;
+  h->type = get_next(b, &top, 4);
+  h->xoff = get_next(b, &top, 1);
+  h->src_adapter = get_next(b, &top, sizes.adapter_bits);
+  h->dst_adapter = get_next(b, &top, sizes.adapter_bits);
+  h->dst_port = get_next(b, &top, sizes.port_bits);
+  h->dst_lane = get_next(b, &top, 3);
+  h->tclass = get_next(b, &top, 3);
+  h->mc_group = get_next(b, &top, sizes.group_bits);
+  h->seq = get_next(b, &top, 16);
+  h->packet_seq = get_next(b, &top, 16);
+  h->cell_index = get_next(b, &top, 7);
+  h->first = get_next(b, &top, 1);
+  h->last = get_next(b, &top, 1);
+  h->length = get_next(b, &top, 9);
+  h->reserved = get_next(b, &top, top - 16);
   h->hec = get_field(b, 0, 16);
 }
 
 beat_t message_pack(const message_t *m) {
   beat_t b = {0, 0};
-  set_field(&b, 124, 4, m->type);
-  set_field(&b, 115, 9, m->port);
-  set_field(&b, 112, 3, m->tclass);
-  set_field(&b, 88, 24, m->total[0] & TOTAL_MASK);
-  set_field(&b, 64, 24, m->total[1] & TOTAL_MASK);
-  set_field(&b, 40, 24, m->total[2] & TOTAL_MASK);
-  set_field(&b, 16, 24, m->total[3] & TOTAL_MASK);
-  set_field(&b, 0, 16, m->reserved);
+  int top = 128;
+  put_next(&b, &top, 4, m->type);
+  put_next(&b, &top, sizes.port_bits, m->port);
+  put_next(&b, &top, 3, m->tclass);
+  for (int k = 0; k < 4; k++) put_next(&b, &top, 24, m->total[k] & TOTAL_MASK);
+  put_next(&b, &top, top, m->reserved);
   return b;
 }
 
 void message_unpack(beat_t b, message_t *m) {
-  m->type = get_field(b, 124, 4);
-  m->port = get_field(b, 115, 9);
-  m->tclass = get_field(b, 112, 3);
-  m->total[0] = get_field(b, 88, 24);
-  m->total[1] = get_field(b, 64, 24);
-  m->total[2] = get_field(b, 40, 24);
-  m->total[3] = get_field(b, 16, 24);
-  m->reserved = get_field(b, 0, 16);
+  int top = 128;
+  m->type = get_next(b, &top, 4);
+  m->port = get_next(b, &top, sizes.port_bits);
+  m->tclass = get_next(b, &top, 3);
+  for (int k = 0; k < 4; k++) m->total[k] = get_next(b, &top, 24);
+  m->reserved = get_next(b, &top, top);
 }
+
+/* Receive sideband: port, class, multicast flag, group and error flag from bit 0 up */
+unsigned tuser_pack(unsigned port, unsigned tclass) { return port | (tclass << sizes.port_bits); }
+
+unsigned tuser_port(unsigned tuser) { return tuser & ((1u << sizes.port_bits) - 1); }
+
+unsigned tuser_class(unsigned tuser) { return (tuser >> sizes.port_bits) & 7; }
+
+unsigned tuser_multicast_bit(void) { return 1u << (sizes.port_bits + 3); }
+
+unsigned tuser_group_shift(void) { return (unsigned)sizes.port_bits + 4; }
+
+unsigned tuser_group(unsigned tuser) { return (tuser >> tuser_group_shift()) & ((1u << sizes.group_bits) - 1); }
+
+unsigned tuser_error_bit(void) { return 1u << (tuser_group_shift() + (unsigned)sizes.group_bits); }
+
+/* Transmit sideband: class, source adapter and multicast flag from bit 0 up */
+unsigned htx_source(unsigned tuser) { return (tuser >> 3) & ((1u << sizes.adapter_bits) - 1); }
+
+unsigned htx_multicast(unsigned tuser) { return (tuser >> (3 + sizes.adapter_bits)) & 1; }
+
+unsigned htx_reserved(unsigned tuser) { return tuser >> (4 + sizes.adapter_bits); }
 
 /* Permit messages lay their own fields over the message beat */
 void permit_message(message_t *m, unsigned type, unsigned tclass, unsigned packet_seq) {
@@ -235,10 +267,10 @@ int port_first_lane(unsigned breakout, int lane) {
 
 /* Predict the host receive check of one packet */
 int packet_verdict(const config_t *cfg, int adapter, int lane, unsigned tuser, int length, int keep_ok) {
-  unsigned dst_port = tuser & 0x1ff;
-  unsigned tclass = (tuser >> 9) & 7;
-  unsigned multicast = (tuser >> 12) & 1;
-  unsigned error = (tuser >> 25) & 1;
+  unsigned dst_port = tuser_port(tuser);
+  unsigned tclass = tuser_class(tuser);
+  unsigned multicast = (tuser & tuser_multicast_bit()) != 0;
+  unsigned error = (tuser & tuser_error_bit()) != 0;
   int port_ok = cfg->port_map[dst_port].valid && ((cfg->lane_enable[adapter] >> lane) & 1) &&
                 port_first_lane(cfg->breakout[adapter], lane) == lane;
 
@@ -246,7 +278,7 @@ int packet_verdict(const config_t *cfg, int adapter, int lane, unsigned tuser, i
     return VERDICT_LENGTH;
   if (!port_ok) return VERDICT_PORT;
   if ((int)tclass >= cfg->num_classes) return VERDICT_CLASS;
-  if (multicast && group_empty(&cfg->group[(tuser >> 13) & 0xfff])) return VERDICT_GROUP;
+  if (multicast && group_empty(&cfg->group[tuser_group(tuser)])) return VERDICT_GROUP;
   if (error) return VERDICT_ERROR;
   return VERDICT_GOOD;
 }

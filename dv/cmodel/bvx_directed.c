@@ -82,7 +82,6 @@ enum {
   ADMIT_LENGTH = 1000,
   ADMIT_GAP = 40,
   ADMIT_HELD = 44,
-  BUFFER_SLOTS = 16384,
   LOSSY_ADMIT_CLASS = 5,
   LOSSLESS_ADMIT_CLASS = 6,
   HOLD_DOWN = 1500,
@@ -91,7 +90,7 @@ enum {
 
 typedef struct {
   int admitting;
-  int voq_slots[NUM_PORTS * MAX_CLASSES];
+  int voq_slots[MAX_PORTS * MAX_CLASSES];
   int class_slots[MAX_CLASSES];
   int source_slots[NUM_LANES * MAX_CLASSES];
   int ports[3];
@@ -120,7 +119,7 @@ static int stats_admit(test_t *t, packet_t *p) {
   int margin = cells_of(env.cfg.max_packet) + 4;
   int held = 0;
   for (int c = 0; c < MAX_CLASSES; c++) held += stats.class_slots[c];
-  int free_slots = BUFFER_SLOTS - held;
+  int free_slots = sizes.ingress_slots - held;
 
   /* Apply the first-beat rules, then the queue limit at the packet end */
   if ((env.cfg.lossless >> p->tclass) & 1) {
@@ -493,9 +492,10 @@ static int stats_finish(test_t *t) {
              stats.occupancy, stats.high_water[1]);
     failed = 1;
   }
-  if ((stats.high_water[0] >> 14) || high > 8192 || high < (uint32_t)cells_of(stats.largest_packet)) {
-    tb_error("EGR_HIGH_WATER reads %08x, expected at least the %d slots of the largest packet and at most 8192",
-             stats.high_water[0], cells_of(stats.largest_packet));
+  if (stats.high_water[0] >= 2u * (uint32_t)sizes.egress_slots || high > (uint32_t)sizes.egress_slots ||
+      high < (uint32_t)cells_of(stats.largest_packet)) {
+    tb_error("EGR_HIGH_WATER reads %08x, expected at least the %d slots of the largest packet and at most %d",
+             stats.high_water[0], cells_of(stats.largest_packet), sizes.egress_slots);
     failed = 1;
   }
   return failed;
@@ -565,8 +565,8 @@ typedef struct {
   int occupancy[MAX_CLASSES];
   int peak;
   uint64_t congested_at;
-  uint64_t pause_seen[NUM_LINKS];
-  uint64_t last_pause[NUM_LINKS];
+  uint64_t pause_seen[MAX_LINKS];
+  uint64_t last_pause[MAX_LINKS];
   uint64_t refresh_low;
   uint64_t refresh_high;
   uint64_t worst_reaction;
@@ -1208,7 +1208,6 @@ enum {
   RESTART_REFRESH = 600,
   RESTART_RESET_AT = 8000,
   RESTART_PEER_AT = 8000,
-  RESTART_INIT_PROBE = INIT_CYCLES + 2,
   RESTART_TRAFFIC = 24000
 };
 
@@ -1236,8 +1235,8 @@ static void restart_config(test_t *t) {
 static void restart_probe(void) {
   if (env.rst_n && env.run_cycle == 0 && rs.probed < env.reset_count) {
     rs.probed = env.reset_count;
-    apb_probe_value(REG_RESTART_CONFIG, 0x10000000, RESTART_INIT_PROBE);
-    apb_probe_value(REG_RESTART_PEER_STATE, 0, RESTART_INIT_PROBE + 2);
+    apb_probe_value(REG_RESTART_CONFIG, 0x10000000, INIT_CYCLES + 2);
+    apb_probe_value(REG_RESTART_PEER_STATE, 0, INIT_CYCLES + 4);
   }
 }
 

@@ -7,6 +7,7 @@
 #include "svdpi.h"
 
 env_t env;
+sizes_t sizes;
 
 enum {
   PH_RESET = 0,
@@ -182,8 +183,8 @@ static void configure(test_t *t) {
   c->num_classes = t->classes;
   c->max_packet = MAX_PACKET;
   c->lossless = t->lossless;
-  c->link_enable = 0xffff;
-  c->plane_enable = 0xff;
+  c->link_enable = (1u << NUM_LINKS) - 1;
+  c->plane_enable = (1u << NUM_PLANES) - 1;
   c->restart_number = 1;
   c->aging_time = 0x1000;
   c->refresh_time = 0x2000;
@@ -192,7 +193,7 @@ static void configure(test_t *t) {
   c->skew_timeout = t->skew_timeout ? t->skew_timeout : 0x800;
 
   /* Number the ports of every adapter in a shuffled global order */
-  int order[NUM_PORTS];
+  int order[MAX_PORTS];
   for (int i = 0; i < NUM_PORTS; i++) order[i] = i;
   for (int i = NUM_PORTS - 1; i > 0; i--) {
     int j = (int)rng_below(&env.rng, (uint32_t)(i + 1));
@@ -295,9 +296,9 @@ static void bring_up(void) {
 static uint64_t base_accepted;
 static uint64_t base_delivered_htx;
 static uint32_t counters[NUM_COUNTERS];
-static uint32_t link_counters[NUM_LINKS][NUM_LINK_COUNTERS];
-static uint64_t cells_out_at_read[NUM_LINKS];
-static uint64_t cells_used_at_read[NUM_LINKS];
+static uint32_t link_counters[MAX_LINKS][NUM_LINK_COUNTERS];
+static uint64_t cells_out_at_read[MAX_LINKS];
+static uint64_t cells_used_at_read[MAX_LINKS];
 
 static void read_counters(void) {
   for (int i = 0; i < NUM_COUNTERS; i++) apb_read_to(REG_COUNTERS + 4u * (unsigned)i, &counters[i]);
@@ -635,6 +636,28 @@ static int check_cell_example(const char *dir) {
   return 1;
 }
 
+/* Take the sizes of the configuration from the testbench, once before the test starts */
+void bvx_tb_sizes(int links, int planes, int adapters, int ports, int groups, int ingress_slots, int egress_slots,
+                  int window, int init_cycles, int adapter_bits, int port_bits, int group_bits) {
+  sizes = (sizes_t){links, planes, adapters, ports, groups, ingress_slots, egress_slots, window, init_cycles,
+                    adapter_bits, port_bits, group_bits};
+}
+
+/* Refuse sizes beyond the model's tables and tests larger than the configuration */
+static int sizes_fit(const test_t *t) {
+  if (sizes.links < 2 || sizes.links > MAX_LINKS || sizes.planes * 2 != sizes.links || sizes.adapters > MAX_ADAPTERS ||
+      sizes.ports > MAX_PORTS || sizes.groups > MAX_GROUPS || sizes.window > MAX_WINDOW || sizes.init_cycles <= 0) {
+    printf("configuration sizes outside the reference model: %d links, %d planes, %d adapters, %d ports\n", sizes.links,
+           sizes.planes, sizes.adapters, sizes.ports);
+    return 0;
+  }
+  if (t->adapters > sizes.adapters) {
+    printf("test %s needs %d adapters, the configuration has %d\n", t->name, t->adapters, sizes.adapters);
+    return 0;
+  }
+  return 1;
+}
+
 /* Start a test */
 int bvx_tb_init(const char *name, int seed, int model_device, const char *cases, int trace) {
   memset(&env, 0, sizeof env);
@@ -646,6 +669,14 @@ int bvx_tb_init(const char *name, int seed, int model_device, const char *cases,
     test_list();
     return 0;
   }
+  if (!sizes_fit(env.test)) return 0;
+
+  /* Loads are shares of the host rate on sixteen links, so fewer links take a proportional share,
+     because the fabric, not the host bus, then limits what the planes can carry */
+  env.test->host_load *= (double)NUM_LINKS / MAX_LINKS;
+  env.test->peer_load *= (double)NUM_LINKS / MAX_LINKS;
+  tb_note("configuration of %d links in %d planes, %d adapters, %d ports, %d ingress and %d egress slots", NUM_LINKS,
+          NUM_PLANES, sizes.adapters, NUM_PORTS, sizes.ingress_slots, sizes.egress_slots);
   rng_seed(&env.rng, (uint64_t)seed);
   env.run_cycle = -1;
   env.flush_adapter = -1;
@@ -659,7 +690,10 @@ int bvx_tb_init(const char *name, int seed, int model_device, const char *cases,
   for (int a = 0; a < env.cfg.adapters; a++)
     if (a != env.cfg.dut_id || model_device) env.peer[a] = adapter_new(a);
   tb_note("test %s, seed %d%s", name, seed, model_device ? ", reference model in place of the device" : "");
-  if (check_cell_example(cases)) tb_note("reference model reproduces the worked cell example");
+  if (sizes.adapter_bits != 7 || sizes.port_bits != 9 || sizes.group_bits != 12)
+    tb_note("the worked cell example has the full-size field widths and is not checked in this configuration");
+  else if (check_cell_example(cases))
+    tb_note("reference model reproduces the worked cell example");
   start_reset();
   return 1;
 }
@@ -675,7 +709,7 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
                   svBitVecVal *link_rx_valid, svBitVecVal *link_block_lock, svBitVecVal *flags) {
   static int rst_sampled_before;
   int rst_sampled = env.rst_n;
-  unsigned tx_valid = link_tx_valid[0] & 0xffff;
+  unsigned tx_valid = link_tx_valid[0] & ((1u << NUM_LINKS) - 1);
 
   env.now++;
   if (rst_sampled)

@@ -78,13 +78,12 @@ typedef struct {
 } flow_t;
 
 /* Reorder and reassembly of one source at an adapter model */
-enum { WINDOW = 1024 };
 
 typedef struct {
   int synced;
   unsigned release;
-  cell_t *slot[WINDOW];
-  uint64_t stamp[WINDOW];
+  cell_t *slot[MAX_WINDOW];
+  uint64_t stamp[MAX_WINDOW];
   int waiting;
 } reorder_t;
 
@@ -111,8 +110,8 @@ enum { BIND_SLOTS = 8 };
 /* Adapter model, one instance per peer */
 typedef struct {
   int id;
-  voq_t *voq[NUM_PORTS * MAX_CLASSES];
-  voq_t *active[NUM_PORTS * MAX_CLASSES];
+  voq_t *voq[MAX_PORTS * MAX_CLASSES];
+  voq_t *active[MAX_PORTS * MAX_CLASSES];
   int active_count;
   int rr;
   packet_t *current;
@@ -131,7 +130,7 @@ typedef struct {
   reorder_t *mc_reorder[MAX_ADAPTERS];
   uint64_t mc_last[MAX_ADAPTERS];
   reassembly_t *mc_reassembly[MAX_ADAPTERS * MAX_CLASSES];
-  uint64_t link_busy[NUM_LINKS];
+  uint64_t link_busy[MAX_LINKS];
   int link_rr;
   flow_t *flow[NUM_LANES * MAX_CLASSES * MAX_ADAPTERS];
   flow_t *grant_list[NUM_LANES][MAX_CLASSES * MAX_ADAPTERS];
@@ -351,8 +350,8 @@ typedef struct {
   uint64_t restart_new;
   uint64_t restart_stale;
   uint64_t restart_out;
-  uint64_t epoch_cells[NUM_LINKS];
-  uint64_t epoch_messages[NUM_LINKS];
+  uint64_t epoch_cells[MAX_LINKS];
+  uint64_t epoch_messages[MAX_LINKS];
 } port_tally_t;
 
 /* Environment state */
@@ -371,8 +370,8 @@ typedef struct {
   int errors;
   unsigned flags;
   adapter_t *peer[MAX_ADAPTERS];
-  plane_t plane[NUM_PLANES];
-  dut_link_t link[NUM_LINKS];
+  plane_t plane[MAX_PLANES];
+  dut_link_t link[MAX_LINKS];
   host_port_t host[NUM_LANES];
   monitor_port_t monitor[NUM_LANES];
   int hrx_valid;
@@ -413,10 +412,10 @@ typedef struct {
   uint64_t last_progress;
   int apb_outstanding;
   uint32_t counter_snapshot[NUM_COUNTERS];
-  int group_list[NUM_GROUPS];
+  int group_list[MAX_GROUPS];
   int group_count;
-  uint64_t group_changed[NUM_GROUPS];
-  group_t group_before[NUM_GROUPS];
+  uint64_t group_changed[MAX_GROUPS];
+  group_t group_before[MAX_GROUPS];
   mc_capture_t capture[MAX_ADAPTERS][CAPTURE_ENTRIES];
   uint64_t cell_bytes[2];
   uint64_t window_cell_bytes[2];
@@ -424,21 +423,21 @@ typedef struct {
   uint64_t dut_cells_to[MAX_ADAPTERS];
   uint64_t pause_seen;
   uint64_t host_stats[2][NUM_LANES * MAX_CLASSES][2];
-  double link_corrupt[NUM_LINKS];
+  double link_corrupt[MAX_LINKS];
   uint64_t class_bytes[MAX_CLASSES];
   uint32_t lost_key[LOST_SLOTS];
   uint8_t lost_cells[LOST_SLOTS];
   port_tally_t tally;
-  uint32_t dut_granted[NUM_PORTS * MAX_CLASSES][2];
+  uint32_t dut_granted[MAX_PORTS * MAX_CLASSES][2];
   uint32_t dut_flow_totals[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES][4];
-  uint64_t dut_grant_time[NUM_PORTS * MAX_CLASSES];
+  uint64_t dut_grant_time[MAX_PORTS * MAX_CLASSES];
   uint64_t dut_status_time[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES];
-  uint8_t dut_grant_link[NUM_PORTS * MAX_CLASSES];
+  uint8_t dut_grant_link[MAX_PORTS * MAX_CLASSES];
   uint8_t dut_status_link[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES];
   uint32_t unreachable[4];
-  unsigned blocked_ports[NUM_PORTS / 32];
-  uint64_t mc_pause_header[NUM_LINKS];
-  uint64_t mc_pause_count[NUM_LINKS];
+  unsigned blocked_ports[MAX_PORTS / 32];
+  uint64_t mc_pause_header[MAX_LINKS];
+  uint64_t mc_pause_count[MAX_LINKS];
   unsigned mc_pause_classes;
   uint64_t mc_first_cells[MAX_CLASSES];
   uint64_t mc_last_start[MAX_CLASSES];
@@ -451,8 +450,8 @@ typedef struct {
   unsigned dut_recorded[MAX_ADAPTERS];
   uint8_t dut_has_record[MAX_ADAPTERS];
   unsigned dut_previous[MAX_ADAPTERS];
-  int epoch_late_data[MAX_ADAPTERS][NUM_LINKS];
-  int epoch_late_control[MAX_ADAPTERS][NUM_LINKS];
+  int epoch_late_data[MAX_ADAPTERS][MAX_LINKS];
+  int epoch_late_control[MAX_ADAPTERS][MAX_LINKS];
   uint64_t dut_restart_out_at;
   int watch_adapter;
   int watch_seq;

@@ -624,8 +624,8 @@ typedef struct {
   unsigned release;
   int waiting;
   uint64_t last_cell;
-  uint8_t valid[WINDOW];
-  uint64_t stamp[WINDOW];
+  uint8_t valid[MAX_WINDOW];
+  uint64_t stamp[MAX_WINDOW];
 } ero_context_t;
 
 static ero_context_t ero_contexts[2][MAX_ADAPTERS];
@@ -676,7 +676,7 @@ static void ero_arrive(const cell_t *c) {
     events[SOURCE_LATE]++;
     return;
   }
-  if (d >= WINDOW) {
+  if (d >= (unsigned)WINDOW) {
     env.tally.ero_overruns++;
     events[SOURCE_OVERRUN]++;
     ero_release_to(r, mc, src, env.now, (s - (WINDOW - 1)) & SEQ_MASK, 1);
@@ -928,7 +928,7 @@ int dut_link_rx_beat(int l, beat_t *beat) {
         if (offset > env.first_high[src]) env.first_high[src] = offset;
       }
       unsigned below = (env.first_seq[src] - c->h.seq) & SEQ_MASK;
-      if (below < WINDOW && below > ((env.first_seq[src] - env.lowest_seq[src]) & SEQ_MASK))
+      if (below < (unsigned)WINDOW && below > ((env.first_seq[src] - env.lowest_seq[src]) & SEQ_MASK))
         env.lowest_seq[src] = c->h.seq;
     }
     cell_free(c);

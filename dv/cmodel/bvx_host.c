@@ -110,8 +110,8 @@ static packet_t *make_host_packet(int lane) {
       case 3:
         if (env.cfg.num_classes < MAX_CLASSES) tclass = rng_range(&env.rng, env.cfg.num_classes, MAX_CLASSES - 1);
         break;
-      case 4: extra |= 1u << 25; break;
-      case 5: extra |= 1u << 12; break;
+      case 4: extra |= tuser_error_bit(); break;
+      case 5: extra |= tuser_multicast_bit(); break;
       default:
         if (length % HOST_BYTES != 0 && length % HOST_BYTES != 1) keep_bad = 1;
         break;
@@ -198,8 +198,8 @@ void host_rx_accepted(void) {
   if (!h->head) h->tail = NULL;
   h->count--;
   env.hrx_packets_accepted++;
-  env.host_stats[0][env.hrx_port * MAX_CLASSES + (int)((p->tuser >> 9) & 7)][0]++;
-  env.host_stats[0][env.hrx_port * MAX_CLASSES + (int)((p->tuser >> 9) & 7)][1] += (uint64_t)p->length;
+  env.host_stats[0][env.hrx_port * MAX_CLASSES + (int)tuser_class(p->tuser)][0]++;
+  env.host_stats[0][env.hrx_port * MAX_CLASSES + (int)tuser_class(p->tuser)][1] += (uint64_t)p->length;
   env.lane_received[env.hrx_port]++;
   if (p->verdict == VERDICT_GOOD && env.test->admit) p->verdict = env.test->admit(env.test, p);
   if (p->verdict != VERDICT_GOOD) {
@@ -230,7 +230,7 @@ int host_rx_next(uint8_t *data, uint8_t *keep, int *last, int *tid, unsigned *tu
   env.hrx_port = lane;
   *tid = lane;
   *last = h->beat == beats - 1;
-  *tuser = p->tuser & ~(*last ? 0u : 1u << 25);
+  *tuser = p->tuser & ~(*last ? 0u : tuser_error_bit());
   memset(data, 0, HOST_BYTES);
   memset(keep, 0, HOST_BYTES / 8);
   for (int i = 0; i < bytes; i++) {
@@ -264,11 +264,11 @@ void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, 
     m->length = 0;
     m->lane = dest;
     m->tclass = tclass;
-    m->src = (int)((tuser >> 3) & 0x7f);
+    m->src = (int)htx_source(tuser);
   } else if (m->tuser != tuser) {
     tb_error("host transmit: tuser changed from %04x to %04x inside a packet on lane %d", m->tuser, tuser, dest);
   }
-  if (tuser >> 11) tb_error("host transmit: reserved tuser bits set (%04x)", tuser);
+  if (htx_reserved(tuser)) tb_error("host transmit: reserved tuser bits set (%04x)", tuser);
 
   /* Check tkeep and append the bytes */
   int count = 0;
@@ -288,7 +288,7 @@ void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, 
     m->active = 0;
     env.host_stats[1][dest * MAX_CLASSES + m->tclass][0]++;
     env.host_stats[1][dest * MAX_CLASSES + m->tclass][1] += (uint64_t)m->length;
-    sb_deliver(dut, dest, m->tclass, m->src, (tuser >> 10) & 1, m->data, m->length);
+    sb_deliver(dut, dest, m->tclass, m->src, (int)htx_multicast(tuser), m->data, m->length);
   }
 }
 

@@ -6,10 +6,10 @@
 #include <stdio.h>
 
 enum {
-  NUM_LINKS = 16,
-  NUM_PLANES = 8,
+  MAX_LINKS = 16,
+  MAX_PLANES = 8,
   MAX_ADAPTERS = 128,
-  NUM_PORTS = 512,
+  MAX_PORTS = 512,
   NUM_LANES = 8,
   MAX_CLASSES = 8,
   BEAT_BYTES = 16,
@@ -19,13 +19,38 @@ enum {
   MAX_CELL_BYTES = 256,
   MAX_CELL_BEATS = 16,
   MAX_MESSAGES = 8,
-  INIT_CYCLES = 16400,
-  NUM_GROUPS = 4096,
+  MAX_GROUPS = 4096,
+  MAX_WINDOW = 1024,
   MC_IDLE_REBASE = 16384,
   TOTAL_MASK = 0xffffff,
   TOTAL_HALF = 0x800000,
   SEQ_MASK = 0xffff
 };
+
+/* Sizes of the configuration under test, which the testbench reads from the RTL package */
+typedef struct {
+  int links;
+  int planes;
+  int adapters;
+  int ports;
+  int groups;
+  int ingress_slots;
+  int egress_slots;
+  int window;
+  int init_cycles;
+  int adapter_bits;
+  int port_bits;
+  int group_bits;
+} sizes_t;
+
+extern sizes_t sizes;
+
+#define NUM_LINKS (sizes.links)
+#define NUM_PLANES (sizes.planes)
+#define NUM_PORTS (sizes.ports)
+#define NUM_GROUPS (sizes.groups)
+#define INIT_CYCLES (sizes.init_cycles)
+#define WINDOW (sizes.window)
 
 /* Cell and message types */
 enum { CELL_IDLE = 0, CELL_UNICAST = 1, CELL_MULTICAST = 2, CELL_CONTROL = 3, CELL_REACH = 4, CELL_MC_CONTROL = 5 };
@@ -65,6 +90,9 @@ enum {
   REG_HLT_RETURN_HOLD = 0x0060,
   REG_ERO_SKEW = 0x0064,
   REG_ERO_REASSEMBLY = 0x0068,
+  REG_ECS_QUEUE_THRESHOLD = 0x0094,
+  REG_ECS_SLOW_THRESHOLD = 0x0098,
+  REG_ECS_STOP_THRESHOLD = 0x009C,
   REG_ING_LIMITS = 0x00B0,
   REG_ING_HEADROOM = 0x00B4,
   REG_EGR_OCCUPANCY = 0x00D0,
@@ -256,7 +284,7 @@ typedef struct {
   unsigned restart_number;
   unsigned breakout[MAX_ADAPTERS];
   unsigned lane_enable[MAX_ADAPTERS];
-  port_entry_t port_map[NUM_PORTS];
+  port_entry_t port_map[MAX_PORTS];
   int aging_time;
   int refresh_time;
   int status_step;
@@ -264,8 +292,20 @@ typedef struct {
   int skew_timeout;
   int uc_weight;
   int mc_weight;
-  group_t group[NUM_GROUPS];
+  group_t group[MAX_GROUPS];
 } config_t;
+
+/* Host sideband fields, placed by the widths of the configuration */
+unsigned tuser_pack(unsigned port, unsigned tclass);
+unsigned tuser_port(unsigned tuser);
+unsigned tuser_class(unsigned tuser);
+unsigned tuser_group(unsigned tuser);
+unsigned tuser_multicast_bit(void);
+unsigned tuser_group_shift(void);
+unsigned tuser_error_bit(void);
+unsigned htx_source(unsigned tuser);
+unsigned htx_multicast(unsigned tuser);
+unsigned htx_reserved(unsigned tuser);
 
 /* Cell format */
 beat_t header_pack(const header_t *h);

@@ -78,7 +78,7 @@ packet_t *sb_new_packet(int src, int src_lane, int dst_port, int tclass, int len
   p->tclass = tclass;
   p->dst_adapter = env.cfg.port_map[dst_port].adapter;
   p->dst_lane = env.cfg.port_map[dst_port].lane;
-  p->tuser = (unsigned)dst_port | ((unsigned)tclass << 9);
+  p->tuser = tuser_pack((unsigned)dst_port, (unsigned)tclass);
   p->flow = -1;
   return p;
 }
@@ -92,7 +92,7 @@ packet_t *sb_new_mc_packet(int src, int src_lane, int group, int tclass, int len
   p->group = group;
   p->dst_adapter = -1;
   p->dst_lane = -1;
-  p->tuser |= (1u << 12) | ((unsigned)group << 13);
+  p->tuser |= tuser_multicast_bit() | ((unsigned)group << tuser_group_shift());
   return p;
 }
 

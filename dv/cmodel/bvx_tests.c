@@ -182,7 +182,7 @@ static void reset_mid_traffic(test_t *t) {
 }
 
 /* Links going down and returning */
-static uint64_t data_cells_at_return[NUM_LINKS];
+static uint64_t data_cells_at_return[MAX_LINKS];
 
 static void link_events(test_t *t) {
   int64_t cycle = env_traffic_cycle();
@@ -332,16 +332,19 @@ static void breakout_change(test_t *t) {
   t->finish = breakout_finish;
 }
 
-/* One plane disabled by software under load */
-static uint64_t data_cells_at_disable[NUM_LINKS];
+/* One plane disabled by software under load, plane 3 of eight or plane 0 of two */
+static uint64_t data_cells_at_disable[MAX_LINKS];
+
+static int disabled_plane(void) { return NUM_PLANES / 2 - 1; }
 
 static void plane_disable_events(test_t *t) {
   int64_t cycle = env_traffic_cycle();
+  int p = disabled_plane();
   (void)t;
   if (cycle == 2000) {
-    tb_note("disabling plane 3 under load");
-    apb_write(REG_LINK_ENABLE, 0xffffu | (0xf7u << 16));
-    env.plane[3].disabled = 1;
+    tb_note("disabling plane %d under load", p);
+    apb_write(REG_LINK_ENABLE, ((1u << NUM_LINKS) - 1) | ((((1u << NUM_PLANES) - 1) & ~(1u << p)) << 16));
+    env.plane[p].disabled = 1;
   }
   if (cycle == 4000)
     for (int l = 0; l < NUM_LINKS; l++) data_cells_at_disable[l] = env.link[l].data_out;
@@ -349,11 +352,12 @@ static void plane_disable_events(test_t *t) {
 
 static int plane_drained(void) {
   int failed = 0;
+  int p = disabled_plane();
   if (env.model_device) return 0;
-  for (int l = 6; l < 8; l++)
+  for (int l = 2 * p; l < 2 * p + 2; l++)
     if (env.link[l].data_out != data_cells_at_disable[l]) {
-      tb_error("link %d sent %llu data cells after plane 3 was disabled and drained", l,
-               (unsigned long long)(env.link[l].data_out - data_cells_at_disable[l]));
+      tb_error("link %d sent %llu data cells after plane %d was disabled and drained", l,
+               (unsigned long long)(env.link[l].data_out - data_cells_at_disable[l]), p);
       failed = 1;
     }
   return failed;
@@ -1140,8 +1144,8 @@ static void credit_aging(test_t *t) {
 }
 
 /* Software removal and return of a plane and of a link at full load */
-static uint64_t data_cells_at_end[NUM_LINKS];
-static uint64_t removed_cells[2][NUM_LINKS];
+static uint64_t data_cells_at_end[MAX_LINKS];
+static uint64_t removed_cells[2][MAX_LINKS];
 static uint32_t sw_irq_status;
 
 /* A removed link may still send what its transmit buffer held, at most four data cells */
@@ -1340,7 +1344,7 @@ static void lossless_at_buffer_full(test_t *t) {
 /* Errors over the threshold take a link out, errors below it do not */
 enum { ERROR_WINDOW = 4096, ERROR_THRESHOLD = 8 };
 
-static uint64_t crc_cells_at_return[NUM_LINKS];
+static uint64_t crc_cells_at_return[MAX_LINKS];
 static uint32_t crc_irq_status;
 
 static void crc_rate_read(test_t *t) {
@@ -1418,7 +1422,7 @@ static int status_state;
 static int64_t status_since;
 static uint32_t link_status;
 static uint64_t status_reads;
-static uint64_t status_cells_at_return[NUM_LINKS];
+static uint64_t status_cells_at_return[MAX_LINKS];
 
 static void sw_status_events(test_t *t) {
   int64_t cycle = env_traffic_cycle();
@@ -1548,6 +1552,26 @@ static const reg_t registers[] = {
     {0x0110, 0x00000000, 0x000000ff},
 };
 
+/* Narrow the fields whose width or reset value follows the sizes of the configuration */
+static reg_t sized_register(reg_t r) {
+  uint32_t slot_mask = 2u * (uint32_t)sizes.egress_slots - 1;
+  switch (r.addr) {
+    case REG_ADAPTER: r.mask = 0xff00u | ((1u << sizes.adapter_bits) - 1); break;
+    case REG_LINK_ENABLE: r.mask = ((1u << NUM_LINKS) - 1) | (((1u << NUM_PLANES) - 1) << 16); break;
+    case REG_ING_XOFF:
+      r.reset = ((uint32_t)sizes.ingress_slots * 5 / 8) << 16 | (uint32_t)sizes.ingress_slots * 3 / 4;
+      break;
+    case REG_ECS_QUEUE_THRESHOLD: r.reset = (uint32_t)sizes.egress_slots / 4; r.mask = slot_mask; break;
+    case REG_ECS_SLOW_THRESHOLD: r.reset = (uint32_t)sizes.egress_slots * 3 / 4; r.mask = slot_mask; break;
+    case REG_ECS_STOP_THRESHOLD: r.reset = (uint32_t)sizes.egress_slots * 15 / 16; r.mask = slot_mask; break;
+    default: break;
+  }
+  if ((r.addr >= REG_ACTIVE_ADAPTERS && r.addr < REG_ACTIVE_ADAPTERS + 16) ||
+      (r.addr >= REG_MC_ADAPTERS && r.addr < REG_MC_ADAPTERS + 16))
+    if ((int)(r.addr & 0xf) / 4 >= sizes.adapters / 32) r.mask = 0;
+  return r;
+}
+
 /* Draw a legal value for a register with rules on its fields */
 static uint32_t legal_value(uint32_t addr, uint32_t mask) {
   uint32_t v = (uint32_t)rng_next(&env.rng) & mask;
@@ -1562,28 +1586,32 @@ static void register_sequence(test_t *t) {
   (void)t;
   char what[48];
   int count = (int)(sizeof registers / sizeof registers[0]);
-  tb_note("checking reset values, read after write and restore of %d registers and 512 port-map entries", count);
+  uint32_t entry_mask = 0x400u | (((1u << sizes.adapter_bits) - 1) << 3) | 7u;
+  tb_note("checking reset values, read after write and restore of %d registers and %d port-map entries", count,
+          NUM_PORTS);
   apb_read(REG_ID, ID_VALUE, 0xffffffff, "ID");
   apb_read(REG_STATUS, 1, 0xffffffff, "STATUS");
   apb_read(REG_IRQ_STATUS, 0x4, 0x5, "IRQ_STATUS after the dropped first packet");
   apb_read(0x0044, 0, 0xffffffff, "unused 0044");
   apb_read(0x0ffc, 0, 0xffffffff, "unused 0ffc");
   for (int i = 0; i < count; i++) {
-    snprintf(what, sizeof what, "reset value at %04x", registers[i].addr);
-    apb_read(registers[i].addr, registers[i].reset, 0xffffffff, what);
+    reg_t r = sized_register(registers[i]);
+    snprintf(what, sizeof what, "reset value at %04x", r.addr);
+    apb_read(r.addr, r.reset, 0xffffffff, what);
   }
   for (int i = 0; i < count; i++) {
-    uint32_t v = legal_value(registers[i].addr, registers[i].mask);
-    snprintf(what, sizeof what, "written value at %04x", registers[i].addr);
-    apb_write(registers[i].addr, v | ~registers[i].mask);
-    apb_read(registers[i].addr, v, 0xffffffff, what);
-    apb_write(registers[i].addr, registers[i].reset);
+    reg_t r = sized_register(registers[i]);
+    uint32_t v = legal_value(r.addr, r.mask);
+    snprintf(what, sizeof what, "written value at %04x", r.addr);
+    apb_write(r.addr, v | ~r.mask);
+    apb_read(r.addr, v, 0xffffffff, what);
+    apb_write(r.addr, r.reset);
   }
   apb_write(REG_ID, 0x12345678);
   apb_read(REG_ID, ID_VALUE, 0xffffffff, "ID after a write");
   for (int port = 0; port < NUM_PORTS; port++) {
-    uint32_t v = (uint32_t)rng_next(&env.rng) & 0x7ff;
-    apb_write(REG_PORT_MAP + 4u * (unsigned)port, v | 0xfffff800u);
+    uint32_t v = (uint32_t)rng_next(&env.rng) & entry_mask;
+    apb_write(REG_PORT_MAP + 4u * (unsigned)port, v | ~entry_mask);
     apb_read(REG_PORT_MAP + 4u * (unsigned)port, v, 0xffffffff, "port-map entry");
     apb_write(REG_PORT_MAP + 4u * (unsigned)port, 0);
   }
@@ -1599,7 +1627,6 @@ static void reg_readback(test_t *t) {
 enum {
   STATS_ENTRY_STRIDE = 16,
   REG_EGR_HIGH_WATER = 0x00D4,
-  EGRESS_SLOTS = 8192,
   STATS_SETTLE_CYCLES = 100
 };
 
@@ -1721,10 +1748,10 @@ static int host_counters_finish(test_t *t) {
     }
 
   /* Check the egress high-water mark */
-  uint32_t high_water = stats_high_water & 0x3fffu;
-  if (!high_water || high_water > EGRESS_SLOTS || (stats_high_water >> 14))
+  uint32_t high_water = stats_high_water;
+  if (!high_water || high_water > (uint32_t)sizes.egress_slots)
     tb_error("EGR_HIGH_WATER reads %08x, expected a non-zero level of at most %d slots", stats_high_water,
-             EGRESS_SLOTS);
+             sizes.egress_slots);
 
   tb_note("host statistics: %d of %d entries differ, receive %llu packets %llu bytes, transmit %llu packets %llu "
           "bytes, EGR_HIGH_WATER %u",

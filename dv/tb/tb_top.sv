@@ -4,17 +4,32 @@
 
 module tb_top;
 
-  localparam int HostBits = 1024;
-  localparam int HostBytes = 128;
-  localparam int LaneBits = 3;
-  localparam int RxUserBits = 32;
-  localparam int TxUserBits = 16;
-  localparam int PauseBits = 64;
-  localparam int Links = 16;
-  localparam int LinkBits = 128;
-  localparam int ApbAddrBits = 16;
-  localparam int ApbDataBits = 32;
+  localparam int HostBits = bvx_pkg::HOST_W;
+  localparam int HostBytes = bvx_pkg::HOST_BYTES;
+  localparam int LaneBits = bvx_pkg::LANE_W;
+  localparam int RxUserBits = bvx_pkg::HRX_USER_W;
+  localparam int TxUserBits = bvx_pkg::HTX_USER_W;
+  localparam int PauseBits = bvx_pkg::PAUSE_W;
+  localparam int Links = bvx_pkg::NUM_LINKS;
+  localparam int LinkBits = bvx_pkg::LINK_W;
+  localparam int ApbAddrBits = bvx_pkg::APB_ADDR_W;
+  localparam int ApbDataBits = bvx_pkg::APB_DATA_W;
   localparam int HalfPeriod = 938;
+
+  import "DPI-C" function void bvx_tb_sizes(
+    input int links,
+    input int planes,
+    input int adapters,
+    input int ports,
+    input int groups,
+    input int ingress_slots,
+    input int egress_slots,
+    input int window,
+    input int init_cycles,
+    input int adapter_bits,
+    input int port_bits,
+    input int group_bits
+  );
 
   import "DPI-C" function int bvx_tb_init(
     input string name,
@@ -185,7 +200,12 @@ module tb_top;
     if (!$value$plusargs("trace=%d", trace)) trace = -1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     model_device = $test$plusargs("model_device") ? 1 : 0;
-    if (bvx_tb_init(name, seed, model_device, cases, trace) == 0) $fatal(1, "unknown test %s", name);
+
+    // Hand the model the sizes of the configuration that was built
+    bvx_tb_sizes(bvx_pkg::NUM_LINKS, bvx_pkg::NUM_PLANES, bvx_pkg::NUM_ADAPTERS, bvx_pkg::NUM_FPORTS,
+                 bvx_pkg::NUM_MC_GROUPS, bvx_pkg::ING_SLOTS, bvx_pkg::EGR_SLOTS, bvx_pkg::REORDER_WINDOW,
+                 bvx_pkg::INIT_CYCLES, bvx_pkg::ADAPTER_W, bvx_pkg::FPORT_W, bvx_pkg::MCGROUP_W);
+    if (bvx_tb_init(name, seed, model_device, cases, trace) == 0) $fatal(1, "test %s cannot start", name);
     limit = bvx_tb_limit();
   end
 
