@@ -25,7 +25,7 @@ VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint test elab model unit top-test top-build synth mutants clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model unit top-test top-build synth pnr mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -66,7 +66,13 @@ top-build:
 
 # Synthesis and slow-corner timing of every unit, outside CI
 synth:
-	syn/synth.sh $(BUILD)/synth
+	SYN_FILES=$(RTL_F) syn/synth.sh $(BUILD)/synth
+
+# Layout of one unit of the reduced configuration with the OpenROAD flow, outside CI
+PNR_UNIT ?= hlt
+
+pnr:
+	PNR_UNIT=$(PNR_UNIT) syn/pnr.sh $(BUILD)/pnr
 
 # Deliberate RTL faults from the mutant table, each against its own test
 MUTANT_JOBS ?= 3

@@ -32,7 +32,7 @@ expand() {
     esac
   done < "$1"
 }
-expand rtl/bvx_top.f > "$build/files.f"
+expand "${SYN_FILES:-rtl/bvx_top.f}" > "$build/files.f"
 grep -q syn/rtl/bvx_ram_1p.sv "$build/files.f" || { echo "synth: bvx_ram_1p.sv not in the file list"; exit 1; }
 grep -q syn/rtl/bvx_regfile_1r1w.sv "$build/files.f" || { echo "synth: bvx_regfile_1r1w.sv not in the file list"; exit 1; }
 
