@@ -1,7 +1,7 @@
 # Beaverton-XBAR build and test
 
 BUILD     ?= build
-RTL_F     := rtl/bvx_top.f
+CONFIG    ?= full
 CHECK_F   := rtl/bvx_checkers.f
 TOP       := bvx_top
 VERILATOR ?= verilator
@@ -10,13 +10,22 @@ export TMPDIR ?= /tmp
 
 UNIT_JOBS ?= 4
 
+# Full-size design or the reduced layout configuration
+ifeq ($(CONFIG),full)
+RTL_F := rtl/bvx_top.f
+else ifeq ($(CONFIG),reduced)
+RTL_F := rtl/bvx_top_reduced.f
+else
+$(error CONFIG must be full or reduced, not $(CONFIG))
+endif
+
 VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
           --x-assign unique --x-initial unique -O2 -j 2 \
           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS "-lz"
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint test elab model formal unit top-test top-build perf regress synth mutants clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model formal unit top-test top-build perf regress synth pnr mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -28,8 +37,8 @@ lint:
 # Elaborate with Yosys and reject latches, loops and driver faults
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	syn/check_elab.sh $(BUILD)/elab/yosys.log
+	yosys -q -l $(BUILD)/elab/yosys-$(CONFIG).log -p "read_slang -f $(RTL_F) --top $(TOP); script syn/elab.ys"
+	syn/check_elab.sh $(BUILD)/elab/yosys-$(CONFIG).log
 
 # Unit testbenches, several at a time while the top-level testbench builds, then top-level tests
 test:
@@ -65,7 +74,13 @@ regress:
 
 # Synthesis and slow-corner timing of every unit, outside CI
 synth:
-	syn/synth.sh $(BUILD)/synth
+	SYN_FILES=$(RTL_F) syn/synth.sh $(BUILD)/synth
+
+# Layout of one unit of the reduced configuration with the OpenROAD flow, outside CI
+PNR_UNIT ?= hlt
+
+pnr:
+	PNR_UNIT=$(PNR_UNIT) syn/pnr.sh $(BUILD)/pnr
 
 # Deliberate RTL faults from the mutant table, each against its own test
 MUTANT_JOBS ?=
