@@ -146,7 +146,7 @@ module bvx_mcp_home
   for (genvar tclass = 0; tclass < NUM_CLASSES; tclass++) begin : g_give_request
     assign give_request[tclass] = home_here && !reset_wait && free_any[tclass]
                                   && (servable[tclass] != '0) && !give_busy[tclass];
-    assign upper_rows[tclass] = servable[tclass] & ((~NUM_ADAPTERS'(0) << last_given[tclass]) << 1);
+    assign upper_rows[tclass] = servable[tclass] & ((~NUM_ADAPTERS'(1'b0) << last_given[tclass]) << 1);
   end
 
   /* verilator lint_off PINCONNECTEMPTY */

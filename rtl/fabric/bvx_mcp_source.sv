@@ -110,11 +110,11 @@ module bvx_mcp_source
     end
 
     // Members that a peer reset or the flush released
-    assign released = flushed | (release_valid ? (NUM_ADAPTERS'(1) << release_adapter) : '0);
+    assign released = flushed | (release_valid ? (NUM_ADAPTERS'(1'b1) << release_adapter) : '0);
 
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_owed
       assign owed_next[slot] = owed[slot] & ~released
-                               & ~(match[slot] ? (NUM_ADAPTERS'(1) << input_peer) : '0);
+                               & ~(match[slot] ? (NUM_ADAPTERS'(1'b1) << input_peer) : '0);
     end
 
     // Decode the events of the class
