@@ -322,10 +322,10 @@ settings.
 | Plane models | Latency 20 to 533 cycles, skew up to 800 cycles (1.5 us), a sequence start anywhere, in a quarter of the seeds cell loss of 0.05% to 0.3% and control loss up to 2%, and in a fifth one link losing block lock for 1,000 to 5,000 cycles |
 
 In this release seeds 1 to 9 and 1000 on were run one at a time on a shared machine. Seeds
-1 to 6, 8, 9 and 1000 pass, and seed 7 fails (Known issues). The CI list holds seeds 1 to 9
-and 1000, which took 20 to 78 s of CPU time each, about 10 minutes of CPU in all, so they add
-one to two minutes to `make test` on eight cores. The seeds of `make regress` beyond 1000
-were not all run.
+1 to 6, 8, 9, 1000 and 1002 to 1004 pass, and seeds 7 and 1001 fail (Known issues). The CI
+list holds seeds 1 to 9 and 1000, which took 20 to 78 s of CPU time each, about 10 minutes
+of CPU in all, so they add one to two minutes to `make test` on eight cores. Seeds 1005 and
+later were not run.
 
 Loss is drawn only where the outcome is defined: a lost cell drops its packet, a lost
 control message is repaired by the running totals, and a link fault discards the cells it
@@ -345,7 +345,7 @@ yet predict the drops they cause.
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
 | Reference model | Adding one field to a tally structure of the C model changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL, which points to undefined behaviour in the model that AddressSanitizer did not find. A check of VCA_AGED against the model was withdrawn after it read 69 against 53 in one run, and the cause was not found. |
-| random_config seed 7 loses a lossless packet | With 47 adapters, 256-byte cells, 1,024-byte credits, five classes and planes 1, 2, 3, 6 and 7 active (dv/tests/cases/random_config.7.txt), the bound assertions `a_held_busy` and `a_result_head` of the credit scheduler fire about 6,750 cycles into traffic, and a lossless unicast packet from adapter 19 to the device is never delivered. No loss and no link fault were drawn, so the specification allows no drop here. The cause has not been found. Listed in dv/known_failures.txt as random_config.7. |
+| random_config seeds 7 and 1001 stop flows after a credit scheduler assertion | With seed 7 (47 adapters, 256-byte cells, 1,024-byte credits, five classes, planes 1, 2, 3, 6 and 7 active, dv/tests/cases/random_config.7.txt) the bound assertions `a_held_busy` and `a_result_head` of the credit scheduler fire about 6,750 cycles into traffic, and a lossless unicast packet from adapter 19 to the device is never delivered, with no loss and no link fault drawn. With seed 1001 (13 adapters, 192-byte cells, three lossy classes, planes 2, 5 and 7, cell loss 0.2%, dv/tests/cases/random_config.1001.txt) the same two assertions fire about 1,700 cycles into traffic, and from then on the packets of one flow toward the device (class 1 from adapter 2 to lane 4) are never delivered. The egress never drops a unicast cell, so the specification allows neither. The cause has not been found. Listed in dv/known_failures.txt. |
 | loop_one_beat misses 1 packet per cycle in steady state | With the 2 us credit loop, 64-byte packets reach 1.0000 packets per cycle at host receive and 0.9936 at host transmit with seed 1, against 0.9999. It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | tput_one_beat misses 1 packet per cycle in steady state | 64-byte packets over many VOQs reach 1.0000 packets per cycle at host receive and 0.9989 at host transmit with seed 1, against 0.9999 (1 less the 0.01% window error). It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run. `make test` and `make perf` run all of them, which adds much to CI time. |
