@@ -286,7 +286,8 @@ does not exist in this release.
 
 The test `random_config` draws from its seed every setting that software makes and the
 behavior of the plane models, then runs mixed traffic with the scoreboard, the counter checks
-and every bound checker on. It prints what it drew at the start, lines beginning with
+and every bound checker on. Traffic starts once every link of the active planes reads as in
+service in `LINK_STATUS`, as software would wait for it. The test prints what it drew at the start, lines beginning with
 `random:`, so a failure reruns from its seed alone:
 
 ```
