@@ -191,7 +191,7 @@ or more, and are marked as such.
 | loop_1500_cell256_16 | 16 adapters, 256-byte cells | 402.9 Gb/s | 397.0 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_9216_cell256_16 | 16 adapters, 256-byte cells | 399.98 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
 | loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 392.0 Gb/s | 392.7 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | missed by the previous rule, not run with the new one |
-| loop_512_cell128_128 | as above | 400.2 Gb/s | 398.2 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
+| loop_512_cell128_128 | as above | 400.00 Gb/s | 400.06 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
 | loop_1500_cell128_128 | as above | 401.2 Gb/s | 403.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_9216_cell128_128 | as above | 403.4 Gb/s | 399.5 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_256_cell256_128 | 128 adapters, 256-byte cells | 400.2 Gb/s | 398.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
