@@ -197,9 +197,9 @@ or more, and are marked as such.
 | loop_256_cell256_16 | 16 adapters, 256-byte cells | 401.1 Gb/s | 399.5 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_512_cell256_16 | 16 adapters, 256-byte cells | 401.0 Gb/s | 400.1 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_1500_cell256_16 | 16 adapters, 256-byte cells | 402.9 Gb/s | 397.0 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_9216_cell256_16 | 16 adapters, 256-byte cells | 398.2 Gb/s | 400.8 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
+| loop_9216_cell256_16 | 16 adapters, 256-byte cells | 399.98 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
 | loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 392.0 Gb/s | 392.7 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | missed by the previous rule, not run with the new one |
-| loop_512_cell128_128 | as above | 400.2 Gb/s | 398.2 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
+| loop_512_cell128_128 | as above | 400.00 Gb/s | 400.06 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
 | loop_1500_cell128_128 | as above | 401.2 Gb/s | 403.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_9216_cell128_128 | as above | 403.4 Gb/s | 399.5 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_256_cell256_128 | 128 adapters, 256-byte cells | 400.2 Gb/s | 398.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
@@ -312,7 +312,8 @@ does not exist in this release.
 
 The test `random_config` draws from its seed every setting that software makes and the
 behavior of the plane models, then runs mixed traffic with the scoreboard, the counter checks
-and every bound checker on. It prints what it drew at the start, lines beginning with
+and every bound checker on. Traffic starts once every link of the active planes reads as in
+service in `LINK_STATUS`, as software would wait for it. The test prints what it drew at the start, lines beginning with
 `random:`, so a failure reruns from its seed alone:
 
 ```
@@ -347,11 +348,10 @@ settings.
 | Traffic | Packets of 64 to 300, 64 to 1,500, up to 9,216 or near 9,216 bytes, loads of 0.05 to 1 of what the planes, the enabled ports and host transmit carry, loopback, host transmit ready 0.3 to 1, link ready 0.6 to 1, pause in, and in a fifth of the seeds bad host packets |
 | Plane models | Latency 20 to 533 cycles, skew up to 800 cycles (1.5 us), a sequence start anywhere, in a quarter of the seeds cell loss of 0.05% to 0.3% and control loss up to 2%, and in a fifth one link losing block lock for 1,000 to 5,000 cycles |
 
-In this release seeds 1 to 9 and 1000 on were run one at a time on a shared machine. Seeds
-1 to 6, 8, 9 and 1000 pass, and seed 7 fails (Known issues). The CI list holds seeds 1 to 9
-and 1000, which took 20 to 78 s of CPU time each, about 10 minutes of CPU in all, so they add
-one to two minutes to `make test` on eight cores. The seeds of `make regress` beyond 1000
-were not all run.
+In this release seeds 1 to 9 and 1000 to 1011 (`make regress SEEDS=12`) were run one at a
+time on a shared machine. All pass except seeds 7 and 1001 (Known issues). The CI list holds
+seeds 1 to 9 and 1000, which took 20 to 78 s of CPU time each, about 10 minutes of CPU in
+all, so they add one to two minutes to `make test` on eight cores.
 
 Loss is drawn only where the outcome is defined: a lost cell drops its packet, a lost
 control message is repaired by the running totals, and a link fault discards the cells it
@@ -369,14 +369,13 @@ yet predict the drops they cause.
 | Lossless multicast permit limits | The recovery rules are safe only with the permit times set as doc/protocol.rst (Permit times) requires, which the hardware does not check. A packet stalled for longer than its unbound hold and send limit is cut, which drops a lossless packet (counted in `MCP_CUTS`). The permit unit sees peer resets through the dispatcher's request, so a peer reset that reaches the dispatcher late, after `RESTART_LIMIT`, releases nothing early, and the leases recover those permits. A stray `GIVE` that finds both slots and the spare register of its class taken is dropped, and the home lease recovers it. The recovery rules (leases, take-back, send limit, release at peer reset and flush, reset wait) are tested in the permit unit's testbench only. The reference model follows the permit number and generation of `GIVE` and `FREE` but none of the recovery rules, and its peers never repeat an ask. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
-| Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, and stats_readback gave the same log with stack variables filled with zeros and with a pattern. stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
-| random_config seed 7 loses a lossless packet | With 47 adapters, 256-byte cells, 1,024-byte credits, five classes and planes 1, 2, 3, 6 and 7 active (dv/tests/cases/random_config.7.txt), the bound assertions `a_held_busy` and `a_result_head` of the credit scheduler fire about 6,750 cycles into traffic, and a lossless unicast packet from adapter 19 to the device is never delivered. No loss and no link fault were drawn, so the specification allows no drop here. The cause has not been found. Listed in dv/known_failures.txt as random_config.7. |
+| Reference model | Adding one field to a tally structure of the C model changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL, which points to undefined behaviour in the model that AddressSanitizer did not find. A check of VCA_AGED against the model was withdrawn after it read 69 against 53 in one run, and the cause was not found. |
+| random_config seeds 7 and 1001 stop flows after a credit scheduler assertion | With seed 7 (47 adapters, 256-byte cells, 1,024-byte credits, five classes, planes 1, 2, 3, 6 and 7 active, dv/tests/cases/random_config.7.txt) the bound assertions `a_held_busy` and `a_result_head` of the credit scheduler fire about 6,750 cycles into traffic, and a lossless unicast packet from adapter 19 to the device is never delivered, with no loss and no link fault drawn. With seed 1001 (13 adapters, 192-byte cells, three lossy classes, planes 2, 5 and 7, cell loss 0.2%, dv/tests/cases/random_config.1001.txt) the same two assertions fire about 1,700 cycles into traffic, and from then on the packets of one flow toward the device (class 1 from adapter 2 to lane 4) are never delivered. The egress never drops a unicast cell, so the specification allows neither. The cause has not been found. Listed in dv/known_failures.txt. |
 | loop_one_beat misses 1 packet per cycle in steady state | With the 2 us credit loop, 64-byte packets reach 1.0000 packets per cycle at host receive and 0.9936 at host transmit with seed 1, against 0.9999. It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | tput_one_beat misses 1 packet per cycle in steady state | 64-byte packets over many VOQs reach 1.0000 packets per cycle at host receive and 0.9989 at host transmit with seed 1, against 0.9999 (1 less the 0.01% window error). It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
-| Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run. `make test` and `make perf` run all of them, which adds much to CI time. |
+| Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run (loop_9216_cell256_16 alone took 1,374 s). `make test` and `make perf` run all of them, which adds much to CI time, and `make perf` with seeds 2 and 3 has not been run. |
 | Permit tests need the permit recovery RTL | The reference model follows the permit recovery rules (numbered permits with generations, unbound hold, send limit, leases, home lease and reset wait, release at peer reset, pool check). Against the RTL of this branch, which gives every permit with generation 0 and has none of the new registers, `mc_incast_127`, `mc_permit_pool_one`, `mc_permit_source` and the nine new `mc_permit_*` tests fail. They are listed in dv/known_failures.txt until the permit recovery RTL is merged. |
 | Permit model limits | The peer models do not run the unreachable flush, so a peer source never clears a flushed member and a peer home never passes over a flushed source. A peer as the home is never reset, so its reset wait is not modelled. The send limit of a peer cuts its packet but no test stalls a peer that long. At the device links the model can bound a permit time only to the tick, so a free that reaches the device as home within one tick of the end of its home lease may count either as matched or as unmatched and taken back. In `model_device` runs the reset tests report packets of the device missing after its reset, which was not looked into, so they are run against the design only. |
-| 9,216-byte tests at the floor | tput_9216 and loop_9216_cell256_16 measure whole packets in their window, so their figures move by one 9,216-byte packet (2.6 Gb/s in 15,000 cycles) with the phase of the credit loop. Both pass with seed 1, but other seeds and earlier states fell one packet short of 396 Gb/s. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm misses by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine, and no fix has been tried. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), now from the reassembly initialization flag through the two-bank wrapper of the age table. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. bvx_ecs missed by 847 ps at 10,936 endpoints after two attempts, from the operation choice in front of the flow table through the bank choice of its two-bank wrapper to the macro pins. Each bank's operation is now registered before the table, which takes the operation choice off that path, but the unit has not been timed since. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
