@@ -783,6 +783,9 @@ static void tally_received(const cell_t *c, int l) {
   int matches = env.link[l].rx_epoch_match;
   if (checked && (c->h.type == CELL_UNICAST || c->h.type == CELL_MULTICAST) && !matches) {
     t->epoch_cells[l]++;
+
+    /* Take it back out of LNK_CELLS_IN, since an epoch drop counts in no other link counter */
+    env.link[l].cells_used--;
     if (c->injected) return;
     if (c->h.type == CELL_UNICAST) sb_allow_loss(c->h.src_adapter, env.cfg.dut_id, c->h.dst_lane, c->h.tclass);
     if (c->h.type == CELL_MULTICAST)
