@@ -254,7 +254,6 @@ does not exist in this release.
 | tput_one_beat_single_voq misses one packet per cycle | One VOQ of 64-byte packets now reaches 0.998 packets per cycle at host receive (0.933 before), because the buffer manager continues a queue without an idle cycle, applies credit top-ups and serves a lone queue without a packet bound. Host transmit stays at 0.725: the dispatcher sent all but one of the packets offered, so the limit is on the egress side for a single flow, most likely the grant rate of the credit scheduler for one flow, which has not been raised. Listed in dv/known_failures.txt. |
 | loop_256_cell128_128 misses 400 Gb/s | 128 adapters with four 100G ports and eight classes, 256-byte packets and 128-byte cells reach 392.0 Gb/s at host receive and 392.7 Gb/s at host transmit (395.3 and 394.6 in the previous release; the extra issue stage of credit accounting and the first-beat admission came in between, and which one costs the difference was not measured). The limit is the rate at which the credit scheduler works through flow statuses and grants. Listed in dv/known_failures.txt. |
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
-| restart_multicast loses lossless multicast | New test: after the device's own reset in mid-traffic, lossless multicast packets that the device sends to its own group (source adapter 2 to its own lanes) are missing or overtaken, so this is a data-loss bug. It passed with seed 1 on the tree before this release's dispatcher, reorder and credit accounting changes were merged, and it fails with seed 2 also with credit accounting taken back to its earlier version, so the fault depends on timing. The cause has not been found. Listed in dv/known_failures.txt. |
 | Lossless multicast permit limits | A lost permit message (ask, give, done or free) takes a permit out of the pool or keeps it bound, and only disabling and enabling the permits on every adapter recovers it. Peer reset and unreachable flush release no permit. A packet none of whose cells reaches reassembly is never reported done, so its permit stays bound. Nothing checks that the pool (T x lossless classes x cells of one maximum packet) fits the egress buffer. Permit messages toward a peer that no link reaches wait on the grant lane of the dispatcher for up to `DSP_HOLD_DOWN` and hold the grants behind them. The reference model's peers never repeat an ask. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
