@@ -55,6 +55,17 @@ wrappers:
   live bit. Live bits sit in flops, grouped in words with a valid bit per word that reset
   clears, so an entry reads bank 0 until it is first written.
 
+Each wrapper has a pin-flop mode (``PIN_FLOPS``), which a client turns on per instance.
+The wrapper then registers the request and reaches the macros a cycle later, so every
+macro pin is driven by a flop, and the read data comes one cycle later than the read
+latency says. The contents a read returns do not change, because the writes reach the
+macros in the order they were made. The two-bank table chooses both banks and moves the
+live bit in the cycle of the request, so a read in the next cycle goes to the bank that
+the write in flight is about to fill, and that write reaches its macro first. The address
+select of the one-port macro and its row decode sit in front of the flops. A client that
+turns the mode on takes the extra cycle in its own pipeline and forwards the writes it
+would otherwise miss.
+
 Most decisions below follow from that. A table that a pipeline reads and writes needs
 forwarding for back-to-back operations on one entry, and a table with several writers is
 split so that each part has one writer. No unit searches a RAM. Queues are linked lists
@@ -184,11 +195,12 @@ and the enqueued packet and cell totals) and keeps a read copy of the dequeue to
 service engine owns the head table and keeps a read copy of the enqueued totals.
 
 The enqueue pipeline reads the tail entry and the dequeue-total copy in the cycle of the
-packet end, and writes the tail entry and reports the append to credit accounting in the
-next cycle. The tail entry written in the previous cycle is forwarded, so packets for one
-queue can end in consecutive cycles. The dequeue totals are taken from the service in
-progress on that queue, else from its write-back in this cycle or the previous one, else
-from the RAM copy, so the append sees the dequeue side as of the start of the cycle.
+packet end, and writes the tail entry and reports the append to credit accounting two
+cycles later, because both tables register their macro pins. The tail entries written in
+the two cycles before are forwarded, so packets for one queue can end in consecutive
+cycles. The dequeue totals are taken from the service in progress on that queue, else
+from its write-back in this cycle or one of the two before, else from the RAM copy, so
+the append sees the dequeue side as of the start of the cycle.
 
 Packets alternate between the two sublists of a queue. A packet appended while its queue
 holds fewer than two packets, so that its sublist is empty, is written to the
@@ -202,13 +214,15 @@ Service engine
 
 The dispatcher asks for a queue with a byte budget and a packet limit. The engine keeps up
 to three requests waiting behind the active one, served in request order. A request
-reads the head table, both first-packet entries and the enqueued-total copy, and merges
-the append of the previous cycle, which the read missed. Waiting and active services
-merge every append of their queue as it happens.
+reads the head table, both first-packet entries and the enqueued-total copy, which answer
+two cycles later because their macro pins are registered. It then merges the write-backs
+and appends of those two cycles, which the read missed, in the order they happened. The
+engine accepts a request while at most two others are waiting or in the table read.
+Waiting and active services merge every append of their queue as it happens.
 
 A request may name a queue that is already in the engine. It then waits like any other,
 and its copy of the queue state is replaced whenever a service of that queue writes back,
-including a write-back that met its table read one cycle earlier. When it is next in line
+including a write-back that met its table read. When it is next in line
 as the service of its own queue ends, it takes that service's final state directly and
 starts on the following cycle, so one queue can be served back to back with no idle
 cycle. The packet-list read of the last start then completes the new service instead of
@@ -224,7 +238,7 @@ limit of zero means no limit. Such a service gives way at a packet boundary, aft
 least one packet, as soon as another request waits, and before its byte or cell count
 could wrap in the report. Its packet count saturates at 255. Credit accounting can add a
 top-up to the budget of one service of a queue, the active one first, then the oldest
-waiting one, then the one being read. Credit accounting must keep a budget and its
+waiting one, then the one being loaded, then the one in the table read. Credit accounting must keep a budget and its
 top-ups below 2^21 bytes, because the engine does not saturate the signed budget. The
 engine registers a top-up and adds it in the next cycle, which a service that ends in that cycle loses, and so is a top-up for a queue
 with no service in the engine. The active budget takes the packet length and the top-up
@@ -245,11 +259,11 @@ Dropped packets
 
 A dropped packet end goes to a 16-entry FIFO of chains. The walker frees one chain at a
 time, one slot a cycle, with its own copy of the cell-link RAM, written by the same link
-writes as the engine's copy. Host receive stops taking beats while four or fewer
+writes as the engine's copy. Host receive stops taking beats while six or fewer
 entries of the FIFO are free, which covers the packet ends already in its pipeline.
 
 A packet refused by admission joins the same FIFO. Drops from host receive are delayed by
-one cycle on their way there, so they line up with the refusals, which come one cycle
+two cycles on their way there, so they line up with the refusals, which come two cycles
 after the packet end. The two can never meet in one cycle because each packet end is
 either dropped by host receive or offered to admission.
 
@@ -1165,8 +1179,9 @@ Reassembly
 
 A released cell reads its descriptor, is registered, and then reads its reassembly context
 (9,216 in one RAM: 8,192 unicast contexts by source, lane and class, then 1,024 multicast
-contexts by source and class) in a one-stage read-modify-write that forwards the previous
-write. A first cell
+contexts by source and class) in a read-modify-write. The read answers two cycles later,
+because the context table registers its macro pins, so the writes of the two cycles before
+are forwarded. A first cell
 opens a packet, a cell with the expected packet number and index is chained, and the last
 cell hands the whole packet to an eight-entry FIFO. A cell that does not fit drops the
 partial packet as one chain and the rest of its packet slot by slot. The packet and chain
@@ -1177,8 +1192,10 @@ Every context write also stamps the context with the timer clock, and a copy of 
 flag and stamp is written to a second RAM. A walker reads one context of that copy per
 cycle, so it visits every context within 9,216 cycles. When it finds a busy context whose
 stamp is older than ``ERO_REASSEMBLY``, it stops and asks the release engine for a free
-cycle. The timeout then enters the read-modify-write pipeline in place of a cell, checks
-the context again with forwarding, and drops the partial packet as one chain. The context
+cycle. A timeout or a restart of a context enters the read-modify-write pipeline only
+while the chain FIFO has three free entries, one for itself and one for each cell already
+in the read. The timeout checks the context again with forwarding and drops the partial
+packet as one chain. The context
 is left in discard state with its packet number, so later cells of that packet are freed
 without a second count. A walker result that a cell has made stale is harmless, because
 the pipeline decides from the current context.
@@ -1657,6 +1674,14 @@ Wrapper                 Mapping
                         their LIB files.
 ======================  ===================================================================
 
+In the pin-flop mode the macro version of ``bvx_ram_1p`` decodes the row and selects the
+address in front of its pin flops. It keeps a copy of the enable flop per row and group of
+16 columns, a copy of the write and address flops per group of 16 macros, and a copy of
+the write data per group of 16 rows, so that no flop drives the pins of more than 16
+macros. The copies carry the ``keep`` attribute, because Yosys would otherwise merge them
+into one flop. The register-file version registers all its pins. Both are cycle for cycle
+the same as the behavioral wrappers, apart from the read data of an idle macro.
+
 Note that the macro outputs are not held while a row is idle, unlike the read register of
 the behavioral wrapper. This does not change the area or timing figures, but the
 synthesized netlist of a unit is not meant for simulation.
@@ -1742,8 +1767,11 @@ Ten units meet 533 MHz. Four do not:
   ``make synth`` run of this RTL gives 1,436,751 cells, 133,722 flops, a worst slack of
   -2,028 ps and 107,170 failing endpoints. The worst path now starts at the initialization
   flag of reassembly and runs through the two-bank wrapper of the reassembly age table
-  (33 stages) to its macro addresses. The reorder bitmap copies and the reassembly tables
-  still use that wrapper with a read latency of one, which needs a second attempt.
+  (33 stages) to its macro addresses. The second attempt puts the context table and the
+  age copy of reassembly on the pin-flop mode of ``bvx_ram_1r1w``. The context
+  read-modify-write and the timeout walker each take one cycle more, and the context
+  pipeline forwards the writes of two cycles. The reorder bitmap copies still use the
+  wrapper without pin flops. No synthesis run has been made of the second attempt.
 * ``bvx_vca`` misses by 753 ps at 16,866 endpoints after one attempt. Before it, the unit
   missed by 13,823 ps at 153,742 endpoints with 1,614,502 cells, 798,524 square microns,
   1,758 macros and 196,404 flops, and a second run on that RTL gave -13,809 ps at 153,740
@@ -1761,11 +1789,18 @@ Ten units meet 533 MHz. Four do not:
   the forwarding compare and the s3 decisions, so the decision stage needs to be split
   next. No second attempt was made.
 
-* ``bvx_ibm`` misses by 5,307 ps at 53,664 endpoints. The worst path (35 cell stages)
-  starts at the registered queue number of the append and ends at the address pins of the
-  macros of the two-bank enqueued-total copy in the service engine (``u_enqueued``). Its
-  cells suggest the address compare and bank choice of the two-bank wrapper, as in
-  ``bvx_ecs``. No fix has been tried yet.
+* ``bvx_ibm`` missed by 5,307 ps at 53,664 endpoints before its first attempt. The worst
+  path (35 cell stages) started at the registered queue number of the append and ended at
+  the address pins of the macros of the two-bank enqueued-total copy in the service engine
+  (``u_enqueued``), through the live-bit lookup and bank choice of the two-bank wrapper.
+  That copy is 65 macros of 64 x 21 per bank, and one unbuffered net drove the address of
+  all of them. The first attempt puts the tail table and the dequeue-total copy of the
+  enqueue pipeline, and the head table, both first-packet tables and the enqueued-total
+  copy of the service engine, on the pin-flop mode of ``bvx_ram_1r1w``. The enqueue
+  pipeline and the request read of the engine each take one cycle more and forward the
+  writes of two cycles. The packet list and both cell-link copies still use the wrapper
+  without pin flops, because the engine reads them in a loop of one cycle per packet or
+  cell. No synthesis run has been made of this attempt yet.
 
 ``bvx_eoq`` has not been timed. Its runs take more than an hour and 3 to 6 GB and were
 killed for lack of memory or stopped on the shared build machine, so the table gives no
