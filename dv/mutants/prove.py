@@ -93,6 +93,7 @@ def side_script(tree, name, proof, work):
             f"blackbox bvx_ram_array$*\n"
             f"hierarchy -top bvx_top\n"
             f"proc\n"
+            f"memory\n"
             f"chformal -lower\n"
             f"{glue}"
             f"flatten\n"

@@ -44,7 +44,7 @@ and class.
 The test command, which CI runs, is:
 
 ```
-make lint test elab
+make lint test elab formal
 ```
 
 CI then runs `make mutants` on the unit tests that have just passed.
@@ -54,13 +54,14 @@ CI then runs `make mutants` on the unit tests that have just passed.
 | `make lint` | Verilator `-Wall` and slang on the whole design with the bound checkers. Waivers are in rtl/verilator_waivers.vlt, each with its reason |
 | `make test` | Unit testbenches (dv/unit), then the top-level tests (dv/top.mk) |
 | `make elab` | Yosys reads the design and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of dv/formal at small sizes, each a k-induction proof |
 | `make model` | Murphi protocol models with rumur (outside CI) |
 | `make synth` | Yosys and OpenSTA, unit by unit, for ASAP7 at 533 MHz at the slow corner, with the RAMs on the platform macros (outside CI, needs `FLOW_HOME`) |
 | `make mutants` | Applies each deliberate RTL fault of dv/mutants/table.tsv to a copy of the tree and runs the test that must catch it |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, gcc with zlib (`zlib1g-dev`), rumur
 for `make model`, OpenSTA and the ASAP7 platform of the OpenROAD flow for `make synth`, and
-Python 3 for `make mutants` (with Yosys for `dv/mutants/prove.py`). `.ci/run` installs the Debian packages it needs.
+SymbiYosys with yices for `make formal`, Python 3 for `make mutants` (with Yosys for `dv/mutants/prove.py`). `.ci/run` installs the Debian packages it needs.
 
 Every test starts from random initial state (`--x-assign unique --x-initial unique`,
 `+verilator+rand+reset+2`) with assertions on, a cycle watchdog and a fixed seed. The top-level
@@ -192,15 +193,58 @@ the home and as a source.
 each must fail. All checks pass. The largest run, the credit message model with liveness,
 explores 1,365,914 states.
 
-`make mutants` applies the 29 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
+`make formal` runs the SymbiYosys proofs in dv/formal, one harness and one `.sby` file per
+proof, with smtbmc and yices. Every proof is a k-induction proof, so it holds in every
+reachable state and not only up to its depth, and the depth is the number of cycles that
+the induction step spans. Depth 2 suffices for the allocators and the bank pair, whose
+invariants hold from one cycle to the next, and depth 4 for the tables, whose read data
+follows the stored word by up to two cycles. A harness watches one entry or slot that the solver picks and then
+holds, so a proof covers every entry. Cover tasks show that the cases a proof is about are
+reached. A task that fails, stops on an error or reaches its time limit of 900 s fails the
+target. Each property is also a concurrent assertion in a bound checker, so it runs in every
+Verilator test of the unit that holds the design. The new table checker has so far run in the
+unit tests of the dispatcher, link, health monitor, permit, restart, register, host receive
+and output queue units, which pass, and not yet in the other unit tests or the top-level tests.
+
+| Proof | Design and size | Property | Assertion in simulation | Depth |
+|---|---|---|---|---|
+| ram_1r1w | bvx_ram_1r1w at 16 x 8 (flops), 64 x 80 (two register-file tiles), 256 x 17 and 2,048 x 3 (two banks with live bits and live words), and 256 x 17 with `READ_LATENCY` 2 | a read returns the last value written before it, and no one-port bank takes a read and a write in one cycle | `a_read_last_write` (new checker bvx_ram_1r1w_checker), `a_one_access` | 4 |
+| ero_banks | bvx_ero_banks at 16 x 4 | no one-port bank takes a read and a write in one cycle | `a_one_access` | 2 |
+| ibm_alloc | bvx_ibm_alloc at 1,024 slots in 16 sub-banks of 64 rows | a held slot is never offered or taken again, two offers of one beat come from two sub-banks and never from the sub-bank read next, and a free slot is in exactly one place, so no free (two in one beat included) finds it free already | `a_allocate_free_slot`, `a_offers_apart`, `a_offer_not_read`, `a_slots_conserved` | 2 |
+| eoq_alloc | bvx_eoq_alloc at 512 slots in 8 sub-banks of 64 rows | a held slot is never taken again, allocation avoids a busy sub-bank, and a free slot is in exactly one place | `a_pop_unowned`, `a_push_owned`, `a_pop_not_busy`, `a_push_allocated`, `a_ready_not_free` | 2 |
+
+The allocators take their sizes from the packages, so `make formal` writes copies of
+bvx_pkg, bvx_ibm_pkg and bvx_eoq_pkg with smaller `ING_SLOTS`, `EGR_SLOTS`, `SUBBANKS` and
+`MACRO_DEPTH` into the build folder and stops if one of those sizes is no longer found. At
+full size the induction step of the ingress allocator did not finish in 15 minutes. The
+balance bound of bvx_vca and the release order of bvx_ero have no proof yet. They are checked
+in simulation only, by `a_balance_enqueue`, `a_balance_done` and `a_balance_grant` of the
+credit accounting checker and by `a_release_synced` and `a_release_in_window` of the reorder
+checker.
+
+In the last run on the shared eight-core machine, under a load average of about 35, all 11
+tasks passed in 284 s with two at a time. The longest were the eoq_alloc cover task (183 s),
+the ibm_alloc proof (122 s), the eoq_alloc proof (89 s) and the two_bank_words proof (53 s),
+and every other task took under 40 s. `make formal` therefore runs in `.ci/run` beside lint
+and elab.
+
+`make mutants` applies the 89 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
 copy of the tree) and runs the unit test named in each row. Ten rows left the table because
-the lines they were drawn on were rewritten (m06, m07, m09, m10, m16, m18, m24, m28, m29, and m32 of host receive in this release),
-and nine rows (m31 to m39) were drawn in their place from the host receive, health monitor
-and register units, the units whose lines were not being rewritten at the time of the
-draw. A test stops at its first failure line, which counts as the kill. The survivors are
+the lines they were drawn on were rewritten (m06, m07, m09, m10, m16, m18, m24, m28, m29 and
+m32). A test stops at its first failure line, which counts as the kill. The survivors are
 listed with their reasons in dv/mutants/survivors.txt, and only an unlisted survivor or a
-time-out fails the step. In the `.ci/run` of this release 25 rows were killed and the four
-listed rows m17, m27, m31 and m33 survived:
+time-out fails the step. `run.py` runs one row per two cores unless you set `MUTANT_JOBS`.
+
+Rows m40 to m99 were drawn in this release with
+`dv/mutants/draw.py --units "ibm vca dsp lnk mcp rst ero eoq ecs eps" --per-unit 6`, six
+from each unit whose lines had not been drawn from since its rewrite, three in control logic
+and three in datapath. A row names its design unit, and its test is the unit testbench that
+holds the line, so the bvx_eps rows run unit-eoq. They were run with `MUTANT_JOBS=2` on a
+shared machine, not in `.ci/run`. Of the 48 rows outside bvx_ibm and bvx_vca, 42
+were killed by the existing tests, and the table below gives the others. The twelve rows of
+bvx_ibm and bvx_vca (m40 to m51) were not run to the end, because their testbench builds
+exceeded the 900 s row limit on the loaded machine, and so did the first attempts of m90 and
+m91 (rerun with a 3,000 s limit and killed). The earlier rows m01 to m39 were not run again.
 
 | Row | Unit | Fault | Status |
 |---|---|---|---|
@@ -208,13 +252,19 @@ listed rows m17, m27, m31 and m33 survived:
 | m27 | eoq | Upper half of a one-chunk host beat filled with ones | Waived as equivalent at the ports, because it changes only bytes with `htx_tkeep` low, which the interface specification leaves undefined |
 | m31 | reg | `setup_phase` also true in access and idle cycles | Equivalent under the APB protocol, because every access phase follows a setup phase that captures the read first. Not proved, and beyond the two waivers |
 | m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` (118,084 signal pairs, none unproven) |
-| m37 | hrx | The port map is read on every beat, not only on a first beat | Killed by unit-hrx, which now changes the sideband of every beat after the first |
+| m53 | dsp | Every token append overwrites the budgets of the multicast queues | Killed by unit-dsp, which now checks that every request carries the budget of its token (run on a copy with the row applied, not yet by `make mutants`) |
+| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. The extra pass writes an entry that does not exist, so it is argued equivalent, but `prove.py` was not run |
+| m61 | lnk | A slot count of the receive buffer ignores the cell in progress | Survives, a test gap |
+| m69 | mcp | The permit slot loop runs one pass past the last slot | Survives. The extra pass names a slot that does not exist, so it is argued equivalent, but `prove.py` was not run |
+| m71 | rst | A held peer is let go whatever its links | Survives, a test gap. It changes only the order in which restart messages to different peers leave, which the protocol leaves free |
+| m77 | ero | Packet queue space is judged ten entries above the depth | Killed by the new unit-ero case slow_packet_output (`a_no_queue_overflow`), run on a copy with the row applied, not yet by `make mutants` |
 
 `dv/mutants/prove.py <row>` checks a survivor for equivalence with the Yosys equivalence
 commands (`equiv_make`, `equiv_struct`, `equiv_simple`, `equiv_induct`), on one flat
 miter rather than in eqy's partitions. It keeps the instances that the row needs, the
 register unit for m33, and turns every other unit and every RAM array into a black box that
-the product and the mutant share. The proof must then show that the inputs of each black
+the product and the mutant share. Small arrays that stay in flops, such as FIFO entries, are
+mapped to flops first. The proof must then show that the inputs of each black
 box match in every cycle, so a difference that reaches one is reported, not hidden. As a
 check of the flow, the killed row m39 is reported as not equivalent (one pair unproven).
 Both copies are assumed to start from the same state. For m31 the proof also keeps the
@@ -226,16 +276,17 @@ unproven. The other pairs were proven with that merge in place, so they prove no
 m31.
 
 `.ci/run` caches compiled testbench objects with ccache (inside the build folder, so every
-run starts cold). It starts `make lint` and `make elab` at once beside the unit tests,
+run starts cold). It starts `make lint`, `make elab` and `make formal` at once beside the unit tests,
 builds the top-level testbench while the unit tests run, starts the longest top-level tests
 first, and runs the mutants beside the top-level tests as soon as the unit tests have
 passed. A mutant's test stops at its first failure line. With the cache, a mutant rebuild
 of the health monitor testbench took 15 s instead of 138 s. At the previous release
 `.ci/run` took 912 s from a fresh clone with an empty environment on an 8-core machine
-(`make test` passed at 485 s). In this release it took 1,353 s (about 23 minutes) on the same
-machine with nothing else running: the unit tests passed at 637 s, of which the build of
-the buffer manager's unit testbench took 424 s, and the top-level tests, lint, elab
-and the mutants all ended at 1,353 s.
+(`make test` passed at 485 s). Before `make formal` and the rows m40 to m99 were added it
+took 1,353 s (about 23 minutes) on the same machine with nothing else running: the unit
+tests passed at 637 s, of which the build of the buffer manager's unit testbench took 424 s,
+and the top-level tests, lint, elab and the mutants all ended at 1,353 s. The `.ci/run` with
+both additions has not been timed.
 
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
 corner. Of the fourteen units timed, bvx_hrx, bvx_dsp, bvx_lnk, bvx_msg_merge, bvx_mcp,
@@ -256,12 +307,13 @@ does not exist in this release.
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | restart_multicast loses lossless multicast | New test: after the device's own reset in mid-traffic, lossless multicast packets that the device sends to its own group (source adapter 2 to its own lanes) are missing or overtaken, so this is a data-loss bug. It passed with seed 1 on the tree before this release's dispatcher, reorder and credit accounting changes were merged, and it fails with seed 2 also with credit accounting taken back to its earlier version, so the fault depends on timing. The cause has not been found. Listed in dv/known_failures.txt. |
 | Lossless multicast permit limits | A lost permit message (ask, give, done or free) takes a permit out of the pool or keeps it bound, and only disabling and enabling the permits on every adapter recovers it. Peer reset and unreachable flush release no permit. A packet none of whose cells reaches reassembly is never reported done, so its permit stays bound. Nothing checks that the pool (T x lossless classes x cells of one maximum packet) fits the egress buffer. Permit messages toward a peer that no link reaches wait on the grant lane of the dispatcher for up to `DSP_HOLD_DOWN` and hold the grants behind them. The reference model's peers never repeat an ask. |
+| Formal proofs not written | The balance bound of bvx_vca across wrap of the 24-bit totals and the release order of bvx_ero have no proof. The allocator proofs run at reduced sizes (1,024 and 512 slots), and the RAM proofs at the sizes given under Measured results. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
 | Reference model | Adding one field to a tally structure of the C model changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL, which points to undefined behaviour in the model that AddressSanitizer did not find. A check of VCA_AGED against the model was withdrawn after it read 69 against 53 in one run, and the cause was not found. |
 | 9,216-byte tests at the floor | tput_9216 and loop_9216_cell256_16 measure whole packets in their window, so their figures move by one 9,216-byte packet (2.6 Gb/s in 15,000 cycles) with the phase of the credit loop. Both pass with seed 1, but other seeds and earlier states fell one packet short of 396 Gb/s. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm misses by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine, and no fix has been tried. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), now from the reassembly initialization flag through the two-bank wrapper of the age table. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
-| Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
-| CI time | `.ci/run` took 1,353 s from a fresh clone with an empty environment, more than twice the ten-minute aim. The build of the buffer manager's unit testbench alone took 424 s of it. |
+| Mutant survivors | m31, m55 and m69 survive and are argued equivalent, but none of them is proved, so together with the waived m17 and m27 they exceed the two waivers. m61 (lnk) and m71 (rst) are test gaps with no test yet that tells them from the product. The rows of bvx_ibm and bvx_vca (m40 to m51) have not been run to the end. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
+| CI time | `.ci/run` took 1,353 s in the previous measurement, more than twice the ten-minute aim, and it was not measured again in this release. It now also runs `make formal` and the 60 new mutant rows, which add about 4,000 s of row time at the per-unit times of the previous run (about 17 minutes at four rows at a time on eight cores), so the mutant step will end well after the top-level tests. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
