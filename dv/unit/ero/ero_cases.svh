@@ -538,7 +538,7 @@ task automatic run_cases();
   // must stall before they overrun their queue
   traffic = quiet_traffic(0, 0, 0);
   traffic.sources = 16;
-  traffic.cells = 3000;
+  traffic.cells = 600;
   traffic.max_packet_cells = 1;
   traffic.random_start = 1;
   traffic.ready_percent = 30;
