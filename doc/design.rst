@@ -1612,6 +1612,64 @@ covers the token and pending bits of credit accounting (three vectors of about 4
 bits), the 129 sequence counters of the sprayer, the reachability table, the reorder
 context table with its summaries and skip counts, and the 176 counters.
 
+Reduced configuration
+---------------------
+
+The reduced configuration is the same RTL with smaller counts, for layout and for proofs
+at small sizes. You select it with the define ``BVX_REDUCED``, which
+``rtl/bvx_top_reduced.f`` sets before it reads ``rtl/bvx_top.f``, so every unit and feature
+is present at both sizes: the 1,024-bit host bus with eight lanes and eight classes,
+multicast, permits, restart, the health monitor and the statistics. Only the constants at
+the top of ``bvx_pkg`` change, and everything else derives from them.
+
+==================  =========  =======  ===============================================
+Constant            Full size  Reduced  Reason
+==================  =========  =======  ===============================================
+``NUM_LINKS``       16         4        Two links per plane, as at full size
+``NUM_PLANES``      8          2        Enough for one plane lost under load
+``NUM_ADAPTERS``    128        32       Two groups of 16 in the two-level pickers of
+                                        restart, permits and the reorder skip walk
+``NUM_FPORTS``      512        64       The 64 destination ports of the layout
+                                        configuration
+``NUM_MC_GROUPS``   4,096      256
+``ING_SLOTS``       16,384     8,192    Keeps the reset XOFF level of 6,144 slots below
+                                        the point where lossy packets stop, beside the
+                                        fixed lossless reserve of 1,024 slots
+``EGR_SLOTS``       8,192      2,048    Eight row sub-banks of one macro row each
+``REORDER_WINDOW``  1,024      256      More than the 80 cells of 128 bytes that four
+                                        links bring in the 200 cycles of plane skew of
+                                        the reduced tests
+==================  =========  =======  ===============================================
+
+The reduced configuration has 64 destination ports, for example 32 adapters with two local
+ports each or 16 adapters with four. It therefore has 520 ingress queues, 2,048 credit
+scheduler flows, 64 reorder contexts, 2,304 reassembly contexts, 32 ingress and 8 egress row
+sub-banks, and an initialization time of 8,208 cycles. Four links at 68.3 Gb/s carry
+273 Gb/s raw, so the reduced configuration is not built for 400 Gb/s and its tests do not
+measure throughput.
+
+The cell header, the messages and the host sidebands keep their widths. Adapter, port and
+group fields narrow to 5, 6 and 8 bits, the fields after them move toward the top of the
+header and the messages, and the reserved field in front of the HEC (or at the end of a
+message) takes the freed bits. The restart numbers stay in bits [15:0] of that field. In
+the host sidebands the fields keep their order from bit 0 and the reserved bits at the top
+grow. The worked cell example of the interface specification has the full-size widths.
+
+Registers keep their addresses and field positions. Fields sized by the configuration
+(adapter ID, link and plane enables, link status, the adapter of a port map entry,
+thresholds in slots) have fewer bits, and the bits above read as zero and ignore writes, as
+do ``ACTIVE_ADAPTERS1`` to ``3`` and the upper three multicast adapter words. Port map
+entries, source weights and reorder source counters beyond the configured count read as
+zero and ignore writes. The reset values of ``ING_XOFF`` (XOFF at three quarters and XON at
+five eighths of the ingress slots) and of the three credit scheduler thresholds (a quarter,
+three quarters and fifteen sixteenths of the egress slots) follow the slot counts, which
+gives the full-size values at full size.
+
+The top-level testbench reads the sizes from the package it was built with and hands them
+to the reference model through ``bvx_tb_sizes`` before the test starts, so the link count,
+the field widths, the table sizes and the initialization time are never written twice. A
+test that needs more adapters than the configuration has does not start, and so fails.
+
 Synthesis
 ---------
 
@@ -1772,3 +1830,63 @@ killed for lack of memory or stopped on the shared build machine, so the table g
 device total. The latest ``bvx_eoq`` run mapped 156,712 flops onto ``DFFHQx4`` cells, spent
 19 minutes in the optimization pass after technology mapping and was killed by the kernel
 for lack of memory (2.9 GB) about ten minutes into ABC.
+
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD flow on one unit of the reduced configuration, which
+``PNR_UNIT`` names (``bvx_hlt`` by default). The reduced top is too large for one run on a
+shared build machine, so units are laid out one at a time from the same configuration file
+and constraints. ``syn/pnr.sh`` elaborates the reduced top with the macro wrappers of
+``syn/rtl``, keeps the unit as the top instantiates it, flattens it into one module, and
+runs the flow with ``syn/config.mk`` and ``syn/constraints.sdc``. The results go to
+``build/pnr/<unit>`` (or below your ``BUILD``), and ``syn/pnr_report.py`` then prints the
+figures. You need ``FLOW_HOME`` to point at the flow.
+
+The constraints give a 1,876 ps clock on ``clk``. Every other input has a maximum input
+delay of a fifth of the cycle and a minimum of 40 ps, and every output a maximum output
+delay of a fifth of the cycle and a minimum of 0, so both sides of a unit boundary keep most
+of the cycle. Reset is timed like any input, because the flow buffers it. Setup is checked
+at the slow corner (WC) and hold at the fast corner (BC). The macros of the wrappers are in
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` even where a unit has none. Every unit reads the
+whole configuration structure as a port of about 1,500 bits, so pins are placed one track
+apart and the core utilization is 30%, or a small unit would not have the perimeter for its
+pins.
+
+The report script reads the worst setup slack at WC and hold slack at BC (written by
+``syn/pnr_corners.tcl`` after the final report), the standard-cell count and area, the
+utilization, the macro count and the total power of the final design, and the violation
+count of the detailed router. It fails when a report or a figure is missing, so a run that
+stops early has no figures.
+
+The table gives what the runs of this release reached. ``make synth CONFIG=reduced``
+synthesized the five smaller units, and all of them meet 533 MHz at the slow corner before
+placement. The other units were not synthesized at reduced size, so there is no cell count
+of the reduced top, and no unit has been laid out through routing.
+
+==================  ======  =====================  ==========================================
+Unit                Cells   Stage reached          Result
+                    (synth)
+==================  ======  =====================  ==========================================
+``bvx_msg_merge``   9,761   Clock tree, failed     After detailed placement: 9,717 cells,
+                                                   1,234 um2, utilization 31.6%, no macros,
+                                                   worst setup slack 530 ps and hold slack
+                                                   50 ps over both corners, 3.3 mW. Hold
+                                                   repair after the clock tree stopped at
+                                                   the buffer limit with -64 ps left.
+``bvx_hlt``         3,796   Placement, not ended   A first run stopped at pin placement,
+                                                   2,051 pins for a 146 um perimeter, before
+                                                   the pin spacing and utilization above.
+``bvx_rst``         5,889   Synthesis, failed      The extracted netlist held ``$bwmux``
+                                                   cells that Verilog cannot express, which
+                                                   the extraction now maps. Not run again.
+``bvx_mcp``         26,318  Not run
+``bvx_mc_pause``    276     Not run
+==================  ======  =====================  ==========================================
+
+The hold failure of ``bvx_msg_merge`` is on paths from input ports straight into flops (the
+permit and status FIFO entries). Their minimum input delay of 40 ps does not include the
+clock insertion delay that the flops of the neighboring unit have, so after the clock tree
+every such path is short by about that delay. The minimum input delay must take the
+insertion delay into account before the units can pass the clock tree stage. That change
+has not been made.

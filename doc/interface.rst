@@ -8,6 +8,9 @@ leave over up to sixteen 128-bit fabric links. Cells from the fabric are reorder
 source, reassembled and sent to the host on a second AXI4-Stream port. This document
 gives everything that is visible at the ports and registers. The credit protocol between
 adapters is described in the companion document *Beaverton-XBAR credit protocol*.
+Everything here is given for the full-size build. The reduced layout configuration has
+four links, fewer adapters, ports, groups and slots, and narrower fields, as *Beaverton-XBAR
+design* (section Reduced configuration) lists.
 
 Clock, reset and initialization
 -------------------------------

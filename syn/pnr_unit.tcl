@@ -14,8 +14,12 @@ read_slang -f $build/files.f --top bvx_top --best-effort-hierarchy
 hierarchy -top $::env(PNR_MODULE)
 yosys rename -top bvx_$unit
 
-# Flatten the interfaces and submodules into one module that the flow reads as Verilog
+# Flatten the interfaces and submodules into one module that the flow reads as Verilog, and
+# map the internal mux cells that Verilog cannot express
 yosys proc
 flatten
+bmuxmap
+demuxmap
+bwmuxmap
 opt_clean -purge
 write_verilog -noattr $build/bvx_$unit.v

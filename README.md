@@ -52,10 +52,12 @@ CI then runs `make mutants` on the unit tests that have just passed.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design with the bound checkers. Waivers are in rtl/verilator_waivers.vlt, each with its reason |
-| `make test` | Unit testbenches (dv/unit), then the top-level tests (dv/top.mk) |
+| `make test` | Unit testbenches (dv/unit), then the top-level tests (dv/top.mk) of the full-size and the reduced configuration |
 | `make elab` | Yosys reads the design and fails on any latch, combinational loop, undriven or multiply driven net |
+| `CONFIG=reduced` | Makes `lint`, `elab` and `synth` read the reduced configuration (rtl/bvx_top_reduced.f). CI runs lint and elab in both |
 | `make model` | Murphi protocol models with rumur (outside CI) |
 | `make synth` | Yosys and OpenSTA, unit by unit, for ASAP7 at 533 MHz at the slow corner, with the RAMs on the platform macros (outside CI, needs `FLOW_HOME`) |
+| `make pnr` | The OpenROAD flow on one unit of the reduced configuration, chosen by `PNR_UNIT` (outside CI, needs `FLOW_HOME`) |
 | `make mutants` | Applies each deliberate RTL fault of dv/mutants/table.tsv to a copy of the tree and runs the test that must catch it |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, gcc with zlib (`zlib1g-dev`), rumur
@@ -244,8 +246,35 @@ bvx_ero (-2,028 ps), bvx_ecs (-847 ps) and bvx_vca (-753 ps) miss. bvx_eoq was n
 The figures, the runs they come from and the failing paths are in doc/design.rst
 (Synthesis).
 It times data pins only and leaves `rst_n` untimed, because reset is unbuffered before
-placement and its delay there would say nothing about the layout. Layout (`make pnr`)
-does not exist in this release.
+placement and its delay there would say nothing about the layout.
+
+## Reduced configuration and layout
+
+The reduced configuration is the same RTL with 4 links in 2 planes, 32 adapters, 64
+destination ports, 256 multicast groups, 8,192 ingress and 2,048 egress slots and reorder
+windows of 256. The define `BVX_REDUCED`, set by rtl/bvx_top_reduced.f, selects it, and
+doc/design.rst (Reduced configuration) lists every value with its reason. `make lint
+CONFIG=reduced` and `make elab CONFIG=reduced` pass, and `make top-test` builds the
+testbench of the reduced configuration in build/top_reduced and runs five tests on it, all
+passing with seed 1: uc_cell128, mc_cell128, mc_plane_down_cell128 (plane 0 of 2 disabled
+under load), restart_device_alone and reg_readback. Four links carry less than the host
+rate, so the reduced configuration is not measured for throughput.
+
+`make pnr PNR_UNIT=<unit>` lays out one unit of the reduced configuration with the stock
+OpenROAD flow for ASAP7 at 533 MHz, from syn/config.mk and syn/constraints.sdc, and prints
+setup slack at WC, hold slack at BC, cell area, utilization, macros, routing DRC count and
+power. `make synth CONFIG=reduced` gave these cell counts for the smaller units: bvx_hlt
+3,796, bvx_rst 5,889, bvx_msg_merge 9,761, bvx_mcp 26,318 and bvx_mc_pause 276, all meeting
+533 MHz at the slow corner before placement. The other units were not synthesized at reduced
+size, so there is no cell count of the reduced top.
+
+No unit has been laid out through routing yet, so the layout figures are not in. bvx_msg_merge
+reached the clock tree (after detailed placement 9,717 cells, 1,234 um2, 31.6% utilization,
+worst setup slack 530 ps and hold slack 50 ps over both corners), where hold repair of its
+input-to-flop paths stopped at the buffer limit, because the minimum input delay of the
+constraints leaves out the clock insertion delay of the neighboring unit. bvx_hlt was in
+placement when this release was cut, and bvx_rst stopped in synthesis on an extraction fault
+that is now fixed but not run again. doc/design.rst (Layout) has the details.
 
 ## Known issues
 
@@ -261,7 +290,8 @@ does not exist in this release.
 | Reference model | Adding one field to a tally structure of the C model changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL, which points to undefined behaviour in the model that AddressSanitizer did not find. A check of VCA_AGED against the model was withdrawn after it read 69 against 53 in one run, and the cause was not found. |
 | 9,216-byte tests at the floor | tput_9216 and loop_9216_cell256_16 measure whole packets in their window, so their figures move by one 9,216-byte packet (2.6 Gb/s in 15,000 cycles) with the phase of the credit loop. Both pass with seed 1, but other seeds and earlier states fell one packet short of 396 Gb/s. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
-| Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm misses by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine, and no fix has been tried. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), now from the reassembly initialization flag through the two-bank wrapper of the age table. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
+| Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm misses by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine, and no fix has been tried. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), now from the reassembly initialization flag through the two-bank wrapper of the age table. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. |
+| Layout not complete | `make pnr` exists for units of the reduced configuration, but no unit has been routed. bvx_msg_merge fails hold repair after the clock tree, because the minimum input delay of syn/constraints.sdc (40 ps) leaves out the clock insertion delay of the neighboring unit. The larger units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the requirement's layout sign-off were not run. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s from a fresh clone with an empty environment, more than twice the ten-minute aim. The build of the buffer manager's unit testbench alone took 424 s of it. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
