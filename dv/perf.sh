@@ -17,7 +17,7 @@ for test in "$@"; do
 done | xargs -P "$jobs" -L 1 bash -c '
   log='"$logs"'/$0.$1.log
   start=$(date +%s)
-  '"$binary"' +test=$0 +seed=$1 +verilator+rand+reset+2 +verilator+error+limit+10000 > "$log" 2>&1
+  '"$binary"' +test=$0 +seed=$1 +steady +verilator+rand+reset+2 +verilator+error+limit+10000 > "$log" 2>&1
   status=$?
   result=failed
   if [ $status -eq 0 ] && grep -q "^PASS $0:" "$log" && ! grep -q "%Error" "$log"; then result=passed; fi

@@ -60,6 +60,10 @@ typedef struct {
 } perf_t;
 
 static perf_t perf;
+int perf_steady_rule;
+
+/* Select the steady-state rule for the throughput tests, from +steady */
+void bvx_tb_steady(int on) { perf_steady_rule = on; }
 
 static void perf_step(test_t *t);
 

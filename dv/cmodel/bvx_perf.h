@@ -4,6 +4,8 @@
 
 #include "bvx_env.h"
 
+extern int perf_steady_rule;
+
 void perf_plan(test_t *t);
 int perf_finish(test_t *t);
 

@@ -409,6 +409,17 @@ static void throughput(test_t *t, int size) {
   t->finish = throughput_finish;
 }
 
+static int one_beat_finish(test_t *t) {
+  uint64_t cycles = env.window_start;
+  double rx = cycles ? (double)env.window_packets[0] / cycles : 0.0;
+  double tx = cycles ? (double)env.window_packets[1] / cycles : 0.0;
+  int ok = rx >= 0.99 && tx >= 0.99;
+  printf("make top-test %s: 64-byte packets, host receive %.3f packets per cycle delivered, host transmit %.3f "
+         "packets per cycle, target 1 packet per cycle, over %llu cycles: %s\n",
+         t->name, rx, tx, (unsigned long long)cycles, ok ? "met" : "missed");
+  return !ok;
+}
+
 /* Throughput in steady state, sized by perf_plan once the setup is complete */
 static void steady_throughput(test_t *t, int size) {
   throughput(t, size);
@@ -921,6 +932,9 @@ static void loop_throughput(test_t *t, int size, int adapters, int cell) {
   t->breakout = 0x07;
   t->peer_breakout = 0x07;
   t->ports_per_peer = 4;
+
+  /* Measure 9216-byte packets over twice the short window, since one packet is 0.65% of 15,000 cycles */
+  if (size == MAX_PACKET) t->traffic_cycles = 60000;
 }
 
 static void loop_256_cell128_16(test_t *t) { loop_throughput(t, 256, 16, 128); }
@@ -1860,7 +1874,15 @@ test_t *test_find(const char *name) {
   void (*setup)(test_t *) = t->setup;
   defaults(t);
   setup(t);
-  if (t->steady) perf_plan(t);
+
+  /* Size the steady-state window under +steady, else measure the short window that make test runs */
+  if (t->steady && perf_steady_rule) {
+    perf_plan(t);
+  } else if (t->steady) {
+    t->steady = 0;
+    t->measure = 1;
+    if (t->finish == perf_finish) t->finish = t->min_size <= HOST_BYTES / 2 ? one_beat_finish : throughput_finish;
+  }
   return t;
 }
 

@@ -31,6 +31,8 @@ module tb_top;
     input int group_bits
   );
 
+  import "DPI-C" function void bvx_tb_steady(input int on);
+
   import "DPI-C" function int bvx_tb_init(
     input string name,
     input int    seed,
@@ -205,6 +207,7 @@ module tb_top;
     bvx_tb_sizes(bvx_pkg::NUM_LINKS, bvx_pkg::NUM_PLANES, bvx_pkg::NUM_ADAPTERS, bvx_pkg::NUM_FPORTS,
                  bvx_pkg::NUM_MC_GROUPS, bvx_pkg::ING_SLOTS, bvx_pkg::EGR_SLOTS, bvx_pkg::REORDER_WINDOW,
                  bvx_pkg::INIT_CYCLES, bvx_pkg::ADAPTER_W, bvx_pkg::FPORT_W, bvx_pkg::MCGROUP_W);
+    bvx_tb_steady($test$plusargs("steady") ? 1 : 0);
     if (bvx_tb_init(name, seed, model_device, cases, trace) == 0) $fatal(1, "test %s cannot start", name);
     limit = bvx_tb_limit();
   end
