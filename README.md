@@ -244,8 +244,9 @@ and three in datapath. A row names its design unit, and its test is the unit tes
 holds the line, so the bvx_eps rows run unit-eoq. They were run with `MUTANT_JOBS=2` on a
 shared machine, not in `.ci/run`. Of the 48 rows outside bvx_ibm and bvx_vca, 42
 were killed by the existing tests, and the table below gives the others. The twelve rows of
-bvx_ibm and bvx_vca (m40 to m51) were not run to the end, because their testbench builds
-exceeded the 900 s row limit on the loaded machine, and so did the first attempts of m90 and
+bvx_ibm and bvx_vca (m40 to m51) were not run to the end, because their baseline builds
+first exceeded the 900 s row limit on the loaded machine. In a second run m40 was killed and
+m41 survived, and m42 to m51 were not run, and so did the first attempts of m90 and
 m91 (rerun with a 3,000 s limit and killed). The earlier rows m01 to m39 were not run again.
 
 | Row | Unit | Fault | Status |
@@ -254,6 +255,7 @@ m91 (rerun with a 3,000 s limit and killed). The earlier rows m01 to m39 were no
 | m27 | eoq | Upper half of a one-chunk host beat filled with ones | Waived as equivalent at the ports, because it changes only bytes with `htx_tkeep` low, which the interface specification leaves undefined |
 | m31 | reg | `setup_phase` also true in access and idle cycles | Equivalent under the APB protocol, because every access phase follows a setup phase that captures the read first. Not proved, and beyond the two waivers |
 | m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` (118,084 signal pairs, none unproven) |
+| m41 | ibm | The dequeue write-back valid is set where that line clears it | Survives, not analyzed, a test gap until shown otherwise |
 | m53 | dsp | Every token append overwrites the budgets of the multicast queues | Killed by unit-dsp, which now checks that every request carries the budget of its token (run on a copy with the row applied, not yet by `make mutants`) |
 | m55 | dsp | The multicast budget loop runs one pass past the last queue | Proved equivalent by `dv/mutants/prove.py m55` (92,058 signal pairs, none unproven), because the extra pass writes an entry that does not exist |
 | m61 | lnk | A slot count of the receive buffer ignores the cell in progress | Survives, a test gap |
@@ -316,6 +318,6 @@ does not exist in this release.
 | 9,216-byte tests at the floor | tput_9216 and loop_9216_cell256_16 measure whole packets in their window, so their figures move by one 9,216-byte packet (2.6 Gb/s in 15,000 cycles) with the phase of the credit loop. Both pass with seed 1, but other seeds and earlier states fell one packet short of 396 Gb/s. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm misses by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine, and no fix has been tried. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), now from the reassembly initialization flag through the two-bank wrapper of the age table. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
-| Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. m61 (lnk) and m71 (rst) are test gaps with no test yet that tells them from the product. The rows of bvx_ibm and bvx_vca (m40 to m51) have not been run to the end. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
+| Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. m41 (ibm), m61 (lnk) and m71 (rst) are test gaps with no test yet that tells them from the product. Rows m42 to m51 of bvx_ibm and bvx_vca have not been run. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s in the previous measurement, more than twice the ten-minute aim, and it was not measured again in this release. It now also runs `make formal` and the 60 new mutant rows, which add about 4,000 s of row time at the per-unit times of the previous run (about 17 minutes at four rows at a time on eight cores), so the mutant step will end well after the top-level tests. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
