@@ -245,9 +245,9 @@ holds the line, so the bvx_eps rows run unit-eoq. They were run with `MUTANT_JOB
 shared machine, not in `.ci/run`. Of the 48 rows outside bvx_ibm and bvx_vca, 42
 were killed by the existing tests, and the table below gives the others. The twelve rows of
 bvx_ibm and bvx_vca (m40 to m51) were not run to the end, because their baseline builds
-first exceeded the 900 s row limit on the loaded machine. In a second run m40 was killed and
-m41 survived, and m42 to m51 were not run, and so did the first attempts of m90 and
-m91 (rerun with a 3,000 s limit and killed). The earlier rows m01 to m39 were not run again.
+first exceeded the 900 s row limit on the loaded machine, as did the first attempts of m90
+and m91 (rerun with a 3,000 s limit and killed). In a second run of those twelve rows m40 was
+killed and m41 survived, and m42 to m51 were not run. The earlier rows m01 to m39 were not run again.
 
 | Row | Unit | Fault | Status |
 |---|---|---|---|
