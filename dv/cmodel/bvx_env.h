@@ -555,6 +555,7 @@ void dut_permit_last(int l, const header_t *h);
 void dut_permit_out(int l, const header_t *h, const message_t *m);
 void dut_permit_in(const cell_t *cell, const message_t *m);
 void permit_dut_reset(void);
+void permit_dut_peer_reset(int peer);
 int permit_dut_held(int c);
 int permit_dut_asking(int c);
 int permit_dut_out(int c);

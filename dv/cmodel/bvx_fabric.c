@@ -699,6 +699,7 @@ static void dut_restart_message(const cell_t *c, const message_t *m) {
     memset(env.epoch_late_control[src], 0, sizeof env.epoch_late_control[src]);
     env.dut_recorded[src] = number;
     env.dut_has_record[src] = 1;
+    permit_dut_peer_reset(src);
     memset(&ero_contexts[0][src], 0, sizeof ero_contexts[0][src]);
     memset(&ero_contexts[1][src], 0, sizeof ero_contexts[1][src]);
   } else if (number != env.dut_recorded[src]) {

@@ -64,7 +64,7 @@ static home_slot_t dut_home[MAX_CLASSES][POOL_MAX];
 static int dut_asking[MAX_CLASSES];
 static uint64_t dut_ask_last[MAX_CLASSES];
 static uint64_t dut_reset_end;
-static uint64_t peer_reset_at[MAX_ADAPTERS];
+static uint64_t dut_peer_reset_at[MAX_ADAPTERS];
 
 static int lossless_class(int c) { return ((env.cfg.lossless >> c) & 1) && c < env.cfg.num_classes; }
 
@@ -450,7 +450,6 @@ void receive_permit(adapter_t *a, int src, const message_t *m) {
 /* Release what a restarted peer holds and owes */
 void permit_peer_reset(adapter_t *a, int peer) {
   if (!env.permit_on) return;
-  peer_reset_at[peer] = env.now;
   for (int c = 0; c < MAX_CLASSES; c++) {
     if (!lossless_class(c)) continue;
     if (a->id == env.permit_home) {
@@ -544,7 +543,7 @@ void dut_permit_out(int l, const header_t *h, const message_t *m) {
     if (!to_home) tb_error("link %d: device asks adapter %u for a permit, the home is %d", l, h->dst_adapter, env.permit_home);
     if (dut_asking[c]) {
       uint64_t since = env.now - dut_ask_last[c];
-      int home_reset = peer_reset_at[env.permit_home] > dut_ask_last[c];
+      int home_reset = dut_peer_reset_at[env.permit_home] >= dut_ask_last[c];
       if (since < ASK_PERIOD - LINK_MARGIN && !home_reset)
         tb_error("link %d: device repeats its ask of class %d after %llu cycles, before a whole period of %d", l, c,
                  (unsigned long long)since, ASK_PERIOD);
@@ -576,8 +575,9 @@ void dut_permit_out(int l, const header_t *h, const message_t *m) {
                                                                   permit_times.lease);
       if (!set_empty(owed) && env.now < lease_low)
         tb_error("link %d: device frees permit %u of class %d (packet %u) before every member reported it and before "
-                 "its lease ended",
-                 l, number, c, s->packet_seq);
+                 "its lease of %d ticks ended (given in cycle %llu, last cell seen in cycle %llu)",
+                 l, number, c, s->packet_seq, permit_times.lease, (unsigned long long)s->given,
+                 (unsigned long long)s->left_at);
       if (!set_empty(owed)) permit_tally.dut_expired++;
     }
     memset(s, 0, sizeof *s);
@@ -599,8 +599,8 @@ void dut_permit_out(int l, const header_t *h, const message_t *m) {
                l, (unsigned long long)(env.now - dut_reset_end), permit_times.home);
     if (p->out) {
       uint64_t end = device_end_low(p->given, permit_times.home);
-      if (peer_reset_at[p->holder] > p->given) {
-        uint64_t shortened = device_end_low(peer_reset_at[p->holder], permit_times.lease);
+      if (dut_peer_reset_at[p->holder] > p->given) {
+        uint64_t shortened = device_end_low(dut_peer_reset_at[p->holder], permit_times.lease);
         if (shortened < end) end = shortened;
       }
       if (env.now < end)
@@ -668,6 +668,13 @@ void dut_permit_in(const cell_t *cell, const message_t *m) {
   } else if (m->type == MSG_PERMIT_ASK) {
     if (env.permit_home != env.cfg.dut_id) permit_tally.dut_unmatched++;
   }
+}
+
+/* A new restart number of a peer at the device releases that peer as a member */
+void permit_dut_peer_reset(int peer) {
+  dut_peer_reset_at[peer] = env.now;
+  for (int c = 0; c < MAX_CLASSES; c++)
+    for (int k = 0; k < SOURCE_SLOTS; k++) dut_slots[c][k].members[peer / 32] &= ~(1u << (peer % 32));
 }
 
 /* Forget the device's permits at its reset */
