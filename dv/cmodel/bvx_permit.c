@@ -64,6 +64,9 @@ static home_slot_t dut_home[MAX_CLASSES][POOL_MAX];
 static int dut_asking[MAX_CLASSES];
 static uint64_t dut_ask_last[MAX_CLASSES];
 static uint64_t dut_reset_end;
+static int dut_early_valid[MAX_CLASSES];
+static unsigned dut_early_seq[MAX_CLASSES];
+static uint64_t dut_early_at[MAX_CLASSES];
 static uint64_t dut_peer_reset_at[MAX_ADAPTERS];
 
 static int lossless_class(int c) { return ((env.cfg.lossless >> c) & 1) && c < env.cfg.num_classes; }
@@ -508,6 +511,11 @@ void dut_permit_start(int l, const header_t *h) {
              l, h->seq, c, s->number, (unsigned long long)s->given);
   s->state = SLOT_BOUND;
   s->packet_seq = h->seq;
+  if (dut_early_valid[c] && dut_early_seq[c] == h->seq) {
+    s->left = 1;
+    s->left_at = dut_early_at[c];
+    dut_early_valid[c] = 0;
+  }
   memcpy(s->members, env.cfg.group[h->mc_group].adapters, sizeof s->members);
   for (int d = env.cfg.adapters; d < MAX_ADAPTERS; d++) s->members[d / 32] &= ~(1u << (d % 32));
   s->members[env.cfg.dut_id / 32] &= ~(1u << (env.cfg.dut_id % 32));
@@ -524,6 +532,11 @@ void dut_permit_last(int l, const header_t *h) {
     s->left_at = env.now;
     return;
   }
+
+  /* Keep a last cell that finished on its link before the first cell of its packet */
+  dut_early_valid[c] = 1;
+  dut_early_seq[c] = h->packet_seq;
+  dut_early_at[c] = env.now;
 }
 
 /* Check a permit message that the device sends */
@@ -681,6 +694,7 @@ void permit_dut_peer_reset(int peer) {
 void permit_dut_reset(void) {
   memset(dut_slots, 0, sizeof dut_slots);
   memset(dut_asking, 0, sizeof dut_asking);
+  memset(dut_early_valid, 0, sizeof dut_early_valid);
   memset(dut_home, 0, sizeof dut_home);
   memset(&permit_tally, 0, sizeof permit_tally);
   dut_reset_end = env.now + 1;

@@ -349,7 +349,9 @@ static void permit_reset_test(test_t *t, int home_is_dut) {
   t->reset_at = PERMIT_RESET_AT;
   t->dut_member = 0.0;
   t->traffic_cycles = PERMIT_RESET_AT + PERMIT_INIT_CYCLES + (RECOVER_LEASE + 16) * TICK;
-  t->drain_cycles = (RECOVER_HOME + 16) * TICK;
+
+  /* An ask that reaches the home before the home sees the reset is lost, and only its repeat brings a permit */
+  t->drain_cycles = ASK_REPEAT_LATEST + 10000;
   t->config = home_is_dut ? reset_home_config : reset_source_config;
   t->step = reset_events;
   t->read = permit_read;

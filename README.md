@@ -274,7 +274,7 @@ does not exist in this release.
 | loop_256_cell128_128 misses 400 Gb/s | 128 adapters with four 100G ports and eight classes, 256-byte packets and 128-byte cells reach 392.0 Gb/s at host receive and 392.7 Gb/s at host transmit (395.3 and 394.6 in the previous release; the extra issue stage of credit accounting and the first-beat admission came in between, and which one costs the difference was not measured). The limit is the rate at which the credit scheduler works through flow statuses and grants. Listed in dv/known_failures.txt. |
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | restart_multicast loses lossless multicast | New test: after the device's own reset in mid-traffic, lossless multicast packets that the device sends to its own group (source adapter 2 to its own lanes) are missing or overtaken, so this is a data-loss bug. It passed with seed 1 on the tree before this release's dispatcher, reorder and credit accounting changes were merged, and it fails with seed 2 also with credit accounting taken back to its earlier version, so the fault depends on timing. The cause has not been found. Listed in dv/known_failures.txt. |
-| Permit tests need the permit recovery RTL | The reference model follows the permit recovery rules (numbered permits with generations, unbound hold, send limit, leases, home lease and reset wait, release at peer reset, pool check). Against the RTL of this branch, which gives every permit with generation 0 and has none of the new registers, `mc_incast_127`, `mc_permit_pool_one`, `mc_permit_source` and the nine new `mc_permit_*` tests fail. They are listed in dv/known_failures.txt until the permit recovery RTL is merged. |
+| Permit tests need the permit recovery RTL | The reference model follows the permit recovery rules (numbered permits with generations, unbound hold, send limit, leases, home lease and reset wait, release at peer reset, pool check). Against the RTL of this branch, which gives every permit with generation 0 and has none of the new registers, `mc_incast_127`, `mc_permit_pool_one`, `mc_permit_source` and the nine new `mc_permit_*` tests fail. They are listed in dv/known_failures.txt until the permit recovery RTL is merged. On a copy of this branch merged with that RTL, all twelve passed with seed 1 (mc_permit_lost_free and mc_permit_lost_give each with one permit taken back, mc_permit_lost_done with one expired), mc_permit_lost_done, mc_permit_reset_source, mc_permit_source and mc_permit_self_group ran with the final model, and the other eight before its last two changes, which only widen the checks at the device links and lengthen the drain of the reset tests. |
 | Permit model limits | The peer models do not run the unreachable flush, so a peer source never clears a flushed member and a peer home never passes over a flushed source. A peer as the home is never reset, so its reset wait is not modelled. The send limit of a peer cuts its packet but no test stalls a peer that long. At the device links the model can bound a permit time only to the tick, so a free that reaches the device as home within one tick of the end of its home lease may count either as matched or as unmatched and taken back. In `model_device` runs the reset tests report packets of the device missing after its reset, which was not looked into, so they are run against the design only. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
