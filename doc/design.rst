@@ -1874,12 +1874,20 @@ Unit                Cells   Stage reached          Result
                                                    50 ps over both corners, 3.3 mW. Hold
                                                    repair after the clock tree stopped at
                                                    the buffer limit with -64 ps left.
-``bvx_hlt``         3,796   Placement, not ended   A first run stopped at pin placement,
-                                                   2,051 pins for a 146 um perimeter, before
-                                                   the pin spacing and utilization above.
+``bvx_hlt``         3,796   Detailed routing, not  After the clock tree: 4,629 cells
+                            ended                  (375 hold buffers), 559 um2, utilization
+                                                   35.4%, no macros, worst setup slack 878 ps
+                                                   and hold slack 0.03 ps over both corners,
+                                                   1.0 mW. The router was still running when
+                                                   this release was cut. A first run had
+                                                   stopped at pin placement (2,051 pins for
+                                                   a 146 um perimeter), before the pin
+                                                   spacing and utilization above.
 ``bvx_rst``         5,889   Synthesis, failed      The extracted netlist held ``$bwmux``
-                                                   cells that Verilog cannot express, which
-                                                   the extraction now maps. Not run again.
+                                                   cells that Verilog cannot express. The
+                                                   extraction now maps them and slang reads
+                                                   the result, but the flow was not run
+                                                   again.
 ``bvx_mcp``         26,318  Not run
 ``bvx_mc_pause``    276     Not run
 ==================  ======  =====================  ==========================================

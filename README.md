@@ -272,9 +272,11 @@ No unit has been laid out through routing yet, so the layout figures are not in.
 reached the clock tree (after detailed placement 9,717 cells, 1,234 um2, 31.6% utilization,
 worst setup slack 530 ps and hold slack 50 ps over both corners), where hold repair of its
 input-to-flop paths stopped at the buffer limit, because the minimum input delay of the
-constraints leaves out the clock insertion delay of the neighboring unit. bvx_hlt was in
-placement when this release was cut, and bvx_rst stopped in synthesis on an extraction fault
-that is now fixed but not run again. doc/design.rst (Layout) has the details.
+constraints leaves out the clock insertion delay of the neighboring unit. bvx_hlt passed the
+clock tree (4,629 cells, 559 um2, 35.4% utilization, worst setup slack 878 ps and hold slack
+0.03 ps over both corners) and was in detailed routing when this release was cut, and
+bvx_rst stopped in synthesis on an extraction fault that is now fixed but not run again.
+doc/design.rst (Layout) has the details.
 
 ## Known issues
 
