@@ -4,6 +4,7 @@ module bvx_ram_1r1w_checker #(
   parameter int unsigned DEPTH = 1024,
   parameter int unsigned WIDTH = 32,
   parameter int unsigned READ_LATENCY = 1,
+  parameter bit PIN_FLOPS = 1'b0,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input logic              clk,
@@ -18,8 +19,11 @@ module bvx_ram_1r1w_checker #(
 
   logic [       WIDTH-1:0] shadow     [DEPTH];
   logic                    written    [DEPTH];
-  logic [READ_LATENCY:0]   check_valid;
-  logic [       WIDTH-1:0] check_data [READ_LATENCY+1];
+  // Count the pin flops, which delay every read by one cycle
+  localparam int unsigned LATENCY = READ_LATENCY + 32'(PIN_FLOPS);
+
+  logic [LATENCY:0]        check_valid;
+  logic [       WIDTH-1:0] check_data [LATENCY+1];
 
   // Keep the last value written to every entry
   always_ff @(posedge clk) begin
@@ -36,7 +40,7 @@ module bvx_ram_1r1w_checker #(
 
   assign check_valid[0] = read && written[read_address];
 
-  for (genvar stage = 1; stage <= READ_LATENCY; stage++) begin : g_stage
+  for (genvar stage = 1; stage <= LATENCY; stage++) begin : g_stage
     always_ff @(posedge clk) begin
       if (!rst_n) check_valid[stage] <= 1'b0;
       else check_valid[stage] <= check_valid[stage-1];
@@ -48,14 +52,15 @@ module bvx_ram_1r1w_checker #(
   // A read returns the last value written before it, also when a write meets it
   a_read_last_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_valid[READ_LATENCY] |-> read_data == check_data[READ_LATENCY]);
+      check_valid[LATENCY] |-> read_data == check_data[LATENCY]);
 
 endmodule
 
 bind bvx_ram_1r1w bvx_ram_1r1w_checker #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH),
-    .READ_LATENCY(READ_LATENCY)
+    .READ_LATENCY(READ_LATENCY),
+    .PIN_FLOPS(PIN_FLOPS)
 ) u_ram_1r1w_checker (
     .clk(clk),
     .rst_n(rst_n),
