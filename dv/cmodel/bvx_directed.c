@@ -365,6 +365,7 @@ static int stats_finish(test_t *t) {
   failed |= expect_count("DSP_MC_DROPS", g[CNT_DSP_MC_DROPS], env_verdicts(VERDICT_MC_HOLD));
 
   /* Check messages both ways */
+  dut_messages_settle(UINT64_MAX);
   failed |= expect_count("VCA_GRANTS", g[CNT_VCA_GRANTS], y->rx_grants);
   failed |= expect_range("VCA_GRANTS_STALE", g[CNT_VCA_GRANTS_STALE], y->rx_grants_stale,
                          y->rx_grants_stale + y->rx_grants_tied);

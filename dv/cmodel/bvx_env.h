@@ -576,6 +576,7 @@ void group_write(int group, const uint32_t *adapters, const uint8_t *lanes);
 
 /* Device links */
 void dut_links_reset(void);
+void dut_messages_settle(uint64_t until);
 void dut_restart_enable(int on);
 void ero_settle(void);
 void ero_reset(void);

@@ -277,8 +277,24 @@ void rebase_skips(uint64_t *low, uint64_t *high) {
     }
 }
 
+/* Grant and flow-status messages between the link message stores and the merge */
+enum { OFFER_DELAY = 3, OFFER_SLOTS = MAX_LINKS * 16 };
+
+typedef struct {
+  uint64_t offer;
+  int link;
+  unsigned src;
+  message_t message;
+} offer_t;
+
+static offer_t offers[OFFER_SLOTS];
+static int offer_count;
+static uint64_t link_offer_next[MAX_LINKS];
+
 /* Device link state */
 void dut_links_reset(void) {
+  offer_count = 0;
+  memset(link_offer_next, 0, sizeof link_offer_next);
   for (int l = 0; l < NUM_LINKS; l++) {
     dut_link_t *link = &env.link[l];
     link->tx_count = 0;
@@ -721,6 +737,68 @@ void dut_restart_enable(int on) {
   late_restart_count = 0;
 }
 
+/* Take a slot in the message store of link l and return the cycle it is offered to the merge */
+static uint64_t store_message(int l) {
+  uint64_t offer = env.now + OFFER_DELAY;
+  if (link_offer_next[l] > offer) offer = link_offer_next[l];
+  link_offer_next[l] = offer + 1;
+  return offer;
+}
+
+/* Apply one grant or flow status to the device tallies in the cycle its link offers it */
+static void apply_offer(const offer_t *o) {
+  port_tally_t *t = &env.tally;
+  const message_t *m = &o->message;
+  int advanced = 0;
+  if (m->type == MSG_GRANT) {
+    int flow = (int)(m->port & (NUM_PORTS - 1)) * MAX_CLASSES + (int)(m->tclass & 7);
+    uint32_t *g = env.dut_granted[flow];
+    if (env.dut_grant_time[flow] == o->offer && env.dut_grant_link[flow] != o->link) t->rx_grants_tied++;
+    env.dut_grant_time[flow] = o->offer;
+    env.dut_grant_link[flow] = (uint8_t)o->link;
+    for (int k = 0; k < 2; k++)
+      if (total_ahead(m->total[k], g[k])) {
+        g[k] = m->total[k];
+        advanced = 1;
+      }
+    t->rx_grants++;
+    if (!advanced) t->rx_grants_stale++;
+    return;
+  }
+  int lane = (int)(m->reserved & 7);
+  int flow = (int)((o->src * NUM_LANES + (unsigned)lane) * MAX_CLASSES + (m->tclass & 7));
+  uint32_t *f = env.dut_flow_totals[flow];
+  if (env.dut_status_time[flow] == o->offer && env.dut_status_link[flow] != o->link) t->rx_status_tied++;
+  env.dut_status_time[flow] = o->offer;
+  env.dut_status_link[flow] = (uint8_t)o->link;
+  for (int k = 0; k < 4; k++)
+    if (total_ahead(m->total[k], f[k])) {
+      f[k] = m->total[k];
+      advanced = 1;
+    }
+  t->rx_status++;
+  if (!advanced) t->rx_status_stale++;
+}
+
+/* Apply every message offered up to cycle until, in offer order */
+void dut_messages_settle(uint64_t until) {
+  int n = 0;
+  while (n < offer_count && offers[n].offer <= until) apply_offer(&offers[n++]);
+  if (!n) return;
+  offer_count -= n;
+  memmove(offers, offers + n, (size_t)offer_count * sizeof(offer_t));
+}
+
+/* Keep the waiting messages sorted by offer cycle, arrival order within one cycle */
+static void queue_offer(uint64_t offer, int l, unsigned src, const message_t *m) {
+  if (offer_count == OFFER_SLOTS) dut_messages_settle(offers[0].offer);
+  int i = offer_count;
+  while (i > 0 && offers[i - 1].offer > offer) i--;
+  memmove(offers + i + 1, offers + i, (size_t)(offer_count - i) * sizeof(offer_t));
+  offers[i] = (offer_t){.offer = offer, .link = l, .src = src, .message = *m};
+  offer_count++;
+}
+
 /* Note what the device takes from one good cell, as its counters should */
 static void tally_received(const cell_t *c, int l) {
   port_tally_t *t = &env.tally;
@@ -738,10 +816,12 @@ static void tally_received(const cell_t *c, int l) {
     for (int b = 0; b < c->beats; b++) {
       message_t m;
       message_unpack(bytes_to_beat(c->payload + 16 * b), &m);
-      if (m.type == MSG_RESTART)
+      if (m.type == MSG_RESTART) {
+        store_message(l);
         dut_restart_message(c, &m);
-      else
+      } else {
         t->epoch_messages[l]++;
+      }
     }
     return;
   }
@@ -764,40 +844,16 @@ static void tally_received(const cell_t *c, int l) {
   if (c->h.type != CELL_CONTROL || c->h.dst_adapter != (unsigned)env.cfg.dut_id) return;
   for (int b = 0; b < c->beats; b++) {
     message_t m;
-    int advanced = 0;
     message_unpack(bytes_to_beat(c->payload + 16 * b), &m);
-    if (m.type == MSG_GRANT) {
-      int flow = (int)(m.port & (NUM_PORTS - 1)) * MAX_CLASSES + (int)(m.tclass & 7);
-      uint32_t *g = env.dut_granted[flow];
-      if (env.dut_grant_time[flow] == env.now && env.dut_grant_link[flow] != l) t->rx_grants_tied++;
-      env.dut_grant_time[flow] = env.now;
-      env.dut_grant_link[flow] = l;
-      for (int k = 0; k < 2; k++)
-        if (total_ahead(m.total[k], g[k])) {
-          g[k] = m.total[k];
-          advanced = 1;
-        }
-      t->rx_grants++;
-      if (!advanced) t->rx_grants_stale++;
-    } else if (m.type == MSG_STATUS) {
-      int lane = (int)(m.reserved & 7);
-      int flow = (int)((c->h.src_adapter * NUM_LANES + (unsigned)lane) * MAX_CLASSES + (m.tclass & 7));
-      uint32_t *f = env.dut_flow_totals[flow];
-      if (env.dut_status_time[flow] == env.now && env.dut_status_link[flow] != l) t->rx_status_tied++;
-      env.dut_status_time[flow] = env.now;
-      env.dut_status_link[flow] = l;
-      for (int k = 0; k < 4; k++)
-        if (total_ahead(m.total[k], f[k])) {
-          f[k] = m.total[k];
-          advanced = 1;
-        }
-      t->rx_status++;
-      if (!advanced) t->rx_status_stale++;
+    if (m.type == MSG_MC_PAUSE) continue;
+    uint64_t offer = store_message(l);
+    if (m.type == MSG_GRANT || m.type == MSG_STATUS) {
+      queue_offer(offer, l, c->h.src_adapter, &m);
     } else if (m.type == MSG_RESTART) {
       dut_restart_message(c, &m);
     } else if (env.permit_on && m.type >= MSG_PERMIT_ASK && m.type <= MSG_PERMIT_FREE) {
       dut_permit_in(c, &m);
-    } else if (m.type != MSG_MC_PAUSE) {
+    } else {
       t->rx_unhandled++;
     }
   }
@@ -813,6 +869,7 @@ void inject_to_dut(int l, cell_t *c) {
 /* Produce the beat that link l delivers to the device this cycle */
 int dut_link_rx_beat(int l, beat_t *beat) {
   dut_link_t *link = &env.link[l];
+  if (l == 0) dut_messages_settle(env.now);
   if (!link->lock) {
     if (link->rx_pos > 0 && link->rx_pos < link->rx_count) {
       header_t h;

@@ -363,12 +363,12 @@ yet predict the drops they cause.
 
 | Issue | Reason |
 |---|---|
-| stats_readback regressed | With seed 1 the counter check fails on VCA_GRANTS_STALE, which reads 88 against the model's 86 to 86, since the credit scheduler queues its arrivals and registers its flow-table operation. Seeds 2 and 3 pass, and in the failing run the credit scheduler never held back a flow status. The counter belongs to credit accounting, so the change only moves message timing. The extra stale grants are most likely grants of one queue that reach credit accounting from two links in the opposite order to their arrival, which the model allows only within one cycle, but this has not been confirmed. Listed in dv/known_failures.txt. |
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | restart_multicast loses lossless multicast | New test: after the device's own reset in mid-traffic, lossless multicast packets that the device sends to its own group (source adapter 2 to its own lanes) are missing or overtaken, so this is a data-loss bug. It passed with seed 1 on the tree before this release's dispatcher, reorder and credit accounting changes were merged, and it fails with seed 2 also with credit accounting taken back to its earlier version, so the fault depends on timing. The cause has not been found. Listed in dv/known_failures.txt. |
 | Lossless multicast permit limits | The recovery rules are safe only with the permit times set as doc/protocol.rst (Permit times) requires, which the hardware does not check. A packet stalled for longer than its unbound hold and send limit is cut, which drops a lossless packet (counted in `MCP_CUTS`). The permit unit sees peer resets through the dispatcher's request, so a peer reset that reaches the dispatcher late, after `RESTART_LIMIT`, releases nothing early, and the leases recover those permits. A stray `GIVE` that finds both slots and the spare register of its class taken is dropped, and the home lease recovers it. The recovery rules (leases, take-back, send limit, release at peer reset and flush, reset wait) are tested in the permit unit's testbench only. The reference model follows the permit number and generation of `GIVE` and `FREE` but none of the recovery rules, and its peers never repeat an ask. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
+| Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, and stats_readback gave the same log with stack variables filled with zeros and with a pattern. stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
 | random_config seed 7 loses a lossless packet | With 47 adapters, 256-byte cells, 1,024-byte credits, five classes and planes 1, 2, 3, 6 and 7 active (dv/tests/cases/random_config.7.txt), the bound assertions `a_held_busy` and `a_result_head` of the credit scheduler fire about 6,750 cycles into traffic, and a lossless unicast packet from adapter 19 to the device is never delivered. No loss and no link fault were drawn, so the specification allows no drop here. The cause has not been found. Listed in dv/known_failures.txt as random_config.7. |
 | loop_one_beat misses 1 packet per cycle in steady state | With the 2 us credit loop, 64-byte packets reach 1.0000 packets per cycle at host receive and 0.9936 at host transmit with seed 1, against 0.9999. It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
