@@ -1713,9 +1713,10 @@ Requests that meet
      - The balance is kept for the next packet of that VOQ, which can use it once a
        grant message echoes that packet. A balance still unused after the aging time of
        ``VCA_TIMERS`` is given up and reported as aged.
-   * - Two messages for one flow in one cycle, on two links
+   * - Two messages for one flow that two links offer to the message merge in one cycle
      - They are applied one after the other in a free order. Since each carries running
-       totals, the result is the same in every order.
+       totals, the state is the same in every order, but the stale count can depend on
+       the order.
    * - Cells of one source on several links in one cycle
      - Admitted in a free order and restored to sequence order by reorder.
    * - ``FREE`` of a permit and the end of its home lease in one cycle
