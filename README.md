@@ -450,9 +450,10 @@ yet predict the drops they cause.
 | Issue | Reason |
 |---|---|
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
-| Lossless multicast permit limits | The recovery rules are safe only with the permit times set as doc/protocol.rst (Permit times) requires, which the hardware does not check. A packet stalled for longer than its unbound hold and send limit is cut, which drops a lossless packet (counted in `MCP_CUTS`). The permit unit sees peer resets through the dispatcher's request, so a peer reset that reaches the dispatcher late, after `RESTART_LIMIT`, releases nothing early, and the leases recover those permits. A stray `GIVE` that finds both slots and the spare register of its class taken is dropped, and the home lease recovers it. The recovery rules (leases, take-back, send limit, release at peer reset and flush, reset wait) are tested in the permit unit's testbench only. The reference model follows the permit number and generation of `GIVE` and `FREE` but none of the recovery rules, and its peers never repeat an ask. |
+| Lossless multicast permit limits | The recovery rules are safe only with the permit times set as doc/protocol.rst (Permit times) requires, which the hardware does not check. A packet stalled for longer than its unbound hold and send limit is cut, which drops a lossless packet (counted in `MCP_CUTS`). The permit unit sees peer resets through the dispatcher's request, so a peer reset that reaches the dispatcher late, after `RESTART_LIMIT`, releases nothing early, and the leases recover those permits. A stray `GIVE` that finds both slots and the spare register of its class taken is dropped, and the home lease recovers it. |
 | Formal proofs not written | The balance bound of bvx_vca across wrap of the 24-bit totals and the release order of bvx_ero have no proof. The allocator proofs run at reduced sizes (1,024 and 512 slots), and the RAM proofs at the sizes given under Measured results. |
 | Permit model limits | The peer models do not run the unreachable flush, so a peer source never clears a flushed member and a peer home never passes over a flushed source. A peer as the home is never reset, so its reset wait is not modelled. The send limit of a peer cuts its packet but no test stalls a peer that long. At the device links the model can bound a permit time only to the tick, so a free that reaches the device as home within one tick of the end of its home lease may count either as matched or as unmatched and taken back. In `model_device` runs the reset tests report packets of the device missing after its reset, which was not looked into, so they are run against the design only. |
+| Unicast waits behind held multicast after a reset | The sprayer holds a multicast cell until every active adapter of its group is open, the device included, and the unicast cells behind it in the dispatcher wait too. A probe of restart_multicast showed almost no unicast leaving the device after its own reset until the peers had answered its restart. No packet is lost, but unicast to open peers should not wait for multicast. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
@@ -466,4 +467,4 @@ yet predict the drops they cause.
 | Layout not complete | `make pnr` exists for units of the reduced configuration, but no unit has been routed. bvx_msg_merge fails hold repair after the clock tree, because the minimum input delay of syn/constraints.sdc (40 ps) leaves out the clock insertion delay of the neighboring unit. The larger units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the requirement's layout sign-off were not run. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. m41 (ibm), m61 (lnk) and m71 (rst) are test gaps with no test yet that tells them from the product. Rows m42 to m51 of bvx_ibm and bvx_vca have not been run. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s in the previous measurement, more than twice the ten-minute aim, and it was not measured again in this release. It now also runs `make formal` and the 60 new mutant rows, which add about 4,000 s of row time at the per-unit times of the previous run (about 17 minutes at four rows at a time on eight cores), so the mutant step will end well after the top-level tests. |
-| Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
+| Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
