@@ -751,7 +751,10 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
     if (env.run_cycle == INIT_CYCLES) tb_note("host receive took a beat in cycle %d after reset", INIT_CYCLES);
     host_rx_accepted();
     env.hrx_valid = 0;
-  } else if (env.hrx_valid && env.run_cycle == INIT_CYCLES && env.phase == PH_INIT) {
+  } else if (env.hrx_valid && rst_sampled && env.phase == PH_TRAFFIC) {
+    env.hrx_refused++;
+  }
+  if (env.hrx_valid && !hrx_tready && env.run_cycle == INIT_CYCLES && env.phase == PH_INIT) {
     tb_error("host receive refused a beat in cycle %d, the first cycle after initialization", INIT_CYCLES);
   }
   if (htx_tvalid && !env.htx_ready && rst_sampled) {

@@ -29,6 +29,7 @@ typedef struct packet {
   int group;
   int optional;
   int extra_ok;
+  int lossy;
   int lossy_counted;
   struct packet *master;
   struct packet **copies;
@@ -187,6 +188,7 @@ typedef struct {
   int in_xoff[MAX_ADAPTERS][2];
   unsigned reach[4];
   uint64_t next_reach;
+  int hold_xoff;
 } plane_t;
 
 /* Device link as seen by the testbench */
@@ -402,9 +404,11 @@ typedef struct {
   int first_low[MAX_ADAPTERS];
   int first_high[MAX_ADAPTERS];
   unsigned quiet_lanes;
+  unsigned quiet_classes;
   uint64_t lane_delivered[NUM_LANES];
   uint64_t lane_received[NUM_LANES];
   uint64_t hrx_packets_accepted;
+  uint64_t hrx_refused;
   uint64_t last_progress;
   int apb_outstanding;
   uint32_t counter_snapshot[NUM_COUNTERS];
@@ -414,6 +418,7 @@ typedef struct {
   group_t group_before[MAX_GROUPS];
   mc_capture_t capture[MAX_ADAPTERS][CAPTURE_ENTRIES];
   uint64_t cell_bytes[2];
+  uint64_t class_cell_bytes[2][MAX_CLASSES];
   uint64_t window_cell_bytes[2];
   uint64_t mc_delivered[2];
   uint64_t dut_cells_to[MAX_ADAPTERS];
@@ -499,6 +504,7 @@ uint64_t sb_lost_lossy_from_dut(void);
 int sb_pending(void);
 int sb_pending_from_peers(void);
 int sb_pending_lanes(unsigned lanes);
+int sb_pending_where(int (*match)(const packet_t *p));
 int sb_final_check(void);
 uint64_t sb_dropped(int verdict);
 
@@ -633,6 +639,8 @@ test_t *test_find(const char *name);
 void test_list(void);
 test_t *permit_test_find(const char *name);
 void permit_test_list(void);
+test_t *config_test_find(const char *name);
+void config_test_list(void);
 double gbps(uint64_t bytes, uint64_t cycles);
 
 #endif

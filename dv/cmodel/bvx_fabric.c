@@ -233,6 +233,7 @@ static void plane_switch(int p) {
       }
       if (in->count >= IN_XOFF) plane->in_xoff[a][s] = 1;
       if (in->count <= IN_XON) plane->in_xoff[a][s] = 0;
+      if (plane->hold_xoff && a == env.cfg.dut_id) plane->in_xoff[a][s] = 1;
     }
   }
 }
@@ -442,6 +443,7 @@ static void dut_cell_done(int l) {
   if (h.type == CELL_MULTICAST) {
     link->data_out++;
     env.cell_bytes[1] += h.length;
+    env.class_cell_bytes[1][h.tclass & (MAX_CLASSES - 1)] += h.length;
     const group_t *g = &env.cfg.group[h.mc_group];
     if (group_empty(g) && !(env.group_changed[h.mc_group] && !group_empty(&env.group_before[h.mc_group])))
       tb_error("link %d: multicast cell for group %u, which has no member", l, h.mc_group);
@@ -458,6 +460,7 @@ static void dut_cell_done(int l) {
   } else if (h.type == CELL_UNICAST) {
     link->data_out++;
     env.cell_bytes[0] += h.length;
+    env.class_cell_bytes[0][h.tclass & (MAX_CLASSES - 1)] += h.length;
     env.dut_cells_to[h.dst_adapter & (MAX_ADAPTERS - 1)]++;
     port_entry_t *e = &env.cfg.port_map[h.dst_port];
     if (!e->valid || e->adapter != (int)h.dst_adapter || e->lane != (int)h.dst_lane)

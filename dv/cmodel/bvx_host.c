@@ -77,9 +77,12 @@ static int invalid_port(void) {
 
 static int random_group(void) { return env.group_list[rng_below(&env.rng, (uint32_t)env.group_count)]; }
 
+/* Draw a class, skipping the classes that a test has stopped */
 static int traffic_class(void) {
   int classes = env.test->traffic_classes ? env.test->traffic_classes : env.cfg.num_classes;
-  return (int)rng_below(&env.rng, (uint32_t)classes);
+  int tclass = (int)rng_below(&env.rng, (uint32_t)classes);
+  for (int k = 0; k < classes && ((env.quiet_classes >> tclass) & 1); k++) tclass = (tclass + 1) % classes;
+  return tclass;
 }
 
 /* Make one host packet for the device, good or with one fault */

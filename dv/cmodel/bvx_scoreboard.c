@@ -62,6 +62,9 @@ static sb_flow_t *flow_get(int key) {
 
 static int lossless(int tclass) { return (env.cfg.lossless >> tclass) & 1; }
 
+/* A packet keeps the class setting that held when it was offered, so LOSSLESS can change under traffic */
+static int packet_lossless(const packet_t *p) { return !p->lossy; }
+
 /* Count a lossy packet of the device lost, once for all copies of a multicast packet */
 static void lost_lossy(packet_t *q) {
   if (!q->master) {
@@ -150,6 +153,7 @@ void sb_offer(packet_t *p) {
   }
   f->list[f->count++] = p->index;
   p->flow = key;
+  p->lossy = !lossless(p->tclass);
   p->state = PKT_PENDING;
   pending_count++;
   if (p->src_adapter != env.cfg.dut_id) pending_from_peers++;
@@ -328,11 +332,11 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
       } else if (env.test->link_faults) {
         deferred[q->src_adapter == env.cfg.dut_id ? 0 : 1]++;
         settle(q, PKT_LOST);
-      } else if (!lossless(q->tclass) && q->src_adapter == env.cfg.dut_id) {
+      } else if (!packet_lossless(q) && q->src_adapter == env.cfg.dut_id) {
         settle(q, PKT_LOST);
         lost_lossy(q);
       } else {
-        violation(lossless(q->tclass) ? FLAG_LOSSLESS : FLAG_ORDER, "packet missing or overtaken in its flow", q, NULL);
+        violation(packet_lossless(q) ? FLAG_LOSSLESS : FLAG_ORDER, "packet missing or overtaken in its flow", q, NULL);
         settle(q, PKT_LOST);
       }
     }
@@ -419,6 +423,16 @@ int sb_pending_lanes(unsigned lanes) {
   return n;
 }
 
+/* Count pending packets that a test picks */
+int sb_pending_where(int (*match)(const packet_t *p)) {
+  int n = 0;
+  for (int i = 0; i < packet_count; i++) {
+    packet_t *p = packets[i];
+    if (p->state == PKT_PENDING && p->flow >= 0 && match(p)) n++;
+  }
+  return n;
+}
+
 /* Report every packet that neither arrived nor may be missing */
 int sb_final_check(void) {
   int missing = 0;
@@ -430,7 +444,7 @@ int sb_final_check(void) {
       settle(p, PKT_LOST);
       continue;
     }
-    if (!lossless(p->tclass) && p->src_adapter == env.cfg.dut_id) {
+    if (!packet_lossless(p) && p->src_adapter == env.cfg.dut_id) {
       settle(p, PKT_LOST);
       lost_lossy(p);
       continue;
