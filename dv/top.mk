@@ -107,7 +107,14 @@ TOP_TESTS := \
   restart_multicast \
   restart_peer_alone \
   restart_stale_cell \
-  unreachable_flush
+  unreachable_flush \
+  cfg_link_return \
+  cfg_plane_cancel \
+  cfg_port_rate \
+  cfg_sched_weights \
+  cfg_mc_group_drained \
+  cfg_port_map_move \
+  cfg_lossless_class
 
 # Start the longest tests first, so that the run does not end waiting for one of them
 TOP_FIRST := \

@@ -1870,6 +1870,7 @@ test_t *test_find(const char *name) {
   for (size_t i = 0; i < sizeof tests / sizeof tests[0]; i++)
     if (!strcmp(tests[i].name, name)) t = &tests[i];
   if (!t) t = permit_test_find(name);
+  if (!t) t = config_test_find(name);
   if (!t) return NULL;
   void (*setup)(test_t *) = t->setup;
   defaults(t);
@@ -1889,4 +1890,5 @@ test_t *test_find(const char *name) {
 void test_list(void) {
   for (size_t i = 0; i < sizeof tests / sizeof tests[0]; i++) printf("  %s\n", tests[i].name);
   permit_test_list();
+  config_test_list();
 }
