@@ -188,7 +188,6 @@ typedef struct {
   int in_xoff[MAX_ADAPTERS][2];
   unsigned reach[4];
   uint64_t next_reach;
-  int hold_xoff;
 } plane_t;
 
 /* Device link as seen by the testbench */

@@ -233,7 +233,6 @@ static void plane_switch(int p) {
       }
       if (in->count >= IN_XOFF) plane->in_xoff[a][s] = 1;
       if (in->count <= IN_XON) plane->in_xoff[a][s] = 0;
-      if (plane->hold_xoff && a == env.cfg.dut_id) plane->in_xoff[a][s] = 1;
     }
   }
 }

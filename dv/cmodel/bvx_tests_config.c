@@ -29,14 +29,34 @@ static double field_gbps(unsigned field) { return field_bytes(field) * 8.0 * 0.5
 static unsigned lane_rate[NUM_LANES];
 
 static void write_port_rates(void) {
-  for (unsigned r = 0; r < NUM_LANES / 2; r++)
-    apb_write(REG_ECS_PORT_RATE + 4u * r,
-              (lane_rate[2 * r] & RATE_FIELD_MASK) | ((lane_rate[2 * r + 1] & RATE_FIELD_MASK) << 16));
+  for (unsigned r = 0; r < NUM_LANES / 2; r++) {
+    uint32_t word = (lane_rate[2 * r] & RATE_FIELD_MASK) | ((lane_rate[2 * r + 1] & RATE_FIELD_MASK) << 16);
+    apb_write(REG_ECS_PORT_RATE + 4u * r, word);
+    apb_read(REG_ECS_PORT_RATE + 4u * r, word, 0x0fff0fffu, "ECS_PORT_RATE");
+  }
 }
 
 static uint64_t htx_lane_bytes(int lane) {
   uint64_t bytes = 0;
   for (int c = 0; c < MAX_CLASSES; c++) bytes += env.host_stats[1][lane * MAX_CLASSES + c][1];
+  return bytes;
+}
+
+/* Credit that the device has granted to the peers' queues of one of its ports, as the peers took it */
+static void granted_totals(int lane, uint32_t *totals) {
+  int port = global_port(env.cfg.dut_id, lane);
+  for (int a = 0; a < MAX_ADAPTERS; a++)
+    for (int c = 0; c < MAX_CLASSES; c++) {
+      voq_t *v = port >= 0 && env.peer[a] && a != env.cfg.dut_id ? env.peer[a]->voq[port * MAX_CLASSES + c] : NULL;
+      totals[a * MAX_CLASSES + c] = v ? v->granted_bytes : 0;
+    }
+}
+
+static uint64_t granted_since(int lane, const uint32_t *start) {
+  static uint32_t now[MAX_ADAPTERS * MAX_CLASSES];
+  uint64_t bytes = 0;
+  granted_totals(lane, now);
+  for (int k = 0; k < MAX_ADAPTERS * MAX_CLASSES; k++) bytes += total_sub(now[k], start[k]);
   return bytes;
 }
 
@@ -49,6 +69,8 @@ typedef struct {
   uint64_t start;
   uint64_t cycles;
   uint64_t bytes[NUM_LANES];
+  uint64_t granted[NUM_LANES];
+  uint32_t granted_start[NUM_LANES][MAX_ADAPTERS * MAX_CLASSES];
   unsigned rate[NUM_LANES];
   uint64_t refused;
   uint64_t pause;
@@ -64,6 +86,7 @@ static void window_open(rate_window_t *w, const char *name, unsigned lanes) {
   for (int lane = 0; lane < NUM_LANES; lane++) {
     w->bytes[lane] = htx_lane_bytes(lane);
     w->rate[lane] = lane_rate[lane];
+    if ((lanes >> lane) & 1) granted_totals(lane, w->granted_start[lane]);
   }
   tb_note("window %s opens on the ports at lanes %02x", name, lanes);
 }
@@ -71,7 +94,10 @@ static void window_open(rate_window_t *w, const char *name, unsigned lanes) {
 static void window_close(rate_window_t *w) {
   w->cycles = env.now - w->start;
   w->refused = env.hrx_refused - w->refused;
-  for (int lane = 0; lane < NUM_LANES; lane++) w->bytes[lane] = htx_lane_bytes(lane) - w->bytes[lane];
+  for (int lane = 0; lane < NUM_LANES; lane++) {
+    w->bytes[lane] = htx_lane_bytes(lane) - w->bytes[lane];
+    if ((w->lanes >> lane) & 1) w->granted[lane] = granted_since(lane, w->granted_start[lane]);
+  }
   w->open = 0;
   w->closed = 1;
   tb_note("window %s closes after %llu cycles", w->name, (unsigned long long)w->cycles);
@@ -108,6 +134,8 @@ static int window_check(const rate_window_t *w, const test_t *t) {
            "(rate field %u), error %.1f%% (%.0f bytes), over %llu cycles: %s\n",
            t->name, w->name, lane, gbps(w->bytes[lane], w->cycles), field_gbps(w->rate[lane]), w->rate[lane],
            100.0 * error / expect, error, (unsigned long long)w->cycles, ok ? "met" : "missed");
+    tb_note("window %s: the device granted %.2f Gb/s of credit to the peers for the port at lane %d", w->name,
+            gbps(w->granted[lane], w->cycles), lane);
     if (!ok) {
       tb_error("window %s: the port at lane %d delivered %.0f bytes, %.0f expected within %.0f", w->name, lane, seen,
                expect, error);
@@ -124,7 +152,8 @@ static int window_check(const rate_window_t *w, const test_t *t) {
   return failed;
 }
 
-/* Four 100G device ports fed by four peers above their shaped rate */
+/* Four 100G device ports fed by four peers above their shaped rate. Packets keep one size, because the
+   shaping bound holds only for flows whose packet sizes do not change abruptly */
 static void shaped_fabric(test_t *t) {
   t->adapters = 5;
   t->cell_size = 256;
@@ -134,8 +163,8 @@ static void shaped_fabric(test_t *t) {
   t->breakout = 0x07;
   t->peer_breakout = 0x07;
   t->ports_per_peer = 4;
-  t->min_size = 256;
-  t->max_size = 1500;
+  t->min_size = 1000;
+  t->max_size = 1000;
   t->host_load = 0.6;
   t->peer_load = 1.1;
   t->loopback = 0.0;
@@ -356,7 +385,7 @@ static void cfg_link_return(test_t *t) {
   t->finish = link_return_finish;
 }
 
-/* A plane removal whose drain the plane holds, cancelled before the drain ends, then a full removal */
+/* A plane removal whose drain the PCS holds with ready low, cancelled before the drain ends, then a full removal */
 enum { PLANE_UNDER_TEST = 3, HOLD_BEFORE_REMOVAL = 400, DRAINING_POLLS = 4 };
 
 static struct {
@@ -380,7 +409,7 @@ static void plane_cancel_events(test_t *t) {
   if (cycle < 0) return;
   window_watch(&plane_window);
   if (pc.state == 9) {
-    env.plane[p].hold_xoff = 0;
+    for (int s = 0; s < 2; s++) env.link[2 * p + s].ready_prob = t->link_ready;
     end_traffic(t, cycle);
     return;
   }
@@ -388,14 +417,14 @@ static void plane_cancel_events(test_t *t) {
     case 0:
       if (cycle < SETTLE) return;
       window_open(&plane_window, "plane", 0x55);
-      tb_note("plane %d holds xoff toward the device on links %d and %d", p, 2 * p, 2 * p + 1);
-      env.plane[p].hold_xoff = 1;
+      tb_note("the PCS of links %d and %d of plane %d holds ready low", 2 * p, 2 * p + 1, p);
+      for (int s = 0; s < 2; s++) env.link[2 * p + s].ready_prob = 0.0;
       pc.mark = env.now;
       pc.state = 1;
       return;
     case 1:
       if (env.now < pc.mark + HOLD_BEFORE_REMOVAL || !apb_idle()) return;
-      tb_note("software removes plane %d while the plane holds its links", p);
+      tb_note("software removes plane %d while its links cannot send", p);
       apb_write(REG_LINK_ENABLE, link_enable_word(ALL_LINKS, others));
       pc.mark = env.now;
       poll_restart();
@@ -404,8 +433,8 @@ static void plane_cancel_events(test_t *t) {
     case 2:
       if (!poll_status()) return;
       if ((poll.value & drained_bits) || (poll.value & plane_links)) {
-        tb_error("LINK_STATUS %08x while plane %d is removed and held by xoff, expected links %d and %d draining "
-                 "(in service and drained both clear)",
+        tb_error("LINK_STATUS %08x while plane %d is removed and its links cannot send, expected links %d and %d "
+                 "draining (in service and drained both clear)",
                  poll.value, p, 2 * p, 2 * p + 1);
         pc.state = 9;
         return;
@@ -435,7 +464,7 @@ static void plane_cancel_events(test_t *t) {
       if (poll.sampled > pc.cancelled + RETURN_MARGIN)
         tb_error("links of plane %d took %llu cycles to show in service after a cancelled drain, more than %d",
                  p, (unsigned long long)(poll.sampled - pc.cancelled), RETURN_MARGIN);
-      env.plane[p].hold_xoff = 0;
+      for (int s = 0; s < 2; s++) env.link[2 * p + s].ready_prob = t->link_ready;
       pc.mark = env.now;
       pc.state = 4;
       return;
