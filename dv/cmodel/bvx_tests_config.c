@@ -17,7 +17,9 @@ enum {
   RETURN_MARGIN = 64,
   POLL_SLACK = 8,
   DRAIN_LIMIT = 6000,
-  SETTLE = 6000,
+
+  /* Measure only after the shaped ports have delivered the excess of the first 20,000 cycles of traffic */
+  SETTLE = 24000,
   RATE_WINDOW = 16000
 };
 
@@ -42,20 +44,23 @@ static uint64_t htx_lane_bytes(int lane) {
   return bytes;
 }
 
-/* Credit that the device has granted to the peers' queues of one of its ports, as the peers took it */
-static void granted_totals(int lane, uint32_t *totals) {
+/* Credit that the device has granted to the peers' queues of one of its ports, as the peers took it,
+   and the bytes those queues have started */
+enum { TOTAL_GRANTED, TOTAL_DEQUEUED, TOTAL_KINDS };
+
+static void peer_totals(int lane, int kind, uint32_t *totals) {
   int port = global_port(env.cfg.dut_id, lane);
   for (int a = 0; a < MAX_ADAPTERS; a++)
     for (int c = 0; c < MAX_CLASSES; c++) {
       voq_t *v = port >= 0 && env.peer[a] && a != env.cfg.dut_id ? env.peer[a]->voq[port * MAX_CLASSES + c] : NULL;
-      totals[a * MAX_CLASSES + c] = v ? v->granted_bytes : 0;
+      totals[a * MAX_CLASSES + c] = !v ? 0 : kind == TOTAL_GRANTED ? v->granted_bytes : v->dequeued_bytes;
     }
 }
 
-static uint64_t granted_since(int lane, const uint32_t *start) {
+static uint64_t peer_totals_since(int lane, int kind, const uint32_t *start) {
   static uint32_t now[MAX_ADAPTERS * MAX_CLASSES];
   uint64_t bytes = 0;
-  granted_totals(lane, now);
+  peer_totals(lane, kind, now);
   for (int k = 0; k < MAX_ADAPTERS * MAX_CLASSES; k++) bytes += total_sub(now[k], start[k]);
   return bytes;
 }
@@ -69,8 +74,8 @@ typedef struct {
   uint64_t start;
   uint64_t cycles;
   uint64_t bytes[NUM_LANES];
-  uint64_t granted[NUM_LANES];
-  uint32_t granted_start[NUM_LANES][MAX_ADAPTERS * MAX_CLASSES];
+  uint64_t peer[TOTAL_KINDS][NUM_LANES];
+  uint32_t peer_start[TOTAL_KINDS][NUM_LANES][MAX_ADAPTERS * MAX_CLASSES];
   unsigned rate[NUM_LANES];
   uint64_t refused;
   uint64_t pause;
@@ -86,7 +91,7 @@ static void window_open(rate_window_t *w, const char *name, unsigned lanes) {
   for (int lane = 0; lane < NUM_LANES; lane++) {
     w->bytes[lane] = htx_lane_bytes(lane);
     w->rate[lane] = lane_rate[lane];
-    if ((lanes >> lane) & 1) granted_totals(lane, w->granted_start[lane]);
+    for (int k = 0; k < TOTAL_KINDS && ((lanes >> lane) & 1); k++) peer_totals(lane, k, w->peer_start[k][lane]);
   }
   tb_note("window %s opens on the ports at lanes %02x", name, lanes);
 }
@@ -96,7 +101,8 @@ static void window_close(rate_window_t *w) {
   w->refused = env.hrx_refused - w->refused;
   for (int lane = 0; lane < NUM_LANES; lane++) {
     w->bytes[lane] = htx_lane_bytes(lane) - w->bytes[lane];
-    if ((w->lanes >> lane) & 1) w->granted[lane] = granted_since(lane, w->granted_start[lane]);
+    for (int k = 0; k < TOTAL_KINDS && ((w->lanes >> lane) & 1); k++)
+      w->peer[k][lane] = peer_totals_since(lane, k, w->peer_start[k][lane]);
   }
   w->open = 0;
   w->closed = 1;
@@ -134,8 +140,9 @@ static int window_check(const rate_window_t *w, const test_t *t) {
            "(rate field %u), error %.1f%% (%.0f bytes), over %llu cycles: %s\n",
            t->name, w->name, lane, gbps(w->bytes[lane], w->cycles), field_gbps(w->rate[lane]), w->rate[lane],
            100.0 * error / expect, error, (unsigned long long)w->cycles, ok ? "met" : "missed");
-    tb_note("window %s: the device granted %.2f Gb/s of credit to the peers for the port at lane %d", w->name,
-            gbps(w->granted[lane], w->cycles), lane);
+    tb_note("window %s: the device granted %.2f Gb/s of credit for the port at lane %d, and the peers started "
+            "%.2f Gb/s of packets toward it",
+            w->name, gbps(w->peer[TOTAL_GRANTED][lane], w->cycles), lane, gbps(w->peer[TOTAL_DEQUEUED][lane], w->cycles));
     if (!ok) {
       tb_error("window %s: the port at lane %d delivered %.0f bytes, %.0f expected within %.0f", w->name, lane, seen,
                expect, error);
@@ -700,7 +707,7 @@ static void cfg_port_rate(test_t *t) {
 }
 
 /* Class weights and the unicast and multicast split changed under saturation */
-enum { WEIGHT_CLASSES = 3, WEIGHT_WINDOW = 30000, WEIGHT_SETTLE = 10000, WEIGHT_GAP = 4000 };
+enum { WEIGHT_CLASSES = 3, WEIGHT_WINDOW = 30000, WEIGHT_SETTLE = 10000, WEIGHT_GAP = 4000, WEIGHT_QUEUE = 6 };
 
 static const unsigned weights_before[WEIGHT_CLASSES] = {1, 1, 1};
 static const unsigned weights_after[WEIGHT_CLASSES] = {2, 1, 1};
@@ -740,9 +747,38 @@ static void write_weights(const unsigned *weights, int uc, int mc) {
   env.cfg.mc_weight = mc;
 }
 
+/* Each unicast class and multicast come from lanes of their own, so that pause on one lane and class
+   never holds up another class and every queue stays backlogged; -1 marks a multicast lane */
+static const int weight_lane_class[NUM_LANES] = {0, 0, 1, 1, 2, -1, -1, -1};
+static double weight_tokens[NUM_LANES];
+
+static void weight_generate(void) {
+  const double lane_bytes = 400e9 / 8.0 / 533e6 / NUM_LANES;
+  int dut = env.cfg.dut_id;
+  for (int lane = 0; lane < NUM_LANES; lane++) {
+    weight_tokens[lane] += lane_bytes;
+    if (weight_tokens[lane] > 2.0 * MAX_PACKET) weight_tokens[lane] = 2.0 * MAX_PACKET;
+    if (weight_tokens[lane] <= 0 || env.host[lane].count >= WEIGHT_QUEUE) continue;
+    int length = rng_range(&env.rng, env.test->min_size, env.test->max_size);
+    packet_t *p;
+    if (weight_lane_class[lane] < 0) {
+      int group = env.group_list[rng_below(&env.rng, (uint32_t)env.group_count)];
+      p = sb_new_mc_packet(dut, lane, group, (int)rng_below(&env.rng, WEIGHT_CLASSES), length);
+    } else {
+      int peer;
+      do peer = (int)rng_below(&env.rng, (uint32_t)env.cfg.adapters);
+      while (peer == dut);
+      p = sb_new_packet(dut, lane, global_port(peer, 0), weight_lane_class[lane], length);
+    }
+    host_send(lane, p);
+    weight_tokens[lane] -= length;
+  }
+}
+
 static void weight_events(test_t *t) {
   int64_t cycle = env_traffic_cycle();
   if (cycle < 0) return;
+  if (env.generate) weight_generate();
   if (weight_state == 0 && cycle >= WEIGHT_SETTLE) {
     share_open(&share[0]);
     weight_mark = env.now;
@@ -770,6 +806,7 @@ static void weight_config(test_t *t) {
   (void)t;
   share[0].closed = share[1].closed = 0;
   weight_state = 0;
+  memset(weight_tokens, 0, sizeof weight_tokens);
 
   /* Pause each source lane and class at 300 slots, so every class stays queued without filling the buffer */
   apb_write(REG_ING_XOFF, 300u | (200u << 16));
@@ -837,12 +874,11 @@ static void cfg_sched_weights(test_t *t) {
   t->max_size = 1500;
   t->groups = 16;
   t->dut_member = 0.0;
-  t->mc_share = 0.5;
-  t->host_load = 1.0;
+  t->host_load = 0.0;
   t->peer_load = 0.2;
   t->loopback = 0.0;
   t->htx_ready = 1.0;
-  t->link_ready = 0.3;
+  t->link_ready = 0.25;
   t->pause_allowed = 1;
   t->traffic_cycles = 200000;
   t->config = weight_config;
