@@ -252,6 +252,28 @@ that the permit counters agree with the reference model:
 | mc_permit_incast_127_plane_fail | 127 sources of 9,216-byte lossless multicast into the device as the home after a plane lost block lock |
 | mc_permit_pool_refused | A pool over 4,096 slots keeps permits off, sets `MCP_STATUS` [1] and raises cause 11 |
 
+The configuration tests (`cfg_*`, dv/cmodel/bvx_tests_config.c) change a setting while other
+ports, classes or planes carry traffic, and the scoreboard checks every packet for loss and
+order. Except in cfg_sched_weights, the loaded ports are the device's four 2-lane ports, shaped
+at 100 Gb/s by `ECS_PORT_RATE` (field 375) and fed by four peers at 110% of that rate with
+1,000-byte packets, so each port runs at its programmed rate. A window over one of these ports
+must deliver the programmed rate times its length within 40 credits, one packet per peer flow and
+a packet at each window edge (the shaping bound of the interface specification, applied on both
+sides, because every port is offered more than its rate). In the same window host receive must take every beat it is offered and `pause_out` must
+stay low on the loaded lanes. Windows start 24,000 cycles into traffic (Known issues). All seven
+tests pass with seed 1, and breakout_change, sw_remove_return and mc_group_write still pass with
+the testbench changes they brought.
+
+| Test | Change under traffic | Checked beyond the scoreboard | Seed 1 |
+|---|---|---|---|
+| cfg_link_return | Link 9 removed, drained, returned after half the return hold of 4,096 cycles, then link 2 returned after more than the hold | `LINK_STATUS` drained and in-service bits, no data cell on a drained link, return no earlier than the hold after the drain (seen at 4,096 cycles) and at once after a longer absence (16 cycles), no fault interrupt | ports 0.1% to 5.6% above 100 Gb/s over 16,240 cycles, error 7.0% |
+| cfg_plane_cancel | Plane 3 removed while its PCS holds ready low, set again during the drain, then removed, drained and returned after more than the hold | Links read as draining while held, stay in service when set again (16 cycles), drain and return as above | ports 0.1% below to 8.4% above 100 Gb/s over 10,628 cycles, error 10.6% |
+| cfg_port_rate | The port at lane 2 drained by the lane-group sequence, its rate field set to 250 and the port enabled again, then the loaded port at lane 4 set to 300 | Every port at its programmed rate before, while lane 2 is drained, after, and after the loaded change | all 15 port windows within 0.7% of the programmed rate over 16,000 cycles, errors 7.1% to 10.6% |
+| cfg_sched_weights | `ING_CLASS_WEIGHT` 1:1:1 to 2:1:1 and the `ING_SCHED` split 1:1 to 3:1 at saturation, one class per lane | Unicast class shares and the multicast share of the cells sent to the links against the weights, within one 16 KiB quantum and one packet per weight unit | every share within 0.004 of the programmed one over 30,000 cycles before and after, errors 0.025 to 0.075 |
+| cfg_mc_group_drained | A group drained by stopping its sources, rewritten (the device leaves, then rejoins) and used again | The scoreboard holds both sets exactly, with no tolerance for copies of the old set | ports within 0.8% of 100 Gb/s over 18,044 cycles, error 12.4% |
+| cfg_port_map_move | A port map entry drained, its credit aged, then moved from one peer to another | Packets to the port arrive at the new adapter and lane in order, cells name the new entry | ports within 0.6% of 100 Gb/s over 25,714 cycles, error 4.4% |
+| cfg_lossless_class | Class 1 drained and made lossy, then drained and made lossless again, with a peer that grants nothing | Pause for class 1 while lossless (bit 49), none while lossy, buffer drops only while lossy (157), class 0 never paused | ports within 0.1% of 100 Gb/s over 45,632 cycles, error 2.7% |
+
 `make model` runs the three Murphi models of doc/protocol.rst and the rule variants that
 each must fail. All checks pass. The largest run, the credit message model with liveness,
 explores 1,365,914 states.
@@ -467,4 +489,5 @@ yet predict the drops they cause.
 | Layout not complete | `make pnr` exists for units of the reduced configuration, but no unit has been routed. bvx_msg_merge fails hold repair after the clock tree, because the minimum input delay of syn/constraints.sdc (40 ps) leaves out the clock insertion delay of the neighboring unit. The larger units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the requirement's layout sign-off were not run. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. m41 (ibm), m61 (lnk) and m71 (rst) are test gaps with no test yet that tells them from the product. Rows m42 to m51 of bvx_ibm and bvx_vca have not been run. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s in the previous measurement, more than twice the ten-minute aim, and it was not measured again in this release. It now also runs `make formal` and the 60 new mutant rows, which add about 4,000 s of row time at the per-unit times of the previous run (about 17 minutes at four rows at a time on eight cores), so the mutant step will end well after the top-level tests. |
+| Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. Whether the arrivals of the first cycles break the shaping bound of the interface specification (40 credits above the rate, 20,480 bytes here) was not measured. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
