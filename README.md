@@ -489,5 +489,6 @@ yet predict the drops they cause.
 | Layout not complete | `make pnr` exists for units of the reduced configuration, but no unit has been routed. bvx_msg_merge fails hold repair after the clock tree, because the minimum input delay of syn/constraints.sdc (40 ps) leaves out the clock insertion delay of the neighboring unit. The larger units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the requirement's layout sign-off were not run. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. m41 (ibm), m61 (lnk) and m71 (rst) are test gaps with no test yet that tells them from the product. Rows m42 to m51 of bvx_ibm and bvx_vca have not been run. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s in the previous measurement, more than twice the ten-minute aim, and it was not measured again in this release. It now also runs `make formal` and the 60 new mutant rows, which add about 4,000 s of row time at the per-unit times of the previous run (about 17 minutes at four rows at a time on eight cores), so the mutant step will end well after the top-level tests. |
+| Changes under traffic that the specification leaves open | doc/interface.rst gives no sequence for moving a port map entry to another adapter (the queue keeps its running totals against the new destination's, and no rule bounds their distance), does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. Whether the arrivals of the first cycles break the shaping bound of the interface specification (40 credits above the rate, 20,480 bytes here) was not measured. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
