@@ -12,22 +12,38 @@ rm -rf "$work"
 mkdir -p "$work/src/reduced"
 cp rtl/*/*.sv dv/formal/*.sv dv/formal/*.sby "$work/src/"
 
-# Shrink the slot buffers for the allocator proofs, and stop if a size is no longer found
+# Shrink the sizes for the proofs that take them from the packages, and stop if a size is no
+# longer found. Each folder holds the copies for one group of proofs.
 reduce() {
-  local file=$1 name=$2 full=$3 small=$4
+  local folder=$1 file=$2 name=$3 full=$4 small=$5
   sed "s/localparam int unsigned $name = $full;/localparam int unsigned $name = $small;/" \
-    "$work/src/reduced/$file" > "$work/src/reduced/$file.new"
-  if cmp -s "$work/src/reduced/$file" "$work/src/reduced/$file.new"; then
+    "$work/src/$folder/$file" > "$work/src/$folder/$file.new"
+  if cmp -s "$work/src/$folder/$file" "$work/src/$folder/$file.new"; then
     echo "formal: $name = $full not found in $file"
     exit 1
   fi
-  mv "$work/src/reduced/$file.new" "$work/src/reduced/$file"
+  mv "$work/src/$folder/$file.new" "$work/src/$folder/$file"
 }
+
+# Slot buffers of the allocators
 cp rtl/common/bvx_pkg.sv rtl/ingress/bvx_ibm_pkg.sv rtl/egress/bvx_eoq_pkg.sv "$work/src/reduced/"
-reduce bvx_pkg.sv ING_SLOTS 16384 1024
-reduce bvx_pkg.sv EGR_SLOTS 8192 512
-reduce bvx_ibm_pkg.sv SUBBANKS 64 16
-reduce bvx_eoq_pkg.sv MACRO_DEPTH 256 64
+reduce reduced bvx_pkg.sv ING_SLOTS 16384 1024
+reduce reduced bvx_pkg.sv EGR_SLOTS 8192 512
+reduce reduced bvx_ibm_pkg.sv SUBBANKS 64 16
+reduce reduced bvx_eoq_pkg.sv MACRO_DEPTH 256 64
+
+# Credit tables of two register-file rows, and 72 queues toward two adapters for the balance
+mkdir -p "$work/src/table" "$work/src/credit" "$work/src/reorder"
+cp rtl/common/bvx_pkg.sv "$work/src/table/"
+reduce table bvx_pkg.sv NUM_FPORTS 512 16
+cp rtl/common/bvx_pkg.sv "$work/src/credit/"
+reduce credit bvx_pkg.sv NUM_FPORTS 512 8
+reduce credit bvx_pkg.sv NUM_ADAPTERS 128 2
+
+# Reorder window of 64 entries and 32 contexts
+cp rtl/common/bvx_pkg.sv "$work/src/reorder/"
+reduce reorder bvx_pkg.sv NUM_ADAPTERS 128 16
+reduce reorder bvx_pkg.sv REORDER_WINDOW 1024 64
 
 # List every task of every proof
 tasks=()
