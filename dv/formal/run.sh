@@ -29,7 +29,7 @@ reduce() {
 cp rtl/common/bvx_pkg.sv rtl/ingress/bvx_ibm_pkg.sv rtl/egress/bvx_eoq_pkg.sv "$work/src/reduced/"
 reduce reduced bvx_pkg.sv ING_SLOTS 16384 1024
 reduce reduced bvx_pkg.sv EGR_SLOTS 8192 512
-reduce reduced bvx_ibm_pkg.sv SUBBANKS 64 16
+reduce reduced bvx_ibm_pkg.sv SUBBANK_ROWS 256 64
 reduce reduced bvx_eoq_pkg.sv MACRO_DEPTH 256 64
 
 # Credit tables of two register-file rows, and 72 queues toward two adapters for the balance
