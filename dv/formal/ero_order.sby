@@ -10,7 +10,8 @@ cover: depth 10
 timeout 900
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang bvx_pkg.sv bvx_ero_pkg.sv bvx_ero_context.sv bvx_ero_release.sv ero_order.sv --top bvx_formal_ero_order

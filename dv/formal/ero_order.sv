@@ -239,7 +239,6 @@ module bvx_formal_ero_order
       assume (watch == watch_last);
       assume (timeout == timeout_last);
     end
-    assume (timeout != '0);
     if (started && rst_n) begin
       // An overrun slides the window forward by less than half the number range, and only past
       // positions that hold no waiting cell
@@ -267,7 +266,6 @@ module bvx_formal_ero_order
 
   // Follow the release point of the watched context from one cycle to the next
   logic [SEQ_W-1:0] next_last;
-
   logic             synced_last;
   logic             released_last;
   logic [SEQ_W-1:0] released_seq_last;

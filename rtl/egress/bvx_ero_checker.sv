@@ -127,6 +127,36 @@ module bvx_ero_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid && !start_valid |-> release_distance == '0);
 
+  // The release point passes each released cell and moves back only at a rebase, which takes
+  // an unsynchronized context. The values of the last cycle are kept in flops, because Verilator
+  // takes no $past of an element of an unpacked array.
+  localparam logic [SEQ_W-1:0] HALF_RANGE = SEQ_W'(2 ** (SEQ_W - 1));
+
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_release_point
+    logic             checked;
+    logic             synced_before;
+    logic             released_before;
+    logic [SEQ_W-1:0] next_before;
+    logic [SEQ_W-1:0] released_seq_before;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) checked <= 1'b0;
+      else checked <= 1'b1;
+      synced_before       <= synced[c];
+      released_before     <= release_valid && release_context == CONTEXT_W'(c);
+      next_before         <= next_seq[c];
+      released_seq_before <= release_seq;
+    end
+
+    a_release_point_forward :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && synced_before |-> SEQ_W'(next_seq[c] - next_before) < HALF_RANGE);
+
+    a_release_point_passes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && released_before |-> SEQ_W'(next_seq[c] - released_seq_before - 1'b1) < HALF_RANGE);
+  end
+
   a_start_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> eligible[start_context]);
 
