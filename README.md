@@ -56,7 +56,7 @@ CI then runs `make mutants` on the unit tests that have just passed.
 | `make elab` | Yosys reads the design and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make perf` | Every throughput test with seeds 1, 2 and 3, two at a time (`PERF_JOBS`), printing the lowest figure of each and failing on a miss that dv/known_failures.txt does not list (outside CI, which runs seed 1 in `make test`) |
 | `make regress SEEDS=N` | The random-configuration test with N seeds from 1000 on (`REGRESS_FROM`), two at a time (`REGRESS_JOBS`), failing on a failure that dv/known_failures.txt does not list (outside CI) |
-| `make formal` | SymbiYosys proofs of dv/formal at small sizes, each a k-induction proof |
+| `make formal` | SymbiYosys proofs of dv/formal at small sizes, k-induction proofs and one bounded proof (vca_balance) |
 | `CONFIG=reduced` | Makes `lint`, `elab` and `synth` read the reduced configuration (rtl/bvx_top_reduced.f). CI runs lint and elab in both |
 | `make model` | Murphi protocol models with rumur (outside CI) |
 | `make synth` | Yosys and OpenSTA, unit by unit, for ASAP7 at 533 MHz at the slow corner, with the RAMs on the platform macros (outside CI, needs `FLOW_HOME`) |
@@ -66,7 +66,7 @@ CI then runs `make mutants` on the unit tests that have just passed.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, gcc with zlib (`zlib1g-dev`), rumur
 for `make model`, OpenSTA and the ASAP7 platform of the OpenROAD flow for `make synth`, and
-SymbiYosys with yices for `make formal`, Python 3 for `make mutants` (with Yosys for `dv/mutants/prove.py`). `.ci/run` installs the Debian packages it needs.
+SymbiYosys with yices and bitwuzla for `make formal`, Python 3 for `make mutants` (with Yosys for `dv/mutants/prove.py`). `.ci/run` installs the Debian packages it needs.
 
 Every test starts from random initial state (`--x-assign unique --x-initial unique`,
 `+verilator+rand+reset+2`) with assertions on, a cycle watchdog and a fixed seed. The top-level
@@ -257,18 +257,21 @@ each must fail. All checks pass. The largest run, the credit message model with 
 explores 1,365,914 states.
 
 `make formal` runs the SymbiYosys proofs in dv/formal, one harness and one `.sby` file per
-proof, with smtbmc and yices. Every proof is a k-induction proof, so it holds in every
-reachable state and not only up to its depth, and the depth is the number of cycles that
-the induction step spans. Depth 2 suffices for the allocators and the bank pair, whose
-invariants hold from one cycle to the next, and depth 4 for the tables, whose read data
-follows the stored word by up to two cycles. A harness watches one entry or slot that the solver picks and then
-holds, so a proof covers every entry. Cover tasks show that the cases a proof is about are
-reached. A task that fails, stops on an error or reaches its time limit of 900 s fails the
-target. Each property is also a concurrent assertion in a bound checker, so it runs in every
-Verilator test of the unit that holds the design. The new table checker has so far run in the
-unit tests of the credit accounting, dispatcher, link, health monitor, permit, restart,
-register, host receive, output queue and credit scheduler units, which pass, and in the reorder
-unit test, whose cases passed. It has not run in the buffer manager's unit test or in the
+proof, with smtbmc and yices, or bitwuzla where yices was slow (the induction step of
+vca_table did not finish in 10 minutes with yices and takes 3 s with bitwuzla). Every proof
+but vca_balance is a k-induction proof, so it holds in every reachable state and not only up
+to its depth, and the depth is the number of cycles that the induction step spans. Depth 2
+suffices for the allocators and the bank pair, whose invariants hold from one cycle to the
+next, and depth 4 for the tables, whose read data follows the stored word by up to two
+cycles, and for the release order, whose pick is registered a cycle ahead of the start. A
+harness watches one entry, slot, queue or context that the solver picks and then holds, so a
+proof covers every entry. Cover tasks show that the cases a proof is about are reached. A
+task that fails, stops on an error or reaches its time limit of 900 s fails the target. Each
+property is also a concurrent assertion in a bound checker, so it runs in every Verilator
+test of the unit that holds the design. The new table checker has so far run in the unit
+tests of the credit accounting, dispatcher, link, health monitor, permit, restart, register,
+host receive, output queue and credit scheduler units, which pass, and in the reorder unit
+test, whose cases passed. It has not run in the buffer manager's unit test or in the
 top-level tests.
 
 | Proof | Design and size | Property | Assertion in simulation | Depth |
@@ -277,15 +280,59 @@ top-level tests.
 | ero_banks | bvx_ero_banks at 16 x 4 | no one-port bank takes a read and a write in one cycle | `a_one_access` | 2 |
 | ibm_alloc | bvx_ibm_alloc at 1,024 slots in 16 sub-banks of 64 rows | a held slot is never offered or taken again, two offers of one beat come from two sub-banks and never from the sub-bank read next, and a free slot is in exactly one place, so no free (two in one beat included) finds it free already | `a_allocate_free_slot`, `a_offers_apart`, `a_offer_not_read`, `a_slots_conserved` | 2 |
 | eoq_alloc | bvx_eoq_alloc at 512 slots in 8 sub-banks of 64 rows | a held slot is never taken again, allocation avoids a busy sub-bank, and a free slot is in exactly one place | `a_pop_unowned`, `a_push_owned`, `a_pop_not_busy`, `a_push_allocated`, `a_ready_not_free` | 2 |
+| vca_table | bvx_vca_table at 136 queues in two register-file rows, 24 bits with two readers and 72 bits (two tile columns) with one | every copy returns at s2 and s3 the value after every write up to and including that cycle, and zero before the first write after the clearing | `a_forward_s2`, `a_forward_s3` | 4 |
+| ero_order | bvx_ero_context and bvx_ero_release at 32 contexts and a window of 64 | a released cell lies at or above the release point of its context and within the window, only a synchronized context releases, a cell of a burst leaves exactly at the release point, the release point then passes the released cell, and it moves back only at the rebase of an unsynchronized context | `a_release_in_window`, `a_release_synced`, `a_burst_at_release_point`, and the new `a_release_point_passes` and `a_release_point_forward` | 4 |
+| vca_balance | bvx_vca at 72 queues toward two adapters, with its tables replaced by the model of one queue | the balance that each lane reads for the watched queue lies above minus one maximum packet and at or below the balance limit, except where the checker relaxes it (a restart under a service in flight, a flush charge, an unlimited budget), and a token never leaves twice | `a_balance_enqueue`, `a_balance_done`, `a_balance_grant`, `a_token_once` | 14, bounded |
 
-The allocators take their sizes from the packages, so `make formal` writes copies of
-bvx_pkg, bvx_ibm_pkg and bvx_eoq_pkg with smaller `ING_SLOTS`, `EGR_SLOTS`, `SUBBANKS` and
-`MACRO_DEPTH` into the build folder and stops if one of those sizes is no longer found. At
+The allocators, the credit tables, credit accounting and the reorder logic take their sizes
+from the packages, so `make formal` writes copies of bvx_pkg, bvx_ibm_pkg and bvx_eoq_pkg with
+smaller `ING_SLOTS`, `EGR_SLOTS`, `SUBBANK_ROWS`, `MACRO_DEPTH`, `NUM_FPORTS`, `NUM_ADAPTERS` and
+`REORDER_WINDOW` into the build folder and stops if one of those sizes is no longer found. At
 full size the induction step of the ingress allocator did not finish in 15 minutes. The
-balance bound of bvx_vca and the release order of bvx_ero have no proof yet. They are checked
-in simulation only, by `a_balance_enqueue`, `a_balance_done` and `a_balance_grant` of the
-credit accounting checker and by `a_release_synced` and `a_release_in_window` of the reorder
-checker.
+pending sets of credit accounting need more than 64 queues and the release picker at least
+two groups of 16 contexts, which sets the smallest sizes.
+
+The ero_order harness drives the context table and the release engine with any outcome that
+the arrival stage, the head search and the restart unit can produce, and the bitmap banks
+return free words. It assumes what those units guarantee: an arrival rebases exactly when
+its context is unsynchronized, every stored cell is seen, a slide moves the window forward by
+at most 2^15 - 64 numbers and only past positions without a waiting cell (the resting and
+burst rules of the arrival stage), a search answers only a context that handed its burst off,
+and a peer is unsynchronized only while both its contexts are idle, hold no cell and take no
+arrival. Since sequence numbers are compared modulo 2^16, order is stated against the release
+point. The proof therefore shows that the cells of a context leave in sequence order across
+slides, skew timeouts, overrun moves and sequence wrap, and that order starts again only at a
+rebase. The cover task reaches a start that skips numbers after a timeout, a slide during a
+burst, a rebase after a release and a release across the wrap. It does not prove the arrival
+stage, the head search or the bitmap banks. To close the induction the harness also asserts three
+lemmas that have no assertion in simulation: a burst stays at the release point of its
+context, a pick that is still fresh carries the release point plus the head offset, and an
+unsynchronized context is idle and holds no cell.
+
+The vca_balance harness drives packet appends, packet starts, flush drops, service reports,
+grant messages, peer restarts and the flush vector freely within these assumptions, taken
+from the interface specification and the credit protocol: packets of 64 bytes to
+`max_packet` with at least 64 bytes per cell, a balance limit of at least one maximum packet
+plus 512 bytes, a packet start of a queue only while its token is out and, on the watched
+queue, only while its service budget is positive (the token budget plus any top-up the engine
+takes, less the packets started), a service report that carries exactly what the service
+started, a grant total at most 2^22 bytes ahead of the total that the source holds (stale and
+repeated totals are free), and a restart request held with its adapter until done. Aging and
+the refresh walker run from the unit itself with free timer settings. The tables are replaced
+by dv/formal/vca_table_model.sv, which keeps the entry of the watched queue and returns a free
+value for any other queue, so the other queues may behave in any way. vca_table shows that
+bvx_vca_table returns what the model returns. The model starts every total at one pair of
+offsets (bytes and cells) that the solver picks, which is the state after reset shifted by
+those offsets, with the base table holding the same offsets so that flow status starts from
+zero. A trace of a few cycles therefore crosses the wrap of the 24-bit totals.
+
+vca_balance is a bounded proof of 14 cycles from reset, not an induction proof. Its induction
+step fails from unreachable states of the watched entry, and the invariants that would close
+it (where the token is, the service budget against the balance, the granted totals against
+the peer) are not written. Within 14 cycles the cover task reaches a clamp (cycle 6), aging
+(cycle 11), a restart of the watched queue (cycle 11) and a top-up (cycle 14). A service that
+ends with a negative balance after its totals wrapped is first reached at cycle 18, beyond
+the bound. A run to 20 cycles reached its time limit of 900 s at cycle 13 and gave no result.
 
 In the last run on the shared eight-core machine, under a load average of about 35, all 11
 tasks passed in 284 s with two at a time. The longest were the eoq_alloc cover task (183 s),
@@ -451,7 +498,7 @@ yet predict the drops they cause.
 |---|---|
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | Lossless multicast permit limits | The recovery rules are safe only with the permit times set as doc/protocol.rst (Permit times) requires, which the hardware does not check. A packet stalled for longer than its unbound hold and send limit is cut, which drops a lossless packet (counted in `MCP_CUTS`). The permit unit sees peer resets through the dispatcher's request, so a peer reset that reaches the dispatcher late, after `RESTART_LIMIT`, releases nothing early, and the leases recover those permits. A stray `GIVE` that finds both slots and the spare register of its class taken is dropped, and the home lease recovers it. The recovery rules (leases, take-back, send limit, release at peer reset and flush, reset wait) are tested in the permit unit's testbench only. The reference model follows the permit number and generation of `GIVE` and `FREE` but none of the recovery rules, and its peers never repeat an ask. |
-| Formal proofs not written | The balance bound of bvx_vca across wrap of the 24-bit totals and the release order of bvx_ero have no proof. The allocator proofs run at reduced sizes (1,024 and 512 slots), and the RAM proofs at the sizes given under Measured results. |
+| Credit balance proof bounded | The balance bound of bvx_vca is a bounded proof of 14 cycles from reset at 72 queues, with the tables replaced by a model of one queue, and not an induction proof (see Measured results). The release order proof of bvx_ero covers the context table and the release engine at a window of 64 and assumes the rules of the arrival stage, the head search and the restart unit. The allocator proofs run at reduced sizes (1,024 and 512 slots), and the RAM proofs at the sizes given under Measured results. |
 | Permit model limits | The peer models do not run the unreachable flush, so a peer source never clears a flushed member and a peer home never passes over a flushed source. A peer as the home is never reset, so its reset wait is not modelled. The send limit of a peer cuts its packet but no test stalls a peer that long. At the device links the model can bound a permit time only to the tick, so a free that reaches the device as home within one tick of the end of its home lease may count either as matched or as unmatched and taken back. In `model_device` runs the reset tests report packets of the device missing after its reset, which was not looked into, so they are run against the design only. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
