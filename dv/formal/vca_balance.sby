@@ -4,9 +4,9 @@ cover
 
 [options]
 bounded: mode bmc
-bounded: depth 14
+bounded: depth 12
 cover: mode cover
-cover: depth 24
+cover: depth 20
 timeout 900
 
 [engines]

@@ -282,7 +282,7 @@ top-level tests.
 | eoq_alloc | bvx_eoq_alloc at 512 slots in 8 sub-banks of 64 rows | a held slot is never taken again, allocation avoids a busy sub-bank, and a free slot is in exactly one place | `a_pop_unowned`, `a_push_owned`, `a_pop_not_busy`, `a_push_allocated`, `a_ready_not_free` | 2 |
 | vca_table | bvx_vca_table at 136 queues in two register-file rows, 24 bits with two readers and 72 bits (two tile columns) with one | every copy returns at s2 and s3 the value after every write up to and including that cycle, and zero before the first write after the clearing | `a_forward_s2`, `a_forward_s3` | 4 |
 | ero_order | bvx_ero_context and bvx_ero_release at 32 contexts and a window of 64 | a released cell lies at or above the release point of its context and within the window, only a synchronized context releases, a cell of a burst leaves exactly at the release point, the release point then passes the released cell, and it moves back only at the rebase of an unsynchronized context | `a_release_in_window`, `a_release_synced`, `a_burst_at_release_point`, and the new `a_release_point_passes` and `a_release_point_forward` | 4 |
-| vca_balance | bvx_vca at 72 queues toward two adapters, with its tables replaced by the model of one queue | the balance that each lane reads for the watched queue lies above minus one maximum packet and at or below the balance limit, except where the checker relaxes it (a restart under a service in flight, a flush charge, an unlimited budget), and a token never leaves twice | `a_balance_enqueue`, `a_balance_done`, `a_balance_grant`, `a_token_once` | 14, bounded |
+| vca_balance | bvx_vca at 72 queues toward two adapters, with its tables replaced by the model of one queue | the balance that each lane reads for the watched queue lies above minus one maximum packet and at or below the balance limit, except where the checker relaxes it (a restart under a service in flight, a flush charge, an unlimited budget), and a token never leaves twice | `a_balance_enqueue`, `a_balance_done`, `a_balance_grant`, `a_token_once` | 12, bounded |
 
 The allocators, the credit tables, credit accounting and the reorder logic take their sizes
 from the packages, so `make formal` writes copies of bvx_pkg, bvx_ibm_pkg and bvx_eoq_pkg with
@@ -302,8 +302,8 @@ and a peer is unsynchronized only while both its contexts are idle, hold no cell
 arrival. Since sequence numbers are compared modulo 2^16, order is stated against the release
 point. The proof therefore shows that the cells of a context leave in sequence order across
 slides, skew timeouts, overrun moves and sequence wrap, and that order starts again only at a
-rebase. The cover task reaches a start that skips numbers after a timeout, a slide during a
-burst, a rebase after a release and a release across the wrap. It does not prove the arrival
+rebase. Within 9 cycles the cover task reaches a start that skips numbers after a timeout, a
+slide during a burst, a rebase after a release and a release across the wrap. It does not prove the arrival
 stage, the head search or the bitmap banks. To close the induction the harness also asserts three
 lemmas that have no assertion in simulation: a burst stays at the release point of its
 context, a pick that is still fresh carries the release point plus the head offset, and an
@@ -326,19 +326,27 @@ offsets (bytes and cells) that the solver picks, which is the state after reset 
 those offsets, with the base table holding the same offsets so that flow status starts from
 zero. A trace of a few cycles therefore crosses the wrap of the 24-bit totals.
 
-vca_balance is a bounded proof of 14 cycles from reset, not an induction proof. Its induction
+vca_balance is a bounded proof of 12 cycles from reset, not an induction proof. Its induction
 step fails from unreachable states of the watched entry, and the invariants that would close
 it (where the token is, the service budget against the balance, the granted totals against
-the peer) are not written. Within 14 cycles the cover task reaches a clamp (cycle 6), aging
-(cycle 11), a restart of the watched queue (cycle 11) and a top-up (cycle 14). A service that
-ends with a negative balance after its totals wrapped is first reached at cycle 18, beyond
-the bound. A run to 20 cycles reached its time limit of 900 s at cycle 13 and gave no result.
+the peer) are not written. Within 12 cycles the cover task reaches a clamp (cycle 6), aging
+(cycle 11) and a restart of the watched queue (cycle 11). A top-up is first reached at cycle
+14, and a service that ends with a negative balance after its totals wrapped at cycle 18, so
+the bounded proof does not reach the top-up path. A run to 14 cycles passed in 295 s outside
+`make formal`, and a run to 20 cycles reached its time limit of 900 s at cycle 13 and gave no
+result.
 
-In the last run on the shared eight-core machine, under a load average of about 35, all 11
-tasks passed in 284 s with two at a time. The longest were the eoq_alloc cover task (183 s),
-the ibm_alloc proof (122 s), the eoq_alloc proof (89 s) and the two_bank_words proof (53 s),
-and every other task took under 40 s. `make formal` therefore runs in `.ci/run` beside lint
-and elab.
+In the last full run on the shared eight-core machine, under a load average of about 28 with
+its memory used up, 16 of the 18 tasks passed in 1,292 s with two at a time. The ero_order
+cover task (then 10 cycles) and the vca_balance bounded task (then 14 cycles) reached the
+900 s limit. After their depths were cut to 9 and 12 cycles, the four tasks of vca_balance and
+ero_order were run again and passed: the vca_balance bounded task in 215 s, its cover task in
+145 s, the ero_order proof in 74 s and its cover task in 45 s. The full set was not run again
+with the new depths. Of the other tasks the longest were the two_bank_cover task (54 s), the
+ibm_alloc proof and the eoq_alloc cover task (45 s each), and the three vca_table tasks took
+45 s together. That is about 13 minutes of task time, or about seven minutes with two at a
+time, which meets the eight-minute aim of `make formal` only while the machine is less loaded
+than in the full run. `make formal` runs in `.ci/run` beside lint and elab.
 
 `make mutants` applies the 89 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
 copy of the tree) and runs the unit test named in each row. Ten rows left the table because
@@ -498,7 +506,7 @@ yet predict the drops they cause.
 |---|---|
 | mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | Lossless multicast permit limits | The recovery rules are safe only with the permit times set as doc/protocol.rst (Permit times) requires, which the hardware does not check. A packet stalled for longer than its unbound hold and send limit is cut, which drops a lossless packet (counted in `MCP_CUTS`). The permit unit sees peer resets through the dispatcher's request, so a peer reset that reaches the dispatcher late, after `RESTART_LIMIT`, releases nothing early, and the leases recover those permits. A stray `GIVE` that finds both slots and the spare register of its class taken is dropped, and the home lease recovers it. The recovery rules (leases, take-back, send limit, release at peer reset and flush, reset wait) are tested in the permit unit's testbench only. The reference model follows the permit number and generation of `GIVE` and `FREE` but none of the recovery rules, and its peers never repeat an ask. |
-| Credit balance proof bounded | The balance bound of bvx_vca is a bounded proof of 14 cycles from reset at 72 queues, with the tables replaced by a model of one queue, and not an induction proof (see Measured results). The release order proof of bvx_ero covers the context table and the release engine at a window of 64 and assumes the rules of the arrival stage, the head search and the restart unit. The allocator proofs run at reduced sizes (1,024 and 512 slots), and the RAM proofs at the sizes given under Measured results. |
+| Credit balance proof bounded | The balance bound of bvx_vca is a bounded proof of 12 cycles from reset at 72 queues, with the tables replaced by a model of one queue, and not an induction proof (see Measured results). The release order proof of bvx_ero covers the context table and the release engine at a window of 64 and assumes the rules of the arrival stage, the head search and the restart unit. The allocator proofs run at reduced sizes (1,024 and 512 slots), and the RAM proofs at the sizes given under Measured results. |
 | Permit model limits | The peer models do not run the unreachable flush, so a peer source never clears a flushed member and a peer home never passes over a flushed source. A peer as the home is never reset, so its reset wait is not modelled. The send limit of a peer cuts its packet but no test stalls a peer that long. At the device links the model can bound a permit time only to the tick, so a free that reaches the device as home within one tick of the end of its home lease may count either as matched or as unmatched and taken back. In `model_device` runs the reset tests report packets of the device missing after its reset, which was not looked into, so they are run against the design only. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
