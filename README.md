@@ -307,7 +307,9 @@ slide during a burst, a rebase after a release and a release across the wrap. It
 stage, the head search or the bitmap banks. To close the induction the harness also asserts three
 lemmas that have no assertion in simulation: a burst stays at the release point of its
 context, a pick that is still fresh carries the release point plus the head offset, and an
-unsynchronized context is idle and holds no cell.
+unsynchronized context is idle and holds no cell. The two new release-point assertions of
+the reorder checker ran in the reorder unit test, whose 32 cases passed, and not yet in the
+top-level tests.
 
 The vca_balance harness drives packet appends, packet starts, flush drops, service reports,
 grant messages, peer restarts and the flush vector freely within these assumptions, taken
