@@ -318,12 +318,13 @@ from the interface specification and the credit protocol: packets of 64 bytes to
 plus 512 bytes, a packet start of a queue only while its token is out and, on the watched
 queue, only while its service budget is positive (the token budget plus any top-up the engine
 takes, less the packets started), a service report that carries exactly what the service
-started, a grant total at most 2^22 bytes ahead of the total that the source holds (stale and
-repeated totals are free), and a restart request held with its adapter until done. Aging and
+started, a grant total at most 2^22 bytes ahead of the total that the source holds, and an echo at
+most 2^22 cells ahead (stale and repeated totals are free), and a restart request held with its adapter until done. Aging and
 the refresh walker run from the unit itself with free timer settings. The tables are replaced
 by dv/formal/vca_table_model.sv, which keeps the entry of the watched queue and returns a free
 value for any other queue, so the other queues may behave in any way. vca_table shows that
-bvx_vca_table returns what the model returns. The model starts every total at one pair of
+bvx_vca_table returns what the model returns for that queue, except that the model clears in
+one cycle instead of 128, which only moves the cycle in which the unit starts. The model starts every total at one pair of
 offsets (bytes and cells) that the solver picks, which is the state after reset shifted by
 those offsets, with the base table holding the same offsets so that flow status starts from
 zero. A trace of a few cycles therefore crosses the wrap of the 24-bit totals.
