@@ -150,11 +150,11 @@ module bvx_ero_checker
 
     a_release_point_forward :
     assert property (@(posedge clk) disable iff (!rst_n)
-        checked && synced_before |-> SEQ_W'(next_seq[c] - next_before) < HALF_RANGE);
+        checked && synced_before |-> next_seq[c] - next_before < HALF_RANGE);
 
     a_release_point_passes :
     assert property (@(posedge clk) disable iff (!rst_n)
-        checked && released_before |-> SEQ_W'(next_seq[c] - released_seq_before - 1'b1) < HALF_RANGE);
+        checked && released_before |-> next_seq[c] - released_seq_before - 1'b1 < HALF_RANGE);
   end
 
   a_start_eligible :
