@@ -11,6 +11,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
+# Share the build machine
+export NUM_CORES        ?= 2
+
 # Time setup at the slow corner and hold at the fast corner
 export CORNER            = WC
 export CORNERS           = WC BC
@@ -32,5 +35,7 @@ export CORE_UTILIZATION  ?= 30
 export PLACE_DENSITY     ?= 0.60
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
-# Report the worst slack of each check at its own corner
+# Report the clock arrival at the flops after the clock tree, and the worst slack of each
+# check at each corner at the end
+export POST_CTS_TCL          = $(PNR_SYN)/pnr_clock.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SYN)/pnr_corners.tcl

@@ -3,13 +3,28 @@
 set clock_period 1876
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Allow a fifth of the cycle outside the unit on each side, and no less than a fast flop's
-# clock-to-output delay at the hold corner
-set io_max [expr {0.2 * $clock_period}]
-set io_min 40
+# Clock arrival at the flops of the neighboring unit, which hang off the same tree. The
+# earliest arrival measured at BC in a unit laid out is 77 ps and the latest at WC is 158 ps,
+# both in bvx_hlt with three buffer levels. The minimum is about half the measured one, for
+# a unit with a shallower tree, and the maximum allows two more levels at WC for the larger
+# units.
+set insertion_min 40
+set insertion_max 250
 
+# Fastest clock-to-output delay of DFFHQNx1 at BC is 32 ps
+set clock_to_output_min 30
+
+# Allow a fifth of the cycle for logic and wire outside the unit on each side
+set outside_max [expr {0.2 * $clock_period}]
+
+# Inputs launch from a neighboring flop after its clock insertion
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max $io_max $inputs
-set_input_delay -clock clk -min $io_min $inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min 0 [all_outputs]
+set input_min [expr {$insertion_min + $clock_to_output_min}]
+set_input_delay -clock clk -max [expr {$insertion_max + $outside_max}] $inputs
+set_input_delay -clock clk -min $input_min $inputs
+
+# Outputs are captured by a neighboring flop after its clock insertion. The minimum holds each
+# output until the earliest arrival that the receiving unit assumes on its inputs, which
+# checks its own hold against its own clock tree.
+set_output_delay -clock clk -max [expr {$outside_max - $insertion_min}] [all_outputs]
+set_output_delay -clock clk -min [expr {-$input_min}] [all_outputs]

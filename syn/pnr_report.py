@@ -45,14 +45,31 @@ def main():
             reached = stage
     print(f"pnr report: {design} reached {reached}")
 
-    # Read the slack of each check at its own corner
+    # Read the worst slack of each check at each corner
     corner_path = reports / "6_corner_slack.rpt"
     if not corner_path.is_file():
         fail(f"missing report {corner_path}")
-    slack = dict(re.findall(r"corner (\w+)\s+worst slack \w+ (-?[\d.]+)", corner_path.read_text()))
+    slack = {
+        (corner, check): value
+        for corner, check, value in re.findall(r"^corner (\w+) (setup|hold) (\S+)$", corner_path.read_text(), re.M)
+    }
     for corner in ("WC", "BC"):
-        if corner not in slack:
-            fail(f"no worst slack for corner {corner} in {corner_path}")
+        for check in ("setup", "hold"):
+            if not re.fullmatch(r"-?[\d.]+", slack.get((corner, check), "")):
+                fail(f"no worst {check} slack for corner {corner} in {corner_path}")
+
+    # Read the earliest and latest arrival of the rising clock edge at the flops of each corner
+    clock_path = reports / "6_clock_latency.rpt"
+    if not clock_path.is_file():
+        fail(f"missing report {clock_path}")
+    latency = {}
+    for corner, body in re.findall(r"^corner (\w+)\n(.*?)(?=^corner |\Z)", clock_path.read_text(), re.M | re.S):
+        rise = re.search(r"^rise -> rise$.*?^\s*(-?[\d.]+)\s+(-?[\d.]+) latency$", body, re.M | re.S)
+        if rise:
+            latency[corner] = (float(rise.group(1)), float(rise.group(2)))
+    for corner in ("WC", "BC"):
+        if corner not in latency:
+            fail(f"no clock latency for corner {corner} in {clock_path}")
 
     # Read area, macros and power of the final design, and the router's DRC count
     finish_path = logs / "6_report.json"
@@ -60,8 +77,12 @@ def main():
     route_path = logs / "5_2_route.json"
     route = metrics(route_path)
     figures = [
-        ("setup slack, WC (ps)", slack["WC"]),
-        ("hold slack, BC (ps)", slack["BC"]),
+        ("setup slack, WC (ps)", slack["WC", "setup"]),
+        ("hold slack, BC (ps)", slack["BC", "hold"]),
+        ("setup slack, BC (ps)", slack["BC", "setup"]),
+        ("hold slack, WC (ps)", slack["WC", "hold"]),
+        ("clock latency, BC (ps)", "{:.1f} to {:.1f}".format(*latency["BC"])),
+        ("clock latency, WC (ps)", "{:.1f} to {:.1f}".format(*latency["WC"])),
         ("standard cells", metric(finish, "finish__design__instance__count__stdcell", finish_path)),
         ("cell area (um2)", metric(finish, "finish__design__instance__area__stdcell", finish_path)),
         ("utilization", metric(finish, "finish__design__instance__utilization", finish_path)),
@@ -71,6 +92,17 @@ def main():
     ]
     for name, value in figures:
         print(f"  {name:<24} {value}")
+
+    # Pass only with every slack met at both corners and a clean route
+    faults = [f"{check} slack at {corner} is {value} ps" for (corner, check), value in slack.items() if value.startswith("-")]
+    drc = metric(route, "detailedroute__route__drc_errors", route_path)
+    if drc != 0:
+        faults.append(f"{drc} routing DRC violations")
+    if reached != "final":
+        faults.append(f"the flow stopped after {reached}")
+    if faults:
+        fail("FAIL, " + ", ".join(faults))
+    print(f"pnr report: {design} PASS")
 
 
 if __name__ == "__main__":
