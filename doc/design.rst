@@ -1957,60 +1957,119 @@ and constraints. ``syn/pnr.sh`` elaborates the reduced top with the macro wrappe
 ``syn/rtl``, keeps the unit as the top instantiates it, flattens it into one module, and
 runs the flow with ``syn/config.mk`` and ``syn/constraints.sdc``. The results go to
 ``build/pnr/<unit>`` (or below your ``BUILD``), and ``syn/pnr_report.py`` then prints the
-figures. You need ``FLOW_HOME`` to point at the flow.
+figures. You need ``FLOW_HOME`` to point at the flow. The flow runs on two threads
+(``NUM_CORES``), which you can raise on a machine of your own.
 
-The constraints give a 1,876 ps clock on ``clk``. Every other input has a maximum input
-delay of a fifth of the cycle and a minimum of 40 ps, and every output a maximum output
-delay of a fifth of the cycle and a minimum of 0, so both sides of a unit boundary keep most
-of the cycle. Reset is timed like any input, because the flow buffers it. Setup is checked
-at the slow corner (WC) and hold at the fast corner (BC). The macros of the wrappers are in
-``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` even where a unit has none. Every unit reads the
-whole configuration structure as a port of about 1,500 bits, so pins are placed one track
-apart and the core utilization is 30%, or a small unit would not have the perimeter for its
+Setup is checked at the slow corner (WC) and hold at the fast corner (BC), and the flow
+repairs both checks at both corners. The macros of the wrappers are in ``ADDITIONAL_LEFS``
+and ``ADDITIONAL_LIBS`` even where a unit has none. Every unit reads the whole
+configuration structure as a port of about 1,500 bits, so pins are placed one track apart
+and the core utilization is 30%, or a small unit would not have the perimeter for its
 pins.
 
-The report script reads the worst setup slack at WC and hold slack at BC (written by
+Port constraints
+~~~~~~~~~~~~~~~~
+
+The constraints give a 1,876 ps clock on ``clk`` and a minimum and a maximum delay on every
+other port, reset included, because the flow buffers reset. Every port of a unit faces a
+flop of a neighboring unit. In the assembled device that flop hangs off the same clock tree,
+so its clock arrives an insertion delay after the edge at the clock root. A unit laid out
+alone has only its own tree, and its flops see the clock late by their own insertion delay.
+The port delays therefore start from the neighbor's insertion delay, taken between
+``insertion_min`` (40 ps) and ``insertion_max`` (250 ps).
+
+===============  ===========  ================================================================
+Delay            Value (ps)   Reason
+===============  ===========  ================================================================
+Input, maximum   625.2        The latest neighbor clock (250 ps) and a fifth of the cycle for
+                              logic and wire outside the unit
+Input, minimum   70           The earliest neighbor clock (40 ps) and the fastest
+                              clock-to-output delay of ``DFFHQNx1`` at BC (32 ps, taken
+                              as 30 ps)
+Output, maximum  335.2        A fifth of the cycle outside the unit, less the earliest
+                              neighbor clock, because the capturing flop is clocked that
+                              much later
+Output, minimum  -70          Data must not change at the port before 70 ps, the earliest
+                              arrival that the receiving unit assumes on its inputs
+===============  ===========  ================================================================
+
+The minimum delays split the hold check of a boundary between its two units. The
+receiving unit checks its own flops against its own clock tree with input data that can
+change 70 ps after the edge, and the driving unit guarantees that its outputs do not
+change before then. Because one value serves both corners, the minimum input delay is
+pessimistic at WC, where the receiving flops are clocked about twice as late as at BC, and
+the flow adds hold buffers on input paths for WC.
+
+The insertion delays come from the units laid out. The earliest flop clock at BC was 64 ps
+in ``bvx_hlt`` (three buffer levels) and the latest at WC was 208 ps in ``bvx_msg_merge``
+(four levels). The minimum is set below
+the earliest measurement for a unit with a shallower tree, and the maximum leaves room for
+the deeper trees of the larger units. The maximum delays keep a fifth of the cycle outside
+the unit on each side, so the two budgets of a boundary add up to more than a cycle. A
+path that crosses a boundary is therefore met only if one side of it is a flop close to
+the port, which the units do not check.
+
+Results
+~~~~~~~
+
+The report script reads the worst slack of setup and hold at both corners and the arrival
+of the rising clock edge at the flops at both corners (written by
 ``syn/pnr_corners.tcl`` after the final report), the standard-cell count and area, the
 utilization, the macro count and the total power of the final design, and the violation
-count of the detailed router. It fails when a report or a figure is missing, so a run that
-stops early has no figures.
+count of the detailed router. It fails when a report or a figure is missing, when a slack
+is negative, when the router left a violation or when the flow stopped early. The flow
+stops on its own if a net is left unrouted.
 
-The table gives what the runs of this release reached. ``make synth CONFIG=reduced``
-synthesized the five smaller units, and all of them meet 533 MHz at the slow corner before
-placement. The other units were not synthesized at reduced size, so there is no cell count
-of the reduced top, and no unit has been laid out through routing.
+The table gives what the runs of this release reached. Slack and clock arrival are in
+picoseconds, area in square microns and power in milliwatts.
 
-==================  ======  =====================  ==========================================
-Unit                Cells   Stage reached          Result
-                    (synth)
-==================  ======  =====================  ==========================================
-``bvx_msg_merge``   9,761   Clock tree, failed     After detailed placement: 9,717 cells,
-                                                   1,234 um2, utilization 31.6%, no macros,
-                                                   worst setup slack 530 ps and hold slack
-                                                   50 ps over both corners, 3.3 mW. Hold
-                                                   repair after the clock tree stopped at
-                                                   the buffer limit with -64 ps left.
-``bvx_hlt``         3,796   Detailed routing, not  After the clock tree: 4,629 cells
-                            ended                  (375 hold buffers), 559 um2, utilization
-                                                   35.4%, no macros, worst setup slack 878 ps
-                                                   and hold slack 0.03 ps over both corners,
-                                                   1.0 mW. The router was still running when
-                                                   this release was cut. A first run had
-                                                   stopped at pin placement (2,051 pins for
-                                                   a 146 um perimeter), before the pin
-                                                   spacing and utilization above.
-``bvx_rst``         5,889   Synthesis, failed      The extracted netlist held ``$bwmux``
-                                                   cells that Verilog cannot express. The
-                                                   extraction now maps them and slang reads
-                                                   the result, but the flow was not run
-                                                   again.
-``bvx_mcp``         26,318  Not run
-``bvx_mc_pause``    276     Not run
-==================  ======  =====================  ==========================================
+=================  ======  ==========  =====  =====  ==========  ===========  ======  ===  =====
+Unit               Synth   Stage       Setup  Hold   Area (um2)  Utilization  Macros  DRC  Power
+                   cells               WC     BC
+=================  ======  ==========  =====  =====  ==========  ===========  ======  ===  =====
+``bvx_hlt``        3,796   Routed      677.0  0.0    542         34.4%        0       0    1.0
+``bvx_msg_merge``  9,761   Clock tree  350    0.07   1,441       35.0%        0            4.6
+``bvx_rst``        5,889   Not run
+=================  ======  ==========  =====  =====  ==========  ===========  ======  ===  =====
 
-The hold failure of ``bvx_msg_merge`` is on paths from input ports straight into flops (the
-permit and status FIFO entries). Their minimum input delay of 40 ps does not include the
-clock insertion delay that the flops of the neighboring unit have, so after the clock tree
-every such path is short by about that delay. The minimum input delay must take the
-insertion delay into account before the units can pass the clock tree stage. That change
-has not been made.
+``bvx_hlt`` was laid out before the maximum input delay was raised to its present value
+(with 160 ps of neighbor insertion instead of 250 ps), and its slack in the table comes from
+that run. It has not been timed again with the present constraints, which tighten only the
+setup check of its inputs by 90 ps. It has 4,413 cells, and the clock reaches its flops at
+64 to 75 ps at BC and 127 to 146 ps at WC. The flow took 80 minutes on the loaded build
+machine, 71 of them in global and detailed routing.
+
+``bvx_msg_merge`` passed the clock tree with the present constraints, where the earlier
+minimum input delay of 40 ps had left hold repair at its buffer limit. Hold repair added
+1,390 buffers for 1,165 endpoints and ended with all hold met. The figures in its row are
+after the clock tree (11,898 cells), with setup and hold slack the worst over both corners.
+The clock reaches its flops at 107 to 134 ps at BC and 171 to 208 ps at WC. With two
+threads the clock tree step hung on the loaded machine, its timer waiting on worker threads
+that never ran, so the run was resumed after placement on one thread (``NUM_CORES=1``).
+Global routing was still running when this release was cut, so its routing and final
+figures are not in. ``bvx_rst`` and the larger units were not run.
+
+Cell counts at reduced size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth CONFIG=reduced`` synthesizes the units of the reduced configuration with the
+flow of the Synthesis section. The units below were synthesized at reduced size, and all of
+them meet 533 MHz at the slow corner before placement. The other units (``bvx_ibm``,
+``bvx_vca``, ``bvx_dsp``, ``bvx_lnk``, ``bvx_eoq``, ``bvx_ero``, ``bvx_ecs`` and ``bvx_eps``)
+were not synthesized at reduced size in this release, because the build machine's one
+synthesis slot was held by full-size runs, so there is no cell count of the reduced top.
+``bvx_reg`` and ``bvx_hrx`` alone are past 40,000 cells each, so the reduced top is laid out
+unit by unit. The last five rows come from the previous release, which kept only their cell
+counts.
+
+=================  =======  ==========  ======  ======  ===========
+Unit               Cells    Area (um2)  Macros  Flops   Worst slack
+=================  =======  ==========  ======  ======  ===========
+``bvx_reg``        104,699  15,762      10      12,169  788
+``bvx_hrx``        69,979   9,485       0       11,985  174
+``bvx_mcp``        26,318
+``bvx_msg_merge``  9,761
+``bvx_rst``        5,889
+``bvx_hlt``        3,796
+``bvx_mc_pause``   276
+=================  =======  ==========  ======  ======  ===========

@@ -4,10 +4,9 @@ set clock_period 1876
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Clock arrival at the flops of the neighboring unit, which hang off the same tree. The
-# earliest arrival measured at BC in a unit laid out is 77 ps and the latest at WC is 158 ps,
-# both in bvx_hlt with three buffer levels. The minimum is about half the measured one, for
-# a unit with a shallower tree, and the maximum allows two more levels at WC for the larger
-# units.
+# earliest flop clock at BC was 64 ps in bvx_hlt (three buffer levels) and the latest at WC
+# was 208 ps in bvx_msg_merge (four levels). The minimum is set below the earliest for a unit
+# with a shallower tree, and the maximum above the latest for the larger units.
 set insertion_min 40
 set insertion_max 250
 
