@@ -2027,17 +2027,18 @@ picoseconds, area in square microns and power in milliwatts.
 Unit               Synth   Stage       Setup  Hold   Area (um2)  Utilization  Macros  DRC  Power
                    cells               WC     BC
 =================  ======  ==========  =====  =====  ==========  ===========  ======  ===  =====
-``bvx_hlt``        3,796   Routed      677.0  0.0    542         34.4%        0       0    1.0
+``bvx_hlt``        3,796   Routed      587.0  0.00   542         34.4%        0       0    1.0
 ``bvx_msg_merge``  9,761   Clock tree  350    0.07   1,441       35.0%        0            4.6
 ``bvx_rst``        5,889   Not run
 =================  ======  ==========  =====  =====  ==========  ===========  ======  ===  =====
 
 ``bvx_hlt`` was laid out before the maximum input delay was raised to its present value
-(with 160 ps of neighbor insertion instead of 250 ps), and its slack in the table comes from
-that run. It has not been timed again with the present constraints, which tighten only the
-setup check of its inputs by 90 ps. It has 4,413 cells, and the clock reaches its flops at
-64 to 75 ps at BC and 127 to 146 ps at WC. The flow took 80 minutes on the loaded build
-machine, 71 of them in global and detailed routing.
+(with 160 ps of neighbor insertion instead of 250 ps). Its routed design, with the
+parasitics that the flow extracted, was then timed again with the present constraints,
+which gives its slack in the table. The other figures come from the flow. It has 4,413
+cells, and the clock reaches its flops at 64 to 75 ps at BC and 127 to 146 ps at WC. The
+flow took 80 minutes on the loaded build machine, 71 of them in global and detailed
+routing.
 
 ``bvx_msg_merge`` passed the clock tree with the present constraints, where the earlier
 minimum input delay of 40 ps had left hold repair at its buffer limit. Hold repair added
@@ -2046,8 +2047,8 @@ after the clock tree (11,898 cells), with setup and hold slack the worst over bo
 The clock reaches its flops at 107 to 134 ps at BC and 171 to 208 ps at WC. With two
 threads the clock tree step hung on the loaded machine, its timer waiting on worker threads
 that never ran, so the run was resumed after placement on one thread (``NUM_CORES=1``).
-Global routing was still running when this release was cut, so its routing and final
-figures are not in. ``bvx_rst`` and the larger units were not run.
+Its global routing was stopped unfinished when this release was cut, so its routing and
+final figures are not in. ``bvx_rst`` and the larger units were not run.
 
 Cell counts at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
