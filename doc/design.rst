@@ -2002,12 +2002,13 @@ the flow adds hold buffers on input paths for WC.
 
 The insertion delays come from the units laid out. The earliest flop clock at BC was 64 ps
 in ``bvx_hlt`` (three buffer levels) and the latest at WC was 208 ps in ``bvx_msg_merge``
-(four levels). The minimum is set below
-the earliest measurement for a unit with a shallower tree, and the maximum leaves room for
-the deeper trees of the larger units. The maximum delays keep a fifth of the cycle outside
-the unit on each side, so the two budgets of a boundary add up to more than a cycle. A
-path that crosses a boundary is therefore met only if one side of it is a flop close to
-the port, which the units do not check.
+(four levels). The minimum is set below the earliest measurement for a unit with a
+shallower tree, and the maximum leaves room for the deeper trees of the larger units.
+
+Note that the maximum delays keep a fifth of the cycle outside the unit on each side, so
+the two budgets of a boundary add up to more than a cycle. A path that crosses a boundary
+is therefore met only if one side of it is a flop close to the port, and no check confirms
+this for every port.
 
 Results
 ~~~~~~~
