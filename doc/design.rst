@@ -2055,19 +2055,21 @@ Cell counts at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth CONFIG=reduced`` synthesizes the units of the reduced configuration with the
-flow of the Synthesis section. The units below were synthesized at reduced size, and all of
-them meet 533 MHz at the slow corner before placement. The other units (``bvx_ibm``,
-``bvx_vca``, ``bvx_dsp``, ``bvx_lnk``, ``bvx_eoq``, ``bvx_ero``, ``bvx_ecs`` and ``bvx_eps``)
-were not synthesized at reduced size in this release, because the build machine's one
-synthesis slot was held by full-size runs, so there is no cell count of the reduced top.
-``bvx_reg`` and ``bvx_hrx`` alone are past 40,000 cells each, so the reduced top is laid out
-unit by unit. The last five rows come from the previous release, which kept only their cell
-counts.
+flow of the Synthesis section. The table gives the units synthesized at reduced size. All
+of them meet 533 MHz at the slow corner before placement except ``bvx_vca``, which misses
+by 641 ps at 2,686 endpoints, on a 57-stage path from the s3 queue register
+``done_queue_s3`` into the token bits. The other units (``bvx_ibm``, ``bvx_dsp``,
+``bvx_lnk``, ``bvx_eoq``, ``bvx_ero``, ``bvx_ecs`` and ``bvx_eps``) were not synthesized at
+reduced size in this release, because the build machine's one synthesis slot was held by
+full-size runs, so there is no cell count of the reduced top. ``bvx_reg``, ``bvx_vca`` and
+``bvx_hrx`` alone are past 40,000 cells each, so the reduced top is laid out unit by unit.
+The last five rows come from the previous release, which kept only their cell counts.
 
 =================  =======  ==========  ======  ======  ===========
 Unit               Cells    Area (um2)  Macros  Flops   Worst slack
 =================  =======  ==========  ======  ======  ===========
 ``bvx_reg``        104,699  15,762      10      12,169  788
+``bvx_vca``        79,187   50,832      150     7,646   -641
 ``bvx_hrx``        69,979   9,485       0       11,985  174
 ``bvx_mcp``        26,318
 ``bvx_msg_merge``  9,761
