@@ -469,7 +469,7 @@ yet predict the drops they cause.
 | Permit tests need the permit recovery RTL | The reference model follows the permit recovery rules (numbered permits with generations, unbound hold, send limit, leases, home lease and reset wait, release at peer reset, pool check). Against the RTL of this branch, which gives every permit with generation 0 and has none of the new registers, `mc_incast_127`, `mc_permit_pool_one`, `mc_permit_source` and the nine new `mc_permit_*` tests fail. They are listed in dv/known_failures.txt until the permit recovery RTL is merged. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. Its first attempt puts the queue tables of the enqueue pipeline and the service engine on the pin-flop mode of the RAM wrappers and has not been synthesized yet. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), from the reassembly initialization flag through the two-bank wrapper of the age table. Its second attempt puts the reassembly context and age tables on the pin-flop mode and has not been synthesized, and the reorder bitmap copies still use the wrapper without pin flops. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. The split of its s3 decision stage has not been made. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. |
-| Layout not complete | Only bvx_hlt of the reduced configuration has been routed. It was laid out with an earlier maximum input delay (160 ps of neighbor insertion instead of the present 250 ps) and only timed again with the present constraints. bvx_msg_merge passed the clock tree, and its global routing was stopped unfinished when this release was cut, and bvx_rst and the larger units have not been laid out. With two threads the clock tree step of bvx_msg_merge hung on the loaded build machine (the timer waited on worker threads that never ran) and was resumed on one thread. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Seven units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
+| Layout not complete | Only bvx_hlt of the reduced configuration has been routed. It was laid out with an earlier maximum input delay (160 ps of neighbor insertion instead of the present 250 ps) and only timed again with the present constraints. bvx_msg_merge passed the clock tree, and its global routing was stopped unfinished when this release was cut, and bvx_rst and the larger units have not been laid out. With two threads the clock tree step of bvx_msg_merge hung on the loaded build machine (the timer waited on worker threads that never ran) and was resumed on one thread. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. bvx_vca misses 533 MHz at reduced size as well (-641 ps before placement), so it cannot be laid out clean. Seven units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. m41 (ibm), m61 (lnk) and m71 (rst) are test gaps with no test yet that tells them from the product. Rows m42 to m51 of bvx_ibm and bvx_vca have not been run. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s in the previous measurement, more than twice the ten-minute aim, and it was not measured again in this release. It now also runs `make formal` and the 60 new mutant rows, which add about 4,000 s of row time at the per-unit times of the previous run (about 17 minutes at four rows at a time on eight cores), so the mutant step will end well after the top-level tests. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
