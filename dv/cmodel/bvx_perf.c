@@ -29,6 +29,10 @@ static const int drop_counters[] = {CNT_HRX_DROP_LENGTH, CNT_HRX_DROP_PORT,     
                                     CNT_ERO_LATE,        CNT_ERO_PACKET_DROPS};
 #define DROP_COUNTERS ((int)(sizeof drop_counters / sizeof drop_counters[0]))
 
+/* Device counters of the egress stages, from admission to host transmit */
+static const int stage_counters[] = {CNT_EOQ_CELLS, CNT_EOQ_PACKETS, CNT_EPS_PACKETS, CNT_EOQ_STALLS};
+#define STAGE_COUNTERS ((int)(sizeof stage_counters / sizeof stage_counters[0]))
+
 typedef struct {
   uint64_t rx_bytes;
   uint64_t rx_packets;
@@ -36,6 +40,8 @@ typedef struct {
   uint64_t tx_packets;
   uint64_t peer_drops;
   uint32_t counters[DROP_COUNTERS];
+  uint32_t stages[STAGE_COUNTERS];
+  uint32_t egress_occupancy;
 } snapshot_t;
 
 typedef struct {
@@ -116,6 +122,23 @@ static void take_snapshot(snapshot_t *s) {
     if (env.peer[a] && a != env.cfg.dut_id) s->peer_drops += env.peer[a]->packet_drops + env.peer[a]->late_cells;
   for (int k = 0; k < DROP_COUNTERS; k++)
     apb_read_to(REG_COUNTERS + 4u * (unsigned)drop_counters[k], &s->counters[k]);
+
+  /* Read the stage counters in the same order at both edges, so each covers a window of the same length */
+  for (int k = 0; k < STAGE_COUNTERS; k++)
+    apb_read_to(REG_COUNTERS + 4u * (unsigned)stage_counters[k], &s->stages[k]);
+  apb_read_to(REG_EGR_OCCUPANCY, &s->egress_occupancy);
+}
+
+/* Report the rate of each egress stage in the window, to show which stage falls behind */
+static void report_stages(const perf_t *p) {
+  const snapshot_t *a = &p->at[0];
+  const snapshot_t *b = &p->at[1];
+  double rate[STAGE_COUNTERS];
+  for (int k = 0; k < STAGE_COUNTERS; k++) rate[k] = (double)(uint32_t)(b->stages[k] - a->stages[k]) / p->window;
+  int growth = (int)(b->egress_occupancy & 0x3fffu) - (int)(a->egress_occupancy & 0x3fffu);
+  tb_note("egress stages in the window: admission %.4f cells per cycle (waiting for a slot %.4f of cycles), output "
+          "queues %.4f packets per cycle, host transmit %.4f packets per cycle, egress occupancy %+d slots",
+          rate[0], rate[3], rate[1], rate[2], growth);
 }
 
 static void perf_step(test_t *t) {
@@ -205,6 +228,7 @@ int perf_finish(test_t *t) {
   int steady = growth <= growth_limit;
 
   int ok = rx >= floor && tx >= floor && !drops && !p->pause_cycles && steady;
+  if (!env.model_device) report_stages(p);
   if (p->packets)
     printf("make top-test %s: %d-byte packets, host receive %.4f packets per cycle, host transmit %.4f packets per "
            "cycle, target 1 packet per cycle less %.2f%% (%.4f), window %d cycles after %d (%d ports, credit loop %d "
