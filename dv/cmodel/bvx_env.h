@@ -265,6 +265,7 @@ struct test {
   int max_size;
   double host_load;
   double peer_load;
+  int peer_backlog;
   double loopback;
   double htx_ready;
   double link_ready;

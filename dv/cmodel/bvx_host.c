@@ -162,10 +162,11 @@ void host_generate(void) {
 void peers_generate(void) {
   test_t *t = env.test;
   if (t->peer_load <= 0 || env.cfg.adapters < 2) return;
+  int backlog = t->peer_backlog ? t->peer_backlog : PEER_BACKLOG_LIMIT;
   env.peer_tokens += t->peer_load * bytes_400g;
   if (env.peer_tokens > 4.0 * MAX_PACKET) env.peer_tokens = 4.0 * MAX_PACKET;
   while (env.peer_tokens > 0) {
-    if (sb_pending_from_peers() >= PEER_BACKLOG_LIMIT) return;
+    if (sb_pending_from_peers() >= backlog) return;
     int src = random_peer();
     if (t->peer_mc_share > 0 && env.group_count && rng_chance(&env.rng, t->peer_mc_share)) {
       int tclass = traffic_class();

@@ -446,10 +446,13 @@ static void tput_512(test_t *t) { steady_throughput(t, 512); }
 static void tput_1500(test_t *t) { steady_throughput(t, 1500); }
 static void tput_9216(test_t *t) { steady_throughput(t, 9216); }
 
+/* One-beat packets over the 2 us loop need about 4,000 packets in flight and in reorder alone, so the peers may
+   hold four times the default backlog. Otherwise their queues run dry and the test measures its own traffic. */
 static void tput_one_beat(test_t *t) {
   steady_throughput(t, 64);
   t->host_load = 1.2;
   t->peer_load = 1.2;
+  t->peer_backlog = 16000;
 }
 
 static void tput_one_beat_single_voq(test_t *t) {
