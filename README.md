@@ -176,6 +176,13 @@ cycle. The windows come to 15,000 to 98,000 cycles in the `tput_*` tests and 318
 471,000 cycles in the `loop_*` tests of 256 bytes and up, so these tests take far longer
 than with the earlier 15,000-cycle window.
 
+Each of these tests also prints the rate of every egress stage in its window, read from
+`EOQ_CELLS`, `EOQ_PACKETS`, `EPS_PACKETS` and `EOQ_STALLS` at both edges, and the change of
+`EGR_OCCUPANCY`, so you can see whether admission, reorder or host transmit falls behind.
+The peer models stop offering traffic while 4,000 of their packets are pending. The one-beat
+tests raise that limit to 16,000, because 64-byte packets in flight over the 2 us loop and
+held in reorder already come to about 4,000.
+
 With the machine shared and heavily loaded, only the tests below with a figure under the new
 rule were run in this release. The other rows give the figures of the previous release,
 measured over 15,000 cycles (30,000 for 9,216-byte packets) and counted as met at 396 Gb/s
