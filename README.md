@@ -176,6 +176,13 @@ cycle. The windows come to 15,000 to 98,000 cycles in the `tput_*` tests and 318
 471,000 cycles in the `loop_*` tests of 256 bytes and up, so these tests take far longer
 than with the earlier 15,000-cycle window.
 
+Each of these tests also prints the rate of every egress stage in its window, read from
+`EOQ_CELLS`, `EOQ_PACKETS`, `EPS_PACKETS` and `EOQ_STALLS` at both edges, and the change of
+`EGR_OCCUPANCY`, so you can see whether admission, reorder or host transmit falls behind.
+The peer models stop offering traffic while 4,000 of their packets are pending. The one-beat
+tests raise that limit to 16,000, because 64-byte packets in flight over the 2 us loop and
+held in reorder already come to about 4,000.
+
 With the machine shared and heavily loaded, only the tests below with a figure under the new
 rule were run in this release. The other rows give the figures of the previous release,
 measured over 15,000 cycles (30,000 for 9,216-byte packets) and counted as met at 396 Gb/s
@@ -191,8 +198,8 @@ or more, and are marked as such.
 | tput_1500 | 1,500 bytes | 400.01 Gb/s | 399.70 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_9216 | 9,216 bytes | 400.19 Gb/s | 400.19 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 98,000 after 12,144 | met |
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
-| tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9989 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | missed |
-| tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 0.7286 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | missed |
+| tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9997 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | missed |
+| tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 1.0000 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 402.4 Gb/s | 398.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 398.5 Gb/s | 399.2 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_1500_cell128_16 | 16 adapters, 128-byte cells | 399.5 Gb/s | 396.1 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
@@ -211,7 +218,7 @@ or more, and are marked as such.
 | loop_9216_cell256_128 | as above | 400.8 Gb/s | 407.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_1500_plane_down | one plane disabled under load | 402.1 Gb/s | 398.3 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
 | loop_1500_plane_fail | one plane losing block lock under load | 404.2 Gb/s | 402.1 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_one_beat | 64 bytes | 1.0000 packets per cycle | 0.9936 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 21,688 | missed |
+| loop_one_beat | 64 bytes | 1.0000 packets per cycle | 0.9989 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 21,688 | missed |
 
 The other targets are measured over the second half of the traffic phase, as before.
 
@@ -544,8 +551,7 @@ yet predict the drops they cause.
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
 | random_config seeds 7 and 1001 stop flows after a credit scheduler assertion | With seed 7 (47 adapters, 256-byte cells, 1,024-byte credits, five classes, planes 1, 2, 3, 6 and 7 active, dv/tests/cases/random_config.7.txt) the bound assertions `a_held_busy` and `a_result_head` of the credit scheduler fire about 6,750 cycles into traffic, and a lossless unicast packet from adapter 19 to the device is never delivered, with no loss and no link fault drawn. With seed 1001 (13 adapters, 192-byte cells, three lossy classes, planes 2, 5 and 7, cell loss 0.2%, dv/tests/cases/random_config.1001.txt) the same two assertions fire about 1,700 cycles into traffic, and from then on the packets of one flow toward the device (class 1 from adapter 2 to lane 4) are never delivered. The egress never drops a unicast cell, so the specification allows neither. The cause has not been found. Listed in dv/known_failures.txt. |
-| loop_one_beat misses 1 packet per cycle in steady state | With the 2 us credit loop, 64-byte packets reach 1.0000 packets per cycle at host receive and 0.9936 at host transmit with seed 1, against 0.9999. It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
-| tput_one_beat misses 1 packet per cycle in steady state | 64-byte packets over many VOQs reach 1.0000 packets per cycle at host receive and 0.9989 at host transmit with seed 1, against 0.9999 (1 less the 0.01% window error). It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
+| One-beat packets miss 1 packet per cycle in steady state | In tput_one_beat egress admission takes 1.0000 cells per cycle with seeds 1 to 3, but reorder hands only 0.9997, 0.9997 and 0.9995 packets per cycle to the output queues, and host transmit follows at the same rates against 0.9999. In loop_one_beat (2 us loop, 800 cycles of skew) admission takes 1.0000, 0.9989 and 0.9956 cells per cycle with seeds 1 to 3 and host transmit reaches 0.9989, 0.9985 and 0.9983. Where admission falls short, too few cells arrive, and whether the credit scheduler or the peer traffic limits them was not found. Reorder releases fewer cells than admission takes while its occupancy grows, and every egress stage runs at one cell per cycle, so with one cell per packet no later stage can make up a lost cycle. Which cycles the release engine loses in the released design was not isolated. With seeds 1 and 2 the ingress occupancy of tput_one_beat also rises by 1.9 and 1.5 slots in the window, above its limit of 1.2. Both tests met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run (loop_9216_cell256_16 alone took 1,374 s). `make test` and `make perf` run all of them, which adds much to CI time, and `make perf` with seeds 2 and 3 has not been run. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. Its first attempt puts the queue tables of the enqueue pipeline and the service engine on the pin-flop mode of the RAM wrappers and has not been synthesized yet. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), from the reassembly initialization flag through the two-bank wrapper of the age table. Its second attempt puts the reassembly context and age tables on the pin-flop mode and has not been synthesized, and the reorder bitmap copies still use the wrapper without pin flops. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. The split of its s3 decision stage has not been made. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. |
