@@ -1372,9 +1372,11 @@ The source level is the list order, with a per-flow deficit in the flow table th
 flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
 of the source in ``ECS_SOURCE``. A strict flow is appended at the head of its list and is
 kept there after every grant. The append waits while the list is busy, because an outcome
-always applies to the head. Every level is charged the credit size per grant. A list whose
-flows have all been refused in turn is set aside until the next append or a retry timer,
-so a strict list that waits for room cannot block the others.
+always applies to the head. A list turns busy only in the cycle after its pick, so a strict
+flow appended in the cycle of the pick goes ahead of the picked head, and the held pick
+takes the strict flow instead. Every level is charged the credit size per grant. A list
+whose flows have all been refused in turn is set aside until the next append or a retry
+timer, so a strict list that waits for room cannot block the others.
 
 A flow that closed after it reached ``ECS_FLOW_QUOTA`` keeps its count of bytes taken. Its
 next attempt while another flow waits to open is refused and clears the count. Without

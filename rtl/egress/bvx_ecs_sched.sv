@@ -305,14 +305,21 @@ module bvx_ecs_sched
   end
 
   logic head_moves;
+  logic head_pushed;
 
   assign head_moves = result_valid && (result_queue == issue_queue)
                     && ((result.action == LIST_REMOVE) || rotate);
 
+  // Take a strict flow put at the head in the cycle of the pick. The list turns busy only in
+  // the next cycle, so that append is not held back and the picked head is no longer the head.
+  assign head_pushed = append && append_front && (append_queue == issue_queue);
+
   always_ff @(posedge clk) begin
     if (load) begin
-      held_queue  <= issue_queue;
-      held_source <= head_moves ? head_next[issue_queue] : head[issue_queue];
+      held_queue <= issue_queue;
+      if (head_pushed) held_source <= append_source;
+      else if (head_moves) held_source <= head_next[issue_queue];
+      else held_source <= head[issue_queue];
     end
   end
 

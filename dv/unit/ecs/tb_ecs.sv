@@ -159,6 +159,7 @@ module tb_ecs;
   longint answers[NUM_FLOWS];
   longint total_grants;
   longint stale_seen;
+  longint front_picks;
 
   // Cells in flight and the buffer
   typedef struct {
@@ -231,6 +232,7 @@ module tb_ecs;
     end
     total_grants     = 0;
     stale_seen       = 0;
+    front_picks      = 0;
     statuses_dropped = 0;
   endtask
 
@@ -471,6 +473,12 @@ module tb_ecs;
 
       // Count stale status
       if (events.status_stale) stale_seen++;
+
+      // Count strict sources put at the head of a list in the cycle the list is picked
+      if (dut.u_sched.load && dut.u_sched.append && dut.u_sched.append_front
+          && (dut.u_sched.append_queue == dut.u_sched.issue_queue)) begin
+        front_picks++;
+      end
 
       // Present flow status
       if (status_in.valid && status_in.ready) status_in.valid <= 1'b0;

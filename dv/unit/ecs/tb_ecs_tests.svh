@@ -692,6 +692,52 @@
     check(window_total <= 2, $sformatf("source table: %0d weighted grants beside a strict source", window_total));
   endtask
 
+  // A strict source put at the head of its list in the cycle the list is picked takes that
+  // attempt. Saturated flows of class 0 make the class 3 lists wait for their turn, and the
+  // one-credit packets of class 3 make most attempts the last of their flow.
+  task automatic test_strict_front_pick();
+    int strict_flow;
+    int served;
+    int trials;
+    $display("test strict sources put at the head in the cycle of a pick");
+    default_config();
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+
+    // Lift the port shapers, saturate class 0 and make one source strict
+    cfg.ecs_overspeed = 8'd255;
+    for (int lane = 0; lane < NUM_LANES; lane++) send_status(flow_of(lane, 0, 100 + lane), 64'd4_000_000, 1, 0, 0);
+    strict_flow = flow_of(5, 3, 90);
+    cfg.ecs_source_strict[90] = 1'b1;
+    repeat (1000) @(posedge clk);
+
+    // Send a packet of every weighted source, with the strict packet among them
+    trials = 256;
+    served = 0;
+    for (int trial = 0; trial < trials; trial++) begin
+      longint start;
+      repeat (trial % 7) @(posedge clk);
+      for (int source = 0; source < 6; source++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          append_packet(flow_of(lane, 3, 10 * lane + source), 256);
+          if (source == 2 && lane == 5) append_packet(strict_flow, 552);
+        end
+      end
+      start = cycle;
+      while (!all_delivered() && cycle - start < 5000) @(posedge clk);
+      if (all_delivered()) served++;
+    end
+    $display("  %0d of %0d rounds delivered, %0d strict appends in the cycle of a pick", served, trials,
+             front_picks);
+    check(front_picks != 0, "strict front pick: no strict append met a pick of its list");
+    check(served == trials, $sformatf("strict front pick: %0d of %0d rounds delivered", served, trials));
+    check(granted_bytes[strict_flow] >= queued_bytes[strict_flow]
+          && granted_bytes[strict_flow] - credit_of() < queued_bytes[strict_flow],
+          $sformatf("strict front pick: granted %0d for queued %0d", granted_bytes[strict_flow],
+                    queued_bytes[strict_flow]));
+  endtask
+
   // Links in xoff slow or stop the grants at their programmed counts
   task automatic test_link_throttle();
     longint start;
@@ -1150,6 +1196,7 @@
     test_grant_rate(8, 8);
     test_grant_rate(1, 1);
     test_source_table();
+    test_strict_front_pick();
     test_link_throttle();
     test_buffer_throttle();
     test_cell_shaper("64-byte packets", 64, CELL_SIZE_128, CREDIT_512);
