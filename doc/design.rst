@@ -1363,10 +1363,13 @@ next-pointer RAM with head, tail and count in flops, and each list has at most o
 in flight. The class level picks a list per lane by strict priority or deficit round robin
 and is registered, and the port level picks a lane the same way in the next cycle. The
 port pick is held in a register until its bank takes it. A list is busy from its pick
-until its outcome returns. The class level already counts a list whose attempt is in the
-last flow-table stage, and the port level counts one whose outcome returns in the same
-cycle and takes the head that the outcome leaves, so one list still gets an attempt every
-five cycles.
+until its outcome returns. The class level already counts a list whose attempt is in stage
+one of the flow table and the port level one whose attempt is in stage two, so one list
+gets an attempt every four cycles. Such a pick waits in the register for the outcome,
+which reaches the lists in the next cycle, and then names the head that the outcome
+leaves. It is dropped if the outcome empties the list. An attempt taken in the cycle of a
+rotation that leaves two flows reads the next pointer that the rotation writes, so that
+write is forwarded to it.
 
 The source level is the list order, with a per-flow deficit in the flow table that keeps a
 flow at the head while it has quantum left. Stage one looks up the quantum and strict bit

@@ -199,6 +199,8 @@ module bvx_ecs
   logic          [FLOW_BANKS-1:0]             bank_append_valid;
   logic          [FLOW_BANKS-1:0][FLOW_W-1:0] bank_append_flow;
   logic          [FLOW_BANKS-1:0]             bank_append_strict;
+  logic          [FLOW_BANKS-1:0]             bank_attempt_midway;
+  logic          [FLOW_BANKS-1:0][FLOW_W-1:0] bank_attempt_midway_flow;
   logic          [FLOW_BANKS-1:0]             bank_attempt_ending;
   logic          [FLOW_BANKS-1:0][FLOW_W-1:0] bank_attempt_flow;
   logic          [FLOW_BANKS-1:0]             bank_result_valid;
@@ -245,6 +247,8 @@ module bvx_ecs
         .append_strict(bank_append_strict[bank]),
         .result_valid(bank_result_valid[bank]),
         .result(bank_result[bank]),
+        .attempt_midway(bank_attempt_midway[bank]),
+        .attempt_midway_flow(bank_attempt_midway_flow[bank]),
         .attempt_ending(bank_attempt_ending[bank]),
         .attempt_flow(bank_attempt_flow[bank]),
         .delta_valid(bank_delta_valid[bank]),
@@ -359,16 +363,24 @@ module bvx_ecs
       .count(append_count)
   );
 
-  // Attempt outcomes toward the lists, and the attempt that returns next
+  // Attempt outcomes toward the lists, and the attempts that return in the next two cycles
   logic              result_valid;
   list_result_t      result;
+  logic              attempt_midway;
+  logic [FLOW_W-1:0] attempt_midway_flow;
   logic              attempt_ending;
   logic [FLOW_W-1:0] attempt_flow;
 
   always_comb begin
-    attempt_ending = 1'b0;
-    attempt_flow   = bank_attempt_flow[0];
+    attempt_midway      = 1'b0;
+    attempt_midway_flow = bank_attempt_midway_flow[0];
+    attempt_ending      = 1'b0;
+    attempt_flow        = bank_attempt_flow[0];
     for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      if (bank_attempt_midway[bank]) begin
+        attempt_midway      = 1'b1;
+        attempt_midway_flow = bank_attempt_midway_flow[bank];
+      end
       if (bank_attempt_ending[bank]) begin
         attempt_ending = 1'b1;
         attempt_flow   = bank_attempt_flow[bank];
@@ -471,6 +483,8 @@ module bvx_ecs
       .request_valid(request_valid),
       .request_ready(request_ready),
       .request_flow(request_flow),
+      .attempt_midway(attempt_midway),
+      .attempt_midway_flow(attempt_midway_flow),
       .attempt_ending(attempt_ending),
       .attempt_flow(attempt_flow),
       .result_valid(result_valid),

@@ -19,6 +19,8 @@ module bvx_ecs_checker
     input logic          [ FLOW_BANKS-1:0]                bank_append_valid,
     input logic          [ FLOW_BANKS-1:0]                bank_result_valid,
     input logic          [ FLOW_BANKS-1:0]                bank_op_valid,
+    input logic                                           attempt_ending,
+    input logic          [     FLOW_W-1:0]                attempt_flow,
     input logic                                           result_valid,
     input logic          [     FLOW_W-1:0]                result_flow,
     input logic          [NUM_EQUEUES-1:0]                busy,
@@ -93,13 +95,37 @@ module bvx_ecs_checker
   // One attempt in flight per list
   a_pick_idle_list :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load |-> !busy[issue_queue] || (result_valid && (result_queue == issue_queue)));
+      load |-> !busy[issue_queue] || (result_valid && (result_queue == issue_queue))
+          || (attempt_ending && (flow_queue(attempt_flow) == issue_queue)));
 
-  // A held attempt keeps its list busy and names the head of that list
+  // A held attempt keeps its list busy and names the head of that list, or the head that a
+  // result of the list in the same cycle leaves
+  logic                request_on_result;
+  logic [EQUEUE_W-1:0] request_queue;
+  logic                moved_request;
+  logic [  FLOW_W-1:0] moved_flow;
+
+  assign request_queue = flow_queue(request_flow);
+  assign request_on_result = request_valid && result_valid && (result_queue == request_queue);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      moved_request <= 1'b0;
+      moved_flow    <= '0;
+    end else begin
+      moved_request <= request_on_result;
+      moved_flow    <= request_flow;
+    end
+  end
+
   a_held_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      request_valid |-> busy[flow_queue(request_flow)]
-          && (head[flow_queue(request_flow)] == request_flow[ADAPTER_W-1:0]));
+      request_valid |-> busy[request_queue]
+          && (request_on_result || (head[request_queue] == request_flow[ADAPTER_W-1:0])));
+
+  a_held_after_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      moved_request |-> head[flow_queue(moved_flow)] == moved_flow[ADAPTER_W-1:0]);
 
   // Every reservation was granted against room in the buffer
   a_reservation_bound :
@@ -141,6 +167,8 @@ bind bvx_ecs bvx_ecs_checker u_ecs_checker (
     .bank_append_valid(bank_append_valid),
     .bank_result_valid(bank_result_valid),
     .bank_op_valid(bank_op_valid),
+    .attempt_ending(attempt_ending),
+    .attempt_flow(attempt_flow),
     .result_valid(result_valid),
     .result_flow(result.flow),
     .busy(u_sched.busy),

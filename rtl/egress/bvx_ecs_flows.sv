@@ -40,6 +40,8 @@ module bvx_ecs_flows
     output logic                       append_strict,
     output logic                       result_valid,
     output list_result_t               result,
+    output logic                       attempt_midway,
+    output logic          [FLOW_W-1:0] attempt_midway_flow,
     output logic                       attempt_ending,
     output logic          [FLOW_W-1:0] attempt_flow,
     output logic                       delta_valid,
@@ -534,9 +536,11 @@ module bvx_ecs_flows
     end
   end
 
-  // Tell the lists a cycle ahead which attempt returns
-  assign attempt_ending = p2_valid && (p2_kind == OP_GRANT);
-  assign attempt_flow   = p2_flow;
+  // Tell the lists two cycles and a cycle ahead which attempt returns
+  assign attempt_midway      = p1_valid && (p1_op.kind == OP_GRANT);
+  assign attempt_midway_flow = p1_op.flow;
+  assign attempt_ending      = p2_valid && (p2_kind == OP_GRANT);
+  assign attempt_flow        = p2_flow;
 
   // Stage three: report the outcome
   logic was_waiting;

@@ -25,7 +25,9 @@ module bvx_ecs_sched
     input  logic              request_ready,
     output logic [FLOW_W-1:0] request_flow,
 
-    // Outcome of an attempt, announced a cycle ahead
+    // Outcome of an attempt, announced two cycles and a cycle ahead
+    input logic              attempt_midway,
+    input logic [FLOW_W-1:0] attempt_midway_flow,
     input logic              attempt_ending,
     input logic [FLOW_W-1:0] attempt_flow,
     input logic              result_valid,
@@ -182,12 +184,15 @@ module bvx_ecs_sched
     end
   end
 
-  // Readiness of each list. A list whose result returns in this cycle counts as ready, and a
-  // pick of it takes the head that the result leaves. The registered class stage also counts a
-  // list whose result returns in the next cycle.
+  // Readiness of each list. A list whose result returns in the next cycle counts as ready, and
+  // its pick is held until the result has left the head that the attempt takes. The
+  // registered class stage counts the lists whose result returns a cycle later.
+  logic                   held_valid;
+  logic [ EQUEUE_W-1:0]   held_queue;
   logic [NUM_EQUEUES-1:0] has_work;
   logic [NUM_EQUEUES-1:0] ready;
   logic [NUM_EQUEUES-1:0] ready_early;
+  logic [NUM_EQUEUES-1:0] ready_now;
   logic [NUM_EQUEUES-1:0] ready_soon;
 
   always_comb begin
@@ -196,9 +201,12 @@ module bvx_ecs_sched
       ready[index] = has_work[index] && !busy[index];
       ready_early[index] = ready[index] || (has_work[index] && result_valid
                          && (result_queue == EQUEUE_W'(index))
-                         && !((result.action == LIST_REMOVE) && (count[index] == COUNT_W'(1))));
-      ready_soon[index] = ready_early[index] || (has_work[index] && attempt_ending
-                        && (flow_queue(attempt_flow) == EQUEUE_W'(index)));
+                         && !((result.action == LIST_REMOVE) && (count[index] == COUNT_W'(1)))
+                         && !(held_valid && (held_queue == EQUEUE_W'(index))));
+      ready_now[index] = ready_early[index] || (has_work[index] && attempt_ending
+                       && (flow_queue(attempt_flow) == EQUEUE_W'(index)));
+      ready_soon[index] = ready_now[index] || (has_work[index] && attempt_midway
+                        && (flow_queue(attempt_midway_flow) == EQUEUE_W'(index)));
     end
   end
 
@@ -269,7 +277,7 @@ module bvx_ecs_sched
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_ready[lane] = lane_pick_valid[lane] && ready_early[{LANE_W'(lane), lane_pick[lane]}]
+      lane_ready[lane] = lane_pick_valid[lane] && ready_now[{LANE_W'(lane), lane_pick[lane]}]
                        && lane_open[lane];
       strict_lanes[lane] = lane_ready[lane] && port_strict[lane];
       weighted_lanes[lane] = lane_ready[lane] && !port_strict[lane] && port_funded[lane];
@@ -283,23 +291,30 @@ module bvx_ecs_sched
   assign issue_valid        = (strict_lane_pick.valid || weighted_lane_pick.valid) && enable
                             && (!slow || (slow_gap == 2'(SLOW_GAP))) && !append_starved;
 
-  // Hold the pick in a register, so the flow table address comes from flops. The list is
-  // busy from the pick on, so its head cannot move before the attempt is taken.
+  // Hold the pick in a register. The list is busy from the pick on, so only the result of its
+  // last attempt can move its head before the attempt is taken.
   logic                 load;
-  logic                 held_valid;
-  logic [ EQUEUE_W-1:0] held_queue;
   logic [ADAPTER_W-1:0] held_source;
+  logic                 held_result;
+  logic                 held_moves;
+  logic                 held_cancel;
+  logic [ADAPTER_W-1:0] request_source;
   logic                 issued;
 
-  assign issued = held_valid && request_ready;
-  assign load   = issue_valid && (!held_valid || request_ready);
+  assign held_result = held_valid && result_valid && (result_queue == held_queue);
+  assign held_moves = held_result && ((result.action == LIST_REMOVE) || rotate);
+  assign held_cancel = held_result && (result.action == LIST_REMOVE)
+                     && (count[result_queue] == COUNT_W'(1));
+  assign request_source = held_moves ? head_next[result_queue] : held_source;
+  assign issued = request_valid && request_ready;
+  assign load = issue_valid && (!request_valid || request_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid <= 1'b0;
     end else if (load) begin
       held_valid <= 1'b1;
-    end else if (issued) begin
+    end else if (issued || held_cancel) begin
       held_valid <= 1'b0;
     end
   end
@@ -320,30 +335,42 @@ module bvx_ecs_sched
       if (head_pushed) held_source <= append_source;
       else if (head_moves) held_source <= head_next[issue_queue];
       else held_source <= head[issue_queue];
+    end else if (held_moves) begin
+      held_source <= head_next[result_queue];
     end
   end
 
-  assign request_valid = held_valid;
-  assign request_flow  = {held_queue, held_source};
+  assign request_valid = held_valid && !held_cancel;
+  assign request_flow  = {held_queue, request_source};
 
-  // Fetch the successor of an issued head
-  logic                fetch_valid;
-  logic                fetch_use;
-  logic [EQUEUE_W-1:0] fetch_queue;
+  // Fetch the successor of an issued head. A rotation that leaves two flows writes the
+  // pointer that an attempt issued in the same cycle reads, so that write is forwarded.
+  logic                 fetch_valid;
+  logic                 fetch_use;
+  logic [ EQUEUE_W-1:0] fetch_queue;
+  logic                 fetch_forward;
+  logic [ADAPTER_W-1:0] forward_data;
+  logic [  COUNT_W-1:0] issued_count;
 
   assign next_read         = issued;
   assign next_read_address = request_flow;
+  assign issued_count      = (held_result && (result.action == LIST_REMOVE))
+                           ? count[held_queue] - 1'b1 : count[held_queue];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_valid <= 1'b0;
-      fetch_use   <= 1'b0;
-      fetch_queue <= '0;
-      slow_gap    <= '0;
+      fetch_valid   <= 1'b0;
+      fetch_use     <= 1'b0;
+      fetch_queue   <= '0;
+      fetch_forward <= 1'b0;
+      forward_data  <= '0;
+      slow_gap      <= '0;
     end else begin
-      fetch_valid <= issued;
-      fetch_use   <= issued && (count[held_queue] > 1);
-      fetch_queue <= held_queue;
+      fetch_valid   <= issued;
+      fetch_use     <= issued && (issued_count > 1);
+      fetch_queue   <= held_queue;
+      fetch_forward <= next_write && (next_write_address == next_read_address);
+      forward_data  <= next_write_data;
       if (load) slow_gap <= '0;
       else if (slow_gap != 2'(SLOW_GAP)) slow_gap <= slow_gap + 1'b1;
     end
@@ -386,9 +413,11 @@ module bvx_ecs_sched
       count     <= '0;
       busy      <= '0;
     end else begin
-      if (fetch_valid && fetch_use) head_next[fetch_queue] <= next_read_data;
+      if (fetch_valid && fetch_use) begin
+        head_next[fetch_queue] <= fetch_forward ? forward_data : next_read_data;
+      end
       if (result_valid) begin
-        busy[result_queue] <= 1'b0;
+        busy[result_queue] <= held_result && !held_cancel;
         if (result.action == LIST_REMOVE) begin
           head[result_queue]  <= head_next[result_queue];
           count[result_queue] <= count[result_queue] - 1'b1;

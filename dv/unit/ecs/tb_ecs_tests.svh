@@ -131,8 +131,8 @@
     repeat (10000) @(posedge clk);
     rate = real'(total_grants - start) / 10000.0;
     $display("  %0.3f grants per cycle", rate);
-    // One list gets an attempt every five cycles
-    check(rate > ((lanes * classes >= 8) ? 0.8 : 0.195), $sformatf("grant rate %0.3f per cycle", rate));
+    // One list gets an attempt every four cycles
+    check(rate > ((lanes * classes >= 8) ? 0.8 : 0.2), $sformatf("grant rate %0.3f per cycle", rate));
   endtask
 
   // One flow from first status to close
