@@ -435,9 +435,15 @@ settings.
 | Plane models | Latency 20 to 533 cycles, skew up to 800 cycles (1.5 us), a sequence start anywhere, in a quarter of the seeds cell loss of 0.05% to 0.3% and control loss up to 2%, and in a fifth one link losing block lock for 1,000 to 5,000 cycles |
 
 In this release seeds 1 to 9 and 1000 to 1011 (`make regress SEEDS=12`) were run one at a
-time on a shared machine. All pass except seeds 7 and 1001 (Known issues). The CI list holds
-seeds 1 to 9 and 1000, which took 20 to 78 s of CPU time each, about 10 minutes of CPU in
-all, so they add one to two minutes to `make test` on eight cores.
+time on a shared machine. All passed except seeds 7 and 1001, which stopped a strict flow
+after a credit scheduler assertion. In seed 7 the strict flow was appended at the head of
+its list in the cycle the list was picked, and the outcome of that pick then removed the
+strict flow from the list. Both seeds pass with the fix. On this tree seed 1001 passed
+without the fix as well, and no strict flow was appended at the head of a list in that
+run, so only seed 7 and the credit scheduler's unit test show the fault. Seeds 1002 to
+1011 were not run again. The CI list holds seeds 1 to 9 and 1000, which took 20 to 78 s of
+CPU time each, about 10 minutes of CPU in all, so they add one to two minutes to
+`make test` on eight cores.
 
 Loss is drawn only where the outcome is defined: a lost cell drops its packet, a lost
 control message is repaired by the running totals, and a link fault discards the cells it
@@ -457,7 +463,6 @@ yet predict the drops they cause.
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
-| random_config seeds 7 and 1001 stop flows after a credit scheduler assertion | With seed 7 (47 adapters, 256-byte cells, 1,024-byte credits, five classes, planes 1, 2, 3, 6 and 7 active, dv/tests/cases/random_config.7.txt) the bound assertions `a_held_busy` and `a_result_head` of the credit scheduler fire about 6,750 cycles into traffic, and a lossless unicast packet from adapter 19 to the device is never delivered, with no loss and no link fault drawn. With seed 1001 (13 adapters, 192-byte cells, three lossy classes, planes 2, 5 and 7, cell loss 0.2%, dv/tests/cases/random_config.1001.txt) the same two assertions fire about 1,700 cycles into traffic, and from then on the packets of one flow toward the device (class 1 from adapter 2 to lane 4) are never delivered. The egress never drops a unicast cell, so the specification allows neither. The cause has not been found. Listed in dv/known_failures.txt. |
 | loop_one_beat misses 1 packet per cycle in steady state | With the 2 us credit loop, 64-byte packets reach 1.0000 packets per cycle at host receive and 0.9936 at host transmit with seed 1, against 0.9999. It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | tput_one_beat misses 1 packet per cycle in steady state | 64-byte packets over many VOQs reach 1.0000 packets per cycle at host receive and 0.9989 at host transmit with seed 1, against 0.9999 (1 less the 0.01% window error). It met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run (loop_9216_cell256_16 alone took 1,374 s). `make test` and `make perf` run all of them, which adds much to CI time, and `make perf` with seeds 2 and 3 has not been run. |
