@@ -1363,18 +1363,23 @@ next-pointer RAM with head, tail and count in flops, and each list has at most o
 in flight. The class level picks a list per lane by strict priority or deficit round robin
 and is registered, and the port level picks a lane the same way in the next cycle. The
 port pick is held in a register until its bank takes it. A list is busy from its pick
-until its outcome returns. The class level already counts a list whose attempt is in the
-last flow-table stage, and the port level counts one whose outcome returns in the same
-cycle and takes the head that the outcome leaves, so one list still gets an attempt every
-five cycles.
+until its outcome returns. The class level already counts a list whose attempt is in stage
+one of the flow table and the port level one whose attempt is in stage two, so one list
+gets an attempt every four cycles. Such a pick waits in the register for the outcome,
+which reaches the lists in the next cycle, and then names the head that the outcome
+leaves. It is dropped if the outcome empties the list. An attempt taken in the cycle of a
+rotation that leaves two flows reads the next pointer that the rotation writes, so that
+write is forwarded to it.
 
 The source level is the list order, with a per-flow deficit in the flow table that keeps a
 flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
 of the source in ``ECS_SOURCE``. A strict flow is appended at the head of its list and is
 kept there after every grant. The append waits while the list is busy, because an outcome
-always applies to the head. Every level is charged the credit size per grant. A list whose
-flows have all been refused in turn is set aside until the next append or a retry timer,
-so a strict list that waits for room cannot block the others.
+always applies to the head. A list turns busy only in the cycle after its pick, so a strict
+flow appended in the cycle of the pick goes ahead of the picked head, and the held pick
+takes the strict flow instead. Every level is charged the credit size per grant. A list
+whose flows have all been refused in turn is set aside until the next append or a retry
+timer, so a strict list that waits for room cannot block the others.
 
 A flow that closed after it reached ``ECS_FLOW_QUOTA`` keeps its count of bytes taken. Its
 next attempt while another flow waits to open is refused and clears the count. Without

@@ -527,9 +527,15 @@ settings.
 | Plane models | Latency 20 to 533 cycles, skew up to 800 cycles (1.5 us), a sequence start anywhere, in a quarter of the seeds cell loss of 0.05% to 0.3% and control loss up to 2%, and in a fifth one link losing block lock for 1,000 to 5,000 cycles |
 
 In this release seeds 1 to 9 and 1000 to 1011 (`make regress SEEDS=12`) were run one at a
-time on a shared machine. All pass except seeds 7 and 1001 (Known issues). The CI list holds
-seeds 1 to 9 and 1000, which took 20 to 78 s of CPU time each, about 10 minutes of CPU in
-all, so they add one to two minutes to `make test` on eight cores.
+time on a shared machine. All passed except seeds 7 and 1001, which stopped a strict flow
+after a credit scheduler assertion. In seed 7 the strict flow was appended at the head of
+its list in the cycle the list was picked, and the outcome of that pick then removed the
+strict flow from the list. Both seeds pass with the fix. On this tree seed 1001 passed
+without the fix as well, and no strict flow was appended at the head of a list in that
+run, so only seed 7 and the credit scheduler's unit test show the fault. Seeds 1002 to
+1011 were not run again. The CI list holds seeds 1 to 9 and 1000, which took 20 to 78 s of
+CPU time each, about 10 minutes of CPU in all, so they add one to two minutes to
+`make test` on eight cores.
 
 Loss is drawn only where the outcome is defined: a lost cell drops its packet, a lost
 control message is repaired by the running totals, and a link fault discards the cells it
@@ -550,11 +556,10 @@ yet predict the drops they cause.
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
-| random_config seeds 7 and 1001 stop flows after a credit scheduler assertion | With seed 7 (47 adapters, 256-byte cells, 1,024-byte credits, five classes, planes 1, 2, 3, 6 and 7 active, dv/tests/cases/random_config.7.txt) the bound assertions `a_held_busy` and `a_result_head` of the credit scheduler fire about 6,750 cycles into traffic, and a lossless unicast packet from adapter 19 to the device is never delivered, with no loss and no link fault drawn. With seed 1001 (13 adapters, 192-byte cells, three lossy classes, planes 2, 5 and 7, cell loss 0.2%, dv/tests/cases/random_config.1001.txt) the same two assertions fire about 1,700 cycles into traffic, and from then on the packets of one flow toward the device (class 1 from adapter 2 to lane 4) are never delivered. The egress never drops a unicast cell, so the specification allows neither. The cause has not been found. Listed in dv/known_failures.txt. |
 | One-beat packets miss 1 packet per cycle in steady state | In tput_one_beat egress admission takes 1.0000 cells per cycle with seeds 1 to 3, but reorder hands only 0.9997, 0.9997 and 0.9995 packets per cycle to the output queues, and host transmit follows at the same rates against 0.9999. In loop_one_beat (2 us loop, 800 cycles of skew) admission takes 1.0000, 0.9989 and 0.9956 cells per cycle with seeds 1 to 3 and host transmit reaches 0.9989, 0.9985 and 0.9983. Where admission falls short, too few cells arrive, and whether the credit scheduler or the peer traffic limits them was not found. Reorder releases fewer cells than admission takes while its occupancy grows, and every egress stage runs at one cell per cycle, so with one cell per packet no later stage can make up a lost cycle. Which cycles the release engine loses in the released design was not isolated. With seeds 1 and 2 the ingress occupancy of tput_one_beat also rises by 1.9 and 1.5 slots in the window, above its limit of 1.2. Both tests met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run (loop_9216_cell256_16 alone took 1,374 s). `make test` and `make perf` run all of them, which adds much to CI time, and `make perf` with seeds 2 and 3 has not been run. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
-| Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. Its first attempt puts the queue tables of the enqueue pipeline and the service engine on the pin-flop mode of the RAM wrappers and has not been synthesized yet. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), from the reassembly initialization flag through the two-bank wrapper of the age table. Its second attempt puts the reassembly context and age tables on the pin-flop mode and has not been synthesized, and the reorder bitmap copies still use the wrapper without pin flops. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. The split of its s3 decision stage has not been made. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. |
+| Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. Its first attempt puts the queue tables of the enqueue pipeline and the service engine on the pin-flop mode of the RAM wrappers and has not been synthesized yet. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), from the reassembly initialization flag through the two-bank wrapper of the age table. Its second attempt puts the reassembly context and age tables on the pin-flop mode and has not been synthesized, and the reorder bitmap copies still use the wrapper without pin flops. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. The split of its s3 decision stage has not been made. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. Its pick of a list whose attempt is in the last flow-table stage puts an outcome compare and a head select in front of the bank choice, and it has not been synthesized. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. |
 | Layout not complete | Only bvx_hlt of the reduced configuration has been routed. It was laid out with an earlier maximum input delay (160 ps of neighbor insertion instead of the present 250 ps) and only timed again with the present constraints. bvx_msg_merge passed the clock tree, and its global routing was stopped unfinished when this release was cut, and bvx_rst and the larger units have not been laid out. With two threads the clock tree step of bvx_msg_merge hung on the loaded build machine (the timer waited on worker threads that never ran) and was resumed on one thread. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. bvx_vca misses 533 MHz at reduced size as well (-641 ps before placement), so it cannot be laid out clean. Seven units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. m41 (ibm), m61 (lnk) and m71 (rst) are test gaps with no test yet that tells them from the product. Rows m42 to m51 of bvx_ibm and bvx_vca have not been run. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s in the previous measurement, more than twice the ten-minute aim, and it was not measured again in this release. It now also runs `make formal` and the 60 new mutant rows, which add about 4,000 s of row time at the per-unit times of the previous run (about 17 minutes at four rows at a time on eight cores), so the mutant step will end well after the top-level tests. |
