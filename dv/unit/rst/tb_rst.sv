@@ -74,6 +74,8 @@ module tb_rst;
 
   // Stimulus knobs
   int                                     link_ready_percent;
+  int                                     link_ready_period;
+  int                                     link_ready_phase;
   logic [NUM_LINKS-1:0]                   link_usable;
   logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] link_reach;
   int                                     done_delay_max;
@@ -156,8 +158,10 @@ module tb_rst;
   end
 
   always @(posedge clk) begin
+    link_ready_phase <= (link_ready_phase + 1 >= link_ready_period) ? 0 : link_ready_phase + 1;
     for (int link = 0; link < NUM_LINKS; link++) begin
-      link_ready[link] <= ($urandom_range(99, 0) < link_ready_percent);
+      if (link_ready_period != 0) link_ready[link] <= (link_ready_phase == 0);
+      else link_ready[link] <= ($urandom_range(99, 0) < link_ready_percent);
     end
   end
 
@@ -488,6 +492,8 @@ module tb_rst;
     cfg.restart_number = OWN_NUMBER;
     cfg.restart_refresh = 16'd4000;
     link_ready_percent = 100;
+    link_ready_period = 0;
+    link_ready_phase = 0;
     link_usable = '1;
     link_reach = '1;
     done_delay_max = 6;
@@ -766,6 +772,31 @@ module tb_rst;
     finish_test("refresh every peer");
   endtask
 
+  // Links that take a message in one cycle of every scan round must still carry every request.
+  // The period equals the number of peer groups, so a peer that is given up after one cycle
+  // and looked at again one round later would meet a refusing link at every visit.
+  task automatic test_refresh_periodic_ready();
+    int periods;
+    start_test("refresh with periodic link ready", 1'b1);
+    @(negedge clk);
+    cfg.active_adapters = '1;
+    cfg.restart_refresh = 16'd2000;
+    link_ready_period = NUM_ADAPTERS / 16;
+    periods = 0;
+    while (periods < 4) begin
+      @(negedge clk);
+      if (model_refresh_left == 1) begin
+        check($sformatf("requests due at the refresh time: %h", model_request_due & reached()),
+              (model_request_due & reached()) == '0);
+        periods++;
+      end
+    end
+    for (int peer = 0; peer < NUM_ADAPTERS; peer++) begin
+      check($sformatf("%0d requests to peer %0d", requests_out[peer], peer), requests_out[peer] >= 3);
+    end
+    finish_test("refresh with periodic link ready");
+  endtask
+
   // With the enable off nothing is taken or sent and every peer is open
   task automatic test_enable_off();
     start_test("enable off", 1'b0);
@@ -835,6 +866,7 @@ module tb_rst;
     test_restart_during_reset();
     test_reach();
     test_refresh_every_peer();
+    test_refresh_periodic_ready();
     test_timeout();
     test_enable_off();
     test_random(2000);
