@@ -1484,6 +1484,47 @@ module tb_lnk;
     finish_test($sformatf("local_xoff_%0d_to_%0d_bytes", min_length, max_length), 1);
   endtask
 
+  // Receive buffer xoff counts a data cell in progress as taken, so check it in the middle of
+  // each payload while the buffer fills one cell at a time
+  task automatic test_xoff_level();
+    cell_header_t header;
+    logic [LINK_W-1:0] payload[$];
+    int cells;
+    bit expected;
+    reset_link(5);
+    loopback = 1'b0;
+    rx_ready_percent = 0;
+    cells = RX_CELLS - XOFF_LEVEL + 2;
+    for (int index = 0; index < cells; index++) begin
+      header = '0;
+      header.cell_type = CELL_UNICAST;
+      header.dst_adapter = 7'd5;
+      header.src_adapter = 7'd9;
+      header.length = CELL_LEN_W'(SLOT_BYTES);
+      payload.delete();
+      for (int beat = 0; beat < SLOT_BYTES / (LINK_W / 8); beat++) begin
+        payload.push_back({$urandom(), $urandom(), $urandom(), $urandom()});
+      end
+      inject(header, payload, FAULT_NONE);
+
+      // Look at xoff with three quarters of the payload on the wire
+      while (channel.size() == 0 || channel_index < 13) @(negedge clk);
+      expected = (RX_CELLS - index - 1) <= XOFF_LEVEL;
+      if (health_if.local_xoff != expected) begin
+        fail($sformatf("xoff %0d in the payload of cell %0d, expected %0d", health_if.local_xoff,
+                       index, expected));
+      end
+      while (channel.size() != 0) @(negedge clk);
+      repeat (8) @(negedge clk);
+      if (delivered_data != 0) fail("cell delivered while admission stalled");
+    end
+    rx_ready_percent = 100;
+    drain(20000);
+    if (delivered_data != cells) fail($sformatf("%0d of %0d cells delivered", delivered_data, cells));
+    if (health_if.local_xoff) fail("xoff still raised with the receive buffer empty");
+    finish_test("xoff_level", 1);
+  endtask
+
   // Full message buffer drops and counts
   task automatic test_message_overflow();
     reset_link(10);
@@ -1651,6 +1692,7 @@ module tb_lnk;
     test_peer_xoff();
     test_local_xoff(1, 16);
     test_local_xoff(1, 256);
+    test_xoff_level();
     test_message_overflow();
     test_flush();
     test_block_lock();
