@@ -25,11 +25,32 @@ PROOFS = {
     # The extra captures and read strobes of the mutant come in access and idle cycles, so the
     # registers they load differ there and are left unmatched. The top-level ports, the
     # black-box inputs and all other state must still match.
+    # The mutant raises the write-back valid of the dequeue engine during reset, so the head
+    # table and the totals copy see a write-back in the first cycle after reset, where the
+    # initialization walk owns their write port, and the forwarding registers hold it for two
+    # more cycles, long before the first request can be taken. The write-back also merges into
+    # waiting services that are not valid, so those are compared through a view that shows
+    # only valid entries. The cell buffer and the free list stay black boxes.
+    "m41": {
+        "keep": ["u_ibm"],
+        "blackbox": ["u_ibm.u_cells", "u_ibm.u_alloc"],
+        "assume": "ibm_pending_view.sv",
+        "unmatched": [
+            "u_ibm.u_dequeue.wb_valid", "u_ibm.u_dequeue.last_wb_valid", "u_ibm.u_dequeue.older_wb_valid",
+            "u_ibm.u_dequeue.pending", "u_ibm.u_dequeue.pending_now", "u_ibm.u_dequeue.pending_next",
+            "u_ibm.u_dequeue.loaded", "u_ibm.u_dequeue.loaded_now",
+            "u_ibm.u_enqueue.settled_valid", "u_ibm.u_enqueue.older_settled_valid",
+            "u_ibm.u_enqueue.totals_current",
+        ],
+        "depth": 5,
+    },
     "m31": {
         "keep": ["u_reg", "u_ero.u_stats"],
         "assume": "apb_protocol.sv",
         "unmatched": [
-            "u_reg.setup_phase", "u_reg.read_data", "u_reg.map_read", "u_reg.map_read_data",
+            "u_reg.u_apb_protocol.setup_before", "u_reg.u_apb_protocol.setup_address",
+            "u_reg.u_apb_protocol.setup_write", "u_reg.map_selected", "u_reg.stats_selected",
+            "u_reg.source_selected", "u_reg.stats_transmit", "u_reg.setup_phase", "u_reg.access_phase", "u_reg.read_data", "u_reg.map_read", "u_reg.map_read_data", "u_reg.map_read_word",
             "u_reg.stats_entry", "u_reg.stats_read_entry", "u_reg.stats_counter", "u_reg.stats_word",
             "u_reg.source_stats.read", "u_reg.source_stats.data",
             "u_reg.u_port_map_readback.read", "u_reg.u_port_map_readback.read_data",
@@ -81,6 +102,9 @@ def side_script(tree, name, proof, work):
     units = " ".join(["*$bvx_top.*"] + [f"{below(path)} %d" for path in keep]
                      + [f"*$bvx_top.{path} %d" for path in opened])
 
+    # Shut instances inside a kept unit that the proof does not need
+    extra = "".join(f"blackbox *$bvx_top.{path}\n" for path in proof.get("blackbox", []))
+
     # Move the own logic of a unit that is opened only for a child into a black box as well
     glue = ""
     for index, path in enumerate(opened):
@@ -91,6 +115,7 @@ def side_script(tree, name, proof, work):
             f"hierarchy -top bvx_top\n"
             f"blackbox {units}\n"
             f"blackbox bvx_ram_array$*\n"
+            f"{extra}"
             f"hierarchy -top bvx_top\n"
             f"proc\n"
             f"memory\n"
@@ -105,10 +130,28 @@ def side_script(tree, name, proof, work):
             f"write_rtlil -selected {work / name}_top.il\n")
 
 
+# Widen a list of unmatched signals to every name that the flat netlists connect to one of them
+# whole, because equiv_make pairs a signal under any of its names
+def aliases(work, names):
+    groups = {}
+
+    def find(name):
+        while groups.get(name, name) != name:
+            name = groups[name]
+        return name
+
+    for side in ("gold_top.il", "gate_top.il"):
+        for left, right in re.findall(r"^  connect \\(\S+) \\(\S+)$", (work / side).read_text(), re.MULTILINE):
+            groups[find(left)] = find(right)
+    roots = {find(name) for name in names}
+    return set(names) | {name for name in groups if find(name) in roots}
+
+
 def run_yosys(script, log):
     start = time.time()
-    result = subprocess.run(["yosys", "-q", "-l", str(log), "-s", str(script)],
-                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    with log.with_suffix(".err").open("w") as errors:
+        result = subprocess.run(["yosys", "-q", "-l", str(log), "-s", str(script)],
+                                stdout=subprocess.DEVNULL, stderr=errors)
     return result.returncode, time.time() - start
 
 
@@ -117,6 +160,7 @@ def main():
     parser.add_argument("id")
     parser.add_argument("--build", default="build")
     parser.add_argument("--keep", default="", help="space-separated instance paths, instead of the row's own")
+    parser.add_argument("--reuse", action="store_true", help="keep both elaborated sides from the last run")
     args = parser.parse_args()
 
     rows = [row for row in read_table() if row["id"] == args.id]
@@ -140,43 +184,80 @@ def main():
     print(f"prove: {row['id']} {row['file']}:{line}, keeping {' '.join(proof['keep'])}", flush=True)
 
     # Elaborate product and mutant side by side
-    for name, tree in (("gold", ROOT), ("gate", gate)):
-        (work / f"{name}.ys").write_text(side_script(tree, name, proof, work))
-    with ThreadPoolExecutor(2) as pool:
-        results = list(pool.map(lambda name: run_yosys(work / f"{name}.ys", work / f"{name}.log"),
-                                ("gold", "gate")))
-    for name, (status, seconds) in zip(("gold", "gate"), results):
-        print(f"prove: {name} elaborated in {seconds:.0f} s, status {status}", flush=True)
-        if status != 0:
-            print(f"prove: see {work / name}.log")
-            return 1
+    if args.reuse and (work / "gold.il").exists() and (work / "gate_top.il").exists():
+        print("prove: reusing both elaborated sides", flush=True)
+    else:
+        for name, tree in (("gold", ROOT), ("gate", gate)):
+            (work / f"{name}.ys").write_text(side_script(tree, name, proof, work))
+        with ThreadPoolExecutor(2) as pool:
+            results = list(pool.map(lambda name: run_yosys(work / f"{name}.ys", work / f"{name}.log"),
+                                    ("gold", "gate")))
+        for name, (status, seconds) in zip(("gold", "gate"), results):
+            print(f"prove: {name} elaborated in {seconds:.0f} s, status {status}", flush=True)
+            if status != 0:
+                print(f"prove: see {work / name}.log")
+                return 1
 
-    # Pair every signal of the same name, prove the pairs, then fail on any pair left. Structural
-    # merging runs forward only, because a backward sweep pairs the unmatched signals again.
-    (work / "unmatched.txt").write_text("\n".join(proof.get("unmatched", [])) + "\n")
+    # Pair every signal of the same name and prove what a single step proves. Structural merging
+    # must run forward only, because a backward sweep pairs the unmatched signals again. Yosys
+    # ignores -fwd, so every cell type of both sides is named forward-only instead.
+    (work / "unmatched.txt").write_text("\n".join(sorted(aliases(work, proof.get("unmatched", [])))) + "\n")
     depth = proof.get("depth", 2)
-    (work / "equiv.ys").write_text(
+    cell_types = set()
+    for name in ("gold.il", "gate_top.il"):
+        cell_types |= set(re.findall(r"^\s*cell (\S+) ", (work / name).read_text(), re.MULTILINE))
+    forward_only = " ".join(f"-fwonly {cell_type}" for cell_type in sorted(cell_types))
+    for stale in ("simple.txt", "simple.il", "status.txt", "unproven.sel"):
+        (work / stale).unlink(missing_ok=True)
+    (work / "simple.ys").write_text(
         f"read_rtlil {work}/gold.il\n"
         f"read_rtlil {work}/gate_top.il\n"
         f"equiv_make -blacklist {work}/unmatched.txt gold gate equiv\n"
         f"hierarchy -top equiv\n"
-        f"equiv_struct -icells -fwd\n"
+        f"equiv_struct -icells -fwd {forward_only}\n"
         f"equiv_simple\n"
-        f"equiv_induct -set-assumes -ignore-unknown-cells -seq {depth}\n"
-        f"tee -o {work}/status.txt equiv_status\n"
-        f"equiv_status -assert\n")
-    print("prove: pairing and proving", flush=True)
-    status, seconds = run_yosys(work / "equiv.ys", work / "equiv.log")
-    summary = (work / "status.txt").read_text() if (work / "status.txt").exists() else ""
+        f"tee -q -o {work}/simple.txt equiv_status\n"
+        f"write_rtlil {work}/simple.il\n")
+    print("prove: pairing and proving single steps", flush=True)
+    status, seconds = run_yosys(work / "simple.ys", work / "simple.log")
+    summary = (work / "simple.txt").read_text() if (work / "simple.txt").exists() else ""
     found = re.search(r"Of those cells (\d+) are proven and (\d+) are unproven", summary)
-    if found:
+    if status != 0 or not found:
+        print(f"prove: Yosys ended with status {status} before the summary, see {work}/simple.log")
+        print(f"prove: {row['id']} not proved equivalent")
+        return 1
+    print(f"prove: {found.group(1)} pairs proven in one step, {found.group(2)} left, {seconds:.0f} s", flush=True)
+
+    # Prove the pairs left by induction over the logic between them and the proven pairs,
+    # which stand as shared cut points, together with every assumption and its inputs
+    unproven = re.findall(r"Unproven \$equiv (\S+):", summary)
+    if unproven:
+        (work / "unproven.sel").write_text("".join(f"equiv/{name}\n" for name in unproven))
+        (work / "equiv.ys").write_text(
+            f"read_rtlil {work}/simple.il\n"
+            f"hierarchy -top equiv\n"
+            f"select -read {work}/unproven.sel\n"
+            f"select -set cone % %ci1 %ci*:-$equiv\n"
+            f"select -set assumed t:$assume %ci*:-$equiv\n"
+            f"select -clear\n"
+            f"equiv_induct -set-assumes -ignore-unknown-cells -seq {depth} @cone @assumed %u\n"
+            f"tee -o {work}/status.txt equiv_status\n"
+            f"equiv_status -assert\n")
+        print(f"prove: induction over {depth} steps", flush=True)
+        status, seconds = run_yosys(work / "equiv.ys", work / "equiv.log")
+        summary = (work / "status.txt").read_text() if (work / "status.txt").exists() else ""
+        found = re.search(r"Of those cells (\d+) are proven and (\d+) are unproven", summary)
+        if not found:
+            print(f"prove: Yosys ended with status {status} before the summary, see {work}/equiv.log")
+            print(f"prove: {row['id']} not proved equivalent")
+            return 1
         print(f"prove: {found.group(1)} pairs proven, {found.group(2)} unproven, {seconds:.0f} s")
     for text in summary.splitlines()[:20]:
         if "Unproven" in text:
             print(f"prove: {text.strip()}")
-    verdict = "equivalent" if status == 0 else "not proved equivalent"
-    print(f"prove: {row['id']} {verdict}")
-    return 0 if status == 0 else 1
+    proved = found.group(2) == "0"
+    print(f"prove: {row['id']} {'equivalent' if proved else 'not proved equivalent'}")
+    return 0 if proved else 1
 
 
 if __name__ == "__main__":
