@@ -23,34 +23,18 @@ PROOFS = {
         "keep": ["u_reg"],
     },
     # The extra captures and read strobes of the mutant come in access and idle cycles, so the
-    # registers they load differ there and are left unmatched. The top-level ports, the
-    # black-box inputs and all other state must still match.
-    # The mutant raises the write-back valid of the dequeue engine during reset, so the head
-    # table and the totals copy see a write-back in the first cycle after reset, where the
-    # initialization walk owns their write port, and the forwarding registers hold it for two
-    # more cycles, long before the first request can be taken. The write-back also merges into
-    # waiting services that are not valid, so those are compared through a view that shows
-    # only valid entries. The cell buffer and the free list stay black boxes.
-    "m41": {
-        "keep": ["u_ibm"],
-        "blackbox": ["u_ibm.u_cells", "u_ibm.u_alloc"],
-        "assume": "ibm_pending_view.sv",
-        "unmatched": [
-            "u_ibm.u_dequeue.wb_valid", "u_ibm.u_dequeue.last_wb_valid", "u_ibm.u_dequeue.older_wb_valid",
-            "u_ibm.u_dequeue.pending", "u_ibm.u_dequeue.pending_now", "u_ibm.u_dequeue.pending_next",
-            "u_ibm.u_dequeue.loaded", "u_ibm.u_dequeue.loaded_now",
-            "u_ibm.u_enqueue.settled_valid", "u_ibm.u_enqueue.older_settled_valid",
-            "u_ibm.u_enqueue.totals_current",
-        ],
-        "depth": 5,
-    },
+    # registers they load differ there and are left unmatched. The phase and address decodes
+    # and the registers of the protocol assumption are left unmatched too, so that the
+    # induction computes them from the APB pins instead of taking them as free cut points.
+    # The top-level ports, the black-box inputs and all other state must still match.
     "m31": {
         "keep": ["u_reg", "u_ero.u_stats"],
         "assume": "apb_protocol.sv",
         "unmatched": [
             "u_reg.u_apb_protocol.setup_before", "u_reg.u_apb_protocol.setup_address",
             "u_reg.u_apb_protocol.setup_write", "u_reg.map_selected", "u_reg.stats_selected",
-            "u_reg.source_selected", "u_reg.stats_transmit", "u_reg.setup_phase", "u_reg.access_phase", "u_reg.read_data", "u_reg.map_read", "u_reg.map_read_data", "u_reg.map_read_word",
+            "u_reg.source_selected", "u_reg.stats_transmit", "u_reg.setup_phase", "u_reg.access_phase",
+            "u_reg.read_data", "u_reg.map_read", "u_reg.map_read_data", "u_reg.map_read_word",
             "u_reg.stats_entry", "u_reg.stats_read_entry", "u_reg.stats_counter", "u_reg.stats_word",
             "u_reg.source_stats.read", "u_reg.source_stats.data",
             "u_reg.u_port_map_readback.read", "u_reg.u_port_map_readback.read_data",
@@ -102,9 +86,6 @@ def side_script(tree, name, proof, work):
     units = " ".join(["*$bvx_top.*"] + [f"{below(path)} %d" for path in keep]
                      + [f"*$bvx_top.{path} %d" for path in opened])
 
-    # Shut instances inside a kept unit that the proof does not need
-    extra = "".join(f"blackbox *$bvx_top.{path}\n" for path in proof.get("blackbox", []))
-
     # Move the own logic of a unit that is opened only for a child into a black box as well
     glue = ""
     for index, path in enumerate(opened):
@@ -115,7 +96,6 @@ def side_script(tree, name, proof, work):
             f"hierarchy -top bvx_top\n"
             f"blackbox {units}\n"
             f"blackbox bvx_ram_array$*\n"
-            f"{extra}"
             f"hierarchy -top bvx_top\n"
             f"proc\n"
             f"memory\n"
