@@ -294,53 +294,69 @@ and every other task took under 40 s. `make formal` therefore runs in `.ci/run` 
 and elab.
 
 `make mutants` applies the 89 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
-copy of the tree) and runs the unit test named in each row. Ten rows left the table because
-the lines they were drawn on were rewritten (m06, m07, m09, m10, m16, m18, m24, m28, m29 and
-m32). A test stops at its first failure line, which counts as the kill. The survivors are
-listed with their reasons in dv/mutants/survivors.txt, and only an unlisted survivor or a
-time-out fails the step. `run.py` runs one row per two cores unless you set `MUTANT_JOBS`.
+copy of the tree) and runs the unit test named in each row. Sixteen rows left the table
+because the lines they were drawn on were rewritten: m06, m07, m09, m10, m16, m18, m24, m28,
+m29 and m32 earlier, and m64 to m69 with the rewrite of the permit unit for permit recovery.
+Rows m100 to m105 were then drawn from the rewritten permit unit with
+`dv/mutants/draw.py --units mcp --per-unit 6`. A test stops at its first failure line, which
+counts as the kill. The survivors are listed with their reasons in
+dv/mutants/survivors.txt, and only an unlisted survivor or a time-out fails the step.
+`run.py` runs one row per two cores unless you set `MUTANT_JOBS`.
 
-Rows m40 to m99 were drawn in this release with
+Rows m40 to m99 were drawn in the previous release with
 `dv/mutants/draw.py --units "ibm vca dsp lnk mcp rst ero eoq ecs eps" --per-unit 6`, six
-from each unit whose lines had not been drawn from since its rewrite, three in control logic
-and three in datapath. A row names its design unit, and its test is the unit testbench that
-holds the line, so the bvx_eps rows run unit-eoq. They were run with `MUTANT_JOBS=2` on a
-shared machine, not in `.ci/run`. Of the 48 rows outside bvx_ibm and bvx_vca, 42
-were killed by the existing tests, and the table below gives the others. The twelve rows of
-bvx_ibm and bvx_vca (m40 to m51) were not run to the end, because their baseline builds
-first exceeded the 900 s row limit on the loaded machine, as did the first attempts of m90
-and m91 (rerun with a 3,000 s limit and killed). In a second run of those twelve rows m40 was
-killed and m41 survived, and m42 to m51 were not run. The earlier rows m01 to m39 were not run again.
+from each unit, three in control logic and three in datapath. A row names its design unit,
+and its test is the unit testbench that holds the line, so the bvx_eps rows run unit-eoq. In
+this release the rows that still have their lines were run with `dv/mutants/run.py --jobs 1`,
+two runs side by side, on the shared eight-core machine under a load average of 25 to 40.
+Each named test first passed on the unmodified tree. The table gives the result of each row.
+
+| Rows | Unit | Result | First failure that kills |
+|---|---|---|---|
+| m40 to m45 | ibm | Not run in this release. The baseline build of unit-ibm passed 3,000 s and was stopped, and a second one had not finished by the end of the release | |
+| m46 to m51 | vca | Started late in the release and not run to the end | |
+| m52 to m57 | dsp | m52, m53, m54, m56 and m57 killed, m55 survives | `a_service_from_list` (m52), a request without the budget of its token (m53), too few lossless multicast packets started (m54), message event count (m56), `a_permit_bind_adapters` (m57) |
+| m58 to m63 | lnk | All killed | Received data byte (m58), transmit HEC (m59), pause cell without a request (m60), new case xoff_level (m61), unexpected received data cell (m62), transmit trailer against zlib crc32 (m63) |
+| m64 to m69 | mcp | Left the table, lines gone | |
+| m70 to m75 | rst | All killed | Answer that is not due (m70, m73, m74), new case refresh with periodic link ready (m71), answer while a request is due (m72), message on a link that does not reach the peer (m75) |
+| m76 to m81 | ero | All killed | Unexpected packet (m76), `a_no_queue_overflow` (m77), cycle watchdog with traffic not drained (m78), head held ready too long (m79), release checks of the reference model (m80, m81) |
+| m82 to m87 | eoq | All killed | Multicast drop at reset thresholds (m82), `a_host_free_allocated` (m83), `a_enqueue_allocated` (m84, m87), free lists not initialized in time (m85), slots left allocated after drain (m86) |
+| m88 to m93 | ecs | m88, m89 and m90 killed, m91 to m93 not run to the end | Weighted port shares (m88), `a_one_result` (m89), cell shaper rate (m90) |
+| m94 to m99 | eps | All killed by unit-eoq | `a_return_paused` (m94), beat keep (m95), class choice against the model (m96, m97), hand-back with no packet waiting (m98), start after pause (m99) |
+| m100 to m105 | mcp | Drawn in this release, not run to the end | |
+
+The rows that need more than the existing tests are these.
 
 | Row | Unit | Fault | Status |
 |---|---|---|---|
 | m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Waived as equivalent, because the extra iteration writes outside the beat |
 | m27 | eoq | Upper half of a one-chunk host beat filled with ones | Waived as equivalent at the ports, because it changes only bytes with `htx_tkeep` low, which the interface specification leaves undefined |
-| m31 | reg | `setup_phase` also true in access and idle cycles | Equivalent under the APB protocol, because every access phase follows a setup phase that captures the read first. Not proved, and beyond the two waivers |
-| m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` (118,084 signal pairs, none unproven) |
-| m41 | ibm | The dequeue write-back valid is set where that line clears it | Survives, not analyzed, a test gap until shown otherwise |
-| m53 | dsp | Every token append overwrites the budgets of the multicast queues | Killed by unit-dsp, which now checks that every request carries the budget of its token (run on a copy with the row applied, not yet by `make mutants`) |
-| m55 | dsp | The multicast budget loop runs one pass past the last queue | Proved equivalent by `dv/mutants/prove.py m55` (92,058 signal pairs, none unproven), because the extra pass writes an entry that does not exist |
-| m61 | lnk | A slot count of the receive buffer ignores the cell in progress | Survives, a test gap |
-| m69 | mcp | The permit slot loop runs one pass past the last slot | Proved equivalent by `dv/mutants/prove.py m69` (113,528 signal pairs, none unproven), because the extra pass names a slot that does not exist |
-| m71 | rst | A held peer is let go whatever its links | Survives, a test gap. It changes only the order in which restart messages to different peers leave, which the protocol leaves free |
-| m77 | ero | Packet queue space is judged ten entries above the depth | Killed by the new unit-ero case slow_packet_output (`a_no_queue_overflow`), run on a copy with the row applied, not yet by `make mutants` |
+| m31 | reg | `setup_phase` also true in access and idle cycles | Proved equivalent under the APB protocol by `dv/mutants/prove.py m31` (124,190 signal pairs, none unproven) |
+| m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` before the pin-flop mode of the RAM wrappers, not proved again since |
+| m41 | ibm | The dequeue write-back valid is set during reset | Equivalent by the argument in dv/mutants/survivors.txt, not proved, and beyond the two waivers |
+| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` before the pin-flop mode of the RAM wrappers, not proved again since |
+| m61 | lnk | A slot count of the receive buffer ignores the cell in progress | Killed by the unit-lnk case xoff_level, which checks the receive buffer `xoff` in the middle of each payload while the buffer fills |
+| m71 | rst | A held peer is let go whatever its links | Killed by the unit-rst case refresh with periodic link ready, in which every link takes a message in one cycle of each scan round of the peer groups |
 
 `dv/mutants/prove.py <row>` checks a survivor for equivalence with the Yosys equivalence
 commands (`equiv_make`, `equiv_struct`, `equiv_simple`, `equiv_induct`), on one flat
-miter rather than in eqy's partitions. It keeps the instances that the row needs, the
-register unit for m33, and turns every other unit and every RAM array into a black box that
-the product and the mutant share. Small arrays that stay in flops, such as FIFO entries, are
-mapped to flops first. The proof must then show that the inputs of each black
-box match in every cycle, so a difference that reaches one is reported, not hidden. As a
-check of the flow, the killed row m39 is reported as not equivalent (one pair unproven).
-Both copies are assumed to start from the same state. For m31 the proof also keeps the
-reorder statistics and assumes that every access phase follows a setup phase (APB with
-`pready` always high). That proof is not conclusive. In the last run 124,673 of 124,674
-pairs were proven, but the structural merge paired `setup_phase` of the product with that of
-the mutant although the row leaves it unmatched, and that pair, which really differs, stays
-unproven. The other pairs were proven with that merge in place, so they prove nothing for
-m31.
+miter rather than in eqy's partitions. It keeps the instances that the row needs and turns
+every other unit and every RAM array into a black box that the product and the mutant share,
+with the RAM wrapper replaced by an ideal model of the same latency in both pin modes. Small
+arrays that stay in flops, such as FIFO entries, are mapped to flops first. Signals of the
+same name are paired, and the signals that a row leaves unmatched are widened to every name
+connected to them. Structural merging runs forward only, so it cannot pair the unmatched
+signals again. The pairs are first proved one step at a time, each against the pairs around
+it as cut points, and the pairs left are then proved by induction over the logic between
+them and the proven pairs, with every assumption and its inputs. The inputs of each black box
+must match in every cycle, so a difference that reaches one is reported, not hidden. Both
+copies are assumed to start from the same state. For m31 the proof also keeps the reorder
+statistics and assumes the APB rules with `pready` always high: an access phase follows a
+setup phase, with `psel`, `paddr` and `pwrite` held. It leaves the phase and address decodes
+unmatched, so that the induction computes them from the pins, and proves in three steps.
+The single steps took 2,064 s on the loaded machine and the induction 10 s.
+The check of the flow on the killed row m39, which must be reported as not equivalent, was
+started with the present flow but did not end within the release.
 
 `.ci/run` caches compiled testbench objects with ccache (inside the build folder, so every
 run starts cold). It starts `make lint`, `make elab` and `make formal` at once beside the unit tests,
@@ -465,6 +481,6 @@ yet predict the drops they cause.
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. Its first attempt puts the queue tables of the enqueue pipeline and the service engine on the pin-flop mode of the RAM wrappers and has not been synthesized yet. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), from the reassembly initialization flag through the two-bank wrapper of the age table. Its second attempt puts the reassembly context and age tables on the pin-flop mode and has not been synthesized, and the reorder bitmap copies still use the wrapper without pin flops. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. The split of its s3 decision stage has not been made. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
 | Layout not complete | `make pnr` exists for units of the reduced configuration, but no unit has been routed. bvx_msg_merge fails hold repair after the clock tree, because the minimum input delay of syn/constraints.sdc (40 ps) leaves out the clock insertion delay of the neighboring unit. The larger units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the requirement's layout sign-off were not run. |
-| Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. m41 (ibm), m61 (lnk) and m71 (rst) are test gaps with no test yet that tells them from the product. Rows m42 to m51 of bvx_ibm and bvx_vca have not been run. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
-| CI time | `.ci/run` took 1,353 s in the previous measurement, more than twice the ten-minute aim, and it was not measured again in this release. It now also runs `make formal` and the 60 new mutant rows, which add about 4,000 s of row time at the per-unit times of the previous run (about 17 minutes at four rows at a time on eight cores), so the mutant step will end well after the top-level tests. |
+| Mutant survivors and rows not run | m41 (ibm) is argued equivalent but not proved, so together with the waived m17 and m27 it exceeds the two waivers. The proofs of m33 and m55 were made before the pin-flop mode of the RAM wrappers and have not been run again, and the present proof flow has not yet been checked on a killed row. Rows m40 to m51 (ibm, vca), m91 to m93 (ecs) and the new permit unit rows m100 to m105 were not run to the end in this release, because the shared machine was too loaded. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
+| CI time | `.ci/run` was not timed in this release. It took 1,353 s in the previous measurement, more than twice the ten-minute aim, before `make formal` and rows m40 to m99 were added. In this release 39 rows of m52 to m99 took 2,626 s of row time one at a time on the shared machine at a load average of 25 to 40 with ccache: 22 to 54 s a row for rst, dsp, lnk, eoq and eps, 133 s for ero and 226 s for ecs. Rows with a cold cache took far longer there (the baseline build of unit-ibm passed 3,000 s and one ecs row 2,200 s without ending), so the mutant step will not fit the half hour on two cores. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
