@@ -314,7 +314,7 @@ Each named test first passed on the unmodified tree. The table gives the result 
 | Rows | Unit | Result | First failure that kills |
 |---|---|---|---|
 | m40 to m45 | ibm | Not run. unit-ibm fails on the unmodified tree (15 passed, 25 failed: 24 errors in its flush case and 750 cells per 1,000 cycles against 950 in many queues at one cell per cycle), so no row of bvx_ibm can be killed by it | |
-| m46 to m51 | vca | m46, m48 and m49 killed, m47 survives, m50 and m51 not run to the end | Tokens out before the meeting (m46), `a_start_token_away` (m48), budget after a top-up beyond balance and echo (m49) |
+| m46 to m51 | vca | m46, m48, m49, m50 and m51 killed, m47 survives | Tokens out before the meeting (m46), `a_start_token_away` (m48), budget after a top-up beyond balance and echo (m49), balance of a drained queue never aged (m50), flow status owed for an append (m51) |
 | m52 to m57 | dsp | m52, m53, m54, m56 and m57 killed, m55 survives | `a_service_from_list` (m52), a request without the budget of its token (m53), too few lossless multicast packets started (m54), message event count (m56), `a_permit_bind_adapters` (m57) |
 | m58 to m63 | lnk | All killed | Received data byte (m58), transmit HEC (m59), pause cell without a request (m60), new case xoff_level (m61), unexpected received data cell (m62), transmit trailer against zlib crc32 (m63) |
 | m64 to m69 | mcp | Left the table, lines gone | |
@@ -323,7 +323,7 @@ Each named test first passed on the unmodified tree. The table gives the result 
 | m82 to m87 | eoq | All killed | Multicast drop at reset thresholds (m82), `a_host_free_allocated` (m83), `a_enqueue_allocated` (m84, m87), free lists not initialized in time (m85), slots left allocated after drain (m86) |
 | m88 to m93 | ecs | m88, m89 and m90 killed, m91 to m93 not run to the end | Weighted port shares (m88), `a_one_result` (m89), cell shaper rate (m90) |
 | m94 to m99 | eps | All killed by unit-eoq | `a_return_paused` (m94), beat keep (m95), class choice against the model (m96, m97), hand-back with no packet waiting (m98), start after pause (m99) |
-| m100 to m105 | mcp | Drawn in this release, not run to the end | |
+| m100 to m105 | mcp | Drawn in this release. m100, m101, m104 and m105 killed, m102 and m103 survive | Give to a source that did not ask (m100), free of a permit that is not out (m101), no permit freed in a pool of two (m104), unmatched message count (m105) |
 
 The rows that need more than the existing tests are these.
 
@@ -335,6 +335,8 @@ The rows that need more than the existing tests are these.
 | m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` before the pin-flop mode of the RAM wrappers, not proved again since |
 | m41 | ibm | The dequeue write-back valid is set during reset | Equivalent by the argument in dv/mutants/survivors.txt, not proved, and beyond the two waivers |
 | m47 | vca | The valid of age stage s3 is set during reset | Survives, a test gap until shown otherwise. In the first cycle after reset the stage applies the walk kind its unreset register still holds, which can give a restart event and write that nothing asked for, and no unit-vca case checks the events right after a reset |
+| m102 | mcp | A source permit slot counts as held only while both unbound and sending, or leased | Survives, not analyzed, a test gap until shown otherwise |
+| m103 | mcp | The expiry event of the permit source is set during reset | Survives, a test gap until shown otherwise. The event is raised in the first cycle after reset with no permit expired, and no unit-mcp case checks the events right after a reset |
 | m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` before the pin-flop mode of the RAM wrappers, not proved again since |
 | m61 | lnk | A slot count of the receive buffer ignores the cell in progress | Killed by the unit-lnk case xoff_level, which checks the receive buffer `xoff` in the middle of each payload while the buffer fills |
 | m71 | rst | A held peer is let go whatever its links | Killed by the unit-rst case refresh with periodic link ready, in which every link takes a message in one cycle of each scan round of the peer groups |
@@ -482,6 +484,6 @@ yet predict the drops they cause.
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. Its first attempt puts the queue tables of the enqueue pipeline and the service engine on the pin-flop mode of the RAM wrappers and has not been synthesized yet. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), from the reassembly initialization flag through the two-bank wrapper of the age table. Its second attempt puts the reassembly context and age tables on the pin-flop mode and has not been synthesized, and the reorder bitmap copies still use the wrapper without pin flops. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. The split of its s3 decision stage has not been made. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
 | Layout not complete | `make pnr` exists for units of the reduced configuration, but no unit has been routed. bvx_msg_merge fails hold repair after the clock tree, because the minimum input delay of syn/constraints.sdc (40 ps) leaves out the clock insertion delay of the neighboring unit. The larger units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the requirement's layout sign-off were not run. |
-| Mutant survivors and rows not run | m41 (ibm) is argued equivalent but not proved, so together with the waived m17 and m27 it exceeds the two waivers. m47 (vca) survives, a test gap until shown otherwise. unit-ibm fails on the unmodified tree of this branch (15 passed, 25 failed, in its flush case and in many queues at one cell per cycle), so the bvx_ibm rows m40 to m45 could not be run. The proofs of m33 and m55 were made before the pin-flop mode of the RAM wrappers and have not been run again,. Rows m50 and m51 (vca), m91 to m93 (ecs) and the new permit unit rows m100 to m105 were not run to the end in this release, because the shared machine was too loaded. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
-| CI time | `.ci/run` was not timed in this release. It took 1,353 s in the previous measurement, more than twice the ten-minute aim, before `make formal` and rows m40 to m99 were added. In this release 43 rows of m46 to m99 took 4,354 s of row time one at a time on the shared machine at a load average of 25 to 40 with ccache: on average 22 to 54 s a row for rst, dsp, lnk, eoq and eps, 133 s for ero, 226 s for ecs and 432 s for vca, whose first row (1,186 s) found the cache cold. Rows with a cold cache took far longer there (the baseline build of unit-ibm took 4,383 s and one ecs row passed 2,200 s without ending), so the mutant step will not fit the half hour on two cores. |
+| Mutant survivors and rows not run | m41 (ibm) is argued equivalent but not proved, so together with the waived m17 and m27 it exceeds the two waivers. m47 (vca), m102 and m103 (mcp) survive, test gaps until shown otherwise. unit-ibm fails on the unmodified tree of this branch (15 passed, 25 failed, in its flush case and in many queues at one cell per cycle), so the bvx_ibm rows m40 to m45 could not be run. The proofs of m33 and m55 were made before the pin-flop mode of the RAM wrappers and have not been run again,. Rows m91 to m93 (ecs) were not run to the end in this release, because the shared machine was too loaded. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
+| CI time | `.ci/run` was not timed in this release. It took 1,353 s in the previous measurement, more than twice the ten-minute aim, before `make formal` and rows m40 to m99 were added. In this release 51 rows of m46 to m105 took 4,851 s of row time one at a time on the shared machine at a load average of 25 to 40 with ccache: on average 22 to 54 s a row for rst, dsp, lnk, mcp, eoq and eps, 133 s for ero, 226 s for ecs and 341 s for vca, whose first row (1,186 s) found the cache cold. Rows with a cold cache took far longer there (the baseline build of unit-ibm took 4,383 s and one ecs row passed 2,200 s without ending), so the mutant step will not fit the half hour on two cores. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
