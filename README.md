@@ -309,7 +309,7 @@ from each unit, three in control logic and three in datapath. A row names its de
 and its test is the unit testbench that holds the line, so the bvx_eps rows run unit-eoq. In
 this release the rows that still have their lines were run with `dv/mutants/run.py --jobs 1`,
 two runs side by side, on the shared eight-core machine under a load average of 25 to 40.
-Each named test first passed on the unmodified tree. The table gives the result of each row.
+Each named test other than unit-ibm passed on the unmodified tree before its rows ran. The table gives the result of each row.
 
 | Rows | Unit | Result | First failure that kills |
 |---|---|---|---|
@@ -335,9 +335,9 @@ The rows that need more than the existing tests are these.
 | m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` before the pin-flop mode of the RAM wrappers, not proved again since |
 | m41 | ibm | The dequeue write-back valid is set during reset | Equivalent by the argument in dv/mutants/survivors.txt, not proved, and beyond the two waivers |
 | m47 | vca | The valid of age stage s3 is set during reset | Survives, a test gap until shown otherwise. In the first cycle after reset the stage applies the walk kind its unreset register still holds, which can give a restart event and write that nothing asked for, and no unit-vca case checks the events right after a reset |
+| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` before the pin-flop mode of the RAM wrappers, not proved again since |
 | m102 | mcp | A source permit slot counts as held only while both unbound and sending, or leased | Survives, not analyzed, a test gap until shown otherwise |
 | m103 | mcp | The expiry event of the permit source is set during reset | Survives, a test gap until shown otherwise. The event is raised in the first cycle after reset with no permit expired, and no unit-mcp case checks the events right after a reset |
-| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` before the pin-flop mode of the RAM wrappers, not proved again since |
 | m61 | lnk | A slot count of the receive buffer ignores the cell in progress | Killed by the unit-lnk case xoff_level, which checks the receive buffer `xoff` in the middle of each payload while the buffer fills |
 | m71 | rst | A held peer is let go whatever its links | Killed by the unit-rst case refresh with periodic link ready, in which every link takes a message in one cycle of each scan round of the peer groups |
 
