@@ -484,6 +484,6 @@ yet predict the drops they cause.
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. Its first attempt puts the queue tables of the enqueue pipeline and the service engine on the pin-flop mode of the RAM wrappers and has not been synthesized yet. bvx_ero misses by 2,028 ps at 107,170 endpoints after one attempt (from -5,221 ps), from the reassembly initialization flag through the two-bank wrapper of the age table. Its second attempt puts the reassembly context and age tables on the pin-flop mode and has not been synthesized, and the reorder bitmap copies still use the wrapper without pin flops. bvx_vca misses by 753 ps at 16,866 endpoints after one attempt (from -13,823 ps), on a 59-stage path from the enqueue lane's s3 queue register into the token bits. The split of its s3 decision stage has not been made. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, which accounts for much of the bvx_ero and bvx_vca paths. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. Layout (make pnr) does not exist yet. |
 | Layout not complete | `make pnr` exists for units of the reduced configuration, but no unit has been routed. bvx_msg_merge fails hold repair after the clock tree, because the minimum input delay of syn/constraints.sdc (40 ps) leaves out the clock insertion delay of the neighboring unit. The larger units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the requirement's layout sign-off were not run. |
-| Mutant survivors and rows not run | m41 (ibm) is argued equivalent but not proved, so together with the waived m17 and m27 it exceeds the two waivers. m47 (vca), m102 and m103 (mcp) survive, test gaps until shown otherwise. unit-ibm fails on the unmodified tree of this branch (15 passed, 25 failed, in its flush case and in many queues at one cell per cycle), so the bvx_ibm rows m40 to m45 could not be run. The proofs of m33 and m55 were made before the pin-flop mode of the RAM wrappers and have not been run again,. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
+| Mutant survivors and rows not run | m41 (ibm) is argued equivalent but not proved, so together with the waived m17 and m27 it exceeds the two waivers. m47 (vca), m102 and m103 (mcp) survive, test gaps until shown otherwise. unit-ibm fails on the unmodified tree of this branch (15 passed, 25 failed, in its flush case and in many queues at one cell per cycle), so the bvx_ibm rows m40 to m45 could not be run. The proofs of m33 and m55 were made before the pin-flop mode of the RAM wrappers and have not been run again. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` was not timed in this release. It took 1,353 s in the previous measurement, more than twice the ten-minute aim, before `make formal` and rows m40 to m99 were added. In this release 54 rows of m46 to m105 took 5,201 s of row time one at a time on the shared machine at a load average of 25 to 40 with ccache: on average 22 to 54 s a row for rst, dsp, lnk, mcp, eoq and eps, 133 s for ero, 171 s for ecs and 341 s for vca, whose first row (1,186 s) found the cache cold. Rows with a cold cache took far longer there (the baseline build of unit-ibm took 4,383 s, and one ecs row was stopped after 2,200 s and rerun later in 112 s), so the mutant step will not fit the half hour on two cores. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
