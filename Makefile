@@ -25,7 +25,7 @@ VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-
 
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint test elab model formal unit top-test top-build perf regress synth pnr mutants clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model formal unit top-test top-build perf regress synth pnr mutants coverage clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -94,6 +94,13 @@ FORMAL_JOBS ?= 2
 
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run.sh $(BUILD)
+
+# Line and functional coverage of the unit tests and a set of top-level tests, outside CI
+COVER_JOBS ?= 2
+
+coverage:
+	OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD))/cover/ccache \
+	  $(MAKE) --no-print-directory -f dv/top.mk BUILD=$(BUILD) JOBS=$(COVER_JOBS) coverage
 
 # Protocol models, outside CI
 model:

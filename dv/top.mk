@@ -164,7 +164,7 @@ TOP_VFLAGS := -Irtl --binary --timing --assert --x-assign unique --x-initial uni
               -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 -j $(JOBS) \
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: top-test top-build top-sanitize perf regress
+.PHONY: top-test top-build top-sanitize perf regress top-cover-build coverage
 
 # A testbench that does not build fails every test
 top-test:
@@ -282,3 +282,25 @@ top-sanitize: $(SAN_BIN)
 	 done; \
 	 echo "$$clean passed, $$reported failed"; \
 	 [ $$reported -eq 0 ]
+
+# Coverage build of the full-size testbench with the functional cover points bound in
+COVER_DIR := $(BUILD)/cover/top
+COVER_BIN := $(COVER_DIR)/tb_top
+COVER_SV  := dv/cover/bvx_cover.sv dv/cover/bvx_cover_bind.sv
+
+# Tests that make coverage runs, a subset of the list above that fits about 30 minutes on two cores
+COVER_TESTS ?= $(TOP_TESTS)
+
+top-cover-build: $(COVER_BIN)
+
+$(COVER_BIN): $(MODEL_LIB) $(TOP_SV) $(COVER_SV) $(TOP_RTL)
+	@echo "== build top-level testbench with coverage"
+	@mkdir -p $(COVER_DIR)
+	@rm -f $@
+	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(TOP_VFLAGS) --coverage-line --coverage-user --build-jobs $(JOBS) \
+	  -Mdir $(COVER_DIR)/obj -f rtl/bvx_top.f -f rtl/bvx_checkers.f $(TOP_SV) $(COVER_SV) \
+	  --top-module tb_top -o $(abspath $(COVER_BIN)) -LDFLAGS "$(abspath $(MODEL_LIB)) -lz -lm" \
+	  > $(COVER_DIR)/build.log 2>&1 || (tail -40 $(COVER_DIR)/build.log; exit 1)
+
+coverage: $(COVER_BIN)
+	dv/cover/run.sh $(BUILD)/cover $(COVER_BIN) $(JOBS) $(COVER_TESTS)
