@@ -288,8 +288,25 @@ COVER_DIR := $(BUILD)/cover/top
 COVER_BIN := $(COVER_DIR)/tb_top
 COVER_SV  := dv/cover/bvx_cover.sv dv/cover/bvx_cover_bind.sv
 
-# Tests that make coverage runs, a subset of the list above that fits about 30 minutes on two cores
-COVER_TESTS ?= $(TOP_TESTS)
+# Tests that make coverage runs: the corner cases, errors, resets and restarts, and a few configurations.
+# Set COVER_TESTS="$(TOP_TESTS)" for the whole list of make top-test.
+COVER_TESTS ?= \
+  loop_seq_wrap \
+  plane_fail_midpacket \
+  credit_after_drain \
+  breakout_change \
+  lossless_at_buffer_full \
+  host_errors \
+  link_errors \
+  unreachable_flush \
+  restart_peer_alone \
+  reset_mid_traffic \
+  uc_skew \
+  stats_readback \
+  mc_cell192_one_class \
+  uc_mixed_breakout \
+  mc_permit_pool_refused \
+  random_config.1
 
 top-cover-build: $(COVER_BIN)
 
@@ -302,5 +319,8 @@ $(COVER_BIN): $(MODEL_LIB) $(TOP_SV) $(COVER_SV) $(TOP_RTL)
 	  --top-module tb_top -o $(abspath $(COVER_BIN)) -LDFLAGS "$(abspath $(MODEL_LIB)) -lz -lm" \
 	  > $(COVER_DIR)/build.log 2>&1 || (tail -40 $(COVER_DIR)/build.log; exit 1)
 
+# Unit testbenches that make coverage builds and runs
+COVER_UNITS ?= $(notdir $(wildcard dv/unit/*))
+
 coverage: $(COVER_BIN)
-	dv/cover/run.sh $(BUILD)/cover $(COVER_BIN) $(JOBS) $(COVER_TESTS)
+	COVER_UNITS="$(COVER_UNITS)" dv/cover/run.sh $(BUILD)/cover $(COVER_BIN) $(JOBS) $(COVER_TESTS)

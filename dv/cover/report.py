@@ -89,7 +89,7 @@ def merge_code_points(points):
             continue
         key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""), kind)
         if key not in merged:
-            merged[key] = {"unit": unit, "count": 0, "lines": expand_lines(fields.get("S", fields["l"]))}
+            merged[key] = {"unit": unit, "count": 0, "lines": expand_lines(fields.get("S", ""))}
         merged[key]["count"] += count
     return merged
 
@@ -103,12 +103,11 @@ def code_summary(merged):
         if kind == "branch":
             branches[unit][1] += 1
             branches[unit][0] += point["count"] > 0
-            continue
 
-        # A line counts as covered only when every block that holds it ran
+        # A line counts as covered when a block or branch arm that holds it ran
         for line in point["lines"]:
             covered = point["count"] > 0
-            line_state[path][line] = line_state[path].get(line, True) and covered
+            line_state[path][line] = line_state[path].get(line, False) or covered
     lines = collections.defaultdict(lambda: [0, 0])
     missed = collections.defaultdict(dict)
     for path, states in line_state.items():

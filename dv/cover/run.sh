@@ -16,7 +16,7 @@ problems=0
 start=$(date +%s)
 
 # Build the unit testbenches, each with one job
-units=$(ls dv/unit)
+units=${COVER_UNITS:-$(ls dv/unit)}
 echo "== coverage: build $(echo $units | wc -w) unit testbenches, $jobs at a time"
 printf '%s\n' $units | xargs -P "$jobs" -I{} dv/cover/build_unit.sh {} "$out/unit/{}" || true
 for unit in $units; do
