@@ -62,6 +62,7 @@ CI then runs `make mutants` on the unit tests that have just passed.
 | `make synth` | Yosys and OpenSTA, unit by unit, for ASAP7 at 533 MHz at the slow corner, with the RAMs on the platform macros (outside CI, needs `FLOW_HOME`) |
 | `make pnr` | The OpenROAD flow on one unit of the reduced configuration, chosen by `PNR_UNIT` (outside CI, needs `FLOW_HOME`) |
 | `make mutants` | Applies each deliberate RTL fault of dv/mutants/table.tsv to a copy of the tree and runs the test that must catch it |
+| `make coverage` | Line and functional coverage of the unit tests and of the top-level tests of `COVER_TESTS`, two at a time (`COVER_JOBS`), with a summary per unit and per functional bin (outside CI, see Coverage) |
 | `make -f dv/top.mk top-sanitize` | Builds the reference model with AddressSanitizer and UndefinedBehaviorSanitizer, links it with the design of the last `top-build`, runs the tests of `SAN_TESTS` and fails on any sanitizer report (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, gcc with zlib (`zlib1g-dev`), rumur
@@ -445,6 +446,81 @@ cuts. The lossy admission limits (`ING_LIMITS` [15]), the egress multicast drop 
 the lossless multicast permits stay at their reset values, because the scoreboard does not
 yet predict the drops they cause.
 
+## Coverage
+
+`make coverage` (outside CI) builds every unit testbench and the full-size top-level
+testbench with Verilator line coverage (`--coverage-line`) and covergroups
+(`--coverage-user`), runs the unit tests and the top-level tests of `COVER_TESTS` in
+dv/top.mk two at a time (`COVER_JOBS`), merges the data files with `verilator_coverage` and
+prints line and branch coverage per RTL unit and every functional bin, hit or missed. The
+build folder is `$(BUILD)/cover`, and `COVER_UNITS` selects the unit testbenches. Only runs
+that pass contribute data. A run listed in dv/known_failures.txt is left out with a note,
+and any other failure, a run that writes no data file or a line of a data file that cannot
+be parsed fails the target. A unit under the 90% target does not fail it but is named in
+the summary, and `$(BUILD)/cover/report/uncovered/<unit>.txt` lists its uncovered lines
+with their source. The annotated sources are in `$(BUILD)/cover/annotated`.
+
+A line is one that Verilator's line coverage instruments (statements in procedural blocks,
+not continuous assignments), and it counts as covered when a block or branch arm that holds
+it ran in any instance and any test. Bound checkers (`*_checker.sv`) and every file outside
+rtl/ are left out. Files count toward the units below.
+
+| Unit | Files |
+|---|---|
+| hrx, ibm, vca, dsp, ero, eoq, ecs, eps, reg, mcp, rst | `bvx_<unit>*.sv` |
+| lnk | `bvx_lnk*.sv`, `bvx_crc32_beat.sv`, `bvx_hec_beat.sv` |
+| hlt | `bvx_hlt.sv`, `bvx_msg_merge.sv`, `bvx_mc_pause.sv` |
+| common | rtl/common (packages, interfaces, FIFO, arbiter, RAM wrappers) |
+| top | rtl/top/bvx_top.sv |
+
+The covergroups are in dv/cover/bvx_cover.sv, bound into `tb_top` by
+dv/cover/bvx_cover_bind.sv. They watch the top-level ports, the configuration and event
+outputs of the register unit and a few unit interfaces of the top. Verilator's
+`get_coverage()` returns 0 and it ignores `binsof`, so `dv/cover/report.py` reads the bins
+from the merged data file instead.
+
+| Covergroup | Bins |
+|---|---|
+| `cg_config` | Cell size x credit size x breakout (1x400G, 2x200G, 4x100G, 8x50G, mixed) x number of active planes (1 to 8), 480 bins, and classes (1, 2 to 7, 8) x cell size, sampled once per setting that sends a packet to the links |
+| `cg_lock_loss` | A link or a whole plane (both links within 64 cycles) losing block lock while enabled, idle or with beats sent, received or both in the last 64 cycles |
+| `cg_grant_after_drain` | A grant message for a unicast VOQ whose last service ended with the VOQ empty and that has had no packet since, 0 to 63, 64 to 1,023 or more cycles after the drain |
+| `cg_seq_wrap` | Per source and context, the sequence number passing from the top quarter to the bottom quarter at the egress buffer, and a cell of the top quarter arriving after that, 1 to 127, 128 to 511 or 512 and more cycles later |
+| `cg_breakout_change` | A breakout change whose ports had no beat for 512 cycles, beside ports with a beat in the last 256 cycles or beside idle ports, a change of a port with recent traffic, and a change of every lane |
+| `cg_lossless` | A lossless packet joining its queue with the buffer below the lossy stop point (free slots under `ING_RESERVE` + 24 + 2 x *C*), with a buffer drop in the last 1,024 cycles, both, or neither |
+| `cg_counter`, `cg_link_counter` | The event of every global counter (50) and link counter (11), at its first occurrence in a run |
+| `cg_cause` | The event of every interrupt cause of the Errors table, cause 11 from a read of `IRQ_STATUS` [11] or `MCP_STATUS` [1] |
+| `cg_cause_read` | Every `IRQ_STATUS` bit read back set by software |
+| `cg_reorder`, `cg_reorder_source` | Late, skipped, packet drop and overrun events of reorder, and late, skipped, timed out and overrun read back non-zero from the per-source counters |
+| `cg_pause` | `pause_out` and `pause_in` asserted and released, per class |
+
+The default `COVER_TESTS` are loop_seq_wrap, plane_fail_midpacket, credit_after_drain,
+breakout_change, lossless_at_buffer_full, host_errors, link_errors, unreachable_flush,
+restart_peer_alone, reset_mid_traffic, uc_skew, stats_readback, mc_cell192_one_class,
+uc_mixed_breakout, mc_permit_pool_refused and random_config with seed 1. Set
+`COVER_TESTS="$(TOP_TESTS)"` in the make command for the list of `make top-test`. How long
+either list takes has not been measured.
+
+In this release `make coverage` did not run to the end, so there are no figures per unit
+and no list of missed bins. On the shared machine the coverage build of the top-level
+testbench compiled for about 90 minutes with one job and was then stopped from outside
+the build while it compiled its last file, and the unit testbench of the buffer manager
+ran out of memory in its first build. Only the unit testbenches of the dispatcher and the
+credit scheduler were built with coverage, and the result of their unit tests alone is
+below. The covergroup module was read by Verilator's lint and its elaboration in the
+top-level build, but no covergroup has been sampled in a test yet.
+
+The run with `COVER_UNITS="dsp ecs"` and no top-level test passed both unit tests and
+gave these figures, from the unit tests alone:
+
+| Unit | Lines | Line coverage | Branch arms | Branch coverage | Lines not covered |
+|---|---|---|---|---|---|
+| dsp | 322 of 323 | 99.7% | 165 of 168 | 98.2% | bvx_dsp_class line 103, a class share of zero counted as one (no test yet) |
+| ecs | 770 of 773 | 99.6% | 248 of 252 | 98.4% | bvx_ecs_arrivals line 57 and bvx_ecs_flows lines 433 and 467, an age that does not move, an empty default arm and an arrival count that overflows its width (no test yet) |
+| common | 53 of 80 | 66.2% | 32 of 34 | 94.1% | 27 lines of functions in bvx_pkg that these two units do not call, which only the other units and the top-level tests can reach |
+
+The target then failed as it must, because the other units had no coverage points and the
+data held no functional bins.
+
 ## Known issues
 
 | Issue | Reason |
@@ -467,4 +543,5 @@ yet predict the drops they cause.
 | Layout not complete | `make pnr` exists for units of the reduced configuration, but no unit has been routed. bvx_msg_merge fails hold repair after the clock tree, because the minimum input delay of syn/constraints.sdc (40 ps) leaves out the clock insertion delay of the neighboring unit. The larger units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the requirement's layout sign-off were not run. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. m41 (ibm), m61 (lnk) and m71 (rst) are test gaps with no test yet that tells them from the product. Rows m42 to m51 of bvx_ibm and bvx_vca have not been run. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s in the previous measurement, more than twice the ten-minute aim, and it was not measured again in this release. It now also runs `make formal` and the 60 new mutant rows, which add about 4,000 s of row time at the per-unit times of the previous run (about 17 minutes at four rows at a time on eight cores), so the mutant step will end well after the top-level tests. |
+| Coverage not measured | `make coverage` exists but has not run to the end: the coverage build of the top-level testbench was stopped from outside after about 90 minutes of compiling on the shared machine, and the buffer manager's unit testbench ran out of memory. There are no line figures for 11 of the 13 units and none from the top-level tests, no functional bin has been sampled, and the time of the default `COVER_TESTS` is not known. Branch coverage and the exclusions with reasons that the requirement asks for are printed but not yet reviewed. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
