@@ -7,7 +7,10 @@ import os
 import re
 import sys
 
-UNITS = ["hrx", "ibm", "vca", "dsp", "lnk", "hlt", "ero", "eoq", "ecs", "eps", "reg", "mcp", "rst", "common", "top"]
+UNITS = ["hrx", "ibm", "vca", "dsp", "lnk", "hlt", "ero", "eoq", "ecs", "eps", "reg", "mcp", "rst", "common"]
+
+# The top holds only instances and continuous assignments, which line coverage does not instrument
+OPTIONAL_UNITS = ["top"]
 
 # File name stems that belong to a unit other than their own prefix
 UNIT_OF_STEM = {"crc32": "lnk", "hec": "lnk", "msg": "hlt", "mc": "hlt"}
@@ -60,7 +63,7 @@ def unit_of(path):
         raise ParseError(f"{path}: RTL file without the bvx_ prefix")
     stem = stem.group(1)
     unit = UNIT_OF_STEM.get(stem, stem)
-    if unit not in UNITS:
+    if unit not in UNITS + OPTIONAL_UNITS:
         raise ParseError(f"{path}: no unit for this file")
     return unit
 
@@ -185,7 +188,7 @@ def main():
     status = 0
     print(f"{'unit':8s} {'lines':>15s} {'line %':>7s} {'branches':>15s} {'branch %':>8s}")
     below = []
-    for unit in UNITS:
+    for unit in UNITS + [unit for unit in OPTIONAL_UNITS if lines[unit][1]]:
         if lines[unit][1] == 0:
             print(f"{unit:8s} no line coverage points")
             status = 1

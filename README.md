@@ -497,29 +497,58 @@ The default `COVER_TESTS` are loop_seq_wrap, plane_fail_midpacket, credit_after_
 breakout_change, lossless_at_buffer_full, host_errors, link_errors, unreachable_flush,
 restart_peer_alone, reset_mid_traffic, uc_skew, stats_readback, mc_cell192_one_class,
 uc_mixed_breakout, mc_permit_pool_refused and random_config with seed 1. Set
-`COVER_TESTS="$(TOP_TESTS)"` in the make command for the list of `make top-test`. How long
-either list takes has not been measured.
+`COVER_TESTS="$(TOP_TESTS)"` in the make command for the list of `make top-test`, which
+has not been run with coverage.
 
-In this release `make coverage` did not run to the end, so there are no figures per unit
-and no list of missed bins. On the shared machine the coverage build of the top-level
-testbench compiled for about 90 minutes with one job and was then stopped from outside
-the build while it compiled its last file, and the unit testbench of the buffer manager
-ran out of memory in its first build. Only the unit testbenches of the dispatcher and the
-credit scheduler were built with coverage, and the result of their unit tests alone is
-below. The covergroup module was read by Verilator's lint and its elaboration in the
-top-level build, but no covergroup has been sampled in a test yet.
+`make coverage BUILD=build/cover COVER_UNITS="dsp ecs"` ran the default tests (all 16
+passed, 33 to 148 s each) and the unit tests of the dispatcher and the credit scheduler in
+593 s with two at a time. The other unit testbenches were not built with coverage, because
+on the shared machine the coverage build of the top-level testbench took about two hours
+with one job and the buffer manager's unit build ran out of memory, so the figures below
+come from the top-level tests and those two unit tests only.
 
-The run with `COVER_UNITS="dsp ecs"` and no top-level test passed both unit tests and
-gave these figures, from the unit tests alone:
+| Unit | Lines | Line coverage | Branch arms | Branch coverage |
+|---|---|---|---|---|
+| hrx | 153 of 153 | 100.0% | 50 of 50 | 100.0% |
+| ibm | 614 of 619 | 99.2% | 186 of 188 | 98.9% |
+| vca | 441 of 442 | 99.8% | 98 of 100 | 98.0% |
+| dsp | 322 of 323 | 99.7% | 165 of 168 | 98.2% |
+| lnk | 297 of 331 | 89.7% | 126 of 132 | 95.5% |
+| hlt | 95 of 119 | 79.8% | 20 of 24 | 83.3% |
+| ero | 867 of 886 | 97.9% | 340 of 352 | 96.6% |
+| eoq | 260 of 261 | 99.6% | 97 of 98 | 99.0% |
+| ecs | 770 of 773 | 99.6% | 250 of 252 | 99.2% |
+| eps | 154 of 160 | 96.2% | 75 of 76 | 98.7% |
+| reg | 568 of 590 | 96.3% | 82 of 84 | 97.6% |
+| mcp | 160 of 309 | 51.8% | 68 of 112 | 60.7% |
+| rst | 123 of 123 | 100.0% | 46 of 48 | 95.8% |
+| common | 88 of 105 | 83.8% | 48 of 50 | 96.0% |
+| all | 4,912 of 5,194 | 94.6% | 1,651 of 1,734 | 95.2% |
 
-| Unit | Lines | Line coverage | Branch arms | Branch coverage | Lines not covered |
-|---|---|---|---|---|---|
-| dsp | 322 of 323 | 99.7% | 165 of 168 | 98.2% | bvx_dsp_class line 103, a class share of zero counted as one (no test yet) |
-| ecs | 770 of 773 | 99.6% | 248 of 252 | 98.4% | bvx_ecs_arrivals line 57 and bvx_ecs_flows lines 433 and 467, an age that does not move, an empty default arm and an arrival count that overflows its width (no test yet) |
-| common | 53 of 80 | 66.2% | 32 of 34 | 94.1% | 27 lines of functions in bvx_pkg that these two units do not call, which only the other units and the top-level tests can reach |
+Four units are under 90% of lines. No exclusion is applied yet.
 
-The target then failed as it must, because the other units had no coverage points and the
-data held no functional bins.
+| Unit | Main uncovered areas | Reason |
+|---|---|---|
+| lnk | The mask-table functions of bvx_crc32_beat and bvx_hec_beat (22 lines), and the multicast pause message path of bvx_lnk_tx (11 lines) | The functions run only at elaboration to build constant tables, so they are candidates for an exclusion with that reason. No default test sends multicast backpressure (mc_backpressure is not in the list) |
+| hlt | The drain state of a link removed by software and the reachability time-out in bvx_hlt, the multicast pause refresh in bvx_mc_pause, and parts of bvx_msg_merge | sw_remove_return, sw_remove_status, link_down_up and mc_backpressure are not in the default list |
+| mcp | Most of bvx_mcp_source and bvx_mcp_home (130 lines): asks, gives, binds, leases, take-back and reset wait | Only mc_permit_pool_refused runs with permits in the default list, and it keeps them off. The other permit tests are not in the list |
+| common | The functions `header_hec` and `crc32_beat` of bvx_pkg (17 lines) | Never called in these runs. Where they are used has not been looked into |
+
+The functional bins hit 156 of 699. The lists below are the bins missed.
+
+| Covergroup | Missed |
+|---|---|
+| `cg_config` | Credit size 4,096, breakouts 2x200G and 8x50G, 1, 2, 4, 5, 6 and 7 active planes (only 3 and 8 were run). 469 of the 480 cross bins |
+| `cg_lock_loss` | A whole plane losing lock (plane_fail_midpacket and link_errors take single links down with cells in flight, and no default test fails both links of a plane within 64 cycles), and a lock loss on an idle link |
+| `cg_breakout_change` | A change of drained ports beside loaded ones, and beside idle ones. The one change in breakout_change found its ports with a beat in the last 512 cycles. The 15 changes of every lane are the bring-up writes of `BREAKOUT` |
+| `cg_lossless` | A lossless packet during a buffer drop with the buffer not full |
+| `cg_seq_wrap` | Every multicast bin. Unicast wraps and stragglers of all three lags, 512 cycles and more among them, were hit in loop_seq_wrap |
+| `cg_counter` | `ERO_LATE`, `EOQ_STALLS`, `RESTART_STALE`, `RESTART_TIMEOUTS` and the permit counters `MCP_GIVEN`, `MCP_UNMATCHED`, `MCP_EXPIRED`, `MCP_TAKEN_BACK` and `MCP_CUTS` |
+| `cg_link_counter` | `LNK_RX_OVERFLOW` (the XOFF level must prevent it) and `LNK_EPOCH_CELLS` |
+| `cg_cause_read` | Causes 0, 3, 4, 5, 6, 8, 9 and 10 were never read back set in `IRQ_STATUS`, although every cause was raised (`cg_cause` hit all 12) |
+| `cg_irq` | `irq` never rose, because no default test sets `IRQ_ENABLE` |
+| `cg_reorder`, `cg_reorder_source` | The late event, and late and overrun read back from the per-source counters |
+| `cg_pause` | `pause_out` asserted and released for classes 0, 2, 3, 4, 5 and 7. Every class of `pause_in` was hit |
 
 ## Known issues
 
@@ -543,5 +572,5 @@ data held no functional bins.
 | Layout not complete | `make pnr` exists for units of the reduced configuration, but no unit has been routed. bvx_msg_merge fails hold repair after the clock tree, because the minimum input delay of syn/constraints.sdc (40 ps) leaves out the clock insertion delay of the neighboring unit. The larger units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the requirement's layout sign-off were not run. |
 | Mutant survivors | m31 survives and is argued equivalent under the APB protocol, but its proof is not conclusive, so together with the waived m17 and m27 it exceeds the two waivers. m41 (ibm), m61 (lnk) and m71 (rst) are test gaps with no test yet that tells them from the product. Rows m42 to m51 of bvx_ibm and bvx_vca have not been run. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 1,353 s in the previous measurement, more than twice the ten-minute aim, and it was not measured again in this release. It now also runs `make formal` and the 60 new mutant rows, which add about 4,000 s of row time at the per-unit times of the previous run (about 17 minutes at four rows at a time on eight cores), so the mutant step will end well after the top-level tests. |
-| Coverage not measured | `make coverage` exists but has not run to the end: the coverage build of the top-level testbench was stopped from outside after about 90 minutes of compiling on the shared machine, and the buffer manager's unit testbench ran out of memory. There are no line figures for 11 of the 13 units and none from the top-level tests, no functional bin has been sampled, and the time of the default `COVER_TESTS` is not known. Branch coverage and the exclusions with reasons that the requirement asks for are printed but not yet reviewed. |
+| Coverage below target | `make coverage` ran the 16 default top-level tests with the unit tests of dsp and ecs only, because the other unit testbenches were not built with coverage on the loaded machine. lnk (89.7%), hlt (79.8%), mcp (51.8%) and common (83.8%) are under 90% of lines, no exclusion has been reviewed, 543 of 699 functional bins are missed (Coverage), and the run with the whole `make top-test` list has not been made. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home, and the device in its own lossless multicast group with permits enabled. |
