@@ -455,8 +455,9 @@ dv/top.mk two at a time (`COVER_JOBS`), merges the data files with `verilator_co
 prints line and branch coverage per RTL unit and every functional bin, hit or missed. The
 build folder is `$(BUILD)/cover`, and `COVER_UNITS` selects the unit testbenches. Only runs
 that pass contribute data. A run listed in dv/known_failures.txt is left out with a note,
-and any other failure, a run that writes no data file or a line of a data file that cannot
-be parsed fails the target. A unit under the 90% target does not fail it but is named in
+and any other failure, a run that writes no data file, a unit of the table below (top
+excepted) without coverage points or a line of a data file that cannot be parsed fails the
+target. A unit under the 90% target does not fail it but is named in
 the summary, and `$(BUILD)/cover/report/uncovered/<unit>.txt` lists its uncovered lines
 with their source. The annotated sources are in `$(BUILD)/cover/annotated`.
 
@@ -471,7 +472,7 @@ rtl/ are left out. Files count toward the units below.
 | lnk | `bvx_lnk*.sv`, `bvx_crc32_beat.sv`, `bvx_hec_beat.sv` |
 | hlt | `bvx_hlt.sv`, `bvx_msg_merge.sv`, `bvx_mc_pause.sv` |
 | common | rtl/common (packages, interfaces, FIFO, arbiter, RAM wrappers) |
-| top | rtl/top/bvx_top.sv |
+| top | rtl/top/bvx_top.sv, listed only when it has instrumented lines, which it has not (instances and continuous assignments only) |
 
 The covergroups are in dv/cover/bvx_cover.sv, bound into `tb_top` by
 dv/cover/bvx_cover_bind.sv. They watch the top-level ports, the configuration and event
