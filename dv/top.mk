@@ -171,7 +171,7 @@ TOP_VFLAGS := -Irtl --binary --timing --assert --x-assign unique --x-initial uni
               -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -O2 -j $(JOBS) \
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: top-test top-build top-sanitize perf regress
+.PHONY: top-test top-build top-sanitize perf regress top-cover-build coverage
 
 # A testbench that does not build fails every test
 top-test:
@@ -289,3 +289,45 @@ top-sanitize: $(SAN_BIN)
 	 done; \
 	 echo "$$clean passed, $$reported failed"; \
 	 [ $$reported -eq 0 ]
+
+# Coverage build of the full-size testbench with the functional cover points bound in
+COVER_DIR := $(BUILD)/cover/top
+COVER_BIN := $(COVER_DIR)/tb_top
+COVER_SV  := dv/cover/bvx_cover.sv dv/cover/bvx_cover_bind.sv
+
+# Tests that make coverage runs: the corner cases, errors, resets and restarts, and a few configurations.
+# Set COVER_TESTS="$(TOP_TESTS)" for the whole list of make top-test.
+COVER_TESTS ?= \
+  loop_seq_wrap \
+  plane_fail_midpacket \
+  credit_after_drain \
+  breakout_change \
+  lossless_at_buffer_full \
+  host_errors \
+  link_errors \
+  unreachable_flush \
+  restart_peer_alone \
+  reset_mid_traffic \
+  uc_skew \
+  stats_readback \
+  mc_cell192_one_class \
+  uc_mixed_breakout \
+  mc_permit_pool_refused \
+  random_config.1
+
+top-cover-build: $(COVER_BIN)
+
+$(COVER_BIN): $(MODEL_LIB) $(TOP_SV) $(COVER_SV) $(TOP_RTL)
+	@echo "== build top-level testbench with coverage"
+	@mkdir -p $(COVER_DIR)
+	@rm -f $@
+	@env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(VERILATOR) $(TOP_VFLAGS) --coverage-line --coverage-user --build-jobs $(JOBS) \
+	  -Mdir $(COVER_DIR)/obj -f rtl/bvx_top.f -f rtl/bvx_checkers.f $(TOP_SV) $(COVER_SV) \
+	  --top-module tb_top -o $(abspath $(COVER_BIN)) -LDFLAGS "$(abspath $(MODEL_LIB)) -lz -lm" \
+	  > $(COVER_DIR)/build.log 2>&1 || (tail -40 $(COVER_DIR)/build.log; exit 1)
+
+# Unit testbenches that make coverage builds and runs
+COVER_UNITS ?= $(notdir $(wildcard dv/unit/*))
+
+coverage: $(COVER_BIN)
+	COVER_UNITS="$(COVER_UNITS)" dv/cover/run.sh $(BUILD)/cover $(COVER_BIN) $(JOBS) $(COVER_TESTS)

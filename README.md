@@ -62,6 +62,7 @@ CI then runs `make mutants` on the unit tests that have just passed.
 | `make synth` | Yosys and OpenSTA, unit by unit, for ASAP7 at 533 MHz at the slow corner, with the RAMs on the platform macros (outside CI, needs `FLOW_HOME`) |
 | `make pnr` | The OpenROAD flow on one unit of the reduced configuration, chosen by `PNR_UNIT` (outside CI, needs `FLOW_HOME`) |
 | `make mutants` | Applies each deliberate RTL fault of dv/mutants/table.tsv to a copy of the tree and runs the test that must catch it |
+| `make coverage` | Line and functional coverage of the unit tests and of the top-level tests of `COVER_TESTS`, two at a time (`COVER_JOBS`), with a summary per unit and per functional bin (outside CI, see Coverage) |
 | `make -f dv/top.mk top-sanitize` | Builds the reference model with AddressSanitizer and UndefinedBehaviorSanitizer, links it with the design of the last `top-build`, runs the tests of `SAN_TESTS` and fails on any sanitizer report (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, gcc with zlib (`zlib1g-dev`), rumur
@@ -562,6 +563,111 @@ cuts. The lossy admission limits (`ING_LIMITS` [15]), the egress multicast drop 
 the lossless multicast permits stay at their reset values, because the scoreboard does not
 yet predict the drops they cause.
 
+## Coverage
+
+`make coverage` (outside CI) builds every unit testbench and the full-size top-level
+testbench with Verilator line coverage (`--coverage-line`) and covergroups
+(`--coverage-user`), runs the unit tests and the top-level tests of `COVER_TESTS` in
+dv/top.mk two at a time (`COVER_JOBS`), merges the data files with `verilator_coverage` and
+prints line and branch coverage per RTL unit and every functional bin, hit or missed. The
+build folder is `$(BUILD)/cover`, and `COVER_UNITS` selects the unit testbenches. Only runs
+that pass contribute data. A run listed in dv/known_failures.txt is left out with a note,
+and any other failure, a run that writes no data file, a unit of the table below (top
+excepted) without coverage points or a line of a data file that cannot be parsed fails the
+target. A unit under the 90% target does not fail it but is named in
+the summary, and `$(BUILD)/cover/report/uncovered/<unit>.txt` lists its uncovered lines
+with their source. The annotated sources are in `$(BUILD)/cover/annotated`.
+
+A line is one that Verilator's line coverage instruments (statements in procedural blocks,
+not continuous assignments), and it counts as covered when a block or branch arm that holds
+it ran in any instance and any test. Bound checkers (`*_checker.sv`) and every file outside
+rtl/ are left out. Files count toward the units below.
+
+| Unit | Files |
+|---|---|
+| hrx, ibm, vca, dsp, ero, eoq, ecs, eps, reg, mcp, rst | `bvx_<unit>*.sv` |
+| lnk | `bvx_lnk*.sv`, `bvx_crc32_beat.sv`, `bvx_hec_beat.sv` |
+| hlt | `bvx_hlt.sv`, `bvx_msg_merge.sv`, `bvx_mc_pause.sv` |
+| common | rtl/common (packages, interfaces, FIFO, arbiter, RAM wrappers) |
+| top | rtl/top/bvx_top.sv, listed only when it has instrumented lines, which it has not (instances and continuous assignments only) |
+
+The covergroups are in dv/cover/bvx_cover.sv, bound into `tb_top` by
+dv/cover/bvx_cover_bind.sv. They watch the top-level ports, the configuration and event
+outputs of the register unit and a few unit interfaces of the top. Verilator's
+`get_coverage()` returns 0 and it ignores `binsof`, so `dv/cover/report.py` reads the bins
+from the merged data file instead.
+
+| Covergroup | Bins |
+|---|---|
+| `cg_config` | Cell size x credit size x breakout (1x400G, 2x200G, 4x100G, 8x50G, mixed) x number of active planes (1 to 8), 480 bins, and classes (1, 2 to 7, 8) x cell size, sampled once per setting that sends a packet to the links |
+| `cg_lock_loss` | A link or a whole plane (both links within 64 cycles) losing block lock while enabled, idle or with beats sent, received or both in the last 64 cycles |
+| `cg_grant_after_drain` | A grant message for a unicast VOQ whose last service ended with the VOQ empty and that has had no packet since, 0 to 63, 64 to 1,023 or more cycles after the drain |
+| `cg_seq_wrap` | Per source and context, the sequence number passing from the top quarter to the bottom quarter at the egress buffer, and a cell of the top quarter arriving after that, 1 to 127, 128 to 511 or 512 and more cycles later |
+| `cg_breakout_change` | A breakout change whose ports had no beat for 512 cycles, beside ports with a beat in the last 256 cycles or beside idle ports, a change of a port with recent traffic, and a change of every lane |
+| `cg_lossless` | A lossless packet joining its queue with the buffer below the lossy stop point (free slots under `ING_RESERVE` + 24 + 2 x *C*), with a buffer drop in the last 1,024 cycles, both, or neither |
+| `cg_counter`, `cg_link_counter` | The event of every global counter (50) and link counter (11), at its first occurrence in a run |
+| `cg_cause` | The event of every interrupt cause of the Errors table, cause 11 from a read of `IRQ_STATUS` [11] or `MCP_STATUS` [1] |
+| `cg_cause_read` | Every `IRQ_STATUS` bit read back set by software |
+| `cg_reorder`, `cg_reorder_source` | Late, skipped, packet drop and overrun events of reorder, and late, skipped, timed out and overrun read back non-zero from the per-source counters |
+| `cg_pause` | `pause_out` and `pause_in` asserted and released, per class |
+
+The default `COVER_TESTS` are loop_seq_wrap, plane_fail_midpacket, credit_after_drain,
+breakout_change, lossless_at_buffer_full, host_errors, link_errors, unreachable_flush,
+restart_peer_alone, reset_mid_traffic, uc_skew, stats_readback, mc_cell192_one_class,
+uc_mixed_breakout, mc_permit_pool_refused and random_config with seed 1. Set
+`COVER_TESTS="$(TOP_TESTS)"` in the make command for the list of `make top-test`, which
+has not been run with coverage.
+
+`make coverage BUILD=build/cover COVER_UNITS="dsp ecs"` ran the default tests (all 16
+passed, 33 to 148 s each) and the unit tests of the dispatcher and the credit scheduler in
+593 s with two at a time. The other unit testbenches were not built with coverage, because
+on the shared machine the coverage build of the top-level testbench took about two hours
+with one job and the buffer manager's unit build ran out of memory, so the figures below
+come from the top-level tests and those two unit tests only.
+
+| Unit | Lines | Line coverage | Branch arms | Branch coverage |
+|---|---|---|---|---|
+| hrx | 153 of 153 | 100.0% | 50 of 50 | 100.0% |
+| ibm | 614 of 619 | 99.2% | 186 of 188 | 98.9% |
+| vca | 441 of 442 | 99.8% | 98 of 100 | 98.0% |
+| dsp | 322 of 323 | 99.7% | 165 of 168 | 98.2% |
+| lnk | 297 of 331 | 89.7% | 126 of 132 | 95.5% |
+| hlt | 95 of 119 | 79.8% | 20 of 24 | 83.3% |
+| ero | 867 of 886 | 97.9% | 340 of 352 | 96.6% |
+| eoq | 260 of 261 | 99.6% | 97 of 98 | 99.0% |
+| ecs | 770 of 773 | 99.6% | 250 of 252 | 99.2% |
+| eps | 154 of 160 | 96.2% | 75 of 76 | 98.7% |
+| reg | 568 of 590 | 96.3% | 82 of 84 | 97.6% |
+| mcp | 160 of 309 | 51.8% | 68 of 112 | 60.7% |
+| rst | 123 of 123 | 100.0% | 46 of 48 | 95.8% |
+| common | 88 of 105 | 83.8% | 48 of 50 | 96.0% |
+| all | 4,912 of 5,194 | 94.6% | 1,651 of 1,734 | 95.2% |
+
+Four units are under 90% of lines. No exclusion is applied yet.
+
+| Unit | Main uncovered areas | Reason |
+|---|---|---|
+| lnk | The mask-table functions of bvx_crc32_beat and bvx_hec_beat (22 lines), and the multicast pause message path of bvx_lnk_tx (11 lines) | The functions run only at elaboration to build constant tables, so they are candidates for an exclusion with that reason. No default test sends multicast backpressure (mc_backpressure is not in the list) |
+| hlt | The drain state of a link removed by software and the reachability time-out in bvx_hlt, the multicast pause refresh in bvx_mc_pause, and parts of bvx_msg_merge | sw_remove_return, sw_remove_status, link_down_up and mc_backpressure are not in the default list |
+| mcp | Most of bvx_mcp_source and bvx_mcp_home (130 lines): asks, gives, binds, leases, take-back and reset wait | Only mc_permit_pool_refused runs with permits in the default list, and it keeps them off. The other permit tests are not in the list |
+| common | The functions `header_hec` and `crc32_beat` of bvx_pkg (17 lines) | Never called in these runs. Where they are used has not been looked into |
+
+The functional bins hit 156 of 699. The lists below are the bins missed.
+
+| Covergroup | Missed |
+|---|---|
+| `cg_config` | Credit size 4,096, breakouts 2x200G and 8x50G, 1, 2, 4, 5, 6 and 7 active planes (only 3 and 8 were run). 469 of the 480 cross bins |
+| `cg_lock_loss` | A whole plane losing lock (plane_fail_midpacket and link_errors take single links down with cells in flight, and no default test fails both links of a plane within 64 cycles), and a lock loss on an idle link |
+| `cg_breakout_change` | A change of drained ports beside loaded ones, and beside idle ones. The one change in breakout_change found its ports with a beat in the last 512 cycles. The 15 changes of every lane are the bring-up writes of `BREAKOUT` |
+| `cg_lossless` | A lossless packet during a buffer drop with the buffer not full |
+| `cg_seq_wrap` | Every multicast bin. Unicast wraps and stragglers of all three lags, 512 cycles and more among them, were hit in loop_seq_wrap |
+| `cg_counter` | `ERO_LATE`, `EOQ_STALLS`, `RESTART_STALE`, `RESTART_TIMEOUTS` and the permit counters `MCP_GIVEN`, `MCP_UNMATCHED`, `MCP_EXPIRED`, `MCP_TAKEN_BACK` and `MCP_CUTS` |
+| `cg_link_counter` | `LNK_RX_OVERFLOW` (the XOFF level must prevent it) and `LNK_EPOCH_CELLS` |
+| `cg_cause_read` | Causes 0, 3, 4, 5, 6, 8, 9 and 10 were never read back set in `IRQ_STATUS`, although every cause was raised (`cg_cause` hit all 12) |
+| `cg_irq` | `irq` never rose, because no default test sets `IRQ_ENABLE` |
+| `cg_reorder`, `cg_reorder_source` | The late event, and late and overrun read back from the per-source counters |
+| `cg_pause` | `pause_out` asserted and released for classes 0, 2, 3, 4, 5 and 7. Every class of `pause_in` was hit |
+
 ## Known issues
 
 | Issue | Reason |
@@ -585,3 +691,4 @@ yet predict the drops they cause.
 | Changes under traffic that the specification leaves open | doc/interface.rst gives no sequence for moving a port map entry to another adapter (the queue keeps its running totals against the new destination's, and no rule bounds their distance), does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. Whether the arrivals of the first cycles break the shaping bound of the interface specification (40 credits above the rate, 20,480 bytes here) was not measured. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
+| Coverage below target | `make coverage` ran the 16 default top-level tests with the unit tests of dsp and ecs only, because the other unit testbenches were not built with coverage on the loaded machine. lnk (89.7%), hlt (79.8%), mcp (51.8%) and common (83.8%) are under 90% of lines, no exclusion has been reviewed, 543 of 699 functional bins are missed (Coverage), and the run with the whole `make top-test` list has not been made. |
