@@ -216,7 +216,7 @@ module bvx_vca
   logic                 dequeue_charge_s2;
   logic                 dequeue_charge_s3;
   echo_t                age_echo_s3;
-  logic                 age_positive_s3;
+  logic                 age_allowed_s3;
   logic                 age_apply;
   logic [IQUEUE_W-1:0]  grant_queue_next;
   logic [IQUEUE_W-1:0]  grant_queue_s0;
@@ -274,6 +274,9 @@ module bvx_vca
 
   // Decisions
   logic [NUM_IQUEUES-1:0] token_held;
+  logic                   enqueue_held;
+  logic                   grant_held;
+  logic                   walk_held;
   logic [NUM_IQUEUES-1:0] token_issued;
   logic                   enqueue_push;
   logic                   enqueue_status;
@@ -550,12 +553,16 @@ module bvx_vca
     dequeue_total_s3 <= dequeued_s2[DEQUEUED_DEQUEUE] + dequeue_bytes_s2;
   end
 
-  // Aging leaves a zero balance. The balance is judged at s2 because the credit copy at s3 forwards
-  // the aging write itself, which would close a loop through the write enable.
+  // Aging leaves a zero balance. Every condition is judged at s2 on the state that s3 starts from,
+  // so aging comes first among the events of its cycle and the credit write enable at s3 is a flop.
   always_ff @(posedge clk) begin
     age_credit_s3   <= dequeued_s2[DEQUEUED_GRANT];
     age_echo_s3     <= credit_s2[CREDIT_GRANT].echo;
-    age_positive_s3 <= positive(credit_s2[CREDIT_GRANT].credit - dequeued_s2[DEQUEUED_GRANT]);
+    age_allowed_s3  <= (cfg.vca_aging_time != '0)
+                       && ((now + 1'b1 - idle_s2[IDLE_GRANT]) >= cfg.vca_aging_time)
+                       && held_after(grant_queue_s2)
+                       && (queued_s2[QUEUED_GRANT] == sent_s2[SENT_GRANT].bytes)
+                       && positive(credit_s2[CREDIT_GRANT].credit - dequeued_s2[DEQUEUED_GRANT]);
     age_sent_s3     <= sent_s2[SENT_GRANT];
   end
 
@@ -893,13 +900,10 @@ module bvx_vca
   logic   enqueue_needy_before;
   logic   enqueue_step_reached;
   logic   grant_backlog;
-  logic   enqueue_held;
-  logic   grant_held;
   logic   grant_same_queue;
   logic   walk_needy;
   logic   walk_due;
   logic   walk_idle;
-  logic   grant_idle;
   logic   enqueue_covered;
   logic   done_covered;
   logic   grant_covered;
@@ -920,7 +924,6 @@ module bvx_vca
   assign enqueue_needy         = total_ahead(queued_s3[QUEUED_ENQUEUE], credit_s3[CREDIT_ENQUEUE].credit);
   assign enqueue_needy_before  = total_ahead(enqueue_queued_before, credit_s3[CREDIT_ENQUEUE].credit);
   assign enqueue_step_reached  = (queued_s3[QUEUED_ENQUEUE] - report_s3[0]) >= total_t'(cfg.vca_status_step);
-  assign enqueue_held          = token_held[enqueue_queue_s3];
   assign enqueue_covered       = echo_ahead(credit_s3[CREDIT_ENQUEUE].echo, sent_s3[SENT_ENQUEUE].cells);
 
   assign done_balance = credit_s3[CREDIT_DONE].credit - dequeued_s3[DEQUEUED_DONE];
@@ -937,7 +940,6 @@ module bvx_vca
 
   assign grant_balance = credit_s3[CREDIT_GRANT].credit - dequeued_s3[DEQUEUED_GRANT];
   assign grant_backlog = (queued_s3[QUEUED_GRANT] != sent_s3[SENT_GRANT].bytes);
-  assign grant_held    = token_held[grant_queue_s3];
   assign grant_covered = echo_ahead(credit_s3[CREDIT_GRANT].echo, sent_s3[SENT_GRANT].cells);
 
   // Refresh a queue that is needy or waits for an echo when its last flow status is at least the
@@ -948,20 +950,18 @@ module bvx_vca
   assign walk_backlog = (queued_s3[QUEUED_WALK] != sent_s3[SENT_WALK].bytes);
   assign walk_unsent  = sent_s3[SENT_WALK].bytes - dequeued_s3[DEQUEUED_WALK];
   assign walk_covered = echo_ahead(credit_s3[CREDIT_WALK].echo, sent_s3[SENT_WALK].cells);
-  assign walk_waiting = token_held[walk_queue_s3] && walk_backlog && positive(walk_balance) && !walk_covered;
+  assign walk_waiting = walk_held && walk_backlog && positive(walk_balance) && !walk_covered;
   assign walk_due   = (now - stamp_s3[0]) >= cfg.vca_refresh_time;
 
   // Age a balance left on a drained queue that has held the token for the aging time. The grant lane
   // checks every condition again before it writes, because a packet may have arrived since the visit.
   assign walk_idle  = (cfg.vca_aging_time != '0) && ((now - idle_s3[IDLE_WALK]) >= cfg.vca_aging_time);
-  assign grant_idle = (cfg.vca_aging_time != '0) && ((now - idle_s3[IDLE_GRANT]) >= cfg.vca_aging_time);
 
   // Let the grant lane alone release a token when both lanes see it held in one cycle
   assign grant_same_queue = grant_push && (grant_queue_s3 == enqueue_queue_s3);
 
   always_comb begin
-    age_apply     = age_valid_s3 && (age_kind_s3 == WALK_AGE) && grant_idle && grant_held && !grant_backlog
-                    && age_positive_s3;
+    age_apply     = age_valid_s3 && (age_kind_s3 == WALK_AGE) && age_allowed_s3;
     restart_apply = age_valid_s3 && (age_kind_s3 == WALK_RESTART);
 
     enqueue_push   = enqueue_valid_s3 && enqueue_held && !grant_same_queue
@@ -987,13 +987,13 @@ module bvx_vca
 
     walk_status = walk_valid_s3 && info_s3[INFO_WALK].known && (walk_needy || walk_waiting) && walk_due;
 
-    walk_age  = walk_valid_s3 && walk_idle && token_held[walk_queue_s3] && !walk_backlog
+    walk_age  = walk_valid_s3 && walk_idle && walk_held && !walk_backlog
                 && positive(walk_balance);
 
     walk_restart = walk_valid_s3 && walk_restarting_s3 && info_s3[INFO_WALK].known
                    && (info_s3[INFO_WALK].adapter == restart_adapter);
-    walk_dropped = walk_valid_s3 && token_held[walk_queue_s3] && (walk_unsent != '0);
-    walk_token = walk_valid_s3 && token_held[walk_queue_s3] && walk_backlog && !walk_dropped
+    walk_dropped = walk_valid_s3 && walk_held && (walk_unsent != '0);
+    walk_token = walk_valid_s3 && walk_held && walk_backlog && !walk_dropped
                  && ((info_s3[INFO_WALK].known && flush.flush[info_s3[INFO_WALK].adapter])
                      || (positive(walk_balance) && walk_covered));
 
@@ -1054,6 +1054,29 @@ module bvx_vca
       if (walk_token) token_held[walk_queue_s3] <= 1'b0;
       if (token_return_i3) token_held[token_queue_i3] <= 1'b1;
       if (done_valid_s3) token_held[done_queue_s3] <= !done_push;
+    end
+  end
+
+  // Read the token bit of each s3 queue at s2 and apply the token writes of that cycle, in the
+  // order of the update above, to keep the read of the whole vector out of the s3 decisions
+  function automatic logic held_after(logic [IQUEUE_W-1:0] queue);
+    held_after = token_held[queue];
+    if (enqueue_push && (enqueue_queue_s3 == queue)) held_after = 1'b0;
+    if (grant_push && (grant_queue_s3 == queue)) held_after = 1'b0;
+    if (walk_token && (walk_queue_s3 == queue)) held_after = 1'b0;
+    if (token_return_i3 && (token_queue_i3 == queue)) held_after = 1'b1;
+    if (done_valid_s3 && (done_queue_s3 == queue)) held_after = !done_push;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enqueue_held <= 1'b1;
+      grant_held   <= 1'b1;
+      walk_held    <= 1'b1;
+    end else begin
+      enqueue_held <= held_after(enqueue_queue_s2);
+      grant_held   <= held_after(grant_queue_s2);
+      walk_held    <= held_after(walk_queue_s2);
     end
   end
 

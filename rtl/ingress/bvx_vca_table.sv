@@ -26,6 +26,11 @@ module bvx_vca_table
   localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int unsigned PADDED_W = COLUMNS * TILE_WIDTH;
 
+  // Macros that one pin flop may drive
+  localparam int unsigned PIN_GROUP = 16;
+  localparam int unsigned PIN_GROUPS = (ROWS * COLUMNS + PIN_GROUP - 1) / PIN_GROUP;
+  localparam int unsigned DATA_GROUPS = (ROWS + PIN_GROUP - 1) / PIN_GROUP;
+
   function automatic logic [PADDED_W-1:0] padded(logic [WIDTH-1:0] value);
     padded = '0;
     padded[WIDTH-1:0] = value;
@@ -89,65 +94,74 @@ module bvx_vca_table
   end
 
   for (genvar reader = 0; reader < READERS; reader++) begin : g_reader
-    logic                   copy_clear;
-    logic                   copy_write;
-    logic [ROW_W-1:0]       copy_row;
-    logic [TILE_ADDR_W-1:0] copy_address;
-    logic [PADDED_W-1:0]    copy_data;
-    logic [ROW_W-1:0]       read_row;
-    logic [ROW_W-1:0]       row_s1;
+    logic [ROWS-1:0]                         row_write;
+    logic [ROWS-1:0]                         row_read;
+    logic [PIN_GROUPS-1:0][TILE_ADDR_W-1:0]  pin_write_address;
+    logic [PIN_GROUPS-1:0][TILE_ADDR_W-1:0]  pin_read_address;
+    logic [DATA_GROUPS-1:0][PADDED_W-1:0]    pin_write_data;
+    logic [ROW_W-1:0]                        row_s1;
     // Padding columns are written as zeros and never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [PADDED_W-1:0]    row_data[ROWS];
+    logic [PADDED_W-1:0]                     row_data[ROWS];
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [WIDTH-1:0]       ram_data;
-    logic [IQUEUE_W-1:0]    queue_s0;
-    logic [IQUEUE_W-1:0]    queue_s1;
-    logic [IQUEUE_W-1:0]    queue_s2;
-    logic [IQUEUE_W-1:0]    queue_s3;
-    logic [WIDTH-1:0]       value_s1;
-    logic [WIDTH-1:0]       data_s2;
-    logic [WIDTH-1:0]       data_s3;
+    logic [WIDTH-1:0]                        ram_data;
+    logic [IQUEUE_W-1:0]                     queue_s0;
+    logic [IQUEUE_W-1:0]                     queue_s1;
+    logic [IQUEUE_W-1:0]                     queue_s2;
+    logic [IQUEUE_W-1:0]                     queue_s3;
+    logic [WIDTH-1:0]                        value_s1;
+    logic [WIDTH-1:0]                        data_s2;
+    logic [WIDTH-1:0]                        data_s3;
 
-    // Register the write of each copy one cycle late. The macros see no load in synthesis, so
-    // every copy gets flops of its own to drive its tiles.
+    // Decode the row enables before their flops, one flop per row and copy, so that every
+    // macro pin is driven by a flop with no logic between. Synthesis leaves nets that end at
+    // macro pins unbuffered, so the address and data flops are copied per group of macros.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        copy_clear <= 1'b0;
-        copy_write <= 1'b0;
+        row_write <= '0;
+        row_read  <= '0;
       end else begin
-        copy_clear <= init_write;
-        copy_write <= ram_write;
+        for (int row = 0; row < ROWS; row++) begin
+          row_write[row] <= init_write || (ram_write && (ram_write_queue[IQUEUE_W-1:TILE_ADDR_W] == ROW_W'(row)));
+          row_read[row]  <= (read_queue_next[reader][IQUEUE_W-1:TILE_ADDR_W] == ROW_W'(row));
+        end
       end
     end
 
-    always_ff @(posedge clk) begin
-      copy_row     <= ram_write_queue[IQUEUE_W-1:TILE_ADDR_W];
-      copy_address <= init_write ? init_address : ram_write_queue[TILE_ADDR_W-1:0];
-      copy_data    <= init_write ? '0 : padded(ram_write_data);
+    for (genvar group = 0; group < PIN_GROUPS; group++) begin : g_address_copy
+      (* keep *)
+      always_ff @(posedge clk) begin
+        pin_write_address[group] <= init_write ? init_address : ram_write_queue[TILE_ADDR_W-1:0];
+        pin_read_address[group]  <= read_queue_next[reader][TILE_ADDR_W-1:0];
+      end
     end
 
-    // Register the read address of each copy for the same reason
+    for (genvar group = 0; group < DATA_GROUPS; group++) begin : g_data_copy
+      (* keep *)
+      always_ff @(posedge clk) pin_write_data[group] <= init_write ? '0 : padded(ram_write_data);
+    end
+
+    // Register the read queue for the pipeline
     always_ff @(posedge clk) begin
       queue_s0 <= read_queue_next[reader];
     end
 
-    assign read_row = queue_s0[IQUEUE_W-1:TILE_ADDR_W];
-
     // Read only the addressed row
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        localparam int unsigned GROUP_INDEX = (row * COLUMNS + column) / PIN_GROUP;
+
         bvx_regfile_1r1w #(
           .DEPTH(TILE_DEPTH),
           .WIDTH(TILE_WIDTH)
         ) u_tile (
           .clk(clk),
           .rst_n(rst_n),
-          .write(copy_clear || (copy_write && (copy_row == ROW_W'(row)))),
-          .write_address(copy_address),
-          .write_data(copy_data[column*TILE_WIDTH+:TILE_WIDTH]),
-          .read(read_row == ROW_W'(row)),
-          .read_address(queue_s0[TILE_ADDR_W-1:0]),
+          .write(row_write[row]),
+          .write_address(pin_write_address[GROUP_INDEX]),
+          .write_data(pin_write_data[row/PIN_GROUP][column*TILE_WIDTH+:TILE_WIDTH]),
+          .read(row_read[row]),
+          .read_address(pin_read_address[GROUP_INDEX]),
           .read_data(row_data[row][column*TILE_WIDTH+:TILE_WIDTH])
         );
       end
