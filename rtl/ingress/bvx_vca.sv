@@ -955,7 +955,11 @@ module bvx_vca
 
   // Age a balance left on a drained queue that has held the token for the aging time. The grant lane
   // checks every condition again before it writes, because a packet may have arrived since the visit.
-  assign walk_idle  = (cfg.vca_aging_time != '0) && ((now - idle_s3[IDLE_WALK]) >= cfg.vca_aging_time);
+  // The walker judges the drain stamp at s2 and so misses a drain in its s3 cycle, which the grant
+  // lane then sees.
+  always_ff @(posedge clk) begin
+    walk_idle <= (cfg.vca_aging_time != '0) && ((now + 1'b1 - idle_s2[IDLE_WALK]) >= cfg.vca_aging_time);
+  end
 
   // Let the grant lane alone release a token when both lanes see it held in one cycle
   assign grant_same_queue = grant_push && (grant_queue_s3 == enqueue_queue_s3);
