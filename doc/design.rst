@@ -372,10 +372,11 @@ each pair has a single writer. This saves five copies. After reset a table clear
 at once in 128 cycles.
 
 A lane registers its event (s0), reads (s1), registers the operands (s2), and computes and
-writes in s3. Every copy registers its own read queue from the queue of the next cycle,
-and registers each write to make it one cycle after the lane. Every macro pin is then
-driven by a flop of its copy, with one macro per row and column as its loads, because
-synthesis sees no load on a macro pin and leaves such a net unbuffered. A table forwards the writes of the current
+writes in s3. Every copy decodes the row of the next read queue, and of each write, into
+an enable flop per row, and registers the word address and write data in one copy per
+group of at most 16 macros. Every macro pin is then driven by a flop with no logic between,
+because synthesis sees no load on a macro pin and leaves such a net unbuffered. The write
+reaches the tiles one cycle after the lane. A table forwards the writes of the current
 cycle and of the two cycles before at s1, since the copies had not yet made them when the
 read was taken, and the write of the current cycle at s2 and s3. A lane therefore sees
 every earlier write to its entry, whichever lane made it, and back-to-back events on one
@@ -395,7 +396,9 @@ ahead of its sent cells. While the token is held no service runs, so the sent ce
 the cells of every packet started, and since an echo ends on a packet boundary this is
 the echo rule of the protocol. When the enqueue and grant lanes would both release one
 token in a cycle, the grant lane alone does. The service-done lane releases the token
-again at once if the queue is still eligible.
+again at once if the queue is still eligible. The enqueue and grant lanes and the walker
+read the token bit of their queue at s2 and apply the token writes of that cycle to it,
+so no decision at s3 waits on the read of the 4,104-bit vector.
 
 The pending set is a 4,160-bit vector with a two-level round robin. The first level picks
 one of 65 groups of 64 bits and is registered, the second picks a bit in that group, so
@@ -460,12 +463,14 @@ a three-entry aging queue.
 A request enters the grant lane in a cycle without a grant message, so the credit table
 keeps its single writer. The walker can find a queue due in every cycle, so when two
 requests wait, the oldest takes the lane and the grant input is held for that cycle, so
-no visit is lost. At s3 the grant lane checks every condition again, since a packet may
-have arrived since the visit, and then writes the credit total down to the dequeued
-total. The balance becomes zero, the aged total of the next flow status grows by
-the old balance, and a flow status is queued. A queue whose destination is not known
-ages without one. The balance is judged at s2 for this write, because the s3 copy of the
-credit table forwards the aging write itself.
+no visit is lost. The grant lane checks every condition again at s2, on the state that s3
+starts from, since a packet may have arrived since the visit, and then writes the credit
+total down to the dequeued total at s3. The balance becomes zero, the aged total of the
+next flow status grows by the old balance, and a flow status is queued. A queue whose
+destination is not known ages without one. Aging thus comes first among the events of
+its cycle. A packet appended to the queue in the same cycle finds a zero balance and asks
+for credit with its own flow status. Every lane forwards the credit write at s3, so
+judging at s2 keeps the write enable of the credit table a flop.
 
 A grant that arrives after the queue drained is kept until the same deadline, because
 the stamp is not moved by grants. Aging happens on the first walker visit at least the
@@ -1134,15 +1139,16 @@ from the word it reads, and a burst start from the bank kept with the head of th
 The bank of a waiting cell cannot change, because its entry is written only by an arrival
 into an empty entry.
 
-One address drives all 64 macros of a window bank, so every bank registers its read and
-write requests, address and data for one cycle before the macros. Reads and writes take
-the same extra cycle, which keeps their order on each bank, and the bank choices made in
-the request cycle stay valid. Window data arrives two cycles after the release or probe
-that asked for it.
+One address drives all 64 macros of a window bank, so every bank uses the pin-flop mode of
+``bvx_ram_1p``. It registers the read and write requests, address and data for one cycle
+before the macros, with the row enables decoded ahead of their flops and a copy of every
+other pin flop per group of 16 macros. Reads and writes take the same extra cycle, which
+keeps their order on each bank, and the bank choices made in the request cycle stay
+valid. A write takes the port from a read of the same bank. Window data arrives two cycles
+after the release or probe that asked for it.
 
 The window halves and the slot tables share one bank pair (``bvx_ero_banks``): two
-one-port banks behind the input register, with the bank of each read carried to the
-output. The descriptor and arrival time of a cell are stored per slot in
+one-port banks with registered pins, with the bank of each read carried to the output. The descriptor and arrival time of a cell are stored per slot in
 ``bvx_ero_table``, which adds a live bit per slot in flops to choose the banks. Its read
 data arrives two cycles after the read.
 
@@ -1844,7 +1850,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            78,178     10,213     0       11,991   153          0
 ``bvx_ibm``            1,467,265  2,051,364  1,060   124,635  -5,307       53,664
-``bvx_vca``            338,112    310,280    990     22,341   -753         16,866
+``bvx_vca``            342,740    312,214    990     27,743   -347         8,376
 ``bvx_dsp``            197,545    37,475     4       22,373   391          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
@@ -1862,8 +1868,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``) on its
 first timing attempt, before two small changes that followed it (the reset of the
 registered bank inputs and an eight-cycle wait before a peer restart resets contexts). The row of ``bvx_vca`` comes from a run of that unit
-alone on its rebuilt tables, whose timing was taken with ``syn/timing.tcl`` after the run
-was stopped at the end of synthesis. The other rows come from a run on the tree after the
+alone (``SYN_UNITS=vca``, 552 s and 3.8 GB for synthesis) on its second timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged, except the ``bvx_dsp`` row, which comes
 from a run of that unit alone (``SYN_UNITS=dsp``) with the lossless multicast permits in.
 Its worst path is unchanged by them: it runs from the destination of the held cell through
@@ -1911,22 +1916,29 @@ Ten units meet 533 MHz. Four do not:
   read-modify-write and the timeout walker each take one cycle more, and the context
   pipeline forwards the writes of two cycles. The reorder bitmap copies still use the
   wrapper without pin flops. No synthesis run has been made of the second attempt.
-* ``bvx_vca`` misses by 753 ps at 16,866 endpoints after one attempt. Before it, the unit
-  missed by 13,823 ps at 153,742 endpoints with 1,614,502 cells, 798,524 square microns,
-  1,758 macros and 196,404 flops, and a second run on that RTL gave -13,809 ps at 153,740
-  endpoints and showed the cause. The worst
-  path is nine stages long, but one of them is an ``INVx1`` that drives the write data of
-  396 macro pins (six copies of the sent table, two banks each, 33 macros per bank) and
-  takes 12.7 ns. ABC sizes and buffers only the nets it sees, and a macro pin is outside
-  its view, so a net that fans out to many macros stays unbuffered. The 1,758 macros came
-  from 34 table copies of 4,104 entries, each of two full-depth banks of small one-port
-  macros, and most of the 196,404 flops were the live bits of those banks. The tables were
-  therefore rebuilt as described under VOQ credit accounting: register-file tiles without
-  live bits, five fewer copies, and a flop of each copy on every macro pin. That attempt
-  took the unit to 990 ``fakeregfile_128x64`` macros and 22,341 flops. The worst path
-  left runs 59 stages from the enqueue lane's s3 queue register into the token bits, through
-  the forwarding compare and the s3 decisions, so the decision stage needs to be split
-  next. No second attempt was made.
+* ``bvx_vca`` misses by 347 ps at 8,376 endpoints after two attempts. Before the first,
+  the unit missed by 13,823 ps at 153,742 endpoints with 1,758 macros and 196,404 flops.
+  One stage of that path was an ``INVx1`` that drove the write data of 396 macro pins and
+  took 12.7 ns, because ABC sizes and buffers only the nets it sees and a macro pin is
+  outside its view. The first attempt rebuilt the tables on register-file tiles without
+  live bits and took the unit to -753 ps at 16,866 endpoints. Its worst path ran 59 stages
+  from the enqueue lane's s3 queue register through the forwarding compare, the aging
+  decision, the credit write enable and the s3 decisions into the token bits. The second
+  attempt reads the token bits of the s3 queues at s2 and judges aging at s2, so the write
+  enable of the credit table is a flop. Every table copy now decodes its row enables ahead
+  of their flops and copies its address and data flops per group of 16 macros, so no pin
+  has logic or more than 16 macros behind its flop.
+
+  The worst path of the second attempt runs 59 stages from the group choice of the
+  flow-status pending set through the word select and the 64-bit round-robin arbiter to the
+  pending bits. About 800 ps of it is the index encoder of the arbiter, a priority chain,
+  because the arbiter cannot assume a single grant bit. The same arbiter feeds the next
+  endpoints, the read address flops of the tables behind the token pick (-83 ps). Apart
+  from these, only the path from the service-done queue through the drain stamp forwarding
+  and the walker's aging check into the aging queue fails (-19 ps). A third attempt encodes
+  the picks of both pending sets from their one-hot grants, clears the picked bit from the
+  grant itself, and lets the walker judge the drain stamp at s2. It passes the unit tests
+  of credit accounting, but has not been synthesized.
 
 * ``bvx_ibm`` missed by 5,307 ps at 53,664 endpoints before its first attempt. The worst
   path (35 cell stages) started at the registered queue number of the append and ended at
