@@ -1858,16 +1858,15 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_hlt``            27,645     4,001      0       5,172    838          0
 ``bvx_rst``            24,942     2,710      0       1,900    606          0
 ``bvx_mc_pause``       276        36         0       33       1,336        0
-``bvx_ero``            1,436,751  1,471,869  462     133,722  -2,028       107,170
+``bvx_ero``            1,437,657  1,472,326  462     135,041  -1,254       104,468
 ``bvx_eoq``                                                   not timed
 ``bvx_ecs``            353,926    335,278    88      29,098   -847         10,936
 ``bvx_eps``            65,905     8,275      0       9,020    210          0
 ``bvx_reg``            258,203    103,897    36      30,369   411          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``) on its
-first timing attempt, before two small changes that followed it (the reset of the
-registered bank inputs and an eight-cycle wait before a peer restart resets contexts). The row of ``bvx_vca`` comes from a run of that unit
+The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
+and 4.4 GB for synthesis) on its third timing attempt. The row of ``bvx_vca`` comes from a run of that unit
 alone (``SYN_UNITS=vca``, 552 s and 3.8 GB for synthesis) on its second timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged, except the ``bvx_dsp`` row, which comes
 from a run of that unit alone (``SYN_UNITS=dsp``) with the lossless multicast permits in.
@@ -1909,13 +1908,22 @@ Ten units meet 533 MHz. Four do not:
   overrun mark, and registers the window data and the released cell before they address
   the next table. The release to reassembly path grows from three to six cycles. A
   ``make synth`` run of this RTL gives 1,436,751 cells, 133,722 flops, a worst slack of
-  -2,028 ps and 107,170 failing endpoints. The worst path now starts at the initialization
-  flag of reassembly and runs through the two-bank wrapper of the reassembly age table
-  (33 stages) to its macro addresses. The second attempt puts the context table and the
-  age copy of reassembly on the pin-flop mode of ``bvx_ram_1r1w``. The context
-  read-modify-write and the timeout walker each take one cycle more, and the context
-  pipeline forwards the writes of two cycles. The reorder bitmap copies still use the
-  wrapper without pin flops. No synthesis run has been made of the second attempt.
+  -2,028 ps and 107,170 failing endpoints. The worst path then started at the
+  initialization flag of reassembly and ran through the two-bank wrapper of the
+  reassembly age table (33 stages) to its macro addresses. The second attempt puts the
+  context table and the age copy of reassembly on the pin-flop mode of ``bvx_ram_1r1w``.
+  The context read-modify-write and the timeout walker each take one cycle more, and the
+  context pipeline forwards the writes of two cycles. The third attempt puts the window
+  and slot table banks of ``bvx_ero_banks`` on the pin-flop mode of ``bvx_ram_1p`` in
+  place of their own input register, whose single address flop drove all 64 macros of a
+  window bank through the row decode. With the second and third attempts the unit misses
+  by 1,254 ps at 104,468 endpoints. The worst path (70 stages) now starts at the read data
+  of a copy of the released bitmap and runs through the release decision into the group
+  choice of the release stage. The reorder bitmap copies still use the two-bank wrapper
+  without pin flops, so their live-bit lookup and bank choice sit between the read address
+  and the macro pins, and their read data is used in the cycle it arrives. Registering
+  them adds a cycle to the release and arrival pipelines and has not been done.
+
 * ``bvx_vca`` misses by 347 ps at 8,376 endpoints after two attempts. Before the first,
   the unit missed by 13,823 ps at 153,742 endpoints with 1,758 macros and 196,404 flops.
   One stage of that path was an ``INVx1`` that drove the write data of 396 macro pins and
