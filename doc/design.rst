@@ -402,7 +402,9 @@ so no decision at s3 waits on the read of the 4,104-bit vector.
 
 The pending set is a 4,160-bit vector with a two-level round robin. The first level picks
 one of 65 groups of 64 bits and is registered, the second picks a bit in that group, so
-no cycle looks at more than 64 bits. The pick is registered, reads its balance and
+no cycle looks at more than 64 bits. The group word is selected and the picked bit
+cleared straight from the one-hot grants, and the queue number is an OR of the grant
+bits, because the index output of the arbiter is a priority chain. The pick is registered, reads its balance and
 leaves four cycles after the pick as a token with that budget, capped at 64 bytes for each echoed cell not yet sent. The
 service engine starts packets while its budget is positive, and every packet carries at
 least 64 bytes per cell, so a service never starts a packet beyond the echo. The cap
