@@ -1948,7 +1948,9 @@ Ten units meet 533 MHz. Four do not:
   and the walker's aging check into the aging queue fails (-19 ps). A third attempt encodes
   the picks of both pending sets from their one-hot grants, clears the picked bit from the
   grant itself, and lets the walker judge the drain stamp at s2. It passes the unit tests
-  of credit accounting, but has not been synthesized.
+  of credit accounting and the top-level tests ``uc_cell128``, ``mc_cell128``,
+  ``tput_one_beat``, ``tput_one_beat_single_voq``, ``loop_256_cell128_128``,
+  ``plane_fail_midpacket`` and ``credit_aging``, but has not been synthesized.
 
 * ``bvx_ibm`` missed by 5,307 ps at 53,664 endpoints before its first attempt. The worst
   path (35 cell stages) started at the registered queue number of the append and ended at
