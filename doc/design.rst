@@ -1852,7 +1852,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            78,178     10,213     0       11,991   153          0
 ``bvx_ibm``            1,467,265  2,051,364  1,060   124,635  -5,307       53,664
-``bvx_vca``            342,740    312,214    990     27,743   -347         8,376
+``bvx_vca``            328,860    310,523    990     27,856   -193         3,859
 ``bvx_dsp``            197,545    37,475     4       22,373   391          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
@@ -1869,7 +1869,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 
 The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The row of ``bvx_vca`` comes from a run of that unit
-alone (``SYN_UNITS=vca``, 552 s and 3.8 GB for synthesis) on its second timing attempt. The other rows come from a run on the tree after the
+alone (``SYN_UNITS=vca``, 369 s and 3.0 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged, except the ``bvx_dsp`` row, which comes
 from a run of that unit alone (``SYN_UNITS=dsp``) with the lossless multicast permits in.
 Its worst path is unchanged by them: it runs from the destination of the held cell through
@@ -1926,7 +1926,7 @@ Ten units meet 533 MHz. Four do not:
   and the macro pins, and their read data is used in the cycle it arrives. Registering
   them adds a cycle to the release and arrival pipelines and has not been done.
 
-* ``bvx_vca`` misses by 347 ps at 8,376 endpoints after two attempts. Before the first,
+* ``bvx_vca`` misses by 193 ps at 3,859 endpoints after three attempts. Before the first,
   the unit missed by 13,823 ps at 153,742 endpoints with 1,758 macros and 196,404 flops.
   One stage of that path was an ``INVx1`` that drove the write data of 396 macro pins and
   took 12.7 ns, because ABC sizes and buffers only the nets it sees and a macro pin is
@@ -1939,18 +1939,23 @@ Ten units meet 533 MHz. Four do not:
   of their flops and copies its address and data flops per group of 16 macros, so no pin
   has logic or more than 16 macros behind its flop.
 
-  The worst path of the second attempt runs 59 stages from the group choice of the
-  flow-status pending set through the word select and the 64-bit round-robin arbiter to the
-  pending bits. About 800 ps of it is the index encoder of the arbiter, a priority chain,
+  The second attempt missed by 347 ps at 8,376 endpoints (342,740 cells). Its worst path
+  ran 59 stages from the group choice of the flow-status pending set through the word
+  select and the 64-bit round-robin arbiter to the pending bits. About 800 ps of it was
+  the index encoder of the arbiter, a priority chain,
   because the arbiter cannot assume a single grant bit. The same arbiter feeds the next
   endpoints, the read address flops of the tables behind the token pick (-83 ps). Apart
   from these, only the path from the service-done queue through the drain stamp forwarding
-  and the walker's aging check into the aging queue fails (-19 ps). A third attempt encodes
+  and the walker's aging check into the aging queue failed (-19 ps). The third attempt encodes
   the picks of both pending sets from their one-hot grants, clears the picked bit from the
   grant itself, and lets the walker judge the drain stamp at s2. It passes the unit tests
   of credit accounting and the top-level tests ``uc_cell128``, ``mc_cell128``,
   ``tput_one_beat``, ``tput_one_beat_single_voq``, ``loop_256_cell128_128``,
-  ``plane_fail_midpacket`` and ``credit_aging``, but has not been synthesized.
+  ``plane_fail_midpacket`` and ``credit_aging``. Its worst path runs 37 stages from the
+  one-hot group choice of the flow-status pending set through the word select, the bit
+  arbiter and the queue number to the read address flops of the table copies. Synthesis
+  built the one-hot word select as a chain of 15 ``OR5`` cells rather than a tree, so that
+  select needs to be written as an explicit tree or go back to the index multiplexer.
 
 * ``bvx_ibm`` missed by 5,307 ps at 53,664 endpoints before its first attempt. The worst
   path (35 cell stages) started at the registered queue number of the append and ended at
