@@ -1954,8 +1954,11 @@ Ten units meet 533 MHz. Four do not:
   ``plane_fail_midpacket`` and ``credit_aging``. Its worst path runs 37 stages from the
   one-hot group choice of the flow-status pending set through the word select, the bit
   arbiter and the queue number to the read address flops of the table copies. Synthesis
-  built the one-hot word select as a chain of 15 ``OR5`` cells rather than a tree, so that
-  select needs to be written as an explicit tree or go back to the index multiplexer.
+  built the one-hot word select (about 900 ps) and the grant encoder (about 450 ps) as
+  chains of ``OR5`` and ``AND5`` cells, because each is written as a loop that accumulates
+  into one variable. Written as a reduction of a masked vector per bit, each becomes a
+  tree. Note that ``read_slang`` stops at 4,000 iterations of nested procedural loops, so
+  the word select must use generate loops.
 
 * ``bvx_ibm`` missed by 5,307 ps at 53,664 endpoints before its first attempt. The worst
   path (35 cell stages) started at the registered queue number of the append and ended at
