@@ -146,7 +146,11 @@ checked against zlib's `crc32` on every link.
 
 ## Measured results
 
-Each figure below was printed by `make top-test` (dv/top.mk) with seed 1. Traffic runs
+The steady-state figures below were printed by the throughput tests run with `+steady`, as
+`make perf` runs them (dv/perf.sh), with seed 1 unless a row says otherwise. `make test`
+runs the same tests over a short window of 15,000 cycles (30,000 for 9,216-byte packets) and
+passes them at 0.99 of the target. That is a regression check that fits the time of CI, not a
+measurement of the target. The other figures were printed by `make top-test` with seed 1. Traffic runs
 between the device and its peer models, with all-to-all random destinations and all planes up
 unless the test says otherwise. The `tput_*` tests use planes of 40 to 140 cycles. The
 `loop_*` tests set plane latency for a 2 us grant-to-cell round trip (1,066 cycles) with 800
