@@ -93,16 +93,13 @@ module bvx_ibm
   logic            [                      2:0]               flushed_owed;
   logic                                                      refused_class;
   logic                                                      refused_headroom;
-  logic                                                      class_wait;
-  logic                                                      headroom_wait;
-  logic                                                      dropped_wait;
   logic                                                      dropped_late;
-  logic            [                      1:0][ISLOT_W-1:0]  dropped_head;
-  logic            [                      1:0][ISLOT_W-1:0]  dropped_second;
-  logic            [                      1:0][ISLOT_W-1:0]  dropped_tail;
-  logic            [                      1:0][CELLS_W-1:0]  dropped_cells;
-  logic            [                      1:0][CLASS_W-1:0]  dropped_class;
-  logic            [                      1:0][ LANE_W-1:0]  dropped_lane;
+  logic            [              ISLOT_W-1:0]               dropped_head;
+  logic            [              ISLOT_W-1:0]               dropped_second;
+  logic            [              ISLOT_W-1:0]               dropped_tail;
+  logic            [              CELLS_W-1:0]               dropped_cells;
+  logic            [              CLASS_W-1:0]               dropped_class;
+  logic            [               LANE_W-1:0]               dropped_lane;
   logic                                                      discard_push;
   logic            [PAUSE_W-1:0]                             pause_state;
   logic            [               NEED_W-1:0]               lossless_level;
@@ -178,7 +175,7 @@ module bvx_ibm
       .read_data(bank_read_data)
   );
 
-  // Release dropped chains, from host receive two cycles late so that they line up
+  // Release dropped chains, from host receive one cycle late so that they line up
   // with the chains that admission refuses. A packet refused at its first beat holds no
   // cell and only passes through for its count.
   assign dropped = host.packet_valid && ((host.packet.drop != DROP_NONE) ||
@@ -186,30 +183,24 @@ module bvx_ibm
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dropped_wait     <= 1'b0;
       dropped_late     <= 1'b0;
-      class_wait       <= 1'b0;
-      headroom_wait    <= 1'b0;
       refused_class    <= 1'b0;
       refused_headroom <= 1'b0;
     end else begin
-      dropped_wait     <= dropped;
-      dropped_late     <= dropped_wait;
-      class_wait       <= host.packet_valid && (host.packet.drop == DROP_NONE) && host.packet_over_class;
-      headroom_wait    <= host.packet_valid && (host.packet.drop == DROP_NONE) &&
+      dropped_late     <= dropped;
+      refused_class    <= host.packet_valid && (host.packet.drop == DROP_NONE) && host.packet_over_class;
+      refused_headroom <= host.packet_valid && (host.packet.drop == DROP_NONE) &&
                           host.packet_over_headroom;
-      refused_class    <= class_wait;
-      refused_headroom <= headroom_wait;
     end
   end
 
   always_ff @(posedge clk) begin
-    dropped_head   <= {dropped_head[0], host.packet.head};
-    dropped_second <= {dropped_second[0], host.packet_second};
-    dropped_tail   <= {dropped_tail[0], host.packet.tail};
-    dropped_cells  <= {dropped_cells[0], host.packet.cells};
-    dropped_class  <= {dropped_class[0], host.packet.tclass};
-    dropped_lane   <= {dropped_lane[0], host.packet.src_lane};
+    dropped_head   <= host.packet.head;
+    dropped_second <= host.packet_second;
+    dropped_tail   <= host.packet.tail;
+    dropped_cells  <= host.packet.cells;
+    dropped_class  <= host.packet.tclass;
+    dropped_lane   <= host.packet.src_lane;
   end
 
   assign discard_push = dropped_late || refused;
@@ -221,12 +212,12 @@ module bvx_ibm
       .link_from(host.link_from),
       .link_to(host.link_to),
       .drop_valid(discard_push),
-      .drop_head(refused ? refused_head : dropped_head[1]),
-      .drop_second(refused ? refused_second : dropped_second[1]),
-      .drop_tail(refused ? refused_tail : dropped_tail[1]),
-      .drop_cells(refused ? refused_cells : dropped_cells[1]),
-      .drop_class(refused ? refused_tclass : dropped_class[1]),
-      .drop_lane(refused ? refused_lane : dropped_lane[1]),
+      .drop_head(refused ? refused_head : dropped_head),
+      .drop_second(refused ? refused_second : dropped_second),
+      .drop_tail(refused ? refused_tail : dropped_tail),
+      .drop_cells(refused ? refused_cells : dropped_cells),
+      .drop_class(refused ? refused_tclass : dropped_class),
+      .drop_lane(refused ? refused_lane : dropped_lane),
       .drop_ready(drop_ready),
       .free_valid(discard_valid),
       .free_slot(discard_slot),

@@ -257,7 +257,7 @@ bind bvx_ibm bvx_ibm_checker u_ibm_checker (
     .refused_class(refused_class),
     .refused_headroom(refused_headroom),
     .refused_tclass(u_enqueue.stage_info.tclass),
-    .dropped_tclass(dropped_class[1]),
+    .dropped_tclass(dropped_class),
     .dropped_late(dropped_late),
     .packet_early_refusal(host.packet_over_class || host.packet_over_headroom),
     .packet_kept(!dropped),

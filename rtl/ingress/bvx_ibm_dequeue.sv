@@ -128,23 +128,14 @@ module bvx_ibm_dequeue
   logic                                last_wb_valid;
   logic          [       IQUEUE_W-1:0] last_wb_queue;
   head_entry_t                         last_wb_head;
-  logic                                older_wb_valid;
-  logic          [       IQUEUE_W-1:0] older_wb_queue;
-  head_entry_t                         older_wb_head;
   head_entry_t                         head_read;
   packet_info_t  [       SUBLISTS-1:0] first_read;
   logic          [       QCOUNT_W-1:0] enqueued_read;
   append_t                             append_last;
-  append_t                             append_older;
   logic          [        ISLOT_W-1:0] append_link_last;
-  logic                                wait_valid;
-  logic          [       IQUEUE_W-1:0] wait_queue;
-  logic          [      BALANCE_W-1:0] wait_budget;
-  logic          [                7:0] wait_max;
-  logic                                topup_waiting;
   logic                                read_valid;
   logic          [       IQUEUE_W-1:0] read_queue;
-  logic          [SIGNED_BUDGET_W-1:0] read_budget;
+  logic          [      BALANCE_W-1:0] read_budget;
   logic          [                7:0] read_max;
   service_t                            loaded;
   logic          [        PENDING-1:0] pending_valid;
@@ -226,23 +217,19 @@ module bvx_ibm_dequeue
 
   // Accept any request while a place is free. A request for a queue already in the
   // engine waits behind the earlier service and takes over its state when it starts.
-  // The queue tables answer two cycles after the request, because their pins are
-  // registered, so two requests can be in the table read.
   always_comb begin
     pending_count = '0;
     for (int index = 0; index < PENDING; index++) pending_count += 2'(pending_valid[index]);
   end
 
-  assign service.ready = enable &&
-                         ((3'(pending_count) + 3'(wait_valid) + 3'(read_valid)) <= 3'd2);
+  assign service.ready = enable && ((3'(pending_count) + 3'(read_valid)) <= 3'd2);
   assign accept        = service.valid && service.ready;
 
   // Head table, written at the end of each service
   bvx_ram_1r1w #(
       .DEPTH(NUM_IQUEUES),
       .WIDTH($bits(head_entry_t)),
-      .READ_LATENCY(1),
-      .PIN_FLOPS(1'b1)
+      .READ_LATENCY(1)
   ) u_head (
       .clk(clk),
       .rst_n(rst_n),
@@ -259,8 +246,7 @@ module bvx_ibm_dequeue
     bvx_ram_1r1w #(
         .DEPTH(NUM_IQUEUES),
         .WIDTH(PACKET_INFO_W),
-        .READ_LATENCY(1),
-        .PIN_FLOPS(1'b1)
+        .READ_LATENCY(1)
     ) u_first (
         .clk(clk),
         .rst_n(rst_n),
@@ -277,8 +263,7 @@ module bvx_ibm_dequeue
   bvx_ram_1r1w #(
       .DEPTH(NUM_IQUEUES),
       .WIDTH(QCOUNT_W),
-      .READ_LATENCY(1),
-      .PIN_FLOPS(1'b1)
+      .READ_LATENCY(1)
   ) u_enqueued (
       .clk(clk),
       .rst_n(rst_n),
@@ -306,36 +291,28 @@ module bvx_ibm_dequeue
       .read_data(pnext_read)
   );
 
-  // Register the request through the table read, and the last two appends
+  // Register the request and the last append
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wait_valid   <= 1'b0;
-      read_valid   <= 1'b0;
-      append_last  <= '0;
-      append_older <= '0;
+      read_valid  <= 1'b0;
+      append_last <= '0;
     end else begin
-      wait_valid   <= accept;
-      read_valid   <= wait_valid;
-      append_last  <= append;
-      append_older <= append_last;
+      read_valid  <= accept;
+      append_last <= append;
     end
   end
 
   always_ff @(posedge clk) begin
-    wait_queue  <= service.queue_id;
-    wait_budget <= service.budget;
-    wait_max    <= service.max_packets;
-    read_queue  <= wait_queue;
-    read_budget <= {1'b0, wait_budget} + (topup_waiting ? topup_bytes : '0);
-    read_max    <= wait_max;
+    read_queue  <= service.queue_id;
+    read_budget <= service.budget;
+    read_max    <= service.max_packets;
   end
 
-  // Load the queue state, with the write-backs and appends of the two cycles the table
-  // read missed, in the order they happened
+  // Load the queue state, including the append the table read missed
   always_comb begin
     loaded              = '0;
     loaded.queue_id     = read_queue;
-    loaded.budget       = read_budget;
+    loaded.budget       = {1'b0, read_budget};
     loaded.packets_left = read_max;
     loaded.unbounded    = (read_max == '0);
     loaded.head         = head_read;
@@ -343,33 +320,23 @@ module bvx_ibm_dequeue
     for (int sub = 0; sub < SUBLISTS; sub++) begin
       if (!head_read.known[sub]) loaded.head.info[sub] = first_read[sub];
     end
-    loaded = merge_writeback(loaded, older_wb_valid, older_wb_queue, older_wb_head);
-    loaded = merge_append(loaded, append_older);
     loaded = merge_writeback(loaded, last_wb_valid, last_wb_queue, last_wb_head);
     loaded = merge_append(loaded, append_last);
   end
 
-  // Keep the last two write-backs for a request whose table read met them
+  // Keep the last write-back for a request whose table read met it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_wb_valid  <= 1'b0;
-      older_wb_valid <= 1'b0;
-    end else begin
-      last_wb_valid  <= wb_valid;
-      older_wb_valid <= last_wb_valid;
-    end
+    if (!rst_n) last_wb_valid <= 1'b0;
+    else last_wb_valid <= wb_valid;
   end
 
   always_ff @(posedge clk) begin
-    last_wb_queue  <= wb_queue;
-    last_wb_head   <= wb_final;
-    older_wb_queue <= last_wb_queue;
-    older_wb_head  <= last_wb_head;
+    last_wb_queue <= wb_queue;
+    last_wb_head  <= wb_final;
   end
 
   // Register each credit top-up, then add it to exactly one service of its queue: the
-  // active one, else the oldest waiting one, else the one being loaded, else the one in
-  // the table read
+  // active one, else the oldest waiting one, else the one being loaded
   always_ff @(posedge clk) begin
     if (!rst_n) topup_valid <= 1'b0;
     else topup_valid <= topup.valid;
@@ -391,9 +358,7 @@ module bvx_ibm_dequeue
         taken = 1'b1;
       end
     end
-    topup_loaded  = !taken && topup_valid && read_valid && (read_queue == topup_queue);
-    topup_waiting = !taken && !topup_loaded && topup_valid && wait_valid &&
-                    (wait_queue == topup_queue);
+    topup_loaded = !taken && topup_valid && read_valid && (read_queue == topup_queue);
   end
 
   // Waiting services as of this cycle, with write-backs and top-ups of their queue
@@ -454,7 +419,7 @@ module bvx_ibm_dequeue
 
   // A service with no packet bound gives way at a packet boundary to any waiting request,
   // and before its report fields could wrap
-  assign others_waiting = pending_valid[0] || read_valid || wait_valid;
+  assign others_waiting = pending_valid[0] || read_valid;
   assign report_full = (served_cells >= (ISLOT_W + 1)'(2 ** (ISLOT_W + 1) - 2 * MAX_CELLS)) ||
                        (served_bytes >= BALANCE_W'(2 ** BALANCE_W - 2 * MAX_PACKET));
   assign bound_reached = act.unbounded ?

@@ -38,9 +38,6 @@ module bvx_ibm_enqueue
   logic                               accept;
   logic            [    IQUEUE_W-1:0] accept_queue;
   packet_info_t                       accept_info;
-  logic                               wait_valid;
-  logic            [    IQUEUE_W-1:0] wait_queue;
-  packet_info_t                       wait_info;
   logic                               stage_valid;
   logic            [    IQUEUE_W-1:0] stage_queue;
   packet_info_t                       stage_info;
@@ -52,15 +49,9 @@ module bvx_ibm_enqueue
   logic                               last_valid;
   logic            [    IQUEUE_W-1:0] last_queue;
   tail_entry_t                        last_entry;
-  logic                               older_valid;
-  logic            [    IQUEUE_W-1:0] older_queue;
-  tail_entry_t                        older_entry;
   logic                               settled_valid;
   logic            [    IQUEUE_W-1:0] settled_queue;
   dequeue_totals_t                    settled_totals;
-  logic                               older_settled_valid;
-  logic            [    IQUEUE_W-1:0] older_settled_queue;
-  dequeue_totals_t                    older_settled_totals;
   logic            [    QCOUNT_W-1:0] queued;
   logic                               sublist;
   logic                               tail_write;
@@ -75,27 +66,22 @@ module bvx_ibm_enqueue
   logic                               over_voq;
   logic                               admitted;
 
-  // Take good packets and hold them through the table read, which takes two cycles
-  // because the table pins are registered
+  // Take good packets
   assign accept       = packet_valid;
   assign accept_queue = packet_queue;
   assign accept_info  = packet_info;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wait_valid  <= 1'b0;
       stage_valid <= 1'b0;
     end else begin
-      wait_valid  <= accept;
-      stage_valid <= wait_valid;
+      stage_valid <= accept;
     end
   end
 
   always_ff @(posedge clk) begin
-    wait_queue  <= accept_queue;
-    wait_info   <= accept_info;
-    stage_queue <= wait_queue;
-    stage_info  <= wait_info;
+    stage_queue <= accept_queue;
+    stage_info  <= accept_info;
   end
 
   // Tail table, written by this pipeline only
@@ -106,8 +92,7 @@ module bvx_ibm_enqueue
   bvx_ram_1r1w #(
       .DEPTH(NUM_IQUEUES),
       .WIDTH($bits(tail_entry_t)),
-      .READ_LATENCY(1),
-      .PIN_FLOPS(1'b1)
+      .READ_LATENCY(1)
   ) u_tail (
       .clk(clk),
       .rst_n(rst_n),
@@ -127,8 +112,7 @@ module bvx_ibm_enqueue
   bvx_ram_1r1w #(
       .DEPTH(NUM_IQUEUES),
       .WIDTH($bits(dequeue_totals_t)),
-      .READ_LATENCY(1),
-      .PIN_FLOPS(1'b1)
+      .READ_LATENCY(1)
   ) u_totals (
       .clk(clk),
       .rst_n(rst_n),
@@ -140,48 +124,32 @@ module bvx_ibm_enqueue
       .read_data(totals_read)
   );
 
-  // Forward the table writes of the last two cycles, which the table read missed
+  // Forward the tail entry written last cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_valid          <= 1'b0;
-      older_valid         <= 1'b0;
-      settled_valid       <= 1'b0;
-      older_settled_valid <= 1'b0;
+      last_valid    <= 1'b0;
+      settled_valid <= 1'b0;
     end else begin
-      last_valid          <= admitted;
-      older_valid         <= last_valid;
-      settled_valid       <= writeback_valid;
-      older_settled_valid <= settled_valid;
+      last_valid    <= admitted;
+      settled_valid <= writeback_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_queue           <= stage_queue;
-    last_entry           <= tail_next;
-    older_queue          <= last_queue;
-    older_entry          <= last_entry;
-    settled_queue        <= writeback_queue;
-    settled_totals       <= writeback_totals;
-    older_settled_queue  <= settled_queue;
-    older_settled_totals <= settled_totals;
+    last_queue     <= stage_queue;
+    last_entry     <= tail_next;
+    settled_queue  <= writeback_queue;
+    settled_totals <= writeback_totals;
   end
 
-  always_comb begin
-    if (last_valid && (last_queue == stage_queue)) tail_current = last_entry;
-    else if (older_valid && (older_queue == stage_queue)) tail_current = older_entry;
-    else tail_current = tail_read;
-  end
+  assign tail_current = (last_valid && (last_queue == stage_queue)) ? last_entry : tail_read;
 
   // Take the dequeue totals as of the start of this cycle
   always_comb begin
     if (active_valid && (active_queue == stage_queue)) totals_current = active_totals;
     else if (writeback_valid && (writeback_queue == stage_queue)) totals_current = writeback_totals;
     else if (settled_valid && (settled_queue == stage_queue)) totals_current = settled_totals;
-    else if (older_settled_valid && (older_settled_queue == stage_queue)) begin
-      totals_current = older_settled_totals;
-    end else begin
-      totals_current = totals_read;
-    end
+    else totals_current = totals_read;
   end
 
   // Admit the whole packet against its queue limit, which needs the queue occupancy of

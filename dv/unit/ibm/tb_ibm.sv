@@ -594,7 +594,7 @@ module tb_ibm;
 
   // Offer a credit top-up, mostly for a queue in the engine. The engine registers it and
   // adds it in the next cycle to the active service of its queue, else to the oldest
-  // waiting one, else to the one being loaded, else to the one in the table read. The model follows the engine order, in which
+  // waiting one, else to the one being read. The model follows the engine order, in which
   // the services that have ended but not yet reported come first.
   bit topup_sent = 1'b0;
   int topup_sent_queue;
@@ -606,7 +606,6 @@ module tb_ibm;
     bit expect_act;
     int expect_pending;
     bit expect_loaded;
-    bit expect_waiting;
     if (!topup_sent) return;
     topup_sent = 1'b0;
     target = -1;
@@ -614,7 +613,6 @@ module tb_ibm;
     expect_act = 1'b0;
     expect_pending = -1;
     expect_loaded = 1'b0;
-    expect_waiting = 1'b0;
     if (dut.u_dequeue.act_valid) begin
       if (int'(dut.u_dequeue.act.queue_id) == topup_sent_queue) begin
         expect_act = 1'b1;
@@ -630,20 +628,12 @@ module tb_ibm;
       end
       position++;
     end
-    if (dut.u_dequeue.read_valid) begin
-      if (!expect_act && (expect_pending < 0) && (int'(dut.u_dequeue.read_queue) == topup_sent_queue)) begin
-        expect_loaded = 1'b1;
-        target = position;
-      end
-      position++;
-    end
-    if (!expect_act && (expect_pending < 0) && !expect_loaded && dut.u_dequeue.wait_valid &&
-        (int'(dut.u_dequeue.wait_queue) == topup_sent_queue)) begin
-      expect_waiting = 1'b1;
+    if (!expect_act && (expect_pending < 0) && dut.u_dequeue.read_valid &&
+        (int'(dut.u_dequeue.read_queue) == topup_sent_queue)) begin
+      expect_loaded = 1'b1;
       target = position;
     end
     if ((dut.u_dequeue.topup_act != expect_act) || (dut.u_dequeue.topup_loaded != expect_loaded) ||
-        (dut.u_dequeue.topup_waiting != expect_waiting) ||
         (dut.u_dequeue.topup_pending != ((expect_pending < 0) ? 3'b000 : 3'(1 << expect_pending))))
       fail($sformatf("top-up for queue %0d landed in the wrong service", topup_sent_queue));
     if (target >= 0) begin
