@@ -1970,13 +1970,12 @@ Ten units meet 533 MHz. Four do not:
   the address pins of the macros of the two-bank enqueued-total copy in the service engine
   (``u_enqueued``), through the live-bit lookup and bank choice of the two-bank wrapper.
   That copy is 65 macros of 64 x 21 per bank, and one unbuffered net drove the address of
-  all of them. The first attempt puts the tail table and the dequeue-total copy of the
-  enqueue pipeline, and the head table, both first-packet tables and the enqueued-total
-  copy of the service engine, on the pin-flop mode of ``bvx_ram_1r1w``. The enqueue
-  pipeline and the request read of the engine each take one cycle more and forward the
-  writes of two cycles. The packet list and both cell-link copies still use the wrapper
-  without pin flops, because the engine reads them in a loop of one cycle per packet or
-  cell. No synthesis run has been made of this attempt yet.
+  all of them. An attempt that put the tail, head, first-packet and total tables of the
+  enqueue pipeline and the service engine on the pin-flop mode of ``bvx_ram_1r1w``, with one
+  more read stage in each, failed the unit test in its flush case and fell to 750 cells per
+  1,000 cycles with many queues, so it was withdrawn before synthesis. The packet list and
+  both cell-link copies are read in a loop of one cycle per packet or cell, so registering
+  their pins means linking each cell three ahead instead of two.
 
 ``bvx_eoq`` has not been timed. Its runs take more than an hour and 3 to 6 GB and were
 killed for lack of memory or stopped on the shared build machine, so the table gives no

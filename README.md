@@ -688,7 +688,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | One-beat packets miss 1 packet per cycle in steady state | In tput_one_beat egress admission takes 1.0000 cells per cycle with seeds 1 to 3, but reorder hands only 0.9997, 0.9997 and 0.9995 packets per cycle to the output queues, and host transmit follows at the same rates against 0.9999. In loop_one_beat (2 us loop, 800 cycles of skew) admission takes 1.0000, 0.9989 and 0.9956 cells per cycle with seeds 1 to 3 and host transmit reaches 0.9989, 0.9985 and 0.9983. Where admission falls short, too few cells arrive, and whether the credit scheduler or the peer traffic limits them was not found. Reorder releases fewer cells than admission takes while its occupancy grows, and every egress stage runs at one cell per cycle, so with one cell per packet no later stage can make up a lost cycle. Which cycles the release engine loses in the released design was not isolated. With seeds 1 and 2 the ingress occupancy of tput_one_beat also rises by 1.9 and 1.5 slots in the window, above its limit of 1.2. Both tests met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run (loop_9216_cell256_16 alone took 1,374 s). `make test` and `make perf` run all of them, which adds much to CI time, and `make perf` with seeds 2 and 3 has not been run. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
-| Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. Its first attempt puts the queue tables of the enqueue pipeline and the service engine on the pin-flop mode of the RAM wrappers and has not been synthesized yet. bvx_ero misses by 1,254 ps at 104,468 endpoints after three attempts (from -5,221 ps), from the read data of a reorder bitmap copy through the release decision. The bitmap copies still use the two-bank wrapper without pin flops, and registering them adds a cycle to the release and arrival pipelines. bvx_vca misses by 193 ps at 3,859 endpoints after three attempts (from -13,823 ps), from the group choice of a pending set through its word select and bit arbiter to the read address flops of the credit tables, because synthesis built the one-hot word select as a chain. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. Its pick of a list whose attempt is in the last flow-table stage puts an outcome compare and a head select in front of the bank choice, and it has not been synthesized. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, so a slack means something only where every macro pin is driven by its own flop copy. In bvx_ibm the packet list and both cell-link copies, and in bvx_ero the reorder bitmap copies, do not yet meet that rule. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. |
+| Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. An attempt that put its queue tables on the pin-flop mode of the RAM wrappers failed the unit test (flush case, and 750 instead of 950 cells per 1,000 cycles with many queues) and was withdrawn before synthesis. bvx_ero misses by 1,254 ps at 104,468 endpoints after three attempts (from -5,221 ps), from the read data of a reorder bitmap copy through the release decision. The bitmap copies still use the two-bank wrapper without pin flops, and registering them adds a cycle to the release and arrival pipelines. bvx_vca misses by 193 ps at 3,859 endpoints after three attempts (from -13,823 ps), from the group choice of a pending set through its word select and bit arbiter to the read address flops of the credit tables, because synthesis built the one-hot word select as a chain. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. Its pick of a list whose attempt is in the last flow-table stage puts an outcome compare and a head select in front of the bank choice, and it has not been synthesized. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, so a slack means something only where every macro pin is driven by its own flop copy. In bvx_ibm the packet list and both cell-link copies, and in bvx_ero the reorder bitmap copies, do not yet meet that rule. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. |
 | Layout not complete | Only bvx_hlt of the reduced configuration has been routed. It was laid out with an earlier maximum input delay (160 ps of neighbor insertion instead of the present 250 ps) and only timed again with the present constraints. bvx_msg_merge passed the clock tree, and its global routing was stopped unfinished when this release was cut, and bvx_rst and the larger units have not been laid out. With two threads the clock tree step of bvx_msg_merge hung on the loaded build machine (the timer waited on worker threads that never ran) and was resumed on one thread. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. bvx_vca misses 533 MHz at reduced size as well (-641 ps before placement), so it cannot be laid out clean. Seven units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
 | Mutant survivors and rows not run | m41 (ibm) is argued equivalent but not proved, so together with the waived m17 and m27 it exceeds the two waivers. m47 (vca), m102 and m103 (mcp) survive, test gaps until shown otherwise. unit-ibm fails on the unmodified tree of this branch (15 passed, 25 failed, in its flush case and in many queues at one cell per cycle), so the bvx_ibm rows m40 to m45 could not be run. The proofs of m33 and m55 were made before the pin-flop mode of the RAM wrappers and have not been run again. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` was not timed in this release. It took 1,353 s in the previous measurement, more than twice the ten-minute aim, before `make formal` and rows m40 to m99 were added. In this release 54 rows of m46 to m105 took 5,201 s of row time one at a time on the shared machine at a load average of 25 to 40 with ccache: on average 22 to 54 s a row for rst, dsp, lnk, mcp, eoq and eps, 133 s for ero, 171 s for ecs and 341 s for vca, whose first row (1,186 s) found the cache cold. Rows with a cold cache took far longer there (the baseline build of unit-ibm took 4,383 s, and one ecs row was stopped after 2,200 s and rerun later in 112 s), so the mutant step will not fit the half hour on two cores. |
