@@ -686,7 +686,9 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
 | One-beat packets miss 1 packet per cycle in steady state | In tput_one_beat egress admission takes 1.0000 cells per cycle with seeds 1 to 3, but reorder hands only 0.9997, 0.9997 and 0.9995 packets per cycle to the output queues, and host transmit follows at the same rates against 0.9999. In loop_one_beat (2 us loop, 800 cycles of skew) admission takes 1.0000, 0.9989 and 0.9956 cells per cycle with seeds 1 to 3 and host transmit reaches 0.9989, 0.9985 and 0.9983. Where admission falls short, too few cells arrive, and whether the credit scheduler or the peer traffic limits them was not found. Reorder releases fewer cells than admission takes while its occupancy grows, and every egress stage runs at one cell per cycle, so with one cell per packet no later stage can make up a lost cycle. Which cycles the release engine loses in the released design was not isolated. With seeds 1 and 2 the ingress occupancy of tput_one_beat also rises by 1.9 and 1.5 slots in the window, above its limit of 1.2. Both tests met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
-| Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run (loop_9216_cell256_16 alone took 1,374 s). `make test` and `make perf` run all of them, which adds much to CI time, and `make perf` with seeds 2 and 3 has not been run. |
+| Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run (loop_9216_cell256_16 alone took 1,374 s). `make perf` runs all of them with seeds 1 to 3, but in this release only the one-beat tests were run with seeds 2 and 3 (One-beat packets, above), and `make perf` was not run whole. `make test` runs them over the short window only. |
+| Reorder start-up and credit per grant | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. With 4,000 pending packets per peer, grants brought about 1.6 cells each against 32 cells of 64 bytes in a 2,048-byte credit. Neither was looked into further. |
+| Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. random_config seeds 1002 to 1011 were not run again after this change. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Four units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. An attempt that put its queue tables on the pin-flop mode of the RAM wrappers failed the unit test (flush case, and 750 instead of 950 cells per 1,000 cycles with many queues) and was withdrawn before synthesis. bvx_ero misses by 1,254 ps at 104,468 endpoints after three attempts (from -5,221 ps), from the read data of a reorder bitmap copy through the release decision. The bitmap copies still use the two-bank wrapper without pin flops, and registering them adds a cycle to the release and arrival pipelines. bvx_vca misses by 193 ps at 3,859 endpoints after three attempts (from -13,823 ps), from the group choice of a pending set through its word select and bit arbiter to the read address flops of the credit tables, because synthesis built the one-hot word select as a chain. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. Its pick of a list whose attempt is in the last flow-table stage puts an outcome compare and a head select in front of the bank choice, and it has not been synthesized. bvx_eoq has not been timed, because its runs were killed for lack of memory. The synthesis flow does not buffer nets that end at macro pins, so a slack means something only where every macro pin is driven by its own flop copy. In bvx_ibm the packet list and both cell-link copies, and in bvx_ero the reorder bitmap copies, do not yet meet that rule. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. |
 | Layout not complete | Only bvx_hlt of the reduced configuration has been routed. It was laid out with an earlier maximum input delay (160 ps of neighbor insertion instead of the present 250 ps) and only timed again with the present constraints. bvx_msg_merge passed the clock tree, and its global routing was stopped unfinished when this release was cut, and bvx_rst and the larger units have not been laid out. With two threads the clock tree step of bvx_msg_merge hung on the loaded build machine (the timer waited on worker threads that never ran) and was resumed on one thread. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. bvx_vca misses 533 MHz at reduced size as well (-641 ps before placement), so it cannot be laid out clean. Seven units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
