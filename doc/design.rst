@@ -1866,7 +1866,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_rst``            24,942     2,710      0       1,900    606          0
 ``bvx_mc_pause``       276        36         0       33       1,336        0
 ``bvx_ero``            1,437,657  1,472,326  462     135,041  -1,254       104,468
-``bvx_eoq``                                                   not timed
+``bvx_eoq``            1,623,437  1,347,201  392     156,712  -1,488       1,704
 ``bvx_ecs``            353,926    335,278    88      29,098   -847         10,936
 ``bvx_eps``            65,905     8,275      0       9,020    210          0
 ``bvx_reg``            258,203    103,897    36      30,369   411          0
@@ -1977,11 +1977,16 @@ Ten units meet 533 MHz. Four do not:
   both cell-link copies are read in a loop of one cycle per packet or cell, so registering
   their pins means linking each cell three ahead instead of two.
 
-``bvx_eoq`` has not been timed. Its runs take more than an hour and 3 to 6 GB and were
-killed for lack of memory or stopped on the shared build machine, so the table gives no
-device total. The latest ``bvx_eoq`` run mapped 156,712 flops onto ``DFFHQx4`` cells, spent
-19 minutes in the optimization pass after technology mapping and was killed by the kernel
-for lack of memory (2.9 GB) about ten minutes into ABC.
+* ``bvx_eoq`` misses by 1,488 ps at 1,704 endpoints. It was synthesized alone
+  (``SYN_UNITS=eoq``) in 1,754 s with a peak of 4.8 GB, with no other synthesis running. The
+  worst path (41 stages) starts at the copy flag of the local multicast replicator
+  (``u_replicate.copying``) and ends at the address pins of the packet successor table
+  (``u_queues.u_packet_next``), through the operation choice of the queue engine and the
+  live-bit lookup and bank choice of its two-bank wrapper. About half of its delay is the
+  unbuffered net to the macro pins. That table is not yet on the pin-flop mode, so the fix
+  is to choose the operation and the bank a cycle ahead and register the pins, as in
+  ``bvx_ero``. No attempt has been made yet. Because the synthesis flow does not buffer nets that end at
+  macro pins, the slack will only mean something once every macro pin has its own flop copy.
 
 Layout
 ------
