@@ -1297,6 +1297,95 @@ module tb_mcp;
     check_errors("flush");
   endtask
 
+  // Count events in the cycles right after a reset ends
+  int after_reset;
+  int early_events;
+  bit watch_reset;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      after_reset <= 0;
+    end else if (watch_reset && after_reset < 32) begin
+      after_reset <= after_reset + 1;
+      if (events != '0) begin
+        early_events <= early_events + 1;
+        $display("[tb_mcp] cycle %0d event %b %0d cycles after reset", cycle, events, after_reset);
+      end
+    end
+  end
+
+  // A reset in mid traffic leaves every event low in the cycles after it, and a run from there
+  // completes
+  task automatic test_reset_events();
+    $display("test events right after a reset");
+    default_config();
+    cfg.mcp_unbound_hold = 8'd1;
+    cfg.mcp_lease        = 16'd2;
+    restart();
+    reports_to_send = 100;
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) if (cfg.lossless[tclass]) waiting_packets[tclass] = 40;
+    repeat (1500 + draw(1000)) @(posedge clk);
+    $display("  reset at cycle %0d with %0d packets bound", cycle, packets_bound);
+
+    // Reset without traffic after it
+    cfg.run <= 1'b0;
+    rst_n   <= 1'b0;
+    repeat (4) @(posedge clk);
+    clear_model();
+    early_events = 0;
+    watch_reset  = 1'b1;
+    rst_n <= 1'b1;
+    repeat (40) @(posedge clk);
+    watch_reset = 1'b0;
+    check(after_reset == 32 && early_events == 0,
+          $sformatf("reset events: %0d events in the %0d cycles after reset", early_events, after_reset));
+
+    // Run from the reset state
+    cfg.run <= 1'b1;
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) if (cfg.lossless[tclass]) waiting_packets[tclass] = 10;
+    settle("reset events", 200_000);
+    check(packets_freed == packets_bound && packets_bound == 10 * $countones(cfg.lossless),
+          $sformatf("reset events: %0d bound, %0d freed", packets_bound, packets_freed));
+    check(unmatched_events == 0, $sformatf("reset events: %0d unmatched", unmatched_events));
+    check_conserved("reset events");
+    check_errors("reset events");
+  endtask
+
+  // A permit held unbound counts as held by the device until the end of its unbound hold, and
+  // is back at the home after that
+  task automatic test_held_unbound();
+    $display("test permit held unbound");
+    default_config();
+    pool                 = 1;
+    out_ready_percent    = 100;
+    latency_spread       = 0;
+    cfg.mcp_unbound_hold = 8'd4;
+    restart();
+
+    // Want a permit and never bind it
+    bind_percent       = 0;
+    early_allowed[1]   = 1000;
+    waiting_packets[1] = 1;
+    while (give_in_cycle < 0 && cycle < WATCHDOG_CYCLES - 10) @(posedge clk);
+    wait_cycles(50);
+    $display("  give in at cycle %0d, device holds %0d, home has %0d free", give_in_cycle, device_permits(1),
+             home_free(1));
+    check(give_in_cycle > 0 && device_permits(1) == 1 && home_free(1) == 0,
+          $sformatf("held unbound: device holds %0d, home has %0d free", device_permits(1), home_free(1)));
+    check($countones(u_dut.u_source.held_unbound[1]) == 1 && permit.available[1],
+          "held unbound: the permit is not offered for a bind");
+
+    // Let the hold end and the permit go home
+    waiting_packets[1] = 0;
+    wait_cycles(6 * 256);
+    settle("held unbound", 20_000);
+    check(device_permits(1) == 0 && home_free(1) == 1 && expired_events >= 1,
+          $sformatf("held unbound: device holds %0d, home has %0d free, %0d expired after the hold",
+                    device_permits(1), home_free(1), expired_events));
+    check_conserved("held unbound");
+    check_errors("held unbound");
+  endtask
+
   initial begin
     passed    = 0;
     failed    = 0;
@@ -1304,6 +1393,7 @@ module tb_mcp;
     cut_seen  = '0;
     cut_cycle = -1;
     forced_bind = -1;
+    watch_reset = 1'b0;
     void'($value$plusargs("seed=%d", seed));
     $display("seed %0d", seed);
     default_config();
@@ -1326,6 +1416,8 @@ module tb_mcp;
     test_reset_release();
     test_reset_wait();
     test_flush_home();
+    test_reset_events();
+    test_held_unbound();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
