@@ -24,6 +24,8 @@ module tb_vca;
   localparam int unsigned RESTART_PEER = 30;
   localparam int unsigned FLUSH_QUEUE = 1950;
   localparam int unsigned FLUSH_PEER = 40;
+  localparam int unsigned SWEEP_QUEUE = 1910;
+  localparam int unsigned SWEEP_PEER = 50;
   localparam int unsigned AGING = 3000;
   localparam int unsigned AGING_SLACK = 64;
 
@@ -1179,6 +1181,7 @@ module tb_vca;
     tokens.delete();
     dones.delete();
     starts.delete();
+    starts_taken = starts_pushed;
     driven_packets.delete();
     driven_cells.delete();
     served_packets.delete();
@@ -1250,6 +1253,118 @@ module tb_vca;
     settle();
     check_quiet("after reset under traffic");
     end_test("reset under traffic and first-cycle events");
+  endtask
+
+  // A reset right after a peer restart, in traffic, leaves every event low until something asks
+  // for one. Three restarted queues fill the aging queue with restart requests, which its storage
+  // keeps through the reset.
+  task automatic case_reset_after_restart();
+    int waited;
+    int pulses;
+    int quiet_violations;
+    int restarts_before;
+    int aged_before;
+    int refresh_before;
+    begin_test();
+    for (int index = 0; index < 3; index++) add_queue(SWEEP_QUEUE + index, SWEEP_PEER, index);
+    enqueue_percent = 0;
+    grant_percent = 0;
+    status_ready_percent = 100;
+    serving = 1;
+
+    // Give each queue toward the peer one packet and its credit
+    for (int index = 0; index < 3; index++) begin
+      @(posedge clk);
+      idle_inputs();
+      drive_enqueue(SWEEP_QUEUE + index, 300 + 100 * index);
+      drive_grant(SWEEP_QUEUE + index, total_t'(CREDIT), total_t'(2));
+      egress_granted[SWEEP_QUEUE + index] = total_t'(CREDIT);
+    end
+    for (int index = 0; index < 3; index++) run_until_drained(SWEEP_QUEUE + index, "reset after restart");
+
+    // Restart the peer under traffic
+    enqueue_percent = 60;
+    grant_percent = 30;
+    done_percent = 50;
+    noise_percent = 10;
+    restarts_before = seen_restart_events;
+    for (int index = 0; index < 3; index++) report[SWEEP_QUEUE + index] = '{seen: 0, queued: 0, cells: 0, sent: 0, aged: 0};
+    peer_reset.adapter <= ADAPTER_W'(SWEEP_PEER);
+    peer_reset.request <= 1'b1;
+    waited = 0;
+    pulses = 0;
+    while (pulses == 0 && waited < int'(NUM_VOQS) + 64) begin
+      run_cycles(1);
+      waited++;
+      if (peer_reset.done) pulses++;
+    end
+    peer_reset.request <= 1'b0;
+    for (int index = 0; index < 3; index++) begin
+      int queue;
+      queue = SWEEP_QUEUE + index;
+      model[queue].queued_base = model[queue].sent;
+      model[queue].cells_base = model[queue].dequeued_cells;
+      model[queue].credit_base = model[queue].dequeued;
+      model[queue].credit = model[queue].dequeued;
+      model[queue].granted = 0;
+      model[queue].granted_cells = 0;
+      egress_granted[queue] = 0;
+      egress_echo[queue] = 0;
+    end
+    check(pulses == 1 && seen_restart_events - restarts_before == 3, $sformatf(
+          "reset after restart: %0d done pulses, %0d queue restarts", pulses, seen_restart_events - restarts_before));
+    run_cycles(200);
+
+    // Reset in mid traffic
+    $display("[%0d] reset after the restart of peer %0d", cycle, SWEEP_PEER);
+    rst_n <= 1'b0;
+    cfg.run <= 1'b0;
+    idle_inputs();
+    repeat (3) @(posedge clk);
+    clear_models();
+    restarts_before = seen_restart_events;
+    aged_before = seen_aged_events;
+    refresh_before = seen_refresh_events;
+    rst_n <= 1'b1;
+
+    // Nothing moves through initialization
+    quiet_violations = 0;
+    repeat (INIT_CYCLES) begin
+      @(posedge clk);
+      if (token.valid || status_out.valid || peer_reset.done) quiet_violations++;
+    end
+    check(quiet_violations == 0, $sformatf("reset after restart: %0d outputs during initialization", quiet_violations));
+    check(seen_restart_events == restarts_before && seen_aged_events == aged_before
+          && seen_refresh_events == refresh_before && seen_grants == 0 && seen_status_events == 0
+          && seen_topup_events == 0 && seen_echo_wait_events == 0 && seen_charge_events == 0, $sformatf(
+          "reset after restart: events after reset, %0d restarts, %0d aged, %0d refreshes, %0d grants, %0d flow status",
+          seen_restart_events - restarts_before, seen_aged_events - aged_before, seen_refresh_events - refresh_before,
+          seen_grants, seen_status_events));
+
+    // Traffic from the first running cycle
+    cfg.run <= 1'b1;
+    enqueue_percent = 60;
+    grant_percent = 30;
+    run_cycles(3000);
+    $display("[%0d] traffic after the reset: %0d tokens, %0d services, %0d flow status", cycle, tokens_seen, services,
+             status_messages);
+    enqueue_percent = 0;
+    grant_percent = 0;
+    done_percent = 100;
+    waited = 0;
+    while ((tokens.size() != 0 || dones.size() != 0 || starts.size() != 0) && waited < 20_000) begin
+      run_cycles(1);
+      waited++;
+    end
+    check(waited < 20_000, $sformatf("reset after restart: %0d tokens, %0d services and %0d starts left",
+                                     tokens.size(), dones.size(), starts.size()));
+    settle();
+    answer_needs();
+    settle();
+    check(seen_restart_events == restarts_before, $sformatf(
+          "reset after restart: %0d queue restarts after the reset", seen_restart_events - restarts_before));
+    check_quiet("after reset after restart");
+    end_test("reset after a peer restart, no event until asked");
   endtask
 
   // Add a queue outside the random traffic
@@ -1685,6 +1800,7 @@ module tb_vca;
     begin_test();
     case_flush();
     end_test("unreachable flush charges the dropped packets");
+    case_reset_after_restart();
 
     $display("%0d checks, %0d failures", checks, failures);
     $display("vca: %0d passed, %0d failed", tests_passed, tests_failed);
