@@ -21,6 +21,10 @@ module bvx_formal_vca_table
   localparam int unsigned ROWS = (NUM_IQUEUES + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int unsigned PADDED_W = COLUMNS * TILE_WIDTH;
+  localparam int unsigned TILE_ROW_W = IQUEUE_W - TILE_ADDR_W;
+  localparam int unsigned PIN_GROUP = 16;
+  localparam int unsigned PIN_GROUPS = (ROWS * COLUMNS + PIN_GROUP - 1) / PIN_GROUP;
+  localparam int unsigned DATA_GROUPS = (ROWS + PIN_GROUP - 1) / PIN_GROUP;
 
   logic                               init_done;
   logic [READERS-1:0][WIDTH-1:0]      value_s2;
@@ -134,17 +138,35 @@ module bvx_formal_vca_table
       end
     end
 
-    // Tie the copy of each reader to the watched value, so that induction holds
-    always_comb begin
-      if (started && rst_n) begin
-        assert (u_table.g_reader[reader].copy_write == u_table.last_valid);
-        if (u_table.last_valid) begin
-          assert ({u_table.g_reader[reader].copy_row, u_table.g_reader[reader].copy_address} == u_table.last_queue);
-          assert (u_table.g_reader[reader].copy_data == PADDED_W'(u_table.last_data));
+    // Tie the pin flops of each reader to the write they carry, so that induction holds
+    for (genvar row = 0; row < ROWS; row++) begin : g_row_pins
+      always_comb begin
+        if (started && rst_n) begin
+          assert (u_table.g_reader[reader].row_write[row]
+                  == (u_table.init_tail || (u_table.last_valid
+                      && u_table.last_queue[IQUEUE_W-1:TILE_ADDR_W] == TILE_ROW_W'(row))));
         end
-        assert (u_table.g_reader[reader].copy_clear == u_table.init_tail);
-        if (u_table.g_reader[reader].copy_clear) begin
-          assert (u_table.g_reader[reader].copy_address == u_table.init_address - 1'b1);
+      end
+    end
+
+    for (genvar group = 0; group < PIN_GROUPS; group++) begin : g_address_pins
+      always_comb begin
+        if (started && rst_n && u_table.last_valid) begin
+          assert (u_table.g_reader[reader].pin_write_address[group] == u_table.last_queue[TILE_ADDR_W-1:0]);
+        end
+        if (started && rst_n && u_table.init_tail) begin
+          assert (u_table.g_reader[reader].pin_write_address[group] == u_table.init_address - 1'b1);
+        end
+      end
+    end
+
+    for (genvar group = 0; group < DATA_GROUPS; group++) begin : g_data_pins
+      always_comb begin
+        if (started && rst_n && u_table.last_valid) begin
+          assert (u_table.g_reader[reader].pin_write_data[group] == PADDED_W'(u_table.last_data));
+        end
+        if (started && rst_n && u_table.init_tail) begin
+          assert (u_table.g_reader[reader].pin_write_data[group] == '0);
         end
       end
     end
