@@ -405,7 +405,7 @@ Each named test other than unit-ibm passed on the unmodified tree before its row
 
 | Rows | Unit | Result | First failure that kills |
 |---|---|---|---|
-| m40 to m45 | ibm | Not run. unit-ibm fails on the unmodified tree (15 passed, 25 failed: 24 errors in its flush case and 750 cells per 1,000 cycles against 950 in many queues at one cell per cycle), so no row of bvx_ibm can be killed by it | |
+| m40 to m45 | ibm | Run in the last `.ci/run`. m40, m42, m43 and m45 killed, m41 and m44 survive (table below) | |
 | m46 to m51 | vca | All killed, m47 by a case added after the first run | Tokens out before the meeting (m46), new case reset after a peer restart (m47), `a_start_token_away` (m48), budget after a top-up beyond balance and echo (m49), balance of a drained queue never aged (m50), flow status owed for an append (m51) |
 | m52 to m57 | dsp | m52, m53, m54, m56 and m57 killed, m55 survives | `a_service_from_list` (m52), a request without the budget of its token (m53), too few lossless multicast packets started (m54), message event count (m56), `a_permit_bind_adapters` (m57) |
 | m58 to m63 | lnk | All killed | Received data byte (m58), transmit HEC (m59), pause cell without a request (m60), new case xoff_level (m61), unexpected received data cell (m62), transmit trailer against zlib crc32 (m63) |
@@ -426,6 +426,7 @@ The rows that need more than the existing tests are these.
 | m31 | reg | `setup_phase` also true in access and idle cycles | Proved equivalent under the APB protocol by `dv/mutants/prove.py m31` (124,190 signal pairs, none unproven) |
 | m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` before the pin-flop mode of the RAM wrappers, not proved again since |
 | m41 | ibm | The dequeue write-back valid is set during reset | Equivalent by the argument in dv/mutants/survivors.txt, not proved, and beyond the two waivers |
+| m44 | ibm | The per-flow held-cell loop runs one pass past the last flow | Equivalent by the argument of m33 and m55, because the extra pass names an entry that does not exist. Its proof had not finished when this release was cut, so it is beyond the two waivers |
 | m47 | vca | The valid of age stage s3 is set during reset | Killed by the unit-vca case reset after a peer restart. Three restarted queues leave restart requests in the aging queue, the unit is reset in traffic, and no event may appear through initialization. The stage applies the kind its unreset register holds and gives a queue restart that nothing asked for |
 | m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` before the pin-flop mode of the RAM wrappers, not proved again since |
 | m102 | mcp | A source permit slot counts as held only while both unbound and sending, or leased | Killed by the unit-mcp case permit held unbound, which counts the permits that the device holds while one waits unbound for a bind. The count (`held_active`) feeds only the source checker and the permit count of the testbench, so the fault is not seen at the ports |
