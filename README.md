@@ -188,10 +188,10 @@ The peer models stop offering traffic while 4,000 of their packets are pending. 
 tests raise that limit to 16,000, because 64-byte packets in flight over the 2 us loop and
 held in reorder already come to about 4,000.
 
-With the machine shared and heavily loaded, only the tests below with a figure under the new
-rule were run in this release. The other rows give the figures of the previous release,
-measured over 15,000 cycles (30,000 for 9,216-byte packets) and counted as met at 396 Gb/s
-or more, and are marked as such.
+Only the rows with a steady-state window were run with the steady-state rule. The other
+rows give the figures that the last `.ci/run` printed in `make test`, over the short window
+of 15,000 cycles (30,000 for 9,216-byte packets), where a test passes at 0.99 of the target.
+Those rows say nothing about the target itself.
 
 | Test | Setup | Host receive | Host transmit | Target less error | Window after settling | Result |
 |---|---|---|---|---|---|---|
@@ -205,33 +205,33 @@ or more, and are marked as such.
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9997 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | missed |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 1.0000 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
-| loop_256_cell128_16 | 16 adapters, 128-byte cells | 402.4 Gb/s | 398.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_512_cell128_16 | 16 adapters, 128-byte cells | 398.5 Gb/s | 399.2 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_1500_cell128_16 | 16 adapters, 128-byte cells | 399.5 Gb/s | 396.1 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_9216_cell128_16 | 16 adapters, 128-byte cells | 400.8 Gb/s | 399.5 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_256_cell256_16 | 16 adapters, 256-byte cells | 401.1 Gb/s | 399.5 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_512_cell256_16 | 16 adapters, 256-byte cells | 401.0 Gb/s | 400.1 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_1500_cell256_16 | 16 adapters, 256-byte cells | 402.9 Gb/s | 397.0 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
+| loop_256_cell128_16 | 16 adapters, 128-byte cells | 402.2 Gb/s | 402.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_512_cell128_16 | 16 adapters, 128-byte cells | 402.0 Gb/s | 400.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_1500_cell128_16 | 16 adapters, 128-byte cells | 405.1 Gb/s | 401.7 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_9216_cell128_16 | 16 adapters, 128-byte cells | 398.2 Gb/s | 402.1 Gb/s | 400 Gb/s | short window, 30,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_256_cell256_16 | 16 adapters, 256-byte cells | 399.7 Gb/s | 400.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_512_cell256_16 | 16 adapters, 256-byte cells | 401.3 Gb/s | 399.7 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_1500_cell256_16 | 16 adapters, 256-byte cells | 400.4 Gb/s | 399.5 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
 | loop_9216_cell256_16 | 16 adapters, 256-byte cells | 399.98 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
-| loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 392.0 Gb/s | 392.7 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | missed by the previous rule, not run with the new one |
+| loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 399.7 Gb/s | 402.3 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
 | loop_512_cell128_128 | as above | 400.00 Gb/s | 400.06 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
-| loop_1500_cell128_128 | as above | 401.2 Gb/s | 403.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_9216_cell128_128 | as above | 403.4 Gb/s | 399.5 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_256_cell256_128 | 128 adapters, 256-byte cells | 400.2 Gb/s | 398.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_512_cell256_128 | as above | 401.7 Gb/s | 397.3 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_1500_cell256_128 | as above | 402.1 Gb/s | 398.3 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_9216_cell256_128 | as above | 400.8 Gb/s | 407.4 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_1500_plane_down | one plane disabled under load | 402.1 Gb/s | 398.3 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
-| loop_1500_plane_fail | one plane losing block lock under load | 404.2 Gb/s | 402.1 Gb/s | 400 Gb/s | previous rule, 15,000 cycles | met by the previous rule, not run with the new one |
+| loop_1500_cell128_128 | as above | 401.2 Gb/s | 402.5 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_9216_cell128_128 | as above | 402.1 Gb/s | 400.8 Gb/s | 400 Gb/s | short window, 30,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_256_cell256_128 | 128 adapters, 256-byte cells | 400.3 Gb/s | 401.5 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_512_cell256_128 | as above | 400.8 Gb/s | 397.9 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_1500_cell256_128 | as above | 403.4 Gb/s | 399.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_9216_cell256_128 | as above | 402.1 Gb/s | 399.5 Gb/s | 400 Gb/s | short window, 30,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_1500_plane_down | one plane disabled under load | 400.8 Gb/s | 401.7 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_1500_plane_fail | one plane losing block lock under load | 400.0 Gb/s | 399.5 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
 | loop_one_beat | 64 bytes | 1.0000 packets per cycle | 0.9989 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 21,688 | missed |
 
 The other targets are measured over the second half of the traffic phase, as before.
 
 | Test | Setup | Result | Other figure | Target | Verdict |
 |---|---|---|---|---|---|
-| incast_fairness | 16 sources onto one 100G port | largest share deviation 0.5% | 136.4 Gb/s | 5% | met |
+| incast_fairness | 16 sources onto one 100G port | largest share deviation -0.7% | 136.6 Gb/s | 5% | met |
 | mc_split_cell128 | unicast/multicast weights 3:1 | multicast share 0.257 | | 0.250 within 5% | met |
-| mc_split_cell192_one_class | as above, one class | multicast share 0.235 | | 0.250 within 5% | missed |
+| mc_split_cell192_one_class | as above, one class | multicast share 0.242 | | 0.250 within 5% | met (-3.1%) |
 | mc_split_cell256 | as above | multicast share 0.254 | | 0.250 within 5% | met |
 
 A packet of 257 to 281 bytes takes three host beats, so the host bus itself cannot carry
@@ -677,7 +677,6 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 
 | Issue | Reason |
 |---|---|
-| mc_split_cell192_one_class regressed | This test passed in the previous release at -4.0% and now gives a multicast share of 0.235 against 0.250 (-6.0%, target 5%). Credit top-ups make unicast services longer, and the one multicast service that the dispatcher keeps in flight against unicast waits behind them in the service engine. A fix that drops a top-up while a request for another queue waits in the engine brought it back to -4.0% on a copy, but the buffer manager's unit test then failed in its flush phase, so it is not in this release. Listed in dv/known_failures.txt. |
 | Lossless multicast permit limits | The recovery rules are safe only with the permit times set as doc/protocol.rst (Permit times) requires, which the hardware does not check. A packet stalled for longer than its unbound hold and send limit is cut, which drops a lossless packet (counted in `MCP_CUTS`). The permit unit sees peer resets through the dispatcher's request, so a peer reset that reaches the dispatcher late, after `RESTART_LIMIT`, releases nothing early, and the leases recover those permits. A stray `GIVE` that finds both slots and the spare register of its class taken is dropped, and the home lease recovers it. |
 | Credit balance proof bounded | The balance bound of bvx_vca is a bounded proof of 12 cycles from reset at 72 queues, with the tables replaced by a model of one queue, and not an induction proof (see Measured results). The release order proof of bvx_ero covers the context table and the release engine at a window of 64 and assumes the rules of the arrival stage, the head search and the restart unit. The allocator proofs run at reduced sizes (1,024 and 512 slots), and the RAM proofs at the sizes given under Measured results. |
 | Permit model limits | The peer models do not run the unreachable flush, so a peer source never clears a flushed member and a peer home never passes over a flushed source. A peer as the home is never reset, so its reset wait is not modelled. The send limit of a peer cuts its packet but no test stalls a peer that long. At the device links the model can bound a permit time only to the tick, so a free that reaches the device as home within one tick of the end of its home lease may count either as matched or as unmatched and taken back. In `model_device` runs the reset tests report packets of the device missing after its reset, which was not looked into, so they are run against the design only. |
