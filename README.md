@@ -373,17 +373,13 @@ the bounded proof does not reach the top-up path. A run to 14 cycles passed in 2
 `make formal`, and a run to 20 cycles reached its time limit of 900 s at cycle 13 and gave no
 result.
 
-In the last full run on the shared eight-core machine, under a load average of about 28 with
-its memory used up, 16 of the 18 tasks passed in 1,292 s with two at a time. The ero_order
-cover task (then 10 cycles) and the vca_balance bounded task (then 14 cycles) reached the
-900 s limit. After their depths were cut to 9 and 12 cycles, the four tasks of vca_balance and
-ero_order were run again and passed: the vca_balance bounded task in 215 s, its cover task in
-145 s, the ero_order proof in 74 s and its cover task in 45 s. The full set was not run again
-with the new depths. Of the other tasks the longest were the two_bank_cover task (54 s), the
-ibm_alloc proof and the eoq_alloc cover task (45 s each), and the three vca_table tasks took
-45 s together. That is about 13 minutes of task time, or about seven minutes with two at a
-time, which meets the eight-minute aim of `make formal` only while the machine is less loaded
-than in the full run. `make formal` runs in `.ci/run` beside lint and elab.
+In the last full run, with the machine otherwise lightly loaded, all 18 tasks passed in 163 s with
+two at a time. The longest were the vca_balance bounded task (72 s) and its cover task (67 s).
+In the `.ci/run` before that, the three vca_table tasks failed at elaboration, because the
+harness still named the table's pin registers as they were before credit accounting moved
+its table pins onto copied flops. The harness now ties each row enable and each copied address
+and data flop to the write it carries, and the three tasks pass in 19 s together.
+`make formal` runs in `.ci/run` beside lint and elab.
 
 `make mutants` applies the 89 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
 copy of the tree) and runs the unit test named in each row. Sixteen rows left the table
