@@ -460,8 +460,8 @@ of the health monitor testbench took 15 s instead of 138 s. At the previous rele
 (`make test` passed at 485 s). Before `make formal` and the rows m40 to m99 were added it
 took 1,353 s (about 23 minutes) on the same machine with nothing else running: the unit
 tests passed at 637 s, of which the build of the buffer manager's unit testbench took 424 s,
-and the top-level tests, lint, elab and the mutants all ended at 1,353 s. The `.ci/run` with
-both additions has not been timed.
+and the top-level tests, lint, elab and the mutants all ended at 1,353 s. With `make formal`,
+the reduced configuration and the rows m40 to m105 it took 3,346 s (Known issues, CI time).
 
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
 corner. Of the fifteen units, bvx_hrx, bvx_dsp, bvx_lnk, bvx_msg_merge, bvx_mcp,
@@ -689,7 +689,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Timing not met or not measured | Five units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. An attempt that put its queue tables on the pin-flop mode of the RAM wrappers failed the unit test (flush case, and 750 instead of 950 cells per 1,000 cycles with many queues) and was withdrawn before synthesis. bvx_ero misses by 1,254 ps at 104,468 endpoints after three attempts (from -5,221 ps), from the read data of a reorder bitmap copy through the release decision. The bitmap copies still use the two-bank wrapper without pin flops, and registering them adds a cycle to the release and arrival pipelines. bvx_vca misses by 193 ps at 3,859 endpoints after three attempts (from -13,823 ps), from the group choice of a pending set through its word select and bit arbiter to the read address flops of the credit tables, because synthesis built the one-hot word select as a chain. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. Its pick of a list whose attempt is in the last flow-table stage puts an outcome compare and a head select in front of the bank choice, and it has not been synthesized. bvx_eoq misses by 1,488 ps at 1,704 endpoints in its first timed run, from the copy flag of the multicast replicator through the operation choice and the two-bank wrapper of the packet successor table to its macro addresses, a table not yet on the pin-flop mode. The synthesis flow does not buffer nets that end at macro pins, so a slack means something only where every macro pin is driven by its own flop copy. In bvx_ibm the packet list and both cell-link copies, and in bvx_ero the reorder bitmap copies, do not yet meet that rule. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. |
 | Layout not complete | Only bvx_hlt of the reduced configuration has been routed. It was laid out with an earlier maximum input delay (160 ps of neighbor insertion instead of the present 250 ps) and only timed again with the present constraints. bvx_msg_merge passed the clock tree, and its global routing was stopped unfinished when this release was cut, and bvx_rst and the larger units have not been laid out. With two threads the clock tree step of bvx_msg_merge hung on the loaded build machine (the timer waited on worker threads that never ran) and was resumed on one thread. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. bvx_vca misses 533 MHz at reduced size as well (-641 ps before placement), so it cannot be laid out clean. Seven units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
 | Mutant survivors | The bvx_ibm rows m40 to m45 were run for the first time in the last `.ci/run`. m40, m42, m43 and m45 were killed, and m41 and m44 survived. m41 (the dequeue write-back valid set in reset) is argued equivalent but not proved. m44 (the per-flow held-cell loop of the buffer manager runs one pass past the last flow) is equivalent by the same argument as m33 and m55, because the extra pass names an entry that does not exist, but its proof had not finished when this release was cut. With the waived m17 and m27 that makes four waivers against the limit of two. The new unit cases that kill m47, m102 and m103 were run with those rows, not yet in a whole `.ci/run`, and m102 is caught only through a signal inside the permit unit that feeds its checker, so it changes nothing at the unit's ports. The proofs of m33 and m55 were made before the pin-flop mode of the RAM wrappers and have not been run again. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
-| CI time | `.ci/run` was not timed in this release. It took 1,353 s in the previous measurement, more than twice the ten-minute aim, before `make formal` and rows m40 to m99 were added. In this release 54 rows of m46 to m105 took 5,201 s of row time one at a time on the shared machine at a load average of 25 to 40 with ccache: on average 22 to 54 s a row for rst, dsp, lnk, mcp, eoq and eps, 133 s for ero, 171 s for ecs and 341 s for vca, whose first row (1,186 s) found the cache cold. Rows with a cold cache took far longer there (the baseline build of unit-ibm took 4,383 s, and one ecs row was stopped after 2,200 s and rerun later in 112 s), so the mutant step will not fit the half hour on two cores. |
+| CI time | `.ci/run` took 3,346 s (56 minutes) from a fresh clone with an empty environment on the eight-core build machine, with little else running, against the aim of half an hour. The unit tests passed at 772 s, of which the build of the buffer manager's unit testbench took most, and `make test` at 2,657 s, after 113 top-level runs. The mutant step ran 89 rows four at a time beside the top-level tests and ended at 3,346 s. Its bvx_ibm rows took 400 to 700 s each and its bvx_vca rows 80 to 180 s, because each row rebuilds the whole unit testbench. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst gives no sequence for moving a port map entry to another adapter (the queue keeps its running totals against the new destination's, and no rule bounds their distance), does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. Whether the arrivals of the first cycles break the shaping bound of the interface specification (40 credits above the rate, 20,480 bytes here) was not measured. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), APB accesses in consecutive cycles right after reset (the testbench's APB driver cannot issue them), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
