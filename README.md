@@ -422,7 +422,7 @@ The rows that need more than the existing tests are these.
 | m31 | reg | `setup_phase` also true in access and idle cycles | Proved equivalent under the APB protocol by `dv/mutants/prove.py m31` (124,190 signal pairs, none unproven) |
 | m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` before the pin-flop mode of the RAM wrappers, not proved again since |
 | m41 | ibm | The dequeue write-back valid is set during reset | Equivalent by the argument in dv/mutants/survivors.txt, not proved, and beyond the two waivers |
-| m44 | ibm | The per-flow held-cell loop runs one pass past the last flow | Equivalent by the argument of m33 and m55, because the extra pass names an entry that does not exist. Its proof had not finished when this release was cut, so it is beyond the two waivers |
+| m44 | ibm | The per-flow held-cell loop runs one pass past the last flow | Equivalent by the argument of m33 and m55, because the extra pass names an entry that does not exist. Its proof with `dv/mutants/prove.py m44` was killed for lack of memory while elaborating the buffer manager (after 514 s), so it is beyond the two waivers |
 | m47 | vca | The valid of age stage s3 is set during reset | Killed by the unit-vca case reset after a peer restart. Three restarted queues leave restart requests in the aging queue, the unit is reset in traffic, and no event may appear through initialization. The stage applies the kind its unreset register holds and gives a queue restart that nothing asked for |
 | m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` before the pin-flop mode of the RAM wrappers, not proved again since |
 | m102 | mcp | A source permit slot counts as held only while both unbound and sending, or leased | Killed by the unit-mcp case permit held unbound, which counts the permits that the device holds while one waits unbound for a bind. The count (`held_active`) feeds only the source checker and the permit count of the testbench, so the fault is not seen at the ports |
@@ -553,8 +553,10 @@ after a credit scheduler assertion. In seed 7 the strict flow was appended at th
 its list in the cycle the list was picked, and the outcome of that pick then removed the
 strict flow from the list. Both seeds pass with the fix. On this tree seed 1001 passed
 without the fix as well, and no strict flow was appended at the head of a list in that
-run, so only seed 7 and the credit scheduler's unit test show the fault. Seeds 1002 to
-1011 were not run again. The CI list holds seeds 1 to 9 and 1000, which took 20 to 78 s of
+run, so only seeds 7 and 1000 (which failed the same way on an earlier state of this
+release) and the credit scheduler's unit test show the fault. With the fix, the last
+`.ci/run` passed seeds 1 to 9 and 1000, and `dv/regress.sh` passed seeds 1001 to 1011 on the
+same testbench build. The CI list holds seeds 1 to 9 and 1000, which took 20 to 78 s of
 CPU time each, about 10 minutes of CPU in all, so they add one to two minutes to
 `make test` on eight cores.
 
@@ -684,11 +686,11 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | One-beat packets miss 1 packet per cycle in steady state | In tput_one_beat egress admission takes 1.0000 cells per cycle with seeds 1 to 3, but reorder hands only 0.9997, 0.9997 and 0.9995 packets per cycle to the output queues, and host transmit follows at the same rates against 0.9999. In loop_one_beat (2 us loop, 800 cycles of skew) admission takes 1.0000, 0.9989 and 0.9956 cells per cycle with seeds 1 to 3 and host transmit reaches 0.9989, 0.9985 and 0.9983. Where admission falls short, too few cells arrive, and whether the credit scheduler or the peer traffic limits them was not found. Reorder releases fewer cells than admission takes while its occupancy grows, and every egress stage runs at one cell per cycle, so with one cell per packet no later stage can make up a lost cycle. Which cycles the release engine loses in the released design was not isolated. With seeds 1 and 2 the ingress occupancy of tput_one_beat also rises by 1.9 and 1.5 slots in the window, above its limit of 1.2. Both tests met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
 | Throughput tests not run with the steady-state rule | The steady-state windows make the `loop_*` tests of 256 bytes and up about 20 to 30 times longer than before (318,000 to 471,000 cycles), and the machine was shared and heavily loaded, so only the tests that the table gives with a window were run (loop_9216_cell256_16 alone took 1,374 s). `make perf` runs all of them with seeds 1 to 3, but in this release only the one-beat tests were run with seeds 2 and 3 (One-beat packets, above), and `make perf` was not run whole. `make test` runs them over the short window only. |
 | Reorder start-up and credit per grant | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. With 4,000 pending packets per peer, grants brought about 1.6 cells each against 32 cells of 64 bytes in a 2,048-byte credit. Neither was looked into further. |
-| Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. random_config seeds 1002 to 1011 were not run again after this change. |
+| Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Five units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. An attempt that put its queue tables on the pin-flop mode of the RAM wrappers failed the unit test (flush case, and 750 instead of 950 cells per 1,000 cycles with many queues) and was withdrawn before synthesis. bvx_ero misses by 1,254 ps at 104,468 endpoints after three attempts (from -5,221 ps), from the read data of a reorder bitmap copy through the release decision. The bitmap copies still use the two-bank wrapper without pin flops, and registering them adds a cycle to the release and arrival pipelines. bvx_vca misses by 193 ps at 3,859 endpoints after three attempts (from -13,823 ps), from the group choice of a pending set through its word select and bit arbiter to the read address flops of the credit tables, because synthesis built the one-hot word select as a chain. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. Its pick of a list whose attempt is in the last flow-table stage puts an outcome compare and a head select in front of the bank choice, and it has not been synthesized. bvx_eoq misses by 1,488 ps at 1,704 endpoints in its first timed run, from the copy flag of the multicast replicator through the operation choice and the two-bank wrapper of the packet successor table to its macro addresses, a table not yet on the pin-flop mode. The synthesis flow does not buffer nets that end at macro pins, so a slack means something only where every macro pin is driven by its own flop copy. In bvx_ibm the packet list and both cell-link copies, and in bvx_ero the reorder bitmap copies, do not yet meet that rule. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. |
 | Layout not complete | Only bvx_hlt of the reduced configuration has been routed. It was laid out with an earlier maximum input delay (160 ps of neighbor insertion instead of the present 250 ps) and only timed again with the present constraints. bvx_msg_merge passed the clock tree, and its global routing was stopped unfinished when this release was cut, and bvx_rst and the larger units have not been laid out. With two threads the clock tree step of bvx_msg_merge hung on the loaded build machine (the timer waited on worker threads that never ran) and was resumed on one thread. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. bvx_vca misses 533 MHz at reduced size as well (-641 ps before placement), so it cannot be laid out clean. Seven units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
-| Mutant survivors | The bvx_ibm rows m40 to m45 were run for the first time in the last `.ci/run`. m40, m42, m43 and m45 were killed, and m41 and m44 survived. m41 (the dequeue write-back valid set in reset) is argued equivalent but not proved. m44 (the per-flow held-cell loop of the buffer manager runs one pass past the last flow) is equivalent by the same argument as m33 and m55, because the extra pass names an entry that does not exist, but its proof had not finished when this release was cut. With the waived m17 and m27 that makes four waivers against the limit of two. The new unit cases that kill m47, m102 and m103 were run with those rows, not yet in a whole `.ci/run`, and m102 is caught only through a signal inside the permit unit that feeds its checker, so it changes nothing at the unit's ports. The proofs of m33 and m55 were made before the pin-flop mode of the RAM wrappers and have not been run again. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
+| Mutant survivors | The bvx_ibm rows m40 to m45 were run for the first time in the last `.ci/run`. m40, m42, m43 and m45 were killed, and m41 and m44 survived. m41 (the dequeue write-back valid set in reset) is argued equivalent but not proved. m44 (the per-flow held-cell loop of the buffer manager runs one pass past the last flow) is equivalent by the same argument as m33 and m55, because the extra pass names an entry that does not exist, but its proof with `dv/mutants/prove.py` was killed for lack of memory while elaborating the buffer manager. With the waived m17 and m27 that makes four waivers against the limit of two. The new unit cases that kill m47, m102 and m103 were run with those rows, not yet in a whole `.ci/run`, and m102 is caught only through a signal inside the permit unit that feeds its checker, so it changes nothing at the unit's ports. The proofs of m33 and m55 were made before the pin-flop mode of the RAM wrappers and have not been run again. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
 | CI time | `.ci/run` took 3,346 s (56 minutes) from a fresh clone with an empty environment on the eight-core build machine, with little else running, against the aim of half an hour. The unit tests passed at 772 s, of which the build of the buffer manager's unit testbench took most, and `make test` at 2,657 s, after 113 top-level runs. The mutant step ran 89 rows four at a time beside the top-level tests and ended at 3,346 s. Its bvx_ibm rows took 400 to 700 s each and its bvx_vca rows 80 to 180 s, because each row rebuilds the whole unit testbench. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst gives no sequence for moving a port map entry to another adapter (the queue keeps its running totals against the new destination's, and no rule bounds their distance), does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. Whether the arrivals of the first cycles break the shaping bound of the interface specification (40 credits above the rate, 20,480 bytes here) was not measured. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
