@@ -54,7 +54,7 @@ CI then runs `make mutants` on the unit tests that have just passed.
 | `make lint` | Verilator `-Wall` and slang on the whole design with the bound checkers. Waivers are in rtl/verilator_waivers.vlt, each with its reason |
 | `make test` | Unit testbenches (dv/unit), then the top-level tests (dv/top.mk) of the full-size and the reduced configuration, among them the random-configuration seeds of dv/tests/cases/random_seeds.txt |
 | `make elab` | Yosys reads the design and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make perf` | Every throughput test with seeds 1, 2 and 3, two at a time (`PERF_JOBS`), printing the lowest figure of each and failing on a miss that dv/known_failures.txt does not list (outside CI, which runs seed 1 in `make test`) |
+| `make perf` | Every throughput test with seeds 1, 2 and 3, two at a time (`PERF_JOBS`), printing the lowest figure of each and failing on a miss that dv/known_failures.txt does not list with the steady-state rule (outside CI, which runs seed 1 over the short window in `make test`) |
 | `make regress SEEDS=N` | The random-configuration test with N seeds from 1000 on (`REGRESS_FROM`), two at a time (`REGRESS_JOBS`), failing on a failure that dv/known_failures.txt does not list (outside CI) |
 | `make formal` | SymbiYosys proofs of dv/formal at small sizes, k-induction proofs and one bounded proof (vca_balance) |
 | `CONFIG=reduced` | Makes `lint`, `elab` and `synth` read the reduced configuration (rtl/bvx_top_reduced.f). CI runs lint and elab in both |
