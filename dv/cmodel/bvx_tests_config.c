@@ -363,6 +363,16 @@ static void link_irq_read(test_t *t) {
   apb_read_to(REG_IRQ_STATUS, &link_irq);
 }
 
+/* Check that the removals raised the return cause and no fault */
+static int link_irq_check(void) {
+  tb_note("IRQ_STATUS %03x after the removals", link_irq);
+  if ((link_irq & 1) || !(link_irq & 2)) {
+    tb_error("IRQ_STATUS reads %03x, expected bit 0 clear (no fault) and bit 1 set (links returned)", link_irq);
+    return 1;
+  }
+  return 0;
+}
+
 static int link_return_finish(test_t *t) {
   int failed = window_check(&link_window, t);
   for (int k = 0; k < 2; k++) {
@@ -375,12 +385,7 @@ static int link_return_finish(test_t *t) {
     }
   }
   if (env.model_device) return failed;
-  tb_note("IRQ_STATUS %03x after the removals", link_irq);
-  if ((link_irq & 1) || !(link_irq & 2)) {
-    tb_error("IRQ_STATUS reads %03x, expected bit 0 clear (no fault) and bit 1 set (links returned)", link_irq);
-    failed = 1;
-  }
-  return failed;
+  return link_irq_check() || failed;
 }
 
 static void cfg_link_return(test_t *t) {
@@ -561,12 +566,7 @@ static int plane_cancel_finish(test_t *t) {
       failed = 1;
     }
   if (env.model_device) return failed;
-  tb_note("IRQ_STATUS %03x after the removals", link_irq);
-  if ((link_irq & 1) || !(link_irq & 2)) {
-    tb_error("IRQ_STATUS reads %03x, expected bit 0 clear (no fault) and bit 1 set (links returned)", link_irq);
-    failed = 1;
-  }
-  return failed;
+  return link_irq_check() || failed;
 }
 
 static void cfg_plane_cancel(test_t *t) {
