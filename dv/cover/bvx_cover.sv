@@ -2,7 +2,12 @@
 
 module bvx_cover
   import bvx_pkg::*;
-(
+#(
+  parameter int NumCounters = 50,
+  parameter int NumLinkCounters = 11,
+  parameter int NumCauses = 12,
+  localparam int NumAllCounters = NumCounters + NUM_LINKS * NumLinkCounters
+) (
   input logic                               clk,
   input logic                               rst_n,
   input logic                               hrx_tvalid,
@@ -25,18 +30,8 @@ module bvx_cover
   input logic                               irq,
   input config_t                            cfg,
   input hrx_events_t                        hrx_events,
-  input ibm_events_t                        ibm_events,
-  input vca_events_t                        vca_events,
   input dsp_events_t                        dsp_events,
-  input lnk_events_t [NUM_LINKS-1:0]        lnk_events,
-  input logic                               merge_dropped,
-  input hlt_events_t                        hlt_events,
-  input rst_events_t                        rst_events,
   input ero_events_t                        ero_events,
-  input eoq_events_t                        eoq_events,
-  input ecs_events_t                        ecs_events,
-  input eps_events_t                        eps_events,
-  input mcp_events_t                        mcp_events,
   input logic [ICOUNT_W-1:0]                ingress_slots,
   input logic                               enqueue_valid,
   input logic [IQUEUE_W-1:0]                enqueue_queue,
@@ -48,12 +43,11 @@ module bvx_cover
   input peer_message_t                      grant_message,
   input logic                               ecell_valid,
   input logic                               ecell_ready,
-  input egress_cell_t                       ecell
+  input egress_cell_t                       ecell,
+  input logic [NumAllCounters-1:0]          counter_event,
+  input logic [NumCauses-1:0]               cause_event
 );
 
-  localparam int NumCounters = 50;
-  localparam int NumLinkCounters = 11;
-  localparam int NumCauses = 12;
   localparam longint RecentCycles = 64;
   localparam longint DrainCycles = 512;
   localparam longint LoadCycles = 256;
@@ -65,7 +59,6 @@ module bvx_cover
 
   // Register addresses read back by the tests
   localparam logic [APB_ADDR_W-1:0] IrqStatusAddress = 16'h00C0;
-  localparam logic [APB_ADDR_W-1:0] McpStatusAddress = 16'h01E4;
   localparam logic [APB_ADDR_W-1:0] SourceStatsBase = 16'h4000;
   localparam logic [APB_ADDR_W-1:0] SourceStatsEnd = 16'h4000 + 16'(NUM_ADAPTERS * 32);
 
@@ -441,96 +434,18 @@ module bvx_cover
     end
   end
 
-  // Gather counter events in index order
-  logic [NumCounters-1:0]     counter_event;
+  // Fold the per-link counters of the register block over the links
   logic [NumLinkCounters-1:0] link_counter_event;
-  logic [NumCauses-1:0]       cause_event;
   logic [NumCounters-1:0]     counter_seen;
   logic [NumLinkCounters-1:0] link_counter_seen;
   logic [NumCauses-1:0]       cause_seen;
   logic                       irq_seen;
 
   always_comb begin
-    counter_event = '0;
-    counter_event[0] = hrx_events.packet_in;
-    counter_event[1] = hrx_events.drop_length;
-    counter_event[2] = hrx_events.drop_port;
-    counter_event[3] = hrx_events.drop_class;
-    counter_event[4] = hrx_events.drop_group;
-    counter_event[5] = hrx_events.drop_error;
-    counter_event[6] = hrx_events.drop_buffer;
-    counter_event[7] = ibm_events.packet_enqueued;
-    counter_event[8] = ibm_events.packet_discarded;
-    counter_event[9] = vca_events.grant_in;
-    counter_event[10] = vca_events.grant_stale;
-    counter_event[11] = vca_events.credit_clamped;
-    counter_event[12] = vca_events.status_out;
-    counter_event[13] = dsp_events.cell_out;
-    counter_event[14] = dsp_events.packet_out;
-    counter_event[15] = dsp_events.message_out;
-    counter_event[16] = merge_dropped;
-    counter_event[17] = ero_events.cell_late;
-    counter_event[18] = ero_events.cell_skipped;
-    counter_event[19] = ero_events.packet_dropped;
-    counter_event[20] = ero_events.window_overrun;
-    counter_event[21] = eoq_events.cell_admitted;
-    counter_event[22] = eoq_events.packet_enqueued;
-    counter_event[23] = eoq_events.stall_cycle;
-    counter_event[24] = ecs_events.grant_out;
-    counter_event[25] = ecs_events.status_in;
-    counter_event[26] = ecs_events.status_stale;
-    counter_event[27] = eps_events.packet_out;
-    counter_event[28] = ibm_events.drop_voq_limit;
-    counter_event[29] = ibm_events.drop_class_limit;
-    counter_event[30] = ibm_events.drop_headroom;
-    counter_event[31] = dsp_events.mc_dropped;
-    counter_event[32] = rst_events.restart_in;
-    counter_event[33] = rst_events.restart_new;
-    counter_event[34] = rst_events.restart_stale;
-    counter_event[35] = rst_events.restart_out;
-    counter_event[36] = dsp_events.flush;
-    counter_event[37] = vca_events.credit_aged;
-    counter_event[38] = vca_events.status_refresh;
-    counter_event[39] = ibm_events.packet_flushed;
-    counter_event[40] = mcp_events.given;
-    counter_event[41] = mcp_events.unmatched;
-    counter_event[42] = rst_events.restart_timeout;
-    counter_event[43] = vca_events.topup;
-    counter_event[44] = vca_events.echo_wait;
-    counter_event[45] = vca_events.flush_charged;
-    counter_event[46] = vca_events.queue_restarted;
-    counter_event[47] = mcp_events.expired;
-    counter_event[48] = mcp_events.taken_back;
-    counter_event[49] = mcp_events.cut;
-
     link_counter_event = '0;
     for (int link = 0; link < NUM_LINKS; link++) begin
-      link_counter_event[0] |= lnk_events[link].cell_out;
-      link_counter_event[1] |= lnk_events[link].cell_in;
-      link_counter_event[2] |= lnk_events[link].hec_error;
-      link_counter_event[3] |= lnk_events[link].crc_error;
-      link_counter_event[4] |= lnk_events[link].cell_misrouted;
-      link_counter_event[5] |= lnk_events[link].message_dropped;
-      link_counter_event[6] |= lnk_events[link].cell_flushed;
-      link_counter_event[8] |= lnk_events[link].cell_overflow;
-      link_counter_event[9] |= lnk_events[link].epoch_cell;
-      link_counter_event[10] |= lnk_events[link].epoch_message;
+      link_counter_event |= counter_event[NumCounters+NumLinkCounters*link+:NumLinkCounters];
     end
-    link_counter_event[7] = |hlt_events.link_down;
-
-    // Map events to the causes of IRQ_STATUS
-    cause_event = '0;
-    cause_event[0] = |hlt_events.link_down;
-    cause_event[1] = |hlt_events.link_up;
-    cause_event[2] = |counter_event[6:1] || ibm_events.drop_headroom;
-    cause_event[3] = ero_events.cell_late || ero_events.packet_dropped;
-    cause_event[4] = link_counter_event[2] || link_counter_event[3];
-    cause_event[5] = link_counter_event[4];
-    cause_event[6] = link_counter_event[5];
-    cause_event[7] = vca_events.grant_stale || ecs_events.status_stale;
-    cause_event[8] = vca_events.credit_clamped;
-    cause_event[9] = rst_events.restart_new;
-    cause_event[10] = dsp_events.flush;
   end
 
   // Sample each event the first time it occurs after reset
@@ -551,7 +466,7 @@ module bvx_cover
         if (cause_event[index] && !cause_seen[index]) cause_cover.sample(index);
       end
       if (irq && !irq_seen) irq_cover.sample(1'b1);
-      counter_seen      <= counter_seen | counter_event;
+      counter_seen      <= counter_seen | counter_event[NumCounters-1:0];
       link_counter_seen <= link_counter_seen | link_counter_event;
       cause_seen        <= cause_seen | cause_event;
       irq_seen          <= irq_seen | irq;
@@ -578,9 +493,7 @@ module bvx_cover
         for (int cause = 0; cause < NumCauses; cause++) begin
           if (prdata[cause]) cause_read_cover.sample(cause);
         end
-        if (prdata[11]) cause_cover.sample(11);
       end
-      if (paddr == McpStatusAddress && prdata[1]) cause_cover.sample(11);
 
       // Low words of the per-source counters only
       if (paddr >= SourceStatsBase && paddr < SourceStatsEnd && paddr[2] == 1'b0 && prdata != '0) begin

@@ -23,18 +23,8 @@ bind tb_top bvx_cover functional_cover (
     .irq            (irq),
     .cfg            (dut.cfg),
     .hrx_events     (dut.hrx_events),
-    .ibm_events     (dut.ibm_events),
-    .vca_events     (dut.vca_events),
     .dsp_events     (dut.dsp_events),
-    .lnk_events     (dut.lnk_events),
-    .merge_dropped  (dut.merge_dropped),
-    .hlt_events     (dut.hlt_events),
-    .rst_events     (dut.rst_events),
     .ero_events     (dut.ero_events),
-    .eoq_events     (dut.eoq_events),
-    .ecs_events     (dut.ecs_events),
-    .eps_events     (dut.eps_events),
-    .mcp_events     (dut.mcp_events),
     .ingress_slots  (dut.ingress_slots),
     .enqueue_valid  (dut.enqueue.valid),
     .enqueue_queue  (dut.enqueue.queue_id),
@@ -46,5 +36,7 @@ bind tb_top bvx_cover functional_cover (
     .grant_message  (dut.grant_in.message),
     .ecell_valid    (dut.egress_cells.valid),
     .ecell_ready    (dut.egress_cells.ready),
-    .ecell          (dut.egress_cells.info)
+    .ecell          (dut.egress_cells.info),
+    .counter_event  (dut.u_reg.counter_event),
+    .cause_event    (dut.u_reg.irq_event)
 );
