@@ -803,20 +803,34 @@ what each resets are listed in the design document (Restart handshake).
 A peer reset is bounded by ``RESTART_LIMIT``. Count the first cycle in which the reset
 asks the units as cycle 1. If some unit has not reported done by cycle 16 x
 ``RESTART_LIMIT``, the reset ends with that cycle as if all four had finished, so no
-request is held for longer than 16 x ``RESTART_LIMIT`` cycles, and ``RESTART_TIMEOUTS``
-counts one. A unit that reports done in that cycle is in time. Each unit that had not
-reported done is late. A late unit is asked for no peer reset until it reports done, and
-that done counts for no reset. The handshake then goes on as after any peer reset, so the
-adapter becomes open once its handshake is complete, but the late unit may still hold
-state of the earlier epoch for it. A time-out therefore means a unit is stuck, and you
-should reset the device. A ``RESTART_LIMIT`` of 0 turns the bound off. A new value applies
-from the next cycle, also to a reset in progress.
+request is held for longer than 16 x ``RESTART_LIMIT`` cycles. A unit that reports done in
+that cycle is in time. Each unit that had not reported done is late. A late unit is asked
+for no peer reset until it reports done, and that done counts for no reset. The handshake
+then goes on as after any peer reset, so the adapter becomes open once its handshake is
+complete, but the late unit may still hold state of the earlier epoch for it. A time-out
+therefore means a unit is stuck, and you should reset the device. A ``RESTART_LIMIT`` of 0
+turns the bound off. A new value applies from the next cycle, also to a reset in progress.
+
+In the cycle in which a reset ends at its limit, ``RESTART_TIMEOUTS`` counts one and the
+event raises ``IRQ_STATUS`` [12]. When that event is taken as the first error,
+``ERR_FIRST`` [22:16] holds the adapter whose reset ended.
+
+A peer reset always lasts more than 4,096 cycles, because the credit accounting visits
+each of the 4,096 unicast VOQs in a cycle of its own. With a ``RESTART_LIMIT`` from 1 to
+255, every peer reset therefore ends at its limit with at least the credit accounting late.
+Use such a value only to test the time-out path. New numbers that arrive from one adapter
+while its reset is pending are merged into one reset, so ``RESTART_TIMEOUTS`` never counts
+more time-outs than ``RESTART_NEW`` counts new numbers. While the limit is 0, no reset ends
+at it. While the limit stays from 1 to 255 and the enable stays set, every new number is
+followed by a reset of its adapter that ends at the limit, and one such reset can follow
+several new numbers.
 
 You can read the state of one adapter through ``RESTART_PEER`` and
 ``RESTART_PEER_STATE``. Change ``ADAPTER`` [15:8] only while the enable is clear, and
 enable the handshake again only with a number that every peer will see as new, because
 clearing the enable forgets every record while the peers keep theirs. A peer reset in
 progress when the enable is cleared still runs to its end.
+
 Reorder and reassembly
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1108,9 +1122,10 @@ initialization. Fields not listed read as zero.
      - ``ERR_FIRST``
      - RO, W1C [31]
      - 0x00000000
-     - [31] valid, [11:8] cause bit of the first event since the last clear, [3:0] lowest
-       link that raised it (link causes only). Writing one to [31] clears the record, and
-       an event in the same cycle is recorded as the new first
+     - [31] valid, [22:16] adapter of the peer reset (cause 12 only), [11:8] cause bit of
+       the first event since the last clear, [3:0] lowest link that raised it (link causes
+       only). Fields that do not apply to the cause read zero. Writing one to [31] clears
+       the record, and an event in the same cycle is recorded as the new first
    * - 0x0100 to 0x010C
      - ``MC_ADAPTERS0`` to ``3``
      - RW
@@ -1812,6 +1827,9 @@ Errors
    * - Stale restart message
      - Drop the message
      - ``RESTART_STALE``
+   * - Peer reset not done within ``RESTART_LIMIT``
+     - End the reset, ask no late unit again until it reports done, interrupt
+     - ``RESTART_TIMEOUTS``
    * - Active adapter that no usable link reaches for ``DSP_FLUSH_HOLD``
      - Flush the queues toward it, as given under Unreachable flush
      - ``DSP_FLUSHES``
@@ -1852,6 +1870,8 @@ by its event in any cycle and stays set until software writes one to it.
      - An active adapter became flushed
    * - 11
      - Permits are refused, raised in every cycle in which ``MCP_STATUS`` [1] is set
+   * - 12
+     - A peer reset ended at ``RESTART_LIMIT`` with a unit late
 
 Software sequences
 ------------------
