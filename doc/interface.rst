@@ -815,15 +815,17 @@ In the cycle in which a reset ends at its limit, ``RESTART_TIMEOUTS`` counts one
 event raises ``IRQ_STATUS`` [12]. When that event is taken as the first error,
 ``ERR_FIRST`` [22:16] holds the adapter whose reset ended.
 
-A peer reset always lasts more than 4,096 cycles, because the credit accounting visits
-each of the 4,096 unicast VOQs in a cycle of its own. With a ``RESTART_LIMIT`` from 1 to
-255, every peer reset therefore ends at its limit with at least the credit accounting late.
-Use such a value only to test the time-out path. New numbers that arrive from one adapter
-while its reset is pending are merged into one reset, so ``RESTART_TIMEOUTS`` never counts
-more time-outs than ``RESTART_NEW`` counts new numbers. While the limit is 0, no reset ends
-at it. While the limit stays from 1 to 255 and the enable stays set, every new number is
-followed by a reset of its adapter that ends at the limit, and one such reset can follow
-several new numbers.
+A peer reset that asks the credit accounting always lasts more than 4,096 cycles, because
+the credit accounting visits each of the 4,096 unicast VOQs in a cycle of its own. With a
+``RESTART_LIMIT`` from 1 to 255, such a reset therefore ends at its limit with the credit
+accounting late. A reset that starts while the credit accounting is still late does not
+ask it and can end in time. Use such a limit only to test the time-out path.
+
+New numbers that arrive from one adapter while its reset is pending are merged into one
+reset, so ``RESTART_TIMEOUTS`` never counts more time-outs than ``RESTART_NEW`` counts new
+numbers. While the limit is 0, no reset ends at it. Once a new number has arrived while the
+limit was from 1 to 255 and the enable was set, at least one reset ends at the limit,
+provided both stay so.
 
 You can read the state of one adapter through ``RESTART_PEER`` and
 ``RESTART_PEER_STATE``. Change ``ADAPTER`` [15:8] only while the enable is clear, and
