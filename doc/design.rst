@@ -896,7 +896,8 @@ as done for the next peer before it had started on it. The unit interfaces need 
 change, because every unit already finishes a reset it has started whether or not the
 request stays up. Each peer reset in the top-level restart tests took 4,102 cycles, set by
 the credit accounting's sweep over its 4,096 unicast VOQs, so the reset value of 65,536 cycles
-leaves a wide margin.
+leaves a wide margin. The time-out event carries the adapter of the reset to the register
+block, which raises interrupt cause 12 and keeps the adapter in the first-error record.
 
 The checker asserts that at most one link takes a restart message per cycle and only one
 that reaches the peer and has room, that no message leaves toward a peer under reset, that
@@ -1529,8 +1530,10 @@ walker comes back to an entry only after 64 cycles no forwarding is needed. The 
 kept in a walker copy and a register-read copy, each a 64 x 128 register file. An entry
 gathers at most 64 x 128 bytes between visits, so the accumulators never overflow.
 
-The interrupt status has one sticky bit per cause. ``ERR_FIRST`` records the lowest cause
-and the lowest link of the first event after a clear. The egress high-water mark follows
+The interrupt status has one sticky bit per cause, 13 in all. ``ERR_FIRST`` records the
+lowest cause of the first event after a clear, with the lowest link for a link cause and,
+for a peer reset that ran out of time (cause 12), the adapter that the handshake unit
+reports with its time-out event. The egress high-water mark follows
 ``total_slots`` of the egress status interface.
 
 *Not built in this release:* the event counters are flops rather than a counter RAM, and there are no per-source credit event

@@ -118,6 +118,7 @@
 #define BVX_ERR_FIRST_VALID         (1u << 31)
 #define BVX_ERR_FIRST_CAUSE(v)      (((uint32_t)(v) >> 8) & 0xfu)
 #define BVX_ERR_FIRST_LINK(v)       ((uint32_t)(v) & 0xfu)
+#define BVX_ERR_FIRST_ADAPTER(v)    (((uint32_t)(v) >> 16) & 0x7fu)
 #define BVX_IRQ_LINK_DOWN           (1u << 0)
 #define BVX_IRQ_LINK_UP             (1u << 1)
 #define BVX_IRQ_HOST_DROP           (1u << 2)
@@ -130,6 +131,7 @@
 #define BVX_IRQ_RESTART             (1u << 9)
 #define BVX_IRQ_FLUSH               (1u << 10)
 #define BVX_IRQ_PERMIT_REFUSED      (1u << 11)
+#define BVX_IRQ_RESTART_TIMEOUT     (1u << 12)
 
 #define BVX_MC_ADAPTERS(r)          (0x0100u + 4u * (uint32_t)(r))
 #define BVX_MC_LANES                0x0110u

@@ -485,6 +485,7 @@ package bvx_pkg;
   } hlt_events_t;
 
   typedef struct packed {
+    logic [ADAPTER_W-1:0] timeout_adapter;
     logic restart_timeout;
     logic restart_out;
     logic restart_stale;

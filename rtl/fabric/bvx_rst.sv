@@ -385,6 +385,7 @@ module bvx_rst
     events.restart_stale   = in_valid && in_stale;
     events.restart_out     = send;
     events.restart_timeout = reset_timeout;
+    events.timeout_adapter = reset_peer;
   end
 
 endmodule

@@ -135,7 +135,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_ING_OCCUPANCY = 16'h00D8;
   localparam logic [APB_ADDR_W-1:0] ADDR_ING_HIGH_WATER = 16'h00DC;
 
-  localparam int unsigned IRQ_BITS = 12;
+  localparam int unsigned IRQ_BITS = 13;
   localparam int unsigned CAUSE_W = $clog2(IRQ_BITS);
 
   // Initialization
@@ -227,8 +227,10 @@ module bvx_reg
   logic                           first_valid;
   logic [CAUSE_W-1:0]             first_cause;
   logic [LINK_ID_W-1:0]           first_link;
+  logic [ADAPTER_W-1:0]           first_adapter;
   logic [CAUSE_W-1:0]             event_cause;
   logic [LINK_ID_W-1:0]           event_link;
+  logic [ADAPTER_W-1:0]           event_adapter;
 
   // Port map copies
   logic                    map_clear;
@@ -494,6 +496,7 @@ module bvx_reg
   assign irq_event[9] = rst_events.restart_new;
   assign irq_event[10] = dsp_events.flush;
   assign irq_event[11] = permit_refused;
+  assign irq_event[12] = rst_events.restart_timeout;
 
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
@@ -524,16 +527,21 @@ module bvx_reg
     end
   end
 
+  // Name the adapter of a peer reset that ran out of time
+  assign event_adapter = (event_cause == CAUSE_W'(12)) ? rst_events.timeout_adapter : '0;
+
   // Keep the details of the first error until software clears them
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      first_valid <= 1'b0;
-      first_cause <= '0;
-      first_link  <= '0;
+      first_valid   <= 1'b0;
+      first_cause   <= '0;
+      first_link    <= '0;
+      first_adapter <= '0;
     end else if ((write_access && paddr == ADDR_ERR_FIRST && pwdata[31]) || !first_valid) begin
-      first_valid <= (irq_event != '0);
-      first_cause <= event_cause;
-      first_link  <= event_link;
+      first_valid   <= (irq_event != '0);
+      first_cause   <= event_cause;
+      first_link    <= event_link;
+      first_adapter <= event_adapter;
     end
   end
 
@@ -855,6 +863,7 @@ module bvx_reg
         read_data_next[31]              = first_valid;
         read_data_next[12:8]            = 5'(first_cause);
         read_data_next[LINK_ID_W-1:0]   = first_link;
+        read_data_next[16+:ADAPTER_W]   = first_adapter;
       end
       ADDR_MC_ADAPTERS + 16'h0, ADDR_MC_ADAPTERS + 16'h4, ADDR_MC_ADAPTERS + 16'h8,
       ADDR_MC_ADAPTERS + 16'hC: begin

@@ -18,6 +18,7 @@ module tb_reg;
   config_t                     cfg;
   hrx_events_t                 hrx_events;
   hlt_events_t                 hlt_events;
+  rst_events_t                 rst_events;
   lnk_events_t [NUM_LINKS-1:0] lnk_events;
   host_tap_t                   hrx_tap;
   logic [NUM_MC_GROUPS-1:0]    mc_group_valid;
@@ -100,7 +101,7 @@ module tb_reg;
       .lnk_events(lnk_events),
       .merge_dropped(1'b0),
       .hlt_events(hlt_events),
-      .rst_events('0),
+      .rst_events(rst_events),
       .restart_peer_state('0),
       .ero_events('0),
       .eoq_events('0),
@@ -338,7 +339,7 @@ module tb_reg;
       '{16'h00A4, 32'h00000000, 32'h000000ff},
       '{16'h00A8, 32'h01010101, 32'hffffffff},
       '{16'h00AC, 32'h01010101, 32'hffffffff},
-      '{16'h00C4, 32'h00000000, 32'h00000fff},
+      '{16'h00C4, 32'h00000000, 32'h00001fff},
       '{16'h0100, 32'h00000000, 32'hffffffff},
       '{16'h0104, 32'h00000000, 32'hffffffff},
       '{16'h0108, 32'h00000000, 32'hffffffff},
@@ -377,6 +378,7 @@ module tb_reg;
     pstrb      = '1;
     hrx_events = '0;
     hlt_events = '0;
+    rst_events = '0;
     lnk_events = '0;
     port_map.read = 1'b0;
     port_map.address = '0;
@@ -654,6 +656,52 @@ module tb_reg;
     apb_read(16'h00C0, data, error);
     check("IRQ_STATUS cleared", data, 32'h0);
     check("irq released", 32'(irq), 32'd0);
+
+    // Peer reset ended at its limit
+    $display("test: restart time-out cause");
+    apb_write(16'h00C8, 32'h8000_0000, error);
+    apb_write(16'h00C4, 32'h0000_1000, error);
+    apb_read(16'h00C4, data, error);
+    check("IRQ_ENABLE bit 12", data, 32'h1000);
+    @(posedge clk);
+    rst_events.restart_timeout <= 1'b1;
+    rst_events.timeout_adapter <= ADAPTER_W'(93);
+    @(posedge clk);
+    rst_events <= '0;
+    repeat (2) @(posedge clk);
+    apb_read(16'h00C0, data, error);
+    check("IRQ_STATUS restart time-out", data, 32'h1000);
+    check("irq asserted by the time-out", 32'(irq), 32'd1);
+    apb_read(16'h00C8, data, error);
+    check("ERR_FIRST restart time-out of adapter 93", data, 32'h805D_0C00);
+    apb_read(16'h10A8, data, error);
+    check("RESTART_TIMEOUTS", data, 32'd1);
+
+    // Take a lower cause of the same cycle as the first error, without the adapter
+    apb_write(16'h00C8, 32'h8000_0000, error);
+    @(posedge clk);
+    rst_events.restart_new <= 1'b1;
+    rst_events.restart_timeout <= 1'b1;
+    rst_events.timeout_adapter <= ADAPTER_W'(17);
+    @(posedge clk);
+    rst_events <= '0;
+    repeat (2) @(posedge clk);
+    apb_read(16'h00C8, data, error);
+    check("ERR_FIRST restart beside a time-out", data, 32'h8000_0900);
+    apb_read(16'h00C0, data, error);
+    check("IRQ_STATUS restart and time-out", data, 32'h1200);
+
+    // Clear the time-out cause and keep the first-error record
+    apb_write(16'h00C0, 32'h1000, error);
+    repeat (2) @(posedge clk);
+    apb_read(16'h00C0, data, error);
+    check("IRQ_STATUS time-out cleared", data, 32'h0200);
+    check("irq released after the time-out", 32'(irq), 32'd0);
+    apb_read(16'h10A8, data, error);
+    check("RESTART_TIMEOUTS after two", data, 32'd2);
+    apb_write(16'h00C0, 32'h1fff, error);
+    apb_write(16'h00C8, 32'h8000_0000, error);
+    apb_write(16'h00C4, 32'h0, error);
 
     // Reset in the middle of use, then an access in the first cycle after it
     $display("test: reset and first access after it");

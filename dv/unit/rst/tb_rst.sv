@@ -110,6 +110,7 @@ module tb_rst;
   int                                     seen_in;
   int                                     seen_out;
   int                                     seen_timeout;
+  int                                     last_timeout_adapter;
 
   int                                     test_errors;
   int                                     tests_passed;
@@ -359,6 +360,8 @@ module tb_rst;
           model_late      <= (model_late & ~unit_done()) | ~seen;
           expect_timeout++;
           if (!events.restart_timeout) fail($sformatf("no timeout after %0d cycles", model_reset_age));
+          else if (events.timeout_adapter != model_reset_peer)
+            fail($sformatf("timeout names adapter %0d, the reset is of %0d", events.timeout_adapter, model_reset_peer));
         end else begin
           model_done_seen <= seen;
           model_late      <= model_late & ~unit_done();
@@ -403,6 +406,7 @@ module tb_rst;
       seen_new   <= seen_new + int'(events.restart_new);
       seen_stale <= seen_stale + int'(events.restart_stale);
       seen_timeout <= seen_timeout + int'(events.restart_timeout);
+      if (events.restart_timeout) last_timeout_adapter <= int'(events.timeout_adapter);
       if (events.restart_out != (sends != 0)) fail("restart_out event does not match the links");
     end
   end
@@ -505,6 +509,7 @@ module tb_rst;
     expect_in = 0;
     expect_timeout = 0;
     seen_timeout = 0;
+    last_timeout_adapter = -1;
     seen_new = 0;
     seen_stale = 0;
     seen_in = 0;
@@ -674,6 +679,7 @@ module tb_rst;
     send_restart(50, 1, 1'b1, int'(OWN_NUMBER), 1'b0);
     wait_cycles(100);
     check("first reset timed out", seen_timeout == 1 && resets_of[50] == 1);
+    check($sformatf("time-out names adapter %0d, expected 50", last_timeout_adapter), last_timeout_adapter == 50);
     check($sformatf("request held %0d cycles, limit 64", ecs_request_last), ecs_request_last == 64);
     settle(500);
     check("peer 50 answered and open", answers_out[50] == 1 && reset_vca.open[50]);
@@ -682,6 +688,7 @@ module tb_rst;
     send_restart(51, 2, 1'b1, int'(OWN_NUMBER), 1'b0);
     wait_cycles(100);
     check("second reset timed out", seen_timeout == 2 && resets_of[51] == 1);
+    check($sformatf("time-out names adapter %0d, expected 51", last_timeout_adapter), last_timeout_adapter == 51);
     check("late unit not asked", ecs_request_run == 0 && ecs_request_last == 64);
     settle(500);
     check("peer 51 open", reset_vca.open[51]);
@@ -707,6 +714,7 @@ module tb_rst;
     send_restart(54, 5, 1'b1, int'(OWN_NUMBER), 1'b0);
     settle(500);
     check("done one cycle after the limit is late", seen_timeout == 3 && reset_vca.open[54]);
+    check($sformatf("time-out names adapter %0d, expected 54", last_timeout_adapter), last_timeout_adapter == 54);
     @(negedge clk);
     done_delay_fixed = 2;
     send_restart(55, 6, 1'b1, int'(OWN_NUMBER), 1'b0);
