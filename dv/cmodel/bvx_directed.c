@@ -1216,6 +1216,8 @@ enum {
 typedef struct {
   int peer;
   uint32_t peer_state[MAX_ADAPTERS];
+  uint32_t timeouts;
+  uint32_t irq_status;
   int probed;
   int injected;
   uint64_t injected_at;
@@ -1251,6 +1253,27 @@ static void restart_read(test_t *t) {
     apb_read(REG_ID, ID_VALUE, 0xffffffff, "ID");
     apb_read_to(REG_RESTART_PEER_STATE, &rs.peer_state[a]);
   }
+  apb_read_to(REG_COUNTERS + 4u * CNT_RESTART_TIMEOUTS, &rs.timeouts);
+  apb_read_to(REG_IRQ_STATUS, &rs.irq_status);
+}
+
+/* Check the peer reset time-outs against the range that the model allows */
+static int restart_timeouts_check(void) {
+  uint64_t least, most;
+  int raised = (int)((rs.irq_status >> IRQ_RESTART_TIMEOUT) & 1);
+  restart_timeouts_expected(&least, &most);
+  tb_note("RESTART_TIMEOUTS %u, the model allows %llu to %llu, IRQ_STATUS %04x", rs.timeouts,
+          (unsigned long long)least, (unsigned long long)most, rs.irq_status);
+  if (rs.timeouts < least || rs.timeouts > most) {
+    tb_error("RESTART_TIMEOUTS reads %u, the model allows %llu to %llu", rs.timeouts, (unsigned long long)least,
+             (unsigned long long)most);
+    return 1;
+  }
+  if (raised != (rs.timeouts != 0)) {
+    tb_error("IRQ_STATUS [%d] is %d with RESTART_TIMEOUTS at %u", IRQ_RESTART_TIMEOUT, raised, rs.timeouts);
+    return 1;
+  }
+  return 0;
 }
 
 static int restart_finish(test_t *t) {
@@ -1263,6 +1286,7 @@ static int restart_finish(test_t *t) {
   failed |= expect_count("RESTART_NEW", env_counter(CNT_RESTART_NEW), y->restart_new);
   failed |= expect_count("RESTART_STALE", env_counter(CNT_RESTART_STALE), y->restart_stale);
   failed |= expect_count("RESTART_OUT", env_counter(CNT_RESTART_OUT), y->restart_out);
+  failed |= restart_timeouts_check();
   failed |= expect_count("ERO_LATE", env_counter(CNT_ERO_LATE), 0);
   failed |= expect_count("MSG_DROPPED", env_counter(CNT_MSG_DROPPED), y->rx_unhandled);
   uint64_t cells = 0, messages = 0;

@@ -165,6 +165,7 @@ void bvx_apb_complete(const svBitVecVal *rdata, svBit slverr) {
     return;
   }
   if (op->kind == APB_WRITE && op->addr == REG_RESTART_CONFIG) dut_restart_enable((int)(op->data & 1));
+  if (op->kind == APB_WRITE && op->addr == REG_RESTART_LIMIT) dut_restart_limit_write(op->data & 0xffffu);
   if (op->kind == APB_READ && (value & op->mask) != (op->data & op->mask))
     tb_error("register %s at %04x reads %08x, expected %08x (mask %08x)", op->what, op->addr, value, op->data,
              op->mask);
@@ -285,6 +286,7 @@ static void bring_up(void) {
   apb_write(REG_LOSSLESS, c->lossless);
   apb_write(REG_LINK_ENABLE, c->link_enable | (c->plane_enable << 16));
   apb_write(REG_BREAKOUT, c->breakout[c->dut_id] | (c->lane_enable[c->dut_id] << 8));
+  if (env.restart_limit_write) apb_write(REG_RESTART_LIMIT, env.restart_limit);
   if (env.restart_on)
     apb_write(REG_RESTART_CONFIG, 1u | ((uint32_t)(env.restart_refresh > 0 ? env.restart_refresh : 0x1000) << 16));
   apb_read(REG_CELL_CONFIG, cell_config, 0x3fff00ff, "CELL_CONFIG");
@@ -379,6 +381,7 @@ static void device_reset_effects(void) {
   for (int a = 0; a < env.cfg.adapters && !env.restart_on; a++)
     if (env.peer[a] && a != env.cfg.dut_id) adapter_forget(env.peer[a], env.cfg.dut_id);
   env.dut_restart_enabled = 0;
+  env.dut_restart_limit = RESTART_LIMIT_RESET;
   memset(env.dut_has_record, 0, sizeof env.dut_has_record);
   for (int a = 0; a < MAX_ADAPTERS; a++) env.epoch_low[a] = -1;
   memset(env.first_seq_valid, 0, sizeof env.first_seq_valid);
@@ -684,6 +687,7 @@ int bvx_tb_init(const char *name, int seed, int model_device, const char *cases,
           NUM_PLANES, sizes.adapters, NUM_PORTS, sizes.ingress_slots, sizes.egress_slots);
   env.run_cycle = -1;
   env.flush_adapter = -1;
+  env.dut_restart_limit = RESTART_LIMIT_RESET;
   configure(env.test);
   planes_init();
   dut_links_reset();

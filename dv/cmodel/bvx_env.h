@@ -348,6 +348,8 @@ typedef struct {
   uint64_t restart_new;
   uint64_t restart_stale;
   uint64_t restart_out;
+  uint64_t restart_timeouts_most;
+  int restart_timeout_owed;
   uint64_t epoch_cells[MAX_LINKS];
   uint64_t epoch_messages[MAX_LINKS];
 } port_tally_t;
@@ -448,7 +450,10 @@ typedef struct {
   int restart_on;
   int restart_live;
   int restart_refresh;
+  int restart_limit_write;
+  unsigned restart_limit;
   int dut_restart_enabled;
+  unsigned dut_restart_limit;
   unsigned dut_recorded[MAX_ADAPTERS];
   uint8_t dut_has_record[MAX_ADAPTERS];
   unsigned dut_previous[MAX_ADAPTERS];
@@ -585,6 +590,8 @@ void group_write(int group, const uint32_t *adapters, const uint8_t *lanes);
 void dut_links_reset(void);
 void dut_messages_settle(uint64_t until);
 void dut_restart_enable(int on);
+void dut_restart_limit_write(unsigned limit);
+void restart_timeouts_expected(uint64_t *least, uint64_t *most);
 void ero_settle(void);
 void ero_reset(void);
 void rebase_skips(uint64_t *low, uint64_t *high);

@@ -712,6 +712,8 @@ static void dut_restart_message(const cell_t *c, const message_t *m) {
   t->restart_in++;
   if (restart_number_new(number, env.dut_has_record[src], env.dut_recorded[src])) {
     t->restart_new++;
+    if (env.dut_restart_limit) t->restart_timeouts_most = t->restart_new;
+    if (env.dut_restart_limit && env.dut_restart_limit <= RESTART_LIMIT_SHORT) t->restart_timeout_owed = 1;
     env.dut_previous[src] = env.dut_has_record[src] ? env.dut_recorded[src] : 0;
     memset(env.epoch_late_data[src], 0, sizeof env.epoch_late_data[src]);
     memset(env.epoch_late_control[src], 0, sizeof env.epoch_late_control[src]);
@@ -730,6 +732,7 @@ static void dut_restart_message(const cell_t *c, const message_t *m) {
 void dut_restart_enable(int on) {
   int was = env.dut_restart_enabled;
   env.dut_restart_enabled = on;
+  if (!on) env.tally.restart_timeout_owed = 0;
   if (!on || was) return;
   for (int k = 0; k < LATE_RESTARTS && k < late_restart_count; k++) {
     late_restart_t *r = &late_restarts[k];
@@ -738,6 +741,21 @@ void dut_restart_enable(int on) {
     dut_restart_message(&r->cell, &r->message);
   }
   late_restart_count = 0;
+}
+
+/* A limit of 1 to 255 ends every peer reset that asks the credit accounting, which needs a cycle per unicast VOQ,
+   so once a new number arrives under it at least one reset times out while the limit and the enable stay */
+void dut_restart_limit_write(unsigned limit) {
+  port_tally_t *t = &env.tally;
+  env.dut_restart_limit = limit;
+  if (limit && t->restart_new) t->restart_timeouts_most = t->restart_new;
+  if (!limit || limit > RESTART_LIMIT_SHORT) t->restart_timeout_owed = 0;
+}
+
+/* Range of RESTART_TIMEOUTS since the last device reset, because the model does not time the peer resets */
+void restart_timeouts_expected(uint64_t *least, uint64_t *most) {
+  *least = (uint64_t)env.tally.restart_timeout_owed;
+  *most = env.tally.restart_timeouts_most;
 }
 
 /* Take a slot in the message store of link l and return the cycle it is offered to the merge */

@@ -105,6 +105,7 @@ enum {
   REG_RESTART_CONFIG = 0x018C,
   REG_RESTART_PEER = 0x0190,
   REG_RESTART_PEER_STATE = 0x0194,
+  REG_RESTART_LIMIT = 0x0198,
   REG_EOQ_MC_ADMIT = 0x01A0,
   REG_DSP_HOLD_DOWN = 0x01B0,
   REG_MC_PERMIT = 0x01D4,
@@ -177,7 +178,10 @@ enum {
 };
 
 /* Permit counters past the ones read at the end of every test */
-enum { CNT_MCP_EXPIRED = 47, CNT_MCP_TAKEN_BACK = 48, CNT_MCP_CUTS = 49 };
+enum { CNT_RESTART_TIMEOUTS = 42, CNT_MCP_EXPIRED = 47, CNT_MCP_TAKEN_BACK = 48, CNT_MCP_CUTS = 49 };
+
+/* Interrupt causes and first-error fields */
+enum { IRQ_RESTART_TIMEOUT = 12, RESTART_LIMIT_RESET = 0x1000, RESTART_LIMIT_SHORT = 255 };
 
 enum {
   LCNT_CELLS_OUT = 0,
