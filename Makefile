@@ -19,8 +19,10 @@ else
 $(error CONFIG must be full or reduced, not $(CONFIG))
 endif
 
+# Keep Verilator from merging its output into one file per build job, and split its largest
+# functions, so that a mutant copy recompiles only the files that its changed line touches
 VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-          --x-assign unique --x-initial unique -O2 -j 2 \
+          --x-assign unique --x-initial unique -O2 -j 2 --output-groups 0 --output-split-cfuncs 2000 \
           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS "-lz"
 
 UNITS := $(notdir $(wildcard dv/unit/*))
