@@ -53,7 +53,7 @@ module bvx_cover
 
   localparam int NumCounters = 50;
   localparam int NumLinkCounters = 11;
-  localparam int NumCauses = 12;
+  localparam int NumCauses = 13;
   localparam longint RecentCycles = 64;
   localparam longint DrainCycles = 512;
   localparam longint LoadCycles = 256;
@@ -231,12 +231,13 @@ module bvx_cover
       bins restart_new = {9};
       bins flushed = {10};
       bins permits_refused = {11};
+      bins restart_timeout = {12};
     }
   endgroup
 
   covergroup cg_cause_read with function sample (int cause);
     cp_cause_read: coverpoint cause {
-      bins read_set[] = {[0:11]};
+      bins read_set[] = {[0:12]};
     }
   endgroup
 
@@ -531,6 +532,7 @@ module bvx_cover
     cause_event[8] = vca_events.credit_clamped;
     cause_event[9] = rst_events.restart_new;
     cause_event[10] = dsp_events.flush;
+    cause_event[12] = rst_events.restart_timeout;
   end
 
   // Sample each event the first time it occurs after reset
