@@ -5,7 +5,7 @@ module bvx_cover
 #(
   parameter int NumCounters = 50,
   parameter int NumLinkCounters = 11,
-  parameter int NumCauses = 12,
+  parameter int NumCauses = 13,
   localparam int NumAllCounters = NumCounters + NUM_LINKS * NumLinkCounters
 ) (
   input logic                               clk,
@@ -224,12 +224,13 @@ module bvx_cover
       bins restart_new = {9};
       bins flushed = {10};
       bins permits_refused = {11};
+      bins restart_timeout = {12};
     }
   endgroup
 
   covergroup cg_cause_read with function sample (int cause);
     cp_cause_read: coverpoint cause {
-      bins read_set[] = {[0:11]};
+      bins read_set[] = {[0:12]};
     }
   endgroup
 
