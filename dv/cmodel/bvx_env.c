@@ -55,7 +55,7 @@ void tb_note(const char *fmt, ...) {
 double gbps(uint64_t bytes, uint64_t cycles) { return cycles ? (double)bytes * 8.0 * 0.533 / (double)cycles : 0.0; }
 
 /* Register access queue */
-enum { APB_WRITE, APB_READ, APB_READ_TO, APB_PROBE };
+enum { APB_WRITE, APB_READ, APB_READ_TO, APB_PROBE, APB_CHECK, APB_CHECK_WRITE };
 
 typedef struct {
   int kind;
@@ -67,6 +67,10 @@ typedef struct {
   const uint64_t *source;
   int expect_error;
   uint64_t at_cycle;
+  int chained;
+  int in_reset;
+  uint64_t issued;
+  apb_done_t done;
   char what[48];
 } apb_op_t;
 
@@ -74,6 +78,13 @@ static apb_op_t apb_queue[4096];
 static int apb_head;
 static int apb_tail;
 static apb_op_t apb_current;
+
+/* Back-to-back chain being queued, and the access phase of the last completed access */
+static int apb_chain_open;
+static int apb_chain_in_reset;
+static uint64_t apb_chain_at;
+static uint64_t apb_last_access;
+static apb_op_t *apb_last_pushed;
 
 static apb_op_t *apb_push(int kind, uint32_t addr) {
   apb_op_t *op = &apb_queue[apb_tail];
@@ -83,7 +94,47 @@ static apb_op_t *apb_push(int kind, uint32_t addr) {
   op->kind = kind;
   op->addr = addr;
   op->at_cycle = UINT64_MAX;
+
+  /* Time the first access of a chain and tie the others to it */
+  if (apb_chain_open) {
+    op->chained = apb_chain_open > 1;
+    op->in_reset = apb_chain_in_reset;
+    if (apb_chain_open == 1) op->at_cycle = apb_chain_at;
+    apb_chain_open = 2;
+  }
+  apb_last_pushed = op;
   return op;
+}
+
+/* Hand the outcome of the access queued last to the test */
+void apb_then(apb_done_t done) {
+  if (apb_last_pushed) apb_last_pushed->done = done;
+}
+
+int apb_queued(void) { return (apb_tail - apb_head + 4096) % 4096; }
+
+void apb_chain_begin(uint64_t at_cycle, int in_reset) {
+  apb_chain_open = 1;
+  apb_chain_at = at_cycle;
+  apb_chain_in_reset = in_reset;
+}
+
+void apb_chain_end(void) { apb_chain_open = 0; }
+
+/* Read or write whose outcome is checked, pslverr included */
+void apb_check_read(uint32_t addr, uint32_t expect, uint32_t mask, int expect_error, const char *what) {
+  apb_op_t *op = apb_push(APB_CHECK, addr);
+  op->data = expect;
+  op->mask = mask;
+  op->expect_error = expect_error;
+  snprintf(op->what, sizeof op->what, "%s", what);
+}
+
+void apb_check_write(uint32_t addr, uint32_t data, int expect_error, const char *what) {
+  apb_op_t *op = apb_push(APB_CHECK_WRITE, addr);
+  op->data = data;
+  op->expect_error = expect_error;
+  snprintf(op->what, sizeof op->what, "%s", what);
 }
 
 void apb_write(uint32_t addr, uint32_t data) { apb_push(APB_WRITE, addr)->data = data; }
@@ -124,16 +175,30 @@ int apb_idle(void) {
 
 /* Hand the next access to the APB driver task; it completes two cycles later */
 int bvx_apb_poll(svBitVecVal *addr, svBitVecVal *data, svBit *write) {
-  if (env.model_device || env.apb_outstanding || apb_head == apb_tail || env.phase == PH_RESET) return 0;
+  if (env.model_device || env.apb_outstanding || apb_head == apb_tail) return 0;
   apb_op_t *op = &apb_queue[apb_head];
-  if (op->at_cycle != UINT64_MAX && (env.run_cycle < 0 || (uint64_t)env.run_cycle + 2 != op->at_cycle)) return 0;
+  if (env.phase == PH_RESET && !op->in_reset) return 0;
+  if (op->at_cycle != UINT64_MAX && (int64_t)op->at_cycle != env.run_cycle + 2) {
+    if (op->at_cycle < (uint64_t)(env.run_cycle + 2) && env.run_cycle + 2 > 0)
+      tb_error("APB %s of %04x due in cycle %llu after reset, cycle %lld has passed", op->what, op->addr,
+               (unsigned long long)op->at_cycle, (long long)(env.run_cycle + 2));
+    else
+      return 0;
+  }
+
+  /* A chained access must take its setup phase in the cycle after the previous access phase */
+  if (op->chained && env.now != apb_last_access)
+    tb_error("APB %s of %04x not back to back: setup %llu cycles after the previous access phase", op->what,
+             op->addr, (unsigned long long)(env.now - apb_last_access + 1));
   apb_current = *op;
   apb_current.at_cycle = (uint64_t)(env.run_cycle + 2);
+  apb_current.issued = env.now;
+  apb_current.in_reset = env.phase == PH_RESET;
   apb_head = (apb_head + 1) % 4096;
   env.apb_outstanding = 1;
   *addr = op->addr;
   *data = op->data;
-  *write = op->kind == APB_WRITE;
+  *write = op->kind == APB_WRITE || op->kind == APB_CHECK_WRITE;
   return 1;
 }
 
@@ -141,6 +206,31 @@ void bvx_apb_complete(const svBitVecVal *rdata, svBit slverr) {
   apb_op_t *op = &apb_current;
   uint32_t value = *rdata;
   env.apb_outstanding = 0;
+  apb_last_access = op->issued + 2;
+  env.apb_accesses++;
+  if (op->chained) env.apb_back_to_back++;
+  if (op->done) op->done(value, slverr, op->issued + 2);
+
+  /* Check the outcome of a checked access, in reset and initialization as after */
+  if (op->kind == APB_CHECK || op->kind == APB_CHECK_WRITE) {
+    int write = op->kind == APB_CHECK_WRITE;
+    char when[40];
+    if (op->in_reset)
+      snprintf(when, sizeof when, "set up in reset");
+    else
+      snprintf(when, sizeof when, "in cycle %lld after reset", (long long)op->at_cycle);
+    int wrong = slverr != op->expect_error || (slverr && value != 0) ||
+                (!write && !slverr && (value & op->mask) != (op->data & op->mask));
+    if (wrong)
+      tb_error("APB %s %s of %04x %s: pslverr %d prdata %08x, expected pslverr %d%s%08x", op->what,
+               write ? "write" : "read", op->addr, when, slverr, value, op->expect_error,
+               op->expect_error ? " prdata " : (write ? " prdata any, wrote " : " prdata "),
+               op->expect_error ? 0u : op->data & (write ? 0xffffffffu : op->mask));
+    else
+      env.apb_checked++;
+    if (!slverr && write && op->addr == REG_RESTART_CONFIG) dut_restart_enable((int)(op->data & 1));
+    return;
+  }
   if (op->kind == APB_PROBE && op->addr != REG_ID) {
     if (slverr || value != op->data)
       tb_error("APB read of %04x completing in cycle %llu after reset: pslverr %d prdata %08x, expected %08x", op->addr,
@@ -394,6 +484,8 @@ static void device_reset_effects(void) {
   base_accepted = env.hrx_packets_accepted;
   base_delivered_htx = env.delivered_packets[1];
   apb_head = apb_tail = 0;
+  apb_chain_open = 0;
+  apb_last_pushed = NULL;
   env.apb_outstanding = 0;
 }
 
@@ -445,8 +537,12 @@ static void phase_step(void) {
         env.phase = PH_INIT;
         env.phase_time = env.now;
         tb_note("reset released, initialization runs for %d cycles", INIT_CYCLES);
-        apb_probe(REG_ID, 1, INIT_CYCLES - 2);
-        apb_probe(REG_ID, 0, INIT_CYCLES);
+        if (t->reset_released) {
+          t->reset_released(t);
+        } else {
+          apb_probe(REG_ID, 1, INIT_CYCLES - 2);
+          apb_probe(REG_ID, 0, INIT_CYCLES);
+        }
       }
       break;
     case PH_INIT:
@@ -738,6 +834,7 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
     if (irq) tb_error("irq high during reset or initialization");
   }
   rst_sampled_before = rst_sampled;
+  env.irq = env.model_device ? 0 : irq;
   env.pause_out = env.model_device ? 0 : vec64(pause_out);
   env.pause_seen |= env.pause_out;
   if (env.pause_out && !env.test->pause_allowed) {

@@ -306,6 +306,7 @@ struct test {
   void (*step)(test_t *t);
   int (*finish)(test_t *t);
   void (*read)(test_t *t);
+  void (*reset_released)(test_t *t);
   const char *target;
 };
 
@@ -351,6 +352,9 @@ typedef struct {
   uint64_t epoch_cells[MAX_LINKS];
   uint64_t epoch_messages[MAX_LINKS];
 } port_tally_t;
+
+/* Restart messages and grants of the device toward a watched peer, by the cycle their cell ended */
+enum { WATCH_RESTARTS = 256 };
 
 /* Environment state */
 typedef struct {
@@ -411,6 +415,10 @@ typedef struct {
   uint64_t hrx_refused;
   uint64_t last_progress;
   int apb_outstanding;
+  uint64_t apb_accesses;
+  uint64_t apb_back_to_back;
+  uint64_t apb_checked;
+  int irq;
   uint32_t counter_snapshot[NUM_COUNTERS];
   int group_list[MAX_GROUPS];
   int group_count;
@@ -456,6 +464,12 @@ typedef struct {
   int epoch_late_control[MAX_ADAPTERS][MAX_LINKS];
   uint64_t dut_restart_out_at;
   int watch_adapter;
+  int watch_on;
+  uint64_t watch_data_first;
+  uint64_t watch_grant_time[WATCH_RESTARTS];
+  int watch_grants;
+  uint64_t watch_restart_time[WATCH_RESTARTS];
+  int watch_restarts;
   int watch_seq;
   unsigned watch_number;
   int flush_adapter;
@@ -611,6 +625,13 @@ void apb_probe(uint32_t addr, int expect_error, uint64_t at_cycle);
 void apb_probe_value(uint32_t addr, uint32_t expect, uint64_t at_cycle);
 void write_group(int group);
 int apb_idle(void);
+typedef void (*apb_done_t)(uint32_t value, int slverr, uint64_t access);
+void apb_then(apb_done_t done);
+int apb_queued(void);
+void apb_chain_begin(uint64_t at_cycle, int in_reset);
+void apb_chain_end(void);
+void apb_check_read(uint32_t addr, uint32_t expect, uint32_t mask, int expect_error, const char *what);
+void apb_check_write(uint32_t addr, uint32_t data, int expect_error, const char *what);
 
 /* Directed stimulus */
 void host_send(int lane, packet_t *p);
@@ -632,6 +653,12 @@ void credit_after_drain(test_t *t);
 void restart_device_alone(test_t *t);
 void restart_multicast(test_t *t);
 void restart_peer_alone(test_t *t);
+void restart_common(test_t *t);
+void restart_read(test_t *t);
+int restart_finish(test_t *t);
+void restart_peer_now(int p);
+test_t *reset_test_find(const char *name);
+void reset_test_list(void);
 void restart_stale_cell(test_t *t);
 void unreachable_flush(test_t *t);
 void random_config(test_t *t);

@@ -6,7 +6,10 @@ module tb_port_checker #(
   parameter int LaneBits   = 3,
   parameter int TxUserBits = 16,
   parameter int Links      = 16,
-  parameter int LinkBits   = 128
+  parameter int LinkBits   = 128,
+  parameter int AddrBits   = 16,
+  parameter int DataBits   = 32,
+  parameter int InitCycles = 16400
 ) (
   input logic                           clk,
   input logic                           rst_n,
@@ -22,7 +25,12 @@ module tb_port_checker #(
   input logic [Links-1:0]               link_tx_ready,
   input logic                           psel,
   input logic                           penable,
+  input logic                           pwrite,
+  input logic [AddrBits-1:0]            paddr,
+  input logic [DataBits-1:0]            pwdata,
   input logic                           pready,
+  input logic [DataBits-1:0]            prdata,
+  input logic                           pslverr,
   input logic [31:0]                    flags
 );
 
@@ -78,5 +86,32 @@ module tb_port_checker #(
   apb_ready :
   assert property (@(posedge clk) psel && penable |-> pready)
   else $error("pready low in an access phase");
+
+  // Count cycles since reset, cycle 0 being the first edge with rst_n high
+  logic [31:0] since_reset;
+  logic        initializing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != '1) since_reset <= since_reset + 1;
+  end
+
+  assign initializing = !rst_n || since_reset < InitCycles;
+
+  // Refuse every access in reset and initialization, and none after
+  apb_refused_in_reset :
+  assert property (@(posedge clk) psel && penable && initializing |-> pslverr && prdata == '0)
+  else $error("APB access in cycle %0d of reset or initialization not refused (pslverr %b, prdata %08x)",
+              since_reset, pslverr, prdata);
+
+  apb_taken_after_init :
+  assert property (@(posedge clk) psel && penable && !initializing |-> !pslverr)
+  else $error("APB access to %04x refused in cycle %0d after reset", paddr, since_reset);
+
+  // Hold the transfer from setup into its access phase
+  apb_setup_to_access :
+  assert property (@(posedge clk) psel && !penable |=> psel && penable && $stable(paddr) && $stable(pwrite)
+    && $stable(pwdata))
+  else $error("APB setup phase not followed by its access phase");
 
 endmodule

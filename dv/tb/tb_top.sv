@@ -168,7 +168,10 @@ module tb_top;
     .LaneBits  (LaneBits),
     .TxUserBits(TxUserBits),
     .Links     (Links),
-    .LinkBits  (LinkBits)
+    .LinkBits  (LinkBits),
+    .AddrBits  (ApbAddrBits),
+    .DataBits  (ApbDataBits),
+    .InitCycles(bvx_pkg::INIT_CYCLES)
   ) port_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -184,7 +187,12 @@ module tb_top;
     .link_tx_ready(link_tx_ready),
     .psel         (psel),
     .penable      (penable),
+    .pwrite       (pwrite),
+    .paddr        (paddr),
+    .pwdata       (pwdata),
     .pready       (pready),
+    .prdata       (prdata),
+    .pslverr      (pslverr),
     .flags        (flags)
   );
 
