@@ -107,6 +107,9 @@ TOP_TESTS := \
   restart_multicast \
   restart_peer_alone \
   restart_stale_cell \
+  reset_first_access \
+  restart_peer_access \
+  restart_limit_irq \
   unreachable_flush \
   cfg_link_return \
   cfg_plane_cancel \

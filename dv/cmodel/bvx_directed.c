@@ -1242,7 +1242,7 @@ static void restart_probe(void) {
   }
 }
 
-static void restart_read(test_t *t) {
+void restart_read(test_t *t) {
   (void)t;
   for (int a = 0; a < env.cfg.adapters; a++) {
     apb_write(REG_RESTART_PEER, (uint32_t)a);
@@ -1253,7 +1253,7 @@ static void restart_read(test_t *t) {
   }
 }
 
-static int restart_finish(test_t *t) {
+int restart_finish(test_t *t) {
   int failed = rs.failed;
   const port_tally_t *y = &env.tally;
   (void)t;
@@ -1291,7 +1291,7 @@ static int restart_finish(test_t *t) {
   return failed;
 }
 
-static void restart_common(test_t *t) {
+void restart_common(test_t *t) {
   t->adapters = 4;
   t->cell_size = 256;
   t->credit_size = 1024;
@@ -1353,7 +1353,11 @@ static void restart_peer_events(test_t *t) {
   restart_probe();
   if (cycle >= 0) env.restart_live = 1;
   if (cycle != RESTART_PEER_AT) return;
-  int p = peer_number(1);
+  restart_peer_now(peer_number(1));
+}
+
+/* Reset one peer model alone, which comes back with the next restart number */
+void restart_peer_now(int p) {
   adapter_t *old = env.peer[p];
   int lost = sb_lose_from(p);
   planes_flush_adapter(p);

@@ -388,6 +388,9 @@ static void dut_cell_done(int l) {
     if (!mc && (int)h.dst_adapter == env.watch_adapter && env.dut_has_record[env.watch_adapter] &&
         (h.reserved & 0xff) == env.watch_number && (env.watch_seq < 0 || (int)h.seq < env.watch_seq))
       env.watch_seq = (int)h.seq;
+    if (!mc && env.watch_on && (int)h.dst_adapter == env.watch_adapter && (h.reserved & 0xff) == env.watch_number &&
+        !env.watch_data_first)
+      env.watch_data_first = env.now;
     if (!mc && env.reset_count > 1 && (h.reserved >> 8) == env.cfg.restart_number) {
       int *low = &env.epoch_low[h.dst_adapter & (MAX_ADAPTERS - 1)];
       if (*low < 0 || (int)h.seq < *low) *low = (int)h.seq;
@@ -413,6 +416,12 @@ static void dut_cell_done(int l) {
       env.tally.messages[m.type & 15]++;
       if (m.type == MSG_STATUS) note_status_out(&m);
       if (m.type >= MSG_PERMIT_ASK && m.type <= MSG_PERMIT_FREE) dut_permit_out(l, &h, &m);
+      if (env.watch_on && (int)h.dst_adapter == env.watch_adapter) {
+        if (m.type == MSG_GRANT && (h.reserved & 0xff) == env.watch_number && env.watch_grants < WATCH_RESTARTS)
+          env.watch_grant_time[env.watch_grants++] = env.now;
+        if (m.type == MSG_RESTART && env.watch_restarts < WATCH_RESTARTS)
+          env.watch_restart_time[env.watch_restarts++] = env.now;
+      }
       if (m.type != MSG_RESTART) continue;
       env.tally.restart_out++;
       env.dut_restart_out_at = env.now;

@@ -1874,6 +1874,7 @@ test_t *test_find(const char *name) {
     if (!strcmp(tests[i].name, name)) t = &tests[i];
   if (!t) t = permit_test_find(name);
   if (!t) t = config_test_find(name);
+  if (!t) t = reset_test_find(name);
   if (!t) return NULL;
   void (*setup)(test_t *) = t->setup;
   defaults(t);
@@ -1894,4 +1895,5 @@ void test_list(void) {
   for (size_t i = 0; i < sizeof tests / sizeof tests[0]; i++) printf("  %s\n", tests[i].name);
   permit_test_list();
   config_test_list();
+  reset_test_list();
 }
