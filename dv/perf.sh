@@ -40,7 +40,7 @@ for test in "$@"; do
     if [ -z "$worst" ] || awk -v a="$figure" -v b="$worst" 'BEGIN { exit !(a < b) }'; then worst=$figure; fi
     if ! grep -q "^PASS $test:" "$log" || grep -q "%Error" "$log"; then missed="$missed $seed"; fi
   done
-  unit=$(grep -qh "packets per cycle" "$logs/$test".*.log 2>/dev/null && echo "packets per cycle" || echo "Gb/s")
+  unit=$(grep -h "^make top-test $test:" "$logs/$test".*.log 2>/dev/null | grep -q "packets per cycle" && echo "packets per cycle" || echo "Gb/s")
   if [ -z "$missed" ]; then
     echo "perf $test: lowest ${worst:-none} $unit, met with every seed"
   elif grep -qE "^$test[[:space:]]" "$known" 2>/dev/null; then
