@@ -6,15 +6,12 @@
 
 enum {
   REG_ERR_FIRST = 0x00C8,
-  REG_RESTART_LIMIT = 0x0198,
-  CNT_RESTART_TIMEOUTS = 42,
   IRQ_HOST_DROP = 2,
   IRQ_RESTART_NEW = 9,
   IRQ_RESTART_LIMIT = 12,
   PEER_PENDING = 1 << 10,
   PEER_OPEN = 1 << 11,
-  RESTART_LIMIT_RESET = 0x1000,
-  RESTART_LIMIT_SHORT = 16,
+  TEST_RESTART_LIMIT = 16,
   RESET_CHAIN_AT = 1,
   PEER_CHECK_AT = 1000,
   PEER_POLL_DEPTH = 3,
@@ -535,7 +532,7 @@ static void restart_limit_irq(test_t *t) {
   t->dut_id = 0;
   t->traffic_cycles = 24000;
   pr.peer = 1;
-  pr.limit = RESTART_LIMIT_SHORT;
+  pr.limit = TEST_RESTART_LIMIT;
   pr.reset_at = 10000;
 }
 
