@@ -35,6 +35,7 @@ module bvx_eoq_checker
   input logic         [    ESLOT_W-1:0] host_free_slot,
   input logic         [ REFCOUNT_W-1:0] host_free_fanout,
   input logic                           return_valid,
+  input logic         [   EQUEUE_W-1:0] return_queue,
   input logic         [    ESLOT_W-1:0] return_slot
 );
 
@@ -42,6 +43,9 @@ module bvx_eoq_checker
   logic [ ECOUNT_W-1:0] allocated_count;
   logic [REFCOUNT_W-1:0] reads_done[EGR_SLOTS];
   logic [REFCOUNT_W-1:0] reads_due[EGR_SLOTS];
+  logic [POP_LATENCY-1:0] pop_flight;
+  logic [EQUEUE_W-1:0] pop_flight_queue[POP_LATENCY];
+  logic return_meets_pop;
 
   // Shadow of reads reported per slot since its allocation
   always_ff @(posedge clk) begin
@@ -136,15 +140,36 @@ module bvx_eoq_checker
   a_one_link_taken :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(link_ready));
 
-  // Pops only from queues that hold a packet, answered next cycle
+  // Pops only from queues that hold a packet, answered after the pop latency
+  always_ff @(posedge clk) begin
+    if (!rst_n) pop_flight <= '0;
+    else pop_flight <= {pop_flight[POP_LATENCY-2:0], pop};
+  end
+
+  always_ff @(posedge clk) begin
+    pop_flight_queue[0] <= pop_queue;
+    for (int stage = 1; stage < POP_LATENCY; stage++) pop_flight_queue[stage] <= pop_flight_queue[stage-1];
+  end
+
   a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> nonempty[pop_queue]);
 
   a_pop_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |=> popped_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_flight[POP_LATENCY-1] |-> popped_valid);
 
   a_no_unasked_packet :
-  assert property (@(posedge clk) disable iff (!rst_n) !pop |=> !popped_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !pop_flight[POP_LATENCY-1] |-> !popped_valid);
+
+  // A hand-back waits until every pop of its queue has its new list head
+  always_comb begin
+    return_meets_pop = 1'b0;
+    for (int stage = 0; stage < POP_LATENCY; stage++) begin
+      if (pop_flight[stage] && (pop_flight_queue[stage] == return_queue)) return_meets_pop = 1'b1;
+    end
+  end
+
+  a_return_after_pops :
+  assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> !return_meets_pop);
 
   // Hand-backs never meet an enqueue and return allocated packets
   a_return_alone :
@@ -198,5 +223,6 @@ bind bvx_eoq bvx_eoq_checker u_eoq_checker (
   .host_free_slot(host.free_slot),
   .host_free_fanout(host.free_fanout),
   .return_valid(host.return_valid),
+  .return_queue(host.return_queue),
   .return_slot(host.return_slot)
 );

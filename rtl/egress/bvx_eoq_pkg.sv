@@ -6,6 +6,9 @@ package bvx_eoq_pkg;
   // Read latency of a beat on the queue read interface
   localparam int unsigned BANK_READ_LATENCY = 3;
 
+  // Cycles from a pop to its packet on the queue read interface
+  localparam int unsigned POP_LATENCY = 3;
+
   // Row sub-banks of one-port macros, eight macros across a slot
   localparam int unsigned MACRO_DEPTH = 256;
   localparam int unsigned MACRO_W = 256;

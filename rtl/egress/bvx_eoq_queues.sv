@@ -43,54 +43,71 @@ module bvx_eoq_queues
     logic [REFCOUNT_W-1:0] fanout;
   } descriptor_t;
 
+  // Lists per queue, one more than the cycles from a pop to the new head of its list
+  localparam int unsigned LISTS = POP_LATENCY + 1;
+  localparam int unsigned LIST_W = $clog2(LISTS);
+
+  // Turn arithmetic wraps at the list count
+  if (LISTS != 2 ** LIST_W) begin : g_lists_check
+    $error("the list count must be a power of two");
+  end
+
+  // Pop in flight toward its answer
+  typedef struct packed {
+    logic [EQUEUE_W-1:0] queue;
+    logic [LIST_W-1:0]   list;
+    logic [ESLOT_W-1:0]  slot;
+    logic                last;
+    logic                forward;
+    logic [ESLOT_W-1:0]  forward_slot;
+  } pop_stage_t;
+
   localparam int unsigned LINK_ADDRESS_W = LANE_W + ESLOT_W;
 
   localparam int unsigned DESCRIPTOR_W = $bits(descriptor_t);
 
-  logic        [NUM_EQUEUES-1:0][1:0][ESLOT_W-1:0] head;
-  logic        [NUM_EQUEUES-1:0][1:0][ESLOT_W-1:0] tail;
-  logic        [NUM_EQUEUES-1:0][     ECOUNT_W-1:0] packets;
-  logic        [NUM_EQUEUES-1:0]                    pop_list;
+  logic        [NUM_EQUEUES-1:0][LISTS-1:0][ESLOT_W-1:0] head;
+  logic        [NUM_EQUEUES-1:0][LISTS-1:0][ESLOT_W-1:0] tail;
+  logic        [NUM_EQUEUES-1:0][   ECOUNT_W-1:0]        packets;
+  logic        [NUM_EQUEUES-1:0][     LIST_W-1:0]        pop_list;
 
-  logic        [    EQUEUE_W-1:0]                   enqueue_queue;
-  logic                                             enqueue_list;
-  logic                                             enqueue_append;
-  logic                                             giveback_list;
-  logic                                             giveback_link;
-  logic                                             next_write;
-  logic        [LINK_ADDRESS_W-1:0]                 next_write_address;
-  logic        [      LANE_W-1:0]                   link_lane;
-  logic        [     ESLOT_W-1:0]                   next_write_data;
-  descriptor_t                                      enqueue_descriptor;
-  logic                                             popped_list;
-  logic        [     ESLOT_W-1:0]                   pop_slot;
-  logic                                             pop_forward;
-  descriptor_t                                      read_descriptor;
-  logic        [     ESLOT_W-1:0]                   read_next;
+  logic        [    EQUEUE_W-1:0]                        enqueue_queue;
+  logic        [      LIST_W-1:0]                        enqueue_list;
+  logic                                                  enqueue_append;
+  logic        [      LIST_W-1:0]                        giveback_list;
+  logic                                                  giveback_link;
+  logic        [      LANE_W-1:0]                        link_lane;
+  descriptor_t                                           enqueue_descriptor;
+  logic        [      LIST_W-1:0]                        popped_list;
+  logic        [     ESLOT_W-1:0]                        pop_slot;
+  logic                                                  pop_forward;
 
-  logic                                             stage_valid;
-  logic        [    EQUEUE_W-1:0]                   stage_queue;
-  logic                                             stage_list;
-  logic        [     ESLOT_W-1:0]                   stage_slot;
-  logic                                             stage_last;
-  logic                                             stage_forward;
-  logic        [     ESLOT_W-1:0]                   stage_forward_slot;
-  logic        [     ESLOT_W-1:0]                   stage_next;
+  logic                                                  next_write;
+  logic        [LINK_ADDRESS_W-1:0]                      next_write_address;
+  logic        [     ESLOT_W-1:0]                        next_write_data;
+  logic                                                  descriptor_write;
+  logic        [     ESLOT_W-1:0]                        descriptor_address;
+  descriptor_t                                           descriptor_data;
+  descriptor_t                                           read_descriptor;
+  logic        [     ESLOT_W-1:0]                        read_next;
 
-  // Split each queue over two lists taken in turn
-  // A list is popped at most every other cycle, so the link read of one pop is registered before the next pop
-  // of that list uses it as an address.
+  logic        [ POP_LATENCY-1:0]                        stage_valid;
+  pop_stage_t                                            stage              [POP_LATENCY];
+  logic                                                  answer_valid;
+  pop_stage_t                                            answer;
+  logic        [     ESLOT_W-1:0]                        answer_next;
+
+  // Split each queue over lists taken in turn
+  // A list is popped at most every fourth cycle, so its new head is back from the pin-flop tables before the
+  // list is popped again. The port scheduler holds hand-backs while a pop of the port is in flight.
   assign enqueue_queue  = {enqueue_packet.dst_lane, enqueue_packet.tclass};
-  assign enqueue_list   = pop_list[enqueue_queue] ^ packets[enqueue_queue][0];
-  assign enqueue_append = enqueue && (packets[enqueue_queue] > ECOUNT_W'(1));
+  assign enqueue_list   = pop_list[enqueue_queue] + LIST_W'(packets[enqueue_queue]);
+  assign enqueue_append = enqueue && (packets[enqueue_queue] >= ECOUNT_W'(LISTS));
 
-  // Put a handed-back packet in front of the other list, which then goes first
-  assign giveback_list = !pop_list[giveback_queue];
-  assign giveback_link = giveback && (packets[giveback_queue] > ECOUNT_W'(1));
-  assign next_write = enqueue_append || giveback_link;
-  assign link_lane = giveback ? giveback_queue[EQUEUE_W-1:CLASS_W] : enqueue_packet.dst_lane;
-  assign next_write_address = {link_lane, giveback ? giveback_slot : tail[enqueue_queue][enqueue_list]};
-  assign next_write_data = giveback ? head[giveback_queue][giveback_list] : enqueue_packet.head;
+  // Put a handed-back packet in front of the list before the turn, which then goes first
+  assign giveback_list = pop_list[giveback_queue] - 1'b1;
+  assign giveback_link = giveback && (packets[giveback_queue] >= ECOUNT_W'(LISTS));
+  assign link_lane     = giveback ? giveback_queue[EQUEUE_W-1:CLASS_W] : enqueue_packet.dst_lane;
 
   assign enqueue_descriptor = '{
           tail: enqueue_packet.tail,
@@ -102,26 +119,65 @@ module bvx_eoq_queues
           fanout: enqueue_fanout
       };
 
+  // Register the table writes, so that the bank choice starts from a flop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_write       <= 1'b0;
+      descriptor_write <= 1'b0;
+    end else begin
+      next_write       <= enqueue_append || giveback_link;
+      descriptor_write <= enqueue && enqueue_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    next_write_address <= {link_lane, giveback ? giveback_slot : tail[enqueue_queue][enqueue_list]};
+    next_write_data    <= giveback ? head[giveback_queue][giveback_list] : enqueue_packet.head;
+    descriptor_address <= enqueue_packet.head;
+    descriptor_data    <= enqueue_descriptor;
+  end
+
   // Head of the list whose turn it is
   assign popped_list = pop_list[pop_queue];
   assign pop_slot    = head[pop_queue][popped_list];
 
-  // Catch an append behind the packet being popped, since the RAM returns old data
+  // Catch an append behind the packet being popped, since the table returns old data
   assign pop_forward = enqueue_append && (enqueue_queue == pop_queue) && (enqueue_list == popped_list) &&
       (tail[pop_queue][popped_list] == pop_slot);
+
+  // Carry the pop through the table latency
+  always_ff @(posedge clk) begin
+    if (!rst_n) stage_valid <= '0;
+    else stage_valid <= {stage_valid[POP_LATENCY-2:0], pop};
+  end
+
+  always_ff @(posedge clk) begin
+    stage[0] <= '{
+        queue: pop_queue,
+        list: popped_list,
+        slot: pop_slot,
+        last: (packets[pop_queue] <= ECOUNT_W'(LISTS)) && !pop_forward,
+        forward: pop_forward,
+        forward_slot: enqueue_packet.head
+    };
+    for (int index = 1; index < POP_LATENCY; index++) begin
+      stage[index] <= stage[index-1];
+    end
+  end
 
   bvx_ram_1r1w #(
     .DEPTH(EGR_SLOTS),
     .WIDTH(DESCRIPTOR_W),
-    .READ_LATENCY(1)
+    .READ_LATENCY(1),
+    .PIN_FLOPS(1'b1)
   ) u_descriptor (
     .clk(clk),
     .rst_n(rst_n),
-    .write(enqueue && enqueue_first),
-    .write_address(enqueue_packet.head),
-    .write_data(enqueue_descriptor),
-    .read(pop),
-    .read_address(pop_slot),
+    .write(descriptor_write),
+    .write_address(descriptor_address),
+    .write_data(descriptor_data),
+    .read(stage_valid[0]),
+    .read_address(stage[0].slot),
     .read_data(read_descriptor)
   );
 
@@ -129,50 +185,33 @@ module bvx_eoq_queues
   bvx_ram_1r1w #(
     .DEPTH(NUM_LANES * EGR_SLOTS),
     .WIDTH(ESLOT_W),
-    .READ_LATENCY(1)
+    .READ_LATENCY(1),
+    .PIN_FLOPS(1'b1)
   ) u_packet_next (
     .clk(clk),
     .rst_n(rst_n),
     .write(next_write),
     .write_address(next_write_address),
     .write_data(next_write_data),
-    .read(pop),
-    .read_address({pop_queue[EQUEUE_W-1:CLASS_W], pop_slot}),
+    .read(stage_valid[0]),
+    .read_address({stage[0].queue[EQUEUE_W-1:CLASS_W], stage[0].slot}),
     .read_data(read_next)
   );
 
-  // Read stage
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid        <= 1'b0;
-      stage_queue        <= '0;
-      stage_list         <= 1'b0;
-      stage_slot         <= '0;
-      stage_last         <= 1'b0;
-      stage_forward      <= 1'b0;
-      stage_forward_slot <= '0;
-    end else begin
-      stage_valid        <= pop;
-      stage_queue        <= pop_queue;
-      stage_list         <= popped_list;
-      stage_slot         <= pop_slot;
-      stage_last         <= (packets[pop_queue] <= ECOUNT_W'(2)) && !pop_forward;
-      stage_forward      <= pop_forward;
-      stage_forward_slot <= enqueue_packet.head;
-    end
-  end
-
-  assign stage_next = stage_forward ? stage_forward_slot : read_next;
-  assign popped_valid = stage_valid;
+  // Answer the pop
+  assign answer_valid = stage_valid[POP_LATENCY-1];
+  assign answer       = stage[POP_LATENCY-1];
+  assign answer_next  = answer.forward ? answer.forward_slot : read_next;
+  assign popped_valid = answer_valid;
 
   assign popped_packet = '{
-          head: stage_slot,
+          head: answer.slot,
           tail: read_descriptor.tail,
           cells: read_descriptor.cells,
           bytes: read_descriptor.bytes,
           src_adapter: read_descriptor.src_adapter,
-          dst_lane: stage_queue[EQUEUE_W-1:CLASS_W],
-          tclass: stage_queue[CLASS_W-1:0],
+          dst_lane: answer.queue[EQUEUE_W-1:CLASS_W],
+          tclass: answer.queue[CLASS_W-1:0],
           multicast: read_descriptor.multicast,
           mc_group: read_descriptor.mc_group
       };
@@ -185,32 +224,33 @@ module bvx_eoq_queues
     logic queue_pop;
     logic queue_free;
     logic queue_giveback;
-    logic queue_stage;
+    logic queue_answer;
 
     assign queue_enqueue  = enqueue && (enqueue_queue == EQUEUE_W'(index));
     assign queue_pop      = pop && (pop_queue == EQUEUE_W'(index));
     assign queue_free     = slot_free && (slot_free_queue == EQUEUE_W'(index));
     assign queue_giveback = giveback && (giveback_queue == EQUEUE_W'(index));
-    assign queue_stage    = stage_valid && !stage_last && (stage_queue == EQUEUE_W'(index));
+    assign queue_answer   = answer_valid && !answer.last && (answer.queue == EQUEUE_W'(index));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         head[index]        <= '0;
         tail[index]        <= '0;
         packets[index]     <= '0;
-        pop_list[index]    <= 1'b0;
+        pop_list[index]    <= '0;
         queue_slots[index] <= '0;
       end else begin
-        if (queue_stage) head[index][stage_list] <= stage_next;
+        if (queue_answer) head[index][answer.list] <= answer_next;
         if (queue_enqueue) begin
           tail[index][enqueue_list] <= enqueue_packet.head;
-          if (packets[index] <= ECOUNT_W'(1)) head[index][enqueue_list] <= enqueue_packet.head;
+          if (packets[index] < ECOUNT_W'(LISTS)) head[index][enqueue_list] <= enqueue_packet.head;
         end
         if (queue_giveback) begin
           head[index][giveback_list] <= giveback_slot;
-          if (packets[index] <= ECOUNT_W'(1)) tail[index][giveback_list] <= giveback_slot;
+          if (packets[index] < ECOUNT_W'(LISTS)) tail[index][giveback_list] <= giveback_slot;
         end
-        if (queue_pop || queue_giveback) pop_list[index] <= !pop_list[index];
+        if (queue_pop) pop_list[index] <= pop_list[index] + 1'b1;
+        else if (queue_giveback) pop_list[index] <= pop_list[index] - 1'b1;
         packets[index] <= packets[index] + ECOUNT_W'(queue_enqueue) - ECOUNT_W'(queue_pop) + ECOUNT_W'(queue_giveback);
         queue_slots[index] <= queue_slots[index] + (queue_enqueue ? ECOUNT_W'(enqueue_packet.cells) : '0) -
             ECOUNT_W'(queue_free);

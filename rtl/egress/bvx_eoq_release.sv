@@ -41,8 +41,12 @@ module bvx_eoq_release
   logic                  init_active;
   logic [   ESLOT_W-1:0] init_index;
 
+  logic                  link_write;
+  logic [   ESLOT_W-1:0] link_source;
+  logic [   ESLOT_W-1:0] link_target;
   logic                  walk_active;
-  logic                  walk_wait;
+  logic                  walk_fresh;
+  logic [           1:0] walk_wait;
   logic [   ESLOT_W-1:0] walk_slot;
   logic [CELL_INDEX_W:0] walk_left;
   logic                  walk_step;
@@ -52,6 +56,14 @@ module bvx_eoq_release
   logic                  drop_valid;
   logic [   ESLOT_W-1:0] drop_slot;
   logic                  drop_shared;
+  logic                  request_valid;
+  logic [   ESLOT_W-1:0] request_slot;
+  logic                  request_shared;
+  logic [REFCOUNT_W-1:0] request_fanout;
+  logic                  access_valid;
+  logic [   ESLOT_W-1:0] access_slot;
+  logic                  access_shared;
+  logic [REFCOUNT_W-1:0] access_fanout;
   logic                  count_valid;
   logic [   ESLOT_W-1:0] count_slot;
   logic                  count_shared;
@@ -60,9 +72,13 @@ module bvx_eoq_release
   logic [REFCOUNT_W-1:0] count_current;
   logic [REFCOUNT_W-1:0] count_next;
   logic                  last_reader;
+  logic [   CLASS_W:0]   kind_data;
   logic                  writeback_valid;
   logic [   ESLOT_W-1:0] writeback_slot;
   logic [REFCOUNT_W-1:0] writeback_value;
+  logic                  earlier_valid;
+  logic [   ESLOT_W-1:0] earlier_slot;
+  logic [REFCOUNT_W-1:0] earlier_value;
   logic                  count_write;
   logic [   ESLOT_W-1:0] count_write_address;
   logic [REFCOUNT_W-1:0] count_write_value;
@@ -82,17 +98,29 @@ module bvx_eoq_release
     end
   end
 
+  // Register each link before it addresses the walker table
+  always_ff @(posedge clk) begin
+    if (!rst_n) link_write <= 1'b0;
+    else link_write <= link_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    link_source <= link_from;
+    link_target <= link_to;
+  end
+
   // Mirror chain links for the walker
   bvx_ram_1r1w #(
     .DEPTH(EGR_SLOTS),
     .WIDTH(ESLOT_W),
-    .READ_LATENCY(1)
+    .READ_LATENCY(1),
+    .PIN_FLOPS(1'b1)
   ) u_walk_next (
     .clk(clk),
     .rst_n(rst_n),
-    .write(link_valid),
-    .write_address(link_from),
-    .write_data(link_to),
+    .write(link_write),
+    .write_address(link_source),
+    .write_data(link_target),
     .read(walk_read),
     .read_address(walk_slot),
     .read_data(next_data)
@@ -101,28 +129,36 @@ module bvx_eoq_release
   // Take a chain while idle
   assign chain_ready = enable && !walk_active;
 
-  // Free one slot every other cycle, yielding to host frees
-  // The link read result is registered before it addresses the RAM again, which halves the walk rate.
-  assign walk_step = walk_active && !walk_wait && !host_free_valid;
+  // Free one slot every third cycle, yielding to host frees
+  // The link read takes two cycles through the pin flops and its result is registered before it addresses
+  // the table again. A new chain waits one cycle, so that its first read follows a link registered in the
+  // cycle the chain was taken.
+  assign walk_step = walk_active && !walk_fresh && (walk_wait == '0) && !host_free_valid;
   assign walk_read = walk_step && (walk_left > (CELL_INDEX_W + 1)'(1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_active <= 1'b0;
-      walk_wait   <= 1'b0;
+      walk_fresh  <= 1'b0;
+      walk_wait   <= '0;
       walk_slot   <= '0;
       walk_left   <= '0;
     end else if (chain_valid && chain_ready) begin
       walk_active <= 1'b1;
-      walk_wait   <= 1'b0;
+      walk_fresh  <= 1'b1;
+      walk_wait   <= '0;
       walk_slot   <= chain_head;
       walk_left   <= chain_cells;
-    end else if (walk_wait) begin
-      walk_wait <= 1'b0;
+    end else if (walk_fresh) begin
+      walk_fresh <= 1'b0;
+    end else if (walk_wait == 2'd1) begin
+      walk_wait <= '0;
       walk_slot <= next_data;
+    end else if (walk_wait != '0) begin
+      walk_wait <= walk_wait - 1'b1;
     end else if (walk_step) begin
       walk_left <= walk_left - 1'b1;
-      walk_wait <= walk_read;
+      walk_wait <= walk_read ? 2'd2 : 2'd0;
       if (!walk_read) walk_active <= 1'b0;
     end
   end
@@ -132,54 +168,75 @@ module bvx_eoq_release
   assign drop_slot   = host_free_valid ? host_free_slot : walk_slot;
   assign drop_shared = host_free_valid && (host_free_fanout > REFCOUNT_W'(1));
 
+  // Register the drop before it addresses the tables
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_valid  <= 1'b0;
+      request_shared <= 1'b0;
+      access_valid   <= 1'b0;
+      access_shared  <= 1'b0;
+      count_valid    <= 1'b0;
+      count_shared   <= 1'b0;
+    end else begin
+      request_valid  <= drop_valid;
+      request_shared <= drop_shared;
+      access_valid   <= request_valid;
+      access_shared  <= request_shared;
+      count_valid    <= access_valid;
+      count_shared   <= access_shared;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    request_slot   <= drop_slot;
+    request_fanout <= host_free_fanout;
+    access_slot    <= request_slot;
+    access_fanout  <= request_fanout;
+    count_slot     <= access_slot;
+    count_fanout   <= access_fanout;
+  end
+
   // Count reads of shared slots, written by the transmit side alone
   bvx_ram_1r1w #(
     .DEPTH(EGR_SLOTS),
     .WIDTH(REFCOUNT_W),
-    .READ_LATENCY(1)
+    .READ_LATENCY(1),
+    .PIN_FLOPS(1'b1)
   ) u_reads (
     .clk(clk),
     .rst_n(rst_n),
     .write(count_write),
     .write_address(count_write_address),
     .write_data(count_write_value),
-    .read(drop_shared),
-    .read_address(drop_slot),
+    .read(request_shared),
+    .read_address(request_slot),
     .read_data(count_data)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      count_valid  <= 1'b0;
-      count_slot   <= '0;
-      count_shared <= 1'b0;
-      count_fanout <= '0;
-    end else begin
-      count_valid  <= drop_valid;
-      count_slot   <= drop_slot;
-      count_shared <= drop_shared;
-      count_fanout <= host_free_fanout;
-    end
-  end
-
-  // Kind of the slot that may be released next
+  // Kind of the slot that may be released
   bvx_ram_1r1w #(
     .DEPTH(EGR_SLOTS),
     .WIDTH(1 + CLASS_W),
-    .READ_LATENCY(1)
+    .READ_LATENCY(1),
+    .PIN_FLOPS(1'b1)
   ) u_kind (
     .clk(clk),
     .rst_n(rst_n),
     .write(cell_write),
     .write_address(cell_slot),
     .write_data({cell_multicast, cell_class}),
-    .read(count_valid),
-    .read_address(count_slot),
-    .read_data({release_multicast, release_class})
+    .read(request_valid),
+    .read_address(request_slot),
+    .read_data(kind_data)
   );
 
-  // Add this read, forwarding the previous write; the last reader writes zero
-  assign count_current       = (writeback_valid && (writeback_slot == count_slot)) ? writeback_value : count_data;
+  // Add this read, forwarding the two writes that the table read missed; the last reader writes zero
+  always_comb begin
+    count_current = count_data;
+    if (earlier_valid && (earlier_slot == count_slot)) count_current = earlier_value;
+    if (writeback_valid && (writeback_slot == count_slot)) count_current = writeback_value;
+  end
+
   assign count_next          = count_current + 1'b1;
   assign last_reader         = !count_shared || (count_next == count_fanout);
 
@@ -189,17 +246,27 @@ module bvx_eoq_release
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      writeback_valid <= 1'b0;
-      writeback_slot  <= '0;
-      writeback_value <= '0;
-      release_valid   <= 1'b0;
-      release_slot    <= '0;
+      writeback_valid   <= 1'b0;
+      writeback_slot    <= '0;
+      writeback_value   <= '0;
+      earlier_valid     <= 1'b0;
+      earlier_slot      <= '0;
+      earlier_value     <= '0;
+      release_valid     <= 1'b0;
+      release_slot      <= '0;
+      release_multicast <= 1'b0;
+      release_class     <= '0;
     end else begin
-      writeback_valid <= count_valid && count_shared;
-      writeback_slot  <= count_slot;
-      writeback_value <= count_write_value;
-      release_valid   <= count_valid && last_reader;
-      release_slot    <= count_slot;
+      writeback_valid   <= count_valid && count_shared;
+      writeback_slot    <= count_slot;
+      writeback_value   <= count_write_value;
+      earlier_valid     <= writeback_valid;
+      earlier_slot      <= writeback_slot;
+      earlier_value     <= writeback_value;
+      release_valid     <= count_valid && last_reader;
+      release_slot      <= count_slot;
+      release_multicast <= kind_data[CLASS_W];
+      release_class     <= kind_data[CLASS_W-1:0];
     end
   end
 

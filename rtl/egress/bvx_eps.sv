@@ -66,6 +66,7 @@ module bvx_eps
   logic       [        NUM_LANES-1:0]                pop_grant;
   logic       [           LANE_W-1:0]                pop_port;
   logic                                              pop_any;
+  logic       [           LANE_W-1:0]                pop_ports         [POP_LATENCY];
   logic       [           LANE_W-1:0]                response_port;
   logic       [        NUM_LANES-1:0]                next_request;
   logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] next_address;
@@ -223,10 +224,17 @@ module bvx_eps
   assign queues.pop_valid = pop_any;
   assign queues.pop_queue = {pop_port, select_class[pop_port]};
 
+  // Track the port of each pop until its packet comes back
   always_ff @(posedge clk) begin
-    if (!rst_n) response_port <= '0;
-    else response_port <= pop_port;
+    if (!rst_n) begin
+      for (int stage = 0; stage < POP_LATENCY; stage++) pop_ports[stage] <= '0;
+    end else begin
+      pop_ports[0] <= pop_port;
+      for (int stage = 1; stage < POP_LATENCY; stage++) pop_ports[stage] <= pop_ports[stage-1];
+    end
   end
+
+  assign response_port = pop_ports[POP_LATENCY-1];
 
   // Share beats by lane so that each port gets its lane count
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_request

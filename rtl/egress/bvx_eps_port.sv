@@ -4,7 +4,7 @@ module bvx_eps_port
   import bvx_pkg::*;
   import bvx_eoq_pkg::*;
 #(
-  parameter int unsigned PREFETCH_DEPTH = 3,
+  parameter int unsigned PREFETCH_DEPTH = POP_LATENCY + 2,
   parameter int unsigned SLOT_DEPTH = 4
 ) (
   input logic                   clk,
@@ -60,6 +60,7 @@ module bvx_eps_port
   localparam int unsigned PREFETCH_INDEX_W = $clog2(PREFETCH_DEPTH);
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOT_DEPTH + 1);
 
+  logic           [     POP_LATENCY-1:0] pop_flight;
   logic                                  pop_pending;
   logic           [PREFETCH_COUNT_W-1:0] prefetch_count;
   logic           [  PREFETCH_DEPTH-1:0] waiting_valid;
@@ -108,18 +109,24 @@ module bvx_eps_port
 
   // Prefetched packets, oldest first
   always_ff @(posedge clk) begin
-    if (!rst_n) pop_pending <= 1'b0;
-    else pop_pending <= pop_issued;
+    if (!rst_n) pop_flight <= '0;
+    else pop_flight <= {pop_flight[POP_LATENCY-2:0], pop_issued};
   end
 
+  assign pop_pending = (pop_flight != '0);
+
+  // Count waiting packets and pops still in flight
   always_comb begin
     prefetch_count = '0;
     for (int index = 0; index < PREFETCH_DEPTH; index++) begin
       prefetch_count = prefetch_count + PREFETCH_COUNT_W'(waiting_valid[index]);
     end
+    for (int index = 0; index < POP_LATENCY; index++) begin
+      prefetch_count = prefetch_count + PREFETCH_COUNT_W'(pop_flight[index]);
+    end
   end
 
-  assign prefetch_ready = (prefetch_count + PREFETCH_COUNT_W'(pop_pending)) < PREFETCH_COUNT_W'(PREFETCH_DEPTH);
+  assign prefetch_ready = prefetch_count < PREFETCH_COUNT_W'(PREFETCH_DEPTH);
   assign head_valid     = waiting_valid[0];
   assign head           = waiting[0];
 
