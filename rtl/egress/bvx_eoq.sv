@@ -40,7 +40,6 @@ module bvx_eoq
 
   logic                         write_valid;
   logic         [  ESLOT_W-1:0] write_slot;
-  logic         [   SLOT_W-1:0] write_data;
   logic                         write_first;
   logic                         write_multicast;
   logic         [  CLASS_W-1:0] write_class;
@@ -127,7 +126,6 @@ module bvx_eoq
   always_ff @(posedge clk) begin
     if (admit) begin
       write_slot <= free_slot;
-      write_data <= link_data[link_index];
       write_first <= admit_header.first;
       write_multicast <= (admit_header.cell_type == CELL_MULTICAST);
       write_class <= admit_header.tclass;
@@ -152,13 +150,13 @@ module bvx_eoq
   assign cells.valid = cell_valid;
   assign cells.info  = cell_info;
 
-  // Cell buffer
+  // Cell buffer, whose pin flops register the admitted cell
   bvx_eoq_buffer u_buffer (
     .clk(clk),
     .rst_n(rst_n),
-    .write(write_valid),
-    .write_slot(write_slot),
-    .write_data(write_data),
+    .write(admit),
+    .write_slot(free_slot),
+    .write_data(link_data[link_index]),
     .read(host.bank_read),
     .read_slot(host.bank_slot),
     .read_data(host.bank_data),

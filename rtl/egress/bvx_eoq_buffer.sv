@@ -7,7 +7,7 @@ module bvx_eoq_buffer
   input logic clk,
   input logic rst_n,
 
-  // Whole cell written in one cycle
+  // Whole cell written in one cycle, a cycle after this request
   input logic               write,
   input logic [ESLOT_W-1:0] write_slot,
   input logic [ SLOT_W-1:0] write_data,
@@ -24,11 +24,12 @@ module bvx_eoq_buffer
   logic [NUM_BANKS-1:0]                   early_read;
   logic [NUM_BANKS-1:0][     ESLOT_W-1:0] early_slot;
   logic [NUM_BANKS-1:0]                   macro_read;
-  logic [NUM_BANKS-1:0][     ESLOT_W-1:0] macro_slot;
+  logic [NUM_BANKS-1:0][   SUBBANK_W-1:0] macro_subbank;
   logic [NUM_BANKS-1:0][   SUBBANK_W-1:0] data_subbank;
   logic [ MACRO_W-1:0]                    macro_data   [NUM_SUBBANKS][MACROS_PER_SLOT];
 
-  // Stage the read address twice, so that the allocator sees it a cycle before the macros do
+  // Stage the read address, so that the allocator sees it a cycle before the macros do
+  // The pin flops of the macros are the second stage.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       early_read <= '0;
@@ -41,9 +42,9 @@ module bvx_eoq_buffer
 
   always_ff @(posedge clk) begin
     early_slot <= read_slot;
-    macro_slot <= early_slot;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (macro_read[bank]) data_subbank[bank] <= subbank_of(macro_slot[bank]);
+      macro_subbank[bank] <= subbank_of(early_slot[bank]);
+      if (macro_read[bank]) data_subbank[bank] <= macro_subbank[bank];
     end
   end
 
@@ -66,11 +67,12 @@ module bvx_eoq_buffer
 
       logic column_read;
 
-      assign column_read = macro_read[BANK] && (subbank_of(macro_slot[BANK]) == SUBBANK_W'(subbank));
+      assign column_read = early_read[BANK] && (subbank_of(early_slot[BANK]) == SUBBANK_W'(subbank));
 
       bvx_ram_1p #(
         .DEPTH(MACRO_DEPTH),
-        .WIDTH(MACRO_W)
+        .WIDTH(MACRO_W),
+        .PIN_FLOPS(1'b1)
       ) u_macro (
         .clk(clk),
         .rst_n(rst_n),
@@ -78,7 +80,7 @@ module bvx_eoq_buffer
         .write_address(row_of(write_slot)),
         .write_data(write_data[column*MACRO_W+:MACRO_W]),
         .read(column_read),
-        .read_address(row_of(macro_slot[BANK])),
+        .read_address(row_of(early_slot[BANK])),
         .read_data(macro_data[subbank][column])
       );
     end
