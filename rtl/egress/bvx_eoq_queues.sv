@@ -54,7 +54,7 @@ module bvx_eoq_queues
 
   // Pop in flight toward its answer
   typedef struct packed {
-    logic [EQUEUE_W-1:0] queue;
+    logic [EQUEUE_W-1:0] queue_id;
     logic [LIST_W-1:0]   list;
     logic [ESLOT_W-1:0]  slot;
     logic                last;
@@ -153,7 +153,7 @@ module bvx_eoq_queues
 
   always_ff @(posedge clk) begin
     stage[0] <= '{
-        queue: pop_queue,
+        queue_id: pop_queue,
         list: popped_list,
         slot: pop_slot,
         last: (packets[pop_queue] <= ECOUNT_W'(LISTS)) && !pop_forward,
@@ -194,7 +194,7 @@ module bvx_eoq_queues
     .write_address(next_write_address),
     .write_data(next_write_data),
     .read(stage_valid[0]),
-    .read_address({stage[0].queue[EQUEUE_W-1:CLASS_W], stage[0].slot}),
+    .read_address({stage[0].queue_id[EQUEUE_W-1:CLASS_W], stage[0].slot}),
     .read_data(read_next)
   );
 
@@ -210,8 +210,8 @@ module bvx_eoq_queues
           cells: read_descriptor.cells,
           bytes: read_descriptor.bytes,
           src_adapter: read_descriptor.src_adapter,
-          dst_lane: answer.queue[EQUEUE_W-1:CLASS_W],
-          tclass: answer.queue[CLASS_W-1:0],
+          dst_lane: answer.queue_id[EQUEUE_W-1:CLASS_W],
+          tclass: answer.queue_id[CLASS_W-1:0],
           multicast: read_descriptor.multicast,
           mc_group: read_descriptor.mc_group
       };
@@ -230,7 +230,7 @@ module bvx_eoq_queues
     assign queue_pop      = pop && (pop_queue == EQUEUE_W'(index));
     assign queue_free     = slot_free && (slot_free_queue == EQUEUE_W'(index));
     assign queue_giveback = giveback && (giveback_queue == EQUEUE_W'(index));
-    assign queue_answer   = answer_valid && !answer.last && (answer.queue == EQUEUE_W'(index));
+    assign queue_answer   = answer_valid && !answer.last && (answer.queue_id == EQUEUE_W'(index));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
