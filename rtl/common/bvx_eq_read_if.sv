@@ -13,27 +13,28 @@ interface bvx_eq_read_if
   // Queues holding a whole packet
   logic           [NUM_EQUEUES-1:0]              nonempty;
 
-  // Head packet of one queue, answered in the next cycle
+  // Head packet of one queue and the slot of its second cell, answered three cycles later
   logic                                          pop_valid;
   logic           [   EQUEUE_W-1:0]              pop_queue;
   logic                                          packet_valid;
   egress_packet_t                                packet;
   logic           [       FANOUT_W-1:0]                packet_fanout;
+  logic           [    ESLOT_W-1:0]              packet_second;
 
   // Newest unstarted packet of a paused class handed back to the head of its queue
   logic                                          return_valid;
   logic           [   EQUEUE_W-1:0]              return_queue;
   logic           [    ESLOT_W-1:0]              return_slot;
 
-  // Next-pointer reads, answered in the next cycle
-  logic                                          next_read;
-  logic           [    ESLOT_W-1:0]              next_slot;
-  logic           [    ESLOT_W-1:0]              next_data;
-
-  // Reads of the slot two cells further on, answered in the next cycle
+  // Reads of the slot two cells further on, answered two cycles later
   logic                                          skip_read;
   logic           [    ESLOT_W-1:0]              skip_slot;
   logic           [    ESLOT_W-1:0]              skip_data;
+
+  // Reads of the slot three cells further on, answered two cycles later
+  logic                                          third_read;
+  logic           [    ESLOT_W-1:0]              third_slot;
+  logic           [    ESLOT_W-1:0]              third_data;
 
   // Bank reads of one host beat, answered three cycles later
   logic           [  NUM_BANKS-1:0]              bank_read;
@@ -53,15 +54,16 @@ interface bvx_eq_read_if
       output packet_valid,
       output packet,
       output packet_fanout,
+      output packet_second,
       input return_valid,
       input return_queue,
       input return_slot,
-      input next_read,
-      input next_slot,
-      output next_data,
       input skip_read,
       input skip_slot,
       output skip_data,
+      input third_read,
+      input third_slot,
+      output third_data,
       input bank_read,
       input bank_slot,
       output bank_data,
@@ -78,15 +80,16 @@ interface bvx_eq_read_if
       input packet_valid,
       input packet,
       input packet_fanout,
+      input packet_second,
       output return_valid,
       output return_queue,
       output return_slot,
-      output next_read,
-      output next_slot,
-      input next_data,
       output skip_read,
       output skip_slot,
       input skip_data,
+      output third_read,
+      output third_slot,
+      input third_data,
       output bank_read,
       output bank_slot,
       input bank_data,

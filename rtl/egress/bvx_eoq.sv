@@ -64,6 +64,10 @@ module bvx_eoq
   logic      [     ESLOT_W-1:0] chain_head;
   logic      [  CELL_INDEX_W:0] chain_cells;
 
+  logic                         second_read;
+  logic         [  ESLOT_W-1:0] second_slot;
+  logic         [  ESLOT_W-1:0] second_data;
+
   logic                         release_valid;
   logic         [  ESLOT_W-1:0] release_slot;
   logic                         enqueue;
@@ -173,12 +177,15 @@ module bvx_eoq
     .link_valid(packets.link_valid),
     .link_from(packets.link_from),
     .link_to(packets.link_to),
-    .next_read(host.next_read),
-    .next_slot(host.next_slot),
-    .next_data(host.next_data),
+    .next_read(second_read),
+    .next_slot(second_slot),
+    .next_data(second_data),
     .skip_read(host.skip_read),
     .skip_slot(host.skip_slot),
-    .skip_data(host.skip_data)
+    .skip_data(host.skip_data),
+    .third_read(host.third_read),
+    .third_slot(host.third_slot),
+    .third_data(host.third_data)
   );
 
   // Free unread multicast packets ahead of reassembly drops
@@ -280,7 +287,11 @@ module bvx_eoq
     .popped_valid(host.packet_valid),
     .popped_packet(host.packet),
     .popped_fanout(host.packet_fanout),
+    .popped_second(host.packet_second),
     .nonempty(host.nonempty),
+    .second_read(second_read),
+    .second_slot(second_slot),
+    .second_data(second_data),
     .giveback(host.return_valid),
     .giveback_queue(host.return_queue),
     .giveback_slot(host.return_slot),

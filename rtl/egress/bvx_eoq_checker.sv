@@ -31,6 +31,13 @@ module bvx_eoq_checker
   input logic         [   EQUEUE_W-1:0] pop_queue,
   input logic         [NUM_EQUEUES-1:0] nonempty,
   input logic                           popped_valid,
+  input logic         [ CELL_INDEX_W:0] popped_cells,
+  input logic                           cell_write,
+  input logic         [    ESLOT_W-1:0] cell_slot,
+  input logic                           chain_link_valid,
+  input logic         [    ESLOT_W-1:0] chain_link_from,
+  input logic                           second_read,
+  input logic         [    ESLOT_W-1:0] second_slot,
   input logic                           host_free_valid,
   input logic         [    ESLOT_W-1:0] host_free_slot,
   input logic         [ REFCOUNT_W-1:0] host_free_fanout,
@@ -46,6 +53,10 @@ module bvx_eoq_checker
   logic [POP_LATENCY-1:0] pop_flight;
   logic [EQUEUE_W-1:0] pop_flight_queue[POP_LATENCY];
   logic return_meets_pop;
+  logic [EGR_SLOTS-1:0] next_written;
+  logic link_registered;
+  logic [ESLOT_W-1:0] link_registered_from;
+  logic [1:0] second_written;
 
   // Shadow of reads reported per slot since its allocation
   always_ff @(posedge clk) begin
@@ -160,6 +171,35 @@ module bvx_eoq_checker
   a_no_unasked_packet :
   assert property (@(posedge clk) disable iff (!rst_n) !pop_flight[POP_LATENCY-1] |-> !popped_valid);
 
+  // Shadow of successor links written since each slot was last filled, a cycle after the link as the table
+  always_ff @(posedge clk) begin
+    if (!rst_n) link_registered <= 1'b0;
+    else link_registered <= chain_link_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    link_registered_from <= chain_link_from;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_written <= '0;
+    end else begin
+      if (cell_write) next_written[cell_slot] <= 1'b0;
+      if (link_registered) next_written[link_registered_from] <= 1'b1;
+    end
+  end
+
+  // Carry the state of the second-cell read to the answer, which uses it only for packets of several cells
+  always_ff @(posedge clk) begin
+    if (!rst_n) second_written <= '0;
+    else second_written <= {second_written[0], second_read && next_written[second_slot]};
+  end
+
+  a_second_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      popped_valid && (popped_cells > (CELL_INDEX_W + 1)'(1)) |-> second_written[1]);
+
   // A hand-back waits until every pop of its queue has its new list head
   always_comb begin
     return_meets_pop = 1'b0;
@@ -219,6 +259,13 @@ bind bvx_eoq bvx_eoq_checker u_eoq_checker (
   .pop_queue(host.pop_queue),
   .nonempty(host.nonempty),
   .popped_valid(host.packet_valid),
+  .popped_cells(host.packet.cells),
+  .cell_write(write_valid),
+  .cell_slot(write_slot),
+  .chain_link_valid(packets.link_valid),
+  .chain_link_from(packets.link_from),
+  .second_read(second_read),
+  .second_slot(second_slot),
   .host_free_valid(host.free_valid),
   .host_free_slot(host.free_slot),
   .host_free_fanout(host.free_fanout),

@@ -19,7 +19,13 @@ module bvx_eoq_queues
   output logic                             popped_valid,
   output egress_packet_t                   popped_packet,
   output logic           [ REFCOUNT_W-1:0] popped_fanout,
+  output logic           [    ESLOT_W-1:0] popped_second,
   output logic           [NUM_EQUEUES-1:0] nonempty,
+
+  // Successor of the popped head cell from the cell links
+  output logic                             second_read,
+  output logic           [    ESLOT_W-1:0] second_slot,
+  input  logic           [    ESLOT_W-1:0] second_data,
 
   // Unstarted packet handed back to the head of its queue
   input logic                giveback,
@@ -198,6 +204,10 @@ module bvx_eoq_queues
     .read_data(read_next)
   );
 
+  // Read the second cell of the popped packet with its descriptor
+  assign second_read = stage_valid[0];
+  assign second_slot = stage[0].slot;
+
   // Answer the pop
   assign answer_valid = stage_valid[POP_LATENCY-1];
   assign answer       = stage[POP_LATENCY-1];
@@ -217,6 +227,7 @@ module bvx_eoq_queues
       };
 
   assign popped_fanout = read_descriptor.fanout;
+  assign popped_second = second_data;
 
   // List heads and tails, turn and packet counts
   for (genvar index = 0; index < NUM_EQUEUES; index++) begin : g_queue

@@ -68,16 +68,16 @@ module bvx_eps
   logic                                              pop_any;
   logic       [           LANE_W-1:0]                pop_ports         [POP_LATENCY];
   logic       [           LANE_W-1:0]                response_port;
-  logic       [        NUM_LANES-1:0]                next_request;
-  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] next_address;
-  logic       [        NUM_LANES-1:0]                next_grant;
-  logic       [           LANE_W-1:0]                next_port;
-  logic                                              next_any;
   logic       [        NUM_LANES-1:0]                skip_request;
   logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] skip_address;
   logic       [        NUM_LANES-1:0]                skip_grant;
   logic       [           LANE_W-1:0]                skip_port;
   logic                                              skip_any;
+  logic       [        NUM_LANES-1:0]                third_request;
+  logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] third_address;
+  logic       [        NUM_LANES-1:0]                third_grant;
+  logic       [           LANE_W-1:0]                third_port;
+  logic                                              third_any;
   logic       [        NUM_LANES-1:0]                beat_ready;
   logic       [        NUM_LANES-1:0]                beat_allowed;
   logic       [        NUM_LANES-1:0]                issue;
@@ -173,19 +173,20 @@ module bvx_eps
       .packet_valid(queues.packet_valid && (response_port == LANE_W'(port))),
       .packet(queues.packet),
       .packet_fanout(queues.packet_fanout),
+      .packet_second(queues.packet_second),
       .prefetch_ready(prefetch_ready[port]),
       .giveback_request(giveback_request[port]),
       .giveback_queue(giveback_queue[port]),
       .giveback_slot(giveback_slot[port]),
       .giveback_grant(giveback_grant[port]),
-      .next_data(queues.next_data),
-      .next_request(next_request[port]),
-      .next_address(next_address[port]),
-      .next_grant(next_grant[port]),
       .skip_data(queues.skip_data),
       .skip_request(skip_request[port]),
       .skip_address(skip_address[port]),
       .skip_grant(skip_grant[port]),
+      .third_data(queues.third_data),
+      .third_request(third_request[port]),
+      .third_address(third_address[port]),
+      .third_grant(third_grant[port]),
       .beat_ready(beat_ready[port]),
       .issue(issue[port]),
       .first_slot(first_slot[port]),
@@ -275,21 +276,6 @@ module bvx_eps
   // Share the two link read ports between the ports
   bvx_rr_arbiter #(
     .N(NUM_LANES)
-  ) u_next_arbiter (
-    .clk(clk),
-    .rst_n(rst_n),
-    .request(next_request),
-    .advance(next_any),
-    .grant(next_grant),
-    .grant_index(next_port),
-    .grant_valid(next_any)
-  );
-
-  assign queues.next_read = next_any;
-  assign queues.next_slot = next_address[next_port];
-
-  bvx_rr_arbiter #(
-    .N(NUM_LANES)
   ) u_skip_arbiter (
     .clk(clk),
     .rst_n(rst_n),
@@ -302,6 +288,21 @@ module bvx_eps
 
   assign queues.skip_read = skip_any;
   assign queues.skip_slot = skip_address[skip_port];
+
+  bvx_rr_arbiter #(
+    .N(NUM_LANES)
+  ) u_third_arbiter (
+    .clk(clk),
+    .rst_n(rst_n),
+    .request(third_request),
+    .advance(third_any),
+    .grant(third_grant),
+    .grant_index(third_port),
+    .grant_valid(third_any)
+  );
+
+  assign queues.third_read = third_any;
+  assign queues.third_slot = third_address[third_port];
 
   // Bank reads of the chosen beat
   always_comb begin

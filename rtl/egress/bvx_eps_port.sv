@@ -5,7 +5,7 @@ module bvx_eps_port
   import bvx_eoq_pkg::*;
 #(
   parameter int unsigned PREFETCH_DEPTH = POP_LATENCY + 2,
-  parameter int unsigned SLOT_DEPTH = 4
+  parameter int unsigned SLOT_DEPTH = 6
 ) (
   input logic                   clk,
   input logic                   rst_n,
@@ -17,6 +17,7 @@ module bvx_eps_port
   input  logic                  packet_valid,
   input  egress_packet_t        packet,
   input  logic [REFCOUNT_W-1:0] packet_fanout,
+  input  logic [   ESLOT_W-1:0] packet_second,
   output logic           prefetch_ready,
 
   // Waiting packet of a paused class to hand back
@@ -25,15 +26,15 @@ module bvx_eps_port
   output logic [ ESLOT_W-1:0] giveback_slot,
   input  logic                giveback_grant,
 
-  // Successor reads, one per packet, then reads two cells ahead
-  input  logic [ESLOT_W-1:0] next_data,
-  output logic               next_request,
-  output logic [ESLOT_W-1:0] next_address,
-  input  logic               next_grant,
+  // One read two cells ahead, then reads three cells ahead
   input  logic [ESLOT_W-1:0] skip_data,
   output logic               skip_request,
   output logic [ESLOT_W-1:0] skip_address,
   input  logic               skip_grant,
+  input  logic [ESLOT_W-1:0] third_data,
+  output logic               third_request,
+  output logic [ESLOT_W-1:0] third_address,
+  input  logic               third_grant,
 
   // Beat offered to the bus
   output logic                      beat_ready,
@@ -60,6 +61,12 @@ module bvx_eps_port
   localparam int unsigned PREFETCH_INDEX_W = $clog2(PREFETCH_DEPTH);
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOT_DEPTH + 1);
 
+  // Link table of the next read, named by how far ahead it reads
+  typedef enum logic [1:0] {
+    FETCH_SKIP  = 2'd1,
+    FETCH_THIRD = 2'd2
+  } fetch_kind_e;
+
   logic           [     POP_LATENCY-1:0] pop_flight;
   logic                                  pop_pending;
   logic           [PREFETCH_COUNT_W-1:0] prefetch_count;
@@ -68,6 +75,8 @@ module bvx_eps_port
   egress_packet_t                        next_waiting       [PREFETCH_DEPTH];
   logic           [      REFCOUNT_W-1:0] waiting_fanout     [PREFETCH_DEPTH];
   logic           [      REFCOUNT_W-1:0] next_waiting_fanout[PREFETCH_DEPTH];
+  logic           [         ESLOT_W-1:0] waiting_second     [PREFETCH_DEPTH];
+  logic           [         ESLOT_W-1:0] next_waiting_second[PREFETCH_DEPTH];
   logic           [PREFETCH_INDEX_W-1:0] giveback_index;
   logic                                  giveback_waiting;
   logic                                  giveback_active;
@@ -90,13 +99,18 @@ module bvx_eps_port
   logic           [         ESLOT_W-1:0] slots              [SLOT_DEPTH];
   logic           [    SLOT_COUNT_W-1:0] slot_count;
   logic           [      CELL_INDEX_W:0] fetch_left;
-  logic                                  fetch_first;
+  fetch_kind_e                           fetch_step;
   logic                                  fetch_room;
+  logic                                  fetch_request;
+  logic                                  fetch_grant;
+  logic           [         ESLOT_W-1:0] fetch_address;
+  logic           [                 1:0] flight_valid;
+  fetch_kind_e                           flight_kind        [2];
+  logic           [                 1:0] flight_count;
+  logic           [                 1:0] known_index;
+  logic           [         ESLOT_W-1:0] known              [3];
   logic                                  pending;
-  logic                                  pending_skip;
   logic           [         ESLOT_W-1:0] pending_data;
-  logic           [         ESLOT_W-1:0] latest;
-  logic           [         ESLOT_W-1:0] before_latest;
   logic                                  start_fetch;
   logic                                  drop_slot;
   logic           [    SLOT_COUNT_W-1:0] append_slot;
@@ -157,11 +171,13 @@ module bvx_eps_port
     next_waiting_valid  = '0;
     next_waiting        = waiting;
     next_waiting_fanout = waiting_fanout;
+    next_waiting_second = waiting_second;
     kept                = 0;
     for (int index = 0; index < PREFETCH_DEPTH; index++) begin
       if (waiting_valid[index] && !((start && index == 0) || (giveback_grant && giveback_waiting && giveback_index == PREFETCH_INDEX_W'(index)))) begin
         next_waiting[kept]        = waiting[index];
         next_waiting_fanout[kept] = waiting_fanout[index];
+        next_waiting_second[kept] = waiting_second[index];
         next_waiting_valid[kept]  = 1'b1;
         kept++;
       end
@@ -169,6 +185,7 @@ module bvx_eps_port
     if (packet_valid && kept < PREFETCH_DEPTH) begin
       next_waiting[kept]        = packet;
       next_waiting_fanout[kept] = packet_fanout;
+      next_waiting_second[kept] = packet_second;
       next_waiting_valid[kept]  = 1'b1;
     end
   end
@@ -181,21 +198,36 @@ module bvx_eps_port
   always_ff @(posedge clk) begin
     waiting        <= next_waiting;
     waiting_fanout <= next_waiting_fanout;
+    waiting_second <= next_waiting_second;
   end
 
   // Start the next packet when idle or on the last beat, unless its class is paused
   assign start = head_valid && !pause[head.tclass] && (!active || (issue && last));
 
   // Fetch the slots of the packet ahead of its beats
-  // A fetched slot is registered before it addresses a link RAM, so a skip read, two cells ahead, keeps one
-  // slot per cycle coming.
-  assign start_fetch  = start && (head.cells > (CELL_INDEX_W + 1)'(1));
-  assign fetch_room   = (32'(slot_count) + 32'(pending)) < SLOT_DEPTH;
-  assign next_request = start_fetch || (active && !start && !fresh_paused && fetch_first && fetch_room);
-  assign next_address = start_fetch ? head.head : latest;
-  assign skip_request = active && !start && !fresh_paused && !fetch_first && (fetch_left != '0) && fetch_room;
-  assign skip_address = pending ? latest : before_latest;
-  assign pending_data = pending_skip ? skip_data : next_data;
+  // A packet comes with its first two slots. A fetched slot is registered before it addresses a link table,
+  // and a table answers two cycles later, so after one two-ahead read, reads three cells ahead keep one slot
+  // per cycle coming. The address is the slot that many cells back from the one fetched, found among the
+  // last three known.
+  assign start_fetch   = start && (head.cells > (CELL_INDEX_W + 1)'(2));
+  assign flight_count  = 2'(flight_valid[0]) + 2'(flight_valid[1]);
+  assign fetch_room    = (32'(slot_count) + 32'(flight_count)) < SLOT_DEPTH;
+  assign fetch_request = active && !start && !fresh_paused && (fetch_left != '0) && fetch_room;
+  assign known_index   = 2'(fetch_step) - flight_count;
+  assign fetch_address = known[known_index];
+
+  assign skip_request  = start_fetch || (fetch_request && (fetch_step == FETCH_SKIP));
+  assign skip_address  = start_fetch ? head.head : fetch_address;
+  assign third_request = fetch_request && (fetch_step == FETCH_THIRD);
+  assign third_address = fetch_address;
+  assign fetch_grant   = (skip_request && skip_grant) || (third_request && third_grant);
+
+  // Take the slot read two cycles ago
+  assign pending = flight_valid[1];
+
+  always_comb begin
+    pending_data = (flight_kind[1] == FETCH_THIRD) ? third_data : skip_data;
+  end
 
   // Chunks of the beat
   assign last             = (remaining <= PKT_LEN_W'(HOST_BYTES));
@@ -231,17 +263,16 @@ module bvx_eps_port
       fresh         <= 1'b0;
       slot_count    <= '0;
       fetch_left    <= '0;
-      fetch_first   <= 1'b0;
-      pending       <= 1'b0;
-      pending_skip  <= 1'b0;
-      latest        <= '0;
-      before_latest <= '0;
+      fetch_step    <= FETCH_SKIP;
+      flight_valid  <= '0;
+      flight_kind   <= '{default: FETCH_SKIP};
+      known         <= '{default: '0};
     end else if (giveback_active) begin
-      active     <= 1'b0;
-      fresh      <= 1'b0;
-      slot_count <= '0;
-      fetch_left <= '0;
-      pending    <= 1'b0;
+      active       <= 1'b0;
+      fresh        <= 1'b0;
+      slot_count   <= '0;
+      fetch_left   <= '0;
+      flight_valid <= '0;
     end else if (start) begin
       active       <= 1'b1;
       fresh        <= 1'b1;
@@ -250,12 +281,15 @@ module bvx_eps_port
       user         <= '{reserved: '0, multicast: head.multicast, src_adapter: head.src_adapter, tclass: head.tclass};
       queue_id     <= {head.dst_lane, head.tclass};
       fanout       <= waiting_fanout[0];
-      slot_count   <= SLOT_COUNT_W'(1);
-      latest       <= head.head;
-      pending      <= start_fetch && next_grant;
-      pending_skip <= 1'b0;
-      fetch_first  <= start_fetch && !next_grant;
-      fetch_left   <= head.cells - ((start_fetch && next_grant) ? (CELL_INDEX_W + 1)'(2) : (CELL_INDEX_W + 1)'(1));
+      slot_count   <= (head.cells > (CELL_INDEX_W + 1)'(1)) ? SLOT_COUNT_W'(2) : SLOT_COUNT_W'(1);
+      known[0]     <= waiting_second[0];
+      known[1]     <= head.head;
+      flight_valid <= {1'b0, start_fetch && skip_grant};
+      flight_kind[0] <= FETCH_SKIP;
+      fetch_step   <= (start_fetch && skip_grant) ? FETCH_THIRD : FETCH_SKIP;
+      if (!start_fetch) fetch_left <= '0;
+      else if (skip_grant) fetch_left <= head.cells - (CELL_INDEX_W + 1)'(3);
+      else fetch_left <= head.cells - (CELL_INDEX_W + 1)'(2);
     end else begin
       if (issue) fresh <= 1'b0;
       if (issue && last) active <= 1'b0;
@@ -265,16 +299,16 @@ module bvx_eps_port
 
       // Drop the finished slot and append the fetched one
       slot_count <= slot_count - SLOT_COUNT_W'(drop_slot) + SLOT_COUNT_W'(pending);
-      if (pending) begin
-        latest        <= pending_data;
-        before_latest <= latest;
-      end
+      if (pending) known <= '{pending_data, known[0], known[1]};
 
-      // Track the fetch in flight
-      pending      <= (next_request && next_grant) || (skip_request && skip_grant);
-      pending_skip <= skip_request && skip_grant;
-      if (next_request && next_grant) fetch_first <= 1'b0;
-      if ((next_request && next_grant) || (skip_request && skip_grant)) fetch_left <= fetch_left - 1'b1;
+      // Track the fetches in flight
+      flight_valid   <= {flight_valid[0], fetch_grant};
+      flight_kind[0] <= fetch_step;
+      flight_kind[1] <= flight_kind[0];
+      if (fetch_grant) begin
+        fetch_left <= fetch_left - 1'b1;
+        if (fetch_step != FETCH_THIRD) fetch_step <= fetch_kind_e'(fetch_step + 1'b1);
+      end
     end
   end
 
@@ -285,6 +319,7 @@ module bvx_eps_port
   always_ff @(posedge clk) begin
     if (start && !giveback_active) begin
       slots[0] <= head.head;
+      slots[1] <= waiting_second[0];
     end else begin
       for (int index = 0; index < SLOT_DEPTH; index++) begin
         if (pending && (append_slot == SLOT_COUNT_W'(index))) slots[index] <= pending_data;
