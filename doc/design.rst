@@ -1019,10 +1019,12 @@ into all eight macros of its sub-bank. A host beat reads up to four 64-byte chun
 pair of macros, from at most two slots. Each chunk has its own address, so the two slots
 of a crossing beat may share a sub-bank.
 
-A beat read is registered twice before it reaches the macros, which gives a read latency
-of three cycles. The first register tells the allocator which sub-banks the macros read in
-the next cycle, and the allocator never gives a slot in one of them, so a write never meets
-a read on a macro.
+Every macro is on the pin-flop mode of ``bvx_ram_1p``. A beat read is registered once, and
+the pin flops are the second register, which gives a read latency of three cycles. The
+first register tells the allocator which sub-banks the macros read in the next cycle, and
+the allocator never gives a slot in one of them, so a write never meets a read on a macro.
+An admitted cell goes straight to the pin flops of its sub-bank and is written in the next
+cycle.
 
 Admission
 ~~~~~~~~~
@@ -1044,14 +1046,23 @@ is not read.
 Cell links
 ~~~~~~~~~~
 
-Reassembly writes one link per cell into the successor RAM. Because the transmit side
-must not use a RAM output as a RAM address in the same cycle, ``bvx_eoq_links`` also
-builds a skip RAM that holds, for each cell, the slot two cells further on. A link from
-*a* to *b* reads the predecessor of *a* and the first-cell flag of *a*, which admission
-wrote. If *a* is not a first cell, the skip entry of the predecessor is set to *b* two
-cycles later, after the predecessor has been registered. A packet is enqueued at least
-one cycle after its last link, and its skip entries are complete before the port
-scheduler can read them.
+Reassembly writes one link per cell into the successor table. Every table of
+``bvx_eoq_links`` is on the pin-flop mode of ``bvx_ram_1r1w`` and answers two cycles after
+the read, and a slot read from a table is registered before it becomes an address, so a
+walk that reads one link at a time gets a slot only every third cycle. The unit therefore
+also builds a skip table, which holds for each cell the slot two cells further on, and a
+third table, which holds the slot three cells further on.
+
+Each link is registered before it addresses the tables. A link from *b* to *c* reads the
+first-cell flag of *b*, which admission wrote, and the entry of *b* in a table that holds
+for each cell the cell before it, the cell two before it, and whether it has two
+predecessors in its packet. Two cycles later the entry of *c* is written. The read misses
+the entries written by the links of the two previous cycles, so those are forwarded. If
+*b* is not a first cell, the skip entry of the cell before *b* is set to *c*, and if *b*
+also has two predecessors, the third entry of the cell two before *b* is set to *c*. Both
+writes are registered once more before they address their tables. A packet is handed over
+in the cycle of its last link, and its skip and third entries are written at least one
+cycle before the port scheduler can read them.
 
 Multicast replication
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1071,38 +1082,53 @@ Packet queues
 ~~~~~~~~~~~~~
 
 The 64 packet queues, one per local lane and class, keep packet count and slot count in
-flops. Each queue is two linked lists that enqueue and pop use in turn, with the heads and
-tails of both in flops. The descriptor of each packet, with its fanout, is stored at its
-head slot by the first copy and is shared by all copies, so a popped packet takes its lane
-and class from the queue. The packet links are indexed by lane and head slot (65,536
-entries), because a multicast packet is linked into the queues of several lanes. A pop
-answers in the next cycle, and the link it reads is registered into the list head. Since
-the two lists alternate, back-to-back pops of one queue never use a head that is still on
-its way from the RAM, and one queue can be popped every cycle. A packet appended behind
-the head being popped is taken from the append, since the RAM would return the old link.
+flops. Each queue is four linked lists that enqueue and pop use in turn, with the heads
+and tails of all four in flops. The descriptor of each packet, with its fanout, is stored
+at its head slot by the first copy and is shared by all copies, so a popped packet takes
+its lane and class from the queue. The packet links are indexed by lane and head slot
+(65,536 entries), because a multicast packet is linked into the queues of several lanes.
+The descriptor and packet link tables are on the pin-flop mode of ``bvx_ram_1r1w``, and
+every write to them is registered before it addresses them.
+
+A pop is registered too and answers three cycles later (``POP_LATENCY`` in
+``bvx_eoq_pkg``). The answer carries the descriptor and the successor of the head cell,
+which the pop reads from the cell successor table, so the port scheduler gets the first two
+slots of the packet. The packet link that the pop reads is written into the list head in
+the cycle of the answer. Since the four lists are taken in turn, a list is popped at most
+every fourth cycle, so back-to-back pops of one queue never use a head that is still on its
+way from the table, and one queue can be popped every cycle. A packet appended behind the
+head being popped in the same cycle is taken from the append, since the table would return
+the old link.
 
 The port scheduler may hand an unstarted packet back to the head of its queue when its
-class is paused. The packet goes in front of the list that is not next, and that list
-becomes next. Enqueues are held in that cycle, because both write the packet link RAM.
+class is paused. The packet goes in front of the list before the one whose turn it is, and
+that list becomes next. The port scheduler hands a packet back only while no pop of its
+port is in flight, so the list head that the packet is linked to is current. Enqueues are
+held in the cycle of a hand-back, because both write the packet link table.
 
 Release
 ~~~~~~~
 
 The port scheduler reports each slot once its last chunk has been read, one slot a cycle,
-together with the number of ports that read the slot. A slot with one reader is freed at
-once. For a slot with more readers, a read count per slot is a read-modify-write that
-forwards the previous cycle's write. The reader that brings the count to the number of
-readers writes zero and frees the slot, so a free slot always holds zero and admission
-never writes the table. The table is cleared after reset in 8,192 cycles. A walker frees
-chains dropped by reassembly with its own copy of the chain links. It registers each link
-before using it as an address, so it frees one slot every other cycle, and it yields to
-the port scheduler.
+together with the number of ports that read the slot. The report is registered, and the
+read count and kind tables, both on the pin-flop mode, are read in the next cycle. A slot
+with one reader is freed when the read returns, four cycles after the report. For a slot
+with more readers, the read count is a read-modify-write that forwards the writes of the
+two previous cycles, which the read missed. The reader that brings the count to the number
+of readers writes zero and frees the slot, so a free slot always holds zero and admission
+never writes the table. The table is cleared after reset in 8,192 cycles.
+
+A walker frees chains dropped by reassembly with its own copy of the chain links. A link
+read takes two cycles and the walker registers the result before using it as an address,
+so it frees one slot every third cycle, and it yields to the port scheduler. The walker
+starts a chain one cycle after taking it, because the last link of the chain may still be
+in its input register.
 
 Multicast admission
 ~~~~~~~~~~~~~~~~~~~
 
 A kind table written at admission holds the multicast flag and class of every slot, and
-the release stage reads it, so a counter per class can follow the multicast slots from
+the release pipeline reads it with the read count, so a counter per class can follow the multicast slots from
 the write of a cell to the release of its slot. Each counter is compared with the two
 thresholds of ``EOQ_MC_ADMIT`` into registered flags. The replication stage drops a
 finished multicast packet of a lossy class whose drop flag is set, by handing its chain to
@@ -1475,17 +1501,19 @@ Egress port scheduler (bvx_eps)
 
 The port scheduler has a context per possible first lane. Each context selects a class by
 strict priority or WRR in packets (``bvx_eps_class_select``), skipping paused classes,
-and prefetches up to three packets. One pop per cycle is granted by round robin across
-ports.
+and prefetches up to five packets, counting the pops still in flight. One pop per cycle is
+granted by round robin across ports.
 
 A context walks its packet one host beat at a time. A beat covers two 64-byte chunks,
 which with 192-byte cells may lie in two slots. The context keeps the coming slots of its
-packet in a four-entry list in flops and a beat waits until the slots it reads are there.
-It fetches the second slot from the successor RAM, when the packet starts if possible,
-and every later slot from the skip RAM of the output queues, using the slot two places
-back. A fetched slot is registered before it becomes an address, and because each fetch
-depends on a slot fetched two reads earlier, a context can still fetch one slot per cycle.
-The successor and skip reads are each shared among contexts by a round robin.
+packet in a six-entry list in flops and a beat waits until the slots it reads are there.
+A popped packet comes with its first two slots. The context reads the third slot from the
+skip table of the output queues, when the packet starts if possible, and every later slot
+from the third table, using the slot three places back. A fetched slot is registered
+before it becomes an address and a table answers two cycles after the read, so each fetch
+depends on a slot fetched three reads earlier, and a context can still fetch one slot per
+cycle. The skip and third reads are each shared among contexts by a round robin. A context
+hands a packet back only while none of its pops is in flight.
 
 The bank reads of a beat take three cycles and the beat enters a five-entry output FIFO.
 Beats are shared among ports by an eight-way round robin over lanes, in which each lane
@@ -1634,11 +1662,13 @@ Checker                        Main assertions
 ``bvx_eoq_checker``            Every slot allocated and released exactly once, and released
                                only after as many reads as its fanout or by the walker,
                                occupancy equals the owned count, enqueued cell counts match
-                               the bytes, pops answered in the next cycle, hand-backs never
-                               meet an enqueue
+                               the bytes, pops answered after three cycles, a popped packet
+                               of several cells has its successor link written before the
+                               read, hand-backs never meet an enqueue or a pop of their
+                               queue still in flight
 ``bvx_eoq_alloc_checker``      A slot is given only from a sub-bank not being read, a freed
                                slot is neither free nor ready
-``bvx_eoq_links_checker``      The transmit side reads only successor and skip entries written
+``bvx_eoq_links_checker``      The transmit side reads only skip and third entries written
                                for the cell now in the slot
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
                                the window of a synchronized context, a burst releases at the
@@ -1691,8 +1721,8 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_lnk``  Control packer message store                    16         16 x 128        32
 ``bvx_lnk``  Received message store                          16         16 x 135        34
 ``bvx_eoq``  Cell buffer macros, read latency 3              256        256 x 256       16,384
-``bvx_eoq``  Cell links, predecessors, skip links, walker    4          8,192 x 13      416
-             links
+``bvx_eoq``  Cell links, skip and third links, walker links  4          8,192 x 13      416
+``bvx_eoq``  Two cells before each cell                      1          8,192 x 27      216
 ``bvx_eoq``  Packet links per lane                           1          65,536 x 13     832
 ``bvx_eoq``  First-cell flags                                1          8,192 x 1       8
 ``bvx_eoq``  Read counts, slot kinds                          2          8,192 x 4       64
@@ -1710,7 +1740,7 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
 ===========  ==============================================  =========  ==============  =======
 
-The RAMs hold about 75,700 kbit, of which the two cell buffers take 49,152 kbit. Against
+The RAMs hold about 75,900 kbit, of which the two cell buffers take 49,152 kbit. Against
 the memory budget of *Beaverton-XBAR architecture* (section Memory budget), the reorder
 window takes both of its one-port banks, each 256 contexts by 1,024 entries of 13 bits
 (a slot number needs no more), and there are 9,216 reassembly contexts as budgeted.
@@ -1866,13 +1896,15 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_rst``            24,942     2,710      0       1,900    606          0
 ``bvx_mc_pause``       276        36         0       33       1,336        0
 ``bvx_ero``            1,437,657  1,472,326  462     135,041  -1,254       104,468
-``bvx_eoq``            1,623,437  1,347,201  392     156,712  -1,488       1,704
+``bvx_eoq``            1,740,663  1,375,486  392     226,985  482          0
 ``bvx_ecs``            353,926    335,278    88      29,098   -847         10,936
 ``bvx_eps``            65,905     8,275      0       9,020    210          0
 ``bvx_reg``            258,203    103,897    36      30,369   411          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
+The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 2,125 s
+and 5.0 GB for synthesis) on its first timing attempt, before the second attempt described
+below, which has not been synthesized. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The row of ``bvx_vca`` comes from a run of that unit
 alone (``SYN_UNITS=vca``, 369 s and 3.0 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged, except the ``bvx_dsp`` row, which comes
@@ -1890,7 +1922,8 @@ The ``bvx_ibm`` row comes from a run of that unit alone (``SYN_UNITS=ibm``, 1,22
 4.9 GB for synthesis) on the buffer manager with first-beat admission and the one-cycle
 pause.
 
-Ten units meet 533 MHz. Four do not:
+Eleven units meet 533 MHz, ``bvx_eoq`` only in a run of RTL older than this release. Four
+do not, and ``bvx_eoq`` is described after them:
 
 * ``bvx_ecs`` misses by 847 ps at 10,936 endpoints. Its worst path runs from the address
   stage in front of the flow table through the address compare and the bank choice of the
@@ -1977,16 +2010,29 @@ Ten units meet 533 MHz. Four do not:
   both cell-link copies are read in a loop of one cycle per packet or cell, so registering
   their pins means linking each cell three ahead instead of two.
 
-* ``bvx_eoq`` misses by 1,488 ps at 1,704 endpoints. It was synthesized alone
-  (``SYN_UNITS=eoq``) in 1,754 s with a peak of 4.8 GB, with no other synthesis running. The
-  worst path (41 stages) starts at the copy flag of the local multicast replicator
-  (``u_replicate.copying``) and ends at the address pins of the packet successor table
+* ``bvx_eoq`` missed by 1,488 ps at 1,704 endpoints (1,623,437 cells) in its first run. The
+  worst path (41 stages) started at the copy flag of the local multicast replicator
+  (``u_replicate.copying``) and ended at the address pins of the packet successor table
   (``u_queues.u_packet_next``), through the operation choice of the queue engine and the
-  live-bit lookup and bank choice of its two-bank wrapper. About half of its delay is the
-  unbuffered net to the macro pins. That table is not yet on the pin-flop mode, so the fix
-  is to choose the operation and the bank a cycle ahead and register the pins, as in
-  ``bvx_ero``. No attempt has been made yet. Because the synthesis flow does not buffer nets that end at
-  macro pins, the slack will only mean something once every macro pin has its own flop copy.
+  live-bit lookup and bank choice of its two-bank wrapper. The first attempt puts the
+  descriptor and packet successor tables, the predecessor and first-cell tables of the cell
+  links, the walker, read-count and kind tables of release, and the cell buffer macros on
+  the pin-flop mode. The queue engine registers its operation and its pops before they
+  address the tables, and each queue is split over four lists, so one queue can still be
+  popped every cycle with a pop latency of three cycles. A run of that RTL alone meets
+  533 MHz with a worst slack of 482 ps and no failing endpoint. Synthesis took 2,125 s and
+  5.0 GB, and the run took 4,093 s with timing. Its worst path (28 stages) runs from the
+  registered link source through the live-bit lookup of the cell successor table to its
+  macro addresses, because that table and the skip table still had no pin flops.
+
+  The second attempt puts those two tables on the pin-flop mode too, adds the third table,
+  and lets the pop read the second slot of its packet (Egress output queues). It passes the
+  unit test and the top-level tests it was run with, but it has not been synthesized. The
+  skip and third reads of the port scheduler pass through its read-port arbiter before the
+  live-bit lookup of their tables, so their bank choice does not start from a flop of
+  ``bvx_eoq``. Because the synthesis flow does not buffer nets that end at macro pins, a
+  slack of this unit means something only for the tables whose pins are all driven by flop
+  copies.
 
 Layout
 ------
