@@ -40,7 +40,6 @@ module bvx_eoq
 
   logic                         write_valid;
   logic         [  ESLOT_W-1:0] write_slot;
-  logic         [   SLOT_W-1:0] write_data;
   logic                         write_first;
   logic                         write_multicast;
   logic         [  CLASS_W-1:0] write_class;
@@ -64,6 +63,10 @@ module bvx_eoq
   logic                         chain_ready;
   logic      [     ESLOT_W-1:0] chain_head;
   logic      [  CELL_INDEX_W:0] chain_cells;
+
+  logic                         second_read;
+  logic         [  ESLOT_W-1:0] second_slot;
+  logic         [  ESLOT_W-1:0] second_data;
 
   logic                         release_valid;
   logic         [  ESLOT_W-1:0] release_slot;
@@ -127,7 +130,6 @@ module bvx_eoq
   always_ff @(posedge clk) begin
     if (admit) begin
       write_slot <= free_slot;
-      write_data <= link_data[link_index];
       write_first <= admit_header.first;
       write_multicast <= (admit_header.cell_type == CELL_MULTICAST);
       write_class <= admit_header.tclass;
@@ -152,13 +154,13 @@ module bvx_eoq
   assign cells.valid = cell_valid;
   assign cells.info  = cell_info;
 
-  // Cell buffer
+  // Cell buffer, whose pin flops register the admitted cell
   bvx_eoq_buffer u_buffer (
     .clk(clk),
     .rst_n(rst_n),
-    .write(write_valid),
-    .write_slot(write_slot),
-    .write_data(write_data),
+    .write(admit),
+    .write_slot(free_slot),
+    .write_data(link_data[link_index]),
     .read(host.bank_read),
     .read_slot(host.bank_slot),
     .read_data(host.bank_data),
@@ -175,12 +177,15 @@ module bvx_eoq
     .link_valid(packets.link_valid),
     .link_from(packets.link_from),
     .link_to(packets.link_to),
-    .next_read(host.next_read),
-    .next_slot(host.next_slot),
-    .next_data(host.next_data),
+    .next_read(second_read),
+    .next_slot(second_slot),
+    .next_data(second_data),
     .skip_read(host.skip_read),
     .skip_slot(host.skip_slot),
-    .skip_data(host.skip_data)
+    .skip_data(host.skip_data),
+    .third_read(host.third_read),
+    .third_slot(host.third_slot),
+    .third_data(host.third_data)
   );
 
   // Free unread multicast packets ahead of reassembly drops
@@ -282,7 +287,11 @@ module bvx_eoq
     .popped_valid(host.packet_valid),
     .popped_packet(host.packet),
     .popped_fanout(host.packet_fanout),
+    .popped_second(host.packet_second),
     .nonempty(host.nonempty),
+    .second_read(second_read),
+    .second_slot(second_slot),
+    .second_data(second_data),
     .giveback(host.return_valid),
     .giveback_queue(host.return_queue),
     .giveback_slot(host.return_slot),
