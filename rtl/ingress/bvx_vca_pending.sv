@@ -19,6 +19,7 @@ module bvx_vca_pending
   localparam int unsigned GROUPS = (NUM_IQUEUES + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned PADDED = GROUPS * GROUP_SIZE;
+  localparam int unsigned GROUP_LEAVES = 2 ** GROUP_W;
 
   logic [PADDED-1:0]      pending;
 
@@ -59,24 +60,39 @@ module bvx_vca_pending
     .grant_valid(group_found)
   );
 
-  // Encode each one-hot grant as an OR of its bits. The index of the arbiter is a priority
-  // chain, because it cannot assume a single grant bit.
-  function automatic logic [GROUP_BIT_W-1:0] bit_position(logic [GROUP_SIZE-1:0] one_hot);
-    bit_position = '0;
-    for (int index = 0; index < GROUP_SIZE; index++) begin
-      bit_position |= one_hot[index] ? GROUP_BIT_W'(index) : '0;
-    end
-  endfunction
+  // Encode each one-hot grant with a balanced OR tree per index bit, kept as a heap of nodes.
+  // A loop that ORs into one variable is mapped as a chain, which this flow does not rebalance.
+  for (genvar position = 0; position < GROUP_BIT_W; position++) begin : g_bit_encode
+    logic [2*GROUP_SIZE-2:0] node;
 
-  function automatic logic [GROUP_W-1:0] group_position(logic [GROUPS-1:0] one_hot);
-    group_position = '0;
-    for (int index = 0; index < GROUPS; index++) begin
-      group_position |= one_hot[index] ? GROUP_W'(index) : '0;
+    for (genvar index = 0; index < GROUP_SIZE; index++) begin : g_leaf
+      assign node[GROUP_SIZE-1+index] = bit_grant[index] && (((index >> position) & 1) != 0);
     end
-  endfunction
 
-  assign group_index = group_position(group_grant);
-  assign bit_index   = bit_position(bit_grant);
+    for (genvar index = 0; index < GROUP_SIZE - 1; index++) begin : g_node
+      assign node[index] = node[2*index+1] || node[2*index+2];
+    end
+
+    assign bit_index[position] = node[0];
+  end
+
+  for (genvar position = 0; position < GROUP_W; position++) begin : g_group_encode
+    logic [2*GROUP_LEAVES-2:0] node;
+
+    for (genvar index = 0; index < GROUP_LEAVES; index++) begin : g_leaf
+      if (index < GROUPS) begin : g_used
+        assign node[GROUP_LEAVES-1+index] = group_grant[index] && (((index >> position) & 1) != 0);
+      end else begin : g_unused
+        assign node[GROUP_LEAVES-1+index] = 1'b0;
+      end
+    end
+
+    for (genvar index = 0; index < GROUP_LEAVES - 1; index++) begin : g_node
+      assign node[index] = node[2*index+1] || node[2*index+2];
+    end
+
+    assign group_index[position] = node[0];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -90,12 +106,24 @@ module bvx_vca_pending
     end
   end
 
-  // Choose a member of the group, which may have emptied since
-  always_comb begin
-    word = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      word |= group_selected[group] ? pending[group*GROUP_SIZE+:GROUP_SIZE] : '0;
+  // Choose a member of the group, which may have emptied since. Each word bit is its own
+  // balanced OR tree over the groups.
+  for (genvar position = 0; position < GROUP_SIZE; position++) begin : g_word
+    logic [2*GROUP_LEAVES-2:0] node;
+
+    for (genvar group = 0; group < GROUP_LEAVES; group++) begin : g_leaf
+      if (group < GROUPS) begin : g_used
+        assign node[GROUP_LEAVES-1+group] = group_selected[group] && pending[group*GROUP_SIZE+position];
+      end else begin : g_unused
+        assign node[GROUP_LEAVES-1+group] = 1'b0;
+      end
     end
+
+    for (genvar index = 0; index < GROUP_LEAVES - 1; index++) begin : g_node
+      assign node[index] = node[2*index+1] || node[2*index+2];
+    end
+
+    assign word[position] = node[0];
   end
 
   bvx_rr_arbiter #(
