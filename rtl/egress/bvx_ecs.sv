@@ -192,8 +192,6 @@ module bvx_ecs
   // Flow table banks
   logic          [FLOW_BANKS-1:0]             bank_op_valid;
   flow_op_t      [FLOW_BANKS-1:0]             bank_op;
-  logic          [FLOW_BANKS-1:0]             table_op_valid;
-  flow_op_t      [FLOW_BANKS-1:0]             table_op;
   logic          [FLOW_BANKS-1:0]             bank_message_valid;
   peer_message_t [FLOW_BANKS-1:0]             bank_message;
   logic          [FLOW_BANKS-1:0]             bank_append_valid;
@@ -238,8 +236,8 @@ module bvx_ecs
         .flows_waiting(flows_waiting),
         .others_waiting(others_waiting),
         .init_done(bank_init_done[bank]),
-        .op_valid(table_op_valid[bank]),
-        .op(table_op[bank]),
+        .op_valid(bank_op_valid[bank]),
+        .op(bank_op[bank]),
         .message_valid(bank_message_valid[bank]),
         .message(bank_message[bank]),
         .append_valid(bank_append_valid[bank]),
@@ -696,21 +694,6 @@ module bvx_ecs
         bank_op_valid[bank] = 1'b1;
         bank_op[bank]       = walk_op;
       end
-    end
-  end
-
-  // Register each bank's operation, so the table address comes from flops
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      table_op_valid <= '0;
-    end else begin
-      table_op_valid <= bank_op_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
-      if (bank_op_valid[bank]) table_op[bank] <= bank_op[bank];
     end
   end
 

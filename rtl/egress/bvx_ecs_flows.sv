@@ -91,10 +91,13 @@ module bvx_ecs_flows
   logic        [BANK_ADDR_W-1:0] init_address;
   flow_entry_t                   raw_entry;
 
+  // Read the table straight from the operation choice into the pin flops of the wrapper, which
+  // take the place of an operation register, so that every macro pin is driven by a flop
   bvx_ram_1r1w #(
       .DEPTH(BANK_FLOWS),
       .WIDTH(ENTRY_W),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_table (
       .clk(clk),
       .rst_n(rst_n),
@@ -119,6 +122,8 @@ module bvx_ecs_flows
   end
 
   // Pipeline registers
+  logic                           p0_valid;
+  flow_op_t                       p0_op;
   logic                           p1_valid;
   flow_op_t                       p1_op;
   logic                           p2_valid;
@@ -147,20 +152,27 @@ module bvx_ecs_flows
   flow_entry_t                    w0_entry;
   logic                           w1_valid;
   logic         [BANK_ADDR_W-1:0] w1_address;
-  flow_credit_t                   w1_credit;
+  flow_entry_t                    w1_entry;
+  logic                           w2_valid;
+  logic         [BANK_ADDR_W-1:0] w2_address;
+  flow_credit_t                   w2_credit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      p0_valid <= 1'b0;
       p1_valid <= 1'b0;
       p2_valid <= 1'b0;
     end else begin
-      p1_valid <= op_valid;
+      p0_valid <= op_valid;
+      p1_valid <= p0_valid;
       p2_valid <= p1_valid;
     end
   end
 
+  // Hold the operation while its read is in the pin flops
   always_ff @(posedge clk) begin
-    if (op_valid) p1_op <= op;
+    if (op_valid) p0_op <= op;
+    if (p0_valid) p1_op <= p0_op;
   end
 
   // Stage one: forward report fields and apply reported and arrived totals
@@ -186,6 +198,7 @@ module bvx_ecs_flows
   always_comb begin
     if (p2_valid && (p2_flow == p1_op.flow)) p1_stored = p2_report;
     else if (w0_valid && (w0_address == p1_address)) p1_stored = w0_entry.report;
+    else if (w1_valid && (w1_address == p1_address)) p1_stored = w1_entry.report;
     else p1_stored = raw_entry.report;
   end
 
@@ -263,7 +276,8 @@ module bvx_ecs_flows
 
   always_comb begin
     if (w0_valid && (w0_address == p2_address)) stored = w0_entry.credit;
-    else if (w1_valid && (w1_address == p2_address)) stored = w1_credit;
+    else if (w1_valid && (w1_address == p2_address)) stored = w1_entry.credit;
+    else if (w2_valid && (w2_address == p2_address)) stored = w2_credit;
     else stored = p2_raw_credit;
   end
 
@@ -519,9 +533,11 @@ module bvx_ecs_flows
     if (!rst_n) begin
       w0_valid <= 1'b0;
       w1_valid <= 1'b0;
+      w2_valid <= 1'b0;
     end else begin
       w0_valid <= p2_valid;
       w1_valid <= w0_valid;
+      w2_valid <= w1_valid;
     end
   end
 
@@ -532,7 +548,11 @@ module bvx_ecs_flows
     end
     if (w0_valid) begin
       w1_address <= w0_address;
-      w1_credit  <= w0_entry.credit;
+      w1_entry   <= w0_entry;
+    end
+    if (w1_valid) begin
+      w2_address <= w1_address;
+      w2_credit  <= w1_entry.credit;
     end
   end
 

@@ -114,7 +114,8 @@ module bvx_ecs_sched
   bvx_ram_1r1w #(
       .DEPTH(NUM_FLOWS),
       .WIDTH(ADAPTER_W),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_next (
       .clk(clk),
       .rst_n(rst_n),
@@ -295,17 +296,22 @@ module bvx_ecs_sched
   // last attempt can move its head before the attempt is taken.
   logic                 load;
   logic [ADAPTER_W-1:0] held_source;
+  logic [ADAPTER_W-1:0] held_successor;
   logic                 held_result;
   logic                 held_moves;
   logic                 held_cancel;
   logic [ADAPTER_W-1:0] request_source;
   logic                 issued;
 
+  // Take the new head of a held list from its own successor register rather than from
+  // head_next[result_queue], so that the outcome of the last attempt only steers a 2:1 select in
+  // front of the bank choice
   assign held_result = held_valid && result_valid && (result_queue == held_queue);
-  assign held_moves = held_result && ((result.action == LIST_REMOVE) || rotate);
+  assign held_moves = held_result && ((result.action == LIST_REMOVE)
+                                      || ((result.action == LIST_ROTATE) && (count[held_queue] > 1)));
   assign held_cancel = held_result && (result.action == LIST_REMOVE)
-                     && (count[result_queue] == COUNT_W'(1));
-  assign request_source = held_moves ? head_next[result_queue] : held_source;
+                     && (count[held_queue] == COUNT_W'(1));
+  assign request_source = held_moves ? held_successor : held_source;
   assign issued = request_valid && request_ready;
   assign load = issue_valid && (!request_valid || request_ready);
 
@@ -336,15 +342,22 @@ module bvx_ecs_sched
       else if (head_moves) held_source <= head_next[issue_queue];
       else held_source <= head[issue_queue];
     end else if (held_moves) begin
-      held_source <= head_next[result_queue];
+      held_source <= held_successor;
     end
   end
 
   assign request_valid = held_valid && !held_cancel;
   assign request_flow  = {held_queue, request_source};
 
-  // Fetch the successor of an issued head. A rotation that leaves two flows writes the
-  // pointer that an attempt issued in the same cycle reads, so that write is forwarded.
+  // Fetch the successor of an issued head. It returns two cycles after the issue, through the
+  // pin flops of the pointer table, and in time for the outcome two cycles later. A rotation
+  // that leaves two flows writes the pointer that an attempt issued in the same cycle reads, so
+  // that write is forwarded.
+  logic                 read_valid;
+  logic                 read_use;
+  logic [ EQUEUE_W-1:0] read_queue;
+  logic                 read_forward;
+  logic [ADAPTER_W-1:0] read_forward_data;
   logic                 fetch_valid;
   logic                 fetch_use;
   logic [ EQUEUE_W-1:0] fetch_queue;
@@ -359,21 +372,48 @@ module bvx_ecs_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_valid   <= 1'b0;
-      fetch_use     <= 1'b0;
-      fetch_queue   <= '0;
-      fetch_forward <= 1'b0;
-      forward_data  <= '0;
-      slow_gap      <= '0;
+      read_valid        <= 1'b0;
+      read_use          <= 1'b0;
+      read_queue        <= '0;
+      read_forward      <= 1'b0;
+      read_forward_data <= '0;
+      fetch_valid       <= 1'b0;
+      fetch_use         <= 1'b0;
+      fetch_queue       <= '0;
+      fetch_forward     <= 1'b0;
+      forward_data      <= '0;
+      slow_gap          <= '0;
     end else begin
-      fetch_valid   <= issued;
-      fetch_use     <= issued && (issued_count > 1);
-      fetch_queue   <= held_queue;
-      fetch_forward <= next_write && (next_write_address == next_read_address);
-      forward_data  <= next_write_data;
+      read_valid        <= issued;
+      read_use          <= issued && (issued_count > 1);
+      read_queue        <= held_queue;
+      read_forward      <= next_write && (next_write_address == next_read_address);
+      read_forward_data <= next_write_data;
+      fetch_valid       <= read_valid;
+      fetch_use         <= read_valid && read_use;
+      fetch_queue       <= read_queue;
+      fetch_forward     <= read_forward;
+      forward_data      <= read_forward_data;
       if (load) slow_gap <= '0;
       else if (slow_gap != 2'(SLOW_GAP)) slow_gap <= slow_gap + 1'b1;
     end
+  end
+
+  // Follow head_next of the held list, with the pointer writes of this cycle in the order of
+  // the list update below
+  function automatic logic [ADAPTER_W-1:0] successor_after(logic [EQUEUE_W-1:0] queue);
+    successor_after = head_next[queue];
+    if (fetch_valid && fetch_use && (fetch_queue == queue)) begin
+      successor_after = fetch_forward ? forward_data : next_read_data;
+    end
+    if (append && (append_queue == queue)) begin
+      if (append_front) successor_after = head[queue];
+      else if (count[queue] == COUNT_W'(1)) successor_after = append_source;
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    held_successor <= successor_after(load ? issue_queue : held_queue);
   end
 
   // Set a list aside once every flow in it has been refused in turn, so that a strict list
