@@ -145,6 +145,9 @@ module bvx_ecs_flows
   logic         [   EXPECT_W-1:0] p2_queued_left;
   logic    [ARRIVAL_BYTES_W-1:0] p2_arrival_bytes;
   logic    [ARRIVAL_CELLS_W-1:0] p2_arrival_cells;
+  logic                           p2_from_w0;
+  logic                           p2_from_w1;
+  logic                           p2_from_w2;
 
   // Written entries not yet visible to a read
   logic                           w0_valid;
@@ -153,8 +156,6 @@ module bvx_ecs_flows
   logic                           w1_valid;
   logic         [BANK_ADDR_W-1:0] w1_address;
   flow_entry_t                    w1_entry;
-  logic                           w2_valid;
-  logic         [BANK_ADDR_W-1:0] w2_address;
   flow_credit_t                   w2_credit;
 
   always_ff @(posedge clk) begin
@@ -187,6 +188,10 @@ module bvx_ecs_flows
   assign p1_mark_age  = writeoff_clock - p1_stored.mark_time;
 
   assign p1_address   = p1_op.flow[FLOW_W-1:BANK_SEL_W];
+
+  logic [BANK_ADDR_W-1:0] p2_address;
+
+  assign p2_address = p2_flow[FLOW_W-1:BANK_SEL_W];
 
   // Look up the weight and strict bit of the source
   logic [ADAPTER_W-1:0] p1_source;
@@ -265,19 +270,20 @@ module bvx_ecs_flows
       );
       p2_arrival_bytes <= (p1_op.kind == OP_ARRIVAL) ? p1_op.bytes : '0;
       p2_arrival_cells <= (p1_op.kind == OP_ARRIVAL) ? p1_op.cells : '0;
+      p2_from_w0 <= p2_valid && (p2_address == p1_address);
+      p2_from_w1 <= w0_valid && (w0_address == p1_address);
+      p2_from_w2 <= w1_valid && (w1_address == p1_address);
     end
   end
 
-  // Stage two: forward credit fields
-  logic         [BANK_ADDR_W-1:0] p2_address;
-  flow_credit_t                   stored;
-
-  assign p2_address = p2_flow[FLOW_W-1:BANK_SEL_W];
+  // Stage two: forward credit fields. Stage one compares the addresses of the writes that
+  // will be in w0, w1 and w2, so no compare sits in front of the credit arithmetic.
+  flow_credit_t stored;
 
   always_comb begin
-    if (w0_valid && (w0_address == p2_address)) stored = w0_entry.credit;
-    else if (w1_valid && (w1_address == p2_address)) stored = w1_entry.credit;
-    else if (w2_valid && (w2_address == p2_address)) stored = w2_credit;
+    if (p2_from_w0) stored = w0_entry.credit;
+    else if (p2_from_w1) stored = w1_entry.credit;
+    else if (p2_from_w2) stored = w2_credit;
     else stored = p2_raw_credit;
   end
 
@@ -325,7 +331,9 @@ module bvx_ecs_flows
   assign quota_spent = stored.taken >= TAKEN_W'(flow_quota);
   assign quota_yield = !stored.open && quota_spent && others_waiting;
   assign quota_reached = quota_spent && (stored.open ? flows_waiting : others_waiting);
-  assign grant_fits = $signed((DELTA_W + 1)'(grant_reservation)) <= grant_room;
+  // Compare both operands of the minimum with the room, which keeps the minimum off this path
+  assign grant_fits = ($signed((DELTA_W + 1)'(grant_slots)) <= grant_room)
+                    || ($signed((DELTA_W + 1)'(p2_queued_unarrived)) <= grant_room);
   assign grant_issued = (p2_kind == OP_GRANT) && active && !quota_reached && grant_fits && p2_peer_open;
 
   // Find the bytes per cell of the data still to arrive, rounded down to a step so that the
@@ -451,38 +459,45 @@ module bvx_ecs_flows
   end
 
   // Expect the smaller of the credit not yet spent and the bytes reported queued, so a grant
-  // to a sparse flow is charged only the bytes that it will bring
+  // to a sparse flow is charged only the bytes that it will bring. Both outcomes of the grant
+  // are sized side by side and grant_issued chooses at the end.
   logic [EXPECT_W-1:0] credit_left;
   logic [EXPECT_W-1:0] credit_left_granted;
-  logic                all_queued;
+  logic [EXPECT_W-1:0] left_if_kept;
+  logic                all_queued_if_kept;
+  logic                all_queued_if_granted;
+  logic [EXPECT_W-1:0] bytes_if_kept;
+  logic [EXPECT_W-1:0] bytes_if_granted;
   logic [EXPECT_W-1:0] expected_bytes;
 
   assign credit_left = bytes_left(stored.granted_bytes - p2_spent);
   assign credit_left_granted = bytes_left(granted_next - p2_spent);
-
-  always_comb begin
-    logic [EXPECT_W-1:0] left;
-    if (p2_clear) left = '0;
-    else left = grant_issued ? credit_left_granted : credit_left;
-    all_queued = p2_queued_left <= left;
-    expected_bytes = all_queued ? p2_queued_left : left;
-  end
+  assign left_if_kept = p2_clear ? '0 : credit_left;
+  assign all_queued_if_kept = p2_queued_left <= left_if_kept;
+  assign all_queued_if_granted = p2_queued_left <= credit_left_granted;
+  assign bytes_if_kept = all_queued_if_kept ? p2_queued_left : left_if_kept;
+  assign bytes_if_granted = all_queued_if_granted ? p2_queued_left : credit_left_granted;
+  assign expected_bytes = grant_issued ? bytes_if_granted : bytes_if_kept;
 
   // Count the cells the same way, at the flow's density while credit is the limit
+  function automatic logic [SLOTS_W-1:0] cells_expected(logic [EXPECT_W-1:0] bytes, logic all_queued,
+                                                        logic [SLOTS_W:0] cells_added,
+                                                        logic [SLOTS_W-1:0] unarrived);
+    if (bytes == '0) cells_expected = '0;
+    else if (all_queued) cells_expected = unarrived;
+    else if (cells_added[SLOTS_W]) cells_expected = unarrived;
+    else cells_expected = min_slots(cells_added[SLOTS_W-1:0], unarrived);
+  endfunction
+
   logic [SLOTS_W-1:0] cells_kept;
-  logic [  SLOTS_W:0] cells_added;
   logic [SLOTS_W-1:0] expected_cells;
 
   assign cells_kept = (stored.expected_cells > SLOTS_W'(p2_arrival_cells))
                     ? stored.expected_cells - SLOTS_W'(p2_arrival_cells) : '0;
-  assign cells_added = {1'b0, cells_kept} + (grant_issued ? {1'b0, grant_cells} : '0);
-
-  always_comb begin
-    if (expected_bytes == '0) expected_cells = '0;
-    else if (all_queued) expected_cells = p2_queued_unarrived;
-    else if (cells_added[SLOTS_W]) expected_cells = p2_queued_unarrived;
-    else expected_cells = min_slots(cells_added[SLOTS_W-1:0], p2_queued_unarrived);
-  end
+  assign expected_cells = grant_issued
+      ? cells_expected(bytes_if_granted, all_queued_if_granted, {1'b0, cells_kept} + {1'b0, grant_cells},
+                       p2_queued_unarrived)
+      : cells_expected(bytes_if_kept, all_queued_if_kept, {1'b0, cells_kept}, p2_queued_unarrived);
 
   // Close a flow that has nothing left in flight
   logic               reservation_cleared;
@@ -533,11 +548,9 @@ module bvx_ecs_flows
     if (!rst_n) begin
       w0_valid <= 1'b0;
       w1_valid <= 1'b0;
-      w2_valid <= 1'b0;
     end else begin
       w0_valid <= p2_valid;
       w1_valid <= w0_valid;
-      w2_valid <= w1_valid;
     end
   end
 
@@ -550,10 +563,7 @@ module bvx_ecs_flows
       w1_address <= w0_address;
       w1_entry   <= w0_entry;
     end
-    if (w1_valid) begin
-      w2_address <= w1_address;
-      w2_credit  <= w1_entry.credit;
-    end
+    if (w1_valid) w2_credit <= w1_entry.credit;
   end
 
   // Tell the lists two cycles and a cycle ahead which attempt returns
