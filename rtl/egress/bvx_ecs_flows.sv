@@ -124,6 +124,9 @@ module bvx_ecs_flows
   // Pipeline registers
   logic                           p0_valid;
   flow_op_t                       p0_op;
+  logic                           p1_from_p2;
+  logic                           p1_from_w0;
+  logic                           p1_from_w1;
   logic                           p1_valid;
   flow_op_t                       p1_op;
   logic                           p2_valid;
@@ -170,10 +173,22 @@ module bvx_ecs_flows
     end
   end
 
-  // Hold the operation while its read is in the pin flops
+  // Hold the operation while its read is in the pin flops, and compare its address with the
+  // writes that will be in p2, w0 and w1 when it reaches stage one
+  logic [BANK_ADDR_W-1:0] p0_address;
+  logic [BANK_ADDR_W-1:0] p2_address;
+
+  assign p0_address = p0_op.flow[FLOW_W-1:BANK_SEL_W];
+  assign p2_address = p2_flow[FLOW_W-1:BANK_SEL_W];
+
   always_ff @(posedge clk) begin
     if (op_valid) p0_op <= op;
-    if (p0_valid) p1_op <= p0_op;
+    if (p0_valid) begin
+      p1_op      <= p0_op;
+      p1_from_p2 <= p1_valid && (p1_op.flow == p0_op.flow);
+      p1_from_w0 <= p2_valid && (p2_address == p0_address);
+      p1_from_w1 <= w0_valid && (w0_address == p0_address);
+    end
   end
 
   // Stage one: forward report fields and apply reported and arrived totals
@@ -189,10 +204,6 @@ module bvx_ecs_flows
 
   assign p1_address   = p1_op.flow[FLOW_W-1:BANK_SEL_W];
 
-  logic [BANK_ADDR_W-1:0] p2_address;
-
-  assign p2_address = p2_flow[FLOW_W-1:BANK_SEL_W];
-
   // Look up the weight and strict bit of the source
   logic [ADAPTER_W-1:0] p1_source;
   logic [QUANTUM_W-1:0] p1_weight;
@@ -201,9 +212,9 @@ module bvx_ecs_flows
   assign p1_weight = source_weight[QUANTUM_W*p1_source+:QUANTUM_W];
 
   always_comb begin
-    if (p2_valid && (p2_flow == p1_op.flow)) p1_stored = p2_report;
-    else if (w0_valid && (w0_address == p1_address)) p1_stored = w0_entry.report;
-    else if (w1_valid && (w1_address == p1_address)) p1_stored = w1_entry.report;
+    if (p1_from_p2) p1_stored = p2_report;
+    else if (p1_from_w0) p1_stored = w0_entry.report;
+    else if (p1_from_w1) p1_stored = w1_entry.report;
     else p1_stored = raw_entry.report;
   end
 
