@@ -404,7 +404,9 @@ The pending set is a 4,160-bit vector with a two-level round robin. The first le
 one of 65 groups of 64 bits and is registered, the second picks a bit in that group, so
 no cycle looks at more than 64 bits. The group word is selected and the picked bit
 cleared straight from the one-hot grants, and the queue number is an OR of the grant
-bits, because the index output of the arbiter is a priority chain. The pick is registered, reads its balance and
+bits, because the index output of the arbiter is a priority chain. Each bit of the group
+word and of both queue number fields is a balanced OR tree, written as generate loops,
+because a loop that ORs into one variable is mapped as a chain. The pick is registered, reads its balance and
 leaves four cycles after the pick as a token with that budget, capped at 64 bytes for each echoed cell not yet sent. The
 service engine starts packets while its budget is positive, and every packet carries at
 least 64 bytes per cell, so a service never starts a packet beyond the echo. The cap
@@ -1344,21 +1346,27 @@ waits, its cell is counted both in the buffer occupancy and in its flow's reserv
 the room check is only more cautious. The bound of 15 cycles keeps that delay far below
 the write-off time.
 
-The chosen operation of each bank is registered before it reads the table, so the table
-address comes from a flop. Each bank has its own eight-entry grant message FIFO, which
+The flow table of each bank uses the pin-flop mode of ``bvx_ram_1r1w``. The chosen
+operation goes straight into the pin flops of the wrapper, which choose the RAM bank from
+the live bits there, and waits in stage zero while its read is in the flops. Every macro
+pin is therefore driven by a flop. Each bank has its own eight-entry grant message FIFO, which
 takes new work only while it has room for every operation in the pipeline, and the two
 heads are offered on ``grant_out`` in turn.
 
 A bank reads its entry, updates the report fields in stage one, and updates the credit
-fields and writes the whole entry in stage two. Stage one forwards the entry that stage
-two is writing and the one written a cycle before, and stage two forwards the credit
-fields of the two previous writes, so operations on one flow in consecutive cycles see
-each other. Stage three registers the outcome for the grant FIFO, the active lists and
+fields and writes the whole entry in stage two. A read does not see the write made in the
+cycle it enters the pin flops or later. Stage one therefore forwards the entry that stage
+two is writing and the two written before, and stage two forwards the credit fields of the
+three previous writes, so operations on one flow in consecutive cycles see each other.
+Each stage takes its forwarding choice from address compares made a stage earlier and
+registered, so no compare sits in front of its arithmetic. Stage three registers the outcome for the grant FIFO, the active lists and
 the reservation totals.
 
 Grants follow the rules of the protocol document. The room check compares the new
 reservation with the room plus the flow's own reservation minus the changes still being
-added, so no subtraction follows a minimum. The slots of a maximum packet come from a
+added, so no subtraction follows a minimum. The new reservation fits when either operand
+of its minimum fits, and the bytes and cells that the flow is expected to bring are sized
+for both outcomes of the grant side by side, so the grant decision only chooses at the end. The slots of a maximum packet come from a
 multiply by a constant rather than a divide. A walker visits every flow once per refresh
 period for write-off and polls, and the write-off time is the skew timeout on a clock
 that stops with the reorder timers.
@@ -1375,7 +1383,11 @@ until its outcome returns. The class level already counts a list whose attempt i
 one of the flow table and the port level one whose attempt is in stage two, so one list
 gets an attempt every four cycles. Such a pick waits in the register for the outcome,
 which reaches the lists in the next cycle, and then names the head that the outcome
-leaves. It is dropped if the outcome empties the list. An attempt taken in the cycle of a
+leaves. It is dropped if the outcome empties the list. The held pick keeps a copy of the
+successor of its head (``head_next`` of its list) in a register, so the outcome only steers
+a two-way select in front of the bank choice. The next-pointer RAM also uses the pin-flop
+mode, and the successor of an issued head returns two cycles after the issue, still ahead
+of the outcome. An attempt taken in the cycle of a
 rotation that leaves two flows reads the next pointer that the rotation writes, so that
 write is forwarded to it.
 
@@ -1857,7 +1869,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            78,178     10,213     0       11,991   153          0
 ``bvx_ibm``            1,467,265  2,051,364  1,060   124,635  -5,307       53,664
-``bvx_vca``            328,860    310,523    990     27,856   -193         3,859
+``bvx_vca``            330,016    310,475    990     27,856   419          0
 ``bvx_dsp``            197,545    37,475     4       22,373   391          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
@@ -1867,14 +1879,15 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_mc_pause``       276        36         0       33       1,336        0
 ``bvx_ero``            1,437,657  1,472,326  462     135,041  -1,254       104,468
 ``bvx_eoq``            1,623,437  1,347,201  392     156,712  -1,488       1,704
-``bvx_ecs``            353,926    335,278    88      29,098   -847         10,936
+``bvx_ecs``            373,898    338,143    88      32,774   -210         17,656
 ``bvx_eps``            65,905     8,275      0       9,020    210          0
 ``bvx_reg``            258,203    103,897    36      30,369   411          0
 =====================  =========  =========  ======  =======  ===========  =======
 
 The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The row of ``bvx_vca`` comes from a run of that unit
-alone (``SYN_UNITS=vca``, 369 s and 3.0 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
+alone (``SYN_UNITS=vca``, 1,148 s and 3.3 GB for synthesis on a loaded machine) on its fourth
+timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged, except the ``bvx_dsp`` row, which comes
 from a run of that unit alone (``SYN_UNITS=dsp``) with the lossless multicast permits in.
 Its worst path is unchanged by them: it runs from the destination of the held cell through
@@ -1890,16 +1903,23 @@ The ``bvx_ibm`` row comes from a run of that unit alone (``SYN_UNITS=ibm``, 1,22
 4.9 GB for synthesis) on the buffer manager with first-beat admission and the one-cycle
 pause.
 
-Ten units meet 533 MHz. Four do not:
+Eleven units meet 533 MHz. Four do not:
 
-* ``bvx_ecs`` misses by 847 ps at 10,936 endpoints. Its worst path runs from the address
-  stage in front of the flow table through the address compare and the bank choice of the
-  two-bank table to the address pins of the table macros. Two attempts brought it from
-  -1,763 ps (on this flow): the port pick now sits in a register, and the flow table takes
-  one operation per bank in each cycle. Each bank's operation is now registered before it
-  reads the table, so the operation choice is off this path and only the bank choice of
-  the wrapper stays between the flop and the macro pins. The unit has not been timed with
-  that register.
+* ``bvx_ecs`` misses by 210 ps at 17,656 endpoints after its third attempt. Before it, the
+  unit missed by 810 ps at 10,992 endpoints (363,724 cells), and 1,492 ps of that path were
+  the last two cells, which drove the address pins of the flow table macros through the
+  live-bit lookup and bank choice of the two-bank wrapper. The third attempt puts the flow
+  table and the next-pointer RAM on the pin-flop mode, with the operation choice going
+  straight into the pin flops in place of the operation register, so every macro pin of the
+  unit is driven by its own flop copy and the grant rate is unchanged. A held pick takes the
+  new head of its list from a successor register, the forwarding compares of both flow
+  table stages are made a stage early, and stage two sizes both outcomes of a grant side by
+  side. The worst path (54 stages) now runs from the held pick (``request_flow``) through
+  the bank choice and operation choice of the scheduler and the live-bit lookup and
+  write-bank choice of the flow table wrapper into its live bits. Registering the operation
+  ahead of the wrapper would add a cycle to the attempt loop of a list, which then falls
+  from 0.25 to 0.2 grants per cycle. A fix that keeps the rate is to look up the live bits
+  of every candidate flow from registers in parallel, which has not been tried.
 * ``bvx_ero`` missed by 5,221 ps at 116,380 endpoints in the run of the table. The worst path starts at the
   overrun context register and runs through 79 cell stages of window position arithmetic
   to the address pins of the reorder window macros. Its submodules were retimed in two
@@ -1931,40 +1951,6 @@ Ten units meet 533 MHz. Four do not:
   and the macro pins, and their read data is used in the cycle it arrives. Registering
   them adds a cycle to the release and arrival pipelines and has not been done.
 
-* ``bvx_vca`` misses by 193 ps at 3,859 endpoints after three attempts. Before the first,
-  the unit missed by 13,823 ps at 153,742 endpoints with 1,758 macros and 196,404 flops.
-  One stage of that path was an ``INVx1`` that drove the write data of 396 macro pins and
-  took 12.7 ns, because ABC sizes and buffers only the nets it sees and a macro pin is
-  outside its view. The first attempt rebuilt the tables on register-file tiles without
-  live bits and took the unit to -753 ps at 16,866 endpoints. Its worst path ran 59 stages
-  from the enqueue lane's s3 queue register through the forwarding compare, the aging
-  decision, the credit write enable and the s3 decisions into the token bits. The second
-  attempt reads the token bits of the s3 queues at s2 and judges aging at s2, so the write
-  enable of the credit table is a flop. Every table copy now decodes its row enables ahead
-  of their flops and copies its address and data flops per group of 16 macros, so no pin
-  has logic or more than 16 macros behind its flop.
-
-  The second attempt missed by 347 ps at 8,376 endpoints (342,740 cells). Its worst path
-  ran 59 stages from the group choice of the flow-status pending set through the word
-  select and the 64-bit round-robin arbiter to the pending bits. About 800 ps of it was
-  the index encoder of the arbiter, a priority chain,
-  because the arbiter cannot assume a single grant bit. The same arbiter feeds the next
-  endpoints, the read address flops of the tables behind the token pick (-83 ps). Apart
-  from these, only the path from the service-done queue through the drain stamp forwarding
-  and the walker's aging check into the aging queue failed (-19 ps). The third attempt encodes
-  the picks of both pending sets from their one-hot grants, clears the picked bit from the
-  grant itself, and lets the walker judge the drain stamp at s2. It passes the unit tests
-  of credit accounting and the top-level tests ``uc_cell128``, ``mc_cell128``,
-  ``tput_one_beat``, ``tput_one_beat_single_voq``, ``loop_256_cell128_128``,
-  ``plane_fail_midpacket`` and ``credit_aging``. Its worst path runs 37 stages from the
-  one-hot group choice of the flow-status pending set through the word select, the bit
-  arbiter and the queue number to the read address flops of the table copies. Synthesis
-  built the one-hot word select (about 900 ps) and the grant encoder (about 450 ps) as
-  chains of ``OR5`` and ``AND5`` cells, because each is written as a loop that accumulates
-  into one variable. Written as a reduction of a masked vector per bit, each becomes a
-  tree. Note that ``read_slang`` stops at 4,000 iterations of nested procedural loops, so
-  the word select must use generate loops.
-
 * ``bvx_ibm`` missed by 5,307 ps at 53,664 endpoints before its first attempt. The worst
   path (35 cell stages) started at the registered queue number of the append and ended at
   the address pins of the macros of the two-bank enqueued-total copy in the service engine
@@ -1987,6 +1973,25 @@ Ten units meet 533 MHz. Four do not:
   is to choose the operation and the bank a cycle ahead and register the pins, as in
   ``bvx_ero``. No attempt has been made yet. Because the synthesis flow does not buffer nets that end at
   macro pins, the slack will only mean something once every macro pin has its own flop copy.
+
+``bvx_vca`` meets 533 MHz after four attempts, with a worst slack of 419 ps and no failing
+endpoint. Before the first, it missed by 13,823 ps at 153,742 endpoints with 1,758 macros
+and 196,404 flops. One stage of that path was an ``INVx1`` that drove the write data of 396
+macro pins and took 12.7 ns, because ABC sizes and buffers only the nets it sees and a
+macro pin is outside its view. The first attempt rebuilt the tables on register-file tiles
+without live bits (-753 ps). The second reads the token bits of the s3 queues at s2, judges
+aging at s2, decodes the row enables of every table copy ahead of their flops and copies
+the address and data flops per group of 16 macros, so no pin has logic or more than 16
+macros behind its flop (-347 ps). The third encodes the picks of both pending sets from
+their one-hot grants and clears the picked bit from the grant itself (-193 ps). Its worst
+path ran 37 stages from the group choice of the flow-status pending set through the word
+select, the bit arbiter and the queue number to the read address flops of the table
+copies, because synthesis built the word select (about 900 ps) and the grant encoder
+(about 450 ps) as chains of ``OR5`` and ``AND5`` cells. The fourth attempt writes each bit
+of the word select and of both encoders as a balanced OR tree in generate loops, because
+``read_slang`` stops at 4,000 iterations of nested procedural loops. The worst path now
+runs 30 stages from the s3 queue of a credit table copy through the forwarding compare and
+the s3 decisions into the token bits.
 
 Layout
 ------
@@ -2097,20 +2102,24 @@ Cell counts at reduced size
 
 ``make synth CONFIG=reduced`` synthesizes the units of the reduced configuration with the
 flow of the Synthesis section. The table gives the units synthesized at reduced size. All
-of them meet 533 MHz at the slow corner before placement except ``bvx_vca``, which misses
-by 641 ps at 2,686 endpoints, on a 57-stage path from the s3 queue register
-``done_queue_s3`` into the token bits. The other units (``bvx_ibm``, ``bvx_dsp``,
-``bvx_lnk``, ``bvx_eoq``, ``bvx_ero``, ``bvx_ecs`` and ``bvx_eps``) were not synthesized at
+of them meet 533 MHz at the slow corner before placement except ``bvx_ecs``, which misses
+by 232 ps at 5,396 endpoints. Its worst path (48 stages) starts at the registered read row
+of a flow table bank, which steers the read data of every macro row, and runs through the
+stage-one forwarding and report update into the stage-two registers. ``bvx_vca`` missed by
+641 ps at 2,686 endpoints in the previous release and now meets 533 MHz with 445 ps to
+spare. Neither unit was synthesized at reduced size on the RTL just before these changes. The other units (``bvx_ibm``, ``bvx_dsp``,
+``bvx_lnk``, ``bvx_eoq``, ``bvx_ero`` and ``bvx_eps``) were not synthesized at
 reduced size in this release, because the build machine's one synthesis slot was held by
-full-size runs, so there is no cell count of the reduced top. ``bvx_reg``, ``bvx_vca`` and
-``bvx_hrx`` alone are past 40,000 cells each, so the reduced top is laid out unit by unit.
+full-size runs, so there is no cell count of the reduced top. ``bvx_ecs``, ``bvx_reg``,
+``bvx_vca`` and ``bvx_hrx`` alone are past 40,000 cells each, so the reduced top is laid out unit by unit.
 The last five rows come from the previous release, which kept only their cell counts.
 
 =================  =======  ==========  ======  ======  ===========
 Unit               Cells    Area (um2)  Macros  Flops   Worst slack
 =================  =======  ==========  ======  ======  ===========
 ``bvx_reg``        104,699  15,762      10      12,169  788
-``bvx_vca``        79,187   50,832      150     7,646   -641
+``bvx_vca``        77,690   51,099      150     9,023   445
+``bvx_ecs``        259,959  102,269     194     19,660  -232
 ``bvx_hrx``        69,979   9,485       0       11,985  174
 ``bvx_mcp``        26,318
 ``bvx_msg_merge``  9,761
