@@ -38,8 +38,8 @@ interface bvx_hrx_ibm_if
   logic            [ISLOT_W-1:0]           tail_slot;
   logic            [ TAIL_W-1:0]           tail_data;
 
-  // Chain link from cell i to cell i+2 of one packet, so a reader follows two
-  // interleaved chains and has a cycle to spare on each link read
+  // Chain link from cell i to cell i+3 of one packet, so a reader follows three
+  // interleaved chains and has two cycles to spare on each link read
   logic                                    link_valid;
   logic            [ISLOT_W-1:0]           link_from;
   logic            [ISLOT_W-1:0]           link_to;
@@ -50,11 +50,12 @@ interface bvx_hrx_ibm_if
   logic            [CLASS_W-1:0]           end_class;
   logic            [CELL_INDEX_W:0]        end_cells;
 
-  // Packet end, good or dropped, with the slot of the second cell, a good packet that
+  // Packet end, good or dropped, with the slots of the second and third cells, a good packet that
   // admission refused at its first beat, and the cells that its last beat counted
   logic                                    packet_valid;
   ingress_packet_t                         packet;
   logic            [ISLOT_W-1:0]           packet_second;
+  logic            [ISLOT_W-1:0]           packet_third;
   logic                                    packet_over_class;
   logic                                    packet_over_headroom;
   logic            [CELL_INDEX_W:0]        packet_counted;
@@ -86,6 +87,7 @@ interface bvx_hrx_ibm_if
       output packet_valid,
       output packet,
       output packet_second,
+      output packet_third,
       output packet_over_class,
       output packet_over_headroom,
       output packet_counted
@@ -118,6 +120,7 @@ interface bvx_hrx_ibm_if
       input packet_valid,
       input packet,
       input packet_second,
+      input packet_third,
       input packet_over_class,
       input packet_over_headroom,
       input packet_counted

@@ -39,8 +39,10 @@ module bvx_hrx
     logic [CELLS_W-1:0]   cells;
     logic [ISLOT_W-1:0]   head;
     logic [ISLOT_W-1:0]   second;
+    logic [ISLOT_W-1:0]   third;
     logic [ISLOT_W-1:0]   last_slot;
     logic [ISLOT_W-1:0]   before_slot;
+    logic [ISLOT_W-1:0]   earlier_slot;
     hrx_user_t            header;
   } context_t;
 
@@ -60,6 +62,7 @@ module bvx_hrx
     logic [CELLS_W-1:0]   counted;
     logic [ISLOT_W-1:0]   head;
     logic [ISLOT_W-1:0]   second;
+    logic [ISLOT_W-1:0]   third;
     logic [ISLOT_W-1:0]   tail;
     hrx_user_t            header;
   } ending_t;
@@ -224,12 +227,16 @@ module bvx_hrx
       if (state.cells == '0) state_next.head = buffer.free_slot[0];
       if (state.cells == CELLS_W'(1)) state_next.second = buffer.free_slot[0];
       if ((state.cells == '0) && tail_done) state_next.second = buffer.free_slot[1];
+      if (state.cells == CELLS_W'(2)) state_next.third = buffer.free_slot[0];
+      if ((state.cells == CELLS_W'(1)) && tail_done) state_next.third = buffer.free_slot[1];
       if (tail_done) begin
-        state_next.last_slot   = buffer.free_slot[1];
-        state_next.before_slot = buffer.free_slot[0];
+        state_next.last_slot    = buffer.free_slot[1];
+        state_next.before_slot  = buffer.free_slot[0];
+        state_next.earlier_slot = state.last_slot;
       end else begin
-        state_next.last_slot   = buffer.free_slot[0];
-        state_next.before_slot = state.last_slot;
+        state_next.last_slot    = buffer.free_slot[0];
+        state_next.before_slot  = state.last_slot;
+        state_next.earlier_slot = state.before_slot;
       end
     end
   end
@@ -261,7 +268,7 @@ module bvx_hrx
     end else begin
       buffer.cell_write <= granted;
       buffer.tail_write <= granted && tail_done;
-      buffer.link_valid <= granted && (state.cells >= CELLS_W'(2)) && !cell_is_last;
+      buffer.link_valid <= granted && (state.cells >= CELLS_W'(3)) && !cell_is_last;
     end
   end
 
@@ -271,7 +278,7 @@ module bvx_hrx
     buffer.cell_data <= cell_next;
     buffer.tail_slot <= buffer.free_slot[1];
     buffer.tail_data <= tdata[HALF_W+:HALF_W];
-    buffer.link_from <= state.before_slot;
+    buffer.link_from <= state.earlier_slot;
     buffer.link_to   <= buffer.free_slot[0];
   end
 
@@ -302,6 +309,7 @@ module bvx_hrx
     ending.counted    <= end_cells;
     ending.head       <= state_next.head;
     ending.second     <= state_next.second;
+    ending.third      <= state_next.third;
     ending.tail       <= state_next.last_slot;
     ending.header     <= state.header;
   end
@@ -364,6 +372,7 @@ module bvx_hrx
     buffer.packet.multicast   <= ending.header.multicast;
     buffer.packet.mc_group    <= ending.header.mc_group;
     buffer.packet_second      <= ending.second;
+    buffer.packet_third       <= ending.third;
     buffer.packet_over_class  <= (drop == DROP_NONE) && ending.over_class;
     buffer.packet_over_headroom <= (drop == DROP_NONE) && ending.over_headroom;
     buffer.packet_counted     <= ending.counted;

@@ -83,6 +83,7 @@ module bvx_ibm
   logic                                                      refused;
   logic            [              ISLOT_W-1:0]               refused_head;
   logic            [              ISLOT_W-1:0]               refused_second;
+  logic            [              ISLOT_W-1:0]               refused_third;
   logic            [              ISLOT_W-1:0]               refused_tail;
   logic            [              CELLS_W-1:0]               refused_cells;
   logic            [              CLASS_W-1:0]               refused_tclass;
@@ -96,6 +97,7 @@ module bvx_ibm
   logic                                                      dropped_late;
   logic            [              ISLOT_W-1:0]               dropped_head;
   logic            [              ISLOT_W-1:0]               dropped_second;
+  logic            [              ISLOT_W-1:0]               dropped_third;
   logic            [              ISLOT_W-1:0]               dropped_tail;
   logic            [              CELLS_W-1:0]               dropped_cells;
   logic            [              CLASS_W-1:0]               dropped_class;
@@ -197,6 +199,7 @@ module bvx_ibm
   always_ff @(posedge clk) begin
     dropped_head   <= host.packet.head;
     dropped_second <= host.packet_second;
+    dropped_third  <= host.packet_third;
     dropped_tail   <= host.packet.tail;
     dropped_cells  <= host.packet.cells;
     dropped_class  <= host.packet.tclass;
@@ -214,6 +217,7 @@ module bvx_ibm
       .drop_valid(discard_push),
       .drop_head(refused ? refused_head : dropped_head),
       .drop_second(refused ? refused_second : dropped_second),
+      .drop_third(refused ? refused_third : dropped_third),
       .drop_tail(refused ? refused_tail : dropped_tail),
       .drop_cells(refused ? refused_cells : dropped_cells),
       .drop_class(refused ? refused_tclass : dropped_class),
@@ -233,6 +237,7 @@ module bvx_ibm
     packet_info             = '0;
     packet_info.head        = host.packet.head;
     packet_info.second      = host.packet_second;
+    packet_info.third       = host.packet_third;
     packet_info.tail        = host.packet.tail;
     packet_info.cells       = host.packet.cells;
     packet_info.bytes       = host.packet.bytes;
@@ -269,6 +274,7 @@ module bvx_ibm
       .refused(refused),
       .refused_head(refused_head),
       .refused_second(refused_second),
+      .refused_third(refused_third),
       .refused_tail(refused_tail),
       .refused_cells(refused_cells),
       .refused_tclass(refused_tclass),

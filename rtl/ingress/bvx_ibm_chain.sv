@@ -12,6 +12,7 @@ module bvx_ibm_chain
   input  logic               start,
   input  logic [ISLOT_W-1:0] start_head,
   input  logic [ISLOT_W-1:0] start_second,
+  input  logic [ISLOT_W-1:0] start_third,
   input  logic [ISLOT_W-1:0] start_tail,
   input  logic [CELLS_W-1:0] start_cells,
   input  logic               advance,
@@ -20,26 +21,31 @@ module bvx_ibm_chain
   output logic               last
 );
 
-  logic [CELLS_W-1:0] remaining;
-  logic [ISLOT_W-1:0] front;
-  logic [ISLOT_W-1:0] behind;
-  logic [ISLOT_W-1:0] tail;
-  logic [        1:0] held;
-  logic               pending;
-  logic               tail_due;
-  logic               from_tail;
-  logic [ISLOT_W-1:0] arriving;
-  logic               next_read;
-  logic [ISLOT_W-1:0] next_address;
-  logic [ISLOT_W-1:0] next_data;
-  logic [        1:0] held_after_pop;
-  logic [ISLOT_W-1:0] front_after_pop;
+  localparam int unsigned AHEAD = 3;
 
-  // Next pointers, cell i holds cell i+2
+  logic [CELLS_W-1:0]              remaining;
+  logic [  AHEAD-1:0][ISLOT_W-1:0] known;
+  logic [        1:0]              held;
+  logic [ISLOT_W-1:0]              tail;
+  logic [        1:0]              flight;
+  logic [        1:0]              flight_tail;
+  logic [CELLS_W-1:0]              request_cells;
+  logic                            request;
+  logic                            tail_due;
+  logic                            next_read;
+  logic [ISLOT_W-1:0]              next_address;
+  logic [ISLOT_W-1:0]              next_data;
+  logic [ISLOT_W-1:0]              arriving;
+  logic [        1:0]              held_after_pop;
+  logic [  AHEAD-1:0][ISLOT_W-1:0] known_after_pop;
+
+  // Next pointers, cell i holds cell i+3. The macro pins are registered, so a read
+  // answers two cycles after its request and lands in the known list one cycle later.
   bvx_ram_1r1w #(
       .DEPTH(ING_SLOTS),
       .WIDTH(ISLOT_W),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_next (
       .clk(clk),
       .rst_n(rst_n),
@@ -51,66 +57,58 @@ module bvx_ibm_chain
       .read_data(next_data)
   );
 
-  assign busy = (remaining != '0);
-  assign slot = front;
-  assign last = (remaining == CELLS_W'(1));
+  assign busy          = (remaining != '0);
+  assign slot          = known[0];
+  assign last          = (remaining == CELLS_W'(1));
 
-  // Read the pointer two cells ahead, or take the tail when that cell is the last
-  always_comb begin
-    next_read    = 1'b0;
-    tail_due     = 1'b0;
-    next_address = start_head;
-    if (start) begin
-      next_read    = (start_cells >= CELLS_W'(4));
-      tail_due     = (start_cells == CELLS_W'(3));
-      next_address = start_head;
-    end else if (busy && advance) begin
-      next_read    = (remaining >= CELLS_W'(4));
-      tail_due     = (remaining == CELLS_W'(3));
-      next_address = front;
-    end
-  end
+  // Read the pointer three cells ahead, or take the tail when that cell is the last
+  assign request       = start || (busy && advance);
+  assign request_cells = start ? start_cells : remaining;
+  assign next_read     = request && (request_cells >= CELLS_W'(5));
+  assign tail_due      = request && (request_cells == CELLS_W'(4));
+  assign next_address  = start ? start_head : known[0];
 
-  assign arriving = from_tail ? tail : next_data;
+  assign arriving      = flight_tail[1] ? tail : next_data;
 
   // Pop the issued pointer
   always_comb begin
     held_after_pop  = held;
-    front_after_pop = front;
+    known_after_pop = known;
     if (busy && advance) begin
-      held_after_pop  = held - 2'd1;
-      front_after_pop = behind;
+      held_after_pop = held - 2'd1;
+      for (int index = 0; index < AHEAD - 1; index++) known_after_pop[index] = known[index+1];
     end
   end
 
-  // Keep up to two known pointers in order
+  // Follow requests to their answer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight      <= '0;
+      flight_tail <= '0;
+    end else begin
+      flight      <= {flight[0], next_read || tail_due};
+      flight_tail <= {flight_tail[0], tail_due};
+    end
+  end
+
+  // Keep up to three known pointers in order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       remaining <= '0;
       held      <= '0;
-      pending   <= 1'b0;
-      from_tail <= 1'b0;
-      front     <= '0;
-      behind    <= '0;
+      known     <= '0;
       tail      <= '0;
     end else if (start) begin
       remaining <= start_cells - CELLS_W'(1);
-      held      <= (start_cells >= CELLS_W'(2)) ? 2'd1 : 2'd0;
-      front     <= start_second;
+      held      <= (start_cells >= CELLS_W'(3)) ? 2'd2 : 2'(start_cells - CELLS_W'(1));
+      known[0]  <= start_second;
+      known[1]  <= start_third;
       tail      <= start_tail;
-      pending   <= next_read || tail_due;
-      from_tail <= tail_due;
     end else begin
       if (busy && advance) remaining <= remaining - CELLS_W'(1);
-      pending   <= next_read || tail_due;
-      from_tail <= tail_due;
-      held      <= held_after_pop + 2'(pending);
-      front     <= front_after_pop;
-      behind    <= behind;
-      if (pending) begin
-        if (held_after_pop == 2'd0) front <= arriving;
-        else behind <= arriving;
-      end
+      held  <= held_after_pop + 2'(flight[1]);
+      known <= known_after_pop;
+      if (flight[1]) known[held_after_pop] <= arriving;
     end
   end
 

@@ -464,6 +464,7 @@ module bvx_ibm_dequeue
       .start(do_start),
       .start_head(next_info.head),
       .start_second(next_info.second),
+      .start_third(next_info.third),
       .start_tail(next_info.tail),
       .start_cells(next_info.cells),
       .advance(do_cell),

@@ -12,6 +12,7 @@ module bvx_ibm_discard
   input  logic               drop_valid,
   input  logic [ISLOT_W-1:0] drop_head,
   input  logic [ISLOT_W-1:0] drop_second,
+  input  logic [ISLOT_W-1:0] drop_third,
   input  logic [ISLOT_W-1:0] drop_tail,
   input  logic [CELLS_W-1:0] drop_cells,
   input  logic [CLASS_W-1:0] drop_class,
@@ -32,6 +33,7 @@ module bvx_ibm_discard
   typedef struct packed {
     logic [ISLOT_W-1:0] head;
     logic [ISLOT_W-1:0] second;
+    logic [ISLOT_W-1:0] third;
     logic [ISLOT_W-1:0] tail;
     logic [CELLS_W-1:0] cells;
     logic [CLASS_W-1:0] tclass;
@@ -54,6 +56,7 @@ module bvx_ibm_discard
   assign incoming = '{
           head: drop_head,
           second: drop_second,
+          third: drop_third,
           tail: drop_tail,
           cells: drop_cells,
           tclass: drop_class,
@@ -89,6 +92,7 @@ module bvx_ibm_discard
       .start(start),
       .start_head(waiting.head),
       .start_second(waiting.second),
+      .start_third(waiting.third),
       .start_tail(waiting.tail),
       .start_cells(waiting.cells),
       .advance(1'b1),

@@ -27,6 +27,7 @@ module bvx_ibm_enqueue
   output logic                               refused,
   output logic            [     ISLOT_W-1:0] refused_head,
   output logic            [     ISLOT_W-1:0] refused_second,
+  output logic            [     ISLOT_W-1:0] refused_third,
   output logic            [     ISLOT_W-1:0] refused_tail,
   output logic            [     CELLS_W-1:0] refused_cells,
   output logic            [     CLASS_W-1:0] refused_tclass,
@@ -167,6 +168,7 @@ module bvx_ibm_enqueue
   assign refused       = refused_voq || refused_flush;
   assign refused_head     = stage_info.head;
   assign refused_second   = stage_info.second;
+  assign refused_third    = stage_info.third;
   assign refused_tail     = stage_info.tail;
   assign refused_cells    = stage_info.cells;
   assign refused_tclass   = stage_info.tclass;

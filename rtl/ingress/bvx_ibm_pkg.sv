@@ -24,6 +24,7 @@ package bvx_ibm_pkg;
   typedef struct packed {
     logic [ISLOT_W-1:0]   head;
     logic [ISLOT_W-1:0]   second;
+    logic [ISLOT_W-1:0]   third;
     logic [ISLOT_W-1:0]   tail;
     logic [CELLS_W-1:0]   cells;
     logic [PKT_LEN_W-1:0] bytes;

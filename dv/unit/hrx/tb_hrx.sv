@@ -357,14 +357,16 @@ module tb_hrx;
     ports[holding_port] = state;
   endtask
 
-  // Rebuild a chain from its head, second, links and tail, the last cell having no link
-  function automatic void chain_slots(int head, int second, int tail, int cells, ref int slots[$]);
+  // Rebuild a chain from its head, second, third, links and tail, the last cell having no link
+  function automatic void chain_slots(int head, int second, int third, int tail, int cells,
+                                      ref int slots[$]);
     slots.delete();
     for (int index = 0; index < cells; index++) begin
       if (index == 0) slots.push_back(head);
       else if (index == cells - 1) slots.push_back(tail);
       else if (index == 1) slots.push_back(second);
-      else slots.push_back(next_slot[slots[index-2]]);
+      else if (index == 2) slots.push_back(third);
+      else slots.push_back(next_slot[slots[index-3]]);
     end
   endfunction
 
@@ -396,8 +398,8 @@ module tb_hrx;
            ));
     end
     cells = int'(buffer.packet.cells);
-    chain_slots(int'(buffer.packet.head), int'(buffer.packet_second), int'(buffer.packet.tail), cells,
-                slots);
+    chain_slots(int'(buffer.packet.head), int'(buffer.packet_second), int'(buffer.packet_third),
+                int'(buffer.packet.tail), cells, slots);
     if ((cells >= 2) && (int'(buffer.packet_second) != slots[1]))
       fail($sformatf("packet %0d second slot differs from its chain", packet.id));
     if (buffer.packet_over_class != ((drop == DROP_NONE) && (packet.refusal == 1)))

@@ -299,6 +299,7 @@ module tb_ibm;
     bit                            packet_valid;
     ingress_packet_t               packet;
     logic [ISLOT_W-1:0]            packet_second;
+    logic [ISLOT_W-1:0]            packet_third;
     bit                            over_class;
     bit                            over_headroom;
     logic [CELL_INDEX_W:0]         counted;
@@ -352,6 +353,7 @@ module tb_ibm;
     host.packet_valid  = staged.packet_valid;
     host.packet        = staged.packet;
     host.packet_second = staged.packet_second;
+    host.packet_third  = staged.packet_third;
     host.packet_over_class = staged.over_class;
     host.packet_over_headroom = staged.over_headroom;
     host.packet_counted = staged.counted;
@@ -458,9 +460,9 @@ module tb_ibm;
         staged.tail_write = 1'b1;
         staged.tail_slot  = host.free_slot[1];
         staged.tail_data  = data[TAIL_W-1:0];
-        if (cell_number >= 2) begin
+        if (cell_number >= 3) begin
           staged.link_valid = 1'b1;
-          staged.link_from = ISLOT_W'(state.slots[cell_number-2]);
+          staged.link_from = ISLOT_W'(state.slots[cell_number-3]);
           staged.link_to = host.free_slot[0];
         end
         cover_double++;
@@ -473,9 +475,9 @@ module tb_ibm;
         staged.cell_write = 1'b1;
         staged.cell_slot  = host.free_slot[0];
         staged.cell_data  = cell_data(state.packet.id, cell_number);
-        if ((cell_number >= 2) && (cell_number != state.packet.cells - 1)) begin
+        if ((cell_number >= 3) && (cell_number != state.packet.cells - 1)) begin
           staged.link_valid = 1'b1;
-          staged.link_from = ISLOT_W'(state.slots[cell_number-2]);
+          staged.link_from = ISLOT_W'(state.slots[cell_number-3]);
           staged.link_to = host.free_slot[0];
         end
       end else begin
@@ -515,6 +517,7 @@ module tb_ibm;
       staged.packet.head = (state.allocated > 0) ? ISLOT_W'(state.slots[0]) : '0;
       staged.packet.tail = (state.allocated > 0) ? ISLOT_W'(state.slots[state.allocated-1]) : '0;
       staged.packet_second = (state.allocated > 1) ? ISLOT_W'(state.slots[1]) : '0;
+      staged.packet_third = (state.allocated > 2) ? ISLOT_W'(state.slots[2]) : '0;
       staged.packet.cells = (CELL_INDEX_W + 1)'(state.allocated);
       staged.packet.bytes = PKT_LEN_W'(state.packet.bytes);
       staged.packet.dst_port = FPORT_W'(state.packet.port);
