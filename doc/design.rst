@@ -120,11 +120,12 @@ cycle. A beat takes one slot per cell that it completes, all of them or none. If
 cannot, the packet is marked, its remaining beats are taken without being written, and it
 ends as a buffer drop. The tail cell is written to the first two columns of its row only.
 
-Each new cell is linked to the cell two places before it (cell *i* to cell *i* + 2), so
-the buffer manager follows two interleaved chains and has a spare cycle for every link
-read. The last cell of a packet gets no link, because the buffer manager takes it from the
-tail slot of the packet end. A beat that completes two cells therefore writes one link at
-most. The packet end carries the head, second and tail slots.
+Each new cell is linked to the cell three places before it (cell *i* to cell *i* + 3), so
+the buffer manager follows three interleaved chains and has two spare cycles for every
+link read, which its registered link RAM pins need. The last cell of a packet gets no
+link, because the buffer manager takes it from the tail slot of the packet end. A beat
+that completes two cells therefore writes one link at most. The packet end carries the
+head, second, third and tail slots.
 
 The first beat also admits or refuses the packet from the flags of the buffer manager,
 as described under its admission. A refused packet takes no slot, its remaining beats are
@@ -163,7 +164,7 @@ RAM            Depth  Width       Macro or method     Count   Note
 =============  =====  ==========  ==================  ======  ==========================
 Cell buffer    256    2,048 bits  fakeram7_256x256    512     64 row sub-banks of 8
 Cell links     16K    14 bits     ``bvx_ram_1r1w``    2       Engine and walker copies
-Packet list    16K    102 bits    ``bvx_ram_1r1w``    1       Holds the tail slot too
+Packet list    16K    116 bits    ``bvx_ram_1r1w``    1       Holds the tail slot too
 =============  =====  ==========  ==================  ======  ==========================
 
 The cell buffer adds the held cells of host receive (eight lanes of 1,024 bits), the two
@@ -190,8 +191,8 @@ Enqueue
 ~~~~~~~
 
 A good packet end is appended to its queue as a whole chain. The queue tables are split
-by writer. The enqueue side owns the tail table (the tail packet of each of two sublists
-and the enqueued packet and cell totals) and keeps a read copy of the dequeue totals. The
+by writer. The enqueue side owns the tail table (the tail packet of each of three
+sublists, the sublist of the next append and the enqueued packet and cell totals) and keeps a read copy of the dequeue totals. The
 service engine owns the head table and keeps a read copy of the enqueued totals.
 
 The enqueue pipeline reads the tail entry and the dequeue-total copy in the cycle of the
@@ -202,12 +203,18 @@ cycles. The dequeue totals are taken from the service in progress on that queue,
 from its write-back in this cycle or one of the two before, else from the RAM copy, so
 the append sees the dequeue side as of the start of the cycle.
 
-Packets alternate between the two sublists of a queue. A packet appended while its queue
-holds fewer than two packets, so that its sublist is empty, is written to the
-first-packet table of its sublist. Any other packet is written to a per-slot packet list
-at the head slot of the previous packet of its sublist. When packet *n* starts, the
-engine fetches packet *n* + 2 while *n* + 1 is already known, which lets it start one
-single-cell packet per cycle with a one-cycle RAM.
+Packets take the three sublists of a queue in turn. The tail entry and the head entry each
+keep the sublist of their next packet, because a packet count modulo three is not a bit
+select. A packet appended while its queue holds fewer than three packets, so that its
+sublist is empty, is written to the first-packet table of its sublist. Any other packet is
+written to a per-slot packet list at the head slot of the previous packet of its sublist.
+The packet list registers its macro pins, so a read answers two cycles after it is made.
+When packet *n* starts, the engine fetches packet *n* + 3 while *n* + 1 and *n* + 2 are
+already known, which lets it start one single-cell packet per cycle. The answer is used
+only when packet *n* + 3 had been appended by the cycle of the read. If it was appended in
+that very cycle, the read missed the link, and the engine takes the descriptor from the
+append instead. Once packet *n* has started, packet *n* + 3 goes to the first-packet
+table, which the engine merges as it happens.
 
 Service engine
 ~~~~~~~~~~~~~~
@@ -225,9 +232,16 @@ and its copy of the queue state is replaced whenever a service of that queue wri
 including a write-back that met its table read. When it is next in line
 as the service of its own queue ends, it takes that service's final state directly and
 starts on the following cycle, so one queue can be served back to back with no idle
-cycle. The packet-list read of the last start then completes the new service instead of
-the write-back. The write-back that is skipped this way is stale, and the following
-service of that queue always writes back again before anything reads it.
+cycle. The write-back that is skipped this way is stale, and the following service of that
+queue always writes back again before anything reads it.
+
+A service that ends can still have packet-list reads of its last two starts in flight.
+Its totals go to the enqueue side in the next cycle, while the head table is written a
+cycle later, once both reads have landed and with the appends of that cycle merged. Each
+read that lands goes to the active service if it serves the same queue (a follow-on, or a
+later request of that queue that became active in between), and to the write-back of the
+service that made it if that service has ended. Waiting services and the request in the
+table read merge both write-back stages, the older one first.
 
 The active service takes one step per cycle. It starts a packet, sends the next cell of
 the packet in progress, or ends. A packet starts only while the budget is positive, the
@@ -245,9 +259,11 @@ with no service in the engine. The active budget takes the packet length and the
 in one carry-save step ahead of a single adder, because the length arrives late from the
 descriptor select.
 
-The chain reader keeps up to two known next pointers and reads the pointer two cells
-ahead over the interleaved links. For the last cell of a packet it takes the tail slot
-from the packet descriptor instead of a link. Cell data arrives three cycles after the
+The chain reader keeps up to three known next pointers and reads the pointer three cells
+ahead over the interleaved links. Its link RAM registers its macro pins, so a read made
+when cell *i* is issued answers two cycles later and is registered in time for cell *i* +
+3. For the last cell of a packet it takes the tail slot from the packet descriptor
+instead of a link, in the same cycle slot that a read would take. Cell data arrives three cycles after the
 step in an eight-entry output queue, and a step is issued only while the queue has room
 for every cell in flight. A slot is handed back in the cycle its data arrives. The service
 report (bytes, cells and packets served, and whether the queue is empty) leaves after the
@@ -1672,11 +1688,11 @@ Unit         RAM                                             Instances  Entries 
 ===========  ==============================================  =========  ==============  =======
 ``bvx_ibm``  Cell buffer macros, read latency 3              512        256 x 256       32,768
 ``bvx_ibm``  Cell next pointers, engine and walker copies    2          16,384 x 14     448
-``bvx_ibm``  Packet list                                     1          16,384 x 102    1,632
-``bvx_ibm``  Tail table                                      1          4,104 x 58      232
+``bvx_ibm``  Packet list                                     1          16,384 x 116    1,856
+``bvx_ibm``  Tail table                                      1          4,104 x 74      297
 ``bvx_ibm``  Dequeue totals, read copy                       1          4,104 x 30      120
-``bvx_ibm``  Head table                                      1          4,104 x 236     946
-``bvx_ibm``  First packet per sublist                        2          4,104 x 102     818
+``bvx_ibm``  Head table                                      1          4,104 x 383     1,535
+``bvx_ibm``  First packet per sublist                        3          4,104 x 116     1,395
 ``bvx_ibm``  Enqueued totals, read copy                      1          4,104 x 15      60
 ``bvx_vca``  Enqueued copies (queued totals, information)    6          4,104 x 59      1,419
 ``bvx_vca``  Sent copies (sent totals and drain stamps)      6          4,104 x 64      1,539

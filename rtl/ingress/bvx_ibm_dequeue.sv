@@ -84,6 +84,32 @@ module bvx_ibm_dequeue
     return result;
   endfunction
 
+  // Apply an append to a written-back head entry of the same queue, which holds no count
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic head_entry_t merge_head_append(head_entry_t head, logic [IQUEUE_W-1:0] queue_id,
+                                                    append_t event_in);
+    head_entry_t result;
+    result = head;
+    if (event_in.valid && (event_in.queue_id == queue_id) && event_in.to_first) begin
+      result.info[event_in.sublist]  = event_in.info;
+      result.known[event_in.sublist] = 1'b1;
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Set the packet that a packet-list read found three places behind a start
+  function automatic head_entry_t merge_resolve(head_entry_t head, logic valid,
+                                                logic [SUBLIST_W-1:0] sublist, packet_info_t info);
+    head_entry_t result;
+    result = head;
+    if (valid) begin
+      result.info[sublist]  = info;
+      result.known[sublist] = 1'b1;
+    end
+    return result;
+  endfunction
+
   // Take the queue state that a service of the same queue has just written back
   function automatic service_t merge_writeback(service_t state, logic valid,
                                                logic [IQUEUE_W-1:0] queue_id, head_entry_t head);
@@ -133,6 +159,7 @@ module bvx_ibm_dequeue
   logic          [       QCOUNT_W-1:0] enqueued_read;
   append_t                             append_last;
   logic          [        ISLOT_W-1:0] append_link_last;
+  logic                                append_linked_last;
   logic                                read_valid;
   logic          [       IQUEUE_W-1:0] read_queue;
   logic          [      BALANCE_W-1:0] read_budget;
@@ -158,7 +185,7 @@ module bvx_ibm_dequeue
   logic          [      PKT_LEN_W-1:0] current_left;
   logic                                credit;
   logic          [       QCOUNT_W-1:0] next_index;
-  logic                                next_sublist;
+  logic          [      SUBLIST_W-1:0] next_sublist;
   packet_info_t                        next_info;
   logic                                next_exists;
   logic                                budget_positive;
@@ -175,17 +202,30 @@ module bvx_ibm_dequeue
   logic                                chain_last;
   logic          [     CELL_LEN_W-1:0] cell_size_bytes;
   logic                                resolve_valid;
-  logic                                resolve_sublist;
+  logic          [      SUBLIST_W-1:0] resolve_sublist;
   logic          [       QCOUNT_W-1:0] resolve_base;
+  logic          [       QCOUNT_W-1:0] resolve_enqueued;
   logic          [        ISLOT_W-1:0] resolve_slot;
-  logic                                resolve_to_writeback;
+  logic          [       IQUEUE_W-1:0] resolve_queue;
+  logic                                resolve_to_store;
+  logic                                found_valid;
+  logic          [      SUBLIST_W-1:0] found_sublist;
+  logic          [       IQUEUE_W-1:0] found_queue;
+  logic                                found_to_store;
+  logic                                found_to_writeback;
+  logic                                found_forward;
+  packet_info_t                        found_forward_info;
   packet_info_t                        pnext_read;
-  packet_info_t                        resolve_info;
+  packet_info_t                        found_info;
+  logic                                found_act;
   logic                                wb_valid;
   logic          [       IQUEUE_W-1:0] wb_queue;
   head_entry_t                         wb_head;
-  logic          [       QCOUNT_W-1:0] wb_enqueued;
   head_entry_t                         wb_final;
+  logic                                store_valid;
+  logic          [       IQUEUE_W-1:0] store_queue;
+  head_entry_t                         store_head;
+  head_entry_t                         store_final;
   logic                                issue_valid;
   out_entry_t                          issue_entry;
   logic          [        ISLOT_W-1:0] issue_slot;
@@ -233,9 +273,9 @@ module bvx_ibm_dequeue
   ) u_head (
       .clk(clk),
       .rst_n(rst_n),
-      .write(init_valid || wb_valid),
-      .write_address(init_valid ? init_index : wb_queue),
-      .write_data(init_valid ? '0 : wb_final),
+      .write(init_valid || store_valid),
+      .write_address(init_valid ? init_index : store_queue),
+      .write_data(init_valid ? '0 : store_final),
       .read(accept),
       .read_address(request_address),
       .read_data(head_read)
@@ -250,7 +290,7 @@ module bvx_ibm_dequeue
     ) u_first (
         .clk(clk),
         .rst_n(rst_n),
-        .write(append.valid && append.to_first && (append.sublist == 1'(sub))),
+        .write(append.valid && append.to_first && (append.sublist == SUBLIST_W'(sub))),
         .write_address(append.queue_id),
         .write_data(append.info),
         .read(accept),
@@ -275,11 +315,13 @@ module bvx_ibm_dequeue
       .read_data(enqueued_read)
   );
 
-  // Packet after each packet of a sublist
+  // Packet after each packet of a sublist. The macro pins are registered, so a read
+  // answers two cycles after the start that asks for it.
   bvx_ram_1r1w #(
       .DEPTH(ING_SLOTS),
       .WIDTH(PACKET_INFO_W),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_pnext (
       .clk(clk),
       .rst_n(rst_n),
@@ -327,12 +369,12 @@ module bvx_ibm_dequeue
   // Keep the last write-back for a request whose table read met it
   always_ff @(posedge clk) begin
     if (!rst_n) last_wb_valid <= 1'b0;
-    else last_wb_valid <= wb_valid;
+    else last_wb_valid <= store_valid;
   end
 
   always_ff @(posedge clk) begin
-    last_wb_queue <= wb_queue;
-    last_wb_head  <= wb_final;
+    last_wb_queue <= store_queue;
+    last_wb_head  <= store_final;
   end
 
   // Register each credit top-up, then add it to exactly one service of its queue: the
@@ -364,11 +406,13 @@ module bvx_ibm_dequeue
   // Waiting services as of this cycle, with write-backs and top-ups of their queue
   always_comb begin
     for (int index = 0; index < PENDING; index++) begin
-      pending_now[index] = merge_writeback(pending[index], wb_valid, wb_queue, wb_final);
+      pending_now[index] = merge_writeback(pending[index], store_valid, store_queue, store_final);
+      pending_now[index] = merge_writeback(pending_now[index], wb_valid, wb_queue, wb_final);
       if (topup_pending[index])
         pending_now[index].budget = pending[index].budget + topup_bytes;
     end
-    loaded_now = merge_writeback(loaded, wb_valid, wb_queue, wb_final);
+    loaded_now = merge_writeback(loaded, store_valid, store_queue, store_final);
+    loaded_now = merge_writeback(loaded_now, wb_valid, wb_queue, wb_final);
     if (topup_loaded) loaded_now.budget = loaded.budget + topup_bytes;
   end
 
@@ -412,7 +456,7 @@ module bvx_ibm_dequeue
                             (OUT_COUNT_W + 1)'($countones(stage_valid)))
                            < (OUT_COUNT_W + 1)'(OUT_DEPTH);
   assign next_index = act.head.totals.packets;
-  assign next_sublist = next_index[0];
+  assign next_sublist = act.head.sublist;
   assign next_info = act.head.info[next_sublist];
   assign next_exists = (act.enqueued != next_index);
   assign budget_positive = !act.budget[SIGNED_BUDGET_W-1] && (act.budget != '0);
@@ -473,11 +517,19 @@ module bvx_ibm_dequeue
       .last(chain_last)
   );
 
-  // Take the packet two places behind from the packet list
-  always_ff @(posedge clk) append_link_last <= append_link;
+  // Take the packet three places behind from the packet list. Only a link written in the
+  // cycle of the read can be missed, because a later append of that packet goes to the
+  // first-packet table once its predecessor has started.
+  always_ff @(posedge clk) begin
+    append_link_last   <= append_link;
+    append_linked_last <= append.valid && !append.to_first;
+  end
 
-  assign resolve_info = (append_last.valid && !append_last.to_first &&
-                         (append_link_last == resolve_slot)) ? append_last.info : pnext_read;
+  assign found_info = found_forward ? found_forward_info : pnext_read;
+
+  // Route the read to the service of its queue, and to the write-back of a service that
+  // ended while it was in flight
+  assign found_act = found_valid && act_valid && (act.queue_id == found_queue);
 
   // Next state of the service in progress
   always_comb begin
@@ -485,15 +537,10 @@ module bvx_ibm_dequeue
     served_bytes_next   = served_bytes;
     served_cells_next   = served_cells;
     served_packets_next = served_packets;
-    if (resolve_valid && !resolve_to_writeback) begin
-      if ((act.enqueued - resolve_base) >= QCOUNT_W'(3)) begin
-        act_next.head.info[resolve_sublist]  = resolve_info;
-        act_next.head.known[resolve_sublist] = 1'b1;
-      end else begin
-        act_next.head.known[resolve_sublist] = 1'b0;
-      end
-    end
+    act_next.head = merge_resolve(act.head, found_act, found_sublist, found_info);
     if (do_start) begin
+      act_next.head.known[next_sublist] = 1'b0;
+      act_next.head.sublist        = following_sublist(next_sublist);
       act_next.head.totals.packets = act.head.totals.packets + 1'b1;
       act_next.budget              = budget_sum + budget_carry;
       if (!act.unbounded) act_next.packets_left = act.packets_left - 1'b1;
@@ -524,15 +571,34 @@ module bvx_ibm_dequeue
     if (!rst_n) begin
       act_valid            <= 1'b0;
       wb_valid             <= 1'b0;
+      store_valid          <= 1'b0;
       resolve_valid        <= 1'b0;
-      resolve_to_writeback <= 1'b0;
+      found_valid          <= 1'b0;
     end else begin
       if (activate) act_valid <= 1'b1;
       else if (ends) act_valid <= 1'b0;
       wb_valid             <= ends;
+      store_valid          <= wb_valid;
       resolve_valid        <= do_start;
-      resolve_to_writeback <= ends && !follow_on;
+      found_valid          <= resolve_valid &&
+                              ((resolve_enqueued - resolve_base) >= QCOUNT_W'(SUBLISTS + 1));
     end
+  end
+
+  // Follow each packet-list read, with the write that it missed
+  always_ff @(posedge clk) begin
+    resolve_sublist    <= next_sublist;
+    resolve_base       <= next_index;
+    resolve_enqueued   <= act_next.enqueued;
+    resolve_slot       <= next_info.head;
+    resolve_queue      <= act.queue_id;
+    resolve_to_store   <= ends && !follow_on;
+    found_sublist      <= resolve_sublist;
+    found_queue        <= resolve_queue;
+    found_to_store     <= resolve_to_store;
+    found_to_writeback <= !resolve_to_store && ends && !follow_on;
+    found_forward      <= append_linked_last && (append_link_last == resolve_slot);
+    found_forward_info <= append_last.info;
   end
 
   // A service that follows one of its own queue continues from that service's state
@@ -555,13 +621,9 @@ module bvx_ibm_dequeue
       served_packets <= served_packets_next;
     end
     if (ends) begin
-      wb_queue    <= act_next.queue_id;
-      wb_head     <= act_next.head;
-      wb_enqueued <= act_next.enqueued;
+      wb_queue <= act_next.queue_id;
+      wb_head  <= act_next.head;
     end
-    resolve_sublist <= next_sublist;
-    resolve_base    <= next_index;
-    resolve_slot    <= next_info.head;
   end
 
   // Track the packet in progress
@@ -582,17 +644,16 @@ module bvx_ibm_dequeue
     end
   end
 
-  // Finish the written-back state with the packet list read of its last start
-  always_comb begin
-    wb_final = wb_head;
-    if (resolve_valid && resolve_to_writeback) begin
-      if ((wb_enqueued - resolve_base) >= QCOUNT_W'(3)) begin
-        wb_final.info[resolve_sublist]  = resolve_info;
-        wb_final.known[resolve_sublist] = 1'b1;
-      end else begin
-        wb_final.known[resolve_sublist] = 1'b0;
-      end
-    end
+  // Finish the written-back state with the packet-list reads of its last two starts, and
+  // store it in the head table a cycle later with the appends of that cycle
+  assign wb_final    = merge_resolve(wb_head, found_valid && found_to_writeback, found_sublist,
+                                     found_info);
+  assign store_final = merge_resolve(store_head, found_valid && found_to_store, found_sublist,
+                                     found_info);
+
+  always_ff @(posedge clk) begin
+    store_queue <= wb_queue;
+    store_head  <= merge_head_append(wb_final, wb_queue, append);
   end
 
   // Totals for the enqueue side

@@ -54,7 +54,7 @@ module bvx_ibm_enqueue
   logic            [    IQUEUE_W-1:0] settled_queue;
   dequeue_totals_t                    settled_totals;
   logic            [    QCOUNT_W-1:0] queued;
-  logic                               sublist;
+  logic            [   SUBLIST_W-1:0] sublist;
   logic                               tail_write;
   logic            [QUEUE_ADDR_W-1:0] tail_address;
   tail_entry_t                        tail_data;
@@ -177,11 +177,12 @@ module bvx_ibm_enqueue
 
   // Link behind the sublist tail, or start the sublist when its tail has left
   assign queued  = tail_current.packets - totals_current.packets;
-  assign sublist = tail_current.packets[0];
+  assign sublist = tail_current.sublist;
 
   always_comb begin
     tail_next               = tail_current;
     tail_next.tail[sublist] = stage_info.head;
+    tail_next.sublist       = following_sublist(sublist);
     tail_next.packets       = tail_current.packets + 1'b1;
     tail_next.cells         = tail_current.cells + QCOUNT_W'(stage_info.cells);
   end
@@ -191,7 +192,7 @@ module bvx_ibm_enqueue
     append.valid    = admitted;
     append.queue_id = stage_queue;
     append.sublist  = sublist;
-    append.to_first = (queued < QCOUNT_W'(2));
+    append.to_first = (queued < QCOUNT_W'(SUBLISTS));
     append.packets  = tail_next.packets;
     append.info     = stage_info;
   end

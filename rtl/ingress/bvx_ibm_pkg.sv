@@ -6,7 +6,8 @@ package bvx_ibm_pkg;
 
   // Queue counters and sublists
   localparam int unsigned QCOUNT_W = ICOUNT_W;
-  localparam int unsigned SUBLISTS = 2;
+  localparam int unsigned SUBLISTS = 3;
+  localparam int unsigned SUBLIST_W = 2;
   localparam int unsigned CELLS_W = CELL_INDEX_W + 1;
   localparam int unsigned QUEUE_ADDR_W = $clog2(NUM_IQUEUES);
   localparam int unsigned SIGNED_BUDGET_W = BALANCE_W + 1;
@@ -41,9 +42,9 @@ package bvx_ibm_pkg;
 
   // Append of one packet, as seen by the dequeue side
   typedef struct packed {
-    logic                valid;
-    logic [IQUEUE_W-1:0] queue_id;
-    logic                sublist;
+    logic                 valid;
+    logic [IQUEUE_W-1:0]  queue_id;
+    logic [SUBLIST_W-1:0] sublist;
     logic                to_first;
     logic [QCOUNT_W-1:0] packets;
     packet_info_t        info;
@@ -52,6 +53,7 @@ package bvx_ibm_pkg;
   // Enqueue-side queue entry
   typedef struct packed {
     logic [SUBLISTS-1:0][ISLOT_W-1:0] tail;
+    logic [SUBLIST_W-1:0]             sublist;
     logic [QCOUNT_W-1:0]              packets;
     logic [QCOUNT_W-1:0]              cells;
   } tail_entry_t;
@@ -66,6 +68,7 @@ package bvx_ibm_pkg;
   typedef struct packed {
     packet_info_t [SUBLISTS-1:0] info;
     logic [SUBLISTS-1:0]         known;
+    logic [SUBLIST_W-1:0]        sublist;
     dequeue_totals_t             totals;
   } head_entry_t;
 
@@ -79,6 +82,11 @@ package bvx_ibm_pkg;
     row_of = slot[ROW_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Sublist of the packet after one of the given sublist
+  function automatic logic [SUBLIST_W-1:0] following_sublist(logic [SUBLIST_W-1:0] sublist);
+    following_sublist = (sublist == SUBLIST_W'(SUBLISTS - 1)) ? '0 : sublist + 1'b1;
+  endfunction
 
   // Queue of packets
   function automatic logic [IQUEUE_W-1:0] queue_of(logic multicast, logic [FPORT_W-1:0] port,
