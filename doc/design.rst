@@ -220,11 +220,12 @@ Service engine
 ~~~~~~~~~~~~~~
 
 The dispatcher asks for a queue with a byte budget and a packet limit. The engine keeps up
-to three requests waiting behind the active one, served in request order. A request
-reads the head table, both first-packet entries and the enqueued-total copy, which answer
-two cycles later because their macro pins are registered. It then merges the write-backs
-and appends of those two cycles, which the read missed, in the order they happened. The
-engine accepts a request while at most two others are waiting or in the table read.
+to four requests waiting behind the active one, served in request order. A request
+reads the head table, the three first-packet entries and the enqueued-total copy, which
+answer two cycles later because their macro pins are registered. It then merges the
+write-backs and appends of those two cycles, which the read missed, in the order they
+happened. The engine accepts a request while at most three others are waiting or in the
+table read, so that requests of one-cell services can follow each other every cycle.
 Waiting and active services merge every append of their queue as it happens.
 
 A request may name a queue that is already in the engine. It then waits like any other,
@@ -252,7 +253,7 @@ limit of zero means no limit. Such a service gives way at a packet boundary, aft
 least one packet, as soon as another request waits, and before its byte or cell count
 could wrap in the report. Its packet count saturates at 255. Credit accounting can add a
 top-up to the budget of one service of a queue, the active one first, then the oldest
-waiting one, then the one being loaded, then the one in the table read. Credit accounting must keep a budget and its
+waiting one, then the one being loaded, then the one in the first cycle of the table read. Credit accounting must keep a budget and its
 top-ups below 2^21 bytes, because the engine does not saturate the signed budget. The
 engine registers a top-up and adds it in the next cycle, which a service that ends in that cycle loses, and so is a top-up for a queue
 with no service in the engine. The active budget takes the packet length and the top-up

@@ -94,6 +94,16 @@ module bvx_ibm
   logic            [                      2:0]               flushed_owed;
   logic                                                      refused_class;
   logic                                                      refused_headroom;
+  logic                                                      dropped_early;
+  logic                                                      refused_class_late;
+  logic                                                      refused_headroom_late;
+  logic            [              ISLOT_W-1:0]               early_head;
+  logic            [              ISLOT_W-1:0]               early_second;
+  logic            [              ISLOT_W-1:0]               early_third;
+  logic            [              ISLOT_W-1:0]               early_tail;
+  logic            [              CELLS_W-1:0]               early_cells;
+  logic            [              CLASS_W-1:0]               early_class;
+  logic            [               LANE_W-1:0]               early_lane;
   logic                                                      dropped_late;
   logic            [              ISLOT_W-1:0]               dropped_head;
   logic            [              ISLOT_W-1:0]               dropped_second;
@@ -177,7 +187,7 @@ module bvx_ibm
       .read_data(bank_read_data)
   );
 
-  // Release dropped chains, from host receive one cycle late so that they line up
+  // Release dropped chains, from host receive two cycles late so that they line up
   // with the chains that admission refuses. A packet refused at its first beat holds no
   // cell and only passes through for its count.
   assign dropped = host.packet_valid && ((host.packet.drop != DROP_NONE) ||
@@ -185,25 +195,38 @@ module bvx_ibm
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dropped_late     <= 1'b0;
-      refused_class    <= 1'b0;
-      refused_headroom <= 1'b0;
+      dropped_early         <= 1'b0;
+      dropped_late          <= 1'b0;
+      refused_class         <= 1'b0;
+      refused_headroom      <= 1'b0;
+      refused_class_late    <= 1'b0;
+      refused_headroom_late <= 1'b0;
     end else begin
-      dropped_late     <= dropped;
+      dropped_early         <= dropped;
+      dropped_late          <= dropped_early;
       refused_class    <= host.packet_valid && (host.packet.drop == DROP_NONE) && host.packet_over_class;
       refused_headroom <= host.packet_valid && (host.packet.drop == DROP_NONE) &&
                           host.packet_over_headroom;
+      refused_class_late    <= refused_class;
+      refused_headroom_late <= refused_headroom;
     end
   end
 
   always_ff @(posedge clk) begin
-    dropped_head   <= host.packet.head;
-    dropped_second <= host.packet_second;
-    dropped_third  <= host.packet_third;
-    dropped_tail   <= host.packet.tail;
-    dropped_cells  <= host.packet.cells;
-    dropped_class  <= host.packet.tclass;
-    dropped_lane   <= host.packet.src_lane;
+    early_head     <= host.packet.head;
+    early_second   <= host.packet_second;
+    early_third    <= host.packet_third;
+    early_tail     <= host.packet.tail;
+    early_cells    <= host.packet.cells;
+    early_class    <= host.packet.tclass;
+    early_lane     <= host.packet.src_lane;
+    dropped_head   <= early_head;
+    dropped_second <= early_second;
+    dropped_third  <= early_third;
+    dropped_tail   <= early_tail;
+    dropped_cells  <= early_cells;
+    dropped_class  <= early_class;
+    dropped_lane   <= early_lane;
   end
 
   assign discard_push = dropped_late || refused;
@@ -514,8 +537,8 @@ module bvx_ibm
       events.packet_enqueued  <= append.valid;
       events.packet_discarded <= discard_push;
       events.drop_voq_limit   <= refused_voq;
-      events.drop_class_limit <= refused_class;
-      events.drop_headroom    <= refused_headroom;
+      events.drop_class_limit <= refused_class_late;
+      events.drop_headroom    <= refused_headroom_late;
       events.packet_flushed   <= refused_flush || flush_drop || (flushed_owed != '0);
     end
   end

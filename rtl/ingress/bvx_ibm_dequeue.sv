@@ -36,7 +36,7 @@ module bvx_ibm_dequeue
   output dequeue_totals_t                              writeback_totals
 );
 
-  localparam int unsigned PENDING = 3;
+  localparam int unsigned PENDING = 4;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned READ_STAGES = 3;
   localparam int unsigned OUT_INDEX_W = $clog2(OUT_DEPTH);
@@ -149,17 +149,26 @@ module bvx_ibm_dequeue
   logic                                topup_act;
   logic          [        PENDING-1:0] topup_pending;
   logic                                topup_loaded;
+  logic                                topup_fetch;
   service_t      [        PENDING-1:0] pending_now;
   service_t                            loaded_now;
   logic                                last_wb_valid;
   logic          [       IQUEUE_W-1:0] last_wb_queue;
   head_entry_t                         last_wb_head;
+  logic                                older_wb_valid;
+  logic          [       IQUEUE_W-1:0] older_wb_queue;
+  head_entry_t                         older_wb_head;
   head_entry_t                         head_read;
   packet_info_t  [       SUBLISTS-1:0] first_read;
   logic          [       QCOUNT_W-1:0] enqueued_read;
   append_t                             append_last;
+  append_t                             append_older;
   logic          [        ISLOT_W-1:0] append_link_last;
   logic                                append_linked_last;
+  logic                                fetch_valid;
+  logic          [       IQUEUE_W-1:0] fetch_queue;
+  logic          [      BALANCE_W-1:0] fetch_budget;
+  logic          [                7:0] fetch_max;
   logic                                read_valid;
   logic          [       IQUEUE_W-1:0] read_queue;
   logic          [      BALANCE_W-1:0] read_budget;
@@ -169,7 +178,7 @@ module bvx_ibm_dequeue
   service_t      [        PENDING-1:0] pending;
   logic          [        PENDING-1:0] pending_valid_next;
   service_t      [        PENDING-1:0] pending_next;
-  logic          [                1:0] pending_count;
+  logic          [                2:0] pending_count;
   logic                                activate;
   logic                                act_valid;
   service_t                            act;
@@ -259,17 +268,19 @@ module bvx_ibm_dequeue
   // engine waits behind the earlier service and takes over its state when it starts.
   always_comb begin
     pending_count = '0;
-    for (int index = 0; index < PENDING; index++) pending_count += 2'(pending_valid[index]);
+    for (int index = 0; index < PENDING; index++) pending_count += 3'(pending_valid[index]);
   end
 
-  assign service.ready = enable && ((3'(pending_count) + 3'(read_valid)) <= 3'd2);
+  assign service.ready = enable &&
+      ((pending_count + 3'(fetch_valid) + 3'(read_valid)) <= 3'(PENDING - 1));
   assign accept        = service.valid && service.ready;
 
   // Head table, written at the end of each service
   bvx_ram_1r1w #(
       .DEPTH(NUM_IQUEUES),
       .WIDTH($bits(head_entry_t)),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_head (
       .clk(clk),
       .rst_n(rst_n),
@@ -286,7 +297,8 @@ module bvx_ibm_dequeue
     bvx_ram_1r1w #(
         .DEPTH(NUM_IQUEUES),
         .WIDTH(PACKET_INFO_W),
-        .READ_LATENCY(1)
+        .READ_LATENCY(1),
+        .PIN_FLOPS(1'b1)
     ) u_first (
         .clk(clk),
         .rst_n(rst_n),
@@ -303,7 +315,8 @@ module bvx_ibm_dequeue
   bvx_ram_1r1w #(
       .DEPTH(NUM_IQUEUES),
       .WIDTH(QCOUNT_W),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_enqueued (
       .clk(clk),
       .rst_n(rst_n),
@@ -333,24 +346,31 @@ module bvx_ibm_dequeue
       .read_data(pnext_read)
   );
 
-  // Register the request and the last append
+  // Register the request over the two cycles of the table read, and the last two appends
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_valid  <= 1'b0;
-      append_last <= '0;
+      fetch_valid  <= 1'b0;
+      read_valid   <= 1'b0;
+      append_last  <= '0;
+      append_older <= '0;
     end else begin
-      read_valid  <= accept;
-      append_last <= append;
+      fetch_valid  <= accept;
+      read_valid   <= fetch_valid;
+      append_last  <= append;
+      append_older <= append_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    read_queue  <= service.queue_id;
-    read_budget <= service.budget;
-    read_max    <= service.max_packets;
+    fetch_queue  <= service.queue_id;
+    fetch_budget <= service.budget;
+    fetch_max    <= service.max_packets;
+    read_queue   <= fetch_queue;
+    read_budget  <= topup_fetch ? fetch_budget + BALANCE_W'(topup_bytes) : fetch_budget;
+    read_max     <= fetch_max;
   end
 
-  // Load the queue state, including the append the table read missed
+  // Load the queue state, with the write-backs and appends the table read missed in order
   always_comb begin
     loaded              = '0;
     loaded.queue_id     = read_queue;
@@ -362,23 +382,33 @@ module bvx_ibm_dequeue
     for (int sub = 0; sub < SUBLISTS; sub++) begin
       if (!head_read.known[sub]) loaded.head.info[sub] = first_read[sub];
     end
+    loaded = merge_writeback(loaded, older_wb_valid, older_wb_queue, older_wb_head);
+    loaded = merge_append(loaded, append_older);
     loaded = merge_writeback(loaded, last_wb_valid, last_wb_queue, last_wb_head);
     loaded = merge_append(loaded, append_last);
   end
 
-  // Keep the last write-back for a request whose table read met it
+  // Keep the last two write-backs for a request whose table read met them
   always_ff @(posedge clk) begin
-    if (!rst_n) last_wb_valid <= 1'b0;
-    else last_wb_valid <= store_valid;
+    if (!rst_n) begin
+      last_wb_valid  <= 1'b0;
+      older_wb_valid <= 1'b0;
+    end else begin
+      last_wb_valid  <= store_valid;
+      older_wb_valid <= last_wb_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
-    last_wb_queue <= store_queue;
-    last_wb_head  <= store_final;
+    last_wb_queue  <= store_queue;
+    last_wb_head   <= store_final;
+    older_wb_queue <= last_wb_queue;
+    older_wb_head  <= last_wb_head;
   end
 
   // Register each credit top-up, then add it to exactly one service of its queue: the
-  // active one, else the oldest waiting one, else the one being loaded
+  // active one, else the oldest waiting one, else the one being loaded, else the one in
+  // the first cycle of its table read
   always_ff @(posedge clk) begin
     if (!rst_n) topup_valid <= 1'b0;
     else topup_valid <= topup.valid;
@@ -401,6 +431,8 @@ module bvx_ibm_dequeue
       end
     end
     topup_loaded = !taken && topup_valid && read_valid && (read_queue == topup_queue);
+    topup_fetch  = !taken && !topup_loaded && topup_valid && fetch_valid &&
+                   (fetch_queue == topup_queue);
   end
 
   // Waiting services as of this cycle, with write-backs and top-ups of their queue

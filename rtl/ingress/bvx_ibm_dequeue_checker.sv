@@ -20,6 +20,7 @@ module bvx_ibm_dequeue_checker
   input logic                                 topup_act,
   input logic [    PENDING-1:0]               topup_pending,
   input logic                                 topup_loaded,
+  input logic                                 topup_fetch,
   input logic                                 out_valid,
   input logic                                 out_has_cell,
   input logic                                 out_has_slot,
@@ -42,7 +43,7 @@ module bvx_ibm_dequeue_checker
 
   // A top-up lands in at most one service
   a_topup_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({topup_act, topup_pending, topup_loaded}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({topup_act, topup_pending, topup_loaded, topup_fetch}));
 
   // Waiting services stay packed at the front
   a_pending_packed :
@@ -84,6 +85,7 @@ bind bvx_ibm_dequeue bvx_ibm_dequeue_checker #(
     .topup_act(topup_act),
     .topup_pending(topup_pending),
     .topup_loaded(topup_loaded),
+    .topup_fetch(topup_fetch),
     .out_valid(out_count != '0),
     .out_has_cell(out_head.has_cell),
     .out_has_slot(out_head.has_slot),

@@ -28,7 +28,7 @@ module bvx_ibm_discard
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   // Headroom for the packet ends already in the host pipeline
-  localparam int unsigned HEADROOM = 5;
+  localparam int unsigned HEADROOM = 6;
 
   typedef struct packed {
     logic [ISLOT_W-1:0] head;

@@ -39,6 +39,9 @@ module bvx_ibm_enqueue
   logic                               accept;
   logic            [    IQUEUE_W-1:0] accept_queue;
   packet_info_t                       accept_info;
+  logic                               early_valid;
+  logic            [    IQUEUE_W-1:0] early_queue;
+  packet_info_t                       early_info;
   logic                               stage_valid;
   logic            [    IQUEUE_W-1:0] stage_queue;
   packet_info_t                       stage_info;
@@ -50,9 +53,15 @@ module bvx_ibm_enqueue
   logic                               last_valid;
   logic            [    IQUEUE_W-1:0] last_queue;
   tail_entry_t                        last_entry;
+  logic                               older_valid;
+  logic            [    IQUEUE_W-1:0] older_queue;
+  tail_entry_t                        older_entry;
   logic                               settled_valid;
   logic            [    IQUEUE_W-1:0] settled_queue;
   dequeue_totals_t                    settled_totals;
+  logic                               settled_older_valid;
+  logic            [    IQUEUE_W-1:0] settled_older_queue;
+  dequeue_totals_t                    settled_older_totals;
   logic            [    QCOUNT_W-1:0] queued;
   logic            [   SUBLIST_W-1:0] sublist;
   logic                               tail_write;
@@ -67,22 +76,26 @@ module bvx_ibm_enqueue
   logic                               over_voq;
   logic                               admitted;
 
-  // Take good packets
+  // Take good packets, and decide two cycles later when the table reads answer
   assign accept       = packet_valid;
   assign accept_queue = packet_queue;
   assign accept_info  = packet_info;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      early_valid <= 1'b0;
       stage_valid <= 1'b0;
     end else begin
-      stage_valid <= accept;
+      early_valid <= accept;
+      stage_valid <= early_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_queue <= accept_queue;
-    stage_info  <= accept_info;
+    early_queue <= accept_queue;
+    early_info  <= accept_info;
+    stage_queue <= early_queue;
+    stage_info  <= early_info;
   end
 
   // Tail table, written by this pipeline only
@@ -93,7 +106,8 @@ module bvx_ibm_enqueue
   bvx_ram_1r1w #(
       .DEPTH(NUM_IQUEUES),
       .WIDTH($bits(tail_entry_t)),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_tail (
       .clk(clk),
       .rst_n(rst_n),
@@ -113,7 +127,8 @@ module bvx_ibm_enqueue
   bvx_ram_1r1w #(
       .DEPTH(NUM_IQUEUES),
       .WIDTH($bits(dequeue_totals_t)),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_totals (
       .clk(clk),
       .rst_n(rst_n),
@@ -125,31 +140,45 @@ module bvx_ibm_enqueue
       .read_data(totals_read)
   );
 
-  // Forward the tail entry written last cycle
+  // Forward the tail entries written in the two cycles that the read missed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_valid    <= 1'b0;
-      settled_valid <= 1'b0;
+      last_valid          <= 1'b0;
+      older_valid         <= 1'b0;
+      settled_valid       <= 1'b0;
+      settled_older_valid <= 1'b0;
     end else begin
-      last_valid    <= admitted;
-      settled_valid <= writeback_valid;
+      last_valid          <= admitted;
+      older_valid         <= last_valid;
+      settled_valid       <= writeback_valid;
+      settled_older_valid <= settled_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_queue     <= stage_queue;
-    last_entry     <= tail_next;
-    settled_queue  <= writeback_queue;
-    settled_totals <= writeback_totals;
+    last_queue           <= stage_queue;
+    last_entry           <= tail_next;
+    older_queue          <= last_queue;
+    older_entry          <= last_entry;
+    settled_queue        <= writeback_queue;
+    settled_totals       <= writeback_totals;
+    settled_older_queue  <= settled_queue;
+    settled_older_totals <= settled_totals;
   end
 
-  assign tail_current = (last_valid && (last_queue == stage_queue)) ? last_entry : tail_read;
+  always_comb begin
+    if (last_valid && (last_queue == stage_queue)) tail_current = last_entry;
+    else if (older_valid && (older_queue == stage_queue)) tail_current = older_entry;
+    else tail_current = tail_read;
+  end
 
   // Take the dequeue totals as of the start of this cycle
   always_comb begin
     if (active_valid && (active_queue == stage_queue)) totals_current = active_totals;
     else if (writeback_valid && (writeback_queue == stage_queue)) totals_current = writeback_totals;
     else if (settled_valid && (settled_queue == stage_queue)) totals_current = settled_totals;
+    else if (settled_older_valid && (settled_older_queue == stage_queue))
+      totals_current = settled_older_totals;
     else totals_current = totals_read;
   end
 

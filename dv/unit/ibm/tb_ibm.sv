@@ -609,6 +609,7 @@ module tb_ibm;
     bit expect_act;
     int expect_pending;
     bit expect_loaded;
+    bit expect_fetch;
     if (!topup_sent) return;
     topup_sent = 1'b0;
     target = -1;
@@ -616,6 +617,7 @@ module tb_ibm;
     expect_act = 1'b0;
     expect_pending = -1;
     expect_loaded = 1'b0;
+    expect_fetch = 1'b0;
     if (dut.u_dequeue.act_valid) begin
       if (int'(dut.u_dequeue.act.queue_id) == topup_sent_queue) begin
         expect_act = 1'b1;
@@ -623,7 +625,7 @@ module tb_ibm;
       end
       position++;
     end
-    for (int index = 0; index < 3; index++) begin
+    for (int index = 0; index < 4; index++) begin
       if (!dut.u_dequeue.pending_valid[index]) continue;
       if (!expect_act && (expect_pending < 0) && (int'(dut.u_dequeue.pending[index].queue_id) == topup_sent_queue)) begin
         expect_pending = index;
@@ -636,8 +638,15 @@ module tb_ibm;
       expect_loaded = 1'b1;
       target = position;
     end
+    if (dut.u_dequeue.read_valid) position++;
+    if (!expect_act && (expect_pending < 0) && !expect_loaded && dut.u_dequeue.fetch_valid &&
+        (int'(dut.u_dequeue.fetch_queue) == topup_sent_queue)) begin
+      expect_fetch = 1'b1;
+      target = position;
+    end
     if ((dut.u_dequeue.topup_act != expect_act) || (dut.u_dequeue.topup_loaded != expect_loaded) ||
-        (dut.u_dequeue.topup_pending != ((expect_pending < 0) ? 3'b000 : 3'(1 << expect_pending))))
+        (dut.u_dequeue.topup_fetch != expect_fetch) ||
+        (dut.u_dequeue.topup_pending != ((expect_pending < 0) ? 4'b0000 : 4'(1 << expect_pending))))
       fail($sformatf("top-up for queue %0d landed in the wrong service", topup_sent_queue));
     if (target >= 0) begin
       if (target >= services.size()) begin
