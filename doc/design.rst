@@ -156,8 +156,10 @@ In one cycle the buffer takes up to two cell writes from host receive and one ce
 from the service engine, each in its own sub-bank. The service engine decides its read a
 cycle before the read and the buffer delays it by two register stages. The allocator
 therefore sees, one cycle ahead, the sub-bank that is read in the cycle of each host
-write, and the host never writes there. The read data is selected by the registered
-sub-bank number and lands in the engine three cycles after the step.
+write, and the host never writes there. Every macro registers its pins, which moves the
+host writes and the read at the macros by the same cycle, so they still never meet. The
+read data is selected by the registered sub-bank number and lands in the engine four
+cycles after the step.
 
 =============  =====  ==========  ==================  ======  ==========================
 RAM            Depth  Width       Macro or method     Count   Note
@@ -264,7 +266,7 @@ The chain reader keeps up to three known next pointers and reads the pointer thr
 ahead over the interleaved links. Its link RAM registers its macro pins, so a read made
 when cell *i* is issued answers two cycles later and is registered in time for cell *i* +
 3. For the last cell of a packet it takes the tail slot from the packet descriptor
-instead of a link, in the same cycle slot that a read would take. Cell data arrives three cycles after the
+instead of a link, in the same cycle slot that a read would take. Cell data arrives four cycles after the
 step in an eight-entry output queue, and a step is issued only while the queue has room
 for every cell in flight. A slot is handed back in the cycle its data arrives. The service
 report (bytes, cells and packets served, and whether the queue is empty) leaves after the
@@ -1687,7 +1689,7 @@ count all 16 links.
 ===========  ==============================================  =========  ==============  =======
 Unit         RAM                                             Instances  Entries x bits  kbit
 ===========  ==============================================  =========  ==============  =======
-``bvx_ibm``  Cell buffer macros, read latency 3              512        256 x 256       32,768
+``bvx_ibm``  Cell buffer macros, read latency 4              512        256 x 256       32,768
 ``bvx_ibm``  Cell next pointers, engine and walker copies    2          16,384 x 14     448
 ``bvx_ibm``  Packet list                                     1          16,384 x 116    1,856
 ``bvx_ibm``  Tail table                                      1          4,104 x 74      297

@@ -18,6 +18,8 @@ module bvx_ibm_cells
 );
 
   logic [ SUBBANKS-1:0][SLOT_W-1:0] row_data;
+  logic                             read_pin;
+  logic [SUBBANK_W-1:0]             read_pin_subbank;
   logic [SUBBANK_W-1:0]             read_subbank;
 
   // One row of macros per sub-bank, written whole
@@ -46,7 +48,8 @@ module bvx_ibm_cells
 
       bvx_ram_1p #(
           .DEPTH(SUBBANK_ROWS),
-          .WIDTH(MACRO_W)
+          .WIDTH(MACRO_W),
+          .PIN_FLOPS(1'b1)
       ) u_macro (
           .clk(clk),
           .rst_n(rst_n),
@@ -60,10 +63,17 @@ module bvx_ibm_cells
     end
   end
 
-  // Select the row read last cycle
+  // Select the row whose macros were read last cycle, a cycle after their pin flops
   always_ff @(posedge clk) begin
-    if (!rst_n) read_subbank <= '0;
-    else if (read) read_subbank <= subbank_of(read_slot);
+    if (!rst_n) begin
+      read_pin         <= 1'b0;
+      read_pin_subbank <= '0;
+      read_subbank     <= '0;
+    end else begin
+      read_pin <= read;
+      if (read) read_pin_subbank <= subbank_of(read_slot);
+      if (read_pin) read_subbank <= read_pin_subbank;
+    end
   end
 
   assign read_data = row_data[read_subbank];

@@ -38,7 +38,7 @@ module bvx_ibm_dequeue
 
   localparam int unsigned PENDING = 4;
   localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned READ_STAGES = 3;
+  localparam int unsigned READ_STAGES = 4;
   localparam int unsigned OUT_INDEX_W = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -754,7 +754,8 @@ module bvx_ibm_dequeue
     issue_lane       <= do_start ? next_info.src_lane : current_lane;
   end
 
-  // Follow the cell buffer read, which the buffer manager delays by two cycles
+  // Follow the cell buffer read, which the buffer manager delays by two cycles and the
+  // macro pin flops by one more
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= '0;

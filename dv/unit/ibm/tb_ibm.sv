@@ -597,7 +597,8 @@ module tb_ibm;
 
   // Offer a credit top-up, mostly for a queue in the engine. The engine registers it and
   // adds it in the next cycle to the active service of its queue, else to the oldest
-  // waiting one, else to the one being read. The model follows the engine order, in which
+  // waiting one, else to the one being loaded, else to the one in the first cycle of its
+  // table read. The model follows the engine order, in which
   // the services that have ended but not yet reported come first.
   bit topup_sent = 1'b0;
   int topup_sent_queue;
@@ -1020,6 +1021,24 @@ module tb_ibm;
     return (scaled > int'(cfg.ing_admit_minimum)) ? scaled : int'(cfg.ing_admit_minimum);
   endfunction
 
+  // Slots of the flushed packets at the front of every queue in service, which the engine
+  // can give back before the model sees them at the next cell or report of that queue
+  function automatic int flushed_ahead();
+    int total = 0;
+    bit counted[int];
+    foreach (services[index]) begin
+      int queue;
+      queue = services[index].queue;
+      if (counted.exists(queue) || !model.exists(queue)) continue;
+      counted[queue] = 1'b1;
+      foreach (model[queue][position]) begin
+        if (!flushed_packet(model[queue][position])) break;
+        total += model[queue][position].cells;
+      end
+    end
+    return total;
+  endfunction
+
   task automatic check_flags();
     int free_high;
     int free_low;
@@ -1040,9 +1059,14 @@ module tb_ibm;
     maxc = expected_max_cells();
     if (int'(host.max_cells) != maxc)
       fail($sformatf("max_cells %0d, expected %0d", host.max_cells, maxc));
-    // A packet that a flush drops gives its slots back before the model sees the drop, and
-    // the engine drops one packet at a time
-    drop_slack = (unreachable.flush != '0) ? MAX_CELLS : 0;
+    // A packet that a flush drops gives its slots back before the model sees the drop. A
+    // service can drop several in a row, so allow every flushed packet at the front of a
+    // queue in service, and at least one maximum packet.
+    drop_slack = 0;
+    if (unreachable.flush != '0) begin
+      drop_slack = flushed_ahead();
+      if (drop_slack < MAX_CELLS) drop_slack = MAX_CELLS;
+    end
     free_high = ING_SLOTS - pops_total + delivered_total + discard_cells_total + OUT_LAG + drop_slack;
     free_low  = ING_SLOTS - pops_total + delivered_total + settled_discard_cells() - COUNT_LAG;
     if (free_low < COUNT_LAG) free_low = COUNT_LAG;
@@ -1295,6 +1319,10 @@ module tb_ibm;
     cfg.ing_admit_enable = enable;
     cfg.ing_voq_shift = 4'(random_range(0, 3));
     cfg.ing_class_shift = 4'(random_range(0, 2));
+    // Keep the queue limit below the class limit in the first phase, because a queue cannot
+    // pass a limit that its class reaches first
+    if (enable && (lossless == '0) && (cfg.ing_voq_shift <= cfg.ing_class_shift))
+      cfg.ing_voq_shift = cfg.ing_class_shift + 1'b1;
     cfg.ing_admit_minimum = ICOUNT_W'(random_range(0, 200));
     cfg.ing_class_scale = 16'(random_word());
     cfg.ing_xoff_level = ICOUNT_W'(random_range(160, 500));
