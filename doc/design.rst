@@ -1875,7 +1875,7 @@ picoseconds. The link row is one link, so multiply it by 16 for the device.
 Unit                   Cells      Area       Macros  Flops    Worst slack  Failing
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            78,178     10,213     0       11,991   153          0
-``bvx_ibm``            1,467,265  2,051,364  1,060   124,635  -5,307       53,664
+``bvx_ibm``            1,761,402  2,240,467  1,560   275,452  46           0
 ``bvx_vca``            328,860    310,523    990     27,856   -193         3,859
 ``bvx_dsp``            197,545    37,475     4       22,373   391          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
@@ -1905,11 +1905,10 @@ The rows of ``bvx_rst`` and ``bvx_mc_pause`` come from a run of those two units 
 the time limit of the peer reset in ``bvx_rst``. The worst path of ``bvx_rst`` runs from the
 held message through the link arbiter to its priority mask in 31 stages.
 
-The ``bvx_ibm`` row comes from a run of that unit alone (``SYN_UNITS=ibm``, 1,222 s and
-4.9 GB for synthesis) on the buffer manager with first-beat admission and the one-cycle
-pause.
+The ``bvx_ibm`` row comes from a run of that unit alone (``SYN_UNITS=ibm``, 1,319 s and
+5.7 GB for synthesis, 1,477 s in all) on its second timing attempt, described below.
 
-Ten units meet 533 MHz. Four do not:
+Eleven units meet 533 MHz. Four do not:
 
 * ``bvx_ecs`` misses by 847 ps at 10,936 endpoints. Its worst path runs from the address
   stage in front of the flow table through the address compare and the bank choice of the
@@ -1984,18 +1983,6 @@ Ten units meet 533 MHz. Four do not:
   tree. Note that ``read_slang`` stops at 4,000 iterations of nested procedural loops, so
   the word select must use generate loops.
 
-* ``bvx_ibm`` missed by 5,307 ps at 53,664 endpoints before its first attempt. The worst
-  path (35 cell stages) started at the registered queue number of the append and ended at
-  the address pins of the macros of the two-bank enqueued-total copy in the service engine
-  (``u_enqueued``), through the live-bit lookup and bank choice of the two-bank wrapper.
-  That copy is 65 macros of 64 x 21 per bank, and one unbuffered net drove the address of
-  all of them. An attempt that put the tail, head, first-packet and total tables of the
-  enqueue pipeline and the service engine on the pin-flop mode of ``bvx_ram_1r1w``, with one
-  more read stage in each, failed the unit test in its flush case and fell to 750 cells per
-  1,000 cycles with many queues, so it was withdrawn before synthesis. The packet list and
-  both cell-link copies are read in a loop of one cycle per packet or cell, so registering
-  their pins means linking each cell three ahead instead of two.
-
 * ``bvx_eoq`` misses by 1,488 ps at 1,704 endpoints. It was synthesized alone
   (``SYN_UNITS=eoq``) in 1,754 s with a peak of 4.8 GB, with no other synthesis running. The
   worst path (41 stages) starts at the copy flag of the local multicast replicator
@@ -2006,6 +1993,31 @@ Ten units meet 533 MHz. Four do not:
   is to choose the operation and the bank a cycle ahead and register the pins, as in
   ``bvx_ero``. No attempt has been made yet. Because the synthesis flow does not buffer nets that end at
   macro pins, the slack will only mean something once every macro pin has its own flop copy.
+
+``bvx_ibm`` missed by 5,307 ps at 53,664 endpoints before its first attempt. The worst path
+(35 cell stages) started at the registered queue number of the append and ended at the
+address pins of the macros of the two-bank enqueued-total copy in the service engine
+(``u_enqueued``), through the live-bit lookup and bank choice of the two-bank wrapper. That
+copy is 65 macros of 64 x 21 per bank, and one unbuffered net drove the address of all of
+them. A first attempt that put the tail, head, first-packet and total tables on the pin-flop
+mode of ``bvx_ram_1r1w``, with one more read stage in each, failed the unit test in its
+flush case and fell to 750 cells per 1,000 cycles with many queues, so it was withdrawn
+before synthesis.
+
+The second attempt registers the pins of every macro of the unit, and the unit meets 533
+MHz with 46 ps to spare and no failing endpoint. Host receive links each cell three ahead
+and the packet end carries the third slot, so both cell-link copies run on pin flops. The
+packet list runs on pin flops with three sublists per queue. The queue tables read in two
+cycles, and the engine keeps four waiting requests. The cell buffer macros register their
+pins, which adds a cycle to the cell read and accounts for most of the 150,817 new flops.
+The head table grows from 236 to 383 bits, the first-packet tables from two to three, and
+the tail table and the packet list take the third sublist and slot, which together add 500
+macros. The worst path (49 stages) now runs from the registered queue number
+of the append through the tail-entry forwarding and the queue-limit decision to the live
+bits of the packet list. With this attempt the buffer manager unit test passes (17 cases,
+1,000, 999 and 992 cells per 1,000 cycles for one, many and two queues), and so do the host
+receive unit test and 33 top-level tests with seed 1, among them ``tput_1500`` and
+``tput_one_beat_single_voq`` with ``+steady``.
 
 Layout
 ------
