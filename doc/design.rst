@@ -2016,8 +2016,10 @@ macros. The worst path (49 stages) now runs from the registered queue number
 of the append through the tail-entry forwarding and the queue-limit decision to the live
 bits of the packet list. With this attempt the buffer manager unit test passes (17 cases,
 1,000, 999 and 992 cells per 1,000 cycles for one, many and two queues), and so do the host
-receive unit test and 33 top-level tests with seed 1, among them ``tput_1500`` and
-``tput_one_beat_single_voq`` with ``+steady``.
+receive unit test, 33 top-level tests with seed 1, among them ``tput_1500`` and
+``tput_one_beat_single_voq`` with ``+steady``, and the five tests of the reduced
+configuration. The whole of ``make test`` and the random-configuration seeds have not been
+run on it.
 
 Layout
 ------
