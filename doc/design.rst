@@ -120,11 +120,12 @@ cycle. A beat takes one slot per cell that it completes, all of them or none. If
 cannot, the packet is marked, its remaining beats are taken without being written, and it
 ends as a buffer drop. The tail cell is written to the first two columns of its row only.
 
-Each new cell is linked to the cell two places before it (cell *i* to cell *i* + 2), so
-the buffer manager follows two interleaved chains and has a spare cycle for every link
-read. The last cell of a packet gets no link, because the buffer manager takes it from the
-tail slot of the packet end. A beat that completes two cells therefore writes one link at
-most. The packet end carries the head, second and tail slots.
+Each new cell is linked to the cell three places before it (cell *i* to cell *i* + 3), so
+the buffer manager follows three interleaved chains and has two spare cycles for every
+link read, which its registered link RAM pins need. The last cell of a packet gets no
+link, because the buffer manager takes it from the tail slot of the packet end. A beat
+that completes two cells therefore writes one link at most. The packet end carries the
+head, second, third and tail slots.
 
 The first beat also admits or refuses the packet from the flags of the buffer manager,
 as described under its admission. A refused packet takes no slot, its remaining beats are
@@ -155,15 +156,17 @@ In one cycle the buffer takes up to two cell writes from host receive and one ce
 from the service engine, each in its own sub-bank. The service engine decides its read a
 cycle before the read and the buffer delays it by two register stages. The allocator
 therefore sees, one cycle ahead, the sub-bank that is read in the cycle of each host
-write, and the host never writes there. The read data is selected by the registered
-sub-bank number and lands in the engine three cycles after the step.
+write, and the host never writes there. Every macro registers its pins, which moves the
+host writes and the read at the macros by the same cycle, so they still never meet. The
+read data is selected by the registered sub-bank number and lands in the engine four
+cycles after the step.
 
 =============  =====  ==========  ==================  ======  ==========================
 RAM            Depth  Width       Macro or method     Count   Note
 =============  =====  ==========  ==================  ======  ==========================
 Cell buffer    256    2,048 bits  fakeram7_256x256    512     64 row sub-banks of 8
 Cell links     16K    14 bits     ``bvx_ram_1r1w``    2       Engine and walker copies
-Packet list    16K    102 bits    ``bvx_ram_1r1w``    1       Holds the tail slot too
+Packet list    16K    116 bits    ``bvx_ram_1r1w``    1       Holds the tail slot too
 =============  =====  ==========  ==================  ======  ==========================
 
 The cell buffer adds the held cells of host receive (eight lanes of 1,024 bits), the two
@@ -190,8 +193,8 @@ Enqueue
 ~~~~~~~
 
 A good packet end is appended to its queue as a whole chain. The queue tables are split
-by writer. The enqueue side owns the tail table (the tail packet of each of two sublists
-and the enqueued packet and cell totals) and keeps a read copy of the dequeue totals. The
+by writer. The enqueue side owns the tail table (the tail packet of each of three
+sublists, the sublist of the next append and the enqueued packet and cell totals) and keeps a read copy of the dequeue totals. The
 service engine owns the head table and keeps a read copy of the enqueued totals.
 
 The enqueue pipeline reads the tail entry and the dequeue-total copy in the cycle of the
@@ -202,22 +205,29 @@ cycles. The dequeue totals are taken from the service in progress on that queue,
 from its write-back in this cycle or one of the two before, else from the RAM copy, so
 the append sees the dequeue side as of the start of the cycle.
 
-Packets alternate between the two sublists of a queue. A packet appended while its queue
-holds fewer than two packets, so that its sublist is empty, is written to the
-first-packet table of its sublist. Any other packet is written to a per-slot packet list
-at the head slot of the previous packet of its sublist. When packet *n* starts, the
-engine fetches packet *n* + 2 while *n* + 1 is already known, which lets it start one
-single-cell packet per cycle with a one-cycle RAM.
+Packets take the three sublists of a queue in turn. The tail entry and the head entry each
+keep the sublist of their next packet, because a packet count modulo three is not a bit
+select. A packet appended while its queue holds fewer than three packets, so that its
+sublist is empty, is written to the first-packet table of its sublist. Any other packet is
+written to a per-slot packet list at the head slot of the previous packet of its sublist.
+The packet list registers its macro pins, so a read answers two cycles after it is made.
+When packet *n* starts, the engine fetches packet *n* + 3 while *n* + 1 and *n* + 2 are
+already known, which lets it start one single-cell packet per cycle. The answer is used
+only when packet *n* + 3 had been appended by the cycle of the read. If it was appended in
+that very cycle, the read missed the link, and the engine takes the descriptor from the
+append instead. Once packet *n* has started, packet *n* + 3 goes to the first-packet
+table, which the engine merges as it happens.
 
 Service engine
 ~~~~~~~~~~~~~~
 
 The dispatcher asks for a queue with a byte budget and a packet limit. The engine keeps up
-to three requests waiting behind the active one, served in request order. A request
-reads the head table, both first-packet entries and the enqueued-total copy, which answer
-two cycles later because their macro pins are registered. It then merges the write-backs
-and appends of those two cycles, which the read missed, in the order they happened. The
-engine accepts a request while at most two others are waiting or in the table read.
+to four requests waiting behind the active one, served in request order. A request
+reads the head table, the three first-packet entries and the enqueued-total copy, which
+answer two cycles later because their macro pins are registered. It then merges the
+write-backs and appends of those two cycles, which the read missed, in the order they
+happened. The engine accepts a request while at most three others are waiting or in the
+table read, so that requests of one-cell services can follow each other every cycle.
 Waiting and active services merge every append of their queue as it happens.
 
 A request may name a queue that is already in the engine. It then waits like any other,
@@ -225,9 +235,16 @@ and its copy of the queue state is replaced whenever a service of that queue wri
 including a write-back that met its table read. When it is next in line
 as the service of its own queue ends, it takes that service's final state directly and
 starts on the following cycle, so one queue can be served back to back with no idle
-cycle. The packet-list read of the last start then completes the new service instead of
-the write-back. The write-back that is skipped this way is stale, and the following
-service of that queue always writes back again before anything reads it.
+cycle. The write-back that is skipped this way is stale, and the following service of that
+queue always writes back again before anything reads it.
+
+A service that ends can still have packet-list reads of its last two starts in flight.
+Its totals go to the enqueue side in the next cycle, while the head table is written a
+cycle later, once both reads have landed and with the appends of that cycle merged. Each
+read that lands goes to the active service if it serves the same queue (a follow-on, or a
+later request of that queue that became active in between), and to the write-back of the
+service that made it if that service has ended. Waiting services and the request in the
+table read merge both write-back stages, the older one first.
 
 The active service takes one step per cycle. It starts a packet, sends the next cell of
 the packet in progress, or ends. A packet starts only while the budget is positive, the
@@ -238,16 +255,18 @@ limit of zero means no limit. Such a service gives way at a packet boundary, aft
 least one packet, as soon as another request waits, and before its byte or cell count
 could wrap in the report. Its packet count saturates at 255. Credit accounting can add a
 top-up to the budget of one service of a queue, the active one first, then the oldest
-waiting one, then the one being loaded, then the one in the table read. Credit accounting must keep a budget and its
+waiting one, then the one being loaded, then the one in the first cycle of the table read. Credit accounting must keep a budget and its
 top-ups below 2^21 bytes, because the engine does not saturate the signed budget. The
 engine registers a top-up and adds it in the next cycle, which a service that ends in that cycle loses, and so is a top-up for a queue
 with no service in the engine. The active budget takes the packet length and the top-up
 in one carry-save step ahead of a single adder, because the length arrives late from the
 descriptor select.
 
-The chain reader keeps up to two known next pointers and reads the pointer two cells
-ahead over the interleaved links. For the last cell of a packet it takes the tail slot
-from the packet descriptor instead of a link. Cell data arrives three cycles after the
+The chain reader keeps up to three known next pointers and reads the pointer three cells
+ahead over the interleaved links. Its link RAM registers its macro pins, so a read made
+when cell *i* is issued answers two cycles later and is registered in time for cell *i* +
+3. For the last cell of a packet it takes the tail slot from the packet descriptor
+instead of a link, in the same cycle slot that a read would take. Cell data arrives four cycles after the
 step in an eight-entry output queue, and a step is issued only while the queue has room
 for every cell in flight. A slot is handed back in the cycle its data arrives. The service
 report (bytes, cells and packets served, and whether the queue is empty) leaves after the
@@ -1715,13 +1734,13 @@ count all 16 links.
 ===========  ==============================================  =========  ==============  =======
 Unit         RAM                                             Instances  Entries x bits  kbit
 ===========  ==============================================  =========  ==============  =======
-``bvx_ibm``  Cell buffer macros, read latency 3              512        256 x 256       32,768
+``bvx_ibm``  Cell buffer macros, read latency 4              512        256 x 256       32,768
 ``bvx_ibm``  Cell next pointers, engine and walker copies    2          16,384 x 14     448
-``bvx_ibm``  Packet list                                     1          16,384 x 102    1,632
-``bvx_ibm``  Tail table                                      1          4,104 x 58      232
+``bvx_ibm``  Packet list                                     1          16,384 x 116    1,856
+``bvx_ibm``  Tail table                                      1          4,104 x 74      297
 ``bvx_ibm``  Dequeue totals, read copy                       1          4,104 x 30      120
-``bvx_ibm``  Head table                                      1          4,104 x 236     946
-``bvx_ibm``  First packet per sublist                        2          4,104 x 102     818
+``bvx_ibm``  Head table                                      1          4,104 x 383     1,535
+``bvx_ibm``  First packet per sublist                        3          4,104 x 116     1,395
 ``bvx_ibm``  Enqueued totals, read copy                      1          4,104 x 15      60
 ``bvx_vca``  Enqueued copies (queued totals, information)    6          4,104 x 59      1,419
 ``bvx_vca``  Sent copies (sent totals and drain stamps)      6          4,104 x 64      1,539
@@ -1901,7 +1920,7 @@ picoseconds. The link row is one link, so multiply it by 16 for the device.
 Unit                   Cells      Area       Macros  Flops    Worst slack  Failing
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            78,178     10,213     0       11,991   153          0
-``bvx_ibm``            1,467,265  2,051,364  1,060   124,635  -5,307       53,664
+``bvx_ibm``            1,761,402  2,240,467  1,560   275,452  46           0
 ``bvx_vca``            330,016    310,475    990     27,856   419          0
 ``bvx_dsp``            197,545    37,475     4       22,373   391          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
@@ -1934,12 +1953,12 @@ The rows of ``bvx_rst`` and ``bvx_mc_pause`` come from a run of those two units 
 the time limit of the peer reset in ``bvx_rst``. The worst path of ``bvx_rst`` runs from the
 held message through the link arbiter to its priority mask in 31 stages.
 
-The ``bvx_ibm`` row comes from a run of that unit alone (``SYN_UNITS=ibm``, 1,222 s and
-4.9 GB for synthesis) on the buffer manager with first-beat admission and the one-cycle
-pause.
+The ``bvx_ibm`` row comes from a run of that unit alone (``SYN_UNITS=ibm``, 1,319 s and
+5.7 GB for synthesis, 1,477 s in all) on its second timing attempt, described below.
 
-Twelve units meet 533 MHz, ``bvx_eoq`` only in a run of RTL older than this release. Three
-do not, and ``bvx_eoq`` is described after them:
+Thirteen units meet 533 MHz, ``bvx_eoq`` only in a run of RTL older than this release.
+Two do not. ``bvx_eoq``, ``bvx_vca`` and ``bvx_ibm``, which met 533 MHz on their latest
+attempts, are described after them:
 
 * ``bvx_ecs`` misses by 210 ps at 17,656 endpoints after its third attempt. Before it, the
   unit missed by 810 ps at 10,992 endpoints (363,724 cells), and 1,492 ps of that path were
@@ -1987,18 +2006,6 @@ do not, and ``bvx_eoq`` is described after them:
   and the macro pins, and their read data is used in the cycle it arrives. Registering
   them adds a cycle to the release and arrival pipelines and has not been done.
 
-* ``bvx_ibm`` missed by 5,307 ps at 53,664 endpoints before its first attempt. The worst
-  path (35 cell stages) started at the registered queue number of the append and ended at
-  the address pins of the macros of the two-bank enqueued-total copy in the service engine
-  (``u_enqueued``), through the live-bit lookup and bank choice of the two-bank wrapper.
-  That copy is 65 macros of 64 x 21 per bank, and one unbuffered net drove the address of
-  all of them. An attempt that put the tail, head, first-packet and total tables of the
-  enqueue pipeline and the service engine on the pin-flop mode of ``bvx_ram_1r1w``, with one
-  more read stage in each, failed the unit test in its flush case and fell to 750 cells per
-  1,000 cycles with many queues, so it was withdrawn before synthesis. The packet list and
-  both cell-link copies are read in a loop of one cycle per packet or cell, so registering
-  their pins means linking each cell three ahead instead of two.
-
 * ``bvx_eoq`` missed by 1,488 ps at 1,704 endpoints (1,623,437 cells) in its first run. The
   worst path (41 stages) started at the copy flag of the local multicast replicator
   (``u_replicate.copying``) and ended at the address pins of the packet successor table
@@ -2041,6 +2048,33 @@ of the word select and of both encoders as a balanced OR tree in generate loops,
 ``read_slang`` stops at 4,000 iterations of nested procedural loops. The worst path now
 runs 30 stages from the s3 queue of a credit table copy through the forwarding compare and
 the s3 decisions into the token bits.
+
+``bvx_ibm`` missed by 5,307 ps at 53,664 endpoints before its first attempt. The worst path
+(35 cell stages) started at the registered queue number of the append and ended at the
+address pins of the macros of the two-bank enqueued-total copy in the service engine
+(``u_enqueued``), through the live-bit lookup and bank choice of the two-bank wrapper. That
+copy is 65 macros of 64 x 21 per bank, and one unbuffered net drove the address of all of
+them. A first attempt that put the tail, head, first-packet and total tables on the pin-flop
+mode of ``bvx_ram_1r1w``, with one more read stage in each, failed the unit test in its
+flush case and fell to 750 cells per 1,000 cycles with many queues, so it was withdrawn
+before synthesis.
+
+The second attempt registers the pins of every macro of the unit, and the unit meets 533
+MHz with 46 ps to spare and no failing endpoint. Host receive links each cell three ahead
+and the packet end carries the third slot, so both cell-link copies run on pin flops. The
+packet list runs on pin flops with three sublists per queue. The queue tables read in two
+cycles, and the engine keeps four waiting requests. The cell buffer macros register their
+pins, which adds a cycle to the cell read and accounts for most of the 150,817 new flops.
+The head table grows from 236 to 383 bits, the first-packet tables from two to three, and
+the tail table and the packet list take the third sublist and slot, which together add 500
+macros. The worst path (49 stages) now runs from the registered queue number
+of the append through the tail-entry forwarding and the queue-limit decision to the live
+bits of the packet list. With this attempt the buffer manager unit test passes (17 cases,
+1,000, 999 and 992 cells per 1,000 cycles for one, many and two queues), and so do the host
+receive unit test, 33 top-level tests with seed 1, among them ``tput_1500`` and
+``tput_one_beat_single_voq`` with ``+steady``, and the five tests of the reduced
+configuration. The whole of ``make test`` and the random-configuration seeds have not been
+run on it.
 
 Layout
 ------

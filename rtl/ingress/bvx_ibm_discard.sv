@@ -12,6 +12,7 @@ module bvx_ibm_discard
   input  logic               drop_valid,
   input  logic [ISLOT_W-1:0] drop_head,
   input  logic [ISLOT_W-1:0] drop_second,
+  input  logic [ISLOT_W-1:0] drop_third,
   input  logic [ISLOT_W-1:0] drop_tail,
   input  logic [CELLS_W-1:0] drop_cells,
   input  logic [CLASS_W-1:0] drop_class,
@@ -27,11 +28,12 @@ module bvx_ibm_discard
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   // Headroom for the packet ends already in the host pipeline
-  localparam int unsigned HEADROOM = 5;
+  localparam int unsigned HEADROOM = 6;
 
   typedef struct packed {
     logic [ISLOT_W-1:0] head;
     logic [ISLOT_W-1:0] second;
+    logic [ISLOT_W-1:0] third;
     logic [ISLOT_W-1:0] tail;
     logic [CELLS_W-1:0] cells;
     logic [CLASS_W-1:0] tclass;
@@ -54,6 +56,7 @@ module bvx_ibm_discard
   assign incoming = '{
           head: drop_head,
           second: drop_second,
+          third: drop_third,
           tail: drop_tail,
           cells: drop_cells,
           tclass: drop_class,
@@ -89,6 +92,7 @@ module bvx_ibm_discard
       .start(start),
       .start_head(waiting.head),
       .start_second(waiting.second),
+      .start_third(waiting.third),
       .start_tail(waiting.tail),
       .start_cells(waiting.cells),
       .advance(1'b1),

@@ -27,6 +27,7 @@ module bvx_ibm_enqueue
   output logic                               refused,
   output logic            [     ISLOT_W-1:0] refused_head,
   output logic            [     ISLOT_W-1:0] refused_second,
+  output logic            [     ISLOT_W-1:0] refused_third,
   output logic            [     ISLOT_W-1:0] refused_tail,
   output logic            [     CELLS_W-1:0] refused_cells,
   output logic            [     CLASS_W-1:0] refused_tclass,
@@ -38,6 +39,9 @@ module bvx_ibm_enqueue
   logic                               accept;
   logic            [    IQUEUE_W-1:0] accept_queue;
   packet_info_t                       accept_info;
+  logic                               early_valid;
+  logic            [    IQUEUE_W-1:0] early_queue;
+  packet_info_t                       early_info;
   logic                               stage_valid;
   logic            [    IQUEUE_W-1:0] stage_queue;
   packet_info_t                       stage_info;
@@ -49,11 +53,17 @@ module bvx_ibm_enqueue
   logic                               last_valid;
   logic            [    IQUEUE_W-1:0] last_queue;
   tail_entry_t                        last_entry;
+  logic                               older_valid;
+  logic            [    IQUEUE_W-1:0] older_queue;
+  tail_entry_t                        older_entry;
   logic                               settled_valid;
   logic            [    IQUEUE_W-1:0] settled_queue;
   dequeue_totals_t                    settled_totals;
+  logic                               settled_older_valid;
+  logic            [    IQUEUE_W-1:0] settled_older_queue;
+  dequeue_totals_t                    settled_older_totals;
   logic            [    QCOUNT_W-1:0] queued;
-  logic                               sublist;
+  logic            [   SUBLIST_W-1:0] sublist;
   logic                               tail_write;
   logic            [QUEUE_ADDR_W-1:0] tail_address;
   tail_entry_t                        tail_data;
@@ -66,22 +76,26 @@ module bvx_ibm_enqueue
   logic                               over_voq;
   logic                               admitted;
 
-  // Take good packets
+  // Take good packets, and decide two cycles later when the table reads answer
   assign accept       = packet_valid;
   assign accept_queue = packet_queue;
   assign accept_info  = packet_info;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      early_valid <= 1'b0;
       stage_valid <= 1'b0;
     end else begin
-      stage_valid <= accept;
+      early_valid <= accept;
+      stage_valid <= early_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_queue <= accept_queue;
-    stage_info  <= accept_info;
+    early_queue <= accept_queue;
+    early_info  <= accept_info;
+    stage_queue <= early_queue;
+    stage_info  <= early_info;
   end
 
   // Tail table, written by this pipeline only
@@ -92,7 +106,8 @@ module bvx_ibm_enqueue
   bvx_ram_1r1w #(
       .DEPTH(NUM_IQUEUES),
       .WIDTH($bits(tail_entry_t)),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_tail (
       .clk(clk),
       .rst_n(rst_n),
@@ -112,7 +127,8 @@ module bvx_ibm_enqueue
   bvx_ram_1r1w #(
       .DEPTH(NUM_IQUEUES),
       .WIDTH($bits(dequeue_totals_t)),
-      .READ_LATENCY(1)
+      .READ_LATENCY(1),
+      .PIN_FLOPS(1'b1)
   ) u_totals (
       .clk(clk),
       .rst_n(rst_n),
@@ -124,31 +140,45 @@ module bvx_ibm_enqueue
       .read_data(totals_read)
   );
 
-  // Forward the tail entry written last cycle
+  // Forward the tail entries written in the two cycles that the read missed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_valid    <= 1'b0;
-      settled_valid <= 1'b0;
+      last_valid          <= 1'b0;
+      older_valid         <= 1'b0;
+      settled_valid       <= 1'b0;
+      settled_older_valid <= 1'b0;
     end else begin
-      last_valid    <= admitted;
-      settled_valid <= writeback_valid;
+      last_valid          <= admitted;
+      older_valid         <= last_valid;
+      settled_valid       <= writeback_valid;
+      settled_older_valid <= settled_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_queue     <= stage_queue;
-    last_entry     <= tail_next;
-    settled_queue  <= writeback_queue;
-    settled_totals <= writeback_totals;
+    last_queue           <= stage_queue;
+    last_entry           <= tail_next;
+    older_queue          <= last_queue;
+    older_entry          <= last_entry;
+    settled_queue        <= writeback_queue;
+    settled_totals       <= writeback_totals;
+    settled_older_queue  <= settled_queue;
+    settled_older_totals <= settled_totals;
   end
 
-  assign tail_current = (last_valid && (last_queue == stage_queue)) ? last_entry : tail_read;
+  always_comb begin
+    if (last_valid && (last_queue == stage_queue)) tail_current = last_entry;
+    else if (older_valid && (older_queue == stage_queue)) tail_current = older_entry;
+    else tail_current = tail_read;
+  end
 
   // Take the dequeue totals as of the start of this cycle
   always_comb begin
     if (active_valid && (active_queue == stage_queue)) totals_current = active_totals;
     else if (writeback_valid && (writeback_queue == stage_queue)) totals_current = writeback_totals;
     else if (settled_valid && (settled_queue == stage_queue)) totals_current = settled_totals;
+    else if (settled_older_valid && (settled_older_queue == stage_queue))
+      totals_current = settled_older_totals;
     else totals_current = totals_read;
   end
 
@@ -167,6 +197,7 @@ module bvx_ibm_enqueue
   assign refused       = refused_voq || refused_flush;
   assign refused_head     = stage_info.head;
   assign refused_second   = stage_info.second;
+  assign refused_third    = stage_info.third;
   assign refused_tail     = stage_info.tail;
   assign refused_cells    = stage_info.cells;
   assign refused_tclass   = stage_info.tclass;
@@ -175,11 +206,12 @@ module bvx_ibm_enqueue
 
   // Link behind the sublist tail, or start the sublist when its tail has left
   assign queued  = tail_current.packets - totals_current.packets;
-  assign sublist = tail_current.packets[0];
+  assign sublist = tail_current.sublist;
 
   always_comb begin
     tail_next               = tail_current;
     tail_next.tail[sublist] = stage_info.head;
+    tail_next.sublist       = following_sublist(sublist);
     tail_next.packets       = tail_current.packets + 1'b1;
     tail_next.cells         = tail_current.cells + QCOUNT_W'(stage_info.cells);
   end
@@ -189,7 +221,7 @@ module bvx_ibm_enqueue
     append.valid    = admitted;
     append.queue_id = stage_queue;
     append.sublist  = sublist;
-    append.to_first = (queued < QCOUNT_W'(2));
+    append.to_first = (queued < QCOUNT_W'(SUBLISTS));
     append.packets  = tail_next.packets;
     append.info     = stage_info;
   end

@@ -299,6 +299,7 @@ module tb_ibm;
     bit                            packet_valid;
     ingress_packet_t               packet;
     logic [ISLOT_W-1:0]            packet_second;
+    logic [ISLOT_W-1:0]            packet_third;
     bit                            over_class;
     bit                            over_headroom;
     logic [CELL_INDEX_W:0]         counted;
@@ -352,6 +353,7 @@ module tb_ibm;
     host.packet_valid  = staged.packet_valid;
     host.packet        = staged.packet;
     host.packet_second = staged.packet_second;
+    host.packet_third  = staged.packet_third;
     host.packet_over_class = staged.over_class;
     host.packet_over_headroom = staged.over_headroom;
     host.packet_counted = staged.counted;
@@ -458,9 +460,9 @@ module tb_ibm;
         staged.tail_write = 1'b1;
         staged.tail_slot  = host.free_slot[1];
         staged.tail_data  = data[TAIL_W-1:0];
-        if (cell_number >= 2) begin
+        if (cell_number >= 3) begin
           staged.link_valid = 1'b1;
-          staged.link_from = ISLOT_W'(state.slots[cell_number-2]);
+          staged.link_from = ISLOT_W'(state.slots[cell_number-3]);
           staged.link_to = host.free_slot[0];
         end
         cover_double++;
@@ -473,9 +475,9 @@ module tb_ibm;
         staged.cell_write = 1'b1;
         staged.cell_slot  = host.free_slot[0];
         staged.cell_data  = cell_data(state.packet.id, cell_number);
-        if ((cell_number >= 2) && (cell_number != state.packet.cells - 1)) begin
+        if ((cell_number >= 3) && (cell_number != state.packet.cells - 1)) begin
           staged.link_valid = 1'b1;
-          staged.link_from = ISLOT_W'(state.slots[cell_number-2]);
+          staged.link_from = ISLOT_W'(state.slots[cell_number-3]);
           staged.link_to = host.free_slot[0];
         end
       end else begin
@@ -515,6 +517,7 @@ module tb_ibm;
       staged.packet.head = (state.allocated > 0) ? ISLOT_W'(state.slots[0]) : '0;
       staged.packet.tail = (state.allocated > 0) ? ISLOT_W'(state.slots[state.allocated-1]) : '0;
       staged.packet_second = (state.allocated > 1) ? ISLOT_W'(state.slots[1]) : '0;
+      staged.packet_third = (state.allocated > 2) ? ISLOT_W'(state.slots[2]) : '0;
       staged.packet.cells = (CELL_INDEX_W + 1)'(state.allocated);
       staged.packet.bytes = PKT_LEN_W'(state.packet.bytes);
       staged.packet.dst_port = FPORT_W'(state.packet.port);
@@ -594,7 +597,8 @@ module tb_ibm;
 
   // Offer a credit top-up, mostly for a queue in the engine. The engine registers it and
   // adds it in the next cycle to the active service of its queue, else to the oldest
-  // waiting one, else to the one being read. The model follows the engine order, in which
+  // waiting one, else to the one being loaded, else to the one in the first cycle of its
+  // table read. The model follows the engine order, in which
   // the services that have ended but not yet reported come first.
   bit topup_sent = 1'b0;
   int topup_sent_queue;
@@ -606,6 +610,7 @@ module tb_ibm;
     bit expect_act;
     int expect_pending;
     bit expect_loaded;
+    bit expect_fetch;
     if (!topup_sent) return;
     topup_sent = 1'b0;
     target = -1;
@@ -613,6 +618,7 @@ module tb_ibm;
     expect_act = 1'b0;
     expect_pending = -1;
     expect_loaded = 1'b0;
+    expect_fetch = 1'b0;
     if (dut.u_dequeue.act_valid) begin
       if (int'(dut.u_dequeue.act.queue_id) == topup_sent_queue) begin
         expect_act = 1'b1;
@@ -620,7 +626,7 @@ module tb_ibm;
       end
       position++;
     end
-    for (int index = 0; index < 3; index++) begin
+    for (int index = 0; index < 4; index++) begin
       if (!dut.u_dequeue.pending_valid[index]) continue;
       if (!expect_act && (expect_pending < 0) && (int'(dut.u_dequeue.pending[index].queue_id) == topup_sent_queue)) begin
         expect_pending = index;
@@ -633,8 +639,15 @@ module tb_ibm;
       expect_loaded = 1'b1;
       target = position;
     end
+    if (dut.u_dequeue.read_valid) position++;
+    if (!expect_act && (expect_pending < 0) && !expect_loaded && dut.u_dequeue.fetch_valid &&
+        (int'(dut.u_dequeue.fetch_queue) == topup_sent_queue)) begin
+      expect_fetch = 1'b1;
+      target = position;
+    end
     if ((dut.u_dequeue.topup_act != expect_act) || (dut.u_dequeue.topup_loaded != expect_loaded) ||
-        (dut.u_dequeue.topup_pending != ((expect_pending < 0) ? 3'b000 : 3'(1 << expect_pending))))
+        (dut.u_dequeue.topup_fetch != expect_fetch) ||
+        (dut.u_dequeue.topup_pending != ((expect_pending < 0) ? 4'b0000 : 4'(1 << expect_pending))))
       fail($sformatf("top-up for queue %0d landed in the wrong service", topup_sent_queue));
     if (target >= 0) begin
       if (target >= services.size()) begin
@@ -1008,6 +1021,24 @@ module tb_ibm;
     return (scaled > int'(cfg.ing_admit_minimum)) ? scaled : int'(cfg.ing_admit_minimum);
   endfunction
 
+  // Slots of the flushed packets at the front of every queue in service, which the engine
+  // can give back before the model sees them at the next cell or report of that queue
+  function automatic int flushed_ahead();
+    int total = 0;
+    bit counted[int];
+    foreach (services[index]) begin
+      int queue;
+      queue = services[index].queue;
+      if (counted.exists(queue) || !model.exists(queue)) continue;
+      counted[queue] = 1'b1;
+      foreach (model[queue][position]) begin
+        if (!flushed_packet(model[queue][position])) break;
+        total += model[queue][position].cells;
+      end
+    end
+    return total;
+  endfunction
+
   task automatic check_flags();
     int free_high;
     int free_low;
@@ -1028,9 +1059,14 @@ module tb_ibm;
     maxc = expected_max_cells();
     if (int'(host.max_cells) != maxc)
       fail($sformatf("max_cells %0d, expected %0d", host.max_cells, maxc));
-    // A packet that a flush drops gives its slots back before the model sees the drop, and
-    // the engine drops one packet at a time
-    drop_slack = (unreachable.flush != '0) ? MAX_CELLS : 0;
+    // A packet that a flush drops gives its slots back before the model sees the drop. A
+    // service can drop several in a row, so allow every flushed packet at the front of a
+    // queue in service, and at least one maximum packet.
+    drop_slack = 0;
+    if (unreachable.flush != '0) begin
+      drop_slack = flushed_ahead();
+      if (drop_slack < MAX_CELLS) drop_slack = MAX_CELLS;
+    end
     free_high = ING_SLOTS - pops_total + delivered_total + discard_cells_total + OUT_LAG + drop_slack;
     free_low  = ING_SLOTS - pops_total + delivered_total + settled_discard_cells() - COUNT_LAG;
     if (free_low < COUNT_LAG) free_low = COUNT_LAG;
@@ -1283,6 +1319,10 @@ module tb_ibm;
     cfg.ing_admit_enable = enable;
     cfg.ing_voq_shift = 4'(random_range(0, 3));
     cfg.ing_class_shift = 4'(random_range(0, 2));
+    // Keep the queue limit below the class limit in the first phase, because a queue cannot
+    // pass a limit that its class reaches first
+    if (enable && (lossless == '0) && (cfg.ing_voq_shift <= cfg.ing_class_shift))
+      cfg.ing_voq_shift = cfg.ing_class_shift + 1'b1;
     cfg.ing_admit_minimum = ICOUNT_W'(random_range(0, 200));
     cfg.ing_class_scale = 16'(random_word());
     cfg.ing_xoff_level = ICOUNT_W'(random_range(160, 500));
