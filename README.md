@@ -47,7 +47,10 @@ The test command, which CI runs, is:
 make lint test elab formal
 ```
 
-CI then runs `make mutants` on the unit tests that have just passed.
+`.ci/run` builds the two top-level testbenches and starts the top-level tests as soon as they
+are built, runs the unit tests beside them and then `make mutants` on the unit tests that
+have passed, and sizes every step by `nproc`. Unit testbenches are verilated without grouped
+output, so a mutant copy recompiles only the files that its changed line touches.
 
 | Target | What it does |
 |---|---|
@@ -122,7 +125,8 @@ checked against zlib's `crc32` on every link.
   the pair of restart numbers, cells and messages of another epoch are dropped and counted,
   and a new restart number from a peer resets the sequence counter, VOQ totals, flows and
   reorder contexts that belong to that peer. A peer reset that a unit does not answer
-  within `RESTART_LIMIT` ends and is counted.
+  within `RESTART_LIMIT` ends, is counted in `RESTART_TIMEOUTS`, raises interrupt cause 12
+  and names its adapter in `ERR_FIRST`.
 - Egress buffer of 8,192 slots in 32 row sub-banks of one-port macros, with admission of
   one cell per cycle and read counts kept by the transmit side. Per-source unicast and
   multicast reorder windows with skew timeout, rebase, idle rebase for multicast and a
@@ -140,7 +144,7 @@ checked against zlib's `crc32` on every link.
 - APB registers, a 512-entry port map, a 4,096-entry multicast group table, 64-bit host
   statistics per lane and class in both directions, 64-bit reorder event counters per
   source (late, skipped, timed out, overrun), 223 event counters (credit events among them), the egress high-water
-  mark, eleven interrupt causes with a first-error record and a level interrupt.
+  mark, thirteen interrupt causes with a first-error record and a level interrupt.
 - Every RAM sits behind one of three wrappers that map onto the ASAP7 one-port SRAM and
   register-file macros, with a bound checker on every one-port macro.
 
@@ -191,7 +195,11 @@ held in reorder already come to about 4,000.
 Only the rows with a steady-state window were run with the steady-state rule. The other
 rows give the figures that the last `.ci/run` printed in `make test`, over the short window
 of 15,000 cycles (30,000 for 9,216-byte packets), where a test passes at 0.99 of the target.
-Those rows say nothing about the target itself.
+Those rows say nothing about the target itself. The steady-state rows of the `loop_*` tests
+other than loop_9216_cell256_16 and loop_512_cell128_128 were measured with `dv/perf.sh` one
+test at a time, with seed 1, on the design before the buffer manager, the output queues and
+the credit scheduler put their macro pins on flops in this release. The present design has
+run them only over the short window of `make test`.
 
 | Test | Setup | Host receive | Host transmit | Target less error | Window after settling | Result |
 |---|---|---|---|---|---|---|
@@ -208,21 +216,21 @@ Those rows say nothing about the target itself.
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 402.2 Gb/s | 402.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 402.0 Gb/s | 400.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
 | loop_1500_cell128_16 | 16 adapters, 128-byte cells | 405.1 Gb/s | 401.7 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_9216_cell128_16 | 16 adapters, 128-byte cells | 398.2 Gb/s | 402.1 Gb/s | 400 Gb/s | short window, 30,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_256_cell256_16 | 16 adapters, 256-byte cells | 399.7 Gb/s | 400.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_512_cell256_16 | 16 adapters, 256-byte cells | 401.3 Gb/s | 399.7 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_1500_cell256_16 | 16 adapters, 256-byte cells | 400.4 Gb/s | 399.5 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_9216_cell128_16 | 16 adapters, 128-byte cells | 399.98 Gb/s | 400.23 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
+| loop_256_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 399.99 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
+| loop_512_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 399.92 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
+| loop_1500_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 399.94 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
 | loop_9216_cell256_16 | 16 adapters, 256-byte cells | 399.98 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
-| loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 399.7 Gb/s | 402.3 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell128_128 | as above | 400.00 Gb/s | 400.06 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
 | loop_1500_cell128_128 | as above | 401.2 Gb/s | 402.5 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
 | loop_9216_cell128_128 | as above | 402.1 Gb/s | 400.8 Gb/s | 400 Gb/s | short window, 30,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_256_cell256_128 | 128 adapters, 256-byte cells | 400.3 Gb/s | 401.5 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_512_cell256_128 | as above | 400.8 Gb/s | 397.9 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_1500_cell256_128 | as above | 403.4 Gb/s | 399.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_9216_cell256_128 | as above | 402.1 Gb/s | 399.5 Gb/s | 400 Gb/s | short window, 30,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_1500_plane_down | one plane disabled under load | 400.8 Gb/s | 401.7 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_1500_plane_fail | one plane losing block lock under load | 400.0 Gb/s | 399.5 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_256_cell256_128 | 128 adapters, 256-byte cells | 400.00 Gb/s | 399.99 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
+| loop_512_cell256_128 | as above | 400.00 Gb/s | 400.04 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
+| loop_1500_cell256_128 | as above | 400.00 Gb/s | 400.10 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
+| loop_9216_cell256_128 | as above | 399.98 Gb/s | 400.65 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
+| loop_1500_plane_down | one plane disabled under load | 400.00 Gb/s | 400.16 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
+| loop_1500_plane_fail | one plane losing block lock under load | 400.00 Gb/s | 400.16 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
 | loop_one_beat | 64 bytes | 1.0000 packets per cycle | 0.9989 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 21,688 | missed |
 
 The other targets are measured over the second half of the traffic phase, as before.
