@@ -52,7 +52,18 @@ PROOFS = {
         ],
         "depth": 3,
     },
+    # The buffer manager of the full configuration does not elaborate in the memory of the
+    # build machine. The mutated loop runs over lanes times classes, which no configuration
+    # changes, so the reduced one gives the same proof.
+    "m44": {
+        "keep": ["u_ibm"],
+        "config": "reduced",
+    },
 }
+
+
+# File list of each configuration
+LISTINGS = {"full": "rtl/bvx_top.f", "reduced": "rtl/bvx_top_reduced.f"}
 
 
 # List the design files, with the ideal RAM model in place of the wrapper
@@ -62,6 +73,8 @@ def expand(tree, listing):
         entry = entry.strip()
         if entry.startswith("-f "):
             entries += expand(tree, entry[3:].strip())
+        elif entry.startswith("+"):
+            entries.append(entry)
         elif entry == "rtl/common/bvx_ram_1r1w.sv":
             entries.append(str(HERE / "ram_model.sv"))
         elif entry:
@@ -76,7 +89,7 @@ def below(path):
 
 def side_script(tree, name, proof, work):
     listing = work / f"{name}.f"
-    files = expand(tree, "rtl/bvx_top.f")
+    files = expand(tree, LISTINGS[proof.get("config", "full")])
     if proof.get("assume"):
         files.append(str(HERE / proof["assume"]))
     listing.write_text("\n".join(files) + "\n")
@@ -141,6 +154,7 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--keep", default="", help="space-separated instance paths, instead of the row's own")
     parser.add_argument("--reuse", action="store_true", help="keep both elaborated sides from the last run")
+    parser.add_argument("--config", choices=sorted(LISTINGS), help="configuration, instead of the row's own")
     args = parser.parse_args()
 
     rows = [row for row in read_table() if row["id"] == args.id]
@@ -151,6 +165,8 @@ def main():
     proof = dict(PROOFS.get(args.id, {"keep": [f"u_{row['unit']}"]}))
     if args.keep:
         proof["keep"] = args.keep.split()
+    if args.config:
+        proof["config"] = args.config
     work = Path(args.build).resolve() / "mutants" / "prove" / row["id"]
     work.mkdir(parents=True, exist_ok=True)
 
@@ -161,7 +177,8 @@ def main():
     if line is None:
         print(f"prove: {row['id']} line is gone")
         return 1
-    print(f"prove: {row['id']} {row['file']}:{line}, keeping {' '.join(proof['keep'])}", flush=True)
+    print(f"prove: {row['id']} {row['file']}:{line}, keeping {' '.join(proof['keep'])}"
+          f" of the {proof.get('config', 'full')} configuration", flush=True)
 
     # Elaborate product and mutant side by side
     if args.reuse and (work / "gold.il").exists() and (work / "gate_top.il").exists():
