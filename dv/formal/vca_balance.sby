@@ -4,7 +4,7 @@ cover
 
 [options]
 bounded: mode bmc
-bounded: depth 12
+bounded: depth 15
 cover: mode cover
 cover: depth 20
 timeout 900
