@@ -54,10 +54,13 @@ PROOFS = {
     },
     # The buffer manager of the full configuration does not elaborate in the memory of the
     # build machine. The mutated loop runs over lanes times classes, which no configuration
-    # changes, so the reduced one gives the same proof.
+    # changes, so the reduced one gives the same proof. Its own logic holds the loop, so the
+    # engines below it become black boxes too, since mapping the arrays of the cell buffer
+    # to flops alone takes more than 6 GB.
     "m44": {
         "keep": ["u_ibm"],
         "config": "reduced",
+        "blackbox": ["bvx_ibm_alloc", "bvx_ibm_cells", "bvx_ibm_discard", "bvx_ibm_enqueue", "bvx_ibm_dequeue"],
     },
 }
 
@@ -105,10 +108,12 @@ def side_script(tree, name, proof, work):
         children = {kept.split(".")[path.count(".") + 1] for kept in keep if kept.startswith(path + ".")}
         cells = " ".join([f"*$bvx_top.{path}/c:*"] + [f"*$bvx_top.{path}/c:{child} %d" for child in children])
         glue += f"submod -name bvx_proof_glue{index} {cells}\nblackbox bvx_proof_glue{index}\n"
+    macros = "".join(f"blackbox {module}$*\n" for module in proof.get("blackbox", []))
     return (f"read_slang -f {listing} --top bvx_top --best-effort-hierarchy\n"
             f"hierarchy -top bvx_top\n"
             f"blackbox {units}\n"
             f"blackbox bvx_ram_array$*\n"
+            f"{macros}"
             f"hierarchy -top bvx_top\n"
             f"proc\n"
             f"memory\n"
