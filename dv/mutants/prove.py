@@ -52,7 +52,21 @@ PROOFS = {
         ],
         "depth": 3,
     },
+    # The buffer manager of the full configuration does not elaborate in the memory of the
+    # build machine. The mutated loop runs over lanes times classes, which no configuration
+    # changes, so the reduced one gives the same proof. Its own logic holds the loop, so the
+    # engines below it become black boxes too, since mapping the arrays of the cell buffer
+    # to flops alone takes more than 6 GB.
+    "m44": {
+        "keep": ["u_ibm"],
+        "config": "reduced",
+        "blackbox": ["bvx_ibm_alloc", "bvx_ibm_cells", "bvx_ibm_discard", "bvx_ibm_enqueue", "bvx_ibm_dequeue"],
+    },
 }
+
+
+# File list of each configuration
+LISTINGS = {"full": "rtl/bvx_top.f", "reduced": "rtl/bvx_top_reduced.f"}
 
 
 # List the design files, with the ideal RAM model in place of the wrapper
@@ -62,6 +76,8 @@ def expand(tree, listing):
         entry = entry.strip()
         if entry.startswith("-f "):
             entries += expand(tree, entry[3:].strip())
+        elif entry.startswith("+"):
+            entries.append(entry)
         elif entry == "rtl/common/bvx_ram_1r1w.sv":
             entries.append(str(HERE / "ram_model.sv"))
         elif entry:
@@ -76,7 +92,7 @@ def below(path):
 
 def side_script(tree, name, proof, work):
     listing = work / f"{name}.f"
-    files = expand(tree, "rtl/bvx_top.f")
+    files = expand(tree, LISTINGS[proof.get("config", "full")])
     if proof.get("assume"):
         files.append(str(HERE / proof["assume"]))
     listing.write_text("\n".join(files) + "\n")
@@ -92,10 +108,12 @@ def side_script(tree, name, proof, work):
         children = {kept.split(".")[path.count(".") + 1] for kept in keep if kept.startswith(path + ".")}
         cells = " ".join([f"*$bvx_top.{path}/c:*"] + [f"*$bvx_top.{path}/c:{child} %d" for child in children])
         glue += f"submod -name bvx_proof_glue{index} {cells}\nblackbox bvx_proof_glue{index}\n"
+    macros = "".join(f"blackbox {module}$*\n" for module in proof.get("blackbox", []))
     return (f"read_slang -f {listing} --top bvx_top --best-effort-hierarchy\n"
             f"hierarchy -top bvx_top\n"
             f"blackbox {units}\n"
             f"blackbox bvx_ram_array$*\n"
+            f"{macros}"
             f"hierarchy -top bvx_top\n"
             f"proc\n"
             f"memory\n"
@@ -141,6 +159,7 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--keep", default="", help="space-separated instance paths, instead of the row's own")
     parser.add_argument("--reuse", action="store_true", help="keep both elaborated sides from the last run")
+    parser.add_argument("--config", choices=sorted(LISTINGS), help="configuration, instead of the row's own")
     args = parser.parse_args()
 
     rows = [row for row in read_table() if row["id"] == args.id]
@@ -151,6 +170,8 @@ def main():
     proof = dict(PROOFS.get(args.id, {"keep": [f"u_{row['unit']}"]}))
     if args.keep:
         proof["keep"] = args.keep.split()
+    if args.config:
+        proof["config"] = args.config
     work = Path(args.build).resolve() / "mutants" / "prove" / row["id"]
     work.mkdir(parents=True, exist_ok=True)
 
@@ -161,7 +182,8 @@ def main():
     if line is None:
         print(f"prove: {row['id']} line is gone")
         return 1
-    print(f"prove: {row['id']} {row['file']}:{line}, keeping {' '.join(proof['keep'])}", flush=True)
+    print(f"prove: {row['id']} {row['file']}:{line}, keeping {' '.join(proof['keep'])}"
+          f" of the {proof.get('config', 'full')} configuration", flush=True)
 
     # Elaborate product and mutant side by side
     if args.reuse and (work / "gold.il").exists() and (work / "gate_top.il").exists():
