@@ -324,7 +324,7 @@ top-level tests.
 | eoq_alloc | bvx_eoq_alloc at 512 slots in 8 sub-banks of 64 rows | a held slot is never taken again, allocation avoids a busy sub-bank, and a free slot is in exactly one place | `a_pop_unowned`, `a_push_owned`, `a_pop_not_busy`, `a_push_allocated`, `a_ready_not_free` | 2 |
 | vca_table | bvx_vca_table at 136 queues in two register-file rows, 24 bits with two readers and 72 bits (two tile columns) with one | every copy returns at s2 and s3 the value after every write up to and including that cycle, and zero before the first write after the clearing | `a_forward_s2`, `a_forward_s3` | 4 |
 | ero_order | bvx_ero_context and bvx_ero_release at 32 contexts and a window of 64 | a released cell lies at or above the release point of its context and within the window, only a synchronized context releases, a cell of a burst leaves exactly at the release point, the release point then passes the released cell, and it moves back only at the rebase of an unsynchronized context | `a_release_in_window`, `a_release_synced`, `a_burst_at_release_point`, and the new `a_release_point_passes` and `a_release_point_forward` | 4 |
-| vca_balance | bvx_vca at 72 queues toward two adapters, with its tables replaced by the model of one queue | the balance that each lane reads for the watched queue lies above minus one maximum packet and at or below the balance limit, except where the checker relaxes it (a restart under a service in flight, a flush charge, an unlimited budget), and a token never leaves twice | `a_balance_enqueue`, `a_balance_done`, `a_balance_grant`, `a_token_once` | 12, bounded |
+| vca_balance | bvx_vca at 72 queues toward two adapters, with its tables replaced by the model of one queue | the balance that each lane reads for the watched queue lies above minus one maximum packet and at or below the balance limit, except where the checker relaxes it (a restart under a service in flight, a flush charge, an unlimited budget), and a token never leaves twice | `a_balance_enqueue`, `a_balance_done`, `a_balance_grant`, `a_token_once` | 15, bounded |
 
 The allocators, the credit tables, credit accounting and the reorder logic take their sizes
 from the packages, so `make formal` writes copies of bvx_pkg, bvx_ibm_pkg and bvx_eoq_pkg with
@@ -371,22 +371,25 @@ offsets (bytes and cells) that the solver picks, which is the state after reset 
 those offsets, with the base table holding the same offsets so that flow status starts from
 zero. A trace of a few cycles therefore crosses the wrap of the 24-bit totals.
 
-vca_balance is a bounded proof of 12 cycles from reset, not an induction proof. Its induction
-step fails from unreachable states of the watched entry, and the invariants that would close
-it (where the token is, the service budget against the balance, the granted totals against
-the peer) are not written. Within 12 cycles the cover task reaches a clamp (cycle 6), aging
-(cycle 11) and a restart of the watched queue (cycle 11). A top-up is first reached at cycle
-14, and a service that ends with a negative balance after its totals wrapped at cycle 18, so
-the bounded proof does not reach the top-up path. A run to 14 cycles passed in 295 s outside
-`make formal`, and a run to 20 cycles reached its time limit of 900 s at cycle 13 and gave no
-result.
+vca_balance is a bounded proof of 15 cycles from reset, not an induction proof. Fifteen
+cycles is the first depth that checks every path of the balance at least once: the cover
+task reaches a clamp at cycle 6, aging and a restart of the watched queue at cycle 11, and a
+top-up at cycle 14. A top-up is taken in the last cycle checked, so no packet start that
+spends it is checked. A service that ends with a negative balance after its totals wrapped
+first appears at cycle 18 and is not checked. The depth says nothing about longer traces.
+An induction without flush and peer restart was tried with invariants on where the token is,
+the grants in the lane against the peer, the echo against the sent cells, and the service
+budget against credit less sent. Its induction step reached the 900 s limit with bitwuzla
+and gave no result in 6 minutes with boolector, so those invariants are not in this release.
 
-In the last full run, with the machine otherwise lightly loaded, all 18 tasks passed in 163 s with
-two at a time. The longest were the vca_balance bounded task (72 s) and its cover task (67 s).
-In the `.ci/run` before that, the three vca_table tasks failed at elaboration, because the
-harness still named the table's pin registers as they were before credit accounting moved
-its table pins onto copied flops. The harness now ties each row enable and each copied address
-and data flop to the write it carries, and the three tasks pass in 19 s together.
+yices 2.7.0 returns wrong models for `bvx_rr_arbiter`: in a harness of the arbiter alone at
+64 requesters it reports a two-hot grant from a request that bitwuzla and boolector show
+cannot give one. The bounded and cover tasks of vca_balance still run on yices, because
+bitwuzla stalled for more than 3 minutes at step 9, so their pass rests on that solver.
+
+In the last full run, on a loaded machine, all 18 tasks passed in 451 s with two at a time.
+The longest were the vca_balance bounded task (365 s, 246 s when run alone), its cover task
+(123 s) and the ero_order cover task (115 s).
 `make formal` runs in `.ci/run` beside lint and elab.
 
 `make mutants` applies the 89 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
@@ -684,7 +687,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Issue | Reason |
 |---|---|
 | Lossless multicast permit limits | The recovery rules are safe only with the permit times set as doc/protocol.rst (Permit times) requires, which the hardware does not check. A packet stalled for longer than its unbound hold and send limit is cut, which drops a lossless packet (counted in `MCP_CUTS`). The permit unit sees peer resets through the dispatcher's request, so a peer reset that reaches the dispatcher late, after `RESTART_LIMIT`, releases nothing early, and the leases recover those permits. A stray `GIVE` that finds both slots and the spare register of its class taken is dropped, and the home lease recovers it. |
-| Credit balance proof bounded | The balance bound of bvx_vca is a bounded proof of 12 cycles from reset at 72 queues, with the tables replaced by a model of one queue, and not an induction proof (see Measured results). The release order proof of bvx_ero covers the context table and the release engine at a window of 64 and assumes the rules of the arrival stage, the head search and the restart unit. The allocator proofs run at reduced sizes (1,024 and 512 slots), and the RAM proofs at the sizes given under Measured results. |
+| Credit balance proof bounded | The balance bound of bvx_vca is a bounded proof of 15 cycles from reset at 72 queues, run on yices, which returns wrong models for the round-robin arbiter in a harness of its own,, with the tables replaced by a model of one queue, and not an induction proof (see Measured results). The release order proof of bvx_ero covers the context table and the release engine at a window of 64 and assumes the rules of the arrival stage, the head search and the restart unit. The allocator proofs run at reduced sizes (1,024 and 512 slots), and the RAM proofs at the sizes given under Measured results. |
 | Permit model limits | The peer models do not run the unreachable flush, so a peer source never clears a flushed member and a peer home never passes over a flushed source. A peer as the home is never reset, so its reset wait is not modelled. The send limit of a peer cuts its packet but no test stalls a peer that long. At the device links the model can bound a permit time only to the tick, so a free that reaches the device as home within one tick of the end of its home lease may count either as matched or as unmatched and taken back. In `model_device` runs the reset tests report packets of the device missing after its reset, which was not looked into, so they are run against the design only. |
 | Unicast waits behind held multicast after a reset | The sprayer holds a multicast cell until every active adapter of its group is open, the device included, and the unicast cells behind it in the dispatcher wait too. A probe of restart_multicast showed almost no unicast leaving the device after its own reset until the peers had answered its restart. No packet is lost, but unicast to open peers should not wait for multicast. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead), per-source credit event counters (the credit counters are global), and an interrupt cause for a peer reset that hits `RESTART_LIMIT` (it is counted in RESTART_TIMEOUTS only). |
@@ -698,7 +701,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met or not measured | Five units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ibm missed by 5,307 ps at 53,664 endpoints from the append queue number to the macro addresses of a two-bank table copy in the service engine. An attempt that put its queue tables on the pin-flop mode of the RAM wrappers failed the unit test (flush case, and 750 instead of 950 cells per 1,000 cycles with many queues) and was withdrawn before synthesis. bvx_ero misses by 1,254 ps at 104,468 endpoints after three attempts (from -5,221 ps), from the read data of a reorder bitmap copy through the release decision. The bitmap copies still use the two-bank wrapper without pin flops, and registering them adds a cycle to the release and arrival pipelines. bvx_vca misses by 193 ps at 3,859 endpoints after three attempts (from -13,823 ps), from the group choice of a pending set through its word select and bit arbiter to the read address flops of the credit tables, because synthesis built the one-hot word select as a chain. bvx_ecs misses by 847 ps at 10,936 endpoints after two attempts. Its pick of a list whose attempt is in the last flow-table stage puts an outcome compare and a head select in front of the bank choice, and it has not been synthesized. bvx_eoq misses by 1,488 ps at 1,704 endpoints in its first timed run, from the copy flag of the multicast replicator through the operation choice and the two-bank wrapper of the packet successor table to its macro addresses, a table not yet on the pin-flop mode. The synthesis flow does not buffer nets that end at macro pins, so a slack means something only where every macro pin is driven by its own flop copy. In bvx_ibm the packet list and both cell-link copies, and in bvx_ero the reorder bitmap copies, do not yet meet that rule. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. |
 | Layout not complete | Only bvx_hlt of the reduced configuration has been routed. It was laid out with an earlier maximum input delay (160 ps of neighbor insertion instead of the present 250 ps) and only timed again with the present constraints. bvx_msg_merge passed the clock tree, and its global routing was stopped unfinished when this release was cut, and bvx_rst and the larger units have not been laid out. With two threads the clock tree step of bvx_msg_merge hung on the loaded build machine (the timer waited on worker threads that never ran) and was resumed on one thread. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. bvx_vca misses 533 MHz at reduced size as well (-641 ps before placement), so it cannot be laid out clean. Seven units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
-| Mutant survivors | The bvx_ibm rows m40 to m45 were run for the first time in the last `.ci/run`. m40, m42, m43 and m45 were killed, and m41 and m44 survived. m41 (the dequeue write-back valid set in reset) is argued equivalent but not proved. m44 (the per-flow held-cell loop of the buffer manager runs one pass past the last flow) is equivalent by the same argument as m33 and m55, because the extra pass names an entry that does not exist, but its proof with `dv/mutants/prove.py` was killed for lack of memory while elaborating the buffer manager. With the waived m17 and m27 that makes four waivers against the limit of two. The new unit cases that kill m47, m102 and m103 were run with those rows, not yet in a whole `.ci/run`, and m102 is caught only through a signal inside the permit unit that feeds its checker, so it changes nothing at the unit's ports. The proofs of m33 and m55 were made before the pin-flop mode of the RAM wrappers and have not been run again. `dv/mutants/prove.py` uses the Yosys equivalence commands rather than eqy or mcy, and assumes that both copies start in the same state. |
+| Mutant survivors | m33 and m55 were proved equivalent again on the present tree (`dv/mutants/prove.py`: 119,302 and 92,942 signal pairs, all proven in one step). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m44 is argued but not proved. Its proof ran out of memory at full size and was stopped at 6 GB per copy in the reduced configuration. `prove.py m44` now keeps only the buffer manager's own logic in the reduced configuration, with its five engines as black boxes, but that run has not been made. With m17 and m27 there are four waivers against the limit of two. Since the buffer manager moved its macro pins onto flops, the old text of m44 stands on five lines and the row applies to the nearest of them, the `flow_minus` loop rather than the `flow_held_next` loop it was drawn on. |
 | CI time | `.ci/run` took 3,346 s (56 minutes) from a fresh clone with an empty environment on the eight-core build machine, with little else running, against the aim of half an hour. The unit tests passed at 772 s, of which the build of the buffer manager's unit testbench took most, and `make test` at 2,657 s, after 113 top-level runs. The mutant step ran 89 rows four at a time beside the top-level tests and ended at 3,346 s. Its bvx_ibm rows took 400 to 700 s each and its bvx_vca rows 80 to 180 s, because each row rebuilds the whole unit testbench. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst gives no sequence for moving a port map entry to another adapter (the queue keeps its running totals against the new destination's, and no rule bounds their distance), does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. Whether the arrivals of the first cycles break the shaping bound of the interface specification (40 credits above the rate, 20,480 bytes here) was not measured. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
