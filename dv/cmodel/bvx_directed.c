@@ -1269,6 +1269,8 @@ static int restart_timeouts_check(void) {
              (unsigned long long)most);
     return 1;
   }
+  /* Leave the cause to a test that clears IRQ_STATUS and checks it itself */
+  if (env.irq_status_written) return 0;
   if (raised != (rs.timeouts != 0)) {
     tb_error("IRQ_STATUS [%d] is %d with RESTART_TIMEOUTS at %u", IRQ_RESTART_TIMEOUT, raised, rs.timeouts);
     return 1;

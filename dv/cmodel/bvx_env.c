@@ -93,6 +93,7 @@ static apb_op_t *apb_push(int kind, uint32_t addr) {
   memset(op, 0, sizeof *op);
   op->kind = kind;
   op->addr = addr;
+  if ((kind == APB_WRITE || kind == APB_CHECK_WRITE) && addr == REG_IRQ_STATUS) env.irq_status_written = 1;
   op->at_cycle = UINT64_MAX;
 
   /* Time the first access of a chain and tie the others to it */

@@ -462,6 +462,7 @@ typedef struct {
   unsigned restart_limit;
   int dut_restart_enabled;
   unsigned dut_restart_limit;
+  int irq_status_written;
   unsigned dut_recorded[MAX_ADAPTERS];
   uint8_t dut_has_record[MAX_ADAPTERS];
   unsigned dut_previous[MAX_ADAPTERS];
