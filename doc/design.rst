@@ -1126,8 +1126,11 @@ Window and occupancy
 An entry holds a waiting cell when two bitmaps differ. The arrival table is toggled only
 by arrivals and the release table only by releases, so each is a read-modify-write with a
 single writer. Both are kept in three copies, one per reader (arrival, release engine and
-search), and every copy has one read and one write per cycle. Each reader forwards the
-writes that its read could not see.
+search), and every copy has one read and one write per cycle. Every copy uses the pin-flop
+mode of ``bvx_ram_1r1w``, which chooses the bank from the live bits of the registered
+request address and registers the macro pins, so read data arrives two cycles after the
+read. Each reader forwards the writes of those two cycles, the newer one last. The search
+lends its copy to the release engine in every cycle in which it does not read.
 
 The slot of each waiting cell is stored in the window RAM at its context and sequence
 number modulo 1,024. The window is split by sequence parity into two halves, so that a
@@ -1158,16 +1161,20 @@ Arrival
 ~~~~~~~
 
 The arrival pipeline (``bvx_ero_arrival``) reads the arrival and release words of a cell
-in its first stage. In the second it classifies the cell against the release point after
-any release of the same cycle, with the bitmap writes of the current and previous cycle
-forwarded. A cell is stored, dropped, used to rebase an unsynchronized context, or found to
+in its first stage, waits for them in a middle stage, and in the last stage classifies the
+cell against the release point after any release of the same cycle, with the bitmap writes
+of the current and the two previous cycles forwarded. A cell therefore reaches the context
+three cycles after its handshake. A cell is stored, dropped, used to rebase an unsynchronized context, or found to
 overrun the window. An overrun slides the window at once when no waiting cell can lie below
 the target. That holds for an idle context whose lowest cell is above the target, for a
 context in search whose target lies below what the search has already ruled out, and for
 the context of the release burst when the target lies within the free run that the burst
-has in its words. Otherwise the cell is held, which stops both stages and the timer clock
+has in its words. Otherwise the cell is held, which stops every stage and the timer clock
 until the release point reaches the target. Because the input ready comes from flops, the
-first stage flags a possible overrun a cycle early and closes the input.
+middle stage flags a possible overrun a cycle early and closes the input. The word of the
+middle cell arrives in the first held cycle and is kept, with every later write applied,
+until the cell moves on, while the first stage reads its word again in every held cycle.
+After a hold the cells behind it reach the context in consecutive cycles.
 
 Release and search
 ~~~~~~~~~~~~~~~~~~
@@ -1177,24 +1184,35 @@ has expired, or lies below an overrun target. The overrun mark is registered, so
 below a new target becomes eligible a cycle after the target is set. The mark cannot free
 a head early, since the context is in a burst when its release point reaches the target.
 The release engine (``bvx_ero_release``) picks one by a registered round robin within 16
-groups of 16 and a second round robin among the group winners. The group level also takes
-heads whose deadline the clock reaches two cycles ahead, so an expired head still leaves
-in the cycle its timeout expires.
+groups of 16 and a second round robin among the groups. Each group registers two offers,
+the first and the second context from its pointer. The group level also takes heads whose
+deadline the clock reaches three cycles ahead, and the second level heads that expire
+within two cycles, so an expired head still leaves in the cycle its timeout expires.
 
-The second round robin chooses the start of the next cycle and registers the context with
-its first sequence number, skip and bank. It is computed twice, once as if the current
-cycle starts nothing and once as if it starts the registered choice, which is then left
-out, and only the final mux waits for the start decision. A registered choice starts only
-if it is still eligible and, in the cycle it was chosen, no arrival became the head of its
-context and no window move touched it, because either changes its numbers.
+The second round robin chooses a start two cycles ahead and registers the context with its
+first sequence number, skip and bank (the pick). In the next cycle the pick moves to a
+second register (the staged start), and the engine reads the head word of the pick on the
+search copy and the word after it on its own copy. A staged start that begins a burst
+therefore has both words in the cycle after it. The choice is computed twice, once as if
+the current cycle starts nothing and once as if it starts the staged context, which is
+then left out, and only the final mux waits for the start decision. A group offers its
+second context when its first is the pick, so one group can supply starts in consecutive
+cycles. A staged start begins only if its head word was read, it is still eligible and, in
+the two cycles since it was chosen, no arrival became the head of its context and no
+window move touched it, because either changes its numbers.
 
-A group pointer moves a cycle after the start it follows, so a group can offer the context
-that has just started once more, and the winner is checked against the eligible set again
-before it starts. Every priority pick takes the lowest bit of a one-hot word through an OR
-tree. The engine releases that cell, then continues on the same context, one cell a cycle,
-while the next number is present in the current or the prefetched following bitmap word.
-The window entry is read in the release cycle, before a later arrival one window higher can
-reuse it.
+A group pointer moves a cycle after the start it follows, and only past a start of the
+group's first offer, because the pick and the staged start advance in every cycle and a
+start of the second offer would otherwise skip the first. Every priority pick takes the
+lowest bit of a one-hot word through an OR tree. The engine releases that cell, then
+continues on the same context, one cell a cycle, while the next number is present in the
+current or the following bitmap word. It reads the word after the current one as soon as
+the current one is loaded, and before any head read once the burst is within two cells of
+the end of its word. A burst waits one cycle when its first cell is the last of its word,
+because the released bit of that cell is written back with its own word. The window entry
+is read in the release cycle, before a later arrival one window higher can reuse it. A
+probe that found its window half taken by a release holds back only releases on that half
+in the next cycle.
 
 At the first gap the engine hands the context to the search (``bvx_ero_search``) and picks
 another context in the same cycle. The search never loops over the window and takes a
@@ -1204,7 +1222,8 @@ fixed number of stages:
 2. Rotate it to the first word after the words already loaded, mask the words inside the
    window and register the first busy word.
 3. Read that bitmap word from the registered address.
-4. Take the first waiting cell of the word and queue a probe of its window entry and
+4. Wait for the word.
+5. Take the first waiting cell of the word and queue a probe of its window entry and
    arrival time.
 
 The summary may be sampled a cycle after the hand-off because no release touches a context

@@ -35,12 +35,15 @@ module bvx_formal_ero_order
   input arrival_word_t            arrived_write_data,
   input arrival_word_t            arrived_data,
   input word_t                    released_data,
+  input logic                     search_read,
+  input arrival_word_t            head_arrived_data,
+  input word_t                    head_released_data,
 
   // Head search and downstream room
   input completion_t              empty_done,
   input completion_t              probe_done,
   input logic [WINDOW_W-1:0]      handoff_floor,
-  input logic                     release_room,
+  input logic [WINDOW_HALVES-1:0] release_room,
   input logic                     handoff_space
 );
 
@@ -62,6 +65,7 @@ module bvx_formal_ero_order
   logic [NUM_CONTEXTS-1:0] eligible;
   logic [NUM_CONTEXTS-1:0] expiring;
   logic [NUM_CONTEXTS-1:0] expiring_soon;
+  logic [NUM_CONTEXTS-1:0] expiring_later;
   logic [NUM_CONTEXTS-1:0] becoming;
   logic [NUM_CONTEXTS-1:0] forced;
   logic [SEQ_W-1:0]        next_seq       [NUM_CONTEXTS];
@@ -85,6 +89,8 @@ module bvx_formal_ero_order
   logic [WORD_INDEX_W-1:0] clear_word;
   logic                    bitmap_read;
   logic [BITMAP_ADDR_W-1:0] bitmap_read_address;
+  logic                    head_read;
+  logic [BITMAP_ADDR_W-1:0] head_read_address;
   logic                    released_write;
   logic [BITMAP_ADDR_W-1:0] released_write_address;
   word_t                   released_write_data;
@@ -154,6 +160,7 @@ module bvx_formal_ero_order
     .eligible(eligible),
     .expiring(expiring),
     .expiring_soon(expiring_soon),
+    .expiring_later(expiring_later),
     .becoming(becoming),
     .forced(forced),
     .next_seq(next_seq),
@@ -169,6 +176,7 @@ module bvx_formal_ero_order
     .eligible(eligible),
     .expiring(expiring),
     .expiring_soon(expiring_soon),
+    .expiring_later(expiring_later),
     .becoming(becoming),
     .next_seq(next_seq),
     .head_offset(head_offset),
@@ -184,6 +192,11 @@ module bvx_formal_ero_order
     .bitmap_read_address(bitmap_read_address),
     .arrived_data(arrived_data),
     .released_data(released_data),
+    .search_read(search_read),
+    .head_read(head_read),
+    .head_read_address(head_read_address),
+    .head_arrived_data(head_arrived_data),
+    .head_released_data(head_released_data),
     .released_write(released_write),
     .released_write_address(released_write_address),
     .released_write_data(released_write_data),
@@ -312,7 +325,8 @@ module bvx_formal_ero_order
     end
   end
 
-  // Keep the burst at the release point of its context, and a fresh pick at its head
+  // Keep the burst at the release point of its context, and a fresh pick or staged start at its
+  // head
   always_comb begin
     if (started && rst_n) begin
       if (u_release.active && u_release.active_context == watch) begin
@@ -322,6 +336,10 @@ module bvx_formal_ero_order
       if (u_release.pick_valid && u_release.pick_fresh && u_release.pick_context == watch
           && eligible[watch]) begin
         assert (u_release.pick_seq == next_seq[watch] + SEQ_W'(head_offset[watch]));
+      end
+      if (u_release.staged_valid && u_release.staged_fresh && u_release.staged_context == watch
+          && eligible[watch]) begin
+        assert (u_release.staged_seq == next_seq[watch] + SEQ_W'(head_offset[watch]));
       end
       if (u_context.state_q[watch] == CONTEXT_ACTIVE) begin
         assert (u_release.active && u_release.active_context == watch);

@@ -39,6 +39,7 @@ module bvx_ero
   logic                                timers_stopped;
   logic            [ NUM_CONTEXTS-1:0] expiring;
   logic            [ NUM_CONTEXTS-1:0] expiring_soon;
+  logic            [ NUM_CONTEXTS-1:0]                expiring_later;
   logic            [ NUM_CONTEXTS-1:0] becoming;
   logic            [ NUM_CONTEXTS-1:0] forced;
 
@@ -59,6 +60,10 @@ module bvx_ero
   word_t                               summary                  [ NUM_CONTEXTS];
 
   // Bitmap ports
+  logic                                               search_read;
+  logic            [BITMAP_ADDR_W-1:0]                search_read_address;
+  logic                                               head_read;
+  logic            [BITMAP_ADDR_W-1:0]                head_read_address;
   logic                                read_enable              [       COPIES];
   logic            [BITMAP_ADDR_W-1:0] read_address             [       COPIES];
   arrival_word_t                       arrived_data             [       COPIES];
@@ -130,7 +135,7 @@ module bvx_ero
   logic                                clear_valid;
   logic            [    CONTEXT_W-1:0] clear_context;
   logic            [ WORD_INDEX_W-1:0] clear_word;
-  logic                                release_space;
+  logic            [WINDOW_HALVES-1:0]                release_space;
   logic                                handoff_space;
   logic                                probe_space;
   logic                                probe_valid;
@@ -210,12 +215,13 @@ module bvx_ero
     else now <= now_next;
   end
 
-  // Bitmap banks, one copy per reader
+  // Bitmap banks, one copy per reader, read data two cycles after the request
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_bitmap
     bvx_ram_1r1w #(
         .DEPTH(BITMAP_DEPTH),
         .WIDTH($bits(arrival_word_t)),
-        .READ_LATENCY(1)
+        .READ_LATENCY(1),
+        .PIN_FLOPS(1'b1)
     ) u_arrived (
         .clk(clk),
         .rst_n(rst_n),
@@ -230,7 +236,8 @@ module bvx_ero
     bvx_ram_1r1w #(
         .DEPTH(BITMAP_DEPTH),
         .WIDTH(WORD_BITS),
-        .READ_LATENCY(1)
+        .READ_LATENCY(1),
+        .PIN_FLOPS(1'b1)
     ) u_released (
         .clk(clk),
         .rst_n(rst_n),
@@ -393,6 +400,7 @@ module bvx_ero
       .eligible(eligible),
       .expiring(expiring),
       .expiring_soon(expiring_soon),
+      .expiring_later(expiring_later),
       .becoming(becoming),
       .forced(forced),
       .next_seq(next_seq),
@@ -409,6 +417,7 @@ module bvx_ero
       .eligible(eligible),
       .expiring(expiring),
       .expiring_soon(expiring_soon),
+      .expiring_later(expiring_later),
       .becoming(becoming),
       .next_seq(next_seq),
       .head_offset(head_offset),
@@ -424,6 +433,11 @@ module bvx_ero
       .bitmap_read_address(read_address[COPY_ENGINE]),
       .arrived_data(arrived_data[COPY_ENGINE]),
       .released_data(released_data[COPY_ENGINE]),
+      .search_read(search_read),
+      .head_read(head_read),
+      .head_read_address(head_read_address),
+      .head_arrived_data(arrived_data[COPY_SEARCH]),
+      .head_released_data(released_data[COPY_SEARCH]),
       .released_write(released_write),
       .released_write_address(released_write_address),
       .released_write_data(released_write_data),
@@ -449,6 +463,10 @@ module bvx_ero
       .clear_word(clear_word)
   );
 
+  // Lend the copy of the head search to the release engine for head reads
+  assign read_enable[COPY_SEARCH]  = search_read || head_read;
+  assign read_address[COPY_SEARCH] = search_read ? search_read_address : head_read_address;
+
   // Head search
   bvx_ero_search u_search (
       .clk(clk),
@@ -457,8 +475,8 @@ module bvx_ero
       .handoff(handoff),
       .handoff_space(handoff_space),
       .summary(summary),
-      .bitmap_read(read_enable[COPY_SEARCH]),
-      .bitmap_read_address(read_address[COPY_SEARCH]),
+      .bitmap_read(search_read),
+      .bitmap_read_address(search_read_address),
       .arrived_data(arrived_data[COPY_SEARCH]),
       .released_data(released_data[COPY_SEARCH]),
       .arrived_write(arrived_write),

@@ -74,6 +74,8 @@ module bvx_ero_arrival
 
   logic                              stage1_valid;
   egress_cell_t                      stage1_cell;
+  logic                              middle_valid;
+  egress_cell_t                      middle_cell;
   logic                              stage2_valid;
 
   // Reorder has no use for the receiving link
@@ -87,6 +89,24 @@ module bvx_ero_arrival
   logic                              released_last_valid;
   logic          [BITMAP_ADDR_W-1:0] released_last_address;
   word_t                             released_last_data;
+  logic                              arrived_older_valid;
+  logic          [BITMAP_ADDR_W-1:0] arrived_older_address;
+  arrival_word_t                     arrived_older_data;
+  logic                              released_older_valid;
+  logic          [BITMAP_ADDR_W-1:0] released_older_address;
+  word_t                             released_older_data;
+
+  // Word of the middle cell kept across a hold, and handed on to the second stage
+  logic          [    CONTEXT_W-1:0] middle_context;
+  logic          [BITMAP_ADDR_W-1:0] middle_address;
+  logic                              middle_saved;
+  arrival_word_t                     middle_arrived;
+  word_t                             middle_released;
+  arrival_word_t                     middle_arrived_now;
+  word_t                             middle_released_now;
+  logic                              stage2_saved;
+  arrival_word_t                     stage2_arrived;
+  word_t                             stage2_released;
 
   logic          [    CONTEXT_W-1:0] context_id;
   logic          [        SEQ_W-1:0] seq;
@@ -121,10 +141,11 @@ module bvx_ero_arrival
   // Close the input a cycle ahead of a possible overrun, since ready comes from flops.
   assign cells.ready = run && drop_space && !flagged && !held;
 
-  // Register admitted cells, holding both stages behind an overrun
+  // Register admitted cells, holding every stage behind an overrun
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage1_valid <= 1'b0;
+      middle_valid <= 1'b0;
       stage2_valid <= 1'b0;
       held         <= 1'b0;
       flagged      <= 1'b0;
@@ -133,51 +154,109 @@ module bvx_ero_arrival
       flagged <= early_overrun;
       if (!hold) begin
         stage1_valid <= cells.valid && cells.ready;
-        stage2_valid <= stage1_valid;
+        middle_valid <= stage1_valid;
+        stage2_valid <= middle_valid;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (cells.valid && cells.ready) stage1_cell <= cells.info;
-    if (stage1_valid && !hold) stage2_cell <= stage1_cell;
+    if (stage1_valid && !hold) middle_cell <= stage1_cell;
+    if (middle_valid && !hold) stage2_cell <= middle_cell;
     if (!held) held_word <= arrived_word;
   end
 
   // Flag a cell that may overrun once it reaches the second stage
   always_comb begin
-    early_context = {stage1_cell.multicast, stage1_cell.src_adapter};
+    early_context = {middle_cell.multicast, middle_cell.src_adapter};
     early_base    = next_seq[early_context];
     early_synced  = synced[early_context];
     if (update.valid && update.rebase && update.context_id == early_context) begin
       early_base   = update.rebase_seq;
       early_synced = 1'b1;
     end
-    early_offset = stage1_cell.seq - early_base;
-    early_overrun = stage1_valid && early_synced && !early_offset[SEQ_W-1]
+    early_offset = middle_cell.seq - early_base;
+    early_overrun = middle_valid && early_synced && !early_offset[SEQ_W-1]
                     && (early_offset[SEQ_W-2:WINDOW_W] != '0);
   end
 
-  // Read both banks of the cell's bitmap word
+  // Read both banks of the cell's bitmap word, every cycle that the cell waits in the first stage
   assign bitmap_read = stage1_valid;
-  assign bitmap_read_address = {early_context, stage1_cell.seq[WINDOW_W-1:BIT_W]};
+  assign bitmap_read_address = {
+    stage1_cell.multicast, stage1_cell.src_adapter, stage1_cell.seq[WINDOW_W-1:BIT_W]
+  };
 
-  // Keep the writes that the read could not see
+  // Keep the writes of the two cycles that the read could not see
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      arrived_last_valid  <= 1'b0;
-      released_last_valid <= 1'b0;
+      arrived_last_valid   <= 1'b0;
+      released_last_valid  <= 1'b0;
+      arrived_older_valid  <= 1'b0;
+      released_older_valid <= 1'b0;
     end else begin
-      arrived_last_valid  <= arrived_write;
-      released_last_valid <= released_write;
+      arrived_last_valid   <= arrived_write;
+      released_last_valid  <= released_write;
+      arrived_older_valid  <= arrived_last_valid;
+      released_older_valid <= released_last_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    arrived_last_address  <= arrived_write_address;
-    arrived_last_data     <= arrived_write_data;
-    released_last_address <= released_write_address;
-    released_last_data    <= released_write_data;
+    arrived_last_address   <= arrived_write_address;
+    arrived_last_data      <= arrived_write_data;
+    released_last_address  <= released_write_address;
+    released_last_data     <= released_write_data;
+    arrived_older_address  <= arrived_last_address;
+    arrived_older_data     <= arrived_last_data;
+    released_older_address <= released_last_address;
+    released_older_data    <= released_last_data;
+  end
+
+  // A hold freezes the middle cell after its read, so its word arrives in the first held cycle.
+  // Keep that word with every later write until the cell moves on.
+  assign middle_context = {middle_cell.multicast, middle_cell.src_adapter};
+  assign middle_address = {middle_context, middle_cell.seq[WINDOW_W-1:BIT_W]};
+
+  always_comb begin
+    middle_arrived_now  = middle_saved ? middle_arrived : arrived_data;
+    middle_released_now = middle_saved ? middle_released : released_data;
+    if (!middle_saved) begin
+      if (arrived_older_valid && arrived_older_address == middle_address)
+        middle_arrived_now = arrived_older_data;
+      if (released_older_valid && released_older_address == middle_address)
+        middle_released_now = released_older_data;
+      if (arrived_last_valid && arrived_last_address == middle_address)
+        middle_arrived_now = arrived_last_data;
+      if (released_last_valid && released_last_address == middle_address)
+        middle_released_now = released_last_data;
+    end
+    if (arrived_write && arrived_write_address == middle_address)
+      middle_arrived_now = arrived_write_data;
+    if (released_write && released_write_address == middle_address)
+      middle_released_now = released_write_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      middle_saved <= 1'b0;
+      stage2_saved <= 1'b0;
+    end else if (!hold) begin
+      middle_saved <= 1'b0;
+      stage2_saved <= middle_valid && (held || middle_saved);
+    end else begin
+      middle_saved <= middle_saved || held;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold) begin
+      middle_arrived  <= middle_arrived_now;
+      middle_released <= middle_released_now;
+    end else begin
+      stage2_arrived  <= middle_arrived_now;
+      stage2_released <= middle_released_now;
+    end
   end
 
   // Forward bitmap writes
@@ -188,11 +267,15 @@ module bvx_ero_arrival
 
   // A held cell keeps the word it read, because no other arrival writes meanwhile.
   always_comb begin
-    arrived_word = arrived_data;
+    arrived_word = stage2_saved ? stage2_arrived : arrived_data;
+    if (arrived_older_valid && arrived_older_address == word_address)
+      arrived_word = arrived_older_data;
     if (arrived_last_valid && arrived_last_address == word_address)
       arrived_word = arrived_last_data;
     if (held) arrived_word = held_word;
-    released_word = released_data;
+    released_word = stage2_saved ? stage2_released : released_data;
+    if (released_older_valid && released_older_address == word_address)
+      released_word = released_older_data;
     if (released_last_valid && released_last_address == word_address)
       released_word = released_last_data;
     if (released_write && released_write_address == word_address)

@@ -43,6 +43,7 @@ module bvx_ero_context
     output logic            [NUM_CONTEXTS-1:0] eligible,
     output logic            [NUM_CONTEXTS-1:0] expiring,
     output logic            [NUM_CONTEXTS-1:0] expiring_soon,
+    output logic            [NUM_CONTEXTS-1:0] expiring_later,
     output logic            [NUM_CONTEXTS-1:0] becoming,
     output logic            [NUM_CONTEXTS-1:0] forced,
     output logic            [       SEQ_W-1:0] next_seq       [NUM_CONTEXTS],
@@ -59,6 +60,7 @@ module bvx_ero_context
   logic           [NUM_CONTEXTS-1:0]                target_hit;
   logic           [NUM_CONTEXTS-1:0]                target_hit_q;
   logic           [      TIME_W-1:0]                time_after;
+  logic           [      TIME_W-1:0]                time_later;
   head_t                                            empty_head;
   head_t                                            probe_head;
   head_t                                            arrival_base;
@@ -196,6 +198,7 @@ module bvx_ero_context
   end
 
   assign time_after = now_next + 1'b1;
+  assign time_later = now_next + TIME_W'(2);
 
   // Count the cycles in which a multicast context neither receives nor holds a cell
   for (genvar source = 0; source < NUM_ADAPTERS; source++) begin : g_idle
@@ -275,8 +278,10 @@ module bvx_ero_context
       end
 
       // Clear emptied words before setting new arrivals
-      if (clear_valid) summary_q[clear_context][{{(BIT_W - WORD_INDEX_W){1'b0}}, clear_word}] <= 1'b0;
-      if (arrival.valid) summary_q[arrival.context_id][{{(BIT_W - WORD_INDEX_W){1'b0}}, arrival.word}] <= 1'b1;
+      if (clear_valid)
+        summary_q[clear_context][{{(BIT_W-WORD_INDEX_W) {1'b0}}, clear_word}] <= 1'b0;
+      if (arrival.valid)
+        summary_q[arrival.context_id][{{(BIT_W-WORD_INDEX_W) {1'b0}}, arrival.word}] <= 1'b1;
     end
   end
 
@@ -291,6 +296,8 @@ module bvx_ero_context
                          && head_now[c].expired;
     assign expiring_soon[c] = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid && !head_now[c].expired
                               && head_q[c].deadline == time_after;
+    assign expiring_later[c] = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid && !head_now[c].expired
+                               && head_q[c].deadline == time_later;
     assign head_valid[c] = head_q[c].valid;
     assign searching[c] = state_q[c] == CONTEXT_LOOKUP;
     assign forced[c] = target_hit[c];

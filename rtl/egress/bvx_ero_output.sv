@@ -13,7 +13,7 @@ module bvx_ero_output
     input  logic   [ WINDOW_W-1:0] release_index,
     input  logic                   release_bank,
     input  logic                   release_flushed,
-    output logic                   release_space,
+    output logic [WINDOW_HALVES-1:0] release_space,
     input  logic                   probe_valid,
     input  token_t                 probe,
     output logic                   probe_space,
@@ -105,17 +105,20 @@ module bvx_ero_output
       .count(probe_queue_count)
   );
 
-  // Keep room for the three search stages and the pop being decided
-  assign probe_space = probe_queue_count < COUNT_W'(DEPTH - 4);
+  // Keep room for the four search stages and the pop being decided
+  assign probe_space = probe_queue_count < COUNT_W'(DEPTH - 5);
 
   // Read the window in the release cycle, before a later arrival can reuse the entry, and let a
-  // probe use the other half. A probe that had to wait claims the next cycle from the engine.
+  // probe use the other half. A probe that had to wait claims its half in the next cycle.
   assign release_half = release_index[0];
   assign probe_half = probe_queue_head.seq[0];
   assign take_release = release_valid;
   assign take_probe = probe_queue_valid && !(take_release && probe_half == release_half);
   assign probe_queue_ready = take_probe;
-  assign release_space = cell_space && !probe_claim;
+
+  // Hold back only a release on the half of the waiting probe
+  assign release_space[0] = cell_space && !(probe_claim && !probe_half);
+  assign release_space[1] = cell_space && !(probe_claim && probe_half);
 
   always_ff @(posedge clk) begin
     if (!rst_n) probe_claim <= 1'b0;

@@ -12,9 +12,10 @@ module bvx_ero_release
     input logic [NUM_CONTEXTS-1:0] eligible,
     input logic [NUM_CONTEXTS-1:0] expiring,
     input logic [NUM_CONTEXTS-1:0] expiring_soon,
+    input logic [NUM_CONTEXTS-1:0] expiring_later,
     input logic [NUM_CONTEXTS-1:0] becoming,
-    input logic [       SEQ_W-1:0] next_seq   [NUM_CONTEXTS],
-    input logic [    WINDOW_W-1:0] head_offset[NUM_CONTEXTS],
+    input logic [       SEQ_W-1:0] next_seq      [NUM_CONTEXTS],
+    input logic [    WINDOW_W-1:0] head_offset   [NUM_CONTEXTS],
     input logic [NUM_CONTEXTS-1:0] head_bank,
 
     // Arrived-bank write this cycle
@@ -28,13 +29,20 @@ module bvx_ero_release
     input  arrival_word_t                     arrived_data,
     input  word_t                             released_data,
 
+    // Head reads on the copy of the head search while the search leaves it free
+    input  logic                              search_read,
+    output logic                              head_read,
+    output logic          [BITMAP_ADDR_W-1:0] head_read_address,
+    input  arrival_word_t                     head_arrived_data,
+    input  word_t                             head_released_data,
+
     // Released-bank write
     output logic                      released_write,
     output logic  [BITMAP_ADDR_W-1:0] released_write_address,
     output word_t                     released_write_data,
 
     // Downstream room
-    input logic release_room,
+    input logic [WINDOW_HALVES-1:0] release_room,
     input logic handoff_space,
 
     // Release decided this cycle
@@ -84,24 +92,72 @@ module bvx_ero_release
   arrival_word_t                     following_arrived;
   word_t                             following_released;
 
-  // Read issued in the previous cycle
+  // Reads issued in the previous cycle, still in the pin flops
+  logic                              sent_valid;
+  logic                              sent_head;
+  logic          [    CONTEXT_W-1:0] sent_context;
+  logic          [ WORD_INDEX_W-1:0] sent_word;
+  logic                              sent_pair;
+  logic                              head_sent;
+  logic          [    CONTEXT_W-1:0] head_sent_context;
+  logic          [ WORD_INDEX_W-1:0] head_sent_word;
+  logic                              take_head;
+  logic                              take_pair;
+
+  // Word after the head, read with it, whose data arrives now
+  logic                              pair_valid;
+  logic          [    CONTEXT_W-1:0] pair_context;
+  logic          [ WORD_INDEX_W-1:0] pair_word;
+  logic                              load_pair;
+  arrival_word_t                     pair_arrived;
+  word_t                             pair_released;
+
+  // Read issued two cycles ago, whose data arrives now
   logic                              read_valid;
   logic                              read_following;
   logic          [    CONTEXT_W-1:0] read_context;
   logic          [ WORD_INDEX_W-1:0] read_word;
   logic                              read_toggle;
+  logic                              read_search;
   logic          [        BIT_W-1:0] read_bit;
+
+  // Bitmap writes of the last two cycles, which that read could not see
   logic                              arrived_last_valid;
   logic          [BITMAP_ADDR_W-1:0] arrived_last_address;
   arrival_word_t                     arrived_last_data;
   logic                              released_last_valid;
   logic          [BITMAP_ADDR_W-1:0] released_last_address;
   word_t                             released_last_data;
+  logic                              arrived_older_valid;
+  logic          [BITMAP_ADDR_W-1:0] arrived_older_address;
+  arrival_word_t                     arrived_older_data;
+  logic                              released_older_valid;
+  logic          [BITMAP_ADDR_W-1:0] released_older_address;
+  word_t                             released_older_data;
+
+  // Word reads of this cycle
+  logic          [ WORD_INDEX_W-1:0] following_target;
+  logic          [ WORD_INDEX_W-1:0] pick_next_word;
+  logic          [ WORD_INDEX_W-1:0] staged_next_word;
+  logic                              loading_head;
+  logic          [ WORD_INDEX_W-1:0] known_word;
+  logic                              follow_need;
+  logic                              follow_urgent;
+  logic                              follow_read;
+  logic                              staged_follow;
+  logic                              pair_read;
+  logic                              head_want;
+  logic                              prefetch;
 
   // Picker
   logic          [       GROUPS-1:0] group_valid;
   logic          [              3:0] group_index             [GROUPS];
   logic          [             15:0] group_mask              [GROUPS];
+  logic          [       GROUPS-1:0] second_valid;
+  logic          [              3:0] second_index            [GROUPS];
+  logic          [       GROUPS-1:0] offer_valid;
+  logic          [       GROUPS-1:0] offer_first;
+  logic          [              3:0] offer_index             [GROUPS];
   logic          [       GROUPS-1:0] candidate;
   logic          [       GROUPS-1:0] top_mask;
   logic          [        SEQ_W-1:0] group_seq               [GROUPS];
@@ -121,7 +177,20 @@ module bvx_ero_release
   logic          [        SEQ_W-1:0] pick_seq;
   logic          [     WINDOW_W-1:0] pick_skip;
   logic                              pick_bank;
-  logic                              pick_ready;
+  logic                              pick_first;
+
+  // Start staged behind the pick, with its head word on the way
+  logic                              staged_valid;
+  logic                              staged_fresh;
+  logic                              staged_fetched;
+  logic                              staged_paired;
+  logic          [      GROUP_W-1:0] staged_group;
+  logic          [    CONTEXT_W-1:0] staged_context;
+  logic          [        SEQ_W-1:0] staged_seq;
+  logic          [     WINDOW_W-1:0] staged_skip;
+  logic                              staged_bank;
+  logic                              staged_first;
+  logic                              staged_ready;
 
   // Views of this cycle
   logic                              load_current;
@@ -148,11 +217,13 @@ module bvx_ero_release
   word_t                             above;
   word_t                             below;
   logic                              following_adjacent;
-  logic                              release_space;
+  logic                              continue_space;
+  logic                              start_space;
   logic                              continue_burst;
   logic                              gap;
   logic                              start;
   logic                              started;
+  logic                              started_first;
   logic          [    CONTEXT_W-1:0] started_context;
   logic          [        SEQ_W-1:0] start_seq;
   word_t                             written_released;
@@ -170,9 +241,8 @@ module bvx_ero_release
   logic          [    CONTEXT_W-1:0] next_context;
   logic                              next_active;
 
-  // Remember the last start for the group pointers. A group may register the context that just
-  // started, which is no longer eligible in the next cycle, so it only costs that group a cycle,
-  // and keeps the start off the path into the group registers.
+  // Remember the last start for the group pointers, which keeps the start off the path into the
+  // group registers
   always_ff @(posedge clk) begin
     if (!rst_n) started <= 1'b0;
     else started <= start;
@@ -180,43 +250,66 @@ module bvx_ero_release
 
   always_ff @(posedge clk) begin
     started_context <= start_context;
+    started_first   <= staged_first;
   end
 
-  // Pick one eligible context per group, registered
+  // Offer two eligible contexts per group, registered. The second offer stands in when the
+  // first is the pick made in this cycle, so that one group can supply a start in most cycles.
+  // The group pointer moves only past a start of its first offer, because the pick and the
+  // stage advance in every cycle and a start of the second offer would otherwise skip the first.
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     logic [15:0] request;
-    logic [ 4:0] choice;
+    logic [15:0] rest;
+    logic [ 4:0] first;
+    logic [ 4:0] second;
+    logic        use_second;
 
-    assign request = eligible[16*g+:16] | expiring[16*g+:16] | expiring_soon[16*g+:16]
-                     | becoming[16*g+:16];
-
-    assign choice = round_robin(request, group_mask[g]);
+    always_comb begin
+      request = eligible[16*g+:16] | expiring[16*g+:16] | expiring_soon[16*g+:16]
+                | expiring_later[16*g+:16] | becoming[16*g+:16];
+      first = round_robin(request, group_mask[g]);
+      rest = request;
+      rest[first[3:0]] = 1'b0;
+      second = round_robin(rest, group_mask[g]);
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        group_valid[g] <= 1'b0;
-        group_index[g] <= '0;
-        group_mask[g]  <= '1;
+        group_valid[g]  <= 1'b0;
+        group_index[g]  <= '0;
+        second_valid[g] <= 1'b0;
+        second_index[g] <= '0;
+        group_mask[g]   <= '1;
       end else begin
-        group_valid[g] <= choice[4];
-        group_index[g] <= choice[3:0];
-        if (started && started_context[CONTEXT_W-1:4] == GROUP_W'(g)) begin
+        group_valid[g]  <= first[4];
+        group_index[g]  <= first[3:0];
+        second_valid[g] <= second[4];
+        second_index[g] <= second[3:0];
+        if (started && started_first && started_context[CONTEXT_W-1:4] == GROUP_W'(g)) begin
           group_mask[g] <= ~((16'd2 << started_context[3:0]) - 1'b1);
         end
       end
     end
 
-    assign candidate[g] = group_valid[g] && (eligible[{GROUP_W'(g), group_index[g]}]
-                                             || expiring[{GROUP_W'(g), group_index[g]}]);
+    assign use_second = pick_valid && pick_group == GROUP_W'(g) && group_index[g] == pick_context[3:0];
+    assign offer_first[g] = !use_second;
+    assign offer_valid[g] = use_second ? second_valid[g] : group_valid[g];
+    assign offer_index[g] = use_second ? second_index[g] : group_index[g];
 
-    // First number of each group winner, from flops early in the cycle
-    assign group_seq[g] = next_seq[{GROUP_W'(g), group_index[g]}]
-                          + SEQ_W'(head_offset[{GROUP_W'(g), group_index[g]}]);
+    // A head that expires within two cycles is chosen now, so that it can start in the cycle
+    // of its timeout
+    assign candidate[g] = offer_valid[g] && (eligible[{GROUP_W'(g), offer_index[g]}]
+                                             || expiring[{GROUP_W'(g), offer_index[g]}]
+                                             || expiring_soon[{GROUP_W'(g), offer_index[g]}]);
+
+    // First number of each group offer, from flops early in the cycle
+    assign group_seq[g] = next_seq[{GROUP_W'(g), offer_index[g]}]
+                          + SEQ_W'(head_offset[{GROUP_W'(g), offer_index[g]}]);
   end
 
-  // Choose the next start a cycle ahead, once as if this cycle starts nothing and once as if it
-  // starts the chosen context, which must then not be chosen again. Only the last mux waits for
-  // the late start decision.
+  // Choose the next start two cycles ahead, once as if this cycle starts nothing and once as if
+  // it starts the staged context, which must then not be chosen again. Only the last mux waits
+  // for the late start decision.
   always_comb begin
     // Fewer than 16 groups leave the top index bit unused
     // verilator lint_off UNUSEDSIGNAL
@@ -227,24 +320,26 @@ module bvx_ero_release
     logic [15:0] after_request;
     logic [15:0] keep_mask;
     logic [15:0] after_mask;
-    keep_request                = '0;
-    keep_mask                   = '0;
-    after_request               = '0;
-    after_mask                  = '0;
-    keep_request[GROUPS-1:0]    = candidate;
-    keep_mask[GROUPS-1:0]       = top_mask;
-    after_request[GROUPS-1:0]   = candidate;
-    if (group_index[pick_group] == pick_context[3:0]) after_request[{{(4 - GROUP_W){1'b0}}, pick_group}] = 1'b0;
-    after_mask[GROUPS-1:0]      = ~((GROUPS'(2) << pick_group) - 1'b1);
-    keep_choice                 = round_robin(keep_request, keep_mask);
-    after_choice                = round_robin(after_request, after_mask);
-    keep_valid                  = keep_choice[4];
-    keep_group                  = keep_choice[GROUP_W-1:0];
-    after_valid                 = after_choice[4];
-    after_group                 = after_choice[GROUP_W-1:0];
-    choice_valid                = start ? after_valid : keep_valid;
-    choice_group                = start ? after_group : keep_group;
-    choice_context              = {choice_group, group_index[choice_group]};
+    keep_request              = '0;
+    after_request             = '0;
+    keep_mask                 = '0;
+    after_mask                = '0;
+    keep_request[GROUPS-1:0]  = candidate;
+    after_request[GROUPS-1:0] = candidate;
+    if (offer_index[staged_group] == staged_context[3:0]) begin
+      after_request[{{(4-GROUP_W) {1'b0}}, staged_group}] = 1'b0;
+    end
+    keep_mask[GROUPS-1:0]  = top_mask;
+    after_mask[GROUPS-1:0] = ~((GROUPS'(2) << staged_group) - 1'b1);
+    keep_choice            = round_robin(keep_request, keep_mask);
+    after_choice           = round_robin(after_request, after_mask);
+    keep_valid             = keep_choice[4];
+    keep_group             = keep_choice[GROUP_W-1:0];
+    after_valid            = after_choice[4];
+    after_group            = after_choice[GROUP_W-1:0];
+    choice_valid           = start ? after_valid : keep_valid;
+    choice_group           = start ? after_group : keep_group;
+    choice_context         = {choice_group, offer_index[choice_group]};
   end
 
   // Register the choice with its numbers. An arrival that becomes the head of the chosen context
@@ -261,26 +356,64 @@ module bvx_ero_release
   end
 
   always_ff @(posedge clk) begin
-    pick_group   <= choice_group;
-    pick_context <= choice_context;
-    pick_seq     <= group_seq[choice_group];
-    pick_skip    <= head_offset[choice_context];
-    pick_bank    <= head_bank[choice_context];
+    pick_group     <= choice_group;
+    pick_context   <= choice_context;
+    pick_seq       <= group_seq[choice_group];
+    pick_skip      <= head_offset[choice_context];
+    pick_bank      <= head_bank[choice_context];
+    pick_first     <= offer_first[choice_group];
+    pick_next_word <= group_seq[choice_group][WINDOW_W-1:BIT_W] + 1'b1;
   end
 
-  assign pick_ready = pick_valid && pick_fresh && eligible[pick_context];
+  // Stage the pick for a cycle while its head word is read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_valid   <= 1'b0;
+      staged_fresh   <= 1'b0;
+      staged_fetched <= 1'b0;
+    end else begin
+      staged_valid <= pick_valid;
+      staged_fresh   <= pick_fresh && !(arrival_valid && arrival_context == pick_context)
+                        && !(move_valid && move_context == pick_context);
+      staged_fetched <= prefetch || head_read;
+      staged_paired <= pair_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    staged_group     <= pick_group;
+    staged_context   <= pick_context;
+    staged_seq       <= pick_seq;
+    staged_skip      <= pick_skip;
+    staged_bank      <= pick_bank;
+    staged_first     <= pick_first;
+    staged_next_word <= pick_next_word;
+  end
+
+  assign staged_ready = staged_valid && staged_fresh && staged_fetched && eligible[staged_context];
+
+  // Keep the head word of a start, else the word after the current one. A following word read
+  // in the cycle of a start belongs to the burst that ends there.
+  assign take_head = start && (head_sent || (sent_valid && sent_head));
+  assign take_pair = start && head_sent && sent_valid && sent_pair;
 
   always_ff @(posedge clk) begin
     if (!rst_n) top_mask <= '1;
-    else if (start) top_mask <= ~((GROUPS'(2) << pick_group) - 1'b1);
+    else if (start) top_mask <= ~((GROUPS'(2) << staged_group) - 1'b1);
   end
 
-  // Merge the word read last cycle with writes it missed
+  // Merge the word read two cycles ago with writes it missed, the newer last
   always_comb begin
     load_current    = read_valid && !read_following && active && read_context == active_context;
     load_following  = read_valid && read_following && active && read_context == active_context;
-    loaded_arrived  = arrived_data;
-    loaded_released = released_data;
+    loaded_arrived  = read_search ? head_arrived_data : arrived_data;
+    loaded_released = read_search ? head_released_data : released_data;
+    if (arrived_older_valid && arrived_older_address == {read_context, read_word}) begin
+      loaded_arrived = arrived_older_data;
+    end
+    if (released_older_valid && released_older_address == {read_context, read_word}) begin
+      loaded_released = released_older_data;
+    end
     if (arrived_last_valid && arrived_last_address == {read_context, read_word}) begin
       loaded_arrived = arrived_last_data;
     end
@@ -289,33 +422,55 @@ module bvx_ero_release
     end
     if (read_toggle) loaded_released[read_bit] = ~loaded_released[read_bit];
 
-    view_current_ok         = current_ok || load_current;
-    view_current_word       = load_current ? read_word : current_word;
-    view_current_arrived    = load_current ? loaded_arrived : current_arrived;
-    view_current_released   = load_current ? loaded_released : current_released;
-    view_following_ok       = following_ok || load_following;
-    view_following_word     = load_following ? read_word : following_word;
-    view_following_arrived  = load_following ? loaded_arrived : following_arrived;
-    view_following_released = load_following ? loaded_released : following_released;
+    load_pair     = pair_valid && active && pair_context == active_context;
+    pair_arrived  = arrived_data;
+    pair_released = released_data;
+    if (arrived_older_valid && arrived_older_address == {pair_context, pair_word}) begin
+      pair_arrived = arrived_older_data;
+    end
+    if (released_older_valid && released_older_address == {pair_context, pair_word}) begin
+      pair_released = released_older_data;
+    end
+    if (arrived_last_valid && arrived_last_address == {pair_context, pair_word}) begin
+      pair_arrived = arrived_last_data;
+    end
+    if (released_last_valid && released_last_address == {pair_context, pair_word}) begin
+      pair_released = released_last_data;
+    end
+
+    view_current_ok = current_ok || load_current;
+    view_current_word = load_current ? read_word : current_word;
+    view_current_arrived = load_current ? loaded_arrived : current_arrived;
+    view_current_released = load_current ? loaded_released : current_released;
+    view_following_ok = following_ok || load_following || load_pair;
+    view_following_word = load_pair ? pair_word : load_following ? read_word : following_word;
+    view_following_arrived  = load_pair ? pair_arrived
+                              : load_following ? loaded_arrived : following_arrived;
+    view_following_released = load_pair ? pair_released
+                              : load_following ? loaded_released : following_released;
   end
 
   // Look at the release position
   always_comb begin
-    position_word       = position[WINDOW_W-1:BIT_W];
-    position_bit        = position[BIT_W-1:0];
-    in_current          = view_current_ok && view_current_word == position_word;
-    in_following        = !in_current && view_following_ok && view_following_word == position_word;
-    known               = in_current || in_following;
-    word_arrived        = in_current ? view_current_arrived : view_following_arrived;
-    word_released       = in_current ? view_current_released : view_following_released;
-    occupancy           = word_arrived.arrived ^ word_released;
+    position_word = position[WINDOW_W-1:BIT_W];
+    position_bit = position[BIT_W-1:0];
+    in_current = view_current_ok && view_current_word == position_word;
+    in_following = !in_current && view_following_ok && view_following_word == position_word;
+    known = in_current || in_following;
+    word_arrived = in_current ? view_current_arrived : view_following_arrived;
+    word_released = in_current ? view_current_released : view_following_released;
+    occupancy = word_arrived.arrived ^ word_released;
     following_occupancy = view_following_arrived.arrived ^ view_following_released;
 
-    release_space       = release_room && run;
-    continue_burst      = active && known && occupancy[position_bit] && release_space;
-    gap                 = active && known && !occupancy[position_bit] && handoff_space;
-    start               = (!active || gap) && pick_ready && release_space;
-    start_seq           = pick_seq;
+    continue_space = release_room[position[0]] && run;
+    start_space = release_room[staged_seq[0]] && run;
+    // The released bit of a new head is written with its own word, so the burst waits a cycle
+    // when its next cell lies in the word after the head
+    continue_burst      = active && known && occupancy[position_bit] && continue_space
+                          && !(load_current && read_toggle && !in_current);
+    gap = active && known && !occupancy[position_bit] && handoff_space;
+    start = (!active || gap) && staged_ready && start_space;
+    start_seq = staged_seq;
   end
 
   // Find the next waiting cell in the loaded words
@@ -341,8 +496,8 @@ module bvx_ero_release
   assign burst_context = active_context;
 
   // Free positions from a start position up to the end of the kept words, at most the limit
-  function automatic logic [BIT_W+1:0] free_from(logic [2*WORD_BITS-1:0] pair, logic [BIT_W:0] after,
-                                                  logic [BIT_W+1:0] span);
+  function automatic logic [BIT_W+1:0] free_from(logic [2*WORD_BITS-1:0] pair,
+                                                 logic [BIT_W:0] after, logic [BIT_W+1:0] span);
     logic [2*WORD_BITS-1:0] ahead;
     logic [2*WORD_BITS-1:0] lowest;
     logic [        BIT_W:0] index;
@@ -381,12 +536,12 @@ module bvx_ero_release
   // Release the head of a new context or the next cell of the burst
   always_comb begin
     release_valid   = continue_burst || start;
-    release_context = start ? pick_context : active_context;
+    release_context = start ? staged_context : active_context;
     release_seq     = start ? start_seq : position;
-    release_skip    = start ? pick_skip : '0;
-    release_bank    = start ? pick_bank : word_arrived.live[position_bit];
+    release_skip    = start ? staged_skip : '0;
+    release_bank    = start ? staged_bank : word_arrived.live[position_bit];
     start_valid     = start;
-    start_context   = pick_context;
+    start_context   = staged_context;
   end
 
   // Write the released bank
@@ -408,7 +563,7 @@ module bvx_ero_release
   // Advance the burst words
   always_comb begin
     next_active             = start || (active && !gap);
-    next_context            = start ? pick_context : active_context;
+    next_context            = start ? staged_context : active_context;
     next_current_ok         = view_current_ok;
     next_current_word       = view_current_word;
     next_current_arrived    = view_current_arrived;
@@ -440,35 +595,58 @@ module bvx_ero_release
     end
   end
 
-  // Read the head word on a start, else the word after the current one
+  // Read the head word of the pick on the search copy and the word after it on this copy, so a
+  // burst can continue past the end of its first word. A burst about to run past its current
+  // word takes this copy first. Every address comes from flops, because the wrapper looks up
+  // the bank before its pin flops.
   always_comb begin
-    bitmap_read         = 1'b0;
-    bitmap_read_address = {start_context, start_seq[WINDOW_W-1:BIT_W]};
-    if (start) begin
-      bitmap_read = 1'b1;
-    end else if (next_active && next_current_ok
-                 && !(next_following_ok && next_following_word == next_current_word + 1'b1)) begin
-      bitmap_read         = 1'b1;
-      bitmap_read_address = {active_context, next_current_word + 1'b1};
-    end
+    loading_head = read_valid && !read_following;
+    known_word = loading_head ? read_word : current_word;
+    follow_need   = active && (current_ok || loading_head) && !following_ok
+                    && !(sent_valid && !sent_head && sent_context == active_context)
+                    && !(read_valid && read_following && read_context == active_context)
+                    && !(pair_valid && pair_context == active_context);
+    follow_urgent = position[WINDOW_W-1:BIT_W] != known_word
+                    || position[BIT_W-1:0] >= BIT_W'(WORD_BITS - 2);
+    head_want = pick_valid && pick_fresh;
+    head_read = head_want && !search_read;
+    head_read_address = {pick_context, pick_seq[WINDOW_W-1:BIT_W]};
+    follow_read = follow_need && (follow_urgent || !head_want);
+    pair_read = head_read && !follow_read;
+    prefetch = head_want && !head_read && !follow_read;
+    staged_follow = !follow_read && !head_want && staged_valid && staged_fresh && staged_fetched
+                    && !staged_paired;
+    bitmap_read = follow_read || pair_read || prefetch || staged_follow;
+    if (follow_read) bitmap_read_address = {active_context, following_target};
+    else if (pair_read) bitmap_read_address = {pick_context, pick_next_word};
+    else if (staged_follow) bitmap_read_address = {staged_context, staged_next_word};
+    else bitmap_read_address = {pick_context, pick_seq[WINDOW_W-1:BIT_W]};
   end
 
   // Register burst state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active              <= 1'b0;
-      current_ok          <= 1'b0;
-      following_ok        <= 1'b0;
-      read_valid          <= 1'b0;
-      arrived_last_valid  <= 1'b0;
-      released_last_valid <= 1'b0;
+      active               <= 1'b0;
+      current_ok           <= 1'b0;
+      following_ok         <= 1'b0;
+      sent_valid           <= 1'b0;
+      read_valid           <= 1'b0;
+      arrived_last_valid   <= 1'b0;
+      released_last_valid  <= 1'b0;
+      arrived_older_valid  <= 1'b0;
+      released_older_valid <= 1'b0;
     end else begin
-      active              <= next_active;
-      current_ok          <= next_current_ok;
-      following_ok        <= next_following_ok;
-      read_valid          <= bitmap_read;
-      arrived_last_valid  <= arrived_write;
-      released_last_valid <= released_write;
+      active               <= next_active;
+      current_ok           <= next_current_ok;
+      following_ok         <= next_following_ok;
+      sent_valid           <= bitmap_read;
+      head_sent            <= head_read;
+      pair_valid           <= take_pair;
+      read_valid           <= take_head || (sent_valid && !sent_head && !sent_pair);
+      arrived_last_valid   <= arrived_write;
+      released_last_valid  <= released_write;
+      arrived_older_valid  <= arrived_last_valid;
+      released_older_valid <= released_last_valid;
     end
   end
 
@@ -483,15 +661,29 @@ module bvx_ero_release
     following_word <= next_following_word;
     following_arrived <= next_following_arrived;
     following_released <= next_following_released;
-    read_following <= !start;
-    read_context <= bitmap_read_address[BITMAP_ADDR_W-1:WORD_INDEX_W];
-    read_word <= bitmap_read_address[WORD_INDEX_W-1:0];
-    read_toggle <= start;
+    following_target <= start ? start_seq[WINDOW_W-1:BIT_W] + 1'b1 : next_current_word + 1'b1;
+    sent_head <= prefetch;
+    sent_pair <= pair_read;
+    pair_context <= sent_context;
+    pair_word <= sent_word;
+    sent_context <= bitmap_read_address[BITMAP_ADDR_W-1:WORD_INDEX_W];
+    sent_word <= bitmap_read_address[WORD_INDEX_W-1:0];
+    head_sent_context <= head_read_address[BITMAP_ADDR_W-1:WORD_INDEX_W];
+    head_sent_word <= head_read_address[WORD_INDEX_W-1:0];
+    read_following <= !take_head;
+    read_context <= take_head && head_sent ? head_sent_context : sent_context;
+    read_word <= take_head && head_sent ? head_sent_word : sent_word;
+    read_toggle <= take_head;
+    read_search <= take_head && head_sent;
     read_bit <= start_seq[BIT_W-1:0];
     arrived_last_address <= arrived_write_address;
     arrived_last_data <= arrived_write_data;
     released_last_address <= released_write_address;
     released_last_data <= released_write_data;
+    arrived_older_address <= arrived_last_address;
+    arrived_older_data <= arrived_last_data;
+    released_older_address <= released_last_address;
+    released_older_data <= released_last_data;
   end
 
 endmodule

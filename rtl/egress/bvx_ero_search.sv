@@ -64,6 +64,13 @@ module bvx_ero_search
   logic                              read_low;
   logic          [ WORD_INDEX_W-1:0] read_word;
 
+  // Wait stage, while the word is in the pin flops
+  logic                              wait_valid;
+  handoff_t                          wait_handoff;
+  logic                              wait_read;
+  logic                              wait_low;
+  logic          [ WORD_INDEX_W-1:0] wait_word;
+
   // Result stage
   logic                              stage_valid;
 
@@ -80,6 +87,12 @@ module bvx_ero_search
   logic                              released_last_valid;
   logic          [BITMAP_ADDR_W-1:0] released_last_address;
   word_t                             released_last_data;
+  logic                              arrived_older_valid;
+  logic          [BITMAP_ADDR_W-1:0] arrived_older_address;
+  arrival_word_t                     arrived_older_data;
+  logic                              released_older_valid;
+  logic          [BITMAP_ADDR_W-1:0] released_older_address;
+  word_t                             released_older_data;
   arrival_word_t                     arrived_word;
   word_t                             released_word;
   word_t                             result_word;
@@ -149,33 +162,54 @@ module bvx_ero_search
   assign bitmap_read = read_valid && read_needed;
   assign bitmap_read_address = {read_handoff.context_id, read_word};
 
+  // Wait for the read data, keeping the bitmap writes of both cycles
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid         <= 1'b0;
-      arrived_last_valid  <= 1'b0;
-      released_last_valid <= 1'b0;
+      wait_valid           <= 1'b0;
+      stage_valid          <= 1'b0;
+      arrived_last_valid   <= 1'b0;
+      released_last_valid  <= 1'b0;
+      arrived_older_valid  <= 1'b0;
+      released_older_valid <= 1'b0;
     end else begin
-      stage_valid         <= read_valid;
-      arrived_last_valid  <= arrived_write;
-      released_last_valid <= released_write;
+      wait_valid           <= read_valid;
+      stage_valid          <= wait_valid;
+      arrived_last_valid   <= arrived_write;
+      released_last_valid  <= released_write;
+      arrived_older_valid  <= arrived_last_valid;
+      released_older_valid <= released_last_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_handoff         <= read_handoff;
-    stage_read            <= read_needed;
-    stage_low             <= read_low;
-    stage_word            <= read_word;
-    arrived_last_address  <= arrived_write_address;
-    arrived_last_data     <= arrived_write_data;
-    released_last_address <= released_write_address;
-    released_last_data    <= released_write_data;
+    wait_handoff           <= read_handoff;
+    wait_read              <= read_needed;
+    wait_low               <= read_low;
+    wait_word              <= read_word;
+    stage_handoff          <= wait_handoff;
+    stage_read             <= wait_read;
+    stage_low              <= wait_low;
+    stage_word             <= wait_word;
+    arrived_last_address   <= arrived_write_address;
+    arrived_last_data      <= arrived_write_data;
+    released_last_address  <= released_write_address;
+    released_last_data     <= released_write_data;
+    arrived_older_address  <= arrived_last_address;
+    arrived_older_data     <= arrived_last_data;
+    released_older_address <= released_last_address;
+    released_older_data    <= released_last_data;
   end
 
-  // Take the lowest cell of the word read
+  // Take the lowest cell of the word read, with the newer write last
   always_comb begin
     arrived_word  = arrived_data;
     released_word = released_data;
+    if (arrived_older_valid && arrived_older_address == {stage_handoff.context_id, stage_word}) begin
+      arrived_word = arrived_older_data;
+    end
+    if (released_older_valid && released_older_address == {stage_handoff.context_id, stage_word}) begin
+      released_word = released_older_data;
+    end
     if (arrived_last_valid && arrived_last_address == {stage_handoff.context_id, stage_word}) begin
       arrived_word = arrived_last_data;
     end

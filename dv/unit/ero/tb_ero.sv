@@ -276,8 +276,9 @@ module tb_ero;
         resume_cycle = cycle + 1;
       end
 
-      // Arrivals reach the context two cycles after the handshake
-      while (pending.size() != 0 && pending[0].process_cycle <= cycle && !model.overrun_pending
+      // Arrivals reach the context three cycles after the handshake, one per cycle, so the
+      // cells that a hold kept in the pipeline follow it in consecutive cycles
+      if (pending.size() != 0 && pending[0].process_cycle <= cycle && !model.overrun_pending
              && cycle >= resume_cycle) begin
         if (dut.u_arrival.stage2_valid && dut.u_arrival.flushed
             && dut.u_arrival.context_id == model.context_of(pending[0].entry_cell)) begin
@@ -293,7 +294,7 @@ module tb_ero;
 
       if (cells_if.valid && cells_if.ready) begin
         pending_t entry;
-        entry.process_cycle = cycle + 2;
+        entry.process_cycle = cycle + 3;
         entry.entry_cell = offer_cell;
         entry.slot = offer_slot;
         slot_cycle[offer_slot] = cycle;
