@@ -1945,10 +1945,11 @@ Ten units meet 533 MHz. Four do not:
   window bank through the row decode. With the second and third attempts the unit misses
   by 1,254 ps at 104,468 endpoints. The worst path (70 stages) now starts at the read data
   of a copy of the released bitmap and runs through the release decision into the group
-  choice of the release stage. The reorder bitmap copies still use the two-bank wrapper
-  without pin flops, so their live-bit lookup and bank choice sit between the read address
-  and the macro pins, and their read data is used in the cycle it arrives. Registering
-  them adds a cycle to the release and arrival pipelines and has not been done.
+  choice of the release stage. The fourth attempt puts the reorder bitmap copies on the
+  pin-flop mode of ``bvx_ram_1r1w``, so every bitmap macro pin is driven by a flop and the
+  bank is chosen from a registered address a cycle ahead. This adds a cycle to the arrival
+  pipeline, the head search and the release start (see Release and search). The unit has
+  not yet been timed with the fourth attempt.
 
 * ``bvx_vca`` misses by 193 ps at 3,859 endpoints after three attempts. Before the first,
   the unit missed by 13,823 ps at 153,742 endpoints with 1,758 macros and 196,404 flops.
