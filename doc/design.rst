@@ -1948,8 +1948,16 @@ Ten units meet 533 MHz. Four do not:
   choice of the release stage. The fourth attempt puts the reorder bitmap copies on the
   pin-flop mode of ``bvx_ram_1r1w``, so every bitmap macro pin is driven by a flop and the
   bank is chosen from a registered address a cycle ahead. This adds a cycle to the arrival
-  pipeline, the head search and the release start (see Release and search). The unit has
-  not yet been timed with the fourth attempt.
+  pipeline, the head search and the release start (see Release and search). A ``make synth``
+  run of the unit alone (``SYN_UNITS=ero``, 1,292 s and 4.6 GB for synthesis) on an earlier
+  state of this attempt, whose group level still left the pick and the staged start out of
+  its requests and moved its pointer past every start, gives 1,448,644 cells, 462 macros,
+  136,519 flops, a worst slack of -1,747 ps and 102,451 failing endpoints. Its worst path
+  (81 stages) starts at the read data of the search copy of the released bitmap, now lent
+  to the release engine for head reads, and runs through the release decision, the arrival
+  classification against that release and the eligible announcement of the context table
+  into the second offer of a release group, which is found after the first. The released
+  design has not been timed.
 
 * ``bvx_vca`` misses by 193 ps at 3,859 endpoints after three attempts. Before the first,
   the unit missed by 13,823 ps at 153,742 endpoints with 1,758 macros and 196,404 flops.
