@@ -133,7 +133,8 @@ taken without being written, and its end carries the reason.
 The port map is read on the first beat of every packet. The answer arrives in the next
 cycle and is kept per lane, or used directly when the packet ends on its first beat.
 The checks run in the cycle after the last beat, on registered copies of the context, and
-the packet end reaches the buffer manager one cycle later.
+the packet end reaches the buffer manager one cycle later, together with the drop events.
+The packet event is registered from the last beat itself.
 
 Ingress buffer manager (bvx_ibm)
 --------------------------------
@@ -1507,7 +1508,12 @@ written together, one read by host receive and one by APB, and both are cleared 
 initialization because a RAM has no reset. The 179 event counters are 32-bit flop
 registers. Each unit reports its events as registered pulses, the register block
 registers them once more and then counts, so a counter includes an event in reads whose
-setup phase is two cycles later.
+setup phase is two cycles after the pulse. ``HRX_PACKETS`` is the exception. Host receive
+registers its pulse straight from the last beat, and the register block counts it without
+the second register, so a packet is included in reads set up two cycles after its last
+beat was taken. The pulse only enables the counter, whose increment is computed locally,
+so the path from host receive is short. The drop counts of the same packet follow two
+cycles later, because they wait for the port map and the checks.
 
 The permit pool check multiplies the pool by the number of lossless classes and then by
 the slots of one maximum packet (the credit scheduler's ``packet_slots``), one product per

@@ -1459,7 +1459,9 @@ Counters
 
 Counters are 32 bits, read only, start at zero at reset, count every event and wrap.
 Read differences to get rates. An event is included in reads whose setup phase is at
-least two cycles after it.
+least two cycles after it. A host packet is received in the cycle in which its last beat
+is taken, and a packet that host receive drops is dropped two cycles later, so its drop
+counter includes it in reads set up four cycles after that beat.
 
 .. list-table:: Global counters at 0x1000 + 4 x index
    :header-rows: 1

@@ -333,14 +333,15 @@ module bvx_hrx
     else drop = DROP_NONE;
   end
 
-  // Hand the packet end to the buffer
+  // Hand the packet end to the buffer. The packet count does not wait for the port map, so it
+  // leads the drop counts by a cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       buffer.packet_valid <= 1'b0;
       events              <= '0;
     end else begin
       buffer.packet_valid <= ending_valid;
-      events.packet_in    <= ending_valid;
+      events.packet_in    <= beat && tlast;
       events.drop_length  <= ending_valid && (drop == DROP_LENGTH);
       events.drop_port    <= ending_valid && (drop == DROP_PORT);
       events.drop_class   <= ending_valid && (drop == DROP_CLASS);

@@ -219,6 +219,7 @@ module bvx_reg
   // Counters
   logic [NUM_COUNTERS-1:0]        counter_event;
   logic [NUM_COUNTERS-1:0]        counter_event_q;
+  logic [NUM_COUNTERS-1:0]        counter_count;
   logic [NUM_COUNTERS-1:0][31:0]  counters;
   logic [IRQ_BITS-1:0]            irq_event;
   logic [NUM_LINKS-1:0]           link_error;
@@ -620,6 +621,13 @@ module bvx_reg
     end
   end
 
+  // Count host packets without the second register, so that a packet is included in reads set up
+  // two cycles after its last beat. The event only enables the counter, the increment is local.
+  always_comb begin
+    counter_count    = counter_event_q;
+    counter_count[0] = counter_event[0];
+  end
+
   // Register events, then count
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -628,7 +636,7 @@ module bvx_reg
     end else begin
       counter_event_q <= counter_event;
       for (int index = 0; index < NUM_COUNTERS; index++) begin
-        if (counter_event_q[index]) counters[index] <= counters[index] + 1'b1;
+        if (counter_count[index]) counters[index] <= counters[index] + 1'b1;
       end
     end
   end
