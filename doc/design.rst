@@ -668,7 +668,12 @@ FIFO and a held message, and picks a usable link that reaches the peer and has r
 round robin. The grant and permit lanes avoid the link that the flow status took in the
 same cycle and share one send, taking turns while both can go, so two messages at most
 leave per cycle and the message counter needs no third pulse. An unreachable grant or
-flow status is dropped rather than held, so it never blocks its lane. A permit message is
+flow status is dropped rather than held, so it never blocks its lane. A grant is also
+dropped while its peer is not ``open``. The check is made in the cycle in which the grant
+would enter the link, because the link stamps the grant with the record of that cycle, and
+a grant that the credit scheduler offered before the record changed still waits in the
+lane. The peer reset that runs before the peer opens clears the flow the grant was charged
+to. A permit message is
 held for up to ``DSP_HOLD_DOWN`` cycles while no link reaches its peer, because at bring-up
 a peer can ask the home before any reachability cell has named that peer. It holds up
 only the permit messages behind it.

@@ -731,8 +731,10 @@ The device keeps, for every adapter, the last restart number received from it wi
 valid bit, whether the handshake with it is complete, and whether a peer reset is pending
 or in progress for it. The adapter is open while the handshake is complete and no peer
 reset is pending or in progress. The dispatcher sends no data cell and the credit
-scheduler no grant to an adapter that is not open. All of this state is cleared when the
-enable is cleared and by reset.
+scheduler no grant to an adapter that is not open. A grant that the credit scheduler
+issued while the adapter was open, but that reaches the links after it closed, is dropped
+before it enters a link. It is counted in ``ECS_GRANTS`` and not in ``DSP_MESSAGES``. All of this state is
+cleared when the enable is cleared and by reset.
 
 Every unicast data cell and control cell that the device sends carries its own number in
 ``src_number`` and the number it holds for ``dst_adapter`` in ``dst_number`` (zero when

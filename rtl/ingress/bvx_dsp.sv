@@ -118,6 +118,7 @@ module bvx_dsp
     .clk(clk),
     .rst_n(rst_n),
     .cfg(cfg),
+    .peer_open(peer_reset.open),
     .status_in(status_in),
     .grant_in(grant_in),
     .permit_in(permit_in),

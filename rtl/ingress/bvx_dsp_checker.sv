@@ -258,13 +258,27 @@ module bvx_dsp_checker
     a_message_reaches :
     assert property (@(posedge clk) disable iff (!rst_n)
       msg_valid[link] |-> usable[link] && adapters[link][message[link].peer]);
+
+    // No grant enters a link toward a peer that is not open
+    a_grant_peer_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid[link] && message[link].message.msg_type == MSG_GRANT |-> peer_open[message[link].peer]);
   end
 
+  // Flow status and permit messages are dropped only when unreachable, grants also toward a peer that
+  // is not open
   for (genvar lane = 0; lane < 3; lane++) begin : g_drop
-    a_message_drop_unreachable :
-    assert property (@(posedge clk) disable iff (!rst_n) message_dropped[lane] |-> (usable & reach_mask(
-      adapters, held_message[lane].peer
-    )) == '0);
+    if (lane == 1) begin : g_grant
+      a_message_drop_unreachable :
+      assert property (@(posedge clk) disable iff (!rst_n) message_dropped[lane] |->
+        !peer_open[held_message[lane].peer]
+        || (usable & reach_mask(adapters, held_message[lane].peer)) == '0);
+    end else begin : g_other
+      a_message_drop_unreachable :
+      assert property (@(posedge clk) disable iff (!rst_n) message_dropped[lane] |-> (usable & reach_mask(
+        adapters, held_message[lane].peer
+      )) == '0);
+    end
   end
 
   function automatic logic [NUM_LINKS-1:0] reach_mask(logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] bitmap,

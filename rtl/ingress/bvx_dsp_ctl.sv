@@ -6,6 +6,7 @@ module bvx_dsp_ctl
   input  logic                                 clk,
   input  logic                                 rst_n,
   input  config_t                              cfg,
+  input  logic          [NUM_ADAPTERS-1:0]     peer_open,
   bvx_msg_if.sink                              status_in,
   bvx_msg_if.sink                              grant_in,
   bvx_msg_if.sink                              permit_in,
@@ -36,6 +37,7 @@ module bvx_dsp_ctl
   logic          [LANES-1:0]                pick_found;
   logic          [LANES-1:0]                send;
   logic          [LANES-1:0]                drop;
+  logic                                     grant_open;
   logic                                     grant_wants;
   logic                                     permit_wants;
   logic                                     permit_turn;
@@ -116,8 +118,12 @@ module bvx_dsp_ctl
     );
   end
 
+  // Check the grant's peer in the cycle it enters the link, which stamps it with the record of that
+  // cycle. A grant offered before the peer's record changed would otherwise leave under the new epoch.
+  assign grant_open = peer_open[held[1].peer];
+
   // Let grants and permit messages take turns on their shared send while both can go
-  assign grant_wants  = held_valid[1] && pick_found[1];
+  assign grant_wants  = held_valid[1] && grant_open && pick_found[1];
   assign permit_wants = held_valid[2] && pick_found[2];
   assign send[0]      = held_valid[0] && pick_found[0];
   assign send[1]      = grant_wants && (!permit_wants || !permit_turn);
@@ -129,9 +135,11 @@ module bvx_dsp_ctl
   end
 
   // Drop a message that no link reaches, since a later message repairs a grant or flow status and
-  // holding it would block others. A permit message is dropped after DSP_HOLD_DOWN.
+  // holding it would block others. A permit message is dropped after DSP_HOLD_DOWN. A grant to a
+  // peer that is not open is dropped too, because the peer reset that runs before the peer opens
+  // clears the flow it was charged to.
   assign drop[0] = held_valid[0] && (reaching[0] == '0) && cfg.run;
-  assign drop[1] = held_valid[1] && (reaching[1] == '0) && cfg.run;
+  assign drop[1] = held_valid[1] && ((reaching[1] == '0) || !grant_open) && cfg.run;
   assign drop[2] = held_valid[2] && (reaching[2] == '0) && cfg.run && (permit_wait >= cfg.dsp_hold_down);
 
   // Steer each lane's message to its link

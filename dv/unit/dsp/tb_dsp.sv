@@ -232,6 +232,9 @@ module tb_dsp;
   int           drop_events;
   bit           message_pending[int];
   int           message_peer[int];
+  bit           message_grant[int];
+  bit           closed_watch;
+  int           closed_grants;
   int           next_message_id;
 
   // Stimulus controls
@@ -502,6 +505,7 @@ module tb_dsp;
           "message %0d on link %0d that does not reach adapter %0d", id, link, message_peer[id]));
     check(link_message[link].peer == ADAPTER_W'(message_peer[id]), "message peer");
     if (link_message[link].message.msg_type == MSG_GRANT) grants_seen++;
+    if (closed_watch && link_message[link].message.msg_type == MSG_GRANT && message_peer[id] % 2 == 1) closed_grants++;
     if (link_message[link].message.msg_type == MSG_PERMIT_GIVE) permits_seen++;
     message_pending.delete(id);
   endtask
@@ -626,6 +630,7 @@ module tb_dsp;
     message.message.total0 = TOTAL_W'(next_message_id);
     message_pending[next_message_id] = 1'b1;
     message_peer[next_message_id] = peer;
+    message_grant[next_message_id] = (source == 1);
     next_message_id++;
     if (source == 2) begin
       permit_in.valid <= 1'b1;
@@ -1420,6 +1425,44 @@ module tb_dsp;
     finish_test("messages to unreachable peers", failures_before);
   endtask
 
+  // Grants to a peer that is not open are dropped, while its flow status still leaves
+  task automatic test_closed_peer_grants();
+    int failures_before;
+    int grants_before;
+    int status_closed;
+    failures_before = failures;
+    defaults();
+    message_percent = 50;
+    link_ready_percent = 70;
+    run_cycles(200);
+    for (int adapter = 1; adapter < NUM_ADAPTERS; adapter += 2) peer_reset.open[adapter] <= 1'b0;
+    run_cycles(2);
+    closed_grants = 0;
+    closed_watch = 1'b1;
+    grants_before = grants_seen;
+    run_cycles(5_000);
+    message_percent = 0;
+    run_cycles(100);
+    closed_watch = 1'b0;
+    $display("[%0d] closed peers: %0d grants in 5000 cycles, %0d of them to a closed peer", cycle,
+             grants_seen - grants_before, closed_grants);
+    check(closed_grants == 0, $sformatf("closed peers: %0d grants to a peer that is not open", closed_grants));
+    check(grants_seen - grants_before > 300, $sformatf(
+          "closed peers: %0d grants to open peers in 5000 cycles", grants_seen - grants_before));
+
+    // Forget the dropped grants, every other message must still arrive
+    status_closed = 0;
+    foreach (message_pending[id]) begin
+      if (message_peer[id] % 2 == 1 && message_grant[id]) message_pending.delete(id);
+      else if (message_peer[id] % 2 == 1) status_closed++;
+    end
+    $display("[%0d] closed peers: %0d flow status messages to closed peers still pending", cycle, status_closed);
+    check(status_closed == 0, $sformatf("closed peers: %0d flow status messages held", status_closed));
+    peer_reset.open <= '1;
+    drain("closed peers");
+    finish_test("grants to peers that are not open", failures_before);
+  endtask
+
   // Reset under traffic, then offer a token in the first running cycle
   task automatic test_reset();
     int failures_before;
@@ -1761,6 +1804,7 @@ module tb_dsp;
     test_flush();
     test_peer_reset();
     test_unreachable();
+    test_closed_peer_grants();
     message_events = 0;
     messages_seen = 0;
     test_message_rate();
