@@ -134,7 +134,8 @@ taken without being written, and its end carries the reason.
 The port map is read on the first beat of every packet. The answer arrives in the next
 cycle and is kept per lane, or used directly when the packet ends on its first beat.
 The checks run in the cycle after the last beat, on registered copies of the context, and
-the packet end reaches the buffer manager one cycle later.
+the packet end reaches the buffer manager one cycle later, together with the drop events.
+The packet event is registered from the last beat itself.
 
 Ingress buffer manager (bvx_ibm)
 --------------------------------
@@ -688,7 +689,12 @@ FIFO and a held message, and picks a usable link that reaches the peer and has r
 round robin. The grant and permit lanes avoid the link that the flow status took in the
 same cycle and share one send, taking turns while both can go, so two messages at most
 leave per cycle and the message counter needs no third pulse. An unreachable grant or
-flow status is dropped rather than held, so it never blocks its lane. A permit message is
+flow status is dropped rather than held, so it never blocks its lane. A grant is also
+dropped while its peer is not ``open``. The check is made in the cycle in which the grant
+would enter the link, because the link stamps the grant with the record of that cycle, and
+a grant that the credit scheduler offered before the record changed still waits in the
+lane. The peer reset that runs before the peer opens clears the flow the grant was charged
+to. A permit message is
 held for up to ``DSP_HOLD_DOWN`` cycles while no link reaches its peer, because at bring-up
 a peer can ask the home before any reachability cell has named that peer. It holds up
 only the permit messages behind it.
@@ -1586,7 +1592,12 @@ written together, one read by host receive and one by APB, and both are cleared 
 initialization because a RAM has no reset. The 179 event counters are 32-bit flop
 registers. Each unit reports its events as registered pulses, the register block
 registers them once more and then counts, so a counter includes an event in reads whose
-setup phase is two cycles later.
+setup phase is two cycles after the pulse. ``HRX_PACKETS`` is the exception. Host receive
+registers its pulse straight from the last beat, and the register block counts it without
+the second register, so a packet is included in reads set up two cycles after its last
+beat was taken. The pulse only enables the counter, whose increment is computed locally,
+so the path from host receive is short. The drop counts of the same packet follow two
+cycles later, because they wait for the port map and the checks.
 
 The permit pool check multiplies the pool by the number of lossless classes and then by
 the slots of one maximum packet (the credit scheduler's ``packet_slots``), one product per
