@@ -1949,10 +1949,10 @@ picoseconds. The link row is one link, so multiply it by 16 for the device.
 =====================  =========  =========  ======  =======  ===========  =======
 Unit                   Cells      Area       Macros  Flops    Worst slack  Failing
 =====================  =========  =========  ======  =======  ===========  =======
-``bvx_hrx``            78,178     10,213     0       11,991   153          0
+``bvx_hrx``            79,291     10,369     0       12,115   151          0
 ``bvx_ibm``            1,761,402  2,240,467  1,560   275,452  46           0
 ``bvx_vca``            330,016    310,475    990     27,856   419          0
-``bvx_dsp``            197,545    37,475     4       22,373   391          0
+``bvx_dsp``            205,523    38,394     4       23,081   406          0
 ``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
 ``bvx_mcp``            40,130     5,097      0       5,554    919          0
@@ -1963,7 +1963,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_eoq``            1,740,663  1,375,486  392     226,985  482          0
 ``bvx_ecs``            373,898    338,143    88      32,774   -210         17,656
 ``bvx_eps``            65,905     8,275      0       9,020    210          0
-``bvx_reg``            258,203    103,897    36      30,369   411          0
+``bvx_reg``            264,464    104,615    36      30,981   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
 The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 2,125 s
@@ -1972,12 +1972,15 @@ below, which has not been synthesized. The row of ``bvx_ero`` comes from a run o
 and 4.4 GB for synthesis) on its third timing attempt. The row of ``bvx_vca`` comes from a run of that unit
 alone (``SYN_UNITS=vca``, 1,148 s and 3.3 GB for synthesis on a loaded machine) on its fourth
 timing attempt. The other rows come from a run on the tree after the
-dispatcher and credit scheduler fixes were merged, except the ``bvx_dsp`` row, which comes
-from a run of that unit alone (``SYN_UNITS=dsp``) with the lossless multicast permits in.
-Its worst path is unchanged by them: it runs from the destination of the held cell through
-the reach masks and the deficit compare to the link deficits. The ``bvx_mcp`` row comes
+dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
 from a run of that unit alone (``SYN_UNITS=mcp``), which is not in the default unit list of
 ``syn/synth.sh``.
+
+The rows of ``bvx_hrx``, ``bvx_dsp`` and ``bvx_reg`` come from a run of those three units
+(``SYN_UNITS="dsp hrx reg"``) after host receive counts a packet from its last beat and the
+dispatcher drops a grant toward a peer that is not open. The worst path of ``bvx_dsp`` runs
+from the held grant to the link arbiter of the grant lane, and that of ``bvx_reg`` from the
+initialization count to the address pins of the group table macros.
 
 The rows of ``bvx_rst`` and ``bvx_mc_pause`` come from a run of those two units alone, with
 the time limit of the peer reset in ``bvx_rst``. The worst path of ``bvx_rst`` runs from the

@@ -296,6 +296,18 @@ the testbench changes they brought.
 | cfg_port_map_move | A port map entry drained, its credit aged, then moved from one peer to another | Packets to the port arrive at the new adapter and lane in order, cells name the new entry | ports within 0.6% of 100 Gb/s over 25,714 cycles, error 4.4% |
 | cfg_lossless_class | Class 1 drained and made lossy, then drained and made lossless again, with a peer that grants nothing | Pause for class 1 while lossless (bit 49), none while lossy, buffer drops only while lossy (157), class 0 never paused | ports within 0.1% of 100 Gb/s over 45,632 cycles, error 2.7% |
 
+The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
+a chosen cycle after reset, or while `rst_n` is low, and run back to back, with the setup
+phase of each access in the cycle after the previous access phase. The testbench fails a
+chain that breaks. At every access in every test, the port checker asserts that `pslverr` is
+high and `prdata` zero during reset and initialization, and that `pslverr` is low afterwards.
+
+| Test | Case | Checked | Seeds 1 to 3 |
+|---|---|---|---|
+| reset_first_access | Device reset at power-on and at traffic cycle 6,000 | Accesses with `rst_n` low, from cycle 1 and across the end of initialization, all back to back: refusal up to cycle 16,398, no effect of refused writes, reset values, counter timing around the first host packet, `IRQ_STATUS`, `ERR_FIRST`, W1C, writes to read-only registers, `irq` masked, enabled and cleared | pass, also in the reduced configuration |
+| restart_peer_access | Peer reset in mid-traffic with the default `RESTART_LIMIT` | `RESTART_PEER_STATE` read back to back through the reset, never open while pending, `RESTART_TIMEOUTS` 0, `RESTART_NEW`, cause 9 and its clear, no restart message inside the reset and an answer after it, no grant or data cell of the new epoch before the peer is open | pass, the peer reads open from cycle 35,034, 35,030 and 35,034 and its first new-epoch grant leaves at 35,061, 35,049 and 35,106 |
+| restart_limit_irq | Peer reset with `RESTART_LIMIT` 16 after traffic stops | Pending for exactly 256 cycles, `RESTART_TIMEOUTS` 1, `IRQ_STATUS` [12], `ERR_FIRST` 0x80010C00, `irq` masked, enabled and cleared | pass with seed 1 |
+
 `make model` runs the three Murphi models of doc/protocol.rst and the rule variants that
 each must fail. All checks pass. The largest run, the credit message model with liveness,
 explores 1,365,914 states.
