@@ -31,6 +31,10 @@ export MACRO_PLACE_HALO  = 2 2
 
 # Floorplan. Every unit takes the whole configuration as a port of about 1,500 bits, so pins
 # are placed one track apart, and the small units need a low utilization for the pin count.
+# Spread the pins of the pause unit, which has about four pins for every cell
+ifeq ($(PNR_UNIT),mc_pause)
+export CORE_UTILIZATION  ?= 5
+endif
 export CORE_UTILIZATION  ?= 30
 export PLACE_DENSITY     ?= 0.60
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
