@@ -1960,15 +1960,14 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_rst``            24,942     2,710      0       1,900    606          0
 ``bvx_mc_pause``       276        36         0       33       1,336        0
 ``bvx_ero``            1,437,657  1,472,326  462     135,041  -1,254       104,468
-``bvx_eoq``            1,740,663  1,375,486  392     226,985  482          0
+``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
 ``bvx_ecs``            373,898    338,143    88      32,774   -210         17,656
 ``bvx_eps``            65,905     8,275      0       9,020    210          0
 ``bvx_reg``            264,464    104,615    36      30,981   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 2,125 s
-and 5.0 GB for synthesis) on its first timing attempt, before the second attempt described
-below, which has not been synthesized. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
+The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The row of ``bvx_vca`` comes from a run of that unit
 alone (``SYN_UNITS=vca``, 1,148 s and 3.3 GB for synthesis on a loaded machine) on its fourth
 timing attempt. The other rows come from a run on the tree after the
@@ -1989,8 +1988,7 @@ held message through the link arbiter to its priority mask in 31 stages.
 The ``bvx_ibm`` row comes from a run of that unit alone (``SYN_UNITS=ibm``, 1,319 s and
 5.7 GB for synthesis, 1,477 s in all) on its second timing attempt, described below.
 
-Thirteen units meet 533 MHz, ``bvx_eoq`` only in a run of RTL older than this release.
-Two do not. ``bvx_eoq``, ``bvx_vca`` and ``bvx_ibm``, which met 533 MHz on their latest
+Thirteen units meet 533 MHz. Two do not. ``bvx_eoq``, ``bvx_vca`` and ``bvx_ibm``, which met 533 MHz on their latest
 attempts, are described after them:
 
 * ``bvx_ecs`` misses by 210 ps at 17,656 endpoints after its third attempt. Before it, the
@@ -2065,7 +2063,10 @@ attempts, are described after them:
 
   The second attempt puts those two tables on the pin-flop mode too, adds the third table,
   and lets the pop read the second slot of its packet (Egress output queues). It passes the
-  unit test and the top-level tests it was run with, but it has not been synthesized. The
+  unit test and the top-level tests, and a run of it alone meets 533 MHz with a worst slack
+  of 561 ps and no failing endpoint (1,823,814 cells, 236,487 flops). Its worst path (35
+  stages) runs from the registered write address of the queue engine to the live bits of the
+  packet successor table, so it no longer ends at a macro pin. The
   skip and third reads of the port scheduler pass through its read-port arbiter before the
   live-bit lookup of their tables, so their bank choice does not start from a flop of
   ``bvx_eoq``. Because the synthesis flow does not buffer nets that end at macro pins, a

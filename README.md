@@ -489,9 +489,9 @@ and the top-level tests, lint, elab and the mutants all ended at 1,353 s. With `
 the reduced configuration and the rows m40 to m105 it took 3,346 s (Known issues, CI time).
 
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
-corner. Of the fifteen units, bvx_hrx, bvx_dsp, bvx_lnk, bvx_msg_merge, bvx_mcp,
-bvx_hlt, bvx_rst, bvx_mc_pause, bvx_eps and bvx_reg meet 533 MHz, and bvx_ibm (-5,307 ps),
-bvx_eoq (-1,488 ps), bvx_ero (-1,254 ps), bvx_ecs (-847 ps) and bvx_vca (-193 ps) miss.
+corner. Of the fifteen units, bvx_hrx, bvx_ibm, bvx_vca, bvx_dsp, bvx_lnk, bvx_msg_merge,
+bvx_mcp, bvx_hlt, bvx_rst, bvx_mc_pause, bvx_eoq, bvx_eps and bvx_reg meet 533 MHz, and
+bvx_ero (-1,747 ps, on an earlier state of its last attempt) and bvx_ecs (-210 ps) miss.
 The figures, the runs they come from and the failing paths are in doc/design.rst
 (Synthesis).
 It times data pins only and leaves `rst_n` untimed, because reset is unbuffered before
@@ -724,7 +724,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Reorder start-up and credit per grant | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. With 4,000 pending packets per peer, grants brought about 1.6 cells each against 32 cells of 64 bytes in a 2,048-byte credit. Neither was looked into further. |
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
-| Timing not met or not measured | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 210 ps at 17,656 endpoints after three attempts (from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. EOQ_SENTENCE The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) now meet 533 MHz. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports |
+| Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 210 ps at 17,656 endpoints after three attempts (from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) now meet 533 MHz. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports |
 | Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run |
 | Mutant survivors | m33 and m55 were proved equivalent again on the present tree (`dv/mutants/prove.py`: 119,302 and 92,942 signal pairs, all proven in one step). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m44 is argued but not proved. Its proof ran out of memory at full size and was stopped at 6 GB per copy in the reduced configuration. `prove.py m44` now keeps only the buffer manager's own logic in the reduced configuration, with its five engines as black boxes, but that run has not been made. With m17 and m27 there are four waivers against the limit of two. Since the buffer manager moved its macro pins onto flops, the old text of m44 stands on five lines and the row applies to the nearest of them, the `flow_minus` loop rather than the `flow_held_next` loop it was drawn on. |
 | CI time | `.ci/run` took 3,346 s (56 minutes) from a fresh clone with an empty environment on the eight-core build machine, with little else running, against the aim of half an hour. The unit tests passed at 772 s, of which the build of the buffer manager's unit testbench took most, and `make test` at 2,657 s, after 113 top-level runs. The mutant step ran 89 rows four at a time beside the top-level tests and ended at 3,346 s. Its bvx_ibm rows took 400 to 700 s each and its bvx_vca rows 80 to 180 s, because each row rebuilds the whole unit testbench. On two cores it will take about four times as long. |
