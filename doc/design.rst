@@ -1977,7 +1977,8 @@ from a run of that unit alone (``SYN_UNITS=mcp``), which is not in the default u
 
 The rows of ``bvx_hrx``, ``bvx_dsp`` and ``bvx_reg`` come from a run of those three units
 (``SYN_UNITS="dsp hrx reg"``) after host receive counts a packet from its last beat and the
-dispatcher drops a grant toward a peer that is not open. The worst path of ``bvx_dsp`` runs
+dispatcher drops a grant toward a peer that is not open, but before host receive linked each
+cell three ahead for the buffer manager, which has not been synthesized in ``bvx_hrx``. The worst path of ``bvx_dsp`` runs
 from the held grant to the link arbiter of the grant lane, and that of ``bvx_reg`` from the
 initialization count to the address pins of the group table macros.
 
