@@ -1949,7 +1949,7 @@ picoseconds. The link row is one link, so multiply it by 16 for the device.
 =====================  =========  =========  ======  =======  ===========  =======
 Unit                   Cells      Area       Macros  Flops    Worst slack  Failing
 =====================  =========  =========  ======  =======  ===========  =======
-``bvx_hrx``            79,291     10,369     0       12,115   151          0
+``bvx_hrx``            80,906     10,615     0       12,367   170          0
 ``bvx_ibm``            1,761,402  2,240,467  1,560   275,452  46           0
 ``bvx_vca``            330,016    310,475    990     27,856   419          0
 ``bvx_dsp``            205,523    38,394     4       23,081   406          0
@@ -1975,10 +1975,10 @@ dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
 from a run of that unit alone (``SYN_UNITS=mcp``), which is not in the default unit list of
 ``syn/synth.sh``.
 
-The rows of ``bvx_hrx``, ``bvx_dsp`` and ``bvx_reg`` come from a run of those three units
+The rows of ``bvx_dsp`` and ``bvx_reg`` come from a run of those two units with ``bvx_hrx``
 (``SYN_UNITS="dsp hrx reg"``) after host receive counts a packet from its last beat and the
-dispatcher drops a grant toward a peer that is not open, but before host receive linked each
-cell three ahead for the buffer manager, which has not been synthesized in ``bvx_hrx``. The worst path of ``bvx_dsp`` runs
+dispatcher drops a grant toward a peer that is not open. The row of ``bvx_hrx`` comes from a
+run of that unit alone on this release, with each cell linked three ahead. The worst path of ``bvx_dsp`` runs
 from the held grant to the link arbiter of the grant lane, and that of ``bvx_reg`` from the
 initialization count to the address pins of the group table macros.
 
