@@ -213,7 +213,7 @@ run them only over the short window of `make test`.
 | tput_1500 | 1,500 bytes | 400.01 Gb/s | 399.70 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_9216 | 9,216 bytes | 400.19 Gb/s | 400.19 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 98,000 after 12,144 | met |
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
-| tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9997 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | missed |
+| tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9999 packets per cycle (lowest of seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 1.0000 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 402.2 Gb/s | 402.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 402.0 Gb/s | 400.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
@@ -233,7 +233,7 @@ run them only over the short window of `make test`.
 | loop_9216_cell256_128 | as above | 399.98 Gb/s | 400.65 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
 | loop_1500_plane_down | one plane disabled under load | 400.00 Gb/s | 400.16 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
 | loop_1500_plane_fail | one plane losing block lock under load | 400.00 Gb/s | 400.16 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
-| loop_one_beat | 64 bytes | 1.0000 packets per cycle | 0.9989 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 21,688 | missed |
+| loop_one_beat | 64 bytes | 1.0000 packets per cycle | 0.9999 packets per cycle, below the limit before rounding (seeds 1 and 2; 1.0000 with seed 3) | 1 less 0.01% (0.9999) | 15,000 after 21,688 | missed |
 
 The other targets are measured over the second half of the traffic phase, as before.
 
@@ -401,9 +401,9 @@ yices 2.7.0 returns wrong models for `bvx_rr_arbiter`: in a harness of the arbit
 cannot give one. The bounded and cover tasks of vca_balance still run on yices, because
 bitwuzla stalled for more than 3 minutes at step 9, so their pass rests on that solver.
 
-In the last full run, on a loaded machine, all 18 tasks passed in 451 s with two at a time.
-The longest were the vca_balance bounded task (365 s, 246 s when run alone), its cover task
-(123 s) and the ero_order cover task (115 s).
+In the last `.ci/run`, beside the other tests, all 18 tasks passed in 861 s with two at a
+time. The longest were the vca_balance bounded task (628 s, 246 s when run alone), the
+ero_order prove task (200 s) and its cover task (185 s).
 `make formal` runs in `.ci/run` beside lint and elab.
 
 `make mutants` applies the 89 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
@@ -486,7 +486,8 @@ of the health monitor testbench took 15 s instead of 138 s. At the previous rele
 took 1,353 s (about 23 minutes) on the same machine with nothing else running: the unit
 tests passed at 637 s, of which the build of the buffer manager's unit testbench took 424 s,
 and the top-level tests, lint, elab and the mutants all ended at 1,353 s. With `make formal`,
-the reduced configuration and the rows m40 to m105 it took 3,346 s (Known issues, CI time).
+the reduced configuration and the rows m40 to m105 it took 3,346 s (Known issues, CI time). The last run, with the top-level tests started as soon as their testbenches were built,
+took 2,912 s beside a synthesis and a layout run.
 
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
 corner. Of the fifteen units, bvx_hrx, bvx_ibm, bvx_vca, bvx_dsp, bvx_lnk, bvx_msg_merge,
@@ -719,7 +720,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
-| One-beat packets miss 1 packet per cycle in steady state | In tput_one_beat egress admission takes 1.0000 cells per cycle with seeds 1 to 3, but reorder hands only 0.9997, 0.9997 and 0.9995 packets per cycle to the output queues, and host transmit follows at the same rates against 0.9999. In loop_one_beat (2 us loop, 800 cycles of skew) admission takes 1.0000, 0.9989 and 0.9956 cells per cycle with seeds 1 to 3 and host transmit reaches 0.9989, 0.9985 and 0.9983. Where admission falls short, too few cells arrive, and whether the credit scheduler or the peer traffic limits them was not found. Reorder releases fewer cells than admission takes while its occupancy grows, and every egress stage runs at one cell per cycle, so with one cell per packet no later stage can make up a lost cycle. Which cycles the release engine loses in the released design was not isolated. With seeds 1 and 2 the ingress occupancy of tput_one_beat also rises by 1.9 and 1.5 slots in the window, above its limit of 1.2. Both tests met the earlier rule of 0.99 over 15,000 cycles. Listed in dv/known_failures.txt. |
+| One-beat packets miss 1 packet per cycle in steady state | In loop_one_beat (2 us loop, 800 cycles of skew) host receive and egress admission take 1.0000 packets per cycle, but the output queues and host transmit reach 0.9999 with seeds 1 and 2, just below 1 packet per cycle less the 0.01% window error, and the egress occupancy grows by 2 slots in the window. Reorder still releases a few cycles fewer than admission takes. Since the reorder bitmaps moved onto pin flops with a release start chosen two cycles ahead, tput_one_beat meets the target with seeds 1 to 3 (it reached 0.9997, 0.9997 and 0.9995 before), and the reorder unit test releases 0.989 cells per cycle with 128 sources at full rate (0.983 before). loop_one_beat is listed in dv/known_failures.txt. |
 | Throughput tests not run with the steady-state rule | loop_256_cell128_16, loop_512_cell128_16, loop_1500_cell128_16, loop_1500_cell128_128 and loop_9216_cell128_128 have not been run with the steady-state rule. The other `loop_*` tests were run with seed 1 on the design before the pin-flop changes of the buffer manager, the output queues, the credit scheduler and reorder in this release (Measured results), and `make perf` was not run whole |
 | Reorder start-up and credit per grant | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. With 4,000 pending packets per peer, grants brought about 1.6 cells each against 32 cells of 64 bytes in a 2,048-byte credit. Neither was looked into further. |
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
@@ -727,7 +728,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 210 ps at 17,656 endpoints after three attempts (from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) now meet 533 MHz. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports |
 | Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run |
 | Mutant survivors | m33 and m55 were proved equivalent again on the present tree (`dv/mutants/prove.py`: 119,302 and 92,942 signal pairs, all proven in one step). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m44 is argued but not proved. Its proof ran out of memory at full size and was stopped at 6 GB per copy in the reduced configuration. `prove.py m44` now keeps only the buffer manager's own logic in the reduced configuration, with its five engines as black boxes, but that run has not been made. With m17 and m27 there are four waivers against the limit of two. Since the buffer manager moved its macro pins onto flops, the old text of m44 stands on five lines and the row applies to the nearest of them, the `flow_minus` loop rather than the `flow_held_next` loop it was drawn on. |
-| CI time | `.ci/run` took 3,346 s (56 minutes) from a fresh clone with an empty environment on the eight-core build machine, with little else running, against the aim of half an hour. The unit tests passed at 772 s, of which the build of the buffer manager's unit testbench took most, and `make test` at 2,657 s, after 113 top-level runs. The mutant step ran 89 rows four at a time beside the top-level tests and ended at 3,346 s. Its bvx_ibm rows took 400 to 700 s each and its bvx_vca rows 80 to 180 s, because each row rebuilds the whole unit testbench. On two cores it will take about four times as long. |
+| CI time | The last `.ci/run` took 2,912 s (49 minutes) from a fresh clone with an empty environment on the eight-core build machine, against the limit of half an hour, while a synthesis run and a layout run shared the machine. Both top-level testbenches were built at 460 s and the 116 top-level runs passed at 1,419 s, but the unit tests passed only at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and the mutant step that waits for them ended at 2,912 s. Its bvx_ibm rows took 491 to 539 s each, although a bvx_ibm row rebuilt from the cache of a finished unit build took 59 s on the same machine. The cache served 43% of the compiler calls of the run, and why the mutant copies of bvx_ibm missed it was not found. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst gives no sequence for moving a port map entry to another adapter (the queue keeps its running totals against the new destination's, and no rule bounds their distance), does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. Whether the arrivals of the first cycles break the shaping bound of the interface specification (40 credits above the rate, 20,480 bytes here) was not measured. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
