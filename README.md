@@ -358,7 +358,7 @@ and a peer is unsynchronized only while both its contexts are idle, hold no cell
 arrival. Since sequence numbers are compared modulo 2^16, order is stated against the release
 point. The proof therefore shows that the cells of a context leave in sequence order across
 slides, skew timeouts, overrun moves and sequence wrap, and that order starts again only at a
-rebase. Within 9 cycles the cover task reaches a start that skips numbers after a timeout, a
+rebase. Within 10 cycles the cover task reaches a start that skips numbers after a timeout, a
 slide during a burst, a rebase after a release and a release across the wrap. It does not prove the arrival
 stage, the head search or the bitmap banks. To close the induction the harness also asserts three
 lemmas that have no assertion in simulation: a burst stays at the release point of its
