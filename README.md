@@ -201,7 +201,11 @@ Those rows say nothing about the target itself. The steady-state rows of the `lo
 other than loop_9216_cell256_16 and loop_512_cell128_128 were measured with `dv/perf.sh` one
 test at a time, with seed 1, on the design before the buffer manager, the output queues and
 the credit scheduler put their macro pins on flops in this release. The present design has
-run them only over the short window of `make test`.
+run them only over the short window of `make test`. Of the `tput_*` rows, tput_one_beat was
+measured on the present design with seeds 1 to 3, and the others come from earlier releases.
+On the way to this release, tput_1500 met the target with `+steady` on the buffer manager
+change (400.01 and 399.80 Gb/s) and on the output queue change (400.01 and 400.43 Gb/s), and
+tput_one_beat_single_voq on the buffer manager change (1.0000 and 1.0000 packets per cycle).
 
 | Test | Setup | Host receive | Host transmit | Target less error | Window after settling | Result |
 |---|---|---|---|---|---|---|
