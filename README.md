@@ -449,12 +449,12 @@ The rows that need more than the existing tests are these.
 | m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Waived as equivalent, because the extra iteration writes outside the beat |
 | m27 | eoq | Upper half of a one-chunk host beat filled with ones | Waived as equivalent at the ports, because it changes only bytes with `htx_tkeep` low, which the interface specification leaves undefined |
 | m31 | reg | `setup_phase` also true in access and idle cycles | Proved equivalent under the APB protocol by `dv/mutants/prove.py m31` (124,190 signal pairs, none unproven) |
-| m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` before the pin-flop mode of the RAM wrappers, not proved again since |
+| m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` on the present tree (119,302 signal pairs, all proven in one step) |
 | m41 | ibm | The dequeue write-back valid is set during reset | Equivalent by the argument in dv/mutants/survivors.txt, not proved, and beyond the two waivers |
-| m44 | ibm | The per-flow held-cell loop runs one pass past the last flow | Equivalent by the argument of m33 and m55, because the extra pass names an entry that does not exist. Its proof with `dv/mutants/prove.py m44` was killed for lack of memory while elaborating the buffer manager (after 514 s), so it is beyond the two waivers |
+| m44 | ibm | A per-flow loop of the buffer manager runs one pass past the last flow | Proved equivalent by `dv/mutants/prove.py m44` in the reduced configuration (40,256 signal pairs), because the extra pass names an entry that does not exist. The row now applies to the `flow_minus` loop |
 | m47 | vca | The valid of age stage s3 is set during reset | Killed by the unit-vca case reset after a peer restart. Three restarted queues leave restart requests in the aging queue, the unit is reset in traffic, and no event may appear through initialization. The stage applies the kind its unreset register holds and gives a queue restart that nothing asked for |
-| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` before the pin-flop mode of the RAM wrappers, not proved again since |
-| m102 | mcp | A source permit slot counts as held only while both unbound and sending, or leased | Killed by the unit-mcp case permit held unbound, which counts the permits that the device holds while one waits unbound for a bind. The count (`held_active`) feeds only the source checker and the permit count of the testbench, so the fault is not seen at the ports |
+| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` on the present tree (92,942 signal pairs, all proven in one step) |
+| m102 | mcp | A source permit slot counts as held only while both unbound and sending, or leased | Killed by the unit-mcp case permit held unbound, which counts the permits that the device holds while one waits unbound for a bind. The count (`held_active`) feeds only the source checker and the permit count of the testbench, so the fault is not seen at the ports. `dv/mutants/prove.py m102` shows the design equivalent at the ports with its checkers left out (123,486 pairs), so no case at the ports exists |
 | m103 | mcp | The expiry event of the permit source is set during reset | Killed by the unit-mcp case events right after a reset, which resets the unit in mid traffic and requires every event low for 32 cycles after the reset ends |
 | m61 | lnk | A slot count of the receive buffer ignores the cell in progress | Killed by the unit-lnk case xoff_level, which checks the receive buffer `xoff` in the middle of each payload while the buffer fills |
 | m71 | rst | A held peer is let go whatever its links | Killed by the unit-rst case refresh with periodic link ready, in which every link takes a message in one cycle of each scan round of the peer groups |
