@@ -410,10 +410,11 @@ time. The longest were the vca_balance bounded task (628 s, 246 s when run alone
 ero_order prove task (200 s) and its cover task (185 s).
 `make formal` runs in `.ci/run` beside lint and elab.
 
-`make mutants` applies the 89 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
-copy of the tree) and runs the unit test named in each row. Sixteen rows left the table
+`make mutants` applies the 87 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
+copy of the tree) and runs the unit test named in each row. Eighteen rows left the table
 because the lines they were drawn on were rewritten: m06, m07, m09, m10, m16, m18, m24, m28,
-m29 and m32 earlier, and m64 to m69 with the rewrite of the permit unit for permit recovery.
+m29 and m32 earlier, m64 to m69 with the rewrite of the permit unit for permit recovery, and
+m13 and m79 when the reorder bitmaps moved onto pin flops.
 Rows m100 to m105 were then drawn from the rewritten permit unit with
 `dv/mutants/draw.py --units mcp --per-unit 6`. A test stops at its first failure line, which
 counts as the kill. The survivors are listed with their reasons in
@@ -430,13 +431,13 @@ Each named test other than unit-ibm passed on the unmodified tree before its row
 
 | Rows | Unit | Result | First failure that kills |
 |---|---|---|---|
-| m40 to m45 | ibm | Run in the last `.ci/run`. m40, m42, m43 and m45 killed, m41 and m44 survive (table below) | |
+| m40 to m45 | ibm | m40, m42, m43 and m45 killed, m41 and m44 survive (table below) | |
 | m46 to m51 | vca | All killed, m47 by a case added after the first run | Tokens out before the meeting (m46), new case reset after a peer restart (m47), `a_start_token_away` (m48), budget after a top-up beyond balance and echo (m49), balance of a drained queue never aged (m50), flow status owed for an append (m51) |
 | m52 to m57 | dsp | m52, m53, m54, m56 and m57 killed, m55 survives | `a_service_from_list` (m52), a request without the budget of its token (m53), too few lossless multicast packets started (m54), message event count (m56), `a_permit_bind_adapters` (m57) |
 | m58 to m63 | lnk | All killed | Received data byte (m58), transmit HEC (m59), pause cell without a request (m60), new case xoff_level (m61), unexpected received data cell (m62), transmit trailer against zlib crc32 (m63) |
 | m64 to m69 | mcp | Left the table, lines gone | |
 | m70 to m75 | rst | All killed | Answer that is not due (m70, m73, m74), new case refresh with periodic link ready (m71), answer while a request is due (m72), message on a link that does not reach the peer (m75) |
-| m76 to m81 | ero | All killed | Unexpected packet (m76), `a_no_queue_overflow` (m77), cycle watchdog with traffic not drained (m78), head held ready too long (m79), release checks of the reference model (m80, m81) |
+| m76 to m81 | ero | m79 left the table, line gone. The others killed | Unexpected packet (m76), `a_no_queue_overflow` (m77), cycle watchdog with traffic not drained (m78), release checks of the reference model (m80, m81) |
 | m82 to m87 | eoq | All killed | Multicast drop at reset thresholds (m82), `a_host_free_allocated` (m83), `a_enqueue_allocated` (m84, m87), free lists not initialized in time (m85), slots left allocated after drain (m86) |
 | m88 to m93 | ecs | All killed | Weighted port shares (m88), `a_one_result` (m89), cell shaper rate (m90), strict class shares (m91), grant for an unknown flow (m92), `a_port_range` (m93) |
 | m94 to m99 | eps | All killed by unit-eoq | `a_return_paused` (m94), beat keep (m95), class choice against the model (m96, m97), hand-back with no packet waiting (m98), start after pause (m99) |
@@ -732,7 +733,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 210 ps at 17,656 endpoints after three attempts (from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) now meet 533 MHz. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports |
 | Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run |
 | Mutant survivors | m33 and m55 were proved equivalent again on the present tree (`dv/mutants/prove.py`: 119,302 and 92,942 signal pairs, all proven in one step). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m44 is proved equivalent with `dv/mutants/prove.py m44` in the reduced configuration, with the engines of the buffer manager as black boxes (40,256 pairs, 25 s, 0.4 GB), because the loop it changes runs over lanes times classes, which no configuration changes. There are three waivers without a proof (m17, m27 and m41) against the limit of two. Since the buffer manager moved its macro pins onto flops, the old text of m44 stands on five lines and the row applies to the nearest of them, the `flow_minus` loop rather than the `flow_held_next` loop it was drawn on, and the proof is of that loop. |
-| CI time | The last `.ci/run` took 2,912 s (49 minutes) from a fresh clone with an empty environment on the eight-core build machine, against the limit of half an hour, while a synthesis run and a layout run shared the machine. Both top-level testbenches were built at 460 s and the 116 top-level runs passed at 1,419 s, but the unit tests passed only at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and the mutant step that waits for them ended at 2,912 s. Its bvx_ibm rows took 491 to 539 s each, although a bvx_ibm row rebuilt from the cache of a finished unit build took 59 s on the same machine. The cache served 43% of the compiler calls of the run, and why the mutant copies of bvx_ibm missed it was not found. On two cores it will take about four times as long. |
+| CI time | The last `.ci/run` took 2,912 s (49 minutes) from a fresh clone with an empty environment on the eight-core build machine, against the limit of half an hour, while a synthesis run and a layout run shared the machine. Both top-level testbenches were built at 460 s and the 116 top-level runs passed at 1,419 s, but the unit tests passed only at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and the mutant step that waits for them ended at 2,912 s. Its bvx_ibm rows took 491 to 539 s each, although a bvx_ibm row rebuilt from the cache of a finished unit build took 59 s on the same machine. The cache served 43% of the compiler calls of the run. The first four bvx_ibm rows, which ran side by side, missed it, and the later ones (m42, m43, m45) took 42 to 56 s. Verilator's makefile compiles every file against a precompiled header, which the cache cannot match across builds. In a trial outside CI, a bvx_vca row built with the precompiled header turned off (`VK_PCH_I_FAST` and `VK_PCH_I_SLOW` empty) hit the cache for 128 of its 129 compiler calls and took 93 s, but that setting has not been run in `.ci/run`. The mutant step also waits for every unit test, so the rows of fast units wait for the buffer manager's unit test. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst gives no sequence for moving a port map entry to another adapter (the queue keeps its running totals against the new destination's, and no rule bounds their distance), does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. Whether the arrivals of the first cycles break the shaping bound of the interface specification (40 credits above the rate, 20,480 bytes here) was not measured. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
