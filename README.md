@@ -197,11 +197,13 @@ held in reorder already come to about 4,000.
 Only the rows with a steady-state window were run with the steady-state rule. The other
 rows give the figures that the last `.ci/run` printed in `make test`, over the short window
 of 15,000 cycles (30,000 for 9,216-byte packets), where a test passes at 0.99 of the target.
-Those rows say nothing about the target itself. The steady-state rows of the `loop_*` tests
-other than loop_9216_cell256_16 and loop_512_cell128_128 were measured with `dv/perf.sh` one
-test at a time, with seed 1, on the design before the buffer manager, the output queues and
-the credit scheduler put their macro pins on flops in this release. The present design has
-run them only over the short window of `make test`. Of the `tput_*` rows, tput_one_beat was
+Those rows say nothing about the target itself. Every `loop_*` row now has a steady-state window. The rows of loop_256_cell128_16,
+loop_512_cell128_16, loop_1500_cell128_16, loop_1500_cell128_128 and loop_9216_cell128_128
+were measured on the present design with `dv/perf.sh`, seed 1. The other `loop_*` rows other
+than loop_9216_cell256_16 and loop_512_cell128_128 were measured the same way on the design
+before the buffer manager, the output queues, the credit scheduler and reorder put their
+macro pins on flops in this release, and the present design has run them only over the short
+window of `make test`. Of the `tput_*` rows, tput_one_beat was
 measured on the present design with seeds 1 to 3, and the others come from earlier releases.
 On the way to this release, tput_1500 met the target with `+steady` on the buffer manager
 change (400.01 and 399.80 Gb/s) and on the output queue change (400.01 and 400.43 Gb/s), and
@@ -219,9 +221,9 @@ tput_one_beat_single_voq on the buffer manager change (1.0000 and 1.0000 packets
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9999 packets per cycle (lowest of seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 1.0000 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
-| loop_256_cell128_16 | 16 adapters, 128-byte cells | 402.2 Gb/s | 402.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_512_cell128_16 | 16 adapters, 128-byte cells | 402.0 Gb/s | 400.1 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_1500_cell128_16 | 16 adapters, 128-byte cells | 405.1 Gb/s | 401.7 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_256_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.02 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
+| loop_512_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
+| loop_1500_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
 | loop_9216_cell128_16 | 16 adapters, 128-byte cells | 399.98 Gb/s | 400.23 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
 | loop_256_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 399.99 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 399.92 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
@@ -229,8 +231,8 @@ tput_one_beat_single_voq on the buffer manager change (1.0000 and 1.0000 packets
 | loop_9216_cell256_16 | 16 adapters, 256-byte cells | 399.98 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
 | loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell128_128 | as above | 400.00 Gb/s | 400.06 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
-| loop_1500_cell128_128 | as above | 401.2 Gb/s | 402.5 Gb/s | 400 Gb/s | short window, 15,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
-| loop_9216_cell128_128 | as above | 402.1 Gb/s | 400.8 Gb/s | 400 Gb/s | short window, 30,000 cycles | met by the short-window check of `make test`, not run with the steady-state rule |
+| loop_1500_cell128_128 | as above | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
+| loop_9216_cell128_128 | as above | 399.98 Gb/s | 400.56 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
 | loop_256_cell256_128 | 128 adapters, 256-byte cells | 400.00 Gb/s | 399.99 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell256_128 | as above | 400.00 Gb/s | 400.04 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
 | loop_1500_cell256_128 | as above | 400.00 Gb/s | 400.10 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
@@ -726,7 +728,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
 | One-beat packets miss 1 packet per cycle in steady state | In loop_one_beat (2 us loop, 800 cycles of skew) host receive and egress admission take 1.0000 packets per cycle, but the output queues and host transmit reach 0.9999 with seeds 1 and 2, just below 1 packet per cycle less the 0.01% window error, and the egress occupancy grows by 2 slots in the window. Reorder still releases a few cycles fewer than admission takes. Since the reorder bitmaps moved onto pin flops with a release start chosen two cycles ahead, tput_one_beat meets the target with seeds 1 to 3 (it reached 0.9997, 0.9997 and 0.9995 before), and the reorder unit test releases 0.989 cells per cycle with 128 sources at full rate (0.983 before). loop_one_beat is listed in dv/known_failures.txt. |
-| Throughput tests not run with the steady-state rule | loop_256_cell128_16, loop_512_cell128_16, loop_1500_cell128_16, loop_1500_cell128_128 and loop_9216_cell128_128 have not been run with the steady-state rule. The other `loop_*` tests were run with seed 1 on the design before the pin-flop changes of the buffer manager, the output queues, the credit scheduler and reorder in this release (Measured results), and `make perf` was not run whole |
+| Throughput tests not run with the steady-state rule | Every `loop_*` test has been run with the steady-state rule with seed 1 (Measured results), thirteen of them on the design before the pin-flop changes of this release. `make perf` with seeds 2 and 3 was not run whole. |
 | Reorder start-up and credit per grant | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. With 4,000 pending packets per peer, grants brought about 1.6 cells each against 32 cells of 64 bytes in a 2,048-byte credit. Neither was looked into further. |
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
