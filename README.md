@@ -194,53 +194,42 @@ The peer models stop offering traffic while 4,000 of their packets are pending. 
 tests raise that limit to 16,000, because 64-byte packets in flight over the 2 us loop and
 held in reorder already come to about 4,000.
 
-Only the rows with a steady-state window were run with the steady-state rule. The other
-rows give the figures that the last `.ci/run` printed in `make test`, over the short window
-of 15,000 cycles (30,000 for 9,216-byte packets), where a test passes at 0.99 of the target.
-Those rows say nothing about the target itself. Every `loop_*` row now has a steady-state window. The rows of loop_256_cell128_16,
-loop_512_cell128_16, loop_1500_cell128_16, loop_1500_cell128_128 and loop_9216_cell128_128
-were measured on the present design with `dv/perf.sh`, seed 1. The other `loop_*` rows other
-than loop_9216_cell256_16 and loop_512_cell128_128 were measured the same way on the design
-before the buffer manager, the output queues, the credit scheduler and reorder put their
-macro pins on flops in this release. On the present design, all eighteen `loop_*` tests of
-this table other than loop_one_beat also met the target with seeds 2 and 3 (`dv/perf.sh` with
-seeds "2 3"). The lowest figure of those 36 runs was 399.81 Gb/s (loop_9216_cell128_16),
-against 399.00 Gb/s as the target less its error. Of the `tput_*` rows, tput_one_beat was
-measured on the present design with seeds 1 to 3, and the others come from earlier releases.
-On the way to this release, tput_1500 met the target with `+steady` on the buffer manager
-change (400.01 and 399.80 Gb/s) and on the output queue change (400.01 and 400.43 Gb/s), and
-tput_one_beat_single_voq on the buffer manager change (1.0000 and 1.0000 packets per cycle).
+Every row below was measured on the present design with `dv/perf.sh` and seed 1, in four
+groups of tests rather than as one `make perf` command. Every test also met its target with
+seeds 2 and 3 except loop_one_beat. The lowest figure of those runs was 399.81 Gb/s
+(loop_9216_cell128_16) among the `loop_*` tests, against 399.00 Gb/s as the target less its
+error, and 399.59 Gb/s for tput_1500 among the `tput_*` tests.
 
 | Test | Setup | Host receive | Host transmit | Target less error | Window after settling | Result |
 |---|---|---|---|---|---|---|
-| tput_256 | 256 bytes | 399.99 Gb/s | 399.90 Gb/s | 400.0 less 0.24% (399.03 Gb/s) | 60,000 after 12,144 | met |
+| tput_256 | 256 bytes | 399.99 Gb/s | 400.03 Gb/s | 400.0 less 0.24% (399.03 Gb/s) | 60,000 after 12,144 | met |
 | tput_257 | 257 bytes | 365.28 Gb/s | 365.28 Gb/s | 365.3 less 0.02% (365.21 Gb/s) | 15,000 after 12,144 | met |
 | tput_281 | 281 bytes | 399.39 Gb/s | 399.39 Gb/s | 399.4 less 0.02% (399.31 Gb/s) | 15,000 after 12,144 | met |
 | tput_282 | 282 bytes | 400.01 Gb/s | 400.82 Gb/s | 400.0 less 0.03% (399.89 Gb/s) | 15,000 after 12,144 | met |
-| tput_512 | 512 bytes | 399.99 Gb/s | 400.27 Gb/s | 400.0 less 0.24% (399.03 Gb/s) | 61,000 after 12,144 | met |
-| tput_1500 | 1,500 bytes | 400.01 Gb/s | 399.70 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
-| tput_9216 | 9,216 bytes | 400.19 Gb/s | 400.19 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 98,000 after 12,144 | met |
+| tput_512 | 512 bytes | 399.99 Gb/s | 400.06 Gb/s | 400.0 less 0.24% (399.03 Gb/s) | 61,000 after 12,144 | met |
+| tput_1500 | 1,500 bytes | 400.01 Gb/s | 399.80 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
+| tput_9216 | 9,216 bytes | 400.19 Gb/s | 399.39 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 98,000 after 12,144 | met |
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9999 packets per cycle (lowest of seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 1.0000 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.02 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
 | loop_1500_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
-| loop_9216_cell128_16 | 16 adapters, 128-byte cells | 399.98 Gb/s | 400.23 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
-| loop_256_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 399.99 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
-| loop_512_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 399.92 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
-| loop_1500_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 399.94 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
-| loop_9216_cell256_16 | 16 adapters, 256-byte cells | 399.98 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
-| loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
-| loop_512_cell128_128 | as above | 400.00 Gb/s | 400.06 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
+| loop_9216_cell128_16 | 16 adapters, 128-byte cells | 399.98 Gb/s | 400.06 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
+| loop_256_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 400.01 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
+| loop_512_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 400.14 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
+| loop_1500_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 399.96 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
+| loop_9216_cell256_16 | 16 adapters, 256-byte cells | 399.98 Gb/s | 399.81 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
+| loop_256_cell128_128 | 128 adapters, four ports and eight classes each, 128-byte cells | 400.00 Gb/s | 400.01 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
+| loop_512_cell128_128 | as above | 400.00 Gb/s | 399.94 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
 | loop_1500_cell128_128 | as above | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
 | loop_9216_cell128_128 | as above | 399.98 Gb/s | 400.56 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
-| loop_256_cell256_128 | 128 adapters, 256-byte cells | 400.00 Gb/s | 399.99 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
+| loop_256_cell256_128 | 128 adapters, 256-byte cells | 400.00 Gb/s | 399.94 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell256_128 | as above | 400.00 Gb/s | 400.04 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
-| loop_1500_cell256_128 | as above | 400.00 Gb/s | 400.10 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
-| loop_9216_cell256_128 | as above | 399.98 Gb/s | 400.65 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
-| loop_1500_plane_down | one plane disabled under load | 400.00 Gb/s | 400.16 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
-| loop_1500_plane_fail | one plane losing block lock under load | 400.00 Gb/s | 400.16 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
+| loop_1500_cell256_128 | as above | 400.00 Gb/s | 400.04 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
+| loop_9216_cell256_128 | as above | 399.98 Gb/s | 400.48 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
+| loop_1500_plane_down | one plane disabled under load | 400.00 Gb/s | 399.94 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
+| loop_1500_plane_fail | one plane losing block lock under load | 400.00 Gb/s | 400.06 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
 | loop_one_beat | 64 bytes | 1.0000 packets per cycle | 0.9999 packets per cycle, below the limit before rounding (seeds 1 and 2; 1.0000 with seed 3) | 1 less 0.01% (0.9999) | 15,000 after 21,688 | missed |
 
 The other targets are measured over the second half of the traffic phase, as before.
@@ -730,7 +719,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
 | One-beat packets miss 1 packet per cycle in steady state | In loop_one_beat (2 us loop, 800 cycles of skew) host receive and egress admission take 1.0000 packets per cycle, but the output queues and host transmit reach 0.9999 with seeds 1 and 2, just below 1 packet per cycle less the 0.01% window error, and the egress occupancy grows by 2 slots in the window. Reorder still releases a few cycles fewer than admission takes. Since the reorder bitmaps moved onto pin flops with a release start chosen two cycles ahead, tput_one_beat meets the target with seeds 1 to 3 (it reached 0.9997, 0.9997 and 0.9995 before), and the reorder unit test releases 0.989 cells per cycle with 128 sources at full rate (0.983 before). loop_one_beat is listed in dv/known_failures.txt. |
-| Throughput tests not run with the steady-state rule | Every `loop_*` test has met the target under the steady-state rule with seed 1, and on the present design with seeds 2 and 3 (Measured results), but thirteen of the seed-1 rows were measured on the design before the pin-flop changes of this release. Of the `tput_*` tests only tput_one_beat has been run with seeds 2 and 3, and `make perf` was not run whole. |
+| Throughput tests not run with the steady-state rule | Every `tput_*` and `loop_*` test has met its target under the steady-state rule with seeds 1 to 3 except loop_one_beat (One-beat packets, above), all on the present design, run with `dv/perf.sh` in four groups rather than as one `make perf` command. |
 | Reorder start-up and credit per grant | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. With 4,000 pending packets per peer, grants brought about 1.6 cells each against 32 cells of 64 bytes in a 2,048-byte credit. Neither was looked into further. |
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
