@@ -198,7 +198,7 @@ Every row below was measured on the present design with `dv/perf.sh` and seed 1,
 groups of tests rather than as one `make perf` command. Every test also met its target with
 seeds 2 and 3 except loop_one_beat. The lowest figure of those runs was 399.81 Gb/s
 (loop_9216_cell128_16) among the `loop_*` tests, against 399.00 Gb/s as the target less its
-error, and 399.59 Gb/s for tput_1500 among the `tput_*` tests.
+error, and 399.39 Gb/s (tput_9216) among the `tput_*` tests of 400 Gb/s, against 399.01 Gb/s.
 
 | Test | Setup | Host receive | Host transmit | Target less error | Window after settling | Result |
 |---|---|---|---|---|---|---|
