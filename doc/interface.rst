@@ -276,10 +276,16 @@ sub-bank). A cell gets its slot in the cycle of the beat that completes it, and 
 completes two cells only with 192-byte cells, when the last beat of a packet also carries
 a tail of at most 64 bytes. A beat finds slots when free slots exist in as many sub-banks
 as it completes cells, not counting the sub-bank that the buffer reads in the next cycle.
-A slot can be given out again from the second cycle after its cell has been read or its
-packet dropped. A beat that finds too few slots takes none, and its packet is taken to
-the end and dropped as a buffer drop. While three or more sub-banks hold free slots, no
-packet is dropped for lack of a slot.
+A slot can be given out again from the second cycle after its cell has been read. The
+slots of a dropped packet are walked back one per cycle, after those of packets dropped
+before it, and each can be given out again from the second cycle after its turn. The
+buffer manager cannot take a beat while ten or more dropped packets that hold slots wait
+for their walk to start, and this is the only cause of a low ``hrx_tready`` after
+initialization. At most six more packet ends reach the queue after ``hrx_tready`` falls, so
+it rises again at the latest once the slots of seven dropped packets have been walked. A
+beat that finds too few slots takes none, and its packet is taken to the end and dropped as a
+buffer drop. While three or more sub-banks hold free slots, no packet is dropped for lack
+of a slot.
 
 Ingress admission
 ~~~~~~~~~~~~~~~~~
@@ -291,10 +297,12 @@ bytes) divided by the cell size and rounded up. A refused packet is still taken 
 host bus to its end and is counted when it ends, under its host fault if it has one.
 
 Admission counts the slots of each class and of each source lane and class from the cycle
-a cell takes its slot until the cell is read out or its dropped packet is freed. Let *F*
-be the number of free slots, *R* the lossless reserve of ``ING_RESERVE``, *M* the
-guaranteed limit and *e* the extra shift of the class (both from ``ING_LIMITS``). The
-rules are checked in this order.
+a cell takes its slot until the cell is read out or, for a dropped packet, until the walk
+frees that slot, and the slot is not free in that time. A packet dropped at its end
+therefore keeps counting against the buffer rule for about a cycle per cell, and longer
+while earlier dropped packets are still being walked. Let *F* be the number of free
+slots, *R* the lossless reserve of ``ING_RESERVE``, *M* the guaranteed limit and *e* the
+extra shift of the class (both from ``ING_LIMITS``). The rules are checked in this order.
 
 .. list-table::
    :header-rows: 1
@@ -1462,12 +1470,13 @@ hold-down afresh. A value of 0 turns the flush off and clears the vector.
 
 While an adapter is flushed, the dispatcher drops each unicast cell for that adapter that
 reaches its output stage, lossless classes included, instead of holding the cells behind
-it. In this release the buffer manager does not drop the queued packets of those VOQs as
-a whole and credit accounting keeps their credit state, so a VOQ toward a flushed adapter
-empties only as far as its credit lets the dispatcher serve it. A unicast cell for an adapter that is not
-flushed and that no usable link reaches waits in the output stage and holds up every
-cell behind it, so the hold-down bounds how long an unreachable destination can stop
-other traffic. Traffic to other destinations is not affected by the flush.
+it. The buffer manager drops the packets of the VOQs toward that adapter whole, as the
+Errors table gives (``IBM_FLUSHED``), and credit accounting charges them to the balance of
+their VOQ (``VCA_FLUSH_CHARGES``) as the credit protocol document gives. A unicast cell for
+an adapter that is not flushed and that no usable link reaches waits in the output stage
+and holds up every cell behind it, so the hold-down bounds how long an unreachable
+destination can stop other traffic. Traffic to other destinations is not affected by the
+flush.
 
 A peer that is not open (see Restart handshake) gets no data cell. A unicast cell for it,
 or a multicast cell of a group that holds it, waits in the output stage and holds up the
@@ -1709,7 +1718,17 @@ Requests that meet
    * - APB write to a port-map entry while host packets look it up
      - Exact by cycle, as given in the port-map section.
    * - APB write to a configuration register under traffic
-     - The new value applies from the next cycle. Cell size, credit size, class count,
+     - The new value applies from the next cycle, except where a level derived from it is
+       registered first. First beats are decided on ``ING_RESERVE``, ``ING_HEADROOM``, the
+       XOFF level of ``ING_XOFF``, the class shift of ``ING_ADMIT`` and ``ING_LIMITS``
+       [14:0] and [31:16] from the third cycle after the write's access phase, and on
+       ``ING_LIMITS`` [15] from the second. A first beat in an earlier cycle is decided on
+       the old value, in both directions. The *C* of admission follows ``MAX_PACKET`` from
+       the fifth cycle. The queue limit follows the VOQ shift of ``ING_ADMIT`` and
+       ``ING_LIMITS`` [14:0] and [31:16] from the second cycle, and so do the decisions of
+       ``EOQ_MC_ADMIT``, ``ECS_QUEUE_THRESHOLD`` and ``ECS_STOP_THRESHOLD``. The refresh
+       interval of ``RESTART_CONFIG`` takes effect at the next refresh time and the error
+       window of ``HLT_ERROR`` at the next window end. Cell size, credit size, class count,
        breakout of a lane group and adapter ID may only be changed while the affected
        traffic is stopped and drained, following the sequences below.
    * - Counter event and read of that counter in one cycle
