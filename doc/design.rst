@@ -1862,10 +1862,14 @@ Registers keep their addresses and field positions. Fields sized by the configur
 thresholds in slots) have fewer bits, and the bits above read as zero and ignore writes, as
 do ``ACTIVE_ADAPTERS1`` to ``3`` and the upper three multicast adapter words. Port map
 entries, source weights and reorder source counters beyond the configured count read as
-zero and ignore writes. The reset values of ``ING_XOFF`` (XOFF at three quarters and XON at
-five eighths of the ingress slots) and of the three credit scheduler thresholds (a quarter,
-three quarters and fifteen sixteenths of the egress slots) follow the slot counts, which
-gives the full-size values at full size.
+zero and ignore writes. Fields in ingress slots have 14 bits and fields in egress slots 12
+bits in the reduced configuration, against 15 and 14 at full size. ``ING_XOFF``,
+``ING_SHARED_XOFF`` and ``ING_LIMITS`` [14:0] are the exception, since they keep and read
+back all 15 bits while only the low 14 take effect. The reset values of ``ING_XOFF`` (XOFF
+at three quarters and XON at five eighths of the ingress slots), of the three credit
+scheduler thresholds (a quarter, three quarters and fifteen sixteenths of the egress slots)
+and of ``EOQ_MC_ADMIT`` (both levels at the egress slot count, 0x08000800 in the reduced
+configuration) follow the slot counts, which gives the full-size values at full size.
 
 The top-level testbench reads the sizes from the package it was built with and hands them
 to the reference model through ``bvx_tb_sizes`` before the test starts, so the link count,

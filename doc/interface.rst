@@ -454,7 +454,8 @@ payload beat are zero on transmit and ignored on receive.
    * - [81:66]
      - seq
      - Cell sequence number, one counter per source and destination adapter for unicast
-       and one per source for multicast, wrapping at 2^16
+       and one per source for multicast, wrapping at 2^16. The counters start at zero after
+       reset, and the unicast counter toward a peer starts at zero again at its peer reset.
    * - [65:50]
      - packet_seq
      - Sequence number of the first cell of the packet
@@ -664,9 +665,10 @@ Idle and reachability cells
 A link that has sent no cell for ``LNK_IDLE_INTERVAL`` cycles sends an idle cell (type 0,
 length 0, header and trailer only), so the far end sees the current ``xoff`` and knows
 the link is alive. A change of ``xoff`` also sends an idle cell at the next cell boundary
-when no other cell is waiting. A plane sends a reachability cell (type 4) on each of its links: the
-header carries the plane number in ``src_adapter`` and length 16, and the single payload
-beat is a bitmap in which bit a is set when the plane reaches adapter a.
+when no other cell is waiting. A link whose ``LINK_ENABLE`` bit is clear still sends idle
+cells, which ``LNK_CELLS_OUT`` counts. A plane sends a reachability cell (type 4) on each
+of its links: the header carries the plane number in ``src_adapter`` and length 16, and the
+single payload beat is a bitmap in which bit a is set when the plane reaches adapter a.
 
 Link flow control
 ~~~~~~~~~~~~~~~~~
@@ -1862,8 +1864,12 @@ Errors
      - Keep permits off, set ``MCP_STATUS`` [1]
      - None
 
-Each error of the table above raises a cause bit of ``IRQ_STATUS``. A cause bit is set
-by its event in any cycle and stays set until software writes one to it.
+Each error of the table above raises a cause bit of ``IRQ_STATUS``, except these, which
+raise none: lossy packets over their queue or class limit (``IBM_DROP_VOQ``,
+``IBM_DROP_CLASS``), packets dropped by the unreachable flush (``IBM_FLUSHED``), skipped
+sequence numbers (``ERO_SKIPPED``), cells and messages of another epoch and stale restart
+messages. A cause bit is set by its event in any cycle and stays set until software writes
+one to it.
 
 .. list-table:: Interrupt causes
    :header-rows: 1
@@ -1873,7 +1879,7 @@ by its event in any cycle and stays set until software writes one to it.
    * - 0
      - A fault took a link out of service (a software removal does not count)
    * - 1
-     - A link entered service, after a fault or a software removal
+     - A link entered service, after reset, a fault or a software removal
    * - 2
      - Host receive dropped a packet, for any reason, or admission refused a lossless
        packet for its headroom
