@@ -342,9 +342,9 @@ high while either of two states holds for a lossless class:
   host check, for want of a slot or by the unreachable flush) is still counted until the
   fifth cycle after that beat, so it can raise the pause, which then holds until XON.
 * The shared state rises for every lossless class below ``NUM_CLASSES`` of every enabled
-  port in the second cycle after *F* falls below the shared XOFF level of
-  ``ING_SHARED_XOFF``, and falls in the second cycle after *F* is back at or above the
-  shared XON level.
+  port in the third cycle after the host beat whose cell takes *F* below the shared XOFF
+  level of ``ING_SHARED_XOFF``, and falls in the third cycle after the cell read or freed
+  slot of a dropped packet that brings *F* back to the shared XON level or above.
 
 The packet processor must stop starting packets of a paused class within 256 cycles of
 the rise of ``pause_out``, and may finish the packets it has started. The own state
@@ -389,6 +389,12 @@ over a packet.
 
 Packets of one source adapter, local port and class leave in the order in which that
 adapter received them. No other order is promised.
+
+Class order at host transmit (``EPS_STRICT`` and ``EPS_CLASS_WEIGHT``) applies to packets
+still in the output queues. Each port takes up to five packets from its queues ahead of the
+packet it is sending, and host transmit holds up to five beats in its output FIFO, the
+beat on the bus included. A packet of a higher strict class that arrives later cannot
+overtake these, so up to eleven one-beat packets can leave ahead of it.
 
 Pause
 ~~~~~
@@ -1073,7 +1079,8 @@ initialization. Fields not listed read as zero.
      - ``ECS_QUEUE_THRESHOLD``
      - RW
      - 0x00000800
-     - [13:0] output-queue threshold in slots
+     - [13:0] output-queue threshold in slots. No grant goes to an output queue whose
+       occupancy plus reservation is at or above this level.
    * - 0x0098
      - ``ECS_SLOW_THRESHOLD``
      - RW
@@ -1319,10 +1326,10 @@ The grant and permit lanes take turns for the link choice while both have a mess
 together they send at most one message per cycle.
 
 Within one output queue, a strict source is served before every weighted source and keeps
-the turn for as long as it needs credit, and weighted sources share by deficit round robin
-with their own quanta. Among strict sources the one that became active last goes first. A
-strict source that is refused for lack of room goes to the back of the queue until it is
-next served.
+the turn for as long as it needs credit, and the flow quota applies to it too. Weighted
+sources share by deficit round robin with their own quanta. Among strict sources the one
+that became active last goes first. A strict source that is refused for lack of room goes
+to the back of the queue until it is next served.
 
 The credit scheduler shapes the bytes that its grants bring to each local port, not the
 credit they carry, so a port of sparse flows whose packets use a small part of each credit
@@ -1335,7 +1342,9 @@ credits, plus the bytes by which sources overdraw their credit with their last p
 grants together bring at most one cell per cycle plus a burst of 128 cells and one credit.
 The cells of a grant are estimated from the bytes and cells that a flow has reported and
 that have not yet arrived, so this bound holds for flows whose packet sizes do not change
-abruptly.
+abruptly. Grants do not follow the links in service. When the links in service carry less
+than the shaped port rates, program ``ECS_PORT_RATE`` to what they carry, or cells wait in
+the planes and behind link flow control.
 
 ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. An event
 in the same cycle as a write of one to its status bit leaves the bit set.
@@ -1544,7 +1553,7 @@ counter includes it in reads set up four cycles after that beat.
      - Data cells sent to the links
    * - 14
      - ``DSP_PACKETS``
-     - Packets sent to the links
+     - Packets whose last cell was sent to the links
    * - 15
      - ``DSP_MESSAGES``
      - Control messages sent to the links
@@ -1556,7 +1565,8 @@ counter includes it in reads set up four cycles after that beat.
      - Cells dropped below the release point or as duplicates of a waiting cell
    * - 18
      - ``ERO_SKIPPED``
-     - Sequence numbers skipped as lost
+     - Sequence numbers skipped as lost, including those that the release point passes at
+       a rebase or a window overrun
    * - 19
      - ``ERO_PACKET_DROPS``
      - Packets dropped for a missing or mismatched cell

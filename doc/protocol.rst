@@ -673,6 +673,10 @@ The lowest waiting cell leaves when one of these holds:
 The release point then becomes its sequence number plus one, and the numbers
 it skipped are counted. At most one cell leaves a context per cycle. When no
 cell waits below the overrun target, the release point moves to the target.
+Numbers that the release point passes at a rebase or a window overrun count as
+skipped too. The ``W - 1`` numbers below the cell that rebases a context are
+therefore counted as skipped, whatever overruns follow, except those whose
+cells arrive before the release point passes them.
 
 The release stage must find the lowest waiting cell of the window in the cycle
 in which it releases it, for example from a two-level occupancy bitmap. If the
