@@ -1358,6 +1358,16 @@ adapter. A host packet takes its entry on its first beat. A write whose access p
 in cycle t is seen by first beats in cycle t + 1 and later, and earlier first beats use
 the old entry.
 
+A VOQ sends its flow status to the adapter and lane of the entry that its most recently
+appended packet took. After a move it therefore reports to the old destination until the
+first packet that takes the new entry is appended, and to the new destination from then
+on. Grant messages are applied to the VOQ of their port and class, whichever adapter sends
+them. The VOQ keeps its running totals across a move, and the new destination takes each
+of them only when it is ahead of the same total of its flow for this adapter, lane and
+class by less than 2^23, as the credit protocol document requires of every pair of totals
+that are compared. A VOQ whose totals are behind that flow's gets no grant. The sequence
+under Moving a port-map entry keeps to this rule.
+
 Host statistics
 ~~~~~~~~~~~~~~~
 
@@ -1985,3 +1995,24 @@ without a HEC or CRC error.
    * - 0
      - 1
      - The link holds no cell and the sprayer does not choose it
+
+Moving a port-map entry
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Stop the packet processor from sending packets for the global port, in every class, and
+wait until they have left this adapter. Then wait until the port's VOQs have given up the
+credit left on them, normally the aging time of ``VCA_TIMERS`` (which must not be 0) plus
+4,200 cycles and a credit round trip, so that the old destination closes their flows and
+grants nothing more. Write the new entry, and let traffic for the port start again.
+
+The totals of a VOQ count from the last restart with its destination adapter, and those of
+a flow from the last restart with its source (see Restart handshake), or from reset. A move
+keeps them within 2^23 of each other without further action when the new adapter and lane
+have received nothing of the class from this adapter since that restart, which leaves the
+flow at zero, and no total of the VOQ has reached 2^23 since its own restart (8 MiB for the
+byte totals). Neither can be read through APB. Where you cannot bound them, restart the
+totals before traffic for the port starts again: clear ``RESTART_CONFIG`` [0], write
+``ADAPTER`` with a new restart number, set the enable again and wait until the old and the
+new destination adapters are open (``RESTART_PEER_STATE`` [11]). Every peer then starts its
+totals with this adapter from zero, and the cells of this adapter in flight at that time
+are lost. With the restart handshake off, only a reset of the device restarts the totals.

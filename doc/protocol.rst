@@ -28,7 +28,9 @@ and 2^23 - 1. This is the ``total_ahead`` function of the package. A receiver
 keeps, for each field, the value that is ahead, so each field only moves
 forward. Every pair of totals that the rules compare must stay within 2^23 of
 each other. A VOQ holds at most the 4 MiB ingress buffer (2^22 bytes), so this
-holds for every field and for every sum used below.
+holds for every field and for every sum used below while the VOQ keeps its
+destination. A VOQ whose port-map entry moves carries its totals to another
+flow, and the interface specification (Port map) gives the rule for that case.
 
 The totals restart at zero only through the restart handshake.
 
