@@ -1865,7 +1865,8 @@ entries, source weights and reorder source counters beyond the configured count 
 zero and ignore writes. Fields in ingress slots have 14 bits and fields in egress slots 12
 bits in the reduced configuration, against 15 and 14 at full size. ``ING_XOFF``,
 ``ING_SHARED_XOFF`` and ``ING_LIMITS`` [14:0] are the exception, since they keep and read
-back all 15 bits while only the low 14 take effect. The reset values of ``ING_XOFF`` (XOFF
+back all 15 bits while only the low 14 take effect, and the pool slots of ``MCP_STATUS``
+keep 14 bits at both sizes. The reset values of ``ING_XOFF`` (XOFF
 at three quarters and XON at five eighths of the ingress slots), of the three credit
 scheduler thresholds (a quarter, three quarters and fifteen sixteenths of the egress slots)
 and of ``EOQ_MC_ADMIT`` (both levels at the egress slot count, 0x08000800 in the reduced
