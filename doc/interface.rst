@@ -276,10 +276,16 @@ sub-bank). A cell gets its slot in the cycle of the beat that completes it, and 
 completes two cells only with 192-byte cells, when the last beat of a packet also carries
 a tail of at most 64 bytes. A beat finds slots when free slots exist in as many sub-banks
 as it completes cells, not counting the sub-bank that the buffer reads in the next cycle.
-A slot can be given out again from the second cycle after its cell has been read or its
-packet dropped. A beat that finds too few slots takes none, and its packet is taken to
-the end and dropped as a buffer drop. While three or more sub-banks hold free slots, no
-packet is dropped for lack of a slot.
+A slot can be given out again from the second cycle after its cell has been read. The
+slots of a dropped packet are walked back one per cycle, after those of packets dropped
+before it, and each can be given out again from the second cycle after its turn. The
+buffer manager cannot take a beat while ten or more dropped packets that hold slots wait
+for their walk to start, and this is the only cause of a low ``hrx_tready`` after
+initialization. At most six more packet ends reach the queue after ``hrx_tready`` falls, so
+it rises again at the latest once the slots of seven dropped packets have been walked. A
+beat that finds too few slots takes none, and its packet is taken to the end and dropped as a
+buffer drop. While three or more sub-banks hold free slots, no packet is dropped for lack
+of a slot.
 
 Ingress admission
 ~~~~~~~~~~~~~~~~~
@@ -291,10 +297,12 @@ bytes) divided by the cell size and rounded up. A refused packet is still taken 
 host bus to its end and is counted when it ends, under its host fault if it has one.
 
 Admission counts the slots of each class and of each source lane and class from the cycle
-a cell takes its slot until the cell is read out or its dropped packet is freed. Let *F*
-be the number of free slots, *R* the lossless reserve of ``ING_RESERVE``, *M* the
-guaranteed limit and *e* the extra shift of the class (both from ``ING_LIMITS``). The
-rules are checked in this order.
+a cell takes its slot until the cell is read out or, for a dropped packet, until the walk
+frees that slot, and the slot is not free in that time. A packet dropped at its end
+therefore keeps counting against the buffer rule for about a cycle per cell, and longer
+while earlier dropped packets are still being walked. Let *F* be the number of free
+slots, *R* the lossless reserve of ``ING_RESERVE``, *M* the guaranteed limit and *e* the
+extra shift of the class (both from ``ING_LIMITS``). The rules are checked in this order.
 
 .. list-table::
    :header-rows: 1
@@ -334,9 +342,9 @@ high while either of two states holds for a lossless class:
   host check, for want of a slot or by the unreachable flush) is still counted until the
   fifth cycle after that beat, so it can raise the pause, which then holds until XON.
 * The shared state rises for every lossless class below ``NUM_CLASSES`` of every enabled
-  port in the second cycle after *F* falls below the shared XOFF level of
-  ``ING_SHARED_XOFF``, and falls in the second cycle after *F* is back at or above the
-  shared XON level.
+  port in the third cycle after the host beat whose cell takes *F* below the shared XOFF
+  level of ``ING_SHARED_XOFF``, and falls in the third cycle after the cell read or freed
+  slot of a dropped packet that brings *F* back to the shared XON level or above.
 
 The packet processor must stop starting packets of a paused class within 256 cycles of
 the rise of ``pause_out``, and may finish the packets it has started. The own state
@@ -381,6 +389,12 @@ over a packet.
 
 Packets of one source adapter, local port and class leave in the order in which that
 adapter received them. No other order is promised.
+
+Class order at host transmit (``EPS_STRICT`` and ``EPS_CLASS_WEIGHT``) applies to packets
+still in the output queues. Each port takes up to five packets from its queues ahead of the
+packet it is sending, and host transmit holds up to five beats in its output FIFO, the
+beat on the bus included. A packet of a higher strict class that arrives later cannot
+overtake these, so up to eleven one-beat packets can leave ahead of it.
 
 Pause
 ~~~~~
@@ -446,7 +460,8 @@ payload beat are zero on transmit and ignored on receive.
    * - [81:66]
      - seq
      - Cell sequence number, one counter per source and destination adapter for unicast
-       and one per source for multicast, wrapping at 2^16
+       and one per source for multicast, wrapping at 2^16. The counters start at zero after
+       reset, and the unicast counter toward a peer starts at zero again at its peer reset.
    * - [65:50]
      - packet_seq
      - Sequence number of the first cell of the packet
@@ -656,9 +671,10 @@ Idle and reachability cells
 A link that has sent no cell for ``LNK_IDLE_INTERVAL`` cycles sends an idle cell (type 0,
 length 0, header and trailer only), so the far end sees the current ``xoff`` and knows
 the link is alive. A change of ``xoff`` also sends an idle cell at the next cell boundary
-when no other cell is waiting. A plane sends a reachability cell (type 4) on each of its links: the
-header carries the plane number in ``src_adapter`` and length 16, and the single payload
-beat is a bitmap in which bit a is set when the plane reaches adapter a.
+when no other cell is waiting. A link whose ``LINK_ENABLE`` bit is clear still sends idle
+cells, which ``LNK_CELLS_OUT`` counts. A plane sends a reachability cell (type 4) on each
+of its links: the header carries the plane number in ``src_adapter`` and length 16, and the
+single payload beat is a bitmap in which bit a is set when the plane reaches adapter a.
 
 Link flow control
 ~~~~~~~~~~~~~~~~~
@@ -1063,7 +1079,8 @@ initialization. Fields not listed read as zero.
      - ``ECS_QUEUE_THRESHOLD``
      - RW
      - 0x00000800
-     - [13:0] output-queue threshold in slots
+     - [13:0] output-queue threshold in slots. No grant goes to an output queue whose
+       occupancy plus reservation is at or above this level.
    * - 0x0098
      - ``ECS_SLOW_THRESHOLD``
      - RW
@@ -1309,10 +1326,10 @@ The grant and permit lanes take turns for the link choice while both have a mess
 together they send at most one message per cycle.
 
 Within one output queue, a strict source is served before every weighted source and keeps
-the turn for as long as it needs credit, and weighted sources share by deficit round robin
-with their own quanta. Among strict sources the one that became active last goes first. A
-strict source that is refused for lack of room goes to the back of the queue until it is
-next served.
+the turn for as long as it needs credit, and the flow quota applies to it too. Weighted
+sources share by deficit round robin with their own quanta. Among strict sources the one
+that became active last goes first. A strict source that is refused for lack of room goes
+to the back of the queue until it is next served.
 
 The credit scheduler shapes the bytes that its grants bring to each local port, not the
 credit they carry, so a port of sparse flows whose packets use a small part of each credit
@@ -1325,7 +1342,9 @@ credits, plus the bytes by which sources overdraw their credit with their last p
 grants together bring at most one cell per cycle plus a burst of 128 cells and one credit.
 The cells of a grant are estimated from the bytes and cells that a flow has reported and
 that have not yet arrived, so this bound holds for flows whose packet sizes do not change
-abruptly.
+abruptly. Grants do not follow the links in service. When the links in service carry less
+than the shaped port rates, program ``ECS_PORT_RATE`` to what they carry, or cells wait in
+the planes and behind link flow control.
 
 ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. An event
 in the same cycle as a write of one to its status bit leaves the bit set.
@@ -1338,6 +1357,16 @@ value zero: [10] valid, [9:3] destination adapter, [2:0] first lane of the port 
 adapter. A host packet takes its entry on its first beat. A write whose access phase is
 in cycle t is seen by first beats in cycle t + 1 and later, and earlier first beats use
 the old entry.
+
+A VOQ sends its flow status to the adapter and lane of the entry that its most recently
+appended packet took. After a move it therefore reports to the old destination until the
+first packet that takes the new entry is appended, and to the new destination from then
+on. Grant messages are applied to the VOQ of their port and class, whichever adapter sends
+them. The VOQ keeps its running totals across a move, and the new destination takes each
+of them only when it is ahead of the same total of its flow for this adapter, lane and
+class by less than 2^23, as the credit protocol document requires of every pair of totals
+that are compared. A VOQ whose totals are behind that flow's gets no grant. The sequence
+under Moving a port-map entry keeps to this rule.
 
 Host statistics
 ~~~~~~~~~~~~~~~
@@ -1462,12 +1491,13 @@ hold-down afresh. A value of 0 turns the flush off and clears the vector.
 
 While an adapter is flushed, the dispatcher drops each unicast cell for that adapter that
 reaches its output stage, lossless classes included, instead of holding the cells behind
-it. In this release the buffer manager does not drop the queued packets of those VOQs as
-a whole and credit accounting keeps their credit state, so a VOQ toward a flushed adapter
-empties only as far as its credit lets the dispatcher serve it. A unicast cell for an adapter that is not
-flushed and that no usable link reaches waits in the output stage and holds up every
-cell behind it, so the hold-down bounds how long an unreachable destination can stop
-other traffic. Traffic to other destinations is not affected by the flush.
+it. The buffer manager drops the packets of the VOQs toward that adapter whole, as the
+Errors table gives (``IBM_FLUSHED``), and credit accounting charges them to the balance of
+their VOQ (``VCA_FLUSH_CHARGES``) as the credit protocol document gives. A unicast cell for
+an adapter that is not flushed and that no usable link reaches waits in the output stage
+and holds up every cell behind it, so the hold-down bounds how long an unreachable
+destination can stop other traffic. Traffic to other destinations is not affected by the
+flush.
 
 A peer that is not open (see Restart handshake) gets no data cell. A unicast cell for it,
 or a multicast cell of a group that holds it, waits in the output stage and holds up the
@@ -1533,7 +1563,7 @@ counter includes it in reads set up four cycles after that beat.
      - Data cells sent to the links
    * - 14
      - ``DSP_PACKETS``
-     - Packets sent to the links
+     - Packets whose last cell was sent to the links
    * - 15
      - ``DSP_MESSAGES``
      - Control messages sent to the links
@@ -1545,7 +1575,8 @@ counter includes it in reads set up four cycles after that beat.
      - Cells dropped below the release point or as duplicates of a waiting cell
    * - 18
      - ``ERO_SKIPPED``
-     - Sequence numbers skipped as lost
+     - Sequence numbers skipped as lost, including those that the release point passes at
+       a rebase or a window overrun
    * - 19
      - ``ERO_PACKET_DROPS``
      - Packets dropped for a missing or mismatched cell
@@ -1709,7 +1740,17 @@ Requests that meet
    * - APB write to a port-map entry while host packets look it up
      - Exact by cycle, as given in the port-map section.
    * - APB write to a configuration register under traffic
-     - The new value applies from the next cycle. Cell size, credit size, class count,
+     - The new value applies from the next cycle, except where a level derived from it is
+       registered first. First beats are decided on ``ING_RESERVE``, ``ING_HEADROOM``, the
+       XOFF level of ``ING_XOFF``, the class shift of ``ING_ADMIT`` and ``ING_LIMITS``
+       [14:0] and [31:16] from the third cycle after the write's access phase, and on
+       ``ING_LIMITS`` [15] from the second. A first beat in an earlier cycle is decided on
+       the old value, in both directions. The *C* of admission follows ``MAX_PACKET`` from
+       the fifth cycle. The queue limit follows the VOQ shift of ``ING_ADMIT`` and
+       ``ING_LIMITS`` [14:0] and [31:16] from the second cycle, and so do the decisions of
+       ``EOQ_MC_ADMIT``, ``ECS_QUEUE_THRESHOLD`` and ``ECS_STOP_THRESHOLD``. The refresh
+       interval of ``RESTART_CONFIG`` takes effect at the next refresh time and the error
+       window of ``HLT_ERROR`` at the next window end. Cell size, credit size, class count,
        breakout of a lane group and adapter ID may only be changed while the affected
        traffic is stopped and drained, following the sequences below.
    * - Counter event and read of that counter in one cycle
@@ -1843,8 +1884,12 @@ Errors
      - Keep permits off, set ``MCP_STATUS`` [1]
      - None
 
-Each error of the table above raises a cause bit of ``IRQ_STATUS``. A cause bit is set
-by its event in any cycle and stays set until software writes one to it.
+Each error of the table above raises a cause bit of ``IRQ_STATUS``, except these, which
+raise none: lossy packets over their queue or class limit (``IBM_DROP_VOQ``,
+``IBM_DROP_CLASS``), packets dropped by the unreachable flush (``IBM_FLUSHED``), skipped
+sequence numbers (``ERO_SKIPPED``), cells and messages of another epoch and stale restart
+messages. A cause bit is set by its event in any cycle and stays set until software writes
+one to it.
 
 .. list-table:: Interrupt causes
    :header-rows: 1
@@ -1854,7 +1899,7 @@ by its event in any cycle and stays set until software writes one to it.
    * - 0
      - A fault took a link out of service (a software removal does not count)
    * - 1
-     - A link entered service, after a fault or a software removal
+     - A link entered service, after reset, a fault or a software removal
    * - 2
      - Host receive dropped a packet, for any reason, or admission refused a lossless
        packet for its headroom
@@ -1950,3 +1995,24 @@ without a HEC or CRC error.
    * - 0
      - 1
      - The link holds no cell and the sprayer does not choose it
+
+Moving a port-map entry
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Stop the packet processor from sending packets for the global port, in every class, and
+wait until they have left this adapter. Then wait until the port's VOQs have given up the
+credit left on them, normally the aging time of ``VCA_TIMERS`` (which must not be 0) plus
+4,200 cycles and a credit round trip, so that the old destination closes their flows and
+grants nothing more. Write the new entry, and let traffic for the port start again.
+
+The totals of a VOQ count from the last restart with its destination adapter, and those of
+a flow from the last restart with its source (see Restart handshake), or from reset. A move
+keeps them within 2^23 of each other without further action when the new adapter and lane
+have received nothing of the class from this adapter since that restart, which leaves the
+flow at zero, and no total of the VOQ has reached 2^23 since its own restart (8 MiB for the
+byte totals). Neither can be read through APB. Where you cannot bound them, restart the
+totals before traffic for the port starts again: clear ``RESTART_CONFIG`` [0], write
+``ADAPTER`` with a new restart number, set the enable again and wait until the old and the
+new destination adapters are open (``RESTART_PEER_STATE`` [11]). Every peer then starts its
+totals with this adapter from zero, and the cells of this adapter in flight at that time
+are lost. With the restart handshake off, only a reset of the device restarts the totals.

@@ -28,7 +28,9 @@ and 2^23 - 1. This is the ``total_ahead`` function of the package. A receiver
 keeps, for each field, the value that is ahead, so each field only moves
 forward. Every pair of totals that the rules compare must stay within 2^23 of
 each other. A VOQ holds at most the 4 MiB ingress buffer (2^22 bytes), so this
-holds for every field and for every sum used below.
+holds for every field and for every sum used below while the VOQ keeps its
+destination. A VOQ whose port-map entry moves carries its totals to another
+flow, and the interface specification (Port map) gives the rule for that case.
 
 The totals restart at zero only through the restart handshake.
 
@@ -673,6 +675,10 @@ The lowest waiting cell leaves when one of these holds:
 The release point then becomes its sequence number plus one, and the numbers
 it skipped are counted. At most one cell leaves a context per cycle. When no
 cell waits below the overrun target, the release point moves to the target.
+Numbers that the release point passes at a rebase or a window overrun count as
+skipped too. The ``W - 1`` numbers below the cell that rebases a context are
+therefore counted as skipped, whatever overruns follow, except those whose
+cells arrive before the release point passes them.
 
 The release stage must find the lowest waiting cell of the window in the cycle
 in which it releases it, for example from a two-level occupancy bitmap. If the
