@@ -117,7 +117,8 @@ TOP_TESTS := \
   cfg_sched_weights \
   cfg_mc_group_drained \
   cfg_port_map_move \
-  cfg_lossless_class
+  cfg_lossless_class \
+  tput_one_beat_seven_peers
 
 # Start the longest tests first, so that the run does not end waiting for one of them
 TOP_FIRST := \

@@ -413,6 +413,7 @@ typedef struct {
   unsigned quiet_classes;
   uint64_t lane_delivered[NUM_LANES];
   uint64_t lane_received[NUM_LANES];
+  uint64_t lane_arrived[NUM_LANES];
   uint64_t hrx_packets_accepted;
   uint64_t hrx_refused;
   uint64_t last_progress;
@@ -676,6 +677,8 @@ test_t *permit_test_find(const char *name);
 void permit_test_list(void);
 test_t *config_test_find(const char *name);
 void config_test_list(void);
+test_t *egress_test_find(const char *name);
+void egress_test_list(void);
 double gbps(uint64_t bytes, uint64_t cycles);
 
 #endif

@@ -950,6 +950,7 @@ int dut_link_rx_beat(int l, beat_t *beat) {
     if (c->h.type == CELL_UNICAST) {
       int src = (int)c->h.src_adapter;
       link->data_in++;
+      env.lane_arrived[c->h.dst_lane % NUM_LANES] += c->h.length;
       if (env.now - c->born > link->latency_max) link->latency_max = env.now - c->born;
       if (!env.first_seq_valid[src]) {
         env.first_seq_valid[src] = 1;

@@ -129,6 +129,15 @@ static void take_snapshot(snapshot_t *s) {
   apb_read_to(REG_EGR_OCCUPANCY, &s->egress_occupancy);
 }
 
+/* Rate of one egress stage over the window, and the floor that the window error leaves of the target */
+double perf_stage_rate(int stage) {
+  const perf_t *p = &perf;
+  if (p->taken != 2 || stage < 0 || stage >= STAGE_COUNTERS) return 0.0;
+  return (double)(uint32_t)(p->at[1].stages[stage] - p->at[0].stages[stage]) / p->window;
+}
+
+double perf_floor(void) { return perf.target * (1.0 - perf.error); }
+
 /* Report the rate of each egress stage in the window, to show which stage falls behind */
 static void report_stages(const perf_t *p) {
   const snapshot_t *a = &p->at[0];

@@ -9,4 +9,10 @@ extern int perf_steady_rule;
 void perf_plan(test_t *t);
 int perf_finish(test_t *t);
 
+/* Egress stages read at the window edges, in this order */
+enum { PERF_ADMISSION, PERF_OUTPUT_QUEUES, PERF_HOST_TRANSMIT, PERF_STALLS };
+
+double perf_stage_rate(int stage);
+double perf_floor(void);
+
 #endif
