@@ -118,7 +118,9 @@ TOP_TESTS := \
   cfg_mc_group_drained \
   cfg_port_map_move \
   cfg_lossless_class \
-  tput_one_beat_seven_peers
+  tput_one_beat_seven_peers \
+  ecs_strict_port \
+  ecs_port_quanta
 
 # Start the longest tests first, so that the run does not end waiting for one of them
 TOP_FIRST := \
@@ -158,7 +160,10 @@ REDUCED_TESTS := \
   mc_cell128 \
   mc_plane_down_cell128 \
   restart_device_alone \
-  reg_readback
+  reg_readback \
+  ecs_shaper_startup \
+  ecs_strict_class \
+  ecs_source_quanta
 
 # Run list of configuration and test pairs, results named configuration/test
 RUN_LIST := $(addprefix top/,$(filter $(TOP_TESTS),$(TOP_FIRST)) $(RANDOM_RUNS)) $(addprefix top_reduced/,$(REDUCED_TESTS)) \

@@ -414,6 +414,9 @@ typedef struct {
   uint64_t lane_delivered[NUM_LANES];
   uint64_t lane_received[NUM_LANES];
   uint64_t lane_arrived[NUM_LANES];
+  uint32_t grant_out_total[MAX_ADAPTERS * NUM_LANES * MAX_CLASSES];
+  uint64_t grant_lane_bytes[NUM_LANES];
+  uint64_t grant_source_bytes[MAX_ADAPTERS];
   uint64_t hrx_packets_accepted;
   uint64_t hrx_refused;
   uint64_t last_progress;

@@ -339,6 +339,18 @@ static void check_epoch_out(int l, const header_t *h) {
   }
 }
 
+/* Add the credit of each grant the device sends to the totals of its destination lane and source */
+static void note_grant_out(int adapter, const message_t *m) {
+  const port_entry_t *e = &env.cfg.port_map[m->port % MAX_PORTS];
+  if (!e->valid || e->adapter != env.cfg.dut_id) return;
+  int k = ((adapter % MAX_ADAPTERS) * NUM_LANES + e->lane) * MAX_CLASSES + (int)(m->tclass & 7);
+  uint32_t step = total_sub(m->total[0], env.grant_out_total[k]);
+  if (step >= TOTAL_HALF) return;
+  env.grant_out_total[k] = m->total[0];
+  env.grant_lane_bytes[e->lane] += step;
+  env.grant_source_bytes[adapter % MAX_ADAPTERS] += step;
+}
+
 /* Count the flow status of the device whose aged total moved, for aging and clamp */
 static void note_status_out(const message_t *m) {
   uint32_t *aged = &env.dut_sent_aged[(m->port & (NUM_PORTS - 1)) * MAX_CLASSES + (m->tclass & 7)];
@@ -415,6 +427,7 @@ static void dut_cell_done(int l) {
       message_unpack(bytes_to_beat(c->payload + 16 * b), &m);
       env.tally.messages[m.type & 15]++;
       if (m.type == MSG_STATUS) note_status_out(&m);
+      if (m.type == MSG_GRANT) note_grant_out((int)h.dst_adapter, &m);
       if (m.type >= MSG_PERMIT_ASK && m.type <= MSG_PERMIT_FREE) dut_permit_out(l, &h, &m);
       if (env.watch_on && (int)h.dst_adapter == env.watch_adapter) {
         if (m.type == MSG_GRANT && (h.reserved & 0xff) == env.watch_number && env.watch_grants < WATCH_RESTARTS)

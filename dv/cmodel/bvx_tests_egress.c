@@ -5,6 +5,88 @@
 #include "bvx_env.h"
 #include "bvx_perf.h"
 
+enum {
+  REG_ECS_SCHED = 0x006C,
+  REG_ECS_PORT_QUANTUM = 0x0070,
+  REG_ECS_FLOW_QUOTA = 0x0090,
+  REG_ECS_OVERSPEED = 0x00A0,
+  REG_ECS_PORT_RATE = 0x01C0,
+  REG_ECS_SOURCE = 0x0400,
+  ECS_SCHED_RESET = 0x04000000,
+  QUANTUM_RESET = 0x400,
+  QUEUE_THRESHOLD_RAISED = 0x1000,
+  QUOTA_MOST = 0xffff,
+  OVERSPEED_DOUBLE = 32,
+  SHAPER_CREDITS = 40,
+  GLOBAL_BURST_CELLS = 128,
+  LOOP_MARGIN = 256,
+  PLANE_BASE = 40
+};
+
+/* Credit loop period of the throughput rule: twice the slowest plane plus the schedulers, links and reorder */
+static double loop_cycles(const test_t *t) { return 2.0 * (PLANE_BASE + t->skew) + LOOP_MARGIN; }
+
+/* Rate of a port rate field in bytes per cycle */
+static double field_bytes(unsigned field) { return field / 16.0; }
+
+static int peers_of_device(int *peers) {
+  int n = 0;
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (a != env.cfg.dut_id && env.peer[a]) peers[n++] = a;
+  return n;
+}
+
+static void inject(int src, int port, int tclass, int length) {
+  packet_t *p = sb_new_packet(src, -1, port, tclass, length);
+  p->verdict = VERDICT_GOOD;
+  sb_offer(p);
+  adapter_enqueue(env.peer[src], p);
+}
+
+/* Top up one peer's queue toward a device port to count packets not yet started */
+static void keep_queued(int src, int lane, int tclass, int count, int low, int high) {
+  int port = global_port(env.cfg.dut_id, lane);
+  if (port < 0) return;
+  const voq_t *v = env.peer[src]->voq[port * MAX_CLASSES + tclass];
+  for (int have = v ? v->packets : 0; have < count; have++) inject(src, port, tclass, rng_range(&env.rng, low, high));
+}
+
+static uint64_t htx_class_bytes(int lane, int tclass) { return env.host_stats[1][lane * MAX_CLASSES + tclass][1]; }
+
+static void end_traffic(test_t *t) { t->traffic_cycles = (int)env_traffic_cycle() + 1; }
+
+/* Grants and flow status are dropped until a link is in service, so the stimulus waits for every link */
+enum { GATE_POLL = 16, GATE_CYCLES = 8000 };
+
+static struct {
+  int ready;
+  int waiting;
+  int64_t cycle;
+  uint32_t status;
+} gate;
+
+/* Return the cycle of the stimulus, counted from the first in which every link was in service, or -1 */
+static int64_t stimulus_cycle(void) {
+  int64_t cycle = env_traffic_cycle();
+  uint32_t links = (1u << NUM_LINKS) - 1;
+  if (cycle < 0) return -1;
+  if (gate.ready) return cycle - gate.cycle;
+  if (gate.waiting && apb_idle()) {
+    gate.waiting = 0;
+    if ((gate.status & links) == links) {
+      gate.ready = 1;
+      gate.cycle = cycle;
+      tb_note("every link in service in cycle %lld of traffic, the stimulus starts", (long long)cycle);
+      return 0;
+    }
+  }
+  if (!gate.waiting && cycle % GATE_POLL == 0) {
+    apb_read_to(REG_LINK_STATUS, &gate.status);
+    gate.waiting = 1;
+  }
+  return -1;
+}
+
 /* One-beat packets between the device and seven peers */
 
 /* Egress stages of the short window, read at its edges in the order of the steady-state rule */
@@ -99,9 +181,564 @@ static void tput_one_beat_seven_peers(test_t *t) {
   t->finish = one_beat_seven_finish;
 }
 
+/* Port shaper from the first cycle of traffic */
+enum { SHAPE_PORTS = 2, SHAPE_QUEUE = 8, SHAPE_TRAFFIC = 12000, SHAPE_RATE_LOW = 120, SHAPE_RATE_HIGH = 220 };
+static const int shape_lane[SHAPE_PORTS] = {0, 2};
+
+static struct {
+  unsigned rate[SHAPE_PORTS];
+  int size;
+  double low[SHAPE_PORTS];
+  int64_t low_cycle[SHAPE_PORTS];
+  double excess[SHAPE_PORTS];
+  int64_t from[SHAPE_PORTS];
+  int64_t to[SHAPE_PORTS];
+  uint64_t arrived[SHAPE_PORTS];
+  int64_t cycles;
+} shape;
+
+static void shape_config(test_t *t) {
+  memset(&gate, 0, sizeof gate);
+  memset(&shape, 0, sizeof shape);
+  shape.size = rng_range(&env.rng, t->min_size, t->max_size);
+  uint32_t word[NUM_LANES / 2] = {0};
+  for (int k = 0; k < SHAPE_PORTS; k++) {
+    shape.rate[k] = (unsigned)rng_range(&env.rng, SHAPE_RATE_LOW, SHAPE_RATE_HIGH);
+    word[shape_lane[k] / 2] |= shape.rate[k] << (16 * (shape_lane[k] % 2));
+  }
+  for (unsigned r = 0; r < NUM_LANES / 2; r++) apb_write(REG_ECS_PORT_RATE + 4u * r, word[r]);
+  tb_note("ports at lanes %d and %d shaped at rate fields %u and %u, %d-byte packets, %d queued per peer and port",
+          shape_lane[0], shape_lane[1], shape.rate[0], shape.rate[1], shape.size, SHAPE_QUEUE);
+}
+
+/* Follow the largest excess over rate x w of any window, as the running value less its lowest earlier value */
+static void shape_events(test_t *t) {
+  int64_t cycle = stimulus_cycle();
+  int peers[MAX_ADAPTERS];
+  if (cycle < 0) return;
+  if (env.generate)
+    for (int k = 0, n = peers_of_device(peers); k < n; k++)
+      for (int p = 0; p < SHAPE_PORTS; p++) keep_queued(peers[k], shape_lane[p], 0, SHAPE_QUEUE, shape.size, shape.size);
+  for (int p = 0; p < SHAPE_PORTS; p++) {
+    double value = (double)env.lane_arrived[shape_lane[p]] - field_bytes(shape.rate[p]) * (double)cycle;
+    if (cycle == 0 || value < shape.low[p]) {
+      shape.low[p] = value;
+      shape.low_cycle[p] = cycle;
+    }
+    if (value - shape.low[p] > shape.excess[p]) {
+      shape.excess[p] = value - shape.low[p];
+      shape.from[p] = shape.low_cycle[p];
+      shape.to[p] = cycle;
+    }
+    shape.arrived[p] = env.lane_arrived[shape_lane[p]];
+  }
+  shape.cycles = cycle + 1;
+  if (shape.cycles == SHAPE_TRAFFIC) end_traffic(t);
+}
+
+/* The bound is 40 credits plus one overdrawing packet per source, and one cell because a cell is counted
+   whole when it enters its link */
+static int shape_finish(test_t *t) {
+  int failed = 0;
+  int peers[MAX_ADAPTERS];
+  int flows = peers_of_device(peers);
+  double limit = (double)SHAPER_CREDITS * env.cfg.credit_size + (double)flows * shape.size + env.cfg.cell_size;
+  if (shape.cycles < SHAPE_TRAFFIC) {
+    tb_error("%s: traffic ran %lld cycles of %d", t->name, (long long)shape.cycles, SHAPE_TRAFFIC);
+    return 1;
+  }
+  for (int p = 0; p < SHAPE_PORTS; p++) {
+    double rate = field_bytes(shape.rate[p]);
+    int ok = shape.excess[p] <= limit;
+    printf("make top-test %s: port at lane %d (rate field %u, %.2f bytes per cycle), largest excess of arrivals over "
+           "rate x w %.0f bytes in cycles %lld to %lld of the stimulus, limit %.0f bytes (40 credits, %d packets of %d "
+           "bytes, one cell): %s\n",
+           t->name, shape_lane[p], shape.rate[p], rate, shape.excess[p], (long long)shape.from[p],
+           (long long)shape.to[p], limit, flows, shape.size, ok ? "met" : "missed");
+    if (!ok) {
+      tb_error("%s: %.0f bytes arrived for the port at lane %d in cycles %lld to %lld of the stimulus, %.0f above its rate "
+               "times the window, limit %.0f",
+               t->name, shape.excess[p] + rate * (double)(shape.to[p] - shape.from[p]), shape_lane[p],
+               (long long)shape.from[p], (long long)shape.to[p], shape.excess[p], limit);
+      failed = 1;
+    }
+
+    /* Check that the stimulus kept the port busy, so the bound was tested under load */
+    double floor = 0.5 * rate * (double)shape.cycles;
+    tb_note("%s: %llu bytes arrived for the port at lane %d over %lld cycles, %.0f at the rate", t->name,
+            (unsigned long long)shape.arrived[p], shape_lane[p], (long long)shape.cycles, rate * (double)shape.cycles);
+    if ((double)shape.arrived[p] < floor) {
+      tb_error("%s: only %llu bytes arrived for the port at lane %d, so it was not loaded", t->name,
+               (unsigned long long)shape.arrived[p], shape_lane[p]);
+      failed = 1;
+    }
+  }
+  return failed;
+}
+
+/* Two 100G ports with 512-byte credits, fed by four peers from the first cycle of traffic with packets of
+   one size, which the bound needs */
+static void ecs_shaper_startup(test_t *t) {
+  t->adapters = 5;
+  t->cell_size = 256;
+  t->credit_size = 512;
+  t->classes = 1;
+  t->lossless = 0x1;
+  t->breakout = 0x07;
+  t->peer_breakout = 0x07;
+  t->ports_per_peer = 4;
+  t->min_size = 600;
+  t->max_size = 1500;
+  t->host_load = 0.0;
+  t->peer_load = 0.0;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->link_ready = 1.0;
+  t->skew = 100;
+  t->traffic_cycles = GATE_CYCLES + SHAPE_TRAFFIC;
+  t->config = shape_config;
+  t->step = shape_events;
+  t->finish = shape_finish;
+}
+
+/* Strict class of one port against a backlogged weighted class */
+enum {
+  STRICT_QUEUE = 20,
+  STRICT_BURST = 40,
+  STRICT_SIZE = 1024,
+  STRICT_RATE = 200,
+  STRICT_SETTLE = 3000,
+  STRICT_LIMIT = 20000
+};
+
+static struct {
+  int strict_class;
+  int weighted_peer;
+  int burst_peer;
+  int state;
+  uint64_t start;
+  uint64_t cycles;
+  uint64_t base;
+  uint64_t weighted_base;
+  uint64_t weighted;
+  uint64_t granted_base;
+} strict;
+
+static void strict_config(test_t *t) {
+  memset(&gate, 0, sizeof gate);
+  int peers[MAX_ADAPTERS];
+  (void)t;
+  memset(&strict, 0, sizeof strict);
+  peers_of_device(peers);
+  strict.weighted_peer = peers[0];
+  strict.burst_peer = peers[1];
+  strict.strict_class = (int)rng_below(&env.rng, 2);
+  apb_write(REG_ECS_PORT_RATE, STRICT_RATE);
+  apb_write(REG_ECS_FLOW_QUOTA, QUOTA_MOST);
+  apb_write(REG_ECS_SCHED, ECS_SCHED_RESET | (1u << (8 + strict.strict_class)));
+  tb_note("class %d strict at the port (rate field %d), class %d weighted", strict.strict_class, STRICT_RATE,
+          1 - strict.strict_class);
+}
+
+static void strict_events(test_t *t) {
+  int64_t cycle = stimulus_cycle();
+  int c = strict.strict_class;
+  if (cycle < 0) return;
+  if (env.generate) keep_queued(strict.weighted_peer, 0, 1 - c, STRICT_QUEUE, 900, 1100);
+  switch (strict.state) {
+    case 0:
+      if (cycle < STRICT_SETTLE) return;
+      strict.base = htx_class_bytes(0, c);
+      strict.weighted_base = htx_class_bytes(0, 1 - c);
+      strict.granted_base = env.grant_lane_bytes[0];
+      strict.start = env.now;
+      for (int k = 0; k < STRICT_BURST; k++) inject(strict.burst_peer, global_port(env.cfg.dut_id, 0), c, STRICT_SIZE);
+      tb_note("burst of %d packets of %d bytes in class %d from adapter %d", STRICT_BURST, STRICT_SIZE, c,
+              strict.burst_peer);
+      strict.state = 1;
+      return;
+    case 1:
+      if (htx_class_bytes(0, c) - strict.base >= (uint64_t)STRICT_BURST * STRICT_SIZE) {
+        strict.cycles = env.now - strict.start;
+        strict.weighted = htx_class_bytes(0, 1 - c) - strict.weighted_base;
+        strict.state = 2;
+        end_traffic(t);
+      } else if (env.now - strict.start > STRICT_LIMIT) {
+        strict.state = 3;
+        end_traffic(t);
+      }
+      return;
+    default:
+      return;
+  }
+}
+
+/* The burst is granted at the port rate once its flow status is in, so it takes its bytes over the rate plus
+   one credit loop, and two credits at the rate for a weighted grant picked before the status arrived and the
+   credit being spent */
+static int strict_finish(test_t *t) {
+  double rate = field_bytes(STRICT_RATE);
+  double ideal = (double)STRICT_BURST * STRICT_SIZE / rate;
+  double limit = ideal + loop_cycles(t) + 2.0 * env.cfg.credit_size / rate;
+  if (strict.state != 2) {
+    tb_error("%s: the burst of class %d was not delivered within %d cycles", t->name, strict.strict_class,
+             STRICT_LIMIT);
+    return 1;
+  }
+  int ok = strict.cycles <= limit;
+  printf("make top-test %s: burst of %d x %d bytes in strict class %d delivered in %llu cycles, %.0f at the port "
+         "rate, limit %.0f (one credit loop and two credits), weighted class %d delivered %llu bytes meanwhile: %s\n",
+         t->name, STRICT_BURST, STRICT_SIZE, strict.strict_class, (unsigned long long)strict.cycles, ideal, limit,
+         1 - strict.strict_class, (unsigned long long)strict.weighted, ok ? "met" : "missed");
+  if (!ok)
+    tb_error("%s: the strict class burst took %llu cycles, limit %.0f", t->name, (unsigned long long)strict.cycles,
+             limit);
+  return !ok;
+}
+
+static void ecs_strict_class(test_t *t) {
+  t->adapters = 3;
+  t->cell_size = 128;
+  t->credit_size = 1024;
+  t->classes = 2;
+  t->lossless = 0x3;
+  t->breakout = 0x00;
+  t->peer_breakout = 0x00;
+  t->ports_per_peer = 1;
+  t->min_size = 900;
+  t->max_size = 1100;
+  t->host_load = 0.0;
+  t->peer_load = 0.0;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->link_ready = 1.0;
+  t->skew = 100;
+  t->traffic_cycles = GATE_CYCLES + STRICT_SETTLE + STRICT_LIMIT + 1;
+  t->config = strict_config;
+  t->step = strict_events;
+  t->finish = strict_finish;
+}
+
+/* Strict port against a backlogged port, where the global cell shaper binds */
+enum {
+  PORT_STRICT_LANE = 0,
+  PORT_LOADED_LANE = 4,
+  PORT_BURST = 1600,
+  PORT_BACKLOG = 300,
+  PORT_START = 1000,
+  PORT_SETTLE = 4000,
+  PORT_LIMIT = 30000,
+  PORT_PEERS = 4
+};
+
+static struct {
+  int state;
+  uint64_t start;
+  uint64_t base;
+  uint64_t bytes;
+  uint64_t mark;
+  uint64_t cycles[2];
+} sp;
+
+/* Spread a burst over four peers, whose flows toward the strict port have not been granted before, so that
+   no flow of it reaches ECS_FLOW_QUOTA in its opening */
+static void port_burst(int first) {
+  int peers[MAX_ADAPTERS];
+  peers_of_device(peers);
+  int port = global_port(env.cfg.dut_id, PORT_STRICT_LANE);
+  sp.base = env.lane_arrived[PORT_STRICT_LANE];
+  sp.bytes = 0;
+  for (int k = 0; k < PORT_BURST; k++) {
+    int length = rng_range(&env.rng, env.test->min_size, env.test->max_size);
+    inject(peers[first + k % PORT_PEERS], port, 0, length);
+    sp.bytes += (uint64_t)length;
+  }
+  sp.start = env.now;
+}
+
+static void strict_port_config(test_t *t) {
+  memset(&gate, 0, sizeof gate);
+  (void)t;
+  memset(&sp, 0, sizeof sp);
+  apb_write(REG_ECS_OVERSPEED, OVERSPEED_DOUBLE);
+  apb_write(REG_ECS_FLOW_QUOTA, QUOTA_MOST);
+  apb_write(REG_ECS_SCHED, ECS_SCHED_RESET | (1u << PORT_STRICT_LANE));
+}
+
+static void strict_port_events(test_t *t) {
+  int64_t cycle = stimulus_cycle();
+  int peers[MAX_ADAPTERS];
+  if (cycle < 0) return;
+  if (env.generate && sp.state >= 2)
+    for (int k = 0, n = peers_of_device(peers); k < n && k < PORT_PEERS; k++)
+      keep_queued(peers[k], PORT_LOADED_LANE, 0, PORT_BACKLOG, t->min_size, t->max_size);
+  int done = env.lane_arrived[PORT_STRICT_LANE] - sp.base >= sp.bytes;
+  switch (sp.state) {
+    case 0:
+      if (cycle < PORT_START) return;
+      tb_note("burst of %d packets toward the strict port at lane %d alone", PORT_BURST, PORT_STRICT_LANE);
+      port_burst(PORT_PEERS);
+      sp.state = 1;
+      return;
+    case 1:
+    case 3:
+      if (done) {
+        sp.cycles[sp.state / 2] = env.now - sp.start;
+        tb_note("burst arrived in %llu cycles", (unsigned long long)sp.cycles[sp.state / 2]);
+        sp.mark = env.now;
+        sp.state++;
+        if (sp.state == 4) end_traffic(t);
+      } else if (env.now - sp.start > PORT_LIMIT) {
+        sp.state = 9;
+        end_traffic(t);
+      }
+      return;
+    case 2:
+      if (env.now < sp.mark + PORT_SETTLE) return;
+      tb_note("burst of %d packets toward the strict port at lane %d, the port at lane %d backlogged", PORT_BURST,
+              PORT_STRICT_LANE, PORT_LOADED_LANE);
+      port_burst(0);
+      sp.state = 3;
+      return;
+    default:
+      return;
+  }
+}
+
+/* The strict port takes every grant while it has demand, so the backlogged port changes its burst only by the
+   global shaper burst that the idle device had saved (128 cells and one credit), the grants of the other port
+   already picked when the demand appears (taken as four credits of K = credit / 64 cells), and 5% for the
+   packet sizes and plane latencies that differ between the two bursts */
+static int strict_port_finish(test_t *t) {
+  double cells_per_credit = env.cfg.credit_size / 64.0;
+  if (sp.state != 4) {
+    tb_error("%s: the bursts did not complete (state %d)", t->name, sp.state);
+    return 1;
+  }
+  double limit = 1.05 * (double)sp.cycles[0] + GLOBAL_BURST_CELLS + 5.0 * cells_per_credit;
+  int ok = (double)sp.cycles[1] <= limit;
+  printf("make top-test %s: burst of %d one-cell packets toward the strict port arrived in %llu cycles alone and "
+         "%llu cycles beside a backlogged port, limit %.0f: %s\n",
+         t->name, PORT_BURST, (unsigned long long)sp.cycles[0], (unsigned long long)sp.cycles[1], limit,
+         ok ? "met" : "missed");
+  if (!ok)
+    tb_error("%s: the strict port's burst took %llu cycles beside the backlogged port, %llu alone, limit %.0f",
+             t->name, (unsigned long long)sp.cycles[1], (unsigned long long)sp.cycles[0], limit);
+  return !ok;
+}
+
+static void two_ports_one_cell(test_t *t) {
+  t->adapters = 5;
+  t->cell_size = 128;
+  t->credit_size = 1024;
+  t->classes = 1;
+  t->lossless = 0x1;
+  t->breakout = 0x01;
+  t->peer_breakout = 0x00;
+  t->ports_per_peer = 1;
+  t->min_size = 64;
+  t->max_size = 120;
+  t->host_load = 0.0;
+  t->peer_load = 0.0;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->link_ready = 1.0;
+  t->skew = 100;
+}
+
+static void ecs_strict_port(test_t *t) {
+  two_ports_one_cell(t);
+  t->adapters = 1 + 2 * PORT_PEERS;
+  t->traffic_cycles = GATE_CYCLES + PORT_START + PORT_SETTLE + 2 * PORT_LIMIT;
+  t->config = strict_port_config;
+  t->step = strict_port_events;
+  t->finish = strict_port_finish;
+}
+
+/* Shares of weighted deficit round robin over a window of backlogged traffic */
+typedef struct {
+  int count;
+  unsigned quantum[MAX_ADAPTERS];
+  uint64_t start[MAX_ADAPTERS];
+  uint64_t bytes[MAX_ADAPTERS];
+  int state;
+  uint64_t mark;
+  uint64_t cycles;
+  uint32_t high_water;
+} share_t;
+
+static share_t share;
+
+/* Deficit round robin in units of one credit C keeps every deficit within C + q, so over k rounds child i
+   takes k q_i within C + q_i, and the total k Q within the sum of C + q_j; the share error follows */
+static int share_finish(test_t *t, const char *level, const char *child) {
+  int failed = 0;
+  double total = 0, quanta = 0, slack = 0;
+  if (share.state != 2) {
+    tb_error("%s: the share window did not complete", t->name);
+    return 1;
+  }
+  for (int k = 0; k < share.count; k++) {
+    total += (double)share.bytes[k];
+    quanta += share.quantum[k];
+    slack += env.cfg.credit_size + share.quantum[k];
+  }
+  if (total <= 0) {
+    tb_error("%s: no credit granted in the window", t->name);
+    return 1;
+  }
+  for (int k = 0; k < share.count; k++) {
+    double seen = share.bytes[k] / total;
+    double due = share.quantum[k] / quanta;
+    double error = ((double)env.cfg.credit_size + share.quantum[k] + due * slack) / total;
+    int ok = fabs(seen - due) <= error;
+    printf("make top-test %s: %s %s %d (quantum %u) granted %llu bytes over %llu cycles, share %.4f against %.4f, "
+           "error %.4f: %s\n",
+           t->name, level, child, k, share.quantum[k], (unsigned long long)share.bytes[k],
+           (unsigned long long)share.cycles, seen, due, error, ok ? "met" : "missed");
+    if (!ok) {
+      tb_error("%s: %s %s %d took a share of %.4f, %.4f due within %.4f", t->name, level, child, k, seen, due, error);
+      failed = 1;
+    }
+  }
+  return failed;
+}
+
+/* Source quanta q, 2q, 3q and 4q in one shaped output queue */
+enum { SOURCE_QUANTUM = 593, SOURCE_QUEUE = 30, SOURCE_RATE = 375, SHARE_SETTLE = 4000, SHARE_WINDOW = 20000 };
+
+static int source_peers[MAX_ADAPTERS];
+
+static void source_config(test_t *t) {
+  memset(&gate, 0, sizeof gate);
+  (void)t;
+  memset(&share, 0, sizeof share);
+  share.count = peers_of_device(source_peers);
+  apb_write(REG_ECS_PORT_RATE, SOURCE_RATE);
+  apb_write(REG_ECS_FLOW_QUOTA, QUOTA_MOST);
+  for (int k = 0; k < share.count; k++) {
+    share.quantum[k] = (unsigned)(k + 1) * SOURCE_QUANTUM;
+    apb_write(REG_ECS_SOURCE + 4u * (unsigned)source_peers[k], share.quantum[k]);
+    apb_read(REG_ECS_SOURCE + 4u * (unsigned)source_peers[k], share.quantum[k], 0x1ffffu, "ECS_SOURCE");
+  }
+}
+
+static void source_events(test_t *t) {
+  int64_t cycle = stimulus_cycle();
+  if (cycle < 0) return;
+  if (env.generate)
+    for (int k = 0; k < share.count; k++) keep_queued(source_peers[k], 0, 0, SOURCE_QUEUE, t->min_size, t->max_size);
+  if (share.state == 0 && cycle >= SHARE_SETTLE) {
+    for (int k = 0; k < share.count; k++) share.start[k] = env.grant_source_bytes[source_peers[k]];
+    share.mark = env.now;
+    share.state = 1;
+  } else if (share.state == 1 && env.now >= share.mark + SHARE_WINDOW) {
+    for (int k = 0; k < share.count; k++) share.bytes[k] = env.grant_source_bytes[source_peers[k]] - share.start[k];
+    share.cycles = env.now - share.mark;
+    share.state = 2;
+    end_traffic(t);
+  }
+}
+
+static int source_finish(test_t *t) { return share_finish(t, "output queue", "source"); }
+
+static void ecs_source_quanta(test_t *t) {
+  t->adapters = 5;
+  t->cell_size = 128;
+  t->credit_size = 4096;
+  t->classes = 1;
+  t->lossless = 0x1;
+  t->breakout = 0x00;
+  t->peer_breakout = 0x00;
+  t->ports_per_peer = 1;
+  t->min_size = 500;
+  t->max_size = 1500;
+  t->host_load = 0.0;
+  t->peer_load = 0.0;
+  t->loopback = 0.0;
+  t->htx_ready = 1.0;
+  t->link_ready = 1.0;
+  t->skew = 100;
+  t->traffic_cycles = GATE_CYCLES + SHARE_SETTLE + SHARE_WINDOW + 1000;
+  t->config = source_config;
+  t->step = source_events;
+  t->finish = source_finish;
+}
+
+/* Port quanta 1:3 on two ports that together exceed the global cell shaper */
+/* Egress occupancy runs high for the first few thousand cycles of traffic, so the window starts later */
+enum { QUANTA_BACKLOG = 300, QUANTA_SETTLE = 10000 };
+static const int quanta_lane[2] = {0, 4};
+static const unsigned port_quanta[2] = {786, 2358};
+
+static void port_quanta_config(test_t *t) {
+  memset(&gate, 0, sizeof gate);
+  (void)t;
+  memset(&share, 0, sizeof share);
+  share.count = 2;
+  apb_write(REG_ECS_OVERSPEED, OVERSPEED_DOUBLE);
+  apb_write(REG_ECS_FLOW_QUOTA, QUOTA_MOST);
+  apb_write(REG_ECS_QUEUE_THRESHOLD, QUEUE_THRESHOLD_RAISED);
+  for (int k = 0; k < share.count; k++) {
+    share.quantum[k] = port_quanta[k];
+    uint32_t word = port_quanta[k] | ((unsigned)QUANTUM_RESET << 16);
+    apb_write(REG_ECS_PORT_QUANTUM + 4u * (unsigned)(quanta_lane[k] / 2), word);
+  }
+}
+
+static void port_quanta_events(test_t *t) {
+  int64_t cycle = stimulus_cycle();
+  int peers[MAX_ADAPTERS];
+  if (cycle < 0) return;
+  if (env.generate)
+    for (int k = 0, n = peers_of_device(peers); k < n; k++)
+      for (int p = 0; p < 2; p++) keep_queued(peers[k], quanta_lane[p], 0, QUANTA_BACKLOG, t->min_size, t->max_size);
+  if (share.state == 0 && cycle >= QUANTA_SETTLE) {
+    apb_write(REG_EGR_HIGH_WATER_ADDR, 0);
+    for (int k = 0; k < share.count; k++) share.start[k] = env.grant_lane_bytes[quanta_lane[k]];
+    share.mark = env.now;
+    share.state = 1;
+  } else if (share.state == 1 && env.now >= share.mark + SHARE_WINDOW) {
+    for (int k = 0; k < share.count; k++) share.bytes[k] = env.grant_lane_bytes[quanta_lane[k]] - share.start[k];
+    apb_read_to(REG_EGR_HIGH_WATER_ADDR, &share.high_water);
+    share.cycles = env.now - share.mark;
+    share.state = 2;
+    end_traffic(t);
+  }
+}
+
+/* Host transmit interleaves the two ports beat by beat and the one-beat packets load it fully, so check that no
+   output queue reached ECS_QUEUE_THRESHOLD (raised to 4,096 slots), where buffer-aware throttling and not the
+   port quanta would set the shares */
+static int port_quanta_finish(test_t *t) {
+  unsigned high = share.high_water & 0x3fffu;
+  int failed = share_finish(t, "device", "port");
+  tb_note("%s: egress occupancy peaked at %u slots in the window, output-queue threshold %u", t->name, high,
+          QUEUE_THRESHOLD_RAISED);
+  if (high >= QUEUE_THRESHOLD_RAISED) {
+    tb_error("%s: egress occupancy reached %u slots, so throttling may have set the shares", t->name, high);
+    failed = 1;
+  }
+  return failed;
+}
+
+static void ecs_port_quanta(test_t *t) {
+  two_ports_one_cell(t);
+  t->credit_size = 4096;
+  t->traffic_cycles = GATE_CYCLES + QUANTA_SETTLE + SHARE_WINDOW + 1000;
+  t->config = port_quanta_config;
+  t->step = port_quanta_events;
+  t->finish = port_quanta_finish;
+}
+
 /* Test table */
 static test_t egress_tests[] = {
     {.name = "tput_one_beat_seven_peers", .setup = tput_one_beat_seven_peers},
+    {.name = "ecs_shaper_startup", .setup = ecs_shaper_startup},
+    {.name = "ecs_strict_class", .setup = ecs_strict_class},
+    {.name = "ecs_strict_port", .setup = ecs_strict_port},
+    {.name = "ecs_source_quanta", .setup = ecs_source_quanta},
+    {.name = "ecs_port_quanta", .setup = ecs_port_quanta},
 };
 
 test_t *egress_test_find(const char *name) {
