@@ -728,11 +728,10 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Mutant survivors | m33 and m55 were proved equivalent again on the present tree (`dv/mutants/prove.py`: 119,302 and 92,942 signal pairs, all proven in one step). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m44 is proved equivalent with `dv/mutants/prove.py m44` in the reduced configuration, with the engines of the buffer manager as black boxes (40,256 pairs, 25 s, 0.4 GB), because the loop it changes runs over lanes times classes, which no configuration changes. There are three waivers without a proof (m17, m27 and m41) against the limit of two. Since the buffer manager moved its macro pins onto flops, the old text of m44 stands on five lines and the row applies to the nearest of them, the `flow_minus` loop rather than the `flow_held_next` loop it was drawn on, and the proof is of that loop. |
 | CI time | The last `.ci/run` took 2,912 s (49 minutes) from a fresh clone with an empty environment on the eight-core build machine, against the limit of half an hour, while a synthesis run and a layout run shared the machine. Both top-level testbenches were built at 460 s and the 116 top-level runs passed at 1,419 s, but the unit tests passed only at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and the mutant step that waits for them ended at 2,912 s. Its bvx_ibm rows took 491 to 539 s each, although a bvx_ibm row rebuilt from the cache of a finished unit build took 59 s on the same machine. The cache served 43% of the compiler calls of the run. The first four bvx_ibm rows, which ran side by side, missed it, and the later ones (m42, m43, m45) took 42 to 56 s. Verilator's makefile compiles every file against a precompiled header, which the cache cannot match across builds. In a trial outside CI, a bvx_vca row built with the precompiled header turned off (`VK_PCH_I_FAST` and `VK_PCH_I_SLOW` empty) hit the cache for 128 of its 129 compiler calls and took 93 s, but that setting has not been run in `.ci/run`. The mutant step also waits for every unit test, so the rows of fast units wait for the buffer manager's unit test. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst gives no sequence for moving a port map entry to another adapter (the queue keeps its running totals against the new destination's, and no rule bounds their distance), does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
-| Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. Whether the arrivals of the first cycles break the shaping bound of the interface specification (40 credits above the rate, 20,480 bytes here) was not measured. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
+| Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. The arrivals of the first cycles break the shaping bound of the interface specification: in reduced/ecs_shaper_startup (512-byte credits written at bring-up, two ports shaped at rate fields 120 to 220, four peers with packets of one size queued from the first cycle) they run 34,514 bytes above the rate times the window in the first 5,300 cycles with seed 1, against the 24,640 bytes that 40 credits, one packet per source and one cell allow. The test is listed in dv/known_failures.txt. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
 | Coverage below target | `make coverage` ran the 16 default top-level tests with the unit tests of dsp and ecs only, because the other unit testbenches were not built with coverage on the loaded machine. lnk (89.7%), hlt (79.8%), mcp (51.8%) and common (83.8%) are under 90% of lines, no exclusion has been reviewed, 543 of 699 functional bins are missed (Coverage), and the run with the whole `make top-test` list has not been made. The coverage binding now takes the counter and interrupt events from the register block, and bin 12 of the interrupt causes was added, but the coverage testbench has not been built since. |
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. It is listed in dv/known_failures.txt. |
 | Credit scheduler priorities and quanta | A strict class of a port shaped at rate field 200 lets a backlogged weighted class take about half the grants, so a burst of 40 packets of 1,024 bytes takes 6,273 cycles against 3,277 at the port rate (reduced/ecs_strict_class). A strict port's burst of 1,600 one-cell packets takes 3,983 cycles beside a backlogged port against 1,853 alone (ecs_strict_port). Source quanta of 593 to 2,372 bytes give four sources equal grants with 4,096-byte credits (reduced/ecs_source_quanta), and port quanta of 786 and 2,358 bytes give shares of 0.344 and 0.656 against 0.25 and 0.75 (ecs_port_quanta). All four are listed in dv/known_failures.txt. |
-| Port shaper excess after bring-up | With 512-byte credits written at bring-up, arrivals for a shaped port run 34,514 bytes above its rate times the window in the first 5,300 cycles of traffic against the 24,640 bytes that the shaping bound allows (reduced/ecs_shaper_startup, listed in dv/known_failures.txt). |
