@@ -106,7 +106,8 @@ static void one_beat_events(test_t *t) {
   if (edge < 0) return;
 
   /* Read the stage counters at the edges of the window of host receive and transmit */
-  for (int k = 0; k < SHORT_COUNTERS; k++) apb_read_to(REG_COUNTERS + 4u * (unsigned)short_counters[k], &beat.at[edge][k]);
+  for (int k = 0; k < SHORT_COUNTERS; k++)
+    apb_read_to(REG_COUNTERS + 4u * (unsigned)short_counters[k], &beat.at[edge][k]);
   beat.time[edge] = env.now;
   beat.taken = edge + 1;
 }
@@ -218,7 +219,8 @@ static void shape_events(test_t *t) {
   if (cycle < 0) return;
   if (env.generate)
     for (int k = 0, n = peers_of_device(peers); k < n; k++)
-      for (int p = 0; p < SHAPE_PORTS; p++) keep_queued(peers[k], shape_lane[p], 0, SHAPE_QUEUE, shape.size, shape.size);
+      for (int p = 0; p < SHAPE_PORTS; p++)
+        keep_queued(peers[k], shape_lane[p], 0, SHAPE_QUEUE, shape.size, shape.size);
   for (int p = 0; p < SHAPE_PORTS; p++) {
     double value = (double)env.lane_arrived[shape_lane[p]] - field_bytes(shape.rate[p]) * (double)cycle;
     if (cycle == 0 || value < shape.low[p]) {
@@ -256,8 +258,8 @@ static int shape_finish(test_t *t) {
            t->name, shape_lane[p], shape.rate[p], rate, shape.excess[p], (long long)shape.from[p],
            (long long)shape.to[p], limit, flows, shape.size, ok ? "met" : "missed");
     if (!ok) {
-      tb_error("%s: %.0f bytes arrived for the port at lane %d in cycles %lld to %lld of the stimulus, %.0f above its rate "
-               "times the window, limit %.0f",
+      tb_error("%s: %.0f bytes arrived for the port at lane %d in cycles %lld to %lld of the stimulus, %.0f above "
+               "its rate times the window, limit %.0f",
                t->name, shape.excess[p] + rate * (double)(shape.to[p] - shape.from[p]), shape_lane[p],
                (long long)shape.from[p], (long long)shape.to[p], shape.excess[p], limit);
       failed = 1;
@@ -276,8 +278,8 @@ static int shape_finish(test_t *t) {
   return failed;
 }
 
-/* Two 100G ports with 512-byte credits, fed by four peers from the first cycle of traffic with packets of
-   one size, which the bound needs */
+/* Two of four 100G ports shaped, with 512-byte credits, fed by four peers from the first cycle of the stimulus
+   with packets of one size, which the bound needs */
 static void ecs_shaper_startup(test_t *t) {
   t->adapters = 5;
   t->cell_size = 256;
@@ -321,7 +323,6 @@ static struct {
   uint64_t base;
   uint64_t weighted_base;
   uint64_t weighted;
-  uint64_t granted_base;
 } strict;
 
 static void strict_config(test_t *t) {
@@ -350,7 +351,6 @@ static void strict_events(test_t *t) {
       if (cycle < STRICT_SETTLE) return;
       strict.base = htx_class_bytes(0, c);
       strict.weighted_base = htx_class_bytes(0, 1 - c);
-      strict.granted_base = env.grant_lane_bytes[0];
       strict.start = env.now;
       for (int k = 0; k < STRICT_BURST; k++) inject(strict.burst_peer, global_port(env.cfg.dut_id, 0), c, STRICT_SIZE);
       tb_note("burst of %d packets of %d bytes in class %d from adapter %d", STRICT_BURST, STRICT_SIZE, c,
