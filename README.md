@@ -196,7 +196,8 @@ held in reorder already come to about 4,000.
 
 Every row below was measured on the present design with `dv/perf.sh` and seed 1, in four
 groups of tests rather than as one `make perf` command. Every test also met its target with
-seeds 2 and 3 except loop_one_beat. The lowest figure of those runs was 399.81 Gb/s
+seeds 2 and 3 except loop_one_beat, and tput_one_beat_seven_peers misses it at egress
+admission with seeds 1 and 3 (0.9992 and 0.9983) and meets it with seed 2. The lowest figure of those runs was 399.81 Gb/s
 (loop_9216_cell128_16) among the `loop_*` tests, against 399.00 Gb/s as the target less its
 error, and 399.39 Gb/s (tput_9216) among the `tput_*` tests of 400 Gb/s, against 399.01 Gb/s.
 
@@ -212,6 +213,7 @@ error, and 399.39 Gb/s (tput_9216) among the `tput_*` tests of 400 Gb/s, against
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9999 packets per cycle (lowest of seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 1.0000 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
+| tput_one_beat_seven_peers | 64 bytes, 8x50G device and seven 8x50G peers, 2,048-byte credits, four classes; egress admission 0.9992 cells per cycle, output queues 0.9999 | 1.0000 packets per cycle | 0.9999 packets per cycle | 1 less 0.05% (0.9995) at every egress stage | 15,000 after 12,144 | missed (admission) |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.02 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
 | loop_1500_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
@@ -292,6 +294,22 @@ the testbench changes they brought.
 | cfg_mc_group_drained | A group drained by stopping its sources, rewritten (the device leaves, then rejoins) and used again | The scoreboard holds both sets exactly, with no tolerance for copies of the old set | ports within 0.8% of 100 Gb/s over 18,044 cycles, error 12.4% |
 | cfg_port_map_move | A port map entry drained, its credit aged, then moved from one peer to another | Packets to the port arrive at the new adapter and lane in order, cells name the new entry | ports within 0.6% of 100 Gb/s over 25,714 cycles, error 4.4% |
 | cfg_lossless_class | Class 1 drained and made lossy, then drained and made lossless again, with a peer that grants nothing | Pause for class 1 while lossless (bit 49), none while lossy, buffer drops only while lossy (157), class 0 never paused | ports within 0.1% of 100 Gb/s over 45,632 cycles, error 2.7% |
+
+The egress scheduling tests (`ecs_*`, dv/cmodel/bvx_tests_egress.c) fill chosen peer queues
+toward chosen device ports and start once `LINK_STATUS` shows every link in service, because
+grants and flow status sent before then are dropped until a refresh repeats them. The
+testbench counts the credit of every grant as the device sends it and the payload of every
+unicast cell as it enters a device link. Each test states its bound and how it follows from
+the interface specification. All five fail on the present design with seed 1 and are listed
+in dv/known_failures.txt.
+
+| Test | Setup | Expected | Seed 1 |
+|---|---|---|---|
+| ecs_shaper_startup (reduced) | 512-byte credits, two ports shaped at rate fields 120 to 220, four peers with 8 packets of one size queued toward each | Arrivals over every window within rate x w plus 40 credits, one packet per source and one cell | 34,514 and 35,172 bytes over rate x w, limit 24,640 |
+| ecs_strict_class (reduced) | One port at rate field 200, a backlogged weighted class, then 40 x 1,024 bytes in the strict class | Burst at the port rate within one credit loop and two credits (3,977 cycles) | 6,273 cycles |
+| ecs_strict_port | Two 200G ports, one-cell packets, `ECS_OVERSPEED` 32, a burst of 1,600 packets to the strict port alone and then beside a backlogged port | Within 5% of the burst alone plus the 128-cell global burst and five credits | 3,983 cycles against 1,853 alone (limit 2,154) |
+| ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and one quantum per source | 0.25 each |
+| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.004 and 0.008 | 0.344 and 0.656 |
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
 a chosen cycle after reset, or while `rst_n` is low, and run back to back, with the setup
