@@ -569,8 +569,9 @@ typedef struct {
 
 static share_t share;
 
-/* Deficit round robin in units of one credit C keeps every deficit within C + q, so over k rounds child i
-   takes k q_i within C + q_i, and the total k Q within the sum of C + q_j; the share error follows */
+/* Deficit round robin in units of one credit C keeps every deficit within a range of C + q, and at each edge of
+   the window a child may be one quantum ahead of the round, so over k rounds child i takes k q_i within
+   C + 2 q_i and the total k Q within the sum of C + 2 q_j; the share error follows */
 static int share_finish(test_t *t, const char *level, const char *child) {
   int failed = 0;
   double total = 0, quanta = 0, slack = 0;
@@ -581,7 +582,7 @@ static int share_finish(test_t *t, const char *level, const char *child) {
   for (int k = 0; k < share.count; k++) {
     total += (double)share.bytes[k];
     quanta += share.quantum[k];
-    slack += env.cfg.credit_size + share.quantum[k];
+    slack += env.cfg.credit_size + 2.0 * share.quantum[k];
   }
   if (total <= 0) {
     tb_error("%s: no credit granted in the window", t->name);
@@ -590,7 +591,7 @@ static int share_finish(test_t *t, const char *level, const char *child) {
   for (int k = 0; k < share.count; k++) {
     double seen = share.bytes[k] / total;
     double due = share.quantum[k] / quanta;
-    double error = ((double)env.cfg.credit_size + share.quantum[k] + due * slack) / total;
+    double error = ((double)env.cfg.credit_size + 2.0 * share.quantum[k] + due * slack) / total;
     int ok = fabs(seen - due) <= error;
     printf("make top-test %s: %s %s %d (quantum %u) granted %llu bytes over %llu cycles, share %.4f against %.4f, "
            "error %.4f: %s\n",
