@@ -309,7 +309,7 @@ enum {
   STRICT_BURST = 40,
   STRICT_SIZE = 1024,
   STRICT_RATE = 200,
-  STRICT_SETTLE = 3000,
+  STRICT_SETTLE = 4000,
   STRICT_LIMIT = 20000
 };
 
@@ -348,23 +348,35 @@ static void strict_events(test_t *t) {
   if (env.generate) keep_queued(strict.weighted_peer, 0, 1 - c, STRICT_QUEUE, 900, 1100);
   switch (strict.state) {
     case 0:
+      /* Send one packet ahead, because reorder holds the first cell of a new source for the skew timeout */
+      tb_note("one packet from adapter %d, so that reorder has rebased on it before the burst", strict.burst_peer);
+      inject(strict.burst_peer, global_port(env.cfg.dut_id, 0), c, STRICT_SIZE);
+      strict.state = 1;
+      return;
+    case 1:
       if (cycle < STRICT_SETTLE) return;
+      if (htx_class_bytes(0, c) < STRICT_SIZE) {
+        tb_error("%s: the packet before the burst was not delivered within %d cycles", t->name, STRICT_SETTLE);
+        strict.state = 4;
+        end_traffic(t);
+        return;
+      }
       strict.base = htx_class_bytes(0, c);
       strict.weighted_base = htx_class_bytes(0, 1 - c);
       strict.start = env.now;
       for (int k = 0; k < STRICT_BURST; k++) inject(strict.burst_peer, global_port(env.cfg.dut_id, 0), c, STRICT_SIZE);
       tb_note("burst of %d packets of %d bytes in class %d from adapter %d", STRICT_BURST, STRICT_SIZE, c,
               strict.burst_peer);
-      strict.state = 1;
+      strict.state = 2;
       return;
-    case 1:
+    case 2:
       if (htx_class_bytes(0, c) - strict.base >= (uint64_t)STRICT_BURST * STRICT_SIZE) {
         strict.cycles = env.now - strict.start;
         strict.weighted = htx_class_bytes(0, 1 - c) - strict.weighted_base;
-        strict.state = 2;
+        strict.state = 3;
         end_traffic(t);
       } else if (env.now - strict.start > STRICT_LIMIT) {
-        strict.state = 3;
+        strict.state = 4;
         end_traffic(t);
       }
       return;
@@ -380,7 +392,7 @@ static int strict_finish(test_t *t) {
   double rate = field_bytes(STRICT_RATE);
   double ideal = (double)STRICT_BURST * STRICT_SIZE / rate;
   double limit = ideal + loop_cycles(t) + 2.0 * env.cfg.credit_size / rate;
-  if (strict.state != 2) {
+  if (strict.state != 3) {
     tb_error("%s: the burst of class %d was not delivered within %d cycles", t->name, strict.strict_class,
              STRICT_LIMIT);
     return 1;
