@@ -196,7 +196,8 @@ held in reorder already come to about 4,000.
 
 Every row below was measured on the present design with `dv/perf.sh` and seed 1, in four
 groups of tests rather than as one `make perf` command. Every test also met its target with
-seeds 2 and 3 except loop_one_beat. The lowest figure of those runs was 399.81 Gb/s
+seeds 2 and 3 except loop_one_beat, and tput_one_beat_seven_peers misses it at egress
+admission with seeds 1 and 3 (0.9992 and 0.9983) and meets it with seed 2. The lowest figure of those runs was 399.81 Gb/s
 (loop_9216_cell128_16) among the `loop_*` tests, against 399.00 Gb/s as the target less its
 error, and 399.39 Gb/s (tput_9216) among the `tput_*` tests of 400 Gb/s, against 399.01 Gb/s.
 
@@ -212,6 +213,7 @@ error, and 399.39 Gb/s (tput_9216) among the `tput_*` tests of 400 Gb/s, against
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9999 packets per cycle (lowest of seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 1.0000 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
+| tput_one_beat_seven_peers | 64 bytes, 8x50G device and seven 8x50G peers, 2,048-byte credits, four classes; egress admission 0.9992 cells per cycle, output queues 0.9999 | 1.0000 packets per cycle | 0.9999 packets per cycle | 1 less 0.05% (0.9995) at every egress stage | 15,000 after 12,144 | missed (admission) |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.02 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
 | loop_1500_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
@@ -292,6 +294,22 @@ the testbench changes they brought.
 | cfg_mc_group_drained | A group drained by stopping its sources, rewritten (the device leaves, then rejoins) and used again | The scoreboard holds both sets exactly, with no tolerance for copies of the old set | ports within 0.8% of 100 Gb/s over 18,044 cycles, error 12.4% |
 | cfg_port_map_move | A port map entry drained, its credit aged, then moved from one peer to another | Packets to the port arrive at the new adapter and lane in order, cells name the new entry | ports within 0.6% of 100 Gb/s over 25,714 cycles, error 4.4% |
 | cfg_lossless_class | Class 1 drained and made lossy, then drained and made lossless again, with a peer that grants nothing | Pause for class 1 while lossless (bit 49), none while lossy, buffer drops only while lossy (157), class 0 never paused | ports within 0.1% of 100 Gb/s over 45,632 cycles, error 2.7% |
+
+The egress scheduling tests (`ecs_*`, dv/cmodel/bvx_tests_egress.c) fill chosen peer queues
+toward chosen device ports and start once `LINK_STATUS` shows every link in service, because
+grants and flow status sent before then are dropped until a refresh repeats them. The
+testbench counts the credit of every grant as the device sends it and the payload of every
+unicast cell as it enters a device link. Each test states its bound and how it follows from
+the interface specification. All five fail on the present design with seed 1 and are listed
+in dv/known_failures.txt.
+
+| Test | Setup | Expected | Seed 1 |
+|---|---|---|---|
+| ecs_shaper_startup (reduced) | 512-byte credits, two ports shaped at rate fields 120 to 220, four peers with 8 packets of one size queued toward each | Arrivals over every window within rate x w plus 40 credits, one packet per source and one cell | 34,514 and 35,172 bytes over rate x w, limit 24,640 |
+| ecs_strict_class (reduced) | One port at rate field 200, a backlogged weighted class, then 40 x 1,024 bytes in the strict class | Burst at the port rate within one credit loop and two credits (3,977 cycles) | 6,625 cycles |
+| ecs_strict_port | Two 200G ports, one-cell packets, `ECS_OVERSPEED` 32, a burst of 1,600 packets to the strict port alone and then beside a backlogged port | Within 5% of the burst alone plus the 128-cell global burst and five credits | 3,983 cycles against 1,853 alone (limit 2,154) |
+| ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.25 each |
+| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | 0.344 and 0.656 |
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
 a chosen cycle after reset, or while `rst_n` is low, and run back to back, with the setup
@@ -728,8 +746,10 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Mutant survivors | m33 and m55 were proved equivalent again on the present tree (`dv/mutants/prove.py`: 119,302 and 92,942 signal pairs, all proven in one step). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m44 is proved equivalent with `dv/mutants/prove.py m44` in the reduced configuration, with the engines of the buffer manager as black boxes (40,256 pairs, 25 s, 0.4 GB), because the loop it changes runs over lanes times classes, which no configuration changes. There are three waivers without a proof (m17, m27 and m41) against the limit of two. Since the buffer manager moved its macro pins onto flops, the old text of m44 stands on five lines and the row applies to the nearest of them, the `flow_minus` loop rather than the `flow_held_next` loop it was drawn on, and the proof is of that loop. |
 | CI time | The last `.ci/run` took 2,912 s (49 minutes) from a fresh clone with an empty environment on the eight-core build machine, against the limit of half an hour, while a synthesis run and a layout run shared the machine. Both top-level testbenches were built at 460 s and the 116 top-level runs passed at 1,419 s, but the unit tests passed only at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and the mutant step that waits for them ended at 2,912 s. Its bvx_ibm rows took 491 to 539 s each, although a bvx_ibm row rebuilt from the cache of a finished unit build took 59 s on the same machine. The cache served 43% of the compiler calls of the run. The first four bvx_ibm rows, which ran side by side, missed it, and the later ones (m42, m43, m45) took 42 to 56 s. Verilator's makefile compiles every file against a precompiled header, which the cache cannot match across builds. In a trial outside CI, a bvx_vca row built with the precompiled header turned off (`VK_PCH_I_FAST` and `VK_PCH_I_SLOW` empty) hit the cache for 128 of its 129 compiler calls and took 93 s, but that setting has not been run in `.ci/run`. The mutant step also waits for every unit test, so the rows of fast units wait for the buffer manager's unit test. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
-| Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. Whether the arrivals of the first cycles break the shaping bound of the interface specification (40 credits above the rate, 20,480 bytes here) was not measured. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
+| Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. The arrivals of the first cycles break the shaping bound of the interface specification: in reduced/ecs_shaper_startup (512-byte credits written at bring-up, two ports shaped at rate fields 120 to 220, four peers with packets of one size queued from the first cycle) they run 34,514 bytes above the rate times the window in the first 5,300 cycles with seed 1, against the 24,640 bytes that 40 credits, one packet per source and one cell allow. The test is listed in dv/known_failures.txt. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
 | Coverage below target | `make coverage` ran the 16 default top-level tests with the unit tests of dsp and ecs only, because the other unit testbenches were not built with coverage on the loaded machine. lnk (89.7%), hlt (79.8%), mcp (51.8%) and common (83.8%) are under 90% of lines, no exclusion has been reviewed, 543 of 699 functional bins are missed (Coverage), and the run with the whole `make top-test` list has not been made. The coverage binding now takes the counter and interrupt events from the register block, and bin 12 of the interrupt causes was added, but the coverage testbench has not been built since. |
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
+| One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. It is listed in dv/known_failures.txt. |
+| Credit scheduler priorities and quanta | A strict class of a port shaped at rate field 200 lets a backlogged weighted class take about half the grants, so a burst of 40 packets of 1,024 bytes takes 6,625 cycles against 3,277 at the port rate (reduced/ecs_strict_class). A strict port's burst of 1,600 one-cell packets takes 3,983 cycles beside a backlogged port against 1,853 alone (ecs_strict_port). Source quanta of 593 to 2,372 bytes give four sources equal grants with 4,096-byte credits (reduced/ecs_source_quanta), and port quanta of 786 and 2,358 bytes give shares of 0.344 and 0.656 against 0.25 and 0.75 (ecs_port_quanta). All four are listed in dv/known_failures.txt. |
