@@ -1575,12 +1575,23 @@ hands a packet back only while none of its pops is in flight.
 The bank reads of a beat take three cycles and the beat enters a five-entry output FIFO.
 Beats are shared among ports by an eight-way round robin over lanes, in which each lane
 requests for the port that owns it, so a port gets a share in proportion to its lane
-count. Slots whose last chunk has been read are freed through two four-entry FIFOs.
+count. The owner of each lane is a flop. A lane that is not a first lane is given to its
+own context while that context or its queues hold a packet, so the queues of a former
+first lane drain after a split change. Slots whose last chunk has been read are freed
+through two four-entry FIFOs.
 
 ``pause_in`` is registered once. A packet starts only while its class is not paused. A
 prefetched packet of a paused class is handed back to the head of its queue, the newest
 first so that the queue keeps its order. A started packet whose first beat has not yet
 been offered is handed back last.
+
+The ports in service (enabled first lanes) are registered once, like pause. A context
+that is out of service still pops its queues, ignores pause and drops every packet that
+starts, together with a started packet whose first beat has not been offered. A dropped
+packet is walked beat by beat like a sent one and frees its slots through the same FIFOs,
+so multicast read counts stay right, but its beats read no bank and take no room in the
+output FIFO. A busy bit per lane, registered from the queue flags and the context, is
+shown in ``EGR_LANE_BUSY``.
 
 Registers (bvx_reg)
 -------------------

@@ -382,6 +382,15 @@ over a packet.
 Packets of one source adapter, local port and class leave in the order in which that
 adapter received them. No other order is promised.
 
+A port whose first lane is clear in ``LANE_ENABLE`` starts no packet. A packet toward
+it, or toward a lane that is not the first lane of a port under ``BREAKOUT``, is dropped
+when it comes to start, whatever the pause of its class. Its slots are freed, and it is
+counted in ``EPS_DROPS``, once for every copy of a multicast packet. A packet whose first
+beat has been offered is sent whole, and a packet can still start up to 9 cycles after the
+access phase of the write that clears the first lane, not counting cycles in which
+``htx_tvalid`` is high and ``htx_tready`` low. Packets that are still queued when the
+first lane is set again are sent.
+
 Pause
 ~~~~~
 
@@ -1230,6 +1239,12 @@ initialization. Fields not listed read as zero.
      - RW
      - 0x08400440
      - [14:0] shared pause XOFF level, [30:16] shared XON level, both in free slots
+   * - 0x00E4
+     - ``EGR_LANE_BUSY``
+     - RO
+     - 0x00000000
+     - [7:0] bit l is set while a packet toward lane l waits in an output queue or is
+       being read from the egress buffer to be sent or dropped
    * - 0x0180
      - ``HLT_ERROR``
      - RW
@@ -1653,6 +1668,10 @@ counter includes it in reads set up four cycles after that beat.
      - ``MCP_CUTS``
      - Lossless multicast packets of this adapter whose send limit ended before their last
        cell left
+   * - 50
+     - ``EPS_DROPS``
+     - Packets dropped at host transmit because their port's first lane was clear or their
+       lane was not a first lane, each multicast copy counted
 
 Several permit events of one tick reach ``MCP_EXPIRED``, ``MCP_TAKEN_BACK`` and
 ``MCP_CUTS`` one per cycle, so such a count can follow its event by up to 256 cycles.
@@ -1809,6 +1828,10 @@ Errors
    * - Packet with a missing or mismatched cell
      - Drop that packet only
      - ``ERO_PACKET_DROPS``
+   * - Packet toward a port whose first lane is clear, or toward a lane that is not a
+       first lane
+     - Drop the packet, or the copy of a multicast packet
+     - ``EPS_DROPS``
    * - Partial packet without a new cell for ``ERO_REASSEMBLY``
      - Drop that packet only
      - ``ERO_PACKET_DROPS``
@@ -1900,11 +1923,21 @@ Taking a lane group out and back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Stop the packet processor from sending on the group's ports, then clear their first
-lanes in ``LANE_ENABLE``. Wait until the ``HRX_PACKETS`` counter no longer moves for
-those ports and their host transmit traffic has stopped (at least the skew timeout plus
-the credit round trip). Write the new split bits for that group only, leaving the other
-bits of ``BREAKOUT`` unchanged, then set the new ports' first lanes in ``LANE_ENABLE``.
-Other lane groups carry traffic throughout.
+lanes in ``LANE_ENABLE``. From then on the ports start no packet, and the packets toward
+them are dropped as given under Host transmit, so traffic toward the group from other
+adapters need not stop. Wait until the packet processor has ended the packets it had
+started on those ports (their receive counts under Host statistics then stop moving) and
+until the group's bits of ``EGR_LANE_BUSY`` read zero. Write the new split bits for that
+group only, leaving the other bits of ``BREAKOUT`` unchanged, then set the new ports'
+first lanes in ``LANE_ENABLE``. Other lane groups carry traffic throughout.
+
+Packets toward the group that are still in the fabric are dropped while the first lanes
+are clear. Once the new first lanes are set, a packet toward a new first lane is sent on
+that port and a packet toward another lane of the group is dropped. If no packet of the
+old ports may reach a new port, stop the traffic toward the group at its sources, and
+keep the first lanes clear until ``ERO_SKEW`` plus the credit round trip have passed since
+the sources sent their last packet toward the group and ``EGR_LANE_BUSY`` reads zero for
+the group.
 
 Taking a link or plane out and back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -143,6 +143,7 @@
 
 #define BVX_EGR_OCCUPANCY           0x00D0u
 #define BVX_EGR_HIGH_WATER          0x00D4u
+#define BVX_EGR_LANE_BUSY           0x00E4u
 #define BVX_ING_RESERVE             0x00B8u
 #define BVX_ING_SHARED_XOFF         0x00E0u
 #define BVX_ING_OCCUPANCY           0x00D8u
@@ -224,7 +225,8 @@ enum bvx_counter {
   BVX_VCA_RESTARTS = 46,
   BVX_MCP_EXPIRED = 47,
   BVX_MCP_TAKEN_BACK = 48,
-  BVX_MCP_CUTS = 49
+  BVX_MCP_CUTS = 49,
+  BVX_EPS_DROPS = 50
 };
 
 /* Link counters */

@@ -519,6 +519,7 @@ package bvx_pkg;
   } ecs_events_t;
 
   typedef struct packed {
+    logic packet_dropped;
     logic packet_out;
   } eps_events_t;
 

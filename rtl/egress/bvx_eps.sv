@@ -16,7 +16,8 @@ module bvx_eps
   output logic                         [    LANE_W-1:0] tdest,
   output logic                         [HTX_USER_W-1:0] tuser,
   input  logic                         [   PAUSE_W-1:0] pause_in,
-  output eps_events_t                                   events
+  output eps_events_t                                   events,
+  output logic                         [ NUM_LANES-1:0] lanes_busy
 );
 
   localparam int unsigned OUTPUT_DEPTH = BANK_READ_LATENCY + 2;
@@ -50,12 +51,15 @@ module bvx_eps
   logic       [        BANK_ID_W-1:0]                last_bank;
   logic       [        NUM_LANES-1:0][   LANE_W-1:0] lane_port;
   logic       [        NUM_LANES-1:0]                is_port;
+  logic       [        NUM_LANES-1:0]                serving;
+  logic       [        NUM_LANES-1:0][   LANE_W-1:0] lane_owner;
 
   // Per-port signals
   logic       [        NUM_LANES-1:0]                select_valid;
   logic       [        NUM_LANES-1:0][  CLASS_W-1:0] select_class;
   logic       [        NUM_LANES-1:0]                prefetch_ready;
   logic       [          PAUSE_W-1:0]                pause;
+  logic       [          PAUSE_W-1:0]                pause_live;
   logic       [        NUM_LANES-1:0]                giveback_request;
   logic       [        NUM_LANES-1:0]                giveback_grant;
   logic       [        NUM_LANES-1:0][ EQUEUE_W-1:0] giveback_queue;
@@ -89,6 +93,8 @@ module bvx_eps
   logic       [        NUM_LANES-1:0][          7:0] keep_bytes;
   logic       [        NUM_LANES-1:0]                last;
   htx_user_t  [        NUM_LANES-1:0]                user;
+  logic       [        NUM_LANES-1:0]                drop;
+  logic       [        NUM_LANES-1:0]                holding;
   logic       [        NUM_LANES-1:0]                free_first;
   logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] free_first_slot;
   logic       [        NUM_LANES-1:0]                free_second;
@@ -101,6 +107,7 @@ module bvx_eps
   logic       [           LANE_W-1:0]                lane_winner;
   logic                                              beat_any;
   logic       [           LANE_W-1:0]                beat_port;
+  logic                                              beat_drop;
   logic                                              output_room;
   logic                                              free_room;
   logic       [   OUTPUT_COUNT_W-1:0]                output_count;
@@ -147,6 +154,38 @@ module bvx_eps
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     assign lane_port[lane] = port_of_lane(cfg.breakout, LANE_W'(lane));
     assign is_port[lane]   = (lane_port[lane] == LANE_W'(lane)) && cfg.lane_enable[lane];
+    assign pause_live[lane*NUM_CLASSES+:NUM_CLASSES] = pause[lane*NUM_CLASSES+:NUM_CLASSES] &
+        {NUM_CLASSES{serving[lane]}};
+  end
+
+  // Register the ports in service, so that they act with the same delay as pause
+  always_ff @(posedge clk) begin
+    if (!rst_n) serving <= '0;
+    else serving <= is_port;
+  end
+
+  // A context that is not a first lane owns its own lane while it drains the queues of a former port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_owner <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lane_owner[lane] <= ((lane_port[lane] != LANE_W'(lane)) &&
+            (holding[lane] || (queues.nonempty[lane*NUM_CLASSES+:NUM_CLASSES] != '0))) ? LANE_W'(lane) :
+            lane_port[lane];
+      end
+    end
+  end
+
+  // Report the lanes that still hold packets
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lanes_busy <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lanes_busy[lane] <= holding[lane] || (queues.nonempty[lane*NUM_CLASSES+:NUM_CLASSES] != '0);
+      end
+    end
   end
 
   // Port contexts, one per possible first lane
@@ -154,7 +193,7 @@ module bvx_eps
     bvx_eps_class_select u_class_select (
       .clk(clk),
       .rst_n(rst_n),
-      .eligible(queues.nonempty[port*NUM_CLASSES+:NUM_CLASSES] & ~pause[port*NUM_CLASSES+:NUM_CLASSES]),
+      .eligible(queues.nonempty[port*NUM_CLASSES+:NUM_CLASSES] & ~pause_live[port*NUM_CLASSES+:NUM_CLASSES]),
       .strict(cfg.eps_class_strict),
       .weight(cfg.eps_class_weight),
       .take(pop_grant[port]),
@@ -162,13 +201,14 @@ module bvx_eps
       .select_class(select_class[port])
     );
 
-    assign pop_request[port] = cfg.run && is_port[port] && select_valid[port] && prefetch_ready[port];
+    assign pop_request[port] = cfg.run && select_valid[port] && prefetch_ready[port];
 
     bvx_eps_port u_port (
       .clk(clk),
       .rst_n(rst_n),
       .last_bank(last_bank),
-      .pause(pause[port*NUM_CLASSES+:NUM_CLASSES]),
+      .pause(pause_live[port*NUM_CLASSES+:NUM_CLASSES]),
+      .discard(!serving[port]),
       .pop_issued(pop_grant[port]),
       .packet_valid(queues.packet_valid && (response_port == LANE_W'(port))),
       .packet(queues.packet),
@@ -197,6 +237,8 @@ module bvx_eps
       .keep_bytes(keep_bytes[port]),
       .last(last[port]),
       .user(user[port]),
+      .drop(drop[port]),
+      .holding(holding[port]),
       .free_first(free_first[port]),
       .free_first_slot(free_first_slot[port]),
       .free_second(free_second[port]),
@@ -205,7 +247,7 @@ module bvx_eps
       .fanout(fanout[port])
     );
 
-    assign beat_allowed[port] = beat_ready[port] && output_room && free_room;
+    assign beat_allowed[port] = beat_ready[port] && (output_room || drop[port]) && free_room;
     assign issue[port]        = beat_any && (beat_port == LANE_W'(port));
   end
 
@@ -239,7 +281,7 @@ module bvx_eps
 
   // Share beats by lane so that each port gets its lane count
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_request
-    assign lane_request[lane] = beat_allowed[lane_port[lane]];
+    assign lane_request[lane] = beat_allowed[lane_owner[lane]];
   end
 
   bvx_rr_arbiter #(
@@ -254,7 +296,8 @@ module bvx_eps
     .grant_valid(beat_any)
   );
 
-  assign beat_port = lane_port[lane_winner];
+  assign beat_port = lane_owner[lane_winner];
+  assign beat_drop = drop[beat_port];
 
   // Hand back one paused packet per cycle
   bvx_rr_arbiter #(
@@ -307,7 +350,7 @@ module bvx_eps
   // Bank reads of the chosen beat
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      queues.bank_read[bank] = beat_any && ((first_bank[beat_port] == BANK_ID_W'(bank)) ||
+      queues.bank_read[bank] = beat_any && !beat_drop && ((first_bank[beat_port] == BANK_ID_W'(bank)) ||
           (second_valid[beat_port] && (second_bank[beat_port] == BANK_ID_W'(bank))));
       queues.bank_slot[bank] = (second_valid[beat_port] && (second_bank[beat_port] == BANK_ID_W'(bank))) ?
           second_slot[beat_port] : first_slot[beat_port];
@@ -336,7 +379,7 @@ module bvx_eps
     if (!rst_n) begin
       pipe_valid <= '0;
     end else begin
-      pipe_valid <= {pipe_valid[BANK_READ_LATENCY-2:0], beat_any};
+      pipe_valid <= {pipe_valid[BANK_READ_LATENCY-2:0], beat_any && !beat_drop};
     end
   end
 
@@ -433,10 +476,14 @@ module bvx_eps
   assign queues.free_queue = first_free_valid ? first_free_head.queue_id : second_free_head.queue_id;
   assign queues.free_fanout = first_free_valid ? first_free_head.fanout : second_free_head.fanout;
 
-  // Count transmitted packets
+  // Count transmitted and dropped packets
   always_ff @(posedge clk) begin
-    if (!rst_n) events <= '0;
-    else events.packet_out <= tvalid && tready && tlast;
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events.packet_out     <= tvalid && tready && tlast;
+      events.packet_dropped <= beat_any && beat_drop && last[beat_port];
+    end
   end
 
 endmodule

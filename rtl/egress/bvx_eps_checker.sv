@@ -107,7 +107,7 @@ bind bvx_eps bvx_eps_checker u_eps_checker (
   .pop(queues.pop_valid),
   .pop_queue(queues.pop_queue),
   .nonempty(queues.nonempty),
-  .pause(pause),
+  .pause(pause_live),
   .return_valid(queues.return_valid),
   .return_queue(queues.return_queue),
 

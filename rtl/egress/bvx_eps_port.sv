@@ -11,6 +11,7 @@ module bvx_eps_port
   input logic                   rst_n,
   input logic [  BANK_ID_W-1:0] last_bank,
   input logic [NUM_CLASSES-1:0] pause,
+  input logic                   discard,
 
   // Packet prefetch
   input  logic           pop_issued,
@@ -47,6 +48,10 @@ module bvx_eps_port
   output logic      [          7:0] keep_bytes,
   output logic                      last,
   output htx_user_t                 user,
+  output logic                      drop,
+
+  // Packets popped, waiting or under way
+  output logic                      holding,
 
   // Slots finished by this beat
   output logic                free_first,
@@ -92,6 +97,7 @@ module bvx_eps_port
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                  active;
+  logic                                  dropping;
   logic           [       BANK_ID_W-1:0] bank;
   logic           [       PKT_LEN_W-1:0] remaining;
 
@@ -203,6 +209,17 @@ module bvx_eps_port
 
   // Start the next packet when idle or on the last beat, unless its class is paused
   assign start = head_valid && !pause[head.tclass] && (!active || (issue && last));
+
+  assign holding = active || (waiting_valid != '0) || pop_pending;
+
+  // Drop a packet that starts, or has not offered its first beat, while the port is out of service
+  always_ff @(posedge clk) begin
+    if (!rst_n) dropping <= 1'b0;
+    else if (start) dropping <= discard;
+    else if (fresh && discard) dropping <= 1'b1;
+  end
+
+  assign drop = dropping || (active && fresh && discard);
 
   // Fetch the slots of the packet ahead of its beats
   // A packet comes with its first two slots. A fetched slot is registered before it addresses a link table,

@@ -44,12 +44,13 @@ module bvx_reg
   input  host_tap_t                    hrx_tap,
   input  host_tap_t                    htx_tap,
   input  logic [ECOUNT_W-1:0]          egress_slots,
+  input  logic [NUM_LANES-1:0]         egress_lanes_busy,
   input  logic [ICOUNT_W-1:0]          ingress_slots
 );
 
   localparam logic [31:0] BLOCK_ID = 32'h4256_5801;
   localparam int unsigned INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int unsigned GLOBAL_COUNTERS = 50;
+  localparam int unsigned GLOBAL_COUNTERS = 51;
   localparam int unsigned LINK_COUNTERS = 11;
   localparam int unsigned LINK_STRIDE = 16;
   localparam int unsigned NUM_COUNTERS = GLOBAL_COUNTERS + NUM_LINKS * LINK_COUNTERS;
@@ -134,6 +135,7 @@ module bvx_reg
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_HIGH_WATER = 16'h00D4;
   localparam logic [APB_ADDR_W-1:0] ADDR_ING_OCCUPANCY = 16'h00D8;
   localparam logic [APB_ADDR_W-1:0] ADDR_ING_HIGH_WATER = 16'h00DC;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EGR_LANE_BUSY = 16'h00E4;
 
   localparam int unsigned IRQ_BITS = 13;
   localparam int unsigned CAUSE_W = $clog2(IRQ_BITS);
@@ -614,6 +616,7 @@ module bvx_reg
     counter_event[47] = mcp_events.expired;
     counter_event[48] = mcp_events.taken_back;
     counter_event[49] = mcp_events.cut;
+    counter_event[50] = eps_events.packet_dropped;
     for (int link = 0; link < NUM_LINKS; link++) begin
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+0] = lnk_events[link].cell_out;
       counter_event[GLOBAL_COUNTERS+LINK_COUNTERS*link+1] = lnk_events[link].cell_in;
@@ -884,6 +887,7 @@ module bvx_reg
       ADDR_EGR_HIGH_WATER: read_data_next = 32'(egress_high_water);
       ADDR_ING_OCCUPANCY: read_data_next = 32'(ingress_slots);
       ADDR_ING_HIGH_WATER: read_data_next = 32'(ingress_high_water);
+      ADDR_EGR_LANE_BUSY: read_data_next = 32'(egress_lanes_busy);
       default: begin
         if (ecs_source_selected) begin
           read_data_next = {15'd0, ecs_source[paddr[2+:ADAPTER_W]][12], 4'd0,

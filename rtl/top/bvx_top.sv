@@ -81,6 +81,7 @@ module bvx_top
   eoq_events_t                  eoq_events;
   ecs_events_t                  ecs_events;
   eps_events_t                  eps_events;
+  logic [NUM_LANES-1:0]         egress_lanes_busy;
   mcp_events_t                  mcp_events;
   mcp_status_t                  mcp_status;
   host_tap_t                    hrx_tap;
@@ -333,6 +334,7 @@ module bvx_top
       .hrx_tap(hrx_tap),
       .htx_tap(htx_tap),
       .egress_slots(egress_status.total_slots),
+      .egress_lanes_busy(egress_lanes_busy),
       .ingress_slots(ingress_slots)
   );
 
@@ -571,7 +573,8 @@ module bvx_top
       .tdest(htx_tdest),
       .tuser(htx_tuser),
       .pause_in(pause_in),
-      .events(eps_events)
+      .events(eps_events),
+      .lanes_busy(egress_lanes_busy)
   );
 
 endmodule

@@ -55,6 +55,7 @@ module tb_eoq;
   logic        [    LANE_W-1:0] tdest;
   logic        [HTX_USER_W-1:0] tuser;
   logic        [   PAUSE_W-1:0] pause_in;
+  logic        [ NUM_LANES-1:0] lanes_busy;
 
   bvx_eoq u_eoq (
     .clk(clk),
@@ -84,7 +85,8 @@ module tb_eoq;
     .tdest(tdest),
     .tuser(tuser),
     .pause_in(pause_in),
-    .events(eps_events)
+    .events(eps_events),
+    .lanes_busy(lanes_busy)
   );
 
   // Link receive buffer drivers
@@ -222,6 +224,15 @@ module tb_eoq;
   int unsigned                         generated_by_port [  NUM_LANES];
   int unsigned                         delivered_by_port [  NUM_LANES];
   int unsigned                         dropped;
+  int unsigned                         lane_drops;
+  int unsigned                         lane_drops_by_port[  NUM_LANES];
+  int unsigned                         eps_drop_events;
+  bit                                  copy_droppable    [int];
+  bit                                  hold_enqueue;
+  logic            [    NUM_LANES-1:0] serving_model;
+  longint unsigned                     serving_fall      [  NUM_LANES];
+  longint unsigned                     serving_fall_stalls[NUM_LANES];
+  int unsigned                         late_drop_start_max;
   int unsigned                         expected_total;
   int unsigned                         pops_by_class     [  NUM_LANES] [NUM_CLASSES];
   int unsigned                         full_pops         [  NUM_LANES];
@@ -310,6 +321,40 @@ module tb_eoq;
       wrr_current[port] = tclass;
       wrr_credit[port] = (weight == 0) ? 0 : weight - 1;
     end
+  endfunction
+
+  // Lanes that are the enabled first lane of a port
+  function automatic logic [NUM_LANES-1:0] lanes_in_service();
+    logic [NUM_LANES-1:0] lanes;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lanes[lane] = (port_of_lane(cfg.breakout, LANE_W'(lane)) == LANE_W'(lane)) && cfg.lane_enable[lane];
+    end
+    return lanes;
+  endfunction
+
+  // Whether the beat on the bus is the first beat of a packet
+  function automatic bit first_beat_matches(int id);
+    htx_user_t user;
+    int unsigned count;
+    user  = tuser;
+    count = (pkt_bytes[id] < 16) ? pkt_bytes[id] : 16;
+    if (user.tclass != CLASS_W'(pkt_class[id]) || user.src_adapter != ADAPTER_W'(pkt_src[id])) return 1'b0;
+    for (int j = 0; j < count; j++) begin
+      if (tdata[8*j+:8] !== payload_byte(id, j)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Popped copies not yet on the bus that the port may have dropped
+  function automatic int unsigned droppable_left();
+    int unsigned count;
+    count = 0;
+    for (int port = 0; port < NUM_LANES; port++) begin
+      foreach (port_order[port][index]) begin
+        if (copy_droppable.exists(port_order[port][index] * NUM_LANES + port)) count++;
+      end
+    end
+    return count;
   endfunction
 
   // Header and data of one cell
@@ -445,6 +490,10 @@ module tb_eoq;
     gen_remaining = 0;
     delivered = 0;
     dropped = 0;
+    lane_drops = 0;
+    eps_drop_events = 0;
+    copy_droppable.delete();
+    foreach (lane_drops_by_port[port]) lane_drops_by_port[port] = 0;
     expected_total = 0;
   endtask
 
@@ -539,6 +588,18 @@ module tb_eoq;
     user = tuser;
     total_checks++;
     if (out_id[port] < 0) begin
+      while (port_order[port].size() != 0 && copy_droppable.exists(port_order[port][0] * NUM_LANES + port) &&
+             !first_beat_matches(port_order[port][0])) begin
+        void'(port_order[port].pop_front());
+        lane_drops++;
+        lane_drops_by_port[port]++;
+      end
+      if (!serving_model[port]) begin
+        longint unsigned delay;
+        delay = cycle - serving_fall[port] - (output_stalls - serving_fall_stalls[port]);
+        if (delay > late_drop_start_max) late_drop_start_max = delay;
+        if (delay > 8) fail($sformatf("port %0d started a packet %0d cycles after it left service", port, delay));
+      end
       if (port_order[port].size() == 0) begin
         fail($sformatf("beat on port %0d with no popped packet", port));
         return;
@@ -798,21 +859,22 @@ module tb_eoq;
         port   = queue_read.pop_queue[EQUEUE_W-1:CLASS_W];
         tclass = queue_read.pop_queue[CLASS_W-1:0];
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          eligible[c] = (model_packets[port*NUM_CLASSES+c] != 0) && !pause_seen[port*NUM_CLASSES+c];
+          eligible[c] = (model_packets[port*NUM_CLASSES+c] != 0) &&
+              !(pause_seen[port*NUM_CLASSES+c] && serving_model[port]);
         end
         choice = model_choice(port, eligible);
         total_checks++;
-        if (pause_seen[port*NUM_CLASSES+tclass]) fail($sformatf("pop of paused port %0d class %0d", port, tclass));
+        if (pause_seen[port*NUM_CLASSES+tclass] && serving_model[port]) begin
+          fail($sformatf("pop of paused port %0d class %0d", port, tclass));
+        end
         if (choice != int'(tclass)) begin
           fail($sformatf("port %0d popped class %0d, model chose %0d (eligible %b)", port, tclass, choice, eligible));
-        end
-        if (port_of_lane(cfg.breakout, LANE_W'(port)) != LANE_W'(port) || !cfg.lane_enable[port]) begin
-          fail($sformatf("pop for lane %0d, which is not an enabled port", port));
         end
         if (expected_queue[port*NUM_CLASSES+tclass].size() == 0) begin
           fail($sformatf("pop of empty queue %0d", port * NUM_CLASSES + tclass));
         end else begin
           port_order[port].push_back(expected_queue[port*NUM_CLASSES+tclass].pop_front());
+          if (!serving_model[port]) copy_droppable[port_order[port][$]*NUM_LANES+port] = 1'b1;
           model_packets[port*NUM_CLASSES+tclass]--;
         end
         model_take(port, tclass);
@@ -894,14 +956,24 @@ module tb_eoq;
           mc_dropped_cells[pkt_class[id]] += pkt_cells[id];
         end else if (!pkt_mc[id]) begin
           enqueue_copy(id, pkt_lane[id]);
-        end else if (pkt_lanes[id] == '0) begin
-          for (int index = 0; index < pkt_cells[id]; index++) begin
-            slot_owned[pkt_slot[id*128+index]] = 1'b0;
-            owned_count--;
-          end
         end else begin
+          // Copy only to lanes in service, and take the others off the expected counts
           for (int lane = 0; lane < NUM_LANES; lane++) begin
-            if (pkt_lanes[id][lane]) copies_due.push_back('{id: id, lane: lane, due: cycle + 2});
+            if (pkt_lanes[id][lane] && !lanes_in_service()[lane]) begin
+              pkt_lanes[id][lane] = 1'b0;
+              expected_total--;
+              generated_by_port[lane]--;
+            end
+          end
+          if (pkt_lanes[id] == '0) begin
+            for (int index = 0; index < pkt_cells[id]; index++) begin
+              slot_owned[pkt_slot[id*128+index]] = 1'b0;
+              owned_count--;
+            end
+          end else begin
+            for (int lane = 0; lane < NUM_LANES; lane++) begin
+              if (pkt_lanes[id][lane]) copies_due.push_back('{id: id, lane: lane, due: cycle + 2});
+            end
           end
         end
         enqueue_valid <= 1'b0;
@@ -940,7 +1012,7 @@ module tb_eoq;
       if (!(enqueue_valid && !packets.packet_ready) && !(drop_valid && !packets.free_ready) &&
           !(enqueue_valid && packets.packet_ready && enqueue_wait.size() == 0) &&
           !(drop_valid && packets.free_ready && enqueue_wait.size() == 0)) begin
-        if (enqueue_wait.size() != 0 && $urandom_range(99) < 80) begin
+        if (enqueue_wait.size() != 0 && !hold_enqueue && $urandom_range(99) < 80) begin
           int id;
           id = enqueue_wait[0];
           if (pkt_drop[id]) begin
@@ -997,6 +1069,21 @@ module tb_eoq;
         end
       end
       pause_seen = pause_in;
+
+      // Track the ports in service as the port scheduler registers them
+      if (eps_events.packet_dropped) eps_drop_events++;
+      for (int port = 0; port < NUM_LANES; port++) begin
+        if (serving_model[port] && !lanes_in_service()[port]) begin
+          serving_fall[port] = cycle;
+          serving_fall_stalls[port] = output_stalls;
+        end
+      end
+      serving_model = lanes_in_service();
+      for (int port = 0; port < NUM_LANES; port++) begin
+        if (!serving_model[port]) begin
+          foreach (port_order[port][index]) copy_droppable[port_order[port][index]*NUM_LANES+port] = 1'b1;
+        end
+      end
 
       // Congestion outputs against the occupancy bounds
       if (admission_check) check_congestion();
@@ -1098,9 +1185,13 @@ module tb_eoq;
   task automatic drain(string name, int unsigned limit);
     int unsigned waited;
     waited = 0;
-    while ((gen_remaining != 0 || open_packets != 0 || delivered + dropped < expected_total + dropped ||
-            delivered < expected_total || enqueue_wait.size() != 0 || complete_queue.size() != 0) &&
-           waited < limit) begin
+    while ((gen_remaining != 0 || open_packets != 0 || delivered + lane_drops < expected_total ||
+            enqueue_wait.size() != 0 || complete_queue.size() != 0) && waited < limit) begin
+      // Stop waiting once every slot is back and only dropped copies are missing
+      if (gen_remaining == 0 && open_packets == 0 && enqueue_wait.size() == 0 && complete_queue.size() == 0 &&
+          owned_count == 0 && droppable_left() != 0 && delivered + lane_drops + droppable_left() == expected_total) begin
+        break;
+      end
       @(posedge clk);
       waited++;
       if (waited % 20000 == 0) begin
@@ -1110,6 +1201,26 @@ module tb_eoq;
     end
     if (waited >= limit) fail($sformatf("%s did not drain: %0d of %0d delivered", name, delivered, expected_total));
     repeat (20) @(posedge clk);
+
+    // Count the copies that no later beat showed to be dropped, once their beats could have left
+    if (droppable_left() != 0) begin
+      repeat (100) @(posedge clk);
+      for (int port = 0; port < NUM_LANES; port++) begin
+        while (port_order[port].size() != 0 && copy_droppable.exists(port_order[port][0] * NUM_LANES + port)) begin
+          void'(port_order[port].pop_front());
+          lane_drops++;
+          lane_drops_by_port[port]++;
+        end
+      end
+    end
+    total_checks += 2;
+    if (delivered + lane_drops != expected_total) begin
+      fail($sformatf("%0d delivered and %0d dropped at ports out of service, %0d expected", delivered, lane_drops,
+                     expected_total));
+    end
+    if (eps_drop_events != lane_drops) begin
+      fail($sformatf("port scheduler counted %0d drops, %0d copies were dropped", eps_drop_events, lane_drops));
+    end
     if (status.total_slots != 0) fail($sformatf("%0d slots still allocated after drain", status.total_slots));
     if (owned_count != 0) fail($sformatf("%0d slots never freed", owned_count));
     if (queue_read.nonempty != '0) fail("queues not empty after drain");
@@ -1497,6 +1608,113 @@ module tb_eoq;
     finish_phase(name);
   endtask
 
+  // Whether a packet toward one of the lanes has not yet reached the queues
+  function automatic bit lanes_in_flight(logic [NUM_LANES-1:0] lanes);
+    foreach (pkt_lanes[id]) begin
+      if ((pkt_lanes[id] & lanes) != '0 && pkt_received[id] < pkt_cells[id]) return 1'b1;
+    end
+    foreach (complete_queue[index]) if ((pkt_lanes[complete_queue[index]] & lanes) != '0) return 1'b1;
+    foreach (enqueue_wait[index]) if ((pkt_lanes[enqueue_wait[index]] & lanes) != '0) return 1'b1;
+    foreach (copies_due[index]) if (lanes[copies_due[index].lane]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Change the lane settings while no packet is between reassembly and its queues
+  task automatic change_lanes(logic [6:0] breakout, logic [7:0] lane_enable);
+    hold_enqueue = 1'b1;
+    @(posedge clk);
+    while (enqueue_valid || copies_due.size() != 0 || u_eoq.u_replicate.lookup || u_eoq.u_replicate.copying) begin
+      @(posedge clk);
+    end
+    cfg.breakout    <= breakout;
+    cfg.lane_enable <= lane_enable;
+    repeat (3) @(posedge clk);
+    hold_enqueue = 1'b0;
+  endtask
+
+  // Lane group taken out with packets toward it queued, then back as one port, with packets toward
+  // its former first lanes still arriving
+  task automatic run_lane_group_out_and_back();
+    string name;
+    int unsigned queued;
+    int unsigned waited;
+    int unsigned drops_before;
+    int unsigned stale_drops;
+    int unsigned sent_before;
+    name = "lane_group_out_and_back";
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(7'b1111111, 8'hff, CELL_SIZE_128);
+    tready_percent = 25;
+    gen_remaining = 1400;
+    while (gen_remaining > 500) @(posedge clk);
+
+    // Stop traffic toward lanes 0 to 3, then clear their first lanes with packets still queued
+    port_list = '{4, 5, 6, 7};
+    change_lanes(7'b1111111, 8'hf0);
+    queued = 0;
+    for (int queue = 0; queue < 4 * NUM_CLASSES; queue++) queued += model_packets[queue];
+    $display("  %s: group taken out with %0d packets in its queues", name, queued);
+    total_checks++;
+    if (queued < 10) fail($sformatf("only %0d packets queued toward the group when it was taken out", queued));
+    tready_percent = 75;
+
+    // Wait for the busy bits of the group, as software does
+    waited = 0;
+    while ((lanes_busy[3:0] != '0 || lanes_in_flight(8'h0f)) && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (100) @(posedge clk);
+    $display("  %s: group drained %0d cycles after it was taken out, %0d copies dropped", name, waited,
+             eps_drop_events);
+    total_checks += 4;
+    if (waited >= 200000) fail("busy bits of the group never cleared");
+
+    // Count the copies that the group dropped, since no later beat of those ports shows them
+    for (int port = 0; port < 4; port++) begin
+      while (port_order[port].size() != 0 && copy_droppable.exists(port_order[port][0] * NUM_LANES + port)) begin
+        void'(port_order[port].pop_front());
+        lane_drops++;
+        lane_drops_by_port[port]++;
+      end
+      if (port_order[port].size() != 0 || out_id[port] >= 0) fail($sformatf("port %0d still holds packets", port));
+    end
+    if (eps_drop_events != lane_drops) begin
+      fail($sformatf("port scheduler counted %0d drops, %0d copies were dropped", eps_drop_events, lane_drops));
+    end
+    if (eps_drop_events == 0) fail("no packet toward the group dropped");
+    for (int queue = 0; queue < 4 * NUM_CLASSES; queue++) begin
+      if (model_packets[queue] != 0 || model_slots[queue] != 0) begin
+        fail($sformatf("queue %0d holds %0d packets and %0d slots with the busy bits clear", queue,
+                       model_packets[queue], model_slots[queue]));
+      end
+    end
+
+    // Make the group one 200G port, then send packets toward its former first lanes
+    change_lanes(7'b1100101, 8'hf1);
+    drops_before = lane_drops_by_port[1] + lane_drops_by_port[2] + lane_drops_by_port[3];
+    sent_before  = delivered_by_port[1] + delivered_by_port[2] + delivered_by_port[3];
+    gen_mc_percent = 0;
+    port_list = '{1, 2, 3};
+    gen_remaining = 60;
+    while (gen_remaining != 0) @(posedge clk);
+    gen_mc_percent = 10;
+    port_list = '{0, 4, 5, 6, 7};
+    gen_remaining = 800;
+    drain(name, 400000);
+    stale_drops = lane_drops_by_port[1] + lane_drops_by_port[2] + lane_drops_by_port[3] - drops_before;
+    $display("  %s: %0d copies dropped in all, %0d toward former first lanes, latest start %0d cycles", name,
+             lane_drops, stale_drops, late_drop_start_max);
+    total_checks += 3;
+    if (stale_drops < 40) fail($sformatf("only %0d packets toward former first lanes dropped", stale_drops));
+    if (delivered_by_port[1] + delivered_by_port[2] + delivered_by_port[3] != sent_before) begin
+      fail("a packet left on a lane that is not a first lane");
+    end
+    if (delivered_by_port[0] == 0) fail("the new port carried nothing");
+    finish_phase(name);
+  endtask
+
   // Reset in mid-traffic, with cells offered from the first cycle after reset
   task automatic run_reset_in_traffic();
     $display("Phase reset_in_traffic");
@@ -1522,6 +1740,9 @@ module tb_eoq;
     output_stalls = 0;
     returns_seen = 0;
     late_start_max = 0;
+    late_drop_start_max = 0;
+    hold_enqueue = 1'b0;
+    serving_model = '0;
     cover_pop_follows = 0;
     admission_check = 1'b0;
     cover_busy_only = 0;
@@ -1565,6 +1786,7 @@ module tb_eoq;
     run_multicast_admission();
     run_full_read_subbank();
     run_breakout_change();
+    run_lane_group_out_and_back();
     run_reset_in_traffic();
 
     $display("Corner cases");

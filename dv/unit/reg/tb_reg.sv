@@ -24,6 +24,7 @@ module tb_reg;
   logic [NUM_MC_GROUPS-1:0]    mc_group_valid;
   host_tap_t                   htx_tap;
   logic [ECOUNT_W-1:0]         egress_slots;
+  logic [NUM_LANES-1:0]        egress_lanes_busy;
   mcp_status_t                 mcp_status;
   logic [ICOUNT_W-1:0]         ingress_slots;
   longint unsigned             expected_packets[2][NUM_EQUEUES];
@@ -109,6 +110,7 @@ module tb_reg;
       .hrx_tap(hrx_tap),
       .htx_tap(htx_tap),
       .egress_slots(egress_slots),
+      .egress_lanes_busy(egress_lanes_busy),
       .ingress_slots(ingress_slots),
       .eps_events('0),
       .mcp_events('0),
@@ -385,6 +387,7 @@ module tb_reg;
     hrx_tap = '0;
     htx_tap = '0;
     egress_slots = '0;
+    egress_lanes_busy = '0;
     ingress_slots = '0;
     mcp_status = '0;
     mc_adapter_table.read = 1'b0;
@@ -563,6 +566,17 @@ module tb_reg;
     apb_write(16'h00D4, 32'd0, error);
     apb_read(16'h00D4, data, error);
     check("EGR_HIGH_WATER restarted", data, 32'd300);
+
+    // Lanes that hold egress packets
+    $display("test: egress lane busy bits");
+    egress_lanes_busy <= 8'b1010_0110;
+    @(posedge clk);
+    apb_read(16'h00E4, data, error);
+    check("EGR_LANE_BUSY", data, 32'h0000_00a6);
+    egress_lanes_busy <= '0;
+    @(posedge clk);
+    apb_read(16'h00E4, data, error);
+    check("EGR_LANE_BUSY clear", data, 32'd0);
 
     // Ingress occupancy and its high-water mark
     $display("test: ingress high-water mark");
