@@ -157,6 +157,12 @@ REDUCED_TESTS := \
   mc_cell128 \
   mc_plane_down_cell128 \
   restart_device_alone \
+  ing_strict_class \
+  ing_split_uc_mc \
+  cfg_lane_group_drain \
+  vca_sent_total \
+  lnk_xoff_stall \
+  restart_short_limit \
   reg_readback
 
 # Run list of configuration and test pairs, results named configuration/test

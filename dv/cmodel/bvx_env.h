@@ -525,6 +525,7 @@ int sb_pending(void);
 int sb_pending_from_peers(void);
 int sb_pending_lanes(unsigned lanes);
 int sb_pending_where(int (*match)(const packet_t *p));
+int sb_mark_optional(int (*match)(const packet_t *p));
 int sb_final_check(void);
 uint64_t sb_dropped(int verdict);
 
@@ -641,6 +642,11 @@ void apb_chain_end(void);
 void apb_check_read(uint32_t addr, uint32_t expect, uint32_t mask, int expect_error, const char *what);
 void apb_check_write(uint32_t addr, uint32_t data, int expect_error, const char *what);
 
+/* Hook on every cell the device sends, and plane xoff toward the device held on by link */
+typedef void (*dut_cell_hook_t)(int l, const cell_t *c);
+extern dut_cell_hook_t dut_cell_hook;
+extern unsigned plane_xoff_forced;
+
 /* Directed stimulus */
 void host_send(int lane, packet_t *p);
 void inject_to_dut(int link, cell_t *cell);
@@ -676,6 +682,8 @@ test_t *permit_test_find(const char *name);
 void permit_test_list(void);
 test_t *config_test_find(const char *name);
 void config_test_list(void);
+test_t *ingress_test_find(const char *name);
+void ingress_test_list(void);
 double gbps(uint64_t bytes, uint64_t cycles);
 
 #endif

@@ -14,6 +14,9 @@ enum {
 
 int plane_xoff_reaction = 40;
 
+dut_cell_hook_t dut_cell_hook;
+unsigned plane_xoff_forced;
+
 enum { DUT_XOFF_REACTION = 8 };
 
 /* Cells that start this close to the first one of a source may reach its reorder first */
@@ -493,6 +496,7 @@ static void dut_cell_done(int l) {
     cell_free(c);
     return;
   }
+  if (dut_cell_hook) dut_cell_hook(l, c);
   plane_accept(l / 2, env.cfg.dut_id, l % 2, c);
 }
 
@@ -555,6 +559,7 @@ static cell_t *plane_next_for_dut(int l) {
   plane_t *plane = &env.plane[p];
   dut_link_t *link = &env.link[l];
   cell_t *c = NULL;
+  int xoff = plane->in_xoff[dut][s] | (int)((plane_xoff_forced >> l) & 1);
 
   while (link->xoff_count && env.now >= link->xoff_time[link->xoff_head] + (uint64_t)plane_xoff_reaction) {
     link->dut_xoff = link->xoff_value[link->xoff_head];
@@ -574,11 +579,11 @@ static cell_t *plane_next_for_dut(int l) {
     c = queue_pop(&plane->out_ctrl[dut][s]);
   } else if (!link->dut_xoff && plane->out_data[dut][s].head && plane->out_data[dut][s].head->ready <= env.now) {
     c = queue_pop(&plane->out_data[dut][s]);
-  } else if (env.now >= link->rx_last_cell + PLANE_IDLE_INTERVAL || link->rx_xoff_sent != plane->in_xoff[dut][s]) {
+  } else if (env.now >= link->rx_last_cell + PLANE_IDLE_INTERVAL || link->rx_xoff_sent != xoff) {
     c = cell_alloc();
     make_header_cell(c, CELL_IDLE);
   }
-  if (c) c->h.xoff = (unsigned)plane->in_xoff[dut][s];
+  if (c) c->h.xoff = (unsigned)xoff;
   return c;
 }
 

@@ -433,6 +433,18 @@ int sb_pending_where(int (*match)(const packet_t *p)) {
   return n;
 }
 
+/* Let pending packets that a test picks go undelivered, and count them */
+int sb_mark_optional(int (*match)(const packet_t *p)) {
+  int n = 0;
+  for (int i = 0; i < packet_count; i++) {
+    packet_t *p = packets[i];
+    if (p->state != PKT_PENDING || p->flow < 0 || p->optional || !match(p)) continue;
+    p->optional = 1;
+    n++;
+  }
+  return n;
+}
+
 /* Report every packet that neither arrived nor may be missing */
 int sb_final_check(void) {
   int missing = 0;

@@ -1875,6 +1875,7 @@ test_t *test_find(const char *name) {
   if (!t) t = permit_test_find(name);
   if (!t) t = config_test_find(name);
   if (!t) t = reset_test_find(name);
+  if (!t) t = ingress_test_find(name);
   if (!t) return NULL;
   void (*setup)(test_t *) = t->setup;
   defaults(t);
@@ -1896,4 +1897,5 @@ void test_list(void) {
   permit_test_list();
   config_test_list();
   reset_test_list();
+  ingress_test_list();
 }
