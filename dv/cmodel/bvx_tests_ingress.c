@@ -705,62 +705,81 @@ static void lnk_xoff_stall(test_t *t) {
   t->finish = stall_finish;
 }
 
-/* A peer reset that a RESTART_LIMIT of 1 to 3 ends before the reorder has reported done */
-enum { SHORT_LIMIT_AT = 4000, SHORT_QUIET_AT = 5000, SHORT_RESET_AT = 8000, SHORT_RESUME = 8000, SHORT_RUN = 8000 };
+/* Peer resets that a RESTART_LIMIT of 1, 2 and 3 ends before the reorder has reported done */
+enum {
+  SHORT_QUIET_AT = 4000,
+  SHORT_FIRST_RESET = 6000,
+  SHORT_RESET_GAP = 8000,
+  SHORT_SETUP_BEFORE = 1000,
+  SHORT_READ_AFTER = 4000,
+  SHORT_RESETS = 3,
+  SHORT_RUN = 8000
+};
 
 static struct {
-  unsigned limit;
   int resumed;
   uint64_t delivered_at_resume[2];
-  uint32_t timeouts;
-  uint32_t status;
+  uint32_t before[SHORT_RESETS];
+  uint32_t after[SHORT_RESETS];
+  uint32_t status[SHORT_RESETS];
 } rl;
 
 static void short_limit_events(test_t *t) {
   int64_t cycle = env_traffic_cycle();
   if (cycle < 0) return;
   env.restart_live = 1;
-  if (cycle == SHORT_LIMIT_AT) {
-    tb_note("RESTART_LIMIT %u after the handshake with adapter 1 is complete", rl.limit);
-    apb_write(REG_RESTART_LIMIT, rl.limit);
-    apb_read(REG_RESTART_LIMIT, rl.limit, 0xffffffff, "RESTART_LIMIT");
-  }
   if (cycle == SHORT_QUIET_AT) {
-    tb_note("traffic stops before the peer reset");
+    tb_note("traffic stops before the peer resets");
     env.generate = 0;
   }
-  if (cycle == SHORT_RESET_AT) restart_peer_now(1);
-  if (cycle == SHORT_RESET_AT + SHORT_RESUME) {
-    tb_note("traffic resumes after the peer reset");
+  for (int k = 0; k < SHORT_RESETS; k++) {
+    int64_t reset_at = SHORT_FIRST_RESET + (int64_t)k * SHORT_RESET_GAP;
+    uint32_t limit = (uint32_t)k + 1;
+    if (cycle == reset_at - SHORT_SETUP_BEFORE) {
+      tb_note("RESTART_LIMIT %u with the handshake of adapter 1 complete", limit);
+      apb_write(REG_RESTART_LIMIT, limit);
+      apb_read(REG_RESTART_LIMIT, limit, 0xffffffff, "RESTART_LIMIT");
+      apb_write(REG_IRQ_STATUS, 1u << IRQ_RESTART_TIMEOUT);
+      apb_read(REG_IRQ_STATUS, 0, 1u << IRQ_RESTART_TIMEOUT, "IRQ_STATUS before the peer reset");
+      apb_read_to(REG_COUNTERS + 4u * CNT_RESTART_TIMEOUTS, &rl.before[k]);
+    }
+    if (cycle == reset_at) restart_peer_now(1);
+    if (cycle == reset_at + SHORT_READ_AFTER) {
+      apb_read_to(REG_COUNTERS + 4u * CNT_RESTART_TIMEOUTS, &rl.after[k]);
+      apb_read_to(REG_IRQ_STATUS, &rl.status[k]);
+    }
+  }
+  int64_t resume_at = SHORT_FIRST_RESET + (int64_t)SHORT_RESETS * SHORT_RESET_GAP;
+  if (cycle == resume_at) {
+    tb_note("traffic resumes after the peer resets");
     env.generate = 1;
     rl.resumed = 1;
     rl.delivered_at_resume[0] = env.delivered_packets[0];
     rl.delivered_at_resume[1] = env.delivered_packets[1];
   }
-  if (cycle == SHORT_RESET_AT + SHORT_RESUME + SHORT_RUN) t->traffic_cycles = (int)cycle + 1;
-}
-
-static void short_limit_read(test_t *t) {
-  restart_read(t);
-  apb_read_to(REG_COUNTERS + 4u * CNT_RESTART_TIMEOUTS, &rl.timeouts);
-  apb_read_to(REG_IRQ_STATUS, &rl.status);
+  if (cycle == resume_at + SHORT_RUN) t->traffic_cycles = (int)cycle + 1;
 }
 
 static int short_limit_finish(test_t *t) {
   int failed = restart_finish(t);
   uint64_t out = env.delivered_packets[0] - rl.delivered_at_resume[0];
   uint64_t in = env.delivered_packets[1] - rl.delivered_at_resume[1];
-  int cause = (int)((rl.status >> IRQ_RESTART_TIMEOUT) & 1);
-  printf("make top-test %s: RESTART_LIMIT %u, RESTART_TIMEOUTS %u (expected 1), IRQ_STATUS [%d] %d (expected 1), "
-         "after the reset %llu packets from the device and %llu to its host\n",
-         t->name, rl.limit, rl.timeouts, IRQ_RESTART_TIMEOUT, cause, (unsigned long long)out, (unsigned long long)in);
-  if (rl.timeouts != 1 || !cause) {
-    tb_error("RESTART_TIMEOUTS %u and IRQ_STATUS [%d] %d after one peer reset at RESTART_LIMIT %u", rl.timeouts,
-             IRQ_RESTART_TIMEOUT, cause, rl.limit);
-    failed = 1;
+  for (int k = 0; k < SHORT_RESETS; k++) {
+    uint32_t counted = rl.after[k] - rl.before[k];
+    int cause = (int)((rl.status[k] >> IRQ_RESTART_TIMEOUT) & 1);
+    printf("make top-test %s: RESTART_LIMIT %d, RESTART_TIMEOUTS rose by %u (expected 1), IRQ_STATUS [%d] %d "
+           "(expected 1)\n",
+           t->name, k + 1, counted, IRQ_RESTART_TIMEOUT, cause);
+    if (counted != 1 || !cause) {
+      tb_error("peer reset at RESTART_LIMIT %d: RESTART_TIMEOUTS rose by %u and IRQ_STATUS [%d] is %d", k + 1,
+               counted, IRQ_RESTART_TIMEOUT, cause);
+      failed = 1;
+    }
   }
+  printf("make top-test %s: after the resets %llu packets from the device and %llu to its host\n", t->name,
+         (unsigned long long)out, (unsigned long long)in);
   if (!rl.resumed || !out || !in) {
-    tb_error("traffic did not resume after the peer reset (%llu packets out, %llu in)", (unsigned long long)out,
+    tb_error("traffic did not resume after the peer resets (%llu packets out, %llu in)", (unsigned long long)out,
              (unsigned long long)in);
     failed = 1;
   }
@@ -774,9 +793,7 @@ static void restart_short_limit(test_t *t) {
   t->cell_size = 128;
   t->traffic_cycles = 60000;
   memset(&rl, 0, sizeof rl);
-  rl.limit = (unsigned)rng_range(&env.rng, 1, 3);
   t->step = short_limit_events;
-  t->read = short_limit_read;
   t->finish = short_limit_finish;
 }
 
