@@ -3,7 +3,7 @@
 module bvx_cover
   import bvx_pkg::*;
 #(
-  parameter int NumCounters = 50,
+  parameter int NumCounters = 51,
   parameter int NumLinkCounters = 11,
   parameter int NumCauses = 13,
   localparam int NumAllCounters = NumCounters + NUM_LINKS * NumLinkCounters

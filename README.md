@@ -305,8 +305,8 @@ high and `prdata` zero during reset and initialization, and that `pslverr` is lo
 | restart_peer_access | Peer reset in mid-traffic with the default `RESTART_LIMIT` | `RESTART_PEER_STATE` read back to back through the reset, never open while pending, `RESTART_TIMEOUTS` 0, `RESTART_NEW`, cause 9 and its clear, no restart message inside the reset and an answer after it, no grant or data cell of the new epoch before the peer is open | pass, the peer reads open from cycle 35,034, 35,030 and 35,034 and its first new-epoch grant leaves at 35,061, 35,049 and 35,106 |
 | restart_limit_irq | Peer reset with `RESTART_LIMIT` 16 after traffic stops | Pending for exactly 256 cycles, `RESTART_TIMEOUTS` 1, `IRQ_STATUS` [12], `ERR_FIRST` 0x80010C00, `irq` masked, enabled and cleared | pass with seed 1 |
 
-The tests of dv/cmodel/bvx_tests_ingress.c run in the reduced configuration and fail on the
-present design (dv/known_failures.txt). The ingress tests keep one queue per class or kind
+The tests of dv/cmodel/bvx_tests_ingress.c run in the reduced configuration. All but
+cfg_lane_group_drain fail on the present design (dv/known_failures.txt). The ingress tests keep one queue per class or kind
 toward one peer port, with the peer granting 16 times the port rate and `VCA_LIMIT` at 1 MiB,
 so that only the links and the ingress choice set the shares of the bytes sent to the links.
 
@@ -314,7 +314,7 @@ so that only the links and the ingress choice set the shares of the bytes sent t
 |---|---|---|---|
 | ing_strict_class | Class 1 strict, then class weights 1:4, both lossless with pause at 300 slots | Class 1 at least 0.95 of the bytes while strict, 0.80 within one quantum and packet per weight unit (0.117) when weighted | fail, 0.509 to 0.521 and 0.496 to 0.508 |
 | ing_split_uc_mc | Unicast on lanes 0 to 3 and multicast on lanes 4 to 7, 24 packets of each held, split 1:1 then 3:1 | Unicast share 0.50 and 0.75 within one quantum and packet per weight unit | fail, no unicast byte in either window |
-| cfg_lane_group_drain | Lane group cleared with packets toward it in the fabric and the egress, then split into one 200G or two 100G ports | `EGR_OCCUPANCY` 0 after the drain, traffic on the new ports | fail, 75, 12 and 6 slots |
+| cfg_lane_group_drain | Lane group cleared with packets toward it in the fabric and the egress, then split into one 200G or two 100G ports | `EGR_OCCUPANCY` 0 after the drain, traffic on the new ports | pass, 0 slots |
 | vca_sent_total | Host unicast of 64 to 128 bytes on seven lanes toward one peer port | Every flow status sent carries the payload of every packet whose last cell left 256 cycles or more before it | fail, up to 292,033 bytes short, sent total unchanged for 17,186 to 17,437 cycles |
 | lnk_xoff_stall | About 95 stalls of `link_tx_ready` (30 to 150 cycles) with the plane's xoff arriving inside and held 20 to 200 cycles after | No data cell first offered later than 8 cycles after the xoff header | fail, in 22, 29 and 29 stalls |
 | restart_short_limit | Three peer resets at `RESTART_LIMIT` 1, 2 and 3 after traffic stops | `RESTART_TIMEOUTS` one per reset, `IRQ_STATUS` [12], traffic both ways afterwards, no assertion error | fail, `a_restart_done_requested` of the reorder checker once per reset |
@@ -747,7 +747,6 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Coverage below target | `make coverage` ran the 16 default top-level tests with the unit tests of dsp and ecs only, because the other unit testbenches were not built with coverage on the loaded machine. lnk (89.7%), hlt (79.8%), mcp (51.8%) and common (83.8%) are under 90% of lines, no exclusion has been reviewed, 543 of 699 functional bins are missed (Coverage), and the run with the whole `make top-test` list has not been made. The coverage binding now takes the counter and interrupt events from the register block, and bin 12 of the interrupt causes was added, but the coverage testbench has not been built since. |
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Ingress class choice and split | With one queue per class, the ingress takes classes in the order their tokens return, so a strict class or class weights get about half of the bytes (ing_strict_class), and an unbound multicast service keeps unicast from every service (ing_split_uc_mc). |
-| Lane group drain strands egress slots | Packets that reach the output queues of a lane group after its first lanes are cleared are never served or freed, so `EGR_OCCUPANCY` stays above zero after the drain (cfg_lane_group_drain). |
 | Flow status sent total | The sent total of flow status moves only when a queue service ends, so during a long service it falls far behind the packets that have left (vca_sent_total). |
 | Link xoff after a transmit stall | A data cell that was queued behind beats held by `link_tx_ready` can start after the plane's xoff (lnk_xoff_stall). |
 | Reorder checker after a short restart limit | `a_restart_done_requested` fails on the late done of the reorder after a peer reset that `RESTART_LIMIT` 1 to 3 ended (restart_short_limit). |
