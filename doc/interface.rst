@@ -388,8 +388,8 @@ when it comes to start, whatever the pause of its class. Its slots are freed, an
 counted in ``EPS_DROPS``, once for every copy of a multicast packet. A packet whose first
 beat has been offered is sent whole, and a packet can still start up to 9 cycles after the
 access phase of the write that clears the first lane, not counting cycles in which
-``htx_tvalid`` is high and ``htx_tready`` low. Packets that are still queued when the
-first lane is set again are sent.
+``htx_tvalid`` is high and ``htx_tready`` low. Packets that start from the second cycle
+after the access phase of the write that sets the first lane again are sent.
 
 Pause
 ~~~~~

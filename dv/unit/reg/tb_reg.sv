@@ -25,6 +25,7 @@ module tb_reg;
   host_tap_t                   htx_tap;
   logic [ECOUNT_W-1:0]         egress_slots;
   logic [NUM_LANES-1:0]        egress_lanes_busy;
+  eps_events_t                 eps_events;
   mcp_status_t                 mcp_status;
   logic [ICOUNT_W-1:0]         ingress_slots;
   longint unsigned             expected_packets[2][NUM_EQUEUES];
@@ -112,7 +113,7 @@ module tb_reg;
       .egress_slots(egress_slots),
       .egress_lanes_busy(egress_lanes_busy),
       .ingress_slots(ingress_slots),
-      .eps_events('0),
+      .eps_events(eps_events),
       .mcp_events('0),
       .mcp_status(mcp_status)
   );
@@ -388,6 +389,7 @@ module tb_reg;
     htx_tap = '0;
     egress_slots = '0;
     egress_lanes_busy = '0;
+    eps_events = '0;
     ingress_slots = '0;
     mcp_status = '0;
     mc_adapter_table.read = 1'b0;
@@ -577,6 +579,20 @@ module tb_reg;
     @(posedge clk);
     apb_read(16'h00E4, data, error);
     check("EGR_LANE_BUSY clear", data, 32'd0);
+
+    // Drops at host transmit count in the last global counter
+    $display("test: host transmit drop counter");
+    repeat (3) begin
+      eps_events.packet_dropped <= 1'b1;
+      @(posedge clk);
+      eps_events.packet_dropped <= 1'b0;
+      @(posedge clk);
+    end
+    repeat (2) @(posedge clk);
+    apb_read(16'h10C8, data, error);
+    check("EPS_DROPS", data, 32'd3);
+    apb_read(16'h10CC, data, error);
+    check("address past the global counters", data, 32'd0);
 
     // Ingress occupancy and its high-water mark
     $display("test: ingress high-water mark");
