@@ -110,6 +110,7 @@ TOP_TESTS := \
   reset_first_access \
   restart_peer_access \
   restart_limit_irq \
+  lnk_xoff_stall \
   unreachable_flush \
   cfg_link_return \
   cfg_plane_cancel \

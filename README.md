@@ -305,8 +305,8 @@ high and `prdata` zero during reset and initialization, and that `pslverr` is lo
 | restart_peer_access | Peer reset in mid-traffic with the default `RESTART_LIMIT` | `RESTART_PEER_STATE` read back to back through the reset, never open while pending, `RESTART_TIMEOUTS` 0, `RESTART_NEW`, cause 9 and its clear, no restart message inside the reset and an answer after it, no grant or data cell of the new epoch before the peer is open | pass, the peer reads open from cycle 35,034, 35,030 and 35,034 and its first new-epoch grant leaves at 35,061, 35,049 and 35,106 |
 | restart_limit_irq | Peer reset with `RESTART_LIMIT` 16 after traffic stops | Pending for exactly 256 cycles, `RESTART_TIMEOUTS` 1, `IRQ_STATUS` [12], `ERR_FIRST` 0x80010C00, `irq` masked, enabled and cleared | pass with seed 1 |
 
-The tests of dv/cmodel/bvx_tests_ingress.c run in the reduced configuration and fail on the
-present design (dv/known_failures.txt). The ingress tests keep one queue per class or kind
+The tests of dv/cmodel/bvx_tests_ingress.c run in the reduced configuration, lnk_xoff_stall
+also at full size, and fail on the present design (dv/known_failures.txt). The ingress tests keep one queue per class or kind
 toward one peer port, with the peer granting 16 times the port rate and `VCA_LIMIT` at 1 MiB,
 so that only the links and the ingress choice set the shares of the bytes sent to the links.
 
@@ -316,7 +316,7 @@ so that only the links and the ingress choice set the shares of the bytes sent t
 | ing_split_uc_mc | Unicast on lanes 0 to 3 and multicast on lanes 4 to 7, 24 packets of each held, split 1:1 then 3:1 | Unicast share 0.50 and 0.75 within one quantum and packet per weight unit | fail, no unicast byte in either window |
 | cfg_lane_group_drain | Lane group cleared with packets toward it in the fabric and the egress, then split into one 200G or two 100G ports | `EGR_OCCUPANCY` 0 after the drain, traffic on the new ports | fail, 75, 12 and 6 slots |
 | vca_sent_total | Host unicast of 64 to 128 bytes on seven lanes toward one peer port | Every flow status sent carries the payload of every packet whose last cell left 256 cycles or more before it | fail, up to 292,033 bytes short, sent total unchanged for 17,186 to 17,437 cycles |
-| lnk_xoff_stall | About 95 stalls of `link_tx_ready` (30 to 150 cycles) with the plane's xoff arriving inside and held 20 to 200 cycles after | No data cell first offered later than 8 cycles after the xoff header | fail, in 22, 29 and 29 stalls |
+| lnk_xoff_stall | About 95 stalls of `link_tx_ready` (30 to 150 cycles) with the plane's xoff arriving inside and held 20 to 200 cycles after | No data cell first offered later than 8 cycles after the xoff header | fail, in 22, 29 and 29 stalls, and in 22 of 99 at full size with seed 1 |
 | restart_short_limit | Three peer resets at `RESTART_LIMIT` 1, 2 and 3 after traffic stops | `RESTART_TIMEOUTS` one per reset, `IRQ_STATUS` [12], traffic both ways afterwards, no assertion error | fail, `a_restart_done_requested` of the reorder checker once per reset |
 
 `make model` runs the three Murphi models of doc/protocol.rst and the rule variants that
