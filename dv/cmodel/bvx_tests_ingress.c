@@ -308,7 +308,6 @@ enum { GROUP_STOP_AT = 3000, GROUP_HOLD = 3000, GROUP_RUN = 10000, GROUP_MARKED 
 static struct {
   int state;
   unsigned lanes;
-  unsigned old_split;
   unsigned new_split;
   unsigned new_first;
   uint64_t mark;
@@ -318,7 +317,6 @@ static struct {
   uint64_t received_at_change;
   uint64_t delivered_at_change;
   uint32_t occupancy;
-  uint32_t hrx_packets;
 } lg;
 
 static int toward_group(const packet_t *p) {
@@ -400,7 +398,6 @@ static void group_events(test_t *t) {
 static void group_read(test_t *t) {
   (void)t;
   apb_read_to(REG_EGR_OCCUPANCY, &lg.occupancy);
-  apb_read_to(REG_COUNTERS + 4u * CNT_HRX_PACKETS, &lg.hrx_packets);
 }
 
 static int group_finish(test_t *t) {
@@ -447,7 +444,6 @@ static void group_config(test_t *t) {
   int one_port = rng_chance(&env.rng, 0.5);
   unsigned split = env.cfg.breakout[env.cfg.dut_id];
   lg.lanes = high ? 0xf0u : 0x0fu;
-  lg.old_split = split;
   if (!high) {
     lg.new_split = one_port ? split & ~0x1au : split & ~0x18u;
     lg.new_first = one_port ? 0x01u : 0x05u;
