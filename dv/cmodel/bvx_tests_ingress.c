@@ -303,7 +303,21 @@ static void ing_split_uc_mc(test_t *t) {
 }
 
 /* Lane group taken out with packets toward it still in the fabric, then split anew */
-enum { GROUP_STOP_AT = 3000, GROUP_HOLD = 3000, GROUP_RUN = 10000, GROUP_MARKED = 4096 };
+enum {
+  GROUP_STOP_AT = 3000,
+  GROUP_HOLD = 3000,
+  GROUP_RUN = 10000,
+  GROUP_MARKED = 4096,
+  GROUP_POLL = 256,
+  GROUP_POLL_LIMIT = 10000,
+  LANE_BUSY_ADDRESS = 0x00E4,
+  EPS_DROPS_INDEX = 50
+};
+
+/* A port may still start a packet 9 unstalled cycles after the write that clears its first lane; the
+   test allows 64 cycles, and none of the group's lanes may start one again until the new first lanes
+   have been set for 2 cycles */
+enum { GROUP_START_LATE = 64, GROUP_START_AGAIN = 2 };
 
 static struct {
   int state;
@@ -317,7 +331,62 @@ static struct {
   uint64_t received_at_change;
   uint64_t delivered_at_change;
   uint32_t occupancy;
+  uint32_t drops;
+  uint32_t busy;
+  int busy_polls;
+  int busy_clear;
+  int busy_refused;
+  uint64_t next_poll;
+  uint64_t clear_access;
+  uint64_t set_access;
+  uint64_t starts_at_clear[NUM_LANES];
+  int quiet_checked;
+  int late_starts;
 } lg;
+
+/* Packets that a lane of the device has started toward its host */
+static uint64_t lane_starts(int lane) {
+  uint64_t n = env.monitor[lane].active ? 1 : 0;
+  for (int c = 0; c < MAX_CLASSES; c++) n += env.host_stats[1][lane * MAX_CLASSES + c][0];
+  return n;
+}
+
+static void group_cleared(uint32_t value, int slverr, uint64_t access) {
+  (void)value;
+  (void)slverr;
+  lg.clear_access = access;
+}
+
+static void group_set(uint32_t value, int slverr, uint64_t access) {
+  (void)value;
+  (void)slverr;
+  lg.set_access = access;
+}
+
+static void group_busy_seen(uint32_t value, int slverr, uint64_t access) {
+  (void)access;
+  lg.busy_polls++;
+  if (slverr) lg.busy_refused++;
+  else if (!(value & lg.lanes)) lg.busy_clear = 1;
+}
+
+/* No lane of the group starts a packet from the allowance after the clear until the new first lanes are set */
+static void group_starts_check(void) {
+  if (!lg.clear_access || env.now < lg.clear_access + GROUP_START_LATE) return;
+  if (lg.set_access && env.now >= lg.set_access + GROUP_START_AGAIN) return;
+  if (!lg.quiet_checked) {
+    lg.quiet_checked = 1;
+    for (int lane = 0; lane < NUM_LANES; lane++) lg.starts_at_clear[lane] = lane_starts(lane);
+    return;
+  }
+  for (int lane = 0; lane < NUM_LANES; lane++) {
+    if (!((lg.lanes >> lane) & 1) || lane_starts(lane) == lg.starts_at_clear[lane]) continue;
+    if (lg.late_starts++ < 5)
+      tb_error("host transmit started a packet on lane %d in cycle %llu, %llu cycles after its first lane was cleared",
+               lane, (unsigned long long)env.now, (unsigned long long)(env.now - lg.clear_access));
+    lg.starts_at_clear[lane] = lane_starts(lane);
+  }
+}
 
 static int toward_group(const packet_t *p) {
   if (p->mc || p->dst_adapter != env.cfg.dut_id || p->dst_lane < 0 || !((lg.lanes >> p->dst_lane) & 1)) return 0;
@@ -351,6 +420,7 @@ static void group_events(test_t *t) {
   config_t *c = &env.cfg;
   int dut = c->dut_id;
   if (cycle < 0) return;
+  group_starts_check();
   if (lg.state == 0 && cycle == GROUP_STOP_AT) {
     tb_note("host and peers stop sending on and toward lanes %02x", lg.lanes);
     env.quiet_lanes = lg.lanes;
@@ -362,9 +432,21 @@ static void group_events(test_t *t) {
     tb_note("lanes %02x cleared in LANE_ENABLE with %d packets toward them in the fabric and the egress", lg.lanes,
             in_flight);
     apb_write(REG_BREAKOUT, c->breakout[dut] | ((c->lane_enable[dut] & ~lg.lanes) << 8));
+    apb_then(group_cleared);
     lg.cleared_at = env.now;
+    lg.next_poll = env.now + (uint64_t)c->skew_timeout + GROUP_HOLD;
     lg.state = 2;
-  } else if (lg.state == 2 && env.now >= lg.cleared_at + (uint64_t)c->skew_timeout + GROUP_HOLD) {
+  } else if (lg.state == 2 && !lg.busy_clear && env.now >= lg.next_poll &&
+             env.now < lg.cleared_at + (uint64_t)c->skew_timeout + GROUP_HOLD + GROUP_POLL_LIMIT) {
+    apb_read_to(LANE_BUSY_ADDRESS, &lg.busy);
+    apb_then(group_busy_seen);
+    lg.next_poll = env.now + GROUP_POLL;
+  } else if (lg.state == 2 && env.now >= lg.next_poll) {
+    if (!lg.busy_clear)
+      tb_error("EGR_LANE_BUSY did not read zero for lanes %02x in %d polls (%d refused), last %02x", lg.lanes,
+               lg.busy_polls, lg.busy_refused, lg.busy & 0xff);
+    else
+      tb_note("EGR_LANE_BUSY reads zero for lanes %02x after %d polls", lg.lanes, lg.busy_polls);
     unsigned others = c->lane_enable[dut] & ~lg.lanes;
     tb_note("lanes %02x split anew: BREAKOUT %02x, first lanes %02x", lg.lanes, lg.new_split, lg.new_first);
     apb_write(REG_BREAKOUT, lg.new_split | (others << 8));
@@ -375,6 +457,7 @@ static void group_events(test_t *t) {
       c->port_map[port].valid = 0;
     }
     apb_write(REG_BREAKOUT, lg.new_split | ((others | lg.new_first) << 8));
+    apb_then(group_set);
     lg.state = 3;
   } else if (lg.state == 3 && apb_idle()) {
     c->breakout[dut] = lg.new_split;
@@ -398,6 +481,7 @@ static void group_events(test_t *t) {
 static void group_read(test_t *t) {
   (void)t;
   apb_read_to(REG_EGR_OCCUPANCY, &lg.occupancy);
+  apb_read_to(REG_COUNTERS + 4u * EPS_DROPS_INDEX, &lg.drops);
 }
 
 static int group_finish(test_t *t) {
@@ -435,6 +519,16 @@ static int group_finish(test_t *t) {
     tb_error("the new ports at lanes %02x carried no traffic after the split", lg.new_first);
     failed = 1;
   }
+
+  /* Every packet toward the group that was not delivered was dropped at host transmit */
+  printf("make top-test %s: EPS_DROPS %u, %d packets toward the cleared lanes not delivered\n", t->name, lg.drops,
+         pending + lost);
+  if (lg.drops != (uint32_t)(pending + lost)) {
+    tb_error("EPS_DROPS reads %u, %d packets toward lanes %02x were not delivered", lg.drops, pending + lost,
+             lg.lanes);
+    failed = 1;
+  }
+  if (lg.late_starts) failed = 1;
   return failed;
 }
 
