@@ -110,6 +110,7 @@ TOP_TESTS := \
   reset_first_access \
   restart_peer_access \
   restart_limit_irq \
+  lnk_xoff_stall \
   unreachable_flush \
   cfg_link_return \
   cfg_plane_cancel \
@@ -160,6 +161,12 @@ REDUCED_TESTS := \
   mc_cell128 \
   mc_plane_down_cell128 \
   restart_device_alone \
+  ing_strict_class \
+  ing_split_uc_mc \
+  cfg_lane_group_drain \
+  vca_sent_total \
+  lnk_xoff_stall \
+  restart_short_limit \
   reg_readback \
   ecs_shaper_startup \
   ecs_strict_class \

@@ -1876,6 +1876,7 @@ test_t *test_find(const char *name) {
   if (!t) t = config_test_find(name);
   if (!t) t = reset_test_find(name);
   if (!t) t = egress_test_find(name);
+  if (!t) t = ingress_test_find(name);
   if (!t) return NULL;
   void (*setup)(test_t *) = t->setup;
   defaults(t);
@@ -1898,4 +1899,5 @@ void test_list(void) {
   config_test_list();
   reset_test_list();
   egress_test_list();
+  ingress_test_list();
 }
