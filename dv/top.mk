@@ -154,7 +154,8 @@ PERF_TESTS := $(filter-out loop_skew_lossless loop_seq_wrap loop_incast_120,$(PE
 PERF_SEEDS ?= 1 2 3
 PERF_JOBS  ?= 2
 
-# Tests of the reduced layout configuration, run after the longest full-size tests
+# Tests of the reduced layout configuration, run after the longest full-size tests. An entry named
+# test.seed runs that seed instead of TOP_SEED.
 REDUCED_TESTS := \
   uc_cell128 \
   mc_cell128 \
@@ -163,7 +164,9 @@ REDUCED_TESTS := \
   reg_readback \
   ecs_shaper_startup \
   ecs_strict_class \
-  ecs_source_quanta
+  ecs_source_quanta \
+  ecs_source_quanta_512 \
+  ecs_source_quanta_512.2
 
 # Run list of configuration and test pairs, results named configuration/test
 RUN_LIST := $(addprefix top/,$(filter $(TOP_TESTS),$(TOP_FIRST)) $(RANDOM_RUNS)) $(addprefix top_reduced/,$(REDUCED_TESTS)) \

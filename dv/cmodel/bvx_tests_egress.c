@@ -678,6 +678,108 @@ static void ecs_source_quanta(test_t *t) {
   t->finish = source_finish;
 }
 
+/* Source quanta with 512-byte credits, where the backlog left after the window must also drain */
+enum { SMALL_CREDIT = 512, DRAIN_POLL = 16 };
+
+static struct {
+  int state;
+  uint64_t start;
+  uint64_t cycles;
+  uint64_t bytes;
+  int packets;
+  int left;
+} drain;
+
+static uint64_t drain_bytes;
+
+/* Count a pending packet toward the device and add up its bytes */
+static int toward_device(const packet_t *p) {
+  if (p->dst_adapter != env.cfg.dut_id) return 0;
+  drain_bytes += (uint64_t)p->length;
+  return 1;
+}
+
+static int pending_toward_device(uint64_t *bytes) {
+  drain_bytes = 0;
+  int n = sb_pending_where(toward_device);
+  if (bytes) *bytes = drain_bytes;
+  return n;
+}
+
+/* End the drain once nothing toward the port is pending */
+static void drain_poll(void) {
+  drain.left = pending_toward_device(NULL);
+  if (drain.left) return;
+  drain.cycles = env.now - drain.start;
+  drain.state = 2;
+  tb_note("backlog drained in %llu cycles", (unsigned long long)drain.cycles);
+}
+
+static void source_drain_config(test_t *t) {
+  memset(&drain, 0, sizeof drain);
+  source_config(t);
+}
+
+static void source_drain_events(test_t *t) {
+  if (share.state < 2) {
+    source_events(t);
+    if (share.state < 2) return;
+  }
+  switch (drain.state) {
+    case 0:
+      /* Take the backlog once the peers stop topping up */
+      drain.packets = pending_toward_device(&drain.bytes);
+      drain.start = env.now;
+      drain.state = 1;
+      tb_note("window over, %d packets of %llu bytes toward the port left to drain", drain.packets,
+              (unsigned long long)drain.bytes);
+      return;
+    case 1:
+      if ((env.now - drain.start) % DRAIN_POLL == 0) drain_poll();
+      return;
+    default:
+      return;
+  }
+}
+
+/* The port takes its rate while any source has demand, so the backlog drains in its bytes at the rate, plus one
+   credit loop for the last grant and one credit per source that its last grant may leave unused */
+static int source_drain_finish(test_t *t) {
+  double rate = field_bytes(SOURCE_RATE);
+  int failed = share_finish(t, "output queue", "source");
+  if (drain.state == 0) {
+    tb_error("%s: the share window did not end, so the drain was not checked", t->name);
+    return 1;
+  }
+  if (drain.state == 1) drain_poll();
+  double limit = (double)drain.bytes / rate + loop_cycles(t) + (double)share.count * env.cfg.credit_size / rate;
+  if (drain.state != 2) {
+    printf("make top-test %s: backlog of %d packets (%llu bytes) toward the port, %d still pending when the drain "
+           "stopped, limit %.0f cycles: missed\n",
+           t->name, drain.packets, (unsigned long long)drain.bytes, drain.left, limit);
+    tb_error("%s: %d of %d packets toward the port were not delivered after the window, limit %.0f cycles", t->name,
+             drain.left, drain.packets, limit);
+    return 1;
+  }
+  int ok = (double)drain.cycles <= limit;
+  printf("make top-test %s: backlog of %d packets (%llu bytes) toward the port drained in %llu cycles, limit %.0f "
+         "(bytes at the rate, one credit loop, one credit per source): %s\n",
+         t->name, drain.packets, (unsigned long long)drain.bytes, (unsigned long long)drain.cycles, limit,
+         ok ? "met" : "missed");
+  if (!ok)
+    tb_error("%s: the backlog toward the port took %llu cycles to drain, limit %.0f", t->name,
+             (unsigned long long)drain.cycles, limit);
+  return failed | !ok;
+}
+
+static void ecs_source_quanta_512(test_t *t) {
+  ecs_source_quanta(t);
+  t->credit_size = SMALL_CREDIT;
+  t->config = source_drain_config;
+  t->step = source_drain_events;
+  t->finish = source_drain_finish;
+}
+
 /* Port quanta 1:3 on two ports that together exceed the global cell shaper */
 /* Egress occupancy runs high for the first few thousand cycles of traffic, so the window starts later */
 enum { QUANTA_BACKLOG = 300, QUANTA_SETTLE = 10000 };
@@ -751,6 +853,7 @@ static test_t egress_tests[] = {
     {.name = "ecs_strict_class", .setup = ecs_strict_class},
     {.name = "ecs_strict_port", .setup = ecs_strict_port},
     {.name = "ecs_source_quanta", .setup = ecs_source_quanta},
+    {.name = "ecs_source_quanta_512", .setup = ecs_source_quanta_512},
     {.name = "ecs_port_quanta", .setup = ecs_port_quanta},
 };
 

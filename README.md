@@ -300,8 +300,9 @@ toward chosen device ports and start once `LINK_STATUS` shows every link in serv
 grants and flow status sent before then are dropped until a refresh repeats them. The
 testbench counts the credit of every grant as the device sends it and the payload of every
 unicast cell as it enters a device link. Each test states its bound and how it follows from
-the interface specification. All five fail on the present design with seed 1 and are listed
-in dv/known_failures.txt.
+the interface specification. Five of them fail on the present design with seed 1 and are
+listed in dv/known_failures.txt. ecs_source_quanta_512 meets its bounds with seed 1 and stalls
+with seed 2, which runs beside it and is listed there too.
 
 | Test | Setup | Expected | Seed 1 |
 |---|---|---|---|
@@ -309,6 +310,7 @@ in dv/known_failures.txt.
 | ecs_strict_class (reduced) | One port at rate field 200, a backlogged weighted class, then 40 x 1,024 bytes in the strict class | Burst at the port rate within one credit loop and two credits (3,977 cycles) | 6,625 cycles |
 | ecs_strict_port | Two 200G ports, one-cell packets, `ECS_OVERSPEED` 32, a burst of 1,600 packets to the strict port alone and then beside a backlogged port | Within 5% of the burst alone plus the 128-cell global burst and five credits | 3,983 cycles against 1,853 alone (limit 2,154) |
 | ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.25 each |
+| ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.206, 0.307 and 0.385, backlog drained in 5,472 cycles (limit 6,029). Seed 2: 190 packets never delivered (limit 8,984 cycles) |
 | ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | 0.344 and 0.656 |
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
@@ -752,4 +754,5 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. It is listed in dv/known_failures.txt. |
+| Reorder stall after a window overrun | With 512-byte credits, four peers feeding one port shaped at rate field 375 and source quanta of 593 to 2,372 bytes, seeds 2 and 4 deliver 29 and 32 packets and then nothing more (reduced/ecs_source_quanta_512.2). A cell of one source overruns its window while that source's lowest waiting cell lies below the overrun target, so the cell is held at the reorder input and the timer clock stops. The release group of both sources keeps offering the other source, whose head is due two timer cycles later, and a source is offered second only when the first offer starts. The stopped clock never brings that head due, so the held cell stays at the input, admission stops and the credit scheduler grants no new credit. This breaks the release rule of doc/protocol.rst (Reorder release), under which a cell below the overrun target leaves without the clock. Seeds 1 and 3 drain and meet the source shares. The seed-2 run is listed in dv/known_failures.txt. |
 | Credit scheduler priorities and quanta | A strict class of a port shaped at rate field 200 lets a backlogged weighted class take about half the grants, so a burst of 40 packets of 1,024 bytes takes 6,625 cycles against 3,277 at the port rate (reduced/ecs_strict_class). A strict port's burst of 1,600 one-cell packets takes 3,983 cycles beside a backlogged port against 1,853 alone (ecs_strict_port). Source quanta of 593 to 2,372 bytes give four sources equal grants with 4,096-byte credits (reduced/ecs_source_quanta), and port quanta of 786 and 2,358 bytes give shares of 0.344 and 0.656 against 0.25 and 0.75 (ecs_port_quanta). All four are listed in dv/known_failures.txt. |
