@@ -41,6 +41,7 @@ module bvx_lnk_tx
   localparam int unsigned SLOT_ID_W = $clog2(TX_CELLS);
   localparam int unsigned BEAT_INDEX_W = $clog2(MAX_PAYLOAD_BEATS);
   localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_INDEX_W = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef enum logic [1:0] {
@@ -89,6 +90,15 @@ module bvx_lnk_tx
   logic                               issue_trailer;
   logic                               issue;
   logic                               slot_last_read;
+  logic                               boundary;
+
+  // Data header not yet offered to the PCS
+  logic                               header_waiting;
+  logic                               header_waits;
+  logic                               header_offered;
+  logic                               rewind;
+  logic                               free_deferred;
+  logic                               free_slot;
 
   // Per-slot payload size and receiving adapter
   logic         [     CELL_LEN_W-1:0] slot_length     [         TX_CELLS];
@@ -119,6 +129,9 @@ module bvx_lnk_tx
   logic                               s2_valid;
   logic                               s2_header;
   logic                               s2_trailer;
+  logic                               s2_data_header;
+  logic                               s1_data_header;
+  logic                               push;
   logic         [         LINK_W-1:0] s2_data;
   logic         [               31:0] crc_state;
   logic         [               31:0] crc_next;
@@ -126,6 +139,15 @@ module bvx_lnk_tx
   // Output queue
   logic         [         LINK_W-1:0] out_data;
   logic         [    OUT_COUNT_W-1:0] out_count;
+  logic         [         LINK_W-1:0] out_entry       [        OUT_DEPTH];
+  logic         [      OUT_DEPTH-1:0] out_header;
+  logic         [      OUT_DEPTH-1:0] out_data_header;
+  logic         [      OUT_INDEX_W:0] out_write;
+  logic         [      OUT_INDEX_W:0] out_read;
+  logic         [      OUT_INDEX_W:0] header_position;
+  logic                               pop;
+  logic                               beat_held;
+  logic                               head_fresh;
 
   // RAM outputs
   cell_header_t                       stored_header;
@@ -178,16 +200,21 @@ module bvx_lnk_tx
   // Choose the next cell at a boundary
   assign room = (32'(out_count) + 32'(s1_valid) + 32'(s2_valid)) < OUT_DEPTH;
 
+  // Start nothing behind a data header that has not reached the PCS, so a rewind drops only
+  // that cell's beats
+  assign header_waits = header_waiting && !header_offered;
+  assign boundary = cfg.run && !busy && !header_waits;
+
   // Send an idle cell at once when xoff changes, so that the plane never waits for the refresh
   assign idle_due = (idle_count >= cfg.lnk_idle_interval) || (local_xoff != sent_xoff);
   assign pause_go = !flush && pause_pending;
-  assign discard_data = cfg.run && !busy && flush && data_queued;
-  assign discard_control = cfg.run && !busy && flush && !data_queued && control_valid;
-  assign start_pause = cfg.run && !busy && room && pause_go;
-  assign start_control = cfg.run && !busy && !flush && room && !pause_go && control_valid;
-  assign start_data = cfg.run && !busy && !flush && room && !pause_go && !control_valid && data_queued
+  assign discard_data = boundary && flush && data_queued;
+  assign discard_control = boundary && flush && !data_queued && control_valid;
+  assign start_pause = boundary && room && pause_go;
+  assign start_control = boundary && !flush && room && !pause_go && control_valid;
+  assign start_data = boundary && !flush && room && !pause_go && !control_valid && data_queued
                       && !peer_xoff;
-  assign start_idle = cfg.run && !busy && room && !pause_go && !(flush && data_queued) && !control_valid
+  assign start_idle = boundary && room && !pause_go && !(flush && data_queued) && !control_valid
                       && !(data_queued && !peer_xoff) && idle_due;
   assign start_any = start_pause || start_control || start_data || start_idle;
 
@@ -199,6 +226,33 @@ module bvx_lnk_tx
   assign issue_trailer = busy && room && (beat_index == beat_total);
   assign issue = start_any || issue_payload || issue_trailer;
   assign slot_last_read = issue_trailer && (kind == KIND_DATA);
+
+  // Take back a data cell whose header is still queued when the plane asserts xoff. Its beats
+  // behind the header are dropped and the slot is started again once xoff clears.
+  assign rewind = header_waits && peer_xoff;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      header_waiting <= 1'b0;
+    end else if (start_data) begin
+      header_waiting <= 1'b1;
+    end else if (header_offered || rewind) begin
+      header_waiting <= 1'b0;
+    end
+  end
+
+  // Free the slot once its trailer is read and its header has been offered
+  assign free_slot = (slot_last_read && !header_waits) || (free_deferred && header_offered);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_deferred <= 1'b0;
+    end else if (rewind || header_offered) begin
+      free_deferred <= 1'b0;
+    end else if (slot_last_read && header_waits) begin
+      free_deferred <= 1'b1;
+    end
+  end
 
   assign control_pop = start_control || discard_control;
 
@@ -233,6 +287,8 @@ module bvx_lnk_tx
       beat_total <= '0;
       tail_bytes <= '0;
       slot       <= '0;
+    end else if (rewind) begin
+      busy <= 1'b0;
     end else if (start_any) begin
       busy       <= 1'b1;
       beat_index <= '0;
@@ -269,8 +325,9 @@ module bvx_lnk_tx
       free_pointer  <= '0;
     end else begin
       if (write_cell) write_pointer <= write_pointer + 1'b1;
-      if (start_data || discard_data) start_pointer <= start_pointer + 1'b1;
-      if (slot_last_read || discard_data) free_pointer <= free_pointer + 1'b1;
+      if (rewind) start_pointer <= start_pointer - 1'b1;
+      else if (start_data || discard_data) start_pointer <= start_pointer + 1'b1;
+      if (free_slot || discard_data) free_pointer <= free_pointer + 1'b1;
     end
   end
 
@@ -297,7 +354,7 @@ module bvx_lnk_tx
       s1_peer       <= '0;
       s1_count      <= '0;
     end else begin
-      s1_valid <= issue;
+      s1_valid <= issue && !rewind;
       if (start_any) begin
         s1_beat  <= BEAT_HEADER;
         s1_kind  <= start_pause ? KIND_PAUSE : start_control ? KIND_CONTROL
@@ -393,6 +450,9 @@ module bvx_lnk_tx
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sent_xoff <= 1'b0;
+    end else if (rewind) begin
+      // The dropped header may have carried a change of local xoff, so have an idle cell sent
+      sent_xoff <= !local_xoff;
     end else if (s1_valid && (s1_beat == BEAT_HEADER)) begin
       sent_xoff <= local_xoff;
     end
@@ -405,11 +465,14 @@ module bvx_lnk_tx
       s2_header  <= 1'b0;
       s2_trailer <= 1'b0;
     end else begin
-      s2_valid   <= s1_valid;
-      s2_header  <= s1_valid && (s1_beat == BEAT_HEADER);
-      s2_trailer <= s1_valid && (s1_beat == BEAT_TRAILER);
+      s2_valid       <= s1_valid && !rewind;
+      s2_header      <= s1_valid && (s1_beat == BEAT_HEADER);
+      s2_trailer     <= s1_valid && (s1_beat == BEAT_TRAILER);
+      s2_data_header <= s1_data_header && !rewind;
     end
   end
+
+  assign s1_data_header = s1_valid && (s1_beat == BEAT_HEADER) && (s1_kind == KIND_DATA);
 
   always_ff @(posedge clk) begin
     if (s1_valid) s2_data <= s1_data;
@@ -432,29 +495,53 @@ module bvx_lnk_tx
 
   assign out_data = s2_trailer ? {{(LINK_W - 32) {1'b0}}, ~crc_state} : s2_data;
 
-  // Output queue toward the PCS. The room check above keeps it from refusing a beat, so its ready
-  // is left open and the bound checker asserts the room.
-  /* verilator lint_off PINCONNECTEMPTY */
-  bvx_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH(LINK_W)
-  ) u_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(s2_valid),
-      .in_ready(),
-      .in_data(out_data),
-      .out_valid(pcs_tx_valid),
-      .out_ready(pcs_tx_ready),
-      .out_data(pcs_tx_data),
-      .count(out_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // Output queue toward the PCS. The room check above keeps it from overflowing, and the bound
+  // checker asserts the room. A rewind drops the beat in stage two unless the header is still in
+  // stage one, and cuts the queue back to the header.
+  assign push = s2_valid && !(rewind && !s1_data_header);
+  assign pop = pcs_tx_valid && pcs_tx_ready;
+  assign out_count = out_write - out_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_write       <= '0;
+      out_read        <= '0;
+      header_position <= '0;
+      beat_held       <= 1'b0;
+    end else begin
+      if (rewind && !s1_data_header && !s2_data_header) out_write <= header_position;
+      else if (push) out_write <= out_write + 1'b1;
+      if (pop) out_read <= out_read + 1'b1;
+      if (push && s2_data_header) header_position <= out_write;
+      beat_held <= pcs_tx_valid && !pcs_tx_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) out_entry[out_write[OUT_INDEX_W-1:0]] <= out_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_header      <= '0;
+      out_data_header <= '0;
+    end else if (push) begin
+      out_header[out_write[OUT_INDEX_W-1:0]]      <= s2_header;
+      out_data_header[out_write[OUT_INDEX_W-1:0]] <= s2_data_header;
+    end
+  end
+
+  assign pcs_tx_valid = (out_write != out_read);
+  assign pcs_tx_data = out_entry[out_read[OUT_INDEX_W-1:0]];
+
+  // Count a cell as its header is first offered
+  assign head_fresh = pcs_tx_valid && !beat_held && out_header[out_read[OUT_INDEX_W-1:0]];
+  assign header_offered = head_fresh && out_data_header[out_read[OUT_INDEX_W-1:0]];
 
   // Status and events
   assign tx_empty = (write_pointer == free_pointer) && control_empty && !pause_pending && !busy
                     && !s1_valid && !s2_valid && (out_count == '0);
-  assign cell_out = start_any;
+  assign cell_out = head_fresh;
   assign cell_flushed = discard_data || discard_control;
 
 endmodule

@@ -19,8 +19,20 @@ module bvx_lnk_tx_checker #(
   input logic [    SLOT_ID_W:0] held_cells,
   input logic [            4:0] starts,
   input logic                   start_data,
+  input logic                   data_offered,
   input logic                   peer_xoff
 );
+
+  // Plane xoff held, in cycles
+  logic [3:0] xoff_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !peer_xoff) begin
+      xoff_cycles <= '0;
+    end else if (xoff_cycles != '1) begin
+      xoff_cycles <= xoff_cycles + 1'b1;
+    end
+  end
 
   // PCS beat held until taken
   a_pcs_valid_held :
@@ -59,6 +71,13 @@ module bvx_lnk_tx_checker #(
   a_data_held_by_xoff :
   assert property (@(posedge clk) disable iff (!rst_n) start_data |-> !peer_xoff);
 
+  // No data header first offered later than 8 cycles after the xoff header. The receive side
+  // raises peer_xoff two cycles after that beat, so the eighth cycle of peer_xoff is the first
+  // one past the limit.
+  a_xoff_stops_data_on_link :
+  assert property (@(posedge clk) disable iff (!rst_n) peer_xoff && (xoff_cycles >= 4'd7)
+                   |-> !data_offered);
+
 endmodule
 
 bind bvx_lnk_tx bvx_lnk_tx_checker #(
@@ -78,5 +97,6 @@ bind bvx_lnk_tx bvx_lnk_tx_checker #(
     .held_cells(write_pointer - free_pointer),
     .starts({start_control, start_data, start_idle, discard_data, discard_control}),
     .start_data(start_data),
+    .data_offered(header_offered),
     .peer_xoff(peer_xoff)
 );

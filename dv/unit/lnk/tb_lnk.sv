@@ -205,6 +205,13 @@ module tb_lnk;
   int                       beats_since_xoff;
   int                       max_xoff_beats;
 
+  // Plane xoff window as seen on the receive pins, and data starts on the transmit pins
+  bit                       xoff_window;
+  longint                   xoff_header_cycle;
+  bit                       tx_beat_held;
+  int                       late_data_starts;
+  int                       control_in_xoff;
+
   // Counts
   int                       errors;
   int                       test_errors;
@@ -617,6 +624,29 @@ module tb_lnk;
     end
   endfunction
 
+  // Check a header as it is first offered on the transmit pins against the plane's xoff
+  function automatic void check_tx_start(logic [LINK_W-1:0] beat);
+    cell_header_t header;
+    header = cell_header_t'(beat);
+    if (!xoff_window) return;
+    if (header.cell_type == CELL_CONTROL) control_in_xoff++;
+    if ((header.cell_type == CELL_UNICAST || header.cell_type == CELL_MULTICAST)
+        && cycle > xoff_header_cycle + 8) begin
+      late_data_starts++;
+      fail($sformatf("data cell started %0d cycles after the xoff header",
+                     cycle - xoff_header_cycle));
+    end
+  endfunction
+
+  // Track the plane's xoff from each header beat sent to the receive pins
+  function automatic void note_rx_header(logic [LINK_W-1:0] beat);
+    cell_header_t header;
+    header = cell_header_t'(beat);
+    if (ref_hec(beat) != 32'(header.hec)) return;
+    if (header.xoff && !xoff_window) xoff_header_cycle = cycle;
+    xoff_window = header.xoff;
+  endfunction
+
   // Take one beat from the transmit pins
   function automatic void parse_tx_beat(logic [LINK_W-1:0] beat);
     cell_header_t header;
@@ -791,6 +821,8 @@ module tb_lnk;
       end
       if (health_if.peer_xoff) beats_since_xoff += int'(pcs_tx_valid && pcs_tx_ready);
       else beats_since_xoff = 0;
+      if (pcs_tx_valid && !tx_beat_held && parse_beats.size() == 0) check_tx_start(pcs_tx_data);
+      tx_beat_held = pcs_tx_valid && !pcs_tx_ready;
       if (pcs_tx_valid && pcs_tx_ready) parse_tx_beat(pcs_tx_data);
       if (trace && pcs_tx_valid && pcs_tx_ready)
         $display(
@@ -831,6 +863,7 @@ module tb_lnk;
       count_epoch_messages += int'(events.epoch_message);
     end
     if (pcs_rx_valid) begin
+      if (channel_index == 0) note_rx_header(pcs_rx_data);
       if (channel_index == 0 && channel[0].carries_pause) begin
         pause_headers.push_back(cycle);
         pause_short.push_back(channel[0].beats.size() == 3);
@@ -912,6 +945,11 @@ module tb_lnk;
     idle_gap_max = 0;
     idle_cells = 0;
     max_xoff_beats = 26;
+    xoff_window = 1'b0;
+    xoff_header_cycle = 0;
+    tx_beat_held = 1'b0;
+    late_data_starts = 0;
+    control_in_xoff = 0;
     taint_next = 1'b0;
     hunting = 1'b0;
     health_if.flush = 1'b0;
@@ -1451,6 +1489,58 @@ module tb_lnk;
     finish_test("peer_xoff", 1);
   endtask
 
+  // The plane's xoff arrives while the PCS holds ready low with data cells queued, and stays
+  // after the stall ends. Cells queued before the xoff must wait, control cells keep going.
+  task automatic test_xoff_stall();
+    cell_header_t header;
+    logic [LINK_W-1:0] payload[$];
+    int stall_cycles;
+    int hold_cycles;
+    int waited;
+    reset_link(8);
+    loopback = 1'b0;
+    spray_min_length = 1;
+    spray_max_length = 64;
+    spray_budget = 1000000;
+    message_peers = '{4, 9};
+    message_budget = 1000000;
+    message_percent = 4;
+    header = '0;
+    header.cell_type = CELL_IDLE;
+    payload.delete();
+    for (int stall = 0; stall < 24; stall++) begin
+      repeat ($urandom_range(40, 10)) @(negedge clk);
+      stall_cycles = $urandom_range(150, 30);
+      hold_cycles = $urandom_range(200, 20);
+
+      // Stall the PCS, then send the xoff while it is still stalled
+      pcs_ready_percent = 0;
+      waited = $urandom_range(stall_cycles - 12, 2);
+      repeat (waited) @(negedge clk);
+      header.xoff = 1'b1;
+      inject(header, payload, FAULT_NONE);
+      while (!xoff_window) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited < stall_cycles) repeat (stall_cycles - waited) @(negedge clk);
+
+      // Release the PCS and hold xoff
+      pcs_ready_percent = 100;
+      repeat (hold_cycles) @(negedge clk);
+      header.xoff = 1'b0;
+      inject(header, payload, FAULT_NONE);
+      while (xoff_window) @(negedge clk);
+    end
+    spray_budget = 0;
+    message_budget = 0;
+    drain(100000);
+    if (control_in_xoff == 0) fail("no control cell sent under xoff");
+    $display("[tb_lnk] xoff_stall: %0d data cells, %0d control cells started under xoff, %0d late data starts",
+             parsed_data, control_in_xoff, late_data_starts);
+    finish_test("xoff_stall", 1);
+  endtask
+
   // Receive buffer xoff holds a plane with 64 beats in flight
   task automatic test_local_xoff(int min_length, int max_length);
     int release_wait;
@@ -1690,6 +1780,7 @@ module tb_lnk;
     test_epoch();
     test_epoch_at_header();
     test_peer_xoff();
+    test_xoff_stall();
     test_local_xoff(1, 16);
     test_local_xoff(1, 256);
     test_xoff_level();
