@@ -175,10 +175,29 @@ module bvx_ero_checker
   a_summary_exact :
   assert property (@(posedge clk) disable iff (!rst_n) search_read_valid |-> search_word != '0);
 
+  // Last peer asked for a restart. A time-out of the handshake withdraws the request, and the
+  // late done that follows still answers it.
+  logic                 restart_asked;
+  logic [ADAPTER_W-1:0] restart_asked_adapter;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_asked         <= 1'b0;
+      restart_asked_adapter <= '0;
+    end else if (restart_done) begin
+      restart_asked <= 1'b0;
+    end else if (restart_request) begin
+      restart_asked         <= 1'b1;
+      restart_asked_adapter <= restart_adapter;
+    end
+  end
+
   // A peer restart answers only its own request, and no packet of the peer leaves once its
   // windows are drained
   a_restart_done_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) restart_done |-> restart_request);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_done |-> restart_asked && (flush_adapter == restart_asked_adapter)
+                       && (!restart_request || (restart_adapter == flush_adapter)));
 
   a_restart_adapter_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -733,6 +733,46 @@ task automatic run_cases();
     finish("restart_after_release");
   end
 
+  // A restart request withdrawn by the handshake time-out before the reorder is done, so its
+  // done comes late with no request, and then a restart of another peer
+  if (selected("restart_withdrawn")) begin
+    $display("CASE restart_withdrawn");
+    restart(200);
+    traffic = quiet_traffic(30, 0, 400);
+    traffic.sources = 2;
+    prime(traffic, 200);
+    for (int peer = 30; peer < 32; peer++) begin
+      int packets_before = packets_seen;
+      longint requested;
+      schedule(0, peer, 400, 400, 0, 0, 1, 3);
+      schedule(1, peer, 401, 400, 1, 1, 1, 3);
+      run_traffic(200, 100, 0);
+      expect_equal("packets of the peer before its restart", packets_seen - packets_before, 1);
+      @(negedge clk);
+      peer_reset_if.request = 1'b1;
+      peer_reset_if.adapter = ADAPTER_W'(peer);
+      requested = cycle;
+      if (peer == 30) begin
+        // Withdraw after 16 cycles, as a limit of 1 does
+        repeat (16) begin
+          @(negedge clk);
+          if (peer_reset_if.done) error("restart done before the request was withdrawn");
+        end
+        peer_reset_if.request = 1'b0;
+        peer_reset_if.adapter = '0;
+        $display("  restart of peer %0d withdrawn after 16 cycles", peer);
+      end
+      while (!peer_reset_if.done && cycle - requested < 2000) @(negedge clk);
+      if (!peer_reset_if.done) error($sformatf("restart of peer %0d never reported done", peer));
+      else $display("  restart of peer %0d done after %0d cycles", peer, cycle - requested);
+      @(negedge clk);
+      peer_reset_if.request = 1'b0;
+      run_traffic(200, 100, 0);
+    end
+    expect_equal("restart done pulses", restarts_done, 2);
+    finish("restart_withdrawn");
+  end
+
   // Reset in mid-traffic, then clean traffic
   if (selected("reset_mid_traffic")) begin
     $display("CASE reset_mid_traffic");
