@@ -349,13 +349,16 @@ VOQ credit accounting (bvx_vca)
 
 Credit accounting keeps running totals per queue in tables split by writer, updated by
 four event lanes. The enqueue lane adds each appended packet to the queued totals. The
-dequeue lane watches the cells leaving the buffer manager and adds the bytes of every
-packet to the dequeued total when its first cell is taken. The service-done lane adds the
-bytes of each finished service to the sent total. The grant lane takes the grant totals
-that are ahead and updates the credit total (granted bytes less what the clamp removed).
-The balance is the credit total minus the dequeued total, so it is exact while a service
-is still running, and a grant that arrives during a long service is clamped against what
-the queue really holds. The sent total only feeds flow status and the backlog test.
+dequeue lane watches the cells leaving the buffer manager. It adds the bytes of every
+packet to the dequeued total when its first cell is taken, and to the finished total when
+its last cell is taken. The service-done lane adds the bytes of each finished service to
+the served total, which therefore stands still while a service runs. The grant lane takes
+the grant totals that are ahead and updates the credit total (granted bytes less what the
+clamp removed). The balance is the credit total minus the dequeued total, so it is exact
+while a service is still running, and a grant that arrives during a long service is
+clamped against what the queue really holds. The served total feeds the backlog test, the
+echo test and the top-ups. Flow status reports the finished total as the sent total,
+however long the service runs.
 
 ==========  ==================  ===========================  ============================
 Table       Writer              Copies (readers)             Contents
@@ -363,11 +366,13 @@ Table       Writer              Copies (readers)             Contents
 enqueued    enqueue lane        6 (enqueue, service done,    Queued bytes and cells,
                                 grant, flow status, walker,  destination adapter and
                                 token issue)                 lane, known flag
-sent        service-done lane   6 (service done, grant,      Sent bytes, the cells of the
-                                flow status, walker,         same packets, and the cycle
-                                enqueue, token issue)        stamp of the last drain
-dequeued    dequeue lane        6 (every lane, token issue,  Bytes of every packet whose
-                                walker)                      first cell has left, and of
+sent        service-done lane   6 (service done, grant,      Served bytes, the cells of
+                                flow status, walker,         the same packets, and the
+                                enqueue, token issue)        cycle stamp of the last drain
+dequeued    dequeue lane        7 (every lane, token issue,  Bytes of every packet whose
+                                walker, flow status)         first cell has left, and of
+                                                             every packet whose last cell
+                                                             has left, both with the
                                                              packets the flush dropped
 granted     grant lane          2 (grant, flow status)       Granted bytes and echoed cells
 credit      grant lane          6 (every lane, token issue,  Granted bytes less clamped
@@ -387,7 +392,7 @@ every reader has its own read port. A copy is a grid of ``bvx_regfile_1r1w`` reg
 files (``fakeregfile_128x64``), 33 rows of 128 entries and one column for every 64 bits
 of entry. Each register file has a read port and a write port of its own, so a copy needs
 neither the second bank nor the live bits of the two-bank method. The queued totals share
-an entry with the queue information, and the sent totals with the drain stamp, because
+an entry with the queue information, and the served totals with the drain stamp, because
 each pair has a single writer. This saves five copies. After reset a table clears all rows
 at once in 128 cycles.
 
@@ -412,7 +417,7 @@ dispatcher, or in service. A bit per queue in flops marks the tokens that credit
 accounting holds. A lane that sees the token held and the queue eligible sets the queue
 in a pending set. A multicast queue is eligible while it holds a packet. A unicast queue
 is eligible while it holds a packet, its balance is positive and its echoed cells are
-ahead of its sent cells. While the token is held no service runs, so the sent cells are
+ahead of its served cells. While the token is held no service runs, so the served cells are
 the cells of every packet started, and since an echo ends on a packet boundary this is
 the echo rule of the protocol. When the enqueue and grant lanes would both release one
 token in a cycle, the grant lane alone does. The service-done lane releases the token
@@ -441,8 +446,8 @@ five cycles off the loop of a queue that is served alone.
 
 Credit that arrives while a service runs is sent to the service engine as a top-up, so
 that a queue served alone keeps its service while credit flows. The allowance of a
-service is the smaller of the credit total less the sent bytes and 64 bytes per echoed
-cell not yet sent, and the sent totals stand still while the service runs. A bit per
+service is the smaller of the credit total less the served bytes and 64 bytes per echoed
+cell not yet served, and the served totals stand still while the service runs. A bit per
 queue marks the unicast tokens whose budget has been read. When a grant message moves
 the allowance of such a queue, the grant lane computes the allowance before and after
 it at s3 and sends the difference two cycles later on ``bvx_topup_if``. The engine adds it
@@ -479,7 +484,7 @@ Credit aging
 ~~~~~~~~~~~~
 
 The service-done lane writes the current 16-bit cycle stamp into an idle table whenever a
-service leaves its queue empty. The walker also reads the idle stamp, the sent total and
+service leaves its queue empty. The walker also reads the idle stamp, the served total and
 the dequeued total of the queue it visits. A queue that is empty, holds its token, has a
 positive balance and drained at least the aging time of ``VCA_TIMERS`` ago is handed to
 a three-entry aging queue.
@@ -509,7 +514,7 @@ it visits next, the walker hands every queue whose destination is the restarting
 the aging queue as a restart request, for exactly one sweep of 4,096 visits. The grant lane
 takes a restart like an aging request and writes three tables at s3: the credit total
 becomes the dequeued total, so the balance is zero, the granted totals become zero, and a
-base table records the sent bytes, the sent cells and the new credit total. Flow status
+base table records the served bytes, the served cells and the new credit total. Flow status
 subtracts the bases from the queued, sent and queued-cell totals and adds the credit base
 to the aged total, so the peer sees totals that start again while the tables keep running.
 The echo is kept in the queue's own cell numbering (each grant adds the step of the echoed
@@ -528,9 +533,11 @@ that the buffer manager uses to drop the packets of flushed queues. A unicast qu
 ``flush`` bit set, is released by the walker, and the token leaves with an unlimited budget.
 The service engine drops the packets of that service and reports them as served, with no
 cell on the cell interface. The dequeue lane therefore never sees them, so the service-done
-lane keeps the token while the sent total is ahead of the dequeued total. The walker finds
+lane keeps the token while the served total is ahead of the dequeued total. The walker finds
 such a queue at its next visit and hands the difference to the dequeue lane as a charge,
-which enters in a cycle without a packet start. After the charge the balance holds the
+which enters in a cycle without a packet start or end and is added to the dequeued and the
+finished total, because a dropped packet counts as sent. Until then flow status reports the
+served total, which is ahead of the finished total only in that case. After the charge the balance holds the
 debt of the dropped packets, and the enqueue and grant lanes do not release a token while
 a charge is outstanding. The walker also releases any held token whose queue is eligible,
 which serves a queue whose charge left it with credit. A service that began before the
@@ -752,9 +759,17 @@ receiver number is looked up in the restart records as a data cell enters the bu
 kept per slot, and as a message enters the packer, which keeps it with the open cell and
 its descriptor. The header stage only places it. A lookup at the cell start would give a
 cell queued before a restart the new epoch with a sequence number of the old one. Stage two runs
-the CRC-32 and fills the trailer. A beat is issued only while the four-entry output FIFO
+the CRC-32 and fills the trailer. A beat is issued only while the four-entry output queue
 has room for every beat in flight. While the link is flushed, queued data and control
 cells are discarded at cell boundaries and counted.
+
+A data header can wait behind beats that the PCS holds, so the plane's ``xoff`` is also
+applied after the start. Until the header of a data cell reaches the head of the output
+queue, no other cell starts behind it. If ``xoff`` is set in that time, the cell's beats
+are dropped from both stages and the output queue, its slot is started again once
+``xoff`` clears, and one idle cell is sent because the dropped header may have carried a
+change of the local ``xoff``. A slot is freed once its trailer is read and its header has
+been offered. A cell is counted in ``LNK_CELLS_OUT`` as its header is first offered.
 
 Both sides update the CRC-32 over a whole beat in one cycle with ``bvx_crc32_beat``. It
 derives, at elaboration, the set of state and beat bits that feed each CRC bit from the
@@ -1666,7 +1681,7 @@ Credit event to table write                          4       Stages s0 to s3
 Pending pick to token at the dispatcher              3       Balance read and registers
 Token to service request                             1       Ready list in flops, request FIFO
 Cell from the buffer manager to a link               2       Cell FIFO, numbering stage
-Link transmit start to PCS beat                      3       Stage one, stage two, output FIFO
+Link transmit start to PCS beat                      3       Stage one, stage two, output queue
 Lock loss to link removed from the sprayer           1       Registered usable mask
 Admission to egress bank write                       1       Whole cell in one cycle
 Reorder arrival                                      2       Bitmap read, classify and write
@@ -1699,7 +1714,8 @@ Checker                        Main assertions
                                enqueued, one step per cycle
 ``bvx_vca_checker``            One token per queue in one place, balance between minus one
                                maximum packet and the limit at every lane, budget positive,
-                               empty flags agree with the totals
+                               empty flags agree with the totals, no packet ends before it
+                               starts, flow status never sent ahead of queued
 ``bvx_vca_table_checker``      Every forwarded value equals a shadow array of all writes
 ``bvx_dsp_checker``            Services only of listed queues, one cell per cycle to a ready,
                                reaching link without ``xoff``, sequence numbers count up per
@@ -1708,8 +1724,9 @@ Checker                        Main assertions
                                cell to a closed peer and no multicast cell to a group that
                                holds one, drops only of multicast or flushed cells,
                                ready-list flops within bounds, messages only to reaching links
-``bvx_lnk_tx_checker``         Handshakes, no output FIFO overflow, one boundary decision per
-                               cycle, no data cell started under plane ``xoff``
+``bvx_lnk_tx_checker``         Handshakes, no output queue overflow, one boundary decision per
+                               cycle, no data cell started under plane ``xoff``, and none
+                               offered later than 8 cycles after the ``xoff`` header
 ``bvx_lnk_rx_checker``         Handshakes, no receive-buffer overflow, known control outputs
 ``bvx_lnk_pack_checker``       An open cell holds one to seven messages, a closing cell finds
                                room
@@ -1737,7 +1754,8 @@ Checker                        Main assertions
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
                                the window of a synchronized context, a burst releases at the
                                release point, input closed while a cell is held, a summary bit
-                               names a busy word, a peer restart is done only on request and
+                               names a busy word, a peer restart is done only for the peer
+                               last asked, also after a time-out withdrew the request, and
                                lets no packet of the peer out
 ``bvx_ecs_checker``            One outcome of each kind per cycle, one attempt in flight per
                                list, results return to the list that was tried, total
@@ -1773,8 +1791,8 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_ibm``  First packet per sublist                        3          4,104 x 116     1,395
 ``bvx_ibm``  Enqueued totals, read copy                      1          4,104 x 15      60
 ``bvx_vca``  Enqueued copies (queued totals, information)    6          4,104 x 59      1,419
-``bvx_vca``  Sent copies (sent totals and drain stamps)      6          4,104 x 64      1,539
-``bvx_vca``  Dequeued copies                                 6          4,104 x 24      577
+``bvx_vca``  Sent copies (served totals and drain stamps)    6          4,104 x 64      1,539
+``bvx_vca``  Dequeued and finished copies                    7          4,104 x 48      1,347
 ``bvx_vca``  Credit copies                                   6          4,104 x 48      1,154
 ``bvx_vca``  Granted copies                                  2          4,104 x 48      385
 ``bvx_vca``  Restart bases                                   1          4,104 x 72      289
@@ -1804,7 +1822,7 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
 ===========  ==============================================  =========  ==============  =======
 
-The RAMs hold about 75,900 kbit, of which the two cell buffers take 49,152 kbit. Against
+The RAMs hold about 76,700 kbit, of which the two cell buffers take 49,152 kbit. Against
 the memory budget of *Beaverton-XBAR architecture* (section Memory budget), the reorder
 window takes both of its one-port banks, each 256 contexts by 1,024 entries of 13 bits
 (a slot number needs no more), and there are 9,216 reassembly contexts as budgeted.

@@ -45,6 +45,7 @@ module bvx_vca
   localparam int unsigned DEQUEUED_GRANT = 3;
   localparam int unsigned DEQUEUED_TOKEN = 4;
   localparam int unsigned DEQUEUED_WALK = 5;
+  localparam int unsigned DEQUEUED_STATUS = 6;
   localparam int unsigned GRANTED_GRANT = 0;
   localparam int unsigned GRANTED_STATUS = 1;
   localparam int unsigned CREDIT_GRANT = 0;
@@ -93,6 +94,13 @@ module bvx_vca
     total_t cells;
     total_t bytes;
   } sent_entry_t;
+
+  // Dequeued bytes and the bytes of every packet whose last cell has left, both written by the
+  // dequeue lane
+  typedef struct packed {
+    total_t finished;
+    total_t dequeued;
+  } dequeued_entry_t;
 
   // Sent totals and the stamp of the last drain share a table written by the service-done lane
   typedef struct packed {
@@ -178,20 +186,26 @@ module bvx_vca
   logic                 done_dropped;
   logic                 done_backlog;
 
-  // Dequeue lane, one packet start per cycle
+  // Dequeue lane, one packet start or end per cycle
+  logic                 dequeue_cell;
+  logic                 finish_start;
   logic [IQUEUE_W-1:0]  dequeue_queue_next;
   logic                 dequeue_valid_s0;
   logic [IQUEUE_W-1:0]  dequeue_queue_s0;
   total_t               dequeue_bytes_s0;
+  total_t               finish_bytes_s0;
   logic                 dequeue_valid_s1;
   logic [IQUEUE_W-1:0]  dequeue_queue_s1;
   total_t               dequeue_bytes_s1;
+  total_t               finish_bytes_s1;
   logic                 dequeue_valid_s2;
   logic [IQUEUE_W-1:0]  dequeue_queue_s2;
   total_t               dequeue_bytes_s2;
+  total_t               finish_bytes_s2;
   logic                 dequeue_valid_s3;
   logic [IQUEUE_W-1:0]  dequeue_queue_s3;
   total_t               dequeue_total_s3;
+  total_t               finish_total_s3;
 
   // Grant lane
   logic                 grant_valid_s0;
@@ -255,9 +269,12 @@ module bvx_vca
   sent_entry_t [5:0]        sent_s3;
   logic [5:0][STAMP_W-1:0]  idle_s2;
   logic [5:0][STAMP_W-1:0]  idle_s3;
-  logic [5:0][IQUEUE_W-1:0] dequeued_read;
-  total_t [5:0]             dequeued_s2;
-  total_t [5:0]             dequeued_s3;
+  logic [6:0][IQUEUE_W-1:0] dequeued_read;
+  dequeued_entry_t [6:0]    dequeued_entry_s2;
+  dequeued_entry_t [6:0]    dequeued_entry_s3;
+  total_t [6:0]             dequeued_s2;
+  total_t [6:0]             dequeued_s3;
+  total_t [6:0]             finished_s2;
   logic [1:0][IQUEUE_W-1:0] granted_read;
   granted_t [1:0]           granted_s2;
   granted_t [1:0]           granted_s3;
@@ -393,9 +410,11 @@ module bvx_vca
   assign grant_in.ready = running && !age_backed_up;
 
   assign dequeue_start = cells.valid && cells.ready && cells.info.first && unicast(cells.info.queue_id);
+  assign finish_start  = cells.valid && cells.ready && cells.info.last && unicast(cells.info.queue_id);
+  assign dequeue_cell  = dequeue_start || finish_start;
 
   // Queues that the lanes read in the next cycle
-  assign dequeue_queue_next = dequeue_start ? cells.info.queue_id : charge_queue;
+  assign dequeue_queue_next = dequeue_cell ? cells.info.queue_id : charge_queue;
   assign grant_queue_next   = age_take ? age_request.queue_id
                                        : voq_index(grant_in.message.message.port, grant_in.message.message.tclass);
 
@@ -410,8 +429,8 @@ module bvx_vca
     end else begin
       enqueue_valid_s0 <= running && enqueue.valid;
       done_valid_s0    <= running && service_done.valid;
-      dequeue_valid_s0 <= running && (dequeue_start || charge_take);
-      dequeue_charge_s0 <= running && !dequeue_start && charge_take;
+      dequeue_valid_s0 <= running && (dequeue_cell || charge_take);
+      dequeue_charge_s0 <= running && !dequeue_cell && charge_take;
       grant_valid_s0   <= grant_in.valid && grant_in.ready
                           && (grant_in.message.message.msg_type == MSG_GRANT);
       age_valid_s0     <= age_take;
@@ -429,7 +448,8 @@ module bvx_vca
     done_empty_s0      <= service_done.empty;
     done_cells_s0      <= service_done.cells;
     dequeue_queue_s0   <= dequeue_queue_next;
-    dequeue_bytes_s0   <= dequeue_start ? total_t'(cells.info.packet_bytes) : charge_bytes;
+    dequeue_bytes_s0   <= dequeue_start ? total_t'(cells.info.packet_bytes) : dequeue_cell ? '0 : charge_bytes;
+    finish_bytes_s0    <= finish_start ? total_t'(cells.info.packet_bytes) : dequeue_cell ? '0 : charge_bytes;
     grant_queue_s0     <= grant_queue_next;
     grant_total_s0     <= '{bytes: grant_in.message.message.total0, cells: grant_in.message.message.total1};
   end
@@ -506,6 +526,8 @@ module bvx_vca
     grant_total_s2     <= grant_total_s1;
     dequeue_bytes_s1   <= dequeue_bytes_s0;
     dequeue_bytes_s2   <= dequeue_bytes_s1;
+    finish_bytes_s1    <= finish_bytes_s0;
+    finish_bytes_s2    <= finish_bytes_s1;
   end
 
   // Queue numbers follow the table pipelines
@@ -548,9 +570,11 @@ module bvx_vca
     };
   end
 
-  // Charge a packet start to the dequeued total
+  // Charge a packet start to the dequeued total and a packet end to the finished total. A flush
+  // charge goes to both, because a dropped packet counts as sent.
   always_ff @(posedge clk) begin
     dequeue_total_s3 <= dequeued_s2[DEQUEUED_DEQUEUE] + dequeue_bytes_s2;
+    finish_total_s3  <= finished_s2[DEQUEUED_DEQUEUE] + finish_bytes_s2;
   end
 
   // Aging leaves a zero balance. Every condition is judged at s2 on the state that s3 starts from,
@@ -734,6 +758,7 @@ module bvx_vca
   assign dequeued_read[DEQUEUED_DONE]    = service_done.queue_id;
   assign dequeued_read[DEQUEUED_GRANT]   = grant_queue_next;
   assign dequeued_read[DEQUEUED_TOKEN]   = token_pick_queue;
+  assign dequeued_read[DEQUEUED_STATUS]  = status_pick_queue;
   assign granted_read[GRANTED_GRANT] = grant_queue_next;
   assign granted_read[GRANTED_STATUS] = status_pick_queue;
   assign credit_read[CREDIT_GRANT]   = grant_queue_next;
@@ -747,9 +772,11 @@ module bvx_vca
 
   enqueued_entry_t enqueue_write_data;
   done_entry_t     done_write_data;
+  dequeued_entry_t dequeue_write_data;
 
   assign enqueue_write_data = '{queued: enqueue_queued_s3, info: enqueue_info_s3};
   assign done_write_data    = '{sent: done_sent_s3, idle: done_backlog ? done_idle_s3 : now};
+  assign dequeue_write_data = '{finished: finish_total_s3, dequeued: dequeue_total_s3};
 
   bvx_vca_table #(
     .WIDTH($bits(enqueued_entry_t)),
@@ -797,19 +824,25 @@ module bvx_vca
   end
 
   bvx_vca_table #(
-    .WIDTH(TOTAL_W),
-    .READERS(6)
+    .WIDTH($bits(dequeued_entry_t)),
+    .READERS(7)
   ) u_dequeued (
     .clk(clk),
     .rst_n(rst_n),
     .init_done(table_init_done[2]),
     .write(dequeue_valid_s3),
     .write_queue(dequeue_queue_s3),
-    .write_data(dequeue_total_s3),
+    .write_data(dequeue_write_data),
     .read_queue_next(dequeued_read),
-    .value_s2(dequeued_s2),
-    .value_s3(dequeued_s3)
+    .value_s2(dequeued_entry_s2),
+    .value_s3(dequeued_entry_s3)
   );
+
+  for (genvar reader = 0; reader < 7; reader++) begin : g_dequeued
+    assign dequeued_s2[reader] = dequeued_entry_s2[reader].dequeued;
+    assign dequeued_s3[reader] = dequeued_entry_s3[reader].dequeued;
+    assign finished_s2[reader] = dequeued_entry_s2[reader].finished;
+  end
 
   bvx_vca_table #(
     .WIDTH($bits(granted_t)),
@@ -1008,7 +1041,7 @@ module bvx_vca
 
   // Charge the packets that the flush dropped to the dequeued total in a cycle without a packet
   // start. They never reached the dispatcher, so no dequeue event counted them.
-  assign charge_take = charge_valid && !dequeue_start;
+  assign charge_take = charge_valid && !dequeue_cell;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -1263,6 +1296,17 @@ module bvx_vca
   // Send nothing for a queue that never held a packet, since its destination adapter is not known
   assign status_send_i3 = status_valid_i3 && info_s2[INFO_STATUS].known;
 
+  // Report as sent every packet whose last cell has left, or the served total where that is ahead
+  // because a service dropped packets that the walker has not yet charged. Both differences are
+  // formed beside the comparison, and equal totals give either, so the choice takes only the sign.
+  total_t status_finished;
+  total_t status_served;
+  total_t status_lead;
+
+  assign status_finished = finished_s2[DEQUEUED_STATUS] - base_s2[BASE_STATUS].queued;
+  assign status_served   = sent_s2[SENT_STATUS].bytes - base_s2[BASE_STATUS].queued;
+  assign status_lead     = finished_s2[DEQUEUED_STATUS] - sent_s2[SENT_STATUS].bytes;
+
   // Snapshot every total of the queue in one cycle
   always_comb begin
     status_message_i3                          = '0;
@@ -1272,7 +1316,7 @@ module bvx_vca
     status_message_i3.message.tclass           = status_queue_i3[CLASS_W-1:0];
     status_message_i3.message.total0           = queued_s2[QUEUED_STATUS] - base_s2[BASE_STATUS].queued;
     status_message_i3.message.total1           = info_s2[INFO_STATUS].cells - base_s2[BASE_STATUS].cells;
-    status_message_i3.message.total2           = sent_s2[SENT_STATUS].bytes - base_s2[BASE_STATUS].queued;
+    status_message_i3.message.total2           = !status_lead[TOTAL_W-1] ? status_finished : status_served;
     status_message_i3.message.total3           = granted_s2[GRANTED_STATUS].bytes - credit_s2[CREDIT_STATUS].credit
                                                  + base_s2[BASE_STATUS].credit;
     status_message_i3.message.reserved[LANE_W-1:0] = info_s2[INFO_STATUS].lane;

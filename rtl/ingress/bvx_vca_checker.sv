@@ -42,7 +42,9 @@ module bvx_vca_checker
   input logic                   dequeue_valid_s3,
   input logic [IQUEUE_W-1:0]    dequeue_queue_s3,
   input logic                   restart_apply,
-  input logic                   dequeue_charge_s3
+  input logic                   dequeue_charge_s3,
+  input logic [TOTAL_W-1:0]     dequeue_total_s3,
+  input logic [TOTAL_W-1:0]     finish_total_s3
 );
 
   logic [NUM_IQUEUES-1:0] token_out;
@@ -189,6 +191,15 @@ module bvx_vca_checker
     grant_balance, cfg.max_packet, cfg.vca_balance_limit, grant_relaxed
   ));
 
+  // A packet ends only after it started, and flow status never reports more sent than queued
+  a_finished_within_dequeued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dequeue_valid_s3 |-> !total_ahead(finish_total_s3, dequeue_total_s3));
+
+  a_status_sent_within_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_valid |-> !total_ahead(status_message.message.total2, status_message.message.total0));
+
   // Flow status handshake
   bvx_handshake_checker #(
     .WIDTH($bits(peer_message_t))
@@ -242,5 +253,7 @@ bind bvx_vca bvx_vca_checker u_vca_checker (
   .dequeue_valid_s3(dequeue_valid_s3),
   .dequeue_queue_s3(dequeue_queue_s3),
   .restart_apply(restart_apply),
-  .dequeue_charge_s3(dequeue_charge_s3)
+  .dequeue_charge_s3(dequeue_charge_s3),
+  .dequeue_total_s3(dequeue_total_s3),
+  .finish_total_s3(finish_total_s3)
 );

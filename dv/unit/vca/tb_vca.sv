@@ -24,6 +24,9 @@ module tb_vca;
   localparam int unsigned RESTART_PEER = 30;
   localparam int unsigned FLUSH_QUEUE = 1950;
   localparam int unsigned FLUSH_PEER = 40;
+  localparam int unsigned SERVICE_QUEUE = 1960;
+  localparam int unsigned SERVICE_PEER = 45;
+  localparam int unsigned SENT_LAG = 24;
   localparam int unsigned SWEEP_QUEUE = 1910;
   localparam int unsigned SWEEP_PEER = 50;
   localparam int unsigned AGING = 3000;
@@ -100,6 +103,7 @@ module tb_vca;
     total_t queued;
     total_t cells;
     total_t sent;
+    total_t finished;
     total_t dequeued;
     total_t dequeued_cells;
     total_t granted;
@@ -158,8 +162,17 @@ module tb_vca;
   held_token_t  tokens[$];
   done_t        dones[$];
   start_t       starts[$];
+  start_t       ending[$];
   int           starts_pushed;
   int           starts_taken;
+  int           packets_ended;
+
+  // Packet ends of one watched queue, for the sent total that its flow status must reach
+  int           lag_queue;
+  int           lag_cycle[$];
+  total_t       lag_finished[$];
+  total_t       lag_due;
+  int           lag_checks;
 
   // Aging is accepted only on queues that a directed case watches
   bit           aging_allowed[int];
@@ -307,6 +320,18 @@ module tb_vca;
           echo_of(queue)));
   endtask
 
+  // The last cell of a packet adds it to the sent total that flow status reports
+  task automatic model_finish(int queue, int bytes);
+    check(model.exists(queue) && model[queue].token_out, $sformatf("packet end on queue %0d without token", queue));
+    model[queue].finished += total_t'(bytes);
+    check(!ahead(model[queue].finished, model[queue].dequeued), $sformatf(
+          "queue %0d ended a packet that did not start", queue));
+    if (queue == lag_queue) begin
+      lag_cycle.push_back(cycle);
+      lag_finished.push_back(model[queue].finished);
+    end
+  endtask
+
   task automatic model_enqueue(int queue, int bytes, int cells);
     model[queue].queued += total_t'(bytes);
     model[queue].cells += total_t'(cells);
@@ -326,29 +351,39 @@ module tb_vca;
     cells.ready <= 1'($urandom_range(0, 1));
   endtask
 
-  // Show the first cell of the next packet start, or a later cell that must not count
-  task automatic drive_start(bit ready_now, bit later_cell);
+  // Show the last cell of the packet in progress, else the first cell of the next packet start, or
+  // a middle cell that must not count
+  task automatic drive_start(bit ready_now, bit middle_cell);
     ingress_cell_t info;
     start_t        start;
-    start = starts[0];
+    bit            ending_now;
+    ending_now = (ending.size() > 0);
+    start = ending_now ? ending[0] : starts[0];
     info = '0;
     info.queue_id = IQUEUE_W'(start.queue);
     info.packet_bytes = PKT_LEN_W'(start.bytes);
-    info.first = !later_cell;
-    info.last = later_cell;
+    info.first = !ending_now && !middle_cell;
+    info.last = !middle_cell && (ending_now || start.bytes <= int'(CELL));
     info.multicast = !unicast_queue(start.queue);
     cells.valid <= 1'b1;
     cells.ready <= ready_now;
     cells.info <= info;
-    if (ready_now && !later_cell) begin
-      void'(starts.pop_front());
-      starts_taken++;
+    if (ready_now && !middle_cell) begin
+      if (ending_now) begin
+        void'(ending.pop_front());
+        packets_ended++;
+      end else begin
+        void'(starts.pop_front());
+        starts_taken++;
+        if (start.bytes <= int'(CELL)) packets_ended++;
+        else ending.push_back(start);
+      end
     end
   endtask
 
-  // Send every pending packet start, one per cycle
+  // Send every pending packet start and end, one cell per cycle
   task automatic flush_starts();
-    while (starts.size() > 0) begin
+    while (starts.size() > 0 || ending.size() > 0) begin
       @(posedge clk);
       idle_inputs();
       drive_start(1'b1, 1'b0);
@@ -430,10 +465,14 @@ module tb_vca;
     if (cells.valid && cells.ready && cells.info.first && unicast_queue(cells.info.queue_id)) begin
       model_dequeue(cells.info.queue_id, cells.info.packet_bytes);
     end
+    if (cells.valid && cells.ready && cells.info.last && unicast_queue(cells.info.queue_id)) begin
+      model_finish(cells.info.queue_id, cells.info.packet_bytes);
+    end
     if (service_done.valid && service_done.empty) drain_cycle[service_done.queue_id] = cycle;
     if (service_done.valid && flushed_done) begin
       model[service_done.queue_id].dequeued += total_t'(service_done.bytes);
       model[service_done.queue_id].dequeued_cells += total_t'(service_done.cells);
+      model[service_done.queue_id].finished += total_t'(service_done.bytes);
     end
     if (service_done.valid) model_done(service_done.queue_id, service_done.bytes);
     if (grant_in.valid && grant_in.ready) begin
@@ -537,8 +576,20 @@ module tb_vca;
               "queue %0d status queued ahead", queue));
         check(!ahead(message.total1, model[queue].cells - model[queue].cells_base), $sformatf(
               "queue %0d status cells ahead", queue));
-        check(!ahead(message.total2, model[queue].sent - model[queue].queued_base), $sformatf(
+        check(!ahead(message.total2, model[queue].finished - model[queue].queued_base), $sformatf(
               "queue %0d status sent ahead", queue));
+
+        // Every packet whose last cell left some cycles before must be in the snapshot
+        if (queue == lag_queue) begin
+          while (lag_cycle.size() > 0 && lag_cycle[0] <= cycle - int'(SENT_LAG)) begin
+            lag_due = lag_finished.pop_front();
+            void'(lag_cycle.pop_front());
+          end
+          lag_checks++;
+          check(!ahead(lag_due - model[queue].queued_base, message.total2), $sformatf(
+                "queue %0d status sent %0d behind the %0d bytes whose last cell left %0d cycles before", queue,
+                message.total2, lag_due - model[queue].queued_base, SENT_LAG));
+        end
         if (ahead(message.total3, aged_of(queue)) && aging_allowed.exists(queue)
             && aging_allowed[queue]) begin
           check(message.total3 == aged_of(queue) + model[queue].credit - model[queue].dequeued, $sformatf(
@@ -571,7 +622,9 @@ module tb_vca;
             sent: message.total2,
             aged: message.total3
           };
-          if (message.total2 == model[queue].sent - model[queue].queued_base) model[queue].sent_unreported = 1'b0;
+          if (!ahead(model[queue].sent - model[queue].queued_base, message.total2)) begin
+            model[queue].sent_unreported = 1'b0;
+          end
           statuses_of[queue]++;
           last_status_cycle[queue] = cycle;
         end
@@ -643,13 +696,13 @@ module tb_vca;
         tokens.delete(index);
       end
     end
-    if (starts.size() > 0) begin
+    if (starts.size() > 0 || ending.size() > 0) begin
       int kind;
       kind = $urandom_range(0, 99);
       drive_start(kind < 80 || kind >= 95, kind >= 90);
     end
     foreach (dones[index]) begin
-      if (dones[index].due_cycle <= cycle && dones[index].start_mark <= starts_taken) begin
+      if (dones[index].due_cycle <= cycle && dones[index].start_mark <= packets_ended) begin
         drive_done(dones[index]);
         services++;
         dones.delete(index);
@@ -691,7 +744,7 @@ module tb_vca;
     last_activity = tokens_seen + services + status_messages;
     while (quiet < 60) begin
       run_cycles(1);
-      if (tokens.size() != 0 || dones.size() != 0 || starts.size() != 0 || tokens_seen + services + status_messages != last_activity) begin
+      if (tokens.size() != 0 || dones.size() != 0 || starts.size() != 0 || ending.size() != 0 || tokens_seen + services + status_messages != last_activity) begin
         quiet = 0;
         last_activity = tokens_seen + services + status_messages;
       end else begin
@@ -1162,6 +1215,7 @@ module tb_vca;
       model[queue].queued = 0;
       model[queue].cells = 0;
       model[queue].sent = 0;
+      model[queue].finished = 0;
       model[queue].dequeued = 0;
       model[queue].dequeued_cells = 0;
       model[queue].granted = 0;
@@ -1181,7 +1235,9 @@ module tb_vca;
     tokens.delete();
     dones.delete();
     starts.delete();
+    ending.delete();
     starts_taken = starts_pushed;
+    packets_ended = starts_pushed;
     driven_packets.delete();
     driven_cells.delete();
     served_packets.delete();
@@ -1352,7 +1408,8 @@ module tb_vca;
     grant_percent = 0;
     done_percent = 100;
     waited = 0;
-    while ((tokens.size() != 0 || dones.size() != 0 || starts.size() != 0) && waited < 20_000) begin
+    while ((tokens.size() != 0 || dones.size() != 0 || starts.size() != 0 || ending.size() != 0)
+           && waited < 20_000) begin
       run_cycles(1);
       waited++;
     end
@@ -1372,6 +1429,7 @@ module tb_vca;
     model[queue].queued = 0;
     model[queue].cells = 0;
     model[queue].sent = 0;
+    model[queue].finished = 0;
     model[queue].dequeued = 0;
     model[queue].dequeued_cells = 0;
     model[queue].granted = 0;
@@ -1684,6 +1742,58 @@ module tb_vca;
     check_quiet("flush");
   endtask
 
+  // One long service of small packets: flow status during the service reports every packet whose
+  // last cell has left, not the sent total from before the service
+  task automatic case_sent_during_service();
+    int queue;
+    int burst;
+    queue = SERVICE_QUEUE;
+    add_queue(queue, SERVICE_PEER, 3);
+    burst = cfg.ing_burst;
+    cfg.ing_burst = 8'd255;
+    lag_queue = queue;
+    lag_cycle.delete();
+    lag_finished.delete();
+    lag_due = 0;
+    lag_checks = 0;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    done_percent = 100;
+    status_ready_percent = 100;
+    noise_percent = 0;
+    serving = 1;
+
+    // Queue 150 packets of 64 to 400 bytes without credit
+    for (int index = 0; index < 150; index++) begin
+      @(posedge clk);
+      stimulus();
+      drive_enqueue(queue, $urandom_range(64, 400));
+    end
+    run_cycles(20);
+
+    // Grant them all with their echo, then keep appending while the service runs
+    egress_granted[queue] = model[queue].queued + total_t'(2 * CREDIT);
+    @(posedge clk);
+    idle_inputs();
+    drive_grant(queue, egress_granted[queue], cells_driven(queue));
+    for (int index = 0; index < 400; index++) begin
+      @(posedge clk);
+      stimulus();
+      if (index % 8 == 7) drive_enqueue(queue, 64);
+    end
+    $display("[%0d] long service: %0d services, %0d bytes ended, %0d flow status checked against the ended bytes",
+             cycle, services, model[queue].finished, lag_checks);
+    check(lag_checks >= 20, $sformatf("long service: only %0d flow status during the service", lag_checks));
+    lag_queue = -1;
+    answer_needs();
+    settle();
+    answer_needs();
+    settle();
+    cfg.ing_burst = 8'(burst);
+    check(model[queue].queued == model[queue].sent, "long service: queue did not drain");
+    check_quiet("long service");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -1717,6 +1827,7 @@ module tb_vca;
       model[queue].queued = 0;
       model[queue].cells = 0;
       model[queue].sent = 0;
+      model[queue].finished = 0;
       model[queue].dequeued = 0;
       model[queue].dequeued_cells = 0;
       model[queue].granted = 0;
@@ -1743,6 +1854,7 @@ module tb_vca;
     cfg.vca_status_step = 16'(STEP);
     cfg.vca_refresh_time = 16'(REFRESH);
     drop_queue = -1;
+    lag_queue = -1;
     cfg.ing_burst = 8'd4;
     cfg.cell_size = CELL_SIZE_256;
     status_out.ready = 1'b1;
@@ -1800,6 +1912,9 @@ module tb_vca;
     begin_test();
     case_flush();
     end_test("unreachable flush charges the dropped packets");
+    begin_test();
+    case_sent_during_service();
+    end_test("flow status during a long service reports the packets ended");
     case_reset_after_restart();
 
     $display("%0d checks, %0d failures", checks, failures);
