@@ -768,8 +768,9 @@ applied after the start. Until the header of a data cell reaches the head of the
 queue, no other cell starts behind it. If ``xoff`` is set in that time, the cell's beats
 are dropped from both stages and the output queue, its slot is started again once
 ``xoff`` clears, and one idle cell is sent because the dropped header may have carried a
-change of the local ``xoff``. A slot is freed once its trailer is read and its header has
-been offered. A cell is counted in ``LNK_CELLS_OUT`` as its header is first offered.
+change of the local ``xoff``. A flush takes such a cell back in the same way, and it is then
+discarded with the other queued cells. A slot is freed once its trailer is read and its
+header has been offered. A cell is counted in ``LNK_CELLS_OUT`` as its header is first offered.
 
 Both sides update the CRC-32 over a whole beat in one cycle with ``bvx_crc32_beat``. It
 derives, at elaboration, the set of state and beat bits that feed each CRC bit from the

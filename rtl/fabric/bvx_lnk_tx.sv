@@ -228,8 +228,9 @@ module bvx_lnk_tx
   assign slot_last_read = issue_trailer && (kind == KIND_DATA);
 
   // Take back a data cell whose header is still queued when the plane asserts xoff. Its beats
-  // behind the header are dropped and the slot is started again once xoff clears.
-  assign rewind = header_waits && peer_xoff;
+  // behind the header are dropped and the slot is started again once xoff clears. A flush takes it
+  // back as well, so that it is discarded with the cells behind it.
+  assign rewind = header_waits && (peer_xoff || flush);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
