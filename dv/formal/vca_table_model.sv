@@ -46,6 +46,8 @@ module bvx_vca_table
       start_value = WIDTH'({start_bytes, start_cells, start_bytes});
     end else if (WIDTH == 2 * TOTAL_W && READERS == 6) begin
       start_value = WIDTH'({start_cells, start_bytes});
+    end else if (WIDTH == 2 * TOTAL_W && READERS == 7) begin
+      start_value = WIDTH'({start_bytes, start_bytes});
     end else if (WIDTH == TOTAL_W) begin
       start_value = WIDTH'(start_bytes);
     end
