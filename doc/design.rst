@@ -2208,10 +2208,12 @@ change before then. Because one value serves both corners, the minimum input del
 pessimistic at WC, where the receiving flops are clocked about twice as late as at BC, and
 the flow adds hold buffers on input paths for WC.
 
-The insertion delays come from the units laid out. The earliest flop clock at BC was 64 ps
-in ``bvx_hlt`` (three buffer levels) and the latest at WC was 208 ps in ``bvx_msg_merge``
-(four levels). The minimum is set below the earliest measurement for a unit with a
-shallower tree, and the maximum leaves room for the deeper trees of the larger units.
+The insertion delays come from the units laid out. The earliest flop clock at BC was 60 ps
+in ``bvx_rst`` and the latest at WC was 177 ps in ``bvx_msg_merge``, and the maximum leaves
+room for the deeper trees of the larger units. ``bvx_mc_pause``, with 439 cells, clocks its
+flops from 33 ps at BC, below the 40 ps of ``insertion_min``. Its outputs can therefore
+change 7 ps before the 70 ps that the receiving units assume, and the hold checks of the
+inputs that it drives are short by that much. No run checks this boundary.
 
 Note that the maximum delays keep a fifth of the cycle outside the unit on each side, so
 the two budgets of a boundary add up to more than a cycle. A path that crosses a boundary
@@ -2229,35 +2231,37 @@ count of the detailed router. It fails when a report or a figure is missing, whe
 is negative, when the router left a violation or when the flow stopped early. The flow
 stops on its own if a net is left unrouted.
 
-The table gives what the runs of this release reached. Slack and clock arrival are in
-picoseconds, area in square microns and power in milliwatts.
+The table gives what the runs of this release reached, each with the committed
+configuration file and constraints. Slack and clock arrival are in picoseconds, area in
+square microns and power in milliwatts. Every unit in it was routed through the final
+report.
 
-=================  ======  ==========  =====  =====  ==========  ===========  ======  ===  =====
-Unit               Synth   Stage       Setup  Hold   Area (um2)  Utilization  Macros  DRC  Power
-                   cells               WC     BC
-=================  ======  ==========  =====  =====  ==========  ===========  ======  ===  =====
-``bvx_hlt``        3,796   Routed      587.0  0.00   542         34.4%        0       0    1.0
-``bvx_msg_merge``  9,761   Clock tree  350    0.07   1,441       35.0%        0            4.6
-``bvx_rst``        5,889   Not run
-=================  ======  ==========  =====  =====  ==========  ===========  ======  ===  =====
+=================  ======  =====  =====  ==========  ===========  ======  ===  =====
+Unit               Cells   Setup  Hold   Area (um2)  Utilization  Macros  DRC  Power
+                           WC     BC
+=================  ======  =====  =====  ==========  ===========  ======  ===  =====
+``bvx_hlt``        4,413   587.0  0.00   542         34.4%        0       0    1.0
+``bvx_msg_merge``  11,898  336.5  30.1   1,441       35.0%        0       0    4.5
+``bvx_rst``        6,313   235.4  26.1   690         32.0%        0       0    1.7
+``bvx_mc_pause``   439     794.4  22.2   39          6.6%         0       0    0.07
+=================  ======  =====  =====  ==========  ===========  ======  ===  =====
 
-``bvx_hlt`` was laid out before the maximum input delay was raised to its present value
-(with 160 ps of neighbor insertion instead of 250 ps). Its routed design, with the
-parasitics that the flow extracted, was then timed again with the present constraints,
-which gives its slack in the table. The other figures come from the flow. It has 4,413
-cells, and the clock reaches its flops at 64 to 75 ps at BC and 127 to 146 ps at WC. The
-flow took 80 minutes on the loaded build machine, 71 of them in global and detailed
-routing.
+The clock reaches the flops at these times after the clock root.
 
-``bvx_msg_merge`` passed the clock tree with the present constraints, where the earlier
-minimum input delay of 40 ps had left hold repair at its buffer limit. Hold repair added
-1,390 buffers for 1,165 endpoints and ended with all hold met. The figures in its row are
-after the clock tree (11,898 cells), with setup and hold slack the worst over both corners.
-The clock reaches its flops at 107 to 134 ps at BC and 171 to 208 ps at WC. With two
-threads the clock tree step hung on the loaded machine, its timer waiting on worker threads
-that never ran, so the run was resumed after placement on one thread (``NUM_CORES=1``).
-Its global routing was stopped unfinished when this release was cut, so its routing and
-final figures are not in. ``bvx_rst`` and the larger units were not run.
+=================  ===========  ===========
+Unit               BC           WC
+=================  ===========  ===========
+``bvx_hlt``        64 to 75     127 to 146
+``bvx_msg_merge``  81 to 102    144 to 177
+``bvx_rst``        60 to 74     108 to 130
+``bvx_mc_pause``   33 to 36     64 to 68
+=================  ===========  ===========
+
+On two threads beside other builds the runs took 500 s (``bvx_hlt``), 1,866 s
+(``bvx_msg_merge``), 857 s (``bvx_rst``) and 160 s (``bvx_mc_pause``). ``bvx_mc_pause``
+has about four pins for every cell, so ``syn/config.mk`` gives it a core utilization of
+5%, which leaves a die edge long enough for its pins. ``bvx_mcp`` and the larger units
+have not been laid out.
 
 Cell counts at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

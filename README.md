@@ -552,23 +552,21 @@ minimum and a maximum delay that start from the clock insertion delay of the nei
 unit, taken between 40 ps and 250 ps against the 64 ps to 208 ps measured in the units laid
 out. doc/design.rst (Layout) gives the delays and their reasons.
 
-The table gives the last `make pnr` run of each unit laid out, with the present constraints,
-on the tree before the other changes of this release. Of these units only bvx_rst has changed
-since, by the adapter field of its time-out event. Slack is the worst of each check after
-routing, in picoseconds.
+The table gives the last `make pnr` run of each unit laid out, on this release with the
+committed syn/config.mk and syn/constraints.sdc. None of these four units changed after its
+run. Slack is the worst of each check after routing, in picoseconds, and the flow time is
+the wall time of the run on two threads beside other builds.
 
 | Unit | Cells | Area (um2) | Utilization | Setup slack, WC | Hold slack, BC | Routing DRC | Power | Flow time |
 |---|---|---|---|---|---|---|---|---|
-| bvx_hlt | 4,413 | 542 | 34.4% | 587.0 | 0.00 | 0 | 1.0 mW | 1,634 s |
-| bvx_msg_merge | 11,898 | 1,441 | 35.0% | 336.5 | 30.1 | 0 | 4.5 mW | 4,688 s |
-| bvx_rst | 6,309 | 689 | 31.9% | 260.1 | 26.0 | 0 | 1.7 mW | 1,520 s |
-| bvx_mc_pause | 439 | 39 | 6.6% | 794.4 | 22.2 | 0 | 0.07 mW | 611 s |
+| bvx_hlt | 4,413 | 542 | 34.4% | 587.0 | 0.00 | 0 | 1.0 mW | 500 s |
+| bvx_msg_merge | 11,898 | 1,441 | 35.0% | 336.5 | 30.1 | 0 | 4.5 mW | 1,866 s |
+| bvx_rst | 6,313 | 690 | 32.0% | 235.4 | 26.1 | 0 | 1.7 mW | 857 s |
+| bvx_mc_pause | 439 | 39 | 6.6% | 794.4 | 22.2 | 0 | 0.07 mW | 160 s |
 
-All four meet 533 MHz at WC and hold at BC with no routing DRC violation, on two threads
-beside other builds (bvx_mc_pause on one). bvx_mc_pause has 1,629 pins for its 276 cells
-before placement, so syn/config.mk gives it a utilization of 5% for a die whose edge holds
-its pins. It was laid out with that utilization given on the command line, before the
-setting moved into syn/config.mk. bvx_mcp and the larger units have not been laid out.
+All four meet 533 MHz at WC and hold at BC with no routing DRC violation. bvx_mc_pause has
+about four pins for every cell, so syn/config.mk gives it a utilization of 5% for a die
+whose edge holds its pins. bvx_mcp and the larger units have not been laid out.
 
 `make synth CONFIG=reduced` gave bvx_ecs 259,959 cells, bvx_reg 104,699, bvx_vca 77,690 and
 bvx_hrx 69,979, and in an earlier release bvx_mcp 26,318, bvx_msg_merge 9,761, bvx_rst 5,889,
@@ -759,7 +757,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 210 ps at 17,656 endpoints after three attempts (from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports |
-| Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run |
+| Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. bvx_mc_pause clocks its flops from 33 ps at BC, below the 40 ps of neighbor insertion that the minimum input delays assume, so the hold checks of the inputs it drives are 7 ps short (doc/design.rst, Layout) |
 | Mutant survivors | m33 and m55 were proved equivalent again on the present tree (`dv/mutants/prove.py`: 119,302 and 92,942 signal pairs, all proven in one step). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m44 is proved equivalent with `dv/mutants/prove.py m44` in the reduced configuration, with the engines of the buffer manager as black boxes (40,256 pairs, 25 s, 0.4 GB), because the loop it changes runs over lanes times classes, which no configuration changes. There are three waivers without a proof (m17, m27 and m41) against the limit of two. Since the buffer manager moved its macro pins onto flops, the old text of m44 stands on five lines and the row applies to the nearest of them, the `flow_minus` loop rather than the `flow_held_next` loop it was drawn on, and the proof is of that loop. |
 | CI time | The last `.ci/run` took 2,912 s (49 minutes) from a fresh clone with an empty environment on the eight-core build machine, against the limit of half an hour, while a synthesis run and a layout run shared the machine. Both top-level testbenches were built at 460 s and the 116 top-level runs passed at 1,419 s, but the unit tests passed only at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and the mutant step that waits for them ended at 2,912 s. Its bvx_ibm rows took 491 to 539 s each, although a bvx_ibm row rebuilt from the cache of a finished unit build took 59 s on the same machine. The cache served 43% of the compiler calls of the run. The first four bvx_ibm rows, which ran side by side, missed it, and the later ones (m42, m43, m45) took 42 to 56 s. Verilator's makefile compiles every file against a precompiled header, which the cache cannot match across builds. In a trial outside CI, a bvx_vca row built with the precompiled header turned off (`VK_PCH_I_FAST` and `VK_PCH_I_SLOW` empty) hit the cache for 128 of its 129 compiler calls and took 93 s, but that setting has not been run in `.ci/run`. The mutant step also waits for every unit test, so the rows of fast units wait for the buffer manager's unit test. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
