@@ -1616,7 +1616,7 @@ The register block selects read data in the APB setup phase and completes every 
 the access phase. It holds the configuration registers in flops and drives the
 ``config_t`` structure that every unit reads. The port map is kept in two RAM copies,
 written together, one read by host receive and one by APB, and both are cleared during
-initialization because a RAM has no reset. The 179 event counters are 32-bit flop
+initialization because a RAM has no reset. The 227 event counters (51 global and 11 per link) are 32-bit flop
 registers. Each unit reports its events as registered pulses, the register block
 registers them once more and then counts, so a counter includes an event in reads whose
 setup phase is two cycles after the pulse. ``HRX_PACKETS`` is the exception. Host receive

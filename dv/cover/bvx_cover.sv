@@ -189,6 +189,7 @@ module bvx_cover
       bins mcp_expired = {47};
       bins mcp_taken_back = {48};
       bins mcp_cuts = {49};
+      bins eps_drops = {50};
     }
   endgroup
 

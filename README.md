@@ -145,7 +145,7 @@ checked against zlib's `crc32` on every link.
   receive buffers in XOFF.
 - APB registers, a 512-entry port map, a 4,096-entry multicast group table, 64-bit host
   statistics per lane and class in both directions, 64-bit reorder event counters per
-  source (late, skipped, timed out, overrun), 223 event counters (credit events among them), the egress high-water
+  source (late, skipped, timed out, overrun), 227 event counters (credit events among them), the egress high-water
   mark, thirteen interrupt causes with a first-error record and a level interrupt.
 - Every RAM sits behind one of three wrappers that map onto the ASAP7 one-port SRAM and
   register-file macros, with a bound checker on every one-port macro.
@@ -676,7 +676,7 @@ from the merged data file instead.
 | `cg_seq_wrap` | Per source and context, the sequence number passing from the top quarter to the bottom quarter at the egress buffer, and a cell of the top quarter arriving after that, 1 to 127, 128 to 511 or 512 and more cycles later |
 | `cg_breakout_change` | A breakout change whose ports had no beat for 512 cycles, beside ports with a beat in the last 256 cycles or beside idle ports, a change of a port with recent traffic, and a change of every lane |
 | `cg_lossless` | A lossless packet joining its queue with the buffer below the lossy stop point (free slots under `ING_RESERVE` + 24 + 2 x *C*), with a buffer drop in the last 1,024 cycles, both, or neither |
-| `cg_counter`, `cg_link_counter` | The event of every global counter (50) and link counter (11), at its first occurrence in a run |
+| `cg_counter`, `cg_link_counter` | The event of every global counter (51) and link counter (11), at its first occurrence in a run |
 | `cg_cause` | The event of every interrupt cause of the Errors table, cause 11 from a read of `IRQ_STATUS` [11] or `MCP_STATUS` [1] |
 | `cg_cause_read` | Every `IRQ_STATUS` bit read back set by software |
 | `cg_reorder`, `cg_reorder_source` | Late, skipped, packet drop and overrun events of reorder, and late, skipped, timed out and overrun read back non-zero from the per-source counters |
