@@ -57,6 +57,9 @@ module bvx_dsp
     .permit_bound_class(permit.bind_class),
     .permit_wanted(permit.wanted),
     .permit_pending(permit.pending),
+    .cell_taken(cells.valid && cells.ready && cells.info.first),
+    .cell_queue(cells.info.queue_id),
+    .cell_packet_bytes(cells.info.packet_bytes),
     .token(token),
     .service(service),
     .service_done(service_done)

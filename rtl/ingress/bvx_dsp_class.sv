@@ -11,12 +11,15 @@ module bvx_dsp_class
   input  logic                 clk,
   input  logic                 rst_n,
   input  logic [N-1:0]         busy,
-  input  logic [N-1:0]         active,
+  input  logic [N-1:0]         away,
   input  logic [N-1:0]         strict,
   input  logic [N*8-1:0]       weight,
   input  logic                 choose,
+  input  logic                 take,
   output logic [INDEX_W-1:0]   chosen,
   output logic                 found,
+  output logic                 ready,
+  output logic                 waiting,
   input  logic                 charge,
   input  logic [INDEX_W-1:0]   charge_index,
   input  logic [BALANCE_W-1:0] charge_bytes
@@ -25,15 +28,15 @@ module bvx_dsp_class
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
   deficit_t [N-1:0]   deficit;
-  logic [N-1:0]       strict_busy;
-  logic [N-1:0]       weighted_busy;
-  logic [N-1:0]       weighted_active;
-  logic [N-1:0]       candidate;
+  logic [N-1:0]       eligible;
+  logic [N-1:0]       strict_eligible;
+  logic [N-1:0]       weighted_eligible;
   logic [INDEX_W-1:0] strict_index;
   logic [INDEX_W-1:0] weighted_index;
   logic               weighted_found;
   logic               replenish;
   logic               lone;
+  logic [N-1:0]       credited;
   logic [N-1:0]       request;
   logic [N-1:0]       positive;
   logic [N-1:0]       positive_after_refill;
@@ -43,28 +46,29 @@ module bvx_dsp_class
   logic [N-1:0] weighted_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign strict_busy     = busy & strict;
-  assign weighted_busy   = busy & ~strict;
-  assign weighted_active = (busy | active) & ~strict;
+  // A requester whose token is in service or on its way back is eligible but cannot be popped
+  assign eligible          = busy | away;
+  assign strict_eligible   = eligible & strict;
+  assign weighted_eligible = eligible & ~strict;
+  assign waiting           = (eligible != '0);
 
-  assign candidate = weighted_busy & positive;
-
-  // Highest strict requester first
+  // Highest strict requester first, and the turn waits for it while it is away
   always_comb begin
     strict_index = '0;
     for (int index = 0; index < N; index++) begin
-      if (strict_busy[index]) strict_index = INDEX_W'(index);
+      if (strict_eligible[index]) strict_index = INDEX_W'(index);
     end
   end
 
-  // Rotate among weighted requesters with credit left, or refill every active one and rotate among the
-  // waiting ones that one quantum lifts above zero. A requester whose token is in service or on its
-  // way back is active. The round does not end while it still has credit, and it gets its refill, so
-  // a single queue keeps its share although it is away for every service. Only a requester that is
-  // alone restarts from one quantum, so a long service leaves no debt to hold it back later.
-  assign replenish = (strict_busy == '0) && ((weighted_active & positive) == '0) && (weighted_busy != '0);
-  assign lone      = (weighted_active & (weighted_active - 1'b1)) == '0;
-  assign request   = !replenish ? candidate : lone ? weighted_busy : (weighted_busy & positive_after_refill);
+  // Rotate among busy weighted requesters with credit left. A round ends only when no eligible
+  // requester has credit, and every eligible one is refilled, so one that is away keeps its share and
+  // the others wait for it once their own credit is spent. Only a requester that is alone restarts
+  // from one quantum, so a long service leaves no debt.
+  assign replenish = (strict_eligible == '0) && ((weighted_eligible & positive) == '0) && (weighted_eligible != '0);
+  assign lone      = (weighted_eligible & (weighted_eligible - 1'b1)) == '0;
+  assign credited  = !replenish ? (weighted_eligible & positive)
+                   : lone ? weighted_eligible : (weighted_eligible & positive_after_refill);
+  assign request   = credited & busy;
 
   bvx_rr_arbiter #(
     .N(N)
@@ -72,14 +76,15 @@ module bvx_dsp_class
     .clk(clk),
     .rst_n(rst_n),
     .request(request),
-    .advance(choose && (strict_busy == '0)),
+    .advance(take && (strict_eligible == '0)),
     .grant(weighted_grant),
     .grant_index(weighted_index),
     .grant_valid(weighted_found)
   );
 
-  assign found  = (strict_busy != '0) || weighted_found;
-  assign chosen = (strict_busy != '0) ? strict_index : weighted_index;
+  assign found  = (strict_eligible != '0) || (credited != '0);
+  assign chosen = (strict_eligible != '0) ? strict_index : weighted_index;
+  assign ready  = (strict_eligible != '0) ? busy[strict_index] : weighted_found;
 
   // Work out every outcome from the flops, and let the late choose signal only select one
   always_ff @(posedge clk) begin
@@ -110,7 +115,7 @@ module bvx_dsp_class
         refilled_twice  = deficit[index] + (quantum <<< 1) - cost;
         restarted       = quantum - cost;
         restarted_twice = (quantum <<< 1) - cost;
-        refill          = choose && replenish && weighted_active[index];
+        refill          = choose && replenish && weighted_eligible[index];
 
         if (!refill) begin
           deficit[index]               <= kept;

@@ -13,6 +13,9 @@ module bvx_dsp_ready
   input  logic [CLASS_W-1:0]   permit_bound_class,
   output logic [NUM_MCQS-1:0]  permit_wanted,
   output logic [NUM_MCQS-1:0]  permit_pending,
+  input  logic                 cell_taken,
+  input  logic [IQUEUE_W-1:0]  cell_queue,
+  input  logic [PKT_LEN_W-1:0] cell_packet_bytes,
   bvx_token_if.sink            token,
   bvx_service_if.source        service,
   bvx_service_done_if.sink     service_done
@@ -25,7 +28,9 @@ module bvx_dsp_ready
   localparam int unsigned QUANTUM_SHIFT = 14;
   localparam int unsigned REQUEST_DEPTH = 3;
   localparam int unsigned REQUEST_COUNT_W = $clog2(REQUEST_DEPTH + 1);
-  localparam int unsigned SERVICE_COUNT_W = $clog2(NUM_IQUEUES + 1);
+  localparam int unsigned FLIGHT_W = 4;
+  localparam int unsigned RETURN_WAIT = 32;
+  localparam int unsigned RETURN_W = $clog2(RETURN_WAIT + 1);
 
   // Unicast token with its budget
   typedef struct packed {
@@ -50,10 +55,16 @@ module bvx_dsp_ready
   // Multicast queues wait in a bitmap
   logic [NUM_MCQS-1:0]                 multicast_ready;
   logic [NUM_MCQS-1:0][BALANCE_W-1:0]  multicast_budget;
-  logic [NUM_MCQS-1:0]                 multicast_away;
   logic [NUM_MCQS-1:0]                 multicast_open;
-  logic [NUM_MCQS-1:0]                 multicast_active;
   logic [NUM_MCQS-1:0]                 multicast_allowed;
+
+  // Tokens in service or on their way back
+  logic [NUM_CLASSES-1:0][FLIGHT_W-1:0] class_flight;
+  logic [NUM_CLASSES-1:0][RETURN_W-1:0] class_return;
+  logic [NUM_CLASSES-1:0]               class_away;
+  logic [NUM_MCQS-1:0]                  multicast_flight;
+  logic [NUM_MCQS-1:0][RETURN_W-1:0]    multicast_return;
+  logic [NUM_MCQS-1:0]                  multicast_away;
 
   // Link RAM
   logic                 link_write;
@@ -87,30 +98,38 @@ module bvx_dsp_ready
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Selection
-  logic                       request_room;
-  logic [NUM_CLASSES-1:0]     class_busy;
-  logic                       unicast_busy;
-  logic                       multicast_busy;
-  logic                       choose_multicast;
-  logic                       split_found;
-  logic                       choose_any;
-  logic [CLASS_W-1:0]         chosen_class;
-  logic                       class_found;
-  logic [CLASS_W-1:0]         multicast_index;
-  logic                       multicast_found;
-  logic                       pop;
-  logic                       pop_multicast;
-  logic [CLASS_W-1:0]         pop_class;
-  logic [SERVICE_COUNT_W-1:0] unicast_services;
-  logic [SERVICE_COUNT_W-1:0] multicast_services;
-  logic                       multicast_clear;
+  logic                   request_room;
+  logic                   attempt;
+  logic [NUM_CLASSES-1:0] class_busy;
+  logic [CLASS_W-1:0]     chosen_class;
+  logic                   class_ready;
+  logic                   class_waiting;
+  logic [CLASS_W-1:0]     multicast_index;
+  logic                   multicast_class_ready;
+  logic                   multicast_waiting;
+  logic                   choose_multicast;
+  logic                   split_ready;
+  logic                   pop;
+  logic                   pop_multicast;
+  logic [CLASS_W-1:0]     pop_class;
+
+  // Only the ready and waiting forms of each choice are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   class_found;
+  logic                   multicast_found;
+  logic                   split_found;
+  logic                   split_waiting;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Deficit charges, one packet start per cycle from the cells taken
+  logic                   charge_valid;
+  logic                   charge_multicast;
+  logic [CLASS_W-1:0]     charge_class;
+  logic [BALANCE_W-1:0]   charge_bytes;
 
   // Burst choice
-  logic [SERVICE_COUNT_W-1:0] services_open;
-  logic [NUM_CLASSES-1:0]     class_single;
-  logic                       unicast_single;
-  logic                       multicast_single;
-  logic                       pop_alone;
+  logic [NUM_CLASSES-1:0] class_single;
+  logic                   pop_unbound;
 
   // Request stage
   logic                       request_push;
@@ -212,27 +231,88 @@ module bvx_dsp_ready
   end
 
   // ---------------------------------------------------------------------------
+  // Tokens away
+  // ---------------------------------------------------------------------------
+
+  // A class counts its services from pop to done. After a done that left its queue not empty, the
+  // token is expected back for RETURN_WAIT cycles, which covers the loop through credit accounting.
+  // A token that does not return in that time (no credit or echo left) gives up the turn.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      class_flight     <= '0;
+      class_return     <= '0;
+      multicast_flight <= '0;
+      multicast_return <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        logic popped;
+        logic done;
+        logic returned;
+        popped   = pop && !pop_multicast && (pop_class == CLASS_W'(class_index));
+        done     = service_done.valid && !service_done.queue_id[IQUEUE_W-1]
+                   && (service_done.queue_id[CLASS_W-1:0] == CLASS_W'(class_index));
+        returned = append && !append_multicast && (append_class == CLASS_W'(class_index));
+        class_flight[class_index] <= class_flight[class_index] + FLIGHT_W'(popped) - FLIGHT_W'(done);
+        if (done) class_return[class_index] <= service_done.empty ? '0 : RETURN_W'(RETURN_WAIT);
+        else if (returned) class_return[class_index] <= '0;
+        else if (class_return[class_index] != '0) class_return[class_index] <= class_return[class_index] - 1'b1;
+      end
+
+      for (int queue = 0; queue < NUM_MCQS; queue++) begin
+        logic popped;
+        logic done;
+        logic returned;
+        popped   = pop_multicast && (multicast_index == CLASS_W'(queue));
+        done     = service_done.valid && service_done.queue_id[IQUEUE_W-1]
+                   && (service_done.queue_id[CLASS_W-1:0] == CLASS_W'(queue));
+        returned = append && append_multicast && (append_class == CLASS_W'(queue));
+        if (popped) multicast_flight[queue] <= 1'b1;
+        else if (done) multicast_flight[queue] <= 1'b0;
+        if (done) multicast_return[queue] <= service_done.empty ? '0 : RETURN_W'(RETURN_WAIT);
+        else if (returned) multicast_return[queue] <= '0;
+        else if (multicast_return[queue] != '0) multicast_return[queue] <= multicast_return[queue] - 1'b1;
+      end
+    end
+  end
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_away
+    assign class_away[class_index] = (class_flight[class_index] != '0) || (class_return[class_index] != '0);
+  end
+
+  // A multicast class under backpressure neither waits nor holds a turn
+  for (genvar queue = 0; queue < NUM_MCQS; queue++) begin : g_multicast_away
+    assign multicast_away[queue] = (multicast_flight[queue] || (multicast_return[queue] != '0))
+                                   && !multicast_ready[queue] && !mc_pause[queue];
+  end
+
+  // Register the packet starts that leave the buffer manager
+  always_ff @(posedge clk) begin
+    if (!rst_n) charge_valid <= 1'b0;
+    else charge_valid <= cell_taken;
+  end
+
+  always_ff @(posedge clk) begin
+    charge_multicast <= cell_queue[IQUEUE_W-1];
+    charge_class     <= cell_queue[CLASS_W-1:0];
+    charge_bytes     <= BALANCE_W'(cell_packet_bytes);
+  end
+
+  // ---------------------------------------------------------------------------
   // Selection: unicast or multicast, then class, then the head of its list
   // ---------------------------------------------------------------------------
 
+  // Each level names the requester whose turn it is, which may be one whose token is away. Nothing
+  // is popped then, so a strict class, or a weighted one that still has credit when the others have
+  // spent theirs, keeps its turn through the token loop and its own service runs on.
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_busy
     assign class_busy[class_index]   = (front_count[class_index] != '0);
     assign class_single[class_index] = (front_count[class_index] == FRONT_COUNT_W'(1))
                                        && (back_count[class_index] == '0);
   end
 
-  // A multicast class waits while any adapter reports backpressure for it. A class whose token is in
-  // service or on its way back stays active for the weighted choices.
-  assign multicast_open   = multicast_ready & ~mc_pause & multicast_allowed;
-  assign multicast_active = multicast_away & ~mc_pause;
-  assign unicast_busy     = (class_busy != '0);
-  assign multicast_busy   = (multicast_open != '0);
-  assign request_room     = (request_count != REQUEST_COUNT_W'(REQUEST_DEPTH));
-  assign choose_any       = cfg.run && request_room && (unicast_busy || multicast_busy);
-
-  // Against unicast, multicast has one service in flight at a time. Its services are large and are
-  // charged only when they end, so several in flight would overrun its share by whole services.
-  assign multicast_clear = (multicast_services == '0) || !unicast_busy;
+  assign multicast_open = multicast_ready & ~mc_pause & multicast_allowed;
+  assign request_room   = (request_count != REQUEST_COUNT_W'(REQUEST_DEPTH));
+  assign attempt        = cfg.run && request_room;
 
   bvx_dsp_class #(
     .N(NUM_CLASSES),
@@ -242,38 +322,21 @@ module bvx_dsp_ready
     .clk(clk),
     .rst_n(rst_n),
     .busy(class_busy),
-    .active('0),
+    .away(class_away),
     .strict(cfg.ing_class_strict),
     .weight(cfg.ing_class_weight),
-    .choose(choose_any && split_found && !choose_multicast),
+    .choose(attempt),
+    .take(pop && !pop_multicast),
     .chosen(chosen_class),
     .found(class_found),
-    .charge(service_done.valid && !service_done.queue_id[IQUEUE_W-1]),
-    .charge_index(service_done.queue_id[CLASS_W-1:0]),
-    .charge_bytes(service_done.bytes)
+    .ready(class_ready),
+    .waiting(class_waiting),
+    .charge(charge_valid && !charge_multicast),
+    .charge_index(charge_class),
+    .charge_bytes(charge_bytes)
   );
 
-  bvx_dsp_class #(
-    .N(2),
-    .DEFICIT_W(DEFICIT_W),
-    .QUANTUM_SHIFT(QUANTUM_SHIFT)
-  ) u_split (
-    .clk(clk),
-    .rst_n(rst_n),
-    .busy({multicast_busy && multicast_clear, unicast_busy}),
-    .active({multicast_active != '0, unicast_services != '0}),
-    .strict(2'b00),
-    .weight({cfg.ing_multicast_weight, cfg.ing_unicast_weight}),
-    .choose(choose_any),
-    .chosen(choose_multicast),
-    .found(split_found),
-    .charge(service_done.valid),
-    .charge_index(service_done.queue_id[IQUEUE_W-1]),
-    .charge_bytes(service_done.bytes)
-  );
-
-  // Multicast classes follow the same strict and weighted settings as unicast. A class that is away
-  // does not hold the others back here, because the split would then lose the turns of multicast.
+  // Multicast classes follow the same strict and weighted settings as unicast
   bvx_dsp_class #(
     .N(NUM_MCQS),
     .DEFICIT_W(DEFICIT_W),
@@ -282,41 +345,54 @@ module bvx_dsp_ready
     .clk(clk),
     .rst_n(rst_n),
     .busy(multicast_open),
-    .active('0),
+    .away(multicast_away),
     .strict(cfg.ing_class_strict),
     .weight(cfg.ing_class_weight),
-    .choose(choose_any && split_found && choose_multicast),
+    .choose(attempt),
+    .take(pop_multicast),
     .chosen(multicast_index),
     .found(multicast_found),
-    .charge(service_done.valid && service_done.queue_id[IQUEUE_W-1]),
-    .charge_index(service_done.queue_id[CLASS_W-1:0]),
-    .charge_bytes(service_done.bytes)
+    .ready(multicast_class_ready),
+    .waiting(multicast_waiting),
+    .charge(charge_valid && charge_multicast),
+    .charge_index(charge_class),
+    .charge_bytes(charge_bytes)
   );
 
-  assign pop_multicast = choose_any && split_found && choose_multicast && multicast_found;
-  assign pop           = pop_multicast || (choose_any && split_found && !choose_multicast && class_found);
+  // A kind is away while its own choice waits for a token
+  bvx_dsp_class #(
+    .N(2),
+    .DEFICIT_W(DEFICIT_W),
+    .QUANTUM_SHIFT(QUANTUM_SHIFT)
+  ) u_split (
+    .clk(clk),
+    .rst_n(rst_n),
+    .busy({multicast_class_ready, class_ready}),
+    .away({multicast_waiting, class_waiting}),
+    .strict(2'b00),
+    .weight({cfg.ing_multicast_weight, cfg.ing_unicast_weight}),
+    .choose(attempt),
+    .take(pop),
+    .chosen(choose_multicast),
+    .found(split_found),
+    .ready(split_ready),
+    .waiting(split_waiting),
+    .charge(charge_valid),
+    .charge_index(charge_multicast),
+    .charge_bytes(charge_bytes)
+  );
+
+  assign pop           = attempt && split_ready;
+  assign pop_multicast = pop && choose_multicast;
   assign pop_class     = chosen_class;
 
-  // Count services between pop and done, since their tokens may compete again
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      services_open      <= '0;
-      unicast_services   <= '0;
-      multicast_services <= '0;
-    end else begin
-      services_open      <= services_open + SERVICE_COUNT_W'(pop) - SERVICE_COUNT_W'(service_done.valid);
-      unicast_services   <= unicast_services + SERVICE_COUNT_W'(pop && !pop_multicast)
-                            - SERVICE_COUNT_W'(service_done.valid && !service_done.queue_id[IQUEUE_W-1]);
-      multicast_services <= multicast_services + SERVICE_COUNT_W'(pop_multicast)
-                            - SERVICE_COUNT_W'(service_done.valid && service_done.queue_id[IQUEUE_W-1]);
-    end
-  end
-
-  // Find a pop that leaves every list empty with no other service open
-  assign unicast_single   = ((class_busy & (class_busy - 1'b1)) == '0) && ((class_busy & ~class_single) == '0);
-  assign multicast_single = (multicast_open & (multicast_open - 1'b1)) == '0;
-  assign pop_alone        = pop && !append && unicast_single && multicast_single
-                            && !(unicast_busy && multicast_busy) && (services_open == '0);
+  // Serve without a packet bound a queue that is the only one of its class with a token, since
+  // nothing else is owed a turn in its class. A lone queue held to the burst would spend half its
+  // cycles on the token round trip. The engine ends such a service at a packet boundary once
+  // another request waits, which the levels above push as soon as another requester is owed.
+  assign pop_unbound = pop_multicast
+                       || (class_single[pop_class] && (class_flight[pop_class] == '0)
+                           && !(append && !append_multicast && append_class == pop_class));
 
   // ---------------------------------------------------------------------------
   // Lossless multicast permits
@@ -355,7 +431,6 @@ module bvx_dsp_ready
       front_count      <= '0;
       back_count       <= '0;
       multicast_ready  <= '0;
-      multicast_away   <= '0;
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         logic take;
@@ -368,16 +443,10 @@ module bvx_dsp_ready
                                     + BACK_COUNT_W'(append_back[class_index]);
       end
 
-      // Multicast bitmap, and the classes whose token is away
+      // Multicast bitmap
       for (int queue = 0; queue < NUM_MCQS; queue++) begin
-        logic mine_done;
-        mine_done = service_done.valid && service_done.queue_id[IQUEUE_W-1]
-                    && (service_done.queue_id[CLASS_W-1:0] == CLASS_W'(queue));
         if (pop_multicast && multicast_index == CLASS_W'(queue)) multicast_ready[queue] <= 1'b0;
         if (append && append_multicast && append_class == CLASS_W'(queue)) multicast_ready[queue] <= 1'b1;
-        if (mine_done && service_done.empty) multicast_away[queue] <= 1'b0;
-        if (append && append_multicast && append_class == CLASS_W'(queue)) multicast_away[queue] <= 1'b0;
-        if (pop_multicast && multicast_index == CLASS_W'(queue)) multicast_away[queue] <= 1'b1;
       end
     end
   end
@@ -422,10 +491,7 @@ module bvx_dsp_ready
   // Service requests
   // ---------------------------------------------------------------------------
 
-  // Send at least one packet per service, and no packet bound (0) when no other token waits or is in
-  // service. The burst bound only shares the links among queues, and a lone queue held to it spends
-  // half its cycles on the token round trip. The engine ends an unbound service at the next packet
-  // boundary once another request waits, so a class that becomes eligible later still gets its turn.
+  // Send at least one packet per service and at most the burst, or no bound as chosen above
   assign request_push = pop;
 
   always_comb begin
@@ -436,7 +502,7 @@ module bvx_dsp_ready
       request_in.queue_id = {1'b0, front[pop_class][0].voq};
       request_in.budget   = front[pop_class][0].budget;
     end
-    request_in.max_packets = pop_alone ? 8'd0 : (cfg.ing_burst == '0) ? 8'd1 : cfg.ing_burst;
+    request_in.max_packets = pop_unbound ? 8'd0 : (cfg.ing_burst == '0) ? 8'd1 : cfg.ing_burst;
 
     // One packet for each permit
     if (pop_multicast && permit_classes[multicast_index]) request_in.max_packets = 8'd1;

@@ -182,6 +182,15 @@ module tb_dsp;
   } push_t;
 
   packet_t      queue_packets[int][$];
+  request_t     engine_waiting[$];
+  request_t     engine_active;
+  bit           engine_busy;
+  int           engine_budget;
+  int           engine_bytes;
+  int           engine_cells;
+  int           engine_packets;
+  int           token_delay_min;
+  int           token_delay_max;
   bit           token_away[int];
   longint       token_budget[int];
   int           active_queues[$];
@@ -324,62 +333,81 @@ module tb_dsp;
     next_packet_id++;
   endtask
 
-  // Serve a request the way the buffer manager does and queue its cells
+  // Take a request into the buffer manager model, which holds four behind the active one
   task automatic accept_request(request_t request);
-    int budget;
-    int done_bytes;
-    int done_cells;
-    int done_packets;
-    stream_cell_t entry;
-    int first_index;
-    budget = request.budget;
-    done_bytes = 0;
-    done_cells = 0;
-    done_packets = 0;
-    first_index = stream.size();
     check(token_away[request.queue], $sformatf("service for queue %0d without its token", request.queue));
-    // No packet bound: the engine ends such a service at a packet boundary once another request waits,
-    // which this model does not see, so it stops at 255
-    if (request.max_packets == 0) request.max_packets = 255;
-    while (budget > 0 && done_packets < request.max_packets && queue_packets[request.queue].size() > 0) begin
-      packet_t packet;
-      int cell_count;
-      packet = queue_packets[request.queue].pop_front();
-      cell_count = (packet.bytes + CELL - 1) / CELL;
-      for (int index = 0; index < cell_count; index++) begin
-        entry.info = '0;
-        entry.info.queue_id = IQUEUE_W'(request.queue);
-        entry.info.packet_bytes = PKT_LEN_W'(packet.bytes);
-        entry.info.cell_index = CELL_INDEX_W'(index);
-        entry.info.first = (index == 0);
-        entry.info.last = (index == cell_count - 1);
-        entry.info.length = CELL_LEN_W'((index == cell_count - 1) ? packet.bytes - CELL * index : CELL);
-        entry.info.multicast = !unicast_queue(request.queue);
-        entry.info.tclass = CLASS_W'(request.queue);
-        if (unicast_queue(request.queue)) begin
-          entry.info.dst_port = FPORT_W'(request.queue >> CLASS_W);
-          entry.info.dst_adapter = ADAPTER_W'(port_adapter(request.queue >> CLASS_W));
-          entry.info.dst_lane = LANE_W'((request.queue >> CLASS_W) % NUM_LANES);
-        end else begin
-          entry.info.mc_group = MCGROUP_W'(100 + request.queue % NUM_MCQS);
-        end
-        entry.data = cell_pattern(packet.id, index);
-        entry.done_queue = -1;
-        stream.push_back(entry);
+    engine_waiting.push_back(request);
+  endtask
+
+  // Queue the cells of one packet of the active service
+  task automatic start_packet();
+    packet_t packet;
+    int cell_count;
+    stream_cell_t entry;
+    packet = queue_packets[engine_active.queue].pop_front();
+    cell_count = (packet.bytes + CELL - 1) / CELL;
+    for (int index = 0; index < cell_count; index++) begin
+      entry.info = '0;
+      entry.info.queue_id = IQUEUE_W'(engine_active.queue);
+      entry.info.packet_bytes = PKT_LEN_W'(packet.bytes);
+      entry.info.cell_index = CELL_INDEX_W'(index);
+      entry.info.first = (index == 0);
+      entry.info.last = (index == cell_count - 1);
+      entry.info.length = CELL_LEN_W'((index == cell_count - 1) ? packet.bytes - CELL * index : CELL);
+      entry.info.multicast = !unicast_queue(engine_active.queue);
+      entry.info.tclass = CLASS_W'(engine_active.queue);
+      if (unicast_queue(engine_active.queue)) begin
+        entry.info.dst_port = FPORT_W'(engine_active.queue >> CLASS_W);
+        entry.info.dst_adapter = ADAPTER_W'(port_adapter(engine_active.queue >> CLASS_W));
+        entry.info.dst_lane = LANE_W'((engine_active.queue >> CLASS_W) % NUM_LANES);
+      end else begin
+        entry.info.mc_group = MCGROUP_W'(100 + engine_active.queue % NUM_MCQS);
       end
-      budget -= packet.bytes;
-      done_bytes += packet.bytes;
-      done_cells += cell_count;
-      done_packets++;
-      if (refill_packets) add_packet(request.queue);
+      entry.data = cell_pattern(packet.id, index);
+      entry.done_queue = -1;
+      stream.push_back(entry);
     end
-    if (stream.size() == first_index) begin
-      dones.push_back('{queue: request.queue, bytes: 0, cells: 0, packets: 0, due_cycle: cycle + 1});
-    end else begin
-      stream[stream.size()-1].done_queue = request.queue;
-      stream[stream.size()-1].done_bytes = done_bytes;
-      stream[stream.size()-1].done_cells = done_cells;
-      stream[stream.size()-1].done_packets = done_packets;
+    engine_budget -= packet.bytes;
+    engine_bytes += packet.bytes;
+    engine_cells += cell_count;
+    engine_packets++;
+    if (refill_packets) add_packet(engine_active.queue);
+  endtask
+
+  // Serve the active request one packet at a time while the cell stream has room. A service with no
+  // packet bound ends at a packet boundary, after at least one packet, once another request waits.
+  task automatic engine_step();
+    repeat (2) begin
+      bit more;
+      if (!engine_busy && engine_waiting.size() > 0) begin
+        engine_active = engine_waiting.pop_front();
+        engine_busy = 1'b1;
+        engine_budget = engine_active.budget;
+        engine_bytes = 0;
+        engine_cells = 0;
+        engine_packets = 0;
+      end
+      if (!engine_busy || stream.size() >= STREAM_LIMIT) return;
+      more = engine_budget > 0 && queue_packets[engine_active.queue].size() > 0;
+      if (engine_active.max_packets == 0) begin
+        more &= engine_packets < 255 && (engine_packets == 0 || engine_waiting.size() == 0);
+      end else begin
+        more &= engine_packets < engine_active.max_packets;
+      end
+      if (more) begin
+        start_packet();
+        return;
+      end
+      if (engine_packets > 0 && stream.size() > 0) begin
+        stream[stream.size()-1].done_queue = engine_active.queue;
+        stream[stream.size()-1].done_bytes = engine_bytes;
+        stream[stream.size()-1].done_cells = engine_cells;
+        stream[stream.size()-1].done_packets = engine_packets;
+      end else begin
+        dones.push_back('{queue: engine_active.queue, bytes: engine_bytes, cells: engine_cells,
+                          packets: engine_packets, due_cycle: cycle + 1});
+      end
+      engine_busy = 1'b0;
     end
   endtask
 
@@ -663,7 +691,7 @@ module tb_dsp;
         drive_done(done);
         token_away[done.queue] = 1'b0;
         if (queue_packets[done.queue].size() > 0) begin
-          pushes.push_back('{queue: done.queue, due_cycle: cycle + 1 + $urandom_range(0, 2)});
+          pushes.push_back('{queue: done.queue, due_cycle: cycle + 1 + $urandom_range(token_delay_min, token_delay_max)});
         end
         dones.delete(index);
         break;
@@ -703,7 +731,8 @@ module tb_dsp;
     permit.cut <= '0;
 
     // Buffer manager: request intake and cell stream
-    service.ready <= ($urandom_range(0, 99) < service_ready_percent) && (stream.size() < STREAM_LIMIT);
+    service.ready <= ($urandom_range(0, 99) < service_ready_percent) && (engine_waiting.size() < 4);
+    engine_step();
     if (!(icell.valid && !icell.ready)) begin
       if (stream.size() > 0 && $urandom_range(0, 99) < icell_valid_percent) begin
         icell.valid <= 1'b1;
@@ -809,6 +838,7 @@ module tb_dsp;
     links_flap = 0;
     waited = 0;
     while ((pushes.size() != 0 || dones.size() != 0 || stream.size() != 0 || live_expected() != 0
+            || engine_waiting.size() != 0 || engine_busy
             || (message_pending.size() != 0 && !messages_may_drop) || token_away_count() != 0)
            && waited < 50_000) begin
       run_cycles(1);
@@ -864,6 +894,8 @@ module tb_dsp;
     links_flap = 0;
     messages_may_drop = 0;
     initial_packets = 4;
+    token_delay_min = 0;
+    token_delay_max = 2;
     packet_min = 64;
     packet_max = 256;
     budget_min = 4096;
@@ -1169,10 +1201,8 @@ module tb_dsp;
     return (total == 0) ? 0.0 : real'(class_bytes[tclass]) / real'(total);
   endfunction
 
-  // A strict multicast class is chosen whenever its token waits, and a class stops under multicast
-  // backpressure. With one queue per class and up to three services in flight, the strict class
-  // cannot take everything. Round robin would give class 7 an eighth of the bytes (0.125), so a
-  // share above 0.17 shows that it is chosen first.
+  // A strict multicast class takes every service while it has packets, also while its only token is in
+  // service or on its way back, and a class stops under multicast backpressure
   task automatic test_multicast_classes();
     int failures_before;
     int queues[$];
@@ -1187,7 +1217,7 @@ module tb_dsp;
     clear_counts();
     run_cycles(20_000);
     $display("[%0d] multicast strict: class 7 share %0.3f", cycle, class_share(7));
-    check(class_share(7) > 0.17, $sformatf("multicast strict: class 7 share %0.3f", class_share(7)));
+    check(class_share(7) > 0.99, $sformatf("multicast strict: class 7 share %0.3f", class_share(7)));
 
     // Backpressure on class 7 hands its bytes to the others
     mc_pause <= NUM_MCQS'(1) << 7;
@@ -1206,12 +1236,18 @@ module tb_dsp;
     clear_counts();
     run_cycles(5000);
     check(class_bytes[7] == 0 && class_bytes[2] == 0 && class_bytes[5] > 0, "multicast pause: two paused classes");
+    mc_pause <= NUM_MCQS'(1) << 7;
+    run_cycles(500);
+    clear_counts();
+    run_cycles(5000);
+    $display("[%0d] multicast class 2 released: share %0.3f", cycle, class_share(2));
+    check(class_bytes[2] > 0, "multicast pause: class 2 not served again after release");
     mc_pause <= '0;
     run_cycles(500);
     clear_counts();
     run_cycles(10_000);
     $display("[%0d] multicast released: class 7 share %0.3f", cycle, class_share(7));
-    check(class_share(7) > 0.17 && class_bytes[2] > 0, "multicast pause: classes not served again after release");
+    check(class_share(7) > 0.99, "multicast pause: class 7 not first again after release");
     drain("multicast classes");
     finish_test("multicast strict classes and backpressure", failures_before);
   endtask
@@ -1494,6 +1530,8 @@ module tb_dsp;
     pushes.delete();
     dones.delete();
     stream.delete();
+    engine_waiting.delete();
+    engine_busy = 1'b0;
     expected.delete();
     message_pending.delete();
     foreach (unicast_seq[adapter]) unicast_seq[adapter] = 0;
