@@ -1146,6 +1146,109 @@ module tb_dsp;
     finish_test("unicast and multicast split", failures_before);
   endtask
 
+  // A strict class with a single queue takes every service while its token is in service or on its way
+  // back, and a second queue of another class waits throughout
+  task automatic test_strict_late_token();
+    int failures_before;
+    int strict_queue;
+    int other_queue;
+    longint total;
+    failures_before = failures;
+    defaults();
+    cfg.ing_class_strict = 8'b0000_0010;
+    cfg.ing_burst = 8'd1;
+    packet_min = 1024;
+    packet_max = 2048;
+    budget_min = 4096;
+    budget_max = 17408;
+    token_delay_min = 6;
+    token_delay_max = 20;
+    link_ready_percent = 40;
+    strict_queue = queue_of(70, 1);
+    other_queue = queue_of(71, 0);
+    start_queues('{other_queue, strict_queue});
+    run_cycles(1000);
+    clear_counts();
+    run_cycles(12_000);
+    total = class_bytes[0] + class_bytes[1];
+    $display("[%0d] strict late token: class 1 %0d bytes, class 0 %0d bytes", cycle, class_bytes[1], class_bytes[0]);
+    check(total > 0, "strict late token: nothing sent");
+    check(class_bytes[0] * 100 <= total, $sformatf("strict late token: class 0 took %0d of %0d bytes",
+                                                    class_bytes[0], total));
+
+    // The strict class is gone, so the other one takes over
+    refill_packets = 0;
+    queue_packets[strict_queue].delete();
+    run_cycles(500);
+    refill_packets = 1;
+    add_packet(other_queue);
+    if (!token_away[other_queue]) pushes.push_back('{queue: other_queue, due_cycle: cycle});
+    clear_counts();
+    run_cycles(3000);
+    $display("[%0d] strict late token: class 0 alone %0d bytes", cycle, class_bytes[0]);
+    check(class_bytes[0] > 0, "strict late token: class 0 not served once the strict class emptied");
+    drain("strict late token");
+    finish_test("strict class with one queue and a late token", failures_before);
+  endtask
+
+  // Weighted classes with one queue each share by weight while their tokens come back late
+  task automatic test_weighted_one_queue();
+    int failures_before;
+    real share;
+    failures_before = failures;
+    defaults();
+    cfg.ing_class_weight = {8'd1, 8'd1, 8'd4, 8'd1, 8'd1, 8'd1, 8'd1, 8'd1};
+    cfg.ing_burst = 8'd4;
+    packet_min = 1024;
+    packet_max = 2048;
+    budget_min = 4096;
+    budget_max = 17408;
+    token_delay_min = 6;
+    token_delay_max = 20;
+    link_ready_percent = 40;
+    start_queues('{queue_of(80, 2), queue_of(81, 5)});
+    run_cycles(2000);
+    clear_counts();
+    run_cycles(60_000);
+    share = real'(class_bytes[5]) / real'(class_bytes[2] + class_bytes[5]);
+    $display("[%0d] weighted one queue: class 5 share %0.3f, weight share 0.800", cycle, share);
+    check(share > 0.76 && share < 0.84, $sformatf("weighted one queue: class 5 share %0.3f", share));
+    drain("weighted one queue");
+    finish_test("weighted classes with one queue each", failures_before);
+  endtask
+
+  // Sustained multicast against one unicast queue keeps the split, and the unicast token comes back
+  // late while multicast is served with no packet bound
+  task automatic test_split_sustained(int unicast_weight);
+    int failures_before;
+    real share;
+    real want;
+    failures_before = failures;
+    defaults();
+    cfg.ing_unicast_weight = 8'(unicast_weight);
+    cfg.ing_multicast_weight = 8'd1;
+    cfg.ing_burst = 8'd4;
+    packet_min = 1024;
+    packet_max = 2048;
+    budget_min = 4096;
+    budget_max = 17408;
+    token_delay_min = 4;
+    token_delay_max = 12;
+    link_ready_percent = 40;
+    start_queues('{NUM_VOQS + 0, queue_of(90, 0)});
+    run_cycles(2000);
+    clear_counts();
+    run_cycles(60_000);
+    want = real'(unicast_weight) / real'(unicast_weight + 1);
+    share = real'(unicast_bytes) / real'(unicast_bytes + multicast_bytes);
+    $display("[%0d] split sustained %0d:1: unicast share %0.3f, weight share %0.3f", cycle, unicast_weight, share,
+             want);
+    check(share > want - 0.04 && share < want + 0.04, $sformatf("split sustained %0d:1: unicast share %0.3f",
+                                                               unicast_weight, share));
+    drain("split sustained");
+    finish_test($sformatf("split %0d:1 against sustained multicast", unicast_weight), failures_before);
+  endtask
+
   // Multicast cells take only links that reach every active adapter of their group
   task automatic test_multicast_groups();
     int failures_before;
@@ -1832,6 +1935,10 @@ module tb_dsp;
     test_weighted();
     test_split();
     test_split_one_queue();
+    test_strict_late_token();
+    test_weighted_one_queue();
+    test_split_sustained(1);
+    test_split_sustained(3);
     test_multicast_groups();
     test_multicast_classes();
     test_multicast_drop();
