@@ -587,42 +587,54 @@ four pops and then in every second cycle, which is more than a queue service nee
 eight multicast queues, one per class, wait in an eight-bit mask with their budgets in
 flops.
 
-The choice is made in one cycle from flops. A two-way deficit round robin splits service
-between unicast and multicast, a class is chosen by strict priority or deficit round
-robin, and the head of its list is served. The request, with the queue, its budget and
-its packet limit, is written to a three-entry FIFO in the cycle of the choice, which holds
-one request to leave, one to wait and one to arrive in every cycle. The packet limit is the
-burst of ``ING_SCHED``, except for a queue chosen while every list would be empty after
-the pop and no other service is open. That queue is asked for with a limit of zero (no
-limit), so a lone queue keeps its service while credit flows and loses no cycles to the
-token round trip, and the engine ends the service once another request waits. Deficits
-are charged with the bytes of each finished service. The deficit logic works out every outcome (kept,
-refilled, restarted) with its sign from the flops, and the choice only selects one, so
-no adder follows the arbiter. Round robin among the queues of a class follows from the
-list order, because a served queue that is still eligible rejoins the tail. The buffer
-manager serves one queue at a time, so the cells of a packet always leave back to back and
-are never preempted by a higher class.
+The choice is made in one cycle from flops, at three levels that each use an instance of
+``bvx_dsp_class``. A two-way deficit round robin splits service between unicast and
+multicast, a class is chosen by strict priority or deficit round robin, and the head of
+its list is served. The multicast classes are chosen among themselves by a third
+instance with the same strict set and weights as unicast. The request, with the queue,
+its budget and its packet limit, is written to a three-entry FIFO in the cycle of the
+choice, which holds one request to leave, one to wait and one to arrive in every cycle.
 
-In the split, a side is active while it is busy or while one of its services is in
-flight, and multicast also stays active after a service that left its queue not empty,
-until the token is back. A round ends only when no active side has credit left, and
-every active side is refilled at its end. A single multicast queue, which is away for
-every service, therefore keeps its programmed share instead of missing the refills. While
-a side that is away still has credit, the other side waits once its own credit is spent.
-Only a side that is alone restarts from one quantum, so a long service neither stalls it
-nor leaves it a debt. While unicast is busy, multicast has one service in flight at a
-time. Its services are large (up to the burst of whole packets, with no budget) and are
-charged only when they end, so several in flight would overrun its share by whole
-services and leave the split off by several percent over tens of thousands of cycles.
+A requester at each level is busy when it has a token to pop and away when its token is in
+service or on its way back. A unicast class counts its services from pop to done, and a
+multicast queue is marked from its pop to its done. A done that leaves the queue not empty
+starts a 32-cycle wait for the token, which covers the loop through credit accounting and
+ends when a token of that class arrives. A token that does not come back in that time (no
+credit or echo left) gives up its turn. Busy and away requesters are both eligible:
 
-The multicast classes are chosen among themselves by a second instance of the class
-picker, with the same strict set and weights as unicast, and charged with the bytes of
-each multicast service. A multicast class is left out while its bit of ``mc_pause`` is
-set, which stops new services of that class but lets a service already requested finish.
-Because a class has a single multicast queue and up to three services can be in flight, a
-strict multicast class takes about a fifth of the bytes against seven busy weighted
-classes, not all of them. No credit is needed, so a multicast token always carries an
-unlimited budget.
+* The highest eligible strict requester takes the turn. While it is away nothing is
+  popped at that level, so a strict class takes every service while it has packets and
+  credit.
+* Otherwise the busy weighted requesters with credit left take turns by round robin.
+  When none of them has credit but an away one has, nothing is popped until that
+  requester is back.
+* A round ends when no eligible weighted requester has credit, and every eligible one is
+  refilled by its quantum. Only a requester that is alone restarts from one quantum, so
+  a long service neither stalls it nor leaves it a debt.
+
+At the split, a kind is busy when its class level can pop and away when that level is
+waiting for an away requester. A multicast class is left out while its bit of
+``mc_pause`` is set, which stops new services of that class but lets a service already
+requested finish, and a lossless multicast class is left out until it may start a packet
+on a permit.
+
+Deficits are charged with the packet length of every first cell taken from the buffer
+manager, registered once, so a service is charged as it runs rather than when it ends. A
+flushed packet sends no cell and is not charged. The deficit logic works out every outcome
+(kept, refilled, restarted) with its sign from the flops, and the choice only selects one,
+so no adder follows the arbiter. Round robin among the queues of a class follows from the
+list order, because a served queue that is still eligible rejoins the tail.
+
+The packet limit is the burst of ``ING_SCHED``, except for a unicast queue that is the
+only one of its class with a token and no other service of its class open, and for a
+multicast queue, which is alone in its class. Such a queue is asked for with a limit of
+zero (no limit), so it keeps its service while credit flows and loses no cycles to the
+token round trip. The engine ends the service at a packet boundary once another request
+waits, and the levels above push that request as soon as another requester takes the
+turn (a higher strict class, or a weighted class or kind that is owed because the served
+one has spent its credit). A lossless multicast class is asked for one packet per permit.
+The buffer manager serves one queue at a time, so the cells of a packet always leave back
+to back and are never preempted by a higher class.
 
 Numbering and spraying
 ~~~~~~~~~~~~~~~~~~~~~~
