@@ -625,14 +625,14 @@ flushed packet sends no cell and is not charged. The deficit logic works out eve
 so no adder follows the arbiter. Round robin among the queues of a class follows from the
 list order, because a served queue that is still eligible rejoins the tail.
 
-The packet limit is the burst of ``ING_SCHED``, except for a unicast queue that is the
-only one of its class with a token and no other service of its class open, and for a
-multicast queue, which is alone in its class. Such a queue is asked for with a limit of
-zero (no limit), so it keeps its service while credit flows and loses no cycles to the
-token round trip. The engine ends the service at a packet boundary once another request
-waits, and the levels above push that request as soon as another requester takes the
-turn (a higher strict class, or a weighted class or kind that is owed because the served
-one has spent its credit). A lossless multicast class is asked for one packet per permit.
+The packet limit is the burst of ``ING_SCHED``, except for a queue that no other requester
+could follow at any level: no other queue of its class has a token or a service open, and
+no other class or kind has a token and credit for the next turn. Such a queue is asked for
+with a limit of zero (no limit), so it keeps its service while credit flows and loses no
+cycles to the token round trip. The engine ends the service at a packet boundary once
+another request waits, and the levels push that request as soon as another requester takes
+the turn (a higher strict class, or a class or kind that is owed because the served one has
+spent its credit). A lossless multicast class is asked for one packet per permit.
 The buffer manager serves one queue at a time, so the cells of a packet always leave back
 to back and are never preempted by a higher class.
 

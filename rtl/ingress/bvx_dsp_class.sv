@@ -20,6 +20,7 @@ module bvx_dsp_class
   output logic                 found,
   output logic                 ready,
   output logic                 waiting,
+  output logic                 alone,
   input  logic                 charge,
   input  logic [INDEX_W-1:0]   charge_index,
   input  logic [BALANCE_W-1:0] charge_bytes
@@ -41,10 +42,7 @@ module bvx_dsp_class
   logic [N-1:0]       positive;
   logic [N-1:0]       positive_after_refill;
 
-  // Only the index form of the grant is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [N-1:0] weighted_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [N-1:0]       weighted_grant;
 
   // A requester whose token is in service or on its way back is eligible but cannot be popped
   assign eligible          = busy | away;
@@ -85,6 +83,9 @@ module bvx_dsp_class
   assign found  = (strict_eligible != '0) || (credited != '0);
   assign chosen = (strict_eligible != '0) ? strict_index : weighted_index;
   assign ready  = (strict_eligible != '0) ? busy[strict_index] : weighted_found;
+
+  // No other requester could take the next turn
+  assign alone = (strict_eligible != '0) || ((request & ~weighted_grant) == '0);
 
   // Work out every outcome from the flops, and let the late choose signal only select one
   always_ff @(posedge clk) begin

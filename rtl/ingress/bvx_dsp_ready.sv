@@ -104,9 +104,11 @@ module bvx_dsp_ready
   logic [CLASS_W-1:0]     chosen_class;
   logic                   class_ready;
   logic                   class_waiting;
+  logic                   class_alone;
   logic [CLASS_W-1:0]     multicast_index;
   logic                   multicast_class_ready;
   logic                   multicast_waiting;
+  logic                   multicast_alone;
   logic                   choose_multicast;
   logic                   split_ready;
   logic                   pop;
@@ -120,6 +122,7 @@ module bvx_dsp_ready
   logic                   split_found;
   logic                   split_waiting;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                   split_alone;
 
   // Deficit charges, one packet start per cycle from the cells taken
   logic                   charge_valid;
@@ -331,6 +334,7 @@ module bvx_dsp_ready
     .found(class_found),
     .ready(class_ready),
     .waiting(class_waiting),
+    .alone(class_alone),
     .charge(charge_valid && !charge_multicast),
     .charge_index(charge_class),
     .charge_bytes(charge_bytes)
@@ -354,6 +358,7 @@ module bvx_dsp_ready
     .found(multicast_found),
     .ready(multicast_class_ready),
     .waiting(multicast_waiting),
+    .alone(multicast_alone),
     .charge(charge_valid && charge_multicast),
     .charge_index(charge_class),
     .charge_bytes(charge_bytes)
@@ -377,6 +382,7 @@ module bvx_dsp_ready
     .found(split_found),
     .ready(split_ready),
     .waiting(split_waiting),
+    .alone(split_alone),
     .charge(charge_valid),
     .charge_index(charge_multicast),
     .charge_bytes(charge_bytes)
@@ -386,13 +392,15 @@ module bvx_dsp_ready
   assign pop_multicast = pop && choose_multicast;
   assign pop_class     = chosen_class;
 
-  // Serve without a packet bound a queue that is the only one of its class with a token, since
-  // nothing else is owed a turn in its class. A lone queue held to the burst would spend half its
-  // cycles on the token round trip. The engine ends such a service at a packet boundary once
-  // another request waits, which the levels above push as soon as another requester is owed.
-  assign pop_unbound = pop_multicast
-                       || (class_single[pop_class] && (class_flight[pop_class] == '0)
-                           && !(append && !append_multicast && append_class == pop_class));
+  // Serve without a packet bound a queue that no other requester could follow at any level: no
+  // other queue of its class has a token or a service open, and no other class or kind has a
+  // token and credit for the next turn. A queue held to the burst there would spend its cycles on
+  // the token round trip. The engine ends such a service at a packet boundary once another request
+  // waits, which the levels push as soon as another requester is owed the turn.
+  assign pop_unbound = split_alone
+                       && (pop_multicast ? multicast_alone
+                           : (class_alone && class_single[pop_class] && (class_flight[pop_class] == '0)
+                              && !(append && !append_multicast && append_class == pop_class)));
 
   // ---------------------------------------------------------------------------
   // Lossless multicast permits
