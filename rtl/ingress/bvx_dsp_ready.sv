@@ -63,7 +63,7 @@ module bvx_dsp_ready
   logic [NUM_CLASSES-1:0][RETURN_W-1:0] class_return;
   logic [NUM_CLASSES-1:0]               class_away;
   logic [NUM_MCQS-1:0]                  multicast_flight;
-  logic [NUM_MCQS-1:0][RETURN_W-1:0]    multicast_return;
+  logic [NUM_MCQS-1:0]                  multicast_return;
   logic [NUM_MCQS-1:0]                  multicast_away;
 
   // Link RAM
@@ -237,9 +237,11 @@ module bvx_dsp_ready
   // Tokens away
   // ---------------------------------------------------------------------------
 
-  // A class counts its services from pop to done. After a done that left its queue not empty, the
-  // token is expected back for RETURN_WAIT cycles, which covers the loop through credit accounting.
-  // A token that does not return in that time (no credit or echo left) gives up the turn.
+  // A class counts its services from pop to done. After a done that left its queue not empty, a
+  // unicast token is expected back for RETURN_WAIT cycles, which covers the loop through credit
+  // accounting, and one that does not return in that time (no credit or echo left) gives up the
+  // turn. A multicast token always returns while its queue holds a packet, though it can wait
+  // behind many unicast tokens in credit accounting, so it is waited for without a limit.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       class_flight     <= '0;
@@ -271,9 +273,8 @@ module bvx_dsp_ready
         returned = append && append_multicast && (append_class == CLASS_W'(queue));
         if (popped) multicast_flight[queue] <= 1'b1;
         else if (done) multicast_flight[queue] <= 1'b0;
-        if (done) multicast_return[queue] <= service_done.empty ? '0 : RETURN_W'(RETURN_WAIT);
-        else if (returned) multicast_return[queue] <= '0;
-        else if (multicast_return[queue] != '0) multicast_return[queue] <= multicast_return[queue] - 1'b1;
+        if (done) multicast_return[queue] <= !service_done.empty;
+        else if (returned) multicast_return[queue] <= 1'b0;
       end
     end
   end
@@ -284,7 +285,7 @@ module bvx_dsp_ready
 
   // A multicast class under backpressure neither waits nor holds a turn
   for (genvar queue = 0; queue < NUM_MCQS; queue++) begin : g_multicast_away
-    assign multicast_away[queue] = (multicast_flight[queue] || (multicast_return[queue] != '0))
+    assign multicast_away[queue] = (multicast_flight[queue] || multicast_return[queue])
                                    && !multicast_ready[queue] && !mc_pause[queue];
   end
 
