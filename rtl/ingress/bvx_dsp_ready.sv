@@ -109,6 +109,7 @@ module bvx_dsp_ready
   logic                   multicast_class_ready;
   logic                   multicast_waiting;
   logic                   multicast_alone;
+  logic                   multicast_clear;
   logic                   choose_multicast;
   logic                   split_ready;
   logic                   pop;
@@ -365,7 +366,11 @@ module bvx_dsp_ready
     .charge_bytes(charge_bytes)
   );
 
-  // A kind is away while its own choice waits for a token
+  // Against unicast, multicast has one service in flight at a time. Its services carry no budget and
+  // are charged only as their packets reach the sprayer, so several in flight would overrun its
+  // share by whole services. A kind is away while its own choice waits for a token.
+  assign multicast_clear = (multicast_flight == '0) || !class_waiting;
+
   bvx_dsp_class #(
     .N(2),
     .DEFICIT_W(DEFICIT_W),
@@ -373,7 +378,7 @@ module bvx_dsp_ready
   ) u_split (
     .clk(clk),
     .rst_n(rst_n),
-    .busy({multicast_class_ready, class_ready}),
+    .busy({multicast_class_ready && multicast_clear, class_ready}),
     .away({multicast_waiting, class_waiting}),
     .strict(2'b00),
     .weight({cfg.ing_multicast_weight, cfg.ing_unicast_weight}),

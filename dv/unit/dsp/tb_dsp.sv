@@ -845,6 +845,13 @@ module tb_dsp;
       waited++;
     end
     run_cycles(50);
+    // Give a held multicast cell of an uncovered group its hold-down before it counts as dropped
+    foreach (expected[index]) begin
+      if (expected[index].doomed && expected[index].info.multicast) begin
+        run_cycles((int'(cfg.dsp_hold_down) < 5000) ? int'(cfg.dsp_hold_down) + 50 : 5000);
+        break;
+      end
+    end
     skip_doomed();
     check(waited < 50_000, $sformatf("%s: drain did not finish", name));
     if (messages_may_drop) begin
