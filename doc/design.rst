@@ -597,10 +597,13 @@ choice, which holds one request to leave, one to wait and one to arrive in every
 
 A requester at each level is busy when it has a token to pop and away when its token is in
 service or on its way back. A unicast class counts its services from pop to done, and a
-multicast queue is marked from its pop to its done. A done that leaves the queue not empty
-starts a 32-cycle wait for the token, which covers the loop through credit accounting and
-ends when a token of that class arrives. A token that does not come back in that time (no
-credit or echo left) gives up its turn. Busy and away requesters are both eligible:
+multicast queue is marked from its pop to its done. After a done that leaves a unicast
+queue not empty, its class waits 32 cycles for the token, which covers the loop through
+credit accounting, and the wait ends when a token of that class arrives. A token that does
+not come back in that time (no credit or echo left) gives up its turn. A multicast token
+always comes back while its queue holds a packet, but it can queue behind many unicast
+tokens in credit accounting, so it is waited for without a limit. Busy and away requesters
+are both eligible:
 
 * The highest eligible strict requester takes the turn. While it is away nothing is
   popped at that level, so a strict class takes every service while it has packets and
@@ -613,10 +616,13 @@ credit or echo left) gives up its turn. Busy and away requesters are both eligib
   a long service neither stalls it nor leaves it a debt.
 
 At the split, a kind is busy when its class level can pop and away when that level is
-waiting for an away requester. A multicast class is left out while its bit of
-``mc_pause`` is set, which stops new services of that class but lets a service already
-requested finish, and a lossless multicast class is left out until it may start a packet
-on a permit.
+waiting for an away requester. While unicast is eligible, multicast has one service in
+flight at a time. Its services carry no budget, so several in flight before their first
+charges arrive would overrun its share by whole services.
+
+A multicast class is left out while its bit of ``mc_pause`` is set, which stops new
+services of that class but lets a service already requested finish. A lossless multicast
+class is left out until it may start a packet on a permit.
 
 Deficits are charged with the packet length of every first cell taken from the buffer
 manager, registered once, so a service is charged as it runs rather than when it ends. A
