@@ -29,6 +29,7 @@ module bvx_dsp_ready
   localparam int unsigned REQUEST_DEPTH = 3;
   localparam int unsigned REQUEST_COUNT_W = $clog2(REQUEST_DEPTH + 1);
   localparam int unsigned FLIGHT_W = 4;
+  localparam int unsigned UNICAST_FLIGHT = 4;
   localparam int unsigned RETURN_WAIT = 32;
   localparam int unsigned RETURN_W = $clog2(RETURN_WAIT + 1);
 
@@ -110,6 +111,8 @@ module bvx_dsp_ready
   logic                   multicast_waiting;
   logic                   multicast_alone;
   logic                   multicast_clear;
+  logic [FLIGHT_W-1:0]    unicast_flight;
+  logic                   unicast_clear;
   logic                   choose_multicast;
   logic                   split_ready;
   logic                   pop;
@@ -246,10 +249,14 @@ module bvx_dsp_ready
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       class_flight     <= '0;
+      unicast_flight   <= '0;
       class_return     <= '0;
       multicast_flight <= '0;
       multicast_return <= '0;
     end else begin
+      unicast_flight <= unicast_flight + FLIGHT_W'(pop && !pop_multicast)
+                        - FLIGHT_W'(service_done.valid && !service_done.queue_id[IQUEUE_W-1]);
+
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         logic popped;
         logic done;
@@ -366,10 +373,12 @@ module bvx_dsp_ready
     .charge_bytes(charge_bytes)
   );
 
-  // Against unicast, multicast has one service in flight at a time. Its services carry no budget and
-  // are charged only as their packets reach the sprayer, so several in flight would overrun its
-  // share by whole services. A kind is away while its own choice waits for a token.
+  // Against unicast, multicast has one service in flight at a time and unicast four, the requests
+  // that the engine can hold waiting. Services are charged only as their packets reach the sprayer,
+  // so more in flight would overrun a share by whole services. A kind is away while its own choice
+  // waits for a token.
   assign multicast_clear = (multicast_flight == '0) || !class_waiting;
+  assign unicast_clear   = (unicast_flight < FLIGHT_W'(UNICAST_FLIGHT)) || !multicast_waiting;
 
   bvx_dsp_class #(
     .N(2),
@@ -378,7 +387,7 @@ module bvx_dsp_ready
   ) u_split (
     .clk(clk),
     .rst_n(rst_n),
-    .busy({multicast_class_ready && multicast_clear, class_ready}),
+    .busy({multicast_class_ready && multicast_clear, class_ready && unicast_clear}),
     .away({multicast_waiting, class_waiting}),
     .strict(2'b00),
     .weight({cfg.ing_multicast_weight, cfg.ing_unicast_weight}),
