@@ -616,9 +616,10 @@ are both eligible:
   a long service neither stalls it nor leaves it a debt.
 
 At the split, a kind is busy when its class level can pop and away when that level is
-waiting for an away requester. While unicast is eligible, multicast has one service in
-flight at a time. Its services carry no budget, so several in flight before their first
-charges arrive would overrun its share by whole services.
+waiting for an away requester. While both kinds are eligible, multicast has one service
+in flight at a time and unicast four, the requests that the engine holds waiting.
+Services are charged only as their packets reach the sprayer, so more in flight would
+overrun a share by whole services.
 
 A multicast class is left out while its bit of ``mc_pause`` is set, which stops new
 services of that class but lets a service already requested finish. A lossless multicast
