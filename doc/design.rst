@@ -1519,10 +1519,11 @@ before it picks the lane. The bucket holds tokens in 1/65,536 byte, so the rate 
 a few parts per million. A port that is not rated in ``ECS_PORT_RATE`` fills at its share
 of the host transmit bus (16 bytes per cycle per lane, 68.2 Gb/s) times
 ``ECS_OVERSPEED``/16. The bucket is 32 credits deep, so the tokens of a short gap in demand
-are not lost. A lane whose bucket is empty drops out of the port round and rejoins it with
-no deficit. The bucket may run into debt by the attempts in flight and by charges that no
-grant precedes (leftover credit and overdrafts). Those are bounded by the reservations,
-so the 40-bit count cannot wrap.
+are not lost. A bucket found above that depth, after a refund or after the credit size is
+lowered, is cut back to it. A lane whose bucket is empty drops out of the port round and
+rejoins it with no deficit. The bucket may run into debt by the attempts in flight and by
+charges that no grant precedes (leftover credit and overdrafts). Those are bounded by the
+reservations, so the 40-bit count cannot wrap.
 
 The global cell shaper gains one cell per cycle, the rate of egress admission, up to 128
 cells, and holds every grant while it is below zero. Charges reach it from both banks in

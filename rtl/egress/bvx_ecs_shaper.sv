@@ -83,21 +83,30 @@ module bvx_ecs_shaper
     end
   end
 
-  // Fill the buckets up to the burst depth. The full flag is registered from the previous
-  // count, so a bucket can pass its cap by two increments or by a refund.
+  // Fill the buckets up to the burst depth, and trim a bucket above it back to the depth. The
+  // fill is registered from the previous count, so a bucket can pass the depth by one increment.
+  // A trim is followed by a cycle without fill, because the count it sees does not hold the trim.
   token_t [NUM_LANES-1:0] tokens;
-  logic   [NUM_LANES-1:0] full;
+  token_t [NUM_LANES-1:0] fill;
+  logic   [NUM_LANES-1:0] trimmed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tokens <= '0;
-      full   <= '0;
+      tokens  <= '0;
+      fill    <= '0;
+      trimmed <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        token_t fill;
-        fill = full[lane] ? '0 : token_t'(increment[lane]);
-        tokens[lane] <= tokens[lane] + fill - (token_t'(lane_charge[lane]) <<< TOKEN_FRACTION_W);
-        full[lane]   <= tokens[lane] >= burst_tokens;
+        tokens[lane]  <= tokens[lane] + fill[lane] - (token_t'(lane_charge[lane]) <<< TOKEN_FRACTION_W);
+        trimmed[lane] <= 1'b0;
+        if (trimmed[lane]) begin
+          fill[lane] <= '0;
+        end else if (tokens[lane] >= burst_tokens) begin
+          fill[lane]    <= burst_tokens - tokens[lane];
+          trimmed[lane] <= 1'b1;
+        end else begin
+          fill[lane] <= token_t'(increment[lane]);
+        end
       end
     end
   end

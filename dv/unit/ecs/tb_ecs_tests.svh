@@ -419,6 +419,61 @@
     check(bad == 0, $sformatf("port shaping, %s: %0d ports off their rate", name, bad));
   endtask
 
+  // A credit size lowered after the buckets filled takes the buckets down to the new depth
+  task automatic test_shaper_credit_change();
+    int     ports[$];
+    int     rates[$];
+    longint start_bytes[NUM_LANES];
+    longint window;
+    int     bad;
+    $display("test port shaping after the credit size is lowered");
+    default_config();
+    cfg.credit_size = CREDIT_1024;
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    ports = '{0, 2};
+    rates = '{120, 220};
+    cfg.breakout = 7'h07;
+    foreach (ports[index]) cfg.ecs_port_rate[12*ports[index]+:12] = 12'(rates[index]);
+
+    // Fill the buckets at 1,024-byte credits, then lower the credit size before traffic
+    restart();
+    cfg.credit_size = CREDIT_512;
+    repeat (20) @(posedge clk);
+    foreach (ports[index]) begin
+      start_bytes[ports[index]] = 0;
+      for (int tclass = 0; tclass < 2; tclass++) begin
+        for (int source = 0; source < NUM_ADAPTERS; source++) begin
+          start_bytes[ports[index]] += granted_bytes[flow_of(ports[index], tclass, source)];
+        end
+      end
+      for (int source = 0; source < 3; source++) begin
+        send_status(flow_of(ports[index], source % 2, 7 * index + source), 64'd4_000_000, 1, 0, 0);
+      end
+    end
+    window = 3000;
+    repeat (window) @(posedge clk);
+
+    // Hold each port to the shaping bound of the interface specification, its rate plus 40 credits
+    bad = 0;
+    foreach (ports[index]) begin
+      longint bytes;
+      real    bound;
+      bytes = -start_bytes[ports[index]];
+      for (int tclass = 0; tclass < 2; tclass++) begin
+        for (int source = 0; source < NUM_ADAPTERS; source++) begin
+          bytes += granted_bytes[flow_of(ports[index], tclass, source)];
+        end
+      end
+      bound = port_rate_bytes(ports[index]) * real'(window) + 40.0 * real'(credit_of());
+      $display("  port at lane %0d: %0d bytes granted in the first %0d cycles, at most %0.0f allowed",
+               ports[index], bytes, window, bound);
+      if (real'(bytes) > bound) bad++;
+    end
+    check(bad == 0, $sformatf("port shaping after a credit change: %0d ports above their burst", bad));
+  endtask
+
   // Sum of the reservations of some flows, read from the table
   function automatic longint reserved_sum(int flows[$]);
     longint sum;
@@ -1206,6 +1261,7 @@
     test_port_shaping("four 2-lane ports, one rated at half a lane", 7'h07, 20, 4, 128, '{0, 2, 4, 6});
     test_port_shaping("one 8-lane port", 7'h00, 12, -1, 0, '{0});
     test_port_shaping("4-lane, 2-lane and two 1-lane ports, one rated at 0.39 lane", 7'h45, 18, 7, 100, '{0, 4, 6, 7});
+    test_shaper_credit_change();
     test_sparse_shaping();
     test_peer_reset();
     test_quota();

@@ -720,7 +720,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
 | One-beat packets miss 1 packet per cycle in steady state | In loop_one_beat (2 us loop, 800 cycles of skew) host receive and egress admission take 1.0000 packets per cycle, but the output queues and host transmit reach 0.9999 with seeds 1 and 2, just below 1 packet per cycle less the 0.01% window error, and the egress occupancy grows by 2 slots in the window. Reorder still releases a few cycles fewer than admission takes. Since the reorder bitmaps moved onto pin flops with a release start chosen two cycles ahead, tput_one_beat meets the target with seeds 1 to 3 (it reached 0.9997, 0.9997 and 0.9995 before), and the reorder unit test releases 0.989 cells per cycle with 128 sources at full rate (0.983 before). loop_one_beat is listed in dv/known_failures.txt. |
 | Throughput tests not run with the steady-state rule | Every `tput_*` and `loop_*` test has met its target under the steady-state rule with seeds 1 to 3 except loop_one_beat (One-beat packets, above), all on the present design, run with `dv/perf.sh` in four groups rather than as one `make perf` command. |
-| Reorder start-up and credit per grant | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. With 4,000 pending packets per peer, grants brought about 1.6 cells each against 32 cells of 64 bytes in a 2,048-byte credit. Neither was looked into further. |
+| Reorder start-up and one-beat grants | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. In tput_one_beat reorder held admission back in 1,494 cycles of that time. The start-up of reorder was not looked into further. The opening grant of a flow is charged to the global cell shaper only for the cells that the flow status reported queued, one in tput_one_beat_seven_peers, while the peer spends the whole credit on the packets queued since. The 224 opening grants of that test were charged one cell each and brought about 32, the cells beyond the charge took the shaper about 1,800 cells below zero, and no further grant was issued for about 6,000 cycles. In steady state every grant of both tests is charged 32 cells and brings 32. In the steady-state window of tput_one_beat_seven_peers, every cycle in which admission took no cell had no cell waiting at any link (seeds 1 and 2). `ECS_GRANTS` also counts answers to flow status and polls, so cells per `ECS_GRANTS` (9.5 and 11) is not the size of a grant. |
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 210 ps at 17,656 endpoints after three attempts (from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) now meet 533 MHz. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports |
