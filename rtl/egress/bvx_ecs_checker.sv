@@ -34,7 +34,9 @@ module bvx_ecs_checker
     input logic          [     FLOW_W-1:0]                request_flow,
     input logic          [ FLOW_BANKS-1:0]                arrival_forced,
     input logic          [ FLOW_BANKS-1:0]                take_arrival,
-    input logic          [ FLOW_BANKS-1:0]                arrival_full
+    input logic          [ FLOW_BANKS-1:0]                arrival_full,
+    input logic          [  NUM_LANES-1:0][DEFICIT_W-1:0] port_deficit,
+    input logic          [NUM_EQUEUES-1:0][DEFICIT_W-1:0] class_deficit
 );
 
   logic [EQUEUE_W-1:0] result_queue;
@@ -145,6 +147,20 @@ module bvx_ecs_checker
   a_arrival_room :
   assert property (@(posedge clk) disable iff (!rst_n) arrival_full == '0);
 
+  // A child is picked only while its deficit is positive and each pick costs at most the
+  // largest credit, so no deficit falls that far
+  localparam logic signed [DEFICIT_W-1:0] DEFICIT_FLOOR = -DEFICIT_W'(4096);
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_port_deficit
+    a_port_deficit_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) $signed(port_deficit[lane]) > DEFICIT_FLOOR);
+  end
+
+  for (genvar index = 0; index < NUM_EQUEUES; index++) begin : g_class_deficit
+    a_class_deficit_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) $signed(class_deficit[index]) > DEFICIT_FLOOR);
+  end
+
   // Banks take work only after their table is cleared
   a_op_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_op_valid != '0) |-> run);
@@ -185,5 +201,7 @@ bind bvx_ecs bvx_ecs_checker u_ecs_checker (
     .arrival_full({
       g_arrivals[1].u_arrivals.count == 3'(ARRIVAL_DEPTH),
       g_arrivals[0].u_arrivals.count == 3'(ARRIVAL_DEPTH)
-    })
+    }),
+    .port_deficit(u_sched.port_deficit),
+    .class_deficit(u_sched.class_deficit)
 );

@@ -121,6 +121,39 @@ module bvx_ecs_flows
     end
   end
 
+  // Charge sources the highest power of two in any quantum while that is below the credit,
+  // so that a list whose quanta are far below a credit is not passed over for many rounds.
+  // Every source is charged alike, so the shares keep the ratios of the quanta.
+  logic [QUANTUM_W-1:0] default_quantum;
+  logic [QUANTUM_W-1:0] quantum_any;
+  logic [QUANTUM_W-1:0] quantum_bits;
+  logic [QUANTUM_W-1:0] quantum_top;
+  logic [ CREDIT_W-1:0] source_charge;
+
+  always_comb begin
+    quantum_any = default_quantum;
+    for (int source = 0; source < NUM_ADAPTERS; source++) begin
+      quantum_any = quantum_any | source_weight[QUANTUM_W*source+:QUANTUM_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      default_quantum <= '0;
+      quantum_bits    <= '0;
+      quantum_top     <= '0;
+      source_charge   <= '0;
+    end else begin
+      default_quantum <= (source_quantum != '0) ? source_quantum : QUANTUM_W'(1);
+      quantum_bits    <= quantum_any;
+      quantum_top     <= '0;
+      for (int bit_index = 0; bit_index < QUANTUM_W; bit_index++) begin
+        if (quantum_bits[bit_index]) quantum_top <= QUANTUM_W'(1) << bit_index;
+      end
+      source_charge <= (CREDIT_W'(quantum_top) < credit) ? CREDIT_W'(quantum_top) : credit;
+    end
+  end
+
   // Pipeline registers
   logic                           p0_valid;
   flow_op_t                       p0_op;
@@ -268,7 +301,7 @@ module bvx_ecs_flows
       p2_sent_aged <= p1_report.sent_bytes + p1_report.aged_bytes;
       p2_queued_unarrived <= cells_between(p1_report.queued_cells, p1_report.arrived_cells);
       p2_unarrived_bytes <= p1_report.queued_bytes - p1_report.arrived_bytes;
-      p2_quantum <= (p1_weight != '0) ? p1_weight : source_quantum;
+      p2_quantum <= (p1_weight != '0) ? p1_weight : default_quantum;
       p2_strict <= source_strict[p1_source];
       p2_peer_open <= peer_open[p1_source];
       p2_clear <= (p1_op.kind == OP_WALK) && p1_op.clear;
@@ -321,6 +354,7 @@ module bvx_ecs_flows
   logic                      quota_reached;
   logic                      grant_fits;
   logic                      grant_issued;
+  logic                      passed;
 
   assign opening = !stored.open;
   assign grant_cells = SLOTS_W'(step_charge[stored.density]);
@@ -345,7 +379,8 @@ module bvx_ecs_flows
   // Compare both operands of the minimum with the room, which keeps the minimum off this path
   assign grant_fits = ($signed((DELTA_W + 1)'(grant_slots)) <= grant_room)
                     || ($signed((DELTA_W + 1)'(p2_queued_unarrived)) <= grant_room);
-  assign grant_issued = (p2_kind == OP_GRANT) && active && !quota_reached && grant_fits && p2_peer_open;
+  assign grant_issued = (p2_kind == OP_GRANT) && active && !passed && !quota_reached && grant_fits
+                      && p2_peer_open;
 
   // Find the bytes per cell of the data still to arrive, rounded down to a step so that the
   // cells of a grant are never underestimated on average
@@ -388,16 +423,20 @@ module bvx_ecs_flows
   assign arrival_reservation = min_slots(arrival_slots, echo_unarrived);
   assign kept_reservation = min_slots(stored.credit_slots, echo_unarrived);
 
-  // Advance the source deficit
+  // Advance the source deficit. A weighted flow whose deficit is not positive is passed over
+  // with its quantum added.
   logic signed [SOURCE_DEFICIT_W-1:0] deficit_charged;
   logic signed [SOURCE_DEFICIT_W-1:0] deficit_refilled;
+  logic signed [SOURCE_DEFICIT_W-1:0] deficit_passed;
   logic signed [SOURCE_DEFICIT_W-1:0] deficit_floor;
   logic                               turn_over;
 
-  assign deficit_charged  = $signed(stored.deficit) - $signed(SOURCE_DEFICIT_W'(credit));
+  assign deficit_charged  = $signed(stored.deficit) - $signed(SOURCE_DEFICIT_W'(source_charge));
   assign deficit_refilled = deficit_charged + $signed(SOURCE_DEFICIT_W'(p2_quantum));
-  assign deficit_floor    = -$signed(SOURCE_DEFICIT_W'(credit));
+  assign deficit_passed   = $signed(stored.deficit) + $signed(SOURCE_DEFICIT_W'(p2_quantum));
+  assign deficit_floor    = -$signed(SOURCE_DEFICIT_W'(source_charge));
   assign turn_over        = (deficit_charged <= 0);
+  assign passed           = !p2_strict && ($signed(stored.deficit) <= 0);
 
   // Apply the operation
   flow_credit_t credit_next;
@@ -418,6 +457,8 @@ module bvx_ecs_flows
         if (!active) begin
           action             = LIST_REMOVE;
           credit_next.listed = 1'b0;
+        end else if (passed) begin
+          credit_next.deficit = deficit_passed;
         end else if (grant_issued) begin
           credit_next.granted_bytes = granted_next;
           credit_next.echo_cells    = p2_report.queued_cells;
@@ -625,7 +666,7 @@ module bvx_ecs_flows
       append_strict     <= p2_strict;
       result.flow       <= p2_flow;
       result.action     <= action;
-      result.charged    <= active;
+      result.refused    <= active && !passed && !grant_issued;
       result.granted    <= grant_issued;
       delta.out_queue   <= flow_queue(p2_flow);
       delta.reservation <= reservation_change;

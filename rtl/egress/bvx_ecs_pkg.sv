@@ -125,7 +125,7 @@ package bvx_ecs_pkg;
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
     list_action_e            action;
-    logic                    charged;
+    logic                    refused;
     logic                    granted;
   } list_result_t;
 

@@ -233,18 +233,21 @@ module bvx_ecs_sched
       lane_pick_strict <= '0;
     end else begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        logic [NUM_CLASSES-1:0] strict_ready;
+        logic [NUM_CLASSES-1:0] strict_work;
         logic [NUM_CLASSES-1:0] weighted_ready;
         class_pick_t            strict_pick;
         class_pick_t            weighted_pick;
         for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
-          strict_ready[tclass] = ready_soon[lane*NUM_CLASSES+tclass] && class_strict[tclass];
+          strict_work[tclass] = has_work[lane*NUM_CLASSES+tclass] && class_strict[tclass];
           weighted_ready[tclass] = ready_soon[lane*NUM_CLASSES+tclass] && !class_strict[tclass]
                                  && class_funded[lane*NUM_CLASSES+tclass];
         end
-        strict_pick   = class_highest(strict_ready);
+
+        // Wait for a busy strict list rather than serve a class below it
+        strict_pick   = class_highest(strict_work);
         weighted_pick = class_after(weighted_ready, class_last[lane]);
-        lane_pick_valid[lane]  <= strict_pick.valid || weighted_pick.valid;
+        lane_pick_valid[lane]  <= strict_pick.valid ? ready_soon[{LANE_W'(lane), strict_pick.tclass}]
+                                                    : weighted_pick.valid;
         lane_pick_strict[lane] <= strict_pick.valid;
         lane_pick[lane]        <= strict_pick.valid ? strict_pick.tclass : weighted_pick.tclass;
       end
@@ -276,11 +279,19 @@ module bvx_ecs_sched
   logic [ EQUEUE_W-1:0] issue_queue;
   logic [          1:0] slow_gap;
 
+  // A strict lane waits while its class pick is held or one of its lists with work is busy
+  logic [NUM_LANES-1:0] lane_busy;
+
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_busy[lane] = 1'b0;
+      for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+        if (has_work[lane*NUM_CLASSES+tclass] && busy[lane*NUM_CLASSES+tclass]) lane_busy[lane] = 1'b1;
+      end
       lane_ready[lane] = lane_pick_valid[lane] && ready_now[{LANE_W'(lane), lane_pick[lane]}]
                        && lane_open[lane];
-      strict_lanes[lane] = lane_ready[lane] && port_strict[lane];
+      strict_lanes[lane] = (lane_pick_valid[lane] || lane_busy[lane]) && lane_open[lane]
+                         && port_strict[lane];
       weighted_lanes[lane] = lane_ready[lane] && !port_strict[lane] && port_funded[lane];
     end
   end
@@ -289,7 +300,8 @@ module bvx_ecs_sched
   assign weighted_lane_pick = lane_after(weighted_lanes, port_last);
   assign issue_lane = strict_lane_pick.valid ? strict_lane_pick.lane : weighted_lane_pick.lane;
   assign issue_queue = {issue_lane, lane_pick[issue_lane]};
-  assign issue_valid        = (strict_lane_pick.valid || weighted_lane_pick.valid) && enable
+  assign issue_valid        = (strict_lane_pick.valid ? lane_ready[strict_lane_pick.lane]
+                                                      : weighted_lane_pick.valid) && enable
                             && (!slow || (slow_gap == 2'(SLOW_GAP))) && !append_starved;
 
   // Hold the pick in a register. The list is busy from the pick on, so only the result of its
@@ -420,7 +432,7 @@ module bvx_ecs_sched
   // whose flows wait for their reservation cannot hold back the children below it
   logic result_missed;
 
-  assign result_missed = result_valid && !result.granted && (result.action == LIST_ROTATE);
+  assign result_missed = result_valid && result.refused && (result.action == LIST_ROTATE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -509,10 +521,15 @@ module bvx_ecs_sched
     end
   end
 
-  // Charge and refill deficits
+  // Charge each pick when it is made, so a later pick sees the picks still in flight, and
+  // give the credit back to an attempt that grants nothing or is dropped
   logic [LANE_W-1:0] result_lane;
+  logic [LANE_W-1:0] held_lane;
+  logic              result_refund;
 
-  assign result_lane = result_queue[EQUEUE_W-1:CLASS_W];
+  assign result_lane   = result_queue[EQUEUE_W-1:CLASS_W];
+  assign held_lane     = held_queue[EQUEUE_W-1:CLASS_W];
+  assign result_refund = result_valid && !result.granted;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -524,32 +541,58 @@ module bvx_ecs_sched
     end else begin
       for (int index = 0; index < NUM_EQUEUES; index++) begin
         deficit_t next_deficit;
+        deficit_t picked_deficit;
         logic [CLASS_W-1:0] tclass;
         tclass = CLASS_W'(index % NUM_CLASSES);
         next_deficit = class_deficit[index];
-        if (!has_work[index] || class_strict[tclass]) begin
-          next_deficit = '0;
-        end else if (class_refill[index/NUM_CLASSES]) begin
+        if (class_refill[index/NUM_CLASSES]) begin
           next_deficit = next_deficit + deficit_t'(class_quantum[QUANTUM_W*tclass+:QUANTUM_W]);
         end
-        if (result_valid && result.charged && (result_queue == EQUEUE_W'(index))) begin
-          next_deficit = next_deficit - deficit_t'(credit);
+        if (result_refund && (result_queue == EQUEUE_W'(index))) begin
+          next_deficit = next_deficit + deficit_t'(credit);
         end
-        class_deficit[index] <= next_deficit;
+        if (held_cancel && (held_queue == EQUEUE_W'(index))) begin
+          next_deficit = next_deficit + deficit_t'(credit);
+        end
+
+        // Select the charge of a pick last, because load settles late
+        picked_deficit = next_deficit - deficit_t'(credit);
+        if (!has_work[index] || class_strict[tclass]) begin
+          class_deficit[index] <= '0;
+        end else if (load && (issue_queue == EQUEUE_W'(index))) begin
+          class_deficit[index] <= picked_deficit;
+        end else begin
+          class_deficit[index] <= next_deficit;
+        end
       end
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         deficit_t next_deficit;
+        deficit_t picked_deficit;
+        logic     next_funds;
+        logic     picked_funds;
         next_deficit = port_deficit[lane];
-        if (!lane_work[lane] || !lane_open[lane] || port_strict[lane]) begin
-          next_deficit = '0;
-        end else if (port_refill) begin
+        if (port_refill) begin
           next_deficit = next_deficit + deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]);
         end
-        if (result_valid && result.charged && (result_lane == LANE_W'(lane))) begin
-          next_deficit = next_deficit - deficit_t'(credit);
+        if (result_refund && (result_lane == LANE_W'(lane))) begin
+          next_deficit = next_deficit + deficit_t'(credit);
         end
-        port_deficit[lane] <= next_deficit;
-        port_refill_funds[lane] <= next_deficit + deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]) > 0;
+        if (held_cancel && (held_lane == LANE_W'(lane))) begin
+          next_deficit = next_deficit + deficit_t'(credit);
+        end
+        picked_deficit = next_deficit - deficit_t'(credit);
+        next_funds = next_deficit + deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]) > 0;
+        picked_funds = picked_deficit + deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]) > 0;
+        if (!lane_work[lane] || !lane_open[lane] || port_strict[lane]) begin
+          port_deficit[lane]      <= '0;
+          port_refill_funds[lane] <= port_quantum[QUANTUM_W*lane+:QUANTUM_W] != '0;
+        end else if (load && (issue_lane == LANE_W'(lane))) begin
+          port_deficit[lane]      <= picked_deficit;
+          port_refill_funds[lane] <= picked_funds;
+        end else begin
+          port_deficit[lane]      <= next_deficit;
+          port_refill_funds[lane] <= next_funds;
+        end
       end
       if (load) begin
         port_last <= issue_lane;

@@ -602,6 +602,9 @@
     cfg.credit_size = credit_size;
     aging_time   = 0;
     refresh_time = 0;
+    // Keep every flow open between its grants, so that no flow waits to open and the flow
+    // quota refuses none
+    flight_base  = 400;
     restart();
     cfg.ecs_overspeed = 8'd255;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -1178,6 +1181,207 @@
     check_released($sformatf("random round %0d", round));
   endtask
 
+  // Keep flows backlogged, with a deep queue reported by hand or, for a nonzero packet size,
+  // with that many packets that the sources send
+  task automatic backlog(int flows[$], int packet_bytes, int packet_count);
+    foreach (flows[index]) begin
+      if (packet_bytes == 0) begin
+        send_status(flows[index], 64'd4_000_000, 1, 0, 0);
+      end else begin
+        for (int packet = 0; packet < packet_count; packet++) append_packet(flows[index], packet_bytes);
+      end
+    end
+  endtask
+
+  // Wait some cycles, and for a nonzero depth top every flow up with packets whenever its
+  // reported bytes lead its grants by less than that depth
+  task automatic top_up(int flows[$], int packet_bytes, int depth, int cycles);
+    repeat (cycles) begin
+      if (depth != 0) begin
+        foreach (flows[index]) begin
+          int flow;
+          flow = flows[index];
+          if (queued_bytes[flow] - granted_bytes[flow] < depth) begin
+            for (int packet = 0; packet < depth / packet_bytes; packet++) append_packet(flow, packet_bytes);
+          end
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Saturate flows and compare their grants with the shares of their programmed quanta. A
+  // nonzero depth keeps the demand of each flow shallow, so that its lists empty at times.
+  task automatic run_quanta(string name, int flows[$], int weights[$], int packet_bytes, int depth,
+                            int window);
+    longint start_grants[NUM_FLOWS];
+    longint window_total;
+    longint weight_sum;
+    int     bad;
+    if (depth == 0) backlog(flows, packet_bytes, window + 8000);
+    top_up(flows, packet_bytes, depth, 4000);
+    foreach (flows[index]) start_grants[flows[index]] = grants[flows[index]];
+    window_total = total_grants;
+    top_up(flows, packet_bytes, depth, window);
+    window_total = total_grants - window_total;
+    weight_sum = 0;
+    foreach (weights[index]) weight_sum += weights[index];
+    bad = 0;
+    foreach (flows[index]) begin
+      real expected;
+      real got;
+      expected = real'(window_total) * real'(weights[index]) / real'(weight_sum);
+      got      = real'(grants[flows[index]] - start_grants[flows[index]]);
+      $display("  %s: weight %0d, %0.0f grants, expected %0.1f", name, weights[index], got, expected);
+      if (got > expected * 1.04 + 8.0 || got < expected * 0.96 - 8.0) bad++;
+    end
+    check(window_total > 400, $sformatf("%s: only %0d grants in the window", name, window_total));
+    check(bad == 0, $sformatf("%s: %0d flows outside their share", name, bad));
+  endtask
+
+  // Sources of one list with quanta q, 2q, 3q and 4q, all below one credit
+  task automatic test_source_quanta();
+    int flows[$];
+    int weights[$];
+    $display("test source quanta below one credit");
+    default_config();
+    cfg.ecs_flow_quota = 16'hFFFF;
+    cfg.credit_size = CREDIT_4096;
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    for (int index = 0; index < 4; index++) begin
+      int source;
+      source = 30 + 5 * index;
+      flows.push_back(flow_of(1, 2, source));
+      weights.push_back(593 * (index + 1));
+      cfg.ecs_source_weight[12*source+:12] = 12'(593 * (index + 1));
+    end
+    run_quanta("source quanta", flows, weights, 0, 0, 40000);
+  endtask
+
+  // Two ports at quanta 1:3 under the cell shaper, with one-cell packets
+  task automatic test_port_quanta(credit_size_e credit_size, int low_quantum);
+    int flows[$];
+    int weights[$];
+    $display("test port quanta %0d and %0d with one-cell packets", low_quantum, 3 * low_quantum);
+    default_config();
+    cfg.ecs_flow_quota = 16'hFFFF;
+    cfg.credit_size = credit_size;
+    aging_time   = 0;
+    refresh_time = 0;
+    // Keep every flow open between its grants, so that no flow waits to open and the flow
+    // quota refuses none
+    flight_base  = 400;
+    restart();
+    cfg.breakout      = 7'h01;
+    cfg.ecs_overspeed = 8'd255;
+    cfg.ecs_port_quantum[12*0+:12] = 12'(low_quantum);
+    cfg.ecs_port_quantum[12*4+:12] = 12'(3 * low_quantum);
+    for (int source = 0; source < 2; source++) begin
+      flows.push_back(flow_of(0, 0, 10 + source));
+      weights.push_back(1);
+      flows.push_back(flow_of(4, 0, 20 + source));
+      weights.push_back(3);
+    end
+    run_quanta("port quanta", flows, weights, 64, 0, 60000);
+  endtask
+
+  // A burst of one child that is strict against a saturated weighted one. The strict child
+  // must take every grant from its first on, so the weighted flows gain at most the attempts
+  // already in flight.
+  task automatic strict_burst(string name, int strict_flows[$], int weighted_flows[$], int packet_bytes,
+                              int burst_credits, real rate_bytes);
+    longint start_grants[NUM_FLOWS];
+    longint strict_grants;
+    longint weighted_grants;
+    longint first;
+    longint elapsed;
+    longint limit;
+    int     goal;
+    backlog(weighted_flows, packet_bytes, 40000);
+    repeat (3000) @(posedge clk);
+    foreach (strict_flows[index]) begin
+      longint bytes;
+      bytes = longint'(burst_credits) * credit_of();
+      if (packet_bytes == 0) begin
+        send_status(strict_flows[index], bytes, 1, 0, 0);
+      end else begin
+        for (int packet = 0; packet < bytes / packet_bytes; packet++) begin
+          append_packet(strict_flows[index], packet_bytes);
+        end
+      end
+    end
+    goal  = burst_credits * strict_flows.size();
+    limit = cycle + 200000;
+    strict_grants = 0;
+    while (strict_grants == 0 && cycle < limit) begin
+      @(posedge clk);
+      foreach (strict_flows[index]) strict_grants += grants[strict_flows[index]];
+    end
+    first = cycle;
+    foreach (weighted_flows[index]) start_grants[weighted_flows[index]] = grants[weighted_flows[index]];
+    while (strict_grants < goal && cycle < limit) begin
+      @(posedge clk);
+      strict_grants = 0;
+      foreach (strict_flows[index]) strict_grants += grants[strict_flows[index]];
+    end
+    elapsed = cycle - first;
+    weighted_grants = 0;
+    foreach (weighted_flows[index]) begin
+      weighted_grants += grants[weighted_flows[index]] - start_grants[weighted_flows[index]];
+    end
+    $display("  %s: %0d strict grants in %0d cycles, %0.0f at the rate, %0d weighted grants beside them",
+             name, strict_grants, elapsed, real'(goal - 1) * real'(credit_of()) / rate_bytes,
+             weighted_grants);
+    check(strict_grants == goal, $sformatf("%s: strict flows got %0d of %0d grants", name, strict_grants, goal));
+    check(weighted_grants <= 3, $sformatf("%s: %0d weighted grants beside a strict burst", name,
+                                          weighted_grants));
+    check(real'(elapsed) <= 1.1 * real'(goal - 1) * real'(credit_of()) / rate_bytes + 100.0,
+          $sformatf("%s: burst took %0d cycles", name, elapsed));
+  endtask
+
+  // A strict class against a weighted class of the same port, under the port shaper
+  task automatic test_strict_class_shaped();
+    int strict_flows[$];
+    int weighted_flows[$];
+    $display("test strict class under a shaped port");
+    default_config();
+    cfg.ecs_flow_quota = 16'hFFFF;
+    cfg.credit_size = CREDIT_1024;
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.ecs_port_rate[12*2+:12] = 12'd200;
+    cfg.ecs_class_strict = 8'b0000_0010;
+    weighted_flows.push_back(flow_of(2, 0, 3));
+    weighted_flows.push_back(flow_of(2, 0, 4));
+    strict_flows.push_back(flow_of(2, 1, 7));
+    strict_burst("strict class", strict_flows, weighted_flows, 0, 40, port_rate_bytes(2));
+  endtask
+
+  // A strict port against a backlogged port while the cell shaper binds
+  task automatic test_strict_port_cells();
+    int strict_flows[$];
+    int weighted_flows[$];
+    $display("test strict port under the cell shaper");
+    default_config();
+    cfg.ecs_flow_quota = 16'hFFFF;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.breakout        = 7'h01;
+    cfg.ecs_overspeed   = 8'd255;
+    cfg.ecs_port_strict = 8'h10;
+    for (int source = 0; source < 4; source++) weighted_flows.push_back(flow_of(0, 0, 1 + source));
+    strict_flows.push_back(flow_of(4, 0, 10));
+    strict_flows.push_back(flow_of(4, 0, 11));
+    // One cell per cycle at 64 bytes a cell
+    strict_burst("strict port", strict_flows, weighted_flows, 64, 40, 64.0);
+  endtask
+
   // Run every case
   initial begin
     int rounds;
@@ -1196,6 +1400,11 @@
     test_grant_rate(8, 8);
     test_grant_rate(1, 1);
     test_source_table();
+    test_source_quanta();
+    test_port_quanta(CREDIT_4096, 786);
+    test_port_quanta(CREDIT_512, 702);
+    test_strict_class_shaped();
+    test_strict_port_cells();
     test_strict_front_pick();
     test_link_throttle();
     test_buffer_throttle();
