@@ -531,6 +531,13 @@ module bvx_ecs_sched
   assign held_lane     = held_queue[EQUEUE_W-1:CLASS_W];
   assign result_refund = result_valid && !result.granted;
 
+  // Credit given back by an outcome and a dropped pick in one cycle
+  function automatic deficit_t credit_refund(logic outcome, logic dropped);
+    credit_refund = '0;
+    if (outcome && dropped) credit_refund = deficit_t'(credit) <<< 1;
+    else if (outcome || dropped) credit_refund = deficit_t'(credit);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       class_deficit     <= '0;
@@ -540,58 +547,48 @@ module bvx_ecs_sched
       port_last         <= '0;
     end else begin
       for (int index = 0; index < NUM_EQUEUES; index++) begin
-        deficit_t next_deficit;
-        deficit_t picked_deficit;
+        deficit_t base_deficit;
+        deficit_t refund;
         logic [CLASS_W-1:0] tclass;
         tclass = CLASS_W'(index % NUM_CLASSES);
-        next_deficit = class_deficit[index];
+        refund = credit_refund(result_refund && (result_queue == EQUEUE_W'(index)),
+                               held_cancel && (held_queue == EQUEUE_W'(index)));
+        base_deficit = class_deficit[index];
         if (class_refill[index/NUM_CLASSES]) begin
-          next_deficit = next_deficit + deficit_t'(class_quantum[QUANTUM_W*tclass+:QUANTUM_W]);
-        end
-        if (result_refund && (result_queue == EQUEUE_W'(index))) begin
-          next_deficit = next_deficit + deficit_t'(credit);
-        end
-        if (held_cancel && (held_queue == EQUEUE_W'(index))) begin
-          next_deficit = next_deficit + deficit_t'(credit);
+          base_deficit = base_deficit + deficit_t'(class_quantum[QUANTUM_W*tclass+:QUANTUM_W]);
         end
 
         // Select the charge of a pick last, because load settles late
-        picked_deficit = next_deficit - deficit_t'(credit);
         if (!has_work[index] || class_strict[tclass]) begin
           class_deficit[index] <= '0;
         end else if (load && (issue_queue == EQUEUE_W'(index))) begin
-          class_deficit[index] <= picked_deficit;
+          class_deficit[index] <= base_deficit + (refund - deficit_t'(credit));
         end else begin
-          class_deficit[index] <= next_deficit;
+          class_deficit[index] <= base_deficit + refund;
         end
       end
       for (int lane = 0; lane < NUM_LANES; lane++) begin
+        deficit_t base_deficit;
+        deficit_t refund;
         deficit_t next_deficit;
         deficit_t picked_deficit;
-        logic     next_funds;
-        logic     picked_funds;
-        next_deficit = port_deficit[lane];
-        if (port_refill) begin
-          next_deficit = next_deficit + deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]);
-        end
-        if (result_refund && (result_lane == LANE_W'(lane))) begin
-          next_deficit = next_deficit + deficit_t'(credit);
-        end
-        if (held_cancel && (held_lane == LANE_W'(lane))) begin
-          next_deficit = next_deficit + deficit_t'(credit);
-        end
-        picked_deficit = next_deficit - deficit_t'(credit);
-        next_funds = next_deficit + deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]) > 0;
-        picked_funds = picked_deficit + deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]) > 0;
+        deficit_t quantum;
+        quantum = deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]);
+        refund = credit_refund(result_refund && (result_lane == LANE_W'(lane)),
+                               held_cancel && (held_lane == LANE_W'(lane)));
+        base_deficit = port_deficit[lane];
+        if (port_refill) base_deficit = base_deficit + quantum;
+        next_deficit   = base_deficit + refund;
+        picked_deficit = base_deficit + (refund - deficit_t'(credit));
         if (!lane_work[lane] || !lane_open[lane] || port_strict[lane]) begin
           port_deficit[lane]      <= '0;
-          port_refill_funds[lane] <= port_quantum[QUANTUM_W*lane+:QUANTUM_W] != '0;
+          port_refill_funds[lane] <= quantum != '0;
         end else if (load && (issue_lane == LANE_W'(lane))) begin
           port_deficit[lane]      <= picked_deficit;
-          port_refill_funds[lane] <= picked_funds;
+          port_refill_funds[lane] <= picked_deficit + quantum > 0;
         end else begin
           port_deficit[lane]      <= next_deficit;
-          port_refill_funds[lane] <= next_funds;
+          port_refill_funds[lane] <= next_deficit + quantum > 0;
         end
       end
       if (load) begin
