@@ -300,16 +300,16 @@ toward chosen device ports and start once `LINK_STATUS` shows every link in serv
 grants and flow status sent before then are dropped until a refresh repeats them. The
 testbench counts the credit of every grant as the device sends it and the payload of every
 unicast cell as it enters a device link. Each test states its bound and how it follows from
-the interface specification. All five fail on the present design with seed 1 and are listed
-in dv/known_failures.txt.
+the interface specification. ecs_shaper_startup and ecs_port_quanta fail on the present
+design with seed 1 and are listed in dv/known_failures.txt.
 
 | Test | Setup | Expected | Seed 1 |
 |---|---|---|---|
 | ecs_shaper_startup (reduced) | 512-byte credits, two ports shaped at rate fields 120 to 220, four peers with 8 packets of one size queued toward each | Arrivals over every window within rate x w plus 40 credits, one packet per source and one cell | 34,514 and 35,172 bytes over rate x w, limit 24,640 |
-| ecs_strict_class (reduced) | One port at rate field 200, a backlogged weighted class, then 40 x 1,024 bytes in the strict class | Burst at the port rate within one credit loop and two credits (3,977 cycles) | 6,625 cycles |
-| ecs_strict_port | Two 200G ports, one-cell packets, `ECS_OVERSPEED` 32, a burst of 1,600 packets to the strict port alone and then beside a backlogged port | Within 5% of the burst alone plus the 128-cell global burst and five credits | 3,983 cycles against 1,853 alone (limit 2,154) |
-| ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.25 each |
-| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | 0.344 and 0.656 |
+| ecs_strict_class (reduced) | One port at rate field 200, a backlogged weighted class, then 40 x 1,024 bytes in the strict class | Burst at the port rate within one credit loop and two credits (3,977 cycles) | 3,526 cycles |
+| ecs_strict_port | Two 200G ports, one-cell packets, `ECS_OVERSPEED` 32, a burst of 1,600 packets to the strict port alone and then beside a backlogged port | Within 5% of the burst alone plus the 128-cell global burst and five credits | 2,110 cycles against 1,853 alone (limit 2,154) |
+| ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.105, 0.193, 0.298 and 0.404 |
+| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | 0.326 and 0.674 |
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
 a chosen cycle after reset, or while `rst_n` is low, and run back to back, with the setup
@@ -752,4 +752,4 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. It is listed in dv/known_failures.txt. |
-| Credit scheduler priorities and quanta | A strict class of a port shaped at rate field 200 lets a backlogged weighted class take about half the grants, so a burst of 40 packets of 1,024 bytes takes 6,625 cycles against 3,277 at the port rate (reduced/ecs_strict_class). A strict port's burst of 1,600 one-cell packets takes 3,983 cycles beside a backlogged port against 1,853 alone (ecs_strict_port). Source quanta of 593 to 2,372 bytes give four sources equal grants with 4,096-byte credits (reduced/ecs_source_quanta), and port quanta of 786 and 2,358 bytes give shares of 0.344 and 0.656 against 0.25 and 0.75 (ecs_port_quanta). All four are listed in dv/known_failures.txt. |
+| Credit scheduler port quanta | Port quanta of 786 and 2,358 bytes with 4,096-byte credits and one-cell packets give the two 200G ports grant shares of 0.326 and 0.674 against 0.25 and 0.75 within 0.005 and 0.011 (ecs_port_quanta, seed 1). The port deficits count the picks in flight, and the unit testbench finds shares of 1:3 within 1% with deep queues toward both ports, so what still moves the shares at the top level was not found. The test is listed in dv/known_failures.txt. |
