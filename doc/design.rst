@@ -1448,22 +1448,21 @@ Hierarchy
 Active flows wait in 64 lists, one per output queue, linked through an 8,192-entry
 next-pointer RAM with head, tail and count in flops, and each list has at most one attempt
 in flight. The class level picks a list per lane by strict priority or deficit round robin
-and is registered, and the port level picks a lane the same way in the next cycle. The
-port pick is held in a register until its bank takes it. A list is busy from its pick
-until its outcome returns. A strict class with work keeps every pick of its lane, and
-while its list is busy the lane makes no pick rather than serve a weighted class. A strict
-port whose bucket is open keeps every pick in the same way while its class pick is held
-or one of its lists with work is busy. The class level already counts a list whose attempt is in stage
+and is registered, and the port level picks a lane the same way in the next cycle. The port
+pick is held in a register until its bank takes it. A list is busy from its pick until its
+outcome returns. A strict class with work keeps every pick of its lane, and while its list
+is busy the lane makes no pick rather than serve a weighted class. A strict port whose
+bucket is open keeps every pick in the same way while its class pick is held or one of its
+lists with work is busy. The class level already counts a list whose attempt is in stage
 one of the flow table and the port level one whose attempt is in stage two, so one list
-gets an attempt every four cycles. Such a pick waits in the register for the outcome,
-which reaches the lists in the next cycle, and then names the head that the outcome
-leaves. It is dropped if the outcome empties the list. The held pick keeps a copy of the
-successor of its head (``head_next`` of its list) in a register, so the outcome only steers
-a two-way select in front of the bank choice. The next-pointer RAM also uses the pin-flop
-mode, and the successor of an issued head returns two cycles after the issue, still ahead
-of the outcome. An attempt taken in the cycle of a
-rotation that leaves two flows reads the next pointer that the rotation writes, so that
-write is forwarded to it.
+gets an attempt every four cycles. Such a pick waits in the register for the outcome, which
+reaches the lists in the next cycle, and then names the head that the outcome leaves. It is
+dropped if the outcome empties the list. The held pick keeps a copy of the successor of its
+head (``head_next`` of its list) in a register, so the outcome only steers a two-way select
+in front of the bank choice. The next-pointer RAM also uses the pin-flop mode, and the
+successor of an issued head returns two cycles after the issue, still ahead of the outcome.
+An attempt taken in the cycle of a rotation that leaves two flows reads the next pointer
+that the rotation writes, so that write is forwarded to it.
 
 Class and port deficits are charged the credit size when a list is picked, so that the
 next pick already sees the attempts in flight. The credit is given back when the attempt
@@ -1473,19 +1472,21 @@ dropped.
 The source level is the list order, with a per-flow deficit in the flow table that keeps a
 flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
 of the source in ``ECS_SOURCE``. An attempt on a weighted flow whose deficit is not
-positive grants nothing. It adds the quantum to the deficit and sends the flow to the
-back of the list. Each grant charges a source the highest power of two in any source
-quantum while that is below the credit size, and the credit size otherwise. Every source
-is charged alike, so the shares keep the ratios of the quanta, and the source with the
-largest quantum is seldom passed over, even when every quantum is far below a credit.
-Each pass costs an attempt of the list and is not counted as a refusal. A source quantum of zero in ``ECS_SCHED`` counts
-as one byte. A strict flow is appended at the head of its list and is
+positive grants nothing. It adds the quantum to the deficit and sends the flow to the back
+of the list. Each grant charges a source the highest power of two in any source quantum
+while that is below the credit size, and the credit size otherwise. Every source is charged
+alike, so the shares keep the ratios of the quanta, and the source with the largest quantum
+is seldom passed over, even when every quantum is far below a credit. Each pass costs an
+attempt of the list and is not counted as a refusal. A source quantum of zero in
+``ECS_SCHED`` counts as one byte. A strict flow is appended at the head of its list and is
 kept there after every grant. The append waits while the list is busy, because an outcome
 always applies to the head. A list turns busy only in the cycle after its pick, so a strict
 flow appended in the cycle of the pick goes ahead of the picked head, and the held pick
-takes the strict flow instead. A list
-whose flows have all been refused in turn is set aside until the next append or a retry
-timer, so a strict list that waits for room cannot block the others.
+takes the strict flow instead. A list whose flows have all been refused in turn is set
+aside until the next append or a retry timer, so a strict list that waits for room cannot
+block the others. A list of a weighted class on a weighted port is also tried again after
+every grant, because a flow that made it yield its quota while waiting to open may just
+have opened.
 
 A flow that closed after it reached ``ECS_FLOW_QUOTA`` keeps its count of bytes taken. Its
 next attempt while another flow waits to open is refused and clears the count. Without

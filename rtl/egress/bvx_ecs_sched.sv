@@ -442,6 +442,14 @@ module bvx_ecs_sched
     end else begin
       retry_timer <= retry_timer + 1'b1;
       if (retry_timer == '1) stalled <= '0;
+
+      // Try weighted lists again after any grant, because a flow that waited to open and
+      // made them yield their quota may just have opened. Strict lists keep the timer.
+      if (result_valid && result.granted) begin
+        for (int index = 0; index < NUM_EQUEUES; index++) begin
+          if (!class_strict[index%NUM_CLASSES] && !port_strict[index/NUM_CLASSES]) stalled[index] <= 1'b0;
+        end
+      end
       if (result_valid && result.granted) begin
         misses[result_queue] <= '0;
       end else if (result_missed) begin
