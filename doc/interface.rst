@@ -1324,12 +1324,16 @@ Scheduling registers follow the same rules at both ends. Among strict classes th
 class number is served first. Weighted classes share by deficit round robin, with a
 quantum of 16 KiB per weight unit at the ingress and one packet per weight unit at host
 transmit, and a weight of zero counts as one. The split between unicast and multicast of
-``ING_SCHED`` is a deficit round robin of the same kind, charged with the bytes of each
-queue service, and holds its weights while both kinds have traffic waiting. The ingress burst of ``ING_SCHED`` bounds the
-packets of one VOQ service, and zero counts as one. A queue that is chosen while no other
-queue has a token waiting or a service open is served with no packet bound. That service
-gives way at a packet boundary, after at least one packet, as soon as another request
-waits. The sprayer charges each link the
+``ING_SCHED`` is a deficit round robin of the same kind, charged with the length of each
+packet as its first cell leaves the buffer manager, and holds its weights while both kinds
+have traffic waiting. At the ingress a strict class, or a class or kind that still has
+credit when the others have spent theirs, keeps its turn while its queue's service ends
+and its token returns, for up to 32 cycles after a unicast service and with no limit after
+a multicast one. The ingress burst of ``ING_SCHED`` bounds the packets of one VOQ service,
+and zero counts as one. A queue that no other requester could follow at any level (no
+other queue of its class has a token or a service open, and no other class or kind has a
+token and credit for the next turn) is served with no packet bound. That service gives way
+at a packet boundary, after at least one packet, as soon as another request waits. The sprayer charges each link the
 bytes of the header, payload beats and trailer of every cell it sends there. A control
 message whose destination no usable link reaches is dropped without a count, because
 running totals repair it once a link returns. Permit messages (types 5 to 8) have a lane
