@@ -124,9 +124,9 @@ module bvx_ecs_shaper
     if (!rst_n) begin
       cell_tokens <= '0;
     end else begin
-      cell_token_t fill;
-      fill = (cell_tokens < cell_token_t'(CELL_BURST)) ? cell_token_t'(1) : '0;
-      cell_tokens <= cell_tokens + fill - cell_token_t'(cell_charge);
+      cell_token_t cell_fill;
+      cell_fill = (cell_tokens < cell_token_t'(CELL_BURST)) ? cell_token_t'(1) : '0;
+      cell_tokens <= cell_tokens + cell_fill - cell_token_t'(cell_charge);
     end
   end
 
