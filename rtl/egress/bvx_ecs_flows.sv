@@ -124,27 +124,49 @@ module bvx_ecs_flows
   // Charge sources the highest power of two in any quantum while that is below the credit,
   // so that a list whose quanta are far below a credit is not passed over for many rounds.
   // Every source is charged alike, so the shares keep the ratios of the quanta.
+  localparam int GROUP_SOURCES = 16;
+  localparam int NUM_GROUPS = (NUM_ADAPTERS + GROUP_SOURCES - 1) / GROUP_SOURCES;
+
   logic [QUANTUM_W-1:0] default_quantum;
+  logic [QUANTUM_W-1:0] group_any       [NUM_GROUPS];
+  logic [QUANTUM_W-1:0] group_bits      [NUM_GROUPS];
   logic [QUANTUM_W-1:0] quantum_any;
   logic [QUANTUM_W-1:0] quantum_bits;
   logic [QUANTUM_W-1:0] quantum_top;
   logic [ CREDIT_W-1:0] source_charge;
 
+  // Gather the quantum bits of each group of sources into a register, then across the groups,
+  // because one OR over every source does not fit a cycle. The quanta are settings, so the
+  // extra cycle does no harm.
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      group_any[group] = '0;
+      for (int member = 0; member < GROUP_SOURCES; member++) begin
+        if (group * GROUP_SOURCES + member < NUM_ADAPTERS) begin
+          group_any[group] = group_any[group]
+              | source_weight[QUANTUM_W*(group*GROUP_SOURCES+member)+:QUANTUM_W];
+        end
+      end
+    end
+  end
+
   always_comb begin
     quantum_any = default_quantum;
-    for (int source = 0; source < NUM_ADAPTERS; source++) begin
-      quantum_any = quantum_any | source_weight[QUANTUM_W*source+:QUANTUM_W];
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      quantum_any = quantum_any | group_bits[group];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       default_quantum <= '0;
+      group_bits      <= '{default: '0};
       quantum_bits    <= '0;
       quantum_top     <= '0;
       source_charge   <= '0;
     end else begin
       default_quantum <= (source_quantum != '0) ? source_quantum : QUANTUM_W'(1);
+      group_bits      <= group_any;
       quantum_bits    <= quantum_any;
       quantum_top     <= '0;
       for (int bit_index = 0; bit_index < QUANTUM_W; bit_index++) begin
