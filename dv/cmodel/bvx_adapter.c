@@ -482,11 +482,19 @@ static void reassemble(adapter_t *a, cell_t *c) {
     r->active = 0;
     report_done(a, src, (int)c->h.tclass, r->packet_seq);
     int lanes = group_lanes((int)c->h.mc_group, a->id);
-    for (int lane = 0; lane < NUM_LANES; lane++)
+    int closed = env.cfg.group[c->h.mc_group].lanes[a->id] & ~group_lanes(-1, a->id);
+    for (int lane = 0; lane < NUM_LANES; lane++) {
       if ((lanes >> lane) & 1) sb_deliver(a->id, lane, (int)c->h.tclass, src, 1, r->data, r->length);
+      if ((closed >> lane) & 1) a->eps_drops++;
+    }
   } else if (c->h.last) {
     r->active = 0;
-    sb_deliver(a->id, (int)c->h.dst_lane, (int)c->h.tclass, src, 0, r->data, r->length);
+
+    /* Drop a packet toward a lane that is not the first lane of an enabled port */
+    if ((group_lanes(-1, a->id) >> c->h.dst_lane) & 1)
+      sb_deliver(a->id, (int)c->h.dst_lane, (int)c->h.tclass, src, 0, r->data, r->length);
+    else
+      a->eps_drops++;
   }
   cell_free(c);
 }

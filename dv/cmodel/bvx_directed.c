@@ -428,6 +428,15 @@ static int stats_finish(test_t *t) {
   failed |= expect_count("IBM_FLUSHED", g[CNT_IBM_FLUSHED], 0);
   failed |= expect_count("MCP_GIVEN", g[CNT_MCP_GIVEN], 0);
   failed |= expect_count("MCP_UNMATCHED", g[CNT_MCP_UNMATCHED], 0);
+  failed |= expect_count("RESTART_TIMEOUTS", g[CNT_RESTART_TIMEOUTS], 0);
+  failed |= expect_count("VCA_FLUSH_CHARGES", g[CNT_VCA_FLUSH_CHARGES], 0);
+  failed |= expect_count("VCA_RESTARTS", g[CNT_VCA_RESTARTS], 0);
+  failed |= expect_count("MCP_EXPIRED", g[CNT_MCP_EXPIRED], 0);
+  failed |= expect_count("MCP_TAKEN_BACK", g[CNT_MCP_TAKEN_BACK], 0);
+  failed |= expect_count("MCP_CUTS", g[CNT_MCP_CUTS], 0);
+
+  /* Check drops at host transmit, where no port leaves service */
+  failed |= expect_count("EPS_DROPS", g[CNT_EPS_DROPS], y->eps_drops);
 
   /* Counters must not move once everything is quiet */
   for (int i = 0; i < NUM_COUNTERS; i++)

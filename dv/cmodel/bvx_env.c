@@ -230,6 +230,7 @@ void bvx_apb_complete(const svBitVecVal *rdata, svBit slverr) {
     else
       env.apb_checked++;
     if (!slverr && write && op->addr == REG_RESTART_CONFIG) dut_restart_enable((int)(op->data & 1));
+    if (!slverr && write && op->addr == REG_BREAKOUT) sb_ports_written(op->data);
     return;
   }
   if (op->kind == APB_PROBE && op->addr != REG_ID) {
@@ -257,6 +258,7 @@ void bvx_apb_complete(const svBitVecVal *rdata, svBit slverr) {
   }
   if (op->kind == APB_WRITE && op->addr == REG_RESTART_CONFIG) dut_restart_enable((int)(op->data & 1));
   if (op->kind == APB_WRITE && op->addr == REG_RESTART_LIMIT) dut_restart_limit_write(op->data & 0xffffu);
+  if (op->kind == APB_WRITE && op->addr == REG_BREAKOUT) sb_ports_written(op->data);
   if (op->kind == APB_READ && (value & op->mask) != (op->data & op->mask))
     tb_error("register %s at %04x reads %08x, expected %08x (mask %08x)", op->what, op->addr, value, op->data,
              op->mask);
@@ -432,6 +434,12 @@ static void check_counters(void) {
   uint64_t htx = env.delivered_packets[1] - base_delivered_htx;
   if (counters[CNT_EPS_PACKETS] != (uint32_t)htx)
     tb_error("EPS_PACKETS is %u, the monitor saw %llu packets", counters[CNT_EPS_PACKETS], (unsigned long long)htx);
+  if (counters[CNT_EPS_DROPS] || env.tally.eps_drops)
+    tb_note("EPS_DROPS is %u, the model counts %llu packets dropped toward ports out of service",
+            counters[CNT_EPS_DROPS], (unsigned long long)env.tally.eps_drops);
+  if (counters[CNT_EPS_DROPS] != (uint32_t)env.tally.eps_drops)
+    tb_error("EPS_DROPS is %u, the model counts %llu packets dropped toward ports out of service",
+             counters[CNT_EPS_DROPS], (unsigned long long)env.tally.eps_drops);
   for (int l = 0; l < NUM_LINKS; l++) {
     int64_t difference = (int64_t)link_counters[l][LCNT_CELLS_OUT] - (int64_t)(uint32_t)cells_out_at_read[l];
     if (!env.test->link_faults && (difference < -1 || difference > 1))

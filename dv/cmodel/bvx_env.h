@@ -31,6 +31,7 @@ typedef struct packet {
   int extra_ok;
   int lossy;
   int lossy_counted;
+  int port_closed;
   struct packet *master;
   struct packet **copies;
   int copy_count;
@@ -172,6 +173,7 @@ typedef struct {
   uint64_t permit_asks_repeated;
   int done_valid[MAX_ADAPTERS * MAX_CLASSES];
   unsigned done_seq[MAX_ADAPTERS * MAX_CLASSES];
+  uint64_t eps_drops;
 } adapter_t;
 
 /* Plane model */
@@ -353,6 +355,7 @@ typedef struct {
   int restart_timeout_owed;
   uint64_t epoch_cells[MAX_LINKS];
   uint64_t epoch_messages[MAX_LINKS];
+  uint64_t eps_drops;
 } port_tally_t;
 
 /* Restart messages and grants of the device toward a watched peer, by the cycle their cell ended */
@@ -530,6 +533,7 @@ int sb_pending_from_peers(void);
 int sb_pending_lanes(unsigned lanes);
 int sb_pending_where(int (*match)(const packet_t *p));
 int sb_mark_optional(int (*match)(const packet_t *p));
+int sb_ports_written(uint32_t breakout);
 int sb_final_check(void);
 uint64_t sb_dropped(int verdict);
 

@@ -174,11 +174,17 @@ enum {
   CNT_IBM_FLUSHED,
   CNT_MCP_GIVEN,
   CNT_MCP_UNMATCHED,
+  CNT_RESTART_TIMEOUTS,
+  CNT_VCA_TOPUPS,
+  CNT_VCA_ECHO_WAITS,
+  CNT_VCA_FLUSH_CHARGES,
+  CNT_VCA_RESTARTS,
+  CNT_MCP_EXPIRED,
+  CNT_MCP_TAKEN_BACK,
+  CNT_MCP_CUTS,
+  CNT_EPS_DROPS,
   NUM_COUNTERS
 };
-
-/* Permit counters past the ones read at the end of every test */
-enum { CNT_RESTART_TIMEOUTS = 42, CNT_MCP_EXPIRED = 47, CNT_MCP_TAKEN_BACK = 48, CNT_MCP_CUTS = 49 };
 
 /* Interrupt causes and first-error fields */
 enum { IRQ_RESTART_TIMEOUT = 12, RESTART_LIMIT_RESET = 0x1000, RESTART_LIMIT_SHORT = 255 };
@@ -197,6 +203,10 @@ enum {
   LCNT_EPOCH_MESSAGES,
   NUM_LINK_COUNTERS
 };
+
+/* Keep the lists at the 51 global and 11 link counters of the counter tables */
+_Static_assert(CNT_EPS_DROPS == 50 && NUM_COUNTERS == 51, "global counter list");
+_Static_assert(NUM_LINK_COUNTERS == 11, "link counter list");
 
 /* Host drop reasons predicted by the model */
 enum {

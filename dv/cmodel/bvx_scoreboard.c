@@ -236,6 +236,12 @@ void sb_allow_loss_mc(int src, int dst_adapter, int group, int tclass) {
     if ((lanes >> lane) & 1) flow_get(flow_key(src, dst_adapter, lane, tclass, 1))->allowance++;
 }
 
+/* Host transmit drops a packet toward a port out of service, unless the fabric lost a cell of it first */
+static void settle_closed(sb_flow_t *f, packet_t *q) {
+  if (!may_miss(f, q)) env.tally.eps_drops++;
+  settle(q, PKT_LOST);
+}
+
 static void violation(unsigned bit, const char *fmt, const packet_t *p, const char *detail) {
   env.flags |= bit;
   if (reported < 20)
@@ -325,7 +331,9 @@ void sb_deliver(int dst_adapter, int lane, int tclass, int src, unsigned mc, con
   while (f->list[f->head] != index) {
     packet_t *q = packets[f->list[f->head]];
     if (q->state == PKT_PENDING) {
-      if (q->optional) {
+      if (q->port_closed) {
+        settle_closed(f, q);
+      } else if (q->optional) {
         settle(q, PKT_LOST);
       } else if (may_miss(f, q)) {
         settle(q, PKT_LOST);
@@ -445,6 +453,27 @@ int sb_mark_optional(int (*match)(const packet_t *p)) {
   return n;
 }
 
+/* Let the packets on their way to device lanes that a BREAKOUT write leaves without a port go undelivered, since
+   host transmit drops each one that has not started and counts it in EPS_DROPS */
+int sb_ports_written(uint32_t breakout) {
+  unsigned split = breakout & 0x7fu;
+  unsigned enabled = (breakout >> 8) & 0xffu;
+  unsigned closed = 0;
+  int n = 0;
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    if (port_first_lane(split, lane) != lane || !((enabled >> lane) & 1)) closed |= 1u << lane;
+  for (int i = 0; i < packet_count; i++) {
+    packet_t *p = packets[i];
+    if (p->state != PKT_PENDING || p->flow < 0 || p->dst_adapter != env.cfg.dut_id || p->dst_lane < 0) continue;
+    if (!((closed >> p->dst_lane) & 1) || p->port_closed) continue;
+    p->port_closed = 1;
+    p->optional = 1;
+    n++;
+  }
+  if (n) tb_note("BREAKOUT %04x takes lanes %02x out of service with %d packets toward them", breakout, closed, n);
+  return n;
+}
+
 /* Report every packet that neither arrived nor may be missing */
 int sb_final_check(void) {
   int missing = 0;
@@ -452,6 +481,10 @@ int sb_final_check(void) {
     packet_t *p = packets[i];
     if (p->state != PKT_PENDING || p->flow < 0) continue;
     sb_flow_t *f = flows[p->flow];
+    if (p->port_closed) {
+      settle_closed(f, p);
+      continue;
+    }
     if (p->optional || may_miss(f, p)) {
       settle(p, PKT_LOST);
       continue;

@@ -336,8 +336,7 @@ enum {
   GROUP_MARKED = 4096,
   GROUP_POLL = 256,
   GROUP_POLL_LIMIT = 10000,
-  LANE_BUSY_ADDRESS = 0x00E4,
-  EPS_DROPS_INDEX = 50
+  LANE_BUSY_ADDRESS = 0x00E4
 };
 
 /* A port may still start a packet 9 unstalled cycles after the write that clears its first lane; the
@@ -357,7 +356,6 @@ static struct {
   uint64_t received_at_change;
   uint64_t delivered_at_change;
   uint32_t occupancy;
-  uint32_t drops;
   uint32_t busy;
   int busy_polls;
   int busy_clear;
@@ -507,7 +505,6 @@ static void group_events(test_t *t) {
 static void group_read(test_t *t) {
   (void)t;
   apb_read_to(REG_EGR_OCCUPANCY, &lg.occupancy);
-  apb_read_to(REG_COUNTERS + 4u * EPS_DROPS_INDEX, &lg.drops);
 }
 
 static int group_finish(test_t *t) {
@@ -546,14 +543,9 @@ static int group_finish(test_t *t) {
     failed = 1;
   }
 
-  /* Every packet toward the group that was not delivered was dropped at host transmit */
-  printf("make top-test %s: EPS_DROPS %u, %d packets toward the cleared lanes not delivered\n", t->name, lg.drops,
-         pending + lost);
-  if (lg.drops != (uint32_t)(pending + lost)) {
-    tb_error("EPS_DROPS reads %u, %d packets toward lanes %02x were not delivered", lg.drops, pending + lost,
-             lg.lanes);
-    failed = 1;
-  }
+  /* Report the drops here, and compare them with the model's count among the counter checks */
+  printf("make top-test %s: EPS_DROPS %u, %d packets toward the cleared lanes not delivered\n", t->name,
+         env_counter(CNT_EPS_DROPS), pending + lost);
   if (lg.late_starts) failed = 1;
   return failed;
 }

@@ -76,7 +76,11 @@ Every test starts from random initial state (`--x-assign unique --x-initial uniq
 `+verilator+rand+reset+2`) with assertions on, a cycle watchdog and a fixed seed. The top-level
 testbench checks every packet against a C transaction-level reference model, and further
 instances of that model act as peer adapters behind behavioral plane models. Cell CRCs are
-checked against zlib's `crc32` on every link.
+checked against zlib's `crc32` on every link. At the end of every test the testbench reads the
+51 global counters and the 11 counters of every link, and compares the host receive counts,
+`EPS_PACKETS`, `EPS_DROPS` and the link counts with the model. The model counts a packet in
+`EPS_DROPS` when a `BREAKOUT` write takes its lane out of service while the packet is on its
+way and the packet is never delivered.
 
 ## Features in this release
 
@@ -335,7 +339,7 @@ so that only the links and the ingress choice set the shares of the bytes sent t
 |---|---|---|---|
 | ing_strict_class | Class 1 strict, then class weights 1:4, both lossless with pause at 300 slots | Class 1 at least 0.95 of the bytes while strict, 0.80 within one quantum and packet per weight unit (0.117) when weighted | fail, 0.509 to 0.521 and 0.496 to 0.508 |
 | ing_split_uc_mc | Unicast on lanes 0 to 3 and multicast on lanes 4 to 7, 24 packets of each held, split 1:1 then 3:1 | Unicast share 0.50 and 0.75 within one quantum and packet per weight unit | fail, no unicast byte in either window |
-| cfg_lane_group_drain | Lane group cleared with packets toward it in the fabric and the egress, then split into one 200G or two 100G ports | The documented sequence with `EGR_LANE_BUSY` polled, no packet started on the group from 64 cycles after the clear until the new first lanes are set, `EPS_DROPS` equal to the packets toward the group not delivered, `EGR_OCCUPANCY` 0 after the drain, traffic on the new ports | pass, 0 slots, `EPS_DROPS` 21, 3 and 1, each equal to the packets not delivered |
+| cfg_lane_group_drain | Lane group cleared with packets toward it in the fabric and the egress, then split into one 200G or two 100G ports | The documented sequence with `EGR_LANE_BUSY` polled, no packet started on the group from 64 cycles after the clear until the new first lanes are set, `EPS_DROPS` equal to the model's count, `EGR_OCCUPANCY` 0 after the drain, traffic on the new ports | pass, 0 slots, `EPS_DROPS` 8, 2 and 1, each equal to the model's count |
 | vca_sent_total | Host unicast of 64 to 128 bytes on seven lanes toward one peer port | Every flow status sent carries the payload of every packet whose last cell left 256 cycles or more before it | pass, 6,646 to 6,735 flow status messages checked, none short |
 | lnk_xoff_stall | About 95 stalls of `link_tx_ready` (30 to 150 cycles) with the plane's xoff arriving inside and held 20 to 200 cycles after | No data cell first offered later than 8 cycles after the xoff header | pass, 100, 92 and 93 stalls, none late |
 | restart_short_limit | Three peer resets at `RESTART_LIMIT` 1, 2 and 3 after traffic stops | `RESTART_TIMEOUTS` one per reset, `IRQ_STATUS` [12], traffic both ways afterwards, no assertion error | pass |
