@@ -505,6 +505,38 @@ static uint64_t traffic_start;
 
 int64_t env_traffic_cycle(void) { return env.phase == PH_TRAFFIC ? (int64_t)(env.now - traffic_start) : -1; }
 
+/* Grants and flow status are dropped until a link is in service, so a stimulus can wait for every link */
+enum { GATE_POLL = 16 };
+
+static struct {
+  int ready;
+  int waiting;
+  int64_t cycle;
+  uint32_t status;
+} gate;
+
+/* Return the cycle of the stimulus, counted from the first in which every link read as in service, or -1 */
+int64_t env_stimulus_cycle(void) {
+  int64_t cycle = env_traffic_cycle();
+  uint32_t links = (1u << NUM_LINKS) - 1;
+  if (cycle < 0) return -1;
+  if (gate.ready) return cycle - gate.cycle;
+  if (gate.waiting && apb_idle()) {
+    gate.waiting = 0;
+    if ((gate.status & links) == links) {
+      gate.ready = 1;
+      gate.cycle = cycle;
+      tb_note("every link in service in cycle %lld of traffic, the stimulus starts", (long long)cycle);
+      return 0;
+    }
+  }
+  if (!gate.waiting && cycle % GATE_POLL == 0) {
+    apb_read_to(REG_LINK_STATUS, &gate.status);
+    gate.waiting = 1;
+  }
+  return -1;
+}
+
 static void finish_test(int failed) {
   test_t *t = env.test;
   if (env.errors) failed = 1;
@@ -575,6 +607,7 @@ static void phase_step(void) {
         env.phase_time = env.now;
         env.generate = 1;
         traffic_start = env.now;
+        memset(&gate, 0, sizeof gate);
         env.window_start = 0;
         tb_note("phase traffic for %d cycles", t->traffic_cycles);
       }

@@ -666,6 +666,7 @@ uint32_t env_counter(int index);
 uint64_t env_verdicts(int verdict);
 uint32_t env_link_counter(int link, int index);
 int64_t env_traffic_cycle(void);
+int64_t env_stimulus_cycle(void);
 
 /* Tests */
 void stats_readback(test_t *t);

@@ -55,37 +55,8 @@ static uint64_t htx_class_bytes(int lane, int tclass) { return env.host_stats[1]
 
 static void end_traffic(test_t *t) { t->traffic_cycles = (int)env_traffic_cycle() + 1; }
 
-/* Grants and flow status are dropped until a link is in service, so the stimulus waits for every link */
-enum { GATE_POLL = 16, GATE_CYCLES = 8000 };
-
-static struct {
-  int ready;
-  int waiting;
-  int64_t cycle;
-  uint32_t status;
-} gate;
-
-/* Return the cycle of the stimulus, counted from the first in which every link was in service, or -1 */
-static int64_t stimulus_cycle(void) {
-  int64_t cycle = env_traffic_cycle();
-  uint32_t links = (1u << NUM_LINKS) - 1;
-  if (cycle < 0) return -1;
-  if (gate.ready) return cycle - gate.cycle;
-  if (gate.waiting && apb_idle()) {
-    gate.waiting = 0;
-    if ((gate.status & links) == links) {
-      gate.ready = 1;
-      gate.cycle = cycle;
-      tb_note("every link in service in cycle %lld of traffic, the stimulus starts", (long long)cycle);
-      return 0;
-    }
-  }
-  if (!gate.waiting && cycle % GATE_POLL == 0) {
-    apb_read_to(REG_LINK_STATUS, &gate.status);
-    gate.waiting = 1;
-  }
-  return -1;
-}
+/* Traffic cycles that a test allows for every link to come into service */
+enum { GATE_CYCLES = 8000 };
 
 /* One-beat packets between the device and seven peers */
 
@@ -199,7 +170,6 @@ static struct {
 } shape;
 
 static void shape_config(test_t *t) {
-  memset(&gate, 0, sizeof gate);
   memset(&shape, 0, sizeof shape);
   shape.size = rng_range(&env.rng, t->min_size, t->max_size);
   uint32_t word[NUM_LANES / 2] = {0};
@@ -214,7 +184,7 @@ static void shape_config(test_t *t) {
 
 /* Follow the largest excess over rate x w of any window, as the running value less its lowest earlier value */
 static void shape_events(test_t *t) {
-  int64_t cycle = stimulus_cycle();
+  int64_t cycle = env_stimulus_cycle();
   int peers[MAX_ADAPTERS];
   if (cycle < 0) return;
   if (env.generate)
@@ -326,7 +296,6 @@ static struct {
 } strict;
 
 static void strict_config(test_t *t) {
-  memset(&gate, 0, sizeof gate);
   int peers[MAX_ADAPTERS];
   (void)t;
   memset(&strict, 0, sizeof strict);
@@ -342,7 +311,7 @@ static void strict_config(test_t *t) {
 }
 
 static void strict_events(test_t *t) {
-  int64_t cycle = stimulus_cycle();
+  int64_t cycle = env_stimulus_cycle();
   int c = strict.strict_class;
   if (cycle < 0) return;
   if (env.generate) keep_queued(strict.weighted_peer, 0, 1 - c, STRICT_QUEUE, 900, 1100);
@@ -469,7 +438,6 @@ static void port_burst(int first) {
 }
 
 static void strict_port_config(test_t *t) {
-  memset(&gate, 0, sizeof gate);
   (void)t;
   memset(&sp, 0, sizeof sp);
   apb_write(REG_ECS_OVERSPEED, OVERSPEED_DOUBLE);
@@ -478,7 +446,7 @@ static void strict_port_config(test_t *t) {
 }
 
 static void strict_port_events(test_t *t) {
-  int64_t cycle = stimulus_cycle();
+  int64_t cycle = env_stimulus_cycle();
   int peers[MAX_ADAPTERS];
   if (cycle < 0) return;
   if (env.generate && sp.state >= 2)
@@ -623,7 +591,6 @@ enum { SOURCE_QUANTUM = 593, SOURCE_QUEUE = 30, SOURCE_RATE = 375, SHARE_SETTLE 
 static int source_peers[MAX_ADAPTERS];
 
 static void source_config(test_t *t) {
-  memset(&gate, 0, sizeof gate);
   (void)t;
   memset(&share, 0, sizeof share);
   share.count = peers_of_device(source_peers);
@@ -637,7 +604,7 @@ static void source_config(test_t *t) {
 }
 
 static void source_events(test_t *t) {
-  int64_t cycle = stimulus_cycle();
+  int64_t cycle = env_stimulus_cycle();
   if (cycle < 0) return;
   if (env.generate)
     for (int k = 0; k < share.count; k++) keep_queued(source_peers[k], 0, 0, SOURCE_QUEUE, t->min_size, t->max_size);
@@ -787,7 +754,6 @@ static const int quanta_lane[2] = {0, 4};
 static const unsigned port_quanta[2] = {786, 2358};
 
 static void port_quanta_config(test_t *t) {
-  memset(&gate, 0, sizeof gate);
   (void)t;
   memset(&share, 0, sizeof share);
   share.count = 2;
@@ -802,7 +768,7 @@ static void port_quanta_config(test_t *t) {
 }
 
 static void port_quanta_events(test_t *t) {
-  int64_t cycle = stimulus_cycle();
+  int64_t cycle = env_stimulus_cycle();
   int peers[MAX_ADAPTERS];
   if (cycle < 0) return;
   if (env.generate)

@@ -200,42 +200,16 @@ static const int split_weights[2][2] = {{1, 1}, {3, 1}};
 
 static struct {
   int state;
-  int waiting;
-  uint32_t status;
-  int64_t start;
   uint64_t mark;
   uint64_t made[2];
   share_t window[2];
 } sp;
-
-/* Hold the traffic until every link reads as in service, as software would, since flow status sent
-   before then finds no link toward the peer and waits for the refresh */
-enum { SPLIT_POLL = 16 };
-
-static int split_links_ready(int64_t cycle) {
-  uint32_t links = (1u << NUM_LINKS) - 1;
-  if (sp.start >= 0) return 1;
-  if (sp.waiting && apb_idle()) {
-    sp.waiting = 0;
-    if ((sp.status & links) == links) {
-      sp.start = cycle;
-      tb_note("every link in service in cycle %lld of traffic, host traffic starts", (long long)cycle);
-      return 1;
-    }
-  }
-  if (!sp.waiting && cycle % SPLIT_POLL == 0) {
-    apb_read_to(REG_LINK_STATUS, &sp.status);
-    sp.waiting = 1;
-  }
-  return 0;
-}
 
 static void split_config(test_t *t) {
   (void)t;
   int peer = env.cfg.dut_id == 0 ? 1 : 0;
   group_t *g = &env.cfg.group[SPLIT_GROUP];
   memset(&sp, 0, sizeof sp);
-  sp.start = -1;
   memset(g, 0, sizeof *g);
   g->adapters[peer / 32] = 1u << (peer % 32);
   g->lanes[peer] = (uint8_t)group_lanes(-1, peer);
@@ -260,11 +234,14 @@ static void split_generate(void) {
     }
 }
 
+/* Hold the traffic until every link reads as in service, as software would, since flow status sent before then
+   finds no link toward the peer and waits for the refresh */
 static void split_events(test_t *t) {
   int64_t cycle = env_traffic_cycle();
-  if (cycle < 0 || !split_links_ready(cycle)) return;
+  int64_t stimulus = env_stimulus_cycle();
+  if (stimulus < 0) return;
   if (env.generate) split_generate();
-  if (sp.state == 0 && cycle >= sp.start + SPLIT_SETTLE) {
+  if (sp.state == 0 && stimulus >= SPLIT_SETTLE) {
     share_open(&sp.window[0]);
     sp.mark = env.now;
     sp.state = 1;
