@@ -173,7 +173,8 @@ REDUCED_TESTS := \
   ecs_strict_class \
   ecs_source_quanta \
   ecs_source_quanta_512 \
-  ecs_source_quanta_512.2
+  ecs_source_quanta_512.2 \
+  ero_overrun_release
 
 # Run list of configuration and test pairs, results named configuration/test
 RUN_LIST := $(addprefix top/,$(filter $(TOP_TESTS),$(TOP_FIRST)) $(RANDOM_RUNS)) $(addprefix top_reduced/,$(REDUCED_TESTS)) \

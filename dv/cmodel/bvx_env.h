@@ -655,6 +655,24 @@ typedef void (*dut_cell_hook_t)(int l, const cell_t *c);
 extern dut_cell_hook_t dut_cell_hook;
 extern unsigned plane_xoff_forced;
 
+/* Hook that keeps back a data cell for the device at its plane output, taking it when it returns nonzero */
+typedef int (*plane_park_t)(int plane, int side, cell_t *c);
+extern plane_park_t plane_park;
+void plane_unpark(int plane, int side, cell_t *c, uint64_t ready, int front);
+
+/* Device reorder contexts as the model runs them, with a hook on every window overrun */
+typedef struct {
+  int synced;
+  int waiting;
+  unsigned release;
+  unsigned lowest;
+  uint64_t stamp;
+} ero_view_t;
+
+typedef void (*ero_overrun_hook_t)(int src, int mc, unsigned seq, int below_target);
+extern ero_overrun_hook_t ero_overrun_hook;
+void ero_model_view(int src, int mc, ero_view_t *v);
+
 /* Directed stimulus */
 void host_send(int lane, packet_t *p);
 void inject_to_dut(int link, cell_t *cell);

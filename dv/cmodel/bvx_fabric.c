@@ -16,6 +16,8 @@ int plane_xoff_reaction = 40;
 
 dut_cell_hook_t dut_cell_hook;
 unsigned plane_xoff_forced;
+plane_park_t plane_park;
+ero_overrun_hook_t ero_overrun_hook;
 
 enum { DUT_XOFF_REACTION = 8 };
 
@@ -227,7 +229,7 @@ static void plane_switch(int p) {
             int later = !c->h.first && d == env.cfg.dut_id;
             if (plane->loss > 0 && rng_chance(&env.rng, plane->loss) && (!env.test->loss_later_only || later)) {
               lose_cell(plane, c);
-            } else {
+            } else if (!(plane_park && d == env.cfg.dut_id && plane_park(p, os, c))) {
               c->ready = env.now + plane->latency;
               queue_push(&plane->out_data[d][os], c);
             }
@@ -238,6 +240,19 @@ static void plane_switch(int p) {
       if (in->count <= IN_XON) plane->in_xoff[a][s] = 0;
     }
   }
+}
+
+/* Hand a cell that a test kept back to the output of a plane toward the device, at the back or the front */
+void plane_unpark(int p, int side, cell_t *c, uint64_t ready, int front) {
+  cell_queue_t *q = &env.plane[p].out_data[env.cfg.dut_id][side];
+  c->ready = ready;
+  if (!front || !q->head) {
+    queue_push(q, c);
+    return;
+  }
+  c->next = q->head;
+  q->head = c;
+  q->count++;
 }
 
 /* Deliver cells to peer adapters at link rate */
@@ -682,6 +697,12 @@ static void ero_arrive(const cell_t *c) {
   if (d >= (unsigned)WINDOW) {
     env.tally.ero_overruns++;
     events[SOURCE_OVERRUN]++;
+    if (ero_overrun_hook) {
+      ero_view_t v;
+      ero_model_view(src, mc, &v);
+      unsigned target = (s - (WINDOW - 1)) & SEQ_MASK;
+      ero_overrun_hook(src, mc, s, v.waiting && ((target - v.lowest) & SEQ_MASK) < 0x8000 && v.lowest != target);
+    }
     ero_release_to(r, mc, src, env.now, (s - (WINDOW - 1)) & SEQ_MASK, 1);
   }
   if (r->valid[s % WINDOW]) {
@@ -692,6 +713,21 @@ static void ero_arrive(const cell_t *c) {
   r->valid[s % WINDOW] = 1;
   r->stamp[s % WINDOW] = env.now;
   r->waiting++;
+}
+
+/* Bring one device context of the model up to now and give its lowest waiting cell */
+void ero_model_view(int src, int mc, ero_view_t *v) {
+  ero_context_t *r = &ero_contexts[mc][src];
+  if (r->waiting) ero_release_to(r, mc, src, env.now, 0, 0);
+  memset(v, 0, sizeof *v);
+  v->synced = r->synced;
+  v->waiting = r->waiting;
+  v->release = r->release;
+  if (!r->waiting) return;
+  unsigned lowest = r->release;
+  while (!r->valid[lowest % WINDOW]) lowest = (lowest + 1) & SEQ_MASK;
+  v->lowest = lowest;
+  v->stamp = r->stamp[lowest % WINDOW];
 }
 
 /* Run every device context up to now, for the counters at the end of a test */

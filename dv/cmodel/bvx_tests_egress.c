@@ -747,6 +747,331 @@ static void ecs_source_quanta_512(test_t *t) {
   t->finish = source_drain_finish;
 }
 
+/* Window overrun with the runner's first cell below the target, beside a waiter of the same release group (sources
+   0 to 15) whose head is due a few cycles later. The waiter's one packet and the runner's first window less one cell
+   rebase their contexts and wait the skew timeout. The plane holds back the runner's next cell, so the cell after it
+   overruns the window, and it is timed to arrive a planned number of cycles before the waiter's head is due. */
+enum {
+  OVERRUN_PAIRS = 7,
+  OVERRUN_BACKGROUND = 14,
+  OVERRUN_DEVICE = 15,
+  OVERRUN_TIMEOUT = 0x1000,
+  OVERRUN_SKEW = 100,
+  OVERRUN_SPARE_CELLS = 8,
+  OVERRUN_BACKGROUND_QUEUE = 2,
+  OVERRUN_SETTLE = 300,
+  OVERRUN_SECOND = 1000,
+  OVERRUN_START_LIMIT = 4000,
+  OVERRUN_ARRIVAL_LIMIT = 200,
+  OVERRUN_LEAD = 16,
+  OVERRUN_EPISODE_LIMIT = 8000,
+  OVERRUN_OFFSETS = 7,
+  OVERRUN_OFFSET_LOW = 1,
+  OVERRUN_OFFSET_STEP = 3,
+  OVERRUN_PARK_LIMIT = 256
+};
+
+enum { OV_START, OV_WAITER, OV_RUNNER, OV_FIRST, OV_HOLD, OV_OVERRUN, OV_DRAIN, OV_DONE };
+
+typedef struct {
+  int waiter;
+  int runner;
+  int offset;
+  int reached;
+  int waiter_waiting;
+  int64_t measured;
+  uint64_t overrun_at;
+  uint64_t done_at;
+  int stalled;
+  int missed;
+} overrun_run_t;
+
+static struct {
+  int state;
+  int pair;
+  int offset_start;
+  unsigned first_seq;
+  uint64_t due;
+  uint64_t mark;
+  int parking;
+  int parked;
+  int overrun_index;
+  int seen;
+  cell_t *park_cell[OVERRUN_PARK_LIMIT];
+  int park_plane[OVERRUN_PARK_LIMIT];
+  int park_side[OVERRUN_PARK_LIMIT];
+  uint32_t occupancy;
+  overrun_run_t runs[OVERRUN_PAIRS];
+} ov;
+
+static overrun_run_t *overrun_current(void) { return ov.state == OV_DONE ? NULL : &ov.runs[ov.pair]; }
+
+/* Keep back the runner's cells from one window less one above its first cell */
+static int overrun_park(int plane, int side, cell_t *c) {
+  const overrun_run_t *e = overrun_current();
+  if (!e || !ov.parking || c->h.type != CELL_UNICAST || (int)c->h.src_adapter != e->runner) return 0;
+  unsigned offset = (c->h.seq - ov.first_seq) & SEQ_MASK;
+  if (offset < (unsigned)WINDOW - 1 || offset >= 0x8000 || ov.parked == OVERRUN_PARK_LIMIT) return 0;
+  if (offset == (unsigned)WINDOW) ov.overrun_index = ov.parked;
+  ov.park_cell[ov.parked] = c;
+  ov.park_plane[ov.parked] = plane;
+  ov.park_side[ov.parked] = side;
+  ov.parked++;
+  return 1;
+}
+
+/* Let the kept cells go in the order they came, each to its own link */
+static void overrun_unpark_all(void) {
+  for (int k = 0; k < ov.parked; k++)
+    if (ov.park_cell[k]) plane_unpark(ov.park_plane[k], ov.park_side[k], ov.park_cell[k], env.now, 0);
+  ov.parked = 0;
+  ov.parking = 0;
+  ov.overrun_index = -1;
+}
+
+/* Note the runner's overrun and whether the waiter's head still waited at that moment */
+static void overrun_seen(int src, int mc, unsigned seq, int below_target) {
+  overrun_run_t *e = overrun_current();
+  if (!e || ov.state != OV_OVERRUN || mc || src != e->runner || ov.seen) return;
+  ero_view_t w;
+  ero_model_view(e->waiter, 0, &w);
+  ov.seen = 1;
+  e->overrun_at = env.now;
+  e->reached = below_target && seq == ((ov.first_seq + (unsigned)WINDOW) & SEQ_MASK);
+  e->waiter_waiting = w.waiting && ov.due > env.now;
+  e->measured = (int64_t)ov.due - (int64_t)env.now;
+}
+
+static int overrun_pair_source(const packet_t *p) {
+  const overrun_run_t *e = overrun_current();
+  return e && p->dst_adapter == env.cfg.dut_id && (p->src_adapter == e->waiter || p->src_adapter == e->runner);
+}
+
+static void overrun_config(test_t *t) {
+  (void)t;
+  memset(&ov, 0, sizeof ov);
+  ov.overrun_index = -1;
+  ov.offset_start = (int)rng_below(&env.rng, OVERRUN_OFFSETS);
+  plane_park = overrun_park;
+  ero_overrun_hook = overrun_seen;
+  apb_write(REG_ECS_PORT_RATE, SOURCE_RATE);
+  apb_write(REG_ECS_FLOW_QUOTA, QUOTA_MOST);
+  for (int k = 0; k < OVERRUN_PAIRS; k++) {
+    overrun_run_t *e = &ov.runs[k];
+    e->waiter = 2 * k + (k & 1);
+    e->runner = 2 * k + 1 - (k & 1);
+    e->offset = OVERRUN_OFFSET_LOW + (ov.offset_start + k * OVERRUN_OFFSET_STEP) % OVERRUN_OFFSETS;
+    apb_write(REG_ECS_SOURCE + 4u * (unsigned)e->waiter, SOURCE_QUANTUM);
+    apb_write(REG_ECS_SOURCE + 4u * (unsigned)e->runner, 4u * SOURCE_QUANTUM);
+  }
+  apb_write(REG_ECS_SOURCE + 4u * OVERRUN_BACKGROUND, 2u * SOURCE_QUANTUM);
+}
+
+/* Give up on a pair whose stimulus could not be set up, and let its cells go */
+static void overrun_miss(overrun_run_t *e, const char *why) {
+  tb_error("pair %d (waiter %d, runner %d): %s", ov.pair, e->waiter, e->runner, why);
+  e->missed = 1;
+  overrun_unpark_all();
+  ov.mark = env.now;
+  ov.state = OV_DRAIN;
+}
+
+/* Queue packets of exactly the given cells for the runner, or of at least that many */
+static void overrun_runner_packets(const test_t *t, int runner, int cells, int exact) {
+  int port = global_port(env.cfg.dut_id, 0);
+  int size = env.cfg.cell_size;
+  while (cells > 0) {
+    int length = rng_range(&env.rng, t->min_size, t->max_size);
+    if (exact && cells * size <= t->max_size) length = rng_range(&env.rng, (cells - 1) * size + 1, cells * size);
+    inject(runner, port, 0, length);
+    cells -= (length + size - 1) / size;
+  }
+}
+
+static int adapter_idle_toward(int src, int port) {
+  const adapter_t *a = env.peer[src];
+  const voq_t *v = a->voq[port * MAX_CLASSES];
+  return !a->current && (!v || !v->packets);
+}
+
+/* Send the runner's cell one window up once it will reach the device the planned cycles before the waiter is due */
+static void overrun_hold(const test_t *t, overrun_run_t *e) {
+  ero_view_t w, r;
+  uint64_t timeout = (uint64_t)env.cfg.skew_timeout;
+  ero_model_view(e->waiter, 0, &w);
+  ero_model_view(e->runner, 0, &r);
+  if (!w.waiting) {
+    overrun_miss(e, "the waiter's head left before the runner's overrun");
+    return;
+  }
+  uint64_t aim = w.stamp + timeout - (uint64_t)e->offset;
+
+  /* Queue the cells past the window once the first ones have left the runner */
+  if (ov.state == OV_FIRST) {
+    if (!adapter_idle_toward(e->runner, global_port(env.cfg.dut_id, 0)) || env.now + OVERRUN_SECOND < aim) return;
+    overrun_runner_packets(t, e->runner, OVERRUN_SPARE_CELLS + 2, 0);
+    ov.state = OV_HOLD;
+    return;
+  }
+  if (ov.overrun_index < 0 || r.waiting != WINDOW - 1) {
+    if (env.now > aim) overrun_miss(e, "the runner's first window of cells had not arrived by the planned overrun");
+    return;
+  }
+  if (r.stamp + timeout <= aim + OVERRUN_ARRIVAL_LIMIT) {
+    overrun_miss(e, "the runner's first cell would be due before the planned overrun");
+    return;
+  }
+
+  /* Put it at the front of a link that is free by then, held until the cycle that makes it arrive on time */
+  cell_t *c = ov.park_cell[ov.overrun_index];
+  uint64_t beats = (uint64_t)c->beats + 1;
+  if (env.now + OVERRUN_LEAD + beats < aim) return;
+  int chosen = -1;
+  int earliest = 0;
+  for (int l = 0; l < NUM_LINKS; l++) {
+    const dut_link_t *link = &env.link[l];
+    const cell_t *control = env.plane[l / 2].out_ctrl[env.cfg.dut_id][l % 2].head;
+    uint64_t free_at = env.now + (uint64_t)(link->rx_count - link->rx_pos);
+    if (!link->lock || link->dut_xoff || link->reach_due || (control && control->ready <= aim)) continue;
+    if (chosen < 0 || free_at < env.now + (uint64_t)earliest) {
+      chosen = l;
+      earliest = (int)(free_at - env.now);
+    }
+  }
+  if (chosen < 0 || env.now + (uint64_t)earliest + beats > aim) {
+    overrun_miss(e, "no link was free to bring the runner's cell one window up on time");
+    return;
+  }
+  plane_unpark(chosen / 2, chosen % 2, c, aim - beats, 1);
+  ov.park_cell[ov.overrun_index] = NULL;
+  ov.due = w.stamp + timeout;
+  ov.mark = env.now;
+  ov.state = OV_OVERRUN;
+}
+
+static void overrun_events(test_t *t) {
+  int64_t cycle = env_stimulus_cycle();
+  int dut = env.cfg.dut_id;
+  if (cycle < 0) return;
+  if (env.generate && ov.state != OV_DONE)
+    keep_queued(OVERRUN_BACKGROUND, 0, 0, OVERRUN_BACKGROUND_QUEUE, t->min_size, t->max_size);
+  overrun_run_t *e = overrun_current();
+  int port = global_port(dut, 0);
+  switch (ov.state) {
+    case OV_START:
+      tb_note("pair %d: waiter %d starts, runner %d to overrun %d cycles before the waiter's head is due", ov.pair,
+              e->waiter, e->runner, e->offset);
+      inject(e->waiter, port, 0, rng_range(&env.rng, t->min_size, t->max_size));
+      ov.mark = env.now;
+      ov.state = OV_WAITER;
+      return;
+    case OV_WAITER:
+      if (!adapter_idle_toward(e->waiter, port)) {
+        if (env.now > ov.mark + OVERRUN_START_LIMIT) overrun_miss(e, "the waiter did not send its packet");
+        return;
+      }
+      ov.mark = env.now;
+      ov.state = OV_RUNNER;
+      return;
+    case OV_RUNNER:
+      if (env.now < ov.mark + OVERRUN_SETTLE) return;
+      ov.first_seq = env.peer[e->runner]->seq_to[dut];
+      ov.parking = 1;
+      ov.seen = 0;
+      overrun_runner_packets(t, e->runner, WINDOW - 1, 1);
+      tb_note("pair %d: runner %d queues %d cells from sequence number %u", ov.pair, e->runner, WINDOW - 1,
+              ov.first_seq);
+      ov.state = OV_FIRST;
+      return;
+    case OV_FIRST:
+    case OV_HOLD:
+      overrun_hold(t, e);
+      return;
+    case OV_OVERRUN:
+      if (!ov.seen) {
+        if (env.now > ov.mark + OVERRUN_ARRIVAL_LIMIT) overrun_miss(e, "the runner's cell one window up did not arrive");
+        return;
+      }
+      tb_note("pair %d: runner %d overran with its first cell below the target, %lld cycles before the waiter's head "
+              "is due", ov.pair, e->runner, (long long)e->measured);
+      overrun_unpark_all();
+      ov.state = OV_DRAIN;
+      return;
+    case OV_DRAIN:
+      if (sb_pending_where(overrun_pair_source)) {
+        if (env.now > (e->overrun_at ? e->overrun_at : ov.mark) + OVERRUN_EPISODE_LIMIT) {
+          e->stalled = 1;
+          tb_error("pair %d: %d packets of waiter %d and runner %d not delivered %d cycles after the overrun", ov.pair,
+                   sb_pending_where(overrun_pair_source), e->waiter, e->runner, OVERRUN_EPISODE_LIMIT);
+          ov.state = OV_DONE;
+          end_traffic(t);
+        }
+        return;
+      }
+      e->done_at = env.now;
+      if (++ov.pair < OVERRUN_PAIRS) {
+        ov.state = OV_START;
+        return;
+      }
+      ov.state = OV_DONE;
+      end_traffic(t);
+      return;
+    default:
+      return;
+  }
+}
+
+static void overrun_read(test_t *t) {
+  (void)t;
+  apb_read_to(REG_EGR_OCCUPANCY, &ov.occupancy);
+}
+
+static int overrun_finish(test_t *t) {
+  int failed = 0;
+  int reached = 0;
+  for (int k = 0; k < OVERRUN_PAIRS; k++) {
+    const overrun_run_t *e = &ov.runs[k];
+    int ok = e->reached && e->waiter_waiting && !e->stalled && !e->missed && e->done_at;
+    if (!e->overrun_at) {
+      printf("make top-test %s: pair %d, runner %d and waiter %d (planned %d cycles): not reached\n", t->name, k,
+             e->runner, e->waiter, e->offset);
+      failed = 1;
+      continue;
+    }
+    printf("make top-test %s: pair %d, runner %d overran %s, waiter %d %s, head due %lld cycles after the overrun "
+           "(planned %d), pair %s: %s\n",
+           t->name, k, e->runner, e->reached ? "below the target" : "with no cell below the target", e->waiter,
+           e->waiter_waiting ? "waiting on the timer" : "not waiting", (long long)e->measured, e->offset,
+           e->done_at ? "drained" : "never drained", ok ? "met" : "missed");
+    if (!e->reached) tb_error("pair %d: the runner's overrun found no waiting cell below the target", k);
+    if (!e->waiter_waiting) tb_error("pair %d: the waiter's head was not waiting at the overrun", k);
+    reached += ok;
+    failed |= !ok;
+  }
+  printf("make top-test %s: %d of %d pairs released below the overrun target and drained, EGR_OCCUPANCY %u slots "
+         "after the drain, expected 0\n",
+         t->name, reached, OVERRUN_PAIRS, ov.occupancy & 0x3fff);
+  if (ov.occupancy & 0x3fff) {
+    tb_error("EGR_OCCUPANCY reads %u after every packet has drained, expected 0", ov.occupancy & 0x3fff);
+    failed = 1;
+  }
+  return failed;
+}
+
+static void ero_overrun_release(test_t *t) {
+  ecs_source_quanta(t);
+  t->adapters = OVERRUN_DEVICE + 1;
+  t->dut_id = OVERRUN_DEVICE;
+  t->credit_size = SMALL_CREDIT;
+  t->skew = OVERRUN_SKEW;
+  t->skew_timeout = OVERRUN_TIMEOUT;
+  t->traffic_cycles = GATE_CYCLES + OVERRUN_PAIRS * (OVERRUN_START_LIMIT + OVERRUN_TIMEOUT + OVERRUN_EPISODE_LIMIT);
+  t->config = overrun_config;
+  t->step = overrun_events;
+  t->read = overrun_read;
+  t->finish = overrun_finish;
+}
+
 /* Port quanta 1:3 on two ports that together exceed the global cell shaper */
 /* Egress occupancy runs high for the first few thousand cycles of traffic, so the window starts later */
 enum { QUANTA_BACKLOG = 300, QUANTA_SETTLE = 10000 };
@@ -821,6 +1146,7 @@ static test_t egress_tests[] = {
     {.name = "ecs_source_quanta", .setup = ecs_source_quanta},
     {.name = "ecs_source_quanta_512", .setup = ecs_source_quanta_512},
     {.name = "ecs_port_quanta", .setup = ecs_port_quanta},
+    {.name = "ero_overrun_release", .setup = ero_overrun_release},
 };
 
 test_t *egress_test_find(const char *name) {

@@ -308,6 +308,15 @@ the interface specification. ecs_port_quanta fails on the present design with se
 is listed in dv/known_failures.txt. ecs_source_quanta_512 runs with seeds 1 and 2 and passes
 with both.
 
+ero_overrun_release checks the release rule of doc/protocol.rst (Reorder release) for a cell
+below the overrun target. Sources 0 to 13 form seven pairs in one release group, and source 14
+keeps a little traffic on the port. In each pair the waiter sends one packet, which rebases
+its context and waits the skew timeout. The runner then sends one window less one cell behind
+its first cell, and its plane holds back the next cell for about 1,000 cycles, so the cell
+after it overruns the window while the runner's first cell waits below the target. The
+testbench times that cell to arrive 1 to 7 cycles before the waiter's head is due, one offset
+per pair in an order drawn from the seed, and checks the overrun against its own reorder model.
+
 | Test | Setup | Expected | Seed 1 |
 |---|---|---|---|
 | ecs_shaper_startup (reduced) | 512-byte credits, two ports shaped at rate fields 120 to 220, four peers with 8 packets of one size queued toward each | Arrivals over every window within rate x w plus 40 credits, one packet per source and one cell | Passes with seed 1 (the buckets are cut back to their depth) |
@@ -316,6 +325,7 @@ with both.
 | ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.105, 0.193, 0.298 and 0.404 |
 | ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.206, 0.307 and 0.385, backlog drained in 5,472 cycles (limit 6,029). Seed 2: 190 packets never delivered (limit 8,984 cycles) |
 | ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | 0.271 and 0.729 |
+| ero_overrun_release (reduced) | 512-byte credits, one port at rate field 375, source quanta 593 for the waiters, 2,372 for the runners and 1,186 for source 14, 100 cycles of plane skew, `ERO_SKEW` 4,096 | Every packet delivered in order per source, each pair within 8,000 cycles of its overrun, `EGR_OCCUPANCY` 0 after the drain | Fails: the pair whose overrun comes 3 cycles before the head of its lower-numbered waiter is due never drains (seeds 1, 2, 3, 5 and 6). Seed 4, where the waiter of that pair has the higher number, passes |
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
 a chosen cycle after reset, or while `rst_n` is low, and run back to back, with the setup
@@ -771,7 +781,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. It is listed in dv/known_failures.txt. |
-| Reorder stall after a window overrun | With 512-byte credits, four peers feeding one port shaped at rate field 375 and source quanta of 593 to 2,372 bytes, seeds 2 and 4 deliver 29 and 32 packets and then nothing more (reduced/ecs_source_quanta_512.2). A cell of one source overruns its window while that source's lowest waiting cell lies below the overrun target, so the cell is held at the reorder input and the timer clock stops. The release group of both sources keeps offering the other source, whose head is due two timer cycles later, and a source is offered second only when the first offer starts. The stopped clock never brings that head due, so the held cell stays at the input, admission stops and the credit scheduler grants no new credit. This breaks the release rule of doc/protocol.rst (Reorder release), under which a cell below the overrun target leaves without the clock. Seeds 1 and 3 drain and meet the source shares. The seed-2 run is listed in dv/known_failures.txt. The stall was traced on the design before the credit scheduler changes of this release, with which reduced/ecs_source_quanta_512.2 passes, since the grants no longer lead reorder into that state. The cause in the release group picker of bvx_ero_release (an offer that is not a candidate keeps its group's turn while the timers are stopped) is not mended, and no test reaches it now. |
+| Reorder stall after a window overrun | With 512-byte credits, four peers feeding one port shaped at rate field 375 and source quanta of 593 to 2,372 bytes, seeds 2 and 4 deliver 29 and 32 packets and then nothing more (reduced/ecs_source_quanta_512.2). A cell of one source overruns its window while that source's lowest waiting cell lies below the overrun target, so the cell is held at the reorder input and the timer clock stops. The release group of both sources keeps offering the other source, whose head is due two timer cycles later, and a source is offered second only when the first offer starts. The stopped clock never brings that head due, so the held cell stays at the input, admission stops and the credit scheduler grants no new credit. This breaks the release rule of doc/protocol.rst (Reorder release), under which a cell below the overrun target leaves without the clock. Seeds 1 and 3 drain and meet the source shares. The stall was traced on the design before the credit scheduler changes of this release, with which reduced/ecs_source_quanta_512.2 passes, since the grants no longer lead reorder into that state. The cause in the release group picker of bvx_ero_release (an offer that is not a candidate keeps its group's turn while the timers are stopped) is not mended. reduced/ero_overrun_release now reaches it on purpose (Measured results). With seed 1 the pair of sources 12 and 13 stalls when source 13 overruns 3 cycles before the head of source 12 is due, and 50 packets, 35 of them from the pair, are never delivered, with 268 egress slots still held. Seeds 2, 3, 5 and 6 stall the same way at their 3-cycle pair and seed 4 passes. The test is listed in dv/known_failures.txt. |
 | Credit scheduler port quanta | Port quanta of 786 and 2,358 bytes with 4,096-byte credits and one-cell packets give the two 200G ports grant shares of 0.271 and 0.729 against 0.25 and 0.75 within 0.005 and 0.011 (ecs_port_quanta, seed 1). The flows of the port with the larger quantum reach `ECS_FLOW_QUOTA` more often, and their attempts are refused while a flow of the other port waits to open (about a fifth of them in a traced run), so that port loses picks that deficit round robin would give it. The unit testbench, whose flows never wait to open, finds 1:3 within 1%. The test is listed in dv/known_failures.txt. |
 | Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test with seed 2 the cell shaper case with 64-byte packets and 4,096-byte credits reached 1.024 cells per cycle against its limit of 1.019 (0.992 before these changes), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. The unit test passes with seeds 1 and 3. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. |
