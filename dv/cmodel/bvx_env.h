@@ -31,6 +31,7 @@ typedef struct packet {
   int extra_ok;
   int lossy;
   int lossy_counted;
+  int port_closed;
   struct packet *master;
   struct packet **copies;
   int copy_count;
@@ -172,6 +173,7 @@ typedef struct {
   uint64_t permit_asks_repeated;
   int done_valid[MAX_ADAPTERS * MAX_CLASSES];
   unsigned done_seq[MAX_ADAPTERS * MAX_CLASSES];
+  uint64_t eps_drops;
 } adapter_t;
 
 /* Plane model */
@@ -353,6 +355,7 @@ typedef struct {
   int restart_timeout_owed;
   uint64_t epoch_cells[MAX_LINKS];
   uint64_t epoch_messages[MAX_LINKS];
+  uint64_t eps_drops;
 } port_tally_t;
 
 /* Restart messages and grants of the device toward a watched peer, by the cycle their cell ended */
@@ -530,6 +533,7 @@ int sb_pending_from_peers(void);
 int sb_pending_lanes(unsigned lanes);
 int sb_pending_where(int (*match)(const packet_t *p));
 int sb_mark_optional(int (*match)(const packet_t *p));
+int sb_ports_written(uint32_t breakout);
 int sb_final_check(void);
 uint64_t sb_dropped(int verdict);
 
@@ -651,6 +655,24 @@ typedef void (*dut_cell_hook_t)(int l, const cell_t *c);
 extern dut_cell_hook_t dut_cell_hook;
 extern unsigned plane_xoff_forced;
 
+/* Hook that keeps back a data cell for the device at its plane output, taking it when it returns nonzero */
+typedef int (*plane_park_t)(int plane, int side, cell_t *c);
+extern plane_park_t plane_park;
+void plane_unpark(int plane, int side, cell_t *c, uint64_t ready, int front);
+
+/* Device reorder contexts as the model runs them, with a hook on every window overrun */
+typedef struct {
+  int synced;
+  int waiting;
+  unsigned release;
+  unsigned lowest;
+  uint64_t stamp;
+} ero_view_t;
+
+typedef void (*ero_overrun_hook_t)(int src, int mc, unsigned seq, int below_target);
+extern ero_overrun_hook_t ero_overrun_hook;
+void ero_model_view(int src, int mc, ero_view_t *v);
+
 /* Directed stimulus */
 void host_send(int lane, packet_t *p);
 void inject_to_dut(int link, cell_t *cell);
@@ -662,6 +684,7 @@ uint32_t env_counter(int index);
 uint64_t env_verdicts(int verdict);
 uint32_t env_link_counter(int link, int index);
 int64_t env_traffic_cycle(void);
+int64_t env_stimulus_cycle(void);
 
 /* Tests */
 void stats_readback(test_t *t);
