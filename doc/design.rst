@@ -250,8 +250,12 @@ table read merge both write-back stages, the older one first.
 The active service takes one step per cycle. It starts a packet, sends the next cell of
 the packet in progress, or ends. A packet starts only while the budget is positive, the
 packet limit is not used up and a packet is queued, and is then sent whole, so the budget
-can go negative by less than one packet. Whether another packet follows is decided at the
-last cell of the current one, so packets of one service leave without a bubble. A packet
+can go negative by less than one packet. A multicast queue also needs its class clear in
+``mc_pause``, the multicast stop that the dispatcher uses. A service of a paused class
+therefore ends at the next packet boundary, after no packet at all if it had not started
+one, and its token comes back through credit accounting as after any service. Whether
+another packet follows is decided at the last cell of the current one, so packets of one
+service leave without a bubble. A packet
 limit of zero means no limit. Such a service gives way at a packet boundary, after at
 least one packet, as soon as another request waits, and before its byte or cell count
 could wrap in the report. Its packet count saturates at 255. Credit accounting can add a
@@ -628,9 +632,11 @@ in flight at a time and unicast four, the requests that the engine holds waiting
 Services are charged only as their packets reach the sprayer, so more in flight would
 overrun a share by whole services.
 
-A multicast class is left out while its bit of ``mc_pause`` is set, which stops new
-services of that class but lets a service already requested finish. A lossless multicast
-class is left out until it may start a packet on a permit.
+A multicast class is left out while its bit of ``mc_pause`` is set, so no new service of
+that class is requested. A request made just before the stop can still reach the buffer
+manager after it, so the service engine takes the same bits and starts no packet of a
+paused class. A lossless multicast class is left out until it may start a packet on a
+permit.
 
 Deficits are charged with the packet length of every first cell taken from the buffer
 manager, registered once, so a service is charged as it runs rather than when it ends. A

@@ -656,7 +656,8 @@ ignores multicast pause.
 
 The egress queues report a class as congested while its multicast slots are above the
 congestion threshold of ``EOQ_MC_ADMIT``, and the dispatcher stops starting multicast
-packets of a stopped class.
+packets of a stopped class. From the stop in the table below no packet of that class
+starts, and a packet already started is sent whole.
 
 .. list-table:: Multicast pause reaction, with ``link_tx_ready`` high
    :header-rows: 1

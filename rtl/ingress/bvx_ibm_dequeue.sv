@@ -19,6 +19,7 @@ module bvx_ibm_dequeue
          bvx_topup_if.sink                             topup,
   input  logic                      [NUM_ADAPTERS-1:0] flush,
   output logic                                         flush_drop,
+  input  logic                      [    NUM_MCQS-1:0] mc_pause,
          bvx_icell_if.source                           cells,
          bvx_service_done_if.source                    service_done,
   output logic                                         bank_read,
@@ -134,6 +135,7 @@ module bvx_ibm_dequeue
   logic                                next_flushed;
   logic                                current_flushed;
   logic                                others_waiting;
+  logic                                paused;
   logic                                bound_reached;
   logic                                report_full;
   logic                                bound_after_single;
@@ -498,9 +500,15 @@ module bvx_ibm_dequeue
   assign others_waiting = pending_valid[0] || read_valid;
   assign report_full = (served_cells >= (ISLOT_W + 1)'(2 ** (ISLOT_W + 1) - 2 * MAX_CELLS)) ||
                        (served_bytes >= BALANCE_W'(2 ** BALANCE_W - 2 * MAX_PACKET));
-  assign bound_reached = act.unbounded ?
-      ((others_waiting && (served_packets != '0)) || report_full) : (act.packets_left == '0);
-  assign bound_after_single = act.unbounded ? (others_waiting || report_full) : (act.packets_left <= 8'd1);
+
+  // Stop a multicast service at the next packet boundary while its class is paused. Its request
+  // can leave the dispatcher just before the pause arrives, so the check is made at every start.
+  assign paused = act.queue_id[IQUEUE_W-1] && mc_pause[act.queue_id[CLASS_W-1:0]];
+
+  assign bound_reached = paused || (act.unbounded ?
+      ((others_waiting && (served_packets != '0)) || report_full) : (act.packets_left == '0));
+  assign bound_after_single = paused || (act.unbounded ? (others_waiting || report_full)
+                                                       : (act.packets_left <= 8'd1));
   assign may_start = next_exists && budget_positive && !bound_reached;
 
   // Drop a unicast packet toward a flushed adapter whole when its service reaches it: its

@@ -366,6 +366,7 @@ module bvx_top
       .service(service),
       .topup(topup),
       .flush(unreachable_flush),
+      .mc_pause(mc_stopped),
       .service_done(service_done),
       .cells(ingress_cells),
       .pause_out(pause_out),

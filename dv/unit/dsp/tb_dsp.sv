@@ -376,6 +376,7 @@ module tb_dsp;
 
   // Serve the active request one packet at a time while the cell stream has room. A service with no
   // packet bound ends at a packet boundary, after at least one packet, once another request waits.
+  // A multicast service starts no packet while its class is paused.
   task automatic engine_step();
     repeat (2) begin
       bit more;
@@ -389,6 +390,7 @@ module tb_dsp;
       end
       if (!engine_busy || stream.size() >= STREAM_LIMIT) return;
       more = engine_budget > 0 && queue_packets[engine_active.queue].size() > 0;
+      if (!unicast_queue(engine_active.queue)) more &= !mc_pause[engine_active.queue % NUM_MCQS];
       if (engine_active.max_packets == 0) begin
         more &= engine_packets < 255 && (engine_packets == 0 || engine_waiting.size() == 0);
       end else begin

@@ -63,6 +63,7 @@ module tb_ibm;
   logic    init_done;
   logic [ICOUNT_W-1:0] occupancy;
   ibm_events_t events;
+  logic [NUM_MCQS-1:0] mc_pause;
 
   bvx_hrx_ibm_if host (
       .clk  (clk),
@@ -102,6 +103,7 @@ module tb_ibm;
       .service(service),
       .topup(topup),
       .flush(unreachable),
+      .mc_pause(mc_pause),
       .service_done(service_done),
       .cells(cells),
       .pause_out(pause_out),
@@ -180,6 +182,14 @@ module tb_ibm;
   int          cover_paused = 0;
   int          last_start_queue = -1;
   longint      last_start_cycle = -10;
+
+  // Multicast backpressure: random class pauses, the last cycle each class was paused, and the
+  // services it cut short
+  bit          pause_toggling = 1'b0;
+  longint      paused_last            [NUM_MCQS] = '{default: -1000};
+  int          paused_starts = 0;
+  int          cover_pause_cut = 0;
+  int          cover_pause_empty = 0;
 
   // Random numbers from a fixed seed
   function automatic int unsigned random_word();
@@ -821,6 +831,15 @@ module tb_ibm;
     foreach (model[entry.queue][index]) begin
       if (model[entry.queue][index].submitted < entry.accepted - SETTLE) old_packet_left = 1'b1;
     end
+    // A multicast service whose class was paused while it was in the engine may end early
+    if ((entry.queue >= NUM_VOQS) && (paused_last[entry.queue-NUM_VOQS] >= entry.accepted)) begin
+      if (old_packet_left && (entry.remaining > 0) &&
+          ((entry.max_packets == 0) || (entry.served_packets < entry.max_packets)))
+        cover_pause_cut++;
+      if (service_done.packets == '0) cover_pause_empty++;
+      old_packet_left = 1'b0;
+    end
+
     // A top-up counts for the decision to go on only from the cycle after it lands, so a
     // service that ended near one may leave budget unused
     if (old_packet_left && (entry.remaining > 0) && (entry.max_packets != 0) &&
@@ -1155,9 +1174,11 @@ module tb_ibm;
     request_taken = 1'b0;
     drive_host();
     drive_service();
+    drive_mc_pause();
     cells.ready = chance(ready_percent);
     topup.valid = 1'b0;
     #1;
+    check_paused_start();
     if (service.valid && service.ready) begin
       take_request();
       request_taken = 1'b1;
@@ -1177,6 +1198,25 @@ module tb_ibm;
     check_pause();
     if (dut.shared_pause) cover_shared_pause++;
     check_flags();
+  endtask
+
+  // Flip class pauses now and then, and lift them all once nothing more is sent
+  task automatic drive_mc_pause();
+    if (!pause_toggling) return;
+    if (draining && (packets_to_send == 0) && lanes_idle()) mc_pause = '0;
+    else if (chance(2)) mc_pause[random_range(0, NUM_MCQS - 1)] ^= 1'b1;
+    foreach (mc_pause[tclass]) if (mc_pause[tclass]) paused_last[tclass] = cycle;
+  endtask
+
+  // The engine starts no packet of a multicast class in a cycle in which its pause is high
+  task automatic check_paused_start();
+    logic [IQUEUE_W-1:0] queue;
+    queue = dut.u_dequeue.act.queue_id;
+    if (dut.u_dequeue.do_start && queue[IQUEUE_W-1] && mc_pause[queue[CLASS_W-1:0]]) begin
+      paused_starts++;
+      fail($sformatf("multicast queue %0d started a packet while class %0d was paused", queue,
+                     queue[CLASS_W-1:0]));
+    end
   endtask
 
   function automatic int queued_packets();
@@ -1491,6 +1531,36 @@ module tb_ibm;
     finish_phase("reset under traffic");
   endtask
 
+  // Random multicast class pauses beside unicast traffic. A request that the engine already holds
+  // must start no packet of its class while the pause lasts, and the paused queues drain once
+  // the pauses are lifted.
+  task automatic run_mc_pause();
+    cfg.cell_size   = CELL_SIZE_128;
+    cell_size_bytes = 128;
+    queue_set.delete();
+    for (int index = 0; index < 4; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
+    for (int tclass = 0; tclass < NUM_MCQS; tclass++) queue_set.push_back(NUM_VOQS + tclass);
+    single_cell = 1'b0;
+    send_percent = 90;
+    request_percent = 80;
+    ready_percent = 75;
+    drop_percent = 0;
+    burst_max = 8;
+    packets_to_send = 4000;
+    paused_starts = 0;
+    cover_pause_cut = 0;
+    cover_pause_empty = 0;
+    pause_toggling = 1'b1;
+    $display("[tb_ibm] multicast pause: 4000 packets over four VOQs and eight multicast queues");
+    drain("multicast pause");
+    pause_toggling = 1'b0;
+    mc_pause = '0;
+    $display("[tb_ibm] multicast pause: %0d services cut short, %0d with no packet, %0d starts while paused",
+             cover_pause_cut, cover_pause_empty, paused_starts);
+    if ((cover_pause_cut == 0) || (cover_pause_empty == 0)) fail("a multicast pause case was never reached");
+    finish_phase("multicast pause");
+  endtask
+
   // Fill the buffer with no service, then drain it
   task automatic run_exhaustion();
     int guard = 0;
@@ -1745,6 +1815,7 @@ module tb_ibm;
     service.budget = '0;
     service.max_packets = '0;
     unreachable.flush = '0;
+    mc_pause = '0;
     topup.valid = 1'b0;
     topup.queue_id = '0;
     topup.bytes = '0;
@@ -1816,6 +1887,7 @@ module tb_ibm;
     finish_phase("cover points");
 
     run_reset();
+    run_mc_pause();
 
     check_free_list();
     $display("%0d passed, %0d failed", passed, failed);
