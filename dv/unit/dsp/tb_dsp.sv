@@ -845,11 +845,11 @@ module tb_dsp;
       waited++;
     end
     run_cycles(50);
-    // Give a held multicast cell of an uncovered group its hold-down before it counts as dropped
+    // Give every held multicast packet of an uncovered group its hold-down before it counts as
+    // dropped, since each packet waits out its own hold-down in turn
     foreach (expected[index]) begin
-      if (expected[index].doomed && expected[index].info.multicast) begin
+      if (expected[index].doomed && expected[index].info.multicast && expected[index].info.first) begin
         run_cycles((int'(cfg.dsp_hold_down) < 5000) ? int'(cfg.dsp_hold_down) + 50 : 5000);
-        break;
       end
     end
     skip_doomed();
