@@ -616,11 +616,24 @@ are both eligible:
   popped at that level, so a strict class takes every service while it has packets and
   credit.
 * Otherwise the busy weighted requesters with credit left take turns by round robin.
-  When none of them has credit but an away one has, nothing is popped until that
-  requester is back.
+  When none of them has credit but an away one has, the unicast class level lends the
+  turn to a busy weighted class that owes less than one quantum, again by round robin.
+  Nothing is popped until the away requester is back only once every busy class owes a
+  quantum or more. The multicast class level and the split do not lend, so there
+  nothing is popped until that requester is back.
 * A round ends when no eligible weighted requester has credit, and every eligible one is
   refilled by its quantum. Only a requester that is alone restarts from one quantum, so
   a long service neither stalls it nor leaves it a debt.
+
+Lending keeps the unicast class level serving while it holds tokens. Without it, a class
+whose queues get one packet per service keeps the turn through every token loop while it
+still has credit, and the tokens of the other classes wait in their lists. With many
+queues per class and short packets that idles the level in most cycles, which adds
+latency to every class and costs host receive rate in the long credit loop. A borrowed
+turn is charged like any other, so the debt comes off the later refills and the shares
+hold over time. It is always bounded by the burst. The flag that allows it is whether one
+quantum lifts the deficit above zero, which the deficit logic already works out from the
+flops.
 
 At the split, a kind is busy when its class level can pop and away when that level is
 waiting for an away requester. While both kinds are eligible, multicast has one service

@@ -1329,8 +1329,11 @@ packet as its first cell leaves the buffer manager, and holds its weights while 
 have traffic waiting. At the ingress a strict class, or a class or kind that still has
 credit when the others have spent theirs, keeps its turn while its queue's service ends
 and its token returns, for up to 32 cycles after a unicast service and with no limit after
-a multicast one. The ingress burst of ``ING_SCHED`` bounds the packets of one VOQ service,
-and zero counts as one. A queue that no other requester could follow at any level (no
+a multicast one. A weighted unicast class keeps it only against classes that owe a full
+quantum, because in the meantime a busy weighted unicast class that owes less than one
+quantum takes the turn, bounded by the burst, and is charged for it as usual. The
+ingress burst of ``ING_SCHED`` bounds the packets of one VOQ service, and zero counts as
+one. A queue that no other requester could follow at any level (no
 other queue of its class has a token or a service open, and no other class or kind has a
 token and credit for the next turn) is served with no packet bound. That service gives way
 at a packet boundary, after at least one packet, as soon as another request waits. The sprayer charges each link the

@@ -6,6 +6,7 @@ module bvx_dsp_class
   parameter int unsigned N = 8,
   parameter int unsigned DEFICIT_W = 26,
   parameter int unsigned QUANTUM_SHIFT = 14,
+  parameter bit          BORROW = 1'b0,
   localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
 ) (
   input  logic                 clk,
@@ -38,6 +39,9 @@ module bvx_dsp_class
   logic               replenish;
   logic               lone;
   logic [N-1:0]       credited;
+  logic [N-1:0]       served;
+  logic [N-1:0]       lendable;
+  logic               borrow;
   logic [N-1:0]       request;
   logic [N-1:0]       positive;
   logic [N-1:0]       positive_after_refill;
@@ -66,7 +70,15 @@ module bvx_dsp_class
   assign lone      = (weighted_eligible & (weighted_eligible - 1'b1)) == '0;
   assign credited  = !replenish ? (weighted_eligible & positive)
                    : lone ? weighted_eligible : (weighted_eligible & positive_after_refill);
-  assign request   = credited & busy;
+  assign served    = credited & busy;
+
+  // With BORROW, a turn that only away requesters have credit for goes to a busy weighted one that
+  // owes less than one quantum, so the level never idles while it holds tokens that it may serve.
+  // The debt is repaid from later refills, so the shares hold over time, and the others wait only
+  // once every busy requester is a quantum in debt.
+  assign lendable  = busy & ~strict & positive_after_refill;
+  assign borrow    = BORROW && (served == '0) && (lendable != '0);
+  assign request   = borrow ? lendable : served;
 
   bvx_rr_arbiter #(
     .N(N)
@@ -84,8 +96,8 @@ module bvx_dsp_class
   assign chosen = (strict_eligible != '0) ? strict_index : weighted_index;
   assign ready  = (strict_eligible != '0) ? busy[strict_index] : weighted_found;
 
-  // No other requester could take the next turn
-  assign alone = (strict_eligible != '0) || ((request & ~weighted_grant) == '0);
+  // No other requester could take the next turn, and a borrowed turn is never unbound
+  assign alone = (strict_eligible != '0) || (!borrow && ((request & ~weighted_grant) == '0));
 
   // Work out every outcome from the flops, and let the late choose signal only select one
   always_ff @(posedge clk) begin

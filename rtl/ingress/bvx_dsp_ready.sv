@@ -329,7 +329,8 @@ module bvx_dsp_ready
   bvx_dsp_class #(
     .N(NUM_CLASSES),
     .DEFICIT_W(DEFICIT_W),
-    .QUANTUM_SHIFT(QUANTUM_SHIFT)
+    .QUANTUM_SHIFT(QUANTUM_SHIFT),
+    .BORROW(1'b1)
   ) u_class (
     .clk(clk),
     .rst_n(rst_n),
