@@ -1504,6 +1504,17 @@ next pick already sees the attempts in flight. The credit is given back when the
 grants nothing (the flow had no demand, was refused or was passed over) or the held pick is
 dropped.
 
+Every weighted child gets its quantum in a refill, which comes when at least one weighted
+child can be picked and none that can has a positive deficit. A child whose lists are all
+set aside (see below) keeps its deficit and takes every refill, but it neither holds one back
+nor starts one. The rounds it sits out while its flows yield therefore still count for it,
+and it takes the picks it missed as soon as a grant brings it back. Clearing its deficit
+instead, while the others are refilled without it, leaves a child well short of its quantum
+when its flows often reach ``ECS_FLOW_QUOTA``. Refills stop at 65,536 bytes, a quarter of
+the deficit range, so a child that stays set aside cannot wrap. Note that a child can then
+take up to that many bytes of picks in a row when it comes back. A deficit is cleared only
+when its child has no flows, its output queue or port is closed, or it is strict.
+
 The source level is the list order, with a per-flow deficit in the flow table that keeps a
 flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
 of the source in ``ECS_SOURCE``. An attempt on a weighted flow whose deficit is not

@@ -151,14 +151,25 @@ module bvx_ecs_checker
   // largest credit, so no deficit falls that far
   localparam logic signed [DEFICIT_W-1:0] DEFICIT_FLOOR = -DEFICIT_W'(4096);
 
+  // Refills stop at a quarter of the range. One quantum and the credit of every attempt of
+  // the lane still in flight can land above that, but the deficit never wraps.
+  localparam logic signed [DEFICIT_W-1:0] DEFICIT_TOP =
+      DEFICIT_W'((1 << (DEFICIT_W - 2)) + (NUM_CLASSES + 2) * 4096);
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_port_deficit
     a_port_deficit_floor :
     assert property (@(posedge clk) disable iff (!rst_n) $signed(port_deficit[lane]) > DEFICIT_FLOOR);
+
+    a_port_deficit_top :
+    assert property (@(posedge clk) disable iff (!rst_n) $signed(port_deficit[lane]) < DEFICIT_TOP);
   end
 
   for (genvar index = 0; index < NUM_EQUEUES; index++) begin : g_class_deficit
     a_class_deficit_floor :
     assert property (@(posedge clk) disable iff (!rst_n) $signed(class_deficit[index]) > DEFICIT_FLOOR);
+
+    a_class_deficit_top :
+    assert property (@(posedge clk) disable iff (!rst_n) $signed(class_deficit[index]) < DEFICIT_TOP);
   end
 
   // Banks take work only after their table is cleared

@@ -190,6 +190,7 @@ module bvx_ecs_sched
   // registered class stage counts the lists whose result returns a cycle later.
   logic                   held_valid;
   logic [ EQUEUE_W-1:0]   held_queue;
+  logic [NUM_EQUEUES-1:0] has_flows;
   logic [NUM_EQUEUES-1:0] has_work;
   logic [NUM_EQUEUES-1:0] ready;
   logic [NUM_EQUEUES-1:0] ready_early;
@@ -198,7 +199,8 @@ module bvx_ecs_sched
 
   always_comb begin
     for (int index = 0; index < NUM_EQUEUES; index++) begin
-      has_work[index] = (count[index] != '0) && queue_open[index] && !stalled[index];
+      has_flows[index] = (count[index] != '0) && queue_open[index];
+      has_work[index] = has_flows[index] && !stalled[index];
       ready[index] = has_work[index] && !busy[index];
       ready_early[index] = ready[index] || (has_work[index] && result_valid
                          && (result_queue == EQUEUE_W'(index))
@@ -225,6 +227,7 @@ module bvx_ecs_sched
   logic     [  NUM_LANES-1:0]              port_refill_funds;
   logic                                    port_refill;
   logic     [  NUM_LANES-1:0]              lane_work;
+  logic     [  NUM_LANES-1:0]              lane_flows;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -500,34 +503,52 @@ module bvx_ecs_sched
     end
   end
 
-  // Refill deficits when every weighted child with work has spent its own
+  // Refill deficits when a weighted child can be picked and none that can has any left. A
+  // child set aside keeps its deficit and takes every refill, because it still has flows
+  // and the rounds it sits out count for it. It neither holds back nor starts a refill.
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic any_positive;
+      logic any_weighted;
       logic any_work;
+      logic any_flows;
       any_positive = 1'b0;
+      any_weighted = 1'b0;
       any_work     = 1'b0;
+      any_flows    = 1'b0;
       for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
         if (has_work[lane*NUM_CLASSES+tclass]) any_work = 1'b1;
-        if (has_work[lane*NUM_CLASSES+tclass] && !class_strict[tclass]
-            && (class_deficit[lane*NUM_CLASSES+tclass] > 0)) begin
-          any_positive = 1'b1;
+        if (has_flows[lane*NUM_CLASSES+tclass]) any_flows = 1'b1;
+        if (has_work[lane*NUM_CLASSES+tclass] && !class_strict[tclass]) begin
+          any_weighted = 1'b1;
+          if (class_deficit[lane*NUM_CLASSES+tclass] > 0) any_positive = 1'b1;
         end
       end
-      class_refill[lane] = !any_positive;
+      class_refill[lane] = any_weighted && !any_positive;
       lane_work[lane]    = any_work;
+      lane_flows[lane]   = any_flows;
     end
   end
-
 
   always_comb begin
-    port_refill = 1'b1;
+    logic any_positive;
+    logic any_weighted;
+    any_positive = 1'b0;
+    any_weighted = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (lane_work[lane] && lane_open[lane] && !port_strict[lane] && (port_deficit[lane] > 0)) begin
-        port_refill = 1'b0;
+      if (lane_work[lane] && lane_open[lane] && !port_strict[lane]) begin
+        any_weighted = 1'b1;
+        if (port_deficit[lane] > 0) any_positive = 1'b1;
       end
     end
+    port_refill = any_weighted && !any_positive;
   end
+
+  // Stop refilling a child set aside for long at a quarter of the deficit range, so that its
+  // deficit cannot wrap
+  function automatic logic below_ceiling(deficit_t deficit);
+    below_ceiling = deficit[DEFICIT_W-1] || !deficit[DEFICIT_W-2];
+  endfunction
 
   // Charge each pick when it is made, so a later pick sees the picks still in flight, and
   // give the credit back to an attempt that grants nothing or is dropped
@@ -562,12 +583,12 @@ module bvx_ecs_sched
         refund = credit_refund(result_refund && (result_queue == EQUEUE_W'(index)),
                                held_cancel && (held_queue == EQUEUE_W'(index)));
         base_deficit = class_deficit[index];
-        if (class_refill[index/NUM_CLASSES]) begin
+        if (class_refill[index/NUM_CLASSES] && below_ceiling(class_deficit[index])) begin
           base_deficit = base_deficit + deficit_t'(class_quantum[QUANTUM_W*tclass+:QUANTUM_W]);
         end
 
         // Select the charge of a pick last, because load settles late
-        if (!has_work[index] || class_strict[tclass]) begin
+        if (!has_flows[index] || class_strict[tclass]) begin
           class_deficit[index] <= '0;
         end else if (load && (issue_queue == EQUEUE_W'(index))) begin
           class_deficit[index] <= base_deficit + (refund - deficit_t'(credit));
@@ -585,10 +606,10 @@ module bvx_ecs_sched
         refund = credit_refund(result_refund && (result_lane == LANE_W'(lane)),
                                held_cancel && (held_lane == LANE_W'(lane)));
         base_deficit = port_deficit[lane];
-        if (port_refill) base_deficit = base_deficit + quantum;
+        if (port_refill && below_ceiling(port_deficit[lane])) base_deficit = base_deficit + quantum;
         next_deficit   = base_deficit + refund;
         picked_deficit = base_deficit + (refund - deficit_t'(credit));
-        if (!lane_work[lane] || !lane_open[lane] || port_strict[lane]) begin
+        if (!lane_flows[lane] || !lane_open[lane] || port_strict[lane]) begin
           port_deficit[lane]      <= '0;
           port_refill_funds[lane] <= quantum != '0;
         end else if (load && (issue_lane == LANE_W'(lane))) begin

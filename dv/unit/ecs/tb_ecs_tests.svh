@@ -1343,6 +1343,83 @@
     run_quanta("port quanta", flows, weights, 64, 0, 60000);
   endtask
 
+  // Compare the grants of two children, each fed by its own flows, with the shares of their
+  // quanta. Deficit round robin charged one credit C per grant keeps each child within C plus
+  // twice its quantum of its due over a window, and the share error follows from those bounds.
+  task automatic run_child_shares(string name, int child_flows[2][$], int quanta[2], int window);
+    longint start_grants[2];
+    longint child_grants[2];
+    real    total;
+    real    slack;
+    for (int child = 0; child < 2; child++) backlog(child_flows[child], 64, window + 8000);
+    repeat (4000) @(posedge clk);
+    for (int child = 0; child < 2; child++) begin
+      start_grants[child] = 0;
+      for (int index = 0; index < child_flows[child].size(); index++) begin
+        start_grants[child] += grants[child_flows[child][index]];
+      end
+    end
+    repeat (window) @(posedge clk);
+    total = 0.0;
+    slack = 0.0;
+    for (int child = 0; child < 2; child++) begin
+      child_grants[child] = -start_grants[child];
+      for (int index = 0; index < child_flows[child].size(); index++) begin
+        child_grants[child] += grants[child_flows[child][index]];
+      end
+      total += real'(child_grants[child]) * real'(credit_of());
+      slack += real'(credit_of()) + 2.0 * real'(quanta[child]);
+    end
+    check(total > 400.0 * real'(credit_of()), $sformatf("%s: only %0.0f grants in the window", name,
+                                                         total / real'(credit_of())));
+    for (int child = 0; child < 2; child++) begin
+      real seen;
+      real due;
+      real error;
+      seen  = real'(child_grants[child]) * real'(credit_of()) / total;
+      due   = real'(quanta[child]) / real'(quanta[0] + quanta[1]);
+      error = (real'(credit_of()) + 2.0 * real'(quanta[child]) + due * slack) / total;
+      $display("  %s: quantum %0d, %0d grants, share %0.4f against %0.4f within %0.4f", name, quanta[child],
+               child_grants[child], seen, due, error);
+      check(seen <= due + error && seen >= due - error,
+            $sformatf("%s: child of quantum %0d took a share of %0.4f, %0.4f due", name, quanta[child], seen,
+                      due));
+    end
+  endtask
+
+  // Two weighted children at quanta 1:3 whose flows reach a small flow quota and yield their
+  // turns while others wait to open. The lists of the larger child are set aside often, and
+  // it must still take its share once its flows are granted again.
+  task automatic test_quanta_yield(bit class_level);
+    int child_flows[2][$];
+    int quanta[2];
+    string name;
+    name = class_level ? "class quanta, yielding flows" : "port quanta, yielding flows";
+    $display("test %s", name);
+    default_config();
+    cfg.ecs_flow_quota = 16'd8192;
+    cfg.credit_size    = CREDIT_4096;
+    aging_time   = 0;
+    refresh_time = 0;
+    flight_base  = 150;
+    restart();
+    quanta = '{786, 2358};
+    cfg.ecs_overspeed = 8'd32;
+    if (class_level) begin
+      cfg.ecs_class_quantum[12*0+:12] = 12'(quanta[0]);
+      cfg.ecs_class_quantum[12*1+:12] = 12'(quanta[1]);
+    end else begin
+      cfg.breakout = 7'h01;
+      cfg.ecs_port_quantum[12*0+:12] = 12'(quanta[0]);
+      cfg.ecs_port_quantum[12*4+:12] = 12'(quanta[1]);
+    end
+    for (int source = 0; source < 2; source++) begin
+      child_flows[0].push_back(flow_of(0, 0, 10 + source));
+      child_flows[1].push_back(class_level ? flow_of(0, 1, 20 + source) : flow_of(4, 0, 20 + source));
+    end
+    run_child_shares(name, child_flows, quanta, 40000);
+  endtask
+
   // A burst of one child that is strict against a saturated weighted one. The strict child
   // must take every grant from its first on, so the weighted flows gain at most the attempts
   // already in flight.
@@ -1458,6 +1535,8 @@
     test_source_quanta();
     test_port_quanta(CREDIT_4096, 786);
     test_port_quanta(CREDIT_512, 702);
+    test_quanta_yield(1'b0);
+    test_quanta_yield(1'b1);
     test_strict_class_shaped();
     test_strict_port_cells();
     test_strict_front_pick();
