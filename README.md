@@ -300,18 +300,17 @@ toward chosen device ports and start once `LINK_STATUS` shows every link in serv
 grants and flow status sent before then are dropped until a refresh repeats them. The
 testbench counts the credit of every grant as the device sends it and the payload of every
 unicast cell as it enters a device link. Each test states its bound and how it follows from
-the interface specification. ecs_port_quanta fails on the present design with seed 1 and
-is listed in dv/known_failures.txt. ecs_source_quanta_512 runs with seeds 1 and 2 and passes
-with both.
+the interface specification. ecs_port_quanta passes with seeds 1 to 3. ecs_source_quanta_512
+runs with seeds 1 and 2 and passes with both.
 
 | Test | Setup | Expected | Seed 1 |
 |---|---|---|---|
 | ecs_shaper_startup (reduced) | 512-byte credits, two ports shaped at rate fields 120 to 220, four peers with 8 packets of one size queued toward each | Arrivals over every window within rate x w plus 40 credits, one packet per source and one cell | Passes with seed 1 (the buckets are cut back to their depth) |
-| ecs_strict_class (reduced) | One port at rate field 200, a backlogged weighted class, then 40 x 1,024 bytes in the strict class | Burst at the port rate within one credit loop and two credits (3,977 cycles) | 3,526 cycles |
+| ecs_strict_class (reduced) | One port at rate field 200, a backlogged weighted class, then 40 x 1,024 bytes in the strict class | Burst at the port rate within one credit loop and two credits (3,977 cycles) | 3,564 cycles |
 | ecs_strict_port | Two 200G ports, one-cell packets, `ECS_OVERSPEED` 32, a burst of 1,600 packets to the strict port alone and then beside a backlogged port | Within 5% of the burst alone plus the 128-cell global burst and five credits | 2,110 cycles against 1,853 alone (limit 2,154) |
 | ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.105, 0.193, 0.298 and 0.404 |
-| ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.206, 0.307 and 0.385, backlog drained in 5,472 cycles (limit 6,029). Seed 2: 190 packets never delivered (limit 8,984 cycles) |
-| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | 0.271 and 0.729 |
+| ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.204, 0.304 and 0.389, backlog drained in 5,376 cycles (limit 6,016). Seed 2: shares 0.101, 0.202, 0.302 and 0.396, drained in 5,568 cycles (limit 6,134) |
+| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | 0.254 and 0.746 (seed 2: 0.250 and 0.750, seed 3: 0.253 and 0.747) |
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
 a chosen cycle after reset, or while `rst_n` is low, and run back to back, with the setup
@@ -768,7 +767,6 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. It is listed in dv/known_failures.txt. |
 | Reorder stall after a window overrun | With 512-byte credits, four peers feeding one port shaped at rate field 375 and source quanta of 593 to 2,372 bytes, seeds 2 and 4 deliver 29 and 32 packets and then nothing more (reduced/ecs_source_quanta_512.2). A cell of one source overruns its window while that source's lowest waiting cell lies below the overrun target, so the cell is held at the reorder input and the timer clock stops. The release group of both sources keeps offering the other source, whose head is due two timer cycles later, and a source is offered second only when the first offer starts. The stopped clock never brings that head due, so the held cell stays at the input, admission stops and the credit scheduler grants no new credit. This breaks the release rule of doc/protocol.rst (Reorder release), under which a cell below the overrun target leaves without the clock. Seeds 1 and 3 drain and meet the source shares. The seed-2 run is listed in dv/known_failures.txt. The stall was traced on the design before the credit scheduler changes of this release, with which reduced/ecs_source_quanta_512.2 passes, since the grants no longer lead reorder into that state. The cause in the release group picker of bvx_ero_release (an offer that is not a candidate keeps its group's turn while the timers are stopped) is not mended, and no test reaches it now. |
-| Credit scheduler port quanta | Port quanta of 786 and 2,358 bytes with 4,096-byte credits and one-cell packets give the two 200G ports grant shares of 0.271 and 0.729 against 0.25 and 0.75 within 0.005 and 0.011 (ecs_port_quanta, seed 1). The flows of the port with the larger quantum reach `ECS_FLOW_QUOTA` more often, and their attempts are refused while a flow of the other port waits to open (about a fifth of them in a traced run), so that port loses picks that deficit round robin would give it. The unit testbench, whose flows never wait to open, finds 1:3 within 1%. The test is listed in dv/known_failures.txt. |
 | Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test with seed 2 the cell shaper case with 64-byte packets and 4,096-byte credits reached 1.024 cells per cycle against its limit of 1.019 (0.992 before these changes), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. The unit test passes with seeds 1 and 3. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. |
 | Regressions of this release | The last `.ci/run` (on the tree before the shaper lint fix) failed loop_256_cell256_16 (391.7 Gb/s at host receive), mc_backpressure (a class 3 multicast packet started 38 cycles after a pause cell), restart_peer_access (control cells with the old receiver number after a peer restart) and the ecs unit test (its cell shaper case with 64-byte packets reached 1.024 cells per cycle against 1.019). All four passed before the changes of this release. Their causes were not traced, and the ecs unit failure fails CI. |
