@@ -1292,7 +1292,13 @@ window move touched it, because either changes its numbers.
 
 A group pointer moves a cycle after the start it follows, and only past a start of the
 group's first offer, because the pick and the staged start advance in every cycle and a
-start of the second offer would otherwise skip the first. Every priority pick takes the
+start of the second offer would otherwise skip the first. A group pointer also moves past a
+first offer that is neither eligible nor due within two cycles. In the same way the second
+round robin moves past the group of a staged start that is no longer eligible, a cycle
+later. Both cases arise while the timers stop, because a head offered or chosen ahead of
+its timeout does not become eligible then. A group that kept its turn would hold back a
+head below an overrun target, and the timers run again only after that head leaves. Every
+priority pick takes the
 lowest bit of a one-hot word through an OR tree. The engine releases that cell, then
 continues on the same context, one cell a cycle, while the next number is present in the
 current or the following bitmap word. It reads the word after the current one as soon as
@@ -1801,7 +1807,9 @@ Checker                        Main assertions
                                for the cell now in the slot
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
                                the window of a synchronized context, a burst releases at the
-                               release point, input closed while a cell is held, a summary bit
+                               release point, input closed while a cell is held, a release
+                               at least every 256 cycles in which a cell is held and the
+                               engine has room, a summary bit
                                names a busy word, a peer restart is done only for the peer
                                last asked, also after a time-out withdrew the request, and
                                lets no packet of the peer out

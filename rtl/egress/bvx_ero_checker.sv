@@ -30,6 +30,8 @@ module bvx_ero_checker
     input logic           [       SEQ_W-1:0] next_seq         [NUM_CONTEXTS],
     input logic                              queue_overflow,
     input logic                              arrival_hold,
+    input logic                              input_held,
+    input logic                              release_open,
     input logic                              search_read_valid,
     input word_t                             search_word,
     input logic                              restart_request,
@@ -167,6 +169,22 @@ module bvx_ero_checker
   a_closed_while_held :
   assert property (@(posedge clk) disable iff (!rst_n) arrival_hold |-> !(cell_valid && cell_ready));
 
+  // A held overrun waits only for releases below its target, and no arrival comes in meanwhile,
+  // so an engine with room never goes this long without a release
+  localparam int unsigned HELD_QUIET_LIMIT = 256;
+  localparam int unsigned HELD_QUIET_W = $clog2(HELD_QUIET_LIMIT + 1);
+
+  logic [HELD_QUIET_W-1:0] held_quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) held_quiet <= '0;
+    else if (!input_held || !release_open || release_valid) held_quiet <= '0;
+    else if (held_quiet != HELD_QUIET_W'(HELD_QUIET_LIMIT)) held_quiet <= held_quiet + 1'b1;
+  end
+
+  a_held_input_released :
+  assert property (@(posedge clk) disable iff (!rst_n) held_quiet != HELD_QUIET_W'(HELD_QUIET_LIMIT));
+
   // Queues sized by their room checks never overflow
   a_no_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
@@ -248,6 +266,8 @@ bind bvx_ero bvx_ero_checker u_ero_checker (
                     || (u_output.probe_valid && !u_output.probe_in_ready)
                     || (handoff_valid && !handoff_space) || done_overflow),
     .arrival_hold(u_arrival.hold),
+    .input_held(input_held),
+    .release_open(run && (&release_space) && handoff_space),
     .search_read_valid(u_search.stage_valid && u_search.stage_read),
     .search_word(u_search.result_word),
     .restart_request(peer_reset.request),

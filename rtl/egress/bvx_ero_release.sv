@@ -161,6 +161,8 @@ module bvx_ero_release
   logic          [       GROUPS-1:0] candidate;
   logic          [       GROUPS-1:0] top_mask;
   logic          [        SEQ_W-1:0] group_seq               [GROUPS];
+  logic                              missed;
+  logic          [      GROUP_W-1:0] missed_group;
   logic                              keep_valid;
   logic          [      GROUP_W-1:0] keep_group;
   logic                              after_valid;
@@ -257,12 +259,16 @@ module bvx_ero_release
   // first is the pick made in this cycle, so that one group can supply a start in most cycles.
   // The group pointer moves only past a start of its first offer, because the pick and the
   // stage advance in every cycle and a start of the second offer would otherwise skip the first.
+  // It also moves past a first offer that is neither eligible nor due within two cycles. While
+  // the timers stop, a head offered ahead of its timeout stays so, and keeping the turn on it
+  // would hold back a head below an overrun target, whose release lets the timers run again.
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     logic [15:0] request;
     logic [15:0] rest;
     logic [ 4:0] first;
     logic [ 4:0] second;
     logic        use_second;
+    logic        first_ready;
 
     always_comb begin
       request = eligible[16*g+:16] | expiring[16*g+:16] | expiring_soon[16*g+:16]
@@ -272,6 +278,10 @@ module bvx_ero_release
       rest[first[3:0]] = 1'b0;
       second = round_robin(rest, group_mask[g]);
     end
+
+    assign first_ready = eligible[{GROUP_W'(g), group_index[g]}]
+                         || expiring[{GROUP_W'(g), group_index[g]}]
+                         || expiring_soon[{GROUP_W'(g), group_index[g]}];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -287,6 +297,8 @@ module bvx_ero_release
         second_index[g] <= second[3:0];
         if (started && started_first && started_context[CONTEXT_W-1:4] == GROUP_W'(g)) begin
           group_mask[g] <= ~((16'd2 << started_context[3:0]) - 1'b1);
+        end else if (group_valid[g] && !first_ready) begin
+          group_mask[g] <= ~((16'd2 << group_index[g]) - 1'b1);
         end
       end
     end
@@ -397,9 +409,19 @@ module bvx_ero_release
   assign take_head = start && (head_sent || (sent_valid && sent_head));
   assign take_pair = start && head_sent && sent_valid && sent_pair;
 
+  // Pass the group of a staged start that is no longer eligible a cycle later, because a head
+  // chosen ahead of its timeout stays ineligible while the timers stop
+  always_ff @(posedge clk) begin
+    if (!rst_n) missed <= 1'b0;
+    else missed <= staged_valid && !eligible[staged_context];
+  end
+
+  always_ff @(posedge clk) missed_group <= staged_group;
+
   always_ff @(posedge clk) begin
     if (!rst_n) top_mask <= '1;
     else if (start) top_mask <= ~((GROUPS'(2) << staged_group) - 1'b1);
+    else if (missed) top_mask <= ~((GROUPS'(2) << missed_group) - 1'b1);
   end
 
   // Merge the word read two cycles ago with writes it missed, the newer last

@@ -282,6 +282,65 @@ task automatic run_cases();
     finish("overrun_during_search");
   end
 
+  // An overrun of source 32 waits for its own cell below the target while source 37, in the same
+  // release group, has its head two timer cycles from its timeout when the hold stops the clock.
+  // The overrun is swept over the cycles around that point, and every run must drain.
+  if (selected("overrun_beside_timer")) begin
+    $display("CASE overrun_beside_timer");
+    for (int lead = -4; lead <= 3; lead++) begin
+      restart(200);
+
+      // Synchronize 37 before 32, so that the group pointer stands past 32
+      schedule(0, 37, 99, 99, 0, 1);
+      schedule(5, 32, 99, 99, 0, 1);
+      run_traffic(200, 100, 0);
+
+      // Leave a gap in both sources, then overrun 32
+      schedule(0, 37, 101, 101, 0, 1);
+      schedule(10, 32, 101, 101, 0, 1);
+      schedule(197 + lead, 32, 1125, 1125, 0, 1);
+      run_traffic(200, 100, 0, 20000);
+      $display("  overrun %0d cycles after the gap of source 37: input held for %0d cycles",
+               197 + lead, longest_hold);
+      expect_equal("overruns", overrun_seen, 1);
+      expect_equal("late cells", late_seen, 0);
+      expect_equal("packets", packets_seen, 5);
+      if (lead != 3) check_totals();
+    end
+    finish("overrun_beside_timer");
+  end
+
+  // As above, with the heads of sources 5 and 20, in two other release groups, stamped under one
+  // timer hold so that both are one timer cycle from their timeout when the overrun stops the
+  // clock. Both groups come before that of source 32, and their heads are chosen in turn but
+  // cannot leave.
+  if (selected("overrun_beside_due_heads")) begin
+    $display("CASE overrun_beside_due_heads");
+    for (int lead = -8; lead <= 7; lead++) begin
+      restart(200);
+
+      // Synchronize 32 last, so that the group order starts after its group
+      schedule(0, 5, 99, 99, 0, 1);
+      schedule(1, 20, 99, 99, 0, 1);
+      schedule(5, 32, 99, 99, 0, 1);
+      run_traffic(200, 100, 0);
+
+      schedule(2, 5, 101, 101, 0, 1);
+      schedule(3, 20, 101, 101, 0, 1);
+      schedule(40, 32, 101, 101, 0, 1);
+      schedule(220 + lead, 32, 1125, 1125, 0, 1);
+      hold_left = 20;
+      run_traffic(200, 100, 0, 20000);
+      $display("  overrun %0d cycles into the phase: input held for %0d cycles", 220 + lead,
+               longest_hold);
+      expect_equal("overruns", overrun_seen, 1);
+      expect_equal("late cells", late_seen, 0);
+      expect_equal("packets", packets_seen, 7);
+      if (lead != 7) check_totals();
+    end
+    finish("overrun_beside_due_heads");
+  end
+
   // Cells after a rebase slide the window, and a lower cell still in a slower plane leaves first
   if (selected("rebase_then_lower")) begin
     $display("CASE rebase_then_lower");

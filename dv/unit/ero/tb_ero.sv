@@ -133,6 +133,8 @@ module tb_ero;
   longint       resume_cycle;
   int           bypassed;
   int           held_cycles;
+  int           hold_length;
+  int           longest_hold;
   longint       handshake_cycle[longint];
   longint       last_release;
   int           same_word_cycles;
@@ -329,6 +331,11 @@ module tb_ero;
         done_reports++;
       end
       if (timer_hold) held_cycles++;
+
+      // Measure how long an overrun holds the input
+      if (dut.u_arrival.held) hold_length++;
+      else hold_length = 0;
+      if (hold_length > longest_hold) longest_hold = hold_length;
       if (events.cell_late) late_seen++;
       if (events.window_overrun) overrun_seen++;
       if (events.packet_dropped) dropped_seen++;
@@ -457,6 +464,8 @@ module tb_ero;
     stalls = 0;
     now = 0;
     resume_cycle = 0;
+    hold_length = 0;
+    longest_hold = 0;
     bypassed = 0;
     same_word_cycles = 0;
     both_write_cycles = 0;
@@ -538,7 +547,7 @@ module tb_ero;
   endfunction
 
   // Deliver the scheduled cells and wait until reorder has drained
-  task automatic run_traffic(int timeout, int ready, int hold);
+  task automatic run_traffic(int timeout, int ready, int hold, longint limit = WATCHDOG_CYCLES);
     longint start = cycle;
     ready_percent = ready;
     hold_percent  = hold;
@@ -549,7 +558,7 @@ module tb_ero;
             || model.overrun_pending
             || model.expected_packets.size() != 0 || model.expected_free.size() != 0 || hold_left != 0
             || skips_outstanding())
-           && cycle - start < WATCHDOG_CYCLES) begin
+           && cycle - start < limit) begin
       @(posedge clk);
       if ((cycle - start) % 20000 == 0) begin
         $display("  cycle %0d: %0d arrivals, %0d releases, %0d packets, %0d waiting",
@@ -559,7 +568,7 @@ module tb_ero;
     hold_percent = 0;
     repeat (timeout + 200) @(posedge clk);
     traffic_on = 0;
-    if (cycle - start >= WATCHDOG_CYCLES) error("watchdog: traffic did not drain");
+    if (cycle - start >= limit) error("watchdog: traffic did not drain");
   endtask
 
   // Read every per-source counter and compare it with the model

@@ -396,7 +396,7 @@ stage, the head search or the bitmap banks. To close the induction the harness a
 lemmas that have no assertion in simulation: a burst stays at the release point of its
 context, a pick that is still fresh carries the release point plus the head offset, and an
 unsynchronized context is idle and holds no cell. The two new release-point assertions of
-the reorder checker ran in the reorder unit test, whose 33 cases passed, and not yet in the
+the reorder checker ran in the reorder unit test, whose 35 cases passed, and not yet in the
 top-level tests.
 
 The vca_balance harness drives packet appends, packet starts, flush drops, service reports,
@@ -767,7 +767,6 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. It is listed in dv/known_failures.txt. |
-| Reorder stall after a window overrun | With 512-byte credits, four peers feeding one port shaped at rate field 375 and source quanta of 593 to 2,372 bytes, seeds 2 and 4 deliver 29 and 32 packets and then nothing more (reduced/ecs_source_quanta_512.2). A cell of one source overruns its window while that source's lowest waiting cell lies below the overrun target, so the cell is held at the reorder input and the timer clock stops. The release group of both sources keeps offering the other source, whose head is due two timer cycles later, and a source is offered second only when the first offer starts. The stopped clock never brings that head due, so the held cell stays at the input, admission stops and the credit scheduler grants no new credit. This breaks the release rule of doc/protocol.rst (Reorder release), under which a cell below the overrun target leaves without the clock. Seeds 1 and 3 drain and meet the source shares. The seed-2 run is listed in dv/known_failures.txt. The stall was traced on the design before the credit scheduler changes of this release, with which reduced/ecs_source_quanta_512.2 passes, since the grants no longer lead reorder into that state. The cause in the release group picker of bvx_ero_release (an offer that is not a candidate keeps its group's turn while the timers are stopped) is not mended, and no test reaches it now. |
 | Credit scheduler port quanta | Port quanta of 786 and 2,358 bytes with 4,096-byte credits and one-cell packets give the two 200G ports grant shares of 0.271 and 0.729 against 0.25 and 0.75 within 0.005 and 0.011 (ecs_port_quanta, seed 1). The flows of the port with the larger quantum reach `ECS_FLOW_QUOTA` more often, and their attempts are refused while a flow of the other port waits to open (about a fifth of them in a traced run), so that port loses picks that deficit round robin would give it. The unit testbench, whose flows never wait to open, finds 1:3 within 1%. The test is listed in dv/known_failures.txt. |
 | Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test with seed 2 the cell shaper case with 64-byte packets and 4,096-byte credits reached 1.024 cells per cycle against its limit of 1.019 (0.992 before these changes), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. The unit test passes with seeds 1 and 3. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. |
