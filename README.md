@@ -409,7 +409,7 @@ stage, the head search or the bitmap banks. To close the induction the harness a
 lemmas that have no assertion in simulation: a burst stays at the release point of its
 context, a pick that is still fresh carries the release point plus the head offset, and an
 unsynchronized context is idle and holds no cell. The two new release-point assertions of
-the reorder checker ran in the reorder unit test, whose 33 cases passed, and not yet in the
+the reorder checker ran in the reorder unit test, whose 35 cases passed, and not yet in the
 top-level tests.
 
 The vca_balance harness drives packet appends, packet starts, flush drops, service reports,
