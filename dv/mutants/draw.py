@@ -6,6 +6,7 @@ import hashlib
 import random
 import re
 import subprocess
+from collections import Counter
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -14,8 +15,10 @@ HEADER = [
     "# Deliberate test bugs. Each row is a one-line RTL fault that make mutants applies to a copy",
     "# of the tree, never to the product, and runs against the named test, which must fail.",
     "# A row leaves this table only if it does not build or its line is gone; later draws only add rows.",
+    "# The anchor is the nearest line above the drawn one that is unique in its file, and picks the",
+    "# drawn line where its old text stands on several lines.",
 ]
-COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "anchor"]
 
 # Words that mark a line as control logic rather than datapath
 CONTROL_WORDS = re.compile(
@@ -129,6 +132,16 @@ OPERATORS = {
 }
 
 
+# Take the nearest line above that stands once in the file and holds a word, not a bare
+# keyword or bracket
+def anchor_for(texts, index, counts):
+    for text in reversed(texts[:index]):
+        text = text.strip()
+        if counts[text] == 1 and re.search(r"[A-Za-z_]{4,}", text):
+            return text
+    return ""
+
+
 def unit_files():
     owner = {}
     for files in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
@@ -151,7 +164,9 @@ def design_unit(path, testbench):
 def candidates(owner, taken):
     lines = []
     for path, unit in sorted(owner.items()):
-        for number, text in enumerate((ROOT / path).read_text().splitlines(), start=1):
+        texts = (ROOT / path).read_text().splitlines()
+        counts = Counter(text.strip() for text in texts)
+        for number, text in enumerate(texts, start=1):
             if SKIP_LINE.match(text) or not text.strip() or (path, text.strip()) in taken:
                 continue
             # Reset branches and enum encodings give faults that every test or the compiler finds
@@ -159,7 +174,8 @@ def candidates(owner, taken):
                 continue
             if any(operator(text) not in (None, text) for operator in OPERATORS.values()):
                 kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
-                lines.append((design_unit(path, unit), unit, kind, path, number, text))
+                lines.append((design_unit(path, unit), unit, kind, path, number, text,
+                              anchor_for(texts, number - 1, counts)))
     return lines
 
 
@@ -208,7 +224,7 @@ def main():
         drawn += shuf(control, half) + shuf(data, count - half)
 
     # Pick each line's fault from the operators that change it
-    for unit, testbench, kind, path, number, text in drawn:
+    for unit, testbench, kind, path, number, text, anchor in drawn:
         names = [name for name, operator in OPERATORS.items() if operator(text) not in (None, text)]
         seed = int(hashlib.sha256(f"{path}:{text}".encode()).hexdigest(), 16)
         name = random.Random(seed).choice(names)
@@ -222,6 +238,7 @@ def main():
             "old": text.strip(),
             "new": OPERATORS[name](text).strip(),
             "test": f"unit-{testbench}",
+            "anchor": anchor,
         })
         print(f"draw: m{next_id:02d} {unit} {path}:{number} {name}")
         next_id += 1
@@ -231,7 +248,7 @@ def main():
         table.write("\n".join(HEADER) + "\n")
         table.write("\t".join(COLUMNS) + "\n")
         for row in rows:
-            table.write("\t".join(row[column] for column in COLUMNS) + "\n")
+            table.write("\t".join(row.get(column, "") for column in COLUMNS) + "\n")
     print(f"draw: {len(drawn)} rows added, {len(rows)} in {TABLE.relative_to(ROOT)}")
 
 

@@ -10,7 +10,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from run import ROOT, apply, copy_tree, read_table  # noqa: E402
+from run import ROOT, AmbiguousLine, apply, copy_tree, read_table  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 
@@ -178,7 +178,11 @@ def main():
     # Build the mutated tree
     gate = work / "tree"
     copy_tree(gate)
-    line = apply(row, gate)
+    try:
+        line = apply(row, gate)
+    except AmbiguousLine as problem:
+        print(f"prove: {problem}")
+        return 1
     if line is None:
         print(f"prove: {row['id']} line is gone")
         return 1

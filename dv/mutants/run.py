@@ -2,7 +2,9 @@
 # Mutant runs
 
 import argparse
+import itertools
 import os
+import queue
 import re
 import shutil
 import signal
@@ -10,7 +12,7 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+import traceback
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -81,17 +83,39 @@ def copy_tree(destination):
     (destination / "dv" / "known_failures.txt").write_text("")
 
 
-# Find the drawn line by its text, nearest to the recorded line number
+class AmbiguousLine(Exception):
+    pass
+
+
+# Find the drawn line by its text. Where that text stands on several lines, take the first of
+# them below the row's anchor, which is the nearest line above the drawn one that was unique in
+# its file when the row was drawn. Without its anchor such a row is refused rather than
+# applied to a line that may not be the drawn one.
+def locate(row, lines):
+    texts = [text.strip() for text in lines]
+    matches = [index for index, text in enumerate(texts) if text == row["old"]]
+    if len(matches) <= 1:
+        return matches[0] if matches else None
+    anchor = row.get("anchor", "")
+    anchors = [index for index, text in enumerate(texts) if anchor and text == anchor]
+    if len(anchors) != 1:
+        raise AmbiguousLine(f"{row['id']}: old text on {len(matches)} lines of {row['file']} "
+                            f"and its anchor found {len(anchors)} times")
+    below = [index for index in matches if index > anchors[0]]
+    if not below:
+        raise AmbiguousLine(f"{row['id']}: old text on {len(matches)} lines of {row['file']}, "
+                            f"none below its anchor")
+    return below[0]
+
+
 def apply(row, tree):
     path = tree / row["file"]
     if not path.exists():
         return None
     lines = path.read_text().splitlines(keepends=True)
-    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
+    index = locate(row, lines)
+    if index is None:
         return None
-    recorded = int(row["line"]) - 1
-    index = min(matches, key=lambda match: abs(match - recorded))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -138,7 +162,11 @@ def run_row(row, work, timeout):
     directory = work / row["id"]
     tree = directory / "tree"
     copy_tree(tree)
-    line = apply(row, tree)
+    try:
+        line = apply(row, tree)
+    except AmbiguousLine as problem:
+        print(f"mutants: {problem}", flush=True)
+        return row, "ambiguous", 0, None
     if line is None:
         return row, "gone", 0, None
     start = time.time()
@@ -155,6 +183,59 @@ def run_baseline(test, work, timeout):
         return test, run_test(test, ROOT, directory / "build", timeout, log)
 
 
+def listed_failures():
+    known = ROOT / "dv" / "known_failures.txt"
+    if not known.exists():
+        return set()
+    return {text.split()[0] for text in known.read_text().splitlines() if text.strip() and not text.startswith("#")}
+
+
+# Run queued baselines and rows on a fixed number of workers, baselines first and then the
+# rows of the longest units
+class Pool:
+    def __init__(self, jobs, work, timeout):
+        self.tasks = queue.PriorityQueue()
+        self.results = queue.Queue()
+        self.order = itertools.count()
+        self.queued = 0
+        self.work = work
+        self.timeout = timeout
+        self.workers = [threading.Thread(target=self.serve, daemon=True) for _ in range(jobs)]
+        for worker in self.workers:
+            worker.start()
+
+    # Report a task that raised as an error, so that the run never waits on a lost result
+    def serve(self):
+        while True:
+            *_, kind, item = self.tasks.get()
+            try:
+                if kind == "baseline":
+                    result = run_baseline(item, self.work, self.timeout)
+                else:
+                    result = run_row(item, self.work, self.timeout)
+            except Exception:
+                traceback.print_exc()
+                result = (item, "error") if kind == "baseline" else (item, "error", 0, None)
+            self.results.put((kind, result))
+
+    def add_baseline(self, test):
+        unit = test[len("unit-"):]
+        self.tasks.put((0, -UNIT_SECONDS.get(unit, 60), next(self.order), "baseline", test))
+        self.queued += 1
+
+    def add_row(self, row):
+        self.tasks.put((1, -UNIT_SECONDS.get(row["unit"], 60), next(self.order), "row", row))
+        self.queued += 1
+
+    def next_result(self, wait):
+        try:
+            result = self.results.get(timeout=wait)
+        except queue.Empty:
+            return None
+        self.queued -= 1
+        return result
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
@@ -165,54 +246,96 @@ def main():
     parser.add_argument("--ids", default="", help="space-separated row ids, all by default")
     parser.add_argument("--no-baseline", action="store_true",
                         help="trust that the unit tests have just passed on the unmutated tree")
+    parser.add_argument("--follow", metavar="FILE",
+                        help="start the rows of a unit test once make has marked it passed in --build, "
+                             "and give up on the others once FILE exists")
+    parser.add_argument("--locate", action="store_true", help="print the line of each row and stop")
     args = parser.parse_args()
 
-    work = Path(args.build).resolve() / "mutants"
-    work.mkdir(parents=True, exist_ok=True)
     rows = read_table()
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units.split()]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split()]
+
+    # Show where each row applies in the present tree
+    if args.locate:
+        problems = 0
+        for row in rows:
+            try:
+                index = locate(row, (ROOT / row["file"]).read_text().splitlines())
+                print(f"mutants: {row['id']} {row['file']}:{index + 1 if index is not None else 'gone'}")
+            except AmbiguousLine as problem:
+                print(f"mutants: {problem}")
+                problems += 1
+        return 1 if problems else 0
+
+    build = Path(args.build).resolve()
+    work = build / "mutants"
+    work.mkdir(parents=True, exist_ok=True)
     print(f"mutants: {len(rows)} rows from {TABLE.relative_to(ROOT)}, {args.jobs} at a time", flush=True)
-
-    # Run each named test once on the unmutated tree
-    skipped = set()
-    if not args.no_baseline:
-        tests = sorted({row["test"] for row in rows})
-        with ThreadPoolExecutor(args.jobs) as pool:
-            for test, outcome in pool.map(lambda test: run_baseline(test, work, args.timeout), tests):
-                print(f"mutants: baseline {test} {outcome}", flush=True)
-                if outcome != "passed":
-                    skipped.add(test)
-    else:
-        known = ROOT / "dv" / "known_failures.txt"
-        listed = {text.split()[0] for text in known.read_text().splitlines()
-                  if text.strip() and not text.startswith("#")} if known.exists() else set()
-        skipped = {row["test"] for row in rows if row["test"] in listed}
+    waiting = {}
     for row in rows:
-        if row["test"] in skipped:
-            print(f"mutants: {row['id']} not run, {row['test']} fails without the mutant", flush=True)
-    rows = [row for row in rows if row["test"] not in skipped]
+        waiting.setdefault(row["test"], []).append(row)
+    pool = Pool(args.jobs, work, args.timeout)
+    skipped = set()
+    began = time.time()
 
-    # Apply each row to its own copy and run its test, longest units first
-    rows.sort(key=lambda row: -UNIT_SECONDS.get(row["unit"], 60))
+    def release(test):
+        print(f"mutants: {test} passed, {len(waiting[test])} rows queued at {time.time() - began:.0f} s", flush=True)
+        for row in waiting.pop(test):
+            pool.add_row(row)
+
+    def skip(test, reason):
+        for row in waiting.pop(test):
+            print(f"mutants: {row['id']} not run, {test} {reason}", flush=True)
+        skipped.add(test)
+
+    # Gate each test's rows on the test passing without the mutant: on a run of its own here,
+    # on the mark that make leaves for a passed unit test, or on the word of the caller
+    if args.follow or args.no_baseline:
+        for test in sorted(set(waiting) & listed_failures()):
+            skip(test, "is listed in dv/known_failures.txt")
+    if args.no_baseline:
+        for test in sorted(waiting):
+            release(test)
+    elif not args.follow:
+        for test in waiting:
+            pool.add_baseline(test)
+
+    # Collect the results as they come
     results = []
-    with ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_row, row, work, args.timeout) for row in rows]
-        for future in as_completed(futures):
-            row, verdict, seconds, line = future.result()
-            where = f"{row['file']}:{line}" if line else row["file"]
-            print(f"mutants: {row['id']} {row['unit']} {verdict} ({row['test']}, {where}, {seconds:.0f} s)",
-                  flush=True)
-            results.append((row, verdict))
+    while waiting or pool.queued:
+        if args.follow:
+            ended = Path(args.follow).exists()
+            for test in sorted(waiting):
+                if (build / f"{test}.passed").exists():
+                    release(test)
+                elif ended:
+                    skip(test, "did not pass")
+        result = pool.next_result(5 if args.follow and waiting else None)
+        if result is None:
+            continue
+        kind, outcome = result
+        if kind == "baseline":
+            test, verdict = outcome
+            print(f"mutants: baseline {test} {verdict}", flush=True)
+            if verdict == "passed":
+                release(test)
+            else:
+                skip(test, "fails without the mutant")
+            continue
+        row, verdict, seconds, line = outcome
+        where = f"{row['file']}:{line}" if line else row["file"]
+        print(f"mutants: {row['id']} {row['unit']} {verdict} ({row['test']}, {where}, {seconds:.0f} s)", flush=True)
+        results.append((row, verdict))
 
     # Summarize, counting a kill as a pass
-    results.sort(key=lambda result: result[0]["id"])
+    results.sort(key=lambda result: int(result[0]["id"][1:]))
     with (work / "results.tsv").open("w") as summary:
         for row, verdict in results:
             summary.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\n")
-    for verdict in ("survived", "timed out", "not built", "gone"):
+    for verdict in ("survived", "timed out", "not built", "gone", "ambiguous", "error"):
         ids = [row["id"] for row, seen in results if seen == verdict]
         if ids:
             print(f"mutants: {verdict}: {' '.join(ids)}")
@@ -222,9 +345,10 @@ def main():
             print(f"mutants: {row['id']} is listed as a survivor but was killed, take it off the list")
         if row["id"] in listed and verdict == "survived":
             print(f"mutants: {row['id']} survived as listed: {listed[row['id']]}")
+    print(f"mutants: rows ended at {time.time() - began:.0f} s")
     passed = sum(1 for _, verdict in results if verdict == "killed")
     failed = sum(1 for row, verdict in results
-                 if verdict == "timed out" or (verdict == "survived" and row["id"] not in listed))
+                 if verdict in ("timed out", "ambiguous", "error") or (verdict == "survived" and row["id"] not in listed))
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and not skipped else 1
 
