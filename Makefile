@@ -25,6 +25,12 @@ VFLAGS := -Irtl --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-
           --x-assign unique --x-initial unique -O2 -j 2 --output-groups 0 --output-split-cfuncs 2000 \
           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS "-lz"
 
+# Compile cached unit builds without the precompiled header, because ccache cannot match an
+# object built against it from one build to the next
+ifeq ($(OBJCACHE),ccache)
+VFLAGS += -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="
+endif
+
 UNITS := $(notdir $(wildcard dv/unit/*))
 
 .PHONY: all lint test elab model formal unit top-test top-build perf regress synth pnr mutants coverage clean $(addprefix unit-,$(UNITS))
@@ -47,17 +53,22 @@ test:
 	$(MAKE) --no-print-directory -k -j $$(( $(UNIT_JOBS) + 1 )) top-build unit
 	$(MAKE) --no-print-directory top-test
 
-unit: $(addprefix unit-,$(UNITS))
+# Start the longest unit builds first
+LONG_UNITS := ibm ero ecs vca
 
+unit: $(addprefix unit-,$(filter $(UNITS),$(LONG_UNITS)) $(filter-out $(LONG_UNITS),$(UNITS)))
+
+# Mark a passed unit test for the mutant rows that wait on it
 $(addprefix unit-,$(UNITS)): unit-%:
 	@echo "== unit $*"
-	rm -rf $(BUILD)/unit/$*
+	rm -rf $(BUILD)/unit/$* $(BUILD)/unit-$*.passed
 	mkdir -p $(BUILD)/unit
 	@date +%s > $(BUILD)/unit-$*.start
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$* -f rtl/common.f -f dv/unit/$*/files.f \
 	  --top-module tb_$* -o tb_$* > $(BUILD)/unit-$*.build.log 2>&1 || (tail -40 $(BUILD)/unit-$*.build.log; exit 1)
 	@echo "== unit $* built in $$(( $$(date +%s) - $$(cat $(BUILD)/unit-$*.start) )) s"
 	dv/check_result.sh unit-$* $(BUILD)/unit/$*/tb_$* +verilator+rand+reset+2
+	@touch $(BUILD)/unit-$*.passed
 	@echo "== unit $* done in $$(( $$(date +%s) - $$(cat $(BUILD)/unit-$*.start) )) s"
 
 top-test:
@@ -84,12 +95,15 @@ PNR_UNIT ?= hlt
 pnr:
 	PNR_UNIT=$(PNR_UNIT) syn/pnr.sh $(BUILD)/pnr
 
-# Deliberate RTL faults from the mutant table, each against its own test
+# Deliberate RTL faults from the mutant table, each against its own test. The rows share one
+# object cache with the unit builds, so that a row recompiles only what its line changes.
 MUTANT_JOBS ?=
 MUTANT_ARGS ?=
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 mutants:
-	dv/mutants/run.py --build $(BUILD) $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(MUTANT_ARGS)
+	OBJCACHE=ccache CCACHE_DIR=$(CCACHE_DIR) CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=true \
+	  dv/mutants/run.py --build $(BUILD) $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) $(MUTANT_ARGS)
 
 # SymbiYosys proofs at small sizes
 FORMAL_JOBS ?= 2
