@@ -62,6 +62,12 @@ PROOFS = {
         "config": "reduced",
         "blackbox": ["bvx_ibm_alloc", "bvx_ibm_cells", "bvx_ibm_discard", "bvx_ibm_enqueue", "bvx_ibm_dequeue"],
     },
+    # Every link instance shares the mutated transmit module, and its loop runs over the bytes
+    # of one 128-bit link beat, which no configuration changes
+    "m17": {
+        "keep": ["g_link*"],
+        "config": "reduced",
+    },
 }
 
 

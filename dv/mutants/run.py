@@ -278,7 +278,7 @@ def main():
     for row in rows:
         waiting.setdefault(row["test"], []).append(row)
     pool = Pool(args.jobs, work, args.timeout)
-    skipped = set()
+    results = []
     began = time.time()
 
     def release(test):
@@ -289,7 +289,7 @@ def main():
     def skip(test, reason):
         for row in waiting.pop(test):
             print(f"mutants: {row['id']} not run, {test} {reason}", flush=True)
-        skipped.add(test)
+            results.append((row, "not run"))
 
     # Gate each test's rows on the test passing without the mutant: on a run of its own here,
     # on the mark that make leaves for a passed unit test, or on the word of the caller
@@ -304,7 +304,6 @@ def main():
             pool.add_baseline(test)
 
     # Collect the results as they come
-    results = []
     while waiting or pool.queued:
         if args.follow:
             ended = Path(args.follow).exists()
@@ -313,6 +312,10 @@ def main():
                     release(test)
                 elif ended:
                     skip(test, "did not pass")
+        if not pool.queued:
+            if waiting:
+                time.sleep(5)
+            continue
         result = pool.next_result(5 if args.follow and waiting else None)
         if result is None:
             continue
@@ -335,7 +338,7 @@ def main():
     with (work / "results.tsv").open("w") as summary:
         for row, verdict in results:
             summary.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\n")
-    for verdict in ("survived", "timed out", "not built", "gone", "ambiguous", "error"):
+    for verdict in ("survived", "timed out", "not built", "gone", "ambiguous", "error", "not run"):
         ids = [row["id"] for row, seen in results if seen == verdict]
         if ids:
             print(f"mutants: {verdict}: {' '.join(ids)}")
@@ -348,9 +351,9 @@ def main():
     print(f"mutants: rows ended at {time.time() - began:.0f} s")
     passed = sum(1 for _, verdict in results if verdict == "killed")
     failed = sum(1 for row, verdict in results
-                 if verdict in ("timed out", "ambiguous", "error") or (verdict == "survived" and row["id"] not in listed))
+                 if verdict in ("timed out", "ambiguous", "error", "not run") or (verdict == "survived" and row["id"] not in listed))
     print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 and not skipped else 1
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
