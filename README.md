@@ -48,9 +48,11 @@ make lint test elab formal
 ```
 
 `.ci/run` builds the two top-level testbenches and starts the top-level tests as soon as they
-are built, runs the unit tests beside them and then `make mutants` on the unit tests that
-have passed, and sizes every step by `nproc`. Unit testbenches are verilated without grouped
-output, so a mutant copy recompiles only the files that its changed line touches.
+are built, runs the unit tests beside them, longest first, and starts the mutant rows of each
+unit as soon as that unit's own test has passed. It sizes every step by `nproc`. Unit
+testbenches are verilated without grouped output, and without the precompiled header when
+their objects are cached, so a mutant copy recompiles only the files that its changed line
+touches.
 
 | Target | What it does |
 |---|---|
@@ -70,7 +72,7 @@ output, so a mutant copy recompiles only the files that its changed line touches
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, gcc with zlib (`zlib1g-dev`), rumur
 for `make model`, OpenSTA and the ASAP7 platform of the OpenROAD flow for `make synth`, and
-SymbiYosys with yices and bitwuzla for `make formal`, Python 3 for `make mutants` (with Yosys for `dv/mutants/prove.py`). `.ci/run` installs the Debian packages it needs.
+SymbiYosys with yices and bitwuzla for `make formal`, Python 3 and ccache for `make mutants` (with Yosys for `dv/mutants/prove.py`). `.ci/run` installs the Debian packages it needs.
 
 Every test starts from random initial state (`--x-assign unique --x-initial unique`,
 `+verilator+rand+reset+2`) with assertions on, a cycle watchdog and a fixed seed. The top-level
@@ -439,35 +441,56 @@ ero_order prove task (200 s) and its cover task (185 s).
 `make formal` runs in `.ci/run` beside lint and elab.
 
 `make mutants` applies the 87 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
-copy of the tree) and runs the unit test named in each row. Eighteen rows left the table
-because the lines they were drawn on were rewritten: m06, m07, m09, m10, m16, m18, m24, m28,
-m29 and m32 earlier, m64 to m69 with the rewrite of the permit unit for permit recovery, and
-m13 and m79 when the reorder bitmaps moved onto pin flops.
+copy of the tree) and runs the unit test named in each row. A row applies to the line of its
+file that holds its old text. Where that text stands on several lines, the row's anchor picks
+the line. The anchor is the nearest line above the drawn one that was unique in its file, and
+the row applies to the first line with its old text below the anchor. A row whose old text
+stands on several lines and whose anchor is gone or repeated is not applied and fails the
+step, so that you can give it a new anchor. `dv/mutants/run.py --locate` prints the line of
+every row without running anything. The anchors of the rows drawn before this release were
+taken at the line that each drawn line has become, traced through the history of its file.
+Until then `run.py` took the line nearest to the recorded number, which had put m17, m44, m55
+and m78 on other lines with the same text.
+
+Each named test must first pass on the unmodified tree, and the rows of a test start as soon
+as it has. `make mutants` runs each test once itself for this. `.ci/run` passes `--follow`
+instead, which starts the rows of a unit test when `make unit-<name>` marks it passed
+(build/unit-<name>.passed). Every row and unit build of `make mutants` shares one ccache
+object cache (build/ccache, or `CCACHE_DIR`). A test stops at its first failure line, which
+counts as the kill. The survivors are listed with their reasons in dv/mutants/survivors.txt.
+An unlisted survivor, a time-out, a row without a clear line and a test that fails without
+the mutant fail the step. `run.py` runs one row per two cores unless you set `MUTANT_JOBS`.
+
+Eighteen rows left the table because the lines they were drawn on were rewritten: m06, m07,
+m09, m10, m16, m18, m24, m28, m29 and m32 earlier, m64 to m69 with the rewrite of the permit
+unit for permit recovery, and m13 and m79 when the reorder bitmaps moved onto pin flops.
 Rows m100 to m105 were then drawn from the rewritten permit unit with
-`dv/mutants/draw.py --units mcp --per-unit 6`. A test stops at its first failure line, which
-counts as the kill. The survivors are listed with their reasons in
-dv/mutants/survivors.txt, and only an unlisted survivor or a time-out fails the step.
-`run.py` runs one row per two cores unless you set `MUTANT_JOBS`.
+`dv/mutants/draw.py --units mcp --per-unit 6`.
 
 Rows m40 to m99 were drawn in the previous release with
 `dv/mutants/draw.py --units "ibm vca dsp lnk mcp rst ero eoq ecs eps" --per-unit 6`, six
 from each unit, three in control logic and three in datapath. A row names its design unit,
-and its test is the unit testbench that holds the line, so the bvx_eps rows run unit-eoq. In
-this release the rows that still have their lines were run with `dv/mutants/run.py --jobs 1`,
-two runs side by side, on the shared eight-core machine under a load average of 25 to 40.
-Each named test other than unit-ibm passed on the unmodified tree before its rows ran. The table gives the result of each row.
+and its test is the unit testbench that holds the line, so the bvx_eps rows run unit-eoq.
+
+The last full run was `make mutants MUTANT_JOBS=2 MUTANT_ARGS="--timeout 2700"` on the
+present tree, with the anchors, on the shared eight-core machine under a load average of 13
+to 20. The longer time-out covers the cold builds of the baselines on that machine. Every
+named test other than unit-ecs passed on the unmodified tree, and 71 rows were killed, 7
+survived as listed and 9 were not run. The step failed for those 9 rows alone. The table
+gives the result of each row.
 
 | Rows | Unit | Result | First failure that kills |
 |---|---|---|---|
+| m01 to m39 | several | m17, m27, m31 and m33 survive (table below), the others killed | |
 | m40 to m45 | ibm | m40, m42, m43 and m45 killed, m41 and m44 survive (table below) | |
-| m46 to m51 | vca | All killed, m47 by a case added after the first run | Tokens out before the meeting (m46), new case reset after a peer restart (m47), `a_start_token_away` (m48), budget after a top-up beyond balance and echo (m49), balance of a drained queue never aged (m50), flow status owed for an append (m51) |
+| m46 to m51 | vca | All killed, m47 by a case added after the first run | Tokens out before the meeting (m46), new case reset after a peer restart (m47), `a_start_token_away` (m48), budget after a top-up beyond balance and echo (m49), flush charge events in the meeting on one queue (m50), flow status owed for an append (m51) |
 | m52 to m57 | dsp | m52, m53, m54, m56 and m57 killed, m55 survives | `a_service_from_list` (m52), a request without the budget of its token (m53), too few lossless multicast packets started (m54), message event count (m56), `a_permit_bind_adapters` (m57) |
 | m58 to m63 | lnk | All killed | Received data byte (m58), transmit HEC (m59), pause cell without a request (m60), new case xoff_level (m61), unexpected received data cell (m62), transmit trailer against zlib crc32 (m63) |
 | m64 to m69 | mcp | Left the table, lines gone | |
 | m70 to m75 | rst | All killed | Answer that is not due (m70, m73, m74), new case refresh with periodic link ready (m71), answer while a request is due (m72), message on a link that does not reach the peer (m75) |
-| m76 to m81 | ero | m79 left the table, line gone. The others killed | Unexpected packet (m76), `a_no_queue_overflow` (m77), cycle watchdog with traffic not drained (m78), release checks of the reference model (m80, m81) |
+| m76 to m81 | ero | m79 left the table, line gone. The others killed | Unexpected packet (m76), `a_no_queue_overflow` (m77), a one-cell packet where a four-cell packet was due (m78, now on its drawn line in the chain branch), release checks of the reference model (m80, m81) |
 | m82 to m87 | eoq | All killed | Multicast drop at reset thresholds (m82), `a_host_free_allocated` (m83), `a_enqueue_allocated` (m84, m87), free lists not initialized in time (m85), slots left allocated after drain (m86) |
-| m88 to m93 | ecs | All killed | Weighted port shares (m88), `a_one_result` (m89), cell shaper rate (m90), strict class shares (m91), grant for an unknown flow (m92), `a_port_range` (m93) |
+| m88 to m93 | ecs | Not run in the last run, because unit-ecs fails without a mutant (Known issues, Regressions of this release), as do m12, m15 and m21. All killed in the run before | Weighted port shares (m88), `a_one_result` (m89), cell shaper rate (m90), strict class shares (m91), grant for an unknown flow (m92), `a_port_range` (m93) |
 | m94 to m99 | eps | All killed by unit-eoq | `a_return_paused` (m94), beat keep (m95), class choice against the model (m96, m97), hand-back with no packet waiting (m98), start after pause (m99) |
 | m100 to m105 | mcp | Drawn in this release. All killed, m102 and m103 by cases added after the first run | Give to a source that did not ask (m100), free of a permit that is not out (m101), new case permit held unbound (m102), new case events right after a reset (m103), no permit freed in a pool of two (m104), unmatched message count (m105) |
 
@@ -475,14 +498,14 @@ The rows that need more than the existing tests are these.
 
 | Row | Unit | Fault | Status |
 |---|---|---|---|
-| m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Waived as equivalent, because the extra iteration writes outside the beat |
+| m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Proved equivalent by `dv/mutants/prove.py m17` in the reduced configuration with every link instance kept (71,063 signal pairs, all proven in one step), because the extra pass writes outside the beat. The loop runs over the bytes of one 128-bit beat, which no configuration changes |
 | m27 | eoq | Upper half of a one-chunk host beat filled with ones | Waived as equivalent at the ports, because it changes only bytes with `htx_tkeep` low, which the interface specification leaves undefined |
-| m31 | reg | `setup_phase` also true in access and idle cycles | Proved equivalent under the APB protocol by `dv/mutants/prove.py m31` (124,190 signal pairs, none unproven) |
-| m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` on the present tree (119,302 signal pairs, all proven in one step) |
-| m41 | ibm | The dequeue write-back valid is set during reset | Equivalent by the argument in dv/mutants/survivors.txt, not proved, and beyond the two waivers |
-| m44 | ibm | A per-flow loop of the buffer manager runs one pass past the last flow | Proved equivalent by `dv/mutants/prove.py m44` in the reduced configuration (40,256 signal pairs), because the extra pass names an entry that does not exist. The row now applies to the `flow_minus` loop |
+| m31 | reg | `setup_phase` also true in access and idle cycles | Proved equivalent under the APB protocol by `dv/mutants/prove.py m31` on the present tree (124,282 signal pairs, none unproven) |
+| m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` on the present tree (119,394 signal pairs, all proven in one step) |
+| m41 | ibm | The dequeue write-back valid is set during reset | Waived as equivalent by the argument in dv/mutants/survivors.txt, not proved |
+| m44 | ibm | The `flow_held_next` loop of the buffer manager runs one pass past the last flow | Proved equivalent by `dv/mutants/prove.py m44` on that loop, the line it was drawn on, in the reduced configuration (40,265 signal pairs, all proven in one step), because the extra pass names an entry that does not exist |
 | m47 | vca | The valid of age stage s3 is set during reset | Killed by the unit-vca case reset after a peer restart. Three restarted queues leave restart requests in the aging queue, the unit is reset in traffic, and no event may appear through initialization. The stage applies the kind its unreset register holds and gives a queue restart that nothing asked for |
-| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` on the present tree (92,942 signal pairs, all proven in one step) |
+| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` on that loop, the line it was drawn on, in the present tree (93,074 signal pairs, all proven in one step) |
 | m102 | mcp | A source permit slot counts as held only while both unbound and sending, or leased | Killed by the unit-mcp case permit held unbound, which counts the permits that the device holds while one waits unbound for a bind. The count (`held_active`) feeds only the source checker and the permit count of the testbench, so the fault is not seen at the ports. `dv/mutants/prove.py m102` shows the design equivalent at the ports with its checkers left out (123,486 pairs), so no case at the ports exists |
 | m103 | mcp | The expiry event of the permit source is set during reset | Killed by the unit-mcp case events right after a reset, which resets the unit in mid traffic and requires every event low for 32 cycles after the reset ends |
 | m61 | lnk | A slot count of the receive buffer ignores the cell in progress | Killed by the unit-lnk case xoff_level, which checks the receive buffer `xoff` in the middle of each payload while the buffer fills |
@@ -504,23 +527,37 @@ copies are assumed to start from the same state. For m31 the proof also keeps th
 statistics and assumes the APB rules with `pready` always high: an access phase follows a
 setup phase, with `psel`, `paddr` and `pwrite` held. It leaves the phase and address decodes
 unmatched, so that the induction computes them from the pins, and proves in three steps.
-The single steps took 2,064 s on the loaded machine and the induction 10 s.
+In the last proof on the present tree the single steps took 368 s on the loaded machine and
+the induction 25 s.
 As a check of the flow, the killed row m39 is reported as not equivalent, with one pair
-unproven (bit 28 of `read_data_next`, the bit the row changes) out of 119,302.
+unproven (bit 28 of `read_data_next`, the bit the row changes) out of 119,302, on an earlier
+tree. With every link instance kept, as for m17, the killed row m58 is reported as not
+equivalent, with 64 pairs unproven (16 bits of `s1_byte_keep` in each of the four links).
 
 `.ci/run` caches compiled testbench objects with ccache (inside the build folder, so every
-run starts cold). It starts `make lint`, `make elab` and `make formal` at once beside the unit tests,
-builds the top-level testbench while the unit tests run, starts the longest top-level tests
-first, and runs the mutants beside the top-level tests as soon as the unit tests have
-passed. A mutant's test stops at its first failure line. With the cache, a mutant rebuild
-of the health monitor testbench took 15 s instead of 138 s. At the previous release
-`.ci/run` took 912 s from a fresh clone with an empty environment on an 8-core machine
-(`make test` passed at 485 s). Before `make formal` and the rows m40 to m99 were added it
-took 1,353 s (about 23 minutes) on the same machine with nothing else running: the unit
-tests passed at 637 s, of which the build of the buffer manager's unit testbench took 424 s,
-and the top-level tests, lint, elab and the mutants all ended at 1,353 s. With `make formal`,
-the reduced configuration and the rows m40 to m105 it took 3,346 s (Known issues, CI time). The last run, with the top-level tests started as soon as their testbenches were built,
-took 2,912 s beside a synthesis and a layout run.
+run starts cold). It starts `make lint`, `make elab` and `make formal` at once beside the unit
+tests, builds the top-level testbench while the unit tests run and starts the longest
+top-level tests first. The unit tests start with the four longest (ibm, ero, ecs and vca),
+and the mutant rows of each unit start as soon as its own unit test has passed, beside the
+other unit tests and the top-level tests. A unit test that fails leaves its rows not run,
+which fails the mutant step. A mutant's test stops at its first failure line.
+
+Cached unit builds are compiled without Verilator's precompiled header, because ccache cannot
+match an object compiled against it from one build to the next. A mutant copy then takes the
+objects of its unit build from the cache, except those whose generated code its change
+alters. In the last `make mutants` run, 67 of the 78 rows that ran built in 6 to 114 s, and
+seven of the eight bvx_ibm rows in 62 to 71 s, where the last `.ci/run` took 491 to 539 s for
+its first bvx_ibm rows. The eleven others built in 128 to 1,317 s, because their change
+reshapes the generated code of a large unit (Known issues, CI time).
+
+At the previous release `.ci/run` took 912 s from a fresh clone with an empty environment on
+an 8-core machine (`make test` passed at 485 s). Before `make formal` and the rows m40 to m99
+were added it took 1,353 s (about 23 minutes) on the same machine with nothing else running:
+the unit tests passed at 637 s, of which the build of the buffer manager's unit testbench
+took 424 s, and the top-level tests, lint, elab and the mutants all ended at 1,353 s. With
+`make formal`, the reduced configuration and the rows m40 to m105 it took 3,346 s. The last
+run, before the mutant rows followed each unit test, took 2,912 s beside a synthesis and a
+layout run.
 
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
 corner. Of the fifteen units, bvx_hrx, bvx_ibm, bvx_vca, bvx_dsp, bvx_lnk, bvx_msg_merge,
@@ -758,8 +795,8 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 210 ps at 17,656 endpoints after three attempts (from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports The synthesis figures predate the changes of this release to bvx_dsp (the turn kept for away requesters and the charges at packet starts), bvx_ecs (strict picks, charges at the pick and the source pass-over, one more input into the grant decision of flow-table stage two), bvx_vca (a finished total per VOQ in a seventh table copy), bvx_eps (drops toward cleared ports), bvx_lnk (the held data header) and bvx_ecs_shaper, none of which has been synthesized since. |
 | Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. bvx_mc_pause clocks its flops from 33 ps at BC, below the 40 ps of neighbor insertion that the minimum input delays assume, so the hold checks of the inputs it drives are 7 ps short (doc/design.rst, Layout) |
-| Mutant survivors | m33 and m55 were proved equivalent again on the present tree (`dv/mutants/prove.py`: 119,302 and 92,942 signal pairs, all proven in one step). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m44 is proved equivalent with `dv/mutants/prove.py m44` in the reduced configuration, with the engines of the buffer manager as black boxes (40,256 pairs, 25 s, 0.4 GB), because the loop it changes runs over lanes times classes, which no configuration changes. There are three waivers without a proof (m17, m27 and m41) against the limit of two. Since the buffer manager moved its macro pins onto flops, the old text of m44 stands on five lines and the row applies to the nearest of them, the `flow_minus` loop rather than the `flow_held_next` loop it was drawn on, and the proof is of that loop. |
-| CI time | The last `.ci/run` took 2,912 s (49 minutes) from a fresh clone with an empty environment on the eight-core build machine, against the limit of half an hour, while a synthesis run and a layout run shared the machine. Both top-level testbenches were built at 460 s and the 116 top-level runs passed at 1,419 s, but the unit tests passed only at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and the mutant step that waits for them ended at 2,912 s. Its bvx_ibm rows took 491 to 539 s each, although a bvx_ibm row rebuilt from the cache of a finished unit build took 59 s on the same machine. The cache served 43% of the compiler calls of the run. The first four bvx_ibm rows, which ran side by side, missed it, and the later ones (m42, m43, m45) took 42 to 56 s. Verilator's makefile compiles every file against a precompiled header, which the cache cannot match across builds. In a trial outside CI, a bvx_vca row built with the precompiled header turned off (`VK_PCH_I_FAST` and `VK_PCH_I_SLOW` empty) hit the cache for 128 of its 129 compiler calls and took 93 s, but that setting has not been run in `.ci/run`. The mutant step also waits for every unit test, so the rows of fast units wait for the buffer manager's unit test. On two cores it will take about four times as long. |
+| Mutant survivors | m17, m33, m44 and m55 were proved equivalent on the present tree, each on the line it was drawn on (`dv/mutants/prove.py`: 71,063, 119,394, 40,265 and 93,074 signal pairs, all proven in one step). m17 and m44 were proved in the reduced configuration, because the loops they change run over the bytes of one link beat and over lanes times classes, which no configuration changes, and m44 with the engines of the buffer manager as black boxes. m31 was proved equivalent under the APB protocol on the present tree (124,282 pairs, 64 of them by induction over three steps). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m27 and m41 are the two waivers without a proof that the limit allows. Until the rows had anchors, `run.py` applied m44 to the `flow_minus` loop, the nearest line with its old text, and the earlier proof of m44 was of that loop. |
+| CI time | `.ci/run` has not been run since the mutant rows began to follow each unit test, so its time now is not known. The run before took 2,912 s (49 minutes) on the eight-core build machine beside a synthesis and a layout run, against the limit of half an hour. Its unit tests passed at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and its mutant step, which waited for every unit test, ended at 2,912 s, with the first bvx_ibm rows missing the cache (491 to 539 s each). Without the precompiled header a cached bvx_ibm row now builds in 62 to 71 s, but the unit build it waits for is slower: built side by side on the shared machine (load average 15 to 18), the bvx_ibm unit testbench took 1,762 s with the precompiled header and no cache, and 1,916 s without it into an empty cache. The bvx_ibm row m44 missed the cache almost whole and took 1,317 s to build in the last `make mutants` run, where the bvx_ibm baseline took 1,237 s. Its extra loop pass changes the generated code of the flattened buffer manager, so 29 of its 111 generated files differ, among them the largest. Since m44 starts only when unit-ibm has passed, the mutant step cannot end before about two builds of the buffer manager's testbench, which on a loaded machine is past half an hour. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. The arrivals of the first cycles break the shaping bound of the interface specification: in reduced/ecs_shaper_startup (512-byte credits written at bring-up, two ports shaped at rate fields 120 to 220, four peers with packets of one size queued from the first cycle) they run 34,514 bytes above the rate times the window in the first 5,300 cycles with seed 1, against the 24,640 bytes that 40 credits, one packet per source and one cell allow. The test is listed in dv/known_failures.txt. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
