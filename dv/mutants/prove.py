@@ -10,7 +10,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from run import ROOT, apply, copy_tree, read_table  # noqa: E402
+from run import ROOT, AmbiguousLine, apply, copy_tree, read_table  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 
@@ -61,6 +61,12 @@ PROOFS = {
         "keep": ["u_ibm"],
         "config": "reduced",
         "blackbox": ["bvx_ibm_alloc", "bvx_ibm_cells", "bvx_ibm_discard", "bvx_ibm_enqueue", "bvx_ibm_dequeue"],
+    },
+    # Every link instance shares the mutated transmit module, and its loop runs over the bytes
+    # of one 128-bit link beat, which no configuration changes
+    "m17": {
+        "keep": ["g_link*"],
+        "config": "reduced",
     },
 }
 
@@ -178,7 +184,11 @@ def main():
     # Build the mutated tree
     gate = work / "tree"
     copy_tree(gate)
-    line = apply(row, gate)
+    try:
+        line = apply(row, gate)
+    except AmbiguousLine as problem:
+        print(f"prove: {problem}")
+        return 1
     if line is None:
         print(f"prove: {row['id']} line is gone")
         return 1
