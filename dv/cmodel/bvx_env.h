@@ -673,6 +673,13 @@ typedef void (*ero_overrun_hook_t)(int src, int mc, unsigned seq, int below_targ
 extern ero_overrun_hook_t ero_overrun_hook;
 void ero_model_view(int src, int mc, ero_view_t *v);
 
+/* Old-number cells a link may still send after a record change */
+enum { EPOCH_LATE_DATA = 4, EPOCH_LATE_CONTROL = 5 };
+
+/* Hook that takes the old-number cells toward an adapter whose record change the test reads, when it returns nonzero */
+typedef int (*epoch_late_hook_t)(int adapter, int link, int control);
+extern epoch_late_hook_t epoch_late_hook;
+
 /* Directed stimulus */
 void host_send(int lane, packet_t *p);
 void inject_to_dut(int link, cell_t *cell);

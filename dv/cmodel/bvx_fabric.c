@@ -18,6 +18,7 @@ dut_cell_hook_t dut_cell_hook;
 unsigned plane_xoff_forced;
 plane_park_t plane_park;
 ero_overrun_hook_t ero_overrun_hook;
+epoch_late_hook_t epoch_late_hook;
 
 enum { DUT_XOFF_REACTION = 8 };
 
@@ -347,9 +348,11 @@ static void check_epoch_out(int l, const header_t *h) {
   if (h->type == CELL_MULTICAST || h->type == CELL_MC_CONTROL) {
     if (receiver) tb_error("link %d: multicast cell from the device carries receiver number %u", l, receiver);
   } else if (receiver != (env.dut_has_record[d] ? env.dut_recorded[d] : 0)) {
-    /* A link may still send four data cells and five control cells under the number it held before */
-    int *late = h->type == CELL_CONTROL ? &env.epoch_late_control[d][l] : &env.epoch_late_data[d][l];
-    int limit = h->type == CELL_CONTROL ? 5 : 4;
+    /* Count old-number cells from the trailer of the restart cell, unless the test counts them itself */
+    int control = h->type == CELL_CONTROL;
+    int *late = control ? &env.epoch_late_control[d][l] : &env.epoch_late_data[d][l];
+    int limit = control ? EPOCH_LATE_CONTROL : EPOCH_LATE_DATA;
+    if (receiver == env.dut_previous[d] && epoch_late_hook && epoch_late_hook(d, l, control)) return;
     if (receiver != env.dut_previous[d] || ++*late > limit)
       tb_error("link %d: device cell of type %u for adapter %d carries receiver number %u, the adapter restarted "
                "with %u",

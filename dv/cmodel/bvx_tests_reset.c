@@ -9,6 +9,8 @@ enum {
   IRQ_HOST_DROP = 2,
   IRQ_RESTART_NEW = 9,
   IRQ_RESTART_LIMIT = 12,
+  PEER_RECORD = 0x1ff,
+  PEER_RECORD_VALID = 1 << 8,
   PEER_PENDING = 1 << 10,
   PEER_OPEN = 1 << 11,
   TEST_RESTART_LIMIT = 16,
@@ -18,6 +20,7 @@ enum {
   PEER_POLL_CYCLES = 12000,
   RESET_START_ALLOWANCE = 64,
   RESTART_SEND_ALLOWANCE = 64,
+  LATE_KEPT = 8,
   IRQ_PLAN_ENTRIES = 16
 };
 
@@ -214,6 +217,12 @@ static void reset_first_access(test_t *t) {
   t->finish = device_reset_finish;
 }
 
+/* Old-number cells of one link toward the peer, with the cycles of the last few */
+typedef struct {
+  int count;
+  uint64_t time[LATE_KEPT];
+} late_cells_t;
+
 /* Peer reset watched through back-to-back reads of RESTART_PEER_STATE */
 typedef struct {
   int peer;
@@ -239,6 +248,10 @@ typedef struct {
   int record_kept;
   uint64_t expected_checks;
   uint32_t dummy;
+  unsigned new_number;
+  int record_changed;
+  uint64_t record_seen;
+  late_cells_t late[2][MAX_LINKS];
 } peer_reset_state_t;
 
 static peer_reset_state_t pr;
@@ -251,6 +264,12 @@ static void peer_state_seen(uint32_t value, int slverr, uint64_t access) {
   uint64_t setup = access - 1;
   pr.polls++;
   if (slverr) tb_error("RESTART_PEER_STATE refused during the peer reset");
+  if (!pr.record_changed && (value & PEER_RECORD) == (PEER_RECORD_VALID | pr.new_number)) {
+    pr.record_changed = 1;
+    pr.record_seen = setup;
+    tb_note("adapter %d: new record %u read from cycle %llu, old-number cells counted from there", pr.peer,
+            pr.new_number, (unsigned long long)setup);
+  }
   if (value & PEER_PENDING) {
     if (!pr.seen_pending) {
       pr.seen_pending = 1;
@@ -269,6 +288,43 @@ static void peer_state_seen(uint32_t value, int slverr, uint64_t access) {
     pr.opened = 1;
     pr.first_open = setup;
   }
+}
+
+/* Keep the cycles of the old-number cells toward the peer, to count them once the new record is read */
+static int peer_late_cell(int adapter, int link, int control) {
+  if (adapter != pr.peer) return 0;
+  late_cells_t *cells = &pr.late[control][link];
+  cells->time[cells->count++ % LATE_KEPT] = env.now;
+  return 1;
+}
+
+/* Count old-number cells per link from the first read that shows the new record. That read comes at or after the
+   true change, so a design that keeps the limits never fails this count */
+static int late_cells_check(void) {
+  static const int limit[2] = {EPOCH_LATE_DATA, EPOCH_LATE_CONTROL};
+  static const char *const kind[2] = {"data", "control"};
+  int failed = 0;
+  int most[2] = {0, 0};
+  int total[2] = {0, 0};
+  for (int control = 0; control < 2; control++)
+    for (int l = 0; l < NUM_LINKS; l++) {
+      const late_cells_t *cells = &pr.late[control][l];
+      int kept = cells->count < LATE_KEPT ? cells->count : LATE_KEPT;
+      int after = 0;
+      for (int i = 0; i < kept; i++) after += cells->time[i] > pr.record_seen;
+      total[control] += cells->count;
+      if (after > most[control]) most[control] = after;
+      if (after <= limit[control]) continue;
+      tb_error("link %d: %s%d %s cells for adapter %d carry receiver number %u after its new record was read in "
+               "cycle %llu, at most %d allowed",
+               l, after == kept && cells->count > kept ? "at least " : "", after, kind[control], pr.peer,
+               env.dut_previous[pr.peer], (unsigned long long)pr.record_seen, limit[control]);
+      failed = 1;
+    }
+  tb_note("adapter %d: old-number cells per link after the new record was read at most %d data and %d control, %d "
+          "data and %d control over all links since the restart cell",
+          pr.peer, most[0], most[1], total[0], total[1]);
+  return failed;
 }
 
 static void queue_poll(void) {
@@ -411,6 +467,7 @@ static void peer_reset_step(test_t *t) {
       tb_note("%d packets still pending when adapter %d is reset", sb_pending(), pr.peer);
     pr.restart_new_before = env.tally.restart_new;
     restart_peer_now(pr.peer);
+    pr.new_number = env.watch_number;
     env.watch_on = 1;
     pr.polling = 1;
     pr.poll_start = env.now;
@@ -505,6 +562,12 @@ static int peer_reset_finish(test_t *t) {
              (unsigned long long)pr.last_closed);
     failed = 1;
   }
+  if (!pr.record_changed) {
+    tb_error("adapter %d: RESTART_PEER_STATE never showed its new number %u", pr.peer, pr.new_number);
+    failed = 1;
+  } else {
+    failed |= late_cells_check();
+  }
   tb_note("adapter %d: %d restart messages to it, first new-epoch data cell %llu, %d new-epoch grants from %llu",
           pr.peer, env.watch_restarts, (unsigned long long)env.watch_data_first, env.watch_grants,
           (unsigned long long)(env.watch_grants ? env.watch_grant_time[0] : 0));
@@ -518,6 +581,7 @@ static void peer_reset_common(test_t *t) {
   t->step = peer_reset_step;
   t->finish = peer_reset_finish;
   memset(&pr, 0, sizeof pr);
+  epoch_late_hook = peer_late_cell;
   pr.peer = 2;
   pr.reset_at = 14000;
 }
