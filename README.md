@@ -503,7 +503,7 @@ gives the result of each row.
 | m70 to m75 | rst | All killed | Answer that is not due (m70, m73, m74), new case refresh with periodic link ready (m71), answer while a request is due (m72), message on a link that does not reach the peer (m75) |
 | m76 to m81 | ero | m79 left the table, line gone. The others killed | Unexpected packet (m76), `a_no_queue_overflow` (m77), a one-cell packet where a four-cell packet was due (m78, now on its drawn line in the chain branch), release checks of the reference model (m80, m81) |
 | m82 to m87 | eoq | All killed | Multicast drop at reset thresholds (m82), `a_host_free_allocated` (m83), `a_enqueue_allocated` (m84, m87), free lists not initialized in time (m85), slots left allocated after drain (m86) |
-| m88 to m93 | ecs | Not run in the last run, because unit-ecs fails without a mutant (Known issues, Regressions of this release), as do m12, m15 and m21. All killed in the run before | Weighted port shares (m88), `a_one_result` (m89), cell shaper rate (m90), strict class shares (m91), grant for an unknown flow (m92), `a_port_range` (m93) |
+| m88 to m93 | ecs | Not run in the last run, because unit-ecs failed without a mutant on that tree (its cell shaper case with 64-byte packets, which passes since the port and class deficit change), as were m12, m15 and m21. All killed in the run before | Weighted port shares (m88), `a_one_result` (m89), cell shaper rate (m90), strict class shares (m91), grant for an unknown flow (m92), `a_port_range` (m93) |
 | m94 to m99 | eps | All killed by unit-eoq | `a_return_paused` (m94), beat keep (m95), class choice against the model (m96, m97), hand-back with no packet waiting (m98), start after pause (m99) |
 | m100 to m105 | mcp | Drawn in this release. All killed, m102 and m103 by cases added after the first run | Give to a source that did not ask (m100), free of a permit that is not out (m101), new case permit held unbound (m102), new case events right after a reset (m103), no permit freed in a pool of two (m104), unmatched message count (m105) |
 
@@ -817,5 +817,5 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. It is listed in dv/known_failures.txt. |
-| Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test with seed 2 the cell shaper case with 64-byte packets and 4,096-byte credits reached 1.024 cells per cycle against its limit of 1.019 (0.992 before these changes), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. The unit test passes with seeds 1 and 3. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
+| Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test the cell shaper case with 64-byte packets and 4,096-byte credits gives 0.998 cells per cycle with the default seed against its limit of 1.019 (it reached 1.024 before the port and class deficits were kept while their lists are set aside), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. Seeds other than the default were not run on this tree. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. |
