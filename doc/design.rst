@@ -2059,10 +2059,10 @@ picoseconds. The link row is one link, so multiply it by 16 for the device.
 Unit                   Cells      Area       Macros  Flops    Worst slack  Failing
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            80,906     10,615     0       12,367   170          0
-``bvx_ibm``            1,761,402  2,240,467  1,560   275,452  46           0
-``bvx_vca``            330,016    310,475    990     27,856   419          0
-``bvx_dsp``            205,523    38,394     4       23,081   406          0
-``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
+``bvx_ibm``            1,761,397  2,240,461  1,560   275,452  46           0
+``bvx_vca``            335,564    320,277    1,023   28,666   416          0
+``bvx_dsp``            204,251    38,258     4       23,153   341          0
+``bvx_lnk``, one link  96,828     21,160     34      16,516   201          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
 ``bvx_mcp``            40,130     5,097      0       5,554    919          0
 ``bvx_hlt``            27,645     4,001      0       5,172    838          0
@@ -2070,21 +2070,19 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_mc_pause``       276        36         0       33       1,336        0
 ``bvx_ero``            1,437,657  1,472,326  462     135,041  -1,254       104,468
 ``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
-``bvx_ecs``            373,898    338,143    88      32,774   -210         17,656
-``bvx_eps``            65,905     8,275      0       9,020    210          0
+``bvx_ecs``            387,022    339,734    88      33,263   -233         18,494
+``bvx_eps``            99,094     11,769     0       10,815   67           0
 ``bvx_reg``            264,464    104,615    36      30,981   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+The rows of ``bvx_dsp``, ``bvx_eps``, ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the dispatcher, the output port scheduler, the link transmitter and credit accounting, but before the borrowed class turn of the dispatcher. The row of ``bvx_ecs`` comes from a run of that unit alone (585 s and 1.3 GB) after the OR over the source quanta was split into registered groups, which had missed by 543 ps as one chain of 32 gates in the first run. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
 and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
-and 4.4 GB for synthesis) on its third timing attempt. The row of ``bvx_vca`` comes from a run of that unit
-alone (``SYN_UNITS=vca``, 1,148 s and 3.3 GB for synthesis on a loaded machine) on its fourth
-timing attempt. The other rows come from a run on the tree after the
+and 4.4 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
 from a run of that unit alone (``SYN_UNITS=mcp``), which is not in the default unit list of
 ``syn/synth.sh``.
 
-The rows of ``bvx_dsp`` and ``bvx_reg`` come from a run of those two units with ``bvx_hrx``
+The row of ``bvx_reg`` comes from a run of that unit with ``bvx_dsp`` and ``bvx_hrx``
 (``SYN_UNITS="dsp hrx reg"``) after host receive counts a packet from its last beat and the
 dispatcher drops a grant toward a peer that is not open. The row of ``bvx_hrx`` comes from a
 run of that unit alone on this release, with each cell linked three ahead. The worst path of ``bvx_dsp`` runs
@@ -2095,13 +2093,12 @@ The rows of ``bvx_rst`` and ``bvx_mc_pause`` come from a run of those two units 
 the time limit of the peer reset in ``bvx_rst``. The worst path of ``bvx_rst`` runs from the
 held message through the link arbiter to its priority mask in 31 stages.
 
-The ``bvx_ibm`` row comes from a run of that unit alone (``SYN_UNITS=ibm``, 1,319 s and
-5.7 GB for synthesis, 1,477 s in all) on its second timing attempt, described below.
+The ``bvx_ibm`` row is of its second timing attempt, described below.
 
 Thirteen units meet 533 MHz. Two do not. ``bvx_eoq``, ``bvx_vca`` and ``bvx_ibm``, which met 533 MHz on their latest
 attempts, are described after them:
 
-* ``bvx_ecs`` misses by 210 ps at 17,656 endpoints after its third attempt. Before it, the
+* ``bvx_ecs`` misses by 233 ps at 18,494 endpoints on this release (210 ps at 17,656 endpoints after its third attempt, before the strict picks and the pass-over charge of this release). Before it, the
   unit missed by 810 ps at 10,992 endpoints (363,724 cells), and 1,492 ps of that path were
   the last two cells, which drove the address pins of the flow table macros through the
   live-bit lookup and bank choice of the two-bank wrapper. The third attempt puts the flow
