@@ -1283,12 +1283,20 @@ first sequence number, skip and bank (the pick). In the next cycle the pick move
 second register (the staged start), and the engine reads the head word of the pick on the
 search copy and the word after it on its own copy. A staged start that begins a burst
 therefore has both words in the cycle after it. The choice is computed twice, once as if
-the current cycle starts nothing and once as if it starts the staged context, which is
-then left out, and only the final mux waits for the start decision. A group offers its
-second context when its first is the pick, so one group can supply starts in consecutive
-cycles. A staged start begins only if its head word was read, it is still eligible and, in
-the two cycles since it was chosen, no arrival became the head of its context and no
-window move touched it, because either changes its numbers.
+the current cycle starts nothing and once as if it starts the staged context, and only the
+final mux waits for the start decision. A staged start begins only if its head word was
+read, it is still eligible and, in the two cycles since it was chosen, no arrival became
+the head of its context and no window move touched it, because either changes its numbers.
+
+A group shows its first offer unless that context is the pick or can no longer be chosen,
+and its second offer otherwise. When the cycle starts the staged context, neither shown
+offer may be that context either. The staged context is left out of the request from which
+the offers of the next cycle are registered, because it either starts or is dropped in that
+cycle. After a start the group therefore offers two contexts that are not on their way yet,
+so one group of contexts can keep the staged register filled through several short bursts
+in a row, which is the usual case when few sources send. When no group offers a context
+other than the pick, the pick is chosen again if it is still eligible and its numbers are
+unchanged, so a single eligible context is staged in every cycle.
 
 A group pointer moves a cycle after the start it follows, and only past a start of the
 group's first offer, because the pick and the staged start advance in every cycle and a
@@ -1298,16 +1306,22 @@ round robin moves past the group of a staged start that is no longer eligible, a
 later. Both cases arise while the timers stop, because a head offered or chosen ahead of
 its timeout does not become eligible then. A group that kept its turn would hold back a
 head below an overrun target, and the timers run again only after that head leaves. Every
-priority pick takes the
-lowest bit of a one-hot word through an OR tree. The engine releases that cell, then
-continues on the same context, one cell a cycle, while the next number is present in the
-current or the following bitmap word. It reads the word after the current one as soon as
-the current one is loaded, and before any head read once the burst is within two cells of
-the end of its word. A burst waits one cycle when its first cell is the last of its word,
-because the released bit of that cell is written back with its own word. The window entry
-is read in the release cycle, before a later arrival one window higher can reuse it. A
-probe that found its window half taken by a release holds back only releases on that half
-in the next cycle.
+priority pick takes the lowest bit of a one-hot word through an OR tree.
+
+The engine releases the head of a start, then continues on the same context, one cell a
+cycle, while the next number is present in the current or the following bitmap word. It
+reads the word after the current one as soon as the current one is loaded, and before any
+head read once the burst is within two cells of the end of its word. The released bit of
+the head is written back with its own word in the cycle after the start. When the next cell
+lies in the word after the head, the burst still releases it in that cycle, and the write of
+that word follows a cycle later, either with the next release in the same word or alone.
+The arrival stage leaves out a cell released in its own cycle and takes the writes of later
+cycles, and no search reads a context in a burst, so every reader sees the late write in
+time. The window entry is read in the release cycle, before a later arrival one window
+higher can reuse it. A probe that found its window half taken by releases in two cycles in
+a row holds back only releases on that half in the next cycle. A burst alternates the
+halves, so a probe seldom waits twice, and the first cell of a new burst is not held back
+by a probe that waited only for the last cell of the burst before.
 
 At the first gap the engine hands the context to the search (``bvx_ero_search``) and picks
 another context in the same cycle. The search never loops over the window and takes a

@@ -46,6 +46,7 @@ module bvx_ero_output
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic                   probe_claim;
+  logic                   probe_waited;
   logic                   probe_in_ready;
   logic                   probe_queue_valid;
   logic                   probe_queue_ready;
@@ -109,7 +110,9 @@ module bvx_ero_output
   assign probe_space = probe_queue_count < COUNT_W'(DEPTH - 5);
 
   // Read the window in the release cycle, before a later arrival can reuse the entry, and let a
-  // probe use the other half. A probe that had to wait claims its half in the next cycle.
+  // probe use the other half. A probe that had to wait twice claims its half in the next cycle.
+  // A burst alternates the halves, so a probe rarely waits twice, and the new burst after a gap
+  // is not held back by a probe that waited only for the last release of the old one.
   assign release_half = release_index[0];
   assign probe_half = probe_queue_head.seq[0];
   assign take_release = release_valid;
@@ -121,8 +124,13 @@ module bvx_ero_output
   assign release_space[1] = cell_space && !(probe_claim && probe_half);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) probe_claim <= 1'b0;
-    else probe_claim <= probe_queue_valid && !take_probe;
+    if (!rst_n) begin
+      probe_waited <= 1'b0;
+      probe_claim  <= 1'b0;
+    end else begin
+      probe_waited <= probe_queue_valid && !take_probe;
+      probe_claim  <= probe_queue_valid && !take_probe && probe_waited;
+    end
   end
 
   // Steer each half's read to the bank that holds the entry, and an arrival to the other one

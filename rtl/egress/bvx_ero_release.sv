@@ -155,12 +155,16 @@ module bvx_ero_release
   logic          [             15:0] group_mask              [GROUPS];
   logic          [       GROUPS-1:0] second_valid;
   logic          [              3:0] second_index            [GROUPS];
-  logic          [       GROUPS-1:0] offer_valid;
-  logic          [       GROUPS-1:0] offer_first;
-  logic          [              3:0] offer_index             [GROUPS];
-  logic          [       GROUPS-1:0] candidate;
+  logic          [       GROUPS-1:0] keep_offer;
+  logic          [       GROUPS-1:0] keep_first;
+  logic          [              3:0] keep_index              [GROUPS];
+  logic          [        SEQ_W-1:0] keep_seq                [GROUPS];
+  logic          [       GROUPS-1:0] after_offer;
+  logic          [       GROUPS-1:0] after_first;
+  logic          [              3:0] after_index             [GROUPS];
+  logic          [        SEQ_W-1:0] after_seq               [GROUPS];
   logic          [       GROUPS-1:0] top_mask;
-  logic          [        SEQ_W-1:0] group_seq               [GROUPS];
+  logic                              pick_ready;
   logic                              missed;
   logic          [      GROUP_W-1:0] missed_group;
   logic                              keep_valid;
@@ -170,6 +174,9 @@ module bvx_ero_release
   logic                              choice_valid;
   logic          [      GROUP_W-1:0] choice_group;
   logic          [    CONTEXT_W-1:0] choice_context;
+  logic          [        SEQ_W-1:0] choice_seq;
+  logic                              choice_first;
+  logic          [ WORD_INDEX_W-1:0] choice_next_word;
 
   // Start chosen in the previous cycle
   logic                              pick_valid;
@@ -222,6 +229,10 @@ module bvx_ero_release
   logic                              continue_space;
   logic                              start_space;
   logic                              continue_burst;
+  logic                              head_apart;
+  logic                              burst_write;
+  logic                              deferred_write;
+  word_t                             burst_released;
   logic                              gap;
   logic                              start;
   logic                              started;
@@ -255,33 +266,41 @@ module bvx_ero_release
     started_first   <= staged_first;
   end
 
-  // Offer two eligible contexts per group, registered. The second offer stands in when the
-  // first is the pick made in this cycle, so that one group can supply a start in most cycles.
-  // The group pointer moves only past a start of its first offer, because the pick and the
-  // stage advance in every cycle and a start of the second offer would otherwise skip the first.
-  // It also moves past a first offer that is neither eligible nor due within two cycles. While
-  // the timers stop, a head offered ahead of its timeout stays so, and keeping the turn on it
-  // would hold back a head below an overrun target, whose release lets the timers run again.
+  // Offer two eligible contexts per group, registered. The staged context is left out of the
+  // request, because it starts in this cycle or is dropped, so that after a start the group
+  // offers two contexts that are not yet on their way. The group pointer moves only past a start
+  // of its first offer, because the pick and the stage advance in every cycle and a start of the
+  // second offer would otherwise skip the first. It also moves past a first offer that is neither
+  // eligible nor due within two cycles. While the timers stop, a head offered ahead of its
+  // timeout stays so, and keeping the turn on it would hold back a head below an overrun target,
+  // whose release lets the timers run again.
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    logic [15:0] request;
-    logic [15:0] rest;
-    logic [ 4:0] first;
-    logic [ 4:0] second;
-    logic        use_second;
-    logic        first_ready;
+    logic [     15:0] staged_bit;
+    logic [     15:0] request;
+    logic [     15:0] rest;
+    logic [      4:0] first;
+    logic [      4:0] second;
+    logic             first_ready;
+    logic             second_ready;
+    logic             first_picked;
+    logic             second_picked;
+    logic             first_staged;
+    logic             second_staged;
+    logic             keep_second;
+    logic             after_second;
+    logic [SEQ_W-1:0] first_seq;
+    logic [SEQ_W-1:0] second_seq;
 
     always_comb begin
-      request = eligible[16*g+:16] | expiring[16*g+:16] | expiring_soon[16*g+:16]
-                | expiring_later[16*g+:16] | becoming[16*g+:16];
+      staged_bit = '0;
+      if (staged_valid && staged_group == GROUP_W'(g)) staged_bit[staged_context[3:0]] = 1'b1;
+      request = (eligible[16*g+:16] | expiring[16*g+:16] | expiring_soon[16*g+:16]
+                 | expiring_later[16*g+:16] | becoming[16*g+:16]) & ~staged_bit;
       first = round_robin(request, group_mask[g]);
       rest = request;
       rest[first[3:0]] = 1'b0;
       second = round_robin(rest, group_mask[g]);
     end
-
-    assign first_ready = eligible[{GROUP_W'(g), group_index[g]}]
-                         || expiring[{GROUP_W'(g), group_index[g]}]
-                         || expiring_soon[{GROUP_W'(g), group_index[g]}];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -303,21 +322,47 @@ module bvx_ero_release
       end
     end
 
-    assign use_second = pick_valid && pick_group == GROUP_W'(g) && group_index[g] == pick_context[3:0];
-    assign offer_first[g] = !use_second;
-    assign offer_valid[g] = use_second ? second_valid[g] : group_valid[g];
-    assign offer_index[g] = use_second ? second_index[g] : group_index[g];
-
     // A head that expires within two cycles is chosen now, so that it can start in the cycle
     // of its timeout
-    assign candidate[g] = offer_valid[g] && (eligible[{GROUP_W'(g), offer_index[g]}]
-                                             || expiring[{GROUP_W'(g), offer_index[g]}]
-                                             || expiring_soon[{GROUP_W'(g), offer_index[g]}]);
+    assign first_ready   = group_valid[g] && (eligible[{GROUP_W'(g), group_index[g]}]
+                                              || expiring[{GROUP_W'(g), group_index[g]}]
+                                              || expiring_soon[{GROUP_W'(g), group_index[g]}]);
+    assign second_ready  = second_valid[g] && (eligible[{GROUP_W'(g), second_index[g]}]
+                                               || expiring[{GROUP_W'(g), second_index[g]}]
+                                               || expiring_soon[{GROUP_W'(g), second_index[g]}]);
+    assign first_picked  = pick_valid && pick_group == GROUP_W'(g)
+                           && pick_context[3:0] == group_index[g];
+    assign second_picked = pick_valid && pick_group == GROUP_W'(g)
+                           && pick_context[3:0] == second_index[g];
+    assign first_staged  = staged_valid && staged_group == GROUP_W'(g)
+                           && staged_context[3:0] == group_index[g];
+    assign second_staged = staged_valid && staged_group == GROUP_W'(g)
+                           && staged_context[3:0] == second_index[g];
 
-    // First number of each group offer, from flops early in the cycle
-    assign group_seq[g] = next_seq[{GROUP_W'(g), offer_index[g]}]
-                          + SEQ_W'(head_offset[{GROUP_W'(g), offer_index[g]}]);
+    // Offer the first context unless it is the pick of this cycle or cannot be chosen, else the
+    // second, and on a start neither may be the staged context
+    assign keep_first[g] = first_ready && !first_picked;
+    assign keep_second = second_ready && !second_picked;
+    assign keep_offer[g] = keep_first[g] || keep_second;
+    assign keep_index[g] = keep_first[g] ? group_index[g] : second_index[g];
+    assign after_first[g] = keep_first[g] && !first_staged;
+    assign after_second = keep_second && !second_staged;
+    assign after_offer[g] = after_first[g] || after_second;
+    assign after_index[g] = after_first[g] ? group_index[g] : second_index[g];
+
+    // First numbers of both offers, from flops early in the cycle
+    assign first_seq = next_seq[{GROUP_W'(g), group_index[g]}]
+                       + SEQ_W'(head_offset[{GROUP_W'(g), group_index[g]}]);
+    assign second_seq = next_seq[{GROUP_W'(g), second_index[g]}]
+                        + SEQ_W'(head_offset[{GROUP_W'(g), second_index[g]}]);
+    assign keep_seq[g] = keep_first[g] ? first_seq : second_seq;
+    assign after_seq[g] = after_first[g] ? first_seq : second_seq;
   end
+
+  // Take the pick again when no group offers another context, so that a lone eligible context
+  // is staged in every cycle. On a start it must not be the staged context. Its numbers are
+  // carried over, so it must be eligible now, when they are known to be its current ones.
+  assign pick_ready = pick_valid && pick_fresh && eligible[pick_context];
 
   // Choose the next start two cycles ahead, once as if this cycle starts nothing and once as if
   // it starts the staged context, which must then not be chosen again. Only the last mux waits
@@ -325,33 +370,48 @@ module bvx_ero_release
   always_comb begin
     // Fewer than 16 groups leave the top index bit unused
     // verilator lint_off UNUSEDSIGNAL
-    logic [ 4:0] keep_choice;
-    logic [ 4:0] after_choice;
+    logic [          4:0] keep_choice;
+    logic [          4:0] after_choice;
     // verilator lint_on UNUSEDSIGNAL
-    logic [15:0] keep_request;
-    logic [15:0] after_request;
-    logic [15:0] keep_mask;
-    logic [15:0] after_mask;
-    keep_request              = '0;
-    after_request             = '0;
-    keep_mask                 = '0;
-    after_mask                = '0;
-    keep_request[GROUPS-1:0]  = candidate;
-    after_request[GROUPS-1:0] = candidate;
-    if (offer_index[staged_group] == staged_context[3:0]) begin
-      after_request[{{(4-GROUP_W) {1'b0}}, staged_group}] = 1'b0;
-    end
-    keep_mask[GROUPS-1:0]  = top_mask;
+    logic [         15:0] keep_request;
+    logic [         15:0] after_request;
+    logic [         15:0] keep_mask;
+    logic [         15:0] after_mask;
+    logic                 keep_again;
+    logic                 after_again;
+    logic [CONTEXT_W-1:0] keep_context;
+    logic [CONTEXT_W-1:0] after_context;
+    logic [    SEQ_W-1:0] keep_choice_seq;
+    logic [    SEQ_W-1:0] after_choice_seq;
+    keep_request = '0;
+    after_request = '0;
+    keep_mask = '0;
+    after_mask = '0;
+    keep_request[GROUPS-1:0] = keep_offer;
+    after_request[GROUPS-1:0] = after_offer;
+    keep_mask[GROUPS-1:0] = top_mask;
     after_mask[GROUPS-1:0] = ~((GROUPS'(2) << staged_group) - 1'b1);
-    keep_choice            = round_robin(keep_request, keep_mask);
-    after_choice           = round_robin(after_request, after_mask);
-    keep_valid             = keep_choice[4];
-    keep_group             = keep_choice[GROUP_W-1:0];
-    after_valid            = after_choice[4];
-    after_group            = after_choice[GROUP_W-1:0];
-    choice_valid           = start ? after_valid : keep_valid;
-    choice_group           = start ? after_group : keep_group;
-    choice_context         = {choice_group, offer_index[choice_group]};
+    keep_choice = round_robin(keep_request, keep_mask);
+    after_choice = round_robin(after_request, after_mask);
+    keep_group = keep_choice[GROUP_W-1:0];
+    after_group = after_choice[GROUP_W-1:0];
+    keep_valid = keep_choice[4];
+    after_valid = after_choice[4];
+    keep_again = !keep_valid && pick_ready;
+    after_again = !after_valid && pick_ready && !(staged_valid && staged_context == pick_context);
+    keep_context = keep_again ? pick_context : {keep_group, keep_index[keep_group]};
+    after_context = after_again ? pick_context : {after_group, after_index[after_group]};
+    keep_choice_seq = keep_again ? pick_seq : keep_seq[keep_group];
+    after_choice_seq = after_again ? pick_seq : after_seq[after_group];
+
+    choice_valid = start ? after_valid || after_again : keep_valid || keep_again;
+    choice_context = start ? after_context : keep_context;
+    choice_group = choice_context[CONTEXT_W-1:4];
+    choice_seq = start ? after_choice_seq : keep_choice_seq;
+    choice_first              = start ? (after_again ? pick_first : after_first[after_group])
+                                      : (keep_again ? pick_first : keep_first[keep_group]);
+    choice_next_word          = start ? after_choice_seq[WINDOW_W-1:BIT_W] + 1'b1
+                                      : keep_choice_seq[WINDOW_W-1:BIT_W] + 1'b1;
   end
 
   // Register the choice with its numbers. An arrival that becomes the head of the chosen context
@@ -370,11 +430,11 @@ module bvx_ero_release
   always_ff @(posedge clk) begin
     pick_group     <= choice_group;
     pick_context   <= choice_context;
-    pick_seq       <= group_seq[choice_group];
+    pick_seq       <= choice_seq;
     pick_skip      <= head_offset[choice_context];
     pick_bank      <= head_bank[choice_context];
-    pick_first     <= offer_first[choice_group];
-    pick_next_word <= group_seq[choice_group][WINDOW_W-1:BIT_W] + 1'b1;
+    pick_first     <= choice_first;
+    pick_next_word <= choice_next_word;
   end
 
   // Stage the pick for a cycle while its head word is read
@@ -486,10 +546,7 @@ module bvx_ero_release
 
     continue_space = release_room[position[0]] && run;
     start_space = release_room[staged_seq[0]] && run;
-    // The released bit of a new head is written with its own word, so the burst waits a cycle
-    // when its next cell lies in the word after the head
-    continue_burst      = active && known && occupancy[position_bit] && continue_space
-                          && !(load_current && read_toggle && !in_current);
+    continue_burst = active && known && occupancy[position_bit] && continue_space;
     gap = active && known && !occupancy[position_bit] && handoff_space;
     start = (!active || gap) && staged_ready && start_space;
     start_seq = staged_seq;
@@ -566,16 +623,22 @@ module bvx_ero_release
     start_context   = staged_context;
   end
 
-  // Write the released bank
+  // Write the released bank. The released bit of a new head is written with its own word, so
+  // a burst whose next cell lies in the word after the head writes that word a cycle later.
+  // That cycle either continues in the same word or writes nothing else. The arrival stage
+  // leaves out the cell released in its own cycle and takes the writes of later cycles, and no
+  // search reads a context in a burst, so every reader sees the late write in time.
   always_comb begin
-    released_write = continue_burst || (load_current && read_toggle);
+    head_apart = load_current && read_toggle && !in_current;
+    burst_write = continue_burst && !head_apart;
+    burst_released = word_released ^ (word_t'(1) << position_bit);
+    released_write = continue_burst || (load_current && read_toggle) || deferred_write;
     released_write_address = {
-      active_context, continue_burst && in_following ? view_following_word : view_current_word
+      active_context, burst_write && in_following ? view_following_word : view_current_word
     };
-    written_released       = continue_burst ? word_released ^ (word_t'(1) << position_bit)
-                                            : view_current_released;
-    written_occupancy      = continue_burst ? occupancy & ~(word_t'(1) << position_bit)
-                                            : view_current_arrived.arrived ^ view_current_released;
+    written_released = burst_write ? burst_released : view_current_released;
+    written_occupancy      = burst_write ? occupancy & ~(word_t'(1) << position_bit)
+                                         : view_current_arrived.arrived ^ view_current_released;
     released_write_data = written_released;
     clear_valid = released_write && written_occupancy == '0;
     clear_context = active_context;
@@ -595,12 +658,12 @@ module bvx_ero_release
     next_following_arrived  = view_following_arrived;
     next_following_released = view_following_released;
 
-    if (continue_burst && in_current) next_current_released = written_released;
+    if (continue_burst && in_current) next_current_released = burst_released;
     if (in_following) begin
       next_current_ok       = 1'b1;
       next_current_word     = view_following_word;
       next_current_arrived  = view_following_arrived;
-      next_current_released = continue_burst ? written_released : view_following_released;
+      next_current_released = continue_burst ? burst_released : view_following_released;
       next_following_ok     = 1'b0;
     end
     if (start || gap) begin
@@ -649,6 +712,7 @@ module bvx_ero_release
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active               <= 1'b0;
+      deferred_write       <= 1'b0;
       current_ok           <= 1'b0;
       following_ok         <= 1'b0;
       sent_valid           <= 1'b0;
@@ -659,6 +723,7 @@ module bvx_ero_release
       released_older_valid <= 1'b0;
     end else begin
       active               <= next_active;
+      deferred_write       <= continue_burst && head_apart;
       current_ok           <= next_current_ok;
       following_ok         <= next_following_ok;
       sent_valid           <= bitmap_read;

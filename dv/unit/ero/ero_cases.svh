@@ -89,6 +89,24 @@ task automatic run_cases();
     finish("streams_interleaved");
   end
 
+  // In-order streams of 16 sources, all in one release group, leave one cell per cycle although
+  // most bursts are a single cell
+  if (selected("streams_one_group")) begin
+    $display("CASE streams_one_group");
+    restart(200);
+    traffic = quiet_traffic(0, 6000, 700);
+    traffic.sources = 16;
+    prime(traffic, 200);
+    build_traffic(traffic, 200);
+    releases_seen = 0;
+    run_traffic(200, 100, 0);
+    rate = real'(releases_seen) / real'(last_release - first_release + 1);
+    $display("  release rate %0.3f cells per cycle", rate);
+    if (rate < 0.95) error($sformatf("release rate %0.3f below 0.95", rate));
+    expect_equal("late cells", late_seen, 0);
+    finish("streams_one_group");
+  end
+
   // A lost cell is skipped after the timeout and costs only its packet
   if (selected("gap_timeout_and_late")) begin
     $display("CASE gap_timeout_and_late");

@@ -194,10 +194,13 @@ The peer models stop offering traffic while 4,000 of their packets are pending. 
 tests raise that limit to 16,000, because 64-byte packets in flight over the 2 us loop and
 held in reorder already come to about 4,000.
 
-Every row below was measured on the present design with `dv/perf.sh` and seed 1, in four
-groups of tests rather than as one `make perf` command. Every test also met its target with
-seeds 2 and 3 except loop_one_beat, and tput_one_beat_seven_peers misses it at egress
-admission with seeds 1 and 3 (0.9992 and 0.9983) and meets it with seed 2. The lowest figure of those runs was 399.81 Gb/s
+Every row below was measured with `dv/perf.sh` and seed 1, in four groups of tests rather
+than as one `make perf` command. The rows of tput_one_beat and loop_one_beat were measured
+again with seeds 1 to 3, running the test binary with the arguments that `dv/perf.sh` gives,
+after the reorder release changes of this release (doc/design.rst, Release and search). The
+other rows predate those changes. Every test also met its
+target with seeds 2 and 3 except loop_one_beat, and tput_one_beat_seven_peers misses it at
+egress admission with seeds 1 and 3 (0.9992 and 0.9983) and meets it with seed 2. The lowest figure of those runs was 399.81 Gb/s
 (loop_9216_cell128_16) among the `loop_*` tests, against 399.00 Gb/s as the target less its
 error, and 399.39 Gb/s (tput_9216) among the `tput_*` tests of 400 Gb/s, against 399.01 Gb/s.
 
@@ -211,7 +214,7 @@ error, and 399.39 Gb/s (tput_9216) among the `tput_*` tests of 400 Gb/s, against
 | tput_1500 | 1,500 bytes | 400.01 Gb/s | 399.80 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_9216 | 9,216 bytes | 400.19 Gb/s | 399.39 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 98,000 after 12,144 | met |
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
-| tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 0.9999 packets per cycle (lowest of seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
+| tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 1.0000 packets per cycle (seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 1.0000 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | tput_one_beat_seven_peers | 64 bytes, 8x50G device and seven 8x50G peers, 2,048-byte credits, four classes; egress admission 0.9992 cells per cycle, output queues 0.9999 | 1.0000 packets per cycle | 0.9999 packets per cycle | 1 less 0.05% (0.9995) at every egress stage | 15,000 after 12,144 | missed (admission) |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.02 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
@@ -232,7 +235,13 @@ error, and 399.39 Gb/s (tput_9216) among the `tput_*` tests of 400 Gb/s, against
 | loop_9216_cell256_128 | as above | 399.98 Gb/s | 400.48 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
 | loop_1500_plane_down | one plane disabled under load | 400.00 Gb/s | 399.94 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
 | loop_1500_plane_fail | one plane losing block lock under load | 400.00 Gb/s | 400.06 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
-| loop_one_beat | 64 bytes | 1.0000 packets per cycle | 0.9999 packets per cycle, below the limit before rounding (seeds 1 and 2; 1.0000 with seed 3) | 1 less 0.01% (0.9999) | 15,000 after 21,688 | missed |
+| loop_one_beat | 64 bytes | 1.0000 packets per cycle | 1.0000 packets per cycle (seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 21,688 | missed (ingress growth with seed 2) |
+
+The reorder unit test measures the release rate from the first to the last release of a
+case, edges included. reorder_full_rate (128 sources at full rate with 300 cycles of skew)
+releases 0.995 cells per cycle, streams_interleaved (128 in-order streams) 1.000 and
+streams_one_group (16 in-order streams in one release group) 0.994, against 0.989, 0.994 and
+0.975 before the reorder release changes.
 
 The other targets are measured over the second half of the traffic phase, as before.
 
@@ -310,7 +319,7 @@ with both.
 | ecs_strict_class (reduced) | One port at rate field 200, a backlogged weighted class, then 40 x 1,024 bytes in the strict class | Burst at the port rate within one credit loop and two credits (3,977 cycles) | 3,526 cycles |
 | ecs_strict_port | Two 200G ports, one-cell packets, `ECS_OVERSPEED` 32, a burst of 1,600 packets to the strict port alone and then beside a backlogged port | Within 5% of the burst alone plus the 128-cell global burst and five credits | 2,110 cycles against 1,853 alone (limit 2,154) |
 | ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.105, 0.193, 0.298 and 0.404 |
-| ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.206, 0.307 and 0.385, backlog drained in 5,472 cycles (limit 6,029). Seed 2: 190 packets never delivered (limit 8,984 cycles) |
+| ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.206, 0.307 and 0.385, backlog drained in 5,472 cycles (limit 6,029). Seed 2 drained in 5,568 cycles (limit 6,134) after the reorder release changes |
 | ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | 0.271 and 0.729 |
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
@@ -751,12 +760,12 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
-| One-beat packets miss 1 packet per cycle in steady state | In loop_one_beat (2 us loop, 800 cycles of skew) host receive and egress admission take 1.0000 packets per cycle, but the output queues and host transmit reach 0.9999 with seeds 1 and 2, just below 1 packet per cycle less the 0.01% window error, and the egress occupancy grows by 2 slots in the window. Reorder still releases a few cycles fewer than admission takes. Since the reorder bitmaps moved onto pin flops with a release start chosen two cycles ahead, tput_one_beat meets the target with seeds 1 to 3 (it reached 0.9997, 0.9997 and 0.9995 before), and the reorder unit test releases 0.989 cells per cycle with 128 sources at full rate (0.983 before). loop_one_beat is listed in dv/known_failures.txt. |
-| Throughput tests not run with the steady-state rule | Every `tput_*` and `loop_*` test has met its target under the steady-state rule with seeds 1 to 3 except loop_one_beat (One-beat packets, above), all on the present design, run with `dv/perf.sh` in four groups rather than as one `make perf` command. |
+| Ingress growth in loop_one_beat | With seed 2 under the steady-state rule, loop_one_beat takes and delivers 1.0000 packets per cycle, but `ING_OCCUPANCY` rises by 75 slots over the window against the limit of 8.4, so the test misses its target. Seeds 1 and 3 meet it. The design before the reorder release changes of this release showed the same rise with seed 2 (112 slots against 18.2), so it does not come from reorder, and its cause was not traced. On that design host transmit reached 0.9997 packets per cycle with seeds 1 and 2, because the release picker left its staged start empty for up to three cycles after a start when all sources sit in one group of 16 contexts. loop_one_beat stays listed in dv/known_failures.txt. |
+| Throughput tests not run with the steady-state rule | Every `tput_*` and `loop_*` test has met its target under the steady-state rule with seeds 1 to 3 except loop_one_beat (Ingress growth in loop_one_beat, above), run with `dv/perf.sh` in four groups rather than as one `make perf` command. Since the reorder release changes, only tput_one_beat and loop_one_beat have been run again under that rule. |
 | Reorder start-up and one-beat grants | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. In tput_one_beat reorder held admission back in 1,494 cycles of that time. The start-up of reorder was not looked into further. The opening grant of a flow is charged to the global cell shaper only for the cells that the flow status reported queued, one in tput_one_beat_seven_peers, while the peer spends the whole credit on the packets queued since. The 224 opening grants of that test were charged one cell each and brought about 32, the cells beyond the charge took the shaper about 1,800 cells below zero, and no further grant was issued for about 6,000 cycles. In steady state every grant of both tests is charged 32 cells and brings 32. In the steady-state window of tput_one_beat_seven_peers, every cycle in which admission took no cell had no cell waiting at any link (seeds 1 and 2). `ECS_GRANTS` also counts answers to flow status and polls, so cells per `ECS_GRANTS` (9.5 and 11) is not the size of a grant. |
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
-| Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 210 ps at 17,656 endpoints after three attempts (from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports The synthesis figures predate the changes of this release to bvx_dsp (the turn kept for away requesters and the charges at packet starts), bvx_ecs (strict picks, charges at the pick and the source pass-over, one more input into the grant decision of flow-table stage two), bvx_vca (a finished total per VOQ in a seventh table copy), bvx_eps (drops toward cleared ports), bvx_lnk (the held data header) and bvx_ecs_shaper, none of which has been synthesized since. |
+| Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 210 ps at 17,656 endpoints after three attempts (from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports The synthesis figures predate the changes of this release to bvx_dsp (the turn kept for away requesters and the charges at packet starts), bvx_ecs (strict picks, charges at the pick and the source pass-over, one more input into the grant decision of flow-table stage two), bvx_vca (a finished total per VOQ in a seventh table copy), bvx_eps (drops toward cleared ports), bvx_lnk (the held data header), bvx_ecs_shaper and bvx_ero (the offer choice of the release picker, the staged context left out of the group request, the late write of the released word and the probe claim after two waits), none of which has been synthesized since. |
 | Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. bvx_mc_pause clocks its flops from 33 ps at BC, below the 40 ps of neighbor insertion that the minimum input delays assume, so the hold checks of the inputs it drives are 7 ps short (doc/design.rst, Layout) |
 | Mutant survivors | m33 and m55 were proved equivalent again on the present tree (`dv/mutants/prove.py`: 119,302 and 92,942 signal pairs, all proven in one step). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m44 is proved equivalent with `dv/mutants/prove.py m44` in the reduced configuration, with the engines of the buffer manager as black boxes (40,256 pairs, 25 s, 0.4 GB), because the loop it changes runs over lanes times classes, which no configuration changes. There are three waivers without a proof (m17, m27 and m41) against the limit of two. Since the buffer manager moved its macro pins onto flops, the old text of m44 stands on five lines and the row applies to the nearest of them, the `flow_minus` loop rather than the `flow_held_next` loop it was drawn on, and the proof is of that loop. |
 | CI time | The last `.ci/run` took 2,912 s (49 minutes) from a fresh clone with an empty environment on the eight-core build machine, against the limit of half an hour, while a synthesis run and a layout run shared the machine. Both top-level testbenches were built at 460 s and the 116 top-level runs passed at 1,419 s, but the unit tests passed only at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and the mutant step that waits for them ended at 2,912 s. Its bvx_ibm rows took 491 to 539 s each, although a bvx_ibm row rebuilt from the cache of a finished unit build took 59 s on the same machine. The cache served 43% of the compiler calls of the run. The first four bvx_ibm rows, which ran side by side, missed it, and the later ones (m42, m43, m45) took 42 to 56 s. Verilator's makefile compiles every file against a precompiled header, which the cache cannot match across builds. In a trial outside CI, a bvx_vca row built with the precompiled header turned off (`VK_PCH_I_FAST` and `VK_PCH_I_SLOW` empty) hit the cache for 128 of its 129 compiler calls and took 93 s, but that setting has not been run in `.ci/run`. The mutant step also waits for every unit test, so the rows of fast units wait for the buffer manager's unit test. On two cores it will take about four times as long. |
@@ -766,7 +775,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Coverage below target | `make coverage` ran the 16 default top-level tests with the unit tests of dsp and ecs only, because the other unit testbenches were not built with coverage on the loaded machine. lnk (89.7%), hlt (79.8%), mcp (51.8%) and common (83.8%) are under 90% of lines, no exclusion has been reviewed, 543 of 699 functional bins are missed (Coverage), and the run with the whole `make top-test` list has not been made. The coverage binding now takes the counter and interrupt events from the register block, and bin 12 of the interrupt causes was added, but the coverage testbench has not been built since. |
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
-| One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. It is listed in dv/known_failures.txt. |
+| One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. After the reorder release changes it reached 0.9982 at egress admission with seed 1, with host transmit at 1.0000. It is listed in dv/known_failures.txt. |
 | Credit scheduler port quanta | Port quanta of 786 and 2,358 bytes with 4,096-byte credits and one-cell packets give the two 200G ports grant shares of 0.271 and 0.729 against 0.25 and 0.75 within 0.005 and 0.011 (ecs_port_quanta, seed 1). The flows of the port with the larger quantum reach `ECS_FLOW_QUOTA` more often, and their attempts are refused while a flow of the other port waits to open (about a fifth of them in a traced run), so that port loses picks that deficit round robin would give it. The unit testbench, whose flows never wait to open, finds 1:3 within 1%. The test is listed in dv/known_failures.txt. |
 | Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test with seed 2 the cell shaper case with 64-byte packets and 4,096-byte credits reached 1.024 cells per cycle against its limit of 1.019 (0.992 before these changes), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. The unit test passes with seeds 1 and 3. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. |
