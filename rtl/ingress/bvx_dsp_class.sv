@@ -72,10 +72,9 @@ module bvx_dsp_class
                    : lone ? weighted_eligible : (weighted_eligible & positive_after_refill);
   assign served    = credited & busy;
 
-  // With BORROW, a turn that only away requesters have credit for goes to a busy weighted one that
-  // owes less than one quantum, so the level never idles while it holds tokens that it may serve.
-  // The debt is repaid from later refills, so the shares hold over time, and the others wait only
-  // once every busy requester is a quantum in debt.
+  // With BORROW, a turn that only away requesters have credit for goes to a busy weighted one
+  // that owes less than one quantum, and the level idles only once every busy requester owes a
+  // quantum or more. The debt comes off later refills, which keeps the shares over time.
   assign lendable  = busy & ~strict & positive_after_refill;
   assign borrow    = BORROW && (served == '0) && (lendable != '0);
   assign request   = borrow ? lendable : served;
