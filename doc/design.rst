@@ -250,8 +250,12 @@ table read merge both write-back stages, the older one first.
 The active service takes one step per cycle. It starts a packet, sends the next cell of
 the packet in progress, or ends. A packet starts only while the budget is positive, the
 packet limit is not used up and a packet is queued, and is then sent whole, so the budget
-can go negative by less than one packet. Whether another packet follows is decided at the
-last cell of the current one, so packets of one service leave without a bubble. A packet
+can go negative by less than one packet. A multicast queue also needs its class clear in
+``mc_pause``, the multicast stop that the dispatcher uses. A service of a paused class
+therefore ends at the next packet boundary, after no packet at all if it had not started
+one, and its token comes back through credit accounting as after any service. Whether
+another packet follows is decided at the last cell of the current one, so packets of one
+service leave without a bubble. A packet
 limit of zero means no limit. Such a service gives way at a packet boundary, after at
 least one packet, as soon as another request waits, and before its byte or cell count
 could wrap in the report. Its packet count saturates at 255. Credit accounting can add a
@@ -641,9 +645,11 @@ in flight at a time and unicast four, the requests that the engine holds waiting
 Services are charged only as their packets reach the sprayer, so more in flight would
 overrun a share by whole services.
 
-A multicast class is left out while its bit of ``mc_pause`` is set, which stops new
-services of that class but lets a service already requested finish. A lossless multicast
-class is left out until it may start a packet on a permit.
+A multicast class is left out while its bit of ``mc_pause`` is set, so no new service of
+that class is requested. A request made just before the stop can still reach the buffer
+manager after it, so the service engine takes the same bits and starts no packet of a
+paused class. A lossless multicast class is left out until it may start a packet on a
+permit.
 
 Deficits are charged with the packet length of every first cell taken from the buffer
 manager, registered once, so a service is charged as it runs rather than when it ends. A
@@ -1305,7 +1311,13 @@ window move touched it, because either changes its numbers.
 
 A group pointer moves a cycle after the start it follows, and only past a start of the
 group's first offer, because the pick and the staged start advance in every cycle and a
-start of the second offer would otherwise skip the first. Every priority pick takes the
+start of the second offer would otherwise skip the first. A group pointer also moves past a
+first offer that is neither eligible nor due within two cycles. In the same way the second
+round robin moves past the group of a staged start that is no longer eligible, a cycle
+later. Both cases arise while the timers stop, because a head offered or chosen ahead of
+its timeout does not become eligible then. A group that kept its turn would hold back a
+head below an overrun target, and the timers run again only after that head leaves. Every
+priority pick takes the
 lowest bit of a one-hot word through an OR tree. The engine releases that cell, then
 continues on the same context, one cell a cycle, while the next number is present in the
 current or the following bitmap word. It reads the word after the current one as soon as
@@ -1516,6 +1528,17 @@ Class and port deficits are charged the credit size when a list is picked, so th
 next pick already sees the attempts in flight. The credit is given back when the attempt
 grants nothing (the flow had no demand, was refused or was passed over) or the held pick is
 dropped.
+
+Every weighted child gets its quantum in a refill, which comes when at least one weighted
+child can be picked and none that can has a positive deficit. A child whose lists are all
+set aside (see below) keeps its deficit and takes every refill, but it neither holds one back
+nor starts one. The rounds it sits out while its flows yield therefore still count for it,
+and it takes the picks it missed as soon as a grant brings it back. Clearing its deficit
+instead, while the others are refilled without it, leaves a child well short of its quantum
+when its flows often reach ``ECS_FLOW_QUOTA``. Refills stop at 65,536 bytes, a quarter of
+the deficit range, so a child that stays set aside cannot wrap. Note that a child can then
+take up to that many bytes of picks in a row when it comes back. A deficit is cleared only
+when its child has no flows, its output queue or port is closed, or it is strict.
 
 The source level is the list order, with a per-flow deficit in the flow table that keeps a
 flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
@@ -1814,7 +1837,9 @@ Checker                        Main assertions
                                for the cell now in the slot
 ``bvx_ero_checker``            Every slot leaves reorder exactly once, releases only inside
                                the window of a synchronized context, a burst releases at the
-                               release point, input closed while a cell is held, a summary bit
+                               release point, input closed while a cell is held, a release
+                               at least every 256 cycles in which a cell is held and the
+                               engine has room, a summary bit
                                names a busy word, a peer restart is done only for the peer
                                last asked, also after a time-out withdrew the request, and
                                lets no packet of the peer out
@@ -2034,10 +2059,10 @@ picoseconds. The link row is one link, so multiply it by 16 for the device.
 Unit                   Cells      Area       Macros  Flops    Worst slack  Failing
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            80,906     10,615     0       12,367   170          0
-``bvx_ibm``            1,761,402  2,240,467  1,560   275,452  46           0
-``bvx_vca``            330,016    310,475    990     27,856   419          0
-``bvx_dsp``            205,523    38,394     4       23,081   406          0
-``bvx_lnk``, one link  93,620     20,860     34      16,429   192          0
+``bvx_ibm``            1,761,397  2,240,461  1,560   275,452  46           0
+``bvx_vca``            335,564    320,277    1,023   28,666   416          0
+``bvx_dsp``            204,251    38,258     4       23,153   341          0
+``bvx_lnk``, one link  96,828     21,160     34      16,516   201          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
 ``bvx_mcp``            40,130     5,097      0       5,554    919          0
 ``bvx_hlt``            27,645     4,001      0       5,172    838          0
@@ -2045,21 +2070,19 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_mc_pause``       276        36         0       33       1,336        0
 ``bvx_ero``            1,437,657  1,472,326  462     135,041  -1,254       104,468
 ``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
-``bvx_ecs``            373,898    338,143    88      32,774   -210         17,656
-``bvx_eps``            65,905     8,275      0       9,020    210          0
+``bvx_ecs``            387,022    339,734    88      33,263   -233         18,494
+``bvx_eps``            99,094     11,769     0       10,815   67           0
 ``bvx_reg``            264,464    104,615    36      30,981   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+The rows of ``bvx_dsp``, ``bvx_eps``, ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the dispatcher, the output port scheduler, the link transmitter and credit accounting, but before the borrowed class turn of the dispatcher. The row of ``bvx_ecs`` comes from a run of that unit alone (585 s and 1.3 GB) after the OR over the source quanta was split into registered groups, which had missed by 543 ps as one chain of 32 gates in the first run. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
 and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
-and 4.4 GB for synthesis) on its third timing attempt. The row of ``bvx_vca`` comes from a run of that unit
-alone (``SYN_UNITS=vca``, 1,148 s and 3.3 GB for synthesis on a loaded machine) on its fourth
-timing attempt. The other rows come from a run on the tree after the
+and 4.4 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
 from a run of that unit alone (``SYN_UNITS=mcp``), which is not in the default unit list of
 ``syn/synth.sh``.
 
-The rows of ``bvx_dsp`` and ``bvx_reg`` come from a run of those two units with ``bvx_hrx``
+The row of ``bvx_reg`` comes from a run of that unit with ``bvx_dsp`` and ``bvx_hrx``
 (``SYN_UNITS="dsp hrx reg"``) after host receive counts a packet from its last beat and the
 dispatcher drops a grant toward a peer that is not open. The row of ``bvx_hrx`` comes from a
 run of that unit alone on this release, with each cell linked three ahead. The worst path of ``bvx_dsp`` runs
@@ -2070,13 +2093,12 @@ The rows of ``bvx_rst`` and ``bvx_mc_pause`` come from a run of those two units 
 the time limit of the peer reset in ``bvx_rst``. The worst path of ``bvx_rst`` runs from the
 held message through the link arbiter to its priority mask in 31 stages.
 
-The ``bvx_ibm`` row comes from a run of that unit alone (``SYN_UNITS=ibm``, 1,319 s and
-5.7 GB for synthesis, 1,477 s in all) on its second timing attempt, described below.
+The ``bvx_ibm`` row is of its second timing attempt, described below.
 
 Thirteen units meet 533 MHz. Two do not. ``bvx_eoq``, ``bvx_vca`` and ``bvx_ibm``, which met 533 MHz on their latest
 attempts, are described after them:
 
-* ``bvx_ecs`` misses by 210 ps at 17,656 endpoints after its third attempt. Before it, the
+* ``bvx_ecs`` misses by 233 ps at 18,494 endpoints on this release (210 ps at 17,656 endpoints after its third attempt, before the strict picks and the pass-over charge of this release). Before it, the
   unit missed by 810 ps at 10,992 endpoints (363,724 cells), and 1,492 ps of that path were
   the last two cells, which drove the address pins of the flow table macros through the
   live-bit lookup and bank choice of the two-bank wrapper. The third attempt puts the flow

@@ -16,6 +16,9 @@ int plane_xoff_reaction = 40;
 
 dut_cell_hook_t dut_cell_hook;
 unsigned plane_xoff_forced;
+plane_park_t plane_park;
+ero_overrun_hook_t ero_overrun_hook;
+epoch_late_hook_t epoch_late_hook;
 
 enum { DUT_XOFF_REACTION = 8 };
 
@@ -227,7 +230,7 @@ static void plane_switch(int p) {
             int later = !c->h.first && d == env.cfg.dut_id;
             if (plane->loss > 0 && rng_chance(&env.rng, plane->loss) && (!env.test->loss_later_only || later)) {
               lose_cell(plane, c);
-            } else {
+            } else if (!(plane_park && d == env.cfg.dut_id && plane_park(p, os, c))) {
               c->ready = env.now + plane->latency;
               queue_push(&plane->out_data[d][os], c);
             }
@@ -238,6 +241,19 @@ static void plane_switch(int p) {
       if (in->count <= IN_XON) plane->in_xoff[a][s] = 0;
     }
   }
+}
+
+/* Hand a cell that a test kept back to the output of a plane toward the device, at the back or the front */
+void plane_unpark(int p, int side, cell_t *c, uint64_t ready, int front) {
+  cell_queue_t *q = &env.plane[p].out_data[env.cfg.dut_id][side];
+  c->ready = ready;
+  if (!front || !q->head) {
+    queue_push(q, c);
+    return;
+  }
+  c->next = q->head;
+  q->head = c;
+  q->count++;
 }
 
 /* Deliver cells to peer adapters at link rate */
@@ -332,9 +348,11 @@ static void check_epoch_out(int l, const header_t *h) {
   if (h->type == CELL_MULTICAST || h->type == CELL_MC_CONTROL) {
     if (receiver) tb_error("link %d: multicast cell from the device carries receiver number %u", l, receiver);
   } else if (receiver != (env.dut_has_record[d] ? env.dut_recorded[d] : 0)) {
-    /* A link may still send four data cells and five control cells under the number it held before */
-    int *late = h->type == CELL_CONTROL ? &env.epoch_late_control[d][l] : &env.epoch_late_data[d][l];
-    int limit = h->type == CELL_CONTROL ? 5 : 4;
+    /* Count old-number cells from the trailer of the restart cell, unless the test counts them itself */
+    int control = h->type == CELL_CONTROL;
+    int *late = control ? &env.epoch_late_control[d][l] : &env.epoch_late_data[d][l];
+    int limit = control ? EPOCH_LATE_CONTROL : EPOCH_LATE_DATA;
+    if (receiver == env.dut_previous[d] && epoch_late_hook && epoch_late_hook(d, l, control)) return;
     if (receiver != env.dut_previous[d] || ++*late > limit)
       tb_error("link %d: device cell of type %u for adapter %d carries receiver number %u, the adapter restarted "
                "with %u",
@@ -682,6 +700,12 @@ static void ero_arrive(const cell_t *c) {
   if (d >= (unsigned)WINDOW) {
     env.tally.ero_overruns++;
     events[SOURCE_OVERRUN]++;
+    if (ero_overrun_hook) {
+      ero_view_t v;
+      ero_model_view(src, mc, &v);
+      unsigned target = (s - (WINDOW - 1)) & SEQ_MASK;
+      ero_overrun_hook(src, mc, s, v.waiting && ((target - v.lowest) & SEQ_MASK) < 0x8000 && v.lowest != target);
+    }
     ero_release_to(r, mc, src, env.now, (s - (WINDOW - 1)) & SEQ_MASK, 1);
   }
   if (r->valid[s % WINDOW]) {
@@ -692,6 +716,21 @@ static void ero_arrive(const cell_t *c) {
   r->valid[s % WINDOW] = 1;
   r->stamp[s % WINDOW] = env.now;
   r->waiting++;
+}
+
+/* Bring one device context of the model up to now and give its lowest waiting cell */
+void ero_model_view(int src, int mc, ero_view_t *v) {
+  ero_context_t *r = &ero_contexts[mc][src];
+  if (r->waiting) ero_release_to(r, mc, src, env.now, 0, 0);
+  memset(v, 0, sizeof *v);
+  v->synced = r->synced;
+  v->waiting = r->waiting;
+  v->release = r->release;
+  if (!r->waiting) return;
+  unsigned lowest = r->release;
+  while (!r->valid[lowest % WINDOW]) lowest = (lowest + 1) & SEQ_MASK;
+  v->lowest = lowest;
+  v->stamp = r->stamp[lowest % WINDOW];
 }
 
 /* Run every device context up to now, for the counters at the end of a test */

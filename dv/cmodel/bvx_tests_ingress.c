@@ -200,42 +200,16 @@ static const int split_weights[2][2] = {{1, 1}, {3, 1}};
 
 static struct {
   int state;
-  int waiting;
-  uint32_t status;
-  int64_t start;
   uint64_t mark;
   uint64_t made[2];
   share_t window[2];
 } sp;
-
-/* Hold the traffic until every link reads as in service, as software would, since flow status sent
-   before then finds no link toward the peer and waits for the refresh */
-enum { SPLIT_POLL = 16 };
-
-static int split_links_ready(int64_t cycle) {
-  uint32_t links = (1u << NUM_LINKS) - 1;
-  if (sp.start >= 0) return 1;
-  if (sp.waiting && apb_idle()) {
-    sp.waiting = 0;
-    if ((sp.status & links) == links) {
-      sp.start = cycle;
-      tb_note("every link in service in cycle %lld of traffic, host traffic starts", (long long)cycle);
-      return 1;
-    }
-  }
-  if (!sp.waiting && cycle % SPLIT_POLL == 0) {
-    apb_read_to(REG_LINK_STATUS, &sp.status);
-    sp.waiting = 1;
-  }
-  return 0;
-}
 
 static void split_config(test_t *t) {
   (void)t;
   int peer = env.cfg.dut_id == 0 ? 1 : 0;
   group_t *g = &env.cfg.group[SPLIT_GROUP];
   memset(&sp, 0, sizeof sp);
-  sp.start = -1;
   memset(g, 0, sizeof *g);
   g->adapters[peer / 32] = 1u << (peer % 32);
   g->lanes[peer] = (uint8_t)group_lanes(-1, peer);
@@ -260,11 +234,14 @@ static void split_generate(void) {
     }
 }
 
+/* Hold the traffic until every link reads as in service, as software would, since flow status sent before then
+   finds no link toward the peer and waits for the refresh */
 static void split_events(test_t *t) {
   int64_t cycle = env_traffic_cycle();
-  if (cycle < 0 || !split_links_ready(cycle)) return;
+  int64_t stimulus = env_stimulus_cycle();
+  if (stimulus < 0) return;
   if (env.generate) split_generate();
-  if (sp.state == 0 && cycle >= sp.start + SPLIT_SETTLE) {
+  if (sp.state == 0 && stimulus >= SPLIT_SETTLE) {
     share_open(&sp.window[0]);
     sp.mark = env.now;
     sp.state = 1;
@@ -336,8 +313,7 @@ enum {
   GROUP_MARKED = 4096,
   GROUP_POLL = 256,
   GROUP_POLL_LIMIT = 10000,
-  LANE_BUSY_ADDRESS = 0x00E4,
-  EPS_DROPS_INDEX = 50
+  LANE_BUSY_ADDRESS = 0x00E4
 };
 
 /* A port may still start a packet 9 unstalled cycles after the write that clears its first lane; the
@@ -357,7 +333,6 @@ static struct {
   uint64_t received_at_change;
   uint64_t delivered_at_change;
   uint32_t occupancy;
-  uint32_t drops;
   uint32_t busy;
   int busy_polls;
   int busy_clear;
@@ -507,7 +482,6 @@ static void group_events(test_t *t) {
 static void group_read(test_t *t) {
   (void)t;
   apb_read_to(REG_EGR_OCCUPANCY, &lg.occupancy);
-  apb_read_to(REG_COUNTERS + 4u * EPS_DROPS_INDEX, &lg.drops);
 }
 
 static int group_finish(test_t *t) {
@@ -546,14 +520,9 @@ static int group_finish(test_t *t) {
     failed = 1;
   }
 
-  /* Every packet toward the group that was not delivered was dropped at host transmit */
-  printf("make top-test %s: EPS_DROPS %u, %d packets toward the cleared lanes not delivered\n", t->name, lg.drops,
-         pending + lost);
-  if (lg.drops != (uint32_t)(pending + lost)) {
-    tb_error("EPS_DROPS reads %u, %d packets toward lanes %02x were not delivered", lg.drops, pending + lost,
-             lg.lanes);
-    failed = 1;
-  }
+  /* Report the drops here, and compare them with the model's count among the counter checks */
+  printf("make top-test %s: EPS_DROPS %u, %d packets toward the cleared lanes not delivered\n", t->name,
+         env_counter(CNT_EPS_DROPS), pending + lost);
   if (lg.late_starts) failed = 1;
   return failed;
 }

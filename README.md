@@ -48,9 +48,11 @@ make lint test elab formal
 ```
 
 `.ci/run` builds the two top-level testbenches and starts the top-level tests as soon as they
-are built, runs the unit tests beside them and then `make mutants` on the unit tests that
-have passed, and sizes every step by `nproc`. Unit testbenches are verilated without grouped
-output, so a mutant copy recompiles only the files that its changed line touches.
+are built, runs the unit tests beside them, longest first, and starts the mutant rows of each
+unit as soon as that unit's own test has passed. It sizes every step by `nproc`. Unit
+testbenches are verilated without grouped output, and without the precompiled header when
+their objects are cached, so a mutant copy recompiles only the files that its changed line
+touches.
 
 | Target | What it does |
 |---|---|
@@ -70,13 +72,17 @@ output, so a mutant copy recompiles only the files that its changed line touches
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, gcc with zlib (`zlib1g-dev`), rumur
 for `make model`, OpenSTA and the ASAP7 platform of the OpenROAD flow for `make synth`, and
-SymbiYosys with yices and bitwuzla for `make formal`, Python 3 for `make mutants` (with Yosys for `dv/mutants/prove.py`). `.ci/run` installs the Debian packages it needs.
+SymbiYosys with yices and bitwuzla for `make formal`, Python 3 and ccache for `make mutants` (with Yosys for `dv/mutants/prove.py`). `.ci/run` installs the Debian packages it needs.
 
 Every test starts from random initial state (`--x-assign unique --x-initial unique`,
 `+verilator+rand+reset+2`) with assertions on, a cycle watchdog and a fixed seed. The top-level
 testbench checks every packet against a C transaction-level reference model, and further
 instances of that model act as peer adapters behind behavioral plane models. Cell CRCs are
-checked against zlib's `crc32` on every link.
+checked against zlib's `crc32` on every link. At the end of every test the testbench reads the
+51 global counters and the 11 counters of every link, and compares the host receive counts,
+`EPS_PACKETS`, `EPS_DROPS` and the link counts with the model. The model counts a packet in
+`EPS_DROPS` when a `BREAKOUT` write takes its lane out of service while the packet is on its
+way and the packet is never delivered.
 
 ## Features in this release
 
@@ -304,18 +310,27 @@ toward chosen device ports and start once `LINK_STATUS` shows every link in serv
 grants and flow status sent before then are dropped until a refresh repeats them. The
 testbench counts the credit of every grant as the device sends it and the payload of every
 unicast cell as it enters a device link. Each test states its bound and how it follows from
-the interface specification. ecs_port_quanta fails on the present design with seed 1 and
-is listed in dv/known_failures.txt. ecs_source_quanta_512 runs with seeds 1 and 2 and passes
-with both.
+the interface specification. ecs_port_quanta passes with seeds 1 to 3 but not with every seed
+(Known issues). ecs_source_quanta_512 runs with seeds 1 and 2 and passes with both.
+
+ero_overrun_release checks the release rule of doc/protocol.rst (Reorder release) for a cell
+below the overrun target. Sources 0 to 13 form seven pairs in one release group, and source 14
+keeps a little traffic on the port. In each pair the waiter sends one packet, which rebases
+its context and waits the skew timeout. The runner then sends one window less one cell behind
+its first cell, and its plane holds back the next cell for about 1,000 cycles, so the cell
+after it overruns the window while the runner's first cell waits below the target. The
+testbench times that cell to arrive 1 to 7 cycles before the waiter's head is due, one offset
+per pair in an order drawn from the seed, and checks the overrun against its own reorder model.
 
 | Test | Setup | Expected | Seed 1 |
 |---|---|---|---|
 | ecs_shaper_startup (reduced) | 512-byte credits, two ports shaped at rate fields 120 to 220, four peers with 8 packets of one size queued toward each | Arrivals over every window within rate x w plus 40 credits, one packet per source and one cell | Passes with seed 1 (the buckets are cut back to their depth) |
-| ecs_strict_class (reduced) | One port at rate field 200, a backlogged weighted class, then 40 x 1,024 bytes in the strict class | Burst at the port rate within one credit loop and two credits (3,977 cycles) | 3,526 cycles |
+| ecs_strict_class (reduced) | One port at rate field 200, a backlogged weighted class, then 40 x 1,024 bytes in the strict class | Burst at the port rate within one credit loop and two credits (3,977 cycles) | 3,564 cycles |
 | ecs_strict_port | Two 200G ports, one-cell packets, `ECS_OVERSPEED` 32, a burst of 1,600 packets to the strict port alone and then beside a backlogged port | Within 5% of the burst alone plus the 128-cell global burst and five credits | 2,110 cycles against 1,853 alone (limit 2,154) |
 | ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.105, 0.193, 0.298 and 0.404 |
-| ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.206, 0.307 and 0.385, backlog drained in 5,472 cycles (limit 6,029). Seed 2: 190 packets never delivered (limit 8,984 cycles) |
-| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | 0.271 and 0.729 |
+| ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.204, 0.304 and 0.389, backlog drained in 5,376 cycles (limit 6,016). Seed 2: shares 0.101, 0.202, 0.302 and 0.396, drained in 5,568 cycles (limit 6,134) |
+| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | 0.254 and 0.746 (seed 2: 0.250 and 0.750, seed 3: 0.253 and 0.747) |
+| ero_overrun_release (reduced) | 512-byte credits, one port at rate field 375, source quanta 593 for the waiters, 2,372 for the runners and 1,186 for source 14, 100 cycles of plane skew, `ERO_SKEW` 4,096 | Every packet delivered in order per source, each pair within 8,000 cycles of its overrun, `EGR_OCCUPANCY` 0 after the drain | Passes with seeds 1 to 6 |
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
 a chosen cycle after reset, or while `rst_n` is low, and run back to back, with the setup
@@ -326,7 +341,7 @@ high and `prdata` zero during reset and initialization, and that `pslverr` is lo
 | Test | Case | Checked | Seeds 1 to 3 |
 |---|---|---|---|
 | reset_first_access | Device reset at power-on and at traffic cycle 6,000 | Accesses with `rst_n` low, from cycle 1 and across the end of initialization, all back to back: refusal up to cycle 16,398, no effect of refused writes, reset values, counter timing around the first host packet, `IRQ_STATUS`, `ERR_FIRST`, W1C, writes to read-only registers, `irq` masked, enabled and cleared | pass, also in the reduced configuration |
-| restart_peer_access | Peer reset in mid-traffic with the default `RESTART_LIMIT` | `RESTART_PEER_STATE` read back to back through the reset, never open while pending, `RESTART_TIMEOUTS` 0, `RESTART_NEW`, cause 9 and its clear, no restart message inside the reset and an answer after it, no grant or data cell of the new epoch before the peer is open | pass, the peer reads open from cycle 35,034, 35,030 and 35,034 and its first new-epoch grant leaves at 35,061, 35,049 and 35,106 |
+| restart_peer_access | Peer reset in mid-traffic with the default `RESTART_LIMIT` | `RESTART_PEER_STATE` read back to back through the reset, never open while pending, `RESTART_TIMEOUTS` 0, `RESTART_NEW`, cause 9 and its clear, no restart message inside the reset and an answer after it, no grant or data cell of the new epoch before the peer is open, at most four data and five control cells per link under the old receiver number after the first read that shows the new record | pass, the peer reads open from cycle 35,134, 35,098 and 35,070 and its first new-epoch grant leaves at 35,183, 35,150 and 35,112 |
 | restart_limit_irq | Peer reset with `RESTART_LIMIT` 16 after traffic stops | Pending for exactly 256 cycles, `RESTART_TIMEOUTS` 1, `IRQ_STATUS` [12], `ERR_FIRST` 0x80010C00, `irq` masked, enabled and cleared | pass with seed 1 |
 
 The tests of dv/cmodel/bvx_tests_ingress.c run in the reduced configuration, lnk_xoff_stall
@@ -339,7 +354,7 @@ so that only the links and the ingress choice set the shares of the bytes sent t
 |---|---|---|---|
 | ing_strict_class | Class 1 strict, then class weights 1:4, both lossless with pause at 300 slots | Class 1 at least 0.95 of the bytes while strict, 0.80 within one quantum and packet per weight unit (0.117) when weighted | fail, 0.509 to 0.521 and 0.496 to 0.508 |
 | ing_split_uc_mc | Unicast on lanes 0 to 3 and multicast on lanes 4 to 7, 24 packets of each held, split 1:1 then 3:1 | Unicast share 0.50 and 0.75 within one quantum and packet per weight unit | fail, no unicast byte in either window |
-| cfg_lane_group_drain | Lane group cleared with packets toward it in the fabric and the egress, then split into one 200G or two 100G ports | The documented sequence with `EGR_LANE_BUSY` polled, no packet started on the group from 64 cycles after the clear until the new first lanes are set, `EPS_DROPS` equal to the packets toward the group not delivered, `EGR_OCCUPANCY` 0 after the drain, traffic on the new ports | pass, 0 slots, `EPS_DROPS` 21, 3 and 1, each equal to the packets not delivered |
+| cfg_lane_group_drain | Lane group cleared with packets toward it in the fabric and the egress, then split into one 200G or two 100G ports | The documented sequence with `EGR_LANE_BUSY` polled, no packet started on the group from 64 cycles after the clear until the new first lanes are set, `EPS_DROPS` equal to the model's count, `EGR_OCCUPANCY` 0 after the drain, traffic on the new ports | pass, 0 slots, `EPS_DROPS` 8, 2 and 1, each equal to the model's count |
 | vca_sent_total | Host unicast of 64 to 128 bytes on seven lanes toward one peer port | Every flow status sent carries the payload of every packet whose last cell left 256 cycles or more before it | pass, 6,646 to 6,735 flow status messages checked, none short |
 | lnk_xoff_stall | About 95 stalls of `link_tx_ready` (30 to 150 cycles) with the plane's xoff arriving inside and held 20 to 200 cycles after | No data cell first offered later than 8 cycles after the xoff header | pass, 100, 92 and 93 stalls, none late |
 | restart_short_limit | Three peer resets at `RESTART_LIMIT` 1, 2 and 3 after traffic stops | `RESTART_TIMEOUTS` one per reset, `IRQ_STATUS` [12], traffic both ways afterwards, no assertion error | pass |
@@ -400,7 +415,7 @@ stage, the head search or the bitmap banks. To close the induction the harness a
 lemmas that have no assertion in simulation: a burst stays at the release point of its
 context, a pick that is still fresh carries the release point plus the head offset, and an
 unsynchronized context is idle and holds no cell. The two new release-point assertions of
-the reorder checker ran in the reorder unit test, whose 33 cases passed, and not yet in the
+the reorder checker ran in the reorder unit test, whose 35 cases passed, and not yet in the
 top-level tests.
 
 The vca_balance harness drives packet appends, packet starts, flush drops, service reports,
@@ -443,35 +458,56 @@ ero_order prove task (200 s) and its cover task (185 s).
 `make formal` runs in `.ci/run` beside lint and elab.
 
 `make mutants` applies the 87 rows of dv/mutants/table.tsv (deliberate test bugs, each on a
-copy of the tree) and runs the unit test named in each row. Eighteen rows left the table
-because the lines they were drawn on were rewritten: m06, m07, m09, m10, m16, m18, m24, m28,
-m29 and m32 earlier, m64 to m69 with the rewrite of the permit unit for permit recovery, and
-m13 and m79 when the reorder bitmaps moved onto pin flops.
+copy of the tree) and runs the unit test named in each row. A row applies to the line of its
+file that holds its old text. Where that text stands on several lines, the row's anchor picks
+the line. The anchor is the nearest line above the drawn one that was unique in its file, and
+the row applies to the first line with its old text below the anchor. A row whose old text
+stands on several lines and whose anchor is gone or repeated is not applied and fails the
+step, so that you can give it a new anchor. `dv/mutants/run.py --locate` prints the line of
+every row without running anything. The anchors of the rows drawn before this release were
+taken at the line that each drawn line has become, traced through the history of its file.
+Until then `run.py` took the line nearest to the recorded number, which had put m17, m44, m55
+and m78 on other lines with the same text.
+
+Each named test must first pass on the unmodified tree, and the rows of a test start as soon
+as it has. `make mutants` runs each test once itself for this. `.ci/run` passes `--follow`
+instead, which starts the rows of a unit test when `make unit-<name>` marks it passed
+(build/unit-<name>.passed). Every row and unit build of `make mutants` shares one ccache
+object cache (build/ccache, or `CCACHE_DIR`). A test stops at its first failure line, which
+counts as the kill. The survivors are listed with their reasons in dv/mutants/survivors.txt.
+An unlisted survivor, a time-out, a row without a clear line and a test that fails without
+the mutant fail the step. `run.py` runs one row per two cores unless you set `MUTANT_JOBS`.
+
+Eighteen rows left the table because the lines they were drawn on were rewritten: m06, m07,
+m09, m10, m16, m18, m24, m28, m29 and m32 earlier, m64 to m69 with the rewrite of the permit
+unit for permit recovery, and m13 and m79 when the reorder bitmaps moved onto pin flops.
 Rows m100 to m105 were then drawn from the rewritten permit unit with
-`dv/mutants/draw.py --units mcp --per-unit 6`. A test stops at its first failure line, which
-counts as the kill. The survivors are listed with their reasons in
-dv/mutants/survivors.txt, and only an unlisted survivor or a time-out fails the step.
-`run.py` runs one row per two cores unless you set `MUTANT_JOBS`.
+`dv/mutants/draw.py --units mcp --per-unit 6`.
 
 Rows m40 to m99 were drawn in the previous release with
 `dv/mutants/draw.py --units "ibm vca dsp lnk mcp rst ero eoq ecs eps" --per-unit 6`, six
 from each unit, three in control logic and three in datapath. A row names its design unit,
-and its test is the unit testbench that holds the line, so the bvx_eps rows run unit-eoq. In
-this release the rows that still have their lines were run with `dv/mutants/run.py --jobs 1`,
-two runs side by side, on the shared eight-core machine under a load average of 25 to 40.
-Each named test other than unit-ibm passed on the unmodified tree before its rows ran. The table gives the result of each row.
+and its test is the unit testbench that holds the line, so the bvx_eps rows run unit-eoq.
+
+The last full run was `make mutants MUTANT_JOBS=2 MUTANT_ARGS="--timeout 2700"` on the
+present tree, with the anchors, on the shared eight-core machine under a load average of 13
+to 20. The longer time-out covers the cold builds of the baselines on that machine. Every
+named test other than unit-ecs passed on the unmodified tree, and 71 rows were killed, 7
+survived as listed and 9 were not run. The step failed for those 9 rows alone. The table
+gives the result of each row.
 
 | Rows | Unit | Result | First failure that kills |
 |---|---|---|---|
+| m01 to m39 | several | m17, m27, m31 and m33 survive (table below), the others killed | |
 | m40 to m45 | ibm | m40, m42, m43 and m45 killed, m41 and m44 survive (table below) | |
-| m46 to m51 | vca | All killed, m47 by a case added after the first run | Tokens out before the meeting (m46), new case reset after a peer restart (m47), `a_start_token_away` (m48), budget after a top-up beyond balance and echo (m49), balance of a drained queue never aged (m50), flow status owed for an append (m51) |
+| m46 to m51 | vca | All killed, m47 by a case added after the first run | Tokens out before the meeting (m46), new case reset after a peer restart (m47), `a_start_token_away` (m48), budget after a top-up beyond balance and echo (m49), flush charge events in the meeting on one queue (m50), flow status owed for an append (m51) |
 | m52 to m57 | dsp | m52, m53, m54, m56 and m57 killed, m55 survives | `a_service_from_list` (m52), a request without the budget of its token (m53), too few lossless multicast packets started (m54), message event count (m56), `a_permit_bind_adapters` (m57) |
 | m58 to m63 | lnk | All killed | Received data byte (m58), transmit HEC (m59), pause cell without a request (m60), new case xoff_level (m61), unexpected received data cell (m62), transmit trailer against zlib crc32 (m63) |
 | m64 to m69 | mcp | Left the table, lines gone | |
 | m70 to m75 | rst | All killed | Answer that is not due (m70, m73, m74), new case refresh with periodic link ready (m71), answer while a request is due (m72), message on a link that does not reach the peer (m75) |
-| m76 to m81 | ero | m79 left the table, line gone. The others killed | Unexpected packet (m76), `a_no_queue_overflow` (m77), cycle watchdog with traffic not drained (m78), release checks of the reference model (m80, m81) |
+| m76 to m81 | ero | m79 left the table, line gone. The others killed | Unexpected packet (m76), `a_no_queue_overflow` (m77), a one-cell packet where a four-cell packet was due (m78, now on its drawn line in the chain branch), release checks of the reference model (m80, m81) |
 | m82 to m87 | eoq | All killed | Multicast drop at reset thresholds (m82), `a_host_free_allocated` (m83), `a_enqueue_allocated` (m84, m87), free lists not initialized in time (m85), slots left allocated after drain (m86) |
-| m88 to m93 | ecs | All killed | Weighted port shares (m88), `a_one_result` (m89), cell shaper rate (m90), strict class shares (m91), grant for an unknown flow (m92), `a_port_range` (m93) |
+| m88 to m93 | ecs | Not run in the last run, because unit-ecs failed without a mutant on that tree (its cell shaper case with 64-byte packets, which passes since the port and class deficit change), as were m12, m15 and m21. All killed in the run before | Weighted port shares (m88), `a_one_result` (m89), cell shaper rate (m90), strict class shares (m91), grant for an unknown flow (m92), `a_port_range` (m93) |
 | m94 to m99 | eps | All killed by unit-eoq | `a_return_paused` (m94), beat keep (m95), class choice against the model (m96, m97), hand-back with no packet waiting (m98), start after pause (m99) |
 | m100 to m105 | mcp | Drawn in this release. All killed, m102 and m103 by cases added after the first run | Give to a source that did not ask (m100), free of a permit that is not out (m101), new case permit held unbound (m102), new case events right after a reset (m103), no permit freed in a pool of two (m104), unmatched message count (m105) |
 
@@ -479,14 +515,14 @@ The rows that need more than the existing tests are these.
 
 | Row | Unit | Fault | Status |
 |---|---|---|---|
-| m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Waived as equivalent, because the extra iteration writes outside the beat |
+| m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Proved equivalent by `dv/mutants/prove.py m17` in the reduced configuration with every link instance kept (71,063 signal pairs, all proven in one step), because the extra pass writes outside the beat. The loop runs over the bytes of one 128-bit beat, which no configuration changes |
 | m27 | eoq | Upper half of a one-chunk host beat filled with ones | Waived as equivalent at the ports, because it changes only bytes with `htx_tkeep` low, which the interface specification leaves undefined |
-| m31 | reg | `setup_phase` also true in access and idle cycles | Proved equivalent under the APB protocol by `dv/mutants/prove.py m31` (124,190 signal pairs, none unproven) |
-| m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` on the present tree (119,302 signal pairs, all proven in one step) |
-| m41 | ibm | The dequeue write-back valid is set during reset | Equivalent by the argument in dv/mutants/survivors.txt, not proved, and beyond the two waivers |
-| m44 | ibm | A per-flow loop of the buffer manager runs one pass past the last flow | Proved equivalent by `dv/mutants/prove.py m44` in the reduced configuration (40,256 signal pairs), because the extra pass names an entry that does not exist. The row now applies to the `flow_minus` loop |
+| m31 | reg | `setup_phase` also true in access and idle cycles | Proved equivalent under the APB protocol by `dv/mutants/prove.py m31` on the present tree (124,282 signal pairs, none unproven) |
+| m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` on the present tree (119,394 signal pairs, all proven in one step) |
+| m41 | ibm | The dequeue write-back valid is set during reset | Waived as equivalent by the argument in dv/mutants/survivors.txt, not proved |
+| m44 | ibm | The `flow_held_next` loop of the buffer manager runs one pass past the last flow | Proved equivalent by `dv/mutants/prove.py m44` on that loop, the line it was drawn on, in the reduced configuration (40,265 signal pairs, all proven in one step), because the extra pass names an entry that does not exist |
 | m47 | vca | The valid of age stage s3 is set during reset | Killed by the unit-vca case reset after a peer restart. Three restarted queues leave restart requests in the aging queue, the unit is reset in traffic, and no event may appear through initialization. The stage applies the kind its unreset register holds and gives a queue restart that nothing asked for |
-| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` on the present tree (92,942 signal pairs, all proven in one step) |
+| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` on that loop, the line it was drawn on, in the present tree (93,074 signal pairs, all proven in one step) |
 | m102 | mcp | A source permit slot counts as held only while both unbound and sending, or leased | Killed by the unit-mcp case permit held unbound, which counts the permits that the device holds while one waits unbound for a bind. The count (`held_active`) feeds only the source checker and the permit count of the testbench, so the fault is not seen at the ports. `dv/mutants/prove.py m102` shows the design equivalent at the ports with its checkers left out (123,486 pairs), so no case at the ports exists |
 | m103 | mcp | The expiry event of the permit source is set during reset | Killed by the unit-mcp case events right after a reset, which resets the unit in mid traffic and requires every event low for 32 cycles after the reset ends |
 | m61 | lnk | A slot count of the receive buffer ignores the cell in progress | Killed by the unit-lnk case xoff_level, which checks the receive buffer `xoff` in the middle of each payload while the buffer fills |
@@ -508,28 +544,42 @@ copies are assumed to start from the same state. For m31 the proof also keeps th
 statistics and assumes the APB rules with `pready` always high: an access phase follows a
 setup phase, with `psel`, `paddr` and `pwrite` held. It leaves the phase and address decodes
 unmatched, so that the induction computes them from the pins, and proves in three steps.
-The single steps took 2,064 s on the loaded machine and the induction 10 s.
+In the last proof on the present tree the single steps took 368 s on the loaded machine and
+the induction 25 s.
 As a check of the flow, the killed row m39 is reported as not equivalent, with one pair
-unproven (bit 28 of `read_data_next`, the bit the row changes) out of 119,302.
+unproven (bit 28 of `read_data_next`, the bit the row changes) out of 119,302, on an earlier
+tree. With every link instance kept, as for m17, the killed row m58 is reported as not
+equivalent, with 64 pairs unproven (16 bits of `s1_byte_keep` in each of the four links).
 
 `.ci/run` caches compiled testbench objects with ccache (inside the build folder, so every
-run starts cold). It starts `make lint`, `make elab` and `make formal` at once beside the unit tests,
-builds the top-level testbench while the unit tests run, starts the longest top-level tests
-first, and runs the mutants beside the top-level tests as soon as the unit tests have
-passed. A mutant's test stops at its first failure line. With the cache, a mutant rebuild
-of the health monitor testbench took 15 s instead of 138 s. At the previous release
-`.ci/run` took 912 s from a fresh clone with an empty environment on an 8-core machine
-(`make test` passed at 485 s). Before `make formal` and the rows m40 to m99 were added it
-took 1,353 s (about 23 minutes) on the same machine with nothing else running: the unit
-tests passed at 637 s, of which the build of the buffer manager's unit testbench took 424 s,
-and the top-level tests, lint, elab and the mutants all ended at 1,353 s. With `make formal`,
-the reduced configuration and the rows m40 to m105 it took 3,346 s (Known issues, CI time). The last run, with the top-level tests started as soon as their testbenches were built,
-took 2,912 s beside a synthesis and a layout run.
+run starts cold). It starts `make lint`, `make elab` and `make formal` at once beside the unit
+tests, builds the top-level testbench while the unit tests run and starts the longest
+top-level tests first. The unit tests start with the four longest (ibm, ero, ecs and vca),
+and the mutant rows of each unit start as soon as its own unit test has passed, beside the
+other unit tests and the top-level tests. A unit test that fails leaves its rows not run,
+which fails the mutant step. A mutant's test stops at its first failure line.
+
+Cached unit builds are compiled without Verilator's precompiled header, because ccache cannot
+match an object compiled against it from one build to the next. A mutant copy then takes the
+objects of its unit build from the cache, except those whose generated code its change
+alters. In the last `make mutants` run, 67 of the 78 rows that ran built in 6 to 114 s, and
+seven of the eight bvx_ibm rows in 62 to 71 s, where the last `.ci/run` took 491 to 539 s for
+its first bvx_ibm rows. The eleven others built in 128 to 1,317 s, because their change
+reshapes the generated code of a large unit (Known issues, CI time).
+
+At the previous release `.ci/run` took 912 s from a fresh clone with an empty environment on
+an 8-core machine (`make test` passed at 485 s). Before `make formal` and the rows m40 to m99
+were added it took 1,353 s (about 23 minutes) on the same machine with nothing else running:
+the unit tests passed at 637 s, of which the build of the buffer manager's unit testbench
+took 424 s, and the top-level tests, lint, elab and the mutants all ended at 1,353 s. With
+`make formal`, the reduced configuration and the rows m40 to m105 it took 3,346 s. The last
+run, before the mutant rows followed each unit test, took 2,912 s beside a synthesis and a
+layout run.
 
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
 corner. Of the fifteen units, bvx_hrx, bvx_ibm, bvx_vca, bvx_dsp, bvx_lnk, bvx_msg_merge,
 bvx_mcp, bvx_hlt, bvx_rst, bvx_mc_pause, bvx_eoq, bvx_eps and bvx_reg meet 533 MHz, and
-bvx_ero (-1,747 ps, on an earlier state of its last attempt) and bvx_ecs (-210 ps) miss.
+bvx_ero (-1,747 ps, on an earlier state of its last attempt) and bvx_ecs (-233 ps) miss.
 The figures, the runs they come from and the failing paths are in doc/design.rst
 (Synthesis).
 It times data pins only and leaves `rst_n` untimed, because reset is unbuffered before
@@ -752,7 +802,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Permit model limits | The peer models do not run the unreachable flush, so a peer source never clears a flushed member and a peer home never passes over a flushed source. A peer as the home is never reset, so its reset wait is not modelled. The send limit of a peer cuts its packet but no test stalls a peer that long. At the device links the model can bound a permit time only to the tick, so a free that reaches the device as home within one tick of the end of its home lease may count either as matched or as unmatched and taken back. In `model_device` runs the reset tests report packets of the device missing after its reset, which was not looked into, so they are run against the design only. |
 | Unicast waits behind held multicast after a reset | The sprayer holds a multicast cell until every active adapter of its group is open, the device included, and the unicast cells behind it in the dispatcher wait too. A probe of restart_multicast showed almost no unicast leaving the device after its own reset until the peers had answered its restart. No packet is lost, but unicast to open peers should not wait for multicast. |
 | Not built | A link receive-buffer fill level for the credit scheduler's throttle (it counts links in XOFF instead) and per-source credit event counters (the credit counters are global). |
-| Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, where the design may take it up to six cycles later. |
+| Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, while the design changes its record from the sixth cycle after that trailer, later when other messages wait ahead of the restart message. restart_peer_access and restart_limit_irq therefore count the old-number cells of each link from the first read of `RESTART_PEER_STATE` that shows the new number. The other restart tests still count them from the trailer, which is stricter than the specification. |
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
 | One-beat packets miss 1 packet per cycle in steady state | In loop_one_beat (2 us loop, 800 cycles of skew) host receive and egress admission take 1.0000 packets per cycle, but the output queues and host transmit reach 0.9999 with seeds 1 and 2, just below 1 packet per cycle less the 0.01% window error, and the egress occupancy grows by 2 slots in the window. Reorder still releases a few cycles fewer than admission takes. Since the reorder bitmaps moved onto pin flops with a release start chosen two cycles ahead, tput_one_beat meets the target with seeds 1 to 3 (it reached 0.9997, 0.9997 and 0.9995 before), and the reorder unit test releases 0.989 cells per cycle with 128 sources at full rate (0.983 before). loop_one_beat is listed in dv/known_failures.txt. |
@@ -760,10 +810,10 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Reorder start-up and one-beat grants | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. In tput_one_beat reorder held admission back in 1,494 cycles of that time. The start-up of reorder was not looked into further. The opening grant of a flow is charged to the global cell shaper only for the cells that the flow status reported queued, one in tput_one_beat_seven_peers, while the peer spends the whole credit on the packets queued since. The 224 opening grants of that test were charged one cell each and brought about 32, the cells beyond the charge took the shaper about 1,800 cells below zero, and no further grant was issued for about 6,000 cycles. In steady state every grant of both tests is charged 32 cells and brings 32. In the steady-state window of tput_one_beat_seven_peers, every cycle in which admission took no cell had no cell waiting at any link (seeds 1 and 2). `ECS_GRANTS` also counts answers to flow status and polls, so cells per `ECS_GRANTS` (9.5 and 11) is not the size of a grant. |
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
-| Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 210 ps at 17,656 endpoints after three attempts (from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports The synthesis figures predate the changes of this release to bvx_dsp (the turn kept for away requesters, the turn lent to a unicast class in debt and the charges at packet starts), bvx_ecs (strict picks, charges at the pick and the source pass-over, one more input into the grant decision of flow-table stage two), bvx_vca (a finished total per VOQ in a seventh table copy), bvx_eps (drops toward cleared ports), bvx_lnk (the held data header) and bvx_ecs_shaper, none of which has been synthesized since. |
+| Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 233 ps at 18,494 endpoints on this release (210 ps at 17,656 endpoints after three attempts, from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports The units changed by this release were synthesized again (doc/design.rst, Synthesis), but the dispatcher's borrowed class turn and the credit scheduler's kept deficits came after those runs. bvx_ero, whose release picker changed, was not synthesized again. |
 | Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. bvx_mc_pause clocks its flops from 33 ps at BC, below the 40 ps of neighbor insertion that the minimum input delays assume, so the hold checks of the inputs it drives are 7 ps short (doc/design.rst, Layout) |
-| Mutant survivors | m33 and m55 were proved equivalent again on the present tree (`dv/mutants/prove.py`: 119,302 and 92,942 signal pairs, all proven in one step). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m44 is proved equivalent with `dv/mutants/prove.py m44` in the reduced configuration, with the engines of the buffer manager as black boxes (40,256 pairs, 25 s, 0.4 GB), because the loop it changes runs over lanes times classes, which no configuration changes. There are three waivers without a proof (m17, m27 and m41) against the limit of two. Since the buffer manager moved its macro pins onto flops, the old text of m44 stands on five lines and the row applies to the nearest of them, the `flow_minus` loop rather than the `flow_held_next` loop it was drawn on, and the proof is of that loop. |
-| CI time | The last `.ci/run` took 2,912 s (49 minutes) from a fresh clone with an empty environment on the eight-core build machine, against the limit of half an hour, while a synthesis run and a layout run shared the machine. Both top-level testbenches were built at 460 s and the 116 top-level runs passed at 1,419 s, but the unit tests passed only at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and the mutant step that waits for them ended at 2,912 s. Its bvx_ibm rows took 491 to 539 s each, although a bvx_ibm row rebuilt from the cache of a finished unit build took 59 s on the same machine. The cache served 43% of the compiler calls of the run. The first four bvx_ibm rows, which ran side by side, missed it, and the later ones (m42, m43, m45) took 42 to 56 s. Verilator's makefile compiles every file against a precompiled header, which the cache cannot match across builds. In a trial outside CI, a bvx_vca row built with the precompiled header turned off (`VK_PCH_I_FAST` and `VK_PCH_I_SLOW` empty) hit the cache for 128 of its 129 compiler calls and took 93 s, but that setting has not been run in `.ci/run`. The mutant step also waits for every unit test, so the rows of fast units wait for the buffer manager's unit test. On two cores it will take about four times as long. |
+| Mutant survivors | m17, m33, m44 and m55 were proved equivalent on the present tree, each on the line it was drawn on (`dv/mutants/prove.py`: 71,063, 119,394, 40,265 and 93,074 signal pairs, all proven in one step). m17 and m44 were proved in the reduced configuration, because the loops they change run over the bytes of one link beat and over lanes times classes, which no configuration changes, and m44 with the engines of the buffer manager as black boxes. m31 was proved equivalent under the APB protocol on the present tree (124,282 pairs, 64 of them by induction over three steps). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m27 and m41 are the two waivers without a proof that the limit allows. Until the rows had anchors, `run.py` applied m44 to the `flow_minus` loop, the nearest line with its old text, and the earlier proof of m44 was of that loop. |
+| CI time | `.ci/run` has not been run since the mutant rows began to follow each unit test, so its time now is not known. The run before took 2,912 s (49 minutes) on the eight-core build machine beside a synthesis and a layout run, against the limit of half an hour. Its unit tests passed at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and its mutant step, which waited for every unit test, ended at 2,912 s, with the first bvx_ibm rows missing the cache (491 to 539 s each). Without the precompiled header a cached bvx_ibm row now builds in 62 to 71 s, but the unit build it waits for is slower: built side by side on the shared machine (load average 15 to 18), the bvx_ibm unit testbench took 1,762 s with the precompiled header and no cache, and 1,916 s without it into an empty cache. The bvx_ibm row m44 missed the cache almost whole and took 1,317 s to build in the last `make mutants` run, where the bvx_ibm baseline took 1,237 s. Its extra loop pass changes the generated code of the flattened buffer manager, so 29 of its 111 generated files differ, among them the largest. Since m44 starts only when unit-ibm has passed, the mutant step cannot end before about two builds of the buffer manager's testbench, which on a loaded machine is past half an hour. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. The arrivals of the first cycles break the shaping bound of the interface specification: in reduced/ecs_shaper_startup (512-byte credits written at bring-up, two ports shaped at rate fields 120 to 220, four peers with packets of one size queued from the first cycle) they run 34,514 bytes above the rate times the window in the first 5,300 cycles with seed 1, against the 24,640 bytes that 40 credits, one packet per source and one cell allow. The test is listed in dv/known_failures.txt. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
@@ -771,8 +821,6 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. It is listed in dv/known_failures.txt. |
-| Reorder stall after a window overrun | With 512-byte credits, four peers feeding one port shaped at rate field 375 and source quanta of 593 to 2,372 bytes, seeds 2 and 4 deliver 29 and 32 packets and then nothing more (reduced/ecs_source_quanta_512.2). A cell of one source overruns its window while that source's lowest waiting cell lies below the overrun target, so the cell is held at the reorder input and the timer clock stops. The release group of both sources keeps offering the other source, whose head is due two timer cycles later, and a source is offered second only when the first offer starts. The stopped clock never brings that head due, so the held cell stays at the input, admission stops and the credit scheduler grants no new credit. This breaks the release rule of doc/protocol.rst (Reorder release), under which a cell below the overrun target leaves without the clock. Seeds 1 and 3 drain and meet the source shares. The seed-2 run is listed in dv/known_failures.txt. The stall was traced on the design before the credit scheduler changes of this release, with which reduced/ecs_source_quanta_512.2 passes, since the grants no longer lead reorder into that state. The cause in the release group picker of bvx_ero_release (an offer that is not a candidate keeps its group's turn while the timers are stopped) is not mended, and no test reaches it now. |
-| Credit scheduler port quanta | Port quanta of 786 and 2,358 bytes with 4,096-byte credits and one-cell packets give the two 200G ports grant shares of 0.271 and 0.729 against 0.25 and 0.75 within 0.005 and 0.011 (ecs_port_quanta, seed 1). The flows of the port with the larger quantum reach `ECS_FLOW_QUOTA` more often, and their attempts are refused while a flow of the other port waits to open (about a fifth of them in a traced run), so that port loses picks that deficit round robin would give it. The unit testbench, whose flows never wait to open, finds 1:3 within 1%. The test is listed in dv/known_failures.txt. |
-| Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test with seed 2 the cell shaper case with 64-byte packets and 4,096-byte credits reached 1.024 cells per cycle against its limit of 1.019 (0.992 before these changes), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. The unit test passes with seeds 1 and 3. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
+| Port quanta under the flow quota | ecs_port_quanta gives the port of quantum 786 shares of 0.2539, 0.2500, 0.2534, 0.2438, 0.2500, 0.2556, 0.2506, 0.2522, 0.2443 and 0.2494 with seeds 1 to 10 against 0.25 within 0.005, so seeds 4, 6 and 9 miss. The mean is 0.2503. The flows of the port with the larger quantum stay open under backlog, so they all reach `ECS_FLOW_QUOTA` (65,535 bytes, the largest value) at about the same time, and they are then refused while any flow waits to open. The flows of the other port often close between their grants and wait to open again (73 of its 126 grants opened a flow in a traced run with seed 4, against 184 quota refusals of open flows of the larger port), so the larger port is set aside for stretches in which the other port takes every grant. Its deficit keeps growing by the refills meanwhile (traced up to the ceiling of 65,536 bytes, about 16 credits) and it makes up the grants once its flows reopen. A window edge that falls in such a stretch or in the catch-up after it moves the share by more than the bound. Only seed 1 runs in `make top-test`. |
+| Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test the cell shaper case with 64-byte packets and 4,096-byte credits gives 0.998 cells per cycle with the default seed against its limit of 1.019 (it reached 1.024 before the port and class deficits were kept while their lists are set aside), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. The ecs unit test passes with the default seed and seeds 1 to 8 (1.005 cells per cycle in that case with seed 2). The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. A weighted unicast class that owes less than one quantum takes a turn kept for an away class, so its debt, and with it the error of a share over a window, can reach one quantum more than without the lent turn. About 38% of the pops of loop_256_cell256_16 (seed 1) were lent, and ing_strict_class and cfg_sched_weights met their shares with it, but no unit case aims at the lent turn. |
-| Regressions of this release | The last `.ci/run` (on the tree before the shaper lint fix) failed mc_backpressure (a class 3 multicast packet started 38 cycles after a pause cell), restart_peer_access (control cells with the old receiver number after a peer restart) and the ecs unit test (its cell shaper case with 64-byte packets reached 1.024 cells per cycle against 1.019). All three passed before the changes of this release. Their causes were not traced, and the ecs unit failure fails CI. |
