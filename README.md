@@ -209,6 +209,10 @@ target with seeds 2 and 3 except loop_one_beat, and tput_one_beat_seven_peers mi
 egress admission with seeds 1 and 3 (0.9992 and 0.9983) and meets it with seed 2. The lowest figure of those runs was 399.81 Gb/s
 (loop_9216_cell128_16) among the `loop_*` tests, against 399.00 Gb/s as the target less its
 error, and 399.39 Gb/s (tput_9216) among the `tput_*` tests of 400 Gb/s, against 399.01 Gb/s.
+These runs predate the lent turn of the unicast class level (doc/design.rst, Service
+selection), except the row of loop_256_cell256_16, which was measured with it and met its
+target with seeds 2 and 3 as well (host transmit 400.03 and 400.09 Gb/s). With the lent
+turn, every `tput_*` and `loop_*` test of `make top-test` met its short window with seed 1.
 
 | Test | Setup | Host receive | Host transmit | Target less error | Window after settling | Result |
 |---|---|---|---|---|---|---|
@@ -227,7 +231,7 @@ error, and 399.39 Gb/s (tput_9216) among the `tput_*` tests of 400 Gb/s, against
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
 | loop_1500_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
 | loop_9216_cell128_16 | 16 adapters, 128-byte cells | 399.98 Gb/s | 400.06 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
-| loop_256_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 400.01 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
+| loop_256_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 400.00 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 400.14 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
 | loop_1500_cell256_16 | 16 adapters, 256-byte cells | 400.00 Gb/s | 399.96 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
 | loop_9216_cell256_16 | 16 adapters, 256-byte cells | 399.98 Gb/s | 399.81 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
@@ -811,7 +815,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
 | Ingress growth in loop_one_beat | With seed 2 under the steady-state rule, loop_one_beat takes and delivers 1.0000 packets per cycle, but `ING_OCCUPANCY` rises by 75 slots over the window against the limit of 8.4, so the test misses its target. Seeds 1 and 3 meet it. The design before the reorder release changes of this release showed the same rise with seed 2 (112 slots against 18.2), so it does not come from reorder, and its cause was not traced. On that design host transmit reached 0.9997 packets per cycle with seeds 1 and 2, because the release picker left its staged start empty for up to three cycles after a start when all sources sit in one group of 16 contexts. loop_one_beat stays listed in dv/known_failures.txt. |
-| Throughput tests not run with the steady-state rule | Every `tput_*` and `loop_*` test has met its target under the steady-state rule with seeds 1 to 3 except loop_one_beat (Ingress growth in loop_one_beat, above), run with `dv/perf.sh` in four groups rather than as one `make perf` command. Since the reorder release changes, only tput_one_beat and loop_one_beat have been run again under that rule. |
+| Throughput tests not run with the steady-state rule | Every `tput_*` and `loop_*` test has met its target under the steady-state rule with seeds 1 to 3 except loop_one_beat (Ingress growth in loop_one_beat, above), run with `dv/perf.sh` in four groups rather than as one `make perf` command. Since then only tput_one_beat and loop_one_beat have been run again under that rule after the reorder release changes, and loop_256_cell256_16 after the lent turn of the unicast class level (seeds 1 to 3, met). |
 | Reorder start-up and one-beat grants | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. In tput_one_beat reorder held admission back in 1,494 cycles of that time. The start-up of reorder was not looked into further. The opening grant of a flow is charged to the global cell shaper only for the cells that the flow status reported queued, one in tput_one_beat_seven_peers, while the peer spends the whole credit on the packets queued since. The 224 opening grants of that test were charged one cell each and brought about 32, the cells beyond the charge took the shaper about 1,800 cells below zero, and no further grant was issued for about 6,000 cycles. In steady state every grant of both tests is charged 32 cells and brings 32. In the steady-state window of tput_one_beat_seven_peers, every cycle in which admission took no cell had no cell waiting at any link (seeds 1 and 2). `ECS_GRANTS` also counts answers to flow status and polls, so cells per `ECS_GRANTS` (9.5 and 11) is not the size of a grant. |
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
@@ -828,4 +832,4 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. After the reorder release changes it reached 0.9982 at egress admission with seed 1, with host transmit at 1.0000. It is listed in dv/known_failures.txt. |
 | Port quanta under the flow quota | ecs_port_quanta gives the port of quantum 786 shares of 0.2539, 0.2500, 0.2534, 0.2438, 0.2500, 0.2556, 0.2506, 0.2522, 0.2443 and 0.2494 with seeds 1 to 10 against 0.25 within 0.005, so seeds 4, 6 and 9 miss. The mean is 0.2503. The flows of the port with the larger quantum stay open under backlog, so they all reach `ECS_FLOW_QUOTA` (65,535 bytes, the largest value) at about the same time, and they are then refused while any flow waits to open. The flows of the other port often close between their grants and wait to open again (73 of its 126 grants opened a flow in a traced run with seed 4, against 184 quota refusals of open flows of the larger port), so the larger port is set aside for stretches in which the other port takes every grant. Its deficit keeps growing by the refills meanwhile (traced up to the ceiling of 65,536 bytes, about 16 credits) and it makes up the grants once its flows reopen. A window edge that falls in such a stretch or in the catch-up after it moves the share by more than the bound. Only seed 1 runs in `make top-test`. |
 | Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test the cell shaper case with 64-byte packets and 4,096-byte credits gives 0.998 cells per cycle with the default seed against its limit of 1.019 (it reached 1.024 before the port and class deficits were kept while their lists are set aside), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. The ecs unit test passes with the default seed and seeds 1 to 8 (1.005 cells per cycle in that case with seed 2). The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
-| Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. |
+| Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. A weighted unicast class that owes less than one quantum takes a turn kept for an away class, so its debt, and with it the error of a share over a window, can reach one quantum more than without the lent turn. About 38% of the pops of loop_256_cell256_16 (seed 1) were lent, and ing_strict_class and cfg_sched_weights met their shares with it, but no unit case aims at the lent turn. |
