@@ -490,8 +490,9 @@ static void reassemble(adapter_t *a, cell_t *c) {
   } else if (c->h.last) {
     r->active = 0;
 
-    /* Drop a packet toward a lane that is not the first lane of an enabled port */
-    if ((group_lanes(-1, a->id) >> c->h.dst_lane) & 1)
+    /* Drop a packet toward a lane that is not the first lane of an enabled port, when this model stands in for the
+       device. Tests clear a peer's lane enable only to stop offering traffic to it, so a peer delivers what arrives */
+    if (a->id != env.cfg.dut_id || ((group_lanes(-1, a->id) >> c->h.dst_lane) & 1))
       sb_deliver(a->id, (int)c->h.dst_lane, (int)c->h.tclass, src, 0, r->data, r->length);
     else
       a->eps_drops++;
