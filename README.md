@@ -485,7 +485,7 @@ instead, which starts the rows of a unit test when `make unit-<name>` marks it p
 object cache (build/ccache, or `CCACHE_DIR`). A test stops at its first failure line, which
 counts as the kill. The survivors are listed with their reasons in dv/mutants/survivors.txt.
 An unlisted survivor, a time-out, a row without a clear line and a test that fails without
-the mutant fail the step. `run.py` runs one row per two cores unless you set `MUTANT_JOBS`.
+the mutant fail the step. `run.py` runs one row per two cores unless you set `MUTANT_JOBS`, and ends a row after 900 s of wall time unless you give `--timeout`. `.ci/run` gives 2,700 s, because a row that misses the compiler cache rebuilds most of its unit testbench (m44 took 1,317 s) and four bvx_ibm rows reached 900 s on the loaded machine of the last run. A row that reaches its limit fails the step.
 
 Eighteen rows left the table because the lines they were drawn on were rewritten: m06, m07,
 m09, m10, m16, m18, m24, m28, m29 and m32 earlier, m64 to m69 with the rewrite of the permit
