@@ -7,7 +7,7 @@ bounded: mode bmc
 bounded: depth 15
 cover: mode cover
 cover: depth 20
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc yices

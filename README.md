@@ -382,7 +382,9 @@ next, and depth 4 for the tables, whose read data follows the stored word by up 
 cycles, and for the release order, whose pick is registered a cycle ahead of the start. A
 harness watches one entry, slot, queue or context that the solver picks and then holds, so a
 proof covers every entry. Cover tasks show that the cases a proof is about are reached. A
-task that fails, stops on an error or reaches its time limit of 900 s fails the target. Each
+task that fails, stops on an error or reaches its time limit of 900 s fails the target. The
+limit of vca_balance is 1,800 s, because its bounded task took 363 s in one `.ci/run` and passed
+900 s in the next two beside the rest of the run, with the same RTL and depth. Each
 property is also a concurrent assertion in a bound checker, so it runs in every Verilator
 test of the unit that holds the design. The new table checker has so far run in the unit
 tests of the credit accounting, dispatcher, link, health monitor, permit, restart, register,
