@@ -4,10 +4,11 @@ set clock_period 1876
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Clock arrival at the flops of the neighboring unit, which hang off the same tree. The
-# earliest flop clock at BC was 64 ps in bvx_hlt (three buffer levels) and the latest at WC
-# was 208 ps in bvx_msg_merge (four levels). The minimum is set below the earliest for a unit
-# with a shallower tree, and the maximum above the latest for the larger units.
-set insertion_min 40
+# earliest flop clock at BC was 33 ps in bvx_mc_pause (one buffer level) and the latest at WC
+# was 177 ps in bvx_msg_merge. The minimum is set below the earliest, so that every unit laid
+# out clocks its flops no earlier than its neighbors assume, and the maximum above the latest
+# for the larger units.
+set insertion_min 30
 set insertion_max 250
 
 # Fastest clock-to-output delay of DFFHQNx1 at BC is 32 ps

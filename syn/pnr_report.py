@@ -32,6 +32,18 @@ def metric(table, key, path):
     return table[key]
 
 
+def insertion_limits():
+    path = Path(__file__).resolve().parent / "constraints.sdc"
+    text = path.read_text()
+    limits = []
+    for name in ("insertion_min", "insertion_max"):
+        found = re.search(rf"^set {name} (\d+)$", text, re.M)
+        if not found:
+            fail(f"no {name} in {path}")
+        limits.append(float(found.group(1)))
+    return limits
+
+
 def main():
     build, design = Path(sys.argv[1]), sys.argv[2]
     results = build / "results/asap7" / design / "base"
@@ -93,8 +105,14 @@ def main():
     for name, value in figures:
         print(f"  {name:<24} {value}")
 
-    # Pass only with every slack met at both corners and a clean route
+    # Pass only with every slack met at both corners, the flop clocks within the insertion
+    # delays that the constraints assume of a neighbor, and a clean route
     faults = [f"{check} slack at {corner} is {value} ps" for (corner, check), value in slack.items() if value.startswith("-")]
+    insertion_min, insertion_max = insertion_limits()
+    if latency["BC"][0] < insertion_min:
+        faults.append(f"the earliest flop clock at BC ({latency['BC'][0]} ps) is below insertion_min ({insertion_min} ps)")
+    if latency["WC"][1] > insertion_max:
+        faults.append(f"the latest flop clock at WC ({latency['WC'][1]} ps) is above insertion_max ({insertion_max} ps)")
     drc = metric(route, "detailedroute__route__drc_errors", route_path)
     if drc != 0:
         faults.append(f"{drc} routing DRC violations")
