@@ -175,7 +175,9 @@ REDUCED_TESTS := \
   ecs_source_quanta \
   ecs_source_quanta_512 \
   ecs_source_quanta_512.2 \
-  ero_overrun_release
+  ero_overrun_release \
+  dsp_stress_random \
+  dsp_flight_hold
 
 # Run list of configuration and test pairs, results named configuration/test
 RUN_LIST := $(addprefix top/,$(filter $(TOP_TESTS),$(TOP_FIRST)) $(RANDOM_RUNS)) $(addprefix top_reduced/,$(REDUCED_TESTS)) \

@@ -455,7 +455,8 @@ static void check_counters(void) {
     if (link_counters[l][LCNT_RX_OVERFLOW])
       tb_error("link %d: LNK_RX_OVERFLOW is %u, the plane honored xoff within %d cycles", l,
                link_counters[l][LCNT_RX_OVERFLOW], plane_xoff_reaction);
-    if (env.test->corrupt > 0 || env.test->link_faults || env.test->corrupt_control_only) continue;
+    if (env.test->corrupt > 0 || env.test->corrupt_idle > 0 || env.test->link_faults || env.test->corrupt_control_only)
+      continue;
     if (link_counters[l][LCNT_HEC_ERRORS] || link_counters[l][LCNT_CRC_ERRORS] || link_counters[l][LCNT_MISROUTED])
       tb_error("link %d counts %u HEC errors, %u CRC errors and %u misrouted cells, the planes sent none", l,
                link_counters[l][LCNT_HEC_ERRORS], link_counters[l][LCNT_CRC_ERRORS], link_counters[l][LCNT_MISROUTED]);

@@ -281,6 +281,7 @@ struct test {
   double loss;
   double control_loss;
   double corrupt;
+  double corrupt_idle;
   int measure;
   int measure_from;
   int steady;

@@ -639,6 +639,14 @@ static void corrupt_cell(dut_link_t *link, const cell_t *c) {
   note_lost_to_dut(&c->h);
 }
 
+/* Flip one CRC bit in the trailer of an idle cell in the traffic phase, which leaves its header and xoff in force */
+static void corrupt_trailer(dut_link_t *link) {
+  int bit = (int)rng_below(&env.rng, 32);
+  link->rx_beats[link->rx_count - 1].lo ^= 1ULL << bit;
+  link->crc_injected++;
+  link->cells_used--;
+}
+
 /* Reorder contexts of the device as the release rules run them, to predict its counters */
 typedef struct {
   int synced;
@@ -990,6 +998,9 @@ int dut_link_rx_beat(int l, beat_t *beat) {
     if (corrupt > 0 && eligible && rng_chance(&env.rng, corrupt)) {
       corrupt_cell(link, c);
       corrupted = 1;
+    } else if (c->h.type == CELL_IDLE && env.test->corrupt_idle > 0 && env_traffic_cycle() >= 0 &&
+               rng_chance(&env.rng, env.test->corrupt_idle)) {
+      corrupt_trailer(link);
     }
     if (c->injected == INJECT_MISROUTED) {
       link->cells_used--;

@@ -790,6 +790,305 @@ static void lnk_xoff_stall(test_t *t) {
   t->finish = stall_finish;
 }
 
+/* Dispatcher under random load, scheduler rewrites under traffic and link disturbances */
+enum {
+  STRESS_TRAFFIC = 40000,
+  STRESS_WRITE_LOW = 200,
+  STRESS_WRITE_HIGH = 2000,
+  STRESS_STALL_LOW = 30,
+  STRESS_STALL_HIGH = 400,
+  STRESS_GAP_LOW = 100,
+  STRESS_GAP_HIGH = 1500,
+  STRESS_PULSE_LOW = 20,
+  STRESS_PULSE_HIGH = 600,
+  REG_ECS_SCHED = 0x006C,
+  REG_ECS_PORT_QUANTUM = 0x0070,
+  REG_ECS_CLASS_QUANTUM = 0x0080,
+  REG_ECS_SOURCE = 0x0400
+};
+
+/* Raw capacity of the links toward 400 Gb/s, to which the env scales host and peer loads */
+#define LINK_CAPACITY (16.0 * BEAT_BYTES * 533e6 * 8.0 / 400e9)
+
+static struct {
+  uint64_t next_write;
+  uint64_t next_stall;
+  uint64_t next_pulse;
+  uint64_t stall_end;
+  uint64_t pulse_end;
+  int stall_link;
+  int pulse_link;
+  int writes;
+  int stalls;
+  int pulses;
+} st;
+
+static int draw_between(int low, int high) { return rng_range(&env.rng, low, high); }
+
+/* Draw a legal lane split: pairs split only below a split half */
+static unsigned draw_breakout(void) {
+  unsigned b = 0;
+  if (!rng_chance(&env.rng, 0.8)) return 0;
+  b |= 1;
+  if (rng_chance(&env.rng, 0.6)) b |= 2;
+  if (rng_chance(&env.rng, 0.6)) b |= 4;
+  for (int pair = 0; pair < 4; pair++)
+    if (((b >> (pair < 2 ? 1 : 2)) & 1) && rng_chance(&env.rng, 0.5)) b |= 8u << pair;
+  return b;
+}
+
+static uint32_t draw_bytes(int low) {
+  uint32_t v = 0;
+  for (int k = 0; k < 4; k++) v |= (uint32_t)draw_between(low, 255) << (8 * k);
+  return v;
+}
+
+static uint32_t draw_quanta(void) {
+  return (uint32_t)draw_between(64, 4095) | ((uint32_t)draw_between(64, 4095) << 16);
+}
+
+/* Rewrite one scheduling register of the ingress or the credit scheduler */
+static void rewrite_scheduler(void) {
+  int r = (int)rng_below(&env.rng, 4);
+  switch (rng_below(&env.rng, 6)) {
+    case 0: {
+      uint32_t value = ing_sched_word(rng_below(&env.rng, 256), (unsigned)draw_between(1, 255),
+                                      (unsigned)draw_between(1, 255), (unsigned)draw_between(1, 255));
+      tb_note("stress: ING_SCHED = %08x", value);
+      apb_write(REG_ING_SCHED, value);
+      break;
+    }
+    case 1: {
+      uint32_t value = draw_bytes(1);
+      tb_note("stress: ING_CLASS_WEIGHT%d = %08x", r & 1, value);
+      apb_write(REG_ING_CLASS_WEIGHT + 4u * (unsigned)(r & 1), value);
+      break;
+    }
+    case 2: {
+      uint32_t value =
+          rng_below(&env.rng, 256) | (rng_below(&env.rng, 256) << 8) | ((uint32_t)draw_between(64, 4095) << 16);
+      tb_note("stress: ECS_SCHED = %08x", value);
+      apb_write(REG_ECS_SCHED, value);
+      break;
+    }
+    case 3: {
+      uint32_t value = draw_quanta();
+      tb_note("stress: ECS_CLASS_QUANTUM%d = %08x", r, value);
+      apb_write(REG_ECS_CLASS_QUANTUM + 4u * (unsigned)r, value);
+      break;
+    }
+    case 4: {
+      uint32_t value = draw_quanta();
+      tb_note("stress: ECS_PORT_QUANTUM%d = %08x", r, value);
+      apb_write(REG_ECS_PORT_QUANTUM + 4u * (unsigned)r, value);
+      break;
+    }
+    default: {
+      int source = (int)rng_below(&env.rng, (uint32_t)env.cfg.adapters);
+      uint32_t value = (rng_chance(&env.rng, 0.7) ? (uint32_t)draw_between(0, 4095) : 0) |
+                       (rng_chance(&env.rng, 0.2) ? 1u << 16 : 0);
+      tb_note("stress: ECS_SOURCE of adapter %d = %08x", source, value);
+      apb_write(REG_ECS_SOURCE + 4u * (unsigned)source, value);
+      break;
+    }
+  }
+  st.writes++;
+}
+
+/* Rewrite registers and disturb the links under traffic, and release the links when traffic ends */
+static void stress_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  if (cycle < 0) {
+    if (st.stall_link >= 0) env.link[st.stall_link].ready_prob = t->link_ready;
+    st.stall_link = -1;
+    plane_xoff_forced = 0;
+    return;
+  }
+
+  /* Rewrite the scheduler registers at random times */
+  if (env.now >= st.next_write && cycle + STRESS_GAP_HIGH < t->traffic_cycles) {
+    rewrite_scheduler();
+    st.next_write = env.now + (uint64_t)draw_between(STRESS_WRITE_LOW, STRESS_WRITE_HIGH);
+  }
+
+  /* Stall one link's transmit side */
+  if (st.stall_link >= 0 && env.now >= st.stall_end) {
+    env.link[st.stall_link].ready_prob = t->link_ready;
+    st.stall_link = -1;
+    st.next_stall = env.now + (uint64_t)draw_between(STRESS_GAP_LOW, STRESS_GAP_HIGH);
+  } else if (st.stall_link < 0 && env.now >= st.next_stall) {
+    st.stall_link = (int)rng_below(&env.rng, (uint32_t)NUM_LINKS);
+    st.stall_end = env.now + (uint64_t)draw_between(STRESS_STALL_LOW, STRESS_STALL_HIGH);
+    env.link[st.stall_link].ready_prob = 0.0;
+    st.stalls++;
+  }
+
+  /* Hold one plane's xoff toward the device */
+  if (st.pulse_link >= 0 && env.now >= st.pulse_end) {
+    plane_xoff_forced &= ~(1u << st.pulse_link);
+    st.pulse_link = -1;
+    st.next_pulse = env.now + (uint64_t)draw_between(STRESS_GAP_LOW, STRESS_GAP_HIGH);
+  } else if (st.pulse_link < 0 && env.now >= st.next_pulse) {
+    st.pulse_link = (int)rng_below(&env.rng, (uint32_t)NUM_LINKS);
+    st.pulse_end = env.now + (uint64_t)draw_between(STRESS_PULSE_LOW, STRESS_PULSE_HIGH);
+    plane_xoff_forced |= 1u << st.pulse_link;
+    st.pulses++;
+  }
+}
+
+/* Turn off the CRC-rate fault, so the corrupted idle cells never take a link out */
+static void stress_config(test_t *t) {
+  (void)t;
+  apb_write(REG_HLT_ERROR, 0);
+}
+
+static int stress_finish(test_t *t) {
+  int failed = 0;
+  uint64_t injected = 0;
+  uint32_t counted = 0;
+  plane_xoff_forced = 0;
+  if (!env.model_device)
+    for (int l = 0; l < NUM_LINKS; l++) {
+      uint32_t crc = env_link_counter(l, LCNT_CRC_ERRORS);
+      injected += env.link[l].crc_injected;
+      counted += crc;
+      if (crc != (uint32_t)env.link[l].crc_injected) {
+        tb_error("link %d: %llu idle cells with a CRC error, LNK_CRC_ERRORS %u", l,
+                 (unsigned long long)env.link[l].crc_injected, crc);
+        failed = 1;
+      }
+    }
+  printf("make top-test %s: %d peers, %d classes, lossless %02x, packets to %d bytes, %d register rewrites, %d link "
+         "stalls, %d plane xoff pulses, %llu idle cells with a CRC error (%u counted), %llu packets from the device "
+         "and %llu to its host: %s\n",
+         t->name, env.cfg.adapters - 1, env.cfg.num_classes, env.cfg.lossless, t->max_size, st.writes, st.stalls,
+         st.pulses, (unsigned long long)injected, counted, (unsigned long long)env.delivered_packets[0],
+         (unsigned long long)env.delivered_packets[1], failed ? "missed" : "met");
+  if (!env.delivered_packets[0] || !env.delivered_packets[1]) {
+    tb_error("no packets delivered from the device or to its host");
+    failed = 1;
+  }
+  return failed;
+}
+
+/* One to seven peers, unicast and multicast at 20 to 60% of the link capacity */
+static void dsp_stress_random(test_t *t) {
+  static const int cells[] = {128, 192, 256};
+  memset(&st, 0, sizeof st);
+  st.stall_link = -1;
+  st.pulse_link = -1;
+  plane_xoff_forced = 0;
+  t->adapters = draw_between(2, 8);
+  t->cell_size = cells[rng_below(&env.rng, 3)];
+  t->credit_size = 512 << rng_below(&env.rng, 4);
+  t->classes = draw_between(1, MAX_CLASSES);
+  t->lossless = rng_below(&env.rng, 256);
+  t->breakout = draw_breakout();
+  t->peer_breakout = draw_breakout();
+  t->ports_per_peer = NUM_LANES;
+  t->min_size = MIN_PACKET;
+  t->max_size = draw_between(MIN_PACKET, MAX_PACKET);
+  t->groups = draw_between(1, 24);
+  t->mc_share = rng_chance(&env.rng, 0.5) ? 0.0 : 0.05 + 0.35 * (double)rng_below(&env.rng, 1000) / 1000.0;
+  t->peer_mc_share = rng_chance(&env.rng, 0.5) ? 0.0 : 0.05 + 0.25 * (double)rng_below(&env.rng, 1000) / 1000.0;
+  t->dut_member = (double)rng_below(&env.rng, 1000) / 1000.0;
+  t->host_load = LINK_CAPACITY * (0.2 + 0.4 * (double)rng_below(&env.rng, 1000) / 1000.0);
+  t->peer_load = LINK_CAPACITY * (0.2 + 0.4 * (double)rng_below(&env.rng, 1000) / 1000.0);
+  t->loopback = 0.3 * (double)rng_below(&env.rng, 1000) / 1000.0;
+  t->uc_weight = draw_between(1, 255);
+  t->mc_weight = draw_between(1, 255);
+  t->htx_ready = rng_chance(&env.rng, 0.4) ? 1.0 : 0.3 + 0.7 * (double)rng_below(&env.rng, 1000) / 1000.0;
+  t->link_ready = rng_chance(&env.rng, 0.5) ? 1.0 : 0.6 + 0.4 * (double)rng_below(&env.rng, 1000) / 1000.0;
+  t->base_latency = draw_between(20, 300);
+  t->skew = draw_between(0, 400);
+  t->skew_timeout = draw_between(t->skew + 1024, 0x2000);
+  t->corrupt_idle = 0.05;
+  t->pause_allowed = 1;
+  t->traffic_cycles = STRESS_TRAFFIC;
+  t->drain_cycles = 30000;
+  tb_note("stress: %d adapters, cell %d, credit %d, %d classes, lossless %02x, breakout %02x and %02x at peers, "
+          "packets to %d bytes, host load %.3f, peer load %.3f, multicast %.2f and %.2f, %d groups, htx ready %.2f, "
+          "link ready %.2f, plane latency %d plus up to %d, skew timeout %d",
+          t->adapters, t->cell_size, t->credit_size, t->classes, t->lossless, t->breakout, t->peer_breakout,
+          t->max_size, t->host_load, t->peer_load, t->mc_share, t->peer_mc_share, t->groups, t->htx_ready,
+          t->link_ready, t->base_latency, t->skew, t->skew_timeout);
+  t->config = stress_config;
+  t->step = stress_events;
+  t->finish = stress_finish;
+}
+
+/* Every link stalled with xoff from every plane, while 64 credited queues of one class take one packet per service.
+   The dispatcher keeps popping services that cannot end until the links return. */
+enum { HOLD_EVERY = 1500, HOLD_LOW = 200, HOLD_HIGH = 900, HOLD_FIRST = 3000 };
+
+static struct {
+  uint64_t next;
+  uint64_t end;
+  int held;
+  int holds;
+} hold;
+
+static void hold_config(test_t *t) {
+  (void)t;
+  deep_credit();
+  apb_write(REG_ING_SCHED, ing_sched_word(0, 1, 1, 1));
+  apb_read(REG_ING_SCHED, ing_sched_word(0, 1, 1, 1), 0xffffffff, "ING_SCHED");
+}
+
+static void hold_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  if (cycle < 0 || (hold.held && env.now >= hold.end)) {
+    for (int l = 0; l < NUM_LINKS; l++) env.link[l].ready_prob = t->link_ready;
+    plane_xoff_forced = 0;
+    if (hold.held) hold.next = env.now + HOLD_EVERY;
+    hold.held = 0;
+    return;
+  }
+  if (hold.held || cycle < HOLD_FIRST || env.now < hold.next || cycle + HOLD_EVERY >= t->traffic_cycles) return;
+
+  /* Hold every link and every plane's xoff for a while */
+  for (int l = 0; l < NUM_LINKS; l++) env.link[l].ready_prob = 0.0;
+  plane_xoff_forced = (1u << NUM_LINKS) - 1;
+  hold.end = env.now + (uint64_t)rng_range(&env.rng, HOLD_LOW, HOLD_HIGH);
+  hold.held = 1;
+  hold.holds++;
+}
+
+static int hold_finish(test_t *t) {
+  printf("make top-test %s: %d holds of every link, %llu packets from the device and %llu to its host: %s\n", t->name,
+         hold.holds, (unsigned long long)env.delivered_packets[0], (unsigned long long)env.delivered_packets[1],
+         hold.holds && env.delivered_packets[0] ? "met" : "missed");
+  if (!hold.holds || !env.delivered_packets[0]) {
+    tb_error("%d holds and %llu packets from the device", hold.holds, (unsigned long long)env.delivered_packets[0]);
+    return 1;
+  }
+  return 0;
+}
+
+static void dsp_flight_hold(test_t *t) {
+  memset(&hold, 0, sizeof hold);
+  plane_xoff_forced = 0;
+  t->adapters = 8;
+  t->cell_size = 128;
+  t->credit_size = 4096;
+  t->classes = 1;
+  t->breakout = 0x7f;
+  t->peer_breakout = 0x7f;
+  t->ports_per_peer = NUM_LANES;
+  t->min_size = t->max_size = MIN_PACKET;
+  t->host_load = 0.8;
+  t->peer_load = 0.5;
+  t->loopback = 0.1;
+  t->htx_ready = 1.0;
+  t->link_ready = 1.0;
+  t->skew = 100;
+  t->traffic_cycles = 16000;
+  t->pause_allowed = 1;
+  t->config = hold_config;
+  t->step = hold_events;
+  t->finish = hold_finish;
+}
+
 /* Peer resets that a RESTART_LIMIT of 1, 2 and 3 ends before the reorder has reported done */
 enum {
   SHORT_QUIET_AT = 4000,
@@ -889,6 +1188,8 @@ static test_t ingress_tests[] = {
     {.name = "vca_sent_total", .setup = vca_sent_total},
     {.name = "lnk_xoff_stall", .setup = lnk_xoff_stall},
     {.name = "restart_short_limit", .setup = restart_short_limit},
+    {.name = "dsp_stress_random", .setup = dsp_stress_random},
+    {.name = "dsp_flight_hold", .setup = dsp_flight_hold},
 };
 
 test_t *ingress_test_find(const char *name) {
