@@ -177,6 +177,7 @@ REDUCED_TESTS := \
   ecs_source_quanta_512.2 \
   ero_overrun_release \
   dsp_stress_random \
+  dsp_stress_random.276000824 \
   dsp_flight_hold
 
 # Run list of configuration and test pairs, results named configuration/test

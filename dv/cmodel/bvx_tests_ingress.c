@@ -796,11 +796,12 @@ enum {
   STRESS_WRITE_LOW = 200,
   STRESS_WRITE_HIGH = 2000,
   STRESS_STALL_LOW = 30,
-  STRESS_STALL_HIGH = 400,
+  STRESS_STALL_HIGH = 150,
   STRESS_GAP_LOW = 100,
   STRESS_GAP_HIGH = 1500,
   STRESS_PULSE_LOW = 20,
-  STRESS_PULSE_HIGH = 600,
+  STRESS_PULSE_HIGH = 200,
+  STRESS_QUIET = 1000,
   REG_ECS_SCHED = 0x006C,
   REG_ECS_PORT_QUANTUM = 0x0070,
   REG_ECS_CLASS_QUANTUM = 0x0080,
@@ -818,6 +819,7 @@ static struct {
   uint64_t pulse_end;
   int stall_link;
   int pulse_link;
+  uint64_t quiet_from[MAX_LINKS];
   int writes;
   int stalls;
   int pulses;
@@ -895,6 +897,9 @@ static void rewrite_scheduler(void) {
   st.writes++;
 }
 
+/* Disturb a link only after a quiet time, so no cell waits on it beyond the skew timeout */
+static int link_quiet(int l) { return env.now >= st.quiet_from[l]; }
+
 /* Rewrite registers and disturb the links under traffic, and release the links when traffic ends */
 static void stress_events(test_t *t) {
   int64_t cycle = env_traffic_cycle();
@@ -917,22 +922,34 @@ static void stress_events(test_t *t) {
     st.stall_link = -1;
     st.next_stall = env.now + (uint64_t)draw_between(STRESS_GAP_LOW, STRESS_GAP_HIGH);
   } else if (st.stall_link < 0 && env.now >= st.next_stall) {
-    st.stall_link = (int)rng_below(&env.rng, (uint32_t)NUM_LINKS);
-    st.stall_end = env.now + (uint64_t)draw_between(STRESS_STALL_LOW, STRESS_STALL_HIGH);
-    env.link[st.stall_link].ready_prob = 0.0;
-    st.stalls++;
+    int l = (int)rng_below(&env.rng, (uint32_t)NUM_LINKS);
+    uint64_t end = env.now + (uint64_t)draw_between(STRESS_STALL_LOW, STRESS_STALL_HIGH);
+    st.next_stall = env.now + (uint64_t)draw_between(STRESS_GAP_LOW, STRESS_GAP_HIGH);
+    if (link_quiet(l)) {
+      st.stall_link = l;
+      st.stall_end = end;
+      st.quiet_from[l] = end + STRESS_QUIET;
+      env.link[l].ready_prob = 0.0;
+      st.stalls++;
+    }
   }
 
-  /* Hold one plane's xoff toward the device */
+  /* Hold the plane's xoff on one link */
   if (st.pulse_link >= 0 && env.now >= st.pulse_end) {
     plane_xoff_forced &= ~(1u << st.pulse_link);
     st.pulse_link = -1;
     st.next_pulse = env.now + (uint64_t)draw_between(STRESS_GAP_LOW, STRESS_GAP_HIGH);
   } else if (st.pulse_link < 0 && env.now >= st.next_pulse) {
-    st.pulse_link = (int)rng_below(&env.rng, (uint32_t)NUM_LINKS);
-    st.pulse_end = env.now + (uint64_t)draw_between(STRESS_PULSE_LOW, STRESS_PULSE_HIGH);
-    plane_xoff_forced |= 1u << st.pulse_link;
-    st.pulses++;
+    int l = (int)rng_below(&env.rng, (uint32_t)NUM_LINKS);
+    uint64_t end = env.now + (uint64_t)draw_between(STRESS_PULSE_LOW, STRESS_PULSE_HIGH);
+    st.next_pulse = env.now + (uint64_t)draw_between(STRESS_GAP_LOW, STRESS_GAP_HIGH);
+    if (link_quiet(l)) {
+      st.pulse_link = l;
+      st.pulse_end = end;
+      st.quiet_from[l] = end + STRESS_QUIET;
+      plane_xoff_forced |= 1u << l;
+      st.pulses++;
+    }
   }
 }
 
@@ -1001,7 +1018,7 @@ static void dsp_stress_random(test_t *t) {
   t->link_ready = rng_chance(&env.rng, 0.5) ? 1.0 : 0.6 + 0.4 * (double)rng_below(&env.rng, 1000) / 1000.0;
   t->base_latency = draw_between(20, 300);
   t->skew = draw_between(0, 400);
-  t->skew_timeout = draw_between(t->skew + 1024, 0x2000);
+  t->skew_timeout = draw_between(t->skew + 2048, 0x2000);
   t->corrupt_idle = 0.05;
   t->pause_allowed = 1;
   t->traffic_cycles = STRESS_TRAFFIC;
