@@ -931,6 +931,7 @@ static void stress_events(test_t *t) {
       st.quiet_from[l] = end + STRESS_QUIET;
       env.link[l].ready_prob = 0.0;
       st.stalls++;
+      tb_note("stress: link %d stalled for %llu cycles", l, (unsigned long long)(end - env.now));
     }
   }
 
@@ -949,6 +950,7 @@ static void stress_events(test_t *t) {
       st.quiet_from[l] = end + STRESS_QUIET;
       plane_xoff_forced |= 1u << l;
       st.pulses++;
+      tb_note("stress: plane xoff on link %d for %llu cycles", l, (unsigned long long)(end - env.now));
     }
   }
 }
