@@ -608,7 +608,11 @@ choice, which holds one request to leave, one to wait and one to arrive in every
 
 A requester at each level is busy when it has a token to pop and away when its token is in
 service or on its way back. A unicast class counts its services from pop to done, and a
-multicast queue is marked from its pop to its done. After a done that leaves a unicast
+multicast queue is marked from its pop to its done. The unicast counts, per class and in
+all, have room for the 17 services that can be between a pop and its done, all of one class
+at worst: three in the request FIFO, four waiting in the service engine or in its table
+read, the active one, eight in the engine's output entries and one in the registered done
+report. After a done that leaves a unicast
 queue not empty, its class waits 32 cycles for the token, which covers the loop through
 credit accounting, and the wait ends when a token of that class arrives. A token that does
 not come back in that time (no credit or echo left) gives up its turn. A multicast token
@@ -1822,6 +1826,9 @@ Checker                        Main assertions
                                cell to a closed peer and no multicast cell to a group that
                                holds one, drops only of multicast or flushed cells,
                                ready-list flops within bounds, messages only to reaching links
+``bvx_dsp_ready_checker``      Services in flight per unicast class and in all never above
+                               the bound that the counts are sized for, the counts equal pops
+                               less done reports, no done report with nothing in flight
 ``bvx_lnk_tx_checker``         Handshakes, no output queue overflow, one boundary decision per
                                cycle, no data cell started under plane ``xoff``, and none
                                offered later than 8 cycles after the ``xoff`` header

@@ -19,7 +19,6 @@ module bvx_dsp_checker
   input logic [BALANCE_W-1:0]                   done_bytes,
   input logic [ISLOT_W:0]                       done_cells,
   input logic [7:0]                             done_packets,
-  input logic [NUM_CLASSES-1:0][3:0]            class_flight,
   input logic [NUM_LINKS-1:0]                   usable,
   input logic [NUM_LINKS-1:0][NUM_ADAPTERS-1:0] adapters,
   input logic [NUM_ADAPTERS-1:0]                multicast_required,
@@ -168,16 +167,6 @@ module bvx_dsp_checker
   a_done_after_service :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> in_service[done_queue]);
 
-  // The services counted per unicast class never wrap
-  a_class_flight_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !done_queue[IQUEUE_W-1] |-> class_flight[done_queue[CLASS_W-1:0]] != '0);
-
-  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_flight
-    a_class_flight_room :
-    assert property (@(posedge clk) disable iff (!rst_n) class_flight[class_index] != 4'hF);
-  end
-
   a_done_within_request :
   assert property (@(posedge clk) disable iff (!rst_n)
     done_valid |-> (requested_max[done_queue] == '0 || done_packets <= requested_max[done_queue])
@@ -315,7 +304,6 @@ bind bvx_dsp bvx_dsp_checker u_dsp_checker (
   .done_bytes(service_done.bytes),
   .done_cells(service_done.cells),
   .done_packets(service_done.packets),
-  .class_flight(u_ready.class_flight),
   .usable(reach.usable),
   .adapters(reach.adapters),
   .multicast_required(u_spray.out_required),

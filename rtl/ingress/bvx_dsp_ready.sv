@@ -28,7 +28,14 @@ module bvx_dsp_ready
   localparam int unsigned QUANTUM_SHIFT = 14;
   localparam int unsigned REQUEST_DEPTH = 3;
   localparam int unsigned REQUEST_COUNT_W = $clog2(REQUEST_DEPTH + 1);
-  localparam int unsigned FLIGHT_W = 4;
+
+  // Count every service that can be between its pop and its done, all of one class at worst: the
+  // request FIFO, the requests that the service engine holds waiting or in its table read, its
+  // active service, its output entries (issued only with room reserved, at most one end of
+  // service each) and the registered done report
+  localparam int unsigned SERVICES_IN_FLIGHT = REQUEST_DEPTH + bvx_ibm_pkg::ENGINE_WAITING + 1
+                                               + bvx_ibm_pkg::ENGINE_OUT_DEPTH + 1;
+  localparam int unsigned FLIGHT_W = $clog2(SERVICES_IN_FLIGHT + 1);
   localparam int unsigned UNICAST_FLIGHT = 4;
   localparam int unsigned RETURN_WAIT = 32;
   localparam int unsigned RETURN_W = $clog2(RETURN_WAIT + 1);

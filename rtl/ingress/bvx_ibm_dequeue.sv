@@ -37,8 +37,8 @@ module bvx_ibm_dequeue
   output dequeue_totals_t                              writeback_totals
 );
 
-  localparam int unsigned PENDING = 4;
-  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned PENDING = ENGINE_WAITING;
+  localparam int unsigned OUT_DEPTH = ENGINE_OUT_DEPTH;
   localparam int unsigned READ_STAGES = 4;
   localparam int unsigned OUT_INDEX_W = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);

@@ -21,6 +21,10 @@ package bvx_ibm_pkg;
   localparam int unsigned MACROS = SLOT_W / MACRO_W;
   localparam int unsigned TAIL_MACROS = (HOST_W / 2) / MACRO_W;
 
+  // Service engine queues
+  localparam int unsigned ENGINE_WAITING = 4;
+  localparam int unsigned ENGINE_OUT_DEPTH = 8;
+
   // Packet descriptor kept in the packet list
   typedef struct packed {
     logic [ISLOT_W-1:0]   head;

@@ -1,3 +1,4 @@
+rtl/ingress/bvx_ibm_pkg.sv
 rtl/ingress/bvx_dsp_class.sv
 rtl/ingress/bvx_dsp_ready.sv
 rtl/ingress/bvx_dsp_spray.sv
@@ -5,4 +6,5 @@ rtl/ingress/bvx_dsp_flush.sv
 rtl/ingress/bvx_dsp_ctl.sv
 rtl/ingress/bvx_dsp.sv
 rtl/ingress/bvx_dsp_checker.sv
+rtl/ingress/bvx_dsp_ready_checker.sv
 dv/unit/dsp/tb_dsp.sv
