@@ -7,6 +7,7 @@ module tb_dsp;
   localparam int unsigned OWN_ADAPTER = 5;
   localparam int unsigned CELL = 256;
   localparam int unsigned STREAM_LIMIT = 6;
+  localparam int unsigned HELD_SERVICES = 16;
 
   logic    clk;
   logic    rst_n;
@@ -200,6 +201,7 @@ module tb_dsp;
   stream_cell_t expected[$];
   int           next_packet_id;
   bit           refill_packets;
+  bit           dones_held;
   int           packet_min;
   int           initial_packets;
   int           packet_max;
@@ -687,7 +689,7 @@ module tb_dsp;
     // Return tokens and push them again while packets wait
     service_done.valid <= 1'b0;
     foreach (dones[index]) begin
-      if (dones[index].due_cycle <= cycle) begin
+      if (!dones_held && dones[index].due_cycle <= cycle) begin
         done_t done;
         done = dones[index];
         drive_done(done);
@@ -903,6 +905,7 @@ module tb_dsp;
     links_flap = 0;
     messages_may_drop = 0;
     initial_packets = 4;
+    dones_held = 1'b0;
     token_delay_min = 0;
     token_delay_max = 2;
     packet_min = 64;
@@ -1198,6 +1201,74 @@ module tb_dsp;
     check(class_bytes[0] > 0, "strict late token: class 0 not served once the strict class emptied");
     drain("strict late token");
     finish_test("strict class with one queue and a late token", failures_before);
+  endtask
+
+  // Services of one strict class pile up while the buffer manager holds their done reports, one
+  // more than four bits can count. The class keeps its turn while all of them are away, and keeps
+  // it after they return until its queues are empty.
+  task automatic test_held_dones();
+    int failures_before;
+    int strict_queues[$];
+    int other_queue;
+    int waited;
+    longint total;
+    failures_before = failures;
+    defaults();
+    cfg.ing_class_strict = 8'b0001_0000;
+    cfg.ing_burst = 8'd1;
+    packet_min = 64;
+    packet_max = 64;
+    for (int index = 0; index < HELD_SERVICES; index++) strict_queues.push_back(queue_of(140 + index, 4));
+    other_queue = queue_of(170, 0);
+
+    // Pop one service of every strict queue with no done report back
+    dones_held = 1'b1;
+    clear_counts();
+    start_queues(strict_queues);
+    waited = 0;
+    while (request_queues.size() < HELD_SERVICES && waited < 2000) begin
+      run_cycles(1);
+      waited++;
+    end
+    run_cycles(50);
+    $display("[%0d] held dones: %0d services of class 4 requested, %0d done reports held", cycle,
+             request_queues.size(), dones.size());
+    check(request_queues.size() == HELD_SERVICES, $sformatf("held dones: %0d services requested, expected %0d",
+                                                           request_queues.size(), HELD_SERVICES));
+
+    // Another class must still wait for the strict class whose services are all away
+    start_queues('{other_queue});
+    clear_counts();
+    run_cycles(500);
+    $display("[%0d] held dones: %0d services requested while the strict class was away", cycle,
+             request_queues.size());
+    check(request_queues.size() == 0, $sformatf(
+          "held dones: %0d services of another class while the strict class was away", request_queues.size()));
+
+    // Return the reports, and the strict class goes on ahead of the other one
+    dones_held = 1'b0;
+    clear_counts();
+    run_cycles(3000);
+    total = class_bytes[4] + class_bytes[0];
+    $display("[%0d] held dones: after the reports class 4 %0d bytes, class 0 %0d bytes", cycle, class_bytes[4],
+             class_bytes[0]);
+    check(class_bytes[4] > 0, "held dones: the strict class not served after its reports returned");
+    check(class_bytes[0] * 100 <= total, $sformatf("held dones: class 0 took %0d of %0d bytes", class_bytes[0],
+                                                   total));
+
+    // Once the strict class is empty the other class takes over
+    refill_packets = 0;
+    foreach (strict_queues[index]) queue_packets[strict_queues[index]].delete();
+    run_cycles(500);
+    refill_packets = 1;
+    add_packet(other_queue);
+    if (!token_away[other_queue]) pushes.push_back('{queue: other_queue, due_cycle: cycle});
+    clear_counts();
+    run_cycles(3000);
+    $display("[%0d] held dones: class 0 alone %0d bytes", cycle, class_bytes[0]);
+    check(class_bytes[0] > 0 && class_bytes[4] == 0, "held dones: class 0 not served once the strict class emptied");
+    drain("held dones");
+    finish_test("strict class with more services in flight than four bits hold", failures_before);
   endtask
 
   // Weighted classes with one queue each share by weight while their tokens come back late
@@ -1945,6 +2016,7 @@ module tb_dsp;
     test_split();
     test_split_one_queue();
     test_strict_late_token();
+    test_held_dones();
     test_weighted_one_queue();
     test_split_sustained(1);
     test_split_sustained(3);
