@@ -92,7 +92,7 @@ module bvx_ibm
   logic                                                      refused_voq;
   logic                                                      refused_flush;
   logic                                                      flush_drop;
-  logic            [                      2:0]               flushed_owed;
+  logic            [             ICOUNT_W-1:0]               flushed_owed;
   logic                                                      refused_class;
   logic                                                      refused_headroom;
   logic                                                      dropped_early;
@@ -520,7 +520,10 @@ module bvx_ibm
   assign pause_out = rst_n ? (pause_state | shared_paused) : '0;
 
   // A flush drop at the append and one in the service engine can meet in a cycle, and the
-  // counter takes one event a cycle, so the second is owed and counted a cycle later
+  // counter takes one event a cycle, so the second is owed and counted a cycle later. Both can
+  // meet in most cycles for as long as the engine drops packets. Each owed event took a packet
+  // out of the buffer, and the owed count plus the packets held never grows while anything is
+  // owed, so the count is sized for the slot count.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flushed_owed <= '0;

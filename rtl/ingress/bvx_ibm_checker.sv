@@ -50,7 +50,10 @@ module bvx_ibm_checker
   input logic                                        packet_early_refusal,
   input logic                                        packet_kept,
   input logic          [CELL_INDEX_W:0]              packet_counted,
-  input logic          [     PAUSE_W-1:0][ICOUNT_W-1:0] flow_held
+  input logic          [     PAUSE_W-1:0][ICOUNT_W-1:0] flow_held,
+  input logic                                        refused_flush,
+  input logic                                        flush_drop,
+  input logic          [  ICOUNT_W-1:0]              flushed_owed
 );
 
   logic             allocated       [ING_SLOTS];
@@ -202,6 +205,14 @@ module bvx_ibm_checker
         pause_out[flow] |-> $past(lossless[flow%NUM_CLASSES]));
   end
 
+  // Flush events owed never wrap and stay within the slot count
+  a_flushed_owed_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refused_flush && flush_drop |-> flushed_owed != '1);
+
+  a_flushed_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(flushed_owed) <= ING_SLOTS);
+
   // Cells held until taken
   bvx_handshake_checker #(
       .WIDTH($bits(ingress_cell_t))
@@ -262,5 +273,8 @@ bind bvx_ibm bvx_ibm_checker u_ibm_checker (
     .packet_early_refusal(host.packet_over_class || host.packet_over_headroom),
     .packet_kept(!dropped),
     .packet_counted(host.packet_counted),
-    .flow_held(flow_held)
+    .flow_held(flow_held),
+    .refused_flush(refused_flush),
+    .flush_drop(flush_drop),
+    .flushed_owed(flushed_owed)
 );
