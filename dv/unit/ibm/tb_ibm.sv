@@ -1321,6 +1321,68 @@ module tb_ibm;
     finish_phase("flush");
   endtask
 
+  // Queued one-cell packets toward flushed adapters are dropped at one per cycle while new ones
+  // to the same adapters are refused at their append, so the two flush drops meet in most cycles
+  // and every one must still be counted
+  task automatic run_flush_rate();
+    int events_before;
+    int dropped_before;
+    int refused_before;
+    int both_cycles;
+    int guard;
+    cfg.cell_size = CELL_SIZE_128;
+    cell_size_bytes = 128;
+    queue_set.delete();
+    for (int index = 0; index < 8; index++) queue_set.push_back(random_range(0, NUM_VOQS - 1));
+    single_cell = 1'b1;
+    send_percent = 100;
+    request_percent = 0;
+    ready_percent = 100;
+    drop_percent = 0;
+    packets_to_send = 1500;
+    $display("[tb_ibm] flush rate: 1500 one-cell packets queued, then every adapter flushed");
+    while ((packets_to_send > 0) || !lanes_idle() || (appended.size() > 0)) step();
+    repeat (10) step();
+
+    // Drain the flushed queues with full budgets while the host goes on sending to them
+    events_before = flushed_events;
+    dropped_before = flush_dropped;
+    refused_before = refused_count[4];
+    both_cycles = 0;
+    unreachable.flush = '1;
+    repeat (4) step();
+    request_percent = 100;
+    full_budget = 1'b1;
+    burst_max = 255;
+    packets_to_send = 3000;
+    send_percent = 100;
+    while ((packets_to_send > 0) || (queued_packets() > 0)) begin
+      step();
+      if (dut.refused_flush && dut.flush_drop) both_cycles++;
+    end
+    full_budget = 1'b0;
+    drain("flush rate");
+
+    // Wait for the events still owed
+    guard = 0;
+    while ((dut.flushed_owed != '0) && (guard < 20000)) begin
+      step();
+      guard++;
+    end
+    repeat (4) step();
+    $display("[tb_ibm] flush rate: %0d packets dropped by services, %0d at the append, %0d cycles with both, %0d events",
+             flush_dropped - dropped_before, refused_count[4] - refused_before, both_cycles,
+             flushed_events - events_before);
+    if (both_cycles < 100) fail($sformatf("flush rate: only %0d cycles with both flush drops", both_cycles));
+    if (flushed_events - events_before != flush_dropped - dropped_before + refused_count[4] - refused_before)
+      fail($sformatf("flush rate: %0d flush events for %0d dropped packets", flushed_events - events_before,
+                     flush_dropped - dropped_before + refused_count[4] - refused_before));
+    unreachable.flush = '0;
+    single_cell = 1'b0;
+    repeat (40) step();
+    finish_phase("flush rate");
+  endtask
+
   // One-cell packets at one per cycle, measured on the output
   task automatic run_rate(string name, int queues, int burst, int minimum_permille);
     longint start_cells;
@@ -1888,6 +1950,7 @@ module tb_ibm;
 
     run_reset();
     run_mc_pause();
+    run_flush_rate();
 
     check_free_list();
     $display("%0d passed, %0d failed", passed, failed);
