@@ -358,8 +358,7 @@ also at full size. Each of them failed on the design before this release's mends
 with seed 1 on the present design. The ingress tests keep one queue per class or kind
 toward one peer port, with the peer granting 16 times the port rate and `VCA_LIMIT` at 1 MiB,
 so that only the links and the ingress choice set the shares of the bytes sent to the links.
-dsp_stress_random and dsp_flight_hold load every port of the fabric instead, and dsp_flight_hold
-fails on the present design (Known issues).
+dsp_stress_random and dsp_flight_hold load every port of the fabric instead.
 
 | Test | Case | Checked | Seeds 1 to 3 |
 |---|---|---|---|
@@ -369,8 +368,8 @@ fails on the present design (Known issues).
 | vca_sent_total | Host unicast of 64 to 128 bytes on seven lanes toward one peer port | Every flow status sent carries the payload of every packet whose last cell left 256 cycles or more before it | pass, 6,646 to 6,735 flow status messages checked, none short |
 | lnk_xoff_stall | About 95 stalls of `link_tx_ready` (30 to 150 cycles) with the plane's xoff arriving inside and held 20 to 200 cycles after | No data cell first offered later than 8 cycles after the xoff header | pass, 100, 92 and 93 stalls, none late |
 | restart_short_limit | Three peer resets at `RESTART_LIMIT` 1, 2 and 3 after traffic stops | `RESTART_TIMEOUTS` one per reset, `IRQ_STATUS` [12], traffic both ways afterwards, no assertion error | pass |
-| dsp_stress_random | One to seven peers, random classes, lossless set, cell and credit size, packets of 64 bytes to a random maximum, host and peer unicast and multicast at 20 to 60% of the raw link capacity, `ING_SCHED`, `ING_CLASS_WEIGHT` and the credit scheduler registers rewritten every 200 to 2,000 cycles, link stalls of 30 to 150 cycles and plane xoff pulses of 20 to 200 cycles, each on a link left alone for 1,000 cycles before, and CRC errors on 5% of the idle cells toward the device, with the CRC-rate check of `HLT_ERROR` off | The scoreboard, `LNK_CRC_ERRORS` equal to the corrupted idle cells, no assertion error | pass with seed 1, fail with seed 276,000,824 (a_class_flight_room of class 4 from 78.4 us) |
-| dsp_flight_hold | Seven peers, one class, 64-byte packets toward all 64 ports, burst 1, `VCA_LIMIT` at 1 MiB, and every 1,500 cycles every link stalled with xoff from both planes for 200 to 900 cycles | The scoreboard, no assertion error | fail, a_class_flight_room from 23.4 to 23.5 us |
+| dsp_stress_random | One to seven peers, random classes, lossless set, cell and credit size, packets of 64 bytes to a random maximum, host and peer unicast and multicast at 20 to 60% of the raw link capacity, `ING_SCHED`, `ING_CLASS_WEIGHT` and the credit scheduler registers rewritten every 200 to 2,000 cycles, link stalls of 30 to 150 cycles and plane xoff pulses of 20 to 200 cycles, each on a link left alone for 1,000 cycles before, and CRC errors on 5% of the idle cells toward the device, with the CRC-rate check of `HLT_ERROR` off | The scoreboard, `LNK_CRC_ERRORS` equal to the corrupted idle cells, no assertion error | pass with seeds 1 and 276,000,824 |
+| dsp_flight_hold | Seven peers, one class, 64-byte packets toward all 64 ports, burst 1, `VCA_LIMIT` at 1 MiB, and every 1,500 cycles every link stalled with xoff from both planes for 200 to 900 cycles | The scoreboard, no assertion error | pass with seeds 1 to 3 |
 
 `make model` runs the three Murphi models of doc/protocol.rst and the rule variants that
 each must fail. All checks pass. The largest run, the credit message model with liveness,
@@ -839,5 +838,4 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Port quanta under the flow quota | On the present tree ecs_port_quanta gives the port of quantum 786 a share of 0.2589 with seed 1 (last `.ci/run`), so the test is listed in dv/known_failures.txt. On the tree of the scheduler change alone it gave 0.2539, 0.2500, 0.2534, 0.2438, 0.2500, 0.2556, 0.2506, 0.2522, 0.2443 and 0.2494 with seeds 1 to 10 against 0.25 within 0.005, so seeds 4, 6 and 9 miss. The mean is 0.2503. The flows of the port with the larger quantum stay open under backlog, so they all reach `ECS_FLOW_QUOTA` (65,535 bytes, the largest value) at about the same time, and they are then refused while any flow waits to open. The flows of the other port often close between their grants and wait to open again (73 of its 126 grants opened a flow in a traced run with seed 4, against 184 quota refusals of open flows of the larger port), so the larger port is set aside for stretches in which the other port takes every grant. Its deficit keeps growing by the refills meanwhile (traced up to the ceiling of 65,536 bytes, about 16 credits) and it makes up the grants once its flows reopen. A window edge that falls in such a stretch or in the catch-up after it moves the share by more than the bound. Only seed 1 runs in `make top-test`. |
 | Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test the cell shaper case with 64-byte packets and 4,096-byte credits gives 0.998 cells per cycle with the default seed against its limit of 1.019 (it reached 1.024 before the port and class deficits were kept while their lists are set aside), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. The ecs unit test passes with the default seed and seeds 1 to 8 (1.005 cells per cycle in that case with seed 2). The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Ingress growth with 128 adapters | tput_128_adapters (128 adapters, eight 50G device ports, eight classes, 128-byte cells, 2,048-byte credits, 256-byte packets, peers offering 2% above 400 Gb/s with no shared backlog limit) meets 400 Gb/s at host transmit in the short window of `make top-test` with seeds 1 to 5 (399.5 to 405.6 Gb/s against 396.0) and in the steady-state window with seeds 1 to 3 (405.11 to 406.37 Gb/s). Under the steady-state rule with seed 3, `ING_OCCUPANCY` rises by 292.6 slots over the window against the limit of 144.5, and seeds 1 and 2 stay within it (99.2 of 148.6 and 149.5 of 159.2). In that window the device drops about 0.05 received messages per cycle for a full message buffer (`LNK_MSG_DROPPED`), and the peers hold packets for the device without credit in 86% of their cycles. The test is listed in dv/known_failures.txt. |
-| Dispatcher flight counts | reduced/dsp_flight_hold fails: while every link is held, more than 15 unicast services of one class are in flight between their pop and their done report, and a_class_flight_room and a_class_flight_bounded of the dispatcher checker fail. reduced/dsp_stress_random with seed 276,000,824 (six peers, five classes, packets of 64 to 110 bytes) reaches the same limit for class 4 without a hold. Both runs are listed in dv/known_failures.txt. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. A weighted unicast class that owes less than one quantum takes a turn kept for an away class, so its debt, and with it the error of a share over a window, can reach one quantum more than without the lent turn. About 38% of the pops of loop_256_cell256_16 (seed 1) were lent, and ing_strict_class and cfg_sched_weights met their shares with it, but no unit case aims at the lent turn. |
