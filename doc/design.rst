@@ -2269,36 +2269,37 @@ flop of a neighboring unit. In the assembled device that flop hangs off the same
 so its clock arrives an insertion delay after the edge at the clock root. A unit laid out
 alone has only its own tree, and its flops see the clock late by their own insertion delay.
 The port delays therefore start from the neighbor's insertion delay, taken between
-``insertion_min`` (40 ps) and ``insertion_max`` (250 ps).
+``insertion_min`` (30 ps) and ``insertion_max`` (250 ps).
 
 ===============  ===========  ================================================================
 Delay            Value (ps)   Reason
 ===============  ===========  ================================================================
 Input, maximum   625.2        The latest neighbor clock (250 ps) and a fifth of the cycle for
                               logic and wire outside the unit
-Input, minimum   70           The earliest neighbor clock (40 ps) and the fastest
+Input, minimum   60           The earliest neighbor clock (30 ps) and the fastest
                               clock-to-output delay of ``DFFHQNx1`` at BC (32 ps, taken
                               as 30 ps)
 Output, maximum  335.2        A fifth of the cycle outside the unit, less the earliest
                               neighbor clock, because the capturing flop is clocked that
                               much later
-Output, minimum  -70          Data must not change at the port before 70 ps, the earliest
+Output, minimum  -60          Data must not change at the port before 60 ps, the earliest
                               arrival that the receiving unit assumes on its inputs
 ===============  ===========  ================================================================
 
 The minimum delays split the hold check of a boundary between its two units. The
 receiving unit checks its own flops against its own clock tree with input data that can
-change 70 ps after the edge, and the driving unit guarantees that its outputs do not
+change 60 ps after the edge, and the driving unit guarantees that its outputs do not
 change before then. Because one value serves both corners, the minimum input delay is
 pessimistic at WC, where the receiving flops are clocked about twice as late as at BC, and
 the flow adds hold buffers on input paths for WC.
 
-The insertion delays come from the units laid out. The earliest flop clock at BC was 60 ps
-in ``bvx_rst`` and the latest at WC was 177 ps in ``bvx_msg_merge``, and the maximum leaves
-room for the deeper trees of the larger units. ``bvx_mc_pause``, with 439 cells, clocks its
-flops from 33 ps at BC, below the 40 ps of ``insertion_min``. Its outputs can therefore
-change 7 ps before the 70 ps that the receiving units assume, and the hold checks of the
-inputs that it drives are short by that much. No run checks this boundary.
+The insertion delays come from the units laid out. The earliest flop clock at BC is 33 ps
+in ``bvx_mc_pause``, whose clock tree has two buffer levels, and the latest at WC is
+175 ps in ``bvx_msg_merge``. ``insertion_min`` is set below the earliest, and
+``insertion_max`` leaves room for the deeper trees of the larger units. The report script
+fails a layout whose earliest flop clock at BC is below ``insertion_min`` or whose latest
+flop clock at WC is above ``insertion_max``, so every unit laid out launches its outputs
+no earlier and no later than its neighbors assume.
 
 Note that the maximum delays keep a fifth of the cycle outside the unit on each side, so
 the two budgets of a boundary add up to more than a cycle. A path that crosses a boundary
@@ -2313,7 +2314,8 @@ of the rising clock edge at the flops at both corners (written by
 ``syn/pnr_corners.tcl`` after the final report), the standard-cell count and area, the
 utilization, the macro count and the total power of the final design, and the violation
 count of the detailed router. It fails when a report or a figure is missing, when a slack
-is negative, when the router left a violation or when the flow stopped early. The flow
+is negative, when a flop clock lies outside the insertion delays of the constraints, when
+the router left a violation or when the flow stopped early. The flow
 stops on its own if a net is left unrouted.
 
 The table gives what the runs of this release reached, each with the committed
@@ -2325,10 +2327,10 @@ report.
 Unit               Cells   Setup  Hold   Area (um2)  Utilization  Macros  DRC  Power
                            WC     BC
 =================  ======  =====  =====  ==========  ===========  ======  ===  =====
-``bvx_hlt``        4,413   587.0  0.00   542         34.4%        0       0    1.0
-``bvx_msg_merge``  11,898  336.5  30.1   1,441       35.0%        0       0    4.5
-``bvx_rst``        6,313   235.4  26.1   690         32.0%        0       0    1.7
-``bvx_mc_pause``   439     794.4  22.2   39          6.6%         0       0    0.07
+``bvx_hlt``        4,458   585.2  0.00   546         34.6%        0       0    1.0
+``bvx_msg_merge``  12,160  268.6  24.2   1,460       35.5%        0       0    4.5
+``bvx_rst``        6,318   269.3  26.3   690         32.0%        0       0    1.7
+``bvx_mc_pause``   439     794.4  32.2   39          6.6%         0       0    0.07
 =================  ======  =====  =====  ==========  ===========  ======  ===  =====
 
 The clock reaches the flops at these times after the clock root.
@@ -2336,14 +2338,14 @@ The clock reaches the flops at these times after the clock root.
 =================  ===========  ===========
 Unit               BC           WC
 =================  ===========  ===========
-``bvx_hlt``        64 to 75     127 to 146
-``bvx_msg_merge``  81 to 102    144 to 177
-``bvx_rst``        60 to 74     108 to 130
+``bvx_hlt``        64 to 75     126 to 146
+``bvx_msg_merge``  82 to 101    145 to 175
+``bvx_rst``        60 to 74     109 to 130
 ``bvx_mc_pause``   33 to 36     64 to 68
 =================  ===========  ===========
 
-On two threads beside other builds the runs took 500 s (``bvx_hlt``), 1,866 s
-(``bvx_msg_merge``), 857 s (``bvx_rst``) and 160 s (``bvx_mc_pause``). ``bvx_mc_pause``
+On two threads beside other builds the runs took 1,006 s (``bvx_hlt``), 2,427 s
+(``bvx_msg_merge``), 1,094 s (``bvx_rst``) and 171 s (``bvx_mc_pause``). ``bvx_mc_pause``
 has about four pins for every cell, so ``syn/config.mk`` gives it a core utilization of
 5%, which leaves a die edge long enough for its pins. ``bvx_mcp`` and the larger units
 have not been laid out.

@@ -4,7 +4,7 @@ set clock_period 1876
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Clock arrival at the flops of the neighboring unit, which hang off the same tree. The
-# earliest flop clock at BC was 33 ps in bvx_mc_pause (one buffer level) and the latest at WC
+# earliest flop clock at BC was 33 ps in bvx_mc_pause (two buffer levels) and the latest at WC
 # was 177 ps in bvx_msg_merge. The minimum is set below the earliest, so that every unit laid
 # out clocks its flops no earlier than its neighbors assume, and the maximum above the latest
 # for the larger units.

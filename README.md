@@ -614,8 +614,8 @@ the worst setup and hold slack at WC and BC, the clock arrival at the flops, cel
 utilization, macros, routing DRC count and power. It fails on a negative slack, a DRC
 violation, a missing figure or a flow that stopped early. The constraints give every port a
 minimum and a maximum delay that start from the clock insertion delay of the neighboring
-unit, taken between 40 ps and 250 ps against the 64 ps to 208 ps measured in the units laid
-out. doc/design.rst (Layout) gives the delays and their reasons.
+unit, taken between 30 ps and 250 ps against the 33 ps to 175 ps measured in the units laid
+out, and it fails a unit whose own flop clocks leave that range. doc/design.rst (Layout) gives the delays and their reasons.
 
 The table gives the last `make pnr` run of each unit laid out, on this release with the
 committed syn/config.mk and syn/constraints.sdc. None of these four units changed after its
@@ -624,10 +624,10 @@ the wall time of the run on two threads beside other builds.
 
 | Unit | Cells | Area (um2) | Utilization | Setup slack, WC | Hold slack, BC | Routing DRC | Power | Flow time |
 |---|---|---|---|---|---|---|---|---|
-| bvx_hlt | 4,413 | 542 | 34.4% | 587.0 | 0.00 | 0 | 1.0 mW | 500 s |
-| bvx_msg_merge | 11,898 | 1,441 | 35.0% | 336.5 | 30.1 | 0 | 4.5 mW | 1,866 s |
-| bvx_rst | 6,313 | 690 | 32.0% | 235.4 | 26.1 | 0 | 1.7 mW | 857 s |
-| bvx_mc_pause | 439 | 39 | 6.6% | 794.4 | 22.2 | 0 | 0.07 mW | 160 s |
+| bvx_hlt | 4,458 | 546 | 34.6% | 585.2 | 0.00 | 0 | 1.0 mW | 1,006 s |
+| bvx_msg_merge | 12,160 | 1,460 | 35.5% | 268.6 | 24.2 | 0 | 4.5 mW | 2,427 s |
+| bvx_rst | 6,318 | 690 | 32.0% | 269.3 | 26.3 | 0 | 1.7 mW | 1,094 s |
+| bvx_mc_pause | 439 | 39 | 6.6% | 794.4 | 32.2 | 0 | 0.07 mW | 171 s |
 
 All four meet 533 MHz at WC and hold at BC with no routing DRC violation. bvx_mc_pause has
 about four pins for every cell, so syn/config.mk gives it a utilization of 5% for a die
@@ -822,7 +822,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 233 ps at 18,494 endpoints on this release (210 ps at 17,656 endpoints after three attempts, from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports The units changed by this release were synthesized again (doc/design.rst, Synthesis), but the dispatcher's borrowed class turn and the credit scheduler's kept deficits came after those runs. bvx_ero, whose release picker changed, was not synthesized again. |
-| Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. bvx_mc_pause clocks its flops from 33 ps at BC, below the 40 ps of neighbor insertion that the minimum input delays assume, so the hold checks of the inputs it drives are 7 ps short (doc/design.rst, Layout) |
+| Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
 | Mutant survivors | m17, m33, m44 and m55 were proved equivalent on the present tree, each on the line it was drawn on (`dv/mutants/prove.py`: 71,063, 119,394, 40,265 and 93,074 signal pairs, all proven in one step). m17 and m44 were proved in the reduced configuration, because the loops they change run over the bytes of one link beat and over lanes times classes, which no configuration changes, and m44 with the engines of the buffer manager as black boxes. m31 was proved equivalent under the APB protocol on the present tree (124,282 pairs, 64 of them by induction over three steps). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m27 and m41 are the two waivers without a proof that the limit allows. Until the rows had anchors, `run.py` applied m44 to the `flow_minus` loop, the nearest line with its old text, and the earlier proof of m44 was of that loop. |
 | CI time | The last complete `.ci/run`, from a fresh clone with an empty environment on the eight-core build machine while three other sets of test runs shared it (load average 12 to 25), took 7,132 s against the limit of half an hour. The top-level testbenches were built at 1,053 s and the unit tests passed at 5,490 s, because the bvx_ibm unit testbench took 5,303 s to build and the bvx_vca one 3,822 s. Four bvx_ibm mutant rows (m14, m20, m40, m41) reached the 900 s row limit of that run, and the bounded `vca_balance` proof of `make formal` reached its 900 s limit (363 s in the run before). That run also failed cfg_lossless_class and cfg_port_map_move through a fault of the peer model, mended since. The run before the mutant rows began to follow each unit test took 2,912 s (49 minutes) on the eight-core build machine beside a synthesis and a layout run, against the limit of half an hour. Its unit tests passed at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and its mutant step, which waited for every unit test, ended at 2,912 s, with the first bvx_ibm rows missing the cache (491 to 539 s each). Without the precompiled header a cached bvx_ibm row now builds in 62 to 71 s, but the unit build it waits for is slower: built side by side on the shared machine (load average 15 to 18), the bvx_ibm unit testbench took 1,762 s with the precompiled header and no cache, and 1,916 s without it into an empty cache. The bvx_ibm row m44 missed the cache almost whole and took 1,317 s to build in the last `make mutants` run, where the bvx_ibm baseline took 1,237 s. Its extra loop pass changes the generated code of the flattened buffer manager, so 29 of its 111 generated files differ, among them the largest. Since m44 starts only when unit-ibm has passed, the mutant step cannot end before about two builds of the buffer manager's testbench, which on a loaded machine is past half an hour. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
