@@ -197,6 +197,8 @@ module bvx_ecs
   logic          [FLOW_BANKS-1:0]             bank_append_valid;
   logic          [FLOW_BANKS-1:0][FLOW_W-1:0] bank_append_flow;
   logic          [FLOW_BANKS-1:0]             bank_append_strict;
+  logic          [FLOW_BANKS-1:0][SHIFT_W-1:0] bank_append_fit;
+  logic          [NUM_EQUEUES-1:0][SHIFT_W-1:0] list_shift;
   logic          [FLOW_BANKS-1:0]             bank_attempt_midway;
   logic          [FLOW_BANKS-1:0][FLOW_W-1:0] bank_attempt_midway_flow;
   logic          [FLOW_BANKS-1:0]             bank_attempt_ending;
@@ -227,6 +229,7 @@ module bvx_ecs
         .source_weight(cfg.ecs_source_weight),
         .source_strict(cfg.ecs_source_strict),
         .peer_open(peer_reset.open),
+        .list_shift(list_shift),
         .flow_quota(cfg.ecs_flow_quota),
         .writeoff_clock(writeoff_clock),
         .writeoff_time(cfg.ero_skew_timeout),
@@ -243,6 +246,7 @@ module bvx_ecs
         .append_valid(bank_append_valid[bank]),
         .append_flow(bank_append_flow[bank]),
         .append_strict(bank_append_strict[bank]),
+        .append_fit(bank_append_fit[bank]),
         .result_valid(bank_result_valid[bank]),
         .result(bank_result[bank]),
         .attempt_midway(bank_attempt_midway[bank]),
@@ -327,6 +331,8 @@ module bvx_ecs
   logic [        FLOW_W-1:0] append_push_flow;
   logic                      append_push_strict;
   logic                      append_strict;
+  logic [       SHIFT_W-1:0] append_push_fit;
+  logic [       SHIFT_W-1:0] append_fit;
   logic                      append_fifo_ready;
   logic                      append_valid;
   logic                      append_ready;
@@ -337,27 +343,29 @@ module bvx_ecs
     append_push        = 1'b0;
     append_push_flow   = bank_append_flow[0];
     append_push_strict = bank_append_strict[0];
+    append_push_fit    = bank_append_fit[0];
     for (int bank = 0; bank < FLOW_BANKS; bank++) begin
       if (bank_append_valid[bank]) begin
         append_push        = 1'b1;
         append_push_flow   = bank_append_flow[bank];
         append_push_strict = bank_append_strict[bank];
+        append_push_fit    = bank_append_fit[bank];
       end
     end
   end
 
   bvx_fifo #(
       .DEPTH(APPEND_DEPTH),
-      .WIDTH(FLOW_W + 1)
+      .WIDTH(FLOW_W + 1 + SHIFT_W)
   ) u_append_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(append_push),
       .in_ready(append_fifo_ready),
-      .in_data({append_push_strict, append_push_flow}),
+      .in_data({append_push_fit, append_push_strict, append_push_flow}),
       .out_valid(append_valid),
       .out_ready(append_ready),
-      .out_data({append_strict, append_flow}),
+      .out_data({append_fit, append_strict, append_flow}),
       .count(append_count)
   );
 
@@ -490,7 +498,9 @@ module bvx_ecs
       .append_valid(append_valid),
       .append_ready(append_ready),
       .append_flow(append_flow),
-      .append_strict(append_strict)
+      .append_strict(append_strict),
+      .append_fit(append_fit),
+      .list_shift(list_shift)
   );
 
   // Clear the flows of one peer on request, one entry a cycle in the peer's bank

@@ -15,6 +15,7 @@ module bvx_ecs_flows
     input logic [NUM_ADAPTERS*QUANTUM_W-1:0] source_weight,
     input logic [NUM_ADAPTERS-1:0] source_strict,
     input logic [NUM_ADAPTERS-1:0] peer_open,
+    input logic [NUM_EQUEUES-1:0][SHIFT_W-1:0] list_shift,
     input logic [         15:0] flow_quota,
     input logic [  CLOCK_W-1:0] writeoff_clock,
     input logic [  CLOCK_W-1:0] writeoff_time,
@@ -38,6 +39,7 @@ module bvx_ecs_flows
     output logic                       append_valid,
     output logic          [FLOW_W-1:0] append_flow,
     output logic                       append_strict,
+    output logic          [SHIFT_W-1:0] append_fit,
     output logic                       result_valid,
     output list_result_t               result,
     output logic                       attempt_midway,
@@ -121,58 +123,17 @@ module bvx_ecs_flows
     end
   end
 
-  // Charge sources the highest power of two in any quantum while that is below the credit,
-  // so that a list whose quanta are far below a credit is not passed over for many rounds.
-  // Every source is charged alike, so the shares keep the ratios of the quanta.
-  localparam int GROUP_SOURCES = 16;
-  localparam int NUM_GROUPS = (NUM_ADAPTERS + GROUP_SOURCES - 1) / GROUP_SOURCES;
-
+  // Quantum settings
   logic [QUANTUM_W-1:0] default_quantum;
-  logic [QUANTUM_W-1:0] group_any       [NUM_GROUPS];
-  logic [QUANTUM_W-1:0] group_bits      [NUM_GROUPS];
-  logic [QUANTUM_W-1:0] quantum_any;
-  logic [QUANTUM_W-1:0] quantum_bits;
-  logic [QUANTUM_W-1:0] quantum_top;
-  logic [ CREDIT_W-1:0] source_charge;
-
-  // Gather the quantum bits of each group of sources into a register, then across the groups,
-  // because one OR over every source does not fit a cycle. The quanta are settings, so the
-  // extra cycle does no harm.
-  always_comb begin
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      group_any[group] = '0;
-      for (int member = 0; member < GROUP_SOURCES; member++) begin
-        if (group * GROUP_SOURCES + member < NUM_ADAPTERS) begin
-          group_any[group] = group_any[group]
-              | source_weight[QUANTUM_W*(group*GROUP_SOURCES+member)+:QUANTUM_W];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    quantum_any = default_quantum;
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      quantum_any = quantum_any | group_bits[group];
-    end
-  end
+  logic [  SHIFT_W-1:0] credit_log;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       default_quantum <= '0;
-      group_bits      <= '{default: '0};
-      quantum_bits    <= '0;
-      quantum_top     <= '0;
-      source_charge   <= '0;
+      credit_log      <= '0;
     end else begin
       default_quantum <= (source_quantum != '0) ? source_quantum : QUANTUM_W'(1);
-      group_bits      <= group_any;
-      quantum_bits    <= quantum_any;
-      quantum_top     <= '0;
-      for (int bit_index = 0; bit_index < QUANTUM_W; bit_index++) begin
-        if (quantum_bits[bit_index]) quantum_top <= QUANTUM_W'(1) << bit_index;
-      end
-      source_charge <= (CREDIT_W'(quantum_top) < credit) ? CREDIT_W'(quantum_top) : credit;
+      credit_log      <= top_bit(credit);
     end
   end
 
@@ -196,6 +157,7 @@ module bvx_ecs_flows
   logic         [    TOTAL_W-1:0] p2_unarrived_bytes;
   logic                           p2_sent_arrived;
   logic         [  QUANTUM_W-1:0] p2_quantum;
+  logic         [   CREDIT_W-1:0] p2_charge;
   logic                           p2_strict;
   logic                           p2_peer_open;
   logic                           p2_clear;
@@ -266,6 +228,11 @@ module bvx_ecs_flows
   assign p1_source = p1_op.flow[ADAPTER_W-1:0];
   assign p1_weight = source_weight[QUANTUM_W*p1_source+:QUANTUM_W];
 
+  // Charge each grant the credit halved by the doublings of the flow's list
+  logic [CREDIT_W-1:0] p1_charge;
+
+  assign p1_charge = credit >> list_shift[flow_queue(p1_op.flow)];
+
   always_comb begin
     if (p1_from_p2) p1_stored = p2_report;
     else if (p1_from_w0) p1_stored = w0_entry.report;
@@ -324,6 +291,7 @@ module bvx_ecs_flows
       p2_queued_unarrived <= cells_between(p1_report.queued_cells, p1_report.arrived_cells);
       p2_unarrived_bytes <= p1_report.queued_bytes - p1_report.arrived_bytes;
       p2_quantum <= (p1_weight != '0) ? p1_weight : default_quantum;
+      p2_charge <= p1_charge;
       p2_strict <= source_strict[p1_source];
       p2_peer_open <= peer_open[p1_source];
       p2_clear <= (p1_op.kind == OP_WALK) && p1_op.clear;
@@ -446,19 +414,28 @@ module bvx_ecs_flows
   assign kept_reservation = min_slots(stored.credit_slots, echo_unarrived);
 
   // Advance the source deficit. A weighted flow whose deficit is not positive is passed over
-  // with its quantum added.
+  // with its quantum added. A deficit left below the floor by a larger charge is raised to the
+  // floor first, because the rounds that its list now skips would have refilled it.
   logic signed [SOURCE_DEFICIT_W-1:0] deficit_charged;
   logic signed [SOURCE_DEFICIT_W-1:0] deficit_refilled;
   logic signed [SOURCE_DEFICIT_W-1:0] deficit_passed;
   logic signed [SOURCE_DEFICIT_W-1:0] deficit_floor;
+  logic signed [SOURCE_DEFICIT_W-1:0] deficit_raised;
   logic                               turn_over;
 
-  assign deficit_charged  = $signed(stored.deficit) - $signed(SOURCE_DEFICIT_W'(source_charge));
+  assign deficit_charged  = $signed(stored.deficit) - $signed(SOURCE_DEFICIT_W'(p2_charge));
   assign deficit_refilled = deficit_charged + $signed(SOURCE_DEFICIT_W'(p2_quantum));
-  assign deficit_passed   = $signed(stored.deficit) + $signed(SOURCE_DEFICIT_W'(p2_quantum));
-  assign deficit_floor    = -$signed(SOURCE_DEFICIT_W'(source_charge));
+  assign deficit_floor    = -$signed(SOURCE_DEFICIT_W'(p2_charge));
+  assign deficit_raised   = ($signed(stored.deficit) < deficit_floor) ? deficit_floor
+                                                                      : $signed(stored.deficit);
+  assign deficit_passed   = deficit_raised + $signed(SOURCE_DEFICIT_W'(p2_quantum));
   assign turn_over        = (deficit_charged <= 0);
   assign passed           = !p2_strict && ($signed(stored.deficit) <= 0);
+
+  // Doublings that lift the flow's quantum to the credit, which set the charge of its list
+  logic [SHIFT_W-1:0] fit;
+
+  assign fit = p2_strict ? SHIFT_NONE : quantum_shift(p2_quantum, credit_log);
 
   // Apply the operation
   flow_credit_t credit_next;
@@ -686,10 +663,12 @@ module bvx_ecs_flows
       message           <= grant_message;
       append_flow       <= p2_flow;
       append_strict     <= p2_strict;
+      append_fit        <= fit;
       result.flow       <= p2_flow;
       result.action     <= action;
       result.refused    <= active && !passed && !grant_issued;
       result.granted    <= grant_issued;
+      result.fit        <= fit;
       delta.out_queue   <= flow_queue(p2_flow);
       delta.reservation <= reservation_change;
       delta.waiting     <= 2'(now_waiting) - 2'(was_waiting);

@@ -20,6 +20,10 @@ package bvx_ecs_pkg;
   localparam int unsigned WAITING_W = FLOW_W + 1;
   localparam int unsigned CLOCK_W = 16;
 
+  // Doublings of a quantum in a deficit round robin, all ones for a child that sets none
+  localparam int unsigned SHIFT_W = 4;
+  localparam logic [SHIFT_W-1:0] SHIFT_NONE = '1;
+
   // Port shaper. Tokens count 1/65536 byte, and a rate scale of 256 is one lane.
   localparam int unsigned RATE_W = 12;
   localparam int unsigned SCALE_W = 15;
@@ -127,6 +131,7 @@ package bvx_ecs_pkg;
     list_action_e            action;
     logic                    refused;
     logic                    granted;
+    logic [SHIFT_W-1:0]      fit;
   } list_result_t;
 
   // Bookkeeping change from one flow-table operation
@@ -148,6 +153,30 @@ package bvx_ecs_pkg;
       CELL_SIZE_256: packet_slots = (quarter_cells + SLOTS_W'(3)) >> 2;
       default:       packet_slots = (quarter_cells + SLOTS_W'(1)) >> 1;
     endcase
+  endfunction
+
+  // Highest set bit of a size, zero for zero
+  function automatic logic [SHIFT_W-1:0] top_bit(logic [CREDIT_W-1:0] size);
+    top_bit = '0;
+    for (int index = 0; index < CREDIT_W; index++) begin
+      if (size[index]) top_bit = SHIFT_W'(index);
+    end
+  endfunction
+
+  // Doublings that lift a quantum to at least 2^target, zero for a zero quantum
+  function automatic logic [SHIFT_W-1:0] quantum_shift(logic [QUANTUM_W-1:0] quantum,
+                                                       logic [SHIFT_W-1:0] target);
+    logic [SHIFT_W-1:0] top;
+    top = top_bit(CREDIT_W'(quantum));
+    quantum_shift = (quantum != '0 && target > top) ? target - top : '0;
+  endfunction
+
+  // Quantum doubled shift times, saturated
+  function automatic logic [QUANTUM_W-1:0] shifted_quantum(logic [QUANTUM_W-1:0] quantum,
+                                                           logic [SHIFT_W-1:0] shift);
+    logic [QUANTUM_W+(1<<SHIFT_W)-1:0] wide;
+    wide = (QUANTUM_W + (1 << SHIFT_W))'(quantum) << shift;
+    shifted_quantum = (wide[QUANTUM_W+(1<<SHIFT_W)-1:QUANTUM_W] != '0) ? '1 : wide[QUANTUM_W-1:0];
   endfunction
 
   // Output queue of a flow

@@ -37,7 +37,11 @@ module bvx_ecs_sched
     input  logic              append_valid,
     output logic              append_ready,
     input  logic [FLOW_W-1:0] append_flow,
-    input  logic              append_strict
+    input  logic              append_strict,
+    input  logic [SHIFT_W-1:0] append_fit,
+
+    // Doublings of the source quanta in each list
+    output logic [NUM_EQUEUES-1:0][SHIFT_W-1:0] list_shift
 );
 
   localparam int unsigned COUNT_W = ADAPTER_W + 1;
@@ -257,14 +261,63 @@ module bvx_ecs_sched
     end
   end
 
+  // Double the class and port quanta until the largest among the children that take refills
+  // reaches a quarter of the credit, so that refills which no other child needs do not hold
+  // back a child with a small quantum. A list gets an attempt every four cycles, so a quarter
+  // of the credit in each refill keeps up with it. Every child of a level is doubled alike.
+  logic [SHIFT_W-1:0]                           refill_target;
+  logic [NUM_LANES-1:0][SHIFT_W-1:0]            class_shift;
+  logic [SHIFT_W-1:0]                           port_shift;
+  logic [NUM_EQUEUES-1:0][QUANTUM_W-1:0]        class_refill_quantum;
+  logic [NUM_LANES-1:0][QUANTUM_W-1:0]          port_refill_quantum;
+  logic [NUM_LANES-1:0][QUANTUM_W-1:0]          port_refill_next;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      port_refill_next[lane] = shifted_quantum(port_quantum[QUANTUM_W*lane+:QUANTUM_W], port_shift);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_target        <= '0;
+      class_shift          <= '0;
+      port_shift           <= '0;
+      class_refill_quantum <= '0;
+      port_refill_quantum  <= '0;
+    end else begin
+      logic [QUANTUM_W-1:0] port_largest;
+      refill_target <= (top_bit(credit) > SHIFT_W'(2)) ? top_bit(credit) - SHIFT_W'(2) : '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        logic [QUANTUM_W-1:0] class_largest;
+        class_largest = '0;
+        for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+          if (has_flows[lane*NUM_CLASSES+tclass] && !class_strict[tclass]) begin
+            class_largest = class_largest | class_quantum[QUANTUM_W*tclass+:QUANTUM_W];
+          end
+          class_refill_quantum[lane*NUM_CLASSES+tclass] <= shifted_quantum(
+              class_quantum[QUANTUM_W*tclass+:QUANTUM_W], class_shift[lane]);
+        end
+        class_shift[lane] <= quantum_shift(class_largest, refill_target);
+      end
+      port_largest = '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_flows[lane] && lane_open[lane] && !port_strict[lane]) begin
+          port_largest = port_largest | port_quantum[QUANTUM_W*lane+:QUANTUM_W];
+        end
+      end
+      port_shift          <= quantum_shift(port_largest, refill_target);
+      port_refill_quantum <= port_refill_next;
+    end
+  end
+
   // Count a child whose refill is due in this cycle as funded, so a new round starts
   // without a bubble
 
   always_comb begin
     for (int index = 0; index < NUM_EQUEUES; index++) begin
       class_funded[index] = (class_deficit[index] > 0) || (class_refill[index/NUM_CLASSES]
-          && (class_deficit[index]
-              + deficit_t'(class_quantum[QUANTUM_W*(index%NUM_CLASSES)+:QUANTUM_W]) > 0));
+          && (class_deficit[index] + deficit_t'(class_refill_quantum[index]) > 0));
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       port_funded[lane] = (port_deficit[lane] > 0) || (port_refill && port_refill_funds[lane]);
@@ -467,6 +520,50 @@ module bvx_ecs_sched
     end
   end
 
+  // Find the doublings that lift the largest source quantum of each list to the credit. A flow
+  // with a larger quantum lowers them as soon as it is appended or tried, and a full turn of
+  // the list, counted in attempts that move the head, raises them to what that turn found.
+  logic [NUM_EQUEUES-1:0][SHIFT_W-1:0] turn_shift;
+  logic [NUM_EQUEUES-1:0][COUNT_W-1:0] turn_visits;
+  logic [    SHIFT_W-1:0]              result_turn_shift;
+  logic                                result_moves;
+
+  assign result_turn_shift = (result.fit < turn_shift[result_queue]) ? result.fit
+                                                                     : turn_shift[result_queue];
+  assign result_moves      = result.action != LIST_KEEP;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_shift  <= '0;
+      turn_shift  <= '{default: SHIFT_NONE};
+      turn_visits <= '0;
+    end else begin
+      if (result_valid) begin
+        if (result_moves && (turn_visits[result_queue] + 1'b1 >= count[result_queue])) begin
+          if (result_turn_shift != SHIFT_NONE) list_shift[result_queue] <= result_turn_shift;
+          turn_shift[result_queue]  <= SHIFT_NONE;
+          turn_visits[result_queue] <= '0;
+        end else begin
+          if (result.fit < list_shift[result_queue]) list_shift[result_queue] <= result.fit;
+          turn_shift[result_queue] <= result_turn_shift;
+          if (result_moves) turn_visits[result_queue] <= turn_visits[result_queue] + 1'b1;
+        end
+      end
+
+      // An append never meets a result of its own list
+      if (append) begin
+        if (count[append_queue] == '0) begin
+          list_shift[append_queue]  <= (append_fit != SHIFT_NONE) ? append_fit : '0;
+          turn_shift[append_queue]  <= SHIFT_NONE;
+          turn_visits[append_queue] <= '0;
+        end else begin
+          if (append_fit < list_shift[append_queue]) list_shift[append_queue] <= append_fit;
+          if (append_fit < turn_shift[append_queue]) turn_shift[append_queue] <= append_fit;
+        end
+      end
+    end
+  end
+
   // Update the lists
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -584,7 +681,7 @@ module bvx_ecs_sched
                                held_cancel && (held_queue == EQUEUE_W'(index)));
         base_deficit = class_deficit[index];
         if (class_refill[index/NUM_CLASSES] && below_ceiling(class_deficit[index])) begin
-          base_deficit = base_deficit + deficit_t'(class_quantum[QUANTUM_W*tclass+:QUANTUM_W]);
+          base_deficit = base_deficit + deficit_t'(class_refill_quantum[index]);
         end
 
         // Select the charge of a pick last, because load settles late
@@ -602,7 +699,9 @@ module bvx_ecs_sched
         deficit_t next_deficit;
         deficit_t picked_deficit;
         deficit_t quantum;
-        quantum = deficit_t'(port_quantum[QUANTUM_W*lane+:QUANTUM_W]);
+        deficit_t next_quantum;
+        quantum      = deficit_t'(port_refill_quantum[lane]);
+        next_quantum = deficit_t'(port_refill_next[lane]);
         refund = credit_refund(result_refund && (result_lane == LANE_W'(lane)),
                                held_cancel && (held_lane == LANE_W'(lane)));
         base_deficit = port_deficit[lane];
@@ -611,13 +710,13 @@ module bvx_ecs_sched
         picked_deficit = base_deficit + (refund - deficit_t'(credit));
         if (!lane_flows[lane] || !lane_open[lane] || port_strict[lane]) begin
           port_deficit[lane]      <= '0;
-          port_refill_funds[lane] <= quantum != '0;
+          port_refill_funds[lane] <= next_quantum != '0;
         end else if (load && (issue_lane == LANE_W'(lane))) begin
           port_deficit[lane]      <= picked_deficit;
-          port_refill_funds[lane] <= picked_deficit + quantum > 0;
+          port_refill_funds[lane] <= picked_deficit + next_quantum > 0;
         end else begin
           port_deficit[lane]      <= next_deficit;
-          port_refill_funds[lane] <= next_deficit + quantum > 0;
+          port_refill_funds[lane] <= next_deficit + next_quantum > 0;
         end
       end
       if (load) begin

@@ -1420,6 +1420,92 @@
     run_child_shares(name, child_flows, quanta, 40000);
   endtask
 
+  // Children with small quanta at one level, each fed by one backlogged flow toward the port at
+  // lane 0, rated at 375 (23.44 bytes per cycle). A source of quantum 4,095 and a class and a
+  // port of that quantum that send nothing sit beside them. The port must carry its rate, and
+  // several children share it by their quanta.
+  typedef enum int {
+    LEVEL_SOURCE,
+    LEVEL_CLASS,
+    LEVEL_PORT
+  } level_e;
+
+  task automatic test_small_quanta(level_e level, int quanta[$]);
+    int     flows[$];
+    longint start_bytes[$];
+    longint total;
+    real    expected;
+    int     window;
+    string  name;
+    case (level)
+      LEVEL_SOURCE: name = "source quanta";
+      LEVEL_CLASS:  name = "class quanta";
+      default:      name = "port quanta";
+    endcase
+    foreach (quanta[index]) name = $sformatf("%s %0d", name, quanta[index]);
+    $display("test %s beside idle children of quantum 4095", name);
+    default_config();
+    cfg.ecs_flow_quota = 16'hFFFF;
+    cfg.credit_size    = CREDIT_4096;
+    sources_send = 1'b0;
+    aging_time   = 0;
+    refresh_time = 0;
+    restart();
+    cfg.breakout = 7'h07;
+    cfg.ecs_port_rate[11:0] = 12'd375;
+    cfg.ecs_source_weight[12*90+:12] = 12'd4095;
+    cfg.ecs_class_quantum[12*7+:12] = 12'd4095;
+    cfg.ecs_port_quantum[12*6+:12] = 12'd4095;
+    foreach (quanta[index]) begin
+      case (level)
+        LEVEL_SOURCE: begin
+          flows.push_back(flow_of(0, 0, 10 + index));
+          cfg.ecs_source_weight[12*(10+index)+:12] = 12'(quanta[index]);
+        end
+        LEVEL_CLASS: begin
+          flows.push_back(flow_of(0, index, 10));
+          cfg.ecs_class_quantum[12*index+:12] = 12'(quanta[index]);
+        end
+        default: begin
+          flows.push_back(flow_of(0, 0, 10));
+          cfg.ecs_port_quantum[11:0] = 12'(quanta[index]);
+        end
+      endcase
+    end
+    foreach (flows[index]) send_status(flows[index], 64'd4_000_000, 1, 0, 0);
+    repeat (3000) @(posedge clk);
+    foreach (flows[index]) start_bytes.push_back(granted_bytes[flows[index]]);
+    window = 40000;
+    repeat (window) @(posedge clk);
+
+    // Port rate
+    total = 0;
+    foreach (flows[index]) total += granted_bytes[flows[index]] - start_bytes[index];
+    expected = port_rate_bytes(0) * real'(window);
+    $display("  %s: %0d bytes granted, %0.0f at the port rate", name, total, expected);
+    check(real'(total) <= expected * 1.005 + 2.0 * credit_of()
+          && real'(total) >= expected * 0.995 - 2.0 * credit_of(),
+          $sformatf("%s: %0d bytes granted, %0.0f at the port rate", name, total, expected));
+
+    // Shares by quanta. A share is off by one credit plus twice the child's quantum, and a
+    // quantum is doubled to at most two credits.
+    if (flows.size() > 1) begin
+      int weight_sum;
+      weight_sum = 0;
+      foreach (quanta[index]) weight_sum += quanta[index];
+      foreach (flows[index]) begin
+        real due;
+        real got;
+        due = real'(total) * real'(quanta[index]) / real'(weight_sum);
+        got = real'(granted_bytes[flows[index]] - start_bytes[index]);
+        $display("  quantum %0d: %0.0f bytes, %0.0f due", quanta[index], got, due);
+        check(got <= due * 1.04 + 5.0 * credit_of() && got >= due * 0.96 - 5.0 * credit_of(),
+              $sformatf("%s: child of quantum %0d took %0.0f bytes, %0.0f due", name, quanta[index],
+                        got, due));
+      end
+    end
+  endtask
+
   // A burst of one child that is strict against a saturated weighted one. The strict child
   // must take every grant from its first on, so the weighted flows gain at most the attempts
   // already in flight.
@@ -1537,6 +1623,13 @@
     test_port_quanta(CREDIT_512, 702);
     test_quanta_yield(1'b0);
     test_quanta_yield(1'b1);
+    test_small_quanta(LEVEL_SOURCE, '{3});
+    test_small_quanta(LEVEL_SOURCE, '{7});
+    test_small_quanta(LEVEL_SOURCE, '{62});
+    test_small_quanta(LEVEL_SOURCE, '{3, 7});
+    test_small_quanta(LEVEL_CLASS, '{3});
+    test_small_quanta(LEVEL_CLASS, '{3, 7});
+    test_small_quanta(LEVEL_PORT, '{3});
     test_strict_class_shaped();
     test_strict_port_cells();
     test_strict_front_pick();
