@@ -1544,34 +1544,52 @@ grants nothing (the flow had no demand, was refused or was passed over) or the h
 dropped.
 
 Every weighted child gets its quantum in a refill, which comes when at least one weighted
-child can be picked and none that can has a positive deficit. A child whose lists are all
-set aside (see below) keeps its deficit and takes every refill, but it neither holds one back
-nor starts one. The rounds it sits out while its flows yield therefore still count for it,
-and it takes the picks it missed as soon as a grant brings it back. Clearing its deficit
-instead, while the others are refilled without it, leaves a child well short of its quantum
-when its flows often reach ``ECS_FLOW_QUOTA``. Refills stop at 65,536 bytes, a quarter of
-the deficit range, so a child that stays set aside cannot wrap. Note that a child can then
-take up to that many bytes of picks in a row when it comes back. A deficit is cleared only
-when its child has no flows, its output queue or port is closed, or it is strict.
+child can be picked and none that can has a positive deficit. A refill adds each quantum
+doubled as many times as it takes the largest quantum among the weighted children with flows
+to reach a quarter of the credit size. Every child of the level is doubled alike, so the
+shares keep the ratios of the quanta, and a child with a quantum of a few bytes is not held to
+a few bytes a cycle when no other child needs the refills. A quarter of a credit per refill
+keeps up with a list, which gets an attempt every four cycles. The doublings are registered
+from the children with flows, and the refilled quanta a cycle later.
+
+A child whose lists are all set aside (see below) keeps its deficit and takes every refill,
+but it neither holds one back nor starts one. The rounds it sits out while its flows yield
+therefore still count for it, and it takes the picks it missed as soon as a grant brings it
+back. Clearing its deficit instead, while the others are refilled without it, leaves a child
+well short of its quantum when its flows often reach ``ECS_FLOW_QUOTA``. Refills stop at
+65,536 bytes, a quarter of the deficit range, so a child that stays set aside cannot wrap.
+Note that a child can then take up to that many bytes of picks in a row when it comes back.
+A deficit is cleared only when its child has no flows, its output queue or port is closed,
+or it is strict.
 
 The source level is the list order, with a per-flow deficit in the flow table that keeps a
-flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
-of the source in ``ECS_SOURCE``. An attempt on a weighted flow whose deficit is not
-positive grants nothing. It adds the quantum to the deficit and sends the flow to the back
-of the list. Each grant charges a source the highest power of two in any source quantum
-while that is below the credit size, and the credit size otherwise. Every source is charged
-alike, so the shares keep the ratios of the quanta, and the source with the largest quantum
-is seldom passed over, even when every quantum is far below a credit. Each pass costs an
-attempt of the list and is not counted as a refusal. A source quantum of zero in
-``ECS_SCHED`` counts as one byte. A strict flow is appended at the head of its list and is
-kept there after every grant. The append waits while the list is busy, because an outcome
-always applies to the head. A list turns busy only in the cycle after its pick, so a strict
-flow appended in the cycle of the pick goes ahead of the picked head, and the held pick
-takes the strict flow instead. A list whose flows have all been refused in turn is set
-aside until the next append or a retry timer, so a strict list that waits for room cannot
-block the others. A list of a weighted class on a weighted port is also tried again after
-every grant, because a flow that made it yield its quota while waiting to open may just
-have opened.
+flow at the head while it has quantum left. Stage one looks up the quantum and strict bit of
+the source in ``ECS_SOURCE``, and a source quantum of zero in ``ECS_SCHED`` counts as one
+byte. An attempt on a weighted flow whose deficit is not positive grants nothing. It adds
+the quantum to the deficit and sends the flow to the back of the list. Each pass costs an
+attempt of the list and is not counted as a refusal.
+
+Each grant charges a source the highest power of two in the largest quantum among the
+weighted flows of its list, or the credit size if that is smaller. Every flow of the list is
+charged alike, so the shares keep the ratios of the quanta, and the flow with the largest
+quantum is never passed over. A flow alone in its list is therefore granted at every attempt,
+whatever its quantum. Each list keeps its charge as a shift of the credit size in flops,
+which stage one looks up. Stage two works out the shift that a flow's own quantum calls for
+(the doublings that lift it to the credit) and returns it with the outcome or the append. A
+smaller shift takes effect at once. A full turn of the list, counted in outcomes that move
+its head, sets the shift to the smallest one that the turn returned, so the charge falls
+within two turns after the flow with the largest quantum leaves. A deficit that a larger
+charge left below the present floor (minus the charge) is raised to that floor when the flow
+is passed over, because its list no longer waits for the rounds that would have refilled it.
+
+A strict flow is appended at the head of its list and is kept there after every grant. The
+append waits while the list is busy, because an outcome always applies to the head. A list
+turns busy only in the cycle after its pick, so a strict flow appended in the cycle of the
+pick goes ahead of the picked head, and the held pick takes the strict flow instead. A list
+whose flows have all been refused in turn is set aside until the next append or a retry
+timer, so a strict list that waits for room cannot block the others. A list of a weighted
+class on a weighted port is also tried again after every grant, because a flow that made it
+yield its quota while waiting to open may just have opened.
 
 A flow that closed after it reached ``ECS_FLOW_QUOTA`` keeps its count of bytes taken. Its
 next attempt while another flow waits to open is refused and clears the count. Without
