@@ -1550,7 +1550,8 @@ to reach a quarter of the credit size. Every child of the level is doubled alike
 shares keep the ratios of the quanta, and a child with a quantum of a few bytes is not held to
 a few bytes a cycle when no other child needs the refills. A quarter of a credit per refill
 keeps up with a list, which gets an attempt every four cycles. The doublings are registered
-from the children with flows, and the refilled quanta a cycle later.
+from the children with flows, and the refilled quanta a cycle later. A class or port
+quantum of zero counts as one byte, so a child programmed with zero is still refilled.
 
 A child whose lists are all set aside (see below) keeps its deficit and takes every refill,
 but it neither holds one back nor starts one. The rounds it sits out while its flows yield

@@ -1073,12 +1073,12 @@ initialization. Fields not listed read as zero.
      - ``ECS_PORT_QUANTUM0`` to ``3``
      - RW
      - 0x04000400
-     - Quantum of lane 2r in [11:0] and of lane 2r + 1 in [27:16], bytes
+     - Quantum of lane 2r in [11:0] and of lane 2r + 1 in [27:16], bytes (zero counts as one)
    * - 0x0080 to 0x008C
      - ``ECS_CLASS_QUANTUM0`` to ``3``
      - RW
      - 0x04000400
-     - Quantum of class 2r in [11:0] and of class 2r + 1 in [27:16], bytes
+     - Quantum of class 2r in [11:0] and of class 2r + 1 in [27:16], bytes (zero counts as one)
    * - 0x0090
      - ``ECS_FLOW_QUOTA``
      - RW

@@ -272,9 +272,25 @@ module bvx_ecs_sched
   logic [NUM_LANES-1:0][QUANTUM_W-1:0]          port_refill_quantum;
   logic [NUM_LANES-1:0][QUANTUM_W-1:0]          port_refill_next;
 
+  // Count a class or port quantum of zero as one byte, as a source quantum is counted, so that
+  // a weighted child programmed with zero is still refilled
+  logic [NUM_LANES-1:0][QUANTUM_W-1:0]   port_quantum_used;
+  logic [NUM_CLASSES-1:0][QUANTUM_W-1:0] class_quantum_used;
+
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      port_refill_next[lane] = shifted_quantum(port_quantum[QUANTUM_W*lane+:QUANTUM_W], port_shift);
+      port_quantum_used[lane] = (port_quantum[QUANTUM_W*lane+:QUANTUM_W] != '0)
+                              ? port_quantum[QUANTUM_W*lane+:QUANTUM_W] : QUANTUM_W'(1);
+    end
+    for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
+      class_quantum_used[tclass] = (class_quantum[QUANTUM_W*tclass+:QUANTUM_W] != '0)
+                                 ? class_quantum[QUANTUM_W*tclass+:QUANTUM_W] : QUANTUM_W'(1);
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      port_refill_next[lane] = shifted_quantum(port_quantum_used[lane], port_shift);
     end
   end
 
@@ -293,17 +309,17 @@ module bvx_ecs_sched
         class_largest = '0;
         for (int tclass = 0; tclass < NUM_CLASSES; tclass++) begin
           if (has_flows[lane*NUM_CLASSES+tclass] && !class_strict[tclass]) begin
-            class_largest = class_largest | class_quantum[QUANTUM_W*tclass+:QUANTUM_W];
+            class_largest = class_largest | class_quantum_used[tclass];
           end
           class_refill_quantum[lane*NUM_CLASSES+tclass] <= shifted_quantum(
-              class_quantum[QUANTUM_W*tclass+:QUANTUM_W], class_shift[lane]);
+              class_quantum_used[tclass], class_shift[lane]);
         end
         class_shift[lane] <= quantum_shift(class_largest, refill_target);
       end
       port_largest = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (lane_flows[lane] && lane_open[lane] && !port_strict[lane]) begin
-          port_largest = port_largest | port_quantum[QUANTUM_W*lane+:QUANTUM_W];
+          port_largest = port_largest | port_quantum_used[lane];
         end
       end
       port_shift          <= quantum_shift(port_largest, refill_target);

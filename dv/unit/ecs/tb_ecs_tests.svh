@@ -1630,6 +1630,8 @@
     test_small_quanta(LEVEL_CLASS, '{3});
     test_small_quanta(LEVEL_CLASS, '{3, 7});
     test_small_quanta(LEVEL_PORT, '{3});
+    test_small_quanta(LEVEL_CLASS, '{0});
+    test_small_quanta(LEVEL_PORT, '{0});
     test_strict_class_shaped();
     test_strict_port_cells();
     test_strict_front_pick();
