@@ -80,6 +80,12 @@ fills it after reset, one or two entries per cycle, while the register block cou
 initialization time of 16,400 cycles (the ingress slot count plus 16) and then raises
 ``cfg.run``. Every unit keeps its ports idle until ``run`` is high.
 
+A flop with a synchronous reset clears only at the edge that samples ``rst_n`` low, so in
+the first cycle of a reset the units still drive what they drove before it. The top level
+therefore gates ``hrx_tready``, ``htx_tvalid``, ``link_tx_valid``, ``pause_out`` and ``irq``
+with ``rst_n``, and the register block refuses an access whose access phase falls on that
+edge. A reset of a single edge then behaves like a longer one at the ports.
+
 ==================  =========================================================  ==========
 Unit                State filled or cleared                                    Cycles
 ==================  =========================================================  ==========
@@ -1776,8 +1782,8 @@ Top level (bvx_top)
 -------------------
 
 The top level has flat ports and connects the units through interface instances. Its only
-logic is the timer hold of reorder, which is the admission stall or the local ``xoff`` of
-any link. The credit scheduler forms its write-off clock from the same two conditions.
+logic is the reset gating of the handshake outputs (see Clock and reset) and the timer
+hold of reorder, which is the admission stall or the local ``xoff`` of any link. The credit scheduler forms its write-off clock from the same two conditions.
 
 The permit unit takes messages from the merge, sends them through the dispatcher and
 takes the done reports of reassembly.

@@ -143,6 +143,7 @@ module bvx_reg
   // Initialization
   logic [INIT_W-1:0] init_count;
   logic              run;
+  logic              apb_open;
 
   // APB phases
   logic              setup_phase;
@@ -275,10 +276,11 @@ module bvx_reg
   // Decode APB phases
   assign setup_phase  = psel && !penable;
   assign access_phase = psel && penable;
-  assign write_access = access_phase && pwrite && run && (pstrb == '1);
+  assign apb_open     = run && rst_n;
+  assign write_access = access_phase && pwrite && apb_open && (pstrb == '1);
   assign pready       = 1'b1;
-  assign pslverr      = access_phase && !run;
-  assign prdata       = !(access_phase && run) ? '0
+  assign pslverr      = access_phase && !apb_open;
+  assign prdata       = !(access_phase && apb_open) ? '0
                         : map_selected ? map_read_word
                         : (stats_selected || source_selected) ? stats_word
                         : read_data;
@@ -763,7 +765,7 @@ module bvx_reg
 
   always_ff @(posedge clk) begin
     if (!rst_n) stats_snapshot <= '0;
-    else if (access_phase && run && (stats_selected || source_selected) && !pwrite && !paddr[2]) begin
+    else if (access_phase && apb_open && (stats_selected || source_selected) && !pwrite && !paddr[2]) begin
       stats_snapshot <= stats_counter[STAT_W-1:32];
     end
   end

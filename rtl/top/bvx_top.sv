@@ -51,6 +51,11 @@ module bvx_top
 );
 
   config_t                      cfg;
+  logic                         hrx_ready_held;
+  logic                         htx_valid_held;
+  logic [NUM_LINKS-1:0]         link_tx_valid_held;
+  logic [PAUSE_W-1:0]           pause_held;
+  logic                         irq_held;
   logic                         ibm_init_done;
   logic                         eoq_init_done;
 
@@ -87,6 +92,14 @@ module bvx_top
   host_tap_t                    hrx_tap;
   logic [NUM_MC_GROUPS-1:0]     mc_group_valid;
   host_tap_t                    htx_tap;
+
+  // Quiet the handshake outputs on the edge that samples reset. The flops behind them clear
+  // only at that edge, and no transfer may complete while rst_n is low.
+  assign hrx_tready    = hrx_ready_held && rst_n;
+  assign htx_tvalid    = htx_valid_held && rst_n;
+  assign link_tx_valid = link_tx_valid_held & {NUM_LINKS{rst_n}};
+  assign pause_out     = pause_held & {PAUSE_W{rst_n}};
+  assign irq           = irq_held && rst_n;
 
   // Tap the host buses for the statistics
   assign hrx_tap.beat   = hrx_tvalid && hrx_tready;
@@ -306,7 +319,7 @@ module bvx_top
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .irq(irq),
+      .irq(irq_held),
       .cfg(cfg),
       .ibm_init_done(ibm_init_done),
       .eoq_init_done(eoq_init_done),
@@ -344,7 +357,7 @@ module bvx_top
       .rst_n(rst_n),
       .cfg(cfg),
       .tvalid(hrx_tvalid),
-      .tready(hrx_tready),
+      .tready(hrx_ready_held),
       .tdata(hrx_tdata),
       .tkeep(hrx_tkeep),
       .tlast(hrx_tlast),
@@ -369,7 +382,7 @@ module bvx_top
       .mc_pause(mc_stopped),
       .service_done(service_done),
       .cells(ingress_cells),
-      .pause_out(pause_out),
+      .pause_out(pause_held),
       .init_done(ibm_init_done),
       .occupancy(ingress_slots),
       .events(ibm_events)
@@ -433,7 +446,7 @@ module bvx_top
         .rst_n(rst_n),
         .cfg(cfg),
         .pcs_tx_data(link_tx_data[link]),
-        .pcs_tx_valid(link_tx_valid[link]),
+        .pcs_tx_valid(link_tx_valid_held[link]),
         .pcs_tx_ready(link_tx_ready[link]),
         .pcs_rx_data(link_rx_data[link]),
         .pcs_rx_valid(link_rx_valid[link]),
@@ -566,7 +579,7 @@ module bvx_top
       .rst_n(rst_n),
       .cfg(cfg),
       .queues(queue_read),
-      .tvalid(htx_tvalid),
+      .tvalid(htx_valid_held),
       .tready(htx_tready),
       .tdata(htx_tdata),
       .tkeep(htx_tkeep),
