@@ -2116,12 +2116,12 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_mc_pause``       276        36         0       33       1,336        0
 ``bvx_ero``            1,437,657  1,472,326  462     135,041  -1,254       104,468
 ``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
-``bvx_ecs``            387,022    339,734    88      33,263   -233         18,494
+``bvx_ecs``            421,628    343,333    88      35,127   -268         20,868
 ``bvx_eps``            99,094     11,769     0       10,815   67           0
 ``bvx_reg``            264,464    104,615    36      30,981   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The rows of ``bvx_dsp``, ``bvx_eps``, ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the dispatcher, the output port scheduler, the link transmitter and credit accounting, but before the borrowed class turn of the dispatcher. The row of ``bvx_ecs`` comes from a run of that unit alone (585 s and 1.3 GB) after the OR over the source quanta was split into registered groups, which had missed by 543 ps as one chain of 32 gates in the first run. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+The rows of ``bvx_dsp``, ``bvx_eps``, ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the dispatcher, the output port scheduler, the link transmitter and credit accounting, but before the borrowed class turn of the dispatcher. The row of ``bvx_ecs`` comes from a run of that unit alone (``SYN_UNITS=ecs``, 220 s and 1.5 GB for synthesis) after each source list is charged by its own largest quantum and the class and port quanta are doubled, but before a class or port quantum of zero counts as one byte. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
 and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
@@ -2144,7 +2144,7 @@ The ``bvx_ibm`` row is of its second timing attempt, described below.
 Thirteen units meet 533 MHz. Two do not. ``bvx_eoq``, ``bvx_vca`` and ``bvx_ibm``, which met 533 MHz on their latest
 attempts, are described after them:
 
-* ``bvx_ecs`` misses by 233 ps at 18,494 endpoints on this release (210 ps at 17,656 endpoints after its third attempt, before the strict picks and the pass-over charge of this release). Before it, the
+* ``bvx_ecs`` misses by 268 ps at 20,868 endpoints on this release (233 ps at 18,494 endpoints before the charge by list and the doubled quanta, 210 ps at 17,656 endpoints after its third attempt). Before it, the
   unit missed by 810 ps at 10,992 endpoints (363,724 cells), and 1,492 ps of that path were
   the last two cells, which drove the address pins of the flow table macros through the
   live-bit lookup and bank choice of the two-bank wrapper. The third attempt puts the flow

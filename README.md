@@ -590,7 +590,7 @@ layout run.
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
 corner. Of the fifteen units, bvx_hrx, bvx_ibm, bvx_vca, bvx_dsp, bvx_lnk, bvx_msg_merge,
 bvx_mcp, bvx_hlt, bvx_rst, bvx_mc_pause, bvx_eoq, bvx_eps and bvx_reg meet 533 MHz, and
-bvx_ero (-1,747 ps, on an earlier state of its last attempt) and bvx_ecs (-233 ps) miss.
+bvx_ero (-1,254 ps) and bvx_ecs (-268 ps) miss.
 The figures, the runs they come from and the failing paths are in doc/design.rst
 (Synthesis).
 It times data pins only and leaves `rst_n` untimed, because reset is unbuffered before
