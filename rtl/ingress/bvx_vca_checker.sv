@@ -20,6 +20,8 @@ module bvx_vca_checker
   input logic                   token_valid_i3,
   input logic [IQUEUE_W-1:0]    token_queue_i3,
   input logic [TOTAL_W-1:BALANCE_W] token_balance_high,
+  input logic                   token_flushed_i3,
+  input logic                   token_return_i3,
   input logic                   status_fifo_push,
   input logic                   status_fifo_ready,
   input logic                   status_valid,
@@ -165,10 +167,13 @@ module bvx_vca_checker
   a_done_empty_agrees :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid_s3 |-> done_empty_s3 == !done_backlog);
 
-  // Budget fits the token and the message buffer never overflows
+  // Budget fits the token and the message buffer never overflows. Only a token that leaves with its
+  // balance as budget is checked, because a flushed queue gets an unlimited budget while its dropped
+  // packets take its balance below zero, and a returned token carries none.
   a_budget_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      token_valid_i3 && !token_queue_i3[IQUEUE_W-1] |-> token_balance_high == '0);
+      token_valid_i3 && !token_queue_i3[IQUEUE_W-1] && !token_flushed_i3 && !token_return_i3
+      |-> token_balance_high == '0);
 
   a_status_room :
   assert property (@(posedge clk) disable iff (!rst_n) status_fifo_push |-> status_fifo_ready);
@@ -231,6 +236,8 @@ bind bvx_vca bvx_vca_checker u_vca_checker (
   .token_valid_i3(token_valid_i3),
   .token_queue_i3(token_queue_i3),
   .token_balance_high(token_balance_i3[TOTAL_W-1:BALANCE_W]),
+  .token_flushed_i3(token_flushed_i3),
+  .token_return_i3(token_return_i3),
   .status_fifo_push(status_valid_i3),
   .status_fifo_ready(status_fifo_ready),
   .status_valid(status_out.valid),

@@ -24,6 +24,8 @@ module tb_vca;
   localparam int unsigned RESTART_PEER = 30;
   localparam int unsigned FLUSH_QUEUE = 1950;
   localparam int unsigned FLUSH_PEER = 40;
+  localparam int unsigned DEBT_QUEUE = 1970;
+  localparam int unsigned DEBT_PEER = 60;
   localparam int unsigned SERVICE_QUEUE = 1960;
   localparam int unsigned SERVICE_PEER = 45;
   localparam int unsigned SENT_LAG = 24;
@@ -1742,6 +1744,68 @@ module tb_vca;
     check_quiet("flush");
   endtask
 
+  // A flushed queue without credit drops one packet per service, so the walker hands out its token
+  // again while the charges keep its balance below zero, and the queue recovers once the flush ends
+  task automatic case_flush_in_debt();
+    int queue;
+    int waited;
+    int charges_before;
+    int burst;
+    int sizes[3];
+    queue = DEBT_QUEUE;
+    sizes = '{600, 800, 400};
+    add_queue(queue, DEBT_PEER, 2);
+    burst = cfg.ing_burst;
+    cfg.ing_burst = 8'd1;
+    enqueue_percent = 0;
+    grant_percent = 0;
+    status_ready_percent = 100;
+    serving = 1;
+    foreach (sizes[index]) begin
+      @(posedge clk);
+      idle_inputs();
+      drive_enqueue(queue, sizes[index]);
+    end
+    run_cycles(40);
+    check(!model[queue].token_out && model[queue].queued != model[queue].sent, "flush in debt: packets not waiting");
+
+    // Drop all three packets while the adapter is flushed. The walker visits the queue once in
+    // NUM_VOQS cycles and takes two visits per packet, one for the token and one for the charge.
+    charges_before = seen_charge_events;
+    unreachable.flush[DEBT_PEER] <= 1'b1;
+    waited = 0;
+    while (model[queue].queued != model[queue].sent && waited < 8 * int'(NUM_VOQS)) begin
+      run_cycles(1);
+      waited++;
+    end
+    check(model[queue].queued == model[queue].sent, "flush in debt: packets toward a flushed adapter not dropped");
+    run_cycles(20);
+    unreachable.flush[DEBT_PEER] <= 1'b0;
+
+    // The destination sees the drops as sent and the whole queued total as need
+    run_cycles(int'(REFRESH) + 2 * int'(NUM_VOQS));
+    check(balance_of(queue) == -1800, $sformatf("flush in debt: model balance %0d", balance_of(queue)));
+    check(seen_charge_events - charges_before == 3, $sformatf(
+          "flush in debt: %0d charges counted for three dropped packets", seen_charge_events - charges_before));
+    check(report[queue].seen && report[queue].queued == 1800 && report[queue].sent == 1800
+          && report[queue].aged == 0 && report[queue].cells == 9, $sformatf(
+          "flush in debt: flow status shows queued %0d, sent %0d, aged %0d, cells %0d", report[queue].queued,
+          report[queue].sent, report[queue].aged, report[queue].cells));
+
+    // Credit for the debt, then a new packet is sent
+    answer_needs();
+    settle();
+    @(posedge clk);
+    idle_inputs();
+    drive_enqueue(queue, 300);
+    run_cycles(30);
+    answer_needs();
+    settle();
+    cfg.ing_burst = 8'(burst);
+    check(model[queue].queued == model[queue].sent, "flush in debt: packet after the flush not sent");
+    check_quiet("flush in debt");
+  endtask
+
   // One long service of small packets: flow status during the service reports every packet whose
   // last cell has left, not the sent total from before the service
   task automatic case_sent_during_service();
@@ -1912,6 +1976,9 @@ module tb_vca;
     begin_test();
     case_flush();
     end_test("unreachable flush charges the dropped packets");
+    begin_test();
+    case_flush_in_debt();
+    end_test("flushed queue without credit drops every packet");
     begin_test();
     case_sent_during_service();
     end_test("flow status during a long service reports the packets ended");
