@@ -16,24 +16,27 @@ module bvx_hlt_checker #(
   input logic [LINKS-1:0] drained
 );
 
+  // Every comparison with the last cycle waits for a cycle out of reset, because after a reset of
+  // one edge $past still holds the values from before it
+
   // Usable links are up and enabled
   a_usable_up :
-  assert property (@(posedge clk) disable iff (!rst_n) (usable & ~$past(up)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (usable & ~$past(up)) == '0);
 
   a_usable_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) (usable & ~$past(link_enable)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (usable & ~$past(link_enable)) == '0);
 
   a_multicast_subset :
   assert property (@(posedge clk) disable iff (!rst_n) (multicast_usable & ~usable) == '0);
 
   // Lock loss removes a link in the next cycle
   a_down_on_lock_loss :
-  assert property (@(posedge clk) disable iff (!rst_n) (up & ~$past(lock) & $past(up)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (up & ~$past(lock) & $past(up)) == '0);
 
   // Software removal waits for the transmit side
   a_drain_before_down :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (~in_service & $past(in_service) & ~$past(went_down) & ~$past(tx_empty)) == '0);
+    $past(rst_n) |-> (~in_service & $past(in_service) & ~$past(went_down) & ~$past(tx_empty)) == '0);
 
   a_drained_not_usable :
   assert property (@(posedge clk) disable iff (!rst_n) (drained & usable) == '0);

@@ -530,6 +530,41 @@ module tb_hlt;
     finish_test("software_removal");
   endtask
 
+  // A reset of one edge takes every link out of service, also one that still drains, and the links
+  // come back only through lock, a reach cell and the hold
+  task automatic test_one_edge_reset();
+    int waited;
+    reset_all();
+    bring_all_up();
+    tx_empty[3] = 1'b0;
+    cfg.link_enable[3] = 1'b0;
+    repeat (REMOVAL_CYCLES + 2) @(negedge clk);
+    expect_draining(3, "drain before the reset");
+
+    // Hold rst_n low for a single rising edge
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (usable_seen != 0 || flush_seen != '1) fail("links usable or not flushed after a reset of one edge");
+    if (status.in_service != 0) fail("links in service after a reset of one edge");
+    repeat (5) @(negedge clk);
+    if (status.drained != tx_empty)
+      fail($sformatf("drained %h after the reset with transmit empty %h", status.drained, tx_empty));
+
+    // Bring the links up again
+    tx_empty[3] = 1'b1;
+    cfg.link_enable[3] = 1'b1;
+    repeat (50) @(negedge clk);
+    if (usable_seen != 0) fail("link usable after the reset without a reach cell");
+    for (int link = 0; link < NUM_LINKS; link++) send_reach(link, '1);
+    wait_usable(0, 1'b1, 300, waited);
+    if (waited < 100 || waited > 100 + REMOVAL_CYCLES + 1)
+      fail($sformatf("link up %0d cycles after its reach cell", waited));
+    repeat (REMOVAL_CYCLES) @(negedge clk);
+    if (usable_seen != '1) fail("links did not return after the reset");
+    finish_test("one_edge_reset");
+  endtask
+
   // Multicast mask follows reachability of the active set
   task automatic test_multicast_mask();
     logic [NUM_ADAPTERS-1:0] active;
@@ -836,6 +871,7 @@ module tb_hlt;
     test_merge(100, 1);
     test_pause_source(100);
     test_pause_source(37);
+    test_one_edge_reset();
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end
