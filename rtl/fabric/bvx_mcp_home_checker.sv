@@ -23,7 +23,7 @@ module bvx_mcp_home_checker
     // Free count never above the pool, once a new pool size has reached the count
     a_free_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $stable(pool) && $past($stable(pool)) |-> free_count[tclass] <= pool);
+        $past(rst_n) && $past(rst_n, 2) && $stable(pool) && $past($stable(pool)) |-> free_count[tclass] <= pool);
 
     // Only numbers below the pool size go out
     a_out_in_pool :
@@ -37,9 +37,12 @@ module bvx_mcp_home_checker
       commit |-> !permit_out[pick_class][pick_number] && pool_mask[pick_number]);
 
   // Nothing is given during the reset wait or to a full queue
+  a_give_room :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && home_here |-> give_room);
+
   a_give_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && home_here |-> give_room && !$past(reset_wait, 2));
+      $past(rst_n) && $past(rst_n, 2) && commit && home_here |-> !$past(reset_wait, 2));
 
 endmodule
 

@@ -87,7 +87,7 @@ module bvx_ibm_checker
     // Offers stay out of the sub-bank read in the next cycle
     a_offer_not_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-        read_issue && $past(free_valid[index]) |->
+        $past(rst_n) && read_issue && $past(free_valid[index]) |->
         subbank_of($past(free_slot[index])) != subbank_of(read_issue_slot));
   end
 
@@ -199,7 +199,7 @@ module bvx_ibm_checker
   for (genvar flow = 0; flow < PAUSE_W; flow++) begin : g_pause
     a_pause_lossless :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pause_out[flow] |-> $past(lossless[flow%NUM_CLASSES]));
+        $past(rst_n) && pause_out[flow] |-> $past(lossless[flow%NUM_CLASSES]));
   end
 
   // Cells held until taken

@@ -1468,9 +1468,11 @@ module tb_ibm;
     finish_phase("lossless reservation");
   endtask
 
-  // Reset under traffic, then traffic from the first cycle after reset
-  task automatic run_reset();
+  // Reset under traffic for some edges, then traffic from the first cycle after reset
+  task automatic run_reset(int edges);
     longint released;
+    string  name;
+    name = $sformatf("reset of %0d edges under traffic", edges);
     cfg.cell_size   = CELL_SIZE_192;
     cell_size_bytes = 192;
     queue_set.delete();
@@ -1481,7 +1483,7 @@ module tb_ibm;
     ready_percent = 70;
     drop_percent = 10;
     packets_to_send = 100000;
-    $display("[tb_ibm] reset under traffic");
+    $display("[tb_ibm] %s", name);
     repeat (3000) step();
     @(negedge clk);
     rst_n = 1'b0;
@@ -1513,7 +1515,7 @@ module tb_ibm;
     settled_discards = 0;
     request_taken = 1'b0;
     foreach (lanes[lane]) lanes[lane].busy = 1'b0;
-    repeat (3) @(negedge clk);
+    repeat (edges) @(negedge clk);
     rst_n = 1'b1;
     released = cycle;
 
@@ -1527,8 +1529,8 @@ module tb_ibm;
     $display("[tb_ibm] initialized %0d cycles after reset", cycle - released);
     if (cycle - released > INIT_CYCLES) fail("initialization longer than INIT_CYCLES");
     request_percent = 80;
-    drain("reset under traffic");
-    finish_phase("reset under traffic");
+    drain(name);
+    finish_phase(name);
   endtask
 
   // Random multicast class pauses beside unicast traffic. A request that the engine already holds
@@ -1886,7 +1888,8 @@ module tb_ibm;
       fail("a service or admission case was never reached");
     finish_phase("cover points");
 
-    run_reset();
+    run_reset(3);
+    run_reset(1);
     run_mc_pause();
 
     check_free_list();

@@ -687,12 +687,12 @@ module tb_mcp;
     cfg.mc_permit_pool = PERMIT_POOL_W'(pool);
   endtask
 
-  // Reset the unit and start the run
-  task automatic restart();
+  // Reset the unit for some edges and start the run
+  task automatic restart(int edges = 4);
     apply_permit_config();
     cfg.run = 1'b0;
     rst_n   = 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (edges) @(posedge clk);
     clear_model();
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -957,23 +957,25 @@ module tb_mcp;
     check_errors("lost ask");
   endtask
 
-  // Reset in mid traffic, then a clean run
-  task automatic test_reset_traffic();
-    $display("test reset under traffic");
+  // Reset of some edges in mid traffic, then a clean run
+  task automatic test_reset_traffic(int edges);
+    string name;
+    name = $sformatf("reset of %0d edges under traffic", edges);
+    $display("test %s", name);
     default_config();
     restart();
     reports_to_send = 200;
     for (int tclass = 0; tclass < NUM_CLASSES; tclass++) if (cfg.lossless[tclass]) waiting_packets[tclass] = 50;
     repeat (3000 + draw(2000)) @(posedge clk);
-    restart();
+    restart(edges);
     for (int tclass = 0; tclass < NUM_CLASSES; tclass++) if (cfg.lossless[tclass]) waiting_packets[tclass] = 20;
     reports_to_send = 40;
-    settle("reset under traffic", 200_000);
+    settle(name, 200_000);
     check(packets_freed == packets_bound && packets_bound == 20 * $countones(cfg.lossless),
-          $sformatf("reset under traffic: %0d bound, %0d freed", packets_bound, packets_freed));
-    check(unmatched_events == 0, $sformatf("reset under traffic: %0d unmatched", unmatched_events));
-    check_conserved("reset under traffic");
-    check_errors("reset under traffic");
+          $sformatf("%s: %0d bound, %0d freed", name, packets_bound, packets_freed));
+    check(unmatched_events == 0, $sformatf("%s: %0d unmatched", name, unmatched_events));
+    check_conserved(name);
+    check_errors(name);
   endtask
 
   // Bind one packet of class 1 with members 0 to count-1 of member_of and wait for its last cell
@@ -1408,7 +1410,8 @@ module tb_mcp;
     test_round_robin();
     test_enable_order();
     test_lost_ask();
-    test_reset_traffic();
+    test_reset_traffic(4);
+    test_reset_traffic(1);
     test_lease();
     test_unbound_hold();
     test_take_back();
