@@ -502,6 +502,9 @@ static void device_reset_effects(void) {
 }
 
 static uint64_t traffic_start;
+static int run_seed;
+
+int env_seed(void) { return run_seed; }
 
 int64_t env_traffic_cycle(void) { return env.phase == PH_TRAFFIC ? (int64_t)(env.now - traffic_start) : -1; }
 
@@ -576,7 +579,7 @@ static void phase_step(void) {
   uint64_t in_phase = env.now - env.phase_time;
   switch (env.phase) {
     case PH_RESET:
-      if (in_phase >= RESET_CYCLES) {
+      if (in_phase >= (uint64_t)(env.reset_count > 1 && t->reset_cycles ? t->reset_cycles : RESET_CYCLES)) {
         env.rst_n = 1;
         env.phase = PH_INIT;
         env.phase_time = env.now;
@@ -617,6 +620,7 @@ static void phase_step(void) {
         tb_note("asserting reset in mid-traffic with %d packets in flight", sb_pending());
         start_reset();
         device_reset_effects();
+        if (t->reset_started) t->reset_started(t);
         break;
       }
       if (t->measure && !env.window_start && in_phase >= (uint64_t)t->traffic_cycles / 2) {
@@ -809,6 +813,7 @@ int bvx_tb_init(const char *name, int seed, int model_device, const char *cases,
 
   /* Seed before the setup, because a random configuration draws its settings there */
   rng_seed(&env.rng, (uint64_t)seed);
+  run_seed = seed;
   env.test = test_find(name);
   if (!env.test) {
     printf("unknown test %s, known tests:\n", name);
@@ -870,7 +875,8 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
   }
 
   /* Check quiet ports during reset and initialization */
-  int quiet = rst_sampled ? env.run_cycle < INIT_CYCLES : rst_sampled_before == 0 && env.now > 2;
+  int quiet = rst_sampled ? env.run_cycle < INIT_CYCLES
+                          : (rst_sampled_before == 0 || env.test->reset_edge_checks) && env.now > 2;
   if (env.model_device) quiet = 0;
   if (quiet) {
     if (hrx_tready) tb_error("hrx_tready high in cycle %lld of reset or initialization", (long long)env.run_cycle);
@@ -998,7 +1004,8 @@ void bvx_tb_cycle(svBit hrx_tready, svBit htx_tvalid, const svBitVecVal *htx_tda
     link->ready = rng_chance(&env.rng, link->ready_prob);
     ready |= (unsigned)link->ready << l;
     lock |= (unsigned)link->lock << l;
-    if (env.phase == PH_INIT && env.run_cycle < INIT_CYCLES - 1) {
+    if ((env.phase == PH_INIT && env.run_cycle < INIT_CYCLES - 1) ||
+        (env.phase == PH_RESET && env.test->reset_edge_checks && env.reset_count > 1)) {
       beat.lo = rng_next(&env.rng);
       beat.hi = rng_next(&env.rng);
       valid |= (unsigned)rng_chance(&env.rng, 0.5) << l;

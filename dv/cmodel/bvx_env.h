@@ -287,6 +287,8 @@ struct test {
   int link_faults;
   int seq_start;
   int reset_at;
+  int reset_cycles;
+  int reset_edge_checks;
   int base_latency;
   double mc_share;
   double peer_mc_share;
@@ -308,6 +310,7 @@ struct test {
   void (*step)(test_t *t);
   int (*finish)(test_t *t);
   void (*read)(test_t *t);
+  void (*reset_started)(test_t *t);
   void (*reset_released)(test_t *t);
   const char *target;
 };
@@ -631,6 +634,7 @@ int host_rx_next(uint8_t *data, uint8_t *keep, int *last, int *tid, unsigned *tu
 void host_tx_beat(const uint8_t *data, const uint8_t *keep, int last, int dest, unsigned tuser, uint64_t offered,
                  uint64_t stalls);
 void peers_generate(void);
+double link_share_load(double share);
 void host_offer_first(void);
 int global_port(int adapter, int lane);
 
@@ -692,6 +696,7 @@ uint64_t env_verdicts(int verdict);
 uint32_t env_link_counter(int link, int index);
 int64_t env_traffic_cycle(void);
 int64_t env_stimulus_cycle(void);
+int env_seed(void);
 
 /* Tests */
 void stats_readback(test_t *t);
@@ -709,6 +714,7 @@ test_t *reset_test_find(const char *name);
 void reset_test_list(void);
 void restart_stale_cell(test_t *t);
 void unreachable_flush(test_t *t);
+void unreachable_flush_traffic(test_t *t);
 void random_config(test_t *t);
 test_t *test_find(const char *name);
 void test_list(void);

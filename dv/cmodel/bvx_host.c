@@ -10,6 +10,10 @@ static const double bytes_400g = 400e9 / 8.0 / 533e6;
 
 static void host_push(int lane, packet_t *p);
 
+/* Load that fills a share of the payload that the links carry, counted as 24 bytes per plane and cycle like the
+   random configurations. The load is given for sixteen links and scaled to the links present. */
+double link_share_load(double share) { return share * (24.0 / 2.0) * MAX_LINKS / bytes_400g; }
+
 static int beats_of(int length) { return (length + HOST_BYTES - 1) / HOST_BYTES; }
 
 void host_reset(void) {
