@@ -747,6 +747,91 @@ static void ecs_source_quanta_512(test_t *t) {
   t->finish = source_drain_finish;
 }
 
+/* One backlogged source of a port shaped at 100 Gb/s, with a small quantum beside an idle source of the largest.
+   Seeds 1, 2 and 3 (and on, in turn) give the backlogged source quanta 3, 7 and 62. */
+enum { LONE_QUEUE = 30, LONE_IDLE_QUANTUM = 4095, LONE_SETTLE = 8000, LONE_WINDOW = 12000 };
+static const unsigned lone_quanta[] = {3, 7, 62};
+
+static struct {
+  int active;
+  int idle;
+  unsigned quantum;
+  int state;
+  uint64_t mark;
+  uint64_t start;
+  uint64_t bytes;
+  uint64_t cycles;
+} lone;
+
+static void lone_config(test_t *t) {
+  int peers[MAX_ADAPTERS];
+  (void)t;
+  memset(&lone, 0, sizeof lone);
+  peers_of_device(peers);
+  lone.active = peers[0];
+  lone.idle = peers[1];
+  lone.quantum = lone_quanta[((env_seed() % 3) + 2) % 3];
+  apb_write(REG_ECS_PORT_RATE, SOURCE_RATE);
+  apb_write(REG_ECS_FLOW_QUOTA, QUOTA_MOST);
+  apb_write(REG_ECS_SOURCE + 4u * (unsigned)lone.active, lone.quantum);
+  apb_write(REG_ECS_SOURCE + 4u * (unsigned)lone.idle, LONE_IDLE_QUANTUM);
+  apb_read(REG_ECS_SOURCE + 4u * (unsigned)lone.active, lone.quantum, 0x1ffffu, "ECS_SOURCE");
+  apb_read(REG_ECS_SOURCE + 4u * (unsigned)lone.idle, LONE_IDLE_QUANTUM, 0x1ffffu, "ECS_SOURCE");
+  tb_note("adapter %d keeps %d packets queued toward the port at lane 0 (rate field %d) with quantum %u, adapter %d "
+          "sends nothing with quantum %d",
+          lone.active, LONE_QUEUE, SOURCE_RATE, lone.quantum, lone.idle, LONE_IDLE_QUANTUM);
+}
+
+static void lone_events(test_t *t) {
+  int64_t cycle = env_stimulus_cycle();
+  if (cycle < 0) return;
+  if (env.generate) keep_queued(lone.active, 0, 0, LONE_QUEUE, t->min_size, t->max_size);
+  if (lone.state == 0 && cycle >= LONE_SETTLE) {
+    lone.start = htx_class_bytes(0, 0);
+    lone.mark = env.now;
+    lone.state = 1;
+  } else if (lone.state == 1 && env.now >= lone.mark + LONE_WINDOW) {
+    lone.bytes = htx_class_bytes(0, 0) - lone.start;
+    lone.cycles = env.now - lone.mark;
+    lone.state = 2;
+    end_traffic(t);
+  }
+}
+
+/* A backlogged port takes its rate within the shaping bound of ECS_PORT_RATE (40 credits and one overdrawing packet
+   per flow), and host transmit adds one packet at each window edge, as the cfg tests allow on both sides */
+static int lone_finish(test_t *t) {
+  double rate = field_bytes(SOURCE_RATE);
+  int flows = (env.cfg.adapters - 1) * env.cfg.num_classes;
+  double error = (double)SHAPER_CREDITS * env.cfg.credit_size + (double)(flows + 2) * t->max_size;
+  if (lone.state != 2) {
+    tb_error("%s: the window did not complete", t->name);
+    return 1;
+  }
+  double expect = rate * (double)lone.cycles;
+  double seen = (double)lone.bytes;
+  int ok = fabs(seen - expect) <= error;
+  printf("make top-test %s: lone source of quantum %u beside an idle source of quantum %d, port at lane 0 delivered "
+         "%.2f bytes per cycle against %.2f (rate field %d), %.0f bytes against %.0f within %.0f, over %llu cycles: "
+         "%s\n",
+         t->name, lone.quantum, LONE_IDLE_QUANTUM, seen / (double)lone.cycles, rate, SOURCE_RATE, seen, expect, error,
+         (unsigned long long)lone.cycles, ok ? "met" : "missed");
+  if (!ok)
+    tb_error("%s: the port delivered %.0f bytes over %llu cycles with source quantum %u, %.0f expected within %.0f",
+             t->name, seen, (unsigned long long)lone.cycles, lone.quantum, expect, error);
+  return !ok;
+}
+
+static void ecs_source_lone_quantum(test_t *t) {
+  ecs_source_quanta(t);
+  t->adapters = 3;
+  t->breakout = 0x07;
+  t->traffic_cycles = GATE_CYCLES + LONE_SETTLE + LONE_WINDOW + 1000;
+  t->config = lone_config;
+  t->step = lone_events;
+  t->finish = lone_finish;
+}
+
 /* Window overrun with the runner's first cell below the target, beside a waiter of the same release group (sources
    0 to 15) whose head is due a few cycles later. The waiter's one packet and the runner's first window less one cell
    rebase their contexts and wait the skew timeout. The plane holds back the runner's next cell, so the cell after it
@@ -1145,6 +1230,7 @@ static test_t egress_tests[] = {
     {.name = "ecs_strict_port", .setup = ecs_strict_port},
     {.name = "ecs_source_quanta", .setup = ecs_source_quanta},
     {.name = "ecs_source_quanta_512", .setup = ecs_source_quanta_512},
+    {.name = "ecs_source_lone_quantum", .setup = ecs_source_lone_quantum},
     {.name = "ecs_port_quanta", .setup = ecs_port_quanta},
     {.name = "ero_overrun_release", .setup = ero_overrun_release},
 };
