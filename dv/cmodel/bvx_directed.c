@@ -1585,3 +1585,141 @@ void unreachable_flush(test_t *t) {
   t->step = flush_events;
   t->finish = flush_finish;
 }
+
+/* A destination lost by every plane under host traffic and left flushed to the end, with a hold-down drawn from
+   the seed */
+enum {
+  FLUSH_TRAFFIC_LOSE = 2500,
+  FLUSH_TRAFFIC_HOLD_LOW = 256,
+  FLUSH_TRAFFIC_HOLD_HIGH = 1200,
+  FLUSH_TRAFFIC_END = 14000,
+  FLUSH_TRAFFIC_DRAIN = 8000,
+  FLUSH_TRAFFIC_FRESH_CLASS = 7,
+  FLUSH_TRAFFIC_FRESH_PACKETS = 3,
+  FLUSH_TRAFFIC_FRESH_FIRST = 16,
+  FLUSH_TRAFFIC_FRESH_SPAN = 640,
+  FLUSH_TRAFFIC_FRESH_GAP = 16,
+  IRQ_FLUSH = 10
+};
+
+static struct {
+  int lost;
+  unsigned hold;
+  int written;
+  uint32_t irq_status;
+} ft;
+
+static void flush_traffic_config(test_t *t) {
+  (void)t;
+  memset(&ft, 0, sizeof ft);
+  ft.hold = (unsigned)rng_range(&env.rng, FLUSH_TRAFFIC_HOLD_LOW, FLUSH_TRAFFIC_HOLD_HIGH);
+}
+
+/* Send packets toward the lost adapter in the class that the random traffic leaves out, so that its queues hold
+   packets that no grant has covered: a few to each port early in the hold-down, then one every few cycles to the
+   ports in turn from the rounded hold-down on, across the cycles in which the flush can start */
+static void flush_traffic_fresh(int64_t since) {
+  int ports[NUM_LANES];
+  int count = 0;
+  int lanes = group_lanes(-1, ft.lost);
+  int64_t rounded = 256 * (((int64_t)ft.hold + 255) / 256);
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    if (((lanes >> lane) & 1) && global_port(ft.lost, lane) >= 0) ports[count++] = global_port(ft.lost, lane);
+  if (!count) return;
+  int burst = since == FLUSH_TRAFFIC_FRESH_FIRST;
+  int spread = since >= rounded && since < rounded + FLUSH_TRAFFIC_FRESH_SPAN &&
+               (since - rounded) % FLUSH_TRAFFIC_FRESH_GAP == 0;
+  if (!burst && !spread) return;
+  for (int k = 0; k < (burst ? count * FLUSH_TRAFFIC_FRESH_PACKETS : 1); k++) {
+    int port = ports[burst ? k % count : ((since - rounded) / FLUSH_TRAFFIC_FRESH_GAP) % count];
+    packet_t *p = sb_new_packet(env.cfg.dut_id, 0, port, FLUSH_TRAFFIC_FRESH_CLASS,
+                                rng_range(&env.rng, env.test->min_size, env.test->max_size));
+    host_send(0, p);
+  }
+  if (burst)
+    tb_note("%d packets of class %d toward the ports of adapter %d, then one every %d cycles from %lld cycles after "
+            "the loss",
+            count * FLUSH_TRAFFIC_FRESH_PACKETS, FLUSH_TRAFFIC_FRESH_CLASS, ft.lost, FLUSH_TRAFFIC_FRESH_GAP,
+            (long long)rounded);
+}
+
+/* Turn the flush on once every link is in service, because a hold-down shorter than the bring-up would flush every
+   peer before its links come up */
+static void flush_traffic_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (!ft.written && env_stimulus_cycle() == 0) {
+    apb_write(FLUSH_REG_HOLD_DOWN, ft.hold);
+    apb_read(FLUSH_REG_HOLD_DOWN, ft.hold, 0xffffff, "DSP_FLUSH_HOLD");
+    ft.written = 1;
+    tb_note("DSP_FLUSH_HOLD written with %u cycles in traffic cycle %lld", ft.hold, (long long)cycle);
+  }
+  if (env.flush_adapter >= 0) flush_traffic_fresh(cycle - FLUSH_TRAFFIC_LOSE);
+  if (cycle != FLUSH_TRAFFIC_LOSE) return;
+  if (!ft.written) tb_error("the links were not all in service by traffic cycle %d", FLUSH_TRAFFIC_LOSE);
+  ft.lost = peer_number(2);
+  env.unreachable[ft.lost / 32] |= 1u << (ft.lost % 32);
+  for (int l = 0; l < NUM_LINKS; l++) env.link[l].reach_due = 1;
+  env.flush_adapter = ft.lost;
+  env.flush_from = 0;
+  env.flush_to = UINT64_MAX;
+  tb_note("every plane loses adapter %d with %d packets pending, DSP_FLUSH_HOLD %u cycles", ft.lost, sb_pending(),
+          ft.hold);
+}
+
+static void flush_traffic_read(test_t *t) {
+  (void)t;
+  apb_read_to(REG_IRQ_STATUS, &ft.irq_status);
+}
+
+/* Every packet of the device toward the lost adapter that had not arrived by the loss may go missing, and
+   IBM_FLUSHED counts those that the buffer manager dropped, so it lies between one and their number */
+static int flush_traffic_finish(test_t *t) {
+  int failed = 0;
+  uint64_t undelivered = 0;
+  (void)t;
+  if (env.model_device) return 0;
+  for (uint64_t id = 0xb5c3000000000000ULL; sb_find(id); id++) {
+    packet_t *p = sb_find(id);
+    if (p->src_adapter == env.cfg.dut_id && p->dst_adapter == ft.lost && !p->mc && p->flow >= 0 &&
+        p->state != PKT_DELIVERED)
+      undelivered++;
+  }
+  tb_note("%llu packets toward adapter %d were not delivered", (unsigned long long)undelivered, ft.lost);
+  if (!undelivered) {
+    tb_error("no packet toward adapter %d was left to flush", ft.lost);
+    failed = 1;
+  }
+  failed |= expect_count("DSP_FLUSHES", env_counter(CNT_DSP_FLUSHES), 1);
+  failed |= expect_range("IBM_FLUSHED", env_counter(CNT_IBM_FLUSHED), 1, undelivered);
+  if (!((ft.irq_status >> IRQ_FLUSH) & 1)) {
+    tb_error("IRQ_STATUS reads %08x, cause %d of the flush not set", ft.irq_status, IRQ_FLUSH);
+    failed = 1;
+  }
+  printf("make top-test %s: adapter %d lost in traffic cycle %d, DSP_FLUSH_HOLD %u, DSP_FLUSHES %u, IBM_FLUSHED %u "
+         "of %llu undelivered, IRQ_STATUS %08x: %s\n",
+         t->name, ft.lost, FLUSH_TRAFFIC_LOSE, ft.hold, env_counter(CNT_DSP_FLUSHES), env_counter(CNT_IBM_FLUSHED),
+         (unsigned long long)undelivered, ft.irq_status, failed ? "failed" : "passed");
+  return failed;
+}
+
+void unreachable_flush_traffic(test_t *t) {
+  t->adapters = 4;
+  t->cell_size = 256;
+  t->credit_size = 1024;
+  t->classes = 8;
+  t->traffic_classes = FLUSH_TRAFFIC_FRESH_CLASS;
+  t->lossless = 0x0f;
+  t->min_size = 64;
+  t->max_size = 1500;
+  t->host_load = link_share_load(0.4);
+  t->peer_load = 0.0;
+  t->loopback = 0.4;
+  t->htx_ready = 1.0;
+  t->traffic_cycles = FLUSH_TRAFFIC_END;
+  t->drain_cycles = FLUSH_TRAFFIC_DRAIN;
+  t->config = flush_traffic_config;
+  t->step = flush_traffic_events;
+  t->read = flush_traffic_read;
+  t->finish = flush_traffic_finish;
+}

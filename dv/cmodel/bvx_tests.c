@@ -1865,6 +1865,7 @@ static test_t tests[] = {
     {.name = "restart_peer_alone", .setup = restart_peer_alone},
     {.name = "restart_stale_cell", .setup = restart_stale_cell},
     {.name = "unreachable_flush", .setup = unreachable_flush},
+    {.name = "unreachable_flush_traffic", .setup = unreachable_flush_traffic},
     {.name = "random_config", .setup = random_config},
 };
 
