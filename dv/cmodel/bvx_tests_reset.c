@@ -600,10 +600,175 @@ static void restart_limit_irq(test_t *t) {
   pr.reset_at = 10000;
 }
 
+/* Device reset held low for a single rising edge in mid-traffic. Odd seeds place the access phase of a refused
+   write on that edge, even seeds its setup phase, so that its access phase falls in cycle 0 after the reset. */
+enum { EDGE_RESET_AT = 10000, EDGE_LOADED = 2000, EDGE_LEAD = 32, EDGE_ACCESSES = 6 };
+
+static struct {
+  int access_on_edge;
+  int reset_seen;
+  int64_t stimulus_at_reset;
+  uint64_t edge;
+  uint64_t access[EDGE_ACCESSES];
+  int refused[EDGE_ACCESSES];
+  int completed;
+  int planned;
+  uint64_t delivered_at_reset[2];
+  int64_t stimulus_after;
+} edge;
+
+static void edge_access_done(uint32_t value, int slverr, uint64_t access) {
+  (void)value;
+  if (edge.completed < EDGE_ACCESSES) {
+    edge.access[edge.completed] = access;
+    edge.refused[edge.completed] = slverr;
+  }
+  edge.completed++;
+}
+
+/* Queue refused accesses back to back, each noting its access phase */
+static void edge_chain(uint64_t at_cycle, int in_reset, int write_only) {
+  apb_chain_begin(at_cycle, in_reset);
+  if (!edge.planned) {
+    apb_check_write(REG_LOSSLESS, 0xff, 1, "LOSSLESS at the reset edge");
+    apb_then(edge_access_done);
+    edge.planned++;
+  }
+  if (!write_only) {
+    apb_check_read(REG_ID, 0, 0, 1, "ID after the reset edge");
+    apb_then(edge_access_done);
+    apb_check_write(REG_IRQ_ENABLE, 0xfff, 1, "IRQ_ENABLE after the reset edge");
+    apb_then(edge_access_done);
+    apb_check_read(REG_STATUS, 0, 0, 1, "STATUS after the reset edge");
+    apb_then(edge_access_done);
+    apb_check_read(counter_address(CNT_HRX_PACKETS), 0, 0, 1, "HRX_PACKETS after the reset edge");
+    apb_then(edge_access_done);
+    apb_check_write(REG_BREAKOUT, 0x7f, 1, "BREAKOUT after the reset edge");
+    apb_then(edge_access_done);
+    edge.planned += EDGE_ACCESSES - 1;
+  }
+  apb_chain_end();
+}
+
+static void edge_step(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  int64_t stimulus = env_stimulus_cycle();
+  irq_step();
+  if (cycle < 0) return;
+  if (env.reset_count > 1) {
+    if (stimulus >= 0 && edge.stimulus_after < 0) edge.stimulus_after = cycle;
+    return;
+  }
+
+  /* Time the write whose access phase is the edge that samples rst_n low */
+  if (cycle == t->reset_at - EDGE_LEAD) {
+    edge.stimulus_at_reset = stimulus < 0 ? -1 : stimulus + EDGE_LEAD;
+    if (!edge.access_on_edge) return;
+    if (!apb_idle()) {
+      tb_error("register accesses still queued %d cycles before the reset", EDGE_LEAD);
+      return;
+    }
+    edge_chain((uint64_t)env.run_cycle + EDGE_LEAD + 1, 0, 1);
+  }
+}
+
+static void edge_reset_started(test_t *t) {
+  (void)t;
+  edge.reset_seen = 1;
+  edge.edge = env.now + 1;
+  edge.delivered_at_reset[0] = env.delivered_packets[0];
+  edge.delivered_at_reset[1] = env.delivered_packets[1];
+  tb_note("rst_n low for one rising edge in traffic cycle %d, %lld cycles after every link came into service, "
+          "register access %s that edge",
+          t->reset_at, (long long)edge.stimulus_at_reset, edge.access_on_edge ? "in its access phase at" : "set up at");
+
+  /* Queue the refused accesses again, because the reset emptied the queue */
+  edge_chain(UINT64_MAX, 1, 0);
+}
+
+static void edge_reset_released(test_t *t) {
+  (void)t;
+  dr.released++;
+  irq_restart();
+  tb_note("reset %d ended: queuing back-to-back accesses across the end of initialization from cycle %d",
+          env.reset_count, INIT_CYCLES - 6);
+  queue_init_end();
+}
+
+static int edge_finish(test_t *t) {
+  int failed = 0;
+  uint64_t first = edge.edge + (edge.access_on_edge ? 0 : 1);
+  if (env.model_device) return 0;
+  if (!edge.reset_seen || dr.released != 2) {
+    tb_error("the one-edge reset did not run (%d resets ended)", dr.released);
+    return 1;
+  }
+  if (edge.stimulus_at_reset < EDGE_LOADED) {
+    tb_error("the reset came %lld cycles after every link was in service, at least %d wanted",
+             (long long)edge.stimulus_at_reset, EDGE_LOADED);
+    failed = 1;
+  }
+  if (edge.completed != edge.planned || edge.planned != EDGE_ACCESSES) {
+    tb_error("%d of %d accesses around the reset edge completed", edge.completed, edge.planned);
+    failed = 1;
+  }
+  for (int k = 0; k < EDGE_ACCESSES && k < edge.completed; k++) {
+    uint64_t due = first + 2u * (unsigned)k;
+    tb_note("access %d: access phase %lld cycles after the reset edge, pslverr %d", k,
+            (long long)(edge.access[k] - edge.edge), edge.refused[k]);
+    if (edge.access[k] != due) {
+      tb_error("access %d had its access phase %lld cycles after the reset edge, %lld planned", k,
+               (long long)(edge.access[k] - edge.edge), (long long)(due - edge.edge));
+      failed = 1;
+    }
+  }
+  if (env.apb_checked != dr.expected_checks + (uint64_t)edge.planned) {
+    tb_error("%llu checked accesses completed as expected of %llu", (unsigned long long)env.apb_checked,
+             (unsigned long long)(dr.expected_checks + (uint64_t)edge.planned));
+    failed = 1;
+  }
+
+  /* Traffic after the reset, both ways through the device */
+  uint64_t out = env.delivered_packets[0] - edge.delivered_at_reset[0];
+  uint64_t in = env.delivered_packets[1] - edge.delivered_at_reset[1];
+  tb_note("after the reset every link in service in traffic cycle %lld, %llu packets delivered from the device and "
+          "%llu to its host",
+          (long long)edge.stimulus_after, (unsigned long long)out, (unsigned long long)in);
+  if (edge.stimulus_after < 0 || !out || !in) {
+    tb_error("traffic after the reset did not resume (links in service %s, %llu and %llu packets)",
+             edge.stimulus_after < 0 ? "never" : "yes", (unsigned long long)out, (unsigned long long)in);
+    failed = 1;
+  }
+  printf("make top-test %s: rst_n low for one edge %lld cycles into loaded traffic, access %s the edge, %d refused "
+         "accesses from it, reset values read after initialization, %llu and %llu packets after it: %s\n",
+         t->name, (long long)edge.stimulus_at_reset, edge.access_on_edge ? "phase at" : "set up at", edge.completed,
+         (unsigned long long)out, (unsigned long long)in, failed ? "failed" : "passed");
+  return failed;
+}
+
+static void reset_one_edge(test_t *t) {
+  memset(&dr, 0, sizeof dr);
+  memset(&edge, 0, sizeof edge);
+  edge.stimulus_after = -1;
+  edge.access_on_edge = env_seed() & 1;
+  t->host_load = link_share_load(0.6);
+  t->peer_load = 0.3;
+  t->max_size = 3000;
+  t->reset_at = EDGE_RESET_AT;
+  t->reset_cycles = 1;
+  t->reset_edge_checks = 1;
+  t->traffic_cycles = 12000;
+  t->step = edge_step;
+  t->reset_started = edge_reset_started;
+  t->reset_released = edge_reset_released;
+  t->finish = edge_finish;
+}
+
 static test_t reset_tests[] = {
     {.name = "reset_first_access", .setup = reset_first_access},
     {.name = "restart_peer_access", .setup = restart_peer_access},
     {.name = "restart_limit_irq", .setup = restart_limit_irq},
+    {.name = "reset_one_edge", .setup = reset_one_edge},
 };
 
 test_t *reset_test_find(const char *name) {
