@@ -174,7 +174,13 @@ REDUCED_TESTS := \
   ecs_source_quanta \
   ecs_source_quanta_512 \
   ecs_source_quanta_512.2 \
-  ero_overrun_release
+  ecs_source_lone_quantum \
+  ecs_source_lone_quantum.2 \
+  ecs_source_lone_quantum.3 \
+  ero_overrun_release \
+  unreachable_flush_traffic \
+  reset_one_edge \
+  reset_one_edge.2
 
 # Run list of configuration and test pairs, results named configuration/test
 RUN_LIST := $(addprefix top/,$(filter $(TOP_TESTS),$(TOP_FIRST)) $(RANDOM_RUNS)) $(addprefix top_reduced/,$(REDUCED_TESTS)) \

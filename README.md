@@ -339,6 +339,7 @@ per pair in an order drawn from the seed, and checks the overrun against its own
 | ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.105, 0.193, 0.298 and 0.404 |
 | ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.204, 0.304 and 0.389, backlog drained in 5,376 cycles (limit 6,016). Seed 2: shares 0.101, 0.202, 0.302 and 0.396, drained in 5,568 cycles (limit 6,134) |
 | ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | Fails: 0.259 and 0.741 in the last `.ci/run`. Before the reorder release and dispatcher changes that came after the scheduler change, 0.254 and 0.746 (seed 2: 0.250 and 0.750, seed 3: 0.253 and 0.747) |
+| ecs_source_lone_quantum (reduced) | Port of two lanes at lane 0 at rate field 375, one class, 4,096-byte credits, `ECS_FLOW_QUOTA` 0xFFFF, one source keeping 30 packets of 500 to 1,500 bytes queued with quantum 3, 7 or 62 (seeds 1, 2 and 3), an idle source of quantum 4,095 | Host transmit bytes of the port over 12,000 cycles from 8,000 at the rate, within 40 credits, one packet per flow and one packet at each window edge (14.15 bytes per cycle) | 23.54, 23.44 and 23.74 bytes per cycle with seeds 1 to 3 |
 | ero_overrun_release (reduced) | 512-byte credits, one port at rate field 375, source quanta 593 for the waiters, 2,372 for the runners and 1,186 for source 14, 100 cycles of plane skew, `ERO_SKEW` 4,096 | Every packet delivered in order per source, each pair within 8,000 cycles of its overrun, `EGR_OCCUPANCY` 0 after the drain | Passes with seeds 1 to 6 |
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
@@ -351,7 +352,19 @@ high and `prdata` zero during reset and initialization, and that `pslverr` is lo
 |---|---|---|---|
 | reset_first_access | Device reset at power-on and at traffic cycle 6,000 | Accesses with `rst_n` low, from cycle 1 and across the end of initialization, all back to back: refusal up to cycle 16,398, no effect of refused writes, reset values, counter timing around the first host packet, `IRQ_STATUS`, `ERR_FIRST`, W1C, writes to read-only registers, `irq` masked, enabled and cleared | pass, also in the reduced configuration |
 | restart_peer_access | Peer reset in mid-traffic with the default `RESTART_LIMIT` | `RESTART_PEER_STATE` read back to back through the reset, never open while pending, `RESTART_TIMEOUTS` 0, `RESTART_NEW`, cause 9 and its clear, no restart message inside the reset and an answer after it, no grant or data cell of the new epoch before the peer is open, at most four data and five control cells per link under the old receiver number after the first read that shows the new record | pass, the peer reads open from cycle 35,134, 35,098 and 35,070 and its first new-epoch grant leaves at 35,183, 35,150 and 35,112 |
+| reset_one_edge (reduced) | `rst_n` low for a single rising edge 9,070 cycles after every link came into service, host traffic at 60% of what the links carry | A write of `LOSSLESS` with its access phase on the reset edge (odd seeds) or in cycle 0 (even seeds), then five more accesses back to back, all refused. The port checks of reset on the reset edge too. The chain of reset_first_access across the end of initialization. Traffic both ways after the reset | Fails (Known issues): `hrx_tready` high and `link_tx_valid` set on the reset edge, and with seeds 1 and 3 the write on that edge completes with `pslverr` low |
 | restart_limit_irq | Peer reset with `RESTART_LIMIT` 16 after traffic stops | Pending for exactly 256 cycles, `RESTART_TIMEOUTS` 1, `IRQ_STATUS` [12], `ERR_FIRST` 0x80010C00, `irq` masked, enabled and cleared | pass with seed 1 |
+
+unreachable_flush_traffic (reduced) takes one of three peers out of every plane 2,500 cycles
+into host unicast at 40% of what the links carry, 40% of it to the device's own ports.
+`DSP_FLUSH_HOLD` is drawn from 256 to 1,200 cycles and written once every link is in service,
+because a hold-down shorter than the bring-up flushes every peer. Class 7 carries only
+packets toward the lost peer, a few early in the hold-down and then one every 16 cycles from
+the rounded hold-down on, so queues that no grant has covered hold packets when the flush
+starts. Only packets toward the lost peer may go missing, `DSP_FLUSHES` must read 1,
+`IBM_FLUSHED` between 1 and the packets toward that peer that were not delivered, and
+`IRQ_STATUS` [10] must be set. Seeds 1 to 3 pass (`IBM_FLUSHED` 108 of 109, 115 of 116 and
+118 of 120).
 
 The tests of dv/cmodel/bvx_tests_ingress.c run in the reduced configuration, lnk_xoff_stall
 also at full size. Each of them failed on the design before this release's mends and passes
@@ -603,9 +616,10 @@ destination ports, 256 multicast groups, 8,192 ingress and 2,048 egress slots an
 windows of 256. The define `BVX_REDUCED`, set by rtl/bvx_top_reduced.f, selects it, and
 doc/design.rst (Reduced configuration) lists every value with its reason. `make lint
 CONFIG=reduced` and `make elab CONFIG=reduced` pass, and `make top-test` builds the
-testbench of the reduced configuration in build/top_reduced and runs five tests on it, all
-passing with seed 1: uc_cell128, mc_cell128, mc_plane_down_cell128 (plane 0 of 2 disabled
-under load), restart_device_alone and reg_readback. Four links carry less than the host
+testbench of the reduced configuration in build/top_reduced and runs the tests of
+`REDUCED_TESTS` in dv/top.mk on it. Among them uc_cell128, mc_cell128, mc_plane_down_cell128
+(plane 0 of 2 disabled under load), restart_device_alone and reg_readback pass with seed 1.
+Four links carry less than the host
 rate, so the reduced configuration is not measured for throughput.
 
 `make pnr PNR_UNIT=<unit>` lays out one unit of the reduced configuration with the stock
@@ -830,6 +844,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
 | Coverage below target | `make coverage` ran the 16 default top-level tests with the unit tests of dsp and ecs only, because the other unit testbenches were not built with coverage on the loaded machine. lnk (89.7%), hlt (79.8%), mcp (51.8%) and common (83.8%) are under 90% of lines, no exclusion has been reviewed, 543 of 699 functional bins are missed (Coverage), and the run with the whole `make top-test` list has not been made. The coverage binding now takes the counter and interrupt events from the register block, and bin 12 of the interrupt causes was added, but the coverage testbench has not been built since. |
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
+| Ports on the edge that samples a reset | With `rst_n` low for one rising edge (reset_one_edge), `hrx_tready` is high and `link_tx_valid` set on that edge, and a register access whose access phase falls on it completes with `pslverr` low and the old read data, while the specification gives quiet ports and refused accesses for as long as `rst_n` is low. Registers read their reset values after initialization, so the write has no lasting effect. The other reset tests hold `rst_n` low for 16 cycles and do not check their first reset edge. reset_one_edge is listed in dv/known_failures.txt. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. After the reorder release changes it reached 0.9982 at egress admission with seed 1, with host transmit at 1.0000. It is listed in dv/known_failures.txt. |
 | Port quanta under the flow quota | On the present tree ecs_port_quanta gives the port of quantum 786 a share of 0.2589 with seed 1 (last `.ci/run`), so the test is listed in dv/known_failures.txt. On the tree of the scheduler change alone it gave 0.2539, 0.2500, 0.2534, 0.2438, 0.2500, 0.2556, 0.2506, 0.2522, 0.2443 and 0.2494 with seeds 1 to 10 against 0.25 within 0.005, so seeds 4, 6 and 9 miss. The mean is 0.2503. The flows of the port with the larger quantum stay open under backlog, so they all reach `ECS_FLOW_QUOTA` (65,535 bytes, the largest value) at about the same time, and they are then refused while any flow waits to open. The flows of the other port often close between their grants and wait to open again (73 of its 126 grants opened a flow in a traced run with seed 4, against 184 quota refusals of open flows of the larger port), so the larger port is set aside for stretches in which the other port takes every grant. Its deficit keeps growing by the refills meanwhile (traced up to the ceiling of 65,536 bytes, about 16 credits) and it makes up the grants once its flows reopen. A window edge that falls in such a stretch or in the catch-up after it moves the share by more than the bound. Only seed 1 runs in `make top-test`. |
