@@ -352,7 +352,7 @@ high and `prdata` zero during reset and initialization, and that `pslverr` is lo
 |---|---|---|---|
 | reset_first_access | Device reset at power-on and at traffic cycle 6,000 | Accesses with `rst_n` low, from cycle 1 and across the end of initialization, all back to back: refusal up to cycle 16,398, no effect of refused writes, reset values, counter timing around the first host packet, `IRQ_STATUS`, `ERR_FIRST`, W1C, writes to read-only registers, `irq` masked, enabled and cleared | pass, also in the reduced configuration |
 | restart_peer_access | Peer reset in mid-traffic with the default `RESTART_LIMIT` | `RESTART_PEER_STATE` read back to back through the reset, never open while pending, `RESTART_TIMEOUTS` 0, `RESTART_NEW`, cause 9 and its clear, no restart message inside the reset and an answer after it, no grant or data cell of the new epoch before the peer is open, at most four data and five control cells per link under the old receiver number after the first read that shows the new record | pass, the peer reads open from cycle 35,134, 35,098 and 35,070 and its first new-epoch grant leaves at 35,183, 35,150 and 35,112 |
-| reset_one_edge (reduced) | `rst_n` low for a single rising edge 9,070 cycles after every link came into service, host traffic at 60% of what the links carry | A write of `LOSSLESS` with its access phase on the reset edge (odd seeds) or in cycle 0 (even seeds), then five more accesses back to back, all refused. The port checks of reset on the reset edge too. The chain of reset_first_access across the end of initialization. Traffic both ways after the reset | Fails (Known issues): `hrx_tready` high and `link_tx_valid` set on the reset edge, and with seeds 1 and 3 the write on that edge completes with `pslverr` low |
+| reset_one_edge (reduced) | `rst_n` low for a single rising edge 9,070 cycles after every link came into service, host traffic at 60% of what the links carry | A write of `LOSSLESS` with its access phase on the reset edge (odd seeds) or in cycle 0 (even seeds), then five more accesses back to back, all refused. The port checks of reset on the reset edge too. The chain of reset_first_access across the end of initialization. Traffic both ways after the reset | Passes with seeds 1 to 3 |
 | restart_limit_irq | Peer reset with `RESTART_LIMIT` 16 after traffic stops | Pending for exactly 256 cycles, `RESTART_TIMEOUTS` 1, `IRQ_STATUS` [12], `ERR_FIRST` 0x80010C00, `irq` masked, enabled and cleared | pass with seed 1 |
 
 unreachable_flush_traffic (reduced) takes one of three peers out of every plane 2,500 cycles
@@ -844,7 +844,6 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
 | Coverage below target | `make coverage` ran the 16 default top-level tests with the unit tests of dsp and ecs only, because the other unit testbenches were not built with coverage on the loaded machine. lnk (89.7%), hlt (79.8%), mcp (51.8%) and common (83.8%) are under 90% of lines, no exclusion has been reviewed, 543 of 699 functional bins are missed (Coverage), and the run with the whole `make top-test` list has not been made. The coverage binding now takes the counter and interrupt events from the register block, and bin 12 of the interrupt causes was added, but the coverage testbench has not been built since. |
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
-| Ports on the edge that samples a reset | With `rst_n` low for one rising edge (reset_one_edge), `hrx_tready` is high and `link_tx_valid` set on that edge, and a register access whose access phase falls on it completes with `pslverr` low and the old read data, while the specification gives quiet ports and refused accesses for as long as `rst_n` is low. Registers read their reset values after initialization, so the write has no lasting effect. The other reset tests hold `rst_n` low for 16 cycles and do not check their first reset edge. reset_one_edge is listed in dv/known_failures.txt. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. After the reorder release changes it reached 0.9982 at egress admission with seed 1, with host transmit at 1.0000. It is listed in dv/known_failures.txt. |
 | Port quanta under the flow quota | On the present tree ecs_port_quanta gives the port of quantum 786 a share of 0.2589 with seed 1 (last `.ci/run`), so the test is listed in dv/known_failures.txt. On the tree of the scheduler change alone it gave 0.2539, 0.2500, 0.2534, 0.2438, 0.2500, 0.2556, 0.2506, 0.2522, 0.2443 and 0.2494 with seeds 1 to 10 against 0.25 within 0.005, so seeds 4, 6 and 9 miss. The mean is 0.2503. The flows of the port with the larger quantum stay open under backlog, so they all reach `ECS_FLOW_QUOTA` (65,535 bytes, the largest value) at about the same time, and they are then refused while any flow waits to open. The flows of the other port often close between their grants and wait to open again (73 of its 126 grants opened a flow in a traced run with seed 4, against 184 quota refusals of open flows of the larger port), so the larger port is set aside for stretches in which the other port takes every grant. Its deficit keeps growing by the refills meanwhile (traced up to the ceiling of 65,536 bytes, about 16 credits) and it makes up the grants once its flows reopen. A window edge that falls in such a stretch or in the catch-up after it moves the share by more than the bound. Only seed 1 runs in `make top-test`. |
