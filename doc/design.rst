@@ -80,6 +80,12 @@ fills it after reset, one or two entries per cycle, while the register block cou
 initialization time of 16,400 cycles (the ingress slot count plus 16) and then raises
 ``cfg.run``. Every unit keeps its ports idle until ``run`` is high.
 
+A flop with a synchronous reset clears only at the edge that samples ``rst_n`` low, so in
+the first cycle of a reset the units still drive what they drove before it. The top level
+therefore gates ``hrx_tready``, ``htx_tvalid``, ``link_tx_valid``, ``pause_out`` and ``irq``
+with ``rst_n``, and the register block refuses an access whose access phase falls on that
+edge. A reset of a single edge then behaves like a longer one at the ports.
+
 ==================  =========================================================  ==========
 Unit                State filled or cleared                                    Cycles
 ==================  =========================================================  ==========
@@ -1548,34 +1554,53 @@ grants nothing (the flow had no demand, was refused or was passed over) or the h
 dropped.
 
 Every weighted child gets its quantum in a refill, which comes when at least one weighted
-child can be picked and none that can has a positive deficit. A child whose lists are all
-set aside (see below) keeps its deficit and takes every refill, but it neither holds one back
-nor starts one. The rounds it sits out while its flows yield therefore still count for it,
-and it takes the picks it missed as soon as a grant brings it back. Clearing its deficit
-instead, while the others are refilled without it, leaves a child well short of its quantum
-when its flows often reach ``ECS_FLOW_QUOTA``. Refills stop at 65,536 bytes, a quarter of
-the deficit range, so a child that stays set aside cannot wrap. Note that a child can then
-take up to that many bytes of picks in a row when it comes back. A deficit is cleared only
-when its child has no flows, its output queue or port is closed, or it is strict.
+child can be picked and none that can has a positive deficit. A refill adds each quantum
+doubled as many times as it takes the largest quantum among the weighted children with flows
+to reach a quarter of the credit size. Every child of the level is doubled alike, so the
+shares keep the ratios of the quanta, and a child with a quantum of a few bytes is not held to
+a few bytes a cycle when no other child needs the refills. A quarter of a credit per refill
+keeps up with a list, which gets an attempt every four cycles. The doublings are registered
+from the children with flows, and the refilled quanta a cycle later. A class or port
+quantum of zero counts as one byte, so a child programmed with zero is still refilled.
+
+A child whose lists are all set aside (see below) keeps its deficit and takes every refill,
+but it neither holds one back nor starts one. The rounds it sits out while its flows yield
+therefore still count for it, and it takes the picks it missed as soon as a grant brings it
+back. Clearing its deficit instead, while the others are refilled without it, leaves a child
+well short of its quantum when its flows often reach ``ECS_FLOW_QUOTA``. Refills stop at
+65,536 bytes, a quarter of the deficit range, so a child that stays set aside cannot wrap.
+Note that a child can then take up to that many bytes of picks in a row when it comes back.
+A deficit is cleared only when its child has no flows, its output queue or port is closed,
+or it is strict.
 
 The source level is the list order, with a per-flow deficit in the flow table that keeps a
-flow at the head while it has quantum left. Stage one looks up the quantum and strict bit
-of the source in ``ECS_SOURCE``. An attempt on a weighted flow whose deficit is not
-positive grants nothing. It adds the quantum to the deficit and sends the flow to the back
-of the list. Each grant charges a source the highest power of two in any source quantum
-while that is below the credit size, and the credit size otherwise. Every source is charged
-alike, so the shares keep the ratios of the quanta, and the source with the largest quantum
-is seldom passed over, even when every quantum is far below a credit. Each pass costs an
-attempt of the list and is not counted as a refusal. A source quantum of zero in
-``ECS_SCHED`` counts as one byte. A strict flow is appended at the head of its list and is
-kept there after every grant. The append waits while the list is busy, because an outcome
-always applies to the head. A list turns busy only in the cycle after its pick, so a strict
-flow appended in the cycle of the pick goes ahead of the picked head, and the held pick
-takes the strict flow instead. A list whose flows have all been refused in turn is set
-aside until the next append or a retry timer, so a strict list that waits for room cannot
-block the others. A list of a weighted class on a weighted port is also tried again after
-every grant, because a flow that made it yield its quota while waiting to open may just
-have opened.
+flow at the head while it has quantum left. Stage one looks up the quantum and strict bit of
+the source in ``ECS_SOURCE``, and a source quantum of zero in ``ECS_SCHED`` counts as one
+byte. An attempt on a weighted flow whose deficit is not positive grants nothing. It adds
+the quantum to the deficit and sends the flow to the back of the list. Each pass costs an
+attempt of the list and is not counted as a refusal.
+
+Each grant charges a source the highest power of two in the largest quantum among the
+weighted flows of its list, or the credit size if that is smaller. Every flow of the list is
+charged alike, so the shares keep the ratios of the quanta, and the flow with the largest
+quantum is never passed over. A flow alone in its list is therefore granted at every attempt,
+whatever its quantum. Each list keeps its charge as a shift of the credit size in flops,
+which stage one looks up. Stage two works out the shift that a flow's own quantum calls for
+(the doublings that lift it to the credit) and returns it with the outcome or the append. A
+smaller shift takes effect at once. A full turn of the list, counted in outcomes that move
+its head, sets the shift to the smallest one that the turn returned, so the charge falls
+within two turns after the flow with the largest quantum leaves. A deficit that a larger
+charge left below the present floor (minus the charge) is raised to that floor when the flow
+is passed over, because its list no longer waits for the rounds that would have refilled it.
+
+A strict flow is appended at the head of its list and is kept there after every grant. The
+append waits while the list is busy, because an outcome always applies to the head. A list
+turns busy only in the cycle after its pick, so a strict flow appended in the cycle of the
+pick goes ahead of the picked head, and the held pick takes the strict flow instead. A list
+whose flows have all been refused in turn is set aside until the next append or a retry
+timer, so a strict list that waits for room cannot block the others. A list of a weighted
+class on a weighted port is also tried again after every grant, because a flow that made it
+yield its quota while waiting to open may just have opened.
 
 A flow that closed after it reached ``ECS_FLOW_QUOTA`` keeps its count of bytes taken. Its
 next attempt while another flow waits to open is refused and clears the count. Without
@@ -1761,8 +1786,8 @@ Top level (bvx_top)
 -------------------
 
 The top level has flat ports and connects the units through interface instances. Its only
-logic is the timer hold of reorder, which is the admission stall or the local ``xoff`` of
-any link. The credit scheduler forms its write-off clock from the same two conditions.
+logic is the reset gating of the handshake outputs (see Clock and reset) and the timer
+hold of reorder, which is the admission stall or the local ``xoff`` of any link. The credit scheduler forms its write-off clock from the same two conditions.
 
 The permit unit takes messages from the merge, sends them through the dispatcher and
 takes the done reports of reassembly.
@@ -2091,12 +2116,12 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_mc_pause``       276        36         0       33       1,336        0
 ``bvx_ero``            1,437,657  1,472,326  462     135,041  -1,254       104,468
 ``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
-``bvx_ecs``            387,022    339,734    88      33,263   -233         18,494
+``bvx_ecs``            421,628    343,333    88      35,127   -268         20,868
 ``bvx_eps``            99,094     11,769     0       10,815   67           0
 ``bvx_reg``            264,464    104,615    36      30,981   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The rows of ``bvx_dsp``, ``bvx_eps``, ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the dispatcher, the output port scheduler, the link transmitter and credit accounting, but before the borrowed class turn of the dispatcher. The row of ``bvx_ecs`` comes from a run of that unit alone (585 s and 1.3 GB) after the OR over the source quanta was split into registered groups, which had missed by 543 ps as one chain of 32 gates in the first run. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+The rows of ``bvx_dsp``, ``bvx_eps``, ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the dispatcher, the output port scheduler, the link transmitter and credit accounting, but before the borrowed class turn of the dispatcher. The row of ``bvx_ecs`` comes from a run of that unit alone (``SYN_UNITS=ecs``, 220 s and 1.5 GB for synthesis) after each source list is charged by its own largest quantum and the class and port quanta are doubled, but before a class or port quantum of zero counts as one byte. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
 and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
@@ -2119,7 +2144,7 @@ The ``bvx_ibm`` row is of its second timing attempt, described below.
 Thirteen units meet 533 MHz. Two do not. ``bvx_eoq``, ``bvx_vca`` and ``bvx_ibm``, which met 533 MHz on their latest
 attempts, are described after them:
 
-* ``bvx_ecs`` misses by 233 ps at 18,494 endpoints on this release (210 ps at 17,656 endpoints after its third attempt, before the strict picks and the pass-over charge of this release). Before it, the
+* ``bvx_ecs`` misses by 268 ps at 20,868 endpoints on this release (233 ps at 18,494 endpoints before the charge by list and the doubled quanta, 210 ps at 17,656 endpoints after its third attempt). Before it, the
   unit missed by 810 ps at 10,992 endpoints (363,724 cells), and 1,492 ps of that path were
   the last two cells, which drove the address pins of the flow table macros through the
   live-bit lookup and bank choice of the two-bank wrapper. The third attempt puts the flow
@@ -2276,36 +2301,37 @@ flop of a neighboring unit. In the assembled device that flop hangs off the same
 so its clock arrives an insertion delay after the edge at the clock root. A unit laid out
 alone has only its own tree, and its flops see the clock late by their own insertion delay.
 The port delays therefore start from the neighbor's insertion delay, taken between
-``insertion_min`` (40 ps) and ``insertion_max`` (250 ps).
+``insertion_min`` (30 ps) and ``insertion_max`` (250 ps).
 
 ===============  ===========  ================================================================
 Delay            Value (ps)   Reason
 ===============  ===========  ================================================================
 Input, maximum   625.2        The latest neighbor clock (250 ps) and a fifth of the cycle for
                               logic and wire outside the unit
-Input, minimum   70           The earliest neighbor clock (40 ps) and the fastest
+Input, minimum   60           The earliest neighbor clock (30 ps) and the fastest
                               clock-to-output delay of ``DFFHQNx1`` at BC (32 ps, taken
                               as 30 ps)
 Output, maximum  335.2        A fifth of the cycle outside the unit, less the earliest
                               neighbor clock, because the capturing flop is clocked that
                               much later
-Output, minimum  -70          Data must not change at the port before 70 ps, the earliest
+Output, minimum  -60          Data must not change at the port before 60 ps, the earliest
                               arrival that the receiving unit assumes on its inputs
 ===============  ===========  ================================================================
 
 The minimum delays split the hold check of a boundary between its two units. The
 receiving unit checks its own flops against its own clock tree with input data that can
-change 70 ps after the edge, and the driving unit guarantees that its outputs do not
+change 60 ps after the edge, and the driving unit guarantees that its outputs do not
 change before then. Because one value serves both corners, the minimum input delay is
 pessimistic at WC, where the receiving flops are clocked about twice as late as at BC, and
 the flow adds hold buffers on input paths for WC.
 
-The insertion delays come from the units laid out. The earliest flop clock at BC was 60 ps
-in ``bvx_rst`` and the latest at WC was 177 ps in ``bvx_msg_merge``, and the maximum leaves
-room for the deeper trees of the larger units. ``bvx_mc_pause``, with 439 cells, clocks its
-flops from 33 ps at BC, below the 40 ps of ``insertion_min``. Its outputs can therefore
-change 7 ps before the 70 ps that the receiving units assume, and the hold checks of the
-inputs that it drives are short by that much. No run checks this boundary.
+The insertion delays come from the units laid out. The earliest flop clock at BC is 33 ps
+in ``bvx_mc_pause``, whose clock tree has two buffer levels, and the latest at WC is
+175 ps in ``bvx_msg_merge``. ``insertion_min`` is set below the earliest, and
+``insertion_max`` leaves room for the deeper trees of the larger units. The report script
+fails a layout whose earliest flop clock at BC is below ``insertion_min`` or whose latest
+flop clock at WC is above ``insertion_max``, so every unit laid out launches its outputs
+no earlier and no later than its neighbors assume.
 
 Note that the maximum delays keep a fifth of the cycle outside the unit on each side, so
 the two budgets of a boundary add up to more than a cycle. A path that crosses a boundary
@@ -2320,7 +2346,8 @@ of the rising clock edge at the flops at both corners (written by
 ``syn/pnr_corners.tcl`` after the final report), the standard-cell count and area, the
 utilization, the macro count and the total power of the final design, and the violation
 count of the detailed router. It fails when a report or a figure is missing, when a slack
-is negative, when the router left a violation or when the flow stopped early. The flow
+is negative, when a flop clock lies outside the insertion delays of the constraints, when
+the router left a violation or when the flow stopped early. The flow
 stops on its own if a net is left unrouted.
 
 The table gives what the runs of this release reached, each with the committed
@@ -2332,10 +2359,10 @@ report.
 Unit               Cells   Setup  Hold   Area (um2)  Utilization  Macros  DRC  Power
                            WC     BC
 =================  ======  =====  =====  ==========  ===========  ======  ===  =====
-``bvx_hlt``        4,413   587.0  0.00   542         34.4%        0       0    1.0
-``bvx_msg_merge``  11,898  336.5  30.1   1,441       35.0%        0       0    4.5
-``bvx_rst``        6,313   235.4  26.1   690         32.0%        0       0    1.7
-``bvx_mc_pause``   439     794.4  22.2   39          6.6%         0       0    0.07
+``bvx_hlt``        4,458   585.2  0.00   546         34.6%        0       0    1.0
+``bvx_msg_merge``  12,160  268.6  24.2   1,460       35.5%        0       0    4.5
+``bvx_rst``        6,318   269.3  26.3   690         32.0%        0       0    1.7
+``bvx_mc_pause``   439     794.4  32.2   39          6.6%         0       0    0.07
 =================  ======  =====  =====  ==========  ===========  ======  ===  =====
 
 The clock reaches the flops at these times after the clock root.
@@ -2343,14 +2370,14 @@ The clock reaches the flops at these times after the clock root.
 =================  ===========  ===========
 Unit               BC           WC
 =================  ===========  ===========
-``bvx_hlt``        64 to 75     127 to 146
-``bvx_msg_merge``  81 to 102    144 to 177
-``bvx_rst``        60 to 74     108 to 130
+``bvx_hlt``        64 to 75     126 to 146
+``bvx_msg_merge``  82 to 101    145 to 175
+``bvx_rst``        60 to 74     109 to 130
 ``bvx_mc_pause``   33 to 36     64 to 68
 =================  ===========  ===========
 
-On two threads beside other builds the runs took 500 s (``bvx_hlt``), 1,866 s
-(``bvx_msg_merge``), 857 s (``bvx_rst``) and 160 s (``bvx_mc_pause``). ``bvx_mc_pause``
+On two threads beside other builds the runs took 1,006 s (``bvx_hlt``), 2,427 s
+(``bvx_msg_merge``), 1,094 s (``bvx_rst``) and 171 s (``bvx_mc_pause``). ``bvx_mc_pause``
 has about four pins for every cell, so ``syn/config.mk`` gives it a core utilization of
 5%, which leaves a die edge long enough for its pins. ``bvx_mcp`` and the larger units
 have not been laid out.

@@ -175,7 +175,13 @@ REDUCED_TESTS := \
   ecs_source_quanta \
   ecs_source_quanta_512 \
   ecs_source_quanta_512.2 \
+  ecs_source_lone_quantum \
+  ecs_source_lone_quantum.2 \
+  ecs_source_lone_quantum.3 \
   ero_overrun_release \
+  unreachable_flush_traffic \
+  reset_one_edge \
+  reset_one_edge.2 \
   dsp_stress_random \
   dsp_stress_random.276000824 \
   dsp_flight_hold

@@ -339,6 +339,7 @@ per pair in an order drawn from the seed, and checks the overrun against its own
 | ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.105, 0.193, 0.298 and 0.404 |
 | ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.204, 0.304 and 0.389, backlog drained in 5,376 cycles (limit 6,016). Seed 2: shares 0.101, 0.202, 0.302 and 0.396, drained in 5,568 cycles (limit 6,134) |
 | ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | Fails: 0.259 and 0.741 in the last `.ci/run`. Before the reorder release and dispatcher changes that came after the scheduler change, 0.254 and 0.746 (seed 2: 0.250 and 0.750, seed 3: 0.253 and 0.747) |
+| ecs_source_lone_quantum (reduced) | Port of two lanes at lane 0 at rate field 375, one class, 4,096-byte credits, `ECS_FLOW_QUOTA` 0xFFFF, one source keeping 30 packets of 500 to 1,500 bytes queued with quantum 3, 7 or 62 (seeds 1, 2 and 3), an idle source of quantum 4,095 | Host transmit bytes of the port over 12,000 cycles from 8,000 at the rate, within 40 credits, one packet per flow and one packet at each window edge (14.15 bytes per cycle) | 23.54, 23.44 and 23.74 bytes per cycle with seeds 1 to 3 |
 | ero_overrun_release (reduced) | 512-byte credits, one port at rate field 375, source quanta 593 for the waiters, 2,372 for the runners and 1,186 for source 14, 100 cycles of plane skew, `ERO_SKEW` 4,096 | Every packet delivered in order per source, each pair within 8,000 cycles of its overrun, `EGR_OCCUPANCY` 0 after the drain | Passes with seeds 1 to 6 |
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
@@ -351,7 +352,19 @@ high and `prdata` zero during reset and initialization, and that `pslverr` is lo
 |---|---|---|---|
 | reset_first_access | Device reset at power-on and at traffic cycle 6,000 | Accesses with `rst_n` low, from cycle 1 and across the end of initialization, all back to back: refusal up to cycle 16,398, no effect of refused writes, reset values, counter timing around the first host packet, `IRQ_STATUS`, `ERR_FIRST`, W1C, writes to read-only registers, `irq` masked, enabled and cleared | pass, also in the reduced configuration |
 | restart_peer_access | Peer reset in mid-traffic with the default `RESTART_LIMIT` | `RESTART_PEER_STATE` read back to back through the reset, never open while pending, `RESTART_TIMEOUTS` 0, `RESTART_NEW`, cause 9 and its clear, no restart message inside the reset and an answer after it, no grant or data cell of the new epoch before the peer is open, at most four data and five control cells per link under the old receiver number after the first read that shows the new record | pass, the peer reads open from cycle 35,134, 35,098 and 35,070 and its first new-epoch grant leaves at 35,183, 35,150 and 35,112 |
+| reset_one_edge (reduced) | `rst_n` low for a single rising edge 9,070 cycles after every link came into service, host traffic at 60% of what the links carry | A write of `LOSSLESS` with its access phase on the reset edge (odd seeds) or in cycle 0 (even seeds), then five more accesses back to back, all refused. The port checks of reset on the reset edge too. The chain of reset_first_access across the end of initialization. Traffic both ways after the reset | Passes with seeds 1 to 3 |
 | restart_limit_irq | Peer reset with `RESTART_LIMIT` 16 after traffic stops | Pending for exactly 256 cycles, `RESTART_TIMEOUTS` 1, `IRQ_STATUS` [12], `ERR_FIRST` 0x80010C00, `irq` masked, enabled and cleared | pass with seed 1 |
+
+unreachable_flush_traffic (reduced) takes one of three peers out of every plane 2,500 cycles
+into host unicast at 40% of what the links carry, 40% of it to the device's own ports.
+`DSP_FLUSH_HOLD` is drawn from 256 to 1,200 cycles and written once every link is in service,
+because a hold-down shorter than the bring-up flushes every peer. Class 7 carries only
+packets toward the lost peer, a few early in the hold-down and then one every 16 cycles from
+the rounded hold-down on, so queues that no grant has covered hold packets when the flush
+starts. Only packets toward the lost peer may go missing, `DSP_FLUSHES` must read 1,
+`IBM_FLUSHED` between 1 and the packets toward that peer that were not delivered, and
+`IRQ_STATUS` [10] must be set. Seeds 1 to 3 pass (`IBM_FLUSHED` 108 of 109, 115 of 116 and
+118 of 120).
 
 The tests of dv/cmodel/bvx_tests_ingress.c run in the reduced configuration, lnk_xoff_stall
 also at full size. Each of them failed on the design before this release's mends and passes
@@ -593,7 +606,7 @@ layout run.
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
 corner. Of the fifteen units, bvx_hrx, bvx_ibm, bvx_vca, bvx_dsp, bvx_lnk, bvx_msg_merge,
 bvx_mcp, bvx_hlt, bvx_rst, bvx_mc_pause, bvx_eoq, bvx_eps and bvx_reg meet 533 MHz, and
-bvx_ero (-1,747 ps, on an earlier state of its last attempt) and bvx_ecs (-233 ps) miss.
+bvx_ero (-1,254 ps) and bvx_ecs (-268 ps) miss.
 The figures, the runs they come from and the failing paths are in doc/design.rst
 (Synthesis).
 It times data pins only and leaves `rst_n` untimed, because reset is unbuffered before
@@ -606,9 +619,10 @@ destination ports, 256 multicast groups, 8,192 ingress and 2,048 egress slots an
 windows of 256. The define `BVX_REDUCED`, set by rtl/bvx_top_reduced.f, selects it, and
 doc/design.rst (Reduced configuration) lists every value with its reason. `make lint
 CONFIG=reduced` and `make elab CONFIG=reduced` pass, and `make top-test` builds the
-testbench of the reduced configuration in build/top_reduced and runs five tests on it, all
-passing with seed 1: uc_cell128, mc_cell128, mc_plane_down_cell128 (plane 0 of 2 disabled
-under load), restart_device_alone and reg_readback. Four links carry less than the host
+testbench of the reduced configuration in build/top_reduced and runs the tests of
+`REDUCED_TESTS` in dv/top.mk on it. Among them uc_cell128, mc_cell128, mc_plane_down_cell128
+(plane 0 of 2 disabled under load), restart_device_alone and reg_readback pass with seed 1.
+Four links carry less than the host
 rate, so the reduced configuration is not measured for throughput.
 
 `make pnr PNR_UNIT=<unit>` lays out one unit of the reduced configuration with the stock
@@ -617,8 +631,8 @@ the worst setup and hold slack at WC and BC, the clock arrival at the flops, cel
 utilization, macros, routing DRC count and power. It fails on a negative slack, a DRC
 violation, a missing figure or a flow that stopped early. The constraints give every port a
 minimum and a maximum delay that start from the clock insertion delay of the neighboring
-unit, taken between 40 ps and 250 ps against the 64 ps to 208 ps measured in the units laid
-out. doc/design.rst (Layout) gives the delays and their reasons.
+unit, taken between 30 ps and 250 ps against the 33 ps to 175 ps measured in the units laid
+out, and it fails a unit whose own flop clocks leave that range. doc/design.rst (Layout) gives the delays and their reasons.
 
 The table gives the last `make pnr` run of each unit laid out, on this release with the
 committed syn/config.mk and syn/constraints.sdc. None of these four units changed after its
@@ -627,10 +641,10 @@ the wall time of the run on two threads beside other builds.
 
 | Unit | Cells | Area (um2) | Utilization | Setup slack, WC | Hold slack, BC | Routing DRC | Power | Flow time |
 |---|---|---|---|---|---|---|---|---|
-| bvx_hlt | 4,413 | 542 | 34.4% | 587.0 | 0.00 | 0 | 1.0 mW | 500 s |
-| bvx_msg_merge | 11,898 | 1,441 | 35.0% | 336.5 | 30.1 | 0 | 4.5 mW | 1,866 s |
-| bvx_rst | 6,313 | 690 | 32.0% | 235.4 | 26.1 | 0 | 1.7 mW | 857 s |
-| bvx_mc_pause | 439 | 39 | 6.6% | 794.4 | 22.2 | 0 | 0.07 mW | 160 s |
+| bvx_hlt | 4,458 | 546 | 34.6% | 585.2 | 0.00 | 0 | 1.0 mW | 1,006 s |
+| bvx_msg_merge | 12,160 | 1,460 | 35.5% | 268.6 | 24.2 | 0 | 4.5 mW | 2,427 s |
+| bvx_rst | 6,318 | 690 | 32.0% | 269.3 | 26.3 | 0 | 1.7 mW | 1,094 s |
+| bvx_mc_pause | 439 | 39 | 6.6% | 794.4 | 32.2 | 0 | 0.07 mW | 171 s |
 
 All four meet 533 MHz at WC and hold at BC with no routing DRC violation. bvx_mc_pause has
 about four pins for every cell, so syn/config.mk gives it a utilization of 5% for a die
@@ -825,17 +839,17 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 233 ps at 18,494 endpoints on this release (210 ps at 17,656 endpoints after three attempts, from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,451 endpoints, measured on an earlier state of its fourth attempt, which puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is now driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (81 stages) runs from the read data of the search copy of the released bitmap through the release decision, the arrival classification and the eligible announcement into the second offer of a release group. The released bvx_ero has not been timed. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports The units changed by this release were synthesized again (doc/design.rst, Synthesis), but the dispatcher's borrowed class turn and the credit scheduler's kept deficits came after those runs. bvx_ero, whose release picker changed, was not synthesized again. |
-| Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. bvx_mc_pause clocks its flops from 33 ps at BC, below the 40 ps of neighbor insertion that the minimum input delays assume, so the hold checks of the inputs it drives are 7 ps short (doc/design.rst, Layout) |
+| Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
 | Mutant survivors | m17, m33, m44 and m55 were proved equivalent on the present tree, each on the line it was drawn on (`dv/mutants/prove.py`: 71,063, 119,394, 40,265 and 93,074 signal pairs, all proven in one step). m17 and m44 were proved in the reduced configuration, because the loops they change run over the bytes of one link beat and over lanes times classes, which no configuration changes, and m44 with the engines of the buffer manager as black boxes. m31 was proved equivalent under the APB protocol on the present tree (124,282 pairs, 64 of them by induction over three steps). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m27 and m41 are the two waivers without a proof that the limit allows. Until the rows had anchors, `run.py` applied m44 to the `flow_minus` loop, the nearest line with its old text, and the earlier proof of m44 was of that loop. |
 | CI time | The last complete `.ci/run`, from a fresh clone with an empty environment on the eight-core build machine while three other sets of test runs shared it (load average 12 to 25), took 7,132 s against the limit of half an hour. The top-level testbenches were built at 1,053 s and the unit tests passed at 5,490 s, because the bvx_ibm unit testbench took 5,303 s to build and the bvx_vca one 3,822 s. Four bvx_ibm mutant rows (m14, m20, m40, m41) reached the 900 s row limit of that run, and the bounded `vca_balance` proof of `make formal` reached its 900 s limit (363 s in the run before). That run also failed cfg_lossless_class and cfg_port_map_move through a fault of the peer model, mended since. The run before the mutant rows began to follow each unit test took 2,912 s (49 minutes) on the eight-core build machine beside a synthesis and a layout run, against the limit of half an hour. Its unit tests passed at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and its mutant step, which waited for every unit test, ended at 2,912 s, with the first bvx_ibm rows missing the cache (491 to 539 s each). Without the precompiled header a cached bvx_ibm row now builds in 62 to 71 s, but the unit build it waits for is slower: built side by side on the shared machine (load average 15 to 18), the bvx_ibm unit testbench took 1,762 s with the precompiled header and no cache, and 1,916 s without it into an empty cache. The bvx_ibm row m44 missed the cache almost whole and took 1,317 s to build in the last `make mutants` run, where the bvx_ibm baseline took 1,237 s. Its extra loop pass changes the generated code of the flattened buffer manager, so 29 of its 111 generated files differ, among them the largest. Since m44 starts only when unit-ibm has passed, the mutant step cannot end before about two builds of the buffer manager's testbench, which on a loaded machine is past half an hour. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
-| Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. The arrivals of the first cycles break the shaping bound of the interface specification: in reduced/ecs_shaper_startup (512-byte credits written at bring-up, two ports shaped at rate fields 120 to 220, four peers with packets of one size queued from the first cycle) they run 34,514 bytes above the rate times the window in the first 5,300 cycles with seed 1, against the 24,640 bytes that 40 credits, one packet per source and one cell allow. The test is listed in dv/known_failures.txt. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
+| Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
 | Coverage below target | `make coverage` ran the 16 default top-level tests with the unit tests of dsp and ecs only, because the other unit testbenches were not built with coverage on the loaded machine. lnk (89.7%), hlt (79.8%), mcp (51.8%) and common (83.8%) are under 90% of lines, no exclusion has been reviewed, 543 of 699 functional bins are missed (Coverage), and the run with the whole `make top-test` list has not been made. The coverage binding now takes the counter and interrupt events from the register block, and bin 12 of the interrupt causes was added, but the coverage testbench has not been built since. |
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. After the reorder release changes it reached 0.9982 at egress admission with seed 1, with host transmit at 1.0000. It is listed in dv/known_failures.txt. |
 | Port quanta under the flow quota | On the present tree ecs_port_quanta gives the port of quantum 786 a share of 0.2589 with seed 1 (last `.ci/run`), so the test is listed in dv/known_failures.txt. On the tree of the scheduler change alone it gave 0.2539, 0.2500, 0.2534, 0.2438, 0.2500, 0.2556, 0.2506, 0.2522, 0.2443 and 0.2494 with seeds 1 to 10 against 0.25 within 0.005, so seeds 4, 6 and 9 miss. The mean is 0.2503. The flows of the port with the larger quantum stay open under backlog, so they all reach `ECS_FLOW_QUOTA` (65,535 bytes, the largest value) at about the same time, and they are then refused while any flow waits to open. The flows of the other port often close between their grants and wait to open again (73 of its 126 grants opened a flow in a traced run with seed 4, against 184 quota refusals of open flows of the larger port), so the larger port is set aside for stretches in which the other port takes every grant. Its deficit keeps growing by the refills meanwhile (traced up to the ceiling of 65,536 bytes, about 16 credits) and it makes up the grants once its flows reopen. A window edge that falls in such a stretch or in the catch-up after it moves the share by more than the bound. Only seed 1 runs in `make top-test`. |
-| Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test the cell shaper case with 64-byte packets and 4,096-byte credits gives 0.998 cells per cycle with the default seed against its limit of 1.019 (it reached 1.024 before the port and class deficits were kept while their lists are set aside), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. The ecs unit test passes with the default seed and seeds 1 to 8 (1.005 cells per cycle in that case with seed 2). The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
+| Cell shaper rate in the ecs unit test | The cell shaper case with 1,500-byte packets in 128-byte cells gives 0.817 cells per cycle with the default seed, above the test's floor of 0.8, and the case with 64-byte packets and 4,096-byte credits gives 1.011 against its limit of 1.019. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Ingress growth with 128 adapters | tput_128_adapters (128 adapters, eight 50G device ports, eight classes, 128-byte cells, 2,048-byte credits, 256-byte packets, peers offering 2% above 400 Gb/s with no shared backlog limit) meets 400 Gb/s at host transmit in the short window of `make top-test` with seeds 1 to 5 (399.5 to 405.6 Gb/s against 396.0) and in the steady-state window with seeds 1 to 3 (405.11 to 406.37 Gb/s). Under the steady-state rule with seed 3, `ING_OCCUPANCY` rises by 292.6 slots over the window against the limit of 144.5, and seeds 1 and 2 stay within it (99.2 of 148.6 and 149.5 of 159.2). In that window the device drops about 0.05 received messages per cycle for a full message buffer (`LNK_MSG_DROPPED`), and the peers hold packets for the device without credit in 86% of their cycles. The test is listed in dv/known_failures.txt. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. A weighted unicast class that owes less than one quantum takes a turn kept for an away class, so its debt, and with it the error of a share over a window, can reach one quantum more than without the lent turn. About 38% of the pops of loop_256_cell256_16 (seed 1) were lent, and ing_strict_class and cfg_sched_weights met their shares with it, but no unit case aims at the lent turn. |
