@@ -852,4 +852,5 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Port quanta under the flow quota | On the present tree ecs_port_quanta gives the port of quantum 786 a share of 0.2589 with seed 1 (last `.ci/run`), so the test is listed in dv/known_failures.txt. On the tree of the scheduler change alone it gave 0.2539, 0.2500, 0.2534, 0.2438, 0.2500, 0.2556, 0.2506, 0.2522, 0.2443 and 0.2494 with seeds 1 to 10 against 0.25 within 0.005, so seeds 4, 6 and 9 miss. The mean is 0.2503. The flows of the port with the larger quantum stay open under backlog, so they all reach `ECS_FLOW_QUOTA` (65,535 bytes, the largest value) at about the same time, and they are then refused while any flow waits to open. The flows of the other port often close between their grants and wait to open again (73 of its 126 grants opened a flow in a traced run with seed 4, against 184 quota refusals of open flows of the larger port), so the larger port is set aside for stretches in which the other port takes every grant. Its deficit keeps growing by the refills meanwhile (traced up to the ceiling of 65,536 bytes, about 16 credits) and it makes up the grants once its flows reopen. A window edge that falls in such a stretch or in the catch-up after it moves the share by more than the bound. Only seed 1 runs in `make top-test`. |
 | Cell shaper rate in the ecs unit test | The cell shaper case with 1,500-byte packets in 128-byte cells gives 0.817 cells per cycle with the default seed, above the test's floor of 0.8, and the case with 64-byte packets and 4,096-byte credits gives 1.011 against its limit of 1.019. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Ingress growth with 128 adapters | tput_128_adapters (128 adapters, eight 50G device ports, eight classes, 128-byte cells, 2,048-byte credits, 256-byte packets, peers offering 2% above 400 Gb/s with no shared backlog limit) meets 400 Gb/s at host transmit in the short window of `make top-test` with seeds 1 to 5 (399.5 to 405.6 Gb/s against 396.0) and in the steady-state window with seeds 1 to 3 (405.11 to 406.37 Gb/s). Under the steady-state rule with seed 3, `ING_OCCUPANCY` rises by 292.6 slots over the window against the limit of 144.5, and seeds 1 and 2 stay within it (99.2 of 148.6 and 149.5 of 159.2). In that window the device drops about 0.05 received messages per cycle for a full message buffer (`LNK_MSG_DROPPED`), and the peers hold packets for the device without credit in 86% of their cycles. The test is listed in dv/known_failures.txt. |
+| Nearby seeds share their stimulus | The random generator of the testbench starts seed n + k where seed n stands after k draws, so nearby seeds (the random-configuration seeds 1 to 9, or `+seed=1` to 3 of a test) give one random stream shifted by a few draws and vary the stimulus far less than unrelated seeds would. The generator has not been changed to mix the seed, and the tests have not been run with mixed seeds. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. A weighted unicast class that owes less than one quantum takes a turn kept for an away class, so its debt, and with it the error of a share over a window, can reach one quantum more than without the lent turn. About 38% of the pops of loop_256_cell256_16 (seed 1) were lent, and ing_strict_class and cfg_sched_weights met their shares with it, but no unit case aims at the lent turn. |
