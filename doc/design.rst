@@ -2107,21 +2107,21 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_hrx``            80,906     10,615     0       12,367   170          0
 ``bvx_ibm``            1,761,397  2,240,461  1,560   275,452  46           0
 ``bvx_vca``            335,564    320,277    1,023   28,666   416          0
-``bvx_dsp``            204,251    38,258     4       23,153   341          0
+``bvx_dsp``            204,467    38,283     4       23,162   270          0
 ``bvx_lnk``, one link  96,828     21,160     34      16,516   201          0
 ``bvx_msg_merge``      20,016     2,084      0       1,025    946          0
 ``bvx_mcp``            40,130     5,097      0       5,554    919          0
 ``bvx_hlt``            27,645     4,001      0       5,172    838          0
 ``bvx_rst``            24,942     2,710      0       1,900    606          0
 ``bvx_mc_pause``       276        36         0       33       1,336        0
-``bvx_ero``            1,437,657  1,472,326  462     135,041  -1,254       104,468
+``bvx_ero``            1,478,586  1,476,775  462     136,525  -1,747       102,640
 ``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
 ``bvx_ecs``            421,628    343,333    88      35,127   -268         20,868
 ``bvx_eps``            99,094     11,769     0       10,815   67           0
 ``bvx_reg``            264,464    104,615    36      30,981   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The rows of ``bvx_dsp``, ``bvx_eps``, ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the dispatcher, the output port scheduler, the link transmitter and credit accounting, but before the borrowed class turn of the dispatcher. The row of ``bvx_ecs`` comes from a run of that unit alone (``SYN_UNITS=ecs``, 220 s and 1.5 GB for synthesis) after each source list is charged by its own largest quantum and the class and port quanta are doubled, but before a class or port quantum of zero counts as one byte. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+The rows of ``bvx_dsp`` and ``bvx_ero`` come from a run of those two units on this release (``SYN_UNITS="dsp ero"``, 728 s and 4.6 GB for the synthesis of ``bvx_ero``). The rows of ``bvx_eps``, ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone (``SYN_UNITS=ecs``, 220 s and 1.5 GB for synthesis) after each source list is charged by its own largest quantum and the class and port quanta are doubled, but before a class or port quantum of zero counts as one byte. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
 and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
@@ -2189,15 +2189,10 @@ attempts, are described after them:
   pin-flop mode of ``bvx_ram_1r1w``, so every bitmap macro pin is driven by a flop and the
   bank is chosen from a registered address a cycle ahead. This adds a cycle to the arrival
   pipeline, the head search and the release start (see Release and search). A ``make synth``
-  run of the unit alone (``SYN_UNITS=ero``, 1,292 s and 4.6 GB for synthesis) on an earlier
-  state of this attempt, whose group level still left the pick and the staged start out of
-  its requests and moved its pointer past every start, gives 1,448,644 cells, 462 macros,
-  136,519 flops, a worst slack of -1,747 ps and 102,451 failing endpoints. Its worst path
-  (81 stages) starts at the read data of the search copy of the released bitmap, now lent
-  to the release engine for head reads, and runs through the release decision, the arrival
-  classification against that release and the eligible announcement of the context table
-  into the second offer of a release group, which is found after the first. The released
-  design has not been timed.
+  run of this release gives 1,478,586 cells, 462 macros, 136,525 flops, a worst slack of
+  -1,747 ps and 102,640 failing endpoints. Its worst path (78 stages) starts at the read
+  data of the third copy of the released bitmap and runs through the release decision into the index of the second offer of a release group,
+  which is found after the first.
 
 * ``bvx_eoq`` missed by 1,488 ps at 1,704 endpoints (1,623,437 cells) in its first run. The
   worst path (41 stages) started at the copy flag of the local multicast replicator
