@@ -2118,7 +2118,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
 ``bvx_ecs``            421,628    343,333    88      35,127   -268         20,868
 ``bvx_eps``            99,094     11,769     0       10,815   67           0
-``bvx_reg``            264,464    104,615    36      30,981   239          0
+``bvx_reg``            264,841    104,669    36      31,023   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
 The rows of ``bvx_dsp`` and ``bvx_ero`` come from a run of those two units on this release (``SYN_UNITS="dsp ero"``, 728 s and 4.6 GB for the synthesis of ``bvx_ero``). The rows of ``bvx_eps``, ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone (``SYN_UNITS=ecs``, 220 s and 1.5 GB for synthesis) after each source list is charged by its own largest quantum and the class and port quanta are doubled, but before a class or port quantum of zero counts as one byte. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
@@ -2128,9 +2128,8 @@ dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
 from a run of that unit alone (``SYN_UNITS=mcp``), which is not in the default unit list of
 ``syn/synth.sh``.
 
-The row of ``bvx_reg`` comes from a run of that unit with ``bvx_dsp`` and ``bvx_hrx``
-(``SYN_UNITS="dsp hrx reg"``) after host receive counts a packet from its last beat and the
-dispatcher drops a grant toward a peer that is not open. The row of ``bvx_hrx`` comes from a
+The row of ``bvx_reg`` comes from a run of that unit alone on this release
+(``SYN_UNITS=reg``). The row of ``bvx_hrx`` comes from a
 run of that unit alone on this release, with each cell linked three ahead. The worst path of ``bvx_dsp`` runs
 from the held grant to the link arbiter of the grant lane, and that of ``bvx_reg`` from the
 initialization count to the address pins of the group table macros.
