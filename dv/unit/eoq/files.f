@@ -13,4 +13,5 @@ rtl/egress/bvx_eoq_checker.sv
 rtl/egress/bvx_eoq_alloc_checker.sv
 rtl/egress/bvx_eoq_links_checker.sv
 rtl/egress/bvx_eps_checker.sv
+rtl/egress/bvx_eps_port_checker.sv
 dv/unit/eoq/tb_eoq.sv
