@@ -1700,8 +1700,11 @@ skip table of the output queues, when the packet starts if possible, and every l
 from the third table, using the slot three places back. A fetched slot is registered
 before it becomes an address and a table answers two cycles after the read, so each fetch
 depends on a slot fetched three reads earlier, and a context can still fetch one slot per
-cycle. The skip and third reads are each shared among contexts by a round robin. A context
-hands a packet back only while none of its pops is in flight.
+cycle. The skip and third reads are each shared among contexts by a round robin. A beat
+that would finish the slot that the next fetch reads waits until that read is granted,
+which may be in the same cycle. A finished slot is freed and can be refilled and relinked,
+so a fetch that lost the round robin for a few cycles would otherwise read the link of
+another packet. A context hands a packet back only while none of its pops is in flight.
 
 The bank reads of a beat take three cycles and the beat enters a five-entry output FIFO.
 Beats are shared among ports by an eight-way round robin over lanes, in which each lane
@@ -1900,6 +1903,7 @@ Checker                        Main assertions
 ``bvx_eps_checker``            Host handshake and byte-enable rules, sideband constant over a
                                packet, pops only of unpaused queues, hand-backs only of paused
                                ones, one beat per cycle
+``bvx_eps_port_checker``       A link read of a context addresses a slot it still holds
 ``bvx_reg_checker``            Free lists ready before ``run``, refusal only during
                                initialization, ``run`` never falls outside reset
 =============================  ==============================================================

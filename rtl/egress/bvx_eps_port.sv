@@ -118,6 +118,7 @@ module bvx_eps_port
   logic                                  pending;
   logic           [         ESLOT_W-1:0] pending_data;
   logic                                  start_fetch;
+  logic                                  slot_needed;
   logic                                  drop_slot;
   logic           [    SLOT_COUNT_W-1:0] append_slot;
 
@@ -229,7 +230,7 @@ module bvx_eps_port
   assign start_fetch   = start && (head.cells > (CELL_INDEX_W + 1)'(2));
   assign flight_count  = 2'(flight_valid[0]) + 2'(flight_valid[1]);
   assign fetch_room    = (32'(slot_count) + 32'(flight_count)) < SLOT_DEPTH;
-  assign fetch_request = active && !start && !fresh_paused && (fetch_left != '0) && fetch_room;
+  assign fetch_request = active && !fresh_paused && (fetch_left != '0) && fetch_room;
   assign known_index   = 2'(fetch_step) - flight_count;
   assign fetch_address = known[known_index];
 
@@ -254,7 +255,13 @@ module bvx_eps_port
   assign slot_done        = last || (bank >= last_bank - 1'b1);
   assign advance          = !last && slot_done;
 
-  assign beat_ready       = active && !fresh_paused && (slot_count > (crosses ? SLOT_COUNT_W'(1) : '0));
+  // Keep the slot being read while the next fetch still addresses it, unless that read is granted now.
+  // A freed slot can be refilled and relinked before a starved fetch reads its link.
+  assign slot_needed      = (fetch_left != '0) && (32'(slot_count) <= 32'(known_index) + 1) &&
+      !(third_request && third_grant);
+
+  assign beat_ready       = active && !fresh_paused && (slot_count > (crosses ? SLOT_COUNT_W'(1) : '0)) &&
+      !(advance && slot_needed);
   assign first_slot       = slots[0];
   assign first_bank       = bank;
   assign second_valid     = two_chunks;
