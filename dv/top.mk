@@ -184,6 +184,7 @@ REDUCED_TESTS := \
   reset_one_edge.2 \
   dsp_stress_random \
   dsp_stress_random.276000824 \
+  dsp_stress_random.262000782 \
   dsp_flight_hold
 
 # Run list of configuration and test pairs, results named configuration/test
