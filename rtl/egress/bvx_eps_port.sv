@@ -172,30 +172,43 @@ module bvx_eps_port
       queue_id;
   assign giveback_slot = giveback_waiting ? waiting[giveback_index].head : slots[0];
 
-  // Remove started and handed-back packets, then append the arriving one
+  // Remove started and handed-back packets, then append the arriving one. Both outcomes of a start
+  // are compacted side by side and chosen last, because start comes late from the beat arbiter.
+  egress_packet_t                        compact_waiting    [2][PREFETCH_DEPTH];
+  logic           [      REFCOUNT_W-1:0] compact_fanout     [2][PREFETCH_DEPTH];
+  logic           [         ESLOT_W-1:0] compact_second     [2][PREFETCH_DEPTH];
+  logic           [  PREFETCH_DEPTH-1:0] compact_valid      [2];
+
   always_comb begin
-    int unsigned kept;
-    next_waiting_valid  = '0;
-    next_waiting        = waiting;
-    next_waiting_fanout = waiting_fanout;
-    next_waiting_second = waiting_second;
-    kept                = 0;
-    for (int index = 0; index < PREFETCH_DEPTH; index++) begin
-      if (waiting_valid[index] && !((start && index == 0) || (giveback_grant && giveback_waiting && giveback_index == PREFETCH_INDEX_W'(index)))) begin
-        next_waiting[kept]        = waiting[index];
-        next_waiting_fanout[kept] = waiting_fanout[index];
-        next_waiting_second[kept] = waiting_second[index];
-        next_waiting_valid[kept]  = 1'b1;
-        kept++;
+    for (int started = 0; started < 2; started++) begin
+      int unsigned kept;
+      compact_valid[started]   = '0;
+      compact_waiting[started] = waiting;
+      compact_fanout[started]  = waiting_fanout;
+      compact_second[started]  = waiting_second;
+      kept                     = 0;
+      for (int index = 0; index < PREFETCH_DEPTH; index++) begin
+        if (waiting_valid[index] && !((started != 0 && index == 0) || (giveback_grant && giveback_waiting && giveback_index == PREFETCH_INDEX_W'(index)))) begin
+          compact_waiting[started][kept] = waiting[index];
+          compact_fanout[started][kept]  = waiting_fanout[index];
+          compact_second[started][kept]  = waiting_second[index];
+          compact_valid[started][kept]   = 1'b1;
+          kept++;
+        end
+      end
+      if (packet_valid && kept < PREFETCH_DEPTH) begin
+        compact_waiting[started][kept] = packet;
+        compact_fanout[started][kept]  = packet_fanout;
+        compact_second[started][kept]  = packet_second;
+        compact_valid[started][kept]   = 1'b1;
       end
     end
-    if (packet_valid && kept < PREFETCH_DEPTH) begin
-      next_waiting[kept]        = packet;
-      next_waiting_fanout[kept] = packet_fanout;
-      next_waiting_second[kept] = packet_second;
-      next_waiting_valid[kept]  = 1'b1;
-    end
   end
+
+  assign next_waiting_valid  = compact_valid[start];
+  assign next_waiting        = compact_waiting[start];
+  assign next_waiting_fanout = compact_fanout[start];
+  assign next_waiting_second = compact_second[start];
 
   always_ff @(posedge clk) begin
     if (!rst_n) waiting_valid <= '0;
