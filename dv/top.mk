@@ -43,6 +43,7 @@ TOP_TESTS := \
   tput_1500_plane_down \
   tput_one_beat \
   tput_one_beat_single_voq \
+  tput_128_adapters \
   incast_fairness \
   mc_cell128 \
   mc_cell192 \

@@ -50,6 +50,19 @@ static int voq_head_covered(const voq_t *v) {
   return !total_ahead(total_add(v->dequeued_cells, (uint32_t)cells_of(v->head->length)), v->granted_cells);
 }
 
+/* A packet toward dst is queued, none is being sent, and no queue toward dst has credit for its head */
+int adapter_starved(const adapter_t *a, int dst) {
+  int holds = 0;
+  if (a->current) return 0;
+  for (int i = 0; i < a->active_count; i++) {
+    const voq_t *v = a->active[i];
+    if (!v->head || v->dst_adapter != dst) continue;
+    if (voq_balance(v) > 0 && voq_head_covered(v)) return 0;
+    holds = 1;
+  }
+  return holds;
+}
+
 /* Queue one message toward an adapter */
 static void post_message(adapter_t *a, int dst, const message_t *m) {
   if (a->pending_count[dst] == 32) return;

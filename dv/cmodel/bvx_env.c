@@ -619,7 +619,8 @@ static void phase_step(void) {
         device_reset_effects();
         break;
       }
-      if (t->measure && !env.window_start && in_phase >= (uint64_t)t->traffic_cycles / 2) {
+      if (t->measure && !env.window_start &&
+          in_phase >= (uint64_t)(t->measure_from ? t->measure_from : t->traffic_cycles / 2)) {
         env.window_start = env.now;
         env.window_bytes[0] = env.delivered_bytes[0];
         env.window_bytes[1] = env.delivered_bytes[1];

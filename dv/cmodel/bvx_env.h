@@ -282,6 +282,7 @@ struct test {
   double control_loss;
   double corrupt;
   int measure;
+  int measure_from;
   int steady;
   int incast;
   int link_faults;
@@ -546,6 +547,7 @@ void adapter_forget(adapter_t *a, int peer);
 void adapter_grant_extra(adapter_t *a, flow_t *f, uint32_t bytes);
 void adapter_restart_peer(adapter_t *a, int peer);
 int adapter_open(const adapter_t *a, int peer);
+int adapter_starved(const adapter_t *a, int dst);
 int restart_number_new(unsigned number, int has_record, unsigned recorded);
 int adapter_link_usable(int adapter, int link, int dst);
 void adapter_post_message(adapter_t *a, int dst, const message_t *m);

@@ -138,6 +138,11 @@ double perf_stage_rate(int stage) {
 
 double perf_floor(void) { return perf.target * (1.0 - perf.error); }
 
+void perf_window(int *settle, int *window) {
+  *settle = perf.settle;
+  *window = perf.window;
+}
+
 /* Report the rate of each egress stage in the window, to show which stage falls behind */
 static void report_stages(const perf_t *p) {
   const snapshot_t *a = &p->at[0];

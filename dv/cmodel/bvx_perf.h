@@ -14,5 +14,6 @@ enum { PERF_ADMISSION, PERF_OUTPUT_QUEUES, PERF_HOST_TRANSMIT, PERF_STALLS };
 
 double perf_stage_rate(int stage);
 double perf_floor(void);
+void perf_window(int *settle, int *window);
 
 #endif

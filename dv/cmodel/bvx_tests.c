@@ -461,6 +461,108 @@ static void tput_one_beat_single_voq(test_t *t) {
   t->classes = 1;
 }
 
+/* 128 adapters, eight 50G device ports and eight classes, 256-byte packets */
+enum { WIDE_SETTLE = 6500, WIDE_WINDOW = 9000, WIDE_SAMPLES = 256, WIDE_BACKLOG = 1 << 30 };
+
+static struct {
+  int start;
+  int length;
+  int taken;
+  uint64_t time[2];
+  uint32_t status[2];
+  uint32_t dropped[2][MAX_LINKS];
+  uint32_t occupancy[WIDE_SAMPLES];
+  int samples;
+  uint64_t starved;
+  uint64_t peer_cycles;
+} wide;
+
+/* Read the counters at the window edges and sample the egress buffer and the peers' credit inside it */
+static void wide_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  int dut = env.cfg.dut_id;
+  if (cycle < 0 || wide.taken == 2) return;
+  if (!wide.length) {
+    wide.start = WIDE_SETTLE;
+    wide.length = WIDE_WINDOW;
+    if (t->steady) perf_window(&wide.start, &wide.length);
+  }
+  if (cycle < wide.start) return;
+
+  int64_t offset = cycle - wide.start;
+  int edge = offset == 0 ? 0 : offset == wide.length - 1 ? 1 : -1;
+  if (edge >= 0) {
+    wide.time[edge] = env.now;
+    wide.taken = edge + 1;
+    if (!env.model_device) {
+      apb_read_to(REG_COUNTERS + 4u * CNT_ECS_STATUS, &wide.status[edge]);
+      for (int l = 0; l < NUM_LINKS; l++)
+        apb_read_to(REG_LINK_COUNTERS + LINK_COUNTER_STRIDE * (unsigned)l + 4u * LCNT_MSG_DROPPED,
+                    &wide.dropped[edge][l]);
+    }
+    if (edge) return;
+  }
+
+  int interval = wide.length / WIDE_SAMPLES;
+  if (!env.model_device && offset % interval == 0 && wide.samples < WIDE_SAMPLES)
+    apb_read_to(REG_EGR_OCCUPANCY, &wide.occupancy[wide.samples++]);
+  for (int a = 0; a < env.cfg.adapters; a++)
+    if (a != dut && env.peer[a]) {
+      wide.peer_cycles++;
+      wide.starved += (uint64_t)adapter_starved(env.peer[a], dut);
+    }
+}
+
+/* The rate rule of the other throughput tests, with the figures that show where a miss comes from */
+static int wide_finish(test_t *t) {
+  if (wide.taken != 2) {
+    tb_error("%s: the window of %d cycles after %d did not complete", t->name, wide.length, wide.start);
+    return 1;
+  }
+  double span = (double)(wide.time[1] - wide.time[0]);
+  double starved = wide.peer_cycles ? (double)wide.starved / wide.peer_cycles : 0.0;
+  tb_note("%s: the peers held packets for the device and no credit for them in %.1f%% of their cycles", t->name,
+          100.0 * starved);
+  if (!env.model_device) {
+    uint32_t dropped = 0, largest = 0;
+    double mean = 0.0;
+    for (int l = 0; l < NUM_LINKS; l++) dropped += wide.dropped[1][l] - wide.dropped[0][l];
+    for (int k = 0; k < wide.samples; k++) {
+      uint32_t slots = wide.occupancy[k] & 0x3fffu;
+      mean += (double)slots / wide.samples;
+      if (slots > largest) largest = slots;
+    }
+    tb_note("%s: egress occupancy %.0f slots on average and %u at most of %d, %.3f flow statuses received per "
+            "cycle (ECS_STATUS), %.3f messages dropped per cycle for a full message buffer (LNK_MSG_DROPPED)",
+            t->name, mean, largest, sizes.egress_slots, (double)(wide.status[1] - wide.status[0]) / span,
+            dropped / span);
+  }
+  return rate_finish(t);
+}
+
+/* Every peer keeps what it has not been granted in its own VOQs, with no shared limit on the backlog, and offers
+   2% more than the device can take. The credit scheduler registers keep their reset values. */
+static void tput_128_adapters(test_t *t) {
+  memset(&wide, 0, sizeof wide);
+  steady_throughput(t, 256);
+  t->adapters = 128;
+  t->cell_size = 128;
+  t->credit_size = 2048;
+  t->classes = 8;
+  t->breakout = 0x7f;
+  t->peer_breakout = 0x7f;
+  t->ports_per_peer = 3;
+  t->host_load = 1.0;
+  t->peer_load = 1.02;
+  t->peer_backlog = WIDE_BACKLOG;
+  t->skew = 100;
+  t->skew_timeout = 700;
+  t->traffic_cycles = WIDE_SETTLE + WIDE_WINDOW;
+  t->measure_from = WIDE_SETTLE;
+  t->step = wide_events;
+  t->finish = wide_finish;
+}
+
 /* Multicast mixed with unicast */
 static void multicast(test_t *t, int cell, int classes) {
   t->adapters = 16;
@@ -1810,6 +1912,7 @@ static test_t tests[] = {
     {.name = "tput_1500_plane_down", .setup = tput_1500_plane_down},
     {.name = "tput_one_beat", .setup = tput_one_beat},
     {.name = "tput_one_beat_single_voq", .setup = tput_one_beat_single_voq},
+    {.name = "tput_128_adapters", .setup = tput_128_adapters},
     {.name = "mc_cell128", .setup = mc_cell128},
     {.name = "mc_cell192", .setup = mc_cell192},
     {.name = "mc_cell256", .setup = mc_cell256},
