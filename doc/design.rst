@@ -1466,17 +1466,17 @@ Egress credit scheduler (bvx_ecs)
 Flow table
 ~~~~~~~~~~
 
-The credit scheduler keeps 8,192 flows (lane, class and source) in two RAM banks chosen
-by the low source bit. An entry holds the reported, arrived and written-off totals and the
+The credit scheduler keeps 8,192 flows (lane, class and source) in four RAM banks chosen
+by the two low source bits. An entry holds the reported, arrived and written-off totals and the
 write-off mark, and the credit fields (granted bytes, echoed cells, credit slots,
 reservation, bytes taken in this opening, source deficit, open and listed flags).
 
 Each bank runs one operation a cycle. Admission arrivals wait in a four-entry arrival
 queue per bank (``bvx_ecs_arrivals``), and a cell of the same flow as the newest entry is
 added to that entry, up to 16 cells, so one operation can apply several arrivals. A grant
-attempt, a flow status and a walker visit each go to the bank of their own flow, so two of
-them run in one cycle when they fall in different free banks, and the oldest queued
-arrival takes a bank that none of them wants. Flow status alternates with grant attempts
+attempt, a flow status and a walker visit each go to the bank of their own flow, so they run
+in one cycle when they fall in different free banks, and the oldest queued arrival takes a
+bank that none of them wants. Flow status alternates with grant attempts
 that want the same bank. The walker takes only a bank that nothing else wants, unless its
 visit has waited 255 cycles, because at the reset refresh period (8,192 cycles) a sweep of
 8,192 flows would otherwise take every free slot ahead of flow status. A sweep therefore
@@ -1495,8 +1495,17 @@ The flow table of each bank uses the pin-flop mode of ``bvx_ram_1r1w``. The chos
 operation goes straight into the pin flops of the wrapper, which choose the RAM bank from
 the live bits there, and waits in stage zero while its read is in the flops. Every macro
 pin is therefore driven by a flop. Each bank has its own eight-entry grant message FIFO, which
-takes new work only while it has room for every operation in the pipeline, and the two
+takes new work only while it has room for every operation in the pipeline, and the
 heads are offered on ``grant_out`` in turn.
+
+Sparse flows set the number of banks. With 127 sources sending 256-byte packets to eight
+ports and eight classes, almost every packet finds its flow closed and costs a flow status,
+an arrival, a grant attempt and the flow status of its aged credit. At 400 Gb/s that is
+about 0.65 flow statuses, 0.7 arrivals and 0.3 attempts a cycle. Two banks would leave flow
+status waiting in every cycle, backed up into the link message stores, which then drop
+messages (grants toward credit accounting among them). A lost flow status waits for the
+refresh of its source (8,192 cycles at reset), and a lost grant for a poll of the walker.
+With four banks the walker takes most of the cycles that this traffic leaves free.
 
 A bank reads its entry, updates the report fields in stage one, and updates the credit
 fields and writes the whole entry in stage two. A read does not see the write made in the
@@ -1581,12 +1590,17 @@ waiting flow's opening.
 Reservation and throttling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reservation unit (``bvx_ecs_reserve``) sums the reservation changes of both banks, in
+The reservation unit (``bvx_ecs_reserve``) sums the reservation changes of every bank, in
 total and per output queue, and compares occupancy plus reservation with the queue, slow
 and stop thresholds. Above the slow threshold one attempt is made every four cycles, and
 none above the stop threshold. The number of link receive buffers asserting ``xoff`` is
 counted each cycle and compared with the two levels of ``ECS_LINK_THROTTLE``. Openings
 are limited by the lower of the stop threshold and the buffer size.
+
+The growth that the banks report in a cycle is not yet in the room, so each room check
+takes it off. Only a grant or an echo raise grows a reservation, and at most one of each is
+made a cycle, so each bank reports the two kinds of growth apart and the unit ORs them
+across the banks instead of summing four values in front of the check.
 
 While ``MC_PERMIT`` enables permits, the permit slots (the pool size times the classes
 set in ``LOSSLESS`` times the slots of one maximum packet) are taken off both limits. The
@@ -1627,7 +1641,7 @@ charges that no grant precedes (leftover credit and overdrafts). Those are bound
 reservations, so the 40-bit count cannot wrap.
 
 The global cell shaper gains one cell per cycle, the rate of egress admission, up to 128
-cells, and holds every grant while it is below zero. Charges reach it from both banks in
+cells, and holds every grant while it is below zero. Charges reach it from several banks in
 the same cycle and are summed first.
 
 The stored density also sizes the reservation. A grant adds the cells of one credit at the
@@ -1639,7 +1653,7 @@ Peer restart
 ~~~~~~~~~~~~
 
 A peer reset request (``bvx_peer_reset_if``) clears the 64 flows of the adapter, one a
-cycle, as a walker operation with a clear flag in the bank of the adapter's low bit. It
+cycle, as a walker operation with a clear flag in the bank of the adapter's low bits. It
 waits until the arrival queue of that bank is empty, which the reset hurries by putting the
 queue ahead of other work, and goes ahead of every other operation there.
 The clear zeroes the report and credit fields, so the reservation, the waiting count and
@@ -1917,7 +1931,7 @@ Unit         RAM                                             Instances  Entries 
 ``bvx_ero``  Reassembly contexts                             1          9,216 x 97      873
 ``bvx_ero``  Reassembly busy flags and stamps                1          9,216 x 25      225
 ``bvx_ero``  Per-source statistics, walker and read copies   2          128 x 256       64
-``bvx_ecs``  Flow table banks                                2          4,096 x 374     2,992
+``bvx_ecs``  Flow table banks                                4          2,048 x 374     2,992
 ``bvx_ecs``  Active-list next pointers                       1          8,192 x 7       56
 ``bvx_reg``  Port map copies                                 2          512 x 11        11
 ===========  ==============================================  =========  ==============  =======
@@ -2089,7 +2103,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_reg``            264,464    104,615    36      30,981   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The rows of ``bvx_dsp``, ``bvx_eps``, ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the dispatcher, the output port scheduler, the link transmitter and credit accounting, but before the borrowed class turn of the dispatcher. The row of ``bvx_ecs`` comes from a run of that unit alone (585 s and 1.3 GB) after the OR over the source quanta was split into registered groups, which had missed by 543 ps as one chain of 32 gates in the first run. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+The rows of ``bvx_dsp``, ``bvx_eps``, ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the dispatcher, the output port scheduler, the link transmitter and credit accounting, but before the borrowed class turn of the dispatcher. The row of ``bvx_ecs`` comes from a run of that unit alone (585 s and 1.3 GB) after the OR over the source quanta was split into registered groups, which had missed by 543 ps as one chain of 32 gates in the first run. It has two flow table banks, not the four of the present tree, which add a level to the bank choice of the attempt and take one from the live-bit lookup of each bank. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
 and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes

@@ -259,7 +259,7 @@ module bvx_ecs
     );
   end
 
-  // Grant messages out, one FIFO per bank because both banks may send in one cycle
+  // Grant messages out, one FIFO per bank because several banks may send in one cycle
   logic          [FLOW_BANKS-1:0]                     output_ready;
   logic          [FLOW_BANKS-1:0]                     output_valid;
   logic          [FLOW_BANKS-1:0]                     output_pop;
@@ -286,7 +286,7 @@ module bvx_ecs
     assign output_room[bank] = output_count[bank] <= OUTPUT_COUNT_W'(OUTPUT_DEPTH - FIFO_MARGIN);
   end
 
-  // Offer the two heads in turn. An offered message stays offered until it is taken, so the
+  // Offer the heads in turn. An offered message stays offered until it is taken, so the
   // channel never withdraws valid, and a head whose peer has started a restart is dropped.
   logic                  output_offered;
   logic [BANK_SEL_W-1:0] output_last;
@@ -294,10 +294,15 @@ module bvx_ecs
   logic [BANK_SEL_W-1:0] output_bank;
   logic                  output_peer_open;
 
+  // Take the first waiting head after the last one offered
   always_comb begin
+    output_bank = output_last;
+    for (int step = FLOW_BANKS - 1; step >= 1; step--) begin
+      if (output_valid[output_last + BANK_SEL_W'(step)]) begin
+        output_bank = output_last + BANK_SEL_W'(step);
+      end
+    end
     if (output_offered) output_bank = output_kept;
-    else if (output_valid[!output_last]) output_bank = !output_last;
-    else output_bank = output_last;
   end
 
   assign output_peer_open  = peer_reset.open[output_head[output_bank].peer];

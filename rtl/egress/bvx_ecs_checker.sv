@@ -35,6 +35,8 @@ module bvx_ecs_checker
     input logic          [ FLOW_BANKS-1:0]                arrival_forced,
     input logic          [ FLOW_BANKS-1:0]                take_arrival,
     input logic          [ FLOW_BANKS-1:0]                arrival_full,
+    input logic          [ FLOW_BANKS-1:0]                delta_valid,
+    input flow_delta_t   [ FLOW_BANKS-1:0]                delta,
     input logic          [  NUM_LANES-1:0][DEFICIT_W-1:0] port_deficit,
     input logic          [NUM_EQUEUES-1:0][DEFICIT_W-1:0] class_deficit
 );
@@ -172,6 +174,22 @@ module bvx_ecs_checker
     assert property (@(posedge clk) disable iff (!rst_n) $signed(class_deficit[index]) < DEFICIT_TOP);
   end
 
+  // Reservations grow by at most one grant and one other operation a cycle, which the room
+  // sum ORs across the banks
+  logic [FLOW_BANKS-1:0] grant_grows;
+  logic [FLOW_BANKS-1:0] other_grows;
+
+  for (genvar bank = 0; bank < FLOW_BANKS; bank++) begin : g_growth
+    assign grant_grows[bank] = delta_valid[bank] && (delta[bank].grant_growth != '0);
+    assign other_grows[bank] = delta_valid[bank] && (delta[bank].other_growth != '0);
+  end
+
+  a_one_grant_growth :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_grows));
+
+  a_one_other_growth :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(other_grows));
+
   // Banks take work only after their table is cleared
   a_op_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_op_valid != '0) |-> run);
@@ -210,9 +228,13 @@ bind bvx_ecs bvx_ecs_checker u_ecs_checker (
     .arrival_forced(arrival_forced),
     .take_arrival(take_arrival),
     .arrival_full({
+      g_arrivals[3].u_arrivals.count == 3'(ARRIVAL_DEPTH),
+      g_arrivals[2].u_arrivals.count == 3'(ARRIVAL_DEPTH),
       g_arrivals[1].u_arrivals.count == 3'(ARRIVAL_DEPTH),
       g_arrivals[0].u_arrivals.count == 3'(ARRIVAL_DEPTH)
     }),
+    .delta_valid(bank_delta_valid),
+    .delta(bank_delta),
     .port_deficit(u_sched.port_deficit),
     .class_deficit(u_sched.class_deficit)
 );

@@ -692,6 +692,10 @@ module bvx_ecs_flows
       result.granted    <= grant_issued;
       delta.out_queue   <= flow_queue(p2_flow);
       delta.reservation <= reservation_change;
+      delta.grant_growth <= (p2_kind == OP_GRANT) && !reservation_change[DELTA_W-1]
+                          ? SLOTS_W'(reservation_change) : '0;
+      delta.other_growth <= (p2_kind != OP_GRANT) && !reservation_change[DELTA_W-1]
+                          ? SLOTS_W'(reservation_change) : '0;
       delta.waiting     <= 2'(now_waiting) - 2'(was_waiting);
     end
   end

@@ -3,8 +3,10 @@
 package bvx_ecs_pkg;
   import bvx_pkg::*;
 
-  // Flow table banks, selected by the low source bit
-  localparam int unsigned FLOW_BANKS = 2;
+  // Flow table banks, selected by the low source bits. Sparse flows of 128 sources need about
+  // two operations a cycle for flow status, arrivals, grants and the walker, so two banks
+  // would leave flow status waiting in the link message stores.
+  localparam int unsigned FLOW_BANKS = 4;
   localparam int unsigned BANK_SEL_W = $clog2(FLOW_BANKS);
   localparam int unsigned BANK_FLOWS = NUM_FLOWS / FLOW_BANKS;
   localparam int unsigned BANK_ADDR_W = FLOW_W - BANK_SEL_W;
@@ -130,9 +132,13 @@ package bvx_ecs_pkg;
   } list_result_t;
 
   // Bookkeeping change from one flow-table operation
+  // A reservation grows only through a grant or an echo raise, and each comes from one bank a
+  // cycle at most, so the growth of every bank is split by kind and the banks can be ORed.
   typedef struct packed {
     logic [EQUEUE_W-1:0]       out_queue;
     logic signed [DELTA_W-1:0] reservation;
+    logic [SLOTS_W-1:0]        grant_growth;
+    logic [SLOTS_W-1:0]        other_growth;
     logic signed [1:0]         waiting;
   } flow_delta_t;
 

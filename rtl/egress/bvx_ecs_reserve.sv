@@ -39,19 +39,45 @@ module bvx_ecs_reserve
   logic [    SLOTS_W-1:0]              reserved_next;
   logic [  WAITING_W-1:0]              waiting_next;
 
-  // Sum the bank changes
+  // Sum the bank changes in pairs, then the pairs
+  localparam int unsigned PAIRS = FLOW_BANKS / 2;
+
+  logic [PAIRS-1:0][SLOTS_W-1:0] pair_change;
+  logic [SLOTS_W-1:0]            bank_change;
+  logic [SLOTS_W-1:0]            grant_growth;
+  logic [SLOTS_W-1:0]            other_growth;
+
   always_comb begin
-    reserved_next = reserved_total;
-    waiting_next  = waiting;
-    pending       = '0;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      pair_change[pair] = '0;
+      for (int bank = 2 * pair; bank < 2 * pair + 2; bank++) begin
+        if (delta_valid[bank]) pair_change[pair] = pair_change[pair] + SLOTS_W'(delta[bank].reservation);
+      end
+    end
+    bank_change = '0;
+    for (int pair = 0; pair < PAIRS; pair++) bank_change = bank_change + pair_change[pair];
+    reserved_next = reserved_total + bank_change;
+
+    waiting_next = waiting;
+    for (int bank = 0; bank < FLOW_BANKS; bank++) begin
+      if (delta_valid[bank]) waiting_next = waiting_next + WAITING_W'(delta[bank].waiting);
+    end
+  end
+
+  // Growth still being added. At most one bank grows by a grant and one by other work in a
+  // cycle, so an OR across the banks takes the place of a sum.
+  always_comb begin
+    grant_growth = '0;
+    other_growth = '0;
     for (int bank = 0; bank < FLOW_BANKS; bank++) begin
       if (delta_valid[bank]) begin
-        reserved_next = reserved_next + SLOTS_W'(delta[bank].reservation);
-        waiting_next  = waiting_next + WAITING_W'(delta[bank].waiting);
-        if (delta[bank].reservation > 0) pending = pending + SLOTS_W'(delta[bank].reservation);
+        grant_growth = grant_growth | delta[bank].grant_growth;
+        other_growth = other_growth | delta[bank].other_growth;
       end
     end
   end
+
+  assign pending = grant_growth + other_growth;
 
   // Keep the totals and the room under the buffer size and the stop threshold. The change
   // still being added is left to the banks, which take it off beside their own sums.

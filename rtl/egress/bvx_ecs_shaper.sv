@@ -53,7 +53,7 @@ module bvx_ecs_shaper
     end
   end
 
-  // Sum the charges of both banks per lane
+  // Sum the charges of every bank per lane
   lane_charge_t [NUM_LANES-1:0] lane_charge;
   cell_charge_t                 cell_charge;
 

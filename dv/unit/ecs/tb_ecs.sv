@@ -663,23 +663,39 @@ module tb_ecs;
   endtask
 
   // Read a flow entry from the live bank of its table. A live word counts as zero until it is
-  // first written, and each word holds the live bits of four entries.
+  // first written, and each word holds the live bits of two entries, as the wrapper groups a
+  // table of 2,048 entries.
+  localparam int LiveWord = 2;
+
+  if (bvx_ecs_pkg::FLOW_BANKS != 4 || bvx_ecs_pkg::BANK_FLOWS != 2048) begin : g_bank_count
+    $fatal(1, "peek_flow reads four flow table banks of 2,048 entries");
+  end
+
   function automatic bvx_ecs_pkg::flow_entry_t peek_flow(int flow);
     int index;
     int word;
-    bit bank;
-    index = flow / 2;
-    word  = index / 4;
-    if (flow % 2 == 0) begin
-      bank = dut.g_bank[0].u_flows.u_table.g_two_bank.word_valid[word]
-          && dut.g_bank[0].u_flows.u_table.g_two_bank.live[word][index%4];
-      if (bank) return dut.g_bank[0].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
-      return dut.g_bank[0].u_flows.u_table.g_two_bank.g_bank[0].u_bank.memory[index];
-    end
-    bank = dut.g_bank[1].u_flows.u_table.g_two_bank.word_valid[word]
-        && dut.g_bank[1].u_flows.u_table.g_two_bank.live[word][index%4];
-    if (bank) return dut.g_bank[1].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
-    return dut.g_bank[1].u_flows.u_table.g_two_bank.g_bank[0].u_bank.memory[index];
+    bit [3:0] live;
+    bvx_ecs_pkg::flow_entry_t first[4];
+    bvx_ecs_pkg::flow_entry_t second[4];
+    index = flow / bvx_ecs_pkg::FLOW_BANKS;
+    word  = index / LiveWord;
+    live[0] = dut.g_bank[0].u_flows.u_table.g_two_bank.word_valid[word]
+           && dut.g_bank[0].u_flows.u_table.g_two_bank.live[word][index%LiveWord];
+    live[1] = dut.g_bank[1].u_flows.u_table.g_two_bank.word_valid[word]
+           && dut.g_bank[1].u_flows.u_table.g_two_bank.live[word][index%LiveWord];
+    live[2] = dut.g_bank[2].u_flows.u_table.g_two_bank.word_valid[word]
+           && dut.g_bank[2].u_flows.u_table.g_two_bank.live[word][index%LiveWord];
+    live[3] = dut.g_bank[3].u_flows.u_table.g_two_bank.word_valid[word]
+           && dut.g_bank[3].u_flows.u_table.g_two_bank.live[word][index%LiveWord];
+    first[0]  = dut.g_bank[0].u_flows.u_table.g_two_bank.g_bank[0].u_bank.memory[index];
+    second[0] = dut.g_bank[0].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
+    first[1]  = dut.g_bank[1].u_flows.u_table.g_two_bank.g_bank[0].u_bank.memory[index];
+    second[1] = dut.g_bank[1].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
+    first[2]  = dut.g_bank[2].u_flows.u_table.g_two_bank.g_bank[0].u_bank.memory[index];
+    second[2] = dut.g_bank[2].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
+    first[3]  = dut.g_bank[3].u_flows.u_table.g_two_bank.g_bank[0].u_bank.memory[index];
+    second[3] = dut.g_bank[3].u_flows.u_table.g_two_bank.g_bank[1].u_bank.memory[index];
+    return live[flow%4] ? second[flow%4] : first[flow%4];
   endfunction
 
   task automatic show_flow(int flow);
