@@ -1330,7 +1330,10 @@ priority pick takes the lowest bit of a one-hot word through an OR tree.
 The engine releases the head of a start, then continues on the same context, one cell a
 cycle, while the next number is present in the current or the following bitmap word. It
 reads the word after the current one as soon as the current one is loaded, and before any
-head read once the burst is within two cells of the end of its word. The released bit of
+head read once the burst is within two cells of the end of its word. A following word is
+kept only while it is the word after the current one. Otherwise a second read of the word
+that the burst has just entered would stand for the following word, no read would follow,
+and the burst would wait for good at the end of that word. The released bit of
 the head is written back with its own word in the cycle after the start. When the next cell
 lies in the word after the head, the burst still releases it in that cycle, and the write of
 that word follows a cycle later, either with the next release in the same word or alone.

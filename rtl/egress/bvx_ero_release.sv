@@ -671,6 +671,13 @@ module bvx_ero_release
       next_following_ok = 1'b0;
     end
 
+    // Drop a following word that is not the one after the current word. A second read of the
+    // word that the burst has just entered can land there, and with both words marked loaded
+    // no read would follow, so a burst that reached the next word would wait for good.
+    if (next_current_ok && (next_following_word != next_current_word + 1'b1)) begin
+      next_following_ok = 1'b0;
+    end
+
     // Apply this cycle's arrival to the kept words
     if (arrived_write && arrived_write_address == {next_context, next_current_word}) begin
       next_current_arrived = arrived_write_data;

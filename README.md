@@ -226,6 +226,7 @@ turn, every `tput_*` and `loop_*` test of `make top-test` met its short window w
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 1.0000 packets per cycle (seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 1.0000 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
+| tput_128_adapters | 256 bytes, 128 adapters, eight 50G device ports, eight classes, 128-byte cells, peers 2% above 400 Gb/s | 400.00 Gb/s | 408.01 Gb/s (407.93 to 408.01 with seeds 1 to 3) | 400.0 less 0.24% (399.03 Gb/s) | 68,000 after 12,144 | met |
 | tput_one_beat_seven_peers | 64 bytes, 8x50G device and seven 8x50G peers, 2,048-byte credits, four classes; egress admission 0.9992 cells per cycle, output queues 0.9999 | 1.0000 packets per cycle | 0.9999 packets per cycle | 1 less 0.05% (0.9995) at every egress stage | 15,000 after 12,144 | missed (admission) |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.02 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
@@ -319,8 +320,7 @@ toward chosen device ports and start once `LINK_STATUS` shows every link in serv
 grants and flow status sent before then are dropped until a refresh repeats them. The
 testbench counts the credit of every grant as the device sends it and the payload of every
 unicast cell as it enters a device link. Each test states its bound and how it follows from
-the interface specification. ecs_port_quanta fails with seed 1 on the present tree and not with every seed
-(Known issues). ecs_source_quanta_512 runs with seeds 1 and 2 and passes with both.
+the interface specification. ecs_source_quanta_512 runs with seeds 1 and 2 and passes with both.
 
 ero_overrun_release checks the release rule of doc/protocol.rst (Reorder release) for a cell
 below the overrun target. Sources 0 to 13 form seven pairs in one release group, and source 14
@@ -338,7 +338,7 @@ per pair in an order drawn from the seed, and checks the overrun against its own
 | ecs_strict_port | Two 200G ports, one-cell packets, `ECS_OVERSPEED` 32, a burst of 1,600 packets to the strict port alone and then beside a backlogged port | Within 5% of the burst alone plus the 128-cell global burst and five credits | 2,110 cycles against 1,853 alone (limit 2,154) |
 | ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.105, 0.193, 0.298 and 0.404 |
 | ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.204, 0.304 and 0.389, backlog drained in 5,376 cycles (limit 6,016). Seed 2: shares 0.101, 0.202, 0.302 and 0.396, drained in 5,568 cycles (limit 6,134) |
-| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | Fails: 0.259 and 0.741 in the last `.ci/run`. Before the reorder release and dispatcher changes that came after the scheduler change, 0.254 and 0.746 (seed 2: 0.250 and 0.750, seed 3: 0.253 and 0.747) |
+| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | Met: 0.2506 and 0.7494 with seed 1 (0.2489 to 0.2517 for the port of quantum 786 with seeds 1 to 13) |
 | ero_overrun_release (reduced) | 512-byte credits, one port at rate field 375, source quanta 593 for the waiters, 2,372 for the runners and 1,186 for source 14, 100 cycles of plane skew, `ERO_SKEW` 4,096 | Every packet delivered in order per source, each pair within 8,000 cycles of its overrun, `EGR_OCCUPANCY` 0 after the drain | Passes with seeds 1 to 6 |
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
@@ -832,6 +832,6 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. After the reorder release changes it reached 0.9982 at egress admission with seed 1, with host transmit at 1.0000. It is listed in dv/known_failures.txt. |
-| Port quanta under the flow quota | On the present tree ecs_port_quanta gives the port of quantum 786 a share of 0.2589 with seed 1 (last `.ci/run`), so the test is listed in dv/known_failures.txt. On the tree of the scheduler change alone it gave 0.2539, 0.2500, 0.2534, 0.2438, 0.2500, 0.2556, 0.2506, 0.2522, 0.2443 and 0.2494 with seeds 1 to 10 against 0.25 within 0.005, so seeds 4, 6 and 9 miss. The mean is 0.2503. The flows of the port with the larger quantum stay open under backlog, so they all reach `ECS_FLOW_QUOTA` (65,535 bytes, the largest value) at about the same time, and they are then refused while any flow waits to open. The flows of the other port often close between their grants and wait to open again (73 of its 126 grants opened a flow in a traced run with seed 4, against 184 quota refusals of open flows of the larger port), so the larger port is set aside for stretches in which the other port takes every grant. Its deficit keeps growing by the refills meanwhile (traced up to the ceiling of 65,536 bytes, about 16 credits) and it makes up the grants once its flows reopen. A window edge that falls in such a stretch or in the catch-up after it moves the share by more than the bound. Only seed 1 runs in `make top-test`. |
+| Timing of the flush and restart tests | With four flow table banks unreachable_flush fails with seed 1 (seeds 2 to 6 pass). The first flow status of one queue of the device toward the lost peer leaves about 3,500 cycles after its first packet (on both trees), and its packets are still queued 2,422 cycles after the loss, beyond the 2,000 cycles that the test allows. restart_device_alone of the reduced configuration fails with seeds 1 and 18 of 1 to 20 (LNK_EPOCH_MESSAGES 9 on link 0 against 3 from the model), and passes with all 20 on two banks. Causes not traced |
 | Credit scheduler charges | Since a weighted source is charged the largest power of two among the source quanta per grant, a pass-over takes one attempt of its list (one in four cycles), and a list whose active quanta are far below the largest configured quantum can go many rounds without a grant. In the ecs unit test the cell shaper case with 64-byte packets and 4,096-byte credits gives 0.998 cells per cycle with the default seed against its limit of 1.019 (it reached 1.024 before the port and class deficits were kept while their lists are set aside), and in the case with 1,500-byte packets the rate with the cell shaper binding fell from about 1.0 to 0.82 cells per cycle, above the test's floor of 0.8. The ecs unit test passes with the default seed and seeds 1 to 8 (1.005 cells per cycle in that case with seed 2). The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. A weighted unicast class that owes less than one quantum takes a turn kept for an away class, so its debt, and with it the error of a share over a window, can reach one quantum more than without the lent turn. About 38% of the pops of loop_256_cell256_16 (seed 1) were lent, and ing_strict_class and cfg_sched_weights met their shares with it, but no unit case aims at the lent turn. |
