@@ -226,6 +226,7 @@ turn, every `tput_*` and `loop_*` test of `make top-test` met its short window w
 | tput_1500_plane_down | 1,500 bytes, one plane disabled under load | 400.01 Gb/s | 399.91 Gb/s | 400.0 less 0.25% (399.02 Gb/s) | 61,000 after 12,144 | met |
 | tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 1.0000 packets per cycle (seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 1.0000 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
+| tput_128_adapters | 256 bytes, 128 adapters, eight 50G device ports, eight classes, 128-byte cells, peers 2% above 400 Gb/s | 400.00 Gb/s | 408.01 Gb/s (407.93 to 408.01 with seeds 1 to 3) | 400.0 less 0.24% (399.03 Gb/s) | 68,000 after 12,144 | met |
 | tput_one_beat_seven_peers | 64 bytes, 8x50G device and seven 8x50G peers, 2,048-byte credits, four classes; egress admission 0.9992 cells per cycle, output queues 0.9999 | 1.0000 packets per cycle | 0.9999 packets per cycle | 1 less 0.05% (0.9995) at every egress stage | 15,000 after 12,144 | missed (admission) |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.02 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
@@ -319,8 +320,7 @@ toward chosen device ports and start once `LINK_STATUS` shows every link in serv
 grants and flow status sent before then are dropped until a refresh repeats them. The
 testbench counts the credit of every grant as the device sends it and the payload of every
 unicast cell as it enters a device link. Each test states its bound and how it follows from
-the interface specification. ecs_port_quanta fails with seed 1 on the present tree and not with every seed
-(Known issues). ecs_source_quanta_512 runs with seeds 1 and 2 and passes with both.
+the interface specification. ecs_source_quanta_512 runs with seeds 1 and 2 and passes with both.
 
 ero_overrun_release checks the release rule of doc/protocol.rst (Reorder release) for a cell
 below the overrun target. Sources 0 to 13 form seven pairs in one release group, and source 14
