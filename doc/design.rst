@@ -2137,12 +2137,12 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_mc_pause``       276        36         0       33       1,336        0
 ``bvx_ero``            1,478,586  1,476,775  462     136,525  -1,747       102,640
 ``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
-``bvx_ecs``            421,628    343,333    88      35,127   -268         20,868
+``bvx_ecs``            529,415    355,978    88      44,015   -207         20,013
 ``bvx_eps``            136,373    14,870     0       10,815   17           0
 ``bvx_reg``            264,841    104,669    36      31,023   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The rows of ``bvx_dsp`` and ``bvx_ero`` come from a run of those two units on this release (``SYN_UNITS="dsp ero"``, 728 s and 4.6 GB for the synthesis of ``bvx_ero``). The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), after a beat waits for the fetch that still addresses its slot and the waiting packets are compacted for both outcomes of a start. Its worst path runs from the ports in service through the pause of a fresh packet, the third-read arbiter and the beat arbiter into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone (``SYN_UNITS=ecs``, 220 s and 1.5 GB for synthesis) after each source list is charged by its own largest quantum and the class and port quanta are doubled, but before a class or port quantum of zero counts as one byte. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+The rows of ``bvx_dsp`` and ``bvx_ero`` come from a run of those two units on this release (``SYN_UNITS="dsp ero"``, 728 s and 4.6 GB for the synthesis of ``bvx_ero``). The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), after a beat waits for the fetch that still addresses its slot and the waiting packets are compacted for both outcomes of a start. Its worst path runs from the ports in service through the pause of a fresh packet, the third-read arbiter and the beat arbiter into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone on this release (``SYN_UNITS=ecs``), with four flow table banks. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
 and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
@@ -2164,7 +2164,7 @@ The ``bvx_ibm`` row is of its second timing attempt, described below.
 Thirteen units meet 533 MHz. Two do not. ``bvx_eoq``, ``bvx_vca`` and ``bvx_ibm``, which met 533 MHz on their latest
 attempts, are described after them:
 
-* ``bvx_ecs`` misses by 268 ps at 20,868 endpoints on this release (233 ps at 18,494 endpoints before the charge by list and the doubled quanta, 210 ps at 17,656 endpoints after its third attempt). Before it, the
+* ``bvx_ecs`` misses by 207 ps at 20,013 endpoints on this release, whose flow table has four banks (268 ps at 20,868 endpoints with two banks and the charge by list, 233 ps at 18,494 endpoints before it, 210 ps at 17,656 endpoints after its third attempt). The worst path (51 stages) now runs from the flow of a bank's list append to the successor register of the held pick. Before it, the
   unit missed by 810 ps at 10,992 endpoints (363,724 cells), and 1,492 ps of that path were
   the last two cells, which drove the address pins of the flow table macros through the
   live-bit lookup and bank choice of the two-bank wrapper. The third attempt puts the flow

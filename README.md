@@ -338,7 +338,7 @@ per pair in an order drawn from the seed, and checks the overrun against its own
 | ecs_strict_port | Two 200G ports, one-cell packets, `ECS_OVERSPEED` 32, a burst of 1,600 packets to the strict port alone and then beside a backlogged port | Within 5% of the burst alone plus the 128-cell global burst and five credits | 2,110 cycles against 1,853 alone (limit 2,154) |
 | ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.105, 0.193, 0.298 and 0.404 |
 | ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.204, 0.304 and 0.389, backlog drained in 5,376 cycles (limit 6,016). Seed 2: shares 0.101, 0.202, 0.302 and 0.396, drained in 5,568 cycles (limit 6,134) |
-| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | Fails: 0.259 and 0.741 in the last `.ci/run`. Before the reorder release and dispatcher changes that came after the scheduler change, 0.254 and 0.746 (seed 2: 0.250 and 0.750, seed 3: 0.253 and 0.747) |
+| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | Met: 0.2506 and 0.7494 with seed 1 (0.2489 to 0.2517 for the port of quantum 786 with seeds 1 to 13) |
 | ecs_source_lone_quantum (reduced) | Port of two lanes at lane 0 at rate field 375, one class, 4,096-byte credits, `ECS_FLOW_QUOTA` 0xFFFF, one source keeping 30 packets of 500 to 1,500 bytes queued with quantum 3, 7 or 62 (seeds 1, 2 and 3), an idle source of quantum 4,095 | Host transmit bytes of the port over 12,000 cycles from 8,000 at the rate, within 40 credits, one packet per flow and one packet at each window edge (14.15 bytes per cycle) | 23.54, 23.44 and 23.74 bytes per cycle with seeds 1 to 3 |
 | ero_overrun_release (reduced) | 512-byte credits, one port at rate field 375, source quanta 593 for the waiters, 2,372 for the runners and 1,186 for source 14, 100 cycles of plane skew, `ERO_SKEW` 4,096 | Every packet delivered in order per source, each pair within 8,000 cycles of its overrun, `EGR_OCCUPANCY` 0 after the drain | Passes with seeds 1 to 6 |
 
@@ -606,7 +606,7 @@ layout run.
 `make synth` synthesizes the design unit by unit for ASAP7 and times it at 533 MHz at the slow
 corner. Of the fifteen units, bvx_hrx, bvx_ibm, bvx_vca, bvx_dsp, bvx_lnk, bvx_msg_merge,
 bvx_mcp, bvx_hlt, bvx_rst, bvx_mc_pause, bvx_eoq, bvx_eps and bvx_reg meet 533 MHz, and
-bvx_ero (-1,747 ps) and bvx_ecs (-268 ps) miss.
+bvx_ero (-1,747 ps) and bvx_ecs (-207 ps) miss.
 The figures, the runs they come from and the failing paths are in doc/design.rst
 (Synthesis).
 It times data pins only and leaves `rst_n` untimed, because reset is unbuffered before
@@ -838,7 +838,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Reorder start-up and one-beat grants | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. In tput_one_beat reorder held admission back in 1,494 cycles of that time. The start-up of reorder was not looked into further. The opening grant of a flow is charged to the global cell shaper only for the cells that the flow status reported queued, one in tput_one_beat_seven_peers, while the peer spends the whole credit on the packets queued since. The 224 opening grants of that test were charged one cell each and brought about 32, the cells beyond the charge took the shaper about 1,800 cells below zero, and no further grant was issued for about 6,000 cycles. In steady state every grant of both tests is charged 32 cells and brings 32. In the steady-state window of tput_one_beat_seven_peers, every cycle in which admission took no cell had no cell waiting at any link (seeds 1 and 2). `ECS_GRANTS` also counts answers to flow status and polls, so cells per `ECS_GRANTS` (9.5 and 11) is not the size of a grant. |
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
-| Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 268 ps at 20,868 endpoints on this release (233 ps at 18,494 endpoints before each source list was charged by its own largest quantum, 210 ps at 17,656 endpoints after three attempts, from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit in one cycle in front of its live bits. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,640 endpoints on this release. Its fourth attempt puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (78 stages) runs from the read data of a copy of the released bitmap through the release decision into the second offer of a release group. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. bvx_dsp, bvx_ero and bvx_ecs were synthesized again on this release (doc/design.rst, Synthesis), bvx_ecs before a class or port quantum of zero came to count as one byte. |
+| Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 207 ps at 20,013 endpoints on this release, whose flow table has four banks (268 ps with two banks, 210 ps at 17,656 endpoints after three attempts, from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit close to one cycle, and the worst path runs from a list append into the successor register of the held pick. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,747 ps at 102,640 endpoints on this release. Its fourth attempt puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (78 stages) runs from the read data of a copy of the released bitmap through the release decision into the second offer of a release group. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. bvx_dsp, bvx_ero, bvx_ecs, bvx_eps and bvx_reg were synthesized again on this release (doc/design.rst, Synthesis), bvx_ero before its release burst drops a following word that does not follow. |
 | Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
 | Mutant survivors | m17, m33, m44 and m55 were proved equivalent on the present tree, each on the line it was drawn on (`dv/mutants/prove.py`: 71,063, 119,394, 40,265 and 93,074 signal pairs, all proven in one step). m17 and m44 were proved in the reduced configuration, because the loops they change run over the bytes of one link beat and over lanes times classes, which no configuration changes, and m44 with the engines of the buffer manager as black boxes. m31 was proved equivalent under the APB protocol on the present tree (124,282 pairs, 64 of them by induction over three steps). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m27 and m41 are the two waivers without a proof that the limit allows. Until the rows had anchors, `run.py` applied m44 to the `flow_minus` loop, the nearest line with its old text, and the earlier proof of m44 was of that loop. |
 | CI time | The last complete `.ci/run`, from a fresh clone with an empty environment on the eight-core build machine while three other sets of test runs shared it (load average 12 to 25), took 7,132 s against the limit of half an hour. The top-level testbenches were built at 1,053 s and the unit tests passed at 5,490 s, because the bvx_ibm unit testbench took 5,303 s to build and the bvx_vca one 3,822 s. Four bvx_ibm mutant rows (m14, m20, m40, m41) reached the 900 s row limit of that run, and the bounded `vca_balance` proof of `make formal` reached its 900 s limit (363 s in the run before). That run also failed cfg_lossless_class and cfg_port_map_move through a fault of the peer model, mended since. The run before the mutant rows began to follow each unit test took 2,912 s (49 minutes) on the eight-core build machine beside a synthesis and a layout run, against the limit of half an hour. Its unit tests passed at 1,358 s, because the buffer manager's unit test took 1,074 s (most of it its build), and its mutant step, which waited for every unit test, ended at 2,912 s, with the first bvx_ibm rows missing the cache (491 to 539 s each). Without the precompiled header a cached bvx_ibm row now builds in 62 to 71 s, but the unit build it waits for is slower: built side by side on the shared machine (load average 15 to 18), the bvx_ibm unit testbench took 1,762 s with the precompiled header and no cache, and 1,916 s without it into an empty cache. The bvx_ibm row m44 missed the cache almost whole and took 1,317 s to build in the last `make mutants` run, where the bvx_ibm baseline took 1,237 s. Its extra loop pass changes the generated code of the flattened buffer manager, so 29 of its 111 generated files differ, among them the largest. Since m44 starts only when unit-ibm has passed, the mutant step cannot end before about two builds of the buffer manager's testbench, which on a loaded machine is past half an hour. On two cores it will take about four times as long. |
@@ -849,8 +849,6 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. After the reorder release changes it reached 0.9982 at egress admission with seed 1, with host transmit at 1.0000. It is listed in dv/known_failures.txt. |
-| Port quanta under the flow quota | On the present tree ecs_port_quanta gives the port of quantum 786 a share of 0.2589 with seed 1 (last `.ci/run`), so the test is listed in dv/known_failures.txt. On the tree of the scheduler change alone it gave 0.2539, 0.2500, 0.2534, 0.2438, 0.2500, 0.2556, 0.2506, 0.2522, 0.2443 and 0.2494 with seeds 1 to 10 against 0.25 within 0.005, so seeds 4, 6 and 9 miss. The mean is 0.2503. The flows of the port with the larger quantum stay open under backlog, so they all reach `ECS_FLOW_QUOTA` (65,535 bytes, the largest value) at about the same time, and they are then refused while any flow waits to open. The flows of the other port often close between their grants and wait to open again (73 of its 126 grants opened a flow in a traced run with seed 4, against 184 quota refusals of open flows of the larger port), so the larger port is set aside for stretches in which the other port takes every grant. Its deficit keeps growing by the refills meanwhile (traced up to the ceiling of 65,536 bytes, about 16 credits) and it makes up the grants once its flows reopen. A window edge that falls in such a stretch or in the catch-up after it moves the share by more than the bound. Only seed 1 runs in `make top-test`. |
 | Cell shaper rate in the ecs unit test | The cell shaper case with 1,500-byte packets in 128-byte cells gives 0.817 cells per cycle with the default seed, above the test's floor of 0.8, and the case with 64-byte packets and 4,096-byte credits gives 1.011 against its limit of 1.019. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
-| Ingress growth with 128 adapters | tput_128_adapters (128 adapters, eight 50G device ports, eight classes, 128-byte cells, 2,048-byte credits, 256-byte packets, peers offering 2% above 400 Gb/s with no shared backlog limit) meets 400 Gb/s at host transmit in the short window of `make top-test` with seeds 1 to 5 (399.5 to 405.6 Gb/s against 396.0) and in the steady-state window with seeds 1 to 3 (405.11 to 406.37 Gb/s). Under the steady-state rule with seed 3, `ING_OCCUPANCY` rises by 292.6 slots over the window against the limit of 144.5, and seeds 1 and 2 stay within it (99.2 of 148.6 and 149.5 of 159.2). In that window the device drops about 0.05 received messages per cycle for a full message buffer (`LNK_MSG_DROPPED`), and the peers hold packets for the device without credit in 86% of their cycles. The test is listed in dv/known_failures.txt. |
 | Nearby seeds share their stimulus | The random generator of the testbench starts seed n + k where seed n stands after k draws, so nearby seeds (the random-configuration seeds 1 to 9, or `+seed=1` to 3 of a test) give one random stream shifted by a few draws and vary the stimulus far less than unrelated seeds would. The generator has not been changed to mix the seed, and the tests have not been run with mixed seeds. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. A weighted unicast class that owes less than one quantum takes a turn kept for an away class, so its debt, and with it the error of a share over a window, can reach one quantum more than without the lent turn. About 38% of the pops of loop_256_cell256_16 (seed 1) were lent, and ing_strict_class and cfg_sched_weights met their shares with it, but no unit case aims at the lent turn. |
