@@ -1504,10 +1504,13 @@ static void flush_config(test_t *t) {
   apb_write(FLUSH_REG_HOLD_DOWN, 256u * FLUSH_HOLD_STEPS);
 }
 
+/* Hold the traffic until every link reads as in service. A flow status sent before then finds no link toward the
+   peer, so its queue waits for the status step or the refresh and can still hold old packets at the loss. */
 static void flush_events(test_t *t) {
-  int64_t cycle = env_traffic_cycle();
-  (void)t;
+  int64_t cycle = env_stimulus_cycle();
+  if (env_traffic_cycle() >= 0) env.generate = cycle >= 0;
   if (cycle < 0) return;
+  if (cycle == 0) t->traffic_cycles = (int)env_traffic_cycle() + FLUSH_END;
   if (cycle == FLUSH_LOSE) {
     fl.lost = peer_number(2);
     fl.lost_at = env.now;
