@@ -229,6 +229,7 @@ typedef struct {
   int tx_skip;
   cell_t rx_cell;
   int rx_cell_pending;
+  uint64_t rx_header_time;
   int rx_epoch_checked;
   int rx_epoch_match;
 } dut_link_t;

@@ -807,6 +807,12 @@ void dut_restart_enable(int on) {
   int was = env.dut_restart_enabled;
   env.dut_restart_enabled = on;
   if (!on) env.tally.restart_timeout_owed = 0;
+
+  /* Redecide a cell whose header was on the link in the access phase of the write. The device samples the enable in
+     the cycle after the header, and the model hears of the write only after it has passed that header on. */
+  for (int l = 0; l < NUM_LINKS && on != was; l++)
+    if (env.link[l].rx_cell_pending && env.link[l].rx_header_time >= env.now) env.link[l].rx_epoch_checked = on;
+
   if (!on || was) return;
   for (int k = 0; k < LATE_RESTARTS && k < late_restart_count; k++) {
     late_restart_t *r = &late_restarts[k];
@@ -1039,6 +1045,7 @@ int dut_link_rx_beat(int l, beat_t *beat) {
   }
   /* Decide the epoch of a cell by the enable and the record in force when its header arrives */
   if (link->rx_pos == 0) {
+    link->rx_header_time = env.now;
     link->rx_epoch_checked = env.dut_restart_enabled;
     link->rx_epoch_match = !link->rx_cell_pending || dut_epoch_matches(&link->rx_cell);
   }
