@@ -169,6 +169,7 @@ REDUCED_TESTS := \
   vca_sent_total \
   lnk_xoff_stall \
   restart_short_limit \
+  restart_enable_edge \
   reg_readback \
   ecs_shaper_startup \
   ecs_strict_class \

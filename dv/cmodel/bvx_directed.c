@@ -1463,6 +1463,75 @@ void restart_stale_cell(test_t *t) {
   t->finish = restart_stale_finish;
 }
 
+/* A control cell without an epoch reaches the device with its header in the access phase of the enable write */
+enum { EDGE_FROM = 2000, EDGE_LINK = 0, EDGE_MESSAGES = 4 };
+
+static struct {
+  uint64_t written;
+  uint64_t access;
+  int placed;
+} edge;
+
+static void edge_access(uint32_t value, int slverr, uint64_t access) {
+  (void)value;
+  (void)slverr;
+  edge.access = access;
+}
+
+static void restart_edge_events(test_t *t) {
+  int64_t cycle = env_traffic_cycle();
+  (void)t;
+  if (cycle >= 0) env.restart_live = 1;
+
+  /* Note whether the cell led the link in the cycle after the write was issued */
+  if (edge.written && env.now == edge.written + 2) {
+    const dut_link_t *link = &env.link[EDGE_LINK];
+    edge.placed = link->rx_cell_pending && link->rx_cell.injected && link->rx_header_time == edge.written + 1;
+  }
+  if (cycle < EDGE_FROM || edge.written || apb_queued() || env.apb_outstanding || !dut_link_quiet(EDGE_LINK)) return;
+
+  /* Queue the cell for the next cycle and issue the write now, so its header is on the link in the access phase */
+  cell_t *c = cell_alloc();
+  message_t m = {0};
+  m.type = MSG_STATUS;
+  c->h.type = CELL_CONTROL;
+  c->h.src_adapter = (unsigned)peer_number(0);
+  c->h.dst_adapter = (unsigned)env.cfg.dut_id;
+  c->h.length = 16u * EDGE_MESSAGES;
+  c->beats = EDGE_MESSAGES;
+  for (int i = 0; i < EDGE_MESSAGES; i++) beat_to_bytes(message_pack(&m), c->payload + 16 * i);
+  inject_to_dut(EDGE_LINK, c);
+  c->ready = env.now + 1;
+  apb_write(REG_RESTART_CONFIG, 1u | ((uint32_t)RESTART_REFRESH << 16));
+  apb_then(edge_access);
+  edge.written = env.now;
+  tb_note("the enable write is issued with a control cell of %d messages from adapter %d due on link %d next",
+          EDGE_MESSAGES, peer_number(0), EDGE_LINK);
+}
+
+static int restart_edge_finish(test_t *t) {
+  int failed = restart_finish(t);
+  if (env.model_device) return failed;
+  if (!edge.written || edge.access != edge.written + 2 || !edge.placed) {
+    tb_error("the control cell missed the access phase of the enable write (issued %llu, access %llu, placed %d)",
+             (unsigned long long)edge.written, (unsigned long long)edge.access, edge.placed);
+    return 1;
+  }
+  tb_note("the control cell led link %d in the access phase of the enable write", EDGE_LINK);
+  return failed;
+}
+
+void restart_enable_edge(test_t *t) {
+  restart_common(t);
+
+  /* Keep the device from sending before its handshake, since the peers drop what arrives before it */
+  t->host_load = 0.0;
+  t->traffic_cycles = 12000;
+  t->restart_late = 1;
+  t->step = restart_edge_events;
+  t->finish = restart_edge_finish;
+}
+
 /* A destination that every plane loses is flushed while the others run */
 enum {
   FLUSH_HOLD_STEPS = 12,

@@ -380,7 +380,7 @@ static void bring_up(void) {
   apb_write(REG_LINK_ENABLE, c->link_enable | (c->plane_enable << 16));
   apb_write(REG_BREAKOUT, c->breakout[c->dut_id] | (c->lane_enable[c->dut_id] << 8));
   if (env.restart_limit_write) apb_write(REG_RESTART_LIMIT, env.restart_limit);
-  if (env.restart_on)
+  if (env.restart_on && !env.test->restart_late)
     apb_write(REG_RESTART_CONFIG, 1u | ((uint32_t)(env.restart_refresh > 0 ? env.restart_refresh : 0x1000) << 16));
   apb_read(REG_CELL_CONFIG, cell_config, 0x3fff00ff, "CELL_CONFIG");
   apb_read(REG_BREAKOUT, c->breakout[c->dut_id] | (c->lane_enable[c->dut_id] << 8), 0xff7f, "BREAKOUT");

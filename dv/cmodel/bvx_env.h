@@ -292,6 +292,7 @@ struct test {
   int reset_at;
   int reset_cycles;
   int reset_edge_checks;
+  int restart_late;
   int base_latency;
   double mc_share;
   double peer_mc_share;
@@ -691,6 +692,7 @@ extern epoch_late_hook_t epoch_late_hook;
 /* Directed stimulus */
 void host_send(int lane, packet_t *p);
 void inject_to_dut(int link, cell_t *cell);
+int dut_link_quiet(int link);
 void adapter_send_mc_pause(adapter_t *a, unsigned classes);
 int port_blocked(int port);
 
@@ -717,6 +719,7 @@ void restart_peer_now(int p);
 test_t *reset_test_find(const char *name);
 void reset_test_list(void);
 void restart_stale_cell(test_t *t);
+void restart_enable_edge(test_t *t);
 void unreachable_flush(test_t *t);
 void unreachable_flush_traffic(test_t *t);
 void random_config(test_t *t);

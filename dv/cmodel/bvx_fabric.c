@@ -970,6 +970,17 @@ void inject_to_dut(int l, cell_t *c) {
   queue_push(&env.plane[l / 2].out_ctrl[env.cfg.dut_id][l % 2], c);
 }
 
+/* Tell whether link l starts no cell in this cycle, so that a control cell queued for the next one leads there */
+int dut_link_quiet(int l) {
+  const dut_link_t *link = &env.link[l];
+  const plane_t *plane = &env.plane[l / 2];
+  int dut = env.cfg.dut_id;
+  int xoff = plane->in_xoff[dut][l % 2] | (int)((plane_xoff_forced >> l) & 1);
+  return link->lock && link->rx_pos == link->rx_count && !link->reach_due && !plane->out_ctrl[dut][l % 2].head &&
+         !plane->out_data[dut][l % 2].head && env.now + 2 < link->rx_last_cell + PLANE_IDLE_INTERVAL &&
+         link->rx_xoff_sent == xoff;
+}
+
 /* Produce the beat that link l delivers to the device this cycle */
 int dut_link_rx_beat(int l, beat_t *beat) {
   dut_link_t *link = &env.link[l];

@@ -1967,6 +1967,7 @@ static test_t tests[] = {
     {.name = "restart_multicast", .setup = restart_multicast},
     {.name = "restart_peer_alone", .setup = restart_peer_alone},
     {.name = "restart_stale_cell", .setup = restart_stale_cell},
+    {.name = "restart_enable_edge", .setup = restart_enable_edge},
     {.name = "unreachable_flush", .setup = unreachable_flush},
     {.name = "unreachable_flush_traffic", .setup = unreachable_flush_traffic},
     {.name = "random_config", .setup = random_config},

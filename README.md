@@ -381,6 +381,7 @@ dsp_stress_random and dsp_flight_hold load every port of the fabric instead.
 | vca_sent_total | Host unicast of 64 to 128 bytes on seven lanes toward one peer port | Every flow status sent carries the payload of every packet whose last cell left 256 cycles or more before it | pass, 6,646 to 6,735 flow status messages checked, none short |
 | lnk_xoff_stall | About 95 stalls of `link_tx_ready` (30 to 150 cycles) with the plane's xoff arriving inside and held 20 to 200 cycles after | No data cell first offered later than 8 cycles after the xoff header | pass, 100, 92 and 93 stalls, none late |
 | restart_short_limit | Three peer resets at `RESTART_LIMIT` 1, 2 and 3 after traffic stops | `RESTART_TIMEOUTS` one per reset, `IRQ_STATUS` [12], traffic both ways afterwards, no assertion error | pass |
+| restart_enable_edge | A control cell of four flow status messages from a peer, which has no number recorded, led by its header on link 0 in the access phase of the write that sets `RESTART_CONFIG` [0] | `LNK_EPOCH_MESSAGES` of every link and the restart counters against the model, and the cell placed in that cycle | pass |
 | dsp_stress_random | One to seven peers, random classes, lossless set, cell and credit size, packets of 64 bytes to a random maximum, host and peer unicast and multicast at 20 to 60% of the raw link capacity, `ING_SCHED`, `ING_CLASS_WEIGHT` and the credit scheduler registers rewritten every 200 to 2,000 cycles, link stalls of 30 to 150 cycles and plane xoff pulses of 20 to 200 cycles, each on a link left alone for 1,000 cycles before, and CRC errors on 5% of the idle cells toward the device, with the CRC-rate check of `HLT_ERROR` off | The scoreboard, `LNK_CRC_ERRORS` equal to the corrupted idle cells, no assertion error | pass with seeds 1, 276,000,824 and 262,000,782 |
 | dsp_flight_hold | Seven peers, one class, 64-byte packets toward all 64 ports, burst 1, `VCA_LIMIT` at 1 MiB, and every 1,500 cycles every link stalled with xoff from both planes for 200 to 900 cycles | The scoreboard, no assertion error | pass with seeds 1 to 3 |
 
