@@ -852,4 +852,6 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. After the reorder release changes it reached 0.9982 at egress admission with seed 1, with host transmit at 1.0000. It is listed in dv/known_failures.txt. |
 | Cell shaper rate in the ecs unit test | The cell shaper case with 1,500-byte packets in 128-byte cells gives 0.817 cells per cycle with the default seed, above the test's floor of 0.8, and the case with 64-byte packets and 4,096-byte credits gives 1.011 against its limit of 1.019. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Nearby seeds share their stimulus | The random generator of the testbench starts seed n + k where seed n stands after k draws, so nearby seeds (the random-configuration seeds 1 to 9, or `+seed=1` to 3 of a test) give one random stream shifted by a few draws and vary the stimulus far less than unrelated seeds would. The generator has not been changed to mix the seed, and the tests have not been run with mixed seeds. |
+| Tests outside their configuration | Some full-size tests fail when run in the reduced configuration, where they are not listed: mc_permit_reset_source (the device repeats its ask) and random_config with seeds 2 and 3 (seed 2 delivers no packet, seed 3 sends multicast cells to a group with no members). Whether the tests or the design are at fault there has not been traced. |
+| Flow status lost before the links are in service | A flow status sent while no link toward its peer is in service is dropped, as specified, and the need is repaired only by the next status step or by the refresh walker (8,192 cycles at reset). In unreachable_flush with seed 1 the repair came about 3,500 cycles after the first packet. No test checks the repair path itself. |
 | Ingress token wait | A unicast class keeps its turn for 32 cycles after a service that left its queue not empty, waiting for its token to come back through credit accounting. A token that takes longer gives up the turn for that round, so a strict class can lose a service to a lower class then. No test measures how often that happens. A weighted unicast class that owes less than one quantum takes a turn kept for an away class, so its debt, and with it the error of a share over a window, can reach one quantum more than without the lent turn. About 38% of the pops of loop_256_cell256_16 (seed 1) were lent, and ing_strict_class and cfg_sched_weights met their shares with it, but no unit case aims at the lent turn. |
