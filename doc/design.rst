@@ -2135,14 +2135,14 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_hlt``            27,645     4,001      0       5,172    838          0
 ``bvx_rst``            24,942     2,710      0       1,900    606          0
 ``bvx_mc_pause``       276        36         0       33       1,336        0
-``bvx_ero``            1,478,586  1,476,775  462     136,525  -1,747       102,640
+``bvx_ero``            1,478,737  1,476,803  462     136,525  -1,768       102,620
 ``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
 ``bvx_ecs``            529,415    355,978    88      44,015   -207         20,013
 ``bvx_eps``            136,373    14,870     0       10,815   17           0
 ``bvx_reg``            264,841    104,669    36      31,023   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The rows of ``bvx_dsp`` and ``bvx_ero`` come from a run of those two units on this release (``SYN_UNITS="dsp ero"``, 728 s and 4.6 GB for the synthesis of ``bvx_ero``). The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), after a beat waits for the fetch that still addresses its slot and the waiting packets are compacted for both outcomes of a start. Its worst path runs from the ports in service through the pause of a fresh packet, the third-read arbiter and the beat arbiter into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone on this release (``SYN_UNITS=ecs``), with four flow table banks. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+The row of ``bvx_dsp`` comes from a run of that unit on this release (``SYN_UNITS="dsp ero"``). The row of ``bvx_ero`` comes from a run of that unit alone on this release (``SYN_UNITS=ero``, 2,087 s and 4.6 GB for synthesis beside other runs). The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), after a beat waits for the fetch that still addresses its slot and the waiting packets are compacted for both outcomes of a start. Its worst path runs from the ports in service through the pause of a fresh packet, the third-read arbiter and the beat arbiter into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone on this release (``SYN_UNITS=ecs``), with four flow table banks. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
 and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
@@ -2209,8 +2209,8 @@ attempts, are described after them:
   pin-flop mode of ``bvx_ram_1r1w``, so every bitmap macro pin is driven by a flop and the
   bank is chosen from a registered address a cycle ahead. This adds a cycle to the arrival
   pipeline, the head search and the release start (see Release and search). A ``make synth``
-  run of this release gives 1,478,586 cells, 462 macros, 136,525 flops, a worst slack of
-  -1,747 ps and 102,640 failing endpoints. Its worst path (78 stages) starts at the read
+  run of this release gives 1,478,737 cells, 462 macros, 136,525 flops, a worst slack of
+  -1,768 ps and 102,620 failing endpoints. Its worst path (78 stages) starts at the read
   data of the third copy of the released bitmap and runs through the release decision into the index of the second offer of a release group,
   which is found after the first.
 
