@@ -205,8 +205,10 @@ than as one `make perf` command. The rows of tput_one_beat and loop_one_beat wer
 again with seeds 1 to 3, running the test binary with the arguments that `dv/perf.sh` gives,
 after the reorder release changes of this release (doc/design.rst, Release and search). The
 other rows predate those changes. Every test also met its
-target with seeds 2 and 3 except loop_one_beat, and tput_one_beat_seven_peers misses it at
-egress admission with seeds 1 and 3 (0.9992 and 0.9983) and meets it with seed 2. The lowest figure of those runs was 399.81 Gb/s
+target with seeds 2 and 3, and tput_one_beat_seven_peers misses it at
+egress admission with seeds 1 and 3 (0.9992 and 0.9983) and meets it with seed 2. On this
+release loop_one_beat meets it with seeds 1 to 3, and tput_one_beat_seven_peers gives 0.9965
+with seed 1. The lowest figure of those runs was 399.81 Gb/s
 (loop_9216_cell128_16) among the `loop_*` tests, against 399.00 Gb/s as the target less its
 error, and 399.39 Gb/s (tput_9216) among the `tput_*` tests of 400 Gb/s, against 399.01 Gb/s.
 These runs predate the lent turn of the unicast class level (doc/design.rst, Service
@@ -227,7 +229,7 @@ turn, every `tput_*` and `loop_*` test of `make top-test` met its short window w
 | tput_one_beat | 64 bytes, many VOQs | 1.0000 packets per cycle | 1.0000 packets per cycle (seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | tput_one_beat_single_voq | 64 bytes, one VOQ | 1.0000 packets per cycle | 1.0000 packets per cycle | 1 less 0.01% (0.9999) | 15,000 after 12,144 | met |
 | tput_128_adapters | 256 bytes, 128 adapters, eight 50G device ports, eight classes, 128-byte cells, peers 2% above 400 Gb/s | 400.00 Gb/s | 408.01 Gb/s (407.93 to 408.01 with seeds 1 to 3) | 400.0 less 0.24% (399.03 Gb/s) | 68,000 after 12,144 | met |
-| tput_one_beat_seven_peers | 64 bytes, 8x50G device and seven 8x50G peers, 2,048-byte credits, four classes; egress admission 0.9992 cells per cycle, output queues 0.9999 | 1.0000 packets per cycle | 0.9999 packets per cycle | 1 less 0.05% (0.9995) at every egress stage | 15,000 after 12,144 | missed (admission) |
+| tput_one_beat_seven_peers | 64 bytes, 8x50G device and seven 8x50G peers, 2,048-byte credits, four classes; egress admission 0.9965 cells per cycle, output queues 1.0000 (this release) | 1.0000 packets per cycle | 0.9999 packets per cycle | 1 less 0.05% (0.9995) at every egress stage | 15,000 after 12,144 | missed (admission) |
 | loop_256_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.02 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 318,000 after 21,688 | met |
 | loop_512_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 400.08 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 322,000 after 21,688 | met |
 | loop_1500_cell128_16 | 16 adapters, 128-byte cells | 400.00 Gb/s | 399.98 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
@@ -246,7 +248,7 @@ turn, every `tput_*` and `loop_*` test of `make top-test` met its short window w
 | loop_9216_cell256_128 | as above | 399.98 Gb/s | 400.48 Gb/s | 400.0 less 0.25% (399.00 Gb/s) | 471,000 after 21,688 | met |
 | loop_1500_plane_down | one plane disabled under load | 400.00 Gb/s | 399.94 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
 | loop_1500_plane_fail | one plane losing block lock under load | 400.00 Gb/s | 400.06 Gb/s | 400.0 less 0.25% (399.01 Gb/s) | 319,000 after 21,688 | met |
-| loop_one_beat | 64 bytes | 1.0000 packets per cycle | 1.0000 packets per cycle (seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 21,688 | missed (ingress growth with seed 2) |
+| loop_one_beat | 64 bytes | 1.0000 packets per cycle | 1.0000 packets per cycle (seeds 1 to 3) | 1 less 0.01% (0.9999) | 15,000 after 21,688 | met (seeds 1 to 3 on this release) |
 
 The reorder unit test measures the release rate from the first to the last release of a
 case, edges included. reorder_full_rate (128 sources at full rate with 300 cycles of skew)
@@ -834,8 +836,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Peer restart edges | After a peer reset ends at `RESTART_LIMIT`, the late unit may still hold state of the old epoch for that peer, so the document tells you to reset the device. A restart message offered in the cycle in which `RESTART_CONFIG` [0] is cleared is dropped without a count. The reference model applies a peer's new restart number at the trailer of its restart cell, while the design changes its record from the sixth cycle after that trailer, later when other messages wait ahead of the restart message. restart_peer_access and restart_limit_irq therefore count the old-number cells of each link from the first read of `RESTART_PEER_STATE` that shows the new number. The other restart tests still count them from the trailer, which is stricter than the specification. |
 | Message timing in the reference model | The model applies each received grant and flow status in the cycle in which its link offers it to the message merge, the third cycle after the trailer of its cell or later when earlier messages of that link wait. Two messages of one flow offered by two links in one cycle may be applied in either order, so the stale counts are checked against a range. The model does not follow the merge itself, so when two links offer grants in one cycle and the one that waits is later tied with or overtaken by a message of its flow on a third link, the model can misjudge that message. |
 | Reference model | Adding one field to a tally structure of the C model once changed the outcome of stats_readback (two multicast packets that must be dropped at the hold-down were delivered) with the same RTL. The cause was not found. `make -f dv/top.mk top-sanitize` ran stats_readback, credit_aging, restart_peer_alone, mc_incast_127 and uc_cell128 with AddressSanitizer and UndefinedBehaviorSanitizer (array bounds included, cells returned to the heap) and reported nothing, gcc's `-fanalyzer` found only unchecked allocations, stats_readback gave the same log with stack variables filled with zeros and with a pattern, and valgrind's memcheck found nothing in the part of uc_cell128 it ran (reset and the start of initialization, stopped after 14 minutes because it ran too slowly). stats_readback checks VCA_AGED again, against the flow-status messages whose aged total moved, counted as the device sends them and less the clamps, and both read 71. The field that this check added to the tally left stats_readback passing. Faults inside one structure that do not index an array, and reads of heap memory that is never written, are still not covered. |
-| Ingress growth in loop_one_beat | With seed 2 under the steady-state rule, loop_one_beat takes and delivers 1.0000 packets per cycle, but `ING_OCCUPANCY` rises by 75 slots over the window against the limit of 8.4, so the test misses its target. Seeds 1 and 3 meet it. The design before the reorder release changes of this release showed the same rise with seed 2 (112 slots against 18.2), so it does not come from reorder, and its cause was not traced. On that design host transmit reached 0.9997 packets per cycle with seeds 1 and 2, because the release picker left its staged start empty for up to three cycles after a start when all sources sit in one group of 16 contexts. loop_one_beat stays listed in dv/known_failures.txt. |
-| Throughput tests not run with the steady-state rule | Every `tput_*` and `loop_*` test has met its target under the steady-state rule with seeds 1 to 3 except loop_one_beat (Ingress growth in loop_one_beat, above), run with `dv/perf.sh` in four groups rather than as one `make perf` command. Since then only tput_one_beat and loop_one_beat have been run again under that rule after the reorder release changes, and loop_256_cell256_16 after the lent turn of the unicast class level (seeds 1 to 3, met). |
+| Throughput tests not run with the steady-state rule | Every `tput_*` and `loop_*` test except tput_one_beat_seven_peers has met its target under the steady-state rule with seeds 1 to 3, run with `dv/perf.sh` in groups rather than as one `make perf` command, but not all on this release. On this release only loop_one_beat and tput_128_adapters (seeds 1 to 3, met) and tput_one_beat_seven_peers (seed 1, missed) were run under that rule. A `make perf` run of all of them with seeds 1 to 3 met every target except tput_one_beat_seven_peers on the tree with four flow table banks before the charge by list of the credit scheduler and the slot hold of the port scheduler. |
 | Reorder start-up and one-beat grants | In the one-beat tests reorder releases nothing for about 6,000 cycles after traffic starts while admission runs, and egress occupancy reaches about 3,500 slots, which looks like the rebase wait with its timers held while a link is in XOFF. In tput_one_beat reorder held admission back in 1,494 cycles of that time. The start-up of reorder was not looked into further. The opening grant of a flow is charged to the global cell shaper only for the cells that the flow status reported queued, one in tput_one_beat_seven_peers, while the peer spends the whole credit on the packets queued since. The 224 opening grants of that test were charged one cell each and brought about 32, the cells beyond the charge took the shaper about 1,800 cells below zero, and no further grant was issued for about 6,000 cycles. In steady state every grant of both tests is charged 32 cells and brings 32. In the steady-state window of tput_one_beat_seven_peers, every cycle in which admission took no cell had no cell waiting at any link (seeds 1 and 2). `ECS_GRANTS` also counts answers to flow status and polls, so cells per `ECS_GRANTS` (9.5 and 11) is not the size of a grant. |
 | Credit scheduler pick in the last flow-table stage | A list can be picked while its attempt is still in the last stage of the flow table, and the pick is dropped when the outcome empties the list. No unit case aims at that drop or at the forwarding of a rotation to the attempt that reads the pointer in the same cycle, so both are reached only by chance and checked by the scheduler's assertions. With 64 lists the grant rate fell from 0.989 to 0.976 grants per cycle, because some class picks land on a list that was just picked. |
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
@@ -849,7 +850,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Coverage below target | `make coverage` ran the 16 default top-level tests with the unit tests of dsp and ecs only, because the other unit testbenches were not built with coverage on the loaded machine. lnk (89.7%), hlt (79.8%), mcp (51.8%) and common (83.8%) are under 90% of lines, no exclusion has been reviewed, 543 of 699 functional bins are missed (Coverage), and the run with the whole `make top-test` list has not been made. The coverage binding now takes the counter and interrupt events from the register block, and bin 12 of the interrupt causes was added, but the coverage testbench has not been built since. |
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
 | Flush charge of an unlimited VOQ | A flushed VOQ with an unlimited budget is charged every dropped byte, so traffic past 2^23 bytes would wrap its 24-bit balance to a positive value. This was found by reading the credit accounting and has not been checked by a test. |
-| One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9992 cells per cycle at egress admission with seed 1 in the steady-state window (0.9983 with seed 3), below 1 packet per cycle less the 0.05% window error, while host receive takes 1.0000. The grants of the credit scheduler set the rate. After the reorder release changes it reached 0.9982 at egress admission with seed 1, with host transmit at 1.0000. It is listed in dv/known_failures.txt. |
+| One-beat packets from seven peers | tput_one_beat_seven_peers (eight 50G ports, seven peers that keep packets queued for the device, 2,048-byte credits, four classes) reaches 0.9965 cells per cycle at egress admission with seed 1 in the steady-state window on this release (0.9992 and 0.9983 with seeds 1 and 3 before it), below 1 packet per cycle less the 0.05% window error, while host receive and host transmit take 1.0000. The grants of the credit scheduler set the rate. It is listed in dv/known_failures.txt. |
 | Cell shaper rate in the ecs unit test | The cell shaper case with 1,500-byte packets in 128-byte cells gives 0.817 cells per cycle with the default seed, above the test's floor of 0.8, and the case with 64-byte packets and 4,096-byte credits gives 1.011 against its limit of 1.019. The first grants of a flow are charged to the cell shaper with the cells of its first flow status (one for a one-packet report), so at the start of one-beat traffic the shaper runs far below zero and holds grants for about 6,000 cycles. |
 | Nearby seeds share their stimulus | The random generator of the testbench starts seed n + k where seed n stands after k draws, so nearby seeds (the random-configuration seeds 1 to 9, or `+seed=1` to 3 of a test) give one random stream shifted by a few draws and vary the stimulus far less than unrelated seeds would. The generator has not been changed to mix the seed, and the tests have not been run with mixed seeds. |
 | Tests outside their configuration | Some full-size tests fail when run in the reduced configuration, where they are not listed: mc_permit_reset_source (the device repeats its ask) and random_config with seeds 2 and 3 (seed 2 delivers no packet, seed 3 sends multicast cells to a group with no members). Whether the tests or the design are at fault there has not been traced. |
