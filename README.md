@@ -519,12 +519,13 @@ Rows m40 to m99 were drawn in the previous release with
 from each unit, three in control logic and three in datapath. A row names its design unit,
 and its test is the unit testbench that holds the line, so the bvx_eps rows run unit-eoq.
 
-The last full run was `make mutants MUTANT_JOBS=2 MUTANT_ARGS="--timeout 2700"` on the
-present tree, with the anchors, on the shared eight-core machine under a load average of 13
+The last standalone run was `make mutants MUTANT_JOBS=2 MUTANT_ARGS="--timeout 2700"` on the
+previous release, with the anchors, on the shared eight-core machine under a load average of 13
 to 20. The longer time-out covers the cold builds of the baselines on that machine. Every
 named test other than unit-ecs passed on the unmodified tree, and 71 rows were killed, 7
 survived as listed and 9 were not run. The step failed for those 9 rows alone. The table
-gives the result of each row.
+gives the result of each row. In the last `.ci/run`, on this release, the mutant step reported 80 passed and 0
+failed, with m17, m27, m31, m33, m41, m44 and m55 surviving as listed.
 
 | Rows | Unit | Result | First failure that kills |
 |---|---|---|---|
@@ -547,12 +548,12 @@ The rows that need more than the existing tests are these.
 |---|---|---|---|
 | m17 | lnk | The payload masking loop runs one byte past `LINK_BYTES` | Proved equivalent by `dv/mutants/prove.py m17` in the reduced configuration with every link instance kept (71,063 signal pairs, all proven in one step), because the extra pass writes outside the beat. The loop runs over the bytes of one 128-bit beat, which no configuration changes |
 | m27 | eoq | Upper half of a one-chunk host beat filled with ones | Waived as equivalent at the ports, because it changes only bytes with `htx_tkeep` low, which the interface specification leaves undefined |
-| m31 | reg | `setup_phase` also true in access and idle cycles | Proved equivalent under the APB protocol by `dv/mutants/prove.py m31` on the present tree (124,282 signal pairs, none unproven) |
-| m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` on the present tree (119,394 signal pairs, all proven in one step) |
+| m31 | reg | `setup_phase` also true in access and idle cycles | Proved equivalent under the APB protocol by `dv/mutants/prove.py m31` on the present tree (124,366 signal pairs, none unproven) |
+| m33 | reg | The counter loop runs one pass past the last counter | Proved equivalent by `dv/mutants/prove.py m33` on the present tree (119,478 signal pairs, all proven in one step) |
 | m41 | ibm | The dequeue write-back valid is set during reset | Waived as equivalent by the argument in dv/mutants/survivors.txt, not proved |
-| m44 | ibm | The `flow_held_next` loop of the buffer manager runs one pass past the last flow | Proved equivalent by `dv/mutants/prove.py m44` on that loop, the line it was drawn on, in the reduced configuration (40,265 signal pairs, all proven in one step), because the extra pass names an entry that does not exist |
+| m44 | ibm | The `flow_held_next` loop of the buffer manager runs one pass past the last flow | Proved equivalent by `dv/mutants/prove.py m44` on that loop, the line it was drawn on, in the reduced configuration (40,347 signal pairs, all proven in one step), because the extra pass names an entry that does not exist |
 | m47 | vca | The valid of age stage s3 is set during reset | Killed by the unit-vca case reset after a peer restart. Three restarted queues leave restart requests in the aging queue, the unit is reset in traffic, and no event may appear through initialization. The stage applies the kind its unreset register holds and gives a queue restart that nothing asked for |
-| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` on that loop, the line it was drawn on, in the present tree (93,074 signal pairs, all proven in one step) |
+| m55 | dsp | The multicast budget loop runs one pass past the last queue | Survives. Proved equivalent by `dv/mutants/prove.py m55` on that loop, the line it was drawn on, in the present tree (93,203 signal pairs, all proven in one step) |
 | m102 | mcp | A source permit slot counts as held only while both unbound and sending, or leased | Killed by the unit-mcp case permit held unbound, which counts the permits that the device holds while one waits unbound for a bind. The count (`held_active`) feeds only the source checker and the permit count of the testbench, so the fault is not seen at the ports. `dv/mutants/prove.py m102` shows the design equivalent at the ports with its checkers left out (123,486 pairs), so no case at the ports exists |
 | m103 | mcp | The expiry event of the permit source is set during reset | Killed by the unit-mcp case events right after a reset, which resets the unit in mid traffic and requires every event low for 32 cycles after the reset ends |
 | m61 | lnk | A slot count of the receive buffer ignores the cell in progress | Killed by the unit-lnk case xoff_level, which checks the receive buffer `xoff` in the middle of each payload while the buffer fills |
@@ -574,8 +575,7 @@ copies are assumed to start from the same state. For m31 the proof also keeps th
 statistics and assumes the APB rules with `pready` always high: an access phase follows a
 setup phase, with `psel`, `paddr` and `pwrite` held. It leaves the phase and address decodes
 unmatched, so that the induction computes them from the pins, and proves in three steps.
-In the last proof on the present tree the single steps took 368 s on the loaded machine and
-the induction 25 s.
+In the last proof on the present tree the single steps took 61 s and the induction 4 s.
 As a check of the flow, the killed row m39 is reported as not equivalent, with one pair
 unproven (bit 28 of `read_data_next`, the bit the row changes) out of 119,302, on an earlier
 tree. With every link instance kept, as for m17, the killed row m58 is reported as not
@@ -842,7 +842,7 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 207 ps at 20,013 endpoints on this release, whose flow table has four banks (268 ps with two banks, 210 ps at 17,656 endpoints after three attempts, from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit close to one cycle, and the worst path runs from a list append into the successor register of the held pick. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 1,768 ps at 102,620 endpoints on this release. Its fourth attempt puts the reorder bitmap copies on the pin-flop mode, so every bitmap macro pin is driven by a flop (the -1,254 ps before it rested on unbuffered macro nets). The worst path (78 stages) runs from the read data of a copy of the released bitmap through the release decision into the second offer of a release group. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (46 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. bvx_dsp, bvx_ero, bvx_ecs, bvx_eps and bvx_reg were synthesized again on this release (doc/design.rst, Synthesis). |
 | Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
-| Mutant survivors | m17, m33, m44 and m55 were proved equivalent on the present tree, each on the line it was drawn on (`dv/mutants/prove.py`: 71,063, 119,394, 40,265 and 93,074 signal pairs, all proven in one step). m17 and m44 were proved in the reduced configuration, because the loops they change run over the bytes of one link beat and over lanes times classes, which no configuration changes, and m44 with the engines of the buffer manager as black boxes. m31 was proved equivalent under the APB protocol on the present tree (124,282 pairs, 64 of them by induction over three steps). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m27 and m41 are the two waivers without a proof that the limit allows. Until the rows had anchors, `run.py` applied m44 to the `flow_minus` loop, the nearest line with its old text, and the earlier proof of m44 was of that loop. |
+| Mutant survivors | m17, m33, m44 and m55 were proved equivalent on the present tree, each on the line it was drawn on (`dv/mutants/prove.py`: 71,063, 119,478, 40,347 and 93,203 signal pairs, all proven in one step). m17 and m44 were proved in the reduced configuration, because the loops they change run over the bytes of one link beat and over lanes times classes, which no configuration changes, and m44 with the engines of the buffer manager as black boxes. m31 was proved equivalent under the APB protocol on the present tree (124,366 pairs, 64 of them by induction over three steps). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m27 and m41 are the two waivers without a proof that the limit allows. Until the rows had anchors, `run.py` applied m44 to the `flow_minus` loop, the nearest line with its old text, and the earlier proof of m44 was of that loop. |
 | CI time | The last complete `.ci/run`, from a fresh clone with an empty environment on the eight-core build machine beside a synthesis of bvx_ero and three throughput runs, took 3,125 s against the limit of half an hour. The top-level testbenches were built at 286 s, the 144 top-level tests passed at 1,629 s, the unit tests at 2,020 s (the bvx_ibm unit testbench took 2,016 s, most of it its build), `make formal` took 803 s (666 s of it the bounded `vca_balance` proof), and the mutant rows ended at 3,121 s, because m41 and m44 of bvx_ibm start only when unit-ibm has passed and took 598 s and 569 s. Without the precompiled header a cached bvx_ibm row now builds in 62 to 71 s, but the unit build it waits for is slower: built side by side on the shared machine (load average 15 to 18), the bvx_ibm unit testbench took 1,762 s with the precompiled header and no cache, and 1,916 s without it into an empty cache. The bvx_ibm row m44 missed the cache almost whole and took 1,317 s to build in the last `make mutants` run, where the bvx_ibm baseline took 1,237 s. Its extra loop pass changes the generated code of the flattened buffer manager, so 29 of its 111 generated files differ, among them the largest. Since m44 starts only when unit-ibm has passed, the mutant step cannot end before about two builds of the buffer manager's testbench, which on a loaded machine is past half an hour. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
