@@ -2126,7 +2126,7 @@ picoseconds. The link row is one link, so multiply it by 16 for the device.
 Unit                   Cells      Area       Macros  Flops    Worst slack  Failing
 =====================  =========  =========  ======  =======  ===========  =======
 ``bvx_hrx``            80,906     10,615     0       12,367   170          0
-``bvx_ibm``            1,761,397  2,240,461  1,560   275,452  46           0
+``bvx_ibm``            1,761,562  2,240,482  1,560   275,464  52           0
 ``bvx_vca``            335,564    320,277    1,023   28,666   416          0
 ``bvx_dsp``            204,467    38,283     4       23,162   270          0
 ``bvx_lnk``, one link  96,828     21,160     34      16,516   201          0
@@ -2142,7 +2142,7 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_reg``            264,841    104,669    36      31,023   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The row of ``bvx_dsp`` comes from a run of that unit on this release (``SYN_UNITS="dsp ero"``). The row of ``bvx_ero`` comes from a run of that unit alone on this release (``SYN_UNITS=ero``, 2,087 s and 4.6 GB for synthesis beside other runs). The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), after a beat waits for the fetch that still addresses its slot and the waiting packets are compacted for both outcomes of a start. Its worst path runs from the ports in service through the pause of a fresh packet, the third-read arbiter and the beat arbiter into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone on this release (``SYN_UNITS=ecs``), with four flow table banks. The row of ``bvx_ibm`` comes from a run of that unit alone (2,458 s and 5.6 GB for synthesis) after the service engine stops multicast packets of a paused class. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+The row of ``bvx_dsp`` comes from a run of that unit on this release (``SYN_UNITS="dsp ero"``). The row of ``bvx_ero`` comes from a run of that unit alone on this release (``SYN_UNITS=ero``, 2,087 s and 4.6 GB for synthesis beside other runs). The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), after a beat waits for the fetch that still addresses its slot and the waiting packets are compacted for both outcomes of a start. Its worst path runs from the ports in service through the pause of a fresh packet, the third-read arbiter and the beat arbiter into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone on this release (``SYN_UNITS=ecs``), with four flow table banks. The row of ``bvx_ibm`` comes from a run of that unit alone on this release (``SYN_UNITS=ibm``), with the wider count of flush events owed. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
 and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
