@@ -2271,7 +2271,7 @@ flush case and fell to 750 cells per 1,000 cycles with many queues, so it was wi
 before synthesis.
 
 The second attempt registers the pins of every macro of the unit, and the unit meets 533
-MHz with 46 ps to spare and no failing endpoint. Host receive links each cell three ahead
+MHz with 52 ps to spare on this release and no failing endpoint. Host receive links each cell three ahead
 and the packet end carries the third slot, so both cell-link copies run on pin flops. The
 packet list runs on pin flops with three sublists per queue. The queue tables read in two
 cycles, and the engine keeps four waiting requests. The cell buffer macros register their
