@@ -340,7 +340,7 @@ per pair in an order drawn from the seed, and checks the overrun against its own
 | ecs_strict_port | Two 200G ports, one-cell packets, `ECS_OVERSPEED` 32, a burst of 1,600 packets to the strict port alone and then beside a backlogged port | Within 5% of the burst alone plus the 128-cell global burst and five credits | 2,110 cycles against 1,853 alone (limit 2,154) |
 | ecs_source_quanta (reduced) | Port at rate field 375, four backlogged sources with quanta 593 x 1 to 4, 4,096-byte credits | Grant shares 0.1 to 0.4 within one credit and two quanta per source and their share of the sum (0.017 to 0.043) | 0.105, 0.193, 0.298 and 0.404 |
 | ecs_source_quanta_512 (reduced) | As ecs_source_quanta with 512-byte credits, then the peers stop topping up | Grant shares as above (0.007 to 0.023), and the backlog toward the port delivered within its bytes at the rate plus one credit loop and one credit per source | shares 0.103, 0.204, 0.304 and 0.389, backlog drained in 5,376 cycles (limit 6,016). Seed 2: shares 0.101, 0.202, 0.302 and 0.396, drained in 5,568 cycles (limit 6,134) |
-| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | Met: 0.2506 and 0.7494 with seed 1 (0.2489 to 0.2517 for the port of quantum 786 with seeds 1 to 13) |
+| ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | Met: 0.2506 and 0.7494 with seed 1 (0.2489 to 0.2517 for the port of quantum 786 with seeds 1 to 13 on the tree with four flow table banks before the charge by list) |
 | ecs_source_lone_quantum (reduced) | Port of two lanes at lane 0 at rate field 375, one class, 4,096-byte credits, `ECS_FLOW_QUOTA` 0xFFFF, one source keeping 30 packets of 500 to 1,500 bytes queued with quantum 3, 7 or 62 (seeds 1, 2 and 3), an idle source of quantum 4,095 | Host transmit bytes of the port over 12,000 cycles from 8,000 at the rate, within 40 credits, one packet per flow and one packet at each window edge (14.15 bytes per cycle) | 23.54, 23.44 and 23.74 bytes per cycle with seeds 1 to 3 |
 | ero_overrun_release (reduced) | 512-byte credits, one port at rate field 375, source quanta 593 for the waiters, 2,372 for the runners and 1,186 for source 14, 100 cycles of plane skew, `ERO_SKEW` 4,096 | Every packet delivered in order per source, each pair within 8,000 cycles of its overrun, `EGR_OCCUPANCY` 0 after the drain | Passes with seeds 1 to 6 |
 
