@@ -658,6 +658,11 @@ module bvx_ecs_flows
     grant_message.message.total1   = credit_done.echo_cells;
   end
 
+  // Split the growth of the reservation by kind for the room sum
+  logic [SLOTS_W-1:0] reservation_growth;
+
+  assign reservation_growth = reservation_change[DELTA_W-1] ? '0 : SLOTS_W'(reservation_change);
+
   always_ff @(posedge clk) begin
     if (p2_valid) begin
       message           <= grant_message;
@@ -671,10 +676,8 @@ module bvx_ecs_flows
       result.fit        <= fit;
       delta.out_queue   <= flow_queue(p2_flow);
       delta.reservation <= reservation_change;
-      delta.grant_growth <= (p2_kind == OP_GRANT) && !reservation_change[DELTA_W-1]
-                          ? SLOTS_W'(reservation_change) : '0;
-      delta.other_growth <= (p2_kind != OP_GRANT) && !reservation_change[DELTA_W-1]
-                          ? SLOTS_W'(reservation_change) : '0;
+      delta.grant_growth <= (p2_kind == OP_GRANT) ? reservation_growth : '0;
+      delta.other_growth <= (p2_kind == OP_GRANT) ? '0 : reservation_growth;
       delta.waiting     <= 2'(now_waiting) - 2'(was_waiting);
     end
   end
