@@ -1707,7 +1707,8 @@ Egress port scheduler (bvx_eps)
 The port scheduler has a context per possible first lane. Each context selects a class by
 strict priority or WRR in packets (``bvx_eps_class_select``), skipping paused classes,
 and prefetches up to five packets, counting the pops still in flight. One pop per cycle is
-granted by round robin across ports.
+granted by the lane round robin described below, because with one-beat packets every beat
+needs a pop.
 
 A context walks its packet one host beat at a time. A beat covers two 64-byte chunks,
 which with 192-byte cells may lie in two slots. The context keeps the coming slots of its
@@ -1717,19 +1718,24 @@ skip table of the output queues, when the packet starts if possible, and every l
 from the third table, using the slot three places back. A fetched slot is registered
 before it becomes an address and a table answers two cycles after the read, so each fetch
 depends on a slot fetched three reads earlier, and a context can still fetch one slot per
-cycle. The skip and third reads are each shared among contexts by a round robin. A beat
-that would finish the slot that the next fetch reads waits until that read is granted,
-which may be in the same cycle. A finished slot is freed and can be refilled and relinked,
-so a fetch that lost the round robin for a few cycles would otherwise read the link of
-another packet. A context hands a packet back only while none of its pops is in flight.
+cycle. A beat that would finish the slot that the next fetch reads waits until that read
+is granted, which may be in the same cycle. A finished slot is freed and can be refilled
+and relinked, so a fetch that lost arbitration for a few cycles would otherwise read the
+link of another packet. With 128-byte cells every beat finishes a slot and needs a link
+read, so the skip and third reads are each shared by the lane round robin too, and a port
+gets link reads at the rate of its beats. A context hands a packet back only while none of
+its pops is in flight.
 
 The bank reads of a beat take three cycles and the beat enters a five-entry output FIFO.
-Beats are shared among ports by an eight-way round robin over lanes, in which each lane
-requests for the port that owns it, so a port gets a share in proportion to its lane
-count. The owner of each lane is a flop. A lane that is not a first lane is given to its
-own context while that context or its queues hold a packet, so the queues of a former
-first lane drain after a split change. Slots whose last chunk has been read are freed
-through two four-entry FIFOs.
+Beats are shared among ports by an eight-way round robin over lanes
+(``bvx_eps_lane_arbiter``), in which each lane requests for the port that owns it, so a
+port gets a share in proportion to its lane count. The owner of each lane is held in flops
+as a one-hot mask. A lane that is not a first lane is given to its own context while that
+context or its queues hold a packet, so the queues of a former first lane drain after a
+split change. The arbiter orders the contexts by the first lane that each owns from the
+round-robin pointer on, using only flops, so a request reaches its grant through a few
+gates. This matters because the third-read, beat and skip-read grants follow one another
+in one cycle. Slots whose last chunk has been read are freed through two four-entry FIFOs.
 
 ``pause_in`` is registered once. A packet starts only while its class is not paused. A
 prefetched packet of a paused class is handed back to the head of its queue, the newest

@@ -53,6 +53,7 @@ module bvx_eps
   logic       [        NUM_LANES-1:0]                is_port;
   logic       [        NUM_LANES-1:0]                serving;
   logic       [        NUM_LANES-1:0][   LANE_W-1:0] lane_owner;
+  logic       [        NUM_LANES-1:0][NUM_LANES-1:0] owner_mask;
 
   // Per-port signals
   logic       [        NUM_LANES-1:0]                select_valid;
@@ -75,12 +76,10 @@ module bvx_eps
   logic       [        NUM_LANES-1:0]                skip_request;
   logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] skip_address;
   logic       [        NUM_LANES-1:0]                skip_grant;
-  logic       [           LANE_W-1:0]                skip_port;
   logic                                              skip_any;
   logic       [        NUM_LANES-1:0]                third_request;
   logic       [        NUM_LANES-1:0][  ESLOT_W-1:0] third_address;
   logic       [        NUM_LANES-1:0]                third_grant;
-  logic       [           LANE_W-1:0]                third_port;
   logic                                              third_any;
   logic       [        NUM_LANES-1:0]                beat_ready;
   logic       [        NUM_LANES-1:0]                beat_allowed;
@@ -103,8 +102,6 @@ module bvx_eps
   logic       [        NUM_LANES-1:0][REFCOUNT_W-1:0] fanout;
 
   // Beat selection
-  logic       [        NUM_LANES-1:0]                lane_request;
-  logic       [           LANE_W-1:0]                lane_winner;
   logic                                              beat_any;
   logic       [           LANE_W-1:0]                beat_port;
   logic                                              beat_drop;
@@ -120,9 +117,8 @@ module bvx_eps
   logic       [   OUTPUT_COUNT_W-1:0]                in_flight;
   logic       [       HOST_BYTES-1:0]                issue_keep;
 
-  // Grant vectors and FIFO levels that the credits already cover
+  // FIFO levels that the credits already cover
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [        NUM_LANES-1:0]                lane_grant;
   logic                                              output_accept;
   logic       [                  2:0]                first_free_count;
   logic       [                  2:0]                second_free_count;
@@ -165,15 +161,20 @@ module bvx_eps
   end
 
   // A context that is not a first lane owns its own lane while it drains the queues of a former port
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_owner[lane] = ((lane_port[lane] != LANE_W'(lane)) &&
+          (holding[lane] || (queues.nonempty[lane*NUM_CLASSES+:NUM_CLASSES] != '0))) ? LANE_W'(lane) :
+          lane_port[lane];
+    end
+  end
+
+  // Register the owner of every lane as a one-hot mask for the lane arbiters
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lane_owner <= '0;
+      for (int lane = 0; lane < NUM_LANES; lane++) owner_mask[lane] <= NUM_LANES'(1);
     end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        lane_owner[lane] <= ((lane_port[lane] != LANE_W'(lane)) &&
-            (holding[lane] || (queues.nonempty[lane*NUM_CLASSES+:NUM_CLASSES] != '0))) ? LANE_W'(lane) :
-            lane_port[lane];
-      end
+      for (int lane = 0; lane < NUM_LANES; lane++) owner_mask[lane] <= NUM_LANES'(1) << lane_owner[lane];
     end
   end
 
@@ -187,6 +188,12 @@ module bvx_eps
       end
     end
   end
+
+  // Index of a one-hot grant
+  function automatic logic [LANE_W-1:0] grant_port(logic [NUM_LANES-1:0] grant);
+    grant_port = '0;
+    for (int port = 0; port < NUM_LANES; port++) grant_port = grant_port | (LANE_W'(port) & {LANE_W{grant[port]}});
+  endfunction
 
   // Port contexts, one per possible first lane
   for (genvar port = 0; port < NUM_LANES; port++) begin : g_port
@@ -248,21 +255,22 @@ module bvx_eps
     );
 
     assign beat_allowed[port] = beat_ready[port] && (output_room || drop[port]) && free_room;
-    assign issue[port]        = beat_any && (beat_port == LANE_W'(port));
   end
 
-  // Pop one head packet per cycle
-  bvx_rr_arbiter #(
+  // Pop one head packet per cycle, shared by lane like the beats, because one-beat packets need a pop
+  // for every beat
+  bvx_eps_lane_arbiter #(
     .N(NUM_LANES)
   ) u_pop_arbiter (
     .clk(clk),
     .rst_n(rst_n),
+    .owner_mask(owner_mask),
     .request(pop_request),
-    .advance(pop_any),
     .grant(pop_grant),
-    .grant_index(pop_port),
     .grant_valid(pop_any)
   );
+
+  assign pop_port = grant_port(pop_grant);
 
   assign queues.pop_valid = pop_any;
   assign queues.pop_queue = {pop_port, select_class[pop_port]};
@@ -280,23 +288,18 @@ module bvx_eps
   assign response_port = pop_ports[POP_LATENCY-1];
 
   // Share beats by lane so that each port gets its lane count
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_request
-    assign lane_request[lane] = beat_allowed[lane_owner[lane]];
-  end
-
-  bvx_rr_arbiter #(
+  bvx_eps_lane_arbiter #(
     .N(NUM_LANES)
   ) u_lane_arbiter (
     .clk(clk),
     .rst_n(rst_n),
-    .request(lane_request),
-    .advance(beat_any),
-    .grant(lane_grant),
-    .grant_index(lane_winner),
+    .owner_mask(owner_mask),
+    .request(beat_allowed),
+    .grant(issue),
     .grant_valid(beat_any)
   );
 
-  assign beat_port = lane_owner[lane_winner];
+  assign beat_port = grant_port(issue);
   assign beat_drop = drop[beat_port];
 
   // Hand back one paused packet per cycle
@@ -316,36 +319,42 @@ module bvx_eps
   assign queues.return_queue = giveback_queue[giveback_port];
   assign queues.return_slot  = giveback_slot[giveback_port];
 
-  // Share the two link read ports between the ports
-  bvx_rr_arbiter #(
+  // Share the two link read ports by lane too. A beat that finishes a slot waits for the read that
+  // addresses that slot, so every context must get link reads at the rate of its beats.
+  bvx_eps_lane_arbiter #(
     .N(NUM_LANES)
   ) u_skip_arbiter (
     .clk(clk),
     .rst_n(rst_n),
+    .owner_mask(owner_mask),
     .request(skip_request),
-    .advance(skip_any),
     .grant(skip_grant),
-    .grant_index(skip_port),
     .grant_valid(skip_any)
   );
 
-  assign queues.skip_read = skip_any;
-  assign queues.skip_slot = skip_address[skip_port];
-
-  bvx_rr_arbiter #(
+  bvx_eps_lane_arbiter #(
     .N(NUM_LANES)
   ) u_third_arbiter (
     .clk(clk),
     .rst_n(rst_n),
+    .owner_mask(owner_mask),
     .request(third_request),
-    .advance(third_any),
     .grant(third_grant),
-    .grant_index(third_port),
     .grant_valid(third_any)
   );
 
+  // Address the link tables from the one granted context
+  always_comb begin
+    queues.skip_slot  = '0;
+    queues.third_slot = '0;
+    for (int port = 0; port < NUM_LANES; port++) begin
+      queues.skip_slot  = queues.skip_slot | (skip_address[port] & {ESLOT_W{skip_grant[port]}});
+      queues.third_slot = queues.third_slot | (third_address[port] & {ESLOT_W{third_grant[port]}});
+    end
+  end
+
+  assign queues.skip_read  = skip_any;
   assign queues.third_read = third_any;
-  assign queues.third_slot = third_address[third_port];
 
   // Bank reads of the chosen beat
   always_comb begin

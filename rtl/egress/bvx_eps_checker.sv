@@ -21,6 +21,13 @@ module bvx_eps_checker
   input logic                   output_push,
   input logic                   output_ready,
   input logic [  NUM_LANES-1:0] issue,
+  input logic [  NUM_LANES-1:0] beat_allowed,
+  input logic [  NUM_LANES-1:0] pop_request,
+  input logic [  NUM_LANES-1:0] pop_grant,
+  input logic [  NUM_LANES-1:0] skip_request,
+  input logic [  NUM_LANES-1:0] skip_grant,
+  input logic [  NUM_LANES-1:0] third_request,
+  input logic [  NUM_LANES-1:0] third_grant,
   input logic                   first_free_push,
   input logic                   first_free_ready,
   input logic                   second_free_push,
@@ -92,6 +99,22 @@ module bvx_eps_checker
   a_one_beat :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue));
 
+  // One pop and one read of each link table per cycle
+  a_one_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop_grant));
+
+  a_one_skip_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(skip_grant));
+
+  a_one_third_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(third_grant));
+
+  // Grants only to requesting contexts
+  a_grants_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((issue & ~beat_allowed) | (pop_grant & ~pop_request) | (skip_grant & ~skip_request) |
+       (third_grant & ~third_request)) == '0);
+
 endmodule
 
 bind bvx_eps bvx_eps_checker u_eps_checker (
@@ -114,6 +137,13 @@ bind bvx_eps bvx_eps_checker u_eps_checker (
   .output_push(output_push),
   .output_ready(output_count != OUTPUT_COUNT_W'(OUTPUT_DEPTH)),
   .issue(issue),
+  .beat_allowed(beat_allowed),
+  .pop_request(pop_request),
+  .pop_grant(pop_grant),
+  .skip_request(skip_request),
+  .skip_grant(skip_grant),
+  .third_request(third_request),
+  .third_grant(third_grant),
   .first_free_push(beat_any && free_first[beat_port]),
   .first_free_ready(first_free_ready),
   .second_free_push(beat_any && free_second[beat_port]),

@@ -28,5 +28,6 @@ rtl/egress/bvx_ecs_sched.sv
 rtl/egress/bvx_ecs_shaper.sv
 rtl/egress/bvx_ecs.sv
 rtl/egress/bvx_eps_class_select.sv
+rtl/egress/bvx_eps_lane_arbiter.sv
 rtl/egress/bvx_eps_port.sv
 rtl/egress/bvx_eps.sv

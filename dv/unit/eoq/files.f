@@ -7,6 +7,7 @@ rtl/egress/bvx_eoq_replicate.sv
 rtl/egress/bvx_eoq_queues.sv
 rtl/egress/bvx_eoq.sv
 rtl/egress/bvx_eps_class_select.sv
+rtl/egress/bvx_eps_lane_arbiter.sv
 rtl/egress/bvx_eps_port.sv
 rtl/egress/bvx_eps.sv
 rtl/egress/bvx_eoq_checker.sv

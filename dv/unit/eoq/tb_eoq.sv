@@ -140,6 +140,9 @@ module tb_eoq;
   int unsigned        pause_toggle_per_mille;
   bit                 pause_enabled;
   bit                 hold_output;
+  bit                 gen_ports_in_turn;
+  bit                 gen_last_port_first;
+  int unsigned        gen_turn;
   logic         [7:0] class_mask;
   int unsigned        port_list              [        $];
 
@@ -408,7 +411,14 @@ module tb_eoq;
     pkt_bytes[id] = bytes;
     pkt_cells[id] = (bytes + cell_size_bytes() - 1) / cell_size_bytes();
     pkt_src[id]   = $urandom_range(NUM_ADAPTERS - 1);
-    pkt_lane[id]  = port_list[$urandom_range(port_list.size()-1)];
+    if (gen_ports_in_turn) begin
+      int unsigned turn;
+      turn = gen_turn % port_list.size();
+      pkt_lane[id] = port_list[gen_last_port_first ? port_list.size() - 1 - turn : turn];
+      gen_turn++;
+    end else begin
+      pkt_lane[id] = port_list[$urandom_range(port_list.size()-1)];
+    end
     begin
       int unsigned tclass;
       do tclass = $urandom_range(NUM_CLASSES - 1); while (!class_mask[tclass]);
@@ -1163,6 +1173,9 @@ module tb_eoq;
     pause_enabled = 1'b0;
     pause_toggle_per_mille = 0;
     hold_output = 1'b0;
+    gen_ports_in_turn = 1'b0;
+    gen_last_port_first = 1'b0;
+    gen_turn = 0;
     class_mask = '1;
     strict_setting = '0;
     weight_setting = {8{8'd2}};
@@ -1386,20 +1399,10 @@ module tb_eoq;
     finish_phase(name);
   endtask
 
-  // Beat shares of ports in proportion to their lanes
-  task automatic run_port_shares(string name, logic [6:0] breakout, logic [7:0] lane_enable);
+  // Beat shares of ports in proportion to their lanes, over a window that starts settle cycles after release
+  task automatic check_port_shares(logic [6:0] breakout, int unsigned settle, int unsigned window);
     int unsigned lanes_total;
-    int unsigned window;
-    $display("Phase %s", name);
-    set_defaults();
-    reset_and_start(breakout, lane_enable, CELL_SIZE_256);
-    gen_min_bytes = 4096;
-    gen_max_bytes = 4096;
-    gen_big_percent = 0;
-    gen_drop_percent = 0;
-    tready_percent = 100;
-    fill_then_release(name, 40 * port_list.size(), 200000);
-    window = 1200;
+    repeat (settle) @(posedge clk);
     window_open = 1'b1;
     repeat (window) @(posedge clk);
     window_open = 1'b0;
@@ -1419,6 +1422,41 @@ module tb_eoq;
     $display("  %0d beats in %0d cycles", window_beats, window);
     total_checks++;
     if (window_beats < window * 97 / 100) fail($sformatf("only %0d beats in %0d cycles", window_beats, window));
+  endtask
+
+  // Mixed traffic backlogged on every port
+  task automatic run_port_shares(string name, logic [6:0] breakout, logic [7:0] lane_enable);
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(breakout, lane_enable, CELL_SIZE_256);
+    gen_min_bytes = 4096;
+    gen_max_bytes = 4096;
+    gen_big_percent = 0;
+    gen_drop_percent = 0;
+    tready_percent = 100;
+    fill_then_release(name, 40 * port_list.size(), 200000);
+    check_port_shares(breakout, 0, 1200);
+    drain(name, 400000);
+    finish_phase(name);
+  endtask
+
+  // Equal backlogs of class 0 unicast packets of one size toward every port
+  task automatic run_port_backlog_shares(string name, logic [6:0] breakout, cell_size_e size, int unsigned bytes,
+                                         int unsigned per_port, bit last_port_first);
+    $display("Phase %s", name);
+    set_defaults();
+    reset_and_start(breakout, 8'hff, size);
+    gen_min_bytes = bytes;
+    gen_max_bytes = bytes;
+    gen_big_percent = 0;
+    gen_drop_percent = 0;
+    gen_mc_percent = 0;
+    class_mask = 8'b0000_0001;
+    gen_ports_in_turn = 1'b1;
+    gen_last_port_first = last_port_first;
+    tready_percent = 100;
+    fill_then_release(name, per_port * port_list.size(), 200000);
+    check_port_shares(breakout, 40, 400);
     drain(name, 400000);
     finish_phase(name);
   endtask
@@ -1775,6 +1813,14 @@ module tb_eoq;
     run_strict();
     run_port_shares("port_shares_mix", 7'b0001011, 8'hff);
     run_port_shares("port_shares_8x50_masked", 7'b1111111, 8'b1011_0111);
+    run_port_backlog_shares("port_shares_128_4_2_2", 7'b0000101, CELL_SIZE_128, MAX_PACKET, 4, 1'b0);
+    run_port_backlog_shares("port_shares_128_4_2_2_last_first", 7'b0000101, CELL_SIZE_128, MAX_PACKET, 4, 1'b1);
+    run_port_backlog_shares("port_shares_128_4_2_1_1", 7'b1000101, CELL_SIZE_128, MAX_PACKET, 4, 1'b0);
+    run_port_backlog_shares("port_shares_128_4_2_1_1_last_first", 7'b1000101, CELL_SIZE_128, MAX_PACKET, 4, 1'b1);
+    run_port_backlog_shares("port_shares_128_1500_4_1_1_1_1", 7'b1100101, CELL_SIZE_128, 1500, 24, 1'b0);
+    run_port_backlog_shares("port_shares_192_4_2_1_1", 7'b1000101, CELL_SIZE_192, MAX_PACKET, 4, 1'b0);
+    run_port_backlog_shares("port_shares_one_beat_4_2_2", 7'b0000101, CELL_SIZE_128, 64, 300, 1'b0);
+    run_port_backlog_shares("port_shares_one_beat_4_2_1_1", 7'b1000101, CELL_SIZE_128, 64, 300, 1'b0);
     run_throughput("throughput_128_64", CELL_SIZE_128, 64, 3000);
     run_throughput("throughput_128_256", CELL_SIZE_128, 256, 2000);
     run_throughput("throughput_192_257", CELL_SIZE_192, 257, 2000);
