@@ -1925,7 +1925,8 @@ Checker                        Main assertions
                                depth
 ``bvx_eps_checker``            Host handshake and byte-enable rules, sideband constant over a
                                packet, pops only of unpaused queues, hand-backs only of paused
-                               ones, one beat per cycle
+                               ones, one beat, pop and read of each link table per cycle, each
+                               granted only to a requesting context
 ``bvx_eps_port_checker``       A link read of a context addresses a slot it still holds
 ``bvx_reg_checker``            Free lists ready before ``run``, refusal only during
                                initialization, ``run`` never falls outside reset
@@ -2144,11 +2145,11 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_ero``            1,478,737  1,476,803  462     136,525  -1,768       102,620
 ``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
 ``bvx_ecs``            529,415    355,978    88      44,015   -207         20,013
-``bvx_eps``            136,373    14,870     0       10,815   17           0
+``bvx_eps``            138,023    15,099     0       10,829   420          0
 ``bvx_reg``            264,841    104,669    36      31,023   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The row of ``bvx_dsp`` comes from a run of that unit on this release (``SYN_UNITS="dsp ero"``). The row of ``bvx_ero`` comes from a run of that unit alone on this release (``SYN_UNITS=ero``, 2,087 s and 4.6 GB for synthesis beside other runs). The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), after a beat waits for the fetch that still addresses its slot and the waiting packets are compacted for both outcomes of a start. Its worst path runs from the ports in service through the pause of a fresh packet, the third-read arbiter and the beat arbiter into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone on this release (``SYN_UNITS=ecs``), with four flow table banks. The row of ``bvx_ibm`` comes from a run of that unit alone on this release (``SYN_UNITS=ibm``), with the wider count of flush events owed. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+The row of ``bvx_dsp`` comes from a run of that unit on this release (``SYN_UNITS="dsp ero"``). The row of ``bvx_ero`` comes from a run of that unit alone on this release (``SYN_UNITS=ero``, 2,087 s and 4.6 GB for synthesis beside other runs). The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), with the pops and link reads shared by lane (95 s). Its worst path runs from the pointer of the third-read arbiter through the beat arbiter and the start of a packet into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone on this release (``SYN_UNITS=ecs``), with four flow table banks. The row of ``bvx_ibm`` comes from a run of that unit alone on this release (``SYN_UNITS=ibm``), with the wider count of flush events owed. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
 and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
 and 4.4 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
