@@ -180,6 +180,24 @@ REDUCED_TESTS := \
   ecs_source_lone_quantum.2 \
   ecs_source_lone_quantum.3 \
   ero_overrun_release \
+  htx_lane_shares \
+  htx_lane_shares.3 \
+  htx_lane_shares_four_ports \
+  htx_lane_shares_four_ports.3 \
+  htx_lane_shares_cell192 \
+  htx_lane_shares_cell192.3 \
+  htx_lane_shares_cell192_four_ports \
+  htx_lane_shares_cell192_four_ports.3 \
+  htx_lane_shares_cell256 \
+  htx_lane_shares_cell256.3 \
+  htx_lane_shares_cell256_four_ports \
+  htx_lane_shares_cell256_four_ports.3 \
+  htx_lane_shares_one_beat \
+  htx_lane_shares_one_beat.3 \
+  htx_lane_shares_one_beat_four_ports \
+  htx_lane_shares_one_beat_four_ports.3 \
+  htx_lane_shares_one_beat_cell256 \
+  htx_lane_shares_one_beat_cell256.3 \
   unreachable_flush_traffic \
   reset_one_edge \
   reset_one_edge.2 \

@@ -1222,6 +1222,268 @@ static void ecs_port_quanta(test_t *t) {
   t->finish = port_quanta_finish;
 }
 
+/* Host transmit beat shares of backlogged ports, which must follow their lane counts */
+/* One lane's share of the 440 cycles up to the end of the window is 55 beats, so 80 one-beat packets per lane, or
+   four packets of 72 beats per port, leave every port backlogged through the window at its due share */
+enum {
+  LANE_SHARE_PACKETS = 4,
+  LANE_SHARE_BEAT_QUEUE = 80,
+  LANE_SHARE_POLL = 64,
+  LANE_SHARE_FILL_LIMIT = 40000,
+  LANE_SHARE_SKIP = 40,
+  LANE_SHARE_WINDOW = 400,
+  LANE_SHARE_ROUND = 8
+};
+
+enum { LS_QUEUE, LS_FILL, LS_OPEN, LS_DONE, LS_FAILED };
+
+static struct {
+  int state;
+  int ports;
+  int lane[NUM_LANES];
+  int width[NUM_LANES];
+  int queued[NUM_LANES];
+  int total;
+  int reading;
+  uint32_t eoq_packets;
+  uint64_t fill_start;
+  uint64_t fill_cycles;
+  uint64_t open;
+  uint64_t progress[NUM_LANES];
+  uint64_t early[NUM_LANES];
+  uint64_t skipped[NUM_LANES];
+  uint64_t beats[NUM_LANES];
+  int waiting[NUM_LANES];
+  int doubled;
+} lane_share;
+
+static int lane_share_lane;
+
+static int toward_lane(const packet_t *p) {
+  return !p->mc && p->dst_adapter == env.cfg.dut_id && p->dst_lane == lane_share_lane;
+}
+
+/* Bytes that host transmit has carried on one tdest, the packet in progress included, so every beat moves it */
+static uint64_t htx_progress(int lane) {
+  uint64_t bytes = env.monitor[lane].active ? (uint64_t)env.monitor[lane].length : 0;
+  for (int c = 0; c < MAX_CLASSES; c++) bytes += env.host_stats[1][lane * MAX_CLASSES + c][1];
+  return bytes;
+}
+
+static void lane_share_config(test_t *t) {
+  unsigned breakout = t->breakout;
+  memset(&lane_share, 0, sizeof lane_share);
+  for (int lane = 0; lane < NUM_LANES; lane++) {
+    if (port_first_lane(breakout, lane) != lane) continue;
+    lane_share.lane[lane_share.ports] = lane;
+    lane_share.width[lane_share.ports] = port_lane_count(breakout, lane);
+    lane_share.ports++;
+  }
+  tb_note("%d ports under BREAKOUT %02x, %d-byte packets in %d-byte cells, htx_tready low until every packet is in "
+          "an output queue",
+          lane_share.ports, breakout, t->min_size, t->cell_size);
+}
+
+/* Queue the packets of every port, each from a host lane drawn at random */
+static void lane_share_queue(const test_t *t) {
+  int dut = env.cfg.dut_id;
+  int rounds = 0;
+  for (int k = 0; k < lane_share.ports; k++) {
+    int lane = lane_share.lane[k];
+    lane_share.queued[k] = t->min_size > HOST_BYTES ? LANE_SHARE_PACKETS : LANE_SHARE_BEAT_QUEUE * lane_share.width[k];
+    if (lane_share.queued[k] > rounds) rounds = lane_share.queued[k];
+    lane_share.total += lane_share.queued[k];
+    tb_note("port at lane %d (%d lanes): %d packets of %d bytes", lane, lane_share.width[k], lane_share.queued[k],
+            t->min_size);
+  }
+  for (int r = 0; r < rounds; r++)
+    for (int k = 0; k < lane_share.ports; k++) {
+      if (r >= lane_share.queued[k]) continue;
+      int source = lane_share.lane[rng_below(&env.rng, (uint32_t)lane_share.ports)];
+      host_send(source, sb_new_packet(dut, source, global_port(dut, lane_share.lane[k]), 0, t->min_size));
+    }
+}
+
+/* Poll EOQ_PACKETS and raise htx_tready once every packet has been appended to its output queue */
+static void lane_share_fill(test_t *t) {
+  if (lane_share.reading) {
+    if (!apb_idle()) return;
+    lane_share.reading = 0;
+    if (lane_share.eoq_packets > (uint32_t)lane_share.total) {
+      tb_error("%s: EOQ_PACKETS reads %u, only %d packets were sent", t->name, lane_share.eoq_packets,
+               lane_share.total);
+      lane_share.state = LS_FAILED;
+      end_traffic(t);
+      return;
+    }
+    if (lane_share.eoq_packets == (uint32_t)lane_share.total) {
+      lane_share.fill_cycles = env.now - lane_share.fill_start;
+      lane_share.open = env.now + 1;
+      lane_share.state = LS_OPEN;
+      t->htx_ready = 1.0;
+      tb_note("EOQ_PACKETS reads %u after %llu cycles, htx_tready high from cycle %llu", lane_share.eoq_packets,
+              (unsigned long long)lane_share.fill_cycles, (unsigned long long)lane_share.open);
+    }
+    return;
+  }
+  if (env.now - lane_share.fill_start > LANE_SHARE_FILL_LIMIT) {
+    tb_error("%s: EOQ_PACKETS reads %u of %d packets %d cycles after they were offered", t->name,
+             lane_share.eoq_packets, lane_share.total, LANE_SHARE_FILL_LIMIT);
+    lane_share.state = LS_FAILED;
+    end_traffic(t);
+    return;
+  }
+  if ((env.now - lane_share.fill_start) % LANE_SHARE_POLL == 0 && apb_idle()) {
+    apb_read_to(REG_COUNTERS + 4u * CNT_EOQ_PACKETS, &lane_share.eoq_packets);
+    lane_share.reading = 1;
+  }
+}
+
+static void lane_share_events(test_t *t) {
+  int64_t cycle = env_stimulus_cycle();
+  if (cycle < 0) return;
+
+  /* Find the tdest of this cycle's beat, if any */
+  int beat = -1;
+  for (int lane = 0; lane < NUM_LANES; lane++) {
+    uint64_t progress = htx_progress(lane);
+    if (progress == lane_share.progress[lane]) continue;
+    lane_share.progress[lane] = progress;
+    if (beat >= 0) lane_share.doubled++;
+    beat = lane;
+  }
+
+  switch (lane_share.state) {
+    case LS_QUEUE:
+      lane_share_queue(t);
+      lane_share.fill_start = env.now;
+      lane_share.state = LS_FILL;
+      return;
+    case LS_FILL:
+      if (beat >= 0) lane_share.early[beat]++;
+      lane_share_fill(t);
+      return;
+    case LS_OPEN: {
+      uint64_t offset = env.now - lane_share.open;
+      if (beat >= 0 && offset < LANE_SHARE_SKIP) lane_share.skipped[beat]++;
+      if (beat >= 0 && offset >= LANE_SHARE_SKIP) lane_share.beats[beat]++;
+      if (offset + 1 < LANE_SHARE_SKIP + LANE_SHARE_WINDOW) return;
+
+      /* Count what each port still holds after the last cycle of the window */
+      for (int k = 0; k < lane_share.ports; k++) {
+        lane_share_lane = lane_share.lane[k];
+        lane_share.waiting[k] = sb_pending_where(toward_lane);
+      }
+      lane_share.state = LS_DONE;
+      end_traffic(t);
+      return;
+    }
+    default:
+      return;
+  }
+}
+
+/* A port of n lanes owns n of the eight beat slots of one round of the lane rotation. A window that starts and
+   ends at an arbitrary phase of the rotation can hold up to n beats more or fewer than n/8 of its beats at each
+   edge, at most 8 for a port of four lanes, so every share must lie within one round (8 beats) of n/8. With
+   htx_tready high and every port holding queued packets, the shares add up to the whole bus, so every cycle of the
+   window must carry a beat. */
+static int lane_share_finish(test_t *t) {
+  int failed = 0;
+  uint64_t total = 0;
+  if (lane_share.state != LS_DONE) {
+    tb_error("%s: the window was not reached", t->name);
+    return 1;
+  }
+  for (int lane = 0; lane < NUM_LANES; lane++) {
+    total += lane_share.beats[lane];
+    if (lane_share.early[lane]) {
+      tb_error("%s: %llu beats left on tdest %d while htx_tready was low", t->name,
+               (unsigned long long)lane_share.early[lane], lane);
+      failed = 1;
+    }
+  }
+  if (lane_share.doubled) {
+    tb_error("%s: host transmit moved two tdests in one cycle %d times", t->name, lane_share.doubled);
+    failed = 1;
+  }
+  double tolerance = (double)LANE_SHARE_ROUND / LANE_SHARE_WINDOW;
+  for (int k = 0; k < lane_share.ports; k++) {
+    int lane = lane_share.lane[k];
+    double due = lane_share.width[k] / (double)NUM_LANES;
+    double seen = total ? (double)lane_share.beats[lane] / (double)total : 0.0;
+    int ok = total && fabs(seen - due) <= tolerance;
+    printf("make top-test %s: port at lane %d (%d lanes) carried %llu of %llu beats in cycles %d to %d after "
+           "htx_tready rose (%llu before), share %.3f against %.3f within %.3f: %s\n",
+           t->name, lane, lane_share.width[k], (unsigned long long)lane_share.beats[lane], (unsigned long long)total,
+           LANE_SHARE_SKIP, LANE_SHARE_SKIP + LANE_SHARE_WINDOW - 1, (unsigned long long)lane_share.skipped[lane],
+           seen, due, tolerance, ok ? "met" : "missed");
+    if (!ok) {
+      tb_error("%s: the port at lane %d took a share of %.3f of the host transmit beats, %.3f due within %.3f",
+               t->name, lane, seen, due, tolerance);
+      failed = 1;
+    }
+    tb_note("%s: port at lane %d still held %d of its %d packets after the window", t->name, lane,
+            lane_share.waiting[k], lane_share.queued[k]);
+    if (!lane_share.waiting[k]) {
+      tb_error("%s: the port at lane %d ran out of packets inside the window, so it was not backlogged throughout",
+               t->name, lane);
+      failed = 1;
+    }
+  }
+  for (int lane = 0; lane < NUM_LANES; lane++)
+    if (port_first_lane(t->breakout, lane) != lane && lane_share.beats[lane]) {
+      tb_error("%s: %llu beats on tdest %d, which is not the first lane of a port", t->name,
+               (unsigned long long)lane_share.beats[lane], lane);
+      failed = 1;
+    }
+  int full = total == LANE_SHARE_WINDOW;
+  printf("make top-test %s: host transmit carried %llu beats in the %d cycles of the window, %d required: %s\n",
+         t->name, (unsigned long long)total, LANE_SHARE_WINDOW, LANE_SHARE_WINDOW, full ? "met" : "missed");
+  if (!full) {
+    tb_error("%s: host transmit left %lld cycles of the window without a beat", t->name,
+             (long long)LANE_SHARE_WINDOW - (long long)total);
+    failed = 1;
+  }
+  return failed;
+}
+
+static void lane_shares(test_t *t, int cell_size, unsigned breakout, int length) {
+  t->adapters = 2;
+  t->cell_size = cell_size;
+  t->credit_size = 1024;
+  t->classes = 2;
+  t->lossless = 0x3;
+  t->breakout = breakout;
+  t->peer_breakout = 0x00;
+  t->ports_per_peer = 1;
+  t->min_size = length;
+  t->max_size = length;
+  t->host_load = 0.0;
+  t->peer_load = 0.0;
+  t->loopback = 0.0;
+  t->htx_ready = 0.0;
+  t->link_ready = 1.0;
+  t->skew = 100;
+  t->traffic_cycles = GATE_CYCLES + LANE_SHARE_FILL_LIMIT + LANE_SHARE_SKIP + LANE_SHARE_WINDOW + 1000;
+  t->config = lane_share_config;
+  t->step = lane_share_events;
+  t->finish = lane_share_finish;
+}
+
+/* One 200G port and two 100G ports (BREAKOUT 0x05), or one 200G, one 100G and two 50G ports (0x45) */
+enum { THREE_PORTS = 0x05, FOUR_PORTS = 0x45 };
+
+static void htx_lane_shares(test_t *t) { lane_shares(t, 128, THREE_PORTS, MAX_PACKET); }
+static void htx_lane_shares_four_ports(test_t *t) { lane_shares(t, 128, FOUR_PORTS, MAX_PACKET); }
+static void htx_lane_shares_cell192(test_t *t) { lane_shares(t, 192, THREE_PORTS, MAX_PACKET); }
+static void htx_lane_shares_cell192_four_ports(test_t *t) { lane_shares(t, 192, FOUR_PORTS, MAX_PACKET); }
+static void htx_lane_shares_cell256(test_t *t) { lane_shares(t, 256, THREE_PORTS, MAX_PACKET); }
+static void htx_lane_shares_cell256_four_ports(test_t *t) { lane_shares(t, 256, FOUR_PORTS, MAX_PACKET); }
+static void htx_lane_shares_one_beat(test_t *t) { lane_shares(t, 128, THREE_PORTS, MIN_PACKET); }
+static void htx_lane_shares_one_beat_four_ports(test_t *t) { lane_shares(t, 128, FOUR_PORTS, MIN_PACKET); }
+static void htx_lane_shares_one_beat_cell256(test_t *t) { lane_shares(t, 256, THREE_PORTS, MIN_PACKET); }
+
 /* Test table */
 static test_t egress_tests[] = {
     {.name = "tput_one_beat_seven_peers", .setup = tput_one_beat_seven_peers},
@@ -1233,6 +1495,15 @@ static test_t egress_tests[] = {
     {.name = "ecs_source_lone_quantum", .setup = ecs_source_lone_quantum},
     {.name = "ecs_port_quanta", .setup = ecs_port_quanta},
     {.name = "ero_overrun_release", .setup = ero_overrun_release},
+    {.name = "htx_lane_shares", .setup = htx_lane_shares},
+    {.name = "htx_lane_shares_four_ports", .setup = htx_lane_shares_four_ports},
+    {.name = "htx_lane_shares_cell192", .setup = htx_lane_shares_cell192},
+    {.name = "htx_lane_shares_cell192_four_ports", .setup = htx_lane_shares_cell192_four_ports},
+    {.name = "htx_lane_shares_cell256", .setup = htx_lane_shares_cell256},
+    {.name = "htx_lane_shares_cell256_four_ports", .setup = htx_lane_shares_cell256_four_ports},
+    {.name = "htx_lane_shares_one_beat", .setup = htx_lane_shares_one_beat},
+    {.name = "htx_lane_shares_one_beat_four_ports", .setup = htx_lane_shares_one_beat_four_ports},
+    {.name = "htx_lane_shares_one_beat_cell256", .setup = htx_lane_shares_one_beat_cell256},
 };
 
 test_t *egress_test_find(const char *name) {
