@@ -375,9 +375,9 @@ gets four packets of 9,216 bytes, or 80 one-beat packets of 64 bytes per lane.
 | htx_lane_shares_one_beat_four_ports | 128 bytes, 64-byte packets | four | as above | pass |
 | htx_lane_shares_one_beat_cell256 | 256 bytes, 64-byte packets | three | as above | pass |
 
-Every window of every passing run carried 400 beats. With seeds 1 to 16, htx_lane_shares
-fails with 8 seeds and htx_lane_shares_four_ports with 7, always with the figures above, and
-the other seven tests pass with all 16 (Known issues).
+Every window of every run carried 400 beats. With seeds 1 to 40, htx_lane_shares fails
+with 23 seeds and htx_lane_shares_four_ports with 16, always with the figures above, and the
+other seven tests pass with all 40 (Known issues).
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
 a chosen cycle after reset, or while `rst_n` is low, and run back to back, with the setup
