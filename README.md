@@ -355,9 +355,9 @@ testbench counts the beats of each `htx_tdest` over the 400 cycles from the 40th
 it rose. A port of n lanes must take n/8 of those beats within 0.020. That is one round of
 the lane rotation (8 beats) over the window, because a window edge at any phase of the
 rotation can shift a port by at most its own lanes at each edge, 8 beats for four lanes.
-Every cycle of the window must carry a beat, because the shares of the enabled ports add
-up to the whole bus and one packet per cycle is a target, so no idle beat is allowed while
-every port has packets waiting. Every port must still hold an undelivered packet after the
+Every cycle of the window must carry a beat, because a lane is worth an eighth of the host
+transmit bus (16 bytes per cycle) and the ports cover all eight lanes, so no idle cycle is
+allowed while every port has packets waiting. Every port must still hold an undelivered packet after the
 window, so it was backlogged throughout. The scoreboard checks every packet as in the other
 tests. The three-port tests use `BREAKOUT` 0x05 (ports at lanes 0, 4 and 6 of 4, 2 and 2
 lanes), the four-port tests 0x45 (lanes 0, 4, 6 and 7 of 4, 2, 1 and 1 lanes). Each port
