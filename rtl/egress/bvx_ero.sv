@@ -100,6 +100,7 @@ module bvx_ero
   arrival_update_t                     arrival_update;
   logic                                seen_valid;
   logic            [    CONTEXT_W-1:0] seen_context;
+  logic                                point_valid;
   logic                                drop_valid;
   logic            [      ESLOT_W-1:0] drop_slot;
   logic                                drop_late;
@@ -343,6 +344,7 @@ module bvx_ero
       .time_write_data(time_write_data),
       .seen_valid(seen_valid),
       .seen_context(seen_context),
+      .point_valid(point_valid),
       .update(arrival_update),
       .drop_valid(drop_valid),
       .drop_slot(drop_slot),
@@ -369,6 +371,7 @@ module bvx_ero
       .arrival(arrival_update),
       .seen_valid(seen_valid),
       .seen_context(seen_context),
+      .point_valid(point_valid),
       .release_valid(release_valid),
       .release_context(release_context),
       .release_seq(release_seq),

@@ -59,6 +59,7 @@ module bvx_ero_arrival
     // Outcome
     output logic                            seen_valid,
     output logic            [CONTEXT_W-1:0] seen_context,
+    output logic                            point_valid,
     output arrival_update_t                 update,
     output logic                            drop_valid,
     output logic            [  ESLOT_W-1:0] drop_slot,
@@ -135,6 +136,8 @@ module bvx_ero_arrival
   logic          [    CONTEXT_W-1:0] early_context;
   logic          [        SEQ_W-1:0] early_base;
   logic          [        SEQ_W-1:0] early_offset;
+  logic          [        SEQ_W-1:0] idle_offset;
+  logic          [        SEQ_W-1:0] idle_distance;
   logic                              early_synced;
   logic                              early_overrun;
 
@@ -312,6 +315,18 @@ module bvx_ero_arrival
   assign hold = stage2_valid && !flushed && !rebase && overrun && !slide;
   assign seen_valid = stage2_valid;
   assign seen_context = context_id;
+
+  // Tell the picker of a cell that puts the head of an idle context at its release point, from
+  // the release point before this cycle's release. Of the idle contexts only the staged start
+  // can be released in this cycle, and the picker leaves that one out, so the release decision
+  // stays off this path.
+  assign idle_offset = seq - next_seq[context_id];
+  assign idle_distance = target - next_seq[context_id];
+  assign point_valid = stage2_valid && !flushed && synced[context_id] && idle[context_id]
+                       && (idle_offset == '0
+                           || (!idle_offset[SEQ_W-1] && idle_offset[SEQ_W-2:WINDOW_W] != '0
+                               && head_valid[context_id]
+                               && SEQ_W'(head_offset[context_id]) == idle_distance));
 
   // Write the window bank that no read takes this cycle, and record it with the arrival
   assign window_write_bank = window_free_bank[seq[0]];

@@ -12,6 +12,7 @@ module bvx_ero_context
     input  arrival_update_t                    arrival,
     input  logic                               seen_valid,
     input  logic            [   CONTEXT_W-1:0] seen_context,
+    input  logic                               point_valid,
     input  logic                               release_valid,
     input  logic            [   CONTEXT_W-1:0] release_context,
     input  logic            [       SEQ_W-1:0] release_seq,
@@ -163,8 +164,7 @@ module bvx_ero_context
       becoming[empty_done.context_id] = 1'b1;
     if (probe_done.valid && probe_head.valid && (probe_head.offset == '0 || probe_head.expired))
       becoming[probe_done.context_id] = 1'b1;
-    if (arrival.valid && state_q[arrival.context_id] == CONTEXT_IDLE && arrival_head.offset == '0)
-      becoming[arrival.context_id] = 1'b1;
+    if (point_valid) becoming[seen_context] = 1'b1;
   end
 
   // Tell the release engine when an arrival moves the head or the release point

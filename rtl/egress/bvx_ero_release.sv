@@ -79,6 +79,15 @@ module bvx_ero_release
   localparam int unsigned GROUPS = NUM_CONTEXTS / 16;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
 
+  // Word sources of the views
+  localparam int unsigned SOURCES = 6;
+  localparam int unsigned SOURCE_ENGINE = 0;
+  localparam int unsigned SOURCE_SEARCH = 1;
+  localparam int unsigned SOURCE_LAST = 2;
+  localparam int unsigned SOURCE_OLDER = 3;
+  localparam int unsigned SOURCE_CURRENT = 4;
+  localparam int unsigned SOURCE_FOLLOWING = 5;
+
   // Burst state
   logic                              active;
   logic          [    CONTEXT_W-1:0] active_context;
@@ -109,8 +118,6 @@ module bvx_ero_release
   logic          [    CONTEXT_W-1:0] pair_context;
   logic          [ WORD_INDEX_W-1:0] pair_word;
   logic                              load_pair;
-  arrival_word_t                     pair_arrived;
-  word_t                             pair_released;
 
   // Read issued two cycles ago, whose data arrives now
   logic                              read_valid;
@@ -204,8 +211,20 @@ module bvx_ero_release
   // Views of this cycle
   logic                              load_current;
   logic                              load_following;
-  arrival_word_t                     loaded_arrived;
-  word_t                             loaded_released;
+  logic          [      SOURCES-1:0] read_arrived_source;
+  logic          [      SOURCES-1:0] read_released_source;
+  logic          [      SOURCES-1:0] pair_arrived_source;
+  logic          [      SOURCES-1:0] pair_released_source;
+  logic          [      SOURCES-1:0] current_arrived_source;
+  logic          [      SOURCES-1:0] current_released_source;
+  logic          [      SOURCES-1:0] following_arrived_source;
+  logic          [      SOURCES-1:0] following_released_source;
+  logic          [      SOURCES-1:0] position_arrived_source;
+  logic          [      SOURCES-1:0] position_released_source;
+  word_t                             current_toggle;
+  word_t                             position_toggle;
+  word_t                             position_mask;
+  logic                              occupied_here;
   logic                              view_current_ok;
   logic          [ WORD_INDEX_W-1:0] view_current_word;
   arrival_word_t                     view_current_arrived;
@@ -484,70 +503,160 @@ module bvx_ero_release
     else if (missed) top_mask <= ~((GROUPS'(2) << missed_group) - 1'b1);
   end
 
-  // Merge the word read two cycles ago with writes it missed, the newer last
-  always_comb begin
-    load_current    = read_valid && !read_following && active && read_context == active_context;
-    load_following  = read_valid && read_following && active && read_context == active_context;
-    loaded_arrived  = read_search ? head_arrived_data : arrived_data;
-    loaded_released = read_search ? head_released_data : released_data;
-    if (arrived_older_valid && arrived_older_address == {read_context, read_word}) begin
-      loaded_arrived = arrived_older_data;
-    end
-    if (released_older_valid && released_older_address == {read_context, read_word}) begin
-      loaded_released = released_older_data;
-    end
-    if (arrived_last_valid && arrived_last_address == {read_context, read_word}) begin
-      loaded_arrived = arrived_last_data;
-    end
-    if (released_last_valid && released_last_address == {read_context, read_word}) begin
-      loaded_released = released_last_data;
-    end
-    if (read_toggle) loaded_released[read_bit] = ~loaded_released[read_bit];
+  // Choose the source of every word view from flops, so that read data passes a single AND-OR
+  // level on its way to the release decision. A loaded word takes the newer of the writes it
+  // missed, else its read data.
+  function automatic logic [SOURCES-1:0] read_source(logic last_hit, logic older_hit,
+                                                     logic search);
+    read_source = '0;
+    if (last_hit) read_source[SOURCE_LAST] = 1'b1;
+    else if (older_hit) read_source[SOURCE_OLDER] = 1'b1;
+    else if (search) read_source[SOURCE_SEARCH] = 1'b1;
+    else read_source[SOURCE_ENGINE] = 1'b1;
+  endfunction
 
-    load_pair     = pair_valid && active && pair_context == active_context;
-    pair_arrived  = arrived_data;
-    pair_released = released_data;
-    if (arrived_older_valid && arrived_older_address == {pair_context, pair_word}) begin
-      pair_arrived = arrived_older_data;
-    end
-    if (released_older_valid && released_older_address == {pair_context, pair_word}) begin
-      pair_released = released_older_data;
-    end
-    if (arrived_last_valid && arrived_last_address == {pair_context, pair_word}) begin
-      pair_arrived = arrived_last_data;
-    end
-    if (released_last_valid && released_last_address == {pair_context, pair_word}) begin
-      pair_released = released_last_data;
-    end
+  function automatic arrival_word_t pick_arrived(logic [SOURCES-1:0] source, arrival_word_t engine,
+                                                 arrival_word_t search, arrival_word_t last,
+                                                 arrival_word_t older, arrival_word_t current,
+                                                 arrival_word_t following);
+    localparam int unsigned W = $bits(arrival_word_t);
+    pick_arrived = arrival_word_t'(((engine & {W{source[SOURCE_ENGINE]}})
+                                    | (search & {W{source[SOURCE_SEARCH]}}))
+                                   | ((last & {W{source[SOURCE_LAST]}})
+                                      | (older & {W{source[SOURCE_OLDER]}}))
+                                   | ((current & {W{source[SOURCE_CURRENT]}})
+                                      | (following & {W{source[SOURCE_FOLLOWING]}})));
+  endfunction
+
+  function automatic word_t pick_released(logic [SOURCES-1:0] source, word_t engine, word_t search,
+                                          word_t last, word_t older, word_t current,
+                                          word_t following);
+    pick_released = ((engine & {WORD_BITS{source[SOURCE_ENGINE]}})
+                     | (search & {WORD_BITS{source[SOURCE_SEARCH]}}))
+                    | ((last & {WORD_BITS{source[SOURCE_LAST]}})
+                       | (older & {WORD_BITS{source[SOURCE_OLDER]}}))
+                    | ((current & {WORD_BITS{source[SOURCE_CURRENT]}})
+                       | (following & {WORD_BITS{source[SOURCE_FOLLOWING]}}));
+  endfunction
+
+  // Select the sources of the current, following and position views
+  always_comb begin
+    load_current = read_valid && !read_following && active && read_context == active_context;
+    load_following = read_valid && read_following && active && read_context == active_context;
+    load_pair = pair_valid && active && pair_context == active_context;
+    read_arrived_source = read_source(
+        arrived_last_valid && arrived_last_address == {read_context, read_word},
+        arrived_older_valid && arrived_older_address == {read_context, read_word},
+        read_search
+    );
+    read_released_source = read_source(
+        released_last_valid && released_last_address == {read_context, read_word},
+        released_older_valid && released_older_address == {read_context, read_word},
+        read_search
+    );
+    pair_arrived_source = read_source(
+        arrived_last_valid && arrived_last_address == {pair_context, pair_word},
+        arrived_older_valid && arrived_older_address == {pair_context, pair_word},
+        1'b0
+    );
+    pair_released_source = read_source(
+        released_last_valid && released_last_address == {pair_context, pair_word},
+        released_older_valid && released_older_address == {pair_context, pair_word},
+        1'b0
+    );
 
     view_current_ok = current_ok || load_current;
     view_current_word = load_current ? read_word : current_word;
-    view_current_arrived = load_current ? loaded_arrived : current_arrived;
-    view_current_released = load_current ? loaded_released : current_released;
     view_following_ok = following_ok || load_following || load_pair;
     view_following_word = load_pair ? pair_word : load_following ? read_word : following_word;
-    view_following_arrived  = load_pair ? pair_arrived
-                              : load_following ? loaded_arrived : following_arrived;
-    view_following_released = load_pair ? pair_released
-                              : load_following ? loaded_released : following_released;
-  end
+    current_arrived_source = load_current ? read_arrived_source : SOURCES'(1) << SOURCE_CURRENT;
+    current_released_source = load_current ? read_released_source : SOURCES'(1) << SOURCE_CURRENT;
+    following_arrived_source = load_pair ? pair_arrived_source
+                               : load_following ? read_arrived_source
+                               : SOURCES'(1) << SOURCE_FOLLOWING;
+    following_released_source = load_pair ? pair_released_source
+                                : load_following ? read_released_source
+                                : SOURCES'(1) << SOURCE_FOLLOWING;
+    current_toggle = (load_current && read_toggle) ? word_t'(1) << read_bit : '0;
 
-  // Look at the release position
-  always_comb begin
     position_word = position[WINDOW_W-1:BIT_W];
     position_bit = position[BIT_W-1:0];
+    position_mask = word_t'(1) << position_bit;
     in_current = view_current_ok && view_current_word == position_word;
     in_following = !in_current && view_following_ok && view_following_word == position_word;
     known = in_current || in_following;
-    word_arrived = in_current ? view_current_arrived : view_following_arrived;
-    word_released = in_current ? view_current_released : view_following_released;
+    position_arrived_source = in_current ? current_arrived_source : following_arrived_source;
+    position_released_source = in_current ? current_released_source : following_released_source;
+    position_toggle = in_current ? current_toggle : '0;
+  end
+
+  // Build the views
+  always_comb begin
+    view_current_arrived = pick_arrived(
+        current_arrived_source,
+        arrived_data,
+        head_arrived_data,
+        arrived_last_data,
+        arrived_older_data,
+        current_arrived,
+        following_arrived
+    );
+    view_current_released = pick_released(
+        current_released_source,
+        released_data,
+        head_released_data,
+        released_last_data,
+        released_older_data,
+        current_released,
+        following_released
+    ) ^ current_toggle;
+    view_following_arrived = pick_arrived(
+        following_arrived_source,
+        arrived_data,
+        head_arrived_data,
+        arrived_last_data,
+        arrived_older_data,
+        current_arrived,
+        following_arrived
+    );
+    view_following_released = pick_released(
+        following_released_source,
+        released_data,
+        head_released_data,
+        released_last_data,
+        released_older_data,
+        current_released,
+        following_released
+    );
+    word_arrived = pick_arrived(
+        position_arrived_source,
+        arrived_data,
+        head_arrived_data,
+        arrived_last_data,
+        arrived_older_data,
+        current_arrived,
+        following_arrived
+    );
+    word_released = pick_released(
+        position_released_source,
+        released_data,
+        head_released_data,
+        released_last_data,
+        released_older_data,
+        current_released,
+        following_released
+    ) ^ position_toggle;
     occupancy = word_arrived.arrived ^ word_released;
     following_occupancy = view_following_arrived.arrived ^ view_following_released;
+  end
 
+  // Decide the release of this cycle
+  always_comb begin
+    occupied_here = (occupancy & position_mask) != '0;
     continue_space = release_room[position[0]] && run;
     start_space = release_room[staged_seq[0]] && run;
-    continue_burst = active && known && occupancy[position_bit] && continue_space;
-    gap = active && known && !occupancy[position_bit] && handoff_space;
+    continue_burst = active && known && occupied_here && continue_space;
+    gap = active && known && !occupied_here && handoff_space;
     start = (!active || gap) && staged_ready && start_space;
     start_seq = staged_seq;
   end
