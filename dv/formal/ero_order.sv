@@ -81,9 +81,17 @@ module bvx_formal_ero_order
   logic                    start_valid;
   logic [CONTEXT_W-1:0]    start_context;
   logic                    handoff_valid;
-  logic [WINDOW_W-1:0]     clear_ahead;
   logic                    burst_valid;
   logic [CONTEXT_W-1:0]    burst_context;
+  logic [SEQ_W-1:0]        burst_position;
+  logic                    continue_valid;
+  logic [SEQ_W-1:0]        start_seq;
+  logic                    pending_valid;
+  logic [CONTEXT_W-1:0]    pending_context;
+  logic [WINDOW_W-1:0]     pending_index;
+  logic                    clear_known;
+  logic                    clear_wide;
+  logic [2*WORD_BITS-1:0]  clear_bits;
   handoff_t                handoff;
   logic                    clear_valid;
   logic [CONTEXT_W-1:0]    clear_context;
@@ -212,9 +220,17 @@ module bvx_formal_ero_order
     .start_valid(start_valid),
     .start_context(start_context),
     .handoff_valid(handoff_valid),
-    .clear_ahead(clear_ahead),
     .burst_valid(burst_valid),
     .burst_context(burst_context),
+    .burst_position(burst_position),
+    .continue_valid(continue_valid),
+    .start_seq(start_seq),
+    .pending_valid(pending_valid),
+    .pending_context(pending_context),
+    .pending_index(pending_index),
+    .clear_known(clear_known),
+    .clear_wide(clear_wide),
+    .clear_bits(clear_bits),
     .slide_valid(arrival.valid && arrival.slide),
     .slide_context(arrival.context_id),
     .slide_target(arrival.slide_target),
@@ -234,7 +250,11 @@ module bvx_formal_ero_order
                          && (!head_valid[arrival_context]
                              || SEQ_W'(head_offset[arrival_context]) >= arrival_slide_distance);
   assign slide_engine_clear = burst_valid && burst_context == arrival_context
-                              && arrival_slide_distance <= SEQ_W'(clear_ahead);
+                              && (clear_known ? clear_below(clear_bits, clear_wide,
+                                                            {1'b0, burst_position[BIT_W-1:0]}
+                                                            + (BIT_W + 1)'(continue_valid),
+                                                            arrival_slide_distance)
+                                              : arrival_slide_distance == '0);
 
   // Start in reset and watch one context chosen by the solver
   logic                 started = 1'b0;

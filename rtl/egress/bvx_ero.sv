@@ -115,9 +115,17 @@ module bvx_ero
   logic            [ NUM_CONTEXTS-1:0] searching;
   logic            [     WINDOW_W-1:0] floor                    [ NUM_CONTEXTS];
   logic            [     WINDOW_W-1:0] handoff_floor;
-  logic            [     WINDOW_W-1:0] clear_ahead;
   logic                                burst_valid;
   logic            [    CONTEXT_W-1:0] burst_context;
+  logic            [        SEQ_W-1:0] burst_position;
+  logic                                continue_valid;
+  logic            [        SEQ_W-1:0] start_seq;
+  logic                                pending_valid;
+  logic            [    CONTEXT_W-1:0] pending_context;
+  logic            [     WINDOW_W-1:0] pending_index;
+  logic                                clear_known;
+  logic                                clear_wide;
+  logic            [  2*WORD_BITS-1:0] clear_bits;
   logic            [ NUM_CONTEXTS-1:0] head_valid;
   logic                                input_held;
   logic            [        SEQ_W-1:0] move_count;
@@ -315,14 +323,21 @@ module bvx_ero
       .floor(floor),
       .engine_active(burst_valid),
       .engine_context(burst_context),
-      .clear_ahead(clear_ahead),
+      .engine_position(burst_position),
       .head_valid(head_valid),
       .flushing(flushing),
       .head_offset(head_offset),
       .next_seq(next_seq),
-      .release_valid(release_valid),
-      .release_context(release_context),
-      .release_seq(release_seq),
+      .continue_valid(continue_valid),
+      .start_valid(start_valid),
+      .start_context(start_context),
+      .start_seq(start_seq),
+      .pending_valid(pending_valid),
+      .pending_context(pending_context),
+      .pending_index(pending_index),
+      .clear_known(clear_known),
+      .clear_wide(clear_wide),
+      .clear_bits(clear_bits),
       .bitmap_read(read_enable[COPY_ARRIVAL]),
       .bitmap_read_address(read_address[COPY_ARRIVAL]),
       .arrived_data(arrived_data[COPY_ARRIVAL]),
@@ -454,9 +469,17 @@ module bvx_ero
       .start_valid(start_valid),
       .start_context(start_context),
       .handoff_valid(handoff_valid),
-      .clear_ahead(clear_ahead),
       .burst_valid(burst_valid),
       .burst_context(burst_context),
+      .burst_position(burst_position),
+      .continue_valid(continue_valid),
+      .start_seq(start_seq),
+      .pending_valid(pending_valid),
+      .pending_context(pending_context),
+      .pending_index(pending_index),
+      .clear_known(clear_known),
+      .clear_wide(clear_wide),
+      .clear_bits(clear_bits),
       .slide_valid(arrival_update.valid && arrival_update.slide),
       .slide_context(arrival_update.context_id),
       .slide_target(arrival_update.slide_target),

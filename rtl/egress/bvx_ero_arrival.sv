@@ -18,16 +18,27 @@ module bvx_ero_arrival
     input logic [    WINDOW_W-1:0] floor         [NUM_CONTEXTS],
     input logic                    engine_active,
     input logic [   CONTEXT_W-1:0] engine_context,
-    input logic [    WINDOW_W-1:0] clear_ahead,
+    input logic [       SEQ_W-1:0] engine_position,
     input logic [NUM_CONTEXTS-1:0] head_valid,
     input logic [NUM_CONTEXTS-1:0] flushing,
     input logic [    WINDOW_W-1:0] head_offset   [NUM_CONTEXTS],
     input logic [       SEQ_W-1:0] next_seq      [NUM_CONTEXTS],
 
-    // Release decided this cycle
-    input logic                 release_valid,
-    input logic [CONTEXT_W-1:0] release_context,
-    input logic [    SEQ_W-1:0] release_seq,
+    // Release decided this cycle, late, between the burst and the staged start
+    input logic                 continue_valid,
+    input logic                 start_valid,
+    input logic [CONTEXT_W-1:0] start_context,
+    input logic [    SEQ_W-1:0] start_seq,
+
+    // Release of the previous cycle whose released bit is written in this cycle
+    input logic                 pending_valid,
+    input logic [CONTEXT_W-1:0] pending_context,
+    input logic [ WINDOW_W-1:0] pending_index,
+
+    // Waiting cells in the words kept by the burst, from its position word on
+    input logic                   clear_known,
+    input logic                   clear_wide,
+    input logic [2*WORD_BITS-1:0] clear_bits,
 
     // Bitmap copies read by arrivals
     output logic                              bitmap_read,
@@ -73,6 +84,12 @@ module bvx_ero_arrival
     output logic [    SEQ_W-1:0] overrun_target
 );
 
+  // Releases of this cycle, by what the cell's context does
+  localparam int unsigned CASES = 3;
+  localparam int unsigned CASE_NONE = 0;
+  localparam int unsigned CASE_BURST = 1;
+  localparam int unsigned CASE_START = 2;
+
   logic                              stage1_valid;
   egress_cell_t                      stage1_cell;
   logic                              middle_valid;
@@ -116,20 +133,32 @@ module bvx_ero_arrival
   arrival_word_t                     arrived_word;
   word_t                             released_word;
   logic                              occupied;
-  logic          [        SEQ_W-1:0] base;
-  logic          [        SEQ_W-1:0] offset;
-  logic                              late;
-  logic                              overrun;
-  logic                              duplicate;
   logic                              rebase;
   logic                              flushed;
   logic                              accept;
   logic                              hold;
   logic                              slide;
-  logic                              resting;
-  logic                              engine_clear;
   logic          [        SEQ_W-1:0] target;
   logic          [        SEQ_W-1:0] target_distance;
+  logic          [     WINDOW_W-1:0] offset_out;
+  logic                              burst_here;
+  logic                              start_here;
+  logic                              pending_here;
+
+  // Outcome for each release of this cycle that can touch the cell's context
+  logic          [        SEQ_W-1:0] case_base               [CASES];
+  logic          [        SEQ_W-1:0] case_offset             [CASES];
+  logic          [        SEQ_W-1:0] case_distance           [CASES];
+  logic          [     WINDOW_W-1:0] case_update_offset      [CASES];
+  logic          [        CASES-1:0] case_released;
+  logic          [        CASES-1:0] case_late;
+  logic          [        CASES-1:0] case_overrun;
+  logic          [        CASES-1:0] case_duplicate;
+  logic          [        CASES-1:0] case_resting;
+  logic          [        CASES-1:0] case_clear;
+  logic          [        CASES-1:0] case_slide;
+  logic          [        CASES-1:0] case_accept;
+  logic          [        CASES-1:0] case_hold;
   logic                              held;
   logic                              flagged;
   arrival_word_t                     held_word;
@@ -281,38 +310,85 @@ module bvx_ero_arrival
       released_word = released_older_data;
     if (released_last_valid && released_last_address == word_address)
       released_word = released_last_data;
-    if (released_write && released_write_address == word_address)
-      released_word = released_write_data;
   end
 
-  // A head released in this cycle has not toggled its released bit yet, and the entry of a held
-  // cell is free once the release point has reached its target.
-  assign occupied = (arrived_word.arrived[bit_index] ^ released_word[bit_index]) && !held && !slide
-                    && !(release_valid && release_context == context_id
-                         && release_seq[WINDOW_W-1:0] == seq[WINDOW_W-1:0]);
+  // A released bit of the previous cycle that is written only now is applied here instead of
+  // the write itself, whose data comes late from the release engine. The head released in this
+  // cycle has not toggled its released bit yet, and the entry of a held cell is free once the
+  // release point has reached its target.
+  assign pending_here = pending_valid && pending_context == context_id
+                        && pending_index == seq[WINDOW_W-1:0];
+  assign occupied = (arrived_word.arrived[bit_index] ^ released_word[bit_index] ^ pending_here)
+                    && !held;
 
-  // Classify against the release point after this cycle's release
-  assign base = (release_valid && release_context == context_id) ? release_seq + 1'b1 : next_seq[context_id];
-  assign offset = seq - base;
+  // Classify the cell for each release of this cycle, against the release point after it, and
+  // choose late which one happened. Only the burst and the staged start release, each on its
+  // own context.
+  assign target = seq - SEQ_W'(REORDER_WINDOW - 1);
   assign rebase = !synced[context_id];
-  assign late = offset[SEQ_W-1];
-  assign overrun = !late && (offset[SEQ_W-2:WINDOW_W] != '0);
-  assign duplicate = !late && !overrun && occupied;
+  assign case_base[CASE_NONE] = next_seq[context_id];
+  assign case_base[CASE_BURST] = engine_position + 1'b1;
+  assign case_base[CASE_START] = start_seq + 1'b1;
+  assign case_released[CASE_NONE] = 1'b0;
+  assign case_released[CASE_BURST] = engine_position[WINDOW_W-1:0] == seq[WINDOW_W-1:0];
+  assign case_released[CASE_START] = start_seq[WINDOW_W-1:0] == seq[WINDOW_W-1:0];
+
   // Slide the window at once when nothing waits below the target of an idle context, or of a
   // context in its head search or burst when the target lies within what the engine has seen
-  assign target = seq - SEQ_W'(REORDER_WINDOW - 1);
-  assign target_distance = target - base;
-  assign slide = overrun && (resting || engine_clear);
-  assign resting = !(release_valid && release_context == context_id)
-                   && (idle[context_id] || (searching[context_id]
-                                            && target_distance <= SEQ_W'(floor[context_id])))
-                   && (!head_valid[context_id] || SEQ_W'(head_offset[context_id]) >= target_distance);
-  assign engine_clear = engine_active && engine_context == context_id
-                        && target_distance <= SEQ_W'(clear_ahead);
+  for (genvar c = 0; c < CASES; c++) begin : g_case
+    localparam logic [BIT_W:0] AFTER = (c == CASE_BURST) ? 1 : 0;
+
+    assign case_offset[c] = seq - case_base[c];
+    assign case_distance[c] = target - case_base[c];
+    assign case_late[c] = case_offset[c][SEQ_W-1];
+    assign case_overrun[c] = !case_late[c] && (case_offset[c][SEQ_W-2:WINDOW_W] != '0);
+    assign case_duplicate[c] = !case_late[c] && !case_overrun[c] && occupied && !case_released[c];
+    assign case_resting[c] = (c == CASE_NONE)
+                             && (idle[context_id] || (searching[context_id]
+                                 && case_distance[c] <= SEQ_W'(floor[context_id])))
+                             && (!head_valid[context_id]
+                                 || SEQ_W'(head_offset[context_id]) >= case_distance[c]);
+    assign case_clear[c] = engine_active && engine_context == context_id
+                           && (clear_known ? clear_below(clear_bits, clear_wide,
+                                                         {1'b0, engine_position[BIT_W-1:0]} + AFTER,
+                                                         case_distance[c])
+                                           : case_distance[c] == '0);
+    assign case_slide[c] = case_overrun[c] && (case_resting[c] || case_clear[c]);
+    assign case_accept[c] = stage2_valid && !flushed
+                            && (rebase || case_slide[c]
+                                || (!case_late[c] && !case_overrun[c] && !case_duplicate[c]));
+    assign case_hold[c] = stage2_valid && !flushed && !rebase && case_overrun[c] && !case_slide[c];
+    assign case_update_offset[c] = (rebase || case_slide[c]) ? WINDOW_W'(REORDER_WINDOW - 1)
+                                                              : case_offset[c][WINDOW_W-1:0];
+  end
+
+  assign burst_here = continue_valid && engine_context == context_id;
+  assign start_here = start_valid && start_context == context_id;
+
+  always_comb begin
+    if (burst_here) begin
+      accept = case_accept[CASE_BURST];
+      hold = case_hold[CASE_BURST];
+      slide = case_slide[CASE_BURST];
+      target_distance = case_distance[CASE_BURST];
+      offset_out = case_update_offset[CASE_BURST];
+    end else if (start_here) begin
+      accept = case_accept[CASE_START];
+      hold = case_hold[CASE_START];
+      slide = case_slide[CASE_START];
+      target_distance = case_distance[CASE_START];
+      offset_out = case_update_offset[CASE_START];
+    end else begin
+      accept = case_accept[CASE_NONE];
+      hold = case_hold[CASE_NONE];
+      slide = case_slide[CASE_NONE];
+      target_distance = case_distance[CASE_NONE];
+      offset_out = case_update_offset[CASE_NONE];
+    end
+  end
+
   // Drop a new cell of a restarted peer, but store one already held so the flush can free it
   assign flushed = flushing[context_id] && !held;
-  assign accept = stage2_valid && !flushed && (rebase || slide || (!late && !overrun && !duplicate));
-  assign hold = stage2_valid && !flushed && !rebase && overrun && !slide;
   assign seen_valid = stage2_valid;
   assign seen_context = context_id;
 
@@ -366,7 +442,7 @@ module bvx_ero_arrival
     update.context_id = context_id;
     update.rebase = rebase;
     update.rebase_seq = seq - SEQ_W'(REORDER_WINDOW - 1);
-    update.offset = (rebase || slide) ? WINDOW_W'(REORDER_WINDOW - 1) : offset[WINDOW_W-1:0];
+    update.offset = offset_out;
     update.word = seq[WINDOW_W-1:BIT_W];
     update.bank = window_write_bank;
     update.slide = slide && !rebase;

@@ -168,4 +168,23 @@ package bvx_ero_pkg;
     round_robin = {request != '0, (masked != '0) ? first_set16(masked) : first_set16(request)};
   endfunction
 
+  // Whether the kept words of a burst vouch that no cell waits in the next positions, from bit
+  // after on. The last position of the words is not vouched for. The mask comes from flops, so
+  // only an AND and an OR tree follow the words.
+  function automatic logic clear_below(logic [2*WORD_BITS-1:0] pair, logic wide,
+                                       logic [BIT_W:0] after, logic [SEQ_W-1:0] distance);
+    logic [    BIT_W+1:0] span;
+    logic [    BIT_W+1:0] limit;
+    logic [    BIT_W+2:0] stop;
+    logic [2*WORD_BITS-1:0] mask;
+    span = wide ? (BIT_W + 2)'(2 * WORD_BITS) : (BIT_W + 2)'(WORD_BITS);
+    limit = (span > (BIT_W + 2)'(after)) ? span - (BIT_W + 2)'(after) - 1'b1 : '0;
+    stop = (BIT_W + 3)'(after) + (BIT_W + 3)'(distance[BIT_W+1:0]);
+    for (int position_index = 0; position_index < 2 * WORD_BITS; position_index++) begin
+      mask[position_index] = (BIT_W + 3)'(position_index) >= (BIT_W + 3)'(after)
+                             && (BIT_W + 3)'(position_index) < stop;
+    end
+    clear_below = distance <= SEQ_W'(limit) && (pair & mask) == '0;
+  endfunction
+
 endpackage

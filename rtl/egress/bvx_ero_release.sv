@@ -56,9 +56,19 @@ module bvx_ero_release
     output logic                 start_valid,
     output logic [CONTEXT_W-1:0] start_context,
     output logic                 handoff_valid,
-    output logic [ WINDOW_W-1:0] clear_ahead,
     output logic                 burst_valid,
     output logic [CONTEXT_W-1:0] burst_context,
+    output logic [    SEQ_W-1:0] burst_position,
+
+    // Release choices for the arrival stage, which classifies a cell for each of them
+    output logic                   continue_valid,
+    output logic [      SEQ_W-1:0] start_seq,
+    output logic                   pending_valid,
+    output logic [  CONTEXT_W-1:0] pending_context,
+    output logic [   WINDOW_W-1:0] pending_index,
+    output logic                   clear_known,
+    output logic                   clear_wide,
+    output logic [2*WORD_BITS-1:0] clear_bits,
 
     // Context updates that make a chosen start stale
     input logic                 arrival_valid,
@@ -257,7 +267,6 @@ module bvx_ero_release
   logic                              started;
   logic                              started_first;
   logic          [    CONTEXT_W-1:0] started_context;
-  logic          [        SEQ_W-1:0] start_seq;
   word_t                             written_released;
   word_t                             written_occupancy;
 
@@ -679,47 +688,28 @@ module bvx_ero_release
     handoff.low_live = word_arrived.live;
   end
 
-  assign handoff_valid = gap;
-  assign burst_valid   = active;
-  assign burst_context = active_context;
+  assign handoff_valid  = gap;
+  assign burst_valid    = active;
+  assign burst_context  = active_context;
+  assign burst_position = position;
+  assign continue_valid = continue_burst;
 
-  // Free positions from a start position up to the end of the kept words, at most the limit
-  function automatic logic [BIT_W+1:0] free_from(logic [2*WORD_BITS-1:0] pair,
-                                                 logic [BIT_W:0] after, logic [BIT_W+1:0] span);
-    logic [2*WORD_BITS-1:0] ahead;
-    logic [2*WORD_BITS-1:0] lowest;
-    logic [        BIT_W:0] index;
-    logic [      BIT_W+1:0] limit;
-    ahead = pair & ({(2 * WORD_BITS) {1'b1}} << after);
-    for (int position_index = 0; position_index < 2 * WORD_BITS; position_index++) begin
-      lowest[position_index] = ahead[position_index]
-          && ((ahead & (((2 * WORD_BITS)'(1) << position_index) - 1'b1)) == '0);
-    end
-    for (int index_bit = 0; index_bit < BIT_W + 1; index_bit++) begin
-      logic [2*WORD_BITS-1:0] select;
-      for (int position_index = 0; position_index < 2 * WORD_BITS; position_index++) begin
-        select[position_index] = 1'((position_index >> index_bit) & 1);
-      end
-      index[index_bit] = |(lowest & select);
-    end
-    limit = (span > (BIT_W + 2)'(after)) ? span - (BIT_W + 2)'(after) - 1'b1 : '0;
-    free_from = (ahead != '0 && (BIT_W + 2)'(index) < span - 1'b1) ? (BIT_W + 2)'(index - after) : limit;
-  endfunction
-
-  // Count the free positions after this cycle's release that the kept words vouch for. Both
-  // outcomes of the release are counted from the unshifted words and chosen last, because
-  // whether the burst continues is known late in the cycle.
-  always_comb begin
-    logic [2*WORD_BITS-1:0] pair;
-    logic [      BIT_W+1:0] span;
-    logic [      BIT_W+1:0] run_kept;
-    logic [      BIT_W+1:0] run_released;
-    pair = {following_adjacent ? following_occupancy : word_t'(0), occupancy};
-    span = following_adjacent ? (BIT_W + 2)'(2 * WORD_BITS) : (BIT_W + 2)'(WORD_BITS);
-    run_kept = free_from(pair, (BIT_W + 1)'(position_bit), span);
-    run_released = free_from(pair, (BIT_W + 1)'(position_bit) + 1'b1, span);
-    clear_ahead = (active && known) ? WINDOW_W'(continue_burst ? run_released : run_kept) : '0;
+  // Keep a release whose released bit is written only in the next cycle, the head of a start
+  // and a cell in the word after the head
+  always_ff @(posedge clk) begin
+    if (!rst_n) pending_valid <= 1'b0;
+    else pending_valid <= start || (continue_burst && head_apart);
   end
+
+  always_ff @(posedge clk) begin
+    pending_context <= release_context;
+    pending_index   <= release_seq[WINDOW_W-1:0];
+  end
+
+  // Show the arrival stage the waiting cells of the kept words from the position word on
+  assign clear_known = active && known;
+  assign clear_wide = following_adjacent;
+  assign clear_bits = {following_adjacent ? following_occupancy : word_t'(0), occupancy};
 
   // Release the head of a new context or the next cell of the burst
   always_comb begin
