@@ -1281,13 +1281,24 @@ Arrival
 The arrival pipeline (``bvx_ero_arrival``) reads the arrival and release words of a cell
 in its first stage, waits for them in a middle stage, and in the last stage classifies the
 cell against the release point after any release of the same cycle, with the bitmap writes
-of the current and the two previous cycles forwarded. A cell therefore reaches the context
-three cycles after its handshake. A cell is stored, dropped, used to rebase an unsynchronized context, or found to
+of the two previous cycles forwarded. A cell therefore reaches the context three cycles
+after its handshake.
+
+The release of the same cycle is decided late, from the bitmap words of the release engine.
+The last stage therefore classifies the cell three times from flops, once for each release
+that can touch its context: none, the next cell of the burst, or the head of the staged
+start. The release decision only chooses among the three outcomes. For the same reason the
+stage does not forward the released-bank write of its own cycle. The only released bit in
+that write that the stage has not seen is that of a release in the previous cycle whose
+write was put off by a cycle (the head of a start, or a burst cell in the word after the
+head). The engine keeps that release in flops, and the stage applies its bit to the word. A cell is stored, dropped, used to rebase an unsynchronized context, or found to
 overrun the window. An overrun slides the window at once when no waiting cell can lie below
 the target. That holds for an idle context whose lowest cell is above the target, for a
 context in search whose target lies below what the search has already ruled out, and for
-the context of the release burst when the target lies within the free run that the burst
-has in its words. Otherwise the cell is held, which stops every stage and the timer clock
+the context of the release burst when no cell waits in the words that the burst keeps
+between its release point and the target, short of the last position of those words. The
+burst hands its waiting cells to the stage, which masks them for each case with a mask
+built from flops. Otherwise the cell is held, which stops every stage and the timer clock
 until the release point reaches the target. Because the input ready comes from flops, the
 middle stage flags a possible overrun a cycle early and closes the input. The word of the
 middle cell arrives in the first held cycle and is kept, with every later write applied,
@@ -1303,13 +1314,20 @@ below a new target becomes eligible a cycle after the target is set. The mark ca
 a head early, since the context is in a burst when its release point reaches the target.
 The release engine (``bvx_ero_release``) picks one by a registered round robin within 16
 groups of 16 and a second round robin among the groups. Each group registers two offers,
-the first and the second context from its pointer. The group level also takes heads whose
+the first and the second context from its pointer, both found side by side from the
+request and the pointer. The group level also takes heads whose
 deadline the clock reaches three cycles ahead, and the second level heads that expire
 within two cycles, so an expired head still leaves in the cycle its timeout expires.
 
+The group level also takes a context whose head becomes eligible in the next cycle through
+a search result or an arrival. The arrival stage flags a cell that lands at the release
+point of an idle context from the release point before the release of its cycle. Of the
+idle contexts only the staged start can be released in that cycle, and the staged start is
+left out of the group request, so the flag stays clear of the release decision.
+
 The second round robin chooses a start two cycles ahead and registers the context with its
-first sequence number, skip and bank (the pick). In the next cycle the pick moves to a
-second register (the staged start), and the engine reads the head word of the pick on the
+first sequence number (the pick). In the next cycle the pick moves to a second register
+(the staged start), which also takes the skip and bank of its context, and the engine reads the head word of the pick on the
 search copy and the word after it on its own copy. A staged start that begins a burst
 therefore has both words in the cycle after it. The choice is computed twice, once as if
 the current cycle starts nothing and once as if it starts the staged context, and only the
@@ -1338,7 +1356,11 @@ head below an overrun target, and the timers run again only after that head leav
 priority pick takes the lowest bit of a one-hot word through an OR tree.
 
 The engine releases the head of a start, then continues on the same context, one cell a
-cycle, while the next number is present in the current or the following bitmap word. It
+cycle, while the next number is present in the current or the following bitmap word. Each
+word the engine looks at (the current word, the following word and the word at the release
+position) is built in one AND-OR level from its possible sources: the read data of either
+copy, the writes of the last two cycles and the kept words. The choice of source is made
+from flops, so the read data reaches the release decision through a few gates only. It
 reads the word after the current one as soon as the current one is loaded, and before any
 head read once the burst is within two cells of the end of its word. A following word is
 kept only while it is the word after the current one. Otherwise a second read of the word
@@ -1373,7 +1395,8 @@ arrived during the search still becomes the head. From hand-off to head the sear
 the same number of cycles whatever the gap, plus any wait for a probe slot.
 
 Skipped sequence numbers are counted per source in flops and reported to the credit
-scheduler one per cycle by a two-level round robin like the release picker.
+scheduler one per cycle by a two-level round robin like the release picker. The numbers
+skipped by a release or a window move are registered and added a cycle later.
 
 Multicast contexts
 ~~~~~~~~~~~~~~~~~~
@@ -1391,7 +1414,9 @@ The timer clock is a 24-bit counter. It stops while a cell is held for an overru
 while ``timer_hold`` from the top level is high and a 16-bit stop budget is above zero.
 The budget counts down in those cycles and is set back to ``ERO_STOP_LIMIT`` in any cycle
 without ``timer_hold``. The overrun stall is not charged, because releases below the
-target need no clock and it always ends.
+target need no clock and it always ends. The next three clock values are kept in flops,
+and every head deadline is compared with the clock and with each of them, so that the
+stop of the clock only chooses among the results.
 
 Reassembly
 ~~~~~~~~~~

@@ -134,6 +134,8 @@ module bvx_formal_ero_order
     .rst_n(rst_n),
     .now(now),
     .now_next(now_next),
+    .time_advance(run && !timers_stopped),
+    .now_ahead('{now + 1'b1, now + TIME_W'(2), now + TIME_W'(3)}),
     .timeout(timeout),
     .arrival(arrival),
     .seen_valid(seen_valid),

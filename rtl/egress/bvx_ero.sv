@@ -35,6 +35,8 @@ module bvx_ero
   logic                                reasm_init_done;
   logic            [       TIME_W-1:0] now;
   logic            [       TIME_W-1:0] now_next;
+  logic            [       TIME_W-1:0] now_ahead                [3];
+  logic                                time_advance;
   logic            [             15:0] stop_budget;
   logic                                timers_stopped;
   logic            [ NUM_CONTEXTS-1:0] expiring;
@@ -210,7 +212,8 @@ module bvx_ero
   // flow control may stop the clock only while its budget lasts, so a stuck plane cannot hold
   // every gap open. The overrun stall always ends by itself and is not charged.
   assign timers_stopped = input_held || (timer_hold && stop_budget != '0);
-  assign now_next = (run && !timers_stopped) ? now + 1'b1 : now;
+  assign time_advance = run && !timers_stopped;
+  assign now_next = time_advance ? now_ahead[0] : now;
 
   // Spend the budget on stopped cycles and restore it in any cycle without a hold
   always_ff @(posedge clk) begin
@@ -219,9 +222,18 @@ module bvx_ero
     else if (run && !input_held && stop_budget != '0) stop_budget <= stop_budget - 1'b1;
   end
 
+  // Keep the next three clock values in flops, so that the deadline compares of the context
+  // table start from flops
   always_ff @(posedge clk) begin
-    if (!rst_n) now <= '0;
-    else now <= now_next;
+    if (!rst_n) begin
+      now <= '0;
+      for (int ahead = 0; ahead < 3; ahead++) now_ahead[ahead] <= TIME_W'(ahead + 1);
+    end else begin
+      now <= now_next;
+      if (time_advance) begin
+        for (int ahead = 0; ahead < 3; ahead++) now_ahead[ahead] <= now_ahead[ahead] + 1'b1;
+      end
+    end
   end
 
   // Bitmap banks, one copy per reader, read data two cycles after the request
@@ -382,6 +394,8 @@ module bvx_ero
       .rst_n(rst_n),
       .now(now),
       .now_next(now_next),
+      .time_advance(time_advance),
+      .now_ahead(now_ahead),
       .timeout(cfg.ero_skew_timeout),
       .arrival(arrival_update),
       .seen_valid(seen_valid),

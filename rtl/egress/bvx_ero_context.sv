@@ -8,6 +8,8 @@ module bvx_ero_context
     input  logic                               rst_n,
     input  logic            [      TIME_W-1:0] now,
     input  logic            [      TIME_W-1:0] now_next,
+    input  logic                               time_advance,
+    input  logic            [      TIME_W-1:0] now_ahead      [3],
     input  logic            [   TIMEOUT_W-1:0] timeout,
     input  arrival_update_t                    arrival,
     input  logic                               seen_valid,
@@ -60,8 +62,10 @@ module bvx_ero_context
   logic           [NUM_CONTEXTS-1:0][WORD_BITS-1:0] summary_q;
   logic           [NUM_CONTEXTS-1:0]                target_hit;
   logic           [NUM_CONTEXTS-1:0]                target_hit_q;
-  logic           [      TIME_W-1:0]                time_after;
-  logic           [      TIME_W-1:0]                time_later;
+  logic           [NUM_CONTEXTS-1:0][           3:0] deadline_hit;
+  logic           [NUM_CONTEXTS-1:0]                due_next;
+  logic           [NUM_CONTEXTS-1:0]                due_after;
+  logic           [NUM_CONTEXTS-1:0]                due_later;
   head_t                                            empty_head;
   head_t                                            probe_head;
   head_t                                            arrival_base;
@@ -106,11 +110,21 @@ module bvx_ero_context
   endfunction
 
   // Mark heads whose deadline the clock reaches in the next cycle, so that a head may leave in the
-  // very cycle its timeout expires
+  // very cycle its timeout expires. Every deadline is compared with the next four clock values,
+  // and the stop of the timers, which is known late, only chooses among the results.
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_expiry
+    assign deadline_hit[c][0] = head_q[c].deadline == now;
+    for (genvar ahead = 1; ahead < 4; ahead++) begin : g_ahead
+      assign deadline_hit[c][ahead] = head_q[c].deadline == now_ahead[ahead-1];
+    end
+
+    assign due_next[c]  = time_advance ? deadline_hit[c][1] : deadline_hit[c][0];
+    assign due_after[c] = time_advance ? deadline_hit[c][2] : deadline_hit[c][1];
+    assign due_later[c] = time_advance ? deadline_hit[c][3] : deadline_hit[c][2];
+
     always_comb begin
       head_now[c] = head_q[c];
-      if (head_q[c].valid && head_q[c].deadline == now_next) head_now[c].expired = 1'b1;
+      if (head_q[c].valid && due_next[c]) head_now[c].expired = 1'b1;
     end
   end
 
@@ -196,9 +210,6 @@ module bvx_ero_context
     if (!rst_n) target_hit_q <= '0;
     else target_hit_q <= target_hit;
   end
-
-  assign time_after = now_next + 1'b1;
-  assign time_later = now_next + TIME_W'(2);
 
   // Count the cycles in which a multicast context neither receives nor holds a cell
   for (genvar source = 0; source < NUM_ADAPTERS; source++) begin : g_idle
@@ -295,9 +306,9 @@ module bvx_ero_context
     assign expiring[c] = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid && !head_q[c].expired
                          && head_now[c].expired;
     assign expiring_soon[c] = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid && !head_now[c].expired
-                              && head_q[c].deadline == time_after;
+                              && due_after[c];
     assign expiring_later[c] = (state_q[c] == CONTEXT_IDLE) && head_q[c].valid && !head_now[c].expired
-                               && head_q[c].deadline == time_later;
+                               && due_later[c];
     assign head_valid[c] = head_q[c].valid;
     assign searching[c] = state_q[c] == CONTEXT_LOOKUP;
     assign forced[c] = target_hit[c];

@@ -168,6 +168,41 @@ package bvx_ero_pkg;
     round_robin = {request != '0, (masked != '0) ? first_set16(masked) : first_set16(request)};
   endfunction
 
+  // Second lowest set bit of 16 requests. A bit is taken when exactly one request lies below
+  // it, found with a prefix OR of the bits that have at least one request below.
+  function automatic logic [3:0] second_set16(logic [15:0] value);
+    logic [15:0] one_below;
+    logic [15:0] two_below;
+    logic [15:0] second;
+    for (int index = 0; index < 16; index++) begin
+      one_below[index] = (value & ((16'd1 << index) - 1'b1)) != '0;
+    end
+    for (int index = 0; index < 16; index++) begin
+      two_below[index] = (value & one_below & ((16'd1 << index) - 1'b1)) != '0;
+    end
+    second = value & one_below & ~two_below;
+    for (int index_bit = 0; index_bit < 4; index_bit++) begin
+      logic [15:0] select;
+      for (int index = 0; index < 16; index++) select[index] = 1'((index >> index_bit) & 1);
+      second_set16[index_bit] = |(second & select);
+    end
+  endfunction
+
+  // Round-robin choice after the first one, found beside it rather than after it. With two or
+  // more requests at or above the pointer it is the second of those, with one it is the lowest
+  // request below the pointer, and with none it is the second request overall.
+  function automatic logic [4:0] round_robin_second(logic [15:0] request, logic [15:0] mask);
+    logic [15:0] masked;
+    logic        masked_many;
+    logic [ 3:0] index;
+    masked = request & mask;
+    masked_many = (masked & (masked - 1'b1)) != '0;
+    if (masked_many) index = second_set16(masked);
+    else if (masked != '0) index = first_set16(request & ~mask);
+    else index = second_set16(request);
+    round_robin_second = {(request & (request - 1'b1)) != '0, index};
+  endfunction
+
   // Whether the kept words of a burst vouch that no cell waits in the next positions, from bit
   // after on. The last position of the words is not vouched for. The mask comes from flops, so
   // only an AND and an OR tree follow the words.

@@ -129,6 +129,11 @@ module bvx_ero_release
   logic          [ WORD_INDEX_W-1:0] pair_word;
   logic                              load_pair;
 
+  // Whether the read and the word after the head belong to the burst context, compared a cycle
+  // ahead for both outcomes of the start so that the views select from flops alone
+  logic                              read_active;
+  logic                              pair_active;
+
   // Read issued two cycles ago, whose data arrives now
   logic                              read_valid;
   logic                              read_following;
@@ -201,8 +206,10 @@ module bvx_ero_release
   logic          [      GROUP_W-1:0] pick_group;
   logic          [    CONTEXT_W-1:0] pick_context;
   logic          [        SEQ_W-1:0] pick_seq;
-  logic          [     WINDOW_W-1:0] pick_skip;
-  logic                              pick_bank;
+  logic                              touched_valid;
+  logic          [    CONTEXT_W-1:0] touched_context;
+  logic                              moved_valid;
+  logic          [    CONTEXT_W-1:0] moved_context;
   logic                              pick_first;
 
   // Start staged behind the pick, with its head word on the way
@@ -305,7 +312,6 @@ module bvx_ero_release
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     logic [     15:0] staged_bit;
     logic [     15:0] request;
-    logic [     15:0] rest;
     logic [      4:0] first;
     logic [      4:0] second;
     logic             first_ready;
@@ -325,9 +331,7 @@ module bvx_ero_release
       request = (eligible[16*g+:16] | expiring[16*g+:16] | expiring_soon[16*g+:16]
                  | expiring_later[16*g+:16] | becoming[16*g+:16]) & ~staged_bit;
       first = round_robin(request, group_mask[g]);
-      rest = request;
-      rest[first[3:0]] = 1'b0;
-      second = round_robin(rest, group_mask[g]);
+      second = round_robin_second(request, group_mask[g]);
     end
 
     always_ff @(posedge clk) begin
@@ -444,28 +448,34 @@ module bvx_ero_release
 
   // Register the choice with its numbers. An arrival that becomes the head of the chosen context
   // in this cycle, or a window move there, changes its numbers, so such a choice is not used.
+  // Both are kept for a cycle and compared with the pick, because the choice comes late.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pick_valid <= 1'b0;
-      pick_fresh <= 1'b0;
+      pick_valid    <= 1'b0;
+      touched_valid <= 1'b0;
+      moved_valid   <= 1'b0;
     end else begin
-      pick_valid <= choice_valid;
-      pick_fresh <= !(arrival_valid && arrival_context == choice_context)
-                    && !(move_valid && move_context == choice_context);
+      pick_valid    <= choice_valid;
+      touched_valid <= arrival_valid;
+      moved_valid   <= move_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    pick_group     <= choice_group;
-    pick_context   <= choice_context;
-    pick_seq       <= choice_seq;
-    pick_skip      <= head_offset[choice_context];
-    pick_bank      <= head_bank[choice_context];
-    pick_first     <= choice_first;
-    pick_next_word <= choice_next_word;
+    pick_group      <= choice_group;
+    pick_context    <= choice_context;
+    pick_seq        <= choice_seq;
+    pick_first      <= choice_first;
+    pick_next_word  <= choice_next_word;
+    touched_context <= arrival_context;
+    moved_context   <= move_context;
   end
 
-  // Stage the pick for a cycle while its head word is read
+  assign pick_fresh = !(touched_valid && touched_context == pick_context)
+                      && !(moved_valid && moved_context == pick_context);
+
+  // Stage the pick for a cycle while its head word is read. Its skip and bank are read now from
+  // the pick register, and a pick that is still fresh has the same ones as at its choice.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       staged_valid   <= 1'b0;
@@ -484,8 +494,8 @@ module bvx_ero_release
     staged_group     <= pick_group;
     staged_context   <= pick_context;
     staged_seq       <= pick_seq;
-    staged_skip      <= pick_skip;
-    staged_bank      <= pick_bank;
+    staged_skip      <= head_offset[pick_context];
+    staged_bank      <= head_bank[pick_context];
     staged_first     <= pick_first;
     staged_next_word <= pick_next_word;
   end
@@ -550,9 +560,9 @@ module bvx_ero_release
 
   // Select the sources of the current, following and position views
   always_comb begin
-    load_current = read_valid && !read_following && active && read_context == active_context;
-    load_following = read_valid && read_following && active && read_context == active_context;
-    load_pair = pair_valid && active && pair_context == active_context;
+    load_current = read_valid && !read_following && active && read_active;
+    load_following = read_valid && read_following && active && read_active;
+    load_pair = pair_valid && active && pair_active;
     read_arrived_source = read_source(
         arrived_last_valid && arrived_last_address == {read_context, read_word},
         arrived_older_valid && arrived_older_address == {read_context, read_word},
@@ -795,8 +805,8 @@ module bvx_ero_release
     known_word = loading_head ? read_word : current_word;
     follow_need   = active && (current_ok || loading_head) && !following_ok
                     && !(sent_valid && !sent_head && sent_context == active_context)
-                    && !(read_valid && read_following && read_context == active_context)
-                    && !(pair_valid && pair_context == active_context);
+                    && !(read_valid && read_following && read_active)
+                    && !(pair_valid && pair_active);
     follow_urgent = position[WINDOW_W-1:BIT_W] != known_word
                     || position[BIT_W-1:0] >= BIT_W'(WORD_BITS - 2);
     head_want = pick_valid && pick_fresh;
@@ -865,6 +875,9 @@ module bvx_ero_release
     head_sent_word <= head_read_address[WORD_INDEX_W-1:0];
     read_following <= !take_head;
     read_context <= take_head && head_sent ? head_sent_context : sent_context;
+    read_active <= start ? (head_sent ? head_sent_context : sent_context) == staged_context
+                         : sent_context == active_context;
+    pair_active <= start ? sent_context == staged_context : sent_context == active_context;
     read_word <= take_head && head_sent ? head_sent_word : sent_word;
     read_toggle <= take_head;
     read_search <= take_head && head_sent;

@@ -29,6 +29,12 @@ module bvx_ero_skip
   logic [      GROUPS-1:0]                candidate;
   logic [      GROUPS-1:0]                top_mask;
   logic [     GROUP_W-1:0]                pick_group;
+  logic                                   add_last_valid;
+  logic [   ADAPTER_W-1:0]                add_last_context;
+  logic [    WINDOW_W-1:0]                add_last_count;
+  logic                                   move_last_valid;
+  logic [   ADAPTER_W-1:0]                move_last_context;
+  logic [       SEQ_W-1:0]                move_last_count;
 
   // Fewer than 16 groups leave the top index bit unused
   // verilator lint_off UNUSEDSIGNAL
@@ -69,12 +75,39 @@ module bvx_ero_skip
     else if (skip_valid) top_mask <= ~((GROUPS'(2) << pick_group) - 1'b1);
   end
 
-  // Count pending numbers per source
-  always_comb begin
-    pending_next = pending;
-    if (skip_valid) pending_next[skip_context] = pending_next[skip_context] - 1'b1;
-    if (add_valid) pending_next[add_context] = pending_next[add_context] + PENDING_W'(add_count);
-    if (move_valid) pending_next[move_context] = pending_next[move_context] + move_count;
+  // Register the added numbers, which come late in the cycle, so they reach the count a cycle
+  // later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      add_last_valid  <= 1'b0;
+      move_last_valid <= 1'b0;
+    end else begin
+      add_last_valid  <= add_valid;
+      move_last_valid <= move_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    add_last_context  <= add_context;
+    add_last_count    <= add_count;
+    move_last_context <= move_context;
+    move_last_count   <= move_count;
+  end
+
+  // Count pending numbers per source. Both outcomes of the report are summed from flops, and
+  // the report only chooses between them.
+  for (genvar c = 0; c < NUM_ADAPTERS; c++) begin : g_count
+    logic [PENDING_W-1:0] added;
+    logic [PENDING_W-1:0] kept;
+    logic [PENDING_W-1:0] reported;
+
+    assign added = ((add_last_valid && add_last_context == ADAPTER_W'(c))
+                    ? PENDING_W'(add_last_count) : '0)
+                   + ((move_last_valid && move_last_context == ADAPTER_W'(c))
+                      ? move_last_count : '0);
+    assign kept = pending[c] + added;
+    assign reported = pending[c] + added - 1'b1;
+    assign pending_next[c] = (skip_valid && skip_context == ADAPTER_W'(c)) ? reported : kept;
   end
 
   always_ff @(posedge clk) begin
