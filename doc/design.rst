@@ -1291,8 +1291,10 @@ start. The release decision only chooses among the three outcomes. For the same 
 stage does not forward the released-bank write of its own cycle. The only released bit in
 that write that the stage has not seen is that of a release in the previous cycle whose
 write was put off by a cycle (the head of a start, or a burst cell in the word after the
-head). The engine keeps that release in flops, and the stage applies its bit to the word. A cell is stored, dropped, used to rebase an unsynchronized context, or found to
-overrun the window. An overrun slides the window at once when no waiting cell can lie below
+head). The engine keeps that release in flops, and the stage applies its bit to the word.
+
+A cell is stored, dropped, used to rebase an unsynchronized context, or found to overrun
+the window. An overrun slides the window at once when no waiting cell can lie below
 the target. That holds for an idle context whose lowest cell is above the target, for a
 context in search whose target lies below what the search has already ruled out, and for
 the context of the release burst when no cell waits in the words that the burst keeps
@@ -1327,13 +1329,14 @@ left out of the group request, so the flag stays clear of the release decision.
 
 The second round robin chooses a start two cycles ahead and registers the context with its
 first sequence number (the pick). In the next cycle the pick moves to a second register
-(the staged start), which also takes the skip and bank of its context, and the engine reads the head word of the pick on the
-search copy and the word after it on its own copy. A staged start that begins a burst
-therefore has both words in the cycle after it. The choice is computed twice, once as if
-the current cycle starts nothing and once as if it starts the staged context, and only the
-final mux waits for the start decision. A staged start begins only if its head word was
-read, it is still eligible and, in the two cycles since it was chosen, no arrival became
-the head of its context and no window move touched it, because either changes its numbers.
+(the staged start), which also takes the skip and bank of its context, and the engine
+reads the head word of the pick on the search copy and the word after it on its own copy.
+A staged start that begins a burst therefore has both words in the cycle after it. The
+choice is computed twice, once as if the current cycle starts nothing and once as if it
+starts the staged context, and only the final mux waits for the start decision. A staged
+start begins only if its head word was read, it is still eligible and, in the two cycles
+since it was chosen, no arrival became the head of its context and no window move touched
+it, because either changes its numbers.
 
 A group shows its first offer unless that context is the pick or can no longer be chosen,
 and its second offer otherwise. When the cycle starts the staged context, neither shown
@@ -2160,16 +2163,15 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_hlt``            27,645     4,001      0       5,172    838          0
 ``bvx_rst``            24,942     2,710      0       1,900    606          0
 ``bvx_mc_pause``       276        36         0       33       1,336        0
-``bvx_ero``            1,478,737  1,476,803  462     136,525  -1,768       102,620
+``bvx_ero``            1,487,019  1,479,544  462     136,635  -212         96,948
 ``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
 ``bvx_ecs``            529,415    355,978    88      44,015   -207         20,013
 ``bvx_eps``            136,373    14,870     0       10,815   17           0
 ``bvx_reg``            264,841    104,669    36      31,023   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The row of ``bvx_dsp`` comes from a run of that unit on this release (``SYN_UNITS="dsp ero"``). The row of ``bvx_ero`` comes from a run of that unit alone on this release (``SYN_UNITS=ero``, 2,087 s and 4.6 GB for synthesis beside other runs). The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), after a beat waits for the fetch that still addresses its slot and the waiting packets are compacted for both outcomes of a start. Its worst path runs from the ports in service through the pause of a fresh packet, the third-read arbiter and the beat arbiter into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone on this release (``SYN_UNITS=ecs``), with four flow table banks. The row of ``bvx_ibm`` comes from a run of that unit alone on this release (``SYN_UNITS=ibm``), with the wider count of flush events owed. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
-and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The row of ``bvx_ero`` comes from a run of that unit alone (``SYN_UNITS=ero``, 4,459 s
-and 4.4 GB for synthesis) on its third timing attempt. The other rows come from a run on the tree after the
+The row of ``bvx_dsp`` comes from a run of that unit on this release (``SYN_UNITS="dsp ero"``). The row of ``bvx_ero`` comes from a run of that unit alone on this release (``SYN_UNITS=ero``, 821 s and 4.7 GB for synthesis beside other runs), after its fifth timing attempt. The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), after a beat waits for the fetch that still addresses its slot and the waiting packets are compacted for both outcomes of a start. Its worst path runs from the ports in service through the pause of a fresh packet, the third-read arbiter and the beat arbiter into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone on this release (``SYN_UNITS=ecs``), with four flow table banks. The row of ``bvx_ibm`` comes from a run of that unit alone on this release (``SYN_UNITS=ibm``), with the wider count of flush events owed. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
 from a run of that unit alone (``SYN_UNITS=mcp``), which is not in the default unit list of
 ``syn/synth.sh``.
@@ -2204,7 +2206,7 @@ attempts, are described after them:
   ahead of the wrapper would add a cycle to the attempt loop of a list, which then falls
   from 0.25 to 0.2 grants per cycle. A fix that keeps the rate is to look up the live bits
   of every candidate flow from registers in parallel, which has not been tried.
-* ``bvx_ero`` missed by 5,221 ps at 116,380 endpoints in the run of the table. The worst path starts at the
+* ``bvx_ero`` missed by 5,221 ps at 116,380 endpoints in its first run. The worst path starts at the
   overrun context register and runs through 79 cell stages of window position arithmetic
   to the address pins of the reorder window macros. Its submodules were retimed in two
   attempts when timed alone (the release stage from -7,412 ps to -43 ps), but the paths
@@ -2237,7 +2239,20 @@ attempts, are described after them:
   run of this release gives 1,478,737 cells, 462 macros, 136,525 flops, a worst slack of
   -1,768 ps and 102,620 failing endpoints. Its worst path (78 stages) starts at the read
   data of the third copy of the released bitmap and runs through the release decision into the index of the second offer of a release group,
-  which is found after the first.
+  which was found after the first. The fifth attempt keeps the release decision off every
+  path that does not need it. The arrival stage classifies a cell for each release of its
+  cycle and the decision only chooses among the outcomes, the early offer of an arrival is
+  decided without it, and the word views of the release engine select their sources from
+  flops in one AND-OR level. Each release group finds both offers side by side, the staged
+  start takes the skip and bank of the pick, the next three timer values are kept in flops,
+  and the skip count adds the skipped numbers a cycle later, so the skip report comes one
+  cycle later. The release rate and the release rules are unchanged. With the fifth
+  attempt the unit misses by 212 ps at 96,948 endpoints. The worst path (44 stages) starts
+  at the register that marks a loaded read as belonging to the burst context and runs
+  through the word views, the gap decision and the hand-off floor into the search floor of
+  a context. Of the failing endpoints, 68,608 are live bits of the bitmap and slot table
+  wrappers and 26,892 are flops of the context table, which the arrival outcome and the
+  release write late in the cycle.
 
 * ``bvx_eoq`` missed by 1,488 ps at 1,704 endpoints (1,623,437 cells) in its first run. The
   worst path (41 stages) started at the copy flag of the local multicast replicator
