@@ -35,6 +35,8 @@ module bvx_ero
   logic                                reasm_init_done;
   logic            [       TIME_W-1:0] now;
   logic            [       TIME_W-1:0] now_next;
+  logic            [       TIME_W-1:0] now_ahead                [3];
+  logic                                time_advance;
   logic            [             15:0] stop_budget;
   logic                                timers_stopped;
   logic            [ NUM_CONTEXTS-1:0] expiring;
@@ -100,6 +102,7 @@ module bvx_ero
   arrival_update_t                     arrival_update;
   logic                                seen_valid;
   logic            [    CONTEXT_W-1:0] seen_context;
+  logic                                point_valid;
   logic                                drop_valid;
   logic            [      ESLOT_W-1:0] drop_slot;
   logic                                drop_late;
@@ -114,9 +117,17 @@ module bvx_ero
   logic            [ NUM_CONTEXTS-1:0] searching;
   logic            [     WINDOW_W-1:0] floor                    [ NUM_CONTEXTS];
   logic            [     WINDOW_W-1:0] handoff_floor;
-  logic            [     WINDOW_W-1:0] clear_ahead;
   logic                                burst_valid;
   logic            [    CONTEXT_W-1:0] burst_context;
+  logic            [        SEQ_W-1:0] burst_position;
+  logic                                continue_valid;
+  logic            [        SEQ_W-1:0] start_seq;
+  logic                                pending_valid;
+  logic            [    CONTEXT_W-1:0] pending_context;
+  logic            [     WINDOW_W-1:0] pending_index;
+  logic                                clear_known;
+  logic                                clear_wide;
+  logic            [  2*WORD_BITS-1:0] clear_bits;
   logic            [ NUM_CONTEXTS-1:0] head_valid;
   logic                                input_held;
   logic            [        SEQ_W-1:0] move_count;
@@ -201,7 +212,8 @@ module bvx_ero
   // flow control may stop the clock only while its budget lasts, so a stuck plane cannot hold
   // every gap open. The overrun stall always ends by itself and is not charged.
   assign timers_stopped = input_held || (timer_hold && stop_budget != '0);
-  assign now_next = (run && !timers_stopped) ? now + 1'b1 : now;
+  assign time_advance = run && !timers_stopped;
+  assign now_next = time_advance ? now_ahead[0] : now;
 
   // Spend the budget on stopped cycles and restore it in any cycle without a hold
   always_ff @(posedge clk) begin
@@ -210,9 +222,18 @@ module bvx_ero
     else if (run && !input_held && stop_budget != '0) stop_budget <= stop_budget - 1'b1;
   end
 
+  // Keep the next three clock values in flops, so that the deadline compares of the context
+  // table start from flops
   always_ff @(posedge clk) begin
-    if (!rst_n) now <= '0;
-    else now <= now_next;
+    if (!rst_n) begin
+      now <= '0;
+      for (int ahead = 0; ahead < 3; ahead++) now_ahead[ahead] <= TIME_W'(ahead + 1);
+    end else begin
+      now <= now_next;
+      if (time_advance) begin
+        for (int ahead = 0; ahead < 3; ahead++) now_ahead[ahead] <= now_ahead[ahead] + 1'b1;
+      end
+    end
   end
 
   // Bitmap banks, one copy per reader, read data two cycles after the request
@@ -314,14 +335,21 @@ module bvx_ero
       .floor(floor),
       .engine_active(burst_valid),
       .engine_context(burst_context),
-      .clear_ahead(clear_ahead),
+      .engine_position(burst_position),
       .head_valid(head_valid),
       .flushing(flushing),
       .head_offset(head_offset),
       .next_seq(next_seq),
-      .release_valid(release_valid),
-      .release_context(release_context),
-      .release_seq(release_seq),
+      .continue_valid(continue_valid),
+      .start_valid(start_valid),
+      .start_context(start_context),
+      .start_seq(start_seq),
+      .pending_valid(pending_valid),
+      .pending_context(pending_context),
+      .pending_index(pending_index),
+      .clear_known(clear_known),
+      .clear_wide(clear_wide),
+      .clear_bits(clear_bits),
       .bitmap_read(read_enable[COPY_ARRIVAL]),
       .bitmap_read_address(read_address[COPY_ARRIVAL]),
       .arrived_data(arrived_data[COPY_ARRIVAL]),
@@ -343,6 +371,7 @@ module bvx_ero
       .time_write_data(time_write_data),
       .seen_valid(seen_valid),
       .seen_context(seen_context),
+      .point_valid(point_valid),
       .update(arrival_update),
       .drop_valid(drop_valid),
       .drop_slot(drop_slot),
@@ -365,10 +394,13 @@ module bvx_ero
       .rst_n(rst_n),
       .now(now),
       .now_next(now_next),
+      .time_advance(time_advance),
+      .now_ahead(now_ahead),
       .timeout(cfg.ero_skew_timeout),
       .arrival(arrival_update),
       .seen_valid(seen_valid),
       .seen_context(seen_context),
+      .point_valid(point_valid),
       .release_valid(release_valid),
       .release_context(release_context),
       .release_seq(release_seq),
@@ -451,9 +483,17 @@ module bvx_ero
       .start_valid(start_valid),
       .start_context(start_context),
       .handoff_valid(handoff_valid),
-      .clear_ahead(clear_ahead),
       .burst_valid(burst_valid),
       .burst_context(burst_context),
+      .burst_position(burst_position),
+      .continue_valid(continue_valid),
+      .start_seq(start_seq),
+      .pending_valid(pending_valid),
+      .pending_context(pending_context),
+      .pending_index(pending_index),
+      .clear_known(clear_known),
+      .clear_wide(clear_wide),
+      .clear_bits(clear_bits),
       .slide_valid(arrival_update.valid && arrival_update.slide),
       .slide_context(arrival_update.context_id),
       .slide_target(arrival_update.slide_target),

@@ -56,9 +56,19 @@ module bvx_ero_release
     output logic                 start_valid,
     output logic [CONTEXT_W-1:0] start_context,
     output logic                 handoff_valid,
-    output logic [ WINDOW_W-1:0] clear_ahead,
     output logic                 burst_valid,
     output logic [CONTEXT_W-1:0] burst_context,
+    output logic [    SEQ_W-1:0] burst_position,
+
+    // Release choices for the arrival stage, which classifies a cell for each of them
+    output logic                   continue_valid,
+    output logic [      SEQ_W-1:0] start_seq,
+    output logic                   pending_valid,
+    output logic [  CONTEXT_W-1:0] pending_context,
+    output logic [   WINDOW_W-1:0] pending_index,
+    output logic                   clear_known,
+    output logic                   clear_wide,
+    output logic [2*WORD_BITS-1:0] clear_bits,
 
     // Context updates that make a chosen start stale
     input logic                 arrival_valid,
@@ -78,6 +88,15 @@ module bvx_ero_release
 
   localparam int unsigned GROUPS = NUM_CONTEXTS / 16;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
+
+  // Word sources of the views
+  localparam int unsigned SOURCES = 6;
+  localparam int unsigned SOURCE_ENGINE = 0;
+  localparam int unsigned SOURCE_SEARCH = 1;
+  localparam int unsigned SOURCE_LAST = 2;
+  localparam int unsigned SOURCE_OLDER = 3;
+  localparam int unsigned SOURCE_CURRENT = 4;
+  localparam int unsigned SOURCE_FOLLOWING = 5;
 
   // Burst state
   logic                              active;
@@ -109,8 +128,11 @@ module bvx_ero_release
   logic          [    CONTEXT_W-1:0] pair_context;
   logic          [ WORD_INDEX_W-1:0] pair_word;
   logic                              load_pair;
-  arrival_word_t                     pair_arrived;
-  word_t                             pair_released;
+
+  // Whether the read and the word after the head belong to the burst context, compared a cycle
+  // ahead for both outcomes of the start so that the views select from flops alone
+  logic                              read_active;
+  logic                              pair_active;
 
   // Read issued two cycles ago, whose data arrives now
   logic                              read_valid;
@@ -184,8 +206,10 @@ module bvx_ero_release
   logic          [      GROUP_W-1:0] pick_group;
   logic          [    CONTEXT_W-1:0] pick_context;
   logic          [        SEQ_W-1:0] pick_seq;
-  logic          [     WINDOW_W-1:0] pick_skip;
-  logic                              pick_bank;
+  logic                              touched_valid;
+  logic          [    CONTEXT_W-1:0] touched_context;
+  logic                              moved_valid;
+  logic          [    CONTEXT_W-1:0] moved_context;
   logic                              pick_first;
 
   // Start staged behind the pick, with its head word on the way
@@ -204,8 +228,20 @@ module bvx_ero_release
   // Views of this cycle
   logic                              load_current;
   logic                              load_following;
-  arrival_word_t                     loaded_arrived;
-  word_t                             loaded_released;
+  logic          [      SOURCES-1:0] read_arrived_source;
+  logic          [      SOURCES-1:0] read_released_source;
+  logic          [      SOURCES-1:0] pair_arrived_source;
+  logic          [      SOURCES-1:0] pair_released_source;
+  logic          [      SOURCES-1:0] current_arrived_source;
+  logic          [      SOURCES-1:0] current_released_source;
+  logic          [      SOURCES-1:0] following_arrived_source;
+  logic          [      SOURCES-1:0] following_released_source;
+  logic          [      SOURCES-1:0] position_arrived_source;
+  logic          [      SOURCES-1:0] position_released_source;
+  word_t                             current_toggle;
+  word_t                             position_toggle;
+  word_t                             position_mask;
+  logic                              occupied_here;
   logic                              view_current_ok;
   logic          [ WORD_INDEX_W-1:0] view_current_word;
   arrival_word_t                     view_current_arrived;
@@ -238,7 +274,6 @@ module bvx_ero_release
   logic                              started;
   logic                              started_first;
   logic          [    CONTEXT_W-1:0] started_context;
-  logic          [        SEQ_W-1:0] start_seq;
   word_t                             written_released;
   word_t                             written_occupancy;
 
@@ -277,7 +312,6 @@ module bvx_ero_release
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     logic [     15:0] staged_bit;
     logic [     15:0] request;
-    logic [     15:0] rest;
     logic [      4:0] first;
     logic [      4:0] second;
     logic             first_ready;
@@ -297,9 +331,7 @@ module bvx_ero_release
       request = (eligible[16*g+:16] | expiring[16*g+:16] | expiring_soon[16*g+:16]
                  | expiring_later[16*g+:16] | becoming[16*g+:16]) & ~staged_bit;
       first = round_robin(request, group_mask[g]);
-      rest = request;
-      rest[first[3:0]] = 1'b0;
-      second = round_robin(rest, group_mask[g]);
+      second = round_robin_second(request, group_mask[g]);
     end
 
     always_ff @(posedge clk) begin
@@ -416,28 +448,34 @@ module bvx_ero_release
 
   // Register the choice with its numbers. An arrival that becomes the head of the chosen context
   // in this cycle, or a window move there, changes its numbers, so such a choice is not used.
+  // Both are kept for a cycle and compared with the pick, because the choice comes late.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pick_valid <= 1'b0;
-      pick_fresh <= 1'b0;
+      pick_valid    <= 1'b0;
+      touched_valid <= 1'b0;
+      moved_valid   <= 1'b0;
     end else begin
-      pick_valid <= choice_valid;
-      pick_fresh <= !(arrival_valid && arrival_context == choice_context)
-                    && !(move_valid && move_context == choice_context);
+      pick_valid    <= choice_valid;
+      touched_valid <= arrival_valid;
+      moved_valid   <= move_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    pick_group     <= choice_group;
-    pick_context   <= choice_context;
-    pick_seq       <= choice_seq;
-    pick_skip      <= head_offset[choice_context];
-    pick_bank      <= head_bank[choice_context];
-    pick_first     <= choice_first;
-    pick_next_word <= choice_next_word;
+    pick_group      <= choice_group;
+    pick_context    <= choice_context;
+    pick_seq        <= choice_seq;
+    pick_first      <= choice_first;
+    pick_next_word  <= choice_next_word;
+    touched_context <= arrival_context;
+    moved_context   <= move_context;
   end
 
-  // Stage the pick for a cycle while its head word is read
+  assign pick_fresh = !(touched_valid && touched_context == pick_context)
+                      && !(moved_valid && moved_context == pick_context);
+
+  // Stage the pick for a cycle while its head word is read. Its skip and bank are read now from
+  // the pick register, and a pick that is still fresh has the same ones as at its choice.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       staged_valid   <= 1'b0;
@@ -456,8 +494,8 @@ module bvx_ero_release
     staged_group     <= pick_group;
     staged_context   <= pick_context;
     staged_seq       <= pick_seq;
-    staged_skip      <= pick_skip;
-    staged_bank      <= pick_bank;
+    staged_skip      <= head_offset[pick_context];
+    staged_bank      <= head_bank[pick_context];
     staged_first     <= pick_first;
     staged_next_word <= pick_next_word;
   end
@@ -484,70 +522,160 @@ module bvx_ero_release
     else if (missed) top_mask <= ~((GROUPS'(2) << missed_group) - 1'b1);
   end
 
-  // Merge the word read two cycles ago with writes it missed, the newer last
-  always_comb begin
-    load_current    = read_valid && !read_following && active && read_context == active_context;
-    load_following  = read_valid && read_following && active && read_context == active_context;
-    loaded_arrived  = read_search ? head_arrived_data : arrived_data;
-    loaded_released = read_search ? head_released_data : released_data;
-    if (arrived_older_valid && arrived_older_address == {read_context, read_word}) begin
-      loaded_arrived = arrived_older_data;
-    end
-    if (released_older_valid && released_older_address == {read_context, read_word}) begin
-      loaded_released = released_older_data;
-    end
-    if (arrived_last_valid && arrived_last_address == {read_context, read_word}) begin
-      loaded_arrived = arrived_last_data;
-    end
-    if (released_last_valid && released_last_address == {read_context, read_word}) begin
-      loaded_released = released_last_data;
-    end
-    if (read_toggle) loaded_released[read_bit] = ~loaded_released[read_bit];
+  // Choose the source of every word view from flops, so that read data passes a single AND-OR
+  // level on its way to the release decision. A loaded word takes the newer of the writes it
+  // missed, else its read data.
+  function automatic logic [SOURCES-1:0] read_source(logic last_hit, logic older_hit,
+                                                     logic search);
+    read_source = '0;
+    if (last_hit) read_source[SOURCE_LAST] = 1'b1;
+    else if (older_hit) read_source[SOURCE_OLDER] = 1'b1;
+    else if (search) read_source[SOURCE_SEARCH] = 1'b1;
+    else read_source[SOURCE_ENGINE] = 1'b1;
+  endfunction
 
-    load_pair     = pair_valid && active && pair_context == active_context;
-    pair_arrived  = arrived_data;
-    pair_released = released_data;
-    if (arrived_older_valid && arrived_older_address == {pair_context, pair_word}) begin
-      pair_arrived = arrived_older_data;
-    end
-    if (released_older_valid && released_older_address == {pair_context, pair_word}) begin
-      pair_released = released_older_data;
-    end
-    if (arrived_last_valid && arrived_last_address == {pair_context, pair_word}) begin
-      pair_arrived = arrived_last_data;
-    end
-    if (released_last_valid && released_last_address == {pair_context, pair_word}) begin
-      pair_released = released_last_data;
-    end
+  function automatic arrival_word_t pick_arrived(logic [SOURCES-1:0] source, arrival_word_t engine,
+                                                 arrival_word_t search, arrival_word_t last,
+                                                 arrival_word_t older, arrival_word_t current,
+                                                 arrival_word_t following);
+    localparam int unsigned W = $bits(arrival_word_t);
+    pick_arrived = arrival_word_t'(((engine & {W{source[SOURCE_ENGINE]}})
+                                    | (search & {W{source[SOURCE_SEARCH]}}))
+                                   | ((last & {W{source[SOURCE_LAST]}})
+                                      | (older & {W{source[SOURCE_OLDER]}}))
+                                   | ((current & {W{source[SOURCE_CURRENT]}})
+                                      | (following & {W{source[SOURCE_FOLLOWING]}})));
+  endfunction
+
+  function automatic word_t pick_released(logic [SOURCES-1:0] source, word_t engine, word_t search,
+                                          word_t last, word_t older, word_t current,
+                                          word_t following);
+    pick_released = ((engine & {WORD_BITS{source[SOURCE_ENGINE]}})
+                     | (search & {WORD_BITS{source[SOURCE_SEARCH]}}))
+                    | ((last & {WORD_BITS{source[SOURCE_LAST]}})
+                       | (older & {WORD_BITS{source[SOURCE_OLDER]}}))
+                    | ((current & {WORD_BITS{source[SOURCE_CURRENT]}})
+                       | (following & {WORD_BITS{source[SOURCE_FOLLOWING]}}));
+  endfunction
+
+  // Select the sources of the current, following and position views
+  always_comb begin
+    load_current = read_valid && !read_following && active && read_active;
+    load_following = read_valid && read_following && active && read_active;
+    load_pair = pair_valid && active && pair_active;
+    read_arrived_source = read_source(
+        arrived_last_valid && arrived_last_address == {read_context, read_word},
+        arrived_older_valid && arrived_older_address == {read_context, read_word},
+        read_search
+    );
+    read_released_source = read_source(
+        released_last_valid && released_last_address == {read_context, read_word},
+        released_older_valid && released_older_address == {read_context, read_word},
+        read_search
+    );
+    pair_arrived_source = read_source(
+        arrived_last_valid && arrived_last_address == {pair_context, pair_word},
+        arrived_older_valid && arrived_older_address == {pair_context, pair_word},
+        1'b0
+    );
+    pair_released_source = read_source(
+        released_last_valid && released_last_address == {pair_context, pair_word},
+        released_older_valid && released_older_address == {pair_context, pair_word},
+        1'b0
+    );
 
     view_current_ok = current_ok || load_current;
     view_current_word = load_current ? read_word : current_word;
-    view_current_arrived = load_current ? loaded_arrived : current_arrived;
-    view_current_released = load_current ? loaded_released : current_released;
     view_following_ok = following_ok || load_following || load_pair;
     view_following_word = load_pair ? pair_word : load_following ? read_word : following_word;
-    view_following_arrived  = load_pair ? pair_arrived
-                              : load_following ? loaded_arrived : following_arrived;
-    view_following_released = load_pair ? pair_released
-                              : load_following ? loaded_released : following_released;
-  end
+    current_arrived_source = load_current ? read_arrived_source : SOURCES'(1) << SOURCE_CURRENT;
+    current_released_source = load_current ? read_released_source : SOURCES'(1) << SOURCE_CURRENT;
+    following_arrived_source = load_pair ? pair_arrived_source
+                               : load_following ? read_arrived_source
+                               : SOURCES'(1) << SOURCE_FOLLOWING;
+    following_released_source = load_pair ? pair_released_source
+                                : load_following ? read_released_source
+                                : SOURCES'(1) << SOURCE_FOLLOWING;
+    current_toggle = (load_current && read_toggle) ? word_t'(1) << read_bit : '0;
 
-  // Look at the release position
-  always_comb begin
     position_word = position[WINDOW_W-1:BIT_W];
     position_bit = position[BIT_W-1:0];
+    position_mask = word_t'(1) << position_bit;
     in_current = view_current_ok && view_current_word == position_word;
     in_following = !in_current && view_following_ok && view_following_word == position_word;
     known = in_current || in_following;
-    word_arrived = in_current ? view_current_arrived : view_following_arrived;
-    word_released = in_current ? view_current_released : view_following_released;
+    position_arrived_source = in_current ? current_arrived_source : following_arrived_source;
+    position_released_source = in_current ? current_released_source : following_released_source;
+    position_toggle = in_current ? current_toggle : '0;
+  end
+
+  // Build the views
+  always_comb begin
+    view_current_arrived = pick_arrived(
+        current_arrived_source,
+        arrived_data,
+        head_arrived_data,
+        arrived_last_data,
+        arrived_older_data,
+        current_arrived,
+        following_arrived
+    );
+    view_current_released = pick_released(
+        current_released_source,
+        released_data,
+        head_released_data,
+        released_last_data,
+        released_older_data,
+        current_released,
+        following_released
+    ) ^ current_toggle;
+    view_following_arrived = pick_arrived(
+        following_arrived_source,
+        arrived_data,
+        head_arrived_data,
+        arrived_last_data,
+        arrived_older_data,
+        current_arrived,
+        following_arrived
+    );
+    view_following_released = pick_released(
+        following_released_source,
+        released_data,
+        head_released_data,
+        released_last_data,
+        released_older_data,
+        current_released,
+        following_released
+    );
+    word_arrived = pick_arrived(
+        position_arrived_source,
+        arrived_data,
+        head_arrived_data,
+        arrived_last_data,
+        arrived_older_data,
+        current_arrived,
+        following_arrived
+    );
+    word_released = pick_released(
+        position_released_source,
+        released_data,
+        head_released_data,
+        released_last_data,
+        released_older_data,
+        current_released,
+        following_released
+    ) ^ position_toggle;
     occupancy = word_arrived.arrived ^ word_released;
     following_occupancy = view_following_arrived.arrived ^ view_following_released;
+  end
 
+  // Decide the release of this cycle
+  always_comb begin
+    occupied_here = (occupancy & position_mask) != '0;
     continue_space = release_room[position[0]] && run;
     start_space = release_room[staged_seq[0]] && run;
-    continue_burst = active && known && occupancy[position_bit] && continue_space;
-    gap = active && known && !occupancy[position_bit] && handoff_space;
+    continue_burst = active && known && occupied_here && continue_space;
+    gap = active && known && !occupied_here && handoff_space;
     start = (!active || gap) && staged_ready && start_space;
     start_seq = staged_seq;
   end
@@ -570,47 +698,28 @@ module bvx_ero_release
     handoff.low_live = word_arrived.live;
   end
 
-  assign handoff_valid = gap;
-  assign burst_valid   = active;
-  assign burst_context = active_context;
+  assign handoff_valid  = gap;
+  assign burst_valid    = active;
+  assign burst_context  = active_context;
+  assign burst_position = position;
+  assign continue_valid = continue_burst;
 
-  // Free positions from a start position up to the end of the kept words, at most the limit
-  function automatic logic [BIT_W+1:0] free_from(logic [2*WORD_BITS-1:0] pair,
-                                                 logic [BIT_W:0] after, logic [BIT_W+1:0] span);
-    logic [2*WORD_BITS-1:0] ahead;
-    logic [2*WORD_BITS-1:0] lowest;
-    logic [        BIT_W:0] index;
-    logic [      BIT_W+1:0] limit;
-    ahead = pair & ({(2 * WORD_BITS) {1'b1}} << after);
-    for (int position_index = 0; position_index < 2 * WORD_BITS; position_index++) begin
-      lowest[position_index] = ahead[position_index]
-          && ((ahead & (((2 * WORD_BITS)'(1) << position_index) - 1'b1)) == '0);
-    end
-    for (int index_bit = 0; index_bit < BIT_W + 1; index_bit++) begin
-      logic [2*WORD_BITS-1:0] select;
-      for (int position_index = 0; position_index < 2 * WORD_BITS; position_index++) begin
-        select[position_index] = 1'((position_index >> index_bit) & 1);
-      end
-      index[index_bit] = |(lowest & select);
-    end
-    limit = (span > (BIT_W + 2)'(after)) ? span - (BIT_W + 2)'(after) - 1'b1 : '0;
-    free_from = (ahead != '0 && (BIT_W + 2)'(index) < span - 1'b1) ? (BIT_W + 2)'(index - after) : limit;
-  endfunction
-
-  // Count the free positions after this cycle's release that the kept words vouch for. Both
-  // outcomes of the release are counted from the unshifted words and chosen last, because
-  // whether the burst continues is known late in the cycle.
-  always_comb begin
-    logic [2*WORD_BITS-1:0] pair;
-    logic [      BIT_W+1:0] span;
-    logic [      BIT_W+1:0] run_kept;
-    logic [      BIT_W+1:0] run_released;
-    pair = {following_adjacent ? following_occupancy : word_t'(0), occupancy};
-    span = following_adjacent ? (BIT_W + 2)'(2 * WORD_BITS) : (BIT_W + 2)'(WORD_BITS);
-    run_kept = free_from(pair, (BIT_W + 1)'(position_bit), span);
-    run_released = free_from(pair, (BIT_W + 1)'(position_bit) + 1'b1, span);
-    clear_ahead = (active && known) ? WINDOW_W'(continue_burst ? run_released : run_kept) : '0;
+  // Keep a release whose released bit is written only in the next cycle, the head of a start
+  // and a cell in the word after the head
+  always_ff @(posedge clk) begin
+    if (!rst_n) pending_valid <= 1'b0;
+    else pending_valid <= start || (continue_burst && head_apart);
   end
+
+  always_ff @(posedge clk) begin
+    pending_context <= release_context;
+    pending_index   <= release_seq[WINDOW_W-1:0];
+  end
+
+  // Show the arrival stage the waiting cells of the kept words from the position word on
+  assign clear_known = active && known;
+  assign clear_wide = following_adjacent;
+  assign clear_bits = {following_adjacent ? following_occupancy : word_t'(0), occupancy};
 
   // Release the head of a new context or the next cell of the burst
   always_comb begin
@@ -696,8 +805,8 @@ module bvx_ero_release
     known_word = loading_head ? read_word : current_word;
     follow_need   = active && (current_ok || loading_head) && !following_ok
                     && !(sent_valid && !sent_head && sent_context == active_context)
-                    && !(read_valid && read_following && read_context == active_context)
-                    && !(pair_valid && pair_context == active_context);
+                    && !(read_valid && read_following && read_active)
+                    && !(pair_valid && pair_active);
     follow_urgent = position[WINDOW_W-1:BIT_W] != known_word
                     || position[BIT_W-1:0] >= BIT_W'(WORD_BITS - 2);
     head_want = pick_valid && pick_fresh;
@@ -766,6 +875,9 @@ module bvx_ero_release
     head_sent_word <= head_read_address[WORD_INDEX_W-1:0];
     read_following <= !take_head;
     read_context <= take_head && head_sent ? head_sent_context : sent_context;
+    read_active <= start ? (head_sent ? head_sent_context : sent_context) == staged_context
+                         : sent_context == active_context;
+    pair_active <= start ? sent_context == staged_context : sent_context == active_context;
     read_word <= take_head && head_sent ? head_sent_word : sent_word;
     read_toggle <= take_head;
     read_search <= take_head && head_sent;
