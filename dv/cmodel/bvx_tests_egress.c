@@ -967,7 +967,10 @@ static void overrun_runner_packets(const test_t *t, int runner, int cells, int e
   int size = env.cfg.cell_size;
   while (cells > 0) {
     int length = rng_range(&env.rng, t->min_size, t->max_size);
-    if (exact && cells * size <= t->max_size) length = rng_range(&env.rng, (cells - 1) * size + 1, cells * size);
+    if (exact && cells * size <= t->max_size) {
+      int shortest = (cells - 1) * size + 1;
+      length = rng_range(&env.rng, shortest < MIN_PACKET ? MIN_PACKET : shortest, cells * size);
+    }
     inject(runner, port, 0, length);
     cells -= (length + size - 1) / size;
   }
