@@ -363,21 +363,21 @@ tests. The three-port tests use `BREAKOUT` 0x05 (ports at lanes 0, 4 and 6 of 4,
 lanes), the four-port tests 0x45 (lanes 0, 4, 6 and 7 of 4, 2, 1 and 1 lanes). Each port
 gets four packets of 9,216 bytes, or 80 one-beat packets of 64 bytes per lane.
 
-| Test | Cells and packets | Ports | Expected shares | Seeds 1 and 3 |
+| Test | Cells and packets | Ports | Expected shares | Seeds 1 to 40 |
 |---|---|---|---|---|
-| htx_lane_shares | 128 bytes, 9,216-byte packets | three | 0.500, 0.250, 0.250 | fail with seed 1 (0.440, 0.280, 0.280), pass with seed 3 |
-| htx_lane_shares_four_ports | 128 bytes, 9,216-byte packets | four | 0.500, 0.250, 0.125, 0.125 | pass with seed 1, fail with seed 3 (0.440, 0.280, 0.140, 0.140) |
-| htx_lane_shares_cell192 | 192 bytes, 9,216-byte packets | three | as above | pass |
-| htx_lane_shares_cell192_four_ports | 192 bytes, 9,216-byte packets | four | as above | pass |
-| htx_lane_shares_cell256 | 256 bytes, 9,216-byte packets | three | as above | pass |
-| htx_lane_shares_cell256_four_ports | 256 bytes, 9,216-byte packets | four | as above | pass |
-| htx_lane_shares_one_beat | 128 bytes, 64-byte packets | three | as above | pass |
-| htx_lane_shares_one_beat_four_ports | 128 bytes, 64-byte packets | four | as above | pass |
-| htx_lane_shares_one_beat_cell256 | 256 bytes, 64-byte packets | three | as above | pass |
+| htx_lane_shares | 128 bytes, 9,216-byte packets | three | 0.500, 0.250, 0.250 | pass |
+| htx_lane_shares_four_ports | 128 bytes, 9,216-byte packets | four | 0.500, 0.250, 0.125, 0.125 | pass |
+| htx_lane_shares_cell192 | 192 bytes, 9,216-byte packets | three | 0.500, 0.250, 0.250 | pass |
+| htx_lane_shares_cell192_four_ports | 192 bytes, 9,216-byte packets | four | 0.500, 0.250, 0.125, 0.125 | pass |
+| htx_lane_shares_cell256 | 256 bytes, 9,216-byte packets | three | 0.500, 0.250, 0.250 | pass |
+| htx_lane_shares_cell256_four_ports | 256 bytes, 9,216-byte packets | four | 0.500, 0.250, 0.125, 0.125 | pass |
+| htx_lane_shares_one_beat | 128 bytes, 64-byte packets | three | 0.500, 0.250, 0.250 | pass |
+| htx_lane_shares_one_beat_four_ports | 128 bytes, 64-byte packets | four | 0.500, 0.250, 0.125, 0.125 | pass |
+| htx_lane_shares_one_beat_cell256 | 256 bytes, 64-byte packets | three | 0.500, 0.250, 0.250 | pass |
 
-Every window of every run carried 400 beats. With seeds 1 to 40, htx_lane_shares fails
-with 23 seeds and htx_lane_shares_four_ports with 16, always with the figures above, and the
-other seven tests pass with all 40 (Known issues).
+With seeds 1 to 40 every window of every test carried 400 beats, and every port took its
+expected share to the beat (200, 100 and 50 beats for four, two and one lanes). The
+reduced list runs seeds 1 and 3 of each test.
 
 The reset tests (dv/cmodel/bvx_tests_reset.c) queue register accesses as chains that start in
 a chosen cycle after reset, or while `rst_n` is low, and run back to back, with the setup
@@ -881,7 +881,6 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | CI time | The last complete `.ci/run`, from a fresh clone with an empty environment on the eight-core build machine beside a synthesis of bvx_ero and three throughput runs, took 3,125 s against the limit of half an hour. The top-level testbenches were built at 286 s, the 144 top-level tests passed at 1,629 s, the unit tests at 2,020 s (the bvx_ibm unit testbench took 2,016 s, most of it its build), `make formal` took 803 s (666 s of it the bounded `vca_balance` proof), and the mutant rows ended at 3,121 s, because m41 and m44 of bvx_ibm start only when unit-ibm has passed and took 598 s and 569 s. Without the precompiled header a cached bvx_ibm row now builds in 62 to 71 s, but the unit build it waits for is slower: built side by side on the shared machine (load average 15 to 18), the bvx_ibm unit testbench took 1,762 s with the precompiled header and no cache, and 1,916 s without it into an empty cache. The bvx_ibm row m44 missed the cache almost whole and took 1,317 s to build in the last `make mutants` run, where the bvx_ibm baseline took 1,237 s. Its extra loop pass changes the generated code of the flattened buffer manager, so 29 of its 111 generated files differ, among them the largest. Since m44 starts only when unit-ibm has passed, the mutant step cannot end before about two builds of the buffer manager's testbench, which on a loaded machine is past half an hour. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
-| Host transmit shares with 128-byte cells | With 128-byte cells and 9,216-byte packets the port of four lanes takes 0.440 of the host transmit beats instead of 0.500 in htx_lane_shares (seed 1) and htx_lane_shares_four_ports (seed 3), and the ports of two lanes 0.280 instead of 0.250. The beats follow the rotation of four, two and two lanes (four, two, one and one) until the port of four lanes starts its third packet, and from then on that port takes two beats in every six, as if it had two lanes. About half the seeds show it, and 192- and 256-byte cells and one-beat packets do not. Both runs are listed in dv/known_failures.txt. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
 | Coverage below target | `make coverage` ran the 16 default top-level tests with the unit tests of dsp and ecs only, because the other unit testbenches were not built with coverage on the loaded machine. lnk (89.7%), hlt (79.8%), mcp (51.8%) and common (83.8%) are under 90% of lines, no exclusion has been reviewed, 543 of 699 functional bins are missed (Coverage), and the run with the whole `make top-test` list has not been made. The coverage binding now takes the counter and interrupt events from the register block, and bin 12 of the interrupt causes was added, but the coverage testbench has not been built since. |
 | Buffer manager checks changed with its pin flops | Two checks of the buffer manager unit testbench were changed when its tables moved onto pin flops. The flush bound, which assumed that the engine drops one flushed packet at a time, now allows the slots of every flushed packet at the front of a queue in service. That a service drops several flushed packets in a row is deduced from the failure, not seen in a trace, and no allocator or ownership assertion fired. The first admission phase now forces the queue shift above the class shift, because with the new timing all three phases drew a shift at which the queue limit is never reached. The dequeue engine of the buffer manager is about 800 lines, above the 600 at which a module is split. |
