@@ -1748,7 +1748,8 @@ starts, together with a started packet whose first beat has not been offered. A 
 packet is walked beat by beat like a sent one and frees its slots through the same FIFOs,
 so multicast read counts stay right, but its beats read no bank and take no room in the
 output FIFO. A busy bit per lane, registered from the queue flags and the context, is
-shown in ``EGR_LANE_BUSY``.
+shown in ``EGR_LANE_BUSY``. The bit is set two cycles after a packet toward the lane is
+enqueued, one cycle for the queue's packet count and one for the bit.
 
 Registers (bvx_reg)
 -------------------

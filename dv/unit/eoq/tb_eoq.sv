@@ -8,6 +8,9 @@ module tb_eoq;
   localparam int unsigned MAX_OPEN = 48;
   localparam int unsigned CYCLE_LIMIT = 3_000_000;
 
+  // Cycles from an enqueue to its lane's busy bit, through the packet count and the busy register
+  localparam int unsigned BUSY_LATENCY = 2;
+
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -182,6 +185,7 @@ module tb_eoq;
   link_write_t                         link_writes       [          $];
   int                                  complete_queue    [          $];
   int                                  enqueue_wait      [          $];
+  longint unsigned                     lane_enqueued     [  NUM_LANES];
 
   // Queue model
   int unsigned                         model_packets     [NUM_EQUEUES];
@@ -565,6 +569,7 @@ module tb_eoq;
   task automatic enqueue_copy(int id, int unsigned lane);
     int unsigned queue;
     queue = lane * NUM_CLASSES + pkt_class[id];
+    lane_enqueued[lane] = cycle;
     expected_queue[queue].push_back(id);
     model_packets[queue]++;
     model_slots[queue] += pkt_cells[id];
@@ -1652,8 +1657,16 @@ module tb_eoq;
       if ((pkt_lanes[id] & lanes) != '0 && pkt_received[id] < pkt_cells[id]) return 1'b1;
     end
     foreach (complete_queue[index]) if ((pkt_lanes[complete_queue[index]] & lanes) != '0) return 1'b1;
+    foreach (link_writes[index]) begin
+      if (link_writes[index].id >= 0 && (pkt_lanes[link_writes[index].id] & lanes) != '0) return 1'b1;
+    end
     foreach (enqueue_wait[index]) if ((pkt_lanes[enqueue_wait[index]] & lanes) != '0) return 1'b1;
     foreach (copies_due[index]) if (lanes[copies_due[index].lane]) return 1'b1;
+
+    // Count a packet enqueued too recently for the busy bits to show it
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lanes[lane] && cycle <= lane_enqueued[lane] + BUSY_LATENCY) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
