@@ -1204,10 +1204,12 @@ module tb_eoq;
     int unsigned waited;
     waited = 0;
     while ((gen_remaining != 0 || open_packets != 0 || delivered + lane_drops < expected_total ||
-            enqueue_wait.size() != 0 || complete_queue.size() != 0) && waited < limit) begin
+            enqueue_wait.size() != 0 || complete_queue.size() != 0 || link_writes.size() != 0) &&
+           waited < limit) begin
       // Stop waiting once every slot is back and only dropped copies are missing
       if (gen_remaining == 0 && open_packets == 0 && enqueue_wait.size() == 0 && complete_queue.size() == 0 &&
-          owned_count == 0 && droppable_left() != 0 && delivered + lane_drops + droppable_left() == expected_total) begin
+          link_writes.size() == 0 && owned_count == 0 && droppable_left() != 0 &&
+          delivered + lane_drops + droppable_left() == expected_total) begin
         break;
       end
       @(posedge clk);
@@ -1556,6 +1558,7 @@ module tb_eoq;
   task automatic run_multicast(string name, logic [6:0] breakout, cell_size_e size);
     int unsigned interleaved_before;
     int unsigned forward_before;
+    int unsigned step_before;
     $display("Phase %s", name);
     set_defaults();
     reset_and_start(breakout, 8'hff, size);
@@ -1570,6 +1573,18 @@ module tb_eoq;
     drain(name, 400000);
     $display("  %s: %0d beats following a beat of the same packet on another port, %0d read counts forwarded",
              name, cover_mc_interleave - interleaved_before, cover_count_forward - forward_before);
+
+    // Offer packets to two ports of one lane one at a time, so that both read each packet in step
+    step_before = cover_count_forward;
+    port_list = '{0, 1};
+    gen_mc_empty_percent = 0;
+    gen_drop_percent = 0;
+    for (int packet = 0; packet < 16; packet++) begin
+      gen_remaining = 1;
+      drain(name, 400000);
+    end
+    $display("  %s: %0d read counts forwarded with packets offered one at a time", name,
+             cover_count_forward - step_before);
     total_checks += 2;
     if (cover_mc_interleave == interleaved_before) fail("no beat-interleaved multicast copies");
     if (cover_count_forward == forward_before) fail("no read count taken from the previous write");
