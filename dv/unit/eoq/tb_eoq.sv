@@ -8,6 +8,9 @@ module tb_eoq;
   localparam int unsigned MAX_OPEN = 48;
   localparam int unsigned CYCLE_LIMIT = 3_000_000;
 
+  // Cycles from an enqueue to its lane's busy bit, through the packet count and the busy register
+  localparam int unsigned BUSY_LATENCY = 2;
+
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -182,6 +185,7 @@ module tb_eoq;
   link_write_t                         link_writes       [          $];
   int                                  complete_queue    [          $];
   int                                  enqueue_wait      [          $];
+  longint unsigned                     lane_enqueued     [  NUM_LANES];
 
   // Queue model
   int unsigned                         model_packets     [NUM_EQUEUES];
@@ -565,6 +569,7 @@ module tb_eoq;
   task automatic enqueue_copy(int id, int unsigned lane);
     int unsigned queue;
     queue = lane * NUM_CLASSES + pkt_class[id];
+    lane_enqueued[lane] = cycle;
     expected_queue[queue].push_back(id);
     model_packets[queue]++;
     model_slots[queue] += pkt_cells[id];
@@ -1199,10 +1204,12 @@ module tb_eoq;
     int unsigned waited;
     waited = 0;
     while ((gen_remaining != 0 || open_packets != 0 || delivered + lane_drops < expected_total ||
-            enqueue_wait.size() != 0 || complete_queue.size() != 0) && waited < limit) begin
+            enqueue_wait.size() != 0 || complete_queue.size() != 0 || link_writes.size() != 0) &&
+           waited < limit) begin
       // Stop waiting once every slot is back and only dropped copies are missing
       if (gen_remaining == 0 && open_packets == 0 && enqueue_wait.size() == 0 && complete_queue.size() == 0 &&
-          owned_count == 0 && droppable_left() != 0 && delivered + lane_drops + droppable_left() == expected_total) begin
+          link_writes.size() == 0 && owned_count == 0 && droppable_left() != 0 &&
+          delivered + lane_drops + droppable_left() == expected_total) begin
         break;
       end
       @(posedge clk);
@@ -1551,6 +1558,7 @@ module tb_eoq;
   task automatic run_multicast(string name, logic [6:0] breakout, cell_size_e size);
     int unsigned interleaved_before;
     int unsigned forward_before;
+    int unsigned step_before;
     $display("Phase %s", name);
     set_defaults();
     reset_and_start(breakout, 8'hff, size);
@@ -1565,6 +1573,18 @@ module tb_eoq;
     drain(name, 400000);
     $display("  %s: %0d beats following a beat of the same packet on another port, %0d read counts forwarded",
              name, cover_mc_interleave - interleaved_before, cover_count_forward - forward_before);
+
+    // Offer packets to two ports of one lane one at a time, so that both read each packet in step
+    step_before = cover_count_forward;
+    port_list = '{0, 1};
+    gen_mc_empty_percent = 0;
+    gen_drop_percent = 0;
+    for (int packet = 0; packet < 16; packet++) begin
+      gen_remaining = 1;
+      drain(name, 400000);
+    end
+    $display("  %s: %0d read counts forwarded with packets offered one at a time", name,
+             cover_count_forward - step_before);
     total_checks += 2;
     if (cover_mc_interleave == interleaved_before) fail("no beat-interleaved multicast copies");
     if (cover_count_forward == forward_before) fail("no read count taken from the previous write");
@@ -1652,8 +1672,16 @@ module tb_eoq;
       if ((pkt_lanes[id] & lanes) != '0 && pkt_received[id] < pkt_cells[id]) return 1'b1;
     end
     foreach (complete_queue[index]) if ((pkt_lanes[complete_queue[index]] & lanes) != '0) return 1'b1;
+    foreach (link_writes[index]) begin
+      if (link_writes[index].id >= 0 && (pkt_lanes[link_writes[index].id] & lanes) != '0) return 1'b1;
+    end
     foreach (enqueue_wait[index]) if ((pkt_lanes[enqueue_wait[index]] & lanes) != '0) return 1'b1;
     foreach (copies_due[index]) if (lanes[copies_due[index].lane]) return 1'b1;
+
+    // Count a packet enqueued too recently for the busy bits to show it
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lanes[lane] && cycle <= lane_enqueued[lane] + BUSY_LATENCY) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
