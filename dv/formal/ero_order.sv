@@ -138,6 +138,8 @@ module bvx_formal_ero_order
     .now_ahead('{now + 1'b1, now + TIME_W'(2), now + TIME_W'(3)}),
     .timeout(timeout),
     .arrival(arrival),
+    .arrival_case('{arrival, arrival, arrival}),
+    .arrival_choice(3'b001),
     .seen_valid(seen_valid),
     .seen_context(seen_context),
     .point_valid(point_valid),

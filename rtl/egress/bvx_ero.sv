@@ -100,6 +100,8 @@ module bvx_ero
 
   // Arrival outcome
   arrival_update_t                     arrival_update;
+  arrival_update_t                     arrival_case             [3];
+  logic            [              2:0] arrival_choice;
   logic                                seen_valid;
   logic            [    CONTEXT_W-1:0] seen_context;
   logic                                point_valid;
@@ -373,6 +375,8 @@ module bvx_ero
       .seen_context(seen_context),
       .point_valid(point_valid),
       .update(arrival_update),
+      .update_case(arrival_case),
+      .update_choice(arrival_choice),
       .drop_valid(drop_valid),
       .drop_slot(drop_slot),
       .drop_late(drop_late),
@@ -398,6 +402,8 @@ module bvx_ero
       .now_ahead(now_ahead),
       .timeout(cfg.ero_skew_timeout),
       .arrival(arrival_update),
+      .arrival_case(arrival_case),
+      .arrival_choice(arrival_choice),
       .seen_valid(seen_valid),
       .seen_context(seen_context),
       .point_valid(point_valid),

@@ -72,6 +72,8 @@ module bvx_ero_arrival
     output logic            [CONTEXT_W-1:0] seen_context,
     output logic                            point_valid,
     output arrival_update_t                 update,
+    output arrival_update_t                 update_case   [3],
+    output logic            [          2:0] update_choice,
     output logic                            drop_valid,
     output logic            [  ESLOT_W-1:0] drop_slot,
     output logic                            drop_late,
@@ -436,7 +438,26 @@ module bvx_ero_arrival
 
   assign time_write_data = now;
 
-  // Report the outcome
+  // Report the outcome of each case, and the one chosen
+  assign update_choice[CASE_BURST] = burst_here;
+  assign update_choice[CASE_START] = !burst_here && start_here;
+  assign update_choice[CASE_NONE]  = !burst_here && !start_here;
+
+  for (genvar c = 0; c < CASES; c++) begin : g_update
+    always_comb begin
+      update_case[c].valid = case_accept[c];
+      update_case[c].context_id = context_id;
+      update_case[c].rebase = rebase;
+      update_case[c].rebase_seq = seq - SEQ_W'(REORDER_WINDOW - 1);
+      update_case[c].offset = case_update_offset[c];
+      update_case[c].word = seq[WINDOW_W-1:BIT_W];
+      update_case[c].bank = window_write_bank;
+      update_case[c].slide = case_slide[c] && !rebase;
+      update_case[c].slide_target = target;
+      update_case[c].slide_distance = case_distance[c];
+    end
+  end
+
   always_comb begin
     update.valid = accept;
     update.context_id = context_id;

@@ -11,7 +11,12 @@ module bvx_ero_context
     input  logic                               time_advance,
     input  logic            [      TIME_W-1:0] now_ahead      [3],
     input  logic            [   TIMEOUT_W-1:0] timeout,
+    // The offset of the chosen outcome is taken per case
+    // verilator lint_off UNUSEDSIGNAL
     input  arrival_update_t                    arrival,
+    // verilator lint_on UNUSEDSIGNAL
+    input  arrival_update_t                    arrival_case   [3],
+    input  logic            [             2:0] arrival_choice,
     input  logic                               seen_valid,
     input  logic            [   CONTEXT_W-1:0] seen_context,
     input  logic                               point_valid,
@@ -89,7 +94,13 @@ module bvx_ero_context
     end
   end
   head_t             arrival_head;
-  head_t             fresh_head;
+  head_t             case_head      [3];
+  head_t             case_base      [3];
+  logic  [      2:0] case_changed;
+  logic  [WINDOW_W-1:0] case_floor  [3];
+  logic  [WINDOW_W-1:0] case_slid   [3];
+  logic  [WINDOW_W-1:0] arrival_floor;
+  logic  [WINDOW_W-1:0] arrival_slid;
   logic  [SEQ_W-1:0] target_distance;
   logic              target_ahead;
   logic              below_target;
@@ -148,25 +159,43 @@ module bvx_ero_context
       timeout
   );
 
-  // Place an arriving cell against the current head
+  // Place an arriving cell against the current head, once for each outcome of the release of its
+  // cycle, which the arrival stage chooses late. The choice is one-hot and only picks the results.
   always_comb begin
-    fresh_head.valid    = 1'b1;
-    fresh_head.offset   = arrival.offset;
-    fresh_head.deadline = now + TIME_W'(timeout);
-    fresh_head.expired  = (now_next - now) >= TIME_W'(timeout);
-    fresh_head.bank     = arrival.bank;
-
-    arrival_base        = head_now[arrival.context_id];
+    arrival_base = head_now[arrival.context_id];
     if (handoff_valid && handoff_context == arrival.context_id) arrival_base.valid = 1'b0;
     if (empty_done.valid && empty_done.context_id == arrival.context_id) arrival_base = empty_head;
     if (probe_done.valid && probe_done.context_id == arrival.context_id) arrival_base = probe_head;
-    if (arrival.slide)
-      arrival_base.offset = arrival_base.offset - arrival.slide_distance[WINDOW_W-1:0];
 
-    if (arrival.rebase || !arrival_base.valid || arrival.offset < arrival_base.offset) begin
-      arrival_head = fresh_head;
-    end else begin
-      arrival_head = arrival_base;
+    arrival_head  = '0;
+    arrival_floor = '0;
+    arrival_slid  = '0;
+    for (int c = 0; c < 3; c++) begin
+      head_t fresh_head;
+      fresh_head.valid    = 1'b1;
+      fresh_head.offset   = arrival_case[c].offset;
+      fresh_head.deadline = now + TIME_W'(timeout);
+      fresh_head.expired  = (now_next - now) >= TIME_W'(timeout);
+      fresh_head.bank     = arrival.bank;
+
+      case_base[c] = arrival_base;
+      if (arrival_case[c].slide)
+        case_base[c].offset = arrival_base.offset - arrival_case[c].slide_distance[WINDOW_W-1:0];
+      if (arrival_case[c].rebase || !case_base[c].valid
+          || arrival_case[c].offset < case_base[c].offset) begin
+        case_head[c] = fresh_head;
+      end else begin
+        case_head[c] = case_base[c];
+      end
+      case_changed[c] = arrival_case[c].valid
+                        && (arrival_case[c].rebase || arrival_case[c].slide || !case_base[c].valid
+                            || arrival_case[c].offset < case_base[c].offset);
+      case_floor[c] = slide_floor - arrival_case[c].slide_distance[WINDOW_W-1:0];
+      case_slid[c] = slide_slid + arrival_case[c].slide_distance[WINDOW_W-1:0];
+
+      arrival_head  = arrival_head | (case_head[c] & {$bits(head_t){arrival_choice[c]}});
+      arrival_floor = arrival_floor | (case_floor[c] & {WINDOW_W{arrival_choice[c]}});
+      arrival_slid  = arrival_slid | (case_slid[c] & {WINDOW_W{arrival_choice[c]}});
     end
   end
 
@@ -182,8 +211,7 @@ module bvx_ero_context
   end
 
   // Tell the release engine when an arrival moves the head or the release point
-  assign head_changed = arrival.valid && (arrival.rebase || arrival.slide || !arrival_base.valid
-                                          || arrival.offset < arrival_base.offset);
+  assign head_changed = (case_changed & arrival_choice) != '0;
 
   // Release below an overrun target, then move the release point up to it
   always_comb begin
@@ -284,8 +312,8 @@ module bvx_ero_context
         slid_q[handoff_context]  <= '0;
       end
       if (arrival.valid && arrival.slide) begin
-        floor_q[arrival.context_id] <= slide_floor - arrival.slide_distance[WINDOW_W-1:0];
-        slid_q[arrival.context_id]  <= slide_slid + arrival.slide_distance[WINDOW_W-1:0];
+        floor_q[arrival.context_id] <= arrival_floor;
+        slid_q[arrival.context_id]  <= arrival_slid;
       end
 
       // Clear emptied words before setting new arrivals
