@@ -1287,11 +1287,13 @@ after its handshake.
 The release of the same cycle is decided late, from the bitmap words of the release engine.
 The last stage therefore classifies the cell three times from flops, once for each release
 that can touch its context: none, the next cell of the burst, or the head of the staged
-start. The release decision only chooses among the three outcomes. For the same reason the
-stage does not forward the released-bank write of its own cycle. The only released bit in
-that write that the stage has not seen is that of a release in the previous cycle whose
-write was put off by a cycle (the head of a start, or a burst cell in the word after the
-head). The engine keeps that release in flops, and the stage applies its bit to the word.
+start. The release decision only chooses among the three outcomes. The context table
+takes all three as well, places the cell against the head of its context for each, and
+chooses late in the same way. For the same reason the stage does not forward the
+released-bank write of its own cycle. The only released bit in that write that the stage
+has not seen is that of a release in the previous cycle whose write was put off by a cycle
+(the head of a start, or a burst cell in the word after the head). The engine keeps that
+release in flops, and the stage applies its bit to the word.
 
 A cell is stored, dropped, used to rebase an unsynchronized context, or found to overrun
 the window. An overrun slides the window at once when no waiting cell can lie below
@@ -2163,14 +2165,14 @@ Unit                   Cells      Area       Macros  Flops    Worst slack  Faili
 ``bvx_hlt``            27,645     4,001      0       5,172    838          0
 ``bvx_rst``            24,942     2,710      0       1,900    606          0
 ``bvx_mc_pause``       276        36         0       33       1,336        0
-``bvx_ero``            1,487,019  1,479,544  462     136,635  -212         96,948
+``bvx_ero``            1,487,725  1,479,645  462     136,635  -176         96,807
 ``bvx_eoq``            1,823,814  1,412,120  400     236,487  561          0
 ``bvx_ecs``            529,415    355,978    88      44,015   -207         20,013
 ``bvx_eps``            136,373    14,870     0       10,815   17           0
 ``bvx_reg``            264,841    104,669    36      31,023   239          0
 =====================  =========  =========  ======  =======  ===========  =======
 
-The row of ``bvx_dsp`` comes from a run of that unit on this release (``SYN_UNITS="dsp ero"``). The row of ``bvx_ero`` comes from a run of that unit alone on this release (``SYN_UNITS=ero``, 821 s and 4.7 GB for synthesis beside other runs), after its fifth timing attempt. The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), after a beat waits for the fetch that still addresses its slot and the waiting packets are compacted for both outcomes of a start. Its worst path runs from the ports in service through the pause of a fresh packet, the third-read arbiter and the beat arbiter into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone on this release (``SYN_UNITS=ecs``), with four flow table banks. The row of ``bvx_ibm`` comes from a run of that unit alone on this release (``SYN_UNITS=ibm``), with the wider count of flush events owed. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
+The row of ``bvx_dsp`` comes from a run of that unit on this release (``SYN_UNITS="dsp ero"``). The row of ``bvx_ero`` comes from a run of that unit alone on this release (``SYN_UNITS=ero``, 694 s and 4.8 GB for synthesis beside other runs), after its sixth timing attempt. The row of ``bvx_eps`` comes from a run of that unit alone on this release (``SYN_UNITS=eps``), after a beat waits for the fetch that still addresses its slot and the waiting packets are compacted for both outcomes of a start. Its worst path runs from the ports in service through the pause of a fresh packet, the third-read arbiter and the beat arbiter into the fetch count of a port context. The rows of ``bvx_lnk`` and ``bvx_vca`` come from a run of those units (``SYN_UNITS="dsp eps lnk vca ecs"``, 865 s and 3.4 GB for the synthesis of ``bvx_vca``) after this release's changes to the output port scheduler, the link transmitter and credit accounting. The row of ``bvx_ecs`` comes from a run of that unit alone on this release (``SYN_UNITS=ecs``), with four flow table banks. The row of ``bvx_ibm`` comes from a run of that unit alone on this release (``SYN_UNITS=ibm``), with the wider count of flush events owed. The row of ``bvx_eoq`` comes from a run of that unit alone (``SYN_UNITS=eoq``, 1,072 s
 and 5.2 GB for synthesis, 2,927 s in all) on its second timing attempt, described below. The other rows come from a run on the tree after the
 dispatcher and credit scheduler fixes were merged. The ``bvx_mcp`` row comes
 from a run of that unit alone (``SYN_UNITS=mcp``), which is not in the default unit list of
@@ -2252,7 +2254,13 @@ attempts, are described after them:
   through the word views, the gap decision and the hand-off floor into the search floor of
   a context. Of the failing endpoints, 68,608 are live bits of the bitmap and slot table
   wrappers and 26,892 are flops of the context table, which the arrival outcome and the
-  release write late in the cycle.
+  release write late in the cycle. The sixth attempt places an arriving cell against the
+  head of its context, and computes the floor and the slide count, once for each of the
+  three outcomes of the arrival stage, so the release decision only chooses among the
+  results. A ``make synth`` run of this release gives 1,487,725 cells, 462 macros, 136,635
+  flops, a worst slack of -176 ps and 96,807 failing endpoints. The worst path (41 stages)
+  starts at the address of the last released-bank write that the arrival stage keeps for
+  forwarding and ends at the search floor of a context.
 
 * ``bvx_eoq`` missed by 1,488 ps at 1,704 endpoints (1,623,437 cells) in its first run. The
   worst path (41 stages) started at the copy flag of the local multicast replicator
