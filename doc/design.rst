@@ -1958,7 +1958,10 @@ Checker                        Main assertions
                                packet, pops only of unpaused queues, hand-backs only of paused
                                ones, one beat, pop and read of each link table per cycle, each
                                granted only to a requesting context
-``bvx_eps_port_checker``       A link read of a context addresses a slot it still holds
+``bvx_eps_port_checker``       A link read of a context addresses a slot it still holds, an
+                               answer comes exactly when a pop of the context is due, and a
+                               prefetched or started packet leaves only by its start, last
+                               beat or hand-back
 ``bvx_reg_checker``            Free lists ready before ``run``, refusal only during
                                initialization, ``run`` never falls outside reset
 =============================  ==============================================================
