@@ -180,6 +180,8 @@ REDUCED_TESTS := \
   ecs_source_lone_quantum.2 \
   ecs_source_lone_quantum.3 \
   ero_overrun_release \
+  ero_group_bursts \
+  ero_group_bursts.2 \
   htx_lane_shares \
   htx_lane_shares.3 \
   htx_lane_shares_four_ports \

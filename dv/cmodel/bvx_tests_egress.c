@@ -1160,6 +1160,453 @@ static void ero_overrun_release(test_t *t) {
   t->finish = overrun_finish;
 }
 
+/* Short bursts from every source of one release group (sources 0 to 15), with their heads made releasable in the
+   same few cycles. The planes keep back every cell of a round and then send the later cells of all sources
+   together, so the heads of the contexts fall due together. The first cell of each source is then lost, sent at
+   once, held until a planned number of cycles before its context's head is due, or sent in order. */
+enum {
+  BURST_SOURCES = 16,
+  BURST_DEVICE = 16,
+  BURST_ROUNDS = 14,
+  BURST_TIMEOUT = 1024,
+  BURST_SKEW = 20,
+  BURST_MOST_PACKETS = 4,
+  BURST_MOST_CELLS = 1 + 2 * (BURST_MOST_PACKETS - 1),
+  BURST_COLLECT_LIMIT = 20000,
+  BURST_DRAIN_LIMIT = BURST_TIMEOUT + 8000,
+  BURST_ROUND_LIMIT = BURST_COLLECT_LIMIT + BURST_DRAIN_LIMIT,
+  BURST_TIMED_MARGIN = 16,
+  BURST_TIMED_SPACING = 4,
+  BURST_LEAD_CLOSE = 8,
+  BURST_LEAD_FAR = 40,
+  BURST_GAP = 300,
+  BURST_TOGETHER = 8,
+  BURST_TOGETHER_LEAST = 3,
+  BURST_SOURCE_LATE = 0,
+  BURST_IDLE_INTERVAL = 200
+};
+
+enum { ROLE_PLAIN, ROLE_EARLY, ROLE_TIMED, ROLE_LOST, ROLES };
+
+enum { BR_START, BR_COLLECT, BR_WAIT, BR_DONE };
+
+typedef struct {
+  int active;
+  int role;
+  int cells;
+  unsigned first_seq;
+  cell_t *cell[BURST_MOST_CELLS];
+  int lead;
+  uint64_t due;
+  int head_sent;
+  uint64_t late_mark;
+  uint64_t released_at;
+  int released;
+} burst_source_t;
+
+static struct {
+  int state;
+  int round;
+  uint64_t mark;
+  int planned;
+  int parked;
+  int link_next;
+  uint64_t link_reserved[MAX_LINKS];
+  uint64_t aims[BURST_SOURCES];
+  int aim_count;
+  burst_source_t source[BURST_SOURCES];
+  int roles[ROLES];
+  int late_heads;
+  int given_up;
+  int late_source[BURST_SOURCES];
+  int lead_low;
+  int lead_high;
+  int close_leads;
+  int most_together;
+  int failed_rounds;
+  uint32_t occupancy;
+  uint32_t events[BURST_SOURCES][4][2];
+} br;
+
+static int burst_port(void) { return global_port(env.cfg.dut_id, 0); }
+
+/* Keep back every cell of the round toward the device */
+static int burst_park(int plane, int side, cell_t *c) {
+  (void)plane;
+  (void)side;
+  if (br.state != BR_COLLECT || c->h.type != CELL_UNICAST || c->h.src_adapter >= BURST_SOURCES) return 0;
+  burst_source_t *s = &br.source[c->h.src_adapter];
+  unsigned offset = (c->h.seq - s->first_seq) & SEQ_MASK;
+  if (!s->active || offset >= (unsigned)s->cells || s->cell[offset]) return 0;
+  s->cell[offset] = c;
+  br.parked++;
+  return 1;
+}
+
+/* Give up a kept cell as the plane would lose it, so the scoreboard expects its packet to be missing */
+static void burst_lose(cell_t *c) {
+  sb_allow_loss((int)c->h.src_adapter, (int)c->h.dst_adapter, (int)c->h.dst_lane, (int)c->h.tclass);
+  env.lost_to_dut++;
+  note_lost_to_dut(&c->h);
+  cell_free(c);
+}
+
+static int burst_link_usable(int l) { return env.link[l].lock && !env.link[l].dut_xoff; }
+
+/* Queue a kept cell at the back of the next usable link, so the cells spread over every link */
+static void burst_send(cell_t *c) {
+  for (int k = 0; k < NUM_LINKS; k++) {
+    int l = (br.link_next + k) % NUM_LINKS;
+    if (!burst_link_usable(l)) continue;
+    plane_unpark(l / 2, l % 2, c, env.now, 0);
+    br.link_next = (l + 1) % NUM_LINKS;
+    return;
+  }
+  plane_unpark(0, 0, c, env.now, 0);
+}
+
+static void burst_start(const test_t *t) {
+  int port = burst_port();
+  int dut = env.cfg.dut_id;
+  br.planned = 0;
+  br.parked = 0;
+  br.aim_count = 0;
+  int counts[ROLES] = {0, 0, 0, 0};
+  for (int k = 0; k < BURST_SOURCES; k++) {
+    burst_source_t *s = &br.source[k];
+    memset(s, 0, sizeof *s);
+    s->active = br.round == 0 || rng_chance(&env.rng, 0.85);
+    if (!s->active) continue;
+    int draw = (int)rng_below(&env.rng, 100);
+    s->role = br.round == 0 ? ROLE_PLAIN
+              : draw < 30   ? ROLE_LOST
+              : draw < 65   ? ROLE_TIMED
+              : draw < 85   ? ROLE_EARLY
+                            : ROLE_PLAIN;
+    s->first_seq = env.peer[k]->seq_to[dut];
+    s->late_mark = env.tally.source_events[k][BURST_SOURCE_LATE];
+
+    /* Give the head a one-cell packet of its own and put one to three packets behind it */
+    int packets = s->role == ROLE_PLAIN && br.round == 0 ? 1 : rng_range(&env.rng, 2, BURST_MOST_PACKETS);
+    for (int p = 0; p < packets; p++) {
+      int length = p == 0 ? rng_range(&env.rng, t->min_size, env.cfg.cell_size)
+                          : rng_range(&env.rng, t->min_size, 2 * env.cfg.cell_size);
+      inject(k, port, 0, length);
+      s->cells += (length + env.cfg.cell_size - 1) / env.cfg.cell_size;
+    }
+    br.planned += s->cells;
+    counts[s->role]++;
+  }
+  tb_note("round %d: %d cells from %d sources, heads %d in order, %d early, %d timed and %d lost", br.round, br.planned,
+          counts[ROLE_PLAIN] + counts[ROLE_EARLY] + counts[ROLE_TIMED] + counts[ROLE_LOST], counts[ROLE_PLAIN],
+          counts[ROLE_EARLY], counts[ROLE_TIMED], counts[ROLE_LOST]);
+  for (int r = 0; r < ROLES; r++) br.roles[r] += counts[r];
+  br.mark = env.now;
+  br.state = BR_COLLECT;
+}
+
+/* Send the later cells of every source in turns of one cell each, then the heads that go at once */
+static void burst_release_bodies(void) {
+  int order[BURST_SOURCES];
+  for (int k = 0; k < BURST_SOURCES; k++) order[k] = k;
+  for (int k = BURST_SOURCES - 1; k > 0; k--) {
+    int j = (int)rng_below(&env.rng, (uint32_t)k + 1);
+    int swap = order[k];
+    order[k] = order[j];
+    order[j] = swap;
+  }
+  for (int index = 0; index < BURST_MOST_CELLS; index++)
+    for (int k = 0; k < BURST_SOURCES; k++) {
+      burst_source_t *s = &br.source[order[k]];
+      if (!s->active) continue;
+      if (index == 0 && s->role == ROLE_LOST) {
+        burst_lose(s->cell[0]);
+        s->cell[0] = NULL;
+        s->head_sent = 1;
+        continue;
+      }
+      if (index == 0 && s->role == ROLE_PLAIN) s->head_sent = 1;
+      if (index == 0 && s->role != ROLE_PLAIN) continue;
+      if (index < s->cells) burst_send(s->cell[index]);
+    }
+  for (int k = 0; k < BURST_SOURCES; k++) {
+    burst_source_t *s = &br.source[order[k]];
+    if (!s->active || s->role != ROLE_EARLY) continue;
+    burst_send(s->cell[0]);
+    s->head_sent = 1;
+  }
+}
+
+static int burst_aim_taken(uint64_t aim) {
+  for (int k = 0; k < br.aim_count; k++)
+    if (aim + BURST_TIMED_SPACING > br.aims[k] && br.aims[k] + BURST_TIMED_SPACING > aim) return 1;
+  return 0;
+}
+
+/* Put a held head at the front of a free link so its trailer arrives the planned cycles before its context is due */
+static void burst_timed(burst_source_t *s, int src) {
+  ero_view_t v;
+  ero_model_view(src, 0, &v);
+  unsigned body = (s->first_seq + 1) & SEQ_MASK;
+  if (!s->due) {
+    if (!v.waiting || v.lowest != body) return;
+    s->due = v.stamp + (uint64_t)env.cfg.skew_timeout;
+    s->lead = rng_chance(&env.rng, 0.6) ? rng_range(&env.rng, 1, BURST_LEAD_CLOSE)
+                                         : rng_range(&env.rng, BURST_LEAD_CLOSE + 1, BURST_LEAD_FAR);
+  }
+  cell_t *c = s->cell[0];
+  uint64_t beats = (uint64_t)c->beats + 1;
+  uint64_t aim = s->due - (uint64_t)s->lead;
+  if (env.now + BURST_TIMED_MARGIN + beats < aim) return;
+  while (burst_aim_taken(aim)) aim--;
+
+  /* Choose a link that is idle from the start of the cell to its trailer */
+  int chosen = -1;
+  for (int l = 0; l < NUM_LINKS && chosen < 0; l++) {
+    const dut_link_t *link = &env.link[l];
+    const plane_t *plane = &env.plane[l / 2];
+    const cell_t *control = plane->out_ctrl[env.cfg.dut_id][l % 2].head;
+    const cell_t *data = plane->out_data[env.cfg.dut_id][l % 2].head;
+    uint64_t free_at = env.now + (uint64_t)(link->rx_count - link->rx_pos);
+    if (free_at < br.link_reserved[l]) free_at = br.link_reserved[l];
+    if (!burst_link_usable(l) || link->reach_due || (control && control->ready <= aim) || (data && data->ready <= aim))
+      continue;
+
+    /* Skip a link whose plane would send a reachability or idle cell first */
+    if (plane->next_reach <= aim + 1 || link->rx_last_cell + BURST_IDLE_INTERVAL <= aim) continue;
+    if (free_at + beats <= aim && aim >= env.now + beats) chosen = l;
+  }
+  s->cell[0] = NULL;
+  s->head_sent = 1;
+
+  /* Lose a head that no quiet link can bring on time, because an arrival near the deadline by another path could
+     fall on either side of it */
+  if (chosen < 0 || aim <= env.now + beats) {
+    burst_lose(c);
+    s->role = ROLE_LOST;
+    br.roles[ROLE_TIMED]--;
+    br.roles[ROLE_LOST]++;
+    br.given_up++;
+    tb_note("round %d: source %d loses its head, no link was quiet for the planned arrival", br.round, src);
+    return;
+  }
+  plane_unpark(chosen / 2, chosen % 2, c, aim - beats, 1);
+  br.link_reserved[chosen] = aim + 1;
+  s->lead = (int)(s->due - aim);
+  if (br.aim_count < BURST_SOURCES) br.aims[br.aim_count++] = aim;
+}
+
+/* Note the cycle in which the model's release point passes the head of a source */
+static void burst_follow(burst_source_t *s, int src) {
+  ero_view_t v;
+  if (s->released || !s->head_sent) return;
+  ero_model_view(src, 0, &v);
+  unsigned passed = (v.release - s->first_seq) & SEQ_MASK;
+  if (!v.synced || !passed || passed >= 0x8000) return;
+  s->released = 1;
+  s->released_at = env.now;
+}
+
+static int burst_group_packet(const packet_t *p) {
+  return p->dst_adapter == env.cfg.dut_id && p->src_adapter < BURST_SOURCES;
+}
+
+/* Count the sources of the round whose heads became releasable within the same few cycles */
+static void burst_round_figures(void) {
+  int together = 0;
+  for (int k = 0; k < BURST_SOURCES; k++) {
+    const burst_source_t *s = &br.source[k];
+    if (!s->active || !s->released) continue;
+    int n = 0;
+    for (int j = 0; j < BURST_SOURCES; j++) {
+      const burst_source_t *o = &br.source[j];
+      if (o->active && o->released && o->released_at >= s->released_at &&
+          o->released_at < s->released_at + BURST_TOGETHER)
+        n++;
+    }
+    if (n > together) together = n;
+  }
+  if (together > br.most_together) br.most_together = together;
+  for (int k = 0; k < BURST_SOURCES; k++) {
+    const burst_source_t *s = &br.source[k];
+    if (!s->active || s->role != ROLE_TIMED) continue;
+    if (s->lead < br.lead_low) br.lead_low = s->lead;
+    if (s->lead > br.lead_high) br.lead_high = s->lead;
+    if (s->lead <= BURST_LEAD_CLOSE) br.close_leads++;
+  }
+  tb_note("round %d: up to %d heads released within %d cycles, drained %llu cycles after the round started", br.round,
+          together, BURST_TOGETHER, (unsigned long long)(env.now - br.mark));
+}
+
+static void burst_config(test_t *t) {
+  (void)t;
+  memset(&br, 0, sizeof br);
+  br.lead_low = BURST_LEAD_FAR;
+  plane_park = burst_park;
+}
+
+static void burst_events(test_t *t) {
+  int64_t cycle = env_stimulus_cycle();
+  if (cycle < 0) return;
+  switch (br.state) {
+    case BR_START:
+      if (env.now < br.mark) return;
+      burst_start(t);
+      return;
+    case BR_COLLECT:
+      if (br.parked < br.planned) {
+        if (env.now > br.mark + BURST_COLLECT_LIMIT) {
+          tb_error("round %d: %d of %d cells reached the planes in %d cycles", br.round, br.parked, br.planned,
+                   BURST_COLLECT_LIMIT);
+          br.state = BR_DONE;
+          end_traffic(t);
+        }
+        return;
+      }
+      memset(br.link_reserved, 0, sizeof br.link_reserved);
+      burst_release_bodies();
+      br.state = BR_WAIT;
+      return;
+    case BR_WAIT: {
+      int waiting = 0;
+      for (int k = 0; k < BURST_SOURCES; k++) {
+        burst_source_t *s = &br.source[k];
+        if (!s->active) continue;
+        if (!s->head_sent && s->role == ROLE_TIMED) burst_timed(s, k);
+        burst_follow(s, k);
+
+        /* A head that the model finds late is dropped by the release rules, so its packet may be missing */
+        if (s->head_sent && s->role == ROLE_TIMED && env.tally.source_events[k][BURST_SOURCE_LATE] > s->late_mark) {
+          tb_note("round %d: the head of source %d arrived after its context was due (lead %d), dropped as late",
+                  br.round, k, s->lead);
+          sb_allow_loss(k, env.cfg.dut_id, 0, 0);
+          s->late_mark = env.tally.source_events[k][BURST_SOURCE_LATE];
+          br.late_source[k]++;
+          br.late_heads++;
+        }
+        waiting += !s->head_sent || !s->released;
+      }
+      int pending = sb_pending_where(burst_group_packet);
+      if (waiting || pending) {
+        if (env.now > br.mark + BURST_ROUND_LIMIT) {
+          tb_error("round %d: %d packets of the group not delivered and %d heads not released %d cycles after the "
+                   "round started",
+                   br.round, pending, waiting, BURST_ROUND_LIMIT);
+          br.failed_rounds++;
+          br.state = BR_DONE;
+          end_traffic(t);
+        }
+        return;
+      }
+      burst_round_figures();
+      if (++br.round < BURST_ROUNDS) {
+        br.mark = env.now + rng_below(&env.rng, BURST_GAP);
+        br.state = BR_START;
+        return;
+      }
+      br.state = BR_DONE;
+      end_traffic(t);
+      return;
+    }
+    default:
+      return;
+  }
+}
+
+static void burst_read(test_t *t) {
+  (void)t;
+  apb_read_to(REG_EGR_OCCUPANCY, &br.occupancy);
+  for (int a = 0; a < BURST_SOURCES; a++)
+    for (int event = 0; event < 4; event++)
+      for (int word = 0; word < 2; word++)
+        apb_read_to(REG_SOURCE_STATS + 8u * (4u * (unsigned)a + (unsigned)event) + 4u * (unsigned)word,
+                    &br.events[a][event][word]);
+}
+
+static int burst_expect(const char *name, uint64_t seen, uint64_t expect) {
+  if (seen == expect) return 0;
+  tb_error("%s reads %llu, the reorder model expects %llu", name, (unsigned long long)seen, (unsigned long long)expect);
+  return 1;
+}
+
+/* A timed head that the model finds late reached the links within a few cycles of its deadline, where the wait of
+   the earlier cells at egress admission decides the outcome. Taken in order, it is neither late nor skipped and its
+   successor did not time out, so each such head may lower those three counts of its source by one. */
+static int burst_finish(test_t *t) {
+  static const char *const event_names[4] = {"late", "skipped", "timed out", "overrun"};
+  int failed = br.round < BURST_ROUNDS || br.failed_rounds;
+  uint64_t total[4] = {0, 0, 0, 0};
+  uint64_t in_order = 0;
+  ero_settle();
+
+  /* Check the events of every source of the group */
+  for (int a = 0; a < BURST_SOURCES; a++) {
+    uint64_t seen[4];
+    for (int event = 0; event < 4; event++) {
+      seen[event] = (uint64_t)br.events[a][event][0] | ((uint64_t)br.events[a][event][1] << 32);
+      total[event] += seen[event];
+    }
+    uint64_t late = env.tally.source_events[a][0];
+    uint64_t taken = late >= seen[0] && late - seen[0] <= (uint64_t)br.late_source[a] ? late - seen[0] : 0;
+    in_order += taken;
+    for (int event = 0; event < 4; event++) {
+      uint64_t expect = env.tally.source_events[a][event] - (event < 3 ? taken : 0);
+      if (seen[event] == expect) continue;
+      tb_error("reorder statistics of source %d: %s reads %llu, the model expects %llu", a, event_names[event],
+               (unsigned long long)seen[event], (unsigned long long)expect);
+      failed = 1;
+    }
+  }
+
+  /* Check the global counts, which only the group moves */
+  failed |= burst_expect("ERO_LATE", env_counter(CNT_ERO_LATE), (uint32_t)(env.tally.ero_late - in_order));
+  failed |= burst_expect("ERO_SKIPPED", env_counter(CNT_ERO_SKIPPED), (uint32_t)(env.tally.ero_skipped - in_order));
+  failed |= burst_expect("ERO_OVERRUNS", env_counter(CNT_ERO_OVERRUNS), (uint32_t)env.tally.ero_overruns);
+  failed |= burst_expect("ERO_PACKET_DROPS", env_counter(CNT_ERO_PACKET_DROPS), 0);
+  if (br.occupancy & 0x3fff) {
+    tb_error("EGR_OCCUPANCY reads %u after every packet has drained, expected 0", br.occupancy & 0x3fff);
+    failed = 1;
+  }
+
+  /* Fail a run whose stimulus never brought several heads due together */
+  if (br.most_together < BURST_TOGETHER_LEAST || !br.close_leads) {
+    tb_error("up to %d heads released within %d cycles and %d timed heads within %d cycles of their deadline, expected "
+             "at least %d and 1",
+             br.most_together, BURST_TOGETHER, br.close_leads, BURST_LEAD_CLOSE, BURST_TOGETHER_LEAST);
+    failed = 1;
+  }
+
+  printf("make top-test %s: %d of %d rounds drained, heads %d in order, %d early, %d timed and %d lost (%d of them "
+         "timed heads with no quiet link), timed leads %d to %d cycles (%d within %d), up to %d heads released within "
+         "%d cycles\n",
+         t->name, br.round, BURST_ROUNDS, br.roles[ROLE_PLAIN], br.roles[ROLE_EARLY], br.roles[ROLE_TIMED],
+         br.roles[ROLE_LOST], br.given_up, br.lead_low, br.lead_high, br.close_leads, BURST_LEAD_CLOSE,
+         br.most_together, BURST_TOGETHER);
+  printf("make top-test %s: reorder events of sources 0 to 15: late %llu, skipped %llu, timed out %llu, overrun %llu, "
+         "%d timed heads late by the model (%llu taken in order), EGR_OCCUPANCY %u: %s\n",
+         t->name, (unsigned long long)total[0], (unsigned long long)total[1], (unsigned long long)total[2],
+         (unsigned long long)total[3], br.late_heads, (unsigned long long)in_order, br.occupancy & 0x3fff,
+         failed ? "failed" : "met");
+  return failed;
+}
+
+static void ero_group_bursts(test_t *t) {
+  ecs_source_quanta(t);
+  t->adapters = BURST_DEVICE + 1;
+  t->dut_id = BURST_DEVICE;
+  t->credit_size = SMALL_CREDIT;
+  t->lossless = 0;
+  t->min_size = 64;
+  t->max_size = 256;
+  t->skew = BURST_SKEW;
+  t->skew_timeout = BURST_TIMEOUT;
+  t->traffic_cycles = GATE_CYCLES + BURST_ROUNDS * BURST_ROUND_LIMIT;
+  t->config = burst_config;
+  t->step = burst_events;
+  t->read = burst_read;
+  t->finish = burst_finish;
+}
+
 /* Port quanta 1:3 on two ports that together exceed the global cell shaper */
 /* Egress occupancy runs high for the first few thousand cycles of traffic, so the window starts later */
 enum { QUANTA_BACKLOG = 300, QUANTA_SETTLE = 10000 };
@@ -1498,6 +1945,7 @@ static test_t egress_tests[] = {
     {.name = "ecs_source_lone_quantum", .setup = ecs_source_lone_quantum},
     {.name = "ecs_port_quanta", .setup = ecs_port_quanta},
     {.name = "ero_overrun_release", .setup = ero_overrun_release},
+    {.name = "ero_group_bursts", .setup = ero_group_bursts},
     {.name = "htx_lane_shares", .setup = htx_lane_shares},
     {.name = "htx_lane_shares_four_ports", .setup = htx_lane_shares_four_ports},
     {.name = "htx_lane_shares_cell192", .setup = htx_lane_shares_cell192},

@@ -333,6 +333,21 @@ after it overruns the window while the runner's first cell waits below the targe
 testbench times that cell to arrive 1 to 7 cycles before the waiter's head is due, one offset
 per pair in an order drawn from the seed, and checks the overrun against its own reorder model.
 
+ero_group_bursts checks the release rules when many contexts of one release group fall due
+together. Device 16 receives 14 rounds of short bursts from sources 0 to 15, each source taking
+part in a round with probability 0.85. A burst is a one-cell head packet followed by one to
+three packets of one or two cells. The planes hold back every cell of a round and then send the
+later cells of all sources together, one cell of each source in turn across the four links, so
+the lowest waiting cells of the contexts all start their skew timeout (`ERO_SKEW` 1,024) within
+a few cycles. The head of each source is then lost in the plane, sent at once behind the later
+cells, held until 1 to 40 cycles before its context is due (a few cycles more when another held
+head is aimed at the same cycles), or sent in order. A held head goes to a link that is idle up
+to its trailer, and is lost instead when no such link exists. The scoreboard checks every
+packet for order and loss, and the reorder events of each source and the global `ERO_*`
+counters must match the testbench reorder model, which follows the release rules on the
+arrivals at the links. A run fails unless at least 3 heads are released within 8 cycles in one
+round and at least one held head arrives within 8 cycles of its deadline.
+
 | Test | Setup | Expected | Seed 1 |
 |---|---|---|---|
 | ecs_shaper_startup (reduced) | 512-byte credits, two ports shaped at rate fields 120 to 220, four peers with 8 packets of one size queued toward each | Arrivals over every window within rate x w plus 40 credits, one packet per source and one cell | Passes with seed 1 (the buckets are cut back to their depth) |
@@ -343,6 +358,7 @@ per pair in an order drawn from the seed, and checks the overrun against its own
 | ecs_port_quanta | Two 200G ports, one-cell packets, port quanta 786 and 2,358, 4,096-byte credits | Grant shares 0.25 and 0.75 within 0.005 and 0.011 | Met: 0.2506 and 0.7494 with seed 1 (0.2489 to 0.2517 for the port of quantum 786 with seeds 1 to 13 on the tree with four flow table banks before the charge by list) |
 | ecs_source_lone_quantum (reduced) | Port of two lanes at lane 0 at rate field 375, one class, 4,096-byte credits, `ECS_FLOW_QUOTA` 0xFFFF, one source keeping 30 packets of 500 to 1,500 bytes queued with quantum 3, 7 or 62 (seeds 1, 2 and 3), an idle source of quantum 4,095 | Host transmit bytes of the port over 12,000 cycles from 8,000 at the rate, within 40 credits, one packet per flow and one packet at each window edge (14.15 bytes per cycle) | 23.54, 23.44 and 23.74 bytes per cycle with seeds 1 to 3 |
 | ero_overrun_release (reduced) | 512-byte credits, one port at rate field 375, source quanta 593 for the waiters, 2,372 for the runners and 1,186 for source 14, 100 cycles of plane skew, `ERO_SKEW` 4,096 | Every packet delivered in order per source, each pair within 8,000 cycles of its overrun, `EGR_OCCUPANCY` 0 after the drain | Passes with seeds 1 to 6 |
+| ero_group_bursts (reduced) | 512-byte credits, one 400G port, 14 rounds of bursts of 2 to 7 cells from sources 0 to 15, plane skew 20 cycles, `ERO_SKEW` 1,024 | Every packet delivered in order unless its head was lost, reorder events of every source and `ERO_LATE`, `ERO_SKIPPED`, `ERO_OVERRUNS` and `ERO_PACKET_DROPS` as the model predicts, `EGR_OCCUPANCY` 0 after the drain, at least 3 heads released within 8 cycles | Passes with seeds 1 to 8. Seed 1: 62 timed heads 1 to 49 cycles ahead of the deadline (30 of them within 8 cycles), up to 5 heads released within 8 cycles |
 
 The host transmit share tests (`htx_lane_shares*`, dv/cmodel/bvx_tests_egress.c, reduced)
 check that backlogged ports interleave on host transmit in proportion to their lane count.
