@@ -893,9 +893,10 @@ The functional bins hit 156 of 699. The lists below are the bins missed.
 | Reorder timer stop bound off by default | ERO_STOP_LIMIT resets to 65,535 cycles. The value that the window covers at 1.5 us of skew (224 cycles) loses lossless packets in tput_one_beat, where admission stalls and link flow control hold cells longer. |
 | Timing not met | Two units miss 533 MHz (`make synth`, doc/design.rst, Synthesis). bvx_ecs misses by 207 ps at 20,013 endpoints on this release, whose flow table has four banks (268 ps with two banks, 210 ps at 17,656 endpoints after three attempts, from -847 ps). Every macro pin of it is driven by a flop, but the held pick, the bank and operation choice and the live-bit lookup of the flow table wrapper sit close to one cycle, and the worst path runs from a list append into the successor register of the held pick. Registering the operation first would cut one list to 0.2 grants per cycle, and a lookup of the live bits of every candidate flow from registers, which would keep the rate, has not been tried. At reduced size it misses by 232 ps. bvx_ero misses by 176 ps at 96,807 endpoints on this release (1,768 ps at 102,620 endpoints before its fifth and sixth attempts). Every bitmap macro pin is driven by a flop, the release decision only chooses among outcomes worked out beside it in the release engine, the arrival stage and the context table, and each release group finds both of its offers side by side. The worst path (41 stages) runs from the address of the last released-bank write that the arrival stage keeps for forwarding into the search floor of a context, and most failing endpoints are live bits of the two-bank wrappers and context table flops, which the release decision and the arrival outcome still reach late in the cycle. bvx_eoq meets 533 MHz with all its tables on the pin-flop mode (561 ps, no failing endpoint, `make synth SYN_UNITS=eoq`, 1,823,814 cells, 5.2 GB), and its worst path now ends at the live bits of the packet successor table. The skip and three-ahead reads of bvx_eps reach their tables through its read arbiter, so their bank choice does not start from a flop of bvx_eoq. bvx_ibm (52 ps) and bvx_vca (419 ps) meet 533 MHz. The last synthesis of bvx_vca did not include the finished total that flow status now reports. The pause path from host receive into the buffer manager crosses two units and is timed only up to their ports. bvx_ibm, bvx_dsp, bvx_ero, bvx_ecs, bvx_eps and bvx_reg were synthesized again on this release (doc/design.rst, Synthesis). |
 | Skipped sequence numbers counted late | Reorder reports skipped sequence numbers to the counters one number per cycle from a pending count per source, several cycles after the skip and, since the fifth timing attempt of bvx_ero, one cycle later than before. `ERO_SKIPPED` therefore misses the two-cycle bound of doc/interface.rst (Counters), and a rebase or overrun that passes many numbers is counted over as many cycles, past the 140-cycle bound of the per-source counts. In uc_128_adapters (seed 1, full size), where 86 sources each pass about 1,020 numbers at their first cell, `ERO_SKIPPED` read 15,843 at the end of the test against 87,749 in the reference model and still rose by one per cycle. No test checks `ERO_SKIPPED` in that configuration. Where skips are few (plane_loss, uc_cell192, ero_group_bursts), the device and the model agree on every count. |
+| Slow rounds in ero_group_bursts | In some seeds of ero_group_bursts (seed 4 among them) a round takes about 9,500 cycles instead of about 1,300, spent waiting for the peer sources to send the cells of the round, probably for credit after the lost heads. The test passes, the same happens before and after the retiming of bvx_ero, and the cause has not been studied. |
 | Layout not complete | bvx_hlt, bvx_msg_merge, bvx_rst and bvx_mc_pause of the reduced configuration are routed clean (Reduced configuration and layout). bvx_mcp and the larger units have not been laid out, and bvx_ecs misses 533 MHz at reduced size (-232 ps before placement), so it cannot be laid out clean. The maximum port delays keep a fifth of the cycle outside the unit on each side of a boundary, so a combinational path across two units is not covered. Six units were not synthesized at reduced size, so the reduced top has no cell count, and the gate-level test and reset check of the layout sign-off were not run. |
 | Mutant survivors | m17, m33, m44 and m55 were proved equivalent on the present tree, each on the line it was drawn on (`dv/mutants/prove.py`: 71,063, 119,478, 40,347 and 93,203 signal pairs, all proven in one step). m17 and m44 were proved in the reduced configuration, because the loops they change run over the bytes of one link beat and over lanes times classes, which no configuration changes, and m44 with the engines of the buffer manager as black boxes. m31 was proved equivalent under the APB protocol on the present tree (124,366 pairs, 64 of them by induction over three steps). m102 is proved equivalent at the ports with the checkers left out (123,486 pairs), because `held_active` feeds only the source checker of the permit unit and the permit count of the testbench, so no case at the unit's ports can catch it. It stays killed only through the checker. m41 is argued but not proved: `prove.py` pairs every register of the two copies, and the waiting service entries of the dequeue engine take in the stale write-back whether or not they are valid, so the copies differ in registers that are not valid. m27 and m41 are the two waivers without a proof that the limit allows. Until the rows had anchors, `run.py` applied m44 to the `flow_minus` loop, the nearest line with its old text, and the earlier proof of m44 was of that loop. |
-| CI time | The last complete `.ci/run`, from a fresh clone with an empty environment on the eight-core build machine beside a synthesis of bvx_ero and three throughput runs, took 3,125 s against the limit of half an hour. The top-level testbenches were built at 286 s, the 144 top-level tests passed at 1,629 s, the unit tests at 2,020 s (the bvx_ibm unit testbench took 2,016 s, most of it its build), `make formal` took 803 s (666 s of it the bounded `vca_balance` proof), and the mutant rows ended at 3,121 s, because m41 and m44 of bvx_ibm start only when unit-ibm has passed and took 598 s and 569 s. Without the precompiled header a cached bvx_ibm row now builds in 62 to 71 s, but the unit build it waits for is slower: built side by side on the shared machine (load average 15 to 18), the bvx_ibm unit testbench took 1,762 s with the precompiled header and no cache, and 1,916 s without it into an empty cache. The bvx_ibm row m44 missed the cache almost whole and took 1,317 s to build in the last `make mutants` run, where the bvx_ibm baseline took 1,237 s. Its extra loop pass changes the generated code of the flattened buffer manager, so 29 of its 111 generated files differ, among them the largest. Since m44 starts only when unit-ibm has passed, the mutant step cannot end before about two builds of the buffer manager's testbench, which on a loaded machine is past half an hour. On two cores it will take about four times as long. |
+| CI time | The last complete `.ci/run`, from a fresh clone with an empty environment on the eight-core build machine beside other simulation runs (load average up to 20), took 2,642 s against the limit of half an hour. The top-level testbenches were built at 230 s, the 164 top-level tests passed at 1,401 s, the unit tests at 1,694 s (the bvx_ibm unit testbench took 1,691 s, most of it its build), `make formal` took 480 s (399 s of it the bounded `vca_balance` proof), and the mutant rows ended at 2,639 s, because m41 and m44 of bvx_ibm start only when unit-ibm has passed and took 490 s and 491 s. Without the precompiled header a cached bvx_ibm row now builds in 62 to 71 s, but the unit build it waits for is slower: built side by side on the shared machine (load average 15 to 18), the bvx_ibm unit testbench took 1,762 s with the precompiled header and no cache, and 1,916 s without it into an empty cache. The bvx_ibm row m44 missed the cache almost whole and took 1,317 s to build in the last `make mutants` run, where the bvx_ibm baseline took 1,237 s. Its extra loop pass changes the generated code of the flattened buffer manager, so 29 of its 111 generated files differ, among them the largest. Since m44 starts only when unit-ibm has passed, the mutant step cannot end before about two builds of the buffer manager's testbench, which on a loaded machine is past half an hour. On two cores it will take about four times as long. |
 | Changes under traffic that the specification leaves open | doc/interface.rst does not say whether a `pause_out` bit that is high when its class turns lossy falls at once or at XON, what happens to scheduler deficits and shaper state when `ING_SCHED`, `ING_CLASS_WEIGHT` or `ECS_PORT_RATE` change, or in what order the planes and other adapters take a rewritten multicast group. The lane-group sequence waits on `HRX_PACKETS`, which is one counter for all ports, and a link set again during its drain reads as not in service. The `cfg_*` tests follow the behavior of the design in these cases and measure rates from 4,000 cycles after the change. |
 | Shaped ports deliver an excess after start-up | With four device ports shaped at 100 Gb/s (field 375), fed at 110% by four peers with 1,000-byte packets and 512-byte credits, each port delivered 113 to 116 Gb/s at host transmit over cycles 6,000 to 22,000 of traffic, 49,000 to 62,000 bytes above the rate times the window. In that window the device granted 99.6 to 103.2 Gb/s of credit for each port and the peers started 99.7 to 103.9 Gb/s toward it, so the excess was started before cycle 6,000 and waited in the fabric or the egress buffer. From 24,000 cycles on every window of cfg_port_rate is within 0.7% of the rate, so the `cfg_*` tests measure from there. In cfg_plane_cancel one port still delivered 8.4% above its rate over 10,628 cycles from 24,000 on, within that window's error of 10.6%. |
 | Not tested | The high words of the 64-bit statistics at the top level (counts stay below 2^32), the return time of a link taken out by CRC errors, the round-robin order of permits at the home. |
